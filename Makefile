@@ -1,0 +1,53 @@
+# Aqueduct-FTL build, lint and test
+
+SHELL      := /bin/bash
+BUILD      ?= build
+RESULTS    := $(BUILD)/results
+JOBS       ?= $(shell nproc)
+SIM_JOBS   ?= 2
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+
+RTL_D_F    := rtl/aqf_ftl_d.f
+MACRO_SIM  := dv/macros/aqf_macro_models.sv
+
+# Test geometries
+SMALL_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 +define+AQF_PLANES=2 \
+                  +define+AQF_PAGES_PER_BLOCK=16 +define+AQF_SUPERBLOCKS=32 \
+                  +define+AQF_MAP_SETS=16 +define+AQF_DESCRIPTORS=64
+COMMON_RTL := rtl/aqf_pkg.sv rtl/aqf_ram_macro_pkg.sv rtl/aqf_rst_sync.sv rtl/aqf_fifo.sv \
+              rtl/aqf_rr_arb.sv rtl/aqf_ram_1p.sv rtl/aqf_ram_2p.sv rtl/aqf_ram_macro.sv \
+              rtl/aqf_regfile_macro.sv $(MACRO_SIM)
+
+# Simulation builds: assertions on, warnings left to `make lint`
+VSIM := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique -j $(SIM_JOBS) --build-jobs $(SIM_JOBS)
+
+# Each dv/unit/*/unit.mk and dv/tb/top.mk adds its make targets to
+# UNIT_TARGETS or TOP_TARGETS and its test names to ALL_TESTS. A target runs
+# its tests with dv/bin/run_test, which leaves one verdict per test in
+# $(RESULTS).
+UNIT_TARGETS :=
+TOP_TARGETS  :=
+ALL_TESTS    :=
+
+.PHONY: all lint elab test test-run model clean
+
+all: lint test elab
+
+include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/tb/top.mk
+
+test:
+	rm -rf $(RESULTS)
+	$(MAKE) -k test-run; true
+	dv/bin/summarize $(RESULTS) dv/known_failures.txt $(ALL_TESTS)
+
+test-run: $(UNIT_TARGETS) $(TOP_TARGETS)
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

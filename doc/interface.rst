@@ -1,0 +1,706 @@
+Aqueduct-FTL interface specification
+====================================
+
+Aqueduct-FTL sits between the controller's NVMe front end and its flash
+channel sequencers. The front end hands it unit commands and buffer handles,
+the sequencers execute the NAND operations it issues, and firmware sets it up
+through APB registers. Variant /D keeps the page map in controller DRAM
+behind an AXI4 master, variant /C keeps it in NAND. This document gives what
+can be seen at the ports of the top modules ``aqf_ftl_d`` and ``aqf_ftl_c``,
+fully enough to build a testbench and a reference model from. Internal
+streams are described in the unit documents under ``doc/units``.
+
+Every port is synchronous to ``clk_i``. Every stream uses a valid/ready
+handshake: a transfer happens on a rising edge where both are high, valid
+never waits for ready, and a raised valid holds with stable data until the
+transfer. The block keeps this rule on its outputs and expects it on its
+inputs.
+
+Geometry and addresses
+----------------------
+
+The geometry is fixed at build time by the defines read in ``aqf_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - /D full size
+     - /C full size
+     - Small test build
+   * - Channels x dies per channel
+     - 16 x 4
+     - 8 x 2
+     - 2 x 2
+   * - Planes per die
+     - 4
+     - 4
+     - 2
+   * - Pages per block (16 KiB, 4 units each)
+     - 1,024
+     - 1,024
+     - 16
+   * - Superblocks
+     - 2,048
+     - 1,024
+     - 32
+   * - PUA width
+     - 31
+     - 28
+     - 14
+
+A 4 KiB unit on NAND is named by its physical unit address (PUA), the bit
+concatenation {superblock, page, die, plane, unit}. Every field count is a
+power of two. A superblock holds one block per plane on every die, and the
+block number on each plane equals the superblock number. Die numbers put
+consecutive dies on different channels: die ``d`` is on channel
+``d mod Channels`` as die ``d / Channels`` of that channel.
+
+Pages per block is one more than a multiple of three. Pages 0 to P-2 form
+word lines of three pages, each written by one one-shot program on every good
+plane of the die. Within one program, units are numbered page first, then
+good plane in ascending order, then unit, so with G good planes unit ``u``
+lands on page ``3w + u / (4G)``. The last page of every block holds its
+summary, a list of 32-bit LPNs in page-and-unit order (entry
+``page * 4 + unit``). Pad units carry LPN 0xFFFFFFFF and sequence number 0.
+
+The logical space is 7/8 of the raw units. A map entry is 32 bits: with bit
+31 clear it holds a PUA, 0xFFFFFFFF means unmapped and 0xFFFFFFFE means lost.
+Other values with bit 31 set are reserved and read as lost.
+
+Sequence numbers are 48 bits, one per write unit, assigned in the order the
+block accepts commands. A write of n units accepted when the next number is s
+takes s to s+n-1, unit i getting s+i. Relocation and re-issue keep a unit's
+number. The counter resets to 1 and can be loaded through ``SEQ_NEXT``.
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk_i``
+     - in
+     - The core clock, 333 MHz (3.0 ns).
+   * - ``rst_ni``
+     - in
+     - Active-low reset, asserted asynchronously, released through a
+       two-stage synchronizer.
+
+There is one clock domain, so a reset of the domain is a reset of the whole
+block. Reset drops every command in flight without a completion and clears
+all control state. The AXI port shares this reset. The flash sequencers do
+not: a NAND operation in flight cannot be abandoned.
+
+After reset is released the block clears its RAM-backed tables with a sweep.
+While the sweep runs, and until every flash channel has been seen idle, every
+input stream holds ready low and ``STATUS.READY`` reads 0. During that time
+``flash_halt_o`` is high and every flash completion is accepted and
+discarded. The host command port then stays closed until firmware sets
+``CTRL.ENABLE``, normally after ``CMD.FORMAT`` has finished or after it has
+loaded the tables of a rebuilt drive. APB is served from the first cycle
+after the synchronizer releases.
+
+Host command port
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``host_cmd_valid_i``
+     - in
+     - 1
+     - Command valid
+   * - ``host_cmd_ready_o``
+     - out
+     - 1
+     - Command accepted
+   * - ``host_cmd_i.op``
+     - in
+     - 2
+     - 0 read, 1 write, 2 trim, 3 flush
+   * - ``host_cmd_i.tag``
+     - in
+     - 8
+     - Command tag, unique among commands in flight
+   * - ``host_cmd_i.lpn``
+     - in
+     - 32
+     - First LPN
+   * - ``host_cmd_i.length``
+     - in
+     - 6
+     - Number of units, 1 to 32
+
+A command covers LPNs ``lpn`` to ``lpn + length - 1``. The host must not
+reuse a tag before it has received that tag's completion. A command whose
+length is 0 or above 32, or whose range passes the last logical unit,
+completes with status aborted and has no other effect. It takes no write
+handles.
+
+Ordering. Two commands conflict when their ranges overlap and at least one of
+them is not a read, so trims and flushes are barriers on their range. A
+command takes effect after every older conflicting command has completed,
+where older means accepted earlier. The order of non-conflicting commands is
+free, and a command blocked behind an older one never holds back a later
+command that does not conflict with it. Completions may return in any order.
+
+* A read returns, for each unit, the data of the newest completed write or
+  trim to that LPN accepted before the read, or zeros if there is none.
+* A write completes when every unit has a PUA and its map entry points there.
+  Its data stays in its buffer handle until the program passes, and reads in
+  the meantime are served from the handle.
+* A trim sets each LPN of its range unmapped.
+* A flush completes after every older overlapping command has completed and
+  every host program issued before it has passed on NAND. Partly filled host
+  programs are padded and issued for it. Writes that completed before the
+  flush was accepted are therefore durable when it completes.
+
+Host completion port
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``host_cpl_valid_o``
+     - out
+     - 1
+     - Completion valid
+   * - ``host_cpl_ready_i``
+     - in
+     - 1
+     - Completion taken
+   * - ``host_cpl_o.tag``
+     - out
+     - 8
+     - Tag of the command
+   * - ``host_cpl_o.status``
+     - out
+     - 2
+     - 0 ok, 1 unmapped data, 2 uncorrectable, 3 aborted
+   * - ``host_cpl_o.lpn``
+     - out
+     - 32
+     - LPN that the status refers to
+
+Exactly one completion is sent for each accepted command. For a read the
+status is uncorrectable if any unit was uncorrectable or lost, with ``lpn``
+the lowest such LPN; otherwise unmapped data if any unit was unmapped (its
+data was delivered as zeros), with ``lpn`` the lowest unmapped LPN; otherwise
+ok with ``lpn`` the command's first LPN. Writes, trims and flushes complete
+ok, and aborted commands aborted, with the command's first LPN. A completion
+is sent only after every unit's data has been delivered to the host's read
+buffer.
+
+Buffer ports
+------------
+
+The controller's buffer manager holds the data. The block never moves data
+itself except through the buffer command stream, and it names data by 16-bit
+handles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``buf_whandle_valid_i``, ``buf_whandle_ready_o``, ``buf_whandle_i``
+     - in, out, in
+     - 16
+     - Write handles, one per write unit
+   * - ``buf_alloc_valid_i``, ``buf_alloc_ready_o``, ``buf_alloc_handle_i``
+     - in, out, in
+     - 16
+     - Owned handles offered by the buffer manager
+   * - ``buf_cmd_valid_o``, ``buf_cmd_ready_i``, ``buf_cmd_o``
+     - out, in, out
+     - see below
+     - Buffer commands, executed in order
+   * - ``buf_rsp_valid_i``, ``buf_rsp_ready_o``, ``buf_rsp_i``
+     - in, out, in
+     - see below
+     - Buffer responses, in command order
+
+Write handles arrive in command acceptance order, and within a command in
+unit order. The block takes exactly ``length`` handles for each accepted
+write and none for other commands. It may accept a write command before all
+its handles have arrived.
+
+Owned handles are free buffer handles the block takes for its own use
+(summaries, GC relocation, /C map segments). The buffer manager offers one on
+``buf_alloc_*`` whenever it has one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``buf_cmd_o`` field
+     - Width
+     - Use
+   * - ``op``
+     - 3
+     - 0 release, 1 copy, 2 zero, 3 write, 4 read
+   * - ``handle``
+     - 16
+     - Handle operated on (release, copy, write, read)
+   * - ``dest``
+     - 13
+     - Host read unit {tag, unit index} (copy, zero)
+   * - ``word``
+     - 7
+     - 32-byte word within the 4 KiB unit (write, read)
+   * - ``mask``
+     - 32
+     - Byte enables of the word (write)
+   * - ``data``
+     - 256
+     - Write data (write)
+   * - ``ctx``
+     - 8
+     - Returned with the response (read)
+
+Release returns a handle to the buffer manager. Every write handle and every
+owned handle is released exactly once, after the program that holds its data
+has passed (or, for an owned handle used for reading, when the block is done
+with it). The pad handle (``PAD_HANDLE``) is never released. Copy delivers
+the 4 KiB of a handle to host read unit ``dest``. Zero delivers zeros to
+``dest``. Write stores the masked bytes of ``data`` into word ``word`` of the
+handle. Read returns word ``word`` of the handle.
+
+The buffer manager executes commands in order. A copy from a handle always
+appears in the stream before that handle's release, so a handle is never
+freed under a copy. Copy and zero are answered with a response carrying
+``op`` and ``dest`` once the data is in the host buffer; read is answered
+with ``op``, ``data`` and ``ctx``. Release and write have no response.
+Responses come in command order.
+
+Flash channel ports
+-------------------
+
+Each channel has one command stream, one completion stream and an idle
+signal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``fcmd_valid_o[c]``, ``fcmd_ready_i[c]``, ``fcmd_o[c]``
+     - out, in, out
+     - Command beats of channel c
+   * - ``fcpl_valid_i[c]``, ``fcpl_ready_o[c]``, ``fcpl_i[c]``
+     - in, out, in
+     - Completions of channel c
+   * - ``fch_idle_i[c]``
+     - in
+     - Channel c has no operation in flight and no suspended operation
+   * - ``flash_halt_o``
+     - out
+     - The block is in reset or draining; see below
+
+A command is a header beat (``fcmd_o.header`` = 1, fields in ``fcmd_o.hdr``)
+followed by exactly ``count`` unit beats (``header`` = 0, fields in
+``fcmd_o.unit``). No beat of another command comes in between.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header field
+     - Description
+   * - ``op``
+     - 0 read, 1 program, 2 erase, 3 suspend, 4 resume
+   * - ``die``
+     - Die within the channel
+   * - ``planes``
+     - Plane mask
+   * - ``block``
+     - Block number (equal to the superblock number)
+   * - ``page``, ``unit``
+     - First page and unit
+   * - ``count``
+     - Number of unit beats that follow
+   * - ``cmd_id``
+     - Command id, returned in the completion
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit field
+     - Description
+   * - ``to_host``
+     - Read data goes to a host read unit rather than a handle
+   * - ``handle``
+     - Data handle, or the host destination {tag, unit index} when
+       ``to_host`` is set
+   * - ``lpn``, ``seq``
+     - Spare contents to program (program only)
+
+The operations are:
+
+* Read: one unit. ``planes`` is one-hot, ``page`` and ``unit`` name the unit
+  and ``count`` is 1. The unit beat names where the data goes. The completion
+  carries the unit's spare LPN and sequence number.
+* Program: either a word line, with ``page`` = 3w, ``count`` = 12 x good
+  planes and unit beats in the order of the one-shot layout above, or a
+  summary page, with ``page`` = pages per block - 1 and ``count`` = 4 x good
+  planes. Each unit beat gives the handle to program and the spare contents.
+  Pages of a block are programmed in ascending order, each once.
+* Erase: every plane in ``planes`` of the block. ``count`` is 0.
+* Suspend and resume: ``count`` is 0 and ``cmd_id`` names the program or
+  erase to suspend or resume.
+
+The block issues at most one read, program or erase at a time to a die, and
+waits for its completion before the next, except that it may issue reads to a
+die whose program or erase it has suspended. It suspends an operation at most
+4 times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Completion field
+     - Description
+   * - ``die``, ``cmd_id``
+     - Die within the channel and command id of the operation
+   * - ``status``
+     - 0 pass, 1 program fail, 2 erase fail, 3 uncorrectable, 4 suspended,
+       5 resumed
+   * - ``fail_planes``
+     - Failed planes of a program or erase fail
+   * - ``lpn``, ``seq``
+     - Spare contents of a read unit
+
+Every read, program and erase gets one completion with its final status.
+Suspend and resume are acknowledged with status suspended and resumed.
+
+Reset and the sequencers. ``flash_halt_o`` is high from reset until the
+block has seen every ``fch_idle_i`` high together after the sweep. While it
+is high a sequencer must drop any partly received command, resume every
+suspended operation and let it finish, and report idle only when no
+operation is in flight. The block accepts and discards completions during
+that time and issues no command. This keeps a completion of an operation
+issued before reset from being matched to a new command with the same id.
+
+AXI4 master (/D)
+----------------
+
+The map lives in DRAM at ``MAP_BASE``: the entry of LPN ``n`` is the 32-bit
+word at ``MAP_BASE + 4n``, little-endian. The block reads and writes whole
+32-byte lines of 8 entries, each as one beat of 256 bits (``axlen`` 0,
+``axsize`` 5, ``axburst`` INCR, ``wstrb`` all ones). IDs are 5 bits. Reads
+use the miss slot as ID, writes the write-back buffer entry.
+
+The block never has two writes to one line outstanding, because AXI does not
+order writes with different IDs, and it never reads a line whose write it has
+not seen acknowledged. Firmware fills the map region with 0xFFFFFFFF before
+a format, or with a rebuilt map before enabling the host port. Responses
+other than OKAY are not handled yet (see the known-issues list).
+
+APB4 registers and interrupt
+----------------------------
+
+APB4 slave with 12-bit addresses and 32-bit data, no wait states
+(``pready_o`` is always high). ``pslverr_o`` is raised for an unmapped
+address. Writes to read-only registers are ignored. ``irq_o`` is high while
+any unmasked interrupt status bit is set. ``pstrb_i`` and ``pprot_i`` are
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x41514601
+     - Block identifier and version
+   * - 0x004
+     - ``GEOMETRY0``
+     - RO
+     - build
+     - [7:0] channels, [15:8] dies per channel, [23:16] planes, [24] variant
+       C
+   * - 0x008
+     - ``GEOMETRY1``
+     - RO
+     - build
+     - [15:0] pages per block, [31:16] superblocks
+   * - 0x00C
+     - ``GEOMETRY2``
+     - RO
+     - build
+     - [7:0] PUA width
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ENABLE opens the host command port
+   * - 0x014
+     - ``CMD``
+     - W1S
+     - 0
+     - [0] FORMAT starts a format, [1] ERASE with FORMAT erases every
+       superblock first, [2] QUIESCE requests a quiesce. FORMAT reads 1 while
+       the format runs, QUIESCE while it is requested.
+   * - 0x018
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] READY (sweep and channel drain done), [1] FORMAT_BUSY,
+       [2] QUIESCED, [3] HOST_OPEN
+   * - 0x020
+     - ``GC_START``
+     - RW
+     - 8
+     - Free superblocks below which GC starts
+   * - 0x024
+     - ``GC_STOP``
+     - RW
+     - 12
+     - Free superblocks above which GC stops
+   * - 0x028
+     - ``RESERVE``
+     - RW
+     - 4
+     - Free superblocks kept from the host streams
+   * - 0x02C
+     - ``PAD_TIMEOUT``
+     - RW
+     - 4096
+     - Cycles after which a partly filled program is padded
+   * - 0x030
+     - ``COLD_LENGTH``
+     - RW
+     - 8
+     - Writes of this many units or more go to the cold stream
+   * - 0x034
+     - ``SUSPEND_HOLD``
+     - RW
+     - 64
+     - Cycles without a queued host read before a resume
+   * - 0x038
+     - ``SUSPEND_HOLD_LAST``
+     - RW
+     - 512
+     - The same for the fourth suspend window
+   * - 0x03C
+     - ``ERASE_AGE_LIMIT``
+     - RW
+     - 65536
+     - Cycles after which a queued erase goes ahead of programs
+   * - 0x040
+     - ``WEAR_THRESHOLD``
+     - RW
+     - 1024
+     - Erase-count spread that triggers static wear leveling
+   * - 0x044
+     - ``MIN_GOOD_BLOCKS``
+     - RW
+     - half
+     - Good blocks below which a superblock is retired whole
+   * - 0x048
+     - ``MAP_FOOTPRINT``
+     - RW
+     - 0
+     - /C: closed map superblocks above which map-block GC runs
+   * - 0x04C
+     - ``PAD_HANDLE``
+     - RW
+     - 0
+     - Handle programmed for pad units, never released
+   * - 0x050
+     - ``MAP_BASE_LO``
+     - RW
+     - 0
+     - Map base address [31:0], 32-byte aligned
+   * - 0x054
+     - ``MAP_BASE_HI``
+     - RW
+     - 0
+     - Map base address [39:32]
+   * - 0x060
+     - ``SEQ_NEXT_LO``
+     - RW
+     - 1
+     - Next sequence number [31:0]; a write loads {SEQ_NEXT_HI, value}
+   * - 0x064
+     - ``SEQ_NEXT_HI``
+     - RW
+     - 0
+     - Next sequence number [47:32]; a write only stages the value
+   * - 0x070
+     - ``FREE_COUNT``
+     - RO
+     - 0
+     - Free superblocks
+   * - 0x074
+     - ``ERASE_SPREAD``
+     - RO
+     - 0
+     - [15:0] smallest and [31:16] largest erase count of closed superblocks
+   * - 0x078
+     - ``ERASE_REFUSED``
+     - RO
+     - 0
+     - Erases refused at a non-zero valid count (must stay 0)
+   * - 0x080
+     - ``HOST_UNITS_LO/HI``
+     - RO
+     - 0
+     - Host units placed, 64 bits at 0x080 and 0x084
+   * - 0x088
+     - ``NAND_UNITS_LO/HI``
+     - RO
+     - 0
+     - Units programmed on NAND (data, GC, pad and summary), 64 bits
+   * - 0x090
+     - ``STREAM_UNITS[s]``
+     - RO
+     - 0
+     - Units placed by stream s (hot, cold, GC, map) at 0x090 + 4s
+   * - 0x0C0
+     - ``TBL_CTRL``
+     - RW
+     - 0
+     - [1:0] table (0 valid count, 1 erase count, 2 retired bitmap, 3 state),
+       [4:2] retired word, [8] write. Writing with [31] GO set starts an
+       access; [31] reads 1 while it runs.
+   * - 0x0C4
+     - ``TBL_INDEX``
+     - RW
+     - 0
+     - Superblock of the access
+   * - 0x0C8
+     - ``TBL_DATA``
+     - RW
+     - 0
+     - Write data, and read data when GO has cleared
+   * - 0x0D0
+     - ``MAP_CTRL``
+     - RW
+     - 0
+     - [0] write, [1] compare-and-swap. Writing with [31] GO set starts a
+       map access; [31] reads 1 while it runs. [30] reads 1 if the last
+       write or compare-and-swap changed the entry.
+   * - 0x0D4
+     - ``MAP_LPN``
+     - RW
+     - 0
+     - LPN of the access
+   * - 0x0D8
+     - ``MAP_DATA``
+     - RW
+     - 0
+     - New entry; after the access, the old entry
+   * - 0x0DC
+     - ``MAP_EXPECTED``
+     - RW
+     - 0
+     - Expected entry of a compare-and-swap
+   * - 0x140
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] format done, [1] quiesce done, [2] erase refused
+   * - 0x144
+     - ``IRQ_MASK``
+     - RW
+     - 0
+     - 1 enables the interrupt of that status bit
+
+A write to ``TBL_*``, ``MAP_*`` registers other than to start an access,
+while GO reads 1, is ignored, and a GO written while an access runs is
+ignored. Reads return the current register values at any time.
+
+Format. Writing ``CMD.FORMAT`` drops every cached map line without writing
+it back, makes every superblock with at least ``MIN_GOOD_BLOCKS`` good blocks
+free with a valid count of 0, and retires the others. With ``CMD.ERASE`` the
+free superblocks are erased first. Erase counts and the retired bitmap are
+kept, so firmware can load them through ``TBL_*`` before formatting. The map
+region in DRAM must already hold unmapped entries.
+
+Quiesce. While ``CMD.QUIESCE`` is set the block writes back every dirty map
+line. ``STATUS.QUIESCED`` is 1 when no command is in flight, no program is
+pending or partly filled and no map line is dirty. Firmware stops the host
+traffic and sends a flush first.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Requests
+     - Outcome
+   * - One LPN
+     - Host commands that conflict
+     - Take effect in acceptance order
+   * - One LPN
+     - Host reads only
+     - Order free
+   * - One LPN
+     - A host write or trim and a GC relocation of the same LPN
+     - The host write or trim wins. The relocation swaps the map entry only
+       if it still holds the victim PUA, so a newer entry is never
+       overwritten and the relocated copy is left dead.
+   * - One LPN
+     - A read of a unit whose program has not passed
+     - Served from the write handle by a copy
+   * - One map line
+     - Operations on entries of one line
+     - Take effect in the order the map engine accepts them; the outcome for
+       each LPN is as above
+   * - One map line in DRAM
+     - Two write-backs
+     - Never outstanding together; DRAM ends with the newer line
+   * - One handle
+     - Copy and release
+     - Every copy decided before the release is in the buffer stream ahead of
+       it
+   * - One superblock
+     - Erase and reads of it
+     - The erase is issued only at a valid count of zero, after every read
+       that found a PUA in it is in a die queue; reads go before an erase at
+       a die
+   * - One superblock
+     - Erase of a GC victim and the programs of its relocated units
+     - The erase waits until every unit relocated out of the victim has been
+       programmed successfully, so a flushed unit always has a programmed
+       copy
+   * - One die
+     - Queued operations
+     - Host read, GC read, host program, GC program, erase, in that order;
+       an erase goes ahead of programs after ``ERASE_AGE_LIMIT`` cycles or
+       while the free count is at or below ``GC_START``
+   * - One die
+     - A host read and a running program or erase
+     - The operation is suspended if it has been suspended fewer than 4
+       times, otherwise the read waits for it to finish
+
+Measurement points
+------------------
+
+Two targets are defined inside the block, so the testbench looks at one
+internal handshake for them and nowhere else. The host-read enqueue at the
+die scheduler is the handshake of ``u_core.die_req_valid[0]`` and
+``u_core.die_req_ready[0]``, and the low 13 bits of ``u_core.die_req[0].ctx``
+hold the read unit's {tag, unit index}. Intake-to-enqueue latency runs from
+the cycle of the host command handshake to the cycle of that enqueue
+handshake for the command's first unit.

@@ -1,0 +1,647 @@
+// Aqueduct-FTL core. Host commands pass the intake and hazard table, read
+// units look up the map and go to the die scheduler through the read router,
+// and write units are placed by the allocator, which updates the map and
+// builds one-shot programs. The block manager follows every map change to
+// keep valid counts and hands out free superblocks. The map engine is the
+// variant's own, picked by aqf_pkg::VariantC.
+
+`include "aqf_assert.svh"
+
+module aqf_ftl_core
+  import aqf_pkg::*;
+(
+    input  logic clk_i,
+    input  logic rst_ni,
+
+    // Host command and completion
+    input  logic                    host_cmd_valid_i,
+    output logic                    host_cmd_ready_o,
+    input  host_cmd_t               host_cmd_i,
+    output logic                    host_cpl_valid_o,
+    input  logic                    host_cpl_ready_i,
+    output host_cpl_t               host_cpl_o,
+
+    // Buffer write handles, owned handles, command and response
+    input  logic                    buf_whandle_valid_i,
+    output logic                    buf_whandle_ready_o,
+    input  handle_t                 buf_whandle_i,
+    input  logic                    buf_alloc_valid_i,
+    output logic                    buf_alloc_ready_o,
+    input  handle_t                 buf_alloc_handle_i,
+    output logic                    buf_cmd_valid_o,
+    input  logic                    buf_cmd_ready_i,
+    output buf_cmd_t                buf_cmd_o,
+    input  logic                    buf_rsp_valid_i,
+    output logic                    buf_rsp_ready_o,
+    input  buf_rsp_t                buf_rsp_i,
+
+    // Flash channels
+    output logic [Channels-1:0]     fcmd_valid_o,
+    input  logic [Channels-1:0]     fcmd_ready_i,
+    output flash_beat_t             fcmd_o        [Channels],
+    input  logic [Channels-1:0]     fcpl_valid_i,
+    output logic [Channels-1:0]     fcpl_ready_o,
+    input  flash_cpl_t              fcpl_i        [Channels],
+    input  logic [Channels-1:0]     fch_idle_i,
+    output logic                    flash_halt_o,
+
+    // AXI4 master, map engine /D
+    output logic                    m_axi_awvalid_o,
+    input  logic                    m_axi_awready_i,
+    output logic [AxiIdWidth-1:0]   m_axi_awid_o,
+    output logic [AxiAddrWidth-1:0] m_axi_awaddr_o,
+    output logic [7:0]              m_axi_awlen_o,
+    output logic [2:0]              m_axi_awsize_o,
+    output logic [1:0]              m_axi_awburst_o,
+    output logic                    m_axi_wvalid_o,
+    input  logic                    m_axi_wready_i,
+    output logic [AxiDataWidth-1:0] m_axi_wdata_o,
+    output logic [AxiDataWidth/8-1:0] m_axi_wstrb_o,
+    output logic                    m_axi_wlast_o,
+    input  logic                    m_axi_bvalid_i,
+    output logic                    m_axi_bready_o,
+    input  logic [AxiIdWidth-1:0]   m_axi_bid_i,
+    input  logic [1:0]              m_axi_bresp_i,
+    output logic                    m_axi_arvalid_o,
+    input  logic                    m_axi_arready_i,
+    output logic [AxiIdWidth-1:0]   m_axi_arid_o,
+    output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
+    output logic [7:0]              m_axi_arlen_o,
+    output logic [2:0]              m_axi_arsize_o,
+    output logic [1:0]              m_axi_arburst_o,
+    input  logic                    m_axi_rvalid_i,
+    output logic                    m_axi_rready_o,
+    input  logic [AxiIdWidth-1:0]   m_axi_rid_i,
+    input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
+    input  logic [1:0]              m_axi_rresp_i,
+    input  logic                    m_axi_rlast_i,
+
+    // APB4 registers and interrupt
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    input  logic [3:0]              pstrb_i,
+    input  logic [2:0]              pprot_i,
+    output logic                    pready_o,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pslverr_o,
+    output logic                    irq_o
+);
+
+  // Die scheduler enqueue ports, completions return to the same port
+  localparam int unsigned DiePortHostRead = 0;
+  localparam int unsigned DiePortGcRead = 1;
+  localparam int unsigned DiePortProgram = 2;
+  localparam int unsigned DiePortErase = 3;
+  localparam int unsigned DiePortMap = 4;
+  localparam int unsigned DiePorts = 5;
+
+  // Buffer command producers
+  localparam int unsigned BufPortAlloc = 0;
+  localparam int unsigned BufPortRead = 1;
+  localparam int unsigned BufPortGc = 2;
+  localparam int unsigned BufPortMap = 3;
+  localparam int unsigned BufPorts = 4;
+
+  // Owned-handle consumers
+  localparam int unsigned HandlePortAlloc = 0;
+  localparam int unsigned HandlePortGc = 1;
+  localparam int unsigned HandlePortMap = 2;
+  localparam int unsigned HandlePorts = 3;
+
+  logic rst_n;
+
+  // Reset release
+  aqf_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Configuration and control
+  cfg_t              cfg;
+  logic              host_open;
+  logic              format_start;
+  logic              format_erase;
+  logic              format_busy;
+  logic              quiesce_req;
+  logic              quiesce_done;
+  logic              map_quiesce_done;
+  logic              alloc_idle;
+  logic              intake_idle;
+  logic              map_init_done;
+  logic              alloc_init_done;
+  logic              blkmgr_init_done;
+  logic              diesched_init_done;
+  logic              drained;
+  logic              ports_open;
+  superblock_count_t free_count;
+  logic              seq_load_valid;
+  seq_t              seq_load;
+  seq_t              seq_next;
+  erase_count_t      erase_min;
+  erase_count_t      erase_max;
+  logic              erase_refused;
+  logic              host_unit_placed;
+  logic              gc_unit_placed;
+  logic [Streams-1:0] stream_unit_placed;
+  count_t            nand_units_programmed;
+
+  // Table access from the registers
+  logic              tbl_req_valid;
+  logic              tbl_req_ready;
+  tbl_req_t tbl_req;
+  logic              tbl_rsp_valid;
+  tbl_rsp_t tbl_rsp;
+
+  // Map engine ports
+  logic [MapPorts-1:0] map_req_valid;
+  logic [MapPorts-1:0] map_req_ready;
+  map_req_t            map_req       [MapPorts];
+  logic [MapPorts-1:0] map_rsp_valid;
+  logic [MapPorts-1:0] map_rsp_ready;
+  map_rsp_t            map_rsp       [MapPorts];
+  logic                map_change_valid;
+  logic                map_change_ready;
+  map_change_t         map_change;
+
+  // Intake to allocator and flush fence
+  logic       host_unit_valid;
+  logic       host_unit_ready;
+  host_unit_t host_unit;
+  logic       fence_valid;
+  logic       fence_ready;
+  tag_t       fence_tag;
+  logic       fence_done_valid;
+  logic       fence_done_ready;
+  tag_t       fence_done_tag;
+
+  // Read router
+  logic            pend_lookup_valid;
+  logic            pend_lookup_ready;
+  pending_lookup_t pend_lookup;
+  logic            pend_result_valid;
+  logic            pend_result_ready;
+  pending_result_t pend_result;
+  logic            unit_done_valid;
+  logic            unit_done_ready;
+  unit_done_t      unit_done;
+  logic            buf_done_valid;
+  logic            buf_done_ready;
+  logic            read_fence_flip;
+  logic            read_fence_drained;
+
+  // Die scheduler ports
+  logic [DiePorts-1:0] die_req_valid;
+  logic [DiePorts-1:0] die_req_ready;
+  die_req_t            die_req       [DiePorts];
+  logic [DiePorts-1:0] die_cpl_valid;
+  logic [DiePorts-1:0] die_cpl_ready;
+  die_cpl_t            die_cpl       [DiePorts];
+  logic [Channels-1:0] pend_rd_en;
+  pending_addr_t       pend_rd_addr  [Channels];
+  pending_unit_t       pend_rd_data  [Channels];
+
+  // Block manager
+  logic        sb_req_valid;
+  logic        sb_req_ready;
+  stream_t     sb_req_stream;
+  logic        sb_grant_valid;
+  logic        sb_grant_ready;
+  sb_grant_t   sb_grant;
+  logic        sb_closed_valid;
+  logic        sb_closed_ready;
+  superblock_t sb_closed;
+  logic        victim_req_valid;
+  logic        victim_req_ready;
+  logic        victim_valid;
+  logic        victim_ready;
+  victim_t     victim;
+  logic        gc_erase_valid;
+  logic        gc_erase_ready;
+  superblock_t gc_erase;
+  logic        gc_erase_done_valid;
+  logic        gc_erase_done_ready;
+  erase_done_t gc_erase_done;
+  logic        retire_valid;
+  logic        retire_ready;
+  retire_t retire;
+
+  // GC units and pacing
+  logic     gc_unit_valid;
+  logic     gc_unit_ready;
+  gc_unit_t gc_unit;
+  logic     host_pace_ok;
+
+  // Buffer command producers and handle consumers
+  logic [BufPorts-1:0]    buf_cmd_valid;
+  logic [BufPorts-1:0]    buf_cmd_ready;
+  buf_cmd_t               buf_cmd        [BufPorts];
+  logic [HandlePorts-1:0] own_valid;
+  logic [HandlePorts-1:0] own_ready;
+
+  // Ports open once every table sweep and the channel drain are done
+  assign ports_open = map_init_done && alloc_init_done && blkmgr_init_done &&
+                      diesched_init_done && drained;
+  assign quiesce_done = map_quiesce_done && alloc_idle && intake_idle;
+
+  // Registers
+  aqf_regs u_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .pready_o          (pready_o),
+      .prdata_o          (prdata_o),
+      .pslverr_o         (pslverr_o),
+      .irq_o             (irq_o),
+      .cfg_o             (cfg),
+      .ports_open_i      (ports_open),
+      .host_open_o       (host_open),
+      .format_start_o    (format_start),
+      .format_erase_o    (format_erase),
+      .format_busy_i     (format_busy),
+      .quiesce_o         (quiesce_req),
+      .quiesce_done_i    (quiesce_done),
+      .seq_load_valid_o  (seq_load_valid),
+      .seq_load_o        (seq_load),
+      .seq_next_i        (seq_next),
+      .free_count_i      (free_count),
+      .erase_min_i       (erase_min),
+      .erase_max_i       (erase_max),
+      .erase_refused_i   (erase_refused),
+      .host_unit_placed_i(host_unit_placed),
+      .stream_unit_placed_i(stream_unit_placed),
+      .nand_units_programmed_i(nand_units_programmed),
+      .tbl_req_valid_o   (tbl_req_valid),
+      .tbl_req_ready_i   (tbl_req_ready),
+      .tbl_req_o         (tbl_req),
+      .tbl_rsp_valid_i   (tbl_rsp_valid),
+      .tbl_rsp_i         (tbl_rsp),
+      .map_req_valid_o   (map_req_valid[MapPortRegs]),
+      .map_req_ready_i   (map_req_ready[MapPortRegs]),
+      .map_req_o         (map_req[MapPortRegs]),
+      .map_rsp_valid_i   (map_rsp_valid[MapPortRegs]),
+      .map_rsp_ready_o   (map_rsp_ready[MapPortRegs]),
+      .map_rsp_i         (map_rsp[MapPortRegs])
+  );
+
+  // Intake and hazard table
+  aqf_intake u_intake (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .host_open_i        (host_open && ports_open),
+      .host_cmd_valid_i   (host_cmd_valid_i),
+      .host_cmd_ready_o   (host_cmd_ready_o),
+      .host_cmd_i         (host_cmd_i),
+      .whandle_valid_i    (buf_whandle_valid_i),
+      .whandle_ready_o    (buf_whandle_ready_o),
+      .whandle_i          (buf_whandle_i),
+      .host_cpl_valid_o   (host_cpl_valid_o),
+      .host_cpl_ready_i   (host_cpl_ready_i),
+      .host_cpl_o         (host_cpl_o),
+      .rd_map_valid_o     (map_req_valid[MapPortHostRead]),
+      .rd_map_ready_i     (map_req_ready[MapPortHostRead]),
+      .rd_map_o           (map_req[MapPortHostRead]),
+      .trim_map_valid_o   (map_req_valid[MapPortTrim]),
+      .trim_map_ready_i   (map_req_ready[MapPortTrim]),
+      .trim_map_o         (map_req[MapPortTrim]),
+      .trim_rsp_valid_i   (map_rsp_valid[MapPortTrim]),
+      .trim_rsp_ready_o   (map_rsp_ready[MapPortTrim]),
+      .trim_rsp_i         (map_rsp[MapPortTrim]),
+      .wr_unit_valid_o    (host_unit_valid),
+      .wr_unit_ready_i    (host_unit_ready),
+      .wr_unit_o          (host_unit),
+      .wr_rsp_valid_i     (map_rsp_valid[MapPortHostWrite]),
+      .wr_rsp_ready_o     (map_rsp_ready[MapPortHostWrite]),
+      .wr_rsp_i           (map_rsp[MapPortHostWrite]),
+      .fence_valid_o      (fence_valid),
+      .fence_ready_i      (fence_ready),
+      .fence_tag_o        (fence_tag),
+      .fence_done_valid_i (fence_done_valid),
+      .fence_done_ready_o (fence_done_ready),
+      .fence_done_tag_i   (fence_done_tag),
+      .unit_done_valid_i  (unit_done_valid),
+      .unit_done_ready_o  (unit_done_ready),
+      .unit_done_i        (unit_done),
+      .seq_load_valid_i   (seq_load_valid),
+      .seq_load_i         (seq_load),
+      .seq_next_o         (seq_next),
+      .idle_o             (intake_idle)
+  );
+
+  // Map engine of the variant
+  if (!VariantC) begin : g_map_dram
+    aqf_map_dram u_map (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .cfg_i          (cfg),
+        .init_done_o    (map_init_done),
+        .invalidate_i   (format_start),
+        .quiesce_i      (quiesce_req),
+        .quiesce_done_o (map_quiesce_done),
+        .req_valid_i    (map_req_valid),
+        .req_ready_o    (map_req_ready),
+        .req_i          (map_req),
+        .rsp_valid_o    (map_rsp_valid),
+        .rsp_ready_i    (map_rsp_ready),
+        .rsp_o          (map_rsp),
+        .change_valid_o (map_change_valid),
+        .change_ready_i (map_change_ready),
+        .change_o       (map_change),
+        .m_axi_awvalid_o(m_axi_awvalid_o),
+        .m_axi_awready_i(m_axi_awready_i),
+        .m_axi_awid_o   (m_axi_awid_o),
+        .m_axi_awaddr_o (m_axi_awaddr_o),
+        .m_axi_awlen_o  (m_axi_awlen_o),
+        .m_axi_awsize_o (m_axi_awsize_o),
+        .m_axi_awburst_o(m_axi_awburst_o),
+        .m_axi_wvalid_o (m_axi_wvalid_o),
+        .m_axi_wready_i (m_axi_wready_i),
+        .m_axi_wdata_o  (m_axi_wdata_o),
+        .m_axi_wstrb_o  (m_axi_wstrb_o),
+        .m_axi_wlast_o  (m_axi_wlast_o),
+        .m_axi_bvalid_i (m_axi_bvalid_i),
+        .m_axi_bready_o (m_axi_bready_o),
+        .m_axi_bid_i    (m_axi_bid_i),
+        .m_axi_bresp_i  (m_axi_bresp_i),
+        .m_axi_arvalid_o(m_axi_arvalid_o),
+        .m_axi_arready_i(m_axi_arready_i),
+        .m_axi_arid_o   (m_axi_arid_o),
+        .m_axi_araddr_o (m_axi_araddr_o),
+        .m_axi_arlen_o  (m_axi_arlen_o),
+        .m_axi_arsize_o (m_axi_arsize_o),
+        .m_axi_arburst_o(m_axi_arburst_o),
+        .m_axi_rvalid_i (m_axi_rvalid_i),
+        .m_axi_rready_o (m_axi_rready_o),
+        .m_axi_rid_i    (m_axi_rid_i),
+        .m_axi_rdata_i  (m_axi_rdata_i),
+        .m_axi_rresp_i  (m_axi_rresp_i),
+        .m_axi_rlast_i  (m_axi_rlast_i)
+    );
+
+    // No map stream in /D
+    assign die_req_valid[DiePortMap] = 1'b0;
+    assign die_req[DiePortMap]       = '0;
+    assign die_cpl_ready[DiePortMap] = 1'b1;
+    assign buf_cmd_valid[BufPortMap] = 1'b0;
+    assign buf_cmd[BufPortMap]       = '0;
+    assign own_ready[HandlePortMap]  = 1'b0;
+  end else begin : g_map_nand
+    // The /C map engine attaches here
+    `AQF_ASSERT_INIT(variant_c_not_built, 1'b0)
+  end
+
+  // Read router
+  aqf_rdroute u_rdroute (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .map_rsp_valid_i     (map_rsp_valid[MapPortHostRead]),
+      .map_rsp_ready_o     (map_rsp_ready[MapPortHostRead]),
+      .map_rsp_i           (map_rsp[MapPortHostRead]),
+      .pend_lookup_valid_o (pend_lookup_valid),
+      .pend_lookup_ready_i (pend_lookup_ready),
+      .pend_lookup_o       (pend_lookup),
+      .pend_result_valid_i (pend_result_valid),
+      .pend_result_ready_o (pend_result_ready),
+      .pend_result_i       (pend_result),
+      .die_req_valid_o     (die_req_valid[DiePortHostRead]),
+      .die_req_ready_i     (die_req_ready[DiePortHostRead]),
+      .die_req_o           (die_req[DiePortHostRead]),
+      .die_cpl_valid_i     (die_cpl_valid[DiePortHostRead]),
+      .die_cpl_ready_o     (die_cpl_ready[DiePortHostRead]),
+      .die_cpl_i           (die_cpl[DiePortHostRead]),
+      .buf_cmd_valid_o     (buf_cmd_valid[BufPortRead]),
+      .buf_cmd_ready_i     (buf_cmd_ready[BufPortRead]),
+      .buf_cmd_o           (buf_cmd[BufPortRead]),
+      .buf_done_valid_i    (buf_done_valid),
+      .buf_done_ready_o    (buf_done_ready),
+      .buf_done_i          (buf_rsp_i),
+      .unit_done_valid_o   (unit_done_valid),
+      .unit_done_ready_i   (unit_done_ready),
+      .unit_done_o         (unit_done),
+      .fence_flip_i        (read_fence_flip),
+      .fence_drained_o     (read_fence_drained)
+  );
+
+  // Write allocator
+  aqf_alloc u_alloc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .init_done_o         (alloc_init_done),
+      .idle_o              (alloc_idle),
+      .host_unit_valid_i   (host_unit_valid),
+      .host_unit_ready_o   (host_unit_ready),
+      .host_unit_i         (host_unit),
+      .gc_unit_valid_i     (gc_unit_valid),
+      .gc_unit_ready_o     (gc_unit_ready),
+      .gc_unit_i           (gc_unit),
+      .host_pace_ok_i      (host_pace_ok),
+      .host_placed_o       (host_unit_placed),
+      .gc_placed_o         (gc_unit_placed),
+      .stream_placed_o     (stream_unit_placed),
+      .nand_programmed_o   (nand_units_programmed),
+      .host_map_valid_o    (map_req_valid[MapPortHostWrite]),
+      .host_map_ready_i    (map_req_ready[MapPortHostWrite]),
+      .host_map_o          (map_req[MapPortHostWrite]),
+      .gc_map_valid_o      (map_req_valid[MapPortGcPlace]),
+      .gc_map_ready_i      (map_req_ready[MapPortGcPlace]),
+      .gc_map_o            (map_req[MapPortGcPlace]),
+      .fence_valid_i       (fence_valid),
+      .fence_ready_o       (fence_ready),
+      .fence_tag_i         (fence_tag),
+      .fence_done_valid_o  (fence_done_valid),
+      .fence_done_ready_i  (fence_done_ready),
+      .fence_done_tag_o    (fence_done_tag),
+      .sb_req_valid_o      (sb_req_valid),
+      .sb_req_ready_i      (sb_req_ready),
+      .sb_req_stream_o     (sb_req_stream),
+      .sb_grant_valid_i    (sb_grant_valid),
+      .sb_grant_ready_o    (sb_grant_ready),
+      .sb_grant_i          (sb_grant),
+      .sb_closed_valid_o   (sb_closed_valid),
+      .sb_closed_ready_i   (sb_closed_ready),
+      .sb_closed_o         (sb_closed),
+      .prog_req_valid_o    (die_req_valid[DiePortProgram]),
+      .prog_req_ready_i    (die_req_ready[DiePortProgram]),
+      .prog_req_o          (die_req[DiePortProgram]),
+      .prog_cpl_valid_i    (die_cpl_valid[DiePortProgram]),
+      .prog_cpl_ready_o    (die_cpl_ready[DiePortProgram]),
+      .prog_cpl_i          (die_cpl[DiePortProgram]),
+      .pend_rd_en_i        (pend_rd_en),
+      .pend_rd_addr_i      (pend_rd_addr),
+      .pend_rd_data_o      (pend_rd_data),
+      .pend_lookup_valid_i (pend_lookup_valid),
+      .pend_lookup_ready_o (pend_lookup_ready),
+      .pend_lookup_i       (pend_lookup),
+      .pend_result_valid_o (pend_result_valid),
+      .pend_result_ready_i (pend_result_ready),
+      .pend_result_o       (pend_result),
+      .buf_cmd_valid_o     (buf_cmd_valid[BufPortAlloc]),
+      .buf_cmd_ready_i     (buf_cmd_ready[BufPortAlloc]),
+      .buf_cmd_o           (buf_cmd[BufPortAlloc]),
+      .own_valid_i         (own_valid[HandlePortAlloc]),
+      .own_ready_o         (own_ready[HandlePortAlloc]),
+      .own_handle_i        (buf_alloc_handle_i)
+  );
+
+  // Block manager
+  aqf_blkmgr u_blkmgr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .init_done_o        (blkmgr_init_done),
+      .format_start_i     (format_start),
+      .format_erase_i     (format_erase),
+      .format_busy_o      (format_busy),
+      .change_valid_i     (map_change_valid),
+      .change_ready_o     (map_change_ready),
+      .change_i           (map_change),
+      .sb_req_valid_i     (sb_req_valid),
+      .sb_req_ready_o     (sb_req_ready),
+      .sb_req_stream_i    (sb_req_stream),
+      .sb_grant_valid_o   (sb_grant_valid),
+      .sb_grant_ready_i   (sb_grant_ready),
+      .sb_grant_o         (sb_grant),
+      .sb_closed_valid_i  (sb_closed_valid),
+      .sb_closed_ready_o  (sb_closed_ready),
+      .sb_closed_i        (sb_closed),
+      .free_count_o       (free_count),
+      .erase_min_o        (erase_min),
+      .erase_max_o        (erase_max),
+      .victim_req_valid_i (victim_req_valid),
+      .victim_req_ready_o (victim_req_ready),
+      .victim_valid_o     (victim_valid),
+      .victim_ready_i     (victim_ready),
+      .victim_o           (victim),
+      .erase_req_valid_i  (gc_erase_valid),
+      .erase_req_ready_o  (gc_erase_ready),
+      .erase_req_i        (gc_erase),
+      .erase_done_valid_o (gc_erase_done_valid),
+      .erase_done_ready_i (gc_erase_done_ready),
+      .erase_done_o       (gc_erase_done),
+      .erase_refused_o    (erase_refused),
+      .die_req_valid_o    (die_req_valid[DiePortErase]),
+      .die_req_ready_i    (die_req_ready[DiePortErase]),
+      .die_req_o          (die_req[DiePortErase]),
+      .die_cpl_valid_i    (die_cpl_valid[DiePortErase]),
+      .die_cpl_ready_o    (die_cpl_ready[DiePortErase]),
+      .die_cpl_i          (die_cpl[DiePortErase]),
+      .retire_valid_i     (retire_valid),
+      .retire_ready_o     (retire_ready),
+      .retire_i           (retire),
+      .tbl_req_valid_i    (tbl_req_valid),
+      .tbl_req_ready_o    (tbl_req_ready),
+      .tbl_req_i          (tbl_req),
+      .tbl_rsp_valid_o    (tbl_rsp_valid),
+      .tbl_rsp_o          (tbl_rsp)
+  );
+
+  // Die scheduler and flash channels
+  aqf_diesched #(
+      .Ports(DiePorts)
+  ) u_diesched (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .free_count_i   (free_count),
+      .init_done_o    (diesched_init_done),
+      .drained_o      (drained),
+      .req_valid_i    (die_req_valid),
+      .req_ready_o    (die_req_ready),
+      .req_i          (die_req),
+      .cpl_valid_o    (die_cpl_valid),
+      .cpl_ready_i    (die_cpl_ready),
+      .cpl_o          (die_cpl),
+      .pend_rd_en_o   (pend_rd_en),
+      .pend_rd_addr_o (pend_rd_addr),
+      .pend_rd_data_i (pend_rd_data),
+      .fcmd_valid_o   (fcmd_valid_o),
+      .fcmd_ready_i   (fcmd_ready_i),
+      .fcmd_o         (fcmd_o),
+      .fcpl_valid_i   (fcpl_valid_i),
+      .fcpl_ready_o   (fcpl_ready_o),
+      .fcpl_i         (fcpl_i),
+      .fch_idle_i     (fch_idle_i),
+      .flash_halt_o   (flash_halt_o)
+  );
+
+  // GC engine attaches here: victims, erases, GC reads, relocation checks
+  // and swaps, GC units and the pacing credit
+  assign victim_req_valid                = 1'b0;
+  assign victim_ready                    = 1'b0;
+  assign gc_erase_valid                  = 1'b0;
+  assign gc_erase                        = '0;
+  assign gc_erase_done_ready             = 1'b1;
+  assign die_req_valid[DiePortGcRead]    = 1'b0;
+  assign die_req[DiePortGcRead]          = '0;
+  assign die_cpl_ready[DiePortGcRead]    = 1'b1;
+  assign map_req_valid[MapPortGcCheck]   = 1'b0;
+  assign map_req[MapPortGcCheck]         = '0;
+  assign map_rsp_ready[MapPortGcCheck]   = 1'b1;
+  assign map_rsp_ready[MapPortGcPlace]   = 1'b1;
+  assign gc_unit_valid                   = 1'b0;
+  assign gc_unit                         = '0;
+  assign host_pace_ok                    = 1'b1;
+  assign read_fence_flip                 = 1'b0;
+  assign buf_cmd_valid[BufPortGc]        = 1'b0;
+  assign buf_cmd[BufPortGc]              = '0;
+  assign own_ready[HandlePortGc]         = 1'b0;
+
+  // Error handler attaches here: re-issue swaps and retire requests
+  assign map_req_valid[MapPortError]     = 1'b0;
+  assign map_req[MapPortError]           = '0;
+  assign map_rsp_ready[MapPortError]     = 1'b1;
+  assign retire_valid                    = 1'b0;
+  assign retire                          = '0;
+
+  // Buffer commands, one ordered stream. Each producer keeps its own order.
+  aqf_rr_arb #(
+      .T     (buf_cmd_t),
+      .Inputs(BufPorts)
+  ) u_buf_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (buf_cmd_valid),
+      .in_ready_o (buf_cmd_ready),
+      .in_data_i  (buf_cmd),
+      .out_valid_o(buf_cmd_valid_o),
+      .out_ready_i(buf_cmd_ready_i),
+      .out_data_o (buf_cmd_o),
+      .out_index_o()
+  );
+
+  // Buffer responses: copy and zero completions go to the read router,
+  // read data to the owner named in the context
+  assign buf_done_valid = buf_rsp_valid_i &&
+                          ((buf_rsp_i.op == BufCopy) || (buf_rsp_i.op == BufZero));
+  assign buf_rsp_ready_o = buf_done_valid ? buf_done_ready : 1'b1;
+
+  // Owned handles go to the first consumer that asks, in port order
+  always_comb begin
+    own_valid = '0;
+    buf_alloc_ready_o = 1'b0;
+    for (int unsigned port = 0; port < HandlePorts; port++) begin
+      if (!buf_alloc_ready_o && own_ready[port]) begin
+        own_valid[port] = buf_alloc_valid_i;
+        buf_alloc_ready_o = 1'b1;
+      end
+    end
+  end
+
+  `AQF_ASSERT_KNOWN(core_host_cmd_ready_known, host_cmd_ready_o, clk_i, rst_n)
+  `AQF_ASSERT_KNOWN(core_host_cpl_valid_known, host_cpl_valid_o, clk_i, rst_n)
+  `AQF_ASSERT_KNOWN(core_buf_cmd_valid_known, buf_cmd_valid_o, clk_i, rst_n)
+  `AQF_ASSERT_KNOWN(core_fcmd_valid_known, fcmd_valid_o, clk_i, rst_n)
+  `AQF_ASSERT(core_closed_before_open, !ports_open |-> !host_cmd_ready_o, clk_i, rst_n)
+
+endmodule

@@ -1,0 +1,19 @@
++incdir+rtl
+rtl/aqf_pkg.sv
+rtl/aqf_ram_macro_pkg.sv
+rtl/aqf_rst_sync.sv
+rtl/aqf_fifo.sv
+rtl/aqf_rr_arb.sv
+rtl/aqf_ram_1p.sv
+rtl/aqf_ram_2p.sv
+rtl/aqf_ram_macro.sv
+rtl/aqf_regfile_macro.sv
+rtl/aqf_regs.sv
+rtl/aqf_intake.sv
+rtl/aqf_map_dram.sv
+rtl/aqf_rdroute.sv
+rtl/aqf_alloc.sv
+rtl/aqf_blkmgr.sv
+rtl/aqf_diesched.sv
+rtl/aqf_ftl_core.sv
+rtl/aqf_ftl_d.sv

@@ -1,0 +1,503 @@
+// APB4 register block. Configuration registers feed the units through
+// cfg_o, counters follow the units' pulses, and two indirect windows reach
+// the block manager's tables and the map. Read data is decoded in the APB
+// setup phase and registered, so the access phase only drives a flop.
+
+`include "aqf_assert.svh"
+
+module aqf_regs
+  import aqf_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+
+    // APB4
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    // Byte strobes and protection are not used by this register file
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [3:0]              pstrb_i,
+    input  logic [2:0]              pprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    pready_o,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pslverr_o,
+    output logic                    irq_o,
+
+    // Control
+    output cfg_t                    cfg_o,
+    input  logic                    ports_open_i,
+    output logic                    host_open_o,
+    output logic                    format_start_o,
+    output logic                    format_erase_o,
+    input  logic                    format_busy_i,
+    output logic                    quiesce_o,
+    input  logic                    quiesce_done_i,
+    output logic                    seq_load_valid_o,
+    output seq_t                    seq_load_o,
+    input  seq_t                    seq_next_i,
+
+    // Status and counters
+    input  superblock_count_t       free_count_i,
+    input  erase_count_t            erase_min_i,
+    input  erase_count_t            erase_max_i,
+    input  logic                    erase_refused_i,
+    input  logic                    host_unit_placed_i,
+    input  logic [Streams-1:0]      stream_unit_placed_i,
+    input  count_t                  nand_units_programmed_i,
+
+    // Block manager tables
+    output logic                    tbl_req_valid_o,
+    input  logic                    tbl_req_ready_i,
+    output tbl_req_t                tbl_req_o,
+    input  logic                    tbl_rsp_valid_i,
+    input  tbl_rsp_t                tbl_rsp_i,
+
+    // Map access
+    output logic                    map_req_valid_o,
+    input  logic                    map_req_ready_i,
+    output map_req_t                map_req_o,
+    input  logic                    map_rsp_valid_i,
+    output logic                    map_rsp_ready_o,
+    // Only the old entry and the applied flag come back to software
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  map_rsp_t                map_rsp_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Register offsets
+  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrGeometry0 = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrGeometry1 = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] AddrGeometry2 = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] AddrCtrl = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrCmd = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] AddrGcStart = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] AddrGcStop = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] AddrReserve = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] AddrPadTimeout = 12'h02C;
+  localparam logic [ApbAddrWidth-1:0] AddrColdLength = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] AddrSuspendHold = 12'h034;
+  localparam logic [ApbAddrWidth-1:0] AddrSuspendHoldLast = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] AddrEraseAgeLimit = 12'h03C;
+  localparam logic [ApbAddrWidth-1:0] AddrWearThreshold = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] AddrMinGoodBlocks = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] AddrMapFootprint = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] AddrPadHandle = 12'h04C;
+  localparam logic [ApbAddrWidth-1:0] AddrMapBaseLo = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] AddrMapBaseHi = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] AddrSeqNextLo = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] AddrSeqNextHi = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] AddrFreeCount = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] AddrEraseSpread = 12'h074;
+  localparam logic [ApbAddrWidth-1:0] AddrEraseRefused = 12'h078;
+  localparam logic [ApbAddrWidth-1:0] AddrHostUnitsLo = 12'h080;
+  localparam logic [ApbAddrWidth-1:0] AddrHostUnitsHi = 12'h084;
+  localparam logic [ApbAddrWidth-1:0] AddrNandUnitsLo = 12'h088;
+  localparam logic [ApbAddrWidth-1:0] AddrNandUnitsHi = 12'h08C;
+  localparam logic [ApbAddrWidth-1:0] AddrStreamUnits = 12'h090;
+  localparam logic [ApbAddrWidth-1:0] AddrTblCtrl = 12'h0C0;
+  localparam logic [ApbAddrWidth-1:0] AddrTblIndex = 12'h0C4;
+  localparam logic [ApbAddrWidth-1:0] AddrTblData = 12'h0C8;
+  localparam logic [ApbAddrWidth-1:0] AddrMapCtrl = 12'h0D0;
+  localparam logic [ApbAddrWidth-1:0] AddrMapLpn = 12'h0D4;
+  localparam logic [ApbAddrWidth-1:0] AddrMapData = 12'h0D8;
+  localparam logic [ApbAddrWidth-1:0] AddrMapExpected = 12'h0DC;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h140;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqMask = 12'h144;
+
+  localparam logic [31:0] IdValue = 32'h4151_4601;
+  localparam int unsigned IrqBits = 3;
+  localparam int unsigned IrqFormatDone = 0;
+  localparam int unsigned IrqQuiesceDone = 1;
+  localparam int unsigned IrqEraseRefused = 2;
+  localparam int unsigned StreamSlots = 4;
+
+  // Configuration and control state
+  cfg_t                       cfg_q;
+  logic                       enable_q;
+  logic                       format_erase_q;
+  logic                       format_pending_q;
+  logic                       format_seen_busy_q;
+  logic                       quiesce_q;
+  logic [15:0]                seq_hi_q;
+  logic [31:0]                erase_refused_q;
+  logic [63:0]                host_units_q;
+  logic [63:0]                nand_units_q;
+  logic [31:0]                stream_units_q[Streams];
+  logic [IrqBits-1:0]         irq_status_q;
+  logic [IrqBits-1:0]         irq_mask_q;
+  logic [IrqBits-1:0]         irq_set;
+
+  // Indirect windows
+  logic [1:0]                 tbl_table_q;
+  logic [2:0]                 tbl_word_q;
+  logic                       tbl_write_q;
+  logic                       tbl_busy_q;
+  logic                       tbl_issued_q;
+  logic [31:0]                tbl_index_q;
+  logic [31:0]                tbl_data_q;
+  logic                       map_write_q;
+  logic                       map_cas_q;
+  logic                       map_busy_q;
+  logic                       map_issued_q;
+  logic                       map_applied_q;
+  logic [31:0]                map_lpn_q;
+  logic [31:0]                map_data_q;
+  logic [31:0]                map_expected_q;
+
+  // APB decode
+  logic                       setup;
+  logic                       write_access;
+  logic                       read_mapped;
+  logic [ApbDataWidth-1:0]    read_value;
+  logic [ApbDataWidth-1:0]    prdata_q;
+  logic                       pslverr_q;
+  logic [ApbAddrWidth-1:0]    stream_offset;
+  logic                       stream_hit;
+  logic [StreamWidth-1:0]     stream_index;
+
+  assign setup        = psel_i && !penable_i;
+  assign write_access = psel_i && penable_i && pwrite_i;
+  assign pready_o     = 1'b1;
+  assign prdata_o     = prdata_q;
+  assign pslverr_o    = psel_i && penable_i && pslverr_q;
+
+  assign stream_offset = paddr_i - AddrStreamUnits;
+  assign stream_hit    = (paddr_i >= AddrStreamUnits) &&
+                         (paddr_i < AddrStreamUnits + ApbAddrWidth'(4 * StreamSlots)) &&
+                         (paddr_i[1:0] == 2'b00);
+  assign stream_index  = stream_offset[StreamWidth+1:2];
+
+  // Only the word index within the counter block is decoded
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ApbAddrWidth-1:0] stream_offset_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign stream_offset_unused = stream_offset;
+
+  // Read mux, evaluated in the setup phase
+  always_comb begin
+    read_mapped = 1'b1;
+    read_value  = '0;
+    unique case (paddr_i)
+      AddrId: read_value = IdValue;
+      AddrGeometry0: begin
+        read_value[7:0]   = 8'(Channels);
+        read_value[15:8]  = 8'(DiesPerChannel);
+        read_value[23:16] = 8'(Planes);
+        read_value[24]    = VariantC;
+      end
+      AddrGeometry1: begin
+        read_value[15:0]  = 16'(PagesPerBlock);
+        read_value[31:16] = 16'(Superblocks);
+      end
+      AddrGeometry2: read_value[7:0] = 8'(PuaWidth);
+      AddrCtrl: read_value[0] = enable_q;
+      AddrCmd: begin
+        read_value[0] = format_pending_q;
+        read_value[1] = format_erase_q;
+        read_value[2] = quiesce_q;
+      end
+      AddrStatus: begin
+        read_value[0] = ports_open_i;
+        read_value[1] = format_pending_q;
+        read_value[2] = quiesce_done_i;
+        read_value[3] = host_open_o;
+      end
+      AddrGcStart: read_value = 32'(cfg_q.gc_start);
+      AddrGcStop: read_value = 32'(cfg_q.gc_stop);
+      AddrReserve: read_value = 32'(cfg_q.reserve);
+      AddrPadTimeout: read_value = cfg_q.pad_timeout;
+      AddrColdLength: read_value = 32'(cfg_q.cold_length);
+      AddrSuspendHold: read_value = 32'(cfg_q.suspend_hold);
+      AddrSuspendHoldLast: read_value = 32'(cfg_q.suspend_hold_last);
+      AddrEraseAgeLimit: read_value = cfg_q.erase_age_limit;
+      AddrWearThreshold: read_value = 32'(cfg_q.wear_threshold);
+      AddrMinGoodBlocks: read_value = 32'(cfg_q.min_good_blocks);
+      AddrMapFootprint: read_value = 32'(cfg_q.map_footprint_limit);
+      AddrPadHandle: read_value = 32'(cfg_q.pad_handle);
+      AddrMapBaseLo: read_value = cfg_q.map_base[31:0];
+      AddrMapBaseHi: read_value = 32'(cfg_q.map_base[AxiAddrWidth-1:32]);
+      AddrSeqNextLo: read_value = seq_next_i[31:0];
+      AddrSeqNextHi: read_value = 32'(seq_next_i[SeqWidth-1:32]);
+      AddrFreeCount: read_value = 32'(free_count_i);
+      AddrEraseSpread: read_value = {erase_max_i, erase_min_i};
+      AddrEraseRefused: read_value = erase_refused_q;
+      AddrHostUnitsLo: read_value = host_units_q[31:0];
+      AddrHostUnitsHi: read_value = host_units_q[63:32];
+      AddrNandUnitsLo: read_value = nand_units_q[31:0];
+      AddrNandUnitsHi: read_value = nand_units_q[63:32];
+      AddrTblCtrl: begin
+        read_value[1:0] = tbl_table_q;
+        read_value[4:2] = tbl_word_q;
+        read_value[8]   = tbl_write_q;
+        read_value[31]  = tbl_busy_q;
+      end
+      AddrTblIndex: read_value = tbl_index_q;
+      AddrTblData: read_value = tbl_data_q;
+      AddrMapCtrl: begin
+        read_value[0]  = map_write_q;
+        read_value[1]  = map_cas_q;
+        read_value[30] = map_applied_q;
+        read_value[31] = map_busy_q;
+      end
+      AddrMapLpn: read_value = map_lpn_q;
+      AddrMapData: read_value = map_data_q;
+      AddrMapExpected: read_value = map_expected_q;
+      AddrIrqStatus: read_value = 32'(irq_status_q);
+      AddrIrqMask: read_value = 32'(irq_mask_q);
+      default: begin
+        if (stream_hit) begin
+          if (32'(stream_index) < Streams) begin
+            read_value = stream_units_q[stream_index];
+          end
+        end else begin
+          read_mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else if (setup) begin
+      prdata_q  <= pwrite_i ? '0 : read_value;
+      pslverr_q <= !read_mapped;
+    end
+  end
+
+  // Configuration registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q.map_base            <= '0;
+      cfg_q.gc_start            <= superblock_count_t'(DefaultGcStart);
+      cfg_q.gc_stop             <= superblock_count_t'(DefaultGcStop);
+      cfg_q.reserve             <= superblock_count_t'(DefaultReserve);
+      cfg_q.pad_timeout         <= 32'(DefaultPadTimeout);
+      cfg_q.cold_length         <= length_t'(DefaultColdLength);
+      cfg_q.suspend_hold        <= 16'(DefaultSuspendHold);
+      cfg_q.suspend_hold_last   <= 16'(DefaultSuspendHoldLast);
+      cfg_q.erase_age_limit     <= 32'(DefaultEraseAgeLimit);
+      cfg_q.wear_threshold      <= erase_count_t'(DefaultWearThreshold);
+      cfg_q.min_good_blocks     <= 16'(DefaultMinGoodBlocks);
+      cfg_q.map_footprint_limit <= '0;
+      cfg_q.pad_handle          <= '0;
+      enable_q                  <= 1'b0;
+      seq_hi_q                  <= '0;
+      irq_mask_q                <= '0;
+    end else if (write_access) begin
+      unique case (paddr_i)
+        AddrCtrl: enable_q <= pwdata_i[0];
+        AddrGcStart: cfg_q.gc_start <= superblock_count_t'(pwdata_i);
+        AddrGcStop: cfg_q.gc_stop <= superblock_count_t'(pwdata_i);
+        AddrReserve: cfg_q.reserve <= superblock_count_t'(pwdata_i);
+        AddrPadTimeout: cfg_q.pad_timeout <= pwdata_i;
+        AddrColdLength: cfg_q.cold_length <= length_t'(pwdata_i);
+        AddrSuspendHold: cfg_q.suspend_hold <= pwdata_i[15:0];
+        AddrSuspendHoldLast: cfg_q.suspend_hold_last <= pwdata_i[15:0];
+        AddrEraseAgeLimit: cfg_q.erase_age_limit <= pwdata_i;
+        AddrWearThreshold: cfg_q.wear_threshold <= erase_count_t'(pwdata_i);
+        AddrMinGoodBlocks: cfg_q.min_good_blocks <= pwdata_i[15:0];
+        AddrMapFootprint: cfg_q.map_footprint_limit <= superblock_count_t'(pwdata_i);
+        AddrPadHandle: cfg_q.pad_handle <= handle_t'(pwdata_i);
+        AddrMapBaseLo: cfg_q.map_base[31:0] <= {pwdata_i[31:5], 5'b0};
+        AddrMapBaseHi: cfg_q.map_base[AxiAddrWidth-1:32] <= pwdata_i[AxiAddrWidth-33:0];
+        AddrSeqNextHi: seq_hi_q <= pwdata_i[15:0];
+        AddrIrqMask: irq_mask_q <= pwdata_i[IrqBits-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  assign cfg_o       = cfg_q;
+  assign host_open_o = enable_q && ports_open_i;
+
+  // Sequence number load
+  assign seq_load_valid_o = write_access && (paddr_i == AddrSeqNextLo);
+  assign seq_load_o       = {seq_hi_q, pwdata_i};
+
+  // Format and quiesce commands
+  assign format_start_o = write_access && (paddr_i == AddrCmd) && pwdata_i[0] &&
+                          !format_pending_q;
+  assign format_erase_o = format_start_o ? pwdata_i[1] : format_erase_q;
+  assign quiesce_o      = quiesce_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      format_pending_q   <= 1'b0;
+      format_seen_busy_q <= 1'b0;
+      format_erase_q     <= 1'b0;
+      quiesce_q          <= 1'b0;
+    end else begin
+      if (format_start_o) begin
+        format_pending_q   <= 1'b1;
+        format_seen_busy_q <= 1'b0;
+        format_erase_q     <= pwdata_i[1];
+      end else if (format_pending_q) begin
+        if (format_busy_i) begin
+          format_seen_busy_q <= 1'b1;
+        end else if (format_seen_busy_q) begin
+          format_pending_q <= 1'b0;
+        end
+      end
+
+      if (write_access && (paddr_i == AddrCmd) && pwdata_i[2]) begin
+        quiesce_q <= 1'b1;
+      end else if (quiesce_q && quiesce_done_i) begin
+        quiesce_q <= 1'b0;
+      end
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_units_q    <= '0;
+      nand_units_q    <= '0;
+      erase_refused_q <= '0;
+      for (int unsigned stream = 0; stream < Streams; stream++) begin
+        stream_units_q[stream] <= '0;
+      end
+    end else begin
+      if (host_unit_placed_i) begin
+        host_units_q <= host_units_q + 64'd1;
+      end
+      nand_units_q <= nand_units_q + 64'(nand_units_programmed_i);
+      if (erase_refused_i) begin
+        erase_refused_q <= erase_refused_q + 32'd1;
+      end
+      for (int unsigned stream = 0; stream < Streams; stream++) begin
+        if (stream_unit_placed_i[stream]) begin
+          stream_units_q[stream] <= stream_units_q[stream] + 32'd1;
+        end
+      end
+    end
+  end
+
+  // Interrupts
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqFormatDone]   = format_pending_q && format_seen_busy_q && !format_busy_i;
+    irq_set[IrqQuiesceDone]  = quiesce_q && quiesce_done_i;
+    irq_set[IrqEraseRefused] = erase_refused_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+    end else begin
+      if (write_access && (paddr_i == AddrIrqStatus)) begin
+        irq_status_q <= (irq_status_q & ~pwdata_i[IrqBits-1:0]) | irq_set;
+      end else begin
+        irq_status_q <= irq_status_q | irq_set;
+      end
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_mask_q);
+
+  // Block manager table window
+  assign tbl_req_valid_o         = tbl_busy_q && !tbl_issued_q;
+  assign tbl_req_o.table_id      = table_e'(tbl_table_q);
+  assign tbl_req_o.index         = superblock_t'(tbl_index_q);
+  assign tbl_req_o.word          = tbl_word_q;
+  assign tbl_req_o.write         = tbl_write_q;
+  assign tbl_req_o.wdata         = tbl_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_table_q  <= '0;
+      tbl_word_q   <= '0;
+      tbl_write_q  <= 1'b0;
+      tbl_busy_q   <= 1'b0;
+      tbl_issued_q <= 1'b0;
+      tbl_index_q  <= '0;
+      tbl_data_q   <= '0;
+    end else begin
+      if (tbl_busy_q) begin
+        if (tbl_req_valid_o && tbl_req_ready_i) begin
+          tbl_issued_q <= 1'b1;
+        end
+        if (tbl_rsp_valid_i && (tbl_issued_q || tbl_req_ready_i)) begin
+          tbl_busy_q   <= 1'b0;
+          tbl_issued_q <= 1'b0;
+          if (!tbl_write_q) begin
+            tbl_data_q <= tbl_rsp_i.rdata;
+          end
+        end
+      end else if (write_access) begin
+        unique case (paddr_i)
+          AddrTblCtrl: begin
+            tbl_table_q <= pwdata_i[1:0];
+            tbl_word_q  <= pwdata_i[4:2];
+            tbl_write_q <= pwdata_i[8];
+            tbl_busy_q  <= pwdata_i[31];
+          end
+          AddrTblIndex: tbl_index_q <= pwdata_i;
+          AddrTblData: tbl_data_q <= pwdata_i;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Map window
+  assign map_req_valid_o     = map_busy_q && !map_issued_q;
+  assign map_req_o.op        = map_cas_q ? MapCas : (map_write_q ? MapUpdate : MapLookup);
+  assign map_req_o.lpn       = lpn_t'(map_lpn_q);
+  assign map_req_o.new_entry = map_data_q;
+  assign map_req_o.expected  = map_expected_q;
+  assign map_req_o.ctx       = '0;
+  assign map_rsp_ready_o     = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_write_q    <= 1'b0;
+      map_cas_q      <= 1'b0;
+      map_busy_q     <= 1'b0;
+      map_issued_q   <= 1'b0;
+      map_applied_q  <= 1'b0;
+      map_lpn_q      <= '0;
+      map_data_q     <= '0;
+      map_expected_q <= '0;
+    end else begin
+      if (map_busy_q) begin
+        if (map_req_valid_o && map_req_ready_i) begin
+          map_issued_q <= 1'b1;
+        end
+        if (map_rsp_valid_i) begin
+          map_busy_q    <= 1'b0;
+          map_issued_q  <= 1'b0;
+          map_data_q    <= map_rsp_i.old_entry;
+          map_applied_q <= map_rsp_i.applied;
+        end
+      end else if (write_access) begin
+        unique case (paddr_i)
+          AddrMapCtrl: begin
+            map_write_q <= pwdata_i[0];
+            map_cas_q   <= pwdata_i[1];
+            map_busy_q  <= pwdata_i[31];
+          end
+          AddrMapLpn: map_lpn_q <= pwdata_i;
+          AddrMapData: map_data_q <= pwdata_i;
+          AddrMapExpected: map_expected_q <= pwdata_i;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  `AQF_ASSERT_HANDSHAKE(regs_tbl_req, tbl_req_valid_o, tbl_req_ready_i, tbl_req_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(regs_map_req, map_req_valid_o, map_req_ready_i, map_req_o, clk_i, rst_ni)
+  `AQF_ASSERT(regs_tbl_rsp_expected, tbl_rsp_valid_i |-> tbl_busy_q, clk_i, rst_ni)
+  `AQF_ASSERT(regs_map_rsp_expected, map_rsp_valid_i |-> map_busy_q, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(regs_irq_known, irq_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(regs_pslverr_known, pslverr_o, clk_i, rst_ni)
+
+endmodule
