@@ -32,7 +32,7 @@ UNIT_TARGETS :=
 TOP_TARGETS  :=
 ALL_TESTS    :=
 
-.PHONY: all lint elab test test-run model clean
+.PHONY: all lint elab test test-run model mutants clean
 
 all: lint test elab
 
@@ -45,6 +45,25 @@ test:
 	dv/bin/summarize $(RESULTS) dv/known_failures.txt $(ALL_TESTS)
 
 test-run: $(UNIT_TARGETS) $(TOP_TARGETS)
+
+# Verilator -Wall and slang on each shipped build
+lint:
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(RTL_D_F) $(MACRO_SIM) \
+	  --top-module aqf_ftl_d
+	$(SLANG) -q -f $(RTL_D_F) $(MACRO_SIM) --top aqf_ftl_d
+
+# Yosys elaboration of each shipped build at full size
+elab:
+	mkdir -p $(BUILD)/elab
+	ELAB_TOP=aqf_ftl_d ELAB_FILELIST=$(RTL_D_F) \
+	  $(YOSYS) -q -l $(BUILD)/elab/aqf_ftl_d.log -c syn/elab.tcl
+	@grep -q "Number of cells" $(BUILD)/elab/aqf_ftl_d.log || \
+	  { echo "elab: no statistics in the log"; exit 1; }
+	@echo "elab: aqf_ftl_d clean"
+
+# Planted one-line faults, each run against its catching test
+mutants:
+	dv/mutants/run_mutants
 
 model:
 	$(MAKE) -C model

@@ -1,0 +1,184 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who saw only the
+requirements and the plan. They worked concrete cases through it (operations
+meeting on the same state, full queues, errors and resets in mid-operation)
+and recomputed its budgets. A second reading of the plan added the cases
+numbered R1 to R6. Each row gives the failing case, its severity, the fix
+taken into the design or the reason for none, and the test or run that
+covers it. A row whose test is not written yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - GC stops above the stop watermark while the credit balance is below
+       the window. Nothing adds credit again and host writes hang.
+     - critical
+     - Pacing applies only while GC collects for space. The balance is
+       cleared when a victim's count reaches zero and when GC stops.
+     - Not written yet: the GC engine is not built.
+   * - 2
+     - A wear-leveling victim or a victim near all valid has V equal to U.
+       GC adds no credit, so host writes stop with free superblocks left.
+     - major
+     - Wear-leveling victims are collected only at or above the start
+       watermark and are not paced. Near-all-valid victims slow the host in
+       proportion but never to zero.
+     - Not written yet: the GC engine is not built.
+   * - 3
+     - The first 64 live entries take every relocation slot and the 65th
+       check result blocks the map output, stalling the swaps that would
+       free slots.
+     - critical
+     - A relocation slot is reserved before each check and freed at once for
+       a dead entry. Every map requester reserves its result space at issue.
+     - Result reservation: ``unit_map_random``. Slot reservation: not
+       written yet, the GC engine is not built.
+   * - 4
+     - Programs keep every die busy, erases wait as the lowest class and the
+       reserve empties.
+     - major
+     - An erase goes ahead of programs after an age limit, or whenever the
+       free count is at or below the start watermark. At most two programs
+       per die and stream are queued.
+     - ``unit_diesched_directed`` (erase aging and the free-count rule).
+       The write run at the reserve floor is not written yet.
+   * - 5
+     - Reads reach a die every 150 cycles during a 1,000-cycle program. Four
+       reads use the four suspends and the fifth waits about 400 cycles.
+     - critical (both rules are required)
+     - The fourth window uses a longer hold. Reads that meet an operation
+       already suspended 4 times are reported apart from the maximum and
+       99.99th percentile, and a missed bound is a known issue.
+     - ``unit_diesched_directed`` (cap of 4, no window for GC reads). The
+       read-wait run and the formal proof are not written yet.
+   * - 6
+     - /C: a segment copied for write-back is evicted before its program
+       passes, a miss loads the old translation page, and an update after
+       the copy is lost.
+     - critical
+     - Segments in a write-back stay pinned until the directory changes at
+       program pass. An update after the copy bumps a generation and keeps
+       the segment dirty. One write-back per translation page.
+     - Not written yet: the /C map engine is not built.
+   * - 7
+     - /C at full size: each relocated unit costs about four map units, one
+       data victim needs about 4.5 superblocks and the reserve empties.
+     - critical
+     - A second GC victim context for map superblocks runs whenever closed
+       map superblocks exceed a limit. Map units count as GC units in the
+       pacing and may use the reserve.
+     - Not written yet: the /C map engine is not built.
+   * - 8
+     - A program fails on one plane, the open superblock's plane mask still
+       includes it, later word lines land in the retired block and its count
+       never reaches zero.
+     - major
+     - The retired block's bit is cleared in the open superblock's mask
+       before the die's next word line, and placement on that die waits.
+     - Not written yet: the error handler is not built.
+   * - 9
+     - Reset arrives while a program and an AXI miss are outstanding. After
+       the sweep an old completion matches a new command id, and a stale R
+       beat fills a new miss slot.
+     - major
+     - The AXI port shares the block's reset. After reset the block
+       discards flash completions until every channel reports idle.
+     - ``reset_mid_traffic``, ``unit_diesched_directed`` (reset drain).
+   * - 10
+     - With 64 superblocks of 16 pages the LPN space does not fit beside the
+       reserve and open streams, and with 64 pages the garbage left is too
+       small to measure write amplification.
+     - major
+     - The write-amplification run uses at least 256 superblocks of 64-page
+       blocks.
+     - Not written yet: the write-amplification run needs the GC engine.
+   * - 11
+     - GC map checks take every miss slot or fill the write-back buffer, so
+       a host miss waits an extra round trip and a hit overruns 16 cycles.
+     - major
+     - Eight slots are kept for host operations, the write-back buffer has
+       32 lines, fill replays alternate with new requests, and misses to a
+       fully pending set are counted.
+     - ``unit_map_random`` (slot reservation). ``latency_hit`` and
+       ``latency_miss`` without GC; the run with GC active is not written
+       yet.
+   * - 12
+     - One-port macros without write masks need a read and a write for
+       every update, halving the update rate.
+     - major
+     - The data array is sliced by entry into eight banks with write
+       buffers and forwarding. Valid, dirty and replacement bits are in
+       flops.
+     - ``unit_map_directed`` (back-to-back updates and lookups). Synthesis
+       of the full-size design is not run yet.
+   * - 13
+     - With 256 tags and few test dies the dies limit the read rate, so a
+       small test reports a miss against correct logic.
+     - major
+     - The read-throughput run uses all 64 dies with a tR of 1,500 cycles.
+     - ``read_rate`` (perf build).
+   * - R1
+     - Line L is evicted dirty (write-back 1, ID 3), reloaded from the
+       write-back buffer, updated and evicted again (write-back 2, ID 7)
+       before write-back 1 is acknowledged. AXI may apply the two writes in
+       either order and DRAM ends with the old line.
+     - critical
+     - A line's second write-back is held in the buffer until the first is
+       acknowledged, and a fill matching two buffered copies takes the newer.
+     - ``unit_map_directed`` (two write-backs of one line, the DRAM model
+       completing them out of order).
+   * - R2
+     - A GC-relocated unit is placed in a partly filled program, the
+       victim's count reaches zero and it is erased. A reset then drops the
+       pending program, so the only copy of flushed data is gone.
+     - critical
+     - A victim is erased only after every unit relocated out of it has
+       been programmed successfully. GC may start the next victim meanwhile.
+     - Not written yet: the GC engine is not built. The rule is in the
+       interface specification.
+   * - R3
+     - Sequence numbers restart at reset. After a power cycle a new write
+       gets a lower number than the old copy on NAND, and the next rebuild
+       picks the old data.
+     - critical
+     - ``SEQ_NEXT`` loads the counter. Firmware loads it above every number
+       found on NAND before it opens the host port.
+     - Not written yet: a top-level test that loads ``SEQ_NEXT`` after a
+       reset and checks the spare numbers.
+   * - R4
+     - After a program fail the scrub reads units of word lines placed but
+       not yet programmed, marking good data lost, or waits for a
+       retirement that waits for the scrub, deadlocking the GC stream.
+     - major
+     - On the fail status the block's plane-mask bit is cleared at once.
+       Programs already placed on the block finish, then the whole buffered
+       summary is scrubbed, then the block is retired.
+     - Not written yet: the error handler is not built. The rule is in the
+       test plan.
+   * - R5
+     - A victim's summary page is unreadable, so its live units cannot be
+       found, its count never reaches zero and GC stops for good. Summaries
+       of superblocks open at a reset were never programmed at all.
+     - major
+     - When a summary is unreadable, GC reads the block's units and takes
+       the LPNs from their spares. Live units that remain are found by a
+       sweep of the map and swapped to lost.
+     - Not written yet: the GC engine is not built.
+   * - R6
+     - Reset arrives while a die holds a suspended program, or halfway
+       through a program's unit beats. The channel never goes idle, or the
+       sequencer takes the next header as a unit beat.
+     - major
+     - ``flash_halt_o`` tells the sequencers that the block is in reset.
+       They drop a partly received command, resume and finish suspended
+       operations, and report idle only when nothing is in flight.
+     - ``reset_sequencer``.
