@@ -383,7 +383,10 @@ die whose program or erase it has suspended. It suspends an operation at most
      - Spare contents of a read unit
 
 Every read, program and erase gets one completion with its final status.
-Suspend and resume are acknowledged with status suspended and resumed.
+Suspend and resume are acknowledged with status suspended and resumed. A
+suspend that reaches a die whose operation has already ended is dropped
+without an answer, and the operation's completion is then its only answer.
+Each die's completions come back in the order its operations end.
 
 Reset and the sequencers. ``flash_halt_o`` is high from reset until the
 block has seen every ``fch_idle_i`` high together after the sweep. While it

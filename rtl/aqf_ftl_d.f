@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/aqf_pkg.sv
+rtl/aqf_diesched_pkg.sv
 rtl/aqf_ram_macro_pkg.sv
 rtl/aqf_rst_sync.sv
 rtl/aqf_fifo.sv
@@ -14,6 +15,10 @@ rtl/aqf_map_dram.sv
 rtl/aqf_rdroute.sv
 rtl/aqf_alloc.sv
 rtl/aqf_blkmgr.sv
+rtl/aqf_diesched_pool.sv
+rtl/aqf_diesched_lists.sv
+rtl/aqf_diesched_die.sv
+rtl/aqf_diesched_chan.sv
 rtl/aqf_diesched.sv
 rtl/aqf_ftl_core.sv
 rtl/aqf_ftl_d.sv

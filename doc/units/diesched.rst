@@ -1,0 +1,197 @@
+Die scheduler
+=============
+
+The die scheduler (``aqf_diesched``) holds every flash request of the block
+until its die can take it, issues it on the die's channel as command beats,
+and returns the completion to the port that enqueued it. Requests wait in a
+shared pool of ``Descriptors`` entries (1,024 at full size, 64 in the small
+test build). Each die has five queues, one per class, kept as linked lists
+through the pool, and the descriptor index is the flash command id.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``aqf_diesched``
+     - Enqueue arbitration, descriptor RAM, shared descriptor read port,
+       erase urgency, descriptor release, completion ports, channel drain
+   * - ``aqf_diesched_pool``
+     - Free list of descriptor ids (ring in RAM, two prefetched ids)
+   * - ``aqf_diesched_lists``
+     - Head, tail and non-empty flag of every die and class queue (flops),
+       next pointers (RAM)
+   * - ``aqf_diesched_chan``
+     - One per channel: die selection, command register, beat engine,
+       completion matching
+   * - ``aqf_diesched_die``
+     - One per die: operation state, suspend count and hold timer, and the
+       die's next request to its channel
+
+Enqueue
+-------
+
+One request is accepted per cycle over all ports. The host-read port (port
+0) wins unless it also won the previous cycle while another port waited, so
+a host read waits at most one cycle for another port, and the other four
+ports share the rest round-robin. A request is accepted only when a free
+descriptor is prefetched, so ``req_ready_o`` falls when the pool is empty.
+Every ready stays low until the free-list sweep (``Descriptors`` cycles after
+reset) has ended and the channels have drained.
+
+In the cycle after the handshake the request is written to the descriptor
+RAM and appended to the queue of its die and class. Its class comes from
+``cls``, and its completion goes back to the enqueuing port, whatever the
+class. The queue is non-empty, and the request can be picked, two cycles
+after the handshake.
+
+Choosing the next operation
+---------------------------
+
+A die runs one read, program or erase at a time. An idle die takes the head
+of its first non-empty queue in this order:
+
+#. host read
+#. GC read
+#. erase, when it is urgent
+#. host program
+#. GC program
+#. erase
+
+An erase is urgent when the one at the head of the die's erase queue has
+waited more than ``erase_age_limit`` cycles since it was appended, or when
+``free_count_i`` is at or below ``gc_start``. Within one class the queue is
+first in, first out.
+
+Each die registers its choice every cycle, and the channel picks one die
+round-robin among those with a choice. A pick is dropped in the cycle after
+any change of the die's state, so it always reflects the state of the cycle
+before. The channel then asks for the descriptor through the one read port
+that all channels share, host reads first, then round-robin over channels.
+The descriptor arrives a cycle later and becomes the command register, and
+the beat engine sends it when the previous command has left.
+
+Commands
+--------
+
+A command is a header beat followed by exactly ``count`` unit beats, with
+nothing in between.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - ``count``
+     - Unit beats
+   * - Read
+     - 1
+     - ``to_host`` and ``handle`` of the request, ``lpn`` and ``seq`` zero
+   * - Program
+     - ``count`` of the request
+     - From the pending-program table, one read per unit
+   * - Erase, suspend, resume
+     - 0
+     - None
+
+For a program the engine reads the pending-program table at
+``{stream, die, slot, unit}``, where stream and slot are the
+``pending_ref_t`` in the low bits of the request's ``handle``. The data is
+taken in the cycle after ``pend_rd_en_o``. A read is issued only when the
+three-entry beat FIFO has room for its data, which keeps one beat per cycle
+on the channel while it is ready. Suspend and resume carry the running
+operation's id in ``cmd_id``, the die, and zero in every other field.
+
+Completions
+-----------
+
+A completion is matched by die and ``cmd_id`` against the die's running
+operation and its window read, which each die keeps with its port and
+``ctx`` in flops. A read, program or erase completion frees the descriptor,
+ends the operation and goes to its port with ``cls``, the full die number,
+``ctx``, and ``status``, ``fail_planes``, ``lpn`` and ``seq`` of the flash
+completion. Suspended and resumed acknowledgements only move the die's
+state. Each channel takes one completion per cycle into a two-entry FIFO. A
+completion whose port is not ready holds back the later completions of its
+own channel and nothing else. Released ids pass a two-entry FIFO per channel
+and go back to the free list at one per cycle.
+
+Suspend and resume
+------------------
+
+When a host read is queued at a die that runs a program or erase, the die
+sends ``FlashSuspend`` if that operation has been suspended fewer than four
+times. After ``FlashSuspended`` the die is in a suspend window and issues
+the queued host reads one at a time, each after the completion of the one
+before. Nothing else is issued to the die in a window, and a GC read never
+opens one. Once no host read has been queued or running for
+``suspend_hold`` cycles (``suspend_hold_last`` in the fourth window) the die
+sends ``FlashResume``, and after ``FlashResumed`` the operation runs again. A
+host read that arrives after the fourth window waits until the operation
+completes. The suspend count is reset when the die starts a new operation
+and is asserted never to exceed four.
+
+The operation can finish while a suspend is on its way. The sequencer then
+sends the operation's completion and drops the suspend without an answer,
+and the die goes idle. Note that a host read that arrives in the cycle the
+resume is chosen waits for the next suspend.
+
+Reset and drain
+---------------
+
+The sequencers are not reset with the block. After reset ``flash_halt_o`` is
+high and ``drained_o`` low. Every flash completion is accepted and dropped,
+and no command is issued. In the cycle after every ``fch_idle_i`` has been
+high together, ``flash_halt_o`` falls and ``drained_o`` rises. While
+``flash_halt_o`` is high a sequencer must drop any partly received command,
+resume every suspended operation and let it finish, and report idle only when
+nothing is in flight, so that no completion of an old command can match a new
+command with the same id.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Enqueue handshake to the request in its die queue
+     - 2
+   * - Enqueue handshake to the header beat of a host read at an idle die,
+       idle channel, no other channel asking for the read port
+     - 8
+   * - Extra wait for the shared read port
+     - up to one cycle per other channel with a host read waiting
+
+Both figures were measured by ``unit_diesched_directed``.
+
+Unit testbench
+--------------
+
+``dv/unit/diesched/tb_diesched.sv`` drives all five ports with random
+requests and backpressure on every output, and models a sequencer per
+channel with dies that have tR, tPROG, tBERS and suspend and resume latency
+in cycles. The dies keep running through a reset. The testbench checks the
+command framing and every beat against the request and the pending table,
+one operation per die and host reads only in a window, the class order, the
+erase age and free-count rules, the suspend count, that each suspend has a
+host read queued behind it, the resume hold, completion routing with every
+field, and the drain after reset. Run it with
+``make test-unit-diesched BUILD=build/diesched``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``unit_diesched_directed``
+     - Latency, class order behind an erase, GC read during a program,
+       four suspends and a read that meets the fifth, erase by age and by
+       free count, pool full, reset with suspended programs
+   * - ``unit_diesched_random``
+     - 2,100 random requests on all ports in three phases with two resets
+       in mid-traffic, 5% flash failures and a changing free count
+
+The class-order check only flags a request that was already queued when the
+die became free and was then passed by a lower class, because the exact cycle
+of each choice is internal.

@@ -1,0 +1,1058 @@
+// Unit testbench of the die scheduler with a behavioral sequencer and die model
+
+`timescale 1ns / 1ps
+
+module tb_diesched;
+  import aqf_pkg::*;
+
+  localparam int unsigned Ports = 5;
+  localparam int unsigned IdentWidth = SuperblockWidth + PageWidth + UnitWidth;
+  localparam int unsigned Idents = 1 << IdentWidth;
+  localparam longint unsigned Watchdog = 400000;
+
+  // Die model states
+  localparam int DsIdle = 0;
+  localparam int DsBusy = 1;
+  localparam int DsSuspending = 2;
+  localparam int DsSuspended = 3;
+  localparam int DsResuming = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1.5 clk = ~clk;
+
+  cfg_t                             cfg;
+  superblock_count_t                free_count;
+  logic                             init_done;
+  logic                             drained;
+  logic              [   Ports-1:0] req_valid;
+  logic              [   Ports-1:0] req_ready;
+  die_req_t                         req         [   Ports];
+  logic              [   Ports-1:0] cpl_valid;
+  logic              [   Ports-1:0] cpl_ready;
+  die_cpl_t                         cpl         [   Ports];
+  logic              [Channels-1:0] pend_rd_en;
+  pending_addr_t                    pend_rd_addr[Channels];
+  pending_unit_t                    pend_rd_data[Channels];
+  logic              [Channels-1:0] fcmd_valid;
+  logic              [Channels-1:0] fcmd_ready;
+  flash_beat_t                      fcmd        [Channels];
+  logic              [Channels-1:0] fcpl_valid;
+  logic              [Channels-1:0] fcpl_ready;
+  flash_cpl_t                       fcpl        [Channels];
+  logic              [Channels-1:0] fch_idle;
+  logic                             flash_halt;
+
+  aqf_diesched #(
+      .Ports(Ports)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .free_count_i  (free_count),
+      .init_done_o   (init_done),
+      .drained_o     (drained),
+      .req_valid_i   (req_valid),
+      .req_ready_o   (req_ready),
+      .req_i         (req),
+      .cpl_valid_o   (cpl_valid),
+      .cpl_ready_i   (cpl_ready),
+      .cpl_o         (cpl),
+      .pend_rd_en_o  (pend_rd_en),
+      .pend_rd_addr_o(pend_rd_addr),
+      .pend_rd_data_i(pend_rd_data),
+      .fcmd_valid_o  (fcmd_valid),
+      .fcmd_ready_i  (fcmd_ready),
+      .fcmd_o        (fcmd),
+      .fcpl_valid_i  (fcpl_valid),
+      .fcpl_ready_o  (fcpl_ready),
+      .fcpl_i        (fcpl),
+      .fch_idle_i    (fch_idle),
+      .flash_halt_o  (flash_halt)
+  );
+
+  // Test controls
+  string  test_name;
+  int     seed;
+  longint cycle;
+  int     errors;
+  int     ready_pct;
+  int     cpl_ready_pct;
+  int     fcpl_pct;
+  int     valid_pct;
+  int     t_read;
+  int     t_prog;
+  int     t_erase;
+  int     t_suspend;
+  int     t_resume;
+  int     fail_pct;
+
+  function automatic void error(string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  // Requests
+  typedef struct {
+    int       port;
+    die_req_t req;
+    longint   hs;
+    bit       accepted;
+    bit       issued;
+    bit       done;
+    bit       killed;
+    bit       want_valid;
+    int       suspends;
+    die_cpl_t expected;
+    int       ident;
+    longint   issue_at;
+    longint   done_at;
+  } rec_t;
+
+  rec_t          recs               [int];
+  int            next_serial;
+  int            ident_owner        [int];
+  int            next_ident;
+  int            send_q             [   Ports] [      $];
+  int            queued             [    Dies] [Classes] [$];
+  int            outstanding;
+  int            accepted_total;
+  int            completed_total;
+
+  // Die model
+  int            ds_state           [    Dies];
+  int            ds_serial          [    Dies];
+  int            ds_cmd             [    Dies];
+  int            ds_class           [    Dies];
+  int            ds_left            [    Dies];
+  int            ds_timer           [    Dies];
+  int            ds_suspends        [    Dies];
+  bit            ds_win             [    Dies];
+  int            ds_win_serial      [    Dies];
+  int            ds_win_cmd         [    Dies];
+  int            ds_win_left        [    Dies];
+  int            ds_last_cmd        [    Dies];
+  longint        ds_free_at         [    Dies];
+  longint        ds_busy_end        [    Dies];
+  longint        ds_prev_susp_end   [    Dies];
+  int            issue_log          [    Dies] [      $];
+
+  // Channel model
+  flash_cpl_t    cplq               [Channels] [      $];
+  bit            hdr_open           [Channels];
+  flash_header_t cur_hdr            [Channels];
+  flash_unit_t   cur_units          [Channels] [      $];
+  bit            presenting         [   Ports];
+  bit            cpl_presenting     [Channels];
+
+  // Coverage and measurements
+  int            cov_suspends;
+  int            cov_windows_full;
+  int            cov_read_met_cap;
+  int            cov_erase_aged;
+  int            cov_erase_free_low;
+  int            cov_pool_full;
+  int            cov_reset_discards;
+  int            cov_resets;
+  int            cov_stale_suspend;
+  longint        lat_first_header;
+  longint        lat_visible;
+  int            read_met_cap_serial[       $];
+
+  // Free count history
+  longint        free_low_since;
+  longint        last_free_low;
+
+  function automatic pending_unit_t pend_value(pending_addr_t addr, int channel);
+    pending_unit_t value;
+    value.handle = handle_t'(addr * 37 + channel * 11 + 5);
+    value.lpn    = host_lpn_t'(addr * 32'h9E37 + channel);
+    value.seq    = seq_t'({addr, 8'(channel), 16'hBEEF});
+    return value;
+  endfunction
+
+  function automatic int ident_of(superblock_t block, page_t page, unit_t unit);
+    return int'({block, page, unit});
+  endfunction
+
+  function automatic op_class_e class_of(int c);
+    return op_class_e'(c);
+  endfunction
+
+  function automatic bit is_long(int c);
+    return (c == ClassHostProg) || (c == ClassGcProg) || (c == ClassErase);
+  endfunction
+
+  // New request into a port's send queue
+  function automatic int make_request(int port, op_class_e cls, int die, int count);
+    rec_t r;
+    int   serial;
+    int   ident;
+    serial = next_serial++;
+    do begin
+      ident      = next_ident;
+      next_ident = (next_ident + 1) % Idents;
+    end while (ident_owner.exists(
+        ident
+    ));
+    ident_owner[ident] = serial;
+    r = '{
+        port: port,
+        req: '0,
+        hs: 0,
+        accepted: 0,
+        issued: 0,
+        done: 0,
+        killed: 0,
+        want_valid: 0,
+        suspends: 0,
+        expected: '0,
+        ident: ident,
+        issue_at: 0,
+        done_at: 0
+    };
+    r.req.cls = cls;
+    r.req.die = die_t'(die);
+    {r.req.block, r.req.page, r.req.unit} = IdentWidth'(ident);
+    r.req.planes = plane_mask_t'($urandom_range(1, (1 << Planes) - 1));
+    r.req.ctx = die_ctx_t'(serial);
+    if (cls == ClassHostProg || cls == ClassGcProg) begin
+      r.req.count   = count_t'(count);
+      r.req.to_host = 1'b0;
+      r.req.handle  = handle_t'($urandom_range(0, 15));
+    end else if (cls == ClassErase) begin
+      r.req.count  = '0;
+      r.req.handle = '0;
+    end else begin
+      r.req.count   = count_t'(1);
+      r.req.to_host = (cls == ClassHostRead) && (port == 0);
+      r.req.handle  = handle_t'($urandom);
+    end
+    recs[serial] = r;
+    send_q[port].push_back(serial);
+    return serial;
+  endfunction
+
+  function automatic int random_count();
+    return $urandom_range(1, UnitsPerProgram);
+  endfunction
+
+  // Drop every request the block held, at reset
+  function automatic void kill_outstanding();
+    foreach (recs[s]) begin
+      if (recs[s].accepted && !recs[s].done && !recs[s].killed) begin
+        recs[s].killed = 1'b1;
+        if (ident_owner.exists(recs[s].ident) && ident_owner[recs[s].ident] == s) begin
+          ident_owner.delete(recs[s].ident);
+        end
+        outstanding--;
+      end
+    end
+    for (int d = 0; d < Dies; d++) begin
+      for (int c = 0; c < Classes; c++) begin
+        queued[d][c].delete();
+      end
+    end
+  endfunction
+
+  // Class order check at an issue from an idle die
+  task automatic check_priority(int die, int cls, int serial, longint now);
+    longint freed;
+    bit     erase_urgent_sure;
+    bit     erase_calm_sure;
+    freed = ds_free_at[die];
+    if (queued[die][cls].size() == 0 || queued[die][cls][0] != serial) begin
+      error($sformatf("die %0d class %0d issued serial %0d out of queue order", die, cls, serial));
+    end
+    for (int h = 0; h < Classes; h++) begin
+      foreach (queued[die][h][i]) begin
+        int     other;
+        longint waited_since;
+        other = queued[die][h][i];
+        waited_since = recs[other].hs;
+        if (waited_since + 2 > freed || other == serial) continue;
+        if (h == ClassErase && (cls == ClassHostProg || cls == ClassGcProg)) begin
+          erase_urgent_sure = ((freed - waited_since) > longint'(cfg.erase_age_limit) + 2) ||
+              (free_low_since >= 0 && free_low_since + 3 <= freed);
+          if (erase_urgent_sure) begin
+            error($sformatf("die %0d issued class %0d while erase %0d was urgent", die, cls, other
+                  ));
+          end
+        end else if (cls == ClassErase && (h == ClassHostProg || h == ClassGcProg)) begin
+          erase_calm_sure = ((now - recs[serial].hs) + 2 < longint'(cfg.erase_age_limit)) &&
+              (last_free_low + 3 < freed);
+          if (erase_calm_sure) begin
+            error($sformatf("die %0d issued an erase that was not urgent ahead of class %0d", die, h
+                  ));
+          end
+        end else if (h < cls && !(cls == ClassErase && h >= ClassHostProg)) begin
+          error($sformatf(
+                "die %0d issued class %0d while class %0d serial %0d waited since %0d (free at %0d)",
+                die,
+                cls,
+                h,
+                other,
+                waited_since,
+                freed
+                ));
+        end
+      end
+    end
+    if (cls == ClassErase) begin
+      if ((now - recs[serial].hs) > longint'(cfg.erase_age_limit)) cov_erase_aged++;
+      if (last_free_low + 3 >= freed) cov_erase_free_low++;
+    end
+  endtask
+
+  // A complete command reached the die model
+  task automatic dispatch(int channel, flash_header_t hdr, flash_unit_t beats[$], longint now);
+    int   die;
+    int   serial;
+    rec_t r;
+    die = int'(hdr.die) * Channels + channel;
+    if (hdr.op == FlashSuspend) begin
+      bit hr_waiting;
+      hr_waiting = 1'b0;
+      foreach (queued[die][ClassHostRead][i]) begin
+        if (recs[queued[die][ClassHostRead][i]].hs < now) hr_waiting = 1'b1;
+      end
+      if (!hr_waiting) error($sformatf("suspend at die %0d with no host read queued", die));
+      if (ds_state[die] == DsIdle && int'(hdr.cmd_id) == ds_last_cmd[die]) begin
+        cov_stale_suspend++;
+        return;
+      end
+      if (ds_state[die] != DsBusy || int'(hdr.cmd_id) != ds_cmd[die]) begin
+        error($sformatf(
+              "suspend at die %0d id %0d in state %0d running id %0d",
+              die,
+              hdr.cmd_id,
+              ds_state[die],
+              ds_cmd[die]
+              ));
+        return;
+      end
+      if (!is_long(ds_class[die])) error($sformatf("suspend of a read at die %0d", die));
+      ds_suspends[die]++;
+      if (recs.exists(ds_serial[die])) recs[ds_serial[die]].suspends++;
+      cov_suspends++;
+      if (ds_suspends[die] > 4)
+        error($sformatf("die %0d suspended %0d times", die, ds_suspends[die]));
+      ds_state[die] = DsSuspending;
+      ds_timer[die] = t_suspend;
+      return;
+    end
+    if (hdr.op == FlashResume) begin
+      longint hold;
+      if (ds_state[die] != DsSuspended || int'(hdr.cmd_id) != ds_cmd[die] || ds_win[die]) begin
+        error($sformatf(
+              "resume at die %0d id %0d in state %0d window %0d",
+              die,
+              hdr.cmd_id,
+              ds_state[die],
+              ds_win[die]
+              ));
+        return;
+      end
+      hold = (ds_suspends[die] == 4) ? longint'(cfg.suspend_hold_last) : longint'(cfg.suspend_hold);
+      if (now < ds_busy_end[die] + hold) begin
+        error($sformatf(
+              "resume at die %0d after %0d idle cycles, hold %0d", die, now - ds_busy_end[die], hold
+              ));
+      end
+      foreach (queued[die][ClassHostRead][i]) begin
+        if (recs[queued[die][ClassHostRead][i]].hs + 2 <= ds_busy_end[die]) begin
+          error($sformatf(
+                "resume at die %0d left host read %0d behind", die, queued[die][ClassHostRead][i]));
+        end
+      end
+      if (ds_suspends[die] == 4) cov_windows_full++;
+      ds_state[die] = DsResuming;
+      ds_timer[die] = t_resume;
+      return;
+    end
+
+    // Read, program or erase
+    if (!ident_owner.exists(ident_of(hdr.block, hdr.page, hdr.unit))) begin
+      error($sformatf("command on channel %0d names no request", channel));
+      return;
+    end
+    serial = ident_owner[ident_of(hdr.block, hdr.page, hdr.unit)];
+    r = recs[serial];
+    if (!r.accepted || r.issued || r.killed) begin
+      error($sformatf("serial %0d issued twice or before its enqueue", serial));
+      return;
+    end
+    if (int'(r.req.die) != die) error($sformatf("serial %0d went to die %0d", serial, die));
+    if (hdr.planes != r.req.planes) error($sformatf("serial %0d planes", serial));
+    unique case (r.req.cls)
+      ClassHostRead, ClassGcRead: begin
+        if (hdr.op != FlashRead || hdr.count != 1 || beats.size() != 1) begin
+          error($sformatf("serial %0d read header", serial));
+        end else if (beats[0].to_host != r.req.to_host || beats[0].handle != r.req.handle ||
+                     beats[0].lpn != 0 || beats[0].seq != 0) begin
+          error($sformatf("serial %0d read unit beat", serial));
+        end
+      end
+      ClassHostProg, ClassGcProg: begin
+        if (hdr.op != FlashProgram || hdr.count != r.req.count) begin
+          error($sformatf("serial %0d program header", serial));
+        end
+        foreach (beats[i]) begin
+          pending_addr_t addr;
+          pending_ref_t  pref;
+          pending_unit_t value;
+          pref  = pending_ref_t'(r.req.handle[$bits(pending_ref_t)-1:0]);
+          addr  = '{stream: pref.stream, die: hdr.die, slot: pref.slot, unit: program_unit_t'(i)};
+          value = pend_value(addr, channel);
+          if (beats[i].to_host || beats[i].handle != value.handle || beats[i].lpn != value.lpn ||
+              beats[i].seq != value.seq) begin
+            error($sformatf("serial %0d program unit %0d", serial, i));
+          end
+        end
+      end
+      default: begin
+        if (hdr.op != FlashErase || hdr.count != 0)
+          error($sformatf("serial %0d erase header", serial));
+      end
+    endcase
+
+    // One operation at a time, host reads only in a window
+    if (ds_state[die] == DsSuspended && !ds_win[die]) begin
+      if (r.req.cls != ClassHostRead) begin
+        error($sformatf("class %0d issued in a suspend window at die %0d", r.req.cls, die));
+      end
+      if (queued[die][ClassHostRead].size() == 0 || queued[die][ClassHostRead][0] != serial) begin
+        error($sformatf("window read %0d out of order at die %0d", serial, die));
+      end
+      ds_win[die] = 1'b1;
+      ds_win_serial[die] = serial;
+      ds_win_cmd[die] = int'(hdr.cmd_id);
+      ds_win_left[die] = t_read;
+    end else if (ds_state[die] == DsIdle) begin
+      check_priority(die, int'(r.req.cls), serial, now);
+      ds_state[die] = DsBusy;
+      ds_serial[die] = serial;
+      ds_cmd[die] = int'(hdr.cmd_id);
+      ds_class[die] = int'(r.req.cls);
+      ds_suspends[die] = 0;
+      ds_left[die] = (r.req.cls inside {ClassHostRead, ClassGcRead}) ? t_read :
+          (r.req.cls == ClassErase) ? t_erase : t_prog;
+    end else begin
+      error($sformatf(
+            "serial %0d class %0d issued to busy die %0d state %0d",
+            serial,
+            r.req.cls,
+            die,
+            ds_state[die]
+            ));
+      return;
+    end
+    foreach (queued[die][r.req.cls][i]) begin
+      if (queued[die][r.req.cls][i] == serial) begin
+        queued[die][r.req.cls].delete(i);
+        break;
+      end
+    end
+    recs[serial].issued   = 1'b1;
+    recs[serial].issue_at = now;
+    issue_log[die].push_back(serial);
+    if (lat_first_header < 0) lat_first_header = now - r.hs;
+  endtask
+
+  // Finish an operation in the model
+  task automatic finish(int channel, int die, int serial, int cmd_id);
+    flash_cpl_t c;
+    rec_t       r;
+    c = '0;
+    c.die    = die_in_channel_t'(die / Channels);
+    c.cmd_id = cmd_id_t'(cmd_id);
+    c.status = FlashPass;
+    if (recs.exists(serial)) begin
+      r = recs[serial];
+      if ($urandom_range(0, 99) < fail_pct) begin
+        unique case (r.req.cls)
+          ClassHostRead, ClassGcRead: c.status = FlashUncorrectable;
+          ClassHostProg, ClassGcProg: begin
+            c.status      = FlashProgramFail;
+            c.fail_planes = plane_mask_t'($urandom_range(1, (1 << Planes) - 1));
+          end
+          default: begin
+            c.status      = FlashEraseFail;
+            c.fail_planes = plane_mask_t'($urandom_range(1, (1 << Planes) - 1));
+          end
+        endcase
+      end
+      if (r.req.cls inside {ClassHostRead, ClassGcRead}) begin
+        c.lpn = host_lpn_t'($urandom);
+        c.seq = seq_t'({$urandom, $urandom});
+      end
+      recs[serial].done_at = cycle;
+      if (!r.killed) begin
+        recs[serial].want_valid = 1'b1;
+        recs[serial].expected = '{
+            cls: r.req.cls,
+            die: r.req.die,
+            ctx: r.req.ctx,
+            status: c.status,
+            fail_planes: c.fail_planes,
+            lpn: c.lpn,
+            seq: c.seq
+        };
+      end
+    end
+    cplq[channel].push_back(c);
+  endtask
+
+  task automatic ack(int channel, int die, int cmd_id, flash_status_e status);
+    flash_cpl_t c;
+    c = '0;
+    c.die = die_in_channel_t'(die / Channels);
+    c.cmd_id = cmd_id_t'(cmd_id);
+    c.status = status;
+    cplq[channel].push_back(c);
+  endtask
+
+  // Die timers
+  task automatic advance_dies();
+    for (int d = 0; d < Dies; d++) begin
+      int ch;
+      ch = d % Channels;
+      unique case (ds_state[d])
+        DsBusy: begin
+          if (--ds_left[d] <= 0) begin
+            finish(ch, d, ds_serial[d], ds_cmd[d]);
+            ds_state[d] = DsIdle;
+            ds_last_cmd[d] = ds_cmd[d];
+          end
+        end
+        DsSuspending: begin
+          if (--ds_timer[d] <= 0) begin
+            ds_state[d] = DsSuspended;
+            ack(ch, d, ds_cmd[d], FlashSuspended);
+          end
+        end
+        DsSuspended: begin
+          if (ds_win[d]) begin
+            if (--ds_win_left[d] <= 0) begin
+              ds_win[d] = 1'b0;
+              finish(ch, d, ds_win_serial[d], ds_win_cmd[d]);
+            end
+          end else if (flash_halt) begin
+            ds_state[d] = DsBusy;
+          end
+        end
+        DsResuming: begin
+          if (--ds_timer[d] <= 0) begin
+            ds_state[d] = DsBusy;
+            ack(ch, d, ds_cmd[d], FlashResumed);
+          end
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  // Monitor: sample at the rising edge
+  longint halt_fall;
+  bit     all_idle_seen;
+  bit     halt_prev;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(Watchdog)) begin
+      $display("[%0d] ERROR watchdog expired", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+
+    // Free count history
+    if (free_count <= cfg.gc_start) begin
+      last_free_low = cycle;
+      if (free_low_since < 0) free_low_since = cycle;
+    end else begin
+      free_low_since = -1;
+    end
+
+    // Drain rules
+    if (flash_halt && |fcmd_valid) error("command issued while halted");
+    if (halt_prev && !flash_halt) begin
+      if (!all_idle_seen) error("halt fell before every channel was idle together");
+      halt_fall = cycle;
+      for (int d = 0; d < Dies; d++) ds_free_at[d] = cycle - 1;
+    end
+    if (flash_halt && (&fch_idle)) all_idle_seen = 1'b1;
+    if (drained != !flash_halt) error("drained is not the inverse of halt");
+    if (|(req_ready & req_valid) && (!init_done || flash_halt)) error("enqueue before ready");
+    halt_prev = flash_halt;
+
+    // Enqueue handshakes
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (req_valid[p] && req_ready[p]) begin
+          int s;
+          s = send_q[p].pop_front();
+          presenting[p] = 1'b0;
+          recs[s].accepted = 1'b1;
+          recs[s].hs = cycle;
+          queued[int'(recs[s].req.die)][int'(recs[s].req.cls)].push_back(s);
+          outstanding++;
+          accepted_total++;
+          if (ds_state[int'(recs[s].req.die)] == DsBusy && ds_suspends[int'(recs[s].req.die)] == 4 &&
+              recs[s].req.cls == ClassHostRead) begin
+            cov_read_met_cap++;
+            read_met_cap_serial.push_back(s);
+          end
+        end
+      end
+      if (req_valid != '0 && req_ready == '0 && init_done && !flash_halt &&
+          !u_dut.alloc_valid) begin
+        cov_pool_full++;
+      end
+    end
+
+    // Port completions
+    for (int p = 0; p < Ports; p++) begin
+      if (cpl_valid[p] && cpl_ready[p]) begin
+        int s;
+        s = int'(cpl[p].ctx);
+        if (!recs.exists(s)) begin
+          error($sformatf("port %0d completion with unknown ctx %0d", p, s));
+        end else if (recs[s].killed) begin
+          error($sformatf("port %0d completion of serial %0d dropped by reset", p, s));
+        end else if (recs[s].done) begin
+          error($sformatf("port %0d duplicate completion of serial %0d", p, s));
+        end else if (recs[s].port != p) begin
+          error($sformatf("serial %0d completed on port %0d, enqueued on %0d", s, p, recs[s].port));
+        end else if (!recs[s].want_valid) begin
+          error($sformatf("serial %0d completed before its operation finished", s));
+        end else if (cpl[p] != recs[s].expected) begin
+          error($sformatf("serial %0d completion fields differ", s));
+        end else begin
+          recs[s].done = 1'b1;
+          outstanding--;
+          completed_total++;
+          ident_owner.delete(recs[s].ident);
+        end
+      end
+    end
+
+    // Channel beats and completions
+    for (int c = 0; c < Channels; c++) begin
+      if (pend_rd_en[c]) begin
+        pend_rd_data[c] <= pend_value(pend_rd_addr[c], c);
+      end else begin
+        pend_rd_data[c] <= pending_unit_t'({$urandom, $urandom, $urandom, $urandom});
+      end
+
+      if (flash_halt) begin
+        hdr_open[c] = 1'b0;
+        cur_units[c].delete();
+      end
+      if (fcmd_valid[c] && fcmd_ready[c]) begin
+        if (!hdr_open[c]) begin
+          if (!fcmd[c].header) begin
+            error($sformatf("channel %0d unit beat without a header", c));
+          end else begin
+            cur_hdr[c] = fcmd[c].hdr;
+            cur_units[c].delete();
+            hdr_open[c] = (fcmd[c].hdr.count != 0);
+            if (!hdr_open[c]) dispatch(c, cur_hdr[c], cur_units[c], cycle);
+          end
+        end else begin
+          if (fcmd[c].header) begin
+            error($sformatf("channel %0d header inside a command", c));
+            hdr_open[c] = 1'b0;
+          end else begin
+            cur_units[c].push_back(fcmd[c].unit);
+            if (cur_units[c].size() == int'(cur_hdr[c].count)) begin
+              hdr_open[c] = 1'b0;
+              dispatch(c, cur_hdr[c], cur_units[c], cycle);
+            end
+          end
+        end
+      end
+      if (fcpl_valid[c] && fcpl_ready[c]) begin
+        flash_cpl_t done;
+        int         die;
+        done = cplq[c].pop_front();
+        cpl_presenting[c] = 1'b0;
+        die = int'(done.die) * Channels + c;
+        if (flash_halt) begin
+          cov_reset_discards++;
+        end else if (done.status == FlashSuspended) begin
+          ds_busy_end[die] = cycle;
+        end else if (done.status != FlashResumed) begin
+          if (ds_state[die] == DsSuspended) begin
+            ds_busy_end[die] = cycle;
+          end else begin
+            ds_free_at[die] = cycle;
+          end
+        end
+      end
+    end
+
+    advance_dies();
+
+    for (int c = 0; c < Channels; c++) begin
+      bit idle;
+      idle = (cplq[c].size() == 0) && !hdr_open[c];
+      for (int k = 0; k < DiesPerChannel; k++) begin
+        if (ds_state[k*Channels+c] != DsIdle) idle = 1'b0;
+      end
+      fch_idle[c] <= idle;
+    end
+  end
+
+  // Driver: inputs change at the falling edge
+  always @(negedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (!presenting[p] && send_q[p].size() > 0 && $urandom_range(0, 99) < valid_pct) begin
+        presenting[p] = 1'b1;
+      end
+      req_valid[p] <= presenting[p];
+      req[p]       <= presenting[p] ? recs[send_q[p][0]].req : die_req_t'($urandom);
+      cpl_ready[p] <= ($urandom_range(0, 99) < cpl_ready_pct);
+    end
+    for (int c = 0; c < Channels; c++) begin
+      fcmd_ready[c] <= ($urandom_range(0, 99) < ready_pct);
+      if (!cpl_presenting[c] && cplq[c].size() > 0 && $urandom_range(0, 99) < fcpl_pct) begin
+        cpl_presenting[c] = 1'b1;
+      end
+      fcpl_valid[c] <= cpl_presenting[c];
+      fcpl[c] <= cpl_presenting[c] ? cplq[c][0] : flash_cpl_t'({$urandom, $urandom, $urandom});
+    end
+  end
+
+  // Reset, mid-traffic or at the start. The die model keeps running.
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    kill_outstanding();
+    cov_resets++;
+    all_idle_seen = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet(longint limit);
+    longint start;
+    start = cycle;
+    while (outstanding != 0 || send_q_total() != 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        error($sformatf("traffic did not drain: %0d outstanding", outstanding));
+        return;
+      end
+    end
+  endtask
+
+  function automatic int send_q_total();
+    int n;
+    n = 0;
+    for (int p = 0; p < Ports; p++) n += send_q[p].size();
+    return n;
+  endfunction
+
+  task automatic wait_issued(int serial);
+    while (!recs[serial].issued) @(posedge clk);
+  endtask
+
+  task automatic wait_done(int serial);
+    while (!recs[serial].done) @(posedge clk);
+  endtask
+
+  function automatic void expect_order(int die, int serials[$], string what);
+    int first;
+    first = -1;
+    foreach (issue_log[die][i]) begin
+      if (issue_log[die][i] == serials[0]) first = i;
+    end
+    if (first < 0 || first + serials.size() > issue_log[die].size()) begin
+      error($sformatf("%s: issue log of die %0d too short", what, die));
+      return;
+    end
+    foreach (serials[i]) begin
+      if (issue_log[die][first+i] != serials[i]) begin
+        error($sformatf(
+              "%s: position %0d at die %0d is serial %0d, expected %0d",
+              what,
+              i,
+              die,
+              issue_log[die][first+i],
+              serials[i]
+              ));
+      end
+    end
+  endfunction
+
+  // Random traffic on every port
+  task automatic random_traffic(int requests);
+    for (int n = 0; n < requests; n++) begin
+      int port;
+      int die;
+      int pick;
+      op_class_e cls;
+      pick = $urandom_range(0, 99);
+      port = (pick < 35) ? 0 : (pick < 50) ? 1 : (pick < 80) ? 2 : (pick < 88) ? 3 : 4;
+      die  = $urandom_range(0, Dies - 1);
+      unique case (port)
+        0: cls = ClassHostRead;
+        1: cls = ClassGcRead;
+        2: cls = ($urandom_range(0, 1) != 0) ? ClassHostProg : ClassGcProg;
+        3: cls = ClassErase;
+        default: cls = op_class_e'($urandom_range(0, 3));
+      endcase
+      void'(make_request(port, cls, die, random_count()));
+      while (send_q_total() > 24) @(posedge clk);
+      if ($urandom_range(0, 3) == 0) wait_cycles($urandom_range(1, 40));
+    end
+  endtask
+
+  // Directed sequences
+  task automatic directed();
+    int s0, s1, s2, s3, s4, s5, s6;
+    int reads[$];
+    int prog;
+
+    // Latency of a host read at an idle die
+    ready_pct = 100;
+    cpl_ready_pct = 100;
+    valid_pct = 100;
+    lat_first_header = -1;
+    s0 = make_request(0, ClassHostRead, 0, 1);
+    begin
+      longint hs_seen;
+      longint vis_seen;
+      hs_seen  = -1;
+      vis_seen = -1;
+      while (!recs[s0].issued) begin
+        @(posedge clk);
+        if (recs[s0].accepted && hs_seen < 0) hs_seen = recs[s0].hs;
+        if (hs_seen >= 0 && vis_seen < 0 && u_dut.u_lists.nonempty_q[0][ClassHostRead]) begin
+          vis_seen = cycle;
+        end
+      end
+      lat_visible = vis_seen - hs_seen;
+    end
+    wait_done(s0);
+    $display("measured: enqueue handshake to queue visible %0d cycles", lat_visible);
+    $display("measured: enqueue handshake to first header beat %0d cycles", lat_first_header);
+
+    // Class order behind a running erase
+    t_erase = 1500;
+    s0 = make_request(3, ClassErase, 1, 0);
+    wait_issued(s0);
+    s1 = make_request(2, ClassGcProg, 1, 8);
+    s2 = make_request(2, ClassHostProg, 1, 12);
+    s3 = make_request(1, ClassGcRead, 1, 1);
+    s4 = make_request(3, ClassErase, 1, 0);
+    s5 = make_request(2, ClassHostProg, 1, 4);
+    wait_quiet(20000);
+    expect_order(1, '{s0, s3, s2, s5, s1, s4}, "class order");
+
+    // GC read during a program opens no window
+    t_prog = 800;
+    s0 = make_request(2, ClassHostProg, 2, 24);
+    wait_issued(s0);
+    s1 = make_request(1, ClassGcRead, 2, 1);
+    wait_quiet(20000);
+    expect_order(2, '{s0, s1}, "GC read waits");
+    if (recs[s0].suspends != 0) error("GC read opened a suspend window");
+
+    // Suspend cap: five bursts of host reads during one program
+    t_prog = 6000;
+    cfg.suspend_hold = 16'd20;
+    cfg.suspend_hold_last = 16'd60;
+    prog = make_request(2, ClassGcProg, 3, 24);
+    wait_issued(prog);
+    for (int burst = 0; burst < 5; burst++) begin
+      wait_cycles(120 + 60 * burst);
+      for (int r = 0; r < 2; r++) reads.push_back(make_request(0, ClassHostRead, 3, 1));
+    end
+    wait_quiet(40000);
+    if (recs[prog].suspends != 4) begin
+      error($sformatf("program was suspended %0d times, expected 4", recs[prog].suspends));
+    end
+    if (cov_read_met_cap == 0) error("no host read met an operation suspended 4 times");
+    foreach (read_met_cap_serial[i]) begin
+      if (recs[read_met_cap_serial[i]].issue_at < recs[prog].done_at) begin
+        error($sformatf("read %0d passed an operation suspended 4 times", read_met_cap_serial[i]));
+      end
+    end
+
+    // Erase age limit
+    t_prog = 400;
+    cfg.erase_age_limit = 32'd300;
+    s0 = make_request(2, ClassHostProg, 0, 4);
+    wait_issued(s0);
+    s1 = make_request(3, ClassErase, 0, 0);
+    s2 = make_request(2, ClassHostProg, 0, 4);
+    s3 = make_request(2, ClassGcProg, 0, 4);
+    wait_quiet(20000);
+    expect_order(0, '{s0, s1, s2, s3}, "aged erase");
+
+    // Erase ahead of programs at a low free count
+    cfg.erase_age_limit = 32'd100000;
+    free_count = cfg.gc_start;
+    s0 = make_request(2, ClassHostProg, 0, 4);
+    wait_issued(s0);
+    s2 = make_request(2, ClassHostProg, 0, 4);
+    s1 = make_request(3, ClassErase, 0, 0);
+    wait_quiet(20000);
+    expect_order(0, '{s0, s1, s2}, "erase at low free count");
+    free_count = cfg.gc_start + 4;
+    s0 = make_request(2, ClassHostProg, 0, 4);
+    wait_issued(s0);
+    s1 = make_request(3, ClassErase, 0, 0);
+    s2 = make_request(2, ClassHostProg, 0, 4);
+    wait_quiet(20000);
+    expect_order(0, '{s0, s2, s1}, "erase last when calm");
+
+    // Pool full: long programs, more requests than descriptors
+    t_prog = 4000;
+    for (int n = 0; n < Descriptors + 8; n++) begin
+      void'(make_request(2, ClassGcProg, n % Dies, 2));
+    end
+    wait_cycles(3000);
+    if (outstanding != Descriptors) begin
+      error($sformatf(
+            "pool full: %0d accepted and outstanding, expected %0d", outstanding, Descriptors));
+    end
+    wait_quiet(100000);
+
+    // Reset with suspended programs and queued work
+    t_prog = 3000;
+    t_read = 60;
+    cfg.suspend_hold = 16'd200;
+    for (int d = 0; d < Dies; d++) void'(make_request(2, ClassHostProg, d, 24));
+    wait_cycles(400);
+    for (int d = 0; d < Dies; d++) void'(make_request(0, ClassHostRead, d, 1));
+    for (int d = 0; d < Dies; d++) void'(make_request(3, ClassErase, d, 0));
+    wait_cycles(150);
+    apply_reset(3);
+    t_read = 40;
+    cfg.suspend_hold = 16'd20;
+    wait_cycles(20);
+    s0 = make_request(0, ClassHostRead, 2, 1);
+    wait_quiet(40000);
+  endtask
+
+  task automatic random_test();
+    t_read = 40;
+    t_prog = 300;
+    t_erase = 700;
+    t_suspend = 8;
+    t_resume = 4;
+    fail_pct = 5;
+    ready_pct = 70;
+    cpl_ready_pct = 70;
+    fcpl_pct = 60;
+    valid_pct = 60;
+    cfg.suspend_hold = 16'd10;
+    cfg.suspend_hold_last = 16'd40;
+    cfg.erase_age_limit = 32'd1500;
+    for (int phase = 0; phase < 3; phase++) begin
+      fork
+        random_traffic(700);
+        begin
+          for (int k = 0; k < 6; k++) begin
+            wait_cycles($urandom_range(300, 2000));
+            free_count = superblock_count_t'($urandom_range(0, 2 * cfg.gc_start));
+          end
+        end
+      join
+      if (phase < 2) begin
+        wait_cycles($urandom_range(10, 300));
+        apply_reset($urandom_range(1, 6));
+      end
+    end
+    wait_quiet(100000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    next_serial = 1;
+    next_ident = 0;
+    outstanding = 0;
+    halt_prev = 1'b1;
+    all_idle_seen = 1'b0;
+    free_low_since = -1;
+    last_free_low = -1000;
+    lat_first_header = -1;
+    for (int d = 0; d < Dies; d++) begin
+      ds_state[d] = DsIdle;
+      ds_last_cmd[d] = -1;
+      ds_free_at[d] = 0;
+      ds_suspends[d] = 0;
+    end
+    cfg = '0;
+    cfg.gc_start = superblock_count_t'(DefaultGcStart);
+    cfg.suspend_hold = 16'(DefaultSuspendHold);
+    cfg.suspend_hold_last = 16'(DefaultSuspendHoldLast);
+    cfg.erase_age_limit = 32'd100000;
+    free_count = superblock_count_t'(DefaultGcStart + 4);
+    t_read = 40;
+    t_prog = 300;
+    t_erase = 700;
+    t_suspend = 8;
+    t_resume = 4;
+    fail_pct = 0;
+    ready_pct = 100;
+    cpl_ready_pct = 100;
+    fcpl_pct = 100;
+    valid_pct = 100;
+    req_valid = '0;
+    fcpl_valid = '0;
+    fch_idle = '0;
+
+    // Reset with a completion left over from before it
+    #1 rst_n = 1'b0;
+    cplq[0].push_back('{die: '0, cmd_id: cmd_id_t'(3), status: FlashPass, fail_planes: '0,
+                      lpn: '0, seq: '0});
+    ds_state[1] = DsBusy;
+    ds_left[1] = 200;
+    ds_cmd[1] = 5;
+    ds_serial[1] = -1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (test_name == "directed") begin
+      fcpl_pct = 100;
+      directed();
+    end else begin
+      random_test();
+    end
+
+    // Final checks
+    foreach (recs[s]) begin
+      if (recs[s].accepted && !recs[s].done && !recs[s].killed) begin
+        error($sformatf("serial %0d never completed", s));
+      end
+    end
+    if (cov_reset_discards == 0) error("no completion was discarded in a drain");
+    if (cov_suspends == 0) error("no suspend happened");
+    if (test_name == "directed") begin
+      if (cov_pool_full == 0) error("the pool never filled");
+      if (cov_erase_aged == 0) error("no erase went ahead by age");
+      if (cov_erase_free_low == 0) error("no erase went ahead at a low free count");
+    end
+    $display("requests accepted %0d, completed %0d, resets %0d, suspends %0d, fourth windows %0d",
+             accepted_total, completed_total, cov_resets, cov_suspends, cov_windows_full);
+    $display(
+        "reads meeting a 4x suspended operation %0d, stale suspends %0d, discarded completions %0d",
+        cov_read_met_cap, cov_stale_suspend, cov_reset_discards);
+    $display("cycles %0d, errors %0d", cycle, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
