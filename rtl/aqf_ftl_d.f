@@ -11,6 +11,11 @@ rtl/aqf_ram_macro.sv
 rtl/aqf_regfile_macro.sv
 rtl/aqf_regs.sv
 rtl/aqf_intake.sv
+rtl/aqf_map_pkg.sv
+rtl/aqf_map_bank.sv
+rtl/aqf_map_wb.sv
+rtl/aqf_map_miss.sv
+rtl/aqf_map_pipe.sv
 rtl/aqf_map_dram.sv
 rtl/aqf_rdroute.sv
 rtl/aqf_alloc.sv

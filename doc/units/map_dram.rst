@@ -1,0 +1,307 @@
+Map engine /D
+=============
+
+The map engine of variant /D (``aqf_map_dram``) keeps the page map in
+controller DRAM and caches it on chip. It serves lookups, updates and
+compare-and-swaps (CAS) from seven requesters at one operation a cycle on
+hits. A miss takes one of 32 miss slots and reads its line over the AXI4
+master, while operations on other lines go on. Later operations on the
+missing line wait behind it in order and are replayed once the line is in.
+Dirty victims leave through a write-back buffer, so neither a fill nor an
+eviction waits for a write response.
+
+The design is split over six files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``aqf_map_dram``
+     - Arbitration and reservations, result queues, change queue, quiesce
+       walker, invalidate
+   * - ``aqf_map_pipe``
+     - Tag RAMs and their write buffer, valid, dirty, busy and replacement
+       bits, the four pipeline stages and the decision logic
+   * - ``aqf_map_bank``
+     - One entry bank with its write buffer and forwarding (eight instances)
+   * - ``aqf_map_miss``
+     - Miss slots, waiter lists, replay, AXI read channels and fill staging
+   * - ``aqf_map_wb``
+     - Write-back buffer and the AXI write channels
+   * - ``aqf_map_pkg``
+     - Cache geometry, sizes of the internal queues and internal types
+
+Operations
+----------
+
+Every operation reads the old entry and returns it with its ``ctx`` and
+``lpn``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``op``
+     - Effect
+     - ``applied``
+   * - ``MapLookup``
+     - none
+     - 0
+   * - ``MapUpdate``
+     - writes ``new_entry``
+     - 1
+   * - ``MapCas``
+     - writes ``new_entry`` if the old entry equals ``expected``
+     - 1 if written
+
+Each applied update or CAS sends ``{old_entry, new_entry}`` on the change
+stream, in the order the writes take effect. Operations on one LPN take
+effect in the order the engine accepts them, whatever port they come from.
+Results of one port can come back out of order across lines (a hit overtakes
+an older miss), so requesters match them by ``ctx``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``req_valid_i``, ``req_ready_o``, ``req_i``
+     - in
+     - One request stream per ``map_port_e``. Ready is low until
+       ``init_done_o`` and during an invalidate.
+   * - ``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``
+     - out
+     - One result stream per port, 16 results deep
+   * - ``change_valid_o``, ``change_ready_i``, ``change_o``
+     - out
+     - Old and new entry of every applied write, to the block manager
+   * - ``cfg_i``
+     - in
+     - Only ``map_base`` is used
+   * - ``init_done_o``
+     - out
+     - Rises when the tag sweep after reset ends
+   * - ``invalidate_i``
+     - in
+     - Pulse. Drops every line without write-back.
+   * - ``quiesce_i``, ``quiesce_done_o``
+     - in, out
+     - Level. Writes back every dirty line.
+   * - ``m_axi_*``
+     - AXI4
+     - 256-bit master, ID per miss slot (reads) or buffer entry (writes)
+
+Cache
+-----
+
+The cache has ``MapSets`` sets of 4 ways (512 sets, 64 KiB at full size)
+with 32-byte lines of 8 entries. LPN ``n`` lives in line ``n >> 3`` at entry
+``n[2:0]``. The set is the low bits of the line number and the tag the rest.
+In DRAM the line sits at ``map_base + (n >> 3) * 32`` and entry ``e`` is bits
+``[32e+31:32e]`` of the beat.
+
+Tags are kept in four RAMs of ``MapSets`` x tag bits, one per way, so a tag
+write touches one way only. The data is kept in eight entry banks of
+``MapSets * 4`` x 32 bits (2,048 x 32 at full size, one fakeram7_2048x39
+each). Bank ``e`` holds entry ``e`` of every line at address ``{set, way}``.
+Valid, dirty and busy bits and the replacement state are flops. A line is
+busy from the miss that takes its way until the last operation waiting on it
+has been replayed, and a busy line is never chosen as a victim.
+
+Replacement is a tree pseudo-LRU of 3 bits per set, updated on every hit and
+every way taken. The victim is the lowest invalid way that is not busy, else
+the pseudo-LRU way if it is not busy, else the lowest way that is not busy.
+
+Pipeline
+--------
+
+An operation is accepted in cycle 0 and its result is valid in cycle 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - Arbitration
+     - One operation is picked and accepted, see below
+   * - 1
+     - Stage 1
+     - Tag RAMs read, line compared with the 32 miss slots
+   * - 2
+     - Stage 2
+     - Decision: join a miss slot, hit, or miss (take a slot and a way).
+       State bits, tag writes and slot and buffer allocations are done here.
+   * - 3
+     - Stage 3
+     - One bank read on a hit, eight bank reads for a victim, eight bank
+       writes for a fill. A new miss looks up the write-back buffer.
+   * - 4
+     - Stage 4
+     - Old entry from the bank and its write buffer, CAS compare, new entry
+       into the bank's write buffer, result and change pushed
+   * - 5
+     - Result queue
+     - ``rsp_valid_o`` is high. A victim line is written to the write-back
+       buffer.
+
+Every decision is taken in stage 2 in issue order, which is what makes the
+per-LPN order hold. Nothing after stage 2 can stall, so the arbiter reserves
+what an operation may need before accepting it.
+
+Tag writes go through a write buffer of 4 entries that drains whenever stage
+1 does not read the tags, and stage 2 sees pending tag writes by forwarding.
+Each entry bank has a write buffer of 8 entries that drains in any cycle in
+which stage 3 leaves the bank idle, and stage 4 reads through it. An update
+therefore reads and writes only its own bank, and a fill drops any buffered
+write to the line it replaces.
+
+An update or CAS marks its line dirty in stage 2, before its write, so that a
+victim chosen in the next cycle is written back. A CAS that fails leaves the
+line dirty, which costs one needless write-back.
+
+Arbitration
+-----------
+
+The seven ports share one round-robin arbiter. Internal operations (fills,
+replays, way retries and quiesce cleans, in that priority) alternate with the
+ports when both wait. A port's request is accepted only when:
+
+* its results in flight, counted from acceptance to the result transfer, are
+  fewer than 16, so its result queue never overflows;
+* a miss slot is left for it, counting the requests in stages 1 and 2. The
+  host ports (host read, trim, host write) may use all 32 slots, the others
+  at most 24 together;
+* for an update or CAS, the change queue (8 entries) has room for it and for
+  every write in the pipeline.
+
+Every port is also held off while the tag write buffer holds 2 entries or any
+bank write buffer holds 4, which gives the buffers a cycle to drain. A full
+result queue therefore stalls only its own port.
+
+Misses
+------
+
+A miss takes the lowest free slot and a victim way. Its own operation is the
+first waiter on the slot, and every later operation on the line joins the
+slot's list in order. Waiters are kept in a shared pool of 128 entries,
+which covers the 7 x 16 operations that can be in flight.
+
+In stage 3 the new miss looks for its line in the write-back buffer. If the
+line is there and has not been acknowledged, the fill is taken from the
+newest copy in the buffer, because AXI does not order a read behind a write
+on the other channel. Otherwise the slot issues one AXI read of one beat with
+the slot number as ``arid``.
+
+When the data arrives, a fill operation passes the pipeline, writes all
+eight banks and sets the line valid. The slot's waiters are then replayed
+one at a time through the pipeline as hits, at most one every two cycles,
+and the slot is freed when its last replay has passed stage 2. Fills and
+replays alternate with new requests when both wait.
+
+If every way of the set is busy, or the victim is dirty and the write-back
+buffer is full, the miss still takes its slot but gets no way. The slot is
+retried through the pipeline after any slot is freed or any write-back is
+acknowledged. The misses that found every way busy are counted in
+``set_full_waits_q`` of ``aqf_map_pipe``.
+
+Write-back
+----------
+
+A dirty victim, or a line cleaned by quiesce, takes one of 32 write-back
+buffer entries in stage 2. Its data is written in cycle 5 and it is sent as
+one AXI write with the entry index as ``awid`` and ``wstrb`` all ones. The
+entry is freed by its B response.
+
+AXI does not order two writes with different IDs even to one address, so a
+second copy of a line is held in the buffer until the first copy's B
+response. If two copies of a line are in the buffer, a miss is served from
+the newer one. For example, line L is evicted dirty into entry 3, a lookup of
+L is served from entry 3, L is updated and evicted again into entry 7. Entry
+7 is not sent until entry 3's B response has arrived, and a third miss of L
+is served from entry 7.
+
+Quiesce, invalidate and reset
+-----------------------------
+
+While ``quiesce_i`` is high and a line is dirty, a walker visits one line
+position a cycle and issues a clean for every dirty, idle line. The line
+stays valid and becomes clean. A clean that finds the write-back buffer full
+is skipped, and the line is visited again on the next pass. A pass takes
+``MapSets * 4`` cycles. ``quiesce_done_o`` is high when no line is dirty, the
+pipeline is empty, no miss slot is in use and the write-back buffer is empty.
+It does not depend on ``quiesce_i``.
+
+``invalidate_i`` stops new requests. Once every operation in flight has
+finished and every write-back already in the buffer has been acknowledged,
+all valid, dirty and busy bits are cleared in one cycle and ready returns.
+
+After reset the tag RAMs are cleared by a sweep of ``MapSets`` cycles and
+``init_done_o`` rises when it ends. The valid, dirty and busy bits are flops
+and are cleared by the reset itself. The AXI port shares the reset, and every
+request and slot in flight is dropped.
+
+Limitations
+-----------
+
+* AXI responses other than OKAY are not handled. ``rresp`` and ``bresp`` are
+  ignored.
+* A stream of updates that all fall in one bank (the same ``lpn[2:0]``) runs
+  at about one operation every two cycles, because the bank's write buffer
+  only drains in cycles when the bank is idle.
+* A slot's waiters are replayed at most one every two cycles, one slot at a
+  time in fill order.
+* A failed CAS marks its line dirty.
+* The count of misses that waited for a way has no port yet.
+* Stage 2 holds the tag compare, a ``MapSets``-to-1 selection of the state
+  bits, the victim choice and the slot and buffer allocations. It has not
+  been synthesized or timed.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/map/tb_map.sv``) runs at the small geometry
+(16 sets). It keeps a reference map that applies every accepted request in
+acceptance order, and an AXI DRAM slave with 60 to 300 cycles of random
+latency, random backpressure on all five channels, reads answered in random
+order across IDs, and writes that land in DRAM at their own random times, so
+writes with different IDs can complete in either order. The slave flags an
+AR of a line whose write is not acknowledged and a second write to a line
+before the first one's B response.
+
+Every result is checked against the reference (``lpn``, old entry,
+``applied``), every change against the writes still owed, and after each
+quiesce every DRAM entry of the 256-line test space against the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``unit_map_directed``
+     - Access in the first cycle after reset, hit latency of a lookup and an
+       update, back-to-back hits on rotating and on one bank, the double
+       write-back case of a line with its first write held for 3,000 cycles,
+       five misses into one set with slow DRAM, the same line from every
+       port, invalidate with dirty lines
+   * - ``unit_map_random``, ``unit_map_random_2``
+     - Random lookups, updates and CAS on all seven ports, 60% of them on a
+       moving window of 24 lines, with backpressure on every output, quiesce
+       and compare three times, reset in mid-traffic, invalidate after a
+       quiesce
+   * - ``unit_map_heavy``
+     - The random test with requests offered in 90% of cycles
+
+Measured on these tests: the hit latency is 5 cycles from request handshake
+to result valid for a lookup and for an update. A stream of 256 updates and
+lookups on hits from one port, on rotating banks, is accepted in 256 cycles.
+The same number of updates all in one bank takes 504 cycles. The random tests
+see about 200 misses that waited for a way in a full set.
+
+Not run: the full-size geometry in simulation (it is linted only), formal
+proofs, coverage, and synthesis.

@@ -1,0 +1,820 @@
+// Unit testbench of the map engine /D
+
+module tb_map;
+
+  import aqf_pkg::*;
+
+  localparam int unsigned LineSpace = 256;
+  localparam int unsigned LpnSpace = LineSpace * MapLineEntries;
+  localparam int unsigned Watchdog = 400000;
+  localparam logic [AxiAddrWidth-1:0] MapBase = 40'h00_8000_0000;
+
+  typedef struct {
+    lpn_t       lpn;
+    map_entry_t old_entry;
+    logic       applied;
+    longint     accepted;
+  } expect_t;
+
+  typedef struct {
+    logic [AxiIdWidth-1:0] id;
+    longint unsigned       line;
+    longint                due;
+  } read_t;
+
+  typedef struct {
+    logic [AxiIdWidth-1:0]   id;
+    longint unsigned         line;
+    logic [AxiDataWidth-1:0] data;
+    longint                  due;
+    logic                    done;
+  } write_t;
+
+  // Clock, reset and DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+  always #1 clk = !clk;
+
+  logic                             init_done;
+  logic                             invalidate;
+  logic                             quiesce;
+  logic                             quiesce_done;
+  logic        [      MapPorts-1:0] req_valid;
+  logic        [      MapPorts-1:0] req_ready;
+  map_req_t                         req          [MapPorts];
+  logic        [      MapPorts-1:0] rsp_valid;
+  logic        [      MapPorts-1:0] rsp_ready;
+  map_rsp_t                         rsp          [MapPorts];
+  logic                             change_valid;
+  logic                             change_ready;
+  map_change_t                      change;
+  logic                             awvalid;
+  logic                             awready;
+  logic        [    AxiIdWidth-1:0] awid;
+  logic        [  AxiAddrWidth-1:0] awaddr;
+  logic        [               7:0] awlen;
+  logic        [               2:0] awsize;
+  logic        [               1:0] awburst;
+  logic                             wvalid;
+  logic                             wready;
+  logic        [  AxiDataWidth-1:0] wdata;
+  logic        [AxiDataWidth/8-1:0] wstrb;
+  logic                             wlast;
+  logic                             bvalid;
+  logic                             bready;
+  logic        [    AxiIdWidth-1:0] bid;
+  logic                             arvalid;
+  logic                             arready;
+  logic        [    AxiIdWidth-1:0] arid;
+  logic        [  AxiAddrWidth-1:0] araddr;
+  logic        [               7:0] arlen;
+  logic        [               2:0] arsize;
+  logic        [               1:0] arburst;
+  logic                             rvalid;
+  logic                             rready;
+  logic        [    AxiIdWidth-1:0] rid;
+  logic        [  AxiDataWidth-1:0] rdata;
+
+  aqf_map_dram dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .init_done_o    (init_done),
+      .invalidate_i   (invalidate),
+      .quiesce_i      (quiesce),
+      .quiesce_done_o (quiesce_done),
+      .req_valid_i    (req_valid),
+      .req_ready_o    (req_ready),
+      .req_i          (req),
+      .rsp_valid_o    (rsp_valid),
+      .rsp_ready_i    (rsp_ready),
+      .rsp_o          (rsp),
+      .change_valid_o (change_valid),
+      .change_ready_i (change_ready),
+      .change_o       (change),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (2'b00),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (2'b00),
+      .m_axi_rlast_i  (1'b1)
+  );
+
+  // Test state
+  string                              test_name;
+  int unsigned                        seed;
+  longint                             cycle;
+  int                                 errors;
+  int                                 checked_results;
+  int                                 checked_changes;
+  int                                 checked_lines;
+
+  // Reference map, results still owed and changes still owed
+  map_entry_t                         ref_map              [   lpn_t];
+  expect_t                            owed                 [MapPorts]                  [map_ctx_t];
+  int                                 owed_changes         [logic              [63:0]];
+  int                                 owed_change_count;
+  map_ctx_t                           next_ctx             [MapPorts];
+
+  // Request sources
+  bit                                 random_traffic;
+  int unsigned                        issue_percent;
+  int unsigned                        rsp_ready_percent;
+  int unsigned                        change_ready_percent;
+  int unsigned                        axi_ready_percent;
+  int unsigned                        hot_base;
+  map_req_t                           directed_q           [MapPorts]                  [        $];
+  int                                 max_latency;
+  int                                 latency_sum;
+  int                                 latency_count;
+
+  // DRAM slave
+  logic            [AxiDataWidth-1:0] dram                 [longint unsigned];
+  read_t                              reads                [       $];
+  logic            [  AxiIdWidth-1:0] aw_ids               [       $];
+  longint unsigned                    aw_lines             [       $];
+  logic            [AxiDataWidth-1:0] w_datas              [       $];
+  write_t                             writes               [       $];
+  int unsigned                        read_latency_min;
+  int unsigned                        read_latency_max;
+  int unsigned                        slow_write_line;
+  int unsigned                        slow_write_cycles;
+  int                                 slow_write_armed;
+  int                                 write_count;
+  int                                 read_count;
+
+  function automatic map_entry_t initial_entry(lpn_t lpn);
+    logic [31:0] mixed;
+    mixed = (32'(lpn) * 32'h9E37_79B1) ^ 32'h5BD1_E995;
+    if (mixed[3:0] < 4) return MapUnmapped;
+    return {1'b0, mixed[30:0]};
+  endfunction
+
+  function automatic logic [AxiDataWidth-1:0] dram_line(longint unsigned line);
+    logic [AxiDataWidth-1:0] data;
+    if (dram.exists(line)) return dram[line];
+    for (int e = 0; e < MapLineEntries; e++) begin
+      data[e*32+:32] = initial_entry(lpn_t'(line * MapLineEntries + e));
+    end
+    return data;
+  endfunction
+
+  function automatic map_entry_t ref_get(lpn_t lpn);
+    if (ref_map.exists(lpn)) return ref_map[lpn];
+    return initial_entry(lpn);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR %s", cycle, message);
+  endtask
+
+  // Reference taken from DRAM, after a reset or a drop of every line
+  task automatic ref_from_dram();
+    ref_map.delete();
+    for (int unsigned line = 0; line < LineSpace; line++) begin
+      logic [AxiDataWidth-1:0] data;
+      data = dram_line(line);
+      for (int e = 0; e < MapLineEntries; e++) begin
+        ref_map[lpn_t'(line*MapLineEntries+e)] = data[e*32+:32];
+      end
+    end
+  endtask
+
+  function automatic map_req_t random_request(int p);
+    map_req_t r;
+    int unsigned pick;
+    lpn_t lpn;
+    if (chance(60)) lpn = lpn_t'(((hot_base + ($urandom % 24)) % LineSpace) * 8 + ($urandom % 8));
+    else lpn = lpn_t'($urandom % LpnSpace);
+    pick = $urandom % 100;
+    r.lpn = lpn;
+    r.ctx = '0;
+    r.new_entry = chance(10) ? MapUnmapped : {1'b0, 31'($urandom)};
+    r.expected = chance(65) ? ref_get(lpn) : (chance(50) ? MapUnmapped : {1'b0, 31'($urandom)});
+    case (p)
+      MapPortHostRead, MapPortGcCheck:
+      r.op = (pick < 80) ? MapLookup : (pick < 90 ? MapUpdate : MapCas);
+      MapPortTrim: begin
+        r.op = (pick < 70) ? MapUpdate : (pick < 85 ? MapLookup : MapCas);
+        r.new_entry = MapUnmapped;
+      end
+      MapPortHostWrite: r.op = (pick < 70) ? MapUpdate : (pick < 85 ? MapLookup : MapCas);
+      default: r.op = (pick < 50) ? MapCas : (pick < 75 ? MapLookup : MapUpdate);
+    endcase
+    return r;
+  endfunction
+
+  // Forget everything in flight, as a reset does
+  task automatic drop_in_flight();
+    for (int p = 0; p < MapPorts; p++) begin
+      owed[p].delete();
+      directed_q[p].delete();
+    end
+    owed_changes.delete();
+    owed_change_count = 0;
+    reads.delete();
+    aw_ids.delete();
+    aw_lines.delete();
+    w_datas.delete();
+    writes.delete();
+  endtask
+
+  function automatic int owed_results();
+    int n;
+    n = 0;
+    for (int p = 0; p < MapPorts; p++) n += owed[p].num();
+    return n;
+  endfunction
+
+  // Every handshake, the reference and the DRAM slave, on the clock edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("[%0d] ERROR watchdog expired", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+
+    if (!rst_n) begin
+      req_valid <= '0;
+      rsp_ready <= '0;
+      change_ready <= 1'b0;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      arready <= 1'b0;
+      rvalid <= 1'b0;
+      bvalid <= 1'b0;
+    end else begin
+      // Requests accepted, in acceptance order
+      int accepted;
+      accepted = 0;
+      for (int p = 0; p < MapPorts; p++) begin
+        if (req_valid[p] && req_ready[p]) begin
+          expect_t e;
+          map_entry_t old;
+          accepted++;
+          old = ref_get(req[p].lpn);
+          e.lpn = req[p].lpn;
+          e.old_entry = old;
+          e.accepted = cycle;
+          unique case (req[p].op)
+            MapLookup: e.applied = 1'b0;
+            MapUpdate: e.applied = 1'b1;
+            default:   e.applied = (old == req[p].expected);
+          endcase
+          if (e.applied) begin
+            ref_map[req[p].lpn] = req[p].new_entry;
+            owed_changes[{old, req[p].new_entry}] = owed_changes.exists({old, req[p].new_entry}) ?
+                owed_changes[{old, req[p].new_entry}] + 1 : 1;
+            owed_change_count++;
+          end
+          if (owed[p].exists(req[p].ctx)) fail($sformatf("port %0d ctx %0d reused", p, req[p].ctx));
+          owed[p][req[p].ctx] = e;
+        end
+      end
+      if (accepted > 1) fail("more than one request accepted in a cycle");
+
+      // Results
+      for (int p = 0; p < MapPorts; p++) begin
+        if (rsp_valid[p] && rsp_ready[p]) begin
+          if (!owed[p].exists(rsp[p].ctx)) begin
+            fail($sformatf("port %0d result with unknown ctx %0d", p, rsp[p].ctx));
+          end else begin
+            expect_t e;
+            int latency;
+            e = owed[p][rsp[p].ctx];
+            owed[p].delete(rsp[p].ctx);
+            checked_results++;
+            if (rsp[p].lpn != e.lpn || rsp[p].old_entry != e.old_entry ||
+                rsp[p].applied != e.applied) begin
+              fail($sformatf(
+                   "port %0d ctx %0d lpn %0h: got old %h applied %0d, want lpn %0h old %h applied %0d",
+                   p,
+                   rsp[p].ctx,
+                   rsp[p].lpn,
+                   rsp[p].old_entry,
+                   rsp[p].applied,
+                   e.lpn,
+                   e.old_entry,
+                   e.applied
+                   ));
+            end
+            latency = int'(cycle - e.accepted);
+            latency_sum += latency;
+            latency_count++;
+          end
+        end
+      end
+
+      // Changes
+      if (change_valid && change_ready) begin
+        logic [63:0] key;
+        key = {change.old_entry, change.new_entry};
+        if (!owed_changes.exists(key) || owed_changes[key] == 0) begin
+          fail($sformatf("unexpected change %h -> %h", change.old_entry, change.new_entry));
+        end else begin
+          owed_changes[key]--;
+          owed_change_count--;
+          checked_changes++;
+        end
+      end
+
+      // AXI read address
+      if (arvalid && arready) begin
+        read_t r;
+        longint unsigned line;
+        line = (araddr - MapBase) >> 5;
+        if (arlen != 0 || arsize != 3'd5 || arburst != 2'b01 || araddr[4:0] != 0) fail("bad AR");
+        foreach (writes[i]) begin
+          if (writes[i].line == line)
+            fail($sformatf("AR of line %0h with its write-back unacknowledged", line));
+        end
+        foreach (reads[i]) begin
+          if (reads[i].id == arid) fail($sformatf("AR ID %0d reused while outstanding", arid));
+        end
+        r.id   = arid;
+        r.line = line;
+        r.due  = cycle + read_latency_min + ($urandom % (read_latency_max - read_latency_min + 1));
+        reads.push_back(r);
+        read_count++;
+      end
+
+      // AXI write address and data, paired in order
+      if (awvalid && awready) begin
+        if (awlen != 0 || awsize != 3'd5 || awburst != 2'b01 || awaddr[4:0] != 0) fail("bad AW");
+        aw_ids.push_back(awid);
+        aw_lines.push_back((awaddr - MapBase) >> 5);
+      end
+      if (wvalid && wready) begin
+        if (wstrb != '1 || !wlast) fail("bad W");
+        w_datas.push_back(wdata);
+      end
+      while (aw_ids.size() > 0 && w_datas.size() > 0) begin
+        write_t w;
+        w.id   = aw_ids.pop_front();
+        w.line = aw_lines.pop_front();
+        w.data = w_datas.pop_front();
+        w.done = 1'b0;
+        w.due  = cycle + read_latency_min + ($urandom % (read_latency_max - read_latency_min + 1));
+        if (slow_write_armed > 0 && w.line == slow_write_line) begin
+          w.due = cycle + slow_write_cycles;
+          slow_write_armed--;
+        end
+        foreach (writes[i]) begin
+          if (writes[i].line == w.line)
+            fail($sformatf("second write of line %0h before the first B", w.line));
+          if (writes[i].id == w.id) fail($sformatf("AW ID %0d reused while outstanding", w.id));
+        end
+        writes.push_back(w);
+        write_count++;
+      end
+
+      // Writes land in DRAM at their own time, in any order across IDs
+      foreach (writes[i]) begin
+        if (!writes[i].done && writes[i].due <= cycle) begin
+          dram[writes[i].line] = writes[i].data;
+          writes[i].done = 1'b1;
+        end
+      end
+
+      // Read data, any ready ID first
+      if (rvalid && rready) rvalid <= 1'b0;
+      if (!rvalid || rready) begin
+        int ready_reads[$];
+        ready_reads.delete();
+        foreach (reads[i]) if (reads[i].due <= cycle) ready_reads.push_back(i);
+        if (ready_reads.size() > 0 && chance(axi_ready_percent)) begin
+          int pick;
+          pick = ready_reads[$urandom%ready_reads.size()];
+          rvalid <= 1'b1;
+          rid <= reads[pick].id;
+          rdata <= dram_line(reads[pick].line);
+          reads.delete(pick);
+        end
+      end
+
+      // Write responses, any finished write first
+      if (bvalid && bready) begin
+        int index;
+        index = -1;
+        foreach (writes[i]) if (writes[i].id == bid && writes[i].done) index = i;
+        if (index < 0) fail("B without its write");
+        else writes.delete(index);
+        bvalid <= 1'b0;
+      end
+      if (!bvalid || bready) begin
+        int done_writes[$];
+        done_writes.delete();
+        foreach (writes[i])
+        if (writes[i].done && !(bvalid && bready && writes[i].id == bid)) done_writes.push_back(i);
+        if (done_writes.size() > 0 && chance(axi_ready_percent)) begin
+          bvalid <= 1'b1;
+          bid <= writes[done_writes[$urandom%done_writes.size()]].id;
+        end
+      end
+
+      awready <= chance(axi_ready_percent);
+      wready  <= chance(axi_ready_percent);
+      arready <= chance(axi_ready_percent);
+
+      // Next requests
+      for (int p = 0; p < MapPorts; p++) begin
+        if (!req_valid[p] || req_ready[p]) begin
+          req_valid[p] <= 1'b0;
+          if (directed_q[p].size() > 0) begin
+            map_req_t r;
+            r = directed_q[p].pop_front();
+            r.ctx = next_ctx[p];
+            next_ctx[p] = next_ctx[p] + 1;
+            req[p] <= r;
+            req_valid[p] <= 1'b1;
+          end else if (random_traffic && chance(issue_percent)) begin
+            map_req_t r;
+            r = random_request(p);
+            r.ctx = next_ctx[p];
+            next_ctx[p] = next_ctx[p] + 1;
+            req[p] <= r;
+            req_valid[p] <= 1'b1;
+          end
+        end
+        rsp_ready[p] <= chance(rsp_ready_percent);
+      end
+      change_ready <= chance(change_ready_percent);
+    end
+  end
+
+  // Events the directed cases must reach
+  int local_fills;
+  int held_writes;
+  always @(posedge clk) begin
+    if (rst_n && dut.local_fill) local_fills++;
+    if (rst_n && dut.wb_link && dut.u_wb.link_found) held_writes++;
+  end
+
+  // Decision trace, with +trace
+  bit trace;
+  always @(posedge clk) begin
+    if (trace && rst_n && (rvalid && rready)) $display("[%0d] R id %0d", cycle, rid);
+    if (trace && rst_n && (arvalid && arready))
+      $display("[%0d] AR id %0d addr %h", cycle, arid, araddr);
+    if (trace && rst_n && dut.issue) begin
+      $display("[%0d] issue kind %0d line %h slot %0d way %0d fill %b/%b r %b local %b/%b", cycle,
+               dut.issue_op.kind, dut.issue_op.line, dut.issue_op.slot, dut.issue_op.way,
+               dut.u_miss.fill_valid_q, dut.fill_take, dut.u_miss.r_valid, dut.u_miss.local_valid,
+               dut.u_miss.local_read_q);
+    end
+    if (trace && rst_n && dut.u_pipe.s2_valid_q) begin
+      $display(
+          "[%0d] decide kind %0d port %0d op %0d line %h.%0d way %0d slot %0d valid %b busy %b dirty %b take %b victim %0d slot hit %b",
+          cycle, dut.u_pipe.s2_q.kind, dut.u_pipe.s2_q.port, dut.u_pipe.s2_q.op,
+          dut.u_pipe.s2_q.line, dut.u_pipe.s2_q.index, dut.u_pipe.s2_q.way, dut.u_pipe.s2_q.slot,
+          dut.u_pipe.s2_valid_bits, dut.u_pipe.s2_busy_bits, dut.u_pipe.s2_dirty_bits,
+          dut.u_pipe.take_way, dut.u_pipe.victim, dut.u_pipe.slot_hit);
+    end
+  end
+
+  // Helpers for the tests
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic apply_reset(int low_cycles);
+    rst_n = 1'b0;
+    drop_in_flight();
+    wait_cycles(low_cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+    ref_from_dram();
+  endtask
+
+  task automatic drain();
+    int guard;
+    guard = 0;
+    while ((owed_results() != 0 || owed_change_count != 0 ||
+            (|req_valid) || directed_pending()) && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 100000)
+      fail($sformatf(
+           "drain stuck, %0d results and %0d changes owed", owed_results(), owed_change_count));
+  endtask
+
+  function automatic bit directed_pending();
+    for (int p = 0; p < MapPorts; p++) if (directed_q[p].size() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Write back every dirty line, then DRAM must equal the reference
+  task automatic quiesce_and_compare(string where);
+    int guard;
+    int mismatches;
+    drain();
+    quiesce = 1'b1;
+    wait_cycles(4);
+    guard = 0;
+    while (!quiesce_done && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!quiesce_done) fail({where, ": quiesce did not finish"});
+    if (writes.size() != 0 || reads.size() != 0) fail({where, ": AXI busy at quiesce done"});
+    quiesce = 1'b0;
+    mismatches = 0;
+    for (int unsigned line = 0; line < LineSpace; line++) begin
+      logic [AxiDataWidth-1:0] data;
+      data = dram_line(line);
+      for (int e = 0; e < MapLineEntries; e++) begin
+        lpn_t lpn;
+        lpn = lpn_t'(line * MapLineEntries + e);
+        checked_lines++;
+        if (data[e*32+:32] != ref_get(lpn)) begin
+          mismatches++;
+          if (mismatches <= 5)
+            fail($sformatf(
+                 "%s: DRAM lpn %0h holds %h, reference %h", where, lpn, data[e*32+:32], ref_get(lpn)
+                 ));
+        end
+      end
+    end
+    if (mismatches > 0) fail($sformatf("%s: %0d DRAM entries differ", where, mismatches));
+    $display("[%0d] %s: quiesce done, DRAM matches the reference (%0d mismatches)", cycle, where,
+             mismatches);
+  endtask
+
+  task automatic send(int p, map_op_e op, int unsigned lpn, map_entry_t new_entry = '0,
+                      map_entry_t expected = '0);
+    map_req_t r;
+    r.op = op;
+    r.lpn = lpn_t'(lpn);
+    r.new_entry = new_entry;
+    r.expected = expected;
+    r.ctx = '0;
+    directed_q[p].push_back(r);
+  endtask
+
+  // Hit latency of a single operation on an idle engine
+  task automatic measure_hit_latency(int p, map_op_e op, int unsigned lpn, output int latency);
+    longint start;
+    send(p, op, lpn, {1'b0, 31'($urandom)}, '0);
+    while (!(req_valid[p] && req_ready[p])) @(posedge clk);
+    start = cycle;
+    @(posedge clk);
+    while (!rsp_valid[p]) @(posedge clk);
+    latency = int'(cycle - start);
+    drain();
+  endtask
+
+  task automatic test_directed();
+    int latency;
+    int unsigned line_l;
+    longint start;
+    int accepted;
+    int full_before;
+
+    rsp_ready_percent = 100;
+    change_ready_percent = 100;
+    axi_ready_percent = 100;
+
+    // An access presented in the first cycle after reset
+    send(MapPortHostRead, MapLookup, 5);
+    drain();
+    $display("[%0d] first access after reset completed", cycle);
+
+    // Hit latency, lookup and update
+    send(MapPortHostRead, MapLookup, 8 * 3);
+    drain();
+    measure_hit_latency(MapPortHostRead, MapLookup, 8 * 3 + 1, latency);
+    $display("[%0d] hit latency lookup: %0d cycles from request handshake to result valid", cycle,
+             latency);
+    if (latency > 5) fail($sformatf("lookup hit latency %0d over 5", latency));
+    max_latency = latency;
+    measure_hit_latency(MapPortHostWrite, MapUpdate, 8 * 3 + 2, latency);
+    $display("[%0d] hit latency update: %0d cycles", cycle, latency);
+    if (latency > 5) fail($sformatf("update hit latency %0d over 5", latency));
+    if (latency > max_latency) max_latency = latency;
+
+    // Warm 32 lines, two per set, then stream on hits
+    for (int unsigned line = 0; line < 32; line++) send(MapPortGcCheck, MapLookup, line * 8);
+    drain();
+    wait_cycles(20);
+    for (int i = 0; i < 256; i++) begin
+      int unsigned line;
+      line = $urandom % 32;
+      if (i % 2 == 0) send(MapPortHostWrite, MapUpdate, line * 8 + (i % 8), {1'b0, 31'($urandom)});
+      else send(MapPortHostWrite, MapLookup, line * 8 + (i % 8));
+    end
+    while (!(req_valid[MapPortHostWrite] && req_ready[MapPortHostWrite])) @(posedge clk);
+    start = cycle;
+    accepted = 0;
+    while (accepted < 256) begin
+      if (req_valid[MapPortHostWrite] && req_ready[MapPortHostWrite]) accepted++;
+      @(posedge clk);
+    end
+    $display(
+        "[%0d] throughput, updates and lookups on hits, rotating banks: 256 operations in %0d cycles",
+        cycle, cycle - start);
+    if (cycle - start > 256 + 4) fail("hit stream slower than one operation a cycle");
+    drain();
+
+    for (int i = 0; i < 256; i++) begin
+      send(MapPortHostWrite, MapUpdate, (i % 32) * 8, {1'b0, 31'($urandom)});
+    end
+    while (!(req_valid[MapPortHostWrite] && req_ready[MapPortHostWrite])) @(posedge clk);
+    start = cycle;
+    accepted = 0;
+    while (accepted < 256) begin
+      if (req_valid[MapPortHostWrite] && req_ready[MapPortHostWrite]) accepted++;
+      @(posedge clk);
+    end
+    $display("[%0d] throughput, updates all in one bank: 256 operations in %0d cycles", cycle,
+             cycle - start);
+    drain();
+
+    // Two write-backs of one line, the first acknowledged last
+    quiesce_and_compare("before write-back case");
+    line_l = 5;
+    slow_write_line = line_l;
+    slow_write_cycles = 3000;
+    slow_write_armed = 1;
+    send(MapPortHostWrite, MapUpdate, line_l * 8 + 1, 32'h0000_1111);
+    drain();
+    for (int k = 1; k <= 4; k++) send(MapPortGcCheck, MapLookup, (line_l + 16 * k) * 8);
+    drain();
+    wait_cycles(400);
+    if (writes.size() == 0) fail("write-back 1 of line L not seen");
+    send(MapPortHostWrite, MapUpdate, line_l * 8 + 2, 32'h0000_2222);
+    send(MapPortHostRead, MapLookup, line_l * 8 + 1);
+    drain();
+    for (int k = 5; k <= 8; k++) send(MapPortGcCheck, MapLookup, (line_l + 16 * k) * 8);
+    drain();
+    send(MapPortHostRead, MapLookup, line_l * 8 + 2);
+    drain();
+    for (int k = 9; k <= 12; k++) send(MapPortGcCheck, MapLookup, (line_l + 16 * k) * 8);
+    drain();
+    $display("[%0d] write-back case: %0d writes outstanding, write 1 still held by the slave: %0d",
+             cycle, writes.size(), slow_write_armed == 0 && writes.size() > 0);
+    $display("[%0d] write-back case: %0d fills from the write-back buffer, %0d copies held", cycle,
+             local_fills, held_writes);
+    if (local_fills < 2 || held_writes < 1) fail("write-back case did not reach its events");
+    quiesce_and_compare("after write-back case");
+
+    // Five misses into one set with slow DRAM
+    read_latency_min = 300;
+    read_latency_max = 300;
+    full_before = dut.u_pipe.set_full_waits_q;
+    for (int k = 0; k < 5; k++) send(k < 3 ? k : 4, MapLookup, (7 + 16 * (20 + k)) * 8 + k);
+    send(MapPortHostWrite, MapUpdate, (7 + 16 * 24) * 8 + 3, 32'h0000_3333);
+    drain();
+    $display("[%0d] misses that waited for a way in a full set: %0d", cycle,
+             dut.u_pipe.set_full_waits_q - full_before);
+    if (dut.u_pipe.set_full_waits_q == full_before) fail("full-set wait not exercised");
+    read_latency_min = 60;
+    read_latency_max = 300;
+
+    // Same line from every port at once
+    for (int p = 0; p < MapPorts; p++) begin
+      for (int i = 0; i < 6; i++) begin
+        map_op_e op;
+        op = map_op_e'((p + i) % 3);
+        send(p, op, 99 * 8 + ((p + i) % 2), {1'b0, 31'($urandom)}, ref_get(99 * 8));
+      end
+    end
+    drain();
+    quiesce_and_compare("after same-line burst");
+
+    // Invalidate drops dirty lines, later reads come from DRAM
+    for (int i = 0; i < 16; i++) send(MapPortHostWrite, MapUpdate, i * 8, {1'b0, 31'($urandom)});
+    drain();
+    wait_cycles(10);
+    invalidate = 1'b1;
+    @(negedge clk);
+    invalidate = 1'b0;
+    wait_cycles(2);
+    if (req_ready != '0) fail("ready during invalidate");
+    while (!(dut.u_pipe.busy_o == 1'b0 && dut.invalidating_q == 1'b0)) @(posedge clk);
+    ref_from_dram();
+    for (int i = 0; i < 16; i++) send(MapPortHostRead, MapLookup, i * 8);
+    drain();
+    quiesce_and_compare("after invalidate");
+  endtask
+
+  task automatic test_random();
+    rsp_ready_percent = 75;
+    change_ready_percent = 70;
+    axi_ready_percent = 70;
+    issue_percent = 35;
+    if ($test$plusargs("heavy")) begin
+      issue_percent = 90;
+      rsp_ready_percent = 95;
+      change_ready_percent = 95;
+    end
+    random_traffic = 1'b1;
+    for (int phase = 0; phase < 3; phase++) begin
+      for (int step = 0; step < 40; step++) begin
+        hot_base = $urandom % LineSpace;
+        wait_cycles(400);
+      end
+      random_traffic = 1'b0;
+      wait_cycles(1);
+      quiesce_and_compare($sformatf("random phase %0d", phase));
+      random_traffic = 1'b1;
+    end
+
+    // Reset in mid-traffic, then traffic again from the first cycle
+    wait_cycles(3000);
+    $display("[%0d] reset in mid-traffic, %0d results owed", cycle, owed_results());
+    apply_reset(5);
+    for (int step = 0; step < 20; step++) begin
+      hot_base = $urandom % LineSpace;
+      wait_cycles(400);
+    end
+    random_traffic = 1'b0;
+    wait_cycles(1);
+    quiesce_and_compare("after reset");
+
+    // Invalidate after quiesce keeps the map
+    invalidate = 1'b1;
+    @(negedge clk);
+    invalidate = 1'b0;
+    random_traffic = 1'b1;
+    issue_percent = 60;
+    for (int step = 0; step < 20; step++) begin
+      hot_base = $urandom % LineSpace;
+      wait_cycles(400);
+    end
+    random_traffic = 1'b0;
+    wait_cycles(1);
+    quiesce_and_compare("after invalidate");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    cfg = '0;
+    cfg.map_base = MapBase;
+    invalidate = 1'b0;
+    quiesce = 1'b0;
+    cycle = 0;
+    errors = 0;
+    random_traffic = 1'b0;
+    issue_percent = 30;
+    rsp_ready_percent = 80;
+    change_ready_percent = 80;
+    axi_ready_percent = 70;
+    read_latency_min = 60;
+    read_latency_max = 300;
+    slow_write_armed = 0;
+    hot_base = 0;
+    for (int p = 0; p < MapPorts; p++) next_ctx[p] = '0;
+    ref_from_dram();
+
+    apply_reset(10);
+    if (test_name == "directed") test_directed();
+    else test_random();
+
+    drain();
+    $display("checked %0d results, %0d changes, %0d DRAM entries; %0d AXI reads, %0d AXI writes",
+             checked_results, checked_changes, checked_lines, read_count, write_count);
+    if (latency_count > 0)
+      $display("mean result latency over all operations: %0d cycles", latency_sum / latency_count);
+    $display("misses that waited for a way in a full set: %0d", dut.u_pipe.set_full_waits_q);
+    if (checked_results < 100 || checked_lines == 0) fail("too few checks ran");
+    if (owed_change_count != 0) fail("changes missing");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,582 @@
+// Map engine of variant /D. The full page map lives in DRAM behind an AXI4
+// master, and a 4-way cache of 32-byte lines serves lookups, updates and
+// compare-and-swaps from seven requesters, one operation a cycle on hits.
+// Misses wait in 32 miss slots with their later operations on the same line
+// queued behind them, while operations on other lines go on. Dirty victims
+// leave through a write-back buffer, so neither a fill nor an eviction waits
+// for a write response.
+
+`include "aqf_assert.svh"
+
+module aqf_map_dram
+  import aqf_pkg::*;
+  import aqf_map_pkg::*;
+(
+    input logic clk_i,
+    // The assertions' disable iff reads the reset as a synchronous signal
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the map base is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic init_done_o,
+    input  logic invalidate_i,
+    input  logic quiesce_i,
+    output logic quiesce_done_o,
+
+    // Requests and results, one stream each per port
+    input  logic     [MapPorts-1:0] req_valid_i,
+    output logic     [MapPorts-1:0] req_ready_o,
+    input  map_req_t                req_i      [MapPorts],
+    output logic     [MapPorts-1:0] rsp_valid_o,
+    input  logic     [MapPorts-1:0] rsp_ready_i,
+    output map_rsp_t                rsp_o      [MapPorts],
+
+    // Map changes to the block manager
+    output logic        change_valid_o,
+    input  logic        change_ready_i,
+    output map_change_t change_o,
+
+    // AXI4 master
+    output logic                      m_axi_awvalid_o,
+    input  logic                      m_axi_awready_i,
+    output logic [    AxiIdWidth-1:0] m_axi_awid_o,
+    output logic [  AxiAddrWidth-1:0] m_axi_awaddr_o,
+    output logic [               7:0] m_axi_awlen_o,
+    output logic [               2:0] m_axi_awsize_o,
+    output logic [               1:0] m_axi_awburst_o,
+    output logic                      m_axi_wvalid_o,
+    input  logic                      m_axi_wready_i,
+    output logic [  AxiDataWidth-1:0] m_axi_wdata_o,
+    output logic [AxiDataWidth/8-1:0] m_axi_wstrb_o,
+    output logic                      m_axi_wlast_o,
+    input  logic                      m_axi_bvalid_i,
+    output logic                      m_axi_bready_o,
+    input  logic [    AxiIdWidth-1:0] m_axi_bid_i,
+    input  logic [               1:0] m_axi_bresp_i,
+    output logic                      m_axi_arvalid_o,
+    input  logic                      m_axi_arready_i,
+    output logic [    AxiIdWidth-1:0] m_axi_arid_o,
+    output logic [  AxiAddrWidth-1:0] m_axi_araddr_o,
+    output logic [               7:0] m_axi_arlen_o,
+    output logic [               2:0] m_axi_arsize_o,
+    output logic [               1:0] m_axi_arburst_o,
+    input  logic                      m_axi_rvalid_i,
+    output logic                      m_axi_rready_o,
+    input  logic [    AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic [  AxiDataWidth-1:0] m_axi_rdata_i,
+    input  logic [               1:0] m_axi_rresp_i,
+    input  logic                      m_axi_rlast_i
+);
+
+  localparam int unsigned ChangeCountWidth = $clog2(ChangeDepth + 1);
+
+  // Pipeline status
+  logic                               init_done;
+  logic                               tag_high;
+  logic                               bank_high;
+  logic        [                 2:0] changes_pending;
+  logic        [                 1:0] undecided_host;
+  logic        [                 1:0] undecided_other;
+  logic                               pipe_busy;
+  logic                               any_dirty;
+  // Read by the unit testbench until the core has a port for it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [                31:0] set_full_waits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               clear_q;
+
+  // Miss slots
+  logic        [       MissSlots-1:0] slot_active;
+  logic        [       MissSlots-1:0] slot_no_way;
+  line_t                              slot_line        [MissSlots];
+  way_t                               slot_way         [MissSlots];
+  logic                               slot_free_valid;
+  slot_t                              slot_free;
+  logic        [  SlotCountWidth-1:0] slots_used;
+  logic        [  SlotCountWidth-1:0] slots_used_other;
+  logic                               alloc;
+  line_t                              alloc_line;
+  logic                               alloc_host;
+  logic                               alloc_has_way;
+  way_t                               alloc_way;
+  logic                               assign_way;
+  slot_t                              assign_slot;
+  way_t                               assign_way_index;
+  logic                               append;
+  slot_t                              append_slot;
+  waiter_t                            append_waiter;
+  logic                               filled;
+  slot_t                              filled_slot;
+  logic                               replay_done;
+  slot_t                              replay_done_slot;
+  logic                               release_slot;
+  logic                               read_line;
+  slot_t                              read_slot;
+  logic                               local_fill;
+  slot_t                              local_slot;
+  wb_index_t                          local_index;
+
+  // Internal operations
+  logic                               replay_valid;
+  slot_t                              replay_slot;
+  waiter_t                            replay_waiter;
+  logic                               replay_take;
+  logic                               retry_valid;
+  slot_t                              retry_slot;
+  logic                               retry_take;
+  logic                               fill_valid;
+  slot_t                              fill_slot;
+  line_data_t                         fill_data;
+  logic                               fill_take;
+  logic                               clean_valid;
+  logic                               clean_take;
+
+  // Write-back buffer
+  logic                               wb_free_valid;
+  wb_index_t                          wb_free_index;
+  logic                               wb_alloc;
+  line_t                              wb_alloc_line;
+  logic                               wb_link;
+  wb_index_t                          wb_link_index;
+  line_t                              wb_link_line;
+  logic                               wb_lookup;
+  line_t                              wb_lookup_line;
+  logic                               wb_lookup_hit;
+  wb_index_t                          wb_lookup_index;
+  logic                               wb_write;
+  wb_index_t                          wb_write_index;
+  line_data_t                         wb_write_data;
+  logic                               wb_fill_read;
+  wb_index_t                          wb_fill_index;
+  line_data_t                         wb_fill_data;
+  logic                               wb_freed;
+  logic        [  WritebackLines-1:0] wb_data_ready;
+  logic                               wb_empty;
+
+  // Arbitration
+  logic                               issue;
+  pipe_op_t                           issue_op;
+  line_data_t                         issue_data;
+  logic                               internal_open;
+  logic                               external_open;
+  logic                               change_room;
+  logic                               host_slot_room;
+  logic                               other_slot_room;
+  logic        [        MapPorts-1:0] eligible;
+  logic                               internal_want;
+  logic                               internal_wins;
+  logic                               turn_external_q;
+  logic        [        MapPorts-1:0] arb_valid;
+  logic                               arb_out_valid;
+  map_req_t                           arb_out;
+  port_t                              arb_index;
+  logic        [   InflightWidth-1:0] inflight_q       [ MapPorts];
+  logic                               replay_ok;
+
+  // Results and changes
+  logic                               rsp_push;
+  port_t                              rsp_port;
+  map_rsp_t                           rsp;
+  logic        [        MapPorts-1:0] rsp_in_ready;
+  logic        [   InflightWidth-1:0] rsp_count        [ MapPorts];
+  logic                               change_push;
+  map_change_t                        change;
+  logic                               change_in_ready;
+  logic        [ChangeCountWidth-1:0] change_count;
+
+  // Invalidate, quiesce and the walker
+  logic                               invalidating_q;
+  logic                               quiesce_done_q;
+  set_t                               walk_set_q;
+  way_t                               walk_way_q;
+  logic        [         MapWays-1:0] walk_dirty;
+  logic                               walking;
+  logic                               walk_step;
+
+  aqf_map_pipe u_pipe (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_o       (init_done),
+      .clear_i           (clear_q),
+      .issue_i           (issue),
+      .issue_op_i        (issue_op),
+      .issue_data_i      (issue_data),
+      .tag_high_o        (tag_high),
+      .bank_high_o       (bank_high),
+      .changes_pending_o (changes_pending),
+      .undecided_host_o  (undecided_host),
+      .undecided_other_o (undecided_other),
+      .busy_o            (pipe_busy),
+      .any_dirty_o       (any_dirty),
+      .set_full_waits_o  (set_full_waits),
+      .walk_set_i        (walk_set_q),
+      .walk_dirty_o      (walk_dirty),
+      .slot_active_i     (slot_active),
+      .slot_no_way_i     (slot_no_way),
+      .slot_line_i       (slot_line),
+      .slot_free_valid_i (slot_free_valid),
+      .slot_free_i       (slot_free),
+      .alloc_o           (alloc),
+      .alloc_line_o      (alloc_line),
+      .alloc_host_o      (alloc_host),
+      .alloc_has_way_o   (alloc_has_way),
+      .alloc_way_o       (alloc_way),
+      .assign_o          (assign_way),
+      .assign_slot_o     (assign_slot),
+      .assign_way_o      (assign_way_index),
+      .append_o          (append),
+      .append_slot_o     (append_slot),
+      .append_waiter_o   (append_waiter),
+      .filled_o          (filled),
+      .filled_slot_o     (filled_slot),
+      .replay_done_o     (replay_done),
+      .replay_done_slot_o(replay_done_slot),
+      .release_i         (release_slot),
+      .read_o            (read_line),
+      .read_slot_o       (read_slot),
+      .local_o           (local_fill),
+      .local_slot_o      (local_slot),
+      .local_index_o     (local_index),
+      .wb_free_valid_i   (wb_free_valid),
+      .wb_free_index_i   (wb_free_index),
+      .wb_alloc_o        (wb_alloc),
+      .wb_alloc_line_o   (wb_alloc_line),
+      .wb_link_o         (wb_link),
+      .wb_link_index_o   (wb_link_index),
+      .wb_link_line_o    (wb_link_line),
+      .wb_lookup_o       (wb_lookup),
+      .wb_lookup_line_o  (wb_lookup_line),
+      .wb_lookup_hit_i   (wb_lookup_hit),
+      .wb_lookup_index_i (wb_lookup_index),
+      .wb_write_o        (wb_write),
+      .wb_write_index_o  (wb_write_index),
+      .wb_write_data_o   (wb_write_data),
+      .rsp_valid_o       (rsp_push),
+      .rsp_port_o        (rsp_port),
+      .rsp_o             (rsp),
+      .change_valid_o    (change_push),
+      .change_o          (change)
+  );
+
+  aqf_map_miss u_miss (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .map_base_i        (cfg_i.map_base),
+      .active_o          (slot_active),
+      .no_way_o          (slot_no_way),
+      .line_o            (slot_line),
+      .way_o             (slot_way),
+      .free_valid_o      (slot_free_valid),
+      .free_slot_o       (slot_free),
+      .used_o            (slots_used),
+      .used_other_o      (slots_used_other),
+      .alloc_i           (alloc),
+      .alloc_line_i      (alloc_line),
+      .alloc_host_i      (alloc_host),
+      .alloc_has_way_i   (alloc_has_way),
+      .alloc_way_i       (alloc_way),
+      .assign_i          (assign_way),
+      .assign_slot_i     (assign_slot),
+      .assign_way_i      (assign_way_index),
+      .append_i          (append),
+      .append_slot_i     (append_slot),
+      .append_waiter_i   (append_waiter),
+      .filled_i          (filled),
+      .filled_slot_i     (filled_slot),
+      .replay_done_i     (replay_done),
+      .replay_done_slot_i(replay_done_slot),
+      .release_o         (release_slot),
+      .wb_freed_i        (wb_freed),
+      .read_i            (read_line),
+      .read_slot_i       (read_slot),
+      .local_i           (local_fill),
+      .local_slot_i      (local_slot),
+      .local_index_i     (local_index),
+      .replay_valid_o    (replay_valid),
+      .replay_slot_o     (replay_slot),
+      .replay_waiter_o   (replay_waiter),
+      .replay_take_i     (replay_take),
+      .retry_valid_o     (retry_valid),
+      .retry_slot_o      (retry_slot),
+      .retry_take_i      (retry_take),
+      .fill_valid_o      (fill_valid),
+      .fill_slot_o       (fill_slot),
+      .fill_data_o       (fill_data),
+      .fill_take_i       (fill_take),
+      .wb_data_ready_i   (wb_data_ready),
+      .wb_read_o         (wb_fill_read),
+      .wb_read_index_o   (wb_fill_index),
+      .wb_read_data_i    (wb_fill_data),
+      .m_axi_arvalid_o   (m_axi_arvalid_o),
+      .m_axi_arready_i   (m_axi_arready_i),
+      .m_axi_arid_o      (m_axi_arid_o),
+      .m_axi_araddr_o    (m_axi_araddr_o),
+      .m_axi_arlen_o     (m_axi_arlen_o),
+      .m_axi_arsize_o    (m_axi_arsize_o),
+      .m_axi_arburst_o   (m_axi_arburst_o),
+      .m_axi_rvalid_i    (m_axi_rvalid_i),
+      .m_axi_rready_o    (m_axi_rready_o),
+      .m_axi_rid_i       (m_axi_rid_i),
+      .m_axi_rdata_i     (m_axi_rdata_i),
+      .m_axi_rresp_i     (m_axi_rresp_i),
+      .m_axi_rlast_i     (m_axi_rlast_i)
+  );
+
+  aqf_map_wb u_wb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .map_base_i     (cfg_i.map_base),
+      .free_valid_o   (wb_free_valid),
+      .free_index_o   (wb_free_index),
+      .alloc_i        (wb_alloc),
+      .alloc_line_i   (wb_alloc_line),
+      .link_i         (wb_link),
+      .link_index_i   (wb_link_index),
+      .link_line_i    (wb_link_line),
+      .lookup_i       (wb_lookup),
+      .lookup_line_i  (wb_lookup_line),
+      .lookup_hit_o   (wb_lookup_hit),
+      .lookup_index_o (wb_lookup_index),
+      .write_i        (wb_write),
+      .write_index_i  (wb_write_index),
+      .write_data_i   (wb_write_data),
+      .fill_read_i    (wb_fill_read),
+      .fill_index_i   (wb_fill_index),
+      .fill_data_o    (wb_fill_data),
+      .data_ready_o   (wb_data_ready),
+      .freed_o        (wb_freed),
+      .empty_o        (wb_empty),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i)
+  );
+
+  assign init_done_o = init_done;
+
+  // Issue conditions. Result space, a miss slot and change space are held
+  // for every operation between issue and the point where it uses them.
+  assign internal_open = init_done && !tag_high && !bank_high;
+  assign external_open = internal_open && !invalidating_q;
+  assign change_room = (32'(change_count) + 32'(changes_pending)) < ChangeDepth;
+  assign host_slot_room = (32'(slots_used) + 32'(undecided_host) + 32'(undecided_other)) <
+      MissSlots;
+  assign other_slot_room = host_slot_room &&
+      ((32'(slots_used_other) + 32'(undecided_other)) < OtherMissSlots);
+
+  always_comb begin
+    for (int p = 0; p < MapPorts; p++) begin
+      eligible[p] = req_valid_i[p] && external_open &&
+          (inflight_q[p] < InflightWidth'(ResultDepth)) &&
+          (port_is_host(port_t'(p)) ? host_slot_room : other_slot_room) &&
+          (!op_writes(req_i[p].op) || change_room);
+    end
+  end
+
+  // Internal operations, fills first
+  assign replay_ok     = replay_valid && (!op_writes(replay_waiter.op) || change_room);
+  assign walking       = quiesce_i && any_dirty && init_done && !invalidating_q;
+  assign clean_valid   = walking && walk_dirty[walk_way_q] && wb_free_valid;
+  assign internal_want = internal_open && (fill_valid || replay_ok || retry_valid || clean_valid);
+
+  // Fill replays and new requests alternate when both wait
+  assign internal_wins = internal_want && (!(|eligible) || !turn_external_q);
+  assign arb_valid     = internal_wins ? '0 : eligible;
+
+  aqf_rr_arb #(
+      .T     (map_req_t),
+      .Inputs(MapPorts)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (arb_valid),
+      .in_ready_o (req_ready_o),
+      .in_data_i  (req_i),
+      .out_valid_o(arb_out_valid),
+      .out_ready_i(1'b1),
+      .out_data_o (arb_out),
+      .out_index_o(arb_index)
+  );
+
+  assign fill_take   = internal_wins && fill_valid;
+  assign replay_take = internal_wins && !fill_valid && replay_ok;
+  assign retry_take  = internal_wins && !fill_valid && !replay_ok && retry_valid;
+  assign clean_take  = internal_wins && !fill_valid && !replay_ok && !retry_valid;
+
+  always_comb begin
+    issue_op           = '0;
+    issue_data         = fill_data;
+    issue_op.kind      = PipeRequest;
+    issue_op.port      = arb_index;
+    issue_op.op        = arb_out.op;
+    issue_op.line      = arb_out.lpn[LpnWidth-1:EntryIndexWidth];
+    issue_op.index     = arb_out.lpn[EntryIndexWidth-1:0];
+    issue_op.new_entry = arb_out.new_entry;
+    issue_op.expected  = arb_out.expected;
+    issue_op.ctx       = arb_out.ctx;
+    if (fill_take) begin
+      issue_op      = '0;
+      issue_op.kind = PipeFill;
+      issue_op.slot = fill_slot;
+      issue_op.line = slot_line[fill_slot];
+      issue_op.way  = slot_way[fill_slot];
+    end else if (replay_take) begin
+      issue_op.kind      = PipeReplay;
+      issue_op.port      = replay_waiter.port;
+      issue_op.op        = replay_waiter.op;
+      issue_op.line      = slot_line[replay_slot];
+      issue_op.index     = replay_waiter.index;
+      issue_op.new_entry = replay_waiter.new_entry;
+      issue_op.expected  = replay_waiter.expected;
+      issue_op.ctx       = replay_waiter.ctx;
+      issue_op.slot      = replay_slot;
+      issue_op.way       = slot_way[replay_slot];
+    end else if (retry_take) begin
+      issue_op      = '0;
+      issue_op.kind = PipeAlloc;
+      issue_op.slot = retry_slot;
+      issue_op.line = slot_line[retry_slot];
+    end else if (clean_take) begin
+      issue_op      = '0;
+      issue_op.kind = PipeClean;
+      issue_op.line = line_t'(walk_set_q);
+      issue_op.way  = walk_way_q;
+    end
+  end
+
+  assign issue = internal_wins || arb_out_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_external_q <= 1'b0;
+    end else if (issue) begin
+      turn_external_q <= internal_wins;
+    end
+  end
+
+  // Result space in use per port, from acceptance to the result transfer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < MapPorts; p++) begin
+        inflight_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < MapPorts; p++) begin
+        inflight_q[p] <= inflight_q[p] + InflightWidth'(req_valid_i[p] && req_ready_o[p]) -
+            InflightWidth'(rsp_valid_o[p] && rsp_ready_i[p]);
+      end
+    end
+  end
+
+  // Result queues
+  for (genvar p = 0; p < MapPorts; p++) begin : g_results
+    map_rsp_t result;
+    aqf_fifo #(
+        .T    (map_rsp_t),
+        .Depth(ResultDepth)
+    ) u_result (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (rsp_push && (rsp_port == port_t'(p))),
+        .in_ready_o (rsp_in_ready[p]),
+        .in_data_i  (rsp),
+        .out_valid_o(rsp_valid_o[p]),
+        .out_ready_i(rsp_ready_i[p]),
+        .out_data_o (result),
+        .count_o    (rsp_count[p])
+    );
+
+    `AQF_ASSERT_NEVER_FULL_PUSH(result_push, rsp_push && (rsp_port == port_t'(p)), !rsp_in_ready[p],
+                                clk_i, rst_ni)
+    `AQF_ASSERT(result_within_inflight, rsp_count[p] <= inflight_q[p], clk_i, rst_ni)
+    // The queue asserts the handshake of its own output. The same check on
+    // this copy fails in Verilator, which samples it before the queue's write.
+    assign rsp_o[p] = result;
+  end
+
+  // Change stream
+  aqf_fifo #(
+      .T    (map_change_t),
+      .Depth(ChangeDepth)
+  ) u_change (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (change_push),
+      .in_ready_o (change_in_ready),
+      .in_data_i  (change),
+      .out_valid_o(change_valid_o),
+      .out_ready_i(change_ready_i),
+      .out_data_o (change_o),
+      .count_o    (change_count)
+  );
+
+  // Quiesce walker, one line position a cycle
+  assign walk_step = walking && (!walk_dirty[walk_way_q] || clean_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_set_q <= '0;
+      walk_way_q <= '0;
+    end else if (walk_step) begin
+      walk_way_q <= walk_way_q + 1'b1;
+      if (walk_way_q == way_t'(MapWays - 1)) begin
+        walk_set_q <= walk_set_q + 1'b1;
+      end
+    end
+  end
+
+  // Invalidate once every operation and write-back has finished
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      invalidating_q <= 1'b0;
+      clear_q        <= 1'b0;
+    end else begin
+      clear_q <= 1'b0;
+      if (invalidate_i) begin
+        invalidating_q <= 1'b1;
+      end else if (invalidating_q && !issue && !pipe_busy && (slots_used == '0) && wb_empty &&
+                   !clear_q) begin
+        invalidating_q <= 1'b0;
+        clear_q        <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiesce_done_q <= 1'b0;
+    end else begin
+      quiesce_done_q <= init_done && !invalidating_q && !clear_q && !any_dirty && !pipe_busy &&
+          !issue && (slots_used == '0) && wb_empty;
+    end
+  end
+
+  assign quiesce_done_o = quiesce_done_q;
+
+  `AQF_ASSERT_HANDSHAKE(change_out, change_valid_o, change_ready_i, change_o, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(change_push_room, change_push, !change_in_ready, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(req_ready_known, req_ready_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(change_valid_known, change_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(init_done_known, init_done_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(quiesce_done_known, quiesce_done_o, clk_i, rst_ni)
+  `AQF_ASSERT(ready_after_init, !(|req_ready_o) || init_done_o, clk_i, rst_ni)
+  `AQF_ASSERT(one_issue_source, !(internal_wins && arb_out_valid), clk_i, rst_ni)
+
+endmodule

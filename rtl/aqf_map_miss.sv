@@ -1,0 +1,513 @@
+// Miss slots of the map cache. Each slot holds one line that is being
+// fetched, the in-order list of operations waiting on it, and the AXI read
+// that carries the slot number as its ID. When the fill has passed the
+// pipeline, the waiters are replayed one by one from a shared pool, and the
+// slot is freed when the last replay has passed the decision stage.
+
+`include "aqf_assert.svh"
+
+module aqf_map_miss
+  import aqf_pkg::*;
+  import aqf_map_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic [AxiAddrWidth-1:0] map_base_i,
+
+    // Slot table
+    output logic  [     MissSlots-1:0] active_o,
+    output logic  [     MissSlots-1:0] no_way_o,
+    output line_t                      line_o      [MissSlots],
+    output way_t                       way_o       [MissSlots],
+    output logic                       free_valid_o,
+    output slot_t                      free_slot_o,
+    output logic  [SlotCountWidth-1:0] used_o,
+    output logic  [SlotCountWidth-1:0] used_other_o,
+
+    // Decisions of pipeline stage 2
+    input logic    alloc_i,
+    input line_t   alloc_line_i,
+    input logic    alloc_host_i,
+    input logic    alloc_has_way_i,
+    input way_t    alloc_way_i,
+    input logic    assign_i,
+    input slot_t   assign_slot_i,
+    input way_t    assign_way_i,
+    input logic    append_i,
+    input slot_t   append_slot_i,
+    input waiter_t append_waiter_i,
+    input logic    filled_i,
+    input slot_t   filled_slot_i,
+    input logic    replay_done_i,
+    input slot_t   replay_done_slot_i,
+    output logic   release_o,
+    input logic    wb_freed_i,
+
+    // Stage 3, where the line comes from
+    input logic      read_i,
+    input slot_t     read_slot_i,
+    input logic      local_i,
+    input slot_t     local_slot_i,
+    input wb_index_t local_index_i,
+
+    // Internal operations offered to the arbiter
+    output logic       replay_valid_o,
+    output slot_t      replay_slot_o,
+    output waiter_t    replay_waiter_o,
+    input  logic       replay_take_i,
+    output logic       retry_valid_o,
+    output slot_t      retry_slot_o,
+    input  logic       retry_take_i,
+    output logic       fill_valid_o,
+    output slot_t      fill_slot_o,
+    output line_data_t fill_data_o,
+    input  logic       fill_take_i,
+
+    // Write-back buffer read for fills from it
+    input  logic       [WritebackLines-1:0] wb_data_ready_i,
+    output logic                            wb_read_o,
+    output wb_index_t                       wb_read_index_o,
+    input  line_data_t                      wb_read_data_i,
+
+    // AXI read channels
+    output logic                    m_axi_arvalid_o,
+    input  logic                    m_axi_arready_i,
+    output logic [  AxiIdWidth-1:0] m_axi_arid_o,
+    output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
+    output logic [             7:0] m_axi_arlen_o,
+    output logic [             2:0] m_axi_arsize_o,
+    output logic [             1:0] m_axi_arburst_o,
+    input  logic                    m_axi_rvalid_i,
+    output logic                    m_axi_rready_o,
+    input  logic [  AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
+    // Error responses are not handled
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [             1:0] m_axi_rresp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    m_axi_rlast_i
+);
+
+  typedef struct packed {
+    slot_t      slot;
+    line_data_t data;
+  } read_fill_t;
+
+  typedef struct packed {
+    slot_t     slot;
+    wb_index_t index;
+  } local_fill_t;
+
+  localparam int unsigned ReplayInflightWidth = 2;
+
+  // Slot table
+  logic          [          MissSlots-1:0] active_q;
+  logic          [          MissSlots-1:0] no_way_q;
+  logic          [          MissSlots-1:0] host_q;
+  logic          [          MissSlots-1:0] retry_q;
+  line_t                                   line_q          [MissSlots];
+  way_t                                    way_q           [MissSlots];
+  logic          [     SlotCountWidth-1:0] used_q;
+  logic          [     SlotCountWidth-1:0] used_other_q;
+
+  // Waiter lists
+  logic          [            Waiters-1:0] pool_free_q;
+  waiter_index_t                           next_q          [  Waiters];
+  waiter_index_t                           head_q          [MissSlots];
+  waiter_index_t                           tail_q          [MissSlots];
+  logic          [   WaiterCountWidth-1:0] count_q         [MissSlots];
+  waiter_index_t                           pool_index;
+  logic                                    pool_found;
+  waiter_t                                 pool_read_data;
+
+  // Replay engine
+  logic                                    current_valid_q;
+  slot_t                                   current_q;
+  logic                                    fetch;
+  logic                                    fetch_q;
+  logic                                    stage_valid_q;
+  waiter_t                                 stage_q;
+  logic          [ReplayInflightWidth-1:0] inflight_q;
+  logic                                    ready_push;
+  logic                                    ready_valid;
+  slot_t                                   ready_slot;
+  logic                                    ready_pop;
+  logic                                    pop_count;
+  logic                                    ready_in_ready;
+  // Queue counts are not needed, every queue holds one entry per slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [     SlotCountWidth-1:0] ready_count;
+  logic          [     SlotCountWidth-1:0] ar_count;
+  logic          [                    1:0] r_count;
+  logic          [     SlotCountWidth-1:0] local_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fill sources
+  logic                                    ar_in_ready;
+  logic                                    ar_valid;
+  slot_t                                   ar_slot;
+  logic                                    ar_pop;
+  logic                                    r_in_ready;
+  logic                                    r_valid;
+  read_fill_t                              r_head;
+  logic                                    r_pop;
+  logic                                    local_in_ready;
+  logic                                    local_valid;
+  local_fill_t                             local_head;
+  logic                                    local_pop;
+  logic                                    local_read_q;
+  slot_t                                   local_slot_q;
+  logic                                    fill_valid_q;
+  slot_t                                   fill_slot_q;
+  line_data_t                              fill_data_q;
+  logic                                    fill_load_free;
+
+  assign active_o     = active_q;
+  assign no_way_o     = no_way_q;
+  assign line_o       = line_q;
+  assign way_o        = way_q;
+  assign used_o       = used_q;
+  assign used_other_o = used_other_q;
+
+  // Free slot and free waiter
+  always_comb begin
+    free_valid_o = 1'b0;
+    free_slot_o  = '0;
+    for (int i = MissSlots - 1; i >= 0; i--) begin
+      if (!active_q[i]) begin
+        free_valid_o = 1'b1;
+        free_slot_o  = slot_t'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    pool_found = 1'b0;
+    pool_index = '0;
+    for (int i = Waiters - 1; i >= 0; i--) begin
+      if (pool_free_q[i]) begin
+        pool_found = 1'b1;
+        pool_index = waiter_index_t'(i);
+      end
+    end
+  end
+
+  // Slot release, once the last replay of the current slot has decided
+  assign release_o = replay_done_i && (count_q[replay_done_slot_i] == '0) &&
+      (inflight_q == ReplayInflightWidth'(1));
+
+  // Slot state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= '0;
+      no_way_q     <= '0;
+      host_q       <= '0;
+      retry_q      <= '0;
+      used_q       <= '0;
+      used_other_q <= '0;
+    end else begin
+      if (release_o || wb_freed_i) begin
+        retry_q <= active_q & no_way_q;
+      end
+      if (release_o) begin
+        active_q[replay_done_slot_i] <= 1'b0;
+      end
+      if (retry_take_i) begin
+        retry_q[retry_slot_o] <= 1'b0;
+      end
+      if (alloc_i) begin
+        active_q[free_slot_o] <= 1'b1;
+        no_way_q[free_slot_o] <= !alloc_has_way_i;
+        host_q[free_slot_o]   <= alloc_host_i;
+        retry_q[free_slot_o]  <= wb_freed_i;
+      end
+      if (assign_i) begin
+        no_way_q[assign_slot_i] <= 1'b0;
+      end
+      used_q <= used_q + SlotCountWidth'(alloc_i) - SlotCountWidth'(release_o);
+      used_other_q <= used_other_q + SlotCountWidth'(alloc_i && !alloc_host_i) -
+          SlotCountWidth'(release_o && !host_q[replay_done_slot_i]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      line_q[free_slot_o] <= alloc_line_i;
+      way_q[free_slot_o]  <= alloc_way_i;
+    end
+    if (assign_i) begin
+      way_q[assign_slot_i] <= assign_way_i;
+    end
+  end
+
+  // Retry of a slot that found no way
+  always_comb begin
+    retry_valid_o = 1'b0;
+    retry_slot_o  = '0;
+    for (int i = MissSlots - 1; i >= 0; i--) begin
+      if (retry_q[i]) begin
+        retry_valid_o = 1'b1;
+        retry_slot_o  = slot_t'(i);
+      end
+    end
+  end
+
+  // Waiter payloads
+  aqf_ram_2p #(
+      .Depth(Waiters),
+      .Width($bits(waiter_t))
+  ) u_pool (
+      .clk_i    (clk_i),
+      .wr_en_i  (append_i),
+      .wr_addr_i(pool_index),
+      .wr_data_i(append_waiter_i),
+      .rd_en_i  (fetch),
+      .rd_addr_i(head_q[current_q]),
+      .rd_data_o(pool_read_data)
+  );
+
+  // Waiter lists, append at the tail and take from the head
+  assign pop_count = replay_take_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_free_q <= '1;
+      for (int i = 0; i < MissSlots; i++) begin
+        count_q[i] <= '0;
+        head_q[i]  <= '0;
+        tail_q[i]  <= '0;
+      end
+    end else begin
+      if (pop_count) begin
+        pool_free_q[head_q[current_q]] <= 1'b1;
+      end
+      if (append_i) begin
+        pool_free_q[pool_index] <= 1'b0;
+      end
+      for (int i = 0; i < MissSlots; i++) begin
+        logic                        take;
+        logic                        add;
+        logic [WaiterCountWidth-1:0] left;
+        take = pop_count && (current_q == slot_t'(i));
+        add  = append_i && (append_slot_i == slot_t'(i));
+        left = count_q[i] - WaiterCountWidth'(take);
+        if (take) begin
+          head_q[i] <= next_q[head_q[i]];
+        end
+        if (add) begin
+          tail_q[i] <= pool_index;
+          if (left == '0) begin
+            head_q[i] <= pool_index;
+          end
+        end
+        count_q[i] <= left + WaiterCountWidth'(add);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (append_i && (count_q[append_slot_i] -
+                     WaiterCountWidth'(pop_count && (current_q == append_slot_i)) != '0)) begin
+      next_q[tail_q[append_slot_i]] <= pool_index;
+    end
+  end
+
+  // Slots whose fill has passed, in fill order
+  assign ready_push = filled_i;
+  assign ready_pop  = !current_valid_q && ready_valid;
+
+  aqf_fifo #(
+      .T    (slot_t),
+      .Depth(MissSlots)
+  ) u_ready (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ready_push),
+      .in_ready_o (ready_in_ready),
+      .in_data_i  (filled_slot_i),
+      .out_valid_o(ready_valid),
+      .out_ready_i(ready_pop),
+      .out_data_o (ready_slot),
+      .count_o    (ready_count)
+  );
+
+  // Replay staging
+  assign fetch = current_valid_q && !stage_valid_q && !fetch_q && (count_q[current_q] != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_valid_q <= 1'b0;
+      current_q       <= '0;
+      fetch_q         <= 1'b0;
+      stage_valid_q   <= 1'b0;
+      inflight_q      <= '0;
+    end else begin
+      if (ready_pop) begin
+        current_valid_q <= 1'b1;
+        current_q       <= ready_slot;
+      end else if (release_o) begin
+        current_valid_q <= 1'b0;
+      end
+      fetch_q <= fetch;
+      if (fetch_q) begin
+        stage_valid_q <= 1'b1;
+      end else if (replay_take_i) begin
+        stage_valid_q <= 1'b0;
+      end
+      inflight_q <= inflight_q + ReplayInflightWidth'(replay_take_i) -
+          ReplayInflightWidth'(replay_done_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_q) begin
+      stage_q <= pool_read_data;
+    end
+  end
+
+  assign replay_valid_o  = stage_valid_q;
+  assign replay_slot_o   = current_q;
+  assign replay_waiter_o = stage_q;
+
+  // AXI read address
+  aqf_fifo #(
+      .T    (slot_t),
+      .Depth(MissSlots)
+  ) u_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (read_i),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (read_slot_i),
+      .out_valid_o(ar_valid),
+      .out_ready_i(ar_pop),
+      .out_data_o (ar_slot),
+      .count_o    (ar_count)
+  );
+
+  assign ar_pop = ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_axi_arvalid_o <= 1'b0;
+      m_axi_arid_o    <= '0;
+      m_axi_araddr_o  <= '0;
+    end else if (ar_pop) begin
+      m_axi_arvalid_o <= 1'b1;
+      m_axi_arid_o    <= AxiIdWidth'(ar_slot);
+      m_axi_araddr_o  <= map_base_i + (AxiAddrWidth'(line_q[ar_slot]) << LineBytesShift);
+    end else if (m_axi_arready_i) begin
+      m_axi_arvalid_o <= 1'b0;
+    end
+  end
+
+  assign m_axi_arlen_o   = 8'd0;
+  assign m_axi_arsize_o  = 3'd5;
+  assign m_axi_arburst_o = 2'b01;
+
+  // AXI read data
+  aqf_fifo #(
+      .T    (read_fill_t),
+      .Depth(2)
+  ) u_r (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi_rvalid_i),
+      .in_ready_o (r_in_ready),
+      .in_data_i  ({slot_t'(m_axi_rid_i), m_axi_rdata_i}),
+      .out_valid_o(r_valid),
+      .out_ready_i(r_pop),
+      .out_data_o (r_head),
+      .count_o    (r_count)
+  );
+
+  assign m_axi_rready_o = r_in_ready;
+
+  // Fills from the write-back buffer
+  aqf_fifo #(
+      .T    (local_fill_t),
+      .Depth(MissSlots)
+  ) u_local (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (local_i),
+      .in_ready_o (local_in_ready),
+      .in_data_i  ({local_slot_i, local_index_i}),
+      .out_valid_o(local_valid),
+      .out_ready_i(local_pop),
+      .out_data_o (local_head),
+      .count_o    (local_count)
+  );
+
+  // Fill offered to the arbiter, from the write-back buffer first. A victim
+  // evicted one cycle ahead of the miss writes its data in the cycle this
+  // read could happen, so the read waits for the entry's data.
+  assign fill_load_free  = (!fill_valid_q || fill_take_i) && !local_read_q;
+  assign local_pop       = fill_load_free && local_valid && wb_data_ready_i[local_head.index];
+  assign r_pop           = fill_load_free && !local_pop && r_valid;
+
+  assign wb_read_o       = local_pop;
+  assign wb_read_index_o = local_head.index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_read_q <= 1'b0;
+      local_slot_q <= '0;
+      fill_valid_q <= 1'b0;
+      fill_slot_q  <= '0;
+    end else begin
+      local_read_q <= local_pop;
+      if (local_pop) begin
+        local_slot_q <= local_head.slot;
+      end
+      if (local_read_q) begin
+        fill_valid_q <= 1'b1;
+        fill_slot_q  <= local_slot_q;
+      end else if (r_pop) begin
+        fill_valid_q <= 1'b1;
+        fill_slot_q  <= r_head.slot;
+      end else if (fill_take_i) begin
+        fill_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (local_read_q) begin
+      fill_data_q <= wb_read_data_i;
+    end else if (r_pop) begin
+      fill_data_q <= r_head.data;
+    end
+  end
+
+  assign fill_valid_o = fill_valid_q;
+  assign fill_slot_o  = fill_slot_q;
+  assign fill_data_o  = fill_data_q;
+
+  `AQF_ASSERT_HANDSHAKE(miss_ar, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o},
+                        clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(miss_arvalid_known, m_axi_arvalid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(miss_rready_known, m_axi_rready_o, clk_i, rst_ni)
+  `AQF_ASSERT(miss_alloc_free, !alloc_i || free_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT(miss_append_room, !append_i || pool_found, clk_i, rst_ni)
+  `AQF_ASSERT(miss_append_active,
+              !append_i || active_q[append_slot_i] || (alloc_i && (append_slot_i == free_slot_o)),
+              clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(miss_ready_push, ready_push, !ready_in_ready, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(miss_ar_push, read_i, !ar_in_ready, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(miss_local_push, local_i, !local_in_ready, clk_i, rst_ni)
+  `AQF_ASSERT(
+      miss_rid_reading,
+      !m_axi_rvalid_i || (active_q[slot_t'(m_axi_rid_i)] && !no_way_q[slot_t'(m_axi_rid_i)]),
+      clk_i, rst_ni)
+  `AQF_ASSERT(miss_rlast, !m_axi_rvalid_i || m_axi_rlast_i, clk_i, rst_ni)
+  `AQF_ASSERT(miss_replay_current,
+              !replay_done_i || (current_valid_q && (replay_done_slot_i == current_q)), clk_i,
+              rst_ni)
+  `AQF_ASSERT(miss_take_staged, !replay_take_i || stage_valid_q, clk_i, rst_ni)
+  `AQF_ASSERT(
+      miss_used_range,
+      used_q <= SlotCountWidth'(MissSlots) && used_other_q <= SlotCountWidth'(OtherMissSlots),
+      clk_i, rst_ni)
+
+endmodule

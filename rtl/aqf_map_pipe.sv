@@ -1,0 +1,693 @@
+// Map cache pipeline. Stage 1 reads the tags and matches the miss slots,
+// stage 2 decides hit, join a miss, or allocate a way, stage 3 accesses the
+// entry banks, and stage 4 returns the old entry and writes the new one.
+// Every decision is taken in stage 2 in issue order, and nothing after it
+// can stall, so the arbiter reserves what an operation may need.
+
+`include "aqf_assert.svh"
+
+module aqf_map_pipe
+  import aqf_pkg::*;
+  import aqf_map_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic init_done_o,
+    input  logic clear_i,
+
+    // Issue from the arbiter
+    input logic       issue_i,
+    input pipe_op_t   issue_op_i,
+    input line_data_t issue_data_i,
+
+    // What the arbiter has to hold back for
+    output logic        tag_high_o,
+    output logic        bank_high_o,
+    output logic [ 2:0] changes_pending_o,
+    output logic [ 1:0] undecided_host_o,
+    output logic [ 1:0] undecided_other_o,
+    output logic        busy_o,
+    output logic        any_dirty_o,
+    output logic [31:0] set_full_waits_o,
+
+    // Quiesce walker
+    input  set_t               walk_set_i,
+    output logic [MapWays-1:0] walk_dirty_o,
+
+    // Miss slots
+    input  logic      [MissSlots-1:0] slot_active_i,
+    input  logic      [MissSlots-1:0] slot_no_way_i,
+    input  line_t                     slot_line_i       [MissSlots],
+    input  logic                      slot_free_valid_i,
+    input  slot_t                     slot_free_i,
+    output logic                      alloc_o,
+    output line_t                     alloc_line_o,
+    output logic                      alloc_host_o,
+    output logic                      alloc_has_way_o,
+    output way_t                      alloc_way_o,
+    output logic                      assign_o,
+    output slot_t                     assign_slot_o,
+    output way_t                      assign_way_o,
+    output logic                      append_o,
+    output slot_t                     append_slot_o,
+    output waiter_t                   append_waiter_o,
+    output logic                      filled_o,
+    output slot_t                     filled_slot_o,
+    output logic                      replay_done_o,
+    output slot_t                     replay_done_slot_o,
+    input  logic                      release_i,
+    output logic                      read_o,
+    output slot_t                     read_slot_o,
+    output logic                      local_o,
+    output slot_t                     local_slot_o,
+    output wb_index_t                 local_index_o,
+
+    // Write-back buffer
+    input  logic       wb_free_valid_i,
+    input  wb_index_t  wb_free_index_i,
+    output logic       wb_alloc_o,
+    output line_t      wb_alloc_line_o,
+    output logic       wb_link_o,
+    output wb_index_t  wb_link_index_o,
+    output line_t      wb_link_line_o,
+    output logic       wb_lookup_o,
+    output line_t      wb_lookup_line_o,
+    input  logic       wb_lookup_hit_i,
+    input  wb_index_t  wb_lookup_index_i,
+    output logic       wb_write_o,
+    output wb_index_t  wb_write_index_o,
+    output line_data_t wb_write_data_o,
+
+    // Results, stage 4
+    output logic        rsp_valid_o,
+    output port_t       rsp_port_o,
+    output map_rsp_t    rsp_o,
+    output logic        change_valid_o,
+    output map_change_t change_o
+);
+
+  localparam int unsigned TagBufferIndexWidth = $clog2(TagBufferDepth);
+  localparam int unsigned TagBufferCountWidth = $clog2(TagBufferDepth + 1);
+  localparam int unsigned PlruWidth = MapWays - 1;
+
+  // Cache state in flops
+  logic       [            MapWays-1:0] valid_q            [       MapSets];
+  logic       [            MapWays-1:0] dirty_q            [       MapSets];
+  logic       [            MapWays-1:0] busy_q             [       MapSets];
+  logic       [          PlruWidth-1:0] plru_q             [       MapSets];
+
+  // Tag RAMs, one per way, and their write buffer
+  logic                                 sweep_q;
+  set_t                                 sweep_set_q;
+  logic                                 tag_read;
+  logic       [     TagBufferDepth-1:0] tag_buffer_valid_q;
+  set_t                                 tag_buffer_set_q   [TagBufferDepth];
+  way_t                                 tag_buffer_way_q   [TagBufferDepth];
+  line_tag_t                            tag_buffer_tag_q   [TagBufferDepth];
+  logic                                 tag_push;
+  way_t                                 tag_push_way;
+  logic       [     TagBufferDepth-1:0] tag_push_match;
+  logic       [TagBufferIndexWidth-1:0] tag_push_slot;
+  logic                                 tag_push_room;
+  logic                                 tag_drain;
+  logic       [TagBufferIndexWidth-1:0] tag_drain_slot;
+  logic       [TagBufferCountWidth-1:0] tag_buffer_count;
+  line_tag_t                            tag_rdata          [       MapWays];
+  line_tag_t                            s2_tags            [       MapWays];
+
+  // Stage registers
+  logic                                 s1_valid_q;
+  pipe_op_t                             s1_q;
+  line_data_t                           s1_data_q;
+  logic                                 s2_valid_q;
+  pipe_op_t                             s2_q;
+  line_data_t                           s2_data_q;
+  logic       [          MissSlots-1:0] s2_slot_match_q;
+  logic                                 s2_forward_q;
+  slot_t                                s2_forward_slot_q;
+
+  logic                                 s3_valid_q;
+  logic                                 s3_read_q;
+  logic                                 s3_evict_q;
+  logic                                 s3_fill_q;
+  logic                                 s3_fetch_q;
+  pipe_op_t                             s3_q;
+  way_t                                 s3_way_q;
+  slot_t                                s3_slot_q;
+  wb_index_t                            s3_wb_index_q;
+  line_t                                s3_victim_line_q;
+  line_data_t                           s3_data_q;
+
+  logic                                 s4_valid_q;
+  logic                                 s4_read_q;
+  logic                                 s4_evict_q;
+  // Kind, slot and way are done with after stage 3
+  /* verilator lint_off UNUSEDSIGNAL */
+  pipe_op_t                             s4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  way_t                                 s4_way_q;
+  wb_index_t                            s4_wb_index_q;
+
+  logic                                 s5_write_q;
+  wb_index_t                            s5_wb_index_q;
+  line_data_t                           s5_data_q;
+
+  // Stage 2 decision
+  set_t                                 s2_set;
+  line_tag_t                            s2_tag;
+  logic       [            MapWays-1:0] s2_valid_bits;
+  logic       [            MapWays-1:0] s2_dirty_bits;
+  logic       [            MapWays-1:0] s2_busy_bits;
+  logic       [          PlruWidth-1:0] s2_plru;
+  logic       [            MapWays-1:0] tag_hit;
+  way_t                                 hit_way;
+  logic       [          MissSlots-1:0] slot_match;
+  logic                                 slot_hit;
+  slot_t                                slot_hit_index;
+  logic       [            MapWays-1:0] candidates;
+  logic                                 have_victim;
+  way_t                                 victim;
+  logic                                 victim_dirty;
+  logic                                 can_alloc;
+  logic                                 is_request;
+  logic                                 request_join;
+  logic                                 request_hit;
+  logic                                 request_miss;
+  logic                                 alloc_retry;
+  logic                                 take_way;
+  logic                                 evict;
+  logic                                 clean;
+  logic                                 data_access;
+  way_t                                 data_way;
+  logic                                 full_set_wait;
+  logic       [                   31:0] set_full_waits_q;
+
+  // Stage 4
+  map_entry_t                           bank_data          [MapLineEntries];
+  logic       [     MapLineEntries-1:0] bank_high;
+  map_entry_t                           s4_old;
+  logic                                 s4_applied;
+  logic                                 any_dirty_q;
+
+  function automatic way_t plru_victim(logic [PlruWidth-1:0] bits);
+    return bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
+  endfunction
+
+  function automatic logic [PlruWidth-1:0] plru_touch(logic [PlruWidth-1:0] bits, way_t way);
+    logic [PlruWidth-1:0] next;
+    next    = bits;
+    next[0] = !way[1];
+    if (way[1]) begin
+      next[2] = !way[0];
+    end else begin
+      next[1] = !way[0];
+    end
+    return next;
+  endfunction
+
+  // Tag read sweep after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q     <= 1'b1;
+      sweep_set_q <= '0;
+    end else if (sweep_q) begin
+      sweep_set_q <= sweep_set_q + 1'b1;
+      if (sweep_set_q == set_t'(MapSets - 1)) begin
+        sweep_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !sweep_q;
+
+  // Tag write buffer
+  assign tag_read = s1_valid_q && (s1_q.kind inside {PipeRequest, PipeAlloc, PipeClean});
+
+  always_comb begin
+    tag_push_slot    = '0;
+    tag_push_room    = 1'b0;
+    tag_drain_slot   = '0;
+    tag_buffer_count = '0;
+    for (int i = TagBufferDepth - 1; i >= 0; i--) begin
+      tag_push_match[i] = tag_buffer_valid_q[i] && (tag_buffer_set_q[i] == s2_set) &&
+          (tag_buffer_way_q[i] == tag_push_way);
+      if (!tag_buffer_valid_q[i]) begin
+        tag_push_slot = TagBufferIndexWidth'(i);
+        tag_push_room = 1'b1;
+      end else begin
+        tag_drain_slot = TagBufferIndexWidth'(i);
+      end
+      tag_buffer_count = tag_buffer_count + TagBufferCountWidth'(tag_buffer_valid_q[i]);
+    end
+    for (int i = 0; i < TagBufferDepth; i++) begin
+      if (tag_push_match[i]) begin
+        tag_push_slot = TagBufferIndexWidth'(i);
+      end
+    end
+  end
+
+  assign tag_drain  = !tag_read && !sweep_q && (|tag_buffer_valid_q);
+  assign tag_high_o = tag_buffer_count >= TagBufferCountWidth'(TagBufferHigh);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_buffer_valid_q <= '0;
+    end else begin
+      if (tag_drain) begin
+        tag_buffer_valid_q[tag_drain_slot] <= 1'b0;
+      end
+      if (tag_push) begin
+        tag_buffer_valid_q[tag_push_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_push) begin
+      tag_buffer_set_q[tag_push_slot] <= s2_set;
+      tag_buffer_way_q[tag_push_slot] <= tag_push_way;
+      tag_buffer_tag_q[tag_push_slot] <= s2_tag;
+    end
+  end
+
+  for (genvar w = 0; w < MapWays; w++) begin : g_tags
+    logic drain_here;
+    assign drain_here = tag_drain && (tag_buffer_way_q[tag_drain_slot] == way_t'(w));
+
+    aqf_ram_1p #(
+        .Depth(MapSets),
+        .Width(LineTagWidth)
+    ) u_tag (
+        .clk_i(clk_i),
+        .req_i(tag_read || drain_here || sweep_q),
+        .we_i(!tag_read),
+        .addr_i(sweep_q ? sweep_set_q : tag_read ? line_set(
+            s1_q.line
+        ) : tag_buffer_set_q[tag_drain_slot]),
+        .wdata_i(sweep_q ? '0 : tag_buffer_tag_q[tag_drain_slot]),
+        .rdata_o(tag_rdata[w])
+    );
+  end
+
+  // Tags as of stage 2, with writes still in the buffer
+  always_comb begin
+    for (int w = 0; w < MapWays; w++) begin
+      s2_tags[w] = tag_rdata[w];
+      for (int i = 0; i < TagBufferDepth; i++) begin
+        if (tag_buffer_valid_q[i] && (tag_buffer_set_q[i] == s2_set) &&
+            (tag_buffer_way_q[i] == way_t'(w))) begin
+          s2_tags[w] = tag_buffer_tag_q[i];
+        end
+      end
+    end
+  end
+
+  // Stage 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_i) begin
+      s1_q      <= issue_op_i;
+      s1_data_q <= issue_data_i;
+    end
+  end
+
+  // Stage 2, with the miss-slot match from stage 1 and a forward of the
+  // slot that stage 2 allocates in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q      <= 1'b0;
+      s2_slot_match_q <= '0;
+      s2_forward_q    <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      for (int i = 0; i < MissSlots; i++) begin
+        s2_slot_match_q[i] <= slot_active_i[i] && (slot_line_i[i] == s1_q.line);
+      end
+      s2_forward_q <= alloc_o && (s2_q.line == s1_q.line);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_q              <= s1_q;
+      s2_data_q         <= s1_data_q;
+      s2_forward_slot_q <= slot_free_i;
+    end
+  end
+
+  assign s2_set        = line_set(s2_q.line);
+  assign s2_tag        = line_tag(s2_q.line);
+  assign s2_valid_bits = valid_q[s2_set];
+  assign s2_dirty_bits = dirty_q[s2_set];
+  assign s2_busy_bits  = busy_q[s2_set];
+  assign s2_plru       = plru_q[s2_set];
+
+  always_comb begin
+    hit_way = '0;
+    for (int w = MapWays - 1; w >= 0; w--) begin
+      tag_hit[w] = s2_valid_bits[w] && (s2_tags[w] == s2_tag);
+      if (tag_hit[w]) begin
+        hit_way = way_t'(w);
+      end
+    end
+  end
+
+  assign slot_match = s2_slot_match_q & slot_active_i;
+  assign slot_hit   = (|slot_match) || s2_forward_q;
+
+  always_comb begin
+    slot_hit_index = s2_forward_slot_q;
+    if (!s2_forward_q) begin
+      for (int i = MissSlots - 1; i >= 0; i--) begin
+        if (slot_match[i]) begin
+          slot_hit_index = slot_t'(i);
+        end
+      end
+    end
+  end
+
+  // Victim: an idle invalid way, else the pseudo-LRU way if idle, else any
+  // idle way. Ways waiting for a fill or replaying are never taken.
+  always_comb begin
+    logic [MapWays-1:0] empty;
+    candidates  = ~s2_busy_bits;
+    empty       = candidates & ~s2_valid_bits;
+    have_victim = |candidates;
+    victim      = plru_victim(s2_plru);
+    if (|empty) begin
+      for (int w = MapWays - 1; w >= 0; w--) begin
+        if (empty[w]) begin
+          victim = way_t'(w);
+        end
+      end
+    end else if (!candidates[victim]) begin
+      for (int w = MapWays - 1; w >= 0; w--) begin
+        if (candidates[w]) begin
+          victim = way_t'(w);
+        end
+      end
+    end
+  end
+
+  assign victim_dirty = s2_valid_bits[victim] && s2_dirty_bits[victim];
+  assign can_alloc = have_victim && (!victim_dirty || wb_free_valid_i);
+
+  assign is_request = s2_valid_q && (s2_q.kind == PipeRequest);
+  assign request_join = is_request && slot_hit;
+  assign request_hit = is_request && !slot_hit && (|tag_hit);
+  assign request_miss = is_request && !slot_hit && !(|tag_hit);
+  assign alloc_retry  = s2_valid_q && (s2_q.kind == PipeAlloc) && slot_active_i[s2_q.slot] &&
+      slot_no_way_i[s2_q.slot];
+  assign take_way = (request_miss || alloc_retry) && can_alloc;
+  assign evict = take_way && victim_dirty;
+  assign clean        = s2_valid_q && (s2_q.kind == PipeClean) && s2_valid_bits[s2_q.way] &&
+      s2_dirty_bits[s2_q.way] && !s2_busy_bits[s2_q.way] && wb_free_valid_i;
+  assign data_access = request_hit || (s2_valid_q && (s2_q.kind == PipeReplay));
+  assign data_way = request_hit ? hit_way : s2_q.way;
+  assign full_set_wait = request_miss && !have_victim;
+
+  assign tag_push = take_way;
+  assign tag_push_way = victim;
+
+  // Miss slot decisions
+  assign alloc_o = request_miss;
+  assign alloc_line_o = s2_q.line;
+  assign alloc_host_o = port_is_host(s2_q.port);
+  assign alloc_has_way_o = can_alloc;
+  assign alloc_way_o = victim;
+  assign assign_o = alloc_retry && can_alloc;
+  assign assign_slot_o = s2_q.slot;
+  assign assign_way_o = victim;
+  assign append_o = request_join || request_miss;
+  assign append_slot_o = request_miss ? slot_free_i : slot_hit_index;
+  assign append_waiter_o = '{
+          op: s2_q.op,
+          index: s2_q.index,
+          new_entry: s2_q.new_entry,
+          expected: s2_q.expected,
+          ctx: s2_q.ctx,
+          port: s2_q.port
+      };
+  assign filled_o = s2_valid_q && (s2_q.kind == PipeFill);
+  assign filled_slot_o = s2_q.slot;
+  assign replay_done_o = s2_valid_q && (s2_q.kind == PipeReplay);
+  assign replay_done_slot_o = s2_q.slot;
+
+  assign wb_alloc_o = evict || clean;
+  assign wb_alloc_line_o = {evict ? s2_tags[victim] : s2_tags[s2_q.way], s2_set};
+
+  // Cache state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < MapSets; s++) begin
+        valid_q[s] <= '0;
+        dirty_q[s] <= '0;
+        busy_q[s]  <= '0;
+        plru_q[s]  <= '0;
+      end
+    end else if (clear_i) begin
+      for (int s = 0; s < MapSets; s++) begin
+        valid_q[s] <= '0;
+        dirty_q[s] <= '0;
+        busy_q[s]  <= '0;
+        plru_q[s]  <= '0;
+      end
+    end else begin
+      // An update marks the line dirty here, before its write, so a victim
+      // chosen in the next cycle is written back. A CAS that fails leaves the
+      // line dirty.
+      if (data_access) begin
+        plru_q[s2_set] <= plru_touch(s2_plru, data_way);
+        if (op_writes(s2_q.op)) begin
+          dirty_q[s2_set][data_way] <= 1'b1;
+        end
+      end
+      if (take_way) begin
+        valid_q[s2_set][victim] <= 1'b0;
+        dirty_q[s2_set][victim] <= 1'b0;
+        busy_q[s2_set][victim]  <= 1'b1;
+        plru_q[s2_set]          <= plru_touch(s2_plru, victim);
+      end
+      if (filled_o) begin
+        valid_q[s2_set][s2_q.way] <= 1'b1;
+      end
+      if (release_i) begin
+        busy_q[s2_set][s2_q.way] <= 1'b0;
+      end
+      if (clean) begin
+        dirty_q[s2_set][s2_q.way] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_full_waits_q <= '0;
+    end else if (full_set_wait) begin
+      set_full_waits_q <= set_full_waits_q + 1'b1;
+    end
+  end
+
+  assign set_full_waits_o = set_full_waits_q;
+
+  // Stage 3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      s3_read_q  <= 1'b0;
+      s3_evict_q <= 1'b0;
+      s3_fill_q  <= 1'b0;
+      s3_fetch_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      s3_read_q  <= data_access;
+      s3_evict_q <= wb_alloc_o;
+      s3_fill_q  <= filled_o;
+      s3_fetch_q <= take_way;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_q             <= s2_q;
+      s3_way_q         <= (take_way) ? victim : data_way;
+      s3_slot_q        <= request_miss ? slot_free_i : s2_q.slot;
+      s3_wb_index_q    <= wb_free_index_i;
+      s3_victim_line_q <= wb_alloc_line_o;
+      s3_data_q        <= s2_data_q;
+    end
+  end
+
+  // Where the missing line comes from
+  assign wb_lookup_o      = s3_fetch_q;
+  assign wb_lookup_line_o = s3_q.line;
+  assign local_o          = s3_fetch_q && wb_lookup_hit_i;
+  assign local_slot_o     = s3_slot_q;
+  assign local_index_o    = wb_lookup_index_i;
+  assign read_o           = s3_fetch_q && !wb_lookup_hit_i;
+  assign read_slot_o      = s3_slot_q;
+
+  assign wb_link_o        = s3_evict_q;
+  assign wb_link_index_o  = s3_wb_index_q;
+  assign wb_link_line_o   = s3_victim_line_q;
+
+  // Entry banks
+  for (genvar b = 0; b < MapLineEntries; b++) begin : g_banks
+    aqf_map_bank u_bank (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i),
+        .read_i     ((s3_read_q && (s3_q.index == entry_index_t'(b))) || s3_evict_q),
+        .fill_i     (s3_fill_q),
+        .addr_i     ({line_set(s3_q.line), s3_way_q}),
+        .fill_data_i(s3_data_q[b*MapEntryWidth+:MapEntryWidth]),
+        .read_data_o(bank_data[b]),
+        .push_i     (s4_read_q && s4_applied && (s4_q.index == entry_index_t'(b))),
+        .push_addr_i({line_set(s4_q.line), s4_way_q}),
+        .push_data_i(s4_q.new_entry),
+        .high_o     (bank_high[b])
+    );
+  end
+
+  assign bank_high_o = |bank_high;
+
+  // Stage 4
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s4_read_q  <= 1'b0;
+      s4_evict_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      s4_read_q  <= s3_read_q;
+      s4_evict_q <= s3_evict_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      s4_q          <= s3_q;
+      s4_way_q      <= s3_way_q;
+      s4_wb_index_q <= s3_wb_index_q;
+    end
+  end
+
+  assign s4_old = bank_data[s4_q.index];
+
+  always_comb begin
+    unique case (s4_q.op)
+      MapUpdate: s4_applied = 1'b1;
+      MapCas:    s4_applied = (s4_old == s4_q.expected);
+      default:   s4_applied = 1'b0;
+    endcase
+  end
+
+  assign rsp_valid_o        = s4_read_q;
+  assign rsp_port_o         = s4_q.port;
+  assign rsp_o.ctx          = s4_q.ctx;
+  assign rsp_o.lpn          = {s4_q.line, s4_q.index};
+  assign rsp_o.old_entry    = s4_old;
+  assign rsp_o.applied      = s4_applied;
+  assign change_valid_o     = s4_read_q && s4_applied;
+  assign change_o.old_entry = s4_old;
+  assign change_o.new_entry = s4_q.new_entry;
+
+  // Stage 5, a victim or cleaned line into the write-back buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_write_q <= 1'b0;
+    end else begin
+      s5_write_q <= s4_evict_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s4_evict_q) begin
+      s5_wb_index_q <= s4_wb_index_q;
+      for (int b = 0; b < MapLineEntries; b++) begin
+        s5_data_q[b*MapEntryWidth+:MapEntryWidth] <= bank_data[b];
+      end
+    end
+  end
+
+  assign wb_write_o       = s5_write_q;
+  assign wb_write_index_o = s5_wb_index_q;
+  assign wb_write_data_o  = s5_data_q;
+
+  // Status for the arbiter
+  always_comb begin
+    changes_pending_o = '0;
+    undecided_host_o  = '0;
+    undecided_other_o = '0;
+    if (s1_valid_q && (s1_q.kind inside {PipeRequest, PipeReplay}) && op_writes(s1_q.op)) begin
+      changes_pending_o = changes_pending_o + 3'd1;
+    end
+    if (s2_valid_q && (s2_q.kind inside {PipeRequest, PipeReplay}) && op_writes(s2_q.op)) begin
+      changes_pending_o = changes_pending_o + 3'd1;
+    end
+    if (s3_read_q && op_writes(s3_q.op)) begin
+      changes_pending_o = changes_pending_o + 3'd1;
+    end
+    if (s4_read_q && op_writes(s4_q.op)) begin
+      changes_pending_o = changes_pending_o + 3'd1;
+    end
+    if (s1_valid_q && (s1_q.kind == PipeRequest)) begin
+      if (port_is_host(s1_q.port)) begin
+        undecided_host_o = undecided_host_o + 2'd1;
+      end else begin
+        undecided_other_o = undecided_other_o + 2'd1;
+      end
+    end
+    if (is_request) begin
+      if (port_is_host(s2_q.port)) begin
+        undecided_host_o = undecided_host_o + 2'd1;
+      end else begin
+        undecided_other_o = undecided_other_o + 2'd1;
+      end
+    end
+  end
+
+  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q || s5_write_q;
+
+  // Dirty lines, for quiesce
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      any_dirty_q <= 1'b0;
+    end else begin
+      logic dirty;
+      dirty = 1'b0;
+      for (int s = 0; s < MapSets; s++) begin
+        dirty = dirty || (|(dirty_q[s] & valid_q[s]));
+      end
+      any_dirty_q <= dirty;
+    end
+  end
+
+  assign any_dirty_o  = any_dirty_q;
+  assign walk_dirty_o = valid_q[walk_set_i] & dirty_q[walk_set_i] & ~busy_q[walk_set_i];
+
+  `AQF_ASSERT(pipe_tag_room, !tag_push || tag_push_room || (|tag_push_match), clk_i, rst_ni)
+  `AQF_ASSERT(pipe_alloc_slot, !alloc_o || slot_free_valid_i, clk_i, rst_ni)
+  `AQF_ASSERT(pipe_alloc_wb, !wb_alloc_o || wb_free_valid_i, clk_i, rst_ni)
+  `AQF_ASSERT(pipe_one_tag_hit, !is_request || $onehot0(tag_hit), clk_i, rst_ni)
+  `AQF_ASSERT(pipe_one_slot_hit, $onehot0(slot_match) && !(s2_forward_q && (|slot_match)), clk_i,
+              rst_ni)
+  `AQF_ASSERT(pipe_hit_idle, !request_hit || !s2_busy_bits[hit_way], clk_i, rst_ni)
+  `AQF_ASSERT(
+      pipe_replay_line_valid,
+      !(s2_valid_q && (s2_q.kind == PipeReplay)) || (s2_valid_bits[s2_q.way] && s2_busy_bits[s2_q.way]),
+      clk_i, rst_ni)
+  `AQF_ASSERT(pipe_fill_busy, !filled_o || (s2_busy_bits[s2_q.way] && !s2_valid_bits[s2_q.way]),
+              clk_i, rst_ni)
+  `AQF_ASSERT(pipe_no_issue_in_sweep, !(issue_i && sweep_q), clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(pipe_rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
+
+endmodule
