@@ -18,6 +18,10 @@ rtl/aqf_map_miss.sv
 rtl/aqf_map_pipe.sv
 rtl/aqf_map_dram.sv
 rtl/aqf_rdroute.sv
+rtl/aqf_alloc_place.sv
+rtl/aqf_alloc_pend.sv
+rtl/aqf_alloc_summary.sv
+rtl/aqf_alloc_cpl.sv
 rtl/aqf_alloc.sv
 rtl/aqf_blkmgr.sv
 rtl/aqf_diesched_pool.sv

@@ -1,0 +1,74 @@
+Read router
+===========
+
+The read router (``aqf_rdroute``) takes the map results of host reads and
+decides where each unit is served from. It has no tables. Lookups pass
+through it to the allocator without a register, and its only state is a few
+small queues and the two read fence counters.
+
+Routing
+-------
+
+The map result context holds the host destination ({tag, unit index}) in its
+low 13 bits. The entry decides the path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Action
+     - Unit completion
+   * - 0xFFFFFFFF (unmapped)
+     - ``BufZero`` with ``dest`` on ``buf_cmd``
+     - ``UnitUnmapped`` when the ``BufZero`` response comes back
+   * - 0xFFFFFFFE (lost), or any other value with bit 31 set
+     - None
+     - ``UnitUncorrectable`` at once
+   * - PUA, lookup hits
+     - The allocator sends ``BufCopy`` from the unit's handle
+     - ``UnitOk`` when the ``BufCopy`` response comes back
+   * - PUA, lookup misses
+     - Read on ``die_req``
+     - ``UnitOk`` on ``FlashPass``, ``UnitUncorrectable`` on
+       ``FlashUncorrectable``
+
+A PUA result is offered to the allocator as ``pend_lookup`` in the same
+cycle, and the map result is taken when the allocator takes the lookup. The
+allocator answers two cycles later. A miss is offered on ``die_req`` in the
+cycle the answer arrives, so ``die_req_valid_o`` rises two cycles after the
+map result is taken when nothing stalls. A read request has:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``cls``
+     - ``ClassHostRead``
+   * - ``die``, ``block``, ``page``, ``unit``
+     - From the PUA (``block`` is the superblock)
+   * - ``planes``
+     - One-hot plane of the PUA
+   * - ``count``, ``to_host``
+     - 1, 1
+   * - ``handle``, ``ctx``
+     - The destination, zero-extended
+
+Completions
+-----------
+
+Unit completions come from three places: flash completions on ``die_cpl``,
+buffer responses on ``buf_done`` and lost entries. They are merged
+round-robin onto ``unit_done``. None is dropped. A source whose turn has not
+come is held by its own ready, and lost entries wait in a two-entry queue.
+
+Read fence
+----------
+
+GC uses the read fence before an erase. A read is counted from the cycle its
+map result is taken (PUA entries only) until its ``die_req`` handshake, or
+until its lookup hit is taken, against the epoch current when its map result
+was taken. ``fence_flip_i`` flips the epoch. ``fence_drained_o`` is high
+while the count of the other epoch is zero, so after a flip it rises once
+every read counted before the flip is in a die queue or was served from the
+buffer. At most four reads wait for lookup answers at a time.

@@ -1,0 +1,1044 @@
+// Unit testbench of the write allocator at the small geometry
+
+`timescale 1ns / 1ps
+
+module tb_alloc;
+  import aqf_pkg::*;
+
+  localparam handle_t PadHandle = 16'h7FFF;
+  localparam handle_t OwnBase = 16'h4000;
+  localparam int unsigned Watchdog = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // Knobs
+  string test_name;
+  int unsigned seed;
+  int unsigned host_units;
+  int unsigned gc_every;
+  int unsigned pressure;
+  int unsigned retire_rate;
+  int unsigned fence_rate;
+  int unsigned lookup_rate;
+  int unsigned reset_at;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  // DUT ports
+  cfg_t cfg;
+  logic init_done, idle;
+  logic host_unit_valid, host_unit_ready;
+  host_unit_t host_unit;
+  logic gc_unit_valid, gc_unit_ready;
+  gc_unit_t gc_unit;
+  logic host_placed, gc_placed;
+  logic [Streams-1:0] stream_placed;
+  count_t nand_programmed;
+  logic host_map_valid, host_map_ready;
+  map_req_t host_map;
+  logic gc_map_valid, gc_map_ready;
+  map_req_t gc_map;
+  logic fence_valid, fence_ready;
+  tag_t fence_tag;
+  logic fence_done_valid, fence_done_ready;
+  tag_t fence_done_tag;
+  logic sb_req_valid, sb_req_ready;
+  stream_t sb_req_stream;
+  logic sb_grant_valid, sb_grant_ready;
+  sb_grant_t sb_grant;
+  logic sb_closed_valid, sb_closed_ready;
+  superblock_t sb_closed;
+  logic prog_req_valid, prog_req_ready;
+  die_req_t prog_req;
+  logic prog_cpl_valid, prog_cpl_ready;
+  die_cpl_t prog_cpl;
+  logic [Channels-1:0] pend_rd_en;
+  pending_addr_t pend_rd_addr[Channels];
+  pending_unit_t pend_rd_data[Channels];
+  logic pend_lookup_valid, pend_lookup_ready;
+  pending_lookup_t pend_lookup;
+  logic pend_result_valid, pend_result_ready;
+  pending_result_t pend_result;
+  logic buf_cmd_valid, buf_cmd_ready;
+  buf_cmd_t buf_cmd;
+  logic own_valid, own_ready;
+  handle_t own_handle;
+
+  aqf_alloc u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .init_done_o        (init_done),
+      .idle_o             (idle),
+      .host_unit_valid_i  (host_unit_valid),
+      .host_unit_ready_o  (host_unit_ready),
+      .host_unit_i        (host_unit),
+      .gc_unit_valid_i    (gc_unit_valid),
+      .gc_unit_ready_o    (gc_unit_ready),
+      .gc_unit_i          (gc_unit),
+      .host_pace_ok_i     (1'b1),
+      .host_placed_o      (host_placed),
+      .gc_placed_o        (gc_placed),
+      .stream_placed_o    (stream_placed),
+      .nand_programmed_o  (nand_programmed),
+      .host_map_valid_o   (host_map_valid),
+      .host_map_ready_i   (host_map_ready),
+      .host_map_o         (host_map),
+      .gc_map_valid_o     (gc_map_valid),
+      .gc_map_ready_i     (gc_map_ready),
+      .gc_map_o           (gc_map),
+      .fence_valid_i      (fence_valid),
+      .fence_ready_o      (fence_ready),
+      .fence_tag_i        (fence_tag),
+      .fence_done_valid_o (fence_done_valid),
+      .fence_done_ready_i (fence_done_ready),
+      .fence_done_tag_o   (fence_done_tag),
+      .sb_req_valid_o     (sb_req_valid),
+      .sb_req_ready_i     (sb_req_ready),
+      .sb_req_stream_o    (sb_req_stream),
+      .sb_grant_valid_i   (sb_grant_valid),
+      .sb_grant_ready_o   (sb_grant_ready),
+      .sb_grant_i         (sb_grant),
+      .sb_closed_valid_o  (sb_closed_valid),
+      .sb_closed_ready_i  (sb_closed_ready),
+      .sb_closed_o        (sb_closed),
+      .prog_req_valid_o   (prog_req_valid),
+      .prog_req_ready_i   (prog_req_ready),
+      .prog_req_o         (prog_req),
+      .prog_cpl_valid_i   (prog_cpl_valid),
+      .prog_cpl_ready_o   (prog_cpl_ready),
+      .prog_cpl_i         (prog_cpl),
+      .pend_rd_en_i       (pend_rd_en),
+      .pend_rd_addr_i     (pend_rd_addr),
+      .pend_rd_data_o     (pend_rd_data),
+      .pend_lookup_valid_i(pend_lookup_valid),
+      .pend_lookup_ready_o(pend_lookup_ready),
+      .pend_lookup_i      (pend_lookup),
+      .pend_result_valid_o(pend_result_valid),
+      .pend_result_ready_i(pend_result_ready),
+      .pend_result_o      (pend_result),
+      .buf_cmd_valid_o    (buf_cmd_valid),
+      .buf_cmd_ready_i    (buf_cmd_ready),
+      .buf_cmd_o          (buf_cmd),
+      .own_valid_i        (own_valid),
+      .own_ready_o        (own_ready),
+      .own_handle_i       (own_handle)
+  );
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 20) $display("[%0d] ERROR %s", cycle, msg);
+  endtask
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // Reference of the one-shot layout
+  function automatic int unsigned good_count(plane_mask_t mask);
+    int unsigned total = 0;
+    for (int p = 0; p < Planes; p++) total += mask[p];
+    return total;
+  endfunction
+
+  function automatic pua_t layout(superblock_t sb, die_t die, int unsigned first_page,
+                                  plane_mask_t mask, int unsigned index);
+    int unsigned g = good_count(mask);
+    int unsigned rank = (index / 4) % g;
+    int unsigned plane = 0;
+    int unsigned seen = 0;
+    pua_t pua;
+    for (int p = 0; p < Planes; p++) begin
+      if (mask[p]) begin
+        if (seen == rank) plane = p;
+        seen++;
+      end
+    end
+    pua.superblock = sb;
+    pua.page = page_t'(first_page + index / (4 * g));
+    pua.die = die;
+    pua.plane = plane_t'(plane);
+    pua.unit = unit_t'(index % 4);
+    return pua;
+  endfunction
+
+  function automatic plane_mask_t die_mask(block_mask_t good, int unsigned die);
+    return good[die*Planes+:Planes];
+  endfunction
+
+  // Model state
+  typedef struct {
+    host_lpn_t lpn;
+    seq_t seq;
+    int stream;
+    bit has_map;
+    pua_t map_pua;
+    bit has_place;
+    pua_t place_pua;
+    bit passed;
+    bit released;
+    longint unsigned passed_at;
+    int copies_due;
+  } unit_rec_t;
+
+  typedef struct {
+    int stream;
+    die_t die;
+    superblock_t sb;
+    int unsigned page;
+    plane_mask_t planes;
+    int unsigned count;
+    bit summary;
+    int unsigned ordinal;
+    die_ctx_t ctx;
+    pending_addr_t base;
+    longint unsigned issued_at;
+    longint unsigned ready_at;
+    bit pad_started;
+    handle_t handles[$];
+  } prog_rec_t;
+
+  typedef struct {
+    bit open;
+    superblock_t sb;
+    block_mask_t good;
+    int unsigned die;
+    int unsigned wl;
+    bit summary;
+    bit done;
+  } cursor_t;
+
+  unit_rec_t unit_db[handle_t];
+  handle_t order_q[Streams][$];
+  handle_t data_seen[Streams][int][$];
+  bit data_ready[Streams][int];
+  int unsigned next_check[Streams];
+  int unsigned ordinal[Streams];
+  cursor_t cursor[Streams];
+  superblock_t grant_q[Streams][$];
+  block_mask_t grant_good_q[Streams][$];
+  longint unsigned last_write[handle_t];
+  handle_t ctx_handle[int];
+  handle_t gc_lpn_handle[int];
+  handle_t mapped_q[$];
+  longint unsigned host_placed_count, gc_placed_count, host_accepted_count, gc_accepted_count;
+  bit fence_pending;
+  tag_t fence_next_tag;
+  bit cpl_pending;
+  int cpl_prog;
+  bit grant_pending;
+  int unsigned grant_delay;
+  bit closed_pending_check;
+  prog_rec_t progs[int];
+  int prog_ids_by_channel[Channels][$];
+  int done_q[$];
+  int queued[Streams][Dies];
+  int sb_state[int];
+  int sb_issued[int];
+  int sb_passed[int];
+  bit sb_done[int];
+  host_lpn_t pua_lpn[pua_t];
+  host_lpn_t summary_mem[handle_t][int];
+  bit owned_given[handle_t];
+  handle_t fence_units[$][$];
+  tag_t fence_tags[$];
+  handle_t host_accepted[$];
+  handle_t lookup_handle[host_dest_t];
+  longint unsigned lookup_sent[host_dest_t];
+  handle_t copy_due[host_dest_t];
+  handle_t copy_early[host_dest_t];
+  int unsigned next_prog_id;
+  longint unsigned units_passed;
+  longint unsigned programmed_seen;
+  int unsigned units_sent;
+  int unsigned gc_sent;
+  int unsigned lookups_done;
+  int unsigned hits;
+  int unsigned copies_seen;
+  int unsigned releases_seen;
+  int unsigned fences_done;
+  int unsigned closed_seen;
+  int unsigned pads_seen;
+  handle_t next_handle;
+  handle_t next_own;
+  seq_t next_seq;
+  int unsigned next_dest;
+  int unsigned sb_next;
+  bit req_outstanding;
+  stream_t req_stream;
+  int unsigned channel_busy[Channels];
+  int channel_prog[Channels];
+  int unsigned channel_index[Channels];
+  bit channel_read_q[Channels];
+  int channel_read_prog[Channels];
+  int unsigned channel_read_index[Channels];
+
+  task automatic clear_model();
+    unit_db.delete();
+    foreach (order_q[s]) order_q[s].delete();
+    foreach (data_seen[s]) data_seen[s].delete();
+    foreach (data_ready[s]) data_ready[s].delete();
+    foreach (grant_q[s]) grant_q[s].delete();
+    foreach (grant_good_q[s]) grant_good_q[s].delete();
+    last_write.delete();
+    ctx_handle.delete();
+    gc_lpn_handle.delete();
+    mapped_q.delete();
+    host_placed_count = 0;
+    gc_placed_count = 0;
+    host_accepted_count = 0;
+    gc_accepted_count = 0;
+    units_passed = 0;
+    programmed_seen = 0;
+    fence_pending = 0;
+    cpl_pending = 0;
+    grant_pending = 0;
+    for (int s = 0; s < Streams; s++) begin
+      next_check[s] = 0;
+      ordinal[s] = 0;
+      cursor[s] = '{default: 0};
+      for (int d = 0; d < Dies; d++) queued[s][d] = 0;
+    end
+    progs.delete();
+    foreach (prog_ids_by_channel[c]) prog_ids_by_channel[c].delete();
+    done_q.delete();
+    sb_state.delete();
+    sb_issued.delete();
+    sb_passed.delete();
+    sb_done.delete();
+    pua_lpn.delete();
+    summary_mem.delete();
+    owned_given.delete();
+    fence_units.delete();
+    fence_tags.delete();
+    host_accepted.delete();
+    lookup_handle.delete();
+    lookup_sent.delete();
+    copy_due.delete();
+    copy_early.delete();
+    req_outstanding = 0;
+    for (int c = 0; c < Channels; c++) begin
+      channel_busy[c]   = 0;
+      channel_prog[c]   = -1;
+      channel_index[c]  = 0;
+      channel_read_q[c] = 0;
+    end
+    for (int b = 0; b < Superblocks; b++) sb_state[b] = 0;
+  endtask
+
+  function automatic int next_good_die(block_mask_t good, int after);
+    for (int d = after + 1; d < Dies; d++) begin
+      if (die_mask(good, d) != '0) return d;
+    end
+    return -1;
+  endfunction
+
+  // Program issue: compare with the placement order of the stream
+  task automatic check_program(int id);
+    int s = progs[id].stream;
+    cursor_t c = cursor[s];
+    plane_mask_t mask;
+    int unsigned g;
+    int unsigned first_page;
+    int nd;
+    if (!c.open) begin
+      if (grant_q[s].size() == 0) begin
+        fail($sformatf("stream %0d issued a program without a superblock", s));
+        return;
+      end
+      c.open = 1;
+      c.sb = grant_q[s].pop_front();
+      c.good = grant_good_q[s].pop_front();
+      c.die = next_good_die(c.good, -1);
+      c.wl = 0;
+      c.summary = 0;
+    end
+    mask = die_mask(c.good, c.die);
+    g = good_count(mask);
+    first_page = c.summary ? SummaryPage : 3 * c.wl;
+    if (progs[id].die != die_t'(c.die) || progs[id].sb != c.sb || progs[id].page != first_page ||
+        progs[id].planes != mask || progs[id].count != (c.summary ? 4 * g : 12 * g)) begin
+      fail($sformatf(
+           "stream %0d program die %0d sb %0d page %0d planes %b count %0d, expected die %0d sb %0d page %0d planes %b count %0d",
+           s,
+           progs[id].die,
+           progs[id].sb,
+           progs[id].page,
+           progs[id].planes,
+           progs[id].count,
+           c.die,
+           c.sb,
+           first_page,
+           mask,
+           c.summary ? 4 * g : 12 * g
+           ));
+    end
+    progs[id].summary = c.summary;
+    sb_issued[c.sb]++;
+    if (c.summary) begin
+      nd = next_good_die(c.good, c.die);
+      c.summary = 0;
+      if (nd < 0) begin
+        c.open = 0;
+        sb_done[c.sb] = 1;
+      end else begin
+        c.die = nd;
+      end
+    end else if (c.wl == Wordlines - 1) begin
+      c.summary = 1;
+    end else begin
+      nd = next_good_die(c.good, c.die);
+      if (nd < 0) begin
+        c.wl++;
+        c.die = next_good_die(c.good, -1);
+      end else begin
+        c.die = nd;
+      end
+    end
+    cursor[s] = c;
+  endtask
+
+  // One unit read back from the pending table
+  task automatic check_unit(int id, int unsigned index, pending_unit_t data);
+    pua_t pua;
+    int   s = progs[id].stream;
+    pua = layout(progs[id].sb, progs[id].die, progs[id].page, progs[id].planes, index);
+    progs[id].handles.push_back(data.handle);
+    if (progs[id].summary) begin
+      if (data.lpn != PadLpn || data.seq != PadSeq) fail("summary unit spare");
+      if ((index % 4) < SummaryHandles) begin
+        if (!owned_given.exists(data.handle)) begin
+          fail($sformatf("summary unit %0d handle %h was never owned", index, data.handle));
+        end else begin
+          check_summary(id, pua.plane, data.handle);
+        end
+      end else if (data.handle != PadHandle) begin
+        fail("summary pad beat handle");
+      end
+      return;
+    end
+    if (data.handle == PadHandle) begin
+      if (data.lpn != PadLpn || data.seq != PadSeq) fail("pad unit spare");
+      progs[id].pad_started = 1;
+      pua_lpn[pua] = PadLpn;
+      pads_seen++;
+      return;
+    end
+    if (progs[id].pad_started) fail("data unit after a pad unit");
+    if (!unit_db.exists(data.handle)) begin
+      fail($sformatf("unknown handle %h in a program", data.handle));
+      return;
+    end
+    if (unit_db[data.handle].lpn != data.lpn || unit_db[data.handle].seq != data.seq)
+      fail($sformatf("spare of handle %h", data.handle));
+    if (unit_db[data.handle].stream != s) fail("unit placed in another stream");
+    unit_db[data.handle].has_place = 1;
+    unit_db[data.handle].place_pua = pua;
+    if (unit_db[data.handle].has_map && unit_db[data.handle].map_pua != pua)
+      fail($sformatf(
+           "handle %h mapped to %h but placed at %h", data.handle, unit_db[data.handle].map_pua, pua
+           ));
+    pua_lpn[pua] = data.lpn;
+    data_seen[s][progs[id].ordinal].push_back(data.handle);
+  endtask
+
+  // Summary page contents, all written before the summary program issued
+  task automatic check_summary(int id, plane_t plane, handle_t handle);
+    pua_t pua;
+    int unsigned entry;
+    if (last_write.exists(handle) && last_write[handle] >= progs[id].issued_at)
+      fail($sformatf("summary handle %h written after its program issued", handle));
+    for (int unsigned page = 0; page < SummaryPage; page++) begin
+      for (int unsigned unit = 0; unit < 4; unit++) begin
+        pua = '{
+            superblock: progs[id].sb,
+            page: page_t'(page),
+            die: progs[id].die,
+            plane: plane,
+            unit: unit_t'(unit)
+        };
+        entry = page * 4 + unit;
+        if (entry / 1024 != 0) continue;
+        if (!pua_lpn.exists(pua)) begin
+          fail($sformatf("summary check: no unit seen at %h", pua));
+        end else if (!summary_mem.exists(handle) || !summary_mem[handle].exists(entry)) begin
+          fail($sformatf("summary entry %0d of handle %h never written", entry, handle));
+        end else if (summary_mem[handle][entry] != pua_lpn[pua]) begin
+          fail($sformatf(
+               "summary entry %0d of handle %h is %h, expected %h",
+               entry,
+               handle,
+               summary_mem[handle][entry],
+               pua_lpn[pua]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Data order of each stream
+  task automatic check_order(int s);
+    while (data_ready[s].exists(
+        next_check[s]
+    )) begin
+      foreach (data_seen[s][next_check[s]][i]) begin
+        if (order_q[s].size() == 0) begin
+          fail("more data unit_db than sent");
+        end else if (order_q[s].pop_front() != data_seen[s][next_check[s]][i]) begin
+          fail($sformatf("stream %0d unit_db out of order", s));
+        end
+      end
+      data_seen[s].delete(next_check[s]);
+      data_ready[s].delete(next_check[s]);
+      next_check[s]++;
+    end
+  endtask
+
+  task automatic mark_passed(int id);
+    foreach (progs[id].handles[i]) begin
+      handle_t h = progs[id].handles[i];
+      if (h == PadHandle) continue;
+      if (!unit_db.exists(h)) begin
+        fail("passed handle unknown");
+        continue;
+      end
+      unit_db[h].passed = 1;
+      unit_db[h].passed_at = cycle;
+    end
+    units_passed += progs[id].count;
+    sb_passed[progs[id].sb]++;
+    queued[progs[id].stream][progs[id].die]--;
+  endtask
+
+  // Reset: drop every model record
+  task automatic apply_reset(int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    clear_model();
+    rst_n <= 1'b1;
+  endtask
+
+  // Drivers and monitors
+  logic [Channels-1:0] rd_en_q;
+  int rd_prog_q[Channels];
+  int unsigned rd_index_q[Channels];
+  logic [Channels-1:0] rd_en_d;
+  int rd_prog_d[Channels];
+  int unsigned rd_index_d[Channels];
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      host_unit_valid <= 0;
+      gc_unit_valid <= 0;
+      fence_valid <= 0;
+      sb_grant_valid <= 0;
+      prog_cpl_valid <= 0;
+      pend_lookup_valid <= 0;
+      own_valid <= 0;
+      pend_rd_en <= '0;
+      rd_en_q = '0;
+      rd_en_d = '0;
+    end else begin
+      // Pending reads returned this cycle
+      for (int c = 0; c < Channels; c++) begin
+        if (rd_en_q[c]) begin
+          automatic int id = rd_prog_q[c];
+          check_unit(id, rd_index_q[c], pend_rd_data[c]);
+          if (rd_index_q[c] + 1 == progs[id].count) begin
+            if (!progs[id].summary) begin
+              data_ready[progs[id].stream][progs[id].ordinal] = 1;
+              check_order(progs[id].stream);
+            end else begin
+              data_ready[progs[id].stream][progs[id].ordinal] = 1;
+              check_order(progs[id].stream);
+            end
+            progs[id].ready_at = cycle + 5 + $urandom % 150;
+            done_q.push_back(id);
+          end
+        end
+      end
+
+      // Host unit_db
+      if (host_unit_valid && host_unit_ready) begin
+        automatic handle_t h = host_unit.handle;
+        automatic int s = host_unit.cold ? StreamCold : StreamHot;
+        unit_db[h] = '{
+            lpn: host_lpn_t'(host_unit.lpn),
+            seq: host_unit.seq,
+            stream: s,
+            default: 0
+        };
+        order_q[s].push_back(h);
+        host_accepted.push_back(h);
+        ctx_handle[{host_unit.tag, host_unit.index}] = h;
+        host_accepted_count++;
+      end
+      if (gc_unit_valid && gc_unit_ready) begin
+        automatic handle_t h = gc_unit.handle;
+        unit_db[h] = '{
+            lpn: host_lpn_t'(gc_unit.lpn),
+            seq: gc_unit.seq,
+            stream: StreamGc,
+            default: 0
+        };
+        order_q[StreamGc].push_back(h);
+        gc_lpn_handle[gc_unit.lpn] = h;
+        gc_accepted_count++;
+      end
+
+      // Map updates
+      if (host_map_valid && host_map_ready) begin
+        if (!ctx_handle.exists(host_map.ctx)) begin
+          fail("host map update with unknown context");
+        end else begin
+          automatic handle_t h = ctx_handle[host_map.ctx];
+          automatic pua_t pua = entry_to_pua(host_map.new_entry);
+          if (host_map.op != MapUpdate || host_map.lpn != lpn_t'(unit_db[h].lpn) ||
+              host_map.new_entry[31])
+            fail($sformatf(
+                 "host map update fields op %0d lpn %h exp %h entry %h",
+                 host_map.op,
+                 host_map.lpn,
+                 unit_db[h].lpn,
+                 host_map.new_entry
+                 ));
+          unit_db[h].has_map = 1;
+          unit_db[h].map_pua = pua;
+          if (unit_db[h].has_place && unit_db[h].place_pua != pua) fail("host map PUA");
+          mapped_q.push_back(h);
+          if (mapped_q.size() > 64) void'(mapped_q.pop_front());
+        end
+      end
+      if (gc_map_valid && gc_map_ready) begin
+        if (!gc_lpn_handle.exists(gc_map.lpn)) begin
+          fail("GC swap with unknown LPN");
+        end else begin
+          automatic handle_t h = gc_lpn_handle[gc_map.lpn];
+          automatic pua_t pua = entry_to_pua(gc_map.new_entry);
+          if (gc_map.op != MapCas || gc_map.expected != pua_to_entry(
+                  pua_t'({1'b0, gc_map.lpn} ^ 32'h5A5A)
+              ))
+            fail("GC swap fields");
+          unit_db[h].has_map = 1;
+          unit_db[h].map_pua = pua;
+          if (unit_db[h].has_place && unit_db[h].place_pua != pua) fail("GC map PUA");
+        end
+      end
+      host_placed_count += host_placed;
+      gc_placed_count += gc_placed;
+      programmed_seen += nand_programmed;
+
+      // Superblocks
+      if (sb_req_valid && sb_req_ready) begin
+        if (req_outstanding) fail("second superblock request before the grant");
+        req_outstanding = 1;
+        req_stream = sb_req_stream;
+        grant_delay = 1 + $urandom % 20;
+      end
+      if (sb_grant_valid && sb_grant_ready) begin
+        sb_grant_valid <= 0;
+        grant_q[req_stream].push_back(sb_grant.superblock);
+        grant_good_q[req_stream].push_back(~sb_grant.retired);
+        req_outstanding = 0;
+        grant_pending   = 0;
+      end else if (req_outstanding && !grant_pending) begin
+        if (grant_delay > 0) begin
+          grant_delay--;
+        end else begin
+          automatic int b = -1;
+          automatic block_mask_t retired = '0;
+          for (int i = 0; i < Superblocks; i++) begin
+            automatic int k = (sb_next + i) % Superblocks;
+            if (b < 0 && sb_state[k] == 0) b = k;
+          end
+          if (b < 0) begin
+            fail("no free superblock left in the model");
+          end else begin
+            sb_next = b + 1;
+            sb_state[b] = 1;
+            sb_issued[b] = 0;
+            sb_passed[b] = 0;
+            sb_done[b] = 0;
+            if (chance(retire_rate)) retired[$urandom%BlocksPerSuperblock] = 1'b1;
+            if (chance(retire_rate / 3)) begin
+              automatic int d = $urandom % (Dies - 1);
+              retired[d*Planes+:Planes] = '1;
+            end
+            sb_grant_valid <= 1;
+            sb_grant <= '{superblock: superblock_t'(b), retired: retired};
+            grant_pending = 1;
+          end
+        end
+      end
+      if (sb_closed_valid && sb_closed_ready) begin
+        automatic int b = sb_closed;
+        closed_seen++;
+        if (sb_state[b] != 1) fail($sformatf("superblock %0d closed but not open", b));
+        else if (!sb_done[b] || sb_issued[b] != sb_passed[b])
+          fail($sformatf("superblock %0d closed with programs outstanding", b));
+        sb_state[b] = 0;
+      end
+
+      // Program issue and completion
+      if (prog_req_valid && prog_req_ready) begin
+        automatic pending_ref_t ref_bits = pending_ref_t'(prog_req.handle);
+        automatic int id = next_prog_id++;
+        automatic int s = ref_bits.stream;
+        begin
+          prog_rec_t rec;
+          rec.stream = s;
+          rec.die = prog_req.die;
+          rec.sb = prog_req.block;
+          rec.page = prog_req.page;
+          rec.planes = prog_req.planes;
+          rec.count = prog_req.count;
+          rec.summary = 0;
+          rec.ordinal = ordinal[s]++;
+          rec.ctx = prog_req.ctx;
+          rec.issued_at = cycle;
+          rec.ready_at = 0;
+          rec.pad_started = 0;
+          progs[id] = rec;
+        end
+        progs[id].base = '{
+            stream: ref_bits.stream,
+            die: die_in_channel(prog_req.die),
+            slot: ref_bits.slot,
+            unit: '0
+        };
+        if (prog_req.cls != ((s == StreamGc) ? ClassGcProg : ClassHostProg) ||
+            prog_req.to_host || prog_req.unit != '0)
+          fail("program request fields");
+        check_program(id);
+        queued[s][prog_req.die]++;
+        if (queued[s][prog_req.die] > 2) fail("more than two programs queued at a die");
+        prog_ids_by_channel[die_channel(prog_req.die)].push_back(id);
+      end
+      if (prog_cpl_valid && prog_cpl_ready) begin
+        mark_passed(cpl_prog);
+        progs.delete(cpl_prog);
+        prog_cpl_valid <= 0;
+        cpl_pending = 0;
+      end else if (!cpl_pending && done_q.size() > 0 && chance(60)) begin
+        automatic int pick = $urandom % done_q.size();
+        automatic int id = done_q[pick];
+        if (progs[id].ready_at <= cycle) begin
+          done_q.delete(pick);
+          cpl_pending = 1;
+          cpl_prog = id;
+          prog_cpl_valid <= 1;
+          prog_cpl <= '{
+              cls: progs[id].stream == StreamGc ? ClassGcProg : ClassHostProg,
+              die: progs[id].die,
+              ctx: progs[id].ctx,
+              status: FlashPass,
+              fail_planes: '0,
+              lpn: '0,
+              seq: '0
+          };
+        end
+      end
+
+      // Die model reads one unit per channel per cycle. The read leaves
+      // with the next edge and its data is sampled one edge later.
+      rd_en_q = rd_en_d;
+      rd_prog_q = rd_prog_d;
+      rd_index_q = rd_index_d;
+      for (int c = 0; c < Channels; c++) begin
+        rd_en_d[c] = 1'b0;
+        if (channel_prog[c] < 0 && prog_ids_by_channel[c].size() > 0) begin
+          channel_prog[c]  = prog_ids_by_channel[c].pop_front();
+          channel_index[c] = 0;
+        end
+        if (channel_prog[c] >= 0 && chance(80)) begin
+          automatic pending_addr_t addr = progs[channel_prog[c]].base;
+          addr.unit = program_unit_t'(channel_index[c]);
+          pend_rd_addr[c] <= addr;
+          rd_en_d[c] = 1'b1;
+          rd_prog_d[c] = channel_prog[c];
+          rd_index_d[c] = channel_index[c];
+          channel_index[c]++;
+          if (channel_index[c] == progs[channel_prog[c]].count) channel_prog[c] = -1;
+        end
+      end
+      pend_rd_en <= rd_en_d;
+
+      // Owned handles
+      if (own_valid && own_ready) begin
+        owned_given[own_handle] = 1;
+        unit_db[own_handle] = '{lpn: PadLpn, seq: '0, stream: -1, default: 0};
+        next_own++;
+        own_valid <= 0;
+      end else if (!own_valid && chance(70)) begin
+        own_valid  <= 1;
+        own_handle <= next_own;
+      end
+
+      // Buffer commands
+      if (buf_cmd_valid && buf_cmd_ready) begin
+        automatic handle_t h = buf_cmd.handle;
+        case (buf_cmd.op)
+          BufWrite: begin
+            automatic int lane = -1;
+            for (int l = 0; l < 8; l++) begin
+              if (buf_cmd.mask == (32'hF << (4 * l))) lane = l;
+            end
+            if (lane < 0) fail("summary write mask");
+            else if (!owned_given.exists(h))
+              fail($sformatf("summary write to handle %h not owned", h));
+            else begin
+              summary_mem[h][buf_cmd.word*8+lane] = buf_cmd.data[32*lane+:32];
+              last_write[h] = cycle;
+            end
+          end
+          BufRelease: begin
+            releases_seen++;
+            if (h == PadHandle) fail("pad handle released");
+            else if (!unit_db.exists(h)) fail($sformatf("release of unknown handle %h", h));
+            else if (!unit_db[h].passed)
+              fail($sformatf("handle %h released before its program passed", h));
+            else if (unit_db[h].released) fail($sformatf("handle %h released twice", h));
+            else if (unit_db[h].copies_due != 0)
+              fail($sformatf("handle %h released under a copy", h));
+            else unit_db[h].released = 1;
+          end
+          BufCopy: begin
+            copies_seen++;
+            // The copy may leave before the lookup result is taken
+            if (!copy_due.exists(buf_cmd.dest)) begin
+              if (!lookup_handle.exists(buf_cmd.dest)) fail("copy nobody asked for");
+              else if (lookup_handle[buf_cmd.dest] != h) fail("early copy of the wrong handle");
+              else if (unit_db.exists(h) && unit_db[h].released) fail("copy after release");
+              else copy_early[buf_cmd.dest] = h;
+            end else begin
+              if (copy_due[buf_cmd.dest] != h) fail("copy of the wrong handle");
+              if (unit_db.exists(h)) unit_db[h].copies_due--;
+              copy_due.delete(buf_cmd.dest);
+            end
+          end
+          default: fail("unexpected buffer command");
+        endcase
+      end
+
+      // Lookups
+      if (pend_lookup_valid && pend_lookup_ready) begin
+        lookup_sent[pend_lookup.dest] = cycle;
+        pend_lookup_valid <= 0;
+      end else if (!pend_lookup_valid && mapped_q.size() > 0 && chance(lookup_rate)) begin
+        automatic handle_t h = mapped_q[$urandom%mapped_q.size()];
+        automatic host_dest_t dest = host_dest_t'(next_dest++);
+        if (unit_db.exists(h) && !lookup_handle.exists(dest)) begin
+          lookup_handle[dest] = h;
+          pend_lookup_valid <= 1;
+          pend_lookup <= '{pua: unit_db[h].map_pua, dest: dest};
+        end
+      end
+      if (pend_result_valid && pend_result_ready) begin
+        automatic host_dest_t dest = pend_result.dest;
+        lookups_done++;
+        if (!lookup_handle.exists(dest)) begin
+          fail("result for no lookup");
+        end else begin
+          automatic handle_t h = lookup_handle[dest];
+          if (unit_db.exists(h)) begin
+            if (pend_result.pua != unit_db[h].map_pua) fail("lookup result PUA");
+            if (unit_db[h].passed && unit_db[h].passed_at < lookup_sent[dest] && pend_result.hit)
+              fail($sformatf("lookup hit on handle %h whose program had passed", h));
+            if (!unit_db[h].passed && !pend_result.hit)
+              fail($sformatf("lookup missed handle %h still pending", h));
+            if (pend_result.hit) begin
+              hits++;
+              if (copy_early.exists(dest)) begin
+                copy_early.delete(dest);
+              end else begin
+                if (unit_db[h].released) fail("hit after release");
+                copy_due[dest] = h;
+                unit_db[h].copies_due++;
+              end
+            end else if (copy_early.exists(dest)) begin
+              fail("copy for a lookup that missed");
+            end
+          end
+          lookup_handle.delete(dest);
+          lookup_sent.delete(dest);
+        end
+      end
+
+      // Fences
+      if (fence_valid && fence_ready) begin
+        automatic handle_t open_units[$];
+        foreach (host_accepted[i]) begin
+          if (unit_db.exists(host_accepted[i]) && !unit_db[host_accepted[i]].passed)
+            open_units.push_back(host_accepted[i]);
+        end
+        host_accepted = open_units;
+        fence_units.push_back(open_units);
+        fence_tags.push_back(fence_tag);
+        fence_valid <= 0;
+      end
+      if (fence_done_valid && fence_done_ready) begin
+        fences_done++;
+        if (fence_tags.size() == 0) begin
+          fail("fence done without a fence");
+        end else begin
+          automatic handle_t list[$] = fence_units.pop_front();
+          if (fence_tags.pop_front() != fence_done_tag) fail("fence done out of order");
+          foreach (list[i]) begin
+            if (unit_db.exists(list[i]) && !unit_db[list[i]].passed)
+              fail($sformatf("fence done before handle %h passed", list[i]));
+          end
+        end
+      end
+      if (!fence_valid && chance(fence_rate) && (units_sent < host_units)) begin
+        fence_valid <= 1;
+        fence_tag   <= fence_next_tag++;
+      end
+
+      // Unit sources
+      if (host_unit_valid && host_unit_ready) host_unit_valid <= 0;
+      if ((!host_unit_valid || host_unit_ready) && units_sent < host_units && chance(90)) begin
+        automatic handle_t h = next_handle++;
+        host_unit_valid <= 1;
+        host_unit <= '{
+            lpn: lpn_t'($urandom),
+            seq: next_seq++,
+            handle: h,
+            tag: tag_t'(h >> 5),
+            index: unit_index_t'(h),
+            cold: chance(30)
+        };
+        units_sent++;
+      end
+      if (gc_unit_valid && gc_unit_ready) gc_unit_valid <= 0;
+      if ((!gc_unit_valid || gc_unit_ready) && gc_every != 0 && units_sent < host_units && chance(
+              100 / gc_every
+          )) begin
+        automatic handle_t h = next_handle++;
+        automatic lpn_t lpn = lpn_t'(32'h4000_0000 + gc_sent);
+        gc_unit_valid <= 1;
+        gc_unit <= '{
+            lpn: lpn,
+            seq: seq_t'($urandom),
+            handle: h,
+            victim: pua_t'({1'b0, lpn} ^ 32'h5A5A),
+            slot: relocation_slot_t'(gc_sent)
+        };
+        gc_sent++;
+      end
+
+      // Backpressure
+      host_map_ready <= !chance(pressure);
+      gc_map_ready <= !chance(pressure);
+      sb_req_ready <= !chance(pressure);
+      sb_closed_ready <= !chance(pressure);
+      prog_req_ready <= !chance(pressure);
+      pend_result_ready <= !chance(pressure);
+      fence_done_ready <= !chance(pressure);
+      buf_cmd_ready <= !chance(pressure);
+    end
+  end
+
+  // Run
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    host_units = 3000;
+    gc_every = 0;
+    pressure = 0;
+    retire_rate = 0;
+    fence_rate = 0;
+    lookup_rate = 20;
+    reset_at = 0;
+    if (test_name == "random") begin
+      gc_every = 5;
+      pressure = 30;
+      retire_rate = 40;
+      fence_rate = 1;
+      lookup_rate = 40;
+      reset_at = 20000 + ($urandom % 5000);
+    end
+    $display("test %s seed %0d", test_name, seed);
+    host_unit_valid = 0;
+    gc_unit_valid = 0;
+    fence_valid = 0;
+    sb_grant_valid = 0;
+    prog_cpl_valid = 0;
+    pend_lookup_valid = 0;
+    own_valid = 0;
+    pend_rd_en = '0;
+    host_map_ready = 1;
+    gc_map_ready = 1;
+    sb_req_ready = 1;
+    sb_closed_ready = 1;
+    prog_req_ready = 1;
+    pend_result_ready = 1;
+    fence_done_ready = 1;
+    buf_cmd_ready = 1;
+    cfg = '0;
+    cfg.pad_handle = PadHandle;
+    cfg.pad_timeout = 300;
+    next_handle = 1;
+    next_own = OwnBase;
+    next_seq = 1;
+    next_dest = 0;
+    next_prog_id = 0;
+    sb_next = 0;
+    fence_next_tag = 0;
+    clear_model();
+    #1;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (init_done);
+    if (reset_at != 0) begin
+      repeat (reset_at) @(posedge clk);
+      $display("[%0d] reset in traffic", cycle);
+      apply_reset(4);
+      @(posedge clk);
+      if (host_unit_ready || fence_ready || pend_lookup_ready || prog_cpl_ready || own_ready)
+        fail("ready during the sweep");
+      wait (init_done);
+    end
+    wait (units_sent >= host_units);
+    repeat (50) @(posedge clk);
+    wait (idle && !fence_valid && fence_tags.size() == 0 && done_q.size() == 0);
+    repeat (20) @(posedge clk);
+    finish_checks();
+  end
+
+  initial begin
+    #1;
+    while (cycle < Watchdog) @(posedge clk);
+    $display("watchdog at cycle %0d", cycle);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  task automatic finish_checks();
+    for (int s = 0; s < Streams; s++) begin
+      check_order(s);
+      if (order_q[s].size() != 0)
+        fail($sformatf("stream %0d: %0d unit_db never programmed", s, order_q[s].size()));
+    end
+    foreach (unit_db[h]) begin
+      if (unit_db[h].stream >= 0 && !unit_db[h].released)
+        fail($sformatf("handle %h never released", h));
+    end
+    if (copy_due.size() != 0 || copy_early.size() != 0) fail("copies missing or unanswered");
+    if (programmed_seen != units_passed)
+      fail($sformatf("NAND unit_db %0d, expected %0d", programmed_seen, units_passed));
+    if (host_placed_count != host_accepted_count) fail("host placed count");
+    if (gc_placed_count != gc_accepted_count) fail("GC placed count");
+    $display(
+        "unit_db %0d gc %0d lookups %0d hits %0d copies %0d releases %0d pads %0d fences %0d closed %0d cycles %0d",
+        units_sent, gc_sent, lookups_done, hits, copies_seen, releases_seen, pads_seen,
+        fences_done, closed_seen, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endtask
+
+endmodule

@@ -1,0 +1,18 @@
+ALLOC_BUILD := $(BUILD)/unit_alloc
+ALLOC_RTL   := rtl/aqf_alloc_pend.sv rtl/aqf_alloc_cpl.sv rtl/aqf_alloc_summary.sv \
+               rtl/aqf_alloc_place.sv rtl/aqf_alloc.sv
+UNIT_TARGETS += test-unit-alloc
+ALL_TESTS    += unit_alloc_directed unit_alloc_random
+$(ALLOC_BUILD)/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
+	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(ALLOC_BUILD) -o Vtb_alloc --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
+test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc
+	dv/bin/run_test unit_alloc_directed $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=directed +seed=1
+	dv/bin/run_test unit_alloc_random $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=random +seed=7
+
+RDROUTE_BUILD := $(BUILD)/unit_rdroute
+UNIT_TARGETS  += test-unit-rdroute
+ALL_TESTS     += unit_rdroute_random
+$(RDROUTE_BUILD)/Vtb_rdroute: $(COMMON_RTL) rtl/aqf_rdroute.sv dv/unit/alloc/tb_rdroute.sv
+	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(RDROUTE_BUILD) -o Vtb_rdroute --top-module tb_rdroute $(COMMON_RTL) rtl/aqf_rdroute.sv dv/unit/alloc/tb_rdroute.sv
+test-unit-rdroute: $(RDROUTE_BUILD)/Vtb_rdroute
+	dv/bin/run_test unit_rdroute_random $(RESULTS) $(RDROUTE_BUILD)/Vtb_rdroute +seed=3

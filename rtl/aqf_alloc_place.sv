@@ -1,0 +1,657 @@
+// Stream placement of the write allocator. Each stream has a cursor in its
+// open superblock that fills one-shot programs die by die and word line by
+// word line, and one stream places one unit a cycle. The first stage picks the
+// stream, moves its cursor and reads the summary handle table; the second
+// writes the pending table and pushes the map, summary and issue requests.
+
+`include "aqf_assert.svh"
+
+module aqf_alloc_place
+  import aqf_pkg::*;
+#(
+    localparam int unsigned SlotAddrWidth = StreamWidth + DieWidth + PendingSlotWidth,
+    localparam int unsigned ShadowAddrWidth = SlotAddrWidth + ProgramUnitWidth,
+    localparam int unsigned HandleIndexWidth = index_width(SummaryHandles),
+    localparam int unsigned TableAddrWidth = StreamWidth + DieWidth + PlaneWidth + HandleIndexWidth
+) (
+    input logic           clk_i,
+    input logic           rst_ni,
+    input handle_t        pad_handle_i,
+    input logic    [31:0] pad_timeout_i,
+    input logic           enable_i,
+
+    // Units
+    input  logic       host_unit_valid_i,
+    output logic       host_unit_ready_o,
+    input  host_unit_t host_unit_i,
+    input  logic       gc_unit_valid_i,
+    output logic       gc_unit_ready_o,
+    input  gc_unit_t   gc_unit_i,
+    input  logic       host_pace_ok_i,
+
+    output logic               host_placed_o,
+    output logic               gc_placed_o,
+    output logic [Streams-1:0] stream_placed_o,
+
+    // Map updates
+    output logic     host_map_valid_o,
+    input  logic     host_map_ready_i,
+    output map_req_t host_map_o,
+    output logic     gc_map_valid_o,
+    input  logic     gc_map_ready_i,
+    output map_req_t gc_map_o,
+
+    // Superblocks
+    output logic      sb_req_valid_o,
+    input  logic      sb_req_ready_i,
+    output stream_t   sb_req_stream_o,
+    input  logic      sb_grant_valid_i,
+    output logic      sb_grant_ready_o,
+    input  sb_grant_t sb_grant_i,
+
+    // Superblock bookkeeping with the top
+    input  logic        [Streams-1:0] close_busy_i,
+    input  logic        [Streams-1:0] pad_request_i,
+    input  logic                      epoch_i,
+    output logic        [Streams-1:0] partial_o,
+    output logic        [Streams-1:0] gen_o,
+    output logic                      done_valid_o,
+    output stream_t                   done_stream_o,
+    output logic                      done_gen_o,
+    output superblock_t               done_superblock_o,
+
+    // Summary handles
+    output logic                             walk_start_o,
+    output stream_t                          walk_stream_o,
+    output block_mask_t                      good_o         [Streams],
+    input  logic        [       Streams-1:0] walk_waiting_i,
+    input  logic                             walk_active_i,
+    input  stream_t                          walk_stream_i,
+    input  die_t                             walk_die_i,
+    output logic                             table_rd_en_o,
+    output logic        [TableAddrWidth-1:0] table_rd_addr_o,
+    input  handle_t                          table_rd_data_i,
+
+    // Pending table
+    output die_t                cursor_die_o      [Streams],
+    input  logic                start_ok_i        [Streams],
+    input  pending_slot_t       start_slot_i      [Streams],
+    output logic                alloc_valid_o,
+    output stream_t             alloc_stream_o,
+    output die_t                alloc_die_o,
+    output pending_slot_t       alloc_slot_o,
+    output superblock_t         alloc_superblock_o,
+    output page_t               alloc_page_o,
+    output logic                alloc_summary_o,
+    output plane_mask_t         alloc_planes_o,
+    output logic                alloc_gen_o,
+    output logic                alloc_epoch_o,
+    output logic                unit_wr_valid_o,
+    output die_t                unit_wr_die_o,
+    output pending_addr_t       unit_wr_addr_o,
+    output pending_unit_t       unit_wr_data_o,
+    output logic                issue_valid_o,
+    output stream_t             issue_stream_o,
+    output die_t                issue_die_o,
+    output pending_slot_t       issue_slot_o,
+    output logic                issue_wait_o,
+    output logic          [7:0] issue_target_o,
+    input  logic          [2:0] issue_count_i,
+
+    // Handle copies and summary writes
+    output logic                           handle_wr_valid_o,
+    output logic     [ShadowAddrWidth-1:0] handle_wr_addr_o,
+    output handle_t                        handle_wr_o,
+    output logic                           write_valid_o,
+    output buf_cmd_t                       write_o,
+    input  logic     [                3:0] write_count_i,
+    input  logic     [                7:0] writes_pushed_i,
+
+    output logic busy_o
+);
+
+  localparam int unsigned MapDepth = 4;
+  localparam int unsigned LastWordline = Wordlines - 1;
+
+  typedef enum logic [2:0] {
+    PhaseEmpty,
+    PhaseRequest,
+    PhaseGrant,
+    PhaseOpening,
+    PhaseOpen
+  } sb_phase_e;
+
+  typedef enum logic [1:0] {
+    ItemHost,
+    ItemGc,
+    ItemPad,
+    ItemSummary
+  } item_e;
+
+  typedef struct packed {
+    item_e         kind;
+    stream_t       stream;
+    pending_slot_t slot;
+    program_unit_t index;
+    pua_t          pua;
+    host_lpn_t     lpn;
+    seq_t          seq;
+    handle_t       handle;
+    map_ctx_t      ctx;
+    pua_t          victim;
+    logic          summary_handle;
+    logic          full;
+  } item_t;
+
+  function automatic plane_mask_t die_planes(block_mask_t mask, die_t die);
+    return mask[int'(die)*Planes+:Planes];
+  endfunction
+
+  // First good plane at or above a plane, and whether there is one
+  function automatic logic [PlaneWidth:0] plane_from(plane_mask_t mask, int unsigned start);
+    for (int unsigned plane = 0; plane < Planes; plane++) begin
+      if (plane >= start && mask[plane]) begin
+        return {1'b1, plane_t'(plane)};
+      end
+    end
+    return '0;
+  endfunction
+
+  // Stream state
+  sb_phase_e            phase_q     [Streams];
+  superblock_t          superblock_q[Streams];
+  block_mask_t          good_q      [Streams];
+  logic                 gen_q       [Streams];
+  die_t                 die_q       [Streams];
+  wordline_t            wordline_q  [Streams];
+  page_t                base_page_q [Streams];
+  logic          [ 1:0] page_off_q  [Streams];
+  plane_t               plane_q     [Streams];
+  unit_t                unit_q      [Streams];
+  program_unit_t        count_q     [Streams];
+  pending_slot_t        slot_q      [Streams];
+  logic                 summary_q   [Streams];
+  logic                 pad_q       [Streams];
+  logic          [31:0] timer_q     [Streams];
+  die_t                 next_die_q  [Streams];
+  logic                 next_wrap_q [Streams];
+  die_t                 first_die   [Streams];
+  die_t                 next_die_d  [Streams];
+  logic                 next_wrap_d [Streams];
+
+  // Die search, registered one cycle ahead of use
+  for (genvar s = 0; s < Streams; s++) begin : g_search
+    always_comb begin
+      first_die[s] = '0;
+      for (int d = Dies - 1; d >= 0; d--) begin
+        if (die_planes(good_q[s], die_t'(d)) != '0) begin
+          first_die[s] = die_t'(d);
+        end
+      end
+    end
+
+    always_comb begin
+      next_die_d[s]  = first_die[s];
+      next_wrap_d[s] = 1'b1;
+      for (int d = Dies - 1; d >= 0; d--) begin
+        if ((d > int'(die_q[s])) && (die_planes(good_q[s], die_t'(d)) != '0)) begin
+          next_die_d[s]  = die_t'(d);
+          next_wrap_d[s] = 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_die_q[s]  <= '0;
+        next_wrap_q[s] <= 1'b1;
+      end else begin
+        next_die_q[s]  <= next_die_d[s];
+        next_wrap_q[s] <= next_wrap_d[s];
+      end
+    end
+
+    assign cursor_die_o[s] = die_q[s];
+    assign good_o[s]       = good_q[s];
+    assign partial_o[s]    = (count_q[s] != '0);
+    assign gen_o[s]        = gen_q[s];
+  end
+
+  // Credits for everything the second stage pushes
+  logic [2:0] host_map_count;
+  logic [2:0] gc_map_count;
+  logic       credit_ok;
+  assign credit_ok = (host_map_count <= 3'(MapDepth - 2)) && (gc_map_count <= 3'(MapDepth - 2)) &&
+                     (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
+
+  // Eligible streams
+  logic [Streams-1:0] eligible;
+  logic [Streams-1:0] has_data;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Streams; s++) begin
+      logic handles_ok;
+      logic slot_ok;
+      case (stream_e'(s))
+        StreamHot:  has_data[s] = host_unit_valid_i && !host_unit_i.cold && host_pace_ok_i;
+        StreamCold: has_data[s] = host_unit_valid_i && host_unit_i.cold && host_pace_ok_i;
+        StreamGc:   has_data[s] = gc_unit_valid_i;
+        default:    has_data[s] = 1'b0;
+      endcase
+      handles_ok = !walk_waiting_i[s] ||
+                   (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_q[s]));
+      slot_ok = (count_q[s] != '0) || start_ok_i[s];
+      eligible[s] = enable_i && credit_ok && (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
+                    (summary_q[s] || pad_q[s] || has_data[s]);
+    end
+  end
+
+  // Round-robin pick
+  stream_t pick;
+  logic    fire;
+  stream_t last_q;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    pick  = '0;
+    for (int unsigned offset = 1; offset <= Streams; offset++) begin
+      int unsigned candidate;
+      candidate = int'(last_q) + offset;
+      if (candidate >= Streams) begin
+        candidate = candidate - Streams;
+      end
+      if (!found && eligible[candidate]) begin
+        found = 1'b1;
+        pick  = stream_t'(candidate);
+      end
+    end
+    fire = found;
+  end
+
+  // Cursor of the picked stream
+  plane_mask_t                cur_planes;
+  logic                       starting;
+  plane_t                     cur_plane;
+  logic        [PlaneWidth:0] next_plane;
+  logic                       last_unit;
+  logic                       page_done;
+  logic                       full;
+  page_t                      cur_page;
+  item_e                      cur_kind;
+  logic        [        31:0] entry;
+
+  assign cur_planes = die_planes(good_q[pick], die_q[pick]);
+  assign starting = (count_q[pick] == '0);
+  assign cur_plane = starting ? plane_t'(plane_from(cur_planes, 0)) : plane_q[pick];
+  assign next_plane = plane_from(cur_planes, int'(cur_plane) + 1);
+  assign last_unit = (unit_q[pick] == unit_t'(UnitsPerPage - 1));
+  assign page_done = last_unit && !next_plane[PlaneWidth];
+  assign full = page_done && (summary_q[pick] || (page_off_q[pick] == 2'd2));
+  assign cur_page   = summary_q[pick] ? page_t'(SummaryPage)
+                                      : base_page_q[pick] + page_t'(page_off_q[pick]);
+  assign entry = 32'({cur_page, unit_q[pick]});
+
+  always_comb begin
+    if (summary_q[pick]) begin
+      cur_kind = ItemSummary;
+    end else if (pad_q[pick]) begin
+      cur_kind = ItemPad;
+    end else if (pick == stream_t'(StreamGc)) begin
+      cur_kind = ItemGc;
+    end else begin
+      cur_kind = ItemHost;
+    end
+  end
+
+  assign host_unit_ready_o  = fire && (cur_kind == ItemHost);
+  assign gc_unit_ready_o    = fire && (cur_kind == ItemGc);
+
+  // Slot allocation at the first unit of a program
+  assign alloc_valid_o      = fire && starting;
+  assign alloc_stream_o     = pick;
+  assign alloc_die_o        = die_q[pick];
+  assign alloc_slot_o       = start_slot_i[pick];
+  assign alloc_superblock_o = superblock_q[pick];
+  assign alloc_page_o       = summary_q[pick] ? page_t'(SummaryPage) : base_page_q[pick];
+  assign alloc_summary_o    = summary_q[pick];
+  assign alloc_planes_o     = cur_planes;
+  assign alloc_gen_o        = gen_q[pick];
+  assign alloc_epoch_o      = epoch_i;
+
+  // Summary handle of the unit, or of the summary program beat
+  logic [HandleIndexWidth-1:0] table_index;
+  assign table_index     = summary_q[pick] ? HandleIndexWidth'(unit_q[pick])
+                                           : HandleIndexWidth'(entry >> 10);
+  assign table_rd_en_o = fire;
+  assign table_rd_addr_o = {pick, die_q[pick], cur_plane, table_index};
+
+  // Stage B register
+  logic  item_valid_q;
+  item_t item_q;
+  item_t item_d;
+
+  always_comb begin
+    item_d = '0;
+    item_d.kind = cur_kind;
+    item_d.stream = pick;
+    item_d.slot = starting ? start_slot_i[pick] : slot_q[pick];
+    item_d.index = count_q[pick];
+    item_d.pua = '{
+        superblock: superblock_q[pick],
+        page: cur_page,
+        die: die_q[pick],
+        plane: cur_plane,
+        unit: unit_q[pick]
+    };
+    item_d.full = full;
+    item_d.summary_handle = (32'(unit_q[pick]) < SummaryHandles);
+    item_d.lpn = PadLpn;
+    item_d.seq = PadSeq;
+    item_d.handle = pad_handle_i;
+    case (cur_kind)
+      ItemHost: begin
+        item_d.lpn    = host_lpn_t'(host_unit_i.lpn);
+        item_d.seq    = host_unit_i.seq;
+        item_d.handle = host_unit_i.handle;
+        item_d.ctx    = map_ctx_t'({host_unit_i.tag, host_unit_i.index});
+      end
+      ItemGc: begin
+        item_d.lpn    = host_lpn_t'(gc_unit_i.lpn);
+        item_d.seq    = gc_unit_i.seq;
+        item_d.handle = gc_unit_i.handle;
+        item_d.ctx    = map_ctx_t'(gc_unit_i.slot);
+        item_d.victim = gc_unit_i.victim;
+      end
+      default: ;
+    endcase
+  end
+
+  // Cursor, superblock and timer state
+  logic    req_valid_q;
+  stream_t req_stream_q;
+  logic    grant_wait_q;
+  logic    req_start;
+  stream_t req_pick;
+
+  always_comb begin
+    logic found;
+    found    = 1'b0;
+    req_pick = '0;
+    for (int s = Streams - 1; s >= 0; s--) begin
+      if ((phase_q[s] == PhaseEmpty) && has_data[s] && !close_busy_i[s]) begin
+        found    = 1'b1;
+        req_pick = stream_t'(s);
+      end
+    end
+    if (gc_unit_valid_i && (phase_q[StreamGc] == PhaseEmpty) && !close_busy_i[StreamGc]) begin
+      req_pick = stream_t'(StreamGc);
+    end
+    req_start = enable_i && found && !req_valid_q && !grant_wait_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q       <= 1'b0;
+      req_stream_q      <= '0;
+      grant_wait_q      <= 1'b0;
+      last_q            <= stream_t'(Streams - 1);
+      item_valid_q      <= 1'b0;
+      item_q            <= '0;
+      done_valid_o      <= 1'b0;
+      done_stream_o     <= '0;
+      done_gen_o        <= 1'b0;
+      done_superblock_o <= '0;
+      for (int unsigned s = 0; s < Streams; s++) begin
+        phase_q[s]      <= PhaseEmpty;
+        superblock_q[s] <= '0;
+        good_q[s]       <= '0;
+        gen_q[s]        <= 1'b0;
+        die_q[s]        <= '0;
+        wordline_q[s]   <= '0;
+        base_page_q[s]  <= '0;
+        page_off_q[s]   <= '0;
+        plane_q[s]      <= '0;
+        unit_q[s]       <= '0;
+        count_q[s]      <= '0;
+        slot_q[s]       <= '0;
+        summary_q[s]    <= 1'b0;
+        pad_q[s]        <= 1'b0;
+        timer_q[s]      <= '0;
+      end
+    end else begin
+      // Superblock request and grant, one at a time
+      if (req_start) begin
+        req_valid_q       <= 1'b1;
+        req_stream_q      <= req_pick;
+        phase_q[req_pick] <= PhaseRequest;
+      end else if (req_valid_q && sb_req_ready_i) begin
+        req_valid_q           <= 1'b0;
+        grant_wait_q          <= 1'b1;
+        phase_q[req_stream_q] <= PhaseGrant;
+      end
+      if (sb_grant_valid_i && sb_grant_ready_o) begin
+        grant_wait_q               <= 1'b0;
+        phase_q[req_stream_q]      <= PhaseOpening;
+        superblock_q[req_stream_q] <= sb_grant_i.superblock;
+        good_q[req_stream_q]       <= ~sb_grant_i.retired;
+        gen_q[req_stream_q]        <= !gen_q[req_stream_q];
+      end
+      for (int unsigned s = 0; s < Streams; s++) begin
+        if (phase_q[s] == PhaseOpening) begin
+          phase_q[s]     <= PhaseOpen;
+          die_q[s]       <= first_die[s];
+          wordline_q[s]  <= '0;
+          base_page_q[s] <= '0;
+          page_off_q[s]  <= '0;
+          unit_q[s]      <= '0;
+          count_q[s]     <= '0;
+          summary_q[s]   <= 1'b0;
+          pad_q[s]       <= 1'b0;
+        end
+      end
+
+      // Pad timer and pad requests
+      for (int unsigned s = 0; s < Streams; s++) begin
+        if ((count_q[s] == '0) || (fire && (pick == stream_t'(s)))) begin
+          timer_q[s] <= '0;
+        end else if (timer_q[s] != '1) begin
+          timer_q[s] <= timer_q[s] + 1'b1;
+        end
+        if ((count_q[s] != '0) && (pad_request_i[s] || (timer_q[s] >= pad_timeout_i))) begin
+          pad_q[s] <= 1'b1;
+        end
+      end
+
+      // Cursor of the placed stream
+      done_valid_o <= 1'b0;
+      item_valid_q <= fire;
+      if (fire) begin
+        item_q <= item_d;
+        last_q <= pick;
+        count_q[pick] <= count_q[pick] + 1'b1;
+        if (starting) begin
+          slot_q[pick] <= start_slot_i[pick];
+        end
+        unit_q[pick] <= unit_q[pick] + 1'b1;
+        if (page_done) begin
+          plane_q[pick]    <= plane_t'(plane_from(cur_planes, 0));
+          page_off_q[pick] <= page_off_q[pick] + 1'b1;
+        end else if (last_unit) begin
+          plane_q[pick] <= plane_t'(next_plane);
+        end else begin
+          plane_q[pick] <= cur_plane;
+        end
+        if (full) begin
+          count_q[pick]    <= '0;
+          page_off_q[pick] <= '0;
+          pad_q[pick]      <= 1'b0;
+          if (summary_q[pick]) begin
+            summary_q[pick] <= 1'b0;
+            die_q[pick]     <= next_die_q[pick];
+            if (next_wrap_q[pick]) begin
+              phase_q[pick]     <= PhaseEmpty;
+              done_valid_o      <= 1'b1;
+              done_stream_o     <= pick;
+              done_gen_o        <= gen_q[pick];
+              done_superblock_o <= superblock_q[pick];
+            end
+          end else if (wordline_q[pick] == wordline_t'(LastWordline)) begin
+            summary_q[pick] <= 1'b1;
+          end else begin
+            die_q[pick] <= next_die_q[pick];
+            if (next_wrap_q[pick]) begin
+              wordline_q[pick]  <= wordline_q[pick] + 1'b1;
+              base_page_q[pick] <= base_page_q[pick] + page_t'(PagesPerWordline);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign sb_req_valid_o   = req_valid_q;
+  assign sb_req_stream_o  = req_stream_q;
+  assign sb_grant_ready_o = grant_wait_q;
+  assign walk_start_o     = sb_grant_valid_i && sb_grant_ready_o;
+  assign walk_stream_o    = req_stream_q;
+
+  // Second stage: pending table, handle copy, summary write, map and issue
+  // Entry bits above the handle index are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [31:0] item_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  handle_t        item_handle;
+  logic           item_data;
+  assign item_entry = 32'({item_q.pua.page, item_q.pua.unit});
+  assign item_data = (item_q.kind == ItemHost) || (item_q.kind == ItemGc);
+  assign item_handle = (item_q.kind == ItemSummary) ?
+                       (item_q.summary_handle ? table_rd_data_i : pad_handle_i) :
+                       item_q.handle;
+
+  assign unit_wr_valid_o = item_valid_q;
+  assign unit_wr_die_o = item_q.pua.die;
+  assign unit_wr_addr_o = '{
+          stream: item_q.stream,
+          die: die_in_channel(item_q.pua.die),
+          slot: item_q.slot,
+          unit: item_q.index
+      };
+  assign unit_wr_data_o = '{handle: item_handle, lpn: item_q.lpn, seq: item_q.seq};
+
+  assign handle_wr_valid_o = item_valid_q;
+  assign handle_wr_addr_o = {item_q.stream, item_q.pua.die, item_q.slot, item_q.index};
+  assign handle_wr_o = item_handle;
+
+  always_comb begin
+    write_o        = '0;
+    write_o.op     = BufWrite;
+    write_o.handle = table_rd_data_i;
+    write_o.word   = item_entry[9:3];
+    write_o.mask   = BufMaskWidth'(4'hF) << {item_entry[2:0], 2'b00};
+    write_o.data   = BufDataWidth'(item_q.lpn) << {item_entry[2:0], 5'b00000};
+    write_o.ctx    = {BufOwnerAlloc, 6'd0};
+  end
+  assign write_valid_o = item_valid_q && (item_q.kind != ItemSummary);
+
+  assign issue_valid_o  = item_valid_q && item_q.full;
+  assign issue_stream_o = item_q.stream;
+  assign issue_die_o    = item_q.pua.die;
+  assign issue_slot_o   = item_q.slot;
+  assign issue_wait_o   = (item_q.kind == ItemSummary);
+  assign issue_target_o = writes_pushed_i;
+
+  // Map updates
+  map_req_t host_map_in;
+  map_req_t gc_map_in;
+  logic     host_map_push_ready;
+  logic     gc_map_push_ready;
+
+  assign host_map_in = '{
+          op: MapUpdate,
+          lpn: lpn_t'(item_q.lpn),
+          new_entry: pua_to_entry(item_q.pua),
+          expected: '0,
+          ctx: item_q.ctx
+      };
+  assign gc_map_in = '{
+          op: MapCas,
+          lpn: lpn_t'(item_q.lpn),
+          new_entry: pua_to_entry(item_q.pua),
+          expected: pua_to_entry(item_q.victim),
+          ctx: item_q.ctx
+      };
+
+  aqf_fifo #(
+      .T    (map_req_t),
+      .Depth(MapDepth)
+  ) u_host_map (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (item_valid_q && (item_q.kind == ItemHost)),
+      .in_ready_o (host_map_push_ready),
+      .in_data_i  (host_map_in),
+      .out_valid_o(host_map_valid_o),
+      .out_ready_i(host_map_ready_i),
+      .out_data_o (host_map_o),
+      .count_o    (host_map_count)
+  );
+
+  aqf_fifo #(
+      .T    (map_req_t),
+      .Depth(MapDepth)
+  ) u_gc_map (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (item_valid_q && (item_q.kind == ItemGc)),
+      .in_ready_o (gc_map_push_ready),
+      .in_data_i  (gc_map_in),
+      .out_valid_o(gc_map_valid_o),
+      .out_ready_i(gc_map_ready_i),
+      .out_data_o (gc_map_o),
+      .count_o    (gc_map_count)
+  );
+
+  // Placement counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_placed_o   <= 1'b0;
+      gc_placed_o     <= 1'b0;
+      stream_placed_o <= '0;
+    end else begin
+      host_placed_o   <= item_valid_q && (item_q.kind == ItemHost);
+      gc_placed_o     <= item_valid_q && (item_q.kind == ItemGc);
+      stream_placed_o <= '0;
+      if (item_valid_q && item_data) begin
+        stream_placed_o[item_q.stream] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    busy_o = item_valid_q || host_map_valid_o || gc_map_valid_o;
+    for (int unsigned s = 0; s < Streams; s++) begin
+      busy_o = busy_o || summary_q[s] || pad_q[s] || (count_q[s] != '0);
+    end
+  end
+
+  `AQF_ASSERT_HANDSHAKE(place_host_map, host_map_valid_o, host_map_ready_i, host_map_o, clk_i,
+                        rst_ni)
+  `AQF_ASSERT_HANDSHAKE(place_gc_map, gc_map_valid_o, gc_map_ready_i, gc_map_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(place_sb_req, sb_req_valid_o, sb_req_ready_i, sb_req_stream_o, clk_i,
+                        rst_ni)
+  `AQF_ASSERT_KNOWN(place_host_map_valid_known, host_map_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(place_gc_map_valid_known, gc_map_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(place_sb_req_valid_known, sb_req_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(place_unit_ready_known, host_unit_ready_o, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(place_host_map_full, item_valid_q && (item_q.kind == ItemHost),
+                              !host_map_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(place_gc_map_full, item_valid_q && (item_q.kind == ItemGc),
+                              !gc_map_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT(place_grant_has_good_die,
+              (sb_grant_valid_i && sb_grant_ready_o) |-> (sb_grant_i.retired != '1), clk_i, rst_ni)
+  `AQF_ASSERT(place_plane_good, fire |-> cur_planes[cur_plane], clk_i, rst_ni)
+  `AQF_ASSERT(place_index_range, fire |-> (32'(count_q[pick]) < UnitsPerProgram), clk_i, rst_ni)
+  `AQF_ASSERT_INIT(place_wordlines_check, (PagesPerBlock - 1) % PagesPerWordline == 0)
+
+endmodule
