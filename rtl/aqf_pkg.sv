@@ -497,6 +497,7 @@ package aqf_pkg;
 
   // Block manager
   typedef struct packed {
+    stream_t     stream;
     superblock_t superblock;
     block_mask_t retired;
   } sb_grant_t;
