@@ -63,7 +63,10 @@ module aqf_fifo #(
   end
 
   `AQF_ASSERT_HANDSHAKE(fifo_out, out_valid_o, out_ready_i, out_data_o, clk_i, rst_ni)
+  // Always true when Depth + 1 is a power of two
+  /* verilator lint_off CMPCONST */
   `AQF_ASSERT(fifo_count_range, count_q <= CountWidth'(Depth), clk_i, rst_ni)
+  /* verilator lint_on CMPCONST */
   `AQF_ASSERT_INIT(fifo_depth_check, Depth >= 1)
 
 endmodule

@@ -179,6 +179,9 @@ module aqf_ftl_core
   tag_t       fence_done_tag;
 
   // Read router
+  logic            read_lookup_valid;
+  logic            read_lookup_ready;
+  map_req_t        read_lookup;
   logic            pend_lookup_valid;
   logic            pend_lookup_ready;
   pending_lookup_t pend_lookup;
@@ -308,9 +311,9 @@ module aqf_ftl_core
       .host_cpl_valid_o   (host_cpl_valid_o),
       .host_cpl_ready_i   (host_cpl_ready_i),
       .host_cpl_o         (host_cpl_o),
-      .rd_map_valid_o     (map_req_valid[MapPortHostRead]),
-      .rd_map_ready_i     (map_req_ready[MapPortHostRead]),
-      .rd_map_o           (map_req[MapPortHostRead]),
+      .rd_map_valid_o     (read_lookup_valid),
+      .rd_map_ready_i     (read_lookup_ready),
+      .rd_map_o           (read_lookup),
       .trim_map_valid_o   (map_req_valid[MapPortTrim]),
       .trim_map_ready_i   (map_req_ready[MapPortTrim]),
       .trim_map_o         (map_req[MapPortTrim]),
@@ -404,6 +407,12 @@ module aqf_ftl_core
   aqf_rdroute u_rdroute (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
+      .lookup_valid_i      (read_lookup_valid),
+      .lookup_ready_o      (read_lookup_ready),
+      .lookup_i            (read_lookup),
+      .map_req_valid_o     (map_req_valid[MapPortHostRead]),
+      .map_req_ready_i     (map_req_ready[MapPortHostRead]),
+      .map_req_o           (map_req[MapPortHostRead]),
       .map_rsp_valid_i     (map_rsp_valid[MapPortHostRead]),
       .map_rsp_ready_o     (map_rsp_ready[MapPortHostRead]),
       .map_rsp_i           (map_rsp[MapPortHostRead]),
@@ -617,7 +626,10 @@ module aqf_ftl_core
       .out_valid_o(buf_cmd_valid_o),
       .out_ready_i(buf_cmd_ready_i),
       .out_data_o (buf_cmd_o),
+      // The source of a command is not needed downstream
+      /* verilator lint_off PINCONNECTEMPTY */
       .out_index_o()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Buffer responses: copy and zero completions go to the read router,

@@ -111,6 +111,8 @@ package aqf_pkg;
   // Map entries
   localparam int unsigned MapEntryWidth = 32;
   localparam int unsigned MapCtxWidth = 24;
+  // Host-read lookups carry their read-fence epoch above the destination
+  localparam int unsigned MapCtxEpochBit = 13;
 
   // Map cache /D
   localparam int unsigned MapLineEntries = 8;

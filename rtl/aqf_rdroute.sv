@@ -2,6 +2,8 @@
 // zero fill (unmapped), or to the allocator's pending lookup, which either
 // copies the unit from its write handle or lets the read go to the die
 // scheduler. Unit completions from the three paths merge into one stream.
+// Host-read lookups pass through here on their way to the map engine, so a
+// read is counted in its fence epoch from the moment its lookup is accepted.
 
 `include "aqf_assert.svh"
 
@@ -13,6 +15,14 @@ module aqf_rdroute
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+
+    // Host-read lookups from the intake to the map engine
+    input  logic     lookup_valid_i,
+    output logic     lookup_ready_o,
+    input  map_req_t lookup_i,
+    output logic     map_req_valid_o,
+    input  logic     map_req_ready_i,
+    output map_req_t map_req_o,
 
     // Map results of host reads
     input  logic     map_rsp_valid_i,
@@ -61,7 +71,9 @@ module aqf_rdroute
 );
 
   localparam int unsigned LookupDepth = 4;
-  localparam int unsigned ReadCountWidth = $clog2(LookupDepth + 2);
+  // Reads of one epoch in flight: inside the map engine, in the result
+  // queues and here, well below 256
+  localparam int unsigned ReadCountWidth = 8;
 
   typedef logic [ReadCountWidth-1:0] read_count_t;
 
@@ -73,8 +85,10 @@ module aqf_rdroute
   logic       zero_push_ready;
   logic       lost_push_ready;
   logic       epoch_push_ready;
+  logic       map_epoch;
 
   assign map_dest            = host_dest_t'(map_rsp_i.ctx[$bits(host_dest_t)-1:0]);
+  assign map_epoch           = map_rsp_i.ctx[MapCtxEpochBit];
   assign map_is_pua          = entry_is_pua(map_rsp_i.old_entry);
   assign map_unmapped        = (map_rsp_i.old_entry == MapUnmapped);
 
@@ -146,8 +160,25 @@ module aqf_rdroute
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Epoch of each read waiting for its lookup result
+  // Epoch stamp on the way to the map engine. A flip waits while a lookup is
+  // offered and not yet taken, so the stamp of an offered lookup never
+  // changes.
   logic epoch_q;
+  logic flip_pending_q;
+  logic lookup_fire;
+  logic lookup_held;
+
+  assign map_req_valid_o = lookup_valid_i;
+  assign lookup_ready_o  = map_req_ready_i;
+  assign lookup_fire     = lookup_valid_i && map_req_ready_i;
+  assign lookup_held     = lookup_valid_i && !map_req_ready_i;
+
+  always_comb begin
+    map_req_o = lookup_i;
+    map_req_o.ctx[MapCtxEpochBit] = epoch_q;
+  end
+
+  // Epoch of each read waiting for its pending lookup result
   logic result_epoch;
   logic result_fire;
   logic result_epoch_valid;
@@ -160,7 +191,7 @@ module aqf_rdroute
       .rst_ni     (rst_ni),
       .in_valid_i (map_fire && map_is_pua),
       .in_ready_o (epoch_push_ready),
-      .in_data_i  (epoch_q),
+      .in_data_i  (map_epoch),
       .out_valid_o(result_epoch_valid),
       .out_ready_i(result_fire),
       .out_data_o (result_epoch),
@@ -192,26 +223,35 @@ module aqf_rdroute
     die_req_o.ctx                      = die_ctx_t'(pend_result_i.dest);
   end
 
-  // Reads between map result and die queue, per epoch
+  // Reads from lookup acceptance until they leave for a die queue, a copy,
+  // a zero fill or a lost completion, per epoch
   read_count_t reads_q[2];
+  logic        leave_at_map;
+
+  assign leave_at_map = map_fire && !map_is_pua;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reads_q[0] <= '0;
-      reads_q[1] <= '0;
-      epoch_q    <= 1'b0;
+      reads_q[0]     <= '0;
+      reads_q[1]     <= '0;
+      epoch_q        <= 1'b0;
+      flip_pending_q <= 1'b0;
     end else begin
       for (int unsigned e = 0; e < 2; e++) begin
-        reads_q[e] <= reads_q[e] + read_count_t'(map_fire && map_is_pua && (epoch_q == e[0])) -
+        reads_q[e] <= reads_q[e] + read_count_t'(lookup_fire && (epoch_q == e[0])) -
+                      read_count_t'(leave_at_map && (map_epoch == e[0])) -
                       read_count_t'(result_fire && (result_epoch == e[0]));
       end
-      if (fence_flip_i) begin
-        epoch_q <= !epoch_q;
+      if ((fence_flip_i || flip_pending_q) && !lookup_held) begin
+        epoch_q        <= !epoch_q;
+        flip_pending_q <= 1'b0;
+      end else if (fence_flip_i) begin
+        flip_pending_q <= 1'b1;
       end
     end
   end
 
-  assign fence_drained_o = (reads_q[!epoch_q] == '0);
+  assign fence_drained_o = !flip_pending_q && !fence_flip_i && (reads_q[!epoch_q] == '0);
 
   // Unit completions: flash, buffer responses, lost entries
   logic       [2:0] done_valid;
@@ -262,6 +302,7 @@ module aqf_rdroute
   `AQF_ASSERT_KNOWN(rdroute_buf_cmd_valid_known, buf_cmd_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(rdroute_unit_done_valid_known, unit_done_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(rdroute_drained_known, fence_drained_o, clk_i, rst_ni)
+  `AQF_ASSERT(rdroute_epoch_count_room, (reads_q[0] != '1) && (reads_q[1] != '1), clk_i, rst_ni)
   `AQF_ASSERT(rdroute_result_expected, pend_result_valid_i |-> result_epoch_valid, clk_i, rst_ni)
   `AQF_ASSERT(rdroute_buf_done_op,
               buf_done_valid_i |-> (buf_done_i.op == BufZero || buf_done_i.op == BufCopy), clk_i,

@@ -12,6 +12,10 @@ module tb_rdroute;
   logic rst_n = 1'b0;
   always #5 clk = !clk;
 
+  logic lookup_valid = 0, lookup_ready;
+  map_req_t lookup;
+  logic map_req_valid, map_req_ready = 0;
+  map_req_t map_req;
   logic map_rsp_valid = 0, map_rsp_ready;
   map_rsp_t map_rsp;
   logic pend_lookup_valid, pend_lookup_ready = 0;
@@ -33,6 +37,12 @@ module tb_rdroute;
   aqf_rdroute u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .lookup_valid_i     (lookup_valid),
+      .lookup_ready_o     (lookup_ready),
+      .lookup_i           (lookup),
+      .map_req_valid_o    (map_req_valid),
+      .map_req_ready_i    (map_req_ready),
+      .map_req_o          (map_req),
       .map_rsp_valid_i    (map_rsp_valid),
       .map_rsp_ready_o    (map_rsp_ready),
       .map_rsp_i          (map_rsp),
@@ -70,6 +80,9 @@ module tb_rdroute;
   unit_status_e expected[host_dest_t];
   map_entry_t entry_of[host_dest_t];
   longint unsigned taken_at[host_dest_t];
+  map_rsp_t map_queue[$];
+  map_ctx_t held_ctx;
+  bit held = 0;
   host_dest_t lookups[$];
   longint unsigned lookup_at[$];
   host_dest_t zero_q[$];
@@ -93,16 +106,20 @@ module tb_rdroute;
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
-      // Map results
-      if (map_rsp_valid && map_rsp_ready) begin
-        automatic host_dest_t dest = host_dest_t'(map_rsp.ctx);
-        taken_at[dest] = cycle;
-        if (entry_is_pua(map_rsp.old_entry)) begin
-          before_flip[dest] = dest;
-          if (!pend_lookup_valid || !pend_lookup_ready) fail("PUA taken without its lookup");
-        end
-        map_rsp_valid <= 0;
-      end else if (!map_rsp_valid && sent < Reads && chance(60)) begin
+      // Lookups on their way to the map engine, stamped with the epoch
+      if (map_req_valid != lookup_valid) fail("lookup valid not passed through");
+      if (held && map_req_valid && map_req.ctx != held_ctx) fail("stamp changed while offered");
+      held = map_req_valid && !map_req_ready;
+      held_ctx = map_req.ctx;
+      if (lookup_valid && lookup_ready) begin
+        automatic host_dest_t dest = host_dest_t'(lookup.ctx);
+        if (!map_req_ready) fail("lookup taken while the map engine was not ready");
+        if (map_req.lpn != lookup.lpn || host_dest_t'(map_req.ctx) != dest)
+          fail("lookup fields changed on the way");
+        before_flip[dest] = dest;
+        map_queue.push_back('{ctx: map_req.ctx, lpn: '0, old_entry: entry_of[dest], applied: 1'b0});
+        lookup_valid <= 0;
+      end else if (!lookup_valid && sent < Reads && chance(60)) begin
         automatic host_dest_t dest = host_dest_t'(sent);
         automatic int kind = $urandom % 10;
         automatic map_entry_t entry;
@@ -112,9 +129,26 @@ module tb_rdroute;
         else entry = pua_to_entry(pua_t'($urandom));
         entry_of[dest] = entry;
         expected[dest] = (kind == 0) ? UnitUnmapped : (kind <= 2) ? UnitUncorrectable : UnitOk;
-        map_rsp_valid <= 1;
-        map_rsp <= '{ctx: map_ctx_t'(dest), lpn: '0, old_entry: entry, applied: 1'b0};
+        lookup_valid <= 1;
+        lookup <= '{op: MapLookup, lpn: lpn_t'($urandom), new_entry: '0, expected: '0,
+                    ctx: map_ctx_t'(dest)};
         sent++;
+      end
+      map_req_ready <= (map_queue.size() < 16) && !chance(pressure);
+
+      // Map results
+      if (map_rsp_valid && map_rsp_ready) begin
+        automatic host_dest_t dest = host_dest_t'(map_rsp.ctx);
+        taken_at[dest] = cycle;
+        if (entry_is_pua(map_rsp.old_entry)) begin
+          if (!pend_lookup_valid || !pend_lookup_ready) fail("PUA taken without its lookup");
+        end else begin
+          before_flip.delete(dest);
+        end
+        map_rsp_valid <= 0;
+      end else if (!map_rsp_valid && map_queue.size() > 0 && chance(60)) begin
+        map_rsp_valid <= 1;
+        map_rsp <= map_queue.pop_front();
       end
 
       if (pend_result_valid && !pend_result.hit && !die_req_valid)

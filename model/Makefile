@@ -1,0 +1,67 @@
+# Murphi models of command ordering and of the /D map cache pipeline.
+# "make" checks every model and fails on any error or deadlock.
+# "make counterexamples" checks the variants without the adopted rules
+# and fails unless each one reports its error.
+
+RUMUR ?= rumur
+CC ?= cc
+CFLAGS ?= -O2 -mcx16
+BUILD := build
+RUMUR_FLAGS := --deadlock-detection stuck
+
+MODELS := ordering mapcache
+
+# variant name, model, constant set to false
+VARIANTS := ordering_early:ordering:ERASE_WAITS_FOR_GC_PROGRAM \
+            mapcache_nohold:mapcache:HOLD_SECOND_WRITEBACK \
+            mapcache_nonewest:mapcache:NEWEST_COPY \
+            mapcache_keepwrites:mapcache:FILL_DROPS_BUFFERED_WRITES \
+            mapcache_release:mapcache:CAPTURE_UNTIL_REPLAYED
+
+# the error each variant must report
+EXPECT_ordering_early := a flushed write has a programmed copy on NAND
+EXPECT_mapcache_nohold := L holds its latest entries
+EXPECT_mapcache_nonewest := operation saw an entry out of arrival order
+EXPECT_mapcache_keepwrites := operation saw an entry out of arrival order
+EXPECT_mapcache_release := operation saw an entry out of arrival order
+
+.PHONY: all check counterexamples clean
+.SECONDARY:
+all: check
+
+check: $(MODELS:%=$(BUILD)/%.pass)
+
+counterexamples: $(foreach v,$(VARIANTS),$(BUILD)/$(word 1,$(subst :, ,$(v))).fail)
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.c: %.m | $(BUILD)
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+# variants run on one thread, so the trace printed is a shortest one
+define variant
+$(BUILD)/$(1).m: $(2).m | $(BUILD)
+	sed 's/^\(  $(3):\) true;/\1 false;/' $$< > $$@
+	grep -q '^  $(3): false;' $$@
+$(BUILD)/$(1).c: $(BUILD)/$(1).m
+	$(RUMUR) $(RUMUR_FLAGS) --threads 1 --output $$@ $$<
+endef
+$(foreach v,$(VARIANTS),$(eval $(call variant,$(word 1,$(subst :, ,$(v))),$(word 2,$(subst :, ,$(v))),$(word 3,$(subst :, ,$(v))))))
+
+$(BUILD)/%.bin: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+$(BUILD)/%.pass: $(BUILD)/%.bin
+	./$< > $(BUILD)/$*.log 2>&1 || { tail -40 $(BUILD)/$*.log; exit 1; }
+	grep -q 'No error found' $(BUILD)/$*.log
+	grep -A3 'State Space Explored' $(BUILD)/$*.log | tail -1
+	touch $@
+
+$(BUILD)/%.fail: $(BUILD)/%.bin
+	if ./$< > $(BUILD)/$*.log 2>&1; then echo "$*: expected an error, none found"; exit 1; fi
+	grep -A2 'error trace for the error' $(BUILD)/$*.log | tail -1 | grep -F '$(EXPECT_$*)'
+	touch $@
+
+clean:
+	rm -rf $(BUILD)
