@@ -562,6 +562,11 @@ ignored.
      - RO
      - 0
      - Erases refused at a non-zero valid count (must stay 0)
+   * - 0x07C
+     - ``MAP_SET_FULL_WAITS``
+     - RO
+     - 0
+     - /D: map misses that found all four ways of their set waiting for fills
    * - 0x080
      - ``HOST_UNITS_LO/HI``
      - RO

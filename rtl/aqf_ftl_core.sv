@@ -144,6 +144,7 @@ module aqf_ftl_core
   erase_count_t      erase_min;
   erase_count_t      erase_max;
   logic              erase_refused;
+  logic [31:0]       map_set_full_waits;
   logic              host_unit_placed;
   logic              gc_unit_placed;
   logic [Streams-1:0] stream_unit_placed;
@@ -280,6 +281,7 @@ module aqf_ftl_core
       .erase_min_i       (erase_min),
       .erase_max_i       (erase_max),
       .erase_refused_i   (erase_refused),
+      .map_set_full_waits_i(map_set_full_waits),
       .host_unit_placed_i(host_unit_placed),
       .stream_unit_placed_i(stream_unit_placed),
       .nand_units_programmed_i(nand_units_programmed),
@@ -351,6 +353,7 @@ module aqf_ftl_core
         .invalidate_i   (format_start),
         .quiesce_i      (quiesce_req),
         .quiesce_done_o (map_quiesce_done),
+        .set_full_waits_o(map_set_full_waits),
         .req_valid_i    (map_req_valid),
         .req_ready_o    (map_req_ready),
         .req_i          (map_req),

@@ -27,6 +27,9 @@ module aqf_map_dram
     input  logic quiesce_i,
     output logic quiesce_done_o,
 
+    // Misses that found every way of their set busy
+    output logic [31:0] set_full_waits_o,
+
     // Requests and results, one stream each per port
     input  logic     [MapPorts-1:0] req_valid_i,
     output logic     [MapPorts-1:0] req_ready_o,
@@ -83,10 +86,7 @@ module aqf_map_dram
   logic        [                 1:0] undecided_other;
   logic                               pipe_busy;
   logic                               any_dirty;
-  // Read by the unit testbench until the core has a port for it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        [                31:0] set_full_waits;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                               clear_q;
 
   // Miss slots
@@ -567,7 +567,8 @@ module aqf_map_dram
     end
   end
 
-  assign quiesce_done_o = quiesce_done_q;
+  assign quiesce_done_o   = quiesce_done_q;
+  assign set_full_waits_o = set_full_waits;
 
   `AQF_ASSERT_HANDSHAKE(change_out, change_valid_o, change_ready_i, change_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(change_push_room, change_push, !change_in_ready, clk_i, rst_ni)

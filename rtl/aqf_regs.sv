@@ -45,6 +45,7 @@ module aqf_regs
     input  erase_count_t            erase_min_i,
     input  erase_count_t            erase_max_i,
     input  logic                    erase_refused_i,
+    input  logic [31:0]             map_set_full_waits_i,
     input  logic                    host_unit_placed_i,
     input  logic [Streams-1:0]      stream_unit_placed_i,
     input  count_t                  nand_units_programmed_i,
@@ -95,6 +96,7 @@ module aqf_regs
   localparam logic [ApbAddrWidth-1:0] AddrFreeCount = 12'h070;
   localparam logic [ApbAddrWidth-1:0] AddrEraseSpread = 12'h074;
   localparam logic [ApbAddrWidth-1:0] AddrEraseRefused = 12'h078;
+  localparam logic [ApbAddrWidth-1:0] AddrMapSetFullWaits = 12'h07C;
   localparam logic [ApbAddrWidth-1:0] AddrHostUnitsLo = 12'h080;
   localparam logic [ApbAddrWidth-1:0] AddrHostUnitsHi = 12'h084;
   localparam logic [ApbAddrWidth-1:0] AddrNandUnitsLo = 12'h088;
@@ -227,6 +229,7 @@ module aqf_regs
       AddrFreeCount: read_value = 32'(free_count_i);
       AddrEraseSpread: read_value = {erase_max_i, erase_min_i};
       AddrEraseRefused: read_value = erase_refused_q;
+      AddrMapSetFullWaits: read_value = map_set_full_waits_i;
       AddrHostUnitsLo: read_value = host_units_q[31:0];
       AddrHostUnitsHi: read_value = host_units_q[63:32];
       AddrNandUnitsLo: read_value = nand_units_q[31:0];

@@ -55,6 +55,7 @@
 #define AQF_ERASE_SPREAD_MIN(v)           ((v) & 0xFFFFu)
 #define AQF_ERASE_SPREAD_MAX(v)           (((v) >> 16) & 0xFFFFu)
 #define AQF_ERASE_REFUSED         0x078u
+#define AQF_MAP_SET_FULL_WAITS    0x07Cu
 
 #define AQF_HOST_UNITS_LO         0x080u
 #define AQF_HOST_UNITS_HI         0x084u

@@ -208,7 +208,7 @@ If every way of the set is busy, or the victim is dirty and the write-back
 buffer is full, the miss still takes its slot but gets no way. The slot is
 retried through the pipeline after any slot is freed or any write-back is
 acknowledged. The misses that found every way busy are counted in
-``set_full_waits_q`` of ``aqf_map_pipe``.
+``set_full_waits_o``, which software reads as ``MAP_SET_FULL_WAITS``.
 
 Write-back
 ----------
@@ -257,7 +257,6 @@ Limitations
 * A slot's waiters are replayed at most one every two cycles, one slot at a
   time in fill order.
 * A failed CAS marks its line dirty.
-* The count of misses that waited for a way has no port yet.
 * Stage 2 holds the tag compare, a ``MapSets``-to-1 selection of the state
   bits, the victim choice and the slot and buffer allocations. It has not
   been synthesized or timed.
@@ -296,6 +295,21 @@ quiesce every DRAM entry of the 256-line test space against the reference.
        quiesce
    * - ``unit_map_heavy``
      - The random test with requests offered in 90% of cycles
+   * - ``unit_map_two_writebacks``
+     - A dirty line evicted with its write held, filled again from the
+       write-back buffer, updated and evicted again: the second copy waits
+       for the first B, and DRAM ends with the second version
+   * - ``unit_map_newest_copy``
+     - With two buffered copies of a line, an update that misses is filled
+       from the newer copy with no AXI read
+   * - ``unit_map_fill_over_write``
+     - A fill lands in a way whose bank write buffer still holds an update
+       of the evicted line: the new line keeps its own entries and the old
+       line keeps the update
+   * - ``unit_map_replay_order``
+     - A third update of an LPN arrives from another port at every offset
+       from one cycle before a fill to after its slot is freed: each old
+       entry follows arrival order and the line is read from DRAM once
 
 Measured on these tests: the hit latency is 5 cycles from request handshake
 to result valid for a lookup and for an update. A stream of 256 updates and

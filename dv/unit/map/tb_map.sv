@@ -8,6 +8,7 @@ module tb_map;
   localparam int unsigned LpnSpace = LineSpace * MapLineEntries;
   localparam int unsigned Watchdog = 400000;
   localparam logic [AxiAddrWidth-1:0] MapBase = 40'h00_8000_0000;
+  localparam longint Never = 64'h7FFF_FFFF_FFFF_FFFF;
 
   typedef struct {
     lpn_t       lpn;
@@ -28,6 +29,7 @@ module tb_map;
     logic [AxiDataWidth-1:0] data;
     longint                  due;
     logic                    done;
+    logic                    held;
   } write_t;
 
   // Clock, reset and DUT
@@ -40,12 +42,13 @@ module tb_map;
   logic                             invalidate;
   logic                             quiesce;
   logic                             quiesce_done;
+  logic        [              31:0] set_full_waits;
   logic        [      MapPorts-1:0] req_valid;
   logic        [      MapPorts-1:0] req_ready;
-  map_req_t                         req          [MapPorts];
+  map_req_t                         req            [MapPorts];
   logic        [      MapPorts-1:0] rsp_valid;
   logic        [      MapPorts-1:0] rsp_ready;
-  map_rsp_t                         rsp          [MapPorts];
+  map_rsp_t                         rsp            [MapPorts];
   logic                             change_valid;
   logic                             change_ready;
   map_change_t                      change;
@@ -77,51 +80,52 @@ module tb_map;
   logic        [  AxiDataWidth-1:0] rdata;
 
   aqf_map_dram dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .cfg_i          (cfg),
-      .init_done_o    (init_done),
-      .invalidate_i   (invalidate),
-      .quiesce_i      (quiesce),
-      .quiesce_done_o (quiesce_done),
-      .req_valid_i    (req_valid),
-      .req_ready_o    (req_ready),
-      .req_i          (req),
-      .rsp_valid_o    (rsp_valid),
-      .rsp_ready_i    (rsp_ready),
-      .rsp_o          (rsp),
-      .change_valid_o (change_valid),
-      .change_ready_i (change_ready),
-      .change_o       (change),
-      .m_axi_awvalid_o(awvalid),
-      .m_axi_awready_i(awready),
-      .m_axi_awid_o   (awid),
-      .m_axi_awaddr_o (awaddr),
-      .m_axi_awlen_o  (awlen),
-      .m_axi_awsize_o (awsize),
-      .m_axi_awburst_o(awburst),
-      .m_axi_wvalid_o (wvalid),
-      .m_axi_wready_i (wready),
-      .m_axi_wdata_o  (wdata),
-      .m_axi_wstrb_o  (wstrb),
-      .m_axi_wlast_o  (wlast),
-      .m_axi_bvalid_i (bvalid),
-      .m_axi_bready_o (bready),
-      .m_axi_bid_i    (bid),
-      .m_axi_bresp_i  (2'b00),
-      .m_axi_arvalid_o(arvalid),
-      .m_axi_arready_i(arready),
-      .m_axi_arid_o   (arid),
-      .m_axi_araddr_o (araddr),
-      .m_axi_arlen_o  (arlen),
-      .m_axi_arsize_o (arsize),
-      .m_axi_arburst_o(arburst),
-      .m_axi_rvalid_i (rvalid),
-      .m_axi_rready_o (rready),
-      .m_axi_rid_i    (rid),
-      .m_axi_rdata_i  (rdata),
-      .m_axi_rresp_i  (2'b00),
-      .m_axi_rlast_i  (1'b1)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .init_done_o     (init_done),
+      .invalidate_i    (invalidate),
+      .quiesce_i       (quiesce),
+      .quiesce_done_o  (quiesce_done),
+      .set_full_waits_o(set_full_waits),
+      .req_valid_i     (req_valid),
+      .req_ready_o     (req_ready),
+      .req_i           (req),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_ready_i     (rsp_ready),
+      .rsp_o           (rsp),
+      .change_valid_o  (change_valid),
+      .change_ready_i  (change_ready),
+      .change_o        (change),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (awready),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (wready),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_bvalid_i  (bvalid),
+      .m_axi_bready_o  (bready),
+      .m_axi_bid_i     (bid),
+      .m_axi_bresp_i   (2'b00),
+      .m_axi_arvalid_o (arvalid),
+      .m_axi_arready_i (arready),
+      .m_axi_arid_o    (arid),
+      .m_axi_araddr_o  (araddr),
+      .m_axi_arlen_o   (arlen),
+      .m_axi_arsize_o  (arsize),
+      .m_axi_arburst_o (arburst),
+      .m_axi_rvalid_i  (rvalid),
+      .m_axi_rready_o  (rready),
+      .m_axi_rid_i     (rid),
+      .m_axi_rdata_i   (rdata),
+      .m_axi_rresp_i   (2'b00),
+      .m_axi_rlast_i   (1'b1)
   );
 
   // Test state
@@ -166,6 +170,20 @@ module tb_map;
   int                                 slow_write_armed;
   int                                 write_count;
   int                                 read_count;
+
+  // Per-line AXI traffic and writes to hold until released
+  int                                 hold_count           [longint unsigned];
+  int                                 ar_per_line          [longint unsigned];
+  int                                 aw_per_line          [longint unsigned];
+  longint                             last_aw_cycle        [longint unsigned];
+  longint                             last_b_cycle         [longint unsigned];
+  longint                             fill_cycle           [longint unsigned];
+  longint                             accept_cycle         [MapPorts];
+  longint                             present_cycle        [MapPorts];
+  longint                             release_cycle        [longint unsigned];
+  longint unsigned                    r_line;
+  int                                 min_results;
+  int                                 directed_sent;
 
   function automatic map_entry_t initial_entry(lpn_t lpn);
     logic [31:0] mixed;
@@ -299,6 +317,7 @@ module tb_map;
           end
           if (owed[p].exists(req[p].ctx)) fail($sformatf("port %0d ctx %0d reused", p, req[p].ctx));
           owed[p][req[p].ctx] = e;
+          accept_cycle[p] = cycle;
         end
       end
       if (accepted > 1) fail("more than one request accepted in a cycle");
@@ -361,18 +380,31 @@ module tb_map;
         foreach (reads[i]) begin
           if (reads[i].id == arid) fail($sformatf("AR ID %0d reused while outstanding", arid));
         end
-        r.id   = arid;
+        ar_per_line[line] = ar_per_line.exists(line) ? ar_per_line[line] + 1 : 1;
+        r.id = arid;
         r.line = line;
-        r.due  = cycle + read_latency_min + ($urandom % (read_latency_max - read_latency_min + 1));
+        r.due = cycle + read_latency_min + ($urandom % (read_latency_max - read_latency_min + 1));
         reads.push_back(r);
         read_count++;
       end
 
       // AXI write address and data, paired in order
       if (awvalid && awready) begin
+        longint unsigned line;
+        line = (awaddr - MapBase) >> 5;
         if (awlen != 0 || awsize != 3'd5 || awburst != 2'b01 || awaddr[4:0] != 0) fail("bad AW");
+        foreach (writes[i]) begin
+          if (writes[i].line == line)
+            fail($sformatf("AW of line %0h before the B of its previous write", line));
+        end
+        foreach (aw_lines[i]) begin
+          if (aw_lines[i] == line)
+            fail($sformatf("AW of line %0h while its previous AW waits for W", line));
+        end
+        aw_per_line[line]   = aw_per_line.exists(line) ? aw_per_line[line] + 1 : 1;
+        last_aw_cycle[line] = cycle;
         aw_ids.push_back(awid);
-        aw_lines.push_back((awaddr - MapBase) >> 5);
+        aw_lines.push_back(line);
       end
       if (wvalid && wready) begin
         if (wstrb != '1 || !wlast) fail("bad W");
@@ -384,10 +416,16 @@ module tb_map;
         w.line = aw_lines.pop_front();
         w.data = w_datas.pop_front();
         w.done = 1'b0;
+        w.held = 1'b0;
         w.due  = cycle + read_latency_min + ($urandom % (read_latency_max - read_latency_min + 1));
         if (slow_write_armed > 0 && w.line == slow_write_line) begin
           w.due = cycle + slow_write_cycles;
           slow_write_armed--;
+        end
+        if (hold_count.exists(w.line) && hold_count[w.line] > 0) begin
+          w.due  = Never;
+          w.held = 1'b1;
+          hold_count[w.line]--;
         end
         foreach (writes[i]) begin
           if (writes[i].line == w.line)
@@ -417,6 +455,7 @@ module tb_map;
           pick = ready_reads[$urandom%ready_reads.size()];
           rvalid <= 1'b1;
           rid <= reads[pick].id;
+          r_line <= reads[pick].line;
           rdata <= dram_line(reads[pick].line);
           reads.delete(pick);
         end
@@ -427,8 +466,12 @@ module tb_map;
         int index;
         index = -1;
         foreach (writes[i]) if (writes[i].id == bid && writes[i].done) index = i;
-        if (index < 0) fail("B without its write");
-        else writes.delete(index);
+        if (index < 0) begin
+          fail("B without its write");
+        end else begin
+          last_b_cycle[writes[index].line] = cycle;
+          writes.delete(index);
+        end
         bvalid <= 1'b0;
       end
       if (!bvalid || bready) begin
@@ -457,6 +500,7 @@ module tb_map;
             next_ctx[p] = next_ctx[p] + 1;
             req[p] <= r;
             req_valid[p] <= 1'b1;
+            present_cycle[p] = cycle + 1;
           end else if (random_traffic && chance(issue_percent)) begin
             map_req_t r;
             r = random_request(p);
@@ -475,9 +519,22 @@ module tb_map;
   // Events the directed cases must reach
   int local_fills;
   int held_writes;
+  int dropped_writes;
   always @(posedge clk) begin
     if (rst_n && dut.local_fill) local_fills++;
     if (rst_n && dut.wb_link && dut.u_wb.link_found) held_writes++;
+    if (rst_n && dut.issue && dut.fill_take) fill_cycle[longint'(dut.issue_op.line)] = cycle;
+    if (rst_n && dut.release_slot)
+      release_cycle[longint'(dut.slot_line[dut.replay_done_slot])] = cycle;
+  end
+
+  // A fill that finds a buffered write to its own bank address
+  for (genvar b = 0; b < MapLineEntries; b++) begin : g_drop_probe
+    always @(posedge clk) begin
+      if (rst_n && dut.u_pipe.g_banks[b].u_bank.fill_i &&
+          (|dut.u_pipe.g_banks[b].u_bank.fill_match))
+        dropped_writes++;
+    end
   end
 
   // Decision trace, with +trace
@@ -580,6 +637,7 @@ module tb_map;
     r.expected = expected;
     r.ctx = '0;
     directed_q[p].push_back(r);
+    directed_sent++;
   endtask
 
   // Hit latency of a single operation on an idle engine
@@ -691,13 +749,13 @@ module tb_map;
     // Five misses into one set with slow DRAM
     read_latency_min = 300;
     read_latency_max = 300;
-    full_before = dut.u_pipe.set_full_waits_q;
+    full_before = set_full_waits;
     for (int k = 0; k < 5; k++) send(k < 3 ? k : 4, MapLookup, (7 + 16 * (20 + k)) * 8 + k);
     send(MapPortHostWrite, MapUpdate, (7 + 16 * 24) * 8 + 3, 32'h0000_3333);
     drain();
     $display("[%0d] misses that waited for a way in a full set: %0d", cycle,
-             dut.u_pipe.set_full_waits_q - full_before);
-    if (dut.u_pipe.set_full_waits_q == full_before) fail("full-set wait not exercised");
+             set_full_waits - full_before);
+    if (set_full_waits == full_before) fail("full-set wait not exercised");
     read_latency_min = 60;
     read_latency_max = 300;
 
@@ -726,6 +784,267 @@ module tb_map;
     for (int i = 0; i < 16; i++) send(MapPortHostRead, MapLookup, i * 8);
     drain();
     quiesce_and_compare("after invalidate");
+  endtask
+
+  // Per-line AXI traffic
+  function automatic int ar_count(longint unsigned line);
+    return ar_per_line.exists(line) ? ar_per_line[line] : 0;
+  endfunction
+
+  function automatic int aw_count(longint unsigned line);
+    return aw_per_line.exists(line) ? aw_per_line[line] : 0;
+  endfunction
+
+  function automatic int writes_of(longint unsigned line);
+    int n;
+    n = 0;
+    foreach (writes[i]) if (writes[i].line == line) n++;
+    foreach (aw_lines[i]) if (aw_lines[i] == line) n++;
+    return n;
+  endfunction
+
+  // The next writes of a line stay out of DRAM and get no B until released
+  task automatic hold_writes(longint unsigned line, int count);
+    hold_count[line] = count;
+  endtask
+
+  task automatic release_writes(longint unsigned line);
+    foreach (writes[i]) begin
+      if (writes[i].held && writes[i].line == line) begin
+        writes[i].held = 1'b0;
+        writes[i].due  = cycle;
+      end
+    end
+  endtask
+
+  task automatic wait_for_aw(longint unsigned line, int count, string what);
+    int guard;
+    guard = 0;
+    while (guard < 20000) begin
+      if (aw_count(line) >= count && aw_lines.size() == 0) break;
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 20000) fail($sformatf("%s of line %0h never reached AW", what, line));
+  endtask
+
+  task automatic wait_for_b(longint unsigned line, string what);
+    int guard;
+    guard = 0;
+    while (guard < 20000) begin
+      if (writes_of(line) == 0) break;
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 20000) fail($sformatf("%s of line %0h never acknowledged", what, line));
+  endtask
+
+  // Four misses into the set of a line push it out
+  task automatic evict(int unsigned line, int unsigned first);
+    for (int unsigned k = first; k < first + MapWays; k++) begin
+      send(MapPortGcCheck, MapLookup, (line + MapSets * k) * MapLineEntries);
+    end
+    drain();
+  endtask
+
+  // L written back twice, the first copy held by DRAM and the second held
+  // in the write-back buffer behind it
+  task automatic two_copies(int unsigned line_l, map_entry_t first, map_entry_t second);
+    send(MapPortHostWrite, MapUpdate, line_l * 8 + 1, first);
+    drain();
+    hold_writes(line_l, 1);
+    evict(line_l, 1);
+    wait_for_aw(line_l, 1, "first write-back");
+
+    send(MapPortHostWrite, MapUpdate, line_l * 8 + 2, second);
+    drain();
+    if (local_fills == 0) fail("update of L was not filled from the write-back buffer");
+
+    evict(line_l, 5);
+    wait_cycles(500);
+    if (aw_count(line_l) != 1)
+      fail($sformatf("%0d AWs of line L with the first one unacknowledged", aw_count(line_l)));
+    if (held_writes == 0 || !(|dut.u_wb.held_q)) fail("second copy of L not held in the buffer");
+    if (ar_count(line_l) != 1) fail("AXI read of L while a copy sat in the write-back buffer");
+    $display("[%0d] line %0h: first write-back held by DRAM, second held in the buffer", cycle,
+             line_l);
+  endtask
+
+  task automatic use_ideal_ports();
+    rsp_ready_percent = 100;
+    change_ready_percent = 100;
+    axi_ready_percent = 100;
+  endtask
+
+  task automatic test_two_writebacks();
+    int unsigned line_l;
+    longint first_b;
+    logic [AxiDataWidth-1:0] data;
+
+    use_ideal_ports();
+    min_results = 10;
+    line_l = 5;
+    two_copies(line_l, 32'h0000_1111, 32'h0000_2222);
+
+    release_writes(line_l);
+    for (int guard = 0; guard < 20000 && !last_b_cycle.exists(line_l); guard++) @(posedge clk);
+    if (!last_b_cycle.exists(line_l)) fail("first write-back of L never acknowledged");
+    first_b = last_b_cycle.exists(line_l) ? last_b_cycle[line_l] : cycle;
+    wait_for_aw(line_l, 2, "second write-back");
+    wait_for_b(line_l, "second write-back");
+    if (last_aw_cycle[line_l] <= first_b)
+      fail($sformatf("second AW of L at %0d, first B at %0d", last_aw_cycle[line_l], first_b));
+    $display("[%0d] first B of L at %0d, second AW at %0d", cycle, first_b, last_aw_cycle[line_l]);
+
+    // Both copies landed, DRAM and a fresh read must show the second one
+    data = dram_line(line_l);
+    for (int e = 0; e < MapLineEntries; e++) begin
+      if (data[e*32+:32] != ref_get(line_l * 8 + e))
+        fail($sformatf(
+             "DRAM entry %0d of L holds %h, want %h", e, data[e*32+:32], ref_get(line_l * 8 + e)));
+    end
+    send(MapPortHostRead, MapLookup, line_l * 8 + 1);
+    send(MapPortHostRead, MapLookup, line_l * 8 + 2);
+    drain();
+    if (ar_count(line_l) != 2) fail("L not read again from DRAM after both write-backs");
+    quiesce_and_compare("after two write-backs");
+  endtask
+
+  task automatic test_newest_copy();
+    int unsigned line_l;
+    int fills_before;
+
+    use_ideal_ports();
+    min_results = 10;
+    line_l = 6;
+    two_copies(line_l, 32'h0000_1111, 32'h0000_2222);
+
+    // Only the second copy holds 2222 in entry 2
+    fills_before = local_fills;
+    send(MapPortHostWrite, MapUpdate, line_l * 8 + 2, 32'h0000_3333);
+    send(MapPortHostRead, MapLookup, line_l * 8 + 1);
+    drain();
+    if (local_fills != fills_before + 1) fail("miss of L not filled from the write-back buffer");
+    if (ar_count(line_l) != 1) fail("AXI read of L while its copies sat in the buffer");
+    if (aw_count(line_l) != 1) fail("second copy of L sent before the first B");
+
+    release_writes(line_l);
+    quiesce_and_compare("after newest copy");
+    send(MapPortHostRead, MapLookup, line_l * 8 + 2);
+    drain();
+  endtask
+
+  task automatic test_fill_over_write();
+    int unsigned set_lines[4];
+    int unsigned line_m;
+    int unsigned bank;
+    int dropped_before;
+
+    use_ideal_ports();
+    min_results = 10;
+    read_latency_min = 2;
+    read_latency_max = 2;
+    bank = 4;
+    for (int w = 0; w < MapWays; w++) set_lines[w] = 3 + MapSets * w;
+    line_m = 3 + MapSets * MapWays;
+
+    // L in way 0 and three lines after it, loaded in order
+    for (int w = 0; w < MapWays; w++) begin
+      send(MapPortGcCheck, MapLookup, set_lines[w] * 8);
+      drain();
+    end
+
+    // Update L, touch the other ways so L is the victim, then miss on M
+    // while every cycle reads the same bank
+    dropped_before = dropped_writes;
+    send(MapPortHostWrite, MapUpdate, set_lines[0] * 8 + bank, 32'h0000_4444);
+    for (int w = 1; w < MapWays; w++) send(MapPortHostWrite, MapLookup, set_lines[w] * 8 + bank);
+    send(MapPortHostWrite, MapLookup, line_m * 8 + bank);
+    for (int i = 0; i < 60; i++) begin
+      send(MapPortHostWrite, MapLookup, set_lines[1+i%3] * 8 + bank);
+    end
+    drain();
+    if (dropped_writes == dropped_before) fail("fill of M found no buffered write of L");
+    $display("[%0d] fills that dropped a buffered write: %0d", cycle,
+             dropped_writes - dropped_before);
+
+    // M keeps its own entry, L keeps its update
+    send(MapPortHostRead, MapLookup, line_m * 8 + bank);
+    drain();
+    wait_cycles(20);
+    send(MapPortHostRead, MapLookup, line_m * 8 + bank);
+    send(MapPortHostWrite, MapUpdate, line_m * 8 + bank + 1, 32'h0000_5555);
+    drain();
+    send(MapPortHostRead, MapLookup, set_lines[0] * 8 + bank);
+    drain();
+    if (aw_count(set_lines[0]) == 0 && writes_of(set_lines[0]) == 0)
+      fail("L was not written back when M took its way");
+    read_latency_min = 60;
+    read_latency_max = 300;
+    quiesce_and_compare("after fill over a buffered write");
+  endtask
+
+  // Third update of an LPN presented at every cycle around the fill of its
+  // line, one line per run
+  task automatic test_replay_order();
+    int runs;
+    int guard;
+    longint unsigned line;
+    int unsigned lpn;
+    int before_fill;
+    int during_replay;
+    int after_release;
+    bit at_fill;
+
+    use_ideal_ports();
+    min_results = 10;
+    read_latency_min = 80;
+    read_latency_max = 80;
+    runs = 24;
+    before_fill = 0;
+    during_replay = 0;
+    after_release = 0;
+    at_fill = 1'b0;
+    for (int k = 0; k < runs; k++) begin
+      longint present;
+      longint accepted;
+      line = 40 + k;
+      lpn  = int'(line) * 8 + k % 8;
+      send(MapPortHostWrite, MapUpdate, lpn, {1'b0, 31'($urandom)});
+      send(MapPortHostWrite, MapUpdate, lpn, {1'b0, 31'($urandom)});
+
+      guard = 0;
+      do begin
+        @(negedge clk);
+        guard++;
+      end while (!(rvalid && rready && r_line == line) && guard < 20000);
+      if (guard >= 20000) fail($sformatf("no read data for line %0h", line));
+      repeat (k) @(negedge clk);
+      send(MapPortGcPlace, MapUpdate, lpn, {1'b0, 31'($urandom)});
+      drain();
+      wait_cycles(4);
+
+      present  = present_cycle[MapPortGcPlace];
+      accepted = accept_cycle[MapPortGcPlace];
+      if (present == fill_cycle[line]) at_fill = 1'b1;
+      if (accepted < fill_cycle[line]) before_fill++;
+      else if (accepted < release_cycle[line]) during_replay++;
+      else after_release++;
+      $display(
+          "[%0d] run %0d line %0h, cycles from the fill: presented %0d, accepted %0d, slot released %0d",
+          cycle, k, line, present - fill_cycle[line], accepted - fill_cycle[line],
+          release_cycle[line] - fill_cycle[line]);
+      if (ar_count(line) != 1)
+        fail($sformatf("run %0d: %0d AXI reads of line %0h", k, ar_count(line), line));
+    end
+    $display(
+        "[%0d] third update accepted before the fill in %0d runs, during replay in %0d, after release in %0d",
+        cycle, before_fill, during_replay, after_release);
+    if (!at_fill || during_replay == 0 || after_release == 0)
+      fail("runs do not span the fill, the replays and the release");
+    read_latency_min = 60;
+    read_latency_max = 300;
+    quiesce_and_compare("after replay order");
   endtask
 
   task automatic test_random();
@@ -797,20 +1116,30 @@ module tb_map;
     read_latency_max = 300;
     slow_write_armed = 0;
     hot_base = 0;
+    min_results = 100;
+    directed_sent = 0;
     for (int p = 0; p < MapPorts; p++) next_ctx[p] = '0;
     ref_from_dram();
 
     apply_reset(10);
-    if (test_name == "directed") test_directed();
-    else test_random();
+    case (test_name)
+      "directed": test_directed();
+      "random": test_random();
+      "two_writebacks": test_two_writebacks();
+      "newest_copy": test_newest_copy();
+      "fill_over_write": test_fill_over_write();
+      "replay_order": test_replay_order();
+      default: fail({"unknown test ", test_name});
+    endcase
 
     drain();
     $display("checked %0d results, %0d changes, %0d DRAM entries; %0d AXI reads, %0d AXI writes",
              checked_results, checked_changes, checked_lines, read_count, write_count);
     if (latency_count > 0)
       $display("mean result latency over all operations: %0d cycles", latency_sum / latency_count);
-    $display("misses that waited for a way in a full set: %0d", dut.u_pipe.set_full_waits_q);
-    if (checked_results < 100 || checked_lines == 0) fail("too few checks ran");
+    $display("misses that waited for a way in a full set: %0d", set_full_waits);
+    if (checked_results < min_results || checked_results < directed_sent || checked_lines == 0)
+      fail("too few checks ran");
     if (owed_change_count != 0) fail("changes missing");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -2,7 +2,9 @@ MAP_BUILD := $(BUILD)/unit_map
 MAP_RTL   := rtl/aqf_map_pkg.sv rtl/aqf_map_bank.sv rtl/aqf_map_wb.sv rtl/aqf_map_miss.sv \
              rtl/aqf_map_pipe.sv rtl/aqf_map_dram.sv
 UNIT_TARGETS += test-unit-map
-ALL_TESTS    += unit_map_directed unit_map_random unit_map_random_2 unit_map_heavy
+ALL_TESTS    += unit_map_directed unit_map_random unit_map_random_2 unit_map_heavy \
+                unit_map_two_writebacks unit_map_newest_copy unit_map_fill_over_write \
+                unit_map_replay_order
 $(MAP_BUILD)/Vtb_map: $(COMMON_RTL) $(MAP_RTL) $(wildcard dv/unit/map/*.sv)
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(MAP_BUILD) -o Vtb_map --top-module tb_map $(COMMON_RTL) $(MAP_RTL) dv/unit/map/tb_map.sv
 test-unit-map: $(MAP_BUILD)/Vtb_map
@@ -10,3 +12,7 @@ test-unit-map: $(MAP_BUILD)/Vtb_map
 	dv/bin/run_test unit_map_random $(RESULTS) $(MAP_BUILD)/Vtb_map +test=random +seed=7
 	dv/bin/run_test unit_map_random_2 $(RESULTS) $(MAP_BUILD)/Vtb_map +test=random +seed=23
 	dv/bin/run_test unit_map_heavy $(RESULTS) $(MAP_BUILD)/Vtb_map +test=random +heavy +seed=3
+	dv/bin/run_test unit_map_two_writebacks $(RESULTS) $(MAP_BUILD)/Vtb_map +test=two_writebacks +seed=1
+	dv/bin/run_test unit_map_newest_copy $(RESULTS) $(MAP_BUILD)/Vtb_map +test=newest_copy +seed=1
+	dv/bin/run_test unit_map_fill_over_write $(RESULTS) $(MAP_BUILD)/Vtb_map +test=fill_over_write +seed=1
+	dv/bin/run_test unit_map_replay_order $(RESULTS) $(MAP_BUILD)/Vtb_map +test=replay_order +seed=1
