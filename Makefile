@@ -21,7 +21,7 @@ COMMON_RTL := rtl/aqf_pkg.sv rtl/aqf_ram_macro_pkg.sv rtl/aqf_rst_sync.sv rtl/aq
               rtl/aqf_regfile_macro.sv $(MACRO_SIM)
 
 # Simulation builds: assertions on, warnings left to `make lint`
-VSIM := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+VSIM := mkdir -p $(BUILD)/tb && $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique -j $(SIM_JOBS) --build-jobs $(SIM_JOBS)
 
 # Each dv/unit/*/unit.mk and dv/tb/top.mk adds its make targets to
@@ -57,8 +57,10 @@ elab:
 	mkdir -p $(BUILD)/elab
 	ELAB_TOP=aqf_ftl_d ELAB_FILELIST=$(RTL_D_F) \
 	  $(YOSYS) -q -l $(BUILD)/elab/aqf_ftl_d.log -c syn/elab.tcl
-	@grep -q "Number of cells" $(BUILD)/elab/aqf_ftl_d.log || \
-	  { echo "elab: no statistics in the log"; exit 1; }
+	@grep -q "Found and reported 0 problems" $(BUILD)/elab/aqf_ftl_d.log || \
+	  { echo "elab: the check report is missing from the log"; exit 1; }
+	@grep -qE "^ +[0-9]+ cells$$" $(BUILD)/elab/aqf_ftl_d.log || \
+	  { echo "elab: the cell statistics are missing from the log"; exit 1; }
 	@echo "elab: aqf_ftl_d clean"
 
 # Planted one-line faults, each run against its catching test

@@ -23,18 +23,24 @@ module aqf_alloc
     output logic idle_o,
 
     // Units
-    input  logic       host_unit_valid_i,
-    output logic       host_unit_ready_o,
-    input  host_unit_t host_unit_i,
-    input  logic       gc_unit_valid_i,
-    output logic       gc_unit_ready_o,
-    input  gc_unit_t   gc_unit_i,
-    input  logic       host_pace_ok_i,
+    input  logic              host_unit_valid_i,
+    output logic              host_unit_ready_o,
+    input  host_unit_t        host_unit_i,
+    input  logic              gc_unit_valid_i,
+    output logic              gc_unit_ready_o,
+    input  gc_unit_t          gc_unit_i,
+    input  logic              host_pace_ok_i,
+    // A host stream asks for a superblock only while the block manager can
+    // grant it, so a request it must hold back never blocks the GC stream
+    input  superblock_count_t free_count_i,
 
     output logic                 host_placed_o,
     output logic                 gc_placed_o,
     output logic   [Streams-1:0] stream_placed_o,
     output count_t               nand_programmed_o,
+    // GC units durable and placed, in placement order, for the erase rule
+    output logic   [       31:0] gc_durable_o,
+    output logic   [       31:0] gc_placed_total_o,
 
     // Map updates
     output logic     host_map_valid_o,
@@ -203,6 +209,7 @@ module aqf_alloc
       .gc_unit_ready_o   (gc_unit_ready_o),
       .gc_unit_i         (gc_unit_i),
       .host_pace_ok_i    (host_pace_ok_i),
+      .host_sb_ok_i      (free_count_i > cfg_i.reserve),
       .host_placed_o     (host_placed_o),
       .gc_placed_o       (gc_placed_o),
       .stream_placed_o   (stream_placed_o),
@@ -292,6 +299,8 @@ module aqf_alloc
 
   aqf_alloc_pend u_pend (
       .clk_i              (clk_i),
+      .gc_durable_o       (gc_durable_o),
+      .gc_placed_total_o  (gc_placed_total_o),
       .rst_ni             (rst_ni),
       .init_done_o        (init_pend),
       .enable_i           (enable),

@@ -67,6 +67,8 @@ module aqf_alloc_pend
     output pending_unit_t                pend_rd_data_o[Channels],
 
     // Passed programs
+    output logic [31:0] gc_durable_o,
+    output logic [31:0] gc_placed_total_o,
     output logic    passed_valid_o,
     output stream_t passed_stream_o,
     output logic    passed_gen_o,
@@ -100,6 +102,11 @@ module aqf_alloc_pend
   localparam int unsigned BankDepth = 1 << $bits(pending_addr_t);
   localparam int unsigned BankAddrWidth = $bits(pending_addr_t);
   localparam int unsigned IssueDepth = 4;
+  // Every pending slot of the GC stream can hold a program not yet durable
+  localparam int unsigned RingDepth = Dies * PendingSlots;
+  localparam int unsigned RingIndexWidth = $clog2(RingDepth);
+
+  typedef logic [RingIndexWidth-1:0] ring_index_t;
 
   typedef struct packed {
     superblock_t superblock;
@@ -109,6 +116,7 @@ module aqf_alloc_pend
     count_t      count;
     logic        gen;
     logic        epoch;
+    ring_index_t ring;
   } slot_hdr_t;
 
   typedef struct packed {
@@ -144,12 +152,24 @@ module aqf_alloc_pend
     return {stream, die, slot};
   endfunction
 
+  // GC durability ring
+  count_t                            ring_count_q       [RingDepth];
+  logic                              ring_passed_q      [RingDepth];
+  ring_index_t                       ring_head_q;
+  ring_index_t                       ring_tail_q;
+  logic          [ RingIndexWidth:0] ring_used_q;
+  logic                              ring_push;
+  logic                              ring_pop;
+  logic                              ring_mark;
+  logic          [             31:0] gc_durable_q;
+  logic          [             31:0] gc_placed_total_q;
+
   // Slot state
-  logic                              busy_q             [Streams][Dies] [PendingSlots];
-  logic                              live_q             [Streams][Dies] [PendingSlots];
-  logic                              issued_q           [Streams][Dies] [PendingSlots];
-  slot_hdr_t                         hdr_q              [Streams][Dies] [PendingSlots];
-  pending_slot_t                     next_q             [Streams][Dies];
+  logic                              busy_q             [  Streams] [Dies] [PendingSlots];
+  logic                              live_q             [  Streams] [Dies] [PendingSlots];
+  logic                              issued_q           [  Streams] [Dies] [PendingSlots];
+  slot_hdr_t                         hdr_q              [  Streams] [Dies] [PendingSlots];
+  pending_slot_t                     next_q             [  Streams] [Dies];
   logic                              failed_q;
 
   // Completion decode
@@ -226,12 +246,22 @@ module aqf_alloc_pend
     end
   end
 
+  // Units of a program being started
+  count_t alloc_count;
+  assign alloc_count = alloc_summary_i ? count_t'({plane_count(
+      alloc_planes_i
+  ), 2'b00}) : count_t'({plane_count(
+      alloc_planes_i
+  ), 3'b000}) + count_t'({plane_count(
+      alloc_planes_i
+  ), 2'b00});
+
   // Completion decode
-  assign {cpl_stream, cpl_die, cpl_slot}    = prog_cpl_i.ctx[SlotAddrWidth-1:0];
-  assign cpl_pass                           = (prog_cpl_i.status == FlashPass);
-  assign cpl_hdr                            = hdr_q[cpl_stream][cpl_die][cpl_slot];
-  assign prog_cpl_ready_o                   = enable_i && release_push_ready;
-  assign cpl_fire                           = prog_cpl_valid_i && prog_cpl_ready_o;
+  assign {cpl_stream, cpl_die, cpl_slot} = prog_cpl_i.ctx[SlotAddrWidth-1:0];
+  assign cpl_pass = (prog_cpl_i.status == FlashPass);
+  assign cpl_hdr = hdr_q[cpl_stream][cpl_die][cpl_slot];
+  assign prog_cpl_ready_o = enable_i && release_push_ready;
+  assign cpl_fire = prog_cpl_valid_i && prog_cpl_ready_o;
   assign {done_stream, done_die, done_slot} = release_done_slot_i;
 
   // Slot state updates
@@ -260,21 +290,10 @@ module aqf_alloc_pend
             page: alloc_page_i,
             summary: alloc_summary_i,
             planes: alloc_planes_i,
-            count:
-            alloc_summary_i
-            ?
-            count_t'({plane_count(alloc_planes_i), 2'b00})
-            :
-            count_t
-            '(
-            {plane_count(alloc_planes_i), 3'b000}
-            ) +
-            count_t
-            '(
-            {plane_count(alloc_planes_i), 2'b00}
-            ),
+            count: alloc_count,
             gen: alloc_gen_i,
-            epoch: alloc_epoch_i
+            epoch: alloc_epoch_i,
+            ring: ring_tail_q
         };
       end
       if (cpl_fire) begin
@@ -308,9 +327,54 @@ module aqf_alloc_pend
     end
   end
 
+  // GC durability. Data programs of the GC stream are started in placement
+  // order and enter a ring; the durable count moves over a program only when
+  // it and every program started before it have passed. The placed total
+  // counts whole programs at their start, so a relocated unit is durable once
+  // the durable count reaches the placed total seen after its placement.
+
+  assign ring_push = alloc_valid_i && (alloc_stream_i == stream_t'(StreamGc)) && !alloc_summary_i;
+  assign ring_mark = cpl_fire && cpl_pass && (cpl_stream == stream_t'(StreamGc)) &&
+                     !cpl_hdr.summary;
+  assign ring_pop = (ring_used_q != '0) && ring_passed_q[ring_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_head_q       <= '0;
+      ring_tail_q       <= '0;
+      ring_used_q       <= '0;
+      gc_durable_q      <= '0;
+      gc_placed_total_q <= '0;
+      for (int unsigned index = 0; index < RingDepth; index++) begin
+        ring_count_q[index]  <= '0;
+        ring_passed_q[index] <= 1'b0;
+      end
+    end else begin
+      if (ring_push) begin
+        ring_count_q[ring_tail_q]  <= alloc_count;
+        ring_passed_q[ring_tail_q] <= 1'b0;
+        ring_tail_q                <= ring_tail_q + 1'b1;
+        gc_placed_total_q          <= gc_placed_total_q + 32'(alloc_count);
+      end
+      if (ring_mark) begin
+        ring_passed_q[cpl_hdr.ring] <= 1'b1;
+      end
+      if (ring_pop) begin
+        ring_passed_q[ring_head_q] <= 1'b0;
+        ring_head_q                <= ring_head_q + 1'b1;
+        gc_durable_q               <= gc_durable_q + 32'(ring_count_q[ring_head_q]);
+      end
+      ring_used_q <= ring_used_q + (RingIndexWidth + 1)'(ring_push) -
+                     (RingIndexWidth + 1)'(ring_pop);
+    end
+  end
+
+  assign gc_durable_o      = gc_durable_q;
+  assign gc_placed_total_o = gc_placed_total_q;
+
   // Program fail is held for the error handler: the slot keeps its handles
   // and stays visible to lookups, so reads of it are served from the buffer.
-  assign program_failed_o = failed_q;
+  assign program_failed_o  = failed_q;
 
   // Release jobs
   aqf_fifo #(
@@ -548,6 +612,8 @@ module aqf_alloc_pend
   `AQF_ASSERT(pend_alloc_free_slot,
               alloc_valid_i |-> !busy_q[alloc_stream_i][alloc_die_i][alloc_slot_i], clk_i, rst_ni)
   `AQF_ASSERT(pend_cpl_issued, cpl_fire |-> issued_q[cpl_stream][cpl_die][cpl_slot], clk_i, rst_ni)
+  `AQF_ASSERT(pend_ring_room, !(ring_push && (ring_used_q == (RingIndexWidth + 1)'(RingDepth))),
+              clk_i, rst_ni)
   `AQF_ASSERT(pend_cpl_status, cpl_fire |-> (cpl_pass || prog_cpl_i.status == FlashProgramFail),
               clk_i, rst_ni)
   `AQF_ASSERT(

@@ -28,6 +28,7 @@ module aqf_alloc_place
     output logic       gc_unit_ready_o,
     input  gc_unit_t   gc_unit_i,
     input  logic       host_pace_ok_i,
+    input  logic       host_sb_ok_i,
 
     output logic               host_placed_o,
     output logic               gc_placed_o,
@@ -379,7 +380,8 @@ module aqf_alloc_place
     found    = 1'b0;
     req_pick = '0;
     for (int s = Streams - 1; s >= 0; s--) begin
-      if ((phase_q[s] == PhaseEmpty) && has_data[s] && !close_busy_i[s]) begin
+      if ((phase_q[s] == PhaseEmpty) && has_data[s] && !close_busy_i[s] &&
+          ((s == int'(StreamGc)) || (s == int'(StreamMap)) || host_sb_ok_i)) begin
         found    = 1'b1;
         req_pick = stream_t'(s);
       end
@@ -638,6 +640,9 @@ module aqf_alloc_place
   `AQF_ASSERT_HANDSHAKE(place_host_map, host_map_valid_o, host_map_ready_i, host_map_o, clk_i,
                         rst_ni)
   `AQF_ASSERT_HANDSHAKE(place_gc_map, gc_map_valid_o, gc_map_ready_i, gc_map_o, clk_i, rst_ni)
+  `AQF_ASSERT(place_grant_stream,
+              (sb_grant_valid_i && sb_grant_ready_o) |-> (sb_grant_i.stream == req_stream_q),
+              clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(place_sb_req, sb_req_valid_o, sb_req_ready_i, sb_req_stream_o, clk_i,
                         rst_ni)
   `AQF_ASSERT_KNOWN(place_host_map_valid_known, host_map_valid_o, clk_i, rst_ni)

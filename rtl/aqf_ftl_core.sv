@@ -233,7 +233,20 @@ module aqf_ftl_core
   logic        retire_ready;
   retire_t retire;
 
+  // GC engine status and buffer responses
+  logic        gc_active;
+  logic        gc_buf_rsp_valid;
+  logic        gc_buf_rsp_ready;
+  logic        gc_lost_valid;
+  pua_t        gc_lost_pua;
+  host_lpn_t   gc_lost_lpn;
+  valid_count_t gc_victim_valid;
+  valid_count_t gc_victim_units;
+  logic signed [2*ValidCountWidth+1:0] gc_credit_balance;
+
   // GC units and pacing
+  logic [31:0] gc_durable;
+  logic [31:0] gc_placed_total;
   logic     gc_unit_valid;
   logic     gc_unit_ready;
   gc_unit_t gc_unit;
@@ -282,6 +295,11 @@ module aqf_ftl_core
       .erase_max_i       (erase_max),
       .erase_refused_i   (erase_refused),
       .map_set_full_waits_i(map_set_full_waits),
+      .gc_active_i       (gc_active),
+      .gc_victim_valid_i (gc_victim_valid),
+      .gc_victim_units_i (gc_victim_units),
+      .gc_credit_i       (64'(gc_credit_balance)),
+      .gc_lost_i         (gc_lost_valid),
       .host_unit_placed_i(host_unit_placed),
       .stream_unit_placed_i(stream_unit_placed),
       .nand_units_programmed_i(nand_units_programmed),
@@ -458,10 +476,13 @@ module aqf_ftl_core
       .gc_unit_ready_o     (gc_unit_ready),
       .gc_unit_i           (gc_unit),
       .host_pace_ok_i      (host_pace_ok),
+      .free_count_i        (free_count),
       .host_placed_o       (host_unit_placed),
       .gc_placed_o         (gc_unit_placed),
       .stream_placed_o     (stream_unit_placed),
       .nand_programmed_o   (nand_units_programmed),
+      .gc_durable_o        (gc_durable),
+      .gc_placed_total_o   (gc_placed_total),
       .host_map_valid_o    (map_req_valid[MapPortHostWrite]),
       .host_map_ready_i    (map_req_ready[MapPortHostWrite]),
       .host_map_o          (map_req[MapPortHostWrite]),
@@ -587,27 +608,69 @@ module aqf_ftl_core
       .flash_halt_o   (flash_halt_o)
   );
 
-  // GC engine attaches here: victims, erases, GC reads, relocation checks
-  // and swaps, GC units and the pacing credit
-  assign victim_req_valid                = 1'b0;
-  assign victim_ready                    = 1'b0;
-  assign gc_erase_valid                  = 1'b0;
-  assign gc_erase                        = '0;
-  assign gc_erase_done_ready             = 1'b1;
-  assign die_req_valid[DiePortGcRead]    = 1'b0;
-  assign die_req[DiePortGcRead]          = '0;
-  assign die_cpl_ready[DiePortGcRead]    = 1'b1;
-  assign map_req_valid[MapPortGcCheck]   = 1'b0;
-  assign map_req[MapPortGcCheck]         = '0;
-  assign map_rsp_ready[MapPortGcCheck]   = 1'b1;
-  assign map_rsp_ready[MapPortGcPlace]   = 1'b1;
-  assign gc_unit_valid                   = 1'b0;
-  assign gc_unit                         = '0;
-  assign host_pace_ok                    = 1'b1;
-  assign read_fence_flip                 = 1'b0;
-  assign buf_cmd_valid[BufPortGc]        = 1'b0;
-  assign buf_cmd[BufPortGc]              = '0;
-  assign own_ready[HandlePortGc]         = 1'b0;
+  // GC engine
+
+  assign gc_buf_rsp_valid = buf_rsp_valid_i && (buf_rsp_i.op == BufRead) &&
+                            (buf_rsp_i.ctx[BufCtxWidth-1-:2] == BufOwnerGc);
+
+  aqf_gc u_gc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .free_count_i        (free_count),
+      .victim_req_valid_o  (victim_req_valid),
+      .victim_req_ready_i  (victim_req_ready),
+      .victim_valid_i      (victim_valid),
+      .victim_ready_o      (victim_ready),
+      .victim_i            (victim),
+      .erase_req_valid_o   (gc_erase_valid),
+      .erase_req_ready_i   (gc_erase_ready),
+      .erase_req_o         (gc_erase),
+      .erase_done_valid_i  (gc_erase_done_valid),
+      .erase_done_ready_o  (gc_erase_done_ready),
+      .erase_done_i        (gc_erase_done),
+      .die_req_valid_o     (die_req_valid[DiePortGcRead]),
+      .die_req_ready_i     (die_req_ready[DiePortGcRead]),
+      .die_req_o           (die_req[DiePortGcRead]),
+      .die_cpl_valid_i     (die_cpl_valid[DiePortGcRead]),
+      .die_cpl_ready_o     (die_cpl_ready[DiePortGcRead]),
+      .die_cpl_i           (die_cpl[DiePortGcRead]),
+      .map_req_valid_o     (map_req_valid[MapPortGcCheck]),
+      .map_req_ready_i     (map_req_ready[MapPortGcCheck]),
+      .map_req_o           (map_req[MapPortGcCheck]),
+      .map_rsp_valid_i     (map_rsp_valid[MapPortGcCheck]),
+      .map_rsp_ready_o     (map_rsp_ready[MapPortGcCheck]),
+      .map_rsp_i           (map_rsp[MapPortGcCheck]),
+      .place_rsp_valid_i   (map_rsp_valid[MapPortGcPlace]),
+      .place_rsp_ready_o   (map_rsp_ready[MapPortGcPlace]),
+      .place_rsp_i         (map_rsp[MapPortGcPlace]),
+      .gc_unit_valid_o     (gc_unit_valid),
+      .gc_unit_ready_i     (gc_unit_ready),
+      .gc_unit_o           (gc_unit),
+      .host_pace_ok_o      (host_pace_ok),
+      .host_placed_i       (host_unit_placed),
+      .gc_placed_i         (gc_unit_placed),
+      .gc_durable_i        (gc_durable),
+      .gc_placed_total_i   (gc_placed_total),
+      .read_fence_flip_o   (read_fence_flip),
+      .read_fence_drained_i(read_fence_drained),
+      .buf_cmd_valid_o     (buf_cmd_valid[BufPortGc]),
+      .buf_cmd_ready_i     (buf_cmd_ready[BufPortGc]),
+      .buf_cmd_o           (buf_cmd[BufPortGc]),
+      .buf_rsp_valid_i     (gc_buf_rsp_valid),
+      .buf_rsp_ready_o     (gc_buf_rsp_ready),
+      .buf_rsp_i           (buf_rsp_i),
+      .own_valid_i         (own_valid[HandlePortGc]),
+      .own_ready_o         (own_ready[HandlePortGc]),
+      .own_handle_i        (buf_alloc_handle_i),
+      .gc_active_o         (gc_active),
+      .victim_valid_count_o(gc_victim_valid),
+      .victim_units_o      (gc_victim_units),
+      .credit_balance_o    (gc_credit_balance),
+      .lost_valid_o        (gc_lost_valid),
+      .lost_pua_o          (gc_lost_pua),
+      .lost_lpn_o          (gc_lost_lpn)
+  );
 
   // Error handler attaches here: re-issue swaps and retire requests
   assign map_req_valid[MapPortError]     = 1'b0;
@@ -615,6 +678,13 @@ module aqf_ftl_core
   assign map_rsp_ready[MapPortError]     = 1'b1;
   assign retire_valid                    = 1'b0;
   assign retire                          = '0;
+
+  // Read by the error handler once it is attached
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic errhdl_inputs_unused;
+  assign errhdl_inputs_unused = ^{map_req_ready[MapPortError], map_rsp_valid[MapPortError],
+                                  map_rsp[MapPortError], retire_ready, gc_lost_pua, gc_lost_lpn};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Buffer commands, one ordered stream. Each producer keeps its own order.
   aqf_rr_arb #(
@@ -639,7 +709,8 @@ module aqf_ftl_core
   // read data to the owner named in the context
   assign buf_done_valid = buf_rsp_valid_i &&
                           ((buf_rsp_i.op == BufCopy) || (buf_rsp_i.op == BufZero));
-  assign buf_rsp_ready_o = buf_done_valid ? buf_done_ready : 1'b1;
+  assign buf_rsp_ready_o = buf_done_valid ? buf_done_ready :
+                           (gc_buf_rsp_valid ? gc_buf_rsp_ready : 1'b1);
 
   // Owned handles go to the first consumer that asks, in port order
   always_comb begin
@@ -657,6 +728,7 @@ module aqf_ftl_core
   `AQF_ASSERT_KNOWN(core_host_cpl_valid_known, host_cpl_valid_o, clk_i, rst_n)
   `AQF_ASSERT_KNOWN(core_buf_cmd_valid_known, buf_cmd_valid_o, clk_i, rst_n)
   `AQF_ASSERT_KNOWN(core_fcmd_valid_known, fcmd_valid_o, clk_i, rst_n)
+  `AQF_ASSERT(core_no_erase_refused, !erase_refused, clk_i, rst_n)
   `AQF_ASSERT(core_closed_before_open, !ports_open |-> !host_cmd_ready_o, clk_i, rst_n)
 
 endmodule

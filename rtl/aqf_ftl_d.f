@@ -1,6 +1,8 @@
 +incdir+rtl
 rtl/aqf_pkg.sv
 rtl/aqf_diesched_pkg.sv
+rtl/aqf_map_pkg.sv
+rtl/aqf_gc_pkg.sv
 rtl/aqf_ram_macro_pkg.sv
 rtl/aqf_rst_sync.sv
 rtl/aqf_fifo.sv
@@ -14,7 +16,6 @@ rtl/aqf_hazard.sv
 rtl/aqf_intake_pick.sv
 rtl/aqf_intake_split.sv
 rtl/aqf_intake.sv
-rtl/aqf_map_pkg.sv
 rtl/aqf_map_bank.sv
 rtl/aqf_map_wb.sv
 rtl/aqf_map_miss.sv
@@ -26,7 +27,14 @@ rtl/aqf_alloc_pend.sv
 rtl/aqf_alloc_summary.sv
 rtl/aqf_alloc_cpl.sv
 rtl/aqf_alloc.sv
+rtl/aqf_blkmgr_fifo.sv
+rtl/aqf_mintree.sv
 rtl/aqf_blkmgr.sv
+rtl/aqf_gc_walk.sv
+rtl/aqf_gc_slots.sv
+rtl/aqf_gc_fence.sv
+rtl/aqf_gc_credit.sv
+rtl/aqf_gc.sv
 rtl/aqf_diesched_pool.sv
 rtl/aqf_diesched_lists.sv
 rtl/aqf_diesched_die.sv

@@ -46,6 +46,11 @@ module aqf_regs
     input  erase_count_t            erase_max_i,
     input  logic                    erase_refused_i,
     input  logic [31:0]             map_set_full_waits_i,
+    input  logic                    gc_active_i,
+    input  valid_count_t            gc_victim_valid_i,
+    input  valid_count_t            gc_victim_units_i,
+    input  logic [63:0]             gc_credit_i,
+    input  logic                    gc_lost_i,
     input  logic                    host_unit_placed_i,
     input  logic [Streams-1:0]      stream_unit_placed_i,
     input  count_t                  nand_units_programmed_i,
@@ -102,6 +107,12 @@ module aqf_regs
   localparam logic [ApbAddrWidth-1:0] AddrNandUnitsLo = 12'h088;
   localparam logic [ApbAddrWidth-1:0] AddrNandUnitsHi = 12'h08C;
   localparam logic [ApbAddrWidth-1:0] AddrStreamUnits = 12'h090;
+  localparam logic [ApbAddrWidth-1:0] AddrGcStatus = 12'h0A0;
+  localparam logic [ApbAddrWidth-1:0] AddrGcVictimValid = 12'h0A4;
+  localparam logic [ApbAddrWidth-1:0] AddrGcVictimUnits = 12'h0A8;
+  localparam logic [ApbAddrWidth-1:0] AddrGcCredit = 12'h0AC;
+  localparam logic [ApbAddrWidth-1:0] AddrGcLostUnits = 12'h0B0;
+  localparam logic [ApbAddrWidth-1:0] AddrGcCreditHi = 12'h0B4;
   localparam logic [ApbAddrWidth-1:0] AddrTblCtrl = 12'h0C0;
   localparam logic [ApbAddrWidth-1:0] AddrTblIndex = 12'h0C4;
   localparam logic [ApbAddrWidth-1:0] AddrTblData = 12'h0C8;
@@ -128,6 +139,7 @@ module aqf_regs
   logic                       quiesce_q;
   logic [15:0]                seq_hi_q;
   logic [31:0]                erase_refused_q;
+  logic [31:0]                gc_lost_q;
   logic [63:0]                host_units_q;
   logic [63:0]                nand_units_q;
   logic [31:0]                stream_units_q[Streams];
@@ -230,6 +242,12 @@ module aqf_regs
       AddrEraseSpread: read_value = {erase_max_i, erase_min_i};
       AddrEraseRefused: read_value = erase_refused_q;
       AddrMapSetFullWaits: read_value = map_set_full_waits_i;
+      AddrGcStatus: read_value[0] = gc_active_i;
+      AddrGcVictimValid: read_value = 32'(gc_victim_valid_i);
+      AddrGcVictimUnits: read_value = 32'(gc_victim_units_i);
+      AddrGcCredit: read_value = gc_credit_i[31:0];
+      AddrGcCreditHi: read_value = gc_credit_i[63:32];
+      AddrGcLostUnits: read_value = gc_lost_q;
       AddrHostUnitsLo: read_value = host_units_q[31:0];
       AddrHostUnitsHi: read_value = host_units_q[63:32];
       AddrNandUnitsLo: read_value = nand_units_q[31:0];
@@ -364,6 +382,7 @@ module aqf_regs
       host_units_q    <= '0;
       nand_units_q    <= '0;
       erase_refused_q <= '0;
+      gc_lost_q       <= '0;
       for (int unsigned stream = 0; stream < Streams; stream++) begin
         stream_units_q[stream] <= '0;
       end
@@ -374,6 +393,9 @@ module aqf_regs
       nand_units_q <= nand_units_q + 64'(nand_units_programmed_i);
       if (erase_refused_i) begin
         erase_refused_q <= erase_refused_q + 32'd1;
+      end
+      if (gc_lost_i) begin
+        gc_lost_q <= gc_lost_q + 32'd1;
       end
       for (int unsigned stream = 0; stream < Streams; stream++) begin
         if (stream_unit_placed_i[stream]) begin

@@ -66,6 +66,8 @@ module tb_alloc;
   logic own_valid, own_ready;
   handle_t own_handle;
 
+  superblock_count_t model_free_count;
+
   aqf_alloc u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -79,6 +81,7 @@ module tb_alloc;
       .gc_unit_ready_o    (gc_unit_ready),
       .gc_unit_i          (gc_unit),
       .host_pace_ok_i     (1'b1),
+      .free_count_i       (model_free_count),
       .host_placed_o      (host_placed),
       .gc_placed_o        (gc_placed),
       .stream_placed_o    (stream_placed),
@@ -236,6 +239,7 @@ module tb_alloc;
   int done_q[$];
   int queued[Streams][Dies];
   int sb_state[int];
+
   int sb_issued[int];
   int sb_passed[int];
   bit sb_done[int];
@@ -326,6 +330,7 @@ module tb_alloc;
       channel_read_q[c] = 0;
     end
     for (int b = 0; b < Superblocks; b++) sb_state[b] = 0;
+    model_free_count = superblock_count_t'(Superblocks);
   endtask
 
   function automatic int next_good_die(block_mask_t good, int after);
@@ -659,6 +664,7 @@ module tb_alloc;
           end else begin
             sb_next = b + 1;
             sb_state[b] = 1;
+            model_free_count = model_free_count - 1'b1;
             sb_issued[b] = 0;
             sb_passed[b] = 0;
             sb_done[b] = 0;
@@ -668,7 +674,7 @@ module tb_alloc;
               retired[d*Planes+:Planes] = '1;
             end
             sb_grant_valid <= 1;
-            sb_grant <= '{superblock: superblock_t'(b), retired: retired};
+            sb_grant <= '{stream: stream_t'(req_stream), superblock: superblock_t'(b), retired: retired};
             grant_pending = 1;
           end
         end
@@ -680,6 +686,7 @@ module tb_alloc;
         else if (!sb_done[b] || sb_issued[b] != sb_passed[b])
           fail($sformatf("superblock %0d closed with programs outstanding", b));
         sb_state[b] = 0;
+        model_free_count = model_free_count + 1'b1;
       end
 
       // Program issue and completion

@@ -1,0 +1,200 @@
+Block manager
+=============
+
+The block manager (``aqf_blkmgr``) keeps the state of every superblock: its
+valid count, erase count, number of good blocks and state in one record
+table, its retired blocks in a bitmap, and the free superblocks in a FIFO. It
+hands free superblocks to the allocator, picks victims for GC through a
+pipelined min-tree (``aqf_mintree``) and erases superblocks through the die
+scheduler.
+
+Every change to the tables goes through one two-stage pipeline. Stage A
+picks one operation a cycle and reads the record and, when it needs it, the
+retired bitmap. Stage B modifies the record and writes it back. A record
+written in stage B is forwarded to an operation that read the same
+superblock in the same cycle, so back-to-back operations on one superblock
+see each other. The bitmap is a one-port RAM because it is written rarely.
+An operation that reads it is held back for the one cycle that stage B
+writes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Contents
+     - RAM
+   * - Record
+     - State (``sb_state_e``), erase count, valid count, good blocks
+     - ``aqf_ram_2p``, Superblocks x 48 bits at full size
+   * - Retired bitmap
+     - Bit ``die * Planes + plane`` set for a retired block
+     - ``aqf_ram_1p``, Superblocks x BlocksPerSuperblock
+   * - Free FIFO
+     - Free superblock numbers with a registered head
+     - ``aqf_ram_2p`` in ``aqf_blkmgr_fifo``
+   * - Min-tree
+     - One RAM per level, log2(Superblocks) levels
+     - ``aqf_ram_2p`` per level, root in flops
+
+After reset a sweep writes every record (state ``SbRetired``, counts zero,
+every block good) and clears the bitmap, one superblock a cycle. The min-tree
+clears its levels in parallel. ``init_done_o`` rises when both are done, and
+every input port holds ready low until then. Nothing can be allocated until
+firmware formats the block.
+
+Operation
+---------
+
+Valid counts move only with the map engine's changes. A change whose old
+entry is a PUA decrements the old superblock's count and one whose new entry
+is a PUA increments the new superblock's count. Changes wait in a 4-entry
+queue of count operations, and ``change_ready_o`` is high while two entries
+are free, so one change is taken every other cycle when nothing else needs
+the pipeline. A count never goes below zero (an assertion checks it).
+
+Stage A serves its sources in this order: erase completions, retire
+requests, erase finishes, superblock closes, grants, erase requests, count
+operations, table requests, format. Every operation other than a count costs
+the change queue one cycle.
+
+A superblock request is granted from the head of the free FIFO. Host streams
+(``StreamHot``, ``StreamCold``) are granted only while ``free_count_o`` is
+greater than ``cfg_i.reserve``, the GC and map streams whenever the FIFO is
+not empty. A request waits and is never refused. The grant carries the
+superblock, its retired mask and the requesting stream, and the superblock
+becomes ``SbOpen``. One grant is outstanding at a time. ``free_count_o`` is
+the FIFO's count and drops in the cycle the request is taken.
+
+``sb_closed_i`` moves a superblock from ``SbOpen`` to ``SbClosed``. Whenever a
+closed record changes, or a record enters or leaves ``SbClosed``, stage B sends
+a leaf update to the min-tree one cycle later.
+
+Min-tree
+~~~~~~~~
+
+Each node holds the minimum greedy key {valid count, erase count} with its
+superblock, the minimum erase count with its superblock, and the maximum
+erase count, over closed superblocks. A superblock that is not closed has
+the largest key and does not count for the erase range. Ties go to the lower
+superblock number.
+
+Stage k of the tree writes the update's node at level k, gets the sibling
+that was read one cycle earlier and writes the parent into stage k + 1. One
+update enters every cycle. A sibling read in the cycle that the previous
+update writes that node takes the written value, because the RAM would
+return the old one. An update taken in cycle t is visible at the root in
+cycle t + log2(Superblocks) + 1 (12 cycles at full size, 6 at the small test
+geometry). ``erase_min_o`` and ``erase_max_o`` come from the root and are 0
+while no superblock is closed.
+
+Victims
+~~~~~~~
+
+A victim request is served only while at least one superblock is closed.
+The block manager then stops taking changes, lets the change queue, the
+pipeline and the tree drain, and reads the root, so the victim reflects every
+change taken before the request was accepted. This costs the change stream
+about 20 cycles per victim. The victim is the greedy root unless the erase
+range (maximum minus minimum) is greater than ``cfg_i.wear_threshold`` and
+``free_count_o`` is at least ``cfg_i.gc_start``, in which case the superblock
+with the lowest erase count is taken and ``wear`` is set. The reply gives
+the valid count V, the good data units U (good blocks x SummaryEntries) and
+the retired mask. The superblock becomes ``SbVictim`` and leaves the tree.
+
+Erase
+~~~~~
+
+An erase request is checked after every change already taken has been
+applied (new changes are held off while the request waits). It is accepted
+when the valid count is zero and the superblock is a victim or closed.
+Otherwise ``erase_refused_o`` pulses for one cycle and ``erase_done`` returns
+the superblock with ``passed`` 0.
+
+An accepted erase takes one of 4 erase slots and the superblock becomes
+``SbErasing``. A walker sends one ``die_req_t`` per die that has good planes,
+in die order (``cls`` ``ClassErase``, ``planes`` the die's good planes,
+``block`` the superblock, page, unit and count 0, ``ctx`` the slot). Every
+completion sets the retired bits of its ``fail_planes`` when the status is
+``FlashEraseFail``. When every die of the slot has completed, the erase
+finishes: the erase count goes up by one, and the superblock is pushed on the
+free FIFO (``SbFree``) if it still has at least ``cfg_i.min_good_blocks``
+good blocks, or becomes ``SbRetired``. Erases finish in the order they were
+accepted. A GC erase then returns ``erase_done`` with ``passed`` 1 when the
+superblock went back to the free FIFO and 0 when it was retired.
+
+``retire_i`` sets the retired bits of one die's planes and lowers the good
+block count. It does not change the state.
+
+Format
+~~~~~~
+
+A ``format_start_i`` pulse while ``init_done_o`` is high and no format runs
+empties the free FIFO and raises ``format_busy_o``. One format operation per
+superblock then runs in ascending order. It clears the valid count and makes
+the superblock ``SbRetired`` if it has fewer than ``cfg_i.min_good_blocks``
+good blocks. Otherwise, with ``format_erase_i`` clear, it becomes ``SbFree``
+and is pushed at once. With ``format_erase_i`` set it is erased as above
+first, and because erases finish in order the free FIFO is still filled in
+ascending order. Erase counts and the retired bitmap are kept. Format is
+meant to run with no other traffic at the block manager.
+
+Table access
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``table_id``
+     - Read
+     - Write
+   * - ``TableValid``
+     - Valid count
+     - Sets the count (the tree follows if the superblock is closed)
+   * - ``TableErase``
+     - Erase count
+     - Sets the count (the tree follows if the superblock is closed)
+   * - ``TableRetired``
+     - Word ``word`` of the retired bitmap, 0 past the last word
+     - Replaces the word and updates the good block count
+   * - ``TableState``
+     - ``sb_state_e`` value
+     - Ignored
+
+Every accepted request gets exactly one response, in order, two cycles after
+it was taken. A write returns the old value. A table request is taken only
+when the change queue is empty, so it sees every change taken before it. A
+table request and a change taken in the same cycle are applied in that
+order.
+
+Testbenches
+-----------
+
+``tb_mintree`` (test ``unit_mintree_random``) drives random leaf updates
+with keys and erase counts drawn from small ranges so that ties are common,
+at a random density and over a random range of leaves, back-to-back updates on one leaf, on siblings and on
+leaves that share only the upper path, and a reset in mid-traffic. It
+recomputes the root from its own copy of the leaves after every cycle's
+update and compares every field of the root in every cycle against the
+value of log2(Superblocks) + 1 cycles earlier. It also checks ``idle_o``.
+
+``tb_blkmgr`` models the allocator, the map change stream (a small LPN map
+whose entries point into open superblocks), GC (victim, relocation of its
+units, erase), the die scheduler (random completion delays and order, 10 to
+50% erase fails on random planes), the error handler and the registers, with
+random ready on every output. Its reference keeps every table, the free FIFO
+order and the erase slots, and checks every grant (number, mask, stream),
+victim (all fields, greedy and wear), erase request, ``erase_done``, table
+response, refusal count, the reserve rule and, after each quiet period, the
+free count and the erase range. ``unit_blkmgr_directed`` covers table loads
+before format, format with and without erase, greedy and wear victims, a
+refused erase, back-to-back changes to one superblock, the reserve rule with
+a waiting host request, and a reset in mid-traffic with an access in the
+first cycle after the sweep. ``unit_blkmgr_random`` runs twelve phases of
+random traffic with a reset in the middle.
+
+Two comparisons are loose. The reference finishes an erase when the last
+completion is taken, a few cycles before the block manager does, so erase
+count and state reads within 24 cycles of a finish are skipped (they are
+counted in the log), and between quiet periods the free count is only checked
+not to exceed the reference. The wear decision uses ``free_count_o`` of the
+cycle the victim is taken.

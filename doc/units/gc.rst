@@ -1,0 +1,318 @@
+GC engine
+=========
+
+The GC engine (``aqf_gc``) frees superblocks. It takes one victim at a time
+from the block manager, reads the summary page of each of its good blocks,
+checks every entry against the map and relocates the units that are still
+live through the allocator's GC stream. Once the walk is over and no
+relocation is in flight, the victim waits behind the read fence and the
+durability count of its relocated units, and is then handed to the block
+manager for erase. Meanwhile the next victim is already being collected. The
+engine also paces host writes with a credit balance.
+
+The design is split over six files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``aqf_gc``
+     - Watermarks, victim request and latch, owned-handle queue, die read and
+       buffer command merge, collection end
+   * - ``aqf_gc_walk``
+     - Summary reads (four ahead), word reads, entry walk, spare walk for an
+       unreadable summary
+   * - ``aqf_gc_slots``
+     - The 64 relocation slots, map checks, relocation reads, units to the
+       allocator, lost units, handle releases
+   * - ``aqf_gc_fence``
+     - Queue of collected victims, read fence, durability wait, erase request
+   * - ``aqf_gc_credit``
+     - Pacing balance
+   * - ``aqf_gc_pkg``
+     - Entry and context types
+
+Everything is in flops. The slot table is 64 entries of about 120 bits.
+
+Starting and stopping
+---------------------
+
+GC runs from the cycle after ``free_count_i`` is below ``cfg_i.gc_start``
+until the cycle after it is above ``cfg_i.gc_stop``. While it runs and no
+victim is being collected, it raises ``victim_req_valid_o`` if the erase queue
+has room. The request stays up until the block manager takes it, and the
+victim that follows is collected even if GC has stopped in between. The block
+manager decides whether the victim is greedy or a wear-leveling one (it
+picks a wear-leveling victim only at or above the start watermark). A victim
+whose valid count is zero skips the walk and goes straight to the erase
+queue.
+
+Walking the summaries
+---------------------
+
+Blocks are visited in ``die * Planes + plane`` order, skipping those set in
+the victim's retired mask. For every good block the walker reads summary
+units 0 to ``SummaryHandles - 1`` on page ``PagesPerBlock - 1``, each into an
+owned handle, with one die read per unit (``ClassGcRead``, one-hot plane,
+``count`` 1, ``to_host`` 0). Up to four summary units are read ahead of the
+walk, and their completions can return in any order.
+
+Summary unit ``u`` holds entries ``u * 1024`` to ``u * 1024 + 1023`` of the
+block, but only entries below ``SummaryEntries`` are used. The walker reads
+the unit back with ``BufRead`` one 32-byte word at a time (eight entries) and
+hands out the entries in order, one per cycle, skipping pads (0xFFFFFFFF).
+Entry ``e`` of block (die ``d``, plane ``p``) is the unit
+``{victim, page e / 4, d, p, unit e mod 4}``. The core keeps read responses
+ready, so the walker issues a word read only when its four-word data queue
+has room for everything in flight. After the last word read of a summary
+unit, its handle is released with ``BufRelease``.
+
+Relocation slots
+----------------
+
+Every entry takes a free slot (the lowest) before its check is issued, so a
+check result never waits for a slot. A slot then moves as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - Entry taken
+     - ``MapLookup`` of the LPN, ``ctx`` = {kind 0, slot}
+   * - Map result, entry dead (the old entry is not this PUA)
+     - Slot freed
+   * - Map result, entry live
+     - Relocation read of the PUA into the next owned handle, ``ctx`` =
+       {kind 1, slot}
+   * - Read completion ``FlashPass``
+     - Unit sent on ``gc_unit`` with the spare LPN and sequence number
+   * - Swap result on ``place_rsp`` (``ctx`` = slot)
+     - Slot freed, whether the swap was applied or not
+   * - Read completion ``FlashUncorrectable``
+     - Handle released and ``lost_valid_o`` raised, then ``MapCas`` of the
+       LPN from the victim PUA to 0xFFFFFFFE with ``ctx`` = {kind 1, slot};
+       its result frees the slot
+
+All stages run in parallel over different slots, so up to 64 relocations are
+in flight together and each stream can move one slot per cycle. Every stream
+out of the slots (map requests, reads, units, releases) picks the lowest
+pending slot into an output register, lost swaps ahead of checks on the map
+port. The handle of a relocated unit belongs to the allocator from the
+``gc_unit`` handshake and is released by it when the GC program passes.
+
+The map results of both kinds come back on the GC check port in any order
+and are matched by ``ctx``. ``map_rsp_ready_o``, ``place_rsp_ready_o`` and
+``die_cpl_ready_o`` are always high, because a held completion would stall
+host reads on the same die scheduler channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context
+     - Bits above the 6-bit slot or ring index
+   * - Map check port
+     - 0 check, 1 lost swap
+   * - Die reads
+     - 0 summary unit (index into the read-ahead ring), 1 relocation, 2
+       spare read
+
+Unreadable summaries
+--------------------
+
+When a summary read completes uncorrectable, the walker releases the handle
+and hands out every position of that summary unit's range as a spare entry.
+A spare entry takes a slot and an owned handle and is read first. A pad
+(spare LPN 0xFFFFFFFF) is released and its slot freed. Otherwise the spare
+LPN is checked against the map, and a live unit is sent to the allocator
+straight from the handle that already holds it, while a dead one is released.
+
+Note that an uncorrectable read of a spare entry is logged with LPN
+0xFFFFFFFF and the slot freed, but the map cannot be swapped to lost because
+the LPN is unknown. If that unit was live, the victim keeps a valid count and
+its erase will be refused. The map sweep that would find such entries is not
+built.
+
+Collection end and erase
+------------------------
+
+A victim is collected once the walk is over and every slot is free. Its
+valid count is then zero, the pacing balance is cleared and the victim enters
+the erase queue (two entries) with its durability target. The head of the
+queue goes through these steps, one victim at a time:
+
+#. ``read_fence_flip_o`` is pulsed for one cycle.
+#. After one settle cycle, GC waits for ``read_fence_drained_i``.
+#. GC waits until ``gc_durable_i - target`` is not negative (32-bit,
+   wrapping).
+#. ``erase_req_valid_o`` is raised with the superblock and held until taken.
+
+The target is ``gc_placed_total_i`` sampled with the victim's last
+``place_rsp``, or ``gc_durable_i`` at the latch if no unit was relocated. The
+erase therefore waits until every unit relocated out of the victim has been
+programmed. ``erase_done`` is always taken and only counted. An erase that
+the block manager refuses shows in its own ``erase_refused_o``.
+
+The rule relies on these definitions from the allocator:
+
+* ``gc_placed_total_i`` counts GC-stream units taken on ``gc_unit``, modulo
+  2^32, and has counted a unit no later than the cycle its swap result is
+  presented on ``place_rsp``.
+* ``gc_durable_i`` is the largest ``n`` such that the first ``n`` GC units in
+  placement order have had their programs pass, modulo 2^32. It never goes
+  down, and it reaches ``gc_placed_total_i`` once the open GC program is
+  padded.
+* Both are cleared by the same reset.
+
+Pacing
+------
+
+While a victim that is not a wear-leveling one is collected and GC runs,
+the balance ``B`` moves by these rules, with ``V`` and ``U`` the valid count
+and data units of the victim, latched with it:
+
+* every ``gc_placed_i`` pulse adds ``U - V``,
+* every ``host_placed_i`` pulse seen while the free count is below
+  ``gc_start`` subtracts ``V``.
+
+``B`` is cleared when a victim is latched, when it is collected, and in every
+cycle in which GC is stopped or no paced victim is being collected.
+``host_pace_ok_o`` is low exactly while a paced victim is collected, GC runs,
+the free count is below ``gc_start`` and ``B`` is negative. It is therefore
+never low for a wear-leveling victim or at or above the start watermark.
+
+For example, with ``U`` = 480 and ``V`` = 360, each host unit costs 360 and
+each GC unit earns 120, so three GC units pay for one host unit.
+
+The timing, which the testbench models exactly, is: a pulse in cycle ``t``
+is registered in ``t + 1`` (a host pulse together with the registered
+below-start flag of ``t``) and is in ``credit_balance_o`` from ``t + 2``. The
+watermark flags are registered from ``free_count_i``. The steps ``U - V``,
+``-V`` and ``U - 2V`` are formed when the victim is latched, so a cycle costs
+one add of ``2 * ValidCountWidth + 2`` bits.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Use
+   * - ``cfg_i``, ``free_count_i``
+     - in
+     - Watermarks ``gc_start`` and ``gc_stop``, free superblocks
+   * - ``victim_req_*``, ``victim_*``
+     - out, in
+     - Victim request (no data) and the victim (``victim_t``)
+   * - ``erase_req_*``, ``erase_done_*``
+     - out, in
+     - Erase of a collected victim and its answer
+   * - ``die_req_*``, ``die_cpl_*``
+     - out, in
+     - Summary, relocation and spare reads on the GC read port
+   * - ``map_req_*``, ``map_rsp_*``
+     - out, in
+     - GC check port: ``MapLookup`` and lost ``MapCas``
+   * - ``place_rsp_*``
+     - in
+     - Swap results of the GC place port, ``ctx`` = slot
+   * - ``gc_unit_*``
+     - out
+     - Relocated units (``gc_unit_t``)
+   * - ``host_pace_ok_o``
+     - out
+     - Low while host placement must wait
+   * - ``host_placed_i``, ``gc_placed_i``
+     - in
+     - One-cycle pulses per host and GC unit placed
+   * - ``gc_durable_i``, ``gc_placed_total_i``
+     - in
+     - 32-bit counts, defined above
+   * - ``read_fence_flip_o``, ``read_fence_drained_i``
+     - out, in
+     - Read fence of the read router
+   * - ``buf_cmd_*``
+     - out
+     - ``BufRead`` with ``ctx`` = {``BufOwnerGc``, 0} and ``BufRelease``
+   * - ``buf_rsp_*``
+     - in
+     - Read data. Only ``BufRead`` responses with owner ``BufOwnerGc`` are
+       used, and ready is always high.
+   * - ``own_*``
+     - in
+     - Owned handles, asked for only while a victim is collected, two held
+       ahead
+   * - ``gc_active_o``
+     - out
+     - A victim is being collected
+   * - ``victim_valid_count_o``, ``victim_units_o``
+     - out
+     - ``V`` and ``U`` of the last victim latched
+   * - ``credit_balance_o``
+     - out
+     - ``B``, signed
+   * - ``lost_valid_o``, ``lost_pua_o``, ``lost_lpn_o``
+     - out
+     - One-cycle pulse per unreadable relocation read, with its PUA and LPN
+
+Handles
+-------
+
+At most 64 relocation handles, four summary handles and two spare handles
+are held at a time. The buffer manager must have that many owned handles for
+GC on top of what the allocator holds for open summaries, or the GC stream
+can wait for a handle that only its own progress would return.
+
+Testbench
+---------
+
+``dv/unit/gc/tb_gc.sv`` drives the engine at the small geometry with models
+of the block manager (victims built on the fly with live, dead, pad and
+duplicate entries, retired blocks, an erase check that no map entry points
+into the superblock), the map (an array with compare-and-swap, results out
+of order with 16 results of space), the die scheduler (reads with random
+delay, out of order, injected uncorrectable summaries and units), the
+allocator (placement, swap into the map model, durability in placement
+order after a random delay), the buffer (summary images, responses in
+order) and host placements. Every ready is random.
+
+It checks that every relocation read follows a live check, no unit is
+relocated twice, each unit carries its spare LPN and sequence number and the
+handle that holds it, no slot is reused while busy and no more than 64 are in
+flight, a victim ends only with every slot free, the erase follows the fence
+flip and drain after the last swap and only once every relocated unit has
+passed, host writes between check and swap survive, lost units are logged
+and swapped, every handle is released exactly once, victims are asked for
+only while GC runs, and the balance and ``host_pace_ok_o`` match a model of
+the rules above in every cycle. Run it with
+``make test-unit-gc BUILD=build/gc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``unit_gc_directed``
+     - Ordinary victims, all 64 slots busy under slow reads, host overwrites
+       between check and swap, unreadable summaries and units with a retired
+       block, an empty and a wear-leveling victim, a stop and restart
+   * - ``unit_gc_random``
+     - 14 random victims with random backpressure, read delays and host
+       rates, and two resets in mid-traffic after which the interrupted
+       victims are collected again
+
+Known limits
+------------
+
+* The next victim is requested only after the current one has no slot in
+  flight, so the relocation pipe drains at every victim boundary.
+* A live unit that cannot be read under an unreadable summary is not swapped
+  to lost (see above), and the tests do not inject that double fault.
+* The slot and lost paths pick the lowest pending slot, which is not fair
+  between slots. Every slot is still served because the work per slot is
+  finite.
+* Static wear leveling happens only while GC runs, because GC asks for a
+  victim only then.

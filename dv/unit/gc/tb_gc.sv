@@ -1,0 +1,1063 @@
+// Unit testbench of the GC engine with models of its neighbours
+
+`timescale 1ns / 1ps
+
+module tb_gc;
+  import aqf_pkg::*;
+
+  localparam int unsigned PlacedCountWidth = 32;
+  localparam int unsigned BalanceWidth = 2 * ValidCountWidth + 2;
+  localparam int unsigned TargetSuperblock = Superblocks - 4;
+  localparam int unsigned MapResults = 16;
+  localparam int unsigned BlockEntries = SummaryEntries;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5 clk = ~clk;
+
+  // DUT ports
+  cfg_t                                     cfg;
+  superblock_count_t                        free_count;
+  logic                                     victim_req_valid;
+  logic                                     victim_req_ready;
+  logic                                     victim_valid;
+  logic                                     victim_ready;
+  victim_t                                  victim;
+  logic                                     erase_req_valid;
+  logic                                     erase_req_ready;
+  superblock_t                              erase_req;
+  logic                                     erase_done_valid;
+  logic                                     erase_done_ready;
+  erase_done_t                              erase_done;
+  logic                                     die_req_valid;
+  logic                                     die_req_ready;
+  die_req_t                                 die_req;
+  logic                                     die_cpl_valid;
+  logic                                     die_cpl_ready;
+  die_cpl_t                                 die_cpl;
+  logic                                     map_req_valid;
+  logic                                     map_req_ready;
+  map_req_t                                 map_req;
+  logic                                     map_rsp_valid;
+  logic                                     map_rsp_ready;
+  map_rsp_t                                 map_rsp;
+  logic                                     place_rsp_valid;
+  logic                                     place_rsp_ready;
+  map_rsp_t                                 place_rsp;
+  logic                                     gc_unit_valid;
+  logic                                     gc_unit_ready;
+  gc_unit_t                                 gc_unit;
+  logic                                     host_pace_ok;
+  logic                                     host_placed;
+  logic                                     gc_placed;
+  logic              [PlacedCountWidth-1:0] gc_durable;
+  logic              [PlacedCountWidth-1:0] gc_placed_total;
+  logic                                     fence_flip;
+  logic                                     fence_drained;
+  logic                                     buf_cmd_valid;
+  logic                                     buf_cmd_ready;
+  buf_cmd_t                                 buf_cmd;
+  logic                                     buf_rsp_valid;
+  logic                                     buf_rsp_ready;
+  buf_rsp_t                                 buf_rsp;
+  logic                                     own_valid;
+  logic                                     own_ready;
+  handle_t                                  own_handle;
+  logic                                     gc_active;
+  valid_count_t                             victim_valid_count;
+  valid_count_t                             victim_units;
+  logic signed       [    BalanceWidth-1:0] balance;
+  logic                                     lost_valid;
+  pua_t                                     lost_pua;
+  host_lpn_t                                lost_lpn;
+
+  aqf_gc u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .free_count_i        (free_count),
+      .victim_req_valid_o  (victim_req_valid),
+      .victim_req_ready_i  (victim_req_ready),
+      .victim_valid_i      (victim_valid),
+      .victim_ready_o      (victim_ready),
+      .victim_i            (victim),
+      .erase_req_valid_o   (erase_req_valid),
+      .erase_req_ready_i   (erase_req_ready),
+      .erase_req_o         (erase_req),
+      .erase_done_valid_i  (erase_done_valid),
+      .erase_done_ready_o  (erase_done_ready),
+      .erase_done_i        (erase_done),
+      .die_req_valid_o     (die_req_valid),
+      .die_req_ready_i     (die_req_ready),
+      .die_req_o           (die_req),
+      .die_cpl_valid_i     (die_cpl_valid),
+      .die_cpl_ready_o     (die_cpl_ready),
+      .die_cpl_i           (die_cpl),
+      .map_req_valid_o     (map_req_valid),
+      .map_req_ready_i     (map_req_ready),
+      .map_req_o           (map_req),
+      .map_rsp_valid_i     (map_rsp_valid),
+      .map_rsp_ready_o     (map_rsp_ready),
+      .map_rsp_i           (map_rsp),
+      .place_rsp_valid_i   (place_rsp_valid),
+      .place_rsp_ready_o   (place_rsp_ready),
+      .place_rsp_i         (place_rsp),
+      .gc_unit_valid_o     (gc_unit_valid),
+      .gc_unit_ready_i     (gc_unit_ready),
+      .gc_unit_o           (gc_unit),
+      .host_pace_ok_o      (host_pace_ok),
+      .host_placed_i       (host_placed),
+      .gc_placed_i         (gc_placed),
+      .gc_durable_i        (gc_durable),
+      .gc_placed_total_i   (gc_placed_total),
+      .read_fence_flip_o   (fence_flip),
+      .read_fence_drained_i(fence_drained),
+      .buf_cmd_valid_o     (buf_cmd_valid),
+      .buf_cmd_ready_i     (buf_cmd_ready),
+      .buf_cmd_o           (buf_cmd),
+      .buf_rsp_valid_i     (buf_rsp_valid),
+      .buf_rsp_ready_o     (buf_rsp_ready),
+      .buf_rsp_i           (buf_rsp),
+      .own_valid_i         (own_valid),
+      .own_ready_o         (own_ready),
+      .own_handle_i        (own_handle),
+      .gc_active_o         (gc_active),
+      .victim_valid_count_o(victim_valid_count),
+      .victim_units_o      (victim_units),
+      .credit_balance_o    (balance),
+      .lost_valid_o        (lost_valid),
+      .lost_pua_o          (lost_pua),
+      .lost_lpn_o          (lost_lpn)
+  );
+
+  // Test controls
+  string  test_name;
+  int     seed;
+  longint cycle;
+  int     errors;
+  int     ready_pct;
+  int     read_min;
+  int     read_max;
+  int     host_pct;
+  int     overwrite_pct;
+  int     host_per_sb;
+
+  function automatic void error(string msg);
+    errors++;
+    if (errors < 40) $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  function automatic int between(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // Victims offered by the block manager model
+  typedef struct {
+    int          sb;
+    bit          wear;
+    block_mask_t retired;
+    block_mask_t bad_summary;
+    int          live_pct;
+    int          pad_pct;
+    int          ucor_pct;
+    bit          built;
+  } victim_plan_t;
+
+  victim_plan_t plans        [$];
+  victim_plan_t taken        [$];  // handed to the DUT, not yet erased
+  int           victims_done;
+
+  // Flash and map models, keyed by PUA or LPN
+  map_entry_t   map_m        [int];
+  host_lpn_t    summary_lpn  [int];
+  host_lpn_t    spare_lpn    [int];
+  seq_t         spare_seq    [int];
+  bit           read_ucor    [int];
+  int           next_lpn;
+  int           next_target;
+  int           host_final   [int];
+
+  function automatic int make_pua(int sb, int page, int die, int plane, int unit);
+    pua_t pua;
+    pua.superblock = superblock_t'(sb);
+    pua.page = page_t'(page);
+    pua.die = die_t'(die);
+    pua.plane = plane_t'(plane);
+    pua.unit = unit_t'(unit);
+    return int'(pua);
+  endfunction
+
+  function automatic int pua_sb(int pua);
+    pua_t value = pua_t'(pua);
+    return int'(value.superblock);
+  endfunction
+
+  function automatic int block_of(int pua);
+    pua_t value = pua_t'(pua);
+    return int'(value.die) * Planes + int'(value.plane);
+  endfunction
+
+  // Relocation targets and host writes land in superblocks never collected
+  function automatic int new_target();
+    int per_sb = BlocksPerSuperblock * BlockEntries;
+    int sb = TargetSuperblock + (next_target / per_sb) % 4;
+    int rest = next_target % per_sb;
+    int block = rest / BlockEntries;
+    int e = rest % BlockEntries;
+    next_target++;
+    return make_pua(sb, e / 4, block / Planes, block % Planes, e % 4);
+  endfunction
+
+  function automatic map_entry_t map_get(int lpn);
+    return map_m.exists(lpn) ? map_m[lpn] : MapUnmapped;
+  endfunction
+
+  // Lay out a victim's summaries, spares and map entries, return V
+  function automatic int build_victim(victim_plan_t plan);
+    int live = 0;
+    int live_lpns[$];
+    lpn_positions.delete();
+    for (int block = 0; block < BlocksPerSuperblock; block++) begin
+      if (plan.retired[block]) continue;
+      for (int e = 0; e < BlockEntries; e++) begin
+        int pua = make_pua(plan.sb, e / 4, block / Planes, block % Planes, e % 4);
+        int lpn;
+        // no unreadable units under an unreadable summary, see the unit document
+        read_ucor[pua] = !plan.bad_summary[block] && chance(plan.ucor_pct);
+        if (chance(plan.pad_pct)) begin
+          summary_lpn[pua] = PadLpn;
+          spare_lpn[pua]   = PadLpn;
+          spare_seq[pua]   = '0;
+          continue;
+        end
+        if ((live_lpns.size() > 0) && chance(5)) begin
+          // an older copy of an LPN that is live elsewhere in the victim
+          lpn = live_lpns[$urandom%live_lpns.size()];
+        end else begin
+          lpn = next_lpn;
+          next_lpn = (next_lpn + 1) % int'(LogicalUnits);
+          host_final.delete(lpn);
+          if (chance(plan.live_pct)) begin
+            map_m[lpn] = map_entry_t'(pua);
+            live_lpns.push_back(lpn);
+            live++;
+          end else begin
+            map_m[lpn] = chance(50) ? map_entry_t'(new_target()) : MapUnmapped;
+          end
+        end
+        summary_lpn[pua] = host_lpn_t'(lpn);
+        lpn_positions[lpn] = lpn_positions.exists(lpn) ? lpn_positions[lpn] + 1 : 1;
+        spare_lpn[pua] = host_lpn_t'(lpn);
+        spare_seq[pua] = {$urandom, $urandom} | 48'h1;
+      end
+    end
+    return live;
+  endfunction
+
+  function automatic int count_into(int sb);
+    int count = 0;
+    foreach (map_m[lpn]) begin
+      if (entry_is_pua(map_m[lpn]) && (pua_sb(int'(map_m[lpn][PuaWidth-1:0])) == sb)) count++;
+    end
+    return count;
+  endfunction
+
+  int lpn_positions[int];
+
+  // Handles: 0 held by GC, 1 in a read, 2 holds data, 3 given to the
+  // allocator, 4 released, 5 dropped by a reset
+  int handle_state[int];
+  int handle_pua[int];  // unit in the handle, or -1 - block for a summary
+  int next_handle;
+
+  // Die model
+  typedef struct {
+    longint   due;
+    die_cpl_t cpl;
+    int       handle;
+    int       slot;
+  } pending_cpl_t;
+  pending_cpl_t die_pending  [$];
+  int           live_seen    [int];
+  int           reads_of     [int];
+  int           spare_reads  [int];
+
+  // Slot occupancy seen from outside, per slot
+  int           slot_use     [int];
+  int           slots_in_use;
+  int           slots_max;
+
+  function automatic void slot_take(int slot, string what);
+    // a slot left ambiguous by a duplicate LPN was freed as dead
+    if (slot_use.exists(slot) && slot_use[slot] == 3) slot_drop(slot);
+    if (slot_use.exists(slot) && slot_use[slot] != 0) begin
+      error($sformatf("slot %0d reused by a %s while busy", slot, what));
+    end
+    slot_use[slot] = 1;
+    slots_in_use++;
+    if (slots_in_use > RelocationSlots) error("more than 64 relocations in flight");
+    if (slots_in_use > slots_max) slots_max = slots_in_use;
+  endfunction
+
+  function automatic void slot_drop(int slot);
+    if (!slot_use.exists(slot) || slot_use[slot] == 0)
+      error($sformatf("slot %0d freed twice", slot));
+    slot_use[slot] = 0;
+    slots_in_use--;
+  endfunction
+
+  // Map model
+  typedef struct {
+    longint   due;
+    map_rsp_t rsp;
+  } pending_map_t;
+  pending_map_t map_pending[$];
+  int           cas_failed;
+  int           overwrites;
+
+  // Allocator model
+  typedef struct {
+    longint   due;
+    gc_unit_t unit;
+  } pending_place_t;
+  pending_place_t place_pending[$];
+  typedef struct {
+    longint   due;
+    map_rsp_t rsp;
+  } pending_rsp_t;
+  pending_rsp_t place_rsps    [$];
+  longint       pass_due      [$];
+  int           unit_sb       [$];
+  int           placed_count;
+  int           durable_count;
+  int           relocated     [int];
+  longint       last_swap     [int];
+
+  // Buffer model, responses in command order
+  typedef struct {
+    longint   due;
+    buf_rsp_t rsp;
+  } pending_buf_t;
+  pending_buf_t buf_pending     [$];
+  longint       buf_last_due;
+
+  // Fence model
+  longint       flip_time;
+  longint       drained_time;
+  longint       drain_due;
+  bit           fence_low;
+  int           fences;
+
+  // Lost log
+  int           lost_expected   [int];
+  int           lost_seen;
+
+  // Pacing and watermark model, registers as the specification states them
+  logic         m_running;
+  logic         m_below;
+  logic         m_paced;
+  logic         m_host_q;
+  logic         m_gc_q;
+  longint       m_gain;
+  longint       m_cost;
+  longint       m_balance;
+  logic         s_active;
+  logic         s_latch;
+  logic         s_host;
+  logic         s_gc;
+  logic         s_req;
+  int           s_free;
+  victim_t      s_victim;
+  int           pace_low_cycles;
+  int           host_units;
+  bit           victim_pending;
+  longint       victim_due;
+
+  function automatic void model_reset();
+    die_pending.delete();
+    map_pending.delete();
+    place_pending.delete();
+    place_rsps.delete();
+    buf_pending.delete();
+    live_seen.delete();
+    reads_of.delete();
+    spare_reads.delete();
+    relocated.delete();
+    slot_use.delete();
+    slots_in_use = 0;
+    lost_expected.delete();
+    pass_due.delete();
+    unit_sb.delete();
+    placed_count = 0;
+    durable_count = 0;
+    victim_pending = 1'b0;
+    fence_low = 1'b0;
+    flip_time = 0;
+    drained_time = 0;
+    // victims in flight are offered again and collected from the start
+    while (taken.size() > 0) plans.push_front(taken.pop_back());
+    foreach (handle_state[h]) if (handle_state[h] inside {0, 1, 2}) handle_state[h] = 5;
+    {m_running, m_below, m_paced, m_host_q, m_gc_q} = '0;
+    m_balance = 0;
+    {s_active, s_latch, s_host, s_gc, s_req} = '0;
+    s_free = int'(free_count);
+  endfunction
+
+  // Everything the DUT showed before this edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) step();
+  end
+
+  task automatic step();
+    logic   latch;
+    logic   done;
+    logic   applies;
+    longint next_balance;
+
+    if (die_cpl_valid && !die_cpl_ready) error("die completion held");
+    if (map_rsp_valid && !map_rsp_ready) error("map result held");
+    if (place_rsp_valid && !place_rsp_ready) error("swap result held");
+    if (buf_rsp_valid && !buf_rsp_ready) error("buffer read data held");
+
+    // Owned handles
+    if (own_valid && own_ready) begin
+      if (handle_state.exists(int'(own_handle))) error("handle offered twice");
+      handle_state[int'(own_handle)] = 0;
+    end
+
+    // Victims
+    latch = victim_valid && victim_ready;
+    if (victim_req_valid && !s_req && !m_running) error("victim asked for while GC is stopped");
+    if (victim_req_valid && victim_req_ready) begin
+      victim_pending = 1'b1;
+      victim_due = cycle + between(1, 6);
+    end
+    if (latch) begin
+      taken.push_back(plans.pop_front());
+      live_seen.delete();
+      reads_of.delete();
+      spare_reads.delete();
+      relocated.delete();
+      last_swap[int'(victim.superblock)] = cycle;
+    end
+
+    // Die requests
+    if (die_req_valid && die_req_ready) begin
+      die_req_t req = die_req;
+      pending_cpl_t p;
+      int h = int'(req.handle);
+      int kind = int'(req.ctx[RelocationSlotWidth+:2]);
+      int plane = 0;
+      int key;
+      for (int k = 0; k < Planes; k++) if (req.planes[k]) plane = k;
+      key = make_pua(int'(req.block), int'(req.page), int'(req.die), plane, int'(req.unit));
+      if ((req.cls != ClassGcRead) || (req.count != 1) || req.to_host) error("bad die request");
+      if ($countones(req.planes) != 1) error("read plane mask not one-hot");
+      if (!handle_state.exists(h) || (handle_state[h] != 0))
+        error($sformatf("read into handle %0d, not a free GC handle", h));
+      if ((taken.size() == 0) || (int'(req.block) != taken[$].sb)) error("read outside the victim");
+      handle_state[h] = 1;
+      p.due = cycle + between(read_min, read_max);
+      p.handle = h;
+      p.slot = -1;
+      p.cpl = '0;
+      p.cpl.cls = ClassGcRead;
+      p.cpl.die = req.die;
+      p.cpl.ctx = req.ctx;
+      if (kind == 0) begin
+        int block = int'(req.die) * Planes + plane;
+        if (int'(req.page) != SummaryPage) error("summary read of a data page");
+        handle_pua[h] = -1 - block;
+        p.cpl.status = taken[$].bad_summary[block] ? FlashUncorrectable : FlashPass;
+        p.cpl.lpn = PadLpn;
+      end else begin
+        handle_pua[h] = key;
+        if (!summary_lpn.exists(
+                key
+            ) || (block_of(
+                key
+            ) >= BlocksPerSuperblock) || taken[$].retired[block_of(
+                key
+            )]) begin
+          error("read of a position the victim does not hold");
+        end
+        if (kind == 1) begin
+          reads_of[key] = reads_of.exists(key) ? reads_of[key] + 1 : 1;
+          if (!live_seen.exists(key) || (reads_of[key] > live_seen[key])) begin
+            error($sformatf("relocation read of %0h without a live check", key));
+          end
+        end else begin
+          if (!taken[$].bad_summary[block_of(key)])
+            error("spare read of a block with a good summary");
+          spare_reads[key] = spare_reads.exists(key) ? spare_reads[key] + 1 : 1;
+          if (spare_reads[key] > 1) error("spare position read twice");
+          slot_take(int'(req.ctx[RelocationSlotWidth-1:0]), "spare read");
+        end
+        p.slot = int'(req.ctx[RelocationSlotWidth-1:0]);
+        p.cpl.status = read_ucor[key] ? FlashUncorrectable : FlashPass;
+        p.cpl.lpn = spare_lpn[key];
+        p.cpl.seq = spare_seq[key];
+        if (read_ucor[key]) lost_expected[key] = 1;
+      end
+      die_pending.push_back(p);
+    end
+
+    // Map checks and lost swaps, applied in acceptance order
+    if (map_req_valid && map_req_ready) begin
+      pending_map_t p;
+      int lpn = int'(map_req.lpn);
+      int slot = int'(map_req.ctx[RelocationSlotWidth-1:0]);
+      int kind = int'(map_req.ctx[RelocationSlotWidth+:2]);
+      map_entry_t old = map_get(lpn);
+      p.due = cycle + between(5, 40);
+      p.rsp = '{ctx: map_req.ctx, lpn: map_req.lpn, old_entry: old, applied: 1'b0};
+      if (map_req.op == MapLookup) begin
+        if (kind != 0) error("lookup with a lost context");
+        if (!(slot_use.exists(slot) && slot_use[slot] == 2)) slot_take(slot, "check");
+        slot_use[slot] = 1;
+        if (entry_is_pua(old) && (taken.size() > 0) && (pua_sb(int'(old)) == taken[$].sb)) begin
+          live_seen[int'(old)] = live_seen.exists(int'(old)) ? live_seen[int'(old)] + 1 : 1;
+          if (chance(overwrite_pct)) begin
+            // a host write lands between the check and the swap
+            int host = new_target();
+            map_m[lpn] = map_entry_t'(host);
+            host_final[lpn] = host;
+            overwrites++;
+          end
+        end
+      end else if (map_req.op == MapCas) begin
+        if ((kind != 1) || (map_req.new_entry != MapLost))
+          error("bad compare-and-swap on the check port");
+        if (!lost_expected.exists(int'(map_req.expected)))
+          error("lost swap of a unit that read fine");
+        if (!(slot_use.exists(slot) && (slot_use[slot] inside {3, 4})))
+          slot_take(slot, "lost swap");
+        slot_use[slot] = 1;
+        if (old == map_req.expected) begin
+          map_m[lpn] = MapLost;
+          p.rsp.applied = 1'b1;
+        end
+      end else begin
+        error("map update on the check port");
+      end
+      map_pending.push_back(p);
+    end
+
+    // Lost log
+    if (lost_valid) begin
+      int key = int'(lost_pua);
+      lost_seen++;
+      if (!lost_expected.exists(key)) begin
+        error($sformatf("lost log of %0h, which read fine", key));
+      end else if (lost_expected[key] != 1) begin
+        error("unit logged lost twice");
+      end else begin
+        host_lpn_t want = taken[$].bad_summary[block_of(key)] ? PadLpn : summary_lpn[key];
+        if (lost_lpn != want) error("lost log LPN wrong");
+        lost_expected[key] = 2;
+      end
+    end
+
+    // GC units to the allocator
+    if (gc_unit_valid && gc_unit_ready) begin
+      pending_place_t p;
+      int key = int'(gc_unit.victim);
+      int h = int'(gc_unit.handle);
+      if (!handle_state.exists(h) || (handle_state[h] != 2) || (handle_pua[h] != key)) begin
+        error($sformatf("GC unit handle %0d does not hold unit %0h", h, key));
+      end
+      handle_state[h] = 3;
+      if (relocated.exists(key)) error($sformatf("unit %0h relocated twice", key));
+      relocated[key] = 1;
+      if ((host_lpn_t'(gc_unit.lpn) != spare_lpn[key]) || (gc_unit.seq != spare_seq[key])) begin
+        error("GC unit spare contents wrong");
+      end
+      if (!(slot_use.exists(
+              int'(gc_unit.slot)
+          ) && (slot_use[int'(gc_unit.slot)] inside {1, 3, 4}))) begin
+        error("GC unit on a slot that is not busy");
+      end
+      p.due  = cycle + 2;
+      p.unit = gc_unit;
+      place_pending.push_back(p);
+    end
+
+    // Buffer commands
+    if (buf_cmd_valid && buf_cmd_ready) begin
+      int h = int'(buf_cmd.handle);
+      if (buf_cmd.op == BufRead) begin
+        pending_buf_t p;
+        int block = handle_pua.exists(h) ? -1 - handle_pua[h] : 0;
+        if (!handle_state.exists(h) || (handle_state[h] != 2) || (handle_pua[h] >= 0)) begin
+          error("word read of a handle without a summary");
+        end
+        if (buf_cmd.ctx[BufCtxWidth-1-:2] != BufOwnerGc) error("buffer read context not GC");
+        p.rsp = '0;
+        p.rsp.op = BufRead;
+        p.rsp.ctx = buf_cmd.ctx;
+        for (int lane = 0; lane < 8; lane++) begin
+          int e = int'(buf_cmd.word) * 8 + lane;
+          host_lpn_t value = $urandom;
+          if (e < BlockEntries) begin
+            value = summary_lpn[make_pua(taken[$].sb, e/4, block/Planes, block%Planes, e%4)];
+          end
+          p.rsp.data[lane*32+:32] = value;
+        end
+        buf_last_due = (buf_last_due >= cycle) ? buf_last_due + 1 : cycle + between(2, 12);
+        p.due = buf_last_due;
+        buf_pending.push_back(p);
+      end else if (buf_cmd.op == BufRelease) begin
+        if (!handle_state.exists(h) || !(handle_state[h] inside {0, 2})) begin
+          error($sformatf("release of handle %0d not held by GC", h));
+        end else begin
+          if (handle_state[h] == 2 && handle_pua[h] >= 0) begin
+            int key = handle_pua[h];
+            if (!lost_expected.exists(key) && !taken[$].bad_summary[block_of(key)]) begin
+              error("release of a relocated unit's data");
+            end
+          end
+          handle_state[h] = 4;
+        end
+      end else begin
+        error("unexpected buffer command");
+      end
+    end
+
+    // Erases
+    if (erase_req_valid && erase_req_ready) begin
+      int sb = int'(erase_req);
+      int into = count_into(sb);
+      if ((taken.size() == 0) || (taken[0].sb != sb))
+        error($sformatf("erase of %0d, not the oldest collected victim", sb));
+      if (into != 0)
+        error($sformatf("erase of %0d refused, %0d entries still point into it", sb, into));
+      if (!((flip_time > last_swap[sb]) && (drained_time > flip_time)))
+        error($sformatf(
+              "erase of %0d before the read fence drained (swap %0d flip %0d drained %0d)",
+              sb,
+              last_swap[sb],
+              flip_time,
+              drained_time
+              ));
+      for (int u = durable_count; u < unit_sb.size(); u++) begin
+        if (unit_sb[u] == sb) begin
+          error("erase before every relocated unit passed");
+          break;
+        end
+      end
+      if ((taken.size() > 0) && (taken[0].sb == sb)) begin
+        void'(taken.pop_front());
+        victims_done++;
+      end
+    end
+
+    // A victim ends only with every slot free
+    done = s_active && !gc_active && !s_latch;
+    if (done) begin
+      foreach (slot_use[k]) if (slot_use[k] == 3) slot_drop(k);
+      if (slots_in_use != 0) error($sformatf("victim finished with %0d slots busy", slots_in_use));
+    end
+
+    // Fence
+    if (fence_flip) begin
+      flip_time = cycle;
+      fence_low = 1'b1;
+      drain_due = cycle + between(1, 30);
+      fences++;
+    end
+
+    // Pacing model, stepped for the previous edge
+    applies = m_paced && m_running;
+    if (!applies || s_latch || done) begin
+      next_balance = 0;
+    end else begin
+      next_balance = m_balance + (m_gc_q ? m_gain : 0) - (m_host_q ? m_cost : 0);
+    end
+    m_host_q = s_host && m_below;
+    m_gc_q   = s_gc;
+    if (s_latch) begin
+      m_paced = !s_victim.wear;
+      m_gain  = longint'(s_victim.units) - longint'(s_victim.valid);
+      m_cost  = longint'(s_victim.valid);
+    end else if (done) begin
+      m_paced = 1'b0;
+    end
+    m_balance = next_balance;
+    if (s_free < int'(cfg.gc_start)) m_running = 1'b1;
+    else if (s_free > int'(cfg.gc_stop)) m_running = 1'b0;
+    m_below = s_free < int'(cfg.gc_start);
+    if (longint'(balance) != m_balance) begin
+      error($sformatf("credit balance %0d, model %0d", balance, m_balance));
+      m_balance = longint'(balance);
+    end
+    if (host_pace_ok != !(m_paced && m_running && m_below && (m_balance < 0))) begin
+      error("host_pace_ok differs from the model");
+    end
+    if (!host_pace_ok) begin
+      pace_low_cycles++;
+      if (!m_paced) error("host paced for a wear-leveling victim or none");
+      if (!m_below) error("host paced at or above the start watermark");
+    end
+
+    s_active = gc_active;
+    s_latch = latch;
+    s_victim = victim;
+    s_host = host_placed;
+    s_gc = gc_placed;
+    s_req = victim_req_valid;
+    s_free = int'(free_count);
+
+    drive();
+  endtask
+
+  // Inputs for the next cycle
+  task automatic drive();
+    // Victims
+    if (victim_valid && victim_ready) victim_valid <= 1'b0;
+    victim_req_ready <= (plans.size() > 0) && chance(ready_pct);
+    if (victim_pending && (cycle >= victim_due)) begin
+      victim_plan_t plan = plans[0];
+      victim_t v;
+      v.superblock = superblock_t'(plan.sb);
+      v.wear = plan.wear;
+      v.retired = plan.retired;
+      v.units = valid_count_t'((BlocksPerSuperblock - $countones(plan.retired)) * BlockEntries);
+      // a victim offered again after a reset keeps its layout
+      if (!plan.built) void'(build_victim(plan));
+      plans[0].built = 1'b1;
+      v.valid = valid_count_t'(count_into(plan.sb));
+      victim_pending = 1'b0;
+      victim_valid <= 1'b1;
+      victim <= v;
+    end
+
+    // Die completions in any order
+    die_cpl_valid <= 1'b0;
+    for (int i = 0; i < die_pending.size(); i++) begin
+      if (die_pending[i].due <= cycle) begin
+        pending_cpl_t p = die_pending[i];
+        die_cpl_valid <= 1'b1;
+        die_cpl <= p.cpl;
+        handle_state[p.handle] = 2;
+        if (p.slot >= 0 && int'(p.cpl.ctx[RelocationSlotWidth+:2]) == 2) begin
+          // a spare read goes on to a check, a pad or unreadable unit is done
+          if ((p.cpl.status != FlashPass) || (p.cpl.lpn == PadLpn)) slot_drop(p.slot);
+          else slot_use[p.slot] = 2;
+        end
+        die_pending.delete(i);
+        break;
+      end
+    end
+    die_req_ready <= chance(ready_pct);
+
+    // Map results in any order, with result space
+    map_rsp_valid <= 1'b0;
+    if (map_pending.size() > 0) begin
+      int i = int'($urandom % map_pending.size());
+      if (map_pending[i].due <= cycle) begin
+        map_rsp_t r = map_pending[i].rsp;
+        int slot = int'(r.ctx[RelocationSlotWidth-1:0]);
+        map_rsp_valid <= 1'b1;
+        map_rsp <= r;
+        if (int'(r.ctx[RelocationSlotWidth+:2]) == 1) begin
+          slot_drop(slot);
+        end else if (!(entry_is_pua(
+                r.old_entry
+            ) && (taken.size() > 0) && (pua_sb(
+                int'(r.old_entry)
+            ) == taken[$].sb))) begin
+          slot_drop(slot);
+        end else begin
+          // live, unless the LPN has another position in the victim
+          slot_use[slot] = (lpn_positions[int'(r.lpn)] > 1) ? 3 : 4;
+        end
+        map_pending.delete(i);
+      end
+    end
+    map_req_ready <= chance(ready_pct) && (map_pending.size() < MapResults - 1);
+
+    // Allocator: placement, swap, durability
+    gc_unit_ready <= chance(ready_pct);
+    gc_placed <= 1'b0;
+    if ((place_pending.size() > 0) && (place_pending[0].due <= cycle)) begin
+      pending_place_t p = place_pending.pop_front();
+      pending_rsp_t r;
+      int lpn = int'(p.unit.lpn);
+      int key = int'(p.unit.victim);
+      int target = new_target();
+      gc_placed <= 1'b1;
+      placed_count++;
+      gc_placed_total <= PlacedCountWidth'(placed_count);
+      pass_due.push_back(cycle + between(10, 300));
+      unit_sb.push_back(pua_sb(key));
+      r.due = cycle + between(2, 20);
+      r.rsp = '{
+          ctx: map_ctx_t'(p.unit.slot),
+          lpn: lpn_t'(lpn),
+          old_entry: map_get(lpn),
+          applied: (map_get(lpn) == map_entry_t'(key))
+      };
+      if (r.rsp.applied) map_m[lpn] = map_entry_t'(target);
+      else cas_failed++;
+      place_rsps.push_back(r);
+    end
+    place_rsp_valid <= 1'b0;
+    for (int i = 0; i < place_rsps.size(); i++) begin
+      if (place_rsps[i].due <= cycle) begin
+        place_rsp_valid <= 1'b1;
+        place_rsp <= place_rsps[i].rsp;
+        slot_drop(int'(place_rsps[i].rsp.ctx[RelocationSlotWidth-1:0]));
+        if (taken.size() > 0) last_swap[taken[$].sb] = cycle + 1;
+        place_rsps.delete(i);
+        break;
+      end
+    end
+    while ((durable_count < pass_due.size()) && (pass_due[durable_count] <= cycle)) begin
+      durable_count++;
+    end
+    gc_durable  <= PlacedCountWidth'(durable_count);
+
+    // Host placements, only while the host is not held
+    host_placed <= host_pace_ok && chance(host_pct);
+    if (host_placed) begin
+      host_units++;
+      if ((host_units % host_per_sb) == 0 && free_count > 0) free_count <= free_count - 1'b1;
+    end
+
+    // Read fence
+    if (fence_low && (cycle >= drain_due)) begin
+      fence_low = 1'b0;
+      drained_time = cycle + 1;
+    end
+    fence_drained <= !fence_low && !(fence_flip);
+
+    // Buffer
+    buf_cmd_ready <= chance(ready_pct);
+    buf_rsp_valid <= 1'b0;
+    if ((buf_pending.size() > 0) && (buf_pending[0].due <= cycle)) begin
+      buf_rsp_valid <= 1'b1;
+      buf_rsp <= buf_pending.pop_front().rsp;
+    end
+    if (own_valid && own_ready) begin
+      next_handle++;
+      own_handle <= handle_t'(next_handle);
+      own_valid  <= chance(80);
+    end else if (!own_valid) begin
+      own_valid  <= chance(80);
+      own_handle <= handle_t'(next_handle);
+    end
+
+    // Erases
+    erase_req_ready <= chance(ready_pct);
+    erase_done_valid <= erase_req_valid && erase_req_ready;
+    erase_done <= '{superblock: erase_req, passed: 1'b1};
+    if (erase_done_valid) free_count <= free_count + 1'b1;
+  endtask
+
+  task automatic drive_idle();
+    victim_req_ready <= 1'b0;
+    victim_valid     <= 1'b0;
+    victim           <= '0;
+    erase_req_ready  <= 1'b0;
+    erase_done_valid <= 1'b0;
+    erase_done       <= '0;
+    die_req_ready    <= 1'b0;
+    die_cpl_valid    <= 1'b0;
+    die_cpl          <= '0;
+    map_req_ready    <= 1'b0;
+    map_rsp_valid    <= 1'b0;
+    map_rsp          <= '0;
+    place_rsp_valid  <= 1'b0;
+    place_rsp        <= '0;
+    gc_unit_ready    <= 1'b0;
+    host_placed      <= 1'b0;
+    gc_placed        <= 1'b0;
+    gc_durable       <= '0;
+    gc_placed_total  <= '0;
+    fence_drained    <= 1'b1;
+    buf_cmd_ready    <= 1'b0;
+    buf_rsp_valid    <= 1'b0;
+    buf_rsp          <= '0;
+    own_valid        <= 1'b0;
+    own_handle       <= handle_t'(next_handle);
+  endtask
+
+  function automatic victim_plan_t plan(int sb, int live_pct);
+    victim_plan_t p;
+    p.sb = sb;
+    p.wear = 1'b0;
+    p.retired = '0;
+    p.bad_summary = '0;
+    p.live_pct = live_pct;
+    p.pad_pct = 8;
+    p.ucor_pct = 0;
+    p.built = 1'b0;
+    return p;
+  endfunction
+
+  // Wait for every planned victim to be erased, or the watchdog
+  task automatic run_until_done(longint limit);
+    longint start = cycle;
+    while ((plans.size() > 0 || taken.size() > 0) && (cycle - start < limit)) @(posedge clk);
+    if (plans.size() > 0 || taken.size() > 0) begin
+      error($sformatf(
+            "watchdog: %0d victims left after %0d cycles", plans.size() + taken.size(), limit));
+    end
+    repeat (400) @(posedge clk);
+  endtask
+
+  task automatic reset_pulse(int cycles);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    drive_idle();
+    model_reset();
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic final_checks();
+    int held = 0;
+    foreach (host_final[lpn]) begin
+      if (map_get(lpn) != map_entry_t'(host_final[lpn]))
+        error($sformatf("host write to LPN %0d lost to a relocation", lpn));
+    end
+    foreach (lost_expected[k])
+      if (lost_expected[k] == 1) error($sformatf("unreadable unit %0h never logged", k));
+    foreach (handle_state[h]) if (handle_state[h] inside {1, 2}) held++;
+    if (held != 0) error($sformatf("%0d handles left with data after the last victim", held));
+    foreach (slot_use[k]) if (slot_use[k] == 3) slot_drop(k);
+    if (slots_in_use != 0) error("slots still busy at the end");
+  endtask
+
+  initial begin
+    int victims;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    next_handle = 1;
+    next_lpn = 0;
+    next_target = 0;
+    ready_pct = 70;
+    read_min = 5;
+    read_max = 60;
+    host_pct = 30;
+    overwrite_pct = 5;
+    host_per_sb = 400;
+    cfg = '0;
+    cfg.gc_start = superblock_count_t'(DefaultGcStart);
+    cfg.gc_stop = superblock_count_t'(DefaultGcStop);
+    free_count = superblock_count_t'(DefaultGcStart - 2);
+    drive_idle();
+    model_reset();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    if (test_name == "directed") begin
+      victim_plan_t p;
+      // Ordinary victims, with duplicates, pads and host overwrites
+      $display("phase: ordinary victims");
+      plans.push_back(plan(1, 60));
+      plans.push_back(plan(2, 30));
+      run_until_done(200000);
+
+      // Every entry live and slow reads, so all slots fill
+      $display("phase: slot limit with slow reads");
+      read_min = 300;
+      read_max = 500;
+      slots_max = 0;
+      p = plan(3, 100);
+      p.pad_pct = 0;
+      plans.push_back(p);
+      run_until_done(200000);
+      if (slots_max != RelocationSlots)
+        error($sformatf("slot limit never reached (%0d)", slots_max));
+      read_min = 5;
+      read_max = 60;
+
+      // Host overwrites between check and swap
+      $display("phase: host overwrites");
+      overwrite_pct = 60;
+      plans.push_back(plan(4, 90));
+      run_until_done(200000);
+      if (cas_failed == 0) error("no swap lost to a host overwrite");
+      overwrite_pct = 5;
+
+      // Unreadable summaries and units, retired blocks
+      $display("phase: unreadable summaries and units");
+      p = plan(5, 70);
+      p.bad_summary = block_mask_t'(6);
+      p.ucor_pct = 6;
+      p.retired = block_mask_t'(1) << (BlocksPerSuperblock - 1);
+      plans.push_back(p);
+      run_until_done(200000);
+      if (lost_seen == 0) error("no lost unit logged");
+
+      // An empty victim and a wear-leveling victim
+      $display("phase: empty and wear-leveling victims");
+      plans.push_back(plan(6, 0));
+      p = plan(7, 95);
+      p.wear = 1'b1;
+      plans.push_back(p);
+      run_until_done(200000);
+
+      // GC stops above the stop watermark and starts again
+      $display("phase: start and stop");
+      free_count <= superblock_count_t'(DefaultGcStop + 2);
+      plans.push_back(plan(8, 60));
+      repeat (3000) @(posedge clk);
+      if (taken.size() != 0) error("victim taken while GC was stopped");
+      free_count <= superblock_count_t'(DefaultGcStart - 1);
+      run_until_done(200000);
+      if (pace_low_cycles == 0) error("host was never paced");
+    end else begin
+      // Random victims, backpressure and resets in mid-traffic
+      victims = 14;
+      for (int v = 0; v < victims; v++) begin
+        victim_plan_t p;
+        p = plan(1 + v % (TargetSuperblock - 1), between(0, 100));
+        p.pad_pct = between(0, 30);
+        p.wear = chance(15);
+        p.ucor_pct = chance(30) ? between(1, 8) : 0;
+        p.bad_summary = chance(25) ? block_mask_t'($urandom) & block_mask_t'($urandom) : '0;
+        p.retired = chance(25) ? block_mask_t'(1) << ($urandom % BlocksPerSuperblock) : '0;
+        plans.push_back(p);
+      end
+      overwrite_pct = 15;
+      fork
+        begin
+          repeat (2) begin
+            repeat (between(3000, 9000)) @(posedge clk);
+            $display("[%0d] reset in mid-traffic", cycle);
+            reset_pulse(between(1, 4));
+          end
+        end
+        begin
+          repeat (40) begin
+            repeat (between(500, 2000)) @(posedge clk);
+            ready_pct = between(20, 100);
+            read_max  = between(10, 400);
+            host_pct  = between(0, 90);
+          end
+        end
+      join_none
+      run_until_done(2000000);
+      disable fork;
+    end
+
+    final_checks();
+    $display(
+        "victims erased %0d, lost %0d, failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d",
+        victims_done, lost_seen, cas_failed, overwrites, fences, slots_max, pace_low_cycles);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+GC_BUILD := $(BUILD)/unit_gc
+GC_RTL   := rtl/aqf_gc_pkg.sv rtl/aqf_gc_walk.sv rtl/aqf_gc_slots.sv rtl/aqf_gc_credit.sv \
+            rtl/aqf_gc_fence.sv rtl/aqf_gc.sv
+UNIT_TARGETS += test-unit-gc
+ALL_TESTS    += unit_gc_directed unit_gc_random
+$(GC_BUILD)/Vtb_gc: $(COMMON_RTL) $(wildcard rtl/aqf_gc*.sv dv/unit/gc/*.sv)
+	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(GC_BUILD) -o Vtb_gc --top-module tb_gc $(COMMON_RTL) $(GC_RTL) dv/unit/gc/tb_gc.sv
+test-unit-gc: $(GC_BUILD)/Vtb_gc
+	dv/bin/run_test unit_gc_directed $(RESULTS) $(GC_BUILD)/Vtb_gc +test=directed +seed=1
+	dv/bin/run_test unit_gc_random $(RESULTS) $(GC_BUILD)/Vtb_gc +test=random +seed=7

@@ -1,0 +1,274 @@
+// Min-tree unit testbench
+
+module tb_mintree;
+  import aqf_pkg::*;
+
+  localparam int unsigned Levels = SuperblockWidth;
+  localparam int unsigned Latency = Levels + 1;
+  localparam int unsigned HistoryDepth = 64;
+  localparam int unsigned MaxCycles = 200000;
+
+  typedef struct packed {
+    logic         any;
+    superblock_t  superblock;
+    valid_count_t valid;
+    erase_count_t erase;
+    superblock_t  min_superblock;
+    erase_count_t min_erase;
+    erase_count_t max_erase;
+  } root_t;
+
+  logic         clk;
+  logic         rst_n;
+  logic         init_done;
+  logic         upd_valid;
+  logic         upd_ready;
+  superblock_t  upd_superblock;
+  logic         upd_closed;
+  valid_count_t upd_valid_count;
+  erase_count_t upd_erase;
+  logic         idle;
+  root_t        root;
+
+  aqf_mintree dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .init_done_o           (init_done),
+      .upd_valid_i           (upd_valid),
+      .upd_ready_o           (upd_ready),
+      .upd_superblock_i      (upd_superblock),
+      .upd_closed_i          (upd_closed),
+      .upd_valid_count_i     (upd_valid_count),
+      .upd_erase_i           (upd_erase),
+      .idle_o                (idle),
+      .root_any_o            (root.any),
+      .root_superblock_o     (root.superblock),
+      .root_valid_o          (root.valid),
+      .root_erase_o          (root.erase),
+      .erase_min_superblock_o(root.min_superblock),
+      .erase_min_o           (root.min_erase),
+      .erase_max_o           (root.max_erase)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Reference leaves
+  logic         ref_closed [ Superblocks];
+  valid_count_t ref_valid  [ Superblocks];
+  erase_count_t ref_erase  [ Superblocks];
+
+  // Expected root after each cycle's update, and the cycle of the last update
+  root_t        history    [HistoryDepth];
+  int           last_update[HistoryDepth];
+  int           cycle;
+  int           errors;
+  int           checks;
+  int           accepted;
+  int           seed;
+  string        test_name;
+
+  // Minimum greedy key and minimum erase go to the lowest superblock number
+  // on ties. A tree with no closed superblock reports nothing but any = 0.
+  function automatic root_t reference_root();
+    root_t expected;
+    expected = '0;
+    for (int index = 0; index < Superblocks; index++) begin
+      if (ref_closed[index]) begin
+        if (!expected.any || ({ref_valid[index], ref_erase[index]} <
+                              {expected.valid, expected.erase})) begin
+          expected.superblock = superblock_t'(index);
+          expected.valid      = ref_valid[index];
+          expected.erase      = ref_erase[index];
+        end
+        if (!expected.any || (ref_erase[index] < expected.min_erase)) begin
+          expected.min_superblock = superblock_t'(index);
+          expected.min_erase      = ref_erase[index];
+        end
+        if (!expected.any || (ref_erase[index] > expected.max_erase)) begin
+          expected.max_erase = ref_erase[index];
+        end
+        expected.any = 1'b1;
+      end
+    end
+    return expected;
+  endfunction
+
+  function automatic logic roots_match(root_t actual, root_t expected);
+    if (actual.any != expected.any) return 1'b0;
+    if (!expected.any) return 1'b1;
+    return actual == expected;
+  endfunction
+
+  task automatic clear_reference();
+    for (int index = 0; index < Superblocks; index++) begin
+      ref_closed[index] = 1'b0;
+      ref_valid[index]  = '0;
+      ref_erase[index]  = '0;
+    end
+    for (int slot = 0; slot < HistoryDepth; slot++) begin
+      history[slot]     = '0;
+      last_update[slot] = -1000;
+    end
+  endtask
+
+  // Stimulus for the current cycle, set at the falling edge
+  logic         next_valid;
+  superblock_t  next_superblock;
+  logic         next_closed;
+  valid_count_t next_valid_count;
+  erase_count_t next_erase;
+
+  // Check the root and apply this cycle's update, at the falling edge
+  task automatic step();
+    root_t expected;
+    int    slot;
+    int    previous;
+    @(negedge clk);
+    cycle++;
+    if (cycle > MaxCycles) begin
+      $display("watchdog: %0d cycles", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+
+    // Root of the updates taken Latency cycles ago or earlier
+    if (rst_n) begin
+      slot     = (cycle - Latency) % HistoryDepth;
+      expected = history[slot];
+      checks++;
+      if (!roots_match(root, expected)) begin
+        errors++;
+        if (errors < 10) begin
+          $display("[%0d] root mismatch: got any=%0d sb=%0d key=%0d/%0d min=%0d@%0d max=%0d",
+                   cycle, root.any, root.superblock, root.valid, root.erase, root.min_erase,
+                   root.min_superblock, root.max_erase);
+          $display("[%0d]          expected any=%0d sb=%0d key=%0d/%0d min=%0d@%0d max=%0d", cycle,
+                   expected.any, expected.superblock, expected.valid, expected.erase,
+                   expected.min_erase, expected.min_superblock, expected.max_erase);
+        end
+      end
+      if (idle != (cycle - last_update[(cycle-1)%HistoryDepth] > Latency - 1)) begin
+        errors++;
+        if (errors < 10) $display("[%0d] idle_o is %0d", cycle, idle);
+      end
+    end
+
+    // Drive this cycle's update
+    upd_valid       = next_valid;
+    upd_superblock  = next_superblock;
+    upd_closed      = next_closed;
+    upd_valid_count = next_valid_count;
+    upd_erase       = next_erase;
+    previous        = last_update[(cycle-1+HistoryDepth)%HistoryDepth];
+    if (next_valid && upd_ready && rst_n) begin
+      ref_closed[next_superblock] = next_closed;
+      ref_valid[next_superblock]  = next_valid_count;
+      ref_erase[next_superblock]  = next_erase;
+      accepted++;
+      previous = cycle;
+    end
+    history[cycle%HistoryDepth]     = reference_root();
+    last_update[cycle%HistoryDepth] = previous;
+  endtask
+
+  task automatic idle_cycle();
+    next_valid = 1'b0;
+    step();
+  endtask
+
+  task automatic update(int index, logic closed, int valid_count, int erase);
+    next_valid       = 1'b1;
+    next_superblock  = superblock_t'(index);
+    next_closed      = closed;
+    next_valid_count = valid_count_t'(valid_count);
+    next_erase       = erase_count_t'(erase);
+    step();
+  endtask
+
+  task automatic wait_init();
+    while (!init_done) idle_cycle();
+  endtask
+
+  // Small ranges so that keys and erase counts tie often
+  task automatic random_update(int pool, int base);
+    int index;
+    index = (base + $urandom_range(pool - 1)) % Superblocks;
+    update(index, ($urandom_range(3) != 0), $urandom_range(6), $urandom_range(5));
+  endtask
+
+  task automatic apply_reset();
+    int hold;
+    hold  = 1 + $urandom_range(3);
+    rst_n = 1'b0;
+    clear_reference();
+    for (int count = 0; count < hold; count++) idle_cycle();
+    rst_n = 1'b1;
+  endtask
+
+  // Back-to-back updates on one leaf, on siblings and on leaves that share
+  // only the upper levels of their paths
+  task automatic directed_paths();
+    for (int count = 0; count < 12; count++) update(5, 1'b1, 12 - count, count);
+    for (int count = 0; count < 12; count++) update(4 + (count % 2), 1'b1, count % 3, count);
+    for (int level = 0; level < Levels; level++) update(1 << level, 1'b1, 1, level);
+    for (int level = 0; level < Levels; level++) update(0, 1'b1, 1, level);
+    for (int level = 0; level < Levels; level++) update(1 << level, 1'b0, 0, 0);
+    for (int index = 0; index < Superblocks; index++) update(index, 1'b1, 3, index % 4);
+    for (int index = Superblocks - 1; index >= 0; index--) update(index, 1'b1, 2, 7 - index % 4);
+    for (int count = 0; count < Latency + 2; count++) idle_cycle();
+    for (int index = 0; index < Superblocks; index++) update(index, 1'b0, 0, 0);
+    for (int count = 0; count < Latency + 2; count++) idle_cycle();
+  endtask
+
+  task automatic random_phase(int cycles);
+    int pool;
+    int base;
+    int density;
+    for (int count = 0; count < cycles; count++) begin
+      if (count % 200 == 0) begin
+        pool    = 1 << $urandom_range(Levels);
+        base    = $urandom_range(Superblocks - 1);
+        density = $urandom_range(100);
+      end
+      if ($urandom_range(99) < density) begin
+        random_update(pool, base);
+      end else begin
+        idle_cycle();
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    errors     = 0;
+    checks     = 0;
+    accepted   = 0;
+    cycle      = 0;
+    next_valid = 1'b0;
+    upd_valid  = 1'b0;
+    rst_n      = 1'b0;
+    clear_reference();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    wait_init();
+    directed_paths();
+    random_phase(20000);
+
+    // Reset in mid-traffic, then an update in the first ready cycle
+    apply_reset();
+    wait_init();
+    random_update(Superblocks, 0);
+    random_phase(10000);
+    for (int count = 0; count < Latency + 2; count++) idle_cycle();
+
+    $display("mintree: %0d updates, %0d root checks, %0d errors", accepted, checks, errors);
+    if (errors == 0 && accepted > 1000) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1028 @@
+// Block manager: per-superblock valid count, erase count, good-block count
+// and state in one record table, the retired bitmap, the free FIFO and the
+// victim min-tree. Every table change goes through one two-stage pipeline
+// (read, then modify and write) that takes one operation a cycle, with the
+// written record forwarded to the next read. Erases are walked out die by die
+// and finish in the order they started, so format pushes ascending numbers.
+
+`include "aqf_assert.svh"
+
+module aqf_blkmgr
+  import aqf_pkg::*;
+(
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertion macros sample the reset synchronously for disable iff.
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the block manager's fields of the configuration and the erase
+    // fields of a completion are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t              cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              init_done_o,
+    input  logic              format_start_i,
+    input  logic              format_erase_i,
+    output logic              format_busy_o,
+    input  logic              change_valid_i,
+    output logic              change_ready_o,
+    input  map_change_t       change_i,
+    input  logic              sb_req_valid_i,
+    output logic              sb_req_ready_o,
+    input  stream_t           sb_req_stream_i,
+    output logic              sb_grant_valid_o,
+    input  logic              sb_grant_ready_i,
+    output sb_grant_t         sb_grant_o,
+    input  logic              sb_closed_valid_i,
+    output logic              sb_closed_ready_o,
+    input  superblock_t       sb_closed_i,
+    output superblock_count_t free_count_o,
+    output erase_count_t      erase_min_o,
+    output erase_count_t      erase_max_o,
+    input  logic              victim_req_valid_i,
+    output logic              victim_req_ready_o,
+    output logic              victim_valid_o,
+    input  logic              victim_ready_i,
+    output victim_t           victim_o,
+    input  logic              erase_req_valid_i,
+    output logic              erase_req_ready_o,
+    input  superblock_t       erase_req_i,
+    output logic              erase_done_valid_o,
+    input  logic              erase_done_ready_i,
+    output erase_done_t       erase_done_o,
+    output logic              erase_refused_o,
+    output logic              die_req_valid_o,
+    input  logic              die_req_ready_i,
+    output die_req_t          die_req_o,
+    input  logic              die_cpl_valid_i,
+    output logic              die_cpl_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  die_cpl_t          die_cpl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              retire_valid_i,
+    output logic              retire_ready_o,
+    input  retire_t           retire_i,
+    input  logic              tbl_req_valid_i,
+    output logic              tbl_req_ready_o,
+    input  tbl_req_t          tbl_req_i,
+    output logic              tbl_rsp_valid_o,
+    output tbl_rsp_t          tbl_rsp_o
+);
+
+  localparam int unsigned GoodWidth = $clog2(BlocksPerSuperblock + 1);
+  localparam int unsigned EraseSlots = 4;
+  localparam int unsigned SlotWidth = 2;
+  localparam int unsigned SlotCountWidth = 3;
+  localparam int unsigned DieCountWidth = $clog2(Dies + 1);
+  localparam int unsigned DoneDepth = 2;
+  localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
+  localparam int unsigned RetiredWords = (BlocksPerSuperblock + 31) / 32;
+  localparam int unsigned ChangeDepth = 4;
+
+  typedef logic [GoodWidth-1:0] good_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [DieCountWidth-1:0] die_count_t;
+  typedef logic [RetiredWords*32-1:0] retired_words_t;
+
+  typedef struct packed {
+    sb_state_e    state;
+    erase_count_t erase;
+    valid_count_t valid;
+    good_t        good;
+  } record_t;
+
+  typedef enum logic [3:0] {
+    OpSweep,
+    OpDecrement,
+    OpIncrement,
+    OpClose,
+    OpGrant,
+    OpTake,
+    OpEraseCheck,
+    OpEraseCompletion,
+    OpEraseFinish,
+    OpRetire,
+    OpTableRead,
+    OpTableWrite,
+    OpFormat
+  } op_e;
+
+  // The flag is the wear bit of a take, the GC requester of a finish and
+  // the erase qualifier of a format.
+  typedef struct packed {
+    op_e         op;
+    superblock_t superblock;
+    die_t        die;
+    plane_mask_t planes;
+    slot_t       slot;
+    logic        flag;
+    stream_t     stream;
+    table_e      table_id;
+    logic [2:0]  word;
+    logic [31:0] wdata;
+  } op_t;
+
+  typedef struct packed {
+    logic        increment;
+    superblock_t superblock;
+  } change_op_t;
+
+  typedef enum logic [1:0] {
+    VictimIdle,
+    VictimDrain,
+    VictimDecide,
+    VictimTake
+  } victim_state_e;
+
+  function automatic good_t count_planes(plane_mask_t planes);
+    good_t count;
+    count = '0;
+    for (int plane = 0; plane < Planes; plane++) begin
+      count = count + good_t'(planes[plane]);
+    end
+    return count;
+  endfunction
+
+  function automatic logic [5:0] count_word(logic [31:0] word);
+    logic [5:0] count;
+    count = '0;
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      count = count + 6'(word[bit_index]);
+    end
+    return count;
+  endfunction
+
+  // Pipeline signals
+  logic                                   issue_valid;
+  op_t                                    issue;
+  logic                                   issue_reads_retired;
+  logic                                   b_valid_q;
+  op_t                                    b_op_q;
+  logic                                   b_forward_q;
+  record_t                                b_forward_record_q;
+  record_t                                record_ram;
+  record_t                                record;
+  record_t                                record_new;
+  logic                                   record_we;
+  block_mask_t                            retired_old;
+  block_mask_t                            retired_new;
+  logic                                   retired_we;
+  logic                                   retired_busy;
+
+  // Stage B results
+  logic                                   free_push;
+  logic                                   grant_load;
+  logic                                   victim_load;
+  logic                                   done_push;
+  logic                                   done_passed;
+  logic                                   refused;
+  logic                                   rsp_load;
+  logic              [              31:0] rsp_data;
+  logic                                   erase_start;
+  logic                                   erase_start_gc;
+  logic                                   completion;
+  logic                                   below_zero;
+  logic                                   above_max;
+
+  // Init sweep
+  logic                                   sweeping_q;
+  superblock_t                            sweep_index_q;
+  logic                                   init_done_q;
+  logic                                   tree_init_done;
+
+  // Change queue
+  change_op_t                             change_queue_q      [ChangeDepth];
+  logic              [               1:0] change_head_q;
+  logic              [               1:0] change_tail_q;
+  logic              [               2:0] change_count_q;
+  logic                                   change_accept;
+  logic                                   change_pop;
+  logic                                   change_dec;
+  logic                                   change_inc;
+
+  // Free FIFO
+  logic                                   free_pop;
+  logic                                   free_head_valid;
+  superblock_t                            free_head;
+  superblock_count_t                      free_count;
+  logic                                   free_flush;
+
+  // Erase slots, oldest first
+  logic                                   slot_valid_q        [ EraseSlots];
+  superblock_t                            slot_sb_q           [ EraseSlots];
+  logic                                   slot_gc_q           [ EraseSlots];
+  die_count_t                             slot_pending_q      [ EraseSlots];
+  logic                                   slot_walked_q       [ EraseSlots];
+  slot_t                                  slot_head_q;
+  slot_t                                  slot_tail_q;
+  logic              [SlotCountWidth-1:0] slot_count_q;
+  logic                                   finish_ready;
+  logic                                   finish_issue;
+  logic                                   erase_start_ok;
+
+  // Die walker
+  logic                                   walk_active_q;
+  slot_t                                  walk_slot_q;
+  superblock_t                            walk_sb_q;
+  block_mask_t                            walk_good_q;
+  die_t                                   walk_die_q;
+  plane_mask_t                            walk_planes;
+  logic                                   walk_step;
+  logic                                   walk_send;
+
+  // Erase done queue
+  logic              [DoneCountWidth-1:0] done_credit_q;
+  logic                                   done_in_ready;
+  logic                                   done_pop;
+
+  // Victim selection
+  victim_state_e                          victim_state_q;
+  superblock_t                            victim_sb_q;
+  logic                                   victim_wear_q;
+  logic                                   victim_out_valid_q;
+  victim_t                                victim_out_q;
+  logic                                   tree_idle;
+  logic                                   tree_ready;
+  logic                                   tree_any;
+  superblock_t                            tree_sb;
+  superblock_t                            tree_min_sb;
+  erase_count_t                           tree_min;
+  erase_count_t                           tree_max;
+  logic                                   wear_trigger;
+
+  // Grant, close count, format and tree updates
+  logic                                   grant_out_valid_q;
+  sb_grant_t                              grant_out_q;
+  logic                                   host_stream;
+  logic                                   grant_ok;
+  superblock_count_t                      closed_count_q;
+  logic                                   format_active_q;
+  logic                                   format_erase_q;
+  logic                                   format_issued_q;
+  superblock_t                            format_index_q;
+  logic                                   format_issue;
+  logic                                   leaf_valid_q;
+  superblock_t                            leaf_sb_q;
+  logic                                   leaf_closed_q;
+  valid_count_t                           leaf_valid_count_q;
+  erase_count_t                           leaf_erase_q;
+  logic                                   refused_q;
+  logic                                   rsp_valid_q;
+  logic              [              31:0] rsp_data_q;
+
+  // Init sweep
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweeping_q    <= 1'b1;
+      sweep_index_q <= '0;
+      init_done_q   <= 1'b0;
+    end else begin
+      if (sweeping_q) begin
+        sweep_index_q <= sweep_index_q + 1'b1;
+        if (sweep_index_q == superblock_t'(Superblocks - 1)) begin
+          sweeping_q <= 1'b0;
+        end
+      end
+      init_done_q <= !sweeping_q && tree_init_done;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // Change queue. An erase request holds new changes off until the queue is
+  // empty, because the last relocation's change must land before the check.
+  // A change splits into a decrement of the old superblock
+  // and an increment of the new one; space for both is kept, so a change is
+  // taken every other cycle while the pipeline drains one a cycle.
+  assign change_dec = entry_is_pua(change_i.old_entry);
+  assign change_inc = entry_is_pua(change_i.new_entry);
+  assign change_ready_o = init_done_q && (change_count_q <= 3'(ChangeDepth - 2)) &&
+                          (victim_state_q == VictimIdle) && !erase_req_valid_i;
+  assign change_accept = change_valid_i && change_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_head_q  <= '0;
+      change_tail_q  <= '0;
+      change_count_q <= '0;
+    end else begin
+      change_head_q <= change_head_q + 2'(change_pop);
+      change_tail_q  <= change_tail_q + 2'(change_accept && change_dec) +
+                        2'(change_accept && change_inc);
+      change_count_q <= change_count_q + 3'(change_accept && change_dec) +
+                        3'(change_accept && change_inc) - 3'(change_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (change_accept && change_dec) begin
+      change_queue_q[change_tail_q] <= '{
+          increment: 1'b0,
+          superblock: entry_to_pua(change_i.old_entry).superblock
+      };
+    end
+    if (change_accept && change_inc) begin
+      change_queue_q[change_tail_q+2'(change_dec)] <= '{
+          increment: 1'b1,
+          superblock: entry_to_pua(change_i.new_entry).superblock
+      };
+    end
+  end
+
+  // Issue arbitration
+  assign retired_busy = b_valid_q && (b_op_q.op inside {OpSweep, OpEraseCompletion, OpRetire,
+                                                        OpTableWrite});
+  assign erase_start_ok = (slot_count_q < SlotCountWidth'(EraseSlots)) && !walk_active_q &&
+                          !(b_valid_q && (b_op_q.op inside {OpEraseCheck, OpFormat}));
+  assign finish_ready = slot_valid_q[slot_head_q] && slot_walked_q[slot_head_q] &&
+                        (slot_pending_q[slot_head_q] == '0);
+  assign host_stream = (sb_req_stream_i == StreamHot) || (sb_req_stream_i == StreamCold);
+  assign grant_ok = sb_req_valid_i && free_head_valid && !grant_out_valid_q &&
+                    !(b_valid_q && (b_op_q.op == OpGrant)) &&
+                    (!host_stream || (free_count > cfg_i.reserve));
+
+  always_comb begin
+    issue               = '0;
+    issue_valid         = 1'b0;
+    issue_reads_retired = 1'b0;
+    die_cpl_ready_o     = 1'b0;
+    retire_ready_o      = 1'b0;
+    finish_issue        = 1'b0;
+    sb_closed_ready_o   = 1'b0;
+    sb_req_ready_o      = 1'b0;
+    free_pop            = 1'b0;
+    victim_req_ready_o  = 1'b0;
+    erase_req_ready_o   = 1'b0;
+    change_pop          = 1'b0;
+    tbl_req_ready_o     = 1'b0;
+    format_issue        = 1'b0;
+
+    if (sweeping_q) begin
+      issue_valid      = 1'b1;
+      issue.op         = OpSweep;
+      issue.superblock = sweep_index_q;
+    end else if (!init_done_q || (victim_state_q == VictimDecide)) begin
+      issue_valid = 1'b0;
+    end else if (victim_state_q == VictimTake) begin
+      if (!retired_busy) begin
+        issue_valid         = 1'b1;
+        issue_reads_retired = 1'b1;
+        issue.op            = OpTake;
+        issue.superblock    = victim_sb_q;
+        issue.flag          = victim_wear_q;
+        victim_req_ready_o  = 1'b1;
+      end
+    end else if (victim_state_q == VictimDrain) begin
+      if (change_count_q != '0) begin
+        issue_valid      = 1'b1;
+        change_pop       = 1'b1;
+        issue.op         = change_queue_q[change_head_q].increment ? OpIncrement : OpDecrement;
+        issue.superblock = change_queue_q[change_head_q].superblock;
+      end
+    end else if (die_cpl_valid_i && !retired_busy) begin
+      issue_valid         = 1'b1;
+      issue_reads_retired = 1'b1;
+      die_cpl_ready_o     = 1'b1;
+      issue.op            = OpEraseCompletion;
+      issue.slot          = slot_t'(die_cpl_i.ctx);
+      issue.superblock    = slot_sb_q[slot_t'(die_cpl_i.ctx)];
+      issue.die           = die_cpl_i.die;
+      issue.planes        = (die_cpl_i.status == FlashEraseFail) ? die_cpl_i.fail_planes : '0;
+    end else if (retire_valid_i && !retired_busy) begin
+      issue_valid         = 1'b1;
+      issue_reads_retired = 1'b1;
+      retire_ready_o      = 1'b1;
+      issue.op            = OpRetire;
+      issue.superblock    = retire_i.superblock;
+      issue.die           = retire_i.die;
+      issue.planes        = retire_i.planes;
+    end else if (finish_ready) begin
+      issue_valid      = 1'b1;
+      finish_issue     = 1'b1;
+      issue.op         = OpEraseFinish;
+      issue.superblock = slot_sb_q[slot_head_q];
+      issue.flag       = slot_gc_q[slot_head_q];
+    end else if (sb_closed_valid_i) begin
+      issue_valid       = 1'b1;
+      sb_closed_ready_o = 1'b1;
+      issue.op          = OpClose;
+      issue.superblock  = sb_closed_i;
+    end else if (grant_ok && !retired_busy) begin
+      issue_valid         = 1'b1;
+      issue_reads_retired = 1'b1;
+      sb_req_ready_o      = 1'b1;
+      free_pop            = 1'b1;
+      issue.op            = OpGrant;
+      issue.superblock    = free_head;
+      issue.stream        = sb_req_stream_i;
+    end else if (erase_req_valid_i && (change_count_q == '0) && (done_credit_q != '0) &&
+                 erase_start_ok && !retired_busy) begin
+      issue_valid         = 1'b1;
+      issue_reads_retired = 1'b1;
+      erase_req_ready_o   = 1'b1;
+      issue.op            = OpEraseCheck;
+      issue.superblock    = erase_req_i;
+    end else if (change_count_q != '0) begin
+      issue_valid      = 1'b1;
+      change_pop       = 1'b1;
+      issue.op         = change_queue_q[change_head_q].increment ? OpIncrement : OpDecrement;
+      issue.superblock = change_queue_q[change_head_q].superblock;
+    end else if (tbl_req_valid_i && !retired_busy) begin
+      issue_valid         = 1'b1;
+      issue_reads_retired = 1'b1;
+      tbl_req_ready_o     = 1'b1;
+      issue.op            = tbl_req_i.write ? OpTableWrite : OpTableRead;
+      issue.superblock    = tbl_req_i.index;
+      issue.table_id      = tbl_req_i.table_id;
+      issue.word          = tbl_req_i.word;
+      issue.wdata         = tbl_req_i.wdata;
+    end else if (format_active_q && !format_issued_q && !retired_busy &&
+                 (!format_erase_q || erase_start_ok)) begin
+      issue_valid         = 1'b1;
+      issue_reads_retired = 1'b1;
+      format_issue        = 1'b1;
+      issue.op            = OpFormat;
+      issue.superblock    = format_index_q;
+      issue.flag          = format_erase_q;
+    end
+  end
+
+  // Tables
+  aqf_ram_2p #(
+      .Depth(Superblocks),
+      .Width($bits(record_t))
+  ) u_record_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (record_we),
+      .wr_addr_i(b_op_q.superblock),
+      .wr_data_i(record_new),
+      .rd_en_i  (issue_valid && (issue.op != OpSweep)),
+      .rd_addr_i(issue.superblock),
+      .rd_data_o(record_ram)
+  );
+
+  // One port is enough for the bitmap because its writers are rare. An
+  // operation that reads it is held back while stage B writes it.
+  aqf_ram_1p #(
+      .Depth(Superblocks),
+      .Width(BlocksPerSuperblock)
+  ) u_retired_ram (
+      .clk_i  (clk_i),
+      .req_i  (retired_we || (issue_valid && issue_reads_retired)),
+      .we_i   (retired_we),
+      .addr_i (retired_we ? b_op_q.superblock : issue.superblock),
+      .wdata_i(retired_new),
+      .rdata_o(retired_old)
+  );
+
+  // Stage B registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q   <= 1'b0;
+      b_forward_q <= 1'b0;
+    end else begin
+      b_valid_q   <= issue_valid;
+      b_forward_q <= issue_valid && record_we && (issue.superblock == b_op_q.superblock);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_valid) begin
+      b_op_q             <= issue;
+      b_forward_record_q <= record_new;
+    end
+  end
+
+  assign record = b_forward_q ? b_forward_record_q : record_ram;
+
+  // Stage B: modify and write
+  always_comb begin
+    plane_mask_t           die_bits;
+    plane_mask_t           newly_retired;
+    logic                  enough_good;
+    retired_words_t        words_old;
+    retired_words_t        words_new;
+    logic           [31:0] word_old;
+    logic           [31:0] word_new;
+
+    record_new     = record;
+    record_we      = 1'b0;
+    retired_new    = retired_old;
+    retired_we     = 1'b0;
+    free_push      = 1'b0;
+    grant_load     = 1'b0;
+    victim_load    = 1'b0;
+    done_push      = 1'b0;
+    done_passed    = 1'b0;
+    refused        = 1'b0;
+    rsp_load       = 1'b0;
+    rsp_data       = '0;
+    erase_start    = 1'b0;
+    erase_start_gc = 1'b0;
+    completion     = 1'b0;
+    below_zero     = 1'b0;
+    above_max      = 1'b0;
+
+    die_bits       = retired_old[b_op_q.die*Planes+:Planes];
+    newly_retired  = b_op_q.planes & ~die_bits;
+    enough_good    = (16'(record.good) >= cfg_i.min_good_blocks);
+    words_old      = retired_words_t'(retired_old);
+    words_new      = words_old;
+    word_old       = '0;
+    word_new       = '0;
+    for (int word = 0; word < RetiredWords; word++) begin
+      if (b_op_q.word == 3'(word)) begin
+        word_old = words_old[word*32+:32];
+        words_new[word*32+:32] = b_op_q.wdata;
+      end
+    end
+    words_new = retired_words_t'(block_mask_t'(words_new));
+    for (int word = 0; word < RetiredWords; word++) begin
+      if (b_op_q.word == 3'(word)) begin
+        word_new = words_new[word*32+:32];
+      end
+    end
+
+    if (b_valid_q) begin
+      case (b_op_q.op)
+        OpSweep: begin
+          record_new = '{
+              state: SbRetired,
+              erase: '0,
+              valid: '0,
+              good: good_t'(BlocksPerSuperblock)
+          };
+          record_we = 1'b1;
+          retired_new = '0;
+          retired_we = 1'b1;
+        end
+
+        OpDecrement: begin
+          below_zero = (record.valid == '0);
+          record_new.valid = below_zero ? '0 : record.valid - 1'b1;
+          record_we = 1'b1;
+        end
+
+        OpIncrement: begin
+          above_max = (record.valid == valid_count_t'(DataUnitsPerSuperblock));
+          record_new.valid = above_max ? record.valid : record.valid + 1'b1;
+          record_we = 1'b1;
+        end
+
+        OpClose: begin
+          if (record.state == SbOpen) begin
+            record_new.state = SbClosed;
+            record_we = 1'b1;
+          end
+        end
+
+        OpGrant: begin
+          record_new.state = SbOpen;
+          record_we = 1'b1;
+          grant_load = 1'b1;
+        end
+
+        OpTake: begin
+          record_new.state = SbVictim;
+          record_we = 1'b1;
+          victim_load = 1'b1;
+        end
+
+        OpEraseCheck: begin
+          if ((record.valid == '0) && (record.state inside {SbVictim, SbClosed})) begin
+            record_new.state = SbErasing;
+            record_we = 1'b1;
+            erase_start = 1'b1;
+            erase_start_gc = 1'b1;
+          end else begin
+            done_push = 1'b1;
+            refused   = 1'b1;
+          end
+        end
+
+        OpEraseCompletion: begin
+          if (slot_valid_q[b_op_q.slot]) begin
+            completion = 1'b1;
+            record_new.good = record.good - count_planes(newly_retired);
+            record_we = 1'b1;
+            retired_new[b_op_q.die*Planes+:Planes] = die_bits | b_op_q.planes;
+            retired_we = 1'b1;
+          end
+        end
+
+        OpEraseFinish: begin
+          if (record.erase != '1) begin
+            record_new.erase = record.erase + 1'b1;
+          end
+          record_new.state = enough_good ? SbFree : SbRetired;
+          record_we = 1'b1;
+          free_push = enough_good;
+          done_push = b_op_q.flag;
+          done_passed = enough_good;
+        end
+
+        OpRetire: begin
+          record_new.good = record.good - count_planes(newly_retired);
+          record_we = 1'b1;
+          retired_new[b_op_q.die*Planes+:Planes] = die_bits | b_op_q.planes;
+          retired_we = 1'b1;
+        end
+
+        OpTableRead: begin
+          rsp_load = 1'b1;
+          case (b_op_q.table_id)
+            TableValid: rsp_data = 32'(record.valid);
+            TableErase: rsp_data = 32'(record.erase);
+            TableRetired: rsp_data = word_old;
+            default: rsp_data = 32'(record.state);
+          endcase
+        end
+
+        OpTableWrite: begin
+          rsp_load = 1'b1;
+          case (b_op_q.table_id)
+            TableValid: begin
+              rsp_data = 32'(record.valid);
+              record_new.valid = valid_count_t'(b_op_q.wdata);
+              record_we = 1'b1;
+            end
+            TableErase: begin
+              rsp_data = 32'(record.erase);
+              record_new.erase = erase_count_t'(b_op_q.wdata);
+              record_we = 1'b1;
+            end
+            TableRetired: begin
+              rsp_data = word_old;
+              record_new.good = good_t
+                  '(record.good + good_t'(count_word(word_old)) - good_t'(count_word(word_new)));
+              record_we = 1'b1;
+              retired_new = block_mask_t'(words_new);
+              retired_we = 1'b1;
+            end
+            default: rsp_data = 32'(record.state);
+          endcase
+        end
+
+        OpFormat: begin
+          record_new.valid = '0;
+          record_we = 1'b1;
+          if (!enough_good) begin
+            record_new.state = SbRetired;
+          end else if (b_op_q.flag) begin
+            record_new.state = SbErasing;
+            erase_start = 1'b1;
+          end else begin
+            record_new.state = SbFree;
+            free_push = 1'b1;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Free FIFO
+  aqf_blkmgr_fifo u_free_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (free_flush),
+      .push_i      (free_push),
+      .push_data_i (b_op_q.superblock),
+      .pop_i       (free_pop),
+      .head_valid_o(free_head_valid),
+      .head_o      (free_head),
+      .count_o     (free_count)
+  );
+
+  assign free_count_o = free_count;
+
+  // Leaf updates for the tree, whenever a closed record changes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_valid_q   <= 1'b0;
+      closed_count_q <= '0;
+    end else begin
+      leaf_valid_q <= b_valid_q && record_we && (b_op_q.op != OpSweep) &&
+                      ((record.state == SbClosed) || (record_new.state == SbClosed));
+      if (b_valid_q && record_we && (b_op_q.op != OpSweep)) begin
+        closed_count_q <= closed_count_q +
+                          superblock_count_t'(record_new.state == SbClosed) -
+                          superblock_count_t'(record.state == SbClosed);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_q) begin
+      leaf_sb_q          <= b_op_q.superblock;
+      leaf_closed_q      <= (record_new.state == SbClosed);
+      leaf_valid_count_q <= record_new.valid;
+      leaf_erase_q       <= record_new.erase;
+    end
+  end
+
+  aqf_mintree u_tree (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .init_done_o           (tree_init_done),
+      .upd_valid_i           (leaf_valid_q),
+      .upd_ready_o           (tree_ready),
+      .upd_superblock_i      (leaf_sb_q),
+      .upd_closed_i          (leaf_closed_q),
+      .upd_valid_count_i     (leaf_valid_count_q),
+      .upd_erase_i           (leaf_erase_q),
+      .idle_o                (tree_idle),
+      .root_any_o            (tree_any),
+      .root_superblock_o     (tree_sb),
+      // The victim's key is read from its own record instead
+      /* verilator lint_off PINCONNECTEMPTY */
+      .root_valid_o          (),
+      .root_erase_o          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .erase_min_superblock_o(tree_min_sb),
+      .erase_min_o           (tree_min),
+      .erase_max_o           (tree_max)
+  );
+
+  assign erase_min_o = tree_any ? tree_min : '0;
+  assign erase_max_o = tree_any ? tree_max : '0;
+
+  // Victim selection. Issue stops and the change queue empties before the
+  // root is read, so the victim reflects every change taken before it.
+  assign wear_trigger = ((tree_max - tree_min) > cfg_i.wear_threshold) &&
+                        (free_count >= cfg_i.gc_start);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_state_q <= VictimIdle;
+      victim_sb_q    <= '0;
+      victim_wear_q  <= 1'b0;
+    end else begin
+      case (victim_state_q)
+        VictimIdle: begin
+          if (init_done_q && victim_req_valid_i && (closed_count_q != '0) &&
+              !victim_out_valid_q && !(b_valid_q && (b_op_q.op == OpTake))) begin
+            victim_state_q <= VictimDrain;
+          end
+        end
+        VictimDrain: begin
+          if ((change_count_q == '0) && !b_valid_q && !leaf_valid_q && tree_idle) begin
+            victim_state_q <= VictimDecide;
+          end
+        end
+        VictimDecide: begin
+          victim_sb_q    <= wear_trigger ? tree_min_sb : tree_sb;
+          victim_wear_q  <= wear_trigger;
+          victim_state_q <= tree_any ? VictimTake : VictimIdle;
+        end
+        default: begin
+          if (victim_req_ready_o) begin
+            victim_state_q <= VictimIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_out_valid_q <= 1'b0;
+    end else if (victim_load) begin
+      victim_out_valid_q <= 1'b1;
+    end else if (victim_ready_i) begin
+      victim_out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (victim_load) begin
+      victim_out_q.superblock <= b_op_q.superblock;
+      victim_out_q.valid      <= record.valid;
+      victim_out_q.units      <= valid_count_t'(record.good * SummaryEntries);
+      victim_out_q.wear       <= b_op_q.flag;
+      victim_out_q.retired    <= retired_old;
+    end
+  end
+
+  assign victim_valid_o = victim_out_valid_q;
+  assign victim_o       = victim_out_q;
+
+  // Grant output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_out_valid_q <= 1'b0;
+    end else if (grant_load) begin
+      grant_out_valid_q <= 1'b1;
+    end else if (sb_grant_ready_i) begin
+      grant_out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_load) begin
+      grant_out_q <= '{
+          stream: b_op_q.stream,
+          superblock: b_op_q.superblock,
+          retired: retired_old
+      };
+    end
+  end
+
+  assign sb_grant_valid_o = grant_out_valid_q;
+  assign sb_grant_o       = grant_out_q;
+
+  // Erase slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_head_q  <= '0;
+      slot_tail_q  <= '0;
+      slot_count_q <= '0;
+      for (int slot = 0; slot < EraseSlots; slot++) begin
+        slot_valid_q[slot]   <= 1'b0;
+        slot_sb_q[slot]      <= '0;
+        slot_gc_q[slot]      <= 1'b0;
+        slot_pending_q[slot] <= '0;
+        slot_walked_q[slot]  <= 1'b0;
+      end
+    end else begin
+      for (int slot = 0; slot < EraseSlots; slot++) begin
+        slot_pending_q[slot] <= slot_pending_q[slot] +
+            die_count_t'(walk_send && die_req_ready_i && (walk_slot_q == slot_t'(slot))) -
+            die_count_t'(completion && (b_op_q.slot == slot_t'(slot)));
+      end
+      if (walk_step && (walk_die_q == die_t'(Dies - 1))) begin
+        slot_walked_q[walk_slot_q] <= 1'b1;
+      end
+      if (erase_start) begin
+        slot_valid_q[slot_tail_q]   <= 1'b1;
+        slot_sb_q[slot_tail_q]      <= b_op_q.superblock;
+        slot_gc_q[slot_tail_q]      <= erase_start_gc;
+        slot_pending_q[slot_tail_q] <= '0;
+        slot_walked_q[slot_tail_q]  <= 1'b0;
+        slot_tail_q                 <= slot_tail_q + 1'b1;
+      end
+      if (finish_issue) begin
+        slot_valid_q[slot_head_q] <= 1'b0;
+        slot_head_q               <= slot_head_q + 1'b1;
+      end
+      slot_count_q <= slot_count_q + SlotCountWidth'(erase_start) - SlotCountWidth'(finish_issue);
+    end
+  end
+
+  // Die walker, one erase request per die that still has good planes
+  assign walk_planes = walk_good_q[walk_die_q*Planes+:Planes];
+  assign walk_send   = walk_active_q && (walk_planes != '0);
+  assign walk_step   = walk_active_q && (!walk_send || die_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      walk_slot_q   <= '0;
+      walk_sb_q     <= '0;
+      walk_good_q   <= '0;
+      walk_die_q    <= '0;
+    end else if (erase_start) begin
+      walk_active_q <= 1'b1;
+      walk_slot_q   <= slot_tail_q;
+      walk_sb_q     <= b_op_q.superblock;
+      walk_good_q   <= ~retired_old;
+      walk_die_q    <= '0;
+    end else if (walk_step) begin
+      walk_die_q <= walk_die_q + 1'b1;
+      if (walk_die_q == die_t'(Dies - 1)) begin
+        walk_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign die_req_valid_o = walk_send;
+
+  always_comb begin
+    die_req_o        = '0;
+    die_req_o.cls    = ClassErase;
+    die_req_o.die    = walk_die_q;
+    die_req_o.planes = walk_planes;
+    die_req_o.block  = walk_sb_q;
+    die_req_o.ctx    = die_ctx_t'(walk_slot_q);
+  end
+
+  // Erase done queue, with a credit for every accepted request
+  aqf_fifo #(
+      .T    (erase_done_t),
+      .Depth(DoneDepth)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (done_push),
+      .in_ready_o (done_in_ready),
+      .in_data_i  ('{superblock: b_op_q.superblock, passed: done_passed}),
+      .out_valid_o(erase_done_valid_o),
+      .out_ready_i(erase_done_ready_i),
+      .out_data_o (erase_done_o),
+      // Credits bound the queue, so its count is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign done_pop = erase_done_valid_o && erase_done_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_credit_q <= DoneCountWidth'(DoneDepth);
+    end else begin
+      done_credit_q <= done_credit_q - DoneCountWidth'(erase_req_ready_o) +
+                       DoneCountWidth'(done_pop);
+    end
+  end
+
+  // Format
+  assign free_flush = format_start_i && !format_active_q && init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      format_active_q <= 1'b0;
+      format_erase_q  <= 1'b0;
+      format_issued_q <= 1'b0;
+      format_index_q  <= '0;
+    end else if (free_flush) begin
+      format_active_q <= 1'b1;
+      format_erase_q  <= format_erase_i;
+      format_issued_q <= 1'b0;
+      format_index_q  <= '0;
+    end else if (format_active_q) begin
+      if (format_issue) begin
+        format_index_q <= format_index_q + 1'b1;
+        if (format_index_q == superblock_t'(Superblocks - 1)) begin
+          format_issued_q <= 1'b1;
+        end
+      end
+      if (format_issued_q && (slot_count_q == '0) && !walk_active_q && !b_valid_q) begin
+        format_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign format_busy_o = format_active_q;
+
+  // Responses and pulses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q   <= 1'b0;
+      rsp_valid_q <= 1'b0;
+      rsp_data_q  <= '0;
+    end else begin
+      refused_q   <= refused;
+      rsp_valid_q <= rsp_load;
+      if (rsp_load) begin
+        rsp_data_q <= rsp_data;
+      end
+    end
+  end
+
+  assign erase_refused_o = refused_q;
+  assign tbl_rsp_valid_o = rsp_valid_q;
+  assign tbl_rsp_o.rdata = rsp_data_q;
+
+  // Assertions
+  `AQF_ASSERT_HANDSHAKE(blkmgr_grant, sb_grant_valid_o, sb_grant_ready_i, sb_grant_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(blkmgr_victim, victim_valid_o, victim_ready_i, victim_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(blkmgr_erase_done, erase_done_valid_o, erase_done_ready_i, erase_done_o,
+                        clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(blkmgr_die_req, die_req_valid_o, die_req_ready_i, die_req_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(blkmgr_init_known, init_done_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(blkmgr_format_known, format_busy_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(blkmgr_readies_known, {change_ready_o, sb_req_ready_o, sb_closed_ready_o,
+                                           victim_req_ready_o, erase_req_ready_o, die_cpl_ready_o,
+                                           retire_ready_o, tbl_req_ready_o}, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(blkmgr_valids_known, {sb_grant_valid_o, victim_valid_o, erase_done_valid_o,
+                                          erase_refused_o, die_req_valid_o, tbl_rsp_valid_o},
+                    clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(blkmgr_free_count_known, free_count_o, clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_count_below_zero, !below_zero, clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_count_above_max, !above_max, clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_close_open_only,
+              !(b_valid_q && (b_op_q.op == OpClose)) || (record.state == SbOpen), clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_cpl_is_erase, !die_cpl_valid_i || (die_cpl_i.cls == ClassErase), clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_cpl_slot_live,
+              !(b_valid_q && (b_op_q.op == OpEraseCompletion)) || slot_valid_q[b_op_q.slot], clk_i,
+              rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(blkmgr_done_overflow, done_push, !done_in_ready, clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_closed_count_range, closed_count_q <= superblock_count_t'(Superblocks), clk_i,
+              rst_ni)
+  `AQF_ASSERT(blkmgr_change_queue_range, change_count_q <= 3'(ChangeDepth), clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_slot_range, slot_count_q <= SlotCountWidth'(EraseSlots), clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_retired_port, !(retired_we && issue_valid && issue_reads_retired), clk_i,
+              rst_ni)
+  `AQF_ASSERT(
+      blkmgr_closed_while_init,
+      init_done_o || !(change_ready_o || sb_req_ready_o || sb_closed_ready_o || victim_req_ready_o || erase_req_ready_o || die_cpl_ready_o || retire_ready_o || tbl_req_ready_o),
+      clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_tree_takes_update, !leaf_valid_q || tree_ready, clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_grant_free_only,
+              !(b_valid_q && (b_op_q.op == OpGrant)) || (record.state == SbFree), clk_i, rst_ni)
+  `AQF_ASSERT_INIT(blkmgr_slot_width, EraseSlots == (1 << SlotWidth))
+
+endmodule

@@ -1,0 +1,463 @@
+// GC engine. It runs from the free count falling below the start watermark
+// until it rises above the stop watermark, taking one victim at a time from
+// the block manager. The walker turns the victim's summaries into entries,
+// the slots check and relocate them with up to 64 in flight, and once the
+// walk is over and every slot is free the victim moves to the erase fence
+// while the next one starts. Owned handles, die reads and buffer commands of
+// the walker and the slots meet here.
+
+`include "aqf_assert.svh"
+
+module aqf_gc
+  import aqf_pkg::*;
+#(
+    parameter int unsigned PlacedCountWidth = 32,
+    localparam int unsigned BalanceWidth = 2 * ValidCountWidth + 2
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    // Only the watermarks of the configuration are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t              cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input superblock_count_t free_count_i,
+
+    // Victims
+    output logic    victim_req_valid_o,
+    input  logic    victim_req_ready_i,
+    input  logic    victim_valid_i,
+    output logic    victim_ready_o,
+    input  victim_t victim_i,
+
+    // Erases
+    output logic        erase_req_valid_o,
+    input  logic        erase_req_ready_i,
+    output superblock_t erase_req_o,
+    input  logic        erase_done_valid_i,
+    output logic        erase_done_ready_o,
+    // Erase status goes to the registers from the block manager, GC only
+    // counts the answers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  erase_done_t erase_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Summary and relocation reads
+    output logic     die_req_valid_o,
+    input  logic     die_req_ready_i,
+    output die_req_t die_req_o,
+    input  logic     die_cpl_valid_i,
+    output logic     die_cpl_ready_o,
+    input  die_cpl_t die_cpl_i,
+
+    // Map checks and lost swaps
+    output logic     map_req_valid_o,
+    input  logic     map_req_ready_i,
+    output map_req_t map_req_o,
+    input  logic     map_rsp_valid_i,
+    output logic     map_rsp_ready_o,
+    input  map_rsp_t map_rsp_i,
+
+    // Swap results of placed GC units
+    input  logic     place_rsp_valid_i,
+    output logic     place_rsp_ready_o,
+    input  map_rsp_t place_rsp_i,
+
+    // GC units to the allocator
+    output logic     gc_unit_valid_o,
+    input  logic     gc_unit_ready_i,
+    output gc_unit_t gc_unit_o,
+
+    // Pacing and durability
+    output logic                        host_pace_ok_o,
+    input  logic                        host_placed_i,
+    input  logic                        gc_placed_i,
+    input  logic [PlacedCountWidth-1:0] gc_durable_i,
+    input  logic [PlacedCountWidth-1:0] gc_placed_total_i,
+
+    // Read fence
+    output logic read_fence_flip_o,
+    input  logic read_fence_drained_i,
+
+    // Buffer commands, responses and owned handles
+    output logic     buf_cmd_valid_o,
+    input  logic     buf_cmd_ready_i,
+    output buf_cmd_t buf_cmd_o,
+    input  logic     buf_rsp_valid_i,
+    output logic     buf_rsp_ready_o,
+    // Read responses carry no destination
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  buf_rsp_t buf_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     own_valid_i,
+    output logic     own_ready_o,
+    input  handle_t  own_handle_i,
+
+    // Status and error log
+    output logic                            gc_active_o,
+    output valid_count_t                    victim_valid_count_o,
+    output valid_count_t                    victim_units_o,
+    output logic signed  [BalanceWidth-1:0] credit_balance_o,
+    output logic                            lost_valid_o,
+    output pua_t                            lost_pua_o,
+    output host_lpn_t                       lost_lpn_o
+);
+
+  import aqf_gc_pkg::*;
+
+  localparam int unsigned HandleDepth = 2;
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned FenceDepth = 2;
+  localparam int unsigned FenceCountWidth = $clog2(FenceDepth + 1);
+
+  typedef logic [PlacedCountWidth-1:0] placed_count_t;
+
+  // Watermarks
+  logic running_q;
+  logic below_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q     <= 1'b0;
+      below_start_q <= 1'b0;
+    end else begin
+      below_start_q <= free_count_i < cfg_i.gc_start;
+      if (free_count_i < cfg_i.gc_start) begin
+        running_q <= 1'b1;
+      end else if (free_count_i > cfg_i.gc_stop) begin
+        running_q <= 1'b0;
+      end
+    end
+  end
+
+  // Victim request and latch
+  logic                                asking_q;
+  logic                                awaiting_q;
+  logic                                collecting_q;
+  logic                                latch;
+  logic                                collected;
+  superblock_t                         victim_sb_q;
+  valid_count_t                        victim_valid_q;
+  valid_count_t                        victim_units_q;
+  placed_count_t                       target_q;
+  logic                                walk_start;
+  logic                                walk_done;
+  logic                                slots_empty;
+  logic                                fence_push_ready;
+  logic          [FenceCountWidth-1:0] fence_count;
+
+  assign latch          = victim_valid_i && victim_ready_o;
+  assign victim_ready_o = awaiting_q;
+  assign walk_start     = latch && (victim_i.valid != '0);
+  assign collected      = collecting_q && walk_done && slots_empty && fence_push_ready;
+
+  // A request stays up once raised, so a victim that arrives after GC has
+  // stopped is still collected.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asking_q     <= 1'b0;
+      awaiting_q   <= 1'b0;
+      collecting_q <= 1'b0;
+    end else begin
+      if (asking_q) begin
+        if (victim_req_ready_i) begin
+          asking_q   <= 1'b0;
+          awaiting_q <= 1'b1;
+        end
+      end else if (running_q && !awaiting_q && !collecting_q &&
+                   (fence_count < FenceCountWidth'(FenceDepth))) begin
+        asking_q <= 1'b1;
+      end
+      if (latch) begin
+        awaiting_q   <= 1'b0;
+        collecting_q <= 1'b1;
+      end else if (collected) begin
+        collecting_q <= 1'b0;
+      end
+    end
+  end
+
+  assign victim_req_valid_o = asking_q;
+
+  // The erase target is the GC placement count seen with the victim's last
+  // swap result, which counts every unit relocated out of it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_sb_q    <= '0;
+      victim_valid_q <= '0;
+      victim_units_q <= '0;
+      target_q       <= '0;
+    end else if (latch) begin
+      victim_sb_q    <= victim_i.superblock;
+      victim_valid_q <= victim_i.valid;
+      victim_units_q <= victim_i.units;
+      target_q       <= gc_durable_i;
+    end else if (place_rsp_valid_i) begin
+      target_q <= gc_placed_total_i;
+    end
+  end
+
+  // Owned handles, taken only while a victim is collected
+  logic    handle_valid;
+  logic    handle_ready;
+  logic    handle_push_ready;
+  handle_t handle;
+
+  assign own_ready_o = collecting_q && handle_push_ready;
+
+  aqf_fifo #(
+      .T    (handle_t),
+      .Depth(HandleDepth)
+  ) u_handles (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (own_valid_i && own_ready_o),
+      .in_ready_o (handle_push_ready),
+      .in_data_i  (own_handle_i),
+      .out_valid_o(handle_valid),
+      .out_ready_i(handle_ready),
+      .out_data_o (handle),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level not needed
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Walker
+  logic     sum_req_valid;
+  logic     sum_req_ready;
+  die_req_t sum_req;
+  logic     sum_cpl_valid;
+  logic     walk_cmd_valid;
+  logic     walk_cmd_ready;
+  buf_cmd_t walk_cmd;
+  logic     buf_read_valid;
+  logic     entry_valid;
+  logic     entry_ready;
+  entry_t   entry;
+
+  aqf_gc_walk u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (walk_start),
+      .victim_sb_i    (victim_i.superblock),
+      .retired_i      (victim_i.retired),
+      .done_o         (walk_done),
+      .sum_req_valid_o(sum_req_valid),
+      .sum_req_ready_i(sum_req_ready),
+      .sum_req_o      (sum_req),
+      .sum_handle_i   (handle),
+      .sum_cpl_valid_i(sum_cpl_valid),
+      .sum_cpl_i      (die_cpl_i),
+      .buf_cmd_valid_o(walk_cmd_valid),
+      .buf_cmd_ready_i(walk_cmd_ready),
+      .buf_cmd_o      (walk_cmd),
+      .buf_rsp_valid_i(buf_read_valid),
+      .buf_rsp_data_i (buf_rsp_i.data),
+      .entry_valid_o  (entry_valid),
+      .entry_ready_i  (entry_ready),
+      .entry_o        (entry)
+  );
+
+  // Slots
+  logic     read_req_valid;
+  logic     read_req_ready;
+  die_req_t read_req;
+  logic     read_cpl_valid;
+  logic     release_valid;
+  logic     release_ready;
+  handle_t  release_handle;
+
+  aqf_gc_slots u_slots (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .victim_sb_i      (victim_sb_q),
+      .entry_valid_i    (entry_valid),
+      .entry_ready_o    (entry_ready),
+      .entry_i          (entry),
+      .map_req_valid_o  (map_req_valid_o),
+      .map_req_ready_i  (map_req_ready_i),
+      .map_req_o        (map_req_o),
+      .map_rsp_valid_i  (map_rsp_valid_i),
+      .map_rsp_i        (map_rsp_i),
+      .read_req_valid_o (read_req_valid),
+      .read_req_ready_i (read_req_ready),
+      .read_req_o       (read_req),
+      .read_handle_i    (handle),
+      .read_cpl_valid_i (read_cpl_valid),
+      .read_cpl_i       (die_cpl_i),
+      .unit_valid_o     (gc_unit_valid_o),
+      .unit_ready_i     (gc_unit_ready_i),
+      .unit_o           (gc_unit_o),
+      .place_rsp_valid_i(place_rsp_valid_i),
+      .place_rsp_i      (place_rsp_i),
+      .release_valid_o  (release_valid),
+      .release_ready_i  (release_ready),
+      .release_handle_o (release_handle),
+      .lost_valid_o     (lost_valid_o),
+      .lost_pua_o       (lost_pua_o),
+      .lost_lpn_o       (lost_lpn_o),
+      .empty_o          (slots_empty)
+  );
+
+  assign map_rsp_ready_o   = 1'b1;
+  assign place_rsp_ready_o = 1'b1;
+
+  // Die reads, summaries first, each with the next owned handle
+  logic                             die_push_ready;
+  logic                             die_push;
+  die_req_t                         die_push_req;
+  die_ctx_kind_e                    cpl_kind;
+  logic          [CtxKindWidth-1:0] cpl_kind_bits;
+
+  assign sum_req_ready  = handle_valid && die_push_ready;
+  assign read_req_ready = handle_valid && die_push_ready && !sum_req_valid;
+  assign handle_ready   = die_push;
+  assign die_push       = (sum_req_valid || read_req_valid) && handle_valid && die_push_ready;
+
+  always_comb begin
+    die_push_req        = sum_req_valid ? sum_req : read_req;
+    die_push_req.handle = handle;
+  end
+
+  aqf_fifo #(
+      .T    (die_req_t),
+      .Depth(OutDepth)
+  ) u_die_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (die_push),
+      .in_ready_o (die_push_ready),
+      .in_data_i  (die_push_req),
+      .out_valid_o(die_req_valid_o),
+      .out_ready_i(die_req_ready_i),
+      .out_data_o (die_req_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level not needed
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign cpl_kind_bits   = die_cpl_i.ctx[RelocationSlotWidth+:CtxKindWidth];
+  assign cpl_kind        = die_ctx_kind_e'(cpl_kind_bits);
+  assign die_cpl_ready_o = 1'b1;
+  assign sum_cpl_valid   = die_cpl_valid_i && (cpl_kind == DieKindSummary);
+  assign read_cpl_valid  = die_cpl_valid_i && (cpl_kind != DieKindSummary);
+
+  // Buffer commands, releases of the slots first
+  logic     buf_push_ready;
+  logic     buf_push;
+  buf_cmd_t buf_push_cmd;
+
+  assign release_ready  = buf_push_ready;
+  assign walk_cmd_ready = buf_push_ready && !release_valid;
+  assign buf_push       = release_valid || walk_cmd_valid;
+
+  always_comb begin
+    buf_push_cmd = walk_cmd;
+    if (release_valid) begin
+      buf_push_cmd        = '0;
+      buf_push_cmd.op     = BufRelease;
+      buf_push_cmd.handle = release_handle;
+    end
+  end
+
+  aqf_fifo #(
+      .T    (buf_cmd_t),
+      .Depth(OutDepth)
+  ) u_buf_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (buf_push),
+      .in_ready_o (buf_push_ready),
+      .in_data_i  (buf_push_cmd),
+      .out_valid_o(buf_cmd_valid_o),
+      .out_ready_i(buf_cmd_ready_i),
+      .out_data_o (buf_cmd_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level not needed
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Read data of the walker. The core holds read responses ready, so
+  // room for them is reserved when the read is issued.
+  assign buf_read_valid  = buf_rsp_valid_i && (buf_rsp_i.op == BufRead) &&
+                           (buf_rsp_i.ctx[BufCtxWidth-1-:2] == BufOwnerGc);
+  assign buf_rsp_ready_o = 1'b1;
+
+  // Erase fence
+  aqf_gc_fence #(
+      .PlacedCountWidth(PlacedCountWidth),
+      .Depth           (FenceDepth)
+  ) u_fence (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .push_valid_i        (collected),
+      .push_ready_o        (fence_push_ready),
+      .push_superblock_i   (victim_sb_q),
+      .push_target_i       (target_q),
+      .count_o             (fence_count),
+      .read_fence_flip_o   (read_fence_flip_o),
+      .read_fence_drained_i(read_fence_drained_i),
+      .gc_durable_i        (gc_durable_i),
+      .erase_req_valid_o   (erase_req_valid_o),
+      .erase_req_ready_i   (erase_req_ready_i),
+      .erase_req_o         (erase_req_o)
+  );
+
+  // Erases in flight, for the checks only, because the block manager
+  // answers every erase it takes
+  logic [FenceCountWidth:0] erases_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erases_q <= '0;
+    end else begin
+      erases_q <= erases_q + (FenceCountWidth + 1)'(erase_req_valid_o && erase_req_ready_i) -
+                  (FenceCountWidth + 1)'(erase_done_valid_i);
+    end
+  end
+
+  assign erase_done_ready_o = 1'b1;
+
+  // Pacing
+  aqf_gc_credit u_credit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .latch_i      (latch),
+      .valid_i      (victim_i.valid),
+      .units_i      (victim_i.units),
+      .wear_i       (victim_i.wear),
+      .done_i       (collected),
+      .running_i    (running_q),
+      .below_start_i(below_start_q),
+      .host_placed_i(host_placed_i),
+      .gc_placed_i  (gc_placed_i),
+      .pace_ok_o    (host_pace_ok_o),
+      .balance_o    (credit_balance_o)
+  );
+
+  // Status
+  assign gc_active_o          = collecting_q;
+  assign victim_valid_count_o = victim_valid_q;
+  assign victim_units_o       = victim_units_q;
+
+  `AQF_ASSERT(gc_victim_only_awaited, victim_valid_i |-> (awaiting_q || collecting_q), clk_i,
+              rst_ni)
+  `AQF_ASSERT(gc_victim_sane, latch |-> (victim_i.valid <= victim_i.units), clk_i, rst_ni)
+  `AQF_ASSERT(gc_entries_while_collecting, entry_valid |-> collecting_q, clk_i, rst_ni)
+  `AQF_ASSERT(gc_cpl_kind, die_cpl_valid_i |-> (cpl_kind_bits != 2'd3), clk_i, rst_ni)
+  `AQF_ASSERT(gc_erase_done_expected, erase_done_valid_i |-> (erases_q != '0), clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_victim_req, victim_req_valid_o, victim_req_ready_i, 1'b0, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_erase_req, erase_req_valid_o, erase_req_ready_i, erase_req_o, clk_i,
+                        rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_die_req, die_req_valid_o, die_req_ready_i, die_req_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_map_req, map_req_valid_o, map_req_ready_i, map_req_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_unit, gc_unit_valid_o, gc_unit_ready_i, gc_unit_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_buf_cmd, buf_cmd_valid_o, buf_cmd_ready_i, buf_cmd_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(gc_valids_known, {victim_req_valid_o, victim_ready_o, erase_req_valid_o,
+                                      die_req_valid_o, map_req_valid_o, gc_unit_valid_o,
+                                      buf_cmd_valid_o, own_ready_o, host_pace_ok_o,
+                                      read_fence_flip_o, lost_valid_o, gc_active_o}, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,46 @@
+// GC engine internal types
+
+package aqf_gc_pkg;
+
+  import aqf_pkg::*;
+
+  // Unit location within the victim, {page, die, plane, unit}
+  localparam int unsigned OffsetWidth = PuaWidth - SuperblockWidth;
+  typedef logic [OffsetWidth-1:0] offset_t;
+
+  // Entry index within a block's summary, {page, unit}
+  localparam int unsigned EntryIndexWidth = PageWidth + UnitWidth;
+  typedef logic [EntryIndexWidth-1:0] entry_index_t;
+
+  // Block within the superblock, {die, plane}
+  localparam int unsigned BlockIndexWidth = DieWidth + PlaneWidth;
+  typedef logic [BlockIndexWidth-1:0] block_index_t;
+
+  // One walked entry. A spare entry has no LPN yet, it comes from the
+  // unit's spare area after the read.
+  typedef struct packed {
+    logic    spare;
+    offset_t offset;
+    lpn_t    lpn;
+  } entry_t;
+
+  // Context kinds, above the slot or ring index
+  localparam int unsigned CtxKindWidth = 2;
+  localparam int unsigned MapCtxKindWidth = CtxKindWidth;
+
+  typedef enum logic [CtxKindWidth-1:0] {
+    MapKindCheck = 2'd0,
+    MapKindLost  = 2'd1
+  } map_ctx_kind_e;
+
+  typedef enum logic [CtxKindWidth-1:0] {
+    DieKindSummary    = 2'd0,
+    DieKindRelocation = 2'd1,
+    DieKindSpare      = 2'd2
+  } die_ctx_kind_e;
+
+  // Summary reads walked ahead of the entries
+  localparam int unsigned SummaryRing = 4;
+  localparam int unsigned SummaryRingWidth = 2;
+
+endpackage

@@ -1,0 +1,420 @@
+// GC relocation slots. Every summary entry takes one of 64 slots before its
+// map check goes out, so a check result always finds its slot and never
+// waits. A slot then moves through read, send and place, or is freed early
+// when its entry is dead. Each outgoing stream picks the lowest pending slot
+// into an output register, so valid and data hold until the transfer.
+
+`include "aqf_assert.svh"
+
+module aqf_gc_slots
+  import aqf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input superblock_t victim_sb_i,
+
+    // Walked entries
+    input  logic               entry_valid_i,
+    output logic               entry_ready_o,
+    input  aqf_gc_pkg::entry_t entry_i,
+
+    // Map checks and lost swaps
+    output logic     map_req_valid_o,
+    input  logic     map_req_ready_i,
+    output map_req_t map_req_o,
+    input  logic     map_rsp_valid_i,
+    // The LPN and applied flag of a result are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  map_rsp_t map_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Relocation reads, the handle is added by the caller
+    output logic     read_req_valid_o,
+    input  logic     read_req_ready_i,
+    output die_req_t read_req_o,
+    input  handle_t  read_handle_i,
+    input  logic     read_cpl_valid_i,
+    // Completions only add status, spare and context
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  die_cpl_t read_cpl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Units to the allocator and their swap results
+    output logic     unit_valid_o,
+    input  logic     unit_ready_i,
+    output gc_unit_t unit_o,
+    input  logic     place_rsp_valid_i,
+    // A swap result frees its slot whether it was applied or not
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  map_rsp_t place_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Handle releases
+    output logic    release_valid_o,
+    input  logic    release_ready_i,
+    output handle_t release_handle_o,
+
+    // Lost units
+    output logic      lost_valid_o,
+    output pua_t      lost_pua_o,
+    output host_lpn_t lost_lpn_o,
+
+    output logic empty_o
+);
+
+  import aqf_gc_pkg::*;
+
+  localparam int unsigned Slots = RelocationSlots;
+
+  typedef enum logic [3:0] {
+    SlotFree,
+    SlotCheckQueued,
+    SlotCheckWait,
+    SlotReadQueued,
+    SlotReadWait,
+    SlotSendQueued,
+    SlotPlaceWait,
+    SlotLostQueued,
+    SlotLostCas,
+    SlotLostWait,
+    SlotReleaseQueued
+  } slot_state_e;
+
+  typedef struct packed {
+    logic             found;
+    relocation_slot_t slot;
+  } pick_t;
+
+  function automatic pick_t pick_first(logic [Slots-1:0] pending);
+    pick_t pick;
+    pick = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (pending[slot]) begin
+        pick.found = 1'b1;
+        pick.slot  = relocation_slot_t'(slot);
+      end
+    end
+    return pick;
+  endfunction
+
+  // Slot table
+  slot_state_e             state_q     [Slots];
+  slot_state_e             state_d     [Slots];
+  offset_t                 offset_q    [Slots];
+  lpn_t                    lpn_q       [Slots];
+  seq_t                    seq_q       [Slots];
+  handle_t                 handle_q    [Slots];
+  logic                    spare_q     [Slots];
+
+  logic        [Slots-1:0] free_vec;
+  logic        [Slots-1:0] check_vec;
+  logic        [Slots-1:0] cas_vec;
+  logic        [Slots-1:0] read_vec;
+  logic        [Slots-1:0] send_vec;
+  logic        [Slots-1:0] release_vec;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      free_vec[slot] = (state_q[slot] == SlotFree);
+      check_vec[slot] = (state_q[slot] == SlotCheckQueued);
+      cas_vec[slot] = (state_q[slot] == SlotLostCas);
+      read_vec[slot] = (state_q[slot] == SlotReadQueued);
+      send_vec[slot] = (state_q[slot] == SlotSendQueued);
+      release_vec[slot] = (state_q[slot] == SlotLostQueued) || (state_q[slot] == SlotReleaseQueued);
+    end
+  end
+
+  function automatic pua_t victim_pua(superblock_t superblock, offset_t offset);
+    return pua_t'({superblock, offset});
+  endfunction
+
+  // Entry intake
+  pick_t entry_pick;
+  logic  entry_take;
+
+  assign entry_pick    = pick_first(free_vec);
+  assign entry_ready_o = entry_pick.found;
+  assign entry_take    = entry_valid_i && entry_ready_o;
+
+  // Map requests, lost swaps first
+  logic             map_valid_q;
+  map_req_t         map_req_q;
+  logic             map_load;
+  pick_t            cas_pick;
+  pick_t            check_pick;
+  logic             map_from_cas;
+  relocation_slot_t map_slot;
+
+  assign map_load     = !map_valid_q || map_req_ready_i;
+  assign cas_pick     = pick_first(cas_vec);
+  assign check_pick   = pick_first(check_vec);
+  assign map_from_cas = cas_pick.found;
+  assign map_slot     = map_from_cas ? cas_pick.slot : check_pick.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_valid_q <= 1'b0;
+      map_req_q   <= '0;
+    end else if (map_load) begin
+      map_valid_q <= cas_pick.found || check_pick.found;
+      if (map_from_cas) begin
+        map_req_q <= '{
+            op: MapCas,
+            lpn: lpn_q[map_slot],
+            new_entry: MapLost,
+            expected: pua_to_entry(victim_pua(victim_sb_i, offset_q[map_slot])),
+            ctx: map_ctx_t'({MapKindLost, map_slot})
+        };
+      end else begin
+        map_req_q <= '{
+            op: MapLookup,
+            lpn: lpn_q[map_slot],
+            new_entry: '0,
+            expected: '0,
+            ctx: map_ctx_t'({MapKindCheck, map_slot})
+        };
+      end
+    end
+  end
+
+  assign map_req_valid_o = map_valid_q;
+  assign map_req_o       = map_req_q;
+
+  // Map results
+  map_ctx_kind_e    rsp_kind;
+  relocation_slot_t rsp_slot;
+  logic             rsp_live;
+
+  assign rsp_kind = map_ctx_kind_e'(map_rsp_i.ctx[RelocationSlotWidth+:MapCtxKindWidth]);
+  assign rsp_slot = relocation_slot_t'(map_rsp_i.ctx);
+  assign rsp_live = (map_rsp_i.old_entry == pua_to_entry(
+      victim_pua(victim_sb_i, offset_q[rsp_slot])
+  ));
+
+  // Relocation reads
+  logic             read_valid_q;
+  relocation_slot_t read_slot_q;
+  die_req_t         read_req_q;
+  logic             read_load;
+  pick_t            read_pick;
+  pua_t             read_pua;
+
+  assign read_load = !read_valid_q || read_req_ready_i;
+  assign read_pick = pick_first(read_vec);
+  assign read_pua  = victim_pua(victim_sb_i, offset_q[read_pick.slot]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_slot_q  <= '0;
+      read_req_q   <= '0;
+    end else if (read_load) begin
+      read_valid_q <= read_pick.found;
+      read_slot_q <= read_pick.slot;
+      read_req_q <= '{
+          cls: ClassGcRead,
+          die: read_pua.die,
+          planes: plane_mask_t'(1) << read_pua.plane,
+          block: read_pua.superblock,
+          page: read_pua.page,
+          unit: read_pua.unit,
+          count: count_t'(1),
+          to_host: 1'b0,
+          handle: '0,
+          ctx:
+          die_ctx_t
+          '(
+          {spare_q[read_pick.slot] ? DieKindSpare : DieKindRelocation, read_pick.slot}
+          )
+      };
+    end
+  end
+
+  assign read_req_valid_o = read_valid_q;
+  assign read_req_o       = read_req_q;
+
+  // Read completions
+  relocation_slot_t cpl_slot;
+  logic             cpl_pass;
+  logic             cpl_pad;
+
+  assign cpl_slot = relocation_slot_t'(read_cpl_i.ctx);
+  assign cpl_pass = (read_cpl_i.status == FlashPass);
+  assign cpl_pad  = (read_cpl_i.lpn == PadLpn);
+
+  // Units to the allocator
+  logic     unit_valid_q;
+  gc_unit_t unit_q;
+  logic     unit_load;
+  pick_t    send_pick;
+
+  assign unit_load = !unit_valid_q || unit_ready_i;
+  assign send_pick = pick_first(send_vec);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_valid_q <= 1'b0;
+      unit_q       <= '0;
+    end else if (unit_load) begin
+      unit_valid_q <= send_pick.found;
+      unit_q <= '{
+          lpn: lpn_q[send_pick.slot],
+          seq: seq_q[send_pick.slot],
+          handle: handle_q[send_pick.slot],
+          victim: victim_pua(victim_sb_i, offset_q[send_pick.slot]),
+          slot: send_pick.slot
+      };
+    end
+  end
+
+  assign unit_valid_o = unit_valid_q;
+  assign unit_o       = unit_q;
+
+  relocation_slot_t place_slot;
+  assign place_slot = relocation_slot_t'(place_rsp_i.ctx);
+
+  // Releases, with the log record of a lost unit
+  logic    release_valid_q;
+  handle_t release_handle_q;
+  logic    release_load;
+  pick_t   release_pick;
+  logic    release_lost;
+
+  assign release_load = !release_valid_q || release_ready_i;
+  assign release_pick = pick_first(release_vec);
+  assign release_lost = (state_q[release_pick.slot] == SlotLostQueued);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q  <= 1'b0;
+      release_handle_q <= '0;
+    end else if (release_load) begin
+      release_valid_q  <= release_pick.found;
+      release_handle_q <= handle_q[release_pick.slot];
+    end
+  end
+
+  assign release_valid_o  = release_valid_q;
+  assign release_handle_o = release_handle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_valid_o <= 1'b0;
+      lost_pua_o   <= '0;
+      lost_lpn_o   <= '0;
+    end else begin
+      lost_valid_o <= release_load && release_pick.found && release_lost;
+      lost_pua_o   <= victim_pua(victim_sb_i, offset_q[release_pick.slot]);
+      lost_lpn_o   <= spare_q[release_pick.slot] ? PadLpn : host_lpn_t'(lpn_q[release_pick.slot]);
+    end
+  end
+
+  // Slot state. Every event moves a different slot, because each state has
+  // exactly one event that leaves it.
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      state_d[slot] = state_q[slot];
+    end
+
+    if (entry_take) begin
+      state_d[entry_pick.slot] = entry_i.spare ? SlotReadQueued : SlotCheckQueued;
+    end
+
+    if (map_load && (cas_pick.found || check_pick.found)) begin
+      state_d[map_slot] = map_from_cas ? SlotLostWait : SlotCheckWait;
+    end
+
+    if (map_rsp_valid_i) begin
+      if (rsp_kind == MapKindLost) begin
+        state_d[rsp_slot] = SlotFree;
+      end else if (spare_q[rsp_slot]) begin
+        state_d[rsp_slot] = rsp_live ? SlotSendQueued : SlotReleaseQueued;
+      end else begin
+        state_d[rsp_slot] = rsp_live ? SlotReadQueued : SlotFree;
+      end
+    end
+
+    if (read_load && read_pick.found) begin
+      state_d[read_pick.slot] = SlotReadWait;
+    end
+
+    if (read_cpl_valid_i) begin
+      if (!cpl_pass) begin
+        state_d[cpl_slot] = SlotLostQueued;
+      end else if (!spare_q[cpl_slot]) begin
+        state_d[cpl_slot] = SlotSendQueued;
+      end else begin
+        state_d[cpl_slot] = cpl_pad ? SlotReleaseQueued : SlotCheckQueued;
+      end
+    end
+
+    if (unit_load && send_pick.found) begin
+      state_d[send_pick.slot] = SlotPlaceWait;
+    end
+
+    if (place_rsp_valid_i) begin
+      state_d[place_slot] = SlotFree;
+    end
+
+    if (release_load && release_pick.found) begin
+      state_d[release_pick.slot] = (release_lost && !spare_q[release_pick.slot]) ?
+          SlotLostCas : SlotFree;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        state_q[slot] <= SlotFree;
+      end
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        state_q[slot] <= state_d[slot];
+      end
+    end
+  end
+
+  // Slot data
+  always_ff @(posedge clk_i) begin
+    if (entry_take) begin
+      offset_q[entry_pick.slot] <= entry_i.offset;
+      spare_q[entry_pick.slot]  <= entry_i.spare;
+      lpn_q[entry_pick.slot]    <= entry_i.lpn;
+    end
+    if (read_cpl_valid_i && cpl_pass) begin
+      lpn_q[cpl_slot] <= lpn_t'(read_cpl_i.lpn);
+      seq_q[cpl_slot] <= read_cpl_i.seq;
+    end
+    if (read_req_valid_o && read_req_ready_i) begin
+      handle_q[read_slot_q] <= read_handle_i;
+    end
+  end
+
+  assign empty_o = (&free_vec) && !release_valid_q;
+
+  // Every result and completion must find its slot waiting for it
+  `AQF_ASSERT(
+      gc_slots_map_rsp_state,
+      map_rsp_valid_i |-> (state_q[rsp_slot] == ((rsp_kind == MapKindLost) ? SlotLostWait : SlotCheckWait)),
+      clk_i, rst_ni)
+  `AQF_ASSERT(gc_slots_map_rsp_kind,
+              map_rsp_valid_i |-> (rsp_kind inside {MapKindCheck, MapKindLost}), clk_i, rst_ni)
+  `AQF_ASSERT(gc_slots_cpl_state, read_cpl_valid_i |-> (state_q[cpl_slot] == SlotReadWait), clk_i,
+              rst_ni)
+  `AQF_ASSERT(gc_slots_cpl_status,
+              read_cpl_valid_i |-> (read_cpl_i.status inside {FlashPass, FlashUncorrectable}),
+              clk_i, rst_ni)
+  `AQF_ASSERT(gc_slots_place_state, place_rsp_valid_i |-> (state_q[place_slot] == SlotPlaceWait),
+              clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_slots_map, map_req_valid_o, map_req_ready_i, map_req_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_slots_read, read_req_valid_o, read_req_ready_i, read_req_o, clk_i,
+                        rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_slots_unit, unit_valid_o, unit_ready_i, unit_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(gc_slots_release, release_valid_o, release_ready_i, release_handle_o,
+                        clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(gc_slots_valids_known, {map_req_valid_o, read_req_valid_o, unit_valid_o,
+                                            release_valid_o, lost_valid_o, entry_ready_o, empty_o},
+                    clk_i, rst_ni)
+
+endmodule
