@@ -31,6 +31,12 @@
 `ifndef AQF_MAP_SETS
 `define AQF_MAP_SETS 512
 `endif
+`ifndef AQF_SEGMENT_SETS
+`define AQF_SEGMENT_SETS 8
+`endif
+`ifndef AQF_SEGMENT_WAYS
+`define AQF_SEGMENT_WAYS 4
+`endif
 `ifndef AQF_DESCRIPTORS
 `define AQF_DESCRIPTORS 1024
 `endif
@@ -130,8 +136,8 @@ package aqf_pkg;
   localparam int unsigned TranslationPages =
       int'((LogicalUnits + longint'(EntriesPerTranslationPage) - 64'd1) /
            longint'(EntriesPerTranslationPage));
-  localparam int unsigned SegmentSets = 8;
-  localparam int unsigned SegmentWays = 4;
+  localparam int unsigned SegmentSets = `AQF_SEGMENT_SETS;
+  localparam int unsigned SegmentWays = `AQF_SEGMENT_WAYS;
 
   // Allocator
   localparam int unsigned Streams = VariantC ? 4 : 3;

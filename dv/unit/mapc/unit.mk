@@ -1,0 +1,13 @@
+MAPC_BUILD    := $(BUILD)/unit_mapc
+MAPC_GEOMETRY := +define+AQF_VARIANT_C +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 \
+                 +define+AQF_PLANES=2 +define+AQF_PAGES_PER_BLOCK=16 +define+AQF_SUPERBLOCKS=64 \
+                 +define+AQF_SEGMENT_SETS=4 +define+AQF_SEGMENT_WAYS=2
+MAPC_RTL      := rtl/aqf_mapc_pkg.sv rtl/aqf_mapc_dir.sv rtl/aqf_mapc_cache.sv rtl/aqf_mapc_exec.sv \
+                 rtl/aqf_mapc_miss.sv rtl/aqf_mapc_copy.sv rtl/aqf_mapc_wb.sv rtl/aqf_map_nand.sv
+UNIT_TARGETS += test-unit-mapc
+ALL_TESTS    += unit_mapc_directed unit_mapc_random
+$(MAPC_BUILD)/Vtb_mapc: $(COMMON_RTL) $(MAPC_RTL) $(wildcard dv/unit/mapc/*.sv)
+	$(VSIM) $(MAPC_GEOMETRY) -Irtl -Mdir $(MAPC_BUILD) -o Vtb_mapc --top-module tb_mapc $(COMMON_RTL) $(MAPC_RTL) dv/unit/mapc/tb_mapc.sv
+test-unit-mapc: $(MAPC_BUILD)/Vtb_mapc
+	dv/bin/run_test unit_mapc_directed $(RESULTS) $(MAPC_BUILD)/Vtb_mapc +test=directed +seed=1
+	dv/bin/run_test unit_mapc_random $(RESULTS) $(MAPC_BUILD)/Vtb_mapc +test=random +seed=7

@@ -1,0 +1,770 @@
+// Map engine of variant /C. The map lives in 16 KiB translation pages on
+// NAND, found through an on-chip directory, and a cache of 4 KiB segments
+// held in owned buffer handles serves lookups, updates and compare-and-swaps
+// on the same request ports as the /D engine. Misses load segments through
+// the die scheduler, and dirty segments return to NAND page by page through
+// the allocator's map stream.
+
+`include "aqf_assert.svh"
+
+module aqf_map_nand
+  import aqf_pkg::*;
+  import aqf_mapc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    output logic init_done_o,
+    input  logic invalidate_i,
+    input  logic quiesce_i,
+    output logic quiesce_done_o,
+
+    // Map requests, results and changes
+    input  logic        [MapPorts-1:0] req_valid_i,
+    output logic        [MapPorts-1:0] req_ready_o,
+    input  map_req_t                   req_i         [MapPorts],
+    output logic        [MapPorts-1:0] rsp_valid_o,
+    input  logic        [MapPorts-1:0] rsp_ready_i,
+    output map_rsp_t                   rsp_o         [MapPorts],
+    output logic                       change_valid_o,
+    input  logic                       change_ready_i,
+    output map_change_t                change_o,
+
+    // Directory access from the registers
+    input  logic       dir_req_valid_i,
+    output logic       dir_req_ready_o,
+    input  dir_req_t   dir_req_i,
+    output logic       dir_rsp_valid_o,
+    input  logic       dir_rsp_ready_i,
+    output map_entry_t dir_rsp_o,
+
+    // Map-block GC
+    input  logic   load_dirty_valid_i,
+    output logic   load_dirty_ready_o,
+    input  tpage_t load_dirty_page_i,
+
+    // Owned handles, buffer commands and answers
+    input  logic     own_valid_i,
+    output logic     own_ready_o,
+    input  handle_t  own_handle_i,
+    output logic     buf_cmd_valid_o,
+    input  logic     buf_cmd_ready_i,
+    output buf_cmd_t buf_cmd_o,
+    input  logic     buf_rsp_valid_i,
+    output logic     buf_rsp_ready_o,
+    input  buf_rsp_t buf_rsp_i,
+
+    // Die scheduler
+    output logic     die_req_valid_o,
+    input  logic     die_req_ready_i,
+    output die_req_t die_req_o,
+    input  logic     die_cpl_valid_i,
+    output logic     die_cpl_ready_o,
+    input  die_cpl_t die_cpl_i,
+
+    // Allocator map stream
+    output logic      map_unit_valid_o,
+    input  logic      map_unit_ready_i,
+    output map_unit_t map_unit_o,
+    input  logic      map_placed_valid_i,
+    input  pua_t      map_placed_i,
+    input  logic      map_passed_valid_i,
+    input  pua_t      map_passed_i
+);
+
+  typedef enum logic [1:0] {
+    InvIdle  = 2'd0,
+    InvDrain = 2'd1,
+    InvWalk  = 2'd2,
+    InvSweep = 2'd3
+  } inv_state_e;
+
+  localparam int unsigned BufSources = 3;
+  localparam int unsigned BufSourceRead = 0;
+  localparam int unsigned BufSourceCopy = 1;
+  localparam int unsigned BufSourceRelease = 2;
+  localparam int unsigned DieSources = 2;
+  localparam int unsigned LoadDirtyWidth = $clog2(LoadDirtyOps + 1);
+
+  // Control
+  inv_state_e                         inv_state_q;
+  logic                               sweep_busy;
+  logic                               sweep_start;
+  logic                               ports_open;
+  logic                               drained;
+  logic                               walk_done;
+  logic                               cache_idle;
+  logic                               exec_idle;
+  logic                               miss_idle;
+  logic                               copy_idle;
+  logic                               dirty_any;
+  logic                               wb_enable;
+  logic                               init_done_q;
+
+  // Tag stage input
+  logic                               pick_valid;
+  cache_op_t                          pick;
+  logic                               way_head_valid;
+  cache_op_t                          way_head;
+  logic                               noway_head_valid;
+  cache_op_t                          noway_head;
+  logic                               probe_valid;
+  logic                               probe_ready;
+  cache_op_t                          probe;
+  logic                               internal_pick;
+
+  // Port arbitration and credits
+  logic        [        MapPorts-1:0] port_ok;
+  logic        [        MapPorts-1:0] arb_in_valid;
+  logic        [        MapPorts-1:0] arb_in_ready;
+  map_req_t                           arb_out;
+  logic                               arb_out_valid;
+  logic                               arb_out_ready;
+  logic        [       PortWidth-1:0] arb_index;
+  logic        [ResultCountWidth-1:0] port_flight_q      [  MapPorts];
+  logic        [   InflightWidth-1:0] inflight_q;
+  logic        [ChangeCountWidth-1:0] writes_q;
+  logic        [ChangeCountWidth-1:0] change_count;
+  logic                               port_accept;
+  logic                               write_accept;
+
+  // Load-dirty operations
+  logic                               ld_active_q;
+  tpage_t                             ld_page_q;
+  logic        [                 2:0] ld_sent_q;
+  logic        [  LoadDirtyWidth-1:0] ld_left_q;
+  logic                               ld_valid;
+  logic                               load_dirty_done;
+
+  // Cache, exec, loads, copies and write-back
+  logic                               exec_valid;
+  exec_op_t                           exec_op;
+  logic                               miss_valid;
+  logic                               miss_ready;
+  miss_t                              miss;
+  logic                               release_valid;
+  logic                               release_ready;
+  handle_t                            release_handle;
+  logic                               fill_valid;
+  line_t                              fill_line;
+  logic                               load_start;
+  line_t                              load_line;
+  handle_t                            load_handle;
+  logic                               done_valid;
+  line_t                              done_line;
+  logic                               done_write;
+  logic                               done_write_op;
+  logic                               probe_rsp_valid;
+  probe_rsp_t                         probe_rsp;
+  logic                               unpin_valid;
+  line_t       [                 3:0] unpin_line;
+  logic        [                 3:0] unpin_hit;
+  logic        [      WbContexts-1:0] wb_busy;
+  tpage_t                             wb_page            [WbContexts];
+  logic                               candidate_valid;
+  tpage_t                             candidate_page;
+
+  logic                               result_valid;
+  logic        [       PortWidth-1:0] result_port;
+  map_rsp_t                           result;
+  logic                               change_push;
+  logic                               change_push_ready;
+  map_change_t                        change;
+  logic        [        MapPorts-1:0] result_push_ready;
+
+  logic                               exec_read_valid;
+  logic                               exec_read_ready;
+  buf_cmd_t                           exec_read;
+  logic                               exec_write_valid;
+  logic                               exec_write_ready;
+  buf_cmd_t                           exec_write;
+  logic                               exec_rsp_valid;
+  logic                               exec_rsp_ready;
+  logic                               copy_rsp_valid;
+
+  logic                               miss_dir_valid;
+  logic                               miss_dir_ready;
+  tpage_t                             miss_dir_page;
+  logic                               wb_dir_read_valid;
+  logic                               wb_dir_read_ready;
+  tpage_t                             wb_dir_read_page;
+  logic                               wb_dir_write_valid;
+  logic                               wb_dir_write_ready;
+  tpage_t                             wb_dir_write_page;
+  map_entry_t                         wb_dir_write_entry;
+  map_entry_t                         dir_read_data;
+
+  logic                               pool_valid;
+  handle_t                            pool_handle;
+  logic                               pool_push_ready;
+  logic                               miss_handle_want;
+  logic                               miss_handle_take;
+  logic                               wb_handle_take;
+
+  logic                               miss_copy_valid;
+  logic                               miss_copy_ready;
+  copy_job_t                          miss_copy;
+  logic                               wb_copy_valid;
+  logic                               wb_copy_ready;
+  copy_job_t                          wb_copy;
+  logic                               copy_cmd_valid;
+  logic                               copy_cmd_ready;
+  buf_cmd_t                           copy_cmd;
+  logic                               copy_done_valid;
+  copy_job_t                          copy_done;
+
+  logic        [      DieSources-1:0] die_in_valid;
+  logic        [      DieSources-1:0] die_in_ready;
+  die_req_t                           die_in             [DieSources];
+  logic                               die_cpl_fire;
+  logic                               wb_done_valid;
+  logic        [  WbContextWidth-1:0] wb_done_context;
+  logic        [                 1:0] wb_done_index;
+
+  logic                               release_out_valid;
+  logic                               release_out_ready;
+  buf_cmd_t                           release_cmd;
+  logic        [      BufSources-1:0] buf_in_valid;
+  logic        [      BufSources-1:0] buf_in_ready;
+  buf_cmd_t                           buf_in             [BufSources];
+  logic                               buf_arb_valid;
+  logic                               buf_arb_ready;
+  buf_cmd_t                           buf_arb_out;
+  logic                               buf_out_push_ready;
+  logic                               buf_push_valid;
+  buf_cmd_t                           buf_push;
+  logic        [                 1:0] copy_writes_q;
+
+  // Reset sweep, then invalidate: drain, release every line, sweep again
+  assign drained = (inflight_q == '0) && !ld_active_q && cache_idle && exec_idle && miss_idle &&
+                   copy_idle && (wb_busy == '0) && !release_out_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_state_q <= InvIdle;
+      init_done_q <= 1'b0;
+    end else begin
+      if (!sweep_busy) begin
+        init_done_q <= 1'b1;
+      end
+      unique case (inv_state_q)
+        InvIdle:  if (invalidate_i && init_done_q) inv_state_q <= InvDrain;
+        InvDrain: if (drained) inv_state_q <= InvWalk;
+        InvWalk:  if (walk_done && !release_out_valid) inv_state_q <= InvSweep;
+        default:  if (!sweep_busy && !sweep_start) inv_state_q <= InvIdle;
+      endcase
+    end
+  end
+
+  assign sweep_start = (inv_state_q == InvWalk) && walk_done && !release_out_valid;
+  assign ports_open  = init_done_q && (inv_state_q == InvIdle);
+  assign wb_enable   = init_done_q && ((inv_state_q == InvIdle) || (inv_state_q == InvDrain));
+  assign init_done_o = init_done_q;
+
+  // Credits: result space per port, operations in flight, change space
+  always_comb begin
+    for (int unsigned port = 0; port < MapPorts; port++) begin
+      port_ok[port] = (port_flight_q[port] != ResultCountWidth'(ResultDepth)) &&
+                      (inflight_q != InflightWidth'(Inflight)) &&
+                      ((req_i[port].op == MapLookup) ||
+                       (writes_q + change_count < ChangeCountWidth'(ChangeDepth)));
+      arb_in_valid[port] = req_valid_i[port] && port_ok[port];
+    end
+  end
+
+  aqf_rr_arb #(
+      .T     (map_req_t),
+      .Inputs(MapPorts)
+  ) u_port_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (arb_in_valid),
+      .in_ready_o (arb_in_ready),
+      .in_data_i  (req_i),
+      .out_valid_o(arb_out_valid),
+      .out_ready_i(arb_out_ready),
+      .out_data_o (arb_out),
+      .out_index_o(arb_index)
+  );
+
+  assign req_ready_o   = arb_in_ready;
+  assign port_accept   = arb_out_valid && arb_out_ready;
+  assign write_accept  = port_accept && (arb_out.op != MapLookup);
+
+  // Tag stage pick: replays, probes, load-dirty, then the ports
+  assign ld_valid      = ld_active_q && (ld_sent_q != 3'd4) && init_done_q;
+  assign internal_pick = way_head_valid || noway_head_valid || probe_valid || ld_valid;
+  assign arb_out_ready = ports_open && !internal_pick;
+  assign probe_ready   = probe_valid && !way_head_valid && !noway_head_valid;
+
+  always_comb begin
+    pick_valid = 1'b1;
+    pick       = '0;
+    if (way_head_valid) begin
+      pick     = way_head;
+      pick.src = SrcWayQueue;
+    end else if (noway_head_valid) begin
+      pick     = noway_head;
+      pick.src = SrcNoWay;
+    end else if (probe_valid) begin
+      pick = probe;
+    end else if (ld_valid) begin
+      pick.src      = SrcLoadDirty;
+      pick.internal = 1'b1;
+      pick.op       = MapLookup;
+      pick.lpn      = lpn_t'({ld_page_q, ld_sent_q[1:0], EntryWidth'(0)});
+    end else begin
+      pick_valid     = port_accept;
+      pick.src       = SrcPort;
+      pick.port      = arb_index;
+      pick.op        = arb_out.op;
+      pick.lpn       = arb_out.lpn;
+      pick.new_entry = arb_out.new_entry;
+      pick.expected  = arb_out.expected;
+      pick.ctx       = arb_out.ctx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned port = 0; port < MapPorts; port++) begin
+        port_flight_q[port] <= '0;
+      end
+      inflight_q  <= '0;
+      writes_q    <= '0;
+      ld_active_q <= 1'b0;
+      ld_page_q   <= '0;
+      ld_sent_q   <= '0;
+      ld_left_q   <= '0;
+    end else begin
+      for (int unsigned port = 0; port < MapPorts; port++) begin
+        port_flight_q[port] <= port_flight_q[port] +
+            ResultCountWidth'(port_accept && (arb_index == PortWidth'(port))) -
+            ResultCountWidth'(rsp_valid_o[port] && rsp_ready_i[port]);
+      end
+      inflight_q <= inflight_q + InflightWidth'(port_accept) - InflightWidth'(result_valid);
+      writes_q   <= writes_q + ChangeCountWidth'(write_accept) - ChangeCountWidth'(done_write_op);
+
+      // A page to load dirty becomes four operations
+      if (load_dirty_valid_i && load_dirty_ready_o) begin
+        ld_active_q <= 1'b1;
+        ld_page_q   <= load_dirty_page_i;
+        ld_sent_q   <= '0;
+        ld_left_q   <= LoadDirtyWidth'(LoadDirtyOps);
+      end else begin
+        if (ld_valid && !way_head_valid && !noway_head_valid && !probe_valid) begin
+          ld_sent_q <= ld_sent_q + 1'b1;
+        end
+        if (load_dirty_done) begin
+          ld_left_q <= ld_left_q - 1'b1;
+          if (ld_left_q == LoadDirtyWidth'(1)) begin
+            ld_active_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign load_dirty_ready_o = ports_open && !ld_active_q;
+
+  // Segment cache
+  aqf_mapc_cache u_cache (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .op_valid_i        (pick_valid),
+      .op_i              (pick),
+      .way_head_valid_o  (way_head_valid),
+      .way_head_o        (way_head),
+      .noway_head_valid_o(noway_head_valid),
+      .noway_head_o      (noway_head),
+      .exec_valid_o      (exec_valid),
+      .exec_o            (exec_op),
+      .load_dirty_done_o (load_dirty_done),
+      .miss_valid_o      (miss_valid),
+      .miss_ready_i      (miss_ready),
+      .miss_o            (miss),
+      .release_valid_o   (release_valid),
+      .release_ready_i   (release_ready),
+      .release_handle_o  (release_handle),
+      .load_start_i      (load_start),
+      .load_line_i       (load_line),
+      .load_handle_i     (load_handle),
+      .fill_valid_i      (fill_valid),
+      .fill_line_i       (fill_line),
+      .done_valid_i      (done_valid),
+      .done_line_i       (done_line),
+      .done_write_i      (done_write),
+      .probe_valid_o     (probe_rsp_valid),
+      .probe_o           (probe_rsp),
+      .unpin_valid_i     (unpin_valid),
+      .unpin_line_i      (unpin_line),
+      .unpin_hit_i       (unpin_hit),
+      .wb_busy_i         (wb_busy),
+      .wb_page_i         (wb_page),
+      .wb_enable_i       (wb_enable),
+      .quiesce_i         (quiesce_i),
+      .candidate_valid_o (candidate_valid),
+      .candidate_page_o  (candidate_page),
+      .dirty_any_o       (dirty_any),
+      .inval_walk_i      (inv_state_q == InvWalk),
+      .inval_done_o      (walk_done),
+      .idle_o            (cache_idle)
+  );
+
+  // Entry access
+  aqf_mapc_exec u_exec (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (inv_state_q == InvWalk),
+      .exec_valid_i     (exec_valid),
+      .exec_i           (exec_op),
+      .read_cmd_valid_o (exec_read_valid),
+      .read_cmd_ready_i (exec_read_ready),
+      .read_cmd_o       (exec_read),
+      .write_cmd_valid_o(exec_write_valid),
+      .write_cmd_ready_i(exec_write_ready),
+      .write_cmd_o      (exec_write),
+      .rsp_valid_i      (exec_rsp_valid),
+      .rsp_ready_o      (exec_rsp_ready),
+      .rsp_data_i       (buf_rsp_i.data),
+      .result_valid_o   (result_valid),
+      .result_port_o    (result_port),
+      .result_o         (result),
+      .change_valid_o   (change_push),
+      .change_o         (change),
+      .done_valid_o     (done_valid),
+      .done_line_o      (done_line),
+      .done_write_o     (done_write),
+      .done_write_op_o  (done_write_op),
+      .idle_o           (exec_idle)
+  );
+
+  // Result and change queues, space reserved at acceptance
+  for (genvar port = 0; port < MapPorts; port++) begin : g_results
+    aqf_fifo #(
+        .T    (map_rsp_t),
+        .Depth(ResultDepth)
+    ) u_result (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (result_valid && (result_port == PortWidth'(port))),
+        .in_ready_o (result_push_ready[port]),
+        .in_data_i  (result),
+        .out_valid_o(rsp_valid_o[port]),
+        .out_ready_i(rsp_ready_i[port]),
+        .out_data_o (rsp_o[port]),
+        .count_o    ()
+    );
+
+    `AQF_ASSERT_NEVER_FULL_PUSH(result_push, result_valid && (result_port == PortWidth'(port)),
+                                !result_push_ready[port], clk_i, rst_ni)
+  end
+
+  aqf_fifo #(
+      .T    (map_change_t),
+      .Depth(ChangeDepth)
+  ) u_change (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (change_push),
+      .in_ready_o (change_push_ready),
+      .in_data_i  (change),
+      .out_valid_o(change_valid_o),
+      .out_ready_i(change_ready_i),
+      .out_data_o (change_o),
+      .count_o    (change_count)
+  );
+
+  // Buffer answers: copy reads to the copy engine, the rest to exec
+  assign copy_rsp_valid  = buf_rsp_valid_i && buf_rsp_i.ctx[BufCtxCopy] && init_done_q;
+  assign exec_rsp_valid  = buf_rsp_valid_i && !buf_rsp_i.ctx[BufCtxCopy] && init_done_q;
+  assign buf_rsp_ready_o = init_done_q && (buf_rsp_i.ctx[BufCtxCopy] || exec_rsp_ready);
+
+  // Directory
+  aqf_mapc_dir u_dir (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sweep_start_i    (sweep_start),
+      .sweep_busy_o     (sweep_busy),
+      .wb_write_valid_i (wb_dir_write_valid),
+      .wb_write_ready_o (wb_dir_write_ready),
+      .wb_write_page_i  (wb_dir_write_page),
+      .wb_write_entry_i (wb_dir_write_entry),
+      .miss_read_valid_i(miss_dir_valid),
+      .miss_read_ready_o(miss_dir_ready),
+      .miss_read_page_i (miss_dir_page),
+      .wb_read_valid_i  (wb_dir_read_valid),
+      .wb_read_ready_o  (wb_dir_read_ready),
+      .wb_read_page_i   (wb_dir_read_page),
+      .read_data_o      (dir_read_data),
+      .dir_req_valid_i  (dir_req_valid_i && init_done_q),
+      .dir_req_ready_o  (dir_req_ready_o),
+      .dir_req_i        (dir_req_i),
+      .dir_rsp_valid_o  (dir_rsp_valid_o),
+      .dir_rsp_ready_i  (dir_rsp_ready_i),
+      .dir_rsp_o        (dir_rsp_o)
+  );
+
+  // Owned handles, loads take precedence over write-back
+  aqf_fifo #(
+      .T    (handle_t),
+      .Depth(2)
+  ) u_pool (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (own_valid_i && init_done_q),
+      .in_ready_o (pool_push_ready),
+      .in_data_i  (own_handle_i),
+      .out_valid_o(pool_valid),
+      .out_ready_i(miss_handle_take || wb_handle_take),
+      .out_data_o (pool_handle),
+      .count_o    ()
+  );
+
+  assign own_ready_o = init_done_q && pool_push_ready;
+
+  // Segment loads
+  aqf_mapc_miss u_miss (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .miss_valid_i    (miss_valid),
+      .miss_ready_o    (miss_ready),
+      .miss_i          (miss),
+      .dir_read_valid_o(miss_dir_valid),
+      .dir_read_ready_i(miss_dir_ready),
+      .dir_read_page_o (miss_dir_page),
+      .dir_read_data_i (dir_read_data),
+      .handle_valid_i  (pool_valid),
+      .handle_want_o   (miss_handle_want),
+      .handle_take_o   (miss_handle_take),
+      .handle_i        (pool_handle),
+      .die_req_valid_o (die_in_valid[0]),
+      .die_req_ready_i (die_in_ready[0]),
+      .die_req_o       (die_in[0]),
+      .copy_valid_o    (miss_copy_valid),
+      .copy_ready_i    (miss_copy_ready),
+      .copy_o          (miss_copy),
+      .load_start_o    (load_start),
+      .load_line_o     (load_line),
+      .load_handle_o   (load_handle),
+      .idle_o          (miss_idle)
+  );
+
+  // Copies and unmapped fills
+  aqf_mapc_copy u_copy (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .miss_job_valid_i(miss_copy_valid),
+      .miss_job_ready_o(miss_copy_ready),
+      .miss_job_i      (miss_copy),
+      .wb_job_valid_i  (wb_copy_valid),
+      .wb_job_ready_o  (wb_copy_ready),
+      .wb_job_i        (wb_copy),
+      .cmd_valid_o     (copy_cmd_valid),
+      .cmd_ready_i     (copy_cmd_ready),
+      .cmd_o           (copy_cmd),
+      .rsp_valid_i     (copy_rsp_valid),
+      .rsp_data_i      (buf_rsp_i.data),
+      .writes_out_i    (copy_writes_q == '0),
+      .done_valid_o    (copy_done_valid),
+      .done_o          (copy_done),
+      .idle_o          (copy_idle)
+  );
+
+  // Write-back batcher
+  aqf_mapc_wb u_wb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .candidate_valid_i (candidate_valid),
+      .candidate_page_i  (candidate_page),
+      .enable_i          (wb_enable),
+      .busy_o            (wb_busy),
+      .page_o            (wb_page),
+      .probe_valid_o     (probe_valid),
+      .probe_ready_i     (probe_ready),
+      .probe_o           (probe),
+      .probe_rsp_valid_i (probe_rsp_valid),
+      .probe_rsp_i       (probe_rsp),
+      .dir_read_valid_o  (wb_dir_read_valid),
+      .dir_read_ready_i  (wb_dir_read_ready),
+      .dir_read_page_o   (wb_dir_read_page),
+      .dir_read_data_i   (dir_read_data),
+      .dir_write_valid_o (wb_dir_write_valid),
+      .dir_write_ready_i (wb_dir_write_ready),
+      .dir_write_page_o  (wb_dir_write_page),
+      .dir_write_entry_o (wb_dir_write_entry),
+      .handle_valid_i    (pool_valid && !miss_handle_want),
+      .handle_take_o     (wb_handle_take),
+      .handle_i          (pool_handle),
+      .copy_valid_o      (wb_copy_valid),
+      .copy_ready_i      (wb_copy_ready),
+      .copy_o            (wb_copy),
+      .die_req_valid_o   (die_in_valid[1]),
+      .die_req_ready_i   (die_in_ready[1]),
+      .die_req_o         (die_in[1]),
+      .done_valid_i      (wb_done_valid),
+      .done_context_i    (wb_done_context),
+      .done_index_i      (wb_done_index),
+      .map_unit_valid_o  (map_unit_valid_o),
+      .map_unit_ready_i  (map_unit_ready_i),
+      .map_unit_o        (map_unit_o),
+      .map_placed_valid_i(map_placed_valid_i && init_done_q),
+      .map_placed_i      (map_placed_i),
+      .map_passed_valid_i(map_passed_valid_i && init_done_q),
+      .map_passed_i      (map_passed_i),
+      .unpin_valid_o     (unpin_valid),
+      .unpin_line_o      (unpin_line),
+      .unpin_hit_o       (unpin_hit)
+  );
+
+  // Die requests and completions. A completion waits a cycle when a copy
+  // finishes, because both report on the same fill and done ports.
+  aqf_rr_arb #(
+      .T     (die_req_t),
+      .Inputs(DieSources)
+  ) u_die_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (die_in_valid),
+      .in_ready_o (die_in_ready),
+      .in_data_i  (die_in),
+      .out_valid_o(die_req_valid_o),
+      .out_ready_i(die_req_ready_i),
+      .out_data_o (die_req_o),
+      .out_index_o()
+  );
+
+  assign die_cpl_ready_o = init_done_q && !copy_done_valid;
+  assign die_cpl_fire    = die_cpl_valid_i && die_cpl_ready_o;
+
+  always_comb begin
+    fill_valid      = 1'b0;
+    fill_line       = die_cpl_i.ctx[LineWidth-1:0];
+    wb_done_valid   = 1'b0;
+    wb_done_context = die_cpl_i.ctx[WbContextWidth+1:2];
+    wb_done_index   = die_cpl_i.ctx[1:0];
+    if (copy_done_valid) begin
+      fill_valid      = (copy_done.target == CopyToLine);
+      fill_line       = copy_done.line;
+      wb_done_valid   = (copy_done.target == CopyToContext);
+      wb_done_context = copy_done.wb_context;
+      wb_done_index   = copy_done.index;
+    end else if (die_cpl_fire) begin
+      fill_valid    = (die_cpl_i.ctx[DieCtxKind] == DieCtxMiss);
+      wb_done_valid = (die_cpl_i.ctx[DieCtxKind] == DieCtxWb);
+    end
+  end
+
+  // Handle releases of evicted lines
+  always_comb begin
+    release_cmd     = '0;
+    release_cmd.op  = BufRelease;
+    release_cmd.ctx = {BufOwnerMap, (BufCtxWidth - 2)'(0)};
+  end
+
+  handle_t release_out_handle;
+
+  aqf_fifo #(
+      .T    (handle_t),
+      .Depth(4)
+  ) u_release (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (release_valid),
+      .in_ready_o (release_ready),
+      .in_data_i  (release_handle),
+      .out_valid_o(release_out_valid),
+      .out_ready_i(release_out_ready),
+      .out_data_o (release_out_handle),
+      .count_o    ()
+  );
+
+  // Buffer commands. Entry writes go first, so that a read or release
+  // issued after a write was decided never passes it.
+  always_comb begin
+    buf_in_valid                    = '0;
+    buf_in_valid[BufSourceRead]     = exec_read_valid;
+    buf_in_valid[BufSourceCopy]     = copy_cmd_valid;
+    buf_in_valid[BufSourceRelease]  = release_out_valid;
+    buf_in[BufSourceRead]           = exec_read;
+    buf_in[BufSourceCopy]           = copy_cmd;
+    buf_in[BufSourceRelease]        = release_cmd;
+    buf_in[BufSourceRelease].handle = release_out_handle;
+  end
+
+  aqf_rr_arb #(
+      .T     (buf_cmd_t),
+      .Inputs(BufSources)
+  ) u_buf_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (buf_in_valid),
+      .in_ready_o (buf_in_ready),
+      .in_data_i  (buf_in),
+      .out_valid_o(buf_arb_valid),
+      .out_ready_i(buf_arb_ready),
+      .out_data_o (buf_arb_out),
+      .out_index_o()
+  );
+
+  assign exec_write_ready  = buf_out_push_ready;
+  assign buf_arb_ready     = buf_out_push_ready && !exec_write_valid;
+  assign exec_read_ready   = buf_in_ready[BufSourceRead];
+  assign copy_cmd_ready    = buf_in_ready[BufSourceCopy];
+  assign release_out_ready = buf_in_ready[BufSourceRelease];
+  assign buf_push_valid    = exec_write_valid || buf_arb_valid;
+  assign buf_push          = exec_write_valid ? exec_write : buf_arb_out;
+
+  aqf_fifo #(
+      .T    (buf_cmd_t),
+      .Depth(2)
+  ) u_buf_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (buf_push_valid),
+      .in_ready_o (buf_out_push_ready),
+      .in_data_i  (buf_push),
+      .out_valid_o(buf_cmd_valid_o),
+      .out_ready_i(buf_cmd_ready_i),
+      .out_data_o (buf_cmd_o),
+      .count_o    ()
+  );
+
+  // Copy writes still between the arbiter and the buffer command port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_writes_q <= '0;
+    end else begin
+      copy_writes_q <= copy_writes_q +
+          2'(buf_push_valid && buf_out_push_ready && buf_push.ctx[BufCtxCopyWrite]) -
+          2'(buf_cmd_valid_o && buf_cmd_ready_i && buf_cmd_o.ctx[BufCtxCopyWrite]);
+    end
+  end
+
+  assign quiesce_done_o = init_done_q && !dirty_any && (wb_busy == '0) && !ld_active_q;
+
+  // The map base address is a /D setting
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i;
+
+  // Interfaces and invariants
+  `AQF_ASSERT_HANDSHAKE(change_out, change_valid_o, change_ready_i, change_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(buf_cmd_out, buf_cmd_valid_o, buf_cmd_ready_i, buf_cmd_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(die_req_out, die_req_valid_o, die_req_ready_i, die_req_o, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(change_push_full, change_push, !change_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT(inflight_bound, inflight_q <= InflightWidth'(Inflight), clk_i, rst_ni)
+  `AQF_ASSERT(
+      map_rsp_owner,
+      !buf_rsp_valid_i || !init_done_q || (buf_rsp_i.ctx[BufCtxWidth-1:BufCtxWidth-2] == BufOwnerMap),
+      clk_i, rst_ni)
+  `AQF_ASSERT(no_copy_cpl_clash, !(copy_done_valid && die_cpl_fire), clk_i, rst_ni)
+  `AQF_ASSERT(closed_before_init, init_done_q || (req_ready_o == '0), clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(req_ready_known, req_ready_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(buf_cmd_valid_known, buf_cmd_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(die_req_valid_known, die_req_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(map_unit_valid_known, map_unit_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(quiesce_done_known, quiesce_done_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,551 @@
+// Segment cache of the map engine /C. The tag stage decides every operation
+// in one cycle against the line state flops: it proceeds to the buffer read,
+// parks behind a load in the way queue, or parks in the no-way queue when its
+// set has no line to give. Lines in a write-back are pinned, and a write that
+// lands on a pinned line sets its generation bit so that it stays dirty.
+
+`include "aqf_assert.svh"
+
+module aqf_mapc_cache
+  import aqf_pkg::*;
+  import aqf_mapc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Tag stage input, one operation a cycle
+    input logic      op_valid_i,
+    input cache_op_t op_i,
+
+    // Park queue heads offered for replay
+    output logic      way_head_valid_o,
+    output cache_op_t way_head_o,
+    output logic      noway_head_valid_o,
+    output cache_op_t noway_head_o,
+
+    // Operations that proceed to the buffer read
+    output logic     exec_valid_o,
+    output exec_op_t exec_o,
+    output logic     load_dirty_done_o,
+
+    // Segment loads and handle releases
+    output logic    miss_valid_o,
+    input  logic    miss_ready_i,
+    output miss_t   miss_o,
+    output logic    release_valid_o,
+    input  logic    release_ready_i,
+    output handle_t release_handle_o,
+    input  logic    load_start_i,
+    input  line_t   load_line_i,
+    input  handle_t load_handle_i,
+    input  logic    fill_valid_i,
+    input  line_t   fill_line_i,
+
+    // Results applied
+    input logic  done_valid_i,
+    input line_t done_line_i,
+    input logic  done_write_i,
+
+    // Write-back batcher
+    output logic                        probe_valid_o,
+    output probe_rsp_t                  probe_o,
+    input  logic                        unpin_valid_i,
+    input  line_t      [           3:0] unpin_line_i,
+    input  logic       [           3:0] unpin_hit_i,
+    input  logic       [WbContexts-1:0] wb_busy_i,
+    input  tpage_t                      wb_page_i        [WbContexts],
+    input  logic                        wb_enable_i,
+    input  logic                        quiesce_i,
+    output logic                        candidate_valid_o,
+    output tpage_t                      candidate_page_o,
+    output logic                        dirty_any_o,
+
+    // Invalidate
+    input  logic inval_walk_i,
+    output logic inval_done_o,
+    output logic idle_o
+);
+
+  typedef enum logic [1:0] {
+    LineFree    = 2'd0,
+    LineLoading = 2'd1,
+    LineReady   = 2'd2
+  } line_state_e;
+
+  localparam int unsigned DirtyHigh = Lines / 2;
+  localparam int unsigned LineCountWidth = $clog2(Lines + 1);
+
+  // Line state
+  line_state_e                      state_q      [Lines];
+  seg_tag_t                         tag_q        [Lines];
+  handle_t                          handle_q     [Lines];
+  logic        [         Lines-1:0] dirty_q;
+  logic        [         Lines-1:0] pinned_q;
+  logic        [         Lines-1:0] changed_q;
+  logic        [ParkCountWidth-1:0] parked_q     [Lines];
+  logic        [ InflightWidth-1:0] active_q     [Lines];
+  logic        [ParkCountWidth-1:0] noway_count_q[ Sets];
+  logic        [      WayWidth-1:0] victim_ptr_q [ Sets];
+
+  // Invalidate walk
+  line_t                            walk_line_q;
+  logic                             walk_done_q;
+  logic                             walk_release;
+  logic                             walk_step;
+
+  // Tag stage register
+  logic                             t_valid_q;
+  cache_op_t                        t_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_valid_q <= 1'b0;
+      t_q       <= '0;
+    end else begin
+      t_valid_q <= op_valid_i;
+      if (op_valid_i) begin
+        t_q <= op_i;
+      end
+    end
+  end
+
+  // Line lookup in the operation's set
+  function automatic segment_t lpn_segment(lpn_t lpn);
+    return lpn[LpnWidth-1:EntryWidth];
+  endfunction
+
+  function automatic line_t line_of(set_t set, logic [WayWidth-1:0] way);
+    return line_t'({set, way});
+  endfunction
+
+  segment_t                t_segment;
+  set_t                    t_set;
+  seg_tag_t                t_tag;
+  logic     [    Ways-1:0] t_hit_ways;
+  logic                    t_hit;
+  line_t                   t_hit_line;
+  logic                    t_hit_ready;
+  logic     [    Ways-1:0] t_free_ways;
+  logic     [    Ways-1:0] t_spare_ways;
+  logic                    t_victim_found;
+  logic     [WayWidth-1:0] t_victim_way;
+  line_t                   t_victim_line;
+  logic                    t_alloc_ok;
+
+  assign t_segment = lpn_segment(t_q.lpn);
+  assign t_set     = t_segment[SetWidth-1:0];
+  assign t_tag     = t_segment[SegmentWidth-1:SetWidth];
+
+  always_comb begin
+    t_hit_ways   = '0;
+    t_free_ways  = '0;
+    t_spare_ways = '0;
+    t_hit_line   = line_of(t_set, '0);
+    for (int unsigned way = 0; way < Ways; way++) begin
+      line_t line;
+      line = line_of(t_set, WayWidth'(way));
+      t_hit_ways[way] = (state_q[line] != LineFree) && (tag_q[line] == t_tag);
+      t_free_ways[way] = (state_q[line] == LineFree);
+      t_spare_ways[way] = (state_q[line] == LineReady) && !dirty_q[line] && !pinned_q[line] &&
+                          (parked_q[line] == '0) && (active_q[line] == '0);
+      if (t_hit_ways[way]) begin
+        t_hit_line = line;
+      end
+    end
+  end
+
+  assign t_hit       = |t_hit_ways;
+  assign t_hit_ready = (state_q[t_hit_line] == LineReady) && (parked_q[t_hit_line] == '0);
+
+  // Victim: a free line first, else a clean idle line from the set pointer on
+  always_comb begin
+    t_victim_found = 1'b0;
+    t_victim_way   = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (!t_victim_found && t_free_ways[way]) begin
+        t_victim_found = 1'b1;
+        t_victim_way   = WayWidth'(way);
+      end
+    end
+    for (int unsigned offset = 0; offset < Ways; offset++) begin
+      logic [WayWidth-1:0] way;
+      way = WayWidth'(int'(victim_ptr_q[t_set]) + offset);
+      if (!t_victim_found && t_spare_ways[way]) begin
+        t_victim_found = 1'b1;
+        t_victim_way   = way;
+      end
+    end
+  end
+
+  assign t_victim_line = line_of(t_set, t_victim_way);
+  assign t_alloc_ok = t_victim_found && miss_ready_i &&
+                      (t_free_ways[t_victim_way] || release_ready_i);
+
+  // Decision
+  logic  t_proceed;
+  logic  t_park_way;
+  logic  t_park_noway;
+  logic  t_alloc;
+  logic  t_pop_way;
+  logic  t_pop_noway;
+  logic  t_probe_pin;
+  line_t t_line;
+
+  always_comb begin
+    t_proceed    = 1'b0;
+    t_park_way   = 1'b0;
+    t_park_noway = 1'b0;
+    t_alloc      = 1'b0;
+    t_pop_way    = 1'b0;
+    t_pop_noway  = 1'b0;
+    t_probe_pin  = 1'b0;
+    t_line       = t_hit_line;
+    if (t_valid_q) begin
+      unique case (t_q.src)
+        SrcWayQueue: begin
+          t_line    = t_q.line;
+          t_proceed = 1'b1;
+          t_pop_way = 1'b1;
+        end
+        SrcNoWay: begin
+          if (t_hit) begin
+            t_pop_noway = 1'b1;
+            t_proceed   = t_hit_ready;
+            t_park_way  = !t_hit_ready;
+          end else if (t_alloc_ok) begin
+            t_pop_noway = 1'b1;
+            t_alloc     = 1'b1;
+            t_park_way  = 1'b1;
+            t_line      = t_victim_line;
+          end
+        end
+        SrcProbe: begin
+          t_probe_pin = t_hit && (state_q[t_hit_line] == LineReady);
+        end
+        default: begin
+          if (noway_count_q[t_set] != '0) begin
+            t_park_noway = 1'b1;
+          end else if (t_hit) begin
+            t_proceed  = t_hit_ready;
+            t_park_way = !t_hit_ready;
+          end else if (t_alloc_ok) begin
+            t_alloc    = 1'b1;
+            t_park_way = 1'b1;
+            t_line     = t_victim_line;
+          end else begin
+            t_park_noway = 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Park queues
+  logic      way_push_ready;
+  logic      noway_push_ready;
+  logic      way_out_valid;
+  logic      noway_out_valid;
+  cache_op_t way_out;
+  cache_op_t noway_out;
+  cache_op_t park_op;
+
+  always_comb begin
+    park_op      = t_q;
+    park_op.line = t_line;
+  end
+
+  aqf_fifo #(
+      .T    (cache_op_t),
+      .Depth(ParkDepth)
+  ) u_way_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (t_park_way),
+      .in_ready_o (way_push_ready),
+      .in_data_i  (park_op),
+      .out_valid_o(way_out_valid),
+      .out_ready_i(t_pop_way),
+      .out_data_o (way_out),
+      .count_o    ()
+  );
+
+  aqf_fifo #(
+      .T    (cache_op_t),
+      .Depth(ParkDepth)
+  ) u_noway_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (t_park_noway),
+      .in_ready_o (noway_push_ready),
+      .in_data_i  (park_op),
+      .out_valid_o(noway_out_valid),
+      .out_ready_i(t_pop_noway),
+      .out_data_o (noway_out),
+      .count_o    ()
+  );
+
+  // Replay offers. A head already in the tag stage is not offered again.
+  segment_t head_segment;
+  set_t     head_set;
+  seg_tag_t head_tag;
+  logic     head_hit;
+  logic     head_spare;
+  logic     head_blocked;
+
+  always_comb begin
+    head_segment = lpn_segment(noway_out.lpn);
+    head_set     = head_segment[SetWidth-1:0];
+    head_tag     = head_segment[SegmentWidth-1:SetWidth];
+    head_hit     = 1'b0;
+    head_spare   = 1'b0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      line_t line;
+      line = line_of(head_set, WayWidth'(way));
+      if ((state_q[line] != LineFree) && (tag_q[line] == head_tag)) begin
+        head_hit = 1'b1;
+      end
+      if ((state_q[line] == LineFree) ||
+          ((state_q[line] == LineReady) && !dirty_q[line] && !pinned_q[line] &&
+           (parked_q[line] == '0) && (active_q[line] == '0))) begin
+        head_spare = 1'b1;
+      end
+    end
+  end
+
+  assign head_blocked = noway_out_valid && !head_hit && !head_spare;
+
+  assign way_head_valid_o = way_out_valid && (state_q[way_out.line] == LineReady) &&
+                            !(t_valid_q && (t_q.src == SrcWayQueue));
+  assign way_head_o = way_out;
+  assign noway_head_valid_o = noway_out_valid && (head_hit || (head_spare && miss_ready_i)) &&
+                              !(t_valid_q && (t_q.src == SrcNoWay));
+  assign noway_head_o = noway_out;
+
+  // Outputs of the decision
+  always_comb begin
+    exec_o           = '0;
+    exec_o.port      = t_q.port;
+    exec_o.op        = t_q.op;
+    exec_o.lpn       = t_q.lpn;
+    exec_o.new_entry = t_q.new_entry;
+    exec_o.expected  = t_q.expected;
+    exec_o.ctx       = t_q.ctx;
+    exec_o.line      = t_line;
+    exec_o.handle    = handle_q[t_line];
+  end
+
+  assign exec_valid_o       = t_proceed && !t_q.internal;
+  assign load_dirty_done_o  = t_proceed && t_q.internal;
+
+  assign miss_valid_o       = t_alloc;
+  assign miss_o.line        = t_victim_line;
+  assign miss_o.segment     = t_segment;
+  assign miss_o.host        = !t_q.internal && (t_q.port == PortWidth'(MapPortHostRead));
+  assign release_valid_o    = (t_alloc && (state_q[t_victim_line] == LineReady)) || walk_release;
+  assign release_handle_o   = inval_walk_i ? handle_q[walk_line_q] : handle_q[t_victim_line];
+
+  assign probe_valid_o      = t_valid_q && (t_q.src == SrcProbe);
+  assign probe_o.wb_context = t_q.wb_context;
+  assign probe_o.index      = t_segment[1:0];
+  assign probe_o.hit        = t_probe_pin;
+  assign probe_o.line       = t_hit_line;
+  assign probe_o.handle     = handle_q[t_hit_line];
+
+  // Invalidate walk releases every loaded line's handle
+  assign walk_release       = inval_walk_i && !walk_done_q && (state_q[walk_line_q] == LineReady);
+  assign walk_step          = inval_walk_i && !walk_done_q && (!walk_release || release_ready_i);
+  assign inval_done_o       = walk_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_line_q <= '0;
+      walk_done_q <= 1'b0;
+    end else if (!inval_walk_i) begin
+      walk_line_q <= '0;
+      walk_done_q <= 1'b0;
+    end else if (walk_step) begin
+      walk_line_q <= walk_line_q + 1'b1;
+      walk_done_q <= (walk_line_q == line_t'(Lines - 1));
+    end
+  end
+
+  // Line state updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned line = 0; line < Lines; line++) begin
+        state_q[line]  <= LineFree;
+        tag_q[line]    <= '0;
+        handle_q[line] <= '0;
+        parked_q[line] <= '0;
+        active_q[line] <= '0;
+      end
+      dirty_q   <= '0;
+      pinned_q  <= '0;
+      changed_q <= '0;
+      for (int unsigned set = 0; set < Sets; set++) begin
+        noway_count_q[set] <= '0;
+        victim_ptr_q[set]  <= '0;
+      end
+    end else begin
+      // Loads and the invalidate walk
+      if (load_start_i) begin
+        handle_q[load_line_i] <= load_handle_i;
+      end
+      if (fill_valid_i) begin
+        state_q[fill_line_i] <= LineReady;
+      end
+      if (walk_step) begin
+        state_q[walk_line_q]   <= LineFree;
+        dirty_q[walk_line_q]   <= 1'b0;
+        pinned_q[walk_line_q]  <= 1'b0;
+        changed_q[walk_line_q] <= 1'b0;
+      end
+
+      // Tag stage
+      if (t_alloc) begin
+        state_q[t_victim_line]   <= LineLoading;
+        tag_q[t_victim_line]     <= t_tag;
+        dirty_q[t_victim_line]   <= 1'b0;
+        changed_q[t_victim_line] <= 1'b0;
+        victim_ptr_q[t_set]      <= t_victim_way + 1'b1;
+      end
+      if (t_park_way) begin
+        parked_q[t_line] <= parked_q[t_line] + 1'b1;
+      end
+      if (t_pop_way) begin
+        parked_q[t_line] <= parked_q[t_line] - 1'b1;
+      end
+      if (t_park_noway) begin
+        noway_count_q[t_set] <= noway_count_q[t_set] + 1'b1;
+      end
+      if (t_pop_noway) begin
+        noway_count_q[t_set] <= noway_count_q[t_set] - 1'b1;
+      end
+      if (t_probe_pin) begin
+        pinned_q[t_hit_line]  <= 1'b1;
+        changed_q[t_hit_line] <= 1'b0;
+      end
+
+      // Write-back end: what changed after the copy stays dirty
+      if (unpin_valid_i) begin
+        for (int unsigned index = 0; index < 4; index++) begin
+          if (unpin_hit_i[index]) begin
+            pinned_q[unpin_line_i[index]] <= 1'b0;
+            dirty_q[unpin_line_i[index]]  <= changed_q[unpin_line_i[index]];
+          end
+        end
+      end
+
+      // Writes mark their line dirty last, so they win over the unpin
+      if (t_proceed && t_q.internal) begin
+        dirty_q[t_line] <= 1'b1;
+        if (pinned_q[t_line]) begin
+          changed_q[t_line] <= 1'b1;
+        end
+      end
+      if (done_valid_i && done_write_i) begin
+        dirty_q[done_line_i] <= 1'b1;
+        if (pinned_q[done_line_i]) begin
+          changed_q[done_line_i] <= 1'b1;
+        end
+      end
+
+      // Operations between the tag stage and their result
+      for (int unsigned line = 0; line < Lines; line++) begin
+        active_q[line] <= active_q[line] +
+            InflightWidth'(exec_valid_o && (t_line == line_t'(line))) -
+            InflightWidth'(done_valid_i && (done_line_i == line_t'(line)));
+      end
+    end
+  end
+
+  // Write-back candidate: a dirty line whose page has no write-back in flight.
+  // A set that blocks the no-way queue goes first.
+  logic  [         Lines-1:0] eligible;
+  logic  [         Lines-1:0] preferred;
+  logic                       pick_found;
+  line_t                      pick_line;
+  logic                       trigger;
+  logic  [LineCountWidth-1:0] dirty_count;
+  logic  [LineCountWidth-1:0] dirty_count_q;
+
+  function automatic tpage_t line_page(line_t line);
+    segment_t segment;
+    segment = {tag_q[line], line[LineWidth-1:WayWidth]};
+    return segment[SegmentWidth-1:2];
+  endfunction
+
+  always_comb begin
+    for (int unsigned line = 0; line < Lines; line++) begin
+      logic busy;
+      busy = 1'b0;
+      for (int unsigned context_index = 0; context_index < WbContexts; context_index++) begin
+        if (wb_busy_i[context_index] && (wb_page_i[context_index] == line_page(
+                line_t'(line)
+            ))) begin
+          busy = 1'b1;
+        end
+      end
+      eligible[line]  = (state_q[line] == LineReady) && dirty_q[line] && !pinned_q[line] && !busy;
+      preferred[line] = eligible[line] && (line_t'(line) >> WayWidth == line_t'(head_set));
+    end
+  end
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_line  = '0;
+    for (int unsigned line = 0; line < Lines; line++) begin
+      if (!pick_found && head_blocked && preferred[line]) begin
+        pick_found = 1'b1;
+        pick_line  = line_t'(line);
+      end
+    end
+    for (int unsigned line = 0; line < Lines; line++) begin
+      if (!pick_found && eligible[line]) begin
+        pick_found = 1'b1;
+        pick_line  = line_t'(line);
+      end
+    end
+  end
+
+  always_comb begin
+    dirty_count = '0;
+    for (int unsigned line = 0; line < Lines; line++) begin
+      dirty_count = dirty_count + LineCountWidth'(dirty_q[line]);
+    end
+  end
+
+  assign trigger = quiesce_i || head_blocked || (dirty_count_q >= LineCountWidth'(DirtyHigh));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_valid_o <= 1'b0;
+      candidate_page_o  <= '0;
+      dirty_count_q     <= '0;
+    end else begin
+      candidate_valid_o <= wb_enable_i && trigger && pick_found;
+      candidate_page_o  <= line_page(pick_line);
+      dirty_count_q     <= dirty_count;
+    end
+  end
+
+  assign dirty_any_o = |dirty_q;
+  assign idle_o = !t_valid_q && !way_out_valid && !noway_out_valid;
+
+  // Invariants
+  `AQF_ASSERT_NEVER_FULL_PUSH(way_queue_push, t_park_way, !way_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(noway_queue_push, t_park_noway, !noway_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT(proceed_on_ready_line, !t_proceed || (state_q[t_line] == LineReady), clk_i, rst_ni)
+  `AQF_ASSERT(fill_on_loading_line, !fill_valid_i || (state_q[fill_line_i] == LineLoading), clk_i,
+              rst_ni)
+  `AQF_ASSERT(miss_pushed_when_ready, !miss_valid_o || miss_ready_i, clk_i, rst_ni)
+  `AQF_ASSERT(release_pushed_when_ready,
+              !t_alloc || release_ready_i || (state_q[t_victim_line] == LineFree), clk_i, rst_ni)
+  `AQF_ASSERT(load_start_on_loading_line, !load_start_i || (state_q[load_line_i] == LineLoading),
+              clk_i, rst_ni)
+  `AQF_ASSERT(no_walk_under_traffic, !(inval_walk_i && t_valid_q), clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(exec_valid_known, exec_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_INIT(cache_sets_pow2, (Sets >= 2) && ((Sets & (Sets - 1)) == 0))
+  `AQF_ASSERT_INIT(cache_ways_pow2, (Ways >= 2) && ((Ways & (Ways - 1)) == 0))
+
+endmodule

@@ -1,0 +1,143 @@
+// Map engine /C internal types
+
+package aqf_mapc_pkg;
+
+  import aqf_pkg::*;
+
+  // Segment cache geometry
+  localparam int unsigned Sets = SegmentSets;
+  localparam int unsigned Ways = SegmentWays;
+  localparam int unsigned Lines = Sets * Ways;
+  localparam int unsigned SetWidth = index_width(Sets);
+  localparam int unsigned WayWidth = index_width(Ways);
+  localparam int unsigned LineWidth = index_width(Lines);
+
+  // LPN fields
+  localparam int unsigned EntryWidth = $clog2(EntriesPerHandle);
+  localparam int unsigned WordEntries = BufDataWidth / MapEntryWidth;
+  localparam int unsigned WordEntryWidth = $clog2(WordEntries);
+  localparam int unsigned SegmentWords = EntriesPerHandle / WordEntries;
+  localparam int unsigned SegmentWordWidth = $clog2(SegmentWords);
+  localparam int unsigned SegmentWidth = LpnWidth - EntryWidth;
+  localparam int unsigned TpageWidth = SegmentWidth - 2;
+  localparam int unsigned SegTagWidth = SegmentWidth - SetWidth;
+  localparam int unsigned DirDepth = 1 << TpageWidth;
+
+  typedef logic [SegmentWidth-1:0] segment_t;
+  typedef logic [TpageWidth-1:0] tpage_t;
+  typedef logic [SegTagWidth-1:0] seg_tag_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [LineWidth-1:0] line_t;
+  typedef logic [SegmentWordWidth-1:0] seg_word_t;
+
+  // Operations in flight and queue sizes
+  localparam int unsigned Inflight = 16;
+  localparam int unsigned InflightWidth = $clog2(Inflight + 1);
+  localparam int unsigned ResultDepth = 4;
+  localparam int unsigned ResultCountWidth = $clog2(ResultDepth + 1);
+  localparam int unsigned ChangeDepth = 8;
+  localparam int unsigned ChangeCountWidth = $clog2(ChangeDepth + 1);
+  localparam int unsigned LoadDirtyOps = 4;
+  localparam int unsigned ParkDepth = Inflight + LoadDirtyOps;
+  localparam int unsigned ParkCountWidth = $clog2(ParkDepth + 1);
+  localparam int unsigned ForwardDepth = 32;
+  localparam int unsigned MissDepth = 8;
+  localparam int unsigned WbContexts = 2;
+  localparam int unsigned WbContextWidth = index_width(WbContexts);
+  localparam int unsigned CopyReadsAhead = 4;
+  localparam int unsigned PortWidth = $clog2(MapPorts);
+
+  // Operation sources into the tag stage
+  typedef enum logic [2:0] {
+    SrcPort      = 3'd0,
+    SrcWayQueue  = 3'd1,
+    SrcNoWay     = 3'd2,
+    SrcProbe     = 3'd3,
+    SrcLoadDirty = 3'd4
+  } op_src_e;
+
+  // Operation as it passes the tag stage and the park queues. A load-dirty
+  // operation has no port and no result.
+  typedef struct packed {
+    op_src_e                   src;
+    logic                      internal;
+    logic [PortWidth-1:0]      port;
+    map_op_e                   op;
+    lpn_t                      lpn;
+    map_entry_t                new_entry;
+    map_entry_t                expected;
+    map_ctx_t                  ctx;
+    line_t                     line;
+    logic [WbContextWidth-1:0] wb_context;
+  } cache_op_t;
+
+  // Operation waiting for its buffer read
+  typedef struct packed {
+    logic [PortWidth-1:0] port;
+    map_op_e              op;
+    lpn_t                 lpn;
+    map_entry_t           new_entry;
+    map_entry_t           expected;
+    map_ctx_t             ctx;
+    line_t                line;
+    handle_t              handle;
+  } exec_op_t;
+
+  // Segment load request from the tag stage
+  typedef struct packed {
+    line_t    line;
+    segment_t segment;
+    logic     host;
+  } miss_t;
+
+  // Probe answer to the write-back batcher
+  typedef struct packed {
+    logic [WbContextWidth-1:0] wb_context;
+    logic [1:0]                index;
+    logic                      hit;
+    line_t                     line;
+    handle_t                   handle;
+  } probe_rsp_t;
+
+  // Copy job: fill a handle with all ones or copy another handle into it
+  typedef enum logic [0:0] {
+    CopyToLine    = 1'b0,
+    CopyToContext = 1'b1
+  } copy_target_e;
+
+  typedef struct packed {
+    logic                      ones;
+    handle_t                   source;
+    handle_t                   dest;
+    copy_target_e              target;
+    line_t                     line;
+    logic [WbContextWidth-1:0] wb_context;
+    logic [1:0]                index;
+  } copy_job_t;
+
+  // Buffer context bits below the owner
+  localparam int unsigned BufCtxCopy = 0;
+  localparam int unsigned BufCtxCopyWrite = 1;
+
+  // Die request context: kind, then line or {context, segment index}
+  localparam logic DieCtxMiss = 1'b0;
+  localparam logic DieCtxWb = 1'b1;
+  localparam int unsigned DieCtxKind = DieCtxWidth - 1;
+
+  // Directory access from the registers
+  typedef struct packed {
+    logic       write;
+    tpage_t     index;
+    map_entry_t wdata;
+  } dir_req_t;
+
+  // Map stream unit to the allocator
+  typedef struct packed {
+    handle_t   handle;
+    host_lpn_t lpn;
+    seq_t      seq;
+  } map_unit_t;
+
+  localparam host_lpn_t MapPageMarker = 32'h8000_0000;
+
+endpackage
