@@ -559,6 +559,25 @@ package aqf_pkg;
     SbRetired = 3'd5
   } sb_state_e;
 
+  // Error log records
+  typedef enum logic [2:0] {
+    ErrNone            = 3'd0,
+    ErrProgramFail     = 3'd1,
+    ErrEraseFail       = 3'd2,
+    ErrGcLost          = 3'd3,
+    ErrSummaryLost     = 3'd4,
+    ErrHostUncorrectable = 3'd5
+  } err_kind_e;
+
+  typedef struct packed {
+    err_kind_e   kind;
+    die_t        die;
+    plane_mask_t planes;
+    superblock_t block;
+    page_t       page;
+    host_lpn_t   lpn;
+  } err_record_t;
+
   // Configuration from the registers
   typedef struct packed {
     logic [AxiAddrWidth-1:0] map_base;
