@@ -582,6 +582,31 @@ ignored.
      - RO
      - 0
      - Units placed by stream s (hot, cold, GC, map) at 0x090 + 4s
+   * - 0x0A0
+     - ``GC_STATUS``
+     - RO
+     - 0
+     - [0] GC is collecting
+   * - 0x0A4
+     - ``GC_VICTIM_VALID``
+     - RO
+     - 0
+     - Live units V of the current victim, latched when it is chosen
+   * - 0x0A8
+     - ``GC_VICTIM_UNITS``
+     - RO
+     - 0
+     - Good data units U of the current victim
+   * - 0x0AC
+     - ``GC_CREDIT_LO/HI``
+     - RO
+     - 0
+     - Credit balance of the pacing, signed, 64 bits at 0x0AC and 0x0B4
+   * - 0x0B0
+     - ``GC_LOST_UNITS``
+     - RO
+     - 0
+     - GC reads that were uncorrectable and swapped their entry to lost
    * - 0x0C0
      - ``TBL_CTRL``
      - RW

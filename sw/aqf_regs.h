@@ -62,6 +62,13 @@
 #define AQF_NAND_UNITS_LO         0x088u
 #define AQF_NAND_UNITS_HI         0x08Cu
 #define AQF_STREAM_UNITS(s)       (0x090u + 4u * (s))
+#define AQF_GC_STATUS             0x0A0u
+#define AQF_GC_STATUS_ACTIVE              (1u << 0)
+#define AQF_GC_VICTIM_VALID       0x0A4u
+#define AQF_GC_VICTIM_UNITS       0x0A8u
+#define AQF_GC_CREDIT_LO          0x0ACu
+#define AQF_GC_LOST_UNITS         0x0B0u
+#define AQF_GC_CREDIT_HI          0x0B4u
 #define AQF_STREAM_HOT            0u
 #define AQF_STREAM_COLD           1u
 #define AQF_STREAM_GC             2u
