@@ -237,11 +237,16 @@ handles.
 Write handles arrive in command acceptance order, and within a command in
 unit order. The block takes exactly ``length`` handles for each accepted
 write and none for other commands. It may accept a write command before all
-its handles have arrived.
+its handles have arrived, and a handle may be offered before its command is
+accepted, in which case it waits until that command has been accepted.
 
 Owned handles are free buffer handles the block takes for its own use
 (summaries, GC relocation, /C map segments). The buffer manager offers one on
-``buf_alloc_*`` whenever it has one.
+``buf_alloc_*`` whenever it has one. The block keeps a small stock of owned
+handles between uses, and it releases an owned handle only when it has
+finished with it, so owned handles are not all back at the end of a test.
+A reset abandons every handle the block holds; the buffer manager reclaims
+them when it resets the block.
 
 .. list-table::
    :header-rows: 1
@@ -365,7 +370,8 @@ The operations are:
 The block issues at most one read, program or erase at a time to a die, and
 waits for its completion before the next, except that it may issue reads to a
 die whose program or erase it has suspended. It suspends an operation at most
-4 times.
+4 times. It never sends a resume while a read it issued to the suspended die
+has not completed.
 
 .. list-table::
    :header-rows: 1
@@ -669,7 +675,7 @@ kept, so firmware can load them through ``TBL_*`` before formatting. The map
 region in DRAM must already hold unmapped entries.
 
 Quiesce. While ``CMD.QUIESCE`` is set the block writes back every dirty map
-line. ``STATUS.QUIESCED`` is 1 when no command is in flight, no program is
+line. The bit clears itself once the block reports quiesced. ``STATUS.QUIESCED`` is 1 when no command is in flight, no program is
 pending or partly filled and no map line is dirty. Firmware stops the host
 traffic and sends a flush first.
 
