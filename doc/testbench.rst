@@ -1,0 +1,367 @@
+Top-level testbench
+===================
+
+The top-level testbench puts ``aqf_ftl_d`` among behavioral models of the
+devices around it: a host driver, a buffer manager, one NAND sequencer with
+its dies per flash channel, an AXI4 DRAM slave and an APB driver. It is plain
+SystemVerilog (modules, classes, queues and tasks) and runs in Verilator
+with assertions on. Everything it knows about the block comes from the
+interface specification, except one probe described at the end.
+
+Tests are tasks in ``dv/tests`` that run inside ``tb_top``. They drive
+traffic through the host driver, watch the block through observers and the
+model back doors, and predict results with the reference model in
+``dv/ref``.
+
+Harness
+-------
+
+``tb_top`` owns the 3.0 ns clock, the block's reset, a cycle counter and a
+watchdog. It reads these plusargs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Use
+   * - ``+test=NAME``
+     - none
+     - Test to run, passed to ``run_test(NAME)`` from ``dv/tests/dispatch.svh``
+   * - ``+seed=N``
+     - 1
+     - Seeds the one generator behind every ``$urandom`` call
+   * - ``+max_cycles=N``
+     - 2,000,000
+     - Watchdog. Past N cycles the test fails with ``TEST FAILED``
+   * - ``+handles=N``
+     - 4,096
+     - Buffer handles in the buffer manager's pool
+   * - ``+tr=``, ``+tprog=``, ``+tbers=``, ``+tsusp=``, ``+txfer=``
+     - 200, 1,500, 4,000, 50, 2
+     - NAND timing in cycles: tR, tPROG, tBERS, suspend latency, and
+       channel transfer time per unit beat
+   * - ``+host_idle=P``, ``+cpl_stall=P``, ``+buf_stall=P``,
+       ``+fcmd_stall=P``, ``+axi_stall=P``
+     - 0, 0, 0, 0, 0
+     - Percent of cycles with an idle gap on the host command port, or with
+       ready low on the completion, buffer command, flash command and AXI
+       request ports
+   * - ``+quiet``
+     - off
+     - Drops the per-operation info lines of the models
+
+The test list is included in ``tb_top`` as ``dv/tests/tests.svh``, which
+collects the files holding ``task automatic test_<name>();``, and
+``dv/tests/dispatch.svh`` defines ``task automatic run_test(string name)``.
+Both are compiled inside the module, so a test reaches the names below
+directly (``host.send(cmd)``, ``bring_up(1)``). The reference model package
+``dv/ref/aqf_ref_pkg.sv`` is compiled ahead of ``tb_top`` and includes the
+rest of ``dv/ref`` itself.
+
+When ``run_test`` returns, ``tb_top`` prints the error count and then
+``TEST PASSED`` as its last line if no error was counted anywhere (models,
+assertions and checks), and ``TEST FAILED`` otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name in ``tb_top``
+     - Use
+   * - ``clk``, ``rst_n``
+     - Clock and the block's reset
+   * - ``cycle``
+     - Cycles since time 0 (``longint``, ``aqf_tb_pkg::cycle``)
+   * - ``errors``
+     - Errors counted so far, from every source
+   * - ``error(string msg)``
+     - Prints ``ERROR: msg`` with the cycle and counts it
+   * - ``add_observer(aqf_observer o)``
+     - Adds an observer. All observers are called in the order added
+   * - ``wait_cycles(int n)``
+     - Waits n clock edges
+   * - ``bring_up(bit erase)``
+     - Waits for ``STATUS.READY``, fills the map region (``MAP_BASE`` 0)
+       with 0xFFFFFFFF through the DRAM back door, sets ``PAD_HANDLE`` to a
+       handle reserved in the buffer manager, runs ``CMD.FORMAT`` (with
+       ``CMD.ERASE`` if asked) until ``FORMAT_BUSY`` clears, and sets
+       ``CTRL.ENABLE``
+   * - ``quiesce()``
+     - Waits until every sent host command has completed, sets
+       ``CMD.QUIESCE`` and polls ``STATUS.QUIESCED``
+   * - ``reset_dut(int cycles)``
+     - Asserts ``rst_ni`` for that many cycles at any time. The host
+       driver, buffer manager and DRAM slave drop their in-flight state, and
+       observers get ``on_reset``. The NAND models keep running
+   * - ``dut``, ``host``, ``apb``, ``buffer``, ``dram``, ``probes``
+     - Instances of the block and the models
+
+Observers
+---------
+
+``aqf_tb_pkg`` holds ``virtual class aqf_observer``. Every method is an
+empty virtual function, so a test overrides only what it needs. Times are
+``cycle`` values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Method
+     - Called when
+   * - ``on_accept(host_cmd_t cmd, longint cycle)``
+     - A host command handshake
+   * - ``on_complete(host_cpl_t cpl, longint cycle)``
+     - A host completion handshake
+   * - ``on_read_data(host_dest_t dest, longint token, bit is_zero,
+       bit from_flash, logic [47:0] spare_seq, logic [31:0] spare_lpn,
+       longint cycle)``
+     - Data reaches a host read unit: a buffer copy (the handle's token,
+       spare fields 0), a zero fill (token 0, ``is_zero`` 1) when its
+       response is sent, or a flash read to the host (the unit's token and
+       spare) when its completion is sent
+   * - ``on_handle_release(int handle)``
+     - A release command reaches the buffer manager
+   * - ``on_reset(longint cycle)``
+     - ``reset_dut`` asserts the block's reset
+
+Host driver (``host``)
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Use
+   * - ``alloc_tag(output tag_t tag)``
+     - Task giving a random free tag, blocking until one is free. A tag is
+       freed by its completion
+   * - ``send(host_cmd_t cmd)``
+     - Task that queues a command and returns. For a write that the block
+       will not abort, it first takes ``length`` handles from the buffer
+       manager (blocking while the pool is empty), gives each a new token and
+       queues them for ``buf_whandle`` in command order
+   * - ``last_tokens[]``
+     - Tokens of the units of the last write sent, unit 0 first. Read it
+       right after ``send`` returns, before any delay
+   * - ``next_token()``
+     - A new unique non-zero 64-bit token
+   * - ``outstanding()``
+     - Commands sent and not yet completed
+   * - ``wait_done()``
+     - Waits until ``outstanding()`` is 0
+   * - ``idle_percent``, ``cpl_stall_percent``
+     - Idle gaps between commands and completion backpressure, from the
+       plusargs and writable by a test
+
+A command is driven when it reaches the head of the queue, so acceptance
+order is ``send`` order. A write's handles are offered only after its
+command handshake. A completion for a tag not in flight is an error.
+
+Buffer manager (``buffer``)
+---------------------------
+
+The buffer manager owns handles 0 to ``+handles`` - 1 and a free pool, from
+which it makes write handles for the host driver and offers owned handles on
+``buf_alloc`` whenever the pool is not empty. The pool hands out the handle
+freed longest ago, so a stale use finds the handle free. It executes buffer
+commands in order as they are accepted and sends the copy, zero and read
+responses in order, each after a random delay of 2 to 20 cycles.
+
+Each handle holds a 64-bit token and, once written, a byte image of its
+4 KiB (128 words of 32 bytes). A word never written reads as the token
+repeated. A flash read into a handle copies the unit's token and image.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Use
+   * - ``reserve_pad()``
+     - Takes a handle from the pool for ``PAD_HANDLE`` (token 0)
+   * - ``token_of(int handle)``
+     - Token of a handle
+   * - ``read_word(int handle, int word)``
+     - 256-bit word of a handle's image
+   * - ``check_all_released()``
+     - Reports every write handle still held as an error, and returns
+       their number. Call it after a quiesce. Owned handles are only
+       counted, because the block may keep a stock of them
+   * - ``releases``, ``copies``, ``zeros``
+     - Counts of executed commands
+   * - ``stall_percent``
+     - ``buf_cmd_ready_i`` backpressure
+
+These are errors: a release of a free handle or of the pad handle, a copy,
+read or flash program from a free handle, and a buffer write to a handle
+that is not owned.
+
+NAND channels (``g_channel[c].sequencer``) and the flash array
+---------------------------------------------------------
+
+One ``aqf_nand_channel`` per channel takes command beats, checks their
+framing and runs each die's operations. The unit contents of every channel
+sit in one object, ``aqf_tb_pkg::flash`` (class ``aqf_flash_array``), so a
+test uses global die numbers (die ``d`` is on channel ``d mod Channels``)
+and never needs the channel instance.
+
+Timing is in cycles. A program waits for the channel bus for ``txfer`` per
+unit beat and then takes ``tprog``. A read takes ``tr`` and then ``txfer`` on
+the bus. An erase takes ``tbers``. A suspend freezes the operation at once
+and is acknowledged (status suspended) after ``tsusp``. A resume is
+acknowledged (status resumed) after 2 cycles and the operation continues
+with the time it had left. A resume that arrives while a read runs on the
+suspended die takes effect when that read ends. Each completion waits a random 0 to 8 cycles in
+the channel's completion queue. A die is busy from the header of its
+operation until its completion handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``flash`` member
+     - Use
+   * - ``get_unit(die, plane, block, page, unit, output programmed,
+       output longint token, output logic [31:0] lpn, output logic [47:0] seq)``
+     - Unit contents. Returns 1 if the unit was ever written since its last
+       erase (``programmed`` is 0 for a unit of a failed plane)
+   * - ``erase_count_seen(block)``
+     - Largest number of erases of block ``block`` seen on any die and plane
+   * - ``erase_count(die, plane, block)``
+     - Erases of one block
+   * - ``next_page(die, plane, block)``
+     - Next page the model expects in that block
+   * - ``log[$]``
+     - One ``aqf_flash_op`` per read, program or erase: die, op, cmd_id,
+       planes, block, page, unit, ``to_host``, destination, ``issue_cycle``
+       (header), ``complete_cycle`` (completion handshake), status,
+       ``die_busy`` and ``die_suspended`` at issue, and the number of
+       suspends it took
+   * - ``set_timing(tr, tprog, tbers, tsusp, txfer)``
+     - Changes the timing for operations started later
+   * - ``inject_program_fail(die, block, page, planes)``
+     - Fails the next program of that word line on those planes
+   * - ``inject_erase_fail(die, block, planes)``
+     - Fails the next erase of that block on those planes
+   * - ``inject_uncorrectable(die, plane, block, page, unit)``
+     - Every read of that unit is uncorrectable until it is erased
+   * - ``program_fail_ppm``, ``erase_fail_ppm``, ``read_fail_ppm``
+     - Random fail rates in parts per million. A random program or erase
+       fail hits one plane of the operation
+   * - ``stall_percent``
+     - ``fcmd_ready_i`` backpressure
+
+A program stores, for each unit, the token of its handle at the header (0
+for the pad handle), its spare LPN and sequence number, and the image of an
+owned handle. A read completion carries the unit's spare. A read to the host
+calls ``on_read_data`` with the token and spare when the completion is sent.
+Failed planes of a program leave their units unprogrammed. A read of an
+unprogrammed unit completes uncorrectable and is logged, not counted as an
+error.
+
+These are errors: a beat out of framing or with a wrong count, a program not
+at a word line start or the summary page, a program of a page below the
+block's next page, a program or erase to a busy die or to a die with a
+suspended operation, a read to a busy die that is not suspended, a suspend of
+an idle die or of an operation already suspended 4 times, a resume of an
+operation that is not suspended, and any beat while ``flash_halt_o`` is
+high.
+
+A suspend can cross the completion of the operation it names: the block
+offers the suspend while the completion is still on its way, and the channel
+takes the suspend only after the completion handshake. Such a suspend is
+dropped and logged, not counted as an error, when the completion is still in
+the channel's queue or was taken after the suspend beat was first offered.
+Its only answer is the operation's own completion. The channel also checks
+on its own that an offered beat holds until it is taken.
+
+While ``flash_halt_o`` is high each channel drops a partly received command,
+resumes its suspended operations without an acknowledgment and lets them
+finish. ``fch_idle_o`` is high when no operation is running or suspended and
+the completion queue is empty. The models are never reset.
+
+AXI DRAM slave (``dram``)
+-------------------------
+
+The slave holds a sparse memory of 32-bit words. Each transaction gets a
+random latency of 60 to 300 cycles from its request handshake, and responses
+of different IDs come back in any order once due, with one ID kept in order.
+A write takes effect when its B response is sent, so two writes to one line
+with different IDs could land in either order. ``awready``, ``wready`` and
+``arready`` are low on ``+axi_stall`` percent of cycles, and a due response
+waits a random 0 to 3 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Use
+   * - ``read_word(addr)``, ``write_word(addr, data)``
+     - Back door, byte address, 32-bit word
+   * - ``fill(base, count, value)``
+     - Sets ``count`` words from byte address ``base``
+   * - ``read_rtt[$]``, ``write_rtt[$]``
+     - Round trips in cycles, request handshake to R or B handshake
+   * - ``reads``, ``writes``
+     - Transaction counts
+
+These are errors: two writes to one 32-byte line outstanding together, a
+read of a line with a write outstanding, and a request other than one
+256-bit beat (``axlen`` 0, ``axsize`` 5, INCR, ``wstrb`` all ones) at a
+32-byte aligned address.
+
+APB driver (``apb``)
+--------------------
+
+``apb_write(addr, data)`` and ``apb_read(addr, output data, output slverr)``
+run one APB4 transfer each (setup, then access until ``pready``), one at a
+time. ``last_slverr`` holds the ``pslverr`` of the last write. Register
+offsets are named in ``aqf_tb_pkg`` (``RegStatus``, ``RegCtrl`` and so on).
+
+Builds and test lists
+---------------------
+
+``dv/tb/top.mk`` builds two simulators in ``build/tb``: the small build with
+the small test geometry, and the perf build with 16 channels of 4 dies,
+4 planes, 16 pages per block and 64 superblocks. ``dv/tests/tests.mk``
+defines the tests as two lists, ``TOP_TESTS_SMALL`` and ``TOP_TESTS_PERF``,
+whose entries are ``NAME:SEED:PLUSARGS`` with the plusargs joined by commas
+(``smoke:1:+max_cycles=200000,+tr=300``). Each entry runs as
+``Vtb_top +test=NAME +seed=SEED PLUSARGS`` and leaves its verdict under
+``small.NAME.SEED`` or ``perf.NAME.SEED``, the names used in the known
+failures list. ``make test-top`` runs both lists.
+
+Port assertions
+---------------
+
+``aqf_port_checks`` is instantiated in ``tb_top`` on every stream of the
+block, in both directions. On each one a raised valid holds with stable data
+until ready, and after reset no valid or ready is X. On each flash channel a
+header is followed by exactly ``count`` unit beats and no beat is sent while
+``flash_halt_o`` is high. An assertion that fails counts an error. The properties are sampled on the
+falling clock edge, where every port has settled, because Verilator sampled
+some model outputs after their rising-edge update and reported false
+failures. Note that
+Verilator simulates two states, so the X checks only act in a four-state
+simulator.
+
+Model self-tests
+----------------
+
+``make tb-selftest`` runs two benches without the block.
+``tb_nand_selftest`` drives one channel directly and checks erase, program
+and read timing to the cycle, the one-shot unit layout, spare contents,
+suspend and resume with a read on the suspended die, injected program,
+erase and read faults, a read into an owned handle, and the halt drain. It
+also provokes each protocol error once and checks that the model counts it.
+``tb_axi_selftest`` checks the back door, round trips within 60 to 300
+cycles, reordering across IDs with one ID kept in order, and the errors for
+two writes to one line and a read over an outstanding write.
+
+Intake latency probe
+--------------------
+
+``aqf_probes`` is the only place where the testbench looks inside the block.
+It records a host read unit's enqueue at the die scheduler, the handshake
+``dut.u_core.die_req_valid[0] && dut.u_core.die_req_ready[0]``, whose
+``die_req[0].ctx`` holds the unit's ``host_dest_t`` in its low bits. Each
+record in ``probes.latency[$]`` gives the tag, unit index, the cycle of the
+command handshake on the host port and the cycle of the enqueue.

@@ -1,0 +1,185 @@
+// Buffer manager model: owned handles, buffer commands and responses
+
+module aqf_buffer_model
+  import aqf_pkg::*;
+  import aqf_tb_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    output logic     alloc_valid_o,
+    input  logic     alloc_ready_i,
+    output handle_t  alloc_handle_o,
+    input  logic     cmd_valid_i,
+    output logic     cmd_ready_o,
+    input  buf_cmd_t cmd_i,
+    output logic     rsp_valid_o,
+    input  logic     rsp_ready_i,
+    output buf_rsp_t rsp_o
+);
+
+  int stall_percent;
+  int min_delay = 2;
+  int max_delay = 20;
+  bit offer_owned = 1;
+
+  // Responses in command order
+  buf_rsp_t rsp_queue[$];
+  longint rsp_due[$];
+  longint rsp_token[$];
+  bit rsp_shown;
+  int offered;
+  bit in_reset;
+
+  int releases;
+  int copies;
+  int zeros;
+  int writes;
+  int reads;
+
+  initial begin
+    alloc_valid_o = 1'b0;
+    alloc_handle_o = '0;
+    cmd_ready_o = 1'b0;
+    rsp_valid_o = 1'b0;
+    rsp_o = '0;
+    rsp_shown = 0;
+    offered = -1;
+    in_reset = 0;
+  end
+
+  function automatic void fail(string msg);
+    tb_error($sformatf("buffer: %s", msg));
+  endfunction
+
+  function automatic int reserve_pad();
+    return buffers.reserve_pad();
+  endfunction
+
+  function automatic longint token_of(int handle);
+    return buffers.token_of(handle);
+  endfunction
+
+  function automatic logic [BufDataWidth-1:0] read_word(int handle, int word);
+    return buffers.read_word(handle, word);
+  endfunction
+
+  function automatic int check_all_released();
+    return buffers.check_all_released();
+  endfunction
+
+  function automatic void queue_rsp(buf_rsp_t rsp, longint token);
+    longint due = cycle + $urandom_range(max_delay, min_delay);
+    if (rsp_due.size() != 0 && rsp_due[$] > due) due = rsp_due[$];
+    rsp_queue.push_back(rsp);
+    rsp_due.push_back(due);
+    rsp_token.push_back(token);
+  endfunction
+
+  function automatic void execute(buf_cmd_t cmd);
+    int handle = int'(cmd.handle);
+    buf_rsp_t rsp = '0;
+    rsp.op = cmd.op;
+    case (cmd.op)
+      BufRelease: begin
+        releases++;
+        buffers.releases++;
+        if (handle == buffers.pad_handle) begin
+          fail($sformatf("release of the pad handle %0d", handle));
+        end else if (!buffers.held(handle)) begin
+          fail($sformatf("release of handle %0d, which is not held", handle));
+        end else begin
+          buffers.free(handle);
+        end
+        notify_handle_release(handle);
+      end
+      BufCopy: begin
+        copies++;
+        buffers.copies++;
+        if (!buffers.held(handle)) fail($sformatf("copy from free handle %0d", handle));
+        rsp.dest = cmd.dest;
+        queue_rsp(rsp, buffers.token_of(handle));
+      end
+      BufZero: begin
+        zeros++;
+        buffers.zeros++;
+        rsp.dest = cmd.dest;
+        queue_rsp(rsp, 0);
+      end
+      BufWrite: begin
+        writes++;
+        if (!buffers.held(handle) || buffers.state[handle] != HandleOwned) begin
+          fail($sformatf("write to handle %0d, which is not an owned handle", handle));
+        end else begin
+          buffers.write_word(handle, int'(cmd.word), cmd.data, cmd.mask);
+        end
+      end
+      BufRead: begin
+        reads++;
+        if (!buffers.held(handle)) fail($sformatf("read from free handle %0d", handle));
+        rsp.data = buffers.read_word(handle, int'(cmd.word));
+        rsp.ctx = cmd.ctx;
+        queue_rsp(rsp, 0);
+      end
+      default: fail($sformatf("unknown op %0d", cmd.op));
+    endcase
+  endfunction
+
+  // Drops responses and takes back every handle when the block is reset
+  function automatic void drop_all();
+    rsp_queue.delete();
+    rsp_due.delete();
+    rsp_token.delete();
+    rsp_shown = 0;
+    if (offered >= 0) buffers.state[offered] = HandleOwned;
+    offered = -1;
+    buffers.reclaim();
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_valid_o <= 1'b0;
+      cmd_ready_o <= 1'b0;
+      rsp_valid_o <= 1'b0;
+      if (!in_reset) drop_all();
+      in_reset = 1;
+    end else begin
+      in_reset = 0;
+
+      // Owned handles
+      if (alloc_valid_o && alloc_ready_i) begin
+        buffers.state[offered] = HandleOwned;
+        offered = -1;
+      end
+      if (offered < 0 && offer_owned) begin
+        offered = buffers.allocate(HandleOffered);
+      end
+      alloc_valid_o <= offered >= 0;
+      if (offered >= 0) alloc_handle_o <= handle_t'(offered);
+
+      // Commands
+      if (cmd_valid_i && cmd_ready_o) execute(cmd_i);
+      cmd_ready_o <= !chance(stall_percent);
+
+      // Responses
+      if (rsp_valid_o && rsp_ready_i) begin
+        void'(rsp_queue.pop_front());
+        void'(rsp_due.pop_front());
+        void'(rsp_token.pop_front());
+        rsp_shown = 0;
+      end
+      if (!rsp_shown && rsp_queue.size() != 0 && rsp_due[0] <= cycle) begin
+        rsp_shown = 1;
+        rsp_valid_o <= 1'b1;
+        rsp_o <= rsp_queue[0];
+        if (rsp_queue[0].op == BufCopy) begin
+          notify_read_data(rsp_queue[0].dest, rsp_token[0], 1'b0, 1'b0, '0, '0);
+        end else if (rsp_queue[0].op == BufZero) begin
+          notify_read_data(rsp_queue[0].dest, 0, 1'b1, 1'b0, '0, '0);
+        end
+      end else if (!rsp_shown) begin
+        rsp_valid_o <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+# Top-level testbench: simulator builds and test runs
+
+TB_BUILD       := $(BUILD)/tb
+TB_SMALL_BUILD := $(TB_BUILD)/top_small
+TB_PERF_BUILD  := $(TB_BUILD)/top_perf
+
+PERF_GEOMETRY := +define+AQF_CHANNELS=16 +define+AQF_DIES_PER_CHANNEL=4 +define+AQF_PLANES=4 \
+                 +define+AQF_PAGES_PER_BLOCK=16 +define+AQF_SUPERBLOCKS=64
+
+TB_MODELS  := dv/tb/aqf_tb_pkg.sv dv/tb/aqf_nand_channel.sv dv/tb/aqf_buffer_model.sv \
+              dv/tb/aqf_host_driver.sv dv/tb/aqf_axi_dram.sv dv/tb/aqf_apb_driver.sv
+TB_SOURCES := $(wildcard dv/ref/aqf_ref_pkg.sv) $(TB_MODELS) dv/tb/aqf_port_checks.sv \
+              dv/tb/aqf_probes.sv dv/tb/tb_top.sv
+TB_DEPS    := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/tb/*.sv dv/ref/*.sv \
+                         dv/tests/*.svh)
+TB_FLAGS   := --timescale 1ns/1ps -Irtl -Idv/tb -Idv/ref -Idv/tests --top-module tb_top -o Vtb_top
+
+# Test lists TOP_TESTS_SMALL and TOP_TESTS_PERF, entries NAME:SEED:PLUSARGS
+-include dv/tests/tests.mk
+
+tb_comma := ,
+tb_name   = $(word 1,$(subst :, ,$(1)))
+tb_seed   = $(word 2,$(subst :, ,$(1)))
+tb_args   = $(subst $(tb_comma), ,$(word 3,$(subst :, ,$(1))))
+tb_run    = dv/bin/run_test $(2).$(call tb_name,$(1)).$(call tb_seed,$(1)) $(RESULTS) \
+            $(3) +test=$(call tb_name,$(1)) +seed=$(call tb_seed,$(1)) $(call tb_args,$(1)) \
+            +verilator+quiet;
+
+$(TB_SMALL_BUILD)/Vtb_top: $(TB_DEPS)
+	$(VSIM) $(SMALL_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_SMALL_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \
+	  $(TB_SOURCES)
+
+$(TB_PERF_BUILD)/Vtb_top: $(TB_DEPS)
+	$(VSIM) $(PERF_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_PERF_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \
+	  $(TB_SOURCES)
+
+.PHONY: test-top test-top-small test-top-perf tb-selftest
+
+test-top: test-top-small test-top-perf
+
+test-top-small: $(TB_SMALL_BUILD)/Vtb_top
+	$(foreach t,$(TOP_TESTS_SMALL),$(call tb_run,$(t),small,$(TB_SMALL_BUILD)/Vtb_top)) true
+
+test-top-perf: $(TB_PERF_BUILD)/Vtb_top
+	$(foreach t,$(TOP_TESTS_PERF),$(call tb_run,$(t),perf,$(TB_PERF_BUILD)/Vtb_top)) true
+
+# Model self-tests, without the block
+TB_SELFTESTS := nand axi
+
+$(TB_BUILD)/%_selftest/Vsim: dv/tb/selftest/tb_%_selftest.sv $(TB_MODELS) rtl/aqf_pkg.sv
+	$(VSIM) $(SMALL_GEOMETRY) --timescale 1ns/1ps -Irtl -Mdir $(TB_BUILD)/$*_selftest -o Vsim \
+	  --top-module tb_$*_selftest rtl/aqf_pkg.sv $(TB_MODELS) dv/tb/selftest/tb_$*_selftest.sv
+
+tb-selftest: $(foreach s,$(TB_SELFTESTS),$(TB_BUILD)/$(s)_selftest/Vsim)
+	$(foreach s,$(TB_SELFTESTS),dv/bin/run_test tb.$(s)_selftest $(RESULTS) \
+	  $(TB_BUILD)/$(s)_selftest/Vsim;) true
+
+TOP_TARGETS += tb-selftest test-top-small test-top-perf
+ALL_TESTS += $(foreach s,$(TB_SELFTESTS),tb.$(s)_selftest) \
+             $(foreach t,$(TOP_TESTS_SMALL),small.$(call tb_name,$(t)).$(call tb_seed,$(t))) \
+             $(foreach t,$(TOP_TESTS_PERF),perf.$(call tb_name,$(t)).$(call tb_seed,$(t)))
