@@ -30,12 +30,14 @@ module aqf_alloc_cpl
     input  host_dest_t                       copy_dest_i,
 
     // Release jobs of passed programs
-    input  logic                       release_valid_i,
-    output logic                       release_ready_o,
-    input  logic   [SlotAddrWidth-1:0] release_slot_i,
-    input  count_t                     release_count_i,
-    output logic                       release_done_o,
-    output logic   [SlotAddrWidth-1:0] release_done_slot_o,
+    input  logic                            release_valid_i,
+    output logic                            release_ready_o,
+    input  logic        [SlotAddrWidth-1:0] release_slot_i,
+    input  count_t                          release_count_i,
+    input  plane_mask_t                     release_planes_i,
+    input  plane_mask_t                     release_skip_i,
+    output logic                            release_done_o,
+    output logic        [SlotAddrWidth-1:0] release_done_slot_o,
 
     // Summary writes
     input  logic           write_valid_i,
@@ -74,6 +76,32 @@ module aqf_alloc_cpl
 
   assign init_done_o = !sweeping_q;
 
+  // Plane of the rank-th good plane in a mask
+  function automatic plane_t plane_of_rank(plane_mask_t mask, logic [2:0] rank);
+    logic   [2:0] seen;
+    plane_t       found;
+    seen  = '0;
+    found = '0;
+    for (int unsigned plane = 0; plane < Planes; plane++) begin
+      if (mask[plane]) begin
+        if (seen == rank) begin
+          found = plane_t'(plane);
+        end
+        seen = seen + 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [2:0] plane_count(plane_mask_t mask);
+    logic [2:0] total;
+    total = '0;
+    for (int unsigned plane = 0; plane < Planes; plane++) begin
+      total = total + 3'(mask[plane]);
+    end
+    return total;
+  endfunction
+
   // Reader: placement writes win the port, then copies, then releases
   logic                                port_free;
   logic                                read_room;
@@ -84,6 +112,9 @@ module aqf_alloc_cpl
   host_dest_t                          read_dest_q;
   program_unit_t                       release_index_q;
   logic                                release_last;
+  logic          [                2:0] release_rank_q;
+  logic                                release_skip;
+  logic                                read_skip_q;
   logic          [ShadowAddrWidth-1:0] ram_addr;
   handle_t                             ram_rdata;
   logic          [                2:0] result_count;
@@ -96,6 +127,7 @@ module aqf_alloc_cpl
   assign read_copy           = port_free && read_room && copy_valid_i;
   assign read_release        = port_free && read_room && !copy_valid_i && release_valid_i;
   assign release_last        = (count_t'(release_index_q) + 1'b1) == release_count_i;
+  assign release_skip        = release_skip_i[plane_of_rank(release_planes_i, release_rank_q)];
 
   assign copy_ready_o        = read_copy;
   assign release_ready_o     = read_release && release_last;
@@ -132,18 +164,28 @@ module aqf_alloc_cpl
       read_copy_q     <= 1'b0;
       read_dest_q     <= '0;
       release_index_q <= '0;
+      release_rank_q  <= '0;
+      read_skip_q     <= 1'b0;
     end else begin
       read_valid_q <= read_copy || read_release;
       read_copy_q  <= read_copy;
       read_dest_q  <= copy_dest_i;
+      read_skip_q  <= read_release && release_skip;
       if (read_release) begin
         release_index_q <= release_last ? '0 : release_index_q + 1'b1;
+        if (release_last) begin
+          release_rank_q <= '0;
+        end else if (release_index_q[1:0] == 2'd3) begin
+          release_rank_q <= (release_rank_q + 1'b1 == plane_count(release_planes_i)) ? '0 :
+              release_rank_q + 1'b1;
+        end
       end
     end
   end
 
-  // The pad handle is shared by every pad unit and is never released
-  assign result_push = read_valid_q && (read_copy_q || (ram_rdata != pad_handle_i));
+  // The pad handle is shared by every pad unit and is never released. Beats on
+  // the failed planes of a failed program moved on with their units.
+  assign result_push = read_valid_q && (read_copy_q || ((ram_rdata != pad_handle_i) && !read_skip_q));
 
   always_comb begin
     result_cmd        = '0;

@@ -74,15 +74,48 @@ module aqf_alloc_pend
     output logic    passed_gen_o,
     output logic    passed_epoch_o,
     output count_t  nand_programmed_o,
-    output logic    program_failed_o,
+
+    // Program fails to the error handler
+    output logic          fail_valid_o,
+    input  logic          fail_ready_i,
+    output stream_t       fail_stream_o,
+    output die_t          fail_die_o,
+    output pending_slot_t fail_slot_o,
+    output superblock_t   fail_superblock_o,
+    output page_t         fail_page_o,
+    output logic          fail_summary_o,
+    output plane_mask_t   fail_planes_o,
+
+    // Re-issue of a failed slot: units of its failed planes go back to
+    // placement, and the slot is freed once they are all placed
+    input  logic          reissue_valid_i,
+    output logic          reissue_ready_o,
+    input  stream_t       reissue_stream_i,
+    input  die_t          reissue_die_i,
+    input  pending_slot_t reissue_slot_i,
+    output logic          reunit_valid_o,
+    input  logic          reunit_ready_i,
+    output gc_unit_t      reunit_o,
+    output logic          reissue_done_valid_o,
+    input  logic          reissue_done_ready_i,
+    output handle_t       reissue_handles_o   [Planes][SummaryHandles],
+
+    // Slots still held on a block, for the scrub start
+    input  stream_t     query_stream_i,
+    input  die_t        query_die_i,
+    input  superblock_t query_superblock_i,
+    input  plane_mask_t query_planes_i,
+    output logic        query_busy_o,
 
     // Handle release jobs and their end
-    output logic                       release_valid_o,
-    input  logic                       release_ready_i,
-    output logic   [SlotAddrWidth-1:0] release_slot_o,
-    output count_t                     release_count_o,
-    input  logic                       release_done_i,
-    input  logic   [SlotAddrWidth-1:0] release_done_slot_i,
+    output logic                            release_valid_o,
+    input  logic                            release_ready_i,
+    output logic        [SlotAddrWidth-1:0] release_slot_o,
+    output count_t                          release_count_o,
+    output plane_mask_t                     release_planes_o,
+    output plane_mask_t                     release_skip_o,
+    input  logic                            release_done_i,
+    input  logic        [SlotAddrWidth-1:0] release_done_slot_i,
 
     // Pending lookup and the copies it decides
     input  logic                                  pend_lookup_valid_i,
@@ -130,7 +163,19 @@ module aqf_alloc_pend
   typedef struct packed {
     logic [SlotAddrWidth-1:0] slot;
     count_t                   count;
+    plane_mask_t              planes;
+    plane_mask_t              skip;
   } release_t;
+
+  typedef struct packed {
+    stream_t       stream;
+    die_t          die;
+    pending_slot_t slot;
+    superblock_t   superblock;
+    page_t         page;
+    logic          summary;
+    plane_mask_t   planes;
+  } fail_t;
 
   typedef struct packed {
     logic [ShadowAddrWidth-1:0] addr;
@@ -170,7 +215,21 @@ module aqf_alloc_pend
   logic                              issued_q           [  Streams] [Dies] [PendingSlots];
   slot_hdr_t                         hdr_q              [  Streams] [Dies] [PendingSlots];
   pending_slot_t                     next_q             [  Streams] [Dies];
-  logic                              failed_q;
+  plane_mask_t                       fail_planes_q      [  Streams] [Dies] [PendingSlots];
+
+  // Re-issue reader
+  logic                              re_active_q;
+  stream_t                           re_stream_q;
+  die_t                              re_die_q;
+  pending_slot_t                     re_slot_q;
+  slot_hdr_t                         re_hdr_q;
+  plane_mask_t                       re_fail_q;
+  count_t                            re_beat_q;
+  logic          [              2:0] re_rank_q;
+  logic          [              1:0] re_page_q;
+  logic                              finish;
+  logic                              ring_mark_failed;
+  logic                              fail_push_ready;
 
   // Completion decode
   logic                              cpl_fire;
@@ -260,7 +319,7 @@ module aqf_alloc_pend
   assign {cpl_stream, cpl_die, cpl_slot} = prog_cpl_i.ctx[SlotAddrWidth-1:0];
   assign cpl_pass = (prog_cpl_i.status == FlashPass);
   assign cpl_hdr = hdr_q[cpl_stream][cpl_die][cpl_slot];
-  assign prog_cpl_ready_o = enable_i && release_push_ready;
+  assign prog_cpl_ready_o = enable_i && release_push_ready && fail_push_ready;
   assign cpl_fire = prog_cpl_valid_i && prog_cpl_ready_o;
   assign {done_stream, done_die, done_slot} = release_done_slot_i;
 
@@ -275,10 +334,10 @@ module aqf_alloc_pend
             live_q[s][d][k]   <= 1'b0;
             issued_q[s][d][k] <= 1'b0;
             hdr_q[s][d][k]    <= '0;
+            fail_planes_q[s][d][k] <= '0;
           end
         end
       end
-      failed_q <= 1'b0;
     end else begin
       if (alloc_valid_i) begin
         busy_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= 1'b1;
@@ -301,8 +360,12 @@ module aqf_alloc_pend
         if (cpl_pass) begin
           live_q[cpl_stream][cpl_die][cpl_slot] <= 1'b0;
         end else begin
-          failed_q <= 1'b1;
+          fail_planes_q[cpl_stream][cpl_die][cpl_slot] <= prog_cpl_i.fail_planes & cpl_hdr.planes;
         end
+      end
+      if (finish) begin
+        live_q[re_stream_q][re_die_q][re_slot_q] <= 1'b0;
+        fail_planes_q[re_stream_q][re_die_q][re_slot_q] <= '0;
       end
       if (release_done_i) begin
         busy_q[done_stream][done_die][done_slot] <= 1'b0;
@@ -319,10 +382,10 @@ module aqf_alloc_pend
       passed_epoch_o    <= 1'b0;
       nand_programmed_o <= '0;
     end else begin
-      passed_valid_o    <= cpl_fire && cpl_pass;
-      passed_stream_o   <= cpl_stream;
-      passed_gen_o      <= cpl_hdr.gen;
-      passed_epoch_o    <= cpl_hdr.epoch;
+      passed_valid_o    <= (cpl_fire && cpl_pass) || finish;
+      passed_stream_o   <= finish ? re_stream_q : cpl_stream;
+      passed_gen_o      <= finish ? re_hdr_q.gen : cpl_hdr.gen;
+      passed_epoch_o    <= finish ? re_hdr_q.epoch : cpl_hdr.epoch;
       nand_programmed_o <= (cpl_fire && cpl_pass) ? cpl_hdr.count : '0;
     end
   end
@@ -336,6 +399,7 @@ module aqf_alloc_pend
   assign ring_push = alloc_valid_i && (alloc_stream_i == stream_t'(StreamGc)) && !alloc_summary_i;
   assign ring_mark = cpl_fire && cpl_pass && (cpl_stream == stream_t'(StreamGc)) &&
                      !cpl_hdr.summary;
+  assign ring_mark_failed = finish && (re_stream_q == stream_t'(StreamGc)) && !re_hdr_q.summary;
   assign ring_pop = (ring_used_q != '0) && ring_passed_q[ring_head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -359,6 +423,9 @@ module aqf_alloc_pend
       if (ring_mark) begin
         ring_passed_q[cpl_hdr.ring] <= 1'b1;
       end
+      if (ring_mark_failed) begin
+        ring_passed_q[re_hdr_q.ring] <= 1'b1;
+      end
       if (ring_pop) begin
         ring_passed_q[ring_head_q] <= 1'b0;
         ring_head_q                <= ring_head_q + 1'b1;
@@ -372,23 +439,38 @@ module aqf_alloc_pend
   assign gc_durable_o      = gc_durable_q;
   assign gc_placed_total_o = gc_placed_total_q;
 
-  // Program fail is held for the error handler: the slot keeps its handles
-  // and stays visible to lookups, so reads of it are served from the buffer.
-  assign program_failed_o  = failed_q;
+  // Release jobs. A failed slot keeps the handles of its failed planes out of
+  // its release, because they now belong to the re-issued units or the scrub.
+  release_t release_in;
+  logic     release_push;
 
-  // Release jobs
+  assign release_push = (cpl_fire && cpl_pass) || finish;
+  assign release_in = finish ?
+      '{
+          slot: slot_addr(re_stream_q, re_die_q, re_slot_q),
+          count: re_hdr_q.count,
+          planes: re_hdr_q.planes,
+          skip: re_fail_q
+      } :
+      '{
+          slot: slot_addr(cpl_stream, cpl_die, cpl_slot),
+          count: cpl_hdr.count,
+          planes: cpl_hdr.planes,
+          skip: '0
+      };
+
   aqf_fifo #(
       .T    (release_t),
       .Depth(4)
   ) u_release_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cpl_fire && cpl_pass),
+      .in_valid_i (release_push),
       .in_ready_o (release_push_ready),
-      .in_data_i  ('{slot: slot_addr(cpl_stream, cpl_die, cpl_slot), count: cpl_hdr.count}),
+      .in_data_i  (release_in),
       .out_valid_o(release_valid_o),
       .out_ready_i(release_ready_i),
-      .out_data_o ({release_slot_o, release_count_o}),
+      .out_data_o ({release_slot_o, release_count_o, release_planes_o, release_skip_o}),
       /* verilator lint_off PINCONNECTEMPTY */
       // Fill level not needed
       .count_o    ()
@@ -463,6 +545,221 @@ module aqf_alloc_pend
   assign prog_req_valid_o = req_valid_q;
   assign prog_req_o       = req_q;
 
+  // Program fails, in completion order
+  fail_t fail_out;
+
+  aqf_fifo #(
+      .T    (fail_t),
+      .Depth(4)
+  ) u_fail_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(cpl_fire && !cpl_pass),
+      .in_ready_o(fail_push_ready),
+      .in_data_i(
+      '{
+          stream: cpl_stream,
+          die: cpl_die,
+          slot: cpl_slot,
+          superblock: cpl_hdr.superblock,
+          page: cpl_hdr.page,
+          summary: cpl_hdr.summary,
+          planes: prog_cpl_i.fail_planes & cpl_hdr.planes
+      }
+      ),
+      .out_valid_o(fail_valid_o),
+      .out_ready_i(fail_ready_i),
+      .out_data_o(fail_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level not needed
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign fail_stream_o     = fail_out.stream;
+  assign fail_die_o        = fail_out.die;
+  assign fail_slot_o       = fail_out.slot;
+  assign fail_superblock_o = fail_out.superblock;
+  assign fail_page_o       = fail_out.page;
+  assign fail_summary_o    = fail_out.summary;
+  assign fail_planes_o     = fail_out.planes;
+
+  // Plane of the rank-th good plane in a mask
+  function automatic plane_t plane_of_rank(plane_mask_t mask, logic [2:0] rank);
+    logic   [2:0] seen;
+    plane_t       found;
+    seen  = '0;
+    found = '0;
+    for (int unsigned plane = 0; plane < Planes; plane++) begin
+      if (mask[plane]) begin
+        if (seen == rank) begin
+          found = plane_t'(plane);
+        end
+        seen = seen + 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Re-issue reader. It walks the beats of the failed slot in order and reads
+  // those on failed planes from the unit bank in cycles the die scheduler
+  // leaves free. Data beats become units for the GC stream, and the handles
+  // of a failed summary program are kept for the scrub.
+  localparam int unsigned ReunitDepth = 4;
+  localparam int unsigned ReunitCountWidth = $clog2(ReunitDepth + 1);
+
+  typedef struct packed {
+    pua_t pua;
+    logic summary_handle;
+  } re_read_t;
+
+  logic                                 re_walking;
+  logic                                 re_beat_fail;
+  plane_t                               re_plane;
+  pua_t                                 re_pua;
+  logic                                 re_bank_free;
+  logic                                 re_room;
+  logic                                 re_read;
+  logic                                 re_step;
+  logic                                 re_rd_valid_q;
+  re_read_t                             re_rd_q;
+  pending_unit_t                        re_rd_data;
+  logic                                 re_unit_push;
+  logic                                 re_unit_push_ready;
+  logic          [ReunitCountWidth-1:0] re_unit_count;
+  logic          [                 2:0] re_good;
+  logic                                 re_done_q;
+  handle_t                              re_handles_q       [Planes][SummaryHandles];
+
+  assign re_walking = re_active_q && (re_beat_q != re_hdr_q.count);
+  assign re_plane = plane_of_rank(re_hdr_q.planes, re_rank_q);
+  assign re_beat_fail = re_fail_q[re_plane];
+  assign re_good = plane_count(re_hdr_q.planes);
+  assign re_pua = '{
+          superblock: re_hdr_q.superblock,
+          page: re_hdr_q.page + page_t'(re_page_q),
+          die: re_die_q,
+          plane: re_plane,
+          unit: unit_t'(re_beat_q[1:0])
+      };
+  assign re_bank_free = !pend_rd_en_i[die_channel(re_die_q)] && !sweeping_q;
+  assign re_room = (32'(re_unit_count) + 32'(re_rd_valid_q)) < ReunitDepth;
+  assign re_read = re_walking && re_beat_fail && re_bank_free && re_room;
+  assign re_step = re_walking && (!re_beat_fail || re_read);
+
+  assign re_rd_data = pend_rd_data_o[die_channel(re_die_q)];
+  assign re_unit_push = re_rd_valid_q && !re_hdr_q.summary && (re_rd_data.lpn != PadLpn);
+
+  aqf_fifo #(
+      .T    (gc_unit_t),
+      .Depth(ReunitDepth)
+  ) u_reunit_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(re_unit_push),
+      .in_ready_o(re_unit_push_ready),
+      .in_data_i(
+      '{
+          lpn: lpn_t'(re_rd_data.lpn),
+          seq: re_rd_data.seq,
+          handle: re_rd_data.handle,
+          victim: re_rd_q.pua,
+          slot: '0
+      }
+      ),
+      .out_valid_o(reunit_valid_o),
+      .out_ready_i(reunit_ready_i),
+      .out_data_o(reunit_o),
+      .count_o(re_unit_count)
+  );
+
+  // The slot is freed once every unit has left for placement, and not in a
+  // cycle where a passed program takes the release queue
+  assign finish = re_active_q && !re_walking && !re_rd_valid_q && !reunit_valid_o &&
+                  !re_done_q && release_push_ready && !(cpl_fire && cpl_pass);
+  assign reissue_ready_o = enable_i && !re_active_q;
+  assign reissue_done_valid_o = re_done_q;
+  assign reissue_handles_o = re_handles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      re_active_q   <= 1'b0;
+      re_stream_q   <= '0;
+      re_die_q      <= '0;
+      re_slot_q     <= '0;
+      re_hdr_q      <= '0;
+      re_fail_q     <= '0;
+      re_beat_q     <= '0;
+      re_rank_q     <= '0;
+      re_page_q     <= '0;
+      re_rd_valid_q <= 1'b0;
+      re_rd_q       <= '0;
+      re_done_q     <= 1'b0;
+      for (int unsigned plane = 0; plane < Planes; plane++) begin
+        for (int unsigned index = 0; index < SummaryHandles; index++) begin
+          re_handles_q[plane][index] <= '0;
+        end
+      end
+    end else begin
+      if (reissue_valid_i && reissue_ready_o) begin
+        re_active_q <= 1'b1;
+        re_stream_q <= reissue_stream_i;
+        re_die_q    <= reissue_die_i;
+        re_slot_q   <= reissue_slot_i;
+        re_hdr_q    <= hdr_q[reissue_stream_i][reissue_die_i][reissue_slot_i];
+        re_fail_q   <= fail_planes_q[reissue_stream_i][reissue_die_i][reissue_slot_i];
+        re_beat_q   <= '0;
+        re_rank_q   <= '0;
+        re_page_q   <= '0;
+        for (int unsigned plane = 0; plane < Planes; plane++) begin
+          for (int unsigned index = 0; index < SummaryHandles; index++) begin
+            re_handles_q[plane][index] <= '0;
+          end
+        end
+      end
+
+      // Beat position: unit, then good plane, then page
+      if (re_step) begin
+        re_beat_q <= re_beat_q + 1'b1;
+        if (re_beat_q[1:0] == 2'd3) begin
+          if (re_rank_q + 1'b1 == re_good) begin
+            re_rank_q <= '0;
+            re_page_q <= re_page_q + 1'b1;
+          end else begin
+            re_rank_q <= re_rank_q + 1'b1;
+          end
+        end
+      end
+
+      re_rd_valid_q <= re_read;
+      if (re_read) begin
+        re_rd_q <= '{pua: re_pua, summary_handle: 32'(re_beat_q[1:0]) < SummaryHandles};
+      end
+      if (re_rd_valid_q && re_hdr_q.summary && re_rd_q.summary_handle) begin
+        re_handles_q[re_rd_q.pua.plane][re_rd_q.pua.unit] <= re_rd_data.handle;
+      end
+
+      if (finish) begin
+        re_done_q <= 1'b1;
+      end else if (re_done_q && reissue_done_ready_i) begin
+        re_done_q   <= 1'b0;
+        re_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Held slots of a block
+  always_comb begin
+    query_busy_o = 1'b0;
+    for (int unsigned k = 0; k < PendingSlots; k++) begin
+      if (busy_q[query_stream_i][query_die_i][k] &&
+          (hdr_q[query_stream_i][query_die_i][k].superblock == query_superblock_i) &&
+          ((hdr_q[query_stream_i][query_die_i][k].planes & query_planes_i) != '0)) begin
+        query_busy_o = 1'b1;
+      end
+    end
+  end
+
   // Unit banks, one per channel
   for (genvar c = 0; c < Channels; c++) begin : g_bank
     logic                              wr_en;
@@ -473,6 +770,19 @@ module aqf_alloc_pend
     assign wr_addr = sweeping_q ? sweep_q : unit_wr_addr_i;
     assign wr_data = sweeping_q ? '0 : unit_wr_data_i;
 
+    logic                              rd_en;
+    logic          [BankAddrWidth-1:0] rd_addr;
+    pending_addr_t                     re_addr;
+
+    assign re_addr = '{
+            stream: re_stream_q,
+            die: die_in_channel(re_die_q),
+            slot: re_slot_q,
+            unit: program_unit_t'(re_beat_q)
+        };
+    assign rd_en = pend_rd_en_i[c] || (re_read && (die_channel(re_die_q) == channel_t'(c)));
+    assign rd_addr = pend_rd_en_i[c] ? pend_rd_addr_i[c] : re_addr;
+
     aqf_ram_2p #(
         .Depth(BankDepth),
         .Width($bits(pending_unit_t))
@@ -481,8 +791,8 @@ module aqf_alloc_pend
         .wr_en_i  (wr_en),
         .wr_addr_i(wr_addr),
         .wr_data_i(wr_data),
-        .rd_en_i  (pend_rd_en_i[c]),
-        .rd_addr_i(pend_rd_addr_i[c]),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(rd_addr),
         .rd_data_o(pend_rd_data_o[c])
     );
   end
@@ -614,6 +924,18 @@ module aqf_alloc_pend
   `AQF_ASSERT(pend_cpl_issued, cpl_fire |-> issued_q[cpl_stream][cpl_die][cpl_slot], clk_i, rst_ni)
   `AQF_ASSERT(pend_ring_room, !(ring_push && (ring_used_q == (RingIndexWidth + 1)'(RingDepth))),
               clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(pend_fail, fail_valid_o, fail_ready_i, fail_out, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(pend_reunit, reunit_valid_o, reunit_ready_i, reunit_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(pend_fail_valid_known, {fail_valid_o, reunit_valid_o, reissue_done_valid_o},
+                    clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, cpl_fire && !cpl_pass, !fail_push_ready, clk_i,
+                              rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(pend_reunit_full, re_unit_push, !re_unit_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(pend_release_full, release_push, !release_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT(
+      pend_reissue_failed_slot,
+      (reissue_valid_i && reissue_ready_o) |-> (busy_q[reissue_stream_i][reissue_die_i][reissue_slot_i] && live_q[reissue_stream_i][reissue_die_i][reissue_slot_i] && !issued_q[reissue_stream_i][reissue_die_i][reissue_slot_i]),
+      clk_i, rst_ni)
   `AQF_ASSERT(pend_cpl_status, cpl_fire |-> (cpl_pass || prog_cpl_i.status == FlashProgramFail),
               clk_i, rst_ni)
   `AQF_ASSERT(

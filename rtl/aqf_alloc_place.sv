@@ -27,6 +27,12 @@ module aqf_alloc_place
     input  logic       gc_unit_valid_i,
     output logic       gc_unit_ready_o,
     input  gc_unit_t   gc_unit_i,
+    input  logic       reunit_valid_i,
+    output logic       reunit_ready_o,
+    // A re-issued unit has no relocation slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gc_unit_t   reunit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       host_pace_ok_i,
     input  logic       host_sb_ok_i,
 
@@ -41,6 +47,20 @@ module aqf_alloc_place
     output logic     gc_map_valid_o,
     input  logic     gc_map_ready_i,
     output map_req_t gc_map_o,
+    output logic     err_map_valid_o,
+    input  logic     err_map_ready_i,
+    output map_req_t err_map_o,
+
+    // Plane-mask clear after a program fail, with the summary handles of the
+    // cleared blocks while the table still holds them
+    input  logic        clear_valid_i,
+    output logic        clear_ready_o,
+    input  stream_t     clear_stream_i,
+    input  superblock_t clear_superblock_i,
+    input  die_t        clear_die_i,
+    input  plane_mask_t clear_planes_i,
+    output logic        clear_table_ok_o,
+    output handle_t     clear_handles_o   [Planes][SummaryHandles],
 
     // Superblocks
     output logic      sb_req_valid_o,
@@ -122,12 +142,21 @@ module aqf_alloc_place
     PhaseOpen
   } sb_phase_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ItemHost,
     ItemGc,
     ItemPad,
-    ItemSummary
+    ItemSummary,
+    ItemReissue
   } item_e;
+
+  typedef enum logic [2:0] {
+    ClearIdle,
+    ClearWait,
+    ClearRead,
+    ClearApply,
+    ClearSettle
+  } clear_phase_e;
 
   typedef struct packed {
     item_e         kind;
@@ -221,9 +250,129 @@ module aqf_alloc_place
   // Credits for everything the second stage pushes
   logic [2:0] host_map_count;
   logic [2:0] gc_map_count;
+  logic [2:0] err_map_count;
   logic       credit_ok;
   assign credit_ok = (host_map_count <= 3'(MapDepth - 2)) && (gc_map_count <= 3'(MapDepth - 2)) &&
+                     (err_map_count <= 3'(MapDepth - 2)) &&
                      (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
+
+  // Plane-mask clear. It waits while the stream is filling a program on the
+  // failed die, because that program keeps the planes it started with, then
+  // holds the stream while it reads the cleared blocks' summary handles in
+  // cycles that placement leaves free, and clears the mask bits last. The
+  // hold lasts one cycle longer so that the registered die search sees the
+  // new mask.
+  localparam int unsigned ClearReads = Planes * SummaryHandles;
+
+  logic fire;
+  localparam int unsigned ClearIndexWidth = index_width(ClearReads);
+
+  typedef struct packed {
+    stream_t     stream;
+    superblock_t superblock;
+    die_t        die;
+    plane_mask_t planes;
+  } clear_t;
+
+  clear_phase_e                        clear_phase_q;
+  clear_t                              clear_q;
+  logic         [ ClearIndexWidth-1:0] clear_count_q;
+  logic                                clear_rd_valid_q;
+  logic         [ ClearIndexWidth-1:0] clear_rd_count_q;
+  logic                                clear_open;
+  logic                                clear_busy_die;
+  logic                                clear_read;
+  logic                                clear_last;
+  logic         [         Streams-1:0] clear_hold;
+  plane_t                              clear_plane;
+  logic         [HandleIndexWidth-1:0] clear_index;
+  logic                                clear_ok_q;
+  handle_t                             clear_handles_q  [Planes][SummaryHandles];
+
+  assign clear_open = ((phase_q[clear_q.stream] == PhaseOpen) ||
+                       (phase_q[clear_q.stream] == PhaseOpening)) &&
+                      (superblock_q[clear_q.stream] == clear_q.superblock);
+  assign clear_busy_die = (count_q[clear_q.stream] != '0) && (die_q[clear_q.stream] == clear_q.die);
+  assign clear_plane = plane_t'(clear_count_q >> HandleIndexWidth);
+  assign clear_index = HandleIndexWidth'(clear_count_q);
+  assign clear_read = (clear_phase_q == ClearRead) && !fire && (32'(clear_count_q) < ClearReads);
+  assign clear_last = clear_read && (32'(clear_count_q) == ClearReads - 1);
+  assign clear_ready_o = (clear_phase_q == ClearApply);
+  assign clear_table_ok_o = clear_ok_q;
+  assign clear_handles_o = clear_handles_q;
+
+  always_comb begin
+    clear_hold = '0;
+    if ((clear_phase_q == ClearRead) || (clear_phase_q == ClearApply) ||
+        (clear_phase_q == ClearSettle)) begin
+      clear_hold[clear_q.stream] = 1'b1;
+    end else if ((clear_phase_q == ClearWait) && (die_q[clear_q.stream] == clear_q.die) &&
+                 (count_q[clear_q.stream] == '0)) begin
+      clear_hold[clear_q.stream] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_phase_q    <= ClearIdle;
+      clear_q          <= '0;
+      clear_count_q    <= '0;
+      clear_rd_valid_q <= 1'b0;
+      clear_rd_count_q <= '0;
+      clear_ok_q       <= 1'b0;
+      for (int unsigned plane = 0; plane < Planes; plane++) begin
+        for (int unsigned index = 0; index < SummaryHandles; index++) begin
+          clear_handles_q[plane][index] <= '0;
+        end
+      end
+    end else begin
+      clear_rd_valid_q <= clear_read;
+      clear_rd_count_q <= clear_count_q;
+      if (clear_rd_valid_q) begin
+        clear_handles_q[plane_t'(clear_rd_count_q >> HandleIndexWidth)]
+                       [HandleIndexWidth'(clear_rd_count_q)] <= table_rd_data_i;
+      end
+      case (clear_phase_q)
+        ClearIdle: begin
+          if (clear_valid_i) begin
+            clear_phase_q <= ClearWait;
+            clear_q <= '{
+                stream: clear_stream_i,
+                superblock: clear_superblock_i,
+                die: clear_die_i,
+                planes: clear_planes_i
+            };
+            clear_count_q <= '0;
+          end
+        end
+        ClearWait: begin
+          if (!clear_open) begin
+            clear_ok_q    <= 1'b0;
+            clear_phase_q <= ClearApply;
+          end else if (!clear_busy_die) begin
+            // The table is stale once the die's summary program was placed
+            clear_ok_q <= !((wordline_q[clear_q.stream] == wordline_t'(LastWordline)) &&
+                            (die_q[clear_q.stream] > clear_q.die));
+            clear_phase_q <= ClearRead;
+          end
+        end
+        ClearRead: begin
+          if (clear_read) begin
+            clear_count_q <= clear_count_q + 1'b1;
+          end
+          if (clear_last) begin
+            clear_phase_q <= ClearApply;
+          end
+        end
+        ClearApply: begin
+          clear_phase_q <= ClearSettle;
+        end
+        default: begin
+          clear_phase_q <= ClearIdle;
+        end
+      endcase
+    end
+  end
 
   // Eligible streams
   logic [Streams-1:0] eligible;
@@ -236,20 +385,19 @@ module aqf_alloc_place
       case (stream_e'(s))
         StreamHot:  has_data[s] = host_unit_valid_i && !host_unit_i.cold && host_pace_ok_i;
         StreamCold: has_data[s] = host_unit_valid_i && host_unit_i.cold && host_pace_ok_i;
-        StreamGc:   has_data[s] = gc_unit_valid_i;
+        StreamGc:   has_data[s] = gc_unit_valid_i || reunit_valid_i;
         default:    has_data[s] = 1'b0;
       endcase
       handles_ok = !walk_waiting_i[s] ||
                    (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_q[s]));
       slot_ok = (count_q[s] != '0) || start_ok_i[s];
       eligible[s] = enable_i && credit_ok && (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
-                    (summary_q[s] || pad_q[s] || has_data[s]);
+                    !clear_hold[s] && (summary_q[s] || pad_q[s] || has_data[s]);
     end
   end
 
   // Round-robin pick
   stream_t pick;
-  logic    fire;
   stream_t last_q;
 
   always_comb begin
@@ -298,6 +446,8 @@ module aqf_alloc_place
       cur_kind = ItemSummary;
     end else if (pad_q[pick]) begin
       cur_kind = ItemPad;
+    end else if ((pick == stream_t'(StreamGc)) && reunit_valid_i) begin
+      cur_kind = ItemReissue;
     end else if (pick == stream_t'(StreamGc)) begin
       cur_kind = ItemGc;
     end else begin
@@ -307,6 +457,7 @@ module aqf_alloc_place
 
   assign host_unit_ready_o  = fire && (cur_kind == ItemHost);
   assign gc_unit_ready_o    = fire && (cur_kind == ItemGc);
+  assign reunit_ready_o     = fire && (cur_kind == ItemReissue);
 
   // Slot allocation at the first unit of a program
   assign alloc_valid_o      = fire && starting;
@@ -324,8 +475,9 @@ module aqf_alloc_place
   logic [HandleIndexWidth-1:0] table_index;
   assign table_index     = summary_q[pick] ? HandleIndexWidth'(unit_q[pick])
                                            : HandleIndexWidth'(entry >> 10);
-  assign table_rd_en_o = fire;
-  assign table_rd_addr_o = {pick, die_q[pick], cur_plane, table_index};
+  assign table_rd_en_o = fire || clear_read;
+  assign table_rd_addr_o = fire ? {pick, die_q[pick], cur_plane, table_index} :
+                                  {clear_q.stream, clear_q.die, clear_plane, clear_index};
 
   // Stage B register
   logic  item_valid_q;
@@ -356,6 +508,12 @@ module aqf_alloc_place
         item_d.seq    = host_unit_i.seq;
         item_d.handle = host_unit_i.handle;
         item_d.ctx    = map_ctx_t'({host_unit_i.tag, host_unit_i.index});
+      end
+      ItemReissue: begin
+        item_d.lpn    = host_lpn_t'(reunit_i.lpn);
+        item_d.seq    = reunit_i.seq;
+        item_d.handle = reunit_i.handle;
+        item_d.victim = reunit_i.victim;
       end
       ItemGc: begin
         item_d.lpn    = host_lpn_t'(gc_unit_i.lpn);
@@ -438,6 +596,13 @@ module aqf_alloc_place
         superblock_q[req_stream_q] <= sb_grant_i.superblock;
         good_q[req_stream_q]       <= ~sb_grant_i.retired;
         gen_q[req_stream_q]        <= !gen_q[req_stream_q];
+      end
+      if ((clear_phase_q == ClearApply) && clear_open) begin
+        for (int unsigned plane = 0; plane < Planes; plane++) begin
+          if (clear_q.planes[plane]) begin
+            good_q[clear_q.stream][int'(clear_q.die)*Planes+plane] <= 1'b0;
+          end
+        end
       end
       for (int unsigned s = 0; s < Streams; s++) begin
         if (phase_q[s] == PhaseOpening) begin
@@ -526,7 +691,8 @@ module aqf_alloc_place
   handle_t        item_handle;
   logic           item_data;
   assign item_entry = 32'({item_q.pua.page, item_q.pua.unit});
-  assign item_data = (item_q.kind == ItemHost) || (item_q.kind == ItemGc);
+  assign item_data = (item_q.kind == ItemHost) || (item_q.kind == ItemGc) ||
+                     (item_q.kind == ItemReissue);
   assign item_handle = (item_q.kind == ItemSummary) ?
                        (item_q.summary_handle ? table_rd_data_i : pad_handle_i) :
                        item_q.handle;
@@ -599,6 +765,24 @@ module aqf_alloc_place
       .count_o    (host_map_count)
   );
 
+  // Re-issued units swap from the failed PUA, with results to the error handler
+  logic err_map_push_ready;
+
+  aqf_fifo #(
+      .T    (map_req_t),
+      .Depth(MapDepth)
+  ) u_err_map (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (item_valid_q && (item_q.kind == ItemReissue)),
+      .in_ready_o (err_map_push_ready),
+      .in_data_i  (gc_map_in),
+      .out_valid_o(err_map_valid_o),
+      .out_ready_i(err_map_ready_i),
+      .out_data_o (err_map_o),
+      .count_o    (err_map_count)
+  );
+
   aqf_fifo #(
       .T    (map_req_t),
       .Depth(MapDepth)
@@ -631,7 +815,8 @@ module aqf_alloc_place
   end
 
   always_comb begin
-    busy_o = item_valid_q || host_map_valid_o || gc_map_valid_o;
+    busy_o = item_valid_q || host_map_valid_o || gc_map_valid_o || err_map_valid_o ||
+             (clear_phase_q != ClearIdle);
     for (int unsigned s = 0; s < Streams; s++) begin
       busy_o = busy_o || summary_q[s] || pad_q[s] || (count_q[s] != '0);
     end
@@ -647,6 +832,10 @@ module aqf_alloc_place
                         rst_ni)
   `AQF_ASSERT_KNOWN(place_host_map_valid_known, host_map_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(place_gc_map_valid_known, gc_map_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(place_err_map, err_map_valid_o, err_map_ready_i, err_map_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(place_err_map_valid_known, {err_map_valid_o, clear_ready_o}, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(place_err_map_full, item_valid_q && (item_q.kind == ItemReissue),
+                              !err_map_push_ready, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(place_sb_req_valid_known, sb_req_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(place_unit_ready_known, host_unit_ready_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(place_host_map_full, item_valid_q && (item_q.kind == ItemHost),

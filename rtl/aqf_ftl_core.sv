@@ -233,6 +233,55 @@ module aqf_ftl_core
   logic        retire_ready;
   retire_t retire;
 
+  // Error handler
+  logic          err_fail_valid;
+  logic          err_fail_ready;
+  stream_t       err_fail_stream;
+  die_t          err_fail_die;
+  pending_slot_t err_fail_slot;
+  superblock_t   err_fail_superblock;
+  page_t         err_fail_page;
+  logic          err_fail_summary;
+  plane_mask_t   err_fail_planes;
+  logic          err_clear_valid;
+  logic          err_clear_ready;
+  stream_t       err_clear_stream;
+  superblock_t   err_clear_superblock;
+  die_t          err_clear_die;
+  plane_mask_t   err_clear_planes;
+  logic          err_clear_table_ok;
+  handle_t       err_clear_handles     [Planes][SummaryHandles];
+  logic          err_reissue_valid;
+  logic          err_reissue_ready;
+  stream_t       err_reissue_stream;
+  die_t          err_reissue_die;
+  pending_slot_t err_reissue_slot;
+  logic          err_reissue_done_valid;
+  logic          err_reissue_done_ready;
+  handle_t       err_reissue_handles   [Planes][SummaryHandles];
+  stream_t       err_query_stream;
+  die_t          err_query_die;
+  superblock_t   err_query_superblock;
+  plane_mask_t   err_query_planes;
+  logic          err_query_busy;
+  logic          err_map_valid;
+  logic          err_map_ready;
+  map_req_t      err_map;
+  logic          scrub_valid;
+  logic          scrub_ready;
+  superblock_t   scrub_superblock;
+  die_t          scrub_die;
+  plane_mask_t   scrub_planes;
+  handle_t       scrub_handles         [Planes][SummaryHandles];
+  logic          scrub_done;
+  logic          alloc_closed_valid;
+  logic          alloc_closed_ready;
+  superblock_t   alloc_closed;
+  logic          err_log_valid;
+  logic          err_log_ready;
+  err_record_t   err_log;
+  logic [31:0]   err_log_overflow;
+
   // GC engine status and buffer responses
   logic        gc_active;
   logic        gc_buf_rsp_valid;
@@ -300,6 +349,10 @@ module aqf_ftl_core
       .gc_victim_units_i (gc_victim_units),
       .gc_credit_i       (64'(gc_credit_balance)),
       .gc_lost_i         (gc_lost_valid),
+      .log_valid_i       (err_log_valid),
+      .log_ready_o       (err_log_ready),
+      .log_i             (err_log),
+      .log_overflow_i    (err_log_overflow),
       .host_unit_placed_i(host_unit_placed),
       .stream_unit_placed_i(stream_unit_placed),
       .nand_units_programmed_i(nand_units_programmed),
@@ -501,9 +554,42 @@ module aqf_ftl_core
       .sb_grant_valid_i    (sb_grant_valid),
       .sb_grant_ready_o    (sb_grant_ready),
       .sb_grant_i          (sb_grant),
-      .sb_closed_valid_o   (sb_closed_valid),
-      .sb_closed_ready_i   (sb_closed_ready),
-      .sb_closed_o         (sb_closed),
+      .sb_closed_valid_o   (alloc_closed_valid),
+      .sb_closed_ready_i   (alloc_closed_ready),
+      .sb_closed_o         (alloc_closed),
+      .err_map_valid_o     (err_map_valid),
+      .err_map_ready_i     (err_map_ready),
+      .err_map_o           (err_map),
+      .fail_valid_o        (err_fail_valid),
+      .fail_ready_i        (err_fail_ready),
+      .fail_stream_o       (err_fail_stream),
+      .fail_die_o          (err_fail_die),
+      .fail_slot_o         (err_fail_slot),
+      .fail_superblock_o   (err_fail_superblock),
+      .fail_page_o         (err_fail_page),
+      .fail_summary_o      (err_fail_summary),
+      .fail_planes_o       (err_fail_planes),
+      .clear_valid_i       (err_clear_valid),
+      .clear_ready_o       (err_clear_ready),
+      .clear_stream_i      (err_clear_stream),
+      .clear_superblock_i  (err_clear_superblock),
+      .clear_die_i         (err_clear_die),
+      .clear_planes_i      (err_clear_planes),
+      .clear_table_ok_o    (err_clear_table_ok),
+      .clear_handles_o     (err_clear_handles),
+      .reissue_valid_i     (err_reissue_valid),
+      .reissue_ready_o     (err_reissue_ready),
+      .reissue_stream_i    (err_reissue_stream),
+      .reissue_die_i       (err_reissue_die),
+      .reissue_slot_i      (err_reissue_slot),
+      .reissue_done_valid_o(err_reissue_done_valid),
+      .reissue_done_ready_i(err_reissue_done_ready),
+      .reissue_handles_o   (err_reissue_handles),
+      .query_stream_i      (err_query_stream),
+      .query_die_i         (err_query_die),
+      .query_superblock_i  (err_query_superblock),
+      .query_planes_i      (err_query_planes),
+      .query_busy_o        (err_query_busy),
       .prog_req_valid_o    (die_req_valid[DiePortProgram]),
       .prog_req_ready_i    (die_req_ready[DiePortProgram]),
       .prog_req_o          (die_req[DiePortProgram]),
@@ -669,22 +755,85 @@ module aqf_ftl_core
       .credit_balance_o    (gc_credit_balance),
       .lost_valid_o        (gc_lost_valid),
       .lost_pua_o          (gc_lost_pua),
-      .lost_lpn_o          (gc_lost_lpn)
+      .lost_lpn_o          (gc_lost_lpn),
+      .scrub_valid_i       (scrub_valid),
+      .scrub_ready_o       (scrub_ready),
+      .scrub_superblock_i  (scrub_superblock),
+      .scrub_die_i         (scrub_die),
+      .scrub_planes_i      (scrub_planes),
+      .scrub_handles_i     (scrub_handles),
+      .scrub_done_o        (scrub_done)
   );
 
-  // Error handler attaches here: re-issue swaps and retire requests
-  assign map_req_valid[MapPortError]     = 1'b0;
-  assign map_req[MapPortError]           = '0;
-  assign map_rsp_ready[MapPortError]     = 1'b1;
-  assign retire_valid                    = 1'b0;
-  assign retire                          = '0;
-
-  // Read by the error handler once it is attached
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic errhdl_inputs_unused;
-  assign errhdl_inputs_unused = ^{map_req_ready[MapPortError], map_rsp_valid[MapPortError],
-                                  map_rsp[MapPortError], retire_ready, gc_lost_pua, gc_lost_lpn};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Error handler
+  aqf_errhdl u_errhdl (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .fail_valid_i        (err_fail_valid),
+      .fail_ready_o        (err_fail_ready),
+      .fail_stream_i       (err_fail_stream),
+      .fail_die_i          (err_fail_die),
+      .fail_slot_i         (err_fail_slot),
+      .fail_superblock_i   (err_fail_superblock),
+      .fail_page_i         (err_fail_page),
+      .fail_summary_i      (err_fail_summary),
+      .fail_planes_i       (err_fail_planes),
+      .clear_valid_o       (err_clear_valid),
+      .clear_ready_i       (err_clear_ready),
+      .clear_stream_o      (err_clear_stream),
+      .clear_superblock_o  (err_clear_superblock),
+      .clear_die_o         (err_clear_die),
+      .clear_planes_o      (err_clear_planes),
+      .clear_table_ok_i    (err_clear_table_ok),
+      .clear_handles_i     (err_clear_handles),
+      .reissue_valid_o     (err_reissue_valid),
+      .reissue_ready_i     (err_reissue_ready),
+      .reissue_stream_o    (err_reissue_stream),
+      .reissue_die_o       (err_reissue_die),
+      .reissue_slot_o      (err_reissue_slot),
+      .reissue_done_valid_i(err_reissue_done_valid),
+      .reissue_done_ready_o(err_reissue_done_ready),
+      .reissue_handles_i   (err_reissue_handles),
+      .query_stream_o      (err_query_stream),
+      .query_die_o         (err_query_die),
+      .query_superblock_o  (err_query_superblock),
+      .query_planes_o      (err_query_planes),
+      .query_busy_i        (err_query_busy),
+      .alloc_map_valid_i   (err_map_valid),
+      .alloc_map_ready_o   (err_map_ready),
+      .alloc_map_i         (err_map),
+      .map_req_valid_o     (map_req_valid[MapPortError]),
+      .map_req_ready_i     (map_req_ready[MapPortError]),
+      .map_req_o           (map_req[MapPortError]),
+      .map_rsp_valid_i     (map_rsp_valid[MapPortError]),
+      .map_rsp_ready_o     (map_rsp_ready[MapPortError]),
+      .map_rsp_i           (map_rsp[MapPortError]),
+      .scrub_valid_o       (scrub_valid),
+      .scrub_ready_i       (scrub_ready),
+      .scrub_superblock_o  (scrub_superblock),
+      .scrub_die_o         (scrub_die),
+      .scrub_planes_o      (scrub_planes),
+      .scrub_handles_o     (scrub_handles),
+      .scrub_done_i        (scrub_done),
+      .retire_valid_o      (retire_valid),
+      .retire_ready_i      (retire_ready),
+      .retire_o            (retire),
+      .closed_valid_i      (alloc_closed_valid),
+      .closed_ready_o      (alloc_closed_ready),
+      .closed_i            (alloc_closed),
+      .closed_valid_o      (sb_closed_valid),
+      .closed_ready_i      (sb_closed_ready),
+      .closed_o            (sb_closed),
+      .erase_done_valid_i  (gc_erase_done_valid && gc_erase_done_ready),
+      .erase_done_i        (gc_erase_done),
+      .lost_valid_i        (gc_lost_valid),
+      .lost_pua_i          (gc_lost_pua),
+      .lost_lpn_i          (gc_lost_lpn),
+      .log_valid_o         (err_log_valid),
+      .log_ready_i         (err_log_ready),
+      .log_o               (err_log),
+      .log_overflow_o      (err_log_overflow)
+  );
 
   // Buffer commands, one ordered stream. Each producer keeps its own order.
   aqf_rr_arb #(

@@ -74,6 +74,15 @@ module aqf_gc
     input  logic [PlacedCountWidth-1:0] gc_durable_i,
     input  logic [PlacedCountWidth-1:0] gc_placed_total_i,
 
+    // Scrub of a failed block from its buffered summary
+    input  logic        scrub_valid_i,
+    output logic        scrub_ready_o,
+    input  superblock_t scrub_superblock_i,
+    input  die_t        scrub_die_i,
+    input  plane_mask_t scrub_planes_i,
+    input  handle_t     scrub_handles_i   [Planes][SummaryHandles],
+    output logic        scrub_done_o,
+
     // Read fence
     output logic read_fence_flip_o,
     input  logic read_fence_drained_i,
@@ -145,10 +154,38 @@ module aqf_gc
   logic                                fence_push_ready;
   logic          [FenceCountWidth-1:0] fence_count;
 
-  assign latch          = victim_valid_i && victim_ready_o;
+  logic                                scrubbing_q;
+  logic                                scrub_start;
+  logic                                scrubbed;
+  block_mask_t                         scrub_blocks;
+
+  assign latch = victim_valid_i && victim_ready_o;
   assign victim_ready_o = awaiting_q;
-  assign walk_start     = latch && (victim_i.valid != '0);
-  assign collected      = collecting_q && walk_done && slots_empty && fence_push_ready;
+  assign walk_start = (latch && (victim_i.valid != '0)) || scrub_start;
+  assign collected = collecting_q && walk_done && slots_empty && fence_push_ready;
+
+  // A scrub runs between victims, in the walker and slots of a victim, and
+  // goes ahead of the next victim request
+  assign scrub_start   = scrub_valid_i && !asking_q && !awaiting_q && !collecting_q &&
+                         !scrubbing_q && walk_done && slots_empty;
+  assign scrub_ready_o = scrub_start;
+  assign scrubbed = scrubbing_q && walk_done && slots_empty;
+  assign scrub_done_o = scrubbed;
+
+  always_comb begin
+    scrub_blocks = '0;
+    scrub_blocks[int'(scrub_die_i)*Planes+:Planes] = scrub_planes_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrubbing_q <= 1'b0;
+    end else if (scrub_start) begin
+      scrubbing_q <= 1'b1;
+    end else if (scrubbed) begin
+      scrubbing_q <= 1'b0;
+    end
+  end
 
   // A request stays up once raised, so a victim that arrives after GC has
   // stopped is still collected.
@@ -163,7 +200,7 @@ module aqf_gc
           asking_q   <= 1'b0;
           awaiting_q <= 1'b1;
         end
-      end else if (running_q && !awaiting_q && !collecting_q &&
+      end else if (running_q && !awaiting_q && !collecting_q && !scrubbing_q && !scrub_valid_i &&
                    (fence_count < FenceCountWidth'(FenceDepth))) begin
         asking_q <= 1'b1;
       end
@@ -186,6 +223,8 @@ module aqf_gc
       victim_valid_q <= '0;
       victim_units_q <= '0;
       target_q       <= '0;
+    end else if (scrub_start) begin
+      victim_sb_q <= scrub_superblock_i;
     end else if (latch) begin
       victim_sb_q    <= victim_i.superblock;
       victim_valid_q <= victim_i.valid;
@@ -202,7 +241,7 @@ module aqf_gc
   logic    handle_push_ready;
   handle_t handle;
 
-  assign own_ready_o = collecting_q && handle_push_ready;
+  assign own_ready_o = (collecting_q || scrubbing_q) && handle_push_ready;
 
   aqf_fifo #(
       .T    (handle_t),
@@ -239,8 +278,10 @@ module aqf_gc
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (walk_start),
-      .victim_sb_i    (victim_i.superblock),
-      .retired_i      (victim_i.retired),
+      .scrub_i        (scrub_start),
+      .scrub_handles_i(scrub_handles_i),
+      .victim_sb_i    (scrub_start ? scrub_superblock_i : victim_i.superblock),
+      .retired_i      (scrub_start ? ~scrub_blocks : victim_i.retired),
       .done_o         (walk_done),
       .sum_req_valid_o(sum_req_valid),
       .sum_req_ready_i(sum_req_ready),
@@ -445,7 +486,10 @@ module aqf_gc
   `AQF_ASSERT(gc_victim_only_awaited, victim_valid_i |-> (awaiting_q || collecting_q), clk_i,
               rst_ni)
   `AQF_ASSERT(gc_victim_sane, latch |-> (victim_i.valid <= victim_i.units), clk_i, rst_ni)
-  `AQF_ASSERT(gc_entries_while_collecting, entry_valid |-> collecting_q, clk_i, rst_ni)
+  `AQF_ASSERT(gc_entries_while_collecting, entry_valid |-> (collecting_q || scrubbing_q), clk_i,
+              rst_ni)
+  `AQF_ASSERT(gc_scrub_alone, !(scrubbing_q && collecting_q), clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(gc_scrub_known, {scrub_ready_o, scrub_done_o}, clk_i, rst_ni)
   `AQF_ASSERT(gc_cpl_kind, die_cpl_valid_i |-> (cpl_kind_bits != 2'd3), clk_i, rst_ni)
   `AQF_ASSERT(gc_erase_done_expected, erase_done_valid_i |-> (erases_q != '0), clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_victim_req, victim_req_valid_o, victim_req_ready_i, 1'b0, clk_i, rst_ni)

@@ -15,6 +15,8 @@ module aqf_gc_walk
     input logic rst_ni,
 
     input  logic        start_i,
+    input  logic        scrub_i,
+    input  handle_t     scrub_handles_i[Planes][SummaryHandles],
     input  superblock_t victim_sb_i,
     input  block_mask_t retired_i,
     output logic        done_o,
@@ -84,6 +86,9 @@ module aqf_gc_walk
   logic                               unit_last;
   logic                               fetch_issue;
   logic                               fetch_skip;
+  logic                               fetch_buffered;
+  logic                               scrub_q;
+  handle_t                            scrub_handles_q[     Planes] [SummaryHandles];
 
   // Ring of summary units
   ring_state_e                        ring_state_q   [SummaryRing];
@@ -101,11 +106,14 @@ module aqf_gc_walk
   assign block_last = (block_q == block_index_t'(BlocksPerSuperblock - 1));
   assign unit_last = (unit_q == handle_index_t'(SummaryHandles - 1));
   assign ring_full = (ring_count_q == RingCountWidth'(SummaryRing));
-  assign fetch_issue = sum_req_valid_o && sum_req_ready_i;
+  // A scrub's summary is still in the allocator's handles, so its units enter
+  // the ring ready without a read
+  assign fetch_buffered = fetch_active_q && block_good && !ring_full && scrub_q;
+  assign fetch_issue = (sum_req_valid_o && sum_req_ready_i) || fetch_buffered;
   assign fetch_skip = fetch_active_q && !block_good;
   assign cpl_index = ring_index_t'(sum_cpl_i.ctx);
 
-  assign sum_req_valid_o = fetch_active_q && block_good && !ring_full;
+  assign sum_req_valid_o = fetch_active_q && block_good && !ring_full && !scrub_q;
   assign sum_req_o = '{
           cls: ClassGcRead,
           die: die_t'(block_q >> PlaneWidth),
@@ -125,11 +133,19 @@ module aqf_gc_walk
       block_q        <= '0;
       unit_q         <= '0;
       retired_q      <= '0;
+      scrub_q        <= 1'b0;
+      for (int unsigned plane = 0; plane < Planes; plane++) begin
+        for (int unsigned index = 0; index < SummaryHandles; index++) begin
+          scrub_handles_q[plane][index] <= '0;
+        end
+      end
     end else if (start_i) begin
-      fetch_active_q <= 1'b1;
-      block_q        <= '0;
-      unit_q         <= '0;
-      retired_q      <= retired_i;
+      fetch_active_q  <= 1'b1;
+      block_q         <= '0;
+      unit_q          <= '0;
+      retired_q       <= retired_i;
+      scrub_q         <= scrub_i;
+      scrub_handles_q <= scrub_handles_i;
     end else if (fetch_skip || (fetch_issue && unit_last)) begin
       unit_q  <= '0;
       block_q <= block_q + 1'b1;
@@ -295,7 +311,7 @@ module aqf_gc_walk
       end
     end else begin
       if (fetch_issue) begin
-        ring_state_q[tail_q] <= RingReading;
+        ring_state_q[tail_q] <= fetch_buffered ? RingReady : RingReading;
         tail_q <= tail_q + 1'b1;
       end
       if (sum_cpl_valid_i) begin
@@ -311,9 +327,10 @@ module aqf_gc_walk
 
   always_ff @(posedge clk_i) begin
     if (fetch_issue) begin
-      ring_handle_q[tail_q] <= sum_handle_i;
-      ring_block_q[tail_q]  <= block_q;
-      ring_unit_q[tail_q]   <= unit_q;
+      ring_handle_q[tail_q] <= fetch_buffered ?
+          scrub_handles_q[plane_t'(block_q)][unit_q] : sum_handle_i;
+      ring_block_q[tail_q] <= block_q;
+      ring_unit_q[tail_q] <= unit_q;
     end
   end
 

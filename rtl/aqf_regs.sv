@@ -51,6 +51,10 @@ module aqf_regs
     input  valid_count_t            gc_victim_units_i,
     input  logic [63:0]             gc_credit_i,
     input  logic                    gc_lost_i,
+    input  logic                    log_valid_i,
+    output logic                    log_ready_o,
+    input  err_record_t             log_i,
+    input  logic [31:0]             log_overflow_i,
     input  logic                    host_unit_placed_i,
     input  logic [Streams-1:0]      stream_unit_placed_i,
     input  count_t                  nand_units_programmed_i,
@@ -120,11 +124,19 @@ module aqf_regs
   localparam logic [ApbAddrWidth-1:0] AddrMapLpn = 12'h0D4;
   localparam logic [ApbAddrWidth-1:0] AddrMapData = 12'h0D8;
   localparam logic [ApbAddrWidth-1:0] AddrMapExpected = 12'h0DC;
+  localparam logic [ApbAddrWidth-1:0] AddrLogCount = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] AddrLogOverflow = 12'h104;
+  localparam logic [ApbAddrWidth-1:0] AddrLogKind = 12'h108;
+  localparam logic [ApbAddrWidth-1:0] AddrLogBlock = 12'h10C;
+  localparam logic [ApbAddrWidth-1:0] AddrLogLpn = 12'h110;
+  localparam logic [ApbAddrWidth-1:0] AddrLogPop = 12'h114;
   localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h140;
   localparam logic [ApbAddrWidth-1:0] AddrIrqMask = 12'h144;
 
   localparam logic [31:0] IdValue = 32'h4151_4601;
-  localparam int unsigned IrqBits = 3;
+  localparam int unsigned IrqBits = 4;
+  localparam int unsigned IrqErrorLogged = 3;
+  localparam int unsigned LogDepth = 16;
   localparam int unsigned IrqFormatDone = 0;
   localparam int unsigned IrqQuiesceDone = 1;
   localparam int unsigned IrqEraseRefused = 2;
@@ -163,6 +175,15 @@ module aqf_regs
   logic [31:0]                map_lpn_q;
   logic [31:0]                map_data_q;
   logic [31:0]                map_expected_q;
+
+  // Error log
+  localparam int unsigned LogCountWidth = $clog2(LogDepth + 1);
+  logic                     log_head_valid;
+  err_record_t              log_head;
+  logic [LogCountWidth-1:0] log_count;
+  logic                     log_pop;
+  logic                     log_push_ready;
+  logic [31:0]              log_dropped_q;
 
   // APB decode
   logic                       setup;
@@ -269,6 +290,18 @@ module aqf_regs
       AddrMapLpn: read_value = map_lpn_q;
       AddrMapData: read_value = map_data_q;
       AddrMapExpected: read_value = map_expected_q;
+      AddrLogCount: read_value = 32'(log_count);
+      AddrLogOverflow: read_value = log_overflow_i + log_dropped_q;
+      AddrLogKind: begin
+        read_value[2:0]   = log_head.kind;
+        read_value[15:8]  = 8'(log_head.die);
+        read_value[23:16] = 8'(log_head.planes);
+      end
+      AddrLogBlock: begin
+        read_value[15:0]  = 16'(log_head.block);
+        read_value[31:16] = 16'(log_head.page);
+      end
+      AddrLogLpn: read_value = log_head.lpn;
       AddrIrqStatus: read_value = 32'(irq_status_q);
       AddrIrqMask: read_value = 32'(irq_mask_q);
       default: begin
@@ -331,6 +364,7 @@ module aqf_regs
         AddrMapBaseHi: cfg_q.map_base[AxiAddrWidth-1:32] <= pwdata_i[AxiAddrWidth-33:0];
         AddrSeqNextHi: seq_hi_q <= pwdata_i[15:0];
         AddrIrqMask: irq_mask_q <= pwdata_i[IrqBits-1:0];
+        AddrLogPop: ;
         default: ;
       endcase
     end
@@ -405,9 +439,40 @@ module aqf_regs
     end
   end
 
+  // Error log, read at its head and popped by a write
+
+  // The log never holds back the error handler: a record that finds the
+  // FIFO full is counted as an overflow
+  assign log_ready_o = 1'b1;
+  assign log_pop     = write_access && (paddr_i == AddrLogPop) && pwdata_i[0] && log_head_valid;
+
+  aqf_fifo #(
+      .T    (err_record_t),
+      .Depth(LogDepth)
+  ) u_log_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (log_valid_i),
+      .in_ready_o (log_push_ready),
+      .in_data_i  (log_i),
+      .out_valid_o(log_head_valid),
+      .out_ready_i(log_pop),
+      .out_data_o (log_head),
+      .count_o    (log_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_dropped_q <= '0;
+    end else if (log_valid_i && !log_push_ready) begin
+      log_dropped_q <= log_dropped_q + 32'd1;
+    end
+  end
+
   // Interrupts
   always_comb begin
     irq_set = '0;
+    irq_set[IrqErrorLogged]  = log_valid_i;
     irq_set[IrqFormatDone]   = format_pending_q && format_seen_busy_q && !format_busy_i;
     irq_set[IrqQuiesceDone]  = quiesce_q && quiesce_done_i;
     irq_set[IrqEraseRefused] = erase_refused_i;

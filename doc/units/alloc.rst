@@ -201,12 +201,15 @@ and summary beats alike) one cycle after the completion handshake.
 A superblock is reported on ``sb_closed`` once it is fully placed and every
 program of it, data and summary, has passed.
 
-Program fail is left to the error handler, which is not attached yet. A
-completion with ``FlashProgramFail`` leaves the slot held with all its
-handles, still visible to lookups, so reads of its units keep being served
-from the buffer. The sticky ``program_failed_o`` of ``aqf_alloc_pend`` is
-set. No assertion fires. The superblock of that program will not close and a
-fence that waits for it will not complete until the error handler takes over.
+A completion with ``FlashProgramFail`` leaves the slot held with all its
+handles and still visible to lookups, and queues a fail event on
+``fail_*``. The error handler then drives the plane-mask clear
+(``clear_*``), the re-issue of the failed planes' units (``reissue_*``) and
+the block query (``query_*``), as described in the error handler's document.
+Re-issued units are placed in the GC stream ahead of GC units, with
+``MapCas`` on ``err_map`` and no relocation slot. They are not counted on
+``gc_placed_o``. When the last one has been placed, the slot is freed as if
+it had passed, except that its release skips the failed planes.
 
 Pad timer
 ---------
@@ -275,5 +278,6 @@ Known limits
 * The grant carries no stream, so only one superblock request is
   outstanding. A host request that the block manager holds at the reserve
   floor would also hold back a GC request behind it.
-* Program fail is only recorded, as described above.
+* See the error handler's document for the limits of program-fail
+  handling.
 * The sustained rate is set by the buffer command stream, not by placement.

@@ -134,6 +134,18 @@ the LPN is unknown. If that unit was live, the victim keeps a valid count and
 its erase will be refused. The map sweep that would find such entries is not
 built.
 
+Scrub jobs
+----------
+
+A scrub job (``scrub_*``: superblock, die, planes and the summary handles of
+those blocks) is taken between victims, when no victim is requested, awaited
+or collected, and it goes ahead of the next victim request. Its summary units
+enter the read-ahead ring as read, with the given handles, so no summary
+read is issued. The walk, checks, relocations and handle releases then run
+as for a victim whose only good blocks are the scrubbed ones.
+``scrub_done_o`` pulses once the walk is over and every slot is free. A
+scrub does not enter the erase queue.
+
 Collection end and erase
 ------------------------
 
