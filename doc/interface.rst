@@ -652,11 +652,44 @@ ignored.
      - RW
      - 0
      - Expected entry of a compare-and-swap
+   * - 0x100
+     - ``ERRLOG_COUNT``
+     - RO
+     - 0
+     - Records in the error log, up to 16
+   * - 0x104
+     - ``ERRLOG_OVERFLOW``
+     - RO
+     - 0
+     - Records lost because the log was full
+   * - 0x108
+     - ``ERRLOG_KIND``
+     - RO
+     - 0
+     - Oldest record: [2:0] kind (1 program fail, 2 erase fail, 3 lost GC
+       read, 4 summary lost, 5 uncorrectable host read), [15:8] die,
+       [23:16] planes
+   * - 0x10C
+     - ``ERRLOG_BLOCK``
+     - RO
+     - 0
+     - Oldest record: [15:0] superblock, [31:16] page
+   * - 0x110
+     - ``ERRLOG_LPN``
+     - RO
+     - 0
+     - Oldest record: LPN, 0xFFFFFFFF when not known
+   * - 0x114
+     - ``ERRLOG_POP``
+     - WO
+     - 0
+     - Writing [0] = 1 removes the oldest record
    * - 0x140
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] format done, [1] quiesce done, [2] erase refused
+     - [0] format done, [1] quiesce done, [2] erase refused, [3] error
+       logged
    * - 0x144
      - ``IRQ_MASK``
      - RW

@@ -95,11 +95,28 @@
 #define AQF_MAP_DATA              0x0D8u
 #define AQF_MAP_EXPECTED          0x0DCu
 
+#define AQF_ERRLOG_COUNT          0x100u
+#define AQF_ERRLOG_OVERFLOW       0x104u
+#define AQF_ERRLOG_KIND           0x108u
+#define AQF_ERRLOG_KIND_TYPE(v)           ((v) & 0x7u)
+#define AQF_ERRLOG_KIND_DIE(v)            (((v) >> 8) & 0xFFu)
+#define AQF_ERRLOG_KIND_PLANES(v)         (((v) >> 16) & 0xFFu)
+#define AQF_ERR_PROGRAM_FAIL      1u
+#define AQF_ERR_ERASE_FAIL        2u
+#define AQF_ERR_GC_LOST           3u
+#define AQF_ERR_SUMMARY_LOST      4u
+#define AQF_ERR_HOST_UNCORRECTABLE 5u
+#define AQF_ERRLOG_BLOCK          0x10Cu
+#define AQF_ERRLOG_BLOCK_SUPERBLOCK(v)    ((v) & 0xFFFFu)
+#define AQF_ERRLOG_BLOCK_PAGE(v)          (((v) >> 16) & 0xFFFFu)
+#define AQF_ERRLOG_LPN            0x110u
+#define AQF_ERRLOG_POP            0x114u
 #define AQF_IRQ_STATUS            0x140u
 #define AQF_IRQ_MASK              0x144u
 #define AQF_IRQ_FORMAT_DONE               (1u << 0)
 #define AQF_IRQ_QUIESCE_DONE              (1u << 1)
 #define AQF_IRQ_ERASE_REFUSED             (1u << 2)
+#define AQF_IRQ_ERROR_LOGGED              (1u << 3)
 
 #define AQF_MAP_UNMAPPED          0xFFFFFFFFu
 #define AQF_MAP_LOST              0xFFFFFFFEu
