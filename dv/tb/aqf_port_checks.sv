@@ -124,10 +124,18 @@ module aqf_port_checks
 
     flash_beat_t beat_q;
     flash_cpl_t cpl_q;
+    logic beat_held_q;
+    logic cpl_held_q;
 
+    // In Verilator 5.052 the sampled values of $stable and |=> get mixed up
+    // between iterations of this generate loop (channel 1 failed with the
+    // values of channel 0). The offer is therefore registered by hand and
+    // the properties below look at one cycle only.
     always_ff @(posedge clk_i) begin
       beat_q <= beat;
       cpl_q <= cpl;
+      beat_held_q <= rst_ni && beat_valid && !beat_ready;
+      cpl_held_q <= rst_ni && cpl_valid && !cpl_ready;
       if (fcmd_valid[c] && fcmd_ready[c]) begin
         if (fcmd[c].header) beats_left <= int'(fcmd[c].hdr.count);
         else if (beats_left != 0) beats_left <= beats_left - 1;
@@ -136,13 +144,13 @@ module aqf_port_checks
     end
 
     fcmd_hold : assert property (@(negedge clk_i) disable iff (!rst_ni)
-        beat_valid && !beat_ready |=> beat_valid && $stable(beat))
+        beat_held_q |-> beat_valid && (beat == beat_q))
     else aqf_tb_pkg::tb_error($sformatf("port: fcmd[%0d] %s before ready, %p then %p", c,
                                         beat_valid ? "beat changed" : "valid dropped",
                                         beat_q, beat));
 
     fcpl_hold : assert property (@(negedge clk_i) disable iff (!rst_ni)
-        cpl_valid && !cpl_ready |=> cpl_valid && $stable(cpl))
+        cpl_held_q |-> cpl_valid && (cpl == cpl_q))
     else aqf_tb_pkg::tb_error($sformatf("port: fcpl[%0d] %s before ready, %p then %p", c,
                                         cpl_valid ? "completion changed" : "valid dropped",
                                         cpl_q, cpl));

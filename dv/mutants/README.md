@@ -1,0 +1,14 @@
+# Planted faults
+
+`mutants.tsv` lists 30 one-line faults planted on purpose to check that the
+tests can fail. They are deliberate test bugs: `run_mutants` applies each one
+to a throw-away copy of the tree under `build/mutants/` and runs its catching
+tests there. The product never contains them.
+
+The lines were drawn once by `draw` (candidate lines shuffled with `shuf`,
+half from control logic, each with the first operator of a fixed list that
+applies); `units.txt` names each unit's files, make targets and tests. A
+later draw only adds rows. A row leaves the table only if it does not build
+or its line is gone. A fault is caught when any of its tests fails. Only the
+units named in `active_units.txt`, whose own tests pass, run in CI. At most
+two rows may carry a waiver, each with its reason.
