@@ -38,6 +38,7 @@ all: lint test elab
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
+-include formal/formal.mk
 
 test:
 	rm -rf $(RESULTS)

@@ -23,7 +23,7 @@ package aqf_map_pkg;
   // Result space per port, and the waiter pool that covers all of it
   localparam int unsigned ResultDepth = 16;
   localparam int unsigned InflightWidth = $clog2(ResultDepth + 1);
-  localparam int unsigned Waiters = 128;
+  localparam int unsigned Waiters = MapWaiters;
   localparam int unsigned WaiterWidth = $clog2(Waiters);
   localparam int unsigned WaiterCountWidth = $clog2(Waiters + 1);
 

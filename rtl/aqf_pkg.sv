@@ -37,6 +37,15 @@
 `ifndef AQF_SEGMENT_WAYS
 `define AQF_SEGMENT_WAYS 4
 `endif
+`ifndef AQF_MISS_SLOTS
+`define AQF_MISS_SLOTS 32
+`endif
+`ifndef AQF_WRITEBACK_LINES
+`define AQF_WRITEBACK_LINES 32
+`endif
+`ifndef AQF_MAP_WAITERS
+`define AQF_MAP_WAITERS 128
+`endif
 `ifndef AQF_DESCRIPTORS
 `define AQF_DESCRIPTORS 1024
 `endif
@@ -124,9 +133,11 @@ package aqf_pkg;
   localparam int unsigned MapLineEntries = 8;
   localparam int unsigned MapSets = `AQF_MAP_SETS;
   localparam int unsigned MapWays = 4;
-  localparam int unsigned MissSlots = 32;
-  localparam int unsigned HostMissSlots = 8;
-  localparam int unsigned WritebackLines = 32;
+  // Formal proofs shrink the miss slots, write-back lines and waiters
+  localparam int unsigned MissSlots = `AQF_MISS_SLOTS;
+  localparam int unsigned HostMissSlots = MissSlots / 4;
+  localparam int unsigned WritebackLines = `AQF_WRITEBACK_LINES;
+  localparam int unsigned MapWaiters = `AQF_MAP_WAITERS;
   localparam int unsigned AxiAddrWidth = 40;
   localparam int unsigned AxiDataWidth = 256;
   localparam int unsigned AxiIdWidth = 5;

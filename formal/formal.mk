@@ -1,0 +1,49 @@
+# SymbiYosys proofs and their Verilator SVA runs
+
+FORMAL_BUILD    := $(BUILD)/formal
+FORMAL_PROOFS   := map_cas diesched_suspend
+FORMAL_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 +define+AQF_PLANES=2 \
+                   +define+AQF_PAGES_PER_BLOCK=16 +define+AQF_SUPERBLOCKS=32 \
+                   +define+AQF_MAP_SETS=2 +define+AQF_DESCRIPTORS=8
+FORMAL_MAP_RTL  := rtl/aqf_map_pkg.sv rtl/aqf_map_bank.sv rtl/aqf_map_wb.sv rtl/aqf_map_miss.sv \
+                   rtl/aqf_map_pipe.sv rtl/aqf_map_dram.sv
+FORMAL_DIE_RTL  := rtl/aqf_diesched_pkg.sv rtl/aqf_diesched_pool.sv rtl/aqf_diesched_lists.sv \
+                   rtl/aqf_diesched_die.sv rtl/aqf_diesched_chan.sv rtl/aqf_diesched.sv
+SBY             ?= sby
+
+UNIT_TARGETS += test-formal-sva
+ALL_TESTS    += sva_map_cas sva_diesched_suspend
+
+.PHONY: formal test-formal-sva
+
+# Every task of every proof runs, and the target fails if any of them does
+# not pass. Each .sby has its own time limit, and a run that reaches it
+# ends with TIMEOUT, which counts as a failure.
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@failed=""; \
+	for proof in $(FORMAL_PROOFS); do \
+	  (cd formal && $(SBY) -f --prefix $(abspath $(FORMAL_BUILD))/$$proof $$proof.sby) \
+	    >$(FORMAL_BUILD)/$$proof.log 2>&1 || failed="$$failed $$proof"; \
+	  grep -E "DONE|summary: (engine|task)" $(FORMAL_BUILD)/$$proof.log | sed "s/^/$$proof: /"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
+	echo "formal: every proof passed"
+
+$(FORMAL_BUILD)/sva_map/Vtb_sva_map: $(COMMON_RTL) $(FORMAL_MAP_RTL) formal/aqf_formal_map.sv \
+                                     formal/tb_sva_map.sv
+	$(VSIM) $(FORMAL_GEOMETRY) -Irtl -Mdir $(FORMAL_BUILD)/sva_map -o Vtb_sva_map \
+	  --top-module tb_sva_map $(COMMON_RTL) $(FORMAL_MAP_RTL) formal/aqf_formal_map.sv \
+	  formal/tb_sva_map.sv
+
+$(FORMAL_BUILD)/sva_diesched/Vtb_sva_diesched: $(COMMON_RTL) $(FORMAL_DIE_RTL) \
+                                               formal/aqf_formal_diesched.sv \
+                                               formal/tb_sva_diesched.sv
+	$(VSIM) $(FORMAL_GEOMETRY) -Irtl -Mdir $(FORMAL_BUILD)/sva_diesched -o Vtb_sva_diesched \
+	  --top-module tb_sva_diesched $(COMMON_RTL) $(FORMAL_DIE_RTL) \
+	  formal/aqf_formal_diesched.sv formal/tb_sva_diesched.sv
+
+test-formal-sva: $(FORMAL_BUILD)/sva_map/Vtb_sva_map $(FORMAL_BUILD)/sva_diesched/Vtb_sva_diesched
+	dv/bin/run_test sva_map_cas $(RESULTS) $(FORMAL_BUILD)/sva_map/Vtb_sva_map +seed=5
+	dv/bin/run_test sva_diesched_suspend $(RESULTS) \
+	  $(FORMAL_BUILD)/sva_diesched/Vtb_sva_diesched +seed=9
