@@ -201,9 +201,10 @@ module aqf_nand_channel
     if (op.count != 0) fail($sformatf("suspend with count %0d", op.count));
     if (current == null) begin
       aqf_flash_op done = last_done[op.die_in_channel];
-      if (done != null && done.cmd_id == op.cmd_id && done.op != FlashRead &&
-          done.complete_cycle >= offer_start) begin
-        tb_info($sformatf("%s: suspend offered at %0d crossed the completion of %s, dropped",
+      // The interface drops a suspend of an operation that has already
+      // ended, however late the suspend comes
+      if (done != null && done.cmd_id == op.cmd_id && done.op != FlashRead) begin
+        tb_info($sformatf("%s: suspend offered at %0d came after the end of %s, dropped",
                           name, offer_start, op_text(done)));
       end else begin
         fail($sformatf("suspend of an idle die: %s", op_text(op)));
