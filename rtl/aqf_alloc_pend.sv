@@ -300,7 +300,9 @@ module aqf_alloc_pend
       for (int unsigned slot = 0; slot < PendingSlots; slot++) begin
         queued = queued + 3'(issued_q[s][cursor_die_i[s]][slot]);
       end
-      start_ok_o[s]   = found && (queued < 3'd2);
+      // A GC program waits for room in the durability ring
+      start_ok_o[s]   = found && (queued < 3'd2) &&
+                        ((s != int'(StreamGc)) || (ring_used_q < (RingIndexWidth + 1)'(RingDepth)));
       start_slot_o[s] = pick;
     end
   end

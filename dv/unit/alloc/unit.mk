@@ -5,9 +5,16 @@ UNIT_TARGETS += test-unit-alloc
 ALL_TESTS    += unit_alloc_directed unit_alloc_random
 $(ALLOC_BUILD)/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(ALLOC_BUILD) -o Vtb_alloc --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
-test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc
+test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc
 	dv/bin/run_test unit_alloc_directed $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=directed +seed=1
 	dv/bin/run_test unit_alloc_random $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=random +seed=7
+	dv/bin/run_test unit_alloc_large_block $(RESULTS) $(ALLOC_BUILD)_large/Vtb_alloc +test=random +seed=3
+
+# Blocks of 1,024 pages, so that a summary takes four handles as at full size
+ALL_TESTS += unit_alloc_large_block
+$(ALLOC_BUILD)_large/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
+	$(VSIM) $(filter-out +define+AQF_PAGES_PER_BLOCK=16,$(SMALL_GEOMETRY)) +define+AQF_PAGES_PER_BLOCK=1024 -Irtl -Mdir $(ALLOC_BUILD)_large -o Vtb_alloc \
+	  --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 
 RDROUTE_BUILD := $(BUILD)/unit_rdroute
 UNIT_TARGETS  += test-unit-rdroute
