@@ -101,8 +101,9 @@ input stream holds ready low and ``STATUS.READY`` reads 0. During that time
 ``flash_halt_o`` is high and every flash completion is accepted and
 discarded. The host command port then stays closed until firmware sets
 ``CTRL.ENABLE``, normally after ``CMD.FORMAT`` has finished or after it has
-loaded the tables of a rebuilt drive. APB is served from the first cycle
-after the synchronizer releases.
+loaded the tables of a rebuilt drive. The synchronizer releases the block's
+reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises, and APB
+is served from the next cycle.
 
 Host command port
 -----------------
@@ -146,9 +147,10 @@ completes with status aborted and has no other effect. It takes no write
 handles.
 
 Ordering. Two commands conflict when their ranges overlap and at least one of
-them is not a read, so trims and flushes are barriers on their range. A
-command takes effect after every older conflicting command has completed,
-where older means accepted earlier. The order of non-conflicting commands is
+them is not a read, so trims and flushes are barriers on their range. An
+aborted command conflicts with nothing. A command takes effect after every
+older conflicting command has finished inside the block (a write when its
+map updates have taken effect), where older means accepted earlier. The order of non-conflicting commands is
 free, and a command blocked behind an older one never holds back a later
 command that does not conflict with it. Completions may return in any order.
 
@@ -159,9 +161,11 @@ command that does not conflict with it. Completions may return in any order.
   the meantime are served from the handle.
 * A trim sets each LPN of its range unmapped.
 * A flush completes after every older overlapping command has completed and
-  every host program issued before it has passed on NAND. Partly filled host
-  programs are padded and issued for it. Writes that completed before the
-  flush was accepted are therefore durable when it completes.
+  every host data program issued before it has passed on NAND. Partly filled
+  host programs are padded and issued for it. Writes that completed before
+  the flush was accepted are therefore durable when it completes. Summary
+  programs are not waited for, and a write that had not completed when the
+  flush was accepted is covered only if it overlaps the flush.
 
 Host completion port
 --------------------
@@ -201,7 +205,7 @@ data was delivered as zeros), with ``lpn`` the lowest unmapped LPN; otherwise
 ok with ``lpn`` the command's first LPN. Writes, trims and flushes complete
 ok, and aborted commands aborted, with the command's first LPN. A completion
 is sent only after every unit's data has been delivered to the host's read
-buffer.
+buffer. No data is delivered for a unit that is uncorrectable or lost.
 
 Buffer ports
 ------------
@@ -420,14 +424,40 @@ other than OKAY are not handled yet (see the known-issues list).
 APB4 registers and interrupt
 ----------------------------
 
-APB4 slave with 12-bit addresses and 32-bit data, no wait states
-(``pready_o`` is always high). ``pslverr_o`` is raised for an unmapped
-address. Writes to read-only registers are ignored. ``irq_o`` is high while
-any unmasked interrupt status bit is set. ``pstrb_i`` and ``pprot_i`` are
-ignored.
+Firmware configures and watches the block through an APB4 slave with 12-bit
+byte addresses and 32-bit data. Every register is one aligned word. The
+slave adds no wait states (``pready_o`` is always high), and ``pstrb_i`` and
+``pprot_i`` are ignored, so a write always replaces the whole word.
+``irq_o`` is high while any interrupt status bit is set whose mask bit is
+also set. The offsets and fields are also given as C macros in
+``sw/aqf_regs.h``.
+
+``pslverr_o`` is raised in the access phase of a transfer that the block
+refuses. A refused write changes nothing, and a refused read returns 0. The
+block refuses:
+
+* any access to an offset that is not in the table below, including an
+  offset that is not a multiple of 4,
+* a write to a read-only (RO) register,
+* a write to a ``TBL_*`` register while ``TBL_CTRL.GO`` reads 1, and a write
+  to a ``MAP_*`` register while ``MAP_CTRL.GO`` reads 1, which includes a
+  second GO,
+* a write of ``TBL_CTRL`` with GO set while ``TBL_INDEX`` is at or above the
+  superblock count, and a write of ``MAP_CTRL`` with GO set while
+  ``MAP_LPN`` is at or above the logical unit count,
+* a write whose setup phase is sampled while the block is in reset (see
+  below).
+
+A write-only (WO) register reads 0 without an error. A write of a field
+narrower than 32 bits keeps only the field, and the other bits read 0. The
+superblock counts (``GC_START``, ``GC_STOP``, ``RESERVE`` and
+``MAP_FOOTPRINT``) are clamped on a write: a value above the superblock
+count is stored as the superblock count. For example, writing 0xFFFF to
+``GC_START`` in a build of 2,048 superblocks reads back 2,048.
 
 .. list-table::
    :header-rows: 1
+   :widths: 8 20 7 10 55
 
    * - Offset
      - Name
@@ -466,93 +496,100 @@ ignored.
      - 0
      - [0] FORMAT starts a format, [1] ERASE with FORMAT erases every
        superblock first, [2] QUIESCE requests a quiesce. FORMAT reads 1 while
-       the format runs, QUIESCE while it is requested.
+       the format runs, ERASE holds the last format's choice, QUIESCE reads 1
+       while it is requested.
    * - 0x018
      - ``STATUS``
      - RO
      - 0
      - [0] READY (sweep and channel drain done), [1] FORMAT_BUSY,
-       [2] QUIESCED, [3] HOST_OPEN
+       [2] QUIESCED, [3] HOST_OPEN. It reads 0x5 once the sweep is done and
+       before any format.
    * - 0x020
      - ``GC_START``
      - RW
      - 8
-     - Free superblocks below which GC starts
+     - [15:0] free superblocks below which GC starts, clamped
    * - 0x024
      - ``GC_STOP``
      - RW
      - 12
-     - Free superblocks above which GC stops
+     - [15:0] free superblocks above which GC stops, clamped
    * - 0x028
      - ``RESERVE``
      - RW
      - 4
-     - Free superblocks kept from the host streams
+     - [15:0] free superblocks kept from the host streams, clamped
    * - 0x02C
      - ``PAD_TIMEOUT``
      - RW
      - 4096
-     - Cycles after which a partly filled program is padded
+     - [31:0] cycles after which a partly filled program is padded
    * - 0x030
      - ``COLD_LENGTH``
      - RW
      - 8
-     - Writes of this many units or more go to the cold stream
+     - [5:0] writes of this many units or more go to the cold stream
    * - 0x034
      - ``SUSPEND_HOLD``
      - RW
      - 64
-     - Cycles without a queued host read before a resume
+     - [15:0] cycles without a queued host read before a resume
    * - 0x038
      - ``SUSPEND_HOLD_LAST``
      - RW
      - 512
-     - The same for the fourth suspend window
+     - [15:0] the same for the fourth suspend window
    * - 0x03C
      - ``ERASE_AGE_LIMIT``
      - RW
      - 65536
-     - Cycles after which a queued erase goes ahead of programs
+     - [31:0] cycles after which a queued erase goes ahead of programs
    * - 0x040
      - ``WEAR_THRESHOLD``
      - RW
      - 1024
-     - Erase-count spread that triggers static wear leveling
+     - [15:0] erase-count spread that triggers static wear leveling
    * - 0x044
      - ``MIN_GOOD_BLOCKS``
      - RW
      - half
-     - Good blocks below which a superblock is retired whole
+     - [15:0] good blocks below which a superblock is retired whole. The
+       reset value is half the blocks of a superblock.
    * - 0x048
      - ``MAP_FOOTPRINT``
      - RW
      - 0
-     - /C: closed map superblocks above which map-block GC runs
+     - [15:0] /C: closed map superblocks above which map-block GC runs,
+       clamped
    * - 0x04C
      - ``PAD_HANDLE``
      - RW
      - 0
-     - Handle programmed for pad units, never released
+     - [15:0] handle programmed for pad units, never released
    * - 0x050
      - ``MAP_BASE_LO``
      - RW
      - 0
-     - Map base address [31:0], 32-byte aligned
+     - [31:5] map base address [31:5]. Bits [4:0] read 0, so the base is
+       32-byte aligned.
    * - 0x054
      - ``MAP_BASE_HI``
      - RW
      - 0
-     - Map base address [39:32]
+     - [7:0] map base address [39:32]
    * - 0x060
      - ``SEQ_NEXT_LO``
      - RW
      - 1
-     - Next sequence number [31:0]; a write loads {SEQ_NEXT_HI, value}
+     - Reads the next sequence number [31:0]. A write loads the next
+       sequence number with {staged ``SEQ_NEXT_HI``, written value}.
    * - 0x064
      - ``SEQ_NEXT_HI``
      - RW
      - 0
-     - Next sequence number [47:32]; a write only stages the value
+     - Reads the next sequence number [47:32]. A write of [15:0] only
+       stages the value for the next ``SEQ_NEXT_LO`` write.
    * - 0x070
      - ``FREE_COUNT``
      - RO
@@ -577,17 +614,19 @@ ignored.
      - ``HOST_UNITS_LO/HI``
      - RO
      - 0
-     - Host units placed, 64 bits at 0x080 and 0x084
+     - Host write units placed by the allocator, 64 bits at 0x080 and 0x084
    * - 0x088
      - ``NAND_UNITS_LO/HI``
      - RO
      - 0
-     - Units programmed on NAND (data, GC, pad and summary), 64 bits
+     - Units of every program that passed (host, GC, pad and summary units),
+       counted at its completion, 64 bits at 0x088 and 0x08C
    * - 0x090
      - ``STREAM_UNITS[s]``
      - RO
      - 0
-     - Units placed by stream s (hot, cold, GC, map) at 0x090 + 4s
+     - Data units placed by stream s at 0x090 + 4s: host hot (0), host cold
+       (1), GC (2) and, in /C, map (3). Slot 3 reads 0 in /D.
    * - 0x0A0
      - ``GC_STATUS``
      - RO
@@ -613,13 +652,25 @@ ignored.
      - RO
      - 0
      - GC reads that were uncorrectable and swapped their entry to lost
+   * - 0x0B8
+     - ``WA_CTRL``
+     - W1S
+     - 0
+     - Writing [0] START snapshots the unit counters and starts the write
+       amplification divide. Reads [0] BUSY, [1] VALID, [2] SATURATED.
+   * - 0x0BC
+     - ``WRITE_AMP``
+     - RO
+     - 0
+     - Write amplification of the last snapshot, unsigned 16.16 fixed point.
+       Reads 0 while ``WA_CTRL.VALID`` is 0.
    * - 0x0C0
      - ``TBL_CTRL``
      - RW
      - 0
      - [1:0] table (0 valid count, 1 erase count, 2 retired bitmap, 3 state),
        [4:2] retired word, [8] write. Writing with [31] GO set starts an
-       access; [31] reads 1 while it runs.
+       access, and [31] reads 1 while it runs.
    * - 0x0C4
      - ``TBL_INDEX``
      - RW
@@ -635,7 +686,7 @@ ignored.
      - RW
      - 0
      - [0] write, [1] compare-and-swap. Writing with [31] GO set starts a
-       map access; [31] reads 1 while it runs. [30] reads 1 if the last
+       map access, and [31] reads 1 while it runs. [30] reads 1 if the last
        write or compare-and-swap changed the entry.
    * - 0x0D4
      - ``MAP_LPN``
@@ -646,12 +697,29 @@ ignored.
      - ``MAP_DATA``
      - RW
      - 0
-     - New entry; after the access, the old entry
+     - New entry. After the access it holds the old entry.
    * - 0x0DC
      - ``MAP_EXPECTED``
      - RW
      - 0
      - Expected entry of a compare-and-swap
+   * - 0x0E0
+     - ``DIR_CTRL``
+     - RW
+     - 0
+     - /C only: [0] write. Writing with [31] GO set starts a directory
+       access, and [31] reads 1 while it runs.
+   * - 0x0E4
+     - ``DIR_INDEX``
+     - RW
+     - 0
+     - /C only: translation page of the access
+   * - 0x0E8
+     - ``DIR_DATA``
+     - RW
+     - 0
+     - /C only: the page's directory entry (the PUA of its latest copy).
+       Write data, and read data when GO has cleared.
    * - 0x100
      - ``ERRLOG_COUNT``
      - RO
@@ -694,23 +762,69 @@ ignored.
      - ``IRQ_MASK``
      - RW
      - 0
-     - 1 enables the interrupt of that status bit
+     - [3:0] 1 enables the interrupt of that status bit
+   * - 0x148
+     - ``IRQ_TEST``
+     - WO
+     - 0
+     - [3:0] writing 1 sets that status bit, as its event would
 
-A write to ``TBL_*``, ``MAP_*`` registers other than to start an access,
-while GO reads 1, is ignored, and a GO written while an access runs is
-ignored. Reads return the current register values at any time.
+In /D the three ``DIR_*`` offsets are not mapped and raise ``pslverr_o``.
+The ``ERRLOG_KIND``, ``ERRLOG_BLOCK`` and ``ERRLOG_LPN`` registers read 0
+while the log is empty.
+
+Counters. Every counter starts at 0 on reset and wraps at its width. The
+unit counters follow the units with a delay of at most three cycles, so
+after a quiesce, once GC has stopped and the pad timeout has passed,
+``HOST_UNITS`` equals the write units the host sent and ``NAND_UNITS`` the
+units of every passed program.
+
+Write amplification. Writing ``WA_CTRL.START`` copies ``NAND_UNITS`` (N) and
+``HOST_UNITS`` (H) and starts a restoring divide that yields one quotient
+bit every two cycles, so ``WA_CTRL.BUSY`` reads 1 for 160 cycles. The result
+is floor(N * 65536 / H). A result of 2^32 or more, which includes H = 0,
+reads 0xFFFFFFFF with ``WA_CTRL.SATURATED`` set. For example N = 3,000 and
+H = 2,000 give 0x00018000 (1.5). A START while a divide runs starts it again
+from new copies.
+
+Indirect access. The ``TBL_*`` window reads and writes the block manager's
+tables and the ``MAP_*`` window the map, each one access at a time. Firmware
+writes the index and data registers, then the control register with GO set,
+and polls GO until it reads 0. Reads of every window register return its
+current value at any time. A write to the window's registers while its GO
+reads 1 is refused, so a running access never sees its operands change. A
+``MAP_*`` access goes through the map engine like a host lookup and can
+miss in the cache, so GO stays 1 for a DRAM round trip. A write through the
+``TBL_*`` window returns the written value in ``TBL_DATA``. The
+``DIR_*`` window of /C follows the same rules.
+
+Interrupts. A status bit is set by its event and stays set until firmware
+writes 1 to it in ``IRQ_STATUS``. An event in the same cycle as the clear
+wins, so no event is lost. Erase refused has no event in a correct block,
+so ``IRQ_TEST`` is its only source in a test.
 
 Format. Writing ``CMD.FORMAT`` drops every cached map line without writing
 it back, makes every superblock with at least ``MIN_GOOD_BLOCKS`` good blocks
 free with a valid count of 0, and retires the others. With ``CMD.ERASE`` the
-free superblocks are erased first. Erase counts and the retired bitmap are
-kept, so firmware can load them through ``TBL_*`` before formatting. The map
-region in DRAM must already hold unmapped entries.
+free superblocks are erased first, except their retired blocks. Erase counts
+and the retired bitmap are kept, so firmware can load them through
+``TBL_*`` between reset and the format. The map region in DRAM must already
+hold unmapped entries.
 
 Quiesce. While ``CMD.QUIESCE`` is set the block writes back every dirty map
-line. The bit clears itself once the block reports quiesced. ``STATUS.QUIESCED`` is 1 when no command is in flight, no program is
-pending or partly filled and no map line is dirty. Firmware stops the host
-traffic and sends a flush first.
+line. The bit clears itself once the block reports quiesced. Quiesced is a
+snapshot: host traffic may go on afterwards, and the block keeps its owned
+handles.
+``STATUS.QUIESCED`` is 1 when no command is in flight, no program is pending
+or partly filled and no map line is dirty. Firmware stops the host traffic
+and sends a flush first.
+
+Reset. Every register returns to its reset value, and an access or divide in
+flight is dropped. APB is served from the first cycle after the synchronizer
+releases, that is a transfer whose setup phase is sampled at the third
+rising edge after ``rst_ni`` rises or later. A transfer whose setup phase is
+sampled earlier still ends without a wait state, but it reads 0, and a
+write is refused with ``pslverr_o`` and has no effect.
 
 Where requests meet
 -------------------

@@ -1,0 +1,235 @@
+Top-level test plan
+===================
+
+The top-level tests drive ``aqf_ftl_d`` through the testbench models and
+check it against a transaction-level reference model. The model and the
+tests were written from the interface specification and the port list of
+the top alone, without the RTL.
+
+Reference model
+---------------
+
+The model (``aqf_ref_model``) keeps the host's view of the drive. It sees
+every command handshake, completion and read delivery through an observer,
+and it predicts each of them from the order in which commands were accepted.
+
+At acceptance a write takes the next sequence numbers (the counter starts
+at 1 and follows ``SEQ_NEXT``), and each of its LPNs then holds the write's
+token and number. A trim sets its LPNs unmapped. Because conflicting
+commands take effect in acceptance order, a read sees for each unit the
+newest write or trim accepted before it, so the model fixes the expected
+data of the read there and then. For example, a write of LPNs 10 to 12
+accepted at sequence number 1, followed by a read of 9 to 13, expects zeros
+for 9 and 13, the write's tokens with numbers 1 to 3 for the others, and
+completion status unmapped with LPN 9.
+
+The model checks:
+
+* every completion's status and LPN, including aborted commands (length 0,
+  above 32, or a range past the last logical unit),
+* exactly one completion for each accepted command and none for a tag that
+  is not in flight,
+* that a command completes only after every older conflicting command,
+* each read unit's data: the token, or zeros for an unmapped unit, and for a
+  unit read from flash its spare LPN and sequence number,
+* that every unit that holds data or zeros was delivered once before the
+  read's completion.
+
+A unit that is lost, or whose NAND copy was made uncorrectable, needs no
+delivery and its data is not checked. The read's status must still be
+uncorrectable with the lowest such LPN.
+
+A reset drops the commands in flight and loads the sequence counter with 1.
+A format leaves every LPN unmapped.
+
+Invariants
+----------
+
+After a quiesce (``check_invariants``) the testbench reads the map from DRAM
+(the entry of LPN ``n`` at ``MAP_BASE + 4n``) and checks that:
+
+* every entry agrees with the model (unmapped, lost, or a PUA),
+* every mapped PUA lies in a data page and its unit is programmed with that
+  LPN, the latest sequence number and the latest write's token,
+* no two LPNs point to one PUA,
+* each superblock's valid count (table 0 through ``TBL_CTRL``,
+  ``TBL_INDEX`` and ``TBL_DATA``) equals the number of entries pointing into
+  it,
+* ``ERASE_REFUSED`` reads 0, and the buffer manager holds no write or owned
+  handle.
+
+A PUA is decoded as {superblock, page, die, plane, unit} with the widths of
+``aqf_pkg``. Erase at zero is covered by ``ERASE_REFUSED`` and by the map
+walk, because a unit erased after its program would read as not programmed.
+An erase that hits a block whose units were all remapped first is not caught
+by this check.
+
+Tests
+-----
+
+The small build has 2 channels of 2 dies, 2 planes, 16 pages per block and
+32 superblocks. The perf build has 16 channels of 4 dies, 4 planes, 16 pages
+per block and 64 superblocks. Every test is self-checking through the model,
+and every run has a cycle watchdog (``+max_cycles``) given in the test list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 52 24
+
+   * - Test
+     - Build
+     - Checks
+     - Measures
+   * - ``smoke``
+     - small
+     - Format, writes, reads from the handles and from flash, trim, flush and
+       the invariants
+     -
+   * - ``rw_random``
+     - small
+     - Random reads, writes, trims and flushes of 1 to 32 units on 256 LPNs,
+       so most ranges overlap, with up to 256 tags in flight. Seeds 2 and 3
+       add backpressure on the completion, buffer command, flash command and
+       AXI ports and host idle gaps
+     - Most commands in flight
+   * - ``overlap``
+     - small
+     - Directed conflicts: a read between two writes of one range, write
+       chains, trim and flush barriers, overlapping reads. A write blocked
+       behind a read with a 40,000-cycle tR must not hold back a later read,
+       write or buffered read of other LPNs
+     -
+   * - ``buffer_hit``
+     - small
+     - Reads of units in a partly filled program, and of units in programs
+       running with a 60,000-cycle tPROG, are served by copies. After a
+       flush the same units come from flash
+     - Units served by copy
+   * - ``pad_timeout``
+     - small
+     - A 3-unit write and then idle with ``PAD_TIMEOUT`` 2,000. The program
+       is issued between 2,000 and 3,000 cycles after the write, passes,
+       holds the 3 units and 21 pad units (LPN 0xFFFFFFFF, sequence number
+       0), and the write handles are released
+     - Cycles from the write to the program
+   * - ``flush``
+     - small
+     - Four rounds of writes, then a flush with an overlapping write and read
+       around it. Every program issued before the flush passed before its
+       completion (from the NAND log), and every unit written before it is
+       on NAND in a program that passed
+     - Units checked durable
+   * - ``trim``
+     - small
+     - Trims of mapped, unmapped and partly mapped ranges, trims racing
+       writes and reads, valid counts after trims of flushed data
+     -
+   * - ``unmapped``
+     - small
+     - Reads of never-written and trimmed LPNs, up to the last logical unit,
+       report the lowest unmapped LPN
+     -
+   * - ``aborted``
+     - small
+     - Every abort cause on every command type completes aborted with the
+       first LPN, takes no handles and no sequence numbers, and a range
+       ending exactly at the last logical unit is served
+     -
+   * - ``uncorrectable``
+     - small
+     - A unit made uncorrectable on NAND and an entry set lost through
+       ``MAP_CTRL`` make reads complete uncorrectable at the lowest such
+       LPN, and a rewrite clears both
+     -
+   * - ``axi_latency``
+     - small
+     - Random traffic on 4,096 LPNs, eight times the small map cache, with
+       AXI latency of 60 to 300 cycles and 30% request backpressure
+     - AXI reads and writes, round trip range
+   * - ``reset_mid_traffic``
+     - small
+     - Two resets, each with a program and a map miss outstanding. APB reads
+       ``ID`` and writes ``PAD_TIMEOUT`` as the synchronizer releases,
+       ``flash_halt_o`` falls only after every channel was seen idle, a
+       command waiting at the port is taken in the first open cycle, and
+       traffic then runs clean to the invariants
+     -
+   * - ``reset_sequencer``
+     - small
+     - A reset just after a suspend, and a reset after 3 unit beats of a
+       program command, with the same checks after each reset
+     -
+   * - ``latency_hit``
+     - perf
+     - 200 single-unit reads of cached lines, one at a time, with no AXI
+       read during the run. The enqueue is the one host-read enqueue the
+       probe sees while the read is in flight
+     - Intake to die-queue enqueue, maximum and mean. Target at most 16
+       cycles
+   * - ``latency_miss``
+     - perf
+     - 64 reads of evicted lines, each taking exactly one AXI read, each
+       followed by a hit of the same LPN
+     - Miss latency minus its AXI round trip. Target at most the hit
+       latency of the same run, and at most 16 cycles
+   * - ``read_rate``
+     - perf
+     - 2,000 single-unit reads offered one every 48 cycles with tR 1,500,
+       70% at random to lines that fit in a quarter of the cache and 30%
+       once each to lines evicted earlier. The evicted lines are picked
+       evenly over the dies, because consecutive writes share a die. The
+       hit ratio, counted from AXI reads, must be within 0.65 to 0.75 for
+       the run to count
+     - Interval between accepted reads. Target at most 48 cycles
+   * - ``ref_selftest``
+     - none
+     - The model and the invariant checks against hand-worked sequences,
+       including one case for each fault they must report
+     -
+
+A measurement prints its figure and its target and fails its test if the
+target is missed. The latency and read-rate runs are without GC, because GC
+is not built yet.
+
+Cover points
+------------
+
+These are the cases the tests aim at. They are not collected as coverage
+yet. The model's summary line at the end of each test counts deliveries by
+source and completions by status.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Group
+     - Points
+   * - Read delivery
+     - From flash, by copy, zero fill, and a read that mixes all three
+   * - Completion status
+     - Ok, unmapped, uncorrectable (lost and injected), aborted for each
+       cause
+   * - Conflicts
+     - Read after write, write after read, write after write, trim and
+       flush barriers, and a blocked command passed by a younger
+       non-conflicting one
+   * - Commands in flight
+     - 1, 2 to 15, 16 to 127, 128 to 255, 256
+   * - Command length
+     - 1, 2 to 7, 8 (the cold-stream threshold), 9 to 31, 32
+   * - Map engine
+     - Hit, miss, hit under miss, miss to a line under write-back, dirty
+       eviction
+   * - Programs
+     - Full, padded by timeout, padded by flush, read by copy while pending,
+       overwritten while pending
+   * - Suspend
+     - A read suspends a program and an erase, counts 1 to 4, and a read
+       meeting an operation suspended 4 times
+   * - Reset
+     - With a program running, a suspend in force, a command half sent, an
+       AXI read outstanding, an AXI write outstanding, and a command waiting
+       at the host port
+   * - Backpressure
+     - Completion, buffer command, flash command and AXI request ports,
+       each while the others stall

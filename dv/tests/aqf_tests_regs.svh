@@ -1,0 +1,936 @@
+// Register tests, compiled inside tb_top
+
+`ifdef AQF_REGS_DPI
+import "DPI-C" function int aqf_header_registers();
+import "DPI-C" function int aqf_header_fields();
+import "DPI-C" function string aqf_header_entry_of(input int field, input int index,
+                                                   output int offset, output int mask);
+`endif
+
+typedef enum int {
+  RegsRo,
+  RegsRw,
+  RegsW1s,
+  RegsW1c,
+  RegsWo,
+  RegsUnmapped
+} regs_access_e;
+
+typedef struct {
+  string        name;
+  logic [11:0]  offset;
+  regs_access_e access;
+  logic [31:0]  reset;
+  logic [31:0]  mask;
+  bit           clamp;
+  bit           special;
+} regs_spec_t;
+
+// Offsets that aqf_tb_pkg does not name
+localparam logic [11:0] RegsMapSetFullWaits = 12'h07C;
+localparam logic [11:0] RegsGcStatus = 12'h0A0;
+localparam logic [11:0] RegsGcVictimValid = 12'h0A4;
+localparam logic [11:0] RegsGcVictimUnits = 12'h0A8;
+localparam logic [11:0] RegsGcCreditLo = 12'h0AC;
+localparam logic [11:0] RegsGcLostUnits = 12'h0B0;
+localparam logic [11:0] RegsGcCreditHi = 12'h0B4;
+localparam logic [11:0] RegsWaCtrl = 12'h0B8;
+localparam logic [11:0] RegsWriteAmp = 12'h0BC;
+localparam logic [11:0] RegsDirCtrl = 12'h0E0;
+localparam logic [11:0] RegsDirIndex = 12'h0E4;
+localparam logic [11:0] RegsDirData = 12'h0E8;
+localparam logic [11:0] RegsLogCount = 12'h100;
+localparam logic [11:0] RegsLogOverflow = 12'h104;
+localparam logic [11:0] RegsLogKind = 12'h108;
+localparam logic [11:0] RegsLogBlock = 12'h10C;
+localparam logic [11:0] RegsLogLpn = 12'h110;
+localparam logic [11:0] RegsLogPop = 12'h114;
+localparam logic [11:0] RegsIrqTest = 12'h148;
+
+localparam logic [31:0] RegsGo = 32'h8000_0000;
+localparam logic [31:0] RegsStatusIdle = 32'h5;
+localparam int RegsIrqs = 4;
+
+// Register map from the interface specification
+function automatic void regs_spec(output regs_spec_t map[$]);
+  logic [31:0] geometry0;
+  logic [31:0] geometry1;
+  regs_access_e dir_access = aqf_pkg::VariantC ? RegsRw : RegsUnmapped;
+  geometry0 = {7'b0, 1'(aqf_pkg::VariantC), 8'(aqf_pkg::Planes), 8'(aqf_pkg::DiesPerChannel),
+               8'(aqf_pkg::Channels)};
+  geometry1 = {16'(aqf_pkg::Superblocks), 16'(aqf_pkg::PagesPerBlock)};
+  map = {};
+  map.push_back('{"ID", RegId, RegsRo, 32'h4151_4601, 0, 0, 0});
+  map.push_back('{"GEOMETRY0", RegGeometry0, RegsRo, geometry0, 0, 0, 0});
+  map.push_back('{"GEOMETRY1", RegGeometry1, RegsRo, geometry1, 0, 0, 0});
+  map.push_back('{"GEOMETRY2", RegGeometry2, RegsRo, 32'(aqf_pkg::PuaWidth), 0, 0, 0});
+  map.push_back('{"CTRL", RegCtrl, RegsRw, 0, 32'h1, 0, 0});
+  map.push_back('{"CMD", RegCmd, RegsW1s, 0, 32'h7, 0, 1});
+  map.push_back('{"STATUS", RegStatus, RegsRo, RegsStatusIdle, 0, 0, 0});
+  map.push_back('{"GC_START", RegGcStart, RegsRw, 8, 32'hFFFF, 1, 0});
+  map.push_back('{"GC_STOP", RegGcStop, RegsRw, 12, 32'hFFFF, 1, 0});
+  map.push_back('{"RESERVE", RegReserve, RegsRw, 4, 32'hFFFF, 1, 0});
+  map.push_back('{"PAD_TIMEOUT", RegPadTimeout, RegsRw, 4096, 32'hFFFF_FFFF, 0, 0});
+  map.push_back('{"COLD_LENGTH", RegColdLength, RegsRw, 8, 32'h3F, 0, 0});
+  map.push_back('{"SUSPEND_HOLD", RegSuspendHold, RegsRw, 64, 32'hFFFF, 0, 0});
+  map.push_back('{"SUSPEND_HOLD_LAST", RegSuspendHoldLast, RegsRw, 512, 32'hFFFF, 0, 0});
+  map.push_back('{"ERASE_AGE_LIMIT", RegEraseAgeLimit, RegsRw, 65536, 32'hFFFF_FFFF, 0, 0});
+  map.push_back('{"WEAR_THRESHOLD", RegWearThreshold, RegsRw, 1024, 32'hFFFF, 0, 0});
+  map.push_back('{"MIN_GOOD_BLOCKS", RegMinGoodBlocks, RegsRw,
+                  32'(aqf_pkg::Dies * aqf_pkg::Planes / 2), 32'hFFFF, 0, 0});
+  map.push_back('{"MAP_FOOTPRINT", RegMapFootprint, RegsRw, 0, 32'hFFFF, 1, 0});
+  map.push_back('{"PAD_HANDLE", RegPadHandle, RegsRw, 0, 32'hFFFF, 0, 0});
+  map.push_back('{"MAP_BASE_LO", RegMapBaseLo, RegsRw, 0, 32'hFFFF_FFE0, 0, 0});
+  map.push_back('{"MAP_BASE_HI", RegMapBaseHi, RegsRw, 0, 32'hFF, 0, 0});
+  map.push_back('{"SEQ_NEXT_LO", RegSeqNextLo, RegsRw, 1, 32'hFFFF_FFFF, 0, 1});
+  map.push_back('{"SEQ_NEXT_HI", RegSeqNextHi, RegsRw, 0, 32'hFFFF, 0, 1});
+  map.push_back('{"FREE_COUNT", RegFreeCount, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"ERASE_SPREAD", RegEraseSpread, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"ERASE_REFUSED", RegEraseRefused, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"MAP_SET_FULL_WAITS", RegsMapSetFullWaits, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"HOST_UNITS_LO", RegHostUnitsLo, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"HOST_UNITS_HI", RegHostUnitsHi, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"NAND_UNITS_LO", RegNandUnitsLo, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"NAND_UNITS_HI", RegNandUnitsHi, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"STREAM_UNITS_HOT", RegStreamUnits, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"STREAM_UNITS_COLD", RegStreamUnits + 12'h4, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"STREAM_UNITS_GC", RegStreamUnits + 12'h8, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"STREAM_UNITS_MAP", RegStreamUnits + 12'hC, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"GC_STATUS", RegsGcStatus, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"GC_VICTIM_VALID", RegsGcVictimValid, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"GC_VICTIM_UNITS", RegsGcVictimUnits, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"GC_CREDIT_LO", RegsGcCreditLo, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"GC_LOST_UNITS", RegsGcLostUnits, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"GC_CREDIT_HI", RegsGcCreditHi, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"WA_CTRL", RegsWaCtrl, RegsW1s, 0, 32'h1, 0, 1});
+  map.push_back('{"WRITE_AMP", RegsWriteAmp, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"TBL_CTRL", RegTblCtrl, RegsRw, 0, 32'h11F, 0, 0});
+  map.push_back('{"TBL_INDEX", RegTblIndex, RegsRw, 0, 32'hFFFF_FFFF, 0, 0});
+  map.push_back('{"TBL_DATA", RegTblData, RegsRw, 0, 32'hFFFF_FFFF, 0, 0});
+  map.push_back('{"MAP_CTRL", RegMapCtrl, RegsRw, 0, 32'h3, 0, 0});
+  map.push_back('{"MAP_LPN", RegMapLpn, RegsRw, 0, 32'hFFFF_FFFF, 0, 0});
+  map.push_back('{"MAP_DATA", RegMapData, RegsRw, 0, 32'hFFFF_FFFF, 0, 0});
+  map.push_back('{"MAP_EXPECTED", RegMapExpected, RegsRw, 0, 32'hFFFF_FFFF, 0, 0});
+  map.push_back('{"DIR_CTRL", RegsDirCtrl, dir_access, 0, 32'h1, 0, 1});
+  map.push_back('{"DIR_INDEX", RegsDirIndex, dir_access, 0, 32'hFFFF_FFFF, 0, 1});
+  map.push_back('{"DIR_DATA", RegsDirData, dir_access, 0, 32'hFFFF_FFFF, 0, 1});
+  map.push_back('{"ERRLOG_COUNT", RegsLogCount, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"ERRLOG_OVERFLOW", RegsLogOverflow, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"ERRLOG_KIND", RegsLogKind, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"ERRLOG_BLOCK", RegsLogBlock, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"ERRLOG_LPN", RegsLogLpn, RegsRo, 0, 0, 0, 0});
+  map.push_back('{"ERRLOG_POP", RegsLogPop, RegsWo, 0, 32'h1, 0, 1});
+  map.push_back('{"IRQ_STATUS", RegIrqStatus, RegsW1c, 0, 32'hF, 0, 1});
+  map.push_back('{"IRQ_MASK", RegIrqMask, RegsRw, 0, 32'hF, 0, 0});
+  map.push_back('{"IRQ_TEST", RegsIrqTest, RegsWo, 0, 32'hF, 0, 1});
+endfunction
+
+// Decoded fields, as the header names them: shift and mask
+function automatic void regs_fields(output string names[$], output int shifts[$],
+                                    output logic [31:0] masks[$]);
+  names = {"GEOMETRY0.CHANNELS", "GEOMETRY0.DIES", "GEOMETRY0.PLANES", "GEOMETRY0.VARIANT_C",
+           "GEOMETRY1.PAGES", "GEOMETRY1.SUPERBLOCKS", "GEOMETRY2.PUA_WIDTH", "STATUS.READY",
+           "STATUS.FORMAT_BUSY", "STATUS.QUIESCED", "STATUS.HOST_OPEN", "ERASE_SPREAD.MIN",
+           "ERASE_SPREAD.MAX", "WA_CTRL.BUSY", "WA_CTRL.VALID", "WA_CTRL.SATURATED",
+           "TBL_CTRL.GO", "MAP_CTRL.APPLIED", "MAP_CTRL.GO", "DIR_CTRL.GO", "ERRLOG_KIND.KIND",
+           "ERRLOG_KIND.DIE", "ERRLOG_KIND.PLANES", "ERRLOG_BLOCK.SUPERBLOCK",
+           "ERRLOG_BLOCK.PAGE", "MAP.UNMAPPED", "MAP.LOST", "ID.VALUE", "ERRLOG.DEPTH",
+           "WRITE_AMP.FRACTION_BITS"};
+  shifts = {0, 8, 16, 24, 0, 16, 0, StatusReady, StatusFormatBusy, StatusQuiesced,
+            StatusHostOpen, 0, 16, 0, 1, 2, 31, 30, 31, 31, 0, 8, 16, 0, 16, 0, 0, 0, 0, 0};
+  masks = {32'hFF, 32'hFF00, 32'hFF_0000, 32'h100_0000, 32'hFFFF, 32'hFFFF_0000, 32'hFF,
+           32'h1 << StatusReady, 32'h1 << StatusFormatBusy, 32'h1 << StatusQuiesced,
+           32'h1 << StatusHostOpen, 32'hFFFF, 32'hFFFF_0000, 32'h1, 32'h2, 32'h4, RegsGo,
+           32'h4000_0000, RegsGo, RegsGo, 32'h7, 32'hFF00, 32'hFF_0000, 32'hFFFF,
+           32'hFFFF_0000, aqf_pkg::MapUnmapped, aqf_pkg::MapLost, 32'h4151_4601, 32'd16,
+           32'd16};
+endfunction
+
+// Value read back after writing value to a RW register
+function automatic logic [31:0] regs_expected_rw(regs_spec_t spec, logic [31:0] value);
+  logic [31:0] field = value & spec.mask;
+  if (spec.clamp && field > aqf_pkg::Superblocks) field = aqf_pkg::Superblocks;
+  return field;
+endfunction
+
+function automatic bit regs_is_window_ctrl(logic [11:0] offset);
+  return offset == RegTblCtrl || offset == RegMapCtrl;
+endfunction
+
+// APB helpers that check the error response
+task automatic regs_read(logic [11:0] offset, output logic [31:0] value, input bit slverr_expected,
+                         input string what);
+  bit slverr;
+  apb.apb_read(offset, value, slverr);
+  if (slverr != slverr_expected)
+    error($sformatf("%s: read of 0x%03h gave pslverr %0d", what, offset, slverr));
+endtask
+
+task automatic regs_write(logic [11:0] offset, logic [31:0] value, bit slverr_expected,
+                          string what);
+  apb.apb_write(offset, value);
+  if (apb.last_slverr != slverr_expected)
+    error($sformatf("%s: write of 0x%08h to 0x%03h gave pslverr %0d", what, value, offset,
+                    apb.last_slverr));
+endtask
+
+task automatic regs_expect(logic [11:0] offset, logic [31:0] expected, string what);
+  logic [31:0] value;
+  regs_read(offset, value, 1'b0, what);
+  if (value !== expected)
+    error($sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h", what, offset, value, expected));
+endtask
+
+task automatic regs_read64(logic [11:0] offset, output longint unsigned value);
+  logic [31:0] low;
+  logic [31:0] high;
+  regs_read(offset, low, 1'b0, "64-bit counter");
+  regs_read(offset + 12'h4, high, 1'b0, "64-bit counter");
+  value = {high, low};
+endtask
+
+task automatic regs_wait_ready();
+  logic [31:0] value;
+  int polls = 0;
+  do begin
+    regs_read(RegStatus, value, 1'b0, "STATUS poll");
+    polls++;
+    if (!value[StatusReady]) wait_cycles(16);
+  end while (!value[StatusReady] && polls < 20000);
+  if (!value[StatusReady]) error("STATUS.READY never rose");
+endtask
+
+// Indirect accesses. A GO refused with pslverr is reported by the caller.
+task automatic regs_table_access(int table_id, int index, int word, bit write,
+                                 logic [31:0] wdata, output logic [31:0] rdata);
+  logic [31:0] value;
+  int polls = 0;
+  regs_write(RegTblIndex, index, 1'b0, "TBL_INDEX");
+  if (write) regs_write(RegTblData, wdata, 1'b0, "TBL_DATA");
+  regs_write(RegTblCtrl, RegsGo | (32'(write) << 8) | (32'(word) << 2) | 32'(table_id), 1'b0,
+             "TBL_CTRL.GO");
+  do begin
+    regs_read(RegTblCtrl, value, 1'b0, "TBL_CTRL poll");
+    polls++;
+  end while (value[31] && polls < 1000);
+  if (value[31]) error($sformatf("TBL_CTRL.GO stuck, table %0d index %0d", table_id, index));
+  regs_read(RegTblData, rdata, 1'b0, "TBL_DATA");
+endtask
+
+task automatic regs_map_access(longint lpn, logic [1:0] op, logic [31:0] data,
+                               logic [31:0] expected, output logic [31:0] old_entry,
+                               output bit applied);
+  logic [31:0] value;
+  int polls = 0;
+  regs_write(RegMapLpn, 32'(lpn), 1'b0, "MAP_LPN");
+  regs_write(RegMapData, data, 1'b0, "MAP_DATA");
+  regs_write(RegMapExpected, expected, 1'b0, "MAP_EXPECTED");
+  regs_write(RegMapCtrl, RegsGo | 32'(op), 1'b0, "MAP_CTRL.GO");
+  do begin
+    regs_read(RegMapCtrl, value, 1'b0, "MAP_CTRL poll");
+    polls++;
+  end while (value[31] && polls < 5000);
+  if (value[31]) error($sformatf("MAP_CTRL.GO stuck for LPN 0x%0h", lpn));
+  applied = value[30];
+  regs_read(RegMapData, old_entry, 1'b0, "MAP_DATA");
+endtask
+
+task automatic regs_map_lookup(longint lpn, output logic [31:0] entry);
+  bit applied;
+  regs_map_access(lpn, 2'b00, 32'h0, 32'h0, entry, applied);
+endtask
+
+// Write amplification, NAND units * 2^16 / host units, saturating at 32 bits
+function automatic logic [31:0] regs_wa_of(longint unsigned nand_units,
+                                           longint unsigned host_units);
+  longint unsigned quotient;
+  if (host_units == 0) return 32'hFFFF_FFFF;
+  quotient = (nand_units << 16) / host_units;
+  if (quotient > 64'hFFFF_FFFF) return 32'hFFFF_FFFF;
+  return 32'(quotient);
+endfunction
+
+task automatic regs_wa_snapshot(output logic [31:0] result, output logic [31:0] control);
+  int polls = 0;
+  regs_write(RegsWaCtrl, 32'h1, 1'b0, "WA_CTRL.START");
+  do begin
+    regs_read(RegsWaCtrl, control, 1'b0, "WA_CTRL poll");
+    polls++;
+  end while (control[0] && polls < 1000);
+  if (control[0] || !control[1])
+    error($sformatf("WA_CTRL 0x%0h after %0d polls, expected VALID and not BUSY", control,
+                    polls));
+  regs_read(RegsWriteAmp, result, 1'b0, "WRITE_AMP");
+endtask
+
+// Units of passed programs in the NAND model's log, split by kind
+typedef struct {
+  longint unsigned total;
+  longint unsigned data;
+  longint unsigned pad;
+  longint unsigned summary;
+} regs_nand_units_t;
+
+function automatic regs_nand_units_t regs_nand_units(longint up_to_cycle);
+  regs_nand_units_t units = '{0, 0, 0, 0};
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[i];
+    if (op.op != aqf_pkg::FlashProgram || op.status != aqf_pkg::FlashPass) continue;
+    if (op.complete_cycle == 0 || op.complete_cycle > up_to_cycle) continue;
+    units.total += longint'(op.count);
+    foreach (op.beats[b]) begin
+      if (op.page == aqf_pkg::SummaryPage) units.summary++;
+      else if (op.beats[b].lpn == 32'hFFFF_FFFF) units.pad++;
+      else units.data++;
+    end
+  end
+  return units;
+endfunction
+
+// Every register against its reset value, read-only and unmapped offsets
+task automatic test_regs_reset_values();
+  regs_spec_t map[$];
+  bit mapped[int];
+  logic [31:0] value;
+  int unmapped = 0;
+
+  // This write's setup phase is sampled before the synchronizer releases,
+  // so it is refused. The next transfer is served and sees the sweep.
+  regs_write(RegGcStart, 32'd9, 1'b1, "GC_START with its setup in reset");
+  regs_expect(RegId, 32'h4151_4601, "ID in the first cycles");
+  regs_expect(RegStatus, 32'h0, "STATUS during the sweep");
+  regs_wait_ready();
+
+  regs_spec(map);
+  foreach (map[i]) begin
+    mapped[int'(map[i].offset)] = 1'b1;
+    if (map[i].access == RegsUnmapped) begin
+      regs_read(map[i].offset, value, 1'b1, map[i].name);
+      regs_write(map[i].offset, 32'h1, 1'b1, map[i].name);
+      continue;
+    end
+    regs_expect(map[i].offset, map[i].reset, {map[i].name, " reset value"});
+  end
+
+  // Read-only registers refuse writes and keep their value
+  foreach (map[i]) begin
+    if (map[i].access != RegsRo) continue;
+    regs_write(map[i].offset, ~map[i].reset, 1'b1, {map[i].name, " write"});
+    regs_write(map[i].offset, 32'hFFFF_FFFF, 1'b1, {map[i].name, " write"});
+    regs_expect(map[i].offset, map[i].reset, {map[i].name, " after writes"});
+  end
+
+  // Every other word offset, and unaligned offsets of mapped registers
+  for (int offset = 0; offset < 4096; offset += 4) begin
+    if (mapped.exists(offset)) continue;
+    regs_read(12'(offset), value, 1'b1, "unmapped offset");
+    if (value != 0) error($sformatf("unmapped offset 0x%03h reads 0x%08h", offset, value));
+    regs_write(12'(offset), 32'hFFFF_FFFF, 1'b1, "unmapped offset");
+    unmapped++;
+  end
+  foreach (map[i]) begin
+    if (i % 4 != 0) continue;
+    for (int byte_offset = 1; byte_offset < 4; byte_offset++) begin
+      regs_read(map[i].offset + 12'(byte_offset), value, 1'b1, "unaligned offset");
+      regs_write(map[i].offset + 12'(byte_offset), 32'h0, 1'b1, "unaligned offset");
+    end
+  end
+
+  // Nothing above changed a register
+  foreach (map[i])
+    if (map[i].access != RegsUnmapped)
+      regs_expect(map[i].offset, map[i].reset, {map[i].name, " at the end"});
+  $display("regs_reset_values: %0d registers, %0d unmapped word offsets", map.size(), unmapped);
+endtask
+
+// Patterns written to every RW register and read back
+task automatic regs_rw_patterns(regs_spec_t map[$], string what);
+  logic [31:0] patterns[$];
+  patterns = {32'hFFFF_FFFF, 32'h0, 32'hAAAA_AAAA, 32'h5555_5555, 32'h0000_FFFF, 32'hFFFF_0000,
+              32'h0000_0021, 32'h0000_0020};
+  repeat (8) patterns.push_back($urandom());
+  for (int bit_index = 0; bit_index < 32; bit_index++) patterns.push_back(32'h1 << bit_index);
+
+  foreach (map[i]) begin
+    if (map[i].access != RegsRw || map[i].special) continue;
+    foreach (patterns[p]) begin
+      logic [31:0] written = patterns[p];
+      if (regs_is_window_ctrl(map[i].offset)) written = written & ~RegsGo;
+      regs_write(map[i].offset, written, 1'b0, map[i].name);
+      regs_expect(map[i].offset, regs_expected_rw(map[i], written),
+                  $sformatf("%s %s pattern 0x%08h", what, map[i].name, written));
+    end
+    regs_write(map[i].offset, map[i].reset, 1'b0, map[i].name);
+    regs_expect(map[i].offset, map[i].reset, {what, " ", map[i].name, " restored"});
+  end
+endtask
+
+task automatic regs_seq_next_check(string what);
+  logic [31:0] high = $urandom_range(1, 16'hFFFF);
+  logic [31:0] low = $urandom();
+
+  // SEQ_NEXT_HI only stages its value until SEQ_NEXT_LO is written
+  regs_write(RegSeqNextHi, high, 1'b0, "SEQ_NEXT_HI");
+  regs_expect(RegSeqNextHi, 32'h0, {what, " SEQ_NEXT_HI staged"});
+  regs_expect(RegSeqNextLo, 32'h1, {what, " SEQ_NEXT_LO before the load"});
+  regs_write(RegSeqNextLo, low, 1'b0, "SEQ_NEXT_LO");
+  regs_expect(RegSeqNextLo, low, {what, " SEQ_NEXT_LO loaded"});
+  regs_expect(RegSeqNextHi, high, {what, " SEQ_NEXT_HI loaded"});
+  regs_write(RegSeqNextHi, 32'hFFFF_FFFF, 1'b0, "SEQ_NEXT_HI");
+  regs_write(RegSeqNextLo, 32'hFFFF_FFFF, 1'b0, "SEQ_NEXT_LO");
+  regs_expect(RegSeqNextHi, 32'hFFFF, {what, " SEQ_NEXT_HI width"});
+  regs_expect(RegSeqNextLo, 32'hFFFF_FFFF, {what, " SEQ_NEXT_LO width"});
+
+  // Back to 1 for the traffic that follows
+  regs_write(RegSeqNextHi, 32'h0, 1'b0, "SEQ_NEXT_HI");
+  regs_write(RegSeqNextLo, 32'h1, 1'b0, "SEQ_NEXT_LO");
+  regs_expect(RegSeqNextLo, 32'h1, {what, " SEQ_NEXT_LO restored"});
+  regs_expect(RegSeqNextHi, 32'h0, {what, " SEQ_NEXT_HI restored"});
+endtask
+
+task automatic test_regs_rw();
+  regs_spec_t map[$];
+  regs_spec(map);
+  regs_wait_ready();
+  regs_rw_patterns(map, "rw");
+  regs_seq_next_check("rw");
+
+  // The restored defaults still run a drive
+  ref_start("small");
+  ref_bring_up(1'b1);
+  random_traffic(200, 0, 2048);
+  check_invariants(2048);
+  ref_finish();
+endtask
+
+// Unit counts and write amplification against the commands sent and the
+// NAND model's log
+longint unsigned regs_sent_host = 0;
+longint unsigned regs_sent_hot = 0;
+longint unsigned regs_sent_cold = 0;
+
+task automatic regs_counters_midway(ref longint unsigned last_host);
+  longint unsigned host_units;
+  longint unsigned nand_units;
+  longint unsigned host_after;
+  longint unsigned nand_after;
+  longint start_cycle;
+  regs_nand_units_t low;
+  regs_nand_units_t high;
+  logic [31:0] wa;
+  logic [31:0] control;
+  logic [31:0] wa_low;
+  logic [31:0] wa_high;
+
+  start_cycle = cycle;
+  low = regs_nand_units(start_cycle - 3);
+  regs_read64(RegHostUnitsLo, host_units);
+  regs_read64(RegNandUnitsLo, nand_units);
+  high = regs_nand_units(cycle);
+  if (host_units < last_host || host_units > regs_sent_host)
+    error($sformatf("HOST_UNITS %0d outside [%0d, %0d sent]", host_units, last_host,
+                    regs_sent_host));
+  if (nand_units < low.total || nand_units > high.total)
+    error($sformatf("NAND_UNITS %0d outside the NAND log's [%0d, %0d]", nand_units, low.total,
+                    high.total));
+  last_host = host_units;
+
+  // The snapshot lies between the counts read before and after it
+  regs_wa_snapshot(wa, control);
+  regs_read64(RegHostUnitsLo, host_after);
+  regs_read64(RegNandUnitsLo, nand_after);
+  wa_low = regs_wa_of(nand_units, host_after);
+  wa_high = regs_wa_of(nand_after, host_units);
+  if (wa < wa_low || wa > wa_high)
+    error($sformatf("WRITE_AMP 0x%08h outside [0x%08h, 0x%08h] from counts %0d/%0d..%0d/%0d",
+                    wa, wa_low, wa_high, nand_units, host_after, nand_after, host_units));
+endtask
+
+task automatic regs_counters_exact(string what);
+  longint unsigned host_units;
+  longint unsigned nand_units;
+  longint unsigned nand_again;
+  logic [31:0] value;
+  logic [31:0] control;
+  logic [31:0] hot;
+  logic [31:0] cold;
+  logic [31:0] gc;
+  logic [31:0] map_units;
+  regs_nand_units_t logged;
+  int polls = 0;
+
+  // GC may still relocate after the quiesce, so wait until it stops and any
+  // partly filled program has been padded
+  do begin
+    regs_read(RegsGcStatus, value, 1'b0, "GC_STATUS");
+    if (value[0]) wait_cycles(500);
+    polls++;
+  end while (value[0] && polls < 400);
+  if (value[0]) error({what, ": GC still active"});
+  wait_cycles(3 * aqf_pkg::DefaultPadTimeout);
+
+  regs_read64(RegNandUnitsLo, nand_units);
+  logged = regs_nand_units(cycle);
+  regs_read64(RegHostUnitsLo, host_units);
+  regs_read(RegStreamUnits, hot, 1'b0, "STREAM_UNITS");
+  regs_read(RegStreamUnits + 12'h4, cold, 1'b0, "STREAM_UNITS");
+  regs_read(RegStreamUnits + 12'h8, gc, 1'b0, "STREAM_UNITS");
+  regs_read(RegStreamUnits + 12'hC, map_units, 1'b0, "STREAM_UNITS");
+  regs_read64(RegNandUnitsLo, nand_again);
+  if (nand_again != nand_units) error({what, ": NAND_UNITS moved while being checked"});
+
+  if (host_units != regs_sent_host)
+    error($sformatf("%s: HOST_UNITS %0d, %0d units sent", what, host_units, regs_sent_host));
+  if (longint'(ref_model.write_units) != longint'(regs_sent_host))
+    error($sformatf("%s: the reference model counted %0d write units, %0d sent", what,
+                    ref_model.write_units, regs_sent_host));
+  if (hot != regs_sent_hot || cold != regs_sent_cold)
+    error($sformatf("%s: STREAM_UNITS hot %0d cold %0d, sent %0d and %0d", what, hot, cold,
+                    regs_sent_hot, regs_sent_cold));
+  if (longint'(gc) != longint'(logged.data) - longint'(regs_sent_host))
+    error($sformatf("%s: STREAM_UNITS GC %0d, NAND log has %0d data units for %0d host units",
+                    what, gc, logged.data, regs_sent_host));
+  if (map_units != 0) error($sformatf("%s: STREAM_UNITS map %0d in /D", what, map_units));
+  if (nand_units != logged.total)
+    error($sformatf("%s: NAND_UNITS %0d, NAND log %0d (%0d data, %0d pad, %0d summary)", what,
+                    nand_units, logged.total, logged.data, logged.pad, logged.summary));
+
+  regs_wa_snapshot(value, control);
+  if (value != regs_wa_of(logged.total, regs_sent_host) ||
+      control[2] != (value == 32'hFFFF_FFFF))
+    error($sformatf("%s: WRITE_AMP 0x%08h (WA_CTRL 0x%0h), expected 0x%08h", what, value,
+                    control, regs_wa_of(logged.total, regs_sent_host)));
+  $display("%s: host %0d (hot %0d, cold %0d), GC %0d, NAND %0d (pad %0d, summary %0d), WA %0.4f",
+           what, host_units, hot, cold, gc, nand_units, logged.pad, logged.summary,
+           real'(value) / 65536.0);
+endtask
+
+task automatic test_regs_counters();
+  int cold_length = 6;
+  longint unsigned last_host = 0;
+  logic [31:0] value;
+  logic [31:0] control;
+  logic [31:0] victim_valid;
+  logic [31:0] victim_units;
+  int gc_seen = 0;
+
+  // Counters at 0 give a saturated write amplification
+  regs_wait_ready();
+  regs_wa_snapshot(value, control);
+  if (value != 32'hFFFF_FFFF || !control[2])
+    error($sformatf("WRITE_AMP 0x%08h WA_CTRL 0x%0h with no host units", value, control));
+
+  ref_start("small");
+  regs_write(RegColdLength, cold_length, 1'b0, "COLD_LENGTH");
+  ref_bring_up(1'b1);
+
+  // Writes over most of the drive, so GC runs
+  for (int i = 0; i < 1600; i++) begin
+    int length = random_length();
+    longint lpn = $urandom_range(0, 9000 - length);
+    if ($urandom_range(0, 99) < 15) begin
+      send_op(aqf_pkg::HostRead, lpn, length);
+    end else begin
+      send_op(aqf_pkg::HostWrite, lpn, length);
+      regs_sent_host += length;
+      if (length >= cold_length) regs_sent_cold += length;
+      else regs_sent_hot += length;
+    end
+    if (i % 100 == 50) begin
+      regs_counters_midway(last_host);
+      regs_read(RegsGcStatus, value, 1'b0, "GC_STATUS");
+      if (value[0]) begin
+        gc_seen++;
+        regs_read(RegsGcVictimValid, victim_valid, 1'b0, "GC_VICTIM_VALID");
+        regs_read(RegsGcVictimUnits, victim_units, 1'b0, "GC_VICTIM_UNITS");
+        if (victim_valid > victim_units || victim_units > aqf_pkg::DataUnitsPerSuperblock)
+          error($sformatf("victim V %0d U %0d, at most %0d data units", victim_valid,
+                          victim_units, aqf_pkg::DataUnitsPerSuperblock));
+      end
+    end
+  end
+  send_op(aqf_pkg::HostFlush, 0, 1);
+  ref_drain();
+  if (gc_seen == 0) error("GC never ran during the counted traffic");
+
+  check_invariants(9000);
+  regs_counters_exact("counters");
+  regs_expect(RegsGcLostUnits, 0, "GC_LOST_UNITS");
+  ref_finish();
+endtask
+
+// Interrupts: raised, masked and cleared
+task automatic regs_irq_expect(logic [3:0] status, string what);
+  regs_expect(RegIrqStatus, 32'(status), what);
+  wait_cycles(1);
+endtask
+
+task automatic regs_irq_pin(bit expected, string what);
+  @(negedge clk);
+  if (irq !== expected) error($sformatf("%s: irq_o is %0d", what, irq));
+endtask
+
+task automatic test_regs_irq();
+  int failed_superblocks = 20;
+  int records = 0;
+  bit seen[int];
+  logic [31:0] value;
+  int pad;
+
+  ref_start("small");
+  regs_wait_ready();
+  regs_irq_pin(1'b0, "after reset");
+
+  // Each bit through IRQ_TEST, masked and unmasked
+  for (int b = 0; b < RegsIrqs; b++) begin
+    regs_write(RegIrqMask, 32'h0, 1'b0, "IRQ_MASK");
+    regs_write(RegsIrqTest, 32'h1 << b, 1'b0, "IRQ_TEST");
+    regs_irq_expect(4'(1 << b), $sformatf("IRQ_TEST bit %0d", b));
+    regs_irq_pin(1'b0, $sformatf("bit %0d masked", b));
+    regs_write(RegIrqMask, ~(32'h1 << b) & 32'hF, 1'b0, "IRQ_MASK");
+    regs_irq_pin(1'b0, $sformatf("bit %0d, other bits unmasked", b));
+    regs_write(RegIrqMask, 32'h1 << b, 1'b0, "IRQ_MASK");
+    regs_irq_pin(1'b1, $sformatf("bit %0d unmasked", b));
+    regs_write(RegIrqStatus, ~(32'h1 << b), 1'b0, "IRQ_STATUS other bits");
+    regs_irq_expect(4'(1 << b), $sformatf("bit %0d after clearing the others", b));
+    regs_write(RegIrqStatus, 32'h1 << b, 1'b0, "IRQ_STATUS");
+    regs_irq_expect(4'h0, $sformatf("bit %0d cleared", b));
+    regs_irq_pin(1'b0, $sformatf("bit %0d cleared", b));
+  end
+  regs_expect(RegEraseRefused, 0, "ERASE_REFUSED after IRQ_TEST");
+
+  // Erase fails during the format fill the error log past its depth
+  for (int sb = 1; sb <= failed_superblocks; sb++)
+    aqf_tb_pkg::flash.inject_erase_fail(sb % aqf_pkg::Dies, sb, aqf_pkg::plane_mask_t'(1));
+  regs_write(RegIrqMask, 32'hF, 1'b0, "IRQ_MASK");
+  dram.fill(0, longint'(aqf_pkg::LogicalUnits), 32'hFFFF_FFFF);
+  pad = buffer.reserve_pad();
+  regs_write(RegPadHandle, pad, 1'b0, "PAD_HANDLE");
+  ref_model.format();
+  regs_write(RegCmd, (32'h1 << CmdFormat) | (32'h1 << CmdErase), 1'b0, "CMD.FORMAT");
+  reg_poll(RegStatus, StatusFormatBusy, 1'b0);
+  wait_cycles(10);
+  regs_irq_expect(4'b1001, "format with erase fails");
+  regs_irq_pin(1'b1, "format done");
+  regs_expect(RegsLogCount, 16, "ERRLOG_COUNT");
+  regs_expect(RegsLogOverflow, failed_superblocks - 16, "ERRLOG_OVERFLOW");
+  while (records < 20) begin
+    regs_read(RegsLogCount, value, 1'b0, "ERRLOG_COUNT");
+    if (value == 0) break;
+    if (value != 16 - records)
+      error($sformatf("ERRLOG_COUNT %0d after %0d pops", value, records));
+    regs_read(RegsLogKind, value, 1'b0, "ERRLOG_KIND");
+    if (value[2:0] != aqf_pkg::ErrEraseFail) error($sformatf("ERRLOG_KIND 0x%0h", value));
+    regs_read(RegsLogBlock, value, 1'b0, "ERRLOG_BLOCK");
+    if (value[15:0] < 1 || value[15:0] > failed_superblocks || seen.exists(int'(value[15:0])))
+      error($sformatf("ERRLOG_BLOCK 0x%0h is not a new failed superblock", value));
+    seen[int'(value[15:0])] = 1;
+    regs_write(RegsLogPop, 32'h1, 1'b0, "ERRLOG_POP");
+    records++;
+  end
+  if (records != 16) error($sformatf("%0d error records popped, 16 expected", records));
+
+  // Clearing one source keeps the other asserted
+  regs_write(RegIrqStatus, 32'h1, 1'b0, "IRQ_STATUS");
+  regs_irq_expect(4'b1000, "format done cleared");
+  regs_irq_pin(1'b1, "error logged still set");
+  regs_write(RegIrqMask, 32'h7, 1'b0, "IRQ_MASK");
+  regs_irq_pin(1'b0, "error logged masked");
+  regs_write(RegIrqStatus, 32'hF, 1'b0, "IRQ_STATUS");
+  regs_irq_expect(4'b0000, "all cleared");
+
+  // Quiesce done after traffic
+  regs_write(RegCtrl, 32'h1 << CtrlEnable, 1'b0, "CTRL");
+  regs_write(RegIrqMask, 32'h2, 1'b0, "IRQ_MASK");
+  random_traffic(150, 0, 2048);
+  send_op(aqf_pkg::HostFlush, 0, 1);
+  check_invariants(2048);
+  regs_read(RegIrqStatus, value, 1'b0, "IRQ_STATUS");
+  if (value[3:0] != 4'b0010) error($sformatf("IRQ_STATUS 0x%0h after the quiesce", value));
+  regs_irq_pin(1'b1, "quiesce done");
+  regs_write(RegIrqStatus, 32'h2, 1'b0, "IRQ_STATUS");
+  regs_irq_pin(1'b0, "quiesce done cleared");
+  regs_expect(RegEraseRefused, 0, "ERASE_REFUSED");
+  ref_finish();
+endtask
+
+// Windows under traffic, then against the DRAM back door and the invariants
+int regs_busy_checks = 0;
+
+task automatic regs_window_busy_check();
+  longint lpn;
+  logic [31:0] value;
+  logic [31:0] entry;
+  int polls = 0;
+  regs_busy_checks++;
+  lpn = longint'(aqf_pkg::LogicalUnits) - 64 * regs_busy_checks;
+
+  // An untouched line misses, and the DRAM model answers after 60 cycles
+  // at the earliest, so GO still reads 1 during the next transfers
+  regs_write(RegMapLpn, 32'(lpn), 1'b0, "MAP_LPN");
+  regs_write(RegMapCtrl, RegsGo, 1'b0, "MAP_CTRL.GO");
+  regs_write(RegMapLpn, 32'(lpn + 1), 1'b1, "MAP_LPN while busy");
+  regs_write(RegMapData, 32'h1234, 1'b1, "MAP_DATA while busy");
+  regs_write(RegMapExpected, 32'h1234, 1'b1, "MAP_EXPECTED while busy");
+  regs_write(RegMapCtrl, RegsGo | 32'h1, 1'b1, "second GO");
+  regs_read(RegMapCtrl, value, 1'b0, "MAP_CTRL while busy");
+  if (!value[31] || value[1:0] != 0)
+    error($sformatf("MAP_CTRL 0x%08h during a miss, expected GO and a lookup", value));
+  regs_expect(RegMapLpn, 32'(lpn), "MAP_LPN kept while busy");
+  do begin
+    regs_read(RegMapCtrl, value, 1'b0, "MAP_CTRL poll");
+    polls++;
+  end while (value[31] && polls < 5000);
+  regs_read(RegMapData, entry, 1'b0, "MAP_DATA");
+  if (entry != dram.read_word(40'(4 * lpn)))
+    error($sformatf("busy lookup of LPN 0x%0h gave 0x%08h, DRAM holds 0x%08h", lpn, entry,
+                    dram.read_word(40'(4 * lpn))));
+  regs_write(RegMapLpn, 32'(lpn), 1'b0, "MAP_LPN after the access");
+endtask
+
+task automatic test_regs_indirect();
+  logic [31:0] erase_loaded[];
+  logic [31:0] retired_loaded[];
+  logic [31:0] value;
+  logic [31:0] entry;
+  bit applied;
+  bit traffic_done = 0;
+  int lookups = 0;
+  int retired_superblock = 3;
+  int retired_die = 1;
+
+  ref_start("small");
+  regs_wait_ready();
+
+  // Firmware loads erase counts and a retired block before the format
+  erase_loaded = new[aqf_pkg::Superblocks];
+  retired_loaded = new[aqf_pkg::Superblocks];
+  foreach (erase_loaded[sb]) begin
+    erase_loaded[sb] = $urandom_range(0, 60);
+    retired_loaded[sb] = (sb == retired_superblock) ? 32'h1 << (retired_die * aqf_pkg::Planes) :
+                                                       32'h0;
+    regs_table_access(1, sb, 0, 1'b1, erase_loaded[sb], value);
+    if (retired_loaded[sb] != 0) regs_table_access(2, sb, 0, 1'b1, retired_loaded[sb], value);
+  end
+  foreach (erase_loaded[sb]) begin
+    regs_table_access(1, sb, 0, 1'b0, 32'h0, value);
+    if (value != erase_loaded[sb])
+      error($sformatf("erase count of %0d reads %0d, loaded %0d", sb, value, erase_loaded[sb]));
+    regs_table_access(2, sb, 0, 1'b0, 32'h0, value);
+    if (value != retired_loaded[sb])
+      error($sformatf("retired word of %0d reads 0x%0h, loaded 0x%0h", sb, value,
+                      retired_loaded[sb]));
+  end
+
+  // Refused starts
+  regs_write(RegTblIndex, aqf_pkg::Superblocks, 1'b0, "TBL_INDEX");
+  regs_write(RegTblCtrl, RegsGo, 1'b1, "TBL_CTRL.GO past the last superblock");
+  regs_expect(RegTblCtrl, 32'h0, "TBL_CTRL after a refused GO");
+  regs_write(RegMapLpn, 32'(aqf_pkg::LogicalUnits), 1'b0, "MAP_LPN");
+  regs_write(RegMapCtrl, RegsGo, 1'b1, "MAP_CTRL.GO past the last LPN");
+  regs_expect(RegMapCtrl, 32'h0, "MAP_CTRL after a refused GO");
+
+  ref_bring_up(1'b1);
+  regs_window_busy_check();
+
+  // Window reads while the host writes
+  fork
+    begin
+      random_traffic(500, 0, 4096);
+      send_op(aqf_pkg::HostFlush, 0, 1);
+      traffic_done = 1;
+    end
+    begin
+      while (!traffic_done) begin
+        regs_table_access(0, $urandom_range(0, aqf_pkg::Superblocks - 1), 0, 1'b0, 0, value);
+        if (value > aqf_pkg::DataUnitsPerSuperblock)
+          error($sformatf("valid count %0d under traffic", value));
+        regs_map_lookup($urandom_range(0, 4095), entry);
+        if (aqf_pkg::entry_is_pua(entry) &&
+            (int'(aqf_pkg::entry_to_pua(entry).superblock) >= aqf_pkg::Superblocks ||
+             int'(aqf_pkg::entry_to_pua(entry).page) >= aqf_pkg::SummaryPage))
+          error($sformatf("map window returned 0x%08h under traffic", entry));
+        lookups++;
+      end
+    end
+  join
+  regs_window_busy_check();
+
+  // Quiesce, then the map, valid counts and erase refusals from outside
+  check_invariants(4096);
+
+  // Map entries through the window against the DRAM back door
+  for (int i = 0; i < 700; i++) begin
+    longint lpn = (i < 512) ? longint'(i) : longint'($urandom_range(0, 4095));
+    regs_map_lookup(lpn, entry);
+    if (entry != dram.read_word(40'(4 * lpn)))
+      error($sformatf("map window LPN 0x%0h: 0x%08h, DRAM 0x%08h", lpn, entry,
+                      dram.read_word(40'(4 * lpn))));
+  end
+
+  // A compare-and-swap that misses leaves the entry
+  regs_map_lookup(5, entry);
+  regs_map_access(5, 2'b11, 32'h0000_1234, entry ^ 32'h1, value, applied);
+  if (applied || value != entry)
+    error($sformatf("failed CAS: applied %0d, old 0x%08h, entry 0x%08h", applied, value, entry));
+  regs_map_lookup(5, value);
+  if (value != entry) error("a failed CAS changed the entry");
+
+  // Erase counts and retired words against the loads and the NAND model
+  foreach (erase_loaded[sb]) begin
+    regs_table_access(1, sb, 0, 1'b0, 32'h0, value);
+    if (value != erase_loaded[sb] + aqf_tb_pkg::flash.erase_count_seen(sb))
+      error($sformatf("erase count of %0d reads %0d, loaded %0d plus %0d erases seen", sb, value,
+                      erase_loaded[sb], aqf_tb_pkg::flash.erase_count_seen(sb)));
+    regs_table_access(2, sb, 0, 1'b0, 32'h0, value);
+    if (value != retired_loaded[sb])
+      error($sformatf("retired word of %0d reads 0x%0h, expected 0x%0h", sb, value,
+                      retired_loaded[sb]));
+  end
+  if (aqf_tb_pkg::flash.erase_count(retired_die, 0, retired_superblock) != 0)
+    error("the retired block was erased");
+  foreach (aqf_tb_pkg::flash.log[i])
+    if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashProgram &&
+        aqf_tb_pkg::flash.log[i].die == retired_die &&
+        aqf_tb_pkg::flash.log[i].block == retired_superblock &&
+        aqf_tb_pkg::flash.log[i].planes[0])
+      error("a program reached the retired block");
+  $display("regs_indirect: %0d window lookups under traffic", lookups);
+  ref_finish();
+endtask
+
+// Reset with traffic in flight and an APB transfer in the first cycle after
+task automatic test_regs_reset();
+  regs_spec_t map[$];
+  logic [31:0] value;
+  int waited = 0;
+
+  regs_spec(map);
+  ref_start("small");
+  ref_bring_up(1'b1);
+  regs_write(RegIrqMask, 32'hF, 1'b0, "IRQ_MASK");
+
+  for (int round = 0; round < 2; round++) begin
+    random_traffic(200, 0, 4096);
+    while (waited < 100000 && !(count_programs_open(cycle) > 0 &&
+                                axi_read_requests > axi_read_responses)) begin
+      wait_cycles(1);
+      waited++;
+    end
+    regs_write(RegsWaCtrl, 32'h1, 1'b0, "WA_CTRL.START");
+    $display("regs_reset: reset at cycle %0d with %0d commands outstanding", cycle,
+             host.outstanding());
+    reset_dut(8);
+
+    // The synchronizer releases two edges after rst_ni. In round 0 the setup
+    // phase of the first transfer is sampled at the first edge after that. In
+    // round 1 it is sampled one edge earlier, still in reset, so the write is
+    // refused.
+    if (round == 0) begin
+      @(posedge clk);
+      regs_expect(RegId, 32'h4151_4601, "ID in the first cycle after reset");
+      regs_write(RegGcStart, 9, 1'b0, "GC_START right after reset");
+      regs_expect(RegGcStart, 9, "GC_START written right after reset");
+    end else begin
+      regs_write(RegGcStart, 9, 1'b1, "GC_START with its setup in reset");
+      regs_expect(RegId, 32'h4151_4601, "ID right after reset");
+      regs_expect(RegGcStart, 8, "GC_START after a refused write");
+    end
+    regs_write(RegStatus, 32'h0, 1'b1, "STATUS right after reset");
+    regs_read(12'h0FC, value, 1'b1, "unmapped right after reset");
+    regs_expect(RegStatus, 32'h0, "STATUS during the sweep");
+    regs_wait_ready();
+
+    // Everything but the write above is back at its reset value
+    foreach (map[i]) begin
+      logic [31:0] expected = map[i].reset;
+      if (map[i].access == RegsUnmapped) continue;
+      if (map[i].offset == RegGcStart && round == 0) expected = 9;
+      regs_expect(map[i].offset, expected, {map[i].name, " after reset"});
+    end
+    regs_write(RegGcStart, 8, 1'b0, "GC_START");
+    regs_irq_pin(1'b0, "after reset");
+
+    ref_model.format();
+    bring_up(1'b1);
+    regs_write(RegIrqMask, 32'hF, 1'b0, "IRQ_MASK");
+    random_traffic(200, 0, 4096);
+    send_op(aqf_pkg::HostFlush, 0, 1);
+    ref_drain();
+    waited = 0;
+  end
+  check_invariants(4096);
+  ref_finish();
+endtask
+
+// Offsets and masks of the C header against this map, then APB through them
+task automatic test_regs_header();
+`ifdef AQF_REGS_DPI
+  regs_spec_t map[$];
+  string names[$];
+  int shifts[$];
+  logic [31:0] masks[$];
+  int found[string];
+  int offset;
+  int mask;
+  string name;
+  logic [31:0] value;
+  regs_spec_t by_c[$];
+
+  regs_spec(map);
+  regs_fields(names, shifts, masks);
+  regs_wait_ready();
+
+  if (aqf_header_registers() != map.size())
+    error($sformatf("the header names %0d registers, the map %0d", aqf_header_registers(),
+                    map.size()));
+  for (int i = 0; i < aqf_header_registers(); i++) begin
+    name = aqf_header_entry_of(0, i, offset, mask);
+    found[name] = 1;
+    foreach (map[m]) begin
+      if (map[m].name != name) continue;
+      if (12'(offset) != map[m].offset || offset > 12'hFFF)
+        error($sformatf("%s: header offset 0x%03h, map 0x%03h", name, offset, map[m].offset));
+      if (32'(mask) != map[m].mask)
+        error($sformatf("%s: header mask 0x%08h, map 0x%08h", name, mask, map[m].mask));
+      by_c.push_back(map[m]);
+      by_c[$].offset = 12'(offset);
+    end
+  end
+  foreach (map[m])
+    if (!found.exists(map[m].name)) error({"the header lacks ", map[m].name});
+
+  if (aqf_header_fields() != names.size())
+    error($sformatf("the header names %0d fields, the map %0d", aqf_header_fields(),
+                    names.size()));
+  for (int i = 0; i < aqf_header_fields(); i++) begin
+    bit matched = 0;
+    name = aqf_header_entry_of(1, i, offset, mask);
+    foreach (names[f]) begin
+      if (names[f] != name) continue;
+      matched = 1;
+      if (offset != shifts[f] || 32'(mask) != masks[f])
+        error($sformatf("%s: header shift %0d mask 0x%08h, map %0d and 0x%08h", name, offset,
+                        mask, shifts[f], masks[f]));
+    end
+    if (!matched) error({"the map lacks header field ", name});
+  end
+
+  // Every register through the header's offsets
+  foreach (by_c[i]) begin
+    if (by_c[i].access == RegsUnmapped) begin
+      regs_read(by_c[i].offset, value, 1'b1, {by_c[i].name, " by header"});
+    end else if (by_c[i].access == RegsRo) begin
+      regs_expect(by_c[i].offset, by_c[i].reset, {by_c[i].name, " by header"});
+      regs_write(by_c[i].offset, 32'h0, 1'b1, {by_c[i].name, " by header"});
+    end else begin
+      regs_expect(by_c[i].offset, by_c[i].reset, {by_c[i].name, " by header"});
+    end
+  end
+  regs_rw_patterns(by_c, "header");
+  $display("regs_header: %0d registers and %0d fields compared", aqf_header_registers(),
+           aqf_header_fields());
+`else
+  error("regs_header needs the build with dv/tests/aqf_regs_dpi.c and +define+AQF_REGS_DPI");
+`endif
+endtask

@@ -1,0 +1,23 @@
+// Test selection by +test=NAME
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "rw_random": test_rw_random();
+    "overlap": test_overlap();
+    "buffer_hit": test_buffer_hit();
+    "pad_timeout": test_pad_timeout();
+    "flush": test_flush();
+    "trim": test_trim();
+    "unmapped": test_unmapped();
+    "aborted": test_aborted();
+    "uncorrectable": test_uncorrectable();
+    "axi_latency": test_axi_latency();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "reset_sequencer": test_reset_sequencer();
+    "latency_hit": test_latency_hit();
+    "latency_miss": test_latency_miss();
+    "read_rate": test_read_rate();
+    default: error($sformatf("unknown test '%s'", name));
+  endcase
+endtask

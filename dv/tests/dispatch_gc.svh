@@ -1,0 +1,17 @@
+// GC test selection, called from run_test
+
+task automatic run_gc_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "gc_overwrite_relocating": test_gc_overwrite_relocating();
+    "gc_episodes": test_gc_episodes();
+    "gc_reserve_floor": test_gc_reserve_floor();
+    "gc_slow_reads": test_gc_slow_reads();
+    "wear_level": test_wear_level();
+    "read_meets_fourth_suspend": test_read_meets_fourth_suspend();
+    "read_wait": test_read_wait();
+    "latency_gc": test_latency_gc();
+    "wa_steady": test_wa_steady();
+    default: found = 1'b0;
+  endcase
+endtask
