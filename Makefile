@@ -39,6 +39,7 @@ all: lint test elab
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 -include formal/formal.mk
+include syn/syn.mk
 
 test:
 	rm -rf $(RESULTS)

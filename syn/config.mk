@@ -1,0 +1,52 @@
+# OpenROAD flow configuration of aqf_ftl_d, shared by make synth and make pnr
+
+SYN_HOME  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_HOME := $(patsubst %/,%,$(dir $(SYN_HOME)))
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = aqf_ftl_d
+export DESIGN_NICKNAME  = aqf_ftl_d
+
+# Sources, in the order of the file list
+RTL_FILELIST := $(REPO_HOME)/rtl/aqf_ftl_d.f
+
+export VERILOG_FILES        = $(addprefix $(REPO_HOME)/,$(filter-out +incdir+%,$(shell cat $(RTL_FILELIST))))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(REPO_HOME)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(RTL_FILELIST)))))
+export SDC_FILE             = $(SYN_HOME)/constraints.sdc
+
+# Geometry overrides for a reduced build, for example
+# SYN_DEFINES="AQF_CHANNELS=8 AQF_SUPERBLOCKS=1024"
+SYN_DEFINES ?=
+export VERILOG_DEFINES = $(addprefix -D,$(SYN_DEFINES))
+
+export SYNTH_HDL_FRONTEND = slang
+# FSM extraction ran for over 12 minutes at full size without finishing, so
+# state registers keep their RTL encoding.
+export SYNTH_ARGS         = -noabc -nofsm
+
+# The hazard table and the intake keep 256-entry LPN arrays of up to 8,192
+# bits in flops, because every entry is read at once or by several ports.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# Arrays over 4,096 bits, as tiled by the RAM wrappers at full size
+AQF_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x256 fakeram_512x8 \
+             fakeregfile_128x64 fakeregfile_64x64
+
+MACRO_DIR := $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS = $(foreach macro,$(AQF_MACROS),$(MACRO_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(AQF_MACROS),$(MACRO_DIR)/lib/NLDM/$(macro).lib)
+
+# Corners: slow for setup, fast for hold
+export CORNER         = WC
+export CORNERS        = WC BC
+export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Adders are left to ABC rather than mapped to the full-adder cells
+export ADDER_MAP_FILE :=
+
+# Layout
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55
