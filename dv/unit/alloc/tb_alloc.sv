@@ -246,6 +246,10 @@ module tb_alloc;
   host_lpn_t pua_lpn[pua_t];
   host_lpn_t summary_mem[handle_t][int];
   bit owned_given[handle_t];
+  // Owned handles taken, against SummaryHandles per good block of every
+  // superblock granted
+  longint owned_taken;
+  longint owned_expected;
   handle_t fence_units[$][$];
   tag_t fence_tags[$];
   handle_t host_accepted[$];
@@ -522,6 +526,8 @@ module tb_alloc;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     clear_model();
+    owned_taken = 0;
+    owned_expected = 0;
     rst_n <= 1'b1;
   endtask
 
@@ -647,6 +653,7 @@ module tb_alloc;
         sb_grant_valid <= 0;
         grant_q[req_stream].push_back(sb_grant.superblock);
         grant_good_q[req_stream].push_back(~sb_grant.retired);
+        owned_expected += longint'($countones(~sb_grant.retired)) * SummaryHandles;
         req_outstanding = 0;
         grant_pending   = 0;
       end else if (req_outstanding && !grant_pending) begin
@@ -775,6 +782,7 @@ module tb_alloc;
 
       // Owned handles
       if (own_valid && own_ready) begin
+        owned_taken++;
         owned_given[own_handle] = 1;
         unit_db[own_handle] = '{lpn: PadLpn, seq: '0, stream: -1, default: 0};
         next_own++;
@@ -954,6 +962,8 @@ module tb_alloc;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     host_units = 3000;
+    owned_taken = 0;
+    owned_expected = 0;
     gc_every = 0;
     pressure = 0;
     retire_rate = 0;
@@ -1025,6 +1035,9 @@ module tb_alloc;
   end
 
   task automatic finish_checks();
+    if (owned_taken != owned_expected)
+      fail($sformatf("%0d owned handles taken for summaries, expected %0d", owned_taken,
+                     owned_expected));
     for (int s = 0; s < Streams; s++) begin
       check_order(s);
       if (order_q[s].size() != 0)
