@@ -118,12 +118,13 @@ module aqf_axi_dram
 
   function automatic void fill(longint base, longint count, logic [31:0] value);
     longint first = base >> 2;
-    longint index;
-    if (words.first(index)) begin
-      do begin
-        if (index >= first && index < first + count) words.delete(index);
-      end while (words.next(index));
+    longint doomed[$];
+    // Indices are collected before any is deleted, because Verilator's
+    // next() stops at an index deleted under it
+    foreach (words[index]) begin
+      if (index >= first && index < first + count) doomed.push_back(index);
     end
+    foreach (doomed[i]) words.delete(doomed[i]);
     fill_base.push_back(first);
     fill_count.push_back(count);
     fill_value.push_back(value);
