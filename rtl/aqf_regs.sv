@@ -1,15 +1,17 @@
 // APB4 register block. Configuration registers feed the units through
 // cfg_o, counters follow the units' pulses, and two indirect windows reach
-// the block manager's tables and the map. Read data is decoded in the APB
-// setup phase and registered, so the access phase only drives a flop.
+// the block manager's tables and the map. Read data and the error response
+// are decoded in the setup phase and registered, so the access phase only
+// drives flops. Write amplification comes from a two-cycle-per-bit restoring
+// divider that runs on a snapshot of the unit counters.
 
 `include "aqf_assert.svh"
 
 module aqf_regs
   import aqf_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // APB4
     input  logic                    psel_i,
@@ -19,8 +21,8 @@ module aqf_regs
     input  logic [ApbDataWidth-1:0] pwdata_i,
     // Byte strobes and protection are not used by this register file
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [3:0]              pstrb_i,
-    input  logic [2:0]              pprot_i,
+    input  logic [             3:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                    pready_o,
     output logic [ApbDataWidth-1:0] prdata_o,
@@ -28,53 +30,53 @@ module aqf_regs
     output logic                    irq_o,
 
     // Control
-    output cfg_t                    cfg_o,
-    input  logic                    ports_open_i,
-    output logic                    host_open_o,
-    output logic                    format_start_o,
-    output logic                    format_erase_o,
-    input  logic                    format_busy_i,
-    output logic                    quiesce_o,
-    input  logic                    quiesce_done_i,
-    output logic                    seq_load_valid_o,
-    output seq_t                    seq_load_o,
-    input  seq_t                    seq_next_i,
+    output cfg_t cfg_o,
+    input  logic ports_open_i,
+    output logic host_open_o,
+    output logic format_start_o,
+    output logic format_erase_o,
+    input  logic format_busy_i,
+    output logic quiesce_o,
+    input  logic quiesce_done_i,
+    output logic seq_load_valid_o,
+    output seq_t seq_load_o,
+    input  seq_t seq_next_i,
 
     // Status and counters
-    input  superblock_count_t       free_count_i,
-    input  erase_count_t            erase_min_i,
-    input  erase_count_t            erase_max_i,
-    input  logic                    erase_refused_i,
-    input  logic [31:0]             map_set_full_waits_i,
-    input  logic                    gc_active_i,
-    input  valid_count_t            gc_victim_valid_i,
-    input  valid_count_t            gc_victim_units_i,
-    input  logic [63:0]             gc_credit_i,
-    input  logic                    gc_lost_i,
-    input  logic                    log_valid_i,
-    output logic                    log_ready_o,
-    input  err_record_t             log_i,
-    input  logic [31:0]             log_overflow_i,
-    input  logic                    host_unit_placed_i,
-    input  logic [Streams-1:0]      stream_unit_placed_i,
-    input  count_t                  nand_units_programmed_i,
+    input  superblock_count_t               free_count_i,
+    input  erase_count_t                    erase_min_i,
+    input  erase_count_t                    erase_max_i,
+    input  logic                            erase_refused_i,
+    input  logic              [       31:0] map_set_full_waits_i,
+    input  logic                            gc_active_i,
+    input  valid_count_t                    gc_victim_valid_i,
+    input  valid_count_t                    gc_victim_units_i,
+    input  logic              [       63:0] gc_credit_i,
+    input  logic                            gc_lost_i,
+    input  logic                            log_valid_i,
+    output logic                            log_ready_o,
+    input  err_record_t                     log_i,
+    input  logic              [       31:0] log_overflow_i,
+    input  logic                            host_unit_placed_i,
+    input  logic              [Streams-1:0] stream_unit_placed_i,
+    input  count_t                          nand_units_programmed_i,
 
     // Block manager tables
-    output logic                    tbl_req_valid_o,
-    input  logic                    tbl_req_ready_i,
-    output tbl_req_t                tbl_req_o,
-    input  logic                    tbl_rsp_valid_i,
-    input  tbl_rsp_t                tbl_rsp_i,
+    output logic     tbl_req_valid_o,
+    input  logic     tbl_req_ready_i,
+    output tbl_req_t tbl_req_o,
+    input  logic     tbl_rsp_valid_i,
+    input  tbl_rsp_t tbl_rsp_i,
 
     // Map access
-    output logic                    map_req_valid_o,
-    input  logic                    map_req_ready_i,
-    output map_req_t                map_req_o,
-    input  logic                    map_rsp_valid_i,
-    output logic                    map_rsp_ready_o,
+    output logic     map_req_valid_o,
+    input  logic     map_req_ready_i,
+    output map_req_t map_req_o,
+    input  logic     map_rsp_valid_i,
+    output logic     map_rsp_ready_o,
     // Only the old entry and the applied flag come back to software
     /* verilator lint_off UNUSEDSIGNAL */
-    input  map_rsp_t                map_rsp_i
+    input  map_rsp_t map_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -117,6 +119,8 @@ module aqf_regs
   localparam logic [ApbAddrWidth-1:0] AddrGcCredit = 12'h0AC;
   localparam logic [ApbAddrWidth-1:0] AddrGcLostUnits = 12'h0B0;
   localparam logic [ApbAddrWidth-1:0] AddrGcCreditHi = 12'h0B4;
+  localparam logic [ApbAddrWidth-1:0] AddrWaCtrl = 12'h0B8;
+  localparam logic [ApbAddrWidth-1:0] AddrWriteAmp = 12'h0BC;
   localparam logic [ApbAddrWidth-1:0] AddrTblCtrl = 12'h0C0;
   localparam logic [ApbAddrWidth-1:0] AddrTblIndex = 12'h0C4;
   localparam logic [ApbAddrWidth-1:0] AddrTblData = 12'h0C8;
@@ -132,6 +136,7 @@ module aqf_regs
   localparam logic [ApbAddrWidth-1:0] AddrLogPop = 12'h114;
   localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h140;
   localparam logic [ApbAddrWidth-1:0] AddrIrqMask = 12'h144;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqTest = 12'h148;
 
   localparam logic [31:0] IdValue = 32'h4151_4601;
   localparam int unsigned IrqBits = 4;
@@ -141,72 +146,104 @@ module aqf_regs
   localparam int unsigned IrqQuiesceDone = 1;
   localparam int unsigned IrqEraseRefused = 2;
   localparam int unsigned StreamSlots = 4;
+  localparam int unsigned SuperblockField = 16;
+
+  // Write amplification divider, 16 fraction bits
+  localparam int unsigned WaFractionBits = 16;
+  localparam int unsigned WaSteps = 64 + WaFractionBits;
+  localparam int unsigned WaStepWidth = $clog2(WaSteps + 1);
 
   // Configuration and control state
-  cfg_t                       cfg_q;
-  logic                       enable_q;
-  logic                       format_erase_q;
-  logic                       format_pending_q;
-  logic                       format_seen_busy_q;
-  logic                       quiesce_q;
-  logic [15:0]                seq_hi_q;
-  logic [31:0]                erase_refused_q;
-  logic [31:0]                gc_lost_q;
-  logic [63:0]                host_units_q;
-  logic [63:0]                nand_units_q;
-  logic [31:0]                stream_units_q[Streams];
-  logic [IrqBits-1:0]         irq_status_q;
-  logic [IrqBits-1:0]         irq_mask_q;
-  logic [IrqBits-1:0]         irq_set;
+  cfg_t               cfg_q;
+  logic               enable_q;
+  logic               format_erase_q;
+  logic               format_pending_q;
+  logic               format_seen_busy_q;
+  logic               quiesce_q;
+  logic [       15:0] seq_hi_q;
+  logic [       31:0] erase_refused_q;
+  logic [       31:0] gc_lost_q;
+  logic [       63:0] host_units_q;
+  logic [       63:0] nand_units_q;
+  logic [       31:0] stream_units_q     [Streams];
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_mask_q;
+  logic [IrqBits-1:0] irq_set;
 
   // Indirect windows
-  logic [1:0]                 tbl_table_q;
-  logic [2:0]                 tbl_word_q;
-  logic                       tbl_write_q;
-  logic                       tbl_busy_q;
-  logic                       tbl_issued_q;
-  logic [31:0]                tbl_index_q;
-  logic [31:0]                tbl_data_q;
-  logic                       map_write_q;
-  logic                       map_cas_q;
-  logic                       map_busy_q;
-  logic                       map_issued_q;
-  logic                       map_applied_q;
-  logic [31:0]                map_lpn_q;
-  logic [31:0]                map_data_q;
-  logic [31:0]                map_expected_q;
+  logic [        1:0] tbl_table_q;
+  logic [        2:0] tbl_word_q;
+  logic               tbl_write_q;
+  logic               tbl_busy_q;
+  logic               tbl_issued_q;
+  logic [       31:0] tbl_index_q;
+  logic [       31:0] tbl_data_q;
+  logic               map_write_q;
+  logic               map_cas_q;
+  logic               map_busy_q;
+  logic               map_issued_q;
+  logic               map_applied_q;
+  logic [       31:0] map_lpn_q;
+  logic [       31:0] map_data_q;
+  logic [       31:0] map_expected_q;
 
   // Error log
   localparam int unsigned LogCountWidth = $clog2(LogDepth + 1);
-  logic                     log_head_valid;
-  err_record_t              log_head;
-  logic [LogCountWidth-1:0] log_count;
-  logic                     log_pop;
-  logic                     log_push_ready;
-  logic [31:0]              log_dropped_q;
+  logic                            log_head_valid;
+  err_record_t                     log_head;
+  logic        [LogCountWidth-1:0] log_count;
+  logic                            log_pop;
+  logic                            log_push_ready;
+  logic        [             31:0] log_dropped_q;
 
   // APB decode
-  logic                       setup;
-  logic                       write_access;
-  logic                       read_mapped;
-  logic [ApbDataWidth-1:0]    read_value;
-  logic [ApbDataWidth-1:0]    prdata_q;
-  logic                       pslverr_q;
-  logic [ApbAddrWidth-1:0]    stream_offset;
-  logic                       stream_hit;
-  logic [StreamWidth-1:0]     stream_index;
+  logic                            decode;
+  logic                            complete;
+  logic                            captured_q;
+  logic                            write_access;
+  logic                            read_mapped;
+  logic                            writable;
+  logic                            refused;
+  logic        [ ApbDataWidth-1:0] read_value;
+  logic        [ ApbDataWidth-1:0] cfg_read;
+  logic        [ ApbDataWidth-1:0] prdata_q;
+  logic                            pslverr_q;
+  logic        [ ApbAddrWidth-1:0] stream_offset;
+  logic                            stream_hit;
+  logic        [  StreamWidth-1:0] stream_index;
 
-  assign setup        = psel_i && !penable_i;
-  assign write_access = psel_i && penable_i && pwrite_i;
-  assign pready_o     = 1'b1;
-  assign prdata_o     = prdata_q;
-  assign pslverr_o    = psel_i && penable_i && pslverr_q;
+  // Write amplification
+  logic                            wa_start;
+  logic                            wa_busy_q;
+  logic                            wa_valid_q;
+  logic                            wa_saturated_q;
+  logic                            wa_phase_q;
+  logic        [  WaStepWidth-1:0] wa_step_q;
+  logic        [             63:0] wa_divisor_q;
+  logic        [             63:0] wa_dividend_q;
+  logic        [             63:0] wa_remainder_q;
+  logic        [             31:0] wa_quotient_q;
+  logic        [             31:0] wa_low_q;
+  logic                            wa_borrow_q;
+  logic        [             64:0] wa_shifted;
+  logic        [             32:0] wa_low_diff;
+  logic        [             33:0] wa_high_diff;
+  logic                            wa_fits;
+
+  // A transfer whose setup phase was sampled in reset has no decode. It
+  // still ends without a wait state, reading 0, and a write is refused.
+  assign decode = psel_i && !penable_i;
+  assign complete = psel_i && penable_i;
+  assign write_access = complete && pwrite_i && captured_q && !pslverr_q;
+  assign pready_o = 1'b1;
+  assign prdata_o = prdata_q;
+  assign pslverr_o = complete && (captured_q ? pslverr_q : pwrite_i);
 
   assign stream_offset = paddr_i - AddrStreamUnits;
   assign stream_hit    = (paddr_i >= AddrStreamUnits) &&
                          (paddr_i < AddrStreamUnits + ApbAddrWidth'(4 * StreamSlots)) &&
                          (paddr_i[1:0] == 2'b00);
-  assign stream_index  = stream_offset[StreamWidth+1:2];
+  assign stream_index = stream_offset[StreamWidth+1:2];
 
   // Only the word index within the counter block is decoded
   /* verilator lint_off UNUSEDSIGNAL */
@@ -217,9 +254,11 @@ module aqf_regs
   // Read mux, evaluated in the setup phase
   always_comb begin
     read_mapped = 1'b1;
+    writable    = 1'b0;
+    refused     = 1'b0;
     read_value  = '0;
     unique case (paddr_i)
-      AddrId: read_value = IdValue;
+      AddrId:                  read_value = IdValue;
       AddrGeometry0: begin
         read_value[7:0]   = 8'(Channels);
         read_value[15:8]  = 8'(DiesPerChannel);
@@ -230,12 +269,16 @@ module aqf_regs
         read_value[15:0]  = 16'(PagesPerBlock);
         read_value[31:16] = 16'(Superblocks);
       end
-      AddrGeometry2: read_value[7:0] = 8'(PuaWidth);
-      AddrCtrl: read_value[0] = enable_q;
+      AddrGeometry2:           read_value[7:0] = 8'(PuaWidth);
+      AddrCtrl: begin
+        read_value[0] = enable_q;
+        writable      = 1'b1;
+      end
       AddrCmd: begin
         read_value[0] = format_pending_q;
         read_value[1] = format_erase_q;
         read_value[2] = quiesce_q;
+        writable      = 1'b1;
       end
       AddrStatus: begin
         read_value[0] = ports_open_i;
@@ -243,67 +286,108 @@ module aqf_regs
         read_value[2] = quiesce_done_i;
         read_value[3] = host_open_o;
       end
-      AddrGcStart: read_value = 32'(cfg_q.gc_start);
-      AddrGcStop: read_value = 32'(cfg_q.gc_stop);
-      AddrReserve: read_value = 32'(cfg_q.reserve);
-      AddrPadTimeout: read_value = cfg_q.pad_timeout;
-      AddrColdLength: read_value = 32'(cfg_q.cold_length);
-      AddrSuspendHold: read_value = 32'(cfg_q.suspend_hold);
-      AddrSuspendHoldLast: read_value = 32'(cfg_q.suspend_hold_last);
-      AddrEraseAgeLimit: read_value = cfg_q.erase_age_limit;
-      AddrWearThreshold: read_value = 32'(cfg_q.wear_threshold);
-      AddrMinGoodBlocks: read_value = 32'(cfg_q.min_good_blocks);
-      AddrMapFootprint: read_value = 32'(cfg_q.map_footprint_limit);
-      AddrPadHandle: read_value = 32'(cfg_q.pad_handle);
-      AddrMapBaseLo: read_value = cfg_q.map_base[31:0];
-      AddrMapBaseHi: read_value = 32'(cfg_q.map_base[AxiAddrWidth-1:32]);
-      AddrSeqNextLo: read_value = seq_next_i[31:0];
-      AddrSeqNextHi: read_value = 32'(seq_next_i[SeqWidth-1:32]);
-      AddrFreeCount: read_value = 32'(free_count_i);
-      AddrEraseSpread: read_value = {erase_max_i, erase_min_i};
-      AddrEraseRefused: read_value = erase_refused_q;
-      AddrMapSetFullWaits: read_value = map_set_full_waits_i;
-      AddrGcStatus: read_value[0] = gc_active_i;
-      AddrGcVictimValid: read_value = 32'(gc_victim_valid_i);
-      AddrGcVictimUnits: read_value = 32'(gc_victim_units_i);
-      AddrGcCredit: read_value = gc_credit_i[31:0];
-      AddrGcCreditHi: read_value = gc_credit_i[63:32];
-      AddrGcLostUnits: read_value = gc_lost_q;
-      AddrHostUnitsLo: read_value = host_units_q[31:0];
-      AddrHostUnitsHi: read_value = host_units_q[63:32];
-      AddrNandUnitsLo: read_value = nand_units_q[31:0];
-      AddrNandUnitsHi: read_value = nand_units_q[63:32];
+      AddrGcStart,
+      AddrGcStop,
+      AddrReserve,
+      AddrPadTimeout,
+      AddrColdLength,
+      AddrSuspendHold,
+      AddrSuspendHoldLast,
+      AddrEraseAgeLimit,
+      AddrWearThreshold,
+      AddrMinGoodBlocks,
+      AddrMapFootprint,
+      AddrPadHandle,
+      AddrMapBaseLo,
+      AddrMapBaseHi,
+      AddrSeqNextLo,
+      AddrSeqNextHi,
+      AddrIrqMask: begin
+        read_value = cfg_read;
+        writable   = 1'b1;
+      end
+      AddrFreeCount:           read_value = 32'(free_count_i);
+      AddrEraseSpread:         read_value = {erase_max_i, erase_min_i};
+      AddrEraseRefused:        read_value = erase_refused_q;
+      AddrMapSetFullWaits:     read_value = map_set_full_waits_i;
+      AddrGcStatus:            read_value[0] = gc_active_i;
+      AddrGcVictimValid:       read_value = 32'(gc_victim_valid_i);
+      AddrGcVictimUnits:       read_value = 32'(gc_victim_units_i);
+      AddrGcCredit:            read_value = gc_credit_i[31:0];
+      AddrGcCreditHi:          read_value = gc_credit_i[63:32];
+      AddrGcLostUnits:         read_value = gc_lost_q;
+      AddrWaCtrl: begin
+        read_value[0] = wa_busy_q;
+        read_value[1] = wa_valid_q;
+        read_value[2] = wa_saturated_q;
+        writable      = 1'b1;
+      end
+      AddrWriteAmp: begin
+        if (wa_valid_q) begin
+          read_value = wa_saturated_q ? '1 : wa_quotient_q;
+        end
+      end
+      AddrHostUnitsLo:         read_value = host_units_q[31:0];
+      AddrHostUnitsHi:         read_value = host_units_q[63:32];
+      AddrNandUnitsLo:         read_value = nand_units_q[31:0];
+      AddrNandUnitsHi:         read_value = nand_units_q[63:32];
       AddrTblCtrl: begin
         read_value[1:0] = tbl_table_q;
         read_value[4:2] = tbl_word_q;
         read_value[8]   = tbl_write_q;
         read_value[31]  = tbl_busy_q;
+        writable        = !tbl_busy_q;
+        refused         = pwdata_i[31] && (tbl_index_q >= 32'(Superblocks));
       end
-      AddrTblIndex: read_value = tbl_index_q;
-      AddrTblData: read_value = tbl_data_q;
+      AddrTblIndex: begin
+        read_value = tbl_index_q;
+        writable   = !tbl_busy_q;
+      end
+      AddrTblData: begin
+        read_value = tbl_data_q;
+        writable   = !tbl_busy_q;
+      end
       AddrMapCtrl: begin
         read_value[0]  = map_write_q;
         read_value[1]  = map_cas_q;
         read_value[30] = map_applied_q;
         read_value[31] = map_busy_q;
+        writable       = !map_busy_q;
+        refused        = pwdata_i[31] && (64'(map_lpn_q) >= 64'(LogicalUnits));
       end
-      AddrMapLpn: read_value = map_lpn_q;
-      AddrMapData: read_value = map_data_q;
-      AddrMapExpected: read_value = map_expected_q;
-      AddrLogCount: read_value = 32'(log_count);
-      AddrLogOverflow: read_value = log_overflow_i + log_dropped_q;
+      AddrMapLpn: begin
+        read_value = map_lpn_q;
+        writable   = !map_busy_q;
+      end
+      AddrMapData: begin
+        read_value = map_data_q;
+        writable   = !map_busy_q;
+      end
+      AddrMapExpected: begin
+        read_value = map_expected_q;
+        writable   = !map_busy_q;
+      end
+      AddrLogCount:            read_value = 32'(log_count);
+      AddrLogOverflow:         read_value = log_overflow_i + log_dropped_q;
       AddrLogKind: begin
-        read_value[2:0]   = log_head.kind;
-        read_value[15:8]  = 8'(log_head.die);
-        read_value[23:16] = 8'(log_head.planes);
+        if (log_head_valid) begin
+          read_value[2:0]   = log_head.kind;
+          read_value[15:8]  = 8'(log_head.die);
+          read_value[23:16] = 8'(log_head.planes);
+        end
       end
       AddrLogBlock: begin
-        read_value[15:0]  = 16'(log_head.block);
-        read_value[31:16] = 16'(log_head.page);
+        if (log_head_valid) begin
+          read_value[15:0]  = 16'(log_head.block);
+          read_value[31:16] = 16'(log_head.page);
+        end
       end
-      AddrLogLpn: read_value = log_head.lpn;
-      AddrIrqStatus: read_value = 32'(irq_status_q);
-      AddrIrqMask: read_value = 32'(irq_mask_q);
+      AddrLogLpn:              read_value = log_head_valid ? log_head.lpn : '0;
+      AddrLogPop, AddrIrqTest: writable = 1'b1;
+      AddrIrqStatus: begin
+        read_value = 32'(irq_status_q);
+        writable   = 1'b1;
+      end
       default: begin
         if (stream_hit) begin
           if (32'(stream_index) < Streams) begin
@@ -318,13 +402,52 @@ module aqf_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else if (setup) begin
-      prdata_q  <= pwrite_i ? '0 : read_value;
-      pslverr_q <= !read_mapped;
+      captured_q <= 1'b0;
+      prdata_q   <= '0;
+      pslverr_q  <= 1'b0;
+    end else if (decode) begin
+      captured_q <= 1'b1;
+      prdata_q   <= pwrite_i ? '0 : read_value;
+      pslverr_q  <= !read_mapped || (pwrite_i && (!writable || refused));
+    end else if (complete) begin
+      captured_q <= 1'b0;
+      prdata_q   <= '0;
     end
   end
+
+  // Configuration read-back
+  always_comb begin
+    cfg_read = '0;
+    unique case (paddr_i)
+      AddrGcStart: cfg_read = 32'(cfg_q.gc_start);
+      AddrGcStop: cfg_read = 32'(cfg_q.gc_stop);
+      AddrReserve: cfg_read = 32'(cfg_q.reserve);
+      AddrPadTimeout: cfg_read = cfg_q.pad_timeout;
+      AddrColdLength: cfg_read = 32'(cfg_q.cold_length);
+      AddrSuspendHold: cfg_read = 32'(cfg_q.suspend_hold);
+      AddrSuspendHoldLast: cfg_read = 32'(cfg_q.suspend_hold_last);
+      AddrEraseAgeLimit: cfg_read = cfg_q.erase_age_limit;
+      AddrWearThreshold: cfg_read = 32'(cfg_q.wear_threshold);
+      AddrMinGoodBlocks: cfg_read = 32'(cfg_q.min_good_blocks);
+      AddrMapFootprint: cfg_read = 32'(cfg_q.map_footprint_limit);
+      AddrPadHandle: cfg_read = 32'(cfg_q.pad_handle);
+      AddrMapBaseLo: cfg_read = cfg_q.map_base[31:0];
+      AddrMapBaseHi: cfg_read = 32'(cfg_q.map_base[AxiAddrWidth-1:32]);
+      AddrSeqNextLo: cfg_read = seq_next_i[31:0];
+      AddrSeqNextHi: cfg_read = 32'(seq_next_i[SeqWidth-1:32]);
+      AddrIrqMask: cfg_read = 32'(irq_mask_q);
+      default: ;
+    endcase
+  end
+
+  // Watermarks above the superblock count would wrap in the units, so a
+  // write clamps them to the count
+  function automatic superblock_count_t clamp_superblocks(logic [SuperblockField-1:0] value);
+    if (value > SuperblockField'(Superblocks)) begin
+      return superblock_count_t'(Superblocks);
+    end
+    return superblock_count_t'(value);
+  endfunction
 
   // Configuration registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,9 +471,9 @@ module aqf_regs
     end else if (write_access) begin
       unique case (paddr_i)
         AddrCtrl: enable_q <= pwdata_i[0];
-        AddrGcStart: cfg_q.gc_start <= superblock_count_t'(pwdata_i);
-        AddrGcStop: cfg_q.gc_stop <= superblock_count_t'(pwdata_i);
-        AddrReserve: cfg_q.reserve <= superblock_count_t'(pwdata_i);
+        AddrGcStart: cfg_q.gc_start <= clamp_superblocks(pwdata_i[SuperblockField-1:0]);
+        AddrGcStop: cfg_q.gc_stop <= clamp_superblocks(pwdata_i[SuperblockField-1:0]);
+        AddrReserve: cfg_q.reserve <= clamp_superblocks(pwdata_i[SuperblockField-1:0]);
         AddrPadTimeout: cfg_q.pad_timeout <= pwdata_i;
         AddrColdLength: cfg_q.cold_length <= length_t'(pwdata_i);
         AddrSuspendHold: cfg_q.suspend_hold <= pwdata_i[15:0];
@@ -358,7 +481,8 @@ module aqf_regs
         AddrEraseAgeLimit: cfg_q.erase_age_limit <= pwdata_i;
         AddrWearThreshold: cfg_q.wear_threshold <= erase_count_t'(pwdata_i);
         AddrMinGoodBlocks: cfg_q.min_good_blocks <= pwdata_i[15:0];
-        AddrMapFootprint: cfg_q.map_footprint_limit <= superblock_count_t'(pwdata_i);
+        AddrMapFootprint:
+        cfg_q.map_footprint_limit <= clamp_superblocks(pwdata_i[SuperblockField-1:0]);
         AddrPadHandle: cfg_q.pad_handle <= handle_t'(pwdata_i);
         AddrMapBaseLo: cfg_q.map_base[31:0] <= {pwdata_i[31:5], 5'b0};
         AddrMapBaseHi: cfg_q.map_base[AxiAddrWidth-1:32] <= pwdata_i[AxiAddrWidth-33:0];
@@ -370,18 +494,17 @@ module aqf_regs
     end
   end
 
-  assign cfg_o       = cfg_q;
+  assign cfg_o = cfg_q;
   assign host_open_o = enable_q && ports_open_i;
 
   // Sequence number load
   assign seq_load_valid_o = write_access && (paddr_i == AddrSeqNextLo);
-  assign seq_load_o       = {seq_hi_q, pwdata_i};
+  assign seq_load_o = {seq_hi_q, pwdata_i};
 
   // Format and quiesce commands
-  assign format_start_o = write_access && (paddr_i == AddrCmd) && pwdata_i[0] &&
-                          !format_pending_q;
+  assign format_start_o = write_access && (paddr_i == AddrCmd) && pwdata_i[0] && !format_pending_q;
   assign format_erase_o = format_start_o ? pwdata_i[1] : format_erase_q;
-  assign quiesce_o      = quiesce_q;
+  assign quiesce_o = quiesce_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,6 +562,68 @@ module aqf_regs
     end
   end
 
+  // Write amplification, NAND units * 2^16 / host units. Each quotient bit
+  // takes two cycles because the 64-bit trial subtract is split at bit 32
+  // to fit the 3.0 ns clock. A quotient past 32 bits, which includes a host
+  // count of 0, saturates.
+  assign wa_start     = write_access && (paddr_i == AddrWaCtrl) && pwdata_i[0];
+
+  assign wa_shifted   = {wa_remainder_q, wa_dividend_q[63]};
+  assign wa_low_diff  = {1'b0, wa_shifted[31:0]} - {1'b0, wa_divisor_q[31:0]};
+  assign wa_high_diff = {1'b0, wa_shifted[64:32]} - {2'b0, wa_divisor_q[63:32]} - 34'(wa_borrow_q);
+  assign wa_fits      = !wa_high_diff[33];
+
+  // Only the low 64 bits of a difference that fits are kept, because the
+  // remainder stays below the divisor
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic wa_high_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign wa_high_unused = wa_high_diff[32];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wa_busy_q      <= 1'b0;
+      wa_valid_q     <= 1'b0;
+      wa_saturated_q <= 1'b0;
+      wa_phase_q     <= 1'b0;
+      wa_step_q      <= '0;
+      wa_divisor_q   <= '0;
+      wa_dividend_q  <= '0;
+      wa_remainder_q <= '0;
+      wa_quotient_q  <= '0;
+      wa_low_q       <= '0;
+      wa_borrow_q    <= 1'b0;
+    end else if (wa_start) begin
+      wa_busy_q      <= 1'b1;
+      wa_valid_q     <= 1'b0;
+      wa_saturated_q <= 1'b0;
+      wa_phase_q     <= 1'b0;
+      wa_step_q      <= '0;
+      wa_divisor_q   <= host_units_q;
+      wa_dividend_q  <= nand_units_q;
+      wa_remainder_q <= '0;
+      wa_quotient_q  <= '0;
+    end else if (wa_busy_q) begin
+      wa_phase_q <= !wa_phase_q;
+      if (!wa_phase_q) begin
+        wa_low_q    <= wa_low_diff[31:0];
+        wa_borrow_q <= wa_low_diff[32];
+      end else begin
+        wa_remainder_q <= wa_fits ? {wa_high_diff[31:0], wa_low_q} : wa_shifted[63:0];
+        wa_dividend_q  <= {wa_dividend_q[62:0], 1'b0};
+        wa_quotient_q  <= {wa_quotient_q[30:0], wa_fits};
+        wa_step_q      <= wa_step_q + 1'b1;
+        if (wa_quotient_q[31]) begin
+          wa_saturated_q <= 1'b1;
+        end
+        if (wa_step_q == WaStepWidth'(WaSteps - 1)) begin
+          wa_busy_q  <= 1'b0;
+          wa_valid_q <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Error log, read at its head and popped by a write
 
   // The log never holds back the error handler: a record that finds the
@@ -472,10 +657,13 @@ module aqf_regs
   // Interrupts
   always_comb begin
     irq_set = '0;
-    irq_set[IrqErrorLogged]  = log_valid_i;
-    irq_set[IrqFormatDone]   = format_pending_q && format_seen_busy_q && !format_busy_i;
-    irq_set[IrqQuiesceDone]  = quiesce_q && quiesce_done_i;
+    irq_set[IrqErrorLogged] = log_valid_i;
+    irq_set[IrqFormatDone] = format_pending_q && format_seen_busy_q && !format_busy_i;
+    irq_set[IrqQuiesceDone] = quiesce_q && quiesce_done_i;
     irq_set[IrqEraseRefused] = erase_refused_i;
+    if (write_access && (paddr_i == AddrIrqTest)) begin
+      irq_set = irq_set | pwdata_i[IrqBits-1:0];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -490,15 +678,15 @@ module aqf_regs
     end
   end
 
-  assign irq_o = |(irq_status_q & irq_mask_q);
+  assign irq_o              = |(irq_status_q & irq_mask_q);
 
   // Block manager table window
-  assign tbl_req_valid_o         = tbl_busy_q && !tbl_issued_q;
-  assign tbl_req_o.table_id      = table_e'(tbl_table_q);
-  assign tbl_req_o.index         = superblock_t'(tbl_index_q);
-  assign tbl_req_o.word          = tbl_word_q;
-  assign tbl_req_o.write         = tbl_write_q;
-  assign tbl_req_o.wdata         = tbl_data_q;
+  assign tbl_req_valid_o    = tbl_busy_q && !tbl_issued_q;
+  assign tbl_req_o.table_id = table_e'(tbl_table_q);
+  assign tbl_req_o.index    = superblock_t'(tbl_index_q);
+  assign tbl_req_o.word     = tbl_word_q;
+  assign tbl_req_o.write    = tbl_write_q;
+  assign tbl_req_o.wdata    = tbl_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -17,6 +17,7 @@ TB_FLAGS   := --timescale 1ns/1ps -Irtl -Idv/tb -Idv/ref -Idv/tests --top-module
 
 # Test lists TOP_TESTS_SMALL and TOP_TESTS_PERF, entries NAME:SEED:PLUSARGS
 -include dv/tests/tests.mk
+-include dv/tests/tests_regs.mk
 
 tb_comma := ,
 tb_name   = $(word 1,$(subst :, ,$(1)))
@@ -26,9 +27,16 @@ tb_run    = dv/bin/run_test $(2).$(call tb_name,$(1)).$(call tb_seed,$(1)) $(RES
             $(3) +test=$(call tb_name,$(1)) +seed=$(call tb_seed,$(1)) $(call tb_args,$(1)) \
             +verilator+quiet;
 
+# GC, pacing and suspend tests with their own builds
+-include dv/tests/tests_gc.mk
+
+# NAND error handling tests with their own build
+-include dv/tests/tests_err.mk
+
 $(TB_SMALL_BUILD)/Vtb_top: $(TB_DEPS)
 	$(VSIM) $(SMALL_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_SMALL_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \
-	  $(TB_SOURCES)
+	  $(TB_SOURCES) \
+	  $(REGS_DPI_FLAGS)
 
 $(TB_PERF_BUILD)/Vtb_top: $(TB_DEPS)
 	$(VSIM) $(PERF_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_PERF_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \

@@ -4,6 +4,11 @@
 
 #include "../../sw/aqf_regs.h"
 
+// The simulator may compile this file as C++
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 typedef struct {
   const char *name;
   unsigned offset;
@@ -130,3 +135,7 @@ const char *aqf_header_entry_of(int field, int index, int *offset, int *mask) {
   *mask = (int)table[index].mask;
   return table[index].name;
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -571,11 +571,7 @@ task automatic regs_irq_pin(bit expected, string what);
 endtask
 
 task automatic test_regs_irq();
-  int failed_superblocks = 20;
-  int records = 0;
-  bit seen[int];
   logic [31:0] value;
-  int pad;
 
   ref_start("small");
   regs_wait_ready();
@@ -599,25 +595,73 @@ task automatic test_regs_irq();
   end
   regs_expect(RegEraseRefused, 0, "ERASE_REFUSED after IRQ_TEST");
 
-  // Erase fails during the format fill the error log past its depth
+  // Format done, masked and then unmasked
+  regs_write(RegIrqMask, 32'hE, 1'b0, "IRQ_MASK");
+  ref_bring_up(1'b1);
+  wait_cycles(4);
+  regs_irq_expect(4'b0001, "format done");
+  regs_irq_pin(1'b0, "format done masked");
+  regs_write(RegIrqMask, 32'hF, 1'b0, "IRQ_MASK");
+  regs_irq_pin(1'b1, "format done unmasked");
+  regs_write(RegIrqStatus, 32'h1, 1'b0, "IRQ_STATUS");
+  regs_irq_expect(4'b0000, "format done cleared");
+  regs_irq_pin(1'b0, "format done cleared");
+
+  // Quiesce done after traffic, with error logged still set from IRQ_TEST
+  regs_write(RegsIrqTest, 32'h8, 1'b0, "IRQ_TEST");
+  regs_write(RegIrqMask, 32'h2, 1'b0, "IRQ_MASK");
+  regs_irq_pin(1'b0, "error logged masked");
+  random_traffic(150, 0, 2048);
+  send_op(aqf_pkg::HostFlush, 0, 1);
+  check_invariants(2048);
+  regs_read(RegIrqStatus, value, 1'b0, "IRQ_STATUS");
+  if (value[3:0] != 4'b1010) error($sformatf("IRQ_STATUS 0x%0h after the quiesce", value));
+  regs_irq_pin(1'b1, "quiesce done");
+  regs_write(RegIrqStatus, 32'h2, 1'b0, "IRQ_STATUS");
+  regs_irq_pin(1'b0, "quiesce done cleared");
+  regs_irq_expect(4'b1000, "error logged left");
+  regs_write(RegIrqStatus, 32'h8, 1'b0, "IRQ_STATUS");
+  regs_irq_expect(4'b0000, "all cleared");
+  regs_expect(RegEraseRefused, 0, "ERASE_REFUSED");
+  ref_finish();
+endtask
+
+// Erase fails of the format fill the error log past its depth. Each failed
+// erase in the NAND model's log is one record.
+task automatic test_regs_errlog();
+  int failed_superblocks = 20;
+  int failed_erases = 0;
+  int records = 0;
+  int expected_records;
+  bit seen[int];
+  logic [31:0] value;
+
+  ref_start("small");
+  regs_wait_ready();
   for (int sb = 1; sb <= failed_superblocks; sb++)
     aqf_tb_pkg::flash.inject_erase_fail(sb % aqf_pkg::Dies, sb, aqf_pkg::plane_mask_t'(1));
-  regs_write(RegIrqMask, 32'hF, 1'b0, "IRQ_MASK");
-  dram.fill(0, longint'(aqf_pkg::LogicalUnits), 32'hFFFF_FFFF);
-  pad = buffer.reserve_pad();
-  regs_write(RegPadHandle, pad, 1'b0, "PAD_HANDLE");
-  ref_model.format();
-  regs_write(RegCmd, (32'h1 << CmdFormat) | (32'h1 << CmdErase), 1'b0, "CMD.FORMAT");
-  reg_poll(RegStatus, StatusFormatBusy, 1'b0);
+  regs_write(RegIrqMask, 32'h8, 1'b0, "IRQ_MASK");
+  ref_bring_up(1'b1);
   wait_cycles(10);
-  regs_irq_expect(4'b1001, "format with erase fails");
-  regs_irq_pin(1'b1, "format done");
-  regs_expect(RegsLogCount, 16, "ERRLOG_COUNT");
-  regs_expect(RegsLogOverflow, failed_superblocks - 16, "ERRLOG_OVERFLOW");
+
+  foreach (aqf_tb_pkg::flash.log[i])
+    if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashErase &&
+        aqf_tb_pkg::flash.log[i].status == aqf_pkg::FlashEraseFail)
+      failed_erases++;
+  if (failed_erases != failed_superblocks)
+    error($sformatf("%0d erase fails in the NAND log, %0d armed", failed_erases,
+                    failed_superblocks));
+  expected_records = failed_erases < 16 ? failed_erases : 16;
+
+  regs_read(RegIrqStatus, value, 1'b0, "IRQ_STATUS");
+  if (value[3] != (failed_erases > 0))
+    error($sformatf("IRQ_STATUS 0x%0h after %0d erase fails", value, failed_erases));
+  regs_expect(RegsLogCount, expected_records, "ERRLOG_COUNT");
+  regs_expect(RegsLogOverflow, failed_erases - expected_records, "ERRLOG_OVERFLOW");
   while (records < 20) begin
     regs_read(RegsLogCount, value, 1'b0, "ERRLOG_COUNT");
     if (value == 0) break;
-    if (value != 16 - records)
+    if (value != expected_records - records)
       error($sformatf("ERRLOG_COUNT %0d after %0d pops", value, records));
     regs_read(RegsLogKind, value, 1'b0, "ERRLOG_KIND");
     if (value[2:0] != aqf_pkg::ErrEraseFail) error($sformatf("ERRLOG_KIND 0x%0h", value));
@@ -628,29 +672,16 @@ task automatic test_regs_irq();
     regs_write(RegsLogPop, 32'h1, 1'b0, "ERRLOG_POP");
     records++;
   end
-  if (records != 16) error($sformatf("%0d error records popped, 16 expected", records));
-
-  // Clearing one source keeps the other asserted
-  regs_write(RegIrqStatus, 32'h1, 1'b0, "IRQ_STATUS");
-  regs_irq_expect(4'b1000, "format done cleared");
-  regs_irq_pin(1'b1, "error logged still set");
-  regs_write(RegIrqMask, 32'h7, 1'b0, "IRQ_MASK");
-  regs_irq_pin(1'b0, "error logged masked");
+  if (records != expected_records)
+    error($sformatf("%0d error records popped, %0d expected", records, expected_records));
+  regs_expect(RegsLogKind, 0, "ERRLOG_KIND when empty");
   regs_write(RegIrqStatus, 32'hF, 1'b0, "IRQ_STATUS");
-  regs_irq_expect(4'b0000, "all cleared");
+  regs_irq_pin(1'b0, "after clearing");
 
-  // Quiesce done after traffic
-  regs_write(RegCtrl, 32'h1 << CtrlEnable, 1'b0, "CTRL");
-  regs_write(RegIrqMask, 32'h2, 1'b0, "IRQ_MASK");
+  // The superblocks with a failed block still carry data
   random_traffic(150, 0, 2048);
   send_op(aqf_pkg::HostFlush, 0, 1);
   check_invariants(2048);
-  regs_read(RegIrqStatus, value, 1'b0, "IRQ_STATUS");
-  if (value[3:0] != 4'b0010) error($sformatf("IRQ_STATUS 0x%0h after the quiesce", value));
-  regs_irq_pin(1'b1, "quiesce done");
-  regs_write(RegIrqStatus, 32'h2, 1'b0, "IRQ_STATUS");
-  regs_irq_pin(1'b0, "quiesce done cleared");
-  regs_expect(RegEraseRefused, 0, "ERASE_REFUSED");
   ref_finish();
 endtask
 
@@ -725,7 +756,7 @@ task automatic test_regs_indirect();
   // Refused starts
   regs_write(RegTblIndex, aqf_pkg::Superblocks, 1'b0, "TBL_INDEX");
   regs_write(RegTblCtrl, RegsGo, 1'b1, "TBL_CTRL.GO past the last superblock");
-  regs_expect(RegTblCtrl, 32'h0, "TBL_CTRL after a refused GO");
+  regs_expect(RegTblCtrl, 32'h2, "TBL_CTRL after a refused GO");
   regs_write(RegMapLpn, 32'(aqf_pkg::LogicalUnits), 1'b0, "MAP_LPN");
   regs_write(RegMapCtrl, RegsGo, 1'b1, "MAP_CTRL.GO past the last LPN");
   regs_expect(RegMapCtrl, 32'h0, "MAP_CTRL after a refused GO");

@@ -18,6 +18,11 @@ task automatic run_test(string name);
     "latency_hit": test_latency_hit();
     "latency_miss": test_latency_miss();
     "read_rate": test_read_rate();
-    default: error($sformatf("unknown test '%s'", name));
+    default: begin
+      bit found;
+      run_gc_test(name, found);
+      if (!found) run_regs_test(name, found);
+      if (!found) error($sformatf("unknown test '%s'", name));
+    end
   endcase
 endtask

@@ -7,6 +7,7 @@ task automatic run_regs_test(string name, output bit found);
     "regs_rw": test_regs_rw();
     "regs_counters": test_regs_counters();
     "regs_irq": test_regs_irq();
+    "regs_errlog": test_regs_errlog();
     "regs_indirect": test_regs_indirect();
     "regs_reset": test_regs_reset();
     "regs_header": test_regs_header();

@@ -4,3 +4,7 @@
 `include "aqf_tests_host.svh"
 `include "aqf_tests_system.svh"
 `include "aqf_tests_perf.svh"
+`include "aqf_tests_gc.svh"
+`include "dispatch_gc.svh"
+`include "aqf_tests_regs.svh"
+`include "dispatch_regs.svh"

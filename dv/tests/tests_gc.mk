@@ -20,49 +20,22 @@ WA_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 +define+AQF
                +define+AQF_PAGES_PER_BLOCK=64 +define+AQF_SUPERBLOCKS=256 \
                +define+AQF_DESCRIPTORS=64
 
-# The GC tests are compiled through run_gc_test from dispatch.svh. Until
-# dispatch.svh and tests.svh call and include them, the builds below use
-# copies with the hook added.
-GC_HOOK_DIR := $(TB_BUILD)/gc_hook
-GC_BUILDS   := $(TB_BUILD)/gc_small $(TB_BUILD)/gc_perf $(TB_BUILD)/gc_wa
-
-$(GC_HOOK_DIR)/dispatch.svh: dv/tests/dispatch.svh dv/tests/tests.svh
-	mkdir -p $(GC_HOOK_DIR)
-	cp dv/tests/tests.svh $(GC_HOOK_DIR)/tests.svh
-	cp dv/tests/dispatch.svh $(GC_HOOK_DIR)/dispatch.svh
-	grep -q aqf_tests_gc.svh dv/tests/tests.svh || \
-	  printf '`include "aqf_tests_gc.svh"\n`include "dispatch_gc.svh"\n' >> $(GC_HOOK_DIR)/tests.svh
-	grep -q run_gc_test dv/tests/dispatch.svh || \
-	  sed -i 's/^\( *\)default: error(\(.*\));$$/\1default: begin\n\1  bit gc_found;\n\1  run_gc_test(name, gc_found);\n\1  if (!gc_found) error(\2);\n\1end/' \
-	  $(GC_HOOK_DIR)/dispatch.svh
-	grep -q run_gc_test $(GC_HOOK_DIR)/dispatch.svh
-
-GC_FLAGS := -I$(GC_HOOK_DIR) $(TB_FLAGS)
-
-$(TB_BUILD)/gc_small/Vtb_top: $(TB_DEPS) $(GC_HOOK_DIR)/dispatch.svh
-	$(VSIM) $(SMALL_GEOMETRY) $(GC_FLAGS) -Mdir $(TB_BUILD)/gc_small -f $(RTL_D_F) $(MACRO_SIM) \
-	  $(TB_SOURCES)
-
-$(TB_BUILD)/gc_perf/Vtb_top: $(TB_DEPS) $(GC_HOOK_DIR)/dispatch.svh
-	$(VSIM) $(PERF_GEOMETRY) $(GC_FLAGS) -Mdir $(TB_BUILD)/gc_perf -f $(RTL_D_F) $(MACRO_SIM) \
-	  $(TB_SOURCES)
-
-$(TB_BUILD)/gc_wa/Vtb_top: $(TB_DEPS) $(GC_HOOK_DIR)/dispatch.svh
-	$(VSIM) $(WA_GEOMETRY) $(GC_FLAGS) -Mdir $(TB_BUILD)/gc_wa -f $(RTL_D_F) $(MACRO_SIM) \
+$(TB_BUILD)/gc_wa/Vtb_top: $(TB_DEPS)
+	$(VSIM) $(WA_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_BUILD)/gc_wa -f $(RTL_D_F) $(MACRO_SIM) \
 	  $(TB_SOURCES)
 
 .PHONY: test-top-gc test-top-gc-small test-top-gc-perf read-wait wa
 
 test-top-gc: test-top-gc-small test-top-gc-perf
 
-test-top-gc-small: $(TB_BUILD)/gc_small/Vtb_top
-	$(foreach t,$(GC_TESTS_SMALL),$(call tb_run,$(t),small,$(TB_BUILD)/gc_small/Vtb_top)) true
+test-top-gc-small: $(TB_SMALL_BUILD)/Vtb_top
+	$(foreach t,$(GC_TESTS_SMALL),$(call tb_run,$(t),small,$(TB_SMALL_BUILD)/Vtb_top)) true
 
-test-top-gc-perf: $(TB_BUILD)/gc_perf/Vtb_top
-	$(foreach t,$(GC_TESTS_PERF),$(call tb_run,$(t),perf,$(TB_BUILD)/gc_perf/Vtb_top)) true
+test-top-gc-perf: $(TB_PERF_BUILD)/Vtb_top
+	$(foreach t,$(GC_TESTS_PERF),$(call tb_run,$(t),perf,$(TB_PERF_BUILD)/Vtb_top)) true
 
-read-wait: $(TB_BUILD)/gc_small/Vtb_top
-	$(foreach t,$(GC_TESTS_READ_WAIT),$(call tb_run,$(t),small,$(TB_BUILD)/gc_small/Vtb_top)) true
+read-wait: $(TB_SMALL_BUILD)/Vtb_top
+	$(foreach t,$(GC_TESTS_READ_WAIT),$(call tb_run,$(t),small,$(TB_SMALL_BUILD)/Vtb_top)) true
 
 wa: $(TB_BUILD)/gc_wa/Vtb_top
 	$(foreach t,$(GC_TESTS_WA),$(call tb_run,$(t),wa,$(TB_BUILD)/gc_wa/Vtb_top)) true

@@ -135,6 +135,15 @@ module tb_axi_selftest;
     check(dram.read_word(4) == 32'hFFFF_FFFF && dram.read_word(8) == 32'h1234_5678 &&
           dram.read_word(4096) == 0, "back door and fill");
 
+    // A fill over words already written replaces every one of them
+    for (int w = 0; w < 16; w++) dram.write_word(64 + 4 * w, 32'h0BAD_0000 | w);
+    dram.fill(64, 16, 32'hFFFF_FFFE);
+    begin
+      automatic bit all_filled = 1;
+      for (int w = 0; w < 16; w++) all_filled &= (dram.read_word(64 + 4 * w) == 32'hFFFF_FFFE);
+      check(all_filled, "fill over written words");
+    end
+
     // Writes to 16 lines on 4 IDs
     for (int line = 0; line < 16; line++) write_line(line % 4, line);
     wait (b_ids.size() == 16);
