@@ -51,6 +51,9 @@ module aqf_blkmgr
     input  logic              erase_done_ready_i,
     output erase_done_t       erase_done_o,
     output logic              erase_refused_o,
+    // Each die whose erase failed, for the error log
+    output logic              erase_fail_valid_o,
+    output retire_t           erase_fail_o,
     output logic              die_req_valid_o,
     input  logic              die_req_ready_i,
     output die_req_t          die_req_o,
@@ -987,6 +990,15 @@ module aqf_blkmgr
   assign tbl_rsp_o.rdata = rsp_data_q;
 
   // Assertions
+  // Erase fails reported to the error log
+  assign erase_fail_valid_o = die_cpl_valid_i && die_cpl_ready_o &&
+                              (die_cpl_i.status == FlashEraseFail);
+  assign erase_fail_o = '{
+          superblock: slot_sb_q[slot_t'(die_cpl_i.ctx)],
+          die: die_cpl_i.die,
+          planes: die_cpl_i.fail_planes
+      };
+
   `AQF_ASSERT_HANDSHAKE(blkmgr_grant, sb_grant_valid_o, sb_grant_ready_i, sb_grant_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(blkmgr_victim, victim_valid_o, victim_ready_i, victim_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(blkmgr_erase_done, erase_done_valid_o, erase_done_ready_i, erase_done_o,

@@ -90,14 +90,14 @@ module aqf_errhdl
     output superblock_t closed_o,
 
     // Other error events, one-cycle pulses
-    input logic        erase_done_valid_i,
-    input erase_done_t erase_done_i,
-    input logic        lost_valid_i,
+    input logic      erase_fail_valid_i,
+    input retire_t   erase_fail_i,
+    input logic      lost_valid_i,
     // The unit field is not part of a record
     /* verilator lint_off UNUSEDSIGNAL */
-    input pua_t        lost_pua_i,
+    input pua_t      lost_pua_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input host_lpn_t   lost_lpn_i,
+    input host_lpn_t lost_lpn_i,
 
     // Error log
     output logic               log_valid_o,
@@ -307,7 +307,7 @@ module aqf_errhdl
   always_comb begin
     pulse_push = '0;
     pulse_push[0] = take_fail;
-    pulse_push[1] = erase_done_valid_i && !erase_done_i.passed;
+    pulse_push[1] = erase_fail_valid_i;
     pulse_push[2] = lost_valid_i;
     pulse_push[3] = lost_summary;
     pulse_record[0] = '{
@@ -320,9 +320,9 @@ module aqf_errhdl
     };
     pulse_record[1] = '{
         kind: ErrEraseFail,
-        die: '0,
-        planes: '0,
-        block: erase_done_i.superblock,
+        die: erase_fail_i.die,
+        planes: erase_fail_i.planes,
+        block: erase_fail_i.superblock,
         page: '0,
         lpn: '0
     };

@@ -144,6 +144,8 @@ module aqf_ftl_core
   erase_count_t      erase_min;
   erase_count_t      erase_max;
   logic              erase_refused;
+  logic              erase_fail_valid;
+  retire_t           erase_fail;
   logic [31:0]       map_set_full_waits;
   logic              host_unit_placed;
   logic              gc_unit_placed;
@@ -649,6 +651,8 @@ module aqf_ftl_core
       .erase_done_ready_i (gc_erase_done_ready),
       .erase_done_o       (gc_erase_done),
       .erase_refused_o    (erase_refused),
+      .erase_fail_valid_o (erase_fail_valid),
+      .erase_fail_o       (erase_fail),
       .die_req_valid_o    (die_req_valid[DiePortErase]),
       .die_req_ready_i    (die_req_ready[DiePortErase]),
       .die_req_o          (die_req[DiePortErase]),
@@ -824,8 +828,8 @@ module aqf_ftl_core
       .closed_valid_o      (sb_closed_valid),
       .closed_ready_i      (sb_closed_ready),
       .closed_o            (sb_closed),
-      .erase_done_valid_i  (gc_erase_done_valid && gc_erase_done_ready),
-      .erase_done_i        (gc_erase_done),
+      .erase_fail_valid_i  (erase_fail_valid),
+      .erase_fail_i        (erase_fail),
       .lost_valid_i        (gc_lost_valid),
       .lost_pua_i          (gc_lost_pua),
       .lost_lpn_i          (gc_lost_lpn),

@@ -67,8 +67,8 @@ module tb_errhdl;
   logic                 closed_valid;
   logic                 closed_ready;
   superblock_t          closed;
-  logic                 erase_done_valid;
-  erase_done_t          erase_done;
+  logic                 erase_fail_valid;
+  retire_t              erase_fail;
   logic                 lost_valid;
   pua_t                 lost_pua;
   host_lpn_t            lost_lpn;
@@ -135,8 +135,8 @@ module tb_errhdl;
       .closed_valid_o      (closed_valid),
       .closed_ready_i      (closed_ready),
       .closed_o            (closed),
-      .erase_done_valid_i  (erase_done_valid),
-      .erase_done_i        (erase_done),
+      .erase_fail_valid_i  (erase_fail_valid),
+      .erase_fail_i        (erase_fail),
       .lost_valid_i        (lost_valid),
       .lost_pua_i          (lost_pua),
       .lost_lpn_i          (lost_lpn),
@@ -178,8 +178,8 @@ module tb_errhdl;
 
   assign alloc_map = '{op: MapCas, lpn: '0, new_entry: '0, expected: '0, ctx: '0};
   assign map_rsp = '0;
-  assign erase_done_valid = 1'b0;
-  assign erase_done = '0;
+  assign erase_fail_valid = 1'b0;
+  assign erase_fail = '0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
