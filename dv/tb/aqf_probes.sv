@@ -30,8 +30,9 @@ module aqf_probes
     if (rst_ni && enabled) begin
       if (host_cmd_valid_i && host_cmd_ready_i) accept_cycle[host_cmd_i.tag] = cycle;
       if (enqueue && request.cls == ClassHostRead && request.to_host) begin
-        latency_t entry;
-        host_dest_t dest = host_dest_t'(request.ctx[$bits(host_dest_t)-1:0]);
+        // Automatic, so the destination is decoded again at every enqueue
+        automatic latency_t entry;
+        automatic host_dest_t dest = host_dest_t'(request.ctx[$bits(host_dest_t)-1:0]);
         entry.tag = dest.tag;
         entry.index = dest.index;
         entry.accept_cycle = accept_cycle[dest.tag];
