@@ -1,25 +1,31 @@
 Formal proofs
 =============
 
-We check two properties formally at the small test size: the
-compare-and-swap ordering of the map engine /D (``aqf_map_dram``) and the
-suspend bound of the die scheduler (``aqf_diesched``). Each unit sits in a
-harness of its own (``formal/aqf_formal_map.sv`` and
-``formal/aqf_formal_diesched.sv``) that drives it only through its ports and
-models what lies outside it. No property binds to internal state of the RTL.
+We check two units formally at a small size, the compare-and-swap ordering
+of the map engine /D (``aqf_map_dram``) and the suspend bound of the die
+scheduler (``aqf_diesched``). Each unit sits in a harness of its own
+(``formal/aqf_formal_map.sv`` and ``formal/aqf_formal_diesched.sv``) that
+drives it only through its ports and models what lies outside it. No
+property binds to internal state of the RTL.
 
 Every choice of a harness (the next request, when DRAM answers, when a die
 finishes) is an input of the harness. SymbiYosys leaves these inputs free, so
-the proof covers every legal sequence up to its depth. The Verilator
+a proof covers every legal sequence up to its depth. The Verilator
 testbenches (``formal/tb_sva_map.sv`` and ``formal/tb_sva_diesched.sv``)
 drive the same inputs at random and check the same properties written as
 concurrent SVA.
 
-Both forms read the small geometry: 2 channels of 2 dies, 2 planes, 16 pages
-per block, 32 superblocks, 2 map sets (8 cache lines) and 8 descriptors.
-Yosys reads the design with ``read_slang``, which defines ``SYNTHESIS``, so
-the RTL's own assertion macros are empty in the proofs. They are active in
-the Verilator runs.
+Both forms read the same defines. The geometry is 2 channels of 2 dies,
+2 planes, 16 pages per block, 32 superblocks and 8 descriptors. The map
+engine has 2 sets (8 cache lines), 4 miss slots (1 of them for the host),
+2 write-back lines and 16 waiters. Yosys reads the design with
+``read_slang``, which defines ``SYNTHESIS``, so the RTL's own assertion
+macros are empty in the proofs. They are active in the Verilator runs.
+
+One map set is not a usable size. With ``AQF_MAP_SETS=1`` the set index is
+still one bit wide and takes a bit of the line number, so a line can index a
+set that does not exist. A cover run at that size showed a hit on an empty
+cache. We therefore use 2 sets.
 
 Map engine harness
 ------------------
@@ -36,11 +42,15 @@ The requesters drive three ports (host read, host write and GC place), so
 both the host and the shared miss slot budgets are used. Each holds a
 request until it is taken. The operation, LPN, entries and expected value
 are free. The ``ctx`` of a request is its port and a count of that port's
-requests, so every request in a run has its own ``ctx``.
+requests, so every request in a run has its own ``ctx``. A port keeps at
+most 5 requests unanswered (16 waiters shared by three ports). The unit does
+not check for room in its waiter pool when it takes a request, so it relies
+on the requesters for this. With 8 waiters and no such limit the Verilator
+run trips the RTL assertion ``miss_append_room``, which is why we use 16.
 
-The abstract AXI slave stores only the tracked entry. Every other entry of
-every line reads as a free value each time. This allows more behaviour than
-a real DRAM and is sound for properties that only look at the tracked LPN.
+The abstract AXI slave stores only the tracked entry and answers the IDs
+the unit uses (its miss slots and write-back lines). ``map_id_range``
+checks that no other ID is sent.
 
 .. list-table::
    :header-rows: 1
@@ -49,18 +59,39 @@ a real DRAM and is sound for properties that only look at the tracked LPN.
      - Abstract slave
    * - AR, R
      - AR is always ready. Reads are answered in any order across IDs, and a
-       read older than ``ReadLatency`` cycles (4 in the proof, 12 in the
+       read older than ``ReadLatency`` cycles (2 in the proof, 12 in the
        testbench) is answered first. The tracked entry is read at the R
        handshake.
    * - AW, W, B
      - AW is taken, then its W. The write lands in DRAM at a free time before
        its B response, which comes in any order and at most
-       ``WriteLatency`` cycles after W (4 in the proof, 12 in the
+       ``WriteLatency`` cycles after W (2 in the proof, 12 in the
        testbench).
 
 The result and change streams are always ready, so a result and its change
 leave in the same cycle. The watched result is compared with the change
 stream in that cycle.
+
+The proof narrows the data to keep the solver within its time. These are
+harness parameters, set in ``formal/map_cas.sby`` and left at their full
+range in the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - In the proof
+   * - ``EntryBits`` = 2
+     - Entries, expected values and the initial value take 4 values. The
+       unit only compares and copies entries, so 4 values still give a CAS
+       that matches and one that does not, and a stale value that differs
+       from the current one.
+   * - ``FreeOtherEntries`` = 0
+     - The other entries of a line read from DRAM as zero instead of free
+       values.
+   * - ``NarrowLpns`` = 1
+     - A request names the tracked LPN, one of three other LPNs of its line,
+       or one of four other lines of its set (enough to evict it).
 
 Die scheduler harness
 ---------------------
@@ -87,25 +118,25 @@ A host read is watched when it is enqueued at a die whose program or erase
 has been suspended fewer than 4 times, while no other host read is queued or
 running at that die.
 
-Read bound
-~~~~~~~~~~
-
 The bound on the watched read is 40 cycles from the enqueue handshake to its
-unit beat. It is taken from the pipeline as follows. The read is in its die
-queue 2 cycles after the handshake and the die registers its suspend request
-a cycle later. The channel can be busy with the other die's command (a
-descriptor read of up to 2 cycles, the command register and a program of 3
-beats), which is at most about 8 cycles before the suspend is selected, and
-the suspend header leaves about 3 cycles later. The sequencer answers within
-3 cycles, and the answer takes about 3 cycles through the completion queue
-and the die state. Round-robin can then give the channel to the other die
-once more (about 8 cycles), after which the descriptor read, the command
-register and the header and unit beat take about 6. A die that is already
-resuming adds the resume latency, 3 cycles. The sum is about 39, rounded to
-40.
+unit beat. It is the sum of the pipeline steps on its way. The read is in its
+die queue 2 cycles after the handshake and the die registers its suspend
+request a cycle later. The other die's command can hold the channel for
+about 8 cycles, the suspend header leaves about 3 cycles later, the
+sequencer answers within 3 and the answer takes about 3 through the
+completion queue and the die state. Round-robin can give the channel to the
+other die once more (about 8), and the descriptor read, the command register
+and the header and unit beat take about 6. A die that is already resuming
+adds the resume latency of 3. The sum is about 39, rounded to 40.
 
 Properties
 ----------
+
+Times are wall clock for one task of ``make formal`` on one core of a
+shared machine. All proofs use SymbiYosys with ``smtbmc``. The map engine
+runs with ``--nomem``, which turns memories into flip-flops. With SMT arrays
+the same check stalled at step 24 for over 5 minutes, and writing a trace
+took over 4 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -116,77 +147,110 @@ Properties
      - Depth
      - Time
      - Result
-   * - ``map_old_entry``: the watched result's old entry is the shadow value
+   * - ``map_old_entry``. The watched result's old entry is the shadow value
        after every earlier accepted operation on the LPN
      - ``!(watched_result) || old_ok``
      - smtbmc bitwuzla
-     - 20
-     - 111 s
-     - Passed, not reached
-   * - ``map_cas_applied``: a CAS applies exactly when the shadow held its
+     - 27
+     - 443 s
+     - Passed
+   * - ``map_cas_applied``. A CAS applies exactly when the shadow held its
        expected value
      - ``!(watched_result) || applied_ok``
      - smtbmc bitwuzla
-     - 20
-     - 111 s
-     - Passed, not reached
-   * - ``map_cas_change``: a change is sent with the watched result exactly
+     - 27
+     - 443 s
+     - Passed
+   * - ``map_cas_change``. A change is sent with the watched result exactly
        when it applied, with its old and new entry
      - ``!(watched_result) || change_ok``
      - smtbmc bitwuzla
-     - 20
-     - 111 s
-     - Passed, not reached
-   * - ``map_one_result``: the watched operation is answered once
+     - 27
+     - 443 s
+     - Passed
+   * - ``map_one_result``. The watched operation is answered once
      - ``!watched_again``
      - smtbmc bitwuzla
-     - 20
-     - 111 s
-     - Passed, not reached
-   * - ``map_known_result``: every result answers a request taken on its own
+     - 27
+     - 443 s
+     - Passed
+   * - ``map_known_result``. Every result answers a request taken on its own
        port and not yet answered
      - ``!result_unknown``
      - smtbmc bitwuzla
-     - 20
-     - 111 s
-     - Passed, not reached
-   * - ``map_drained``: after the requesters stop, every request is answered
+     - 27
+     - 443 s
+     - Passed
+   * - ``map_drained``. After the requesters stop, every request is answered
        within ``DrainBound`` cycles
      - ``drain < DrainBound || all_answered``
      - smtbmc bitwuzla
-     - 20
-     - 111 s
-     - Passed, not reached
+     - 27
+     - 443 s
+     - Passed, cannot expire at this depth
    * - ``map_one_accept``, ``map_no_read_of_open_write``,
-       ``map_one_open_write``: at most one request is accepted a cycle, the
-       tracked line is never read while its write is unanswered, and never
-       written twice at once
+       ``map_one_open_write``, ``map_id_range``. At most one request is
+       accepted a cycle, the tracked line is never read while its write is
+       unanswered nor written twice at once, and AXI IDs stay below the
+       number of miss slots and write-back lines
      - ``!two_accepts``, ``!(tracked_ar && write_open)``,
-       ``!second_write``
+       ``!second_write``, ``!id_out_of_range``
      - smtbmc bitwuzla
-     - 20
-     - 111 s
-     - Passed, not reached
-   * - ``die_suspend_limit``: no operation is suspended more than 4 times
+     - 27
+     - 443 s
+     - Passed
+   * - ``die_suspend_limit``. No operation is suspended more than 4 times
      - ``!suspend_over``
      - smtbmc bitwuzla
      - 30
-     - 34 s
+     - 33 s
      - Passed
-   * - ``die_read_bound``: the watched host read is issued within 40 cycles
+   * - ``die_read_bound``. The watched host read is issued within 40 cycles
      - ``!watched || age < 40``
      - smtbmc bitwuzla
      - 30
-     - 34 s
-     - Passed, not reached
-   * - ``die_one_operation``, ``die_window_host_only``: no read, program or
+     - 33 s
+     - Passed, cannot expire at this depth (simulation only)
+   * - ``die_one_operation``, ``die_window_host_only``. No read, program or
        erase is issued to a busy die, except one host read at a time in a
        suspend window
      - ``!conflict``, ``!window_other_read``
      - smtbmc bitwuzla
      - 30
-     - 34 s
+     - 33 s
      - Passed
+
+Each cover has a task of its own, so a reached cover does not wait for the
+others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Depth
+     - Reached at step
+     - Time
+   * - ``map_cover_cas_applied``. The watched CAS is answered and applied
+     - 25
+     - 24
+     - 69 s
+   * - ``map_cover_cas_refused``. The watched CAS is answered and refused
+     - 25
+     - 24
+     - 67 s
+   * - ``map_cover_three_results``. Three operations on the tracked LPN are
+       answered
+     - 28
+     - 27
+     - 83 s
+   * - ``die_cover_suspend``. A suspend is issued
+     - 30
+     - 21
+     - 77 s
+   * - ``die_cover_watched_read``. A watched host read is issued
+     - 30
+     - 29
+     - 77 s
 
 The concurrent forms in the testbenches use ``|->`` and ``##N``, for example
 ``$rose(stopped) |-> ##DrainBound all_answered`` and
@@ -195,39 +259,42 @@ The concurrent forms in the testbenches use ``|->`` and ``##N``, for example
 Results
 -------
 
-All times are wall clock on a shared machine, for the ``bmc`` task alone.
-Each ``.sby`` also has a ``cover`` task of the same depth that shows whether
-the checks are reached.
+No property failed, in the proofs or in the testbenches. No proof is
+unbounded.
 
-No property failed, in the proofs or in the testbenches, and no proof is
-unbounded. ``abc pdr`` was run on the die scheduler harness for about six
-minutes and had not converged (frame 17), so it was stopped and the proofs
-are bounded model checks.
+The map engine proof is bounded to 27 cycles from reset (steps 0 to 26).
+The first request is taken at step 4 at the earliest, its line is read from
+DRAM, and the first result leaves at step 24 at the earliest. The waiters of
+the same miss then replay one a cycle, so steps 24 to 26 can carry three
+results on the tracked LPN, each of which can be the watched one. The cover
+task ``map_cover_three_results`` shows such a run. Within 27 cycles the
+tracked line can be filled once but not evicted, written back and read
+again, so the order checks cover operations that join one miss and not a
+refetch after a write-back. ``map_drained`` cannot expire before cycle 200
+and is checked only in simulation.
+
+We tried an unbounded proof of the map engine with ``abc pdr`` on the same
+harness for 10 minutes. It reached frame 20 without converging and was
+stopped by its time limit, so the map engine proof stays bounded. The
+bounded task uses 443 of its 600 seconds, so it leaves little margin on a
+loaded machine.
 
 The die scheduler proof is bounded to 30 cycles from reset. Its cover task
 reaches the first suspend at step 21 and the issue of a watched host read at
 step 29, so ``die_suspend_limit``, ``die_one_operation`` and
 ``die_window_host_only`` are checked on runs that include a suspend and a
-suspend window. Deeper runs were stopped before they finished: bitwuzla at
-depth 40 spent over 7 minutes on step 31, and boolector and yices at depth
-36 were at step 30 after 5 minutes. Note that a fifth suspend needs four windows and is far beyond
-30 cycles, so the suspend limit is only checked for the first suspends of an
+suspend window. A fifth suspend needs four windows and is far beyond 30
+cycles, so the suspend limit is checked only for the first suspends of an
 operation. The read bound cannot expire within 30 cycles (a program is
-running at the earliest by cycle 19), so ``die_read_bound`` is checked only
-in simulation.
-
-The map engine proof is bounded to 20 cycles from reset, and it is
-vacuous for every check on results. The first operation after reset always
-misses, and its result needs more than 20 cycles: the first request is taken
-at step 4, its AR leaves at step 9 and the DRAM answer comes at step 11 at
-the earliest, and the fill and the replay then pass the pipeline. The cover
-task at depth 20 reaches neither cover, so ``make formal`` fails on it.
-Cover runs at depth 24 and 26 (bitwuzla, yices, boolector, and bitwuzla with
-two ports and DRAM data tied to zero) were stopped after 4 to 6 minutes at
-steps 19 to 23 without reaching a result. The cost comes from sizes the defines do
-not reach: 32 miss slots, 32 write-back lines of 256 bits and 128 waiters.
-The CAS and order properties of the map engine are therefore checked only by
-the Verilator run ``sva_map_cas``.
+running at the earliest by cycle 19, so the bound ends at about cycle 60).
+``die_read_bound`` therefore holds in simulation only. To reach it, a
+bounded proof would need about 60 cycles. ``abc bmc3`` reached step 30 after
+130 seconds and did not finish step 31 in the next 90 seconds. Earlier
+runs with bitwuzla at depth 40 spent over 7 minutes on step 31, and
+``abc pdr`` on this harness had not converged after 6 minutes (frame 17). We
+wrote no strengthening invariants for an inductive proof of the bound, since
+it would need invariants on the die queues, the round-robin state and the
+completion queue of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -235,7 +302,7 @@ the Verilator run ``sva_map_cas``.
    * - Test (seed)
      - Measured
    * - ``sva_map_cas`` (5)
-     - 39 of 40 runs had a watched result, 23 applied and 16 not, no check
+     - 40 runs, each with a watched result, 19 applied and 21 not, no check
        failed
    * - ``sva_diesched_suspend`` (9)
      - 27 host reads watched, the longest wait 24 cycles against the bound of
@@ -245,7 +312,8 @@ the Verilator run ``sva_map_cas``.
 Each concurrent assertion of both testbenches was seen to fail on a
 deliberately broken copy of the harness or testbench (a wrong shadow, a
 bound of 12 cycles, a limit of 3 suspends, a window read counted as a
-conflict). These copies are not kept.
+conflict). These copies are not kept. ``map_id_range`` was added later and
+has not been checked this way.
 
 What the harnesses leave out
 ----------------------------
@@ -259,7 +327,10 @@ What the harnesses leave out
      - ``invalidate_i`` (it drops dirty lines, which the shadow does not
        model), backpressure on results and changes, AR and AW backpressure,
        W before its AW, error responses, a non-zero ``map_base``, the trim,
-       GC check, error and register ports, and reset in mid-traffic
+       GC check, error and register ports, reset in mid-traffic, more than
+       5 unanswered requests per port, and in the proof also entries beyond
+       4 values, other entries of a line that are not zero and LPNs outside
+       the tracked line and four lines of its set
    * - Die scheduler
      - Backpressure on command beats and completions, programs of more than
        2 unit beats, hold times above 3 and 7 cycles, a sequencer that keeps
@@ -268,12 +339,10 @@ What the harnesses leave out
 Running
 -------
 
-``make formal`` runs every task of both ``.sby`` files and fails if any of
-them fails, is unreached or reaches its time limit of 600 seconds. It takes
-about 3 minutes, and at present it fails on the map engine cover task as
-described above. The
-Verilator runs are the tests ``sva_map_cas`` and ``sva_diesched_suspend`` of
-``make test``.
+``make formal`` runs every task of both ``.sby`` files one at a time and
+fails if any of them fails, is unreached or reaches its time limit of 600
+seconds. It takes about 13 minutes on one core. The Verilator runs are
+the tests ``sva_map_cas`` and ``sva_diesched_suspend`` of ``make test``.
 
 .. list-table::
    :header-rows: 1

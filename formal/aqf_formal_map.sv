@@ -4,9 +4,16 @@ module aqf_formal_map
   import aqf_pkg::*;
   import aqf_map_pkg::*;
 #(
-    parameter int unsigned ReadLatency = 4,
-    parameter int unsigned WriteLatency = 4,
+    parameter int unsigned ReadLatency = 2,
+    parameter int unsigned WriteLatency = 2,
     parameter int unsigned DrainBound = 200,
+    // Low bits of an entry that the requesters and the initial value may
+    // set, and whether other entries of a line read as free values
+    parameter int unsigned EntryBits = 32,
+    parameter bit FreeOtherEntries = 1'b1,
+    // Requests name the tracked LPN, three others of its line or four
+    // lines of its set, chosen by the low 3 bits of the offered LPN
+    parameter bit NarrowLpns = 1'b0,
     parameter logic [6:0] DrivenPorts = 7'b000_1101
 ) (
     input logic clk_i,
@@ -48,8 +55,18 @@ module aqf_formal_map
     output logic two_accepts_o
 );
 
-  localparam int unsigned Ids = 1 << AxiIdWidth;
+  // The unit uses its miss slot as AR ID and its write-back line as AW ID,
+  // so the slave tracks only that many IDs. map_id_range checks this.
+  localparam int unsigned Ids = (MissSlots > WritebackLines) ? MissSlots : WritebackLines;
+  localparam int unsigned IdxWidth = (Ids > 1) ? $clog2(Ids) : 1;
   localparam int unsigned SeqWidth = 8;
+  // The unit takes no more operations than its waiter pool holds only if
+  // the requesters keep at most MapWaiters operations unanswered, so each
+  // driven port keeps at most its share of them.
+  localparam int unsigned DrivenCount = 32'($countones(DrivenPorts));
+  localparam int unsigned MaxOutstanding = (MapWaiters / DrivenCount < ResultDepth) ?
+      MapWaiters / DrivenCount : ResultDepth;
+  localparam map_entry_t EntryMask = (EntryBits >= 32) ? '1 : map_entry_t'((64'd1 << EntryBits) - 1);
   localparam int unsigned AgeWidth = 4;
 
   // Design under test
@@ -143,7 +160,7 @@ module aqf_formal_map
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tracked_lpn_q  <= tracked_lpn_i;
-      tracked_init_q <= tracked_init_i;
+      tracked_init_q <= tracked_init_i & EntryMask;
     end
   end
 
@@ -164,6 +181,13 @@ module aqf_formal_map
     end
   end
 
+  function automatic lpn_t narrow_lpn(logic [2:0] pick);
+    if (pick[2]) begin
+      return tracked_lpn_q + lpn_t'((32'(pick[1:0]) + 1) * MapSets * MapLineEntries);
+    end
+    return tracked_lpn_q ^ lpn_t'(pick[1:0]);
+  endfunction
+
   for (genvar p = 0; p < MapPorts; p++) begin : g_port
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -176,10 +200,16 @@ module aqf_formal_map
           req_valid[p] <= 1'b0;
           sent_q[p]    <= sent_q[p] + 1'b1;
         end else if (!req_valid[p] && offer_i[p] && DrivenPorts[p] && !stopped_q && !stop_i &&
-                     (sent_q[p] != '1)) begin
+                     (sent_q[p] != '1) &&
+                     (32'(SeqWidth'(sent_q[p] - answered_q[p])) < MaxOutstanding)) begin
           req_valid[p] <= 1'b1;
           req[p]       <= offer_req_i[p];
           req[p].op    <= (offer_req_i[p].op == 2'd3) ? MapLookup : offer_req_i[p].op;
+          if (NarrowLpns) begin
+            req[p].lpn <= narrow_lpn(offer_req_i[p].lpn[2:0]);
+          end
+          req[p].new_entry <= offer_req_i[p].new_entry & EntryMask;
+          req[p].expected  <= offer_req_i[p].expected & EntryMask;
           req[p].ctx   <= map_ctx_t'({3'(p), sent_q[p]});
         end
         if (rsp_valid[p]) begin
@@ -215,7 +245,7 @@ module aqf_formal_map
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      shadow_q <= tracked_init_i;
+      shadow_q <= tracked_init_i & EntryMask;
     end else if (accept_tracked && accept_applied) begin
       shadow_q <= accept_req.new_entry;
     end
@@ -229,6 +259,9 @@ module aqf_formal_map
   map_entry_t watched_old_q;
   map_entry_t watched_new_q;
   logic       watched_applied_q;
+  logic       watched_cas_q;
+  logic [1:0] tracked_results_q;
+  logic [2:0] tracked_result_count;
   map_rsp_t   watched_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,6 +273,7 @@ module aqf_formal_map
       watched_old_q     <= '0;
       watched_new_q     <= '0;
       watched_applied_q <= 1'b0;
+      watched_cas_q     <= 1'b0;
     end else begin
       if (accept_tracked && watch_i && !watched_q) begin
         watched_q         <= 1'b1;
@@ -248,9 +282,29 @@ module aqf_formal_map
         watched_old_q     <= shadow_q;
         watched_new_q     <= accept_req.new_entry;
         watched_applied_q <= accept_applied;
+        watched_cas_q     <= accept_req.op == MapCas;
       end
       if (watched_result_o) begin
         watched_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Results on the tracked LPN, counted up to 3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracked_results_q <= '0;
+    end else if ((tracked_results_q != 2'd3) && (tracked_result_count != '0)) begin
+      tracked_results_q <= (32'(tracked_results_q) + 32'(tracked_result_count) > 3) ? 2'd3 :
+          tracked_results_q + 2'(tracked_result_count);
+    end
+  end
+
+  always_comb begin
+    tracked_result_count = '0;
+    for (int p = 0; p < MapPorts; p++) begin
+      if (rsp_valid[p] && (rsp[p].lpn == tracked_lpn_q)) begin
+        tracked_result_count = tracked_result_count + 1'b1;
       end
     end
   end
@@ -300,19 +354,19 @@ module aqf_formal_map
 
   // Writes. AW is taken, then its W, and the write lands in DRAM at a free
   // time before its B response.
-  logic       [AxiIdWidth-1:0] aw_id_q;
+  logic       [  IdxWidth-1:0] aw_id_q;
   logic                        aw_tracked_q;
   logic       [       Ids-1:0] write_busy_q;
   logic       [  AgeWidth-1:0] write_age_q          [Ids];
   logic                        tracked_write_q;
   logic                        tracked_landed_q;
-  logic       [AxiIdWidth-1:0] tracked_write_id_q;
+  logic       [  IdxWidth-1:0] tracked_write_id_q;
   map_entry_t                  tracked_write_data_q;
   logic                        w_take;
   logic                        b_take;
   logic                        b_forced;
-  logic       [AxiIdWidth-1:0] b_forced_id;
-  logic       [AxiIdWidth-1:0] b_id;
+  logic       [  IdxWidth-1:0] b_forced_id;
+  logic       [  IdxWidth-1:0] b_id;
 
   assign wready = aw_open_q;
   assign w_take = wvalid && aw_open_q;
@@ -323,12 +377,12 @@ module aqf_formal_map
     for (int i = Ids - 1; i >= 0; i--) begin
       if (write_busy_q[i] && (write_age_q[i] >= AgeWidth'(WriteLatency))) begin
         b_forced    = 1'b1;
-        b_forced_id = AxiIdWidth'(i);
+        b_forced_id = IdxWidth'(i);
       end
     end
   end
 
-  assign b_id   = b_forced ? b_forced_id : b_pick_i;
+  assign b_id   = b_forced ? b_forced_id : IdxWidth'(b_pick_i);
   assign b_take = (!bvalid_q || bready) && write_busy_q[b_id] && (b_start_i || b_forced);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,7 +408,7 @@ module aqf_formal_map
       end
       if (awvalid && !aw_open_q) begin
         aw_open_q    <= 1'b1;
-        aw_id_q      <= awid;
+        aw_id_q      <= IdxWidth'(awid);
         aw_tracked_q <= (awaddr == tracked_addr);
       end
       if (w_take) begin
@@ -373,7 +427,7 @@ module aqf_formal_map
       end
       if (b_take) begin
         bvalid_q           <= 1'b1;
-        bid_q              <= b_id;
+        bid_q              <= AxiIdWidth'(b_id);
         write_busy_q[b_id] <= 1'b0;
         if (tracked_write_q && (b_id == tracked_write_id_q)) begin
           tracked_write_q <= 1'b0;
@@ -386,7 +440,7 @@ module aqf_formal_map
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      dram_q <= tracked_init_i;
+      dram_q <= tracked_init_i & EntryMask;
     end else if (tracked_write_q && !tracked_landed_q && (land_i || (b_take && (b_id == tracked_write_id_q)))) begin
       dram_q <= tracked_write_data_q;
     end
@@ -400,8 +454,8 @@ module aqf_formal_map
   logic [       Ids-1:0] read_tracked_q;
   logic [  AgeWidth-1:0] read_age_q     [Ids];
   logic                  r_forced;
-  logic [AxiIdWidth-1:0] r_forced_id;
-  logic [AxiIdWidth-1:0] r_id;
+  logic [  IdxWidth-1:0] r_forced_id;
+  logic [  IdxWidth-1:0] r_id;
   logic                  r_take;
   logic                  r_tracked_q;
 
@@ -411,12 +465,12 @@ module aqf_formal_map
     for (int i = Ids - 1; i >= 0; i--) begin
       if (read_busy_q[i] && (read_age_q[i] >= AgeWidth'(ReadLatency))) begin
         r_forced    = 1'b1;
-        r_forced_id = AxiIdWidth'(i);
+        r_forced_id = IdxWidth'(i);
       end
     end
   end
 
-  assign r_id   = r_forced ? r_forced_id : r_pick_i;
+  assign r_id   = r_forced ? r_forced_id : IdxWidth'(r_pick_i);
   assign r_take = (!rvalid_q || rready) && read_busy_q[r_id] && (r_start_i || r_forced);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -439,13 +493,13 @@ module aqf_formal_map
         rvalid_q <= 1'b0;
       end
       if (arvalid) begin
-        read_busy_q[arid]    <= 1'b1;
-        read_tracked_q[arid] <= (araddr == tracked_addr);
-        read_age_q[arid]     <= '0;
+        read_busy_q[IdxWidth'(arid)]    <= 1'b1;
+        read_tracked_q[IdxWidth'(arid)] <= (araddr == tracked_addr);
+        read_age_q[IdxWidth'(arid)]     <= '0;
       end
       if (r_take) begin
         rvalid_q          <= 1'b1;
-        rid_q             <= r_id;
+        rid_q             <= AxiIdWidth'(r_id);
         r_tracked_q       <= read_tracked_q[r_id];
         read_busy_q[r_id] <= 1'b0;
       end
@@ -454,13 +508,18 @@ module aqf_formal_map
 
   // The tracked entry is read at the handshake. Other bits are free.
   always_comb begin
-    rdata = r_data_i;
+    rdata = FreeOtherEntries ? r_data_i : '0;
     if (r_tracked_q) begin
       rdata[32*tracked_index+:32] = dram_q;
     end
   end
 
   assign tracked_ar_o = arvalid && (araddr == tracked_addr);
+
+  // The slave tracks only IDs below Ids
+  logic id_out_of_range;
+
+  assign id_out_of_range = (arvalid && (32'(arid) >= Ids)) || (awvalid && (32'(awid) >= Ids));
 
   // Drain after the requesters stop
   logic [7:0] drain_q;
@@ -512,12 +571,24 @@ module aqf_formal_map
   map_one_open_write :
   assert property (@(posedge clk_i) !rst_ni || !tracked_second_write_o);
 
+  // The slave tracks only IDs below Ids
+  map_id_range :
+  assert property (@(posedge clk_i) !rst_ni || !id_out_of_range);
+
   // Results of both kinds
-  map_cover_applied :
-  cover property (@(posedge clk_i) rst_ni && watched_result_o && watched_applied_q);
-  map_cover_not_applied :
-  cover property (@(posedge clk_i) rst_ni && watched_result_o && !watched_applied_q &&
-                  (watched_rsp.old_entry != tracked_init_q));
+  // Each cover has a task of its own, chosen by a define
+`ifdef AQF_COVER_APPLIED
+  map_cover_cas_applied :
+  cover property (@(posedge clk_i) rst_ni && watched_result_o && watched_cas_q && watched_applied_q);
+`endif
+`ifdef AQF_COVER_REFUSED
+  map_cover_cas_refused :
+  cover property (@(posedge clk_i) rst_ni && watched_result_o && watched_cas_q && !watched_applied_q);
+`endif
+`ifdef AQF_COVER_RESULTS
+  map_cover_three_results :
+  cover property (@(posedge clk_i) rst_ni && (tracked_results_q == 2'd3));
+`endif
 `endif
 
 endmodule

@@ -4,12 +4,15 @@ FORMAL_BUILD    := $(BUILD)/formal
 FORMAL_PROOFS   := map_cas diesched_suspend
 FORMAL_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 +define+AQF_PLANES=2 \
                    +define+AQF_PAGES_PER_BLOCK=16 +define+AQF_SUPERBLOCKS=32 \
-                   +define+AQF_MAP_SETS=2 +define+AQF_DESCRIPTORS=8
+                   +define+AQF_MAP_SETS=2 +define+AQF_DESCRIPTORS=8 +define+AQF_MISS_SLOTS=4 \
+                   +define+AQF_WRITEBACK_LINES=2 +define+AQF_MAP_WAITERS=16
 FORMAL_MAP_RTL  := rtl/aqf_map_pkg.sv rtl/aqf_map_bank.sv rtl/aqf_map_wb.sv rtl/aqf_map_miss.sv \
                    rtl/aqf_map_pipe.sv rtl/aqf_map_dram.sv
 FORMAL_DIE_RTL  := rtl/aqf_diesched_pkg.sv rtl/aqf_diesched_pool.sv rtl/aqf_diesched_lists.sv \
                    rtl/aqf_diesched_die.sv rtl/aqf_diesched_chan.sv rtl/aqf_diesched.sv
 SBY             ?= sby
+# Tasks of one proof run one at a time, so a proof uses one core.
+FORMAL_JOBS     ?= 1
 
 UNIT_TARGETS += test-formal-sva
 ALL_TESTS    += sva_map_cas sva_diesched_suspend
@@ -23,7 +26,7 @@ formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@failed=""; \
 	for proof in $(FORMAL_PROOFS); do \
-	  (cd formal && $(SBY) -f --prefix $(abspath $(FORMAL_BUILD))/$$proof $$proof.sby) \
+	  (cd formal && $(SBY) -f --sequential -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_BUILD))/$$proof $$proof.sby) \
 	    >$(FORMAL_BUILD)/$$proof.log 2>&1 || failed="$$failed $$proof"; \
 	  grep -E "DONE|summary: (engine|task)" $(FORMAL_BUILD)/$$proof.log | sed "s/^/$$proof: /"; \
 	done; \

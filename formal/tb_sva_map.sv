@@ -123,6 +123,11 @@ module tb_sva_map;
   assert property (@(posedge clk) disable iff (!rst_n) tracked_write_open |-> !tracked_second_write)
   else fail("second write of the tracked line before the first was answered");
 
+  // The abstract slave tracks only the IDs the unit may use
+  map_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !u_harness.id_out_of_range)
+  else fail("AXI ID beyond the miss slots and write-back lines");
+
   // Coverage of the watched results
   int unsigned watched_results = 0;
   int unsigned watched_applied = 0;
