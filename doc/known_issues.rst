@@ -1,9 +1,12 @@
 Known issues
 ============
 
-Each line is a missing feature, a failing test or a missed target, with its
-reason. Tests named here are listed in ``dv/known_failures.txt`` and do not
-fail ``make test``.
+Each line is a missing feature, a failing test, a missed target or a known
+weakness, with its reason. Tests named here are listed in
+``dv/known_failures.txt`` and do not fail ``make test``.
+
+Missing features
+----------------
 
 .. list-table::
    :header-rows: 1
@@ -11,17 +14,32 @@ fail ``make test``.
 
    * - Item
      - Reason
-   * - GC engine, credit pacing and wear leveling
-     - Not built yet. Without GC the drive fills once every superblock has
-       been written, and the write-amplification and read-wait targets are
-       not measured.
-   * - Error handler
-     - Not built yet. A program fail keeps its pending program and handles
-       and raises a sticky flag instead of being re-issued.
-   * - Variant /C
+   * - Variant /C at the top level
      - The map engine ``aqf_map_nand`` is built and unit-tested, but
        ``aqf_ftl_c``, the allocator's map stream and map-block GC are not
-       built, so /C does not run at the top level.
+       built, so /C does not run at the top level and has no file list.
+   * - Unreadable summary with an unreadable unit under it
+     - When a summary page and a live unit it lists are both unreadable, the
+       unit's LPN is unknown. It is logged with LPN 0xFFFFFFFF but not
+       swapped to lost, so that victim's erase is refused. The map sweep
+       that would find such units is not built.
+   * - Coverage
+     - Line, branch and cover-point coverage are not collected yet.
+
+Failing tests and missed targets
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - ``perf.latency_miss.1``: miss latency
+     - A map miss costs 24 cycles beyond its AXI round trip, against the
+       target of the hit latency plus one round trip and nothing else. The
+       cycles go to the miss slot, the fill and the replay through the
+       pipeline.
    * - ``unit_mapc_random`` fails
      - The /C map engine runs one segment copy at a time, about 256 buffer
        commands per cached segment of a page written back, so with a small
@@ -31,7 +49,66 @@ fail ``make test``.
      - A segment-cache hit takes 6 cycles plus the buffer read round trip
        (10 to 12 cycles measured in the unit test), over the 4 cycles the
        16-cycle budget gives the map pipeline.
+   * - Write amplification and long read-wait runs
+     - ``make wa`` (256 superblocks of 64-page blocks) and ``make
+       read-wait`` are written but have not been run to the end, so
+       neither figure is measured.
+   * - Synthesis
+     - ``make synth`` at full size had not finished technology mapping after
+       more than 45 minutes, so there is no cell count, area or timing
+       figure. The allocator's per-channel pending tables tile into 1,024
+       ``fakeregfile_128x64`` register files, which is not a practical
+       floorplan and needs a one-port banked layout.
+   * - Formal depth
+     - The map-engine proof is bounded to depth 27 at 2 sets and 4 miss
+       slots and the die-scheduler proof to depth 30. The read-issue bound
+       of the die scheduler holds in simulation only. The map ``bmc`` task
+       uses about 443 of its 600 seconds.
+
+Known weaknesses
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Program fail after the summary program was placed
+     - The block is retired without a scrub and a summary-lost record is
+       logged. Its live units on earlier word lines stay mapped to the
+       retired block, so a later GC erase of that superblock is refused.
+   * - Second program fail on one block
+     - Fail events are handled in order. A second fail of the block being
+       handled, queued behind a fail of another block, leaves the handler
+       waiting.
+   * - Durability of re-issued units
+     - A failed program counts as durable (for the GC erase rule and for a
+       flush) once its units are re-issued, before the new programs pass.
+   * - Scrub timing
+     - Scrubs run only between GC victims, and the superblock close waits
+       for the retire, so the GC stream can stall if its own open
+       superblock fails.
    * - AXI error responses
      - A read or write response other than OKAY is not reported.
-   * - Synthesis, formal proofs, coverage and layout
-     - Not run yet.
+   * - Map engine sizes
+     - One map set is not supported (the set index is still one bit wide).
+       The waiter pool is sized to cover every operation that can be in
+       flight (7 ports of 16, against 128 waiters) and the engine does not
+       check for room itself.
+   * - Module size
+     - ``aqf_blkmgr``, ``aqf_alloc_pend``, ``aqf_alloc_place``,
+       ``aqf_map_nand``, ``aqf_regs``, ``aqf_intake`` and ``aqf_map_pipe``
+       are over about 600 lines of logic and should be split.
+   * - Hazard table area
+     - The dependency rows are 65,536 flops at every geometry, because
+       there are always 256 tags.
+   * - Register reads in reset
+     - An APB read whose setup phase falls in the reset is answered with 0
+       rather than refused.
+   * - Verilator and generate loops
+     - Verilator 5.052 mixes up the sampled values of ``$stable`` and
+       ``|=>`` between iterations of a generate loop, so the flash port hold
+       checks register their offer by hand, and two handshake assertions
+       on generated ports were removed from the RTL (the FIFOs behind them
+       still check the same outputs).
