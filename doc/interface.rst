@@ -890,3 +890,11 @@ die scheduler is the handshake of ``u_core.die_req_valid[0]`` and
 hold the read unit's {tag, unit index}. Intake-to-enqueue latency runs from
 the cycle of the host command handshake to the cycle of that enqueue
 handshake for the command's first unit.
+
+Protocol models
+---------------
+
+The ordering rules above and the /D map-cache pipeline were model-checked in
+Murphi before their RTL was written (``make model``). The rules the models
+had to settle are listed in the Protocol models document, section
+"Decisions", and each counterexample they found has a directed test.
