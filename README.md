@@ -52,8 +52,16 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
   and erase suspend for host reads, at most 4 times per operation.
 - APB4 registers with a C header (`sw/aqf_regs.h`).
 
-The GC engine, the error handler and variant /C are not built yet; see
-`doc/known_issues.rst`.
+- GC engine: greedy and wear-leveling victims, summary walk, 64 relocation
+  slots reserved before each map check, compare-and-swap relocation, a
+  two-epoch read fence and an erase that waits until every relocated unit is
+  programmed, and exact credit pacing with no divider.
+- Error handler: program-fail re-issue from the held handles, plane-mask
+  clear, scrub of the failed block and retirement; erase-fail retirement;
+  lost GC reads swapped to lost; an error log FIFO with an interrupt.
+
+Variant /C has its map engine built and unit-tested but is not integrated.
+Open items are in `doc/known_issues.rst`.
 
 ## Use
 
@@ -72,4 +80,17 @@ plan and the known issues.
 
 ## Measured results
 
-No figure has been measured yet.
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Intake to die-queue enqueue, map hit (/D, 64 dies) | at most 16 cycles | 11 cycles, max and mean | `make test` (`perf.latency_hit.1`) |
+| Map miss beyond its AXI round trip | nothing beyond the hit latency | 24 cycles (missed, see known issues) | `make test` (`perf.latency_miss.1`) |
+| Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 72% hits | `make test` (`perf.read_rate.1`) |
+| Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
+| Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
+| Planted faults caught | all but at most 2 waived | 23 of 25 caught, 2 equivalent and waived | `make mutants` |
+| Murphi models | no error or deadlock | 1.79 M and 0.44 M states, pass | `make model` |
+| Formal, map compare-and-swap order | proof | bounded, depth 27 | `make formal` |
+| Formal, suspend count and one operation per die | proof | bounded, depth 30 | `make formal` |
+
+Write amplification, host-read wait at a die and synthesis timing have not
+been measured yet.
