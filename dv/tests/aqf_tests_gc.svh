@@ -107,9 +107,10 @@ function automatic int flash_erases();
   return count;
 endfunction
 
-// Single-unit writes at random over LPNs 0 to span-1
-task automatic random_writes(int count, int span);
-  for (int i = 0; i < count; i++) send_op(aqf_pkg::HostWrite, $urandom_range(0, span - 1), 1);
+// Single-unit writes at random over LPNs base to base+span-1
+task automatic random_writes(int count, int span, int base = 0);
+  for (int i = 0; i < count; i++)
+    send_op(aqf_pkg::HostWrite, base + $urandom_range(0, span - 1), 1);
 endtask
 
 task automatic fill_range(int span, int length);
@@ -117,12 +118,12 @@ task automatic fill_range(int span, int length);
     send_op(aqf_pkg::HostWrite, lpn, (span - lpn < length) ? span - lpn : length);
 endtask
 
-// Writes at random until GC has started
-task automatic writes_until_gc(int span, int limit);
+// Writes at random over LPNs base to base+span-1 until GC has started
+task automatic writes_until_gc(int span, int limit, int base = 0);
   int unsigned free_count;
   int sent = 0;
   do begin
-    random_writes(64, span);
+    random_writes(64, span, base);
     sent += 64;
     reg_read(aqf_tb_pkg::RegFreeCount, free_count);
   end while (free_count >= aqf_pkg::DefaultGcStart && sent < limit);
@@ -376,7 +377,9 @@ task automatic test_wear_level();
 
   gc_start_test("small");
 
-  // Cold data first, then hot traffic on the LPNs above it
+  // Cold data first, then hot traffic on the LPNs above it only. A write to
+  // a cold LPN would lower a cold superblock's valid count, and greedy GC
+  // may then take it as the least valid one.
   fill_range(cold_span, 8);
   send_op(aqf_pkg::HostFlush, 0, 1);
   host.wait_done();
@@ -390,7 +393,7 @@ task automatic test_wear_level();
       if (programmed && longint'(lpn) < cold_span) cold_blocks[sb] = 1;
     end
   for (int round = 0; round < 3; round++) begin
-    writes_until_gc(cold_span + hot_span, 40000);
+    writes_until_gc(hot_span, 40000, cold_span);
     for (int i = 0; i < 3000; i++)
       send_op(aqf_pkg::HostWrite, cold_span + $urandom_range(0, hot_span - 1), 1);
   end
@@ -407,7 +410,7 @@ task automatic test_wear_level();
 
   apb.apb_write(aqf_tb_pkg::RegWearThreshold, 1);
   for (int round = 0; round < 3; round++) begin
-    writes_until_gc(cold_span + hot_span, 40000);
+    writes_until_gc(hot_span, 40000, cold_span);
     for (int i = 0; i < 3000; i++)
       send_op(aqf_pkg::HostWrite, cold_span + $urandom_range(0, hot_span - 1), 1);
   end

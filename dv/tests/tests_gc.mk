@@ -1,10 +1,12 @@
 # GC, pacing, wear-leveling and suspend tests, NAME:SEED:PLUSARGS
+# gc_slow_reads is bound by die read time, as every host and GC read takes
+# 3,000 cycles; seed 1 ends after about 5.8M cycles.
 
 GC_TESTS_SMALL := \
   gc_overwrite_relocating:1:+max_cycles=3000000,+quiet,+tr=2000,+tprog=600,+tbers=2000 \
   gc_episodes:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
   gc_reserve_floor:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
-  gc_slow_reads:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
+  gc_slow_reads:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
   wear_level:1:+max_cycles=5000000,+quiet,+tprog=600,+tbers=2000 \
   read_meets_fourth_suspend:1:+max_cycles=2000000,+quiet,+tprog=600 \
   read_wait:1:+max_cycles=4000000,+quiet
