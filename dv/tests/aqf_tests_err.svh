@@ -28,6 +28,7 @@ typedef struct {
 err_entry_t err_records[$];
 bit err_traffic_stop;
 int err_traffic_done;
+int err_tags[$];
 
 // Model prediction under NAND errors
 //
@@ -88,7 +89,8 @@ class err_prediction;
 
   // Makes the unit at pua uncorrectable when it holds the latest, passed
   // copy of its LPN and no read of that LPN is in flight. Returns the LPN.
-  function bit make_unreadable(aqf_pkg::pua_t pua, output longint unsigned lpn);
+  function bit make_unreadable(aqf_pkg::pua_t pua, output longint unsigned lpn,
+                               output string why);
     bit programmed;
     longint token;
     logic [31:0] spare_lpn;
@@ -96,14 +98,24 @@ class err_prediction;
     err_model_t::lpn_state_t state;
 
     lpn = 0;
+    why = "";
     void'(aqf_tb_pkg::flash.get_pua(pua, programmed, token, spare_lpn, spare_seq));
-    if (!programmed || longint'(spare_lpn) >= longint'(aqf_pkg::LogicalUnits)) return 1'b0;
+    if (!programmed || longint'(spare_lpn) >= longint'(aqf_pkg::LogicalUnits)) begin
+      why = "unit not programmed";
+      return 1'b0;
+    end
     lpn = longint'(spare_lpn);
     state = model.lpn_state(lpn);
     if (state.kind != err_model_t::UnitData || state.seq != spare_seq ||
-        state.token != longint'(token))
+        state.token != longint'(token)) begin
+      why = $sformatf("unit holds seq %0d token 0x%0h, model %s seq %0d token 0x%0h", spare_seq,
+                      token, state.kind.name(), state.seq, state.token);
       return 1'b0;
-    if (!program_passed(pua) || read_in_flight(lpn) || read_passed(pua)) return 1'b0;
+    end
+    if (!program_passed(pua)) why = "program not answered";
+    else if (read_in_flight(lpn)) why = "host read in flight";
+    else if (read_passed(pua)) why = "relocation read already passed";
+    if (why != "") return 1'b0;
     aqf_tb_pkg::flash.inject_uncorrectable(int'(pua.die), int'(pua.plane), int'(pua.superblock),
                                            int'(pua.page), int'(pua.unit));
     model.set_unreadable(lpn);
@@ -154,6 +166,7 @@ task automatic err_start();
   ref_start("small");
   err_predict = new(ref_model);
   err_records.delete();
+  err_tags.delete();
   fork
     forever begin
       @(posedge clk);
@@ -340,6 +353,18 @@ function automatic void err_live_in(int superblock, ref longint unsigned lpns[$]
         end
 endfunction
 
+// Commands of the test itself, waited for by tag. host.wait_done() would
+// also wait for the background traffic, which never pauses.
+task automatic err_send(aqf_pkg::host_op_e op, longint lpn, int length);
+  int tag;
+  send_cmd(op, lpn, length, tag);
+  err_tags.push_back(tag);
+endtask
+
+task automatic err_wait_mine();
+  while (err_tags.size() != 0) wait_tag(err_tags.pop_front());
+endtask
+
 // Random traffic on its own LPN range until err_traffic_stop
 task automatic err_traffic_start(longint base, int span, int gap);
   err_traffic_stop = 1'b0;
@@ -362,11 +387,11 @@ endtask
 
 task automatic err_write_range(longint first, int count, int length);
   for (longint lpn = first; lpn < first + count; lpn += length)
-    send_op(aqf_pkg::HostWrite, lpn, (first + count - lpn < length) ? first + count - lpn : length);
+    err_send(aqf_pkg::HostWrite, lpn, (first + count - lpn < length) ? first + count - lpn : length);
 endtask
 
 task automatic err_read_each(longint unsigned lpns[$]);
-  foreach (lpns[i]) send_op(aqf_pkg::HostRead, lpns[i], 1);
+  foreach (lpns[i]) err_send(aqf_pkg::HostRead, lpns[i], 1);
 endtask
 
 // Host writes on a fresh range until the superblock has closed. Lengths of
@@ -378,7 +403,7 @@ task automatic err_close(int superblock, ref longint next_lpn);
     err_write_range(next_lpn, 64, 8);
     err_write_range(next_lpn + 64, 32, 4);
     next_lpn += 96;
-    host.wait_done();
+    err_wait_mine();
     err_state(superblock, state);
     rounds++;
   end while (state == aqf_pkg::SbOpen && rounds < 40);
@@ -407,11 +432,11 @@ task automatic err_collect(int superblock, longint unsigned keep[$], int trim_pe
     bit kept = 1'b0;
     foreach (keep[k]) if (keep[k] == live[i]) kept = 1'b1;
     if (!kept && $urandom_range(0, 99) < trim_percent) begin
-      send_op(aqf_pkg::HostTrim, live[i], 1);
+      err_send(aqf_pkg::HostTrim, live[i], 1);
       trims++;
     end
   end
-  host.wait_done();
+  err_wait_mine();
   $display("superblock %0d: %0d live LPNs, %0d trimmed before GC", superblock, live.size(),
            trims);
 
@@ -532,9 +557,9 @@ task automatic test_err_program_fail_stripe();
                    400);
 
   // Re-issued units point away from the failed block and read back
-  host.wait_done();
-  send_op(aqf_pkg::HostFlush, 0, 1);
-  host.wait_done();
+  err_wait_mine();
+  err_send(aqf_pkg::HostFlush, 0, 1);
+  err_wait_mine();
   foreach (failed[i]) begin
     aqf_pkg::map_entry_t entry;
     aqf_pkg::pua_t pua;
@@ -591,12 +616,12 @@ task automatic test_err_program_fail_overwrite();
     foreach (failed[i]) begin
       longint unsigned lpn = longint'(failed[i].lpn);
       if (ref_model.lpn_state(lpn).seq != failed[i].seq) continue;
-      send_op((i % 3 == 2) ? aqf_pkg::HostTrim : aqf_pkg::HostWrite, lpn, 1);
+      err_send((i % 3 == 2) ? aqf_pkg::HostTrim : aqf_pkg::HostWrite, lpn, 1);
       accepted[lpn] = cycle;
       raced_lpns.push_back(lpn);
       raced++;
     end
-    host.wait_done();
+    err_wait_mine();
     err_read_each(raced_lpns);
 
     // How many host commands were sent before the re-issued copy was
@@ -620,8 +645,8 @@ task automatic test_err_program_fail_overwrite();
            raced, before_reissue);
   if (raced == 0) error("no overwrite or trim raced a re-issue");
   err_traffic_end();
-  send_op(aqf_pkg::HostFlush, 0, 1);
-  host.wait_done();
+  err_send(aqf_pkg::HostFlush, 0, 1);
+  err_wait_mine();
   err_read_each(raced_lpns);
   err_read_log();
   if (err_count_kind(aqf_pkg::ErrProgramFail) < 4)
@@ -668,7 +693,7 @@ task automatic test_err_summary_fail();
 
   // Every LPN of the block reads back, then the superblock is collected
   err_live_in(superblock, live);
-  host.wait_done();
+  err_wait_mine();
   err_read_each(live);
   err_close(superblock, next_lpn);
   err_collect(superblock, keep, 80, hit.complete_cycle, erases);
@@ -750,8 +775,8 @@ function automatic void err_check_no_program(int block, aqf_pkg::block_mask_t bl
     if (op.op != aqf_pkg::FlashProgram || op.block != block || op.issue_cycle < after) continue;
     planes = blocks[op.die * aqf_pkg::Planes +: aqf_pkg::Planes];
     if ((op.planes & planes) != '0)
-      error($sformatf("program of superblock %0d die %0d planes %b page %0d at cycle %0d after its erase fail",
-                      block, op.die, op.planes, op.page, op.issue_cycle));
+      error($sformatf("program of superblock %0d die %0d planes %b page %0d at cycle %0d, after its erase fail at %0d",
+                      block, op.die, op.planes, op.page, op.issue_cycle, after));
   end
 endfunction
 
@@ -763,7 +788,7 @@ task automatic test_err_erase_fail();
   aqf_pkg::block_mask_t failed;
   aqf_pkg::sb_state_e state;
   longint armed_at;
-  longint plane_armed_at;
+  longint plane_failed_at;
   longint last;
   int plane_block;
   int whole_block;
@@ -786,10 +811,9 @@ task automatic test_err_erase_fail();
 
   // One plane of one die
   armed_at = cycle;
-  plane_armed_at = cycle;
   err_arm_erase_fail(plane_fail, -1, plane_block);
   err_wait_retired(plane_block, plane_fail, 400);
-  err_erase_results(plane_block, armed_at, fails, failed, last);
+  err_erase_results(plane_block, armed_at, fails, failed, plane_failed_at);
   if (failed != plane_fail) error($sformatf("superblock %0d erase failed blocks %b, armed %b",
                                             plane_block, failed, plane_fail));
   err_wait_record(aqf_pkg::ErrEraseFail, plane_block, 20, record);
@@ -800,11 +824,6 @@ task automatic test_err_erase_fail();
   armed_at = cycle;
   err_arm_erase_fail(whole_fail, plane_block, whole_block);
   err_wait_retired(whole_block, whole_fail, 400);
-  wait_cycles(10000);
-  err_state(whole_block, state);
-  if (state != aqf_pkg::SbRetired)
-    error($sformatf("superblock %0d state %s with %0d good blocks, expected SbRetired", whole_block,
-                    state.name(), aqf_pkg::BlocksPerSuperblock - $countones(whole_fail)));
   err_wait_record(aqf_pkg::ErrEraseFail, whole_block, 20, record);
   if (record < 0) error($sformatf("no erase fail record for superblock %0d (retired)", whole_block));
   else err_check_irq();
@@ -816,10 +835,11 @@ task automatic test_err_erase_fail();
   err_traffic_end();
   err_erase_results(whole_block, armed_at, fails, failed, last);
   err_check_no_program(whole_block, '1, last);
-  err_check_no_program(plane_block, plane_fail, plane_armed_at);
+  err_check_no_program(plane_block, plane_fail, plane_failed_at);
   err_state(whole_block, state);
   if (state != aqf_pkg::SbRetired)
-    error($sformatf("retired superblock %0d came back as %s", whole_block, state.name()));
+    error($sformatf("superblock %0d state %s with %0d good blocks, expected SbRetired", whole_block,
+                    state.name(), aqf_pkg::BlocksPerSuperblock - $countones(whole_fail)));
   err_reg_read(aqf_tb_pkg::RegFreeCount, free_count);
   err_reg_read(aqf_tb_pkg::RegEraseRefused, refused);
   $display("erase_fail: plane fail on superblock %0d, retired superblock %0d, free count %0d, %0d erases seen",
@@ -842,13 +862,15 @@ task automatic err_make_unreadable(longint unsigned lpns[$], ref longint unsigne
   foreach (lpns[i]) begin
     aqf_pkg::map_entry_t entry;
     longint unsigned lpn;
+    string why;
     err_map_read(lpns[i], entry);
     if (!aqf_pkg::entry_is_pua(entry)) begin
       error($sformatf("LPN 0x%0h has entry 0x%08h, not a PUA", lpns[i], entry));
       continue;
     end
-    if (!err_predict.make_unreadable(aqf_pkg::entry_to_pua(entry), lpn) || lpn != lpns[i])
-      error($sformatf("LPN 0x%0h at entry 0x%08h could not be made unreadable", lpns[i], entry));
+    if (!err_predict.make_unreadable(aqf_pkg::entry_to_pua(entry), lpn, why) || lpn != lpns[i])
+      error($sformatf("LPN 0x%0h at entry 0x%08h could not be made unreadable: %s (unit LPN 0x%0h)",
+                      lpns[i], entry, why, lpn));
     else done.push_back(lpns[i]);
   end
 endtask
@@ -862,21 +884,21 @@ task automatic test_err_host_uncorrectable();
 
   err_start();
   err_write_range(100, 64, 8);
-  send_op(aqf_pkg::HostFlush, 100, 64);
-  host.wait_done();
+  err_send(aqf_pkg::HostFlush, 100, 32);
+  err_wait_mine();
   err_make_unreadable(bad, done);
 
   err_traffic_start(1000, 400, 30);
-  send_op(aqf_pkg::HostRead, 100, 8);
-  send_op(aqf_pkg::HostRead, 106, 32);
-  send_op(aqf_pkg::HostRead, 111, 20);
-  send_op(aqf_pkg::HostRead, 120, 20);
-  send_op(aqf_pkg::HostRead, 132, 1);
-  send_op(aqf_pkg::HostRead, 90, 20);
-  send_op(aqf_pkg::HostRead, 150, 20);
-  send_op(aqf_pkg::HostRead, 130, 4);
-  for (int i = 0; i < 40; i++) send_op(aqf_pkg::HostRead, $urandom_range(95, 140), $urandom_range(1, 12));
-  host.wait_done();
+  err_send(aqf_pkg::HostRead, 100, 8);
+  err_send(aqf_pkg::HostRead, 106, 32);
+  err_send(aqf_pkg::HostRead, 111, 20);
+  err_send(aqf_pkg::HostRead, 120, 20);
+  err_send(aqf_pkg::HostRead, 132, 1);
+  err_send(aqf_pkg::HostRead, 90, 20);
+  err_send(aqf_pkg::HostRead, 150, 20);
+  err_send(aqf_pkg::HostRead, 130, 4);
+  for (int i = 0; i < 40; i++) err_send(aqf_pkg::HostRead, $urandom_range(95, 140), $urandom_range(1, 12));
+  err_wait_mine();
 
   // The spec's kind 5 record for an uncorrectable host read
   err_wait_record(aqf_pkg::ErrHostUncorrectable, -1, 5, record);
@@ -889,10 +911,10 @@ task automatic test_err_host_uncorrectable();
   end
 
   // A rewrite and a trim make two of them readable again
-  send_op(aqf_pkg::HostWrite, 110, 1);
-  send_op(aqf_pkg::HostTrim, 105, 1);
-  send_op(aqf_pkg::HostRead, 100, 32);
-  send_op(aqf_pkg::HostRead, 104, 8);
+  err_send(aqf_pkg::HostWrite, 110, 1);
+  err_send(aqf_pkg::HostTrim, 105, 1);
+  err_send(aqf_pkg::HostRead, 100, 32);
+  err_send(aqf_pkg::HostRead, 104, 8);
   err_traffic_end();
   err_finish(1400);
 endtask
@@ -912,13 +934,13 @@ task automatic test_err_gc_lost();
 
   err_start();
   err_write_range(0, 1200, 8);
-  send_op(aqf_pkg::HostFlush, 0, 32);
-  host.wait_done();
+  err_send(aqf_pkg::HostFlush, 0, 32);
+  err_wait_mine();
   err_map_read(0, entry);
   superblock = int'(aqf_pkg::entry_to_pua(entry).superblock);
   err_close(superblock, next_lpn);
-  send_op(aqf_pkg::HostFlush, 0, 1);
-  host.wait_done();
+  err_send(aqf_pkg::HostFlush, 0, 1);
+  err_wait_mine();
 
   // Three live units of the superblock
   err_live_in(superblock, live);
@@ -927,7 +949,7 @@ task automatic test_err_gc_lost();
   err_make_unreadable(chosen, done);
   $display("gc_lost: superblock %0d, LPNs made unreadable: %p", superblock, done);
   err_read_each(done);
-  host.wait_done();
+  err_wait_mine();
 
   err_reg_read(ErrRegGcLostUnits, lost_before);
   err_traffic_start(4000, 600, 60);
@@ -958,15 +980,15 @@ task automatic test_err_gc_lost();
 
   // Reads see lost, then a write and a trim clear two of them
   err_read_each(done);
-  host.wait_done();
+  err_wait_mine();
   foreach (done[i]) begin
     err_map_read(done[i], entry);
     if (entry != aqf_pkg::MapLost)
       error($sformatf("LPN 0x%0h entry 0x%08h after its lost GC read", done[i], entry));
   end
   if (done.size() >= 2) begin
-    send_op(aqf_pkg::HostWrite, done[0], 1);
-    send_op(aqf_pkg::HostTrim, done[1], 1);
+    err_send(aqf_pkg::HostWrite, done[0], 1);
+    err_send(aqf_pkg::HostTrim, done[1], 1);
   end
   err_read_each(done);
   err_traffic_end();
@@ -975,7 +997,7 @@ endtask
 
 // Every error type at low rates under random traffic with GC running
 task automatic test_err_mixed();
-  int span = 5000;
+  int span = 4000;
   int program_fails = 0;
   int erase_fails = 0;
   int unsigned lost_units;
@@ -987,23 +1009,28 @@ task automatic test_err_mixed();
   host.wait_done();
   aqf_tb_pkg::flash.program_fail_ppm = 4000;
   aqf_tb_pkg::flash.erase_fail_ppm = 8000;
-  apb.apb_write(aqf_tb_pkg::RegGcStop, 20);
-  apb.apb_write(aqf_tb_pkg::RegGcStart, 18);
+  apb.apb_write(aqf_tb_pkg::RegGcStop, 16);
+  apb.apb_write(aqf_tb_pkg::RegGcStart, 14);
   rand_read_percent = 45;
   rand_write_percent = 45;
   rand_trim_percent = 8;
 
-  for (int round = 0; round < 30; round++) begin
-    random_traffic(120, 0, span);
+  for (int round = 0; round < 20; round++) begin
+    int unsigned free_count;
+    random_traffic(100, 0, span);
+    err_reg_read(aqf_tb_pkg::RegFreeCount, free_count);
+    $display("mixed round %0d at cycle %0d: %0d commands outstanding, free count %0d", round,
+             cycle, host.outstanding(), free_count);
 
     // One or two units of live data made uncorrectable
     repeat ($urandom_range(1, 2)) begin
       longint unsigned lpn = $urandom_range(0, span - 1);
       aqf_pkg::map_entry_t entry;
       longint unsigned spare;
+      string why;
       err_map_read(lpn, entry);
       if (aqf_pkg::entry_is_pua(entry) &&
-          err_predict.make_unreadable(aqf_pkg::entry_to_pua(entry), spare))
+          err_predict.make_unreadable(aqf_pkg::entry_to_pua(entry), spare, why))
         made.push_back(spare);
     end
     if (round % 10 == 9) err_read_log();

@@ -22,6 +22,7 @@ task automatic run_test(string name);
       bit found;
       run_gc_test(name, found);
       if (!found) run_regs_test(name, found);
+      if (!found) run_err_test(name, found);
       if (!found) error($sformatf("unknown test '%s'", name));
     end
   endcase

@@ -8,3 +8,5 @@
 `include "dispatch_gc.svh"
 `include "aqf_tests_regs.svh"
 `include "dispatch_regs.svh"
+`include "aqf_tests_err.svh"
+`include "dispatch_err.svh"
