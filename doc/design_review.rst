@@ -24,7 +24,9 @@ covers it. A row whose test is not written yet says so.
      - critical
      - Pacing applies only while GC collects for space. The balance is
        cleared when a victim's count reaches zero and when GC stops.
-     - Not written yet: the GC engine is not built.
+     - ``unit_gc_directed`` and ``unit_gc_random`` (balance cleared at
+       victim end and GC stop, checked against a model), ``gc_episodes``
+       (host writes keep completing after each stop).
    * - 2
      - A wear-leveling victim or a victim near all valid has V equal to U.
        GC adds no credit, so host writes stop with free superblocks left.
@@ -32,7 +34,8 @@ covers it. A row whose test is not written yet says so.
      - Wear-leveling victims are collected only at or above the start
        watermark and are not paced. Near-all-valid victims slow the host in
        proportion but never to zero.
-     - Not written yet: the GC engine is not built.
+     - ``unit_gc_directed`` (no pacing for a wear victim), ``wear_level``
+       and ``gc_reserve_floor``, both failing and listed as known issues.
    * - 3
      - The first 64 live entries take every relocation slot and the 65th
        check result blocks the map output, stalling the swaps that would
@@ -40,8 +43,9 @@ covers it. A row whose test is not written yet says so.
      - critical
      - A relocation slot is reserved before each check and freed at once for
        a dead entry. Every map requester reserves its result space at issue.
-     - Result reservation: ``unit_map_random``. Slot reservation: not
-       written yet, the GC engine is not built.
+     - Result reservation: ``unit_map_random``. Slot reservation:
+       ``unit_gc_directed`` (all 64 slots busy with slow reads) and
+       ``gc_slow_reads``.
    * - 4
      - Programs keep every die busy, erases wait as the lowest class and the
        reserve empties.
@@ -49,8 +53,9 @@ covers it. A row whose test is not written yet says so.
      - An erase goes ahead of programs after an age limit, or whenever the
        free count is at or below the start watermark. At most two programs
        per die and stream are queued.
-     - ``unit_diesched_directed`` (erase aging and the free-count rule).
-       The write run at the reserve floor is not written yet.
+     - ``unit_diesched_directed`` (erase aging and the free-count rule),
+       ``gc_reserve_floor`` (each erase within its age limit; the test
+       fails on a host stall and is listed as a known issue).
    * - 5
      - Reads reach a die every 150 cycles during a 1,000-cycle program. Four
        reads use the four suspends and the fifth waits about 400 cycles.
@@ -58,8 +63,10 @@ covers it. A row whose test is not written yet says so.
      - The fourth window uses a longer hold. Reads that meet an operation
        already suspended 4 times are reported apart from the maximum and
        99.99th percentile, and a missed bound is a known issue.
-     - ``unit_diesched_directed`` (cap of 4, no window for GC reads). The
-       read-wait run and the formal proof are not written yet.
+     - ``unit_diesched_directed`` (cap of 4, no window for GC reads),
+       ``read_meets_fourth_suspend``, ``read_wait``, ``sva_diesched_suspend``
+       and the bounded proof in ``make formal`` (depth 30). The long
+       read-wait run (``make read-wait``) has not been run to the end.
    * - 6
      - /C: a segment copied for write-back is evicted before its program
        passes, a miss loads the old translation page, and an update after
@@ -68,7 +75,9 @@ covers it. A row whose test is not written yet says so.
      - Segments in a write-back stay pinned until the directory changes at
        program pass. An update after the copy bumps a generation and keeps
        the segment dirty. One write-back per translation page.
-     - Not written yet: the /C map engine is not built.
+     - ``unit_mapc_directed`` (a miss during a write-back, an update during
+       a write-back, two write-backs of one translation page). /C is not
+       run at the top level yet.
    * - 7
      - /C at full size: each relocated unit costs about four map units, one
        data victim needs about 4.5 superblocks and the reserve empties.
@@ -76,7 +85,7 @@ covers it. A row whose test is not written yet says so.
      - A second GC victim context for map superblocks runs whenever closed
        map superblocks exceed a limit. Map units count as GC units in the
        pacing and may use the reserve.
-     - Not written yet: the /C map engine is not built.
+     - Not written yet: map-block GC is not built.
    * - 8
      - A program fails on one plane, the open superblock's plane mask still
        includes it, later word lines land in the retired block and its count
@@ -84,7 +93,9 @@ covers it. A row whose test is not written yet says so.
      - major
      - The retired block's bit is cleared in the open superblock's mask
        before the die's next word line, and placement on that die waits.
-     - Not written yet: the error handler is not built.
+     - ``unit_errhdl_directed`` (mask clear before the re-issue and the
+       retire) and ``err_program_fail_stripe``, which fails and is listed
+       as a known issue.
    * - 9
      - Reset arrives while a program and an AXI miss are outstanding. After
        the sweep an old completion matches a new command id, and a stale R
@@ -92,7 +103,8 @@ covers it. A row whose test is not written yet says so.
      - major
      - The AXI port shares the block's reset. After reset the block
        discards flash completions until every channel reports idle.
-     - ``reset_mid_traffic``, ``unit_diesched_directed`` (reset drain).
+     - ``reset_mid_traffic``, ``regs_reset``, ``unit_diesched_directed``
+       (reset drain), ``unit_map_random`` (reset in mid-traffic).
    * - 10
      - With 64 superblocks of 16 pages the LPN space does not fit beside the
        reserve and open streams, and with 64 pages the garbage left is too
@@ -100,7 +112,8 @@ covers it. A row whose test is not written yet says so.
      - major
      - The write-amplification run uses at least 256 superblocks of 64-page
        blocks.
-     - Not written yet: the write-amplification run needs the GC engine.
+     - ``wa_steady`` under ``make wa``, written with its reference but not
+       run to the end yet.
    * - 11
      - GC map checks take every miss slot or fill the write-back buffer, so
        a host miss waits an extra round trip and a hit overruns 16 cycles.
@@ -108,9 +121,9 @@ covers it. A row whose test is not written yet says so.
      - Eight slots are kept for host operations, the write-back buffer has
        32 lines, fill replays alternate with new requests, and misses to a
        fully pending set are counted.
-     - ``unit_map_random`` (slot reservation). ``latency_hit`` and
-       ``latency_miss`` without GC; the run with GC active is not written
-       yet.
+     - ``unit_map_random`` (slot reservation), ``latency_hit``,
+       ``latency_miss`` (fails by 24 cycles, listed) and ``latency_gc``
+       (does not finish, listed).
    * - 12
      - One-port macros without write masks need a read and a write for
        every update, halving the update rate.
@@ -119,7 +132,7 @@ covers it. A row whose test is not written yet says so.
        buffers and forwarding. Valid, dirty and replacement bits are in
        flops.
      - ``unit_map_directed`` (back-to-back updates and lookups). Synthesis
-       of the full-size design is not run yet.
+       of the full-size design has not finished (see the known issues).
    * - 13
      - With 256 tags and few test dies the dies limit the read rate, so a
        small test reports a miss against correct logic.
@@ -134,8 +147,8 @@ covers it. A row whose test is not written yet says so.
      - critical
      - A line's second write-back is held in the buffer until the first is
        acknowledged, and a fill matching two buffered copies takes the newer.
-     - ``unit_map_directed`` (two write-backs of one line, the DRAM model
-       completing them out of order).
+     - ``unit_map_two_writebacks`` and ``unit_map_newest_copy``, and the
+       Murphi map-cache model with its counterexample variants.
    * - R2
      - A GC-relocated unit is placed in a partly filled program, the
        victim's count reaches zero and it is erased. A reset then drops the
@@ -143,8 +156,11 @@ covers it. A row whose test is not written yet says so.
      - critical
      - A victim is erased only after every unit relocated out of it has
        been programmed successfully. GC may start the next victim meanwhile.
-     - Not written yet: the GC engine is not built. The rule is in the
-       interface specification.
+     - The erase monitor of every GC test (no erase of a block holding the
+       only programmed copy of an LPN's latest data), ``unit_gc_directed``
+       (the durability assertion), and the Murphi ordering model with its
+       counterexample variant. A failed program still counts as durable
+       once re-issued (listed).
    * - R3
      - Sequence numbers restart at reset. After a power cycle a new write
        gets a lower number than the old copy on NAND, and the next rebuild
@@ -152,8 +168,9 @@ covers it. A row whose test is not written yet says so.
      - critical
      - ``SEQ_NEXT`` loads the counter. Firmware loads it above every number
        found on NAND before it opens the host port.
-     - Not written yet: a top-level test that loads ``SEQ_NEXT`` after a
-       reset and checks the spare numbers.
+     - ``regs_rw`` (``SEQ_NEXT`` load and read back). A rebuild test that
+       loads it after a reset and checks the spare numbers is not written
+       yet.
    * - R4
      - After a program fail the scrub reads units of word lines placed but
        not yet programmed, marking good data lost, or waits for a
@@ -162,8 +179,9 @@ covers it. A row whose test is not written yet says so.
      - On the fail status the block's plane-mask bit is cleared at once.
        Programs already placed on the block finish, then the whole buffered
        summary is scrubbed, then the block is retired.
-     - Not written yet: the error handler is not built. The rule is in the
-       test plan.
+     - ``unit_errhdl_directed`` and ``unit_errhdl_random`` (clear, re-issue,
+       quiet, scrub, retire in that order). The top-level program-fail
+       tests fail and are listed.
    * - R5
      - A victim's summary page is unreadable, so its live units cannot be
        found, its count never reaches zero and GC stops for good. Summaries
@@ -172,7 +190,8 @@ covers it. A row whose test is not written yet says so.
      - When a summary is unreadable, GC reads the block's units and takes
        the LPNs from their spares. Live units that remain are found by a
        sweep of the map and swapped to lost.
-     - Not written yet: the GC engine is not built.
+     - Not tested: no test injects an unreadable summary yet. The double
+       fault (summary and a unit under it) is listed as a known issue.
    * - R6
      - Reset arrives while a die holds a suspended program, or halfway
        through a program's unit beats. The channel never goes idle, or the
