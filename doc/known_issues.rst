@@ -49,6 +49,36 @@ Failing tests and missed targets
      - A segment-cache hit takes 6 cycles plus the buffer read round trip
        (10 to 12 cycles measured in the unit test), over the 4 cycles the
        16-cycle budget gives the map pipeline.
+   * - ``small.read_wait.1``: host-read wait at a die
+     - The longest wait of a host read at its die was 8,777 cycles, against
+       the bound of suspend latency plus one tR (250 cycles at the test's
+       timing); the 99.99th percentile is the same figure over 3,385 reads.
+   * - ``perf.latency_gc.1``
+     - The hit-latency run with GC active on the 64-die build does not
+       finish within its 3,000,000-cycle budget, so the figure with GC is
+       not measured.
+   * - ``small.gc_overwrite_relocating.1``: lost relocation write
+     - After host overwrites and trims meet relocations in flight, one
+       relocation's compare-and-swap is counted in the valid counts (old
+       superblock down, new one up) but the map in DRAM after quiesce still
+       points to the old copy. Host data is unaffected because both copies
+       hold it, but the valid counts disagree with the map.
+   * - ``small.gc_reserve_floor.1``: host stall at the reserve floor
+     - With every closed superblock nearly all valid, padding and summaries
+       drift the free count down to the reserve, and host writes then wait
+       for a superblock for over a million cycles while GC frees one.
+   * - ``small.gc_slow_reads.1`` and ``small.wear_level.1``
+     - Both failed in the last full run on test faults: the first ran past a
+       cycle budget that its 3,000-cycle reads cannot meet, and the second
+       wrote hot data over its cold LPNs. The corrected tests have not been
+       run to a result before this landing.
+   * - Error handler at the top level
+     - ``err_program_fail_stripe`` and ``err_summary_fail`` never see the
+       failed block retired and then stop making progress;
+       ``err_program_fail_overwrite``, ``err_host_uncorrectable`` and
+       ``err_gc_lost`` hang; ``err_mixed`` hits the retire-without-scrub
+       limit below and counts two GC reads lost that the model does not
+       expect. Only ``err_erase_fail`` passes.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` are written but have not been run to the end, so
