@@ -53,6 +53,8 @@ Failing tests and missed targets
      - The longest wait of a host read at its die was 8,777 cycles, against
        the bound of suspend latency plus one tR (250 cycles at the test's
        timing); the 99.99th percentile is the same figure over 3,385 reads.
+       37 reads met an operation already suspended 4 times, and the longest
+       of them is that same wait, which the four-suspend cap allows.
    * - ``perf.latency_gc.1``
      - The hit-latency run with GC active on the 64-die build does not
        finish within its 3,000,000-cycle budget, so the figure with GC is
