@@ -69,11 +69,17 @@ Failing tests and missed targets
      - With every closed superblock nearly all valid, padding and summaries
        drift the free count down to the reserve, and host writes then wait
        for a superblock for over a million cycles while GC frees one.
-   * - ``small.gc_slow_reads.1`` and ``small.wear_level.1``
-     - Both failed in the last full run on test faults: the first ran past a
-       cycle budget that its 3,000-cycle reads cannot meet, and the second
-       wrote hot data over its cold LPNs. The corrected tests have not been
-       run to a result before this landing.
+   * - ``small.gc_slow_reads.1``
+     - It ran past a cycle budget that its 3,000-cycle reads cannot meet.
+       The budget is now 8,000,000 cycles (one earlier run ended after
+       5,812,668); the new budget has not been run to a result before this
+       landing.
+   * - ``small.wear_level.1``
+     - The test wrote hot data over its cold LPNs, which greedy GC may then
+       collect. It now writes only hot LPNs, and then the free count never
+       falls to the GC start watermark within its 40,000 writes, so the
+       wear-leveling step is not reached. The test needs a larger write
+       budget or a higher watermark.
    * - Error handler at the top level
      - ``err_program_fail_stripe`` and ``err_summary_fail`` never see the
        failed block retired and then stop making progress;
