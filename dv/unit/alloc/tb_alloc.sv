@@ -36,6 +36,10 @@ module tb_alloc;
   logic host_placed, gc_placed;
   logic [Streams-1:0] stream_placed;
   count_t nand_programmed;
+  logic [31:0] gc_durable;
+  logic [31:0] gc_placed_total;
+  // GC data units issued, for the durability counts
+  longint gc_data_issued;
   logic host_map_valid, host_map_ready;
   map_req_t host_map;
   logic gc_map_valid, gc_map_ready;
@@ -86,6 +90,8 @@ module tb_alloc;
       .gc_placed_o        (gc_placed),
       .stream_placed_o    (stream_placed),
       .nand_programmed_o  (nand_programmed),
+      .gc_durable_o       (gc_durable),
+      .gc_placed_total_o  (gc_placed_total),
       .host_map_valid_o   (host_map_valid),
       .host_map_ready_i   (host_map_ready),
       .host_map_o         (host_map),
@@ -528,6 +534,7 @@ module tb_alloc;
     clear_model();
     owned_taken = 0;
     owned_expected = 0;
+    gc_data_issued = 0;
     rst_n <= 1'b1;
   endtask
 
@@ -723,6 +730,8 @@ module tb_alloc;
             slot: ref_bits.slot,
             unit: '0
         };
+        if (s == StreamGc && prog_req.page != page_t'(SummaryPage))
+          gc_data_issued += longint'(prog_req.count);
         if (prog_req.cls != ((s == StreamGc) ? ClassGcProg : ClassHostProg) ||
             prog_req.to_host || prog_req.unit != '0)
           fail("program request fields");
@@ -964,6 +973,7 @@ module tb_alloc;
     host_units = 3000;
     owned_taken = 0;
     owned_expected = 0;
+    gc_data_issued = 0;
     gc_every = 0;
     pressure = 0;
     retire_rate = 0;
@@ -1035,6 +1045,10 @@ module tb_alloc;
   end
 
   task automatic finish_checks();
+    // Every GC data program has passed, so every GC unit is durable
+    if (longint'(gc_placed_total) != gc_data_issued || gc_durable != gc_placed_total)
+      fail($sformatf("GC units placed %0d durable %0d, GC data units issued %0d",
+                     gc_placed_total, gc_durable, gc_data_issued));
     if (owned_taken != owned_expected)
       fail($sformatf("%0d owned handles taken for summaries, expected %0d", owned_taken,
                      owned_expected));
