@@ -35,6 +35,7 @@ formal:
 
 $(FORMAL_BUILD)/sva_map/Vtb_sva_map: $(COMMON_RTL) $(FORMAL_MAP_RTL) formal/aqf_formal_map.sv \
                                      formal/tb_sva_map.sv
+	@mkdir -p $(FORMAL_BUILD)
 	$(VSIM) $(FORMAL_GEOMETRY) -Irtl -Mdir $(FORMAL_BUILD)/sva_map -o Vtb_sva_map \
 	  --top-module tb_sva_map $(COMMON_RTL) $(FORMAL_MAP_RTL) formal/aqf_formal_map.sv \
 	  formal/tb_sva_map.sv
@@ -42,6 +43,7 @@ $(FORMAL_BUILD)/sva_map/Vtb_sva_map: $(COMMON_RTL) $(FORMAL_MAP_RTL) formal/aqf_
 $(FORMAL_BUILD)/sva_diesched/Vtb_sva_diesched: $(COMMON_RTL) $(FORMAL_DIE_RTL) \
                                                formal/aqf_formal_diesched.sv \
                                                formal/tb_sva_diesched.sv
+	@mkdir -p $(FORMAL_BUILD)
 	$(VSIM) $(FORMAL_GEOMETRY) -Irtl -Mdir $(FORMAL_BUILD)/sva_diesched -o Vtb_sva_diesched \
 	  --top-module tb_sva_diesched $(COMMON_RTL) $(FORMAL_DIE_RTL) \
 	  formal/aqf_formal_diesched.sv formal/tb_sva_diesched.sv
