@@ -1,12 +1,13 @@
 Protocol models
 ===============
 
-Two Murphi models check the ordering rules of the FTL before the RTL is written.
+Three Murphi models check the ordering rules of the FTL.
 ``ordering.m`` is a message model of command ordering, GC relocation and the read fence.
 ``mapcache.m`` is a cycle-by-cycle model of the /D map cache pipeline.
-Both run with ``make -C model`` (rumur, C compiled with ``-O2 -mcx16``), which fails on any error or deadlock.
+``mapc_writeback.m`` is a message model of the /C segment write-back (pinning, the generation bump, one write-back per translation page, the directory change at program pass and the erase of stale translation pages).
+All run with ``make -C model`` (rumur, C compiled with ``-O2 -mcx16``), which fails on any error or deadlock.
 ``make -C model counterexamples`` builds each variant without one adopted rule and fails unless that variant reports its expected error.
-The /C segment write-back (pinning, generation bump, one write-back per translation page, directory change at program pass) is not modelled yet.
+The /C model was written after the /C map engine, so it checks the rules that engine follows rather than guiding its first version.
 
 Sizes and results
 -----------------
@@ -56,6 +57,36 @@ Times are wall clock on 8 threads for the models and on one thread for the varia
      - 302,798
      - 17 s
      - error, 13 steps
+   * - ``mapc_writeback``
+     - one translation page of 2 segments with one entry each, 3 NAND page slots, 2 write-back contexts, 3 updates
+     - 12,911
+     - under 1 s
+     - pass
+   * - ``writeback_nopin``
+     - as ``mapc_writeback``, a copied segment may be evicted
+     - 303
+     - under 1 s
+     - error, 8 steps
+   * - ``writeback_clean``
+     - as ``mapc_writeback``, an update after the copy does not keep the segment dirty
+     - 813
+     - under 1 s
+     - error, 11 steps
+   * - ``writeback_two``
+     - as ``mapc_writeback``, two write-backs of one page in flight
+     - 9,664
+     - under 1 s
+     - error, 20 steps
+   * - ``writeback_early``
+     - as ``mapc_writeback``, directory changed at program issue
+     - 851
+     - under 1 s
+     - error, 11 steps
+   * - ``writeback_nofence``
+     - as ``mapc_writeback``, stale page erased with a read in flight
+     - 1,273
+     - under 1 s
+     - error, 13 steps
 
 The first ordering model, with 3 commands and queues of 3, passed 113 million states without finishing in five minutes, so it was cut to 2 commands.
 With 2 slots the map cache cannot hold two copies of one line while a third miss finds a free slot, so the map cache model uses 3 slots.
@@ -68,6 +99,8 @@ A completion or result that its receiver's state does not expect is an error.
 
 ``mapcache.m`` checks that every operation returns the entry value left by the operations that arrived before it on that LPN, that each operation completes exactly once, that at rest the line's entries in the cache or, if not cached, in DRAM are the latest ones, and that the pipeline always reaches rest.
 Each cycle is one transition, with the requester's input, the AXI read response and the AXI write response as free choices.
+
+``mapc_writeback.m`` checks that every lookup and every cached segment hold the latest entry, that a segment which is clean or not cached is current in the page the directory names whenever no write-back of its page is in flight, and that no load or merge read reaches a translation page that is not programmed.
 
 As checks of the checks, edited copies of the models (not kept in the Makefile) fail as expected. Without the read fence a host read reaches an erased block, with handle releases outside the buffer-command stream a copy reaches a free handle, an unconditional swap breaks the map invariant, and a miss served from DRAM while its line's write-back is unacknowledged returns a stale entry.
 
@@ -100,6 +133,13 @@ Map cache /D:
 * Each bank has a one-entry write buffer. It drains in any cycle in which the bank port is free. An update that finds the buffer holding an entry of the other way waits one cycle while the buffer drains.
 * Write-back entries of one line are ranked by age. Only the oldest is issued on AXI, and a fill takes the newest (the adopted rule). A held entry can supply a fill.
 
+Map cache /C:
+
+* A write-back pins every cached segment of its page when it starts, and takes each copy after that, so an update between the pin and the copy is in the copy and needs no generation bump.
+* The segment's generation is compared only at program pass, so the model keeps it as one flag (updated after the copy).
+* A segment that is loading when a write-back starts is not a member. The merge reads it from the old page, and the load completes clean from that same page.
+* A stale translation page is erased only when no load or merge read is in flight to it. The read fence of the data path gives this for map superblocks too.
+
 What the models leave out
 -------------------------
 
@@ -109,6 +149,8 @@ The map engine is one atomic step per operation (the pipeline is the second mode
 ``mapcache.m`` leaves out the arbitration and result stages (they read and write no shared state), the per-requester result queues and their reservations, the host and GC split of the miss slots, backpressure on AXI requests, more than one set, updates to lines other than L, and reset.
 An AXI read samples DRAM when its response arrives, and an AXI write lands in DRAM when its response arrives. The run starts with L dirty in one way and M clean in the other, as after an update of L and a lookup of M, and takes 5 further operations.
 
+``mapc_writeback.m`` leaves out the set and way structure of the segment cache (any clean, unpinned segment may be evicted at any time), more than one translation page, program fail of a map page, the buffer handles that hold the copies, map-block GC victim choice (a stale page is simply erased), and reset.
+
 Counterexamples
 ---------------
 
@@ -117,6 +159,12 @@ Counterexamples
 3. Older buffered copy used (``mapcache_nonewest``). As in 2, L is written back with ID 0 (a = 1), reloaded, updated (a = 2) and evicted again into entry 1, which is held behind entry 0. An update of a misses in slot 2, both entries match, the fill takes entry 0, and the update sees a = 1 instead of 2.
 4. Buffered write lands on a new line (``mapcache_keepwrites``). An update of a hits L in way 0 and waits in bank 0's write buffer while the bank stays busy. A lookup of M evicts L into a write-back entry (forwarding makes that copy correct), and M's fill writes way 0. The buffered write then drains onto way 0, and a lookup of M returns L's value.
 5. New operation overtakes a replay (``mapcache_release``). The slot for L stops taking new operations once its fill starts. A new update of L arrives while L's waiters are still replaying, finds the way reserved and misses again, so a second slot loads L from DRAM. The first slot's waiting update is then applied after the newer one, and it sees an older value.
+
+6. Copied segment evicted (``writeback_nopin``). Segment 0 is loaded and updated, and a write-back copies it. It is then evicted before the program passes, a lookup misses and loads it from the old page, and the cache holds the old entry.
+7. Update after the copy lost (``writeback_clean``). A write-back copies segment 0 (value 1), an update sets it to 2, and the program passes and marks it clean. After an eviction the page holds value 1.
+8. Two write-backs of one page (``writeback_two``). Write-back 0 pins and copies segment 0 (value 1). Segment 1 is loaded and updated (value 2), and write-back 1 pins and copies it. Each merges the other segment from the old page. Write-back 1 passes first and write-back 0 passes last, so the directory names a page with segment 1 at 0 while segment 1 is clean.
+9. Directory changed at issue (``writeback_early``). The directory moves to the new page when its program is issued, and a miss then reads a page that is still being programmed.
+10. Stale page erased under a read (``writeback_nofence``). A miss starts to read the directory's page, a write-back passes and makes that page stale, the page is erased, and the read completes from an erased page.
 
 Directed cases
 --------------
@@ -130,3 +178,5 @@ Newest buffered copy. With the first write-back of L unacknowledged and the seco
 Fill over a buffered write. Keep an update to line L's entry waiting in its bank's write buffer by sending lookups to the same bank every cycle, then evict L with a miss whose fill returns quickly into the same way. A lookup of the new line must return the new line's entry, and a later lookup of L must return the updated value.
 
 Operations behind a replaying fill. Queue two updates of one LPN behind a miss, return the fill, and send a third update of that LPN in the cycle the fill enters the pipeline and in each of the next cycles (one run each). Each update must return the value left by the one before it, and only one AXI read of the line may be issued.
+
+Segment write-back (``unit_mapc_directed``). Misses on pinned segments during a write-back must hit, an update during a write-back must go out in the next write-back of that page, and a second write-back of one page must wait until the first one's program has passed. Counterexamples 9 and 10 have no directed test yet, because the /C top and map-block GC are not built.

@@ -1,4 +1,5 @@
-# Murphi models of command ordering and of the /D map cache pipeline.
+# Murphi models of command ordering, of the /D map cache pipeline and of
+# the /C segment write-back.
 # "make" checks every model and fails on any error or deadlock.
 # "make counterexamples" checks the variants without the adopted rules
 # and fails unless each one reports its error.
@@ -9,14 +10,19 @@ CFLAGS ?= -O2 -mcx16
 BUILD := build
 RUMUR_FLAGS := --deadlock-detection stuck
 
-MODELS := ordering mapcache
+MODELS := ordering mapcache mapc_writeback
 
 # variant name, model, constant set to false
 VARIANTS := ordering_early:ordering:ERASE_WAITS_FOR_GC_PROGRAM \
             mapcache_nohold:mapcache:HOLD_SECOND_WRITEBACK \
             mapcache_nonewest:mapcache:NEWEST_COPY \
             mapcache_keepwrites:mapcache:FILL_DROPS_BUFFERED_WRITES \
-            mapcache_release:mapcache:CAPTURE_UNTIL_REPLAYED
+            mapcache_release:mapcache:CAPTURE_UNTIL_REPLAYED \
+            writeback_nopin:mapc_writeback:PIN_DURING_WRITEBACK \
+            writeback_clean:mapc_writeback:KEEP_DIRTY_AFTER_COPY \
+            writeback_two:mapc_writeback:ONE_WRITEBACK_PER_PAGE \
+            writeback_early:mapc_writeback:DIRECTORY_AT_PASS \
+            writeback_nofence:mapc_writeback:FENCE_BEFORE_ERASE
 
 # the error each variant must report
 EXPECT_ordering_early := a flushed write has a programmed copy on NAND
@@ -24,6 +30,11 @@ EXPECT_mapcache_nohold := L holds its latest entries
 EXPECT_mapcache_nonewest := operation saw an entry out of arrival order
 EXPECT_mapcache_keepwrites := operation saw an entry out of arrival order
 EXPECT_mapcache_release := operation saw an entry out of arrival order
+EXPECT_writeback_nopin := a cached segment holds its latest entry
+EXPECT_writeback_clean := a clean or uncached segment is current
+EXPECT_writeback_two := a clean or uncached segment is current
+EXPECT_writeback_early := read of a translation page that is not programmed
+EXPECT_writeback_nofence := read of a translation page that is not programmed
 
 .PHONY: all check counterexamples clean
 .SECONDARY:
