@@ -895,6 +895,9 @@ Protocol models
 ---------------
 
 The ordering rules above and the /D map-cache pipeline were model-checked in
-Murphi before their RTL was written (``make model``). The rules the models
-had to settle are listed in the Protocol models document, section
-"Decisions", and each counterexample they found has a directed test.
+Murphi before their RTL was written, and the /C segment write-back after its
+engine was written (``make model``). The rules the models had to settle are
+listed in the Protocol models document, section "Decisions". Each
+counterexample has a directed test except two of the /C model's (a directory
+change before the program passes, and the erase of a stale translation page
+under a read), which need the /C top and map-block GC.

@@ -25,6 +25,11 @@ Missing features
        that would find such units is not built.
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
+   * - Tests of two /C write-back counterexamples
+     - The /C write-back model's counterexamples of a directory change at
+       program issue and of a stale translation page erased under a read
+       have no directed test, because the /C top and map-block GC are not
+       built.
 
 Failing tests and missed targets
 --------------------------------

@@ -89,7 +89,7 @@ plan and the known issues.
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 23 of 25 caught, 2 equivalent and waived | `make mutants` |
-| Murphi models | no error or deadlock | 1.79 M and 0.44 M states, pass | `make model` |
+| Murphi models | no error or deadlock | 1.79 M, 0.44 M and 12.9 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, depth 27 | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30 | `make formal` |
 
