@@ -72,12 +72,16 @@ covers it. A row whose test is not written yet says so.
        passes, a miss loads the old translation page, and an update after
        the copy is lost.
      - critical
-     - Segments in a write-back stay pinned until the directory changes at
-       program pass. An update after the copy bumps a generation and keeps
-       the segment dirty. One write-back per translation page.
+     - A segment in a write-back stays pinned until its copy is taken. It
+       may then be evicted, and a miss on it waits until the directory
+       changes at program pass, so it never loads the old page. An update
+       after the copy bumps a generation and keeps the segment dirty. One
+       write-back per translation page. This rule replaced pinning until
+       program pass, and the /C write-back model checks it.
      - ``unit_mapc_directed`` (a miss during a write-back, an update during
-       a write-back, two write-backs of one translation page). /C is not
-       run at the top level yet.
+       a write-back, two write-backs of one translation page),
+       ``unit_mapc_random`` and the ``mapc_writeback`` Murphi model with its
+       counterexamples. /C is not run at the top level yet.
    * - 7
      - /C at full size: each relocated unit costs about four map units, one
        data victim needs about 4.5 superblocks and the reserve empties.

@@ -15,9 +15,10 @@ Missing features
    * - Item
      - Reason
    * - Variant /C at the top level
-     - The map engine ``aqf_map_nand`` is built and unit-tested, but
-       ``aqf_ftl_c``, the allocator's map stream and map-block GC are not
-       built, so /C does not run at the top level and has no file list.
+     - The map engine ``aqf_map_nand`` is built and unit-tested, but the core
+       does not attach it, and ``aqf_ftl_c``, the allocator's map stream,
+       the register directory window and map-block GC are not built, so /C
+       does not run at the top level and has no file list.
    * - Unreadable summary with an unreadable unit under it
      - When a summary page and a live unit it lists are both unreadable, the
        unit's LPN is unknown. It is logged with LPN 0xFFFFFFFF but not
@@ -45,15 +46,6 @@ Failing tests and missed targets
        target of the hit latency plus one round trip and nothing else. The
        cycles go to the miss slot, the fill and the replay through the
        pipeline.
-   * - ``unit_mapc_random`` fails
-     - The /C map engine runs one segment copy at a time, about 256 buffer
-       commands per cached segment of a page written back, so with a small
-       cache too few requests complete to reach the test's floor of 1,000
-       results (238 seen). Every result it did return was correct.
-   * - /C hit latency
-     - A segment-cache hit takes 6 cycles plus the buffer read round trip
-       (10 to 12 cycles measured in the unit test), over the 4 cycles the
-       16-cycle budget gives the map pipeline.
    * - ``small.read_wait.1``: host-read wait at a die
      - The longest wait of a host read at its die was 8,777 cycles, against
        the bound of suspend latency plus one tR (250 cycles at the test's
@@ -141,8 +133,23 @@ Known weaknesses
        check for room itself.
    * - Module size
      - ``aqf_blkmgr``, ``aqf_alloc_pend``, ``aqf_alloc_place``,
-       ``aqf_map_nand``, ``aqf_regs``, ``aqf_intake`` and ``aqf_map_pipe``
-       are over about 600 lines of logic and should be split.
+       ``aqf_map_nand``, ``aqf_mapc_cache``, ``aqf_regs``, ``aqf_intake``
+       and ``aqf_map_pipe`` are over about 600 lines of logic and should be
+       split.
+   * - /C random unit test margin
+     - At its fixed seed 7, ``unit_mapc_random`` returns 1,103 results
+       against its floor of 1,000. Run by hand with seeds 1 to 6 it returned
+       1,154, 1,009, 1,202, 1,187, 825 and 925, so two seeds fall short. The
+       test's buffer port and NAND model make map load and write-back traffic
+       the limit. Every result returned was correct.
+   * - /C tag stage timing
+     - The tag stage of ``aqf_mapc_cache`` compares the segment with 52
+       waiting operations, picks a victim and drives the segment RAM address
+       in one cycle. It has not been synthesized and will probably need a
+       second stage.
+   * - /C segment cache flops
+     - The per-word dirty bits and the waiting-operation queues take about
+       30,000 flops at full size.
    * - Hazard table area
      - The dependency rows are 65,536 flops at every geometry, because
        there are always 256 tags.

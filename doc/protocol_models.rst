@@ -59,32 +59,32 @@ Times are wall clock on 8 threads for the models and on one thread for the varia
      - error, 13 steps
    * - ``mapc_writeback``
      - one translation page of 2 segments with one entry each, 3 NAND page slots, 2 write-back contexts, 3 updates
-     - 12,911
+     - 33,709
      - under 1 s
      - pass
-   * - ``writeback_nopin``
-     - as ``mapc_writeback``, a copied segment may be evicted
-     - 303
+   * - ``writeback_reload``
+     - as ``mapc_writeback``, a miss on a segment in write-back reads the old page
+     - 315
      - under 1 s
      - error, 8 steps
    * - ``writeback_clean``
      - as ``mapc_writeback``, an update after the copy does not keep the segment dirty
-     - 813
+     - 1,263
      - under 1 s
      - error, 11 steps
    * - ``writeback_two``
      - as ``mapc_writeback``, two write-backs of one page in flight
-     - 9,664
+     - 17,931
      - under 1 s
      - error, 20 steps
    * - ``writeback_early``
      - as ``mapc_writeback``, directory changed at program issue
-     - 851
+     - 1,307
      - under 1 s
      - error, 11 steps
    * - ``writeback_nofence``
      - as ``mapc_writeback``, stale page erased with a read in flight
-     - 1,273
+     - 2,205
      - under 1 s
      - error, 13 steps
 
@@ -135,7 +135,8 @@ Map cache /D:
 
 Map cache /C:
 
-* A write-back pins every cached segment of its page when it starts, and takes each copy after that, so an update between the pin and the copy is in the copy and needs no generation bump.
+* A write-back takes some of its page's cached segments as members and pins them, and takes each copy after that, so an update between the pin and the copy is in the copy and needs no generation bump. The page's other segments, dirty or not, are merged from the old page, and a dirty one stays dirty.
+* A member's pin ends when its copy is taken, unless it was updated after the copy. It may then be evicted, and a miss on it waits until the directory names the new page. This replaces the plan's rule of pinning until the program passes, which the engine does not follow, because it frees cache ways sooner. The model checks the rule the engine follows.
 * The segment's generation is compared only at program pass, so the model keeps it as one flag (updated after the copy).
 * A segment that is loading when a write-back starts is not a member. The merge reads it from the old page, and the load completes clean from that same page.
 * A stale translation page is erased only when no load or merge read is in flight to it. The read fence of the data path gives this for map superblocks too.
@@ -160,7 +161,7 @@ Counterexamples
 4. Buffered write lands on a new line (``mapcache_keepwrites``). An update of a hits L in way 0 and waits in bank 0's write buffer while the bank stays busy. A lookup of M evicts L into a write-back entry (forwarding makes that copy correct), and M's fill writes way 0. The buffered write then drains onto way 0, and a lookup of M returns L's value.
 5. New operation overtakes a replay (``mapcache_release``). The slot for L stops taking new operations once its fill starts. A new update of L arrives while L's waiters are still replaying, finds the way reserved and misses again, so a second slot loads L from DRAM. The first slot's waiting update is then applied after the newer one, and it sees an older value.
 
-6. Copied segment evicted (``writeback_nopin``). Segment 0 is loaded and updated, and a write-back copies it. It is then evicted before the program passes, a lookup misses and loads it from the old page, and the cache holds the old entry.
+6. Reload from the old page (``writeback_reload``). Segment 0 is loaded and updated, and a write-back copies it. It is evicted before the program passes, a lookup misses and loads it from the old page at once, and the cache holds the old entry.
 7. Update after the copy lost (``writeback_clean``). A write-back copies segment 0 (value 1), an update sets it to 2, and the program passes and marks it clean. After an eviction the page holds value 1.
 8. Two write-backs of one page (``writeback_two``). Write-back 0 pins and copies segment 0 (value 1). Segment 1 is loaded and updated (value 2), and write-back 1 pins and copies it. Each merges the other segment from the old page. Write-back 1 passes first and write-back 0 passes last, so the directory names a page with segment 1 at 0 while segment 1 is clean.
 9. Directory changed at issue (``writeback_early``). The directory moves to the new page when its program is issued, and a miss then reads a page that is still being programmed.
@@ -179,4 +180,4 @@ Fill over a buffered write. Keep an update to line L's entry waiting in its bank
 
 Operations behind a replaying fill. Queue two updates of one LPN behind a miss, return the fill, and send a third update of that LPN in the cycle the fill enters the pipeline and in each of the next cycles (one run each). Each update must return the value left by the one before it, and only one AXI read of the line may be issued.
 
-Segment write-back (``unit_mapc_directed``). Misses on pinned segments during a write-back must hit, an update during a write-back must go out in the next write-back of that page, and a second write-back of one page must wait until the first one's program has passed. Counterexamples 9 and 10 have no directed test yet, because the /C top and map-block GC are not built.
+Segment write-back (``unit_mapc_directed``). Misses during a write-back must return the current entries, an update during a write-back must go out in the next write-back of that page, and a second write-back of one page must wait until the first one's program has passed. Counterexamples 9 and 10 have no directed test yet, because the /C top and map-block GC are not built.

@@ -18,7 +18,7 @@ VARIANTS := ordering_early:ordering:ERASE_WAITS_FOR_GC_PROGRAM \
             mapcache_nonewest:mapcache:NEWEST_COPY \
             mapcache_keepwrites:mapcache:FILL_DROPS_BUFFERED_WRITES \
             mapcache_release:mapcache:CAPTURE_UNTIL_REPLAYED \
-            writeback_nopin:mapc_writeback:PIN_DURING_WRITEBACK \
+            writeback_reload:mapc_writeback:RELOAD_WAITS_FOR_DIRECTORY \
             writeback_clean:mapc_writeback:KEEP_DIRTY_AFTER_COPY \
             writeback_two:mapc_writeback:ONE_WRITEBACK_PER_PAGE \
             writeback_early:mapc_writeback:DIRECTORY_AT_PASS \
@@ -30,7 +30,7 @@ EXPECT_mapcache_nohold := L holds its latest entries
 EXPECT_mapcache_nonewest := operation saw an entry out of arrival order
 EXPECT_mapcache_keepwrites := operation saw an entry out of arrival order
 EXPECT_mapcache_release := operation saw an entry out of arrival order
-EXPECT_writeback_nopin := a cached segment holds its latest entry
+EXPECT_writeback_reload := a cached segment holds its latest entry
 EXPECT_writeback_clean := a clean or uncached segment is current
 EXPECT_writeback_two := a clean or uncached segment is current
 EXPECT_writeback_early := read of a translation page that is not programmed

@@ -2,10 +2,11 @@
 -- Sizes: one translation page of 2 segments, one entry per segment,
 -- 3 NAND page slots, 3 updates. A segment's generation is kept as a flag
 -- (changed after its copy was taken), which is all that the end of a
--- write-back compares.
+-- write-back compares. A write-back takes any set of the page's cached
+-- segments, and merges the others, dirty or not, from the old page.
 
 const
-  PIN_DURING_WRITEBACK: true;    -- segments of a page in write-back cannot be evicted
+  RELOAD_WAITS_FOR_DIRECTORY: true;  -- a miss on a segment in write-back waits for the directory
   KEEP_DIRTY_AFTER_COPY: true;   -- an update after the copy keeps the segment dirty
   ONE_WRITEBACK_PER_PAGE: true;  -- a second write-back of a page waits for the first
   DIRECTORY_AT_PASS: true;       -- the directory changes when the program passes
@@ -21,6 +22,7 @@ type
   Slot: 0..NUM_SLOTS-1;
   Value: 0..NUM_UPDATES;
   WbId: 0..NUM_WB-1;
+  Members: 1..(1 << NUM_SEGS) - 1;
   PageData: array [Seg] of Value;
 
   SlotState: enum { P_FREE, P_PROGRAM, P_VALID, P_STALE };
@@ -34,7 +36,7 @@ type
     state: CacheState;
     data: Value;
     dirty: boolean;
-    pinned: boolean;          -- held by a write-back
+    pinned: boolean;          -- member of a write-back
     copied: boolean;          -- its copy for the write-back was taken
     changed: boolean;         -- updated after the copy
     load_slot: Slot;          -- page the load reads
@@ -70,6 +72,14 @@ begin
   return false;
 end;
 
+function in_writeback(g: Seg): boolean;
+begin
+  for w: WbId do
+    if wbs[w].state != W_IDLE & wbs[w].member[g] then return true; end;
+  end;
+  return false;
+end;
+
 function reads_in_flight(s: Slot): boolean;
 begin
   for g: Seg do
@@ -93,7 +103,7 @@ end;
 ruleset g: Seg do
 
   rule "miss loads the segment"
-    cache[g].state = C_ABSENT
+    cache[g].state = C_ABSENT & (!RELOAD_WAITS_FOR_DIRECTORY | !in_writeback(g))
   ==>
     cache[g].state := C_LOADING;
     cache[g].load_slot := directory;
@@ -129,16 +139,15 @@ ruleset g: Seg do
   end;
 
   rule "clean segment is evicted"
-    cache[g].state = C_PRESENT & !cache[g].dirty &
-    (!cache[g].pinned | (!PIN_DURING_WRITEBACK & cache[g].copied))
+    cache[g].state = C_PRESENT & !cache[g].dirty & !cache[g].pinned
   ==>
     undefine cache[g];
     cache[g].state := C_ABSENT;
   end;
 
-  -- without pinning, a dirty segment whose copy is taken may be dropped
+  -- a member's pin ends with its copy, unless it changed after the copy
   rule "copied segment is evicted"
-    !PIN_DURING_WRITEBACK & cache[g].state = C_PRESENT & cache[g].dirty &
+    cache[g].state = C_PRESENT & cache[g].pinned &
     cache[g].copied & !cache[g].changed
   ==>
     undefine cache[g];
@@ -152,13 +161,17 @@ endruleset;
 
 ruleset w: WbId do
 
-  rule "write-back starts"
-    wbs[w].state = W_IDLE &
-    (!ONE_WRITEBACK_PER_PAGE | !page_in_writeback()) &
-    exists g: Seg do cache[g].state = C_PRESENT & cache[g].dirty & !cache[g].pinned endexists
-  ==>
+  ruleset m: Members do
+    rule "write-back starts"
+      wbs[w].state = W_IDLE &
+      (!ONE_WRITEBACK_PER_PAGE | !page_in_writeback()) &
+      forall g: Seg do
+        ((m >> g) & 1) = 0 | (cache[g].state = C_PRESENT & !cache[g].pinned)
+      endforall &
+      exists g: Seg do ((m >> g) & 1) = 1 & cache[g].dirty endexists
+    ==>
     for g: Seg do
-      wbs[w].member[g] := cache[g].state = C_PRESENT & !cache[g].pinned;
+      wbs[w].member[g] := ((m >> g) & 1) = 1;
       wbs[w].have[g] := false;
       if wbs[w].member[g] then
         cache[g].pinned := true;
@@ -167,7 +180,8 @@ ruleset w: WbId do
       end;
     end;
     wbs[w].state := W_COPY;
-  end;
+    end;
+  endruleset;
 
   ruleset g: Seg do
     rule "write-back copies a cached segment"

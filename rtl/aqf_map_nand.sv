@@ -1,9 +1,10 @@
 // Map engine of variant /C. The map lives in 16 KiB translation pages on
-// NAND, found through an on-chip directory, and a cache of 4 KiB segments
-// held in owned buffer handles serves lookups, updates and compare-and-swaps
-// on the same request ports as the /D engine. Misses load segments through
-// the die scheduler, and dirty segments return to NAND page by page through
-// the allocator's map stream.
+// NAND, found through an on-chip directory, and a cache of 4 KiB segments in
+// an on-chip RAM serves lookups, updates and compare-and-swaps on the same
+// request ports as the /D engine. A miss reads its segment from NAND into an
+// owned handle and loads it through the buffer read port, and dirty segments
+// return to NAND page by page through owned handles and the allocator's map
+// stream.
 
 `include "aqf_assert.svh"
 
@@ -80,12 +81,12 @@ module aqf_map_nand
     InvSweep = 2'd3
   } inv_state_e;
 
-  localparam int unsigned BufSources = 3;
-  localparam int unsigned BufSourceRead = 0;
+  localparam int unsigned BufSources = 2;
+  localparam int unsigned BufSourceLoad = 0;
   localparam int unsigned BufSourceCopy = 1;
-  localparam int unsigned BufSourceRelease = 2;
   localparam int unsigned DieSources = 2;
   localparam int unsigned LoadDirtyWidth = $clog2(LoadDirtyOps + 1);
+  localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
 
   // Control
   inv_state_e                         inv_state_q;
@@ -98,6 +99,7 @@ module aqf_map_nand
   logic                               exec_idle;
   logic                               miss_idle;
   logic                               copy_idle;
+  logic                               load_idle;
   logic                               dirty_any;
   logic                               wb_enable;
   logic                               init_done_q;
@@ -113,6 +115,8 @@ module aqf_map_nand
   logic                               probe_ready;
   cache_op_t                          probe;
   logic                               internal_pick;
+  logic                               pick_hold;
+  logic        [     StarveWidth-1:0] starve_q;
 
   // Port arbitration and credits
   logic        [        MapPorts-1:0] port_ok;
@@ -143,27 +147,21 @@ module aqf_map_nand
   logic                               miss_valid;
   logic                               miss_ready;
   miss_t                              miss;
-  logic                               release_valid;
-  logic                               release_ready;
-  handle_t                            release_handle;
   logic                               fill_valid;
   line_t                              fill_line;
-  logic                               load_start;
-  line_t                              load_line;
-  handle_t                            load_handle;
   logic                               done_valid;
   line_t                              done_line;
+  seg_word_t                          done_word;
   logic                               done_write;
   logic                               done_write_op;
   logic                               probe_rsp_valid;
   probe_rsp_t                         probe_rsp;
-  logic                               unpin_valid;
-  line_t       [                 3:0] unpin_line;
-  logic        [                 3:0] unpin_hit;
   logic        [      WbContexts-1:0] wb_busy;
   tpage_t                             wb_page            [WbContexts];
+  logic        [                 3:0] wb_copied          [WbContexts];
   logic                               candidate_valid;
   tpage_t                             candidate_page;
+  logic        [                 3:0] candidate_clean;
 
   logic                               result_valid;
   logic        [       PortWidth-1:0] result_port;
@@ -173,15 +171,20 @@ module aqf_map_nand
   map_change_t                        change;
   logic        [        MapPorts-1:0] result_push_ready;
 
-  logic                               exec_read_valid;
-  logic                               exec_read_ready;
-  buf_cmd_t                           exec_read;
-  logic                               exec_write_valid;
-  logic                               exec_write_ready;
-  buf_cmd_t                           exec_write;
-  logic                               exec_rsp_valid;
-  logic                               exec_rsp_ready;
-  logic                               copy_rsp_valid;
+  // Segment RAM ports
+  logic                               exec_rd_en;
+  data_addr_t                         exec_rd_addr;
+  logic                               exec_wr_en;
+  data_addr_t                         exec_wr_addr;
+  data_word_t                         exec_wr_data;
+  logic                               copy_rd_valid;
+  logic                               copy_rd_ready;
+  data_addr_t                         copy_rd_addr;
+  logic                               load_wr_valid;
+  logic                               load_wr_ready;
+  data_addr_t                         load_wr_addr;
+  data_word_t                         load_wr_data;
+  data_word_t                         data_rd;
 
   logic                               miss_dir_valid;
   logic                               miss_dir_ready;
@@ -202,15 +205,24 @@ module aqf_map_nand
   logic                               miss_handle_take;
   logic                               wb_handle_take;
 
-  logic                               miss_copy_valid;
-  logic                               miss_copy_ready;
-  copy_job_t                          miss_copy;
+  logic                               ones_valid;
+  logic                               ones_ready;
+  line_t                              ones_line;
+  logic                               load_nand_valid;
+  logic                               load_nand_ready;
+  load_job_t                          load_nand;
+  logic                               load_cmd_valid;
+  logic                               load_cmd_ready;
+  buf_cmd_t                           load_cmd;
   logic                               wb_copy_valid;
   logic                               wb_copy_ready;
   copy_job_t                          wb_copy;
   logic                               copy_cmd_valid;
   logic                               copy_cmd_ready;
   buf_cmd_t                           copy_cmd;
+  logic                               copy_last_out;
+  line_t                              copy_dirty_line;
+  logic        [    SegmentWords-1:0] copy_word_dirty;
   logic                               copy_done_valid;
   copy_job_t                          copy_done;
 
@@ -221,24 +233,18 @@ module aqf_map_nand
   logic                               wb_done_valid;
   logic        [  WbContextWidth-1:0] wb_done_context;
   logic        [                 1:0] wb_done_index;
+  logic                               wb_done_patch;
 
-  logic                               release_out_valid;
-  logic                               release_out_ready;
-  buf_cmd_t                           release_cmd;
   logic        [      BufSources-1:0] buf_in_valid;
   logic        [      BufSources-1:0] buf_in_ready;
   buf_cmd_t                           buf_in             [BufSources];
   logic                               buf_arb_valid;
   logic                               buf_arb_ready;
   buf_cmd_t                           buf_arb_out;
-  logic                               buf_out_push_ready;
-  logic                               buf_push_valid;
-  buf_cmd_t                           buf_push;
-  logic        [                 1:0] copy_writes_q;
 
   // Reset sweep, then invalidate: drain, release every line, sweep again
   assign drained = (inflight_q == '0) && !ld_active_q && cache_idle && exec_idle && miss_idle &&
-                   copy_idle && (wb_busy == '0) && !release_out_valid;
+                   copy_idle && load_idle && (wb_busy == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,13 +257,13 @@ module aqf_map_nand
       unique case (inv_state_q)
         InvIdle:  if (invalidate_i && init_done_q) inv_state_q <= InvDrain;
         InvDrain: if (drained) inv_state_q <= InvWalk;
-        InvWalk:  if (walk_done && !release_out_valid) inv_state_q <= InvSweep;
+        InvWalk:  if (walk_done) inv_state_q <= InvSweep;
         default:  if (!sweep_busy && !sweep_start) inv_state_q <= InvIdle;
       endcase
     end
   end
 
-  assign sweep_start = (inv_state_q == InvWalk) && walk_done && !release_out_valid;
+  assign sweep_start = (inv_state_q == InvWalk) && walk_done;
   assign ports_open  = init_done_q && (inv_state_q == InvIdle);
   assign wb_enable   = init_done_q && ((inv_state_q == InvIdle) || (inv_state_q == InvDrain));
   assign init_done_o = init_done_q;
@@ -288,15 +294,32 @@ module aqf_map_nand
       .out_index_o(arb_index)
   );
 
-  assign req_ready_o   = arb_in_ready;
-  assign port_accept   = arb_out_valid && arb_out_ready;
-  assign write_accept  = port_accept && (arb_out.op != MapLookup);
+  assign req_ready_o  = arb_in_ready;
+  assign port_accept  = arb_out_valid && arb_out_ready;
+  assign write_accept = port_accept && (arb_out.op != MapLookup);
+
+  // The entry access has the segment RAM first. A load write or copy read
+  // refused for StarveLimit cycles in a row holds the tag stage picks until
+  // it gets through, so that a stream of hits cannot starve the loads.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_q <= '0;
+    end else if ((copy_rd_valid && !copy_rd_ready) || (load_wr_valid && !load_wr_ready)) begin
+      if (!pick_hold) begin
+        starve_q <= starve_q + 1'b1;
+      end
+    end else begin
+      starve_q <= '0;
+    end
+  end
+
+  assign pick_hold     = (starve_q == StarveWidth'(StarveLimit));
 
   // Tag stage pick: replays, probes, load-dirty, then the ports
-  assign ld_valid      = ld_active_q && (ld_sent_q != 3'd4) && init_done_q;
+  assign ld_valid      = ld_active_q && (ld_sent_q != 3'd4) && init_done_q && !pick_hold;
   assign internal_pick = way_head_valid || noway_head_valid || probe_valid || ld_valid;
-  assign arb_out_ready = ports_open && !internal_pick;
-  assign probe_ready   = probe_valid && !way_head_valid && !noway_head_valid;
+  assign arb_out_ready = ports_open && !internal_pick && !pick_hold;
+  assign probe_ready   = probe_valid && !way_head_valid && !noway_head_valid && !pick_hold;
 
   always_comb begin
     pick_valid = 1'b1;
@@ -323,6 +346,9 @@ module aqf_map_nand
       pick.new_entry = arb_out.new_entry;
       pick.expected  = arb_out.expected;
       pick.ctx       = arb_out.ctx;
+    end
+    if (pick_hold) begin
+      pick_valid = 1'b0;
     end
   end
 
@@ -384,28 +410,26 @@ module aqf_map_nand
       .miss_valid_o      (miss_valid),
       .miss_ready_i      (miss_ready),
       .miss_o            (miss),
-      .release_valid_o   (release_valid),
-      .release_ready_i   (release_ready),
-      .release_handle_o  (release_handle),
-      .load_start_i      (load_start),
-      .load_line_i       (load_line),
-      .load_handle_i     (load_handle),
       .fill_valid_i      (fill_valid),
       .fill_line_i       (fill_line),
       .done_valid_i      (done_valid),
       .done_line_i       (done_line),
+      .done_word_i       (done_word),
+      .word_dirty_line_i (copy_dirty_line),
+      .word_dirty_o      (copy_word_dirty),
       .done_write_i      (done_write),
       .probe_valid_o     (probe_rsp_valid),
       .probe_o           (probe_rsp),
-      .unpin_valid_i     (unpin_valid),
-      .unpin_line_i      (unpin_line),
-      .unpin_hit_i       (unpin_hit),
+      .unpin_valid_i     (copy_done_valid && !copy_done.ones),
+      .unpin_line_i      (copy_done.line),
       .wb_busy_i         (wb_busy),
       .wb_page_i         (wb_page),
+      .wb_copied_i       (wb_copied),
       .wb_enable_i       (wb_enable),
       .quiesce_i         (quiesce_i),
       .candidate_valid_o (candidate_valid),
       .candidate_page_o  (candidate_page),
+      .candidate_clean_o (candidate_clean),
       .dirty_any_o       (dirty_any),
       .inval_walk_i      (inv_state_q == InvWalk),
       .inval_done_o      (walk_done),
@@ -414,30 +438,47 @@ module aqf_map_nand
 
   // Entry access
   aqf_mapc_exec u_exec (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (inv_state_q == InvWalk),
-      .exec_valid_i     (exec_valid),
-      .exec_i           (exec_op),
-      .read_cmd_valid_o (exec_read_valid),
-      .read_cmd_ready_i (exec_read_ready),
-      .read_cmd_o       (exec_read),
-      .write_cmd_valid_o(exec_write_valid),
-      .write_cmd_ready_i(exec_write_ready),
-      .write_cmd_o      (exec_write),
-      .rsp_valid_i      (exec_rsp_valid),
-      .rsp_ready_o      (exec_rsp_ready),
-      .rsp_data_i       (buf_rsp_i.data),
-      .result_valid_o   (result_valid),
-      .result_port_o    (result_port),
-      .result_o         (result),
-      .change_valid_o   (change_push),
-      .change_o         (change),
-      .done_valid_o     (done_valid),
-      .done_line_o      (done_line),
-      .done_write_o     (done_write),
-      .done_write_op_o  (done_write_op),
-      .idle_o           (exec_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (inv_state_q == InvWalk),
+      .exec_valid_i   (exec_valid),
+      .exec_i         (exec_op),
+      .rd_en_o        (exec_rd_en),
+      .rd_addr_o      (exec_rd_addr),
+      .rd_data_i      (data_rd),
+      .wr_en_o        (exec_wr_en),
+      .wr_addr_o      (exec_wr_addr),
+      .wr_data_o      (exec_wr_data),
+      .result_valid_o (result_valid),
+      .result_port_o  (result_port),
+      .result_o       (result),
+      .change_valid_o (change_push),
+      .change_o       (change),
+      .done_valid_o   (done_valid),
+      .done_line_o    (done_line),
+      .done_word_o    (done_word),
+      .done_write_o   (done_write),
+      .done_write_op_o(done_write_op),
+      .idle_o         (exec_idle)
+  );
+
+  // Segment RAM
+  aqf_mapc_data u_data (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .exec_rd_en_i   (exec_rd_en),
+      .exec_rd_addr_i (exec_rd_addr),
+      .copy_rd_valid_i(copy_rd_valid),
+      .copy_rd_ready_o(copy_rd_ready),
+      .copy_rd_addr_i (copy_rd_addr),
+      .rd_data_o      (data_rd),
+      .exec_wr_en_i   (exec_wr_en),
+      .exec_wr_addr_i (exec_wr_addr),
+      .exec_wr_data_i (exec_wr_data),
+      .load_wr_valid_i(load_wr_valid),
+      .load_wr_ready_o(load_wr_ready),
+      .load_wr_addr_i (load_wr_addr),
+      .load_wr_data_i (load_wr_data)
   );
 
   // Result and change queues, space reserved at acceptance
@@ -454,7 +495,10 @@ module aqf_map_nand
         .out_valid_o(rsp_valid_o[port]),
         .out_ready_i(rsp_ready_i[port]),
         .out_data_o (rsp_o[port]),
+        // The fill level is not needed
+        /* verilator lint_off PINCONNECTEMPTY */
         .count_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     `AQF_ASSERT_NEVER_FULL_PUSH(result_push, result_valid && (result_port == PortWidth'(port)),
@@ -476,10 +520,9 @@ module aqf_map_nand
       .count_o    (change_count)
   );
 
-  // Buffer answers: copy reads to the copy engine, the rest to exec
-  assign copy_rsp_valid  = buf_rsp_valid_i && buf_rsp_i.ctx[BufCtxCopy] && init_done_q;
-  assign exec_rsp_valid  = buf_rsp_valid_i && !buf_rsp_i.ctx[BufCtxCopy] && init_done_q;
-  assign buf_rsp_ready_o = init_done_q && (buf_rsp_i.ctx[BufCtxCopy] || exec_rsp_ready);
+  // Buffer answers are all segment load reads. Room for them is reserved
+  // when each read is issued.
+  assign buf_rsp_ready_o = init_done_q;
 
   // Directory
   aqf_mapc_dir u_dir (
@@ -519,7 +562,10 @@ module aqf_map_nand
       .out_valid_o(pool_valid),
       .out_ready_i(miss_handle_take || wb_handle_take),
       .out_data_o (pool_handle),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign own_ready_o = init_done_q && pool_push_ready;
@@ -542,34 +588,55 @@ module aqf_map_nand
       .die_req_valid_o (die_in_valid[0]),
       .die_req_ready_i (die_in_ready[0]),
       .die_req_o       (die_in[0]),
-      .copy_valid_o    (miss_copy_valid),
-      .copy_ready_i    (miss_copy_ready),
-      .copy_o          (miss_copy),
-      .load_start_o    (load_start),
-      .load_line_o     (load_line),
-      .load_handle_o   (load_handle),
+      .ones_valid_o    (ones_valid),
+      .ones_ready_i    (ones_ready),
+      .ones_line_o     (ones_line),
       .idle_o          (miss_idle)
   );
 
-  // Copies and unmapped fills
+  aqf_mapc_load u_load (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ones_valid_i(ones_valid),
+      .ones_ready_o(ones_ready),
+      .ones_line_i (ones_line),
+      .nand_valid_i(load_nand_valid),
+      .nand_ready_o(load_nand_ready),
+      .nand_i      (load_nand),
+      .cmd_valid_o (load_cmd_valid),
+      .cmd_ready_i (load_cmd_ready),
+      .cmd_o       (load_cmd),
+      .rsp_valid_i (buf_rsp_valid_i && init_done_q),
+      .rsp_data_i  (buf_rsp_i.data),
+      .wr_valid_o  (load_wr_valid),
+      .wr_ready_i  (load_wr_ready),
+      .wr_addr_o   (load_wr_addr),
+      .wr_data_o   (load_wr_data),
+      .fill_valid_o(fill_valid),
+      .fill_line_o (fill_line),
+      .idle_o      (load_idle)
+  );
+
+  // Write-back copies
   aqf_mapc_copy u_copy (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .miss_job_valid_i(miss_copy_valid),
-      .miss_job_ready_o(miss_copy_ready),
-      .miss_job_i      (miss_copy),
-      .wb_job_valid_i  (wb_copy_valid),
-      .wb_job_ready_o  (wb_copy_ready),
-      .wb_job_i        (wb_copy),
-      .cmd_valid_o     (copy_cmd_valid),
-      .cmd_ready_i     (copy_cmd_ready),
-      .cmd_o           (copy_cmd),
-      .rsp_valid_i     (copy_rsp_valid),
-      .rsp_data_i      (buf_rsp_i.data),
-      .writes_out_i    (copy_writes_q == '0),
-      .done_valid_o    (copy_done_valid),
-      .done_o          (copy_done),
-      .idle_o          (copy_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_valid_i      (wb_copy_valid),
+      .job_ready_o      (wb_copy_ready),
+      .job_i            (wb_copy),
+      .word_dirty_line_o(copy_dirty_line),
+      .word_dirty_i     (copy_word_dirty),
+      .rd_valid_o       (copy_rd_valid),
+      .rd_ready_i       (copy_rd_ready),
+      .rd_addr_o        (copy_rd_addr),
+      .rd_data_i        (data_rd),
+      .cmd_valid_o      (copy_cmd_valid),
+      .cmd_ready_i      (copy_cmd_ready),
+      .cmd_o            (copy_cmd),
+      .last_out_i       (copy_last_out),
+      .done_valid_o     (copy_done_valid),
+      .done_o           (copy_done),
+      .idle_o           (copy_idle)
   );
 
   // Write-back batcher
@@ -578,9 +645,11 @@ module aqf_map_nand
       .rst_ni            (rst_ni),
       .candidate_valid_i (candidate_valid),
       .candidate_page_i  (candidate_page),
+      .candidate_clean_i (candidate_clean),
       .enable_i          (wb_enable),
       .busy_o            (wb_busy),
       .page_o            (wb_page),
+      .copied_o          (wb_copied),
       .probe_valid_o     (probe_valid),
       .probe_ready_i     (probe_ready),
       .probe_o           (probe),
@@ -606,20 +675,18 @@ module aqf_map_nand
       .done_valid_i      (wb_done_valid),
       .done_context_i    (wb_done_context),
       .done_index_i      (wb_done_index),
+      .done_patch_i      (wb_done_patch),
       .map_unit_valid_o  (map_unit_valid_o),
       .map_unit_ready_i  (map_unit_ready_i),
       .map_unit_o        (map_unit_o),
       .map_placed_valid_i(map_placed_valid_i && init_done_q),
       .map_placed_i      (map_placed_i),
       .map_passed_valid_i(map_passed_valid_i && init_done_q),
-      .map_passed_i      (map_passed_i),
-      .unpin_valid_o     (unpin_valid),
-      .unpin_line_o      (unpin_line),
-      .unpin_hit_o       (unpin_hit)
+      .map_passed_i      (map_passed_i)
   );
 
   // Die requests and completions. A completion waits a cycle when a copy
-  // finishes, because both report on the same fill and done ports.
+  // finishes, because both report on the write-back done port.
   aqf_rr_arb #(
       .T     (die_req_t),
       .Inputs(DieSources)
@@ -632,65 +699,41 @@ module aqf_map_nand
       .out_valid_o(die_req_valid_o),
       .out_ready_i(die_req_ready_i),
       .out_data_o (die_req_o),
+      // The source of a grant is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
       .out_index_o()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign die_cpl_ready_o = init_done_q && !copy_done_valid;
-  assign die_cpl_fire    = die_cpl_valid_i && die_cpl_ready_o;
+  assign die_cpl_ready_o = init_done_q && !copy_done_valid &&
+                           ((die_cpl_i.ctx[DieCtxKind] == DieCtxWb) || load_nand_ready);
+  assign die_cpl_fire = die_cpl_valid_i && die_cpl_ready_o;
 
   always_comb begin
-    fill_valid      = 1'b0;
-    fill_line       = die_cpl_i.ctx[LineWidth-1:0];
-    wb_done_valid   = 1'b0;
-    wb_done_context = die_cpl_i.ctx[WbContextWidth+1:2];
-    wb_done_index   = die_cpl_i.ctx[1:0];
+    load_nand_valid  = die_cpl_fire && (die_cpl_i.ctx[DieCtxKind] == DieCtxMiss);
+    load_nand.line   = die_cpl_i.ctx[LineWidth-1:0];
+    load_nand.handle = die_cpl_i.ctx[DieCtxHandle+:HandleWidth];
+    wb_done_valid    = 1'b0;
+    wb_done_context  = die_cpl_i.ctx[WbContextWidth+1:2];
+    wb_done_index    = die_cpl_i.ctx[1:0];
+    wb_done_patch    = 1'b0;
     if (copy_done_valid) begin
-      fill_valid      = (copy_done.target == CopyToLine);
-      fill_line       = copy_done.line;
-      wb_done_valid   = (copy_done.target == CopyToContext);
+      wb_done_valid   = 1'b1;
       wb_done_context = copy_done.wb_context;
       wb_done_index   = copy_done.index;
     end else if (die_cpl_fire) begin
-      fill_valid    = (die_cpl_i.ctx[DieCtxKind] == DieCtxMiss);
       wb_done_valid = (die_cpl_i.ctx[DieCtxKind] == DieCtxWb);
+      wb_done_patch = die_cpl_i.ctx[DieCtxPatch];
     end
   end
 
-  // Handle releases of evicted lines
+  // Buffer commands: load reads and releases, copy writes
   always_comb begin
-    release_cmd     = '0;
-    release_cmd.op  = BufRelease;
-    release_cmd.ctx = {BufOwnerMap, (BufCtxWidth - 2)'(0)};
-  end
-
-  handle_t release_out_handle;
-
-  aqf_fifo #(
-      .T    (handle_t),
-      .Depth(4)
-  ) u_release (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (release_valid),
-      .in_ready_o (release_ready),
-      .in_data_i  (release_handle),
-      .out_valid_o(release_out_valid),
-      .out_ready_i(release_out_ready),
-      .out_data_o (release_out_handle),
-      .count_o    ()
-  );
-
-  // Buffer commands. Entry writes go first, so that a read or release
-  // issued after a write was decided never passes it.
-  always_comb begin
-    buf_in_valid                    = '0;
-    buf_in_valid[BufSourceRead]     = exec_read_valid;
-    buf_in_valid[BufSourceCopy]     = copy_cmd_valid;
-    buf_in_valid[BufSourceRelease]  = release_out_valid;
-    buf_in[BufSourceRead]           = exec_read;
-    buf_in[BufSourceCopy]           = copy_cmd;
-    buf_in[BufSourceRelease]        = release_cmd;
-    buf_in[BufSourceRelease].handle = release_out_handle;
+    buf_in_valid                = '0;
+    buf_in_valid[BufSourceLoad] = load_cmd_valid;
+    buf_in_valid[BufSourceCopy] = copy_cmd_valid;
+    buf_in[BufSourceLoad]       = load_cmd;
+    buf_in[BufSourceCopy]       = copy_cmd;
   end
 
   aqf_rr_arb #(
@@ -705,16 +748,14 @@ module aqf_map_nand
       .out_valid_o(buf_arb_valid),
       .out_ready_i(buf_arb_ready),
       .out_data_o (buf_arb_out),
+      // The source of a grant is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
       .out_index_o()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign exec_write_ready  = buf_out_push_ready;
-  assign buf_arb_ready     = buf_out_push_ready && !exec_write_valid;
-  assign exec_read_ready   = buf_in_ready[BufSourceRead];
-  assign copy_cmd_ready    = buf_in_ready[BufSourceCopy];
-  assign release_out_ready = buf_in_ready[BufSourceRelease];
-  assign buf_push_valid    = exec_write_valid || buf_arb_valid;
-  assign buf_push          = exec_write_valid ? exec_write : buf_arb_out;
+  assign load_cmd_ready = buf_in_ready[BufSourceLoad];
+  assign copy_cmd_ready = buf_in_ready[BufSourceCopy];
 
   aqf_fifo #(
       .T    (buf_cmd_t),
@@ -722,31 +763,29 @@ module aqf_map_nand
   ) u_buf_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (buf_push_valid),
-      .in_ready_o (buf_out_push_ready),
-      .in_data_i  (buf_push),
+      .in_valid_i (buf_arb_valid),
+      .in_ready_o (buf_arb_ready),
+      .in_data_i  (buf_arb_out),
       .out_valid_o(buf_cmd_valid_o),
       .out_ready_i(buf_cmd_ready_i),
       .out_data_o (buf_cmd_o),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Copy writes still between the arbiter and the buffer command port
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_writes_q <= '0;
-    end else begin
-      copy_writes_q <= copy_writes_q +
-          2'(buf_push_valid && buf_out_push_ready && buf_push.ctx[BufCtxCopyWrite]) -
-          2'(buf_cmd_valid_o && buf_cmd_ready_i && buf_cmd_o.ctx[BufCtxCopyWrite]);
-    end
-  end
+  assign copy_last_out = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufWrite) &&
+                         buf_cmd_o.ctx[BufCtxCopyLast];
 
   assign quiesce_done_o = init_done_q && !dirty_any && (wb_busy == '0) && !ld_active_q;
 
-  // The map base address is a /D setting
-  logic unused_cfg;
-  assign unused_cfg = ^cfg_i;
+  // The map base address is a /D setting. A NAND read is taken as passed
+  // whatever its status.
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i, buf_rsp_i.dest, die_cpl_i.cls, die_cpl_i.die,
+                           die_cpl_i.status, die_cpl_i.fail_planes, die_cpl_i.lpn,
+                           die_cpl_i.seq, die_cpl_i.ctx, copy_done.dest, copy_done.masked};
 
   // Interfaces and invariants
   `AQF_ASSERT_HANDSHAKE(change_out, change_valid_o, change_ready_i, change_o, clk_i, rst_ni)
@@ -756,7 +795,7 @@ module aqf_map_nand
   `AQF_ASSERT(inflight_bound, inflight_q <= InflightWidth'(Inflight), clk_i, rst_ni)
   `AQF_ASSERT(
       map_rsp_owner,
-      !buf_rsp_valid_i || !init_done_q || (buf_rsp_i.ctx[BufCtxWidth-1:BufCtxWidth-2] == BufOwnerMap),
+      !buf_rsp_valid_i || !init_done_q || ((buf_rsp_i.ctx[BufCtxWidth-1:BufCtxWidth-2] == BufOwnerMap) && (buf_rsp_i.op == BufRead)),
       clk_i, rst_ni)
   `AQF_ASSERT(no_copy_cpl_clash, !(copy_done_valid && die_cpl_fire), clk_i, rst_ni)
   `AQF_ASSERT(closed_before_init, init_done_q || (req_ready_o == '0), clk_i, rst_ni)

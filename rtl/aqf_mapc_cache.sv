@@ -1,8 +1,9 @@
 // Segment cache of the map engine /C. The tag stage decides every operation
-// in one cycle against the line state flops: it proceeds to the buffer read,
+// in one cycle against the line state flops: it proceeds to the segment RAM,
 // parks behind a load in the way queue, or parks in the no-way queue when its
-// set has no line to give. Lines in a write-back are pinned, and a write that
-// lands on a pinned line sets its generation bit so that it stays dirty.
+// set has no line to give. A dirty line is pinned from its write-back probe
+// until its copy is taken, and a write that lands on a pinned line sets its
+// generation bit so that it stays dirty.
 
 `include "aqf_assert.svh"
 
@@ -28,36 +29,36 @@ module aqf_mapc_cache
     output exec_op_t exec_o,
     output logic     load_dirty_done_o,
 
-    // Segment loads and handle releases
-    output logic    miss_valid_o,
-    input  logic    miss_ready_i,
-    output miss_t   miss_o,
-    output logic    release_valid_o,
-    input  logic    release_ready_i,
-    output handle_t release_handle_o,
-    input  logic    load_start_i,
-    input  line_t   load_line_i,
-    input  handle_t load_handle_i,
-    input  logic    fill_valid_i,
-    input  line_t   fill_line_i,
+    // Segment loads
+    output logic  miss_valid_o,
+    input  logic  miss_ready_i,
+    output miss_t miss_o,
+    input  logic  fill_valid_i,
+    input  line_t fill_line_i,
 
     // Results applied
-    input logic  done_valid_i,
-    input line_t done_line_i,
-    input logic  done_write_i,
+    input logic      done_valid_i,
+    input line_t     done_line_i,
+    input seg_word_t done_word_i,
+    input logic      done_write_i,
+
+    // Words written since a line last matched its NAND copy
+    input  line_t                    word_dirty_line_i,
+    output logic  [SegmentWords-1:0] word_dirty_o,
 
     // Write-back batcher
     output logic                        probe_valid_o,
     output probe_rsp_t                  probe_o,
     input  logic                        unpin_valid_i,
-    input  line_t      [           3:0] unpin_line_i,
-    input  logic       [           3:0] unpin_hit_i,
+    input  line_t                       unpin_line_i,
     input  logic       [WbContexts-1:0] wb_busy_i,
     input  tpage_t                      wb_page_i        [WbContexts],
+    input  logic       [           3:0] wb_copied_i      [WbContexts],
     input  logic                        wb_enable_i,
     input  logic                        quiesce_i,
     output logic                        candidate_valid_o,
     output tpage_t                      candidate_page_o,
+    output logic       [           3:0] candidate_clean_o,
     output logic                        dirty_any_o,
 
     // Invalidate
@@ -76,21 +77,20 @@ module aqf_mapc_cache
   localparam int unsigned LineCountWidth = $clog2(Lines + 1);
 
   // Line state
-  line_state_e                      state_q      [Lines];
-  seg_tag_t                         tag_q        [Lines];
-  handle_t                          handle_q     [Lines];
+  line_state_e                      state_q     [Lines];
+  seg_tag_t                         tag_q       [Lines];
   logic        [         Lines-1:0] dirty_q;
   logic        [         Lines-1:0] pinned_q;
   logic        [         Lines-1:0] changed_q;
-  logic        [ParkCountWidth-1:0] parked_q     [Lines];
-  logic        [ InflightWidth-1:0] active_q     [Lines];
-  logic        [ParkCountWidth-1:0] noway_count_q[ Sets];
-  logic        [      WayWidth-1:0] victim_ptr_q [ Sets];
+  logic        [ParkCountWidth-1:0] parked_q    [Lines];
+  logic        [ InflightWidth-1:0] active_q    [Lines];
+  logic        [      WayWidth-1:0] victim_ptr_q[ Sets];
+
+  logic        [  SegmentWords-1:0] word_dirty_q[Lines];
 
   // Invalidate walk
   line_t                            walk_line_q;
   logic                             walk_done_q;
-  logic                             walk_release;
   logic                             walk_step;
 
   // Tag stage register
@@ -111,7 +111,7 @@ module aqf_mapc_cache
 
   // Line lookup in the operation's set
   function automatic segment_t lpn_segment(lpn_t lpn);
-    return lpn[LpnWidth-1:EntryWidth];
+    return segment_t'(lpn >> EntryWidth);
   endfunction
 
   function automatic line_t line_of(set_t set, logic [WayWidth-1:0] way);
@@ -157,7 +157,31 @@ module aqf_mapc_cache
   assign t_hit       = |t_hit_ways;
   assign t_hit_ready = (state_q[t_hit_line] == LineReady) && (parked_q[t_hit_line] == '0);
 
-  // Victim: a free line first, else a clean idle line from the set pointer on
+  // A segment copied by a write-back in flight is not loaded until the
+  // directory names the new page, because the old page holds stale entries
+  function automatic logic page_busy(segment_t segment);
+    logic busy;
+    busy = 1'b0;
+    for (int unsigned index = 0; index < WbContexts; index++) begin
+      if (wb_busy_i[index] && (wb_page_i[index] == tpage_t'(segment >> 2)) &&
+          wb_copied_i[index][segment[1:0]]) begin
+        busy = 1'b1;
+      end
+    end
+    return busy;
+  endfunction
+
+  // Victim: a free line first, else a clean idle line from the set pointer
+  // on, which points past the line used last. A line copied by a write-back
+  // in flight goes last, since it cannot be loaded again until that ends.
+  logic [Ways-1:0] t_late_ways;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      t_late_ways[way] = page_busy(segment_t'({tag_q[line_of(t_set, WayWidth'(way))], t_set}));
+    end
+  end
+
   always_comb begin
     t_victim_found = 1'b0;
     t_victim_way   = '0;
@@ -165,6 +189,14 @@ module aqf_mapc_cache
       if (!t_victim_found && t_free_ways[way]) begin
         t_victim_found = 1'b1;
         t_victim_way   = WayWidth'(way);
+      end
+    end
+    for (int unsigned offset = 0; offset < Ways; offset++) begin
+      logic [WayWidth-1:0] way;
+      way = WayWidth'(int'(victim_ptr_q[t_set]) + offset);
+      if (!t_victim_found && t_spare_ways[way] && !t_late_ways[way]) begin
+        t_victim_found = 1'b1;
+        t_victim_way   = way;
       end
     end
     for (int unsigned offset = 0; offset < Ways; offset++) begin
@@ -178,8 +210,32 @@ module aqf_mapc_cache
   end
 
   assign t_victim_line = line_of(t_set, t_victim_way);
-  assign t_alloc_ok = t_victim_found && miss_ready_i &&
-                      (t_free_ways[t_victim_way] || release_ready_i);
+
+  assign t_alloc_ok = t_victim_found && miss_ready_i && !page_busy(t_segment);
+
+  // Segments of the no-way queue entries, kept beside the queue. An
+  // operation on a segment that waits there parks behind it, so that the
+  // operations on one LPN stay in order while the rest of the set goes on.
+  localparam int unsigned ParkPtrWidth = $clog2(ParkDepth);
+
+  logic     [   ParkDepth-1:0] wait_valid_q;
+  segment_t                    wait_segment_q    [ParkDepth];
+  logic     [ParkPtrWidth-1:0] wait_push_ptr_q;
+  logic     [ParkPtrWidth-1:0] wait_pop_ptr_q;
+  logic                        t_segment_waiting;
+
+  function automatic logic [ParkPtrWidth-1:0] park_next(logic [ParkPtrWidth-1:0] ptr);
+    return (ptr == ParkPtrWidth'(ParkDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_comb begin
+    t_segment_waiting = 1'b0;
+    for (int unsigned index = 0; index < ParkDepth; index++) begin
+      if (wait_valid_q[index] && (wait_segment_q[index] == t_segment)) begin
+        t_segment_waiting = 1'b1;
+      end
+    end
+  end
 
   // Decision
   logic  t_proceed;
@@ -223,7 +279,7 @@ module aqf_mapc_cache
           t_probe_pin = t_hit && (state_q[t_hit_line] == LineReady);
         end
         default: begin
-          if (noway_count_q[t_set] != '0) begin
+          if (t_segment_waiting) begin
             t_park_noway = 1'b1;
           end else if (t_hit) begin
             t_proceed  = t_hit_ready;
@@ -237,6 +293,27 @@ module aqf_mapc_cache
           end
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q    <= '0;
+      wait_push_ptr_q <= '0;
+      wait_pop_ptr_q  <= '0;
+      for (int unsigned index = 0; index < ParkDepth; index++) begin
+        wait_segment_q[index] <= '0;
+      end
+    end else begin
+      if (t_park_noway) begin
+        wait_valid_q[wait_push_ptr_q]   <= 1'b1;
+        wait_segment_q[wait_push_ptr_q] <= t_segment;
+        wait_push_ptr_q                 <= park_next(wait_push_ptr_q);
+      end
+      if (t_pop_noway) begin
+        wait_valid_q[wait_pop_ptr_q] <= 1'b0;
+        wait_pop_ptr_q               <= park_next(wait_pop_ptr_q);
+      end
     end
   end
 
@@ -266,7 +343,10 @@ module aqf_mapc_cache
       .out_valid_o(way_out_valid),
       .out_ready_i(t_pop_way),
       .out_data_o (way_out),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   aqf_fifo #(
@@ -281,7 +361,10 @@ module aqf_mapc_cache
       .out_valid_o(noway_out_valid),
       .out_ready_i(t_pop_noway),
       .out_data_o (noway_out),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Replay offers. A head already in the tag stage is not offered again.
@@ -317,8 +400,10 @@ module aqf_mapc_cache
   assign way_head_valid_o = way_out_valid && (state_q[way_out.line] == LineReady) &&
                             !(t_valid_q && (t_q.src == SrcWayQueue));
   assign way_head_o = way_out;
-  assign noway_head_valid_o = noway_out_valid && (head_hit || (head_spare && miss_ready_i)) &&
-                              !(t_valid_q && (t_q.src == SrcNoWay));
+  assign noway_head_valid_o = noway_out_valid &&
+                              (head_hit || (head_spare && miss_ready_i && !page_busy(
+      head_segment
+  ))) && !(t_valid_q && (t_q.src == SrcNoWay));
   assign noway_head_o = noway_out;
 
   // Outputs of the decision
@@ -331,7 +416,6 @@ module aqf_mapc_cache
     exec_o.expected  = t_q.expected;
     exec_o.ctx       = t_q.ctx;
     exec_o.line      = t_line;
-    exec_o.handle    = handle_q[t_line];
   end
 
   assign exec_valid_o       = t_proceed && !t_q.internal;
@@ -341,19 +425,15 @@ module aqf_mapc_cache
   assign miss_o.line        = t_victim_line;
   assign miss_o.segment     = t_segment;
   assign miss_o.host        = !t_q.internal && (t_q.port == PortWidth'(MapPortHostRead));
-  assign release_valid_o    = (t_alloc && (state_q[t_victim_line] == LineReady)) || walk_release;
-  assign release_handle_o   = inval_walk_i ? handle_q[walk_line_q] : handle_q[t_victim_line];
 
   assign probe_valid_o      = t_valid_q && (t_q.src == SrcProbe);
   assign probe_o.wb_context = t_q.wb_context;
   assign probe_o.index      = t_segment[1:0];
-  assign probe_o.hit        = t_probe_pin;
+  assign probe_o.hit        = t_probe_pin && dirty_q[t_hit_line] && t_q.clean;
   assign probe_o.line       = t_hit_line;
-  assign probe_o.handle     = handle_q[t_hit_line];
 
-  // Invalidate walk releases every loaded line's handle
-  assign walk_release       = inval_walk_i && !walk_done_q && (state_q[walk_line_q] == LineReady);
-  assign walk_step          = inval_walk_i && !walk_done_q && (!walk_release || release_ready_i);
+  // Invalidate walk frees every line
+  assign walk_step          = inval_walk_i && !walk_done_q;
   assign inval_done_o       = walk_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -369,13 +449,36 @@ module aqf_mapc_cache
     end
   end
 
+  // Written words. A write wins over the clear of the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned line = 0; line < Lines; line++) begin
+        word_dirty_q[line] <= '0;
+      end
+    end else begin
+      if (walk_step) begin
+        word_dirty_q[walk_line_q] <= '0;
+      end
+      if (t_alloc) begin
+        word_dirty_q[t_victim_line] <= '0;
+      end
+      if (unpin_valid_i && !changed_q[unpin_line_i]) begin
+        word_dirty_q[unpin_line_i] <= '0;
+      end
+      if (done_valid_i && done_write_i) begin
+        word_dirty_q[done_line_i][done_word_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign word_dirty_o = word_dirty_q[word_dirty_line_i];
+
   // Line state updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned line = 0; line < Lines; line++) begin
         state_q[line]  <= LineFree;
         tag_q[line]    <= '0;
-        handle_q[line] <= '0;
         parked_q[line] <= '0;
         active_q[line] <= '0;
       end
@@ -383,14 +486,10 @@ module aqf_mapc_cache
       pinned_q  <= '0;
       changed_q <= '0;
       for (int unsigned set = 0; set < Sets; set++) begin
-        noway_count_q[set] <= '0;
-        victim_ptr_q[set]  <= '0;
+        victim_ptr_q[set] <= '0;
       end
     end else begin
       // Loads and the invalidate walk
-      if (load_start_i) begin
-        handle_q[load_line_i] <= load_handle_i;
-      end
       if (fill_valid_i) begin
         state_q[fill_line_i] <= LineReady;
       end
@@ -409,31 +508,24 @@ module aqf_mapc_cache
         changed_q[t_victim_line] <= 1'b0;
         victim_ptr_q[t_set]      <= t_victim_way + 1'b1;
       end
+      if (t_proceed) begin
+        victim_ptr_q[t_set] <= t_line[WayWidth-1:0] + 1'b1;
+      end
       if (t_park_way) begin
         parked_q[t_line] <= parked_q[t_line] + 1'b1;
       end
       if (t_pop_way) begin
         parked_q[t_line] <= parked_q[t_line] - 1'b1;
       end
-      if (t_park_noway) begin
-        noway_count_q[t_set] <= noway_count_q[t_set] + 1'b1;
-      end
-      if (t_pop_noway) begin
-        noway_count_q[t_set] <= noway_count_q[t_set] - 1'b1;
-      end
-      if (t_probe_pin) begin
+      if (t_probe_pin && dirty_q[t_hit_line] && t_q.clean) begin
         pinned_q[t_hit_line]  <= 1'b1;
         changed_q[t_hit_line] <= 1'b0;
       end
 
-      // Write-back end: what changed after the copy stays dirty
+      // Copy taken: what changed after the probe stays dirty
       if (unpin_valid_i) begin
-        for (int unsigned index = 0; index < 4; index++) begin
-          if (unpin_hit_i[index]) begin
-            pinned_q[unpin_line_i[index]] <= 1'b0;
-            dirty_q[unpin_line_i[index]]  <= changed_q[unpin_line_i[index]];
-          end
-        end
+        pinned_q[unpin_line_i] <= 1'b0;
+        dirty_q[unpin_line_i]  <= changed_q[unpin_line_i];
       end
 
       // Writes mark their line dirty last, so they win over the unpin
@@ -459,20 +551,27 @@ module aqf_mapc_cache
     end
   end
 
-  // Write-back candidate: a dirty line whose page has no write-back in flight.
-  // A set that blocks the no-way queue goes first.
+  // Write-back candidate: a dirty line whose page has no write-back in
+  // flight. A set that blocks the no-way queue goes first, then the lines
+  // that are next in line for eviction, and any dirty line on a quiesce.
   logic  [         Lines-1:0] eligible;
   logic  [         Lines-1:0] preferred;
+  logic  [         Lines-1:0] next_out;
   logic                       pick_found;
   line_t                      pick_line;
-  logic                       trigger;
   logic  [LineCountWidth-1:0] dirty_count;
   logic  [LineCountWidth-1:0] dirty_count_q;
 
+  function automatic set_t set_of(line_t line);
+    return set_t'(line >> WayWidth);
+  endfunction
+
+  function automatic logic [1:0] line_index(line_t line);
+    return 2'({tag_q[line], set_of(line)});
+  endfunction
+
   function automatic tpage_t line_page(line_t line);
-    segment_t segment;
-    segment = {tag_q[line], line[LineWidth-1:WayWidth]};
-    return segment[SegmentWidth-1:2];
+    return tpage_t'({tag_q[line], line[LineWidth-1:WayWidth]} >> 2);
   endfunction
 
   always_comb begin
@@ -492,6 +591,15 @@ module aqf_mapc_cache
   end
 
   always_comb begin
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        next_out[line_of(set_t'(set), WayWidth'(way))] =
+            eligible[line_of(set_t'(set), WayWidth'(way))] && (WayWidth'(way) == victim_ptr_q[set]);
+      end
+    end
+  end
+
+  always_comb begin
     pick_found = 1'b0;
     pick_line  = '0;
     for (int unsigned line = 0; line < Lines; line++) begin
@@ -501,7 +609,13 @@ module aqf_mapc_cache
       end
     end
     for (int unsigned line = 0; line < Lines; line++) begin
-      if (!pick_found && eligible[line]) begin
+      if (!pick_found && (dirty_count_q >= LineCountWidth'(DirtyHigh)) && next_out[line]) begin
+        pick_found = 1'b1;
+        pick_line  = line_t'(line);
+      end
+    end
+    for (int unsigned line = 0; line < Lines; line++) begin
+      if (!pick_found && quiesce_i && eligible[line]) begin
         pick_found = 1'b1;
         pick_line  = line_t'(line);
       end
@@ -515,16 +629,17 @@ module aqf_mapc_cache
     end
   end
 
-  assign trigger = quiesce_i || head_blocked || (dirty_count_q >= LineCountWidth'(DirtyHigh));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       candidate_valid_o <= 1'b0;
       candidate_page_o  <= '0;
+      candidate_clean_o <= '0;
       dirty_count_q     <= '0;
     end else begin
-      candidate_valid_o <= wb_enable_i && trigger && pick_found;
+      candidate_valid_o <= wb_enable_i && pick_found;
       candidate_page_o  <= line_page(pick_line);
+      candidate_clean_o <= quiesce_i ? 4'hF : 4'(1) << line_index(pick_line);
       dirty_count_q     <= dirty_count;
     end
   end
@@ -539,10 +654,6 @@ module aqf_mapc_cache
   `AQF_ASSERT(fill_on_loading_line, !fill_valid_i || (state_q[fill_line_i] == LineLoading), clk_i,
               rst_ni)
   `AQF_ASSERT(miss_pushed_when_ready, !miss_valid_o || miss_ready_i, clk_i, rst_ni)
-  `AQF_ASSERT(release_pushed_when_ready,
-              !t_alloc || release_ready_i || (state_q[t_victim_line] == LineFree), clk_i, rst_ni)
-  `AQF_ASSERT(load_start_on_loading_line, !load_start_i || (state_q[load_line_i] == LineLoading),
-              clk_i, rst_ni)
   `AQF_ASSERT(no_walk_under_traffic, !(inval_walk_i && t_valid_q), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(exec_valid_known, exec_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_INIT(cache_sets_pow2, (Sets >= 2) && ((Sets & (Sets - 1)) == 0))

@@ -1,6 +1,10 @@
-// Copy engine of the map engine /C. A job fills a handle with unmapped
-// entries, or copies one handle into another through word reads and writes.
-// Jobs run one at a time with a few reads ahead of the writes.
+// Copy engine of the map engine /C. A job writes one write-back handle with
+// the 128 words of a pinned line, read from the segment RAM, or with unmapped
+// entries. A masked job writes only the line's words written since it last
+// matched NAND, because the handle already holds the old unit. Words issue
+// one a cycle while the output queue has room, and jobs follow each other
+// without a gap. A job is done once its last write has left on the buffer
+// command port, because its handle may go to the allocator next.
 
 `include "aqf_assert.svh"
 
@@ -11,142 +15,184 @@ module aqf_mapc_copy
     input logic clk_i,
     input logic rst_ni,
 
-    // Jobs from the loads (first) and the write-back
-    input  logic      miss_job_valid_i,
-    output logic      miss_job_ready_o,
-    input  copy_job_t miss_job_i,
-    input  logic      wb_job_valid_i,
-    output logic      wb_job_ready_o,
-    input  copy_job_t wb_job_i,
+    // Jobs from the write-back
+    input  logic      job_valid_i,
+    output logic      job_ready_o,
+    input  copy_job_t job_i,
 
-    // Buffer commands and read answers
-    output logic                        cmd_valid_o,
-    input  logic                        cmd_ready_i,
-    output buf_cmd_t                    cmd_o,
-    input  logic                        rsp_valid_i,
-    input  logic     [BufDataWidth-1:0] rsp_data_i,
-    input  logic                        writes_out_i,
+    // Written words of the head job's line
+    output line_t                    word_dirty_line_o,
+    input  logic  [SegmentWords-1:0] word_dirty_i,
 
-    // Job finished, its last write is in the command stream
+    // Segment RAM reads
+    output logic       rd_valid_o,
+    input  logic       rd_ready_i,
+    output data_addr_t rd_addr_o,
+    input  data_word_t rd_data_i,
+
+    // Buffer writes, and the last write of a job leaving the port
+    output logic     cmd_valid_o,
+    input  logic     cmd_ready_i,
+    output buf_cmd_t cmd_o,
+    input  logic     last_out_i,
+
+    // Job finished
     output logic      done_valid_o,
     output copy_job_t done_o,
     output logic      idle_o
 );
 
-  localparam int unsigned WordCountWidth = SegmentWordWidth + 1;
-  localparam int unsigned AheadWidth = $clog2(CopyReadsAhead + 1);
+  localparam int unsigned AheadWidth = $clog2(CopyAhead + 1);
 
-  logic                           active_q;
-  copy_job_t                      job_q;
-  logic      [WordCountWidth-1:0] read_count_q;
-  logic      [WordCountWidth-1:0] write_count_q;
-  logic      [    AheadWidth-1:0] ahead_q;
-  logic                           take_job;
-  logic                           data_valid;
-  logic                           data_ready;
-  logic      [  BufDataWidth-1:0] data;
-  logic                           data_push_ready;
-  logic                           cmd_valid_q;
-  buf_cmd_t                       cmd_q;
-  logic                           cmd_free;
-  logic                           issue_write;
-  logic                           issue_read;
-  logic                           done_q;
+  logic                         job_valid;
+  copy_job_t                    job;
+  logic                         job_pop;
+  logic      [SegmentWords-1:0] issued_q;
+  logic      [SegmentWords-1:0] wanted;
+  logic      [SegmentWords-1:0] remaining;
+  logic      [SegmentWords-1:0] next_onehot;
+  seg_word_t                    next_word;
+  logic                         last_word;
+  logic                         finish_push_ready;
+  logic                         finish_valid;
+  copy_job_t                    finish_head;
+  logic      [  AheadWidth-1:0] out_count;
+  logic                         room;
+  logic                         issue;
+  logic                         stage_valid_q;
+  buf_cmd_t                     stage_cmd_q;
+  logic                         stage_ones_q;
+  buf_cmd_t                     stage_cmd;
+  logic                         out_push_ready;
+  logic                         done_q;
+  copy_job_t                    done_job_q;
 
-  // Job intake
-  assign take_job         = !active_q;
-  assign miss_job_ready_o = take_job;
-  assign wb_job_ready_o   = take_job && !miss_job_valid_i;
-
-  // Read data waiting for its write
+  // Jobs
   aqf_fifo #(
-      .T    (logic [BufDataWidth-1:0]),
-      .Depth(CopyReadsAhead)
-  ) u_data (
+      .T    (copy_job_t),
+      .Depth(CopyJobs)
+  ) u_jobs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rsp_valid_i),
-      .in_ready_o (data_push_ready),
-      .in_data_i  (rsp_data_i),
-      .out_valid_o(data_valid),
-      .out_ready_i(data_ready),
-      .out_data_o (data),
+      .in_valid_i (job_valid_i),
+      .in_ready_o (job_ready_o),
+      .in_data_i  (job_i),
+      .out_valid_o(job_valid),
+      .out_ready_i(job_pop),
+      .out_data_o (job),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Writes go before reads. One command is held in an output register.
-  assign cmd_free = !cmd_valid_q || cmd_ready_i;
-  assign issue_write = active_q && cmd_free && (write_count_q != WordCountWidth'(SegmentWords)) &&
-                       (job_q.ones || data_valid);
-  assign issue_read  = active_q && cmd_free && !issue_write && !job_q.ones &&
-                       (read_count_q != WordCountWidth'(SegmentWords)) &&
-                       (ahead_q != AheadWidth'(CopyReadsAhead));
-  assign data_ready = issue_write && !job_q.ones;
+  // Next word to write, the lowest one not yet issued. A masked job with no
+  // written word still writes word 0 so that it ends like any other.
+  assign word_dirty_line_o = job.line;
+  assign wanted = !job.masked ? '1 : ((word_dirty_i == '0) ? SegmentWords'(1) : word_dirty_i);
+  assign remaining = wanted & ~issued_q;
+  assign next_onehot = remaining & (~remaining + 1'b1);
+  assign last_word = ((remaining & ~next_onehot) == '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q      <= 1'b0;
-      job_q         <= '0;
-      read_count_q  <= '0;
-      write_count_q <= '0;
-      ahead_q       <= '0;
-      cmd_valid_q   <= 1'b0;
-      cmd_q         <= '0;
-      done_q        <= 1'b0;
-    end else begin
-      done_q <= 1'b0;
-      if (take_job && miss_job_valid_i) begin
-        active_q <= 1'b1;
-        job_q    <= miss_job_i;
-      end else if (take_job && wb_job_valid_i) begin
-        active_q <= 1'b1;
-        job_q    <= wb_job_i;
-      end
-
-      if (cmd_valid_q && cmd_ready_i) begin
-        cmd_valid_q <= 1'b0;
-      end
-      if (issue_write) begin
-        cmd_valid_q   <= 1'b1;
-        cmd_q         <= '0;
-        cmd_q.op      <= BufWrite;
-        cmd_q.handle  <= job_q.dest;
-        cmd_q.word    <= BufWordWidth'(write_count_q);
-        cmd_q.mask    <= '1;
-        cmd_q.data    <= job_q.ones ? '1 : data;
-        cmd_q.ctx     <= {BufOwnerMap, (BufCtxWidth - 4)'(0), 2'b10};
-        write_count_q <= write_count_q + 1'b1;
-      end else if (issue_read) begin
-        cmd_valid_q  <= 1'b1;
-        cmd_q        <= '0;
-        cmd_q.op     <= BufRead;
-        cmd_q.handle <= job_q.source;
-        cmd_q.word   <= BufWordWidth'(read_count_q);
-        cmd_q.ctx    <= {BufOwnerMap, (BufCtxWidth - 3)'(0), 1'b1};
-        read_count_q <= read_count_q + 1'b1;
-      end
-      ahead_q <= ahead_q + AheadWidth'(issue_read) - AheadWidth'(data_ready);
-
-      // The job ends once its last write has left on the buffer command port,
-      // because the handle may go to the allocator right after
-      if (active_q && (write_count_q == WordCountWidth'(SegmentWords)) && !cmd_valid_q &&
-          writes_out_i && !done_q) begin
-        done_q        <= 1'b1;
-        active_q      <= 1'b0;
-        read_count_q  <= '0;
-        write_count_q <= '0;
+  always_comb begin
+    next_word = '0;
+    for (int unsigned word = 0; word < SegmentWords; word++) begin
+      if (next_onehot[word]) begin
+        next_word = next_word | seg_word_t'(word);
       end
     end
   end
 
-  assign cmd_valid_o  = cmd_valid_q;
-  assign cmd_o        = cmd_q;
+  // Word issue, space in the output queue counted at issue
+  assign room = (32'(out_count) + 32'(stage_valid_q)) < CopyAhead;
+  assign rd_valid_o = job_valid && !job.ones && room && (!last_word || finish_push_ready);
+  assign rd_addr_o = data_addr_t'({job.line, next_word});
+  assign issue = job_valid && room && (!last_word || finish_push_ready) && (job.ones || rd_ready_i);
+  assign job_pop = issue && last_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q      <= '0;
+      stage_valid_q <= 1'b0;
+      stage_cmd_q   <= '0;
+      stage_ones_q  <= 1'b0;
+    end else begin
+      stage_valid_q <= issue;
+      if (issue) begin
+        issued_q                          <= last_word ? '0 : (issued_q | next_onehot);
+        stage_ones_q                      <= job.ones;
+        stage_cmd_q                       <= '0;
+        stage_cmd_q.op                    <= BufWrite;
+        stage_cmd_q.handle                <= job.dest;
+        stage_cmd_q.word                  <= BufWordWidth'(next_word);
+        stage_cmd_q.mask                  <= '1;
+        stage_cmd_q.ctx                   <= '0;
+        stage_cmd_q.ctx[BufCtxWidth-1-:2] <= BufOwnerMap;
+        stage_cmd_q.ctx[BufCtxCopyLast]   <= last_word;
+      end
+    end
+  end
+
+  // RAM data arrives with the stage
+  always_comb begin
+    stage_cmd      = stage_cmd_q;
+    stage_cmd.data = stage_ones_q ? '1 : rd_data_i;
+  end
+
+  aqf_fifo #(
+      .T    (buf_cmd_t),
+      .Depth(CopyAhead)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (stage_valid_q),
+      .in_ready_o (out_push_ready),
+      .in_data_i  (stage_cmd),
+      .out_valid_o(cmd_valid_o),
+      .out_ready_i(cmd_ready_i),
+      .out_data_o (cmd_o),
+      .count_o    (out_count)
+  );
+
+  // Jobs whose last word has issued, finished in order as those writes leave
+  aqf_fifo #(
+      .T    (copy_job_t),
+      .Depth(CopyJobs)
+  ) u_finish (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_pop),
+      .in_ready_o (finish_push_ready),
+      .in_data_i  (job),
+      .out_valid_o(finish_valid),
+      .out_ready_i(last_out_i),
+      .out_data_o (finish_head),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q     <= 1'b0;
+      done_job_q <= '0;
+    end else begin
+      done_q <= last_out_i;
+      if (last_out_i) begin
+        done_job_q <= finish_head;
+      end
+    end
+  end
+
   assign done_valid_o = done_q;
-  assign done_o       = job_q;
-  assign idle_o       = !active_q && !cmd_valid_q && !done_q;
+  assign done_o       = done_job_q;
+  assign idle_o       = !job_valid && !stage_valid_q && !cmd_valid_o && !finish_valid && !done_q;
 
   `AQF_ASSERT_HANDSHAKE(copy_cmd, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(copy_data_push, rsp_valid_i, !data_push_ready, clk_i, rst_ni)
-  `AQF_ASSERT(copy_answer_expected, !rsp_valid_i || (active_q && !job_q.ones), clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(copy_out_push, stage_valid_q, !out_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT(copy_last_expected, !last_out_i || finish_valid, clk_i, rst_ni)
+  `AQF_ASSERT(copy_word_left, !job_valid || (remaining != '0), clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(copy_rd_valid_known, rd_valid_o, clk_i, rst_ni)
 
 endmodule

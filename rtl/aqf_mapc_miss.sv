@@ -1,7 +1,7 @@
 // Segment loads of the map engine /C. Each miss reads its translation page's
-// directory entry, takes an owned handle and either reads the segment's unit
-// from NAND into it or, for a page never written, has the copy engine fill it
-// with unmapped entries. Loads complete in any order.
+// directory entry and either takes an owned handle and reads the segment's
+// unit from NAND into it, or, for a page never written, has the load engine
+// fill the line with unmapped entries. Loads complete in any order.
 
 `include "aqf_assert.svh"
 
@@ -30,18 +30,13 @@ module aqf_mapc_miss
     input  handle_t handle_i,
 
     // NAND read or unmapped fill
-    output logic      die_req_valid_o,
-    input  logic      die_req_ready_i,
-    output die_req_t  die_req_o,
-    output logic      copy_valid_o,
-    input  logic      copy_ready_i,
-    output copy_job_t copy_o,
-
-    // Handle of a line being loaded
-    output logic    load_start_o,
-    output line_t   load_line_o,
-    output handle_t load_handle_o,
-    output logic    idle_o
+    output logic     die_req_valid_o,
+    input  logic     die_req_ready_i,
+    output die_req_t die_req_o,
+    output logic     ones_valid_o,
+    input  logic     ones_ready_i,
+    output line_t    ones_line_o,
+    output logic     idle_o
 );
 
   logic       queue_valid;
@@ -68,7 +63,10 @@ module aqf_mapc_miss
       .out_valid_o(queue_valid),
       .out_ready_i(queue_pop),
       .out_data_o (queue_head),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Directory read, one miss at a time in the two stages below
@@ -102,41 +100,36 @@ module aqf_mapc_miss
   assign issue_ones = !entry_is_pua(issue_entry_q);
   assign pua        = entry_to_pua(issue_entry_q);
 
-  always_comb begin
-    die_req_o                    = '0;
-    die_req_o.cls                = issue_q.host ? ClassHostRead : ClassGcRead;
-    die_req_o.die                = pua.die;
-    die_req_o.planes             = plane_mask_t'(1) << pua.plane;
-    die_req_o.block              = pua.superblock;
-    die_req_o.page               = pua.page;
-    die_req_o.unit               = issue_q.segment[1:0];
-    die_req_o.count              = count_t'(1);
-    die_req_o.to_host            = 1'b0;
-    die_req_o.handle             = handle_i;
-    die_req_o.ctx                = '0;
-    die_req_o.ctx[DieCtxKind]    = DieCtxMiss;
-    die_req_o.ctx[LineWidth-1:0] = issue_q.line;
-  end
+  // The directory names unit 0 of the page, the segment picks the unit
+  logic unused_unit;
+  assign unused_unit = ^pua.unit;
 
   always_comb begin
-    copy_o        = '0;
-    copy_o.ones   = 1'b1;
-    copy_o.dest   = handle_i;
-    copy_o.target = CopyToLine;
-    copy_o.line   = issue_q.line;
+    die_req_o                                = '0;
+    die_req_o.cls                            = issue_q.host ? ClassHostRead : ClassGcRead;
+    die_req_o.die                            = pua.die;
+    die_req_o.planes                         = plane_mask_t'(1) << pua.plane;
+    die_req_o.block                          = pua.superblock;
+    die_req_o.page                           = pua.page;
+    die_req_o.unit                           = issue_q.segment[1:0];
+    die_req_o.count                          = count_t'(1);
+    die_req_o.to_host                        = 1'b0;
+    die_req_o.handle                         = handle_i;
+    die_req_o.ctx                            = '0;
+    die_req_o.ctx[DieCtxKind]                = DieCtxMiss;
+    die_req_o.ctx[DieCtxHandle+:HandleWidth] = handle_i;
+    die_req_o.ctx[LineWidth-1:0]             = issue_q.line;
   end
 
   assign die_req_valid_o = issue_valid_q && handle_valid_i && !issue_ones;
-  assign copy_valid_o    = issue_valid_q && handle_valid_i && issue_ones;
-  assign fire            = (die_req_valid_o && die_req_ready_i) || (copy_valid_o && copy_ready_i);
-  assign handle_want_o   = issue_valid_q;
-  assign handle_take_o   = fire;
-
-  assign load_start_o    = fire;
-  assign load_line_o     = issue_q.line;
-  assign load_handle_o   = handle_i;
+  assign ones_valid_o    = issue_valid_q && issue_ones;
+  assign ones_line_o     = issue_q.line;
+  assign fire            = (die_req_valid_o && die_req_ready_i) || (ones_valid_o && ones_ready_i);
+  assign handle_want_o   = issue_valid_q && !issue_ones;
+  assign handle_take_o   = die_req_valid_o && die_req_ready_i;
   assign idle_o          = !queue_valid && !read_valid_q && !issue_valid_q;
 
+  `AQF_ASSERT_INIT(miss_ctx_fits, DieCtxHandle + HandleWidth <= DieCtxKind)
   `AQF_ASSERT_KNOWN(miss_die_valid_known, die_req_valid_o, clk_i, rst_ni)
 
 endmodule

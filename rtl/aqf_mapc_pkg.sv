@@ -30,21 +30,31 @@ package aqf_mapc_pkg;
   typedef logic [LineWidth-1:0] line_t;
   typedef logic [SegmentWordWidth-1:0] seg_word_t;
 
+  // Segment RAM, one 32-byte word per row
+  localparam int unsigned DataDepth = Lines * SegmentWords;
+  localparam int unsigned DataAddrWidth = $clog2(DataDepth);
+
+  typedef logic [DataAddrWidth-1:0] data_addr_t;
+  typedef logic [BufDataWidth-1:0] data_word_t;
+
   // Operations in flight and queue sizes
-  localparam int unsigned Inflight = 16;
+  localparam int unsigned Inflight = 48;
   localparam int unsigned InflightWidth = $clog2(Inflight + 1);
-  localparam int unsigned ResultDepth = 4;
+  localparam int unsigned ResultDepth = 8;
   localparam int unsigned ResultCountWidth = $clog2(ResultDepth + 1);
-  localparam int unsigned ChangeDepth = 8;
+  localparam int unsigned ChangeDepth = Inflight;
   localparam int unsigned ChangeCountWidth = $clog2(ChangeDepth + 1);
   localparam int unsigned LoadDirtyOps = 4;
   localparam int unsigned ParkDepth = Inflight + LoadDirtyOps;
   localparam int unsigned ParkCountWidth = $clog2(ParkDepth + 1);
-  localparam int unsigned ForwardDepth = 32;
   localparam int unsigned MissDepth = 8;
-  localparam int unsigned WbContexts = 2;
+  localparam int unsigned WbContexts = 4;
   localparam int unsigned WbContextWidth = index_width(WbContexts);
-  localparam int unsigned CopyReadsAhead = 4;
+  localparam int unsigned CopyJobs = 4;
+  localparam int unsigned CopyAhead = 4;
+  localparam int unsigned LoadJobs = 4;
+  localparam int unsigned LoadAhead = 8;
+  localparam int unsigned StarveLimit = 4;
   localparam int unsigned PortWidth = $clog2(MapPorts);
 
   // Operation sources into the tag stage
@@ -69,9 +79,10 @@ package aqf_mapc_pkg;
     map_ctx_t                  ctx;
     line_t                     line;
     logic [WbContextWidth-1:0] wb_context;
+    logic                      clean;
   } cache_op_t;
 
-  // Operation waiting for its buffer read
+  // Operation that proceeds to the segment RAM
   typedef struct packed {
     logic [PortWidth-1:0] port;
     map_op_e              op;
@@ -80,7 +91,6 @@ package aqf_mapc_pkg;
     map_entry_t           expected;
     map_ctx_t             ctx;
     line_t                line;
-    handle_t              handle;
   } exec_op_t;
 
   // Segment load request from the tag stage
@@ -96,33 +106,35 @@ package aqf_mapc_pkg;
     logic [1:0]                index;
     logic                      hit;
     line_t                     line;
-    handle_t                   handle;
   } probe_rsp_t;
 
-  // Copy job: fill a handle with all ones or copy another handle into it
-  typedef enum logic [0:0] {
-    CopyToLine    = 1'b0,
-    CopyToContext = 1'b1
-  } copy_target_e;
-
+  // Copy job: a pinned line, or all ones, into a write-back handle. A masked
+  // job writes only the words changed since the line matched NAND, over the
+  // old unit already read into the handle.
   typedef struct packed {
     logic                      ones;
-    handle_t                   source;
-    handle_t                   dest;
-    copy_target_e              target;
+    logic                      masked;
     line_t                     line;
+    handle_t                   dest;
     logic [WbContextWidth-1:0] wb_context;
     logic [1:0]                index;
   } copy_job_t;
 
-  // Buffer context bits below the owner
-  localparam int unsigned BufCtxCopy = 0;
-  localparam int unsigned BufCtxCopyWrite = 1;
+  // Load job: a segment read from NAND into a handle, then into its line
+  typedef struct packed {
+    line_t   line;
+    handle_t handle;
+  } load_job_t;
 
-  // Die request context: kind, then line or {context, segment index}
+  // Buffer context bit below the owner: last write of a copy job
+  localparam int unsigned BufCtxCopyLast = 0;
+
+  // Die request context: kind, then {handle, line} or {context, segment index}
   localparam logic DieCtxMiss = 1'b0;
   localparam logic DieCtxWb = 1'b1;
   localparam int unsigned DieCtxKind = DieCtxWidth - 1;
+  localparam int unsigned DieCtxHandle = LineWidth;
+  localparam int unsigned DieCtxPatch = WbContextWidth + 2;
 
   // Directory access from the registers
   typedef struct packed {

@@ -1,9 +1,14 @@
 // Write-back batcher of the map engine /C. A context takes one translation
-// page with a dirty segment, probes its four segments in the cache (pinning
-// the loaded ones), copies each loaded segment into a fresh owned handle and
-// reads the others from the page's current NAND copy. The four handles go to
-// the allocator's map stream, and the directory entry is written when the
-// program has passed, which also unpins the segments.
+// page and the segments to clean in it: the line to evict, or every dirty
+// segment on a quiesce or of a page never written. It reads the page's
+// directory entry, probes the four segments in the cache and pins the dirty
+// ones to clean. Each segment gets a fresh owned handle, filled from the
+// segment RAM by the copy engine when it is pinned and read from the page's
+// current NAND copy when it is not. A dirty segment left out stays dirty, so
+// its newer entries go out in a later write-back. The four handles go to the
+// allocator's map stream, and the directory entry is written when the
+// program has passed. Until then a copied segment is not loaded again,
+// because its old NAND copy is stale.
 
 `include "aqf_assert.svh"
 
@@ -17,9 +22,11 @@ module aqf_mapc_wb
     // Page to write back
     input  logic                    candidate_valid_i,
     input  tpage_t                  candidate_page_i,
+    input  logic   [           3:0] candidate_clean_i,
     input  logic                    enable_i,
     output logic   [WbContexts-1:0] busy_o,
     output tpage_t                  page_o           [WbContexts],
+    output logic   [           3:0] copied_o         [WbContexts],
 
     // Probes through the tag stage
     output logic       probe_valid_o,
@@ -51,6 +58,7 @@ module aqf_mapc_wb
     input  logic                           done_valid_i,
     input  logic      [WbContextWidth-1:0] done_context_i,
     input  logic      [               1:0] done_index_i,
+    input  logic                           done_patch_i,
 
     // Allocator map stream
     output logic      map_unit_valid_o,
@@ -59,12 +67,7 @@ module aqf_mapc_wb
     input  logic      map_placed_valid_i,
     input  pua_t      map_placed_i,
     input  logic      map_passed_valid_i,
-    input  pua_t      map_passed_i,
-
-    // Segments back to normal
-    output logic        unpin_valid_o,
-    output line_t [3:0] unpin_line_o,
-    output logic  [3:0] unpin_hit_o
+    input  pua_t      map_passed_i
 );
 
   typedef enum logic [2:0] {
@@ -91,10 +94,10 @@ module aqf_mapc_wb
   tpage_t           page_q          [WbContexts];
   logic       [3:0] hit_q           [WbContexts];
   line_t      [3:0] line_q          [WbContexts];
-  handle_t    [3:0] source_q        [WbContexts];
   handle_t    [3:0] dest_q          [WbContexts];
   logic       [3:0] done_q          [WbContexts];
   pua_t             pua_q           [WbContexts];
+  logic       [3:0] clean_q         [WbContexts];
 
   // Setup of one context at a time
   logic             setup_active_q;
@@ -143,6 +146,7 @@ module aqf_mapc_wb
     probe_o.internal   = 1'b1;
     probe_o.lpn        = lpn_t'({page_q[setup_context_q], probe_sent_q[1:0], EntryWidth'(0)});
     probe_o.wb_context = setup_context_q;
+    probe_o.clean      = clean_q[setup_context_q][probe_sent_q[1:0]] || !entry_is_pua(entry_q);
   end
 
   // Directory read of the page's current copy
@@ -150,28 +154,90 @@ module aqf_mapc_wb
   assign dir_read_page_o  = page_q[setup_context_q];
 
   // Issue of each segment with its own handle
-  logic issue_copy;
-  logic issue_fire;
-  pua_t entry_pua;
-  logic issue_hit;
+  logic            issue_copy;
+  logic            issue_fire;
+  pua_t            entry_pua;
+  logic            issue_hit;
 
-  assign handle_take_o   = setup_active_q && (setup_q == SetupHandle) && handle_valid_i;
-  assign issue_hit       = hit_q[setup_context_q][issue_index_q];
-  assign issue_copy      = issue_hit || !entry_is_pua(entry_q);
-  assign entry_pua       = entry_to_pua(entry_q);
-  assign copy_valid_o    = setup_active_q && (setup_q == SetupIssue) && issue_copy;
-  assign die_req_valid_o = setup_active_q && (setup_q == SetupIssue) && !issue_copy;
-  assign issue_fire      = (copy_valid_o && copy_ready_i) || (die_req_valid_o && die_req_ready_i);
+  // A page never written is filled by the copy engine alone. Otherwise each
+  // segment is read from the old page, and a pinned one is then patched with
+  // its written words.
+  logic            setup_copy_valid;
+  copy_job_t       setup_copy;
+  logic            patch_push_ready;
+  logic            patch_valid;
+  context_t        patch_context;
+  logic      [1:0] patch_index;
+  logic            patch_pop;
+  copy_job_t       patch_copy;
+  logic            pick_patch;
+  logic            copy_hold_q;
+  logic            copy_hold_patch_q;
+
+  assign handle_take_o    = setup_active_q && (setup_q == SetupHandle) && handle_valid_i;
+  assign issue_hit        = hit_q[setup_context_q][issue_index_q];
+  assign issue_copy       = !entry_is_pua(entry_q);
+  assign entry_pua        = entry_to_pua(entry_q);
+  assign setup_copy_valid = setup_active_q && (setup_q == SetupIssue) && issue_copy;
+  assign die_req_valid_o  = setup_active_q && (setup_q == SetupIssue) && !issue_copy;
 
   always_comb begin
-    copy_o            = '0;
-    copy_o.ones       = !issue_hit;
-    copy_o.source     = source_q[setup_context_q][issue_index_q];
-    copy_o.dest       = handle_q;
-    copy_o.target     = CopyToContext;
-    copy_o.wb_context = setup_context_q;
-    copy_o.index      = issue_index_q;
+    setup_copy            = '0;
+    setup_copy.ones       = !issue_hit;
+    setup_copy.line       = line_q[setup_context_q][issue_index_q];
+    setup_copy.dest       = handle_q;
+    setup_copy.wb_context = setup_context_q;
+    setup_copy.index      = issue_index_q;
   end
+
+  aqf_fifo #(
+      .T    (logic [WbContextWidth+1:0]),
+      .Depth(WbContexts * 4)
+  ) u_patches (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (done_valid_i && done_patch_i),
+      .in_ready_o (patch_push_ready),
+      .in_data_i  ({done_context_i, done_index_i}),
+      .out_valid_o(patch_valid),
+      .out_ready_i(patch_pop),
+      .out_data_o ({patch_context, patch_index}),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    patch_copy            = '0;
+    patch_copy.masked     = 1'b1;
+    patch_copy.line       = line_q[patch_context][patch_index];
+    patch_copy.dest       = dest_q[patch_context][patch_index];
+    patch_copy.wb_context = patch_context;
+    patch_copy.index      = patch_index;
+  end
+
+  // An offer not yet taken keeps its source
+  assign pick_patch = copy_hold_q ? copy_hold_patch_q : patch_valid;
+  assign copy_valid_o = pick_patch ? patch_valid : setup_copy_valid;
+  assign copy_o = pick_patch ? patch_copy : setup_copy;
+  assign patch_pop = pick_patch && copy_valid_o && copy_ready_i;
+  assign issue_fire   = (!pick_patch && copy_valid_o && copy_ready_i) ||
+                        (die_req_valid_o && die_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_hold_q       <= 1'b0;
+      copy_hold_patch_q <= 1'b0;
+    end else begin
+      copy_hold_q       <= copy_valid_o && !copy_ready_i;
+      copy_hold_patch_q <= pick_patch;
+    end
+  end
+
+  // The directory names unit 0 of the page, the segment picks the unit
+  logic unused_unit;
+  assign unused_unit = ^entry_pua.unit;
 
   always_comb begin
     die_req_o                         = '0;
@@ -187,6 +253,7 @@ module aqf_mapc_wb
     die_req_o.ctx                     = '0;
     die_req_o.ctx[DieCtxKind]         = DieCtxWb;
     die_req_o.ctx[WbContextWidth+1:0] = {setup_context_q, issue_index_q};
+    die_req_o.ctx[DieCtxPatch]        = issue_hit;
   end
 
   // Map stream units in segment order
@@ -224,7 +291,10 @@ module aqf_mapc_wb
       .out_valid_o(placed_valid),
       .out_ready_i(map_placed_valid_i),
       .out_data_o (placed_context),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Directory write and unpin once the program has passed
@@ -245,21 +315,18 @@ module aqf_mapc_wb
   assign dir_write_valid_o = finish_found;
   assign dir_write_page_o  = page_q[finish_context];
   assign dir_write_entry_o = pua_to_entry(pua_q[finish_context]);
-  assign unpin_valid_o     = dir_write_valid_o && dir_write_ready_i;
-  assign unpin_line_o      = line_q[finish_context];
-  assign unpin_hit_o       = hit_q[finish_context];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned index = 0; index < WbContexts; index++) begin
-        state_q[index]  <= CtxIdle;
-        page_q[index]   <= '0;
-        hit_q[index]    <= '0;
-        line_q[index]   <= '0;
-        source_q[index] <= '0;
-        dest_q[index]   <= '0;
-        done_q[index]   <= '0;
-        pua_q[index]    <= '0;
+        state_q[index] <= CtxIdle;
+        page_q[index]  <= '0;
+        hit_q[index]   <= '0;
+        line_q[index]  <= '0;
+        dest_q[index]  <= '0;
+        done_q[index]  <= '0;
+        pua_q[index]   <= '0;
+        clean_q[index] <= '0;
       end
       setup_active_q  <= 1'b0;
       setup_context_q <= '0;
@@ -276,11 +343,12 @@ module aqf_mapc_wb
       if (start) begin
         state_q[free_context] <= CtxSetup;
         page_q[free_context]  <= candidate_page_i;
+        clean_q[free_context] <= candidate_clean_i;
         hit_q[free_context]   <= '0;
         done_q[free_context]  <= '0;
         setup_active_q        <= 1'b1;
         setup_context_q       <= free_context;
-        setup_q               <= SetupProbe;
+        setup_q               <= SetupDir;
         probe_sent_q          <= '0;
         probe_got_q           <= '0;
         issue_index_q         <= '0;
@@ -293,10 +361,9 @@ module aqf_mapc_wb
       if (probe_rsp_valid_i) begin
         hit_q[probe_rsp_i.wb_context][probe_rsp_i.index]    <= probe_rsp_i.hit;
         line_q[probe_rsp_i.wb_context][probe_rsp_i.index]   <= probe_rsp_i.line;
-        source_q[probe_rsp_i.wb_context][probe_rsp_i.index] <= probe_rsp_i.handle;
         probe_got_q <= probe_got_q + 1'b1;
         if (probe_got_q == 3'd3) begin
-          setup_q <= SetupDir;
+          setup_q <= SetupHandle;
         end
       end
       if (dir_read_valid_o && dir_read_ready_i) begin
@@ -304,7 +371,7 @@ module aqf_mapc_wb
       end
       if (setup_active_q && (setup_q == SetupData)) begin
         entry_q <= dir_read_data_i;
-        setup_q <= SetupHandle;
+        setup_q <= SetupProbe;
       end
       if (handle_take_o) begin
         handle_q <= handle_i;
@@ -321,7 +388,7 @@ module aqf_mapc_wb
       end
 
       // Segment copies and reads finished
-      if (done_valid_i) begin
+      if (done_valid_i && !done_patch_i) begin
         done_q[done_context_i][done_index_i] <= 1'b1;
       end
 
@@ -351,7 +418,7 @@ module aqf_mapc_wb
           end
         end
       end
-      if (unpin_valid_o) begin
+      if (dir_write_valid_o && dir_write_ready_i) begin
         state_q[finish_context] <= CtxIdle;
       end
     end
@@ -359,14 +426,17 @@ module aqf_mapc_wb
 
   always_comb begin
     for (int unsigned index = 0; index < WbContexts; index++) begin
-      busy_o[index] = (state_q[index] != CtxIdle);
-      page_o[index] = page_q[index];
+      busy_o[index]   = (state_q[index] != CtxIdle);
+      page_o[index]   = page_q[index];
+      copied_o[index] = hit_q[index];
     end
   end
 
   `AQF_ASSERT_HANDSHAKE(map_unit, map_unit_valid_o, map_unit_ready_i, map_unit_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(wb_die_req, die_req_valid_o, die_req_ready_i, die_req_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(wb_copy, copy_valid_o, copy_ready_i, copy_o, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(patch_push, done_valid_i && done_patch_i, !patch_push_ready, clk_i,
+                              rst_ni)
   `AQF_ASSERT(placed_expected, !map_placed_valid_i || placed_valid, clk_i, rst_ni)
   `AQF_ASSERT(placed_in_order, !map_placed_valid_i || (state_q[placed_context] == CtxPlaced),
               clk_i, rst_ni)

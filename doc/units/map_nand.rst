@@ -4,11 +4,13 @@ Map engine /C
 The map engine of variant /C (``aqf_map_nand``) keeps the page map in NAND as
 16 KiB translation pages of 4,096 entries. An on-chip directory holds the PUA
 of each page's unit 0, and a cache of 4 KiB segments (one unit of a page,
-1,024 entries) serves the map requests. Segment data sits in owned buffer
-handles, so every entry access is a word read through the ordered buffer
-command stream, and the cache keeps only tags and state bits in flops. The
-request ports, results and change stream are the same as those of the /D
-engine (see the map engine /D document).
+1,024 entries) serves the map requests from an on-chip segment RAM of one
+32-byte word per row (4,096 x 256 at full size). A miss reads its segment
+from NAND into an owned buffer handle and loads it into the RAM through the
+buffer read port. Dirty segments go back to NAND a translation page at a time
+through owned handles and the allocator's map stream. The request ports,
+results and change stream are the same as those of the /D engine (see the map
+engine /D document).
 
 .. list-table::
    :header-rows: 1
@@ -16,19 +18,26 @@ engine (see the map engine /D document).
    * - Module
      - Contents
    * - ``aqf_map_nand``
-     - Port arbitration and credits, result and change queues, buffer command
-       and die request arbitration, owned-handle pool, invalidate
+     - Port arbitration and credits, result and change queues, segment RAM
+       starvation hold, buffer command and die request arbitration,
+       owned-handle pool, invalidate
    * - ``aqf_mapc_cache``
-     - Line state, the tag stage, the two park queues, the write-back
+     - Line state, the tag stage, the two park queues with the segments
+       waiting in the no-way queue, words written per line, the write-back
        candidate
+   * - ``aqf_mapc_data``
+     - Segment RAM and its two read and two write requesters
    * - ``aqf_mapc_exec``
-     - Entry reads, the table of recent writes, operation apply, entry writes
+     - Entry read, operation apply, entry write, forwarding of the last two
+       writes
    * - ``aqf_mapc_miss``
-     - Segment loads
+     - Directory read and NAND read of each miss
+   * - ``aqf_mapc_load``
+     - Buffer reads of loaded segments into the RAM, unmapped fills
    * - ``aqf_mapc_copy``
-     - Handle copies and unmapped fills
+     - Segment RAM to write-back handle copies
    * - ``aqf_mapc_wb``
-     - Write-back batcher with two page contexts
+     - Write-back batcher with four page contexts
    * - ``aqf_mapc_dir``
      - Directory RAM, sweep and register access
    * - ``aqf_mapc_pkg``
@@ -44,9 +53,9 @@ change stream. Operations on one LPN take effect in the order the engine
 accepts them. Results of one port can come back out of order when a hit
 overtakes a miss, so requesters match them by ``ctx``.
 
-A port is accepted only when it has fewer than 4 results in flight (counted
-until the result transfer), fewer than 16 port operations are in flight in
-the engine, and for an update or CAS when the change queue (8 entries) has
+A port is accepted only when it has fewer than 8 results in flight (counted
+until the result transfer), fewer than 48 port operations are in flight in
+the engine, and for an update or CAS when the change queue (48 entries) has
 room for it and every write ahead of it. Ports are served round robin after
 the internal operations (replays, write-back probes, load-dirty).
 
@@ -77,10 +86,13 @@ Ports
      - Owned handles. The engine keeps up to 2 spare.
    * - ``buf_cmd_*``
      - out
-     - BufRead, BufWrite and BufRelease, ``ctx[7:6]`` = ``BufOwnerMap``
+     - BufRead, BufWrite (full 32-byte words) and BufRelease,
+       ``ctx[7:6]`` = ``BufOwnerMap``
    * - ``buf_rsp_*``
      - in
-     - Read answers of this engine only, in command order
+     - Read answers of this engine only, in command order. Ready is high
+       once ``init_done_o`` is, because room is reserved when each read is
+       issued.
    * - ``die_req_*``
      - out
      - One-unit reads of segments (``count`` 1, ``to_host`` 0)
@@ -153,81 +165,112 @@ Cache and tag stage
 
 Segment ``s`` of LPN ``n`` is ``n >> 10``, its translation page ``n >> 12``.
 The set is the low bits of ``s`` and the tag the rest. There are ``Sets`` x
-``Ways`` lines (8 x 4 at full size). Each line has a state (free, loading,
-ready), a tag, its handle, and the dirty, pinned and generation bits, with
-two counters: operations parked on the line and operations between the tag
-stage and their result. A line is a victim only when it is free, or ready,
-clean, unpinned and both counters are zero.
+``Ways`` lines (8 x 4 at full size), and line ``{set, way}`` owns rows
+``{set, way, word}`` of the segment RAM. Each line has a state (free,
+loading, ready), a tag, the dirty, pinned and generation bits, one bit per
+word written since the line last matched its NAND copy, and two counters:
+operations parked on the line and operations between the tag stage and their
+result. A line can be a victim when it is free, or ready, clean, unpinned and
+both counters are zero.
 
 The tag stage decides every operation in the cycle after it is picked:
 
-* A hit on a ready line with nothing parked proceeds: the word read is
-  queued and the operation waits for its answer.
+* A hit on a ready line with nothing parked proceeds to the segment RAM.
 * A hit on a loading line, or on a line with parked operations, parks in the
   way queue.
+* Any operation on a segment that already has an entry in the no-way queue
+  parks in the no-way queue behind it.
 * A miss takes a victim line, starts its load and parks in the way queue.
-* A miss without a victim, or any operation on a set that already has an
-  entry in the no-way queue, parks in the no-way queue.
+* A miss without a victim parks in the no-way queue.
 
 The way queue head replays once its line is ready. The no-way queue head
-replays when its set has a hit or a victim. Both queues are in order, which
-keeps the per-LPN order, and the no-way queue never blocks the way queue, so
-a full set cannot deadlock the loads behind it.
+replays when its segment hits or its set has a victim. Both queues are in
+order, which keeps the per-LPN order. A segment waiting in the no-way queue
+holds back only the operations on that segment, so hits on the other lines of
+its set go on. The segments of the no-way queue entries are kept in flops
+beside the queue for this compare.
+
+The victim is a free line first, then a clean idle line starting from the
+set's pointer, which every hit and every load moves past the line it used, so
+with two ways the line used last is never the victim. A clean line whose
+segment was copied by a write-back still in flight is taken only when no
+other line is spare, because that segment cannot be loaded again until the
+write-back ends.
 
 Entry access
 ------------
 
-An operation reads its 32-byte word with BufRead. Answers come back in
-command order. Stage 1 selects the entry and compares the LPN with a table of
-the last 32 applied writes, stage 2 takes the newest of the written value and
-the read value, applies the operation, sends the result and change, queues a
-masked BufWrite and records the write in the table. Entry writes go ahead of
-every other buffer command, so a read issued after a write was queued sees
-it, and a read issued before sees the table. The table is deep enough for
-every operation in flight.
+An operation that proceeds reads its 32-byte word from the segment RAM in the
+tag stage cycle. Stage 1 registers the word. Stage 2 takes the entry, applies
+the operation, sends the result and change and writes the whole word back.
+A read in stage 0 does not see the writes of the two operations ahead of it,
+so stage 2 forwards the newest of those two when the row matches.
 
-Hit latency is 6 cycles plus the buffer read round trip, from the request
-handshake to ``rsp_valid_o``. The unit test measures 10 to 12 cycles with a
-buffer that answers in 2 to 7 cycles. The intake-to-enqueue budget of 16
-cycles allots 4 cycles to the map pipeline, and this engine does not meet it
-yet.
+Hit latency is 4 cycles from the request handshake to ``rsp_valid_o``
+(acceptance, tag stage, stage 1, stage 2 into the result queue). The
+intake-to-enqueue budget of 16 cycles allots 4 cycles to the map pipeline.
+
+The entry access has the segment RAM first. Segment fills use the write port
+and write-back copies the read port when the entry access leaves it free. A
+fill or copy that is refused for 4 cycles in a row holds the tag stage
+picks until it gets through, so a stream of hits cannot starve the loads.
 
 Segment loads
 -------------
 
-A load reads the directory entry of its page, takes an owned handle, and
-then either reads the segment's unit (the entry with its unit field set to
-the segment index) from NAND into it, or, for a page never written, fills it
-with 0xFFFFFFFF through 128 BufWrites. The line becomes ready on the
-completion or after the last write. Loads run in parallel, each waiting only
-for its NAND read.
+A load reads the directory entry of its page. For a page never written the
+load engine writes 0xFFFFFFFF into the line's 128 rows without using the
+buffer. Otherwise the miss takes an owned handle and reads the segment's unit
+(the entry with its unit field set to the segment index) from NAND into it.
+When the NAND read completes, the load engine issues 128 BufReads of the
+handle, one a cycle, and the BufRelease of the handle right behind them. The
+answers are written into the line's rows as they come, and the line becomes
+ready after the last one. At most 8 reads are between issue and RAM write,
+which is the room the answer queue keeps. Loads are read back one after the
+other, in the order their NAND reads complete.
 
 Write-back
 ----------
 
-A write-back starts when ``quiesce_i`` is high, when half of the lines are
-dirty, or when the no-way queue head is blocked. The candidate is the first
-dirty, unpinned line whose page has no write-back in flight, with the
-blocked set first. Each of two contexts handles one page:
+A write-back cleans chosen dirty segments of one translation page. The
+candidate is picked from the dirty, unpinned lines whose page has no
+write-back in flight, in this order:
 
-#. Four probes pass the tag stage. A ready line of the page is pinned and its
-   generation bit cleared.
+#. a line in the set of a blocked no-way queue head,
+#. while at least half of the lines are dirty, a line that is next in line
+   for eviction in its set,
+#. on a quiesce, any dirty line.
+
+Only the candidate line is cleaned, except on a quiesce and for a page never
+written, where every dirty segment of the page is. Each of four contexts
+handles one page:
+
 #. The directory entry of the page is read.
-#. Each segment gets a new owned handle. A pinned segment is copied into it
-   by the copy engine, a segment that is not loaded is read from the page's
-   NAND copy, and for a page never written the handle is filled with
-   unmapped entries.
+#. Four probes pass the tag stage. A dirty ready line to clean is pinned and
+   its generation bit cleared.
+#. Each segment gets a new owned handle. If the page was written before, the
+   segment's unit is read from the page's NAND copy into it, and a pinned
+   segment is then patched by the copy engine with the words written since it
+   last matched NAND. For a page never written, a pinned segment is copied
+   whole and every other segment is filled with unmapped entries.
 #. Once all four are in, the handles go to the map stream.
-#. When the program passes, the directory entry is written, the lines are
-   unpinned, and each becomes clean unless its generation bit was set.
+#. When the program passes, the directory entry is written.
 
-An update or load-dirty on a pinned line sets the generation bit, so a
-change made after the copy is written back by the next write-back. Only one
-write-back per page is in flight, and a second one reads the directory only
-after the first has changed it. For example, segment 4 of page 1 is dirty
-and written back, and while the program is pending segment 6 of page 1 is
-loaded from the old page and updated. The second write-back of page 1 waits
-for the first pass and then reads segment 7 from the first one's new page.
+A pinned line is unpinned when its copy ends. It becomes clean unless its
+generation bit was set, and its written-word bits are cleared with it. A
+dirty segment that was not cleaned goes into the new page with its old NAND
+contents and stays dirty with its written-word bits, so its newer entries go
+out in a later write-back. Until the directory is written, a segment that was
+copied is not loaded again, because the old page is stale for it. Other
+segments of the page can be loaded from the old page, which holds the same
+entries for them.
+
+Only one write-back per page is in flight, and a second one reads the
+directory only after the first has changed it. For example, segment 4 of
+page 1 is evicted and written back, and while the program is pending segment
+5 of page 1 is updated. Segment 5 stays dirty. The next write-back of page 1
+waits for the first pass and reads segment 5's old unit from the first one's
+new page before patching it.
 
 A copy ends only when its last BufWrite has left on ``buf_cmd_o``, so the
 allocator never gets a handle with a write still pending.
@@ -239,13 +282,13 @@ Quiesce, invalidate, load-dirty and reset
 busy and no load-dirty is running. It does not depend on ``quiesce_i``.
 
 ``invalidate_i`` closes the ports and waits until every operation, load,
-copy and write-back has finished. The lines are then walked, each loaded
-line's handle is released, all line state is cleared and the directory is
-swept to unmapped.
+copy and write-back has finished. All line state is then cleared and the
+directory is swept to unmapped.
 
 A load-dirty request becomes four internal operations, one per segment,
 which load the segment if needed and mark it dirty. The next request is
-taken once all four are done.
+taken once all four are done. Such a segment has no written words, so its
+patch writes only word 0 from the RAM, which already matches.
 
 After reset the directory is swept to unmapped (``DirDepth`` cycles, 64 Ki
 at full size) and ``init_done_o`` rises. Every input stream holds ready low
@@ -258,16 +301,18 @@ Limitations
 
 * A NAND read completion is taken as passed whatever its status, and a map
   program fail is not handled.
-* One copy job runs at a time, so a write-back of a page with loaded
-  segments costs about 256 buffer commands per loaded segment. With a cache
-  much smaller than the working set the random test is limited by this and
-  sees few results.
 * Firmware writes to the directory through ``dir_req`` are only safe while
   the engine is quiesced and its cache holds none of that page.
-* The tag stage selects the set, compares the tags and picks a victim in one
-  cycle. Nothing has been synthesized or timed.
+* The tag stage selects the set, compares the tags, compares the segment
+  with the 52 no-way queue entries and picks a victim in one cycle, and the
+  segment RAM read address comes out of that decision. Nothing has been
+  synthesized or timed, and this stage will likely need splitting.
+* The park queues (52 entries each), the no-way segment compare and the
+  written-word bits (128 per line) are flops, about 30,000 at full size.
 * A miss read from a page whose write-back has just passed is possible, and
   map-block GC must not erase an old page while such a read is queued.
+* The segment RAM uses the two-port wrapper, which maps to register-file
+  macros at full size.
 
 Verification
 ------------
@@ -292,12 +337,31 @@ second write-back of a page in flight, and reads of unwritten units.
    * - Test
      - Content
    * - ``unit_mapc_directed``
-     - Access in the first cycle after reset, hit latency, lookups of pinned
-       segments during a held write-back (no NAND read allowed), an update
-       of a pinned segment (must go out in the next write-back), two
-       write-backs of one page (the second waits and reads from the new
-       page), load-dirty, invalidate
+     - Access in the first cycle after reset, hit latency, lookups of
+       written-back segments during a held write-back (no NAND read
+       allowed), an update after the copy (must go out in the next
+       write-back), two write-backs of one page (the second waits and reads
+       from the new page), load-dirty, invalidate
    * - ``unit_mapc_random``
      - Random lookups, updates and CAS on all seven ports over a moving
        window of segments, load-dirty requests, quiesce and compare three
-       times, reset in mid-traffic, invalidate
+       times, reset in mid-traffic, invalidate. It needs at least 1,000
+       results and 20 page write-backs.
+
+.. list-table:: Results at the unit test geometry
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Hit lookup and hit update latency, handshake to result
+     - 4 cycles
+   * - ``unit_mapc_random`` at its seed 7
+     - 1,103 results, 139 page write-backs, 619 NAND reads, 0 mismatches
+   * - The same test run by hand with seeds 1 to 6
+     - 1,154, 1,009, 1,202, 1,187, 825 and 925 results, so seeds 5 and 6
+       fall below the floor of 1,000
+
+With this test's buffer model (one command a cycle at most, 30% backpressure)
+and NAND model (reads of 20 to 220 cycles), the results are limited by the
+time a miss takes to get a clean victim and load its segment, while the
+operations on the missing segment fill the in-flight limit.
