@@ -88,7 +88,7 @@ plan and the known issues.
 | Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 8,777 cycles over 3,385 reads; 37 reads met an operation already suspended 4 times, the longest of them the same 8,777 (missed, see known issues) | `make test` (`small.read_wait.1`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
-| Planted faults caught | all but at most 2 waived | 23 of 25 caught, 2 equivalent and waived | `make mutants` |
+| Planted faults caught | all but at most 2 waived | 28 of 30 caught, 2 equivalent and waived | `make mutants` |
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 12.9 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, depth 27 | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30 | `make formal` |
