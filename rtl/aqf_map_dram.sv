@@ -114,8 +114,10 @@ module aqf_map_dram
   logic                               replay_done;
   slot_t                              replay_done_slot;
   logic                               release_slot;
+  slot_t                              released_slot;
   logic                               read_line;
   slot_t                              read_slot;
+  line_t                              read_line_number;
   logic                               local_fill;
   slot_t                              local_slot;
   wb_index_t                          local_index;
@@ -131,6 +133,8 @@ module aqf_map_dram
   logic                               fill_valid;
   slot_t                              fill_slot;
   line_data_t                         fill_data;
+  waiter_t                            fill_waiter;
+  logic                               fill_ok;
   logic                               fill_take;
   logic                               clean_valid;
   logic                               clean_take;
@@ -205,6 +209,7 @@ module aqf_map_dram
       .issue_i           (issue),
       .issue_op_i        (issue_op),
       .issue_data_i      (issue_data),
+      .fill_waiter_i     (fill_waiter),
       .tag_high_o        (tag_high),
       .bank_high_o       (bank_high),
       .changes_pending_o (changes_pending),
@@ -238,6 +243,7 @@ module aqf_map_dram
       .release_i         (release_slot),
       .read_o            (read_line),
       .read_slot_o       (read_slot),
+      .read_line_o       (read_line_number),
       .local_o           (local_fill),
       .local_slot_o      (local_slot),
       .local_index_o     (local_index),
@@ -290,9 +296,11 @@ module aqf_map_dram
       .replay_done_i     (replay_done),
       .replay_done_slot_i(replay_done_slot),
       .release_o         (release_slot),
+      .release_slot_o    (released_slot),
       .wb_freed_i        (wb_freed),
       .read_i            (read_line),
       .read_slot_i       (read_slot),
+      .read_line_i       (read_line_number),
       .local_i           (local_fill),
       .local_slot_i      (local_slot),
       .local_index_i     (local_index),
@@ -306,6 +314,7 @@ module aqf_map_dram
       .fill_valid_o      (fill_valid),
       .fill_slot_o       (fill_slot),
       .fill_data_o       (fill_data),
+      .fill_waiter_o     (fill_waiter),
       .fill_take_i       (fill_take),
       .wb_data_ready_i   (wb_data_ready),
       .wb_read_o         (wb_fill_read),
@@ -389,11 +398,14 @@ module aqf_map_dram
     end
   end
 
-  // Internal operations, fills first
+  // Internal operations, fills first. A fill carries the first waiter of its
+  // slot, which is read from the pool only as the fill issues, so every fill
+  // holds change space as if that waiter writes.
+  assign fill_ok       = fill_valid && change_room;
   assign replay_ok     = replay_valid && (!op_writes(replay_waiter.op) || change_room);
   assign walking       = quiesce_i && any_dirty && init_done && !invalidating_q;
   assign clean_valid   = walking && walk_dirty[walk_way_q] && wb_free_valid;
-  assign internal_want = internal_open && (fill_valid || replay_ok || retry_valid || clean_valid);
+  assign internal_want = internal_open && (fill_ok || replay_ok || retry_valid || clean_valid);
 
   // Fill replays and new requests alternate when both wait
   assign internal_wins = internal_want && (!(|eligible) || !turn_external_q);
@@ -414,10 +426,10 @@ module aqf_map_dram
       .out_index_o(arb_index)
   );
 
-  assign fill_take   = internal_wins && fill_valid;
-  assign replay_take = internal_wins && !fill_valid && replay_ok;
-  assign retry_take  = internal_wins && !fill_valid && !replay_ok && retry_valid;
-  assign clean_take  = internal_wins && !fill_valid && !replay_ok && !retry_valid;
+  assign fill_take   = internal_wins && fill_ok;
+  assign replay_take = internal_wins && !fill_ok && replay_ok;
+  assign retry_take  = internal_wins && !fill_ok && !replay_ok && retry_valid;
+  assign clean_take  = internal_wins && !fill_ok && !replay_ok && !retry_valid;
 
   always_comb begin
     issue_op           = '0;
@@ -579,5 +591,6 @@ module aqf_map_dram
   `AQF_ASSERT_KNOWN(quiesce_done_known, quiesce_done_o, clk_i, rst_ni)
   `AQF_ASSERT(ready_after_init, !(|req_ready_o) || init_done_o, clk_i, rst_ni)
   `AQF_ASSERT(one_issue_source, !(internal_wins && arb_out_valid), clk_i, rst_ni)
+  `AQF_ASSERT(release_active, !release_slot || slot_active[released_slot], clk_i, rst_ni)
 
 endmodule

@@ -1,8 +1,9 @@
 // Miss slots of the map cache. Each slot holds one line that is being
 // fetched, the in-order list of operations waiting on it, and the AXI read
-// that carries the slot number as its ID. When the fill has passed the
-// pipeline, the waiters are replayed one by one from a shared pool, and the
-// slot is freed when the last replay has passed the decision stage.
+// that carries the slot number as its ID. The fill takes the first waiter
+// with it through the pipeline, the others are replayed one by one from a
+// shared pool once the fill has passed, and the slot is freed when the last
+// of them has passed the decision stage.
 
 `include "aqf_assert.svh"
 
@@ -41,11 +42,13 @@ module aqf_map_miss
     input logic    replay_done_i,
     input slot_t   replay_done_slot_i,
     output logic   release_o,
+    output slot_t  release_slot_o,
     input logic    wb_freed_i,
 
-    // Stage 3, where the line comes from
+    // Stage 2, where the line comes from
     input logic      read_i,
     input slot_t     read_slot_i,
+    input line_t     read_line_i,
     input logic      local_i,
     input slot_t     local_slot_i,
     input wb_index_t local_index_i,
@@ -61,6 +64,7 @@ module aqf_map_miss
     output logic       fill_valid_o,
     output slot_t      fill_slot_o,
     output line_data_t fill_data_o,
+    output waiter_t    fill_waiter_o,
     input  logic       fill_take_i,
 
     // Write-back buffer read for fills from it
@@ -132,7 +136,7 @@ module aqf_map_miss
   logic                                    ready_valid;
   slot_t                                   ready_slot;
   logic                                    ready_pop;
-  logic                                    pop_count;
+  logic          [          MissSlots-1:0] taken;
   logic                                    ready_in_ready;
   // Queue counts are not needed, every queue holds one entry per slot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -147,6 +151,9 @@ module aqf_map_miss
   logic                                    ar_valid;
   slot_t                                   ar_slot;
   logic                                    ar_pop;
+  logic                                    ar_direct;
+  slot_t                                   ar_load_slot;
+  line_t                                   ar_load_line;
   logic                                    r_in_ready;
   logic                                    r_valid;
   read_fill_t                              r_head;
@@ -161,6 +168,7 @@ module aqf_map_miss
   slot_t                                   fill_slot_q;
   line_data_t                              fill_data_q;
   logic                                    fill_load_free;
+  logic                                    r_direct;
 
   assign active_o     = active_q;
   assign no_way_o     = no_way_q;
@@ -192,9 +200,11 @@ module aqf_map_miss
     end
   end
 
-  // Slot release, once the last replay of the current slot has decided
-  assign release_o = replay_done_i && (count_q[replay_done_slot_i] == '0) &&
-      (inflight_q == ReplayInflightWidth'(1));
+  // Slot release, once the last operation on the slot has decided
+  assign release_o = (filled_i && (count_q[filled_slot_i] == '0)) ||
+      (replay_done_i && (count_q[replay_done_slot_i] == '0) &&
+       (inflight_q == ReplayInflightWidth'(1)));
+  assign release_slot_o = filled_i ? filled_slot_i : replay_done_slot_i;
 
   // Slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,9 +218,12 @@ module aqf_map_miss
     end else begin
       if (release_o || wb_freed_i) begin
         retry_q <= active_q & no_way_q;
+        if (assign_i) begin
+          retry_q[assign_slot_i] <= 1'b0;
+        end
       end
       if (release_o) begin
-        active_q[replay_done_slot_i] <= 1'b0;
+        active_q[release_slot_o] <= 1'b0;
       end
       if (retry_take_i) begin
         retry_q[retry_slot_o] <= 1'b0;
@@ -226,7 +239,7 @@ module aqf_map_miss
       end
       used_q <= used_q + SlotCountWidth'(alloc_i) - SlotCountWidth'(release_o);
       used_other_q <= used_other_q + SlotCountWidth'(alloc_i && !alloc_host_i) -
-          SlotCountWidth'(release_o && !host_q[replay_done_slot_i]);
+          SlotCountWidth'(release_o && !host_q[release_slot_o]);
     end
   end
 
@@ -261,13 +274,20 @@ module aqf_map_miss
       .wr_en_i  (append_i),
       .wr_addr_i(pool_index),
       .wr_data_i(append_waiter_i),
-      .rd_en_i  (fetch),
-      .rd_addr_i(head_q[current_q]),
+      .rd_en_i  (fetch || fill_valid_q),
+      .rd_addr_i(fill_valid_q ? head_q[fill_slot_q] : head_q[current_q]),
       .rd_data_o(pool_read_data)
   );
 
-  // Waiter lists, append at the tail and take from the head
-  assign pop_count = replay_take_i;
+  // Waiter lists, append at the tail and take from the head. The replay of
+  // the current slot and the fill of another slot can both take a head in
+  // one cycle.
+  always_comb begin
+    for (int i = 0; i < MissSlots; i++) begin
+      taken[i] = (replay_take_i && (current_q == slot_t'(i))) ||
+          (fill_take_i && (fill_slot_q == slot_t'(i)));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,8 +298,11 @@ module aqf_map_miss
         tail_q[i]  <= '0;
       end
     end else begin
-      if (pop_count) begin
+      if (replay_take_i) begin
         pool_free_q[head_q[current_q]] <= 1'b1;
+      end
+      if (fill_take_i) begin
+        pool_free_q[head_q[fill_slot_q]] <= 1'b1;
       end
       if (append_i) begin
         pool_free_q[pool_index] <= 1'b0;
@@ -288,7 +311,7 @@ module aqf_map_miss
         logic                        take;
         logic                        add;
         logic [WaiterCountWidth-1:0] left;
-        take = pop_count && (current_q == slot_t'(i));
+        take = taken[i];
         add  = append_i && (append_slot_i == slot_t'(i));
         left = count_q[i] - WaiterCountWidth'(take);
         if (take) begin
@@ -306,14 +329,13 @@ module aqf_map_miss
   end
 
   always_ff @(posedge clk_i) begin
-    if (append_i && (count_q[append_slot_i] -
-                     WaiterCountWidth'(pop_count && (current_q == append_slot_i)) != '0)) begin
+    if (append_i && (count_q[append_slot_i] - WaiterCountWidth'(taken[append_slot_i]) != '0)) begin
       next_q[tail_q[append_slot_i]] <= pool_index;
     end
   end
 
-  // Slots whose fill has passed, in fill order
-  assign ready_push = filled_i;
+  // Slots whose fill has passed with waiters left, in fill order
+  assign ready_push = filled_i && (count_q[filled_slot_i] != '0);
   assign ready_pop  = !current_valid_q && ready_valid;
 
   aqf_fifo #(
@@ -332,7 +354,8 @@ module aqf_map_miss
   );
 
   // Replay staging
-  assign fetch = current_valid_q && !stage_valid_q && !fetch_q && (count_q[current_q] != '0);
+  assign fetch = current_valid_q && !stage_valid_q && !fetch_q && (count_q[current_q] != '0) &&
+      !fill_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,7 +368,7 @@ module aqf_map_miss
       if (ready_pop) begin
         current_valid_q <= 1'b1;
         current_q       <= ready_slot;
-      end else if (release_o) begin
+      end else if (release_o && !filled_i) begin
         current_valid_q <= 1'b0;
       end
       fetch_q <= fetch;
@@ -376,7 +399,7 @@ module aqf_map_miss
   ) u_ar (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (read_i),
+      .in_valid_i (read_i && !ar_direct),
       .in_ready_o (ar_in_ready),
       .in_data_i  (read_slot_i),
       .out_valid_o(ar_valid),
@@ -385,17 +408,23 @@ module aqf_map_miss
       .count_o    (ar_count)
   );
 
-  assign ar_pop = ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
+  // A read goes straight to the address register when nothing waits. The
+  // slot's line is written in the same cycle, so its address comes from the
+  // pipeline.
+  assign ar_pop       = ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
+  assign ar_direct    = read_i && !ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
+  assign ar_load_slot = ar_valid ? ar_slot : read_slot_i;
+  assign ar_load_line = ar_valid ? line_q[ar_slot] : read_line_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_axi_arvalid_o <= 1'b0;
       m_axi_arid_o    <= '0;
       m_axi_araddr_o  <= '0;
-    end else if (ar_pop) begin
+    end else if (ar_pop || ar_direct) begin
       m_axi_arvalid_o <= 1'b1;
-      m_axi_arid_o    <= AxiIdWidth'(ar_slot);
-      m_axi_araddr_o  <= map_base_i + (AxiAddrWidth'(line_q[ar_slot]) << LineBytesShift);
+      m_axi_arid_o    <= AxiIdWidth'(ar_load_slot);
+      m_axi_araddr_o  <= map_base_i + (AxiAddrWidth'(ar_load_line) << LineBytesShift);
     end else if (m_axi_arready_i) begin
       m_axi_arvalid_o <= 1'b0;
     end
@@ -412,7 +441,7 @@ module aqf_map_miss
   ) u_r (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (m_axi_rvalid_i),
+      .in_valid_i (m_axi_rvalid_i && !r_direct),
       .in_ready_o (r_in_ready),
       .in_data_i  ({slot_t'(m_axi_rid_i), m_axi_rdata_i}),
       .out_valid_o(r_valid),
@@ -441,10 +470,12 @@ module aqf_map_miss
 
   // Fill offered to the arbiter, from the write-back buffer first. A victim
   // evicted one cycle ahead of the miss writes its data in the cycle this
-  // read could happen, so the read waits for the entry's data.
+  // read could happen, so the read waits for the entry's data. Read data
+  // skips its queue when nothing is ahead of it.
   assign fill_load_free  = (!fill_valid_q || fill_take_i) && !local_read_q;
   assign local_pop       = fill_load_free && local_valid && wb_data_ready_i[local_head.index];
   assign r_pop           = fill_load_free && !local_pop && r_valid;
+  assign r_direct        = fill_load_free && !local_pop && !r_valid && m_axi_rvalid_i;
 
   assign wb_read_o       = local_pop;
   assign wb_read_index_o = local_head.index;
@@ -466,6 +497,9 @@ module aqf_map_miss
       end else if (r_pop) begin
         fill_valid_q <= 1'b1;
         fill_slot_q  <= r_head.slot;
+      end else if (r_direct) begin
+        fill_valid_q <= 1'b1;
+        fill_slot_q  <= slot_t'(m_axi_rid_i);
       end else if (fill_take_i) begin
         fill_valid_q <= 1'b0;
       end
@@ -477,12 +511,17 @@ module aqf_map_miss
       fill_data_q <= wb_read_data_i;
     end else if (r_pop) begin
       fill_data_q <= r_head.data;
+    end else if (r_direct) begin
+      fill_data_q <= m_axi_rdata_i;
     end
   end
 
-  assign fill_valid_o = fill_valid_q;
-  assign fill_slot_o  = fill_slot_q;
-  assign fill_data_o  = fill_data_q;
+  // The pool is read for the staged fill in every cycle it waits, so the
+  // first waiter comes out in the cycle after the fill is taken
+  assign fill_valid_o  = fill_valid_q;
+  assign fill_slot_o   = fill_slot_q;
+  assign fill_data_o   = fill_data_q;
+  assign fill_waiter_o = pool_read_data;
 
   `AQF_ASSERT_HANDSHAKE(miss_ar, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o},
                         clk_i, rst_ni)
@@ -494,7 +533,7 @@ module aqf_map_miss
               !append_i || active_q[append_slot_i] || (alloc_i && (append_slot_i == free_slot_o)),
               clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(miss_ready_push, ready_push, !ready_in_ready, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(miss_ar_push, read_i, !ar_in_ready, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(miss_ar_push, read_i && !ar_direct, !ar_in_ready, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(miss_local_push, local_i, !local_in_ready, clk_i, rst_ni)
   `AQF_ASSERT(
       miss_rid_reading,
@@ -505,6 +544,11 @@ module aqf_map_miss
               !replay_done_i || (current_valid_q && (replay_done_slot_i == current_q)), clk_i,
               rst_ni)
   `AQF_ASSERT(miss_take_staged, !replay_take_i || stage_valid_q, clk_i, rst_ni)
+  `AQF_ASSERT(miss_fill_has_waiter, !fill_take_i || (count_q[fill_slot_q] != '0), clk_i, rst_ni)
+  `AQF_ASSERT(miss_fill_not_current,
+              !fill_valid_q || !current_valid_q || (fill_slot_q != current_q), clk_i, rst_ni)
+  `AQF_ASSERT(miss_fill_staged, !fill_take_i || fill_valid_q, clk_i, rst_ni)
+  `AQF_ASSERT(miss_one_release, !(filled_i && replay_done_i), clk_i, rst_ni)
   `AQF_ASSERT(
       miss_used_range,
       used_q <= SlotCountWidth'(MissSlots) && used_other_q <= SlotCountWidth'(OtherMissSlots),

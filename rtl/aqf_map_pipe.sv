@@ -1,8 +1,9 @@
 // Map cache pipeline. Stage 1 reads the tags and matches the miss slots,
 // stage 2 decides hit, join a miss, or allocate a way, stage 3 accesses the
 // entry banks, and stage 4 returns the old entry and writes the new one.
-// Every decision is taken in stage 2 in issue order, and nothing after it
-// can stall, so the arbiter reserves what an operation may need.
+// A fill completes the first waiter of its slot from the fill data on its
+// way through. Every decision is taken in stage 2 in issue order, and
+// nothing after it can stall, so the arbiter reserves what it may need.
 
 `include "aqf_assert.svh"
 
@@ -20,6 +21,8 @@ module aqf_map_pipe
     input logic       issue_i,
     input pipe_op_t   issue_op_i,
     input line_data_t issue_data_i,
+    // First waiter of a fill, valid while the fill is in stage 1
+    input waiter_t    fill_waiter_i,
 
     // What the arbiter has to hold back for
     output logic        tag_high_o,
@@ -59,6 +62,7 @@ module aqf_map_pipe
     input  logic                      release_i,
     output logic                      read_o,
     output slot_t                     read_slot_o,
+    output line_t                     read_line_o,
     output logic                      local_o,
     output slot_t                     local_slot_o,
     output wb_index_t                 local_index_o,
@@ -131,10 +135,10 @@ module aqf_map_pipe
   logic                                 s3_read_q;
   logic                                 s3_evict_q;
   logic                                 s3_fill_q;
-  logic                                 s3_fetch_q;
   pipe_op_t                             s3_q;
+  map_entry_t                           s3_fill_old;
+  logic                                 s3_fill_applied;
   way_t                                 s3_way_q;
-  slot_t                                s3_slot_q;
   wb_index_t                            s3_wb_index_q;
   line_t                                s3_victim_line_q;
   line_data_t                           s3_data_q;
@@ -142,6 +146,8 @@ module aqf_map_pipe
   logic                                 s4_valid_q;
   logic                                 s4_read_q;
   logic                                 s4_evict_q;
+  logic                                 s4_fill_q;
+  map_entry_t                           s4_fill_old_q;
   // Kind, slot and way are done with after stage 3
   /* verilator lint_off UNUSEDSIGNAL */
   pipe_op_t                             s4_q;
@@ -181,6 +187,9 @@ module aqf_map_pipe
   logic                                 data_access;
   way_t                                 data_way;
   logic                                 full_set_wait;
+  logic                                 s1_writes;
+  logic                                 s2_writes;
+  slot_t                                fetch_slot;
   logic       [                   31:0] set_full_waits_q;
 
   // Stage 4
@@ -340,6 +349,14 @@ module aqf_map_pipe
       s2_q              <= s1_q;
       s2_data_q         <= s1_data_q;
       s2_forward_slot_q <= slot_free_i;
+      if (s1_q.kind == PipeFill) begin
+        s2_q.port      <= fill_waiter_i.port;
+        s2_q.op        <= fill_waiter_i.op;
+        s2_q.index     <= fill_waiter_i.index;
+        s2_q.new_entry <= fill_waiter_i.new_entry;
+        s2_q.expected  <= fill_waiter_i.expected;
+        s2_q.ctx       <= fill_waiter_i.ctx;
+      end
     end
   end
 
@@ -404,8 +421,11 @@ module aqf_map_pipe
   assign request_join = is_request && slot_hit;
   assign request_hit = is_request && !slot_hit && (|tag_hit);
   assign request_miss = is_request && !slot_hit && !(|tag_hit);
+  // A fill from the write-back buffer can free a slot and a new miss can take
+  // it while an older retry of the slot is still in stage 1, so a retry acts
+  // only for the line it was issued for.
   assign alloc_retry  = s2_valid_q && (s2_q.kind == PipeAlloc) && slot_active_i[s2_q.slot] &&
-      slot_no_way_i[s2_q.slot];
+      slot_no_way_i[s2_q.slot] && (slot_line_i[s2_q.slot] == s2_q.line);
   assign take_way = (request_miss || alloc_retry) && can_alloc;
   assign evict = take_way && victim_dirty;
   assign clean        = s2_valid_q && (s2_q.kind == PipeClean) && s2_valid_bits[s2_q.way] &&
@@ -478,6 +498,10 @@ module aqf_map_pipe
       end
       if (filled_o) begin
         valid_q[s2_set][s2_q.way] <= 1'b1;
+        plru_q[s2_set]            <= plru_touch(s2_plru, s2_q.way);
+        if (op_writes(s2_q.op)) begin
+          dirty_q[s2_set][s2_q.way] <= 1'b1;
+        end
       end
       if (release_i) begin
         busy_q[s2_set][s2_q.way] <= 1'b0;
@@ -505,13 +529,11 @@ module aqf_map_pipe
       s3_read_q  <= 1'b0;
       s3_evict_q <= 1'b0;
       s3_fill_q  <= 1'b0;
-      s3_fetch_q <= 1'b0;
     end else begin
       s3_valid_q <= s2_valid_q;
       s3_read_q  <= data_access;
       s3_evict_q <= wb_alloc_o;
       s3_fill_q  <= filled_o;
-      s3_fetch_q <= take_way;
     end
   end
 
@@ -519,28 +541,45 @@ module aqf_map_pipe
     if (s2_valid_q) begin
       s3_q             <= s2_q;
       s3_way_q         <= (take_way) ? victim : data_way;
-      s3_slot_q        <= request_miss ? slot_free_i : s2_q.slot;
       s3_wb_index_q    <= wb_free_index_i;
       s3_victim_line_q <= wb_alloc_line_o;
       s3_data_q        <= s2_data_q;
     end
   end
 
-  // Where the missing line comes from
-  assign wb_lookup_o      = s3_fetch_q;
-  assign wb_lookup_line_o = s3_q.line;
-  assign local_o          = s3_fetch_q && wb_lookup_hit_i;
-  assign local_slot_o     = s3_slot_q;
+  // Where the missing line comes from, decided with the miss so the AXI read
+  // can leave at the end of stage 2
+  assign fetch_slot       = request_miss ? slot_free_i : s2_q.slot;
+  assign wb_lookup_o      = take_way;
+  assign wb_lookup_line_o = s2_q.line;
+  assign local_o          = take_way && wb_lookup_hit_i;
+  assign local_slot_o     = fetch_slot;
   assign local_index_o    = wb_lookup_index_i;
-  assign read_o           = s3_fetch_q && !wb_lookup_hit_i;
-  assign read_slot_o      = s3_slot_q;
+  assign read_o           = take_way && !wb_lookup_hit_i;
+  assign read_slot_o      = fetch_slot;
+  assign read_line_o      = s2_q.line;
 
   assign wb_link_o        = s3_evict_q;
   assign wb_link_index_o  = s3_wb_index_q;
   assign wb_link_line_o   = s3_victim_line_q;
 
+  // First waiter of a fill, applied to the line before it is written
+  assign s3_fill_old      = s3_data_q[s3_q.index*MapEntryWidth+:MapEntryWidth];
+
+  always_comb begin
+    unique case (s3_q.op)
+      MapUpdate: s3_fill_applied = 1'b1;
+      MapCas:    s3_fill_applied = (s3_fill_old == s3_q.expected);
+      default:   s3_fill_applied = 1'b0;
+    endcase
+  end
+
   // Entry banks
   for (genvar b = 0; b < MapLineEntries; b++) begin : g_banks
+    map_entry_t fill_entry;
+    assign fill_entry = (s3_fill_applied && (s3_q.index == entry_index_t'(b))) ? s3_q.new_entry :
+        s3_data_q[b*MapEntryWidth+:MapEntryWidth];
+
     aqf_map_bank u_bank (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -548,7 +587,7 @@ module aqf_map_pipe
         .read_i     ((s3_read_q && (s3_q.index == entry_index_t'(b))) || s3_evict_q),
         .fill_i     (s3_fill_q),
         .addr_i     ({line_set(s3_q.line), s3_way_q}),
-        .fill_data_i(s3_data_q[b*MapEntryWidth+:MapEntryWidth]),
+        .fill_data_i(fill_entry),
         .read_data_o(bank_data[b]),
         .push_i     (s4_read_q && s4_applied && (s4_q.index == entry_index_t'(b))),
         .push_addr_i({line_set(s4_q.line), s4_way_q}),
@@ -565,10 +604,12 @@ module aqf_map_pipe
       s4_valid_q <= 1'b0;
       s4_read_q  <= 1'b0;
       s4_evict_q <= 1'b0;
+      s4_fill_q  <= 1'b0;
     end else begin
       s4_valid_q <= s3_valid_q;
       s4_read_q  <= s3_read_q;
       s4_evict_q <= s3_evict_q;
+      s4_fill_q  <= s3_fill_q;
     end
   end
 
@@ -577,10 +618,11 @@ module aqf_map_pipe
       s4_q          <= s3_q;
       s4_way_q      <= s3_way_q;
       s4_wb_index_q <= s3_wb_index_q;
+      s4_fill_old_q <= s3_fill_old;
     end
   end
 
-  assign s4_old = bank_data[s4_q.index];
+  assign s4_old = s4_fill_q ? s4_fill_old_q : bank_data[s4_q.index];
 
   always_comb begin
     unique case (s4_q.op)
@@ -590,13 +632,13 @@ module aqf_map_pipe
     endcase
   end
 
-  assign rsp_valid_o        = s4_read_q;
+  assign rsp_valid_o        = s4_read_q || s4_fill_q;
   assign rsp_port_o         = s4_q.port;
   assign rsp_o.ctx          = s4_q.ctx;
   assign rsp_o.lpn          = {s4_q.line, s4_q.index};
   assign rsp_o.old_entry    = s4_old;
   assign rsp_o.applied      = s4_applied;
-  assign change_valid_o     = s4_read_q && s4_applied;
+  assign change_valid_o     = (s4_read_q || s4_fill_q) && s4_applied;
   assign change_o.old_entry = s4_old;
   assign change_o.new_entry = s4_q.new_entry;
 
@@ -618,25 +660,32 @@ module aqf_map_pipe
     end
   end
 
-  assign wb_write_o       = s5_write_q;
+  assign wb_write_o = s5_write_q;
   assign wb_write_index_o = s5_wb_index_q;
-  assign wb_write_data_o  = s5_data_q;
+  assign wb_write_data_o = s5_data_q;
 
-  // Status for the arbiter
+  // Status for the arbiter. The waiter of a fill is read while the fill is in
+  // stage 1, so a fill counts as a write there.
+  assign s1_writes = (s1_q.kind == PipeFill) ||
+      ((s1_q.kind inside {PipeRequest, PipeReplay}) && op_writes(
+      s1_q.op
+  ));
+  assign s2_writes = (s2_q.kind inside {PipeRequest, PipeReplay, PipeFill}) && op_writes(s2_q.op);
+
   always_comb begin
     changes_pending_o = '0;
     undecided_host_o  = '0;
     undecided_other_o = '0;
-    if (s1_valid_q && (s1_q.kind inside {PipeRequest, PipeReplay}) && op_writes(s1_q.op)) begin
+    if (s1_valid_q && s1_writes) begin
       changes_pending_o = changes_pending_o + 3'd1;
     end
-    if (s2_valid_q && (s2_q.kind inside {PipeRequest, PipeReplay}) && op_writes(s2_q.op)) begin
+    if (s2_valid_q && s2_writes) begin
       changes_pending_o = changes_pending_o + 3'd1;
     end
-    if (s3_read_q && op_writes(s3_q.op)) begin
+    if ((s3_read_q || s3_fill_q) && op_writes(s3_q.op)) begin
       changes_pending_o = changes_pending_o + 3'd1;
     end
-    if (s4_read_q && op_writes(s4_q.op)) begin
+    if ((s4_read_q || s4_fill_q) && op_writes(s4_q.op)) begin
       changes_pending_o = changes_pending_o + 3'd1;
     end
     if (s1_valid_q && (s1_q.kind == PipeRequest)) begin

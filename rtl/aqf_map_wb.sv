@@ -26,7 +26,7 @@ module aqf_map_wb
     input wb_index_t link_index_i,
     input line_t     link_line_i,
 
-    // Lookup for a miss, stage 3
+    // Lookup for a miss, stage 2
     input  logic      lookup_i,
     input  line_t     lookup_line_i,
     output logic      lookup_hit_o,
@@ -81,6 +81,7 @@ module aqf_map_wb
   logic       [WritebackLines-1:0] link_match;
   logic       [WritebackLines-1:0] send_candidates;
   logic                            link_found;
+  logic                            link_forward;
   wb_index_t                       link_prev;
   wb_index_t                       send_index;
   logic                            send_pick;
@@ -119,8 +120,12 @@ module aqf_map_wb
     end
   end
 
+  // A victim linked in this cycle is the newest copy of its line, and the
+  // older copy it replaces still looks newest until the cycle ends
+  assign link_forward = link_i && (link_line_i == lookup_line_i);
+
   always_comb begin
-    lookup_hit_o   = |lookup_match;
+    lookup_hit_o   = link_forward || (|lookup_match);
     lookup_index_o = '0;
     link_found     = |link_match;
     link_prev      = '0;
@@ -131,6 +136,9 @@ module aqf_map_wb
       if (link_match[i]) begin
         link_prev = wb_index_t'(i);
       end
+    end
+    if (link_forward) begin
+      lookup_index_o = link_index_i;
     end
   end
 

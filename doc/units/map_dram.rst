@@ -137,14 +137,16 @@ An operation is accepted in cycle 0 and its result is valid in cycle 5.
      - Stage 2
      - Decision: join a miss slot, hit, or miss (take a slot and a way).
        State bits, tag writes and slot and buffer allocations are done here.
+       A new miss looks up the write-back buffer and loads its AXI read.
    * - 3
      - Stage 3
      - One bank read on a hit, eight bank reads for a victim, eight bank
-       writes for a fill. A new miss looks up the write-back buffer.
+       writes for a fill
    * - 4
      - Stage 4
-     - Old entry from the bank and its write buffer, CAS compare, new entry
-       into the bank's write buffer, result and change pushed
+     - Old entry from the bank and its write buffer (from the line for a
+       fill), CAS compare, new entry into the bank's write buffer, result
+       and change pushed
    * - 5
      - Result queue
      - ``rsp_valid_o`` is high. A victim line is written to the write-back
@@ -192,17 +194,35 @@ first waiter on the slot, and every later operation on the line joins the
 slot's list in order. Waiters are kept in a shared pool of 128 entries,
 which covers the 7 x 16 operations that can be in flight.
 
-In stage 3 the new miss looks for its line in the write-back buffer. If the
-line is there and has not been acknowledged, the fill is taken from the
-newest copy in the buffer, because AXI does not order a read behind a write
-on the other channel. Otherwise the slot issues one AXI read of one beat with
-the slot number as ``arid``.
+In stage 2 the new miss also looks for its line in the write-back buffer.
+If the line is there and has not been acknowledged, the fill is taken from
+the newest copy in the buffer, because AXI does not order a read behind a
+write on the other channel. A victim that the operation one stage ahead
+links into the buffer in the same cycle is found through a forward.
+Otherwise the slot's AXI read of one beat, with the slot number as
+``arid``, goes to the address register at the end of stage 2, or to a
+queue behind it when another read is waiting.
 
-When the data arrives, a fill operation passes the pipeline, writes all
-eight banks and sets the line valid. The slot's waiters are then replayed
-one at a time through the pipeline as hits, at most one every two cycles,
-and the slot is freed when its last replay has passed stage 2. Fills and
-replays alternate with new requests when both wait.
+Read data goes straight to the fill register when no other fill waits, and
+the fill issues in the next cycle. A fill carries the first waiter of its
+slot. The waiter leaves the list as the fill issues and is read from the
+pool while the fill is in stage 1. In stage 3 the waiter is applied to the
+line before all eight banks are written, and in stage 4 its result and
+change are pushed as for a hit. The other waiters are then replayed one at
+a time through the pipeline as hits, at most one every two cycles, and the
+slot is freed when its last operation has passed stage 2 (the fill itself
+if it had only one waiter). Fills and replays alternate with new requests
+when both wait. The waiter's operation is not known when its fill issues,
+so every fill holds change space as if the waiter writes.
+
+For example, a lookup accepted in cycle 0 misses in stage 2 and its AR
+handshake can be in cycle 3. If the R handshake comes R cycles later, the
+fill issues in cycle 4 + R and the result is valid in cycle 9 + R. A miss
+therefore costs its AXI round trip plus 4 cycles over the 5 of a hit.
+
+A slot freed by its fill can be taken by a new miss while an older retry of
+that slot is still in stage 1. A retry therefore acts only if the slot still
+holds the line it was issued for.
 
 If every way of the set is busy, or the victim is dirty and the write-back
 buffer is full, the miss still takes its slot but gets no way. The slot is
@@ -235,7 +255,9 @@ stays valid and becomes clean. A clean that finds the write-back buffer full
 is skipped, and the line is visited again on the next pass. A pass takes
 ``MapSets * 4`` cycles. ``quiesce_done_o`` is high when no line is dirty, the
 pipeline is empty, no miss slot is in use and the write-back buffer is empty.
-It does not depend on ``quiesce_i``.
+It does not depend on ``quiesce_i``. A write accepted after it rose makes its
+line dirty again, so the map in DRAM matches the engine only while no
+requester writes (GC relocations included).
 
 ``invalidate_i`` stops new requests. Once every operation in flight has
 finished and every write-back already in the buffer has been acknowledged,
@@ -254,8 +276,10 @@ Limitations
 * A stream of updates that all fall in one bank (the same ``lpn[2:0]``) runs
   at about one operation every two cycles, because the bank's write buffer
   only drains in cycles when the bank is idle.
-* A slot's waiters are replayed at most one every two cycles, one slot at a
-  time in fill order.
+* A miss costs 4 cycles over a hit beyond its AXI round trip. The target
+  is the round trip and nothing else.
+* A slot's waiters after the first are replayed at most one every two
+  cycles, one slot at a time in fill order.
 * A failed CAS marks its line dirty.
 * Stage 2 holds the tag compare, a ``MapSets``-to-1 selection of the state
   bits, the victim choice and the slot and buffer allocations. It has not
@@ -284,10 +308,11 @@ quiesce every DRAM entry of the 256-line test space against the reference.
      - Content
    * - ``unit_map_directed``
      - Access in the first cycle after reset, hit latency of a lookup and an
-       update, back-to-back hits on rotating and on one bank, the double
-       write-back case of a line with its first write held for 3,000 cycles,
-       five misses into one set with slow DRAM, the same line from every
-       port, invalidate with dirty lines
+       update, latency of a lookup miss (reported, not checked), back-to-back
+       hits on rotating and on one bank, the double write-back case of a line
+       with its first write held for 3,000 cycles, five misses into one set
+       with slow DRAM, the same line from every port, invalidate with dirty
+       lines
    * - ``unit_map_random``, ``unit_map_random_2``
      - Random lookups, updates and CAS on all seven ports, 60% of them on a
        moving window of 24 lines, with backpressure on every output, quiesce
@@ -312,7 +337,9 @@ quiesce every DRAM entry of the 256-line test space against the reference.
        entry follows arrival order and the line is read from DRAM once
 
 Measured on these tests: the hit latency is 5 cycles from request handshake
-to result valid for a lookup and for an update. A stream of 256 updates and
+to result valid for a lookup and for an update. A lookup that misses on an
+idle engine takes 129 cycles with a round trip of 120 cycles from AR to R
+handshake, 9 cycles beyond the round trip. A stream of 256 updates and
 lookups on hits from one port, on rotating banks, is accepted in 256 cycles.
 The same number of updates all in one bank takes 504 cycles. The random tests
 see about 200 misses that waited for a way in a full set.

@@ -181,6 +181,8 @@ module tb_map;
   longint                             accept_cycle         [MapPorts];
   longint                             present_cycle        [MapPorts];
   longint                             release_cycle        [longint unsigned];
+  longint                             ar_cycle             [longint unsigned];
+  longint                             r_cycle              [longint unsigned];
   longint unsigned                    r_line;
   int                                 min_results;
   int                                 directed_sent;
@@ -381,6 +383,7 @@ module tb_map;
           if (reads[i].id == arid) fail($sformatf("AR ID %0d reused while outstanding", arid));
         end
         ar_per_line[line] = ar_per_line.exists(line) ? ar_per_line[line] + 1 : 1;
+        ar_cycle[line] = cycle;
         r.id = arid;
         r.line = line;
         r.due = cycle + read_latency_min + ($urandom % (read_latency_max - read_latency_min + 1));
@@ -445,7 +448,10 @@ module tb_map;
       end
 
       // Read data, any ready ID first
-      if (rvalid && rready) rvalid <= 1'b0;
+      if (rvalid && rready) begin
+        r_cycle[r_line] = cycle;
+        rvalid <= 1'b0;
+      end
       if (!rvalid || rready) begin
         int ready_reads[$];
         ready_reads.delete();
@@ -525,7 +531,7 @@ module tb_map;
     if (rst_n && dut.wb_link && dut.u_wb.link_found) held_writes++;
     if (rst_n && dut.issue && dut.fill_take) fill_cycle[longint'(dut.issue_op.line)] = cycle;
     if (rst_n && dut.release_slot)
-      release_cycle[longint'(dut.slot_line[dut.replay_done_slot])] = cycle;
+      release_cycle[longint'(dut.slot_line[dut.released_slot])] = cycle;
   end
 
   // A fill that finds a buffered write to its own bank address
@@ -652,6 +658,27 @@ module tb_map;
     drain();
   endtask
 
+  // Latency of one lookup that misses on an idle engine, and the AXI round
+  // trip inside it, from AR handshake to R handshake
+  task automatic measure_miss_latency(int unsigned lpn, output int latency, output int rtt);
+    longint start;
+    longint unsigned line;
+    line = longint'(lpn) / MapLineEntries;
+    send(MapPortHostRead, MapLookup, lpn);
+    while (!(req_valid[MapPortHostRead] && req_ready[MapPortHostRead])) @(posedge clk);
+    start = cycle;
+    @(posedge clk);
+    while (!rsp_valid[MapPortHostRead]) @(posedge clk);
+    latency = int'(cycle - start);
+    if (!ar_cycle.exists(line) || !r_cycle.exists(line)) begin
+      fail($sformatf("miss of lpn %0h made no AXI read", lpn));
+      rtt = 0;
+    end else begin
+      rtt = int'(r_cycle[line] - ar_cycle[line]);
+    end
+    drain();
+  endtask
+
   task automatic test_directed();
     int latency;
     int unsigned line_l;
@@ -680,6 +707,18 @@ module tb_map;
     $display("[%0d] hit latency update: %0d cycles", cycle, latency);
     if (latency > 5) fail($sformatf("update hit latency %0d over 5", latency));
     if (latency > max_latency) max_latency = latency;
+
+    // Miss latency beyond the AXI round trip. The target of a miss costing
+    // its round trip and nothing else is checked by the top-level latency
+    // test, so this only reports the figure of the engine alone.
+    begin
+      int miss_latency;
+      int rtt;
+      measure_miss_latency(8 * 200 + 3, miss_latency, rtt);
+      $display(
+          "[%0d] miss latency lookup: %0d cycles, AXI round trip %0d, %0d beyond the round trip (hit %0d)",
+          cycle, miss_latency, rtt, miss_latency - rtt, max_latency);
+    end
 
     // Warm 32 lines, two per set, then stream on hits
     for (int unsigned line = 0; line < 32; line++) send(MapPortGcCheck, MapLookup, line * 8);
