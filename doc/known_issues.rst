@@ -42,10 +42,12 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - ``perf.latency_miss.1``: miss latency
-     - A map miss costs 24 cycles beyond its AXI round trip, against the
-       target of the hit latency plus one round trip and nothing else. The
-       cycles go to the miss slot, the fill and the replay through the
-       pipeline.
+     - A map miss costs 15 cycles beyond its AXI round trip (hit latency 11
+       cycles in the same run), against the target of the hit latency plus
+       one round trip and nothing else. The fill serves its first waiter on
+       its way through the pipeline, and the rest goes to the miss slot, the
+       tag and bank stages and the result queue, which the read data would
+       have to bypass to meet the target.
    * - ``small.read_wait.1``: host-read wait at a die
      - The longest wait of a host read at its die was 8,777 cycles, against
        the bound of suspend latency plus one tR (250 cycles at the test's
