@@ -129,25 +129,63 @@ module aqf_diesched_chan
   assign fcpl_ready_o = halt_i || cpl_fifo_ready;
 
   // Issue state
-  logic                                req_valid_q;
-  cmd_id_t                             req_id_q;
-  die_in_channel_t                     req_die_q;
-  op_class_e                           req_cls_q;
-  logic                                rd_wait_q;
-  logic                                cmd_valid_q;
-  flash_header_t                       cmd_hdr_q;
-  flash_unit_t                         cmd_unit_q;
-  pending_ref_t                        cmd_ref_q;
-  logic            [DieIndexWidth-1:0] last_q;
-  logic                                select_open;
-  logic                                select_found;
-  logic            [DieIndexWidth-1:0] select_pick;
-  want_t                               select_want;
+  logic                                 req_valid_q;
+  cmd_id_t                              req_id_q;
+  die_in_channel_t                      req_die_q;
+  op_class_e                            req_cls_q;
+  logic                                 rd_wait_q;
+  logic                                 cmd_valid_q;
+  flash_header_t                        cmd_hdr_q;
+  flash_unit_t                          cmd_unit_q;
+  pending_ref_t                         cmd_ref_q;
+  logic            [ DieIndexWidth-1:0] last_q;
+  logic                                 select_open;
+  logic                                 select_found;
+  logic            [ DieIndexWidth-1:0] select_pick;
+  want_t                                select_want;
 
-  // Channel selection, round-robin over dies that want something
+  // Read chains and request urgency per die. A die with a host read queued
+  // is in a read chain while a read runs on it or while it is about to pick
+  // that host read, except in the first cycles after a read was granted.
+  logic                                 read_chain;
+  logic            [DiesPerChannel-1:0] want_urgent;
+  logic            [DiesPerChannel-1:0] want_eligible;
+
+  always_comb begin
+    read_chain = 1'b0;
+    for (int unsigned k = 0; k < DiesPerChannel; k++) begin
+      if (nonempty_i[k][ClassHostRead] && !die_status[k].read_started &&
+          (die_status[k].read_busy || (die_status[k].state inside {DieIdle, DieSuspended}) ||
+           ((die_status[k].state == DieRun) &&
+            (die_status[k].op.cls inside {ClassHostRead, ClassGcRead})))) begin
+        read_chain = 1'b1;
+      end
+    end
+  end
+
+  // A program's data transfer holds the channel bus, which would delay the
+  // data-out of a read in flight and with it the host read queued behind
+  // that read. So a program starts during a chain only in the first cycles
+  // after a read was granted, when its transfer ends well before tR, and
+  // host reads and suspends go ahead of every other request.
+  always_comb begin
+    for (int unsigned k = 0; k < DiesPerChannel; k++) begin
+      want_urgent[k] = (want[k].kind == WantSuspend) ||
+          ((want[k].kind == WantPop) && (want[k].cls == ClassHostRead));
+      want_eligible[k] = (want[k].kind != WantNone) &&
+          !(cpl_head_valid && (cpl_head.die == die_in_channel_t'(k))) &&
+          !(read_chain && (want[k].kind == WantPop) &&
+            (want[k].cls inside {ClassHostProg, ClassGcProg}));
+    end
+  end
+
+  // Channel selection, round-robin over dies that want something, urgent
+  // requests first
   assign select_open = !halt_i && !req_valid_q && !rd_wait_q && !cmd_valid_q;
 
   always_comb begin
+    logic urgent_any;
+    urgent_any   = |(want_urgent & want_eligible);
     select_found = 1'b0;
     select_pick  = '0;
     for (int unsigned offset = 1; offset <= DiesPerChannel; offset++) begin
@@ -156,8 +194,7 @@ module aqf_diesched_chan
       if (candidate >= DiesPerChannel) begin
         candidate = candidate - DiesPerChannel;
       end
-      if (!select_found && (want[candidate].kind != WantNone) &&
-          !(cpl_head_valid && (cpl_head.die == die_in_channel_t'(candidate)))) begin
+      if (!select_found && want_eligible[candidate] && (want_urgent[candidate] || !urgent_any)) begin
         select_found = 1'b1;
         select_pick  = DieIndexWidth'(candidate);
       end
@@ -344,12 +381,13 @@ module aqf_diesched_chan
   assign rd_req_cls_o   = req_cls_q;
 
   // Completion matching
-  die_status_t head_status;
-  die_event_e  head_event;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The id of the matched slot was already compared.
+  // The read age steers program starts only, and the id of the matched slot
+  // was already compared.
+  die_status_t head_status;
   slot_t       head_slot;
   /* verilator lint_on UNUSEDSIGNAL */
+  die_event_e  head_event;
   logic        head_routed;
   logic        free_fifo_ready;
 

@@ -64,12 +64,31 @@ waited more than ``erase_age_limit`` cycles since it was appended, or when
 first in, first out.
 
 Each die registers its choice every cycle, and the channel picks one die
-round-robin among those with a choice. A pick is dropped in the cycle after
+round-robin among those with a choice. Host-read pops and suspends go ahead
+of every other choice on the channel. A pick is dropped in the cycle after
 any change of the die's state, so it always reflects the state of the cycle
 before. The channel then asks for the descriptor through the one read port
 that all channels share, host reads first, then round-robin over channels.
 The descriptor arrives a cycle later and becomes the command register, and
 the beat engine sends it when the previous command has left.
+
+A channel holds back programs while one of its dies is in a read chain,
+that is, while the die has a host read queued and either runs a read (a
+window read, or a host or GC read on an idle die) or is about to pick its
+next host read. The program's data transfer holds the channel bus, and the
+sequencer would hold back the data-out of the read in flight, which delays
+the queued host read by up to a whole program transfer (48 cycles for the 24
+units of a small-build program in the top-level testbench). A program may
+still start in the first 16 cycles after the die's read was granted
+(``ReadStartCycles``), because its transfer then ends long before that
+read's tR. For example, with dies 0 and 2 on channel 0, die 0 runs a read
+and has another host read queued. A program for die 2 that becomes ready
+while that read runs waits until the read completes, and it is sent right
+after the second read has been issued. This
+relies on a program transfer being shorter than tR, which holds for the
+timing of the testbench's sequencer model. Host reads are finite, so a
+program waits at most until the chain's host-read queue drains, and it gets
+a slot after every read of the chain.
 
 Commands
 --------
@@ -187,7 +206,8 @@ field, and the drain after reset. Run it with
    * - ``unit_diesched_directed``
      - Latency, class order behind an erase, GC read during a program,
        four suspends and a read that meets the fifth, erase by age and by
-       free count, pool full, reset with suspended programs
+       free count, no program start behind a read chain, pool full, reset
+       with suspended programs
    * - ``unit_diesched_random``
      - 2,100 random requests on all ports in three phases with two resets
        in mid-traffic, 5% flash failures and a changing free count

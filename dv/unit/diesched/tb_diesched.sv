@@ -912,6 +912,31 @@ module tb_diesched;
     wait_quiet(20000);
     expect_order(0, '{s0, s2, s1}, "erase last when calm");
 
+    // No program starts on a channel while a host read waits behind a read
+    // in flight there. Dies 0 and 2 share channel 0.
+    begin
+      int saved_read;
+      saved_read = t_read;
+      t_read = 300;
+      s0 = make_request(0, ClassHostRead, 0, 1);
+      wait_issued(s0);
+      s1 = make_request(0, ClassHostRead, 0, 1);
+      wait_cycles(20);
+      s2 = make_request(2, ClassHostProg, 2, 24);
+      wait_quiet(20000);
+      if (recs[s2].issue_at <= recs[s0].done_at) begin
+        error($sformatf(
+              "program at die 2 issued at %0d, before the read ahead of a host read ended at %0d",
+              recs[s2].issue_at,
+              recs[s0].done_at
+              ));
+      end
+      if (recs[s2].issue_at < recs[s1].issue_at) begin
+        error("program at die 2 went ahead of the queued host read at die 0");
+      end
+      t_read = saved_read;
+    end
+
     // Pool full: long programs, more requests than descriptors
     t_prog = 4000;
     for (int n = 0; n < Descriptors + 8; n++) begin
