@@ -1,8 +1,8 @@
-// GC pacing credit. While a space victim is collected, every GC unit placed
+// GC pacing credit. While GC runs after a space victim, every GC unit placed
 // adds U-V and every host unit placed below the start watermark subtracts V,
 // with V and U latched per victim. Host placement is held while the balance
-// is negative. The four possible steps are formed at the latch, so a cycle
-// costs one add.
+// is negative, also between victims. The four possible steps are formed at
+// the latch, so a cycle costs one add.
 
 `include "aqf_assert.svh"
 
@@ -55,7 +55,7 @@ module aqf_gc_credit
       gain_q  <= balance_t'(units_i) - balance_t'(valid_i);
       cost_q  <= -balance_t'(valid_i);
       both_q  <= balance_t'(units_i) - 2 * balance_t'(valid_i);
-    end else if (done_i) begin
+    end else if (!running_i) begin
       paced_q <= 1'b0;
     end
   end
@@ -88,7 +88,7 @@ module aqf_gc_credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       balance_q <= '0;
-    end else if (!applies || latch_i || done_i) begin
+    end else if (!applies || done_i) begin
       balance_q <= '0;
     end else begin
       balance_q <= sum;

@@ -180,19 +180,27 @@ The rule relies on these definitions from the allocator:
 Pacing
 ------
 
-While a victim that is not a wear-leveling one is collected and GC runs,
-the balance ``B`` moves by these rules, with ``V`` and ``U`` the valid count
-and data units of the victim, latched with it:
+Pacing is in force while GC runs and the last victim latched is not a
+wear-leveling one. The balance ``B`` then moves by these rules, with ``V``
+and ``U`` the valid count and data units of that victim, latched with it:
 
 * every ``gc_placed_i`` pulse adds ``U - V``,
 * every ``host_placed_i`` pulse seen while the free count is below
   ``gc_start`` subtracts ``V``.
 
-``B`` is cleared when a victim is latched, when it is collected, and in every
-cycle in which GC is stopped or no paced victim is being collected.
-``host_pace_ok_o`` is low exactly while a paced victim is collected, GC runs,
-the free count is below ``gc_start`` and ``B`` is negative. It is therefore
-never low for a wear-leveling victim or at or above the start watermark.
+``B`` is cleared when a victim is collected and in every cycle in which
+pacing is not in force. It is not cleared when the next victim is latched, so
+host units placed between two victims are paid for by the GC units of the
+next one. Pacing ends when GC stops or a wear-leveling victim is latched.
+``host_pace_ok_o`` is low exactly while pacing is in force, the free count is
+below ``gc_start`` and ``B`` is negative. It is therefore never low after a
+wear-leveling victim or at or above the start watermark.
+
+We keep pacing on between victims because the time from one victim's
+collection to the next victim's first GC unit (the last reads and swaps, the
+victim request and the summary reads) earns no credit. A host left unpaced
+in that gap takes space that the next victim has not yet won back, and with
+``V`` close to ``U`` each victim wins back only ``U - V`` units.
 
 For example, with ``U`` = 480 and ``V`` = 360, each host unit costs 360 and
 each GC unit earns 120, so three GC units pay for one host unit.

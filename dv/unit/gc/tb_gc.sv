@@ -342,7 +342,7 @@ module tb_gc;
     longint   due;
     buf_rsp_t rsp;
   } pending_buf_t;
-  pending_buf_t buf_pending     [$];
+  pending_buf_t buf_pending         [$];
   longint       buf_last_due;
 
   // Fence model
@@ -353,7 +353,7 @@ module tb_gc;
   int           fences;
 
   // Lost log
-  int           lost_expected   [int];
+  int           lost_expected       [int];
   int           lost_seen;
 
   // Pacing and watermark model, registers as the specification states them
@@ -373,6 +373,7 @@ module tb_gc;
   int           s_free;
   victim_t      s_victim;
   int           pace_low_cycles;
+  int           pace_between_cycles;
   int           host_units;
   bit           victim_pending;
   longint       victim_due;
@@ -673,7 +674,7 @@ module tb_gc;
 
     // Pacing model, stepped for the previous edge
     applies = m_paced && m_running;
-    if (!applies || s_latch || done) begin
+    if (!applies || done) begin
       next_balance = 0;
     end else begin
       next_balance = m_balance + (m_gc_q ? m_gain : 0) - (m_host_q ? m_cost : 0);
@@ -684,7 +685,7 @@ module tb_gc;
       m_paced = !s_victim.wear;
       m_gain  = longint'(s_victim.units) - longint'(s_victim.valid);
       m_cost  = longint'(s_victim.valid);
-    end else if (done) begin
+    end else if (!m_running) begin
       m_paced = 1'b0;
     end
     m_balance = next_balance;
@@ -700,7 +701,8 @@ module tb_gc;
     end
     if (!host_pace_ok) begin
       pace_low_cycles++;
-      if (!m_paced) error("host paced for a wear-leveling victim or none");
+      if (!gc_active) pace_between_cycles++;
+      if (!m_paced) error("host paced after a wear-leveling victim or before any victim");
       if (!m_below) error("host paced at or above the start watermark");
     end
 
@@ -1016,6 +1018,7 @@ module tb_gc;
       free_count <= superblock_count_t'(DefaultGcStart - 1);
       run_until_done(200000);
       if (pace_low_cycles == 0) error("host was never paced");
+      if (pace_between_cycles == 0) error("host was never paced between victims");
     end else begin
       // Random victims, backpressure and resets in mid-traffic
       victims = 14;
@@ -1053,8 +1056,9 @@ module tb_gc;
 
     final_checks();
     $display(
-        "victims erased %0d, lost %0d, failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d",
-        victims_done, lost_seen, cas_failed, overwrites, fences, slots_max, pace_low_cycles);
+        "victims erased %0d, lost %0d, failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d (%0d between victims)",
+        victims_done, lost_seen, cas_failed, overwrites, fences, slots_max, pace_low_cycles,
+        pace_between_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
