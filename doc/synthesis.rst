@@ -4,16 +4,23 @@ Synthesis and timing
 We synthesize the full-size /D design (``aqf_ftl_d`` with its default
 geometry: 16 channels of 4 dies, 2,048 superblocks and the 64 KiB map cache)
 with Yosys through the stock OpenROAD flow, and time the netlist with OpenSTA
-at the slow ASAP7 corner against the 3.0 ns clock. The layout run uses the
-same flow configuration (``syn/config.mk``) and constraints
-(``syn/constraints.sdc``), so a path that fails here fails there too, only
-later.
+at the slow ASAP7 corner against the 3.0 ns clock. The design is built bottom
+up. Each unit of ``aqf_ftl_core`` is synthesized alone as the top, at full
+size and with the same flow configuration (``syn/config.mk``) and constraints
+(``syn/constraints.sdc``). The top and the core glue are synthesized with the
+units as black boxes, and OpenSTA links all the netlists into one
+``aqf_ftl_d`` and times it as a whole, so paths between units are timed too.
 
 Running
 -------
 
-``make synth`` runs the flow in ``build/syn`` and prints a summary. The files
-are:
+``make -j4 synth`` builds every unit, the glue and the timing of the whole
+design in ``build/syn`` and prints a summary. Each unit runs on one core, so
+``-j4`` runs four at a time. One unit alone is built and timed with
+``make synth-unit-aqf_intake``, for example. A reduced geometry is built with
+``SYN_DEFINES``, for example ``make -j4 synth SYN_DEFINES="AQF_CHANNELS=2
+AQF_SUPERBLOCKS=32"``, and its folders get a ``reduced_`` prefix so that the
+full-size results stay.
 
 .. list-table::
    :header-rows: 1
@@ -27,36 +34,101 @@ are:
    * - ``syn/sta.tcl``
      - OpenSTA script that writes the timing report
    * - ``syn/read_reports.py``
-     - Reads the cell statistics and the timing report and prints the
-       summary
+     - Adds up the cell statistics of the top and the units, reads the
+       timing report and prints the summary
    * - ``syn/syn.mk``
-     - The ``synth`` target
+     - The ``synth``, ``synth-units`` and ``synth-unit-<unit>`` targets
 
-The results land in ``build/syn``:
+The results land in ``build/syn``, in one variant folder per unit
+(``aqf_intake`` for example), ``glue`` for the top and ``aqf_ftl_d`` for the
+timing of the whole design:
 
 .. list-table::
    :header-rows: 1
 
    * - File
      - Contents
-   * - ``results/asap7/aqf_ftl_d/base/1_2_yosys.v``
-     - Netlist
-   * - ``reports/asap7/aqf_ftl_d/base/synth_stat.txt``
+   * - ``results/asap7/aqf_ftl_d/<variant>/1_2_yosys.v``
+     - Netlist of a unit or of the glue
+   * - ``results/asap7/aqf_ftl_d/glue/aqf_ftl_d.v``
+     - Glue netlist as OpenSTA reads it
+   * - ``reports/asap7/aqf_ftl_d/<variant>/synth_stat.txt``
      - Cells by kind and area (Yosys)
-   * - ``reports/asap7/aqf_ftl_d/base/timing.rpt``
-     - WNS, TNS, the worst paths and the worst path of every unit
-   * - ``reports/asap7/aqf_ftl_d/base/timing.paths.rpt``
+   * - ``reports/asap7/aqf_ftl_d/<variant>/timing.rpt``
+     - WNS, TNS, the worst paths, the worst path and the failing endpoints of
+       every unit
+   * - ``reports/asap7/aqf_ftl_d/<variant>/timing.paths.rpt``
      - Full text of the five worst paths
-   * - ``logs/asap7/aqf_ftl_d/base/1_2_yosys.log``
+   * - ``logs/asap7/aqf_ftl_d/<variant>/1_2_yosys.log``
      - Yosys log, with run time and peak memory on its last line
-   * - ``summary_base.txt``
-     - The summary printed by ``make synth``
+   * - ``summary_<variant>.txt``
+     - The summary printed by make
 
-The summary script fails when a report or one of its sections is missing, or
-when a line in a section does not parse, so a broken run can never pass as a
-clean one. A reduced geometry is built with ``SYN_DEFINES``, for example
-``make synth SYN_DEFINES="AQF_CHANNELS=2 AQF_SUPERBLOCKS=32"``. It goes to the
-``reduced`` variant folders and leaves the full-size results alone.
+The summary script fails when a report or one of its sections is missing,
+when a line in a section does not parse, when the cell kinds do not add up to
+the cell count, or when the failing endpoints per unit do not add up to the
+total. A broken run therefore never passes as a clean one.
+
+Why bottom up
+-------------
+
+The flow maps the logic to cells with ABC after the flops are mapped, and
+``SYNTH_ARGS = -noabc`` only removes the ``abc -fast`` pass inside
+``synth``. The final ABC run uses the flow's timing script
+(``abc_speed.script``, five rounds of restructuring and mapping).
+
+The flat full-size netlist is about 3.1 million generic gates before ABC.
+We measured this with Yosys on the elaborated design (``proc``, ``memory``,
+``memory_map`` and ``techmap`` with the hierarchy kept, about six minutes):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Gates after ``techmap``
+     - Flops
+   * - Hazard table (``aqf_hazard``)
+     - 693,353
+     - 83,018
+   * - Allocator pending table (``aqf_alloc_pend``)
+     - 506,110
+     - 40,454
+   * - Round-robin arbiters, all instances
+     - 243,403
+     - 
+   * - Intake (``aqf_intake``)
+     - 173,294
+     - 13,888
+   * - FIFOs, all instances
+     - 167,071
+     - 
+   * - Die scheduler channels, all 16
+     - 151,200
+     - 
+   * - Intake pickers, all 5
+     - 150,565
+     - 
+   * - Map pipeline (``aqf_map_pipe``)
+     - 135,638
+     - 9,488
+
+ABC got this as one 197 MB netlist and did not finish in over 20 minutes,
+with either script. Two changes bring the time down. With
+``SYNTH_HIERARCHICAL = 1`` every module above ``SYNTH_MINIMUM_KEEP_SIZE``
+(1,000 NAND2 equivalents on ASAP7) keeps its hierarchy and ABC maps one module
+at a time. Building the units as separate runs then lets four of them map in
+parallel. The slow modules are still slow on their own. The allocator pending
+table took about 18 minutes in ABC, the hazard table about 16 minutes, and
+the map pipeline, which is 514 AND levels deep as ABC reads it, about 40
+minutes. These times were taken on a loaded machine.
+
+The round-robin arbiter was a large part of the gate count because it
+searched the requesters from the last grant with a 32-bit index sum, a
+compare and a variable bit select per requester. It now masks the requesters
+above the last grant and picks the lowest one with an add and an OR encoder,
+which gives the same grant (checked against the old version with a Yosys SAT
+miter from reset, 20 cycles at 3 and 4 requesters, 16 at 5, 14 at 8 and 4 at
+64).
 
 Flow settings
 -------------
@@ -67,6 +139,9 @@ Flow settings
    * - Setting
      - Value
      - Reason
+   * - ``SYN_TOP``
+     - ``aqf_ftl_d`` or a unit
+     - Builds one unit alone at the same geometry, settings and constraints
    * - ``SYNTH_HDL_FRONTEND``
      - ``slang``
      - The RTL uses SystemVerilog that the built-in reader does not take
@@ -75,6 +150,13 @@ Flow settings
      - The flow runs ABC itself after mapping the flops. FSM extraction ran
        for over 12 minutes at full size without finishing, so state
        registers keep their RTL encoding.
+   * - ``SYNTH_HIERARCHICAL``
+     - 1
+     - ABC maps each large module alone, see above. The glue run sets it to 0
+       because its black boxes have no size for the keep decision.
+   * - ``SYNTH_BLACKBOXES``
+     - The units (glue run only)
+     - The units come from their own runs
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 8192
      - The 256-entry LPN arrays of the intake and of the hazard table are
@@ -94,6 +176,10 @@ Flow settings
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - The macros have no layout of their own
+
+Every unit is built with its default parameters, which are the ones that
+``aqf_ftl_core`` uses. Optimization across unit boundaries is lost, so a path
+between units may be a little slower than in a flat build.
 
 Constraints
 -----------
@@ -121,108 +207,262 @@ maximum and minimum given separately:
 The maximum leaves the neighbouring block 40% of the period on its side of
 the interface, and the minimum of 0 ps assumes that it launches and captures
 on the same edge with no delay of its own, which is the hardest case for hold.
+A unit built alone gets the same delays on its own ports, so a path from a
+unit input to a unit output has 600 ps, which is stricter than inside the
+core.
 
 The only timing exception is a false path from ``rst_ni``. The reset is
 asynchronous and goes only to the clear pins of ``aqf_rst_sync``, whose
 output releases the rest of the design on the clock.
 
+Timing before placement
+-----------------------
+
 Before placement we time data pins only. The synchronized reset is one
 unbuffered net to every flop, so recovery and removal checks on the clear
-pins mean nothing until the layout run has buffered it. ``syn/sta.tcl``
-turns them off, and it does so outside the SDC so that the layout run still
-checks them.
+pins mean nothing until the layout run has buffered it. ``syn/sta.tcl`` turns
+them off, and it does so outside the SDC so that the layout run still checks
+them. Hold is reported at the slow corner with ideal clocks, and only the
+layout run checks it properly, at the fast corner.
+
+No net is buffered across a kept module boundary either, and a net that
+drives hundreds of macro pins can show tens of nanoseconds here. The layout
+run adds the buffer tree. So that such a net does not hide the logic behind
+it, the report also gives the worst path of every unit on which no net drives
+more than 32 pins (``SYN_FANOUT``). Each path row gives the slack, the
+arrival, the number of cells and the largest net fanout on the path.
 
 Macros
 ------
 
-At full size the RAM wrappers place 1,520 macros of six kinds. The counts
-below come from elaborating the design with the macro Liberty files as black
-boxes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Macro
-     - Count
-     - Where
-   * - ``fakeregfile_128x64``
-     - 1,234
-     - Allocator pending table (1,024) and summaries (32), block manager
-       free FIFO, records and min-tree (78), intake handles and sequence
-       numbers (66), die scheduler descriptors, links and ring (32), map
-       miss pool (2)
-   * - ``fakeram_512x8``
-     - 256
-     - Allocator completion handles
-   * - ``fakeram7_2048x39``
-     - 8
-     - Map cache banks
-   * - ``fakeram7_256x32``
-     - 8
-     - Map cache tags
-   * - ``fakeram7_256x256``
-     - 8
-     - Block manager retired bitmap
-   * - ``fakeregfile_64x64``
-     - 6
-     - Map write-back buffer (4), block manager min-tree (2)
-
-The allocator alone holds 1,312 of them. A floorplan with that many macros
-is not practical, so the layout run has to use a reduced geometry until the
-allocator tables are reshaped into fewer, deeper arrays.
-
-Results
--------
-
-The full-size run is limited by ABC. Reading, elaboration and the coarse
-passes take about 22 minutes and at most 6.2 GB, after which ABC gets a
-197 MB netlist. With the flow's timing script (``abc_speed.script``, five
-mapping rounds) ABC had not finished after 22 minutes, and neither had a
-second run with ``ABC_AREA=1`` (one mapping pass) after 19 minutes, so no
-cell count, area or timing figure exists yet for the full-size design. The
-total run is past 45 minutes.
-
-A reduced geometry does not help much. With the test geometry of the unit
-testbenches (``AQF_CHANNELS=2``, ``AQF_DIES_PER_CHANNEL=2``, ``AQF_PLANES=2``,
-``AQF_PAGES_PER_BLOCK=16``, ``AQF_SUPERBLOCKS=32``, ``AQF_MAP_SETS=16``,
-``AQF_DESCRIPTORS=64``) ABC still gets a 99 MB netlist and ran for over
-24 minutes without finishing, because the 256-entry hazard table and the
-intake arrays do not shrink with the geometry.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Full size
-   * - Cells, area
-     - Not obtained (ABC unfinished)
-   * - Macros
-     - 1,520, from elaboration (see above)
-   * - WNS, TNS at the slow corner
-     - Not obtained
-   * - Run time to ABC
-     - 22 minutes
-   * - Peak memory before ABC
-     - 6.2 GB
-
-Failing paths
--------------
-
-No path has been timed yet, so no failing path can be named. The owners
-should still look at two structures that are likely to need a cut at
-3.0 ns. They are read from the RTL, not measured.
+At full size the synthesized netlists contain 1,520 macros of six kinds.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Structure
-     - Concern
+     - Macros
+   * - Allocator
+     - 1,056 ``fakeregfile_128x64`` (pending table 1,024, summaries 32) and
+       256 ``fakeram_512x8`` (completion handles)
+   * - Block manager
+     - 78 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64`` and 8
+       ``fakeram7_256x256``
    * - Intake
-     - ``lpn_q`` read at completion
-     - A 256:1 multiplexer over 32-bit entries, followed by a 32-bit add
-       (``lpn_q[cpl_tag_q] + worst_q[cpl_tag_q]``) in the same cycle
-   * - Hazard table
-     - Compare 1
-     - 256 range compares of 31-bit LPNs in one stage, then the reduction
-       into the dependency row
+     - 66 ``fakeregfile_128x64`` (handles and sequence numbers)
+   * - Die scheduler
+     - 32 ``fakeregfile_128x64``
+   * - Map engine
+     - 8 ``fakeram7_2048x39`` and 8 ``fakeram7_256x32`` (cache data and
+       tags), 4 ``fakeregfile_64x64`` (write-back buffer) and 2
+       ``fakeregfile_128x64`` (miss pool)
+
+The allocator alone holds 1,312 of them. A floorplan with that many macros is
+not practical, so the layout run has to use a reduced geometry until the
+allocator tables are reshaped into fewer, deeper arrays.
+
+Results
+-------
+
+The whole design, timed as one netlist from the unit runs and the glue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,661,601, of which 1,520 macros and 231,329 flops
+   * - Area
+     - 656,516 um\ :sup:`2` (cells and macros, before placement)
+   * - Worst setup slack
+     - -29,971 ps
+   * - TNS
+     - -503,826 ns
+   * - Failing setup endpoints
+     - 59,191 (alloc pending table 56,320, alloc completion 2,823, intake
+       48)
+   * - Worst slack of an endpoint whose worst path has no net above 32 pins
+     - +190 ps
+   * - Hold at the slow corner
+     - -1.1 ps, 2 endpoints
+
+The worst path of every failing endpoint runs through a net to more than 32
+pins. Among the endpoints whose worst path has no such net, the worst has
+190 ps of slack. A second path to a failing endpoint is not listed, so a
+slow path behind one of those nets can still show up once they are fixed.
+
+Each unit built alone, with its own ports constrained as above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area (um\ :sup:`2`)
+     - Worst slack (ps)
+     - Failing endpoints
+     - Worst slack, fanout up to 32 (ps)
+     - Yosys run time
+   * - ``aqf_regs``
+     - 12,337
+     - 2,126
+     - 0
+     - 1,749
+     - 154.5
+     - 0
+     - 154.5
+     - 0:31
+   * - ``aqf_intake``
+     - 535,741
+     - 101,585
+     - 66
+     - 98,005
+     - -437.3
+     - 48
+     - 562.3
+     - 34:53
+   * - ``aqf_map_dram``
+     - 241,510
+     - 28,959
+     - 22
+     - 61,465
+     - -220.2
+     - 7
+     - -220.2
+     - 46:52
+   * - ``aqf_rdroute``
+     - 1,219
+     - 94
+     - 0
+     - 127
+     - 290.0
+     - 0
+     - 290.0
+     - 0:03
+   * - ``aqf_alloc``
+     - 496,827
+     - 46,463
+     - 1,312
+     - 393,000
+     - -29,971.4
+     - 68,459
+     - -182.6
+     - 30:25
+   * - ``aqf_blkmgr``
+     - 64,846
+     - 9,597
+     - 88
+     - 52,539
+     - 31.4
+     - 0
+     - 31.4
+     - 1:37
+   * - ``aqf_diesched``
+     - 228,108
+     - 30,347
+     - 32
+     - 38,735
+     - 168.2
+     - 0
+     - 168.2
+     - 25:55
+   * - ``aqf_gc``
+     - 73,273
+     - 10,907
+     - 0
+     - 9,844
+     - 372.1
+     - 0
+     - 372.1
+     - 3:53
+   * - ``aqf_errhdl``
+     - 7,232
+     - 1,244
+     - 0
+     - 978
+     - 108.4
+     - 0
+     - 108.4
+     - 0:10
+   * - Glue
+     - 508
+     - 
+     - 0
+     - 75
+     - 
+     - 
+     - 
+     - 0:05
+
+The run times are wall clock on a shared machine with one core per unit.
+The map engine, the allocator, the intake and the die scheduler take 25 to
+47 minutes each, so ``make -j4 synth`` takes about 50 minutes and the timing
+of the whole design about 7 minutes and 6 GB more. The failing unit paths of
+the map engine (``req_valid_i`` to ``req_ready_o``) and of the allocator
+below the fanout limit (``query_stream_i`` to ``query_busy_o``, and
+``host_pace_ok_i`` to the summary table) go from a unit input to a unit
+output or start at a unit input. They meet timing in the whole design.
+
+Failing paths
+-------------
+
+These are the paths with negative slack in the whole design, one row per
+group of endpoints, from ``reports/asap7/aqf_ftl_d/aqf_ftl_d/timing.rpt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Worst slack (ps)
+     - Cells on the path, largest fanout
+     - Path
+     - Cause
+   * - 56,320
+     - -29,971
+     - 4, 1,024
+     - ``u_alloc.u_pend.sweeping_q`` to the write address of the pending
+       table macros
+     - One multiplexer (sweep or unit write) drives the write address of all
+       1,024 ``fakeregfile_128x64`` of the 16 channel banks, 5.1 pF
+   * - 2,823
+     - -8,527
+     - 10, 257
+     - ``u_alloc.u_place.handle_wr_valid_o`` to the completion handle macros
+     - One write enable to 256 ``fakeram_512x8``
+   * - 17
+     - -437
+     - 16, 66
+     - ``u_intake.pair_index_q`` to the pairing queue pointers
+     - ``pair_index_q`` also drives the write address of the 64 handle RAM
+       macros, and the last-handle compare hangs off that net
+   * - 22
+     - -322
+     - 10, 67
+     - ``u_intake.g_type[1].u_queue.rd_ptr_q`` to ``write_read_q``
+     - The write queue head tag drives the read address of 66 macros and
+       ``write_read_q`` from one net
+   * - 9
+     - -189
+     - 9, 66
+     - ``u_intake.pair_index_q`` to ``u_hazard.handles_tag_q``
+     - As the first intake row
+
+Every one of them runs through a net to 66 macro pins or more, which has no
+buffer tree before placement. They are still worth fixing in the RTL,
+because a buffer tree to 1,024 pins spread over the die costs most of a
+cycle:
+
+* The allocator pending table needs fewer, deeper macros (a one-port banked
+  layout) and a registered address per channel bank.
+* The completion handles need the same, 256 ``fakeram_512x8`` for one table.
+* In the intake, the last-handle test should come from a count of the
+  handles left, loaded with the length when the head is taken, so that
+  ``pair_index_q`` drives only the handle RAM. The write queue head tag
+  should be registered once for the RAM address and once for the unit.
+
+The handle RAM of the intake (8,192 x 16) is itself tiled into 64
+``fakeregfile_128x64``, because the register file is the only two-port macro
+and it is 128 deep. It uses a quarter of their bits.

@@ -54,6 +54,10 @@ module aqf_hazard
   logic                insert;
   logic     [Tags-1:0] insert_row;
 
+  // Handles complete, one cycle late
+  logic                handles_valid_q;
+  tag_t                handles_tag_q;
+
   function automatic logic overlap(lpn_t first_a, lpn_t last_a, lpn_t first_b, lpn_t last_b);
     return (first_a <= last_b) && (first_b <= last_a);
   endfunction
@@ -94,6 +98,21 @@ module aqf_hazard
     end
   end
 
+  // The event is registered before its decode into the 256 flags, to keep
+  // that decode off the handle pairing logic of the intake. A write entry
+  // cannot retire before its handles are in, so the late flag is safe.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handles_valid_q <= 1'b0;
+      handles_tag_q   <= '0;
+    end else begin
+      handles_valid_q <= handles_valid_i;
+      if (handles_valid_i) begin
+        handles_tag_q <= handles_tag_i;
+      end
+    end
+  end
+
   // Insertion
   // An entry that retired while the command was in the compare pipeline is
   // dropped from the row here, because its column clear has already passed.
@@ -115,8 +134,8 @@ module aqf_hazard
       end
       valid_q      <= valid_q & ~retire_i;
       dispatched_q <= dispatched_q | dispatch_i;
-      if (handles_valid_i) begin
-        handles_q[handles_tag_i] <= 1'b1;
+      if (handles_valid_q) begin
+        handles_q[handles_tag_q] <= 1'b1;
       end
       if (insert) begin
         valid_q[insert_tag_q]      <= 1'b1;
@@ -151,7 +170,7 @@ module aqf_hazard
   `AQF_ASSERT(hazard_retire_dispatched, (retire_i & ~(valid_q & dispatched_q)) == '0, clk_i, rst_ni)
   `AQF_ASSERT(
       hazard_handles_write,
-      !handles_valid_i || (valid_q[handles_tag_i] && (op_q[handles_tag_i] == HostWrite) && !handles_q[handles_tag_i]),
+      !handles_valid_q || (valid_q[handles_tag_q] && (op_q[handles_tag_q] == HostWrite) && !handles_q[handles_tag_q]),
       clk_i, rst_ni)
   `AQF_ASSERT(hazard_insert_retire, !insert || !retire_i[insert_tag_q], clk_i, rst_ni)
 

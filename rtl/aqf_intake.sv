@@ -145,6 +145,9 @@ module aqf_intake
   logic                             pair_ready;
   logic                             pair_pop;
   pairing_t                         pair_head;
+  logic                             pair_take;
+  logic                             head_valid_q;
+  pairing_t                         head_q;
   unit_index_t                      pair_index_q;
   logic                             pair_last;
   logic                             handle_accept;
@@ -163,8 +166,11 @@ module aqf_intake
   // Write units
   logic                             write_issue;
   unit_index_t                      write_index_q;
+  logic                             write_first_q;
+  length_t                          write_left_q;
   lpn_t                             write_lpn_q;
   lpn_t                             write_lpn;
+  lpn_t                             write_lpn_next;
   logic                             write_last;
   logic                             write_read_valid_q;
   host_unit_t                       write_read_q;
@@ -241,7 +247,7 @@ module aqf_intake
       .cmd_first_i    (lpn_t'(in_cmd_q.lpn)),
       .cmd_last_i     (lpn_t'(in_last_q)),
       .handles_valid_i(handle_accept && pair_last),
-      .handles_tag_i  (pair_head.tag),
+      .handles_tag_i  (head_q.tag),
       .dispatch_i     (dispatch),
       .retire_i       (retire),
       .eligible_o     (eligible),
@@ -305,15 +311,31 @@ module aqf_intake
       .in_ready_o (pair_ready),
       .in_data_i  ('{tag: ins_cmd_q.tag, length: ins_cmd_q.length}),
       .out_valid_o(pair_valid),
-      .out_ready_i(pair_pop),
+      .out_ready_i(pair_take),
       .out_data_o (pair_head),
       .count_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign whandle_ready_o = alive_q && pair_valid;
+  // The head of the pairing queue is held in a register, so the decision to
+  // pop does not wait for the 256-entry read mux of the queue.
+  assign pair_take = pair_valid && (!head_valid_q || pair_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_q       <= '0;
+    end else if (pair_take) begin
+      head_valid_q <= 1'b1;
+      head_q       <= pair_head;
+    end else if (pair_pop) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  assign whandle_ready_o = alive_q && head_valid_q;
   assign handle_accept   = whandle_valid_i && whandle_ready_o;
-  assign pair_last       = (length_t'(pair_index_q) == pair_head.length - 1'b1);
+  assign pair_last       = (length_t'(pair_index_q) == head_q.length - 1'b1);
   assign pair_pop        = handle_accept && pair_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -330,7 +352,7 @@ module aqf_intake
   ) u_handle_ram (
       .clk_i    (clk_i),
       .wr_en_i  (handle_accept),
-      .wr_addr_i({pair_head.tag, pair_index_q}),
+      .wr_addr_i({head_q.tag, pair_index_q}),
       .wr_data_i(whandle_i),
       .rd_en_i  (write_issue),
       .rd_addr_i(HandleAddrWidth'({queue_head[HostWrite].tag, write_index_q})),
@@ -434,8 +456,14 @@ module aqf_intake
   // Handle and sequence base are read one cycle ahead of the output queue,
   // so a unit is issued only while the queue has room for every unit in
   // flight.
-  assign write_lpn = (write_index_q == '0) ? queue_head[HostWrite].first : write_lpn_q;
-  assign write_last = (length_t'(write_index_q) == queue_head[HostWrite].length - 1'b1);
+  // The first unit of a command and the units left are kept in registers,
+  // and both next LPNs are formed before the select, to keep the queue head
+  // and the unit index off the LPN and pop paths.
+  assign write_lpn = write_first_q ? queue_head[HostWrite].first : write_lpn_q;
+  assign write_lpn_next = write_first_q ? (queue_head[HostWrite].first + 1'b1) :
+      (write_lpn_q + 1'b1);
+  assign write_last = write_first_q ? (queue_head[HostWrite].length == length_t'(1)) :
+      (write_left_q == length_t'(1));
   assign write_issue = queue_out_valid[HostWrite] &&
       ((write_out_count + OutCountWidth'(write_read_valid_q)) < OutCountWidth'(OutDepth));
   assign queue_pop[HostWrite] = write_issue && write_last;
@@ -443,6 +471,8 @@ module aqf_intake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_index_q      <= '0;
+      write_first_q      <= 1'b1;
+      write_left_q       <= '0;
       write_lpn_q        <= '0;
       write_read_valid_q <= 1'b0;
       write_read_q       <= '0;
@@ -450,7 +480,9 @@ module aqf_intake
       write_read_valid_q <= write_issue;
       if (write_issue) begin
         write_index_q <= write_last ? '0 : write_index_q + 1'b1;
-        write_lpn_q <= write_lpn + 1'b1;
+        write_first_q <= write_last;
+        write_left_q <= (write_first_q ? queue_head[HostWrite].length : write_left_q) - 1'b1;
+        write_lpn_q <= write_lpn_next;
         write_read_q <= '{
             lpn: write_lpn,
             seq: '0,

@@ -3,15 +3,15 @@
 `include "aqf_assert.svh"
 
 module aqf_rr_arb #(
-    parameter type         T      = logic,
-    parameter int unsigned Inputs = 2,
+    parameter  type         T          = logic,
+    parameter  int unsigned Inputs     = 2,
     localparam int unsigned IndexWidth = (Inputs > 1) ? $clog2(Inputs) : 1
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
-    input  logic [Inputs-1:0]     in_valid_i,
-    output logic [Inputs-1:0]     in_ready_o,
-    input  T                      in_data_i [Inputs],
+    input  logic [    Inputs-1:0] in_valid_i,
+    output logic [    Inputs-1:0] in_ready_o,
+    input  T                      in_data_i  [Inputs],
     output logic                  out_valid_o,
     input  logic                  out_ready_i,
     output T                      out_data_o,
@@ -21,23 +21,32 @@ module aqf_rr_arb #(
   logic [IndexWidth-1:0] last_q;
   logic [IndexWidth-1:0] held_q;
   logic                  hold_q;
+  logic [    Inputs-1:0] after_last;
+  logic [    Inputs-1:0] pool;
+  logic [    Inputs-1:0] first;
   logic [IndexWidth-1:0] search;
   logic [IndexWidth-1:0] pick;
   logic                  found;
 
   // Pick the first valid after the last grant
+  // Requesters above the last grant go first, and the others only when none
+  // of those is valid. The lowest bit is isolated with an add and encoded
+  // with an OR tree to keep the pick at log depth for 64 requesters.
+  always_comb begin
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      after_last[i] = (IndexWidth'(i) > last_q);
+    end
+  end
+
+  assign pool  = ((in_valid_i & after_last) != '0) ? (in_valid_i & after_last) : in_valid_i;
+  assign first = pool & (~pool + Inputs'(1));
+  assign found = (in_valid_i != '0);
+
   always_comb begin
     search = '0;
-    found  = 1'b0;
-    for (int unsigned offset = 1; offset <= Inputs; offset++) begin
-      int unsigned candidate;
-      candidate = int'(last_q) + offset;
-      if (candidate >= Inputs) begin
-        candidate = candidate - Inputs;
-      end
-      if (!found && in_valid_i[candidate]) begin
-        search = IndexWidth'(candidate);
-        found  = 1'b1;
+    for (int unsigned i = 0; i < Inputs; i++) begin
+      if (first[i]) begin
+        search = search | IndexWidth'(i);
       end
     end
   end
@@ -46,7 +55,7 @@ module aqf_rr_arb #(
   assign pick = hold_q ? held_q : search;
 
   assign out_valid_o = hold_q || found;
-  assign out_data_o  = in_data_i[pick];
+  assign out_data_o = in_data_i[pick];
   assign out_index_o = pick;
 
   always_comb begin

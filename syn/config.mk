@@ -4,7 +4,10 @@ SYN_HOME  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_HOME := $(patsubst %/,%,$(dir $(SYN_HOME)))
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = aqf_ftl_d
+# A unit can be synthesized alone as the top, with SYN_TOP=aqf_intake for
+# example, at the same geometry, flow settings and constraints
+SYN_TOP ?= aqf_ftl_d
+export DESIGN_NAME      = $(SYN_TOP)
 export DESIGN_NICKNAME  = aqf_ftl_d
 
 # Sources, in the order of the file list
@@ -23,6 +26,13 @@ export SYNTH_HDL_FRONTEND = slang
 # FSM extraction ran for over 12 minutes at full size without finishing, so
 # state registers keep their RTL encoding.
 export SYNTH_ARGS         = -noabc -nofsm
+
+# The flow maps to cells with ABC after the flops, whatever SYNTH_ARGS says.
+# On the flat full-size netlist (about 3.1 million generic gates) ABC ran for
+# over 20 minutes without finishing, so every module above
+# SYNTH_MINIMUM_KEEP_SIZE keeps its own hierarchy and ABC maps the modules one
+# by one.
+export SYNTH_HIERARCHICAL ?= 1
 
 # The hazard table and the intake keep 256-entry LPN arrays of up to 8,192
 # bits in flops, because every entry is read at once or by several ports.

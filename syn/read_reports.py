@@ -1,16 +1,20 @@
 #!/usr/bin/env python3
 """Summary of a synthesis run: cells, macros and area from the Yosys
-statistics, and the timing figures and worst paths from syn/sta.tcl.
-Exits non-zero when a section is missing or a line does not parse."""
+statistics of the top and of every unit built alone, and the timing figures
+and worst paths from syn/sta.tcl. Exits non-zero when a file or a section is
+missing or a line does not parse."""
 
 import re
 import sys
 
-CELL_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)$")
-CELLS_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+cells$")
-AREA_LINE = re.compile(r"^\s*Chip area for module '\\?(\S+)': ([\d.]+)$")
+NUMBER = r"[\d.]+(?:[eE][-+]?\d+)?"
+CELL_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER}|-)\s+(\S+)$")
+CELLS_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER}\s+)?cells$")
+AREA_LINE = re.compile(rf"^\s*Chip area for (?:top )?module '\\?(\S+)': ({NUMBER})$")
 FIGURE_LINE = re.compile(r"^(\w+) (-?[\d.]+)$")
 PATH_LINE = re.compile(r"^\s*(-?[\d.]+)\s+(-?[\d.]+)\s+(\d+)\s+(\d+)\s+(\S+) -> (\S+)$")
+FAILING_LINE = re.compile(r"^\s*(\d+) (\S+)$")
+LIMITED_SECTION = "worst path per unit below the fanout limit"
 TIMING_KEYS = ["clock_period_ps", "wns_ps", "worst_slack_ps", "tns_ps", "violating_endpoints",
                "hold_worst_slack_ps", "hold_violating_endpoints"]
 
@@ -21,12 +25,16 @@ def fail(message):
 
 
 def read_stat(path, top):
+    """Cells by kind and the area of the top. A hierarchical run has a
+    design hierarchy section with the totals, a flat one only the top."""
     with open(path) as stat_file:
         lines = stat_file.read().splitlines()
+    header = "=== design hierarchy ===" if "=== design hierarchy ===" in lines else f"=== {top} ==="
     try:
-        first = lines.index(f"=== {top} ===")
+        first = lines.index(header)
     except ValueError:
         fail(f"{path}: no statistics of module {top}")
+    modules = {line[4:-4] for line in lines if line.startswith("=== ")}
 
     cells = None
     kinds = {}
@@ -43,19 +51,21 @@ def read_stat(path, top):
         if in_cells:
             match = CELL_LINE.match(line)
             if match:
-                kinds[match.group(3)] = int(match.group(1))
+                name = match.group(3)
+                if name != "submodules" and name not in modules:
+                    kinds[name] = kinds.get(name, 0) + int(match.group(1))
                 continue
             if line.strip():
                 fail(f"{path}: unparsed line in the cell list: {line!r}")
             in_cells = False
             continue
         match = AREA_LINE.match(line)
-        if match:
+        if match and match.group(1) == top:
             area = float(match.group(2))
     if cells is None or not kinds:
         fail(f"{path}: no cell list")
     if area is None:
-        fail(f"{path}: no chip area")
+        fail(f"{path}: no chip area of {top}")
     if sum(kinds.values()) != cells:
         fail(f"{path}: cell kinds add up to {sum(kinds.values())}, not {cells}")
     return cells, kinds, area
@@ -73,7 +83,11 @@ def read_timing(path):
                 fail(f"{path}: text before the first section: {line!r}")
             else:
                 sections[name].append(line)
-    for section in ["timing", "worst paths", "worst path per unit", "end"]:
+    limited = [name for name in sections if name.startswith(LIMITED_SECTION)]
+    if len(limited) != 1:
+        fail(f"{path}: no section '{LIMITED_SECTION} N'")
+    for section in ["timing", "worst paths", "worst path per unit", "failing endpoints per unit",
+                    "end"]:
         if section not in sections:
             fail(f"{path}: no section '{section}'")
 
@@ -88,31 +102,56 @@ def read_timing(path):
             fail(f"{path}: no figure {key}")
 
     paths = {}
-    for section in ["worst paths", "worst path per unit"]:
+    for section in ["worst paths", "worst path per unit", limited[0]]:
         rows = []
         for line in sections[section][1:]:
             match = PATH_LINE.match(line)
             if not match:
                 fail(f"{path}: unparsed path line: {line!r}")
-            rows.append(line.strip())
+            rows.append(line.rstrip())
         if not rows:
             fail(f"{path}: section '{section}' lists no path")
         paths[section] = rows
-    return figures, paths
+
+    failing = {}
+    for line in sections["failing endpoints per unit"][1:]:
+        match = FAILING_LINE.match(line)
+        if not match:
+            fail(f"{path}: unparsed failing endpoint line: {line!r}")
+        failing[match.group(2)] = int(match.group(1))
+    if sum(failing.values()) != figures["violating_endpoints"]:
+        fail(f"{path}: failing endpoints per unit add up to {sum(failing.values())}, "
+             f"not {figures['violating_endpoints']:g}")
+    return figures, paths, failing
 
 
 def main():
-    if len(sys.argv) != 4:
-        fail("usage: read_reports.py TOP SYNTH_STAT TIMING_REPORT")
-    top, stat_path, timing_path = sys.argv[1:]
+    if len(sys.argv) < 3 or not all("=" in arg for arg in sys.argv[2:]):
+        fail("usage: read_reports.py TIMING_REPORT TOP=SYNTH_STAT...")
+    timing_path = sys.argv[1]
+    cells = 0
+    kinds = {}
+    area = 0.0
     try:
-        cells, kinds, area = read_stat(stat_path, top)
-        figures, paths = read_timing(timing_path)
+        for arg in sys.argv[2:]:
+            top, stat_path = arg.split("=", 1)
+            top_cells, top_kinds, top_area = read_stat(stat_path, top)
+            cells += top_cells
+            area += top_area
+            for kind, count in top_kinds.items():
+                kinds[kind] = kinds.get(kind, 0) + count
+        figures, paths, failing = read_timing(timing_path)
     except OSError as error:
         fail(str(error))
 
+    # A unit is a black box in the statistics of the top
+    for arg in sys.argv[2:]:
+        top = arg.split("=", 1)[0]
+        if top in kinds:
+            cells -= kinds.pop(top)
+
     macros = {kind: count for kind, count in kinds.items() if kind.startswith("fake")}
-    flops = sum(count for kind, count in kinds.items() if kind.startswith("DFF"))
+    flops = sum(count for kind, count in kinds.items() if "DFF" in kind)
     print(f"cells {cells} (standard cells {cells - sum(macros.values())}, flops {flops})")
     print(f"macros {sum(macros.values())}")
     for kind, count in sorted(macros.items()):
@@ -120,11 +159,14 @@ def main():
     print(f"area_um2 {area:.1f}")
     for key in TIMING_KEYS:
         print(f"{key} {figures[key]:g}")
+    print("failing endpoints per unit:")
+    for unit, count in sorted(failing.items(), key=lambda item: -item[1]):
+        print(f"  {count:9d} {unit}")
     for section, rows in paths.items():
         print(f"{section}:")
         print("     slack    arrival levels fanout  start -> end")
         for row in rows:
-            print(f"  {row}")
+            print(row)
 
 
 if __name__ == "__main__":

@@ -1,10 +1,11 @@
 # Pre-placement timing of the synthesized netlist at one corner
 #
 # SYN_LIBS     Liberty files of the corner, macros included
-# SYN_NETLIST  Yosys netlist
+# SYN_NETLIST  Yosys netlists, the top and the units built alone
 # SYN_SDC      constraints
 # SYN_TOP      top module
 # SYN_PATHS    number of worst paths listed
+# SYN_FANOUT   largest net fanout of a path counted as limited by its logic
 # SYN_OUT      report file
 
 proc env_or {name default} {
@@ -14,14 +15,17 @@ proc env_or {name default} {
   return $default
 }
 
-set top       [env_or SYN_TOP aqf_ftl_d]
-set path_rows [env_or SYN_PATHS 20]
+set top          [env_or SYN_TOP aqf_ftl_d]
+set path_rows    [env_or SYN_PATHS 20]
+set fanout_limit [env_or SYN_FANOUT 32]
 set out_file  $::env(SYN_OUT)
 
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(SYN_NETLIST)
+foreach netlist $::env(SYN_NETLIST) {
+  read_verilog $netlist
+}
 link_design $top
 read_sdc $::env(SYN_SDC)
 
@@ -30,25 +34,32 @@ read_sdc $::env(SYN_SDC)
 set sta_recovery_removal_checks_enabled 0
 set sta_preset_clear_arcs_enabled 0
 
-# Flattened Yosys names carry the RTL hierarchy with "." and a cell suffix
+# Yosys names carry the RTL hierarchy with "." inside a flattened module and
+# "/" between kept modules, and end in a cell suffix and the pin
 proc rtl_name {name} {
   regsub -all {\\} $name {} name
-  regsub {\$_[A-Z0-9_]+_(/[A-Za-z0-9_]+)?$} $name {} name
-  regsub {/[A-Za-z0-9_]+$} $name {} name
-  return $name
+  if {![regsub {\$_[A-Z0-9_]+_(/[A-Za-z0-9_]+)?$} $name {} name]} {
+    regsub {/[A-Za-z0-9_]+$} $name {} name
+  }
+  return [string map {/ .} $name]
 }
 
-proc unit_of {name} {
-  set parts [split $name .]
-  if {[llength $parts] == 1} {
+# A unit is the first one or two named instances below the core, or below
+# the top when a unit was synthesized alone. Registers of the top itself
+# count as the top and output ports as ports.
+proc unit_of {path_end} {
+  set pin [$path_end pin]
+  if {[$pin is_top_level_port]} {
     return ports
   }
+  set parts [split [rtl_name [get_full_name $pin]] .]
+  set depth [expr {$::top eq "aqf_ftl_d" ? 2 : 1}]
   set unit {}
   foreach part [lrange $parts 0 end-1] {
-    if {[string match g_* $part]} {
+    if {[string match g_* $part] || $part eq "u_core"} {
       continue
     }
-    if {![string match u_* $part] || [llength $unit] == 3} {
+    if {![string match u_* $part] || [llength $unit] == $depth} {
       break
     }
     lappend unit $part
@@ -69,16 +80,14 @@ proc path_levels {path_end} {
   return [expr {$levels > 0 ? $levels - 1 : 0}]
 }
 
+# Fanout across the kept hierarchy, not counting the driver
 proc path_max_fanout {path_end} {
   set worst 0
   foreach pin [[$path_end path] pins] {
-    if {[$pin is_driver]} {
-      set net [get_nets -quiet -of_objects $pin]
-      if {$net ne ""} {
-        set fanout [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
-        if {$fanout > $worst} {
-          set worst $fanout
-        }
+    if {[$pin is_driver] && ![$pin is_top_level_port]} {
+      set fanout [expr {[llength [get_fanout -from $pin -pin_levels 1 -flat]] - 1}]
+      if {$fanout > $worst} {
+        set worst $fanout
       }
     }
   }
@@ -126,7 +135,7 @@ puts $out [format "hold_worst_slack_ps %.1f" [ps [sta::worst_slack_cmd min]]]
 puts $out [format "hold_violating_endpoints %d" [sta::endpoint_violation_count min]]
 
 # One path per endpoint, worst first
-set path_ends [find_timing_paths -path_delay max -group_path_count 5000 \
+set path_ends [find_timing_paths -path_delay max -group_path_count 10000000 \
   -endpoint_path_count 1 -sort_by_slack]
 
 puts $out "== worst paths"
@@ -139,10 +148,34 @@ foreach path_end [lrange $path_ends 0 [expr {$path_rows - 1}]] {
 puts $out "== worst path per unit"
 puts $out "     slack    arrival levels fanout  start -> end"
 set seen {}
+set failing [dict create]
 foreach path_end $path_ends {
-  set unit [unit_of [rtl_name [get_full_name [$path_end pin]]]]
+  set unit [unit_of $path_end]
   if {[lsearch -exact $seen $unit] < 0} {
     lappend seen $unit
+    puts $out [path_row $path_end]
+  }
+  if {[$path_end slack] < 0} {
+    dict incr failing $unit
+  }
+}
+
+puts $out "== failing endpoints per unit"
+puts $out "endpoints unit"
+dict for {unit count} $failing {
+  puts $out [format "%9d %s" $count $unit]
+}
+
+# Before placement a net to hundreds of pins has no buffer tree yet and its
+# delay alone can exceed the period. The worst path of every unit with no
+# net above the fanout limit shows what the logic itself needs.
+puts $out "== worst path per unit below the fanout limit $fanout_limit"
+puts $out "     slack    arrival levels fanout  start -> end"
+set done {}
+foreach path_end $path_ends {
+  set unit [unit_of $path_end]
+  if {[lsearch -exact $done $unit] < 0 && [path_max_fanout $path_end] <= $fanout_limit} {
+    lappend done $unit
     puts $out [path_row $path_end]
   }
 }

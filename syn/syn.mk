@@ -1,32 +1,68 @@
-# Synthesis and pre-placement timing of aqf_ftl_d at the slow corner
+# Synthesis and pre-placement timing at the slow corner
+#
+# The full design is built bottom-up. Every unit of aqf_ftl_core is
+# synthesized alone at full size, the top and core glue with the units as
+# black boxes, and the netlists are timed together as aqf_ftl_d.
 
 FLOW_HOME   ?= /opt/orfs/flow
 STA         ?= sta
 PYTHON      ?= python3
 SYN_BUILD   := $(abspath $(or $(BUILD),build))/syn
 SYN_CONFIG  := $(abspath syn/config.mk)
-SYN_CORES   ?= 4
 SYN_PATHS   ?= 20
 
-# A reduced build (SYN_DEFINES set) keeps its own results
-SYN_VARIANT := $(if $(SYN_DEFINES),reduced,base)
-SYN_RESULTS := $(SYN_BUILD)/results/asap7/aqf_ftl_d/$(SYN_VARIANT)
-SYN_REPORTS := $(SYN_BUILD)/reports/asap7/aqf_ftl_d/$(SYN_VARIANT)
+SYN_UNITS := aqf_regs aqf_intake aqf_map_dram aqf_rdroute aqf_alloc aqf_blkmgr \
+             aqf_diesched aqf_gc aqf_errhdl
 
-SYN_FLOW := $(MAKE) --no-print-directory -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
-            DESIGN_CONFIG=$(SYN_CONFIG) FLOW_VARIANT=$(SYN_VARIANT) NUM_CORES=$(SYN_CORES)
+# A reduced build (SYN_DEFINES set) keeps its results apart
+SYN_PREFIX  := $(if $(SYN_DEFINES),reduced_)
+SYN_RESULTS := $(SYN_BUILD)/results/asap7/aqf_ftl_d
+SYN_REPORTS := $(SYN_BUILD)/reports/asap7/aqf_ftl_d
 
-.PHONY: synth
+# Flow of one variant: $(call syn_flow,TOP,VARIANT)
+syn_flow = $(MAKE) --no-print-directory -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(SYN_CONFIG) SYN_TOP=$(1) FLOW_VARIANT=$(SYN_PREFIX)$(2) NUM_CORES=1
 
-# ABC writes its temporary files under TMPDIR
-synth:
+SYN_GLUE_FLOW := $(call syn_flow,aqf_ftl_d,glue) SYNTH_HIERARCHICAL=0 \
+                 SYNTH_BLACKBOXES="$(SYN_UNITS)"
+
+# Timing and summary: $(call syn_time,TOP,NAME,NETLISTS,TOP=STATS...)
+# OpenSTA turns a module missing from the netlists into a black box with a
+# warning only, so that warning fails the run.
+define syn_time
+	mkdir -p $(SYN_REPORTS)/$(SYN_PREFIX)$(2)
+	SYN_LIBS="$$($(call syn_flow,$(1),$(2)) -s print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+	  SYN_NETLIST="$(3)" SYN_SDC=$(abspath syn/constraints.sdc) \
+	  SYN_TOP=$(1) SYN_PATHS=$(SYN_PATHS) SYN_OUT=$(SYN_REPORTS)/$(SYN_PREFIX)$(2)/timing.rpt \
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/sta_$(SYN_PREFIX)$(2).log 2>&1 || \
+	  { tail -20 $(SYN_BUILD)/sta_$(SYN_PREFIX)$(2).log; exit 1; }
+	! grep "Creating black box" $(SYN_BUILD)/sta_$(SYN_PREFIX)$(2).log
+	$(PYTHON) syn/read_reports.py $(SYN_REPORTS)/$(SYN_PREFIX)$(2)/timing.rpt $(4) \
+	  > $(SYN_BUILD)/summary_$(SYN_PREFIX)$(2).txt
+	cat $(SYN_BUILD)/summary_$(SYN_PREFIX)$(2).txt
+endef
+
+.PHONY: synth synth-units synth-glue
+
+# ABC writes its temporary files under TMPDIR. Each unit runs on one core,
+# so make -j4 runs four at a time.
+synth-unit-%:
 	mkdir -p $(SYN_BUILD)
-	TMPDIR=/tmp $(SYN_FLOW) synth
-	SYN_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES: //')" \
-	  SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v SYN_SDC=$(SYN_RESULTS)/1_synth.sdc \
-	  SYN_TOP=aqf_ftl_d SYN_PATHS=$(SYN_PATHS) SYN_OUT=$(SYN_REPORTS)/timing.rpt \
-	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/sta_$(SYN_VARIANT).log 2>&1 || \
-	  { tail -20 $(SYN_BUILD)/sta_$(SYN_VARIANT).log; exit 1; }
-	$(PYTHON) syn/read_reports.py aqf_ftl_d $(SYN_REPORTS)/synth_stat.txt \
-	  $(SYN_REPORTS)/timing.rpt > $(SYN_BUILD)/summary_$(SYN_VARIANT).txt
-	cat $(SYN_BUILD)/summary_$(SYN_VARIANT).txt
+	TMPDIR=/tmp $(call syn_flow,$*,$*) synth
+	$(call syn_time,$*,$*,$(SYN_RESULTS)/$(SYN_PREFIX)$*/1_2_yosys.v,$*=$(SYN_REPORTS)/$(SYN_PREFIX)$*/synth_stat.txt)
+
+synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
+
+# The black boxes keep their parameters in the glue netlist, which OpenSTA
+# does not read, so they are dropped. Every unit has its default parameters.
+synth-glue:
+	mkdir -p $(SYN_BUILD)
+	TMPDIR=/tmp $(SYN_GLUE_FLOW) $(SYN_RESULTS)/$(SYN_PREFIX)glue/1_2_yosys.v
+	perl -0pe 's/^(\s*aqf_\w+) #\(\n.*?\n\s*\) (\\\S+ +\()/$$1 $$2/msg' \
+	  $(SYN_RESULTS)/$(SYN_PREFIX)glue/1_2_yosys.v > $(SYN_RESULTS)/$(SYN_PREFIX)glue/aqf_ftl_d.v
+
+synth: synth-units synth-glue
+	$(call syn_time,aqf_ftl_d,aqf_ftl_d,$(SYN_RESULTS)/$(SYN_PREFIX)glue/aqf_ftl_d.v \
+	  $(foreach unit,$(SYN_UNITS),$(SYN_RESULTS)/$(SYN_PREFIX)$(unit)/1_2_yosys.v),\
+	  aqf_ftl_d=$(SYN_REPORTS)/$(SYN_PREFIX)glue/synth_stat.txt \
+	  $(foreach unit,$(SYN_UNITS),$(unit)=$(SYN_REPORTS)/$(SYN_PREFIX)$(unit)/synth_stat.txt))

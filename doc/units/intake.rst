@@ -123,8 +123,11 @@ Write handles arrive in acceptance order and unit order. Compare 2 pushes
 every write that was not aborted onto a pairing queue of {tag, length}, and
 each handle is written into the handle RAM (8,192 x 16, one word per
 {tag, unit index}) at the head's tag and the next index. When a command's
-last handle is in, its entry is marked complete for handles. The per-tag
-sequence base sits in a 256 x 48 RAM.
+last handle is in, its entry is marked complete for handles. The head of
+the pairing queue is held in a register, so ``whandle_ready_o`` rises two
+cycles after the push at the earliest, and the entry is marked complete for
+handles one cycle after its last handle. The per-tag sequence base sits in a
+256 x 48 RAM.
 
 Completion
 ----------
