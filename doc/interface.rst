@@ -816,8 +816,12 @@ line. The bit clears itself once the block reports quiesced. Quiesced is a
 snapshot: host traffic may go on afterwards, and the block keeps its owned
 handles.
 ``STATUS.QUIESCED`` is 1 when no command is in flight, no program is pending
-or partly filled and no map line is dirty. Firmware stops the host traffic
-and sends a flush first.
+or partly filled, GC has no victim in collection and no map line is dirty.
+Firmware stops the host traffic and sends a flush first. GC finishes the
+victim it is collecting but takes no new one while ``CMD.QUIESCE`` is set or
+the block is quiesced, so the map in DRAM and the valid counts agree for as
+long as ``STATUS.QUIESCED`` reads 1. The next host command ends the quiesced
+state and GC goes on.
 
 Reset. Every register returns to its reset value, and an access or divide in
 flight is dropped. APB is served from the first cycle after the synchronizer

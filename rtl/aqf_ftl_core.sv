@@ -128,6 +128,8 @@ module aqf_ftl_core
   logic              format_busy;
   logic              quiesce_req;
   logic              quiesce_done;
+  logic              gc_hold;
+  logic              gc_quiet;
   logic              map_quiesce_done;
   logic              alloc_idle;
   logic              intake_idle;
@@ -313,7 +315,10 @@ module aqf_ftl_core
   // Ports open once every table sweep and the channel drain are done
   assign ports_open = map_init_done && alloc_init_done && blkmgr_init_done &&
                       diesched_init_done && drained;
-  assign quiesce_done = map_quiesce_done && alloc_idle && intake_idle;
+  // GC takes no new victim during a quiesce or while quiesced, so a quiesced
+  // map and its valid counts stay consistent until host traffic returns.
+  assign gc_hold      = quiesce_req || quiesce_done;
+  assign quiesce_done = map_quiesce_done && alloc_idle && intake_idle && gc_quiet;
 
   // Registers
   aqf_regs u_regs (
@@ -708,6 +713,8 @@ module aqf_ftl_core
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
       .free_count_i        (free_count),
+      .hold_i              (gc_hold),
+      .quiet_o             (gc_quiet),
       .victim_req_valid_o  (victim_req_valid),
       .victim_req_ready_i  (victim_req_ready),
       .victim_valid_i      (victim_valid),

@@ -21,6 +21,8 @@ module aqf_gc
     input cfg_t              cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input superblock_count_t free_count_i,
+    input logic              hold_i,
+    output logic             quiet_o,
 
     // Victims
     output logic    victim_req_valid_o,
@@ -200,8 +202,8 @@ module aqf_gc
           asking_q   <= 1'b0;
           awaiting_q <= 1'b1;
         end
-      end else if (running_q && !awaiting_q && !collecting_q && !scrubbing_q && !scrub_valid_i &&
-                   (fence_count < FenceCountWidth'(FenceDepth))) begin
+      end else if (running_q && !hold_i && !awaiting_q && !collecting_q && !scrubbing_q &&
+                   !scrub_valid_i && (fence_count < FenceCountWidth'(FenceDepth))) begin
         asking_q <= 1'b1;
       end
       if (latch) begin
@@ -214,6 +216,9 @@ module aqf_gc
   end
 
   assign victim_req_valid_o = asking_q;
+
+  // Nothing relocated is in flight, so the map and the valid counts agree
+  assign quiet_o = !asking_q && !awaiting_q && !collecting_q && !scrubbing_q;
 
   // The erase target is the GC placement count seen with the victim's last
   // swap result, which counts every unit relocated out of it.

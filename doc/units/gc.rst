@@ -48,6 +48,11 @@ picks a wear-leveling victim only at or above the start watermark). A victim
 whose valid count is zero skips the walk and goes straight to the erase
 queue.
 
+While ``hold_i`` is high (the core raises it during a quiesce and while the
+block is quiesced) no new request is raised, though a raised one and the
+victim it brings are still handled. ``quiet_o`` is high when no request,
+victim or scrub is in hand, that is when no relocation can change the map.
+
 Walking the summaries
 ---------------------
 

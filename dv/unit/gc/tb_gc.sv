@@ -76,6 +76,8 @@ module tb_gc;
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
       .free_count_i        (free_count),
+      .hold_i              (1'b0),
+      .quiet_o             (),
       .victim_req_valid_o  (victim_req_valid),
       .victim_req_ready_i  (victim_req_ready),
       .victim_valid_i      (victim_valid),
