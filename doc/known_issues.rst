@@ -90,12 +90,18 @@ Failing tests and missed targets
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` are written but have not been run to the end, so
        neither figure is measured.
-   * - Synthesis
-     - ``make synth`` at full size had not finished technology mapping after
-       more than 45 minutes, so there is no cell count, area or timing
-       figure. The allocator's per-channel pending tables tile into 1,024
-       ``fakeregfile_128x64`` register files, which is not a practical
-       floorplan and needs a one-port banked layout.
+   * - Synthesis timing
+     - ``make synth`` maps each unit alone at full size and times the whole
+       /D design as one netlist at the slow corner and 3.0 ns. Worst slack
+       is -29,971 ps with 59,191 failing endpoints, all through nets to 66
+       or more macro pins before placement: the allocator's pending-table
+       sweep and write address to 1,024 register files (-29,971 ps), the
+       allocator's handle-table write enable to 256 macros (-8,527 ps), and
+       the intake's handle pairing (-437 ps). The allocator's 1,312 macros
+       are not a practical floorplan and need a banked one-port layout of
+       fewer, deeper macros with a registered address per bank. The unit
+       netlists were taken from the RTL before the last changes to the
+       allocator, die scheduler, GC, map engine and error handler.
    * - Formal depth
      - The map-engine proof is bounded to depth 27 at 2 sets and 4 miss
        slots and the die-scheduler proof to depth 30. The read-issue bound

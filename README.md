@@ -92,6 +92,6 @@ plan and the known issues.
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, depth 27 | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30 | `make formal` |
+| Synthesis, full-size /D, slow corner, 3.0 ns | no negative slack | 1,661,601 cells, 1,520 macros, 656,516 µm², worst slack -29,971 ps on 59,191 endpoints (missed, see known issues) | `make synth` |
 
-Write amplification (`make wa`) and synthesis timing (`make synth`) have not
-been measured yet.
+Write amplification (`make wa`) has not been measured yet.
