@@ -675,12 +675,19 @@ module aqf_alloc_pend
       .count_o(re_unit_count)
   );
 
-  // The slot is freed once every unit has left for placement, and not in a
-  // cycle where a passed program takes the release queue
-  assign finish = re_active_q && !re_walking && !re_rd_valid_q && !reunit_valid_o &&
-                  !re_done_q && release_push_ready && !(cpl_fire && cpl_pass);
+  // Once every unit has left for placement and two cycles have passed for its
+  // swap to reach the error map queue, the end is offered to the error
+  // handler, which takes it when every swap is answered. Until then the slot
+  // stays visible to lookups, because a read can still find the failed PUA in
+  // the map. The slot is freed after the handshake, in a cycle where no
+  // passed program takes the release queue.
+  logic       re_placed;
+  logic [1:0] re_settle_q;
+
+  assign re_placed = re_active_q && !re_walking && !re_rd_valid_q && !reunit_valid_o && !re_done_q;
+  assign finish = re_done_q && release_push_ready && !(cpl_fire && cpl_pass);
   assign reissue_ready_o = enable_i && !re_active_q;
-  assign reissue_done_valid_o = re_done_q;
+  assign reissue_done_valid_o = re_placed && (re_settle_q == 2'd2);
   assign reissue_handles_o = re_handles_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -697,6 +704,7 @@ module aqf_alloc_pend
       re_rd_valid_q <= 1'b0;
       re_rd_q       <= '0;
       re_done_q     <= 1'b0;
+      re_settle_q   <= '0;
       for (int unsigned plane = 0; plane < Planes; plane++) begin
         for (int unsigned index = 0; index < SummaryHandles; index++) begin
           re_handles_q[plane][index] <= '0;
@@ -741,9 +749,15 @@ module aqf_alloc_pend
         re_handles_q[re_rd_q.pua.plane][re_rd_q.pua.unit] <= re_rd_data.handle;
       end
 
-      if (finish) begin
+      if (!re_placed) begin
+        re_settle_q <= '0;
+      end else if (re_settle_q != 2'd2) begin
+        re_settle_q <= re_settle_q + 1'b1;
+      end
+
+      if (reissue_done_valid_o && reissue_done_ready_i) begin
         re_done_q <= 1'b1;
-      end else if (re_done_q && reissue_done_ready_i) begin
+      end else if (finish) begin
         re_done_q   <= 1'b0;
         re_active_q <= 1'b0;
       end

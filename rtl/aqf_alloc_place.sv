@@ -262,10 +262,8 @@ module aqf_alloc_place
   // cycles that placement leaves free, and clears the mask bits last. The
   // hold lasts one cycle longer so that the registered die search sees the
   // new mask.
-  localparam int unsigned ClearReads = Planes * SummaryHandles;
 
   logic fire;
-  localparam int unsigned ClearIndexWidth = index_width(ClearReads);
 
   typedef struct packed {
     stream_t     stream;
@@ -276,28 +274,34 @@ module aqf_alloc_place
 
   clear_phase_e                        clear_phase_q;
   clear_t                              clear_q;
-  logic         [ ClearIndexWidth-1:0] clear_count_q;
+  plane_t                              clear_plane_q;
+  logic         [HandleIndexWidth-1:0] clear_index_q;
   logic                                clear_rd_valid_q;
-  logic         [ ClearIndexWidth-1:0] clear_rd_count_q;
+  plane_t                              clear_rd_plane_q;
+  logic         [HandleIndexWidth-1:0] clear_rd_index_q;
+  logic                                clear_index_last;
   logic                                clear_open;
   logic                                clear_busy_die;
   logic                                clear_read;
   logic                                clear_last;
   logic         [         Streams-1:0] clear_hold;
-  plane_t                              clear_plane;
-  logic         [HandleIndexWidth-1:0] clear_index;
   logic                                clear_ok_q;
+  logic                                clear_apply;
   handle_t                             clear_handles_q  [Planes][SummaryHandles];
 
   assign clear_open = ((phase_q[clear_q.stream] == PhaseOpen) ||
                        (phase_q[clear_q.stream] == PhaseOpening)) &&
                       (superblock_q[clear_q.stream] == clear_q.superblock);
   assign clear_busy_die = (count_q[clear_q.stream] != '0) && (die_q[clear_q.stream] == clear_q.die);
-  assign clear_plane = plane_t'(clear_count_q >> HandleIndexWidth);
-  assign clear_index = HandleIndexWidth'(clear_count_q);
-  assign clear_read = (clear_phase_q == ClearRead) && !fire && (32'(clear_count_q) < ClearReads);
-  assign clear_last = clear_read && (32'(clear_count_q) == ClearReads - 1);
-  assign clear_ready_o = (clear_phase_q == ClearApply);
+  // Plane and handle index count separately, because the index field is at
+  // least one bit wide even with a single summary handle
+  assign clear_index_last = (clear_index_q == HandleIndexWidth'(SummaryHandles - 1));
+  assign clear_read = (clear_phase_q == ClearRead) && !fire;
+  assign clear_last = clear_read && clear_index_last && (clear_plane_q == plane_t'(Planes - 1));
+  // The last handle read lands one cycle after it is issued, so the apply
+  // waits for it
+  assign clear_apply = (clear_phase_q == ClearApply) && !clear_rd_valid_q;
+  assign clear_ready_o = clear_apply;
   assign clear_table_ok_o = clear_ok_q;
   assign clear_handles_o = clear_handles_q;
 
@@ -316,9 +320,11 @@ module aqf_alloc_place
     if (!rst_ni) begin
       clear_phase_q    <= ClearIdle;
       clear_q          <= '0;
-      clear_count_q    <= '0;
+      clear_plane_q    <= '0;
+      clear_index_q    <= '0;
       clear_rd_valid_q <= 1'b0;
-      clear_rd_count_q <= '0;
+      clear_rd_plane_q <= '0;
+      clear_rd_index_q <= '0;
       clear_ok_q       <= 1'b0;
       for (int unsigned plane = 0; plane < Planes; plane++) begin
         for (int unsigned index = 0; index < SummaryHandles; index++) begin
@@ -327,10 +333,10 @@ module aqf_alloc_place
       end
     end else begin
       clear_rd_valid_q <= clear_read;
-      clear_rd_count_q <= clear_count_q;
+      clear_rd_plane_q <= clear_plane_q;
+      clear_rd_index_q <= clear_index_q;
       if (clear_rd_valid_q) begin
-        clear_handles_q[plane_t'(clear_rd_count_q >> HandleIndexWidth)]
-                       [HandleIndexWidth'(clear_rd_count_q)] <= table_rd_data_i;
+        clear_handles_q[clear_rd_plane_q][clear_rd_index_q] <= table_rd_data_i;
       end
       case (clear_phase_q)
         ClearIdle: begin
@@ -342,7 +348,8 @@ module aqf_alloc_place
                 die: clear_die_i,
                 planes: clear_planes_i
             };
-            clear_count_q <= '0;
+            clear_plane_q <= '0;
+            clear_index_q <= '0;
           end
         end
         ClearWait: begin
@@ -358,14 +365,21 @@ module aqf_alloc_place
         end
         ClearRead: begin
           if (clear_read) begin
-            clear_count_q <= clear_count_q + 1'b1;
+            if (clear_index_last) begin
+              clear_index_q <= '0;
+              clear_plane_q <= clear_plane_q + 1'b1;
+            end else begin
+              clear_index_q <= clear_index_q + 1'b1;
+            end
           end
           if (clear_last) begin
             clear_phase_q <= ClearApply;
           end
         end
         ClearApply: begin
-          clear_phase_q <= ClearSettle;
+          if (clear_apply) begin
+            clear_phase_q <= ClearSettle;
+          end
         end
         default: begin
           clear_phase_q <= ClearIdle;
@@ -477,7 +491,7 @@ module aqf_alloc_place
                                            : HandleIndexWidth'(entry >> 10);
   assign table_rd_en_o = fire || clear_read;
   assign table_rd_addr_o = fire ? {pick, die_q[pick], cur_plane, table_index} :
-                                  {clear_q.stream, clear_q.die, clear_plane, clear_index};
+                                  {clear_q.stream, clear_q.die, clear_plane_q, clear_index_q};
 
   // Stage B register
   logic  item_valid_q;
@@ -597,7 +611,7 @@ module aqf_alloc_place
         good_q[req_stream_q]       <= ~sb_grant_i.retired;
         gen_q[req_stream_q]        <= !gen_q[req_stream_q];
       end
-      if ((clear_phase_q == ClearApply) && clear_open) begin
+      if (clear_apply && clear_open) begin
         for (int unsigned plane = 0; plane < Planes; plane++) begin
           if (clear_q.planes[plane]) begin
             good_q[clear_q.stream][int'(clear_q.die)*Planes+plane] <= 1'b0;

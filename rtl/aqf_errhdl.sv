@@ -98,6 +98,8 @@ module aqf_errhdl
     input pua_t      lost_pua_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input host_lpn_t lost_lpn_i,
+    input logic      host_error_valid_i,
+    input host_lpn_t host_error_lpn_i,
 
     // Error log
     output logic               log_valid_o,
@@ -162,9 +164,12 @@ module aqf_errhdl
   assign fail_ready_o = take_fail;
 
   // Quiet: no program left on the block and every re-issue swap answered,
-  // including those still queued in the allocator
+  // including those still queued in the allocator. The failed slot leaves
+  // the lookups only once its swaps are answered.
   logic quiet;
-  assign quiet = !query_busy_i && (swaps_q == '0) && !alloc_map_valid_i;
+  logic swaps_answered;
+  assign swaps_answered = (swaps_q == '0) && !alloc_map_valid_i;
+  assign quiet = !query_busy_i && swaps_answered;
   assign lost_summary = (state_q == SeqQuiet) && quiet && !table_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,7 +229,7 @@ module aqf_errhdl
           end
         end
         SeqReissueWait: begin
-          if (reissue_done_valid_i) begin
+          if (reissue_done_valid_i && swaps_answered) begin
             // A failed summary program carries the block's summary handles
             if (summary_q) begin
               for (int unsigned plane = 0; plane < Planes; plane++) begin
@@ -266,7 +271,7 @@ module aqf_errhdl
   assign reissue_stream_o     = stream_q;
   assign reissue_die_o        = die_q;
   assign reissue_slot_o       = slot_q;
-  assign reissue_done_ready_o = (state_q == SeqReissueWait);
+  assign reissue_done_ready_o = (state_q == SeqReissueWait) && swaps_answered;
 
   assign query_stream_o       = stream_q;
   assign query_die_o          = die_q;
@@ -282,16 +287,49 @@ module aqf_errhdl
   assign retire_valid_o       = (state_q == SeqRetire);
   assign retire_o             = '{superblock: superblock_q, die: die_q, planes: planes_q};
 
-  // Close gate
-  logic close_held;
-  assign close_held     = (state_q != SeqIdle) && (closed_i == superblock_q);
-  assign closed_valid_o = closed_valid_i && !close_held;
-  assign closed_ready_o = closed_ready_i && !close_held;
-  assign closed_o       = closed_i;
+  // Close gate. The close of the superblock being handled is taken into a
+  // holding register and sent on after its retire. Holding it in the
+  // allocator instead would stop every other close, and with them the
+  // streams and GC that the scrub waits for.
+  logic        close_match;
+  logic        pass_valid;
+  logic        held_q;
+  superblock_t held_sb_q;
+  logic        held_free;
+  logic        send_held;
+  logic        send_held_q;
+
+  assign close_match    = (state_q != SeqIdle) && (closed_i == superblock_q);
+  assign pass_valid     = closed_valid_i && !close_match;
+  assign held_free      = held_q && !((state_q != SeqIdle) && (held_sb_q == superblock_q));
+  assign send_held      = send_held_q || (held_free && !pass_valid);
+
+  assign closed_valid_o = send_held || pass_valid;
+  assign closed_o       = send_held ? held_sb_q : closed_i;
+  assign closed_ready_o = !send_held && (close_match ? !held_q : closed_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q      <= 1'b0;
+      held_sb_q   <= '0;
+      send_held_q <= 1'b0;
+    end else begin
+      if (send_held && closed_ready_i) begin
+        held_q      <= 1'b0;
+        send_held_q <= 1'b0;
+      end else if (send_held) begin
+        send_held_q <= 1'b1;
+      end
+      if (closed_valid_i && closed_ready_o && close_match) begin
+        held_q    <= 1'b1;
+        held_sb_q <= closed_i;
+      end
+    end
+  end
 
   // Log sources: program fails wait for room, pulses are queued and counted
   // when their queue is full
-  localparam int unsigned Sources = 4;
+  localparam int unsigned Sources = 5;
   localparam int unsigned PulseDepth = 2;
 
   logic        [Sources-1:0] source_valid;
@@ -310,6 +348,7 @@ module aqf_errhdl
     pulse_push[1] = erase_fail_valid_i;
     pulse_push[2] = lost_valid_i;
     pulse_push[3] = lost_summary;
+    pulse_push[4] = host_error_valid_i;
     pulse_record[0] = '{
         kind: ErrProgramFail,
         die: fail_die_i,
@@ -341,6 +380,14 @@ module aqf_errhdl
         block: superblock_q,
         page: page_t'(SummaryPage),
         lpn: '0
+    };
+    pulse_record[4] = '{
+        kind: ErrHostUncorrectable,
+        die: '0,
+        planes: '0,
+        block: '0,
+        page: '0,
+        lpn: host_error_lpn_i
     };
   end
 
@@ -404,10 +451,10 @@ module aqf_errhdl
 
   // Records lost at a full pulse queue
   logic [31:0] overflow_q;
-  logic [ 1:0] dropped;
+  logic [ 2:0] dropped;
 
-  assign dropped = 2'(pulse_push[1] && !pulse_room[1]) + 2'(pulse_push[2] && !pulse_room[2]) +
-                   2'(pulse_push[3] && !pulse_room[3]);
+  assign dropped = 3'(pulse_push[1] && !pulse_room[1]) + 3'(pulse_push[2] && !pulse_room[2]) +
+                   3'(pulse_push[3] && !pulse_room[3]) + 3'(pulse_push[4] && !pulse_room[4]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,6 +481,9 @@ module aqf_errhdl
   `AQF_ASSERT(errhdl_swap_underflow, map_rsp_valid_i |-> (swaps_q != '0), clk_i, rst_ni)
   `AQF_ASSERT(errhdl_swap_overflow, swap_issue |-> (swaps_q != '1), clk_i, rst_ni)
   `AQF_ASSERT(errhdl_fail_has_planes, (fail_valid_i && fail_ready_o) |-> (fail_planes_i != '0),
+              clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(errhdl_closed, closed_valid_o, closed_ready_i, closed_o, clk_i, rst_ni)
+  `AQF_ASSERT(errhdl_held_once, (closed_valid_i && closed_ready_o && close_match) |-> !held_q,
               clk_i, rst_ni)
   `AQF_ASSERT(errhdl_lost_summary_room, lost_summary |-> pulse_room[3], clk_i, rst_ni)
 

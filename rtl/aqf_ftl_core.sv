@@ -840,6 +840,9 @@ module aqf_ftl_core
       .lost_valid_i        (gc_lost_valid),
       .lost_pua_i          (gc_lost_pua),
       .lost_lpn_i          (gc_lost_lpn),
+      .host_error_valid_i  (host_cpl_valid_o && host_cpl_ready_i &&
+                            (host_cpl_o.status == CplUncorrectable)),
+      .host_error_lpn_i    (host_cpl_o.lpn),
       .log_valid_o         (err_log_valid),
       .log_ready_i         (err_log_ready),
       .log_o               (err_log),

@@ -208,8 +208,12 @@ handles and still visible to lookups, and queues a fail event on
 the block query (``query_*``), as described in the error handler's document.
 Re-issued units are placed in the GC stream ahead of GC units, with
 ``MapCas`` on ``err_map`` and no relocation slot. They are not counted on
-``gc_placed_o``. When the last one has been placed, the slot is freed as if
-it had passed, except that its release skips the failed planes.
+``gc_placed_o``. Two cycles after the last one has been placed, the end of
+the re-issue is offered on ``reissue_done``. The error handler takes it once
+every re-issue swap has been answered, so until then a read that still finds
+the failed PUA in the map is served from the slot's handles. The slot is
+then freed as if it had passed, except that its release skips the failed
+planes.
 
 Pad timer
 ---------

@@ -29,11 +29,15 @@ first page, summary flag, failed planes). The handler then runs these steps:
    new one on the error map port, so a host write or trim placed in between
    wins. Pad and summary beats are not re-issued. Beats on planes that
    passed stay where they are.
-#. Free. Once every re-issued unit is placed, the slot leaves the lookups
-   and its release job runs with the failed planes skipped, so only the
-   handles of the passed planes are released. The moved handles belong to
-   the new program. For a failed summary program, the skipped beats hold the
-   block's summary handles, which go to the scrub.
+#. Free. Once every re-issued unit is placed, the allocator offers the end
+   of the re-issue, and the handler takes it when every re-issue swap has
+   been answered by the map engine. Until then the slot stays visible to
+   lookups, so a read that still finds the failed PUA in the map is served
+   from the buffer. The slot then leaves the lookups and its release job
+   runs with the failed planes skipped, so only the handles of the passed
+   planes are released. The moved handles belong to the new program. For a
+   failed summary program, the skipped beats hold the block's summary
+   handles, which go to the scrub.
 #. Quiet. The handler waits until no pending slot of that stream and die
    holds a program of the block, and until every re-issue swap has been
    answered (including swaps still queued in the allocator). Programs placed
@@ -45,10 +49,13 @@ first page, summary flag, failed planes). The handler then runs these steps:
 #. Retire. ``retire`` {superblock, die, planes} goes to the block manager,
    which sets the retired bits.
 
-The allocator's superblock close passes through the handler and is held
-while the handler works on that superblock, so a superblock only closes (and
-can become a victim) once its failed block is retired. Its later GC skips the
-retired block.
+The allocator's superblock close passes through the handler. A close of the
+superblock being handled is taken into a holding register and sent on to the
+block manager after the retire, so that superblock only closes (and can
+become a victim) once its failed block is retired, and its later GC skips
+the retired block. Closes of other superblocks pass meanwhile. Holding the
+close in the allocator instead would stop every later close, and then the
+streams and the GC victim that the scrub waits for.
 
 A second fail of the same block while the handler waits in step 4 is taken
 at once and runs steps 1 to 3 again, with its planes added to the block.
@@ -66,14 +73,17 @@ Log records
      - Fail event, when taken
      - die, failed planes, superblock, first page
    * - ``ErrEraseFail``
-     - ``erase_done`` with ``passed`` clear
-     - superblock
+     - Erase fail pulse from the block manager
+     - die, failed planes, superblock
    * - ``ErrGcLost``
      - GC ``lost_*`` pulse
      - die, plane, superblock, page and LPN of the lost unit
    * - ``ErrSummaryLost``
      - A failed block whose buffered summary was no longer held
      - die, planes, superblock, summary page
+   * - ``ErrHostUncorrectable``
+     - A host read completion with uncorrectable status
+     - LPN of the completion (the lowest failing LPN), other fields 0
 
 Each source has a two-entry queue, and the queues are merged round-robin
 into an eight-entry log FIFO. A fail event is only taken while its queue has
@@ -117,8 +127,8 @@ Ports
    * - ``closed_*``
      - allocator, block manager
      - Superblock close, held for the block being handled
-   * - ``erase_done_*``, ``lost_*``
-     - block manager, GC engine
+   * - ``erase_fail_*``, ``lost_*``, ``host_error_*``
+     - block manager, GC engine, host completion port
      - Observed pulses for the log
    * - ``log_*``, ``log_overflow_o``
      - registers
@@ -191,11 +201,14 @@ block manager's erase result is observed where GC takes it.
        .closed_valid_o      (sb_closed_valid),
        .closed_ready_i      (sb_closed_ready),
        .closed_o            (sb_closed),
-       .erase_done_valid_i  (gc_erase_done_valid && gc_erase_done_ready),
-       .erase_done_i        (gc_erase_done),
+       .erase_fail_valid_i  (erase_fail_valid),
+       .erase_fail_i        (erase_fail),
        .lost_valid_i        (gc_lost_valid),
        .lost_pua_i          (gc_lost_pua),
        .lost_lpn_i          (gc_lost_lpn),
+       .host_error_valid_i  (host_cpl_valid_o && host_cpl_ready_i &&
+                             (host_cpl_o.status == CplUncorrectable)),
+       .host_error_lpn_i    (host_cpl_o.lpn),
        .log_valid_o         (err_log_valid),
        .log_ready_i         (err_log_ready),
        .log_o               (err_log),
@@ -221,10 +234,15 @@ Known limits
   handled behind it, and the handler then waits for good.
 * A die that loses its last good plane in an open superblock leaves the
   stream's cursor on an empty die.
-* The scrub runs only between victims, and the superblock close waits for
-  the retire. If the GC stream's own superblock holds the failed block and
-  the stream fills its next superblock meanwhile, the stream waits on the
-  close and GC can stall.
+* The scrub runs only between victims, and GC does not start it while its
+  victim request is outstanding. GC raises that request right after reset,
+  while the free count still reads 0, and keeps it up until the first
+  superblock closes, so a scrub in that time waits for the collection of a
+  victim that GC did not need.
+* A read whose map result named the failed PUA before the re-issue swap and
+  whose pending lookup reaches the allocator after the slot is freed goes
+  to the failed unit on NAND. The window is the few cycles between the map
+  engine's host-read result and the pending lookup.
 * A failed GC program is counted durable when its units have been
   re-issued, not when the programs holding them pass. A victim can then be
   erased while a re-issued copy is still only in the buffer.

@@ -72,6 +72,8 @@ module tb_errhdl;
   logic                 lost_valid;
   pua_t                 lost_pua;
   host_lpn_t            lost_lpn;
+  logic                 host_error_valid;
+  host_lpn_t            host_error_lpn;
   logic                 log_valid;
   logic                 log_ready;
   err_record_t          log_record;
@@ -140,6 +142,8 @@ module tb_errhdl;
       .lost_valid_i        (lost_valid),
       .lost_pua_i          (lost_pua),
       .lost_lpn_i          (lost_lpn),
+      .host_error_valid_i  (host_error_valid),
+      .host_error_lpn_i    (host_error_lpn),
       .log_valid_o         (log_valid),
       .log_ready_i         (log_ready),
       .log_o               (log_record),
@@ -174,6 +178,7 @@ module tb_errhdl;
   err_record_t expected_log   [$];
   retire_t     expected_retire[$];
   logic        in_scrub;
+  int          held_closes;
   int          scrub_wait;
 
   assign alloc_map = '{op: MapCas, lpn: '0, new_entry: '0, expected: '0, ctx: '0};
@@ -185,7 +190,11 @@ module tb_errhdl;
     if (rst_n) begin
       if (clear_valid && clear_ready) events.push_back(EvClear);
       if (reissue_valid && reissue_ready) events.push_back(EvReissue);
-      if (reissue_done_valid && reissue_done_ready) events.push_back(EvDone);
+      if (reissue_done_valid && reissue_done_ready) begin
+        events.push_back(EvDone);
+        check(swaps_out == 0 && !alloc_map_valid,
+              "re-issue end taken before its swaps were answered");
+      end
       if (scrub_valid && scrub_ready) begin
         events.push_back(EvScrub);
         check(!query_busy && swaps_out == 0, "scrub started while the block is busy");
@@ -211,6 +220,7 @@ module tb_errhdl;
           void'(expected_log.pop_front());
         end
       end
+      if (closed_valid && closed_ready && closed == fail_superblock) held_closes++;
       if (closed_valid && closed_ready) begin
         check(events.size() == 0 || events[$] == EvRetire || closed != fail_superblock,
               "close passed before retire");
@@ -243,13 +253,16 @@ module tb_errhdl;
     closed_ready  <= $urandom_range(0, 1);
     map_req_ready <= $urandom_range(0, 1);
     if (reissue_done_valid && reissue_done_ready) reissue_done_valid <= 0;
-    else if (events.size() != 0 && events[$] == EvReissue && $urandom_range(0, 7) == 0)
+    else if (events.size() != 0 && events[$] == EvReissue && !alloc_map_valid && $urandom_range(
+            0, 7
+        ) == 0)
       reissue_done_valid <= 1;
-    // Swaps of the re-issued units
+    // Swaps of the re-issued units, all queued before the end is offered
     if (alloc_map_valid && alloc_map_ready) begin
       alloc_map_valid <= 0;
       swaps_out++;
-    end else if (!alloc_map_valid && events.size() != 0 && events[$] == EvReissue && $urandom_range(
+    end else if (!alloc_map_valid && !reissue_done_valid && events.size() != 0 &&
+                 events[$] == EvReissue && $urandom_range(
             0, 3
         ) == 0)
       alloc_map_valid <= 1;
@@ -282,12 +295,27 @@ module tb_errhdl;
     clear_table_ok = table_ok;
   end
 
+  // A close of another superblock passes while one is held
+  task automatic other_close(superblock_t sb);
+    int waited = 0;
+    closed_valid_in = 1;
+    closed_in = sb;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(closed_valid_in && closed_ready_out) && waited < 1000);
+    check(closed_valid && closed == sb, "other superblock's close passed");
+    @(negedge clk);
+    closed_valid_in = 0;
+  endtask
+
   // One program fail, run through to its retire
   task automatic one_fail(superblock_t sb, die_t die, plane_mask_t planes, logic summary, logic ok);
     table_handle = handle_t'($urandom_range(0, 4000)) * 4;
     table_ok     = ok;
     busy_cycles  = $urandom_range(0, 60);
     events.delete();
+    held_closes = 0;
     expected_log.push_back('{kind: ErrProgramFail, die: die, planes: planes, block: sb,
                            page: page_t'(3), lpn: '0});
     if (!ok && !summary) begin
@@ -304,18 +332,32 @@ module tb_errhdl;
     fail_page       = page_t'(3);
     fail_summary    = summary;
     fail_planes     = planes;
-    closed_valid_in = 1;
-    closed_in       = sb;
     do @(posedge clk); while (!fail_ready);
     @(negedge clk);
     fail_valid = 0;
-    while (!(events.size() != 0 && events[$] == EvRetire)) @(posedge clk);
-    while (!(closed_valid && closed_ready)) @(posedge clk);
+    // The superblock closes only after the fail is taken, because the failed
+    // program counts as ended only once its units are re-issued
+    repeat ($urandom_range(0, 20)) @(negedge clk);
+    closed_valid_in = 1;
+    closed_in       = sb;
+    // The close is taken at once and held until the retire
+    fork
+      begin
+        do @(posedge clk); while (!closed_ready_out);
+        @(negedge clk);
+        closed_valid_in = 0;
+        other_close(superblock_t'(sb + 1));
+      end
+      begin
+        while (!(events.size() != 0 && events[$] == EvRetire)) @(posedge clk);
+      end
+    join
+    while (held_closes == 0) @(posedge clk);
     @(negedge clk);
-    closed_valid_in = 0;
+    check(held_closes == 1, "held close sent once");
     // Sequence: clear, re-issue, done, then scrub unless the summary is lost
-    check(events[0] == EvClear && events[1] == EvReissue && events[2] == EvDone,
-          "clear, re-issue and done order");
+    check(events[0] == EvClear && events[1] == EvReissue && events[2] == EvDone, $sformatf(
+          "clear, re-issue and done order: %p", events));
     if (ok || summary) check(events[3] == EvScrub && events[4] == EvRetire, "scrub then retire");
     else check(events[3] == EvRetire, "retire without scrub");
   endtask
@@ -331,6 +373,8 @@ module tb_errhdl;
     lost_valid = 0;
     lost_pua = '0;
     lost_lpn = '0;
+    host_error_valid = 0;
+    host_error_lpn = '0;
     in_scrub = 0;
     scrub_wait = 0;
     swaps_out = 0;
@@ -360,6 +404,17 @@ module tb_errhdl;
                              block: lost_pua.superblock, page: lost_pua.page, lpn: lost_lpn});
       @(negedge clk);
       lost_valid = 0;
+      repeat (10) @(posedge clk);
+    end
+    // Uncorrectable host reads: logged with their LPN only
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      host_error_valid = 1;
+      host_error_lpn   = $urandom;
+      expected_log.push_back('{kind: ErrHostUncorrectable, die: '0, planes: '0, block: '0,
+                             page: '0, lpn: host_error_lpn});
+      @(negedge clk);
+      host_error_valid = 0;
       repeat (10) @(posedge clk);
     end
     repeat (200) @(posedge clk);
