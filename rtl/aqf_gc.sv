@@ -162,14 +162,15 @@ module aqf_gc
   block_mask_t                         scrub_blocks;
 
   assign latch = victim_valid_i && victim_ready_o;
-  assign victim_ready_o = awaiting_q;
+  assign victim_ready_o = awaiting_q && !scrubbing_q && !scrub_valid_i;
   assign walk_start = (latch && (victim_i.valid != '0)) || scrub_start;
   assign collected = collecting_q && walk_done && slots_empty && fence_push_ready;
 
-  // A scrub runs between victims, in the walker and slots of a victim, and
-  // goes ahead of the next victim request
-  assign scrub_start   = scrub_valid_i && !asking_q && !awaiting_q && !collecting_q &&
-                         !scrubbing_q && walk_done && slots_empty;
+  // A scrub runs between victims, in the walker and slots of a victim. It
+  // goes ahead of a victim that was asked for and has not been taken, because
+  // that request can stay up for a long time after reset.
+  assign scrub_start   = scrub_valid_i && !collecting_q && !scrubbing_q && walk_done &&
+                         slots_empty;
   assign scrub_ready_o = scrub_start;
   assign scrubbed = scrubbing_q && walk_done && slots_empty;
   assign scrub_done_o = scrubbed;
