@@ -29,6 +29,23 @@ err_entry_t err_records[$];
 bit err_traffic_stop;
 int err_traffic_done;
 int err_tags[$];
+int err_tag_seen[$];
+
+// Completions by tag. A test command is done at the first completion of its
+// tag after it was sent, even when background traffic has reused the tag
+// since.
+class err_cpl_counter extends aqf_tb_pkg::aqf_observer;
+  int count[int];
+  virtual function void on_complete(aqf_pkg::host_cpl_t cpl, longint cycle);
+    if (count.exists(int'(cpl.tag))) count[int'(cpl.tag)]++;
+    else count[int'(cpl.tag)] = 1;
+  endfunction
+  function int of(int tag);
+    return count.exists(tag) ? count[tag] : 0;
+  endfunction
+endclass
+
+err_cpl_counter err_cpls;
 
 // Model prediction under NAND errors
 //
@@ -167,6 +184,9 @@ task automatic err_start();
   err_predict = new(ref_model);
   err_records.delete();
   err_tags.delete();
+  err_tag_seen.delete();
+  err_cpls = new();
+  add_observer(err_cpls);
   fork
     forever begin
       @(posedge clk);
@@ -359,10 +379,15 @@ task automatic err_send(aqf_pkg::host_op_e op, longint lpn, int length);
   int tag;
   send_cmd(op, lpn, length, tag);
   err_tags.push_back(tag);
+  err_tag_seen.push_back(err_cpls.of(tag));
 endtask
 
 task automatic err_wait_mine();
-  while (err_tags.size() != 0) wait_tag(err_tags.pop_front());
+  while (err_tags.size() != 0) begin
+    int tag = err_tags.pop_front();
+    int seen = err_tag_seen.pop_front();
+    while (err_cpls.of(tag) <= seen) @(posedge clk);
+  end
 endtask
 
 // Random traffic on its own LPN range until err_traffic_stop
