@@ -28,6 +28,7 @@ class ref_observer extends aqf_tb_pkg::aqf_observer;
   // Cycles by tag of the last accept and completion, and every accept
   longint accept_cycle_of[int];
   longint complete_cycle_of[int];
+  longint last_complete_cycle;
   aqf_pkg::host_cpl_t completion_of[int];
   longint accept_log[$];
 
@@ -44,6 +45,7 @@ class ref_observer extends aqf_tb_pkg::aqf_observer;
 
   virtual function void on_complete(aqf_pkg::host_cpl_t cpl, longint cycle);
     complete_cycle_of[int'(cpl.tag)] = cycle;
+    last_complete_cycle = cycle;
     completion_of[int'(cpl.tag)] = cpl;
     model.on_complete(cpl, cycle);
   endfunction

@@ -16,6 +16,14 @@ int gc_erases_checked = 0;
 int gc_erase_sample = 1;
 int gc_log_scanned = 0;
 
+// Long runs drop each log record once it has been scanned, to bound memory
+bit gc_log_trim = 0;
+
+// Units of the programs issued, by kind
+longint gc_data_units = 0;
+longint gc_pad_units = 0;
+longint gc_summary_units = 0;
+
 // An erased block may hold the model's latest copy of an LPN only if a
 // programmed copy with the same LPN and sequence number sits outside it.
 function automatic void check_erase(aqf_tb_pkg::aqf_flash_op op);
@@ -61,7 +69,15 @@ task automatic start_erase_monitor();
       @(posedge clk);
       while (gc_log_scanned < aqf_tb_pkg::flash.log.size()) begin
         aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[gc_log_scanned];
-        gc_log_scanned++;
+        if (gc_log_trim) void'(aqf_tb_pkg::flash.log.pop_front());
+        else gc_log_scanned++;
+        if (op.op == aqf_pkg::FlashProgram) begin
+          if (op.page == aqf_pkg::SummaryPage) gc_summary_units += op.beats.size();
+          else
+            foreach (op.beats[b])
+              if (op.beats[b].lpn == aqf_pkg::PadLpn) gc_pad_units++;
+              else gc_data_units++;
+        end
         if (op.op != aqf_pkg::FlashErase) continue;
         gc_erases_seen++;
         if (gc_erases_seen % gc_erase_sample == 0) check_erase(op);
@@ -288,9 +304,7 @@ task automatic test_gc_reserve_floor();
       reg_read(aqf_tb_pkg::RegFreeCount, free_count);
       if (free_count < min_free) min_free = free_count;
       if (free_count == 0) error("free count reached 0");
-      foreach (ref_obs.complete_cycle_of[tag])
-        if (ref_obs.complete_cycle_of[tag] > last_complete)
-          last_complete = ref_obs.complete_cycle_of[tag];
+      if (ref_obs.last_complete_cycle > last_complete) last_complete = ref_obs.last_complete_cycle;
       if (cycle - last_complete > longest_gap && host.outstanding() != 0)
         longest_gap = cycle - last_complete;
       completions++;
@@ -366,20 +380,161 @@ task automatic test_gc_slow_reads();
   gc_finish(span);
 endtask
 
-// Static wear leveling once WEAR_THRESHOLD is lowered
+// FREE_COUNT sampled through APB in the background
+longint free_sample_cycle[$];
+int free_sample_value[$];
+bit free_sampler_on = 0;
+
+task automatic start_free_sampler(int period);
+  free_sampler_on = 1;
+  fork
+    while (free_sampler_on) begin
+      int unsigned value;
+      reg_read(aqf_tb_pkg::RegFreeCount, value);
+      free_sample_cycle.push_back(cycle);
+      free_sample_value.push_back(int'(value));
+      wait_cycles(period);
+    end
+  join_none
+endtask
+
+// Lowest and highest sample taken from cycle from to cycle to
+function automatic bit free_range(longint from, longint to, output int low, output int high);
+  bit found = 0;
+  low = aqf_pkg::Superblocks;
+  high = 0;
+  for (int i = free_sample_cycle.size() - 1; i >= 0 && free_sample_cycle[i] >= from; i--) begin
+    if (free_sample_cycle[i] > to) continue;
+    found = 1;
+    if (free_sample_value[i] < low) low = free_sample_value[i];
+    if (free_sample_value[i] > high) high = free_sample_value[i];
+  end
+  return found;
+endfunction
+
+// Superblock states and erase counts rebuilt from the flash log alone. A
+// superblock is closed once the summary programs of every die have passed,
+// and it is taken as a victim at the first GC read of its summary page.
+class wear_tracker;
+  int summary_passes[int];
+  bit closed[int];
+  bit collecting[int];
+  aqf_tb_pkg::aqf_flash_op pending[$];
+  int scanned;
+
+  // Victim events
+  int victim_block[$];
+  longint victim_cycle[$];
+  int victim_erases[$];
+  int victim_min_erases[$];
+  int victim_max_erases[$];
+  int victim_closed_count[$];
+
+  function void scan(longint now);
+    aqf_tb_pkg::aqf_flash_op waiting[$];
+    foreach (pending[i]) begin
+      aqf_tb_pkg::aqf_flash_op op = pending[i];
+      if (op.complete_cycle == 0) begin
+        waiting.push_back(op);
+        continue;
+      end
+      if (op.status != aqf_pkg::FlashPass) continue;
+      if (!summary_passes.exists(op.block)) summary_passes[op.block] = 0;
+      summary_passes[op.block]++;
+      if (summary_passes[op.block] == aqf_pkg::Dies) closed[op.block] = 1;
+    end
+    pending = waiting;
+
+    while (scanned < aqf_tb_pkg::flash.log.size()) begin
+      aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[scanned];
+      scanned++;
+      case (op.op)
+        aqf_pkg::FlashProgram: if (op.page == aqf_pkg::SummaryPage) pending.push_back(op);
+        aqf_pkg::FlashErase: begin
+          closed.delete(op.block);
+          collecting.delete(op.block);
+          summary_passes.delete(op.block);
+        end
+        default:
+          if (!op.to_host && op.page == aqf_pkg::SummaryPage && !collecting.exists(op.block))
+            take_victim(op.block, now);
+      endcase
+    end
+  endfunction
+
+  function void take_victim(int block, longint now);
+    int low = -1;
+    int high = 0;
+    foreach (closed[sb]) begin
+      int count = aqf_tb_pkg::flash.erase_count_seen(sb);
+      if (low < 0 || count < low) low = count;
+      if (count > high) high = count;
+    end
+    victim_block.push_back(block);
+    victim_cycle.push_back(now);
+    victim_erases.push_back(aqf_tb_pkg::flash.erase_count_seen(block));
+    victim_min_erases.push_back(low);
+    victim_max_erases.push_back(high);
+    victim_closed_count.push_back(closed.exists(block) ? closed.num() : -1);
+    collecting[block] = 1;
+    closed.delete(block);
+  endfunction
+endclass
+
+// Valid units of a superblock by the reference model: units whose spare
+// holds the LPN's latest sequence number
+function automatic int model_valid_units(int block);
+  int count = 0;
+  for (int die = 0; die < aqf_pkg::Dies; die++)
+    for (int plane = 0; plane < aqf_pkg::Planes; plane++)
+      for (int page = 0; page < aqf_pkg::SummaryPage; page++)
+        for (int unit = 0; unit < aqf_pkg::UnitsPerPage; unit++) begin
+          bit programmed;
+          longint token;
+          logic [31:0] lpn;
+          logic [47:0] seq;
+          gc_ref_model_t::lpn_state_t state;
+          void'(aqf_tb_pkg::flash.get_unit(die, plane, block, page, unit, programmed, token, lpn,
+                                           seq));
+          if (!programmed || longint'(lpn) >= longint'(aqf_pkg::LogicalUnits)) continue;
+          state = ref_model.lpn_state(longint'(lpn));
+          if (state.kind == gc_ref_model_t::UnitData && state.seq == seq) count++;
+        end
+  return count;
+endfunction
+
+// Static wear leveling under host writes. Cold data sits in superblocks that
+// greedy GC never takes, hot writes wear the others, and once the erase
+// spread of the closed superblocks passes WEAR_THRESHOLD the minimum-erase
+// superblock must be the victim whenever the free count is at or above the
+// start watermark.
 task automatic test_wear_level();
   int cold_span = 2400;
   int hot_span = 3000;
+  int write_budget = 60000;
+  int threshold = 1;
+  int sample_period = 20;
+  int wanted_wear_victims = 3;
+  longint selection_window;
+  longint threshold_cycle;
   int cold_blocks[int];
-  int erases_before[int];
-  int wear_erases = 0;
+  int writes = 0;
+  int greedy_checked = 0;
+  int wear_checked = 0;
+  int undecided = 0;
+  int wear_victims = 0;
+  int first_victim;
   int unsigned spread;
+  int max_erases;
+  wear_tracker tracker = new();
 
   gc_start_test("small");
 
-  // Cold data first, then hot traffic on the LPNs above it only. A write to
-  // a cold LPN would lower a cold superblock's valid count, and greedy GC
-  // may then take it as the least valid one.
+  // A victim is chosen before its first summary read reaches the die, which
+  // can wait behind one program and one erase there
+  selection_window = aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500;
+
+  // Cold data first, then hot writes on the LPNs above it only
   fill_range(cold_span, 8);
   send_op(aqf_pkg::HostFlush, 0, 1);
   host.wait_done();
@@ -392,36 +547,416 @@ task automatic test_wear_level();
       void'(aqf_tb_pkg::flash.get_unit(die, 0, sb, 0, 0, programmed, token, lpn, seq));
       if (programmed && longint'(lpn) < cold_span) cold_blocks[sb] = 1;
     end
-  for (int round = 0; round < 3; round++) begin
-    writes_until_gc(hot_span, 40000, cold_span);
-    for (int i = 0; i < 3000; i++)
-      send_op(aqf_pkg::HostWrite, cold_span + $urandom_range(0, hot_span - 1), 1);
-  end
-  host.wait_done();
-  foreach (cold_blocks[sb]) begin
-    erases_before[sb] = aqf_tb_pkg::flash.erase_count_seen(sb);
-    if (erases_before[sb] != 0)
-      error($sformatf("cold superblock %0d erased %0d times before the threshold was lowered", sb,
-                      erases_before[sb]));
-  end
-  reg_read(aqf_tb_pkg::RegEraseSpread, spread);
-  $display("wear_level: %0d cold superblocks, erase spread %0d to %0d", cold_blocks.size(),
-           spread[15:0], spread[31:16]);
+  start_free_sampler(sample_period);
+  fork
+    forever begin
+      @(posedge clk);
+      tracker.scan(cycle);
+    end
+  join_none
 
-  apb.apb_write(aqf_tb_pkg::RegWearThreshold, 1);
-  for (int round = 0; round < 3; round++) begin
-    writes_until_gc(hot_span, 40000, cold_span);
-    for (int i = 0; i < 3000; i++)
-      send_op(aqf_pkg::HostWrite, cold_span + $urandom_range(0, hot_span - 1), 1);
-  end
+  // Hot writes until some superblock has been erased twice
+  do begin
+    random_writes(64, hot_span, cold_span);
+    writes += 64;
+    max_erases = 0;
+    for (int sb = 0; sb < aqf_pkg::Superblocks; sb++)
+      if (aqf_tb_pkg::flash.erase_count_seen(sb) > max_erases)
+        max_erases = aqf_tb_pkg::flash.erase_count_seen(sb);
+  end while (max_erases < threshold + 1 && writes < write_budget);
   host.wait_done();
+  wait_cycles(200);
   foreach (cold_blocks[sb])
-    if (aqf_tb_pkg::flash.erase_count_seen(sb) > erases_before[sb]) wear_erases++;
+    if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0)
+      error($sformatf("cold superblock %0d erased %0d times by greedy GC", sb,
+                      aqf_tb_pkg::flash.erase_count_seen(sb)));
   reg_read(aqf_tb_pkg::RegEraseSpread, spread);
-  $display("wear_level: %0d of %0d cold superblocks erased after WEAR_THRESHOLD 1, spread %0d to %0d",
-           wear_erases, cold_blocks.size(), spread[15:0], spread[31:16]);
-  if (wear_erases == 0) error("no cold superblock was collected by wear leveling");
+  $display("wear_level: %0d hot writes, %0d cold superblocks, largest erase count %0d, ERASE_SPREAD %0d to %0d",
+           writes, cold_blocks.size(), max_erases, spread[15:0], spread[31:16]);
+  if (max_erases < threshold + 1) begin
+    error($sformatf("no superblock was erased %0d times within %0d writes", threshold + 1,
+                    write_budget));
+    gc_finish(cold_span + hot_span);
+    return;
+  end
+
+  // Lower the threshold and keep writing until cold superblocks are taken
+  apb.apb_write(aqf_tb_pkg::RegWearThreshold, threshold);
+  threshold_cycle = cycle;
+  first_victim = tracker.victim_block.size();
+  writes = 0;
+  do begin
+    random_writes(64, hot_span, cold_span);
+    writes += 64;
+    wear_victims = 0;
+    foreach (cold_blocks[sb]) if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0) wear_victims++;
+  end while (wear_victims < wanted_wear_victims && writes < write_budget);
+  host.wait_done();
+  wait_cycles(200);
+
+  // Each victim against the rule. A selection whose window of free-count
+  // samples straddles the start watermark is not decided.
+  for (int v = first_victim; v < tracker.victim_block.size(); v++) begin
+    int block = tracker.victim_block[v];
+    longint at = tracker.victim_cycle[v];
+    int low;
+    int high;
+    bit trigger;
+    bit is_min;
+    if (tracker.victim_closed_count[v] < 0) begin
+      error($sformatf("victim %0d at cycle %0d was not a closed superblock", block, at));
+      continue;
+    end
+    if (at - selection_window < threshold_cycle || !free_range(at - selection_window, at, low,
+                                                                  high)) begin
+      undecided++;
+      continue;
+    end
+    trigger = tracker.victim_max_erases[v] - tracker.victim_min_erases[v] > threshold;
+    is_min = tracker.victim_erases[v] == tracker.victim_min_erases[v];
+    if (trigger && low >= int'(aqf_pkg::DefaultGcStart)) begin
+      wear_checked++;
+      if (!is_min)
+        error($sformatf("victim %0d at cycle %0d has erase count %0d, the minimum of the closed superblocks is %0d (spread %0d to %0d, free %0d to %0d)",
+                        block, at, tracker.victim_erases[v], tracker.victim_min_erases[v],
+                        tracker.victim_min_erases[v], tracker.victim_max_erases[v], low, high));
+    end else if (!trigger || high < int'(aqf_pkg::DefaultGcStart)) begin
+      int victim_valid = model_valid_units(block);
+      greedy_checked++;
+      if (cold_blocks.exists(block) && tracker.victim_erases[v] == 0)
+        error($sformatf("cold superblock %0d with %0d valid units taken at cycle %0d as a greedy victim (free count %0d to %0d, erase spread %0d to %0d)",
+                        block, victim_valid, at, low, high, tracker.victim_min_erases[v],
+                        tracker.victim_max_erases[v]));
+    end else begin
+      undecided++;
+    end
+  end
+
+  wear_victims = 0;
+  foreach (cold_blocks[sb]) if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0) wear_victims++;
+  reg_read(aqf_tb_pkg::RegEraseSpread, spread);
+  $display("wear_level: %0d writes after WEAR_THRESHOLD %0d, %0d of %0d cold superblocks collected, ERASE_SPREAD %0d to %0d",
+           writes, threshold, wear_victims, cold_blocks.size(), spread[15:0], spread[31:16]);
+  $display("wear_level: %0d victims, %0d checked as wear-leveling at or above the start watermark, %0d checked as greedy, %0d undecided",
+           tracker.victim_block.size() - first_victim, wear_checked, greedy_checked, undecided);
+  if (wear_victims == 0) error("no cold superblock was collected by wear leveling");
+  if (wear_checked == 0) error("no victim was decided at or above the start watermark");
+  free_sampler_on = 0;
   gc_finish(cold_span + hot_span);
+endtask
+
+// Relocated units per victim, and every program issued, both from the
+// flash command ports. An erase of a block must come after the program of
+// every unit relocated out of it has passed, unless that unit's LPN has
+// newer data since.
+class erase_order_watch;
+  typedef struct {
+    logic [31:0] lpn;
+    logic [47:0] seq;
+    longint read_done;
+  } relocation_t;
+
+  relocation_t relocated[int][$];
+  aqf_tb_pkg::aqf_flash_op reads[$];
+  aqf_tb_pkg::aqf_flash_op programs[string][$];
+  aqf_tb_pkg::aqf_flash_op erases[$];
+  int scanned;
+
+  int erases_checked;
+  int units_checked;
+  int units_superseded;
+  int failures;
+  longint longest_hold;
+  int held_erases;
+  longint hold_floor;
+
+  function new(longint hold_floor);
+    this.hold_floor = hold_floor;
+  endfunction
+
+  static function string key(logic [31:0] lpn, logic [47:0] seq);
+    return $sformatf("%0h:%0h", lpn, seq);
+  endfunction
+
+  function void scan(longint now, aqf_ref_pkg::aqf_ref_model model);
+    aqf_tb_pkg::aqf_flash_op waiting[$];
+
+    while (scanned < aqf_tb_pkg::flash.log.size()) begin
+      aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[scanned];
+      scanned++;
+      case (op.op)
+        aqf_pkg::FlashProgram: begin
+          if (op.page == 0) relocated.delete(op.block);
+          if (op.page != aqf_pkg::SummaryPage)
+            foreach (op.beats[b])
+              if (op.beats[b].lpn != aqf_pkg::PadLpn)
+                programs[key(op.beats[b].lpn, op.beats[b].seq)].push_back(op);
+        end
+        aqf_pkg::FlashErase: erases.push_back(op);
+        default: if (!op.to_host && op.page < aqf_pkg::SummaryPage) reads.push_back(op);
+      endcase
+    end
+
+    // Relocation reads, once they have passed
+    foreach (reads[i]) begin
+      aqf_tb_pkg::aqf_flash_op op = reads[i];
+      relocation_t unit;
+      bit programmed;
+      longint token;
+      int plane = $clog2(op.planes);
+      if (op.complete_cycle == 0) begin
+        waiting.push_back(op);
+        continue;
+      end
+      if (op.status != aqf_pkg::FlashPass) continue;
+      void'(aqf_tb_pkg::flash.get_unit(op.die, plane, op.block, op.page, op.unit, programmed,
+                                       token, unit.lpn, unit.seq));
+      unit.read_done = op.complete_cycle;
+      if (programmed) relocated[op.block].push_back(unit);
+    end
+    reads = waiting;
+
+    // Erases a few cycles after their header, so that every completion
+    // taken before it has its cycle recorded
+    while (erases.size() != 0 && erases[0].issue_cycle + 4 < now) begin
+      aqf_tb_pkg::aqf_flash_op erase = erases.pop_front();
+      check(erase, model);
+    end
+  endfunction
+
+  function void check(aqf_tb_pkg::aqf_flash_op erase, aqf_ref_pkg::aqf_ref_model model);
+    longint last_pass = 0;
+    longint last_read = 0;
+    relocation_t units[$];
+    erases_checked++;
+    if (!relocated.exists(erase.block)) return;
+    units = relocated[erase.block];
+    foreach (units[i]) begin
+      relocation_t unit = units[i];
+      string unit_key = key(unit.lpn, unit.seq);
+      gc_ref_model_t::lpn_state_t state = model.lpn_state(longint'(unit.lpn));
+      aqf_tb_pkg::aqf_flash_op copies[$];
+      longint passed = 0;
+      if (state.kind != gc_ref_model_t::UnitData || state.seq != unit.seq) begin
+        units_superseded++;
+        continue;
+      end
+      units_checked++;
+      if (programs.exists(unit_key)) copies = programs[unit_key];
+      foreach (copies[p]) begin
+        aqf_tb_pkg::aqf_flash_op copy_op = copies[p];
+        if (copy_op.block == erase.block || copy_op.issue_cycle < unit.read_done) continue;
+        if (copy_op.complete_cycle != 0 && copy_op.complete_cycle < erase.issue_cycle &&
+            copy_op.status == aqf_pkg::FlashPass)
+          if (passed == 0 || copy_op.complete_cycle < passed) passed = copy_op.complete_cycle;
+      end
+      if (passed == 0) begin
+        failures++;
+        if (failures <= 10)
+          tb_error($sformatf("erase of block %0d on die %0d issued at %0d before the program of relocated LPN 0x%0h seq %0d passed",
+                             erase.block, erase.die, erase.issue_cycle, unit.lpn, unit.seq));
+        continue;
+      end
+      if (passed > last_pass) last_pass = passed;
+      if (unit.read_done > last_read) last_read = unit.read_done;
+    end
+    if (last_pass != 0 && last_pass - last_read >= hold_floor) held_erases++;
+    if (last_pass != 0 && erase.issue_cycle - last_read > longest_hold)
+      longest_hold = erase.issue_cycle - last_read;
+  endfunction
+endclass
+
+// A victim's relocated units sit in GC programs that are padded late and
+// programmed slowly, so its erase must wait for them
+task automatic test_gc_erase_after_program();
+  int span = 4800;
+  int trimmed_span = 2400;
+  int keep_every = 96;
+  int slow_program = 30000;
+  int pad_timeout = 20000;
+  int normal_program = aqf_tb_pkg::flash.t_program;
+  int kept[$];
+  int unsigned free_count;
+  int unsigned gc_status;
+  longint gc_cycle;
+  erase_order_watch watch;
+
+  gc_start_test("small");
+  watch = new(slow_program / 2);
+  fork
+    forever begin
+      @(posedge clk);
+      watch.scan(cycle, ref_model);
+    end
+  join_none
+
+  // Ten superblocks of sequential data. The first five keep one LPN in
+  // every 96, so they become the least valid victims.
+  fill_range(span, 8);
+  host.wait_done();
+  for (int base = 0; base < trimmed_span; base += keep_every) begin
+    int keep = base + keep_every / 2;
+    kept.push_back(keep);
+    for (int lpn = base; lpn < base + keep_every; lpn += 32) begin
+      int last = (lpn + 32 < base + keep_every) ? lpn + 32 : base + keep_every;
+      if (keep >= lpn && keep < last) begin
+        if (keep > lpn) send_op(aqf_pkg::HostTrim, lpn, keep - lpn);
+        if (last > keep + 1) send_op(aqf_pkg::HostTrim, keep + 1, last - keep - 1);
+      end else begin
+        send_op(aqf_pkg::HostTrim, lpn, last - lpn);
+      end
+    end
+  end
+  send_op(aqf_pkg::HostFlush, 0, 32);
+  host.wait_done();
+  wait_cycles(4 * aqf_tb_pkg::flash.t_program);
+
+  // Slow programs and a long pad timeout, then GC for a few superblocks
+  aqf_tb_pkg::flash.set_timing(aqf_tb_pkg::flash.t_read, slow_program, aqf_tb_pkg::flash.t_erase,
+                               aqf_tb_pkg::flash.t_suspend, aqf_tb_pkg::flash.t_transfer);
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, pad_timeout);
+  reg_read(aqf_tb_pkg::RegFreeCount, free_count);
+  apb.apb_write(aqf_tb_pkg::RegGcStop, free_count + 2);
+  apb.apb_write(aqf_tb_pkg::RegGcStart, free_count + 2);
+  gc_cycle = cycle;
+  $display("gc_erase_after_program: GC started at cycle %0d with %0d free", gc_cycle, free_count);
+
+  do begin
+    wait_cycles(500);
+    reg_read(GcRegGcStatus, gc_status);
+    reg_read(aqf_tb_pkg::RegFreeCount, free_count);
+  end while ((gc_status[0] || watch.held_erases == 0) && cycle < max_cycles - 300000);
+  wait_cycles(slow_program + pad_timeout);
+
+  // Normal timing again, then the kept LPNs read back
+  aqf_tb_pkg::flash.set_timing(aqf_tb_pkg::flash.t_read, normal_program,
+                               aqf_tb_pkg::flash.t_erase, aqf_tb_pkg::flash.t_suspend,
+                               aqf_tb_pkg::flash.t_transfer);
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, aqf_pkg::DefaultPadTimeout);
+  apb.apb_write(aqf_tb_pkg::RegGcStart, aqf_pkg::DefaultGcStart);
+  apb.apb_write(aqf_tb_pkg::RegGcStop, aqf_pkg::DefaultGcStop);
+  foreach (kept[i]) send_op(aqf_pkg::HostRead, kept[i], 1);
+  host.wait_done();
+
+  $display("gc_erase_after_program: %0d erases checked, %0d relocated units checked, %0d superseded",
+           watch.erases_checked, watch.units_checked, watch.units_superseded);
+  $display("gc_erase_after_program: %0d erases held at least %0d cycles for their programs, longest from last relocation read to erase %0d cycles",
+           watch.held_erases, watch.hold_floor, watch.longest_hold);
+  if (watch.units_checked == 0) error("no relocated unit was checked against an erase");
+  if (watch.held_erases == 0) error("no erase had to wait for a slow GC program");
+  if (watch.failures != 0)
+    error($sformatf("%0d relocated units were erased before their program passed",
+                    watch.failures));
+  gc_finish(span);
+endtask
+
+// Largest sequence number in the spare of any programmed unit on NAND
+function automatic longint unsigned nand_seq_max(output int units);
+  longint unsigned largest = 0;
+  units = 0;
+  foreach (aqf_tb_pkg::flash.units[key]) begin
+    aqf_pkg::pua_t pua = aqf_pkg::pua_t'(key);
+    if (!aqf_tb_pkg::flash.units[key].programmed ||
+        aqf_tb_pkg::flash.units[key].lpn == aqf_pkg::PadLpn || pua.page == aqf_pkg::SummaryPage)
+      continue;
+    units++;
+    if (longint'(aqf_tb_pkg::flash.units[key].seq) > largest)
+      largest = longint'(aqf_tb_pkg::flash.units[key].seq);
+  end
+  return largest;
+endfunction
+
+task automatic read_seq_next(output longint unsigned value);
+  logic [31:0] low;
+  logic [31:0] high;
+  apb_read_value(aqf_tb_pkg::RegSeqNextHi, high);
+  apb_read_value(aqf_tb_pkg::RegSeqNextLo, low);
+  value = {high[15:0], low};
+endtask
+
+// Reset in mid-traffic, then the power-loss rebuild of SEQ_NEXT from the
+// spares on NAND, and new writes numbered above every old unit
+task automatic test_seq_next_rebuild();
+  int span = 3000;
+  int waited = 0;
+  int units_scanned;
+  int pad;
+  longint unsigned model_next;
+  longint unsigned largest;
+  longint unsigned seq_next;
+  longint unsigned new_smallest;
+  int new_units = 0;
+
+  gc_start_test("small");
+  fill_range(span, 8);
+  host.wait_done();
+
+  // Writes in flight and a program running at the reset
+  for (int i = 0; i < 600; i++) send_op(aqf_pkg::HostWrite, $urandom_range(0, span - 1), 1);
+  while (!(count_programs_open(cycle) > 0 && host.outstanding() > 0) && waited < 100000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (host.outstanding() == 0) error("no write was outstanding at the reset");
+  model_next = ref_model.seq_next;
+  $display("seq_next_rebuild: reset at cycle %0d with %0d commands outstanding, next number %0d",
+           cycle, host.outstanding(), model_next);
+  reset_dut(8);
+  reg_poll(aqf_tb_pkg::RegStatus, aqf_tb_pkg::StatusReady, 1'b1);
+
+  // The counter restarts at its reset value, and the spares left on NAND
+  // were all numbered before the reset
+  read_seq_next(seq_next);
+  if (seq_next != 1) error($sformatf("SEQ_NEXT reads %0d after reset, expected 1", seq_next));
+  largest = nand_seq_max(units_scanned);
+  $display("seq_next_rebuild: %0d units on NAND, largest sequence number %0d", units_scanned,
+           largest);
+  if (units_scanned == 0) error("no programmed unit on NAND to rebuild from");
+  if (largest >= model_next)
+    error($sformatf("a spare holds sequence number %0d, not yet given out at the reset (%0d)",
+                    largest, model_next));
+
+  // Firmware rebuild: format with erase, then SEQ_NEXT above every spare
+  ref_model.format();
+  dram.fill(0, longint'(aqf_pkg::LogicalUnits), 32'hFFFF_FFFF);
+  pad = buffer.reserve_pad();
+  apb.apb_write(aqf_tb_pkg::RegPadHandle, 32'(pad));
+  apb.apb_write(aqf_tb_pkg::RegCmd,
+                (32'd1 << aqf_tb_pkg::CmdFormat) | (32'd1 << aqf_tb_pkg::CmdErase));
+  reg_poll(aqf_tb_pkg::RegStatus, aqf_tb_pkg::StatusFormatBusy, 1'b0);
+  apb.apb_write(aqf_tb_pkg::RegSeqNextHi, 32'((largest + 1) >> 32));
+  apb.apb_write(aqf_tb_pkg::RegSeqNextLo, 32'(largest + 1));
+  read_seq_next(seq_next);
+  $display("seq_next_rebuild: SEQ_NEXT loaded with %0d, reads %0d", largest + 1, seq_next);
+  if (seq_next != largest + 1 || seq_next <= largest)
+    error($sformatf("SEQ_NEXT reads %0d after loading %0d", seq_next, largest + 1));
+  ref_model.set_seq_next(largest + 1);
+  apb.apb_write(aqf_tb_pkg::RegCtrl, 32'd1 << aqf_tb_pkg::CtrlEnable);
+
+  // New writes, read back from NAND after a flush
+  fill_range(span / 2, 8);
+  for (int i = 0; i < 400; i++) send_op(aqf_pkg::HostWrite, $urandom_range(0, span / 2 - 1), 1);
+  send_op(aqf_pkg::HostFlush, 0, 32);
+  host.wait_done();
+  for (int lpn = 0; lpn < span / 2; lpn += 32) send_op(aqf_pkg::HostRead, lpn, 32);
+  host.wait_done();
+  new_smallest = '1;
+  foreach (aqf_tb_pkg::flash.units[key]) begin
+    aqf_pkg::pua_t pua = aqf_pkg::pua_t'(key);
+    if (!aqf_tb_pkg::flash.units[key].programmed ||
+        aqf_tb_pkg::flash.units[key].lpn == aqf_pkg::PadLpn || pua.page == aqf_pkg::SummaryPage)
+      continue;
+    new_units++;
+    if (longint'(aqf_tb_pkg::flash.units[key].seq) < new_smallest)
+      new_smallest = longint'(aqf_tb_pkg::flash.units[key].seq);
+  end
+  $display("seq_next_rebuild: %0d units written after the rebuild, smallest sequence number %0d",
+           new_units, new_smallest);
+  if (new_units == 0) error("no unit was programmed after the rebuild");
+  else if (new_smallest <= largest)
+    error($sformatf("a unit written after the rebuild has sequence number %0d, not above %0d",
+                    new_smallest, largest));
+  gc_finish(span);
 endtask
 
 // Host reads on one die during a long erase: four suspend windows, then a
@@ -649,90 +1184,154 @@ endtask
 
 // Steady-state write amplification against the greedy reference
 // (WA build: 2x2 dies, 2 planes, 64 pages, 256 superblocks)
+localparam int WaRatios = 3;
+
+aqf_ref_greedy wa_models[WaRatios];
+longint wa_units_sent = 0;
+
+// Single-unit writes at random over the whole logical space, each one fed
+// to the reference models in the order it is sent
+task automatic wa_random_writes(longint count);
+  longint logical = aqf_pkg::LogicalUnits;
+  for (longint i = 0; i < count; i++) begin
+    int lpn = $urandom_range(0, int'(logical) - 1);
+    send_op(aqf_pkg::HostWrite, lpn, 1);
+    foreach (wa_models[r]) wa_models[r].write(lpn, 1);
+    wa_units_sent++;
+  end
+endtask
+
+task automatic wa_counters(output longint unsigned host_units, output longint unsigned nand_units);
+  reg_read64(aqf_tb_pkg::RegHostUnitsLo, host_units);
+  reg_read64(aqf_tb_pkg::RegNandUnitsLo, nand_units);
+endtask
+
 task automatic test_wa_steady();
   longint logical = aqf_pkg::LogicalUnits;
-  longint warm_units = logical / 2;
+  longint chunk_units = logical / 16;
+  int min_chunks = 4;
+  int max_chunks = 40;
+  real settle_tolerance = 0.01;
   longint window_units = logical / 8;
-  int lpns[$];
-  int lengths[$];
+  real ratios[WaRatios] = '{1.0, 0.25, 4.0};
+  real chunk_wa[$];
+  bit settled = 0;
   longint unsigned host_from;
   longint unsigned nand_from;
   longint unsigned host_mid;
   longint unsigned nand_mid;
   longint unsigned host_to;
   longint unsigned nand_to;
+  longint ref_host_from[WaRatios];
+  longint ref_nand_from[WaRatios];
+  longint ref_host_mid;
+  longint ref_nand_mid;
+  longint sent_from;
+  longint pads_from;
+  longint data_from;
+  longint summary_from;
   real dut_wa;
   real dut_first;
   real dut_second;
-  real ratios[3] = '{1.0, 0.25, 4.0};
-  real ref_wa[3];
+  real ref_wa[WaRatios];
+  real ref_first;
+  real ref_second;
   longint start_cycle;
+  longint window_cycle;
 
-  void'($value$plusargs("wa_warm=%d", warm_units));
+  void'($value$plusargs("wa_chunk=%d", chunk_units));
+  void'($value$plusargs("wa_min_chunks=%d", min_chunks));
+  void'($value$plusargs("wa_max_chunks=%d", max_chunks));
   void'($value$plusargs("wa_window=%d", window_units));
+  foreach (wa_models[r]) begin
+    wa_models[r] = new(aqf_pkg::LogicalUnits);
+    wa_models[r].unpaced_gc_per_host = ratios[r];
+  end
   gc_erase_sample = 64;
+  gc_log_trim = 1;
   gc_start_test("wa");
   start_cycle = cycle;
 
+  // Sequential fill in 32-unit writes
   for (int lpn = 0; lpn < logical; lpn += 32) begin
     send_op(aqf_pkg::HostWrite, lpn, 32);
-    lpns.push_back(lpn);
-    lengths.push_back(32);
+    foreach (wa_models[r]) wa_models[r].write(lpn, 32);
+    wa_units_sent += 32;
   end
-  for (longint i = 0; i < warm_units; i++) begin
-    int lpn = $urandom_range(0, int'(logical) - 1);
-    send_op(aqf_pkg::HostWrite, lpn, 1);
-    lpns.push_back(lpn);
-    lengths.push_back(1);
-  end
-  host.wait_done();
-  reg_read64(aqf_tb_pkg::RegHostUnitsLo, host_from);
-  reg_read64(aqf_tb_pkg::RegNandUnitsLo, nand_from);
-  $display("wa_steady: warm-up done at cycle %0d, host %0d nand %0d", cycle, host_from, nand_from);
+  $display("wa_steady: fill of %0d units sent at cycle %0d", logical, cycle);
 
-  for (int half = 0; half < 2; half++) begin
-    for (longint i = 0; i < window_units / 2; i++) begin
-      int lpn = $urandom_range(0, int'(logical) - 1);
-      send_op(aqf_pkg::HostWrite, lpn, 1);
-      lpns.push_back(lpn);
-      lengths.push_back(1);
-    end
-    host.wait_done();
-    if (half == 0) begin
-      reg_read64(aqf_tb_pkg::RegHostUnitsLo, host_mid);
-      reg_read64(aqf_tb_pkg::RegNandUnitsLo, nand_mid);
-    end
+  // Warm-up in chunks until the reference's write amplification over one
+  // chunk is within the settle tolerance of the chunk before it. The model
+  // sees the same writes, so its state tracks the block's.
+  for (int chunk = 0; chunk < max_chunks && !settled; chunk++) begin
+    longint host_before = wa_models[0].host_units;
+    longint nand_before = wa_models[0].nand_units;
+    wa_random_writes(chunk_units);
+    chunk_wa.push_back(wa_models[0].write_amplification(host_before, nand_before));
+    $display("wa_steady: warm-up chunk %0d done sending at cycle %0d, reference WA %0.4f",
+             chunk, cycle, chunk_wa[chunk]);
+    if (chunk >= 1 && chunk + 1 >= min_chunks &&
+        chunk_wa[chunk] <= chunk_wa[chunk-1] * (1.0 + settle_tolerance) &&
+        chunk_wa[chunk] >= chunk_wa[chunk-1] * (1.0 - settle_tolerance))
+      settled = 1;
   end
-  reg_read64(aqf_tb_pkg::RegHostUnitsLo, host_to);
-  reg_read64(aqf_tb_pkg::RegNandUnitsLo, nand_to);
+  if (!settled) error($sformatf("the reference did not settle within %0d chunks", max_chunks));
+  host.wait_done();
+
+  // Window, in two halves
+  wa_counters(host_from, nand_from);
+  sent_from = wa_units_sent;
+  foreach (wa_models[r]) begin
+    ref_host_from[r] = wa_models[r].host_units;
+    ref_nand_from[r] = wa_models[r].nand_units;
+  end
+  pads_from = gc_pad_units;
+  data_from = gc_data_units;
+  summary_from = gc_summary_units;
+  window_cycle = cycle;
+  $display("wa_steady: warm-up done at cycle %0d, %0d host units sent, block host %0d nand %0d",
+           cycle, sent_from, host_from, nand_from);
+  if (host_from != longint'(sent_from))
+    error($sformatf("HOST_UNITS reads %0d after %0d units were sent", host_from, sent_from));
+
+  wa_random_writes(window_units / 2);
+  host.wait_done();
+  wa_counters(host_mid, nand_mid);
+  ref_host_mid = wa_models[0].host_units;
+  ref_nand_mid = wa_models[0].nand_units;
+  wa_random_writes(window_units - window_units / 2);
+  host.wait_done();
+  wa_counters(host_to, nand_to);
+  if (host_to - host_from != longint'(wa_units_sent - sent_from))
+    error($sformatf("HOST_UNITS moved by %0d over a window of %0d units sent",
+                    host_to - host_from, wa_units_sent - sent_from));
+
   dut_wa = real'(nand_to - nand_from) / real'(host_to - host_from);
   dut_first = real'(nand_mid - nand_from) / real'(host_mid - host_from);
   dut_second = real'(nand_to - nand_mid) / real'(host_to - host_mid);
-
-  // Reference, fed the same LPNs, window at the same host unit counts
-  foreach (ratios[r]) begin
-    aqf_ref_greedy greedy = new(aqf_pkg::LogicalUnits);
-    longint ref_host_from = -1;
-    longint ref_nand_from = 0;
-    greedy.unpaced_gc_per_host = ratios[r];
-    foreach (lpns[i]) begin
-      if (ref_host_from < 0 && greedy.host_units == longint'(host_from)) begin
-        ref_host_from = greedy.host_units;
-        ref_nand_from = greedy.nand_units;
-      end
-      greedy.write(lpns[i], lengths[i]);
-    end
-    ref_wa[r] = greedy.write_amplification(ref_host_from, ref_nand_from);
-    $display("wa_steady: reference (unpaced GC %0.2f per host unit): WA %0.4f, %0d victims",
-             ratios[r], ref_wa[r], greedy.victims);
-  end
+  foreach (wa_models[r])
+    ref_wa[r] = wa_models[r].write_amplification(ref_host_from[r], ref_nand_from[r]);
+  ref_first = real'(ref_nand_mid - ref_nand_from[0]) / real'(ref_host_mid - ref_host_from[0]);
+  ref_second = real'(wa_models[0].nand_units - ref_nand_mid) /
+               real'(wa_models[0].host_units - ref_host_mid);
 
   $display("wa_steady: geometry %0dx%0d dies, %0d planes, %0d pages, %0d superblocks, %0d LPNs",
            aqf_pkg::Channels, aqf_pkg::DiesPerChannel, aqf_pkg::Planes, aqf_pkg::PagesPerBlock,
            aqf_pkg::Superblocks, logical);
-  $display("wa_steady: window of %0d host units, block WA %0.4f (halves %0.4f, %0.4f), reference WA %0.4f",
-           host_to - host_from, dut_wa, dut_first, dut_second, ref_wa[0]);
-  $display("wa_steady: %0d cycles", cycle - start_cycle);
+  $display("wa_steady: warm-up of %0d chunks of %0d units after the fill, window of %0d host units",
+           chunk_wa.size(), chunk_units, host_to - host_from);
+  foreach (wa_models[r])
+    $display("wa_steady: reference, unpaced GC %0.2f per host unit: WA %0.4f, %0d victims, %0d pad units",
+             ratios[r], ref_wa[r], wa_models[r].victims, wa_models[r].pad_units);
+  $display("wa_steady: issued in the window: %0d data, %0d pad, %0d summary units",
+           gc_data_units - data_from, gc_pad_units - pads_from, gc_summary_units - summary_from);
+  $display("wa_steady: halves, block %0.4f and %0.4f, reference %0.4f and %0.4f", dut_first,
+           dut_second, ref_first, ref_second);
+  $display("wa_steady: block WA %0.4f, reference WA %0.4f, ratio %0.4f (target within %0.0f%%)",
+           dut_wa, ref_wa[0], dut_wa / ref_wa[0], WaTolerance * 100.0);
+  $display("wa_steady: window took %0d cycles, run %0d cycles", cycle - window_cycle,
+           cycle - start_cycle);
+  if (ref_wa[0] <= 1.0) error("the reference predicts no garbage collection in the window");
   if (dut_wa > ref_wa[0] * (1.0 + WaTolerance) || dut_wa < ref_wa[0] * (1.0 - WaTolerance))
     error($sformatf("write amplification %0.4f is not within 2%% of the reference %0.4f", dut_wa,
                     ref_wa[0]));

@@ -12,6 +12,8 @@ task automatic run_gc_test(string name, output bit found);
     "read_wait": test_read_wait();
     "latency_gc": test_latency_gc();
     "wa_steady": test_wa_steady();
+    "gc_erase_after_program": test_gc_erase_after_program();
+    "seq_next_rebuild": test_seq_next_rebuild();
     default: found = 1'b0;
   endcase
 endtask

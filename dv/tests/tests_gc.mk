@@ -7,16 +7,20 @@ GC_TESTS_SMALL := \
   gc_episodes:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
   gc_reserve_floor:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
   gc_slow_reads:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
-  wear_level:1:+max_cycles=5000000,+quiet,+tprog=600,+tbers=2000 \
+  wear_level:1:+max_cycles=5000000,+quiet,+tprog=600,+tbers=600 \
+  gc_erase_after_program:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
+  seq_next_rebuild:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
   read_meets_fourth_suspend:1:+max_cycles=2000000,+quiet,+tprog=600 \
   read_wait:1:+max_cycles=4000000,+quiet
 
 GC_TESTS_PERF := \
   latency_gc:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000
 
-# Long runs, outside make test
+# Long runs, outside make test. The write-amplification run uses short NAND
+# times because GC reads bound its speed, and the greedy figure does not
+# depend on them.
 GC_TESTS_READ_WAIT := read_wait:2:+max_cycles=40000000,+quiet,+read_wait_commands=200000
-GC_TESTS_WA := wa_steady:1:+max_cycles=200000000,+quiet,+handles=16384,+tr=50,+tprog=100,+tbers=300,+txfer=1
+GC_TESTS_WA := wa_steady:1:+max_cycles=200000000,+quiet,+handles=16384,+tr=10,+tprog=50,+tbers=100,+txfer=1
 
 WA_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 +define+AQF_PLANES=2 \
                +define+AQF_PAGES_PER_BLOCK=64 +define+AQF_SUPERBLOCKS=256 \
