@@ -188,8 +188,102 @@ and every run has a cycle watchdog (``+max_cycles``) given in the test list.
      -
 
 A measurement prints its figure and its target and fails its test if the
-target is missed. The latency and read-rate runs are without GC, because GC
-is not built yet.
+target is missed. The latency and read-rate runs are without GC, and
+``latency_gc`` repeats the hit-latency run with GC collecting.
+
+GC, suspend and error tests
+---------------------------
+
+These tests run on the small build and are listed in ``dv/tests/tests_gc.mk``
+and ``dv/tests/tests_err.mk``. Each ends with the invariant checks after a
+quiesce, and the GC tests also check at every erase that each flushed LPN
+has a passed program outside the erased superblock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks and printed figures
+   * - ``gc_overwrite_relocating``
+     - Host overwrites and trims of LPNs whose relocation is in flight
+     - The host's data wins every race, and the map and the valid counts
+       agree after the quiesce
+   * - ``gc_episodes``
+     - Sustained writes through several GC start and stop episodes
+     - Host writes keep completing after each stop
+   * - ``gc_reserve_floor``
+     - Every closed superblock nearly all valid, writes at the reserve floor
+     - The free count never reaches zero, each erase issues within its age
+       limit, and the longest gap between host completions
+   * - ``gc_slow_reads``
+     - A mostly valid victim with 3,000-cycle reads and all 64 slots busy
+       while host traffic runs
+     - Progress within the cycle budget and the invariants
+   * - ``wear_level``
+     - Hot writes until a superblock is erased twice, then a wear threshold
+       of 1 and writes until 3 cold superblocks are collected
+     - Each victim taken with the spread above the threshold and the free
+       count at or above ``GC_START`` is the minimum-erase closed
+       superblock, and no cold superblock is taken otherwise. Erase counts
+       come from the NAND log alone
+   * - ``gc_erase_after_program``
+     - Victims with 5 live units each, tPROG of 30,000 cycles and a pad
+       timeout of 20,000
+     - Every erase comes after the pass of the program holding each unit
+       relocated out of its block, and at least one erase waited 15,000
+       cycles or more
+   * - ``seq_next_rebuild``
+     - Reset with 256 commands outstanding, then a format with erase and
+       ``SEQ_NEXT`` loaded from the largest sequence number in the spares
+     - ``SEQ_NEXT`` reads 1 after the reset, the spares stay below the
+       model's next number, and every later unit carries a number at or
+       above the loaded value
+   * - ``read_meets_fourth_suspend``
+     - Reads that reach an erase already suspended 4 times
+     - The read waits for the erase to finish, and no operation is
+       suspended a fifth time
+   * - ``read_wait``
+     - Steady random writes mixed with random reads at tR 200, tPROG 3,000
+       and tBERS 10,000
+     - Maximum and 99.99th percentile of host-read wait at a die against
+       suspend latency plus one tR, and the reads that met an operation
+       suspended 4 times (count and longest wait)
+   * - ``latency_gc``
+     - The hit-latency run of the perf build with GC always collecting
+     - Intake to die-queue enqueue against 16 cycles
+   * - ``wa_steady``
+     - Uniform random 4 KiB writes at 256 superblocks of 64-page blocks
+       (``make wa``), warm-up until the model's write amplification over
+       one chunk of logical/16 units is within 1% of the chunk before
+     - Write amplification over a window of logical/8 units against the
+       greedy model's, within 2%
+   * - ``err_program_fail_stripe``
+     - A program fail on one die of a stripe whose other dies passed, then
+       GC of that superblock through its erase
+     - Re-issued units readable, the block retired, every handle returned
+       once
+   * - ``err_program_fail_overwrite``
+     - Host overwrites of units being re-issued
+     - The host write wins, and the re-issued copy is dead
+   * - ``err_summary_fail``
+     - A program fail on a summary page
+     - The block is retired and its units stay readable
+   * - ``err_erase_fail``
+     - Erase fails until a superblock falls below the good-block minimum
+     - Blocks retired, the superblock reused with holes or retired whole
+   * - ``err_host_uncorrectable``
+     - Host reads of units made uncorrectable
+     - Status uncorrectable with the first failing LPN, and a log record
+   * - ``err_gc_lost``
+     - Uncorrectable GC reads
+     - A log record with PUA and LPN, later host reads uncorrectable, and a
+       host write clears the LPN
+   * - ``err_mixed``
+     - Every error kind at random under traffic, with completion and buffer
+       stalls on seed 2
+     - The model's counts of each record kind and the invariants
 
 Cover points
 ------------
