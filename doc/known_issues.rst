@@ -57,7 +57,11 @@ Failing tests and missed targets
    * - ``perf.latency_gc.1``
      - The hit-latency run with GC active on the 64-die build does not
        finish within its 3,000,000-cycle budget, so the figure with GC is
-       not measured.
+       not measured. The test keeps GC collecting nearly all-valid victims.
+       In a small-geometry copy of it, queued 32-unit host writes took all
+       4,096 buffer handles and NAND activity stopped (see the handle item
+       under known weaknesses), and with 16,384 handles about one write
+       completed per 9,000 cycles, too slow for the run's 200 read pairs.
    * - ``small.gc_overwrite_relocating.1``: lost relocation write
      - After host overwrites and trims meet relocations in flight, one
        relocation's compare-and-swap is counted in the valid counts (old
@@ -88,8 +92,12 @@ Failing tests and missed targets
        expect. Only ``err_erase_fail`` passes.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
-       read-wait`` are written but have not been run to the end, so
-       neither figure is measured.
+       read-wait`` have not been run to the end, so neither figure is
+       measured. The write-amplification test now takes its prediction from
+       the greedy model alone and judges steady state from the model's
+       figure over successive chunks, but its build did not finish in the
+       time available. The generated testbench file of the top takes over
+       an hour to compile on a loaded machine.
    * - Synthesis timing
      - ``make synth`` maps each unit alone at full size and times the whole
        /D design as one netlist at the slow corner and 3.0 ns. Worst slack
@@ -105,8 +113,11 @@ Failing tests and missed targets
    * - Formal depth
      - The map-engine proof is bounded to depth 27 at 2 sets and 4 miss
        slots and the die-scheduler proof to depth 30. The read-issue bound
-       of the die scheduler holds in simulation only. The map ``bmc`` task
-       uses about 443 of its 600 seconds.
+       of the die scheduler holds in simulation only. The die-scheduler
+       proof passed again after the channel change. The map proof has not
+       been rerun to its depth since the miss-path change: one run on a
+       loaded machine reached step 19 of 27 in its 600 seconds, so it is
+       undecided. Its SVA bench passes.
 
 Known weaknesses
 ----------------
@@ -132,6 +143,34 @@ Known weaknesses
      - Scrubs run only between GC victims, and the superblock close waits
        for the retire, so the GC stream can stall if its own open
        superblock fails.
+   * - Buffer handles under pacing
+     - Host write data and GC's owned handles come from one buffer pool.
+       When queued host writes hold every handle while pacing makes them
+       wait for GC, GC cannot get handles for its reads and the block
+       stops. The buffer manager has no reserve for owned handles, and the
+       interface does not ask for one yet.
+   * - GC at start-up
+     - The free count reads 0 during the block manager's start-up sweep, so
+       GC raises a victim request before the format and may collect a
+       full superblock early.
+   * - Pacing edges
+     - The host can place 2 or 3 units beyond the window at each pacing
+       wait, because the placement pulses arrive late, and that debt is
+       forgiven at each collection. Above V/U of about 0.98 paced host units
+       come more than 4,096 cycles apart, so the pad timer pads around each
+       one. If GC runs but never gets a victim, the host waits with a
+       negative balance until GC stops.
+   * - Program slot after a read
+     - A channel holds programs back while one of its dies has a host read
+       queued, except for 16 cycles after each read grant. This assumes a
+       program's data transfer is shorter than tR, as at the test timing.
+   * - Failed slot and a late lookup
+     - A read whose pending-program lookup arrives just after a failed
+       program's slot is freed can miss both the slot and the re-issued
+       copy's map entry for a few cycles.
+   * - GC while quiesced
+     - GC takes no new victim while the block is quiesced, so no collection
+       runs between a quiesce and the next host command.
    * - AXI error responses
      - A read or write response other than OKAY is not reported.
    * - Map engine sizes
