@@ -162,7 +162,7 @@ module aqf_gc
   block_mask_t                         scrub_blocks;
 
   assign latch = victim_valid_i && victim_ready_o;
-  assign victim_ready_o = awaiting_q && !scrubbing_q && !scrub_valid_i;
+  assign victim_ready_o = awaiting_q && !hold_i && !scrubbing_q && !scrub_valid_i;
   assign walk_start = (latch && (victim_i.valid != '0)) || scrub_start;
   assign collected = collecting_q && walk_done && slots_empty && fence_push_ready;
 
@@ -218,8 +218,11 @@ module aqf_gc
 
   assign victim_req_valid_o = asking_q;
 
-  // Nothing relocated is in flight, so the map and the valid counts agree
-  assign quiet_o = !asking_q && !awaiting_q && !collecting_q && !scrubbing_q;
+  // Nothing relocated is in flight, so the map and the valid counts agree. A
+  // victim asked for and not yet taken does not count, because the request
+  // can wait for a closed superblock indefinitely. Under hold_i the victim
+  // is left at the block manager until the hold ends.
+  assign quiet_o = !collecting_q && !scrubbing_q;
 
   // The erase target is the GC placement count seen with the victim's last
   // swap result, which counts every unit relocated out of it.

@@ -49,9 +49,12 @@ whose valid count is zero skips the walk and goes straight to the erase
 queue.
 
 While ``hold_i`` is high (the core raises it during a quiesce and while the
-block is quiesced) no new request is raised, though a raised one and the
-victim it brings are still handled. ``quiet_o`` is high when no request,
-victim or scrub is in hand, that is when no relocation can change the map.
+block is quiesced) no new request is raised and no victim is taken, so a
+victim offered by the block manager waits there until the hold ends.
+``quiet_o`` is high when no victim is in collection and no scrub runs, that
+is when no relocation can change the map. A request that is up does not
+keep ``quiet_o`` low, because it can wait for a closed superblock for a long
+time.
 
 Walking the summaries
 ---------------------
