@@ -35,7 +35,7 @@ covers it. A row whose test is not written yet says so.
        watermark and are not paced. Near-all-valid victims slow the host in
        proportion but never to zero.
      - ``unit_gc_directed`` (no pacing for a wear victim), ``wear_level``
-       and ``gc_reserve_floor``, both failing and listed as known issues.
+       and ``gc_reserve_floor``.
    * - 3
      - The first 64 live entries take every relocation slot and the 65th
        check result blocks the map output, stalling the swaps that would
@@ -54,8 +54,7 @@ covers it. A row whose test is not written yet says so.
        free count is at or below the start watermark. At most two programs
        per die and stream are queued.
      - ``unit_diesched_directed`` (erase aging and the free-count rule),
-       ``gc_reserve_floor`` (each erase within its age limit; the test
-       fails on a host stall and is listed as a known issue).
+       ``gc_reserve_floor`` (each erase within its age limit).
    * - 5
      - Reads reach a die every 150 cycles during a 1,000-cycle program. Four
        reads use the four suspends and the fifth waits about 400 cycles.
@@ -98,8 +97,7 @@ covers it. A row whose test is not written yet says so.
      - The retired block's bit is cleared in the open superblock's mask
        before the die's next word line, and placement on that die waits.
      - ``unit_errhdl_directed`` (mask clear before the re-issue and the
-       retire) and ``err_program_fail_stripe``, which fails and is listed
-       as a known issue.
+       retire) and ``err_program_fail_stripe``.
    * - 9
      - Reset arrives while a program and an AXI miss are outstanding. After
        the sweep an old completion matches a new command id, and a stale R
@@ -184,8 +182,9 @@ covers it. A row whose test is not written yet says so.
        Programs already placed on the block finish, then the whole buffered
        summary is scrubbed, then the block is retired.
      - ``unit_errhdl_directed`` and ``unit_errhdl_random`` (clear, re-issue,
-       quiet, scrub, retire in that order). The top-level program-fail
-       tests fail and are listed.
+       quiet, scrub, retire in that order), ``err_program_fail_stripe``,
+       ``err_program_fail_overwrite`` and ``err_summary_fail``.
+       ``err_mixed`` fails on its lost-unit count and is listed.
    * - R5
      - A victim's summary page is unreadable, so its live units cannot be
        found, its count never reaches zero and GC stops for good. Summaries

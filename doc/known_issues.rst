@@ -49,11 +49,13 @@ Failing tests and missed targets
        tag and bank stages and the result queue, which the read data would
        have to bypass to meet the target.
    * - ``small.read_wait.1``: host-read wait at a die
-     - The longest wait of a host read at its die was 8,777 cycles, against
+     - The longest wait of a host read at its die was 8,119 cycles, against
        the bound of suspend latency plus one tR (250 cycles at the test's
-       timing); the 99.99th percentile is the same figure over 3,385 reads.
-       37 reads met an operation already suspended 4 times, and the longest
-       of them is that same wait, which the four-suspend cap allows.
+       timing), and the 99.99th percentile is the same figure over 3,383
+       reads. 33 reads met an operation already suspended 4 times, and the
+       longest of them is that same wait, which the four-suspend cap
+       allows. In debug runs with a per-read split, every other read waited
+       at most 222 cycles.
    * - ``perf.latency_gc.1``
      - The hit-latency run with GC active on the 64-die build does not
        finish within its 3,000,000-cycle budget, so the figure with GC is
@@ -62,34 +64,15 @@ Failing tests and missed targets
        4,096 buffer handles and NAND activity stopped (see the handle item
        under known weaknesses), and with 16,384 handles about one write
        completed per 9,000 cycles, too slow for the run's 200 read pairs.
-   * - ``small.gc_overwrite_relocating.1``: lost relocation write
-     - After host overwrites and trims meet relocations in flight, one
-       relocation's compare-and-swap is counted in the valid counts (old
-       superblock down, new one up) but the map in DRAM after quiesce still
-       points to the old copy. Host data is unaffected because both copies
-       hold it, but the valid counts disagree with the map.
-   * - ``small.gc_reserve_floor.1``: host stall at the reserve floor
-     - With every closed superblock nearly all valid, padding and summaries
-       drift the free count down to the reserve, and host writes then wait
-       for a superblock for over a million cycles while GC frees one.
    * - ``small.gc_slow_reads.1``
-     - It ran past a cycle budget that its 3,000-cycle reads cannot meet.
-       The budget is now 8,000,000 cycles (one earlier run ended after
-       5,812,668); the new budget has not been run to a result before this
-       landing.
-   * - ``small.wear_level.1``
-     - The test wrote hot data over its cold LPNs, which greedy GC may then
-       collect. It now writes only hot LPNs, and then the free count never
-       falls to the GC start watermark within its 40,000 writes, so the
-       wear-leveling step is not reached. The test needs a larger write
-       budget or a higher watermark.
-   * - Error handler at the top level
-     - ``err_program_fail_stripe`` and ``err_summary_fail`` never see the
-       failed block retired and then stop making progress;
-       ``err_program_fail_overwrite``, ``err_host_uncorrectable`` and
-       ``err_gc_lost`` hang; ``err_mixed`` hits the retire-without-scrub
-       limit below and counts two GC reads lost that the model does not
-       expect. Only ``err_erase_fail`` passes.
+     - It passed in a full run before the last change to GC (victims held
+       during a quiesce), at 5,509,768 of its 8,000,000 cycles, and its run
+       with that change had not finished before this landing, so it stays
+       listed.
+   * - ``small.err_mixed.1`` and ``small.err_mixed.2``
+     - With every error kind mixed under traffic, ``GC_LOST_UNITS`` reads one
+       or two more lost GC units than the model predicts. The cause has not
+       been found. The other error tests pass.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is
