@@ -64,11 +64,6 @@ Failing tests and missed targets
        4,096 buffer handles and NAND activity stopped (see the handle item
        under known weaknesses), and with 16,384 handles about one write
        completed per 9,000 cycles, too slow for the run's 200 read pairs.
-   * - ``small.gc_slow_reads.1``
-     - It passed in a full run before the last change to GC (victims held
-       during a quiesce), at 5,509,768 of its 8,000,000 cycles, and its run
-       with that change had not finished before this landing, so it stays
-       listed.
    * - ``small.err_mixed.1`` and ``small.err_mixed.2``
      - With every error kind mixed under traffic, ``GC_LOST_UNITS`` reads one
        or two more lost GC units than the model predicts. The cause has not
