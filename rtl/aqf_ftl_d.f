@@ -12,9 +12,12 @@ rtl/aqf_ram_2p.sv
 rtl/aqf_ram_macro.sv
 rtl/aqf_regfile_macro.sv
 rtl/aqf_regs.sv
+rtl/aqf_hazard_count.sv
 rtl/aqf_hazard.sv
 rtl/aqf_intake_pick.sv
 rtl/aqf_intake_split.sv
+rtl/aqf_intake_write.sv
+rtl/aqf_intake_done.sv
 rtl/aqf_intake.sv
 rtl/aqf_map_bank.sv
 rtl/aqf_map_wb.sv
