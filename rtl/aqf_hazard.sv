@@ -32,16 +32,16 @@ module aqf_hazard
     input  logic     [Tags-1:0] retire_i,
     output logic     [Tags-1:0] eligible_o,
     output logic     [Tags-1:0] valid_o,
-    output host_op_e            op_o       [Tags],
+    output host_op_e            op_o      [Tags],
 
     // Retire broadcast, which also releases the host completion
     output logic bcast_valid_o,
     output tag_t bcast_tag_o
 );
 
-  localparam int unsigned CountWidth = $clog2(Tags);
+  localparam int unsigned WaitWidth = $clog2(Tags);
 
-  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [WaitWidth-1:0] wait_t;
 
   // Table
   logic     [Tags-1:0] valid_q;
@@ -49,10 +49,10 @@ module aqf_hazard
   logic     [Tags-1:0] handles_q;
   logic     [Tags-1:0] counted_q;
   logic     [Tags-1:0] waiting_q;
-  count_t              count_q           [Tags];
-  host_op_e            op_q              [Tags];
-  lpn_t                first_q           [Tags];
-  lpn_t                last_q            [Tags];
+  wait_t               count_q         [Tags];
+  host_op_e            op_q            [Tags];
+  lpn_t                first_q         [Tags];
+  lpn_t                last_q          [Tags];
 
   // Insertion stage
   logic                insert_valid_q;
@@ -70,7 +70,7 @@ module aqf_hazard
   // Wait counts
   logic                load_valid;
   tag_t                load_tag;
-  count_t              load_count;
+  wait_t               load_count;
   logic     [Tags-1:0] decrement;
 
   // Handles complete, one cycle late
@@ -112,8 +112,8 @@ module aqf_hazard
           conflicts(op_q[i], first_q[i], last_q[i], cmd_op_i, cmd_first_i, cmd_last_i);
     end
     if (insert) begin
-      conflict[insert_tag_q] = conflicts(insert_op_q, insert_first_q, insert_last_q, cmd_op_i,
-                                         cmd_first_i, cmd_last_i);
+      conflict[insert_tag_q] =
+          conflicts(insert_op_q, insert_first_q, insert_last_q, cmd_op_i, cmd_first_i, cmd_last_i);
     end
   end
 
@@ -299,8 +299,7 @@ module aqf_hazard
   // Table invariants
   `AQF_ASSERT(hazard_insert_free, !insert || !valid_q[insert_tag_q], clk_i, rst_ni)
   `AQF_ASSERT(hazard_dispatch_eligible, (dispatch_i & ~eligible_o) == '0, clk_i, rst_ni)
-  `AQF_ASSERT(hazard_retire_dispatched, (retire_i & ~(valid_q & dispatched_q)) == '0, clk_i,
-              rst_ni)
+  `AQF_ASSERT(hazard_retire_dispatched, (retire_i & ~(valid_q & dispatched_q)) == '0, clk_i, rst_ni)
   `AQF_ASSERT(hazard_retire_once, (retire_i & waiting_q) == '0, clk_i, rst_ni)
   `AQF_ASSERT(
       hazard_handles_write,
@@ -311,8 +310,8 @@ module aqf_hazard
               clk_i, rst_ni)
   `AQF_ASSERT(hazard_load_insert, !load_valid || !insert || (load_tag != insert_tag_q), clk_i,
               rst_ni)
-  `AQF_ASSERT(hazard_bcast_valid, !bcast_valid_q || (valid_q[bcast_tag_q] && dispatched_q[bcast_tag_q]),
-              clk_i, rst_ni)
+  `AQF_ASSERT(hazard_bcast_valid,
+              !bcast_valid_q || (valid_q[bcast_tag_q] && dispatched_q[bcast_tag_q]), clk_i, rst_ni)
   `AQF_ASSERT(hazard_bcast_zero,
               !bcast_valid_q || (counted_q[bcast_tag_q] && (count_q[bcast_tag_q] == '0)), clk_i,
               rst_ni)
@@ -323,8 +322,9 @@ module aqf_hazard
     `AQF_ASSERT(hazard_count_underflow, !decrement[i] || (count_q[i] != '0), clk_i, rst_ni)
     `AQF_ASSERT(hazard_waiting_valid, !waiting_q[i] || (valid_q[i] && dispatched_q[i]), clk_i,
                 rst_ni)
-    `AQF_ASSERT(hazard_dispatched_zero, !(valid_q[i] && dispatched_q[i]) || (counted_q[i] && (count_q[i] == '0)),
-                clk_i, rst_ni)
+    `AQF_ASSERT(hazard_dispatched_zero,
+                !(valid_q[i] && dispatched_q[i]) || (counted_q[i] && (count_q[i] == '0)), clk_i,
+                rst_ni)
   end
 
 endmodule

@@ -10,7 +10,7 @@
 module aqf_hazard_count
   import aqf_pkg::*;
 #(
-    localparam int unsigned CountWidth = $clog2(Tags)
+    localparam int unsigned WaitWidth = $clog2(Tags)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,9 +25,9 @@ module aqf_hazard_count
     input tag_t bcast_tag_i,
 
     // Count for the table
-    output logic                  load_valid_o,
-    output tag_t                  load_tag_o,
-    output logic [CountWidth-1:0] load_count_o
+    output logic                 load_valid_o,
+    output tag_t                 load_tag_o,
+    output logic [WaitWidth-1:0] load_count_o
 );
 
   localparam int unsigned GroupBits = 16;
@@ -144,15 +144,16 @@ module aqf_hazard_count
 
   assign load_valid_o = sum_valid_q;
   assign load_tag_o   = sum_tag_q;
-  assign load_count_o = CountWidth'(count);
+  assign load_count_o = WaitWidth'(count);
 
   // Counts stay in range
   `AQF_ASSERT(count_own_tag, !cmd_valid_i || !cmd_vector_i[cmd_tag_i], clk_i, rst_ni)
-  `AQF_ASSERT(count_passed_known, !sum_valid_q || (sum_total_q >= total_t'(sum_passed_q) + total_t'(sum_passed)),
+  `AQF_ASSERT(count_passed_known,
+              !sum_valid_q || (sum_total_q >= total_t'(sum_passed_q) + total_t'(sum_passed)),
               clk_i, rst_ni)
   `AQF_ASSERT(count_range, !sum_valid_q || (count < total_t'(Tags)), clk_i, rst_ni)
-  `AQF_ASSERT(count_vector_ones, !sum_valid_q || ($countones(sum_vector_q) + int'(sum_passed_q)
-              == int'(sum_total_q)), clk_i, rst_ni)
+  `AQF_ASSERT(count_vector_ones, !sum_valid_q || ($countones(sum_vector_q)
+              + int'(sum_passed_q) == int'(sum_total_q)), clk_i, rst_ni)
   `AQF_ASSERT_INIT(count_groups, (Tags % GroupBits == 0) && ((Groups & (Groups - 1)) == 0))
 
 endmodule

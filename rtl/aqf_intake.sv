@@ -109,13 +109,13 @@ module aqf_intake
   logic                  ins_write;
 
   // Per-tag command fields
-  host_lpn_t             lpn_q          [ Tags];
-  length_t               length_q       [ Tags];
+  host_lpn_t             lpn_q           [ Tags];
+  length_t               length_q        [ Tags];
 
   // Hazard table
   logic      [ Tags-1:0] eligible;
   logic      [ Tags-1:0] table_valid;
-  host_op_e              table_op       [ Tags];
+  host_op_e              table_op        [ Tags];
   logic      [ Tags-1:0] dispatch;
   logic      [ Tags-1:0] retire;
   logic                  bcast_valid;
@@ -127,15 +127,15 @@ module aqf_intake
   seq_t                  seq_q;
 
   // Dispatch queues
-  logic      [ Tags-1:0] type_request   [Types];
-  logic      [ Tags-1:0] type_grant     [Types];
-  tag_t                  type_index     [Types];
+  logic      [ Tags-1:0] type_request    [Types];
+  logic      [ Tags-1:0] type_grant      [Types];
+  tag_t                  type_index      [Types];
   logic      [Types-1:0] type_pick;
   logic      [Types-1:0] queue_in_ready;
   logic      [Types-1:0] queue_out_valid;
   logic      [Types-1:0] queue_pop;
-  queued_t               queue_in       [Types];
-  queued_t               queue_head     [Types];
+  queued_t               queue_in        [Types];
+  queued_t               queue_head      [Types];
 
   // Ports open one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -42,7 +42,7 @@ module aqf_intake_done
     input  logic                bcast_valid_i,
     input  tag_t                bcast_tag_i,
     input  logic     [Tags-1:0] table_valid_i,
-    input  host_op_e            table_op_i    [Tags],
+    input  host_op_e            table_op_i   [Tags],
 
     // First LPN of every tag
     input host_lpn_t lpn_i[Tags],
@@ -108,12 +108,12 @@ module aqf_intake_done
       fence_done_q     <= 1'b0;
       fence_done_tag_q <= '0;
     end else begin
-      read_done_q      <= '{valid: unit_done_valid_i && unit_done_ready_o, tag: unit_done_i.dest.tag};
-      read_index_q     <= unit_done_i.dest.index;
-      read_status_q    <= unit_done_i.status;
-      write_done_q     <= '{valid: wr_rsp_valid_i && wr_rsp_ready_o, tag: wr_rsp_tag_i};
-      trim_done_q      <= '{valid: trim_rsp_valid_i && trim_rsp_ready_o, tag: trim_rsp_tag_i};
-      fence_done_q     <= fence_done_valid_i && fence_done_ready_o;
+      read_done_q <= '{valid: unit_done_valid_i && unit_done_ready_o, tag: unit_done_i.dest.tag};
+      read_index_q <= unit_done_i.dest.index;
+      read_status_q <= unit_done_i.status;
+      write_done_q <= '{valid: wr_rsp_valid_i && wr_rsp_ready_o, tag: wr_rsp_tag_i};
+      trim_done_q <= '{valid: trim_rsp_valid_i && trim_rsp_ready_o, tag: trim_rsp_tag_i};
+      fence_done_q <= fence_done_valid_i && fence_done_ready_o;
       fence_done_tag_q <= fence_done_tag_i;
     end
   end

@@ -58,50 +58,50 @@ module aqf_intake_write
   } pairing_t;
 
   // Handle pairing
-  logic                         pair_valid;
-  logic                         pair_ready;
-  logic                         pair_pop;
-  pairing_t                     pair_head;
-  logic                         pair_take;
-  logic                         head_valid_q;
-  pairing_t                     head_q;
-  unit_index_t                  pair_index_q;
-  logic                         pair_last;
-  logic                         handle_accept;
-  bank_t                        write_bank;
-  row_t                         write_row;
+  logic                            pair_valid;
+  logic                            pair_ready;
+  logic                            pair_pop;
+  pairing_t                        pair_head;
+  logic                            pair_take;
+  logic                            head_valid_q;
+  pairing_t                        head_q;
+  unit_index_t                     pair_index_q;
+  logic                            pair_last;
+  logic                            handle_accept;
+  bank_t                           write_bank;
+  row_t                            write_row;
 
   // Handle banks
-  logic        [     Banks-1:0] bank_ce_q;
-  logic        [     Banks-1:0] bank_we_q;
-  row_t                         bank_addr_q   [Banks];
-  handle_t                      bank_data_q   [Banks];
-  logic        [MacroWidth-1:0] bank_rdata    [Banks];
-  logic                         bank_clash;
+  logic        [        Banks-1:0] bank_ce_q;
+  logic        [        Banks-1:0] bank_we_q;
+  row_t                            bank_addr_q    [Banks];
+  handle_t                         bank_data_q    [Banks];
+  logic        [   MacroWidth-1:0] bank_rdata     [Banks];
+  logic                            bank_clash;
 
   // Unit issue
-  logic                         issue;
-  unit_index_t                  index_q;
-  logic                         first_q;
-  length_t                      left_q;
-  lpn_t                         lpn_q;
-  lpn_t                         lpn;
-  lpn_t                         lpn_next;
-  logic                         last_unit;
-  bank_t                        read_bank;
-  row_t                         read_row;
+  logic                            issue;
+  unit_index_t                     index_q;
+  logic                            first_q;
+  length_t                         left_q;
+  lpn_t                            lpn_q;
+  lpn_t                            lpn;
+  lpn_t                            lpn_next;
+  logic                            last_unit;
+  bank_t                           read_bank;
+  row_t                            read_row;
 
   // Bank access and read-out stages
-  logic                         access_valid_q;
-  host_unit_t                   access_unit_q;
-  bank_t                        access_bank_q;
-  logic                         out_valid_q;
-  host_unit_t                   out_unit_q;
-  bank_t                        out_bank_q;
-  seq_t                         seq_read;
-  host_unit_t                   unit;
+  logic                            access_valid_q;
+  host_unit_t                      access_unit_q;
+  bank_t                           access_bank_q;
+  logic                            out_valid_q;
+  host_unit_t                      out_unit_q;
+  bank_t                           out_bank_q;
+  seq_t                            seq_read;
+  host_unit_t                      unit;
   logic        [OutCountWidth-1:0] out_count;
-  logic                         out_ready;
+  logic                            out_ready;
 
   // Pairing queue, in acceptance order
   // The queue holds at most one entry per tag, so its count is unused.
@@ -296,8 +296,7 @@ module aqf_intake_write
               rst_ni)
   `AQF_ASSERT(write_handle_known, !handle_accept || !$isunknown(whandle_i), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(write_bank_ce_known, bank_ce_q, clk_i, rst_ni)
-  `AQF_ASSERT_INIT(write_bank_macro,
-                   (aqf_ram_macro_pkg::depth_1p(BankMacro) == (1 << RowWidth)) &&
-                   (MacroWidth >= HandleWidth))
+  `AQF_ASSERT_INIT(write_bank_macro, (aqf_ram_macro_pkg::depth_1p(BankMacro
+                   ) == (1 << RowWidth)) && (MacroWidth >= HandleWidth))
 
 endmodule
