@@ -173,6 +173,11 @@ module tb_intake;
   bit         hold_trim_rsp;
   bit         hold_fence_done;
   bit         hold_cpl;
+  bit         hold_responses;
+  host_cmd_t  reuse_after       [int];
+  host_cmd_t  follow_after      [int];
+  int         most_waiting;
+  int         most_in_count;
   int         forced_status     [ 64];
 
   // Previous output values for the stability check
@@ -407,6 +412,16 @@ module tb_intake;
     owner[int'(cpl.tag)] = null;
     tag_reserved[int'(cpl.tag)] = 1'b0;
     completions++;
+    if (reuse_after.exists(int'(cpl.tag))) begin
+      tag_reserved[int'(cpl.tag)] = 1'b1;
+      send_queue.push_front(reuse_after[int'(cpl.tag)]);
+      if (follow_after.exists(int'(cpl.tag))) begin
+        tag_reserved[int'(follow_after[int'(cpl.tag)].tag)] = 1'b1;
+        send_queue.insert(1, follow_after[int'(cpl.tag)]);
+        follow_after.delete(int'(cpl.tag));
+      end
+      reuse_after.delete(int'(cpl.tag));
+    end
   endfunction
 
   // Pick a due response to show, at random among the due ones
@@ -500,6 +515,16 @@ module tb_intake;
       cpl_wait         <= 1'b0;
     end else begin
       bit issue;
+
+      // Coverage only: retires queued for broadcast and the largest wait
+      // count, read from the table
+      if ($countones(dut.u_hazard.waiting_q) > most_waiting) begin
+        most_waiting = $countones(dut.u_hazard.waiting_q);
+      end
+      if (dut.u_hazard.u_count.load_valid_o &&
+          (int'(dut.u_hazard.u_count.load_count_o) > most_in_count)) begin
+        most_in_count = int'(dut.u_hazard.u_count.load_count_o);
+      end
 
       // Ready of the host port follows its open signal
       if (host_cmd_ready && !host_open) fail("command ready while the host port is closed");
@@ -673,7 +698,7 @@ module tb_intake;
       fence_ready    <= chance(fence_ready_pct);
       host_cpl_ready <= !hold_cpl && chance(cpl_ready_pct);
 
-      if (read_shown == null) read_shown = pick_due(read_pending);
+      if ((read_shown == null) && !hold_responses) read_shown = pick_due(read_pending);
       unit_done_valid <= (read_shown != null);
       if (read_shown != null) begin
         unit_done <= '{
@@ -681,7 +706,9 @@ module tb_intake;
             status: unit_status_e'(read_shown.status)
         };
       end
-      if ((trim_shown == null) && !hold_trim_rsp) trim_shown = pick_due(trim_pending);
+      if ((trim_shown == null) && !hold_trim_rsp && !hold_responses) begin
+        trim_shown = pick_due(trim_pending);
+      end
       trim_rsp_valid <= (trim_shown != null);
       if (trim_shown != null) begin
         trim_rsp <= '{
@@ -691,7 +718,7 @@ module tb_intake;
             applied: 1'b1
         };
       end
-      if (write_shown == null) write_shown = pick_due(write_pending);
+      if ((write_shown == null) && !hold_responses) write_shown = pick_due(write_pending);
       wr_rsp_valid <= (write_shown != null);
       if (write_shown != null) begin
         wr_rsp <= '{
@@ -701,7 +728,9 @@ module tb_intake;
             applied: 1'b1
         };
       end
-      if ((fence_shown == null) && !hold_fence_done) fence_shown = pick_due(fence_pending);
+      if ((fence_shown == null) && !hold_fence_done && !hold_responses) begin
+        fence_shown = pick_due(fence_pending);
+      end
       fence_done_valid <= (fence_shown != null);
       if (fence_shown != null) fence_done_tag <= tag_t'(fence_shown.command.tag);
 
@@ -1023,6 +1052,115 @@ module tb_intake;
     drain("after reset");
   endtask
 
+  function automatic host_cmd_t make_command(host_op_e op, int tag, longint lpn, int length);
+    host_cmd_t cmd;
+    cmd.op = op;
+    cmd.tag = tag_t'(tag);
+    cmd.lpn = host_lpn_t'(lpn);
+    cmd.length = length_t'(length);
+    return cmd;
+  endfunction
+
+  // Wait for a tag to come back, then send on it
+  task automatic send_when_free(host_op_e op, int tag, longint lpn, int length);
+    while (tag_reserved[tag]) @(posedge clk);
+    send(op, tag, lpn, length);
+  endtask
+
+  // Every type pair, conflicting, one command a cycle, so the second is
+  // compared while the first is between compare and insertion
+  task automatic directed_back_to_back();
+    set_traffic(100, 4);
+    for (int first = 0; first < 4; first++) begin
+      for (int second = 0; second < 4; second++) begin
+        for (int third = 0; third < 4; third += 3) begin
+          @(negedge clk);
+          send_queue.push_back(make_command(host_op_e'(first), 100, 8, 2));
+          send_queue.push_back(make_command(host_op_e'(second), 101, 9, 2));
+          send_queue.push_back(make_command(host_op_e'(third), 102, 8, 1));
+          tag_reserved[100] = 1'b1;
+          tag_reserved[101] = 1'b1;
+          tag_reserved[102] = 1'b1;
+          drain("back to back");
+        end
+      end
+    end
+  endtask
+
+  // One entry waits on several older ones that retire out of order
+  task automatic directed_counts();
+    set_traffic(100, 6);
+    hold_responses = 1'b1;
+    send(HostRead, 110, 0, 4);
+    send(HostRead, 111, 2, 4);
+    send(HostRead, 112, 4, 4);
+    send(HostRead, 113, 1, 1);
+    send(HostTrim, 114, 0, 8);
+    send(HostWrite, 115, 3, 2);
+    send(HostRead, 116, 3, 1);
+    send(HostFlush, 117, 0, 16);
+    send(HostRead, 118, 7, 2);
+    step(30);
+    expect_dispatched(110, 1, "first read");
+    expect_dispatched(113, 1, "read inside earlier reads");
+    expect_dispatched(114, 0, "trim behind four reads");
+    expect_dispatched(115, 0, "write behind the trim");
+    expect_dispatched(117, 0, "flush behind everything");
+    hold_responses = 1'b0;
+    drain("counts");
+  endtask
+
+  // Many retires in the same cycles back up the broadcast queue. A tag is
+  // reused for a conflicting write in the cycle its completion is taken, and
+  // a read of that LPN follows in the next cycle. The read must wait for the
+  // new write, which is held without handles.
+  task automatic directed_broadcast_backlog();
+    set_traffic(100, 1);
+    hold_responses = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      send(HostRead, 140 + i, 200 + i, 1);
+      send(HostWrite, 160 + i, 220 + i, 1);
+      send(HostTrim, 180 + i, 240 + i, 1);
+      send(HostFlush, 200 + i, 260 + i, 1);
+    end
+    step(40);
+    reuse_after[191] = make_command(HostWrite, 191, 251, 1);
+    follow_after[191] = make_command(HostRead, 230, 251, 1);
+    reuse_after[171] = make_command(HostRead, 171, 231, 1);
+    hold_handles = 1'b1;
+    most_waiting = 0;
+    hold_responses = 1'b0;
+    step(60);
+    if (most_waiting < 8) begin
+      fail($sformatf("broadcast queue held at most %0d retires", most_waiting));
+    end
+    $display("broadcast backlog: %0d retires waiting at most", most_waiting);
+    expect_dispatched(191, 0, "reused tag without handles");
+    expect_dispatched(230, 0, "read behind the write on a reused tag");
+    expect_dispatched(171, 1, "read on a reused tag");
+    hold_handles = 1'b0;
+    drain("broadcast backlog");
+  endtask
+
+  // A write held while more than 512 later commands pass, then a
+  // conflicting read behind it
+  task automatic directed_long_wait();
+    set_traffic(100, 2);
+    hold_handles = 1'b1;
+    send(HostWrite, 120, 0, 1);
+    for (int i = 0; i < 600; i++) begin
+      send_when_free(HostRead, 130 + (i % 100), 100 + (i % 200), 1);
+    end
+    send(HostRead, 250, 0, 1);
+    send(HostRead, 251, 40, 1);
+    step(30);
+    expect_dispatched(120, 0, "write without handles");
+    expect_dispatched(250, 0, "read behind a write held over 600 commands");
+    expect_dispatched(251, 1, "read beside the held write");
+    hold_handles = 1'b0;
+    drain("long wait");
+  endtask
+
   task automatic random_phase(string name, int cycles, int ready_pct, int rsp_delay,
                               int command_pct);
     set_traffic(ready_pct, rsp_delay);
@@ -1060,6 +1198,9 @@ module tb_intake;
     hold_trim_rsp = 1'b0;
     hold_fence_done = 1'b0;
     hold_cpl = 1'b0;
+    hold_responses = 1'b0;
+    most_waiting = 0;
+    most_in_count = 0;
     lpn_space = 64;
     long_pct = 10;
     abort_pct = 4;
@@ -1084,6 +1225,10 @@ module tb_intake;
       directed_statuses();
       directed_aborts();
       directed_seq_load();
+      directed_back_to_back();
+      directed_counts();
+      directed_broadcast_backlog();
+      directed_long_wait();
       directed_reset();
     end else if (test == "random") begin
       random_phase("light", 4000, 90, 6, 30);
@@ -1135,6 +1280,8 @@ module tb_intake;
              most_in_flight);
     $display("completion statuses: ok %0d, unmapped %0d, uncorrectable %0d, aborted %0d",
              status_seen[0], status_seen[1], status_seen[2], status_seen[3]);
+    $display("largest wait count loaded %0d, most retires waiting %0d", most_in_count,
+             most_waiting);
     if (dispatch_checks == 0) fail("no command was dispatched");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
