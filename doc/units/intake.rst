@@ -8,28 +8,36 @@ then splits each command into units for the map engine, the allocator or the
 fence, counts the units back as they finish, and sends one host completion
 per command.
 
-The design is split over four files:
-
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Contents
    * - ``aqf_intake``
-     - Intake stage, sequence counter, handle pairing, per-type queues and
-       unit splitting, unit counting and the completion queue
+     - Intake and insertion stages, sequence counter, per-type picks and
+       queues, read and trim splitting
    * - ``aqf_hazard``
-     - The 256-entry hazard table and its two-stage range compare
+     - The 256-entry hazard table, its two-stage range compare, the wait
+       counts and the retire broadcast
+   * - ``aqf_hazard_count``
+     - Population count of a new entry's compare vector
+   * - ``aqf_intake_write``
+     - Handle pairing, the handle banks, the sequence base RAM and the
+       write unit stream
+   * - ``aqf_intake_done``
+     - Unit completion counting, read status, retire, and the host
+       completion queue
    * - ``aqf_intake_split``
      - Splitting of queued reads and trims into map requests
    * - ``aqf_intake_pick``
-     - Round-robin pick of one tag out of 256, used by dispatch and
+     - Round-robin pick of one tag out of 256, used by dispatch, retire and
        completion
 
 Pipeline
 --------
 
-A command goes through four stages before its first unit is shown.
+A read that meets no conflict shows its first unit four cycles after the
+host handshake.
 
 .. list-table::
    :header-rows: 1
@@ -41,13 +49,13 @@ A command goes through four stages before its first unit is shown.
      - Intake
      - Handshake on the host port, last LPN computed (``lpn + length - 1``)
    * - 1
-     - Compare 1
-     - Abort check, range compare against every valid entry and against the
-       command in compare 2
+     - Compare
+     - Abort check, range compare against every entry still visible and
+       directly against the command in the insertion stage
    * - 2
-     - Compare 2
-     - Dependency row written, sequence number taken, handle pairing queued,
-       per-tag state initialized
+     - Insertion
+     - Entry written, wait count zero and eligible if the compare vector is
+       empty, sequence number taken, handle pairing queued
    * - 3
      - Dispatch
      - Eligible entries picked per type into the type queues
@@ -55,40 +63,123 @@ A command goes through four stages before its first unit is shown.
      - Unit out
      - First unit valid on ``rd_map``, ``trim_map`` or ``fence``
 
-A write unit leaves one cycle later than a read unit, because its handle and
-sequence base are read from RAM on the way out. The host port never stalls on
-the pipeline, so ``host_cmd_ready_o`` is simply ``host_open_i`` once reset has
-ended (one cycle after the release of ``rst_ni``).
+A write unit leaves three cycles after its pick from the write queue,
+because its handle and sequence base are read from RAM on the way out. The
+host port never stalls on the pipeline, so ``host_cmd_ready_o`` is simply
+``host_open_i`` once reset has ended (one cycle after the release of
+``rst_ni``).
 
 Hazard table
 ------------
 
-The table has one entry per tag with its type, its first and last LPN and a
-256-bit dependency row. Two commands conflict when their ranges overlap and
-at least one of them is not a read, so trims and flushes act as barriers on
-their range. When a command reaches compare 1 we compare its range against
-every valid entry, and the conflicting ones become its dependency row in
-compare 2. Everything in the table at that point is older, so the row holds
-exactly the older conflicting commands and the entry's age is implicit in it.
+Two commands conflict when their ranges overlap and at least one of them is
+not a read, so trims and flushes act as barriers on their range. Each entry
+holds its type, its first and last LPN and a wait count, the number of older
+conflicting commands that have not yet broadcast their retire. An entry is
+eligible when its count is zero, it has not been dispatched and, for a
+write, every handle is in.
 
-An entry is eligible once its row is empty, it has not been dispatched and,
-for a write, every handle is in. When an entry retires, its column is
-cleared in every row. Dispatch only looks at the table's own state, so a
-blocked entry never delays a later one that does not depend on it.
+Counting. In the compare stage a new command is compared against every
+visible entry. The command in the insertion stage is not in the table yet,
+so it is compared directly. The result is the compare vector, one bit per
+tag, captured into the insertion stage. If the vector is empty the entry is
+written with a count of zero and is eligible in the next cycle, so only the
+OR of the vector lies on the hit path. Otherwise the entry is written as not
+yet counted and ``aqf_hazard_count`` counts the vector, first in 16-bit
+groups and then the sum of the groups, and loads the count two cycles after
+insertion.
 
-Two races are closed in the compare pipeline:
+Retire. When the last unit of a command is done, its tag is flagged in the
+retire queue. One flagged tag a cycle is picked round-robin, its range and
+type are read from the entry in the next cycle, and the cycle after that
+the broadcast passes. Every counted entry that conflicts with the broadcast
+counts down by one. No age compare is needed, because an entry retires only
+at count zero, so every live entry that conflicts with it is younger and
+counted it. The retiring entry stays visible to the compare until its
+broadcast has passed, and the broadcast also releases the host completion,
+so the host cannot reuse the tag while its retire is still queued. Up to
+four entries can retire in one cycle (one per completion stream), and since
+each tag has its own flag the queue cannot overflow. The order of
+broadcasts is free.
 
-* The command in compare 2 is not yet in the table when the next command is
-  in compare 1. Compare 1 therefore also compares against the compare 2
-  command directly.
-* An entry may retire while a command is between the stages. Its column clear
-  has then missed the new row, so compare 2 masks the row with the entries
-  that are still valid and not retiring in that cycle.
+Races. A broadcast can pass a command between its compare and the load of
+its count. Such a broadcast is taken off the count only when its tag is set
+in the command's captured vector, and the bit is then cleared. The entry
+broadcasting in the compare cycle is left out of the vector. A tag reused
+after its broadcast is therefore never confused with the old command of the
+same tag.
 
-For example, a write of LPNs 0 to 3 waiting for handles, a read of LPNs 3 to
-5 and a read of LPNs 5 and 6 give rows of {}, {write} and {} in that order.
-The second read dispatches four cycles after it was accepted, while the first
-read waits for the write to complete.
+For example, take a write of LPNs 0 to 3 waiting for handles, then a read
+of LPNs 3 to 5, then a read of LPNs 5 and 6. The first read gets a count of
+one, the second read gets zero and dispatches four cycles after it was
+accepted. When the write retires, its broadcast takes the first read to
+zero and it dispatches.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Kept in
+   * - Hazard entries (type, range, count, flags)
+     - 256 x 77
+     - Flops, compared all at once
+   * - Write handles
+     - 8,192 x 16
+     - Four ``fakeram7_2048x39`` banks
+   * - Sequence bases
+     - 256 x 48
+     - Two ``fakeregfile_128x64`` through ``aqf_ram_2p``
+   * - Pairing queue
+     - 256 x 14
+     - Flops (3,584 bits)
+   * - First LPN and length per tag
+     - 256 x 38
+     - Flops, read by the four type picks and the completion in one cycle
+   * - Unit count, read status and worst unit per tag
+     - 256 x 13
+     - Flops
+
+The handle RAM keeps one word per {tag, unit index}. The two low bits of
+the unit index pick the bank, and the tag and the upper index bits form the
+row. A unit read and a handle write meet in one bank only when their index
+bits match, and then the read goes first and ``whandle_ready_o`` drops for
+that cycle. Because the reads of one command walk the banks in turn, a
+handle never waits two cycles in a row. Each bank has its own registered
+enable, write enable, address and data, so each of these nets drives a
+single macro.
+
+The hazard table holds 20,762 flops at 256 tags, against a limit of 24,000.
+We counted them by hand from the register declarations at the full-size
+LPN width of 31 bits. Yosys gives the same total for ``aqf_hazard`` with
+``aqf_hazard_count`` flattened in, after ``proc`` and ``flatten``: 4,890
+flop bits from ``stat -width`` plus the 15,872 bits of the two range arrays,
+which it still holds as memories at that point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Flops
+   * - First and last LPN, 256 x 62
+     - 15,872
+   * - Wait counts, 256 x 8
+     - 2,048
+   * - Valid, dispatched, handles, counted and retire flags, 256 x 5
+     - 1,280
+   * - Type, 256 x 2
+     - 512
+   * - Count pipeline (two vectors, group and total sums, tags)
+     - 621
+   * - Insertion stage (vector, range, type, tag)
+     - 330
+   * - Broadcast stages, handle event and retire pick
+     - 99
+   * - Total
+     - 20,762
 
 Dispatch and units
 ------------------
@@ -114,20 +205,18 @@ stream sends one unit a cycle.
    * - ``fence``
      - The flush's tag
 
-Sequence numbers are taken in compare 2, in acceptance order. A write of n
-units takes the counter's value s and moves it to s + n, and unit i gets
-s + i. The counter resets to 1, and ``seq_load_valid_i`` loads it while no
-write is in the pipeline. ``seq_next_o`` shows its value.
+Sequence numbers are taken in the insertion stage, in acceptance order. A
+write of n units takes the counter's value s and moves it to s + n, and unit
+i gets s + i. The counter resets to 1, and ``seq_load_valid_i`` loads it
+while no write is in the pipeline. ``seq_next_o`` shows its value.
 
-Write handles arrive in acceptance order and unit order. Compare 2 pushes
-every write that was not aborted onto a pairing queue of {tag, length}, and
-each handle is written into the handle RAM (8,192 x 16, one word per
-{tag, unit index}) at the head's tag and the next index. When a command's
-last handle is in, its entry is marked complete for handles. The head of
-the pairing queue is held in a register, so ``whandle_ready_o`` rises two
-cycles after the push at the earliest, and the entry is marked complete for
-handles one cycle after its last handle. The per-tag sequence base sits in a
-256 x 48 RAM.
+Write handles arrive in acceptance order and unit order. The insertion
+stage pushes every write that was not aborted onto a pairing queue of
+{tag, length}, and each handle is written at the head's tag and the next
+index. When a command's last handle is in, its entry is marked complete for
+handles one cycle later. The head of the pairing queue is held in a
+register, so ``whandle_ready_o`` rises two cycles after the push at the
+earliest.
 
 Completion
 ----------
@@ -157,12 +246,13 @@ that has it.
      - ``CplAborted``
      - First LPN
 
-The entry leaves the table in the cycle after its last unit completion is
-taken, whether or not the host has taken the completion. The tag stays busy
-until the completion handshake, because the host does not reuse it before
-then. Completions are picked round-robin from a per-tag pending vector into a
-queue of four, so their order is free. An aborted command goes straight from
-compare 2 to the pending vector and takes no handles.
+The entry retires in the cycle after its last unit completion is taken.
+Its broadcast passes three cycles later at the earliest, and up to about 256
+cycles later when every tag retires at once. The broadcast releases the
+completion, and the tag stays busy until the completion handshake. Completions are picked round-robin from a per-tag
+pending vector into a queue of four, so their order is free. An aborted
+command never enters the table. It is released straight from the insertion
+stage and takes no handles.
 
 ``idle_o`` is high when no tag is busy, that is, no command is in the table
 and no completion is pending.
@@ -170,27 +260,49 @@ and no completion is pending.
 Reset
 -----
 
-Reset drops every command. All control state, including the dependency rows,
-is reset. The handle and sequence RAMs are not cleared, because a word is
-always written before it is read. Every input stream's ready is low in reset
-and in the first cycle after it.
+Reset drops every command. All control state, including the wait counts,
+the retire flags and the bank enables, is reset. The LPN ranges, the handle
+banks and the sequence RAM are not cleared, because a word is always written
+before it is read. Every input stream's ready is low in reset and in the
+first cycle after it.
 
 Assertions
 ----------
 
-The unit checks its output handshakes, that no tag is accepted while busy,
-that every unit completion matches a command of that type in the table, that
-a dependency row only names valid entries and never itself, that only
-eligible entries are dispatched, and that its queues never overflow.
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Checks
+   * - ``aqf_intake``
+     - Output handshakes hold, control outputs known, accepted command
+       known, no sequence load with a write in the insertion stage
+   * - ``aqf_hazard``
+     - Insertion only into a free tag, dispatch only of eligible entries,
+       retire only of dispatched entries and once, a count never counts
+       down from zero, a dispatched entry has a count of zero, a count is
+       loaded only into an entry waiting for it, a broadcast comes only from
+       a dispatched entry at count zero, handle events only for writes
+   * - ``aqf_hazard_count``
+     - A vector never names its own tag, the corrected count stays in range
+       and matches the bits left in the vector
+   * - ``aqf_intake_write``
+     - No push into a full output or pairing queue, one access per bank a
+       cycle, known handles and bank enables, bank shape
+   * - ``aqf_intake_done``
+     - No tag accepted while busy, every unit completion matches a command
+       of that type in the table with units left, a completion is released
+       once and only for a tag out of the table, no push into a full
+       completion queue
 
 Unit testbench
 --------------
 
-The testbench (``dv/unit/intake``) plays the host, the buffer manager, the map
-engine, the allocator and the read router, with random delays and
+The testbench (``dv/unit/intake``) plays the host, the buffer manager, the
+map engine, the allocator and the read router, with random delays and
 backpressure on every stream. Its model accepts commands in handshake order,
-works out aborts, sequence numbers and handle pairing from the command stream,
-and keeps a table of commands whose last unit response has not been
+works out aborts, sequence numbers and handle pairing from the command
+stream, and keeps a table of commands whose last unit response has not been
 delivered. It checks:
 
 * that no command shows its first unit while an older conflicting command is
@@ -200,7 +312,13 @@ delivered. It checks:
   that each unit is issued once,
 * the status and LPN of every completion, and that it comes after the last
   unit response,
-* ``idle_o``, ``seq_next_o`` and output stability while a stream is stalled.
+* ``idle_o``, ``seq_next_o`` and output stability while a stream is stalled,
+* that every command finishes, so a count that never reaches zero fails the
+  drain of its phase.
+
+It also reads two internal values for coverage only (the number of retires
+waiting for broadcast and the largest count loaded), and the backlog test
+fails if its queue never held eight retires.
 
 .. list-table::
    :header-rows: 1
@@ -211,8 +329,12 @@ delivered. It checks:
      - Read latency on an idle table, basic mix, later commands passing a
        blocked write, type queues under backpressure, trim and flush
        barriers, entry freed before the host takes the completion, read
-       statuses, aborts, sequence load with the port closed, reset in
-       traffic with a command in the first open cycle
+       statuses, aborts, sequence load with the port closed, conflicting
+       commands of every type pair one a cycle, one entry waiting on several
+       that retire out of order, 48 retires at once with a tag reused for a
+       conflicting write in the cycle its completion is taken and a read of
+       that LPN in the next cycle, a write held while 600 later commands
+       pass, reset in traffic with a command in the first open cycle
    * - ``unit_intake_random``
      - Random mixes on 64 and 16 LPNs with lengths 1 to 32, aborts, random
        unit statuses, varying backpressure and delays, all 256 tags in
@@ -230,5 +352,11 @@ Measured results
      - Budget
      - Measured
    * - Unblocked read, host handshake to ``rd_map_valid_o``
-     - 4 cycles, at most 5
+     - 4 cycles (intake 1, compare 2, dispatch 1)
      - 4 cycles
+   * - Hazard table flops at 256 tags
+     - At most 24,000
+     - 20,762
+   * - Macros in the intake
+     - At most 8
+     - 6
