@@ -74,10 +74,12 @@ module aqf_intake_write
   // Handle banks
   logic        [        Banks-1:0] bank_ce_q;
   logic        [        Banks-1:0] bank_we_q;
-  row_t                            bank_addr_q    [Banks];
-  handle_t                         bank_data_q    [Banks];
-  logic        [   MacroWidth-1:0] bank_rdata     [Banks];
+  row_t                            bank_addr_q     [Banks];
+  handle_t                         bank_data_q     [Banks];
+  logic        [   MacroWidth-1:0] bank_rdata      [Banks];
   logic                            bank_clash;
+  logic                            handle_waited_q;
+  logic                            read_yield;
 
   // Unit issue
   logic                            issue;
@@ -138,10 +140,12 @@ module aqf_intake_write
     end
   end
 
-  // A unit read has the bank, so the handle waits a cycle. The reads walk
-  // the banks in turn, so a handle never waits two cycles in a row.
+  // A unit read has the bank, so the handle waits a cycle. In the next
+  // cycle the read yields that bank to the handle, because a stream of
+  // one-unit writes would read bank 0 in every cycle.
   assign write_bank      = pair_index_q[BankWidth-1:0];
   assign write_row       = {head_q.tag, pair_index_q[UnitIndexWidth-1:BankWidth]};
+  assign read_yield      = handle_waited_q && (read_bank == write_bank);
   assign bank_clash      = issue && (read_bank == write_bank);
   assign whandle_ready_o = alive_i && head_valid_q && !bank_clash;
   assign handle_accept   = whandle_valid_i && whandle_ready_o;
@@ -152,9 +156,13 @@ module aqf_intake_write
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_index_q <= '0;
-    end else if (handle_accept) begin
-      pair_index_q <= pair_last ? '0 : pair_index_q + 1'b1;
+      pair_index_q    <= '0;
+      handle_waited_q <= 1'b0;
+    end else begin
+      handle_waited_q <= whandle_valid_i && alive_i && head_valid_q && bank_clash;
+      if (handle_accept) begin
+        pair_index_q <= pair_last ? '0 : pair_index_q + 1'b1;
+      end
     end
   end
 
@@ -166,7 +174,7 @@ module aqf_intake_write
   assign lpn = first_q ? cmd_first_i : lpn_q;
   assign lpn_next = first_q ? (cmd_first_i + 1'b1) : (lpn_q + 1'b1);
   assign last_unit = first_q ? (cmd_length_i == length_t'(1)) : (left_q == length_t'(1));
-  assign issue = cmd_valid_i &&
+  assign issue = cmd_valid_i && !read_yield &&
       ((out_count + OutCountWidth'(access_valid_q) + OutCountWidth'(out_valid_q)) <
        OutCountWidth'(OutDepth));
   assign cmd_pop_o = issue && last_unit;
@@ -294,6 +302,8 @@ module aqf_intake_write
   `AQF_ASSERT_NEVER_FULL_PUSH(write_pairing_full, ins_write_i, !pair_ready, clk_i, rst_ni)
   `AQF_ASSERT(write_bank_one_access, !(issue && handle_accept && (read_bank == write_bank)), clk_i,
               rst_ni)
+  `AQF_ASSERT(write_handle_waits_once, !handle_waited_q || !whandle_valid_i || whandle_ready_o,
+              clk_i, rst_ni)
   `AQF_ASSERT(write_handle_known, !handle_accept || !$isunknown(whandle_i), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(write_bank_ce_known, bank_ce_q, clk_i, rst_ni)
   `AQF_ASSERT_INIT(write_bank_macro, (aqf_ram_macro_pkg::depth_1p(BankMacro

@@ -146,9 +146,10 @@ Storage
 The handle RAM keeps one word per {tag, unit index}. The two low bits of
 the unit index pick the bank, and the tag and the upper index bits form the
 row. A unit read and a handle write meet in one bank only when their index
-bits match, and then the read goes first and ``whandle_ready_o`` drops for
-that cycle. Because the reads of one command walk the banks in turn, a
-handle never waits two cycles in a row. Each bank has its own registered
+bits match. The read then goes first and ``whandle_ready_o`` drops for that
+cycle, and in the next cycle a read of that bank waits instead, so a handle
+never waits two cycles in a row. Without that turn a stream of one-unit
+writes would read bank 0 in every cycle and hold the handles off. Each bank has its own registered
 enable, write enable, address and data, so each of these nets drives a
 single macro.
 
@@ -288,7 +289,8 @@ Assertions
        and matches the bits left in the vector
    * - ``aqf_intake_write``
      - No push into a full output or pairing queue, one access per bank a
-       cycle, known handles and bank enables, bank shape
+       cycle, a handle held off at most one cycle, known handles and bank
+       enables, bank shape
    * - ``aqf_intake_done``
      - No tag accepted while busy, every unit completion matches a command
        of that type in the table with units left, a completion is released

@@ -178,6 +178,7 @@ module tb_intake;
   host_cmd_t  follow_after      [int];
   int         most_waiting;
   int         most_in_count;
+  int         handle_turns;
   int         forced_status     [ 64];
 
   // Previous output values for the stability check
@@ -521,6 +522,7 @@ module tb_intake;
       if ($countones(dut.u_hazard.waiting_q) > most_waiting) begin
         most_waiting = $countones(dut.u_hazard.waiting_q);
       end
+      if (dut.u_write.handle_waited_q) handle_turns++;
       if (dut.u_hazard.u_count.load_valid_o &&
           (int'(dut.u_hazard.u_count.load_count_o) > most_in_count)) begin
         most_in_count = int'(dut.u_hazard.u_count.load_count_o);
@@ -1201,6 +1203,7 @@ module tb_intake;
     hold_responses = 1'b0;
     most_waiting = 0;
     most_in_count = 0;
+    handle_turns = 0;
     lpn_space = 64;
     long_pct = 10;
     abort_pct = 4;
@@ -1280,8 +1283,8 @@ module tb_intake;
              most_in_flight);
     $display("completion statuses: ok %0d, unmapped %0d, uncorrectable %0d, aborted %0d",
              status_seen[0], status_seen[1], status_seen[2], status_seen[3]);
-    $display("largest wait count loaded %0d, most retires waiting %0d", most_in_count,
-             most_waiting);
+    $display("largest wait count loaded %0d, most retires waiting %0d, handles held off %0d",
+             most_in_count, most_waiting, handle_turns);
     if (dispatch_checks == 0) fail("no command was dispatched");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
