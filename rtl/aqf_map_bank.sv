@@ -1,8 +1,9 @@
 // One entry bank of the map cache data array. Updates land in a small write
 // buffer that drains into the one-port RAM whenever the pipeline leaves the
-// bank idle, and reads see the buffer through forwarding. A fill writes the
-// RAM directly and drops any buffered write to the same line, which can only
-// belong to the line it replaces.
+// bank idle, and reads see the buffer through forwarding. The RAM's inputs
+// come straight from this bank's own registers, loaded in stage 2 for the
+// access of stage 3. A fill drops any buffered write to the same line, which
+// can only belong to the line it replaces.
 
 `include "aqf_assert.svh"
 
@@ -14,13 +15,13 @@ module aqf_map_bank
     input logic rst_ni,
     input logic clear_i,
 
-    // Read or fill, pipeline stage 3
+    // Access of stage 3, decided in stage 2
     input logic        read_i,
     input logic        fill_i,
     input line_index_t addr_i,
     input map_entry_t  fill_data_i,
 
-    // Read data of the previous cycle, stage 4
+    // Read data of stage 4
     output map_entry_t read_data_o,
 
     // Update write, stage 4
@@ -46,14 +47,23 @@ module aqf_map_bank
   logic        [BufferIndexWidth-1:0] push_slot;
   logic        [BufferIndexWidth-1:0] free_slot;
   logic                               free_found;
-  logic                               drain;
-  logic        [BufferIndexWidth-1:0] drain_slot;
   logic        [BufferCountWidth-1:0] count;
 
-  logic                               ram_req;
-  logic                               ram_we;
-  line_index_t                        ram_addr;
-  map_entry_t                         ram_wdata;
+  // Drain, picked one cycle ahead of its RAM write
+  logic                               drain_pick;
+  logic        [BufferIndexWidth-1:0] drain_pick_slot;
+  logic                               draining_q;
+  logic        [BufferIndexWidth-1:0] draining_slot_q;
+  logic                               renewed_q;
+  logic                               renewed_now;
+
+  // RAM inputs, straight from registers
+  logic                               ram_req_q;
+  logic                               ram_we_q;
+  logic                               ram_read_q;
+  logic                               ram_fill_q;
+  line_index_t                        ram_addr_q;
+  map_entry_t                         ram_wdata_q;
   map_entry_t                         ram_rdata;
 
   // Address matches
@@ -61,18 +71,19 @@ module aqf_map_bank
     for (int i = 0; i < BankBufferDepth; i++) begin
       push_match[i] = valid_q[i] && (addr_q[i] == push_addr_i);
       read_match[i] = valid_q[i] && (addr_q[i] == read_addr_q);
-      fill_match[i] = valid_q[i] && (addr_q[i] == addr_i);
+      fill_match[i] = valid_q[i] && (addr_q[i] == ram_addr_q);
     end
   end
 
   // Free and drain picks
   always_comb begin
-    push_hit   = |push_match;
-    push_slot  = '0;
-    free_slot  = '0;
-    free_found = 1'b0;
-    drain_slot = '0;
-    count      = '0;
+    push_hit        = |push_match;
+    push_slot       = '0;
+    free_slot       = '0;
+    free_found      = 1'b0;
+    drain_pick      = 1'b0;
+    drain_pick_slot = '0;
+    count           = '0;
     for (int i = BankBufferDepth - 1; i >= 0; i--) begin
       if (push_match[i]) begin
         push_slot = BufferIndexWidth'(i);
@@ -81,8 +92,10 @@ module aqf_map_bank
         free_slot  = BufferIndexWidth'(i);
         free_found = 1'b1;
       end
-      if (valid_q[i]) begin
-        drain_slot = BufferIndexWidth'(i);
+      if (valid_q[i] && !(draining_q && (draining_slot_q == BufferIndexWidth'(i))) &&
+          !(ram_fill_q && fill_match[i])) begin
+        drain_pick      = !read_i && !fill_i;
+        drain_pick_slot = BufferIndexWidth'(i);
       end
       count = count + BufferCountWidth'(valid_q[i]);
     end
@@ -91,32 +104,45 @@ module aqf_map_bank
     end
   end
 
-  assign drain  = !read_i && !fill_i && (|valid_q);
   assign high_o = count >= BufferCountWidth'(BankBufferHigh);
 
   // RAM port
-  assign ram_req   = read_i || fill_i || drain;
-  assign ram_we    = fill_i || drain;
-  assign ram_addr  = (read_i || fill_i) ? addr_i : addr_q[drain_slot];
-  assign ram_wdata = fill_i ? fill_data_i : data_q[drain_slot];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_req_q  <= 1'b0;
+      ram_we_q   <= 1'b0;
+      ram_read_q <= 1'b0;
+      ram_fill_q <= 1'b0;
+    end else begin
+      ram_req_q  <= read_i || fill_i || drain_pick;
+      ram_we_q   <= !read_i;
+      ram_read_q <= read_i;
+      ram_fill_q <= fill_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ram_addr_q  <= (read_i || fill_i) ? addr_i : addr_q[drain_pick_slot];
+    ram_wdata_q <= fill_i ? fill_data_i : data_q[drain_pick_slot];
+  end
 
   aqf_ram_1p #(
       .Depth(CacheLines),
       .Width(MapEntryWidth)
   ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
+      .req_i  (ram_req_q),
+      .we_i   (ram_we_q),
+      .addr_i (ram_addr_q),
+      .wdata_i(ram_wdata_q),
       .rdata_o(ram_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_addr_q <= '0;
-    end else if (read_i) begin
-      read_addr_q <= addr_i;
+    end else if (ram_read_q) begin
+      read_addr_q <= ram_addr_q;
     end
   end
 
@@ -130,18 +156,32 @@ module aqf_map_bank
     end
   end
 
-  // Buffer entries. A push to the entry being drained keeps it, with the
-  // newer data, so the drained value is overwritten later.
+  // Buffer entries. A drained entry leaves at the end of its RAM write
+  // unless a newer write of the same line has landed in it since the pick.
+  // A fill drops every buffered write of its line, which can only belong to
+  // the line it replaces.
+  assign renewed_now = push_i && (push_slot == draining_slot_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q         <= '0;
+      draining_q      <= 1'b0;
+      draining_slot_q <= '0;
+      renewed_q       <= 1'b0;
     end else if (clear_i) begin
-      valid_q <= '0;
+      valid_q    <= '0;
+      draining_q <= 1'b0;
+      renewed_q  <= 1'b0;
     end else begin
-      if (drain) begin
-        valid_q[drain_slot] <= 1'b0;
+      draining_q <= drain_pick;
+      if (drain_pick) begin
+        draining_slot_q <= drain_pick_slot;
       end
-      if (fill_i) begin
+      renewed_q <= drain_pick && push_i && (push_slot == drain_pick_slot);
+      if (draining_q && !renewed_q && !renewed_now) begin
+        valid_q[draining_slot_q] <= 1'b0;
+      end
+      if (ram_fill_q) begin
         valid_q <= valid_q & ~fill_match;
       end
       if (push_i) begin
@@ -159,7 +199,9 @@ module aqf_map_bank
 
   `AQF_ASSERT(bank_push_room, !push_i || push_hit || free_found, clk_i, rst_ni)
   `AQF_ASSERT(bank_one_access, !(read_i && fill_i), clk_i, rst_ni)
-  `AQF_ASSERT(bank_push_not_filled, !(push_i && fill_i && (push_addr_i == addr_i)), clk_i, rst_ni)
+  `AQF_ASSERT(bank_push_not_filled, !(push_i && ram_fill_q && (push_addr_i == ram_addr_q)), clk_i,
+              rst_ni)
   `AQF_ASSERT(bank_unique_addr, $onehot0(push_match), clk_i, rst_ni)
+  `AQF_ASSERT(bank_drain_alone, !draining_q || !(ram_read_q || ram_fill_q), clk_i, rst_ni)
 
 endmodule

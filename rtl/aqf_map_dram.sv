@@ -4,7 +4,7 @@
 // Misses wait in 32 miss slots with their later operations on the same line
 // queued behind them, while operations on other lines go on. Dirty victims
 // leave through a write-back buffer, so neither a fill nor an eviction waits
-// for a write response.
+// for a write response. AXI error responses are logged and retried.
 
 `include "aqf_assert.svh"
 
@@ -43,6 +43,11 @@ module aqf_map_dram
     input  logic        change_ready_i,
     output map_change_t change_o,
 
+    // AXI error records to the error log
+    output logic        err_valid_o,
+    input  logic        err_ready_i,
+    output err_record_t err_o,
+
     // AXI4 master
     output logic                      m_axi_awvalid_o,
     input  logic                      m_axi_awready_i,
@@ -76,6 +81,7 @@ module aqf_map_dram
 );
 
   localparam int unsigned ChangeCountWidth = $clog2(ChangeDepth + 1);
+  localparam int unsigned ErrorCountWidth = $clog2(ErrorDepth + 1);
 
   // Pipeline status
   logic                               init_done;
@@ -98,6 +104,7 @@ module aqf_map_dram
   slot_t                              slot_free;
   logic        [  SlotCountWidth-1:0] slots_used;
   logic        [  SlotCountWidth-1:0] slots_used_other;
+  logic        [WaiterCountWidth-1:0] pool_free;
   logic                               alloc;
   line_t                              alloc_line;
   logic                               alloc_host;
@@ -133,9 +140,16 @@ module aqf_map_dram
   logic                               fill_valid;
   slot_t                              fill_slot;
   line_data_t                         fill_data;
-  waiter_t                            fill_waiter;
-  logic                               fill_ok;
+  logic                               fill_dirty;
   logic                               fill_take;
+  logic                               early_valid;
+  waiter_t                            early_waiter;
+  map_rsp_t                           early_rsp;
+  logic                               early_applied;
+  map_change_t                        early_change;
+  logic                               early_ok;
+  logic                               early_take;
+  logic                               early_writes;
   logic                               clean_valid;
   logic                               clean_take;
 
@@ -161,6 +175,18 @@ module aqf_map_dram
   logic        [  WritebackLines-1:0] wb_data_ready;
   logic                               wb_empty;
 
+  // Error records
+  logic                               read_error_valid;
+  logic                               read_error_ready;
+  err_record_t                        read_error;
+  logic                               write_error_valid;
+  logic                               write_error_ready;
+  err_record_t                        write_error;
+  logic                               error_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ ErrorCountWidth-1:0] error_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Arbitration
   logic                               issue;
   pipe_op_t                           issue_op;
@@ -168,6 +194,8 @@ module aqf_map_dram
   logic                               internal_open;
   logic                               external_open;
   logic                               change_room;
+  logic                               early_change_room;
+  logic                               pool_room;
   logic                               host_slot_room;
   logic                               other_slot_room;
   logic        [        MapPorts-1:0] eligible;
@@ -185,11 +213,9 @@ module aqf_map_dram
   logic                               rsp_push;
   port_t                              rsp_port;
   map_rsp_t                           rsp;
-  logic        [        MapPorts-1:0] rsp_in_ready;
   logic        [   InflightWidth-1:0] rsp_count        [ MapPorts];
   logic                               change_push;
   map_change_t                        change;
-  logic                               change_in_ready;
   logic        [ChangeCountWidth-1:0] change_count;
 
   // Invalidate, quiesce and the walker
@@ -209,7 +235,6 @@ module aqf_map_dram
       .issue_i           (issue),
       .issue_op_i        (issue_op),
       .issue_data_i      (issue_data),
-      .fill_waiter_i     (fill_waiter),
       .tag_high_o        (tag_high),
       .bank_high_o       (bank_high),
       .changes_pending_o (changes_pending),
@@ -280,6 +305,7 @@ module aqf_map_dram
       .free_slot_o       (slot_free),
       .used_o            (slots_used),
       .used_other_o      (slots_used_other),
+      .pool_free_o       (pool_free),
       .alloc_i           (alloc),
       .alloc_line_i      (alloc_line),
       .alloc_host_i      (alloc_host),
@@ -314,8 +340,17 @@ module aqf_map_dram
       .fill_valid_o      (fill_valid),
       .fill_slot_o       (fill_slot),
       .fill_data_o       (fill_data),
-      .fill_waiter_o     (fill_waiter),
+      .fill_dirty_o      (fill_dirty),
       .fill_take_i       (fill_take),
+      .early_valid_o     (early_valid),
+      .early_waiter_o    (early_waiter),
+      .early_rsp_o       (early_rsp),
+      .early_applied_o   (early_applied),
+      .early_change_o    (early_change),
+      .early_take_i      (early_take),
+      .error_valid_o     (read_error_valid),
+      .error_ready_i     (read_error_ready),
+      .error_o           (read_error),
       .wb_data_ready_i   (wb_data_ready),
       .wb_read_o         (wb_fill_read),
       .wb_read_index_o   (wb_fill_index),
@@ -359,6 +394,9 @@ module aqf_map_dram
       .data_ready_o   (wb_data_ready),
       .freed_o        (wb_freed),
       .empty_o        (wb_empty),
+      .error_valid_o  (write_error_valid),
+      .error_ready_i  (write_error_ready),
+      .error_o        (write_error),
       .m_axi_awvalid_o(m_axi_awvalid_o),
       .m_axi_awready_i(m_axi_awready_i),
       .m_axi_awid_o   (m_axi_awid_o),
@@ -379,11 +417,21 @@ module aqf_map_dram
 
   assign init_done_o = init_done;
 
-  // Issue conditions. Result space, a miss slot and change space are held
-  // for every operation between issue and the point where it uses them.
+  // Early answer of a fill's first waiter, straight to the result and change
+  // queues. Its result space was reserved when the waiter was accepted.
+  assign early_change_room = (32'(change_count) + 32'(changes_pending)) < ChangeDepth;
+  assign early_ok = early_valid && (!op_writes(early_waiter.op) || early_change_room);
+  assign early_take = early_ok;
+  assign early_writes = early_take && op_writes(early_waiter.op);
+
+  // Issue conditions. Result space, a miss slot, a waiter and change space
+  // are held for every operation between issue and the point where it uses
+  // them.
   assign internal_open = init_done && !tag_high && !bank_high;
   assign external_open = internal_open && !invalidating_q;
-  assign change_room = (32'(change_count) + 32'(changes_pending)) < ChangeDepth;
+  assign change_room = (32'(change_count) + 32'(changes_pending) + 32'(early_writes)) <
+      ChangeDepth;
+  assign pool_room = 32'(pool_free) > (32'(undecided_host) + 32'(undecided_other));
   assign host_slot_room = (32'(slots_used) + 32'(undecided_host) + 32'(undecided_other)) <
       MissSlots;
   assign other_slot_room = host_slot_room &&
@@ -394,18 +442,15 @@ module aqf_map_dram
       eligible[p] = req_valid_i[p] && external_open &&
           (inflight_q[p] < InflightWidth'(ResultDepth)) &&
           (port_is_host(port_t'(p)) ? host_slot_room : other_slot_room) &&
-          (!op_writes(req_i[p].op) || change_room);
+          pool_room && (!op_writes(req_i[p].op) || change_room);
     end
   end
 
-  // Internal operations, fills first. A fill carries the first waiter of its
-  // slot, which is read from the pool only as the fill issues, so every fill
-  // holds change space as if that waiter writes.
-  assign fill_ok       = fill_valid && change_room;
+  // Internal operations, fills first
   assign replay_ok     = replay_valid && (!op_writes(replay_waiter.op) || change_room);
   assign walking       = quiesce_i && any_dirty && init_done && !invalidating_q;
   assign clean_valid   = walking && walk_dirty[walk_way_q] && wb_free_valid;
-  assign internal_want = internal_open && (fill_ok || replay_ok || retry_valid || clean_valid);
+  assign internal_want = internal_open && (fill_valid || replay_ok || retry_valid || clean_valid);
 
   // Fill replays and new requests alternate when both wait
   assign internal_wins = internal_want && (!(|eligible) || !turn_external_q);
@@ -426,10 +471,10 @@ module aqf_map_dram
       .out_index_o(arb_index)
   );
 
-  assign fill_take   = internal_wins && fill_ok;
-  assign replay_take = internal_wins && !fill_ok && replay_ok;
-  assign retry_take  = internal_wins && !fill_ok && !replay_ok && retry_valid;
-  assign clean_take  = internal_wins && !fill_ok && !replay_ok && !retry_valid;
+  assign fill_take   = internal_wins && fill_valid;
+  assign replay_take = internal_wins && !fill_valid && replay_ok;
+  assign retry_take  = internal_wins && !fill_valid && !replay_ok && retry_valid;
+  assign clean_take  = internal_wins && !fill_valid && !replay_ok && !retry_valid;
 
   always_comb begin
     issue_op           = '0;
@@ -446,6 +491,7 @@ module aqf_map_dram
       issue_op      = '0;
       issue_op.kind = PipeFill;
       issue_op.slot = fill_slot;
+      issue_op.op   = fill_dirty ? MapUpdate : MapLookup;
       issue_op.line = slot_line[fill_slot];
       issue_op.way  = slot_way[fill_slot];
     end else if (replay_take) begin
@@ -499,23 +545,22 @@ module aqf_map_dram
   // Result queues
   for (genvar p = 0; p < MapPorts; p++) begin : g_results
     map_rsp_t result;
-    aqf_fifo #(
+    aqf_map_queue2 #(
         .T    (map_rsp_t),
         .Depth(ResultDepth)
     ) u_result (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (rsp_push && (rsp_port == port_t'(p))),
-        .in_ready_o (rsp_in_ready[p]),
-        .in_data_i  (rsp),
-        .out_valid_o(rsp_valid_o[p]),
-        .out_ready_i(rsp_ready_i[p]),
-        .out_data_o (result),
-        .count_o    (rsp_count[p])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .first_valid_i (rsp_push && (rsp_port == port_t'(p))),
+        .first_i       (rsp),
+        .second_valid_i(early_take && (early_waiter.port == port_t'(p))),
+        .second_i      (early_rsp),
+        .out_valid_o   (rsp_valid_o[p]),
+        .out_ready_i   (rsp_ready_i[p]),
+        .out_data_o    (result),
+        .count_o       (rsp_count[p])
     );
 
-    `AQF_ASSERT_NEVER_FULL_PUSH(result_push, rsp_push && (rsp_port == port_t'(p)), !rsp_in_ready[p],
-                                clk_i, rst_ni)
     `AQF_ASSERT(result_within_inflight, rsp_count[p] <= inflight_q[p], clk_i, rst_ni)
     // The queue asserts the handshake of its own output. The same check on
     // this copy fails in Verilator, which samples it before the queue's write.
@@ -523,19 +568,39 @@ module aqf_map_dram
   end
 
   // Change stream
-  aqf_fifo #(
+  aqf_map_queue2 #(
       .T    (map_change_t),
       .Depth(ChangeDepth)
   ) u_change (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .first_valid_i (change_push),
+      .first_i       (change),
+      .second_valid_i(early_take && early_applied),
+      .second_i      (early_change),
+      .out_valid_o   (change_valid_o),
+      .out_ready_i   (change_ready_i),
+      .out_data_o    (change_o),
+      .count_o       (change_count)
+  );
+
+  // Error records, read errors first
+  assign read_error_ready  = error_in_ready;
+  assign write_error_ready = error_in_ready && !read_error_valid;
+
+  aqf_fifo #(
+      .T    (err_record_t),
+      .Depth(ErrorDepth)
+  ) u_errors (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (change_push),
-      .in_ready_o (change_in_ready),
-      .in_data_i  (change),
-      .out_valid_o(change_valid_o),
-      .out_ready_i(change_ready_i),
-      .out_data_o (change_o),
-      .count_o    (change_count)
+      .in_valid_i (read_error_valid || write_error_valid),
+      .in_ready_o (error_in_ready),
+      .in_data_i  (read_error_valid ? read_error : write_error),
+      .out_valid_o(err_valid_o),
+      .out_ready_i(err_ready_i),
+      .out_data_o (err_o),
+      .count_o    (error_count)
   );
 
   // Quiesce walker, one line position a cycle
@@ -583,7 +648,10 @@ module aqf_map_dram
   assign set_full_waits_o = set_full_waits;
 
   `AQF_ASSERT_HANDSHAKE(change_out, change_valid_o, change_ready_i, change_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(change_push_room, change_push, !change_in_ready, clk_i, rst_ni)
+  `AQF_ASSERT(change_push_room, 32'(change_count) + 32'(change_push) + 32'(early_take && early_applied)
+              <= ChangeDepth, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(err_out, err_valid_o, err_ready_i, err_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(err_valid_known, err_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(req_ready_known, req_ready_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(change_valid_known, change_valid_o, clk_i, rst_ni)

@@ -1,9 +1,11 @@
 // Miss slots of the map cache. Each slot holds one line that is being
 // fetched, the in-order list of operations waiting on it, and the AXI read
-// that carries the slot number as its ID. The fill takes the first waiter
-// with it through the pipeline, the others are replayed one by one from a
-// shared pool once the fill has passed, and the slot is freed when the last
-// of them has passed the decision stage.
+// that carries the slot number as its ID. The first waiter is answered from
+// the fill data in the cycle after the data arrives, the fill then installs
+// the line through the pipeline, the other waiters are replayed one by one
+// from a shared pool, and the slot is freed when the last of them has passed
+// the decision stage. A read answered with an error is logged and sent
+// again, and its waiters wait for the retry.
 
 `include "aqf_assert.svh"
 
@@ -24,6 +26,7 @@ module aqf_map_miss
     output slot_t                      free_slot_o,
     output logic  [SlotCountWidth-1:0] used_o,
     output logic  [SlotCountWidth-1:0] used_other_o,
+    output logic  [WaiterCountWidth-1:0] pool_free_o,
 
     // Decisions of pipeline stage 2
     input logic    alloc_i,
@@ -64,8 +67,21 @@ module aqf_map_miss
     output logic       fill_valid_o,
     output slot_t      fill_slot_o,
     output line_data_t fill_data_o,
-    output waiter_t    fill_waiter_o,
+    output logic       fill_dirty_o,
     input  logic       fill_take_i,
+
+    // First waiter of a fill, answered before the fill issues
+    output logic        early_valid_o,
+    output waiter_t     early_waiter_o,
+    output map_rsp_t    early_rsp_o,
+    output logic        early_applied_o,
+    output map_change_t early_change_o,
+    input  logic        early_take_i,
+
+    // Read error records
+    output logic        error_valid_o,
+    input  logic        error_ready_i,
+    output err_record_t error_o,
 
     // Write-back buffer read for fills from it
     input  logic       [WritebackLines-1:0] wb_data_ready_i,
@@ -85,15 +101,13 @@ module aqf_map_miss
     output logic                    m_axi_rready_o,
     input  logic [  AxiIdWidth-1:0] m_axi_rid_i,
     input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
-    // Error responses are not handled
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [             1:0] m_axi_rresp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    m_axi_rlast_i
 );
 
   typedef struct packed {
     slot_t      slot;
+    logic       error;
     line_data_t data;
   } read_fill_t;
 
@@ -113,6 +127,7 @@ module aqf_map_miss
   way_t                                    way_q           [MissSlots];
   logic          [     SlotCountWidth-1:0] used_q;
   logic          [     SlotCountWidth-1:0] used_other_q;
+  logic          [   WaiterCountWidth-1:0] pool_free_count_q;
 
   // Waiter lists
   logic          [            Waiters-1:0] pool_free_q;
@@ -165,10 +180,28 @@ module aqf_map_miss
   logic                                    local_read_q;
   slot_t                                   local_slot_q;
   logic                                    fill_valid_q;
+  logic                                    fill_first_q;
+  logic                                    fill_dirty_q;
   slot_t                                   fill_slot_q;
   line_data_t                              fill_data_q;
   logic                                    fill_load_free;
+  logic                                    fill_load;
+  slot_t                                   fill_load_slot;
+  logic                                    early_wait;
   logic                                    r_direct;
+  logic                                    r_pop_fill;
+  logic                                    r_pop_error;
+  logic                                    r_error_in;
+  logic                                    retry_read;
+
+  // Early answer of the first waiter
+  waiter_t                                 early_waiter;
+  map_entry_t                              early_old;
+  logic                                    early_applied;
+
+  // Read error record
+  logic                                    error_valid_q;
+  line_t                                   error_line_q;
 
   assign active_o     = active_q;
   assign no_way_o     = no_way_q;
@@ -199,6 +232,19 @@ module aqf_map_miss
       end
     end
   end
+
+  // Free waiters. A waiter is freed by an early answer or a replay, and a
+  // request that joins or misses takes one in stage 2.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_free_count_q <= WaiterCountWidth'(Waiters);
+    end else begin
+      pool_free_count_q <= pool_free_count_q + WaiterCountWidth'(replay_take_i) +
+          WaiterCountWidth'(early_take_i) - WaiterCountWidth'(append_i);
+    end
+  end
+
+  assign pool_free_o = pool_free_count_q;
 
   // Slot release, once the last operation on the slot has decided
   assign release_o = (filled_i && (count_q[filled_slot_i] == '0)) ||
@@ -274,18 +320,19 @@ module aqf_map_miss
       .wr_en_i  (append_i),
       .wr_addr_i(pool_index),
       .wr_data_i(append_waiter_i),
-      .rd_en_i  (fetch || fill_valid_q),
-      .rd_addr_i(fill_valid_q ? head_q[fill_slot_q] : head_q[current_q]),
+      .rd_en_i  (fetch || fill_load || early_wait),
+      .rd_addr_i(fill_load ? head_q[fill_load_slot] : early_wait ? head_q[fill_slot_q] :
+          head_q[current_q]),
       .rd_data_o(pool_read_data)
   );
 
   // Waiter lists, append at the tail and take from the head. The replay of
-  // the current slot and the fill of another slot can both take a head in
-  // one cycle.
+  // the current slot and the early answer of another slot can both take a
+  // head in one cycle.
   always_comb begin
     for (int i = 0; i < MissSlots; i++) begin
       taken[i] = (replay_take_i && (current_q == slot_t'(i))) ||
-          (fill_take_i && (fill_slot_q == slot_t'(i)));
+          (early_take_i && (fill_slot_q == slot_t'(i)));
     end
   end
 
@@ -301,7 +348,7 @@ module aqf_map_miss
       if (replay_take_i) begin
         pool_free_q[head_q[current_q]] <= 1'b1;
       end
-      if (fill_take_i) begin
+      if (early_take_i) begin
         pool_free_q[head_q[fill_slot_q]] <= 1'b1;
       end
       if (append_i) begin
@@ -353,9 +400,9 @@ module aqf_map_miss
       .count_o    (ready_count)
   );
 
-  // Replay staging
+  // Replay staging, when the pool's read port is not needed for a fill
   assign fetch = current_valid_q && !stage_valid_q && !fetch_q && (count_q[current_q] != '0) &&
-      !fill_valid_q;
+      !fill_load && !early_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,9 +446,9 @@ module aqf_map_miss
   ) u_ar (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (read_i && !ar_direct),
+      .in_valid_i ((read_i && !ar_direct) || retry_read),
       .in_ready_o (ar_in_ready),
-      .in_data_i  (read_slot_i),
+      .in_data_i  (retry_read ? r_head.slot : read_slot_i),
       .out_valid_o(ar_valid),
       .out_ready_i(ar_pop),
       .out_data_o (ar_slot),
@@ -443,7 +490,7 @@ module aqf_map_miss
       .rst_ni     (rst_ni),
       .in_valid_i (m_axi_rvalid_i && !r_direct),
       .in_ready_o (r_in_ready),
-      .in_data_i  ({slot_t'(m_axi_rid_i), m_axi_rdata_i}),
+      .in_data_i  ({slot_t'(m_axi_rid_i), r_error_in, m_axi_rdata_i}),
       .out_valid_o(r_valid),
       .out_ready_i(r_pop),
       .out_data_o (r_head),
@@ -468,14 +515,24 @@ module aqf_map_miss
       .count_o    (local_count)
   );
 
-  // Fill offered to the arbiter, from the write-back buffer first. A victim
+  // Fill register loads, from the write-back buffer first. A victim
   // evicted one cycle ahead of the miss writes its data in the cycle this
-  // read could happen, so the read waits for the entry's data. Read data
-  // skips its queue when nothing is ahead of it.
+  // read could happen, so the read waits for the entry's data. Good read
+  // data skips its queue when nothing is ahead of it.
+  assign r_error_in      = m_axi_rresp_i != AxiRespOkay;
   assign fill_load_free  = (!fill_valid_q || fill_take_i) && !local_read_q;
   assign local_pop       = fill_load_free && local_valid && wb_data_ready_i[local_head.index];
-  assign r_pop           = fill_load_free && !local_pop && r_valid;
-  assign r_direct        = fill_load_free && !local_pop && !r_valid && m_axi_rvalid_i;
+  assign r_pop_fill      = fill_load_free && !local_pop && r_valid && !r_head.error;
+  assign r_direct        = fill_load_free && !local_pop && !r_valid && m_axi_rvalid_i && !r_error_in;
+  assign fill_load       = local_read_q || r_pop_fill || r_direct;
+  assign fill_load_slot  = local_read_q ? local_slot_q : r_pop_fill ? r_head.slot :
+      slot_t'(m_axi_rid_i);
+
+  // A failed read leaves a record and goes back to the address queue, where
+  // it waits while stage 2 pushes a new read
+  assign r_pop_error     = r_valid && r_head.error && !error_valid_q && !read_i;
+  assign retry_read      = r_pop_error;
+  assign r_pop           = r_pop_fill || r_pop_error;
 
   assign wb_read_o       = local_pop;
   assign wb_read_index_o = local_head.index;
@@ -485,43 +542,91 @@ module aqf_map_miss
       local_read_q <= 1'b0;
       local_slot_q <= '0;
       fill_valid_q <= 1'b0;
+      fill_first_q <= 1'b0;
+      fill_dirty_q <= 1'b0;
       fill_slot_q  <= '0;
     end else begin
       local_read_q <= local_pop;
       if (local_pop) begin
         local_slot_q <= local_head.slot;
       end
-      if (local_read_q) begin
+      if (fill_load) begin
         fill_valid_q <= 1'b1;
-        fill_slot_q  <= local_slot_q;
-      end else if (r_pop) begin
-        fill_valid_q <= 1'b1;
-        fill_slot_q  <= r_head.slot;
-      end else if (r_direct) begin
-        fill_valid_q <= 1'b1;
-        fill_slot_q  <= slot_t'(m_axi_rid_i);
+        fill_first_q <= 1'b1;
+        fill_dirty_q <= 1'b0;
+        fill_slot_q  <= fill_load_slot;
       end else if (fill_take_i) begin
         fill_valid_q <= 1'b0;
+      end else if (early_take_i) begin
+        fill_first_q <= 1'b0;
+        fill_dirty_q <= early_applied;
       end
     end
   end
 
+  // The early answer's write goes into the line before it is installed
   always_ff @(posedge clk_i) begin
     if (local_read_q) begin
       fill_data_q <= wb_read_data_i;
-    end else if (r_pop) begin
+    end else if (r_pop_fill) begin
       fill_data_q <= r_head.data;
     end else if (r_direct) begin
       fill_data_q <= m_axi_rdata_i;
+    end else if (early_take_i && early_applied) begin
+      fill_data_q[early_waiter.index*MapEntryWidth+:MapEntryWidth] <= early_waiter.new_entry;
     end
   end
 
-  // The pool is read for the staged fill in every cycle it waits, so the
-  // first waiter comes out in the cycle after the fill is taken
-  assign fill_valid_o  = fill_valid_q;
+  // First waiter, read from the pool in the load cycle and again in every
+  // cycle its answer waits, so it is on the pool's output while it waits
+  assign early_wait    = fill_valid_q && fill_first_q;
+  assign early_waiter  = pool_read_data;
+  assign early_old     = fill_data_q[early_waiter.index*MapEntryWidth+:MapEntryWidth];
+
+  always_comb begin
+    unique case (early_waiter.op)
+      MapUpdate: early_applied = 1'b1;
+      MapCas:    early_applied = (early_old == early_waiter.expected);
+      default:   early_applied = 1'b0;
+    endcase
+  end
+
+  assign early_valid_o             = early_wait;
+  assign early_waiter_o            = early_waiter;
+  assign early_rsp_o.ctx           = early_waiter.ctx;
+  assign early_rsp_o.lpn           = {line_q[fill_slot_q], early_waiter.index};
+  assign early_rsp_o.old_entry     = early_old;
+  assign early_rsp_o.applied       = early_applied;
+  assign early_applied_o           = early_applied;
+  assign early_change_o.old_entry  = early_old;
+  assign early_change_o.new_entry  = early_waiter.new_entry;
+
+  // The fill is offered once its first waiter has been answered
+  assign fill_valid_o  = fill_valid_q && !fill_first_q;
   assign fill_slot_o   = fill_slot_q;
   assign fill_data_o   = fill_data_q;
-  assign fill_waiter_o = pool_read_data;
+  assign fill_dirty_o  = fill_dirty_q;
+
+  // Read error record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+      error_line_q  <= '0;
+    end else if (r_pop_error) begin
+      error_valid_q <= 1'b1;
+      error_line_q  <= line_q[r_head.slot];
+    end else if (error_ready_i) begin
+      error_valid_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    error_o      = '0;
+    error_o.kind = ErrMapRead;
+    error_o.lpn  = host_lpn_t'({error_line_q, entry_index_t'(0)});
+  end
+
+  assign error_valid_o = error_valid_q;
 
   `AQF_ASSERT_HANDSHAKE(miss_ar, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o},
                         clk_i, rst_ni)
@@ -544,10 +649,14 @@ module aqf_map_miss
               !replay_done_i || (current_valid_q && (replay_done_slot_i == current_q)), clk_i,
               rst_ni)
   `AQF_ASSERT(miss_take_staged, !replay_take_i || stage_valid_q, clk_i, rst_ni)
-  `AQF_ASSERT(miss_fill_has_waiter, !fill_take_i || (count_q[fill_slot_q] != '0), clk_i, rst_ni)
+  `AQF_ASSERT(miss_early_has_waiter, !early_take_i || (count_q[fill_slot_q] != '0), clk_i, rst_ni)
+  `AQF_ASSERT(miss_early_waiting, !early_take_i || early_wait, clk_i, rst_ni)
+  `AQF_ASSERT(miss_fill_answered, !fill_take_i || (fill_valid_q && !fill_first_q), clk_i, rst_ni)
+  `AQF_ASSERT(miss_pool_count, 32'(pool_free_count_q) <= Waiters, clk_i, rst_ni)
+  `AQF_ASSERT(miss_retry_no_direct, !retry_read || !(read_i && !ar_direct), clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(miss_error, error_valid_o, error_ready_i, error_o, clk_i, rst_ni)
   `AQF_ASSERT(miss_fill_not_current,
               !fill_valid_q || !current_valid_q || (fill_slot_q != current_q), clk_i, rst_ni)
-  `AQF_ASSERT(miss_fill_staged, !fill_take_i || fill_valid_q, clk_i, rst_ni)
   `AQF_ASSERT(miss_one_release, !(filled_i && replay_done_i), clk_i, rst_ni)
   `AQF_ASSERT(
       miss_used_range,

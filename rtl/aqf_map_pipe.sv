@@ -1,9 +1,10 @@
 // Map cache pipeline. Stage 1 reads the tags and matches the miss slots,
 // stage 2 decides hit, join a miss, or allocate a way, stage 3 accesses the
 // entry banks, and stage 4 returns the old entry and writes the new one.
-// A fill completes the first waiter of its slot from the fill data on its
-// way through. Every decision is taken in stage 2 in issue order, and
-// nothing after it can stall, so the arbiter reserves what it may need.
+// A fill only installs its line, because its first waiter has already been
+// answered from the fill data. Every decision is taken in stage 2 in issue
+// order, and nothing after it can stall, so the arbiter reserves what it
+// may need.
 
 `include "aqf_assert.svh"
 
@@ -21,8 +22,6 @@ module aqf_map_pipe
     input logic       issue_i,
     input pipe_op_t   issue_op_i,
     input line_data_t issue_data_i,
-    // First waiter of a fill, valid while the fill is in stage 1
-    input waiter_t    fill_waiter_i,
 
     // What the arbiter has to hold back for
     output logic        tag_high_o,
@@ -91,8 +90,6 @@ module aqf_map_pipe
     output map_change_t change_o
 );
 
-  localparam int unsigned TagBufferIndexWidth = $clog2(TagBufferDepth);
-  localparam int unsigned TagBufferCountWidth = $clog2(TagBufferDepth + 1);
   localparam int unsigned PlruWidth = MapWays - 1;
 
   // Cache state in flops
@@ -101,23 +98,10 @@ module aqf_map_pipe
   logic       [            MapWays-1:0] busy_q             [       MapSets];
   logic       [          PlruWidth-1:0] plru_q             [       MapSets];
 
-  // Tag RAMs, one per way, and their write buffer
-  logic                                 sweep_q;
-  set_t                                 sweep_set_q;
-  logic                                 tag_read;
-  logic       [     TagBufferDepth-1:0] tag_buffer_valid_q;
-  set_t                                 tag_buffer_set_q   [TagBufferDepth];
-  way_t                                 tag_buffer_way_q   [TagBufferDepth];
-  line_tag_t                            tag_buffer_tag_q   [TagBufferDepth];
+  // Tags as of stage 2
+  logic                                 tag_read_next;
   logic                                 tag_push;
   way_t                                 tag_push_way;
-  logic       [     TagBufferDepth-1:0] tag_push_match;
-  logic       [TagBufferIndexWidth-1:0] tag_push_slot;
-  logic                                 tag_push_room;
-  logic                                 tag_drain;
-  logic       [TagBufferIndexWidth-1:0] tag_drain_slot;
-  logic       [TagBufferCountWidth-1:0] tag_buffer_count;
-  line_tag_t                            tag_rdata          [       MapWays];
   line_tag_t                            s2_tags            [       MapWays];
 
   // Stage registers
@@ -134,20 +118,15 @@ module aqf_map_pipe
   logic                                 s3_valid_q;
   logic                                 s3_read_q;
   logic                                 s3_evict_q;
-  logic                                 s3_fill_q;
   pipe_op_t                             s3_q;
-  map_entry_t                           s3_fill_old;
-  logic                                 s3_fill_applied;
+  way_t                                 s3_way;
   way_t                                 s3_way_q;
   wb_index_t                            s3_wb_index_q;
   line_t                                s3_victim_line_q;
-  line_data_t                           s3_data_q;
 
   logic                                 s4_valid_q;
   logic                                 s4_read_q;
   logic                                 s4_evict_q;
-  logic                                 s4_fill_q;
-  map_entry_t                           s4_fill_old_q;
   // Kind, slot and way are done with after stage 3
   /* verilator lint_off UNUSEDSIGNAL */
   pipe_op_t                             s4_q;
@@ -215,102 +194,22 @@ module aqf_map_pipe
     return next;
   endfunction
 
-  // Tag read sweep after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_q     <= 1'b1;
-      sweep_set_q <= '0;
-    end else if (sweep_q) begin
-      sweep_set_q <= sweep_set_q + 1'b1;
-      if (sweep_set_q == set_t'(MapSets - 1)) begin
-        sweep_q <= 1'b0;
-      end
-    end
-  end
+  // Tag array
+  assign tag_read_next = issue_i && (issue_op_i.kind inside {PipeRequest, PipeAlloc, PipeClean});
 
-  assign init_done_o = !sweep_q;
-
-  // Tag write buffer
-  assign tag_read = s1_valid_q && (s1_q.kind inside {PipeRequest, PipeAlloc, PipeClean});
-
-  always_comb begin
-    tag_push_slot    = '0;
-    tag_push_room    = 1'b0;
-    tag_drain_slot   = '0;
-    tag_buffer_count = '0;
-    for (int i = TagBufferDepth - 1; i >= 0; i--) begin
-      tag_push_match[i] = tag_buffer_valid_q[i] && (tag_buffer_set_q[i] == s2_set) &&
-          (tag_buffer_way_q[i] == tag_push_way);
-      if (!tag_buffer_valid_q[i]) begin
-        tag_push_slot = TagBufferIndexWidth'(i);
-        tag_push_room = 1'b1;
-      end else begin
-        tag_drain_slot = TagBufferIndexWidth'(i);
-      end
-      tag_buffer_count = tag_buffer_count + TagBufferCountWidth'(tag_buffer_valid_q[i]);
-    end
-    for (int i = 0; i < TagBufferDepth; i++) begin
-      if (tag_push_match[i]) begin
-        tag_push_slot = TagBufferIndexWidth'(i);
-      end
-    end
-  end
-
-  assign tag_drain  = !tag_read && !sweep_q && (|tag_buffer_valid_q);
-  assign tag_high_o = tag_buffer_count >= TagBufferCountWidth'(TagBufferHigh);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_buffer_valid_q <= '0;
-    end else begin
-      if (tag_drain) begin
-        tag_buffer_valid_q[tag_drain_slot] <= 1'b0;
-      end
-      if (tag_push) begin
-        tag_buffer_valid_q[tag_push_slot] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tag_push) begin
-      tag_buffer_set_q[tag_push_slot] <= s2_set;
-      tag_buffer_way_q[tag_push_slot] <= tag_push_way;
-      tag_buffer_tag_q[tag_push_slot] <= s2_tag;
-    end
-  end
-
-  for (genvar w = 0; w < MapWays; w++) begin : g_tags
-    logic drain_here;
-    assign drain_here = tag_drain && (tag_buffer_way_q[tag_drain_slot] == way_t'(w));
-
-    aqf_ram_1p #(
-        .Depth(MapSets),
-        .Width(LineTagWidth)
-    ) u_tag (
-        .clk_i(clk_i),
-        .req_i(tag_read || drain_here || sweep_q),
-        .we_i(!tag_read),
-        .addr_i(sweep_q ? sweep_set_q : tag_read ? line_set(
-            s1_q.line
-        ) : tag_buffer_set_q[tag_drain_slot]),
-        .wdata_i(sweep_q ? '0 : tag_buffer_tag_q[tag_drain_slot]),
-        .rdata_o(tag_rdata[w])
-    );
-  end
-
-  // Tags as of stage 2, with writes still in the buffer
-  always_comb begin
-    for (int w = 0; w < MapWays; w++) begin
-      s2_tags[w] = tag_rdata[w];
-      for (int i = 0; i < TagBufferDepth; i++) begin
-        if (tag_buffer_valid_q[i] && (tag_buffer_set_q[i] == s2_set) &&
-            (tag_buffer_way_q[i] == way_t'(w))) begin
-          s2_tags[w] = tag_buffer_tag_q[i];
-        end
-      end
-    end
-  end
+  aqf_map_tags u_tags (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (init_done_o),
+      .read_next_i    (tag_read_next),
+      .read_set_next_i(line_set(issue_op_i.line)),
+      .s2_set_i       (s2_set),
+      .tags_o         (s2_tags),
+      .push_i         (tag_push),
+      .push_way_i     (tag_push_way),
+      .push_tag_i     (s2_tag),
+      .high_o         (tag_high_o)
+  );
 
   // Stage 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,14 +248,6 @@ module aqf_map_pipe
       s2_q              <= s1_q;
       s2_data_q         <= s1_data_q;
       s2_forward_slot_q <= slot_free_i;
-      if (s1_q.kind == PipeFill) begin
-        s2_q.port      <= fill_waiter_i.port;
-        s2_q.op        <= fill_waiter_i.op;
-        s2_q.index     <= fill_waiter_i.index;
-        s2_q.new_entry <= fill_waiter_i.new_entry;
-        s2_q.expected  <= fill_waiter_i.expected;
-        s2_q.ctx       <= fill_waiter_i.ctx;
-      end
     end
   end
 
@@ -528,24 +419,23 @@ module aqf_map_pipe
       s3_valid_q <= 1'b0;
       s3_read_q  <= 1'b0;
       s3_evict_q <= 1'b0;
-      s3_fill_q  <= 1'b0;
     end else begin
       s3_valid_q <= s2_valid_q;
       s3_read_q  <= data_access;
       s3_evict_q <= wb_alloc_o;
-      s3_fill_q  <= filled_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
       s3_q             <= s2_q;
-      s3_way_q         <= (take_way) ? victim : data_way;
+      s3_way_q         <= s3_way;
       s3_wb_index_q    <= wb_free_index_i;
       s3_victim_line_q <= wb_alloc_line_o;
-      s3_data_q        <= s2_data_q;
     end
   end
+
+  assign s3_way = take_way ? victim : data_way;
 
   // Where the missing line comes from, decided with the miss so the AXI read
   // can leave at the end of stage 2
@@ -563,31 +453,16 @@ module aqf_map_pipe
   assign wb_link_index_o  = s3_wb_index_q;
   assign wb_link_line_o   = s3_victim_line_q;
 
-  // First waiter of a fill, applied to the line before it is written
-  assign s3_fill_old      = s3_data_q[s3_q.index*MapEntryWidth+:MapEntryWidth];
-
-  always_comb begin
-    unique case (s3_q.op)
-      MapUpdate: s3_fill_applied = 1'b1;
-      MapCas:    s3_fill_applied = (s3_fill_old == s3_q.expected);
-      default:   s3_fill_applied = 1'b0;
-    endcase
-  end
-
-  // Entry banks
+  // Entry banks, each told in stage 2 what to do in stage 3
   for (genvar b = 0; b < MapLineEntries; b++) begin : g_banks
-    map_entry_t fill_entry;
-    assign fill_entry = (s3_fill_applied && (s3_q.index == entry_index_t'(b))) ? s3_q.new_entry :
-        s3_data_q[b*MapEntryWidth+:MapEntryWidth];
-
     aqf_map_bank u_bank (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .clear_i    (clear_i),
-        .read_i     ((s3_read_q && (s3_q.index == entry_index_t'(b))) || s3_evict_q),
-        .fill_i     (s3_fill_q),
-        .addr_i     ({line_set(s3_q.line), s3_way_q}),
-        .fill_data_i(fill_entry),
+        .read_i     ((data_access && (s2_q.index == entry_index_t'(b))) || wb_alloc_o),
+        .fill_i     (filled_o),
+        .addr_i     ({s2_set, s3_way}),
+        .fill_data_i(s2_data_q[b*MapEntryWidth+:MapEntryWidth]),
         .read_data_o(bank_data[b]),
         .push_i     (s4_read_q && s4_applied && (s4_q.index == entry_index_t'(b))),
         .push_addr_i({line_set(s4_q.line), s4_way_q}),
@@ -604,12 +479,10 @@ module aqf_map_pipe
       s4_valid_q <= 1'b0;
       s4_read_q  <= 1'b0;
       s4_evict_q <= 1'b0;
-      s4_fill_q  <= 1'b0;
     end else begin
       s4_valid_q <= s3_valid_q;
       s4_read_q  <= s3_read_q;
       s4_evict_q <= s3_evict_q;
-      s4_fill_q  <= s3_fill_q;
     end
   end
 
@@ -618,11 +491,10 @@ module aqf_map_pipe
       s4_q          <= s3_q;
       s4_way_q      <= s3_way_q;
       s4_wb_index_q <= s3_wb_index_q;
-      s4_fill_old_q <= s3_fill_old;
     end
   end
 
-  assign s4_old = s4_fill_q ? s4_fill_old_q : bank_data[s4_q.index];
+  assign s4_old = bank_data[s4_q.index];
 
   always_comb begin
     unique case (s4_q.op)
@@ -632,13 +504,13 @@ module aqf_map_pipe
     endcase
   end
 
-  assign rsp_valid_o        = s4_read_q || s4_fill_q;
+  assign rsp_valid_o        = s4_read_q;
   assign rsp_port_o         = s4_q.port;
   assign rsp_o.ctx          = s4_q.ctx;
   assign rsp_o.lpn          = {s4_q.line, s4_q.index};
   assign rsp_o.old_entry    = s4_old;
   assign rsp_o.applied      = s4_applied;
-  assign change_valid_o     = (s4_read_q || s4_fill_q) && s4_applied;
+  assign change_valid_o     = s4_read_q && s4_applied;
   assign change_o.old_entry = s4_old;
   assign change_o.new_entry = s4_q.new_entry;
 
@@ -664,13 +536,9 @@ module aqf_map_pipe
   assign wb_write_index_o = s5_wb_index_q;
   assign wb_write_data_o = s5_data_q;
 
-  // Status for the arbiter. The waiter of a fill is read while the fill is in
-  // stage 1, so a fill counts as a write there.
-  assign s1_writes = (s1_q.kind == PipeFill) ||
-      ((s1_q.kind inside {PipeRequest, PipeReplay}) && op_writes(
-      s1_q.op
-  ));
-  assign s2_writes = (s2_q.kind inside {PipeRequest, PipeReplay, PipeFill}) && op_writes(s2_q.op);
+  // Status for the arbiter
+  assign s1_writes = (s1_q.kind inside {PipeRequest, PipeReplay}) && op_writes(s1_q.op);
+  assign s2_writes = (s2_q.kind inside {PipeRequest, PipeReplay}) && op_writes(s2_q.op);
 
   always_comb begin
     changes_pending_o = '0;
@@ -682,10 +550,10 @@ module aqf_map_pipe
     if (s2_valid_q && s2_writes) begin
       changes_pending_o = changes_pending_o + 3'd1;
     end
-    if ((s3_read_q || s3_fill_q) && op_writes(s3_q.op)) begin
+    if (s3_read_q && op_writes(s3_q.op)) begin
       changes_pending_o = changes_pending_o + 3'd1;
     end
-    if ((s4_read_q || s4_fill_q) && op_writes(s4_q.op)) begin
+    if (s4_read_q && op_writes(s4_q.op)) begin
       changes_pending_o = changes_pending_o + 3'd1;
     end
     if (s1_valid_q && (s1_q.kind == PipeRequest)) begin
@@ -723,7 +591,6 @@ module aqf_map_pipe
   assign any_dirty_o  = any_dirty_q;
   assign walk_dirty_o = valid_q[walk_set_i] & dirty_q[walk_set_i] & ~busy_q[walk_set_i];
 
-  `AQF_ASSERT(pipe_tag_room, !tag_push || tag_push_room || (|tag_push_match), clk_i, rst_ni)
   `AQF_ASSERT(pipe_alloc_slot, !alloc_o || slot_free_valid_i, clk_i, rst_ni)
   `AQF_ASSERT(pipe_alloc_wb, !wb_alloc_o || wb_free_valid_i, clk_i, rst_ni)
   `AQF_ASSERT(pipe_one_tag_hit, !is_request || $onehot0(tag_hit), clk_i, rst_ni)
@@ -736,7 +603,7 @@ module aqf_map_pipe
       clk_i, rst_ni)
   `AQF_ASSERT(pipe_fill_busy, !filled_o || (s2_busy_bits[s2_q.way] && !s2_valid_bits[s2_q.way]),
               clk_i, rst_ni)
-  `AQF_ASSERT(pipe_no_issue_in_sweep, !(issue_i && sweep_q), clk_i, rst_ni)
+  `AQF_ASSERT(pipe_no_issue_in_sweep, !issue_i || init_done_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pipe_rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
 
 endmodule

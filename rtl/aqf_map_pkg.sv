@@ -38,6 +38,11 @@ package aqf_map_pkg;
 
   localparam int unsigned PortWidth = $clog2(MapPorts);
 
+  // Error records waiting for the output
+  localparam int unsigned ErrorDepth = 4;
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+
   typedef logic [EntryIndexWidth-1:0] entry_index_t;
   typedef logic [LineWidth-1:0] line_t;
   typedef logic [SetWidth-1:0] set_t;

@@ -3,7 +3,8 @@
 // with the entry index as AWID and freed by its B response. A line that is
 // still in the buffer is served from here on a miss, and a second copy of one
 // line waits for the first one's B response because AXI does not order
-// writes with different IDs.
+// writes with different IDs. A write answered with an error is logged and
+// sent again from the same entry.
 
 `include "aqf_assert.svh"
 
@@ -46,6 +47,11 @@ module aqf_map_wb
     output logic freed_o,
     output logic empty_o,
 
+    // Write error records
+    output logic        error_valid_o,
+    input  logic        error_ready_i,
+    output err_record_t error_o,
+
     // AXI write channels
     output logic                      m_axi_awvalid_o,
     input  logic                      m_axi_awready_i,
@@ -62,10 +68,7 @@ module aqf_map_wb
     input  logic                      m_axi_bvalid_i,
     output logic                      m_axi_bready_o,
     input  logic [    AxiIdWidth-1:0] m_axi_bid_i,
-    // Error responses are not handled
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [               1:0] m_axi_bresp_i
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic       [WritebackLines-1:0] used_q;
@@ -90,14 +93,21 @@ module aqf_map_wb
   logic                            aw_pending_q;
   logic                            w_pending_q;
   logic                            bresp;
+  logic                            bresp_ok;
+  logic                            bresp_error;
   wb_index_t                       bid;
+  logic                            error_valid_q;
+  line_t                           error_line_q;
 
   logic                            ram_read;
   wb_index_t                       ram_read_index;
   line_data_t                      ram_read_data;
 
-  assign bresp = m_axi_bvalid_i;
-  assign bid   = wb_index_t'(m_axi_bid_i);
+  // B is taken only while the error record register is free
+  assign bresp       = m_axi_bvalid_i && m_axi_bready_o;
+  assign bresp_ok    = bresp && (m_axi_bresp_i == AxiRespOkay);
+  assign bresp_error = bresp && (m_axi_bresp_i != AxiRespOkay);
+  assign bid         = wb_index_t'(m_axi_bid_i);
 
   // Free entry
   always_comb begin
@@ -167,7 +177,10 @@ module aqf_map_wb
       held_q   <= '0;
       newest_q <= '0;
     end else begin
-      if (bresp) begin
+      if (bresp_error) begin
+        sent_q[bid] <= 1'b0;
+      end
+      if (bresp_ok) begin
         used_q[bid]   <= 1'b0;
         sent_q[bid]   <= 1'b0;
         newest_q[bid] <= 1'b0;
@@ -188,7 +201,7 @@ module aqf_map_wb
         newest_q[link_index_i] <= 1'b1;
         if (link_found) begin
           newest_q[link_prev] <= 1'b0;
-          if (!(bresp && (bid == link_prev))) begin
+          if (!(bresp_ok && (bid == link_prev))) begin
             held_q[link_index_i] <= 1'b1;
           end
         end
@@ -279,12 +292,34 @@ module aqf_map_wb
   assign m_axi_wvalid_o  = w_pending_q;
   assign m_axi_wstrb_o   = '1;
   assign m_axi_wlast_o   = 1'b1;
-  assign m_axi_bready_o  = 1'b1;
+  assign m_axi_bready_o  = !error_valid_q;
 
-  assign freed_o         = bresp;
+  assign freed_o         = bresp_ok;
   assign data_ready_o    = ready_q;
   assign empty_o         = !(|used_q) && !(|pinned_q);
 
+  // Write error record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+      error_line_q  <= '0;
+    end else if (bresp_error) begin
+      error_valid_q <= 1'b1;
+      error_line_q  <= line_q[bid];
+    end else if (error_ready_i) begin
+      error_valid_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    error_o      = '0;
+    error_o.kind = ErrMapWrite;
+    error_o.lpn  = host_lpn_t'({error_line_q, entry_index_t'(0)});
+  end
+
+  assign error_valid_o = error_valid_q;
+
+  `AQF_ASSERT_HANDSHAKE(wb_error, error_valid_o, error_ready_i, error_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(wb_aw, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o},
                         clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(wb_w, m_axi_wvalid_o, m_axi_wready_i, m_axi_wdata_o, clk_i, rst_ni)

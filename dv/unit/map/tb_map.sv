@@ -30,6 +30,7 @@ module tb_map;
     longint                  due;
     logic                    done;
     logic                    held;
+    logic                    failed;
   } write_t;
 
   // Clock, reset and DUT
@@ -67,6 +68,7 @@ module tb_map;
   logic                             bvalid;
   logic                             bready;
   logic        [    AxiIdWidth-1:0] bid;
+  logic        [               1:0] bresp;
   logic                             arvalid;
   logic                             arready;
   logic        [    AxiIdWidth-1:0] arid;
@@ -78,6 +80,10 @@ module tb_map;
   logic                             rready;
   logic        [    AxiIdWidth-1:0] rid;
   logic        [  AxiDataWidth-1:0] rdata;
+  logic        [               1:0] rresp;
+  logic                             err_valid;
+  logic                             err_ready;
+  err_record_t                      err;
 
   aqf_map_dram dut (
       .clk_i           (clk),
@@ -97,6 +103,9 @@ module tb_map;
       .change_valid_o  (change_valid),
       .change_ready_i  (change_ready),
       .change_o        (change),
+      .err_valid_o     (err_valid),
+      .err_ready_i     (err_ready),
+      .err_o           (err),
       .m_axi_awvalid_o (awvalid),
       .m_axi_awready_i (awready),
       .m_axi_awid_o    (awid),
@@ -112,7 +121,7 @@ module tb_map;
       .m_axi_bvalid_i  (bvalid),
       .m_axi_bready_o  (bready),
       .m_axi_bid_i     (bid),
-      .m_axi_bresp_i   (2'b00),
+      .m_axi_bresp_i   (bresp),
       .m_axi_arvalid_o (arvalid),
       .m_axi_arready_i (arready),
       .m_axi_arid_o    (arid),
@@ -124,7 +133,7 @@ module tb_map;
       .m_axi_rready_o  (rready),
       .m_axi_rid_i     (rid),
       .m_axi_rdata_i   (rdata),
-      .m_axi_rresp_i   (2'b00),
+      .m_axi_rresp_i   (rresp),
       .m_axi_rlast_i   (1'b1)
   );
 
@@ -170,6 +179,19 @@ module tb_map;
   int                                 slow_write_armed;
   int                                 write_count;
   int                                 read_count;
+
+  // Injected error responses and the records they owe
+  int unsigned                        read_error_percent;
+  int unsigned                        write_error_percent;
+  int unsigned                        err_ready_percent;
+  int                                 fail_reads_of        [longint unsigned];
+  int                                 fail_writes_of       [longint unsigned];
+  int                                 failed_write_open    [longint unsigned];
+  int                                 owed_errors          [logic              [63:0]];
+  int                                 owed_error_count;
+  int                                 read_errors;
+  int                                 write_errors;
+  int                                 checked_errors;
 
   // Per-line AXI traffic and writes to hold until released
   int                                 hold_count           [longint unsigned];
@@ -266,7 +288,31 @@ module tb_map;
     aw_lines.delete();
     w_datas.delete();
     writes.delete();
+    owed_errors.delete();
+    owed_error_count = 0;
+    failed_write_open.delete();
   endtask
+
+  function automatic logic [63:0] error_key(err_kind_e kind, longint unsigned line);
+    return {29'd0, kind, 32'(line * MapLineEntries)};
+  endfunction
+
+  function automatic void owe_error(err_kind_e kind, longint unsigned line);
+    logic [63:0] key;
+    key = error_key(kind, line);
+    owed_errors[key] = owed_errors.exists(key) ? owed_errors[key] + 1 : 1;
+    owed_error_count++;
+  endfunction
+
+  // Whether the next response to this line fails
+  function automatic bit fail_next(ref int per_line[longint unsigned], longint unsigned line,
+                                   int unsigned percent);
+    if (per_line.exists(line) && per_line[line] > 0) begin
+      per_line[line]--;
+      return 1'b1;
+    end
+    return chance(percent);
+  endfunction
 
   function automatic int owed_results();
     int n;
@@ -293,6 +339,7 @@ module tb_map;
       arready <= 1'b0;
       rvalid <= 1'b0;
       bvalid <= 1'b0;
+      err_ready <= 1'b0;
     end else begin
       // Requests accepted, in acceptance order
       int accepted;
@@ -369,6 +416,21 @@ module tb_map;
         end
       end
 
+      // Error records, each owed by an injected error response
+      if (err_valid && err_ready) begin
+        logic [63:0] key;
+        key = {29'd0, err.kind, err.lpn};
+        if (err.die != '0 || err.planes != '0 || err.block != '0 || err.page != '0)
+          fail("error record with nonzero die, planes, block or page");
+        if (!owed_errors.exists(key) || owed_errors[key] == 0) begin
+          fail($sformatf("unexpected error record kind %0d lpn %0h", err.kind, err.lpn));
+        end else begin
+          owed_errors[key]--;
+          owed_error_count--;
+          checked_errors++;
+        end
+      end
+
       // AXI read address
       if (arvalid && arready) begin
         read_t r;
@@ -379,6 +441,8 @@ module tb_map;
           if (writes[i].line == line)
             fail($sformatf("AR of line %0h with its write-back unacknowledged", line));
         end
+        if (failed_write_open.exists(line) && failed_write_open[line] > 0)
+          fail($sformatf("AR of line %0h while its failed write-back waits for a retry", line));
         foreach (reads[i]) begin
           if (reads[i].id == arid) fail($sformatf("AR ID %0d reused while outstanding", arid));
         end
@@ -404,6 +468,8 @@ module tb_map;
           if (aw_lines[i] == line)
             fail($sformatf("AW of line %0h while its previous AW waits for W", line));
         end
+        if (failed_write_open.exists(line) && failed_write_open[line] > 0)
+          failed_write_open[line]--;
         aw_per_line[line]   = aw_per_line.exists(line) ? aw_per_line[line] + 1 : 1;
         last_aw_cycle[line] = cycle;
         aw_ids.push_back(awid);
@@ -420,6 +486,7 @@ module tb_map;
         w.data = w_datas.pop_front();
         w.done = 1'b0;
         w.held = 1'b0;
+        w.failed = 1'b0;
         w.due  = cycle + read_latency_min + ($urandom % (read_latency_max - read_latency_min + 1));
         if (slow_write_armed > 0 && w.line == slow_write_line) begin
           w.due = cycle + slow_write_cycles;
@@ -439,10 +506,12 @@ module tb_map;
         write_count++;
       end
 
-      // Writes land in DRAM at their own time, in any order across IDs
+      // Writes land in DRAM at their own time, in any order across IDs. A
+      // failed write leaves DRAM as it was and is answered with an error.
       foreach (writes[i]) begin
         if (!writes[i].done && writes[i].due <= cycle) begin
-          dram[writes[i].line] = writes[i].data;
+          writes[i].failed = fail_next(fail_writes_of, writes[i].line, write_error_percent);
+          if (!writes[i].failed) dram[writes[i].line] = writes[i].data;
           writes[i].done = 1'b1;
         end
       end
@@ -462,7 +531,15 @@ module tb_map;
           rvalid <= 1'b1;
           rid <= reads[pick].id;
           r_line <= reads[pick].line;
-          rdata <= dram_line(reads[pick].line);
+          if (fail_next(fail_reads_of, reads[pick].line, read_error_percent)) begin
+            rresp <= chance(50) ? 2'b10 : 2'b11;
+            rdata <= {8{32'($urandom)}};
+            owe_error(ErrMapRead, reads[pick].line);
+            read_errors++;
+          end else begin
+            rresp <= 2'b00;
+            rdata <= dram_line(reads[pick].line);
+          end
           reads.delete(pick);
         end
       end
@@ -475,7 +552,15 @@ module tb_map;
         if (index < 0) begin
           fail("B without its write");
         end else begin
-          last_b_cycle[writes[index].line] = cycle;
+          if (writes[index].failed) begin
+            owe_error(ErrMapWrite, writes[index].line);
+            write_errors++;
+            failed_write_open[writes[index].line] =
+                failed_write_open.exists(writes[index].line) ?
+                failed_write_open[writes[index].line] + 1 : 1;
+          end else begin
+            last_b_cycle[writes[index].line] = cycle;
+          end
           writes.delete(index);
         end
         bvalid <= 1'b0;
@@ -486,8 +571,11 @@ module tb_map;
         foreach (writes[i])
         if (writes[i].done && !(bvalid && bready && writes[i].id == bid)) done_writes.push_back(i);
         if (done_writes.size() > 0 && chance(axi_ready_percent)) begin
+          int pick;
+          pick = done_writes[$urandom%done_writes.size()];
           bvalid <= 1'b1;
-          bid <= writes[done_writes[$urandom%done_writes.size()]].id;
+          bid <= writes[pick].id;
+          bresp <= writes[pick].failed ? (chance(50) ? 2'b10 : 2'b11) : 2'b00;
         end
       end
 
@@ -519,6 +607,7 @@ module tb_map;
         rsp_ready[p] <= chance(rsp_ready_percent);
       end
       change_ready <= chance(change_ready_percent);
+      err_ready <= chance(err_ready_percent);
     end
   end
 
@@ -537,7 +626,7 @@ module tb_map;
   // A fill that finds a buffered write to its own bank address
   for (genvar b = 0; b < MapLineEntries; b++) begin : g_drop_probe
     always @(posedge clk) begin
-      if (rst_n && dut.u_pipe.g_banks[b].u_bank.fill_i &&
+      if (rst_n && dut.u_pipe.g_banks[b].u_bank.ram_fill_q &&
           (|dut.u_pipe.g_banks[b].u_bank.fill_match))
         dropped_writes++;
     end
@@ -582,14 +671,15 @@ module tb_map;
   task automatic drain();
     int guard;
     guard = 0;
-    while ((owed_results() != 0 || owed_change_count != 0 ||
+    while ((owed_results() != 0 || owed_change_count != 0 || owed_error_count != 0 ||
             (|req_valid) || directed_pending()) && guard < 100000) begin
       @(posedge clk);
       guard++;
     end
     if (guard >= 100000)
       fail($sformatf(
-           "drain stuck, %0d results and %0d changes owed", owed_results(), owed_change_count));
+           "drain stuck, %0d results, %0d changes and %0d error records owed",
+           owed_results(), owed_change_count, owed_error_count));
   endtask
 
   function automatic bit directed_pending();
@@ -660,11 +750,12 @@ module tb_map;
 
   // Latency of one lookup that misses on an idle engine, and the AXI round
   // trip inside it, from AR handshake to R handshake
-  task automatic measure_miss_latency(int unsigned lpn, output int latency, output int rtt);
+  task automatic measure_miss_latency(int unsigned lpn, map_op_e op, output int latency,
+                                     output int rtt);
     longint start;
     longint unsigned line;
     line = longint'(lpn) / MapLineEntries;
-    send(MapPortHostRead, MapLookup, lpn);
+    send(MapPortHostRead, op, lpn, {1'b0, 31'($urandom)}, ref_get(lpn));
     while (!(req_valid[MapPortHostRead] && req_ready[MapPortHostRead])) @(posedge clk);
     start = cycle;
     @(posedge clk);
@@ -708,16 +799,25 @@ module tb_map;
     if (latency > 5) fail($sformatf("update hit latency %0d over 5", latency));
     if (latency > max_latency) max_latency = latency;
 
-    // Miss latency beyond the AXI round trip. The target of a miss costing
-    // its round trip and nothing else is checked by the top-level latency
-    // test, so this only reports the figure of the engine alone.
+    // A miss costs its AXI round trip, from AR to R handshake, on top of
+    // the hit latency and nothing else
     begin
       int miss_latency;
       int rtt;
-      measure_miss_latency(8 * 200 + 3, miss_latency, rtt);
+      measure_miss_latency(8 * 200 + 3, MapLookup, miss_latency, rtt);
       $display(
           "[%0d] miss latency lookup: %0d cycles, AXI round trip %0d, %0d beyond the round trip (hit %0d)",
           cycle, miss_latency, rtt, miss_latency - rtt, max_latency);
+      if (miss_latency - rtt > max_latency)
+        fail($sformatf("lookup miss costs %0d cycles beyond its round trip, the hit costs %0d",
+                       miss_latency - rtt, max_latency));
+      measure_miss_latency(8 * 201 + 5, MapCas, miss_latency, rtt);
+      $display(
+          "[%0d] miss latency compare-and-swap: %0d cycles, AXI round trip %0d, %0d beyond the round trip",
+          cycle, miss_latency, rtt, miss_latency - rtt);
+      if (miss_latency - rtt > max_latency)
+        fail($sformatf("CAS miss costs %0d cycles beyond its round trip, the hit costs %0d",
+                       miss_latency - rtt, max_latency));
     end
 
     // Warm 32 lines, two per set, then stream on hits
@@ -1086,6 +1186,81 @@ module tb_map;
     quiesce_and_compare("after replay order");
   endtask
 
+  // A line whose reads or writes keep failing holds only its own
+  // operations, and they finish once DRAM answers OKAY
+  task automatic stuck_line(int unsigned line, bit on_write, int failures);
+    int errors_before;
+    int guard;
+    longint unsigned other;
+    errors_before = on_write ? write_errors : read_errors;
+    if (on_write) begin
+      send(MapPortHostWrite, MapUpdate, line * 8 + 3, {1'b0, 31'($urandom)});
+      drain();
+      fail_writes_of[line] = failures;
+      evict(line, 1);
+      guard = 0;
+      while ((write_errors - errors_before) < failures && guard < 50000) begin
+        @(posedge clk);
+        guard++;
+      end
+      // The line is served from the write-back buffer while its write fails
+      send(MapPortHostRead, MapLookup, line * 8 + 3);
+      drain();
+    end else begin
+      evict(line, 9);
+      fail_reads_of[line] = failures;
+      send(MapPortHostRead, MapLookup, line * 8 + 1);
+      send(MapPortHostWrite, MapUpdate, line * 8 + 2, {1'b0, 31'($urandom)});
+      send(MapPortGcPlace, MapCas, line * 8 + 1, {1'b0, 31'($urandom)}, ref_get(line * 8 + 1));
+      // Other lines go on meanwhile
+      for (int k = 0; k < 8; k++) begin
+        other = (line + 1 + k) % LineSpace;
+        send(MapPortGcCheck, MapLookup, int'(other) * 8 + k);
+      end
+      drain();
+    end
+    if ((on_write ? write_errors : read_errors) - errors_before != failures)
+      fail($sformatf("line %0h: %0d failed %s responses, want %0d", line,
+                     (on_write ? write_errors : read_errors) - errors_before, on_write ? "write" : "read",
+                     failures));
+    $display("[%0d] line %0h: %0d failed %s responses, then OKAY, %0d records checked", cycle, line,
+             failures, on_write ? "write" : "read", checked_errors);
+  endtask
+
+  task automatic test_errors();
+    rsp_ready_percent = 80;
+    change_ready_percent = 80;
+    axi_ready_percent = 80;
+    err_ready_percent = 50;
+    read_error_percent = 8;
+    write_error_percent = 8;
+    issue_percent = 40;
+    random_traffic = 1'b1;
+    for (int phase = 0; phase < 2; phase++) begin
+      for (int step = 0; step < 30; step++) begin
+        hot_base = $urandom % LineSpace;
+        wait_cycles(400);
+      end
+      random_traffic = 1'b0;
+      wait_cycles(1);
+      quiesce_and_compare($sformatf("error phase %0d", phase));
+      random_traffic = 1'b1;
+    end
+    random_traffic = 1'b0;
+    drain();
+
+    // Repeated failures on one line, with the record output slow
+    read_error_percent = 0;
+    write_error_percent = 0;
+    err_ready_percent = 10;
+    stuck_line(77, 1'b0, 12);
+    stuck_line(78, 1'b1, 9);
+    quiesce_and_compare("after repeated failures");
+    $display("[%0d] injected %0d read errors and %0d write errors, %0d records checked", cycle,
+             read_errors, write_errors, checked_errors);
+    if (read_errors < 20 || write_errors < 20) fail("too few injected errors");
+  endtask
+
   task automatic test_random();
     rsp_ready_percent = 75;
     change_ready_percent = 70;
@@ -1154,6 +1329,15 @@ module tb_map;
     read_latency_min = 60;
     read_latency_max = 300;
     slow_write_armed = 0;
+    read_error_percent = 0;
+    write_error_percent = 0;
+    err_ready_percent = 80;
+    owed_error_count = 0;
+    read_errors = 0;
+    write_errors = 0;
+    checked_errors = 0;
+    rresp = 2'b00;
+    bresp = 2'b00;
     hot_base = 0;
     min_results = 100;
     directed_sent = 0;
@@ -1168,18 +1352,21 @@ module tb_map;
       "newest_copy": test_newest_copy();
       "fill_over_write": test_fill_over_write();
       "replay_order": test_replay_order();
+      "errors": test_errors();
       default: fail({"unknown test ", test_name});
     endcase
 
     drain();
-    $display("checked %0d results, %0d changes, %0d DRAM entries; %0d AXI reads, %0d AXI writes",
-             checked_results, checked_changes, checked_lines, read_count, write_count);
+    $display(
+        "checked %0d results, %0d changes, %0d DRAM entries, %0d error records; %0d AXI reads, %0d AXI writes",
+        checked_results, checked_changes, checked_lines, checked_errors, read_count, write_count);
     if (latency_count > 0)
       $display("mean result latency over all operations: %0d cycles", latency_sum / latency_count);
     $display("misses that waited for a way in a full set: %0d", set_full_waits);
     if (checked_results < min_results || checked_results < directed_sent || checked_lines == 0)
       fail("too few checks ran");
     if (owed_change_count != 0) fail("changes missing");
+    if (owed_error_count != 0) fail($sformatf("%0d error records missing", owed_error_count));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

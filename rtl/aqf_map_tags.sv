@@ -1,0 +1,201 @@
+// Tag array of the map cache, one one-port RAM per way, with a small write
+// buffer. Each RAM's address, enable, write enable and data come straight
+// from its own registers, loaded in the cycle before the access: a read for
+// the operation being issued, else a sweep write after reset, else the drain
+// of one buffered tag write. Stage 2 sees buffered writes by forwarding.
+
+`include "aqf_assert.svh"
+
+module aqf_map_tags
+  import aqf_pkg::*;
+  import aqf_map_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic init_done_o,
+
+    // Read of the operation being issued, done in stage 1
+    input logic read_next_i,
+    input set_t read_set_next_i,
+
+    // Tags as of stage 2
+    input  set_t      s2_set_i,
+    output line_tag_t tags_o  [MapWays],
+
+    // Tag write of stage 2
+    input logic      push_i,
+    input way_t      push_way_i,
+    input line_tag_t push_tag_i,
+
+    output logic high_o
+);
+
+  localparam int unsigned BufferIndexWidth = $clog2(TagBufferDepth);
+  localparam int unsigned BufferCountWidth = $clog2(TagBufferDepth + 1);
+
+  // Sweep after reset
+  logic                                sweep_q;
+  set_t                                sweep_set_q;
+
+  // Write buffer
+  logic       [  TagBufferDepth-1:0] valid_q;
+  set_t                              set_q          [TagBufferDepth];
+  way_t                              way_q          [TagBufferDepth];
+  line_tag_t                         tag_q          [TagBufferDepth];
+  logic       [  TagBufferDepth-1:0] push_match;
+  logic       [BufferIndexWidth-1:0] push_slot;
+  logic                              push_room;
+  logic       [BufferCountWidth-1:0] count;
+
+  // Drain, picked one cycle ahead of its RAM write
+  logic                              drain_pick;
+  logic       [BufferIndexWidth-1:0] drain_pick_slot;
+  logic                              draining_q;
+  logic       [BufferIndexWidth-1:0] draining_slot_q;
+  logic                              renewed_q;
+  logic                              renewed_now;
+
+  // RAM inputs, one register set per way
+  logic       [         MapWays-1:0] ram_req_q;
+  logic       [         MapWays-1:0] ram_we_q;
+  set_t                              ram_addr_q     [       MapWays];
+  line_tag_t                         ram_wdata_q    [       MapWays];
+  line_tag_t                         ram_rdata      [       MapWays];
+
+  // Sweep
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q     <= 1'b1;
+      sweep_set_q <= '0;
+    end else if (sweep_q) begin
+      sweep_set_q <= sweep_set_q + 1'b1;
+      if (sweep_set_q == set_t'(MapSets - 1)) begin
+        sweep_q <= 1'b0;
+      end
+    end
+  end
+
+  // The last sweep write is in the cycle after sweep_q falls, which is
+  // before the RAM read of any operation issued from then on
+  assign init_done_o = !sweep_q;
+
+  // Buffer slots
+  always_comb begin
+    push_slot = '0;
+    push_room = 1'b0;
+    count     = '0;
+    for (int i = TagBufferDepth - 1; i >= 0; i--) begin
+      push_match[i] = valid_q[i] && (set_q[i] == s2_set_i) && (way_q[i] == push_way_i);
+      if (!valid_q[i]) begin
+        push_slot = BufferIndexWidth'(i);
+        push_room = 1'b1;
+      end
+      count = count + BufferCountWidth'(valid_q[i]);
+    end
+    for (int i = 0; i < TagBufferDepth; i++) begin
+      if (push_match[i]) begin
+        push_slot = BufferIndexWidth'(i);
+      end
+    end
+  end
+
+  assign high_o = count >= BufferCountWidth'(TagBufferHigh);
+
+  // An entry is written to its RAM in the cycle after the pick and leaves
+  // the buffer at the end of that cycle, unless a newer tag for the same way
+  // and set has landed in it meanwhile
+  always_comb begin
+    drain_pick      = 1'b0;
+    drain_pick_slot = '0;
+    for (int i = TagBufferDepth - 1; i >= 0; i--) begin
+      if (valid_q[i] && !(draining_q && (draining_slot_q == BufferIndexWidth'(i)))) begin
+        drain_pick      = !read_next_i && !sweep_q;
+        drain_pick_slot = BufferIndexWidth'(i);
+      end
+    end
+  end
+
+  assign renewed_now = push_i && (push_slot == draining_slot_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q         <= '0;
+      draining_q      <= 1'b0;
+      draining_slot_q <= '0;
+      renewed_q       <= 1'b0;
+    end else begin
+      draining_q <= drain_pick;
+      if (drain_pick) begin
+        draining_slot_q <= drain_pick_slot;
+      end
+      renewed_q <= drain_pick && push_i && (push_slot == drain_pick_slot);
+      if (draining_q && !renewed_q && !renewed_now) begin
+        valid_q[draining_slot_q] <= 1'b0;
+      end
+      if (push_i) begin
+        valid_q[push_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      set_q[push_slot] <= s2_set_i;
+      way_q[push_slot] <= push_way_i;
+      tag_q[push_slot] <= push_tag_i;
+    end
+  end
+
+  // RAMs
+  for (genvar w = 0; w < MapWays; w++) begin : g_ways
+    logic drain_here;
+    assign drain_here = drain_pick && (way_q[drain_pick_slot] == way_t'(w));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ram_req_q[w] <= 1'b0;
+        ram_we_q[w]  <= 1'b0;
+      end else begin
+        ram_req_q[w] <= sweep_q || read_next_i || drain_here;
+        ram_we_q[w]  <= sweep_q || !read_next_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      ram_addr_q[w]  <= sweep_q ? sweep_set_q : read_next_i ? read_set_next_i :
+          set_q[drain_pick_slot];
+      ram_wdata_q[w] <= sweep_q ? '0 : tag_q[drain_pick_slot];
+    end
+
+    aqf_ram_1p #(
+        .Depth(MapSets),
+        .Width(LineTagWidth)
+    ) u_tag (
+        .clk_i  (clk_i),
+        .req_i  (ram_req_q[w]),
+        .we_i   (ram_we_q[w]),
+        .addr_i (ram_addr_q[w]),
+        .wdata_i(ram_wdata_q[w]),
+        .rdata_o(ram_rdata[w])
+    );
+  end
+
+  // Forwarding of buffered writes to stage 2
+  always_comb begin
+    for (int w = 0; w < MapWays; w++) begin
+      tags_o[w] = ram_rdata[w];
+      for (int i = 0; i < TagBufferDepth; i++) begin
+        if (valid_q[i] && (set_q[i] == s2_set_i) && (way_q[i] == way_t'(w))) begin
+          tags_o[w] = tag_q[i];
+        end
+      end
+    end
+  end
+
+  `AQF_ASSERT(tags_push_room, !push_i || push_room || (|push_match), clk_i, rst_ni)
+  `AQF_ASSERT(tags_no_read_in_sweep, !(read_next_i && sweep_q), clk_i, rst_ni)
+  `AQF_ASSERT(tags_unique, $onehot0(push_match), clk_i, rst_ni)
+  `AQF_ASSERT(tags_drain_valid, !draining_q || valid_q[draining_slot_q], clk_i, rst_ni)
+
+endmodule
