@@ -418,8 +418,22 @@ use the miss slot as ID, writes the write-back buffer entry.
 The block never has two writes to one line outstanding, because AXI does not
 order writes with different IDs, and it never reads a line whose write it has
 not seen acknowledged. Firmware fills the map region with 0xFFFFFFFF before
-a format, or with a rebuilt map before enabling the host port. Responses
-other than OKAY are not handled yet (see the known-issues list).
+a format, or with a rebuilt map before enabling the host port.
+
+Error responses. Every R or B response other than OKAY (SLVERR or DECERR)
+adds one record to the error log, of kind 6 (map DRAM read error) for R and
+kind 7 (map DRAM write error) for B. The record's LPN is the first LPN of
+the 32-byte line (the line address minus ``MAP_BASE``, divided by 4) and its
+other fields are 0. The block then sends the same request again, a read of
+the same line or a write of the same line with the same data, until it is
+answered OKAY. A failed write counts as not acknowledged, so the line is
+neither read from DRAM nor written a second time before its OKAY. Data of a
+failed read is dropped. Every map operation waiting on the line waits for
+the retry, so every command still completes with its normal status and the
+map stays correct. Operations on other lines go on. A DRAM that never
+answers OKAY stalls the operations on that line for good, with one record
+per failed response, and the log counts the records it has no room for in
+``ERRLOG_OVERFLOW``.
 
 APB4 registers and interrupt
 ----------------------------
@@ -735,8 +749,8 @@ count is stored as the superblock count. For example, writing 0xFFFF to
      - RO
      - 0
      - Oldest record: [2:0] kind (1 program fail, 2 erase fail, 3 lost GC
-       read, 4 summary lost, 5 uncorrectable host read), [15:8] die,
-       [23:16] planes
+       read, 4 summary lost, 5 uncorrectable host read, 6 map DRAM read
+       error, 7 map DRAM write error), [15:8] die, [23:16] planes
    * - 0x10C
      - ``ERRLOG_BLOCK``
      - RO

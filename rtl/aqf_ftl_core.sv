@@ -171,6 +171,12 @@ module aqf_ftl_core
   logic                map_change_valid;
   logic                map_change_ready;
   map_change_t         map_change;
+  // Records are read once the error handler takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                map_err_valid;
+  err_record_t         map_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                map_err_ready;
 
   // Intake to allocator and flush fence
   logic       host_unit_valid;
@@ -441,6 +447,9 @@ module aqf_ftl_core
         .change_valid_o (map_change_valid),
         .change_ready_i (map_change_ready),
         .change_o       (map_change),
+        .err_valid_o    (map_err_valid),
+        .err_ready_i    (map_err_ready),
+        .err_o          (map_err),
         .m_axi_awvalid_o(m_axi_awvalid_o),
         .m_axi_awready_i(m_axi_awready_i),
         .m_axi_awid_o   (m_axi_awid_o),
@@ -480,6 +489,8 @@ module aqf_ftl_core
     assign buf_cmd[BufPortMap]       = '0;
     assign own_ready[HandlePortMap]  = 1'b0;
   end else begin : g_map_nand
+    assign map_err_valid = 1'b0;
+    assign map_err       = '0;
     // The /C map engine attaches here
     `AQF_ASSERT_INIT(variant_c_not_built, 1'b0)
   end
@@ -777,6 +788,9 @@ module aqf_ftl_core
   );
 
   // Error handler
+  // Map DRAM error records have no consumer yet and are dropped here
+  assign map_err_ready = 1'b1;
+
   aqf_errhdl u_errhdl (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),

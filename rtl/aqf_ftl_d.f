@@ -16,12 +16,13 @@ rtl/aqf_hazard.sv
 rtl/aqf_intake_pick.sv
 rtl/aqf_intake_split.sv
 rtl/aqf_intake.sv
-rtl/aqf_map_queue2.sv
 rtl/aqf_map_tags.sv
 rtl/aqf_map_bank.sv
 rtl/aqf_map_wb.sv
 rtl/aqf_map_miss.sv
+rtl/aqf_map_fill.sv
 rtl/aqf_map_pipe.sv
+rtl/aqf_map_results.sv
 rtl/aqf_map_dram.sv
 rtl/aqf_rdroute.sv
 rtl/aqf_alloc_place.sv

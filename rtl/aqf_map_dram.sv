@@ -81,7 +81,6 @@ module aqf_map_dram
 );
 
   localparam int unsigned ChangeCountWidth = $clog2(ChangeDepth + 1);
-  localparam int unsigned ErrorCountWidth = $clog2(ErrorDepth + 1);
 
   // Pipeline status
   logic                               init_done;
@@ -138,6 +137,10 @@ module aqf_map_dram
   slot_t                              retry_slot;
   logic                               retry_take;
   logic                               fill_valid;
+  logic                               fill_load;
+  slot_t                              fill_load_slot;
+  logic                               early_wait;
+  waiter_t                            pool_waiter;
   slot_t                              fill_slot;
   line_data_t                         fill_data;
   logic                               fill_dirty;
@@ -147,9 +150,10 @@ module aqf_map_dram
   map_rsp_t                           early_rsp;
   logic                               early_applied;
   map_change_t                        early_change;
-  logic                               early_ok;
   logic                               early_take;
   logic                               early_writes;
+  logic                               early_bubble;
+  logic        [                 2:0] bubble_wait_q;
   logic                               clean_valid;
   logic                               clean_take;
 
@@ -182,10 +186,6 @@ module aqf_map_dram
   logic                               write_error_valid;
   logic                               write_error_ready;
   err_record_t                        write_error;
-  logic                               error_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [ ErrorCountWidth-1:0] error_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Arbitration
   logic                               issue;
@@ -213,7 +213,6 @@ module aqf_map_dram
   logic                               rsp_push;
   port_t                              rsp_port;
   map_rsp_t                           rsp;
-  logic        [   InflightWidth-1:0] rsp_count        [ MapPorts];
   logic                               change_push;
   map_change_t                        change;
   logic        [ChangeCountWidth-1:0] change_count;
@@ -296,7 +295,6 @@ module aqf_map_dram
   aqf_map_miss u_miss (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .map_base_i        (cfg_i.map_base),
       .active_o          (slot_active),
       .no_way_o          (slot_no_way),
       .line_o            (slot_line),
@@ -324,12 +322,6 @@ module aqf_map_dram
       .release_o         (release_slot),
       .release_slot_o    (released_slot),
       .wb_freed_i        (wb_freed),
-      .read_i            (read_line),
-      .read_slot_i       (read_slot),
-      .read_line_i       (read_line_number),
-      .local_i           (local_fill),
-      .local_slot_i      (local_slot),
-      .local_index_i     (local_index),
       .replay_valid_o    (replay_valid),
       .replay_slot_o     (replay_slot),
       .replay_waiter_o   (replay_waiter),
@@ -337,37 +329,62 @@ module aqf_map_dram
       .retry_valid_o     (retry_valid),
       .retry_slot_o      (retry_slot),
       .retry_take_i      (retry_take),
-      .fill_valid_o      (fill_valid),
-      .fill_slot_o       (fill_slot),
-      .fill_data_o       (fill_data),
-      .fill_dirty_o      (fill_dirty),
-      .fill_take_i       (fill_take),
-      .early_valid_o     (early_valid),
-      .early_waiter_o    (early_waiter),
-      .early_rsp_o       (early_rsp),
-      .early_applied_o   (early_applied),
-      .early_change_o    (early_change),
-      .early_take_i      (early_take),
-      .error_valid_o     (read_error_valid),
-      .error_ready_i     (read_error_ready),
-      .error_o           (read_error),
-      .wb_data_ready_i   (wb_data_ready),
-      .wb_read_o         (wb_fill_read),
-      .wb_read_index_o   (wb_fill_index),
-      .wb_read_data_i    (wb_fill_data),
-      .m_axi_arvalid_o   (m_axi_arvalid_o),
-      .m_axi_arready_i   (m_axi_arready_i),
-      .m_axi_arid_o      (m_axi_arid_o),
-      .m_axi_araddr_o    (m_axi_araddr_o),
-      .m_axi_arlen_o     (m_axi_arlen_o),
-      .m_axi_arsize_o    (m_axi_arsize_o),
-      .m_axi_arburst_o   (m_axi_arburst_o),
-      .m_axi_rvalid_i    (m_axi_rvalid_i),
-      .m_axi_rready_o    (m_axi_rready_o),
-      .m_axi_rid_i       (m_axi_rid_i),
-      .m_axi_rdata_i     (m_axi_rdata_i),
-      .m_axi_rresp_i     (m_axi_rresp_i),
-      .m_axi_rlast_i     (m_axi_rlast_i)
+      .fill_load_i       (fill_load),
+      .fill_load_slot_i  (fill_load_slot),
+      .early_wait_i      (early_wait),
+      .fill_slot_i       (fill_slot),
+      .waiter_o          (pool_waiter),
+      .early_take_i      (early_take)
+  );
+
+  aqf_map_fill u_fill (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .map_base_i     (cfg_i.map_base),
+      .active_i       (slot_active),
+      .no_way_i       (slot_no_way),
+      .line_i         (slot_line),
+      .read_i         (read_line),
+      .read_slot_i    (read_slot),
+      .read_line_i    (read_line_number),
+      .local_i        (local_fill),
+      .local_slot_i   (local_slot),
+      .local_index_i  (local_index),
+      .load_o         (fill_load),
+      .load_slot_o    (fill_load_slot),
+      .early_wait_o   (early_wait),
+      .waiter_i       (pool_waiter),
+      .fill_valid_o   (fill_valid),
+      .fill_slot_o    (fill_slot),
+      .fill_data_o    (fill_data),
+      .fill_dirty_o   (fill_dirty),
+      .fill_take_i    (fill_take),
+      .early_valid_o  (early_valid),
+      .early_waiter_o (early_waiter),
+      .early_rsp_o    (early_rsp),
+      .early_applied_o(early_applied),
+      .early_change_o (early_change),
+      .early_take_i   (early_take),
+      .error_valid_o  (read_error_valid),
+      .error_ready_i  (read_error_ready),
+      .error_o        (read_error),
+      .wb_data_ready_i(wb_data_ready),
+      .wb_read_o      (wb_fill_read),
+      .wb_read_index_o(wb_fill_index),
+      .wb_read_data_i (wb_fill_data),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i)
   );
 
   aqf_map_wb u_wb (
@@ -418,16 +435,30 @@ module aqf_map_dram
   assign init_done_o = init_done;
 
   // Early answer of a fill's first waiter, straight to the result and change
-  // queues. Its result space was reserved when the waiter was accepted.
+  // queues in a cycle when stage 4 pushes nothing. Its result space was
+  // reserved when the waiter was accepted. While it waits, one issue slot in
+  // every four is left empty, so stage 4 soon has a free cycle even under a
+  // stream of hits.
   assign early_change_room = (32'(change_count) + 32'(changes_pending)) < ChangeDepth;
-  assign early_ok = early_valid && (!op_writes(early_waiter.op) || early_change_room);
-  assign early_take = early_ok;
+  assign early_take = early_valid && !rsp_push &&
+      (!op_writes(early_waiter.op) || early_change_room);
   assign early_writes = early_take && op_writes(early_waiter.op);
+  assign early_bubble = early_valid && !early_take && (bubble_wait_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bubble_wait_q <= '0;
+    end else if (early_bubble) begin
+      bubble_wait_q <= 3'd4;
+    end else if (bubble_wait_q != '0) begin
+      bubble_wait_q <= bubble_wait_q - 1'b1;
+    end
+  end
 
   // Issue conditions. Result space, a miss slot, a waiter and change space
   // are held for every operation between issue and the point where it uses
   // them.
-  assign internal_open = init_done && !tag_high && !bank_high;
+  assign internal_open = init_done && !tag_high && !bank_high && !early_bubble;
   assign external_open = internal_open && !invalidating_q;
   assign change_room = (32'(change_count) + 32'(changes_pending) + 32'(early_writes)) <
       ChangeDepth;
@@ -528,79 +559,37 @@ module aqf_map_dram
     end
   end
 
-  // Result space in use per port, from acceptance to the result transfer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int p = 0; p < MapPorts; p++) begin
-        inflight_q[p] <= '0;
-      end
-    end else begin
-      for (int p = 0; p < MapPorts; p++) begin
-        inflight_q[p] <= inflight_q[p] + InflightWidth'(req_valid_i[p] && req_ready_o[p]) -
-            InflightWidth'(rsp_valid_o[p] && rsp_ready_i[p]);
-      end
-    end
-  end
-
-  // Result queues
-  for (genvar p = 0; p < MapPorts; p++) begin : g_results
-    map_rsp_t result;
-    aqf_map_queue2 #(
-        .T    (map_rsp_t),
-        .Depth(ResultDepth)
-    ) u_result (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .first_valid_i (rsp_push && (rsp_port == port_t'(p))),
-        .first_i       (rsp),
-        .second_valid_i(early_take && (early_waiter.port == port_t'(p))),
-        .second_i      (early_rsp),
-        .out_valid_o   (rsp_valid_o[p]),
-        .out_ready_i   (rsp_ready_i[p]),
-        .out_data_o    (result),
-        .count_o       (rsp_count[p])
-    );
-
-    `AQF_ASSERT(result_within_inflight, rsp_count[p] <= inflight_q[p], clk_i, rst_ni)
-    // The queue asserts the handshake of its own output. The same check on
-    // this copy fails in Verilator, which samples it before the queue's write.
-    assign rsp_o[p] = result;
-  end
-
-  // Change stream
-  aqf_map_queue2 #(
-      .T    (map_change_t),
-      .Depth(ChangeDepth)
-  ) u_change (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .first_valid_i (change_push),
-      .first_i       (change),
-      .second_valid_i(early_take && early_applied),
-      .second_i      (early_change),
-      .out_valid_o   (change_valid_o),
-      .out_ready_i   (change_ready_i),
-      .out_data_o    (change_o),
-      .count_o       (change_count)
-  );
-
-  // Error records, read errors first
-  assign read_error_ready  = error_in_ready;
-  assign write_error_ready = error_in_ready && !read_error_valid;
-
-  aqf_fifo #(
-      .T    (err_record_t),
-      .Depth(ErrorDepth)
-  ) u_errors (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (read_error_valid || write_error_valid),
-      .in_ready_o (error_in_ready),
-      .in_data_i  (read_error_valid ? read_error : write_error),
-      .out_valid_o(err_valid_o),
-      .out_ready_i(err_ready_i),
-      .out_data_o (err_o),
-      .count_o    (error_count)
+  aqf_map_results u_results (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .accept_i           (req_valid_i & req_ready_o),
+      .inflight_o         (inflight_q),
+      .rsp_push_i         (rsp_push),
+      .rsp_port_i         (rsp_port),
+      .rsp_i              (rsp),
+      .early_push_i       (early_take),
+      .early_port_i       (early_waiter.port),
+      .early_rsp_i        (early_rsp),
+      .change_push_i      (change_push),
+      .change_i           (change),
+      .early_change_push_i(early_take && early_applied),
+      .early_change_i     (early_change),
+      .change_count_o     (change_count),
+      .rsp_valid_o        (rsp_valid_o),
+      .rsp_ready_i        (rsp_ready_i),
+      .rsp_o              (rsp_o),
+      .change_valid_o     (change_valid_o),
+      .change_ready_i     (change_ready_i),
+      .change_o           (change_o),
+      .read_error_valid_i (read_error_valid),
+      .read_error_ready_o (read_error_ready),
+      .read_error_i       (read_error),
+      .write_error_valid_i(write_error_valid),
+      .write_error_ready_o(write_error_ready),
+      .write_error_i      (write_error),
+      .err_valid_o        (err_valid_o),
+      .err_ready_i        (err_ready_i),
+      .err_o              (err_o)
   );
 
   // Quiesce walker, one line position a cycle
@@ -648,8 +637,7 @@ module aqf_map_dram
   assign set_full_waits_o = set_full_waits;
 
   `AQF_ASSERT_HANDSHAKE(change_out, change_valid_o, change_ready_i, change_o, clk_i, rst_ni)
-  `AQF_ASSERT(change_push_room, 32'(change_count) + 32'(change_push) + 32'(early_take && early_applied)
-              <= ChangeDepth, clk_i, rst_ni)
+  `AQF_ASSERT(early_alone, !(early_take && (rsp_push || change_push)), clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(err_out, err_valid_o, err_ready_i, err_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(err_valid_known, err_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(req_ready_known, req_ready_o, clk_i, rst_ni)

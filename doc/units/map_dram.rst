@@ -5,12 +5,14 @@ The map engine of variant /D (``aqf_map_dram``) keeps the page map in
 controller DRAM and caches it on chip. It serves lookups, updates and
 compare-and-swaps (CAS) from seven requesters at one operation a cycle on
 hits. A miss takes one of 32 miss slots and reads its line over the AXI4
-master, while operations on other lines go on. Later operations on the
-missing line wait behind it in order and are replayed once the line is in.
-Dirty victims leave through a write-back buffer, so neither a fill nor an
-eviction waits for a write response.
+master, while operations on other lines go on. The operation that missed is
+answered straight from the read data, later operations on the line wait
+behind it in order and are replayed once the line is in. Dirty victims
+leave through a write-back buffer, so neither a fill nor an eviction waits
+for a write response. An AXI error response is logged and the request is
+sent again.
 
-The design is split over six files:
+The design is split over these files:
 
 .. list-table::
    :header-rows: 1
@@ -18,17 +20,26 @@ The design is split over six files:
    * - Module
      - Contents
    * - ``aqf_map_dram``
-     - Arbitration and reservations, result queues, change queue, quiesce
-       walker, invalidate
+     - Arbitration and reservations, early answers, quiesce walker,
+       invalidate
+   * - ``aqf_map_results``
+     - Result queues and the results in flight per port, change queue,
+       error record queue
    * - ``aqf_map_pipe``
-     - Tag RAMs and their write buffer, valid, dirty, busy and replacement
-       bits, the four pipeline stages and the decision logic
+     - Valid, dirty, busy and replacement bits, the four pipeline stages and
+       the decision logic
+   * - ``aqf_map_tags``
+     - Tag RAMs with their input registers and write buffer
    * - ``aqf_map_bank``
-     - One entry bank with its write buffer and forwarding (eight instances)
+     - One entry bank with its input registers, write buffer and forwarding
+       (eight instances)
    * - ``aqf_map_miss``
-     - Miss slots, waiter lists, replay, AXI read channels and fill staging
+     - Miss slots, waiter pool and lists, replay
+   * - ``aqf_map_fill``
+     - AXI read channels, fills from the write-back buffer, the fill
+       register and the early answer, read retries
    * - ``aqf_map_wb``
-     - Write-back buffer and the AXI write channels
+     - Write-back buffer, the AXI write channels and write retries
    * - ``aqf_map_pkg``
      - Cache geometry, sizes of the internal queues and internal types
 
@@ -79,6 +90,10 @@ Ports
    * - ``change_valid_o``, ``change_ready_i``, ``change_o``
      - out
      - Old and new entry of every applied write, to the block manager
+   * - ``err_valid_o``, ``err_ready_i``, ``err_o``
+     - out
+     - Valid/ready stream of ``err_record_t``, one record per AXI error
+       response, from a queue of 4
    * - ``cfg_i``
      - in
      - Only ``map_base`` is used
@@ -129,7 +144,8 @@ An operation is accepted in cycle 0 and its result is valid in cycle 5.
      - Work
    * - 0
      - Arbitration
-     - One operation is picked and accepted, see below
+     - One operation is picked and accepted, see below. Its tag reads are
+       loaded into the tag RAMs' input registers.
    * - 1
      - Stage 1
      - Tag RAMs read, line compared with the 32 miss slots
@@ -138,15 +154,16 @@ An operation is accepted in cycle 0 and its result is valid in cycle 5.
      - Decision: join a miss slot, hit, or miss (take a slot and a way).
        State bits, tag writes and slot and buffer allocations are done here.
        A new miss looks up the write-back buffer and loads its AXI read.
+       The bank accesses of stage 3 are loaded into each bank's input
+       registers.
    * - 3
      - Stage 3
      - One bank read on a hit, eight bank reads for a victim, eight bank
        writes for a fill
    * - 4
      - Stage 4
-     - Old entry from the bank and its write buffer (from the line for a
-       fill), CAS compare, new entry into the bank's write buffer, result
-       and change pushed
+     - Old entry from the bank and its write buffer, CAS compare, new entry
+       into the bank's write buffer, result and change pushed
    * - 5
      - Result queue
      - ``rsp_valid_o`` is high. A victim line is written to the write-back
@@ -156,16 +173,26 @@ Every decision is taken in stage 2 in issue order, which is what makes the
 per-LPN order hold. Nothing after stage 2 can stall, so the arbiter reserves
 what an operation may need before accepting it.
 
+Every tag RAM and every entry bank is driven straight from its own
+registers (enable, write enable, address and data), so no net reaches more
+than one macro's pins and nothing but wire sits between a flop and a macro
+pin. The tag registers are loaded in the issue cycle and the bank registers
+in stage 2, for the access of the next cycle.
+
 Tag writes go through a write buffer of 4 entries that drains whenever stage
 1 does not read the tags, and stage 2 sees pending tag writes by forwarding.
 Each entry bank has a write buffer of 8 entries that drains in any cycle in
 which stage 3 leaves the bank idle, and stage 4 reads through it. An update
 therefore reads and writes only its own bank, and a fill drops any buffered
-write to the line it replaces.
+write to the line it replaces. Because a drain is chosen one cycle before
+its RAM write, the entry stays in the buffer until the end of the write
+cycle, and stays after it if a newer write of the same address has landed in
+it since the choice. An entry that a fill is dropping in the same cycle is
+never chosen.
 
 An update or CAS marks its line dirty in stage 2, before its write, so that a
-victim chosen in the next cycle is written back. A CAS that fails leaves the
-line dirty, which costs one needless write-back.
+victim chosen in the next cycle is written back. A CAS that fails on a hit
+leaves the line dirty, which costs one needless write-back.
 
 Arbitration
 -----------
@@ -179,8 +206,11 @@ ports when both wait. A port's request is accepted only when:
 * a miss slot is left for it, counting the requests in stages 1 and 2. The
   host ports (host read, trim, host write) may use all 32 slots, the others
   at most 24 together;
-* for an update or CAS, the change queue (8 entries) has room for it and for
-  every write in the pipeline.
+* for an update or CAS, the change queue (8 entries) has room for it, for
+  every write in the pipeline and for an early answer that writes in the
+  same cycle;
+* the waiter pool has a free entry for it and for every request in stages 1
+  and 2, because each of them can take one in stage 2.
 
 Every port is also held off while the tag write buffer holds 2 entries or any
 bank write buffer holds 4, which gives the buffers a cycle to drain. A full
@@ -191,8 +221,11 @@ Misses
 
 A miss takes the lowest free slot and a victim way. Its own operation is the
 first waiter on the slot, and every later operation on the line joins the
-slot's list in order. Waiters are kept in a shared pool of 128 entries,
-which covers the 7 x 16 operations that can be in flight.
+slot's list in order. Waiters are kept in a shared pool of 128 entries. Every
+waiter is an operation that holds result space, so at full size the 7 x 16
+operations in flight always fit and the pool check above never holds a port
+back. The check matters at reduced sizes (the formal harness uses a pool of
+16), where the pool is smaller than the result space.
 
 In stage 2 the new miss also looks for its line in the write-back buffer.
 If the line is there and has not been acknowledged, the fill is taken from
@@ -203,22 +236,32 @@ Otherwise the slot's AXI read of one beat, with the slot number as
 ``arid``, goes to the address register at the end of stage 2, or to a
 queue behind it when another read is waiting.
 
-Read data goes straight to the fill register when no other fill waits, and
-the fill issues in the next cycle. A fill carries the first waiter of its
-slot. The waiter leaves the list as the fill issues and is read from the
-pool while the fill is in stage 1. In stage 3 the waiter is applied to the
-line before all eight banks are written, and in stage 4 its result and
-change are pushed as for a hit. The other waiters are then replayed one at
-a time through the pipeline as hits, at most one every two cycles, and the
-slot is freed when its last operation has passed stage 2 (the fill itself
-if it had only one waiter). Fills and replays alternate with new requests
-when both wait. The waiter's operation is not known when its fill issues,
-so every fill holds change space as if the waiter writes.
+Good read data goes straight to the fill register when no other fill waits,
+and data from the write-back buffer is read into it the same way. In the
+cycle the register is loaded, the slot's first waiter is read from the
+pool. In the next cycle the waiter is answered from the fill data: its old
+entry and CAS compare come from the line, its result and change go straight
+to the result and change queues, it leaves the list, and its new entry is
+written into the line in the register. The fill is then offered to the
+arbiter and goes through the pipeline only to install the line, setting it
+dirty if the answer wrote. The other waiters are replayed one at a time
+through the pipeline as hits, at most one every two cycles, and the slot is
+freed when its last operation has passed stage 2 (the fill itself if it had
+only one waiter). Fills and replays alternate with new requests when both
+wait.
+
+The early answer is pushed only in a cycle in which stage 4 pushes no
+result, so each queue still takes one entry a cycle and a result and its
+change leave their queues together. When stage 4 is busy, the arbiter
+leaves one issue slot empty and waits four cycles before leaving another,
+so under a stream of hits the answer waits at most four cycles. An early
+answer that writes also needs room in the change queue.
 
 For example, a lookup accepted in cycle 0 misses in stage 2 and its AR
 handshake can be in cycle 3. If the R handshake comes R cycles later, the
-fill issues in cycle 4 + R and the result is valid in cycle 9 + R. A miss
-therefore costs its AXI round trip plus 4 cycles over the 5 of a hit.
+answer is pushed in cycle R + 4 and the result is valid in cycle R + 5. A
+miss on an idle engine therefore costs its AXI round trip on top of the 5
+cycles of a hit and nothing else.
 
 A slot freed by its fill can be taken by a new miss while an older retry of
 that slot is still in stage 1. A retry therefore acts only if the slot still
@@ -229,6 +272,29 @@ buffer is full, the miss still takes its slot but gets no way. The slot is
 retried through the pipeline after any slot is freed or any write-back is
 acknowledged. The misses that found every way busy are counted in
 ``set_full_waits_o``, which software reads as ``MAP_SET_FULL_WAITS``.
+
+AXI errors
+----------
+
+A read answered with SLVERR or DECERR goes into the read data queue like
+good data, but when it reaches the head its data is dropped, a record of
+kind ``ErrMapRead`` is made and the slot goes back into the AR queue, so the
+same line is read again with the same ID. The slot and its waiters stay as
+they are. The record register holds one record, and the next failed read
+waits at the head of the queue until the record has moved on, which holds
+back the fills behind it too.
+
+A write answered with an error is handled by the write-back buffer. A
+record of kind ``ErrMapWrite`` is made, and the entry is marked unsent, so
+the same data is sent again with the same ID. The entry stays in use, so a
+miss of the line is still served from it, and a newer copy of the line stays
+held behind it until the retry is answered OKAY. ``bready`` is low while the
+write record register is full.
+
+Both records carry the first LPN of the line, with every other field 0,
+and are merged into a queue of 4 entries, read errors first. Records are
+never dropped. A consumer that holds ``err_ready_i`` low holds back the
+retries, and a held read retry also holds back the read data behind it.
 
 Write-back
 ----------
@@ -271,16 +337,20 @@ request and slot in flight is dropped.
 Limitations
 -----------
 
-* AXI responses other than OKAY are not handled. ``rresp`` and ``bresp`` are
-  ignored.
+* A DRAM that keeps failing one line stalls every operation on that line.
 * A stream of updates that all fall in one bank (the same ``lpn[2:0]``) runs
   at about one operation every two cycles, because the bank's write buffer
   only drains in cycles when the bank is idle.
-* A miss costs 4 cycles over a hit beyond its AXI round trip. The target
-  is the round trip and nothing else.
+* A miss's answer can wait up to four cycles for a free stage 4 under a
+  stream of hits, and the slot's later waiters wait for the fill to pass the
+  pipeline.
+* The AXI read data ID goes through a 32-to-1 selection of the waiter list
+  heads to the waiter pool's read address in the cycle of the R handshake.
+* The waiter pool and the write-back buffer RAMs take their addresses
+  through selection logic, not straight from registers.
 * A slot's waiters after the first are replayed at most one every two
   cycles, one slot at a time in fill order.
-* A failed CAS marks its line dirty.
+* A failed CAS on a hit marks its line dirty.
 * Stage 2 holds the tag compare, a ``MapSets``-to-1 selection of the state
   bits, the victim choice and the slot and buffer allocations. It has not
   been synthesized or timed.

@@ -641,8 +641,8 @@ module tb_map;
     if (trace && rst_n && dut.issue) begin
       $display("[%0d] issue kind %0d line %h slot %0d way %0d fill %b/%b r %b local %b/%b", cycle,
                dut.issue_op.kind, dut.issue_op.line, dut.issue_op.slot, dut.issue_op.way,
-               dut.u_miss.fill_valid_q, dut.fill_take, dut.u_miss.r_valid, dut.u_miss.local_valid,
-               dut.u_miss.local_read_q);
+               dut.u_fill.fill_valid_q, dut.fill_take, dut.u_fill.r_valid, dut.u_fill.local_valid,
+               dut.u_fill.local_read_q);
     end
     if (trace && rst_n && dut.u_pipe.s2_valid_q) begin
       $display(
@@ -1093,9 +1093,13 @@ module tb_map;
       drain();
     end
 
-    // Update L, touch the other ways so L is the victim, then miss on M
-    // while every cycle reads the same bank
+    // Update L behind two other updates of the bank, touch the other ways so
+    // L is the victim, then miss on M while every cycle reads the same bank.
+    // The two updates ahead of L's keep it buffered through the idle bank
+    // cycle that the miss's early answer can leave.
     dropped_before = dropped_writes;
+    send(MapPortHostWrite, MapUpdate, set_lines[1] * 8 + bank, 32'h0000_6666);
+    send(MapPortHostWrite, MapUpdate, set_lines[2] * 8 + bank, 32'h0000_7777);
     send(MapPortHostWrite, MapUpdate, set_lines[0] * 8 + bank, 32'h0000_4444);
     for (int w = 1; w < MapWays; w++) send(MapPortHostWrite, MapLookup, set_lines[w] * 8 + bank);
     send(MapPortHostWrite, MapLookup, line_m * 8 + bank);

@@ -1,0 +1,349 @@
+// Fill path of the map cache. Misses leave as AXI reads of one beat with
+// the slot number as ID, and fills from the write-back buffer are read from
+// there. A fill is held in one register, where its first waiter is answered
+// from the fill data in the cycle after the data arrives and its write is
+// merged into the line. The fill is then offered to the arbiter to install
+// the line. A read answered with an error is logged and sent again.
+
+`include "aqf_assert.svh"
+
+module aqf_map_fill
+  import aqf_pkg::*;
+  import aqf_map_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic [AxiAddrWidth-1:0] map_base_i,
+
+    // Slot table
+    input logic  [MissSlots-1:0] active_i,
+    input logic  [MissSlots-1:0] no_way_i,
+    input line_t                 line_i    [MissSlots],
+
+    // Stage 2, where the line comes from
+    input logic      read_i,
+    input slot_t     read_slot_i,
+    input line_t     read_line_i,
+    input logic      local_i,
+    input slot_t     local_slot_i,
+    input wb_index_t local_index_i,
+
+    // Waiter pool reads for the first waiter
+    output logic    load_o,
+    output slot_t   load_slot_o,
+    output logic    early_wait_o,
+    input  waiter_t waiter_i,
+
+    // Fill offered to the arbiter
+    output logic       fill_valid_o,
+    output slot_t      fill_slot_o,
+    output line_data_t fill_data_o,
+    output logic       fill_dirty_o,
+    input  logic       fill_take_i,
+
+    // First waiter of a fill, answered before the fill issues
+    output logic        early_valid_o,
+    output waiter_t     early_waiter_o,
+    output map_rsp_t    early_rsp_o,
+    output logic        early_applied_o,
+    output map_change_t early_change_o,
+    input  logic        early_take_i,
+
+    // Read error records
+    output logic        error_valid_o,
+    input  logic        error_ready_i,
+    output err_record_t error_o,
+
+    // Write-back buffer read for fills from it
+    input  logic       [WritebackLines-1:0] wb_data_ready_i,
+    output logic                            wb_read_o,
+    output wb_index_t                       wb_read_index_o,
+    input  line_data_t                      wb_read_data_i,
+
+    // AXI read channels
+    output logic                    m_axi_arvalid_o,
+    input  logic                    m_axi_arready_i,
+    output logic [  AxiIdWidth-1:0] m_axi_arid_o,
+    output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
+    output logic [             7:0] m_axi_arlen_o,
+    output logic [             2:0] m_axi_arsize_o,
+    output logic [             1:0] m_axi_arburst_o,
+    input  logic                    m_axi_rvalid_i,
+    output logic                    m_axi_rready_o,
+    input  logic [  AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
+    input  logic [             1:0] m_axi_rresp_i,
+    input  logic                    m_axi_rlast_i
+);
+
+  typedef struct packed {
+    slot_t      slot;
+    logic       error;
+    line_data_t data;
+  } read_fill_t;
+
+  typedef struct packed {
+    slot_t     slot;
+    wb_index_t index;
+  } local_fill_t;
+
+  // Every queue holds at most one entry per slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [     SlotCountWidth-1:0] ar_count;
+  logic          [                    1:0] r_count;
+  logic          [     SlotCountWidth-1:0] local_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fill sources
+  logic                                    ar_in_ready;
+  logic                                    ar_valid;
+  slot_t                                   ar_slot;
+  logic                                    ar_pop;
+  logic                                    ar_direct;
+  slot_t                                   ar_load_slot;
+  line_t                                   ar_load_line;
+  logic                                    r_in_ready;
+  logic                                    r_valid;
+  read_fill_t                              r_head;
+  logic                                    r_pop;
+  logic                                    local_in_ready;
+  logic                                    local_valid;
+  local_fill_t                             local_head;
+  logic                                    local_pop;
+  logic                                    local_read_q;
+  slot_t                                   local_slot_q;
+  logic                                    fill_valid_q;
+  logic                                    fill_first_q;
+  logic                                    fill_dirty_q;
+  slot_t                                   fill_slot_q;
+  line_data_t                              fill_data_q;
+  logic                                    fill_load_free;
+  logic                                    fill_load;
+  slot_t                                   fill_load_slot;
+  logic                                    early_wait;
+  logic                                    r_direct;
+  logic                                    r_pop_fill;
+  logic                                    r_pop_error;
+  logic                                    r_error_in;
+  logic                                    retry_read;
+
+  // Early answer of the first waiter
+  waiter_t                                 early_waiter;
+  map_entry_t                              early_old;
+  logic                                    early_applied;
+
+  // Read error record
+  logic                                    error_valid_q;
+  line_t                                   error_line_q;
+
+  // AXI read address
+  aqf_fifo #(
+      .T    (slot_t),
+      .Depth(MissSlots)
+  ) u_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i ((read_i && !ar_direct) || retry_read),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (retry_read ? r_head.slot : read_slot_i),
+      .out_valid_o(ar_valid),
+      .out_ready_i(ar_pop),
+      .out_data_o (ar_slot),
+      .count_o    (ar_count)
+  );
+
+  // A read goes straight to the address register when nothing waits. The
+  // slot's line is written in the same cycle, so its address comes from the
+  // pipeline.
+  assign ar_pop       = ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
+  assign ar_direct    = read_i && !ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
+  assign ar_load_slot = ar_valid ? ar_slot : read_slot_i;
+  assign ar_load_line = ar_valid ? line_i[ar_slot] : read_line_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_axi_arvalid_o <= 1'b0;
+      m_axi_arid_o    <= '0;
+      m_axi_araddr_o  <= '0;
+    end else if (ar_pop || ar_direct) begin
+      m_axi_arvalid_o <= 1'b1;
+      m_axi_arid_o    <= AxiIdWidth'(ar_load_slot);
+      m_axi_araddr_o  <= map_base_i + (AxiAddrWidth'(ar_load_line) << LineBytesShift);
+    end else if (m_axi_arready_i) begin
+      m_axi_arvalid_o <= 1'b0;
+    end
+  end
+
+  assign m_axi_arlen_o   = 8'd0;
+  assign m_axi_arsize_o  = 3'd5;
+  assign m_axi_arburst_o = 2'b01;
+
+  // AXI read data
+  aqf_fifo #(
+      .T    (read_fill_t),
+      .Depth(2)
+  ) u_r (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi_rvalid_i && !r_direct),
+      .in_ready_o (r_in_ready),
+      .in_data_i  ({slot_t'(m_axi_rid_i), r_error_in, m_axi_rdata_i}),
+      .out_valid_o(r_valid),
+      .out_ready_i(r_pop),
+      .out_data_o (r_head),
+      .count_o    (r_count)
+  );
+
+  assign m_axi_rready_o = r_in_ready;
+
+  // Fills from the write-back buffer
+  aqf_fifo #(
+      .T    (local_fill_t),
+      .Depth(MissSlots)
+  ) u_local (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (local_i),
+      .in_ready_o (local_in_ready),
+      .in_data_i  ({local_slot_i, local_index_i}),
+      .out_valid_o(local_valid),
+      .out_ready_i(local_pop),
+      .out_data_o (local_head),
+      .count_o    (local_count)
+  );
+
+  // Fill register loads, from the write-back buffer first. A victim
+  // evicted one cycle ahead of the miss writes its data in the cycle this
+  // read could happen, so the read waits for the entry's data. Good read
+  // data skips its queue when nothing is ahead of it.
+  assign r_error_in      = m_axi_rresp_i != AxiRespOkay;
+  assign fill_load_free  = (!fill_valid_q || fill_take_i) && !local_read_q;
+  assign local_pop       = fill_load_free && local_valid && wb_data_ready_i[local_head.index];
+  assign r_pop_fill      = fill_load_free && !local_pop && r_valid && !r_head.error;
+  assign r_direct        = fill_load_free && !local_pop && !r_valid && m_axi_rvalid_i && !r_error_in;
+  assign fill_load       = local_read_q || r_pop_fill || r_direct;
+  assign fill_load_slot  = local_read_q ? local_slot_q : r_pop_fill ? r_head.slot :
+      slot_t'(m_axi_rid_i);
+
+  // A failed read leaves a record and goes back to the address queue, where
+  // it waits while stage 2 pushes a new read
+  assign r_pop_error     = r_valid && r_head.error && !error_valid_q && !read_i;
+  assign retry_read      = r_pop_error;
+  assign r_pop           = r_pop_fill || r_pop_error;
+
+  assign wb_read_o       = local_pop;
+  assign wb_read_index_o = local_head.index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_read_q <= 1'b0;
+      local_slot_q <= '0;
+      fill_valid_q <= 1'b0;
+      fill_first_q <= 1'b0;
+      fill_dirty_q <= 1'b0;
+      fill_slot_q  <= '0;
+    end else begin
+      local_read_q <= local_pop;
+      if (local_pop) begin
+        local_slot_q <= local_head.slot;
+      end
+      if (fill_load) begin
+        fill_valid_q <= 1'b1;
+        fill_first_q <= 1'b1;
+        fill_dirty_q <= 1'b0;
+        fill_slot_q  <= fill_load_slot;
+      end else if (fill_take_i) begin
+        fill_valid_q <= 1'b0;
+      end else if (early_take_i) begin
+        fill_first_q <= 1'b0;
+        fill_dirty_q <= early_applied;
+      end
+    end
+  end
+
+  // The early answer's write goes into the line before it is installed
+  always_ff @(posedge clk_i) begin
+    if (local_read_q) begin
+      fill_data_q <= wb_read_data_i;
+    end else if (r_pop_fill) begin
+      fill_data_q <= r_head.data;
+    end else if (r_direct) begin
+      fill_data_q <= m_axi_rdata_i;
+    end else if (early_take_i && early_applied) begin
+      fill_data_q[early_waiter.index*MapEntryWidth+:MapEntryWidth] <= early_waiter.new_entry;
+    end
+  end
+
+  // First waiter, read from the pool in the load cycle and again in every
+  // cycle its answer waits, so it is on the pool's output while it waits
+  assign early_wait    = fill_valid_q && fill_first_q;
+  assign early_waiter  = waiter_i;
+  assign early_old     = fill_data_q[early_waiter.index*MapEntryWidth+:MapEntryWidth];
+
+  always_comb begin
+    unique case (early_waiter.op)
+      MapUpdate: early_applied = 1'b1;
+      MapCas:    early_applied = (early_old == early_waiter.expected);
+      default:   early_applied = 1'b0;
+    endcase
+  end
+
+  assign early_valid_o             = early_wait;
+  assign early_waiter_o            = early_waiter;
+  assign early_rsp_o.ctx           = early_waiter.ctx;
+  assign early_rsp_o.lpn           = {line_i[fill_slot_q], early_waiter.index};
+  assign early_rsp_o.old_entry     = early_old;
+  assign early_rsp_o.applied       = early_applied;
+  assign early_applied_o           = early_applied;
+  assign early_change_o.old_entry  = early_old;
+  assign early_change_o.new_entry  = early_waiter.new_entry;
+
+  // The fill is offered once its first waiter has been answered
+  assign fill_valid_o  = fill_valid_q && !fill_first_q;
+  assign fill_slot_o   = fill_slot_q;
+  assign fill_data_o   = fill_data_q;
+  assign fill_dirty_o  = fill_dirty_q;
+
+  // Read error record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+      error_line_q  <= '0;
+    end else if (r_pop_error) begin
+      error_valid_q <= 1'b1;
+      error_line_q  <= line_i[r_head.slot];
+    end else if (error_ready_i) begin
+      error_valid_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    error_o      = '0;
+    error_o.kind = ErrMapRead;
+    error_o.lpn  = host_lpn_t'({error_line_q, entry_index_t'(0)});
+  end
+
+  assign error_valid_o = error_valid_q;
+
+  assign load_o       = fill_load;
+  assign load_slot_o  = fill_load_slot;
+  assign early_wait_o = early_wait;
+
+  `AQF_ASSERT_HANDSHAKE(fill_ar, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o},
+                        clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(fill_arvalid_known, m_axi_arvalid_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(fill_rready_known, m_axi_rready_o, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(fill_ar_push, (read_i && !ar_direct) || retry_read, !ar_in_ready,
+                              clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(fill_local_push, local_i, !local_in_ready, clk_i, rst_ni)
+  `AQF_ASSERT(fill_rid_reading,
+              !m_axi_rvalid_i || (active_i[slot_t'(m_axi_rid_i)] && !no_way_i[slot_t'(m_axi_rid_i)]),
+              clk_i, rst_ni)
+  `AQF_ASSERT(fill_rlast, !m_axi_rvalid_i || m_axi_rlast_i, clk_i, rst_ni)
+  `AQF_ASSERT(fill_early_waiting, !early_take_i || early_wait, clk_i, rst_ni)
+  `AQF_ASSERT(fill_answered, !fill_take_i || (fill_valid_q && !fill_first_q), clk_i, rst_ni)
+  `AQF_ASSERT(fill_retry_alone, !retry_read || !(read_i && !ar_direct), clk_i, rst_ni)
+  `AQF_ASSERT(fill_load_free_register, !fill_load || !fill_valid_q || fill_take_i, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(fill_error, error_valid_o, error_ready_i, error_o, clk_i, rst_ni)
+
+endmodule
