@@ -146,7 +146,8 @@ module aqf_map_dram
   logic                               fill_dirty;
   logic                               fill_take;
   logic                               early_valid;
-  waiter_t                            early_waiter;
+  port_t                              early_port;
+  logic                               early_op_writes;
   map_rsp_t                           early_rsp;
   logic                               early_applied;
   map_change_t                        early_change;
@@ -360,7 +361,8 @@ module aqf_map_dram
       .fill_dirty_o   (fill_dirty),
       .fill_take_i    (fill_take),
       .early_valid_o  (early_valid),
-      .early_waiter_o (early_waiter),
+      .early_port_o   (early_port),
+      .early_writes_o (early_op_writes),
       .early_rsp_o    (early_rsp),
       .early_applied_o(early_applied),
       .early_change_o (early_change),
@@ -441,8 +443,8 @@ module aqf_map_dram
   // stream of hits.
   assign early_change_room = (32'(change_count) + 32'(changes_pending)) < ChangeDepth;
   assign early_take = early_valid && !rsp_push &&
-      (!op_writes(early_waiter.op) || early_change_room);
-  assign early_writes = early_take && op_writes(early_waiter.op);
+      (!early_op_writes || early_change_room);
+  assign early_writes = early_take && early_op_writes;
   assign early_bubble = early_valid && !early_take && (bubble_wait_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -568,7 +570,7 @@ module aqf_map_dram
       .rsp_port_i         (rsp_port),
       .rsp_i              (rsp),
       .early_push_i       (early_take),
-      .early_port_i       (early_waiter.port),
+      .early_port_i       (early_port),
       .early_rsp_i        (early_rsp),
       .change_push_i      (change_push),
       .change_i           (change),

@@ -43,7 +43,8 @@ module aqf_map_fill
 
     // First waiter of a fill, answered before the fill issues
     output logic        early_valid_o,
-    output waiter_t     early_waiter_o,
+    output port_t       early_port_o,
+    output logic        early_writes_o,
     output map_rsp_t    early_rsp_o,
     output logic        early_applied_o,
     output map_change_t early_change_o,
@@ -289,7 +290,8 @@ module aqf_map_fill
   end
 
   assign early_valid_o             = early_wait;
-  assign early_waiter_o            = early_waiter;
+  assign early_port_o              = early_waiter.port;
+  assign early_writes_o            = op_writes(early_waiter.op);
   assign early_rsp_o.ctx           = early_waiter.ctx;
   assign early_rsp_o.lpn           = {line_i[fill_slot_q], early_waiter.index};
   assign early_rsp_o.old_entry     = early_old;
