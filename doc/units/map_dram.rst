@@ -364,12 +364,18 @@ acceptance order, and an AXI DRAM slave with 60 to 300 cycles of random
 latency, random backpressure on all five channels, reads answered in random
 order across IDs, and writes that land in DRAM at their own random times, so
 writes with different IDs can complete in either order. The slave flags an
-AR of a line whose write is not acknowledged and a second write to a line
-before the first one's B response.
+AR of a line whose write is not acknowledged (a write answered with an
+error counts as not acknowledged until it is sent again) and a second write
+to a line before the first one's B response. It can answer a read with
+SLVERR or DECERR and garbage data, or fail a write, which then leaves DRAM
+unchanged and is answered with an error, at random or for the next n
+responses of one line.
 
 Every result is checked against the reference (``lpn``, old entry,
-``applied``), every change against the writes still owed, and after each
-quiesce every DRAM entry of the 256-line test space against the reference.
+``applied``), every change against the writes still owed, every error
+record against the error responses still owed (kind, LPN, other fields 0),
+and after each quiesce every DRAM entry of the 256-line test space against
+the reference.
 
 .. list-table::
    :header-rows: 1
@@ -378,7 +384,8 @@ quiesce every DRAM entry of the 256-line test space against the reference.
      - Content
    * - ``unit_map_directed``
      - Access in the first cycle after reset, hit latency of a lookup and an
-       update, latency of a lookup miss (reported, not checked), back-to-back
+       update, latency of a lookup miss and of a CAS miss beyond their AXI
+       round trip (checked to be no more than the hit latency), back-to-back
        hits on rotating and on one bank, the double write-back case of a line
        with its first write held for 3,000 cycles, five misses into one set
        with slow DRAM, the same line from every port, invalidate with dirty
@@ -399,20 +406,31 @@ quiesce every DRAM entry of the 256-line test space against the reference.
        from the newer copy with no AXI read
    * - ``unit_map_fill_over_write``
      - A fill lands in a way whose bank write buffer still holds an update
-       of the evicted line: the new line keeps its own entries and the old
-       line keeps the update
+       of the evicted line, queued behind two other updates of that bank:
+       the new line keeps its own entries and the old line keeps the update
    * - ``unit_map_replay_order``
      - A third update of an LPN arrives from another port at every offset
        from one cycle before a fill to after its slot is freed: each old
        entry follows arrival order and the line is read from DRAM once
+   * - ``unit_map_errors``
+     - The random test with 8% of reads and 8% of writes answered with an
+       error and the record output ready half the time, quiesce and compare
+       twice, then one line whose next 12 reads fail (its lookup, update and
+       CAS wait while other lines go on) and one whose next 9 write-backs fail
+       (a lookup is served from the write-back buffer meanwhile), with the
+       record output ready 10% of the time
 
 Measured on these tests: the hit latency is 5 cycles from request handshake
 to result valid for a lookup and for an update. A lookup that misses on an
-idle engine takes 129 cycles with a round trip of 120 cycles from AR to R
-handshake, 9 cycles beyond the round trip. A stream of 256 updates and
-lookups on hits from one port, on rotating banks, is accepted in 256 cycles.
-The same number of updates all in one bank takes 504 cycles. The random tests
-see about 200 misses that waited for a way in a full set.
+idle engine takes 237 cycles with a round trip of 232 cycles from AR to R
+handshake, and a CAS that misses 171 cycles with a round trip of 166, 5
+cycles beyond the round trip in both cases, which is the hit latency. A
+stream of 256 updates and lookups on hits from one port, on rotating banks,
+is accepted in 256 cycles. The same number of updates all in one bank takes
+504 cycles. ``unit_map_errors`` injects about 310 read and 250 write error
+responses and checks every record.
 
-Not run: the full-size geometry in simulation (it is linted only), formal
-proofs, coverage, and synthesis.
+The SVA run of the formal harness (``sva_map_cas``) passes. The bounded
+proof and the synthesis figures are given in the synthesis and formal
+documents when they are run. Not run: the full-size geometry in simulation
+(it is linted only) and coverage.
