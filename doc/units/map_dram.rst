@@ -173,11 +173,11 @@ Every decision is taken in stage 2 in issue order, which is what makes the
 per-LPN order hold. Nothing after stage 2 can stall, so the arbiter reserves
 what an operation may need before accepting it.
 
-Every tag RAM and every entry bank is driven straight from its own
-registers (enable, write enable, address and data), so no net reaches more
-than one macro's pins and nothing but wire sits between a flop and a macro
-pin. The tag registers are loaded in the issue cycle and the bank registers
-in stage 2, for the access of the next cycle.
+Every tag RAM and every entry bank is driven from its own registers
+(enable, write enable, address and data), so no net reaches the pins of more
+than one RAM, and only the RAM wrapper's row select sits between a register
+and a macro pin. The tag registers are loaded in the issue cycle and the
+bank registers in stage 2, for the access of the next cycle.
 
 Tag writes go through a write buffer of 4 entries that drains whenever stage
 1 does not read the tags, and stage 2 sees pending tag writes by forwarding.

@@ -187,6 +187,7 @@ module tb_map;
   int                                 fail_reads_of        [longint unsigned];
   int                                 fail_writes_of       [longint unsigned];
   int                                 failed_write_open    [longint unsigned];
+  logic            [  AxiIdWidth-1:0] failed_write_id      [longint unsigned];
   int                                 owed_errors          [logic              [63:0]];
   int                                 owed_error_count;
   int                                 read_errors;
@@ -468,8 +469,13 @@ module tb_map;
           if (aw_lines[i] == line)
             fail($sformatf("AW of line %0h while its previous AW waits for W", line));
         end
-        if (failed_write_open.exists(line) && failed_write_open[line] > 0)
+        // Only the retry of a failed write may follow it, with its own ID
+        if (failed_write_open.exists(line) && failed_write_open[line] > 0) begin
+          if (awid != failed_write_id[line])
+            fail($sformatf("AW ID %0d of line %0h before the retry of its failed write ID %0d",
+                           awid, line, failed_write_id[line]));
           failed_write_open[line]--;
+        end
         aw_per_line[line]   = aw_per_line.exists(line) ? aw_per_line[line] + 1 : 1;
         last_aw_cycle[line] = cycle;
         aw_ids.push_back(awid);
@@ -558,6 +564,7 @@ module tb_map;
             failed_write_open[writes[index].line] =
                 failed_write_open.exists(writes[index].line) ?
                 failed_write_open[writes[index].line] + 1 : 1;
+            failed_write_id[writes[index].line] = writes[index].id;
           end else begin
             last_b_cycle[writes[index].line] = cycle;
           end
