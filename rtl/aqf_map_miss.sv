@@ -1,9 +1,9 @@
 // Miss slots of the map cache. Each slot holds one line that is being
-// fetched, the in-order list of operations waiting on it, and the AXI read
-// that carries the slot number as its ID. The fill takes the first waiter
-// with it through the pipeline, the others are replayed one by one from a
-// shared pool once the fill has passed, and the slot is freed when the last
-// of them has passed the decision stage.
+// fetched and the in-order list of operations waiting on it, kept in a
+// shared waiter pool. The first waiter is answered by the fill path, the
+// fill then installs the line through the pipeline, the other waiters are
+// replayed one by one, and the slot is freed when the last of them has
+// passed the decision stage.
 
 `include "aqf_assert.svh"
 
@@ -11,9 +11,8 @@ module aqf_map_miss
   import aqf_pkg::*;
   import aqf_map_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic [AxiAddrWidth-1:0] map_base_i,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Slot table
     output logic  [     MissSlots-1:0] active_o,
@@ -24,6 +23,7 @@ module aqf_map_miss
     output slot_t                      free_slot_o,
     output logic  [SlotCountWidth-1:0] used_o,
     output logic  [SlotCountWidth-1:0] used_other_o,
+    output logic  [WaiterCountWidth-1:0] pool_free_o,
 
     // Decisions of pipeline stage 2
     input logic    alloc_i,
@@ -45,14 +45,6 @@ module aqf_map_miss
     output slot_t  release_slot_o,
     input logic    wb_freed_i,
 
-    // Stage 2, where the line comes from
-    input logic      read_i,
-    input slot_t     read_slot_i,
-    input line_t     read_line_i,
-    input logic      local_i,
-    input slot_t     local_slot_i,
-    input wb_index_t local_index_i,
-
     // Internal operations offered to the arbiter
     output logic       replay_valid_o,
     output slot_t      replay_slot_o,
@@ -61,46 +53,14 @@ module aqf_map_miss
     output logic       retry_valid_o,
     output slot_t      retry_slot_o,
     input  logic       retry_take_i,
-    output logic       fill_valid_o,
-    output slot_t      fill_slot_o,
-    output line_data_t fill_data_o,
-    output waiter_t    fill_waiter_o,
-    input  logic       fill_take_i,
-
-    // Write-back buffer read for fills from it
-    input  logic       [WritebackLines-1:0] wb_data_ready_i,
-    output logic                            wb_read_o,
-    output wb_index_t                       wb_read_index_o,
-    input  line_data_t                      wb_read_data_i,
-
-    // AXI read channels
-    output logic                    m_axi_arvalid_o,
-    input  logic                    m_axi_arready_i,
-    output logic [  AxiIdWidth-1:0] m_axi_arid_o,
-    output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
-    output logic [             7:0] m_axi_arlen_o,
-    output logic [             2:0] m_axi_arsize_o,
-    output logic [             1:0] m_axi_arburst_o,
-    input  logic                    m_axi_rvalid_i,
-    output logic                    m_axi_rready_o,
-    input  logic [  AxiIdWidth-1:0] m_axi_rid_i,
-    input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
-    // Error responses are not handled
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [             1:0] m_axi_rresp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    m_axi_rlast_i
+    // Fill path
+    input  logic    fill_load_i,
+    input  slot_t   fill_load_slot_i,
+    input  logic    early_wait_i,
+    input  slot_t   fill_slot_i,
+    output waiter_t waiter_o,
+    input  logic    early_take_i
 );
-
-  typedef struct packed {
-    slot_t      slot;
-    line_data_t data;
-  } read_fill_t;
-
-  typedef struct packed {
-    slot_t     slot;
-    wb_index_t index;
-  } local_fill_t;
 
   localparam int unsigned ReplayInflightWidth = 2;
 
@@ -113,6 +73,7 @@ module aqf_map_miss
   way_t                                    way_q           [MissSlots];
   logic          [     SlotCountWidth-1:0] used_q;
   logic          [     SlotCountWidth-1:0] used_other_q;
+  logic          [   WaiterCountWidth-1:0] pool_free_count_q;
 
   // Waiter lists
   logic          [            Waiters-1:0] pool_free_q;
@@ -138,37 +99,10 @@ module aqf_map_miss
   logic                                    ready_pop;
   logic          [          MissSlots-1:0] taken;
   logic                                    ready_in_ready;
-  // Queue counts are not needed, every queue holds one entry per slot
+  // The ready queue holds at most one entry per slot
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [     SlotCountWidth-1:0] ready_count;
-  logic          [     SlotCountWidth-1:0] ar_count;
-  logic          [                    1:0] r_count;
-  logic          [     SlotCountWidth-1:0] local_count;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Fill sources
-  logic                                    ar_in_ready;
-  logic                                    ar_valid;
-  slot_t                                   ar_slot;
-  logic                                    ar_pop;
-  logic                                    ar_direct;
-  slot_t                                   ar_load_slot;
-  line_t                                   ar_load_line;
-  logic                                    r_in_ready;
-  logic                                    r_valid;
-  read_fill_t                              r_head;
-  logic                                    r_pop;
-  logic                                    local_in_ready;
-  logic                                    local_valid;
-  local_fill_t                             local_head;
-  logic                                    local_pop;
-  logic                                    local_read_q;
-  slot_t                                   local_slot_q;
-  logic                                    fill_valid_q;
-  slot_t                                   fill_slot_q;
-  line_data_t                              fill_data_q;
-  logic                                    fill_load_free;
-  logic                                    r_direct;
 
   assign active_o     = active_q;
   assign no_way_o     = no_way_q;
@@ -199,6 +133,19 @@ module aqf_map_miss
       end
     end
   end
+
+  // Free waiters. A waiter is freed by an early answer or a replay, and a
+  // request that joins or misses takes one in stage 2.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_free_count_q <= WaiterCountWidth'(Waiters);
+    end else begin
+      pool_free_count_q <= pool_free_count_q + WaiterCountWidth'(replay_take_i) +
+          WaiterCountWidth'(early_take_i) - WaiterCountWidth'(append_i);
+    end
+  end
+
+  assign pool_free_o = pool_free_count_q;
 
   // Slot release, once the last operation on the slot has decided
   assign release_o = (filled_i && (count_q[filled_slot_i] == '0)) ||
@@ -274,18 +221,19 @@ module aqf_map_miss
       .wr_en_i  (append_i),
       .wr_addr_i(pool_index),
       .wr_data_i(append_waiter_i),
-      .rd_en_i  (fetch || fill_valid_q),
-      .rd_addr_i(fill_valid_q ? head_q[fill_slot_q] : head_q[current_q]),
+      .rd_en_i  (fetch || fill_load_i || early_wait_i),
+      .rd_addr_i(fill_load_i ? head_q[fill_load_slot_i] : early_wait_i ? head_q[fill_slot_i] :
+          head_q[current_q]),
       .rd_data_o(pool_read_data)
   );
 
   // Waiter lists, append at the tail and take from the head. The replay of
-  // the current slot and the fill of another slot can both take a head in
-  // one cycle.
+  // the current slot and the early answer of another slot can both take a
+  // head in one cycle.
   always_comb begin
     for (int i = 0; i < MissSlots; i++) begin
       taken[i] = (replay_take_i && (current_q == slot_t'(i))) ||
-          (fill_take_i && (fill_slot_q == slot_t'(i)));
+          (early_take_i && (fill_slot_i == slot_t'(i)));
     end
   end
 
@@ -301,8 +249,8 @@ module aqf_map_miss
       if (replay_take_i) begin
         pool_free_q[head_q[current_q]] <= 1'b1;
       end
-      if (fill_take_i) begin
-        pool_free_q[head_q[fill_slot_q]] <= 1'b1;
+      if (early_take_i) begin
+        pool_free_q[head_q[fill_slot_i]] <= 1'b1;
       end
       if (append_i) begin
         pool_free_q[pool_index] <= 1'b0;
@@ -353,9 +301,9 @@ module aqf_map_miss
       .count_o    (ready_count)
   );
 
-  // Replay staging
+  // Replay staging, when the pool's read port is not needed for a fill
   assign fetch = current_valid_q && !stage_valid_q && !fetch_q && (count_q[current_q] != '0) &&
-      !fill_valid_q;
+      !fill_load_i && !early_wait_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -391,163 +339,20 @@ module aqf_map_miss
   assign replay_valid_o  = stage_valid_q;
   assign replay_slot_o   = current_q;
   assign replay_waiter_o = stage_q;
+  assign waiter_o        = pool_read_data;
 
-  // AXI read address
-  aqf_fifo #(
-      .T    (slot_t),
-      .Depth(MissSlots)
-  ) u_ar (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (read_i && !ar_direct),
-      .in_ready_o (ar_in_ready),
-      .in_data_i  (read_slot_i),
-      .out_valid_o(ar_valid),
-      .out_ready_i(ar_pop),
-      .out_data_o (ar_slot),
-      .count_o    (ar_count)
-  );
-
-  // A read goes straight to the address register when nothing waits. The
-  // slot's line is written in the same cycle, so its address comes from the
-  // pipeline.
-  assign ar_pop       = ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
-  assign ar_direct    = read_i && !ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
-  assign ar_load_slot = ar_valid ? ar_slot : read_slot_i;
-  assign ar_load_line = ar_valid ? line_q[ar_slot] : read_line_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m_axi_arvalid_o <= 1'b0;
-      m_axi_arid_o    <= '0;
-      m_axi_araddr_o  <= '0;
-    end else if (ar_pop || ar_direct) begin
-      m_axi_arvalid_o <= 1'b1;
-      m_axi_arid_o    <= AxiIdWidth'(ar_load_slot);
-      m_axi_araddr_o  <= map_base_i + (AxiAddrWidth'(ar_load_line) << LineBytesShift);
-    end else if (m_axi_arready_i) begin
-      m_axi_arvalid_o <= 1'b0;
-    end
-  end
-
-  assign m_axi_arlen_o   = 8'd0;
-  assign m_axi_arsize_o  = 3'd5;
-  assign m_axi_arburst_o = 2'b01;
-
-  // AXI read data
-  aqf_fifo #(
-      .T    (read_fill_t),
-      .Depth(2)
-  ) u_r (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_axi_rvalid_i && !r_direct),
-      .in_ready_o (r_in_ready),
-      .in_data_i  ({slot_t'(m_axi_rid_i), m_axi_rdata_i}),
-      .out_valid_o(r_valid),
-      .out_ready_i(r_pop),
-      .out_data_o (r_head),
-      .count_o    (r_count)
-  );
-
-  assign m_axi_rready_o = r_in_ready;
-
-  // Fills from the write-back buffer
-  aqf_fifo #(
-      .T    (local_fill_t),
-      .Depth(MissSlots)
-  ) u_local (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (local_i),
-      .in_ready_o (local_in_ready),
-      .in_data_i  ({local_slot_i, local_index_i}),
-      .out_valid_o(local_valid),
-      .out_ready_i(local_pop),
-      .out_data_o (local_head),
-      .count_o    (local_count)
-  );
-
-  // Fill offered to the arbiter, from the write-back buffer first. A victim
-  // evicted one cycle ahead of the miss writes its data in the cycle this
-  // read could happen, so the read waits for the entry's data. Read data
-  // skips its queue when nothing is ahead of it.
-  assign fill_load_free  = (!fill_valid_q || fill_take_i) && !local_read_q;
-  assign local_pop       = fill_load_free && local_valid && wb_data_ready_i[local_head.index];
-  assign r_pop           = fill_load_free && !local_pop && r_valid;
-  assign r_direct        = fill_load_free && !local_pop && !r_valid && m_axi_rvalid_i;
-
-  assign wb_read_o       = local_pop;
-  assign wb_read_index_o = local_head.index;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      local_read_q <= 1'b0;
-      local_slot_q <= '0;
-      fill_valid_q <= 1'b0;
-      fill_slot_q  <= '0;
-    end else begin
-      local_read_q <= local_pop;
-      if (local_pop) begin
-        local_slot_q <= local_head.slot;
-      end
-      if (local_read_q) begin
-        fill_valid_q <= 1'b1;
-        fill_slot_q  <= local_slot_q;
-      end else if (r_pop) begin
-        fill_valid_q <= 1'b1;
-        fill_slot_q  <= r_head.slot;
-      end else if (r_direct) begin
-        fill_valid_q <= 1'b1;
-        fill_slot_q  <= slot_t'(m_axi_rid_i);
-      end else if (fill_take_i) begin
-        fill_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (local_read_q) begin
-      fill_data_q <= wb_read_data_i;
-    end else if (r_pop) begin
-      fill_data_q <= r_head.data;
-    end else if (r_direct) begin
-      fill_data_q <= m_axi_rdata_i;
-    end
-  end
-
-  // The pool is read for the staged fill in every cycle it waits, so the
-  // first waiter comes out in the cycle after the fill is taken
-  assign fill_valid_o  = fill_valid_q;
-  assign fill_slot_o   = fill_slot_q;
-  assign fill_data_o   = fill_data_q;
-  assign fill_waiter_o = pool_read_data;
-
-  `AQF_ASSERT_HANDSHAKE(miss_ar, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o},
-                        clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(miss_arvalid_known, m_axi_arvalid_o, clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(miss_rready_known, m_axi_rready_o, clk_i, rst_ni)
   `AQF_ASSERT(miss_alloc_free, !alloc_i || free_valid_o, clk_i, rst_ni)
   `AQF_ASSERT(miss_append_room, !append_i || pool_found, clk_i, rst_ni)
   `AQF_ASSERT(miss_append_active,
               !append_i || active_q[append_slot_i] || (alloc_i && (append_slot_i == free_slot_o)),
               clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(miss_ready_push, ready_push, !ready_in_ready, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(miss_ar_push, read_i && !ar_direct, !ar_in_ready, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(miss_local_push, local_i, !local_in_ready, clk_i, rst_ni)
-  `AQF_ASSERT(
-      miss_rid_reading,
-      !m_axi_rvalid_i || (active_q[slot_t'(m_axi_rid_i)] && !no_way_q[slot_t'(m_axi_rid_i)]),
-      clk_i, rst_ni)
-  `AQF_ASSERT(miss_rlast, !m_axi_rvalid_i || m_axi_rlast_i, clk_i, rst_ni)
   `AQF_ASSERT(miss_replay_current,
               !replay_done_i || (current_valid_q && (replay_done_slot_i == current_q)), clk_i,
               rst_ni)
   `AQF_ASSERT(miss_take_staged, !replay_take_i || stage_valid_q, clk_i, rst_ni)
-  `AQF_ASSERT(miss_fill_has_waiter, !fill_take_i || (count_q[fill_slot_q] != '0), clk_i, rst_ni)
-  `AQF_ASSERT(miss_fill_not_current,
-              !fill_valid_q || !current_valid_q || (fill_slot_q != current_q), clk_i, rst_ni)
-  `AQF_ASSERT(miss_fill_staged, !fill_take_i || fill_valid_q, clk_i, rst_ni)
+  `AQF_ASSERT(miss_early_has_waiter, !early_take_i || (count_q[fill_slot_i] != '0), clk_i, rst_ni)
+  `AQF_ASSERT(miss_pool_count, 32'(pool_free_count_q) <= Waiters, clk_i, rst_ni)
   `AQF_ASSERT(miss_one_release, !(filled_i && replay_done_i), clk_i, rst_ni)
   `AQF_ASSERT(
       miss_used_range,
