@@ -24,6 +24,7 @@ module aqf_blkmgr
     input  logic              format_start_i,
     input  logic              format_erase_i,
     output logic              format_busy_o,
+    output logic              formatted_o,
     input  logic              change_valid_i,
     output logic              change_ready_o,
     input  map_change_t       change_i,
@@ -39,6 +40,7 @@ module aqf_blkmgr
     output superblock_count_t free_count_o,
     output erase_count_t      erase_min_o,
     output erase_count_t      erase_max_o,
+    output logic              closed_any_o,
     input  logic              victim_req_valid_i,
     output logic              victim_req_ready_o,
     output logic              victim_valid_o,
@@ -969,6 +971,23 @@ module aqf_blkmgr
   end
 
   assign format_busy_o = format_active_q;
+
+  // Superblocks are free or closed only after a format has ended
+  logic formatted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      formatted_q <= 1'b0;
+    end else if (free_flush) begin
+      formatted_q <= 1'b0;
+    end else if (format_active_q && format_issued_q && (slot_count_q == '0) && !walk_active_q &&
+                 !b_valid_q) begin
+      formatted_q <= 1'b1;
+    end
+  end
+
+  assign formatted_o  = formatted_q;
+  assign closed_any_o = closed_count_q != '0;
 
   // Responses and pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -136,6 +136,8 @@ module aqf_ftl_core
   logic              map_init_done;
   logic              alloc_init_done;
   logic              blkmgr_init_done;
+  logic              blkmgr_formatted;
+  logic              closed_any;
   logic              diesched_init_done;
   logic              drained;
   logic              ports_open;
@@ -303,6 +305,8 @@ module aqf_ftl_core
   logic     gc_unit_valid;
   logic     gc_unit_ready;
   gc_unit_t gc_unit;
+  // One pulse per GC data handle released by the allocator
+  logic     gc_data_release;
   logic     host_pace_ok;
 
   // Buffer command producers and handle consumers
@@ -629,6 +633,7 @@ module aqf_ftl_core
       .format_start_i     (format_start),
       .format_erase_i     (format_erase),
       .format_busy_o      (format_busy),
+      .formatted_o        (blkmgr_formatted),
       .change_valid_i     (map_change_valid),
       .change_ready_o     (map_change_ready),
       .change_i           (map_change),
@@ -643,6 +648,7 @@ module aqf_ftl_core
       .sb_closed_i        (sb_closed),
       .free_count_o       (free_count),
       .erase_min_o        (erase_min),
+      .closed_any_o       (closed_any),
       .erase_max_o        (erase_max),
       .victim_req_valid_i (victim_req_valid),
       .victim_req_ready_o (victim_req_ready),
@@ -713,6 +719,7 @@ module aqf_ftl_core
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
       .free_count_i        (free_count),
+      .enable_i            (blkmgr_formatted),
       .hold_i              (gc_hold),
       .quiet_o             (gc_quiet),
       .victim_req_valid_o  (victim_req_valid),
@@ -720,6 +727,7 @@ module aqf_ftl_core
       .victim_valid_i      (victim_valid),
       .victim_ready_o      (victim_ready),
       .victim_i            (victim),
+      .victim_avail_i      (closed_any),
       .erase_req_valid_o   (gc_erase_valid),
       .erase_req_ready_i   (gc_erase_ready),
       .erase_req_o         (gc_erase),
@@ -760,6 +768,7 @@ module aqf_ftl_core
       .own_valid_i         (own_valid[HandlePortGc]),
       .own_ready_o         (own_ready[HandlePortGc]),
       .own_handle_i        (buf_alloc_handle_i),
+      .gc_data_release_i   (gc_data_release),
       .gc_active_o         (gc_active),
       .victim_valid_count_o(gc_victim_valid),
       .victim_units_o      (gc_victim_units),

@@ -33,6 +33,7 @@ rtl/aqf_blkmgr.sv
 rtl/aqf_gc_walk.sv
 rtl/aqf_gc_slots.sv
 rtl/aqf_gc_fence.sv
+rtl/aqf_gc_sweep.sv
 rtl/aqf_gc_credit.sv
 rtl/aqf_gc.sv
 rtl/aqf_errhdl.sv

@@ -1,10 +1,11 @@
-// GC engine. It runs from the free count falling below the start watermark
-// until it rises above the stop watermark, taking one victim at a time from
-// the block manager. The walker turns the victim's summaries into entries,
-// the slots check and relocate them with up to 64 in flight, and once the
-// walk is over and every slot is free the victim moves to the erase fence
-// while the next one starts. Owned handles, die reads and buffer commands of
-// the walker and the slots meet here.
+// GC engine. Once the block is formatted it runs from the free count falling
+// below the start watermark until it rises above the stop watermark, taking
+// one victim at a time from the block manager. The walker turns the victim's
+// summaries into entries, the slots check and relocate them with up to 64 in
+// flight, and once the walk is over and every victim slot is free the victim
+// moves to the erase fence while the next one starts. A scrub has its own
+// walker and shares the slots with the victim. Owned handles are counted
+// per purpose against fixed shares of the buffer manager's owned pool.
 
 `include "aqf_assert.svh"
 
@@ -21,6 +22,7 @@ module aqf_gc
     input cfg_t              cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input superblock_count_t free_count_i,
+    input logic              enable_i,
     input logic              hold_i,
     output logic             quiet_o,
 
@@ -30,6 +32,7 @@ module aqf_gc
     input  logic    victim_valid_i,
     output logic    victim_ready_o,
     input  victim_t victim_i,
+    input  logic    victim_avail_i,
 
     // Erases
     output logic        erase_req_valid_o,
@@ -102,6 +105,8 @@ module aqf_gc
     input  logic     own_valid_i,
     output logic     own_ready_o,
     input  handle_t  own_handle_i,
+    // One pulse per GC data handle the allocator releases
+    input  logic     gc_data_release_i,
 
     // Status and error log
     output logic                            gc_active_o,
@@ -116,13 +121,16 @@ module aqf_gc
   import aqf_gc_pkg::*;
 
   localparam int unsigned HandleDepth = 2;
+  localparam int unsigned HandleCountWidth = $clog2(HandleDepth + 1);
   localparam int unsigned OutDepth = 2;
   localparam int unsigned FenceDepth = 2;
   localparam int unsigned FenceCountWidth = $clog2(FenceDepth + 1);
 
   typedef logic [PlacedCountWidth-1:0] placed_count_t;
+  typedef logic [ShareCountWidth-1:0] share_count_t;
 
-  // Watermarks
+  // Watermarks, ignored until the block is formatted because the free count
+  // reads 0 before that
   logic running_q;
   logic below_start_q;
 
@@ -131,8 +139,10 @@ module aqf_gc
       running_q     <= 1'b0;
       below_start_q <= 1'b0;
     end else begin
-      below_start_q <= free_count_i < cfg_i.gc_start;
-      if (free_count_i < cfg_i.gc_start) begin
+      below_start_q <= enable_i && (free_count_i < cfg_i.gc_start);
+      if (!enable_i) begin
+        running_q <= 1'b0;
+      end else if (free_count_i < cfg_i.gc_start) begin
         running_q <= 1'b1;
       end else if (free_count_i > cfg_i.gc_stop) begin
         running_q <= 1'b0;
@@ -146,34 +156,116 @@ module aqf_gc
   logic                                collecting_q;
   logic                                latch;
   logic                                collected;
+  logic                                no_victim;
   superblock_t                         victim_sb_q;
   valid_count_t                        victim_valid_q;
   valid_count_t                        victim_units_q;
   placed_count_t                       target_q;
   logic                                walk_start;
   logic                                walk_done;
-  logic                                slots_empty;
+  logic                                victim_slots_empty;
   logic                                fence_push_ready;
   logic          [FenceCountWidth-1:0] fence_count;
 
-  logic                                scrubbing_q;
-  logic                                scrub_start;
-  logic                                scrubbed;
-  block_mask_t                         scrub_blocks;
+  // Map sweep of the victim
+  logic                                unknown;
+  logic                                sweep_needed_q;
+  logic                                sweep_started_q;
+  logic                                sweep_start;
+  logic                                sweep_busy;
+  logic                                sweep_finished;
 
   assign latch = victim_valid_i && victim_ready_o;
-  assign victim_ready_o = awaiting_q && !hold_i && !scrubbing_q && !scrub_valid_i;
-  assign walk_start = (latch && (victim_i.valid != '0)) || scrub_start;
-  assign collected = collecting_q && walk_done && slots_empty && fence_push_ready;
+  assign victim_ready_o = awaiting_q && !hold_i;
+  assign walk_start = latch && (victim_i.valid != '0);
+  assign sweep_finished = sweep_started_q && !sweep_busy;
+  assign sweep_start = collecting_q && walk_done && victim_slots_empty && sweep_needed_q &&
+                       !sweep_started_q;
+  assign collected = collecting_q && walk_done && victim_slots_empty &&
+                     (!sweep_needed_q || sweep_finished) && fence_push_ready;
 
-  // A scrub runs between victims, in the walker and slots of a victim. It
-  // goes ahead of a victim that was asked for and has not been taken, because
-  // that request can stay up for a long time after reset.
-  assign scrub_start   = scrub_valid_i && !collecting_q && !scrubbing_q && walk_done &&
-                         slots_empty;
+  // A request stays up once raised, so a victim that arrives after GC has
+  // stopped is still collected.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asking_q     <= 1'b0;
+      awaiting_q   <= 1'b0;
+      collecting_q <= 1'b0;
+    end else begin
+      if (asking_q) begin
+        if (victim_req_ready_i) begin
+          asking_q   <= 1'b0;
+          awaiting_q <= 1'b1;
+        end
+      end else if (running_q && !hold_i && !awaiting_q && !collecting_q &&
+                   (fence_count < FenceCountWidth'(FenceDepth))) begin
+        asking_q <= 1'b1;
+      end
+      if (latch) begin
+        awaiting_q   <= 1'b0;
+        collecting_q <= 1'b1;
+      end else if (collected) begin
+        collecting_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_needed_q  <= 1'b0;
+      sweep_started_q <= 1'b0;
+    end else if (latch) begin
+      sweep_needed_q  <= 1'b0;
+      sweep_started_q <= 1'b0;
+    end else begin
+      if (unknown) begin
+        sweep_needed_q <= 1'b1;
+      end
+      if (sweep_start) begin
+        sweep_started_q <= 1'b1;
+      end
+    end
+  end
+
+  assign victim_req_valid_o = asking_q;
+
+  // GC has nothing to collect for while no victim is in hand or promised
+  // and the block manager holds no closed superblock, or while a hold keeps
+  // the next victim away. Pacing is then lifted, or host writes would wait
+  // for credit that no GC unit can earn.
+  assign no_victim = !collecting_q && (hold_i || (!awaiting_q && !victim_avail_i));
+
+  // The erase target is the GC placement count seen with the last swap
+  // result before collection, which counts every unit relocated out of the
+  // victim. Swap results of a scrub can only move it later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_sb_q    <= '0;
+      victim_valid_q <= '0;
+      victim_units_q <= '0;
+      target_q       <= '0;
+    end else if (latch) begin
+      victim_sb_q    <= victim_i.superblock;
+      victim_valid_q <= victim_i.valid;
+      victim_units_q <= victim_i.units;
+      target_q       <= gc_durable_i;
+    end else if (place_rsp_valid_i) begin
+      target_q <= gc_placed_total_i;
+    end
+  end
+
+  // Scrubs run beside the victim, with their own walker
+  logic        scrubbing_q;
+  logic        scrub_start;
+  logic        scrubbed;
+  logic        scrub_walk_done;
+  logic        scrub_slots_empty;
+  block_mask_t scrub_blocks;
+
+  assign scrub_start   = scrub_valid_i && !scrubbing_q && scrub_walk_done && scrub_slots_empty;
   assign scrub_ready_o = scrub_start;
-  assign scrubbed = scrubbing_q && walk_done && slots_empty;
-  assign scrub_done_o = scrubbed;
+  assign scrubbed      = scrubbing_q && scrub_walk_done && scrub_slots_empty;
+  assign scrub_done_o  = scrubbed;
 
   always_comb begin
     scrub_blocks = '0;
@@ -190,67 +282,31 @@ module aqf_gc
     end
   end
 
-  // A request stays up once raised, so a victim that arrives after GC has
-  // stopped is still collected.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      asking_q     <= 1'b0;
-      awaiting_q   <= 1'b0;
-      collecting_q <= 1'b0;
-    end else begin
-      if (asking_q) begin
-        if (victim_req_ready_i) begin
-          asking_q   <= 1'b0;
-          awaiting_q <= 1'b1;
-        end
-      end else if (running_q && !hold_i && !awaiting_q && !collecting_q && !scrubbing_q &&
-                   !scrub_valid_i && (fence_count < FenceCountWidth'(FenceDepth))) begin
-        asking_q <= 1'b1;
-      end
-      if (latch) begin
-        awaiting_q   <= 1'b0;
-        collecting_q <= 1'b1;
-      end else if (collected) begin
-        collecting_q <= 1'b0;
-      end
-    end
-  end
-
-  assign victim_req_valid_o = asking_q;
-
   // Nothing relocated is in flight, so the map and the valid counts agree. A
   // victim asked for and not yet taken does not count, because the request
   // can wait for a closed superblock indefinitely. Under hold_i the victim
   // is left at the block manager until the hold ends.
   assign quiet_o = !collecting_q && !scrubbing_q;
 
-  // The erase target is the GC placement count seen with the victim's last
-  // swap result, which counts every unit relocated out of it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_sb_q    <= '0;
-      victim_valid_q <= '0;
-      victim_units_q <= '0;
-      target_q       <= '0;
-    end else if (scrub_start) begin
-      victim_sb_q <= scrub_superblock_i;
-    end else if (latch) begin
-      victim_sb_q    <= victim_i.superblock;
-      victim_valid_q <= victim_i.valid;
-      victim_units_q <= victim_i.units;
-      target_q       <= gc_durable_i;
-    end else if (place_rsp_valid_i) begin
-      target_q <= gc_placed_total_i;
-    end
-  end
+  // Owned handles and their shares. A handle is counted from the stock
+  // until its purpose is known, and the stock only fills while the shares
+  // have room for it.
+  logic                        handle_valid;
+  logic                        handle_ready;
+  logic                        handle_push_ready;
+  handle_t                     handle;
+  logic       [HandleCountWidth-1:0] stock_count;
+  share_count_t                walker_held_q;
+  share_count_t                data_held_q;
+  logic                        walker_room;
+  logic                        data_room;
+  logic                        pool_room;
 
-  // Owned handles, taken only while a victim is collected
-  logic    handle_valid;
-  logic    handle_ready;
-  logic    handle_push_ready;
-  handle_t handle;
-
-  assign own_ready_o = (collecting_q || scrubbing_q) && handle_push_ready;
+  assign walker_room = walker_held_q < share_count_t'(WalkerShare);
+  assign data_room   = data_held_q < share_count_t'(DataShare);
+  assign pool_room   = (share_count_t'(stock_count) + walker_held_q + data_held_q) <
+                       share_count_t'(WalkerShare + DataShare);
+  assign own_ready_o = (collecting_q || scrubbing_q) && handle_push_ready && pool_room;
 
   aqf_fifo #(
       .T    (handle_t),
@@ -264,13 +320,10 @@ module aqf_gc
       .out_valid_o(handle_valid),
       .out_ready_i(handle_ready),
       .out_data_o (handle),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Fill level not needed
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (stock_count)
   );
 
-  // Walker
+  // Victim walker
   logic     sum_req_valid;
   logic     sum_req_ready;
   die_req_t sum_req;
@@ -278,19 +331,21 @@ module aqf_gc
   logic     walk_cmd_valid;
   logic     walk_cmd_ready;
   buf_cmd_t walk_cmd;
-  logic     buf_read_valid;
+  logic     walk_rsp_valid;
   logic     entry_valid;
   logic     entry_ready;
   entry_t   entry;
 
-  aqf_gc_walk u_walk (
+  aqf_gc_walk #(
+      .ReadTag(WalkTagVictim)
+  ) u_walk (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (walk_start),
-      .scrub_i        (scrub_start),
+      .scrub_i        (1'b0),
       .scrub_handles_i(scrub_handles_i),
-      .victim_sb_i    (scrub_start ? scrub_superblock_i : victim_i.superblock),
-      .retired_i      (scrub_start ? ~scrub_blocks : victim_i.retired),
+      .victim_sb_i    (victim_i.superblock),
+      .retired_i      (victim_i.retired),
       .done_o         (walk_done),
       .sum_req_valid_o(sum_req_valid),
       .sum_req_ready_i(sum_req_ready),
@@ -301,33 +356,93 @@ module aqf_gc
       .buf_cmd_valid_o(walk_cmd_valid),
       .buf_cmd_ready_i(walk_cmd_ready),
       .buf_cmd_o      (walk_cmd),
-      .buf_rsp_valid_i(buf_read_valid),
+      .buf_rsp_valid_i(walk_rsp_valid),
       .buf_rsp_data_i (buf_rsp_i.data),
       .entry_valid_o  (entry_valid),
       .entry_ready_i  (entry_ready),
       .entry_o        (entry)
   );
 
+  // Scrub walker. Its summaries are already in the allocator's handles, so
+  // it issues no summary read.
+  logic     scrub_cmd_valid;
+  logic     scrub_cmd_ready;
+  buf_cmd_t scrub_cmd;
+  logic     scrub_rsp_valid;
+  logic     scrub_entry_valid;
+  logic     scrub_entry_ready;
+  entry_t   scrub_entry;
+
+  aqf_gc_walk #(
+      .ReadTag(WalkTagScrub)
+  ) u_scrub_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (scrub_start),
+      .scrub_i        (1'b1),
+      .scrub_handles_i(scrub_handles_i),
+      .victim_sb_i    (scrub_superblock_i),
+      .retired_i      (~scrub_blocks),
+      .done_o         (scrub_walk_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // A scrub never reads a summary
+      .sum_req_valid_o(),
+      .sum_req_ready_i(1'b0),
+      .sum_req_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .sum_handle_i   (handle),
+      .sum_cpl_valid_i(1'b0),
+      .sum_cpl_i      (die_cpl_i),
+      .buf_cmd_valid_o(scrub_cmd_valid),
+      .buf_cmd_ready_i(scrub_cmd_ready),
+      .buf_cmd_o      (scrub_cmd),
+      .buf_rsp_valid_i(scrub_rsp_valid),
+      .buf_rsp_data_i (buf_rsp_i.data),
+      .entry_valid_o  (scrub_entry_valid),
+      .entry_ready_i  (scrub_entry_ready),
+      .entry_o        (scrub_entry)
+  );
+
+  // Entries into the slots, scrubs first
+  logic   slot_entry_valid;
+  logic   slot_entry_ready;
+  entry_t slot_entry;
+
+  assign slot_entry_valid  = scrub_entry_valid || entry_valid;
+  assign slot_entry        = scrub_entry_valid ? scrub_entry : entry;
+  assign scrub_entry_ready = slot_entry_ready;
+  assign entry_ready       = slot_entry_ready && !scrub_entry_valid;
+
   // Slots
-  logic     read_req_valid;
-  logic     read_req_ready;
-  die_req_t read_req;
-  logic     read_cpl_valid;
-  logic     release_valid;
-  logic     release_ready;
-  handle_t  release_handle;
+  logic          slot_map_valid;
+  logic          slot_map_ready;
+  map_req_t      slot_map_req;
+  logic          slot_rsp_valid;
+  logic          read_req_valid;
+  logic          read_req_ready;
+  die_req_t      read_req;
+  logic          read_cpl_valid;
+  logic          release_valid;
+  logic          release_ready;
+  handle_t       release_handle;
+  logic          slot_lost_valid;
+  pua_t          slot_lost_pua;
+  host_lpn_t     slot_lost_lpn;
+  map_ctx_kind_e rsp_kind;
+
+  assign rsp_kind = map_ctx_kind_e'(map_rsp_i.ctx[RelocationSlotWidth+:MapCtxKindWidth]);
+  assign slot_rsp_valid = map_rsp_valid_i && (rsp_kind inside {MapKindCheck, MapKindLost});
 
   aqf_gc_slots u_slots (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .victim_sb_i      (victim_sb_q),
-      .entry_valid_i    (entry_valid),
-      .entry_ready_o    (entry_ready),
-      .entry_i          (entry),
-      .map_req_valid_o  (map_req_valid_o),
-      .map_req_ready_i  (map_req_ready_i),
-      .map_req_o        (map_req_o),
-      .map_rsp_valid_i  (map_rsp_valid_i),
+      .entry_valid_i    (slot_entry_valid),
+      .entry_ready_o    (slot_entry_ready),
+      .entry_i          (slot_entry),
+      .map_req_valid_o  (slot_map_valid),
+      .map_req_ready_i  (slot_map_ready),
+      .map_req_o        (slot_map_req),
+      .map_rsp_valid_i  (slot_rsp_valid),
       .map_rsp_i        (map_rsp_i),
       .read_req_valid_o (read_req_valid),
       .read_req_ready_i (read_req_ready),
@@ -343,29 +458,92 @@ module aqf_gc
       .release_valid_o  (release_valid),
       .release_ready_i  (release_ready),
       .release_handle_o (release_handle),
-      .lost_valid_o     (lost_valid_o),
-      .lost_pua_o       (lost_pua_o),
-      .lost_lpn_o       (lost_lpn_o),
-      .empty_o          (slots_empty)
+      .lost_valid_o     (slot_lost_valid),
+      .lost_pua_o       (slot_lost_pua),
+      .lost_lpn_o       (slot_lost_lpn),
+      .unknown_o        (unknown),
+      .victim_empty_o   (victim_slots_empty),
+      .scrub_empty_o    (scrub_slots_empty)
   );
 
   assign map_rsp_ready_o   = 1'b1;
   assign place_rsp_ready_o = 1'b1;
 
-  // Die reads, summaries first, each with the next owned handle
+  // Map sweep
+  logic      sweep_map_valid;
+  logic      sweep_map_ready;
+  map_req_t  sweep_map_req;
+  logic      sweep_rsp_valid;
+  logic      sweep_lost_valid;
+  logic      sweep_lost_ready;
+  pua_t      sweep_lost_pua;
+  host_lpn_t sweep_lost_lpn;
+
+  assign sweep_rsp_valid = map_rsp_valid_i &&
+                           (rsp_kind inside {MapKindSweepLookup, MapKindSweepSwap});
+
+  aqf_gc_sweep u_sweep (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (sweep_start),
+      .victim_sb_i    (victim_sb_q),
+      .busy_o         (sweep_busy),
+      .map_req_valid_o(sweep_map_valid),
+      .map_req_ready_i(sweep_map_ready),
+      .map_req_o      (sweep_map_req),
+      .map_rsp_valid_i(sweep_rsp_valid),
+      .map_rsp_i      (map_rsp_i),
+      .lost_valid_o   (sweep_lost_valid),
+      .lost_ready_i   (sweep_lost_ready),
+      .lost_pua_o     (sweep_lost_pua),
+      .lost_lpn_o     (sweep_lost_lpn)
+  );
+
+  // Map port, slots first. An offer of the sweep that was not taken stays
+  // on the port until it is, so the port's request never changes under
+  // valid.
+  logic sweep_locked_q;
+  logic map_from_sweep;
+
+  assign map_from_sweep  = sweep_map_valid && (!slot_map_valid || sweep_locked_q);
+  assign map_req_valid_o = slot_map_valid || sweep_map_valid;
+  assign map_req_o       = map_from_sweep ? sweep_map_req : slot_map_req;
+  assign slot_map_ready  = map_req_ready_i && !map_from_sweep;
+  assign sweep_map_ready = map_req_ready_i && map_from_sweep;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_locked_q <= 1'b0;
+    end else begin
+      sweep_locked_q <= map_from_sweep && !map_req_ready_i;
+    end
+  end
+
+  // Lost log, records of the slots first
+  assign sweep_lost_ready = !slot_lost_valid;
+  assign lost_valid_o     = slot_lost_valid || sweep_lost_valid;
+  assign lost_pua_o       = slot_lost_valid ? slot_lost_pua : sweep_lost_pua;
+  assign lost_lpn_o       = slot_lost_valid ? slot_lost_lpn : sweep_lost_lpn;
+
+  // Die reads, summaries first, each with the next owned handle and only
+  // while its purpose is under its share
   logic                             die_push_ready;
   logic                             die_push;
+  logic                             sum_go;
+  logic                             read_go;
   die_req_t                         die_push_req;
   die_ctx_kind_e                    cpl_kind;
   logic          [CtxKindWidth-1:0] cpl_kind_bits;
 
-  assign sum_req_ready  = handle_valid && die_push_ready;
-  assign read_req_ready = handle_valid && die_push_ready && !sum_req_valid;
+  assign sum_go         = sum_req_valid && walker_room;
+  assign read_go        = read_req_valid && data_room && !sum_go;
+  assign sum_req_ready  = handle_valid && die_push_ready && walker_room;
+  assign read_req_ready = handle_valid && die_push_ready && data_room && !sum_go;
+  assign die_push       = (sum_go || read_go) && handle_valid && die_push_ready;
   assign handle_ready   = die_push;
-  assign die_push       = (sum_req_valid || read_req_valid) && handle_valid && die_push_ready;
 
   always_comb begin
-    die_push_req        = sum_req_valid ? sum_req : read_req;
+    die_push_req        = sum_go ? sum_req : read_req;
     die_push_req.handle = handle;
   end
 
@@ -393,17 +571,21 @@ module aqf_gc
   assign sum_cpl_valid   = die_cpl_valid_i && (cpl_kind == DieKindSummary);
   assign read_cpl_valid  = die_cpl_valid_i && (cpl_kind != DieKindSummary);
 
-  // Buffer commands, releases of the slots first
+  // Buffer commands: releases of the slots, then the victim walker, then
+  // the scrub walker
   logic     buf_push_ready;
   logic     buf_push;
   buf_cmd_t buf_push_cmd;
+  logic     walk_release;
 
-  assign release_ready  = buf_push_ready;
-  assign walk_cmd_ready = buf_push_ready && !release_valid;
-  assign buf_push       = release_valid || walk_cmd_valid;
+  assign release_ready   = buf_push_ready;
+  assign walk_cmd_ready  = buf_push_ready && !release_valid;
+  assign scrub_cmd_ready = buf_push_ready && !release_valid && !walk_cmd_valid;
+  assign buf_push        = release_valid || walk_cmd_valid || scrub_cmd_valid;
+  assign walk_release    = walk_cmd_valid && walk_cmd_ready && (walk_cmd.op == BufRelease);
 
   always_comb begin
-    buf_push_cmd = walk_cmd;
+    buf_push_cmd = walk_cmd_valid ? walk_cmd : scrub_cmd;
     if (release_valid) begin
       buf_push_cmd        = '0;
       buf_push_cmd.op     = BufRelease;
@@ -429,11 +611,47 @@ module aqf_gc
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Read data of the walker. The core holds read responses ready, so
-  // room for them is reserved when the read is issued.
+  // Read data of the walkers, told apart by the tag in the context. The
+  // core holds read responses ready, so room for them is reserved when the
+  // read is issued.
+  logic buf_read_valid;
+
   assign buf_read_valid  = buf_rsp_valid_i && (buf_rsp_i.op == BufRead) &&
                            (buf_rsp_i.ctx[BufCtxWidth-1-:2] == BufOwnerGc);
+  assign walk_rsp_valid  = buf_read_valid && (buf_rsp_i.ctx[0] == WalkTagVictim);
+  assign scrub_rsp_valid = buf_read_valid && (buf_rsp_i.ctx[0] == WalkTagScrub);
   assign buf_rsp_ready_o = 1'b1;
+
+  // Share counts. Summary handles of the victim walker are released by the
+  // walker. GC data handles are released by the slots (dead spares, pads
+  // and lost units) or by the allocator once their GC program passes. A
+  // count never wraps below zero, and an assertion flags a release that
+  // would take it there.
+  logic [1:0] data_released;
+  logic       walker_take;
+  logic       data_take;
+
+  assign walker_take   = die_push && sum_go;
+  assign data_take     = die_push && !sum_go;
+  assign data_released = 2'(release_valid && release_ready) + 2'(gc_data_release_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walker_held_q <= '0;
+      data_held_q   <= '0;
+    end else begin
+      if (walker_take && !walk_release) begin
+        walker_held_q <= walker_held_q + 1'b1;
+      end else if (!walker_take && walk_release && (walker_held_q != '0)) begin
+        walker_held_q <= walker_held_q - 1'b1;
+      end
+      if ((data_held_q + share_count_t'(data_take)) < share_count_t'(data_released)) begin
+        data_held_q <= '0;
+      end else begin
+        data_held_q <= data_held_q + share_count_t'(data_take) - share_count_t'(data_released);
+      end
+    end
+  end
 
   // Erase fence
   aqf_gc_fence #(
@@ -480,6 +698,7 @@ module aqf_gc
       .wear_i       (victim_i.wear),
       .done_i       (collected),
       .running_i    (running_q),
+      .idle_i       (no_victim),
       .below_start_i(below_start_q),
       .host_placed_i(host_placed_i),
       .gc_placed_i  (gc_placed_i),
@@ -495,10 +714,20 @@ module aqf_gc
   `AQF_ASSERT(gc_victim_only_awaited, victim_valid_i |-> (awaiting_q || collecting_q), clk_i,
               rst_ni)
   `AQF_ASSERT(gc_victim_sane, latch |-> (victim_i.valid <= victim_i.units), clk_i, rst_ni)
-  `AQF_ASSERT(gc_entries_while_collecting, entry_valid |-> (collecting_q || scrubbing_q), clk_i,
+  `AQF_ASSERT(gc_entries_while_collecting, entry_valid |-> collecting_q, clk_i, rst_ni)
+  `AQF_ASSERT(gc_scrub_entries_while_scrubbing, scrub_entry_valid |-> scrubbing_q, clk_i, rst_ni)
+  `AQF_ASSERT(gc_walker_share, walker_held_q <= share_count_t'(WalkerShare), clk_i, rst_ni)
+  `AQF_ASSERT(gc_data_share, data_held_q <= share_count_t'(DataShare), clk_i, rst_ni)
+  `AQF_ASSERT(gc_pool_share,
+              (share_count_t'(stock_count) + walker_held_q + data_held_q) <=
+              share_count_t'(WalkerShare + DataShare), clk_i, rst_ni)
+  `AQF_ASSERT(gc_walker_no_underflow, walk_release |-> (walker_held_q != '0) || walker_take,
+              clk_i, rst_ni)
+  `AQF_ASSERT(gc_data_no_underflow,
+              (data_held_q + share_count_t'(data_take)) >= share_count_t'(data_released), clk_i,
               rst_ni)
-  `AQF_ASSERT(gc_scrub_alone, !(scrubbing_q && collecting_q), clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(gc_scrub_known, {scrub_ready_o, scrub_done_o}, clk_i, rst_ni)
+  `AQF_ASSERT(gc_sweep_after_walk, sweep_busy |-> (collecting_q && walk_done && victim_slots_empty),
+              clk_i, rst_ni)
   `AQF_ASSERT(gc_cpl_kind, die_cpl_valid_i |-> (cpl_kind_bits != 2'd3), clk_i, rst_ni)
   `AQF_ASSERT(gc_erase_done_expected, erase_done_valid_i |-> (erases_q != '0), clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_victim_req, victim_req_valid_o, victim_req_ready_i, 1'b0, clk_i, rst_ni)
@@ -511,6 +740,7 @@ module aqf_gc
   `AQF_ASSERT_KNOWN(gc_valids_known, {victim_req_valid_o, victim_ready_o, erase_req_valid_o,
                                       die_req_valid_o, map_req_valid_o, gc_unit_valid_o,
                                       buf_cmd_valid_o, own_ready_o, host_pace_ok_o,
-                                      read_fence_flip_o, lost_valid_o, gc_active_o}, clk_i, rst_ni)
+                                      read_fence_flip_o, lost_valid_o, gc_active_o,
+                                      scrub_ready_o, scrub_done_o}, clk_i, rst_ni)
 
 endmodule

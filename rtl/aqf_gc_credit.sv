@@ -1,8 +1,8 @@
 // GC pacing credit. While GC runs after a space victim, every GC unit placed
 // adds U-V and every host unit placed below the start watermark subtracts V,
 // with V and U latched per victim. Host placement is held while the balance
-// is negative, also between victims. The four possible steps are formed at
-// the latch, so a cycle costs one add.
+// is negative, also between victims as long as a next victim can come. The
+// four possible steps are formed at the latch, so a cycle costs one add.
 
 `include "aqf_assert.svh"
 
@@ -21,6 +21,7 @@ module aqf_gc_credit
     input logic         done_i,
 
     input logic running_i,
+    input logic idle_i,
     input logic below_start_i,
 
     input logic host_placed_i,
@@ -71,7 +72,7 @@ module aqf_gc_credit
     end
   end
 
-  assign applies = paced_q && running_i;
+  assign applies = paced_q && running_i && !idle_i;
   assign sum     = balance_q + step;
 
   always_comb begin

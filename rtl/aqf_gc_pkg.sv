@@ -19,9 +19,11 @@ package aqf_gc_pkg;
   // One walked entry. A spare entry has no LPN yet, it comes from the
   // unit's spare area after the read.
   typedef struct packed {
-    logic    spare;
-    offset_t offset;
-    lpn_t    lpn;
+    logic        scrub;
+    superblock_t superblock;
+    logic        spare;
+    offset_t     offset;
+    lpn_t        lpn;
   } entry_t;
 
   // Context kinds, above the slot or ring index
@@ -29,8 +31,10 @@ package aqf_gc_pkg;
   localparam int unsigned MapCtxKindWidth = CtxKindWidth;
 
   typedef enum logic [CtxKindWidth-1:0] {
-    MapKindCheck = 2'd0,
-    MapKindLost  = 2'd1
+    MapKindCheck       = 2'd0,
+    MapKindLost        = 2'd1,
+    MapKindSweepLookup = 2'd2,
+    MapKindSweepSwap   = 2'd3
   } map_ctx_kind_e;
 
   typedef enum logic [CtxKindWidth-1:0] {
@@ -42,5 +46,19 @@ package aqf_gc_pkg;
   // Summary reads walked ahead of the entries
   localparam int unsigned SummaryRing = 4;
   localparam int unsigned SummaryRingWidth = 2;
+
+  // Owned-handle shares. GC data covers the slots, the GC program filling
+  // and two queued GC programs per die, because a relocated unit keeps its
+  // handle until its GC program passes.
+  localparam int unsigned WalkerShare = SummaryRing;
+  localparam int unsigned DataShare = RelocationSlots + (2 * Dies + 1) * UnitsPerProgram;
+  localparam int unsigned ShareCountWidth = $clog2(DataShare + WalkerShare + 1);
+
+  // Map sweep results in flight, the result space of one map port
+  localparam int unsigned SweepDepth = 16;
+
+  // Buffer read tags of the victim and scrub walkers
+  localparam logic WalkTagVictim = 1'b0;
+  localparam logic WalkTagScrub = 1'b1;
 
 endpackage

@@ -12,8 +12,6 @@ module aqf_gc_slots
     input logic clk_i,
     input logic rst_ni,
 
-    input superblock_t victim_sb_i,
-
     // Walked entries
     input  logic               entry_valid_i,
     output logic               entry_ready_o,
@@ -60,7 +58,11 @@ module aqf_gc_slots
     output pua_t      lost_pua_o,
     output host_lpn_t lost_lpn_o,
 
-    output logic empty_o
+    // A victim unit whose summary and spare are both unreadable
+    output logic unknown_o,
+
+    output logic victim_empty_o,
+    output logic scrub_empty_o
 );
 
   import aqf_gc_pkg::*;
@@ -106,6 +108,8 @@ module aqf_gc_slots
   seq_t                    seq_q       [Slots];
   handle_t                 handle_q    [Slots];
   logic                    spare_q     [Slots];
+  superblock_t             sb_q        [Slots];
+  logic        [Slots-1:0] scrub_vec;
 
   logic        [Slots-1:0] free_vec;
   logic        [Slots-1:0] check_vec;
@@ -127,6 +131,10 @@ module aqf_gc_slots
 
   function automatic pua_t victim_pua(superblock_t superblock, offset_t offset);
     return pua_t'({superblock, offset});
+  endfunction
+
+  function automatic pua_t slot_pua(relocation_slot_t slot);
+    return victim_pua(sb_q[slot], offset_q[slot]);
   endfunction
 
   // Entry intake
@@ -163,7 +171,7 @@ module aqf_gc_slots
             op: MapCas,
             lpn: lpn_q[map_slot],
             new_entry: MapLost,
-            expected: pua_to_entry(victim_pua(victim_sb_i, offset_q[map_slot])),
+            expected: pua_to_entry(slot_pua(map_slot)),
             ctx: map_ctx_t'({MapKindLost, map_slot})
         };
       end else begin
@@ -188,9 +196,7 @@ module aqf_gc_slots
 
   assign rsp_kind = map_ctx_kind_e'(map_rsp_i.ctx[RelocationSlotWidth+:MapCtxKindWidth]);
   assign rsp_slot = relocation_slot_t'(map_rsp_i.ctx);
-  assign rsp_live = (map_rsp_i.old_entry == pua_to_entry(
-      victim_pua(victim_sb_i, offset_q[rsp_slot])
-  ));
+  assign rsp_live = (map_rsp_i.old_entry == pua_to_entry(slot_pua(rsp_slot)));
 
   // Relocation reads
   logic             read_valid_q;
@@ -202,7 +208,7 @@ module aqf_gc_slots
 
   assign read_load = !read_valid_q || read_req_ready_i;
   assign read_pick = pick_first(read_vec);
-  assign read_pua  = victim_pua(victim_sb_i, offset_q[read_pick.slot]);
+  assign read_pua  = slot_pua(read_pick.slot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,7 +268,7 @@ module aqf_gc_slots
           lpn: lpn_q[send_pick.slot],
           seq: seq_q[send_pick.slot],
           handle: handle_q[send_pick.slot],
-          victim: victim_pua(victim_sb_i, offset_q[send_pick.slot]),
+          victim: slot_pua(send_pick.slot),
           slot: send_pick.slot
       };
     end
@@ -276,6 +282,7 @@ module aqf_gc_slots
 
   // Releases, with the log record of a lost unit
   logic    release_valid_q;
+  logic    release_scrub_q;
   handle_t release_handle_q;
   logic    release_load;
   pick_t   release_pick;
@@ -288,9 +295,11 @@ module aqf_gc_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q  <= 1'b0;
+      release_scrub_q  <= 1'b0;
       release_handle_q <= '0;
     end else if (release_load) begin
       release_valid_q  <= release_pick.found;
+      release_scrub_q  <= scrub_vec[release_pick.slot];
       release_handle_q <= handle_q[release_pick.slot];
     end
   end
@@ -305,7 +314,7 @@ module aqf_gc_slots
       lost_lpn_o   <= '0;
     end else begin
       lost_valid_o <= release_load && release_pick.found && release_lost;
-      lost_pua_o   <= victim_pua(victim_sb_i, offset_q[release_pick.slot]);
+      lost_pua_o   <= slot_pua(release_pick.slot);
       lost_lpn_o   <= spare_q[release_pick.slot] ? PadLpn : host_lpn_t'(lpn_q[release_pick.slot]);
     end
   end
@@ -381,6 +390,7 @@ module aqf_gc_slots
       offset_q[entry_pick.slot] <= entry_i.offset;
       spare_q[entry_pick.slot]  <= entry_i.spare;
       lpn_q[entry_pick.slot]    <= entry_i.lpn;
+      sb_q[entry_pick.slot]     <= entry_i.superblock;
     end
     if (read_cpl_valid_i && cpl_pass) begin
       lpn_q[cpl_slot] <= lpn_t'(read_cpl_i.lpn);
@@ -391,7 +401,21 @@ module aqf_gc_slots
     end
   end
 
-  assign empty_o = (&free_vec) && !release_valid_q;
+  // Owner of each slot, kept in flops with reset because the empty flags
+  // read every slot's owner
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_vec <= '0;
+    end else if (entry_take) begin
+      scrub_vec[entry_pick.slot] <= entry_i.scrub;
+    end
+  end
+
+  assign victim_empty_o = ((free_vec | scrub_vec) == '1) && !(release_valid_q && !release_scrub_q);
+  assign scrub_empty_o  = ((free_vec | ~scrub_vec) == '1) && !(release_valid_q && release_scrub_q);
+
+  // An unreadable spare leaves a victim unit whose LPN nobody knows
+  assign unknown_o = read_cpl_valid_i && !cpl_pass && spare_q[cpl_slot] && !scrub_vec[cpl_slot];
 
   // Every result and completion must find its slot waiting for it
   `AQF_ASSERT(
@@ -414,7 +438,8 @@ module aqf_gc_slots
   `AQF_ASSERT_HANDSHAKE(gc_slots_release, release_valid_o, release_ready_i, release_handle_o,
                         clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(gc_slots_valids_known, {map_req_valid_o, read_req_valid_o, unit_valid_o,
-                                            release_valid_o, lost_valid_o, entry_ready_o, empty_o},
+                                            release_valid_o, lost_valid_o, entry_ready_o,
+                                            victim_empty_o, scrub_empty_o, unknown_o},
                     clk_i, rst_ni)
 
 endmodule

@@ -10,7 +10,9 @@
 module aqf_gc_walk
   import aqf_pkg::*;
   import aqf_gc_pkg::*;
-(
+#(
+    parameter logic ReadTag = WalkTagVictim
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -88,6 +90,7 @@ module aqf_gc_walk
   logic                               fetch_skip;
   logic                               fetch_buffered;
   logic                               scrub_q;
+  superblock_t                        victim_sb_q;
   handle_t                            scrub_handles_q[     Planes] [SummaryHandles];
 
   // Ring of summary units
@@ -118,7 +121,7 @@ module aqf_gc_walk
           cls: ClassGcRead,
           die: die_t'(block_q >> PlaneWidth),
           planes: plane_mask_t'(1) << plane_t'(block_q),
-          block: victim_sb_i,
+          block: victim_sb_q,
           page: page_t'(SummaryPage),
           unit: unit_t'(unit_q),
           count: count_t'(1),
@@ -134,6 +137,7 @@ module aqf_gc_walk
       unit_q         <= '0;
       retired_q      <= '0;
       scrub_q        <= 1'b0;
+      victim_sb_q    <= '0;
       for (int unsigned plane = 0; plane < Planes; plane++) begin
         for (int unsigned index = 0; index < SummaryHandles; index++) begin
           scrub_handles_q[plane][index] <= '0;
@@ -145,6 +149,7 @@ module aqf_gc_walk
       unit_q          <= '0;
       retired_q       <= retired_i;
       scrub_q         <= scrub_i;
+      victim_sb_q     <= victim_sb_i;
       scrub_handles_q <= scrub_handles_i;
     end else if (fetch_skip || (fetch_issue && unit_last)) begin
       unit_q  <= '0;
@@ -205,7 +210,7 @@ module aqf_gc_walk
     buf_cmd_o.op     = release_wanted ? BufRelease : BufRead;
     buf_cmd_o.handle = ring_handle_q[head_q];
     buf_cmd_o.word   = word_q;
-    buf_cmd_o.ctx    = BufCtxWidth'({BufOwnerGc, (BufCtxWidth - 2)'(0)});
+    buf_cmd_o.ctx    = BufCtxWidth'({BufOwnerGc, (BufCtxWidth - 2)'(ReadTag)});
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -259,6 +264,8 @@ module aqf_gc_walk
   end
 
   assign entry_o = '{
+          scrub: scrub_q,
+          superblock: victim_sb_q,
           spare: head_bad,
           offset:
           offset_t

@@ -70,12 +70,23 @@ module tb_gc;
   logic                                     lost_valid;
   pua_t                                     lost_pua;
   host_lpn_t                                lost_lpn;
+  logic                                     enable;
+  logic                                     victim_avail;
+  logic                                     data_release;
+  logic                                     scrub_valid;
+  logic                                     scrub_ready;
+  superblock_t                              scrub_sb;
+  die_t                                     scrub_die;
+  plane_mask_t                              scrub_planes;
+  handle_t                                  scrub_handles        [Planes][SummaryHandles];
+  logic                                     scrub_done;
 
   aqf_gc u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
       .free_count_i        (free_count),
+      .enable_i            (enable),
       .hold_i              (1'b0),
       .quiet_o             (),
       .victim_req_valid_o  (victim_req_valid),
@@ -83,6 +94,7 @@ module tb_gc;
       .victim_valid_i      (victim_valid),
       .victim_ready_o      (victim_ready),
       .victim_i            (victim),
+      .victim_avail_i      (victim_avail),
       .erase_req_valid_o   (erase_req_valid),
       .erase_req_ready_i   (erase_req_ready),
       .erase_req_o         (erase_req),
@@ -123,6 +135,14 @@ module tb_gc;
       .own_valid_i         (own_valid),
       .own_ready_o         (own_ready),
       .own_handle_i        (own_handle),
+      .gc_data_release_i   (data_release),
+      .scrub_valid_i       (scrub_valid),
+      .scrub_ready_o       (scrub_ready),
+      .scrub_superblock_i  (scrub_sb),
+      .scrub_die_i         (scrub_die),
+      .scrub_planes_i      (scrub_planes),
+      .scrub_handles_i     (scrub_handles),
+      .scrub_done_o        (scrub_done),
       .gc_active_o         (gc_active),
       .victim_valid_count_o(victim_valid_count),
       .victim_units_o      (victim_units),
@@ -334,6 +354,10 @@ module tb_gc;
   pending_rsp_t place_rsps    [$];
   longint       pass_due      [$];
   int           unit_sb       [$];
+  int           unit_handle   [$];
+  int           release_q     [$];
+  int           pass_min;
+  int           pass_max;
   int           placed_count;
   int           durable_count;
   int           relocated     [int];
@@ -372,6 +396,9 @@ module tb_gc;
   logic         s_host;
   logic         s_gc;
   logic         s_req;
+  logic         m_awaiting;
+  logic         s_novictim;
+  logic         s_enable;
   int           s_free;
   victim_t      s_victim;
   int           pace_low_cycles;
@@ -395,6 +422,8 @@ module tb_gc;
     lost_expected.delete();
     pass_due.delete();
     unit_sb.delete();
+    unit_handle.delete();
+    release_q.delete();
     placed_count = 0;
     durable_count = 0;
     victim_pending = 1'b0;
@@ -403,8 +432,8 @@ module tb_gc;
     drained_time = 0;
     // victims in flight are offered again and collected from the start
     while (taken.size() > 0) plans.push_front(taken.pop_back());
-    foreach (handle_state[h]) if (handle_state[h] inside {0, 1, 2}) handle_state[h] = 5;
-    {m_running, m_below, m_paced, m_host_q, m_gc_q} = '0;
+    foreach (handle_state[h]) if (handle_state[h] inside {0, 1, 2, 3}) handle_state[h] = 5;
+    {m_running, m_below, m_paced, m_host_q, m_gc_q, m_awaiting, s_novictim} = '0;
     m_balance = 0;
     {s_active, s_latch, s_host, s_gc, s_req} = '0;
     s_free = int'(free_count);
@@ -420,6 +449,7 @@ module tb_gc;
     logic   latch;
     logic   done;
     logic   applies;
+    logic   novictim;
     longint next_balance;
 
     if (die_cpl_valid && !die_cpl_ready) error("die completion held");
@@ -675,7 +705,7 @@ module tb_gc;
     end
 
     // Pacing model, stepped for the previous edge
-    applies = m_paced && m_running;
+    applies = m_paced && m_running && !s_novictim;
     if (!applies || done) begin
       next_balance = 0;
     end else begin
@@ -691,14 +721,17 @@ module tb_gc;
       m_paced = 1'b0;
     end
     m_balance = next_balance;
-    if (s_free < int'(cfg.gc_start)) m_running = 1'b1;
+    if (!s_enable) m_running = 1'b0;
+    else if (s_free < int'(cfg.gc_start)) m_running = 1'b1;
     else if (s_free > int'(cfg.gc_stop)) m_running = 1'b0;
-    m_below = s_free < int'(cfg.gc_start);
+    m_below = s_enable && (s_free < int'(cfg.gc_start));
+    // No victim in hand or promised and none at the block manager
+    novictim = !gc_active && !m_awaiting && !victim_avail;
     if (longint'(balance) != m_balance) begin
       error($sformatf("credit balance %0d, model %0d", balance, m_balance));
       m_balance = longint'(balance);
     end
-    if (host_pace_ok != !(m_paced && m_running && m_below && (m_balance < 0))) begin
+    if (host_pace_ok != !(m_paced && m_running && !novictim && m_below && (m_balance < 0))) begin
       error("host_pace_ok differs from the model");
     end
     if (!host_pace_ok) begin
@@ -715,6 +748,12 @@ module tb_gc;
     s_gc = gc_placed;
     s_req = victim_req_valid;
     s_free = int'(free_count);
+    s_enable = enable;
+    s_novictim = novictim;
+    if (victim_req_valid && victim_req_ready) m_awaiting = 1'b1;
+    if (latch) m_awaiting = 1'b0;
+    if (!host_pace_ok && novictim) error("host paced while GC has no victim to collect for");
+    if (victim_req_valid && !enable) error("victim asked for before the format");
 
     drive();
   endtask
@@ -797,8 +836,9 @@ module tb_gc;
       gc_placed <= 1'b1;
       placed_count++;
       gc_placed_total <= PlacedCountWidth'(placed_count);
-      pass_due.push_back(cycle + between(10, 300));
+      pass_due.push_back(cycle + between(pass_min, pass_max));
       unit_sb.push_back(pua_sb(key));
+      unit_handle.push_back(int'(p.unit.handle));
       r.due = cycle + between(2, 20);
       r.rsp = '{
           ctx: map_ctx_t'(p.unit.slot),
@@ -822,9 +862,23 @@ module tb_gc;
       end
     end
     while ((durable_count < pass_due.size()) && (pass_due[durable_count] <= cycle)) begin
+      release_q.push_back(unit_handle[durable_count]);
       durable_count++;
     end
     gc_durable  <= PlacedCountWidth'(durable_count);
+
+    // The allocator releases a GC data handle once its program passed, one
+    // a cycle
+    data_release <= 1'b0;
+    if (release_q.size() > 0) begin
+      int h = release_q.pop_front();
+      if (!handle_state.exists(h) || (handle_state[h] != 3)) begin
+        error($sformatf("allocator release of handle %0d it does not hold", h));
+      end
+      handle_state[h] = 4;
+      data_release <= 1'b1;
+    end
+    victim_avail <= plans.size() > 0;
 
     // Host placements, only while the host is not held
     host_placed <= host_pace_ok && chance(host_pct);
@@ -889,6 +943,13 @@ module tb_gc;
     buf_rsp          <= '0;
     own_valid        <= 1'b0;
     own_handle       <= handle_t'(next_handle);
+    victim_avail     <= 1'b0;
+    data_release     <= 1'b0;
+    scrub_valid      <= 1'b0;
+    scrub_sb         <= '0;
+    scrub_die        <= '0;
+    scrub_planes     <= '0;
+    scrub_handles    <= '{default: '0};
   endtask
 
   function automatic victim_plan_t plan(int sb, int live_pct);
@@ -954,6 +1015,9 @@ module tb_gc;
     host_pct = 30;
     overwrite_pct = 5;
     host_per_sb = 400;
+    pass_min = 10;
+    pass_max = 300;
+    enable = 1'b1;
     cfg = '0;
     cfg.gc_start = superblock_count_t'(DefaultGcStart);
     cfg.gc_stop = superblock_count_t'(DefaultGcStop);
