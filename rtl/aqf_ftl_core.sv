@@ -210,6 +210,7 @@ module aqf_ftl_core
   logic [DiePorts-1:0] die_cpl_valid;
   logic [DiePorts-1:0] die_cpl_ready;
   die_cpl_t            die_cpl       [DiePorts];
+  logic                gc_data_release;
   logic [Channels-1:0] pend_rd_en;
   pending_addr_t       pend_rd_addr  [Channels];
   pending_unit_t       pend_rd_data  [Channels];
@@ -305,8 +306,6 @@ module aqf_ftl_core
   logic     gc_unit_valid;
   logic     gc_unit_ready;
   gc_unit_t gc_unit;
-  // One pulse per GC data handle released by the allocator
-  logic     gc_data_release;
   logic     host_pace_ok;
 
   // Buffer command producers and handle consumers
