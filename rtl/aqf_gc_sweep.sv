@@ -66,7 +66,9 @@ module aqf_gc_sweep
   logic        walked;
   credit_t     credits_q;
   logic        credit_take;
-  logic        credit_back;
+  logic        rsp_back;
+  logic        log_back;
+  logic [1:0]  credit_back;
   logic        lookup_load;
 
   assign walked = (next_q > lpn_count_t'(LastLpn));
@@ -163,8 +165,9 @@ module aqf_gc_sweep
   // A credit covers one LPN from its lookup until the lookup misses the
   // victim, the swap fails, or the lost record is logged.
   assign credit_take = lookup_load;
-  assign credit_back = (lookup_rsp && !rsp_hit) || (swap_rsp && !map_rsp_i.applied) ||
-                       (lost_valid_o && lost_ready_i);
+  assign rsp_back    = (lookup_rsp && !rsp_hit) || (swap_rsp && !map_rsp_i.applied);
+  assign log_back    = lost_valid_o && lost_ready_i;
+  assign credit_back = 2'(rsp_back) + 2'(log_back);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,7 +196,7 @@ module aqf_gc_sweep
   `AQF_ASSERT(gc_sweep_log_room, (swap_rsp && map_rsp_i.applied) |-> log_push_ready, clk_i, rst_ni)
   `AQF_ASSERT(gc_sweep_rsp_expected, (lookup_rsp || swap_rsp) |-> (credits_q != '0), clk_i,
               rst_ni)
-  `AQF_ASSERT(gc_sweep_credit_no_underflow, credit_back |-> (credits_q != '0), clk_i, rst_ni)
+  `AQF_ASSERT(gc_sweep_credit_no_underflow, credit_t'(credit_back) <= credits_q, clk_i, rst_ni)
   `AQF_ASSERT(gc_sweep_credit_limit, credits_q <= credit_t'(SweepDepth), clk_i, rst_ni)
   `AQF_ASSERT(gc_sweep_start_idle, start_i |-> !active_q, clk_i, rst_ni)
   `AQF_ASSERT(gc_sweep_idle_quiet, !active_q |-> ((credits_q == '0) && !req_valid_q), clk_i,

@@ -186,6 +186,7 @@ module tb_gc;
     int          live_pct;
     int          pad_pct;
     int          ucor_pct;
+    bit          double_fault;
     bit          built;
   } victim_plan_t;
 
@@ -242,14 +243,13 @@ module tb_gc;
   function automatic int build_victim(victim_plan_t plan);
     int live = 0;
     int live_lpns[$];
-    lpn_positions.delete();
     for (int block = 0; block < BlocksPerSuperblock; block++) begin
       if (plan.retired[block]) continue;
       for (int e = 0; e < BlockEntries; e++) begin
         int pua = make_pua(plan.sb, e / 4, block / Planes, block % Planes, e % 4);
         int lpn;
-        // no unreadable units under an unreadable summary, see the unit document
-        read_ucor[pua] = !plan.bad_summary[block] && chance(plan.ucor_pct);
+        // an unreadable unit under an unreadable summary only when asked for
+        read_ucor[pua] = (!plan.bad_summary[block] || plan.double_fault) && chance(plan.ucor_pct);
         if (chance(plan.pad_pct)) begin
           summary_lpn[pua] = PadLpn;
           spare_lpn[pua]   = PadLpn;
@@ -272,6 +272,7 @@ module tb_gc;
           end
         end
         summary_lpn[pua] = host_lpn_t'(lpn);
+        lpn_owner[lpn] = plan.sb;
         lpn_positions[lpn] = lpn_positions.exists(lpn) ? lpn_positions[lpn] + 1 : 1;
         spare_lpn[pua] = host_lpn_t'(lpn);
         spare_seq[pua] = {$urandom, $urandom} | 48'h1;
@@ -294,7 +295,21 @@ module tb_gc;
   // allocator, 4 released, 5 dropped by a reset
   int handle_state[int];
   int handle_pua[int];  // unit in the handle, or -1 - block for a summary
+  int handle_sb[int];  // superblock of a summary handle
+  bit handle_scrub[int];  // summary handle lent by the allocator for a scrub
   int next_handle;
+  int scrub_handle_next;
+
+  // Owned-handle shares of the interface specification, counted from the
+  // handle states: summaries in the walker, GC data from its relocation or
+  // spare read until the slots or the allocator release it, and the stock
+  localparam int unsigned ModelWalkerShare = 4;
+  localparam int unsigned ModelDataShare = RelocationSlots + (2 * Dies + 1) * (3 * Planes * 4);
+  int           m_stock;
+  int           m_sum;
+  int           m_data;
+  int           m_data_max;
+  int           m_sum_max;
 
   // Die model
   typedef struct {
@@ -310,10 +325,45 @@ module tb_gc;
 
   // Slot occupancy seen from outside, per slot
   int           slot_use     [int];
+  int           slot_owner   [int];
   int           slots_in_use;
   int           slots_max;
+  int           lpn_owner    [int];
 
-  function automatic void slot_take(int slot, string what);
+  // Scrub model, one job at a time
+  victim_plan_t scrub_plan;
+  bit           scrub_on;
+  bit           scrub_want;
+  longint       scrub_started;
+  longint       scrub_finished;
+  bit           scrub_started_in_victim;
+  bit           scrub_done_in_victim;
+  int           scrubs_done;
+
+  // Map sweep model
+  bit           victim_unknown;
+  int           sweep_seen   [int];
+  int           sweep_swapped[int];
+  int           sweep_lookups;
+  int           sweeps_done;
+
+  function automatic bit in_gc(int sb);
+    return ((taken.size() > 0) && (sb == taken[$].sb)) || (scrub_on && (sb == scrub_plan.sb));
+  endfunction
+
+  function automatic victim_plan_t plan_of(int sb);
+    if (scrub_on && (sb == scrub_plan.sb)) return scrub_plan;
+    return taken[$];
+  endfunction
+
+  function automatic int slots_of(int sb);
+    int count = 0;
+    foreach (slot_use[k]) if ((slot_use[k] inside {1, 2, 4}) && (slot_owner[k] == sb)) count++;
+    return count;
+  endfunction
+
+  function automatic void slot_take(int slot, string what, int owner);
+    slot_owner[slot] = owner;
     // a slot left ambiguous by a duplicate LPN was freed as dead
     if (slot_use.exists(slot) && slot_use[slot] == 3) slot_drop(slot);
     if (slot_use.exists(slot) && slot_use[slot] != 0) begin
@@ -323,6 +373,21 @@ module tb_gc;
     slots_in_use++;
     if (slots_in_use > RelocationSlots) error("more than 64 relocations in flight");
     if (slots_in_use > slots_max) slots_max = slots_in_use;
+  endfunction
+
+  // A superblock collected again starts with no history
+  function automatic void forget_sb(int sb);
+    int keys[$];
+    foreach (live_seen[k]) if (pua_sb(k) == sb) keys.push_back(k);
+    foreach (reads_of[k]) if (pua_sb(k) == sb) keys.push_back(k);
+    foreach (spare_reads[k]) if (pua_sb(k) == sb) keys.push_back(k);
+    foreach (relocated[k]) if (pua_sb(k) == sb) keys.push_back(k);
+    foreach (keys[i]) begin
+      live_seen.delete(keys[i]);
+      reads_of.delete(keys[i]);
+      spare_reads.delete(keys[i]);
+      relocated.delete(keys[i]);
+    end
   endfunction
 
   function automatic void slot_drop(int slot);
@@ -350,6 +415,7 @@ module tb_gc;
   typedef struct {
     longint   due;
     map_rsp_t rsp;
+    int       sb;
   } pending_rsp_t;
   pending_rsp_t place_rsps    [$];
   longint       pass_due      [$];
@@ -426,6 +492,14 @@ module tb_gc;
     release_q.delete();
     placed_count = 0;
     durable_count = 0;
+    m_stock = 0;
+    m_sum = 0;
+    m_data = 0;
+    scrub_on = 1'b0;
+    scrub_want = 1'b0;
+    victim_unknown = 1'b0;
+    sweep_seen.delete();
+    sweep_swapped.delete();
     victim_pending = 1'b0;
     fence_low = 1'b0;
     flip_time = 0;
@@ -461,6 +535,7 @@ module tb_gc;
     if (own_valid && own_ready) begin
       if (handle_state.exists(int'(own_handle))) error("handle offered twice");
       handle_state[int'(own_handle)] = 0;
+      m_stock++;
     end
 
     // Victims
@@ -472,10 +547,9 @@ module tb_gc;
     end
     if (latch) begin
       taken.push_back(plans.pop_front());
-      live_seen.delete();
-      reads_of.delete();
-      spare_reads.delete();
-      relocated.delete();
+      forget_sb(int'(victim.superblock));
+      victim_unknown = 1'b0;
+      sweep_seen.delete();
       last_swap[int'(victim.superblock)] = cycle;
     end
 
@@ -493,8 +567,15 @@ module tb_gc;
       if ($countones(req.planes) != 1) error("read plane mask not one-hot");
       if (!handle_state.exists(h) || (handle_state[h] != 0))
         error($sformatf("read into handle %0d, not a free GC handle", h));
-      if ((taken.size() == 0) || (int'(req.block) != taken[$].sb)) error("read outside the victim");
+      if (!in_gc(int'(req.block))) error("read outside the victim and the scrub");
+      if (scrub_on && (int'(req.block) == scrub_plan.sb) && (kind == 0))
+        error("summary read for a scrub");
       handle_state[h] = 1;
+      m_stock--;
+      if (kind == 0) m_sum++;
+      else m_data++;
+      if (m_data > m_data_max) m_data_max = m_data;
+      if (m_sum > m_sum_max) m_sum_max = m_sum;
       p.due = cycle + between(read_min, read_max);
       p.handle = h;
       p.slot = -1;
@@ -506,6 +587,7 @@ module tb_gc;
         int block = int'(req.die) * Planes + plane;
         if (int'(req.page) != SummaryPage) error("summary read of a data page");
         handle_pua[h] = -1 - block;
+        handle_sb[h] = int'(req.block);
         p.cpl.status = taken[$].bad_summary[block] ? FlashUncorrectable : FlashPass;
         p.cpl.lpn = PadLpn;
       end else begin
@@ -514,7 +596,7 @@ module tb_gc;
                 key
             ) || (block_of(
                 key
-            ) >= BlocksPerSuperblock) || taken[$].retired[block_of(
+            ) >= BlocksPerSuperblock) || plan_of(int'(req.block)).retired[block_of(
                 key
             )]) begin
           error("read of a position the victim does not hold");
@@ -525,17 +607,18 @@ module tb_gc;
             error($sformatf("relocation read of %0h without a live check", key));
           end
         end else begin
-          if (!taken[$].bad_summary[block_of(key)])
+          if (!plan_of(int'(req.block)).bad_summary[block_of(key)])
             error("spare read of a block with a good summary");
           spare_reads[key] = spare_reads.exists(key) ? spare_reads[key] + 1 : 1;
           if (spare_reads[key] > 1) error("spare position read twice");
-          slot_take(int'(req.ctx[RelocationSlotWidth-1:0]), "spare read");
+          slot_take(int'(req.ctx[RelocationSlotWidth-1:0]), "spare read", int'(req.block));
         end
         p.slot = int'(req.ctx[RelocationSlotWidth-1:0]);
         p.cpl.status = read_ucor[key] ? FlashUncorrectable : FlashPass;
         p.cpl.lpn = spare_lpn[key];
         p.cpl.seq = spare_seq[key];
         if (read_ucor[key]) lost_expected[key] = 1;
+        if (read_ucor[key] && (kind == 2)) victim_unknown = 1'b1;
       end
       die_pending.push_back(p);
     end
@@ -550,10 +633,20 @@ module tb_gc;
       p.due = cycle + between(5, 40);
       p.rsp = '{ctx: map_req.ctx, lpn: map_req.lpn, old_entry: old, applied: 1'b0};
       if (map_req.op == MapLookup) begin
-        if (kind != 0) error("lookup with a lost context");
-        if (!(slot_use.exists(slot) && slot_use[slot] == 2)) slot_take(slot, "check");
-        slot_use[slot] = 1;
-        if (entry_is_pua(old) && (taken.size() > 0) && (pua_sb(int'(old)) == taken[$].sb)) begin
+        if (kind == 2) begin
+          // map sweep lookup
+          if (!victim_unknown) error("map sweep without a unit of unknown LPN");
+          if (lpn >= int'(LogicalUnits)) error("map sweep past the last LPN");
+          sweep_seen[lpn] = sweep_seen.exists(lpn) ? sweep_seen[lpn] + 1 : 1;
+          if (sweep_seen[lpn] > 1) error($sformatf("map sweep looked up LPN %0d twice", lpn));
+          sweep_lookups++;
+        end else if (kind != 0) begin
+          error("lookup with a lost context");
+        end else if (!(slot_use.exists(slot) && slot_use[slot] == 2)) begin
+          slot_take(slot, "check", lpn_owner.exists(lpn) ? lpn_owner[lpn] : -1);
+        end
+        if (kind == 0) slot_use[slot] = 1;
+        if ((kind == 0) && entry_is_pua(old) && in_gc(pua_sb(int'(old)))) begin
           live_seen[int'(old)] = live_seen.exists(int'(old)) ? live_seen[int'(old)] + 1 : 1;
           if (chance(overwrite_pct)) begin
             // a host write lands between the check and the swap
@@ -563,13 +656,27 @@ module tb_gc;
             overwrites++;
           end
         end
+      end else if ((map_req.op == MapCas) && (kind == 3)) begin
+        // map sweep swap, only of a unit whose summary and spare were both
+        // unreadable
+        int key = int'(map_req.expected);
+        if (map_req.new_entry != MapLost) error("map sweep swap to something other than lost");
+        if (!(lost_expected.exists(key) && taken[$].bad_summary[block_of(key)]) ||
+            (pua_sb(key) != taken[$].sb)) begin
+          error($sformatf("map sweep swap of %0h, whose LPN is known", key));
+        end
+        if (old == map_req.expected) begin
+          map_m[lpn] = MapLost;
+          p.rsp.applied = 1'b1;
+          sweep_swapped[key] = lpn;
+        end
       end else if (map_req.op == MapCas) begin
         if ((kind != 1) || (map_req.new_entry != MapLost))
           error("bad compare-and-swap on the check port");
         if (!lost_expected.exists(int'(map_req.expected)))
           error("lost swap of a unit that read fine");
         if (!(slot_use.exists(slot) && (slot_use[slot] inside {3, 4})))
-          slot_take(slot, "lost swap");
+          slot_take(slot, "lost swap", pua_sb(int'(map_req.expected)));
         slot_use[slot] = 1;
         if (old == map_req.expected) begin
           map_m[lpn] = MapLost;
@@ -587,10 +694,14 @@ module tb_gc;
       lost_seen++;
       if (!lost_expected.exists(key)) begin
         error($sformatf("lost log of %0h, which read fine", key));
+      end else if ((lost_expected[key] == 2) && sweep_swapped.exists(key)) begin
+        // the map sweep found the unit and logs it with its LPN
+        if (lost_lpn != host_lpn_t'(sweep_swapped[key])) error("map sweep lost log LPN wrong");
+        lost_expected[key] = 3;
       end else if (lost_expected[key] != 1) begin
         error("unit logged lost twice");
       end else begin
-        host_lpn_t want = taken[$].bad_summary[block_of(key)] ? PadLpn : summary_lpn[key];
+        host_lpn_t want = plan_of(pua_sb(key)).bad_summary[block_of(key)] ? PadLpn : summary_lpn[key];
         if (lost_lpn != want) error("lost log LPN wrong");
         lost_expected[key] = 2;
       end
@@ -613,7 +724,8 @@ module tb_gc;
       if (!(slot_use.exists(
               int'(gc_unit.slot)
           ) && (slot_use[int'(gc_unit.slot)] inside {1, 3, 4}))) begin
-        error("GC unit on a slot that is not busy");
+        error($sformatf("GC unit on a slot that is not busy (slot %0d state %0d unit %0h victim %0d scrub %0d)",
+                        gc_unit.slot, slot_use[int'(gc_unit.slot)], key, taken[$].sb, scrub_on));
       end
       p.due  = cycle + 2;
       p.unit = gc_unit;
@@ -626,6 +738,7 @@ module tb_gc;
       if (buf_cmd.op == BufRead) begin
         pending_buf_t p;
         int block = handle_pua.exists(h) ? -1 - handle_pua[h] : 0;
+        int sb = handle_sb.exists(h) ? handle_sb[h] : 0;
         if (!handle_state.exists(h) || (handle_state[h] != 2) || (handle_pua[h] >= 0)) begin
           error("word read of a handle without a summary");
         end
@@ -637,7 +750,7 @@ module tb_gc;
           int e = int'(buf_cmd.word) * 8 + lane;
           host_lpn_t value = $urandom;
           if (e < BlockEntries) begin
-            value = summary_lpn[make_pua(taken[$].sb, e/4, block/Planes, block%Planes, e%4)];
+            value = summary_lpn[make_pua(sb, e/4, block/Planes, block%Planes, e%4)];
           end
           p.rsp.data[lane*32+:32] = value;
         end
@@ -650,9 +763,14 @@ module tb_gc;
         end else begin
           if (handle_state[h] == 2 && handle_pua[h] >= 0) begin
             int key = handle_pua[h];
-            if (!lost_expected.exists(key) && !taken[$].bad_summary[block_of(key)]) begin
+            if (!lost_expected.exists(key) && !plan_of(pua_sb(key)).bad_summary[block_of(key)]) begin
               error("release of a relocated unit's data");
             end
+            m_data--;
+          end else if (handle_state[h] == 2 && !handle_scrub.exists(h)) begin
+            m_sum--;
+          end else if (handle_state[h] == 0) begin
+            error("release of a stock handle");
           end
           handle_state[h] = 4;
         end
@@ -693,8 +811,46 @@ module tb_gc;
     done = s_active && !gc_active && !s_latch;
     if (done) begin
       foreach (slot_use[k]) if (slot_use[k] == 3) slot_drop(k);
-      if (slots_in_use != 0) error($sformatf("victim finished with %0d slots busy", slots_in_use));
+      if (slots_of(taken[$].sb) != 0)
+        error($sformatf("victim finished with %0d slots busy", slots_of(taken[$].sb)));
+      if (victim_unknown) begin
+        if (sweep_seen.size() != int'(LogicalUnits))
+          error($sformatf("map sweep looked up %0d of %0d LPNs", sweep_seen.size(), LogicalUnits));
+        sweeps_done++;
+      end
     end
+
+    // Scrubs
+    if (scrub_valid && scrub_ready) begin
+      scrub_on = 1'b1;
+      scrub_want = 1'b0;
+      scrub_started = cycle;
+      scrub_started_in_victim = gc_active;
+      forget_sb(scrub_plan.sb);
+    end
+    if (scrub_done) begin
+      int into = 0;
+      if (!scrub_on) error("scrub done without a scrub");
+      foreach (slot_use[k]) if ((slot_use[k] == 3) && (slot_owner[k] == scrub_plan.sb)) slot_drop(k);
+      if (slots_of(scrub_plan.sb) != 0) error("scrub done with slots busy");
+      foreach (map_m[lpn]) begin
+        if (entry_is_pua(map_m[lpn]) && (pua_sb(int'(map_m[lpn])) == scrub_plan.sb) &&
+            !scrub_plan.retired[block_of(int'(map_m[lpn]))]) into++;
+      end
+      if (into != 0) error($sformatf("scrub done with %0d entries in the scrubbed blocks", into));
+      scrub_on = 1'b0;
+      scrub_finished = cycle;
+      scrub_done_in_victim = gc_active;
+      scrubs_done++;
+    end
+
+    // Owned-handle shares
+    if (m_data > int'(ModelDataShare))
+      error($sformatf("GC holds %0d data handles, share %0d", m_data, ModelDataShare));
+    if (m_sum > int'(ModelWalkerShare))
+      error($sformatf("GC holds %0d summary handles, share %0d", m_sum, ModelWalkerShare));
+    if (m_stock + m_sum + m_data > int'(ModelDataShare + ModelWalkerShare))
+      error("GC holds more owned handles than its shares");
 
     // Fence
     if (fence_flip) begin
@@ -807,13 +963,11 @@ module tb_gc;
         int slot = int'(r.ctx[RelocationSlotWidth-1:0]);
         map_rsp_valid <= 1'b1;
         map_rsp <= r;
-        if (int'(r.ctx[RelocationSlotWidth+:2]) == 1) begin
+        if (int'(r.ctx[RelocationSlotWidth+:2]) >= 2) begin
+          // map sweep, no slot
+        end else if (int'(r.ctx[RelocationSlotWidth+:2]) == 1) begin
           slot_drop(slot);
-        end else if (!(entry_is_pua(
-                r.old_entry
-            ) && (taken.size() > 0) && (pua_sb(
-                int'(r.old_entry)
-            ) == taken[$].sb))) begin
+        end else if (!(entry_is_pua(r.old_entry) && in_gc(pua_sb(int'(r.old_entry))))) begin
           slot_drop(slot);
         end else begin
           // live, unless the LPN has another position in the victim
@@ -840,6 +994,7 @@ module tb_gc;
       unit_sb.push_back(pua_sb(key));
       unit_handle.push_back(int'(p.unit.handle));
       r.due = cycle + between(2, 20);
+      r.sb  = pua_sb(key);
       r.rsp = '{
           ctx: map_ctx_t'(p.unit.slot),
           lpn: lpn_t'(lpn),
@@ -856,7 +1011,7 @@ module tb_gc;
         place_rsp_valid <= 1'b1;
         place_rsp <= place_rsps[i].rsp;
         slot_drop(int'(place_rsps[i].rsp.ctx[RelocationSlotWidth-1:0]));
-        if (taken.size() > 0) last_swap[taken[$].sb] = cycle + 1;
+        last_swap[place_rsps[i].sb] = cycle + 1;
         place_rsps.delete(i);
         break;
       end
@@ -876,6 +1031,7 @@ module tb_gc;
         error($sformatf("allocator release of handle %0d it does not hold", h));
       end
       handle_state[h] = 4;
+      m_data--;
       data_release <= 1'b1;
     end
     victim_avail <= plans.size() > 0;
@@ -909,6 +1065,10 @@ module tb_gc;
       own_valid  <= chance(80);
       own_handle <= handle_t'(next_handle);
     end
+
+    // Scrub offer
+    if (scrub_valid && scrub_ready) scrub_valid <= 1'b0;
+    else if (scrub_want) scrub_valid <= 1'b1;
 
     // Erases
     erase_req_ready <= chance(ready_pct);
@@ -961,9 +1121,35 @@ module tb_gc;
     p.live_pct = live_pct;
     p.pad_pct = 8;
     p.ucor_pct = 0;
+    p.double_fault = 1'b0;
     p.built = 1'b0;
     return p;
   endfunction
+
+  // Lay out one die of a superblock and offer it as a scrub with its
+  // summaries in lent handles
+  task automatic start_scrub(int sb, int die, int live_pct);
+    victim_plan_t p = plan(sb, live_pct);
+    p.retired = '1;
+    for (int plane = 0; plane < Planes; plane++) p.retired[die*Planes+plane] = 1'b0;
+    void'(build_victim(p));
+    p.built = 1'b1;
+    scrub_plan = p;
+    for (int plane = 0; plane < Planes; plane++) begin
+      for (int index = 0; index < SummaryHandles; index++) begin
+        int h = scrub_handle_next++;
+        handle_state[h] = 2;
+        handle_pua[h] = -1 - (die * Planes + plane);
+        handle_sb[h] = sb;
+        handle_scrub[h] = 1'b1;
+        scrub_handles[plane][index] <= handle_t'(h);
+      end
+    end
+    scrub_sb <= superblock_t'(sb);
+    scrub_die <= die_t'(die);
+    scrub_planes <= '1;
+    scrub_want = 1'b1;
+  endtask
 
   // Wait for every planned victim to be erased, or the watchdog
   task automatic run_until_done(longint limit);
@@ -993,6 +1179,8 @@ module tb_gc;
     end
     foreach (lost_expected[k])
       if (lost_expected[k] == 1) error($sformatf("unreadable unit %0h never logged", k));
+    foreach (sweep_swapped[k])
+      if (lost_expected[k] != 3) error($sformatf("unit %0h swapped by the map sweep never logged", k));
     foreach (handle_state[h]) if (handle_state[h] inside {1, 2}) held++;
     if (held != 0) error($sformatf("%0d handles left with data after the last victim", held));
     foreach (slot_use[k]) if (slot_use[k] == 3) slot_drop(k);
@@ -1022,18 +1210,92 @@ module tb_gc;
     cfg.gc_start = superblock_count_t'(DefaultGcStart);
     cfg.gc_stop = superblock_count_t'(DefaultGcStop);
     free_count = superblock_count_t'(DefaultGcStart - 2);
+    scrub_handle_next = 40000;
+    m_data_max = 0;
+    m_sum_max = 0;
     drive_idle();
     model_reset();
+    if (test_name == "directed") begin
+      // before the format the free count reads 0
+      enable = 1'b0;
+      free_count = '0;
+    end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
     if (test_name == "directed") begin
       victim_plan_t p;
-      // Ordinary victims, with duplicates, pads and host overwrites
-      $display("phase: ordinary victims");
+      int host_before;
+      // No GC before the format, though the free count is below the start
+      // watermark and victims are there
+      $display("phase: before the format");
       plans.push_back(plan(1, 60));
       plans.push_back(plan(2, 30));
+      repeat (3000) @(posedge clk);
+      if (taken.size() != 0) error("victim taken before the format");
+      enable <= 1'b1;
+      free_count <= superblock_count_t'(DefaultGcStart - 2);
+
+      // Ordinary victims, with duplicates, pads and host overwrites
+      $display("phase: ordinary victims");
       run_until_done(200000);
+
+      // GC runs and no superblock is closed, so the host is not paced
+      $display("phase: no victim to collect");
+      free_count <= superblock_count_t'(DefaultGcStart - 2);
+      host_pct = 60;
+      host_before = host_units;
+      repeat (5000) @(posedge clk);
+      if (host_units - host_before < 1000)
+        error($sformatf("host placed %0d units while GC had no victim", host_units - host_before));
+      host_pct = 30;
+      free_count <= superblock_count_t'(DefaultGcStart - 2);
+
+      // GC programs pass slowly, so GC data fills its share and waits for
+      // the allocator's releases
+      $display("phase: owned-handle shares");
+      pass_min = 3000;
+      pass_max = 5000;
+      m_data_max = 0;
+      p = plan(9, 100);
+      p.pad_pct = 0;
+      plans.push_back(p);
+      run_until_done(400000);
+      if (m_data_max != int'(ModelDataShare))
+        error($sformatf("GC data peaked at %0d handles, share %0d", m_data_max, ModelDataShare));
+      if (m_sum_max != int'(ModelWalkerShare))
+        error($sformatf("summary reads peaked at %0d handles, share %0d", m_sum_max,
+                        ModelWalkerShare));
+      pass_min = 10;
+      pass_max = 300;
+
+      // A scrub arrives while a slow victim is collected and ends before it
+      $display("phase: scrub beside a victim");
+      read_min = 300;
+      read_max = 500;
+      p = plan(10, 100);
+      p.pad_pct = 0;
+      plans.push_back(p);
+      wait (gc_active);
+      start_scrub(11, 1, 80);
+      run_until_done(400000);
+      if (scrubs_done != 1) error("scrub did not finish");
+      if (!scrub_started_in_victim || !scrub_done_in_victim)
+        error("scrub did not run while the victim was collected");
+      read_min = 5;
+      read_max = 60;
+
+      // Unreadable units under unreadable summaries leave LPNs unknown, and
+      // the map sweep swaps what still points into the victim to lost
+      $display("phase: unknown LPNs and the map sweep");
+      p = plan(12, 70);
+      p.bad_summary = block_mask_t'(5);
+      p.double_fault = 1'b1;
+      p.ucor_pct = 15;
+      plans.push_back(p);
+      run_until_done(400000);
+      if (sweeps_done != 1) error($sformatf("%0d map sweeps, expected 1", sweeps_done));
+      if (sweep_swapped.size() == 0) error("map sweep swapped nothing");
 
       // Every entry live and slow reads, so all slots fill
       $display("phase: slot limit with slow reads");
@@ -1095,6 +1357,8 @@ module tb_gc;
         p.wear = chance(15);
         p.ucor_pct = chance(30) ? between(1, 8) : 0;
         p.bad_summary = chance(25) ? block_mask_t'($urandom) & block_mask_t'($urandom) : '0;
+        p.double_fault = (p.bad_summary != '0) && chance(50);
+        if (p.double_fault && (p.ucor_pct == 0)) p.ucor_pct = 5;
         p.retired = chance(25) ? block_mask_t'(1) << ($urandom % BlocksPerSuperblock) : '0;
         plans.push_back(p);
       end
@@ -1122,9 +1386,10 @@ module tb_gc;
 
     final_checks();
     $display(
-        "victims erased %0d, lost %0d, failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d (%0d between victims)",
+        "victims erased %0d, lost %0d, failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d (%0d between victims), data handles max %0d, sweeps %0d (%0d lookups, %0d swaps), scrubs %0d",
         victims_done, lost_seen, cas_failed, overwrites, fences, slots_max, pace_low_cycles,
-        pace_between_cycles);
+        pace_between_cycles, m_data_max, sweeps_done, sweep_lookups, sweep_swapped.size(),
+        scrubs_done);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
