@@ -244,13 +244,64 @@ write and none for other commands. It may accept a write command before all
 its handles have arrived, and a handle may be offered before its command is
 accepted, in which case it waits until that command has been accepted.
 
-Owned handles are free buffer handles the block takes for its own use
-(summaries, GC relocation, /C map segments). The buffer manager offers one on
+Owned handles are buffer handles the block takes for its own use
+(summaries, GC relocation, /C map segments). They come from an owned pool of
+the buffer manager that host write data can never take: the buffer manager
+never offers a pool handle on ``buf_whandle_*``, and a released owned handle
+goes back to the pool. The buffer manager offers a pool handle on
 ``buf_alloc_*`` whenever it has one. The block keeps a small stock of owned
 handles between uses, and it releases an owned handle only when it has
-finished with it, so owned handles are not all back at the end of a test.
-A reset abandons every handle the block holds; the buffer manager reclaims
+finished with it, so owned handles are not all back at the end of a test. A
+reset abandons every handle the block holds, and the buffer manager reclaims
 them when it resets the block.
+
+The owned pool must hold at least ``OwnedHandles`` handles, the sum of the
+shares below. ``UnitsPerProgram`` is ``12 * Planes`` (three pages of four
+units on every plane) and ``SummaryHandles`` is the number of 4 KiB units in
+a block's summary page in use (``ceil(4 * (PagesPerBlock - 1) / 1024)``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share
+     - Handles
+   * - Allocator summaries, two superblocks per stream
+     - ``2 * Streams * Dies * Planes * SummaryHandles``
+   * - GC summary reads
+     - 4
+   * - GC data, the 64 relocation slots, the GC program filling and two
+       queued GC programs per die
+     - ``64 + (2 * Dies + 1) * UnitsPerProgram``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Geometry
+     - Allocator summaries
+     - GC summary reads
+     - GC data
+     - ``OwnedHandles``
+   * - /D full size (64 dies, 4 planes, 1,024 pages)
+     - 6,144
+     - 4
+     - 6,256
+     - 12,404
+   * - Small test geometry (4 dies, 2 planes, 16 pages)
+     - 48
+     - 4
+     - 280
+     - 332
+   * - Top-level performance geometry (64 dies, 4 planes, 16 pages)
+     - 1,536
+     - 4
+     - 6,256
+     - 7,796
+
+The block counts the owned handles it holds for each share and stops asking
+for one whose count has reached its share, so a full share only ever waits
+for its own handles to come back. Write handles are a separate matter: the
+host may queue writes until every write handle is taken, and GC still gets
+the owned handles it needs to earn the credit that lets those writes go.
 
 .. list-table::
    :header-rows: 1

@@ -19,11 +19,6 @@ Missing features
        does not attach it, and ``aqf_ftl_c``, the allocator's map stream,
        the register directory window and map-block GC are not built, so /C
        does not run at the top level and has no file list.
-   * - Unreadable summary with an unreadable unit under it
-     - When a summary page and a live unit it lists are both unreadable, the
-       unit's LPN is unknown. It is logged with LPN 0xFFFFFFFF but not
-       swapped to lost, so that victim's erase is refused. The map sweep
-       that would find such units is not built.
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
@@ -61,9 +56,12 @@ Failing tests and missed targets
        finish within its 3,000,000-cycle budget, so the figure with GC is
        not measured. The test keeps GC collecting nearly all-valid victims.
        In a small-geometry copy of it, queued 32-unit host writes took all
-       4,096 buffer handles and NAND activity stopped (see the handle item
-       under known weaknesses), and with 16,384 handles about one write
-       completed per 9,000 cycles, too slow for the run's 200 read pairs.
+       4,096 buffer handles and NAND activity stopped, because GC's owned
+       handles came from the same pool, and with 16,384 handles about one
+       write completed per 9,000 cycles, too slow for the run's 200 read
+       pairs. The interface now asks the buffer manager for an owned pool
+       that host writes cannot take, and GC counts its handles against
+       shares of it, but the run has not been repeated since.
    * - ``small.err_mixed.1`` and ``small.err_mixed.2``
      - With every error kind mixed under traffic, ``GC_LOST_UNITS`` reads one
        or two more lost GC units than the model predicts. The cause has not
@@ -117,20 +115,6 @@ Known weaknesses
    * - Durability of re-issued units
      - A failed program counts as durable (for the GC erase rule and for a
        flush) once its units are re-issued, before the new programs pass.
-   * - Scrub timing
-     - Scrubs run only between GC victims, and the superblock close waits
-       for the retire, so the GC stream can stall if its own open
-       superblock fails.
-   * - Buffer handles under pacing
-     - Host write data and GC's owned handles come from one buffer pool.
-       When queued host writes hold every handle while pacing makes them
-       wait for GC, GC cannot get handles for its reads and the block
-       stops. The buffer manager has no reserve for owned handles, and the
-       interface does not ask for one yet.
-   * - GC at start-up
-     - The free count reads 0 during the block manager's start-up sweep, so
-       GC raises a victim request before the format and may collect a
-       full superblock early.
    * - Pacing edges
      - The host can place 2 or 3 units beyond the window at each pacing
        wait, because the placement pulses arrive late, and that debt is
@@ -157,7 +141,7 @@ Known weaknesses
        flight (7 ports of 16, against 128 waiters) and the engine does not
        check for room itself.
    * - Module size
-     - ``aqf_blkmgr``, ``aqf_alloc_pend``, ``aqf_alloc_place``,
+     - ``aqf_alloc_pend``, ``aqf_alloc_place``,
        ``aqf_map_nand``, ``aqf_mapc_cache``, ``aqf_regs``, ``aqf_intake``
        and ``aqf_map_pipe`` are over about 600 lines of logic and should be
        split.
@@ -181,6 +165,16 @@ Known weaknesses
    * - Register reads in reset
      - An APB read whose setup phase falls in the reset is answered with 0
        rather than refused.
+   * - Scrubs and the GC stream
+     - A scrub now runs beside the victim and takes free slots ahead of it,
+       but has no slots of its own. If every slot holds a victim unit that
+       waits for the GC stream while the GC stream waits for the scrub, GC
+       still stalls. The unit test covers a scrub during a victim, not this
+       case, and no top-level test has been run with the change.
+   * - Map sweep length
+     - A victim with a unit whose summary and spare are both unreadable gets
+       a sweep of the whole map before its erase, about 1.9G lookups (nearly
+       six seconds) at /D full size, however few units it looks for.
    * - Verilator and generate loops
      - Verilator 5.052 mixes up the sampled values of ``$stable`` and
        ``|=>`` between iterations of a generate loop, so the flash port hold

@@ -9,6 +9,7 @@
 
 module aqf_blkmgr
   import aqf_pkg::*;
+  import aqf_blkmgr_pkg::*;
 (
     /* verilator lint_off SYNCASYNCNET */
     // The assertion macros sample the reset synchronously for disable iff.
@@ -74,58 +75,7 @@ module aqf_blkmgr
     output tbl_rsp_t          tbl_rsp_o
 );
 
-  localparam int unsigned GoodWidth = $clog2(BlocksPerSuperblock + 1);
-  localparam int unsigned EraseSlots = 4;
-  localparam int unsigned SlotWidth = 2;
-  localparam int unsigned SlotCountWidth = 3;
-  localparam int unsigned DieCountWidth = $clog2(Dies + 1);
-  localparam int unsigned DoneDepth = 2;
-  localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
-  localparam int unsigned RetiredWords = (BlocksPerSuperblock + 31) / 32;
   localparam int unsigned ChangeDepth = 4;
-
-  typedef logic [GoodWidth-1:0] good_t;
-  typedef logic [SlotWidth-1:0] slot_t;
-  typedef logic [DieCountWidth-1:0] die_count_t;
-  typedef logic [RetiredWords*32-1:0] retired_words_t;
-
-  typedef struct packed {
-    sb_state_e    state;
-    erase_count_t erase;
-    valid_count_t valid;
-    good_t        good;
-  } record_t;
-
-  typedef enum logic [3:0] {
-    OpSweep,
-    OpDecrement,
-    OpIncrement,
-    OpClose,
-    OpGrant,
-    OpTake,
-    OpEraseCheck,
-    OpEraseCompletion,
-    OpEraseFinish,
-    OpRetire,
-    OpTableRead,
-    OpTableWrite,
-    OpFormat
-  } op_e;
-
-  // The flag is the wear bit of a take, the GC requester of a finish and
-  // the erase qualifier of a format.
-  typedef struct packed {
-    op_e         op;
-    superblock_t superblock;
-    die_t        die;
-    plane_mask_t planes;
-    slot_t       slot;
-    logic        flag;
-    stream_t     stream;
-    table_e      table_id;
-    logic [2:0]  word;
-    logic [31:0] wdata;
-  } op_t;
 
   typedef struct packed {
     logic        increment;
@@ -138,24 +88,6 @@ module aqf_blkmgr
     VictimDecide,
     VictimTake
   } victim_state_e;
-
-  function automatic good_t count_planes(plane_mask_t planes);
-    good_t count;
-    count = '0;
-    for (int plane = 0; plane < Planes; plane++) begin
-      count = count + good_t'(planes[plane]);
-    end
-    return count;
-  endfunction
-
-  function automatic logic [5:0] count_word(logic [31:0] word);
-    logic [5:0] count;
-    count = '0;
-    for (int bit_index = 0; bit_index < 32; bit_index++) begin
-      count = count + 6'(word[bit_index]);
-    end
-    return count;
-  endfunction
 
   // Pipeline signals
   logic                                   issue_valid;
@@ -186,8 +118,6 @@ module aqf_blkmgr
   logic                                   erase_start;
   logic                                   erase_start_gc;
   logic                                   completion;
-  logic                                   below_zero;
-  logic                                   above_max;
 
   // Init sweep
   logic                                   sweeping_q;
@@ -212,33 +142,17 @@ module aqf_blkmgr
   superblock_count_t                      free_count;
   logic                                   free_flush;
 
-  // Erase slots, oldest first
-  logic                                   slot_valid_q        [ EraseSlots];
-  superblock_t                            slot_sb_q           [ EraseSlots];
-  logic                                   slot_gc_q           [ EraseSlots];
-  die_count_t                             slot_pending_q      [ EraseSlots];
-  logic                                   slot_walked_q       [ EraseSlots];
-  slot_t                                  slot_head_q;
-  slot_t                                  slot_tail_q;
-  logic              [SlotCountWidth-1:0] slot_count_q;
+  // Erase slots
   logic                                   finish_ready;
   logic                                   finish_issue;
   logic                                   erase_start_ok;
-
-  // Die walker
-  logic                                   walk_active_q;
-  slot_t                                  walk_slot_q;
-  superblock_t                            walk_sb_q;
-  block_mask_t                            walk_good_q;
-  die_t                                   walk_die_q;
-  plane_mask_t                            walk_planes;
-  logic                                   walk_step;
-  logic                                   walk_send;
-
-  // Erase done queue
-  logic              [DoneCountWidth-1:0] done_credit_q;
-  logic                                   done_in_ready;
-  logic                                   done_pop;
+  logic              [SlotCountWidth-1:0] slot_count;
+  logic                                   walk_active;
+  logic                                   slot_live;
+  logic                                   erase_credit;
+  superblock_t                            slot_head_sb;
+  logic                                   slot_head_gc;
+  superblock_t                            cpl_superblock;
 
   // Victim selection
   victim_state_e                          victim_state_q;
@@ -337,10 +251,8 @@ module aqf_blkmgr
   // Issue arbitration
   assign retired_busy = b_valid_q && (b_op_q.op inside {OpSweep, OpEraseCompletion, OpRetire,
                                                         OpTableWrite});
-  assign erase_start_ok = (slot_count_q < SlotCountWidth'(EraseSlots)) && !walk_active_q &&
+  assign erase_start_ok = (slot_count < SlotCountWidth'(EraseSlots)) && !walk_active &&
                           !(b_valid_q && (b_op_q.op inside {OpEraseCheck, OpFormat}));
-  assign finish_ready = slot_valid_q[slot_head_q] && slot_walked_q[slot_head_q] &&
-                        (slot_pending_q[slot_head_q] == '0);
   assign host_stream = (sb_req_stream_i == StreamHot) || (sb_req_stream_i == StreamCold);
   assign grant_ok = sb_req_valid_i && free_head_valid && !grant_out_valid_q &&
                     !(b_valid_q && (b_op_q.op == OpGrant)) &&
@@ -390,7 +302,7 @@ module aqf_blkmgr
       die_cpl_ready_o     = 1'b1;
       issue.op            = OpEraseCompletion;
       issue.slot          = slot_t'(die_cpl_i.ctx);
-      issue.superblock    = slot_sb_q[slot_t'(die_cpl_i.ctx)];
+      issue.superblock    = cpl_superblock;
       issue.die           = die_cpl_i.die;
       issue.planes        = (die_cpl_i.status == FlashEraseFail) ? die_cpl_i.fail_planes : '0;
     end else if (retire_valid_i && !retired_busy) begin
@@ -405,8 +317,8 @@ module aqf_blkmgr
       issue_valid      = 1'b1;
       finish_issue     = 1'b1;
       issue.op         = OpEraseFinish;
-      issue.superblock = slot_sb_q[slot_head_q];
-      issue.flag       = slot_gc_q[slot_head_q];
+      issue.superblock = slot_head_sb;
+      issue.flag       = slot_head_gc;
     end else if (sb_closed_valid_i) begin
       issue_valid       = 1'b1;
       sb_closed_ready_o = 1'b1;
@@ -420,7 +332,7 @@ module aqf_blkmgr
       issue.op            = OpGrant;
       issue.superblock    = free_head;
       issue.stream        = sb_req_stream_i;
-    end else if (erase_req_valid_i && (change_count_q == '0) && (done_credit_q != '0) &&
+    end else if (erase_req_valid_i && (change_count_q == '0) && erase_credit &&
                  erase_start_ok && !retired_busy) begin
       issue_valid         = 1'b1;
       issue_reads_retired = 1'b1;
@@ -501,192 +413,31 @@ module aqf_blkmgr
   assign record = b_forward_q ? b_forward_record_q : record_ram;
 
   // Stage B: modify and write
-  always_comb begin
-    plane_mask_t           die_bits;
-    plane_mask_t           newly_retired;
-    logic                  enough_good;
-    retired_words_t        words_old;
-    retired_words_t        words_new;
-    logic           [31:0] word_old;
-    logic           [31:0] word_new;
-
-    record_new     = record;
-    record_we      = 1'b0;
-    retired_new    = retired_old;
-    retired_we     = 1'b0;
-    free_push      = 1'b0;
-    grant_load     = 1'b0;
-    victim_load    = 1'b0;
-    done_push      = 1'b0;
-    done_passed    = 1'b0;
-    refused        = 1'b0;
-    rsp_load       = 1'b0;
-    rsp_data       = '0;
-    erase_start    = 1'b0;
-    erase_start_gc = 1'b0;
-    completion     = 1'b0;
-    below_zero     = 1'b0;
-    above_max      = 1'b0;
-
-    die_bits       = retired_old[b_op_q.die*Planes+:Planes];
-    newly_retired  = b_op_q.planes & ~die_bits;
-    enough_good    = (16'(record.good) >= cfg_i.min_good_blocks);
-    words_old      = retired_words_t'(retired_old);
-    words_new      = words_old;
-    word_old       = '0;
-    word_new       = '0;
-    for (int word = 0; word < RetiredWords; word++) begin
-      if (b_op_q.word == 3'(word)) begin
-        word_old = words_old[word*32+:32];
-        words_new[word*32+:32] = b_op_q.wdata;
-      end
-    end
-    words_new = retired_words_t'(block_mask_t'(words_new));
-    for (int word = 0; word < RetiredWords; word++) begin
-      if (b_op_q.word == 3'(word)) begin
-        word_new = words_new[word*32+:32];
-      end
-    end
-
-    if (b_valid_q) begin
-      case (b_op_q.op)
-        OpSweep: begin
-          record_new = '{
-              state: SbRetired,
-              erase: '0,
-              valid: '0,
-              good: good_t'(BlocksPerSuperblock)
-          };
-          record_we = 1'b1;
-          retired_new = '0;
-          retired_we = 1'b1;
-        end
-
-        OpDecrement: begin
-          below_zero = (record.valid == '0);
-          record_new.valid = below_zero ? '0 : record.valid - 1'b1;
-          record_we = 1'b1;
-        end
-
-        OpIncrement: begin
-          above_max = (record.valid == valid_count_t'(DataUnitsPerSuperblock));
-          record_new.valid = above_max ? record.valid : record.valid + 1'b1;
-          record_we = 1'b1;
-        end
-
-        OpClose: begin
-          if (record.state == SbOpen) begin
-            record_new.state = SbClosed;
-            record_we = 1'b1;
-          end
-        end
-
-        OpGrant: begin
-          record_new.state = SbOpen;
-          record_we = 1'b1;
-          grant_load = 1'b1;
-        end
-
-        OpTake: begin
-          record_new.state = SbVictim;
-          record_we = 1'b1;
-          victim_load = 1'b1;
-        end
-
-        OpEraseCheck: begin
-          if ((record.valid == '0) && (record.state inside {SbVictim, SbClosed})) begin
-            record_new.state = SbErasing;
-            record_we = 1'b1;
-            erase_start = 1'b1;
-            erase_start_gc = 1'b1;
-          end else begin
-            done_push = 1'b1;
-            refused   = 1'b1;
-          end
-        end
-
-        OpEraseCompletion: begin
-          if (slot_valid_q[b_op_q.slot]) begin
-            completion = 1'b1;
-            record_new.good = record.good - count_planes(newly_retired);
-            record_we = 1'b1;
-            retired_new[b_op_q.die*Planes+:Planes] = die_bits | b_op_q.planes;
-            retired_we = 1'b1;
-          end
-        end
-
-        OpEraseFinish: begin
-          if (record.erase != '1) begin
-            record_new.erase = record.erase + 1'b1;
-          end
-          record_new.state = enough_good ? SbFree : SbRetired;
-          record_we = 1'b1;
-          free_push = enough_good;
-          done_push = b_op_q.flag;
-          done_passed = enough_good;
-        end
-
-        OpRetire: begin
-          record_new.good = record.good - count_planes(newly_retired);
-          record_we = 1'b1;
-          retired_new[b_op_q.die*Planes+:Planes] = die_bits | b_op_q.planes;
-          retired_we = 1'b1;
-        end
-
-        OpTableRead: begin
-          rsp_load = 1'b1;
-          case (b_op_q.table_id)
-            TableValid: rsp_data = 32'(record.valid);
-            TableErase: rsp_data = 32'(record.erase);
-            TableRetired: rsp_data = word_old;
-            default: rsp_data = 32'(record.state);
-          endcase
-        end
-
-        OpTableWrite: begin
-          rsp_load = 1'b1;
-          case (b_op_q.table_id)
-            TableValid: begin
-              rsp_data = 32'(record.valid);
-              record_new.valid = valid_count_t'(b_op_q.wdata);
-              record_we = 1'b1;
-            end
-            TableErase: begin
-              rsp_data = 32'(record.erase);
-              record_new.erase = erase_count_t'(b_op_q.wdata);
-              record_we = 1'b1;
-            end
-            TableRetired: begin
-              rsp_data = word_old;
-              record_new.good = good_t
-                  '(record.good + good_t'(count_word(word_old)) - good_t'(count_word(word_new)));
-              record_we = 1'b1;
-              retired_new = block_mask_t'(words_new);
-              retired_we = 1'b1;
-            end
-            default: rsp_data = 32'(record.state);
-          endcase
-        end
-
-        OpFormat: begin
-          record_new.valid = '0;
-          record_we = 1'b1;
-          if (!enough_good) begin
-            record_new.state = SbRetired;
-          end else if (b_op_q.flag) begin
-            record_new.state = SbErasing;
-            erase_start = 1'b1;
-          end else begin
-            record_new.state = SbFree;
-            free_push = 1'b1;
-          end
-        end
-
-        default: begin
-        end
-      endcase
-    end
-  end
+  aqf_blkmgr_update u_update (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .min_good_i      (cfg_i.min_good_blocks),
+      .valid_i         (b_valid_q),
+      .op_i            (b_op_q),
+      .record_i        (record),
+      .retired_i       (retired_old),
+      .slot_live_i     (slot_live),
+      .record_new_o    (record_new),
+      .record_we_o     (record_we),
+      .retired_new_o   (retired_new),
+      .retired_we_o    (retired_we),
+      .free_push_o     (free_push),
+      .grant_load_o    (grant_load),
+      .victim_load_o   (victim_load),
+      .done_push_o     (done_push),
+      .done_passed_o   (done_passed),
+      .refused_o       (refused),
+      .rsp_load_o      (rsp_load),
+      .rsp_data_o      (rsp_data),
+      .erase_start_o   (erase_start),
+      .erase_start_gc_o(erase_start_gc),
+      .completion_o    (completion)
+  );
 
   // Free FIFO
   aqf_blkmgr_fifo u_free_fifo (
@@ -838,110 +589,36 @@ module aqf_blkmgr
   assign sb_grant_valid_o = grant_out_valid_q;
   assign sb_grant_o       = grant_out_q;
 
-  // Erase slots
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_head_q  <= '0;
-      slot_tail_q  <= '0;
-      slot_count_q <= '0;
-      for (int slot = 0; slot < EraseSlots; slot++) begin
-        slot_valid_q[slot]   <= 1'b0;
-        slot_sb_q[slot]      <= '0;
-        slot_gc_q[slot]      <= 1'b0;
-        slot_pending_q[slot] <= '0;
-        slot_walked_q[slot]  <= 1'b0;
-      end
-    end else begin
-      for (int slot = 0; slot < EraseSlots; slot++) begin
-        slot_pending_q[slot] <= slot_pending_q[slot] +
-            die_count_t'(walk_send && die_req_ready_i && (walk_slot_q == slot_t'(slot))) -
-            die_count_t'(completion && (b_op_q.slot == slot_t'(slot)));
-      end
-      if (walk_step && (walk_die_q == die_t'(Dies - 1))) begin
-        slot_walked_q[walk_slot_q] <= 1'b1;
-      end
-      if (erase_start) begin
-        slot_valid_q[slot_tail_q]   <= 1'b1;
-        slot_sb_q[slot_tail_q]      <= b_op_q.superblock;
-        slot_gc_q[slot_tail_q]      <= erase_start_gc;
-        slot_pending_q[slot_tail_q] <= '0;
-        slot_walked_q[slot_tail_q]  <= 1'b0;
-        slot_tail_q                 <= slot_tail_q + 1'b1;
-      end
-      if (finish_issue) begin
-        slot_valid_q[slot_head_q] <= 1'b0;
-        slot_head_q               <= slot_head_q + 1'b1;
-      end
-      slot_count_q <= slot_count_q + SlotCountWidth'(erase_start) - SlotCountWidth'(finish_issue);
-    end
-  end
-
-  // Die walker, one erase request per die that still has good planes
-  assign walk_planes = walk_good_q[walk_die_q*Planes+:Planes];
-  assign walk_send   = walk_active_q && (walk_planes != '0);
-  assign walk_step   = walk_active_q && (!walk_send || die_req_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_active_q <= 1'b0;
-      walk_slot_q   <= '0;
-      walk_sb_q     <= '0;
-      walk_good_q   <= '0;
-      walk_die_q    <= '0;
-    end else if (erase_start) begin
-      walk_active_q <= 1'b1;
-      walk_slot_q   <= slot_tail_q;
-      walk_sb_q     <= b_op_q.superblock;
-      walk_good_q   <= ~retired_old;
-      walk_die_q    <= '0;
-    end else if (walk_step) begin
-      walk_die_q <= walk_die_q + 1'b1;
-      if (walk_die_q == die_t'(Dies - 1)) begin
-        walk_active_q <= 1'b0;
-      end
-    end
-  end
-
-  assign die_req_valid_o = walk_send;
-
-  always_comb begin
-    die_req_o        = '0;
-    die_req_o.cls    = ClassErase;
-    die_req_o.die    = walk_die_q;
-    die_req_o.planes = walk_planes;
-    die_req_o.block  = walk_sb_q;
-    die_req_o.ctx    = die_ctx_t'(walk_slot_q);
-  end
-
-  // Erase done queue, with a credit for every accepted request
-  aqf_fifo #(
-      .T    (erase_done_t),
-      .Depth(DoneDepth)
-  ) u_done_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (done_push),
-      .in_ready_o (done_in_ready),
-      .in_data_i  ('{superblock: b_op_q.superblock, passed: done_passed}),
-      .out_valid_o(erase_done_valid_o),
-      .out_ready_i(erase_done_ready_i),
-      .out_data_o (erase_done_o),
-      // Credits bound the queue, so its count is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  // Erases
+  aqf_blkmgr_erase u_erase (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (erase_start),
+      .start_gc_i         (erase_start_gc),
+      .start_superblock_i (b_op_q.superblock),
+      .start_good_i       (~retired_old),
+      .completion_i       (completion),
+      .completion_slot_i  (b_op_q.slot),
+      .completion_live_o  (slot_live),
+      .lookup_slot_i      (slot_t'(die_cpl_i.ctx)),
+      .lookup_superblock_o(cpl_superblock),
+      .finish_ready_o     (finish_ready),
+      .finish_i           (finish_issue),
+      .head_superblock_o  (slot_head_sb),
+      .head_gc_o          (slot_head_gc),
+      .count_o            (slot_count),
+      .walk_active_o      (walk_active),
+      .die_req_valid_o    (die_req_valid_o),
+      .die_req_ready_i    (die_req_ready_i),
+      .die_req_o          (die_req_o),
+      .take_i             (erase_req_ready_o),
+      .credit_o           (erase_credit),
+      .done_push_i        (done_push),
+      .done_i             ('{superblock: b_op_q.superblock, passed: done_passed}),
+      .erase_done_valid_o (erase_done_valid_o),
+      .erase_done_ready_i (erase_done_ready_i),
+      .erase_done_o       (erase_done_o)
   );
-
-  assign done_pop = erase_done_valid_o && erase_done_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_credit_q <= DoneCountWidth'(DoneDepth);
-    end else begin
-      done_credit_q <= done_credit_q - DoneCountWidth'(erase_req_ready_o) +
-                       DoneCountWidth'(done_pop);
-    end
-  end
 
   // Format
   assign free_flush = format_start_i && !format_active_q && init_done_q;
@@ -964,7 +641,7 @@ module aqf_blkmgr
           format_issued_q <= 1'b1;
         end
       end
-      if (format_issued_q && (slot_count_q == '0) && !walk_active_q && !b_valid_q) begin
+      if (format_issued_q && (slot_count == '0) && !walk_active && !b_valid_q) begin
         format_active_q <= 1'b0;
       end
     end
@@ -980,7 +657,7 @@ module aqf_blkmgr
       formatted_q <= 1'b0;
     end else if (free_flush) begin
       formatted_q <= 1'b0;
-    end else if (format_active_q && format_issued_q && (slot_count_q == '0) && !walk_active_q &&
+    end else if (format_active_q && format_issued_q && (slot_count == '0) && !walk_active &&
                  !b_valid_q) begin
       formatted_q <= 1'b1;
     end
@@ -1013,16 +690,13 @@ module aqf_blkmgr
   assign erase_fail_valid_o = die_cpl_valid_i && die_cpl_ready_o &&
                               (die_cpl_i.status == FlashEraseFail);
   assign erase_fail_o = '{
-          superblock: slot_sb_q[slot_t'(die_cpl_i.ctx)],
+          superblock: cpl_superblock,
           die: die_cpl_i.die,
           planes: die_cpl_i.fail_planes
       };
 
   `AQF_ASSERT_HANDSHAKE(blkmgr_grant, sb_grant_valid_o, sb_grant_ready_i, sb_grant_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(blkmgr_victim, victim_valid_o, victim_ready_i, victim_o, clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(blkmgr_erase_done, erase_done_valid_o, erase_done_ready_i, erase_done_o,
-                        clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(blkmgr_die_req, die_req_valid_o, die_req_ready_i, die_req_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(blkmgr_init_known, init_done_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(blkmgr_format_known, format_busy_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(blkmgr_readies_known, {change_ready_o, sb_req_ready_o, sb_closed_ready_o,
@@ -1032,19 +706,10 @@ module aqf_blkmgr
                                           erase_refused_o, die_req_valid_o, tbl_rsp_valid_o},
                     clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(blkmgr_free_count_known, free_count_o, clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_count_below_zero, !below_zero, clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_count_above_max, !above_max, clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_close_open_only,
-              !(b_valid_q && (b_op_q.op == OpClose)) || (record.state == SbOpen), clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_cpl_is_erase, !die_cpl_valid_i || (die_cpl_i.cls == ClassErase), clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_cpl_slot_live,
-              !(b_valid_q && (b_op_q.op == OpEraseCompletion)) || slot_valid_q[b_op_q.slot], clk_i,
-              rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(blkmgr_done_overflow, done_push, !done_in_ready, clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_closed_count_range, closed_count_q <= superblock_count_t'(Superblocks), clk_i,
               rst_ni)
   `AQF_ASSERT(blkmgr_change_queue_range, change_count_q <= 3'(ChangeDepth), clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_slot_range, slot_count_q <= SlotCountWidth'(EraseSlots), clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_retired_port, !(retired_we && issue_valid && issue_reads_retired), clk_i,
               rst_ni)
   `AQF_ASSERT(
@@ -1052,8 +717,5 @@ module aqf_blkmgr
       init_done_o || !(change_ready_o || sb_req_ready_o || sb_closed_ready_o || victim_req_ready_o || erase_req_ready_o || die_cpl_ready_o || retire_ready_o || tbl_req_ready_o),
       clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_tree_takes_update, !leaf_valid_q || tree_ready, clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_grant_free_only,
-              !(b_valid_q && (b_op_q.op == OpGrant)) || (record.state == SbFree), clk_i, rst_ni)
-  `AQF_ASSERT_INIT(blkmgr_slot_width, EraseSlots == (1 << SlotWidth))
 
 endmodule

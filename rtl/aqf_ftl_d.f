@@ -3,6 +3,7 @@ rtl/aqf_pkg.sv
 rtl/aqf_diesched_pkg.sv
 rtl/aqf_map_pkg.sv
 rtl/aqf_gc_pkg.sv
+rtl/aqf_blkmgr_pkg.sv
 rtl/aqf_ram_macro_pkg.sv
 rtl/aqf_rst_sync.sv
 rtl/aqf_fifo.sv
@@ -28,6 +29,8 @@ rtl/aqf_alloc_summary.sv
 rtl/aqf_alloc_cpl.sv
 rtl/aqf_alloc.sv
 rtl/aqf_blkmgr_fifo.sv
+rtl/aqf_blkmgr_update.sv
+rtl/aqf_blkmgr_erase.sv
 rtl/aqf_mintree.sv
 rtl/aqf_blkmgr.sv
 rtl/aqf_gc_walk.sv

@@ -8,6 +8,25 @@ hands free superblocks to the allocator, picks victims for GC through a
 pipelined min-tree (``aqf_mintree``) and erases superblocks through the die
 scheduler.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``aqf_blkmgr``
+     - Init sweep, change queue, stage A arbitration, tables, stage B
+       registers, tree updates, victim selection, grant output, format
+   * - ``aqf_blkmgr_update``
+     - Stage B: the effect of each operation on the record and bitmap
+   * - ``aqf_blkmgr_erase``
+     - Erase slots, die walker and GC's erase answer queue
+   * - ``aqf_blkmgr_fifo``
+     - Free FIFO
+   * - ``aqf_mintree``
+     - Victim min-tree
+   * - ``aqf_blkmgr_pkg``
+     - Record, operation and slot types
+
 Every change to the tables goes through one two-stage pipeline. Stage A
 picks one operation a cycle and reads the record and, when it needs it, the
 retired bitmap. Stage B modifies the record and writes it back. A record
@@ -40,7 +59,9 @@ After reset a sweep writes every record (state ``SbRetired``, counts zero,
 every block good) and clears the bitmap, one superblock a cycle. The min-tree
 clears its levels in parallel. ``init_done_o`` rises when both are done, and
 every input port holds ready low until then. Nothing can be allocated until
-firmware formats the block.
+firmware formats the block. ``formatted_o`` is low from reset and from the
+start of every format, and rises when a format ends. GC runs only while it
+is high, because the free count reads 0 before the first format.
 
 Operation
 ---------
@@ -67,7 +88,9 @@ the FIFO's count and drops in the cycle the request is taken.
 
 ``sb_closed_i`` moves a superblock from ``SbOpen`` to ``SbClosed``. Whenever a
 closed record changes, or a record enters or leaves ``SbClosed``, stage B sends
-a leaf update to the min-tree one cycle later.
+a leaf update to the min-tree one cycle later. ``closed_any_o`` is high while
+at least one superblock is closed, that is while a victim request can be
+served, one cycle after stage B writes the record.
 
 Min-tree
 ~~~~~~~~
@@ -185,7 +208,8 @@ random ready on every output. Its reference keeps every table, the free FIFO
 order and the erase slots, and checks every grant (number, mask, stream),
 victim (all fields, greedy and wear), erase request, ``erase_done``, table
 response, refusal count, the reserve rule and, after each quiet period, the
-free count and the erase range. ``unit_blkmgr_directed`` covers table loads
+free count, the erase range, ``formatted_o`` and ``closed_any_o``. It also
+checks that ``formatted_o`` stays low while a format runs. ``unit_blkmgr_directed`` covers table loads
 before format, format with and without erase, greedy and wear victims, a
 refused erase, back-to-back changes to one superblock, the reserve rule with
 a waiting host request, and a reset in mid-traffic with an access in the

@@ -5,12 +5,13 @@ The GC engine (``aqf_gc``) frees superblocks. It takes one victim at a time
 from the block manager, reads the summary page of each of its good blocks,
 checks every entry against the map and relocates the units that are still
 live through the allocator's GC stream. Once the walk is over and no
-relocation is in flight, the victim waits behind the read fence and the
-durability count of its relocated units, and is then handed to the block
-manager for erase. Meanwhile the next victim is already being collected. The
-engine also paces host writes with a credit balance.
+relocation of the victim is in flight, the victim waits behind the read
+fence and the durability count of its relocated units, and is then handed to
+the block manager for erase. Meanwhile the next victim is already being
+collected. Scrubs of failed blocks run beside the victim with their own
+walker. The engine also paces host writes with a credit balance.
 
-The design is split over six files:
+The design is split over seven files:
 
 .. list-table::
    :header-rows: 1
@@ -18,11 +19,13 @@ The design is split over six files:
    * - Module
      - Contents
    * - ``aqf_gc``
-     - Watermarks, victim request and latch, owned-handle queue, die read and
-       buffer command merge, collection end
+     - Watermarks, victim request and latch, owned-handle stock and shares,
+       die read, map and buffer command merge, scrub start, collection end
    * - ``aqf_gc_walk``
      - Summary reads (four ahead), word reads, entry walk, spare walk for an
-       unreadable summary
+       unreadable summary (one instance for the victim, one for scrubs)
+   * - ``aqf_gc_sweep``
+     - Map sweep for units whose LPN is unknown
    * - ``aqf_gc_slots``
      - The 64 relocation slots, map checks, relocation reads, units to the
        allocator, lost units, handle releases
@@ -33,26 +36,31 @@ The design is split over six files:
    * - ``aqf_gc_pkg``
      - Entry and context types
 
-Everything is in flops. The slot table is 64 entries of about 120 bits.
+Everything is in flops. The slot table is 64 entries of about 130 bits.
 
 Starting and stopping
 ---------------------
 
 GC runs from the cycle after ``free_count_i`` is below ``cfg_i.gc_start``
-until the cycle after it is above ``cfg_i.gc_stop``. While it runs and no
+until the cycle after it is above ``cfg_i.gc_stop``, but only while
+``enable_i`` is high. The core drives ``enable_i`` from the block manager's
+``formatted_o``, because the free count reads 0 from reset until a format
+has filled the free FIFO, and GC must not ask for a victim then. While
+``enable_i`` is low GC stops, and the start watermark reads as not crossed.
+While it runs and no
 victim is being collected, it raises ``victim_req_valid_o`` if the erase queue
 has room. The request stays up until the block manager takes it, and the
 victim that follows is collected even if GC has stopped in between. The block
 manager decides whether the victim is greedy or a wear-leveling one (it
 picks a wear-leveling victim only at or above the start watermark). A victim
 whose valid count is zero skips the walk and goes straight to the erase
-queue.
+queue. Scrubs do not hold the victim request back.
 
 While ``hold_i`` is high (the core raises it during a quiesce and while the
 block is quiesced) no new request is raised and no victim is taken, so a
 victim offered by the block manager waits there until the hold ends.
-``quiet_o`` is high when no victim is in collection and no scrub runs, that
-is when no relocation can change the map. A request that is up does not
+``quiet_o`` is high when no victim is in collection (the map sweep included)
+and no scrub runs, that is when no relocation can change the map. A request that is up does not
 keep ``quiet_o`` low, because it can wait for a closed superblock for a long
 time.
 
@@ -121,7 +129,7 @@ host reads on the same die scheduler channel.
    * - Context
      - Bits above the 6-bit slot or ring index
    * - Map check port
-     - 0 check, 1 lost swap
+     - 0 check, 1 lost swap, 2 sweep lookup, 3 sweep swap
    * - Die reads
      - 0 summary unit (index into the read-ahead ring), 1 relocation, 2
        spare read
@@ -136,30 +144,71 @@ A spare entry takes a slot and an owned handle and is read first. A pad
 LPN is checked against the map, and a live unit is sent to the allocator
 straight from the handle that already holds it, while a dead one is released.
 
-Note that an uncorrectable read of a spare entry is logged with LPN
-0xFFFFFFFF and the slot freed, but the map cannot be swapped to lost because
-the LPN is unknown. If that unit was live, the victim keeps a valid count and
-its erase will be refused. The map sweep that would find such entries is not
-built.
+An uncorrectable read of a spare entry is logged with LPN 0xFFFFFFFF and
+its slot freed. Nobody knows that unit's LPN, so the map may still point to
+it, and the victim would keep a valid count and have its erase refused. The
+slots flag such a unit, and the victim then gets a map sweep before it is
+collected.
+
+The sweep starts once the victim's walk is over and none of its slots is
+busy. At that point every unit of the victim whose LPN was known has been
+relocated, swapped to lost or found dead, so a map entry that still points
+into the victim can only belong to a unit of unknown LPN. The sweep looks up
+every LPN from 0 to ``LogicalUnits - 1`` on the GC check port, one a cycle,
+and for every result whose old entry is a PUA in the victim it issues
+``MapCas`` from that PUA to 0xFFFFFFFE. A swap that takes effect is logged
+on ``lost_*`` with the PUA and the LPN, so such a unit is logged twice, once
+at the read and once with its LPN. A host write that lands first makes the
+swap fail, and the newer data wins.
+
+At most 16 LPNs are in the sweep at a time, counted from the lookup until
+the lookup misses the victim, the swap fails or the log record leaves, which
+also keeps the sweep within the 16 results of space that the map engine
+allows a port. The slots go first on the map port, and a sweep request that
+was offered and not taken stays on the port until it is. Lost records of
+the slots go ahead of those of the sweep. At full /D size a sweep takes
+about 1.9G lookups, nearly six seconds at 333 MHz, which is acceptable for
+a double fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context kind on the map port
+     - Use
+   * - 2
+     - Sweep lookup
+   * - 3
+     - Sweep swap to lost
 
 Scrub jobs
 ----------
 
 A scrub job (``scrub_*``: superblock, die, planes and the summary handles of
-those blocks) is taken between victims, when no victim is requested, awaited
-or collected, and it goes ahead of the next victim request. Its summary units
-enter the read-ahead ring as read, with the given handles, so no summary
-read is issued. The walk, checks, relocations and handle releases then run
-as for a victim whose only good blocks are the scrubbed ones.
-``scrub_done_o`` pulses once the walk is over and every slot is free. A
-scrub does not enter the erase queue.
+those blocks) is taken whenever no other scrub runs, whether or not a victim
+is being collected. It has its own walker (``u_scrub_walk``), whose summary
+units enter its read-ahead ring as read, with the given handles, so no
+summary read is issued. Its entries go into the same 64 slots as the
+victim's and take a free slot ahead of them. Each slot records the
+superblock of its entry and whether it belongs to the scrub, so the victim
+and the scrub each know when their own slots are free. Word reads of the
+two walkers carry a tag in the lowest context bit (0 victim, 1 scrub), and
+the responses are steered by it. ``scrub_done_o`` pulses once the scrub's
+walk is over and none of its slots is busy. A scrub does not enter the erase
+queue and does not end the victim.
+
+Scrubs used to wait for the victim to be collected. When the allocator's
+own GC superblock failed, its close waited for the retire, the retire for
+the scrub and the scrub for the victim, whose units had nowhere to go, so
+GC stalled for good. The summary handles of a scrub are the allocator's and
+are not counted in GC's shares, but the walker releases them.
 
 Collection end and erase
 ------------------------
 
-A victim is collected once the walk is over and every slot is free. Its
-valid count is then zero, the pacing balance is cleared and the victim enters
-the erase queue (two entries) with its durability target. The head of the
+A victim is collected once its walk is over, none of its slots is busy and
+its map sweep, if it needed one, has ended. Its valid count is then zero,
+the pacing balance is cleared and the victim enters the erase queue (two
+entries) with its durability target. The head of the
 queue goes through these steps, one victim at a time:
 
 #. ``read_fence_flip_o`` is pulsed for one cycle.
@@ -168,8 +217,9 @@ queue goes through these steps, one victim at a time:
    wrapping).
 #. ``erase_req_valid_o`` is raised with the superblock and held until taken.
 
-The target is ``gc_placed_total_i`` sampled with the victim's last
-``place_rsp``, or ``gc_durable_i`` at the latch if no unit was relocated. The
+The target is ``gc_placed_total_i`` sampled with the last ``place_rsp``
+before collection, or ``gc_durable_i`` at the latch if no unit was
+relocated. Swap results of a scrub can only move the target later. The
 erase therefore waits until every unit relocated out of the victim has been
 programmed. ``erase_done`` is always taken and only counted. An erase that
 the block manager refuses shows in its own ``erase_refused_o``.
@@ -200,6 +250,14 @@ and ``U`` the valid count and data units of that victim, latched with it:
 pacing is not in force. It is not cleared when the next victim is latched, so
 host units placed between two victims are paid for by the GC units of the
 next one. Pacing ends when GC stops or a wear-leveling victim is latched.
+
+Pacing is also out of force, and ``B`` cleared, in every cycle in which GC
+has no victim to collect for: no victim is being collected, and either
+``hold_i`` is high or no victim has been promised (the block manager has not
+taken the request) and ``victim_avail_i`` is low. The core drives
+``victim_avail_i`` from the block manager's ``closed_any_o``. Without this
+rule, a GC that runs while no superblock is closed would leave host writes
+waiting on a negative balance that no GC unit can pay back until GC stops.
 ``host_pace_ok_o`` is low exactly while pacing is in force, the free count is
 below ``gc_start`` and ``B`` is negative. It is therefore never low after a
 wear-leveling victim or at or above the start watermark.
@@ -232,6 +290,15 @@ Ports
    * - ``cfg_i``, ``free_count_i``
      - in
      - Watermarks ``gc_start`` and ``gc_stop``, free superblocks
+   * - ``enable_i``
+     - in
+     - GC may run (a format has ended)
+   * - ``hold_i``, ``quiet_o``
+     - in, out
+     - No new victim, and nothing of GC in flight
+   * - ``victim_avail_i``
+     - in
+     - The block manager holds a closed superblock
    * - ``victim_req_*``, ``victim_*``
      - out, in
      - Victim request (no data) and the victim (``victim_t``)
@@ -271,8 +338,15 @@ Ports
        used, and ready is always high.
    * - ``own_*``
      - in
-     - Owned handles, asked for only while a victim is collected, two held
-       ahead
+     - Owned handles, asked for only while a victim or scrub is collected
+       and the shares have room, two held ahead
+   * - ``gc_data_release_i``
+     - in
+     - One-cycle pulse per GC data handle the allocator releases after its
+       GC program passed
+   * - ``scrub_*``
+     - in, out
+     - Scrub job, its handshake and ``scrub_done_o``
    * - ``gc_active_o``
      - out
      - A victim is being collected
@@ -289,10 +363,41 @@ Ports
 Handles
 -------
 
-At most 64 relocation handles, four summary handles and two spare handles
-are held at a time. The buffer manager must have that many owned handles for
-GC on top of what the allocator holds for open summaries, or the GC stream
-can wait for a handle that only its own progress would return.
+GC takes owned handles into a stock of two and counts every handle that
+leaves the stock against one of two shares of the buffer manager's owned
+pool (the pool and all its shares are given in the interface specification,
+under "Buffer ports").
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share
+     - Size
+     - Counted from
+     - Counted until
+   * - Summary reads
+     - 4 (the read-ahead ring)
+     - The summary read
+     - The walker's ``BufRelease``
+   * - GC data
+     - ``64 + (2 * Dies + 1) * UnitsPerProgram`` (6,256 at /D full size,
+       280 at the small test geometry)
+     - The relocation or spare read
+     - The slots' ``BufRelease`` (dead spare, pad, lost unit) or a
+       ``gc_data_release_i`` pulse
+
+A relocated unit's handle belongs to the allocator from the ``gc_unit``
+handshake until its GC program passes, so the GC data share covers the 64
+slots, the GC program filling and two queued GC programs on every die. A
+summary read is issued only while its count is below 4 and a relocation or
+spare read only while the GC data count is below its share, and the stock
+takes a handle only while the stock and both counts stay within the sum of
+the two shares. A full share therefore waits only for its own handles. The
+counts saturate at zero, and assertions check that no release would take
+them below it and that neither goes over its share.
+
+The allocator's summary share is counted by the allocator, and a scrub's
+summaries are the allocator's handles.
 
 Testbench
 ---------
@@ -315,8 +420,14 @@ flip and drain after the last swap and only once every relocated unit has
 passed, host writes between check and swap survive, lost units are logged
 and swapped, every handle is released exactly once, victims are asked for
 only while GC runs, and the balance and ``host_pace_ok_o`` match a model of
-the rules above in every cycle. Run it with
-``make test-unit-gc BUILD=build/gc``.
+the rules above in every cycle. It also counts the owned handles GC holds
+per share from the handle states and checks them against the shares of the
+interface specification in every cycle, checks that no victim is asked for
+before ``enable_i``, that the host is never paced while GC has no victim to
+collect for, that a scrub leaves no map entry in its blocks, and that a map
+sweep looks up every LPN exactly once and swaps only units of unknown LPN.
+The allocator model releases a GC data handle on ``gc_data_release_i`` once
+its program passes. Run it with ``make test-unit-gc``.
 
 .. list-table::
    :header-rows: 1
@@ -324,21 +435,29 @@ the rules above in every cycle. Run it with
    * - Test
      - Content
    * - ``unit_gc_directed``
-     - Ordinary victims, all 64 slots busy under slow reads, host overwrites
+     - No victim before the format, ordinary victims, GC running with no
+       closed superblock while the host writes, GC data filling its share of
+       280 under slow program passes, a scrub started and finished while a
+       slow victim is collected, unreadable units under unreadable summaries
+       and the map sweep, all 64 slots busy under slow reads, host overwrites
        between check and swap, unreadable summaries and units with a retired
        block, an empty and a wear-leveling victim, a stop and restart
    * - ``unit_gc_random``
      - 14 random victims with random backpressure, read delays and host
-       rates, and two resets in mid-traffic after which the interrupted
-       victims are collected again
+       rates, unreadable units under unreadable summaries in some, and two
+       resets in mid-traffic after which the interrupted victims are
+       collected again
 
 Known limits
 ------------
 
 * The next victim is requested only after the current one has no slot in
   flight, so the relocation pipe drains at every victim boundary.
-* A live unit that cannot be read under an unreadable summary is not swapped
-  to lost (see above), and the tests do not inject that double fault.
+* A map sweep walks the whole LPN space however few units it looks for.
+* Scrubs take free slots ahead of the victim but have none of their own. If
+  every slot waits for the GC stream and the GC stream waits for the scrub,
+  GC still stalls. The unit tests run scrubs only in the directed test, and
+  never across a reset.
 * The slot and lost paths pick the lowest pending slot, which is not fair
   between slots. Every slot is still served because the work per slot is
   finite.

@@ -16,6 +16,9 @@ module tb_blkmgr;
   logic              format_start;
   logic              format_erase;
   logic              format_busy;
+  logic              formatted;
+  logic              closed_any;
+  bit                ref_formatted;
   logic              change_valid;
   logic              change_ready;
   map_change_t       change;
@@ -66,6 +69,7 @@ module tb_blkmgr;
       .format_start_i    (format_start),
       .format_erase_i    (format_erase),
       .format_busy_o     (format_busy),
+      .formatted_o       (formatted),
       .change_valid_i    (change_valid),
       .change_ready_o    (change_ready),
       .change_i          (change),
@@ -81,6 +85,7 @@ module tb_blkmgr;
       .free_count_o      (free_count),
       .erase_min_o       (erase_min),
       .erase_max_o       (erase_max),
+      .closed_any_o      (closed_any),
       .victim_req_valid_i(victim_req_valid),
       .victim_req_ready_o(victim_req_ready),
       .victim_valid_o    (victim_valid),
@@ -237,6 +242,7 @@ module tb_blkmgr;
   endfunction
 
   task automatic clear_reference();
+    ref_formatted = 1'b0;
     for (int sb = 0; sb < Superblocks; sb++) begin
       ref_valid[sb]    = 0;
       ref_erase[sb]    = 0;
@@ -520,6 +526,7 @@ module tb_blkmgr;
       format_start   = 1'b1;
       format_erase   = format_request_erase;
       ref_format(format_request_erase);
+      ref_formatted = 1'b0;
     end
     sb_grant_ready = ($urandom_range(99) < ready_percent);
     victim_ready = ($urandom_range(99) < ready_percent);
@@ -812,7 +819,11 @@ module tb_blkmgr;
     while (format_request) step();
     step();
     if (!format_busy) fail("format_busy not asserted");
-    while (format_busy) step();
+    while (format_busy) begin
+      if (formatted) fail("formatted_o high during a format");
+      step();
+    end
+    ref_formatted = 1'b1;
     settle();
   endtask
 
@@ -864,6 +875,12 @@ module tb_blkmgr;
     end
     if (int'(free_count) != ref_free.size()) begin
       fail($sformatf("free count %0d, expected %0d", free_count, ref_free.size()));
+    end
+    if (formatted != ref_formatted) begin
+      fail($sformatf("formatted_o %0d, expected %0d", formatted, ref_formatted));
+    end
+    if (closed_any != any_closed()) begin
+      fail($sformatf("closed_any_o %0d, expected %0d", closed_any, any_closed()));
     end
     check_erase_range();
   endtask
