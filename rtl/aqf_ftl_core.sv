@@ -136,6 +136,8 @@ module aqf_ftl_core
   logic              map_init_done;
   logic              alloc_init_done;
   logic              blkmgr_init_done;
+  logic              blkmgr_formatted;
+  logic              closed_any;
   logic              diesched_init_done;
   logic              drained;
   logic              ports_open;
@@ -214,6 +216,7 @@ module aqf_ftl_core
   logic [DiePorts-1:0] die_cpl_valid;
   logic [DiePorts-1:0] die_cpl_ready;
   die_cpl_t            die_cpl       [DiePorts];
+  logic                gc_data_release;
   logic [Channels-1:0] pend_rd_en;
   pending_addr_t       pend_rd_addr  [Channels];
   pending_unit_t       pend_rd_data  [Channels];
@@ -640,6 +643,7 @@ module aqf_ftl_core
       .format_start_i     (format_start),
       .format_erase_i     (format_erase),
       .format_busy_o      (format_busy),
+      .formatted_o        (blkmgr_formatted),
       .change_valid_i     (map_change_valid),
       .change_ready_o     (map_change_ready),
       .change_i           (map_change),
@@ -654,6 +658,7 @@ module aqf_ftl_core
       .sb_closed_i        (sb_closed),
       .free_count_o       (free_count),
       .erase_min_o        (erase_min),
+      .closed_any_o       (closed_any),
       .erase_max_o        (erase_max),
       .victim_req_valid_i (victim_req_valid),
       .victim_req_ready_o (victim_req_ready),
@@ -724,6 +729,7 @@ module aqf_ftl_core
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
       .free_count_i        (free_count),
+      .enable_i            (blkmgr_formatted),
       .hold_i              (gc_hold),
       .quiet_o             (gc_quiet),
       .victim_req_valid_o  (victim_req_valid),
@@ -731,6 +737,7 @@ module aqf_ftl_core
       .victim_valid_i      (victim_valid),
       .victim_ready_o      (victim_ready),
       .victim_i            (victim),
+      .victim_avail_i      (closed_any),
       .erase_req_valid_o   (gc_erase_valid),
       .erase_req_ready_i   (gc_erase_ready),
       .erase_req_o         (gc_erase),
@@ -771,6 +778,7 @@ module aqf_ftl_core
       .own_valid_i         (own_valid[HandlePortGc]),
       .own_ready_o         (own_ready[HandlePortGc]),
       .own_handle_i        (buf_alloc_handle_i),
+      .gc_data_release_i   (gc_data_release),
       .gc_active_o         (gc_active),
       .victim_valid_count_o(gc_victim_valid),
       .victim_units_o      (gc_victim_units),
