@@ -1,16 +1,17 @@
-// Error handler. Program fails from the allocator are taken one block at a
-// time: the open superblock's plane mask is cleared, the units of the failed
-// planes are re-issued, and once every program placed on the block has ended
-// and every re-issue swap has returned, the block's buffered summary is
-// scrubbed by GC and the block is retired. Every error event also leaves one
-// record on the log stream.
+// Error handler. Each program fail from the allocator is taken at once: the
+// failed planes leave the stream's plane mask, the failed program's units are
+// re-issued, and every other program placed on the failed blocks is taken
+// over. The blocks themselves wait in a small table until nothing is left
+// on them, then GC scrubs their buffered summary and they are retired, one
+// block at a time. Every error event also leaves one record on the log.
 
 `include "aqf_assert.svh"
 
 module aqf_errhdl
   import aqf_pkg::*;
 #(
-    parameter int unsigned LogDepth = 8
+    parameter int unsigned LogDepth   = 8,
+    parameter int unsigned BlockSlots = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,7 +47,19 @@ module aqf_errhdl
     output logic          reissue_done_ready_o,
     input  handle_t       reissue_handles_i   [Planes][SummaryHandles],
 
-    // Slots still held on the block
+    // Takeover of the other programs placed on the failed blocks
+    output logic        take_valid_o,
+    input  logic        take_ready_i,
+    output stream_t     take_stream_o,
+    output die_t        take_die_o,
+    output superblock_t take_superblock_o,
+    output plane_mask_t take_planes_o,
+    input  logic        take_done_valid_i,
+    output logic        take_done_ready_o,
+    input  logic        take_summary_i,
+    input  handle_t     take_handles_i   [Planes][SummaryHandles],
+
+    // Slots still held on a block
     output stream_t     query_stream_o,
     output die_t        query_die_o,
     output superblock_t query_superblock_o,
@@ -81,7 +94,7 @@ module aqf_errhdl
     input  logic    retire_ready_i,
     output retire_t retire_o,
 
-    // Superblock close, held while its failed block is handled
+    // Superblock close, held while a failed block of it is handled
     input  logic        closed_valid_i,
     output logic        closed_ready_o,
     input  superblock_t closed_i,
@@ -93,13 +106,15 @@ module aqf_errhdl
     input logic      erase_fail_valid_i,
     input retire_t   erase_fail_i,
     input logic      lost_valid_i,
-    // The unit field is not part of a record
-    /* verilator lint_off UNUSEDSIGNAL */
     input pua_t      lost_pua_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input host_lpn_t lost_lpn_i,
     input logic      host_error_valid_i,
     input host_lpn_t host_error_lpn_i,
+
+    // Map DRAM error records
+    input  logic        map_err_valid_i,
+    output logic        map_err_ready_o,
+    input  err_record_t map_err_i,
 
     // Error log
     output logic               log_valid_o,
@@ -109,43 +124,40 @@ module aqf_errhdl
 );
 
   localparam int unsigned SwapCountWidth = 8;
+  localparam int unsigned EntryWidth = index_width(BlockSlots);
+
+  typedef logic [EntryWidth-1:0] entry_t;
 
   typedef enum logic [2:0] {
-    SeqIdle,
-    SeqClear,
-    SeqReissue,
-    SeqReissueWait,
-    SeqQuiet,
-    SeqScrub,
-    SeqScrubWait,
-    SeqRetire
-  } seq_state_e;
+    FailIdle,
+    FailClear,
+    FailReissue,
+    FailReissueWait,
+    FailTake,
+    FailTakeWait
+  } fail_state_e;
 
-  // Block being handled
-  seq_state_e                         state_q;
-  stream_t                            stream_q;
-  die_t                               die_q;
-  pending_slot_t                      slot_q;
-  superblock_t                        superblock_q;
-  logic                               summary_q;
-  plane_mask_t                        fail_q;
-  plane_mask_t                        planes_q;
-  logic                               table_ok_q;
-  handle_t                            handles_q      [Planes][SummaryHandles];
-  logic                               take_fail;
-  logic                               log_fail_ready;
-  logic                               same_block;
-  logic                               lost_summary;
+  typedef enum logic [2:0] {
+    BlockIdle,
+    BlockQuiet,
+    BlockScrub,
+    BlockScrubWait,
+    BlockRetire
+  } block_state_e;
 
   // Re-issue swaps in flight
-  logic          [SwapCountWidth-1:0] swaps_q;
-  logic                               swap_issue;
+  logic [SwapCountWidth-1:0] swaps_q;
+  logic                      swap_issue;
+  logic                      swaps_answered;
 
   assign map_req_valid_o   = alloc_map_valid_i;
   assign alloc_map_ready_o = map_req_ready_i;
   assign map_req_o         = alloc_map_i;
   assign map_rsp_ready_o   = 1'b1;
   assign swap_issue        = alloc_map_valid_i && map_req_ready_i;
+
+  // Swaps still queued in the allocator count as unanswered
+  assign swaps_answered    = (swaps_q == '0) && !alloc_map_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,336 +167,432 @@ module aqf_errhdl
     end
   end
 
-  // A fail is taken when idle, or while waiting on a block for a second fail
-  // of that block, whose slot would otherwise keep the block busy for good
-  assign same_block = (fail_superblock_i == superblock_q) && (fail_die_i == die_q) &&
-                      (fail_stream_i == stream_q);
-  assign take_fail = fail_valid_i && log_fail_ready &&
-                     ((state_q == SeqIdle) || ((state_q == SeqQuiet) && same_block));
+  // Block table
+  logic          [BlockSlots-1:0] valid_q;
+  logic          [BlockSlots-1:0] send_q;
+  logic          [BlockSlots-1:0] held_q;
+  stream_t                        stream_q          [BlockSlots];
+  die_t                           die_q             [BlockSlots];
+  superblock_t                    superblock_q      [BlockSlots];
+  plane_mask_t                    planes_q          [BlockSlots];
+  plane_mask_t                    have_q            [BlockSlots];
+  handle_t                        handles_q         [BlockSlots] [Planes][SummaryHandles];
+
+  // Fail stage
+  fail_state_e                    fail_state_q;
+  entry_t                         fail_entry_q;
+  stream_t                        fail_stream_q;
+  die_t                           fail_die_q;
+  pending_slot_t                  fail_slot_q;
+  superblock_t                    fail_superblock_q;
+  logic                           fail_summary_q;
+  plane_mask_t                    fail_planes_q;
+
+  // Block stage
+  block_state_e                   block_state_q;
+  entry_t                         block_entry_q;
+
+  // Entry of an incoming fail: the block's own entry, or a free one
+  logic          [BlockSlots-1:0] fail_match;
+  logic                           match_found;
+  entry_t                         match_entry;
+  logic                           free_found;
+  entry_t                         free_entry;
+  logic                           match_retiring;
+  logic                           take_fail;
+  logic                           log_fail_room;
+
+  always_comb begin
+    match_found = 1'b0;
+    match_entry = '0;
+    free_found  = 1'b0;
+    free_entry  = '0;
+    for (int unsigned e = 0; e < BlockSlots; e++) begin
+      fail_match[e] = valid_q[e] && !send_q[e] && (stream_q[e] == fail_stream_i) &&
+                      (die_q[e] == fail_die_i) && (superblock_q[e] == fail_superblock_i);
+      if (fail_match[e] && !match_found) begin
+        match_found = 1'b1;
+        match_entry = entry_t'(e);
+      end
+      if (!valid_q[e] && !free_found) begin
+        free_found = 1'b1;
+        free_entry = entry_t'(e);
+      end
+    end
+  end
+
+  // A fail joins its block's entry at any time before the scrub starts. A
+  // fail of a block already past that waits for the retire and then opens a
+  // new entry.
+  assign match_retiring = match_found && (block_entry_q == match_entry) &&
+                          (block_state_q inside {BlockScrub, BlockScrubWait, BlockRetire});
+  assign take_fail = fail_valid_i && log_fail_room && (fail_state_q == FailIdle) &&
+                     (match_found ? !match_retiring : free_found);
   assign fail_ready_o = take_fail;
 
-  // Quiet: no program left on the block and every re-issue swap answered,
-  // including those still queued in the allocator. The failed slot leaves
-  // the lookups only once its swaps are answered.
-  logic quiet;
-  logic swaps_answered;
-  assign swaps_answered = (swaps_q == '0) && !alloc_map_valid_i;
-  assign quiet = !query_busy_i && swaps_answered;
-  assign lost_summary = (state_q == SeqQuiet) && quiet && !table_ok_q;
+  // Block stage pick and quiet condition
+  logic   pick_found;
+  entry_t pick_entry;
+  logic   block_in_fail;
+  logic   quiet;
+  logic   lost_summary;
+  logic   lost_summary_room;
+  entry_t block;
 
+  assign block = block_entry_q;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_entry = '0;
+    for (int unsigned e = 0; e < BlockSlots; e++) begin
+      if (valid_q[e] && !send_q[e] && !((fail_state_q != FailIdle) && (fail_entry_q == entry_t'(e))) &&
+          !pick_found) begin
+        pick_found = 1'b1;
+        pick_entry = entry_t'(e);
+      end
+    end
+  end
+
+  assign block_in_fail = ((fail_state_q != FailIdle) && (fail_entry_q == block)) ||
+                         (take_fail && match_found && (match_entry == block));
+  assign quiet = (block_state_q == BlockQuiet) && !query_busy_i && swaps_answered && !block_in_fail;
+
+  // Blocks whose summary handles were not held are logged before the retire
+  assign lost_summary = quiet && ((planes_q[block] & ~have_q[block]) != '0);
+
+  // Close gate. A close of a superblock with a block in the table is taken
+  // at once and sent on after the last of its blocks retires, so only then
+  // can it become a victim. Holding it in the allocator instead would stop
+  // every other close, and with them the streams and GC that a scrub needs.
+  logic   [BlockSlots-1:0] close_match;
+  logic                    close_hold;
+  logic                    send_found;
+  entry_t                  send_entry;
+  logic                    retire_fire;
+  logic                    retire_held;
+  logic                    retire_last;
+
+  always_comb begin
+    send_found = 1'b0;
+    send_entry = '0;
+    for (int unsigned e = 0; e < BlockSlots; e++) begin
+      close_match[e] = valid_q[e] && !send_q[e] && (superblock_q[e] == closed_i);
+      if (send_q[e] && !send_found) begin
+        send_found = 1'b1;
+        send_entry = entry_t'(e);
+      end
+    end
+  end
+
+  assign close_hold     = closed_valid_i && (close_match != '0);
+  assign closed_valid_o = send_found || (closed_valid_i && (close_match == '0));
+  assign closed_o       = send_found ? superblock_q[send_entry] : closed_i;
+  assign closed_ready_o = (close_match != '0) || (!send_found && closed_ready_i);
+
+  assign retire_fire    = retire_valid_o && retire_ready_i;
+  assign retire_held    = held_q[block] || (closed_valid_i && close_match[block]);
+
+  always_comb begin
+    retire_last = 1'b1;
+    for (int unsigned e = 0; e < BlockSlots; e++) begin
+      if ((entry_t'(e) != block) && valid_q[e] && !send_q[e] &&
+          (superblock_q[e] == superblock_q[block])) begin
+        retire_last = 1'b0;
+      end
+    end
+  end
+
+  // Fail stage: clear, re-issue, takeover
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= SeqIdle;
-      stream_q     <= '0;
-      die_q        <= '0;
-      slot_q       <= '0;
-      superblock_q <= '0;
-      summary_q    <= 1'b0;
-      fail_q       <= '0;
-      planes_q     <= '0;
-      table_ok_q   <= 1'b0;
-      for (int unsigned plane = 0; plane < Planes; plane++) begin
-        for (int unsigned index = 0; index < SummaryHandles; index++) begin
-          handles_q[plane][index] <= '0;
-        end
-      end
+      fail_state_q      <= FailIdle;
+      fail_entry_q      <= '0;
+      fail_stream_q     <= '0;
+      fail_die_q        <= '0;
+      fail_slot_q       <= '0;
+      fail_superblock_q <= '0;
+      fail_summary_q    <= 1'b0;
+      fail_planes_q     <= '0;
     end else begin
-      case (state_q)
-        SeqIdle, SeqQuiet: begin
+      unique case (fail_state_q)
+        FailIdle: begin
           if (take_fail) begin
-            stream_q     <= fail_stream_i;
-            die_q        <= fail_die_i;
-            slot_q       <= fail_slot_i;
-            superblock_q <= fail_superblock_i;
-            summary_q    <= fail_summary_i;
-            fail_q       <= fail_planes_i;
-            if (state_q == SeqIdle) begin
-              planes_q   <= fail_planes_i;
-              table_ok_q <= 1'b0;
-            end else begin
-              planes_q <= planes_q | fail_planes_i;
-            end
-            state_q <= SeqClear;
-          end else if ((state_q == SeqQuiet) && quiet) begin
-            state_q <= table_ok_q ? SeqScrub : SeqRetire;
+            fail_entry_q      <= match_found ? match_entry : free_entry;
+            fail_stream_q     <= fail_stream_i;
+            fail_die_q        <= fail_die_i;
+            fail_slot_q       <= fail_slot_i;
+            fail_superblock_q <= fail_superblock_i;
+            fail_summary_q    <= fail_summary_i;
+            fail_planes_q     <= fail_planes_i;
+            fail_state_q      <= FailClear;
           end
         end
-        SeqClear: begin
+        FailClear: begin
           if (clear_ready_i) begin
-            // Handles of blocks cleared earlier are kept
-            for (int unsigned plane = 0; plane < Planes; plane++) begin
-              if (fail_q[plane] && !summary_q) begin
-                handles_q[plane] <= clear_handles_i[plane];
-              end
-            end
-            if (!summary_q) begin
-              table_ok_q <= clear_table_ok_i || (table_ok_q && ((planes_q & ~fail_q) != '0));
-            end
-            state_q <= SeqReissue;
+            fail_state_q <= FailReissue;
           end
         end
-        SeqReissue: begin
+        FailReissue: begin
           if (reissue_ready_i) begin
-            state_q <= SeqReissueWait;
+            fail_state_q <= FailReissueWait;
           end
         end
-        SeqReissueWait: begin
+        FailReissueWait: begin
           if (reissue_done_valid_i && swaps_answered) begin
-            // A failed summary program carries the block's summary handles
-            if (summary_q) begin
-              for (int unsigned plane = 0; plane < Planes; plane++) begin
-                if (fail_q[plane]) begin
-                  handles_q[plane] <= reissue_handles_i[plane];
-                end
-              end
-              table_ok_q <= 1'b1;
-            end
-            state_q <= SeqQuiet;
+            fail_state_q <= FailTake;
           end
         end
-        SeqScrub: begin
-          if (scrub_ready_i) begin
-            state_q <= SeqScrubWait;
-          end
-        end
-        SeqScrubWait: begin
-          if (scrub_done_i) begin
-            state_q <= SeqRetire;
+        FailTake: begin
+          if (take_ready_i) begin
+            fail_state_q <= FailTakeWait;
           end
         end
         default: begin
-          if (retire_ready_i) begin
-            state_q <= SeqIdle;
+          if (take_done_valid_i && swaps_answered) begin
+            fail_state_q <= FailIdle;
           end
         end
       endcase
     end
   end
 
-  assign clear_valid_o        = (state_q == SeqClear);
-  assign clear_stream_o       = stream_q;
-  assign clear_superblock_o   = superblock_q;
-  assign clear_die_o          = die_q;
-  assign clear_planes_o       = fail_q;
+  assign clear_valid_o        = (fail_state_q == FailClear);
+  assign clear_stream_o       = fail_stream_q;
+  assign clear_superblock_o   = fail_superblock_q;
+  assign clear_die_o          = fail_die_q;
+  assign clear_planes_o       = fail_planes_q;
 
-  assign reissue_valid_o      = (state_q == SeqReissue);
-  assign reissue_stream_o     = stream_q;
-  assign reissue_die_o        = die_q;
-  assign reissue_slot_o       = slot_q;
-  assign reissue_done_ready_o = (state_q == SeqReissueWait) && swaps_answered;
+  assign reissue_valid_o      = (fail_state_q == FailReissue);
+  assign reissue_stream_o     = fail_stream_q;
+  assign reissue_die_o        = fail_die_q;
+  assign reissue_slot_o       = fail_slot_q;
+  assign reissue_done_ready_o = (fail_state_q == FailReissueWait) && swaps_answered;
 
-  assign query_stream_o       = stream_q;
-  assign query_die_o          = die_q;
-  assign query_superblock_o   = superblock_q;
-  assign query_planes_o       = planes_q;
+  assign take_valid_o         = (fail_state_q == FailTake);
+  assign take_stream_o        = fail_stream_q;
+  assign take_die_o           = fail_die_q;
+  assign take_superblock_o    = fail_superblock_q;
+  assign take_planes_o        = fail_planes_q;
+  assign take_done_ready_o    = (fail_state_q == FailTakeWait) && swaps_answered;
 
-  assign scrub_valid_o        = (state_q == SeqScrub);
-  assign scrub_superblock_o   = superblock_q;
-  assign scrub_die_o          = die_q;
-  assign scrub_planes_o       = planes_q;
-  assign scrub_handles_o      = handles_q;
+  // Summary handles of the failed planes, from whichever source holds them:
+  // the allocator's table while the die's summary program is not placed, the
+  // failed summary program, or the summary program that was taken over
+  logic        clear_fire;
+  logic        reissue_done_fire;
+  logic        take_done_fire;
+  plane_mask_t handle_load;
+  handle_t     handle_source     [Planes][SummaryHandles];
 
-  assign retire_valid_o       = (state_q == SeqRetire);
-  assign retire_o             = '{superblock: superblock_q, die: die_q, planes: planes_q};
-
-  // Close gate. The close of the superblock being handled is taken into a
-  // holding register and sent on after its retire. Holding it in the
-  // allocator instead would stop every other close, and with them the
-  // streams and GC that the scrub waits for.
-  logic        close_match;
-  logic        pass_valid;
-  logic        held_q;
-  superblock_t held_sb_q;
-  logic        held_free;
-  logic        send_held;
-  logic        send_held_q;
-
-  assign close_match    = (state_q != SeqIdle) && (closed_i == superblock_q);
-  assign pass_valid     = closed_valid_i && !close_match;
-  assign held_free      = held_q && !((state_q != SeqIdle) && (held_sb_q == superblock_q));
-  assign send_held      = send_held_q || (held_free && !pass_valid);
-
-  assign closed_valid_o = send_held || pass_valid;
-  assign closed_o       = send_held ? held_sb_q : closed_i;
-  assign closed_ready_o = !send_held && (close_match ? !held_q : closed_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q      <= 1'b0;
-      held_sb_q   <= '0;
-      send_held_q <= 1'b0;
-    end else begin
-      if (send_held && closed_ready_i) begin
-        held_q      <= 1'b0;
-        send_held_q <= 1'b0;
-      end else if (send_held) begin
-        send_held_q <= 1'b1;
-      end
-      if (closed_valid_i && closed_ready_o && close_match) begin
-        held_q    <= 1'b1;
-        held_sb_q <= closed_i;
-      end
-    end
-  end
-
-  // Log sources: program fails wait for room, pulses are queued and counted
-  // when their queue is full
-  localparam int unsigned Sources = 5;
-  localparam int unsigned PulseDepth = 2;
-
-  logic        [Sources-1:0] source_valid;
-  logic        [Sources-1:0] source_ready;
-  err_record_t               source_record[Sources];
-  logic        [Sources-1:0] pulse_push;
-  logic        [Sources-1:0] pulse_room;
-  err_record_t               pulse_record [Sources];
-  logic                      log_in_valid;
-  logic                      log_in_ready;
-  err_record_t               log_in;
+  assign clear_fire        = clear_valid_o && clear_ready_i;
+  assign reissue_done_fire = reissue_done_valid_i && reissue_done_ready_o;
+  assign take_done_fire    = take_done_valid_i && take_done_ready_o;
 
   always_comb begin
-    pulse_push = '0;
-    pulse_push[0] = take_fail;
-    pulse_push[1] = erase_fail_valid_i;
-    pulse_push[2] = lost_valid_i;
-    pulse_push[3] = lost_summary;
-    pulse_push[4] = host_error_valid_i;
-    pulse_record[0] = '{
-        kind: ErrProgramFail,
-        die: fail_die_i,
-        planes: fail_planes_i,
-        block: fail_superblock_i,
-        page: fail_page_i,
-        lpn: '0
-    };
-    pulse_record[1] = '{
-        kind: ErrEraseFail,
-        die: erase_fail_i.die,
-        planes: erase_fail_i.planes,
-        block: erase_fail_i.superblock,
-        page: '0,
-        lpn: '0
-    };
-    pulse_record[2] = '{
-        kind: ErrGcLost,
-        die: lost_pua_i.die,
-        planes: plane_mask_t'(1) << lost_pua_i.plane,
-        block: lost_pua_i.superblock,
-        page: lost_pua_i.page,
-        lpn: lost_lpn_i
-    };
-    pulse_record[3] = '{
-        kind: ErrSummaryLost,
-        die: die_q,
-        planes: planes_q,
-        block: superblock_q,
-        page: page_t'(SummaryPage),
-        lpn: '0
-    };
-    pulse_record[4] = '{
-        kind: ErrHostUncorrectable,
-        die: '0,
-        planes: '0,
-        block: '0,
-        page: '0,
-        lpn: host_error_lpn_i
-    };
-  end
-
-  assign log_fail_ready = pulse_room[0];
-
-  for (genvar source = 0; source < Sources; source++) begin : g_source
-    aqf_fifo #(
-        .T    (err_record_t),
-        .Depth(PulseDepth)
-    ) u_source (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (pulse_push[source]),
-        .in_ready_o (pulse_room[source]),
-        .in_data_i  (pulse_record[source]),
-        .out_valid_o(source_valid[source]),
-        .out_ready_i(source_ready[source]),
-        .out_data_o (source_record[source]),
-        /* verilator lint_off PINCONNECTEMPTY */
-        // Fill level not needed
-        .count_o    ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end
-
-  aqf_rr_arb #(
-      .T     (err_record_t),
-      .Inputs(Sources)
-  ) u_merge (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (source_valid),
-      .in_ready_o (source_ready),
-      .in_data_i  (source_record),
-      .out_valid_o(log_in_valid),
-      .out_ready_i(log_in_ready),
-      .out_data_o (log_in),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Source index not needed
-      .out_index_o()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  aqf_fifo #(
-      .T    (err_record_t),
-      .Depth(LogDepth)
-  ) u_log (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (log_in_valid),
-      .in_ready_o (log_in_ready),
-      .in_data_i  (log_in),
-      .out_valid_o(log_valid_o),
-      .out_ready_i(log_ready_i),
-      .out_data_o (log_o),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Fill level not needed
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Records lost at a full pulse queue
-  logic [31:0] overflow_q;
-  logic [ 2:0] dropped;
-
-  assign dropped = 3'(pulse_push[1] && !pulse_room[1]) + 3'(pulse_push[2] && !pulse_room[2]) +
-                   3'(pulse_push[3] && !pulse_room[3]) + 3'(pulse_push[4] && !pulse_room[4]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overflow_q <= '0;
-    end else if ((dropped != '0) && (overflow_q != '1)) begin
-      overflow_q <= overflow_q + 32'(dropped);
+    handle_load   = '0;
+    handle_source = clear_handles_i;
+    if (clear_fire && !fail_summary_q && clear_table_ok_i) begin
+      handle_load = fail_planes_q;
+    end
+    if (reissue_done_fire && fail_summary_q) begin
+      handle_load   = fail_planes_q;
+      handle_source = reissue_handles_i;
+    end
+    if (take_done_fire && take_summary_i) begin
+      handle_load   = fail_planes_q & ~have_q[fail_entry_q];
+      handle_source = take_handles_i;
     end
   end
 
-  assign log_overflow_o = overflow_q;
+  // Block stage: quiet, scrub, retire
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_state_q <= BlockIdle;
+      block_entry_q <= '0;
+    end else begin
+      unique case (block_state_q)
+        BlockIdle: begin
+          if (pick_found) begin
+            block_entry_q <= pick_entry;
+            block_state_q <= BlockQuiet;
+          end
+        end
+        BlockQuiet: begin
+          if (quiet && (!lost_summary || lost_summary_room)) begin
+            block_state_q <= (have_q[block] != '0) ? BlockScrub : BlockRetire;
+          end
+        end
+        BlockScrub: begin
+          if (scrub_ready_i) begin
+            block_state_q <= BlockScrubWait;
+          end
+        end
+        BlockScrubWait: begin
+          if (scrub_done_i) begin
+            block_state_q <= BlockRetire;
+          end
+        end
+        default: begin
+          if (retire_ready_i) begin
+            block_state_q <= BlockIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign query_stream_o = stream_q[block];
+  assign query_die_o = die_q[block];
+  assign query_superblock_o = superblock_q[block];
+  assign query_planes_o = planes_q[block];
+
+  assign scrub_valid_o = (block_state_q == BlockScrub);
+  assign scrub_superblock_o = superblock_q[block];
+  assign scrub_die_o = die_q[block];
+  assign scrub_planes_o = have_q[block];
+  assign scrub_handles_o = handles_q[block];
+
+  assign retire_valid_o = (block_state_q == BlockRetire);
+  assign retire_o = '{
+          superblock: superblock_q[block],
+          die: die_q[block],
+          planes: planes_q[block]
+      };
+
+  // Table updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      send_q  <= '0;
+      held_q  <= '0;
+      for (int unsigned e = 0; e < BlockSlots; e++) begin
+        stream_q[e]     <= '0;
+        die_q[e]        <= '0;
+        superblock_q[e] <= '0;
+        planes_q[e]     <= '0;
+        have_q[e]       <= '0;
+        for (int unsigned plane = 0; plane < Planes; plane++) begin
+          for (int unsigned index = 0; index < SummaryHandles; index++) begin
+            handles_q[e][plane][index] <= '0;
+          end
+        end
+      end
+    end else begin
+      // New fail
+      if (take_fail) begin
+        if (match_found) begin
+          planes_q[match_entry] <= planes_q[match_entry] | fail_planes_i;
+        end else begin
+          valid_q[free_entry]      <= 1'b1;
+          send_q[free_entry]       <= 1'b0;
+          held_q[free_entry]       <= 1'b0;
+          stream_q[free_entry]     <= fail_stream_i;
+          die_q[free_entry]        <= fail_die_i;
+          superblock_q[free_entry] <= fail_superblock_i;
+          planes_q[free_entry]     <= fail_planes_i;
+          have_q[free_entry]       <= '0;
+        end
+      end
+
+      // Summary handles
+      if (handle_load != '0) begin
+        for (int unsigned plane = 0; plane < Planes; plane++) begin
+          if (handle_load[plane]) begin
+            handles_q[fail_entry_q][plane] <= handle_source[plane];
+          end
+        end
+        have_q[fail_entry_q] <= have_q[fail_entry_q] | handle_load;
+      end
+
+      // Closes held
+      if (close_hold) begin
+        held_q <= held_q | close_match;
+      end
+
+      // Retire, then the held close if this was the superblock's last block
+      if (retire_fire) begin
+        if (retire_held && retire_last) begin
+          send_q[block] <= 1'b1;
+        end else begin
+          valid_q[block] <= 1'b0;
+        end
+      end
+      if (send_found && closed_ready_i) begin
+        valid_q[send_entry] <= 1'b0;
+        send_q[send_entry]  <= 1'b0;
+      end
+    end
+  end
+
+  // Log
+  aqf_errhdl_log #(
+      .LogDepth(LogDepth)
+  ) u_log (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .fail_push_i(take_fail),
+      .fail_room_o(log_fail_room),
+      .fail_record_i(
+      '{
+          kind: ErrProgramFail,
+          die: fail_die_i,
+          planes: fail_planes_i,
+          block: fail_superblock_i,
+          page: fail_page_i,
+          lpn: '0
+      }
+      ),
+      .lost_summary_push_i(lost_summary && lost_summary_room),
+      .lost_summary_room_o(lost_summary_room),
+      .lost_summary_record_i(
+      '{
+          kind: ErrSummaryLost,
+          die: die_q[block],
+          planes: planes_q[block] & ~have_q[block],
+          block: superblock_q[block],
+          page: page_t'(SummaryPage),
+          lpn: '0
+      }
+      ),
+      .erase_fail_valid_i(erase_fail_valid_i),
+      .erase_fail_i(erase_fail_i),
+      .lost_valid_i(lost_valid_i),
+      .lost_pua_i(lost_pua_i),
+      .lost_lpn_i(lost_lpn_i),
+      .host_error_valid_i(host_error_valid_i),
+      .host_error_lpn_i(host_error_lpn_i),
+      .map_err_valid_i(map_err_valid_i),
+      .map_err_ready_o(map_err_ready_o),
+      .map_err_i(map_err_i),
+      .log_valid_o(log_valid_o),
+      .log_ready_i(log_ready_i),
+      .log_o(log_o),
+      .log_overflow_o(log_overflow_o)
+  );
 
   `AQF_ASSERT_HANDSHAKE(errhdl_clear, clear_valid_o, clear_ready_i, {
                         clear_stream_o, clear_superblock_o, clear_die_o, clear_planes_o}, clk_i,
                         rst_ni)
   `AQF_ASSERT_HANDSHAKE(errhdl_reissue, reissue_valid_o, reissue_ready_i, {
                         reissue_stream_o, reissue_die_o, reissue_slot_o}, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(errhdl_take, take_valid_o, take_ready_i, {
+                        take_stream_o, take_die_o, take_superblock_o, take_planes_o}, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(errhdl_scrub, scrub_valid_o, scrub_ready_i, {
                         scrub_superblock_o, scrub_die_o, scrub_planes_o}, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(errhdl_retire, retire_valid_o, retire_ready_i, retire_o, clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(errhdl_log, log_valid_o, log_ready_i, log_o, clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(errhdl_valids_known, {clear_valid_o, reissue_valid_o, scrub_valid_o,
-                                          retire_valid_o, log_valid_o, closed_valid_o, fail_ready_o
-                    }, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(errhdl_closed, closed_valid_o, closed_ready_i, closed_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(errhdl_valids_known, {clear_valid_o, reissue_valid_o, take_valid_o,
+                                          scrub_valid_o, retire_valid_o, closed_valid_o,
+                                          fail_ready_o}, clk_i, rst_ni)
   `AQF_ASSERT(errhdl_swap_underflow, map_rsp_valid_i |-> (swaps_q != '0), clk_i, rst_ni)
   `AQF_ASSERT(errhdl_swap_overflow, swap_issue |-> (swaps_q != '1), clk_i, rst_ni)
   `AQF_ASSERT(errhdl_fail_has_planes, (fail_valid_i && fail_ready_o) |-> (fail_planes_i != '0),
               clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(errhdl_closed, closed_valid_o, closed_ready_i, closed_o, clk_i, rst_ni)
-  `AQF_ASSERT(errhdl_held_once, (closed_valid_i && closed_ready_o && close_match) |-> !held_q,
-              clk_i, rst_ni)
-  `AQF_ASSERT(errhdl_lost_summary_room, lost_summary |-> pulse_room[3], clk_i, rst_ni)
+  `AQF_ASSERT(errhdl_fail_entry_valid, (fail_state_q != FailIdle) |-> valid_q[fail_entry_q], clk_i,
+              rst_ni)
+  `AQF_ASSERT(errhdl_block_entry_valid, (block_state_q != BlockIdle) |-> valid_q[block], clk_i,
+              rst_ni)
+  `AQF_ASSERT(errhdl_have_in_planes, (have_q[fail_entry_q] & ~planes_q[fail_entry_q]) == '0, clk_i,
+              rst_ni)
 
 endmodule

@@ -268,6 +268,23 @@ module aqf_ftl_core
   superblock_t   err_query_superblock;
   plane_mask_t   err_query_planes;
   logic          err_query_busy;
+  // The allocator's takeover and the map engine's error stream are not
+  // connected yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          err_take_valid;
+  stream_t       err_take_stream;
+  die_t          err_take_die;
+  superblock_t   err_take_superblock;
+  plane_mask_t   err_take_planes;
+  logic          err_take_done_ready;
+  logic          map_err_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          err_take_ready;
+  logic          err_take_done_valid;
+  logic          err_take_summary;
+  handle_t       err_take_handles      [Planes][SummaryHandles];
+  logic          map_err_valid;
+  err_record_t   map_err;
   logic          err_map_valid;
   logic          err_map_ready;
   map_req_t      err_map;
@@ -777,6 +794,13 @@ module aqf_ftl_core
   );
 
   // Error handler
+  assign err_take_ready      = 1'b1;
+  assign err_take_done_valid = 1'b1;
+  assign err_take_summary    = 1'b0;
+  assign err_take_handles    = '{default: '0};
+  assign map_err_valid       = 1'b0;
+  assign map_err             = '0;
+
   aqf_errhdl u_errhdl (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -810,6 +834,16 @@ module aqf_ftl_core
       .query_superblock_o  (err_query_superblock),
       .query_planes_o      (err_query_planes),
       .query_busy_i        (err_query_busy),
+      .take_valid_o        (err_take_valid),
+      .take_ready_i        (err_take_ready),
+      .take_stream_o       (err_take_stream),
+      .take_die_o          (err_take_die),
+      .take_superblock_o   (err_take_superblock),
+      .take_planes_o       (err_take_planes),
+      .take_done_valid_i   (err_take_done_valid),
+      .take_done_ready_o   (err_take_done_ready),
+      .take_summary_i      (err_take_summary),
+      .take_handles_i      (err_take_handles),
       .alloc_map_valid_i   (err_map_valid),
       .alloc_map_ready_o   (err_map_ready),
       .alloc_map_i         (err_map),
@@ -843,6 +877,9 @@ module aqf_ftl_core
       .host_error_valid_i  (host_cpl_valid_o && host_cpl_ready_i &&
                             (host_cpl_o.status == CplUncorrectable)),
       .host_error_lpn_i    (host_cpl_o.lpn),
+      .map_err_valid_i     (map_err_valid),
+      .map_err_ready_o     (map_err_ready),
+      .map_err_i           (map_err),
       .log_valid_o         (err_log_valid),
       .log_ready_i         (err_log_ready),
       .log_o               (err_log),

@@ -35,6 +35,7 @@ rtl/aqf_gc_slots.sv
 rtl/aqf_gc_fence.sv
 rtl/aqf_gc_credit.sv
 rtl/aqf_gc.sv
+rtl/aqf_errhdl_log.sv
 rtl/aqf_errhdl.sv
 rtl/aqf_diesched_pool.sv
 rtl/aqf_diesched_lists.sv

@@ -577,7 +577,9 @@ package aqf_pkg;
     ErrEraseFail       = 3'd2,
     ErrGcLost          = 3'd3,
     ErrSummaryLost     = 3'd4,
-    ErrHostUncorrectable = 3'd5
+    ErrHostUncorrectable = 3'd5,
+    ErrMapRead         = 3'd6,
+    ErrMapWrite        = 3'd7
   } err_kind_e;
 
   typedef struct packed {

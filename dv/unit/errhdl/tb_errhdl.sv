@@ -42,6 +42,19 @@ module tb_errhdl;
   superblock_t          query_superblock;
   plane_mask_t          query_planes;
   logic                 query_busy;
+  logic                 take_valid;
+  logic                 take_ready;
+  stream_t              take_stream;
+  die_t                 take_die;
+  superblock_t          take_superblock;
+  plane_mask_t          take_planes;
+  logic                 take_done_valid;
+  logic                 take_done_ready;
+  logic                 take_summary;
+  handle_t              take_handles       [Planes][SummaryHandles];
+  logic                 map_err_valid;
+  logic                 map_err_ready;
+  err_record_t          map_err;
   logic                 alloc_map_valid;
   logic                 alloc_map_ready;
   map_req_t             alloc_map;
@@ -112,6 +125,16 @@ module tb_errhdl;
       .query_superblock_o  (query_superblock),
       .query_planes_o      (query_planes),
       .query_busy_i        (query_busy),
+      .take_valid_o        (take_valid),
+      .take_ready_i        (take_ready),
+      .take_stream_o       (take_stream),
+      .take_die_o          (take_die),
+      .take_superblock_o   (take_superblock),
+      .take_planes_o       (take_planes),
+      .take_done_valid_i   (take_done_valid),
+      .take_done_ready_o   (take_done_ready),
+      .take_summary_i      (take_summary),
+      .take_handles_i      (take_handles),
       .alloc_map_valid_i   (alloc_map_valid),
       .alloc_map_ready_o   (alloc_map_ready),
       .alloc_map_i         (alloc_map),
@@ -144,6 +167,9 @@ module tb_errhdl;
       .lost_lpn_i          (lost_lpn),
       .host_error_valid_i  (host_error_valid),
       .host_error_lpn_i    (host_error_lpn),
+      .map_err_valid_i     (map_err_valid),
+      .map_err_ready_o     (map_err_ready),
+      .map_err_i           (map_err),
       .log_valid_o         (log_valid),
       .log_ready_i         (log_ready),
       .log_o               (log_record),
@@ -161,70 +187,221 @@ module tb_errhdl;
     end
   endtask
 
-  // Model of the allocator, GC and block manager sides. Each answers after a
-  // random delay; the model keeps the order of events it saw.
-  typedef enum int {
-    EvClear,
-    EvReissue,
-    EvDone,
-    EvScrub,
-    EvRetire
-  } event_e;
-  event_e      events         [$];
-  int          busy_cycles;
+  // Scenario model. Fails are offered in order, as by the allocator's fail
+  // queue. The failed slot of a fail keeps its block busy until its re-issue
+  // ends, so a block can only go quiet once every fail of it was taken.
+  typedef struct {
+    superblock_t   sb;
+    die_t          die;
+    stream_t       stream;
+    pending_slot_t slot;
+    plane_mask_t   planes;
+    logic          summary;
+    logic          ok;
+    logic          take_summary;
+  } fail_t;
+
+  typedef struct {
+    superblock_t sb;
+    die_t        die;
+    plane_mask_t planes;
+    plane_mask_t have;
+    handle_t     handles  [Planes][SummaryHandles];
+    int          busy_until;
+    bit          scrubbed;
+    bit          retired;
+  } block_t;
+
+  fail_t       fails         [$];
+  bit          reissued      [$];
+  block_t      blocks        [$];
+  err_record_t expected_log  [$];
+  superblock_t close_sbs     [$];
+  int          presented;
+  int          stage_fail;
+  int          stage_step;
+  int          swaps_to_issue;
   int          swaps_out;
-  handle_t     table_handle;
-  logic        table_ok;
-  err_record_t expected_log   [$];
-  retire_t     expected_retire[$];
-  logic        in_scrub;
-  int          held_closes;
+  int          cycle;
+  int          handle_base;
+  bit          in_scrub;
   int          scrub_wait;
+  bit          log_stall;
+  int          closes_out;
+  superblock_t other_sb;
+  bit          other_seen;
 
-  assign alloc_map = '{op: MapCas, lpn: '0, new_entry: '0, expected: '0, ctx: '0};
-  assign map_rsp = '0;
-  assign erase_fail_valid = 1'b0;
-  assign erase_fail = '0;
+  function automatic handle_t handle_of(int fail, int source, int plane, int index);
+    return handle_t'(handle_base + fail * 64 + source * 16 + plane * 4 + index);
+  endfunction
 
+  function automatic int block_of(superblock_t sb, die_t die);
+    foreach (blocks[b]) if (blocks[b].sb == sb && blocks[b].die == die) return b;
+    return -1;
+  endfunction
+
+  function automatic bit block_busy(int b);
+    if (b < 0) return 1'b0;
+    if (cycle < blocks[b].busy_until) return 1'b1;
+    foreach (fails[f]) begin
+      if (fails[f].sb == blocks[b].sb && fails[f].die == blocks[b].die && !reissued[f])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Expected results of a scenario, from the fails alone. A plane's summary
+  // handles come from the table (ok, not a summary program), from the failed
+  // summary program, or from a summary program taken over, in that order of
+  // events, and a takeover never replaces handles already held.
+  task automatic predict();
+    blocks.delete();
+    foreach (fails[f]) begin
+      int b = block_of(fails[f].sb, fails[f].die);
+      expected_log.push_back('{kind: ErrProgramFail, die: fails[f].die, planes: fails[f].planes,
+                             block: fails[f].sb, page: page_t'(3 * f), lpn: '0});
+      if (b < 0) begin
+        block_t fresh;
+        fresh.sb = fails[f].sb;
+        fresh.die = fails[f].die;
+        fresh.planes = '0;
+        fresh.have = '0;
+        fresh.busy_until = cycle + $urandom_range(0, 60);
+        fresh.scrubbed = 0;
+        fresh.retired = 0;
+        blocks.push_back(fresh);
+        b = blocks.size() - 1;
+      end
+      blocks[b].planes |= fails[f].planes;
+      for (int p = 0; p < Planes; p++) begin
+        if (!fails[f].planes[p]) continue;
+        for (int i = 0; i < SummaryHandles; i++) begin
+          if (!fails[f].summary && fails[f].ok) blocks[b].handles[p][i] = handle_of(f, 0, p, i);
+          if (fails[f].summary) blocks[b].handles[p][i] = handle_of(f, 1, p, i);
+          if (!(blocks[b].have[p] || (!fails[f].summary && fails[f].ok) || fails[f].summary) &&
+              fails[f].take_summary)
+            blocks[b].handles[p][i] = handle_of(f, 2, p, i);
+        end
+      end
+      if (fails[f].summary || fails[f].ok || fails[f].take_summary)
+        blocks[b].have |= fails[f].planes;
+    end
+    foreach (blocks[b]) begin
+      if ((blocks[b].planes & ~blocks[b].have) != '0)
+        expected_log.push_back('{kind: ErrSummaryLost, die: blocks[b].die,
+                               planes: blocks[b].planes & ~blocks[b].have, block: blocks[b].sb,
+                               page: page_t'(SummaryPage), lpn: '0});
+    end
+  endtask
+
+  // Stage checks on every handshake
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      if (clear_valid && clear_ready) events.push_back(EvClear);
-      if (reissue_valid && reissue_ready) events.push_back(EvReissue);
+      if (fail_valid && fail_ready) begin
+        check(stage_fail < 0 || stage_step == 5, "fail taken before the last one ended");
+      end
+      if (clear_valid && clear_ready) begin
+        check(stage_step == 0, "clear out of order");
+        check(clear_stream == fails[stage_fail].stream && clear_superblock == fails[stage_fail].sb &&
+              clear_die == fails[stage_fail].die && clear_planes == fails[stage_fail].planes,
+              "clear fields");
+      end
+      if (reissue_valid && reissue_ready) begin
+        check(stage_step == 1, "re-issue out of order");
+        check(reissue_stream == fails[stage_fail].stream && reissue_die == fails[stage_fail].die &&
+              reissue_slot == fails[stage_fail].slot, "re-issue fields");
+      end
       if (reissue_done_valid && reissue_done_ready) begin
-        events.push_back(EvDone);
+        check(stage_step == 2, "re-issue end out of order");
         check(swaps_out == 0 && !alloc_map_valid,
               "re-issue end taken before its swaps were answered");
       end
+      if (take_valid && take_ready) begin
+        check(stage_step == 3, "takeover out of order");
+        check(take_stream == fails[stage_fail].stream && take_superblock == fails[stage_fail].sb &&
+              take_die == fails[stage_fail].die && take_planes == fails[stage_fail].planes,
+              "takeover fields");
+      end
+      if (take_done_valid && take_done_ready) begin
+        check(stage_step == 4, "takeover end out of order");
+        check(swaps_out == 0 && !alloc_map_valid,
+              "takeover end taken before its swaps were answered");
+      end
       if (scrub_valid && scrub_ready) begin
-        events.push_back(EvScrub);
-        check(!query_busy && swaps_out == 0, "scrub started while the block is busy");
-        for (int p = 0; p < Planes; p++) begin
-          if (scrub_planes[p]) begin
-            check(scrub_handles[p][0] == table_handle + handle_t'(p), $sformatf(
-                  "scrub handle of plane %0d", p));
+        int b;
+        b = block_of(scrub_superblock, scrub_die);
+        check(b >= 0, "scrub of an unknown block");
+        if (b >= 0) begin
+          check(!block_busy(b) && swaps_out == 0, "scrub started while the block is busy");
+          check(!blocks[b].scrubbed, "block scrubbed twice");
+          check(scrub_planes == blocks[b].have, $sformatf("scrub planes %b, expected %b",
+                                                          scrub_planes, blocks[b].have));
+          for (int p = 0; p < Planes; p++) begin
+            for (int i = 0; i < SummaryHandles; i++) begin
+              if (blocks[b].have[p])
+                check(scrub_handles[p][i] == blocks[b].handles[p][i], $sformatf(
+                      "scrub handle %0d of plane %0d: %0d, expected %0d", i, p,
+                      scrub_handles[p][i], blocks[b].handles[p][i]));
+            end
           end
+          blocks[b].scrubbed = 1;
         end
       end
       if (retire_valid && retire_ready) begin
-        events.push_back(EvRetire);
-        check(expected_retire.size() != 0, "unexpected retire");
-        if (expected_retire.size() != 0) begin
-          check(retire == expected_retire[0], "retire fields");
-          void'(expected_retire.pop_front());
+        int b;
+        b = block_of(retire.superblock, retire.die);
+        check(b >= 0 && !blocks[b].retired, "unexpected retire");
+        if (b >= 0) begin
+          check(!block_busy(b), "retire of a busy block");
+          check(retire.planes == blocks[b].planes, $sformatf("retire planes %b, expected %b",
+                                                             retire.planes, blocks[b].planes));
+          check(blocks[b].scrubbed == (blocks[b].have != '0), "scrub before retire");
+          blocks[b].retired = 1;
         end
       end
       if (log_valid && log_ready) begin
-        check(expected_log.size() != 0, "unexpected log record");
-        if (expected_log.size() != 0) begin
-          check(log_record == expected_log[0], $sformatf("log record %p", log_record));
-          void'(expected_log.pop_front());
+        int found;
+        found = -1;
+        foreach (expected_log[k]) if (found < 0 && expected_log[k].kind == log_record.kind) found = k;
+        check(found >= 0, $sformatf("unexpected log record %p", log_record));
+        if (found >= 0) begin
+          check(log_record == expected_log[found], $sformatf("log record %p, expected %p",
+                                                             log_record, expected_log[found]));
+          expected_log.delete(found);
         end
       end
-      if (closed_valid && closed_ready && closed == fail_superblock) held_closes++;
       if (closed_valid && closed_ready) begin
-        check(events.size() == 0 || events[$] == EvRetire || closed != fail_superblock,
-              "close passed before retire");
+        closes_out++;
+        if (closed == other_sb) other_seen = 1;
+        foreach (blocks[b]) begin
+          if (blocks[b].sb == closed)
+            check(blocks[b].retired, "close passed before the retire of its block");
+        end
       end
+    end
+  end
+
+  // Stage progress, kept apart from the checks so both see the same step
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fail_valid && fail_ready) begin
+        stage_fail <= presented;
+        stage_step <= 0;
+      end
+      if (clear_valid && clear_ready) stage_step <= 1;
+      if (reissue_valid && reissue_ready) begin
+        stage_step     <= 2;
+        swaps_to_issue <= $urandom_range(0, 3);
+      end
+      if (reissue_done_valid && reissue_done_ready) begin
+        stage_step <= 3;
+        reissued[stage_fail] = 1;
+      end
+      if (take_valid && take_ready) begin
+        stage_step     <= 4;
+        swaps_to_issue <= $urandom_range(0, 2);
+      end
+      if (take_done_valid && take_done_ready) stage_step <= 5;
     end
   end
 
@@ -233,46 +410,52 @@ module tb_errhdl;
     clear_ready = 0;
     reissue_ready = 0;
     reissue_done_valid = 0;
+    take_ready = 0;
+    take_done_valid = 0;
     scrub_ready = 0;
     scrub_done = 0;
     retire_ready = 0;
     map_req_ready = 0;
     map_rsp_valid = 0;
     alloc_map_valid = 0;
-    query_busy = 0;
     log_ready = 0;
     closed_ready = 0;
   end
 
   always @(posedge clk) begin
+    cycle++;
     clear_ready   <= clear_valid && !clear_ready && ($urandom_range(0, 3) == 0);
     reissue_ready <= reissue_valid && !reissue_ready && ($urandom_range(0, 2) == 0);
+    take_ready    <= take_valid && !take_ready && ($urandom_range(0, 2) == 0);
     scrub_ready   <= scrub_valid && !scrub_ready && ($urandom_range(0, 2) == 0);
     retire_ready  <= $urandom_range(0, 1);
-    log_ready     <= $urandom_range(0, 3) != 0;
+    log_ready     <= !log_stall && ($urandom_range(0, 3) != 0);
     closed_ready  <= $urandom_range(0, 1);
     map_req_ready <= $urandom_range(0, 1);
+
+    // Ends are offered once every swap of the step has left
     if (reissue_done_valid && reissue_done_ready) reissue_done_valid <= 0;
-    else if (events.size() != 0 && events[$] == EvReissue && !alloc_map_valid && $urandom_range(
-            0, 7
-        ) == 0)
+    else if (stage_step == 2 && swaps_to_issue == 0 && !alloc_map_valid &&
+             $urandom_range(0, 7) == 0)
       reissue_done_valid <= 1;
-    // Swaps of the re-issued units, all queued before the end is offered
+    if (take_done_valid && take_done_ready) take_done_valid <= 0;
+    else if (stage_step == 4 && swaps_to_issue == 0 && !alloc_map_valid &&
+             $urandom_range(0, 7) == 0)
+      take_done_valid <= 1;
+
     if (alloc_map_valid && alloc_map_ready) begin
       alloc_map_valid <= 0;
       swaps_out++;
-    end else if (!alloc_map_valid && !reissue_done_valid && events.size() != 0 &&
-                 events[$] == EvReissue && $urandom_range(
-            0, 3
-        ) == 0)
+    end else if (!alloc_map_valid && swaps_to_issue != 0 && $urandom_range(0, 3) == 0) begin
       alloc_map_valid <= 1;
+      swaps_to_issue  <= swaps_to_issue - 1;
+    end
     map_rsp_valid <= 0;
     if (swaps_out != 0 && $urandom_range(0, 5) == 0) begin
       map_rsp_valid <= 1;
       swaps_out--;
     end
-    query_busy <= busy_cycles != 0;
-    if (busy_cycles != 0) busy_cycles--;
+
     scrub_done <= 0;
     if (scrub_valid && scrub_ready) begin
       in_scrub   <= 1;
@@ -285,88 +468,103 @@ module tb_errhdl;
     end
   end
 
-  always_comb begin
+  // Combinational answers, set between clock edges from the current fail
+  always @(negedge clk) begin
+    int f;
+    f = (stage_fail < 0) ? 0 : stage_fail;
+    query_busy = block_busy(block_of(query_superblock, query_die));
+    clear_table_ok = (fails.size() != 0) ? fails[f].ok : 1'b0;
+    take_summary = (fails.size() != 0) ? fails[f].take_summary : 1'b0;
     for (int p = 0; p < Planes; p++) begin
       for (int i = 0; i < SummaryHandles; i++) begin
-        clear_handles[p][i]   = table_handle + handle_t'(p) + handle_t'(i * 16);
-        reissue_handles[p][i] = table_handle + handle_t'(p) + handle_t'(i * 16);
+        clear_handles[p][i]   = handle_of(f, 0, p, i);
+        reissue_handles[p][i] = handle_of(f, 1, p, i);
+        take_handles[p][i]    = handle_of(f, 2, p, i);
       end
     end
-    clear_table_ok = table_ok;
   end
 
-  // A close of another superblock passes while one is held
-  task automatic other_close(superblock_t sb);
+  // One scenario: offer the fails in order, then the closes of their
+  // superblocks and of one other, and wait until every block is retired
+  task automatic run_scenario();
     int waited = 0;
-    closed_valid_in = 1;
-    closed_in = sb;
+    bit all_done;
+    handle_base = $urandom_range(0, 1000) * 256;
+    reissued.delete();
+    foreach (fails[f]) begin
+      reissued.push_back(0);
+      fails[f].stream = stream_t'(int'(fails[f].sb) % Streams);
+      fails[f].slot = pending_slot_t'($urandom_range(0, PendingSlots - 1));
+    end
+    predict();
+    presented  = 0;
+    stage_fail = -1;
+    stage_step = 5;
+    closes_out = 0;
+    other_seen = 0;
+    close_sbs.delete();
+    foreach (blocks[b]) begin
+      bit seen = 0;
+      foreach (close_sbs[c]) if (close_sbs[c] == blocks[b].sb) seen = 1;
+      if (!seen) close_sbs.push_back(blocks[b].sb);
+    end
+    other_sb = superblock_t'(Superblocks - 1);
+    while (presented < fails.size()) begin
+      @(negedge clk);
+      fail_valid      = 1;
+      fail_stream     = fails[presented].stream;
+      fail_die        = fails[presented].die;
+      fail_slot       = fails[presented].slot;
+      fail_superblock = fails[presented].sb;
+      fail_page       = page_t'(3 * presented);
+      fail_summary    = fails[presented].summary;
+      fail_planes     = fails[presented].planes;
+      do @(posedge clk); while (!fail_ready);
+      @(negedge clk);
+      fail_valid = 0;
+      presented++;
+      repeat ($urandom_range(0, 6)) @(negedge clk);
+    end
+    close_sbs.push_back(other_sb);
+    close_sbs.shuffle();
+    foreach (close_sbs[c]) begin
+      @(negedge clk);
+      closed_valid_in = 1;
+      closed_in = close_sbs[c];
+      do @(posedge clk); while (!closed_ready_out);
+      @(negedge clk);
+      closed_valid_in = 0;
+    end
     do begin
       @(posedge clk);
       waited++;
-    end while (!(closed_valid_in && closed_ready_out) && waited < 1000);
-    check(closed_valid && closed == sb, "other superblock's close passed");
-    @(negedge clk);
-    closed_valid_in = 0;
+      all_done = (closes_out == close_sbs.size()) && !in_scrub;
+      foreach (blocks[b]) if (!blocks[b].retired) all_done = 0;
+    end while (!all_done && waited < 20000);
+    check(all_done, $sformatf("scenario did not finish: %0d of %0d closes out", closes_out,
+                              close_sbs.size()));
+    check(other_seen, "close of another superblock passed");
+    fails.delete();
   endtask
 
-  // One program fail, run through to its retire
-  task automatic one_fail(superblock_t sb, die_t die, plane_mask_t planes, logic summary, logic ok);
-    table_handle = handle_t'($urandom_range(0, 4000)) * 4;
-    table_ok     = ok;
-    busy_cycles  = $urandom_range(0, 60);
-    events.delete();
-    held_closes = 0;
-    expected_log.push_back('{kind: ErrProgramFail, die: die, planes: planes, block: sb,
-                           page: page_t'(3), lpn: '0});
-    if (!ok && !summary) begin
-      expected_log.push_back('{kind: ErrSummaryLost, die: die, planes: planes, block: sb,
-                             page: page_t'(SummaryPage), lpn: '0});
-    end
-    expected_retire.push_back('{superblock: sb, die: die, planes: planes});
-    @(negedge clk);
-    fail_valid      = 1;
-    fail_stream     = stream_t'(StreamHot);
-    fail_die        = die;
-    fail_slot       = pending_slot_t'($urandom_range(0, 3));
-    fail_superblock = sb;
-    fail_page       = page_t'(3);
-    fail_summary    = summary;
-    fail_planes     = planes;
-    do @(posedge clk); while (!fail_ready);
-    @(negedge clk);
-    fail_valid = 0;
-    // The superblock closes only after the fail is taken, because the failed
-    // program counts as ended only once its units are re-issued
-    repeat ($urandom_range(0, 20)) @(negedge clk);
-    closed_valid_in = 1;
-    closed_in       = sb;
-    // The close is taken at once and held until the retire
-    fork
-      begin
-        do @(posedge clk); while (!closed_ready_out);
-        @(negedge clk);
-        closed_valid_in = 0;
-        other_close(superblock_t'(sb + 1));
-      end
-      begin
-        while (!(events.size() != 0 && events[$] == EvRetire)) @(posedge clk);
-      end
-    join
-    while (held_closes == 0) @(posedge clk);
-    @(negedge clk);
-    check(held_closes == 1, "held close sent once");
-    // Sequence: clear, re-issue, done, then scrub unless the summary is lost
-    check(events[0] == EvClear && events[1] == EvReissue && events[2] == EvDone, $sformatf(
-          "clear, re-issue and done order: %p", events));
-    if (ok || summary) check(events[3] == EvScrub && events[4] == EvRetire, "scrub then retire");
-    else check(events[3] == EvRetire, "retire without scrub");
-  endtask
+  function automatic fail_t make_fail(int sb, int die, int planes, bit summary, bit ok,
+                                      bit take_summary);
+    fail_t f;
+    f.sb = superblock_t'(sb);
+    f.die = die_t'(die);
+    f.planes = plane_mask_t'(planes);
+    f.summary = summary;
+    f.ok = ok && !summary;
+    f.take_summary = take_summary && !summary && !ok;
+    return f;
+  endfunction
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    cycle = 0;
     fail_valid = 0;
     closed_valid_in = 0;
     closed_in = '0;
@@ -375,24 +573,52 @@ module tb_errhdl;
     lost_lpn = '0;
     host_error_valid = 0;
     host_error_lpn = '0;
+    map_err_valid = 0;
+    map_err = '0;
     in_scrub = 0;
     scrub_wait = 0;
     swaps_out = 0;
+    swaps_to_issue = 0;
+    log_stall = 0;
+    stage_fail = -1;
+    stage_step = 5;
     rst_n = 0;
     repeat (5) @(posedge clk);
     rst_n = 1;
     $display("test %s seed %0d", test_name, seed);
     if (test_name == "directed") begin
-      one_fail(superblock_t'(3), die_t'(1), plane_mask_t'(1), 1'b0, 1'b1);
-      one_fail(superblock_t'(5), die_t'(2), plane_mask_t'(2), 1'b1, 1'b0);
-      one_fail(superblock_t'(7), die_t'(0), plane_mask_t'(3), 1'b0, 1'b0);
+      // Table handles, a failed summary program, a lost summary
+      fails.push_back(make_fail(3, 1, 1, 0, 1, 0));
+      run_scenario();
+      fails.push_back(make_fail(5, 2, 2, 1, 0, 0));
+      run_scenario();
+      fails.push_back(make_fail(7, 0, 3, 0, 0, 0));
+      run_scenario();
+      // Fail after the summary program was placed, handles from the takeover
+      fails.push_back(make_fail(9, 1, 1, 0, 0, 1));
+      run_scenario();
+      // Second fail of a block queued behind a fail of another block
+      fails.push_back(make_fail(11, 0, 1, 0, 1, 0));
+      fails.push_back(make_fail(12, 1, 1, 0, 1, 0));
+      fails.push_back(make_fail(11, 0, 2, 0, 0, 1));
+      run_scenario();
+      // Two blocks of one superblock, and a repeated fail of one plane
+      fails.push_back(make_fail(13, 0, 1, 0, 1, 0));
+      fails.push_back(make_fail(13, 1, 2, 0, 0, 0));
+      fails.push_back(make_fail(13, 0, 1, 0, 0, 1));
+      run_scenario();
     end else begin
-      for (int n = 0; n < 40; n++) begin
-        one_fail(superblock_t'($urandom_range(0, Superblocks - 1)), die_t'($urandom_range(
-                 0, Dies - 1)), plane_mask_t'($urandom_range(1, (1 << Planes) - 1)),
-                 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)));
+      for (int n = 0; n < 60; n++) begin
+        int count = $urandom_range(1, 4);
+        repeat (count) begin
+          fails.push_back(make_fail($urandom_range(0, 2), $urandom_range(0, 1),
+                                    $urandom_range(1, (1 << Planes) - 1), $urandom_range(0, 3) == 0,
+                                    $urandom_range(0, 1), $urandom_range(0, 1)));
+        end
+        run_scenario();
       end
     end
+
     // GC lost units: logged in order
     for (int n = 0; n < 3; n++) begin
       @(negedge clk);
@@ -406,6 +632,7 @@ module tb_errhdl;
       lost_valid = 0;
       repeat (10) @(posedge clk);
     end
+
     // Uncorrectable host reads: logged with their LPN only
     for (int n = 0; n < 3; n++) begin
       @(negedge clk);
@@ -417,9 +644,55 @@ module tb_errhdl;
       host_error_valid = 0;
       repeat (10) @(posedge clk);
     end
-    repeat (200) @(posedge clk);
+
+    // Map errors against a stalled log: the stream waits and nothing is lost
+    log_stall = 1;
+    fork
+      begin
+        repeat (300) @(posedge clk);
+        log_stall = 0;
+      end
+    join_none
+    for (int n = 0; n < 14; n++) begin
+      err_record_t record;
+      record = '{kind: ($urandom_range(0, 1) != 0) ? ErrMapRead : ErrMapWrite, die: '0,
+                 planes: '0, block: '0, page: '0, lpn: $urandom};
+      @(negedge clk);
+      map_err_valid = 1;
+      map_err = record;
+      expected_log.push_back(record);
+      do @(posedge clk); while (!map_err_ready);
+      @(negedge clk);
+      map_err_valid = 0;
+    end
+    check(!log_stall, "map records taken beyond the log's room while it was stalled");
+
+    // Map errors beside GC lost pulses
+    for (int n = 0; n < 6; n++) begin
+      @(negedge clk);
+      map_err_valid = 1;
+      map_err = '{kind: ErrMapRead, die: '0, planes: '0, block: '0, page: '0, lpn: $urandom};
+      expected_log.push_back(map_err);
+      lost_valid = 1;
+      lost_pua   = pua_t'($urandom);
+      lost_lpn   = $urandom;
+      expected_log.push_back('{kind: ErrGcLost, die: lost_pua.die,
+                             planes: plane_mask_t'(1) << lost_pua.plane,
+                             block: lost_pua.superblock, page: lost_pua.page, lpn: lost_lpn});
+      @(posedge clk);
+      if (!map_err_ready) begin
+        @(negedge clk);
+        lost_valid = 0;
+        do @(posedge clk); while (!map_err_ready);
+      end
+      @(negedge clk);
+      lost_valid = 0;
+      map_err_valid = 0;
+      repeat (8) @(posedge clk);
+    end
+
+    repeat (300) @(posedge clk);
     check(expected_log.size() == 0, $sformatf("%0d log records missing", expected_log.size()));
-    check(expected_retire.size() == 0, "retire missing");
     check(log_overflow == 0, "log overflow without pressure");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
@@ -428,7 +701,7 @@ module tb_errhdl;
 
   // Watchdog
   initial begin
-    repeat (400000) @(posedge clk);
+    repeat (2000000) @(posedge clk);
     $display("ERROR watchdog");
     $display("TEST FAILED");
     $finish;

@@ -1,5 +1,5 @@
 ERRHDL_BUILD := $(BUILD)/unit_errhdl
-ERRHDL_RTL   := rtl/aqf_errhdl.sv
+ERRHDL_RTL   := rtl/aqf_errhdl_log.sv rtl/aqf_errhdl.sv
 UNIT_TARGETS += test-unit-errhdl
 ALL_TESTS    += unit_errhdl_directed unit_errhdl_random
 $(ERRHDL_BUILD)/Vtb_errhdl: $(COMMON_RTL) $(ERRHDL_RTL) dv/unit/errhdl/tb_errhdl.sv
