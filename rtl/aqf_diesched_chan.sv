@@ -144,9 +144,9 @@ module aqf_diesched_chan
   logic            [ DieIndexWidth-1:0] select_pick;
   want_t                                select_want;
 
-  // Read chains and request urgency per die. A die with a host read queued
-  // is in a read chain while a read runs on it or while it is about to pick
-  // that host read, except in the first cycles after a read was granted.
+  // Read chains and request urgency per die. A die is in a read chain while
+  // a host read waits in its queue, unless that read must wait for a program
+  // or erase that has already been suspended four times.
   logic                                 read_chain;
   logic            [DiesPerChannel-1:0] want_urgent;
   logic            [DiesPerChannel-1:0] want_eligible;
@@ -154,20 +154,20 @@ module aqf_diesched_chan
   always_comb begin
     read_chain = 1'b0;
     for (int unsigned k = 0; k < DiesPerChannel; k++) begin
-      if (nonempty_i[k][ClassHostRead] && !die_status[k].read_started &&
-          (die_status[k].read_busy || (die_status[k].state inside {DieIdle, DieSuspended}) ||
-           ((die_status[k].state == DieRun) &&
-            (die_status[k].op.cls inside {ClassHostRead, ClassGcRead})))) begin
+      if (nonempty_i[k][ClassHostRead] &&
+          !(die_status[k].suspends_spent &&
+            (die_status[k].state inside {DieRun, DieResuming}) &&
+            (die_status[k].op.cls inside {ClassHostProg, ClassGcProg, ClassErase}))) begin
         read_chain = 1'b1;
       end
     end
   end
 
-  // A program's data transfer holds the channel bus, which would delay the
-  // data-out of a read in flight and with it the host read queued behind
-  // that read. So a program starts during a chain only in the first cycles
-  // after a read was granted, when its transfer ends well before tR, and
-  // host reads and suspends go ahead of every other request.
+  // A program's data transfer holds the channel bus for a time we cannot
+  // see, and any read whose data-out falls in it finishes late, together
+  // with the host read queued behind it. So no program starts while a host
+  // read waits on the channel, whatever its transfer time, and host reads
+  // and suspends go ahead of every other request.
   always_comb begin
     for (int unsigned k = 0; k < DiesPerChannel; k++) begin
       want_urgent[k] = (want[k].kind == WantSuspend) ||

@@ -32,8 +32,6 @@ module aqf_diesched_die
   slot_t          read_q;
   suspend_count_t suspend_count_q;
   hold_t          hold_count_q;
-  read_age_t      read_age_q;
-  logic           read_granted;
   want_t          want_q;
   want_t          want_next;
   op_class_e      pick;
@@ -91,20 +89,6 @@ module aqf_diesched_die
       end
       default: ;
     endcase
-  end
-
-  // Cycles since a read was granted, saturating
-  assign read_granted = grant_i && (want_q.kind == WantPop) &&
-      (want_q.cls inside {ClassHostRead, ClassGcRead});
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_age_q <= '1;
-    end else if (read_granted) begin
-      read_age_q <= '0;
-    end else if (read_age_q != '1) begin
-      read_age_q <= read_age_q + 1'b1;
-    end
   end
 
   // A grant or completion changes the state, so the request of the cycle
@@ -187,10 +171,9 @@ module aqf_diesched_die
           op: op_q,
           read_busy: read_busy_q,
           read: read_q,
-          read_started: read_age_q < ReadAgeWidth'(ReadStartCycles)
+          suspends_spent: suspend_count_q == SuspendCountWidth'(SuspendLimit)
       };
 
-  `AQF_ASSERT_INIT(die_read_age_width, ReadStartCycles < (1 << ReadAgeWidth))
   `AQF_ASSERT(die_suspend_bound, suspend_count_q <= SuspendCountWidth'(SuspendLimit), clk_i, rst_ni)
   `AQF_ASSERT(die_grant_wanted, !grant_i || (want_q.kind != WantNone), clk_i, rst_ni)
   `AQF_ASSERT(die_no_grant_on_event, !(grant_i && (event_i != EventNone)), clk_i, rst_ni)

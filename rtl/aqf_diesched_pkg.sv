@@ -10,14 +10,11 @@ package aqf_diesched_pkg;
   localparam int unsigned SuspendLimit = 4;
   localparam int unsigned SuspendCountWidth = 3;
   localparam int unsigned HoldWidth = 16;
-  localparam int unsigned ReadStartCycles = 16;
-  localparam int unsigned ReadAgeWidth = 5;
 
   typedef logic [PortIndexWidth-1:0] port_index_t;
   typedef logic [TimeWidth-1:0] cycle_t;
   typedef logic [SuspendCountWidth-1:0] suspend_count_t;
   typedef logic [HoldWidth-1:0] hold_t;
-  typedef logic [ReadAgeWidth-1:0] read_age_t;
   typedef logic [Classes-1:0] class_mask_t;
 
   // Descriptor pool entry, the request without its die
@@ -86,7 +83,7 @@ package aqf_diesched_pkg;
     slot_t      op;
     logic       read_busy;
     slot_t      read;
-    logic       read_started;
+    logic       suspends_spent;
   } die_status_t;
 
 endpackage

@@ -71,6 +71,10 @@ module tb_diesched;
       .flash_halt_o  (flash_halt)
   );
 
+  // Cycles from a read's completion at the die model to the next read's
+  // header at the same die, through the completion and issue pipelines
+  localparam int IssueSlack = 16;
+
   // Test controls
   string  test_name;
   int     seed;
@@ -85,6 +89,7 @@ module tb_diesched;
   int     t_erase;
   int     t_suspend;
   int     t_resume;
+  int     t_xfer;
   int     fail_pct;
 
   function automatic void error(string msg);
@@ -136,6 +141,16 @@ module tb_diesched;
   longint        ds_busy_end        [    Dies];
   longint        ds_prev_susp_end   [    Dies];
   int            issue_log          [    Dies] [      $];
+
+  // Channel bus, used when t_xfer is set: a program's data-in and a read's
+  // data-out take t_xfer cycles per unit and hold the bus, first come first
+  // served. Window reads do not use it.
+  int            ds_in              [    Dies];
+  int            ds_out             [    Dies];
+  int            bus_die            [Channels];
+  longint        last_read_issue    [    Dies];
+  longint        read_wait_max;
+  int            read_wait_count;
 
   // Channel model
   flash_cpl_t    cplq               [Channels] [      $];
@@ -437,6 +452,8 @@ module tb_diesched;
       ds_suspends[die] = 0;
       ds_left[die] = (r.req.cls inside {ClassHostRead, ClassGcRead}) ? t_read :
           (r.req.cls == ClassErase) ? t_erase : t_prog;
+      ds_in[die] = (r.req.cls inside {ClassHostProg, ClassGcProg}) ? t_xfer * int'(hdr.count) : 0;
+      ds_out[die] = (r.req.cls inside {ClassHostRead, ClassGcRead}) ? t_xfer : 0;
     end else begin
       error($sformatf(
             "serial %0d class %0d issued to busy die %0d state %0d",
@@ -452,6 +469,13 @@ module tb_diesched;
         queued[die][r.req.cls].delete(i);
         break;
       end
+    end
+    if (r.req.cls == ClassHostRead) begin
+      longint oldest;
+      oldest = (last_read_issue[die] > r.hs) ? last_read_issue[die] : r.hs;
+      if (now - oldest > read_wait_max) read_wait_max = now - oldest;
+      read_wait_count++;
+      last_read_issue[die] = now;
     end
     recs[serial].issued   = 1'b1;
     recs[serial].issue_at = now;
@@ -519,7 +543,16 @@ module tb_diesched;
       ch = d % Channels;
       unique case (ds_state[d])
         DsBusy: begin
-          if (--ds_left[d] <= 0) begin
+          if (ds_in[d] > 0) begin
+            if (bus_die[ch] < 0) bus_die[ch] = d;
+            if (bus_die[ch] == d && --ds_in[d] <= 0) bus_die[ch] = -1;
+          end else if (ds_left[d] > 0) begin
+            ds_left[d]--;
+          end else if (ds_out[d] > 0) begin
+            if (bus_die[ch] < 0) bus_die[ch] = d;
+            if (bus_die[ch] == d && --ds_out[d] <= 0) bus_die[ch] = -1;
+          end
+          if (ds_in[d] <= 0 && ds_left[d] <= 0 && ds_out[d] <= 0) begin
             finish(ch, d, ds_serial[d], ds_cmd[d]);
             ds_state[d] = DsIdle;
             ds_last_cmd[d] = ds_cmd[d];
@@ -937,6 +970,67 @@ module tb_diesched;
       t_read = saved_read;
     end
 
+    // A program transfer longer than tR. Host reads come in chains at die
+    // 0 while die 2 of the same channel has programs queued, and each chain
+    // starts once no transfer is on the bus. No program may start inside a
+    // chain, so every host read waits at most one read of its die, and the
+    // programs go between the chains.
+    begin
+      int     progs[$];
+      int     chain_last[$];
+      longint bound;
+      longint chain_start[$];
+      t_read = 100;
+      t_xfer = 20;
+      t_prog = 600;
+      bound = longint'(t_suspend + t_read + t_xfer + IssueSlack);
+      read_wait_max = 0;
+      read_wait_count = 0;
+      for (int n = 0; n < 4; n++) progs.push_back(make_request(2, ClassHostProg, 2, 24));
+      for (int chain = 0; chain < 3; chain++) begin
+        int last;
+        while (bus_die[0] >= 0 || ds_in[2] > 0) @(posedge clk);
+        chain_start.push_back(cycle);
+        reads.delete();
+        for (int r = 0; r < 2; r++) reads.push_back(make_request(0, ClassHostRead, 0, 1));
+        for (int r = 0; r < 5; r++) begin
+          wait_cycles(60);
+          reads.push_back(make_request(0, ClassHostRead, 0, 1));
+        end
+        last = reads[$];
+        wait_done(last);
+        chain_last.push_back(last);
+        wait_cycles(400);
+      end
+      wait_quiet(40000);
+      $display("measured: transfer longer than tR, %0d host reads, longest wait %0d cycles",
+               read_wait_count, read_wait_max);
+      if (read_wait_max > bound) begin
+        error($sformatf("host read waited %0d cycles with a long transfer, bound %0d",
+                        read_wait_max, bound));
+      end
+      foreach (progs[i]) begin
+        foreach (chain_start[c]) begin
+          if (recs[progs[i]].issue_at > chain_start[c] &&
+              recs[progs[i]].issue_at < recs[chain_last[c]].issue_at) begin
+            error($sformatf("program %0d started inside host read chain %0d", progs[i], c));
+          end
+        end
+      end
+      foreach (chain_last[c]) begin
+        bit between;
+        between = 1'b0;
+        foreach (progs[i]) begin
+          if (recs[progs[i]].issue_at > recs[chain_last[c]].issue_at &&
+              (c + 1 == chain_start.size() || recs[progs[i]].issue_at < chain_start[c+1]))
+            between = 1'b1;
+        end
+        if (!between) error($sformatf("no program started after host read chain %0d", c));
+      end
+      t_xfer = 0;
+      t_read = 40;
+    end
+
     // Pool full: long programs, more requests than descriptors
     t_prog = 4000;
     for (int n = 0; n < Descriptors + 8; n++) begin
@@ -1017,7 +1111,14 @@ module tb_diesched;
       ds_last_cmd[d] = -1;
       ds_free_at[d] = 0;
       ds_suspends[d] = 0;
+      ds_in[d] = 0;
+      ds_out[d] = 0;
+      last_read_issue[d] = 0;
     end
+    for (int c = 0; c < Channels; c++) bus_die[c] = -1;
+    read_wait_max = 0;
+    read_wait_count = 0;
+    t_xfer = 0;
     cfg = '0;
     cfg.gc_start = superblock_count_t'(DefaultGcStart);
     cfg.suspend_hold = 16'(DefaultSuspendHold);
