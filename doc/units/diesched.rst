@@ -73,22 +73,28 @@ The descriptor arrives a cycle later and becomes the command register, and
 the beat engine sends it when the previous command has left.
 
 A channel holds back programs while one of its dies is in a read chain,
-that is, while the die has a host read queued and either runs a read (a
-window read, or a host or GC read on an idle die) or is about to pick its
-next host read. The program's data transfer holds the channel bus, and the
-sequencer would hold back the data-out of the read in flight, which delays
-the queued host read by up to a whole program transfer (48 cycles for the 24
-units of a small-build program in the top-level testbench). A program may
-still start in the first 16 cycles after the die's read was granted
-(``ReadStartCycles``), because its transfer then ends long before that
-read's tR. For example, with dies 0 and 2 on channel 0, die 0 runs a read
-and has another host read queued. A program for die 2 that becomes ready
-while that read runs waits until the read completes, and it is sent right
-after the second read has been issued. This
-relies on a program transfer being shorter than tR, which holds for the
-timing of the testbench's sequencer model. Host reads are finite, so a
-program waits at most until the chain's host-read queue drains, and it gets
-a slot after every read of the chain.
+that is, while the die has a host read queued. The one exception is a die
+whose host read must wait for a program or erase that has already been
+suspended four times, because that read waits for the whole operation
+anyway and holding the channel's programs for a whole erase would stall
+them. A program's data transfer holds the channel bus, and the sequencer
+holds back the data-out of any read whose tR ends during it, which delays
+the host read queued behind that read by the rest of the transfer. The
+scheduler cannot see when a transfer ends, so it never starts one while a
+host read waits on the channel, whatever the transfer time. For example,
+with dies 0 and 2 on channel 0, die 0 runs a read and has another host read
+queued. A program for die 2 waits until the last host read queued at die 0
+has been issued, and it is sent then, while that read runs. Erases are not
+held, because they carry no data.
+
+Programs flow whenever no host read waits on their channel, so a program
+waits at most until the host reads queued on its channel have been issued.
+A host read that arrives while a program's transfer is already on the bus
+is not protected. The first such read at a die is issued at once, but its
+data-out can wait for the rest of the transfer, and a second host read
+queued behind it at the same die waits that long too. Only a sequencer that
+lets a read's data-out go ahead of a program's data-in, or tells the
+scheduler when a transfer ends, can bound that case.
 
 Commands
 --------
@@ -198,6 +204,18 @@ host read queued behind it, the resume hold, completion routing with every
 field, and the drain after reset. Run it with
 ``make test-unit-diesched BUILD=build/diesched``.
 
+When ``t_xfer`` is set, the testbench's sequencer models the channel bus:
+a program's data-in takes ``t_xfer`` cycles per unit before its tPROG, a
+read's data-out takes ``t_xfer`` cycles after its tR, and the bus serves one
+transfer at a time in arrival order (window reads do not use it). In the
+long-transfer case each host read chain starts when no transfer is on the
+bus, and the testbench checks that every host read waits at most
+``t_suspend + t_read + t_xfer + 16`` cycles from becoming the oldest host
+read at its die to its header, that no program starts inside a chain, and
+that a program starts after each chain. The 16 cycles cover the completion
+and issue pipelines. The longest wait measured was 128 cycles against that
+bound of 144.
+
 .. list-table::
    :header-rows: 1
 
@@ -206,8 +224,9 @@ field, and the drain after reset. Run it with
    * - ``unit_diesched_directed``
      - Latency, class order behind an erase, GC read during a program,
        four suspends and a read that meets the fifth, erase by age and by
-       free count, no program start behind a read chain, pool full, reset
-       with suspended programs
+       free count, no program start behind a read chain, host read chains
+       beside programs whose transfer (480 cycles) is longer than tR (100
+       cycles), pool full, reset with suspended programs
    * - ``unit_diesched_random``
      - 2,100 random requests on all ports in three phases with two resets
        in mid-traffic, 5% flash failures and a changing free count

@@ -4,7 +4,8 @@ Error handler
 The error handler (``aqf_errhdl``) takes program fails from the write
 allocator and sees each failed block through to its retirement. It also
 merges every error event into one log stream for the registers. It holds no
-RAM. One failed block is handled at a time.
+RAM. Fails are taken as they come, and up to four failed blocks are handled
+at once, each scrubbed and retired in turn.
 
 Program fail
 ------------
@@ -12,7 +13,18 @@ Program fail
 A program completion with ``FlashProgramFail`` leaves its pending slot held
 and visible to lookups, so reads of its units are still served from the
 buffer. The allocator queues a fail event (stream, die, slot, superblock,
-first page, summary flag, failed planes). The handler then runs these steps:
+first page, summary flag, failed planes), and the handler takes it at once.
+Work on one fail runs in the fail stage, and the failed blocks then wait in
+a table of ``BlockSlots`` entries (4) for the block stage, so a fail never
+waits for another block's scrub.
+
+A block is one die's blocks of one superblock in one stream. A fail whose
+stream, die and superblock match a table entry joins that entry, and its
+planes are added to the block. A fail of a new block takes a free entry, and
+waits while the table is full. A fail that matches an entry whose scrub has
+already started waits for that retire and then opens a new entry.
+
+The fail stage runs these steps for each fail, in order:
 
 #. Clear. The allocator clears the failed blocks' bits in the stream's
    plane mask, if the superblock is still the stream's open one. When the
@@ -20,45 +32,145 @@ first page, summary flag, failed planes). The handler then runs these steps:
    program is full, because a program keeps the planes it started with. The
    stream is then held while the allocator reads the cleared blocks' summary
    handles from its table, and for one more cycle after the mask changes.
-   The answer says whether those handles are still the block's own: they
-   are not once the die's summary program has been placed.
+   ``clear_table_ok_i`` says whether those handles are still the block's
+   own: they are not once the die's summary program has been placed.
 #. Re-issue. The allocator reads the failed slot's beats on the failed
    planes from its unit bank, in cycles the die scheduler leaves free. Every
    data beat becomes a unit of the GC stream with its handle, LPN and
    sequence number and is placed with ``MapCas`` from the failed PUA to the
    new one on the error map port, so a host write or trim placed in between
    wins. Pad and summary beats are not re-issued. Beats on planes that
-   passed stay where they are.
-#. Free. Once every re-issued unit is placed, the allocator offers the end
-   of the re-issue, and the handler takes it when every re-issue swap has
-   been answered by the map engine. Until then the slot stays visible to
-   lookups, so a read that still finds the failed PUA in the map is served
-   from the buffer. The slot then leaves the lookups and its release job
-   runs with the failed planes skipped, so only the handles of the passed
-   planes are released. The moved handles belong to the new program. For a
-   failed summary program, the skipped beats hold the block's summary
-   handles, which go to the scrub.
-#. Quiet. The handler waits until no pending slot of that stream and die
-   holds a program of the block, and until every re-issue swap has been
-   answered (including swaps still queued in the allocator). Programs placed
-   on the block before the clear therefore finish first.
-#. Scrub. The block's buffered summary is handed to GC as a scrub job
-   (superblock, die, planes, summary handles). GC runs it between victims:
-   it walks the entries, checks each against the map and relocates the live
-   ones, then releases the summary handles.
+   passed stay where they are. Once every re-issued unit is placed, the
+   allocator offers the end, and the handler takes it when every re-issue
+   swap has been answered. The slot then leaves the lookups and releases
+   only the handles of its passed planes. For a failed summary program, the
+   skipped beats hold the block's summary handles, which go to the scrub.
+#. Takeover. The handler asks the allocator to take over every other
+   program placed on the failed blocks that has not completed, queued or
+   still filling (see below), and takes the end when every swap has been
+   answered.
+
+The block stage takes one entry at a time, the lowest entry that the fail
+stage is not working on:
+
+#. Quiet. It waits until no pending slot of that stream and die holds a
+   program of the block (``query_busy_i`` low) and every re-issue swap has
+   been answered, including swaps still queued in the allocator. A failed
+   slot stays busy until its re-issue ends, so a second fail of the block
+   that is still queued behind other fails keeps the block from going quiet
+   until it has been taken and joined.
+#. Scrub. The planes whose summary handles are held are handed to GC as a
+   scrub job (superblock, die, planes, summary handles). GC runs it between
+   victims: it walks the entries, checks each against the map and relocates
+   the live ones, then releases the summary handles. A unit whose program
+   was re-issued or taken over now maps elsewhere, so the walk finds it dead
+   and only units of programs that passed are moved.
 #. Retire. ``retire`` {superblock, die, planes} goes to the block manager,
-   which sets the retired bits.
+   which sets the retired bits. Planes whose summary handles were never
+   held are logged as ``ErrSummaryLost`` before the scrub.
 
-The allocator's superblock close passes through the handler. A close of the
-superblock being handled is taken into a holding register and sent on to the
-block manager after the retire, so that superblock only closes (and can
-become a victim) once its failed block is retired, and its later GC skips
-the retired block. Closes of other superblocks pass meanwhile. Holding the
-close in the allocator instead would stop every later close, and then the
-streams and the GC victim that the scrub waits for.
+A plane's summary handles come from one of three places, depending on when
+the fail arrived:
 
-A second fail of the same block while the handler waits in step 4 is taken
-at once and runs steps 1 to 3 again, with its planes added to the block.
+.. list-table::
+   :header-rows: 1
+
+   * - Fail
+     - Summary handles of the failed planes
+   * - Data program, die's summary program not yet placed
+     - The allocator's table, read by the clear (``clear_table_ok_i`` high)
+   * - The summary program itself
+     - The skipped beats of the failed slot, with the re-issue end
+   * - Data program, die's summary program already placed
+     - The beats of the taken-over summary program, with the takeover end
+       (``take_summary_i`` high)
+
+For example, take a superblock of 4 word lines per block. Die 1 places its
+last word line and then its summary program, and the program of word line 2
+fails on plane 0 while both are queued. The table no longer holds plane 0's
+handles for the block, but the summary program does. The takeover keeps
+those beats out of the summary program's release and hands them over, and
+GC scrubs word lines 0 and 1 of plane 0 from them. Word lines 2 and 3 of
+plane 0 are re-issued (the failed program by the re-issue, the other by the
+takeover) and are dead in the map when the scrub walks them.
+
+Takeover interface
+------------------
+
+The takeover is the handler's half of the architecture's rule that every
+program already placed on the failed blocks is taken over and re-issued.
+The allocator must provide the other half, and today's core ties it off
+(``take_ready_i`` and ``take_done_valid_i`` high, ``take_summary_i`` low),
+so a fail waits for those programs to end and a fail after the summary
+program was placed is logged as summary lost. The signals are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``take_valid_o``
+     - out
+     - Asserted after the fail's re-issue end, until ``take_ready_i``.
+       Holds ``take_stream_o``, ``take_die_o``, ``take_superblock_o`` and
+       ``take_planes_o`` (the planes of this fail) stable
+   * - ``take_ready_i``
+     - in
+     - The allocator has marked every slot of that stream and die whose
+       header names that superblock and shares a plane with
+       ``take_planes_o`` and that has not completed (waiting in the issue
+       queue, queued at the die scheduler, or the filling program). The
+       failed slot itself is not marked
+   * - ``take_done_valid_i``
+     - in
+     - Every beat of the marked slots on ``take_planes_o`` has been read,
+       every data beat among them has been placed as a GC-stream unit with
+       ``MapCas`` from its old PUA on the error map port (two cycles after
+       the last placement, as for the re-issue end), and the held placement
+       of that stream and die has been released. Held until
+       ``take_done_ready_o``
+   * - ``take_done_ready_o``
+     - out
+     - High in the takeover wait when every error-map swap has been
+       answered
+   * - ``take_summary_i``
+     - in
+     - With ``take_done_valid_i``: one marked slot was a summary program,
+       and ``take_handles_i`` holds its beats on ``take_planes_o``
+   * - ``take_handles_i``
+     - in
+     - ``handle_t [Planes][SummaryHandles]``, the summary handles per plane
+       and index, valid with ``take_summary_i``
+
+The allocator must also keep these rules for a marked slot:
+
+* Its program still goes to the die, and its completion (pass or fail)
+  releases only the handles of planes that were not taken over. A fail of
+  such a slot reports only planes that were not taken over, and none at
+  all if every failed plane was.
+* Its units stay visible to pending lookups until their re-issue swaps have
+  been answered, as for a failed slot.
+* ``query_busy_o`` no longer counts it once ``take_done_valid_i`` has been
+  taken, so the block goes quiet without waiting for its program.
+* Placement of that stream on that die stays held from the clear until
+  ``take_done_valid_i``, so no program is placed on the failed blocks in
+  between.
+* A re-issued unit, from a failed or a taken-over slot, counts as durable
+  (for the GC erase rule and for a flush) only when the program that holds
+  it now has passed.
+
+Superblock close
+----------------
+
+The allocator's superblock close passes through the handler. A close of a
+superblock with a block in the table is taken at once and marked on every
+entry of that superblock. It is sent on to the block manager after the last
+of them retires, so that superblock only closes (and can become a victim)
+once its failed blocks are retired, and its later GC skips them. Closes of
+other superblocks pass meanwhile. Holding the close in the allocator instead
+would stop every later close, and then the streams and the GC victim that a
+scrub waits for.
 
 Log records
 -----------
@@ -79,18 +191,23 @@ Log records
      - GC ``lost_*`` pulse
      - die, plane, superblock, page and LPN of the lost unit
    * - ``ErrSummaryLost``
-     - A failed block whose buffered summary was no longer held
-     - die, planes, superblock, summary page
+     - Planes of a failed block whose summary handles were not held
+     - die, those planes, superblock, summary page
    * - ``ErrHostUncorrectable``
      - A host read completion with uncorrectable status
      - LPN of the completion (the lowest failing LPN), other fields 0
+   * - ``ErrMapRead``, ``ErrMapWrite``
+     - Map engine error stream (``map_err_*``)
+     - As given by the map engine
 
-Each source has a two-entry queue, and the queues are merged round-robin
-into an eight-entry log FIFO. A fail event is only taken while its queue has
-room, so program-fail records are never lost. A pulse that finds its queue
-full is counted in ``log_overflow_o`` (saturating at 0xFFFFFFFF) and its
-record is dropped. Firmware should compare the overflow count with the
-records it read.
+Each pulse source has a two-entry queue, and the queues and the map
+engine's stream are merged round-robin into an eight-entry log FIFO
+(``aqf_errhdl_log``). A fail event is only taken while its queue has room,
+and a summary-lost record waits for room, so neither is lost. The map
+engine holds each record until ``map_err_ready_o``, so its records wait
+rather than drop. A pulse that finds its queue full is counted in
+``log_overflow_o`` (saturating at 0xFFFFFFFF) and its record is dropped.
+Firmware should compare the overflow count with the records it read.
 
 Ports
 -----
@@ -112,6 +229,9 @@ Ports
      - allocator
      - Re-issue of a failed slot, and its end with the summary handles of a
        failed summary program
+   * - ``take_*``, ``take_done_*``
+     - allocator
+     - Takeover of the other programs on the failed blocks, as above
    * - ``query_*``
      - allocator
      - Block query, answered combinationally by ``query_busy_i``
@@ -130,6 +250,9 @@ Ports
    * - ``erase_fail_*``, ``lost_*``, ``host_error_*``
      - block manager, GC engine, host completion port
      - Observed pulses for the log
+   * - ``map_err_*``
+     - map engine
+     - Error records (``err_record_t``), valid/ready
    * - ``log_*``, ``log_overflow_o``
      - registers
      - Log stream and overflow count
@@ -176,6 +299,16 @@ block manager's erase result is observed where GC takes it.
        .query_superblock_o  (err_query_superblock),
        .query_planes_o      (err_query_planes),
        .query_busy_i        (err_query_busy),
+       .take_valid_o        (err_take_valid),
+       .take_ready_i        (err_take_ready),
+       .take_stream_o       (err_take_stream),
+       .take_die_o          (err_take_die),
+       .take_superblock_o   (err_take_superblock),
+       .take_planes_o       (err_take_planes),
+       .take_done_valid_i   (err_take_done_valid),
+       .take_done_ready_o   (err_take_done_ready),
+       .take_summary_i      (err_take_summary),
+       .take_handles_i      (err_take_handles),
        .alloc_map_valid_i   (err_map_valid),
        .alloc_map_ready_o   (err_map_ready),
        .alloc_map_i         (err_map),
@@ -209,6 +342,9 @@ block manager's erase result is observed where GC takes it.
        .host_error_valid_i  (host_cpl_valid_o && host_cpl_ready_i &&
                              (host_cpl_o.status == CplUncorrectable)),
        .host_error_lpn_i    (host_cpl_o.lpn),
+       .map_err_valid_i     (map_err_valid),
+       .map_err_ready_o     (map_err_ready),
+       .map_err_i           (map_err),
        .log_valid_o         (err_log_valid),
        .log_ready_i         (err_log_ready),
        .log_o               (err_log),
@@ -217,21 +353,59 @@ block manager's erase result is observed where GC takes it.
 
 The allocator's new ports connect by the same names (``fail_*_o`` to
 ``err_fail_*``, ``clear_*``, ``reissue_*``, ``query_*``, ``err_map_*`` to
-``err_map*``), its ``sb_closed_*`` moves to ``alloc_closed*``, and the GC
-engine's ``scrub_*`` connect to ``scrub_*``. The handle arrays are
+``err_map*``, ``take_*`` to ``err_take_*``), its ``sb_closed_*`` moves to
+``alloc_closed*``, the GC engine's ``scrub_*`` connect to ``scrub_*``, and
+the map engine's error stream connects to ``map_err*``. Until the
+allocator's takeover and the map engine's stream exist, the core ties them
+off. The handle arrays are
 ``handle_t [Planes][SummaryHandles]`` (unpacked).
+
+Unit testbench
+--------------
+
+``dv/unit/errhdl/tb_errhdl.sv`` offers scenarios of one to four fails in
+order, as the allocator's fail queue would, and answers every port after a
+random delay, with swaps on the error map port before each re-issue and
+takeover end. Its model keeps each failed slot's block busy until that
+fail's re-issue has ended, and predicts from the fails alone each block's
+planes, which planes are scrubbed with which summary handles, the retire
+and the log records. It checks the fail-stage order and fields, that a
+scrub or retire starts only on a quiet block, and that a close of a failed
+block's superblock passes only after its last retire, while a close of
+another superblock passes at once. It then checks GC lost and host records,
+map records against a stalled log (the stream waits and nothing is dropped)
+and map records beside GC pulses. Run it with ``make test-unit-errhdl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``unit_errhdl_directed``
+     - Handles from the table, a failed summary program, a lost summary, a
+       fail after the summary program was placed (handles from the
+       takeover), a second fail of a block queued behind a fail of another
+       block, two blocks of one superblock with a repeated plane
+   * - ``unit_errhdl_random``
+     - 60 scenarios of one to four fails over six blocks, with joins,
+       random summary flags and handle sources
 
 Known limits
 ------------
 
-* A fail reported after the die's summary program was placed finds the
-  summary table overwritten or about to be released. The block is retired
+* The takeover is not built in the allocator yet and is tied off in the
+  core. Until it is, a fail waits for the programs placed on its block to
+  end, a program that passes into the failed block is scrubbed from it
+  rather than re-issued, and a fail reported after the die's summary
+  program was placed finds no summary handles. That block is retired
   without a scrub and ``ErrSummaryLost`` is logged, so its live units on
-  earlier word lines stay mapped to the retired block. A later GC of that
-  superblock cannot find them and its erase is refused.
-* Fail events are taken in order. A fail of another block at the head of
-  the allocator's fail queue blocks a second fail of the block being
-  handled behind it, and the handler then waits for good.
+  earlier word lines stay mapped to the retired block and a later GC erase
+  of that superblock is refused.
+* At most ``BlockSlots`` blocks are handled at once. A fail of a fifth block
+  waits for a retire, and a fail queued behind it in the allocator waits
+  too. If one of the four blocks cannot go quiet until such a fail is
+  taken, the handler waits for good. This needs five different blocks
+  failing with their fails interleaved.
 * A die that loses its last good plane in an open superblock leaves the
   stream's cursor on an empty die.
 * The scrub runs only between victims, and GC does not start it while its
@@ -244,10 +418,9 @@ Known limits
   to the failed unit on NAND. The window is the few cycles between the map
   engine's host-read result and the pending lookup.
 * A failed GC program is counted durable when its units have been
-  re-issued, not when the programs holding them pass. A victim can then be
-  erased while a re-issued copy is still only in the buffer.
-* A flush counts a failed host program as done when its units have been
-  re-issued into the GC stream, before those programs pass.
+  re-issued, not when the programs holding them pass, and a flush counts a
+  failed host program as done at the same point. The takeover rules above
+  ask the allocator to change this.
 * The allocator's ``nand_programmed_o`` counts nothing for a failed
   program, including its passed planes.
 * Uncorrectable summary reads in GC are not logged yet, because the GC
