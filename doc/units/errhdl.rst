@@ -155,7 +155,10 @@ The allocator must also keep these rules for a marked slot:
   taken, so the block goes quiet without waiting for its program.
 * Placement of that stream on that die stays held from the clear until
   ``take_done_valid_i``, so no program is placed on the failed blocks in
-  between.
+  between. With the takeover in place, the clear no longer needs to wait
+  for a filling program on that die to fill. The filling program is padded
+  and issued as it stands when it is taken over, so no later unit lands on
+  the failed blocks.
 * A re-issued unit, from a failed or a taken-over slot, counts as durable
   (for the GC erase rule and for a flush) only when the program that holds
   it now has passed.
