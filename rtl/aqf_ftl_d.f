@@ -45,6 +45,7 @@ rtl/aqf_gc_fence.sv
 rtl/aqf_gc_sweep.sv
 rtl/aqf_gc_credit.sv
 rtl/aqf_gc.sv
+rtl/aqf_errhdl_log.sv
 rtl/aqf_errhdl.sv
 rtl/aqf_diesched_pool.sv
 rtl/aqf_diesched_lists.sv
