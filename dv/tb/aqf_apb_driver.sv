@@ -2,6 +2,7 @@
 
 module aqf_apb_driver
   import aqf_pkg::*;
+  import aqf_tb_pkg::*;
 (
     input  logic                    clk_i,
     output logic                    psel_o,
@@ -19,6 +20,11 @@ module aqf_apb_driver
   bit busy;
   bit last_slverr;
   longint transfers;
+
+  // Timing of the last transfer, in testbench cycles
+  longint last_setup_cycle;
+  longint last_done_cycle;
+  int last_wait_states;
 
   initial begin
     psel_o = 1'b0;
@@ -48,8 +54,15 @@ module aqf_apb_driver
 
     // Access until pready
     @(posedge clk_i);
+    last_setup_cycle = cycle;
+    last_wait_states = 0;
     penable_o <= 1'b1;
-    do @(posedge clk_i); while (!pready_i);
+    @(posedge clk_i);
+    while (!pready_i) begin
+      last_wait_states++;
+      @(posedge clk_i);
+    end
+    last_done_cycle = cycle;
     rdata = prdata_i;
     slverr = pslverr_i;
     psel_o <= 1'b0;

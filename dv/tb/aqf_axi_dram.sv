@@ -82,6 +82,34 @@ module aqf_axi_dram
   longint writes;
   bit in_reset;
 
+  // Error responses. A line picked for an error fails error_repeat responses
+  // in a row. A failed write does not land, and a failed read returns data
+  // that looks like mapped entries, so a block that uses either is caught.
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam logic [1:0] RespDecerr = 2'b11;
+  localparam logic [31:0] PoisonEntry = 32'h0000_0005;
+
+  typedef struct {
+    bit         write;
+    longint     addr;
+    logic [1:0] resp;
+    longint     cycle;
+  } axi_error_t;
+
+  int read_errors_forced;
+  int write_errors_forced;
+  int read_error_percent;
+  int write_error_percent;
+  int error_budget;
+  int error_repeat = 1;
+  logic [1:0] error_resp;
+  int read_fails_left[longint];
+  int write_fails_left[longint];
+  axi_error_t injected[$];
+  logic [1:0] r_resp;
+  logic [1:0] b_resp;
+
   initial begin
     awready_o = 1'b0;
     wready_o = 1'b0;
@@ -96,6 +124,10 @@ module aqf_axi_dram
     rlast_o = 1'b0;
     b_id = -1;
     r_id = -1;
+    void'($value$plusargs("axi_rerr_pct=%d", read_error_percent));
+    void'($value$plusargs("axi_werr_pct=%d", write_error_percent));
+    void'($value$plusargs("axi_err_limit=%d", error_budget));
+    void'($value$plusargs("axi_err_repeat=%d", error_repeat));
   end
 
   function automatic void fail(string msg);
@@ -157,6 +189,53 @@ module aqf_axi_dram
     return longint'($urandom_range(max_latency, min_latency));
   endfunction
 
+  // Response code of the next read or write response of one line
+  function automatic logic [1:0] error_pick();
+    if (error_resp != RespOkay) return error_resp;
+    return chance(50) ? RespSlverr : RespDecerr;
+  endfunction
+
+  function automatic logic [1:0] next_resp(bit write, longint addr);
+    longint line = addr / LineBytes;
+    bit fail_now = 0;
+    logic [1:0] resp;
+    if (write && write_fails_left.exists(line)) begin
+      fail_now = 1;
+      if (--write_fails_left[line] == 0) write_fails_left.delete(line);
+    end else if (!write && read_fails_left.exists(line)) begin
+      fail_now = 1;
+      if (--read_fails_left[line] == 0) read_fails_left.delete(line);
+    end else begin
+      if (write && write_errors_forced > 0) begin
+        write_errors_forced--;
+        fail_now = 1;
+      end else if (!write && read_errors_forced > 0) begin
+        read_errors_forced--;
+        fail_now = 1;
+      end else if (error_budget > 0 && chance(write ? write_error_percent : read_error_percent))
+      begin
+        error_budget--;
+        fail_now = 1;
+      end
+      if (fail_now && error_repeat > 1) begin
+        if (write) write_fails_left[line] = error_repeat - 1;
+        else read_fails_left[line] = error_repeat - 1;
+      end
+    end
+    if (!fail_now) return RespOkay;
+    resp = error_pick();
+    injected.push_back('{write: write, addr: addr, resp: resp, cycle: cycle});
+    tb_info($sformatf("dram: %s response %0d for line 0x%0h", write ? "write" : "read", resp,
+                      addr));
+    return resp;
+  endfunction
+
+  function automatic int injected_count(bit write);
+    int count = 0;
+    foreach (injected[i]) if (injected[i].write == write) count++;
+    return count;
+  endfunction
+
   // A random ID whose oldest transaction is due, or -1
   function automatic int pick_write();
     int ready[$];
@@ -188,6 +267,8 @@ module aqf_axi_dram
       r_pending[i].delete();
     end
     lines_writing.delete();
+    read_fails_left.delete();
+    write_fails_left.delete();
     b_id = -1;
     r_id = -1;
   endfunction
@@ -265,7 +346,9 @@ module aqf_axi_dram
         for (int i = 0; i < txn.beats; i++) begin
           automatic longint addr = longint'(txn.addr) + i * LineBytes;
           automatic longint line = addr / LineBytes;
-          write_line(addr, b_data[b_id].pop_front(), b_strb[b_id].pop_front());
+          automatic logic [AxiDataWidth-1:0] data = b_data[b_id].pop_front();
+          automatic logic [AxiDataWidth/8-1:0] strb = b_strb[b_id].pop_front();
+          if (b_resp == RespOkay) write_line(addr, data, strb);
           lines_writing[line]--;
           if (lines_writing[line] <= 0) lines_writing.delete(line);
         end
@@ -276,11 +359,12 @@ module aqf_axi_dram
       if (b_id < 0) begin
         b_id = pick_write();
         b_ready_at = cycle + $urandom_range(3);
+        if (b_id >= 0) b_resp = next_resp(1'b1, longint'(b_pending[b_id][0].addr));
       end
       if (b_id >= 0 && cycle >= b_ready_at) begin
         bvalid_o <= 1'b1;
         bid_o <= b_pending[b_id][0].id;
-        bresp_o <= 2'b00;
+        bresp_o <= b_resp;
       end else begin
         bvalid_o <= 1'b0;
       end
@@ -299,13 +383,15 @@ module aqf_axi_dram
         r_id = pick_read();
         r_beat = 0;
         r_ready_at = cycle + $urandom_range(3);
+        if (r_id >= 0) r_resp = next_resp(1'b0, longint'(r_pending[r_id][0].addr));
       end
       if (r_id >= 0 && cycle >= r_ready_at) begin
         automatic txn_t txn = r_pending[r_id][0];
         rvalid_o <= 1'b1;
         rid_o <= txn.id;
-        rdata_o <= read_line(longint'(txn.addr) + r_beat * LineBytes);
-        rresp_o <= 2'b00;
+        rdata_o <= (r_resp == RespOkay) ? read_line(longint'(txn.addr) + r_beat * LineBytes) :
+            {WordsPerBeat{PoisonEntry}};
+        rresp_o <= r_resp;
         rlast_o <= r_beat == txn.beats - 1;
       end else begin
         rvalid_o <= 1'b0;

@@ -10,3 +10,5 @@
 `include "dispatch_regs.svh"
 `include "aqf_tests_err.svh"
 `include "dispatch_err.svh"
+`include "aqf_tests_edge.svh"
+`include "dispatch_edge.svh"
