@@ -285,6 +285,92 @@ has a passed program outside the erased superblock.
        stalls on seed 2
      - The model's counts of each record kind and the invariants
 
+Hazard ordering and edge tests
+------------------------------
+
+The hazard ordering tests drive ``aqf_intake`` alone (``make
+test-unit-hazard``, bench ``dv/unit/intake/tb_hazard_order.sv``). Their
+model keeps every accepted command live until its last unit response has
+been taken. When a command shows its first unit, no older live command may
+conflict with it, and every command must complete exactly once with its tag,
+status and LPN. The bench holds chosen commands' responses to keep them
+live. It only sees the ports, so it needs no change when the table is
+redesigned.
+
+The edge tests run on the small top-level build and are listed in
+``dv/tests/tests_edge.mk`` (``make test-top-edge``). Apart from
+``edge_apb_reset``'s resets, each ends with the reference model's checks
+and the invariants after a quiesce.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks and the rule or finding covered
+   * - ``unit_hazard_pairs``
+     - Every ordered pair of read, write, trim and flush on overlapping
+       ranges (same start, last unit, first unit), sent 0 to 3 cycles
+       apart with the first one held 40 cycles, then all 64 triples one a
+       cycle
+     - A conflicting second command waits for the first to retire and
+       then dispatches within 200 cycles. A read behind a read is not held
+       back (review finding 14)
+   * - ``unit_hazard_long_hold``
+     - One read, write, trim or flush held live while 300, 600 or 1,100
+       non-conflicting commands pass, then one command of each type behind
+       it and unrelated ones beside it
+     - The conflicting ones wait, the unrelated ones complete meanwhile,
+       and every waiter dispatches within 200 cycles of the release
+       (finding 15)
+   * - ``unit_hazard_tag_reuse``
+     - Up to 40 single-unit commands on each response stream released
+       together, so 4 retire a cycle, with write T among them. The host
+       reuses T for a write or trim of the same LPN in the cycle after T's
+       completion and sends a read of it 0 to 2 cycles later, then holds
+       the new command
+     - The read waits for the new command, and T's first command completes
+       exactly once (finding 16)
+   * - ``unit_hazard_random``
+     - 12,000 random commands on 48 and 400 LPNs with response delays up
+       to 40 cycles, 70% output ready, random holds of up to 600 cycles
+     - The ordering rule, unit fields and completions throughout
+   * - ``edge_axi_error_single``
+     - One SLVERR read response and one DECERR write response, then random
+       errors of both codes (4% of reads, 8% of writes, 12 in all) under
+       traffic on 8,192 LPNs
+     - One error-log record per error response (kind 6 or 7, first LPN of
+       the line, other fields 0), no overflow, ``IRQ_STATUS`` bit 3, normal
+       completions and the invariants after the retries
+   * - ``edge_axi_error_repeat``
+     - The same with each failing line failing 4 responses in a row and
+       AXI ready stalls of 20%
+     - As above
+   * - ``edge_apb_reset``
+     - APB reads and writes whose setup phase is sampled in reset, at the
+       first and second edge after ``rst_ni`` rises and at the third, one
+       of them during a reset in traffic
+     - No transfer completes before the third edge. Held transfers are
+       served with the register map's values and writes take effect. The
+       third-edge transfer has no wait state (requirement that no port
+       accepts a transfer while its logic is in reset)
+   * - ``edge_txfer_reads``
+     - Reads and writes of 1 to 4 units mixed at 45% reads, with 40
+       cycles of channel bus per unit, so a program's data takes 960
+       cycles against a tR of 200
+     - Every read returns the model's data. Host-read wait at the die
+       (maximum, 99.99th percentile) and NAND read time are printed, not
+       checked against a bound
+   * - ``edge_no_gc_before_format``
+     - 30,000 cycles after power-up with erase counts loaded far apart and
+       a wear threshold of 16, then a format with erase. Later a reset in
+       traffic with closed superblocks, and 30,000 cycles before a format
+       without erase
+     - No flash command before ``CMD.FORMAT``, only erases during a format
+       with erase, ``GC_STATUS`` clear throughout, and the invariants after
+       traffic
+
 Cover points
 ------------
 
