@@ -312,8 +312,9 @@ and the invariants after a quiesce.
    * - ``unit_hazard_pairs``
      - Every ordered pair of read, write, trim and flush on overlapping
        ranges (same start, last unit, first unit), sent 0 to 3 cycles
-       apart with the first one held 40 cycles, then all 64 triples one a
-       cycle
+       apart with the first one held 40 cycles, every pair again with the
+       first one retiring from 4 cycles before to 8 cycles after the second
+       one's acceptance, then all 64 triples one a cycle
      - A conflicting second command waits for the first to retire and
        then dispatches within 200 cycles. A read behind a read is not held
        back (review finding 14)

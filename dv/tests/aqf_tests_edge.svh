@@ -434,8 +434,8 @@ task automatic test_edge_no_gc_before_format();
 
   // Reset with closed superblocks on flash, then a long wait unformatted
   random_traffic(100, 0, 6000);
-  edge_arm_format_watch();
   reset_dut(8);
+  edge_arm_format_watch();
   regs_wait_ready();
   edge_read(aqf_tb_pkg::RegFreeCount, value);
   $display("edge_no_gc_before_format: free count %0d after reset", value);

@@ -154,6 +154,7 @@ module tb_hazard_order;
   int        completions;
   int        dispatch_checks;
   int        conflicts_seen;
+  int        race_offsets     [64];
 
   // Tag reuse on completion: the queued slots go out right behind it
   int        reuse_tag;
@@ -728,6 +729,49 @@ module tb_hazard_order;
     drain($sformatf("chain %s %s %s", first.name(), second.name(), third.name()));
   endtask
 
+  // An older conflicting command retires while the newer one is in the
+  // compare pipeline, at every offset around its acceptance
+  task automatic race_case(host_op_e first, host_op_e second, int offset, longint base);
+    int     tag_a;
+    int     tag_b;
+    Command a;
+    Command b;
+    tag_a = free_tag();
+    reserved[tag_a] = 1'b1;
+    @(negedge clk);
+    queue_cmd(first, tag_a, base, 2);
+    while (command_of(tag_a) == null) @(posedge clk);
+    a = command_of(tag_a);
+    a.hold = 1'b1;
+    while (a.issued != units_of(a)) @(posedge clk);
+    step(4);
+    tag_b = free_tag();
+    reserved[tag_b] = 1'b1;
+    @(negedge clk);
+    if (offset < 0) begin
+      a.hold = 1'b0;
+      step(-offset);
+      @(negedge clk);
+      queue_cmd(second, tag_b, base + 1, 2);
+    end else begin
+      queue_cmd(second, tag_b, base + 1, 2);
+      step(offset);
+      @(negedge clk);
+      a.hold = 1'b0;
+    end
+    while (command_of(tag_b) == null) @(posedge clk);
+    b = command_of(tag_b);
+    drain($sformatf("race %s then %s, offset %0d", first.name(), second.name(), offset));
+    if ((a.retire_cycle >= 0) && (b.first_unit_cycle - a.retire_cycle > int'(ReleaseBound)))
+      fail($sformatf("%s dispatched %0d cycles after %s retired", describe(b),
+                     b.first_unit_cycle - a.retire_cycle, describe(a)));
+    begin
+      int index;
+      index = a.retire_cycle - b.accept_cycle + 32;
+      if ((index >= 0) && (index < 64)) race_offsets[index]++;
+    end
+  endtask
+
   task automatic test_pairs();
     longint base;
     base = 100;
@@ -743,6 +787,18 @@ module tb_hazard_order;
           end
         end
       end
+    end
+    for (int first = 0; first < 4; first++)
+      for (int second = 0; second < 4; second++)
+        for (int offset = -4; offset < 8; offset++) begin
+          race_case(host_op_e'(first), host_op_e'(second), offset, base);
+          base += 64;
+          if (base > 8000) base = 100;
+        end
+    for (int i = 0; i < 64; i++) begin
+      if (race_offsets[i] != 0)
+        $display("race: %0d cases with the older command retiring %0d cycles after the newer one's acceptance",
+                 race_offsets[i], i - 32);
     end
     for (int first = 0; first < 4; first++)
       for (int second = 0; second < 4; second++)
