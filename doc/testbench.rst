@@ -36,7 +36,10 @@ watchdog. It reads these plusargs:
      - Watchdog. Past N cycles the test fails with ``TEST FAILED``
    * - ``+handles=N``
      - 4,096
-     - Buffer handles in the buffer manager's pool
+     - Buffer handles in the buffer manager, write and owned pools together
+   * - ``+owned_handles=N``
+     - see below
+     - Handles of the owned pool, at most half of ``+handles``
    * - ``+tr=``, ``+tprog=``, ``+tbers=``, ``+tsusp=``, ``+txfer=``
      - 200, 1,500, 4,000, 50, 2
      - NAND timing in cycles: tR, tPROG, tBERS, suspend latency, and
@@ -160,10 +163,21 @@ command handshake. A completion for a tag not in flight is an error.
 Buffer manager (``buffer``)
 ---------------------------
 
-The buffer manager owns handles 0 to ``+handles`` - 1 and a free pool, from
-which it makes write handles for the host driver and offers owned handles on
-``buf_alloc`` whenever the pool is not empty. The pool hands out the handle
-freed longest ago, so a stale use finds the handle free. It executes buffer
+The buffer manager owns handles 0 to ``+handles`` - 1 in two pools. The
+top ``+owned_handles`` form the owned pool, which it offers on ``buf_alloc``
+whenever that pool is not empty, and the rest form the write pool, from
+which the host driver takes its write handles. Host writes therefore can
+hold every write handle without taking an owned one. A released handle goes
+back to the pool it came from, and each pool hands out the handle freed
+longest ago, so a stale use finds the handle free.
+
+Until the interface specification gives the size of the owned pool, the
+default is computed from the geometry: two superblocks' summaries for each
+stream (``Streams x 2 x BlocksPerSuperblock x SummaryHandles``), the 64
+relocation slots with a GC program filling and two queued on every die
+(``64 + (2 x Dies + 1) x UnitsPerProgram``), and 6 for the walker's summary
+and spare reads. That is 334 handles at the small build and 12,406 at /D
+full size. It executes buffer
 commands in order as they are accepted and sends the copy, zero and read
 responses in order, each after a random delay of 2 to 20 cycles.
 
@@ -185,7 +199,9 @@ repeated. A flash read into a handle copies the unit's token and image.
    * - ``check_all_released()``
      - Reports every write handle still held as an error, and returns
        their number. Call it after a quiesce. Owned handles are only
-       counted, because the block may keep a stock of them
+       counted, because the block may keep a stock of them, but every
+       owned handle must be free, offered or held, and no handle may sit in
+       the other pool's free list
    * - ``releases``, ``copies``, ``zeros``
      - Counts of executed commands
    * - ``stall_percent``
@@ -193,7 +209,8 @@ repeated. A flash read into a handle copies the unit's token and image.
 
 These are errors: a release of a free handle or of the pad handle, a copy,
 read or flash program from a free handle, and a buffer write to a handle
-that is not owned.
+that is not owned. A handle released twice is caught as a release of a free
+handle.
 
 NAND channels (``g_channel[c].sequencer``) and the flash array
 ---------------------------------------------------------

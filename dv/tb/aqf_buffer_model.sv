@@ -22,6 +22,18 @@ module aqf_buffer_model
   int max_delay = 20;
   bit offer_owned = 1;
 
+  // Owned pool, kept apart from the write handles. The default covers two
+  // superblocks' summaries per stream, the GC slots with the GC programs
+  // filling and queued, and the walker's summary and spare handles.
+  localparam int DefaultOwnedHandles = Streams * 2 * BlocksPerSuperblock * SummaryHandles +
+      RelocationSlots + (2 * Dies + 1) * UnitsPerProgram + 4 + 2;
+  int owned_size = -1;
+  bit owned_origin[int];
+  int owned_free[$];
+  int owned_taken;
+  int owned_released;
+  int write_released;
+
   // Responses in command order
   buf_rsp_t rsp_queue[$];
   longint rsp_due[$];
@@ -63,7 +75,75 @@ module aqf_buffer_model
     return buffers.read_word(handle, word);
   endfunction
 
+  // Takes the top owned_size handles out of the write pool, once
+  function automatic void split_pools();
+    int keep[$];
+    int first;
+    if (owned_size >= 0 || buffers.size == 0) return;
+    if (!$value$plusargs("owned_handles=%d", owned_size)) owned_size = DefaultOwnedHandles;
+    if (owned_size > buffers.size / 2) owned_size = buffers.size / 2;
+    first = buffers.size - owned_size;
+    foreach (buffers.free_pool[i]) begin
+      if (buffers.free_pool[i] < first) keep.push_back(buffers.free_pool[i]);
+      else begin
+        owned_origin[buffers.free_pool[i]] = 1;
+        owned_free.push_back(buffers.free_pool[i]);
+      end
+    end
+    buffers.free_pool = keep;
+    if (owned_free.size() != owned_size) begin
+      fail($sformatf("%0d owned handles were in use before the pools were split",
+                     owned_size - owned_free.size()));
+    end
+    tb_info($sformatf("buffer: %0d write handles, %0d owned handles", keep.size(),
+                      owned_free.size()));
+  endfunction
+
+  function automatic int owned_offer();
+    int h;
+    if (owned_free.size() == 0) return -1;
+    h = owned_free.pop_front();
+    buffers.state[h] = HandleOffered;
+    buffers.token[h] = buffers.next_token();
+    buffers.image.delete(h);
+    buffers.allocations++;
+    owned_taken++;
+    return h;
+  endfunction
+
+  function automatic void owned_return(int h);
+    buffers.state[h] = HandleFree;
+    buffers.image.delete(h);
+    owned_free.push_back(h);
+  endfunction
+
+  // Every handle must be back in or held from its own pool
   function automatic int check_all_released();
+    int owned_held;
+    int write_free;
+    int owned_count;
+    int lost;
+    owned_count = owned_origin.size();
+    foreach (owned_origin[h]) begin
+      if (buffers.state[h] == HandleOwned) owned_held++;
+      else if (buffers.state[h] != HandleFree && buffers.state[h] != HandleOffered) begin
+        fail($sformatf("owned handle %0d in state %s", h, buffers.state[h].name()));
+      end
+    end
+    foreach (buffers.free_pool[i]) begin
+      if (owned_origin.exists(buffers.free_pool[i])) begin
+        fail($sformatf("owned handle %0d found in the write pool", buffers.free_pool[i]));
+      end
+    end
+    foreach (owned_free[i]) begin
+      if (!owned_origin.exists(owned_free[i])) begin
+        fail($sformatf("write handle %0d found in the owned pool", owned_free[i]));
+      end
+    end
+    lost = owned_count - owned_free.size() - owned_held - (offered >= 0 ? 1 : 0);
+    if (lost != 0) fail($sformatf("%0d owned handles neither free nor held", lost));
+    tb_info($sformatf("buffer: %0d write and %0d owned releases, %0d owned taken",
+                      write_released, owned_released, owned_taken));
     return buffers.check_all_released();
   endfunction
 
@@ -87,7 +167,19 @@ module aqf_buffer_model
           fail($sformatf("release of the pad handle %0d", handle));
         end else if (!buffers.held(handle)) begin
           fail($sformatf("release of handle %0d, which is not held", handle));
+        end else if (owned_origin.exists(handle)) begin
+          if (buffers.state[handle] != HandleOwned) begin
+            fail($sformatf("owned handle %0d released as %s", handle,
+                           buffers.state[handle].name()));
+          end
+          owned_released++;
+          owned_return(handle);
         end else begin
+          if (buffers.state[handle] != HandleWrite) begin
+            fail($sformatf("write-pool handle %0d released as %s", handle,
+                           buffers.state[handle].name()));
+          end
+          write_released++;
           buffers.free(handle);
         end
         notify_handle_release(handle);
@@ -132,6 +224,11 @@ module aqf_buffer_model
     rsp_shown = 0;
     if (offered >= 0) buffers.state[offered] = HandleOwned;
     offered = -1;
+
+    // Owned handles go back to their own pool, not through reclaim
+    foreach (owned_origin[h]) begin
+      if (buffers.state[h] == HandleOwned) owned_return(h);
+    end
     buffers.reclaim();
   endfunction
 
@@ -146,12 +243,13 @@ module aqf_buffer_model
       in_reset = 0;
 
       // Owned handles
+      split_pools();
       if (alloc_valid_o && alloc_ready_i) begin
         buffers.state[offered] = HandleOwned;
         offered = -1;
       end
       if (offered < 0 && offer_owned) begin
-        offered = buffers.allocate(HandleOffered);
+        offered = owned_offer();
       end
       alloc_valid_o <= offered >= 0;
       if (offered >= 0) alloc_handle_o <= handle_t'(offered);
