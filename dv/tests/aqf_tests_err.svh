@@ -59,6 +59,8 @@ class err_prediction;
   err_op_t waiting[$];
   longint unsigned unreadable_lpns[$];
   longint unsigned lost_lpns[$];
+  longint unsigned maybe_lost_lpns[$];
+  longint unsigned injected[longint unsigned];
   int gc_read_fails;
 
   function new(err_model_t model);
@@ -137,6 +139,7 @@ class err_prediction;
                                            int'(pua.page), int'(pua.unit));
     model.set_unreadable(lpn);
     unreadable_lpns.push_back(lpn);
+    injected[lpn] = longint'(spare_seq);
     return 1'b1;
   endfunction
 
@@ -171,7 +174,35 @@ class err_prediction;
     if (state.kind == err_model_t::UnitUnreadable && state.seq == spare_seq) begin
       model.set_lost(longint'(spare_lpn));
       lost_lpns.push_back(longint'(spare_lpn));
+    end else if (injected.exists(longint'(spare_lpn)) &&
+                 injected[longint'(spare_lpn)] == spare_seq &&
+                 update_in_flight(longint'(spare_lpn))) begin
+      // The model applied a newer write or trim at its acceptance, but the
+      // block may not have updated the map yet. GC's swap to lost then still
+      // finds the victim PUA and counts, and the host command overwrites the
+      // lost entry later. Both outcomes are allowed.
+      maybe_lost_lpns.push_back(longint'(spare_lpn));
+    end else begin
+      $display("GC read of LPN 0x%0h seq %0d failed at cycle %0d, not counted as lost: model %s seq %0d",
+               spare_lpn, spare_seq, op.complete_cycle, state.kind.name(), state.seq);
     end
+  endfunction
+
+  // A write or trim of the LPN that is accepted and not yet completed
+  function bit update_in_flight(longint unsigned lpn);
+    foreach (model.in_flight[tag]) begin
+      err_model_t::command_t entry = model.commands[model.in_flight[tag]];
+      longint unsigned first = longint'(entry.cmd.lpn);
+      if ((entry.cmd.op == aqf_pkg::HostWrite || entry.cmd.op == aqf_pkg::HostTrim) &&
+          !entry.aborted && lpn >= first && lpn < first + longint'(entry.cmd.length))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // GC_LOST_UNITS must lie between the sure and the possible lost units
+  function bit lost_count_ok(int unsigned count);
+    return count >= lost_lpns.size() && count <= lost_lpns.size() + maybe_lost_lpns.size();
   endfunction
 endclass
 
@@ -1077,16 +1108,18 @@ task automatic test_err_mixed();
   err_read_log();
   err_reg_read(ErrRegGcLostUnits, lost_units);
   err_reg_read(ErrRegLogOverflow, overflow);
-  $display("mixed: %0d program fails, %0d erase fails, %0d units made unreadable, %0d GC reads failed, %0d lost",
+  $display("mixed: %0d program fails, %0d erase fails, %0d units made unreadable, %0d GC reads failed, %0d lost, %0d maybe lost %p",
            program_fails, erase_fails, made.size(), err_predict.gc_read_fails,
-           err_predict.lost_lpns.size());
+           err_predict.lost_lpns.size(), err_predict.maybe_lost_lpns.size(),
+           err_predict.maybe_lost_lpns);
   if (program_fails == 0) error("no program fail happened");
   if (overflow == 0 && err_count_kind(aqf_pkg::ErrProgramFail) != program_fails)
     error($sformatf("%0d program fail records for %0d program fails",
                     err_count_kind(aqf_pkg::ErrProgramFail), program_fails));
-  if (lost_units != err_predict.lost_lpns.size())
-    error($sformatf("GC_LOST_UNITS %0d, %0d lost units predicted", lost_units,
-                    err_predict.lost_lpns.size()));
+  if (!err_predict.lost_count_ok(lost_units))
+    error($sformatf("GC_LOST_UNITS %0d, %0d lost units predicted and %0d more allowed",
+                    lost_units, err_predict.lost_lpns.size(),
+                    err_predict.maybe_lost_lpns.size()));
   if (overflow == 0 && err_count_kind(aqf_pkg::ErrGcLost) != int'(lost_units))
     error($sformatf("%0d lost GC read records for GC_LOST_UNITS %0d",
                     err_count_kind(aqf_pkg::ErrGcLost), lost_units));
