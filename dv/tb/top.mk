@@ -33,6 +33,9 @@ tb_run    = dv/bin/run_test $(2).$(call tb_name,$(1)).$(call tb_seed,$(1)) $(RES
 # NAND error handling tests with their own build
 -include dv/tests/tests_err.mk
 
+# Recovery, durability and owned-handle tests
+-include dv/tests/tests_recovery.mk
+
 $(TB_SMALL_BUILD)/Vtb_top: $(TB_DEPS)
 	$(VSIM) $(SMALL_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_SMALL_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \
 	  $(TB_SOURCES) \

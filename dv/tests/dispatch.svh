@@ -23,6 +23,7 @@ task automatic run_test(string name);
       run_gc_test(name, found);
       if (!found) run_regs_test(name, found);
       if (!found) run_err_test(name, found);
+      if (!found) run_recovery_test(name, found);
       if (!found) error($sformatf("unknown test '%s'", name));
     end
   endcase

@@ -10,3 +10,5 @@
 `include "dispatch_regs.svh"
 `include "aqf_tests_err.svh"
 `include "dispatch_err.svh"
+`include "aqf_tests_recovery.svh"
+`include "dispatch_recovery.svh"
