@@ -285,6 +285,75 @@ has a passed program outside the erased superblock.
        stalls on seed 2
      - The model's counts of each record kind and the invariants
 
+Recovery, durability and owned-handle tests
+-------------------------------------------
+
+These tests run on the small build and are listed in
+``dv/tests/tests_recovery.mk`` (``make test-top-recovery``). They take the
+error-handling rules from the architecture's "Errors" section and the
+pacing and owned-handle rules from its "GC engine" and "Budgets" sections,
+because the interface specification does not state them yet. Each test that
+does not reset the block ends with the invariant checks after a quiesce and
+a check that both buffer pools balance and every write handle is back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks and printed figures
+   * - ``rec_paced_owned``
+     - 1,024 handles, so host writes hold every write handle while pacing
+       holds them back, with GC collecting (design review, owned-handle
+       shares)
+     - Samples where the write pool is empty, GC is collecting and the
+       balance is negative must occur, the free count never reaches zero,
+       and the run finishes with the invariants
+   * - ``rec_second_fail``
+     - A program fail on one plane of a die, and every later page of both
+       blocks of that die in the superblock set to fail, so the next
+       program to reach them fails while the first is handled
+     - A second fail is seen and printed with whether the first block was
+       already retired, the data reads back, and GC erases the superblock
+       without the retired planes and with ``ERASE_REFUSED`` at 0
+   * - ``rec_fail_after_summary``
+     - A program fail on the last word line of a die, after the die's
+       summary program was placed
+     - Every live unit of the passed word lines of the failed block moves
+       out of it (polled through ``MAP_*``), then GC erases the superblock
+       with ``ERASE_REFUSED`` at 0 and every LPN reads back
+   * - ``rec_fail_queued``
+     - A program fail at word line 1 with tPROG 3,000 while cold-stream
+       writes place the die's next word line behind it (design review,
+       queued program on a failing block)
+     - The die's next program of the stream is full before the fail
+       completes (its last unit's write has completed), GC erases the
+       superblock with ``ERASE_REFUSED`` at 0, and every LPN reads back its
+       latest sequence number before and after
+   * - ``rec_reissue_durable``
+     - Writes that fit in two programs per die, a program fail on the
+       first of them, a flush while it runs, and a reset as soon as the
+       flush completes
+     - A rebuild from the spares on NAND finds every LPN with the number
+       and token of its last write, and the run prints how many failed
+       units had a passed re-issued copy when the flush completed
+   * - ``rec_no_victim``
+     - Watermarks at the superblock count so GC always runs, and single-unit
+       overwrites of 200 LPNs, so GC has no victim before the first
+       superblock closes and between victims later (design review,
+       pacing without a victim)
+     - No gap between host completions longer than 200,000 cycles while
+       writes are waiting, samples both with and without a victim, and the
+       invariants
+
+The ``err_mixed`` prediction of ``GC_LOST_UNITS`` counts a failed GC read
+as surely lost when its unit still held the newest data accepted, and as
+possibly lost when a newer write or trim of that LPN was accepted but had
+not completed, because the block may then swap the entry to lost before
+that command's map update overwrites it. The register must lie between the
+two counts.
+
 Cover points
 ------------
 
