@@ -35,6 +35,8 @@ tb_run    = dv/bin/run_test $(2).$(call tb_name,$(1)).$(call tb_seed,$(1)) $(RES
 
 # AXI error, APB reset, flash transfer and pre-format tests
 -include dv/tests/tests_edge.mk
+# Recovery, durability and owned-handle tests
+-include dv/tests/tests_recovery.mk
 
 $(TB_SMALL_BUILD)/Vtb_top: $(TB_DEPS)
 	$(VSIM) $(SMALL_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_SMALL_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \

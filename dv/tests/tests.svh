@@ -12,3 +12,5 @@
 `include "dispatch_err.svh"
 `include "aqf_tests_edge.svh"
 `include "dispatch_edge.svh"
+`include "aqf_tests_recovery.svh"
+`include "dispatch_recovery.svh"
