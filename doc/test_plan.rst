@@ -301,16 +301,6 @@ The edge tests run on the small top-level build and are listed in
 ``dv/tests/tests_edge.mk`` (``make test-top-edge``). Apart from
 ``edge_apb_reset``'s resets, each ends with the reference model's checks
 and the invariants after a quiesce.
-Recovery, durability and owned-handle tests
--------------------------------------------
-
-These tests run on the small build and are listed in
-``dv/tests/tests_recovery.mk`` (``make test-top-recovery``). They take the
-error-handling rules from the architecture's "Errors" section and the
-pacing and owned-handle rules from its "GC engine" and "Budgets" sections,
-because the interface specification does not state them yet. Each test that
-does not reset the block ends with the invariant checks after a quiesce and
-a check that both buffer pools balance and every write handle is back.
 
 .. list-table::
    :header-rows: 1
@@ -381,6 +371,24 @@ a check that both buffer pools balance and every write handle is back.
      - No flash command before ``CMD.FORMAT``, only erases during a format
        with erase, ``GC_STATUS`` clear throughout, and the invariants after
        traffic
+
+Recovery, durability and owned-handle tests
+-------------------------------------------
+
+These tests run on the small build and are listed in
+``dv/tests/tests_recovery.mk`` (``make test-top-recovery``). They take the
+error-handling rules from the architecture's "Errors" section and the
+pacing and owned-handle rules from its "GC engine" and "Budgets" sections,
+because the interface specification does not state them yet. Each test that
+does not reset the block ends with the invariant checks after a quiesce and
+a check that both buffer pools balance and every write handle is back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
      - Checks and printed figures
    * - ``rec_paced_owned``
      - 1,024 handles, so host writes hold every write handle while pacing

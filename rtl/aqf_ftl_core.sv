@@ -286,14 +286,11 @@ module aqf_ftl_core
   superblock_t   err_take_superblock;
   plane_mask_t   err_take_planes;
   logic          err_take_done_ready;
-  logic          map_err_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          err_take_ready;
   logic          err_take_done_valid;
   logic          err_take_summary;
   handle_t       err_take_handles      [Planes][SummaryHandles];
-  logic          map_err_valid;
-  err_record_t   map_err;
   logic          err_map_valid;
   logic          err_map_ready;
   map_req_t      err_map;
