@@ -8,6 +8,7 @@
 
 module aqf_alloc
   import aqf_pkg::*;
+  import aqf_alloc_pkg::*;
 (
     input logic clk_i,
     // The assertions also sample the reset in their disable condition
@@ -130,11 +131,11 @@ module aqf_alloc
     output buf_cmd_t buf_cmd_o,
     input  logic     own_valid_i,
     output logic     own_ready_o,
-    input  handle_t  own_handle_i
+    input  handle_t  own_handle_i,
+    // One owned GC data handle released after its program passed
+    output logic     gc_data_release_o
 );
 
-  localparam int unsigned SlotAddrWidth = StreamWidth + DieWidth + PendingSlotWidth;
-  localparam int unsigned ShadowAddrWidth = SlotAddrWidth + ProgramUnitWidth;
   localparam int unsigned HandleIndexWidth = index_width(SummaryHandles);
   localparam int unsigned TableAddrWidth = StreamWidth + DieWidth + PlaneWidth + HandleIndexWidth;
   localparam int unsigned ProgramCountWidth = $clog2(Streams * Dies * PendingSlots + 1);
@@ -142,17 +143,17 @@ module aqf_alloc
   typedef logic [ProgramCountWidth-1:0] program_count_t;
 
   logic init_pend;
-  logic init_cpl;
   logic init_summary;
   logic enable;
 
-  assign enable      = init_pend && init_cpl && init_summary;
+  assign enable      = init_pend && init_summary;
   assign init_done_o = enable;
 
   // Placement to pending table
   die_t                                cursor_die         [Streams];
   logic                                start_ok           [Streams];
   pending_slot_t                       start_slot         [Streams];
+  logic                                store_room         [Streams];
   logic                                alloc_valid;
   stream_t                             alloc_stream;
   die_t                                alloc_die;
@@ -167,6 +168,7 @@ module aqf_alloc
   die_t                                unit_wr_die;
   pending_addr_t                       unit_wr_addr;
   pending_unit_t                       unit_wr_data;
+  logic                                unit_wr_owned;
   logic                                issue_valid;
   stream_t                             issue_stream;
   die_t                                issue_die;
@@ -176,9 +178,6 @@ module aqf_alloc
   logic          [                2:0] issue_count;
 
   // Placement to buffer side
-  logic                                handle_wr_valid;
-  logic          [ShadowAddrWidth-1:0] handle_wr_addr;
-  handle_t                             handle_wr;
   logic                                write_valid;
   buf_cmd_t                            write_cmd;
   logic          [                3:0] write_count;
@@ -196,6 +195,7 @@ module aqf_alloc
   logic                                table_rd_en;
   logic          [ TableAddrWidth-1:0] table_rd_addr;
   handle_t                             table_rd_data;
+  logic                                table_busy;
 
   // Completions, releases and copies
   logic                                passed_valid;
@@ -205,18 +205,10 @@ module aqf_alloc
   logic                                reunit_valid;
   logic                                reunit_ready;
   gc_unit_t                            reunit;
-  plane_mask_t                         release_planes;
-  plane_mask_t                         release_skip;
-  logic                                release_valid;
-  logic                                release_ready;
-  logic          [  SlotAddrWidth-1:0] release_slot;
-  count_t                              release_count;
-  logic                                release_done;
-  logic          [  SlotAddrWidth-1:0] release_done_slot;
-  logic                                copy_valid;
-  logic                                copy_ready;
-  logic          [ShadowAddrWidth-1:0] copy_addr;
-  host_dest_t                          copy_dest;
+  logic                                reunit_owned;
+  logic          [       Channels-1:0] result_valid;
+  logic          [       Channels-1:0] result_ready;
+  store_result_t                       result             [Channels];
   logic                                slots_busy;
   logic                                place_busy;
   logic                                cpl_busy;
@@ -247,6 +239,7 @@ module aqf_alloc
       .reunit_valid_i    (reunit_valid),
       .reunit_ready_o    (reunit_ready),
       .reunit_i          (reunit),
+      .reunit_owned_i    (reunit_owned),
       .host_pace_ok_i    (host_pace_ok_i),
       .host_sb_ok_i      (free_count_i > cfg_i.reserve),
       .host_placed_o     (host_placed_o),
@@ -294,9 +287,11 @@ module aqf_alloc
       .table_rd_en_o     (table_rd_en),
       .table_rd_addr_o   (table_rd_addr),
       .table_rd_data_i   (table_rd_data),
+      .table_busy_i      (table_busy),
       .cursor_die_o      (cursor_die),
       .start_ok_i        (start_ok),
       .start_slot_i      (start_slot),
+      .room_i            (store_room),
       .alloc_valid_o     (alloc_valid),
       .alloc_stream_o    (alloc_stream),
       .alloc_die_o       (alloc_die),
@@ -311,6 +306,7 @@ module aqf_alloc
       .unit_wr_die_o     (unit_wr_die),
       .unit_wr_addr_o    (unit_wr_addr),
       .unit_wr_data_o    (unit_wr_data),
+      .unit_wr_owned_o   (unit_wr_owned),
       .issue_valid_o     (issue_valid),
       .issue_stream_o    (issue_stream),
       .issue_die_o       (issue_die),
@@ -318,9 +314,6 @@ module aqf_alloc
       .issue_wait_o      (issue_wait),
       .issue_target_o    (issue_target),
       .issue_count_i     (issue_count),
-      .handle_wr_valid_o (handle_wr_valid),
-      .handle_wr_addr_o  (handle_wr_addr),
-      .handle_wr_o       (handle_wr),
       .write_valid_o     (write_valid),
       .write_o           (write_cmd),
       .write_count_i     (write_count),
@@ -344,7 +337,8 @@ module aqf_alloc
       .own_handle_i   (own_handle_i),
       .rd_en_i        (table_rd_en),
       .rd_addr_i      (table_rd_addr),
-      .rd_data_o      (table_rd_data)
+      .rd_data_o      (table_rd_data),
+      .write_busy_o   (table_busy)
   );
 
   aqf_alloc_pend u_pend (
@@ -352,11 +346,13 @@ module aqf_alloc
       .gc_durable_o        (gc_durable_o),
       .gc_placed_total_o   (gc_placed_total_o),
       .rst_ni              (rst_ni),
+      .pad_handle_i        (cfg_i.pad_handle),
       .init_done_o         (init_pend),
       .enable_i            (enable),
       .cursor_die_i        (cursor_die),
       .start_ok_o          (start_ok),
       .start_slot_o        (start_slot),
+      .room_o              (store_room),
       .alloc_valid_i       (alloc_valid),
       .alloc_stream_i      (alloc_stream),
       .alloc_die_i         (alloc_die),
@@ -371,6 +367,7 @@ module aqf_alloc
       .unit_wr_die_i       (unit_wr_die),
       .unit_wr_addr_i      (unit_wr_addr),
       .unit_wr_data_i      (unit_wr_data),
+      .unit_wr_owned_i     (unit_wr_owned),
       .issue_valid_i       (issue_valid),
       .issue_stream_i      (issue_stream),
       .issue_die_i         (issue_die),
@@ -410,6 +407,7 @@ module aqf_alloc
       .reunit_valid_o      (reunit_valid),
       .reunit_ready_i      (reunit_ready),
       .reunit_o            (reunit),
+      .reunit_owned_o      (reunit_owned),
       .reissue_done_valid_o(reissue_done_valid_o),
       .reissue_done_ready_i(reissue_done_ready_i),
       .reissue_handles_o   (reissue_handles_o),
@@ -418,57 +416,36 @@ module aqf_alloc
       .query_superblock_i  (query_superblock_i),
       .query_planes_i      (query_planes_i),
       .query_busy_o        (query_busy_o),
-      .release_valid_o     (release_valid),
-      .release_ready_i     (release_ready),
-      .release_slot_o      (release_slot),
-      .release_count_o     (release_count),
-      .release_planes_o    (release_planes),
-      .release_skip_o      (release_skip),
-      .release_done_i      (release_done),
-      .release_done_slot_i (release_done_slot),
       .pend_lookup_valid_i (pend_lookup_valid_i),
       .pend_lookup_ready_o (pend_lookup_ready_o),
       .pend_lookup_i       (pend_lookup_i),
       .pend_result_valid_o (pend_result_valid_o),
       .pend_result_ready_i (pend_result_ready_i),
       .pend_result_o       (pend_result_o),
-      .copy_valid_o        (copy_valid),
-      .copy_ready_i        (copy_ready),
-      .copy_addr_o         (copy_addr),
-      .copy_dest_o         (copy_dest),
+      .result_valid_o      (result_valid),
+      .result_ready_i      (result_ready),
+      .result_o            (result),
       .slots_busy_o        (slots_busy)
   );
 
   aqf_alloc_cpl u_cpl (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .pad_handle_i       (cfg_i.pad_handle),
-      .init_done_o        (init_cpl),
-      .handle_wr_valid_i  (handle_wr_valid),
-      .handle_wr_addr_i   (handle_wr_addr),
-      .handle_wr_i        (handle_wr),
-      .copy_valid_i       (copy_valid),
-      .copy_ready_o       (copy_ready),
-      .copy_addr_i        (copy_addr),
-      .copy_dest_i        (copy_dest),
-      .release_valid_i    (release_valid),
-      .release_ready_o    (release_ready),
-      .release_slot_i     (release_slot),
-      .release_count_i    (release_count),
-      .release_planes_i   (release_planes),
-      .release_skip_i     (release_skip),
-      .release_done_o     (release_done),
-      .release_done_slot_o(release_done_slot),
-      .write_valid_i      (write_valid),
-      .write_i            (write_cmd),
-      .write_count_o      (write_count),
-      .writes_pushed_o    (writes_pushed),
-      .writes_done_o      (writes_done),
-      .buf_cmd_valid_o    (buf_cmd_valid_o),
-      .buf_cmd_ready_i    (buf_cmd_ready_i),
-      .buf_cmd_o          (buf_cmd_o),
-      .busy_o             (cpl_busy)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .result_valid_i   (result_valid),
+      .result_ready_o   (result_ready),
+      .result_i         (result),
+      .write_valid_i    (write_valid),
+      .write_i          (write_cmd),
+      .write_count_o    (write_count),
+      .writes_pushed_o  (writes_pushed),
+      .writes_done_o    (writes_done),
+      .buf_cmd_valid_o  (buf_cmd_valid_o),
+      .buf_cmd_ready_i  (buf_cmd_ready_i),
+      .buf_cmd_o        (buf_cmd_o),
+      .gc_data_release_o(gc_data_release_o),
+      .busy_o           (cpl_busy)
   );
+
 
   // Host programs not yet passed, per fence epoch
   program_count_t host_open_q [2];

@@ -2,15 +2,13 @@
 // open superblock that fills one-shot programs die by die and word line by
 // word line, and one stream places one unit a cycle. The first stage picks the
 // stream, moves its cursor and reads the summary handle table; the second
-// writes the pending table and pushes the map, summary and issue requests.
+// writes the unit store and pushes the map, summary and issue requests.
 
 `include "aqf_assert.svh"
 
 module aqf_alloc_place
   import aqf_pkg::*;
 #(
-    localparam int unsigned SlotAddrWidth = StreamWidth + DieWidth + PendingSlotWidth,
-    localparam int unsigned ShadowAddrWidth = SlotAddrWidth + ProgramUnitWidth,
     localparam int unsigned HandleIndexWidth = index_width(SummaryHandles),
     localparam int unsigned TableAddrWidth = StreamWidth + DieWidth + PlaneWidth + HandleIndexWidth
 ) (
@@ -33,6 +31,7 @@ module aqf_alloc_place
     /* verilator lint_off UNUSEDSIGNAL */
     input  gc_unit_t   reunit_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       reunit_owned_i,
     input  logic       host_pace_ok_i,
     input  logic       host_sb_ok_i,
 
@@ -92,11 +91,13 @@ module aqf_alloc_place
     output logic                             table_rd_en_o,
     output logic        [TableAddrWidth-1:0] table_rd_addr_o,
     input  handle_t                          table_rd_data_i,
+    input  logic                             table_busy_i,
 
     // Pending table
     output die_t                cursor_die_o      [Streams],
     input  logic                start_ok_i        [Streams],
     input  pending_slot_t       start_slot_i      [Streams],
+    input  logic                room_i            [Streams],
     output logic                alloc_valid_o,
     output stream_t             alloc_stream_o,
     output die_t                alloc_die_o,
@@ -111,6 +112,7 @@ module aqf_alloc_place
     output die_t                unit_wr_die_o,
     output pending_addr_t       unit_wr_addr_o,
     output pending_unit_t       unit_wr_data_o,
+    output logic                unit_wr_owned_o,
     output logic                issue_valid_o,
     output stream_t             issue_stream_o,
     output die_t                issue_die_o,
@@ -119,10 +121,7 @@ module aqf_alloc_place
     output logic          [7:0] issue_target_o,
     input  logic          [2:0] issue_count_i,
 
-    // Handle copies and summary writes
-    output logic                           handle_wr_valid_o,
-    output logic     [ShadowAddrWidth-1:0] handle_wr_addr_o,
-    output handle_t                        handle_wr_o,
+    // Summary writes
     output logic                           write_valid_o,
     output buf_cmd_t                       write_o,
     input  logic     [                3:0] write_count_i,
@@ -170,6 +169,7 @@ module aqf_alloc_place
     map_ctx_t      ctx;
     pua_t          victim;
     logic          summary_handle;
+    logic          owned;
     logic          full;
   } item_t;
 
@@ -296,7 +296,7 @@ module aqf_alloc_place
   // Plane and handle index count separately, because the index field is at
   // least one bit wide even with a single summary handle
   assign clear_index_last = (clear_index_q == HandleIndexWidth'(SummaryHandles - 1));
-  assign clear_read = (clear_phase_q == ClearRead) && !fire;
+  assign clear_read = (clear_phase_q == ClearRead) && !fire && !table_busy_i;
   assign clear_last = clear_read && clear_index_last && (clear_plane_q == plane_t'(Planes - 1));
   // The last handle read lands one cycle after it is issued, so the apply
   // waits for it
@@ -406,6 +406,7 @@ module aqf_alloc_place
                    (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_q[s]));
       slot_ok = (count_q[s] != '0) || start_ok_i[s];
       eligible[s] = enable_i && credit_ok && (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
+                    room_i[s] && !table_busy_i &&
                     !clear_hold[s] && (summary_q[s] || pad_q[s] || has_data[s]);
     end
   end
@@ -528,6 +529,7 @@ module aqf_alloc_place
         item_d.seq    = reunit_i.seq;
         item_d.handle = reunit_i.handle;
         item_d.victim = reunit_i.victim;
+        item_d.owned  = reunit_owned_i;
       end
       ItemGc: begin
         item_d.lpn    = host_lpn_t'(gc_unit_i.lpn);
@@ -535,6 +537,7 @@ module aqf_alloc_place
         item_d.handle = gc_unit_i.handle;
         item_d.ctx    = map_ctx_t'(gc_unit_i.slot);
         item_d.victim = gc_unit_i.victim;
+        item_d.owned  = 1'b1;
       end
       default: ;
     endcase
@@ -697,7 +700,7 @@ module aqf_alloc_place
   assign walk_start_o     = sb_grant_valid_i && sb_grant_ready_o;
   assign walk_stream_o    = req_stream_q;
 
-  // Second stage: pending table, handle copy, summary write, map and issue
+  // Second stage: unit store, summary write, map and issue
   // Entry bits above the handle index are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [31:0] item_entry;
@@ -721,9 +724,7 @@ module aqf_alloc_place
       };
   assign unit_wr_data_o = '{handle: item_handle, lpn: item_q.lpn, seq: item_q.seq};
 
-  assign handle_wr_valid_o = item_valid_q;
-  assign handle_wr_addr_o = {item_q.stream, item_q.pua.die, item_q.slot, item_q.index};
-  assign handle_wr_o = item_handle;
+  assign unit_wr_owned_o = item_q.owned;
 
   always_comb begin
     write_o        = '0;

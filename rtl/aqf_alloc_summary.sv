@@ -1,7 +1,9 @@
 // Summary handles of the write allocator. When a stream opens a superblock we
 // walk its good blocks in die and plane order and take the owned handles that
 // will hold each block's summary, one a cycle. Placement on a die waits until
-// the walk has passed that die.
+// the walk has passed that die. The table is a one-port RAM with the handles
+// of a block in pairs. A pair is written in the cycle after its second handle,
+// and placement does not read then.
 
 `include "aqf_assert.svh"
 
@@ -35,13 +37,23 @@ module aqf_alloc_summary
     // Table read for placement
     input  logic                         rd_en_i,
     input  logic    [TableAddrWidth-1:0] rd_addr_i,
-    output handle_t                      rd_data_o
+    output handle_t                      rd_data_o,
+    output logic                         write_busy_o
 );
 
   localparam int unsigned TableDepth = 1 << TableAddrWidth;
+  localparam int unsigned HandlesPerWord = (SummaryHandles > 1) ? 2 : 1;
+  localparam int unsigned WordWidth = HandlesPerWord * HandleWidth;
+
+  logic                      write_go;
+  logic                      word_valid_q;
+  logic [TableAddrWidth-2:0] word_addr_q;
+  handle_t                   word_q      [HandlesPerWord];
+  handle_t                   low_q;
+  logic                      word_last;
 
   // Sweep
-  logic [TableAddrWidth-1:0] sweep_q;
+  logic [TableAddrWidth-2:0] sweep_q;
   logic                      sweeping_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -50,7 +62,7 @@ module aqf_alloc_summary
       sweeping_q <= 1'b1;
     end else if (sweeping_q) begin
       sweep_q <= sweep_q + 1'b1;
-      if (sweep_q == TableAddrWidth'(TableDepth - 1)) begin
+      if (sweep_q == (TableAddrWidth - 1)'(TableDepth / 2 - 1)) begin
         sweeping_q <= 1'b0;
       end
     end
@@ -96,7 +108,7 @@ module aqf_alloc_summary
 
   assign queue_pop   = !active_q && queue_valid;
   assign block_good  = good_i[stream_q][{die_q, plane_q}];
-  assign own_ready_o = active_q && block_good;
+  assign own_ready_o = active_q && block_good && !(word_valid_q && word_last);
   assign take        = own_ready_o && own_valid_i;
   assign last_index  = !block_good || (index_q == HandleIndexWidth'(SummaryHandles - 1));
   assign step        = active_q && (!block_good || take);
@@ -142,20 +154,78 @@ module aqf_alloc_summary
   assign active_stream_o = stream_q;
   assign active_die_o    = die_q;
 
-  // Handle table
-  aqf_ram_2p #(
-      .Depth(TableDepth),
-      .Width(HandleWidth)
+  // Handle table, two handles of a block to a word
+  logic                        ram_req;
+  logic                        ram_we;
+  logic     [TableAddrWidth-2:0] ram_addr;
+  logic     [  WordWidth-1:0] ram_wdata;
+  logic     [  WordWidth-1:0] ram_rdata;
+  logic                        lane_q;
+
+  // A pair is complete at its odd handle, or at a single last handle
+  assign word_last = (HandlesPerWord == 1) || index_q[0] ||
+                     (index_q == HandleIndexWidth'(SummaryHandles - 1));
+  assign write_go  = word_valid_q;
+  assign write_busy_o = word_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= 1'b0;
+      word_addr_q  <= '0;
+      low_q        <= '0;
+      for (int unsigned lane = 0; lane < HandlesPerWord; lane++) begin
+        word_q[lane] <= '0;
+      end
+    end else begin
+      if (write_go) begin
+        word_valid_q <= 1'b0;
+      end
+      if (take) begin
+        if (!word_last) begin
+          low_q <= own_handle_i;
+        end else begin
+          word_valid_q <= 1'b1;
+          word_addr_q  <= (TableAddrWidth - 1)'({stream_q, die_q, plane_q, index_q} >> 1);
+          word_q[0]    <= (HandlesPerWord == 1) || !index_q[0] ? own_handle_i : low_q;
+          word_q[HandlesPerWord-1] <= own_handle_i;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ram_wdata = '0;
+    for (int unsigned lane = 0; lane < HandlesPerWord; lane++) begin
+      ram_wdata[lane*HandleWidth+:HandleWidth] = word_q[lane];
+    end
+  end
+
+  assign ram_req  = sweeping_q || rd_en_i || write_go;
+  assign ram_we   = sweeping_q || write_go;
+  assign ram_addr = sweeping_q ? sweep_q : (write_go ? word_addr_q :
+                                                       (TableAddrWidth - 1)'(rd_addr_i >> 1));
+
+  aqf_ram_1p #(
+      .Depth(TableDepth / 2),
+      .Width(WordWidth)
   ) u_table (
-      .clk_i    (clk_i),
-      .wr_en_i  (sweeping_q || take),
-      .wr_addr_i(sweeping_q ? sweep_q : {stream_q, die_q, plane_q, index_q}),
-      .wr_data_i(sweeping_q ? '0 : own_handle_i),
-      .rd_en_i  (rd_en_i),
-      .rd_addr_i(rd_addr_i),
-      .rd_data_o(rd_data_o)
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(sweeping_q ? '0 : ram_wdata),
+      .rdata_o(ram_rdata)
   );
 
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) begin
+      lane_q <= (HandlesPerWord > 1) && rd_addr_i[0];
+    end
+  end
+
+  assign rd_data_o = ram_rdata[int'(lane_q)*HandleWidth+:HandleWidth];
+
+  `AQF_ASSERT(summary_read_write_apart, !(rd_en_i && word_valid_q), clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(summary_queue_full, start_valid_i, !queue_push_ready, clk_i, rst_ni)
   `AQF_ASSERT(summary_start_once, start_valid_i |-> !waiting_o[start_stream_i], clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(summary_own_ready_known, own_ready_o, clk_i, rst_ni)

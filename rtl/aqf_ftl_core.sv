@@ -208,6 +208,7 @@ module aqf_ftl_core
   logic [DiePorts-1:0] die_cpl_valid;
   logic [DiePorts-1:0] die_cpl_ready;
   die_cpl_t            die_cpl       [DiePorts];
+  logic                gc_data_release;
   logic [Channels-1:0] pend_rd_en;
   pending_addr_t       pend_rd_addr  [Channels];
   pending_unit_t       pend_rd_data  [Channels];
@@ -617,7 +618,8 @@ module aqf_ftl_core
       .buf_cmd_o           (buf_cmd[BufPortAlloc]),
       .own_valid_i         (own_valid[HandlePortAlloc]),
       .own_ready_o         (own_ready[HandlePortAlloc]),
-      .own_handle_i        (buf_alloc_handle_i)
+      .own_handle_i        (buf_alloc_handle_i),
+      .gc_data_release_o   (gc_data_release)
   );
 
   // Block manager

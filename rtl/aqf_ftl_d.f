@@ -22,7 +22,11 @@ rtl/aqf_map_miss.sv
 rtl/aqf_map_pipe.sv
 rtl/aqf_map_dram.sv
 rtl/aqf_rdroute.sv
+rtl/aqf_alloc_pkg.sv
 rtl/aqf_alloc_place.sv
+rtl/aqf_alloc_store.sv
+rtl/aqf_alloc_lookup.sv
+rtl/aqf_alloc_reissue.sv
 rtl/aqf_alloc_pend.sv
 rtl/aqf_alloc_summary.sv
 rtl/aqf_alloc_cpl.sv

@@ -69,6 +69,7 @@ module tb_alloc;
   buf_cmd_t buf_cmd;
   logic own_valid, own_ready;
   handle_t own_handle;
+  logic gc_data_release;
 
   superblock_count_t model_free_count;
 
@@ -133,7 +134,8 @@ module tb_alloc;
       .buf_cmd_o          (buf_cmd),
       .own_valid_i        (own_valid),
       .own_ready_o        (own_ready),
-      .own_handle_i       (own_handle)
+      .own_handle_i       (own_handle),
+      .gc_data_release_o  (gc_data_release)
   );
 
   task automatic fail(string msg);
@@ -272,6 +274,9 @@ module tb_alloc;
   int unsigned hits;
   int unsigned copies_seen;
   int unsigned releases_seen;
+  bit gc_release_due;
+  longint unsigned gc_data_pulses;
+  longint unsigned gc_released_count;
   int unsigned fences_done;
   int unsigned closed_seen;
   int unsigned pads_seen;
@@ -557,6 +562,7 @@ module tb_alloc;
       pend_lookup_valid <= 0;
       own_valid <= 0;
       pend_rd_en <= '0;
+      gc_release_due = 0;
       rd_en_q = '0;
       rd_en_d = '0;
     end else begin
@@ -801,6 +807,12 @@ module tb_alloc;
         own_handle <= next_own;
       end
 
+      // GC data releases pulse one cycle after their buffer command
+      if (gc_data_release !== gc_release_due)
+        fail($sformatf("gc_data_release %b, expected %b", gc_data_release, gc_release_due));
+      gc_data_pulses += longint'(gc_data_release);
+      gc_release_due = 0;
+
       // Buffer commands
       if (buf_cmd_valid && buf_cmd_ready) begin
         automatic handle_t h = buf_cmd.handle;
@@ -827,7 +839,13 @@ module tb_alloc;
             else if (unit_db[h].released) fail($sformatf("handle %h released twice", h));
             else if (unit_db[h].copies_due != 0)
               fail($sformatf("handle %h released under a copy", h));
-            else unit_db[h].released = 1;
+            else begin
+              unit_db[h].released = 1;
+              if (unit_db[h].stream == StreamGc) begin
+                gc_release_due = 1;
+                gc_released_count++;
+              end
+            end
           end
           BufCopy: begin
             copies_seen++;
@@ -1065,6 +1083,9 @@ module tb_alloc;
     if (programmed_seen != units_passed)
       fail($sformatf("NAND unit_db %0d, expected %0d", programmed_seen, units_passed));
     if (host_placed_count != host_accepted_count) fail("host placed count");
+    if (gc_data_pulses != gc_released_count)
+      fail($sformatf("%0d GC data release pulses, %0d GC handles released", gc_data_pulses,
+                     gc_released_count));
     if (gc_placed_count != gc_accepted_count) fail("GC placed count");
     $display(
         "unit_db %0d gc %0d lookups %0d hits %0d copies %0d releases %0d pads %0d fences %0d closed %0d cycles %0d",

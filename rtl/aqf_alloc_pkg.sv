@@ -1,0 +1,107 @@
+// Write allocator program-slot pool and unit store types
+
+// Slots per channel. The unit testbench shrinks the pool to fill it.
+`ifndef AQF_POOL_SLOTS
+`define AQF_POOL_SLOTS 32
+`endif
+
+package aqf_alloc_pkg;
+  import aqf_pkg::*;
+
+  localparam int unsigned PoolSlots = `AQF_POOL_SLOTS;
+  localparam int unsigned PoolWidth = index_width(PoolSlots);
+  localparam int unsigned BeatsPerSlot = 1 << ProgramUnitWidth;
+  localparam int unsigned StoreDepth = PoolSlots * BeatsPerSlot;
+  localparam int unsigned StoreAddrWidth = PoolWidth + ProgramUnitWidth;
+
+  // Host streams leave this many free slots of a channel to the GC stream,
+  // which carries the re-issued units of a failed program
+  localparam int unsigned PoolReserve = 1;
+
+  // A program name is {stream, die in channel, ring slot}, as the die
+  // scheduler addresses the store
+  localparam int unsigned NameWidth = StreamWidth + DieInChannelWidth + PendingSlotWidth;
+  localparam int unsigned Names = 1 << NameWidth;
+
+  // Every GC data program can be waiting to become durable
+  localparam int unsigned RingDepth = Dies * PendingSlots;
+  localparam int unsigned RingIndexWidth = $clog2(RingDepth);
+
+  typedef logic [PoolWidth-1:0] pool_slot_t;
+  typedef logic [RingIndexWidth-1:0] ring_index_t;
+
+  // Slot header, kept in flops for the pending lookup
+  typedef struct packed {
+    superblock_t     superblock;
+    die_in_channel_t die;
+    page_t           page;
+    logic            summary;
+    plane_mask_t     planes;
+    count_t          count;
+    stream_t         stream;
+    pending_slot_t   name;
+    logic            gen;
+    logic            epoch;
+    ring_index_t     ring;
+  } slot_hdr_t;
+  typedef logic [NameWidth-1:0] name_t;
+
+  typedef struct packed {
+    pool_slot_t    slot;
+    program_unit_t beat;
+  } store_addr_t;
+
+  // An owned unit is GC data whose handle the GC engine counts
+  typedef struct packed {
+    logic          owned;
+    pending_unit_t unit;
+  } store_entry_t;
+
+  // Copy or release read out of a channel store
+  typedef struct packed {
+    logic       owned;
+    buf_op_e    op;
+    handle_t    handle;
+    host_dest_t dest;
+  } store_result_t;
+
+  typedef struct packed {
+    pool_slot_t  slot;
+    count_t      count;
+    plane_mask_t planes;
+    plane_mask_t skip;
+  } release_job_t;
+
+  typedef struct packed {
+    program_unit_t beat;
+    pool_slot_t    slot;
+    host_dest_t    dest;
+  } copy_job_t;
+
+  function automatic logic [2:0] plane_count(plane_mask_t mask);
+    logic [2:0] total;
+    total = '0;
+    for (int unsigned plane = 0; plane < Planes; plane++) begin
+      total = total + 3'(mask[plane]);
+    end
+    return total;
+  endfunction
+
+  // Plane of the rank-th good plane in a mask
+  function automatic plane_t plane_of_rank(plane_mask_t mask, logic [2:0] rank);
+    logic   [2:0] seen;
+    plane_t       found;
+    seen  = '0;
+    found = '0;
+    for (int unsigned plane = 0; plane < Planes; plane++) begin
+      if (mask[plane]) begin
+        if (seen == rank) begin
+          found = plane_t'(plane);
+        end
+        seen = seen + 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+endpackage

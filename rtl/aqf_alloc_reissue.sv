@@ -1,0 +1,258 @@
+// Re-issue reader of the write allocator. For a failed program named by the
+// error handler it walks the slot's beats in order, reads those on failed
+// planes from the channel's unit store and hands data units back to
+// placement for the GC stream. The handles of a failed summary program are
+// kept for the scrub.
+
+`include "aqf_assert.svh"
+
+module aqf_alloc_reissue
+  import aqf_pkg::*;
+  import aqf_alloc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    input  logic          reissue_valid_i,
+    output logic          reissue_ready_o,
+    input  stream_t       reissue_stream_i,
+    input  die_t          reissue_die_i,
+    input  pending_slot_t reissue_slot_i,
+    output logic          reissue_done_valid_o,
+    input  logic          reissue_done_ready_i,
+    output handle_t       reissue_handles_o   [Planes][SummaryHandles],
+
+    // Slot of the failed program, looked up from its name
+    output stream_t       name_stream_o,
+    output die_t          name_die_o,
+    output pending_slot_t name_slot_o,
+    input  pool_slot_t    pool_i,
+    input  slot_hdr_t     hdr_i,
+    input  plane_mask_t   fail_i,
+
+    // Store reads
+    output logic         rd_valid_o,
+    input  logic         rd_ready_i,
+    output store_addr_t  rd_addr_o,
+    input  logic         rd_data_valid_i,
+    input  store_entry_t rd_data_i,
+
+    // Units back to placement
+    output logic     reunit_valid_o,
+    input  logic     reunit_ready_i,
+    output gc_unit_t reunit_o,
+    output logic     reunit_owned_o,
+
+    // Slot free, as if the program had passed
+    input  logic        finish_ok_i,
+    output logic        finish_o,
+    output pool_slot_t  pool_o,
+    output slot_hdr_t   hdr_o,
+    output plane_mask_t fail_o,
+    output logic        busy_o
+);
+
+  localparam int unsigned ReunitDepth = 4;
+  localparam int unsigned ReunitCountWidth = $clog2(ReunitDepth + 1);
+
+  typedef struct packed {
+    pua_t pua;
+    logic summary_handle;
+  } re_read_t;
+
+  typedef struct packed {
+    logic     owned;
+    gc_unit_t unit;
+  } reunit_t;
+
+  logic                                 active_q;
+  logic                                 load_q;
+  stream_t                              stream_q;
+  die_t                                 die_q;
+  pending_slot_t                        slot_q;
+  pool_slot_t                           pool_q;
+  slot_hdr_t                            hdr_q;
+  plane_mask_t                          fail_q;
+  count_t                               beat_q;
+  logic          [                 2:0] rank_q;
+  logic          [                 1:0] page_q;
+  logic                                 wait_q;
+  re_read_t                             rd_q;
+  logic                                 done_q;
+  handle_t                              handles_q     [Planes][SummaryHandles];
+
+  logic                                 walking;
+  logic                                 beat_fail;
+  plane_t                               plane;
+  pua_t                                 pua;
+  logic                                 room;
+  logic                                 step;
+  logic                                 unit_push;
+  logic                                 unit_push_ready;
+  logic          [ReunitCountWidth-1:0] unit_count;
+  logic          [                 2:0] good;
+  reunit_t                              reunit_out;
+
+  assign name_stream_o = stream_q;
+  assign name_die_o    = die_q;
+  assign name_slot_o   = slot_q;
+
+  assign walking = active_q && !load_q && (beat_q != hdr_q.count);
+  assign plane = plane_of_rank(hdr_q.planes, rank_q);
+  assign beat_fail = fail_q[plane];
+  assign good = plane_count(hdr_q.planes);
+  assign pua = '{
+          superblock: hdr_q.superblock,
+          page: hdr_q.page + page_t'(page_q),
+          die: die_q,
+          plane: plane,
+          unit: unit_t'(beat_q[1:0])
+      };
+  // One read at a time, with room for its unit
+  assign room = (32'(unit_count) + 32'(wait_q)) < ReunitDepth;
+  assign rd_valid_o = walking && beat_fail && !wait_q && room;
+  assign rd_addr_o = '{slot: pool_q, beat: program_unit_t'(beat_q)};
+  assign step = walking && (!beat_fail || (rd_valid_o && rd_ready_i));
+
+  assign unit_push = rd_data_valid_i && wait_q && !hdr_q.summary &&
+                     (rd_data_i.unit.lpn != PadLpn);
+
+  aqf_fifo #(
+      .T    (reunit_t),
+      .Depth(ReunitDepth)
+  ) u_reunit_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(unit_push),
+      .in_ready_o(unit_push_ready),
+      .in_data_i(
+      '{
+          owned: rd_data_i.owned,
+          unit: '{
+              lpn: lpn_t'(rd_data_i.unit.lpn),
+              seq: rd_data_i.unit.seq,
+              handle: rd_data_i.unit.handle,
+              victim: rd_q.pua,
+              slot: '0
+          }
+      }
+      ),
+      .out_valid_o(reunit_valid_o),
+      .out_ready_i(reunit_ready_i),
+      .out_data_o(reunit_out),
+      .count_o(unit_count)
+  );
+
+  assign reunit_o       = reunit_out.unit;
+  assign reunit_owned_o = reunit_out.owned;
+
+  // Once every unit has left for placement and two cycles have passed for its
+  // swap to reach the error map queue, the end is offered to the error
+  // handler, which takes it when every swap is answered. Until then the slot
+  // stays visible to lookups, because a read can still find the failed PUA in
+  // the map.
+  logic       placed;
+  logic [1:0] settle_q;
+
+  assign placed = active_q && !load_q && !walking && !wait_q && !reunit_valid_o && !done_q;
+  assign finish_o = done_q && finish_ok_i;
+  assign reissue_ready_o = enable_i && !active_q;
+  assign reissue_done_valid_o = placed && (settle_q == 2'd2);
+  assign reissue_handles_o = handles_q;
+  assign pool_o = pool_q;
+  assign hdr_o = hdr_q;
+  assign fail_o = fail_q;
+  assign busy_o = active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      load_q   <= 1'b0;
+      stream_q <= '0;
+      die_q    <= '0;
+      slot_q   <= '0;
+      pool_q   <= '0;
+      hdr_q    <= '0;
+      fail_q   <= '0;
+      beat_q   <= '0;
+      rank_q   <= '0;
+      page_q   <= '0;
+      wait_q   <= 1'b0;
+      rd_q     <= '0;
+      done_q   <= 1'b0;
+      settle_q <= '0;
+      for (int unsigned p = 0; p < Planes; p++) begin
+        for (int unsigned index = 0; index < SummaryHandles; index++) begin
+          handles_q[p][index] <= '0;
+        end
+      end
+    end else begin
+      load_q <= 1'b0;
+      if (reissue_valid_i && reissue_ready_o) begin
+        active_q <= 1'b1;
+        load_q   <= 1'b1;
+        stream_q <= reissue_stream_i;
+        die_q    <= reissue_die_i;
+        slot_q   <= reissue_slot_i;
+        beat_q   <= '0;
+        rank_q   <= '0;
+        page_q   <= '0;
+        for (int unsigned p = 0; p < Planes; p++) begin
+          for (int unsigned index = 0; index < SummaryHandles; index++) begin
+            handles_q[p][index] <= '0;
+          end
+        end
+      end
+      // The slot is found from the name one cycle after the handshake
+      if (load_q) begin
+        pool_q <= pool_i;
+        hdr_q  <= hdr_i;
+        fail_q <= fail_i;
+      end
+
+      // Beat position: unit, then good plane, then page
+      if (step) begin
+        beat_q <= beat_q + 1'b1;
+        if (beat_q[1:0] == 2'd3) begin
+          if (rank_q + 1'b1 == good) begin
+            rank_q <= '0;
+            page_q <= page_q + 1'b1;
+          end else begin
+            rank_q <= rank_q + 1'b1;
+          end
+        end
+      end
+
+      if (rd_valid_o && rd_ready_i) begin
+        wait_q <= 1'b1;
+        rd_q   <= '{pua: pua, summary_handle: 32'(beat_q[1:0]) < SummaryHandles};
+      end else if (rd_data_valid_i) begin
+        wait_q <= 1'b0;
+      end
+      if (rd_data_valid_i && wait_q && hdr_q.summary && rd_q.summary_handle) begin
+        handles_q[rd_q.pua.plane][rd_q.pua.unit] <= rd_data_i.unit.handle;
+      end
+
+      if (!placed) begin
+        settle_q <= '0;
+      end else if (settle_q != 2'd2) begin
+        settle_q <= settle_q + 1'b1;
+      end
+
+      if (reissue_done_valid_o && reissue_done_ready_i) begin
+        done_q <= 1'b1;
+      end else if (finish_o) begin
+        done_q   <= 1'b0;
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  `AQF_ASSERT_HANDSHAKE(reissue_reunit, reunit_valid_o, reunit_ready_i, reunit_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(reissue_valid_known, {reunit_valid_o, reissue_done_valid_o, rd_valid_o}, clk_i,
+                    rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(reissue_reunit_full, unit_push, !unit_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT(reissue_data_expected, rd_data_valid_i |-> wait_q, clk_i, rst_ni)
+
+endmodule
