@@ -210,6 +210,7 @@ module aqf_alloc_pend
   // outstanding from its first unit to its completion. Host streams leave
   // the last pool slots of a channel to the GC stream.
   logic [RingIndexWidth:0] ring_used_q;
+  ring_index_t             ring_tail_q;
 
   for (genvar s = 0; s < Streams; s++) begin : g_start
     always_comb begin
@@ -409,7 +410,6 @@ module aqf_alloc_pend
   count_t      ring_count_q [RingDepth];
   logic        ring_passed_q[RingDepth];
   ring_index_t ring_head_q;
-  ring_index_t ring_tail_q;
   logic        ring_push;
   logic        ring_pop;
   logic        ring_mark;

@@ -149,13 +149,6 @@ module aqf_alloc_place
     ItemReissue
   } item_e;
 
-  typedef enum logic [2:0] {
-    ClearIdle,
-    ClearWait,
-    ClearRead,
-    ClearApply,
-    ClearSettle
-  } clear_phase_e;
 
   typedef struct packed {
     item_e         kind;
@@ -256,137 +249,57 @@ module aqf_alloc_place
                      (err_map_count <= 3'(MapDepth - 2)) &&
                      (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
 
-  // Plane-mask clear. It waits while the stream is filling a program on the
-  // failed die, because that program keeps the planes it started with, then
-  // holds the stream while it reads the cleared blocks' summary handles in
-  // cycles that placement leaves free, and clears the mask bits last. The
-  // hold lasts one cycle longer so that the registered die search sees the
-  // new mask.
-
+  // Plane-mask clear after a program fail
   logic fire;
 
-  typedef struct packed {
-    stream_t     stream;
-    superblock_t superblock;
-    die_t        die;
-    plane_mask_t planes;
-  } clear_t;
-
-  clear_phase_e                        clear_phase_q;
-  clear_t                              clear_q;
-  plane_t                              clear_plane_q;
-  logic         [HandleIndexWidth-1:0] clear_index_q;
-  logic                                clear_rd_valid_q;
-  plane_t                              clear_rd_plane_q;
-  logic         [HandleIndexWidth-1:0] clear_rd_index_q;
-  logic                                clear_index_last;
-  logic                                clear_open;
-  logic                                clear_busy_die;
   logic                                clear_read;
-  logic                                clear_last;
-  logic         [         Streams-1:0] clear_hold;
-  logic                                clear_ok_q;
   logic                                clear_apply;
-  handle_t                             clear_handles_q  [Planes][SummaryHandles];
+  logic        [         Streams-1:0] clear_hold;
+  logic                                clear_busy;
+  stream_t                             clear_stream;
+  die_t                                clear_die;
+  plane_mask_t                         clear_planes;
+  plane_t                              clear_plane;
+  logic        [HandleIndexWidth-1:0] clear_index;
+  logic                                stream_open   [Streams];
+  logic                                stream_filling[Streams];
+  logic                                stream_last_wl[Streams];
 
-  assign clear_open = ((phase_q[clear_q.stream] == PhaseOpen) ||
-                       (phase_q[clear_q.stream] == PhaseOpening)) &&
-                      (superblock_q[clear_q.stream] == clear_q.superblock);
-  assign clear_busy_die = (count_q[clear_q.stream] != '0) && (die_q[clear_q.stream] == clear_q.die);
-  // Plane and handle index count separately, because the index field is at
-  // least one bit wide even with a single summary handle
-  assign clear_index_last = (clear_index_q == HandleIndexWidth'(SummaryHandles - 1));
-  assign clear_read = (clear_phase_q == ClearRead) && !fire && !table_busy_i;
-  assign clear_last = clear_read && clear_index_last && (clear_plane_q == plane_t'(Planes - 1));
-  // The last handle read lands one cycle after it is issued, so the apply
-  // waits for it
-  assign clear_apply = (clear_phase_q == ClearApply) && !clear_rd_valid_q;
-  assign clear_ready_o = clear_apply;
-  assign clear_table_ok_o = clear_ok_q;
-  assign clear_handles_o = clear_handles_q;
-
-  always_comb begin
-    clear_hold = '0;
-    if ((clear_phase_q == ClearRead) || (clear_phase_q == ClearApply) ||
-        (clear_phase_q == ClearSettle)) begin
-      clear_hold[clear_q.stream] = 1'b1;
-    end else if ((clear_phase_q == ClearWait) && (die_q[clear_q.stream] == clear_q.die) &&
-                 (count_q[clear_q.stream] == '0)) begin
-      clear_hold[clear_q.stream] = 1'b1;
-    end
+  for (genvar s = 0; s < Streams; s++) begin : g_clear_state
+    assign stream_open[s]    = (phase_q[s] == PhaseOpen) || (phase_q[s] == PhaseOpening);
+    assign stream_filling[s] = (count_q[s] != '0);
+    assign stream_last_wl[s] = (wordline_q[s] == wordline_t'(LastWordline));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_phase_q    <= ClearIdle;
-      clear_q          <= '0;
-      clear_plane_q    <= '0;
-      clear_index_q    <= '0;
-      clear_rd_valid_q <= 1'b0;
-      clear_rd_plane_q <= '0;
-      clear_rd_index_q <= '0;
-      clear_ok_q       <= 1'b0;
-      for (int unsigned plane = 0; plane < Planes; plane++) begin
-        for (int unsigned index = 0; index < SummaryHandles; index++) begin
-          clear_handles_q[plane][index] <= '0;
-        end
-      end
-    end else begin
-      clear_rd_valid_q <= clear_read;
-      clear_rd_plane_q <= clear_plane_q;
-      clear_rd_index_q <= clear_index_q;
-      if (clear_rd_valid_q) begin
-        clear_handles_q[clear_rd_plane_q][clear_rd_index_q] <= table_rd_data_i;
-      end
-      case (clear_phase_q)
-        ClearIdle: begin
-          if (clear_valid_i) begin
-            clear_phase_q <= ClearWait;
-            clear_q <= '{
-                stream: clear_stream_i,
-                superblock: clear_superblock_i,
-                die: clear_die_i,
-                planes: clear_planes_i
-            };
-            clear_plane_q <= '0;
-            clear_index_q <= '0;
-          end
-        end
-        ClearWait: begin
-          if (!clear_open) begin
-            clear_ok_q    <= 1'b0;
-            clear_phase_q <= ClearApply;
-          end else if (!clear_busy_die) begin
-            // The table is stale once the die's summary program was placed
-            clear_ok_q <= !((wordline_q[clear_q.stream] == wordline_t'(LastWordline)) &&
-                            (die_q[clear_q.stream] > clear_q.die));
-            clear_phase_q <= ClearRead;
-          end
-        end
-        ClearRead: begin
-          if (clear_read) begin
-            if (clear_index_last) begin
-              clear_index_q <= '0;
-              clear_plane_q <= clear_plane_q + 1'b1;
-            end else begin
-              clear_index_q <= clear_index_q + 1'b1;
-            end
-          end
-          if (clear_last) begin
-            clear_phase_q <= ClearApply;
-          end
-        end
-        ClearApply: begin
-          if (clear_apply) begin
-            clear_phase_q <= ClearSettle;
-          end
-        end
-        default: begin
-          clear_phase_q <= ClearIdle;
-        end
-      endcase
-    end
-  end
+  aqf_alloc_clear u_clear (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_valid_i     (clear_valid_i),
+      .clear_ready_o     (clear_ready_o),
+      .clear_stream_i    (clear_stream_i),
+      .clear_superblock_i(clear_superblock_i),
+      .clear_die_i       (clear_die_i),
+      .clear_planes_i    (clear_planes_i),
+      .clear_table_ok_o  (clear_table_ok_o),
+      .clear_handles_o   (clear_handles_o),
+      .open_i            (stream_open),
+      .superblock_i      (superblock_q),
+      .filling_i         (stream_filling),
+      .die_i             (die_q),
+      .last_wordline_i   (stream_last_wl),
+      .fire_i            (fire),
+      .table_busy_i      (table_busy_i),
+      .table_rd_data_i   (table_rd_data_i),
+      .read_o            (clear_read),
+      .apply_o           (clear_apply),
+      .hold_o            (clear_hold),
+      .stream_o          (clear_stream),
+      .die_o             (clear_die),
+      .planes_o          (clear_planes),
+      .plane_o           (clear_plane),
+      .index_o           (clear_index),
+      .busy_o            (clear_busy)
+  );
 
   // Eligible streams
   logic [Streams-1:0] eligible;
@@ -492,7 +405,7 @@ module aqf_alloc_place
                                            : HandleIndexWidth'(entry >> 10);
   assign table_rd_en_o = fire || clear_read;
   assign table_rd_addr_o = fire ? {pick, die_q[pick], cur_plane, table_index} :
-                                  {clear_q.stream, clear_q.die, clear_plane_q, clear_index_q};
+                                  {clear_stream, clear_die, clear_plane, clear_index};
 
   // Stage B register
   logic  item_valid_q;
@@ -614,10 +527,10 @@ module aqf_alloc_place
         good_q[req_stream_q]       <= ~sb_grant_i.retired;
         gen_q[req_stream_q]        <= !gen_q[req_stream_q];
       end
-      if (clear_apply && clear_open) begin
+      if (clear_apply) begin
         for (int unsigned plane = 0; plane < Planes; plane++) begin
-          if (clear_q.planes[plane]) begin
-            good_q[clear_q.stream][int'(clear_q.die)*Planes+plane] <= 1'b0;
+          if (clear_planes[plane]) begin
+            good_q[clear_stream][int'(clear_die)*Planes+plane] <= 1'b0;
           end
         end
       end
@@ -831,7 +744,7 @@ module aqf_alloc_place
 
   always_comb begin
     busy_o = item_valid_q || host_map_valid_o || gc_map_valid_o || err_map_valid_o ||
-             (clear_phase_q != ClearIdle);
+             clear_busy;
     for (int unsigned s = 0; s < Streams; s++) begin
       busy_o = busy_o || summary_q[s] || pad_q[s] || (count_q[s] != '0);
     end

@@ -239,7 +239,8 @@ module aqf_alloc_store
     copy_hit  = 1'b0;
     copy_data = '0;
     for (int unsigned i = 0; i < WriteDepth; i++) begin
-      if (wq_valid_q[i] && (wq_q[i].addr == '{slot: copy_head.slot, beat: copy_head.beat})) begin
+      if (wq_valid_q[i] && (wq_q[i].addr.slot == copy_head.slot) &&
+          (wq_q[i].addr.beat == copy_head.beat)) begin
         copy_hit  = 1'b1;
         copy_data = wq_q[i].data;
       end

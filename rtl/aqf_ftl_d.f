@@ -23,6 +23,7 @@ rtl/aqf_map_pipe.sv
 rtl/aqf_map_dram.sv
 rtl/aqf_rdroute.sv
 rtl/aqf_alloc_pkg.sv
+rtl/aqf_alloc_clear.sv
 rtl/aqf_alloc_place.sv
 rtl/aqf_alloc_store.sv
 rtl/aqf_alloc_lookup.sv

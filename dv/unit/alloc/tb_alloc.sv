@@ -4,6 +4,7 @@
 
 module tb_alloc;
   import aqf_pkg::*;
+  import aqf_alloc_pkg::PoolSlots;
 
   localparam handle_t PadHandle = 16'h7FFF;
   localparam handle_t OwnBase = 16'h4000;
@@ -21,6 +22,7 @@ module tb_alloc;
   int unsigned pressure;
   int unsigned retire_rate;
   int unsigned fence_rate;
+  int unsigned fail_rate;
   int unsigned lookup_rate;
   int unsigned reset_at;
   int unsigned errors = 0;
@@ -70,6 +72,17 @@ module tb_alloc;
   logic own_valid, own_ready;
   handle_t own_handle;
   logic gc_data_release;
+  logic err_map_valid;
+  map_req_t err_map;
+  logic fail_valid;
+  stream_t fail_stream;
+  die_t fail_die;
+  pending_slot_t fail_slot;
+  logic reissue_valid, reissue_ready;
+  stream_t reissue_stream;
+  die_t reissue_die;
+  pending_slot_t reissue_slot;
+  logic reissue_done_valid, reissue_done_ready;
 
   superblock_count_t model_free_count;
 
@@ -135,7 +148,42 @@ module tb_alloc;
       .own_valid_i        (own_valid),
       .own_ready_o        (own_ready),
       .own_handle_i       (own_handle),
-      .gc_data_release_o  (gc_data_release)
+      .gc_data_release_o  (gc_data_release),
+      .err_map_valid_o    (err_map_valid),
+      .err_map_ready_i    (1'b1),
+      .err_map_o          (err_map),
+      .fail_valid_o       (fail_valid),
+      .fail_ready_i       (1'b1),
+      .fail_stream_o      (fail_stream),
+      .fail_die_o         (fail_die),
+      .fail_slot_o        (fail_slot),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .fail_superblock_o  (),
+      .fail_page_o        (),
+      .fail_summary_o     (),
+      .fail_planes_o      (),
+      .clear_ready_o      (),
+      .clear_table_ok_o   (),
+      .clear_handles_o    (),
+      .reissue_handles_o  (),
+      .query_busy_o       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .clear_valid_i      (1'b0),
+      .clear_stream_i     ('0),
+      .clear_superblock_i ('0),
+      .clear_die_i        ('0),
+      .clear_planes_i     ('0),
+      .reissue_valid_i    (reissue_valid),
+      .reissue_ready_o    (reissue_ready),
+      .reissue_stream_i   (reissue_stream),
+      .reissue_die_i      (reissue_die),
+      .reissue_slot_i     (reissue_slot),
+      .reissue_done_valid_o(reissue_done_valid),
+      .reissue_done_ready_i(reissue_done_ready),
+      .query_stream_i     ('0),
+      .query_die_i        ('0),
+      .query_superblock_i ('0),
+      .query_planes_i     ('0)
   );
 
   task automatic fail(string msg);
@@ -192,6 +240,8 @@ module tb_alloc;
     bit released;
     longint unsigned passed_at;
     int copies_due;
+    bit owned;
+    bit reissued;
   } unit_rec_t;
 
   typedef struct {
@@ -254,6 +304,29 @@ module tb_alloc;
   host_lpn_t pua_lpn[pua_t];
   host_lpn_t summary_mem[handle_t][int];
   bit owned_given[handle_t];
+
+  // Error handler model: failed programs in completion order, one re-issue
+  // at a time
+  typedef struct {
+    int stream;
+    die_t die;
+    pending_slot_t slot;
+    superblock_t sb;
+    handle_t units[$];
+  } fail_rec_t;
+  fail_rec_t fail_check_q[$];
+  fail_rec_t reissue_q[$];
+  fail_rec_t reissue_cur;
+  bit reissue_busy;
+  int unsigned swaps_due;
+  int unsigned swaps_done;
+  pua_t reissue_old[handle_t];
+  int unsigned fails_seen;
+  int unsigned reissued_units;
+  // Cycles in which the scenarios of the pool test happened
+  longint unsigned pool_full_cycles;
+  longint unsigned pool_mixed_cycles;
+  longint unsigned port_contended_cycles;
   // Owned handles taken, against SummaryHandles per good block of every
   // superblock granted
   longint owned_taken;
@@ -295,6 +368,10 @@ module tb_alloc;
   int unsigned channel_read_index[Channels];
 
   task automatic clear_model();
+    fail_check_q.delete();
+    reissue_q.delete();
+    reissue_old.delete();
+    reissue_busy = 0;
     unit_db.delete();
     foreach (order_q[s]) order_q[s].delete();
     foreach (data_seen[s]) data_seen[s].delete();
@@ -532,6 +609,35 @@ module tb_alloc;
     queued[progs[id].stream][progs[id].die]--;
   endtask
 
+  // A failed program: units on the failed planes wait for their re-issue,
+  // the others have passed and are released when the slot is freed
+  task automatic mark_failed(int id, plane_mask_t planes);
+    fail_rec_t rec;
+    rec.stream = progs[id].stream;
+    rec.die = progs[id].die;
+    rec.slot = progs[id].base.slot;
+    rec.sb = progs[id].sb;
+    foreach (progs[id].handles[i]) begin
+      handle_t h = progs[id].handles[i];
+      pua_t pua = layout(progs[id].sb, progs[id].die, progs[id].page, progs[id].planes, i);
+      if (h == PadHandle || !unit_db.exists(h)) continue;
+      // The slot stays visible to lookups until the re-issue ends, so the
+      // lookups of every unit of the program are checked for their copy only
+      unit_db[h].reissued = 1;
+      if (planes[pua.plane]) begin
+        rec.units.push_back(h);
+        unit_db[h].has_place = 0;
+        reissue_old[h] = pua;
+      end else begin
+        unit_db[h].passed = 1;
+        unit_db[h].passed_at = cycle;
+      end
+    end
+    fails_seen++;
+    queued[progs[id].stream][progs[id].die]--;
+    fail_check_q.push_back(rec);
+  endtask
+
   // Reset: drop every model record
   task automatic apply_reset(int unsigned cycles);
     rst_n <= 1'b0;
@@ -562,6 +668,10 @@ module tb_alloc;
       pend_lookup_valid <= 0;
       own_valid <= 0;
       pend_rd_en <= '0;
+      reissue_valid <= 0;
+      reissue_done_ready <= 0;
+      // A pulse due in the cycle of the reset is dropped with it
+      if (gc_release_due) gc_released_count--;
       gc_release_due = 0;
       rd_en_q = '0;
       rd_en_d = '0;
@@ -606,6 +716,7 @@ module tb_alloc;
             lpn: host_lpn_t'(gc_unit.lpn),
             seq: gc_unit.seq,
             stream: StreamGc,
+            owned: 1,
             default: 0
         };
         order_q[StreamGc].push_back(h);
@@ -747,7 +858,8 @@ module tb_alloc;
         prog_ids_by_channel[die_channel(prog_req.die)].push_back(id);
       end
       if (prog_cpl_valid && prog_cpl_ready) begin
-        mark_passed(cpl_prog);
+        if (prog_cpl.status == FlashProgramFail) mark_failed(cpl_prog, prog_cpl.fail_planes);
+        else mark_passed(cpl_prog);
         progs.delete(cpl_prog);
         prog_cpl_valid <= 0;
         cpl_pending = 0;
@@ -768,6 +880,20 @@ module tb_alloc;
               lpn: '0,
               seq: '0
           };
+          // Program fail on one good plane of a data program
+          if (!progs[id].summary && chance(fail_rate)) begin
+            automatic int unsigned rank = $urandom % good_count(progs[id].planes);
+            automatic plane_mask_t bad = '0;
+            automatic int unsigned seen = 0;
+            for (int p = 0; p < Planes; p++) begin
+              if (progs[id].planes[p]) begin
+                if (seen == rank) bad[p] = 1'b1;
+                seen++;
+              end
+            end
+            prog_cpl.status <= FlashProgramFail;
+            prog_cpl.fail_planes <= bad;
+          end
         end
       end
 
@@ -841,7 +967,7 @@ module tb_alloc;
               fail($sformatf("handle %h released under a copy", h));
             else begin
               unit_db[h].released = 1;
-              if (unit_db[h].stream == StreamGc) begin
+              if (unit_db[h].owned) begin
                 gc_release_due = 1;
                 gc_released_count++;
               end
@@ -865,6 +991,61 @@ module tb_alloc;
         endcase
       end
 
+      // Error handler
+      if (fail_valid) begin
+        if (fail_check_q.size() == 0) begin
+          fail("program fail event with no failed program");
+        end else begin
+          automatic fail_rec_t rec = fail_check_q.pop_front();
+          if (fail_stream != stream_t'(rec.stream) || fail_die != rec.die || fail_slot != rec.slot)
+            fail("program fail event fields");
+          reissue_q.push_back(rec);
+        end
+      end
+      if (reissue_valid && reissue_ready) begin
+        reissue_valid <= 0;
+      end else if (!reissue_valid && !reissue_busy && reissue_q.size() > 0) begin
+        reissue_cur = reissue_q.pop_front();
+        reissue_busy = 1;
+        reissue_valid <= 1;
+        reissue_stream <= stream_t'(reissue_cur.stream);
+        reissue_die <= reissue_cur.die;
+        reissue_slot <= reissue_cur.slot;
+        swaps_due = reissue_cur.units.size();
+        swaps_done = 0;
+        // Re-issued units go to the GC stream in beat order
+        foreach (reissue_cur.units[i]) begin
+          order_q[StreamGc].push_back(reissue_cur.units[i]);
+          unit_db[reissue_cur.units[i]].stream = StreamGc;
+          reissued_units++;
+        end
+      end
+      if (err_map_valid) begin
+        automatic int found = -1;
+        foreach (reissue_cur.units[i]) begin
+          automatic handle_t h = reissue_cur.units[i];
+          if (found < 0 && lpn_t'(unit_db[h].lpn) == err_map.lpn &&
+              err_map.expected == pua_to_entry(reissue_old[h]))
+            found = i;
+        end
+        if (!reissue_busy || found < 0 || err_map.op != MapCas) begin
+          fail($sformatf("re-issue swap of LPN %h from %h not expected", err_map.lpn,
+                         err_map.expected));
+        end else begin
+          automatic handle_t h = reissue_cur.units[found];
+          automatic pua_t pua = entry_to_pua(err_map.new_entry);
+          unit_db[h].has_map = 1;
+          unit_db[h].map_pua = pua;
+          if (unit_db[h].has_place && unit_db[h].place_pua != pua) fail("re-issue map PUA");
+          swaps_done++;
+        end
+      end
+      if (reissue_done_valid && reissue_done_ready) begin
+        reissue_busy = 0;
+        sb_passed[reissue_cur.sb]++;
+      end
+      reissue_done_ready <= reissue_busy && (swaps_done == swaps_due) && !reissue_valid;
+
       // Lookups
       if (pend_lookup_valid && pend_lookup_ready) begin
         lookup_sent[pend_lookup.dest] = cycle;
@@ -885,7 +1066,16 @@ module tb_alloc;
           fail("result for no lookup");
         end else begin
           automatic handle_t h = lookup_handle[dest];
-          if (unit_db.exists(h)) begin
+          if (unit_db.exists(h) && unit_db[h].reissued) begin
+            // The map of a re-issued unit moves under the lookup, so only the
+            // copy it decides is checked
+            if (pend_result.hit && !copy_early.exists(dest)) begin
+              copy_due[dest] = h;
+              unit_db[h].copies_due++;
+            end else if (pend_result.hit) begin
+              copy_early.delete(dest);
+            end
+          end else if (unit_db.exists(h)) begin
             if (pend_result.pua != unit_db[h].map_pua) fail("lookup result PUA");
             if (unit_db[h].passed && unit_db[h].passed_at < lookup_sent[dest] && pend_result.hit)
               fail($sformatf("lookup hit on handle %h whose program had passed", h));
@@ -983,6 +1173,32 @@ module tb_alloc;
     end
   end
 
+  // Scenario probes of the pool test: a channel's pool full while it holds a
+  // failed program and a summary program with a fence open, and a store port
+  // wanted by all four users in one cycle
+  for (genvar c = 0; c < Channels; c++) begin : g_probe
+    always @(posedge clk) begin
+      if (rst_n) begin
+        automatic bit full = 1;
+        automatic bit failed = 0;
+        automatic bit summary = 0;
+        for (int k = 0; k < PoolSlots; k++) begin
+          if (!u_dut.u_pend.busy_q[c][k]) full = 0;
+          else begin
+            if (u_dut.u_pend.fail_planes_q[c][k] != '0) failed = 1;
+            if (u_dut.u_pend.hdr_q[c][k].summary) summary = 1;
+          end
+        end
+        if (full) pool_full_cycles++;
+        if (full && failed && summary && u_dut.fence_active_q) pool_mixed_cycles++;
+        if (u_dut.u_pend.g_store[c].u_store.ds_en_i && u_dut.u_pend.g_store[c].u_store.want_write &&
+            u_dut.u_pend.g_store[c].u_store.copy_valid &&
+            u_dut.u_pend.g_store[c].u_store.release_valid)
+          port_contended_cycles++;
+      end
+    end
+  end
+
   // Run
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -998,6 +1214,21 @@ module tb_alloc;
     fence_rate = 0;
     lookup_rate = 20;
     reset_at = 0;
+    fail_rate = 0;
+    pool_full_cycles = 0;
+    pool_mixed_cycles = 0;
+    port_contended_cycles = 0;
+    fails_seen = 0;
+    reissued_units = 0;
+    reissue_valid = 0;
+    reissue_done_ready = 0;
+    if (test_name == "pool") begin
+      // Host streams only, so that the GC stream carries the re-issued units
+      pressure = 30;
+      fence_rate = 3;
+      fail_rate = 4;
+      lookup_rate = 60;
+    end
     if (test_name == "random") begin
       gc_every = 5;
       pressure = 30;
@@ -1083,6 +1314,13 @@ module tb_alloc;
     if (programmed_seen != units_passed)
       fail($sformatf("NAND unit_db %0d, expected %0d", programmed_seen, units_passed));
     if (host_placed_count != host_accepted_count) fail("host placed count");
+    if (test_name == "pool") begin
+      if (pool_full_cycles == 0) fail("the pool was never full");
+      if (pool_mixed_cycles == 0)
+        fail("the pool was never full with a failed program, a summary and a fence");
+      if (port_contended_cycles == 0) fail("no store port was wanted by all four users at once");
+      if (fails_seen == 0 || reissued_units == 0) fail("no program fail was re-issued");
+    end
     if (gc_data_pulses != gc_released_count)
       fail($sformatf("%0d GC data release pulses, %0d GC handles released", gc_data_pulses,
                      gc_released_count));
@@ -1091,6 +1329,8 @@ module tb_alloc;
         "unit_db %0d gc %0d lookups %0d hits %0d copies %0d releases %0d pads %0d fences %0d closed %0d cycles %0d",
         units_sent, gc_sent, lookups_done, hits, copies_seen, releases_seen, pads_seen,
         fences_done, closed_seen, cycle);
+    $display("fails %0d re-issued %0d pool full %0d mixed %0d port contended %0d", fails_seen,
+             reissued_units, pool_full_cycles, pool_mixed_cycles, port_contended_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

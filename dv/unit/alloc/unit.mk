@@ -1,15 +1,16 @@
 ALLOC_BUILD := $(BUILD)/unit_alloc
 ALLOC_RTL   := rtl/aqf_alloc_pkg.sv rtl/aqf_alloc_store.sv rtl/aqf_alloc_lookup.sv \
                rtl/aqf_alloc_reissue.sv rtl/aqf_alloc_pend.sv rtl/aqf_alloc_cpl.sv \
-               rtl/aqf_alloc_summary.sv rtl/aqf_alloc_place.sv rtl/aqf_alloc.sv
+               rtl/aqf_alloc_summary.sv rtl/aqf_alloc_clear.sv rtl/aqf_alloc_place.sv rtl/aqf_alloc.sv
 UNIT_TARGETS += test-unit-alloc
 ALL_TESTS    += unit_alloc_directed unit_alloc_random
 $(ALLOC_BUILD)/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(ALLOC_BUILD) -o Vtb_alloc --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
-test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc
+test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC_BUILD)_pool/Vtb_alloc
 	dv/bin/run_test unit_alloc_directed $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=directed +seed=1
 	dv/bin/run_test unit_alloc_random $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=random +seed=7
 	dv/bin/run_test unit_alloc_large_block $(RESULTS) $(ALLOC_BUILD)_large/Vtb_alloc +test=random +seed=3
+	dv/bin/run_test unit_alloc_pool $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool +seed=5
 
 # Blocks of 1,024 pages, so that a summary takes four handles as at full size
 ALL_TESTS += unit_alloc_large_block
@@ -24,3 +25,9 @@ $(RDROUTE_BUILD)/Vtb_rdroute: $(COMMON_RTL) rtl/aqf_rdroute.sv dv/unit/alloc/tb_
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(RDROUTE_BUILD) -o Vtb_rdroute --top-module tb_rdroute $(COMMON_RTL) rtl/aqf_rdroute.sv dv/unit/alloc/tb_rdroute.sv
 test-unit-rdroute: $(RDROUTE_BUILD)/Vtb_rdroute
 	dv/bin/run_test unit_rdroute_random $(RESULTS) $(RDROUTE_BUILD)/Vtb_rdroute +seed=3
+
+# Four program slots a channel, so that the pool fills, with program fails
+ALL_TESTS += unit_alloc_pool
+$(ALLOC_BUILD)_pool/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
+	$(VSIM) $(SMALL_GEOMETRY) +define+AQF_POOL_SLOTS=4 -Irtl -Mdir $(ALLOC_BUILD)_pool -o Vtb_alloc \
+	  --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
