@@ -206,6 +206,9 @@ module aqf_alloc
   logic                                reunit_ready;
   gc_unit_t                            reunit;
   logic                                reunit_owned;
+  carry_t                              reunit_carry;
+  carry_t                              unit_wr_carry;
+  logic          [                1:0] carry_idle;
   logic          [       Channels-1:0] result_valid;
   logic          [       Channels-1:0] result_ready;
   store_result_t                       result             [Channels];
@@ -240,6 +243,7 @@ module aqf_alloc
       .reunit_ready_o    (reunit_ready),
       .reunit_i          (reunit),
       .reunit_owned_i    (reunit_owned),
+      .reunit_carry_i    (reunit_carry),
       .host_pace_ok_i    (host_pace_ok_i),
       .host_sb_ok_i      (free_count_i > cfg_i.reserve),
       .host_placed_o     (host_placed_o),
@@ -307,6 +311,7 @@ module aqf_alloc
       .unit_wr_addr_o    (unit_wr_addr),
       .unit_wr_data_o    (unit_wr_data),
       .unit_wr_owned_o   (unit_wr_owned),
+      .unit_wr_carry_o   (unit_wr_carry),
       .issue_valid_o     (issue_valid),
       .issue_stream_o    (issue_stream),
       .issue_die_o       (issue_die),
@@ -343,6 +348,7 @@ module aqf_alloc
 
   aqf_alloc_pend u_pend (
       .clk_i               (clk_i),
+      .carry_idle_o        (carry_idle),
       .gc_durable_o        (gc_durable_o),
       .gc_placed_total_o   (gc_placed_total_o),
       .rst_ni              (rst_ni),
@@ -368,6 +374,7 @@ module aqf_alloc
       .unit_wr_addr_i      (unit_wr_addr),
       .unit_wr_data_i      (unit_wr_data),
       .unit_wr_owned_i     (unit_wr_owned),
+      .unit_wr_carry_i     (unit_wr_carry),
       .issue_valid_i       (issue_valid),
       .issue_stream_i      (issue_stream),
       .issue_die_i         (issue_die),
@@ -408,6 +415,7 @@ module aqf_alloc
       .reunit_ready_i      (reunit_ready),
       .reunit_o            (reunit),
       .reunit_owned_o      (reunit_owned),
+      .reunit_carry_o      (reunit_carry),
       .reissue_done_valid_o(reissue_done_valid_o),
       .reissue_done_ready_i(reissue_done_ready_i),
       .reissue_handles_o   (reissue_handles_o),
@@ -504,7 +512,10 @@ module aqf_alloc
     pad_request[StreamCold] = fence_arm_q;
   end
 
-  assign fence_done_valid_o = fence_active_q && !fence_arm_q && (host_open_q[!epoch_q] == '0);
+  // Host units re-issued after a program fail count until their new programs
+  // pass, wherever they were placed
+  assign fence_done_valid_o = fence_active_q && !fence_arm_q && (host_open_q[!epoch_q] == '0) &&
+                              carry_idle[!epoch_q];
   assign fence_done_tag_o   = fence_tag_q;
 
   // Superblock close: every program of a finished superblock has passed

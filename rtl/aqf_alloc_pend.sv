@@ -45,6 +45,7 @@ module aqf_alloc_pend
     /* verilator lint_on UNUSEDSIGNAL */
     input pending_unit_t unit_wr_data_i,
     input logic          unit_wr_owned_i,
+    input carry_t        unit_wr_carry_i,
 
     // Full programs, a summary waits for its buffer writes
     input  logic                issue_valid_i,
@@ -72,6 +73,7 @@ module aqf_alloc_pend
     output pending_unit_t                pend_rd_data_o[Channels],
 
     // Passed programs
+    output logic    [ 1:0] carry_idle_o,
     output logic    [31:0] gc_durable_o,
     output logic    [31:0] gc_placed_total_o,
     output logic           passed_valid_o,
@@ -101,6 +103,7 @@ module aqf_alloc_pend
     input  logic          reunit_ready_i,
     output gc_unit_t      reunit_o,
     output logic          reunit_owned_o,
+    output carry_t        reunit_carry_o,
     output logic          reissue_done_valid_o,
     input  logic          reissue_done_ready_i,
     output handle_t       reissue_handles_o   [Planes][SummaryHandles],
@@ -129,6 +132,7 @@ module aqf_alloc_pend
 );
 
   localparam int unsigned IssueDepth = 4;
+  localparam int unsigned CarryWidth = 16;
   localparam int unsigned CtxWidth = PoolWidth + StreamWidth + DieWidth + PendingSlotWidth;
 
   typedef struct packed {
@@ -204,12 +208,16 @@ module aqf_alloc_pend
   die_t          re_name_die;
   pending_slot_t re_name_slot;
   logic          re_busy;
+  logic          carry_add;
+  carry_t        carry_new;
 
   // Cursor checks: a free name, fewer than two programs outstanding on the
   // die, a free pool slot and room in the store's write queue. A program is
   // outstanding from its first unit to its completion. Host streams leave
   // the last pool slots of a channel to the GC stream.
   logic [RingIndexWidth:0] ring_used_q;
+  logic [CarryWidth-1:0]   carry_host_q[2];
+  logic [CarryWidth-1:0]   carry_gc_q;
   ring_index_t             ring_tail_q;
 
   for (genvar s = 0; s < Streams; s++) begin : g_start
@@ -360,8 +368,20 @@ module aqf_alloc_pend
             name: alloc_slot_i,
             gen: alloc_gen_i,
             epoch: alloc_epoch_i,
-            ring: ring_tail_q
+            ring: ring_tail_q,
+            carry_host: '0,
+            carry_gc: '0
         };
+      end
+      if (unit_wr_valid_i && unit_wr_carry_i.host) begin
+        hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]]
+            .carry_host[unit_wr_carry_i.epoch] <=
+            hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]]
+            .carry_host[unit_wr_carry_i.epoch] + 1'b1;
+      end
+      if (unit_wr_valid_i && unit_wr_carry_i.gc) begin
+        hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]].carry_gc <=
+            hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]].carry_gc + 1'b1;
       end
       if (cpl_fire) begin
         name_out_q[cpl_stream][cpl_die][cpl_slot] <= 1'b0;
@@ -421,7 +441,8 @@ module aqf_alloc_pend
   assign ring_mark = cpl_fire && cpl_pass && (cpl_stream == stream_t'(StreamGc)) &&
                      !cpl_hdr.summary;
   assign ring_mark_failed = re_finish && (re_hdr.stream == stream_t'(StreamGc)) && !re_hdr.summary;
-  assign ring_pop = (ring_used_q != '0) && ring_passed_q[ring_head_q];
+  // Re-issued GC units hold the durable count until their new programs pass
+  assign ring_pop = (ring_used_q != '0) && ring_passed_q[ring_head_q] && (carry_gc_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -458,6 +479,46 @@ module aqf_alloc_pend
   end
 
   assign gc_durable_o      = gc_durable_q;
+
+  // Re-issued units not yet in a passed program. A unit is added when it is
+  // read back for its re-issue and removed when the program that carries it
+  // passes or is itself re-issued, so there is no gap between the two.
+  count_t carry_done_host[2];
+  count_t carry_done_gc;
+
+  always_comb begin
+    carry_done_host[0] = '0;
+    carry_done_host[1] = '0;
+    carry_done_gc      = '0;
+    if (cpl_fire && cpl_pass) begin
+      carry_done_host[0] = cpl_hdr.carry_host[0];
+      carry_done_host[1] = cpl_hdr.carry_host[1];
+      carry_done_gc      = cpl_hdr.carry_gc;
+    end else if (re_finish) begin
+      carry_done_host[0] = re_hdr.carry_host[0];
+      carry_done_host[1] = re_hdr.carry_host[1];
+      carry_done_gc      = re_hdr.carry_gc;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_host_q[0] <= '0;
+      carry_host_q[1] <= '0;
+      carry_gc_q      <= '0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        carry_host_q[e] <= carry_host_q[e] +
+                           CarryWidth'(carry_add && carry_new.host && (carry_new.epoch == e[0])) -
+                           CarryWidth'(carry_done_host[e]);
+      end
+      carry_gc_q <= carry_gc_q + CarryWidth'(carry_add && carry_new.gc) -
+                    CarryWidth'(carry_done_gc);
+    end
+  end
+
+  assign carry_idle_o[0] = (carry_host_q[0] == '0);
+  assign carry_idle_o[1] = (carry_host_q[1] == '0);
   assign gc_placed_total_o = gc_placed_total_q;
 
   // Release jobs. A failed slot keeps the handles of its failed planes out of
@@ -629,6 +690,9 @@ module aqf_alloc_pend
       .reunit_ready_i      (reunit_ready_i),
       .reunit_o            (reunit_o),
       .reunit_owned_o      (reunit_owned_o),
+      .reunit_carry_o      (reunit_carry_o),
+      .carry_add_o         (carry_add),
+      .carry_o             (carry_new),
       .finish_ok_i         (re_finish_ok),
       .finish_o            (re_finish),
       .pool_o              (re_pool),
@@ -659,7 +723,13 @@ module aqf_alloc_pend
         .ds_data_o          (pend_rd_data_o[c]),
         .wr_valid_i         (unit_wr_valid_i && (die_channel(unit_wr_die_i) == channel_t'(c))),
         .wr_addr_i          ('{slot: cur_pool_q[unit_wr_addr_i.stream], beat: unit_wr_addr_i.unit}),
-        .wr_data_i          ('{owned: unit_wr_owned_i, unit: unit_wr_data_i}),
+        .wr_data_i          ('{
+            owned: unit_wr_owned_i,
+            carry_host: unit_wr_carry_i.host,
+            carry_epoch: unit_wr_carry_i.epoch,
+            carry_gc: unit_wr_carry_i.gc,
+            unit: unit_wr_data_i
+        }),
         .wr_room_o          (store_room[c]),
         .wr_slots_o         (wr_slots[c]),
         .copy_valid_i       (copy_valid[c]),

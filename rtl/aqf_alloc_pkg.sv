@@ -43,6 +43,8 @@ package aqf_alloc_pkg;
     logic            gen;
     logic            epoch;
     ring_index_t     ring;
+    count_t [1:0]    carry_host;
+    count_t          carry_gc;
   } slot_hdr_t;
   typedef logic [NameWidth-1:0] name_t;
 
@@ -51,11 +53,22 @@ package aqf_alloc_pkg;
     program_unit_t beat;
   } store_addr_t;
 
-  // An owned unit is GC data whose handle the GC engine counts
+  // An owned unit is GC data whose handle the GC engine counts. A re-issued
+  // unit is counted on its own until its new program passes: one carried
+  // for a fence of its host epoch, or for the GC durable count.
   typedef struct packed {
     logic          owned;
+    logic          carry_host;
+    logic          carry_epoch;
+    logic          carry_gc;
     pending_unit_t unit;
   } store_entry_t;
+
+  typedef struct packed {
+    logic host;
+    logic epoch;
+    logic gc;
+  } carry_t;
 
   // Copy or release read out of a channel store
   typedef struct packed {

@@ -8,6 +8,7 @@
 
 module aqf_alloc_place
   import aqf_pkg::*;
+  import aqf_alloc_pkg::carry_t;
 #(
     localparam int unsigned HandleIndexWidth = index_width(SummaryHandles),
     localparam int unsigned TableAddrWidth = StreamWidth + DieWidth + PlaneWidth + HandleIndexWidth
@@ -32,6 +33,7 @@ module aqf_alloc_place
     input  gc_unit_t   reunit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       reunit_owned_i,
+    input  carry_t     reunit_carry_i,
     input  logic       host_pace_ok_i,
     input  logic       host_sb_ok_i,
 
@@ -113,6 +115,7 @@ module aqf_alloc_place
     output pending_addr_t       unit_wr_addr_o,
     output pending_unit_t       unit_wr_data_o,
     output logic                unit_wr_owned_o,
+    output carry_t              unit_wr_carry_o,
     output logic                issue_valid_o,
     output stream_t             issue_stream_o,
     output die_t                issue_die_o,
@@ -163,6 +166,7 @@ module aqf_alloc_place
     pua_t          victim;
     logic          summary_handle;
     logic          owned;
+    carry_t        carry;
     logic          full;
   } item_t;
 
@@ -443,6 +447,7 @@ module aqf_alloc_place
         item_d.handle = reunit_i.handle;
         item_d.victim = reunit_i.victim;
         item_d.owned  = reunit_owned_i;
+        item_d.carry  = reunit_carry_i;
       end
       ItemGc: begin
         item_d.lpn    = host_lpn_t'(gc_unit_i.lpn);
@@ -638,6 +643,7 @@ module aqf_alloc_place
   assign unit_wr_data_o = '{handle: item_handle, lpn: item_q.lpn, seq: item_q.seq};
 
   assign unit_wr_owned_o = item_q.owned;
+  assign unit_wr_carry_o = item_q.carry;
 
   always_comb begin
     write_o        = '0;

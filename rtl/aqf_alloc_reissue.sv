@@ -43,6 +43,11 @@ module aqf_alloc_reissue
     input  logic     reunit_ready_i,
     output gc_unit_t reunit_o,
     output logic     reunit_owned_o,
+    output carry_t   reunit_carry_o,
+
+    // Units that now wait for a new program
+    output logic   carry_add_o,
+    output carry_t carry_o,
 
     // Slot free, as if the program had passed
     input  logic        finish_ok_i,
@@ -63,6 +68,7 @@ module aqf_alloc_reissue
 
   typedef struct packed {
     logic     owned;
+    carry_t   carry;
     gc_unit_t unit;
   } reunit_t;
 
@@ -118,6 +124,19 @@ module aqf_alloc_reissue
   assign unit_push = rd_data_valid_i && wait_q && !hdr_q.summary &&
                      (rd_data_i.unit.lpn != PadLpn);
 
+  // A host unit keeps the epoch of its first program
+  carry_t carry;
+  logic   host_slot;
+  assign host_slot = (hdr_q.stream == stream_t'(StreamHot)) ||
+                     (hdr_q.stream == stream_t'(StreamCold));
+  assign carry = '{
+          host: host_slot || rd_data_i.carry_host,
+          epoch: host_slot ? hdr_q.epoch : rd_data_i.carry_epoch,
+          gc: !host_slot && !rd_data_i.carry_host
+      };
+  assign carry_add_o = unit_push;
+  assign carry_o     = carry;
+
   aqf_fifo #(
       .T    (reunit_t),
       .Depth(ReunitDepth)
@@ -129,6 +148,7 @@ module aqf_alloc_reissue
       .in_data_i(
       '{
           owned: rd_data_i.owned,
+          carry: carry,
           unit: '{
               lpn: lpn_t'(rd_data_i.unit.lpn),
               seq: rd_data_i.unit.seq,
@@ -146,6 +166,7 @@ module aqf_alloc_reissue
 
   assign reunit_o       = reunit_out.unit;
   assign reunit_owned_o = reunit_out.owned;
+  assign reunit_carry_o = reunit_out.carry;
 
   // Once every unit has left for placement and two cycles have passed for its
   // swap to reach the error map queue, the end is offered to the error

@@ -1225,8 +1225,8 @@ module tb_alloc;
     if (test_name == "pool") begin
       // Host streams only, so that the GC stream carries the re-issued units
       pressure = 30;
-      fence_rate = 3;
-      fail_rate = 4;
+      fence_rate = 5;
+      fail_rate = 8;
       lookup_rate = 60;
     end
     if (test_name == "random") begin
