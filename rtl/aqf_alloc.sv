@@ -150,82 +150,82 @@ module aqf_alloc
   assign init_done_o = enable;
 
   // Placement to pending table
-  die_t                                cursor_die         [Streams];
-  logic                                start_ok           [Streams];
-  pending_slot_t                       start_slot         [Streams];
-  logic                                store_room         [Streams];
-  logic                                alloc_valid;
-  stream_t                             alloc_stream;
-  die_t                                alloc_die;
-  pending_slot_t                       alloc_slot;
-  superblock_t                         alloc_superblock;
-  page_t                               alloc_page;
-  logic                                alloc_summary;
-  plane_mask_t                         alloc_planes;
-  logic                                alloc_gen;
-  logic                                alloc_epoch;
-  logic                                unit_wr_valid;
-  die_t                                unit_wr_die;
-  pending_addr_t                       unit_wr_addr;
-  pending_unit_t                       unit_wr_data;
-  logic                                unit_wr_owned;
-  logic                                issue_valid;
-  stream_t                             issue_stream;
-  die_t                                issue_die;
-  pending_slot_t                       issue_slot;
-  logic                                issue_wait;
-  logic          [                7:0] issue_target;
-  logic          [                2:0] issue_count;
+  die_t                               cursor_die         [ Streams];
+  logic                               start_ok           [ Streams];
+  pending_slot_t                      start_slot         [ Streams];
+  logic                               store_room         [ Streams];
+  logic                               alloc_valid;
+  stream_t                            alloc_stream;
+  die_t                               alloc_die;
+  pending_slot_t                      alloc_slot;
+  superblock_t                        alloc_superblock;
+  page_t                              alloc_page;
+  logic                               alloc_summary;
+  plane_mask_t                        alloc_planes;
+  logic                               alloc_gen;
+  logic                               alloc_epoch;
+  logic                               unit_wr_valid;
+  die_t                               unit_wr_die;
+  pending_addr_t                      unit_wr_addr;
+  pending_unit_t                      unit_wr_data;
+  logic                               unit_wr_owned;
+  logic                               issue_valid;
+  stream_t                            issue_stream;
+  die_t                               issue_die;
+  pending_slot_t                      issue_slot;
+  logic                               issue_wait;
+  logic          [               7:0] issue_target;
+  logic          [               2:0] issue_count;
 
   // Placement to buffer side
-  logic                                write_valid;
-  buf_cmd_t                            write_cmd;
-  logic          [                3:0] write_count;
-  logic          [                7:0] writes_pushed;
-  logic          [                7:0] writes_done;
+  logic                               write_valid;
+  buf_cmd_t                           write_cmd;
+  logic          [               3:0] write_count;
+  logic          [               7:0] writes_pushed;
+  logic          [               7:0] writes_done;
 
   // Summary walk
-  logic                                walk_start;
-  stream_t                             walk_stream;
-  block_mask_t                         good               [Streams];
-  logic          [        Streams-1:0] walk_waiting;
-  logic                                walk_active;
-  stream_t                             walk_active_stream;
-  die_t                                walk_die;
-  logic                                table_rd_en;
-  logic          [ TableAddrWidth-1:0] table_rd_addr;
-  handle_t                             table_rd_data;
-  logic                                table_busy;
+  logic                               walk_start;
+  stream_t                            walk_stream;
+  block_mask_t                        good               [ Streams];
+  logic          [       Streams-1:0] walk_waiting;
+  logic                               walk_active;
+  stream_t                            walk_active_stream;
+  die_t                               walk_die;
+  logic                               table_rd_en;
+  logic          [TableAddrWidth-1:0] table_rd_addr;
+  handle_t                            table_rd_data;
+  logic                               table_busy;
 
   // Completions, releases and copies
-  logic                                passed_valid;
-  stream_t                             passed_stream;
-  logic                                passed_gen;
-  logic                                passed_epoch;
-  logic                                reunit_valid;
-  logic                                reunit_ready;
-  gc_unit_t                            reunit;
-  logic                                reunit_owned;
-  carry_t                              reunit_carry;
-  carry_t                              unit_wr_carry;
-  logic          [                1:0] carry_idle;
-  logic          [       Channels-1:0] result_valid;
-  logic          [       Channels-1:0] result_ready;
-  store_result_t                       result             [Channels];
-  logic                                slots_busy;
-  logic                                place_busy;
-  logic                                cpl_busy;
+  logic                               passed_valid;
+  stream_t                            passed_stream;
+  logic                               passed_gen;
+  logic                               passed_epoch;
+  logic                               reunit_valid;
+  logic                               reunit_ready;
+  gc_unit_t                           reunit;
+  logic                               reunit_owned;
+  carry_t                             reunit_carry;
+  carry_t                             unit_wr_carry;
+  logic          [               1:0] carry_idle;
+  logic          [      Channels-1:0] result_valid;
+  logic          [      Channels-1:0] result_ready;
+  store_result_t                      result             [Channels];
+  logic                               slots_busy;
+  logic                               place_busy;
+  logic                               cpl_busy;
 
   // Bookkeeping with placement
-  logic          [        Streams-1:0] close_busy;
-  logic          [        Streams-1:0] pad_request;
-  logic                                epoch_q;
-  logic          [        Streams-1:0] partial;
-  logic          [        Streams-1:0] gen;
-  logic                                done_valid;
-  stream_t                             done_stream;
-  logic                                done_gen;
-  superblock_t                         done_superblock;
+  logic          [       Streams-1:0] close_busy;
+  logic          [       Streams-1:0] pad_request;
+  logic                               epoch_q;
+  logic          [       Streams-1:0] partial;
+  logic          [       Streams-1:0] gen;
+  logic                               done_valid;
+  stream_t                            done_stream;
+  logic                               done_gen;
+  superblock_t                        done_superblock;
 
   aqf_alloc_place u_place (
       .clk_i             (clk_i),
@@ -516,7 +516,7 @@ module aqf_alloc
   // pass, wherever they were placed
   assign fence_done_valid_o = fence_active_q && !fence_arm_q && (host_open_q[!epoch_q] == '0) &&
                               carry_idle[!epoch_q];
-  assign fence_done_tag_o   = fence_tag_q;
+  assign fence_done_tag_o = fence_tag_q;
 
   // Superblock close: every program of a finished superblock has passed
   program_count_t open_programs_q[Streams][2];
@@ -596,10 +596,10 @@ module aqf_alloc
   `AQF_ASSERT_KNOWN(alloc_fence_done_known, fence_done_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(alloc_sb_closed_known, sb_closed_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(alloc_idle_known, idle_o, clk_i, rst_ni)
-  `AQF_ASSERT(
-      alloc_closed_before_init,
-      !enable |-> !(host_unit_ready_o || gc_unit_ready_o || fence_ready_o || pend_lookup_ready_o || prog_cpl_ready_o || own_ready_o || sb_grant_ready_o),
-      clk_i, rst_ni)
+  logic any_ready;
+  assign any_ready = host_unit_ready_o || gc_unit_ready_o || fence_ready_o ||
+                     pend_lookup_ready_o || prog_cpl_ready_o || own_ready_o || sb_grant_ready_o;
+  `AQF_ASSERT(alloc_closed_before_init, !enable |-> !any_ready, clk_i, rst_ni)
   `AQF_ASSERT(alloc_finish_once, done_valid |-> !finished_q[done_stream][done_gen], clk_i, rst_ni)
   `AQF_ASSERT(alloc_host_epoch_underflow, passed_host |-> (host_open_q[passed_epoch] != '0), clk_i,
               rst_ni)

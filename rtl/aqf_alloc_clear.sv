@@ -36,15 +36,15 @@ module aqf_alloc_clear
     input logic    table_busy_i,
     input handle_t table_rd_data_i,
 
-    output logic                              read_o,
-    output logic                              apply_o,
-    output logic        [        Streams-1:0] hold_o,
-    output stream_t                           stream_o,
-    output die_t                              die_o,
-    output plane_mask_t                       planes_o,
-    output plane_t                            plane_o,
+    output logic                               read_o,
+    output logic                               apply_o,
+    output logic        [         Streams-1:0] hold_o,
+    output stream_t                            stream_o,
+    output die_t                               die_o,
+    output plane_mask_t                        planes_o,
+    output plane_t                             plane_o,
     output logic        [HandleIndexWidth-1:0] index_o,
-    output logic                              busy_o
+    output logic                               busy_o
 );
 
   typedef enum logic [2:0] {
@@ -79,7 +79,8 @@ module aqf_alloc_clear
   logic                                clear_apply;
   handle_t                             clear_handles_q  [Planes][SummaryHandles];
 
-  assign clear_open = open_i[clear_q.stream] && (superblock_i[clear_q.stream] == clear_q.superblock);
+  assign clear_open = open_i[clear_q.stream] &&
+                      (superblock_i[clear_q.stream] == clear_q.superblock);
   assign clear_busy_die = filling_i[clear_q.stream] && (die_i[clear_q.stream] == clear_q.die);
   // Plane and handle index count separately, because the index field is at
   // least one bit wide even with a single summary handle
@@ -146,7 +147,8 @@ module aqf_alloc_clear
             clear_phase_q <= ClearApply;
           end else if (!clear_busy_die) begin
             // The table is stale once the die's summary program was placed
-            clear_ok_q <= !(last_wordline_i[clear_q.stream] && (die_i[clear_q.stream] > clear_q.die));
+            clear_ok_q <= !(last_wordline_i[clear_q.stream] &&
+                            (die_i[clear_q.stream] > clear_q.die));
             clear_phase_q <= ClearRead;
           end
         end

@@ -155,7 +155,7 @@ module aqf_alloc_cpl
   `AQF_ASSERT_HANDSHAKE(cpl_buf_cmd, buf_cmd_valid_o, buf_cmd_ready_i, buf_cmd_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(cpl_buf_cmd_valid_known, buf_cmd_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(cpl_write_full, write_valid_i, !write_push_ready, clk_i, rst_ni)
-  `AQF_ASSERT(cpl_owned_release, (buf_cmd_valid_o && merge_out.owned) |-> (buf_cmd_o.op == BufRelease),
-              clk_i, rst_ni)
+  `AQF_ASSERT(cpl_owned_release,
+              (buf_cmd_valid_o && merge_out.owned) |-> (buf_cmd_o.op == BufRelease), clk_i, rst_ni)
 
 endmodule

@@ -79,11 +79,10 @@ module aqf_alloc_lookup
       endcase
       index = program_unit_t'({group, look_pua.unit});
       hit = live_i[look_channel][k] && (hdr.die == die_in_channel(look_pua.die)) &&
-            (hdr.superblock == look_pua.superblock) &&
-            hdr.planes[look_pua.plane] &&
-            (hdr.summary ? (offset == '0) : (offset < page_t'(PagesPerWordline)));
+          (hdr.superblock == look_pua.superblock) && hdr.planes[look_pua.plane] &&
+          (hdr.summary ? (offset == '0) : (offset < page_t'(PagesPerWordline)));
       if (hit) begin
-        match_any = 1'b1;
+        match_any  = 1'b1;
         match.slot = match.slot | pool_slot_t'(k);
         match.beat = match.beat | index;
       end

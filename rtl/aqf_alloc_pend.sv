@@ -161,64 +161,64 @@ module aqf_alloc_pend
   assign init_done_o = 1'b1;
 
   // Names, as the die scheduler and the error handler see programs
-  logic          name_busy_q[Streams][Dies][PendingSlots];
-  logic          name_out_q [Streams][Dies][PendingSlots];
-  pool_slot_t    name_pool_q[Streams][Dies][PendingSlots];
-  pending_slot_t next_q     [Streams][Dies];
-  pool_slot_t    cur_pool_q [Streams];
+  logic                             name_busy_q        [ Streams] [     Dies] [PendingSlots];
+  logic                             name_out_q         [ Streams] [     Dies] [PendingSlots];
+  pool_slot_t                       name_pool_q        [ Streams] [     Dies] [PendingSlots];
+  pending_slot_t                    next_q             [ Streams] [     Dies];
+  pool_slot_t                       cur_pool_q         [ Streams];
 
   // Pool slots
-  logic          busy_q     [Channels][PoolSlots];
-  logic          live_q     [Channels][PoolSlots];
-  slot_hdr_t     hdr_q      [Channels][PoolSlots];
-  plane_mask_t   fail_planes_q[Channels][PoolSlots];
-  logic          busy_d     [Channels][PoolSlots];
-  pool_slot_t    pick_q     [Channels];
-  logic          any_q      [Channels];
-  logic          spare_q    [Channels];
+  logic                             busy_q             [Channels] [PoolSlots];
+  logic                             live_q             [Channels] [PoolSlots];
+  slot_hdr_t                        hdr_q              [Channels] [PoolSlots];
+  plane_mask_t                      fail_planes_q      [Channels] [PoolSlots];
+  logic                             busy_d             [Channels] [PoolSlots];
+  pool_slot_t                       pick_q             [Channels];
+  logic                             any_q              [Channels];
+  logic                             spare_q            [Channels];
 
   // Stores
-  logic          [Channels-1:0] store_room;
-  logic          [Channels-1:0] copy_room;
-  logic          [Channels-1:0] release_room;
-  logic          [Channels-1:0] release_done;
-  pool_slot_t                   release_done_slot[Channels];
-  logic          [PoolSlots-1:0] wr_slots        [Channels];
-  logic          [Channels-1:0] copy_valid;
-  copy_job_t                    copy_job;
-  logic                         re_rd_valid;
-  logic          [Channels-1:0] re_rd_ready;
-  store_addr_t                  re_rd_addr;
-  logic          [Channels-1:0] re_data_valid;
-  store_entry_t                 re_data          [Channels];
-  logic          [Channels-1:0] store_busy;
-  logic                         release_push_ready;
-  logic          [Channels-1:0] release_push;
-  release_job_t                 release_in;
+  logic          [    Channels-1:0] store_room;
+  logic          [    Channels-1:0] copy_room;
+  logic          [    Channels-1:0] release_room;
+  logic          [    Channels-1:0] release_done;
+  pool_slot_t                       release_done_slot  [Channels];
+  logic          [   PoolSlots-1:0] wr_slots           [Channels];
+  logic          [    Channels-1:0] copy_valid;
+  copy_job_t                        copy_job;
+  logic                             re_rd_valid;
+  logic          [    Channels-1:0] re_rd_ready;
+  store_addr_t                      re_rd_addr;
+  logic          [    Channels-1:0] re_data_valid;
+  store_entry_t                     re_data            [Channels];
+  logic          [    Channels-1:0] store_busy;
+  logic                             release_push_ready;
+  logic          [    Channels-1:0] release_push;
+  release_job_t                     release_in;
 
   // Re-issue
-  logic          re_finish;
-  logic          re_finish_ok;
-  pool_slot_t    re_pool;
+  logic                             re_finish;
+  logic                             re_finish_ok;
+  pool_slot_t                       re_pool;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t     re_hdr;
+  slot_hdr_t                        re_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  plane_mask_t   re_fail;
-  stream_t       re_name_stream;
-  die_t          re_name_die;
-  pending_slot_t re_name_slot;
-  logic          re_busy;
-  logic          carry_add;
-  carry_t        carry_new;
+  plane_mask_t                      re_fail;
+  stream_t                          re_name_stream;
+  die_t                             re_name_die;
+  pending_slot_t                    re_name_slot;
+  logic                             re_busy;
+  logic                             carry_add;
+  carry_t                           carry_new;
 
   // Cursor checks: a free name, fewer than two programs outstanding on the
   // die, a free pool slot and room in the store's write queue. A program is
   // outstanding from its first unit to its completion. Host streams leave
   // the last pool slots of a channel to the GC stream.
-  logic [RingIndexWidth:0] ring_used_q;
-  logic [CarryWidth-1:0]   carry_host_q[2];
-  logic [CarryWidth-1:0]   carry_gc_q;
-  ring_index_t             ring_tail_q;
+  logic          [RingIndexWidth:0] ring_used_q;
+  logic          [  CarryWidth-1:0] carry_host_q       [       2];
+  logic          [  CarryWidth-1:0] carry_gc_q;
+  ring_index_t                      ring_tail_q;
 
   for (genvar s = 0; s < Streams; s++) begin : g_start
     always_comb begin
@@ -253,9 +253,13 @@ module aqf_alloc_pend
 
   // Units of a program being started
   count_t alloc_count;
-  assign alloc_count = alloc_summary_i ?
-      count_t'({plane_count(alloc_planes_i), 2'b00}) :
-      count_t'({plane_count(alloc_planes_i), 3'b000}) + count_t'({plane_count(alloc_planes_i), 2'b00});
+  assign alloc_count = alloc_summary_i ? count_t'({plane_count(
+      alloc_planes_i
+  ), 2'b00}) : count_t'({plane_count(
+      alloc_planes_i
+  ), 3'b000}) + count_t'({plane_count(
+      alloc_planes_i
+  ), 2'b00});
 
   channel_t   alloc_channel;
   pool_slot_t alloc_pool;
@@ -298,27 +302,31 @@ module aqf_alloc_pend
   end
 
   for (genvar c = 0; c < Channels; c++) begin : g_pick
+    logic                     found;
+    logic       [PoolWidth:0] free;
+    pool_slot_t               first;
+
+    always_comb begin
+      found = 1'b0;
+      first = '0;
+      free  = '0;
+      for (int k = PoolSlots - 1; k >= 0; k--) begin
+        if (!busy_d[c][k]) begin
+          found = 1'b1;
+          first = pool_slot_t'(k);
+        end
+      end
+      for (int unsigned k = 0; k < PoolSlots; k++) begin
+        free = free + (PoolWidth + 1)'(!busy_d[c][k]);
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pick_q[c]  <= '0;
         any_q[c]   <= 1'b1;
         spare_q[c] <= (PoolSlots > PoolReserve);
       end else begin
-        logic       found;
-        logic [PoolWidth:0] free;
-        pool_slot_t first;
-        found = 1'b0;
-        first = '0;
-        free  = '0;
-        for (int k = PoolSlots - 1; k >= 0; k--) begin
-          if (!busy_d[c][k]) begin
-            found = 1'b1;
-            first = pool_slot_t'(k);
-          end
-        end
-        for (int unsigned k = 0; k < PoolSlots; k++) begin
-          free = free + (PoolWidth + 1)'(!busy_d[c][k]);
-        end
         pick_q[c]  <= first;
         any_q[c]   <= found;
         spare_q[c] <= (free > (PoolWidth + 1)'(PoolReserve));
@@ -352,7 +360,7 @@ module aqf_alloc_pend
       busy_q <= busy_d;
       if (alloc_valid_i) begin
         name_busy_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= 1'b1;
-        name_out_q[alloc_stream_i][alloc_die_i][alloc_slot_i]  <= 1'b1;
+        name_out_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= 1'b1;
         name_pool_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= alloc_pool;
         next_q[alloc_stream_i][alloc_die_i] <= alloc_slot_i + 1'b1;
         cur_pool_q[alloc_stream_i] <= alloc_pool;
@@ -374,10 +382,9 @@ module aqf_alloc_pend
         };
       end
       if (unit_wr_valid_i && unit_wr_carry_i.host) begin
-        hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]]
-            .carry_host[unit_wr_carry_i.epoch] <=
-            hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]]
-            .carry_host[unit_wr_carry_i.epoch] + 1'b1;
+        hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]].carry_host[
+            unit_wr_carry_i.epoch] <= hdr_q[die_channel(unit_wr_die_i)][
+            cur_pool_q[unit_wr_addr_i.stream]].carry_host[unit_wr_carry_i.epoch] + 1'b1;
       end
       if (unit_wr_valid_i && unit_wr_carry_i.gc) begin
         hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]].carry_gc <=
@@ -397,9 +404,9 @@ module aqf_alloc_pend
       end
       for (int unsigned c = 0; c < Channels; c++) begin
         if (release_done[c]) begin
-          name_busy_q[hdr_q[c][release_done_slot[c]].stream]
-                     [full_die(hdr_q[c][release_done_slot[c]].die, channel_t'(c))]
-                     [hdr_q[c][release_done_slot[c]].name] <= 1'b0;
+          name_busy_q[hdr_q[c][release_done_slot[c]].stream][
+              full_die(hdr_q[c][release_done_slot[c]].die, channel_t'(c))][
+              hdr_q[c][release_done_slot[c]].name] <= 1'b0;
         end
       end
     end
@@ -427,15 +434,15 @@ module aqf_alloc_pend
   // it and every program started before it have passed. The placed total
   // counts whole programs at their start, so a relocated unit is durable once
   // the durable count reaches the placed total seen after its placement.
-  count_t      ring_count_q [RingDepth];
-  logic        ring_passed_q[RingDepth];
-  ring_index_t ring_head_q;
-  logic        ring_push;
-  logic        ring_pop;
-  logic        ring_mark;
-  logic        ring_mark_failed;
-  logic [31:0] gc_durable_q;
-  logic [31:0] gc_placed_total_q;
+  count_t             ring_count_q      [RingDepth];
+  logic               ring_passed_q     [RingDepth];
+  ring_index_t        ring_head_q;
+  logic               ring_push;
+  logic               ring_pop;
+  logic               ring_mark;
+  logic               ring_mark_failed;
+  logic        [31:0] gc_durable_q;
+  logic        [31:0] gc_placed_total_q;
 
   assign ring_push = alloc_valid_i && (alloc_stream_i == stream_t'(StreamGc)) && !alloc_summary_i;
   assign ring_mark = cpl_fire && cpl_pass && (cpl_stream == stream_t'(StreamGc)) &&
@@ -478,7 +485,7 @@ module aqf_alloc_pend
     end
   end
 
-  assign gc_durable_o      = gc_durable_q;
+  assign gc_durable_o = gc_durable_q;
 
   // Re-issued units not yet in a passed program. A unit is added when it is
   // read back for its re-issue and removed when the program that carries it
@@ -538,12 +545,12 @@ module aqf_alloc_pend
   end
 
   // Issue queue
-  logic   issue_out_valid;
-  logic   issue_out_ready;
+  logic issue_out_valid;
+  logic issue_out_ready;
   issue_t issue_out;
-  logic   issue_go;
-  logic   issue_push_ready;
-  logic   req_valid_q;
+  logic issue_go;
+  logic issue_push_ready;
+  logic req_valid_q;
   die_req_t req_q;
   logic [2:0] issue_fill;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -580,9 +587,9 @@ module aqf_alloc_pend
   // every buffer write pushed before it was taken
   logic [7:0] writes_ahead;
   assign writes_ahead = issue_out.target - writes_done_i;
-  assign issue_go = issue_out_valid && (!req_valid_q || prog_req_ready_i) &&
-                    !wr_slots[die_channel(issue_out.die)][issue_out.pool] &&
-                    (!issue_out.wait_writes || writes_ahead[7] || (writes_ahead == '0));
+  assign issue_go = issue_out_valid && (!req_valid_q || prog_req_ready_i) && !wr_slots[die_channel(
+      issue_out.die
+  )][issue_out.pool] && (!issue_out.wait_writes || writes_ahead[7] || (writes_ahead == '0));
   assign issue_out_ready = issue_go;
   assign issue_hdr = hdr_q[die_channel(issue_out.die)][issue_out.pool];
 
@@ -715,47 +722,50 @@ module aqf_alloc_pend
     assign re_valid = re_rd_valid && (die_channel(re_name_die) == channel_t'(c));
 
     aqf_alloc_store u_store (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_ni),
-        .pad_handle_i       (pad_handle_i),
-        .ds_en_i            (pend_rd_en_i[c]),
-        .ds_addr_i          (ds_addr),
-        .ds_data_o          (pend_rd_data_o[c]),
-        .wr_valid_i         (unit_wr_valid_i && (die_channel(unit_wr_die_i) == channel_t'(c))),
-        .wr_addr_i          ('{slot: cur_pool_q[unit_wr_addr_i.stream], beat: unit_wr_addr_i.unit}),
-        .wr_data_i          ('{
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .pad_handle_i(pad_handle_i),
+        .ds_en_i(pend_rd_en_i[c]),
+        .ds_addr_i(ds_addr),
+        .ds_data_o(pend_rd_data_o[c]),
+        .wr_valid_i(unit_wr_valid_i && (die_channel(unit_wr_die_i) == channel_t'(c))),
+        .wr_addr_i('{slot: cur_pool_q[unit_wr_addr_i.stream], beat: unit_wr_addr_i.unit}),
+        .wr_data_i(
+        '{
             owned: unit_wr_owned_i,
             carry_host: unit_wr_carry_i.host,
             carry_epoch: unit_wr_carry_i.epoch,
             carry_gc: unit_wr_carry_i.gc,
             unit: unit_wr_data_i
-        }),
-        .wr_room_o          (store_room[c]),
-        .wr_slots_o         (wr_slots[c]),
-        .copy_valid_i       (copy_valid[c]),
-        .copy_room_o        (copy_room[c]),
-        .copy_i             (copy_job),
-        .release_valid_i    (release_push[c]),
-        .release_room_o     (release_room[c]),
-        .release_i          (release_in),
-        .release_done_o     (release_done[c]),
+        }
+        ),
+        .wr_room_o(store_room[c]),
+        .wr_slots_o(wr_slots[c]),
+        .copy_valid_i(copy_valid[c]),
+        .copy_room_o(copy_room[c]),
+        .copy_i(copy_job),
+        .release_valid_i(release_push[c]),
+        .release_room_o(release_room[c]),
+        .release_i(release_in),
+        .release_done_o(release_done[c]),
         .release_done_slot_o(release_done_slot[c]),
-        .re_valid_i         (re_valid),
-        .re_ready_o         (re_rd_ready[c]),
-        .re_addr_i          (re_rd_addr),
-        .re_data_valid_o    (re_data_valid[c]),
-        .re_data_o          (re_data[c]),
-        .out_valid_o        (result_valid_o[c]),
-        .out_ready_i        (result_ready_i[c]),
-        .out_o              (result_o[c]),
-        .busy_o             (store_busy[c])
+        .re_valid_i(re_valid),
+        .re_ready_o(re_rd_ready[c]),
+        .re_addr_i(re_rd_addr),
+        .re_data_valid_o(re_data_valid[c]),
+        .re_data_o(re_data[c]),
+        .out_valid_o(result_valid_o[c]),
+        .out_ready_i(result_ready_i[c]),
+        .out_o(result_o[c]),
+        .busy_o(store_busy[c])
     );
   end
 
   for (genvar c = 0; c < Channels; c++) begin : g_release_check
-    `AQF_ASSERT(pend_release_held,
-                release_done[c] |-> (busy_q[c][release_done_slot[c]] &&
-                                     !live_q[c][release_done_slot[c]]), clk_i, rst_ni)
+    `AQF_ASSERT(
+        pend_release_held,
+        release_done[c] |-> (busy_q[c][release_done_slot[c]] && !live_q[c][release_done_slot[c]]),
+        clk_i, rst_ni)
   end
 
   // Lookup
@@ -810,26 +820,30 @@ module aqf_alloc_pend
               alloc_valid_i |-> !name_busy_q[alloc_stream_i][alloc_die_i][alloc_slot_i], clk_i,
               rst_ni)
   `AQF_ASSERT(pend_alloc_free_slot,
-              alloc_valid_i |-> (any_q[alloc_channel] && !busy_q[alloc_channel][alloc_pool]), clk_i,
-              rst_ni)
+              alloc_valid_i |-> (any_q[alloc_channel] && !busy_q[alloc_channel][alloc_pool]),
+              clk_i, rst_ni)
   `AQF_ASSERT(pend_cpl_issued, cpl_fire |-> name_out_q[cpl_stream][cpl_die][cpl_slot], clk_i,
               rst_ni)
-  `AQF_ASSERT(pend_cpl_slot, cpl_fire |-> (busy_q[cpl_channel][cpl_pool] &&
-              (cpl_hdr.stream == cpl_stream) && (cpl_hdr.name == cpl_slot) &&
-              (cpl_hdr.die == die_in_channel(cpl_die))), clk_i, rst_ni)
+  logic cpl_slot_match;
+  assign cpl_slot_match = busy_q[cpl_channel][cpl_pool] && (cpl_hdr.stream == cpl_stream) &&
+                          (cpl_hdr.name == cpl_slot) && (cpl_hdr.die == die_in_channel(
+      cpl_die
+  ));
+  `AQF_ASSERT(pend_cpl_slot, cpl_fire |-> cpl_slot_match, clk_i, rst_ni)
   `AQF_ASSERT(pend_ring_room, !(ring_push && (ring_used_q == (RingIndexWidth + 1)'(RingDepth))),
               clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(pend_fail, fail_valid_o, fail_ready_i, fail_out, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pend_fail_valid_known, fail_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, cpl_fire && !cpl_pass, !fail_push_ready, clk_i,
                               rst_ni)
-  `AQF_ASSERT(
-      pend_reissue_failed_slot,
-      (reissue_valid_i && reissue_ready_o) |-> (name_busy_q[reissue_stream_i][reissue_die_i][reissue_slot_i] && !name_out_q[reissue_stream_i][reissue_die_i][reissue_slot_i]),
-      clk_i, rst_ni)
+  logic reissue_name_failed;
+  assign reissue_name_failed = name_busy_q[reissue_stream_i][reissue_die_i][reissue_slot_i] &&
+                               !name_out_q[reissue_stream_i][reissue_die_i][reissue_slot_i];
+  `AQF_ASSERT(pend_reissue_failed_slot,
+              (reissue_valid_i && reissue_ready_o) |-> reissue_name_failed, clk_i, rst_ni)
   `AQF_ASSERT(pend_cpl_status, cpl_fire |-> (cpl_pass || prog_cpl_i.status == FlashProgramFail),
               clk_i, rst_ni)
-  `AQF_ASSERT(pend_unit_wr_slot, unit_wr_valid_i |->
-              busy_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]], clk_i, rst_ni)
+  `AQF_ASSERT(pend_unit_wr_slot, unit_wr_valid_i |-> busy_q[die_channel(unit_wr_die_i
+                                 )][cur_pool_q[unit_wr_addr_i.stream]], clk_i, rst_ni)
 
 endmodule

@@ -12,16 +12,10 @@ package aqf_alloc_pkg;
   localparam int unsigned PoolWidth = index_width(PoolSlots);
   localparam int unsigned BeatsPerSlot = 1 << ProgramUnitWidth;
   localparam int unsigned StoreDepth = PoolSlots * BeatsPerSlot;
-  localparam int unsigned StoreAddrWidth = PoolWidth + ProgramUnitWidth;
 
   // Host streams leave this many free slots of a channel to the GC stream,
   // which carries the re-issued units of a failed program
   localparam int unsigned PoolReserve = 1;
-
-  // A program name is {stream, die in channel, ring slot}, as the die
-  // scheduler addresses the store
-  localparam int unsigned NameWidth = StreamWidth + DieInChannelWidth + PendingSlotWidth;
-  localparam int unsigned Names = 1 << NameWidth;
 
   // Every GC data program can be waiting to become durable
   localparam int unsigned RingDepth = Dies * PendingSlots;
@@ -46,7 +40,6 @@ package aqf_alloc_pkg;
     count_t [1:0]    carry_host;
     count_t          carry_gc;
   } slot_hdr_t;
-  typedef logic [NameWidth-1:0] name_t;
 
   typedef struct packed {
     pool_slot_t    slot;

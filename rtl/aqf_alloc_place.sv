@@ -125,10 +125,10 @@ module aqf_alloc_place
     input  logic          [2:0] issue_count_i,
 
     // Summary writes
-    output logic                           write_valid_o,
-    output buf_cmd_t                       write_o,
-    input  logic     [                3:0] write_count_i,
-    input  logic     [                7:0] writes_pushed_i,
+    output logic           write_valid_o,
+    output buf_cmd_t       write_o,
+    input  logic     [3:0] write_count_i,
+    input  logic     [7:0] writes_pushed_i,
 
     output logic busy_o
 );
@@ -254,20 +254,20 @@ module aqf_alloc_place
                      (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
 
   // Plane-mask clear after a program fail
-  logic fire;
+  logic                               fire;
 
-  logic                                clear_read;
-  logic                                clear_apply;
+  logic                               clear_read;
+  logic                               clear_apply;
   logic        [         Streams-1:0] clear_hold;
-  logic                                clear_busy;
-  stream_t                             clear_stream;
-  die_t                                clear_die;
-  plane_mask_t                         clear_planes;
-  plane_t                              clear_plane;
+  logic                               clear_busy;
+  stream_t                            clear_stream;
+  die_t                               clear_die;
+  plane_mask_t                        clear_planes;
+  plane_t                             clear_plane;
   logic        [HandleIndexWidth-1:0] clear_index;
-  logic                                stream_open   [Streams];
-  logic                                stream_filling[Streams];
-  logic                                stream_last_wl[Streams];
+  logic                               stream_open   [Streams];
+  logic                               stream_filling[Streams];
+  logic                               stream_last_wl[Streams];
 
   for (genvar s = 0; s < Streams; s++) begin : g_clear_state
     assign stream_open[s]    = (phase_q[s] == PhaseOpen) || (phase_q[s] == PhaseOpening);
@@ -749,8 +749,7 @@ module aqf_alloc_place
   end
 
   always_comb begin
-    busy_o = item_valid_q || host_map_valid_o || gc_map_valid_o || err_map_valid_o ||
-             clear_busy;
+    busy_o = item_valid_q || host_map_valid_o || gc_map_valid_o || err_map_valid_o || clear_busy;
     for (int unsigned s = 0; s < Streams; s++) begin
       busy_o = busy_o || summary_q[s] || pad_q[s] || (count_q[s] != '0);
     end

@@ -36,7 +36,10 @@ module aqf_alloc_reissue
     input  logic         rd_ready_i,
     output store_addr_t  rd_addr_o,
     input  logic         rd_data_valid_i,
+    // The GC carry of a unit follows from its slot
+    /* verilator lint_off UNUSEDSIGNAL */
     input  store_entry_t rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Units back to placement
     output logic     reunit_valid_o,
@@ -86,7 +89,7 @@ module aqf_alloc_reissue
   logic                                 wait_q;
   re_read_t                             rd_q;
   logic                                 done_q;
-  handle_t                              handles_q     [Planes][SummaryHandles];
+  handle_t                              handles_q       [Planes][SummaryHandles];
 
   logic                                 walking;
   logic                                 beat_fail;
@@ -101,8 +104,8 @@ module aqf_alloc_reissue
   reunit_t                              reunit_out;
 
   assign name_stream_o = stream_q;
-  assign name_die_o    = die_q;
-  assign name_slot_o   = slot_q;
+  assign name_die_o = die_q;
+  assign name_slot_o = slot_q;
 
   assign walking = active_q && !load_q && (beat_q != hdr_q.count);
   assign plane = plane_of_rank(hdr_q.planes, rank_q);
@@ -121,8 +124,7 @@ module aqf_alloc_reissue
   assign rd_addr_o = '{slot: pool_q, beat: program_unit_t'(beat_q)};
   assign step = walking && (!beat_fail || (rd_valid_o && rd_ready_i));
 
-  assign unit_push = rd_data_valid_i && wait_q && !hdr_q.summary &&
-                     (rd_data_i.unit.lpn != PadLpn);
+  assign unit_push = rd_data_valid_i && wait_q && !hdr_q.summary && (rd_data_i.unit.lpn != PadLpn);
 
   // A host unit keeps the epoch of its first program
   carry_t carry;
@@ -135,7 +137,7 @@ module aqf_alloc_reissue
           gc: !host_slot && !rd_data_i.carry_host
       };
   assign carry_add_o = unit_push;
-  assign carry_o     = carry;
+  assign carry_o = carry;
 
   aqf_fifo #(
       .T    (reunit_t),

@@ -84,12 +84,12 @@ module aqf_alloc_store
   } write_t;
 
   // Write queue, in flops so that copies can search it
-  write_t                           wq_q      [WriteDepth];
-  logic         [   WriteDepth-1:0] wq_valid_q;
-  logic         [WritePtrWidth-1:0] wq_head_q;
-  logic         [WritePtrWidth-1:0] wq_tail_q;
-  logic         [  WritePtrWidth:0] wq_count_q;
-  logic                             wq_pop;
+  write_t                     wq_q       [WriteDepth];
+  logic   [   WriteDepth-1:0] wq_valid_q;
+  logic   [WritePtrWidth-1:0] wq_head_q;
+  logic   [WritePtrWidth-1:0] wq_tail_q;
+  logic   [  WritePtrWidth:0] wq_count_q;
+  logic                       wq_pop;
 
   assign wr_room_o = (wq_count_q <= (WritePtrWidth + 1)'(WriteDepth - 2));
 
@@ -117,11 +117,11 @@ module aqf_alloc_store
   end
 
   // Copy jobs
-  logic                     copy_valid;
-  logic                     copy_pop;
-  copy_job_t                copy_head;
-  logic                     copy_push_ready;
-  logic [JobCountWidth-1:0] copy_count;
+  logic                          copy_valid;
+  logic                          copy_pop;
+  copy_job_t                     copy_head;
+  logic                          copy_push_ready;
+  logic      [JobCountWidth-1:0] copy_count;
 
   aqf_fifo #(
       .T    (copy_job_t),
@@ -141,13 +141,13 @@ module aqf_alloc_store
   assign copy_room_o = (copy_count < JobCountWidth'(JobDepth));
 
   // Release jobs
-  logic                         release_valid;
-  logic                         release_pop;
-  release_job_t                 release_head;
-  logic                         release_push_ready;
-  program_unit_t                release_index_q;
-  logic          [         2:0] release_rank_q;
-  logic                         release_last;
+  logic                release_valid;
+  logic                release_pop;
+  release_job_t        release_head;
+  logic                release_push_ready;
+  program_unit_t       release_index_q;
+  logic          [2:0] release_rank_q;
+  logic                release_last;
 
   aqf_fifo #(
       .T    (release_job_t),
@@ -388,8 +388,8 @@ module aqf_alloc_store
 
   `AQF_ASSERT_HANDSHAKE(store_out, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(store_out_valid_known, out_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(store_write_full, wr_valid_i, wq_count_q == (WritePtrWidth + 1)'(
-                              WriteDepth), clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(store_write_full, wr_valid_i,
+                              wq_count_q == (WritePtrWidth + 1)'(WriteDepth), clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(store_copy_full, copy_valid_i, !copy_push_ready, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(store_release_full, release_valid_i, !release_push_ready, clk_i,
                               rst_ni)

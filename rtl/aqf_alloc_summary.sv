@@ -45,16 +45,16 @@ module aqf_alloc_summary
   localparam int unsigned HandlesPerWord = (SummaryHandles > 1) ? 2 : 1;
   localparam int unsigned WordWidth = HandlesPerWord * HandleWidth;
 
-  logic                      write_go;
-  logic                      word_valid_q;
-  logic [TableAddrWidth-2:0] word_addr_q;
-  handle_t                   word_q      [HandlesPerWord];
-  handle_t                   low_q;
-  logic                      word_last;
+  logic                         write_go;
+  logic                         word_valid_q;
+  logic    [TableAddrWidth-2:0] word_addr_q;
+  handle_t                      word_q       [HandlesPerWord];
+  handle_t                      low_q;
+  logic                         word_last;
 
   // Sweep
-  logic [TableAddrWidth-2:0] sweep_q;
-  logic                      sweeping_q;
+  logic    [TableAddrWidth-2:0] sweep_q;
+  logic                         sweeping_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,17 +155,17 @@ module aqf_alloc_summary
   assign active_die_o    = die_q;
 
   // Handle table, two handles of a block to a word
-  logic                        ram_req;
-  logic                        ram_we;
-  logic     [TableAddrWidth-2:0] ram_addr;
-  logic     [  WordWidth-1:0] ram_wdata;
-  logic     [  WordWidth-1:0] ram_rdata;
-  logic                        lane_q;
+  logic                      ram_req;
+  logic                      ram_we;
+  logic [TableAddrWidth-2:0] ram_addr;
+  logic [     WordWidth-1:0] ram_wdata;
+  logic [     WordWidth-1:0] ram_rdata;
+  logic                      lane_q;
 
   // A pair is complete at its odd handle, or at a single last handle
   assign word_last = (HandlesPerWord == 1) || index_q[0] ||
                      (index_q == HandleIndexWidth'(SummaryHandles - 1));
-  assign write_go  = word_valid_q;
+  assign write_go = word_valid_q;
   assign write_busy_o = word_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,8 +185,8 @@ module aqf_alloc_summary
           low_q <= own_handle_i;
         end else begin
           word_valid_q <= 1'b1;
-          word_addr_q  <= (TableAddrWidth - 1)'({stream_q, die_q, plane_q, index_q} >> 1);
-          word_q[0]    <= (HandlesPerWord == 1) || !index_q[0] ? own_handle_i : low_q;
+          word_addr_q <= (TableAddrWidth - 1)'({stream_q, die_q, plane_q, index_q} >> 1);
+          word_q[0] <= (HandlesPerWord == 1) || !index_q[0] ? own_handle_i : low_q;
           word_q[HandlesPerWord-1] <= own_handle_i;
         end
       end
@@ -200,8 +200,8 @@ module aqf_alloc_summary
     end
   end
 
-  assign ram_req  = sweeping_q || rd_en_i || write_go;
-  assign ram_we   = sweeping_q || write_go;
+  assign ram_req = sweeping_q || rd_en_i || write_go;
+  assign ram_we = sweeping_q || write_go;
   assign ram_addr = sweeping_q ? sweep_q : (write_go ? word_addr_q :
                                                        (TableAddrWidth - 1)'(rd_addr_i >> 1));
 
