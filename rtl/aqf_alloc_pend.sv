@@ -132,7 +132,6 @@ module aqf_alloc_pend
 );
 
   localparam int unsigned IssueDepth = 4;
-  localparam int unsigned CarryWidth = 16;
   localparam int unsigned CtxWidth = PoolWidth + StreamWidth + DieWidth + PendingSlotWidth;
 
   typedef struct packed {
@@ -161,64 +160,62 @@ module aqf_alloc_pend
   assign init_done_o = 1'b1;
 
   // Names, as the die scheduler and the error handler see programs
-  logic                             name_busy_q        [ Streams] [     Dies] [PendingSlots];
-  logic                             name_out_q         [ Streams] [     Dies] [PendingSlots];
-  pool_slot_t                       name_pool_q        [ Streams] [     Dies] [PendingSlots];
-  pending_slot_t                    next_q             [ Streams] [     Dies];
-  pool_slot_t                       cur_pool_q         [ Streams];
+  logic                          name_busy_q        [ Streams] [     Dies] [PendingSlots];
+  logic                          name_out_q         [ Streams] [     Dies] [PendingSlots];
+  pool_slot_t                    name_pool_q        [ Streams] [     Dies] [PendingSlots];
+  pending_slot_t                 next_q             [ Streams] [     Dies];
+  pool_slot_t                    cur_pool_q         [ Streams];
 
   // Pool slots
-  logic                             busy_q             [Channels] [PoolSlots];
-  logic                             live_q             [Channels] [PoolSlots];
-  slot_hdr_t                        hdr_q              [Channels] [PoolSlots];
-  plane_mask_t                      fail_planes_q      [Channels] [PoolSlots];
-  logic                             busy_d             [Channels] [PoolSlots];
-  pool_slot_t                       pick_q             [Channels];
-  logic                             any_q              [Channels];
-  logic                             spare_q            [Channels];
+  logic                          busy_q             [Channels] [PoolSlots];
+  logic                          live_q             [Channels] [PoolSlots];
+  slot_hdr_t                     hdr_q              [Channels] [PoolSlots];
+  plane_mask_t                   fail_planes_q      [Channels] [PoolSlots];
+  logic                          busy_d             [Channels] [PoolSlots];
+  pool_slot_t                    pick_q             [Channels];
+  logic                          any_q              [Channels];
+  logic                          spare_q            [Channels];
 
   // Stores
-  logic          [    Channels-1:0] store_room;
-  logic          [    Channels-1:0] copy_room;
-  logic          [    Channels-1:0] release_room;
-  logic          [    Channels-1:0] release_done;
-  pool_slot_t                       release_done_slot  [Channels];
-  logic          [   PoolSlots-1:0] wr_slots           [Channels];
-  logic          [    Channels-1:0] copy_valid;
-  copy_job_t                        copy_job;
-  logic                             re_rd_valid;
-  logic          [    Channels-1:0] re_rd_ready;
-  store_addr_t                      re_rd_addr;
-  logic          [    Channels-1:0] re_data_valid;
-  store_entry_t                     re_data            [Channels];
-  logic          [    Channels-1:0] store_busy;
-  logic                             release_push_ready;
-  logic          [    Channels-1:0] release_push;
-  release_job_t                     release_in;
+  logic          [ Channels-1:0] store_room;
+  logic          [ Channels-1:0] copy_room;
+  logic          [ Channels-1:0] release_room;
+  logic          [ Channels-1:0] release_done;
+  pool_slot_t                    release_done_slot  [Channels];
+  logic          [PoolSlots-1:0] wr_slots           [Channels];
+  logic          [ Channels-1:0] copy_valid;
+  copy_job_t                     copy_job;
+  logic                          re_rd_valid;
+  logic          [ Channels-1:0] re_rd_ready;
+  store_addr_t                   re_rd_addr;
+  logic          [ Channels-1:0] re_data_valid;
+  store_entry_t                  re_data            [Channels];
+  logic          [ Channels-1:0] store_busy;
+  logic                          release_push_ready;
+  logic          [ Channels-1:0] release_push;
+  release_job_t                  release_in;
 
   // Re-issue
-  logic                             re_finish;
-  logic                             re_finish_ok;
-  pool_slot_t                       re_pool;
+  logic                          re_finish;
+  logic                          re_finish_ok;
+  pool_slot_t                    re_pool;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t                        re_hdr;
+  slot_hdr_t                     re_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  plane_mask_t                      re_fail;
-  stream_t                          re_name_stream;
-  die_t                             re_name_die;
-  pending_slot_t                    re_name_slot;
-  logic                             re_busy;
-  logic                             carry_add;
-  carry_t                           carry_new;
+  plane_mask_t                   re_fail;
+  stream_t                       re_name_stream;
+  die_t                          re_name_die;
+  pending_slot_t                 re_name_slot;
+  logic                          re_busy;
+  logic                          carry_add;
+  carry_t                        carry_new;
 
   // Cursor checks: a free name, fewer than two programs outstanding on the
   // die, a free pool slot and room in the store's write queue. A program is
   // outstanding from its first unit to its completion. Host streams leave
   // the last pool slots of a channel to the GC stream.
-  logic          [RingIndexWidth:0] ring_used_q;
-  logic          [  CarryWidth-1:0] carry_host_q       [       2];
-  logic          [  CarryWidth-1:0] carry_gc_q;
-  ring_index_t                      ring_tail_q;
+  ring_index_t                   ring_tail;
+  logic                          ring_room;
 
   for (genvar s = 0; s < Streams; s++) begin : g_start
     always_comb begin
@@ -245,7 +242,7 @@ module aqf_alloc_pend
       end
       start_ok_o[s] = found && (queued < 3'd2) && any_q[channel] &&
                       ((s == int'(StreamGc)) || spare_q[channel]) &&
-                      ((s != int'(StreamGc)) || (ring_used_q < (RingIndexWidth + 1)'(RingDepth)));
+                      ((s != int'(StreamGc)) || ring_room);
       start_slot_o[s] = pick;
       room_o[s] = store_room[channel];
     end
@@ -376,7 +373,7 @@ module aqf_alloc_pend
             name: alloc_slot_i,
             gen: alloc_gen_i,
             epoch: alloc_epoch_i,
-            ring: ring_tail_q,
+            ring: ring_tail,
             carry_host: '0,
             carry_gc: '0
         };
@@ -429,104 +426,27 @@ module aqf_alloc_pend
     end
   end
 
-  // GC durability. Data programs of the GC stream are started in placement
-  // order and enter a ring; the durable count moves over a program only when
-  // it and every program started before it have passed. The placed total
-  // counts whole programs at their start, so a relocated unit is durable once
-  // the durable count reaches the placed total seen after its placement.
-  count_t             ring_count_q      [RingDepth];
-  logic               ring_passed_q     [RingDepth];
-  ring_index_t        ring_head_q;
-  logic               ring_push;
-  logic               ring_pop;
-  logic               ring_mark;
-  logic               ring_mark_failed;
-  logic        [31:0] gc_durable_q;
-  logic        [31:0] gc_placed_total_q;
+  // GC durable count and re-issue carry counts
 
-  assign ring_push = alloc_valid_i && (alloc_stream_i == stream_t'(StreamGc)) && !alloc_summary_i;
-  assign ring_mark = cpl_fire && cpl_pass && (cpl_stream == stream_t'(StreamGc)) &&
-                     !cpl_hdr.summary;
-  assign ring_mark_failed = re_finish && (re_hdr.stream == stream_t'(StreamGc)) && !re_hdr.summary;
-  // Re-issued GC units hold the durable count until their new programs pass
-  assign ring_pop = (ring_used_q != '0) && ring_passed_q[ring_head_q] && (carry_gc_q == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_head_q       <= '0;
-      ring_tail_q       <= '0;
-      ring_used_q       <= '0;
-      gc_durable_q      <= '0;
-      gc_placed_total_q <= '0;
-      for (int unsigned index = 0; index < RingDepth; index++) begin
-        ring_count_q[index]  <= '0;
-        ring_passed_q[index] <= 1'b0;
-      end
-    end else begin
-      if (ring_push) begin
-        ring_count_q[ring_tail_q]  <= alloc_count;
-        ring_passed_q[ring_tail_q] <= 1'b0;
-        ring_tail_q                <= ring_tail_q + 1'b1;
-        gc_placed_total_q          <= gc_placed_total_q + 32'(alloc_count);
-      end
-      if (ring_mark) begin
-        ring_passed_q[cpl_hdr.ring] <= 1'b1;
-      end
-      if (ring_mark_failed) begin
-        ring_passed_q[re_hdr.ring] <= 1'b1;
-      end
-      if (ring_pop) begin
-        ring_passed_q[ring_head_q] <= 1'b0;
-        ring_head_q                <= ring_head_q + 1'b1;
-        gc_durable_q               <= gc_durable_q + 32'(ring_count_q[ring_head_q]);
-      end
-      ring_used_q <= ring_used_q + (RingIndexWidth + 1)'(ring_push) -
-                     (RingIndexWidth + 1)'(ring_pop);
-    end
-  end
-
-  assign gc_durable_o = gc_durable_q;
-
-  // Re-issued units not yet in a passed program. A unit is added when it is
-  // read back for its re-issue and removed when the program that carries it
-  // passes or is itself re-issued, so there is no gap between the two.
-  count_t carry_done_host[2];
-  count_t carry_done_gc;
-
-  always_comb begin
-    carry_done_host[0] = '0;
-    carry_done_host[1] = '0;
-    carry_done_gc      = '0;
-    if (cpl_fire && cpl_pass) begin
-      carry_done_host[0] = cpl_hdr.carry_host[0];
-      carry_done_host[1] = cpl_hdr.carry_host[1];
-      carry_done_gc      = cpl_hdr.carry_gc;
-    end else if (re_finish) begin
-      carry_done_host[0] = re_hdr.carry_host[0];
-      carry_done_host[1] = re_hdr.carry_host[1];
-      carry_done_gc      = re_hdr.carry_gc;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carry_host_q[0] <= '0;
-      carry_host_q[1] <= '0;
-      carry_gc_q      <= '0;
-    end else begin
-      for (int unsigned e = 0; e < 2; e++) begin
-        carry_host_q[e] <= carry_host_q[e] +
-                           CarryWidth'(carry_add && carry_new.host && (carry_new.epoch == e[0])) -
-                           CarryWidth'(carry_done_host[e]);
-      end
-      carry_gc_q <= carry_gc_q + CarryWidth'(carry_add && carry_new.gc) -
-                    CarryWidth'(carry_done_gc);
-    end
-  end
-
-  assign carry_idle_o[0] = (carry_host_q[0] == '0);
-  assign carry_idle_o[1] = (carry_host_q[1] == '0);
-  assign gc_placed_total_o = gc_placed_total_q;
+  aqf_alloc_durable u_durable (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(alloc_valid_i && (alloc_stream_i == stream_t'(StreamGc)) && !alloc_summary_i),
+      .push_count_i(alloc_count),
+      .tail_o(ring_tail),
+      .room_o(ring_room),
+      .mark_i(cpl_fire && cpl_pass && (cpl_stream == stream_t'(StreamGc)) && !cpl_hdr.summary),
+      .mark_ring_i(cpl_hdr.ring),
+      .mark_failed_i(re_finish && (re_hdr.stream == stream_t'(StreamGc)) && !re_hdr.summary),
+      .mark_failed_ring_i(re_hdr.ring),
+      .carry_add_i(carry_add),
+      .carry_i(carry_new),
+      .done_valid_i((cpl_fire && cpl_pass) || re_finish),
+      .done_hdr_i(re_finish ? re_hdr : cpl_hdr),
+      .carry_idle_o(carry_idle_o),
+      .gc_durable_o(gc_durable_o),
+      .gc_placed_total_o(gc_placed_total_o)
+  );
 
   // Release jobs. A failed slot keeps the handles of its failed planes out of
   // its release, because they now belong to the re-issued units or the scrub.
@@ -830,8 +750,6 @@ module aqf_alloc_pend
       cpl_die
   ));
   `AQF_ASSERT(pend_cpl_slot, cpl_fire |-> cpl_slot_match, clk_i, rst_ni)
-  `AQF_ASSERT(pend_ring_room, !(ring_push && (ring_used_q == (RingIndexWidth + 1)'(RingDepth))),
-              clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(pend_fail, fail_valid_o, fail_ready_i, fail_out, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pend_fail_valid_known, fail_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, cpl_fire && !cpl_pass, !fail_push_ready, clk_i,

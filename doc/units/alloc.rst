@@ -3,12 +3,12 @@ Write allocator
 
 The write allocator (``aqf_alloc``) gives every host and GC write unit its
 physical unit address (PUA). It keeps one open superblock per stream, fills
-one-shot programs die by die, writes each unit into the pending-program
-table, sends the map update and, once a program is full, hands it to the die
-scheduler. Handles stay in the table until their program passes, so reads of
-a unit whose program has not passed are served from its buffer handle.
+one-shot programs die by die, writes each unit into a program slot of its
+channel, sends the map update and, once a program is full, hands it to the
+die scheduler. Handles stay in the slot until their program passes, so reads
+of a unit whose program has not passed are served from its buffer handle.
 
-The design is split over five files:
+The design is split over these files:
 
 .. list-table::
    :header-rows: 1
@@ -18,17 +18,28 @@ The design is split over five files:
    * - ``aqf_alloc``
      - Flush fence, superblock close bookkeeping, ``idle_o`` and
        ``init_done_o``
+   * - ``aqf_alloc_pkg``
+     - Pool size, slot header, unit store entry and job types
    * - ``aqf_alloc_place``
      - Stream cursors, superblock requests, pad timer, the two placement
        stages, map update queues
+   * - ``aqf_alloc_clear``
+     - Plane-mask clear after a program fail
    * - ``aqf_alloc_pend``
-     - Pending slots, the per-channel unit banks, program issue, program
-       completions, pending lookup
+     - Program names and pool slots, slot headers, program issue, program
+       completions, GC durable count, re-issue carry counts
+   * - ``aqf_alloc_store``
+     - One channel's unit store, its port arbitration, write queue, copy
+       and release readers
+   * - ``aqf_alloc_lookup``
+     - Pending lookup against the channel's slot headers
+   * - ``aqf_alloc_reissue``
+     - Read-back of a failed program's units for their re-issue
    * - ``aqf_alloc_summary``
      - Owned-handle walk at superblock open and the summary handle table
    * - ``aqf_alloc_cpl``
-     - Copy of every pending handle, the reader that turns copies and
-       releases into buffer commands, and the merge with summary writes
+     - Merge of the channels' copies and releases with summary writes, and
+       ``gc_data_release_o``
 
 Streams
 -------
@@ -102,23 +113,69 @@ number 0. The summary program is sent to the die scheduler only after every
 buffer write pushed before its last beat has been accepted on ``buf_cmd``, so
 the summary data is in the buffer before the program can read it.
 
-Pending-program table
----------------------
+Program slots and unit store
+----------------------------
 
 Every program holds a slot from its first unit until its handles are
-released. Each stream and die has ``PendingSlots`` (4) slots, taken in ring
-order, skipping slots still held. A slot header (superblock, first page,
-summary flag, good planes, unit count) is kept in flops. Units
-(``pending_unit_t``: handle, 32-bit LPN, 48-bit sequence number) are kept in
-beat order in one bank per channel, an ``aqf_ram_2p`` addressed by
-``pending_addr_t`` {stream, die in channel, slot, beat}. The die scheduler
-reads it on ``pend_rd_*``. Read data comes one cycle after ``pend_rd_en_i``,
-every cycle, with no stall.
+released. The slots form a pool of ``PoolSlots`` (32) per channel, shared by
+the channel's dies and streams. The die scheduler and the error handler know
+a program by its name {stream, die, ring slot}, where each stream and die
+has ``PendingSlots`` (4) ring slots taken in ring order. A name map in flops
+gives the pool slot of each name. A slot header (superblock, die in channel,
+first page, summary flag, good planes, unit count, stream, ring slot, close
+generation, fence epoch, durability ring index, re-issue carry counts) is
+kept in flops.
 
-A unit is written into its bank and into the handle copy in the cycle after
-its handshake, and its map update enters the map queue in the same cycle, so
-the map engine sees the update at the earliest one cycle after the bank has
-it.
+A stream may start a program on die ``d`` when all of these hold:
+
+* it has a free ring slot on ``d``,
+* fewer than two of its programs on ``d`` are outstanding,
+* the channel of ``d`` has a free pool slot, and for a host stream more than
+  ``PoolReserve`` (1) free slots,
+* the channel's store write queue has room.
+
+A program counts as outstanding from its first unit until its completion is
+accepted, whatever its status. The free pool slot (lowest index) is picked
+one cycle ahead from the next state of the busy bits.
+
+Units (``pending_unit_t`` with four flag bits) are kept in beat order in
+the channel's unit store, a one-port RAM of ``PoolSlots`` x 64 entries
+addressed by {pool slot, beat}. At full size that is 2,048 x 100 bits in
+three ``fakeram7_2048x39`` per channel, 48 macros in all. There is no other
+copy of the handles. Four users share the store's port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - User
+     - Access
+     - Priority
+   * - Die scheduler beat reads (``pend_rd_*``)
+     - Read, data the next cycle, never stalled
+     - Always first
+   * - Placement writes
+     - Through a 4-entry write queue
+     - Round robin with the next two
+   * - Copies, then releases
+     - Read, one beat a grant
+     - Round robin
+   * - Re-issue reads
+     - Read, one at a time
+     - Round robin
+
+The three users below the die scheduler load a registered port stage, which
+drives the macros' address, write enable and data. A die scheduler read in
+the same cycle takes the port and the staged access waits a cycle. A copy
+first searches the write queue and takes the unit from there on a match. A
+program is sent to the die scheduler only once none of its units is left in
+the write queue or the port stage, so beat reads never need that search,
+and releases and re-issue reads only touch passed or failed programs.
+
+The die scheduler's address reaches the macros through the grant mux
+without a register of ours, because the port's read data is due the next
+cycle and the die scheduler is outside this unit. The address comes from the
+die scheduler's flops through the name map (a 16 to 64 entry mux per
+channel) and drives the three macros of one channel.
 
 .. list-table::
    :header-rows: 1
@@ -126,18 +183,19 @@ it.
    * - Table
      - Wrapper
      - Size at full size
-   * - Unit bank, one per channel
-     - ``aqf_ram_2p``
-     - 4,096 x 96
-   * - Handle copy for copies and releases
+     - Macros
+   * - Unit store, one per channel
      - ``aqf_ram_1p``
-     - 65,536 x 16
+     - 2,048 x 100
+     - 3 ``fakeram7_2048x39`` each, 48 in all
    * - Summary handle table
-     - ``aqf_ram_2p``
-     - 4,096 x 16
+     - ``aqf_ram_1p``
+     - 2,048 x 32
+     - 1 ``fakeram7_2048x39``
 
-The handle copy lets copies and releases read handles without taking the
-die scheduler's bank port. Placement writes have priority on its single port.
+A unit enters the write queue in the cycle after its handshake, and its map
+update enters the map queue in the same cycle, so the map engine sees the
+update at the earliest one cycle after the unit can be found by a copy.
 
 Map updates
 -----------
@@ -186,15 +244,22 @@ A full program goes on ``prog_req`` in the order programs become full.
    * - ``count``
      - 12 x G, or 4 x G for a summary
    * - ``handle``
-     - ``pending_ref_t`` {stream, slot}, zero-extended
+     - ``pending_ref_t`` {stream, ring slot}, zero-extended
    * - ``ctx``
-     - {stream, die, slot} in the low bits
+     - {pool slot, stream, die, ring slot} in the low bits
 
 A completion with ``FlashPass`` frees the program for lookups at once and
-queues its release. The releases are one ``BufRelease`` per beat in beat
-order, skipping beats that carry the pad handle (``cfg_i.pad_handle``), so
-every data handle and every summary handle is released exactly once. The
-slot is free again after its last handle has been read out.
+queues its release at the channel's store. The releases are one
+``BufRelease`` per beat in beat order, skipping beats that carry the pad
+handle (``cfg_i.pad_handle``), so every data handle and every summary handle
+is released exactly once. The slot and its name are free again once its last
+beat has been read out.
+
+``gc_data_release_o`` pulses one cycle after each ``BufRelease`` of an
+owned GC data handle leaves on ``buf_cmd``. Owned units are the GC stream's
+relocated units and re-issued units that were relocated units before. Pad,
+summary and host write handles never pulse it. At most one release leaves a
+cycle, so one bit is enough.
 ``nand_programmed_o`` gives the unit count of the passed program (data, pad
 and summary beats alike) one cycle after the completion handshake.
 
@@ -208,7 +273,8 @@ handles and still visible to lookups, and queues a fail event on
 the block query (``query_*``), as described in the error handler's document.
 Re-issued units are placed in the GC stream ahead of GC units, with
 ``MapCas`` on ``err_map`` and no relocation slot. They are not counted on
-``gc_placed_o``. Two cycles after the last one has been placed, the end of
+``gc_placed_o``. The re-issue reads the failed slot through the store port,
+one unit at a time. Two cycles after the last one has been placed, the end of
 the re-issue is offered on ``reissue_done``. The error handler takes it once
 every re-issue swap has been answered, so until then a read that still finds
 the failed PUA in the map is served from the slot's handles. The slot is
@@ -234,29 +300,44 @@ cycle every partly filled hot or cold program is padded. ``fence_done``
 (with the tag) is raised once every host program that took its first unit
 before or in the cycle of the fence handshake has passed, at the earliest two
 cycles after the handshake. Programs started later belong to the next epoch
-and do not hold it up. GC programs are not counted.
+and do not hold it up. GC programs are not counted, except for the host
+units re-issued into them (see below).
+
+Re-issued units
+---------------
+
+A unit read back for re-issue is not durable until the program that now
+carries it passes. Each such unit is counted from the cycle it is read back,
+as a host unit of its first program's fence epoch or as a GC unit, and the
+slot it is placed in keeps a count of the carried units of each kind. When
+that slot passes, or fails and is re-issued in turn, its counts are taken
+off. ``fence_done`` also waits until no host unit of the old epoch is
+carried, and the GC durable count (``gc_durable_o``) does not move while any
+GC unit is carried.
 
 Pending lookup and buffer commands
 ----------------------------------
 
 A lookup (``pend_lookup``) is accepted when the first lookup stage is free or
-moving on. In the next cycle its PUA is compared with every slot of its die.
-It hits when a slot of any stream holds the PUA's superblock and plane, the
-page is in the slot's word line (or is the summary page of a summary slot)
-and the program has not passed. The result (hit, PUA, destination) is valid
-two cycles after acceptance when ``pend_result`` is not stalled. A program
-whose completion was accepted before the cycle of the compare is a miss, and
-one whose completion is accepted in that cycle still hits.
+moving on. In the next cycle its PUA is compared with the 32 slot headers of
+its channel. It hits when a live slot holds the PUA's die, superblock and
+plane, the page is in the slot's word line (or is the summary page of a
+summary slot) and the program has not passed. The result (hit, PUA,
+destination) is valid two cycles after acceptance when ``pend_result`` is
+not stalled and the channel's copy queue has room. A program whose
+completion was accepted before the cycle of the compare is a miss, and one
+whose completion is accepted in that cycle still hits.
 
-A hit queues one ``BufCopy`` (handle of that unit, ``dest``). The copy can
-leave on ``buf_cmd`` before the result is taken.
+A hit queues one ``BufCopy`` (handle of that unit, ``dest``) at the
+channel's store. The copy can leave on ``buf_cmd`` before the result is
+taken.
 
-Copies, releases and summary writes share one ordered stream. One reader
-walks the handle copy for copies and releases with copies first. A release
-job only becomes visible to the reader together with, or after, every copy
-decided before the program was freed, so a handle is never released ahead of
-a copy from it. Read results and summary writes then alternate round-robin
-onto ``buf_cmd``.
+Each store reads copies ahead of releases, so a release job of a slot is
+read only after every copy decided before the slot was freed, and the
+store's results leave in read order. A handle lives in one slot of one
+channel, so the order between channels does not matter. The channels are
+merged round robin, and their results alternate round robin with summary
+writes onto ``buf_cmd``.
 
 Throughput
 ----------
@@ -265,16 +346,71 @@ Placement takes one unit a cycle across all streams, with the streams served
 round-robin. Every data or pad unit costs one summary write and, later, one
 release on the single ``buf_cmd`` stream, so the sustained rate is one unit
 every two cycles when the buffer takes a command every cycle, and lower while
-copies are being sent.
+copies are being sent. Each unit takes three store accesses on its channel
+(write, beat read, release read), so a channel's port is far from busy when
+placement moves to a new channel at each program. Placement waits while the
+summary handle walk writes a pair of handles, one cycle per pair.
+
+Pool progress
+-------------
+
+The pool never blocks for good, also with a failed program, a summary
+program and a fence holding slots. Every slot is in one of these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Leaves it by
+     - Needs a new slot
+   * - Filling
+     - Filling up, the pad timer or a fence pad
+     - No
+   * - Issued
+     - Die scheduler completion
+     - No
+   * - Passed, releasing
+     - Release reads (store port, round robin) and ``buf_cmd``
+     - No
+   * - Failed, waiting for re-issue
+     - Re-issue through the GC stream
+     - Yes, a GC program
+
+A summary program is an ordinary issued program, and a fence only pads
+filling programs, so both leave by the first two rows. The die scheduler's
+reads never wait for the allocator and the release readers only wait for the
+port and the buffer, so every slot that is not failed is freed in bounded
+time without taking a slot. Host streams never take the last free slot of a
+channel, so a freed slot can always go to the GC stream, which places
+re-issued units ahead of GC units. The pool can therefore only block if
+every slot of a channel is failed and waiting, which needs ``PoolSlots``
+programs of one channel failed before one re-issue finishes. The error
+handler re-issues one program at a time and every fail clears planes from
+the stream's mask, but the design does not bound the count of waiting
+failed slots below 32 by itself (see Known limits).
+
+The pool test (``unit_alloc_pool``) runs the unit testbench with four slots
+a channel, fails 8% of data programs on one plane and re-issues them through
+a model of the error handler, with fences every few hundred cycles. It
+requires that a channel's pool was full while holding a failed program and
+a summary program with a fence open, that a store port was wanted by all
+four users in one cycle, and that the run ends idle with every check passed.
 
 Reset and idle
 --------------
 
-After reset the three RAMs are cleared by a sweep. It takes as many cycles
-as the handle copy has entries (2,048 at the small geometry, 65,536 at full
-size). ``init_done_o`` rises at its end, and every input stream's ready stays
-low until then. ``idle_o`` is high when no program is partly filled or being
+After reset the summary handle table is cleared by a sweep of 2,048 cycles
+at full size. The unit stores are not cleared, because a beat is read only
+after it was written. ``init_done_o`` rises at the end of the sweep, and
+every input stream's ready stays low until then. ``idle_o`` is high when no program is partly filled or being
 built, no slot is held, no fence is open and no buffer command is waiting.
+
+Port changes
+------------
+
+``aqf_alloc`` has one new output, ``gc_data_release_o``. The program
+request's ``ctx`` now carries the pool slot above {stream, die, ring slot}.
+Every other port and its timing is unchanged.
 
 Known limits
 ------------
@@ -285,3 +421,12 @@ Known limits
 * See the error handler's document for the limits of program-fail
   handling.
 * The sustained rate is set by the buffer command stream, not by placement.
+* The count of failed slots waiting for re-issue on one channel is not
+  bounded below ``PoolSlots`` by the design. Placement on a die is not held
+  for its stream after a fail until the programs on the failed blocks have
+  been taken over, so more fails can follow on that die.
+* A pending lookup whose map lookup read the failed PUA just before a
+  re-issue swap took effect, and that reaches the allocator after the failed
+  slot was freed, misses both the slot and the new map entry.
+* The die scheduler's beat address reaches the store macros without a
+  register in this unit.
