@@ -8,6 +8,7 @@
 
 module aqf_alloc
   import aqf_pkg::*;
+  import aqf_alloc_pkg::*;
 (
     input logic clk_i,
     // The assertions also sample the reset in their disable condition
@@ -130,11 +131,11 @@ module aqf_alloc
     output buf_cmd_t buf_cmd_o,
     input  logic     own_valid_i,
     output logic     own_ready_o,
-    input  handle_t  own_handle_i
+    input  handle_t  own_handle_i,
+    // One owned GC data handle released after its program passed
+    output logic     gc_data_release_o
 );
 
-  localparam int unsigned SlotAddrWidth = StreamWidth + DieWidth + PendingSlotWidth;
-  localparam int unsigned ShadowAddrWidth = SlotAddrWidth + ProgramUnitWidth;
   localparam int unsigned HandleIndexWidth = index_width(SummaryHandles);
   localparam int unsigned TableAddrWidth = StreamWidth + DieWidth + PlaneWidth + HandleIndexWidth;
   localparam int unsigned ProgramCountWidth = $clog2(Streams * Dies * PendingSlots + 1);
@@ -142,95 +143,89 @@ module aqf_alloc
   typedef logic [ProgramCountWidth-1:0] program_count_t;
 
   logic init_pend;
-  logic init_cpl;
   logic init_summary;
   logic enable;
 
-  assign enable      = init_pend && init_cpl && init_summary;
+  assign enable      = init_pend && init_summary;
   assign init_done_o = enable;
 
   // Placement to pending table
-  die_t                                cursor_die         [Streams];
-  logic                                start_ok           [Streams];
-  pending_slot_t                       start_slot         [Streams];
-  logic                                alloc_valid;
-  stream_t                             alloc_stream;
-  die_t                                alloc_die;
-  pending_slot_t                       alloc_slot;
-  superblock_t                         alloc_superblock;
-  page_t                               alloc_page;
-  logic                                alloc_summary;
-  plane_mask_t                         alloc_planes;
-  logic                                alloc_gen;
-  logic                                alloc_epoch;
-  logic                                unit_wr_valid;
-  die_t                                unit_wr_die;
-  pending_addr_t                       unit_wr_addr;
-  pending_unit_t                       unit_wr_data;
-  logic                                issue_valid;
-  stream_t                             issue_stream;
-  die_t                                issue_die;
-  pending_slot_t                       issue_slot;
-  logic                                issue_wait;
-  logic          [                7:0] issue_target;
-  logic          [                2:0] issue_count;
+  die_t                               cursor_die         [ Streams];
+  logic                               start_ok           [ Streams];
+  pending_slot_t                      start_slot         [ Streams];
+  logic                               store_room         [ Streams];
+  logic                               alloc_valid;
+  stream_t                            alloc_stream;
+  die_t                               alloc_die;
+  pending_slot_t                      alloc_slot;
+  superblock_t                        alloc_superblock;
+  page_t                              alloc_page;
+  logic                               alloc_summary;
+  plane_mask_t                        alloc_planes;
+  logic                               alloc_gen;
+  logic                               alloc_epoch;
+  logic                               unit_wr_valid;
+  die_t                               unit_wr_die;
+  pending_addr_t                      unit_wr_addr;
+  pending_unit_t                      unit_wr_data;
+  logic                               unit_wr_owned;
+  logic                               issue_valid;
+  stream_t                            issue_stream;
+  die_t                               issue_die;
+  pending_slot_t                      issue_slot;
+  logic                               issue_wait;
+  logic          [               7:0] issue_target;
+  logic          [               2:0] issue_count;
 
   // Placement to buffer side
-  logic                                handle_wr_valid;
-  logic          [ShadowAddrWidth-1:0] handle_wr_addr;
-  handle_t                             handle_wr;
-  logic                                write_valid;
-  buf_cmd_t                            write_cmd;
-  logic          [                3:0] write_count;
-  logic          [                7:0] writes_pushed;
-  logic          [                7:0] writes_done;
+  logic                               write_valid;
+  buf_cmd_t                           write_cmd;
+  logic          [               3:0] write_count;
+  logic          [               7:0] writes_pushed;
+  logic          [               7:0] writes_done;
 
   // Summary walk
-  logic                                walk_start;
-  stream_t                             walk_stream;
-  block_mask_t                         good               [Streams];
-  logic          [        Streams-1:0] walk_waiting;
-  logic                                walk_active;
-  stream_t                             walk_active_stream;
-  die_t                                walk_die;
-  logic                                table_rd_en;
-  logic          [ TableAddrWidth-1:0] table_rd_addr;
-  handle_t                             table_rd_data;
+  logic                               walk_start;
+  stream_t                            walk_stream;
+  block_mask_t                        good               [ Streams];
+  logic          [       Streams-1:0] walk_waiting;
+  logic                               walk_active;
+  stream_t                            walk_active_stream;
+  die_t                               walk_die;
+  logic                               table_rd_en;
+  logic          [TableAddrWidth-1:0] table_rd_addr;
+  handle_t                            table_rd_data;
+  logic                               table_busy;
 
   // Completions, releases and copies
-  logic                                passed_valid;
-  stream_t                             passed_stream;
-  logic                                passed_gen;
-  logic                                passed_epoch;
-  logic                                reunit_valid;
-  logic                                reunit_ready;
-  gc_unit_t                            reunit;
-  plane_mask_t                         release_planes;
-  plane_mask_t                         release_skip;
-  logic                                release_valid;
-  logic                                release_ready;
-  logic          [  SlotAddrWidth-1:0] release_slot;
-  count_t                              release_count;
-  logic                                release_done;
-  logic          [  SlotAddrWidth-1:0] release_done_slot;
-  logic                                copy_valid;
-  logic                                copy_ready;
-  logic          [ShadowAddrWidth-1:0] copy_addr;
-  host_dest_t                          copy_dest;
-  logic                                slots_busy;
-  logic                                place_busy;
-  logic                                cpl_busy;
+  logic                               passed_valid;
+  stream_t                            passed_stream;
+  logic                               passed_gen;
+  logic                               passed_epoch;
+  logic                               reunit_valid;
+  logic                               reunit_ready;
+  gc_unit_t                           reunit;
+  logic                               reunit_owned;
+  carry_t                             reunit_carry;
+  carry_t                             unit_wr_carry;
+  logic          [               1:0] carry_idle;
+  logic          [      Channels-1:0] result_valid;
+  logic          [      Channels-1:0] result_ready;
+  store_result_t                      result             [Channels];
+  logic                               slots_busy;
+  logic                               place_busy;
+  logic                               cpl_busy;
 
   // Bookkeeping with placement
-  logic          [        Streams-1:0] close_busy;
-  logic          [        Streams-1:0] pad_request;
-  logic                                epoch_q;
-  logic          [        Streams-1:0] partial;
-  logic          [        Streams-1:0] gen;
-  logic                                done_valid;
-  stream_t                             done_stream;
-  logic                                done_gen;
-  superblock_t                         done_superblock;
+  logic          [       Streams-1:0] close_busy;
+  logic          [       Streams-1:0] pad_request;
+  logic                               epoch_q;
+  logic          [       Streams-1:0] partial;
+  logic          [       Streams-1:0] gen;
+  logic                               done_valid;
+  stream_t                            done_stream;
+  logic                               done_gen;
+  superblock_t                        done_superblock;
 
   aqf_alloc_place u_place (
       .clk_i             (clk_i),
@@ -247,6 +242,8 @@ module aqf_alloc
       .reunit_valid_i    (reunit_valid),
       .reunit_ready_o    (reunit_ready),
       .reunit_i          (reunit),
+      .reunit_owned_i    (reunit_owned),
+      .reunit_carry_i    (reunit_carry),
       .host_pace_ok_i    (host_pace_ok_i),
       .host_sb_ok_i      (free_count_i > cfg_i.reserve),
       .host_placed_o     (host_placed_o),
@@ -294,9 +291,11 @@ module aqf_alloc
       .table_rd_en_o     (table_rd_en),
       .table_rd_addr_o   (table_rd_addr),
       .table_rd_data_i   (table_rd_data),
+      .table_busy_i      (table_busy),
       .cursor_die_o      (cursor_die),
       .start_ok_i        (start_ok),
       .start_slot_i      (start_slot),
+      .room_i            (store_room),
       .alloc_valid_o     (alloc_valid),
       .alloc_stream_o    (alloc_stream),
       .alloc_die_o       (alloc_die),
@@ -311,6 +310,8 @@ module aqf_alloc
       .unit_wr_die_o     (unit_wr_die),
       .unit_wr_addr_o    (unit_wr_addr),
       .unit_wr_data_o    (unit_wr_data),
+      .unit_wr_owned_o   (unit_wr_owned),
+      .unit_wr_carry_o   (unit_wr_carry),
       .issue_valid_o     (issue_valid),
       .issue_stream_o    (issue_stream),
       .issue_die_o       (issue_die),
@@ -318,9 +319,6 @@ module aqf_alloc
       .issue_wait_o      (issue_wait),
       .issue_target_o    (issue_target),
       .issue_count_i     (issue_count),
-      .handle_wr_valid_o (handle_wr_valid),
-      .handle_wr_addr_o  (handle_wr_addr),
-      .handle_wr_o       (handle_wr),
       .write_valid_o     (write_valid),
       .write_o           (write_cmd),
       .write_count_i     (write_count),
@@ -344,19 +342,23 @@ module aqf_alloc
       .own_handle_i   (own_handle_i),
       .rd_en_i        (table_rd_en),
       .rd_addr_i      (table_rd_addr),
-      .rd_data_o      (table_rd_data)
+      .rd_data_o      (table_rd_data),
+      .write_busy_o   (table_busy)
   );
 
   aqf_alloc_pend u_pend (
       .clk_i               (clk_i),
+      .carry_idle_o        (carry_idle),
       .gc_durable_o        (gc_durable_o),
       .gc_placed_total_o   (gc_placed_total_o),
       .rst_ni              (rst_ni),
+      .pad_handle_i        (cfg_i.pad_handle),
       .init_done_o         (init_pend),
       .enable_i            (enable),
       .cursor_die_i        (cursor_die),
       .start_ok_o          (start_ok),
       .start_slot_o        (start_slot),
+      .room_o              (store_room),
       .alloc_valid_i       (alloc_valid),
       .alloc_stream_i      (alloc_stream),
       .alloc_die_i         (alloc_die),
@@ -371,6 +373,8 @@ module aqf_alloc
       .unit_wr_die_i       (unit_wr_die),
       .unit_wr_addr_i      (unit_wr_addr),
       .unit_wr_data_i      (unit_wr_data),
+      .unit_wr_owned_i     (unit_wr_owned),
+      .unit_wr_carry_i     (unit_wr_carry),
       .issue_valid_i       (issue_valid),
       .issue_stream_i      (issue_stream),
       .issue_die_i         (issue_die),
@@ -410,6 +414,8 @@ module aqf_alloc
       .reunit_valid_o      (reunit_valid),
       .reunit_ready_i      (reunit_ready),
       .reunit_o            (reunit),
+      .reunit_owned_o      (reunit_owned),
+      .reunit_carry_o      (reunit_carry),
       .reissue_done_valid_o(reissue_done_valid_o),
       .reissue_done_ready_i(reissue_done_ready_i),
       .reissue_handles_o   (reissue_handles_o),
@@ -418,57 +424,36 @@ module aqf_alloc
       .query_superblock_i  (query_superblock_i),
       .query_planes_i      (query_planes_i),
       .query_busy_o        (query_busy_o),
-      .release_valid_o     (release_valid),
-      .release_ready_i     (release_ready),
-      .release_slot_o      (release_slot),
-      .release_count_o     (release_count),
-      .release_planes_o    (release_planes),
-      .release_skip_o      (release_skip),
-      .release_done_i      (release_done),
-      .release_done_slot_i (release_done_slot),
       .pend_lookup_valid_i (pend_lookup_valid_i),
       .pend_lookup_ready_o (pend_lookup_ready_o),
       .pend_lookup_i       (pend_lookup_i),
       .pend_result_valid_o (pend_result_valid_o),
       .pend_result_ready_i (pend_result_ready_i),
       .pend_result_o       (pend_result_o),
-      .copy_valid_o        (copy_valid),
-      .copy_ready_i        (copy_ready),
-      .copy_addr_o         (copy_addr),
-      .copy_dest_o         (copy_dest),
+      .result_valid_o      (result_valid),
+      .result_ready_i      (result_ready),
+      .result_o            (result),
       .slots_busy_o        (slots_busy)
   );
 
   aqf_alloc_cpl u_cpl (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .pad_handle_i       (cfg_i.pad_handle),
-      .init_done_o        (init_cpl),
-      .handle_wr_valid_i  (handle_wr_valid),
-      .handle_wr_addr_i   (handle_wr_addr),
-      .handle_wr_i        (handle_wr),
-      .copy_valid_i       (copy_valid),
-      .copy_ready_o       (copy_ready),
-      .copy_addr_i        (copy_addr),
-      .copy_dest_i        (copy_dest),
-      .release_valid_i    (release_valid),
-      .release_ready_o    (release_ready),
-      .release_slot_i     (release_slot),
-      .release_count_i    (release_count),
-      .release_planes_i   (release_planes),
-      .release_skip_i     (release_skip),
-      .release_done_o     (release_done),
-      .release_done_slot_o(release_done_slot),
-      .write_valid_i      (write_valid),
-      .write_i            (write_cmd),
-      .write_count_o      (write_count),
-      .writes_pushed_o    (writes_pushed),
-      .writes_done_o      (writes_done),
-      .buf_cmd_valid_o    (buf_cmd_valid_o),
-      .buf_cmd_ready_i    (buf_cmd_ready_i),
-      .buf_cmd_o          (buf_cmd_o),
-      .busy_o             (cpl_busy)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .result_valid_i   (result_valid),
+      .result_ready_o   (result_ready),
+      .result_i         (result),
+      .write_valid_i    (write_valid),
+      .write_i          (write_cmd),
+      .write_count_o    (write_count),
+      .writes_pushed_o  (writes_pushed),
+      .writes_done_o    (writes_done),
+      .buf_cmd_valid_o  (buf_cmd_valid_o),
+      .buf_cmd_ready_i  (buf_cmd_ready_i),
+      .buf_cmd_o        (buf_cmd_o),
+      .gc_data_release_o(gc_data_release_o),
+      .busy_o           (cpl_busy)
   );
+
 
   // Host programs not yet passed, per fence epoch
   program_count_t host_open_q [2];
@@ -527,8 +512,11 @@ module aqf_alloc
     pad_request[StreamCold] = fence_arm_q;
   end
 
-  assign fence_done_valid_o = fence_active_q && !fence_arm_q && (host_open_q[!epoch_q] == '0);
-  assign fence_done_tag_o   = fence_tag_q;
+  // Host units re-issued after a program fail count until their new programs
+  // pass, wherever they were placed
+  assign fence_done_valid_o = fence_active_q && !fence_arm_q && (host_open_q[!epoch_q] == '0) &&
+                              carry_idle[!epoch_q];
+  assign fence_done_tag_o = fence_tag_q;
 
   // Superblock close: every program of a finished superblock has passed
   program_count_t open_programs_q[Streams][2];
@@ -608,10 +596,10 @@ module aqf_alloc
   `AQF_ASSERT_KNOWN(alloc_fence_done_known, fence_done_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(alloc_sb_closed_known, sb_closed_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(alloc_idle_known, idle_o, clk_i, rst_ni)
-  `AQF_ASSERT(
-      alloc_closed_before_init,
-      !enable |-> !(host_unit_ready_o || gc_unit_ready_o || fence_ready_o || pend_lookup_ready_o || prog_cpl_ready_o || own_ready_o || sb_grant_ready_o),
-      clk_i, rst_ni)
+  logic any_ready;
+  assign any_ready = host_unit_ready_o || gc_unit_ready_o || fence_ready_o ||
+                     pend_lookup_ready_o || prog_cpl_ready_o || own_ready_o || sb_grant_ready_o;
+  `AQF_ASSERT(alloc_closed_before_init, !enable |-> !any_ready, clk_i, rst_ni)
   `AQF_ASSERT(alloc_finish_once, done_valid |-> !finished_q[done_stream][done_gen], clk_i, rst_ni)
   `AQF_ASSERT(alloc_host_epoch_underflow, passed_host |-> (host_open_q[passed_epoch] != '0), clk_i,
               rst_ni)

@@ -2,15 +2,14 @@
 // open superblock that fills one-shot programs die by die and word line by
 // word line, and one stream places one unit a cycle. The first stage picks the
 // stream, moves its cursor and reads the summary handle table; the second
-// writes the pending table and pushes the map, summary and issue requests.
+// writes the unit store and pushes the map, summary and issue requests.
 
 `include "aqf_assert.svh"
 
 module aqf_alloc_place
   import aqf_pkg::*;
+  import aqf_alloc_pkg::carry_t;
 #(
-    localparam int unsigned SlotAddrWidth = StreamWidth + DieWidth + PendingSlotWidth,
-    localparam int unsigned ShadowAddrWidth = SlotAddrWidth + ProgramUnitWidth,
     localparam int unsigned HandleIndexWidth = index_width(SummaryHandles),
     localparam int unsigned TableAddrWidth = StreamWidth + DieWidth + PlaneWidth + HandleIndexWidth
 ) (
@@ -33,6 +32,8 @@ module aqf_alloc_place
     /* verilator lint_off UNUSEDSIGNAL */
     input  gc_unit_t   reunit_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       reunit_owned_i,
+    input  carry_t     reunit_carry_i,
     input  logic       host_pace_ok_i,
     input  logic       host_sb_ok_i,
 
@@ -92,11 +93,13 @@ module aqf_alloc_place
     output logic                             table_rd_en_o,
     output logic        [TableAddrWidth-1:0] table_rd_addr_o,
     input  handle_t                          table_rd_data_i,
+    input  logic                             table_busy_i,
 
     // Pending table
     output die_t                cursor_die_o      [Streams],
     input  logic                start_ok_i        [Streams],
     input  pending_slot_t       start_slot_i      [Streams],
+    input  logic                room_i            [Streams],
     output logic                alloc_valid_o,
     output stream_t             alloc_stream_o,
     output die_t                alloc_die_o,
@@ -111,6 +114,8 @@ module aqf_alloc_place
     output die_t                unit_wr_die_o,
     output pending_addr_t       unit_wr_addr_o,
     output pending_unit_t       unit_wr_data_o,
+    output logic                unit_wr_owned_o,
+    output carry_t              unit_wr_carry_o,
     output logic                issue_valid_o,
     output stream_t             issue_stream_o,
     output die_t                issue_die_o,
@@ -119,14 +124,11 @@ module aqf_alloc_place
     output logic          [7:0] issue_target_o,
     input  logic          [2:0] issue_count_i,
 
-    // Handle copies and summary writes
-    output logic                           handle_wr_valid_o,
-    output logic     [ShadowAddrWidth-1:0] handle_wr_addr_o,
-    output handle_t                        handle_wr_o,
-    output logic                           write_valid_o,
-    output buf_cmd_t                       write_o,
-    input  logic     [                3:0] write_count_i,
-    input  logic     [                7:0] writes_pushed_i,
+    // Summary writes
+    output logic           write_valid_o,
+    output buf_cmd_t       write_o,
+    input  logic     [3:0] write_count_i,
+    input  logic     [7:0] writes_pushed_i,
 
     output logic busy_o
 );
@@ -150,13 +152,6 @@ module aqf_alloc_place
     ItemReissue
   } item_e;
 
-  typedef enum logic [2:0] {
-    ClearIdle,
-    ClearWait,
-    ClearRead,
-    ClearApply,
-    ClearSettle
-  } clear_phase_e;
 
   typedef struct packed {
     item_e         kind;
@@ -170,6 +165,8 @@ module aqf_alloc_place
     map_ctx_t      ctx;
     pua_t          victim;
     logic          summary_handle;
+    logic          owned;
+    carry_t        carry;
     logic          full;
   } item_t;
 
@@ -256,137 +253,57 @@ module aqf_alloc_place
                      (err_map_count <= 3'(MapDepth - 2)) &&
                      (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
 
-  // Plane-mask clear. It waits while the stream is filling a program on the
-  // failed die, because that program keeps the planes it started with, then
-  // holds the stream while it reads the cleared blocks' summary handles in
-  // cycles that placement leaves free, and clears the mask bits last. The
-  // hold lasts one cycle longer so that the registered die search sees the
-  // new mask.
+  // Plane-mask clear after a program fail
+  logic                               fire;
 
-  logic fire;
+  logic                               clear_read;
+  logic                               clear_apply;
+  logic        [         Streams-1:0] clear_hold;
+  logic                               clear_busy;
+  stream_t                            clear_stream;
+  die_t                               clear_die;
+  plane_mask_t                        clear_planes;
+  plane_t                             clear_plane;
+  logic        [HandleIndexWidth-1:0] clear_index;
+  logic                               stream_open   [Streams];
+  logic                               stream_filling[Streams];
+  logic                               stream_last_wl[Streams];
 
-  typedef struct packed {
-    stream_t     stream;
-    superblock_t superblock;
-    die_t        die;
-    plane_mask_t planes;
-  } clear_t;
-
-  clear_phase_e                        clear_phase_q;
-  clear_t                              clear_q;
-  plane_t                              clear_plane_q;
-  logic         [HandleIndexWidth-1:0] clear_index_q;
-  logic                                clear_rd_valid_q;
-  plane_t                              clear_rd_plane_q;
-  logic         [HandleIndexWidth-1:0] clear_rd_index_q;
-  logic                                clear_index_last;
-  logic                                clear_open;
-  logic                                clear_busy_die;
-  logic                                clear_read;
-  logic                                clear_last;
-  logic         [         Streams-1:0] clear_hold;
-  logic                                clear_ok_q;
-  logic                                clear_apply;
-  handle_t                             clear_handles_q  [Planes][SummaryHandles];
-
-  assign clear_open = ((phase_q[clear_q.stream] == PhaseOpen) ||
-                       (phase_q[clear_q.stream] == PhaseOpening)) &&
-                      (superblock_q[clear_q.stream] == clear_q.superblock);
-  assign clear_busy_die = (count_q[clear_q.stream] != '0) && (die_q[clear_q.stream] == clear_q.die);
-  // Plane and handle index count separately, because the index field is at
-  // least one bit wide even with a single summary handle
-  assign clear_index_last = (clear_index_q == HandleIndexWidth'(SummaryHandles - 1));
-  assign clear_read = (clear_phase_q == ClearRead) && !fire;
-  assign clear_last = clear_read && clear_index_last && (clear_plane_q == plane_t'(Planes - 1));
-  // The last handle read lands one cycle after it is issued, so the apply
-  // waits for it
-  assign clear_apply = (clear_phase_q == ClearApply) && !clear_rd_valid_q;
-  assign clear_ready_o = clear_apply;
-  assign clear_table_ok_o = clear_ok_q;
-  assign clear_handles_o = clear_handles_q;
-
-  always_comb begin
-    clear_hold = '0;
-    if ((clear_phase_q == ClearRead) || (clear_phase_q == ClearApply) ||
-        (clear_phase_q == ClearSettle)) begin
-      clear_hold[clear_q.stream] = 1'b1;
-    end else if ((clear_phase_q == ClearWait) && (die_q[clear_q.stream] == clear_q.die) &&
-                 (count_q[clear_q.stream] == '0)) begin
-      clear_hold[clear_q.stream] = 1'b1;
-    end
+  for (genvar s = 0; s < Streams; s++) begin : g_clear_state
+    assign stream_open[s]    = (phase_q[s] == PhaseOpen) || (phase_q[s] == PhaseOpening);
+    assign stream_filling[s] = (count_q[s] != '0);
+    assign stream_last_wl[s] = (wordline_q[s] == wordline_t'(LastWordline));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_phase_q    <= ClearIdle;
-      clear_q          <= '0;
-      clear_plane_q    <= '0;
-      clear_index_q    <= '0;
-      clear_rd_valid_q <= 1'b0;
-      clear_rd_plane_q <= '0;
-      clear_rd_index_q <= '0;
-      clear_ok_q       <= 1'b0;
-      for (int unsigned plane = 0; plane < Planes; plane++) begin
-        for (int unsigned index = 0; index < SummaryHandles; index++) begin
-          clear_handles_q[plane][index] <= '0;
-        end
-      end
-    end else begin
-      clear_rd_valid_q <= clear_read;
-      clear_rd_plane_q <= clear_plane_q;
-      clear_rd_index_q <= clear_index_q;
-      if (clear_rd_valid_q) begin
-        clear_handles_q[clear_rd_plane_q][clear_rd_index_q] <= table_rd_data_i;
-      end
-      case (clear_phase_q)
-        ClearIdle: begin
-          if (clear_valid_i) begin
-            clear_phase_q <= ClearWait;
-            clear_q <= '{
-                stream: clear_stream_i,
-                superblock: clear_superblock_i,
-                die: clear_die_i,
-                planes: clear_planes_i
-            };
-            clear_plane_q <= '0;
-            clear_index_q <= '0;
-          end
-        end
-        ClearWait: begin
-          if (!clear_open) begin
-            clear_ok_q    <= 1'b0;
-            clear_phase_q <= ClearApply;
-          end else if (!clear_busy_die) begin
-            // The table is stale once the die's summary program was placed
-            clear_ok_q <= !((wordline_q[clear_q.stream] == wordline_t'(LastWordline)) &&
-                            (die_q[clear_q.stream] > clear_q.die));
-            clear_phase_q <= ClearRead;
-          end
-        end
-        ClearRead: begin
-          if (clear_read) begin
-            if (clear_index_last) begin
-              clear_index_q <= '0;
-              clear_plane_q <= clear_plane_q + 1'b1;
-            end else begin
-              clear_index_q <= clear_index_q + 1'b1;
-            end
-          end
-          if (clear_last) begin
-            clear_phase_q <= ClearApply;
-          end
-        end
-        ClearApply: begin
-          if (clear_apply) begin
-            clear_phase_q <= ClearSettle;
-          end
-        end
-        default: begin
-          clear_phase_q <= ClearIdle;
-        end
-      endcase
-    end
-  end
+  aqf_alloc_clear u_clear (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_valid_i     (clear_valid_i),
+      .clear_ready_o     (clear_ready_o),
+      .clear_stream_i    (clear_stream_i),
+      .clear_superblock_i(clear_superblock_i),
+      .clear_die_i       (clear_die_i),
+      .clear_planes_i    (clear_planes_i),
+      .clear_table_ok_o  (clear_table_ok_o),
+      .clear_handles_o   (clear_handles_o),
+      .open_i            (stream_open),
+      .superblock_i      (superblock_q),
+      .filling_i         (stream_filling),
+      .die_i             (die_q),
+      .last_wordline_i   (stream_last_wl),
+      .fire_i            (fire),
+      .table_busy_i      (table_busy_i),
+      .table_rd_data_i   (table_rd_data_i),
+      .read_o            (clear_read),
+      .apply_o           (clear_apply),
+      .hold_o            (clear_hold),
+      .stream_o          (clear_stream),
+      .die_o             (clear_die),
+      .planes_o          (clear_planes),
+      .plane_o           (clear_plane),
+      .index_o           (clear_index),
+      .busy_o            (clear_busy)
+  );
 
   // Eligible streams
   logic [Streams-1:0] eligible;
@@ -406,6 +323,7 @@ module aqf_alloc_place
                    (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_q[s]));
       slot_ok = (count_q[s] != '0) || start_ok_i[s];
       eligible[s] = enable_i && credit_ok && (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
+                    room_i[s] && !table_busy_i &&
                     !clear_hold[s] && (summary_q[s] || pad_q[s] || has_data[s]);
     end
   end
@@ -491,7 +409,7 @@ module aqf_alloc_place
                                            : HandleIndexWidth'(entry >> 10);
   assign table_rd_en_o = fire || clear_read;
   assign table_rd_addr_o = fire ? {pick, die_q[pick], cur_plane, table_index} :
-                                  {clear_q.stream, clear_q.die, clear_plane_q, clear_index_q};
+                                  {clear_stream, clear_die, clear_plane, clear_index};
 
   // Stage B register
   logic  item_valid_q;
@@ -528,6 +446,8 @@ module aqf_alloc_place
         item_d.seq    = reunit_i.seq;
         item_d.handle = reunit_i.handle;
         item_d.victim = reunit_i.victim;
+        item_d.owned  = reunit_owned_i;
+        item_d.carry  = reunit_carry_i;
       end
       ItemGc: begin
         item_d.lpn    = host_lpn_t'(gc_unit_i.lpn);
@@ -535,6 +455,7 @@ module aqf_alloc_place
         item_d.handle = gc_unit_i.handle;
         item_d.ctx    = map_ctx_t'(gc_unit_i.slot);
         item_d.victim = gc_unit_i.victim;
+        item_d.owned  = 1'b1;
       end
       default: ;
     endcase
@@ -611,10 +532,10 @@ module aqf_alloc_place
         good_q[req_stream_q]       <= ~sb_grant_i.retired;
         gen_q[req_stream_q]        <= !gen_q[req_stream_q];
       end
-      if (clear_apply && clear_open) begin
+      if (clear_apply) begin
         for (int unsigned plane = 0; plane < Planes; plane++) begin
-          if (clear_q.planes[plane]) begin
-            good_q[clear_q.stream][int'(clear_q.die)*Planes+plane] <= 1'b0;
+          if (clear_planes[plane]) begin
+            good_q[clear_stream][int'(clear_die)*Planes+plane] <= 1'b0;
           end
         end
       end
@@ -697,7 +618,7 @@ module aqf_alloc_place
   assign walk_start_o     = sb_grant_valid_i && sb_grant_ready_o;
   assign walk_stream_o    = req_stream_q;
 
-  // Second stage: pending table, handle copy, summary write, map and issue
+  // Second stage: unit store, summary write, map and issue
   // Entry bits above the handle index are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [31:0] item_entry;
@@ -721,9 +642,8 @@ module aqf_alloc_place
       };
   assign unit_wr_data_o = '{handle: item_handle, lpn: item_q.lpn, seq: item_q.seq};
 
-  assign handle_wr_valid_o = item_valid_q;
-  assign handle_wr_addr_o = {item_q.stream, item_q.pua.die, item_q.slot, item_q.index};
-  assign handle_wr_o = item_handle;
+  assign unit_wr_owned_o = item_q.owned;
+  assign unit_wr_carry_o = item_q.carry;
 
   always_comb begin
     write_o        = '0;
@@ -829,8 +749,7 @@ module aqf_alloc_place
   end
 
   always_comb begin
-    busy_o = item_valid_q || host_map_valid_o || gc_map_valid_o || err_map_valid_o ||
-             (clear_phase_q != ClearIdle);
+    busy_o = item_valid_q || host_map_valid_o || gc_map_valid_o || err_map_valid_o || clear_busy;
     for (int unsigned s = 0; s < Streams; s++) begin
       busy_o = busy_o || summary_q[s] || pad_q[s] || (count_q[s] != '0);
     end

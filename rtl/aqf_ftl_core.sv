@@ -645,7 +645,8 @@ module aqf_ftl_core
       .buf_cmd_o           (buf_cmd[BufPortAlloc]),
       .own_valid_i         (own_valid[HandlePortAlloc]),
       .own_ready_o         (own_ready[HandlePortAlloc]),
-      .own_handle_i        (buf_alloc_handle_i)
+      .own_handle_i        (buf_alloc_handle_i),
+      .gc_data_release_o   (gc_data_release)
   );
 
   // Block manager
