@@ -366,8 +366,8 @@ and the invariants after a quiesce.
    * - ``edge_no_gc_before_format``
      - 30,000 cycles after power-up with erase counts loaded far apart and
        a wear threshold of 16, then a format with erase. Later a reset in
-       traffic with closed superblocks, and 30,000 cycles before a format
-       without erase
+       traffic with closed superblocks, and 30,000 cycles before a second
+       format with erase
      - No flash command before ``CMD.FORMAT``, only erases during a format
        with erase, ``GC_STATUS`` clear throughout, and the invariants after
        traffic
