@@ -47,18 +47,6 @@ module aqf_gc_sweep
     pua_t pua;
   } found_t;
 
-  map_ctx_kind_e rsp_kind;
-  pua_t          rsp_pua;
-  logic          rsp_hit;
-  logic          lookup_rsp;
-  logic          swap_rsp;
-
-  assign rsp_kind   = map_ctx_kind_e'(map_rsp_i.ctx[RelocationSlotWidth+:MapCtxKindWidth]);
-  assign lookup_rsp = map_rsp_valid_i && (rsp_kind == MapKindSweepLookup);
-  assign swap_rsp   = map_rsp_valid_i && (rsp_kind == MapKindSweepSwap);
-  assign rsp_pua    = entry_to_pua(map_rsp_i.old_entry);
-  assign rsp_hit    = entry_is_pua(map_rsp_i.old_entry) && (rsp_pua.superblock == victim_q);
-
   // Walk state
   logic        active_q;
   superblock_t victim_q;
@@ -70,6 +58,19 @@ module aqf_gc_sweep
   logic        log_back;
   logic [1:0]  credit_back;
   logic        lookup_load;
+
+  // Map results
+  map_ctx_kind_e rsp_kind;
+  pua_t          rsp_pua;
+  logic          rsp_hit;
+  logic          lookup_rsp;
+  logic          swap_rsp;
+
+  assign rsp_kind   = map_ctx_kind_e'(map_rsp_i.ctx[RelocationSlotWidth+:MapCtxKindWidth]);
+  assign lookup_rsp = map_rsp_valid_i && (rsp_kind == MapKindSweepLookup);
+  assign swap_rsp   = map_rsp_valid_i && (rsp_kind == MapKindSweepSwap);
+  assign rsp_pua    = entry_to_pua(map_rsp_i.old_entry);
+  assign rsp_hit    = entry_is_pua(map_rsp_i.old_entry) && (rsp_pua.superblock == victim_q);
 
   assign walked = (next_q > lpn_count_t'(LastLpn));
 
