@@ -29,12 +29,12 @@ module aqf_blkmgr_erase
     output superblock_t lookup_superblock_o,
 
     // Oldest slot
-    output logic                      finish_ready_o,
-    input  logic                      finish_i,
-    output superblock_t               head_superblock_o,
-    output logic                      head_gc_o,
-    output logic [SlotCountWidth-1:0] count_o,
-    output logic                      walk_active_o,
+    output logic                             finish_ready_o,
+    input  logic                             finish_i,
+    output superblock_t                      head_superblock_o,
+    output logic                             head_gc_o,
+    output logic        [SlotCountWidth-1:0] count_o,
+    output logic                             walk_active_o,
 
     // Erases to the die scheduler
     output logic     die_req_valid_o,
@@ -55,40 +55,40 @@ module aqf_blkmgr_erase
   localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
 
   // Erase slots, oldest first
-  logic                                   slot_valid_q   [EraseSlots];
-  superblock_t                            slot_sb_q      [EraseSlots];
-  logic                                   slot_gc_q      [EraseSlots];
-  die_count_t                             slot_pending_q [EraseSlots];
-  logic                                   slot_walked_q  [EraseSlots];
-  slot_t                                  slot_head_q;
-  slot_t                                  slot_tail_q;
-  logic              [SlotCountWidth-1:0] slot_count_q;
+  logic                             slot_valid_q  [EraseSlots];
+  superblock_t                      slot_sb_q     [EraseSlots];
+  logic                             slot_gc_q     [EraseSlots];
+  die_count_t                       slot_pending_q[EraseSlots];
+  logic                             slot_walked_q [EraseSlots];
+  slot_t                            slot_head_q;
+  slot_t                            slot_tail_q;
+  logic        [SlotCountWidth-1:0] slot_count_q;
 
   // Die walker
-  logic                                   walk_active_q;
-  slot_t                                  walk_slot_q;
-  superblock_t                            walk_sb_q;
-  block_mask_t                            walk_good_q;
-  die_t                                   walk_die_q;
-  plane_mask_t                            walk_planes;
-  logic                                   walk_step;
-  logic                                   walk_send;
+  logic                             walk_active_q;
+  slot_t                            walk_slot_q;
+  superblock_t                      walk_sb_q;
+  block_mask_t                      walk_good_q;
+  die_t                             walk_die_q;
+  plane_mask_t                      walk_planes;
+  logic                             walk_step;
+  logic                             walk_send;
 
-  logic erase_start;
-  logic completion;
-  logic finish_issue;
+  logic                             erase_start;
+  logic                             completion;
+  logic                             finish_issue;
 
-  assign erase_start  = start_i;
-  assign completion   = completion_i;
+  assign erase_start = start_i;
+  assign completion = completion_i;
   assign finish_issue = finish_i;
 
   assign finish_ready_o = slot_valid_q[slot_head_q] && slot_walked_q[slot_head_q] &&
                           (slot_pending_q[slot_head_q] == '0);
-  assign head_superblock_o   = slot_sb_q[slot_head_q];
-  assign head_gc_o           = slot_gc_q[slot_head_q];
-  assign count_o             = slot_count_q;
-  assign walk_active_o       = walk_active_q;
-  assign completion_live_o   = slot_valid_q[completion_slot_i];
+  assign head_superblock_o = slot_sb_q[slot_head_q];
+  assign head_gc_o = slot_gc_q[slot_head_q];
+  assign count_o = slot_count_q;
+  assign walk_active_o = walk_active_q;
+  assign completion_live_o = slot_valid_q[completion_slot_i];
   assign lookup_superblock_o = slot_sb_q[lookup_slot_i];
 
   // Erase slots

@@ -22,40 +22,40 @@ module aqf_blkmgr_update
     input block_mask_t        retired_i,
     input logic               slot_live_i,
 
-    output record_t           record_new_o,
-    output logic              record_we_o,
-    output block_mask_t       retired_new_o,
-    output logic              retired_we_o,
-    output logic              free_push_o,
-    output logic              grant_load_o,
-    output logic              victim_load_o,
-    output logic              done_push_o,
-    output logic              done_passed_o,
-    output logic              refused_o,
-    output logic              rsp_load_o,
-    output logic [31:0]       rsp_data_o,
-    output logic              erase_start_o,
-    output logic              erase_start_gc_o,
-    output logic              completion_o
+    output record_t            record_new_o,
+    output logic               record_we_o,
+    output block_mask_t        retired_new_o,
+    output logic               retired_we_o,
+    output logic               free_push_o,
+    output logic               grant_load_o,
+    output logic               victim_load_o,
+    output logic               done_push_o,
+    output logic               done_passed_o,
+    output logic               refused_o,
+    output logic               rsp_load_o,
+    output logic        [31:0] rsp_data_o,
+    output logic               erase_start_o,
+    output logic               erase_start_gc_o,
+    output logic               completion_o
 );
 
-  record_t      record_new;
-  logic         record_we;
-  block_mask_t  retired_new;
-  logic         retired_we;
-  logic         free_push;
-  logic         grant_load;
-  logic         victim_load;
-  logic         done_push;
-  logic         done_passed;
-  logic         refused;
-  logic         rsp_load;
-  logic [31:0]  rsp_data;
-  logic         erase_start;
-  logic         erase_start_gc;
-  logic         completion;
-  logic         below_zero;
-  logic         above_max;
+  record_t            record_new;
+  logic               record_we;
+  block_mask_t        retired_new;
+  logic               retired_we;
+  logic               free_push;
+  logic               grant_load;
+  logic               victim_load;
+  logic               done_push;
+  logic               done_passed;
+  logic               refused;
+  logic               rsp_load;
+  logic        [31:0] rsp_data;
+  logic               erase_start;
+  logic               erase_start_gc;
+  logic               completion;
+  logic               below_zero;
+  logic               above_max;
 
   always_comb begin
     plane_mask_t           die_bits;

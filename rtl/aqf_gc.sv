@@ -15,16 +15,16 @@ module aqf_gc
     parameter int unsigned PlacedCountWidth = 32,
     localparam int unsigned BalanceWidth = 2 * ValidCountWidth + 2
 ) (
-    input logic              clk_i,
-    input logic              rst_ni,
+    input  logic              clk_i,
+    input  logic              rst_ni,
     // Only the watermarks of the configuration are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t              cfg_i,
+    input  cfg_t              cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input superblock_count_t free_count_i,
-    input logic              enable_i,
-    input logic              hold_i,
-    output logic             quiet_o,
+    input  superblock_count_t free_count_i,
+    input  logic              enable_i,
+    input  logic              hold_i,
+    output logic              quiet_o,
 
     // Victims
     output logic    victim_req_valid_o,
@@ -291,19 +291,19 @@ module aqf_gc
   // Owned handles and their shares. A handle is counted from the stock
   // until its purpose is known, and the stock only fills while the shares
   // have room for it.
-  logic                        handle_valid;
-  logic                        handle_ready;
-  logic                        handle_push_ready;
-  handle_t                     handle;
-  logic       [HandleCountWidth-1:0] stock_count;
-  share_count_t                walker_held_q;
-  share_count_t                data_held_q;
-  logic                        walker_room;
-  logic                        data_room;
-  logic                        pool_room;
+  logic                                handle_valid;
+  logic                                handle_ready;
+  logic                                handle_push_ready;
+  handle_t                             handle;
+  logic         [HandleCountWidth-1:0] stock_count;
+  share_count_t                        walker_held_q;
+  share_count_t                        data_held_q;
+  logic                                walker_room;
+  logic                                data_room;
+  logic                                pool_room;
 
   assign walker_room = walker_held_q < share_count_t'(WalkerShare);
-  assign data_room   = data_held_q < share_count_t'(DataShare);
+  assign data_room = data_held_q < share_count_t'(DataShare);
   assign pool_room   = (share_count_t'(stock_count) + walker_held_q + data_held_q) <
                        share_count_t'(WalkerShare + DataShare);
   assign own_ready_o = (collecting_q || scrubbing_q) && handle_push_ready && pool_room;
@@ -618,7 +618,7 @@ module aqf_gc
 
   assign buf_read_valid  = buf_rsp_valid_i && (buf_rsp_i.op == BufRead) &&
                            (buf_rsp_i.ctx[BufCtxWidth-1-:2] == BufOwnerGc);
-  assign walk_rsp_valid  = buf_read_valid && (buf_rsp_i.ctx[0] == WalkTagVictim);
+  assign walk_rsp_valid = buf_read_valid && (buf_rsp_i.ctx[0] == WalkTagVictim);
   assign scrub_rsp_valid = buf_read_valid && (buf_rsp_i.ctx[0] == WalkTagScrub);
   assign buf_rsp_ready_o = 1'b1;
 
@@ -718,16 +718,17 @@ module aqf_gc
   `AQF_ASSERT(gc_scrub_entries_while_scrubbing, scrub_entry_valid |-> scrubbing_q, clk_i, rst_ni)
   `AQF_ASSERT(gc_walker_share, walker_held_q <= share_count_t'(WalkerShare), clk_i, rst_ni)
   `AQF_ASSERT(gc_data_share, data_held_q <= share_count_t'(DataShare), clk_i, rst_ni)
-  `AQF_ASSERT(gc_pool_share,
-              (share_count_t'(stock_count) + walker_held_q + data_held_q) <=
-              share_count_t'(WalkerShare + DataShare), clk_i, rst_ni)
-  `AQF_ASSERT(gc_walker_no_underflow, walk_release |-> (walker_held_q != '0) || walker_take,
-              clk_i, rst_ni)
+  `AQF_ASSERT(
+      gc_pool_share,
+      (share_count_t'(stock_count) + walker_held_q + data_held_q) <= share_count_t'(WalkerShare + DataShare),
+      clk_i, rst_ni)
+  `AQF_ASSERT(gc_walker_no_underflow, walk_release |-> (walker_held_q != '0) || walker_take, clk_i,
+              rst_ni)
   `AQF_ASSERT(gc_data_no_underflow,
               (data_held_q + share_count_t'(data_take)) >= share_count_t'(data_released), clk_i,
               rst_ni)
-  `AQF_ASSERT(gc_sweep_after_walk, sweep_busy |-> (collecting_q && walk_done && victim_slots_empty),
-              clk_i, rst_ni)
+  `AQF_ASSERT(gc_sweep_after_walk,
+              sweep_busy |-> (collecting_q && walk_done && victim_slots_empty), clk_i, rst_ni)
   `AQF_ASSERT(gc_cpl_kind, die_cpl_valid_i |-> (cpl_kind_bits != 2'd3), clk_i, rst_ni)
   `AQF_ASSERT(gc_erase_done_expected, erase_done_valid_i |-> (erases_q != '0), clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_victim_req, victim_req_valid_o, victim_req_ready_i, 1'b0, clk_i, rst_ni)
@@ -740,7 +741,7 @@ module aqf_gc
   `AQF_ASSERT_KNOWN(gc_valids_known, {victim_req_valid_o, victim_ready_o, erase_req_valid_o,
                                       die_req_valid_o, map_req_valid_o, gc_unit_valid_o,
                                       buf_cmd_valid_o, own_ready_o, host_pace_ok_o,
-                                      read_fence_flip_o, lost_valid_o, gc_active_o,
-                                      scrub_ready_o, scrub_done_o}, clk_i, rst_ni)
+                                      read_fence_flip_o, lost_valid_o, gc_active_o, scrub_ready_o,
+                                      scrub_done_o}, clk_i, rst_ni)
 
 endmodule

@@ -412,7 +412,7 @@ module aqf_gc_slots
   end
 
   assign victim_empty_o = ((free_vec | scrub_vec) == '1) && !(release_valid_q && !release_scrub_q);
-  assign scrub_empty_o  = ((free_vec | ~scrub_vec) == '1) && !(release_valid_q && release_scrub_q);
+  assign scrub_empty_o = ((free_vec | ~scrub_vec) == '1) && !(release_valid_q && release_scrub_q);
 
   // An unreadable spare leaves a victim unit whose LPN nobody knows
   assign unknown_o = read_cpl_valid_i && !cpl_pass && spare_q[cpl_slot] && !scrub_vec[cpl_slot];
@@ -437,9 +437,8 @@ module aqf_gc_slots
   `AQF_ASSERT_HANDSHAKE(gc_slots_unit, unit_valid_o, unit_ready_i, unit_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_slots_release, release_valid_o, release_ready_i, release_handle_o,
                         clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(gc_slots_valids_known, {map_req_valid_o, read_req_valid_o, unit_valid_o,
-                                            release_valid_o, lost_valid_o, entry_ready_o,
-                                            victim_empty_o, scrub_empty_o, unknown_o},
-                    clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(gc_slots_valids_known, {
+                    map_req_valid_o, read_req_valid_o, unit_valid_o, release_valid_o, lost_valid_o,
+                    entry_ready_o, victim_empty_o, scrub_empty_o, unknown_o}, clk_i, rst_ni)
 
 endmodule

@@ -48,23 +48,23 @@ module aqf_gc_sweep
   } found_t;
 
   // Walk state
-  logic        active_q;
-  superblock_t victim_q;
-  lpn_count_t  next_q;
-  logic        walked;
-  credit_t     credits_q;
-  logic        credit_take;
-  logic        rsp_back;
-  logic        log_back;
-  logic [1:0]  credit_back;
-  logic        lookup_load;
+  logic                active_q;
+  superblock_t         victim_q;
+  lpn_count_t          next_q;
+  logic                walked;
+  credit_t             credits_q;
+  logic                credit_take;
+  logic                rsp_back;
+  logic                log_back;
+  logic          [1:0] credit_back;
+  logic                lookup_load;
 
   // Map results
-  map_ctx_kind_e rsp_kind;
-  pua_t          rsp_pua;
-  logic          rsp_hit;
-  logic          lookup_rsp;
-  logic          swap_rsp;
+  map_ctx_kind_e       rsp_kind;
+  pua_t                rsp_pua;
+  logic                rsp_hit;
+  logic                lookup_rsp;
+  logic                swap_rsp;
 
   assign rsp_kind   = map_ctx_kind_e'(map_rsp_i.ctx[RelocationSlotWidth+:MapCtxKindWidth]);
   assign lookup_rsp = map_rsp_valid_i && (rsp_kind == MapKindSweepLookup);
@@ -165,10 +165,10 @@ module aqf_gc_sweep
 
   // A credit covers one LPN from its lookup until the lookup misses the
   // victim, the swap fails, or the lost record is logged.
-  assign credit_take = lookup_load;
-  assign rsp_back    = (lookup_rsp && !rsp_hit) || (swap_rsp && !map_rsp_i.applied);
-  assign log_back    = lost_valid_o && lost_ready_i;
-  assign credit_back = 2'(rsp_back) + 2'(log_back);
+  assign credit_take     = lookup_load;
+  assign rsp_back        = (lookup_rsp && !rsp_hit) || (swap_rsp && !map_rsp_i.applied);
+  assign log_back        = lost_valid_o && lost_ready_i;
+  assign credit_back     = 2'(rsp_back) + 2'(log_back);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,13 +195,11 @@ module aqf_gc_sweep
 
   `AQF_ASSERT(gc_sweep_found_room, (lookup_rsp && rsp_hit) |-> found_push_ready, clk_i, rst_ni)
   `AQF_ASSERT(gc_sweep_log_room, (swap_rsp && map_rsp_i.applied) |-> log_push_ready, clk_i, rst_ni)
-  `AQF_ASSERT(gc_sweep_rsp_expected, (lookup_rsp || swap_rsp) |-> (credits_q != '0), clk_i,
-              rst_ni)
+  `AQF_ASSERT(gc_sweep_rsp_expected, (lookup_rsp || swap_rsp) |-> (credits_q != '0), clk_i, rst_ni)
   `AQF_ASSERT(gc_sweep_credit_no_underflow, credit_t'(credit_back) <= credits_q, clk_i, rst_ni)
   `AQF_ASSERT(gc_sweep_credit_limit, credits_q <= credit_t'(SweepDepth), clk_i, rst_ni)
   `AQF_ASSERT(gc_sweep_start_idle, start_i |-> !active_q, clk_i, rst_ni)
-  `AQF_ASSERT(gc_sweep_idle_quiet, !active_q |-> ((credits_q == '0) && !req_valid_q), clk_i,
-              rst_ni)
+  `AQF_ASSERT(gc_sweep_idle_quiet, !active_q |-> ((credits_q == '0) && !req_valid_q), clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_sweep_map, map_req_valid_o, map_req_ready_i, map_req_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_sweep_lost, lost_valid_o, lost_ready_i, {lost_pua_o, lost_lpn_o}, clk_i,
                         rst_ni)
