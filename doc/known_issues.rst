@@ -173,8 +173,8 @@ Known weaknesses
        case, and no top-level test has been run with the change.
    * - Map sweep length
      - A victim with a unit whose summary and spare are both unreadable gets
-       a sweep of the whole map before its erase, about 1.9G lookups (nearly
-       six seconds) at /D full size, however few units it looks for.
+       a sweep of the whole map before its erase, about 1.9G lookups (at
+       least 5.6 seconds) at /D full size, however few units it looks for.
    * - Verilator and generate loops
      - Verilator 5.052 mixes up the sampled values of ``$stable`` and
        ``|=>`` between iterations of a generate loop, so the flash port hold

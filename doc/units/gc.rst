@@ -166,9 +166,10 @@ the lookup misses the victim, the swap fails or the log record leaves, which
 also keeps the sweep within the 16 results of space that the map engine
 allows a port. The slots go first on the map port, and a sweep request that
 was offered and not taken stays on the port until it is. Lost records of
-the slots go ahead of those of the sweep. At full /D size a sweep takes
-about 1.9G lookups, nearly six seconds at 333 MHz, which is acceptable for
-a double fault.
+the slots go ahead of those of the sweep. At full /D size a sweep makes
+about 1.9G lookups, which is at least 5.6 seconds at 333 MHz and longer
+where map misses hold it to 16 in flight. We accept that for a double
+fault. The sweep rate has not been measured.
 
 .. list-table::
    :header-rows: 1
