@@ -81,169 +81,151 @@ module aqf_map_nand
     InvSweep = 2'd3
   } inv_state_e;
 
-  localparam int unsigned BufSources = 2;
-  localparam int unsigned BufSourceLoad = 0;
-  localparam int unsigned BufSourceCopy = 1;
   localparam int unsigned DieSources = 2;
   localparam int unsigned LoadDirtyWidth = $clog2(LoadDirtyOps + 1);
   localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
 
   // Control
-  inv_state_e                         inv_state_q;
-  logic                               sweep_busy;
-  logic                               sweep_start;
-  logic                               ports_open;
-  logic                               drained;
-  logic                               walk_done;
-  logic                               cache_idle;
-  logic                               exec_idle;
-  logic                               miss_idle;
-  logic                               copy_idle;
-  logic                               load_idle;
-  logic                               dirty_any;
-  logic                               wb_enable;
-  logic                               init_done_q;
+  inv_state_e                       inv_state_q;
+  logic                             sweep_busy;
+  logic                             sweep_start;
+  logic                             ports_open;
+  logic                             drained;
+  logic                             walk_done;
+  logic                             cache_idle;
+  logic                             exec_idle;
+  logic                             miss_idle;
+  logic                             copy_idle;
+  logic                             load_idle;
+  logic                             dirty_any;
+  logic                             wb_enable;
+  logic                             init_done_q;
 
   // Tag stage input
-  logic                               pick_valid;
-  cache_op_t                          pick;
-  logic                               way_head_valid;
-  cache_op_t                          way_head;
-  logic                               noway_head_valid;
-  cache_op_t                          noway_head;
-  logic                               probe_valid;
-  logic                               probe_ready;
-  cache_op_t                          probe;
-  logic                               internal_pick;
-  logic                               pick_hold;
-  logic        [     StarveWidth-1:0] starve_q;
+  logic                             pick_valid;
+  cache_op_t                        pick;
+  logic                             way_head_valid;
+  cache_op_t                        way_head;
+  logic                             noway_head_valid;
+  cache_op_t                        noway_head;
+  logic                             probe_valid;
+  logic                             probe_ready;
+  cache_op_t                        probe;
+  logic                             internal_pick;
+  logic                             pick_hold;
+  logic        [   StarveWidth-1:0] starve_q;
 
-  // Port arbitration and credits
-  logic        [        MapPorts-1:0] port_ok;
-  logic        [        MapPorts-1:0] arb_in_valid;
-  logic        [        MapPorts-1:0] arb_in_ready;
-  map_req_t                           arb_out;
-  logic                               arb_out_valid;
-  logic                               arb_out_ready;
-  logic        [       PortWidth-1:0] arb_index;
-  logic        [ResultCountWidth-1:0] port_flight_q      [  MapPorts];
-  logic        [   InflightWidth-1:0] inflight_q;
-  logic        [ChangeCountWidth-1:0] writes_q;
-  logic        [ChangeCountWidth-1:0] change_count;
-  logic                               port_accept;
-  logic                               write_accept;
+  // Port arbitration
+  map_req_t                         arb_out;
+  logic                             arb_out_valid;
+  logic                             arb_out_ready;
+  logic        [     PortWidth-1:0] arb_index;
+  logic                             port_accept;
+  logic                             ports_idle;
 
   // Load-dirty operations
-  logic                               ld_active_q;
-  tpage_t                             ld_page_q;
-  logic        [                 2:0] ld_sent_q;
-  logic        [  LoadDirtyWidth-1:0] ld_left_q;
-  logic                               ld_valid;
-  logic                               load_dirty_done;
+  logic                             ld_active_q;
+  tpage_t                           ld_page_q;
+  logic        [               2:0] ld_sent_q;
+  logic        [LoadDirtyWidth-1:0] ld_left_q;
+  logic                             ld_valid;
+  logic                             load_dirty_done;
 
   // Cache, exec, loads, copies and write-back
-  logic                               exec_valid;
-  exec_op_t                           exec_op;
-  logic                               miss_valid;
-  logic                               miss_ready;
-  miss_t                              miss;
-  logic                               fill_valid;
-  line_t                              fill_line;
-  logic                               done_valid;
-  line_t                              done_line;
-  seg_word_t                          done_word;
-  logic                               done_write;
-  logic                               done_write_op;
-  logic                               probe_rsp_valid;
-  probe_rsp_t                         probe_rsp;
-  logic        [      WbContexts-1:0] wb_busy;
-  tpage_t                             wb_page            [WbContexts];
-  logic        [                 3:0] wb_copied          [WbContexts];
-  logic                               candidate_valid;
-  tpage_t                             candidate_page;
-  logic        [                 3:0] candidate_clean;
+  logic                             exec_valid;
+  exec_op_t                         exec_op;
+  logic                             miss_valid;
+  logic                             miss_ready;
+  miss_t                            miss;
+  logic                             fill_valid;
+  line_t                            fill_line;
+  logic                             done_valid;
+  line_t                            done_line;
+  seg_word_t                        done_word;
+  logic                             done_write;
+  logic                             done_write_op;
+  logic                             probe_rsp_valid;
+  probe_rsp_t                       probe_rsp;
+  logic        [    WbContexts-1:0] wb_busy;
+  tpage_t                           wb_page            [WbContexts];
+  logic        [               3:0] wb_copied          [WbContexts];
+  logic                             candidate_valid;
+  tpage_t                           candidate_page;
+  logic        [               3:0] candidate_clean;
 
-  logic                               result_valid;
-  logic        [       PortWidth-1:0] result_port;
-  map_rsp_t                           result;
-  logic                               change_push;
-  logic                               change_push_ready;
-  map_change_t                        change;
-  logic        [        MapPorts-1:0] result_push_ready;
+  logic                             result_valid;
+  logic        [     PortWidth-1:0] result_port;
+  map_rsp_t                         result;
+  logic                             change_push;
+  map_change_t                      change;
 
   // Segment RAM ports
-  logic                               exec_rd_en;
-  data_addr_t                         exec_rd_addr;
-  logic                               exec_wr_en;
-  data_addr_t                         exec_wr_addr;
-  data_word_t                         exec_wr_data;
-  logic                               copy_rd_valid;
-  logic                               copy_rd_ready;
-  data_addr_t                         copy_rd_addr;
-  logic                               load_wr_valid;
-  logic                               load_wr_ready;
-  data_addr_t                         load_wr_addr;
-  data_word_t                         load_wr_data;
-  data_word_t                         data_rd;
+  logic                             exec_rd_en;
+  data_addr_t                       exec_rd_addr;
+  logic                             exec_wr_en;
+  data_addr_t                       exec_wr_addr;
+  data_word_t                       exec_wr_data;
+  logic                             copy_rd_valid;
+  logic                             copy_rd_ready;
+  data_addr_t                       copy_rd_addr;
+  logic                             load_wr_valid;
+  logic                             load_wr_ready;
+  data_addr_t                       load_wr_addr;
+  data_word_t                       load_wr_data;
+  data_word_t                       data_rd;
 
-  logic                               miss_dir_valid;
-  logic                               miss_dir_ready;
-  tpage_t                             miss_dir_page;
-  logic                               wb_dir_read_valid;
-  logic                               wb_dir_read_ready;
-  tpage_t                             wb_dir_read_page;
-  logic                               wb_dir_write_valid;
-  logic                               wb_dir_write_ready;
-  tpage_t                             wb_dir_write_page;
-  map_entry_t                         wb_dir_write_entry;
-  map_entry_t                         dir_read_data;
+  logic                             miss_dir_valid;
+  logic                             miss_dir_ready;
+  tpage_t                           miss_dir_page;
+  logic                             wb_dir_read_valid;
+  logic                             wb_dir_read_ready;
+  tpage_t                           wb_dir_read_page;
+  logic                             wb_dir_write_valid;
+  logic                             wb_dir_write_ready;
+  tpage_t                           wb_dir_write_page;
+  map_entry_t                       wb_dir_write_entry;
+  map_entry_t                       dir_read_data;
 
-  logic                               pool_valid;
-  handle_t                            pool_handle;
-  logic                               pool_push_ready;
-  logic                               miss_handle_want;
-  logic                               miss_handle_take;
-  logic                               wb_handle_take;
+  logic                             pool_valid;
+  handle_t                          pool_handle;
+  logic                             pool_push_ready;
+  logic                             miss_handle_want;
+  logic                             miss_handle_take;
+  logic                             wb_handle_take;
 
-  logic                               ones_valid;
-  logic                               ones_ready;
-  line_t                              ones_line;
-  logic                               load_nand_valid;
-  logic                               load_nand_ready;
-  load_job_t                          load_nand;
-  logic                               load_cmd_valid;
-  logic                               load_cmd_ready;
-  buf_cmd_t                           load_cmd;
-  logic                               wb_copy_valid;
-  logic                               wb_copy_ready;
-  copy_job_t                          wb_copy;
-  logic                               copy_cmd_valid;
-  logic                               copy_cmd_ready;
-  buf_cmd_t                           copy_cmd;
-  logic                               copy_last_out;
-  line_t                              copy_dirty_line;
-  logic        [    SegmentWords-1:0] copy_word_dirty;
-  logic                               copy_done_valid;
-  copy_job_t                          copy_done;
+  logic                             ones_valid;
+  logic                             ones_ready;
+  line_t                            ones_line;
+  logic                             load_nand_valid;
+  logic                             load_nand_ready;
+  load_job_t                        load_nand;
+  logic                             load_cmd_valid;
+  logic                             load_cmd_ready;
+  buf_cmd_t                         load_cmd;
+  logic                             wb_copy_valid;
+  logic                             wb_copy_ready;
+  copy_job_t                        wb_copy;
+  logic                             copy_cmd_valid;
+  logic                             copy_cmd_ready;
+  buf_cmd_t                         copy_cmd;
+  logic                             copy_last_out;
+  line_t                            copy_dirty_line;
+  logic        [  SegmentWords-1:0] copy_word_dirty;
+  logic                             copy_done_valid;
+  copy_job_t                        copy_done;
 
-  logic        [      DieSources-1:0] die_in_valid;
-  logic        [      DieSources-1:0] die_in_ready;
-  die_req_t                           die_in             [DieSources];
-  logic                               die_cpl_fire;
-  logic                               wb_done_valid;
-  logic        [  WbContextWidth-1:0] wb_done_context;
-  logic        [                 1:0] wb_done_index;
-  logic                               wb_done_patch;
+  logic        [    DieSources-1:0] die_in_valid;
+  logic        [    DieSources-1:0] die_in_ready;
+  die_req_t                         die_in             [DieSources];
+  logic                             die_cpl_fire;
+  logic                             wb_done_valid;
+  logic        [WbContextWidth-1:0] wb_done_context;
+  logic        [               1:0] wb_done_index;
+  logic                             wb_done_patch;
 
-  logic        [      BufSources-1:0] buf_in_valid;
-  logic        [      BufSources-1:0] buf_in_ready;
-  buf_cmd_t                           buf_in             [BufSources];
-  logic                               buf_arb_valid;
-  logic                               buf_arb_ready;
-  buf_cmd_t                           buf_arb_out;
 
   // Reset sweep, then invalidate: drain, release every line, sweep again
-  assign drained = (inflight_q == '0) && !ld_active_q && cache_idle && exec_idle && miss_idle &&
+  assign drained = ports_idle && !ld_active_q && cache_idle && exec_idle && miss_idle &&
                    copy_idle && load_idle && (wb_busy == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,35 +250,32 @@ module aqf_map_nand
   assign wb_enable   = init_done_q && ((inv_state_q == InvIdle) || (inv_state_q == InvDrain));
   assign init_done_o = init_done_q;
 
-  // Credits: result space per port, operations in flight, change space
-  always_comb begin
-    for (int unsigned port = 0; port < MapPorts; port++) begin
-      port_ok[port] = (port_flight_q[port] != ResultCountWidth'(ResultDepth)) &&
-                      (inflight_q != InflightWidth'(Inflight)) &&
-                      ((req_i[port].op == MapLookup) ||
-                       (writes_q + change_count < ChangeCountWidth'(ChangeDepth)));
-      arb_in_valid[port] = req_valid_i[port] && port_ok[port];
-    end
-  end
-
-  aqf_rr_arb #(
-      .T     (map_req_t),
-      .Inputs(MapPorts)
-  ) u_port_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (arb_in_valid),
-      .in_ready_o (arb_in_ready),
-      .in_data_i  (req_i),
-      .out_valid_o(arb_out_valid),
-      .out_ready_i(arb_out_ready),
-      .out_data_o (arb_out),
-      .out_index_o(arb_index)
+  // Ports and their result queues
+  aqf_mapc_ports u_ports (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid_i),
+      .req_ready_o    (req_ready_o),
+      .req_i          (req_i),
+      .rsp_valid_o    (rsp_valid_o),
+      .rsp_ready_i    (rsp_ready_i),
+      .rsp_o          (rsp_o),
+      .change_valid_o (change_valid_o),
+      .change_ready_i (change_ready_i),
+      .change_o       (change_o),
+      .arb_out_valid_o(arb_out_valid),
+      .arb_out_ready_i(arb_out_ready),
+      .arb_out_o      (arb_out),
+      .arb_index_o    (arb_index),
+      .port_accept_o  (port_accept),
+      .result_valid_i (result_valid),
+      .result_port_i  (result_port),
+      .result_i       (result),
+      .change_push_i  (change_push),
+      .change_i       (change),
+      .done_write_op_i(done_write_op),
+      .idle_o         (ports_idle)
   );
-
-  assign req_ready_o  = arb_in_ready;
-  assign port_accept  = arb_out_valid && arb_out_ready;
-  assign write_accept = port_accept && (arb_out.op != MapLookup);
 
   // The entry access has the segment RAM first. A load write or copy read
   // refused for StarveLimit cycles in a row holds the tag stage picks until
@@ -352,27 +331,14 @@ module aqf_map_nand
     end
   end
 
+  // A page to load dirty becomes four operations
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned port = 0; port < MapPorts; port++) begin
-        port_flight_q[port] <= '0;
-      end
-      inflight_q  <= '0;
-      writes_q    <= '0;
       ld_active_q <= 1'b0;
       ld_page_q   <= '0;
       ld_sent_q   <= '0;
       ld_left_q   <= '0;
     end else begin
-      for (int unsigned port = 0; port < MapPorts; port++) begin
-        port_flight_q[port] <= port_flight_q[port] +
-            ResultCountWidth'(port_accept && (arb_index == PortWidth'(port))) -
-            ResultCountWidth'(rsp_valid_o[port] && rsp_ready_i[port]);
-      end
-      inflight_q <= inflight_q + InflightWidth'(port_accept) - InflightWidth'(result_valid);
-      writes_q   <= writes_q + ChangeCountWidth'(write_accept) - ChangeCountWidth'(done_write_op);
-
-      // A page to load dirty becomes four operations
       if (load_dirty_valid_i && load_dirty_ready_o) begin
         ld_active_q <= 1'b1;
         ld_page_q   <= load_dirty_page_i;
@@ -479,45 +445,6 @@ module aqf_map_nand
       .load_wr_ready_o(load_wr_ready),
       .load_wr_addr_i (load_wr_addr),
       .load_wr_data_i (load_wr_data)
-  );
-
-  // Result and change queues, space reserved at acceptance
-  for (genvar port = 0; port < MapPorts; port++) begin : g_results
-    aqf_fifo #(
-        .T    (map_rsp_t),
-        .Depth(ResultDepth)
-    ) u_result (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (result_valid && (result_port == PortWidth'(port))),
-        .in_ready_o (result_push_ready[port]),
-        .in_data_i  (result),
-        .out_valid_o(rsp_valid_o[port]),
-        .out_ready_i(rsp_ready_i[port]),
-        .out_data_o (rsp_o[port]),
-        // The fill level is not needed
-        /* verilator lint_off PINCONNECTEMPTY */
-        .count_o    ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-
-    `AQF_ASSERT_NEVER_FULL_PUSH(result_push, result_valid && (result_port == PortWidth'(port)),
-                                !result_push_ready[port], clk_i, rst_ni)
-  end
-
-  aqf_fifo #(
-      .T    (map_change_t),
-      .Depth(ChangeDepth)
-  ) u_change (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (change_push),
-      .in_ready_o (change_push_ready),
-      .in_data_i  (change),
-      .out_valid_o(change_valid_o),
-      .out_ready_i(change_ready_i),
-      .out_data_o (change_o),
-      .count_o    (change_count)
   );
 
   // Buffer answers are all segment load reads. Room for them is reserved
@@ -687,22 +614,27 @@ module aqf_map_nand
 
   // Die requests and completions. A completion waits a cycle when a copy
   // finishes, because both report on the write-back done port.
-  aqf_rr_arb #(
-      .T     (die_req_t),
-      .Inputs(DieSources)
-  ) u_die_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (die_in_valid),
-      .in_ready_o (die_in_ready),
-      .in_data_i  (die_in),
-      .out_valid_o(die_req_valid_o),
-      .out_ready_i(die_req_ready_i),
-      .out_data_o (die_req_o),
-      // The source of a grant is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .out_index_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+  aqf_mapc_issue #(
+      .DieSources(DieSources)
+  ) u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .die_in_valid_i  (die_in_valid),
+      .die_in_ready_o  (die_in_ready),
+      .die_in_i        (die_in),
+      .die_req_valid_o (die_req_valid_o),
+      .die_req_ready_i (die_req_ready_i),
+      .die_req_o       (die_req_o),
+      .load_cmd_valid_i(load_cmd_valid),
+      .load_cmd_ready_o(load_cmd_ready),
+      .load_cmd_i      (load_cmd),
+      .copy_cmd_valid_i(copy_cmd_valid),
+      .copy_cmd_ready_o(copy_cmd_ready),
+      .copy_cmd_i      (copy_cmd),
+      .buf_cmd_valid_o (buf_cmd_valid_o),
+      .buf_cmd_ready_i (buf_cmd_ready_i),
+      .buf_cmd_o       (buf_cmd_o),
+      .copy_last_out_o (copy_last_out)
   );
 
   assign die_cpl_ready_o = init_done_q && !copy_done_valid &&
@@ -727,57 +659,6 @@ module aqf_map_nand
     end
   end
 
-  // Buffer commands: load reads and releases, copy writes
-  always_comb begin
-    buf_in_valid                = '0;
-    buf_in_valid[BufSourceLoad] = load_cmd_valid;
-    buf_in_valid[BufSourceCopy] = copy_cmd_valid;
-    buf_in[BufSourceLoad]       = load_cmd;
-    buf_in[BufSourceCopy]       = copy_cmd;
-  end
-
-  aqf_rr_arb #(
-      .T     (buf_cmd_t),
-      .Inputs(BufSources)
-  ) u_buf_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (buf_in_valid),
-      .in_ready_o (buf_in_ready),
-      .in_data_i  (buf_in),
-      .out_valid_o(buf_arb_valid),
-      .out_ready_i(buf_arb_ready),
-      .out_data_o (buf_arb_out),
-      // The source of a grant is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .out_index_o()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign load_cmd_ready = buf_in_ready[BufSourceLoad];
-  assign copy_cmd_ready = buf_in_ready[BufSourceCopy];
-
-  aqf_fifo #(
-      .T    (buf_cmd_t),
-      .Depth(2)
-  ) u_buf_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (buf_arb_valid),
-      .in_ready_o (buf_arb_ready),
-      .in_data_i  (buf_arb_out),
-      .out_valid_o(buf_cmd_valid_o),
-      .out_ready_i(buf_cmd_ready_i),
-      .out_data_o (buf_cmd_o),
-      // The fill level is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign copy_last_out = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufWrite) &&
-                         buf_cmd_o.ctx[BufCtxCopyLast];
-
   assign quiesce_done_o = init_done_q && !dirty_any && (wb_busy == '0) && !ld_active_q;
 
   // The map base address is a /D setting. A NAND read is taken as passed
@@ -788,21 +669,12 @@ module aqf_map_nand
                            die_cpl_i.seq, die_cpl_i.ctx, copy_done.dest, copy_done.masked};
 
   // Interfaces and invariants
-  `AQF_ASSERT_HANDSHAKE(change_out, change_valid_o, change_ready_i, change_o, clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(buf_cmd_out, buf_cmd_valid_o, buf_cmd_ready_i, buf_cmd_o, clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(die_req_out, die_req_valid_o, die_req_ready_i, die_req_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(change_push_full, change_push, !change_push_ready, clk_i, rst_ni)
-  `AQF_ASSERT(inflight_bound, inflight_q <= InflightWidth'(Inflight), clk_i, rst_ni)
   `AQF_ASSERT(
       map_rsp_owner,
       !buf_rsp_valid_i || !init_done_q || ((buf_rsp_i.ctx[BufCtxWidth-1:BufCtxWidth-2] == BufOwnerMap) && (buf_rsp_i.op == BufRead)),
       clk_i, rst_ni)
   `AQF_ASSERT(no_copy_cpl_clash, !(copy_done_valid && die_cpl_fire), clk_i, rst_ni)
   `AQF_ASSERT(closed_before_init, init_done_q || (req_ready_o == '0), clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(req_ready_known, req_ready_o, clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(buf_cmd_valid_known, buf_cmd_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(die_req_valid_known, die_req_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(map_unit_valid_known, map_unit_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(quiesce_done_known, quiesce_done_o, clk_i, rst_ni)
 

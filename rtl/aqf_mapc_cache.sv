@@ -73,9 +73,6 @@ module aqf_mapc_cache
     LineReady   = 2'd2
   } line_state_e;
 
-  localparam int unsigned DirtyHigh = Lines / 2;
-  localparam int unsigned LineCountWidth = $clog2(Lines + 1);
-
   // Line state
   line_state_e                      state_q     [Lines];
   seg_tag_t                         tag_q       [Lines];
@@ -87,6 +84,7 @@ module aqf_mapc_cache
   logic        [      WayWidth-1:0] victim_ptr_q[ Sets];
 
   logic        [  SegmentWords-1:0] word_dirty_q[Lines];
+  logic        [         Lines-1:0] line_ready;
 
   // Invalidate walk
   line_t                            walk_line_q;
@@ -551,98 +549,31 @@ module aqf_mapc_cache
     end
   end
 
-  // Write-back candidate: a dirty line whose page has no write-back in
-  // flight. A set that blocks the no-way queue goes first, then the lines
-  // that are next in line for eviction, and any dirty line on a quiesce.
-  logic  [         Lines-1:0] eligible;
-  logic  [         Lines-1:0] preferred;
-  logic  [         Lines-1:0] next_out;
-  logic                       pick_found;
-  line_t                      pick_line;
-  logic  [LineCountWidth-1:0] dirty_count;
-  logic  [LineCountWidth-1:0] dirty_count_q;
-
-  function automatic set_t set_of(line_t line);
-    return set_t'(line >> WayWidth);
-  endfunction
-
-  function automatic logic [1:0] line_index(line_t line);
-    return 2'({tag_q[line], set_of(line)});
-  endfunction
-
-  function automatic tpage_t line_page(line_t line);
-    return tpage_t'({tag_q[line], line[LineWidth-1:WayWidth]} >> 2);
-  endfunction
-
+  // Write-back candidate
   always_comb begin
     for (int unsigned line = 0; line < Lines; line++) begin
-      logic busy;
-      busy = 1'b0;
-      for (int unsigned context_index = 0; context_index < WbContexts; context_index++) begin
-        if (wb_busy_i[context_index] && (wb_page_i[context_index] == line_page(
-                line_t'(line)
-            ))) begin
-          busy = 1'b1;
-        end
-      end
-      eligible[line]  = (state_q[line] == LineReady) && dirty_q[line] && !pinned_q[line] && !busy;
-      preferred[line] = eligible[line] && (line_t'(line) >> WayWidth == line_t'(head_set));
+      line_ready[line] = (state_q[line] == LineReady);
     end
   end
 
-  always_comb begin
-    for (int unsigned set = 0; set < Sets; set++) begin
-      for (int unsigned way = 0; way < Ways; way++) begin
-        next_out[line_of(set_t'(set), WayWidth'(way))] =
-            eligible[line_of(set_t'(set), WayWidth'(way))] && (WayWidth'(way) == victim_ptr_q[set]);
-      end
-    end
-  end
-
-  always_comb begin
-    pick_found = 1'b0;
-    pick_line  = '0;
-    for (int unsigned line = 0; line < Lines; line++) begin
-      if (!pick_found && head_blocked && preferred[line]) begin
-        pick_found = 1'b1;
-        pick_line  = line_t'(line);
-      end
-    end
-    for (int unsigned line = 0; line < Lines; line++) begin
-      if (!pick_found && (dirty_count_q >= LineCountWidth'(DirtyHigh)) && next_out[line]) begin
-        pick_found = 1'b1;
-        pick_line  = line_t'(line);
-      end
-    end
-    for (int unsigned line = 0; line < Lines; line++) begin
-      if (!pick_found && quiesce_i && eligible[line]) begin
-        pick_found = 1'b1;
-        pick_line  = line_t'(line);
-      end
-    end
-  end
-
-  always_comb begin
-    dirty_count = '0;
-    for (int unsigned line = 0; line < Lines; line++) begin
-      dirty_count = dirty_count + LineCountWidth'(dirty_q[line]);
-    end
-  end
-
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      candidate_valid_o <= 1'b0;
-      candidate_page_o  <= '0;
-      candidate_clean_o <= '0;
-      dirty_count_q     <= '0;
-    end else begin
-      candidate_valid_o <= wb_enable_i && pick_found;
-      candidate_page_o  <= line_page(pick_line);
-      candidate_clean_o <= quiesce_i ? 4'hF : 4'(1) << line_index(pick_line);
-      dirty_count_q     <= dirty_count;
-    end
-  end
+  aqf_mapc_cand u_cand (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .line_ready_i     (line_ready),
+      .tag_i            (tag_q),
+      .dirty_i          (dirty_q),
+      .pinned_i         (pinned_q),
+      .victim_ptr_i     (victim_ptr_q),
+      .head_blocked_i   (head_blocked),
+      .head_set_i       (head_set),
+      .wb_busy_i        (wb_busy_i),
+      .wb_page_i        (wb_page_i),
+      .wb_enable_i      (wb_enable_i),
+      .quiesce_i        (quiesce_i),
+      .candidate_valid_o(candidate_valid_o),
+      .candidate_page_o (candidate_page_o),
+      .candidate_clean_o(candidate_clean_o)
+  );
 
   assign dirty_any_o = |dirty_q;
   assign idle_o = !t_valid_q && !way_out_valid && !noway_out_valid;

@@ -18,13 +18,17 @@ engine /D document).
    * - Module
      - Contents
    * - ``aqf_map_nand``
-     - Port arbitration and credits, result and change queues, segment RAM
-       starvation hold, buffer command and die request arbitration,
-       owned-handle pool, invalidate
+     - Tag stage pick, load-dirty operations, segment RAM starvation hold,
+       owned-handle pool, completion routing, invalidate
+   * - ``aqf_mapc_ports``
+     - Port arbitration and credits, result and change queues
+   * - ``aqf_mapc_issue``
+     - Die request and buffer command arbitration
    * - ``aqf_mapc_cache``
      - Line state, the tag stage, the two park queues with the segments
-       waiting in the no-way queue, words written per line, the write-back
-       candidate
+       waiting in the no-way queue, words written per line
+   * - ``aqf_mapc_cand``
+     - Write-back candidate
    * - ``aqf_mapc_data``
      - Segment RAM and its two read and two write requesters
    * - ``aqf_mapc_exec``
