@@ -430,7 +430,7 @@ module tb_mapc;
           prog.page = page;
           for (int k = 0; k < 4; k++) begin
             prog.handles[k] = unit_group[k];
-            prog.images[k]  = images[unit_group[k]];
+            for (int w = 0; w < SegmentWords; w++) prog.images[k][w] = images[unit_group[k]][w];
           end
           prog.pua = pua_t'(next_page_slot * 4);
           next_page_slot = (next_page_slot + 1) % (1 << (PuaWidth - 2));
@@ -469,7 +469,8 @@ module tb_mapc;
             for (int w = 0; w < SegmentWords; w++)
             flash[(longint'(prog.pua)+k)*SegmentWords+w] = prog.images[k][w];
             flash_units[int'(prog.pua)+k] = 1;
-            if (images[prog.handles[k]] != prog.images[k])
+            for (int w = 0; w < SegmentWords; w++)
+            if (images[prog.handles[k]][w] != prog.images[k][w])
               fail("map handle changed after hand-off");
             owner[prog.handles[k]] = OwnFree;
             free_list.push_back(prog.handles[k]);
