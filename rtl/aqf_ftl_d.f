@@ -4,6 +4,7 @@ rtl/aqf_diesched_pkg.sv
 rtl/aqf_map_pkg.sv
 rtl/aqf_gc_pkg.sv
 rtl/aqf_ram_macro_pkg.sv
+rtl/aqf_regs_pkg.sv
 rtl/aqf_rst_sync.sv
 rtl/aqf_fifo.sv
 rtl/aqf_rr_arb.sv
@@ -11,6 +12,9 @@ rtl/aqf_ram_1p.sv
 rtl/aqf_ram_2p.sv
 rtl/aqf_ram_macro.sv
 rtl/aqf_regfile_macro.sv
+rtl/aqf_regs_wa.sv
+rtl/aqf_regs_tbl_window.sv
+rtl/aqf_regs_map_window.sv
 rtl/aqf_regs.sv
 rtl/aqf_hazard.sv
 rtl/aqf_intake_pick.sv

@@ -9,6 +9,7 @@
 
 module aqf_regs
   import aqf_pkg::*;
+  import aqf_regs_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -74,69 +75,8 @@ module aqf_regs
     output map_req_t map_req_o,
     input  logic     map_rsp_valid_i,
     output logic     map_rsp_ready_o,
-    // Only the old entry and the applied flag come back to software
-    /* verilator lint_off UNUSEDSIGNAL */
     input  map_rsp_t map_rsp_i
-    /* verilator lint_on UNUSEDSIGNAL */
 );
-
-  // Register offsets
-  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
-  localparam logic [ApbAddrWidth-1:0] AddrGeometry0 = 12'h004;
-  localparam logic [ApbAddrWidth-1:0] AddrGeometry1 = 12'h008;
-  localparam logic [ApbAddrWidth-1:0] AddrGeometry2 = 12'h00C;
-  localparam logic [ApbAddrWidth-1:0] AddrCtrl = 12'h010;
-  localparam logic [ApbAddrWidth-1:0] AddrCmd = 12'h014;
-  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h018;
-  localparam logic [ApbAddrWidth-1:0] AddrGcStart = 12'h020;
-  localparam logic [ApbAddrWidth-1:0] AddrGcStop = 12'h024;
-  localparam logic [ApbAddrWidth-1:0] AddrReserve = 12'h028;
-  localparam logic [ApbAddrWidth-1:0] AddrPadTimeout = 12'h02C;
-  localparam logic [ApbAddrWidth-1:0] AddrColdLength = 12'h030;
-  localparam logic [ApbAddrWidth-1:0] AddrSuspendHold = 12'h034;
-  localparam logic [ApbAddrWidth-1:0] AddrSuspendHoldLast = 12'h038;
-  localparam logic [ApbAddrWidth-1:0] AddrEraseAgeLimit = 12'h03C;
-  localparam logic [ApbAddrWidth-1:0] AddrWearThreshold = 12'h040;
-  localparam logic [ApbAddrWidth-1:0] AddrMinGoodBlocks = 12'h044;
-  localparam logic [ApbAddrWidth-1:0] AddrMapFootprint = 12'h048;
-  localparam logic [ApbAddrWidth-1:0] AddrPadHandle = 12'h04C;
-  localparam logic [ApbAddrWidth-1:0] AddrMapBaseLo = 12'h050;
-  localparam logic [ApbAddrWidth-1:0] AddrMapBaseHi = 12'h054;
-  localparam logic [ApbAddrWidth-1:0] AddrSeqNextLo = 12'h060;
-  localparam logic [ApbAddrWidth-1:0] AddrSeqNextHi = 12'h064;
-  localparam logic [ApbAddrWidth-1:0] AddrFreeCount = 12'h070;
-  localparam logic [ApbAddrWidth-1:0] AddrEraseSpread = 12'h074;
-  localparam logic [ApbAddrWidth-1:0] AddrEraseRefused = 12'h078;
-  localparam logic [ApbAddrWidth-1:0] AddrMapSetFullWaits = 12'h07C;
-  localparam logic [ApbAddrWidth-1:0] AddrHostUnitsLo = 12'h080;
-  localparam logic [ApbAddrWidth-1:0] AddrHostUnitsHi = 12'h084;
-  localparam logic [ApbAddrWidth-1:0] AddrNandUnitsLo = 12'h088;
-  localparam logic [ApbAddrWidth-1:0] AddrNandUnitsHi = 12'h08C;
-  localparam logic [ApbAddrWidth-1:0] AddrStreamUnits = 12'h090;
-  localparam logic [ApbAddrWidth-1:0] AddrGcStatus = 12'h0A0;
-  localparam logic [ApbAddrWidth-1:0] AddrGcVictimValid = 12'h0A4;
-  localparam logic [ApbAddrWidth-1:0] AddrGcVictimUnits = 12'h0A8;
-  localparam logic [ApbAddrWidth-1:0] AddrGcCredit = 12'h0AC;
-  localparam logic [ApbAddrWidth-1:0] AddrGcLostUnits = 12'h0B0;
-  localparam logic [ApbAddrWidth-1:0] AddrGcCreditHi = 12'h0B4;
-  localparam logic [ApbAddrWidth-1:0] AddrWaCtrl = 12'h0B8;
-  localparam logic [ApbAddrWidth-1:0] AddrWriteAmp = 12'h0BC;
-  localparam logic [ApbAddrWidth-1:0] AddrTblCtrl = 12'h0C0;
-  localparam logic [ApbAddrWidth-1:0] AddrTblIndex = 12'h0C4;
-  localparam logic [ApbAddrWidth-1:0] AddrTblData = 12'h0C8;
-  localparam logic [ApbAddrWidth-1:0] AddrMapCtrl = 12'h0D0;
-  localparam logic [ApbAddrWidth-1:0] AddrMapLpn = 12'h0D4;
-  localparam logic [ApbAddrWidth-1:0] AddrMapData = 12'h0D8;
-  localparam logic [ApbAddrWidth-1:0] AddrMapExpected = 12'h0DC;
-  localparam logic [ApbAddrWidth-1:0] AddrLogCount = 12'h100;
-  localparam logic [ApbAddrWidth-1:0] AddrLogOverflow = 12'h104;
-  localparam logic [ApbAddrWidth-1:0] AddrLogKind = 12'h108;
-  localparam logic [ApbAddrWidth-1:0] AddrLogBlock = 12'h10C;
-  localparam logic [ApbAddrWidth-1:0] AddrLogLpn = 12'h110;
-  localparam logic [ApbAddrWidth-1:0] AddrLogPop = 12'h114;
-  localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h140;
-  localparam logic [ApbAddrWidth-1:0] AddrIrqMask = 12'h144;
-  localparam logic [ApbAddrWidth-1:0] AddrIrqTest = 12'h148;
 
   localparam logic [31:0] IdValue = 32'h4151_4601;
   localparam int unsigned IrqBits = 4;
@@ -147,11 +87,6 @@ module aqf_regs
   localparam int unsigned IrqEraseRefused = 2;
   localparam int unsigned StreamSlots = 4;
   localparam int unsigned SuperblockField = 16;
-
-  // Write amplification divider, 16 fraction bits
-  localparam int unsigned WaFractionBits = 16;
-  localparam int unsigned WaSteps = 64 + WaFractionBits;
-  localparam int unsigned WaStepWidth = $clog2(WaSteps + 1);
 
   // Configuration and control state
   cfg_t               cfg_q;
@@ -175,17 +110,22 @@ module aqf_regs
   logic [        2:0] tbl_word_q;
   logic               tbl_write_q;
   logic               tbl_busy_q;
-  logic               tbl_issued_q;
   logic [       31:0] tbl_index_q;
   logic [       31:0] tbl_data_q;
   logic               map_write_q;
   logic               map_cas_q;
   logic               map_busy_q;
-  logic               map_issued_q;
   logic               map_applied_q;
   logic [       31:0] map_lpn_q;
   logic [       31:0] map_data_q;
   logic [       31:0] map_expected_q;
+  logic               tbl_ctrl_write;
+  logic               tbl_index_write;
+  logic               tbl_data_write;
+  logic               map_ctrl_write;
+  logic               map_lpn_write;
+  logic               map_data_write;
+  logic               map_expected_write;
 
   // Error log
   localparam int unsigned LogCountWidth = $clog2(LogDepth + 1);
@@ -217,18 +157,7 @@ module aqf_regs
   logic                            wa_busy_q;
   logic                            wa_valid_q;
   logic                            wa_saturated_q;
-  logic                            wa_phase_q;
-  logic        [  WaStepWidth-1:0] wa_step_q;
-  logic        [             63:0] wa_divisor_q;
-  logic        [             63:0] wa_dividend_q;
-  logic        [             63:0] wa_remainder_q;
   logic        [             31:0] wa_quotient_q;
-  logic        [             31:0] wa_low_q;
-  logic                            wa_borrow_q;
-  logic        [             64:0] wa_shifted;
-  logic        [             32:0] wa_low_diff;
-  logic        [             33:0] wa_high_diff;
-  logic                            wa_fits;
 
   // A transfer whose setup phase was sampled in reset has no decode. It
   // still ends without a wait state, reading 0, and a write is refused.
@@ -562,67 +491,20 @@ module aqf_regs
     end
   end
 
-  // Write amplification, NAND units * 2^16 / host units. Each quotient bit
-  // takes two cycles because the 64-bit trial subtract is split at bit 32
-  // to fit the 3.0 ns clock. A quotient past 32 bits, which includes a host
-  // count of 0, saturates.
-  assign wa_start     = write_access && (paddr_i == AddrWaCtrl) && pwdata_i[0];
+  // Write amplification, NAND units * 2^16 / host units
+  assign wa_start = write_access && (paddr_i == AddrWaCtrl) && pwdata_i[0];
 
-  assign wa_shifted   = {wa_remainder_q, wa_dividend_q[63]};
-  assign wa_low_diff  = {1'b0, wa_shifted[31:0]} - {1'b0, wa_divisor_q[31:0]};
-  assign wa_high_diff = {1'b0, wa_shifted[64:32]} - {2'b0, wa_divisor_q[63:32]} - 34'(wa_borrow_q);
-  assign wa_fits      = !wa_high_diff[33];
-
-  // Only the low 64 bits of a difference that fits are kept, because the
-  // remainder stays below the divisor
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic wa_high_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign wa_high_unused = wa_high_diff[32];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wa_busy_q      <= 1'b0;
-      wa_valid_q     <= 1'b0;
-      wa_saturated_q <= 1'b0;
-      wa_phase_q     <= 1'b0;
-      wa_step_q      <= '0;
-      wa_divisor_q   <= '0;
-      wa_dividend_q  <= '0;
-      wa_remainder_q <= '0;
-      wa_quotient_q  <= '0;
-      wa_low_q       <= '0;
-      wa_borrow_q    <= 1'b0;
-    end else if (wa_start) begin
-      wa_busy_q      <= 1'b1;
-      wa_valid_q     <= 1'b0;
-      wa_saturated_q <= 1'b0;
-      wa_phase_q     <= 1'b0;
-      wa_step_q      <= '0;
-      wa_divisor_q   <= host_units_q;
-      wa_dividend_q  <= nand_units_q;
-      wa_remainder_q <= '0;
-      wa_quotient_q  <= '0;
-    end else if (wa_busy_q) begin
-      wa_phase_q <= !wa_phase_q;
-      if (!wa_phase_q) begin
-        wa_low_q    <= wa_low_diff[31:0];
-        wa_borrow_q <= wa_low_diff[32];
-      end else begin
-        wa_remainder_q <= wa_fits ? {wa_high_diff[31:0], wa_low_q} : wa_shifted[63:0];
-        wa_dividend_q  <= {wa_dividend_q[62:0], 1'b0};
-        wa_quotient_q  <= {wa_quotient_q[30:0], wa_fits};
-        wa_step_q      <= wa_step_q + 1'b1;
-        if (wa_quotient_q[31]) begin
-          wa_saturated_q <= 1'b1;
-        end
-        if (wa_step_q == WaStepWidth'(WaSteps - 1)) begin
-          wa_busy_q  <= 1'b0;
-          wa_valid_q <= 1'b1;
-        end
-      end
-    end
-  end
+  aqf_regs_wa u_wa (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (wa_start),
+      .host_units_i(host_units_q),
+      .nand_units_i(nand_units_q),
+      .busy_o      (wa_busy_q),
+      .valid_o     (wa_valid_q),
+      .saturated_o (wa_saturated_q),
+      .quotient_o  (wa_quotient_q)
+  );
 
   // Error log, read at its head and popped by a write
 
@@ -678,103 +560,62 @@ module aqf_regs
     end
   end
 
-  assign irq_o              = |(irq_status_q & irq_mask_q);
+  assign irq_o           = |(irq_status_q & irq_mask_q);
 
   // Block manager table window
-  assign tbl_req_valid_o    = tbl_busy_q && !tbl_issued_q;
-  assign tbl_req_o.table_id = table_e'(tbl_table_q);
-  assign tbl_req_o.index    = superblock_t'(tbl_index_q);
-  assign tbl_req_o.word     = tbl_word_q;
-  assign tbl_req_o.write    = tbl_write_q;
-  assign tbl_req_o.wdata    = tbl_data_q;
+  assign tbl_ctrl_write  = write_access && (paddr_i == AddrTblCtrl);
+  assign tbl_index_write = write_access && (paddr_i == AddrTblIndex);
+  assign tbl_data_write  = write_access && (paddr_i == AddrTblData);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tbl_table_q  <= '0;
-      tbl_word_q   <= '0;
-      tbl_write_q  <= 1'b0;
-      tbl_busy_q   <= 1'b0;
-      tbl_issued_q <= 1'b0;
-      tbl_index_q  <= '0;
-      tbl_data_q   <= '0;
-    end else begin
-      if (tbl_busy_q) begin
-        if (tbl_req_valid_o && tbl_req_ready_i) begin
-          tbl_issued_q <= 1'b1;
-        end
-        if (tbl_rsp_valid_i && (tbl_issued_q || tbl_req_ready_i)) begin
-          tbl_busy_q   <= 1'b0;
-          tbl_issued_q <= 1'b0;
-          if (!tbl_write_q) begin
-            tbl_data_q <= tbl_rsp_i.rdata;
-          end
-        end
-      end else if (write_access) begin
-        unique case (paddr_i)
-          AddrTblCtrl: begin
-            tbl_table_q <= pwdata_i[1:0];
-            tbl_word_q  <= pwdata_i[4:2];
-            tbl_write_q <= pwdata_i[8];
-            tbl_busy_q  <= pwdata_i[31];
-          end
-          AddrTblIndex: tbl_index_q <= pwdata_i;
-          AddrTblData: tbl_data_q <= pwdata_i;
-          default: ;
-        endcase
-      end
-    end
-  end
+  aqf_regs_tbl_window u_tbl_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctrl_write_i   (tbl_ctrl_write),
+      .index_write_i  (tbl_index_write),
+      .data_write_i   (tbl_data_write),
+      .wdata_i        (pwdata_i),
+      .table_o        (tbl_table_q),
+      .word_o         (tbl_word_q),
+      .write_o        (tbl_write_q),
+      .busy_o         (tbl_busy_q),
+      .index_o        (tbl_index_q),
+      .data_o         (tbl_data_q),
+      .tbl_req_valid_o(tbl_req_valid_o),
+      .tbl_req_ready_i(tbl_req_ready_i),
+      .tbl_req_o      (tbl_req_o),
+      .tbl_rsp_valid_i(tbl_rsp_valid_i),
+      .tbl_rsp_i      (tbl_rsp_i)
+  );
 
   // Map window
-  assign map_req_valid_o     = map_busy_q && !map_issued_q;
-  assign map_req_o.op        = map_cas_q ? MapCas : (map_write_q ? MapUpdate : MapLookup);
-  assign map_req_o.lpn       = lpn_t'(map_lpn_q);
-  assign map_req_o.new_entry = map_data_q;
-  assign map_req_o.expected  = map_expected_q;
-  assign map_req_o.ctx       = '0;
-  assign map_rsp_ready_o     = 1'b1;
+  assign map_ctrl_write     = write_access && (paddr_i == AddrMapCtrl);
+  assign map_lpn_write      = write_access && (paddr_i == AddrMapLpn);
+  assign map_data_write     = write_access && (paddr_i == AddrMapData);
+  assign map_expected_write = write_access && (paddr_i == AddrMapExpected);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      map_write_q    <= 1'b0;
-      map_cas_q      <= 1'b0;
-      map_busy_q     <= 1'b0;
-      map_issued_q   <= 1'b0;
-      map_applied_q  <= 1'b0;
-      map_lpn_q      <= '0;
-      map_data_q     <= '0;
-      map_expected_q <= '0;
-    end else begin
-      if (map_busy_q) begin
-        if (map_req_valid_o && map_req_ready_i) begin
-          map_issued_q <= 1'b1;
-        end
-        if (map_rsp_valid_i) begin
-          map_busy_q    <= 1'b0;
-          map_issued_q  <= 1'b0;
-          map_data_q    <= map_rsp_i.old_entry;
-          map_applied_q <= map_rsp_i.applied;
-        end
-      end else if (write_access) begin
-        unique case (paddr_i)
-          AddrMapCtrl: begin
-            map_write_q <= pwdata_i[0];
-            map_cas_q   <= pwdata_i[1];
-            map_busy_q  <= pwdata_i[31];
-          end
-          AddrMapLpn: map_lpn_q <= pwdata_i;
-          AddrMapData: map_data_q <= pwdata_i;
-          AddrMapExpected: map_expected_q <= pwdata_i;
-          default: ;
-        endcase
-      end
-    end
-  end
+  aqf_regs_map_window u_map_window (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ctrl_write_i    (map_ctrl_write),
+      .lpn_write_i     (map_lpn_write),
+      .data_write_i    (map_data_write),
+      .expected_write_i(map_expected_write),
+      .wdata_i         (pwdata_i),
+      .write_o         (map_write_q),
+      .cas_o           (map_cas_q),
+      .busy_o          (map_busy_q),
+      .applied_o       (map_applied_q),
+      .lpn_o           (map_lpn_q),
+      .data_o          (map_data_q),
+      .expected_o      (map_expected_q),
+      .map_req_valid_o (map_req_valid_o),
+      .map_req_ready_i (map_req_ready_i),
+      .map_req_o       (map_req_o),
+      .map_rsp_valid_i (map_rsp_valid_i),
+      .map_rsp_ready_o (map_rsp_ready_o),
+      .map_rsp_i       (map_rsp_i)
+  );
 
-  `AQF_ASSERT_HANDSHAKE(regs_tbl_req, tbl_req_valid_o, tbl_req_ready_i, tbl_req_o, clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(regs_map_req, map_req_valid_o, map_req_ready_i, map_req_o, clk_i, rst_ni)
-  `AQF_ASSERT(regs_tbl_rsp_expected, tbl_rsp_valid_i |-> tbl_busy_q, clk_i, rst_ni)
-  `AQF_ASSERT(regs_map_rsp_expected, map_rsp_valid_i |-> map_busy_q, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(regs_irq_known, irq_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(regs_pslverr_known, pslverr_o, clk_i, rst_ni)
 

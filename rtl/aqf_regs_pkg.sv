@@ -1,0 +1,63 @@
+// Register offsets of the APB4 register block
+
+package aqf_regs_pkg;
+  import aqf_pkg::*;
+
+  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrGeometry0 = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrGeometry1 = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] AddrGeometry2 = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] AddrCtrl = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrCmd = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] AddrGcStart = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] AddrGcStop = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] AddrReserve = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] AddrPadTimeout = 12'h02C;
+  localparam logic [ApbAddrWidth-1:0] AddrColdLength = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] AddrSuspendHold = 12'h034;
+  localparam logic [ApbAddrWidth-1:0] AddrSuspendHoldLast = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] AddrEraseAgeLimit = 12'h03C;
+  localparam logic [ApbAddrWidth-1:0] AddrWearThreshold = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] AddrMinGoodBlocks = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] AddrMapFootprint = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] AddrPadHandle = 12'h04C;
+  localparam logic [ApbAddrWidth-1:0] AddrMapBaseLo = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] AddrMapBaseHi = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] AddrSeqNextLo = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] AddrSeqNextHi = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] AddrFreeCount = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] AddrEraseSpread = 12'h074;
+  localparam logic [ApbAddrWidth-1:0] AddrEraseRefused = 12'h078;
+  localparam logic [ApbAddrWidth-1:0] AddrMapSetFullWaits = 12'h07C;
+  localparam logic [ApbAddrWidth-1:0] AddrHostUnitsLo = 12'h080;
+  localparam logic [ApbAddrWidth-1:0] AddrHostUnitsHi = 12'h084;
+  localparam logic [ApbAddrWidth-1:0] AddrNandUnitsLo = 12'h088;
+  localparam logic [ApbAddrWidth-1:0] AddrNandUnitsHi = 12'h08C;
+  localparam logic [ApbAddrWidth-1:0] AddrStreamUnits = 12'h090;
+  localparam logic [ApbAddrWidth-1:0] AddrGcStatus = 12'h0A0;
+  localparam logic [ApbAddrWidth-1:0] AddrGcVictimValid = 12'h0A4;
+  localparam logic [ApbAddrWidth-1:0] AddrGcVictimUnits = 12'h0A8;
+  localparam logic [ApbAddrWidth-1:0] AddrGcCredit = 12'h0AC;
+  localparam logic [ApbAddrWidth-1:0] AddrGcLostUnits = 12'h0B0;
+  localparam logic [ApbAddrWidth-1:0] AddrGcCreditHi = 12'h0B4;
+  localparam logic [ApbAddrWidth-1:0] AddrWaCtrl = 12'h0B8;
+  localparam logic [ApbAddrWidth-1:0] AddrWriteAmp = 12'h0BC;
+  localparam logic [ApbAddrWidth-1:0] AddrTblCtrl = 12'h0C0;
+  localparam logic [ApbAddrWidth-1:0] AddrTblIndex = 12'h0C4;
+  localparam logic [ApbAddrWidth-1:0] AddrTblData = 12'h0C8;
+  localparam logic [ApbAddrWidth-1:0] AddrMapCtrl = 12'h0D0;
+  localparam logic [ApbAddrWidth-1:0] AddrMapLpn = 12'h0D4;
+  localparam logic [ApbAddrWidth-1:0] AddrMapData = 12'h0D8;
+  localparam logic [ApbAddrWidth-1:0] AddrMapExpected = 12'h0DC;
+  localparam logic [ApbAddrWidth-1:0] AddrLogCount = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] AddrLogOverflow = 12'h104;
+  localparam logic [ApbAddrWidth-1:0] AddrLogKind = 12'h108;
+  localparam logic [ApbAddrWidth-1:0] AddrLogBlock = 12'h10C;
+  localparam logic [ApbAddrWidth-1:0] AddrLogLpn = 12'h110;
+  localparam logic [ApbAddrWidth-1:0] AddrLogPop = 12'h114;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h140;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqMask = 12'h144;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqTest = 12'h148;
+
+endpackage
