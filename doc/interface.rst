@@ -444,9 +444,7 @@ block refuses:
   second GO,
 * a write of ``TBL_CTRL`` with GO set while ``TBL_INDEX`` is at or above the
   superblock count, and a write of ``MAP_CTRL`` with GO set while
-  ``MAP_LPN`` is at or above the logical unit count,
-* a write whose setup phase is sampled while the block is in reset (see
-  below).
+  ``MAP_LPN`` is at or above the logical unit count.
 
 A write-only (WO) register reads 0 without an error. A write of a field
 narrower than 32 bits keeps only the field, and the other bits read 0. The
@@ -823,12 +821,17 @@ the block is quiesced, so the map in DRAM and the valid counts agree for as
 long as ``STATUS.QUIESCED`` reads 1. The next host command ends the quiesced
 state and GC goes on.
 
-Reset. Every register returns to its reset value, and an access or divide in
-flight is dropped. APB is served from the first cycle after the synchronizer
-releases, that is a transfer whose setup phase is sampled at the third
-rising edge after ``rst_ni`` rises or later. A transfer whose setup phase is
-sampled earlier still ends without a wait state, but it reads 0, and a
-write is refused with ``pslverr_o`` and has no effect.
+Reset. Every register returns to its reset value, and a window access or
+divide in flight is dropped. ``pready_o`` is held low while ``rst_ni`` is low
+and until the synchronizer releases the block's reset, so no transfer
+completes in that time. A transfer whose setup phase is sampled at the third
+rising edge after ``rst_ni`` rises or later is served as usual, without a
+wait state. A transfer whose setup phase is sampled earlier, or that is in
+its access phase when ``rst_ni`` falls, waits in its access phase. It is
+decoded at the third rising edge after ``rst_ni`` rises and ends at the next
+one, served like any other transfer on the registers' reset values. For
+example, a write to ``GC_START`` whose setup phase falls in reset takes
+effect and reads back, and a read of ``ID`` returns 0x41514601.
 
 Where requests meet
 -------------------

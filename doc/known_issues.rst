@@ -158,9 +158,8 @@ Known weaknesses
        check for room itself.
    * - Module size
      - ``aqf_blkmgr``, ``aqf_alloc_pend``, ``aqf_alloc_place``,
-       ``aqf_map_nand``, ``aqf_mapc_cache``, ``aqf_regs``, ``aqf_intake``
-       and ``aqf_map_pipe`` are over about 600 lines of logic and should be
-       split.
+       ``aqf_intake`` and ``aqf_map_pipe`` are over about 600 lines of logic
+       and should be split.
    * - /C random unit test margin
      - At its fixed seed 7, ``unit_mapc_random`` returns 1,103 results
        against its floor of 1,000. Run by hand with seeds 1 to 6 it returned
@@ -178,9 +177,6 @@ Known weaknesses
    * - Hazard table area
      - The dependency rows are 65,536 flops at every geometry, because
        there are always 256 tags.
-   * - Register reads in reset
-     - An APB read whose setup phase falls in the reset is answered with 0
-       rather than refused.
    * - Verilator and generate loops
      - Verilator 5.052 mixes up the sampled values of ``$stable`` and
        ``|=>`` between iterations of a generate loop, so the flash port hold

@@ -159,14 +159,16 @@ module aqf_regs
   logic                            wa_saturated_q;
   logic        [             31:0] wa_quotient_q;
 
-  // A transfer whose setup phase was sampled in reset has no decode. It
-  // still ends without a wait state, reading 0, and a write is refused.
-  assign decode = psel_i && !penable_i;
-  assign complete = psel_i && penable_i;
-  assign write_access = complete && pwrite_i && captured_q && !pslverr_q;
-  assign pready_o = 1'b1;
+  // pready follows the captured decode, so it stays low in reset and until
+  // the synchronizer releases. A transfer whose setup phase was sampled in
+  // that time is decoded in its first access cycle after it and ends one
+  // cycle later, as if it had just begun.
+  assign decode = psel_i && (!penable_i || !captured_q);
+  assign complete = psel_i && penable_i && captured_q;
+  assign write_access = complete && pwrite_i && !pslverr_q;
+  assign pready_o = captured_q;
   assign prdata_o = prdata_q;
-  assign pslverr_o = complete && (captured_q ? pslverr_q : pwrite_i);
+  assign pslverr_o = complete && pslverr_q;
 
   assign stream_offset = paddr_i - AddrStreamUnits;
   assign stream_hit    = (paddr_i >= AddrStreamUnits) &&
@@ -618,5 +620,6 @@ module aqf_regs
 
   `AQF_ASSERT_KNOWN(regs_irq_known, irq_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(regs_pslverr_known, pslverr_o, clk_i, rst_ni)
+  `AQF_ASSERT(regs_ready_in_access, pready_o |-> (psel_i && penable_i), clk_i, rst_ni)
 
 endmodule

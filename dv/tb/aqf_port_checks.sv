@@ -98,10 +98,25 @@ module aqf_port_checks
   `AQF_TB_HOLD(axi_b, bvalid, bready, bid)
   `AQF_TB_HOLD(axi_r, rvalid, rready, {rid, rdata})
 
-  // APB completes in the first access cycle
+  // APB completes in the first access cycle once the block is out of reset.
+  // The synchronizer releases at the second rising edge after rst_ni rises,
+  // and a transfer that waited is decoded at the third, so pready is low
+  // until then and may rise only after it.
+  localparam int unsigned ApbReadyEdge = 3;
+  int unsigned edges_since_reset;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) edges_since_reset <= 0;
+    else if (edges_since_reset < ApbReadyEdge) edges_since_reset <= edges_since_reset + 1;
+  end
+
   apb_no_wait : assert property (@(negedge clk_i) disable iff (!rst_ni)
-      psel && penable |-> pready)
+      psel && penable && (edges_since_reset >= ApbReadyEdge) |-> pready)
   else aqf_tb_pkg::tb_error("port: APB wait state");
+
+  apb_ready_in_reset : assert property (@(negedge clk_i)
+      !rst_ni || (edges_since_reset < ApbReadyEdge) |-> !pready)
+  else aqf_tb_pkg::tb_error("port: APB ready in reset or before the synchronizer released");
 
   // Flash channels: handshakes, and a header then exactly count unit beats
   for (genvar c = 0; c < Channels; c++) begin : g_channel
