@@ -20,9 +20,11 @@ COMMON_RTL := rtl/aqf_pkg.sv rtl/aqf_ram_macro_pkg.sv rtl/aqf_rst_sync.sv rtl/aq
               rtl/aqf_rr_arb.sv rtl/aqf_ram_1p.sv rtl/aqf_ram_2p.sv rtl/aqf_ram_macro.sv \
               rtl/aqf_regfile_macro.sv $(MACRO_SIM)
 
-# Simulation builds: assertions on, warnings left to `make lint`
-VSIM := mkdir -p $(BUILD)/tb && $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique -j $(SIM_JOBS) --build-jobs $(SIM_JOBS)
+# Simulation builds: assertions on, warnings left to `make lint`. Each build
+# adds its wall time to $(RESULTS)/builds.txt.
+VSIM = mkdir -p $(BUILD)/tb && dv/bin/timed $(RESULTS)/builds.txt $@ \
+       $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+       --x-assign unique --x-initial unique -j $(SIM_JOBS) --build-jobs $(SIM_JOBS)
 
 # Each dv/unit/*/unit.mk and dv/tb/top.mk adds its make targets to
 # UNIT_TARGETS or TOP_TARGETS and its test names to ALL_TESTS. A target runs

@@ -11,9 +11,16 @@ TB_MODELS  := dv/tb/aqf_tb_pkg.sv dv/tb/aqf_nand_channel.sv dv/tb/aqf_buffer_mod
               dv/tb/aqf_host_driver.sv dv/tb/aqf_axi_dram.sv dv/tb/aqf_apb_driver.sv
 TB_SOURCES := $(wildcard dv/ref/aqf_ref_pkg.sv) $(TB_MODELS) dv/tb/aqf_port_checks.sv \
               dv/tb/aqf_probes.sv dv/tb/tb_top.sv
-TB_DEPS    := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/tb/*.sv dv/ref/*.sv \
-                         dv/tests/*.svh)
-TB_FLAGS   := --timescale 1ns/1ps -Irtl -Idv/tb -Idv/ref -Idv/tests --top-module tb_top -o Vtb_top
+TB_DEPS    := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/tb/*.sv dv/tb/*.vlt \
+                         dv/ref/*.sv dv/tests/*.svh)
+
+# The tasks of tb_top are compiled as functions of their own (tb_top.vlt),
+# so the model comes out as many C++ files of moderate size, compiled by
+# TB_JOBS compilers at once. The later options override the ones in VSIM.
+TB_JOBS    ?= $(SIM_JOBS)
+TB_FLAGS   := --timescale 1ns/1ps -Irtl -Idv/tb -Idv/ref -Idv/tests --top-module tb_top -o Vtb_top \
+              dv/tb/tb_top.vlt --output-split 20000 --output-split-cfuncs 20000 \
+              -j $(TB_JOBS) --build-jobs $(TB_JOBS)
 
 # Test lists TOP_TESTS_SMALL and TOP_TESTS_PERF, entries NAME:SEED:PLUSARGS
 -include dv/tests/tests.mk
@@ -23,9 +30,15 @@ tb_comma := ,
 tb_name   = $(word 1,$(subst :, ,$(1)))
 tb_seed   = $(word 2,$(subst :, ,$(1)))
 tb_args   = $(subst $(tb_comma), ,$(word 3,$(subst :, ,$(1))))
-tb_run    = dv/bin/run_test $(2).$(call tb_name,$(1)).$(call tb_seed,$(1)) $(RESULTS) \
+
+# A list of tests runs up to TEST_JOBS at a time in the background. The
+# recipe's shell waits for the last ones when it exits.
+TEST_JOBS ?= 1
+tb_run    = trap wait EXIT; \
+            [ $${tb_running:-0} -lt $(TEST_JOBS) ] || { wait -n; tb_running=$$((tb_running - 1)); }; \
+            dv/bin/run_test $(2).$(call tb_name,$(1)).$(call tb_seed,$(1)) $(RESULTS) \
             $(3) +test=$(call tb_name,$(1)) +seed=$(call tb_seed,$(1)) $(call tb_args,$(1)) \
-            +verilator+quiet;
+            +verilator+quiet & tb_running=$$(($${tb_running:-0} + 1));
 
 # GC, pacing and suspend tests with their own builds
 -include dv/tests/tests_gc.mk
