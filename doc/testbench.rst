@@ -329,6 +329,89 @@ whose entries are ``NAME:SEED:PLUSARGS`` with the plusargs joined by commas
 ``small.NAME.SEED`` or ``perf.NAME.SEED``, the names used in the known
 failures list. ``make test-top`` runs both lists.
 
+Each list runs ``TEST_JOBS`` tests at a time (1 unless set, ``.ci/run``
+sets half the cores). ``run_test`` writes each test's wall time next to its
+verdict (``NAME.seconds``), and every simulator build adds a line to
+``build/results/builds.txt``. ``.ci/run`` prints these, with the time of
+each stage and the total.
+
+Build time
+----------
+
+Every task of ``tb_top``, the tests among them, is compiled as a C++
+function of its own (``dv/tb/tb_top.vlt``). Verilator inlines tasks by
+default, and with the tests included in ``tb_top`` it made the whole test
+suite one coroutine in the initial block: a single file
+(``Vtb_top_tb_top__0.cpp``) of 17 MB with one function, which gcc compiles
+for far longer than the rest of the model together. Separate functions also
+stop the helper tasks (``bring_up``, ``quiesce`` and so on) from being
+copied into every test, so the C++ shrinks from 31 MB to 13 MB and the
+largest file is 1.8 MB. The test bodies are unchanged.
+
+A task that is not inlined reads and writes the module's variables, which
+Verilator reports as IMPURE, and that warning is turned off in the same
+file. The tasks run only in processes started by the initial block, and the
+tests run on this build kept their verdicts. No inlined build of the same sources
+was completed to compare cycle counts with, so that comparison is still
+open. Note that in Verilator 5.052 the ``inline`` command with ``-task`` is
+the one that keeps a task out of line, and ``no_inline -task`` is refused.
+
+``TB_JOBS`` sets the compiler jobs of the top-level builds (``SIM_JOBS``
+unless set, the number of cores in ``.ci/run``). The split options
+``--output-split`` and ``--output-split-cfuncs`` are set for these builds,
+but they were not measured on their own. On the /C map bench,
+``--output-split-cfuncs 2000`` left its one function of 82,000 lines whole
+and the build took the same CPU time. The C++ is compiled at Verilator's
+default optimization (``-Os``).
+
+The figures below were taken on the 8-core development machine while other
+builds kept its load average between 17 and 24, so the wall times are long
+and vary. CPU time is the steadier figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Small build, 2 compiler jobs
+     - Wall time
+     - CPU time
+   * - Tasks inlined, ``-Os`` (before)
+     - not finished: stopped after 59 min
+     - over 24 min in the one 17 MB file alone
+   * - Tasks as functions, ``-Os`` (now)
+     - 9 min 33 s
+     - 5 min 50 s
+
+Simulation is now the larger share of the test time. On the same loaded
+machine, running two tests at once, the small build ran these tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Wall time
+   * - ``small.regs_rw.1``
+     - 154,013
+     - 52 s
+   * - ``small.smoke.1``
+     - 136,165
+     - 103 s
+   * - ``small.regs_indirect.1``
+     - 274,095
+     - 124 s
+   * - ``small.regs_reset.1``
+     - 481,705
+     - 326 s
+
+That is 1,300 to 3,000 cycles a second, so a test of several million cycles
+runs for many minutes, and each test list runs several tests at once in CI.
+The speed of the inlined ``-Os`` build was not measured, because that build
+never finished. We expect no change: the tasks run once per command or
+register poll, while the time of each cycle goes to the block and the
+models, which compile as before. A build at ``-O0`` was not kept, because
+it was started but not finished on the loaded machine either, so its
+slowdown was not measured.
+
 Port assertions
 ---------------
 
@@ -336,7 +419,9 @@ Port assertions
 block, in both directions. On each one a raised valid holds with stable data
 until ready, and after reset no valid or ready is X. On each flash channel a
 header is followed by exactly ``count`` unit beats and no beat is sent while
-``flash_halt_o`` is high. An assertion that fails counts an error. The properties are sampled on the
+``flash_halt_o`` is high. On APB, ``pready`` is low in reset and up to the
+third rising edge after reset ends, and from then on a transfer completes in
+its first access cycle. An assertion that fails counts an error. The properties are sampled on the
 falling clock edge, where every port has settled, because Verilator sampled
 some model outputs after their rising-edge update and reported false
 failures. Note that

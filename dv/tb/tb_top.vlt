@@ -8,7 +8,6 @@
 inline -module "tb_top" -task "*"
 
 // A task that is not inlined reads and writes the module's variables, and
-// such a task is reported as IMPURE. The tasks only run in the process of
-// the initial block, and the test verdicts and cycle counts match those of
-// the inlined build (see the testbench document).
+// such a task is reported as IMPURE. The tasks run only in the process of
+// the initial block (see the testbench document for what was checked).
 lint_off -rule IMPURE
