@@ -141,9 +141,8 @@ Known weaknesses
        flight (7 ports of 16, against 128 waiters) and the engine does not
        check for room itself.
    * - Module size
-     - ``aqf_alloc_pend``, ``aqf_alloc_place``,
-       ``aqf_map_nand``, ``aqf_mapc_cache``, ``aqf_regs``, ``aqf_intake``
-       and ``aqf_map_pipe`` are over about 600 lines of logic and should be
+     - ``aqf_alloc_pend``, ``aqf_alloc_place``, ``aqf_intake`` and
+       ``aqf_map_pipe`` are over about 600 lines of logic and should be
        split.
    * - /C random unit test margin
      - At its fixed seed 7, ``unit_mapc_random`` returns 1,103 results
@@ -162,9 +161,6 @@ Known weaknesses
    * - Hazard table area
      - The dependency rows are 65,536 flops at every geometry, because
        there are always 256 tags.
-   * - Register reads in reset
-     - An APB read whose setup phase falls in the reset is answered with 0
-       rather than refused.
    * - Scrubs and the GC stream
      - A scrub now runs beside the victim and takes free slots ahead of it,
        but has no slots of its own. If every slot holds a victim unit that
