@@ -254,7 +254,10 @@ endtask
 // queued on that die. Writes of 8 units all go to the cold stream, which
 // fills its programs die by die, so the die's next program holds the units
 // numbered one program per die after the failing one's. Once the writes of
-// those units have completed, that program is full and placed.
+// those units have completed, that program is full and placed. This takes
+// placement in sequence order, which writes that do not conflict need not
+// keep, so the check is only a guide. The programs issued to the failed
+// block after the fail are printed as well.
 task automatic test_rec_fail_queued();
   err_op_t hit;
   err_op_t erases[$];
