@@ -431,6 +431,8 @@ is accepted in 256 cycles. The same number of updates all in one bank takes
 responses and checks every record.
 
 The SVA run of the formal harness (``sva_map_cas``) passes. The bounded
-proof and the synthesis figures are given in the synthesis and formal
-documents when they are run. Not run: the full-size geometry in simulation
-(it is linted only) and coverage.
+proof (``map_cas``, task ``bmc``, depth 27) reached its time limit of 600
+seconds at step 16 on a shared machine with a load of about 20, which counts
+as a failure. A run with a longer limit reached step 19 in 16 minutes and was
+stopped. Not run: the full-size geometry in simulation (it is linted only),
+the cover tasks of the proof, and coverage.
