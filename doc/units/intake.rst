@@ -151,7 +151,9 @@ cycle, and in the next cycle a read of that bank waits instead, so a handle
 never waits two cycles in a row. Without that turn a stream of one-unit
 writes would read bank 0 in every cycle and hold the handles off. Each bank has its own registered
 enable, write enable, address and data, so each of these nets drives a
-single macro.
+single macro. The Yosys elaboration check (``syn/elab.tcl``) run on
+``aqf_intake`` alone shows six macros, four ``fakeram7_2048x39`` and two
+``fakeregfile_128x64``.
 
 The hazard table holds 20,762 flops at 256 tags, against a limit of 24,000.
 We counted them by hand from the register declarations at the full-size
