@@ -434,5 +434,8 @@ The SVA run of the formal harness (``sva_map_cas``) passes. The bounded
 proof (``map_cas``, task ``bmc``, depth 27) reached its time limit of 600
 seconds at step 16 on a shared machine with a load of about 20, which counts
 as a failure. A run with a longer limit reached step 19 in 16 minutes and was
-stopped. Not run: the full-size geometry in simulation (it is linted only),
-the cover tasks of the proof, and coverage.
+stopped. The full-size synthesis (``make synth-unit-aqf_map_dram``) was
+still mapping ``aqf_map_pipe`` with ABC after 100 minutes on the same
+machine and was stopped, so there are no cell, flop, macro or slack figures
+for this version. Not run: the full-size geometry in simulation (it is
+linted only), the cover tasks of the proof, and coverage.
