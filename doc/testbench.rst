@@ -350,8 +350,10 @@ largest file is 1.8 MB. The test bodies are unchanged.
 
 A task that is not inlined reads and writes the module's variables, which
 Verilator reports as IMPURE, and that warning is turned off in the same
-file. The tasks run only in processes started by the initial block, and the
-tests run on this build kept their verdicts. No inlined build of the same sources
+file. The tasks run only in processes started by the initial block. The
+register tests and ``smoke`` were run on this build and pass, apart from the
+checks in ``regs_reset_values`` and ``regs_reset`` that still expect a
+transfer begun in reset to be refused. No inlined build of the same sources
 was completed to compare cycle counts with, so that comparison is still
 open. Note that in Verilator 5.052 the ``inline`` command with ``-task`` is
 the one that keeps a task out of line, and ``no_inline -task`` is refused.
@@ -377,9 +379,9 @@ and vary. CPU time is the steadier figure.
    * - Tasks inlined, ``-Os`` (before)
      - not finished: stopped after 59 min
      - over 24 min in the one 17 MB file alone
-   * - Tasks as functions, ``-Os`` (now)
-     - 9 min 33 s
-     - 5 min 50 s
+   * - Tasks as functions, ``-Os`` (now), two builds
+     - 9 min 33 s and 12 min 6 s
+     - 5 min 50 s and 6 min 0 s
 
 Simulation is now the larger share of the test time. On the same loaded
 machine, running two tests at once, the small build ran these tests:
