@@ -405,8 +405,11 @@ machine, running two tests at once, the small build ran these tests:
      - 481,705
      - 326 s
 
-That is 1,300 to 3,000 cycles a second, so a test of several million cycles
-runs for many minutes, and each test list runs several tests at once in CI.
+That is 1,300 to 3,000 cycles a second. Run again later, when the load
+average had fallen to about 10, ``small.smoke.1`` took 15 s, about 9,000
+cycles a second, so the load accounts for much of these times. A test of
+several million cycles still runs for minutes, and each test list runs
+several tests at once in CI.
 The speed of the inlined ``-Os`` build was not measured, because that build
 never finished. We expect no change: the tasks run once per command or
 register poll, while the time of each cycle goes to the block and the
