@@ -204,3 +204,77 @@ covers it. A row whose test is not written yet says so.
        They drop a partly received command, resume and finish suspended
        operations, and report idle only when nothing is in flight.
      - ``reset_sequencer``.
+
+Review of the storage change
+----------------------------
+
+The first full-size synthesis showed a 256 x 256 dependency matrix in the
+hazard table and over 1,300 macros in the allocator's pending table and
+handle copy. The plan was changed to a counted hazard table, a pool of
+program slots per channel with a one-port unit store, storage budgets and an
+owned-handle pool that host data cannot take. The changed plan was reviewed
+once more from the requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - A write of LPN 7 is still between compare and insertion when a read
+       of LPN 7 is compared. The read counts nothing, dispatches and returns
+       the old data.
+     - critical
+     - The command in the insertion stage is compared directly and added to
+       the new command's compare vector.
+     - ``unit_hazard_pairs`` (every ordered type pair, 0 to 3 cycles apart)
+       and ``unit_intake_directed``.
+   * - 15
+     - A write stays in the table while 300 other commands pass, so a 9-bit
+       age reads a later conflicting read as older. The read misses its
+       decrement and never dispatches.
+     - critical
+     - No age in the decrement. A command broadcasts its retire only after
+       its own count is zero, so every live conflicting entry is younger and
+       counted it.
+     - ``unit_hazard_long_hold`` (one entry held over 512 insertions, then
+       a conflicting command behind it).
+   * - 16
+     - Tag 5 retires with its broadcast queued, the host reuses tag 5 for a
+       conflicting write, and a read compared after it is decremented by the
+       old broadcast and passes the new write.
+     - critical
+     - An entry stays in the table until its broadcast passes, and the host
+       completion is posted from the broadcast stage. A broadcast that passes
+       a command in the count pipeline is subtracted only if its tag is set
+       in that command's compare vector.
+     - ``unit_hazard_tag_reuse`` (completion, tag reuse and a conflicting
+       read in consecutive cycles with the broadcast queue backed up) and
+       ``unit_hazard_random``.
+   * - 17
+     - Program P1 at word line w fails on plane 2 while P2 at w+1 on the
+       same blocks is queued. P2 passes into the failing block, is neither
+       re-issued nor scrubbed, and the victim's erase is refused forever.
+     - critical
+     - The failed planes leave the mask at the fail. The error handler takes
+       over every program already placed on the failed blocks and scrubs
+       only units whose programs passed, then retires the blocks.
+     - ``rec_fail_queued`` (passes, with two programs issued to the failed
+       block after the fail) and ``unit_errhdl_directed``. The allocator's
+       half of the takeover is not built, so the error handler's takeover
+       is tied off in the core (see the known issues).
+   * - 18
+     - Relocated units hold their owned handles until their GC programs
+       pass, so a share sized for the 64 slots caps GC, and one shared pool
+       lets host data or GC data starve the summaries.
+     - major
+     - Owned handles come from a pool that host data cannot take, and the
+       block counts its owned handles per share (allocator summaries, GC
+       summary reads, GC data) and stops asking at each share. The pool size
+       is stated in the interface specification.
+     - ``rec_paced_owned`` (host writes hold every write handle while paced,
+       with GC collecting) and ``unit_gc_directed`` (share counts).

@@ -898,6 +898,53 @@ one, served like any other transfer on the registers' reset values. For
 example, a write to ``GC_START`` whose setup phase falls in reset takes
 effect and reads back, and a read of ``ID`` returns 0x41514601.
 
+NAND errors
+-----------
+
+The block handles every flash error itself and reports it in the error log
+(``ERRLOG_*``), which raises ``IRQ_STATUS`` bit 3. The host sees an error
+only when data it reads is gone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - What the block does
+     - Log record
+   * - Program fail (status 1, failed planes in the completion)
+     - Every unit of the program is written again elsewhere from the handle
+       the block still holds, each with a compare-and-swap from the failed
+       PUA, so a host write or trim of the LPN in between wins. Reads of
+       these units are served from the buffer until the new copies are
+       placed. The failed blocks leave the open superblock before that die's
+       next word line. Units on earlier word lines of the failed blocks are
+       moved by GC, and the blocks are then marked in the retired bitmap.
+     - Kind 1, with die, failed planes, superblock and page
+   * - Erase fail (status 2)
+     - The failed blocks are marked retired. The superblock becomes free with
+       holes, or is retired whole when fewer than ``MIN_GOOD_BLOCKS`` good
+       blocks remain.
+     - Kind 2, with die, planes and superblock
+   * - Uncorrectable host read (status 3)
+     - The command completes uncorrectable with the lowest failing LPN.
+     - Kind 5, with die, superblock, page and LPN
+   * - Uncorrectable GC read
+     - The map entry is swapped from the victim PUA to lost, so later host
+       reads of the LPN complete uncorrectable until the host writes it.
+     - Kind 3, with die, superblock, page and LPN, once per unit whose
+       entry became lost
+   * - Unreadable summary page
+     - GC reads every unit of the block for the LPN in its spare. A unit
+       whose spare is unreadable too is found by a sweep of the map and its
+       entry swapped to lost.
+     - Kind 3 for each entry swapped to lost
+
+A unit written again after a program fail counts as written only when its
+new program passes. A flush completes only after those programs pass, and a
+GC victim is erased only after every unit moved out of it, or written again
+from it, has passed. Each handle is released once, when the program that
+finally holds its data passes.
+
 Where requests meet
 -------------------
 

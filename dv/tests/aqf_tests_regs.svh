@@ -295,8 +295,11 @@ task automatic test_regs_reset_values();
   int unmapped = 0;
 
   // This write's setup phase is sampled before the synchronizer releases,
-  // so it is refused. The next transfer is served and sees the sweep.
-  regs_write(RegGcStart, 32'd9, 1'b1, "GC_START with its setup in reset");
+  // so it waits until the release and then takes effect. The next transfer
+  // sees the sweep.
+  regs_write(RegGcStart, 32'd9, 1'b0, "GC_START with its setup in reset");
+  regs_expect(RegGcStart, 32'd9, "GC_START written across the reset");
+  regs_write(RegGcStart, 32'd8, 1'b0, "GC_START back to its reset value");
   regs_expect(RegId, 32'h4151_4601, "ID in the first cycles");
   regs_expect(RegStatus, 32'h0, "STATUS during the sweep");
   regs_wait_ready();
@@ -855,17 +858,17 @@ task automatic test_regs_reset();
 
     // The synchronizer releases two edges after rst_ni. In round 0 the setup
     // phase of the first transfer is sampled at the first edge after that. In
-    // round 1 it is sampled one edge earlier, still in reset, so the write is
-    // refused.
+    // round 1 it is sampled one edge earlier, still in reset, so the write
+    // waits for the release and then takes effect.
     if (round == 0) begin
       @(posedge clk);
       regs_expect(RegId, 32'h4151_4601, "ID in the first cycle after reset");
       regs_write(RegGcStart, 9, 1'b0, "GC_START right after reset");
       regs_expect(RegGcStart, 9, "GC_START written right after reset");
     end else begin
-      regs_write(RegGcStart, 9, 1'b1, "GC_START with its setup in reset");
+      regs_write(RegGcStart, 9, 1'b0, "GC_START with its setup in reset");
       regs_expect(RegId, 32'h4151_4601, "ID right after reset");
-      regs_expect(RegGcStart, 8, "GC_START after a refused write");
+      regs_expect(RegGcStart, 9, "GC_START written across the reset");
     end
     regs_write(RegStatus, 32'h0, 1'b1, "STATUS right after reset");
     regs_read(12'h0FC, value, 1'b1, "unmapped right after reset");
@@ -876,7 +879,7 @@ task automatic test_regs_reset();
     foreach (map[i]) begin
       logic [31:0] expected = map[i].reset;
       if (map[i].access == RegsUnmapped) continue;
-      if (map[i].offset == RegGcStart && round == 0) expected = 9;
+      if (map[i].offset == RegGcStart) expected = 9;
       regs_expect(map[i].offset, expected, {map[i].name, " after reset"});
     end
     regs_write(RegGcStart, 8, 1'b0, "GC_START");
