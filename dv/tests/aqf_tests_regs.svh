@@ -527,8 +527,9 @@ task automatic test_regs_counters();
   regs_write(RegColdLength, cold_length, 1'b0, "COLD_LENGTH");
   ref_bring_up(1'b1);
 
-  // Writes over most of the drive, so GC runs
-  for (int i = 0; i < 1600; i++) begin
+  // Writes over most of the drive, so GC runs. With 1,600 commands the last
+  // free count was exactly at GC_START, so GC never started.
+  for (int i = 0; i < 1800; i++) begin
     int length = random_length();
     longint lpn = $urandom_range(0, 9000 - length);
     if ($urandom_range(0, 99) < 15) begin
