@@ -702,7 +702,8 @@ count is stored as the superblock count. For example, writing 0xFFFF to
      - ``GC_LOST_UNITS``
      - RO
      - 0
-     - GC reads that were uncorrectable and swapped their entry to lost
+     - Units that GC swapped to lost, counted when the swap takes effect
+       (see "Lost GC reads" below)
    * - 0x0B8
      - ``WA_CTRL``
      - W1S
@@ -829,6 +830,19 @@ unit counters follow the units with a delay of at most three cycles, so
 after a quiesce, once GC has stopped and the pad timeout has passed,
 ``HOST_UNITS`` equals the write units the host sent and ``NAND_UNITS`` the
 units of every passed program.
+
+Lost GC reads. When a GC relocation read is uncorrectable, GC issues a
+compare-and-swap of that LPN's map entry from the victim PUA to lost. Only if
+the swap takes effect, that is the result's old entry is the victim PUA, is
+one record of kind 3 logged with the unit's PUA and LPN and
+``GC_LOST_UNITS`` incremented. If the host wrote or trimmed the LPN after
+GC's check, no data was lost and nothing is logged or counted. A unit whose
+summary entry and spare are both unreadable has no known LPN and is not
+logged at its read. The map sweep of its victim later swaps every entry that
+still points into the victim to lost, and each of those swaps that takes
+effect logs one record of kind 3 with the LPN and the unit's PUA and is
+counted. Every lost unit is therefore counted and logged once, at the swap
+that made it lost.
 
 Write amplification. Writing ``WA_CTRL.START`` copies ``NAND_UNITS`` (N) and
 ``HOST_UNITS`` (H) and starts a restoring divide that yields one quotient

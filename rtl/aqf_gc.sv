@@ -519,7 +519,10 @@ module aqf_gc
     end
   end
 
-  // Lost log, records of the slots first
+  // Lost log, records of the slots first. A slot record is a pulse from a
+  // map result and cannot wait, so a sweep record waits in the sweep's log
+  // queue while the slots log. Both can meet because a scrub can lose a unit
+  // while the victim is swept.
   assign sweep_lost_ready = !slot_lost_valid;
   assign lost_valid_o     = slot_lost_valid || sweep_lost_valid;
   assign lost_pua_o       = slot_lost_valid ? slot_lost_pua : sweep_lost_pua;
@@ -729,6 +732,9 @@ module aqf_gc
               rst_ni)
   `AQF_ASSERT(gc_sweep_after_walk,
               sweep_busy |-> (collecting_q && walk_done && victim_slots_empty), clk_i, rst_ni)
+  `AQF_ASSERT(gc_lost_one_source,
+              lost_valid_o |-> (slot_lost_valid != (sweep_lost_valid && sweep_lost_ready)), clk_i,
+              rst_ni)
   `AQF_ASSERT(gc_cpl_kind, die_cpl_valid_i |-> (cpl_kind_bits != 2'd3), clk_i, rst_ni)
   `AQF_ASSERT(gc_erase_done_expected, erase_done_valid_i |-> (erases_q != '0), clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_victim_req, victim_req_valid_o, victim_req_ready_i, 1'b0, clk_i, rst_ni)

@@ -2,7 +2,9 @@
 // map check goes out, so a check result always finds its slot and never
 // waits. A slot then moves through read, send and place, or is freed early
 // when its entry is dead. Each outgoing stream picks the lowest pending slot
-// into an output register, so valid and data hold until the transfer.
+// into an output register, so valid and data hold until the transfer. An
+// uncorrectable read swaps its entry to lost, and the unit is logged from
+// that swap's result, only when the entry still held the victim PUA.
 
 `include "aqf_assert.svh"
 
@@ -22,7 +24,7 @@ module aqf_gc_slots
     input  logic     map_req_ready_i,
     output map_req_t map_req_o,
     input  logic     map_rsp_valid_i,
-    // The LPN and applied flag of a result are not needed
+    // The applied flag of a result is not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  map_rsp_t map_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -53,7 +55,7 @@ module aqf_gc_slots
     input  logic    release_ready_i,
     output handle_t release_handle_o,
 
-    // Lost units
+    // Lost units, one pulse per lost swap that took effect
     output logic      lost_valid_o,
     output pua_t      lost_pua_o,
     output host_lpn_t lost_lpn_o,
@@ -280,7 +282,7 @@ module aqf_gc_slots
   relocation_slot_t place_slot;
   assign place_slot = relocation_slot_t'(place_rsp_i.ctx);
 
-  // Releases, with the log record of a lost unit
+  // Handle releases
   logic    release_valid_q;
   logic    release_scrub_q;
   handle_t release_handle_q;
@@ -307,15 +309,23 @@ module aqf_gc_slots
   assign release_valid_o  = release_valid_q;
   assign release_handle_o = release_handle_q;
 
+  // Lost log. A lost swap whose result holds anything but the victim PUA
+  // was beaten by a host write or trim, so no data was lost and nothing is
+  // logged. A unit of unknown LPN is never swapped here, the map sweep logs
+  // it instead.
+  logic lost_taken;
+
+  assign lost_taken = map_rsp_valid_i && (rsp_kind == MapKindLost) && rsp_live;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_valid_o <= 1'b0;
       lost_pua_o   <= '0;
       lost_lpn_o   <= '0;
     end else begin
-      lost_valid_o <= release_load && release_pick.found && release_lost;
-      lost_pua_o   <= slot_pua(release_pick.slot);
-      lost_lpn_o   <= spare_q[release_pick.slot] ? PadLpn : host_lpn_t'(lpn_q[release_pick.slot]);
+      lost_valid_o <= lost_taken;
+      lost_pua_o   <= slot_pua(rsp_slot);
+      lost_lpn_o   <= host_lpn_t'(map_rsp_i.lpn);
     end
   end
 
@@ -429,6 +439,8 @@ module aqf_gc_slots
   `AQF_ASSERT(gc_slots_cpl_status,
               read_cpl_valid_i |-> (read_cpl_i.status inside {FlashPass, FlashUncorrectable}),
               clk_i, rst_ni)
+  `AQF_ASSERT(gc_slots_lost_from_swap, lost_valid_o |-> $past(lost_taken), clk_i, rst_ni)
+  `AQF_ASSERT(gc_slots_lost_lpn, lost_taken |-> (map_rsp_i.lpn == lpn_q[rsp_slot]), clk_i, rst_ni)
   `AQF_ASSERT(gc_slots_place_state, place_rsp_valid_i |-> (state_q[place_slot] == SlotPlaceWait),
               clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_slots_map, map_req_valid_o, map_req_ready_i, map_req_o, clk_i, rst_ni)

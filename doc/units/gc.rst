@@ -107,9 +107,12 @@ check result never waits for a slot. A slot then moves as follows.
    * - Swap result on ``place_rsp`` (``ctx`` = slot)
      - Slot freed, whether the swap was applied or not
    * - Read completion ``FlashUncorrectable``
-     - Handle released and ``lost_valid_o`` raised, then ``MapCas`` of the
-       LPN from the victim PUA to 0xFFFFFFFE with ``ctx`` = {kind 1, slot};
-       its result frees the slot
+     - Handle released, then ``MapCas`` of the LPN from the victim PUA to
+       0xFFFFFFFE with ``ctx`` = {kind 1, slot}
+   * - Lost swap result, old entry is the victim PUA
+     - ``lost_valid_o`` raised with the PUA and LPN, slot freed
+   * - Lost swap result, any other old entry
+     - Slot freed, nothing logged
 
 All stages run in parallel over different slots, so up to 64 relocations are
 in flight together and each stream can move one slot per cycle. Every stream
@@ -117,6 +120,17 @@ out of the slots (map requests, reads, units, releases) picks the lowest
 pending slot into an output register, lost swaps ahead of checks on the map
 port. The handle of a relocated unit belongs to the allocator from the
 ``gc_unit`` handshake and is released by it when the GC program passes.
+
+A unit is logged as lost only when its entry really becomes lost. The
+lost swap's result raises ``lost_valid_o`` in the next cycle, and only if its
+old entry is the victim PUA. If the host wrote or trimmed the LPN after the
+check, the swap fails, the host's data stands and nothing is logged. The
+registers count ``GC_LOST_UNITS`` and the error handler logs a record of
+kind 3 from the same pulse, so a lost unit is counted and logged once. For
+example, a unit at PUA 0x00120345 with LPN 77 whose read fails gives
+``MapCas`` (LPN 77, expected 0x00120345, new 0xFFFFFFFE). A result with old
+entry 0x00120345 logs (0x00120345, 77), while a result with old entry
+0x00400010 (a host write that landed first) logs nothing.
 
 The map results of both kinds come back on the GC check port in any order
 and are matched by ``ctx``. ``map_rsp_ready_o``, ``place_rsp_ready_o`` and
@@ -144,11 +158,11 @@ A spare entry takes a slot and an owned handle and is read first. A pad
 LPN is checked against the map, and a live unit is sent to the allocator
 straight from the handle that already holds it, while a dead one is released.
 
-An uncorrectable read of a spare entry is logged with LPN 0xFFFFFFFF and
-its slot freed. Nobody knows that unit's LPN, so the map may still point to
-it, and the victim would keep a valid count and have its erase refused. The
-slots flag such a unit, and the victim then gets a map sweep before it is
-collected.
+An uncorrectable read of a spare entry releases its handle and frees its
+slot without a log record. Nobody knows that unit's LPN, so the map may still
+point to it, and the victim would keep a valid count and have its erase
+refused. The slots flag such a unit, and the victim then gets a map sweep
+before it is collected, which also logs the unit.
 
 The sweep starts once the victim's walk is over and none of its slots is
 busy. At that point every unit of the victim whose LPN was known has been
@@ -156,20 +170,23 @@ relocated, swapped to lost or found dead, so a map entry that still points
 into the victim can only belong to a unit of unknown LPN. The sweep looks up
 every LPN from 0 to ``LogicalUnits - 1`` on the GC check port, one a cycle,
 and for every result whose old entry is a PUA in the victim it issues
-``MapCas`` from that PUA to 0xFFFFFFFE. A swap that takes effect is logged
-on ``lost_*`` with the PUA and the LPN, so such a unit is logged twice, once
-at the read and once with its LPN. A host write that lands first makes the
-swap fail, and the newer data wins.
+``MapCas`` from that PUA to 0xFFFFFFFE. A swap that takes effect (the map
+engine reports it applied) is logged on ``lost_*`` with the PUA and the LPN,
+and this is the only record of that unit. A host write that lands first
+makes the swap fail, the newer data wins and nothing is logged.
 
 At most 16 LPNs are in the sweep at a time, counted from the lookup until
 the lookup misses the victim, the swap fails or the log record leaves, which
 also keeps the sweep within the 16 results of space that the map engine
 allows a port. The slots go first on the map port, and a sweep request that
 was offered and not taken stays on the port until it is. Lost records of
-the slots go ahead of those of the sweep. At full /D size a sweep makes
-about 1.9G lookups, which is at least 5.6 seconds at 333 MHz and longer
-where map misses hold it to 16 in flight. We accept that for a double
-fault. The sweep rate has not been measured.
+the slots go ahead of those of the sweep. A slot record is a pulse from a
+map result and cannot wait, so a sweep record that meets one (a scrub can
+lose a unit while the victim is swept) stays in the sweep's 16-entry log
+queue, which the sweep's credits keep from overflowing. At full /D size a
+sweep makes about 1.9G lookups, which is at least 5.6 seconds at 333 MHz
+and longer where map misses hold it to 16 in flight. We accept that for a
+double fault. The sweep rate has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -359,7 +376,8 @@ Ports
      - ``B``, signed
    * - ``lost_valid_o``, ``lost_pua_o``, ``lost_lpn_o``
      - out
-     - One-cycle pulse per unreadable relocation read, with its PUA and LPN
+     - One-cycle pulse per swap to lost that took effect, with the unit's
+       PUA and LPN
 
 Handles
 -------
@@ -418,17 +436,24 @@ relocated twice, each unit carries its spare LPN and sequence number and the
 handle that holds it, no slot is reused while busy and no more than 64 are in
 flight, a victim ends only with every slot free, the erase follows the fence
 flip and drain after the last swap and only once every relocated unit has
-passed, host writes between check and swap survive, lost units are logged
-and swapped, every handle is released exactly once, victims are asked for
-only while GC runs, and the balance and ``host_pace_ok_o`` match a model of
-the rules above in every cycle. It also counts the owned handles GC holds
-per share from the handle states and checks them against the shares of the
-interface specification in every cycle, checks that no victim is asked for
-before ``enable_i``, that the host is never paced while GC has no victim to
-collect for, that a scrub leaves no map entry in its blocks, and that a map
-sweep looks up every LPN exactly once and swaps only units of unknown LPN.
-The allocator model releases a GC data handle on ``gc_data_release_i`` once
-its program passes. Run it with ``make test-unit-gc``.
+passed, host writes between check and swap survive, every unreadable unit
+of known LPN gets its lost swap, every handle is released exactly once,
+victims are asked for only while GC runs, and the balance and
+``host_pace_ok_o`` match a model of the rules above in every cycle. It also
+counts the owned handles GC holds per share from the handle states and
+checks them against the shares of the interface specification in every
+cycle, checks that no victim is asked for before ``enable_i``, that the host
+is never paced while GC has no victim to collect for, that a scrub leaves no
+map entry in its blocks, and that a map sweep looks up every LPN exactly
+once and swaps only units of unknown LPN. The allocator model releases a GC
+data handle on ``gc_data_release_i`` once its program passes.
+
+The lost log is checked against the map model. A record is expected for
+exactly the swaps to lost (from the slots or the sweep) that take effect in
+the model's map, each once, no earlier than its result and with the LPN the
+model holds for that unit. A swap that fails, a unit of unknown LPN at its
+read and a unit that read fine expect no record. Run the tests with
+``make test-unit-gc``.
 
 .. list-table::
    :header-rows: 1
@@ -440,12 +465,15 @@ its program passes. Run it with ``make test-unit-gc``.
        closed superblock while the host writes, GC data filling its share of
        280 under slow program passes, a scrub started and finished while a
        slow victim is collected, unreadable units under unreadable summaries
-       and the map sweep, all 64 slots busy under slow reads, host overwrites
-       between check and swap, unreadable summaries and units with a retired
-       block, an empty and a wear-leveling victim, a stop and restart
+       and the map sweep with host writes between a sweep lookup and its
+       swap, all 64 slots busy under slow reads, host overwrites between check
+       and swap with unreadable units among them, unreadable summaries and
+       units with a retired block, an empty and a wear-leveling victim, a
+       stop and restart
    * - ``unit_gc_random``
      - 14 random victims with random backpressure, read delays and host
-       rates, unreadable units under unreadable summaries in some, and two
+       rates, host writes between checks or sweep lookups and their swaps,
+       unreadable units under unreadable summaries in some, and two
        resets in mid-traffic after which the interrupted victims are
        collected again
 
@@ -459,6 +487,8 @@ Known limits
   every slot waits for the GC stream and the GC stream waits for the scrub,
   GC still stalls. The unit tests run scrubs only in the directed test, and
   never across a reset.
+* No unit test runs a scrub during a map sweep, so a sweep lost record
+  waiting behind a slot lost record has not been exercised in simulation.
 * The slot and lost paths pick the lowest pending slot, which is not fair
   between slots. Every slot is still served because the work per slot is
   finite.

@@ -444,9 +444,31 @@ module tb_gc;
   bit           fence_low;
   int           fences;
 
-  // Lost log
-  int           lost_expected       [int];
+  // Unreadable units: 1 relocation read failed, 2 its lost swap issued,
+  // 3 spare read failed (LPN unknown)
+  int           unreadable          [int];
+  // Lost records due from swaps that took effect in the map model: 1 swap
+  // applied, 2 result presented, 3 logged
+  int           lost_due            [int];
+  int           lost_due_lpn        [int];
   int           lost_seen;
+  int           lost_swap_failed;
+  int           sweep_swap_failed;
+  int           sweep_overwrite_pct;
+
+  // Lost records
+  function automatic void lost_record_due(int key, int lpn);
+    if (lost_due.exists(key) && (lost_due[key] != 3))
+      error($sformatf("unit %0h swapped to lost again before its record", key));
+    lost_due[key] = 1;
+    lost_due_lpn[key] = lpn;
+  endfunction
+
+  function automatic void lost_result(int key);
+    if (!lost_due.exists(key) || (lost_due[key] != 1))
+      error($sformatf("swap result of %0h, which the map model did not swap to lost", key));
+    lost_due[key] = 2;
+  endfunction
 
   // Pacing and watermark model, registers as the specification states them
   logic         m_running;
@@ -485,7 +507,9 @@ module tb_gc;
     relocated.delete();
     slot_use.delete();
     slots_in_use = 0;
-    lost_expected.delete();
+    unreadable.delete();
+    lost_due.delete();
+    lost_due_lpn.delete();
     pass_due.delete();
     unit_sb.delete();
     unit_handle.delete();
@@ -617,7 +641,7 @@ module tb_gc;
         p.cpl.status = read_ucor[key] ? FlashUncorrectable : FlashPass;
         p.cpl.lpn = spare_lpn[key];
         p.cpl.seq = spare_seq[key];
-        if (read_ucor[key]) lost_expected[key] = 1;
+        if (read_ucor[key]) unreadable[key] = (kind == 2) ? 3 : 1;
         if (read_ucor[key] && (kind == 2)) victim_unknown = 1'b1;
       end
       die_pending.push_back(p);
@@ -640,6 +664,14 @@ module tb_gc;
           sweep_seen[lpn] = sweep_seen.exists(lpn) ? sweep_seen[lpn] + 1 : 1;
           if (sweep_seen[lpn] > 1) error($sformatf("map sweep looked up LPN %0d twice", lpn));
           sweep_lookups++;
+          if (entry_is_pua(old) && (pua_sb(int'(old)) == taken[$].sb) &&
+              chance(sweep_overwrite_pct)) begin
+            // a host write lands between the sweep's lookup and its swap
+            int host = new_target();
+            map_m[lpn] = map_entry_t'(host);
+            host_final[lpn] = host;
+            overwrites++;
+          end
         end else if (kind != 0) begin
           error("lookup with a lost context");
         end else if (!(slot_use.exists(slot) && slot_use[slot] == 2)) begin
@@ -661,26 +693,41 @@ module tb_gc;
         // unreadable
         int key = int'(map_req.expected);
         if (map_req.new_entry != MapLost) error("map sweep swap to something other than lost");
-        if (!(lost_expected.exists(key) && taken[$].bad_summary[block_of(key)]) ||
-            (pua_sb(key) != taken[$].sb)) begin
+        if (!(unreadable.exists(key) && (unreadable[key] == 3) &&
+              taken[$].bad_summary[block_of(key)]) || (pua_sb(key) != taken[$].sb)) begin
           error($sformatf("map sweep swap of %0h, whose LPN is known", key));
         end
         if (old == map_req.expected) begin
           map_m[lpn] = MapLost;
           p.rsp.applied = 1'b1;
           sweep_swapped[key] = lpn;
+          lost_record_due(key, lpn);
+        end else begin
+          sweep_swap_failed++;
         end
       end else if (map_req.op == MapCas) begin
+        int key = int'(map_req.expected);
         if ((kind != 1) || (map_req.new_entry != MapLost))
           error("bad compare-and-swap on the check port");
-        if (!lost_expected.exists(int'(map_req.expected)))
+        if (!unreadable.exists(key)) begin
           error("lost swap of a unit that read fine");
+        end else if (unreadable[key] != 1) begin
+          error($sformatf("lost swap of %0h, which has no known LPN or was swapped already", key));
+        end else begin
+          unreadable[key] = 2;
+          if (map_req.lpn != lpn_t'(summary_lpn[key]))
+            error($sformatf("lost swap of %0h names LPN %0d", key, lpn));
+        end
         if (!(slot_use.exists(slot) && (slot_use[slot] inside {3, 4})))
-          slot_take(slot, "lost swap", pua_sb(int'(map_req.expected)));
+          slot_take(slot, "lost swap", pua_sb(key));
         slot_use[slot] = 1;
         if (old == map_req.expected) begin
           map_m[lpn] = MapLost;
           p.rsp.applied = 1'b1;
+          lost_record_due(key, lpn);
+        end else begin
+          // the host wrote or trimmed the LPN first, so nothing is logged
+          lost_swap_failed++;
         end
       end else begin
         error("map update on the check port");
@@ -688,22 +735,21 @@ module tb_gc;
       map_pending.push_back(p);
     end
 
-    // Lost log
+    // Lost log, one record per swap to lost that took effect in the model
     if (lost_valid) begin
       int key = int'(lost_pua);
       lost_seen++;
-      if (!lost_expected.exists(key)) begin
-        error($sformatf("lost log of %0h, which read fine", key));
-      end else if ((lost_expected[key] == 2) && sweep_swapped.exists(key)) begin
-        // the map sweep found the unit and logs it with its LPN
-        if (lost_lpn != host_lpn_t'(sweep_swapped[key])) error("map sweep lost log LPN wrong");
-        lost_expected[key] = 3;
-      end else if (lost_expected[key] != 1) begin
-        error("unit logged lost twice");
+      if (!lost_due.exists(key)) begin
+        error($sformatf("lost log of %0h, with no swap to lost that took effect", key));
+      end else if (lost_due[key] == 1) begin
+        error($sformatf("lost log of %0h before its swap result", key));
+      end else if (lost_due[key] == 3) begin
+        error($sformatf("unit %0h logged lost twice", key));
       end else begin
-        host_lpn_t want = plan_of(pua_sb(key)).bad_summary[block_of(key)] ? PadLpn : summary_lpn[key];
-        if (lost_lpn != want) error("lost log LPN wrong");
-        lost_expected[key] = 2;
+        if (lost_lpn != host_lpn_t'(lost_due_lpn[key]))
+          error($sformatf("lost log of %0h with LPN %0d, expected %0d", key, lost_lpn,
+                          lost_due_lpn[key]));
+        lost_due[key] = 3;
       end
     end
 
@@ -763,7 +809,7 @@ module tb_gc;
         end else begin
           if (handle_state[h] == 2 && handle_pua[h] >= 0) begin
             int key = handle_pua[h];
-            if (!lost_expected.exists(key) && !plan_of(pua_sb(key)).bad_summary[block_of(key)]) begin
+            if (!unreadable.exists(key) && !plan_of(pua_sb(key)).bad_summary[block_of(key)]) begin
               error("release of a relocated unit's data");
             end
             m_data--;
@@ -963,6 +1009,9 @@ module tb_gc;
         int slot = int'(r.ctx[RelocationSlotWidth-1:0]);
         map_rsp_valid <= 1'b1;
         map_rsp <= r;
+        if ((int'(r.ctx[RelocationSlotWidth+:2]) inside {1, 3}) && r.applied) begin
+          lost_result(int'(r.old_entry));
+        end
         if (int'(r.ctx[RelocationSlotWidth+:2]) >= 2) begin
           // map sweep, no slot
         end else if (int'(r.ctx[RelocationSlotWidth+:2]) == 1) begin
@@ -1177,10 +1226,10 @@ module tb_gc;
       if (map_get(lpn) != map_entry_t'(host_final[lpn]))
         error($sformatf("host write to LPN %0d lost to a relocation", lpn));
     end
-    foreach (lost_expected[k])
-      if (lost_expected[k] == 1) error($sformatf("unreadable unit %0h never logged", k));
-    foreach (sweep_swapped[k])
-      if (lost_expected[k] != 3) error($sformatf("unit %0h swapped by the map sweep never logged", k));
+    foreach (unreadable[k])
+      if (unreadable[k] == 1) error($sformatf("unreadable unit %0h never swapped to lost", k));
+    foreach (lost_due[k])
+      if (lost_due[k] != 3) error($sformatf("unit %0h swapped to lost and never logged", k));
     foreach (handle_state[h]) if (handle_state[h] inside {1, 2}) held++;
     if (held != 0) error($sformatf("%0d handles left with data after the last victim", held));
     foreach (slot_use[k]) if (slot_use[k] == 3) slot_drop(k);
@@ -1202,6 +1251,9 @@ module tb_gc;
     read_max = 60;
     host_pct = 30;
     overwrite_pct = 5;
+    sweep_overwrite_pct = 5;
+    lost_swap_failed = 0;
+    sweep_swap_failed = 0;
     host_per_sb = 400;
     pass_min = 10;
     pass_max = 300;
@@ -1286,8 +1338,10 @@ module tb_gc;
       read_max = 60;
 
       // Unreadable units under unreadable summaries leave LPNs unknown, and
-      // the map sweep swaps what still points into the victim to lost
+      // the map sweep swaps what still points into the victim to lost. Host
+      // writes between a sweep lookup and its swap make some swaps fail.
       $display("phase: unknown LPNs and the map sweep");
+      sweep_overwrite_pct = 50;
       p = plan(12, 70);
       p.bad_summary = block_mask_t'(5);
       p.double_fault = 1'b1;
@@ -1296,6 +1350,8 @@ module tb_gc;
       run_until_done(400000);
       if (sweeps_done != 1) error($sformatf("%0d map sweeps, expected 1", sweeps_done));
       if (sweep_swapped.size() == 0) error("map sweep swapped nothing");
+      if (sweep_swap_failed == 0) error("no map sweep swap lost to a host write");
+      sweep_overwrite_pct = 5;
 
       // Every entry live and slow reads, so all slots fill
       $display("phase: slot limit with slow reads");
@@ -1311,12 +1367,16 @@ module tb_gc;
       read_min = 5;
       read_max = 60;
 
-      // Host overwrites between check and swap
+      // Host overwrites between check and swap, some of them ahead of the
+      // lost swap of an unreadable unit, which then logs nothing
       $display("phase: host overwrites");
       overwrite_pct = 60;
-      plans.push_back(plan(4, 90));
+      p = plan(4, 90);
+      p.ucor_pct = 10;
+      plans.push_back(p);
       run_until_done(200000);
       if (cas_failed == 0) error("no swap lost to a host overwrite");
+      if (lost_swap_failed == 0) error("no lost swap lost to a host overwrite");
       overwrite_pct = 5;
 
       // Unreadable summaries and units, retired blocks
@@ -1363,6 +1423,7 @@ module tb_gc;
         plans.push_back(p);
       end
       overwrite_pct = 15;
+      sweep_overwrite_pct = 15;
       fork
         begin
           repeat (2) begin
@@ -1386,10 +1447,10 @@ module tb_gc;
 
     final_checks();
     $display(
-        "victims erased %0d, lost %0d, failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d (%0d between victims), data handles max %0d, sweeps %0d (%0d lookups, %0d swaps), scrubs %0d",
-        victims_done, lost_seen, cas_failed, overwrites, fences, slots_max, pace_low_cycles,
-        pace_between_cycles, m_data_max, sweeps_done, sweep_lookups, sweep_swapped.size(),
-        scrubs_done);
+        "victims erased %0d, lost %0d (failed lost swaps %0d), failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d (%0d between victims), data handles max %0d, sweeps %0d (%0d lookups, %0d swaps, %0d failed), scrubs %0d",
+        victims_done, lost_seen, lost_swap_failed, cas_failed, overwrites, fences, slots_max,
+        pace_low_cycles, pace_between_cycles, m_data_max, sweeps_done, sweep_lookups,
+        sweep_swapped.size(), sweep_swap_failed, scrubs_done);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
