@@ -19,6 +19,22 @@ Missing features
        does not attach it, and ``aqf_ftl_c``, the allocator's map stream,
        the register directory window and map-block GC are not built, so /C
        does not run at the top level and has no file list.
+   * - Allocator half of the program-fail takeover
+     - The error handler asks the allocator to take over every program
+       already placed on the failed blocks (``take_*`` in the error handler
+       document), but the allocator does not answer yet, so the core ties
+       the takeover off. A fail that arrives after the die's summary
+       program was placed therefore retires the block without a scrub and
+       logs summary lost, and its live units stay mapped into the retired
+       block, so that superblock's erase is refused. ``small.rec_fail_after_summary.1``
+       and ``small.err_program_fail_overwrite.1`` fail on this. The hold of
+       the die's placement until the takeover ends is not built either.
+   * - Failed slot and a late lookup
+     - A read whose pending-program lookup arrives just after a failed
+       program's slot is freed can miss both the slot and the re-issued
+       copy's map entry for a few cycles. The drain handshake between the
+       allocator and the read router that would close this window is not
+       built, and no test reaches that cycle.
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
@@ -36,64 +52,53 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - ``perf.latency_miss.1``: miss latency
-     - A map miss costs 15 cycles beyond its AXI round trip (hit latency 11
-       cycles in the same run), against the target of the hit latency plus
-       one round trip and nothing else. The fill serves its first waiter on
-       its way through the pipeline, and the rest goes to the miss slot, the
-       tag and bank stages and the result queue, which the read data would
-       have to bypass to meet the target.
    * - ``small.read_wait.1``: host-read wait at a die
-     - The longest wait of a host read at its die was 8,119 cycles, against
-       the bound of suspend latency plus one tR (250 cycles at the test's
-       timing), and the 99.99th percentile is the same figure over 3,383
-       reads. 33 reads met an operation already suspended 4 times, and the
-       longest of them is that same wait, which the four-suspend cap
-       allows. In debug runs with a per-read split, every other read waited
-       at most 222 cycles.
+     - The longest wait of a host read at its die was 7,835 cycles over
+       3,339 reads, against the bound of suspend latency plus one tR (250
+       cycles at the test's timing), and the 99.99th percentile is the same
+       figure. 22 reads met an operation already suspended 4 times, and the
+       longest of them is that same wait, which the four-suspend cap allows.
    * - ``perf.latency_gc.1``
-     - The hit-latency run with GC active on the 64-die build does not
-       finish within its 3,000,000-cycle budget, so the figure with GC is
-       not measured. The test keeps GC collecting nearly all-valid victims.
-       In a small-geometry copy of it, queued 32-unit host writes took all
-       4,096 buffer handles and NAND activity stopped, because GC's owned
-       handles came from the same pool, and with 16,384 handles about one
-       write completed per 9,000 cycles, too slow for the run's 200 read
-       pairs. The interface now asks the buffer manager for an owned pool
-       that host writes cannot take, and GC counts its handles against
-       shares of it, but the run has not been repeated since.
-   * - ``small.err_mixed.1`` and ``small.err_mixed.2``
-     - With every error kind mixed under traffic, ``GC_LOST_UNITS`` reads one
-       or two more lost GC units than the model predicts. The cause has not
-       been found. The other error tests pass.
+     - The hit-latency run with GC active on the 64-die build did not
+       finish within its 3,000,000-cycle budget before the owned-handle
+       pool was split from the write handles. It has not been shown to pass
+       since.
+   * - ``small.err_program_fail_overwrite.1`` and ``small.rec_fail_after_summary.1``
+     - A program fail arrives after the die's summary program was placed,
+       so the block is retired unscrubbed (see the allocator half of the
+       takeover above). In the first, 20 LPNs of superblock 11 stay mapped
+       into its retired block on die 3. The first test passed before this
+       change of the allocator and intake timing, because its fail then
+       came before the summary program was placed.
+   * - ``small.rec_fail_queued.1``
+     - The test checks that the next word line of the failing die is placed
+       while the failing program runs, which is its stimulus for a second
+       program queued behind the fail. With the new intake and allocator
+       timing the stimulus no longer makes that happen, so the test stops
+       before its real check. It passed on the previous design, with two
+       programs issued to the failed block after the fail.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is
-       measured. The write-amplification test now takes its prediction from
-       the greedy model alone and judges steady state from the model's
-       figure over successive chunks, but its build did not finish in the
-       time available. The generated testbench file of the top takes over
-       an hour to compile on a loaded machine.
-   * - Synthesis timing
-     - ``make synth`` maps each unit alone at full size and times the whole
-       /D design as one netlist at the slow corner and 3.0 ns. Worst slack
-       is -29,971 ps with 59,191 failing endpoints, all through nets to 66
-       or more macro pins before placement: the allocator's pending-table
-       sweep and write address to 1,024 register files (-29,971 ps), the
-       allocator's handle-table write enable to 256 macros (-8,527 ps), and
-       the intake's handle pairing (-437 ps). The allocator's 1,312 macros
-       are not a practical floorplan and need a banked one-port layout of
-       fewer, deeper macros with a registered address per bank. The unit
-       netlists were taken from the RTL before the last changes to the
-       allocator, die scheduler, GC, map engine and error handler.
+       measured.
+   * - Synthesis timing and storage budgets
+     - ``make synth`` was started on the final RTL but its full-size units
+       did not finish in the time available (ABC ran for over 50 minutes on
+       each of ``aqf_alloc_pend``, ``aqf_intake`` and ``aqf_map_pipe``), so
+       there is no new cell count, macro count or slack for the whole
+       design, and the 250-macro and 24,000-flop budgets are not confirmed
+       by synthesis. Unit runs that did finish: ``aqf_blkmgr`` 64,546
+       cells, 9,598 flops, 88 macros, worst setup slack +149 ps;
+       ``aqf_gc`` 103,841 cells, 15,562 flops, no macros, +419 ps (both
+       before the lost-unit change to GC); ``aqf_regs`` and ``aqf_rdroute``
+       meet timing. The hazard table is 20,762 flops by count, and the
+       allocator 49 macros by construction. The figures of the previous
+       run in the synthesis document describe the old design.
    * - Formal depth
-     - The map-engine proof is bounded to depth 27 at 2 sets and 4 miss
-       slots and the die-scheduler proof to depth 30. The read-issue bound
-       of the die scheduler holds in simulation only. The die-scheduler
-       proof passed again after the channel change. The map proof has not
-       been rerun to its depth since the miss-path change: one run on a
-       loaded machine reached step 19 of 27 in its 600 seconds, so it is
-       undecided. Its SVA bench passes.
+     - The map-engine proof reached step 16 of 27 in its 600 seconds after
+       the map engine's fill path and macro inputs changed, so it is
+       undecided. Its SVA bench passes. The die-scheduler proof was not
+       rerun after the channel change; its SVA bench passes.
 
 Known weaknesses
 ----------------
@@ -104,46 +109,66 @@ Known weaknesses
 
    * - Item
      - Reason
-   * - Program fail after the summary program was placed
-     - The block is retired without a scrub and a summary-lost record is
-       logged. Its live units on earlier word lines stay mapped to the
-       retired block, so a later GC erase of that superblock is refused.
-   * - Second program fail on one block
-     - Fail events are handled in order. A second fail of the block being
-       handled, queued behind a fail of another block, leaves the handler
-       waiting.
-   * - Durability of re-issued units
-     - A failed program counts as durable (for the GC erase rule and for a
-       flush) once its units are re-issued, before the new programs pass.
+   * - Failed blocks in the error handler
+     - The handler keeps at most four failed blocks. Fails of a fifth block
+       wait, and five blocks failing with their fails interleaved can hang
+       it.
+   * - Re-issued GC units and the erase rule
+     - A re-issued unit now counts as durable only when its new program
+       passes, for host flushes and for the GC erase rule. No test covers
+       the GC side, because no test fails a GC program and erases its
+       victim.
    * - Pacing edges
      - The host can place 2 or 3 units beyond the window at each pacing
        wait, because the placement pulses arrive late, and that debt is
        forgiven at each collection. Above V/U of about 0.98 paced host units
        come more than 4,096 cycles apart, so the pad timer pads around each
-       one. If GC runs but never gets a victim, the host waits with a
-       negative balance until GC stops.
-   * - Program slot after a read
-     - A channel holds programs back while one of its dies has a host read
-       queued, except for 16 cycles after each read grant. This assumes a
-       program's data transfer is shorter than tR, as at the test timing.
-   * - Failed slot and a late lookup
-     - A read whose pending-program lookup arrives just after a failed
-       program's slot is freed can miss both the slot and the re-issued
-       copy's map entry for a few cycles.
+       one.
+   * - Host read behind a program transfer
+     - A channel holds programs while a host read waits on it, whatever the
+       transfer time, but a read that arrives while a program's data is
+       already on the bus waits for the rest of that transfer. Avoiding it
+       needs the sequencer to let read data go first or to report the end
+       of a transfer.
+   * - Programs held by host reads
+     - Programs of a channel wait as long as host reads keep its queue
+       non-empty. The effect on write throughput is not measured.
    * - GC while quiesced
      - GC takes no new victim while the block is quiesced, so no collection
        runs between a quiesce and the next host command.
-   * - AXI error responses
-     - A read or write response other than OKAY is not reported.
+   * - Map DRAM that never answers OKAY
+     - A failed AXI read or write is retried until it is answered OKAY, so
+       a line whose DRAM keeps failing stalls its operations for good, with
+       one log record per response. While a read error record waits for
+       the log, the read data behind it waits too.
    * - Map engine sizes
      - One map set is not supported (the set index is still one bit wide).
-       The waiter pool is sized to cover every operation that can be in
-       flight (7 ports of 16, against 128 waiters) and the engine does not
-       check for room itself.
-   * - Module size
-     - ``aqf_alloc_pend``, ``aqf_alloc_place``, ``aqf_intake`` and
-       ``aqf_map_pipe`` are over about 600 lines of logic and should be
-       split.
+   * - Allocator store and pool
+     - The die scheduler's beat address reaches the unit store macros
+       through the name map and the grant without a register of ours,
+       because its data is due in the next cycle, so it drives the three
+       macros of one channel. A channel's pool blocks if all 32 of its
+       slots hold failed programs waiting for re-issue. The carry counters
+       take about 9,000 flops, and re-issue reads one unit a cycle.
+   * - Hazard broadcast latency
+     - Retires wait in one flag per tag and broadcast one a cycle, so when
+       every tag retires at once a broadcast can wait about 256 cycles.
+       Completions and unblocked commands come 3 cycles later than with the
+       old dependency matrix.
+   * - Scrubs and the GC stream
+     - A scrub runs beside the victim and takes free slots ahead of it,
+       but has no slots of its own. If every slot holds a victim unit that
+       waits for the GC stream while the GC stream waits for the scrub, GC
+       still stalls. No unit test runs a scrub during a map sweep.
+   * - Map sweep length
+     - A victim with a unit whose summary and spare are both unreadable gets
+       a sweep of the whole map before its erase, about 1.9G lookups (at
+       least 5.6 seconds) at /D full size, however few units it looks for.
+   * - Untimed paths
+     - The AXI read ID goes through a 32-to-1 selection to the waiter pool's
+       read address in the cycle it arrives, and the intake's write-handle
+       ready depends on its write queue in the same cycle. Neither has been
+       through synthesis.
    * - /C random unit test margin
      - At its fixed seed 7, ``unit_mapc_random`` returns 1,103 results
        against its floor of 1,000. Run by hand with seeds 1 to 6 it returned
@@ -158,19 +183,18 @@ Known weaknesses
    * - /C segment cache flops
      - The per-word dirty bits and the waiting-operation queues take about
        30,000 flops at full size.
-   * - Hazard table area
-     - The dependency rows are 65,536 flops at every geometry, because
-       there are always 256 tags.
-   * - Scrubs and the GC stream
-     - A scrub now runs beside the victim and takes free slots ahead of it,
-       but has no slots of its own. If every slot holds a victim unit that
-       waits for the GC stream while the GC stream waits for the scrub, GC
-       still stalls. The unit test covers a scrub during a victim, not this
-       case, and no top-level test has been run with the change.
-   * - Map sweep length
-     - A victim with a unit whose summary and spare are both unreadable gets
-       a sweep of the whole map before its erase, about 1.9G lookups (at
-       least 5.6 seconds) at /D full size, however few units it looks for.
+   * - Core size
+     - ``aqf_ftl_core`` is about 950 lines, nearly all instances and
+       wiring between the units.
+   * - Testbench tasks out of line
+     - The top-level testbench compiles its tasks as separate functions
+       (``dv/tb/tb_top.vlt``) with Verilator's IMPURE warning off, which
+       cut its build from over 59 minutes to about 10. No build with the
+       tasks inlined finished for a comparison of cycle counts.
+   * - Hazard tests and the old table
+     - The hazard ordering tests see only the intake's ports. They pass on
+       the counted table and passed on the old dependency matrix too, so
+       they show ordering, not which table is inside.
    * - Verilator and generate loops
      - Verilator 5.052 mixes up the sampled values of ``$stable`` and
        ``|=>`` between iterations of a generate loop, so the flash port hold

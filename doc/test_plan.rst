@@ -377,9 +377,9 @@ Recovery, durability and owned-handle tests
 
 These tests run on the small build and are listed in
 ``dv/tests/tests_recovery.mk`` (``make test-top-recovery``). They take the
-error-handling rules from the architecture's "Errors" section and the
-pacing and owned-handle rules from its "GC engine" and "Budgets" sections,
-because the interface specification does not state them yet. Each test that
+error-handling rules from the "NAND errors" section of the interface
+specification, and the owned-handle pool from its "Buffer ports" section.
+Each test that
 does not reset the block ends with the invariant checks after a quiesce and
 a check that both buffer pools balance and every write handle is back.
 

@@ -97,8 +97,8 @@ takeover) and are dead in the map when the scrub walks them.
 Takeover interface
 ------------------
 
-The takeover is the handler's half of the architecture's rule that every
-program already placed on the failed blocks is taken over and re-issued.
+The takeover is the handler's half of the rule that every program already
+placed on the failed blocks is taken over and re-issued.
 The allocator must provide the other half, and today's core ties it off
 (``take_ready_i`` and ``take_done_valid_i`` high, ``take_summary_i`` low),
 so a fail waits for those programs to end and a fail after the summary
