@@ -161,8 +161,10 @@ covers it. A row whose test is not written yet says so.
      - The erase monitor of every GC test (no erase of a block holding the
        only programmed copy of an LPN's latest data), ``unit_gc_directed``
        (the durability assertion), and the Murphi ordering model with its
-       counterexample variant. A failed program still counts as durable
-       once re-issued (listed).
+       counterexample variant. Units re-issued after a program fail count
+       as durable only when their new programs pass:
+       ``rec_reissue_durable`` (fail, flush, reset before the re-issue
+       passes, rebuild) and ``unit_alloc_pool``.
    * - R3
      - Sequence numbers restart at reset. After a power cycle a new write
        gets a lower number than the old copy on NAND, and the next rebuild
@@ -183,8 +185,11 @@ covers it. A row whose test is not written yet says so.
        summary is scrubbed, then the block is retired.
      - ``unit_errhdl_directed`` and ``unit_errhdl_random`` (clear, re-issue,
        quiet, scrub, retire in that order), ``err_program_fail_stripe``,
-       ``err_program_fail_overwrite`` and ``err_summary_fail``.
-       ``err_mixed`` fails on its lost-unit count and is listed.
+       ``err_program_fail_overwrite`` and ``err_summary_fail``,
+       ``err_mixed`` and ``rec_second_fail``. A fail after the die's summary
+       program was placed is not scrubbed yet, because the allocator's half
+       of the takeover is not built (listed, with
+       ``err_program_fail_overwrite`` and ``rec_fail_after_summary``).
    * - R5
      - A victim's summary page is unreadable, so its live units cannot be
        found, its count never reaches zero and GC stops for good. Summaries
@@ -193,8 +198,10 @@ covers it. A row whose test is not written yet says so.
      - When a summary is unreadable, GC reads the block's units and takes
        the LPNs from their spares. Live units that remain are found by a
        sweep of the map and swapped to lost.
-     - Not tested: no test injects an unreadable summary yet. The double
-       fault (summary and a unit under it) is listed as a known issue.
+     - ``unit_gc_directed`` and ``unit_gc_random`` (unreadable summaries,
+       unreadable units under them, the map sweep with host writes between
+       its lookups and swaps). No top-level test injects an unreadable
+       summary yet.
    * - R6
      - Reset arrives while a die holds a suspended program, or halfway
        through a program's unit beats. The channel never goes idle, or the

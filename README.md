@@ -13,8 +13,8 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
                    v   | completions            |   v
    +----------------------------+      +--------------------+
    | intake and hazard table    |----->| write allocator    |-----+
-   | (256 tags, per-LPN order)  |      | (open streams,     |     |
-   +----------------------------+      |  pending programs) |     |
+   | (256 tags, wait counts)    |      | (open streams,     |     |
+   +----------------------------+      |  program-slot pool)|     |
          | reads, trims                +--------------------+     |
          v                                 | map updates          | programs
    +----------------------------+<---------+                      |
@@ -34,31 +34,38 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
 ## Features
 
 - 256 host commands in flight, read/write/trim/flush with 1 to 32 units,
-  ordered per LPN by a pipelined 256-entry range compare; trims and flushes
-  are barriers on their range.
+  ordered per LPN by a pipelined 256-entry range compare and a wait count
+  per entry (no dependency matrix); trims and flushes are barriers on their
+  range.
 - Map engine /D: 64 KiB 4-way cache of 32-byte lines, 32 miss slots (8 kept
   for host operations), hit under miss, entry-sliced one-port banks with
   write buffers, a 32-line write-back buffer, compare-and-swap for
-  relocations.
+  relocations; a miss answers its first waiter straight from the fill, and
+  AXI error responses are logged and retried.
 - Write allocator: hot, cold and GC streams, 48-unit one-shot TLC programs
   striped across dies and channels, per-unit spare LPN and 48-bit sequence
   number, per-block summary pages, pad timer and flush fences, reads of
-  unprogrammed data served from the buffer.
+  unprogrammed data served from the buffer; a pool of 32 program slots per
+  channel with its units in one-port macros.
 - Block manager: valid and erase counts, retired-block bitmap, free FIFO with
   a reserve for the host streams, pipelined greedy min-tree with erase-count
   tie-break.
 - Die scheduler: per-die queues in a shared descriptor pool with priority
   host read, GC read, host program, GC program, erase; erase aging; program
   and erase suspend for host reads, at most 4 times per operation.
-- APB4 registers with a C header (`sw/aqf_regs.h`).
-
 - GC engine: greedy and wear-leveling victims, summary walk, 64 relocation
   slots reserved before each map check, compare-and-swap relocation, a
   two-epoch read fence and an erase that waits until every relocated unit is
-  programmed, and exact credit pacing with no divider.
-- Error handler: program-fail re-issue from the held handles, plane-mask
-  clear, scrub of the failed block and retirement; erase-fail retirement;
-  lost GC reads swapped to lost; an error log FIFO with an interrupt.
+  programmed, and exact credit pacing with no divider. Owned handles come
+  from a pool that host data cannot take, counted against shares per
+  purpose. Scrubs run beside the victim, and a map sweep finds units whose
+  summary and spare are both unreadable.
+- Error handler: program-fail re-issue from the held handles, with re-issued
+  units durable only once their new programs pass; plane-mask clear, scrub
+  of the failed block and retirement, up to four failed blocks at once;
+  erase-fail retirement; lost GC reads swapped to lost; an error log FIFO
+  with an interrupt.
+- APB4 registers with a C header (`sw/aqf_regs.h`).
 
 Variant /C has its map engine built and unit-tested but is not integrated.
 Open items are in `doc/known_issues.rst`.
