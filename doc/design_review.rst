@@ -124,8 +124,9 @@ covers it. A row whose test is not written yet says so.
        32 lines, fill replays alternate with new requests, and misses to a
        fully pending set are counted.
      - ``unit_map_random`` (slot reservation), ``latency_hit``,
-       ``latency_miss`` (fails by 15 cycles, listed) and ``latency_gc``
-       (does not finish, listed).
+       ``latency_miss`` (a miss costs 11 cycles beyond its round trip, the
+       same as a hit) and ``latency_gc`` (listed until it is shown to
+       finish).
    * - 12
      - One-port macros without write masks need a read and a write for
        every update, halving the update rate.
