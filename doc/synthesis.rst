@@ -264,7 +264,52 @@ allocator tables are reshaped into fewer, deeper arrays.
 Results
 -------
 
-The whole design, timed as one netlist from the unit runs and the glue:
+The figures in this section and the next come from the design before the
+hazard table was counted, the allocator's pending table was pooled and the
+intake's handle RAM was banked. ``make -j4 synth`` was started again on the
+reshaped design, but ABC ran for over 50 minutes on each of
+``aqf_alloc_pend``, ``aqf_intake`` and ``aqf_map_pipe`` without finishing,
+so the reshaped design has no whole-design figure yet. These unit runs of
+the reshaped design did finish:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst setup slack
+   * - ``aqf_blkmgr``
+     - 64,546
+     - 9,598
+     - 88 (8 ``fakeram7_256x256``, 78 ``fakeregfile_128x64``, 2
+       ``fakeregfile_64x64``)
+     - +149 ps
+   * - ``aqf_gc`` (before the lost-unit change)
+     - 103,841
+     - 15,562
+     - 0
+     - +419 ps
+   * - ``aqf_regs``
+     - 12,573
+     - 2,126
+     - 0
+     - +169 ps
+   * - ``aqf_rdroute``
+     - 1,219
+     - 94
+     - 0
+     - +290 ps
+
+By construction the allocator now has 49 macros (three ``fakeram7_2048x39``
+per channel for the unit store and one for the summary handles) and the
+intake 6 (four ``fakeram7_2048x39`` handle banks and two register files for
+the sequence numbers). The hazard table has 20,762 flops, counted by hand
+and matched by a Yosys elaboration of the intake.
+
+The whole design before the reshaping, timed as one netlist from the unit
+runs and the glue:
 
 .. list-table::
    :header-rows: 1
