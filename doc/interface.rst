@@ -982,6 +982,15 @@ Where requests meet
    * - One LPN
      - A read of a unit whose program has not passed
      - Served from the write handle by a copy
+   * - One LPN
+     - A host write or trim and GC's swap to lost after an uncorrectable
+       GC read
+     - Order free. If the swap lands first, the unit is counted and logged
+       as lost and the host write then replaces the lost entry. If the
+       write lands first, the swap fails and nothing is logged.
+   * - One LPN
+     - A flush and a re-issue of the LPN's unit after a program fail
+     - The flush completes only after the re-issued program has passed
    * - One map line
      - Operations on entries of one line
      - Take effect in the order the map engine accepts them; the outcome for
