@@ -527,8 +527,7 @@ task automatic test_regs_counters();
   regs_write(RegColdLength, cold_length, 1'b0, "COLD_LENGTH");
   ref_bring_up(1'b1);
 
-  // Writes over most of the drive, so GC runs. With 1,600 commands the last
-  // free count was exactly at GC_START, so GC never started.
+  // Writes over most of the drive, so GC runs
   for (int i = 0; i < 1800; i++) begin
     int length = random_length();
     longint lpn = $urandom_range(0, 9000 - length);
@@ -540,17 +539,18 @@ task automatic test_regs_counters();
       if (length >= cold_length) regs_sent_cold += length;
       else regs_sent_hot += length;
     end
-    if (i % 100 == 50) begin
-      regs_counters_midway(last_host);
-      regs_read(RegsGcStatus, value, 1'b0, "GC_STATUS");
-      if (value[0]) begin
-        gc_seen++;
-        regs_read(RegsGcVictimValid, victim_valid, 1'b0, "GC_VICTIM_VALID");
-        regs_read(RegsGcVictimUnits, victim_units, 1'b0, "GC_VICTIM_UNITS");
-        if (victim_valid > victim_units || victim_units > aqf_pkg::DataUnitsPerSuperblock)
-          error($sformatf("victim V %0d U %0d, at most %0d data units", victim_valid,
-                          victim_units, aqf_pkg::DataUnitsPerSuperblock));
-      end
+    if (i % 100 == 50) regs_counters_midway(last_host);
+
+    // GC runs in short bursts at this fill, so its status is polled after
+    // every command
+    regs_read(RegsGcStatus, value, 1'b0, "GC_STATUS");
+    if (value[0]) begin
+      gc_seen++;
+      regs_read(RegsGcVictimValid, victim_valid, 1'b0, "GC_VICTIM_VALID");
+      regs_read(RegsGcVictimUnits, victim_units, 1'b0, "GC_VICTIM_UNITS");
+      if (victim_valid > victim_units || victim_units > aqf_pkg::DataUnitsPerSuperblock)
+        error($sformatf("victim V %0d U %0d, at most %0d data units", victim_valid,
+                        victim_units, aqf_pkg::DataUnitsPerSuperblock));
     end
   end
   send_op(aqf_pkg::HostFlush, 0, 1);
