@@ -555,7 +555,12 @@ task automatic test_regs_counters();
   end
   send_op(aqf_pkg::HostFlush, 0, 1);
   ref_drain();
-  if (gc_seen == 0) error("GC never ran during the counted traffic");
+
+  // GC may run only in the last part of the traffic, between status polls,
+  // so its unit count also shows that it ran
+  regs_read(RegStreamUnits + 12'h8, value, 1'b0, "STREAM_UNITS_GC");
+  $display("regs_counters: GC seen collecting at %0d polls, %0d GC units", gc_seen, value);
+  if (gc_seen == 0 && value == 0) error("GC never ran during the counted traffic");
 
   check_invariants(9000);
   regs_counters_exact("counters");
