@@ -83,16 +83,18 @@ Failing tests and missed targets
        measured.
    * - Synthesis timing and storage budgets
      - ``make synth`` was started on the final RTL but its full-size units
-       did not finish in the time available (ABC ran for over 50 minutes on
-       each of ``aqf_alloc_pend``, ``aqf_intake`` and ``aqf_map_pipe``), so
-       there is no new cell count, macro count or slack for the whole
-       design, and the 250-macro and 24,000-flop budgets are not confirmed
-       by synthesis. Unit runs that did finish: ``aqf_blkmgr`` 64,546
+       did not finish in the time available (ABC ran for over an hour on
+       each of ``aqf_alloc_pend`` and ``aqf_map_pipe``), so there is no new
+       cell count, macro count or slack for the whole design, and the
+       250-macro budget is not confirmed by synthesis. Unit runs that did
+       finish: ``aqf_intake`` 411,537 cells, 39,474 flops, 6 macros, worst
+       setup slack +562 ps; ``aqf_blkmgr`` 64,546
        cells, 9,598 flops, 88 macros, worst setup slack +149 ps;
        ``aqf_gc`` 103,841 cells, 15,562 flops, no macros, +419 ps (both
        before the lost-unit change to GC); ``aqf_regs`` and ``aqf_rdroute``
        meet timing. The hazard table is 20,762 flops by count, and the
-       allocator 49 macros by construction. The figures of the previous
+       allocator 49 macros by construction. ``aqf_blkmgr`` alone has 88
+       macros. The figures of the previous
        run in the synthesis document describe the old design.
    * - Formal depth
      - The map-engine proof reached step 16 of 27 in its 600 seconds after
@@ -191,6 +193,11 @@ Known weaknesses
        (``dv/tb/tb_top.vlt``) with Verilator's IMPURE warning off, which
        cut its build from over 59 minutes to about 10. No build with the
        tasks inlined finished for a comparison of cycle counts.
+   * - Victim check of the counter test
+     - ``regs_counters`` polls ``GC_STATUS`` after every command, but at its
+       fill GC collects only after the last command, so its check of the
+       victim's V and U against the geometry was not reached in the run.
+       The test takes the GC stream's unit count as proof that GC ran.
    * - Hazard tests and the old table
      - The hazard ordering tests see only the intake's ports. They pass on
        the counted table and passed on the old dependency matrix too, so

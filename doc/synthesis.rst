@@ -268,9 +268,9 @@ The figures in this section and the next come from the design before the
 hazard table was counted, the allocator's pending table was pooled and the
 intake's handle RAM was banked. ``make -j4 synth`` was started again on the
 reshaped design, but ABC ran for over 50 minutes on each of
-``aqf_alloc_pend``, ``aqf_intake`` and ``aqf_map_pipe`` without finishing,
-so the reshaped design has no whole-design figure yet. These unit runs of
-the reshaped design did finish:
+``aqf_alloc_pend`` and ``aqf_map_pipe`` without finishing, so the reshaped
+design has no whole-design figure yet. These unit runs of the reshaped
+design did finish (setup slack before placement, data pins only):
 
 .. list-table::
    :header-rows: 1
@@ -280,6 +280,11 @@ the reshaped design did finish:
      - Flops
      - Macros
      - Worst setup slack
+   * - ``aqf_intake``
+     - 411,537
+     - 39,474
+     - 6 (4 ``fakeram7_2048x39``, 2 ``fakeregfile_128x64``)
+     - +562 ps (hold -14.7 ps on 39 endpoints)
    * - ``aqf_blkmgr``
      - 64,546
      - 9,598
@@ -303,9 +308,8 @@ the reshaped design did finish:
      - +290 ps
 
 By construction the allocator now has 49 macros (three ``fakeram7_2048x39``
-per channel for the unit store and one for the summary handles) and the
-intake 6 (four ``fakeram7_2048x39`` handle banks and two register files for
-the sequence numbers). The hazard table has 20,762 flops, counted by hand
+per channel for the unit store and one for the summary handles). The hazard
+table has 20,762 flops, counted by hand
 and matched by a Yosys elaboration of the intake.
 
 The whole design before the reshaping, timed as one netlist from the unit
