@@ -59,10 +59,12 @@ Failing tests and missed targets
        figure. 22 reads met an operation already suspended 4 times, and the
        longest of them is that same wait, which the four-suspend cap allows.
    * - ``perf.latency_gc.1``
-     - The hit-latency run with GC active on the 64-die build did not
-       finish within its 3,000,000-cycle budget before the owned-handle
-       pool was split from the write handles. It has not been shown to pass
-       since.
+     - The hit-latency run with GC active on the 64-die build still stops
+       at its 3,000,000-cycle watchdog with the owned-handle pool split
+       from the write handles, so the hit and miss latency with GC running
+       are not measured. The cause has not been found; the small-geometry
+       run with every write handle held while paced
+       (``small.rec_paced_owned.1``) finishes.
    * - ``small.err_program_fail_overwrite.1`` and ``small.rec_fail_after_summary.1``
      - A program fail arrives after the die's summary program was placed,
        so the block is retired unscrubbed (see the allocator half of the
