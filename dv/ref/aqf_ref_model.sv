@@ -9,6 +9,9 @@ class aqf_ref_model;
     UnitUnreadable
   } unit_kind_e;
 
+  localparam int StreamHot = 0;
+  localparam int StreamCold = 1;
+
   typedef struct {
     unit_kind_e      kind;
     longint unsigned token;
@@ -59,9 +62,17 @@ class aqf_ref_model;
   longint write_units;
   longint max_in_flight;
 
+  // Host write units by stream, accepted and completed. A write of
+  // cold_length units or more goes to the cold stream.
+  int     cold_length;
+  longint stream_units[2];
+  longint completed_write_units;
+  longint completed_stream_units[2];
+
   function new(string name = "ref", longint unsigned logical_units = aqf_pkg::LogicalUnits);
     this.name = name;
     this.logical_units = logical_units;
+    cold_length = 8;
     max_failures_printed = 50;
     errors = 0;
     clear_counters();
@@ -79,7 +90,12 @@ class aqf_ref_model;
     zero_deliveries = 0;
     write_units = 0;
     max_in_flight = 0;
+    completed_write_units = 0;
     foreach (status_count[i]) status_count[i] = 0;
+    foreach (stream_units[i]) begin
+      stream_units[i] = 0;
+      completed_stream_units[i] = 0;
+    end
   endfunction
 
   // Failures are kept for the testbench to collect, and printed as they come
@@ -113,6 +129,14 @@ class aqf_ref_model;
     if (in_flight.num() != 0)
       fail($sformatf("format with %0d commands in flight", in_flight.num()));
     lpns.delete();
+  endfunction
+
+  function void set_cold_length(int value);
+    cold_length = value;
+  endfunction
+
+  function int stream_of(int length);
+    return (length >= cold_length) ? StreamCold : StreamHot;
   endfunction
 
   function void set_seq_next(longint unsigned value);
@@ -281,6 +305,7 @@ class aqf_ref_model;
       seq_next = (seq_next + 1) & ((64'd1 << aqf_pkg::SeqWidth) - 1);
     end
     write_units += entry.cmd.length;
+    stream_units[stream_of(int'(entry.cmd.length))] += entry.cmd.length;
   endfunction
 
   function void apply_trim(ref command_t entry);
@@ -318,6 +343,11 @@ class aqf_ref_model;
       if (commands.exists(entry.older[i]) && !commands[entry.older[i]].completed)
         fail($sformatf("cycle %0d: %s completed before older conflicting %s", cycle, what,
                        describe(commands[entry.older[i]])));
+
+    if (entry.cmd.op == aqf_pkg::HostWrite && !entry.aborted) begin
+      completed_write_units += entry.cmd.length;
+      completed_stream_units[stream_of(int'(entry.cmd.length))] += entry.cmd.length;
+    end
 
     entry.completed = 1'b1;
     entry.complete_cycle = cycle;
@@ -396,6 +426,50 @@ class aqf_ref_model;
       fail($sformatf("%s never completed", describe(commands[in_flight[tag]])));
     foreach (pending_tokens[tag])
       fail($sformatf("tokens noted for tag %0d but no write accepted", tag));
+  endfunction
+
+  // Register predictions
+
+  // WRITE_AMP is floor(N * 2^16 / H) in 16.16 fixed point. A quotient of
+  // 2^32 or more, H = 0 among them, reads all ones with SATURATED set.
+  static function logic [32:0] write_amp(longint unsigned nand_units,
+                                         longint unsigned host_units);
+    longint unsigned whole;
+    longint unsigned remainder;
+    longint unsigned quotient;
+    if (host_units == 0) return {1'b1, 32'hFFFF_FFFF};
+
+    // Split so that N * 2^16 cannot overflow 64 bits
+    whole = nand_units / host_units;
+    remainder = nand_units % host_units;
+    if (whole >= 64'h1_0000) return {1'b1, 32'hFFFF_FFFF};
+    quotient = (whole << 16) + ((remainder << 16) / host_units);
+    if (quotient > 64'hFFFF_FFFF) return {1'b1, 32'hFFFF_FFFF};
+    return {1'b0, 32'(quotient)};
+  endfunction
+
+  // Good data units U of a superblock with good_blocks good blocks
+  static function int victim_units(int good_blocks);
+    return good_blocks * aqf_pkg::UnitsPerPage * (aqf_pkg::PagesPerBlock - 1);
+  endfunction
+
+  // Greedy victim: the lowest valid count over closed superblocks, or -1
+  // when none is closed. Ties change the superblock, never V.
+  static function int greedy_victim_valid(int valid[int], bit closed[int]);
+    int best = -1;
+    foreach (closed[sb])
+      if (closed[sb]) begin
+        int count = valid.exists(sb) ? valid[sb] : 0;
+        if (best < 0 || count < best) best = count;
+      end
+    return best;
+  endfunction
+
+  // Pacing balance of one victim: U - V for each GC unit placed and -V for
+  // each host unit placed below the start watermark
+  static function longint credit_balance(int valid, int units, longint gc_units,
+                                         longint host_units_below_start);
+    return longint'(units - valid) * gc_units - longint'(valid) * host_units_below_start;
   endfunction
 
   function string describe(command_t entry);

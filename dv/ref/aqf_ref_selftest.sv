@@ -86,6 +86,13 @@ module aqf_ref_selftest;
     model.on_read_data(dest(tag, index), 0, 1'b1, 1'b0, '0, '0, cycle++);
   endfunction
 
+  function automatic void check_value(string step, logic [32:0] seen, logic [32:0] expected);
+    if (seen !== expected) begin
+      failures++;
+      $display("SELFTEST FAIL %s: 0x%0h, expected 0x%0h", step, seen, expected);
+    end else $display("selftest ok   %s", step);
+  endfunction
+
   // Each step must raise exactly the expected number of model errors
   int last_errors = 0;
   function automatic void expect_errors(string step, int count);
@@ -102,6 +109,11 @@ module aqf_ref_selftest;
     aqf_invariants invariants;
     int unsigned valid[];
     pua_t pua;
+    longint hot_before;
+    longint cold_before;
+    longint hot_done_before;
+    longint cold_done_before;
+    longint done_before;
 
     model = new("ref", 1000);
 
@@ -316,6 +328,61 @@ module aqf_ref_selftest;
       $display("SELFTEST FAIL invariants, unprogrammed and lost: %0d errors, expected 3",
                invariants.errors);
     end else $display("selftest ok   invariants, unprogrammed and lost (3 expected errors)");
+
+    // Register predictions against the specification's worked examples
+    check_value("WRITE_AMP of N 3,000 and H 2,000", aqf_ref_model::write_amp(3000, 2000),
+                {1'b0, 32'h0001_8000});
+    check_value("WRITE_AMP with no host units", aqf_ref_model::write_amp(5, 0),
+                {1'b1, 32'hFFFF_FFFF});
+    check_value("WRITE_AMP just below 2^16", aqf_ref_model::write_amp(64'hFFFF_FFFF, 64'h1_0000),
+                {1'b0, 32'hFFFF_FFFF});
+    check_value("WRITE_AMP at 2^16", aqf_ref_model::write_amp(64'h1_0000, 1),
+                {1'b1, 32'hFFFF_FFFF});
+    check_value("WRITE_AMP of 1 over 3", aqf_ref_model::write_amp(1, 3), {1'b0, 32'h0000_5555});
+    check_value("WRITE_AMP of N 2^40", aqf_ref_model::write_amp(64'h100_0000_0000, 64'h1000_0000),
+                {1'b0, 32'h1000_0000});
+    check_value("credit of three GC units at U 480, V 360",
+                33'(aqf_ref_model::credit_balance(360, 480, 3, 0)), 33'd360);
+    check_value("credit after one paced host unit",
+                33'(aqf_ref_model::credit_balance(360, 480, 3, 1)), 33'd0);
+    begin
+      int counts[int];
+      bit closed[int];
+      counts[4] = 7;
+      counts[9] = 3;
+      counts[12] = 0;
+      closed[4] = 1;
+      closed[9] = 1;
+      closed[12] = 0;
+      closed[15] = 0;
+      check_value("greedy victim over closed superblocks",
+                  33'(aqf_ref_model::greedy_victim_valid(counts, closed)), 33'd3);
+      closed[15] = 1;
+      check_value("greedy victim with an empty closed superblock",
+                  33'(aqf_ref_model::greedy_victim_valid(counts, closed)), 33'd0);
+    end
+
+    // Stream counts at acceptance and at completion
+    hot_before = model.stream_units[0];
+    cold_before = model.stream_units[1];
+    hot_done_before = model.completed_stream_units[0];
+    cold_done_before = model.completed_stream_units[1];
+    done_before = model.completed_write_units;
+    model.set_cold_length(4);
+    accept(HostWrite, 40, 500, 4, '{64'h41, 64'h42, 64'h43, 64'h44});
+    accept(HostWrite, 41, 600, 3, '{64'h51, 64'h52, 64'h53});
+    accept(HostWrite, 42, 700, 0);
+    complete(41, CplOk, 600);
+    complete(42, CplAborted, 700);
+    check_value("hot units accepted", 33'(model.stream_units[0] - hot_before), 33'd3);
+    check_value("cold units accepted", 33'(model.stream_units[1] - cold_before), 33'd4);
+    check_value("hot units completed", 33'(model.completed_stream_units[0] - hot_done_before),
+                33'd3);
+    check_value("cold units completed", 33'(model.completed_stream_units[1] - cold_done_before),
+                33'd0);
+    complete(40, CplOk, 500);
+    check_value("write units completed", 33'(model.completed_write_units - done_before), 33'd7);
+    expect_errors("stream counts", 0);
 
     $display("%s", model.summary());
     if (failures == 0) $display("TEST PASSED");
