@@ -38,6 +38,7 @@ class aqf_ref_model;
   longint unsigned logical_units;
   longint unsigned seq_next;
   lpn_state_t      lpns[longint unsigned];
+  longint          last_change[longint unsigned];
   command_t        commands[longint];
   longint          in_flight[int];
   longint          next_order;
@@ -120,6 +121,7 @@ class aqf_ref_model;
   function void hard_reset();
     reset();
     lpns.delete();
+    last_change.delete();
     commands.delete();
     next_order = 0;
   endfunction
@@ -183,6 +185,36 @@ class aqf_ref_model;
     if (cmd.length == 0 || cmd.length > aqf_pkg::MaxCommandUnits) return 1'b1;
     last = longint'(cmd.lpn) + longint'(cmd.length) - 1;
     return last >= logical_units;
+  endfunction
+
+  // Fields of lpn_state, for callers outside the class
+  function unit_kind_e kind_of(longint unsigned lpn);
+    return lpn_state(lpn).kind;
+  endfunction
+
+  function longint unsigned seq_of(longint unsigned lpn);
+    return lpn_state(lpn).seq;
+  endfunction
+
+  function longint unsigned token_of(longint unsigned lpn);
+    return lpn_state(lpn).token;
+  endfunction
+
+  // Order of the last write or trim accepted for an LPN, or -1
+  function longint last_change_of(longint unsigned lpn);
+    return last_change.exists(lpn) ? last_change[lpn] : -1;
+  endfunction
+
+  // A write or trim of this LPN is accepted and not yet completed
+  function bit lpn_changing(longint unsigned lpn);
+    foreach (in_flight[tag]) begin
+      command_t entry = commands[in_flight[tag]];
+      if (entry.aborted) continue;
+      if (entry.cmd.op != aqf_pkg::HostWrite && entry.cmd.op != aqf_pkg::HostTrim) continue;
+      if (lpn >= longint'(entry.cmd.lpn) && lpn < longint'(entry.cmd.lpn) + entry.cmd.length)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function int outstanding();
@@ -301,6 +333,7 @@ class aqf_ref_model;
       state.token = tokens[i];
       state.seq = seq_next;
       lpns[longint'(entry.cmd.lpn) + i] = state;
+      last_change[longint'(entry.cmd.lpn) + i] = entry.order;
       entry.tokens.push_back(tokens[i]);
       seq_next = (seq_next + 1) & ((64'd1 << aqf_pkg::SeqWidth) - 1);
     end
@@ -309,7 +342,10 @@ class aqf_ref_model;
   endfunction
 
   function void apply_trim(ref command_t entry);
-    for (int i = 0; i < int'(entry.cmd.length); i++) lpns.delete(longint'(entry.cmd.lpn) + i);
+    for (int i = 0; i < int'(entry.cmd.length); i++) begin
+      lpns.delete(longint'(entry.cmd.lpn) + i);
+      last_change[longint'(entry.cmd.lpn) + i] = entry.order;
+    end
   endfunction
 
   function void on_complete(aqf_pkg::host_cpl_t cpl, longint cycle);

@@ -215,6 +215,9 @@ task automatic regs_table_access(int table_id, int index, int word, bit write,
   end while (value[31] && polls < 1000);
   if (value[31]) error($sformatf("TBL_CTRL.GO stuck, table %0d index %0d", table_id, index));
   regs_read(RegTblData, rdata, 1'b0, "TBL_DATA");
+  if (write && rdata != wdata)
+    error($sformatf("TBL_DATA reads 0x%08h after writing 0x%08h to table %0d index %0d", rdata,
+                    wdata, table_id, index));
 endtask
 
 task automatic regs_map_access(longint lpn, logic [1:0] op, logic [31:0] data,
@@ -240,26 +243,32 @@ task automatic regs_map_lookup(longint lpn, output logic [31:0] entry);
   regs_map_access(lpn, 2'b00, 32'h0, 32'h0, entry, applied);
 endtask
 
-// Write amplification, NAND units * 2^16 / host units, saturating at 32 bits
-function automatic logic [31:0] regs_wa_of(longint unsigned nand_units,
-                                           longint unsigned host_units);
-  longint unsigned quotient;
-  if (host_units == 0) return 32'hFFFF_FFFF;
-  quotient = (nand_units << 16) / host_units;
-  if (quotient > 64'hFFFF_FFFF) return 32'hFFFF_FFFF;
-  return 32'(quotient);
-endfunction
+// Write amplification snapshot. BUSY must read 1 for the divide's 160
+// cycles from the START, give or take the poll interval.
+localparam int RegsWaBusyCycles = 160;
+localparam int RegsWaSlack = 4;
 
-task automatic regs_wa_snapshot(output logic [31:0] result, output logic [31:0] control);
+task automatic regs_wa_snapshot(output logic [31:0] result, output logic [31:0] control,
+                                output longint start_done);
+  longint last_busy = -1;
+  longint first_idle = -1;
   int polls = 0;
   regs_write(RegsWaCtrl, 32'h1, 1'b0, "WA_CTRL.START");
+  start_done = apb.last_done_cycle;
   do begin
     regs_read(RegsWaCtrl, control, 1'b0, "WA_CTRL poll");
     polls++;
+    if (control[0]) last_busy = apb.last_done_cycle;
+    else first_idle = apb.last_done_cycle;
   end while (control[0] && polls < 1000);
   if (control[0] || !control[1])
     error($sformatf("WA_CTRL 0x%0h after %0d polls, expected VALID and not BUSY", control,
                     polls));
+  if (last_busy < 0 || first_idle - start_done < RegsWaBusyCycles - RegsWaSlack ||
+      last_busy - start_done > RegsWaBusyCycles + RegsWaSlack)
+    error($sformatf("WA_CTRL.BUSY last seen %0d and clear at %0d cycles after START, expected %0d",
+                    last_busy < 0 ? -1 : last_busy - start_done, first_idle - start_done,
+                    RegsWaBusyCycles));
   regs_read(RegsWriteAmp, result, 1'b0, "WRITE_AMP");
 endtask
 
@@ -286,6 +295,37 @@ function automatic regs_nand_units_t regs_nand_units(longint up_to_cycle);
   end
   return units;
 endfunction
+
+// A second START during a divide starts it again, with the counts of the
+// second START. Called with the counters at rest.
+task automatic regs_wa_restart_check();
+  logic [31:0] value;
+  logic [31:0] control;
+  logic [32:0] expected;
+  longint second_start;
+  longint first_idle = -1;
+  regs_nand_units_t logged;
+  int polls = 0;
+  regs_write(RegsWaCtrl, 32'h1, 1'b0, "WA_CTRL.START");
+  wait_cycles(60);
+  regs_write(RegsWaCtrl, 32'h1, 1'b0, "WA_CTRL.START again");
+  second_start = apb.last_done_cycle;
+  do begin
+    regs_read(RegsWaCtrl, control, 1'b0, "WA_CTRL poll");
+    polls++;
+  end while (control[0] && polls < 1000);
+  first_idle = apb.last_done_cycle;
+  if (control[0]) error("WA_CTRL.BUSY stuck after a restarting START");
+  if (first_idle - second_start < RegsWaBusyCycles - RegsWaSlack)
+    error($sformatf("WA_CTRL.BUSY cleared %0d cycles after a restarting START",
+                    first_idle - second_start));
+  logged = regs_nand_units(cycle);
+  expected = aqf_ref_pkg::aqf_ref_model::write_amp(logged.total, ref_model.write_units);
+  regs_read(RegsWriteAmp, value, 1'b0, "WRITE_AMP");
+  if (value != expected[31:0] || control[2] != expected[32] || !control[1])
+    error($sformatf("restarted divide: WRITE_AMP 0x%08h WA_CTRL 0x%0h, the model gives 0x%08h",
+                    value, control, expected[31:0]));
+endtask
 
 // Every register against its reset value, read-only and unmapped offsets
 task automatic test_regs_reset_values();
@@ -406,47 +446,80 @@ task automatic test_regs_rw();
   ref_finish();
 endtask
 
-// Unit counts and write amplification against the commands sent and the
-// NAND model's log
-longint unsigned regs_sent_host = 0;
-longint unsigned regs_sent_hot = 0;
-longint unsigned regs_sent_cold = 0;
-
+// Unit counts and write amplification against the reference model and the
+// NAND model's log, and the victim's credit values during GC
 task automatic regs_counters_midway(ref longint unsigned last_host);
   longint unsigned host_units;
   longint unsigned nand_units;
-  longint unsigned host_after;
-  longint unsigned nand_after;
+  logic [31:0] hot;
+  logic [31:0] cold;
+  logic [31:0] gc;
+  longint done_units;
+  longint done_hot;
+  longint done_cold;
   longint start_cycle;
   regs_nand_units_t low;
   regs_nand_units_t high;
   logic [31:0] wa;
   logic [31:0] control;
-  logic [31:0] wa_low;
-  logic [31:0] wa_high;
+  logic [32:0] wa_low;
+  logic [32:0] wa_high;
+  longint start_done;
+  longint nand_low;
 
+  // Completed writes are placed, so they bound the counts from below. The
+  // counters may lag a placement by three cycles, so the bound is taken
+  // three cycles ahead of the reads.
+  done_units = ref_model.completed_write_units;
+  done_hot = ref_model.completed_stream_units[aqf_ref_pkg::aqf_ref_model::StreamHot];
+  done_cold = ref_model.completed_stream_units[aqf_ref_pkg::aqf_ref_model::StreamCold];
+  wait_cycles(3);
   start_cycle = cycle;
   low = regs_nand_units(start_cycle - 3);
   regs_read64(RegHostUnitsLo, host_units);
+  regs_read(RegStreamUnits, hot, 1'b0, "STREAM_UNITS_HOT");
+  regs_read(RegStreamUnits + 12'h4, cold, 1'b0, "STREAM_UNITS_COLD");
+  regs_read(RegStreamUnits + 12'h8, gc, 1'b0, "STREAM_UNITS_GC");
   regs_read64(RegNandUnitsLo, nand_units);
   high = regs_nand_units(cycle);
-  if (host_units < last_host || host_units > regs_sent_host)
-    error($sformatf("HOST_UNITS %0d outside [%0d, %0d sent]", host_units, last_host,
-                    regs_sent_host));
+
+  if (host_units < last_host || host_units < done_units || host_units > ref_model.write_units)
+    error($sformatf("HOST_UNITS %0d outside [%0d, %0d], last read %0d", host_units, done_units,
+                    ref_model.write_units, last_host));
+  if (longint'(hot) < done_hot ||
+      longint'(hot) > ref_model.stream_units[aqf_ref_pkg::aqf_ref_model::StreamHot])
+    error($sformatf("STREAM_UNITS_HOT %0d outside the model's [%0d, %0d]", hot, done_hot,
+                    ref_model.stream_units[aqf_ref_pkg::aqf_ref_model::StreamHot]));
+  if (longint'(cold) < done_cold ||
+      longint'(cold) > ref_model.stream_units[aqf_ref_pkg::aqf_ref_model::StreamCold])
+    error($sformatf("STREAM_UNITS_COLD %0d outside the model's [%0d, %0d]", cold, done_cold,
+                    ref_model.stream_units[aqf_ref_pkg::aqf_ref_model::StreamCold]));
+
+  // GC units placed include those in passed programs that no host write
+  // can account for
+  if (longint'(gc) < longint'(low.data) - ref_model.write_units)
+    error($sformatf("STREAM_UNITS_GC %0d, but passed programs hold %0d data units for %0d host",
+                    gc, low.data, ref_model.write_units));
   if (nand_units < low.total || nand_units > high.total)
     error($sformatf("NAND_UNITS %0d outside the NAND log's [%0d, %0d]", nand_units, low.total,
                     high.total));
   last_host = host_units;
 
-  // The snapshot lies between the counts read before and after it
-  regs_wa_snapshot(wa, control);
-  regs_read64(RegHostUnitsLo, host_after);
-  regs_read64(RegNandUnitsLo, nand_after);
-  wa_low = regs_wa_of(nand_units, host_after);
-  wa_high = regs_wa_of(nand_after, host_units);
-  if (wa < wa_low || wa > wa_high)
-    error($sformatf("WRITE_AMP 0x%08h outside [0x%08h, 0x%08h] from counts %0d/%0d..%0d/%0d",
-                    wa, wa_low, wa_high, nand_units, host_after, nand_after, host_units));
+  // The snapshot's N and H lie between the model's bounds at the START
+  done_units = ref_model.completed_write_units;
+  wait_cycles(3);
+  low = regs_nand_units(cycle - 3);
+  nand_low = longint'(low.total);
+  regs_wa_snapshot(wa, control, start_done);
+  wa_low = aqf_ref_pkg::aqf_ref_model::write_amp(longint'(nand_low), ref_model.write_units);
+  high = regs_nand_units(start_done);
+  wa_high = aqf_ref_pkg::aqf_ref_model::write_amp(high.total, done_units);
+  if (wa < wa_low[31:0] || wa > wa_high[31:0])
+    error($sformatf("WRITE_AMP 0x%08h outside the model's [0x%08h, 0x%08h]", wa, wa_low[31:0],
+                    wa_high[31:0]));
+  if ((wa_low[32] && !control[2]) || (!wa_high[32] && control[2]))
+    error($sformatf("WA_CTRL 0x%0h, the model saturates %0d to %0d", control, wa_low[32],
+                    wa_high[32]));
 endtask
 
 task automatic regs_counters_exact(string what);
@@ -459,6 +532,8 @@ task automatic regs_counters_exact(string what);
   logic [31:0] cold;
   logic [31:0] gc;
   logic [31:0] map_units;
+  logic [32:0] expected_wa;
+  longint start_done;
   regs_nand_units_t logged;
   int polls = 0;
 
@@ -482,30 +557,168 @@ task automatic regs_counters_exact(string what);
   regs_read64(RegNandUnitsLo, nand_again);
   if (nand_again != nand_units) error({what, ": NAND_UNITS moved while being checked"});
 
-  if (host_units != regs_sent_host)
-    error($sformatf("%s: HOST_UNITS %0d, %0d units sent", what, host_units, regs_sent_host));
-  if (longint'(ref_model.write_units) != longint'(regs_sent_host))
-    error($sformatf("%s: the reference model counted %0d write units, %0d sent", what,
-                    ref_model.write_units, regs_sent_host));
-  if (hot != regs_sent_hot || cold != regs_sent_cold)
-    error($sformatf("%s: STREAM_UNITS hot %0d cold %0d, sent %0d and %0d", what, hot, cold,
-                    regs_sent_hot, regs_sent_cold));
-  if (longint'(gc) != longint'(logged.data) - longint'(regs_sent_host))
+  if (host_units != ref_model.write_units)
+    error($sformatf("%s: HOST_UNITS %0d, the model has %0d", what, host_units,
+                    ref_model.write_units));
+  if (longint'(hot) != ref_model.stream_units[aqf_ref_pkg::aqf_ref_model::StreamHot] ||
+      longint'(cold) != ref_model.stream_units[aqf_ref_pkg::aqf_ref_model::StreamCold])
+    error($sformatf("%s: STREAM_UNITS hot %0d cold %0d, the model has %0d and %0d", what, hot,
+                    cold, ref_model.stream_units[aqf_ref_pkg::aqf_ref_model::StreamHot],
+                    ref_model.stream_units[aqf_ref_pkg::aqf_ref_model::StreamCold]));
+  if (longint'(gc) != longint'(logged.data) - ref_model.write_units)
     error($sformatf("%s: STREAM_UNITS GC %0d, NAND log has %0d data units for %0d host units",
-                    what, gc, logged.data, regs_sent_host));
+                    what, gc, logged.data, ref_model.write_units));
   if (map_units != 0) error($sformatf("%s: STREAM_UNITS map %0d in /D", what, map_units));
   if (nand_units != logged.total)
     error($sformatf("%s: NAND_UNITS %0d, NAND log %0d (%0d data, %0d pad, %0d summary)", what,
                     nand_units, logged.total, logged.data, logged.pad, logged.summary));
 
-  regs_wa_snapshot(value, control);
-  if (value != regs_wa_of(logged.total, regs_sent_host) ||
-      control[2] != (value == 32'hFFFF_FFFF))
-    error($sformatf("%s: WRITE_AMP 0x%08h (WA_CTRL 0x%0h), expected 0x%08h", what, value,
-                    control, regs_wa_of(logged.total, regs_sent_host)));
+  regs_wa_snapshot(value, control, start_done);
+  expected_wa = aqf_ref_pkg::aqf_ref_model::write_amp(logged.total, ref_model.write_units);
+  if (value != expected_wa[31:0] || control[2] != expected_wa[32])
+    error($sformatf("%s: WRITE_AMP 0x%08h (WA_CTRL 0x%0h), the model gives 0x%08h", what, value,
+                    control, expected_wa[31:0]));
   $display("%s: host %0d (hot %0d, cold %0d), GC %0d, NAND %0d (pad %0d, summary %0d), WA %0.4f",
            what, host_units, hot, cold, gc, nand_units, logged.pad, logged.summary,
            real'(value) / 65536.0);
+endtask
+
+// Closed superblocks as the NAND model sees them: the summary page of
+// every block has been programmed since the block's last erase
+function automatic void regs_closed_superblocks(output bit closed[int]);
+  closed.delete();
+  for (int sb = 0; sb < aqf_pkg::Superblocks; sb++) begin
+    bit full = 1'b1;
+    for (int die = 0; die < aqf_pkg::Dies; die++)
+      for (int plane = 0; plane < aqf_pkg::Planes; plane++)
+        if (aqf_tb_pkg::flash.next_page(die, plane, sb) != aqf_pkg::PagesPerBlock) full = 1'b0;
+    closed[sb] = full;
+  end
+endfunction
+
+function automatic int regs_flash_ops_open();
+  int open = 0;
+  foreach (aqf_tb_pkg::flash.log[i]) if (aqf_tb_pkg::flash.log[i].complete_cycle == 0) open++;
+  return open;
+endfunction
+
+function automatic int regs_erases_done_since(longint since);
+  int done = 0;
+  foreach (aqf_tb_pkg::flash.log[i])
+    if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashErase &&
+        aqf_tb_pkg::flash.log[i].issue_cycle > since &&
+        aqf_tb_pkg::flash.log[i].complete_cycle != 0)
+      done++;
+  return done;
+endfunction
+
+// One greedy victim taken from a quiesced drive. The valid counts come from
+// the map that check_invariants has just matched against the model, and no
+// host write runs while GC collects, so the balance is (U - V) for each GC
+// unit placed since the quiesce.
+task automatic regs_credit_round(int round, longint lpn_count, output bit reached);
+  int valid[int];
+  bit closed[int];
+  int expected_valid;
+  int expected_units;
+  longint trigger_cycle;
+  longint balance;
+  longint gc_low;
+  longint gc_high;
+  logic [31:0] value;
+  logic [31:0] gc_quiesced;
+  logic [31:0] gc_before;
+  logic [31:0] gc_after;
+  logic [31:0] valid_first;
+  logic [31:0] valid_last;
+  logic [31:0] units;
+  logic [31:0] credit_low;
+  logic [31:0] credit_high;
+  int polls = 0;
+  int waited = 0;
+
+  reached = 1'b0;
+  check_invariants(lpn_count);
+  regs_read(RegsGcStatus, value, 1'b0, "GC_STATUS");
+  if (value[0]) error($sformatf("credit round %0d: GC_STATUS collecting while quiesced", round));
+
+  // A collected victim's erase may still wait at its die, so let the NAND
+  // model go idle before the closed set is taken
+  while (regs_flash_ops_open() != 0 && waited < 200000) begin
+    wait_cycles(100);
+    waited += 100;
+  end
+  wait_cycles(3 * aqf_tb_pkg::flash.t_erase);
+  if (regs_flash_ops_open() != 0)
+    error($sformatf("credit round %0d: NAND operations still open while quiesced", round));
+
+  for (longint unsigned lpn = 0; lpn < lpn_count; lpn++) begin
+    aqf_pkg::map_entry_t entry = dram.read_word(40'(4 * lpn));
+    if (aqf_pkg::entry_is_pua(entry)) begin
+      int sb = int'(aqf_pkg::entry_to_pua(entry).superblock);
+      valid[sb] = valid.exists(sb) ? valid[sb] + 1 : 1;
+    end
+  end
+  regs_closed_superblocks(closed);
+  expected_valid = aqf_ref_pkg::aqf_ref_model::greedy_victim_valid(valid, closed);
+  expected_units = aqf_ref_pkg::aqf_ref_model::victim_units(aqf_pkg::Dies * aqf_pkg::Planes);
+  if (expected_valid < 0) begin
+    error($sformatf("credit round %0d: no closed superblock to collect", round));
+    return;
+  end
+  regs_read(RegStreamUnits + 12'h8, gc_quiesced, 1'b0, "STREAM_UNITS_GC");
+
+  // Watermarks that keep GC running, then a read ends the quiesced state
+  regs_write(RegGcStart, aqf_pkg::Superblocks, 1'b0, "GC_START");
+  regs_write(RegGcStop, aqf_pkg::Superblocks, 1'b0, "GC_STOP");
+  trigger_cycle = cycle;
+  send_op(aqf_pkg::HostRead, 0, 1);
+  do begin
+    regs_read(RegsGcStatus, value, 1'b0, "GC_STATUS");
+    polls++;
+  end while (!value[0] && polls < 5000);
+
+  // The victim is latched shortly after GC_STATUS rises, and the first one
+  // takes far longer than 40 cycles to collect
+  if (value[0]) begin
+    wait_cycles(40);
+    regs_read(RegStreamUnits + 12'h8, gc_before, 1'b0, "STREAM_UNITS_GC");
+    regs_read(RegsGcVictimValid, valid_first, 1'b0, "GC_VICTIM_VALID");
+    regs_read(RegsGcVictimUnits, units, 1'b0, "GC_VICTIM_UNITS");
+    regs_read(RegsGcCreditHi, credit_high, 1'b0, "GC_CREDIT_HI");
+    regs_read(RegsGcCreditLo, credit_low, 1'b0, "GC_CREDIT_LO");
+    regs_read(RegStreamUnits + 12'h8, gc_after, 1'b0, "STREAM_UNITS_GC");
+    regs_read(RegsGcVictimValid, valid_last, 1'b0, "GC_VICTIM_VALID");
+    regs_read(RegsGcStatus, value, 1'b0, "GC_STATUS");
+    reached = value[0] && valid_first == valid_last && regs_erases_done_since(trigger_cycle) == 0;
+  end
+  regs_write(RegGcStart, 8, 1'b0, "GC_START");
+  regs_write(RegGcStop, 12, 1'b0, "GC_STOP");
+  if (!reached) begin
+    error($sformatf("credit round %0d: no sample of the first victim (GC_STATUS 0x%0h, %0d polls)",
+                    round, value, polls));
+    return;
+  end
+
+  balance = longint'({credit_high, credit_low});
+  gc_low = longint'(gc_before) - longint'(gc_quiesced);
+  gc_high = longint'(gc_after) - longint'(gc_quiesced);
+  $display("credit round %0d: V %0d U %0d balance %0d, GC units %0d to %0d, model V %0d U %0d",
+           round, valid_first, units, balance, gc_low, gc_high, expected_valid, expected_units);
+  if (int'(valid_first) != expected_valid)
+    error($sformatf("credit round %0d: GC_VICTIM_VALID %0d, the greedy victim has %0d", round,
+                    valid_first, expected_valid));
+  if (int'(units) != expected_units)
+    error($sformatf("credit round %0d: GC_VICTIM_UNITS %0d, expected %0d", round, units,
+                    expected_units));
+  if (balance < aqf_ref_pkg::aqf_ref_model::credit_balance(expected_valid, expected_units, gc_low,
+                                                          0) ||
+      balance > aqf_ref_pkg::aqf_ref_model::credit_balance(expected_valid, expected_units, gc_high,
+                                                          0) ||
+      (expected_units != expected_valid &&
+       balance % longint'(expected_units - expected_valid) != 0))
+    error($sformatf("credit round %0d: balance %0d is not (U - V) = %0d times %0d to %0d GC units",
+                    round, balance, expected_units - expected_valid, gc_low, gc_high));
 endtask
 
 task automatic test_regs_counters();
@@ -515,34 +728,31 @@ task automatic test_regs_counters();
   logic [31:0] control;
   logic [31:0] victim_valid;
   logic [31:0] victim_units;
+  longint start_done;
+  bit reached;
   int gc_seen = 0;
 
   // Counters at 0 give a saturated write amplification
   regs_wait_ready();
-  regs_wa_snapshot(value, control);
+  regs_wa_snapshot(value, control, start_done);
   if (value != 32'hFFFF_FFFF || !control[2])
     error($sformatf("WRITE_AMP 0x%08h WA_CTRL 0x%0h with no host units", value, control));
 
   ref_start("small");
   regs_write(RegColdLength, cold_length, 1'b0, "COLD_LENGTH");
+  ref_model.set_cold_length(cold_length);
   ref_bring_up(1'b1);
 
   // Writes over most of the drive, so GC runs
   for (int i = 0; i < 1800; i++) begin
     int length = random_length();
     longint lpn = $urandom_range(0, 9000 - length);
-    if ($urandom_range(0, 99) < 15) begin
-      send_op(aqf_pkg::HostRead, lpn, length);
-    end else begin
-      send_op(aqf_pkg::HostWrite, lpn, length);
-      regs_sent_host += length;
-      if (length >= cold_length) regs_sent_cold += length;
-      else regs_sent_hot += length;
-    end
+    if ($urandom_range(0, 99) < 15) send_op(aqf_pkg::HostRead, lpn, length);
+    else send_op(aqf_pkg::HostWrite, lpn, length);
     if (i % 100 == 50) regs_counters_midway(last_host);
 
-    // GC runs in short bursts at this fill, so its status is polled after
-    // every command
+    // A bound on the victim only. The model's check is in the credit
+    // rounds below.
     regs_read(RegsGcStatus, value, 1'b0, "GC_STATUS");
     if (value[0]) begin
       gc_seen++;
@@ -555,16 +765,19 @@ task automatic test_regs_counters();
   end
   send_op(aqf_pkg::HostFlush, 0, 1);
   ref_drain();
-
-  // GC may run only in the last part of the traffic, between status polls,
-  // so its unit count also shows that it ran
   regs_read(RegStreamUnits + 12'h8, value, 1'b0, "STREAM_UNITS_GC");
   $display("regs_counters: GC seen collecting at %0d polls, %0d GC units", gc_seen, value);
-  if (gc_seen == 0 && value == 0) error("GC never ran during the counted traffic");
 
   check_invariants(9000);
   regs_counters_exact("counters");
+
+  // Two victims taken on purpose, each checked against the model
+  for (int round = 0; round < 2; round++) regs_credit_round(round, 9000, reached);
+
+  check_invariants(9000);
+  regs_counters_exact("after the credit rounds");
   regs_expect(RegsGcLostUnits, 0, "GC_LOST_UNITS");
+  regs_wa_restart_check();
   ref_finish();
 endtask
 
@@ -644,6 +857,7 @@ task automatic test_regs_errlog();
   int expected_records;
   bit seen[int];
   logic [31:0] value;
+  logic [31:0] kind;
 
   ref_start("small");
   regs_wait_ready();
@@ -672,18 +886,26 @@ task automatic test_regs_errlog();
     if (value == 0) break;
     if (value != expected_records - records)
       error($sformatf("ERRLOG_COUNT %0d after %0d pops", value, records));
-    regs_read(RegsLogKind, value, 1'b0, "ERRLOG_KIND");
-    if (value[2:0] != aqf_pkg::ErrEraseFail) error($sformatf("ERRLOG_KIND 0x%0h", value));
+    regs_read(RegsLogKind, kind, 1'b0, "ERRLOG_KIND");
+    if (kind[2:0] != aqf_pkg::ErrEraseFail) error($sformatf("ERRLOG_KIND 0x%0h", kind));
     regs_read(RegsLogBlock, value, 1'b0, "ERRLOG_BLOCK");
     if (value[15:0] < 1 || value[15:0] > failed_superblocks || seen.exists(int'(value[15:0])))
       error($sformatf("ERRLOG_BLOCK 0x%0h is not a new failed superblock", value));
     seen[int'(value[15:0])] = 1;
+
+    // The record names the die and plane that were armed for its superblock
+    if (int'(kind[15:8]) != int'(value[15:0]) % aqf_pkg::Dies || kind[23:16] != 8'h1)
+      error($sformatf("ERRLOG_KIND 0x%08h for superblock %0d, armed on die %0d planes 0x1",
+                      kind, value[15:0], int'(value[15:0]) % aqf_pkg::Dies));
+    regs_expect(RegsLogLpn, 32'hFFFF_FFFF, "ERRLOG_LPN of an erase fail");
     regs_write(RegsLogPop, 32'h1, 1'b0, "ERRLOG_POP");
     records++;
   end
   if (records != expected_records)
     error($sformatf("%0d error records popped, %0d expected", records, expected_records));
   regs_expect(RegsLogKind, 0, "ERRLOG_KIND when empty");
+  regs_expect(RegsLogBlock, 0, "ERRLOG_BLOCK when empty");
+  regs_expect(RegsLogLpn, 0, "ERRLOG_LPN when empty");
   regs_write(RegIrqStatus, 32'hF, 1'b0, "IRQ_STATUS");
   regs_irq_pin(1'b0, "after clearing");
 
@@ -697,6 +919,45 @@ endtask
 // Windows under traffic, then against the DRAM back door and the invariants
 int regs_busy_checks = 0;
 
+// Expected map entry of an LPN that no write or trim touches, from the
+// model. A data entry is checked against the NAND unit once programmed.
+function automatic void regs_check_entry(longint lpn, logic [31:0] entry, string what);
+  longint unsigned seq = ref_model.seq_of(lpn);
+  longint unsigned token = ref_model.token_of(lpn);
+  aqf_pkg::pua_t pua;
+  bit programmed;
+  longint unit_token;
+  logic [31:0] spare_lpn;
+  logic [47:0] spare_seq;
+  case (ref_model.kind_of(lpn))
+    aqf_ref_pkg::aqf_ref_model::UnitUnmapped:
+      if (entry != aqf_pkg::MapUnmapped)
+        error($sformatf("%s: LPN 0x%0h entry 0x%08h, the model has it unmapped", what, lpn,
+                        entry));
+    aqf_ref_pkg::aqf_ref_model::UnitLost:
+      if (entry != aqf_pkg::MapLost)
+        error($sformatf("%s: LPN 0x%0h entry 0x%08h, the model has it lost", what, lpn, entry));
+    default: begin
+      pua = aqf_pkg::entry_to_pua(entry);
+      if (!aqf_pkg::entry_is_pua(entry) || int'(pua.superblock) >= aqf_pkg::Superblocks ||
+          int'(pua.page) >= aqf_pkg::SummaryPage) begin
+        error($sformatf("%s: LPN 0x%0h entry 0x%08h, the model has data of sequence %0d", what,
+                        lpn, entry, seq));
+      end else begin
+        void'(aqf_tb_pkg::flash.get_pua(pua, programmed, unit_token, spare_lpn, spare_seq));
+        if (programmed && (spare_lpn != lpn[31:0] || spare_seq != seq[47:0] ||
+                           longint'(unit_token) != longint'(token)))
+          error($sformatf("%s: LPN 0x%0h entry 0x%08h holds LPN 0x%0h sequence %0d, expected %0d",
+                          what, lpn, entry, spare_lpn, spare_seq, seq));
+      end
+    end
+  endcase
+endfunction
+
+// A lookup of an untouched line misses, and the DRAM model answers after 60
+// cycles at the earliest, so GO still reads 1 during the next transfers.
+// Every write to the window is refused until GO clears, and the access ends
+// with the operands it started with.
 task automatic regs_window_busy_check();
   longint lpn;
   logic [31:0] value;
@@ -705,28 +966,61 @@ task automatic regs_window_busy_check();
   regs_busy_checks++;
   lpn = longint'(aqf_pkg::LogicalUnits) - 64 * regs_busy_checks;
 
-  // An untouched line misses, and the DRAM model answers after 60 cycles
-  // at the earliest, so GO still reads 1 during the next transfers
   regs_write(RegMapLpn, 32'(lpn), 1'b0, "MAP_LPN");
+  regs_write(RegMapData, 32'h0000_0777, 1'b0, "MAP_DATA");
+  regs_write(RegMapExpected, 32'h0000_0555, 1'b0, "MAP_EXPECTED");
   regs_write(RegMapCtrl, RegsGo, 1'b0, "MAP_CTRL.GO");
   regs_write(RegMapLpn, 32'(lpn + 1), 1'b1, "MAP_LPN while busy");
   regs_write(RegMapData, 32'h1234, 1'b1, "MAP_DATA while busy");
   regs_write(RegMapExpected, 32'h1234, 1'b1, "MAP_EXPECTED while busy");
   regs_write(RegMapCtrl, RegsGo | 32'h1, 1'b1, "second GO");
+  regs_write(RegMapCtrl, 32'h1, 1'b1, "MAP_CTRL without GO while busy");
   regs_read(RegMapCtrl, value, 1'b0, "MAP_CTRL while busy");
   if (!value[31] || value[1:0] != 0)
     error($sformatf("MAP_CTRL 0x%08h during a miss, expected GO and a lookup", value));
   regs_expect(RegMapLpn, 32'(lpn), "MAP_LPN kept while busy");
+  regs_expect(RegMapExpected, 32'h0000_0555, "MAP_EXPECTED kept while busy");
   do begin
     regs_read(RegMapCtrl, value, 1'b0, "MAP_CTRL poll");
     polls++;
   end while (value[31] && polls < 5000);
+  if (value[31]) error($sformatf("MAP_CTRL.GO stuck for LPN 0x%0h", lpn));
+  if (value[1:0] != 0) error($sformatf("MAP_CTRL 0x%08h after the lookup", value));
+  regs_expect(RegMapLpn, 32'(lpn), "MAP_LPN after the access");
+  regs_expect(RegMapExpected, 32'h0000_0555, "MAP_EXPECTED after the access");
   regs_read(RegMapData, entry, 1'b0, "MAP_DATA");
-  if (entry != dram.read_word(40'(4 * lpn)))
-    error($sformatf("busy lookup of LPN 0x%0h gave 0x%08h, DRAM holds 0x%08h", lpn, entry,
-                    dram.read_word(40'(4 * lpn))));
+  regs_check_entry(lpn, entry, "busy lookup");
+
+  // The window takes writes again
   regs_write(RegMapLpn, 32'(lpn), 1'b0, "MAP_LPN after the access");
 endtask
+
+// Erase counts that a table read may return between two cycles: the
+// superblock erases finished on every die 100 cycles before the first, up
+// to those started on any die by the second. The slack covers the block's
+// bookkeeping after the last completion.
+function automatic void regs_erase_bounds(int sb, longint done_by, longint started_by,
+                                          output int low, output int high);
+  int done[int];
+  int started[int];
+  low = -1;
+  high = 0;
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[i];
+    if (op.op != aqf_pkg::FlashErase || op.block != sb) continue;
+    if (!done.exists(op.die)) begin
+      done[op.die] = 0;
+      started[op.die] = 0;
+    end
+    if (op.complete_cycle != 0 && op.complete_cycle <= done_by - 100) done[op.die]++;
+    if (op.issue_cycle <= started_by) started[op.die]++;
+  end
+  foreach (done[die]) begin
+    if (low < 0 || done[die] < low) low = done[die];
+    if (started[die] > high) high = started[die];
+  end
+  if (low < 0) low = 0;
+endfunction
 
 task automatic test_regs_indirect();
   logic [31:0] erase_loaded[];
@@ -736,6 +1030,8 @@ task automatic test_regs_indirect();
   bit applied;
   bit traffic_done = 0;
   int lookups = 0;
+  int stable_lookups = 0;
+  int erase_reads = 0;
   int retired_superblock = 3;
   int retired_die = 1;
 
@@ -782,14 +1078,45 @@ task automatic test_regs_indirect();
     end
     begin
       while (!traffic_done) begin
-        regs_table_access(0, $urandom_range(0, aqf_pkg::Superblocks - 1), 0, 1'b0, 0, value);
-        if (value > aqf_pkg::DataUnitsPerSuperblock)
-          error($sformatf("valid count %0d under traffic", value));
-        regs_map_lookup($urandom_range(0, 4095), entry);
-        if (aqf_pkg::entry_is_pua(entry) &&
-            (int'(aqf_pkg::entry_to_pua(entry).superblock) >= aqf_pkg::Superblocks ||
-             int'(aqf_pkg::entry_to_pua(entry).page) >= aqf_pkg::SummaryPage))
-          error($sformatf("map window returned 0x%08h under traffic", entry));
+        int sb = $urandom_range(0, aqf_pkg::Superblocks - 1);
+        longint lpn = $urandom_range(0, 4095);
+        longint change_before;
+        longint started;
+        bit changing;
+        int low;
+        int high;
+
+        // Valid count, bounded by the victim's good data units
+        regs_table_access(0, sb, 0, 1'b0, 0, value);
+        if (value > aqf_ref_pkg::aqf_ref_model::victim_units(aqf_pkg::Dies * aqf_pkg::Planes))
+          error($sformatf("valid count %0d of superblock %0d under traffic", value, sb));
+
+        // Erase count between the NAND model's erases of the superblock
+        started = cycle;
+        regs_table_access(1, sb, 0, 1'b0, 0, value);
+        regs_erase_bounds(sb, started, cycle, low, high);
+        if (longint'(value) < longint'(erase_loaded[sb]) + low ||
+            longint'(value) > longint'(erase_loaded[sb]) + high)
+          error($sformatf("erase count of %0d reads %0d under traffic, loaded %0d plus %0d to %0d",
+                          sb, value, erase_loaded[sb], low, high));
+        erase_reads++;
+
+        // The retired bitmap holds what was loaded, since no block fails
+        regs_table_access(2, sb, 0, 1'b0, 0, value);
+        if (value != retired_loaded[sb])
+          error($sformatf("retired word of %0d reads 0x%0h under traffic, loaded 0x%0h", sb,
+                          value, retired_loaded[sb]));
+
+        // A map entry against the model, when no write or trim of the LPN
+        // was in flight or accepted during the lookup
+        changing = ref_model.lpn_changing(lpn);
+        change_before = ref_model.last_change_of(lpn);
+        regs_map_lookup(lpn, entry);
+        if (!changing && !ref_model.lpn_changing(lpn) &&
+            ref_model.last_change_of(lpn) == change_before) begin
+          regs_check_entry(lpn, entry, "map window under traffic");
+          stable_lookups++;
+        end
         lookups++;
       end
     end
@@ -835,7 +1162,10 @@ task automatic test_regs_indirect();
         aqf_tb_pkg::flash.log[i].block == retired_superblock &&
         aqf_tb_pkg::flash.log[i].planes[0])
       error("a program reached the retired block");
-  $display("regs_indirect: %0d window lookups under traffic", lookups);
+  $display("regs_indirect: %0d lookups under traffic, %0d against the model, %0d erase counts",
+           lookups, stable_lookups, erase_reads);
+  if (stable_lookups == 0 || erase_reads == 0)
+    error("no map entry or erase count was checked under traffic");
   ref_finish();
 endtask
 
@@ -857,7 +1187,13 @@ task automatic test_regs_reset();
       wait_cycles(1);
       waited++;
     end
+    // A map lookup of an untouched line and a divide are in flight when
+    // reset falls, and both are dropped
+    regs_write(RegMapLpn, 32'(aqf_pkg::LogicalUnits - 1), 1'b0, "MAP_LPN");
+    regs_write(RegMapCtrl, RegsGo, 1'b0, "MAP_CTRL.GO");
     regs_write(RegsWaCtrl, 32'h1, 1'b0, "WA_CTRL.START");
+    regs_read(RegMapCtrl, value, 1'b0, "MAP_CTRL before reset");
+    if (!value[31]) error($sformatf("MAP_CTRL 0x%08h, the lookup was not in flight", value));
     $display("regs_reset: reset at cycle %0d with %0d commands outstanding", cycle,
              host.outstanding());
     reset_dut(8);
