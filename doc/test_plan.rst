@@ -441,6 +441,113 @@ not completed, because the block may then swap the entry to lost before
 that command's map update overwrites it. The register must lie between the
 two counts.
 
+Register tests
+--------------
+
+These tests run on the small build and are listed in
+``dv/tests/tests_regs.mk``. They take the register map, the reset values
+and the refusal rules from the "APB4 registers and interrupt" section of
+the interface specification, and the fixed-point format of
+``WRITE_AMP`` from its "Write amplification" paragraph. The register map of
+the testbench (``regs_spec`` in ``dv/tests/aqf_tests_regs.svh``) is written
+from that table, and the reference model predicts the counts that move with
+traffic:
+
+* host write units by stream, counted at acceptance and at completion, with
+  the hot or cold choice made from ``COLD_LENGTH``,
+* ``WRITE_AMP`` as floor(N x 65,536 / H), saturated to 0xFFFFFFFF with
+  ``SATURATED`` set when the quotient reaches 2^32 or H is 0,
+* the greedy victim's V as the lowest valid count over closed superblocks,
+  its U as good blocks x 4 x (pages per block - 1), and the pacing balance
+  as (U - V) per GC unit placed minus V per host unit placed below the
+  start watermark.
+
+During traffic a counter cannot be predicted to the unit, because a write
+is placed some time between its acceptance and its completion. The tests
+then check the counter between the model's count of completed writes,
+taken three cycles ahead to allow for the counters' delay, and its count
+of accepted writes. After a quiesce the counts must be exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``regs_reset_values``
+     - Every register read after reset, a write whose setup phase falls in
+       reset, writes to every read-only register and to every other word
+       and unaligned offset
+     - Reset values of the table, ``pslverr`` and a read of 0 for every
+       unmapped offset, ``pslverr`` and no change for every write to a
+       read-only register, and nothing changed at the end
+   * - ``regs_rw``
+     - 48 patterns written to every plain RW register, and the staged
+       ``SEQ_NEXT`` load
+     - Each pattern reads back masked to its field and clamped for the
+       superblock counts, the staged high half appears only with the low
+       write, and a drive runs on the restored values
+   * - ``regs_counters``
+     - 1,800 random reads and writes over 9,000 LPNs with ``COLD_LENGTH``
+       6, a snapshot every 100 commands, then two rounds in which the drive
+       is quiesced, the watermarks are raised to the superblock count and
+       one read lets GC take a victim
+     - ``HOST_UNITS``, ``STREAM_UNITS`` hot and cold against the model's
+       bounds during traffic and exactly after a quiesce, ``STREAM_UNITS``
+       GC against the data units of the NAND model's passed programs,
+       ``NAND_UNITS`` against the NAND log, ``WRITE_AMP`` and ``SATURATED``
+       against the model (bounded during traffic, exact at rest),
+       ``WA_CTRL.BUSY`` for 160 cycles within 4, and a START during a
+       divide starting it again. In each round ``GC_VICTIM_VALID``,
+       ``GC_VICTIM_UNITS`` and the balance of the first victim against the
+       model, with the map that the invariant checks have just matched
+       against the model giving the valid counts. A round in which no
+       sample of the first victim is taken fails
+   * - ``regs_irq``
+     - ``IRQ_TEST`` on each bit, a format, a quiesce after traffic
+     - Each status bit set, kept while masked, ``irq_o`` only for an
+       unmasked bit, a write of 1 clearing only its bit, and
+       ``ERASE_REFUSED`` at 0
+   * - ``regs_errlog``
+     - Erase fails on one plane of 20 superblocks, so the format logs more
+       records than the log holds
+     - ``ERRLOG_COUNT`` 16 and ``ERRLOG_OVERFLOW`` 4, each popped record of
+       kind 2 with a new failed superblock, its die and plane mask as armed
+       and an LPN of 0xFFFFFFFF, the record registers at 0 once empty, and
+       interrupt bit 3
+   * - ``regs_indirect``
+     - Erase counts and a retired block loaded through ``TBL_*`` before a
+       format with erase, 500 random commands on 4,096 LPNs with window
+       accesses alongside, and a map lookup that misses while its window
+       is written
+     - A ``TBL_*`` write returns its value, a GO past the table or the
+       logical space is refused. Under traffic, valid counts at most U,
+       erase counts between the loaded value plus the NAND model's finished
+       and started erases of the superblock, the retired bitmap as loaded,
+       and the map entry of every LPN that no write or trim touched during
+       the lookup against the model and the NAND unit it names. During the
+       miss every window write is refused and the lookup ends with its own
+       operands and the model's entry. After a quiesce, 700 entries against
+       DRAM, a failed compare-and-swap, erase counts and the retired block
+       never programmed or erased
+   * - ``regs_reset``
+     - Two resets under traffic with a program, an AXI read, a map lookup
+       and a divide in flight, and an APB transfer in the first cycle after
+       the release and one whose setup phase falls in reset
+     - The transfer is served, every other register is back at its reset
+       value (the lookup and the divide dropped), the interrupt is low, and
+       traffic then runs to the invariants
+   * - ``regs_header``
+     - ``sw/aqf_regs.h`` compiled into the testbench as C and read through
+       DPI
+     - Every register and field of the header against the testbench's map
+       (offset, writable mask, shift), the counts of both, and every
+       register reached through the header's offsets
+
+The DPI check can fail. With ``AQF_REG_GC_STOP`` moved to 0x028 in a
+scratch copy of the header, ``regs_header`` reports the offset and fails.
+
 Cover points
 ------------
 
