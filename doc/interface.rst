@@ -490,310 +490,414 @@ APB4 registers and interrupt
 ----------------------------
 
 Firmware configures and watches the block through an APB4 slave with 12-bit
-byte addresses and 32-bit data. Every register is one aligned word. The
-slave adds no wait states (``pready_o`` is always high), and ``pstrb_i`` and
-``pprot_i`` are ignored, so a write always replaces the whole word.
-``irq_o`` is high while any interrupt status bit is set whose mask bit is
-also set. The offsets and fields are also given as C macros in
+byte addresses and 32-bit data. Every register is one aligned word. Outside
+reset the slave adds no wait states, so ``pready_o`` is high in every access
+phase. ``pstrb_i`` and ``pprot_i`` are ignored, so a write always replaces
+the whole word. ``irq_o`` is high while any interrupt status bit is set whose
+mask bit is also set. The offsets and fields are also given as C macros in
 ``sw/aqf_regs.h``.
 
 ``pslverr_o`` is raised in the access phase of a transfer that the block
-refuses. A refused write changes nothing, and a refused read returns 0. The
-block refuses:
+refuses. A refused write changes nothing and has no side effect, and a
+refused read returns 0. The block refuses:
 
 * any access to an offset that is not in the table below, including an
-  offset that is not a multiple of 4,
+  offset that is not a multiple of 4, and in /D the three ``DIR_*`` offsets,
 * a write to a read-only (RO) register,
-* a write to a ``TBL_*`` register while ``TBL_CTRL.GO`` reads 1, and a write
-  to a ``MAP_*`` register while ``MAP_CTRL.GO`` reads 1, which includes a
+* a write to a ``TBL_*`` register while ``TBL_CTRL.GO`` reads 1, a write to a
+  ``MAP_*`` register while ``MAP_CTRL.GO`` reads 1, and in /C a write to a
+  ``DIR_*`` register while ``DIR_CTRL.GO`` reads 1, each of which includes a
   second GO,
 * a write of ``TBL_CTRL`` with GO set while ``TBL_INDEX`` is at or above the
-  superblock count, and a write of ``MAP_CTRL`` with GO set while
-  ``MAP_LPN`` is at or above the logical unit count.
+  superblock count, a write of ``MAP_CTRL`` with GO set while ``MAP_LPN`` is
+  at or above the logical unit count, and in /C a write of ``DIR_CTRL`` with
+  GO set while ``DIR_INDEX`` is at or above the directory depth
+  (2^(LPN width - 12), which is 65,536 at /C full size).
 
-A write-only (WO) register reads 0 without an error. A write of a field
-narrower than 32 bits keeps only the field, and the other bits read 0. The
-superblock counts (``GC_START``, ``GC_STOP``, ``RESERVE`` and
+No other access is refused. In particular a write to a write-only (WO) or
+write-1 (W1S, W1C) register is accepted whatever the state of the block,
+and reads of every mapped register, including the window registers while
+their GO reads 1, complete without an error. A WO register reads 0. A write
+of a field narrower than 32 bits keeps only the field, and the other bits
+read 0. The superblock counts (``GC_START``, ``GC_STOP``, ``RESERVE`` and
 ``MAP_FOOTPRINT``) are clamped on a write: a value above the superblock
 count is stored as the superblock count. For example, writing 0xFFFF to
 ``GC_START`` in a build of 2,048 superblocks reads back 2,048.
 
+In the table, "build" reset values are fixed by the build's parameters, and
+"Busy" names what an access does while an operation started through the
+register is still running. A register without a busy entry has no running
+operation of its own. Bits not listed read 0.
+
 .. list-table::
    :header-rows: 1
-   :widths: 8 20 7 10 55
+   :widths: 7 16 6 9 30 32
 
    * - Offset
      - Name
      - Access
      - Reset
-     - Description
+     - Fields
+     - Side effects and busy behaviour
    * - 0x000
      - ``ID``
      - RO
      - 0x41514601
-     - Block identifier and version
+     - [31:0] block identifier and version
+     - None
    * - 0x004
      - ``GEOMETRY0``
      - RO
      - build
      - [7:0] channels, [15:8] dies per channel, [23:16] planes, [24] variant
-       C
+       C (1 in /C, 0 in /D)
+     - None
    * - 0x008
      - ``GEOMETRY1``
      - RO
      - build
      - [15:0] pages per block, [31:16] superblocks
+     - None
    * - 0x00C
      - ``GEOMETRY2``
      - RO
      - build
-     - [7:0] PUA width
+     - [7:0] PUA width in bits
+     - None
    * - 0x010
      - ``CTRL``
      - RW
      - 0
-     - [0] ENABLE opens the host command port
+     - [0] ENABLE
+     - ENABLE = 1 opens the host command port once ``STATUS.READY`` is 1.
+       ENABLE = 0 closes it to new commands; commands already accepted
+       complete.
    * - 0x014
      - ``CMD``
      - W1S
      - 0
-     - [0] FORMAT starts a format, [1] ERASE with FORMAT erases every
-       superblock first, [2] QUIESCE requests a quiesce. FORMAT reads 1 while
-       the format runs, ERASE holds the last format's choice, QUIESCE reads 1
-       while it is requested.
+     - [0] FORMAT, [1] ERASE, [2] QUIESCE. FORMAT reads 1 while the format
+       runs, ERASE holds the choice of the last format started, QUIESCE reads
+       1 while the quiesce is requested.
+     - Writing FORMAT = 1 starts a format (see "Format" below), erasing the
+       free superblocks first when ERASE = 1 in the same write. Writing
+       QUIESCE = 1 requests a quiesce, and the bit clears itself when
+       ``STATUS.QUIESCED`` is reached. Writing 0 to a bit has no effect.
+       Busy: a FORMAT write while FORMAT reads 1 is ignored, without an
+       error, and ERASE keeps the running format's choice. A QUIESCE write
+       while QUIESCE reads 1 has no further effect.
    * - 0x018
      - ``STATUS``
      - RO
      - 0
      - [0] READY (sweep and channel drain done), [1] FORMAT_BUSY,
-       [2] QUIESCED, [3] HOST_OPEN. It reads 0x5 once the sweep is done and
-       before any format.
+       [2] QUIESCED, [3] HOST_OPEN (ENABLE and READY)
+     - None. It reads 0x5 once the sweep is done and before any format.
    * - 0x020
      - ``GC_START``
      - RW
      - 8
      - [15:0] free superblocks below which GC starts, clamped
+     - Also the level at or below which a queued erase goes ahead of
+       programs at the die scheduler
    * - 0x024
      - ``GC_STOP``
      - RW
      - 12
      - [15:0] free superblocks above which GC stops, clamped
+     - None
    * - 0x028
      - ``RESERVE``
      - RW
      - 4
      - [15:0] free superblocks kept from the host streams, clamped
+     - None
    * - 0x02C
      - ``PAD_TIMEOUT``
      - RW
      - 4096
      - [31:0] cycles after which a partly filled program is padded
+     - None
    * - 0x030
      - ``COLD_LENGTH``
      - RW
      - 8
      - [5:0] writes of this many units or more go to the cold stream
+     - None
    * - 0x034
      - ``SUSPEND_HOLD``
      - RW
      - 64
-     - [15:0] cycles without a queued host read before a resume
+     - [15:0] cycles the host-read queue of a die must stay empty before a
+       suspended operation resumes, for suspend windows 1 to 3
+     - None
    * - 0x038
      - ``SUSPEND_HOLD_LAST``
      - RW
      - 512
-     - [15:0] the same for the fourth suspend window
+     - [15:0] the same for the fourth suspend window of an operation
+     - None
    * - 0x03C
      - ``ERASE_AGE_LIMIT``
      - RW
      - 65536
      - [31:0] cycles after which a queued erase goes ahead of programs
+     - An erase that has waited more than this many cycles at its die is
+       served before that die's programs
    * - 0x040
      - ``WEAR_THRESHOLD``
      - RW
      - 1024
      - [15:0] erase-count spread that triggers static wear leveling
+     - Wear leveling triggers when the largest erase count of a closed
+       superblock exceeds the smallest by more than this value
    * - 0x044
      - ``MIN_GOOD_BLOCKS``
      - RW
-     - half
+     - build
      - [15:0] good blocks below which a superblock is retired whole. The
-       reset value is half the blocks of a superblock.
+       reset value is half the blocks of a superblock (channels x dies per
+       channel x planes / 2).
+     - Used at a format and at every erase fail
    * - 0x048
      - ``MAP_FOOTPRINT``
      - RW
      - 0
      - [15:0] /C: closed map superblocks above which map-block GC runs,
        clamped
+     - In /D the register is kept only for a common firmware: it stores,
+       clamps and reads back a write exactly as in /C and drives nothing.
    * - 0x04C
      - ``PAD_HANDLE``
      - RW
      - 0
      - [15:0] handle programmed for pad units, never released
+     - None
    * - 0x050
      - ``MAP_BASE_LO``
      - RW
      - 0
      - [31:5] map base address [31:5]. Bits [4:0] read 0, so the base is
        32-byte aligned.
+     - /D: DRAM address of the map entry of LPN 0. Firmware sets it before
+       the format.
    * - 0x054
      - ``MAP_BASE_HI``
      - RW
      - 0
      - [7:0] map base address [39:32]
+     - As ``MAP_BASE_LO``
    * - 0x060
      - ``SEQ_NEXT_LO``
      - RW
      - 1
-     - Reads the next sequence number [31:0]. A write loads the next
-       sequence number with {staged ``SEQ_NEXT_HI``, written value}.
+     - Reads the next sequence number [31:0]
+     - A write loads the next sequence number with {staged
+       ``SEQ_NEXT_HI``, written value}. Firmware writes it while the host
+       port is closed.
    * - 0x064
      - ``SEQ_NEXT_HI``
      - RW
      - 0
-     - Reads the next sequence number [47:32]. A write of [15:0] only
-       stages the value for the next ``SEQ_NEXT_LO`` write.
+     - Reads the next sequence number [47:32]
+     - A write of [15:0] only stages the value for the next
+       ``SEQ_NEXT_LO`` write, so it does not read back until then.
    * - 0x070
      - ``FREE_COUNT``
      - RO
      - 0
-     - Free superblocks
+     - [15:0] free superblocks
+     - None
    * - 0x074
      - ``ERASE_SPREAD``
      - RO
      - 0
      - [15:0] smallest and [31:16] largest erase count of closed superblocks
+     - None
    * - 0x078
      - ``ERASE_REFUSED``
      - RO
      - 0
-     - Erases refused at a non-zero valid count (must stay 0)
+     - [31:0] erases refused at a non-zero valid count (must stay 0)
+     - Each refusal also sets ``IRQ_STATUS`` bit 2
    * - 0x07C
      - ``MAP_SET_FULL_WAITS``
      - RO
      - 0
-     - /D: map misses that found all four ways of their set waiting for fills
+     - [31:0] /D: map misses that found all four ways of their set waiting
+       for fills. Reads 0 in /C.
+     - None
    * - 0x080
-     - ``HOST_UNITS_LO/HI``
+     - ``HOST_UNITS_LO``
      - RO
      - 0
-     - Host write units placed by the allocator, 64 bits at 0x080 and 0x084
+     - Host write units placed by the allocator [31:0]
+     - None
+   * - 0x084
+     - ``HOST_UNITS_HI``
+     - RO
+     - 0
+     - Host write units [63:32]
+     - None. The two halves are separate reads, so firmware reads HI, LO,
+       HI and repeats when HI changed.
    * - 0x088
-     - ``NAND_UNITS_LO/HI``
+     - ``NAND_UNITS_LO``
      - RO
      - 0
-     - Units of every program that passed (host, GC, pad and summary units),
-       counted at its completion, 64 bits at 0x088 and 0x08C
-   * - 0x090
+     - Units of every program that passed (host, GC, pad, summary and, in
+       /C, map units), counted at its completion [31:0]
+     - None
+   * - 0x08C
+     - ``NAND_UNITS_HI``
+     - RO
+     - 0
+     - NAND units [63:32]
+     - As ``HOST_UNITS_HI``
+   * - 0x090 + 4s
      - ``STREAM_UNITS[s]``
      - RO
      - 0
-     - Data units placed by stream s at 0x090 + 4s: host hot (0), host cold
-       (1), GC (2) and, in /C, map (3). Slot 3 reads 0 in /D.
+     - [31:0] data units placed by stream s: host hot (0), host cold (1), GC
+       (2) and, in /C, map (3). Slot 3 (0x09C) reads 0 in /D.
+     - None
    * - 0x0A0
      - ``GC_STATUS``
      - RO
      - 0
      - [0] GC is collecting
+     - None
    * - 0x0A4
      - ``GC_VICTIM_VALID``
      - RO
      - 0
      - Live units V of the current victim, latched when it is chosen
+     - None
    * - 0x0A8
      - ``GC_VICTIM_UNITS``
      - RO
      - 0
-     - Good data units U of the current victim
+     - Good data units U of the current victim, latched with V
+     - None
    * - 0x0AC
-     - ``GC_CREDIT_LO/HI``
+     - ``GC_CREDIT_LO``
      - RO
      - 0
-     - Credit balance of the pacing, signed, 64 bits at 0x0AC and 0x0B4
+     - Credit balance of the pacing [31:0], two's complement
+     - None
    * - 0x0B0
      - ``GC_LOST_UNITS``
      - RO
      - 0
-     - Units that GC swapped to lost, counted when the swap takes effect
-       (see "Lost GC reads" below)
+     - [31:0] units that GC swapped to lost, counted when the swap takes
+       effect (see "Lost GC reads" below)
+     - None
+   * - 0x0B4
+     - ``GC_CREDIT_HI``
+     - RO
+     - 0
+     - Credit balance [63:32]
+     - As ``HOST_UNITS_HI``
    * - 0x0B8
      - ``WA_CTRL``
      - W1S
      - 0
-     - Writing [0] START snapshots the unit counters and starts the write
-       amplification divide. Reads [0] BUSY, [1] VALID, [2] SATURATED.
+     - Write [0] START. Reads [0] BUSY, [1] VALID, [2] SATURATED.
+     - START snapshots ``NAND_UNITS`` and ``HOST_UNITS`` and starts the
+       divide (see "Write amplification" below), clearing VALID and
+       SATURATED. Busy: a START while BUSY reads 1 starts again from a new
+       snapshot, without an error.
    * - 0x0BC
      - ``WRITE_AMP``
      - RO
      - 0
-     - Write amplification of the last snapshot, unsigned 16.16 fixed point.
-       Reads 0 while ``WA_CTRL.VALID`` is 0.
+     - Write amplification of the last snapshot, unsigned 16.16 fixed point
+     - Busy: reads 0 while ``WA_CTRL.VALID`` is 0, which includes the whole
+       divide
    * - 0x0C0
      - ``TBL_CTRL``
      - RW
      - 0
-     - [1:0] table (0 valid count, 1 erase count, 2 retired bitmap, 3 state),
-       [4:2] retired word, [8] write. Writing with [31] GO set starts an
-       access, and [31] reads 1 while it runs.
+     - [1:0] TABLE (0 valid count, 1 erase count, 2 retired bitmap, 3
+       state), [4:2] WORD of the retired bitmap, [8] WRITE, [31] GO
+     - Writing with GO = 1 starts one access to superblock ``TBL_INDEX``,
+       and GO reads 1 until it has finished (see "Indirect access" below).
+       Busy: every write to ``TBL_CTRL``, ``TBL_INDEX`` or ``TBL_DATA`` is
+       refused while GO reads 1.
    * - 0x0C4
      - ``TBL_INDEX``
      - RW
      - 0
-     - Superblock of the access
+     - [31:0] superblock of the access
+     - Busy: as ``TBL_CTRL``
    * - 0x0C8
      - ``TBL_DATA``
      - RW
      - 0
-     - Write data, and read data when GO has cleared
+     - [31:0] write data, and read data once GO has cleared
+     - Busy: as ``TBL_CTRL``. A read while GO reads 1 returns the value
+       before the access.
    * - 0x0D0
      - ``MAP_CTRL``
      - RW
      - 0
-     - [0] write, [1] compare-and-swap. Writing with [31] GO set starts a
-       map access, and [31] reads 1 while it runs. [30] reads 1 if the last
-       write or compare-and-swap changed the entry.
+     - [0] WRITE, [1] CAS (compare-and-swap, takes precedence over WRITE),
+       [30] APPLIED, [31] GO
+     - Writing with GO = 1 starts one map access to ``MAP_LPN``, and GO
+       reads 1 until it has finished. APPLIED reads 1 if the last write or
+       compare-and-swap changed the entry. Busy: every write to a ``MAP_*``
+       register is refused while GO reads 1.
    * - 0x0D4
      - ``MAP_LPN``
      - RW
      - 0
-     - LPN of the access
+     - [31:0] LPN of the access
+     - Busy: as ``MAP_CTRL``
    * - 0x0D8
      - ``MAP_DATA``
      - RW
      - 0
-     - New entry. After the access it holds the old entry.
+     - [31:0] new entry. After the access it holds the old entry.
+     - Busy: as ``MAP_CTRL``. A read while GO reads 1 returns the new entry
+       written before the access.
    * - 0x0DC
      - ``MAP_EXPECTED``
      - RW
      - 0
-     - Expected entry of a compare-and-swap
+     - [31:0] expected entry of a compare-and-swap
+     - Busy: as ``MAP_CTRL``
    * - 0x0E0
      - ``DIR_CTRL``
      - RW
      - 0
-     - /C only: [0] write. Writing with [31] GO set starts a directory
-       access, and [31] reads 1 while it runs.
+     - /C only: [0] WRITE, [31] GO
+     - Writing with GO = 1 starts one directory access to ``DIR_INDEX``,
+       and GO reads 1 until it has finished. Busy: every write to a
+       ``DIR_*`` register is refused while GO reads 1. Not mapped in /D.
    * - 0x0E4
      - ``DIR_INDEX``
      - RW
      - 0
-     - /C only: translation page of the access
+     - /C only: [31:0] translation page of the access (LPN / 4096)
+     - Busy: as ``DIR_CTRL``
    * - 0x0E8
      - ``DIR_DATA``
      - RW
      - 0
-     - /C only: the page's directory entry (the PUA of its latest copy).
-       Write data, and read data when GO has cleared.
+     - /C only: [31:0] the page's directory entry (the PUA of its latest
+       copy). Write data, and read data once GO has cleared.
+     - Busy: as ``DIR_CTRL``. A write access leaves the written value.
    * - 0x100
      - ``ERRLOG_COUNT``
      - RO
      - 0
-     - Records in the error log, up to 16
+     - [4:0] records in the error log, 0 to 16
+     - None
    * - 0x104
      - ``ERRLOG_OVERFLOW``
      - RO
      - 0
-     - Records lost because the log was full
+     - [31:0] records lost because the log was full
+     - None
    * - 0x108
      - ``ERRLOG_KIND``
      - RO
@@ -801,41 +905,45 @@ count is stored as the superblock count. For example, writing 0xFFFF to
      - Oldest record: [2:0] kind (1 program fail, 2 erase fail, 3 lost GC
        read, 4 summary lost, 5 uncorrectable host read, 6 map DRAM read
        error, 7 map DRAM write error), [15:8] die, [23:16] planes
+     - Reads 0 while the log is empty
    * - 0x10C
      - ``ERRLOG_BLOCK``
      - RO
      - 0
      - Oldest record: [15:0] superblock, [31:16] page
+     - Reads 0 while the log is empty
    * - 0x110
      - ``ERRLOG_LPN``
      - RO
      - 0
      - Oldest record: LPN, 0xFFFFFFFF when not known
+     - Reads 0 while the log is empty
    * - 0x114
      - ``ERRLOG_POP``
      - WO
      - 0
-     - Writing [0] = 1 removes the oldest record
+     - Write [0] POP
+     - POP = 1 removes the oldest record. It has no effect on an empty log.
    * - 0x140
      - ``IRQ_STATUS``
      - W1C
      - 0
      - [0] format done, [1] quiesce done, [2] erase refused, [3] error
        logged
+     - Writing 1 to a bit clears it. An event in the same cycle as the
+       clear sets the bit again (see "Interrupts" below).
    * - 0x144
      - ``IRQ_MASK``
      - RW
      - 0
      - [3:0] 1 enables the interrupt of that status bit
+     - None
    * - 0x148
      - ``IRQ_TEST``
      - WO
      - 0
-     - [3:0] writing 1 sets that status bit, as its event would
-
-In /D the three ``DIR_*`` offsets are not mapped and raise ``pslverr_o``.
-The ``ERRLOG_KIND``, ``ERRLOG_BLOCK`` and ``ERRLOG_LPN`` registers read 0
-while the log is empty.
+     - Write [3:0]
+     - Writing 1 to a bit sets that status bit, as its event would
 
 Counters. Every counter starts at 0 on reset and wraps at its width. The
 unit counters follow the units with a delay of at most three cycles, so
@@ -865,15 +973,43 @@ H = 2,000 give 0x00018000 (1.5). A START while a divide runs starts it again
 from new copies.
 
 Indirect access. The ``TBL_*`` window reads and writes the block manager's
-tables and the ``MAP_*`` window the map, each one access at a time. Firmware
-writes the index and data registers, then the control register with GO set,
-and polls GO until it reads 0. Reads of every window register return its
-current value at any time. A write to the window's registers while its GO
-reads 1 is refused, so a running access never sees its operands change. A
-``MAP_*`` access goes through the map engine like a host lookup and can
-miss in the cache, so GO stays 1 for a DRAM round trip. A write through the
-``TBL_*`` window returns the written value in ``TBL_DATA``. The
-``DIR_*`` window of /C follows the same rules.
+tables, the ``MAP_*`` window the map and, in /C, the ``DIR_*`` window the
+translation-page directory, each one access at a time. Firmware writes the
+index and data registers, then the control register with GO set, and polls
+GO until it reads 0. Reads of every window register return its current value
+at any time. A write to a window's registers while its GO reads 1 is
+refused, so a running access never sees its operands change. The three
+windows are independent, so an access can run in each at once.
+
+A ``TBL_*`` read leaves the entry in ``TBL_DATA``: the valid count, the
+erase count, the state (0 free, 1 open, 2 closed, 3 victim, 4 erasing, 5
+retired) or, for the retired bitmap, bits [32w+31:32w] of the superblock's
+bitmap for ``TBL_CTRL.WORD`` = w. Bit b of the bitmap is the block of die
+b / planes, plane b mod planes, and 1 means retired. A ``TBL_*`` write
+replaces the valid count, the erase count or the bitmap word, and
+``TBL_DATA`` keeps the written value. A bitmap write also moves the
+superblock's good-block count by the bits it changes. A write to the state
+(table 3) changes nothing. Every table write also updates the superblock's
+place in the victim and wear-leveling order, as an update from the map
+engine would.
+
+Table writes are meant for loading a drive's erase counts and retired
+bitmap after reset and before ``CMD.FORMAT``, with the host port closed.
+For example, to mark the block of die 1, plane 0 of superblock 7 retired in a
+build with 4 planes, firmware writes 7 to ``TBL_INDEX``, 0x10 to
+``TBL_DATA`` and 0x80000102 to ``TBL_CTRL`` (GO, WRITE, table 2, word 0).
+The format keeps what was loaded and retires every superblock left with
+fewer than ``MIN_GOOD_BLOCKS`` good blocks. A table write at another time is
+carried out as well, but the block does not protect its own use of the
+entry, so firmware must not write the valid count of a superblock that is
+open, closed or a victim.
+
+A ``MAP_*`` access goes through the map engine like a host lookup (read),
+update (WRITE) or compare-and-swap (CAS) and can miss in the cache, so GO
+stays 1 for a DRAM round trip. It is ordered with host traffic on the same
+LPN as described in "Where requests meet". After it ``MAP_DATA`` holds the
+old entry. A ``DIR_*`` read leaves the directory entry in ``DIR_DATA``, and
+a ``DIR_*`` write replaces it and leaves the written value.
 
 Interrupts. A status bit is set by its event and stays set until firmware
 writes 1 to it in ``IRQ_STATUS``. An event in the same cycle as the clear

@@ -129,6 +129,12 @@
 #define AQF_TBL_ERASE_COUNT         1
 #define AQF_TBL_RETIRED             2
 #define AQF_TBL_STATE               3
+#define AQF_SB_FREE                 0
+#define AQF_SB_OPEN                 1
+#define AQF_SB_CLOSED               2
+#define AQF_SB_VICTIM               3
+#define AQF_SB_ERASING              4
+#define AQF_SB_RETIRED              5
 
 /* Map window */
 #define AQF_REG_MAP_CTRL            0x0D0u
@@ -148,6 +154,7 @@
 #define AQF_REG_DIR_DATA            0x0E8u
 #define AQF_DIR_CTRL_WRITE          0x00000001u
 #define AQF_DIR_CTRL_GO             0x80000000u
+#define AQF_DIR_ENTRIES_PER_PAGE    4096u
 
 /* Error log */
 #define AQF_REG_ERRLOG_COUNT        0x100u
@@ -169,6 +176,10 @@
 #define AQF_ERR_GC_LOST             3
 #define AQF_ERR_SUMMARY_LOST        4
 #define AQF_ERR_HOST_UNCORRECTABLE  5
+#define AQF_ERR_MAP_READ            6
+#define AQF_ERR_MAP_WRITE           7
+#define AQF_ERRLOG_COUNT_MASK       0x0000001Fu
+#define AQF_ERRLOG_POP_BIT          0x00000001u
 #define AQF_ERRLOG_DEPTH            16
 
 /* Interrupts */
