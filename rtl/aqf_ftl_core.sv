@@ -151,6 +151,18 @@ module aqf_ftl_core
   logic              erase_fail_valid;
   retire_t           erase_fail;
   logic [31:0]       map_set_full_waits;
+
+  // Directory window, read only by the /C map engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              dir_req_valid;
+  logic              dir_req_write;
+  logic [31:0]       dir_req_index;
+  map_entry_t        dir_req_wdata;
+  logic              dir_rsp_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              dir_req_ready;
+  logic              dir_rsp_valid;
+  map_entry_t        dir_rsp;
   logic              host_unit_placed;
   logic              gc_unit_placed;
   logic [Streams-1:0] stream_unit_placed;
@@ -396,7 +408,15 @@ module aqf_ftl_core
       .map_req_o         (map_req[MapPortRegs]),
       .map_rsp_valid_i   (map_rsp_valid[MapPortRegs]),
       .map_rsp_ready_o   (map_rsp_ready[MapPortRegs]),
-      .map_rsp_i         (map_rsp[MapPortRegs])
+      .map_rsp_i         (map_rsp[MapPortRegs]),
+      .dir_req_valid_o   (dir_req_valid),
+      .dir_req_ready_i   (dir_req_ready),
+      .dir_req_write_o   (dir_req_write),
+      .dir_req_index_o   (dir_req_index),
+      .dir_req_wdata_o   (dir_req_wdata),
+      .dir_rsp_valid_i   (dir_rsp_valid),
+      .dir_rsp_ready_o   (dir_rsp_ready),
+      .dir_rsp_i         (dir_rsp)
   );
 
   // Intake and hazard table
@@ -498,6 +518,11 @@ module aqf_ftl_core
         .m_axi_rlast_i  (m_axi_rlast_i)
     );
 
+    // No directory in /D, where its registers are unmapped
+    assign dir_req_ready = 1'b0;
+    assign dir_rsp_valid = 1'b0;
+    assign dir_rsp       = '0;
+
     // No map stream in /D
     assign die_req_valid[DiePortMap] = 1'b0;
     assign die_req[DiePortMap]       = '0;
@@ -508,7 +533,11 @@ module aqf_ftl_core
   end else begin : g_map_nand
     assign map_err_valid = 1'b0;
     assign map_err       = '0;
-    // The /C map engine attaches here
+    // The /C map engine attaches here, and with it the directory window
+    // (dir_req_* into its dir_req_i, dir_rsp_* from its dir_rsp_o)
+    assign dir_req_ready = 1'b0;
+    assign dir_rsp_valid = 1'b0;
+    assign dir_rsp       = '0;
     `AQF_ASSERT_INIT(variant_c_not_built, 1'b0)
   end
 

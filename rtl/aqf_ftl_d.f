@@ -16,6 +16,7 @@ rtl/aqf_regfile_macro.sv
 rtl/aqf_regs_wa.sv
 rtl/aqf_regs_tbl_window.sv
 rtl/aqf_regs_map_window.sv
+rtl/aqf_regs_dir_window.sv
 rtl/aqf_regs.sv
 rtl/aqf_hazard_count.sv
 rtl/aqf_hazard.sv

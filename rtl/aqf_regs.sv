@@ -75,7 +75,17 @@ module aqf_regs
     output map_req_t map_req_o,
     input  logic     map_rsp_valid_i,
     output logic     map_rsp_ready_o,
-    input  map_rsp_t map_rsp_i
+    input  map_rsp_t map_rsp_i,
+
+    // Translation-page directory, /C only
+    output logic              dir_req_valid_o,
+    input  logic              dir_req_ready_i,
+    output logic              dir_req_write_o,
+    output logic       [31:0] dir_req_index_o,
+    output map_entry_t        dir_req_wdata_o,
+    input  logic              dir_rsp_valid_i,
+    output logic              dir_rsp_ready_o,
+    input  map_entry_t        dir_rsp_i
 );
 
   localparam logic [31:0] IdValue = 32'h4151_4601;
@@ -87,6 +97,9 @@ module aqf_regs
   localparam int unsigned IrqEraseRefused = 2;
   localparam int unsigned StreamSlots = 4;
   localparam int unsigned SuperblockField = 16;
+  // One directory entry per translation page of four map segments
+  localparam int unsigned DirPageWidth = LpnWidth - $clog2(EntriesPerHandle) - 2;
+  localparam logic [32:0] DirPages = 33'(1) << DirPageWidth;
 
   // Configuration and control state
   cfg_t               cfg_q;
@@ -126,6 +139,13 @@ module aqf_regs
   logic               map_lpn_write;
   logic               map_data_write;
   logic               map_expected_write;
+  logic               dir_write_q;
+  logic               dir_busy_q;
+  logic [       31:0] dir_index_q;
+  logic [       31:0] dir_data_q;
+  logic               dir_ctrl_write;
+  logic               dir_index_write;
+  logic               dir_data_write;
 
   // Error log
   localparam int unsigned LogCountWidth = $clog2(LogDepth + 1);
@@ -297,6 +317,23 @@ module aqf_regs
       AddrMapExpected: begin
         read_value = map_expected_q;
         writable   = !map_busy_q;
+      end
+      AddrDirCtrl: begin
+        read_mapped    = VariantC;
+        read_value[0]  = dir_write_q;
+        read_value[31] = dir_busy_q;
+        writable       = !dir_busy_q;
+        refused        = pwdata_i[31] && (33'(dir_index_q) >= DirPages);
+      end
+      AddrDirIndex: begin
+        read_mapped = VariantC;
+        read_value  = dir_index_q;
+        writable    = !dir_busy_q;
+      end
+      AddrDirData: begin
+        read_mapped = VariantC;
+        read_value  = dir_data_q;
+        writable    = !dir_busy_q;
       end
       AddrLogCount:            read_value = 32'(log_count);
       AddrLogOverflow:         read_value = log_overflow_i + log_dropped_q;
@@ -616,6 +653,33 @@ module aqf_regs
       .map_rsp_valid_i (map_rsp_valid_i),
       .map_rsp_ready_o (map_rsp_ready_o),
       .map_rsp_i       (map_rsp_i)
+  );
+
+  // Directory window, /C only. In /D its offsets decode as unmapped, so no
+  // write reaches it and the window stays idle.
+  assign dir_ctrl_write  = write_access && (paddr_i == AddrDirCtrl);
+  assign dir_index_write = write_access && (paddr_i == AddrDirIndex);
+  assign dir_data_write  = write_access && (paddr_i == AddrDirData);
+
+  aqf_regs_dir_window u_dir_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctrl_write_i   (dir_ctrl_write),
+      .index_write_i  (dir_index_write),
+      .data_write_i   (dir_data_write),
+      .wdata_i        (pwdata_i),
+      .write_o        (dir_write_q),
+      .busy_o         (dir_busy_q),
+      .index_o        (dir_index_q),
+      .data_o         (dir_data_q),
+      .dir_req_valid_o(dir_req_valid_o),
+      .dir_req_ready_i(dir_req_ready_i),
+      .dir_req_write_o(dir_req_write_o),
+      .dir_req_index_o(dir_req_index_o),
+      .dir_req_wdata_o(dir_req_wdata_o),
+      .dir_rsp_valid_i(dir_rsp_valid_i),
+      .dir_rsp_ready_o(dir_rsp_ready_o),
+      .dir_rsp_i      (dir_rsp_i)
   );
 
   `AQF_ASSERT_KNOWN(regs_irq_known, irq_o, clk_i, rst_ni)
