@@ -135,15 +135,24 @@ function automatic void regs_fields(output string names[$], output int shifts[$]
            "TBL_CTRL.GO", "MAP_CTRL.APPLIED", "MAP_CTRL.GO", "DIR_CTRL.GO", "ERRLOG_KIND.KIND",
            "ERRLOG_KIND.DIE", "ERRLOG_KIND.PLANES", "ERRLOG_BLOCK.SUPERBLOCK",
            "ERRLOG_BLOCK.PAGE", "MAP.UNMAPPED", "MAP.LOST", "ID.VALUE", "ERRLOG.DEPTH",
-           "WRITE_AMP.FRACTION_BITS"};
+           "WRITE_AMP.FRACTION_BITS", "GC_STATUS.ACTIVE", "TBL_CTRL.TABLE", "TBL_CTRL.WORD",
+           "TBL.VALID_COUNT", "TBL.ERASE_COUNT", "TBL.RETIRED", "TBL.STATE", "SB.FREE",
+           "SB.OPEN", "SB.CLOSED", "SB.VICTIM", "SB.ERASING", "SB.RETIRED",
+           "DIR.ENTRIES_PER_PAGE", "ERR.PROGRAM_FAIL", "ERR.ERASE_FAIL", "ERR.GC_LOST",
+           "ERR.SUMMARY_LOST", "ERR.HOST_UNCORRECTABLE", "ERR.MAP_READ", "ERR.MAP_WRITE",
+           "ERRLOG_COUNT.COUNT", "ERRLOG_POP.POP", "IRQ.FORMAT_DONE", "IRQ.QUIESCE_DONE",
+           "IRQ.ERASE_REFUSED", "IRQ.ERROR_LOGGED"};
   shifts = {0, 8, 16, 24, 0, 16, 0, StatusReady, StatusFormatBusy, StatusQuiesced,
-            StatusHostOpen, 0, 16, 0, 1, 2, 31, 30, 31, 31, 0, 8, 16, 0, 16, 0, 0, 0, 0, 0};
+            StatusHostOpen, 0, 16, 0, 1, 2, 31, 30, 31, 31, 0, 8, 16, 0, 16, 0, 0, 0, 0, 0,
+            0, 0, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 2, 3};
   masks = {32'hFF, 32'hFF00, 32'hFF_0000, 32'h100_0000, 32'hFFFF, 32'hFFFF_0000, 32'hFF,
            32'h1 << StatusReady, 32'h1 << StatusFormatBusy, 32'h1 << StatusQuiesced,
            32'h1 << StatusHostOpen, 32'hFFFF, 32'hFFFF_0000, 32'h1, 32'h2, 32'h4, RegsGo,
            32'h4000_0000, RegsGo, RegsGo, 32'h7, 32'hFF00, 32'hFF_0000, 32'hFFFF,
            32'hFFFF_0000, aqf_pkg::MapUnmapped, aqf_pkg::MapLost, 32'h4151_4601, 32'd16,
-           32'd16};
+           32'd16, 32'h1, 32'h3, 32'h1C, 32'd0, 32'd1, 32'd2, 32'd3, 32'd0, 32'd1, 32'd2, 32'd3,
+           32'd4, 32'd5, 32'd4096, 32'd1, 32'd2, 32'd3, 32'd4, 32'd5, 32'd6, 32'd7, 32'h1F, 32'h1,
+           32'h1, 32'h2, 32'h4, 32'h8};
 endfunction
 
 // Value read back after writing value to a RW register
@@ -255,6 +264,13 @@ task automatic regs_wa_snapshot(output logic [31:0] result, output logic [31:0] 
   int polls = 0;
   regs_write(RegsWaCtrl, 32'h1, 1'b0, "WA_CTRL.START");
   start_done = apb.last_done_cycle;
+
+  // START clears VALID and SATURATED, and WRITE_AMP reads 0 until VALID
+  regs_read(RegsWaCtrl, control, 1'b0, "WA_CTRL after START");
+  regs_read(RegsWriteAmp, result, 1'b0, "WRITE_AMP during the divide");
+  if (control[2:1] != 2'b00 || result != 0)
+    error($sformatf("WA_CTRL 0x%0h and WRITE_AMP 0x%08h right after START", control, result));
+  if (control[0]) last_busy = apb.last_done_cycle;
   do begin
     regs_read(RegsWaCtrl, control, 1'b0, "WA_CTRL poll");
     polls++;
@@ -333,6 +349,7 @@ task automatic test_regs_reset_values();
   bit mapped[int];
   logic [31:0] value;
   int unmapped = 0;
+  int polls;
 
   // This write's setup phase is sampled before the synchronizer releases,
   // so it waits until the release and then takes effect. The next transfer
@@ -384,6 +401,33 @@ task automatic test_regs_reset_values();
     if (map[i].access != RegsUnmapped)
       regs_expect(map[i].offset, map[i].reset, {map[i].name, " at the end"});
   $display("regs_reset_values: %0d registers, %0d unmapped word offsets", map.size(), unmapped);
+
+  // A FORMAT written while a format runs is ignored, and ERASE keeps the
+  // running format's choice, so every block is erased exactly once. A short
+  // tBERS keeps the format brief.
+  aqf_tb_pkg::flash.set_timing(aqf_tb_pkg::flash.t_read, aqf_tb_pkg::flash.t_program, 500,
+                               aqf_tb_pkg::flash.t_suspend, aqf_tb_pkg::flash.t_transfer);
+  regs_write(RegCmd, 32'h3, 1'b0, "CMD.FORMAT with ERASE");
+  regs_expect(RegCmd, 32'h3, "CMD while the format runs");
+  regs_write(RegCmd, 32'h1, 1'b0, "CMD.FORMAT while a format runs");
+  regs_expect(RegCmd, 32'h3, "CMD after a FORMAT during a format");
+  polls = 0;
+  do begin
+    wait_cycles(64);
+    regs_read(RegStatus, value, 1'b0, "STATUS");
+    polls++;
+  end while (value[StatusFormatBusy] && polls < 4000);
+  if (value[StatusFormatBusy]) error("STATUS.FORMAT_BUSY never cleared");
+  regs_expect(RegCmd, 32'h2, "CMD after the format");
+  wait_cycles(2000);
+  regs_read(RegStatus, value, 1'b0, "STATUS");
+  if (value[StatusFormatBusy]) error("a second format ran");
+  for (int sb = 0; sb < aqf_pkg::Superblocks; sb++)
+    for (int die = 0; die < aqf_pkg::Dies; die++)
+      for (int plane = 0; plane < aqf_pkg::Planes; plane++)
+        if (aqf_tb_pkg::flash.erase_count(die, plane, sb) != 1)
+          error($sformatf("block of superblock %0d die %0d plane %0d erased %0d times", sb, die,
+                          plane, aqf_tb_pkg::flash.erase_count(die, plane, sb)));
 endtask
 
 // Patterns written to every RW register and read back
@@ -612,30 +656,64 @@ function automatic int regs_erases_done_since(longint since);
   return done;
 endfunction
 
+// Superblock states (table 3) of a quiesced drive against the NAND model:
+// closed when every summary page is programmed, open when some page is
+// programmed, and free or open when nothing is
+localparam int RegsSbFree = 0;
+localparam int RegsSbOpen = 1;
+localparam int RegsSbClosed = 2;
+
+task automatic regs_check_states(bit closed[int], int round);
+  logic [31:0] state;
+  for (int sb = 0; sb < aqf_pkg::Superblocks; sb++) begin
+    bit written = 1'b0;
+    for (int die = 0; die < aqf_pkg::Dies; die++)
+      for (int plane = 0; plane < aqf_pkg::Planes; plane++)
+        if (aqf_tb_pkg::flash.next_page(die, plane, sb) != 0) written = 1'b1;
+    regs_table_access(3, sb, 0, 1'b0, 0, state);
+    if (closed[sb] ? state != RegsSbClosed :
+        written ? state != RegsSbOpen : (state != RegsSbFree && state != RegsSbOpen))
+      error($sformatf("credit round %0d: superblock %0d state %0d, the NAND model shows it %s",
+                      round, sb, state, closed[sb] ? "closed" : written ? "open" : "unwritten"));
+  end
+endtask
+
 // One greedy victim taken from a quiesced drive. The valid counts come from
-// the map that check_invariants has just matched against the model, and no
-// host write runs while GC collects, so the balance is (U - V) for each GC
-// unit placed since the quiesce.
-task automatic regs_credit_round(int round, longint lpn_count, output bit reached);
+// the map that check_invariants has just matched against the model. The
+// balance is sampled while the first victim is collected and bounded by the
+// GC and host unit counters read around it, with host writes sent during
+// the collection when with_writes is set.
+task automatic regs_credit_round(int round, longint lpn_count, bit with_writes,
+                                 output bit reached);
   int valid[int];
   bit closed[int];
   int expected_valid;
   int expected_units;
   longint trigger_cycle;
   longint balance;
+  longint balance_low;
+  longint balance_high;
   longint gc_low;
   longint gc_high;
+  longint host_low;
+  longint host_high;
   logic [31:0] value;
   logic [31:0] gc_quiesced;
+  logic [31:0] host_quiesced;
   logic [31:0] gc_before;
   logic [31:0] gc_after;
+  logic [31:0] host_before;
+  logic [31:0] host_after;
   logic [31:0] valid_first;
-  logic [31:0] valid_last;
+  logic [31:0] valid_now;
   logic [31:0] units;
   logic [31:0] credit_low;
   logic [31:0] credit_high;
   int polls = 0;
   int waited = 0;
+  int samples = 0;
+  int paid_samples = 0;
+  int host_samples = 0;
 
   reached = 1'b0;
   check_invariants(lpn_count);
@@ -660,6 +738,7 @@ task automatic regs_credit_round(int round, longint lpn_count, output bit reache
     end
   end
   regs_closed_superblocks(closed);
+  regs_check_states(closed, round);
   expected_valid = aqf_ref_pkg::aqf_ref_model::greedy_victim_valid(valid, closed);
   expected_units = aqf_ref_pkg::aqf_ref_model::victim_units(aqf_pkg::Dies * aqf_pkg::Planes);
   if (expected_valid < 0) begin
@@ -667,6 +746,10 @@ task automatic regs_credit_round(int round, longint lpn_count, output bit reache
     return;
   end
   regs_read(RegStreamUnits + 12'h8, gc_quiesced, 1'b0, "STREAM_UNITS_GC");
+  regs_read(RegHostUnitsLo, host_quiesced, 1'b0, "HOST_UNITS_LO");
+  regs_read(RegFreeCount, value, 1'b0, "FREE_COUNT");
+  $display("credit round %0d: %0d free superblocks, %0d closed", round, value,
+           closed.sum() with (int'(item)));
 
   // Watermarks that keep GC running, then a read ends the quiesced state
   regs_write(RegGcStart, aqf_pkg::Superblocks, 1'b0, "GC_START");
@@ -682,43 +765,61 @@ task automatic regs_credit_round(int round, longint lpn_count, output bit reache
   // takes far longer than 40 cycles to collect
   if (value[0]) begin
     wait_cycles(40);
-    regs_read(RegStreamUnits + 12'h8, gc_before, 1'b0, "STREAM_UNITS_GC");
     regs_read(RegsGcVictimValid, valid_first, 1'b0, "GC_VICTIM_VALID");
     regs_read(RegsGcVictimUnits, units, 1'b0, "GC_VICTIM_UNITS");
+  end
+  while (value[0] && samples < 40) begin
+    if (with_writes && samples == 2)
+      for (int i = 0; i < 4; i++) send_op(aqf_pkg::HostWrite, 64 * i, i + 1);
+    regs_read(RegStreamUnits + 12'h8, gc_before, 1'b0, "STREAM_UNITS_GC");
+    regs_read(RegHostUnitsLo, host_before, 1'b0, "HOST_UNITS_LO");
     regs_read(RegsGcCreditHi, credit_high, 1'b0, "GC_CREDIT_HI");
     regs_read(RegsGcCreditLo, credit_low, 1'b0, "GC_CREDIT_LO");
     regs_read(RegStreamUnits + 12'h8, gc_after, 1'b0, "STREAM_UNITS_GC");
-    regs_read(RegsGcVictimValid, valid_last, 1'b0, "GC_VICTIM_VALID");
+    regs_read(RegHostUnitsLo, host_after, 1'b0, "HOST_UNITS_LO");
+    regs_read(RegsGcVictimValid, valid_now, 1'b0, "GC_VICTIM_VALID");
     regs_read(RegsGcStatus, value, 1'b0, "GC_STATUS");
-    reached = value[0] && valid_first == valid_last && regs_erases_done_since(trigger_cycle) == 0;
+    if (!value[0] || valid_now != valid_first || regs_erases_done_since(trigger_cycle) != 0)
+      break;
+
+    // Pulses reach the balance two cycles after they happen and the
+    // counters within three, and the reads are at least two cycles apart
+    balance = longint'({credit_high, credit_low});
+    gc_low = longint'(gc_before) - longint'(gc_quiesced);
+    gc_high = longint'(gc_after) - longint'(gc_quiesced);
+    host_low = longint'(host_before) - longint'(host_quiesced);
+    host_high = longint'(host_after) - longint'(host_quiesced);
+    balance_low = aqf_ref_pkg::aqf_ref_model::credit_balance(expected_valid, expected_units,
+                                                             gc_low, host_high);
+    balance_high = aqf_ref_pkg::aqf_ref_model::credit_balance(expected_valid, expected_units,
+                                                              gc_high, host_low);
+    if (balance < balance_low || balance > balance_high)
+      error($sformatf({"credit round %0d: balance %0d outside the model's [%0d, %0d] for ",
+                       "%0d to %0d GC units and %0d to %0d host units"}, round, balance,
+                      balance_low, balance_high, gc_low, gc_high, host_low, host_high));
+    samples++;
+    if (gc_low > 0) paid_samples++;
+    if (host_low > 0) host_samples++;
+    wait_cycles(150);
   end
   regs_write(RegGcStart, 8, 1'b0, "GC_START");
   regs_write(RegGcStop, 12, 1'b0, "GC_STOP");
+
+  $display({"credit round %0d: V %0d U %0d, model V %0d U %0d, %0d balance samples, %0d after ",
+            "GC units, %0d after host units, last balance %0d"}, round, valid_first, units,
+           expected_valid, expected_units, samples, paid_samples, host_samples, balance);
+  reached = samples > 0 && (expected_valid == 0 || paid_samples > 0) &&
+            (!with_writes || host_samples > 0);
   if (!reached) begin
-    error($sformatf("credit round %0d: no sample of the first victim (GC_STATUS 0x%0h, %0d polls)",
-                    round, value, polls));
+    error($sformatf("credit round %0d: the first victim was not sampled as needed", round));
     return;
   end
-
-  balance = longint'({credit_high, credit_low});
-  gc_low = longint'(gc_before) - longint'(gc_quiesced);
-  gc_high = longint'(gc_after) - longint'(gc_quiesced);
-  $display("credit round %0d: V %0d U %0d balance %0d, GC units %0d to %0d, model V %0d U %0d",
-           round, valid_first, units, balance, gc_low, gc_high, expected_valid, expected_units);
   if (int'(valid_first) != expected_valid)
     error($sformatf("credit round %0d: GC_VICTIM_VALID %0d, the greedy victim has %0d", round,
                     valid_first, expected_valid));
   if (int'(units) != expected_units)
     error($sformatf("credit round %0d: GC_VICTIM_UNITS %0d, expected %0d", round, units,
                     expected_units));
-  if (balance < aqf_ref_pkg::aqf_ref_model::credit_balance(expected_valid, expected_units, gc_low,
-                                                          0) ||
-      balance > aqf_ref_pkg::aqf_ref_model::credit_balance(expected_valid, expected_units, gc_high,
-                                                          0) ||
-      (expected_units != expected_valid &&
-       balance % longint'(expected_units - expected_valid) != 0))
-    error($sformatf("credit round %0d: balance %0d is not (U - V) = %0d times %0d to %0d GC units",
-                    round, balance, expected_units - expected_valid, gc_low, gc_high));
 endtask
 
 task automatic test_regs_counters();
@@ -771,8 +872,9 @@ task automatic test_regs_counters();
   check_invariants(9000);
   regs_counters_exact("counters");
 
-  // Two victims taken on purpose, each checked against the model
-  for (int round = 0; round < 2; round++) regs_credit_round(round, 9000, reached);
+  // Two victims taken on purpose, each checked against the model, the
+  // second with host writes paced during its collection
+  for (int round = 0; round < 2; round++) regs_credit_round(round, 9000, round == 1, reached);
 
   check_invariants(9000);
   regs_counters_exact("after the credit rounds");
@@ -979,6 +1081,7 @@ task automatic regs_window_busy_check();
   if (!value[31] || value[1:0] != 0)
     error($sformatf("MAP_CTRL 0x%08h during a miss, expected GO and a lookup", value));
   regs_expect(RegMapLpn, 32'(lpn), "MAP_LPN kept while busy");
+  regs_expect(RegMapData, 32'h0000_0777, "MAP_DATA while busy");
   regs_expect(RegMapExpected, 32'h0000_0555, "MAP_EXPECTED kept while busy");
   do begin
     regs_read(RegMapCtrl, value, 1'b0, "MAP_CTRL poll");
@@ -1026,6 +1129,7 @@ task automatic test_regs_indirect();
   logic [31:0] erase_loaded[];
   logic [31:0] retired_loaded[];
   logic [31:0] value;
+  logic [31:0] state_before;
   logic [31:0] entry;
   bit applied;
   bit traffic_done = 0;
@@ -1058,10 +1162,18 @@ task automatic test_regs_indirect();
                       retired_loaded[sb]));
   end
 
+  // A state write returns its data and changes nothing
+  regs_table_access(3, 5, 0, 1'b0, 32'h0, state_before);
+  regs_table_access(3, 5, 0, 1'b1, state_before ^ 32'h1, value);
+  regs_table_access(3, 5, 0, 1'b0, 32'h0, value);
+  if (value != state_before)
+    error($sformatf("state of superblock 5 reads %0d after a state write, %0d before", value,
+                    state_before));
+
   // Refused starts
   regs_write(RegTblIndex, aqf_pkg::Superblocks, 1'b0, "TBL_INDEX");
   regs_write(RegTblCtrl, RegsGo, 1'b1, "TBL_CTRL.GO past the last superblock");
-  regs_expect(RegTblCtrl, 32'h2, "TBL_CTRL after a refused GO");
+  regs_expect(RegTblCtrl, 32'h3, "TBL_CTRL after a refused GO");
   regs_write(RegMapLpn, 32'(aqf_pkg::LogicalUnits), 1'b0, "MAP_LPN");
   regs_write(RegMapCtrl, RegsGo, 1'b1, "MAP_CTRL.GO past the last LPN");
   regs_expect(RegMapCtrl, 32'h0, "MAP_CTRL after a refused GO");
