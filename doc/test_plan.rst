@@ -478,10 +478,13 @@ of accepted writes. After a quiesce the counts must be exact.
    * - ``regs_reset_values``
      - Every register read after reset, a write whose setup phase falls in
        reset, writes to every read-only register and to every other word
-       and unaligned offset
+       and unaligned offset, then a format with erase and a second FORMAT
+       written while it runs
      - Reset values of the table, ``pslverr`` and a read of 0 for every
        unmapped offset, ``pslverr`` and no change for every write to a
-       read-only register, and nothing changed at the end
+       read-only register, and nothing changed at the end. The second
+       FORMAT is ignored, ERASE keeps the running format's choice, and
+       every block is erased exactly once
    * - ``regs_rw``
      - 48 patterns written to every plain RW register, and the staged
        ``SEQ_NEXT`` load
@@ -492,18 +495,23 @@ of accepted writes. After a quiesce the counts must be exact.
      - 1,800 random reads and writes over 9,000 LPNs with ``COLD_LENGTH``
        6, a snapshot every 100 commands, then two rounds in which the drive
        is quiesced, the watermarks are raised to the superblock count and
-       one read lets GC take a victim
+       one read lets GC take a victim. In the second round four writes are
+       sent while the victim is collected
      - ``HOST_UNITS``, ``STREAM_UNITS`` hot and cold against the model's
        bounds during traffic and exactly after a quiesce, ``STREAM_UNITS``
        GC against the data units of the NAND model's passed programs,
        ``NAND_UNITS`` against the NAND log, ``WRITE_AMP`` and ``SATURATED``
        against the model (bounded during traffic, exact at rest),
-       ``WA_CTRL.BUSY`` for 160 cycles within 4, and a START during a
-       divide starting it again. In each round ``GC_VICTIM_VALID``,
-       ``GC_VICTIM_UNITS`` and the balance of the first victim against the
-       model, with the map that the invariant checks have just matched
-       against the model giving the valid counts. A round in which no
-       sample of the first victim is taken fails
+       ``WA_CTRL.BUSY`` for 160 cycles within 4 with VALID, SATURATED and
+       ``WRITE_AMP`` at 0 right after START, and a START during a divide
+       starting it again. In each round the superblock states (table 3)
+       against the NAND model, then ``GC_VICTIM_VALID`` and
+       ``GC_VICTIM_UNITS`` of the first victim against the model, with the
+       map that the invariant checks have just matched against the model
+       giving the valid counts, and its balance sampled every 150 cycles
+       against the model between the GC and host unit counters read around
+       it. A round fails unless it samples the first victim after GC units
+       were placed, and the second also after host units were placed
    * - ``regs_irq``
      - ``IRQ_TEST`` on each bit, a format, a quiesce after traffic
      - Each status bit set, kept while masked, ``irq_o`` only for an
@@ -521,14 +529,15 @@ of accepted writes. After a quiesce the counts must be exact.
        format with erase, 500 random commands on 4,096 LPNs with window
        accesses alongside, and a map lookup that misses while its window
        is written
-     - A ``TBL_*`` write returns its value, a GO past the table or the
-       logical space is refused. Under traffic, valid counts at most U,
+     - A ``TBL_*`` write returns its value, a state write changes nothing,
+       and a GO past the table or the logical space is refused. Under traffic, valid counts at most U,
        erase counts between the loaded value plus the NAND model's finished
        and started erases of the superblock, the retired bitmap as loaded,
        and the map entry of every LPN that no write or trim touched during
        the lookup against the model and the NAND unit it names. During the
-       miss every window write is refused and the lookup ends with its own
-       operands and the model's entry. After a quiesce, 700 entries against
+       miss every window write is refused, ``MAP_DATA`` reads the value
+       written before the access, and the lookup ends with its own operands
+       and the model's entry. After a quiesce, 700 entries against
        DRAM, a failed compare-and-swap, erase counts and the retired block
        never programmed or erased
    * - ``regs_reset``
@@ -542,7 +551,8 @@ of accepted writes. After a quiesce the counts must be exact.
      - ``sw/aqf_regs.h`` compiled into the testbench as C and read through
        DPI
      - Every register and field of the header against the testbench's map
-       (offset, writable mask, shift), the counts of both, and every
+       (offset, writable mask, shift, and the values of the table, state,
+       error kind and interrupt constants), the counts of both, and every
        register reached through the header's offsets
 
 The DPI check can fail. With ``AQF_REG_GC_STOP`` moved to 0x028 in a
