@@ -958,6 +958,8 @@ task automatic test_regs_errlog();
   int records = 0;
   int expected_records;
   bit seen[int];
+  longint fail_cycle[int];
+  longint last_cycle = 0;
   logic [31:0] value;
   logic [31:0] kind;
 
@@ -971,8 +973,10 @@ task automatic test_regs_errlog();
 
   foreach (aqf_tb_pkg::flash.log[i])
     if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashErase &&
-        aqf_tb_pkg::flash.log[i].status == aqf_pkg::FlashEraseFail)
+        aqf_tb_pkg::flash.log[i].status == aqf_pkg::FlashEraseFail) begin
       failed_erases++;
+      fail_cycle[aqf_tb_pkg::flash.log[i].block] = aqf_tb_pkg::flash.log[i].complete_cycle;
+    end
   if (failed_erases != failed_superblocks)
     error($sformatf("%0d erase fails in the NAND log, %0d armed", failed_erases,
                     failed_superblocks));
@@ -995,6 +999,14 @@ task automatic test_regs_errlog();
       error($sformatf("ERRLOG_BLOCK 0x%0h is not a new failed superblock", value));
     seen[int'(value[15:0])] = 1;
 
+    // Records come out in the order the NAND model completed the fails
+    if (fail_cycle.exists(int'(value[15:0]))) begin
+      if (fail_cycle[int'(value[15:0])] < last_cycle)
+        error($sformatf("record of superblock %0d, failed at cycle %0d, after one failed at %0d",
+                        value[15:0], fail_cycle[int'(value[15:0])], last_cycle));
+      last_cycle = fail_cycle[int'(value[15:0])];
+    end
+
     // The record names the die and plane that were armed for its superblock
     if (int'(kind[15:8]) != int'(value[15:0]) % aqf_pkg::Dies || kind[23:16] != 8'h1)
       error($sformatf("ERRLOG_KIND 0x%08h for superblock %0d, armed on die %0d planes 0x1",
@@ -1008,6 +1020,22 @@ task automatic test_regs_errlog();
   regs_expect(RegsLogKind, 0, "ERRLOG_KIND when empty");
   regs_expect(RegsLogBlock, 0, "ERRLOG_BLOCK when empty");
   regs_expect(RegsLogLpn, 0, "ERRLOG_LPN when empty");
+  regs_write(RegsLogPop, 32'h1, 1'b0, "ERRLOG_POP on an empty log");
+  regs_expect(RegsLogCount, 0, "ERRLOG_COUNT after a pop of an empty log");
+
+  // The records lost to the full log are the last fails to complete
+  foreach (fail_cycle[sb])
+    if (!seen.exists(sb) && fail_cycle[sb] < last_cycle)
+      error($sformatf("superblock %0d failed at cycle %0d but has no record, and one of %0d has",
+                      sb, fail_cycle[sb], last_cycle));
+
+  // Each failed block is marked in the retired bitmap
+  foreach (fail_cycle[sb]) begin
+    regs_table_access(2, sb, 0, 1'b0, 32'h0, value);
+    if (value != 32'h1 << ((sb % aqf_pkg::Dies) * aqf_pkg::Planes))
+      error($sformatf("retired word of superblock %0d reads 0x%0h, die %0d plane 0 failed", sb,
+                      value, sb % aqf_pkg::Dies));
+  end
   regs_write(RegIrqStatus, 32'hF, 1'b0, "IRQ_STATUS");
   regs_irq_pin(1'b0, "after clearing");
 
