@@ -794,9 +794,10 @@ task automatic regs_credit_round(int round, longint lpn_count, bit with_writes,
     balance_high = aqf_ref_pkg::aqf_ref_model::credit_balance(expected_valid, expected_units,
                                                               gc_high, host_low);
     if (balance < balance_low || balance > balance_high)
-      error($sformatf({"credit round %0d: balance %0d outside the model's [%0d, %0d] for ",
-                       "%0d to %0d GC units and %0d to %0d host units"}, round, balance,
-                      balance_low, balance_high, gc_low, gc_high, host_low, host_high));
+      error({$sformatf("credit round %0d: balance %0d outside the model's [%0d, %0d] for ",
+                       round, balance, balance_low, balance_high),
+             $sformatf("%0d to %0d GC units and %0d to %0d host units", gc_low, gc_high,
+                       host_low, host_high)});
     samples++;
     if (gc_low > 0) paid_samples++;
     if (host_low > 0) host_samples++;
@@ -805,9 +806,10 @@ task automatic regs_credit_round(int round, longint lpn_count, bit with_writes,
   regs_write(RegGcStart, 8, 1'b0, "GC_START");
   regs_write(RegGcStop, 12, 1'b0, "GC_STOP");
 
-  $display({"credit round %0d: V %0d U %0d, model V %0d U %0d, %0d balance samples, %0d after ",
-            "GC units, %0d after host units, last balance %0d"}, round, valid_first, units,
-           expected_valid, expected_units, samples, paid_samples, host_samples, balance);
+  $display("credit round %0d: V %0d U %0d, model V %0d U %0d, last balance %0d", round,
+           valid_first, units, expected_valid, expected_units, balance);
+  $display("credit round %0d: %0d balance samples, %0d after GC units, %0d after host units",
+           round, samples, paid_samples, host_samples);
   reached = samples > 0 && (expected_valid == 0 || paid_samples > 0) &&
             (!with_writes || host_samples > 0);
   if (!reached) begin
