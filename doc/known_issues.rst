@@ -79,6 +79,10 @@ Failing tests and missed targets
        timing the stimulus no longer makes that happen, so the test stops
        before its real check. It passed on the previous design, with two
        programs issued to the failed block after the fail.
+   * - ``small.regs_errlog.1``: LPN of an erase-fail record
+     - ``ERRLOG_LPN`` reads 0 for the erase-fail records of the format,
+       where the register table gives 0xFFFFFFFF for a record whose LPN is
+       not known. Either the register or the table needs to change.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is
@@ -195,11 +199,14 @@ Known weaknesses
        (``dv/tb/tb_top.vlt``) with Verilator's IMPURE warning off, which
        cut its build from over 59 minutes to about 10. No build with the
        tasks inlined finished for a comparison of cycle counts.
-   * - Victim check of the counter test
-     - ``regs_counters`` polls ``GC_STATUS`` after every command, but at its
-       fill GC collects only after the last command, so its check of the
-       victim's V and U against the geometry was not reached in the run.
-       The test takes the GC stream's unit count as proof that GC ran.
+   * - GC in the counter test's traffic
+     - At the fill of ``regs_counters`` GC does not run during its random
+       traffic (seed 1 places no GC unit there), so the victim's V, U and
+       balance are checked in two directed rounds after the traffic, each
+       on the first victim taken from a quiesced drive. The ``STREAM_UNITS``
+       GC bound during the traffic is therefore not exercised, and the
+       balance is checked only on the first victim after a quiesce, never
+       across two victims.
    * - Hazard tests and the old table
      - The hazard ordering tests see only the intake's ports. They pass on
        the counted table and passed on the old dependency matrix too, so

@@ -522,8 +522,11 @@ of accepted writes. After a quiesce the counts must be exact.
        records than the log holds
      - ``ERRLOG_COUNT`` 16 and ``ERRLOG_OVERFLOW`` 4, each popped record of
        kind 2 with a new failed superblock, its die and plane mask as armed
-       and an LPN of 0xFFFFFFFF, the record registers at 0 once empty, and
-       interrupt bit 3
+       and an LPN of 0xFFFFFFFF, records in the order the NAND model
+       completed the fails with the lost ones the last to complete, the
+       record registers at 0 once empty, a pop of the empty log changing
+       nothing, each failed block set in the retired bitmap, and interrupt
+       bit 3
    * - ``regs_indirect``
      - Erase counts and a retired block loaded through ``TBL_*`` before a
        format with erase, 500 random commands on 4,096 LPNs with window
