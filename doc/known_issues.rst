@@ -199,14 +199,13 @@ Known weaknesses
        (``dv/tb/tb_top.vlt``) with Verilator's IMPURE warning off, which
        cut its build from over 59 minutes to about 10. No build with the
        tasks inlined finished for a comparison of cycle counts.
-   * - GC in the counter test's traffic
-     - At the fill of ``regs_counters`` GC does not run during its random
-       traffic (seed 1 places no GC unit there), so the victim's V, U and
-       balance are checked in two directed rounds after the traffic, each
-       on the first victim taken from a quiesced drive. The ``STREAM_UNITS``
-       GC bound during the traffic is therefore not exercised, and the
-       balance is checked only on the first victim after a quiesce, never
-       across two victims.
+   * - Victim credit in the counter test
+     - ``regs_counters`` checks the victim's V, U and balance against the
+       model only on the first victim taken from a quiesced drive, in two
+       directed rounds, because only there are the valid counts known
+       exactly. During its random traffic the victim registers are only
+       bounded (V at most U, U at most the data units of a superblock), and
+       the balance is never checked across two victims.
    * - Hazard tests and the old table
      - The hazard ordering tests see only the intake's ports. They pass on
        the counted table and passed on the old dependency matrix too, so

@@ -493,7 +493,8 @@ of accepted writes. After a quiesce the counts must be exact.
        write, and a drive runs on the restored values
    * - ``regs_counters``
      - 1,800 random reads and writes over 9,000 LPNs with ``COLD_LENGTH``
-       6, a snapshot every 100 commands, then two rounds in which the drive
+       6 and the watermarks at 12 and 16 so that GC runs, a snapshot every
+       100 commands, then two rounds in which the drive
        is quiesced, the watermarks are raised to the superblock count and
        one read lets GC take a victim. In the second round four writes are
        sent while the victim is collected
@@ -559,7 +560,12 @@ of accepted writes. After a quiesce the counts must be exact.
        register reached through the header's offsets
 
 The DPI check can fail. With ``AQF_REG_GC_STOP`` moved to 0x028 in a
-scratch copy of the header, ``regs_header`` reports the offset and fails.
+scratch copy of the header, ``regs_header`` reports the offset (and the
+register it reaches there) and fails, and with ``AQF_SB_CLOSED`` set to 3 it
+reports that constant. The balance check is exact in practice, because the
+GC and host counters read around the balance mostly agree. With the model's
+step per GC unit changed to U - V + 1 in a scratch copy, ``regs_counters``
+failed at 67 of its 80 balance samples.
 
 Cover points
 ------------

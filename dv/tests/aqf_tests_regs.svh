@@ -846,7 +846,10 @@ task automatic test_regs_counters();
   ref_model.set_cold_length(cold_length);
   ref_bring_up(1'b1);
 
-  // Writes over most of the drive, so GC runs
+  // Writes over most of the drive. The watermarks are raised by four for
+  // the traffic, so GC runs while the counters are checked.
+  regs_write(RegGcStart, 12, 1'b0, "GC_START");
+  regs_write(RegGcStop, 16, 1'b0, "GC_STOP");
   for (int i = 0; i < 1800; i++) begin
     int length = random_length();
     longint lpn = $urandom_range(0, 9000 - length);
@@ -868,8 +871,11 @@ task automatic test_regs_counters();
   end
   send_op(aqf_pkg::HostFlush, 0, 1);
   ref_drain();
+  regs_write(RegGcStart, 8, 1'b0, "GC_START");
+  regs_write(RegGcStop, 12, 1'b0, "GC_STOP");
   regs_read(RegStreamUnits + 12'h8, value, 1'b0, "STREAM_UNITS_GC");
   $display("regs_counters: GC seen collecting at %0d polls, %0d GC units", gc_seen, value);
+  if (value == 0) error("GC placed no unit during the counted traffic");
 
   check_invariants(9000);
   regs_counters_exact("counters");
