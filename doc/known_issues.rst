@@ -79,10 +79,6 @@ Failing tests and missed targets
        timing the stimulus no longer makes that happen, so the test stops
        before its real check. It passed on the previous design, with two
        programs issued to the failed block after the fail.
-   * - ``small.regs_errlog.1``: LPN of an erase-fail record
-     - ``ERRLOG_LPN`` reads 0 for the erase-fail records of the format,
-       where the register table gives 0xFFFFFFFF for a record whose LPN is
-       not known. Either the register or the table needs to change.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is

@@ -539,7 +539,7 @@ module aqf_errhdl
           planes: fail_planes_i,
           block: fail_superblock_i,
           page: fail_page_i,
-          lpn: '0
+          lpn: UnknownLpn
       }
       ),
       .lost_summary_push_i(lost_summary && lost_summary_room),
@@ -551,7 +551,7 @@ module aqf_errhdl
           planes: planes_q[block] & ~have_q[block],
           block: superblock_q[block],
           page: page_t'(SummaryPage),
-          lpn: '0
+          lpn: UnknownLpn
       }
       ),
       .erase_fail_valid_i(erase_fail_valid_i),

@@ -77,7 +77,7 @@ module aqf_errhdl_log
         planes: erase_fail_i.planes,
         block: erase_fail_i.superblock,
         page: '0,
-        lpn: '0
+        lpn: UnknownLpn
     };
     pulse_record[2] = '{
         kind: ErrGcLost,

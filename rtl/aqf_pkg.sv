@@ -249,6 +249,9 @@ package aqf_pkg;
   localparam host_lpn_t PadLpn = 32'hFFFF_FFFF;
   localparam seq_t PadSeq = '0;
 
+  // Error-log LPN of a record that names no unit
+  localparam host_lpn_t UnknownLpn = 32'hFFFF_FFFF;
+
   // Host commands
   typedef enum logic [1:0] {
     HostRead  = 2'd0,

@@ -259,7 +259,7 @@ module tb_errhdl;
     foreach (fails[f]) begin
       int b = block_of(fails[f].sb, fails[f].die);
       expected_log.push_back('{kind: ErrProgramFail, die: fails[f].die, planes: fails[f].planes,
-                             block: fails[f].sb, page: page_t'(3 * f), lpn: '0});
+                             block: fails[f].sb, page: page_t'(3 * f), lpn: UnknownLpn});
       if (b < 0) begin
         block_t fresh;
         fresh.sb = fails[f].sb;
@@ -290,7 +290,7 @@ module tb_errhdl;
       if ((blocks[b].planes & ~blocks[b].have) != '0)
         expected_log.push_back('{kind: ErrSummaryLost, die: blocks[b].die,
                                planes: blocks[b].planes & ~blocks[b].have, block: blocks[b].sb,
-                               page: page_t'(SummaryPage), lpn: '0});
+                               page: page_t'(SummaryPage), lpn: UnknownLpn});
     end
   endtask
 
