@@ -119,6 +119,15 @@ class aqf_ref_model;
     seq_next = value & ((64'd1 << aqf_pkg::SeqWidth) - 1);
   endfunction
 
+  // A map entry rebuilt by firmware from the spares on NAND
+  function void load_data(longint unsigned lpn, longint unsigned token, longint unsigned seq);
+    lpn_state_t state;
+    state.kind = UnitData;
+    state.token = token;
+    state.seq = seq;
+    lpns[lpn] = state;
+  endfunction
+
   // Mark an LPN lost, as firmware does through MAP_CTRL
   function void set_lost(longint unsigned lpn);
     lpn_state_t state;

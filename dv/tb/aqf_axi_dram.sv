@@ -275,9 +275,9 @@ module aqf_axi_dram
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      awready_o <= 1'b0;
-      wready_o <= 1'b0;
-      arready_o <= 1'b0;
+      awready_o <= offer_in_reset;
+      wready_o <= offer_in_reset;
+      arready_o <= offer_in_reset;
       bvalid_o <= 1'b0;
       rvalid_o <= 1'b0;
       if (!in_reset) drop_all();

@@ -234,9 +234,9 @@ module aqf_buffer_model
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      alloc_valid_o <= 1'b0;
-      cmd_ready_o <= 1'b0;
-      rsp_valid_o <= 1'b0;
+      alloc_valid_o <= offer_in_reset;
+      cmd_ready_o <= offer_in_reset;
+      rsp_valid_o <= offer_in_reset;
       if (!in_reset) drop_all();
       in_reset = 1;
     end else begin

@@ -110,9 +110,9 @@ module aqf_host_driver
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      cmd_valid_o <= 1'b0;
-      cpl_ready_o <= 1'b0;
-      whandle_valid_o <= 1'b0;
+      cmd_valid_o <= offer_in_reset;
+      cpl_ready_o <= offer_in_reset;
+      whandle_valid_o <= offer_in_reset;
       if (!in_reset) drop_all();
       in_reset = 1;
     end else begin

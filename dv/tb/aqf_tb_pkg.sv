@@ -62,6 +62,11 @@ package aqf_tb_pkg;
   int unsigned errors;
   bit quiet;
 
+  // While set, the models that share the block's reset keep a valid or a
+  // ready raised on every stream they drive in reset, so a test can offer
+  // transfers to a block in reset
+  bit offer_in_reset;
+
   function automatic void tb_error(string msg);
     errors++;
     $display("ERROR: [%0d] %s", cycle, msg);

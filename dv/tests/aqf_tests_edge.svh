@@ -449,3 +449,175 @@ task automatic test_edge_no_gc_before_format();
   $display("edge_no_gc_before_format: %0d flash commands before a format", edge_headers_before_format);
   ref_finish();
 endtask
+
+// Transfers offered on every stream in reset and in the first cycles after
+
+int edge_offers[string];
+int edge_taken_in_reset[string];
+int edge_taken_in_drain[string];
+int edge_rise_edges = 2;
+bit edge_watch_on;
+
+// One stream at a falling edge, where the next rising edge's handshake
+// shows. For a block output the offer is the testbench's ready. A stream
+// marked held must keep ready low until the flash channels have drained.
+function automatic void edge_sample(string port, logic offer, logic answer, bit in_reset,
+                                    bit draining, bit held);
+  if (in_reset && offer) edge_offers[port] = edge_offers.exists(port) ? edge_offers[port] + 1 : 1;
+  if (!(offer && answer)) return;
+  if (in_reset) begin
+    edge_taken_in_reset[port] = edge_taken_in_reset.exists(port) ? edge_taken_in_reset[port] + 1 : 1;
+    if (edge_taken_in_reset[port] == 1) error($sformatf("%s: transfer taken in reset", port));
+  end else if (draining && held) begin
+    edge_taken_in_drain[port] = edge_taken_in_drain.exists(port) ? edge_taken_in_drain[port] + 1 : 1;
+    if (edge_taken_in_drain[port] == 1)
+      error($sformatf("%s: transfer taken %0d edges after reset, before the flash channels drained",
+                      port, edge_rise_edges + 1));
+  end
+endfunction
+
+// In reset means rst_ni low or one of the two edges after it rises, before
+// the synchronizer releases the block
+task automatic edge_watch_ports();
+  edge_offers.delete();
+  edge_taken_in_reset.delete();
+  edge_taken_in_drain.delete();
+  edge_rise_edges = 2;
+  edge_watch_on = 1;
+  fork
+    while (edge_watch_on) begin
+      @(posedge clk);
+      if (!rst_n) edge_rise_edges = 0;
+      else if (edge_rise_edges < 1000) edge_rise_edges++;
+    end
+    while (edge_watch_on) begin
+      bit in_reset;
+      bit draining;
+      @(negedge clk);
+      in_reset = !rst_n || edge_rise_edges < 2;
+      draining = !in_reset && flash_halt;
+      edge_sample("host command", host_cmd_valid, host_cmd_ready, in_reset, draining, 1'b1);
+      edge_sample("write handle", whandle_valid, whandle_ready, in_reset, draining, 1'b1);
+      edge_sample("owned handle", alloc_valid, alloc_ready, in_reset, draining, 1'b1);
+      edge_sample("buffer response", buf_rsp_valid, buf_rsp_ready, in_reset, draining, 1'b1);
+      edge_sample("host completion", host_cpl_ready, host_cpl_valid, in_reset, draining, 1'b0);
+      edge_sample("buffer command", buf_cmd_ready, buf_cmd_valid, in_reset, draining, 1'b0);
+      for (int c = 0; c < aqf_pkg::Channels; c++) begin
+        edge_sample($sformatf("flash command %0d", c), fcmd_ready[c], fcmd_valid[c], in_reset,
+                    draining, 1'b0);
+        edge_sample($sformatf("flash completion %0d", c), fcpl_valid[c], fcpl_ready[c],
+                    in_reset, draining, 1'b0);
+      end
+      edge_sample("AXI AW", awready, awvalid, in_reset, draining, 1'b0);
+      edge_sample("AXI W", wready, wvalid, in_reset, draining, 1'b0);
+      edge_sample("AXI AR", arready, arvalid, in_reset, draining, 1'b0);
+      edge_sample("AXI B", bvalid, bready, in_reset, draining, 1'b0);
+      edge_sample("AXI R", rvalid, rready, in_reset, draining, 1'b0);
+    end
+  join_none
+endtask
+
+// A reset of the given length (2 or more edges) with every stream offered,
+// and a write queued in reset that the host driver offers from the first
+// edge after it. The offers end one edge before rst_ni rises, so the
+// streams are quiet again when the port checks start.
+task automatic edge_reset_with_offers(int cycles, string what);
+  int tag;
+  int waited = 0;
+  int pad;
+  longint accepted_before;
+  longint enable_done;
+  string offered_ports[$];
+
+  offered_ports = {"host command", "write handle", "owned handle", "buffer response",
+                  "host completion", "buffer command", "AXI AW", "AXI W", "AXI AR"};
+  for (int c = 0; c < aqf_pkg::Channels; c++)
+    offered_ports.push_back($sformatf("flash command %0d", c));
+  edge_watch_ports();
+  @(negedge clk);
+  rst_n = 1'b0;
+  notify_reset();
+  aqf_tb_pkg::offer_in_reset = 1'b1;
+
+  // The models drop their state at the first edge in reset
+  @(posedge clk);
+  @(negedge clk);
+  send_cmd(aqf_pkg::HostWrite, 7, 3, tag);
+  accepted_before = ref_model.accepted;
+  repeat (cycles - 2) @(negedge clk);
+  aqf_tb_pkg::offer_in_reset = 1'b0;
+  @(negedge clk);
+  rst_n = 1'b1;
+
+  // Nothing is taken on the held streams until the channels drain
+  while (flash_halt && waited < 400000) begin
+    wait_cycles(10);
+    waited += 10;
+  end
+  if (flash_halt) error($sformatf("%s: flash_halt_o still high %0d cycles after reset", what, waited));
+  edge_watch_on = 0;
+  foreach (offered_ports[i])
+    if (!edge_offers.exists(offered_ports[i]))
+      error($sformatf("%s: no offer reached %s in reset", what, offered_ports[i]));
+  foreach (edge_offers[port])
+    $display("%s: %s offered on %0d edges in reset, taken %0d, taken before the drain %0d", what,
+             port, edge_offers[port],
+             edge_taken_in_reset.exists(port) ? edge_taken_in_reset[port] : 0,
+             edge_taken_in_drain.exists(port) ? edge_taken_in_drain[port] : 0);
+
+  // The write waits through the format and is taken once the port opens
+  reg_poll(aqf_tb_pkg::RegStatus, aqf_tb_pkg::StatusReady, 1'b1);
+  ref_model.format();
+  dram.fill(0, longint'(aqf_pkg::LogicalUnits), 32'hFFFF_FFFF);
+  pad = buffer.reserve_pad();
+  apb.apb_write(aqf_tb_pkg::RegPadHandle, 32'(pad));
+  apb.apb_write(aqf_tb_pkg::RegCmd,
+                (32'd1 << aqf_tb_pkg::CmdFormat) | (32'd1 << aqf_tb_pkg::CmdErase));
+  reg_poll(aqf_tb_pkg::RegStatus, aqf_tb_pkg::StatusFormatBusy, 1'b0);
+  if (ref_model.accepted != accepted_before)
+    error($sformatf("%s: the write offered since reset was taken before CTRL.ENABLE", what));
+  apb.apb_write(aqf_tb_pkg::RegCtrl, 32'd1 << aqf_tb_pkg::CtrlEnable);
+  enable_done = apb.last_done_cycle;
+  wait_tag(tag);
+  if (ref_obs.accept_cycle_of[tag] < enable_done)
+    error($sformatf("%s: the write offered since reset was taken at cycle %0d, CTRL.ENABLE written at %0d",
+                    what, ref_obs.accept_cycle_of[tag], enable_done));
+  $display("%s: write offered since reset taken %0d cycles after the CTRL.ENABLE write", what,
+           ref_obs.accept_cycle_of[tag] - enable_done);
+endtask
+
+// Resets of 3,000 and 2 cycles in traffic, each with programs running and a
+// map read outstanding. The long one lets the programs end in reset, so
+// their completions are offered to the block while it is held.
+task automatic test_edge_reset_offers();
+  int cycles[2] = '{3000, 2};
+  ref_start("small");
+  ref_bring_up(1'b1);
+
+  foreach (cycles[round]) begin
+    int waited = 0;
+    bit completion_offered = 0;
+    string what = $sformatf("reset of %0d cycles", cycles[round]);
+    random_traffic(200, 0, 2048);
+    while (waited < 100000 && !(count_programs_open(cycle) > 0 &&
+                                axi_read_requests > axi_read_responses && host.outstanding() > 0)) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (waited >= 100000) error($sformatf("%s: no program and map read outstanding together", what));
+    $display("%s at cycle %0d, %0d commands and %0d programs outstanding", what, cycle,
+             host.outstanding(), count_programs_open(cycle));
+    edge_reset_with_offers(cycles[round], what);
+    for (int c = 0; c < aqf_pkg::Channels; c++)
+      if (edge_offers.exists($sformatf("flash completion %0d", c))) completion_offered = 1;
+    if (round == 0 && !completion_offered)
+      error($sformatf("%s: no flash completion was offered in reset", what));
+
+    random_traffic(200, 0, 2048);
+    ref_drain();
+    send_op(aqf_pkg::HostFlush, 0, 1);
+    ref_drain();
+  end
+  check_invariants(2048);
+  ref_finish();
+endtask

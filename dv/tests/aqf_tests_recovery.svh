@@ -71,6 +71,38 @@ task automatic rec_read_range(longint first, int count);
   err_wait_mine();
 endtask
 
+// Newest programmed copy of an LPN on NAND
+typedef struct {
+  longint unsigned seq;
+  longint unsigned token;
+  aqf_pkg::pua_t   pua;
+} rec_copy_t;
+
+// Rebuild as firmware does it from the spares: the copy of each LPN with the
+// largest sequence number, the largest number on NAND, and every superblock
+// that holds a programmed unit
+function automatic void rec_rebuild_scan(ref rec_copy_t best[longint unsigned],
+                                         output longint unsigned largest,
+                                         ref bit used[int]);
+  best.delete();
+  used.delete();
+  largest = 0;
+  foreach (aqf_tb_pkg::flash.units[key]) begin
+    aqf_pkg::pua_t pua = aqf_pkg::pua_t'(key);
+    longint unsigned lpn = longint'(aqf_tb_pkg::flash.units[key].lpn);
+    longint unsigned seq = longint'(aqf_tb_pkg::flash.units[key].seq);
+    if (!aqf_tb_pkg::flash.units[key].programmed) continue;
+    used[int'(pua.superblock)] = 1'b1;
+    if (pua.page == aqf_pkg::SummaryPage || lpn >= longint'(aqf_pkg::LogicalUnits)) continue;
+    if (seq > largest) largest = seq;
+    if (!best.exists(lpn) || seq > best[lpn].seq) begin
+      best[lpn].seq = seq;
+      best[lpn].token = longint'(aqf_tb_pkg::flash.units[key].token);
+      best[lpn].pua = pua;
+    end
+  end
+endfunction
+
 // Host writes hold every write handle while pacing holds them back, with GC
 // collecting. GC must still get owned handles and the run must finish.
 task automatic test_rec_paced_owned();
@@ -325,8 +357,9 @@ endtask
 task automatic test_rec_reissue_durable();
   err_op_t hit;
   aqf_pkg::flash_unit_t failed[$];
-  longint unsigned best_seq[longint unsigned];
-  longint unsigned best_token[longint unsigned];
+  rec_copy_t best[longint unsigned];
+  longint unsigned largest;
+  bit used[int];
   err_model_t::lpn_state_t expected[];
   int span = 180;
   int tag;
@@ -372,29 +405,18 @@ task automatic test_rec_reissue_durable();
   reg_poll(aqf_tb_pkg::RegStatus, aqf_tb_pkg::StatusReady, 1'b1);
 
   // Rebuild: the newest programmed copy of every LPN
-  foreach (aqf_tb_pkg::flash.units[key]) begin
-    aqf_pkg::pua_t pua = aqf_pkg::pua_t'(key);
-    longint unsigned lpn = longint'(aqf_tb_pkg::flash.units[key].lpn);
-    longint unsigned seq = longint'(aqf_tb_pkg::flash.units[key].seq);
-    if (!aqf_tb_pkg::flash.units[key].programmed || pua.page == aqf_pkg::SummaryPage ||
-        lpn >= longint'(span))
-      continue;
-    if (!best_seq.exists(lpn) || seq > best_seq[lpn]) begin
-      best_seq[lpn] = seq;
-      best_token[lpn] = longint'(aqf_tb_pkg::flash.units[key].token);
-    end
-  end
+  rec_rebuild_scan(best, largest, used);
   foreach (expected[lpn]) begin
     if (expected[lpn].kind != err_model_t::UnitData) continue;
-    if (!best_seq.exists(lpn)) begin
+    if (!best.exists(lpn)) begin
       missing++;
       if (missing <= 10) error($sformatf("flushed LPN 0x%0h seq %0d has no copy on NAND", lpn,
                                          expected[lpn].seq));
-    end else if (best_seq[lpn] != expected[lpn].seq || best_token[lpn] != expected[lpn].token) begin
+    end else if (best[lpn].seq != expected[lpn].seq || best[lpn].token != expected[lpn].token) begin
       stale++;
       if (stale <= 10)
         error($sformatf("flushed LPN 0x%0h rebuilds to seq %0d, expected seq %0d", lpn,
-                        best_seq[lpn], expected[lpn].seq));
+                        best[lpn].seq, expected[lpn].seq));
     end
   end
   $display("reissue_durable: rebuild of %0d LPNs, %0d missing, %0d stale", span, missing, stale);
@@ -459,4 +481,235 @@ task automatic test_rec_no_victim();
   apb.apb_write(aqf_tb_pkg::RegGcStop, aqf_pkg::DefaultGcStop);
   gc_finish(span);
   rec_check_pools();
+endtask
+
+// Power cycles with overwrites between them (design review R3)
+
+localparam int unsigned RecTableValid = 0;
+localparam int unsigned RecTableErase = 1;
+
+// Number and LPN of every write unit, by token, as the model numbered it.
+// Added after the model's observer, so each write already has its numbers.
+class rec_write_log extends aqf_tb_pkg::aqf_observer;
+  err_model_t model;
+  longint unsigned seq_of[longint unsigned];
+  longint unsigned lpn_of[longint unsigned];
+
+  function new(err_model_t model);
+    this.model = model;
+  endfunction
+
+  virtual function void on_accept(aqf_pkg::host_cmd_t cmd, longint cycle);
+    err_model_t::command_t entry;
+    int tag = int'(cmd.tag);
+    if (cmd.op != aqf_pkg::HostWrite || !model.in_flight.exists(tag)) return;
+    entry = model.commands[model.in_flight[tag]];
+    if (entry.aborted) return;
+    foreach (entry.tokens[i]) begin
+      seq_of[entry.tokens[i]] = longint'(entry.first_seq) + i;
+      lpn_of[entry.tokens[i]] = longint'(cmd.lpn) + i;
+    end
+  endfunction
+endclass
+
+task automatic rec_table_write(int table_id, int index, logic [31:0] data);
+  logic [31:0] value;
+  int polls = 0;
+  apb.apb_write(aqf_tb_pkg::RegTblIndex, 32'(index));
+  apb.apb_write(aqf_tb_pkg::RegTblData, data);
+  apb.apb_write(aqf_tb_pkg::RegTblCtrl, 32'h8000_0100 | 32'(table_id));
+  if (apb.last_slverr)
+    error($sformatf("TBL_CTRL write of table %0d index %0d refused", table_id, index));
+  do begin
+    apb_read_value(aqf_tb_pkg::RegTblCtrl, value);
+    polls++;
+  end while (value[31] && polls < 1000);
+  if (value[31]) error($sformatf("TBL_CTRL.GO stuck for table %0d index %0d", table_id, index));
+endtask
+
+// Firmware start of a rebuilt drive. A format makes every good superblock
+// free and a state cannot be loaded, so we keep the data of every superblock
+// that holds a programmed unit by loading it as retired before the format.
+// Its valid count is loaded after the format, with the rebuilt map.
+task automatic rec_load_rebuilt(rec_copy_t best[longint unsigned], longint unsigned largest,
+                                bit used[int]);
+  int unsigned valid[int];
+  int pad;
+  longint unsigned seq_next;
+  aqf_pkg::sb_state_e state;
+
+  // Erase counts and retired blocks
+  for (int sb = 0; sb < aqf_pkg::Superblocks; sb++)
+    rec_table_write(RecTableErase, sb, 32'(aqf_tb_pkg::flash.erase_count_seen(sb)));
+  foreach (used[sb]) rec_table_write(ErrTableRetired, sb, 32'(aqf_pkg::block_mask_t'('1)));
+
+  // Format without erase, over an unmapped map region
+  dram.fill(0, longint'(aqf_pkg::LogicalUnits), 32'hFFFF_FFFF);
+  apb.apb_write(aqf_tb_pkg::RegMapBaseLo, 32'h0);
+  apb.apb_write(aqf_tb_pkg::RegMapBaseHi, 32'h0);
+  pad = buffer.reserve_pad();
+  apb.apb_write(aqf_tb_pkg::RegPadHandle, 32'(pad));
+  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdFormat);
+  reg_poll(aqf_tb_pkg::RegStatus, aqf_tb_pkg::StatusFormatBusy, 1'b0);
+  ref_model.format();
+  foreach (used[sb]) begin
+    err_state(sb, state);
+    if (state != aqf_pkg::SbRetired)
+      error($sformatf("superblock %0d holds data but is %s after the format", sb, state.name()));
+  end
+
+  // Rebuilt map and valid counts
+  foreach (best[lpn]) begin
+    int sb = int'(best[lpn].pua.superblock);
+    dram.write_word(40'(4 * lpn), aqf_pkg::pua_to_entry(best[lpn].pua));
+    ref_model.load_data(lpn, best[lpn].token, best[lpn].seq);
+    valid[sb] = valid.exists(sb) ? valid[sb] + 1 : 1;
+  end
+  foreach (valid[sb]) rec_table_write(RecTableValid, sb, 32'(valid[sb]));
+
+  // Numbers above every spare, then the host port
+  apb.apb_write(aqf_tb_pkg::RegSeqNextHi, 32'((largest + 1) >> 32));
+  apb.apb_write(aqf_tb_pkg::RegSeqNextLo, 32'(largest + 1));
+  ref_model.set_seq_next(largest + 1);
+  read_seq_next(seq_next);
+  if (seq_next != ref_model.seq_next)
+    error($sformatf("SEQ_NEXT reads %0d, expected %0d", seq_next, ref_model.seq_next));
+  $display("rebuild: %0d LPNs, %0d superblocks kept as retired, SEQ_NEXT %0d", best.num(),
+           used.num(), seq_next);
+  apb.apb_write(aqf_tb_pkg::RegCtrl, 32'd1 << aqf_tb_pkg::CtrlEnable);
+endtask
+
+// Overwrites of 1 to 8 units with a read of 8 units after every eighth
+task automatic rec_overwrites(int count, int span);
+  for (int i = 0; i < count; i++) begin
+    int length = $urandom_range(1, 8);
+    send_op(aqf_pkg::HostWrite, $urandom_range(0, span - length), length);
+    if (i % 8 == 7) send_op(aqf_pkg::HostRead, $urandom_range(0, span - 8), 8);
+  end
+endtask
+
+// Two power cycles with overwrites of the same LPNs before and after each.
+// The first reset cuts writes in flight, and the rebuild from the spares
+// must give every LPN its flushed write or a later one. Firmware loads
+// SEQ_NEXT above every number found, so after the overwrites and the second
+// reset the rebuild must give every LPN its latest write, although older
+// copies of it stay on NAND in the superblocks kept from the first rebuild.
+task automatic test_rec_rebuild_seq_next();
+  int span = 192;
+  int tag;
+  int waited = 0;
+  rec_write_log writes;
+  rec_copy_t best[longint unsigned];
+  bit used[int];
+  longint unsigned largest;
+  longint unsigned next_at_reset;
+  err_model_t::lpn_state_t durable[];
+  err_model_t::lpn_state_t expected[];
+  int missing = 0;
+  int unknown = 0;
+  int older = 0;
+  int newer = 0;
+  int stale = 0;
+
+  ref_start("small");
+  writes = new(ref_model);
+  add_observer(writes);
+  ref_bring_up(1'b1);
+
+  // First power cycle: overwrites, a flush, then overwrites cut by the reset
+  fill_range(span, 8);
+  rec_overwrites(200, span);
+  host.wait_done();
+  send_cmd(aqf_pkg::HostFlush, 0, 1, tag);
+  durable = new[span];
+  foreach (durable[lpn]) durable[lpn] = ref_model.lpn_state(longint'(lpn));
+  wait_tag(tag);
+  rec_overwrites(300, span);
+  while (!(count_programs_open(cycle) > 0 && host.outstanding() > 0) && waited < 100000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (host.outstanding() == 0) error("no command was outstanding at the first reset");
+  next_at_reset = ref_model.seq_next;
+  $display("rebuild_seq_next: first reset at cycle %0d, %0d commands outstanding, next number %0d",
+           cycle, host.outstanding(), next_at_reset);
+  reset_dut(8);
+  reg_poll(aqf_tb_pkg::RegStatus, aqf_tb_pkg::StatusReady, 1'b1);
+
+  // Each LPN rebuilds to a write the host sent it, no older than the flushed one
+  rec_rebuild_scan(best, largest, used);
+  foreach (durable[lpn]) begin
+    rec_copy_t copy;
+    if (!best.exists(lpn)) begin
+      missing++;
+      if (missing <= 10) error($sformatf("LPN 0x%0h has no copy on NAND after the first reset", lpn));
+      continue;
+    end
+    copy = best[lpn];
+    if (!writes.seq_of.exists(copy.token) || writes.seq_of[copy.token] != copy.seq ||
+        writes.lpn_of[copy.token] != lpn) begin
+      unknown++;
+      if (unknown <= 10)
+        error($sformatf("LPN 0x%0h rebuilds to token 0x%0h seq %0d, which no write gave it",
+                        lpn, copy.token, copy.seq));
+    end else if (copy.seq < durable[lpn].seq) begin
+      older++;
+      if (older <= 10)
+        error($sformatf("LPN 0x%0h rebuilds to seq %0d, older than its flushed write %0d", lpn,
+                        copy.seq, durable[lpn].seq));
+    end else if (copy.seq > durable[lpn].seq) newer++;
+  end
+  if (largest >= next_at_reset)
+    error($sformatf("a spare holds seq %0d, not given out before the reset (%0d)", largest,
+                    next_at_reset));
+  $display("rebuild_seq_next: first rebuild, %0d LPNs past their flushed write, largest seq %0d",
+           newer, largest);
+  rec_load_rebuilt(best, largest, used);
+
+  // Overwrites of the same LPNs, numbered above everything on NAND
+  rec_overwrites(300, span);
+  host.wait_done();
+  send_op(aqf_pkg::HostFlush, 0, 1);
+  check_invariants(span);
+  expected = new[span];
+  foreach (expected[lpn]) expected[lpn] = ref_model.lpn_state(longint'(lpn));
+
+  // Second power cycle with reads in flight. Every LPN must rebuild to its
+  // latest write.
+  for (int lpn = 0; lpn < span; lpn += 16) send_op(aqf_pkg::HostRead, lpn, 16);
+  wait_cycles(100);
+  if (host.outstanding() == 0) error("no command was outstanding at the second reset");
+  $display("rebuild_seq_next: second reset at cycle %0d, %0d commands outstanding", cycle,
+           host.outstanding());
+  reset_dut(8);
+  reg_poll(aqf_tb_pkg::RegStatus, aqf_tb_pkg::StatusReady, 1'b1);
+  rec_rebuild_scan(best, largest, used);
+  missing = 0;
+  foreach (expected[lpn]) begin
+    aqf_pkg::pua_t latest;
+    bit latest_on_nand;
+    if (!best.exists(lpn)) begin
+      missing++;
+      if (missing <= 10) error($sformatf("LPN 0x%0h has no copy on NAND after the second reset", lpn));
+    end else if (best[lpn].seq != expected[lpn].seq || best[lpn].token != expected[lpn].token) begin
+      stale++;
+      if (stale <= 10) begin
+        latest_on_nand = find_token(expected[lpn].token, latest);
+        error($sformatf("LPN 0x%0h rebuilds to seq %0d in superblock %0d, its latest write has seq %0d and is %s on NAND",
+                        lpn, best[lpn].seq, best[lpn].pua.superblock, expected[lpn].seq,
+                        latest_on_nand ? "programmed" : "not"));
+      end
+    end
+  end
+  $display("rebuild_seq_next: second rebuild of %0d LPNs, %0d missing, %0d stale", span, missing,
+           stale);
+
+  // The rebuilt drive reads back from NAND and takes writes again
+  rec_load_rebuilt(best, largest, used);
+  for (int lpn = 0; lpn < span; lpn += 32) send_op(aqf_pkg::HostRead, lpn, 32);
+  rec_overwrites(40, span);
+  host.wait_done();
+  send_op(aqf_pkg::HostFlush, 0, 1);
+  check_invariants(span);
+  ref_finish();
 endtask

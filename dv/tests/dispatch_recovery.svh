@@ -9,6 +9,7 @@ task automatic run_recovery_test(string name, output bit found);
     "rec_fail_queued": test_rec_fail_queued();
     "rec_reissue_durable": test_rec_reissue_durable();
     "rec_no_victim": test_rec_no_victim();
+    "rec_rebuild_seq_next": test_rec_rebuild_seq_next();
     default: found = 1'b0;
   endcase
 endtask

@@ -9,6 +9,9 @@ EDGE_TESTS_SMALL := \
   edge_txfer_reads:1:+max_cycles=4000000,+quiet,+tr=200,+txfer=40 \
   edge_no_gc_before_format:1:+max_cycles=3000000,+quiet
 
+# Offers on every stream in reset and in the first cycles after
+EDGE_TESTS_SMALL += edge_reset_offers:1:+max_cycles=1500000,+quiet
+
 .PHONY: test-top-edge
 
 test-top-edge: $(TB_SMALL_BUILD)/Vtb_top

@@ -10,6 +10,9 @@ REC_TESTS_SMALL := \
   rec_reissue_durable:1:+max_cycles=1000000,+quiet,+tprog=4000,+tbers=2000 \
   rec_no_victim:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000
 
+# Two power cycles with a rebuild from the spares after each
+REC_TESTS_SMALL += rec_rebuild_seq_next:1:+max_cycles=2000000,+quiet
+
 .PHONY: test-top-recovery
 
 test-top-recovery: $(TB_SMALL_BUILD)/Vtb_top
