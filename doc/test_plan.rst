@@ -371,6 +371,19 @@ and the invariants after a quiesce.
      - No flash command before ``CMD.FORMAT``, only erases during a format
        with erase, ``GC_STATUS`` clear throughout, and the invariants after
        traffic
+   * - ``edge_reset_offers``
+     - Resets of 3,000 and 2 cycles in traffic, each with programs running
+       and a map read outstanding. In reset the host driver, buffer manager
+       and DRAM slave keep a valid or ready raised on every stream they
+       drive, the NAND models offer the completions of operations that end
+       in reset, and a write is queued that the host driver offers from the
+       first edge after reset
+     - No handshake on any stream in reset or at the two edges before the
+       synchronizer releases. No host command, write handle, owned handle
+       or buffer response is taken before ``flash_halt_o`` falls, the queued
+       write is taken only after ``CTRL.ENABLE``, and the invariants after
+       traffic (requirement that no port accepts a transfer while its logic
+       is in reset)
 
 Recovery, durability and owned-handle tests
 -------------------------------------------
@@ -433,6 +446,19 @@ a check that both buffer pools balance and every write handle is back.
      - No gap between host completions longer than 200,000 cycles while
        writes are waiting, samples both with and without a victim, and the
        invariants
+   * - ``rec_rebuild_seq_next``
+     - Overwrites of 192 LPNs, a flush, and more overwrites cut by a reset.
+       Firmware rebuilds the map from the spares on NAND and starts the
+       drive again: erase counts and every superblock that holds a
+       programmed unit loaded as retired, a format without erase, the
+       rebuilt map and valid counts, ``SEQ_NEXT`` one above the largest
+       number found, then ``CTRL.ENABLE``. Overwrites of the same LPNs, a
+       flush, and a second reset with reads in flight (design review R3)
+     - After the first reset every LPN rebuilds to a write the model
+       numbered for it, no older than its flushed write. After the second
+       every LPN rebuilds to its latest write, with the token and number the
+       model predicts, although older copies stay on NAND. The rebuilt drive
+       reads back from NAND, and the invariants hold after each quiesce
 
 The ``err_mixed`` prediction of ``GC_LOST_UNITS`` counts a failed GC read
 as surely lost when its unit still held the newest data accepted, and as

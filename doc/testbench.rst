@@ -96,6 +96,11 @@ assertions and checks), and ``TEST FAILED`` otherwise.
      - Asserts ``rst_ni`` for that many cycles at any time. The host
        driver, buffer manager and DRAM slave drop their in-flight state, and
        observers get ``on_reset``. The NAND models keep running
+   * - ``aqf_tb_pkg::offer_in_reset``
+     - While set, the host driver, buffer manager and DRAM slave hold valid
+       high on every stream they send to the block and ready high on every
+       stream they take from it, for as long as the block is in reset. It
+       is 0 unless a test sets it
    * - ``dut``, ``host``, ``apb``, ``buffer``, ``dram``, ``probes``
      - Instances of the block and the models
 

@@ -458,8 +458,9 @@ int edge_taken_in_drain[string];
 int edge_rise_edges = 2;
 bit edge_watch_on;
 
-// One stream at a falling edge, where the next rising edge's handshake
-// shows. For a block output the offer is the testbench's ready. A stream
+// One stream half a nanosecond after a falling edge, where the next rising
+// edge's handshake shows. The delay lets the block settle when rst_ni falls
+// at that edge, because its ready drops with the asynchronous reset. For a block output the offer is the testbench's ready. A stream
 // marked held must keep ready low until the flash channels have drained.
 function automatic void edge_sample(string port, logic offer, logic answer, bit in_reset,
                                     bit draining, bit held);
@@ -494,6 +495,7 @@ task automatic edge_watch_ports();
       bit in_reset;
       bit draining;
       @(negedge clk);
+      #0.5;
       in_reset = !rst_n || edge_rise_edges < 2;
       draining = !in_reset && flash_halt;
       edge_sample("host command", host_cmd_valid, host_cmd_ready, in_reset, draining, 1'b1);
