@@ -173,9 +173,12 @@ covers it. A row whose test is not written yet says so.
      - critical
      - ``SEQ_NEXT`` loads the counter. Firmware loads it above every number
        found on NAND before it opens the host port.
-     - ``regs_rw`` (``SEQ_NEXT`` load and read back). A rebuild test that
-       loads it after a reset and checks the spare numbers is not written
-       yet.
+     - ``regs_rw`` (``SEQ_NEXT`` load and read back) and
+       ``rec_rebuild_seq_next``: two power cycles with overwrites of the
+       same LPNs, a rebuild from the spares after each reset, and
+       ``SEQ_NEXT`` loaded one above the largest number found. The second
+       rebuild must give every LPN its latest write. Run without the load,
+       the test fails with 74 of its 192 LPNs rebuilt to older data.
    * - R4
      - After a program fail the scrub reads units of word lines placed but
        not yet programmed, marking good data lost, or waits for a

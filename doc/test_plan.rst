@@ -385,6 +385,77 @@ and the invariants after a quiesce.
        traffic (requirement that no port accepts a transfer while its logic
        is in reset)
 
+Reset at each port
+------------------
+
+The block has one reset, so every reset test resets the whole block. A
+transfer is offered in reset when the valid (for a stream into the block) or
+the ready (for a stream out of it) is high at an edge while ``rst_ni`` is low
+or at one of the two edges before the synchronizer releases. The first cycle
+after reset is the third edge after ``rst_ni`` rises. The models share the
+block's reset and stay quiet in it, except the NAND models, so offers in
+reset come from ``aqf_tb_pkg::offer_in_reset`` in ``edge_reset_offers``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Port
+     - Offered in reset
+     - Offered in the first cycle after
+   * - Host command
+     - ``edge_reset_offers``: not taken
+     - ``edge_reset_offers``: a write offered from the first edge after
+       reset is not taken before ``flash_halt_o`` falls, nor before
+       ``CTRL.ENABLE``
+   * - Host completion
+     - ``edge_reset_offers``: no valid
+     - Not tested. Nothing is in flight to complete
+   * - Buffer write handles
+     - ``edge_reset_offers``: not taken
+     - Not tested. The host driver offers a handle only after its command's
+       handshake
+   * - Buffer allocate
+     - ``edge_reset_offers``: not taken
+     - The buffer manager offers an owned handle from the first edge after
+       every reset. ``edge_reset_offers`` checks that none is taken before
+       ``flash_halt_o`` falls
+   * - Buffer command
+     - ``edge_reset_offers``: no valid
+     - Not tested
+   * - Buffer response
+     - ``edge_reset_offers``: not taken
+     - Not tested. No command is outstanding to answer
+   * - Flash command (each channel)
+     - The NAND models keep ready high in reset. No valid
+       (``edge_reset_offers``), and the NAND model counts any beat while
+       ``flash_halt_o`` is high in every reset test
+     - No beat while ``flash_halt_o`` is high (NAND model,
+       ``fcmd_halted`` assertion, ``reset_mid_traffic``,
+       ``reset_sequencer``)
+   * - Flash completion (each channel)
+     - ``edge_reset_offers``: completions of programs that end during a
+       3,000-cycle reset are not taken
+     - Accepted and discarded while ``flash_halt_o`` is high. No test
+       offers one at exactly that edge
+   * - Flash idle (each channel)
+     - ``reset_mid_traffic`` and ``reset_sequencer``: ``flash_halt_o``
+       falls only after every channel was seen idle
+     - As in reset
+   * - AXI AW, W and AR
+     - ``edge_reset_offers``: no valid while the DRAM slave holds ready high
+     - Not tested
+   * - AXI B and R
+     - Not tested. The slave shares the block's reset and has no response
+       to give in it. ``reset_mid_traffic`` and ``regs_reset`` reset with a
+       map read outstanding and check the invariants after
+     - Not tested, for the same reason
+   * - APB
+     - ``edge_apb_reset``, ``regs_reset`` and ``regs_reset_values``: a
+       transfer whose setup falls in reset waits and is served at the third
+       edge. The ``apb_ready_in_reset`` assertion runs in every test
+     - ``edge_apb_reset`` and ``regs_reset``: served without a wait state
+
 Recovery, durability and owned-handle tests
 -------------------------------------------
 
