@@ -99,7 +99,10 @@ After reset is released the block clears its RAM-backed tables with a sweep.
 While the sweep runs, and until every flash channel has been seen idle, every
 input stream holds ready low and ``STATUS.READY`` reads 0. During that time
 ``flash_halt_o`` is high and every flash completion is accepted and
-discarded. The host command port then stays closed until firmware sets
+discarded. No port takes a transfer while ``rst_ni`` is low or before the
+first rising edge after the synchronizer's release, so the flash
+completion and buffer response ports hold ready low for that time as well.
+The host command port then stays closed until firmware sets
 ``CTRL.ENABLE``, normally after ``CMD.FORMAT`` has finished or after it has
 loaded the tables of a rebuilt drive. The synchronizer releases the block's
 reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises, and APB
@@ -453,8 +456,9 @@ Reset and the sequencers. ``flash_halt_o`` is high from reset until the
 block has seen every ``fch_idle_i`` high together after the sweep. While it
 is high a sequencer must drop any partly received command, resume every
 suspended operation and let it finish, and report idle only when no
-operation is in flight. The block accepts and discards completions during
-that time and issues no command. This keeps a completion of an operation
+operation is in flight. From the cycle after the reset release the block
+accepts and discards completions during that time, and it issues no
+command. A completion offered in reset waits. This keeps a completion of an operation
 issued before reset from being matched to a new command with the same id.
 
 AXI4 master (/D)

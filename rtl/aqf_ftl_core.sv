@@ -120,6 +120,28 @@ module aqf_ftl_core
       .rst_no(rst_n)
   );
 
+  // The flash completion and buffer response ports open one cycle after the
+  // release. Their consumers would otherwise show ready from reset values
+  // (an empty FIFO, the drain that discards completions) while in reset.
+  logic                ports_open_q;
+  logic [Channels-1:0] fcpl_valid;
+  logic [Channels-1:0] fcpl_ready;
+  logic                buf_rsp_valid;
+  logic                buf_rsp_ready;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_open_q <= 1'b0;
+    end else begin
+      ports_open_q <= 1'b1;
+    end
+  end
+
+  assign fcpl_valid      = fcpl_valid_i & {Channels{ports_open_q}};
+  assign fcpl_ready_o    = fcpl_ready & {Channels{ports_open_q}};
+  assign buf_rsp_valid   = buf_rsp_valid_i && ports_open_q;
+  assign buf_rsp_ready_o = buf_rsp_ready && ports_open_q;
+
   // Configuration and control
   cfg_t              cfg;
   logic              host_open;
@@ -756,8 +778,8 @@ module aqf_ftl_core
       .fcmd_valid_o   (fcmd_valid_o),
       .fcmd_ready_i   (fcmd_ready_i),
       .fcmd_o         (fcmd_o),
-      .fcpl_valid_i   (fcpl_valid_i),
-      .fcpl_ready_o   (fcpl_ready_o),
+      .fcpl_valid_i   (fcpl_valid),
+      .fcpl_ready_o   (fcpl_ready),
       .fcpl_i         (fcpl_i),
       .fch_idle_i     (fch_idle_i),
       .flash_halt_o   (flash_halt_o)
@@ -765,7 +787,7 @@ module aqf_ftl_core
 
   // GC engine
 
-  assign gc_buf_rsp_valid = buf_rsp_valid_i && (buf_rsp_i.op == BufRead) &&
+  assign gc_buf_rsp_valid = buf_rsp_valid && (buf_rsp_i.op == BufRead) &&
                             (buf_rsp_i.ctx[BufCtxWidth-1-:2] == BufOwnerGc);
 
   aqf_gc u_gc (
@@ -951,9 +973,9 @@ module aqf_ftl_core
 
   // Buffer responses: copy and zero completions go to the read router,
   // read data to the owner named in the context
-  assign buf_done_valid = buf_rsp_valid_i &&
+  assign buf_done_valid = buf_rsp_valid &&
                           ((buf_rsp_i.op == BufCopy) || (buf_rsp_i.op == BufZero));
-  assign buf_rsp_ready_o = buf_done_valid ? buf_done_ready :
+  assign buf_rsp_ready = buf_done_valid ? buf_done_ready :
                            (gc_buf_rsp_valid ? gc_buf_rsp_ready : 1'b1);
 
   // Owned handles go to the first consumer that asks, in port order
