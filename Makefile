@@ -48,7 +48,8 @@ test:
 	$(MAKE) -k test-run; true
 	dv/bin/summarize $(RESULTS) dv/known_failures.txt $(ALL_TESTS)
 
-test-run: $(UNIT_TARGETS) $(TOP_TARGETS)
+# The top-level runs come first, so that their builds start first
+test-run: $(TOP_RUNS) $(UNIT_TARGETS) $(filter-out $(TB_LIST_TARGETS),$(TOP_TARGETS))
 
 # Verilator -Wall and slang on each shipped build
 lint:

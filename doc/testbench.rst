@@ -346,11 +346,22 @@ whose entries are ``NAME:SEED:PLUSARGS`` with the plusargs joined by commas
 ``small.NAME.SEED`` or ``perf.NAME.SEED``, the names used in the known
 failures list. ``make test-top`` runs both lists.
 
-Each list runs ``TEST_JOBS`` tests at a time (1 unless set, ``.ci/run``
-sets half the cores). ``run_test`` writes each test's wall time next to its
-verdict (``NAME.seconds``), and every simulator build adds a line to
+In ``make test`` every top-level test is a make target of its own
+(``run-small.smoke.1``), so ``make -j`` draws the builds, the top-level tests
+and the unit targets from one pool of job slots. The runs named in
+``TB_LONG_RUNS`` in ``dv/tb/top.mk`` are listed first, longest first, and
+the two top-level builds start before the unit builds for that reason: the
+test stage cannot end before its longest test does. A test missing from
+``TB_LONG_RUNS`` still runs, only later, and a new list that ``top.mk``
+does not yet name in ``TB_SMALL_RUNS`` or ``TB_PERF_RUNS`` runs through its
+group target as before. The group targets
+(``make test-top-gc`` and so on) still run one list by hand, ``TEST_JOBS``
+tests at a time (1 unless set).
+
+``run_test`` writes each test's wall time next to its verdict
+(``NAME.seconds``), and every simulator build adds a line to
 ``build/results/builds.txt``. ``.ci/run`` prints these, with the time of
-each stage and the total.
+each stage, the 20 longest tests and the total.
 
 Build time
 ----------

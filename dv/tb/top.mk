@@ -85,3 +85,51 @@ TOP_TARGETS += tb-selftest test-top-small test-top-perf
 ALL_TESTS += $(foreach s,$(TB_SELFTESTS),tb.$(s)_selftest) \
              $(foreach t,$(TOP_TESTS_SMALL),small.$(call tb_name,$(t)).$(call tb_seed,$(t))) \
              $(foreach t,$(TOP_TESTS_PERF),perf.$(call tb_name,$(t)).$(call tb_seed,$(t)))
+
+# make test runs each test of these lists as a target of its own, so that
+# make -j takes tests and builds from one pool of job slots. The runs named
+# in TB_LONG_RUNS start first, longest first, because the test stage cannot
+# end before its longest run. The group targets above stay for running one
+# list by hand.
+TB_LIST_TARGETS := test-top-small test-top-perf test-top-edge test-top-err test-top-gc \
+                   test-top-recovery
+TB_SMALL_RUNS   := $(TOP_TESTS_SMALL) $(EDGE_TESTS_SMALL) $(ERR_TESTS_SMALL) $(GC_TESTS_SMALL) \
+                   $(REC_TESTS_SMALL)
+TB_PERF_RUNS    := $(TOP_TESTS_PERF) $(GC_TESTS_PERF)
+
+# Longest runs of the last CI test stage, longest first
+TB_LONG_RUNS := \
+  perf.latency_gc.1 \
+  small.gc_slow_reads.1 \
+  perf.read_rate.1 \
+  small.gc_reserve_floor.1 \
+  small.gc_episodes.1 \
+  small.read_wait.1 \
+  small.wear_level.1 \
+  small.reset_mid_traffic.1 \
+  small.reset_sequencer.1 \
+  small.gc_overwrite_relocating.1 \
+  small.rw_random.1 \
+  small.rw_random.3 \
+  perf.latency_miss.1 \
+  small.regs_counters.1 \
+  small.rw_random.2 \
+  small.regs_reset.1 \
+  perf.latency_hit.1
+
+tb_id = $(2).$(call tb_name,$(1)).$(call tb_seed,$(1))
+
+define tb_run_rule
+.PHONY: run-$(call tb_id,$(1),$(2))
+run-$(call tb_id,$(1),$(2)): $(3)
+	dv/bin/run_test $(call tb_id,$(1),$(2)) $(RESULTS) $(3) +test=$(call tb_name,$(1)) \
+	  +seed=$(call tb_seed,$(1)) $(call tb_args,$(1)) +verilator+quiet
+TB_RUN_IDS += $(call tb_id,$(1),$(2))
+endef
+
+TB_RUN_IDS :=
+$(foreach t,$(TB_SMALL_RUNS),$(eval $(call tb_run_rule,$(t),small,$(TB_SMALL_BUILD)/Vtb_top)))
+$(foreach t,$(TB_PERF_RUNS),$(eval $(call tb_run_rule,$(t),perf,$(TB_PERF_BUILD)/Vtb_top)))
+
+TOP_RUNS := $(addprefix run-,$(filter $(TB_RUN_IDS),$(TB_LONG_RUNS)) \
+              $(filter-out $(TB_LONG_RUNS),$(TB_RUN_IDS)))
