@@ -48,8 +48,17 @@ test:
 	$(MAKE) -k test-run; true
 	dv/bin/summarize $(RESULTS) dv/known_failures.txt $(ALL_TESTS)
 
-# The top-level runs come first, so that their builds start first
-test-run: $(TOP_RUNS) $(UNIT_TARGETS) $(filter-out $(TB_LIST_TARGETS),$(TOP_TARGETS))
+# The top-level runs come first, longest first. Everything else waits for
+# both top-level builds, because make gives a free job slot to a job that
+# was queued earlier, so a unit build queued during the top-level builds
+# would start ahead of the longest run.
+TEST_RUN_TARGETS := $(TOP_RUNS) $(UNIT_TARGETS) $(filter-out $(TB_LIST_TARGETS),$(TOP_TARGETS))
+
+test-run: $(TEST_RUN_TARGETS)
+
+ifeq ($(MAKECMDGOALS),test-run)
+$(TEST_RUN_TARGETS): | $(TB_FIRST_BUILDS)
+endif
 
 # Verilator -Wall and slang on each shipped build
 lint:

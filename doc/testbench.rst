@@ -349,9 +349,14 @@ failures list. ``make test-top`` runs both lists.
 In ``make test`` every top-level test is a make target of its own
 (``run-small.smoke.1``), so ``make -j`` draws the builds, the top-level tests
 and the unit targets from one pool of job slots. The runs named in
-``TB_LONG_RUNS`` in ``dv/tb/top.mk`` are listed first, longest first, and
-the two top-level builds start before the unit builds for that reason: the
-test stage cannot end before its longest test does. A test missing from
+``TB_LONG_RUNS`` in ``dv/tb/top.mk`` are listed first, longest first,
+because the test stage cannot end before its longest test does. The two
+top-level builds run alone at first, using every core between them, and
+every test and unit target waits for both. Make hands a free job slot to
+the job that was queued first, so a unit build queued during the top-level
+builds would otherwise start ahead of the longest run. Note that a failed
+top-level build therefore leaves every test of ``make test`` without a
+verdict, and the summary reports each of them. A test missing from
 ``TB_LONG_RUNS`` still runs, only later, and a new list that ``top.mk``
 does not yet name in ``TB_SMALL_RUNS`` or ``TB_PERF_RUNS`` runs through its
 group target as before. The group targets
