@@ -22,9 +22,14 @@ COMMON_RTL := rtl/aqf_pkg.sv rtl/aqf_ram_macro_pkg.sv rtl/aqf_rst_sync.sv rtl/aq
 
 # Simulation builds: assertions on, warnings left to `make lint`. Each build
 # adds its wall time to $(RESULTS)/builds.txt.
+#
+# Loops of more than four passes are kept as loops in the C++ model. Fully
+# unrolled, the loops of the unit benches over blocks and entries gave C++
+# files of several megabytes (15 MB and a 14-minute build for the GC bench).
 VSIM = mkdir -p $(BUILD)/tb && dv/bin/timed $(RESULTS)/builds.txt $@ \
        $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-       --x-assign unique --x-initial unique -j $(SIM_JOBS) --build-jobs $(SIM_JOBS)
+       --x-assign unique --x-initial unique --unroll-count 4 \
+       -j $(SIM_JOBS) --build-jobs $(SIM_JOBS)
 
 # Each dv/unit/*/unit.mk and dv/tb/top.mk adds its make targets to
 # UNIT_TARGETS or TOP_TARGETS and its test names to ALL_TESTS. A target runs
