@@ -416,6 +416,48 @@ and vary. CPU time is the steadier figure.
      - 9 min 33 s and 12 min 6 s
      - 5 min 50 s and 6 min 0 s
 
+Every simulation build keeps loops of more than four passes as loops in the
+C++ (``--unroll-count 4`` in ``VSIM``). Verilator unrolls loops of up to 64
+passes by default, and the unit benches' loops over blocks and entries then
+gave C++ files of several megabytes. The table gives the C++ of each build
+and the two builds that were timed, on the same loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - C++ unrolled
+     - C++ with ``--unroll-count 4``
+     - CPU time of the build
+   * - GC bench
+     - 15.7 MB
+     - 1.1 MB
+     - 360 s before, 63 s after
+   * - Small top-level build
+     - 14.7 MB
+     - 12.6 MB
+     - 425 s before, 370 s after
+   * - Map bench
+     - 5.0 MB
+     - 2.9 MB
+     - not timed
+   * - Block manager bench
+     - 4.7 MB
+     - 2.4 MB
+     - not timed
+   * - Min-tree bench
+     - 2.9 MB
+     - 1.0 MB
+     - not timed
+
+The GC unit tests, ``unit_gc_directed`` and ``unit_gc_random``, run in about the
+same time on both builds. ``small.rw_random.1`` ran the same 342,538 cycles with
+the same counts on both small builds, in 35.0 s and 35.3 s of CPU time. Note
+that a seeded test can still take another path after a change of the build
+options: ``unit_gc_random`` (seed 7) erased 14 victims on both GC builds but
+met 444 failed swaps instead of 486. We have not found which random draw
+moved.
+
 Simulation is now the larger share of the test time. On the same loaded
 machine, running two tests at once, the small build ran these tests:
 
