@@ -396,8 +396,16 @@ unless set, the number of cores in ``.ci/run``). The split options
 ``--output-split`` and ``--output-split-cfuncs`` are set for these builds,
 but they were not measured on their own. On the /C map bench,
 ``--output-split-cfuncs 2000`` left its one function of 82,000 lines whole
-and the build took the same CPU time. The C++ is compiled at Verilator's
-default optimization (``-Os``).
+and the build took the same CPU time.
+
+The per-cycle C++ of the top-level builds (Verilator's fast files) is
+compiled at ``-O2``, and the rest at Verilator's defaults. On the small
+build ``-O2`` took 504 s of compile CPU time against 370 s at ``-Os``, and
+``small.rw_random.1`` then ran the same 342,538 cycles in 26.9 s of CPU time
+against 36.9 s. The unit benches stay at ``-Os``. Their tests run for
+seconds, and on the GC bench neither ``-O1`` nor ``-O0`` made the build
+shorter (50 s, 53 s and 43 s), while ``-O0`` ran its tests five times
+slower.
 
 The figures below were taken on the 8-core development machine while other
 builds kept its load average between 17 and 24, so the wall times are long
