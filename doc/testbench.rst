@@ -403,9 +403,9 @@ compiled at ``-O2``, and the rest at Verilator's defaults. On the small
 build ``-O2`` took 504 s of compile CPU time against 370 s at ``-Os``, and
 ``small.rw_random.1`` then ran the same 342,538 cycles in 26.9 s of CPU time
 against 36.9 s. The unit benches stay at ``-Os``. Their tests run for
-seconds, and on the GC bench neither ``-O1`` nor ``-O0`` made the build
-shorter (50 s, 53 s and 43 s), while ``-O0`` ran its tests five times
-slower.
+seconds, and on the GC bench the lower levels saved little of the C++
+build (50 s at ``-Os``, 53 s at ``-O1``, 43 s at ``-O0``), while ``-O0``
+ran its tests five times slower.
 
 The figures below were taken on the 8-core development machine while other
 builds kept its load average between 17 and 24, so the wall times are long
