@@ -3,7 +3,11 @@
 `mutants.tsv` lists 30 one-line faults planted on purpose to check that the
 tests can fail. They are deliberate test bugs: `run_mutants` applies each one
 to a throw-away copy of the tree under `build/mutants/` and runs its catching
-tests there. The product never contains them.
+tests there. The product never contains them. Each copy starts with the unit
+simulators that `make test` left in `build/`, with their file times, so make
+rebuilds only the simulators that read the planted file. A row that rebuilds
+none ran its tests on the unchanged design and counts as not built. The rows
+with the longest builds in the last `make test` start first.
 
 The lines were drawn once by `draw` (candidate lines shuffled with `shuf`,
 half from control logic, each with the first operator of a fixed list that
