@@ -351,11 +351,27 @@ whose entries are ``NAME:SEED:PLUSARGS`` with the plusargs joined by commas
 ``small.NAME.SEED`` or ``perf.NAME.SEED``, the names used in the known
 failures list. ``make test-top`` runs both lists.
 
-Each list runs ``TEST_JOBS`` tests at a time (1 unless set, ``.ci/run``
-sets half the cores). ``run_test`` writes each test's wall time next to its
-verdict (``NAME.seconds``), and every simulator build adds a line to
+In ``make test`` every top-level test is a make target of its own
+(``run-small.smoke.1``), so ``make -j`` draws the builds, the top-level tests
+and the unit targets from one pool of job slots. The runs named in
+``TB_LONG_RUNS`` in ``dv/tb/top.mk`` are listed first, longest first,
+because the test stage cannot end before its longest test does. The two
+top-level builds run alone at first, using every core between them, and
+every test and unit target waits for both. Make hands a free job slot to
+the job that was queued first, so a unit build queued during the top-level
+builds would otherwise start ahead of the longest run. Note that a failed
+top-level build therefore leaves every test of ``make test`` without a
+verdict, and the summary reports each of them. A test missing from
+``TB_LONG_RUNS`` still runs, only later, and a new list that ``top.mk``
+does not yet name in ``TB_SMALL_RUNS`` or ``TB_PERF_RUNS`` runs through its
+group target as before. The group targets
+(``make test-top-gc`` and so on) still run one list by hand, ``TEST_JOBS``
+tests at a time (1 unless set).
+
+``run_test`` writes each test's wall time next to its verdict
+(``NAME.seconds``), and every simulator build adds a line to
 ``build/results/builds.txt``. ``.ci/run`` prints these, with the time of
-each stage and the total.
+each stage, the 20 longest tests and the total.
 
 Build time
 ----------
@@ -385,8 +401,16 @@ unless set, the number of cores in ``.ci/run``). The split options
 ``--output-split`` and ``--output-split-cfuncs`` are set for these builds,
 but they were not measured on their own. On the /C map bench,
 ``--output-split-cfuncs 2000`` left its one function of 82,000 lines whole
-and the build took the same CPU time. The C++ is compiled at Verilator's
-default optimization (``-Os``).
+and the build took the same CPU time.
+
+The per-cycle C++ of the top-level builds (Verilator's fast files) is
+compiled at ``-O2``, and the rest at Verilator's defaults. On the small
+build ``-O2`` took 504 s of compile CPU time against 370 s at ``-Os``, and
+``small.rw_random.1`` then ran the same 342,538 cycles in 26.9 s of CPU time
+against 36.9 s. The unit benches stay at ``-Os``. Their tests run for
+seconds, and on the GC bench the lower levels saved little of the C++
+build (50 s at ``-Os``, 53 s at ``-O1``, 43 s at ``-O0``), while ``-O0``
+ran its tests five times slower.
 
 The figures below were taken on the 8-core development machine while other
 builds kept its load average between 17 and 24, so the wall times are long
@@ -404,6 +428,48 @@ and vary. CPU time is the steadier figure.
    * - Tasks as functions, ``-Os`` (now), two builds
      - 9 min 33 s and 12 min 6 s
      - 5 min 50 s and 6 min 0 s
+
+Every simulation build keeps loops of more than four passes as loops in the
+C++ (``--unroll-count 4`` in ``VSIM``). Verilator unrolls loops of up to 64
+passes by default, and the unit benches' loops over blocks and entries then
+gave C++ files of several megabytes. The table gives the C++ of each build
+and the two builds that were timed, on the same loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - C++ unrolled
+     - C++ with ``--unroll-count 4``
+     - CPU time of the build
+   * - GC bench
+     - 15.7 MB
+     - 1.1 MB
+     - 360 s before, 63 s after
+   * - Small top-level build
+     - 14.7 MB
+     - 12.6 MB
+     - 425 s before, 370 s after
+   * - Map bench
+     - 5.0 MB
+     - 2.9 MB
+     - not timed
+   * - Block manager bench
+     - 4.7 MB
+     - 2.4 MB
+     - not timed
+   * - Min-tree bench
+     - 2.9 MB
+     - 1.0 MB
+     - not timed
+
+The GC unit tests, ``unit_gc_directed`` and ``unit_gc_random``, run in about the
+same time on both builds. ``small.rw_random.1`` ran the same 342,538 cycles with
+the same counts on both small builds, in 35.0 s and 35.3 s of CPU time. Note
+that a seeded test can still take another path after a change of the build
+options: ``unit_gc_random`` (seed 7) erased 14 victims on both GC builds but
+met 444 failed swaps instead of 486. We have not found which random draw
+moved.
 
 Simulation is now the larger share of the test time. On the same loaded
 machine, running two tests at once, the small build ran these tests:

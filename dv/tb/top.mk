@@ -17,10 +17,15 @@ TB_DEPS    := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/tb/*.sv dv
 # The tasks of tb_top are compiled as functions of their own (tb_top.vlt),
 # so the model comes out as many C++ files of moderate size, compiled by
 # TB_JOBS compilers at once. The later options override the ones in VSIM.
+#
+# The model's per-cycle code is compiled at -O2 rather than Verilator's -Os.
+# On the small build this took 36% more compile CPU time and ran
+# small.rw_random.1 in 27% less, and the top-level tests run for far longer
+# than their builds take.
 TB_JOBS    ?= $(SIM_JOBS)
 TB_FLAGS   := --timescale 1ns/1ps -Irtl -Idv/tb -Idv/ref -Idv/tests --top-module tb_top -o Vtb_top \
               dv/tb/tb_top.vlt --output-split 20000 --output-split-cfuncs 20000 \
-              -j $(TB_JOBS) --build-jobs $(TB_JOBS)
+              -j $(TB_JOBS) --build-jobs $(TB_JOBS) -MAKEFLAGS OPT_FAST=-O2
 
 # Test lists TOP_TESTS_SMALL and TOP_TESTS_PERF, entries NAME:SEED:PLUSARGS
 -include dv/tests/tests.mk
@@ -85,3 +90,52 @@ TOP_TARGETS += tb-selftest test-top-small test-top-perf
 ALL_TESTS += $(foreach s,$(TB_SELFTESTS),tb.$(s)_selftest) \
              $(foreach t,$(TOP_TESTS_SMALL),small.$(call tb_name,$(t)).$(call tb_seed,$(t))) \
              $(foreach t,$(TOP_TESTS_PERF),perf.$(call tb_name,$(t)).$(call tb_seed,$(t)))
+
+# make test runs each test of these lists as a target of its own, so that
+# make -j takes tests and builds from one pool of job slots. The runs named
+# in TB_LONG_RUNS start first, longest first, because the test stage cannot
+# end before its longest run. The group targets above stay for running one
+# list by hand.
+TB_FIRST_BUILDS := $(TB_SMALL_BUILD)/Vtb_top $(TB_PERF_BUILD)/Vtb_top
+TB_LIST_TARGETS := test-top-small test-top-perf test-top-edge test-top-err test-top-gc \
+                   test-top-recovery
+TB_SMALL_RUNS   := $(TOP_TESTS_SMALL) $(EDGE_TESTS_SMALL) $(ERR_TESTS_SMALL) $(GC_TESTS_SMALL) \
+                   $(REC_TESTS_SMALL)
+TB_PERF_RUNS    := $(TOP_TESTS_PERF) $(GC_TESTS_PERF)
+
+# Longest runs of the last CI test stage, longest first
+TB_LONG_RUNS := \
+  perf.latency_gc.1 \
+  small.gc_slow_reads.1 \
+  perf.read_rate.1 \
+  small.gc_reserve_floor.1 \
+  small.gc_episodes.1 \
+  small.read_wait.1 \
+  small.wear_level.1 \
+  small.reset_mid_traffic.1 \
+  small.reset_sequencer.1 \
+  small.gc_overwrite_relocating.1 \
+  small.rw_random.1 \
+  small.rw_random.3 \
+  perf.latency_miss.1 \
+  small.regs_counters.1 \
+  small.rw_random.2 \
+  small.regs_reset.1 \
+  perf.latency_hit.1
+
+tb_id = $(2).$(call tb_name,$(1)).$(call tb_seed,$(1))
+
+define tb_run_rule
+.PHONY: run-$(call tb_id,$(1),$(2))
+run-$(call tb_id,$(1),$(2)): $(3)
+	dv/bin/run_test $(call tb_id,$(1),$(2)) $(RESULTS) $(3) +test=$(call tb_name,$(1)) \
+	  +seed=$(call tb_seed,$(1)) $(call tb_args,$(1)) +verilator+quiet
+TB_RUN_IDS += $(call tb_id,$(1),$(2))
+endef
+
+TB_RUN_IDS :=
+$(foreach t,$(TB_SMALL_RUNS),$(eval $(call tb_run_rule,$(t),small,$(TB_SMALL_BUILD)/Vtb_top)))
+$(foreach t,$(TB_PERF_RUNS),$(eval $(call tb_run_rule,$(t),perf,$(TB_PERF_BUILD)/Vtb_top)))
+
+TOP_RUNS := $(addprefix run-,$(filter $(TB_RUN_IDS),$(TB_LONG_RUNS)) \
+              $(filter-out $(TB_LONG_RUNS),$(TB_RUN_IDS)))
