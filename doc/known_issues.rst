@@ -104,17 +104,6 @@ Failing tests and missed targets
        undecided. Its SVA bench passes. The die-scheduler proof was not
        rerun after the channel change; its SVA bench passes.
 
-   * - ``small.edge_reset_offers.1``
-     - The block takes transfers on two streams while it is in reset. In a
-       3,000-cycle reset in traffic, ``buf_rsp_ready_o`` was high at all
-       2,999 edges at which the buffer manager offered a response, and
-       ``fcpl_ready_o`` took the completion of a program that ended 1,549
-       cycles into the reset. In a 2-cycle reset no offer was taken. The
-       interface specification says that completions are accepted and
-       discarded while ``flash_halt_o`` is high, which it is from reset, so
-       the flash case may be what the specification means, but the
-       requirements let no port take a transfer while its logic is in
-       reset. The two readings need to be settled in the specification.
 
 Known weaknesses
 ----------------
