@@ -11,7 +11,7 @@ FORMAL_MAP_RTL  := rtl/aqf_map_pkg.sv rtl/aqf_map_tags.sv rtl/aqf_map_bank.sv rt
 FORMAL_DIE_RTL  := rtl/aqf_diesched_pkg.sv rtl/aqf_diesched_pool.sv rtl/aqf_diesched_lists.sv \
                    rtl/aqf_diesched_die.sv rtl/aqf_diesched_chan.sv rtl/aqf_diesched.sv
 SBY             ?= sby
-# Tasks of one proof run one at a time, so a proof uses one core.
+# Tasks run one at a time, so a proof uses one core.
 FORMAL_JOBS     ?= 1
 
 UNIT_TARGETS += test-formal-sva
@@ -19,16 +19,24 @@ ALL_TESTS    += sva_map_cas sva_diesched_suspend
 
 .PHONY: formal test-formal-sva
 
-# Every task of every proof runs, and the target fails if any of them does
-# not pass. Each .sby has its own time limit, and a run that reaches it
-# ends with TIMEOUT, which counts as a failure.
+# Every task of every proof runs in an sby call of its own, and the target
+# fails if any of them does not pass. Each .sby has its own time limit, and
+# a task that reaches it ends with TIMEOUT, which counts as a failure. We
+# start one call per task because sby running all tasks of a file with
+# --sequential did not start the next task after a TIMEOUT.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@failed=""; \
 	for proof in $(FORMAL_PROOFS); do \
-	  (cd formal && $(SBY) -f --sequential -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_BUILD))/$$proof $$proof.sby) \
-	    >$(FORMAL_BUILD)/$$proof.log 2>&1 || failed="$$failed $$proof"; \
-	  grep -E "DONE|summary: (engine|task)" $(FORMAL_BUILD)/$$proof.log | sed "s/^/$$proof: /"; \
+	  tasks=$$(cd formal && $(SBY) --dumptasks $$proof.sby); \
+	  if [ -z "$$tasks" ]; then echo "$$proof: no tasks"; failed="$$failed $$proof"; fi; \
+	  for task in $$tasks; do \
+	    (cd formal && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_BUILD))/$$proof \
+	      $$proof.sby $$task) >$(FORMAL_BUILD)/$${proof}_$$task.log 2>&1 || \
+	      failed="$$failed $${proof}_$$task"; \
+	    grep -E "DONE|summary: (engine|Elapsed clock|  reached|  unreached|  step)" \
+	      $(FORMAL_BUILD)/$${proof}_$$task.log | sed "s/^/$${proof}_$$task: /"; \
+	  done; \
 	done; \
 	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
 	echo "formal: every proof passed"

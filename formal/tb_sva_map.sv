@@ -114,7 +114,7 @@ module tb_sva_map;
 
   // What the slave relies on
   map_one_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) accept_tracked |-> !two_accepts)
+  assert property (@(posedge clk) disable iff (!rst_n) !two_accepts)
   else fail("two requests accepted in one cycle");
   map_no_read_of_open_write :
   assert property (@(posedge clk) disable iff (!rst_n) tracked_ar |-> !tracked_write_open)
