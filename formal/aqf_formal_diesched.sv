@@ -37,7 +37,8 @@ module aqf_formal_diesched
     output logic suspend_issue_o,
     output logic [2:0] suspend_count_o,
     output logic conflict_o,
-    output logic window_other_read_o
+    output logic window_other_read_o,
+    output logic invariant_broken_o
 );
 
   localparam int unsigned Ports = 5;
@@ -459,6 +460,79 @@ module aqf_formal_diesched
     end
   end
 
+  // Invariants that make the suspend limit inductive. They compare the
+  // harness's view of each die with the die's own state inside the RTL, and
+  // they are the only checks that look inside it.
+  logic [Dies-1:0] count_over;
+  logic [Dies-1:0] want_over;
+  logic [Dies-1:0] busy_idle;
+  logic [Dies-1:0] counted_over;
+  logic [Dies-1:0] pending_over;
+  logic [Dies-1:0] pop_idle;
+  logic [Dies-1:0] pop_busy;
+  logic [Dies-1:0] window_lost;
+  logic [Dies-1:0] state_invalid;
+
+  for (genvar c = 0; c < Channels; c++) begin : g_inv_chan
+    for (genvar k = 0; k < DiesPerChannel; k++) begin : g_inv_die
+      localparam int unsigned D = k * Channels + c;
+      die_state_e     rtl_state;
+      suspend_count_t rtl_count;
+      want_e          rtl_want;
+      logic           rtl_cmd_valid;
+      flash_header_t  rtl_cmd;
+      logic           rtl_pop_valid;
+      logic           rtl_pop_die;
+      logic           rtl_pop;
+      logic           rtl_read_busy;
+      cmd_id_t        rtl_read_id;
+
+      assign rtl_state = u_dut.g_chan[c].u_chan.g_die[k].u_die.state_q;
+      assign rtl_count = u_dut.g_chan[c].u_chan.g_die[k].u_die.suspend_count_q;
+      assign rtl_want  = u_dut.g_chan[c].u_chan.g_die[k].u_die.want_q.kind;
+      assign rtl_read_busy = u_dut.g_chan[c].u_chan.g_die[k].u_die.read_busy_q;
+      assign rtl_read_id = u_dut.g_chan[c].u_chan.g_die[k].u_die.read_q.id;
+      assign rtl_cmd_valid = u_dut.g_chan[c].u_chan.cmd_valid_q;
+      assign rtl_cmd = u_dut.g_chan[c].u_chan.cmd_hdr_q;
+      assign rtl_pop_valid = u_dut.g_chan[c].u_chan.req_valid_q ||
+          u_dut.g_chan[c].u_chan.rd_wait_q;
+      assign rtl_pop_die = u_dut.g_chan[c].u_chan.req_die_q == die_in_channel_t'(k);
+
+      // The die never counts past the limit, and asks for a suspend only
+      // below it
+      assign count_over[D] = rtl_count > SuspendCountWidth'(SuspendLimit);
+      assign want_over[D] = (rtl_want == WantSuspend) &&
+          (rtl_count >= SuspendCountWidth'(SuspendLimit));
+
+      // A command popped for a die, from its descriptor read to its header,
+      // finds the die busy, and the sequencer idle there unless the command
+      // is a read in a suspend window. An operation or window read the
+      // sequencer runs finds the die busy with it too.
+      // The suspends sent for that operation were all counted by the die,
+      // and a suspend waiting in the command register is counted but not yet
+      // sent. A command can wait there for as long as a program's beats take,
+      // which is longer than the induction depth.
+      assign state_invalid[D] = rtl_state > DieResuming;
+      assign busy_idle[D] = main_busy_q[D] && (rtl_state == DieIdle);
+      assign rtl_pop = (rtl_pop_valid && rtl_pop_die) ||
+          (rtl_cmd_valid && (rtl_cmd.op inside {FlashRead, FlashProgram, FlashErase}) &&
+           (rtl_cmd.die == die_in_channel_t'(k)));
+      assign pop_idle[D] = rtl_pop && (rtl_state == DieIdle);
+      assign pop_busy[D] = rtl_pop && (((rtl_state == DieRun) && main_busy_q[D]) || window_busy_q[D] ||
+          !((rtl_state == DieRun) || ((rtl_state == DieSuspended) && rtl_read_busy)));
+      assign window_lost[D] = window_busy_q[D] && !(rtl_read_busy && (rtl_read_id == window_id_q[D]));
+      assign counted_over[D] = main_busy_q[D] && (32'(suspends_q[D]) > 32'(rtl_count));
+      assign pending_over[D] = rtl_cmd_valid && (rtl_cmd.op == FlashSuspend) &&
+          (rtl_cmd.die == die_in_channel_t'(k)) &&
+          (((rtl_state != DieIdle) && (rtl_count == '0)) ||
+           (main_busy_q[D] && (main_id_q[D] == rtl_cmd.cmd_id) &&
+            (32'(suspends_q[D]) >= 32'(rtl_count))));
+    end
+  end
+
+  assign invariant_broken_o = |{state_invalid, count_over, want_over, busy_idle, pop_idle,
+                                pop_busy, window_lost, counted_over, pending_over};
+
 `ifdef FORMAL
   logic formal_first_q = 1'b1;
 
@@ -474,9 +548,24 @@ module aqf_formal_diesched
     end
   end
 
-  // At most 4 suspends of one operation
+  // At most 4 suspends of one operation, and the invariants meant to make
+  // it inductive
   die_suspend_limit :
   assert property (@(posedge clk_i) !rst_ni || !(|suspend_over));
+  die_state_valid :
+  assert property (@(posedge clk_i) !rst_ni || !(|state_invalid));
+  die_count_bound :
+  assert property (@(posedge clk_i) !rst_ni || !(|{count_over, want_over}));
+  die_busy_idle :
+  assert property (@(posedge clk_i) !rst_ni || !(|busy_idle));
+  die_pop_idle :
+  assert property (@(posedge clk_i) !rst_ni || !(|pop_idle));
+  die_pop_busy :
+  assert property (@(posedge clk_i) !rst_ni || !(|pop_busy));
+  die_window_lost :
+  assert property (@(posedge clk_i) !rst_ni || !(|window_lost));
+  die_suspends_counted :
+  assert property (@(posedge clk_i) !rst_ni || !(|{counted_over, pending_over}));
 
   // A queued host read is issued within ReadBound cycles
   die_read_bound :

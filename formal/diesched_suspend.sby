@@ -1,4 +1,5 @@
-# Bounded model check to 30 cycles from reset, no unbounded proof
+# Die scheduler at its smallest size. Bounded model check to 30 cycles
+# from reset, no unbounded proof. See doc/formal.rst.
 [tasks]
 bmc
 cover
@@ -15,7 +16,8 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D AQF_CHANNELS=2 -D AQF_DIES_PER_CHANNEL=2 -D AQF_PLANES=2 -D AQF_PAGES_PER_BLOCK=16 -D AQF_SUPERBLOCKS=32 -D AQF_MAP_SETS=2 -D AQF_DESCRIPTORS=8 -D AQF_MISS_SLOTS=4 -D AQF_WRITEBACK_LINES=2 -D AQF_MAP_WAITERS=16 -I . aqf_pkg.sv aqf_ram_macro_pkg.sv aqf_fifo.sv aqf_rr_arb.sv aqf_ram_1p.sv aqf_ram_2p.sv aqf_ram_macro.sv aqf_regfile_macro.sv aqf_macro_models.sv aqf_diesched_pkg.sv aqf_diesched_pool.sv aqf_diesched_lists.sv aqf_diesched_die.sv aqf_diesched_chan.sv aqf_diesched.sv aqf_formal_diesched.sv --top aqf_formal_diesched
+bmc: read_slang -D FORMAL -D AQF_CHANNELS=2 -D AQF_DIES_PER_CHANNEL=2 -D AQF_PLANES=2 -D AQF_PAGES_PER_BLOCK=16 -D AQF_SUPERBLOCKS=32 -D AQF_MAP_SETS=2 -D AQF_DESCRIPTORS=8 -D AQF_MISS_SLOTS=4 -D AQF_WRITEBACK_LINES=2 -D AQF_MAP_WAITERS=16 -I . aqf_pkg.sv aqf_ram_macro_pkg.sv aqf_fifo.sv aqf_rr_arb.sv aqf_ram_1p.sv aqf_ram_2p.sv aqf_ram_macro.sv aqf_regfile_macro.sv aqf_macro_models.sv aqf_diesched_pkg.sv aqf_diesched_pool.sv aqf_diesched_lists.sv aqf_diesched_die.sv aqf_diesched_chan.sv aqf_diesched.sv aqf_formal_diesched.sv --top aqf_formal_diesched
+cover: read_slang -D FORMAL -D AQF_CHANNELS=2 -D AQF_DIES_PER_CHANNEL=2 -D AQF_PLANES=2 -D AQF_PAGES_PER_BLOCK=16 -D AQF_SUPERBLOCKS=32 -D AQF_MAP_SETS=2 -D AQF_DESCRIPTORS=8 -D AQF_MISS_SLOTS=4 -D AQF_WRITEBACK_LINES=2 -D AQF_MAP_WAITERS=16 -I . aqf_pkg.sv aqf_ram_macro_pkg.sv aqf_fifo.sv aqf_rr_arb.sv aqf_ram_1p.sv aqf_ram_2p.sv aqf_ram_macro.sv aqf_regfile_macro.sv aqf_macro_models.sv aqf_diesched_pkg.sv aqf_diesched_pool.sv aqf_diesched_lists.sv aqf_diesched_die.sv aqf_diesched_chan.sv aqf_diesched.sv aqf_formal_diesched.sv --top aqf_formal_diesched
 prep -top aqf_formal_diesched
 
 [files]

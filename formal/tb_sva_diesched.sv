@@ -35,6 +35,7 @@ module tb_sva_diesched;
   logic              [         2:0] suspend_count;
   logic                             conflict;
   logic                             window_other_read;
+  logic                             invariant_broken;
 
   aqf_formal_diesched #(
       .ReadBound(ReadBound)
@@ -59,7 +60,8 @@ module tb_sva_diesched;
       .suspend_issue_o    (suspend_issue),
       .suspend_count_o    (suspend_count),
       .conflict_o         (conflict),
-      .window_other_read_o(window_other_read)
+      .window_other_read_o(window_other_read),
+      .invariant_broken_o (invariant_broken)
   );
 
   int unsigned errors = 0;
@@ -77,6 +79,11 @@ module tb_sva_diesched;
   assert property (@(posedge clk) disable iff (!rst_n)
                    suspend_issue |-> (suspend_count < 3'(SuspendLimit)))
   else fail("fifth suspend of one operation");
+
+  // Die state against the harness, as used by the inductive proof
+  die_invariants :
+  assert property (@(posedge clk) disable iff (!rst_n) !invariant_broken)
+  else fail("die state disagrees with the sequencer");
 
   // A queued host read is issued within ReadBound cycles
   die_read_bound :
