@@ -588,6 +588,14 @@ module aqf_formal_map
   map_cover_cas_refused :
   cover property (@(posedge clk_i) rst_ni && watched_result_o && watched_cas_q && !watched_applied_q);
 `endif
+`ifdef AQF_COVER_REPLAY
+  // A waiter of the tracked LPN replayed after its fill. This cover reads
+  // the pipeline's stage 4 inside the RTL, because a replayed result looks
+  // like any other at the ports.
+  map_cover_replay_result :
+  cover property (@(posedge clk_i) rst_ni && u_dut.rsp_push && (u_dut.rsp.lpn == tracked_lpn_q) &&
+                  (u_dut.u_pipe.s4_q.kind == PipeReplay));
+`endif
 `ifdef AQF_COVER_RESULTS
   map_cover_three_results :
   cover property (@(posedge clk_i) rst_ni && (tracked_results_q == 2'd3));
