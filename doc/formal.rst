@@ -5,8 +5,10 @@ We check two units formally at a small size, the compare-and-swap ordering
 of the map engine /D (``aqf_map_dram``) and the suspend bound of the die
 scheduler (``aqf_diesched``). Each unit sits in a harness of its own
 (``formal/aqf_formal_map.sv`` and ``formal/aqf_formal_diesched.sv``) that
-drives it only through its ports and models what lies outside it. No
-property binds to internal state of the RTL.
+drives it only through its ports and models what lies outside it. The
+properties of the units look only at their ports. Only the invariants of
+the die scheduler harness and one cover of the map engine read internal
+state of the RTL.
 
 Every choice of a harness (the next request, when DRAM answers, when a die
 finishes) is an input of the harness. SymbiYosys leaves these inputs free, so
@@ -129,65 +131,72 @@ other die once more (about 8), and the descriptor read, the command register
 and the header and unit beat take about 6. A die that is already resuming
 adds the resume latency of 3. The sum is about 39, rounded to 40.
 
+The harness also compares its view of each die with the die's own state in
+the RTL (``die_state_valid``, ``die_count_bound``, ``die_busy_idle``,
+``die_pop_idle``, ``die_pop_busy``, ``die_window_lost`` and
+``die_suspends_counted``). They are the only checks that read internal
+signals, and we wrote them to make the suspend limit inductive. Each is an
+invariant of the design: the die never counts past 4 suspends and asks for a
+suspend only below 4, a die whose command is on its way to the sequencer or
+whose operation or window read the sequencer runs is busy with it, and the
+sequencer has seen no more suspends of an operation than the die has counted.
+A suspend that waits in the channel's command register is already counted
+by the die but not yet seen. The testbench checks them all in one
+concurrent assertion, ``die_invariants``.
+
 Properties
 ----------
 
 Times are wall clock for one task of ``make formal`` on one core of a
-shared machine. All proofs use SymbiYosys with ``smtbmc``. The map engine
-runs with ``--nomem``, which turns memories into flip-flops. With SMT arrays
-the same check stalled at step 24 for over 5 minutes, and writing a trace
-took over 4 minutes.
+shared machine, with the two proofs running at the same time. All proofs use
+SymbiYosys with ``smtbmc`` and bitwuzla. The map engine runs with
+``--nomem``, which turns memories into flip-flops. With SMT arrays an
+earlier version of the same check stalled at step 24 for over 5 minutes,
+and writing a trace took over 4 minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Form proved
-     - Engine
      - Depth
      - Time
      - Result
    * - ``map_old_entry``. The watched result's old entry is the shadow value
        after every earlier accepted operation on the LPN
      - ``!(watched_result) || old_ok``
-     - smtbmc bitwuzla
-     - 27
-     - 443 s
-     - Passed
+     - 22
+     - 601 s
+     - Undecided, steps 0 to 17 passed
    * - ``map_cas_applied``. A CAS applies exactly when the shadow held its
        expected value
      - ``!(watched_result) || applied_ok``
-     - smtbmc bitwuzla
-     - 27
-     - 443 s
-     - Passed
+     - 22
+     - 601 s
+     - Undecided, steps 0 to 17 passed
    * - ``map_cas_change``. A change is sent with the watched result exactly
        when it applied, with its old and new entry
      - ``!(watched_result) || change_ok``
-     - smtbmc bitwuzla
-     - 27
-     - 443 s
-     - Passed
+     - 22
+     - 601 s
+     - Undecided, steps 0 to 17 passed
    * - ``map_one_result``. The watched operation is answered once
      - ``!watched_again``
-     - smtbmc bitwuzla
-     - 27
-     - 443 s
-     - Passed
+     - 22
+     - 601 s
+     - Undecided, steps 0 to 17 passed
    * - ``map_known_result``. Every result answers a request taken on its own
        port and not yet answered
      - ``!result_unknown``
-     - smtbmc bitwuzla
-     - 27
-     - 443 s
-     - Passed
+     - 22
+     - 601 s
+     - Undecided, steps 0 to 17 passed
    * - ``map_drained``. After the requesters stop, every request is answered
        within ``DrainBound`` cycles
      - ``drain < DrainBound || all_answered``
-     - smtbmc bitwuzla
-     - 27
-     - 443 s
-     - Passed, cannot expire at this depth
+     - 22
+     - 601 s
+     - Cannot expire at this depth, simulation only
    * - ``map_one_accept``, ``map_no_read_of_open_write``,
        ``map_one_open_write``, ``map_id_range``. At most one request is
        accepted a cycle, the tracked line is never read while its write is
@@ -195,33 +204,37 @@ took over 4 minutes.
        number of miss slots and write-back lines
      - ``!two_accepts``, ``!(tracked_ar && write_open)``,
        ``!second_write``, ``!id_out_of_range``
-     - smtbmc bitwuzla
-     - 27
-     - 443 s
-     - Passed
+     - 22
+     - 601 s
+     - Undecided, steps 0 to 17 passed
    * - ``die_suspend_limit``. No operation is suspended more than 4 times
      - ``!suspend_over``
-     - smtbmc bitwuzla
      - 30
-     - 33 s
-     - Passed
+     - 140 s
+     - Passed, but a fifth suspend is out of reach at this depth
    * - ``die_read_bound``. The watched host read is issued within 40 cycles
      - ``!watched || age < 40``
-     - smtbmc bitwuzla
      - 30
-     - 33 s
-     - Passed, cannot expire at this depth (simulation only)
+     - 140 s
+     - Cannot expire at this depth, simulation only
    * - ``die_one_operation``, ``die_window_host_only``. No read, program or
        erase is issued to a busy die, except one host read at a time in a
        suspend window
      - ``!conflict``, ``!window_other_read``
-     - smtbmc bitwuzla
      - 30
-     - 33 s
+     - 140 s
+     - Passed
+   * - ``die_state_valid``, ``die_count_bound``, ``die_busy_idle``,
+       ``die_pop_idle``, ``die_pop_busy``, ``die_window_lost``,
+       ``die_suspends_counted``. The invariants of the die scheduler harness
+     - ``!state_invalid``, ``!(count_over || want_over)`` and so on
+     - 30
+     - 140 s
      - Passed
 
 Each cover has a task of its own, so a reached cover does not wait for the
-others.
+others. ``map_cover_replay_result`` reads the pipeline's stage 4 inside the
+RTL, because a replayed result looks like any other at the ports.
 
 .. list-table::
    :header-rows: 1
@@ -231,70 +244,98 @@ others.
      - Reached at step
      - Time
    * - ``map_cover_cas_applied``. The watched CAS is answered and applied
-     - 25
-     - 24
-     - 69 s
+     - 12
+     - 11
+     - 45 s
    * - ``map_cover_cas_refused``. The watched CAS is answered and refused
-     - 25
-     - 24
-     - 67 s
+     - 12
+     - 11
+     - 55 s
    * - ``map_cover_three_results``. Three operations on the tracked LPN are
        answered
-     - 28
-     - 27
-     - 83 s
+     - 20
+     - 19
+     - 148 s
+   * - ``map_cover_replay_result``. A waiter on the tracked LPN is answered
+       by its replay after the fill
+     - 22
+     - 21
+     - 85 s
    * - ``die_cover_suspend``. A suspend is issued
      - 30
      - 21
-     - 77 s
+     - 162 s
    * - ``die_cover_watched_read``. A watched host read is issued
      - 30
      - 29
-     - 77 s
+     - 162 s
 
 The concurrent forms in the testbenches use ``|->`` and ``##N``, for example
 ``$rose(stopped) |-> ##DrainBound all_answered`` and
 ``watch_start |-> ##[1:40] watched_issued``.
 
+Depth of the map engine proof
+-----------------------------
+
+The depth of 22 cycles comes from the paths an operation takes from its
+request to its result, which we measured with cover tasks. The first request
+is taken at step 3, two cycles after reset. On a miss, stage 2 allocates a
+slot and the read address leaves in the next cycle, the read data can come
+two cycles later, and the fill register answers the miss's first waiter from
+the fill data. That result leaves at step 11 at the
+earliest. The fill then installs the line, and a later request on the line
+hits, with its result at step 16 at the earliest. Further waiters of the
+same miss replay only after the install, and the first such result leaves at
+step 21. A depth of 22 (steps 0 to 21) covers all three paths, so the order
+checks would see an early answer, a hit and a replay on the tracked LPN,
+including a waiter whose shadow depends on an earlier operation of the same
+miss. In a cover run on a copy of the harness, which we did not keep, the
+tracked line was read from DRAM a second time at step 20, after a clean
+eviction, but no write of the tracked line to DRAM was reached within 22
+cycles. So a refetch after a write-back is not covered at this depth.
+
 Results
 -------
 
-No property failed, in the proofs or in the testbenches. No proof is
-unbounded.
+The die scheduler proof passes. Its bounded task checks every property
+to 30 cycles from reset in 140 seconds, and its cover task reaches the first
+suspend at step 21 and the issue of a watched host read at step 29, so the
+checks run on traces that include a suspend and a suspend window. A fifth
+suspend needs four suspend windows and is far beyond 30 cycles, so
+``die_suspend_limit`` is checked only for the first suspends of an
+operation. The read bound cannot expire within 30 cycles (a program runs at
+the earliest by cycle 19, so the bound ends at about cycle 60), and
+``die_read_bound`` holds in simulation only.
 
-The map engine proof is bounded to 27 cycles from reset (steps 0 to 26).
-The first request is taken at step 4 at the earliest, its line is read from
-DRAM, and the first result leaves at step 24 at the earliest. The waiters of
-the same miss then replay one a cycle, so steps 24 to 26 can carry three
-results on the tracked LPN, each of which can be the watched one. The cover
-task ``map_cover_three_results`` shows such a run. Within 27 cycles the
-tracked line can be filled once but not evicted, written back and read
-again, so the order checks cover operations that join one miss and not a
-refetch after a write-back. ``map_drained`` cannot expire before cycle 200
-and is checked only in simulation.
+We tried to prove the suspend limit for every depth by k-induction, with the
+invariants above as the strengthening, at induction depths of 8, 10 and 12.
+Every attempt failed in the induction step, the last one (depth 10) on
+``die_busy_idle``. We did not read out the state the solver started from.
+We expect it holds a completion or command on its way between the sequencer
+and the die, which would need further invariants on the channel's completion
+and beat queues. A depth of 12 also took 7 minutes, close to the time limit.
+An ``abc pdr`` run on the same harness without the read bound had not
+converged when it reached the time limit of 10 minutes (frame 16), and a
+run on the suspend limit alone was stopped after about 2 minutes. So the
+die scheduler proof stays bounded.
 
-We tried an unbounded proof of the map engine with ``abc pdr`` on the same
-harness for 10 minutes. It reached frame 20 without converging and was
-stopped by its time limit, so the map engine proof stays bounded. The
-bounded task uses 443 of its 600 seconds, so it leaves little margin on a
-loaded machine.
+The map engine proof is undecided, which counts as a failure. Its bounded
+task passed steps 0 to 17 and reached the time limit of 600 seconds while
+checking step 18 of the 22 it needs, so the replay path is not checked. The
+cover tasks show that every path the depth is meant to include can be
+reached. Before we set the depth to 22, the same task with the earlier depth
+of 27 reached step 18 of 27 in 600 seconds. With ``smtbmc yices`` the check
+ran at the speed of bitwuzla (step 14 after 72 seconds), and so did
+``smtbmc boolector`` and ``abc bmc3``, which reached step 14 after 85
+seconds. We found no counterexample in any of these runs. No unbounded proof
+of the map engine was tried in this round. An earlier ``abc pdr`` run on an
+older version of the harness reached frame 20 in 10 minutes without
+converging.
 
-The die scheduler proof is bounded to 30 cycles from reset. Its cover task
-reaches the first suspend at step 21 and the issue of a watched host read at
-step 29, so ``die_suspend_limit``, ``die_one_operation`` and
-``die_window_host_only`` are checked on runs that include a suspend and a
-suspend window. A fifth suspend needs four windows and is far beyond 30
-cycles, so the suspend limit is checked only for the first suspends of an
-operation. The read bound cannot expire within 30 cycles (a program is
-running at the earliest by cycle 19, so the bound ends at about cycle 60).
-``die_read_bound`` therefore holds in simulation only. To reach it, a
-bounded proof would need about 60 cycles. ``abc bmc3`` reached step 30 after
-130 seconds and did not finish step 31 in the next 90 seconds. Earlier
-runs with bitwuzla at depth 40 spent over 7 minutes on step 31, and
-``abc pdr`` on this harness had not converged after 6 minutes (frame 17). We
-wrote no strengthening invariants for an inductive proof of the bound, since
-it would need invariants on the die queues, the round-robin state and the
-completion queue of the RTL.
+The first result of the map engine now leaves at step 11 where it took 24
+before, because a fill's first waiter is answered from the fill data. The
+other waiters of the miss still replay after the install, so the replay
+path became the longest one and sets the depth.
 
 .. list-table::
    :header-rows: 1
@@ -305,15 +346,17 @@ completion queue of the RTL.
      - 40 runs, each with a watched result, 19 applied and 21 not, no check
        failed
    * - ``sva_diesched_suspend`` (9)
-     - 27 host reads watched, the longest wait 24 cycles against the bound of
-       40, 875 suspends of which 6 were the fourth of an operation, no check
+     - 24 host reads watched, the longest wait 24 cycles against the bound of
+       40, 912 suspends of which 15 were the fourth of an operation, no check
        failed
 
-Each concurrent assertion of both testbenches was seen to fail on a
+Each concurrent assertion of both testbenches was once seen to fail on a
 deliberately broken copy of the harness or testbench (a wrong shadow, a
 bound of 12 cycles, a limit of 3 suspends, a window read counted as a
-conflict). These copies are not kept. ``map_id_range`` was added later and
-has not been checked this way.
+conflict, and for ``die_invariants`` a suspend count check that fires when
+the sequencer has seen as many suspends as the die counted). These copies
+are not kept. ``map_id_range`` and the other invariants of the die
+scheduler harness have not been checked this way.
 
 What the harnesses leave out
 ----------------------------
@@ -329,20 +372,26 @@ What the harnesses leave out
        W before its AW, error responses, a non-zero ``map_base``, the trim,
        GC check, error and register ports, reset in mid-traffic, more than
        5 unanswered requests per port, and in the proof also entries beyond
-       4 values, other entries of a line that are not zero and LPNs outside
-       the tracked line and four lines of its set
+       4 values, other entries of a line that are not zero, LPNs outside
+       the tracked line and four lines of its set, and a refetch of the
+       tracked line after its write-back
    * - Die scheduler
      - Backpressure on command beats and completions, programs of more than
        2 unit beats, hold times above 3 and 7 cycles, a sequencer that keeps
-       running through a reset, and more than one watched read per run
+       running through a reset, and more than one watched read per run, and
+       in the proof also a fifth suspend of one operation and the expiry of
+       the read bound
 
 Running
 -------
 
-``make formal`` runs every task of both ``.sby`` files one at a time and
-fails if any of them fails, is unreached or reaches its time limit of 600
-seconds. It takes about 13 minutes on one core. The Verilator runs are
-the tests ``sva_map_cas`` and ``sva_diesched_suspend`` of ``make test``.
+``make formal`` runs every task of both ``.sby`` files one at a time, each
+in an sby call of its own, and fails if any of them fails, is unreached or
+reaches its time limit of 600 seconds. We start one call per task because
+sby, running all tasks of a file with ``--sequential``, did not start the
+next task after one reached its time limit. The Verilator runs are the
+tests ``sva_map_cas`` and ``sva_diesched_suspend`` of ``make test``, also
+run alone by ``make test-formal-sva``.
 
 .. list-table::
    :header-rows: 1
