@@ -309,8 +309,9 @@ the earliest by cycle 19, so the bound ends at about cycle 60), and
 
 We tried to prove the suspend limit for every depth by k-induction, with the
 invariants above as the strengthening, at induction depths of 8, 10 and 12.
-Every attempt failed in the induction step, the last one (depth 10) on
-``die_busy_idle``. We did not read out the state the solver started from.
+Every attempt failed in the induction step, the last two (depth 10) on
+``die_busy_idle``, one of them with further invariants on the completions
+queued for each die, which we did not keep. We did not read out the state the solver started from.
 We expect it holds a completion or command on its way between the sequencer
 and the die, which would need further invariants on the channel's completion
 and beat queues. A depth of 12 also took 7 minutes, close to the time limit.
@@ -326,8 +327,8 @@ cover tasks show that every path the depth is meant to include can be
 reached. Before we set the depth to 22, the same task with the earlier depth
 of 27 reached step 18 of 27 in 600 seconds. With ``smtbmc yices`` the check
 ran at the speed of bitwuzla (step 14 after 72 seconds), and so did
-``smtbmc boolector`` and ``abc bmc3``, which reached step 14 after 85
-seconds. We found no counterexample in any of these runs. No unbounded proof
+``smtbmc boolector`` (step 14 after 100 seconds) and ``abc bmc3`` (frame 14
+after 85 seconds). We found no counterexample in any of these runs. No unbounded proof
 of the map engine was tried in this round. An earlier ``abc pdr`` run on an
 older version of the harness reached frame 20 in 10 minutes without
 converging.
