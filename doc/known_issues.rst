@@ -99,11 +99,13 @@ Failing tests and missed targets
        macros. The figures of the previous
        run in the synthesis document describe the old design.
    * - Formal depth
-     - The map-engine proof reached step 16 of 27 in its 600 seconds after
-       the map engine's fill path and macro inputs changed, so it is
-       undecided. Its SVA bench passes. The die-scheduler proof was not
-       rerun after the channel change; its SVA bench passes.
-
+     - The map-engine proof needs a depth of 22 (a waiter replayed after
+       its fill is the longest request-to-result path) but checked only
+       steps 0 to 17 in its 600 seconds, so it is undecided and ``make
+       formal`` fails. No counterexample was found. The die-scheduler
+       proof passes its bounded check at depth 30, which cannot reach a
+       fifth suspend of one operation, and k-induction did not close. Both
+       SVA benches pass.
 
 Known weaknesses
 ----------------
