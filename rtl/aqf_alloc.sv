@@ -80,6 +80,16 @@ module aqf_alloc
     output logic          reissue_done_valid_o,
     input  logic          reissue_done_ready_i,
     output handle_t       reissue_handles_o   [Planes][SummaryHandles],
+    input  logic          take_valid_i,
+    output logic          take_ready_o,
+    input  stream_t       take_stream_i,
+    input  die_t          take_die_i,
+    input  superblock_t   take_superblock_i,
+    input  plane_mask_t   take_planes_i,
+    output logic          take_done_valid_o,
+    input  logic          take_done_ready_i,
+    output logic          take_summary_o,
+    output handle_t       take_handles_o      [Planes][SummaryHandles],
     input  stream_t       query_stream_i,
     input  die_t          query_die_i,
     input  superblock_t   query_superblock_i,
@@ -124,6 +134,10 @@ module aqf_alloc
     output logic            pend_result_valid_o,
     input  logic            pend_result_ready_i,
     output pending_result_t pend_result_o,
+    // Drain of the host reads that could still name a slot leaving the
+    // lookups
+    output logic            drain_flip_o,
+    input  logic            drain_done_i,
 
     // Buffer commands and owned handles
     output logic     buf_cmd_valid_o,
@@ -219,6 +233,7 @@ module aqf_alloc
   // Bookkeeping with placement
   logic          [       Streams-1:0] close_busy;
   logic          [       Streams-1:0] pad_request;
+  logic          [       Streams-1:0] take_pad;
   logic                               epoch_q;
   logic          [       Streams-1:0] partial;
   logic          [       Streams-1:0] gen;
@@ -419,6 +434,19 @@ module aqf_alloc
       .reissue_done_valid_o(reissue_done_valid_o),
       .reissue_done_ready_i(reissue_done_ready_i),
       .reissue_handles_o   (reissue_handles_o),
+      .take_valid_i        (take_valid_i),
+      .take_ready_o        (take_ready_o),
+      .take_stream_i       (take_stream_i),
+      .take_die_i          (take_die_i),
+      .take_superblock_i   (take_superblock_i),
+      .take_planes_i       (take_planes_i),
+      .take_done_valid_o   (take_done_valid_o),
+      .take_done_ready_i   (take_done_ready_i),
+      .take_summary_o      (take_summary_o),
+      .take_handles_o      (take_handles_o),
+      .take_pad_o          (take_pad),
+      .drain_flip_o        (drain_flip_o),
+      .drain_done_i        (drain_done_i),
       .query_stream_i      (query_stream_i),
       .query_die_i         (query_die_i),
       .query_superblock_i  (query_superblock_i),
@@ -507,9 +535,9 @@ module aqf_alloc
   end
 
   always_comb begin
-    pad_request = '0;
-    pad_request[StreamHot] = fence_arm_q;
-    pad_request[StreamCold] = fence_arm_q;
+    pad_request = take_pad;
+    pad_request[StreamHot] = fence_arm_q || take_pad[StreamHot];
+    pad_request[StreamCold] = fence_arm_q || take_pad[StreamCold];
   end
 
   // Host units re-issued after a program fail count until their new programs

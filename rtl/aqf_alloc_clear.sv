@@ -1,6 +1,6 @@
-// Plane-mask clear of the write allocator after a program fail. It waits
-// while the stream is filling a program on the failed die, because that
-// program keeps the planes it started with, then holds the stream while it
+// Plane-mask clear of the write allocator after a program fail. A program
+// that the stream is filling on the failed die keeps the planes it started
+// with, so it is padded and the clear waits for it to fill, then holds the stream while it
 // reads the cleared blocks' summary handles in cycles that placement leaves
 // free, and clears the mask bits last. The hold lasts one cycle longer so
 // that the registered die search sees the new mask.
@@ -39,6 +39,7 @@ module aqf_alloc_clear
     output logic                               read_o,
     output logic                               apply_o,
     output logic        [         Streams-1:0] hold_o,
+    output logic        [         Streams-1:0] pad_o,
     output stream_t                            stream_o,
     output die_t                               die_o,
     output plane_mask_t                        planes_o,
@@ -93,6 +94,15 @@ module aqf_alloc_clear
   assign clear_ready_o = clear_apply;
   assign clear_table_ok_o = clear_ok_q;
   assign clear_handles_o = clear_handles_q;
+
+  // A program filling on the failed die is padded as it stands, and the
+  // takeover re-issues its units on the failed planes
+  always_comb begin
+    pad_o = '0;
+    if ((clear_phase_q == ClearWait) && clear_open && clear_busy_die) begin
+      pad_o[clear_q.stream] = 1'b1;
+    end
+  end
 
   always_comb begin
     clear_hold = '0;

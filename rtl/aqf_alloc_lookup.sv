@@ -21,7 +21,9 @@ module aqf_alloc_lookup
     output pending_result_t pend_result_o,
 
     // Slot headers
-    input logic      live_i[Channels][PoolSlots],
+    input logic        live_i  [Channels][PoolSlots],
+    // Planes taken over and drained no longer hit
+    input plane_mask_t hidden_i[Channels][PoolSlots],
     // Only the placement fields of a header are compared
     /* verilator lint_off UNUSEDSIGNAL */
     input slot_hdr_t hdr_i [Channels][PoolSlots],
@@ -80,6 +82,7 @@ module aqf_alloc_lookup
       index = program_unit_t'({group, look_pua.unit});
       hit = live_i[look_channel][k] && (hdr.die == die_in_channel(look_pua.die)) &&
           (hdr.superblock == look_pua.superblock) && hdr.planes[look_pua.plane] &&
+          !hidden_i[look_channel][k][look_pua.plane] &&
           (hdr.summary ? (offset == '0) : (offset < page_t'(PagesPerWordline)));
       if (hit) begin
         match_any  = 1'b1;

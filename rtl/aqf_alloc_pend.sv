@@ -108,6 +108,23 @@ module aqf_alloc_pend
     input  logic          reissue_done_ready_i,
     output handle_t       reissue_handles_o   [Planes][SummaryHandles],
 
+    // Takeover of the other programs on the failed blocks
+    input  logic                         take_valid_i,
+    output logic                         take_ready_o,
+    input  stream_t                      take_stream_i,
+    input  die_t                         take_die_i,
+    input  superblock_t                  take_superblock_i,
+    input  plane_mask_t                  take_planes_i,
+    output logic                         take_done_valid_o,
+    input  logic                         take_done_ready_i,
+    output logic                         take_summary_o,
+    output handle_t                      take_handles_o   [Planes][SummaryHandles],
+    output logic        [Streams-1:0]    take_pad_o,
+
+    // Late-lookup drain at the read router
+    output logic drain_flip_o,
+    input  logic drain_done_i,
+
     // Slots still held on a block, for the scrub start
     input  stream_t     query_stream_i,
     input  die_t        query_die_i,
@@ -171,6 +188,14 @@ module aqf_alloc_pend
   logic                          live_q             [Channels] [PoolSlots];
   slot_hdr_t                     hdr_q              [Channels] [PoolSlots];
   plane_mask_t                   fail_planes_q      [Channels] [PoolSlots];
+  // Takeover state: program full, planes taken over, planes whose takeover
+  // has ended (out of the block query) and drained (out of the lookups), and
+  // completion held back while the takeover runs
+  logic                          full_q             [Channels] [PoolSlots];
+  plane_mask_t                   taken_q            [Channels] [PoolSlots];
+  plane_mask_t                   took_q             [Channels] [PoolSlots];
+  plane_mask_t                   hidden_q           [Channels] [PoolSlots];
+  logic                          take_wait_q        [Channels] [PoolSlots];
   logic                          busy_d             [Channels] [PoolSlots];
   pool_slot_t                    pick_q             [Channels];
   logic                          any_q              [Channels];
@@ -209,6 +234,40 @@ module aqf_alloc_pend
   logic                          re_busy;
   logic                          carry_add;
   carry_t                        carry_new;
+  pool_slot_t                    re_load_pool;
+  logic                          re_drain_req;
+  logic                          re_drain_ack;
+  logic                          re_take_done;
+
+  // Takeover
+  stream_t                       tk_stream;
+  die_t                          tk_die;
+  channel_t                      tk_channel;
+  logic                          tk_out             [PendingSlots];
+  pool_slot_t                    tk_pool            [PendingSlots];
+  slot_hdr_t                     tk_hdr             [PendingSlots];
+  logic                          tk_full            [PendingSlots];
+  logic                          tk_stored          [PendingSlots];
+  plane_mask_t                   tk_taken           [PendingSlots];
+  plane_mask_t                   tk_job_planes;
+  logic                          tk_mark;
+  logic          [PendingSlots-1:0] tk_mark_slots;
+  plane_mask_t                   tk_mark_planes     [PendingSlots];
+  pool_slot_t                    tk_mark_pool       [PendingSlots];
+  logic                          tk_job_start;
+  die_t                          tk_job_die;
+  pool_slot_t                    tk_job_pool;
+  logic                          tk_finish_valid;
+  logic                          tk_finish_ready;
+  pool_slot_t                    tk_finish_pool;
+  logic                          tk_finish;
+  logic                          tk_unmark;
+  pool_slot_t                    tk_unmark_pool;
+  logic                          tk_drain_req;
+  logic                          tk_drain_ack;
+  logic                          tk_done;
+  logic                          tk_hide;
+  logic                          tk_busy;
 
   // Cursor checks: a free name, fewer than two programs outstanding on the
   // die, a free pool slot and room in the store's write queue. A program is
@@ -276,12 +335,36 @@ module aqf_alloc_pend
   /* verilator lint_on UNUSEDSIGNAL */
   logic          fail_push_ready;
 
+  // Slot finish
+  logic                     fin_valid;
+  channel_t                 fin_channel;
+  pool_slot_t               fin_pool;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_hdr_t                fin_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  plane_mask_t              fin_skip;
+
   assign {cpl_pool, cpl_stream, cpl_die, cpl_slot} = prog_cpl_i.ctx[CtxWidth-1:0];
   assign cpl_channel = die_channel(cpl_die);
   assign cpl_pass = (prog_cpl_i.status == FlashPass);
   assign cpl_hdr = hdr_q[cpl_channel][cpl_pool];
   assign prog_cpl_ready_o = enable_i && release_push_ready && fail_push_ready;
   assign cpl_fire = prog_cpl_valid_i && prog_cpl_ready_o;
+
+  // A slot marked for takeover reports a fail only on planes not taken
+  // over, and otherwise completes as passed. While its takeover runs, that
+  // completion is held back.
+  plane_mask_t cpl_taken;
+  plane_mask_t cpl_fail;
+  logic        cpl_ok;
+  logic        cpl_defer;
+  logic        cpl_now;
+
+  assign cpl_taken = taken_q[cpl_channel][cpl_pool];
+  assign cpl_fail  = prog_cpl_i.fail_planes & cpl_hdr.planes & ~cpl_taken;
+  assign cpl_ok    = cpl_pass || (cpl_fail == '0);
+  assign cpl_defer = cpl_fire && cpl_ok && take_wait_q[cpl_channel][cpl_pool];
+  assign cpl_now   = cpl_fire && cpl_ok && !take_wait_q[cpl_channel][cpl_pool];
 
   // Pool next state and the registered free-slot pick per channel
   always_comb begin
@@ -351,6 +434,11 @@ module aqf_alloc_pend
           live_q[c][k]        <= 1'b0;
           hdr_q[c][k]         <= '0;
           fail_planes_q[c][k] <= '0;
+          full_q[c][k]        <= 1'b0;
+          taken_q[c][k]       <= '0;
+          took_q[c][k]        <= '0;
+          hidden_q[c][k]      <= '0;
+          take_wait_q[c][k]   <= 1'b0;
         end
       end
     end else begin
@@ -362,6 +450,10 @@ module aqf_alloc_pend
         next_q[alloc_stream_i][alloc_die_i] <= alloc_slot_i + 1'b1;
         cur_pool_q[alloc_stream_i] <= alloc_pool;
         live_q[alloc_channel][alloc_pool] <= 1'b1;
+        full_q[alloc_channel][alloc_pool] <= 1'b0;
+        taken_q[alloc_channel][alloc_pool] <= '0;
+        took_q[alloc_channel][alloc_pool] <= '0;
+        hidden_q[alloc_channel][alloc_pool] <= '0;
         hdr_q[alloc_channel][alloc_pool] <= '{
             superblock: alloc_superblock_i,
             die: die_in_channel(alloc_die_i),
@@ -387,17 +479,42 @@ module aqf_alloc_pend
         hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]].carry_gc <=
             hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]].carry_gc + 1'b1;
       end
+      if (issue_valid_i) begin
+        full_q[die_channel(issue_die_i)][cur_pool_q[issue_stream_i]] <= 1'b1;
+      end
       if (cpl_fire) begin
         name_out_q[cpl_stream][cpl_die][cpl_slot] <= 1'b0;
-        if (cpl_pass) begin
-          live_q[cpl_channel][cpl_pool] <= 1'b0;
-        end else begin
-          fail_planes_q[cpl_channel][cpl_pool] <= prog_cpl_i.fail_planes & cpl_hdr.planes;
+        if (!cpl_ok) begin
+          fail_planes_q[cpl_channel][cpl_pool] <= cpl_fail;
         end
       end
-      if (re_finish) begin
-        live_q[die_channel(re_name_die)][re_pool] <= 1'b0;
-        fail_planes_q[die_channel(re_name_die)][re_pool] <= '0;
+      if (fin_valid) begin
+        live_q[fin_channel][fin_pool] <= 1'b0;
+        fail_planes_q[fin_channel][fin_pool] <= '0;
+      end
+      if (tk_mark) begin
+        for (int unsigned k = 0; k < PendingSlots; k++) begin
+          if (tk_mark_slots[k]) begin
+            taken_q[tk_channel][tk_mark_pool[k]] <= taken_q[tk_channel][tk_mark_pool[k]] |
+                                                    tk_mark_planes[k];
+            take_wait_q[tk_channel][tk_mark_pool[k]] <= 1'b1;
+          end
+        end
+      end
+      if (tk_done || tk_hide) begin
+        for (int unsigned k = 0; k < PoolSlots; k++) begin
+          if (take_wait_q[tk_channel][k]) begin
+            if (tk_done) begin
+              took_q[tk_channel][k] <= taken_q[tk_channel][k];
+            end
+            if (tk_hide) begin
+              hidden_q[tk_channel][k] <= taken_q[tk_channel][k];
+            end
+          end
+        end
+      end
+      if (tk_unmark) begin
+        take_wait_q[tk_channel][tk_unmark_pool] <= 1'b0;
       end
       for (int unsigned c = 0; c < Channels; c++) begin
         if (release_done[c]) begin
@@ -418,10 +535,10 @@ module aqf_alloc_pend
       passed_epoch_o    <= 1'b0;
       nand_programmed_o <= '0;
     end else begin
-      passed_valid_o    <= (cpl_fire && cpl_pass) || re_finish;
-      passed_stream_o   <= re_finish ? re_hdr.stream : cpl_stream;
-      passed_gen_o      <= re_finish ? re_hdr.gen : cpl_hdr.gen;
-      passed_epoch_o    <= re_finish ? re_hdr.epoch : cpl_hdr.epoch;
+      passed_valid_o    <= fin_valid;
+      passed_stream_o   <= fin_hdr.stream;
+      passed_gen_o      <= fin_hdr.gen;
+      passed_epoch_o    <= fin_hdr.epoch;
       nand_programmed_o <= (cpl_fire && cpl_pass) ? cpl_hdr.count : '0;
     end
   end
@@ -435,33 +552,48 @@ module aqf_alloc_pend
       .push_count_i(alloc_count),
       .tail_o(ring_tail),
       .room_o(ring_room),
-      .mark_i(cpl_fire && cpl_pass && (cpl_stream == stream_t'(StreamGc)) && !cpl_hdr.summary),
+      .mark_i(cpl_now && (cpl_stream == stream_t'(StreamGc)) && !cpl_hdr.summary),
       .mark_ring_i(cpl_hdr.ring),
-      .mark_failed_i(re_finish && (re_hdr.stream == stream_t'(StreamGc)) && !re_hdr.summary),
-      .mark_failed_ring_i(re_hdr.ring),
+      .mark_failed_i(fin_valid && !cpl_now && (fin_hdr.stream == stream_t'(StreamGc)) &&
+                     !fin_hdr.summary),
+      .mark_failed_ring_i(fin_hdr.ring),
       .carry_add_i(carry_add),
       .carry_i(carry_new),
-      .done_valid_i((cpl_fire && cpl_pass) || re_finish),
-      .done_hdr_i(re_finish ? re_hdr : cpl_hdr),
+      .done_valid_i(fin_valid),
+      .done_hdr_i(fin_hdr),
       .carry_idle_o(carry_idle_o),
       .gc_durable_o(gc_durable_o),
       .gc_placed_total_o(gc_placed_total_o)
   );
 
-  // Release jobs. A failed slot keeps the handles of its failed planes out of
-  // its release, because they now belong to the re-issued units or the scrub.
+  // Slot finish: a completion that passed, the end of a re-issue, or a
+  // completion held back by a takeover, one a cycle in that order. A slot
+  // keeps the handles of its failed and taken-over planes out of its
+  // release, because they now belong to the re-issued units or the scrub.
   assign release_push_ready = (release_room == '1);
-  assign re_finish_ok = release_push_ready && !(cpl_fire && cpl_pass);
+  assign re_finish_ok = release_push_ready && !cpl_now;
+  assign tk_finish_ready = release_push_ready && !cpl_now && !re_finish;
+  assign tk_finish = tk_finish_valid && tk_finish_ready;
+  assign fin_valid = cpl_now || re_finish || tk_finish;
 
   always_comb begin
-    release_push = '0;
-    if (re_finish) begin
-      release_push[die_channel(re_name_die)] = 1'b1;
-      release_in = '{slot: re_pool, count: re_hdr.count, planes: re_hdr.planes, skip: re_fail};
+    if (cpl_now) begin
+      fin_channel = cpl_channel;
+      fin_pool    = cpl_pool;
+      fin_skip    = cpl_taken;
+    end else if (re_finish) begin
+      fin_channel = die_channel(re_name_die);
+      fin_pool    = re_pool;
+      fin_skip    = re_fail | taken_q[die_channel(re_name_die)][re_pool];
     end else begin
-      release_push[cpl_channel] = cpl_fire && cpl_pass;
-      release_in = '{slot: cpl_pool, count: cpl_hdr.count, planes: cpl_hdr.planes, skip: '0};
+      fin_channel = tk_channel;
+      fin_pool    = tk_finish_pool;
+      fin_skip    = taken_q[tk_channel][tk_finish_pool];
     end
+    fin_hdr = re_finish && !cpl_now ? re_hdr : hdr_q[fin_channel][fin_pool];
+    release_push = '0;
+    release_push[fin_channel] = fin_valid;
+    release_in = '{slot: fin_pool, count: fin_hdr.count, planes: fin_hdr.planes, skip: fin_skip};
   end
 
   // Issue queue
@@ -556,7 +688,7 @@ module aqf_alloc_pend
   ) u_fail_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(cpl_fire && !cpl_pass),
+      .in_valid_i(cpl_fire && !cpl_ok),
       .in_ready_o(fail_push_ready),
       .in_data_i(
       '{
@@ -566,7 +698,7 @@ module aqf_alloc_pend
           superblock: cpl_hdr.superblock,
           page: cpl_hdr.page,
           summary: cpl_hdr.summary,
-          planes: prog_cpl_i.fail_planes & cpl_hdr.planes
+          planes: cpl_fail
       }
       ),
       .out_valid_o(fail_valid_o),
@@ -602,12 +734,21 @@ module aqf_alloc_pend
       .reissue_done_valid_o(reissue_done_valid_o),
       .reissue_done_ready_i(reissue_done_ready_i),
       .reissue_handles_o   (reissue_handles_o),
+      .take_start_i        (tk_job_start),
+      .take_die_i          (tk_job_die),
+      .take_pool_i         (tk_job_pool),
+      .take_planes_i       (tk_job_planes),
+      .take_clear_i        (tk_mark),
+      .take_read_done_o    (re_take_done),
       .name_stream_o       (re_name_stream),
       .name_die_o          (re_name_die),
       .name_slot_o         (re_name_slot),
+      .load_pool_o         (re_load_pool),
       .pool_i              (re_lookup_pool),
-      .hdr_i               (hdr_q[die_channel(re_name_die)][re_lookup_pool]),
-      .fail_i              (fail_planes_q[die_channel(re_name_die)][re_lookup_pool]),
+      .hdr_i               (hdr_q[die_channel(re_name_die)][re_load_pool]),
+      .fail_i              (fail_planes_q[die_channel(re_name_die)][re_load_pool]),
+      .drain_req_o         (re_drain_req),
+      .drain_ack_i         (re_drain_ack),
       .rd_valid_o          (re_rd_valid),
       .rd_ready_i          (re_rd_ready[die_channel(re_name_die)]),
       .rd_addr_o           (re_rd_addr),
@@ -627,6 +768,94 @@ module aqf_alloc_pend
       .fail_o              (re_fail),
       .busy_o              (re_busy)
   );
+
+  assign take_handles_o = reissue_handles_o;
+
+  // Takeover
+  assign tk_channel = die_channel(tk_die);
+
+  for (genvar k = 0; k < PendingSlots; k++) begin : g_take_names
+    assign tk_out[k]    = name_out_q[tk_stream][tk_die][k];
+    assign tk_pool[k]   = name_pool_q[tk_stream][tk_die][k];
+    assign tk_hdr[k]    = hdr_q[tk_channel][tk_pool[k]];
+    assign tk_full[k]   = full_q[tk_channel][tk_pool[k]];
+    assign tk_stored[k] = !wr_slots[tk_channel][tk_pool[k]];
+    assign tk_taken[k]  = taken_q[tk_channel][tk_pool[k]];
+  end
+
+  aqf_alloc_take u_take (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .take_valid_i     (take_valid_i),
+      .take_ready_o     (take_ready_o),
+      .take_stream_i    (take_stream_i),
+      .take_die_i       (take_die_i),
+      .take_superblock_i(take_superblock_i),
+      .take_planes_i    (take_planes_i),
+      .take_done_valid_o(take_done_valid_o),
+      .take_done_ready_i(take_done_ready_i),
+      .take_summary_o   (take_summary_o),
+      .name_stream_o    (tk_stream),
+      .name_die_o       (tk_die),
+      .name_out_i       (tk_out),
+      .name_pool_i      (tk_pool),
+      .name_hdr_i       (tk_hdr),
+      .name_full_i      (tk_full),
+      .name_stored_i    (tk_stored),
+      .name_taken_i     (tk_taken),
+      .cpl_fire_i       (cpl_fire),
+      .mark_o           (tk_mark),
+      .mark_slots_o     (tk_mark_slots),
+      .mark_planes_o    (tk_mark_planes),
+      .mark_pool_o      (tk_mark_pool),
+      .pad_o            (take_pad_o),
+      .reader_idle_i    (!re_busy),
+      .job_start_o      (tk_job_start),
+      .job_die_o        (tk_job_die),
+      .job_pool_o       (tk_job_pool),
+      .job_planes_o     (tk_job_planes),
+      .job_done_i       (re_take_done),
+      .reunit_busy_i    (reunit_valid_o),
+      .defer_i          (cpl_defer),
+      .defer_pool_i     (cpl_pool),
+      .finish_valid_o   (tk_finish_valid),
+      .finish_pool_o    (tk_finish_pool),
+      .finish_ready_i   (tk_finish_ready),
+      .unmark_o         (tk_unmark),
+      .unmark_pool_o    (tk_unmark_pool),
+      .drain_req_o      (tk_drain_req),
+      .drain_ack_i      (tk_drain_ack),
+      .done_o           (tk_done),
+      .hide_o           (tk_hide),
+      .busy_o           (tk_busy)
+  );
+
+  // Late-lookup drain. One flip of the read router's drain epoch serves
+  // every request raised before it, and the acknowledge comes once every
+  // host read that was in the map before the flip has passed the pending
+  // lookup.
+  logic       drain_wait_q;
+  logic [1:0] drain_served_q;
+  logic [1:0] drain_req;
+  logic [1:0] drain_ack;
+
+  assign drain_req    = {tk_drain_req, re_drain_req};
+  assign drain_flip_o = !drain_wait_q && (drain_req != '0);
+  assign drain_ack    = (drain_wait_q && drain_done_i) ? drain_served_q : 2'b00;
+  assign re_drain_ack = drain_ack[0];
+  assign tk_drain_ack = drain_ack[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_wait_q   <= 1'b0;
+      drain_served_q <= '0;
+    end else if (drain_flip_o) begin
+      drain_wait_q   <= 1'b1;
+      drain_served_q <= drain_req;
+    end else if (drain_wait_q && drain_done_i) begin
+      drain_wait_q <= 1'b0;
+    end
+  end
 
   // Channel stores
   for (genvar c = 0; c < Channels; c++) begin : g_store
@@ -686,6 +915,8 @@ module aqf_alloc_pend
         pend_release_held,
         release_done[c] |-> (busy_q[c][release_done_slot[c]] && !live_q[c][release_done_slot[c]]),
         clk_i, rst_ni)
+    `AQF_ASSERT(pend_release_untaken, release_done[c] |-> !take_wait_q[c][release_done_slot[c]],
+                clk_i, rst_ni)
   end
 
   // Lookup
@@ -700,6 +931,7 @@ module aqf_alloc_pend
       .pend_result_ready_i(pend_result_ready_i),
       .pend_result_o      (pend_result_o),
       .live_i             (live_q),
+      .hidden_i           (hidden_q),
       .hdr_i              (hdr_q),
       .copy_valid_o       (copy_valid),
       .copy_room_i        (copy_room),
@@ -715,7 +947,9 @@ module aqf_alloc_pend
       /* verilator lint_on UNUSEDSIGNAL */
       hdr = hdr_q[die_channel(query_die_i)][name_pool_q[query_stream_i][query_die_i][k]];
       if (name_busy_q[query_stream_i][query_die_i][k] &&
-          (hdr.superblock == query_superblock_i) && ((hdr.planes & query_planes_i) != '0)) begin
+          (hdr.superblock == query_superblock_i) &&
+          ((hdr.planes & query_planes_i & ~took_q[die_channel(query_die_i)][
+           name_pool_q[query_stream_i][query_die_i][k]]) != '0)) begin
         query_busy_o = 1'b1;
       end
     end
@@ -723,7 +957,7 @@ module aqf_alloc_pend
 
   // Anything held
   always_comb begin
-    slots_busy_o = re_busy || (store_busy != '0);
+    slots_busy_o = re_busy || tk_busy || drain_wait_q || (store_busy != '0);
     for (int unsigned c = 0; c < Channels; c++) begin
       for (int unsigned k = 0; k < PoolSlots; k++) begin
         slots_busy_o = slots_busy_o | busy_q[c][k];
@@ -761,6 +995,10 @@ module aqf_alloc_pend
               (reissue_valid_i && reissue_ready_o) |-> reissue_name_failed, clk_i, rst_ni)
   `AQF_ASSERT(pend_cpl_status, cpl_fire |-> (cpl_pass || prog_cpl_i.status == FlashProgramFail),
               clk_i, rst_ni)
+  // A slot leaves the lookups only after the drain of the reads that could
+  // still carry its PUA
+  `AQF_ASSERT(pend_finish_one, $onehot0({cpl_now, re_finish, tk_finish}), clk_i, rst_ni)
+  `AQF_ASSERT(pend_drain_flip_idle, drain_flip_o |-> !drain_wait_q, clk_i, rst_ni)
   `AQF_ASSERT(pend_unit_wr_slot, unit_wr_valid_i |-> busy_q[die_channel(unit_wr_die_i
                                  )][cur_pool_q[unit_wr_addr_i.stream]], clk_i, rst_ni)
 

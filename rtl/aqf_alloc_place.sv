@@ -259,6 +259,7 @@ module aqf_alloc_place
   logic                               clear_read;
   logic                               clear_apply;
   logic        [         Streams-1:0] clear_hold;
+  logic        [         Streams-1:0] clear_pad;
   logic                               clear_busy;
   stream_t                            clear_stream;
   die_t                               clear_die;
@@ -297,6 +298,7 @@ module aqf_alloc_place
       .read_o            (clear_read),
       .apply_o           (clear_apply),
       .hold_o            (clear_hold),
+      .pad_o             (clear_pad),
       .stream_o          (clear_stream),
       .die_o             (clear_die),
       .planes_o          (clear_planes),
@@ -324,7 +326,8 @@ module aqf_alloc_place
       slot_ok = (count_q[s] != '0) || start_ok_i[s];
       eligible[s] = enable_i && credit_ok && (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
                     room_i[s] && !table_busy_i &&
-                    !clear_hold[s] && (summary_q[s] || pad_q[s] || has_data[s]);
+                    !clear_hold[s] && !(clear_pad[s] && !pad_q[s] && !summary_q[s]) &&
+                    (summary_q[s] || pad_q[s] || has_data[s]);
     end
   end
 
@@ -560,7 +563,8 @@ module aqf_alloc_place
         end else if (timer_q[s] != '1) begin
           timer_q[s] <= timer_q[s] + 1'b1;
         end
-        if ((count_q[s] != '0) && (pad_request_i[s] || (timer_q[s] >= pad_timeout_i))) begin
+        if ((count_q[s] != '0) &&
+            (pad_request_i[s] || clear_pad[s] || (timer_q[s] >= pad_timeout_i))) begin
           pad_q[s] <= 1'b1;
         end
       end

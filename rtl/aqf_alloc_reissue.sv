@@ -1,8 +1,8 @@
 // Re-issue reader of the write allocator. For a failed program named by the
-// error handler it walks the slot's beats in order, reads those on failed
-// planes from the channel's unit store and hands data units back to
-// placement for the GC stream. The handles of a failed summary program are
-// kept for the scrub.
+// error handler, or for one slot of a takeover, it walks the slot's beats in
+// order, reads those on the chosen planes from the channel's unit store and
+// hands data units back to placement for the GC stream. The handles of a
+// summary program are kept for the scrub.
 
 `include "aqf_assert.svh"
 
@@ -23,13 +23,27 @@ module aqf_alloc_reissue
     input  logic          reissue_done_ready_i,
     output handle_t       reissue_handles_o   [Planes][SummaryHandles],
 
+    // One slot of a takeover, named by its pool slot. Its handles add up
+    // over the slots of one takeover until take_clear_i.
+    input  logic          take_start_i,
+    input  die_t          take_die_i,
+    input  pool_slot_t    take_pool_i,
+    input  plane_mask_t   take_planes_i,
+    input  logic          take_clear_i,
+    output logic          take_read_done_o,
+
     // Slot of the failed program, looked up from its name
     output stream_t       name_stream_o,
     output die_t          name_die_o,
     output pending_slot_t name_slot_o,
+    output pool_slot_t    load_pool_o,
     input  pool_slot_t    pool_i,
     input  slot_hdr_t     hdr_i,
     input  plane_mask_t   fail_i,
+
+    // Late lookups drained before the failed slot leaves the lookups
+    output logic drain_req_o,
+    input  logic drain_ack_i,
 
     // Store reads
     output logic         rd_valid_o,
@@ -89,6 +103,8 @@ module aqf_alloc_reissue
   logic                                 wait_q;
   re_read_t                             rd_q;
   logic                                 done_q;
+  logic                                 drained_q;
+  logic                                 take_q;
   handle_t                              handles_q       [Planes][SummaryHandles];
 
   logic                                 walking;
@@ -106,6 +122,7 @@ module aqf_alloc_reissue
   assign name_stream_o = stream_q;
   assign name_die_o = die_q;
   assign name_slot_o = slot_q;
+  assign load_pool_o = take_q ? pool_q : pool_i;
 
   assign walking = active_q && !load_q && (beat_q != hdr_q.count);
   assign plane = plane_of_rank(hdr_q.planes, rank_q);
@@ -178,15 +195,22 @@ module aqf_alloc_reissue
   logic       placed;
   logic [1:0] settle_q;
 
-  assign placed = active_q && !load_q && !walking && !wait_q && !reunit_valid_o && !done_q;
-  assign finish_o = done_q && finish_ok_i;
-  assign reissue_ready_o = enable_i && !active_q;
+  // A takeover slot is done once its reads are back, and the takeover
+  // waits for the units to be placed.
+  logic read_done;
+
+  assign read_done = active_q && !load_q && !walking && !wait_q;
+  assign placed = read_done && !take_q && !reunit_valid_o && !done_q;
+  assign take_read_done_o = read_done && take_q;
+  assign finish_o = done_q && drained_q && finish_ok_i;
+  assign drain_req_o = done_q && !drained_q;
+  assign reissue_ready_o = enable_i && !active_q && !take_start_i;
   assign reissue_done_valid_o = placed && (settle_q == 2'd2);
   assign reissue_handles_o = handles_q;
   assign pool_o = pool_q;
   assign hdr_o = hdr_q;
   assign fail_o = fail_q;
-  assign busy_o = active_q;
+  assign busy_o = active_q || reunit_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,6 +228,8 @@ module aqf_alloc_reissue
       wait_q   <= 1'b0;
       rd_q     <= '0;
       done_q   <= 1'b0;
+      drained_q <= 1'b0;
+      take_q   <= 1'b0;
       settle_q <= '0;
       for (int unsigned p = 0; p < Planes; p++) begin
         for (int unsigned index = 0; index < SummaryHandles; index++) begin
@@ -218,20 +244,40 @@ module aqf_alloc_reissue
         stream_q <= reissue_stream_i;
         die_q    <= reissue_die_i;
         slot_q   <= reissue_slot_i;
+        take_q   <= 1'b0;
         beat_q   <= '0;
         rank_q   <= '0;
         page_q   <= '0;
+      end
+      if (take_start_i) begin
+        active_q <= 1'b1;
+        load_q   <= 1'b1;
+        take_q   <= 1'b1;
+        die_q    <= take_die_i;
+        pool_q   <= take_pool_i;
+        fail_q   <= take_planes_i;
+        beat_q   <= '0;
+        rank_q   <= '0;
+        page_q   <= '0;
+      end
+      if ((reissue_valid_i && reissue_ready_o) || take_clear_i) begin
         for (int unsigned p = 0; p < Planes; p++) begin
           for (int unsigned index = 0; index < SummaryHandles; index++) begin
             handles_q[p][index] <= '0;
           end
         end
       end
+      if (take_read_done_o) begin
+        active_q <= 1'b0;
+        take_q   <= 1'b0;
+      end
       // The slot is found from the name one cycle after the handshake
       if (load_q) begin
-        pool_q <= pool_i;
+        pool_q <= load_pool_o;
         hdr_q  <= hdr_i;
-        fail_q <= fail_i;
+        if (!take_q) begin
+          fail_q <= fail_i;
+        end
       end
 
       // Beat position: unit, then good plane, then page
@@ -266,8 +312,12 @@ module aqf_alloc_reissue
       if (reissue_done_valid_o && reissue_done_ready_i) begin
         done_q <= 1'b1;
       end else if (finish_o) begin
-        done_q   <= 1'b0;
-        active_q <= 1'b0;
+        done_q    <= 1'b0;
+        drained_q <= 1'b0;
+        active_q  <= 1'b0;
+      end
+      if (drain_req_o && drain_ack_i) begin
+        drained_q <= 1'b1;
       end
     end
   end
@@ -277,5 +327,7 @@ module aqf_alloc_reissue
                     rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(reissue_reunit_full, unit_push, !unit_push_ready, clk_i, rst_ni)
   `AQF_ASSERT(reissue_data_expected, rd_data_valid_i |-> wait_q, clk_i, rst_ni)
+  `AQF_ASSERT(reissue_take_idle, take_start_i |-> !active_q, clk_i, rst_ni)
+  `AQF_ASSERT(reissue_finish_drained, finish_o |-> drained_q, clk_i, rst_ni)
 
 endmodule

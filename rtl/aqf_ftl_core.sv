@@ -208,6 +208,8 @@ module aqf_ftl_core
   logic            buf_done_ready;
   logic            read_fence_flip;
   logic            read_fence_drained;
+  logic            lookup_drain_flip;
+  logic            lookup_drain_done;
 
   // Die scheduler ports
   logic [DiePorts-1:0] die_req_valid;
@@ -277,16 +279,12 @@ module aqf_ftl_core
   superblock_t   err_query_superblock;
   plane_mask_t   err_query_planes;
   logic          err_query_busy;
-  // The allocator's takeover and the map engine's error stream are not
-  // connected yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic          err_take_valid;
   stream_t       err_take_stream;
   die_t          err_take_die;
   superblock_t   err_take_superblock;
   plane_mask_t   err_take_planes;
   logic          err_take_done_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          err_take_ready;
   logic          err_take_done_valid;
   logic          err_take_summary;
@@ -547,7 +545,9 @@ module aqf_ftl_core
       .unit_done_ready_i   (unit_done_ready),
       .unit_done_o         (unit_done),
       .fence_flip_i        (read_fence_flip),
-      .fence_drained_o     (read_fence_drained)
+      .fence_drained_o     (read_fence_drained),
+      .drain_flip_i        (lookup_drain_flip),
+      .drain_done_o        (lookup_drain_done)
   );
 
   // Write allocator
@@ -625,6 +625,18 @@ module aqf_ftl_core
       .query_superblock_i  (err_query_superblock),
       .query_planes_i      (err_query_planes),
       .query_busy_o        (err_query_busy),
+      .take_valid_i        (err_take_valid),
+      .take_ready_o        (err_take_ready),
+      .take_stream_i       (err_take_stream),
+      .take_die_i          (err_take_die),
+      .take_superblock_i   (err_take_superblock),
+      .take_planes_i       (err_take_planes),
+      .take_done_valid_o   (err_take_done_valid),
+      .take_done_ready_i   (err_take_done_ready),
+      .take_summary_o      (err_take_summary),
+      .take_handles_o      (err_take_handles),
+      .drain_flip_o        (lookup_drain_flip),
+      .drain_done_i        (lookup_drain_done),
       .prog_req_valid_o    (die_req_valid[DiePortProgram]),
       .prog_req_ready_i    (die_req_ready[DiePortProgram]),
       .prog_req_o          (die_req[DiePortProgram]),
@@ -811,11 +823,6 @@ module aqf_ftl_core
   );
 
   // Error handler
-  assign err_take_ready      = 1'b1;
-  assign err_take_done_valid = 1'b1;
-  assign err_take_summary    = 1'b0;
-  assign err_take_handles    = '{default: '0};
-
   aqf_errhdl u_errhdl (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),

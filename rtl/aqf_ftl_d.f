@@ -39,6 +39,7 @@ rtl/aqf_alloc_place.sv
 rtl/aqf_alloc_store.sv
 rtl/aqf_alloc_lookup.sv
 rtl/aqf_alloc_reissue.sv
+rtl/aqf_alloc_take.sv
 rtl/aqf_alloc_durable.sv
 rtl/aqf_alloc_pend.sv
 rtl/aqf_alloc_summary.sv

@@ -67,13 +67,20 @@ module aqf_rdroute
 
     // Read fence for GC erases
     input  logic fence_flip_i,
-    output logic fence_drained_o
+    output logic fence_drained_o,
+
+    // Drain for the allocator: slots leave the pending lookup only after
+    // every read that could still name them has passed it
+    input  logic drain_flip_i,
+    output logic drain_done_o
 );
 
   localparam int unsigned LookupDepth = 4;
   // Reads of one epoch in flight: inside the map engine, in the result
   // queues and here, well below 256
   localparam int unsigned ReadCountWidth = 8;
+  // The drain epoch travels above the read-fence epoch
+  localparam int unsigned MapCtxDrainBit = MapCtxEpochBit + 1;
 
   typedef logic [ReadCountWidth-1:0] read_count_t;
 
@@ -86,9 +93,11 @@ module aqf_rdroute
   logic       lost_push_ready;
   logic       epoch_push_ready;
   logic       map_epoch;
+  logic       map_drain;
 
   assign map_dest            = host_dest_t'(map_rsp_i.ctx[$bits(host_dest_t)-1:0]);
   assign map_epoch           = map_rsp_i.ctx[MapCtxEpochBit];
+  assign map_drain           = map_rsp_i.ctx[MapCtxDrainBit];
   assign map_is_pua          = entry_is_pua(map_rsp_i.old_entry);
   assign map_unmapped        = (map_rsp_i.old_entry == MapUnmapped);
 
@@ -173,28 +182,33 @@ module aqf_rdroute
   assign lookup_fire     = lookup_valid_i && map_req_ready_i;
   assign lookup_held     = lookup_valid_i && !map_req_ready_i;
 
+  logic drain_epoch_q;
+  logic drain_pending_q;
+
   always_comb begin
     map_req_o = lookup_i;
     map_req_o.ctx[MapCtxEpochBit] = epoch_q;
+    map_req_o.ctx[MapCtxDrainBit] = drain_epoch_q;
   end
 
-  // Epoch of each read waiting for its pending lookup result
+  // Epochs of each read waiting for its pending lookup result
   logic result_epoch;
+  logic result_drain;
   logic result_fire;
   logic result_epoch_valid;
 
   aqf_fifo #(
-      .T    (logic),
+      .T    (logic [1:0]),
       .Depth(LookupDepth)
   ) u_epoch_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (map_fire && map_is_pua),
       .in_ready_o (epoch_push_ready),
-      .in_data_i  (map_epoch),
+      .in_data_i  ({map_drain, map_epoch}),
       .out_valid_o(result_epoch_valid),
       .out_ready_i(result_fire),
-      .out_data_o (result_epoch),
+      .out_data_o ({result_drain, result_epoch}),
       /* verilator lint_off PINCONNECTEMPTY */
       // Fill level not needed
       .count_o    ()
@@ -253,6 +267,35 @@ module aqf_rdroute
 
   assign fence_drained_o = !flip_pending_q && !fence_flip_i && (reads_q[!epoch_q] == '0);
 
+  // Drain epoch for the allocator, counted like the read fence from the map
+  // request to the pending lookup answer
+  read_count_t drain_reads_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_reads_q[0] <= '0;
+      drain_reads_q[1] <= '0;
+      drain_epoch_q    <= 1'b0;
+      drain_pending_q  <= 1'b0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        drain_reads_q[e] <= drain_reads_q[e] +
+                            read_count_t'(lookup_fire && (drain_epoch_q == e[0])) -
+                            read_count_t'(leave_at_map && (map_drain == e[0])) -
+                            read_count_t'(result_fire && (result_drain == e[0]));
+      end
+      if ((drain_flip_i || drain_pending_q) && !lookup_held) begin
+        drain_epoch_q   <= !drain_epoch_q;
+        drain_pending_q <= 1'b0;
+      end else if (drain_flip_i) begin
+        drain_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  assign drain_done_o = !drain_pending_q && !drain_flip_i &&
+                        (drain_reads_q[!drain_epoch_q] == '0);
+
   // Unit completions: flash, buffer responses, lost entries
   logic       [2:0] done_valid;
   logic       [2:0] done_ready;
@@ -303,6 +346,12 @@ module aqf_rdroute
   `AQF_ASSERT_KNOWN(rdroute_unit_done_valid_known, unit_done_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(rdroute_drained_known, fence_drained_o, clk_i, rst_ni)
   `AQF_ASSERT(rdroute_epoch_count_room, (reads_q[0] != '1) && (reads_q[1] != '1), clk_i, rst_ni)
+  `AQF_ASSERT(rdroute_drain_count_room, (drain_reads_q[0] != '1) && (drain_reads_q[1] != '1),
+              clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(rdroute_drain_done_known, drain_done_o, clk_i, rst_ni)
+  // Every read in flight is counted once in each epoch pair
+  `AQF_ASSERT(rdroute_drain_total, (32'(drain_reads_q[0]) + 32'(drain_reads_q[1])) ==
+                                   (32'(reads_q[0]) + 32'(reads_q[1])), clk_i, rst_ni)
   `AQF_ASSERT(rdroute_result_expected, pend_result_valid_i |-> result_epoch_valid, clk_i, rst_ni)
   `AQF_ASSERT(rdroute_buf_done_op,
               buf_done_valid_i |-> (buf_done_i.op == BufZero || buf_done_i.op == BufCopy), clk_i,

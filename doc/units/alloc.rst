@@ -34,7 +34,10 @@ The design is split over these files:
    * - ``aqf_alloc_lookup``
      - Pending lookup against the channel's slot headers
    * - ``aqf_alloc_reissue``
-     - Read-back of a failed program's units for their re-issue
+     - Read-back of a failed or taken-over program's units for their
+       re-issue
+   * - ``aqf_alloc_take``
+     - Takeover of the programs placed on failed blocks
    * - ``aqf_alloc_summary``
      - Owned-handle walk at superblock open and the summary handle table
    * - ``aqf_alloc_cpl``
@@ -277,9 +280,80 @@ Re-issued units are placed in the GC stream ahead of GC units, with
 one unit at a time. Two cycles after the last one has been placed, the end of
 the re-issue is offered on ``reissue_done``. The error handler takes it once
 every re-issue swap has been answered, so until then a read that still finds
-the failed PUA in the map is served from the slot's handles. The slot is
-then freed as if it had passed, except that its release skips the failed
-planes.
+the failed PUA in the map is served from the slot's handles. After the
+late-lookup drain (below) the slot is freed as if it had passed, except that
+its release skips the failed planes.
+
+Takeover
+--------
+
+After the re-issue, the error handler asks for the takeover of every other
+program on the failed blocks (``take_*``). In the cycle of ``take_ready_o``
+the allocator marks each program of that stream and die that has not
+completed, names that superblock and has a failed plane that no earlier
+takeover took. That covers programs in the issue queue, programs queued at
+the die scheduler and the program still filling. No program is marked in a
+cycle with a program completion, so a program is either marked or has
+completed. The marked planes of a slot are kept in ``taken_q``.
+
+A filling program that is marked is padded at once and issued as it stands.
+The takeover reads the marked slots one at a time, lowest page first (so a
+summary program comes last), each once it is full and none of its units is
+left in the store's write queue. It uses the re-issue reader, which reads
+only the beats on the newly taken planes. Each data beat becomes a GC-stream
+unit with ``MapCas`` from its old PUA on the error map port, exactly as a
+re-issued unit, and the beats of a summary program on those planes give the
+summary handles returned on ``take_handles_o`` with ``take_summary_o``. Two
+cycles after the last unit was placed, ``take_done_valid_o`` is raised.
+
+A marked program still goes to the die. Its completion is handled as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Completion
+     - Action
+   * - Pass, or fail only on taken planes
+     - Treated as passed. The release skips the taken planes, whose handles
+       now belong to the re-issued units or the scrub
+   * - Fail on a plane not taken
+     - Fail event with only those planes, then an ordinary re-issue of them
+   * - Either, while its takeover has not drained
+     - Held back. The slot stays visible and keeps its handles, and it is
+       finished after the drain
+
+``query_busy_o`` stops counting the taken planes of a slot once
+``take_done`` has been taken, and the pending lookup stops hitting them
+after the drain. A re-issued unit counts as a carried unit until the program
+that holds it now passes (see Re-issued units), so neither a flush nor the GC
+durable count takes it as durable earlier.
+
+The plane-mask clear keeps no unit off the failed blocks by holding the
+stream on the die until the takeover ends. A program that the stream is
+filling on the failed die at the clear is padded instead, and the clear then
+takes the mask bits away, so every later program on that die leaves the
+failed planes out. Holding the die until ``take_done`` would stop a GC
+stream whose cursor comes back to that die while it still has re-issued or
+taken-over units to place, and the takeover could never end.
+
+Late-lookup drain
+-----------------
+
+A host read looks up the map and then, a few cycles later, the pending
+lookup. If the read saw the old PUA just before a re-issue swap took effect,
+it must still find that PUA's slot. A failed slot therefore leaves the
+lookups only after a drain, and so do the taken planes of a marked slot and
+a marked slot whose completion was held back.
+
+The allocator raises ``drain_flip_o`` for one cycle when the re-issue end or
+the takeover end has been taken, and waits for ``drain_done_i``. The read
+router flips its drain epoch and raises ``drain_done_i`` once every host read
+that entered the map before the flip has left (see the read router's
+document). One flip serves every request raised before it. Because the
+error handler takes each end only after its swaps were answered, a read that
+still carries the old PUA entered the map before the flip, so it passes the
+pending lookup while the slot is visible.
 
 Pad timer
 ---------
@@ -373,28 +447,74 @@ program and a fence holding slots. Every slot is in one of these states:
      - Release reads (store port, round robin) and ``buf_cmd``
      - No
    * - Failed, waiting for re-issue
-     - Re-issue through the GC stream
+     - Re-issue through the GC stream, then the drain
+     - Yes, a GC program
+   * - Marked by a takeover, completed and held back
+     - The takeover's reads and placement, then the drain
      - Yes, a GC program
 
 A summary program is an ordinary issued program, and a fence only pads
-filling programs, so both leave by the first two rows. The die scheduler's
+filling programs, so both leave by the first two rows. A marked program
+that is still filling is padded, so it also leaves by the first two rows. The die scheduler's
 reads never wait for the allocator and the release readers only wait for the
 port and the buffer, so every slot that is not failed is freed in bounded
 time without taking a slot. Host streams never take the last free slot of a
 channel, so a freed slot can always go to the GC stream, which places
 re-issued units ahead of GC units. The pool can therefore only block if
-every slot of a channel is failed and waiting, which needs ``PoolSlots``
-programs of one channel failed before one re-issue finishes. The error
+every slot of a channel is failed or held by a takeover, which needs
+``PoolSlots`` programs of one channel failed or marked before one re-issue
+finishes. The error
 handler re-issues one program at a time and every fail clears planes from
 the stream's mask, but the design does not bound the count of waiting
 failed slots below 32 by itself (see Known limits).
 
 The pool test (``unit_alloc_pool``) runs the unit testbench with four slots
-a channel, fails 8% of data programs on one plane and re-issues them through
-a model of the error handler, with fences every few hundred cycles. It
-requires that a channel's pool was full while holding a failed program and
-a summary program with a fence open, that a store port was wanted by all
-four users in one cycle, and that the run ends idle with every check passed.
+a channel, fails 8% of data programs on one plane and re-issues and takes
+them over through a model of the error handler, with fences every few
+hundred cycles. It requires that a channel's pool was full while holding a
+failed program and a summary program with a fence open, full while holding
+a failed or taken-over program, a marked slot and a summary program with a
+fence open, that a store port was wanted by all four users in one cycle, and
+that the run ends idle with every check passed.
+
+Unit testbench
+--------------
+
+``dv/unit/alloc/tb_alloc.sv`` checks placement order, program contents,
+summaries, map updates, releases, copies, fences and closes against its own
+model. Its error handler model re-issues each failed program and then takes
+over the block. It predicts the marked programs from the programs it saw
+issued and completed: a program is marked when it placed its first unit
+before the mark and completed after it. It checks that every takeover moved
+exactly the data units on its planes of those programs, each with a swap
+from its old PUA, that a queued summary program's handles come back, and
+that a marked program's fail reports only the planes not taken over. A
+summary program issued after the mark may or may not have been marked, so
+only its handles are checked when the takeover reports one.
+
+For the drain, the testbench models the read router's counter: a flip
+waits for every lookup it has decided. At some re-issue and takeover swaps
+it decides a lookup of the PUA the unit leaves and offers it three cycles
+after the next flip, so it reaches the pending lookup after the slot would
+have been freed without the drain. Such a lookup must hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``unit_alloc_directed``, ``unit_alloc_random``
+     - Host and GC traffic, retired blocks, fences, a reset in traffic
+       (random only)
+   * - ``unit_alloc_take``
+     - Host streams with 15% of data programs failing on one plane. It
+       requires a takeover of a program queued at the die, of a program not
+       yet issued and padded, and of a summary program, and late lookups
+       that hit
+   * - ``unit_alloc_large_block``
+     - Blocks of 1,024 pages
+   * - ``unit_alloc_pool``
+     - Four slots a channel, as above
 
 Reset and idle
 --------------
@@ -408,9 +528,24 @@ built, no slot is held, no fence is open and no buffer command is waiting.
 Port changes
 ------------
 
-``aqf_alloc`` has one new output, ``gc_data_release_o``. The program
-request's ``ctx`` now carries the pool slot above {stream, die, ring slot}.
-Every other port and its timing is unchanged.
+``aqf_alloc`` has the takeover ports of the error handler's document
+(``take_*``, ``take_done_*``), the drain handshake with the read router
+(``drain_flip_o``, ``drain_done_i``) and ``gc_data_release_o``. The program
+request's ``ctx`` carries the pool slot above {stream, die, ring slot}.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``drain_flip_o``
+     - out
+     - One cycle, asks the read router to flip its drain epoch
+   * - ``drain_done_i``
+     - in
+     - High while no host read of the epoch before the last flip is
+       between the map request and the pending lookup answer
 
 Known limits
 ------------
@@ -421,12 +556,16 @@ Known limits
 * See the error handler's document for the limits of program-fail
   handling.
 * The sustained rate is set by the buffer command stream, not by placement.
-* The count of failed slots waiting for re-issue on one channel is not
-  bounded below ``PoolSlots`` by the design. Placement on a die is not held
-  for its stream after a fail until the programs on the failed blocks have
-  been taken over, so more fails can follow on that die.
-* A pending lookup whose map lookup read the failed PUA just before a
-  re-issue swap took effect, and that reaches the allocator after the failed
-  slot was freed, misses both the slot and the new map entry.
+* The count of failed and marked slots waiting on one channel is not
+  bounded below ``PoolSlots`` by the design.
+* The clear pads the filling program on the failed die instead of holding
+  placement of the stream on that die until the takeover ends (see
+  Takeover). The error handler's document asks for the hold.
+* A re-issued unit keeps its buffer handle, and its new program can pass and
+  release that handle while the old slot still serves lookups that read the
+  old PUA. A copy from the old slot and the release from the new one are
+  ordered only when both slots are on one channel.
+* The unit testbench drives no plane-mask clear and no block query, so the
+  clear's pad and ``query_busy_o`` are only exercised at the top level.
 * The die scheduler's beat address reaches the store macros without a
   register in this unit.

@@ -4,7 +4,7 @@ Read router
 The read router (``aqf_rdroute``) takes the map results of host reads and
 decides where each unit is served from. It has no tables. Lookups pass
 through it to the allocator without a register, and its only state is a few
-small queues and the two read fence counters.
+small queues, the two read fence counters and the two drain counters.
 
 Routing
 -------
@@ -66,9 +66,27 @@ Read fence
 ----------
 
 GC uses the read fence before an erase. A read is counted from the cycle its
-map result is taken (PUA entries only) until its ``die_req`` handshake, or
-until its lookup hit is taken, against the epoch current when its map result
-was taken. ``fence_flip_i`` flips the epoch. ``fence_drained_o`` is high
+map request is taken until its map result leaves (unmapped or lost), its
+``die_req`` handshake, or its lookup hit is taken, against the epoch current
+when its map request was taken. The epoch travels in bit 13 of the map
+context. ``fence_flip_i`` flips the epoch. ``fence_drained_o`` is high
 while the count of the other epoch is zero, so after a flip it rises once
 every read counted before the flip is in a die queue or was served from the
 buffer. At most four reads wait for lookup answers at a time.
+
+Lookup drain
+------------
+
+The allocator keeps a failed or taken-over slot visible to the pending
+lookup until every read that could still carry its PUA has passed the
+lookup. For that it uses a second pair of counters, kept exactly like the
+read fence, with the drain epoch in bit 14 of the map context.
+``drain_flip_i`` flips the drain epoch (a flip waits while a lookup is
+offered to the map engine and not yet taken), and ``drain_done_o`` is high
+while no read of the other epoch is in flight and no flip is waiting. The
+allocator flips only after the error handler has seen every swap of the slot
+answered, so a read that entered the map after the flip finds the new entry,
+and a read that entered before it is counted until its lookup answer has
+been taken.
+
+An assertion checks that both counter pairs count the same reads in flight.

@@ -24,6 +24,7 @@ module tb_alloc;
   int unsigned fence_rate;
   int unsigned fail_rate;
   int unsigned lookup_rate;
+  int unsigned late_rate;
   int unsigned reset_at;
   int unsigned errors = 0;
   longint unsigned cycle = 0;
@@ -83,6 +84,17 @@ module tb_alloc;
   die_t reissue_die;
   pending_slot_t reissue_slot;
   logic reissue_done_valid, reissue_done_ready;
+  plane_mask_t fail_planes;
+  superblock_t fail_superblock;
+  logic take_valid, take_ready;
+  stream_t take_stream;
+  die_t take_die;
+  superblock_t take_superblock;
+  plane_mask_t take_planes;
+  logic take_done_valid, take_done_ready;
+  logic take_summary;
+  handle_t take_handles[Planes][SummaryHandles];
+  logic drain_flip, drain_done;
 
   superblock_count_t model_free_count;
 
@@ -158,10 +170,10 @@ module tb_alloc;
       .fail_die_o         (fail_die),
       .fail_slot_o        (fail_slot),
       /* verilator lint_off PINCONNECTEMPTY */
-      .fail_superblock_o  (),
+      .fail_superblock_o  (fail_superblock),
       .fail_page_o        (),
       .fail_summary_o     (),
-      .fail_planes_o      (),
+      .fail_planes_o      (fail_planes),
       .clear_ready_o      (),
       .clear_table_ok_o   (),
       .clear_handles_o    (),
@@ -180,6 +192,18 @@ module tb_alloc;
       .reissue_slot_i     (reissue_slot),
       .reissue_done_valid_o(reissue_done_valid),
       .reissue_done_ready_i(reissue_done_ready),
+      .take_valid_i       (take_valid),
+      .take_ready_o       (take_ready),
+      .take_stream_i      (take_stream),
+      .take_die_i         (take_die),
+      .take_superblock_i  (take_superblock),
+      .take_planes_i      (take_planes),
+      .take_done_valid_o  (take_done_valid),
+      .take_done_ready_i  (take_done_ready),
+      .take_summary_o     (take_summary),
+      .take_handles_o     (take_handles),
+      .drain_flip_o       (drain_flip),
+      .drain_done_i       (drain_done),
       .query_stream_i     ('0),
       .query_die_i        ('0),
       .query_superblock_i ('0),
@@ -242,6 +266,10 @@ module tb_alloc;
     int copies_due;
     bit owned;
     bit reissued;
+    // Edge at which the unit was placed (host: its handshake, re-issued: two
+    // edges before its swap), and whether a takeover moved it
+    longint unsigned accepted_at;
+    bit taken;
   } unit_rec_t;
 
   typedef struct {
@@ -259,6 +287,8 @@ module tb_alloc;
     longint unsigned ready_at;
     bit pad_started;
     handle_t handles[$];
+    longint unsigned done_at;
+    plane_mask_t taken;
   } prog_rec_t;
 
   typedef struct {
@@ -312,8 +342,52 @@ module tb_alloc;
     die_t die;
     pending_slot_t slot;
     superblock_t sb;
+    plane_mask_t planes;
     handle_t units[$];
   } fail_rec_t;
+
+  // Takeovers: the block, the edge of the mark, the units swapped and the
+  // summary handles handed back
+  typedef struct {
+    int stream;
+    die_t die;
+    superblock_t sb;
+    plane_mask_t planes;
+    longint unsigned mark_at;
+    bit done;
+    bit summary;
+    handle_t handles[Planes][SummaryHandles];
+    handle_t swapped[$];
+  } take_rec_t;
+  take_rec_t takes[$];
+  bit take_active;
+  bit take_due;
+  pua_t taken_old[handle_t];
+  prog_rec_t done_progs[$];
+  handle_t lpn_handle[host_lpn_t];
+  // Unit last mapped to each PUA, from the map updates and swaps
+  handle_t pua_handle[pua_t];
+  // Lookups decided at a swap from the PUA the unit leaves, offered once the
+  // drain after it has started, as a host read that read the map just
+  // before the swap and reaches the pending lookup late
+  bit late_armed;
+  bit late_flip_seen;
+  int unsigned late_wait;
+  host_dest_t late_dest;
+  pua_t late_pua;
+  int unsigned late_sent;
+  longint unsigned reunit_edge[pua_t];
+  bit old_copy[pua_t];
+  bit take_phase;
+  // Lookups decided and not answered, and those alive at a drain flip
+  pua_t lookup_pua[host_dest_t];
+  bit drain_set[host_dest_t];
+  bit drain_wait;
+  int unsigned late_hits;
+  int unsigned takes_queued;
+  int unsigned takes_filling;
+  int unsigned takes_summary;
+  longint unsigned pool_take_cycles;
   fail_rec_t fail_check_q[$];
   fail_rec_t reissue_q[$];
   fail_rec_t reissue_cur;
@@ -372,6 +446,21 @@ module tb_alloc;
     reissue_q.delete();
     reissue_old.delete();
     reissue_busy = 0;
+    takes.delete();
+    take_active = 0;
+    take_due = 0;
+    taken_old.delete();
+    reunit_edge.delete();
+    old_copy.delete();
+    take_phase = 0;
+    done_progs.delete();
+    lpn_handle.delete();
+    pua_handle.delete();
+    late_armed = 0;
+    late_flip_seen = 0;
+    lookup_pua.delete();
+    drain_set.delete();
+    drain_wait = 0;
     unit_db.delete();
     foreach (order_q[s]) order_q[s].delete();
     foreach (data_seen[s]) data_seen[s].delete();
@@ -528,6 +617,13 @@ module tb_alloc;
       fail($sformatf("unknown handle %h in a program", data.handle));
       return;
     end
+    // A unit taken over before its old program was read back
+    if (unit_db[data.handle].taken && old_copy.exists(pua)) begin
+      if (unit_db[data.handle].lpn != data.lpn) fail("spare of a taken-over unit");
+      pua_lpn[pua] = data.lpn;
+      data_seen[s][progs[id].ordinal].push_back(data.handle);
+      return;
+    end
     if (unit_db[data.handle].lpn != data.lpn || unit_db[data.handle].seq != data.seq)
       fail($sformatf("spare of handle %h", data.handle));
     if (unit_db[data.handle].stream != s) fail("unit placed in another stream");
@@ -593,10 +689,60 @@ module tb_alloc;
     end
   endtask
 
+  // Edge at which a program placed its first unit. A summary program has
+  // no unit of its own to tell, so only its issue bounds it.
+  function automatic bit prog_started(prog_rec_t p, longint unsigned mark);
+    handle_t h;
+    pua_t pua0;
+    if (p.summary) return p.issued_at < mark;
+    if (p.handles.size() == 0) return 0;
+    h = p.handles[0];
+    pua0 = layout(p.sb, p.die, p.page, p.planes, 0);
+    if (reunit_edge.exists(pua0)) return reunit_edge[pua0] < mark;
+    if (!unit_db.exists(h)) return 0;
+    return unit_db[h].accepted_at < mark;
+  endfunction
+
+  // Planes of a program taken over, by the takeovers marked while it was
+  // outstanding, each only adding planes not taken before
+  function automatic plane_mask_t taken_planes(prog_rec_t p);
+    plane_mask_t m = '0;
+    foreach (takes[t]) begin
+      if (takes[t].stream == p.stream && takes[t].die == p.die && takes[t].sb == p.sb &&
+          takes[t].mark_at < cycle && prog_started(p, takes[t].mark_at))
+        m |= takes[t].planes & p.planes;
+    end
+    return m;
+  endfunction
+
+  task automatic late_arm(handle_t h, pua_t old);
+    host_dest_t dest;
+    if (late_armed || !chance(late_rate)) return;
+    dest = host_dest_t'(next_dest++);
+    if (lookup_handle.exists(dest)) return;
+    lookup_handle[dest] = h;
+    lookup_pua[dest] = old;
+    late_dest = dest;
+    late_pua = old;
+    late_armed = 1;
+    late_flip_seen = 0;
+  endtask
+
   task automatic mark_passed(int id);
+    mark_done(id, 1);
+  endtask
+
+  // A passed program, or a failed one whose failed planes were all taken
+  // over. Units on taken-over planes wait for their new program.
+  task automatic mark_done(int id, bit count_units);
+    plane_mask_t tp = taken_planes(progs[id]);
+    progs[id].taken = tp;
     foreach (progs[id].handles[i]) begin
       handle_t h = progs[id].handles[i];
+      pua_t pua = layout(progs[id].sb, progs[id].die, progs[id].page, progs[id].planes, i);
       if (h == PadHandle) continue;
+      if (tp != '0 && unit_db.exists(h)) unit_db[h].reissued = 1;
+      if (tp[pua.plane]) continue;
       if (!unit_db.exists(h)) begin
         fail("passed handle unknown");
         continue;
@@ -604,23 +750,35 @@ module tb_alloc;
       unit_db[h].passed = 1;
       unit_db[h].passed_at = cycle;
     end
-    units_passed += progs[id].count;
+    if (count_units) units_passed += progs[id].count;
     sb_passed[progs[id].sb]++;
     queued[progs[id].stream][progs[id].die]--;
   endtask
 
   // A failed program: units on the failed planes wait for their re-issue,
   // the others have passed and are released when the slot is freed
-  task automatic mark_failed(int id, plane_mask_t planes);
+  task automatic mark_failed(int id, plane_mask_t fail_mask);
     fail_rec_t rec;
+    plane_mask_t tp = taken_planes(progs[id]);
+    plane_mask_t planes = fail_mask & progs[id].planes & ~tp;
+    if (planes == '0) begin
+      mark_done(id, 0);
+      return;
+    end
+    progs[id].taken = tp;
     rec.stream = progs[id].stream;
     rec.die = progs[id].die;
     rec.slot = progs[id].base.slot;
     rec.sb = progs[id].sb;
+    rec.planes = planes;
     foreach (progs[id].handles[i]) begin
       handle_t h = progs[id].handles[i];
       pua_t pua = layout(progs[id].sb, progs[id].die, progs[id].page, progs[id].planes, i);
       if (h == PadHandle || !unit_db.exists(h)) continue;
+      if (tp[pua.plane]) begin
+        unit_db[h].reissued = 1;
+        continue;
+      end
       // The slot stays visible to lookups until the re-issue ends, so the
       // lookups of every unit of the program are checked for their copy only
       unit_db[h].reissued = 1;
@@ -670,6 +828,9 @@ module tb_alloc;
       pend_rd_en <= '0;
       reissue_valid <= 0;
       reissue_done_ready <= 0;
+      take_valid <= 0;
+      take_done_ready <= 0;
+      drain_done <= 0;
       // A pulse due in the cycle of the reset is dropped with it
       if (gc_release_due) gc_released_count--;
       gc_release_due = 0;
@@ -703,8 +864,10 @@ module tb_alloc;
             lpn: host_lpn_t'(host_unit.lpn),
             seq: host_unit.seq,
             stream: s,
+            accepted_at: cycle,
             default: 0
         };
+        lpn_handle[host_lpn_t'(host_unit.lpn)] = h;
         order_q[s].push_back(h);
         host_accepted.push_back(h);
         ctx_handle[{host_unit.tag, host_unit.index}] = h;
@@ -717,8 +880,10 @@ module tb_alloc;
             seq: gc_unit.seq,
             stream: StreamGc,
             owned: 1,
+            accepted_at: cycle,
             default: 0
         };
+        lpn_handle[host_lpn_t'(gc_unit.lpn)] = h;
         order_q[StreamGc].push_back(h);
         gc_lpn_handle[gc_unit.lpn] = h;
         gc_accepted_count++;
@@ -742,6 +907,7 @@ module tb_alloc;
                  ));
           unit_db[h].has_map = 1;
           unit_db[h].map_pua = pua;
+          pua_handle[pua] = h;
           if (unit_db[h].has_place && unit_db[h].place_pua != pua) fail("host map PUA");
           mapped_q.push_back(h);
           if (mapped_q.size() > 64) void'(mapped_q.pop_front());
@@ -759,6 +925,7 @@ module tb_alloc;
             fail("GC swap fields");
           unit_db[h].has_map = 1;
           unit_db[h].map_pua = pua;
+          pua_handle[pua] = h;
           if (unit_db[h].has_place && unit_db[h].place_pua != pua) fail("GC map PUA");
         end
       end
@@ -795,6 +962,8 @@ module tb_alloc;
           end else begin
             sb_next = b + 1;
             sb_state[b] = 1;
+            foreach (old_copy[pua]) if (pua.superblock == superblock_t'(b)) old_copy.delete(pua);
+            foreach (reunit_edge[pua]) if (pua.superblock == superblock_t'(b)) reunit_edge.delete(pua);
             model_free_count = model_free_count - 1'b1;
             sb_issued[b] = 0;
             sb_passed[b] = 0;
@@ -858,8 +1027,13 @@ module tb_alloc;
         prog_ids_by_channel[die_channel(prog_req.die)].push_back(id);
       end
       if (prog_cpl_valid && prog_cpl_ready) begin
+        foreach (takes[t]) begin
+          if (takes[t].mark_at == cycle) fail("takeover marked in the cycle of a completion");
+        end
         if (prog_cpl.status == FlashProgramFail) mark_failed(cpl_prog, prog_cpl.fail_planes);
         else mark_passed(cpl_prog);
+        progs[cpl_prog].done_at = cycle;
+        done_progs.push_back(progs[cpl_prog]);
         progs.delete(cpl_prog);
         prog_cpl_valid <= 0;
         cpl_pending = 0;
@@ -997,8 +1171,10 @@ module tb_alloc;
           fail("program fail event with no failed program");
         end else begin
           automatic fail_rec_t rec = fail_check_q.pop_front();
-          if (fail_stream != stream_t'(rec.stream) || fail_die != rec.die || fail_slot != rec.slot)
-            fail("program fail event fields");
+          if (fail_stream != stream_t'(rec.stream) || fail_die != rec.die ||
+              fail_slot != rec.slot || fail_planes != rec.planes || fail_superblock != rec.sb)
+            fail($sformatf("program fail event fields, planes %b expected %b", fail_planes,
+                           rec.planes));
           reissue_q.push_back(rec);
         end
       end
@@ -1020,7 +1196,41 @@ module tb_alloc;
           reissued_units++;
         end
       end
-      if (err_map_valid) begin
+      if (err_map_valid && take_active) begin
+        automatic take_rec_t t = takes[$];
+        automatic pua_t old = entry_to_pua(err_map.expected);
+        automatic pua_t pua = entry_to_pua(err_map.new_entry);
+        if (!pua_handle.exists(old) ||
+            unit_db[pua_handle[old]].lpn != host_lpn_t'(err_map.lpn)) begin
+          fail($sformatf("takeover swap of LPN %h from %h, no such unit there", err_map.lpn,
+                         err_map.expected));
+        end else begin
+          automatic handle_t h = pua_handle[old];
+          if (err_map.op != MapCas || old.die != t.die || old.superblock != t.sb ||
+              !t.planes[old.plane])
+            fail($sformatf("takeover swap of LPN %h from %h outside the block", err_map.lpn,
+                           err_map.expected));
+          if (unit_db[h].has_place && unit_db[h].place_pua != old)
+            fail($sformatf("takeover swap of handle %h from %h, placed at %h", h,
+                           err_map.expected, unit_db[h].place_pua));
+          if (unit_db[h].passed) fail($sformatf("takeover of handle %h that passed", h));
+          foreach (t.swapped[i]) if (t.swapped[i] == h) fail("unit taken over twice");
+          takes[$].swapped.push_back(h);
+          taken_old[h] = old;
+          old_copy[old] = 1;
+          unit_db[h].taken = 1;
+          unit_db[h].reissued = 1;
+          unit_db[h].stream = StreamGc;
+          unit_db[h].has_place = 0;
+          unit_db[h].has_map = 1;
+          unit_db[h].map_pua = pua;
+          reunit_edge[pua] = cycle - 2;
+          pua_handle[pua] = h;
+          order_q[StreamGc].push_back(h);
+          reissued_units++;
+          late_arm(h, old);
+        end
+      end else if (err_map_valid) begin
         automatic int found = -1;
         foreach (reissue_cur.units[i]) begin
           automatic handle_t h = reissue_cur.units[i];
@@ -1037,24 +1247,64 @@ module tb_alloc;
           unit_db[h].has_map = 1;
           unit_db[h].map_pua = pua;
           if (unit_db[h].has_place && unit_db[h].place_pua != pua) fail("re-issue map PUA");
+          reunit_edge[pua] = cycle - 2;
+          pua_handle[pua] = h;
           swaps_done++;
+          late_arm(h, reissue_old[h]);
         end
       end
       if (reissue_done_valid && reissue_done_ready) begin
-        reissue_busy = 0;
         sb_passed[reissue_cur.sb]++;
+        // Then every other program on the failed blocks is taken over
+        take_phase = 1;
+        take_valid <= 1;
+        take_stream <= stream_t'(reissue_cur.stream);
+        take_die <= reissue_cur.die;
+        take_superblock <= reissue_cur.sb;
+        take_planes <= reissue_cur.planes;
       end
-      reissue_done_ready <= reissue_busy && (swaps_done == swaps_due) && !reissue_valid;
+      reissue_done_ready <= reissue_busy && !take_phase && (swaps_done == swaps_due) &&
+                            !reissue_valid;
+      if (take_valid && take_ready) begin
+        automatic take_rec_t t;
+        t.stream = reissue_cur.stream;
+        t.die = reissue_cur.die;
+        t.sb = reissue_cur.sb;
+        t.planes = reissue_cur.planes;
+        t.mark_at = cycle;
+        t.done = 0;
+        t.summary = 0;
+        takes.push_back(t);
+        take_active = 1;
+        take_valid <= 0;
+      end
+      if (take_done_valid && take_done_ready) begin
+        if (!take_active) fail("takeover end without a takeover");
+        takes[$].done = 1;
+        takes[$].summary = take_summary;
+        takes[$].handles = take_handles;
+        take_active = 0;
+        take_phase = 0;
+        reissue_busy = 0;
+      end
+      take_done_ready <= take_active && chance(50);
 
       // Lookups
       if (pend_lookup_valid && pend_lookup_ready) begin
         lookup_sent[pend_lookup.dest] = cycle;
         pend_lookup_valid <= 0;
-      end else if (!pend_lookup_valid && mapped_q.size() > 0 && chance(lookup_rate)) begin
+      end else if (late_armed && late_flip_seen && late_wait == 0 && !pend_lookup_valid) begin
+        late_armed <= 0;
+        late_sent++;
+        pend_lookup_valid <= 1;
+        pend_lookup <= '{pua: late_pua, dest: late_dest};
+      end else if (!late_armed && !pend_lookup_valid && mapped_q.size() > 0 &&
+                   chance(lookup_rate)) begin
         automatic handle_t h = mapped_q[$urandom%mapped_q.size()];
         automatic host_dest_t dest = host_dest_t'(next_dest++);
         if (unit_db.exists(h) && !lookup_handle.exists(dest)) begin
           lookup_handle[dest] = h;
+          lookup_pua[dest] = unit_db[h].map_pua;
           pend_lookup_valid <= 1;
           pend_lookup <= '{pua: unit_db[h].map_pua, dest: dest};
         end
@@ -1066,6 +1316,18 @@ module tb_alloc;
           fail("result for no lookup");
         end else begin
           automatic handle_t h = lookup_handle[dest];
+          // A lookup that still names the PUA a unit was re-issued from hits
+          // that slot, which leaves the lookups only after a drain
+          if (unit_db.exists(h) && lookup_pua.exists(dest) &&
+              ((reissue_old.exists(h) && reissue_old[h] == lookup_pua[dest] &&
+                unit_db[h].has_map && unit_db[h].map_pua != lookup_pua[dest]) ||
+               (unit_db[h].taken && taken_old.exists(h) && taken_old[h] == lookup_pua[dest])))
+              begin
+            if (!pend_result.hit)
+              fail($sformatf("lookup of %h missed the slot of re-issued handle %h",
+                             lookup_pua[dest], h));
+            else if (drain_set.exists(dest)) late_hits++;
+          end
           if (unit_db.exists(h) && unit_db[h].reissued) begin
             // The map of a re-issued unit moves under the lookup, so only the
             // copy it decides is checked
@@ -1096,8 +1358,24 @@ module tb_alloc;
           end
           lookup_handle.delete(dest);
           lookup_sent.delete(dest);
+          lookup_pua.delete(dest);
+          drain_set.delete(dest);
         end
       end
+
+      // Read router model of the drain: a flip waits for every lookup
+      // decided before it
+      if (drain_flip) begin
+        drain_set.delete();
+        foreach (lookup_pua[d]) drain_set[d] = 1;
+        drain_wait = 1;
+      end
+      if (late_armed && late_flip_seen && late_wait > 0) late_wait--;
+      if (late_armed && drain_flip && !late_flip_seen) begin
+        late_flip_seen = 1;
+        late_wait = 3;
+      end
+      drain_done <= drain_wait && !drain_flip && (drain_set.size() == 0) && chance(70);
 
       // Fences
       if (fence_valid && fence_ready) begin
@@ -1182,15 +1460,20 @@ module tb_alloc;
         automatic bit full = 1;
         automatic bit failed = 0;
         automatic bit summary = 0;
+        automatic bit taken = 0;
         for (int k = 0; k < PoolSlots; k++) begin
           if (!u_dut.u_pend.busy_q[c][k]) full = 0;
           else begin
             if (u_dut.u_pend.fail_planes_q[c][k] != '0) failed = 1;
             if (u_dut.u_pend.hdr_q[c][k].summary) summary = 1;
+            if (u_dut.u_pend.taken_q[c][k] != '0) taken = 1;
           end
         end
         if (full) pool_full_cycles++;
         if (full && failed && summary && u_dut.fence_active_q) pool_mixed_cycles++;
+        if (full && (failed || u_dut.u_pend.u_take.busy_o) && taken && summary &&
+            u_dut.fence_active_q)
+          pool_take_cycles++;
         if (u_dut.u_pend.g_store[c].u_store.ds_en_i && u_dut.u_pend.g_store[c].u_store.want_write &&
             u_dut.u_pend.g_store[c].u_store.copy_valid &&
             u_dut.u_pend.g_store[c].u_store.release_valid)
@@ -1222,12 +1505,30 @@ module tb_alloc;
     reissued_units = 0;
     reissue_valid = 0;
     reissue_done_ready = 0;
+    take_valid = 0;
+    take_done_ready = 0;
+    drain_done = 0;
+    late_hits = 0;
+    late_sent = 0;
+    late_rate = (test_name == "pool" || test_name == "take") ? 30 : 0;
+    takes_queued = 0;
+    takes_filling = 0;
+    takes_summary = 0;
+    pool_take_cycles = 0;
     if (test_name == "pool") begin
       // Host streams only, so that the GC stream carries the re-issued units
       pressure = 30;
       fence_rate = 5;
       fail_rate = 8;
       lookup_rate = 60;
+    end
+    if (test_name == "take") begin
+      // Host streams only, failing programs often near the summary pages
+      pressure = 20;
+      fence_rate = 2;
+      fail_rate = 15;
+      lookup_rate = 70;
+      host_units = 6000;
     end
     if (test_name == "random") begin
       gc_every = 5;
@@ -1293,6 +1594,72 @@ module tb_alloc;
     $finish;
   end
 
+  // Every takeover moved exactly the units on its planes of the programs
+  // outstanding at its mark, and handed back the handles of a summary
+  // program among them
+  task automatic check_takes();
+    foreach (takes[t]) begin
+      automatic bit expect_summary = 0;
+      automatic bit maybe_summary = 0;
+      automatic int expected = 0;
+      if (!takes[t].done) begin
+        fail("takeover never ended");
+        continue;
+      end
+      foreach (done_progs[i]) begin
+        automatic prog_rec_t p = done_progs[i];
+        automatic plane_mask_t earlier = '0;
+        automatic plane_mask_t fresh;
+        if (p.stream != takes[t].stream || p.die != takes[t].die || p.sb != takes[t].sb ||
+            p.done_at <= takes[t].mark_at)
+          continue;
+        for (int j = 0; j < t; j++) begin
+          if (takes[j].stream == p.stream && takes[j].die == p.die && takes[j].sb == p.sb &&
+              takes[j].mark_at < p.done_at && prog_started(p, takes[j].mark_at))
+            earlier |= takes[j].planes & p.planes;
+        end
+        fresh = takes[t].planes & p.planes & ~earlier;
+        if (fresh == '0) continue;
+        if (p.summary) begin
+          if (p.issued_at < takes[t].mark_at) expect_summary = 1;
+          else maybe_summary = 1;
+          if (takes[t].summary) begin
+            foreach (p.handles[k]) begin
+              automatic pua_t pua = layout(p.sb, p.die, p.page, p.planes, k);
+              if (fresh[pua.plane] && (k % 4) < SummaryHandles &&
+                  takes[t].handles[pua.plane][k%4] != p.handles[k])
+                fail($sformatf("takeover summary handle plane %0d index %0d is %h, expected %h",
+                               pua.plane, k % 4, takes[t].handles[pua.plane][k%4],
+                               p.handles[k]));
+            end
+            takes_summary++;
+          end
+          continue;
+        end
+        if (!prog_started(p, takes[t].mark_at)) continue;
+        if (p.issued_at < takes[t].mark_at) takes_queued++;
+        else if (p.pad_started) takes_filling++;
+        foreach (p.handles[k]) begin
+          automatic pua_t pua = layout(p.sb, p.die, p.page, p.planes, k);
+          automatic bit found = 0;
+          if (!fresh[pua.plane] || p.handles[k] == PadHandle) continue;
+          expected++;
+          foreach (takes[t].swapped[i]) if (takes[t].swapped[i] == p.handles[k]) found = 1;
+          if (!found)
+            fail($sformatf("handle %h at %h not taken over by takeover %0d", p.handles[k], pua,
+                           t));
+        end
+      end
+      if (expected != takes[t].swapped.size())
+        fail($sformatf("takeover %0d moved %0d units, expected %0d", t, takes[t].swapped.size(),
+                       expected));
+      if (takes[t].summary && !expect_summary && !maybe_summary)
+        fail("takeover reported a summary program that was not outstanding");
+      if (!takes[t].summary && expect_summary)
+        fail("takeover missed a queued summary program");
+    end
+  endtask
+
   task automatic finish_checks();
     // Every GC data program has passed, so every GC unit is durable
     if (longint'(gc_placed_total) != gc_data_issued || gc_durable != gc_placed_total)
@@ -1314,7 +1681,19 @@ module tb_alloc;
     if (programmed_seen != units_passed)
       fail($sformatf("NAND unit_db %0d, expected %0d", programmed_seen, units_passed));
     if (host_placed_count != host_accepted_count) fail("host placed count");
+    check_takes();
+    if (test_name == "pool" || test_name == "take") begin
+      if (fails_seen == 0 || takes.size() == 0) fail("no takeover ran");
+      if (late_hits == 0) fail("no lookup was in flight across a drain flip");
+    end
+    if (test_name == "take") begin
+      if (takes_queued == 0) fail("no program queued at the die was taken over");
+      if (takes_filling == 0) fail("no program still filling was taken over");
+      if (takes_summary == 0) fail("no summary program was taken over");
+    end
     if (test_name == "pool") begin
+      if (pool_take_cycles == 0)
+        fail("the pool was never full with a fail, a takeover, a summary and a fence");
       if (pool_full_cycles == 0) fail("the pool was never full");
       if (pool_mixed_cycles == 0)
         fail("the pool was never full with a failed program, a summary and a fence");
@@ -1331,6 +1710,9 @@ module tb_alloc;
         fences_done, closed_seen, cycle);
     $display("fails %0d re-issued %0d pool full %0d mixed %0d port contended %0d", fails_seen,
              reissued_units, pool_full_cycles, pool_mixed_cycles, port_contended_cycles);
+    $display("takeovers %0d queued %0d filling %0d summary %0d late lookups %0d hits %0d",
+             takes.size(), takes_queued, takes_filling, takes_summary, late_sent, late_hits);
+    $display("pool full with a fail, a takeover, a summary and a fence %0d", pool_take_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

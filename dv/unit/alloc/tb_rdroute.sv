@@ -33,6 +33,7 @@ module tb_rdroute;
   logic unit_done_valid, unit_done_ready = 0;
   unit_done_t unit_done;
   logic fence_flip = 0, fence_drained;
+  logic drain_flip = 0, drain_done;
 
   aqf_rdroute u_dut (
       .clk_i              (clk),
@@ -68,7 +69,9 @@ module tb_rdroute;
       .unit_done_ready_i  (unit_done_ready),
       .unit_done_o        (unit_done),
       .fence_flip_i       (fence_flip),
-      .fence_drained_o    (fence_drained)
+      .fence_drained_o    (fence_drained),
+      .drain_flip_i       (drain_flip),
+      .drain_done_o       (drain_done)
   );
 
   int unsigned errors = 0;
@@ -92,6 +95,9 @@ module tb_rdroute;
   longint unsigned flip_at = 0;
   bit flip_wait = 0;
   host_dest_t flip_reads[$];
+  bit drain_wait = 0;
+  host_dest_t drain_reads[$];
+  int unsigned drains = 0;
   host_dest_t before_flip[host_dest_t];
 
   function automatic bit chance(int unsigned percent);
@@ -246,6 +252,23 @@ module tb_rdroute;
         end
       end
 
+      // Lookup drain, checked the same way and flipped on its own
+      drain_flip <= 0;
+      if (!drain_wait && chance(2)) begin
+        drain_flip <= 1;
+        drain_wait = 1;
+        drain_reads.delete();
+        foreach (before_flip[d]) drain_reads.push_back(d);
+      end else if (drain_wait && !drain_flip && drain_done) begin
+        drain_wait = 0;
+        drains++;
+        foreach (drain_reads[i]) begin
+          if (before_flip.exists(drain_reads[i]))
+            fail($sformatf("drain done with read %0d still before its lookup answer",
+                           drain_reads[i]));
+        end
+      end
+
       die_req_ready   <= !chance(pressure);
       buf_cmd_ready   <= !chance(pressure);
       unit_done_ready <= !chance(pressure);
@@ -261,6 +284,8 @@ module tb_rdroute;
     wait (sent >= Reads && expected.size() == 0);
     repeat (10) @(posedge clk);
     if (!fence_drained && !fence_flip) fail("fence not drained at the end");
+    if (!drain_done && !drain_flip) fail("drain not done at the end");
+    if (drains == 0) fail("no drain completed");
     $display("reads %0d completions %0d", sent, done_count);
     if (errors == 0 && done_count == Reads) $display("TEST PASSED");
     else $display("TEST FAILED");

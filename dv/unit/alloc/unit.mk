@@ -1,14 +1,15 @@
 ALLOC_BUILD := $(BUILD)/unit_alloc
 ALLOC_RTL   := rtl/aqf_alloc_pkg.sv rtl/aqf_alloc_store.sv rtl/aqf_alloc_lookup.sv \
-               rtl/aqf_alloc_reissue.sv rtl/aqf_alloc_durable.sv rtl/aqf_alloc_pend.sv rtl/aqf_alloc_cpl.sv \
+               rtl/aqf_alloc_reissue.sv rtl/aqf_alloc_take.sv rtl/aqf_alloc_durable.sv rtl/aqf_alloc_pend.sv rtl/aqf_alloc_cpl.sv \
                rtl/aqf_alloc_summary.sv rtl/aqf_alloc_clear.sv rtl/aqf_alloc_place.sv rtl/aqf_alloc.sv
 UNIT_TARGETS += test-unit-alloc
-ALL_TESTS    += unit_alloc_directed unit_alloc_random
+ALL_TESTS    += unit_alloc_directed unit_alloc_random unit_alloc_take
 $(ALLOC_BUILD)/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(ALLOC_BUILD) -o Vtb_alloc --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC_BUILD)_pool/Vtb_alloc
 	dv/bin/run_test unit_alloc_directed $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=directed +seed=1
 	dv/bin/run_test unit_alloc_random $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=random +seed=7
+	dv/bin/run_test unit_alloc_take $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=take +seed=11
 	dv/bin/run_test unit_alloc_large_block $(RESULTS) $(ALLOC_BUILD)_large/Vtb_alloc +test=random +seed=3
 	dv/bin/run_test unit_alloc_pool $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool +seed=5
 
