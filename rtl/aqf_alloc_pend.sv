@@ -247,7 +247,6 @@ module aqf_alloc_pend
   pool_slot_t                    tk_pool            [PendingSlots];
   slot_hdr_t                     tk_hdr             [PendingSlots];
   logic                          tk_full            [PendingSlots];
-  logic                          tk_stored          [PendingSlots];
   plane_mask_t                   tk_taken           [PendingSlots];
   plane_mask_t                   tk_job_planes;
   logic                          tk_mark;
@@ -348,8 +347,6 @@ module aqf_alloc_pend
   assign cpl_channel = die_channel(cpl_die);
   assign cpl_pass = (prog_cpl_i.status == FlashPass);
   assign cpl_hdr = hdr_q[cpl_channel][cpl_pool];
-  assign prog_cpl_ready_o = enable_i && release_push_ready && fail_push_ready;
-  assign cpl_fire = prog_cpl_valid_i && prog_cpl_ready_o;
 
   // A slot marked for takeover reports a fail only on planes not taken
   // over, and otherwise completes as passed. While its takeover runs, that
@@ -365,6 +362,11 @@ module aqf_alloc_pend
   assign cpl_ok    = cpl_pass || (cpl_fail == '0);
   assign cpl_defer = cpl_fire && cpl_ok && take_wait_q[cpl_channel][cpl_pool];
   assign cpl_now   = cpl_fire && cpl_ok && !take_wait_q[cpl_channel][cpl_pool];
+
+  // Only a completion that reports a fail waits for room in the fail queue,
+  // because a takeover that the error handler waits on needs the others
+  assign prog_cpl_ready_o = enable_i && release_push_ready && (fail_push_ready || cpl_ok);
+  assign cpl_fire = prog_cpl_valid_i && prog_cpl_ready_o;
 
   // Pool next state and the registered free-slot pick per channel
   always_comb begin
@@ -779,7 +781,6 @@ module aqf_alloc_pend
     assign tk_pool[k]   = name_pool_q[tk_stream][tk_die][k];
     assign tk_hdr[k]    = hdr_q[tk_channel][tk_pool[k]];
     assign tk_full[k]   = full_q[tk_channel][tk_pool[k]];
-    assign tk_stored[k] = !wr_slots[tk_channel][tk_pool[k]];
     assign tk_taken[k]  = taken_q[tk_channel][tk_pool[k]];
   end
 
@@ -801,7 +802,6 @@ module aqf_alloc_pend
       .name_pool_i      (tk_pool),
       .name_hdr_i       (tk_hdr),
       .name_full_i      (tk_full),
-      .name_stored_i    (tk_stored),
       .name_taken_i     (tk_taken),
       .cpl_fire_i       (cpl_fire),
       .mark_o           (tk_mark),
@@ -986,7 +986,7 @@ module aqf_alloc_pend
   `AQF_ASSERT(pend_cpl_slot, cpl_fire |-> cpl_slot_match, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(pend_fail, fail_valid_o, fail_ready_i, fail_out, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pend_fail_valid_known, fail_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, cpl_fire && !cpl_pass, !fail_push_ready, clk_i,
+  `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, cpl_fire && !cpl_ok, !fail_push_ready, clk_i,
                               rst_ni)
   logic reissue_name_failed;
   assign reissue_name_failed = name_busy_q[reissue_stream_i][reissue_die_i][reissue_slot_i] &&

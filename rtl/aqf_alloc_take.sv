@@ -1,11 +1,11 @@
 // Takeover of the programs placed on failed blocks. When the error handler
 // asks, every outstanding program of the stream and die that names the
-// superblock and shares a failed plane is marked in one cycle. The marked
-// slots are then read one at a time in page order by the re-issue reader,
-// which places their units on the failed planes in the GC stream. The end
-// is offered two cycles after the last unit was placed. Completions of
-// marked slots that arrive before the end are held back here and finished
-// once late lookups have drained, so their units stay visible until then.
+// superblock and shares a failed plane is marked in one cycle. Each marked
+// slot is read once its program has completed, in page order, by the
+// re-issue reader, which places its units on the failed planes in the GC
+// stream. The end is offered two cycles after the last unit was placed. The
+// completions of marked slots are held back here and finished once late
+// lookups have drained, so their units stay visible until then.
 
 `include "aqf_assert.svh"
 
@@ -36,7 +36,6 @@ module aqf_alloc_take
     input  slot_hdr_t     name_hdr_i  [PendingSlots],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          name_full_i [PendingSlots],
-    input  logic          name_stored_i[PendingSlots],
     input  plane_mask_t   name_taken_i [PendingSlots],
     // No marking in a cycle with a program completion
     input  logic          cpl_fire_i,
@@ -140,8 +139,11 @@ module aqf_alloc_take
     end
   end
 
+  // A marked program is read only after it completed, because until then
+  // the die still transfers its data from the handles that the re-issued
+  // units and the scrub take over
   assign job_start_o = (state_q == TakeRead) && !job_q && next_found && reader_idle_i &&
-                       name_full_i[next_slot] && name_stored_i[next_slot];
+                       !name_out_i[next_slot];
   assign job_die_o   = die_q;
   assign job_pool_o  = pool_q[next_slot];
   assign job_planes_o = planes_q[next_slot];

@@ -298,9 +298,11 @@ completed. The marked planes of a slot are kept in ``taken_q``.
 
 A filling program that is marked is padded at once and issued as it stands.
 The takeover reads the marked slots one at a time, lowest page first (so a
-summary program comes last), each once it is full and none of its units is
-left in the store's write queue. It uses the re-issue reader, which reads
-only the beats on the newly taken planes. Each data beat becomes a GC-stream
+summary program comes last), each once its program has completed. It must
+wait for that, because until then the die still takes the program's data
+from the very handles that the re-issued units and the scrub take over, and
+their new owners may release them early. It uses the re-issue reader, which
+reads only the beats on the newly taken planes. Each data beat becomes a GC-stream
 unit with ``MapCas`` from its old PUA on the error map port, exactly as a
 re-issued unit, and the beats of a summary program on those planes give the
 summary handles returned on ``take_handles_o`` with ``take_summary_o``. Two
@@ -315,13 +317,15 @@ follows.
    * - Completion
      - Action
    * - Pass, or fail only on taken planes
-     - Treated as passed. The release skips the taken planes, whose handles
-       now belong to the re-issued units or the scrub
+     - Treated as passed, but held back until the takeover has drained. The
+       slot stays visible and keeps its handles until then, and its release
+       skips the taken planes, whose handles now belong to the re-issued
+       units or the scrub
    * - Fail on a plane not taken
      - Fail event with only those planes, then an ordinary re-issue of them
-   * - Either, while its takeover has not drained
-     - Held back. The slot stays visible and keeps its handles, and it is
-       finished after the drain
+
+Only a completion that reports a fail waits for room in the fail queue, so a
+takeover never waits on a completion stuck behind queued fails.
 
 ``query_busy_o`` stops counting the taken planes of a slot once
 ``take_done`` has been taken, and the pending lookup stops hitting them
@@ -561,6 +565,12 @@ Known limits
 * The clear pads the filling program on the failed die instead of holding
   placement of the stream on that die until the takeover ends (see
   Takeover). The error handler's document asks for the hold.
+* The takeover ends only after every marked program has completed, so the
+  error handler's fail stage waits for them. The error handler's document
+  expects the takeover to end without waiting for those programs.
+* A marked program that fails on a plane not taken over while the fail queue
+  is full waits for room, and the takeover waits for it. That needs four
+  fails queued behind the one being handled.
 * A re-issued unit keeps its buffer handle, and its new program can pass and
   release that handle while the old slot still serves lookups that read the
   old PUA. A copy from the old slot and the release from the new one are

@@ -617,6 +617,9 @@ module tb_alloc;
       fail($sformatf("unknown handle %h in a program", data.handle));
       return;
     end
+    // The die takes the data from the handle, so it must not be free yet
+    if (unit_db[data.handle].released)
+      fail($sformatf("handle %h read for a program after its release", data.handle));
     // A unit taken over before its old program was read back
     if (unit_db[data.handle].taken && old_copy.exists(pua)) begin
       if (unit_db[data.handle].lpn != data.lpn) fail("spare of a taken-over unit");
