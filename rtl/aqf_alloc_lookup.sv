@@ -26,7 +26,7 @@ module aqf_alloc_lookup
     input plane_mask_t hidden_i[Channels][PoolSlots],
     // Only the placement fields of a header are compared
     /* verilator lint_off UNUSEDSIGNAL */
-    input slot_hdr_t hdr_i [Channels][PoolSlots],
+    input slot_hdr_t   hdr_i   [Channels][PoolSlots],
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Copies to the channel stores

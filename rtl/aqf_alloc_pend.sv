@@ -109,17 +109,17 @@ module aqf_alloc_pend
     output handle_t       reissue_handles_o   [Planes][SummaryHandles],
 
     // Takeover of the other programs on the failed blocks
-    input  logic                         take_valid_i,
-    output logic                         take_ready_o,
-    input  stream_t                      take_stream_i,
-    input  die_t                         take_die_i,
-    input  superblock_t                  take_superblock_i,
-    input  plane_mask_t                  take_planes_i,
-    output logic                         take_done_valid_o,
-    input  logic                         take_done_ready_i,
-    output logic                         take_summary_o,
-    output handle_t                      take_handles_o   [Planes][SummaryHandles],
-    output logic        [Streams-1:0]    take_pad_o,
+    input  logic                      take_valid_i,
+    output logic                      take_ready_o,
+    input  stream_t                   take_stream_i,
+    input  die_t                      take_die_i,
+    input  superblock_t               take_superblock_i,
+    input  plane_mask_t               take_planes_i,
+    output logic                      take_done_valid_o,
+    input  logic                      take_done_ready_i,
+    output logic                      take_summary_o,
+    output handle_t                   take_handles_o   [Planes][SummaryHandles],
+    output logic        [Streams-1:0] take_pad_o,
 
     // Late-lookup drain at the read router
     output logic drain_flip_o,
@@ -177,103 +177,103 @@ module aqf_alloc_pend
   assign init_done_o = 1'b1;
 
   // Names, as the die scheduler and the error handler see programs
-  logic                          name_busy_q        [ Streams] [     Dies] [PendingSlots];
-  logic                          name_out_q         [ Streams] [     Dies] [PendingSlots];
-  pool_slot_t                    name_pool_q        [ Streams] [     Dies] [PendingSlots];
-  pending_slot_t                 next_q             [ Streams] [     Dies];
-  pool_slot_t                    cur_pool_q         [ Streams];
+  logic                             name_busy_q        [     Streams] [     Dies] [PendingSlots];
+  logic                             name_out_q         [     Streams] [     Dies] [PendingSlots];
+  pool_slot_t                       name_pool_q        [     Streams] [     Dies] [PendingSlots];
+  pending_slot_t                    next_q             [     Streams] [     Dies];
+  pool_slot_t                       cur_pool_q         [     Streams];
 
   // Pool slots
-  logic                          busy_q             [Channels] [PoolSlots];
-  logic                          live_q             [Channels] [PoolSlots];
-  slot_hdr_t                     hdr_q              [Channels] [PoolSlots];
-  plane_mask_t                   fail_planes_q      [Channels] [PoolSlots];
+  logic                             busy_q             [    Channels] [PoolSlots];
+  logic                             live_q             [    Channels] [PoolSlots];
+  slot_hdr_t                        hdr_q              [    Channels] [PoolSlots];
+  plane_mask_t                      fail_planes_q      [    Channels] [PoolSlots];
   // Takeover state: program full, planes taken over, planes whose takeover
   // has ended (out of the block query) and drained (out of the lookups), and
   // completion held back while the takeover runs
-  logic                          full_q             [Channels] [PoolSlots];
-  plane_mask_t                   taken_q            [Channels] [PoolSlots];
-  plane_mask_t                   took_q             [Channels] [PoolSlots];
-  plane_mask_t                   hidden_q           [Channels] [PoolSlots];
-  logic                          take_wait_q        [Channels] [PoolSlots];
-  logic                          busy_d             [Channels] [PoolSlots];
-  pool_slot_t                    pick_q             [Channels];
-  logic                          any_q              [Channels];
-  logic                          spare_q            [Channels];
+  logic                             full_q             [    Channels] [PoolSlots];
+  plane_mask_t                      taken_q            [    Channels] [PoolSlots];
+  plane_mask_t                      took_q             [    Channels] [PoolSlots];
+  plane_mask_t                      hidden_q           [    Channels] [PoolSlots];
+  logic                             take_wait_q        [    Channels] [PoolSlots];
+  logic                             busy_d             [    Channels] [PoolSlots];
+  pool_slot_t                       pick_q             [    Channels];
+  logic                             any_q              [    Channels];
+  logic                             spare_q            [    Channels];
 
   // Stores
-  logic          [ Channels-1:0] store_room;
-  logic          [ Channels-1:0] copy_room;
-  logic          [ Channels-1:0] release_room;
-  logic          [ Channels-1:0] release_done;
-  pool_slot_t                    release_done_slot  [Channels];
-  logic          [PoolSlots-1:0] wr_slots           [Channels];
-  logic          [ Channels-1:0] copy_valid;
-  copy_job_t                     copy_job;
-  logic                          re_rd_valid;
-  logic          [ Channels-1:0] re_rd_ready;
-  store_addr_t                   re_rd_addr;
-  logic          [ Channels-1:0] re_data_valid;
-  store_entry_t                  re_data            [Channels];
-  logic          [ Channels-1:0] store_busy;
-  logic                          release_push_ready;
-  logic          [ Channels-1:0] release_push;
-  release_job_t                  release_in;
+  logic          [    Channels-1:0] store_room;
+  logic          [    Channels-1:0] copy_room;
+  logic          [    Channels-1:0] release_room;
+  logic          [    Channels-1:0] release_done;
+  pool_slot_t                       release_done_slot  [    Channels];
+  logic          [   PoolSlots-1:0] wr_slots           [    Channels];
+  logic          [    Channels-1:0] copy_valid;
+  copy_job_t                        copy_job;
+  logic                             re_rd_valid;
+  logic          [    Channels-1:0] re_rd_ready;
+  store_addr_t                      re_rd_addr;
+  logic          [    Channels-1:0] re_data_valid;
+  store_entry_t                     re_data            [    Channels];
+  logic          [    Channels-1:0] store_busy;
+  logic                             release_push_ready;
+  logic          [    Channels-1:0] release_push;
+  release_job_t                     release_in;
 
   // Re-issue
-  logic                          re_finish;
-  logic                          re_finish_ok;
-  pool_slot_t                    re_pool;
+  logic                             re_finish;
+  logic                             re_finish_ok;
+  pool_slot_t                       re_pool;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t                     re_hdr;
+  slot_hdr_t                        re_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  plane_mask_t                   re_fail;
-  stream_t                       re_name_stream;
-  die_t                          re_name_die;
-  pending_slot_t                 re_name_slot;
-  logic                          re_busy;
-  logic                          carry_add;
-  carry_t                        carry_new;
-  pool_slot_t                    re_load_pool;
-  logic                          re_drain_req;
-  logic                          re_drain_ack;
-  logic                          re_take_done;
+  plane_mask_t                      re_fail;
+  stream_t                          re_name_stream;
+  die_t                             re_name_die;
+  pending_slot_t                    re_name_slot;
+  logic                             re_busy;
+  logic                             carry_add;
+  carry_t                           carry_new;
+  pool_slot_t                       re_load_pool;
+  logic                             re_drain_req;
+  logic                             re_drain_ack;
+  logic                             re_take_done;
 
   // Takeover
-  stream_t                       tk_stream;
-  die_t                          tk_die;
-  channel_t                      tk_channel;
-  logic                          tk_out             [PendingSlots];
-  pool_slot_t                    tk_pool            [PendingSlots];
-  slot_hdr_t                     tk_hdr             [PendingSlots];
-  logic                          tk_full            [PendingSlots];
-  plane_mask_t                   tk_taken           [PendingSlots];
-  plane_mask_t                   tk_job_planes;
-  logic                          tk_mark;
+  stream_t                          tk_stream;
+  die_t                             tk_die;
+  channel_t                         tk_channel;
+  logic                             tk_out             [PendingSlots];
+  pool_slot_t                       tk_pool            [PendingSlots];
+  slot_hdr_t                        tk_hdr             [PendingSlots];
+  logic                             tk_full            [PendingSlots];
+  plane_mask_t                      tk_taken           [PendingSlots];
+  plane_mask_t                      tk_job_planes;
+  logic                             tk_mark;
   logic          [PendingSlots-1:0] tk_mark_slots;
-  plane_mask_t                   tk_mark_planes     [PendingSlots];
-  pool_slot_t                    tk_mark_pool       [PendingSlots];
-  logic                          tk_job_start;
-  die_t                          tk_job_die;
-  pool_slot_t                    tk_job_pool;
-  logic                          tk_finish_valid;
-  logic                          tk_finish_ready;
-  pool_slot_t                    tk_finish_pool;
-  logic                          tk_finish;
-  logic                          tk_unmark;
-  pool_slot_t                    tk_unmark_pool;
-  logic                          tk_drain_req;
-  logic                          tk_drain_ack;
-  logic                          tk_done;
-  logic                          tk_hide;
-  logic                          tk_busy;
+  plane_mask_t                      tk_mark_planes     [PendingSlots];
+  pool_slot_t                       tk_mark_pool       [PendingSlots];
+  logic                             tk_job_start;
+  die_t                             tk_job_die;
+  pool_slot_t                       tk_job_pool;
+  logic                             tk_finish_valid;
+  logic                             tk_finish_ready;
+  pool_slot_t                       tk_finish_pool;
+  logic                             tk_finish;
+  logic                             tk_unmark;
+  pool_slot_t                       tk_unmark_pool;
+  logic                             tk_drain_req;
+  logic                             tk_drain_ack;
+  logic                             tk_done;
+  logic                             tk_hide;
+  logic                             tk_busy;
 
   // Cursor checks: a free name, fewer than two programs outstanding on the
   // die, a free pool slot and room in the store's write queue. A program is
   // outstanding from its first unit to its completion. Host streams leave
   // the last pool slots of a channel to the GC stream.
-  ring_index_t                   ring_tail;
-  logic                          ring_room;
+  ring_index_t                      ring_tail;
+  logic                             ring_room;
 
   for (genvar s = 0; s < Streams; s++) begin : g_start
     always_comb begin
@@ -335,13 +335,13 @@ module aqf_alloc_pend
   logic          fail_push_ready;
 
   // Slot finish
-  logic                     fin_valid;
-  channel_t                 fin_channel;
-  pool_slot_t               fin_pool;
+  logic          fin_valid;
+  channel_t      fin_channel;
+  pool_slot_t    fin_pool;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t                fin_hdr;
+  slot_hdr_t     fin_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  plane_mask_t              fin_skip;
+  plane_mask_t   fin_skip;
 
   assign {cpl_pool, cpl_stream, cpl_die, cpl_slot} = prog_cpl_i.ctx[CtxWidth-1:0];
   assign cpl_channel = die_channel(cpl_die);
@@ -595,7 +595,12 @@ module aqf_alloc_pend
     fin_hdr = re_finish && !cpl_now ? re_hdr : hdr_q[fin_channel][fin_pool];
     release_push = '0;
     release_push[fin_channel] = fin_valid;
-    release_in = '{slot: fin_pool, count: fin_hdr.count, planes: fin_hdr.planes, skip: fin_skip};
+    release_in = '{
+        slot: fin_pool,
+        count: fin_hdr.count,
+        planes: fin_hdr.planes,
+        skip: fin_skip
+    };
   end
 
   // Issue queue
@@ -777,11 +782,11 @@ module aqf_alloc_pend
   assign tk_channel = die_channel(tk_die);
 
   for (genvar k = 0; k < PendingSlots; k++) begin : g_take_names
-    assign tk_out[k]    = name_out_q[tk_stream][tk_die][k];
-    assign tk_pool[k]   = name_pool_q[tk_stream][tk_die][k];
-    assign tk_hdr[k]    = hdr_q[tk_channel][tk_pool[k]];
-    assign tk_full[k]   = full_q[tk_channel][tk_pool[k]];
-    assign tk_taken[k]  = taken_q[tk_channel][tk_pool[k]];
+    assign tk_out[k]   = name_out_q[tk_stream][tk_die][k];
+    assign tk_pool[k]  = name_pool_q[tk_stream][tk_die][k];
+    assign tk_hdr[k]   = hdr_q[tk_channel][tk_pool[k]];
+    assign tk_full[k]  = full_q[tk_channel][tk_pool[k]];
+    assign tk_taken[k] = taken_q[tk_channel][tk_pool[k]];
   end
 
   aqf_alloc_take u_take (
@@ -948,8 +953,9 @@ module aqf_alloc_pend
       hdr = hdr_q[die_channel(query_die_i)][name_pool_q[query_stream_i][query_die_i][k]];
       if (name_busy_q[query_stream_i][query_die_i][k] &&
           (hdr.superblock == query_superblock_i) &&
-          ((hdr.planes & query_planes_i & ~took_q[die_channel(query_die_i)][
-           name_pool_q[query_stream_i][query_die_i][k]]) != '0)) begin
+          ((hdr.planes & query_planes_i & ~took_q[die_channel(
+              query_die_i
+          )][name_pool_q[query_stream_i][query_die_i][k]]) != '0)) begin
         query_busy_o = 1'b1;
       end
     end
@@ -986,8 +992,7 @@ module aqf_alloc_pend
   `AQF_ASSERT(pend_cpl_slot, cpl_fire |-> cpl_slot_match, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(pend_fail, fail_valid_o, fail_ready_i, fail_out, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pend_fail_valid_known, fail_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, cpl_fire && !cpl_ok, !fail_push_ready, clk_i,
-                              rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, cpl_fire && !cpl_ok, !fail_push_ready, clk_i, rst_ni)
   logic reissue_name_failed;
   assign reissue_name_failed = name_busy_q[reissue_stream_i][reissue_die_i][reissue_slot_i] &&
                                !name_out_q[reissue_stream_i][reissue_die_i][reissue_slot_i];

@@ -25,12 +25,12 @@ module aqf_alloc_reissue
 
     // One slot of a takeover, named by its pool slot. Its handles add up
     // over the slots of one takeover until take_clear_i.
-    input  logic          take_start_i,
-    input  die_t          take_die_i,
-    input  pool_slot_t    take_pool_i,
-    input  plane_mask_t   take_planes_i,
-    input  logic          take_clear_i,
-    output logic          take_read_done_o,
+    input  logic        take_start_i,
+    input  die_t        take_die_i,
+    input  pool_slot_t  take_pool_i,
+    input  plane_mask_t take_planes_i,
+    input  logic        take_clear_i,
+    output logic        take_read_done_o,
 
     // Slot of the failed program, looked up from its name
     output stream_t       name_stream_o,
@@ -197,7 +197,7 @@ module aqf_alloc_reissue
 
   // A takeover slot is done once its reads are back, and the takeover
   // waits for the units to be placed.
-  logic read_done;
+  logic       read_done;
 
   assign read_done = active_q && !load_q && !walking && !wait_q;
   assign placed = read_done && !take_q && !reunit_valid_o && !done_q;
@@ -214,23 +214,23 @@ module aqf_alloc_reissue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
-      load_q   <= 1'b0;
-      stream_q <= '0;
-      die_q    <= '0;
-      slot_q   <= '0;
-      pool_q   <= '0;
-      hdr_q    <= '0;
-      fail_q   <= '0;
-      beat_q   <= '0;
-      rank_q   <= '0;
-      page_q   <= '0;
-      wait_q   <= 1'b0;
-      rd_q     <= '0;
-      done_q   <= 1'b0;
+      active_q  <= 1'b0;
+      load_q    <= 1'b0;
+      stream_q  <= '0;
+      die_q     <= '0;
+      slot_q    <= '0;
+      pool_q    <= '0;
+      hdr_q     <= '0;
+      fail_q    <= '0;
+      beat_q    <= '0;
+      rank_q    <= '0;
+      page_q    <= '0;
+      wait_q    <= 1'b0;
+      rd_q      <= '0;
+      done_q    <= 1'b0;
       drained_q <= 1'b0;
-      take_q   <= 1'b0;
-      settle_q <= '0;
+      take_q    <= 1'b0;
+      settle_q  <= '0;
       for (int unsigned p = 0; p < Planes; p++) begin
         for (int unsigned index = 0; index < SummaryHandles; index++) begin
           handles_q[p][index] <= '0;

@@ -27,34 +27,34 @@ module aqf_alloc_take
     output logic        take_summary_o,
 
     // Names of the takeover's stream and die
-    output stream_t       name_stream_o,
-    output die_t          name_die_o,
-    input  logic          name_out_i  [PendingSlots],
-    input  pool_slot_t    name_pool_i [PendingSlots],
+    output stream_t     name_stream_o,
+    output die_t        name_die_o,
+    input  logic        name_out_i   [PendingSlots],
+    input  pool_slot_t  name_pool_i  [PendingSlots],
     // Only placement fields of the headers are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_hdr_t     name_hdr_i  [PendingSlots],
+    input  slot_hdr_t   name_hdr_i   [PendingSlots],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          name_full_i [PendingSlots],
-    input  plane_mask_t   name_taken_i [PendingSlots],
+    input  logic        name_full_i  [PendingSlots],
+    input  plane_mask_t name_taken_i [PendingSlots],
     // No marking in a cycle with a program completion
-    input  logic          cpl_fire_i,
+    input  logic        cpl_fire_i,
 
     // Marks, one cycle
-    output logic                        mark_o,
+    output logic                           mark_o,
     output logic        [PendingSlots-1:0] mark_slots_o,
-    output plane_mask_t                 mark_planes_o[PendingSlots],
-    output pool_slot_t                  mark_pool_o  [PendingSlots],
-    output logic        [Streams-1:0]   pad_o,
+    output plane_mask_t                    mark_planes_o[PendingSlots],
+    output pool_slot_t                     mark_pool_o  [PendingSlots],
+    output logic        [     Streams-1:0] pad_o,
 
     // Re-issue reader
-    input  logic       reader_idle_i,
-    output logic       job_start_o,
-    output die_t       job_die_o,
+    input  logic        reader_idle_i,
+    output logic        job_start_o,
+    output die_t        job_die_o,
     output pool_slot_t  job_pool_o,
     output plane_mask_t job_planes_o,
-    input  logic       job_done_i,
-    input  logic       reunit_busy_i,
+    input  logic        job_done_i,
+    input  logic        reunit_busy_i,
 
     // Completions of marked slots held back
     input  logic       defer_i,
@@ -85,17 +85,17 @@ module aqf_alloc_take
     TakeFinish
   } take_state_e;
 
-  take_state_e                    state_q;
-  stream_t                        stream_q;
-  die_t                           die_q;
-  logic        [PendingSlots-1:0] marked_q;
-  logic        [PendingSlots-1:0] read_q;
-  logic        [PendingSlots-1:0] seen_q;
-  pool_slot_t                     pool_q    [PendingSlots];
-  plane_mask_t                    planes_q  [PendingSlots];
-  logic                           summary_q;
-  logic                           job_q;
-  logic        [             1:0] settle_q;
+  take_state_e                        state_q;
+  stream_t                            stream_q;
+  die_t                               die_q;
+  logic        [    PendingSlots-1:0] marked_q;
+  logic        [    PendingSlots-1:0] read_q;
+  logic        [    PendingSlots-1:0] seen_q;
+  pool_slot_t                         pool_q    [PendingSlots];
+  plane_mask_t                        planes_q  [PendingSlots];
+  logic                               summary_q;
+  logic                               job_q;
+  logic        [                 1:0] settle_q;
   logic        [PendingSlotWidth-1:0] finish_q;
 
   assign name_stream_o = (state_q == TakeIdle) ? take_stream_i : stream_q;
@@ -144,8 +144,8 @@ module aqf_alloc_take
   // units and the scrub take over
   assign job_start_o = (state_q == TakeRead) && !job_q && next_found && reader_idle_i &&
                        !name_out_i[next_slot];
-  assign job_die_o   = die_q;
-  assign job_pool_o  = pool_q[next_slot];
+  assign job_die_o = die_q;
+  assign job_pool_o = pool_q[next_slot];
   assign job_planes_o = planes_q[next_slot];
 
   // Held completions are finished in slot order after the drain. A slot
@@ -154,19 +154,19 @@ module aqf_alloc_take
   logic finish_step;
 
   assign finish_valid_o = (state_q == TakeFinish) && seen_q[finish_q] && !cpl_fire_i;
-  assign finish_pool_o  = pool_q[finish_q];
+  assign finish_pool_o = pool_q[finish_q];
   assign finish_step    = (state_q == TakeFinish) && !cpl_fire_i &&
                           (!seen_q[finish_q] || finish_ready_i);
 
-  assign unmark_o      = finish_step && marked_q[finish_q];
+  assign unmark_o = finish_step && marked_q[finish_q];
   assign unmark_pool_o = pool_q[finish_q];
 
   assign take_done_valid_o = (state_q == TakeDone);
-  assign take_summary_o    = summary_q;
-  assign drain_req_o       = (state_q == TakeDrain);
-  assign done_o            = take_done_valid_o && take_done_ready_i;
-  assign hide_o            = drain_req_o && drain_ack_i;
-  assign busy_o            = (state_q != TakeIdle);
+  assign take_summary_o = summary_q;
+  assign drain_req_o = (state_q == TakeDrain);
+  assign done_o = take_done_valid_o && take_done_ready_i;
+  assign hide_o = drain_req_o && drain_ack_i;
+  assign busy_o = (state_q != TakeIdle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
