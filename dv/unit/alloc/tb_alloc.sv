@@ -1541,6 +1541,8 @@ module tb_alloc;
       lookup_rate = 40;
       reset_at = 20000 + ($urandom % 5000);
     end
+    void'($value$plusargs("fail_rate=%d", fail_rate));
+    void'($value$plusargs("late_rate=%d", late_rate));
     $display("test %s seed %0d", test_name, seed);
     host_unit_valid = 0;
     gc_unit_valid = 0;
