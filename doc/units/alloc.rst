@@ -174,11 +174,15 @@ program is sent to the die scheduler only once none of its units is left in
 the write queue or the port stage, so beat reads never need that search,
 and releases and re-issue reads only touch passed or failed programs.
 
-The die scheduler's address reaches the macros through the grant mux
-without a register of ours, because the port's read data is due the next
-cycle and the die scheduler is outside this unit. The address comes from the
-die scheduler's flops through the name map (a 16 to 64 entry mux per
-channel) and drives the three macros of one channel.
+The die scheduler's address reaches the macros through the name map (a 16
+to 64 entry mux per channel) and the grant mux without a register of the
+store's own, because the die scheduler takes the read data in the cycle
+after ``pend_rd_en_o``. That breaks the rule that every macro bank has its
+own registered address, write enable and data. Registering it needs the die
+scheduler to take the data two cycles after the request (its beat FIFO room
+check then counts two reads in flight). The store would then register the
+winning access of each cycle, with the die scheduler's read still first, in
+one stage per bank.
 
 .. list-table::
    :header-rows: 1
@@ -578,4 +582,4 @@ Known limits
 * The unit testbench drives no plane-mask clear and no block query, so the
   clear's pad and ``query_busy_o`` are only exercised at the top level.
 * The die scheduler's beat address reaches the store macros without a
-  register in this unit.
+  register of the store's own (see Program slots and unit store).
