@@ -17,18 +17,9 @@ Missing features
    * - Variant /C at the top level
      - The map engine ``aqf_map_nand`` is built and unit-tested, but the core
        does not attach it, and ``aqf_ftl_c``, the allocator's map stream,
-       the register directory window and map-block GC are not built, so /C
-       does not run at the top level and has no file list.
-   * - Allocator half of the program-fail takeover
-     - The error handler asks the allocator to take over every program
-       already placed on the failed blocks (``take_*`` in the error handler
-       document), but the allocator does not answer yet, so the core ties
-       the takeover off. A fail that arrives after the die's summary
-       program was placed therefore retires the block without a scrub and
-       logs summary lost, and its live units stay mapped into the retired
-       block, so that superblock's erase is refused. ``small.rec_fail_after_summary.1``
-       and ``small.err_program_fail_overwrite.1`` fail on this. The hold of
-       the die's placement until the takeover ends is not built either.
+       and map-block GC are not built, so /C does not run at the top level
+       and has no file list. The register block's directory window is
+       built but has never been simulated.
    * - Failed slot and a late lookup
      - A read whose pending-program lookup arrives just after a failed
        program's slot is freed can miss both the slot and the re-issued
@@ -65,13 +56,6 @@ Failing tests and missed targets
        are not measured. The cause has not been found; the small-geometry
        run with every write handle held while paced
        (``small.rec_paced_owned.1``) finishes.
-   * - ``small.err_program_fail_overwrite.1`` and ``small.rec_fail_after_summary.1``
-     - A program fail arrives after the die's summary program was placed,
-       so the block is retired unscrubbed (see the allocator half of the
-       takeover above). In the first, 20 LPNs of superblock 11 stay mapped
-       into its retired block on die 3. The first test passed before this
-       change of the allocator and intake timing, because its fail then
-       came before the summary program was placed.
    * - ``small.rec_fail_queued.1``
      - The test checks that the next word line of the failing die is placed
        while the failing program runs, which is its stimulus for a second

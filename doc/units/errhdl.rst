@@ -99,10 +99,8 @@ Takeover interface
 
 The takeover is the handler's half of the rule that every program already
 placed on the failed blocks is taken over and re-issued.
-The allocator must provide the other half, and today's core ties it off
-(``take_ready_i`` and ``take_done_valid_i`` high, ``take_summary_i`` low),
-so a fail waits for those programs to end and a fail after the summary
-program was placed is logged as summary lost. The signals are:
+The allocator provides the other half (see the allocator's document,
+"Takeover"). The signals are:
 
 .. list-table::
    :header-rows: 1
@@ -151,14 +149,16 @@ The allocator must also keep these rules for a marked slot:
   all if every failed plane was.
 * Its units stay visible to pending lookups until their re-issue swaps have
   been answered, as for a failed slot.
-* ``query_busy_o`` no longer counts it once ``take_done_valid_i`` has been
-  taken, so the block goes quiet without waiting for its program.
-* Placement of that stream on that die stays held from the clear until
-  ``take_done_valid_i``, so no program is placed on the failed blocks in
-  between. With the takeover in place, the clear no longer needs to wait
-  for a filling program on that die to fill. The filling program is padded
-  and issued as it stands when it is taken over, so no later unit lands on
-  the failed blocks.
+* Its beats are read only after its program has completed, because the
+  die copies the data from the handles, which the re-issued units and the
+  scrub release. ``query_busy_o`` no longer counts it once
+  ``take_done_valid_i`` has been taken.
+* No program is placed on the failed blocks after the clear. The clear pads
+  and issues a program still filling on that die, and later programs of
+  the superblock leave the failed planes out of their mask. The die's
+  placement is not held: a GC-stream fail whose cursor comes back to the
+  die while its own re-issued units wait for placement would otherwise
+  wait for itself.
 * A re-issued unit, from a failed or a taken-over slot, counts as durable
   (for the GC erase rule and for a flush) only when the program that holds
   it now has passed.
@@ -396,14 +396,6 @@ and map records beside GC pulses. Run it with ``make test-unit-errhdl``.
 Known limits
 ------------
 
-* The takeover is not built in the allocator yet and is tied off in the
-  core. Until it is, a fail waits for the programs placed on its block to
-  end, a program that passes into the failed block is scrubbed from it
-  rather than re-issued, and a fail reported after the die's summary
-  program was placed finds no summary handles. That block is retired
-  without a scrub and ``ErrSummaryLost`` is logged, so its live units on
-  earlier word lines stay mapped to the retired block and a later GC erase
-  of that superblock is refused.
 * At most ``BlockSlots`` blocks are handled at once. A fail of a fifth block
   waits for a retire, and a fail queued behind it in the allocator waits
   too. If one of the four blocks cannot go quiet until such a fail is
