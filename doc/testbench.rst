@@ -251,7 +251,9 @@ operation until its completion handshake.
        planes, block, page, unit, ``to_host``, destination, ``issue_cycle``
        (header), ``complete_cycle`` (completion handshake), status,
        ``die_busy`` and ``die_suspended`` at issue, and the number of
-       suspends it took
+       suspends it took. A test may set ``hold_end`` on a record while the
+       operation runs, which keeps it from ending its array time until the
+       bit is cleared
    * - ``set_timing(tr, tprog, tbers, tsusp, txfer)``
      - Changes the timing for operations started later
    * - ``inject_program_fail(die, block, page, planes)``
@@ -270,7 +272,10 @@ A program stores, for each unit, the token of its handle at the header (0
 for the pad handle), its spare LPN and sequence number, and the image of an
 owned handle. A read completion carries the unit's spare. A read to the host
 calls ``on_read_data`` with the token and spare when the completion is sent.
-Failed planes of a program leave their units unprogrammed. A read of an
+Failed planes of a program leave their units unprogrammed. The error tests
+use ``hold_end`` to time a program's completion against their own traffic,
+for example to keep a failing program running until the next program of its
+stream has been placed, and its status is still decided when it ends. A read of an
 unprogrammed unit completes uncorrectable and is logged, not counted as an
 error.
 

@@ -452,7 +452,9 @@ module aqf_nand_channel
         if (!op.suspended && op.suspend_wait == 0) begin
           op.remaining--;
           if (op.remaining <= 0) begin
-            if (op.op == FlashRead) begin
+            if (op.hold_end) begin
+              op.remaining = 1;
+            end else if (op.op == FlashRead) begin
               op.phase = PhaseBusOut;
               op.remaining = (flash.t_transfer > 0) ? flash.t_transfer : 1;
             end else begin

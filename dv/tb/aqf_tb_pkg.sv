@@ -316,6 +316,9 @@ package aqf_tb_pkg;
     int            suspend_wait;
     int            resume_wait;
     bit            finished;
+
+    // Set by a test to keep the operation from ending its array time
+    bit            hold_end;
   endclass
 
   typedef struct {
