@@ -933,6 +933,13 @@ only when data it reads is gone.
        placed. The failed blocks leave the open superblock before that die's
        next word line. Units on earlier word lines of the failed blocks are
        moved by GC, and the blocks are then marked in the retired bitmap.
+       A later program of the same stream that was already placed on the
+       failed blocks when the fail arrived, queued or still filling, is
+       taken over. A filling one is padded as it stands and issued, every
+       such program still goes to the die, and its units on the failed
+       blocks are written again elsewhere like those of the failed program.
+       No unit placed after the fail completion was taken lands on a failed
+       block.
      - Kind 1, with die, failed planes, superblock and page
    * - Erase fail (status 2)
      - The failed blocks are marked retired. The superblock becomes free with
