@@ -28,7 +28,10 @@ Missing features
        logs summary lost, and its live units stay mapped into the retired
        block, so that superblock's erase is refused. ``small.rec_fail_after_summary.1``
        and ``small.err_program_fail_overwrite.1`` fail on this. The hold of
-       the die's placement until the takeover ends is not built either.
+       the die's placement until the takeover ends is not built either, so
+       a program of the failing stream that is still filling on that die
+       takes units written after the fail into the failed block
+       (``small.rec_fail_filling.1``).
    * - Failed slot and a late lookup
      - A read whose pending-program lookup arrives just after a failed
        program's slot is freed can miss both the slot and the re-issued
@@ -72,13 +75,14 @@ Failing tests and missed targets
        into its retired block on die 3. The first test passed before this
        change of the allocator and intake timing, because its fail then
        came before the summary program was placed.
-   * - ``small.rec_fail_queued.1``
-     - The test checks that the next word line of the failing die is placed
-       while the failing program runs, which is its stimulus for a second
-       program queued behind the fail. With the new intake and allocator
-       timing the stimulus no longer makes that happen, so the test stops
-       before its real check. It passed on the previous design, with two
-       programs issued to the failed block after the fail.
+   * - ``small.rec_fail_filling.1``
+     - The die's next program of the failing stream held 16 units placed
+       before the fail. It was not padded at the fail but filled with 8
+       units written after it and issued to the failed block 138 cycles
+       after the fail completion, against the rule that no unit placed
+       after the fail lands on a failed block (see the allocator half of
+       the takeover above). The rest of the test passes: the block is
+       retired, GC erases the superblock and the invariants hold.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is
@@ -113,6 +117,23 @@ Known weaknesses
 
    * - Item
      - Reason
+   * - Held programs in the error tests
+     - ``rec_fail_queued``, ``rec_fail_filling`` and ``rec_fail_read_sweep``
+       keep the failing program at the end of its array time
+       (``hold_end``) for up to a few thousand cycles beyond tPROG, so the
+       fail arrives after the case has been set up. No die takes that long.
+       The first two send their cold writes one at a time so that programs
+       fill in LPN order, which concurrent writes do not do (their units
+       are interleaved in the programs).
+   * - Queued program after a fail
+     - In one run of ``rec_fail_queued`` on the current design, the die's
+       next program, full and queued when the fail arrived, reached the die
+       about 71,000 cycles after the fail. The test passes, and the cause
+       of the delay was not looked into.
+   * - Unreadable summary test size
+     - ``err_summary_unit_lost`` runs at the small geometry, where a
+       block's summary is one unit, so a summary that is partly readable is
+       not tested. It makes one live unit unreadable under one summary.
    * - Failed blocks in the error handler
      - The handler keeps at most four failed blocks. Fails of a fifth block
        wait, and five blocks failing with their fails interleaved can hang

@@ -280,6 +280,15 @@ has a passed program outside the erased superblock.
      - Uncorrectable GC reads
      - A log record with PUA and LPN, later host reads uncorrectable, and a
        host write clears the LPN
+   * - ``err_summary_unit_lost``
+     - The summary page of one block of a closed superblock and one live
+       unit of that block made uncorrectable, then GC of the superblock
+       through its erase, with traffic on another range
+     - The summary read fails and every unit of the block is read after it,
+       the unit's LPN turns lost (map entry, one kind 3 record,
+       ``GC_LOST_UNITS`` up by the predicted count), a host read of it
+       completes uncorrectable and a write clears it, the other units of the
+       block read back, the free count never reaches zero
    * - ``err_mixed``
      - Every error kind at random under traffic, with completion and buffer
        stalls on seed 2
@@ -411,13 +420,18 @@ a check that both buffer pools balance and every write handle is back.
        out of it (polled through ``MAP_*``), then GC erases the superblock
        with ``ERASE_REFUSED`` at 0 and every LPN reads back
    * - ``rec_fail_queued``
-     - A program fail at word line 1 with tPROG 3,000 while cold-stream
-       writes place the die's next word line behind it (design review,
-       queued program on a failing block)
+     - A program fail at word line 1 while cold-stream writes place the
+       die's next word line behind it. The writes go one at a time, so the
+       programs fill in LPN order, and the failing program is held at its
+       end (``hold_end``) until that next program is full. Reads and trims
+       of a range written first run meanwhile (design review, queued
+       program on a failing block)
      - The die's next program of the stream is full before the fail
-       completes (its last unit's write has completed), GC erases the
-       superblock with ``ERASE_REFUSED`` at 0, and every LPN reads back its
-       latest sequence number before and after
+       completes (its last unit's write has completed), the program of that
+       word line that reaches the die holds exactly those LPNs and no pad,
+       GC erases the superblock with ``ERASE_REFUSED`` at 0, every LPN reads
+       back its latest sequence number before and after, and the free count
+       never reaches zero
    * - ``rec_reissue_durable``
      - Writes that fit in two programs per die, a program fail on the
        first of them, a flush while it runs, and a reset as soon as the
@@ -425,6 +439,31 @@ a check that both buffer pools balance and every write handle is back.
      - A rebuild from the spares on NAND finds every LPN with the number
        and token of its last write, and the run prints how many failed
        units had a passed re-issued copy when the flush completed
+   * - ``rec_fail_read_sweep``
+     - Four program fails on different dies, each held at its end while
+       single-unit host reads of its failed units start, then released.
+       Round r reads at the cycle offsets from the fail's completion that
+       equal r modulo 4, so the four rounds together read at every offset.
+       One fail has the die's next program queued behind it. Reads, trims
+       and short writes run on another range, paused during each sweep
+       because the host port takes one command a cycle
+     - Every offset from the fail's completion to 200 cycles after it, and
+       to the earliest cycle at which ``MAP_*`` showed every failed unit's
+       entry moved, has a read accepted in some round (a cycle with ready
+       low is counted apart). Each read's data and sequence number are
+       checked by the model, and every read completes. The run prints how
+       many were served by copy and from flash
+   * - ``rec_fail_filling``
+     - A program fail at word line 0. Cold writes one at a time up to 16
+       units into the die's next program, with the failing program held at
+       its end, the pad timer out of reach and the side traffic writing
+       nothing, then the fail and more cold writes 100 cycles later, then GC
+       of the superblock through its erase
+     - The filling program reaches the die padded, with exactly the 16
+       units placed before the fail, no other program of the failed block
+       is issued after the fail, GC erases the superblock without the
+       retired plane and with ``ERASE_REFUSED`` at 0, and every LPN reads
+       back
    * - ``rec_no_victim``
      - Watermarks at the superblock count so GC always runs, and single-unit
        overwrites of 200 LPNs, so GC has no victim before the first

@@ -454,6 +454,7 @@ module aqf_nand_channel
           if (op.remaining <= 0) begin
             if (op.hold_end) begin
               op.remaining = 1;
+              op.holding = 1;
             end else if (op.op == FlashRead) begin
               op.phase = PhaseBusOut;
               op.remaining = (flash.t_transfer > 0) ? flash.t_transfer : 1;

@@ -317,8 +317,10 @@ package aqf_tb_pkg;
     int            resume_wait;
     bit            finished;
 
-    // Set by a test to keep the operation from ending its array time
+    // Set by a test to keep the operation from ending its array time, and
+    // set by the channel once the operation has reached that point
     bit            hold_end;
+    bit            holding;
   endclass
 
   typedef struct {

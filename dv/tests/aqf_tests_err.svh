@@ -404,6 +404,25 @@ function automatic void err_live_in(int superblock, ref longint unsigned lpns[$]
         end
 endfunction
 
+// LPNs whose latest copy sits on one block
+function automatic void err_live_on_block(int die, int plane, int superblock,
+                                          ref longint unsigned lpns[$]);
+  lpns.delete();
+  for (int page = 0; page < aqf_pkg::SummaryPage; page++)
+    for (int unit = 0; unit < aqf_pkg::UnitsPerPage; unit++) begin
+      bit programmed;
+      longint token;
+      logic [31:0] lpn;
+      logic [47:0] seq;
+      err_model_t::lpn_state_t state;
+      void'(aqf_tb_pkg::flash.get_unit(die, plane, superblock, page, unit, programmed, token,
+                                       lpn, seq));
+      if (!programmed || longint'(lpn) >= longint'(aqf_pkg::LogicalUnits)) continue;
+      state = ref_model.lpn_state(longint'(lpn));
+      if (state.kind == err_model_t::UnitData && state.seq == seq) lpns.push_back(longint'(lpn));
+    end
+endfunction
+
 // Commands of the test itself, waited for by tag. host.wait_done() would
 // also wait for the background traffic, which never pauses.
 task automatic err_send(aqf_pkg::host_op_e op, longint lpn, int length);
@@ -439,6 +458,34 @@ task automatic err_traffic_end();
   wait_cycles(1);
   host.wait_done();
   $display("background traffic: %0d commands", err_traffic_done);
+endtask
+
+// Free count sampled through the registers until err_free_watch_end. The
+// reserve must never empty while GC can make progress.
+bit err_free_watch_stop;
+int err_free_samples;
+int unsigned err_free_min;
+
+task automatic err_free_watch_start(int period);
+  err_free_watch_stop = 1'b0;
+  err_free_samples = 0;
+  err_free_min = aqf_pkg::Superblocks;
+  fork
+    while (!err_free_watch_stop) begin
+      int unsigned free_count;
+      wait_cycles(period);
+      err_reg_read(aqf_tb_pkg::RegFreeCount, free_count);
+      err_free_samples++;
+      if (free_count < err_free_min) err_free_min = free_count;
+      if (free_count == 0) error("free count reached 0");
+    end
+  join_none
+endtask
+
+task automatic err_free_watch_end();
+  err_free_watch_stop = 1'b1;
+  $display("free count: %0d samples, lowest %0d", err_free_samples, err_free_min);
+  if (err_free_samples == 0) error("the free count was never sampled");
 endtask
 
 task automatic err_write_range(longint first, int count, int length);
@@ -1048,6 +1095,155 @@ task automatic test_err_gc_lost();
   end
   err_read_each(done);
   err_traffic_end();
+  err_finish(4600);
+endtask
+
+// An unreadable summary page with an unreadable live unit under it. GC must
+// read every unit of that block for its spare LPN, move the live ones, and
+// find the unit it cannot read by the map sweep, which swaps its LPN to
+// lost. The superblock is then erased.
+task automatic test_err_summary_unit_lost();
+  longint unsigned on_block[$];
+  longint unsigned keep[$];
+  longint unsigned bad[$];
+  longint unsigned done[$];
+  err_op_t erases[$];
+  aqf_pkg::map_entry_t entry;
+  aqf_pkg::pua_t pua;
+  longint next_lpn = 2000;
+  longint armed;
+  longint summary_failed = 0;
+  longint unsigned bad_lpn;
+  int superblock;
+  int die;
+  int plane;
+  int record = -1;
+  int positions_read = 0;
+  int spare_reads = 0;
+  int unsigned lost_before;
+  int unsigned lost_after;
+  int unsigned refused;
+
+  err_start();
+  err_free_watch_start(2000);
+  err_write_range(0, 1200, 8);
+  err_send(aqf_pkg::HostFlush, 0, 32);
+  err_wait_mine();
+  err_map_read(0, entry);
+  pua = aqf_pkg::entry_to_pua(entry);
+  superblock = int'(pua.superblock);
+  die = int'(pua.die);
+  plane = int'(pua.plane);
+  err_close(superblock, next_lpn);
+  err_send(aqf_pkg::HostFlush, 0, 1);
+  err_wait_mine();
+
+  // Every summary unit of the block unreadable, and one live unit under it
+  for (int unit = 0; unit < aqf_pkg::SummaryHandles; unit++) begin
+    bit programmed;
+    longint token;
+    logic [31:0] lpn;
+    logic [47:0] seq;
+    void'(aqf_tb_pkg::flash.get_unit(die, plane, superblock, aqf_pkg::SummaryPage, unit,
+                                     programmed, token, lpn, seq));
+    if (!programmed) error($sformatf("summary unit %0d of superblock %0d die %0d plane %0d not programmed",
+                                     unit, superblock, die, plane));
+    aqf_tb_pkg::flash.inject_uncorrectable(die, plane, superblock, aqf_pkg::SummaryPage, unit);
+  end
+  err_live_on_block(die, plane, superblock, on_block);
+  if (on_block.size() < 2) error($sformatf("%0d live units on the block", on_block.size()));
+  bad.push_back(on_block[on_block.size() / 2]);
+  err_make_unreadable(bad, done);
+  if (done.size() != 1) begin
+    error("no live unit of the block could be made unreadable");
+    err_finish(4600);
+    return;
+  end
+  bad_lpn = done[0];
+  $display("summary_unit_lost: superblock %0d die %0d plane %0d, %0d live units on the block, LPN 0x%0h unreadable",
+           superblock, die, plane, on_block.size(), bad_lpn);
+  err_read_each(done);
+  err_wait_mine();
+
+  // Collect the superblock, keeping every live unit of the block
+  foreach (on_block[i]) keep.push_back(on_block[i]);
+  err_reg_read(ErrRegGcLostUnits, lost_before);
+  armed = cycle;
+  err_traffic_start(4000, 600, 60);
+  err_collect(superblock, keep, 80, armed, erases);
+  err_reg_read(aqf_tb_pkg::RegEraseRefused, refused);
+  if (refused != 0) error($sformatf("ERASE_REFUSED is %0d after the collection", refused));
+
+  // The summary read failed, and every unit of the block was read after it
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    err_op_t op = aqf_tb_pkg::flash.log[i];
+    if (op.op == aqf_pkg::FlashRead && !op.to_host && op.issue_cycle > armed &&
+        op.die == die && op.planes[plane] && op.block == superblock &&
+        op.page == aqf_pkg::SummaryPage && op.finished &&
+        op.status == aqf_pkg::FlashUncorrectable && summary_failed == 0)
+      summary_failed = op.complete_cycle;
+  end
+  if (summary_failed == 0) error("no summary read of the block failed during the collection");
+  else begin
+    for (int page = 0; page < aqf_pkg::SummaryPage; page++)
+      for (int unit = 0; unit < aqf_pkg::UnitsPerPage; unit++) begin
+        int reads = 0;
+        foreach (aqf_tb_pkg::flash.log[i]) begin
+          err_op_t op = aqf_tb_pkg::flash.log[i];
+          if (op.op == aqf_pkg::FlashRead && !op.to_host && op.issue_cycle >= summary_failed &&
+              op.die == die && op.planes[plane] && op.block == superblock && op.page == page &&
+              op.unit == unit)
+            reads++;
+        end
+        spare_reads += reads;
+        if (reads != 0) positions_read++;
+      end
+    $display("summary_unit_lost: summary read failed at cycle %0d, %0d of %0d units of the block read after it (%0d reads)",
+             summary_failed, positions_read, aqf_pkg::SummaryEntries, spare_reads);
+    if (positions_read != aqf_pkg::SummaryEntries)
+      error($sformatf("GC read %0d of the %0d units of the block with the unreadable summary",
+                      positions_read, aqf_pkg::SummaryEntries));
+  end
+
+  // The unreadable unit turned lost, counted and logged once
+  err_reg_read(ErrRegGcLostUnits, lost_after);
+  $display("summary_unit_lost: GC_LOST_UNITS %0d to %0d, predicted lost %p, possibly lost %p",
+           lost_before, lost_after, err_predict.lost_lpns, err_predict.maybe_lost_lpns);
+  if (err_predict.lost_lpns.size() != 1 || err_predict.lost_lpns[0] != bad_lpn)
+    error($sformatf("the GC read of LPN 0x%0h was not seen failing", bad_lpn));
+  if (lost_after - lost_before < err_predict.lost_lpns.size() ||
+      lost_after - lost_before > err_predict.lost_lpns.size() + err_predict.maybe_lost_lpns.size())
+    error($sformatf("GC_LOST_UNITS went up by %0d, %0d units predicted lost and %0d possibly",
+                    lost_after - lost_before, err_predict.lost_lpns.size(),
+                    err_predict.maybe_lost_lpns.size()));
+  err_read_log();
+  foreach (err_records[r])
+    if (err_records[r].kind == aqf_pkg::ErrGcLost && err_records[r].lpn == bad_lpn) begin
+      if (record >= 0) error($sformatf("two lost records for LPN 0x%0h", bad_lpn));
+      record = r;
+    end
+  if (record < 0) error($sformatf("no lost record for LPN 0x%0h", bad_lpn));
+  else if (err_records[record].block != superblock || err_records[record].die != die)
+    error($sformatf("lost record of LPN 0x%0h names superblock %0d die %0d, expected %0d and %0d",
+                    bad_lpn, err_records[record].block, err_records[record].die, superblock,
+                    die));
+
+  // Reads see lost, and a write clears it
+  err_map_read(bad_lpn, entry);
+  if (entry != aqf_pkg::MapLost)
+    error($sformatf("LPN 0x%0h entry 0x%08h after the collection, expected lost", bad_lpn,
+                    entry));
+  if (ref_model.lpn_state(bad_lpn).kind != err_model_t::UnitLost)
+    error($sformatf("the model holds LPN 0x%0h as %s, not lost", bad_lpn,
+                    ref_model.lpn_state(bad_lpn).kind.name()));
+  err_read_each(done);
+  err_wait_mine();
+  err_send(aqf_pkg::HostWrite, bad_lpn, 1);
+  err_wait_mine();
+  err_read_each(done);
+  err_read_each(on_block);
+  err_traffic_end();
+  err_free_watch_end();
   err_finish(4600);
 endtask
 

@@ -25,25 +25,6 @@ function automatic void rec_check_pools();
   if (left != 0) error($sformatf("%0d write handles not released after the quiesce", left));
 endfunction
 
-// LPNs whose latest copy sits on one block
-function automatic void rec_live_on_block(int die, int plane, int superblock,
-                                          ref longint unsigned lpns[$]);
-  lpns.delete();
-  for (int page = 0; page < aqf_pkg::SummaryPage; page++)
-    for (int unit = 0; unit < aqf_pkg::UnitsPerPage; unit++) begin
-      bit programmed;
-      longint token;
-      logic [31:0] lpn;
-      logic [47:0] seq;
-      err_model_t::lpn_state_t state;
-      void'(aqf_tb_pkg::flash.get_unit(die, plane, superblock, page, unit, programmed, token,
-                                       lpn, seq));
-      if (!programmed || longint'(lpn) >= longint'(aqf_pkg::LogicalUnits)) continue;
-      state = ref_model.lpn_state(longint'(lpn));
-      if (state.kind == err_model_t::UnitData && state.seq == seq) lpns.push_back(longint'(lpn));
-    end
-endfunction
-
 // Polls the map until no LPN of the list points into the block
 task automatic rec_wait_moved(int die, int plane, int superblock, longint unsigned lpns[$],
                               longint limit, output int left);
@@ -70,6 +51,160 @@ task automatic rec_read_range(longint first, int count);
     err_send(aqf_pkg::HostRead, lpn, (first + count - lpn < 32) ? first + count - lpn : 32);
   err_wait_mine();
 endtask
+
+// Write completions by LPN, the cycle of the last one
+class rec_write_watch extends aqf_tb_pkg::aqf_observer;
+  longint done_cycle[longint unsigned];
+  aqf_pkg::host_cmd_t writes[int];
+
+  virtual function void on_accept(aqf_pkg::host_cmd_t cmd, longint cycle);
+    if (cmd.op == aqf_pkg::HostWrite) writes[int'(cmd.tag)] = cmd;
+    else writes.delete(int'(cmd.tag));
+  endfunction
+
+  virtual function void on_complete(aqf_pkg::host_cpl_t cpl, longint cycle);
+    aqf_pkg::host_cmd_t cmd;
+    if (!writes.exists(int'(cpl.tag))) return;
+    cmd = writes[int'(cpl.tag)];
+    writes.delete(int'(cpl.tag));
+    if (cpl.status != aqf_pkg::CplOk) return;
+    for (int i = 0; i < int'(cmd.length); i++) done_cycle[longint'(cmd.lpn) + i] = cycle;
+  endfunction
+
+  function longint of(longint unsigned lpn);
+    return done_cycle.exists(lpn) ? done_cycle[lpn] : -1;
+  endfunction
+endclass
+
+rec_write_watch rec_writes;
+
+// Reads, trims and short writes on their own range, never a flush, so the
+// cold stream's programs are filled by the test's own writes only
+bit rec_side_stop;
+bit rec_side_pause;
+bit rec_side_writes;
+int rec_side_done;
+
+task automatic rec_side_start(longint base, int span, int gap, int write_percent);
+  rec_side_stop = 1'b0;
+  rec_side_pause = 1'b0;
+  rec_side_writes = 1'b1;
+  rec_side_done = 0;
+  fork
+    while (!rec_side_stop) begin
+      int length = $urandom_range(1, 4);
+      int pick = $urandom_range(0, 99);
+      longint lpn = base + $urandom_range(0, span - length);
+      aqf_pkg::host_op_e op = aqf_pkg::HostRead;
+      if (pick < write_percent && rec_side_writes) op = aqf_pkg::HostWrite;
+      else if (pick < write_percent + 15) op = aqf_pkg::HostTrim;
+      if (rec_side_pause) begin
+        @(posedge clk);
+        continue;
+      end
+      send_op(op, lpn, length);
+      rec_side_done++;
+      wait_cycles($urandom_range(1, gap));
+    end
+  join_none
+endtask
+
+task automatic rec_side_end();
+  rec_side_stop = 1'b1;
+  wait_cycles(1);
+  $display("side traffic: %0d commands", rec_side_done);
+endtask
+
+// Arms a fail on the first program of that die and page (any data page if
+// page is negative) that holds a data unit of LPNs first to last - 1, and
+// keeps the program from ending until the test clears hold_end
+err_op_t rec_armed;
+
+task automatic rec_arm_held_fail(int die, int page, aqf_pkg::plane_mask_t planes, longint first,
+                                 longint last, output err_op_t hit);
+  int scanned = aqf_tb_pkg::flash.log.size();
+  rec_armed = null;
+  while (rec_armed == null) begin
+    @(posedge clk);
+    while (scanned < aqf_tb_pkg::flash.log.size() && rec_armed == null) begin
+      err_op_t op = aqf_tb_pkg::flash.log[scanned];
+      bit ours = 1'b0;
+      scanned++;
+      if (op.op != aqf_pkg::FlashProgram || op.die != die || op.finished ||
+          (op.planes & planes) == '0 || op.page == aqf_pkg::SummaryPage ||
+          (page >= 0 && op.page != page))
+        continue;
+      foreach (op.beats[b])
+        if (longint'(op.beats[b].lpn) >= first && longint'(op.beats[b].lpn) < last) ours = 1'b1;
+      if (!ours) continue;
+      op.hold_end = 1'b1;
+      aqf_tb_pkg::flash.inject_program_fail(die, op.block, op.page, planes & op.planes);
+      rec_armed = op;
+    end
+  end
+  hit = rec_armed;
+  $display("held program fail armed on die %0d superblock %0d page %0d planes %b at cycle %0d",
+           die, hit.block, hit.page, planes & hit.planes, cycle);
+endtask
+
+// Lowest and highest data LPN of a program
+function automatic void rec_lpn_bounds(err_op_t op, output longint low, output longint high);
+  low = -1;
+  high = -1;
+  foreach (op.beats[b]) begin
+    longint lpn = longint'(op.beats[b].lpn);
+    if (op.beats[b].lpn == aqf_pkg::PadLpn) continue;
+    if (low < 0 || lpn < low) low = lpn;
+    if (lpn > high) high = lpn;
+  end
+endfunction
+
+// The LPN's write with this sequence number has completed
+function automatic bit rec_placed(longint unsigned lpn, longint unsigned seq);
+  return ref_model.lpn_state(lpn).kind == err_model_t::UnitData &&
+         ref_model.lpn_state(lpn).seq == seq && !err_predict.update_in_flight(lpn);
+endfunction
+
+// First program of that die, block and page issued after a cycle
+function automatic err_op_t rec_program_after(int die, int block, int page, longint after);
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    err_op_t op = aqf_tb_pkg::flash.log[i];
+    if (op.op == aqf_pkg::FlashProgram && op.die == die && op.block == block &&
+        op.page == page && op.issue_cycle > after)
+      return op;
+  end
+  return null;
+endfunction
+
+// Data beats of a program whose write completed before a cycle, and after
+function automatic void rec_beats_placed(err_op_t op, longint cutoff, output int early,
+                                         output int late, output int pads);
+  early = 0;
+  late = 0;
+  pads = 0;
+  foreach (op.beats[b]) begin
+    longint done;
+    if (op.beats[b].lpn == aqf_pkg::PadLpn) begin
+      pads++;
+      continue;
+    end
+    done = rec_writes.of(longint'(op.beats[b].lpn));
+    if (done >= 0 && done < cutoff) early++;
+    else late++;
+  end
+endfunction
+
+// Programs on the failed planes of a die after a fail, other than one page
+function automatic void rec_check_failed_block_idle(int die, int block, aqf_pkg::plane_mask_t planes,
+                                           longint after, int allowed_page);
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    err_op_t op = aqf_tb_pkg::flash.log[i];
+    if (op.op == aqf_pkg::FlashProgram && op.die == die && op.block == block &&
+        op.issue_cycle > after && (op.planes & planes) != '0 && op.page != allowed_page)
+      error($sformatf("program of page %0d planes %b on die %0d superblock %0d at cycle %0d, after the fail of planes %b at %0d",
+                      op.page, op.planes, die, block, op.issue_cycle, planes, after));
+  end
+endfunction
 
 // Host writes hold every write handle while pacing holds them back, with GC
 // collecting. GC must still get owned handles and the run must finish.
@@ -215,7 +350,7 @@ task automatic test_rec_fail_after_summary();
   err_wait_complete(hit);
   if (hit.status != aqf_pkg::FlashProgramFail)
     error($sformatf("armed program ended %s", hit.status.name()));
-  rec_live_on_block(fail_die, fail_plane, superblock, on_block);
+  err_live_on_block(fail_die, fail_plane, superblock, on_block);
   $display("fail_after_summary: %0d live units on the passed word lines of the failed block",
            on_block.size());
   if (on_block.size() == 0) error("no live unit to scrub on the failed block");
@@ -251,48 +386,89 @@ task automatic test_rec_fail_after_summary();
 endtask
 
 // A program fail at word line w while the same stream's program at w+1 is
-// queued on that die. Writes of 8 units all go to the cold stream, which
-// fills its programs die by die, so the die's next program holds the units
-// numbered one program per die after the failing one's. Once the writes of
-// those units have completed, that program is full and placed. This takes
-// placement in sequence order, which writes that do not conflict need not
-// keep, so the check is only a guide. The programs issued to the failed
-// block after the fail are printed as well.
+// queued on that die. Writes of 8 units go to the cold stream, which fills
+// its programs die by die. They are sent one at a time, each after the last
+// has completed, because the units of writes in flight together are
+// interleaved in the programs. The die's next program then holds the LPNs
+// one program per die after the failing one's. The failing program is held
+// at its end until the writes of those LPNs have completed and the full
+// program has had time to reach the die scheduler, and only then fails.
+localparam longint RecHoldLimit = 200000;
+localparam int RecQueueMargin = 300;
+
+// Cold writes of 8 units from next, one at a time, until stop is set or the
+// write of last has completed
+task automatic rec_write_serial(ref longint next, input longint last, ref bit stop);
+  while (!stop && next <= last) begin
+    err_send(aqf_pkg::HostWrite, next, 8);
+    err_wait_mine();
+    next += 8;
+  end
+endtask
+
 task automatic test_rec_fail_queued();
   err_op_t hit;
+  err_op_t next_program;
   err_op_t erases[$];
   longint unsigned keep[$];
-  longint unsigned first_seq = '1;
-  longint unsigned next_last_seq;
-  longint unsigned lpn_of_next;
   longint next_lpn = 2000;
+  longint next_write = 0;
+  longint next_first;
+  longint next_last;
+  longint hold_start;
+  longint low;
+  longint high;
   int fail_die = 2;
   int superblock;
   int into_failed = 0;
+  int early;
+  int late;
+  int pads;
   bit next_placed;
+  bit armed = 1'b0;
+  bit no_stop = 1'b0;
   int unsigned refused;
   int span = 1800;
 
   err_start();
+  rec_writes = new();
+  add_observer(rec_writes);
+  err_write_range(4000, 600, 4);
+  err_wait_mine();
+  wait_cycles(4000);
+  rec_side_start(4000, 600, 60, 0);
+  err_free_watch_start(2000);
   fork
-    err_arm_program_fail(fail_die, 3, 2'b01, hit);
-    err_write_range(0, span, 8);
+    begin
+      rec_arm_held_fail(fail_die, 3, 2'b01, 0, span, hit);
+      armed = 1'b1;
+    end
+    rec_write_serial(next_write, span - 1, armed);
   join
   superblock = hit.block;
-  foreach (hit.beats[b])
-    if (hit.beats[b].lpn != aqf_pkg::PadLpn && longint'(hit.beats[b].seq) < first_seq)
-      first_seq = longint'(hit.beats[b].seq);
-  next_last_seq = first_seq + (aqf_pkg::Dies + 1) * aqf_pkg::UnitsPerProgram - 1;
-  lpn_of_next = next_last_seq - ref_model.lpn_state(0).seq;
+  rec_lpn_bounds(hit, low, high);
+  next_first = high + 1 + (aqf_pkg::Dies - 1) * aqf_pkg::UnitsPerProgram;
+  next_last = next_first + aqf_pkg::UnitsPerProgram - 1;
+  $display("fail_queued: failing program holds LPNs %0d to %0d, LPNs up to %0d written when it was armed",
+           low, high, next_write - 1);
+  if (high - low != aqf_pkg::UnitsPerProgram - 1)
+    error($sformatf("the failing program holds LPNs %0d to %0d, not one full program", low,
+                    high));
+
+  // Hold the fail until the next program of the die is full
+  hold_start = cycle;
+  rec_write_serial(next_write, next_last, no_stop);
+  wait_cycles(RecQueueMargin);
+  $display("fail_queued: failing program held for %0d cycles", cycle - hold_start);
+  hit.hold_end = 1'b0;
   err_wait_complete(hit);
-  next_placed = ref_model.lpn_state(lpn_of_next).kind == err_model_t::UnitData &&
-                ref_model.lpn_state(lpn_of_next).seq == next_last_seq &&
-                !err_predict.update_in_flight(lpn_of_next);
+  next_placed = rec_writes.of(next_last) >= 0 && rec_writes.of(next_last) < hit.complete_cycle;
   if (hit.status != aqf_pkg::FlashProgramFail)
     error($sformatf("armed program ended %s", hit.status.name()));
-  $display("fail_queued: failing program holds numbers from %0d, next program on the die full by the fail: %0d",
-           first_seq, next_placed);
+  $display("fail_queued: next program on the die (LPNs %0d to %0d) full by the fail: %0d",
+           next_first, next_last, next_placed);
   if (!next_placed) error("the next word line of the die was not placed while the failing program ran");
+  err_write_range(next_write, span - int'(next_write), 8);
 
   // Programs on the failed block after the fail
   err_wait_retired(superblock, aqf_pkg::block_mask_t'(1) << (fail_die * aqf_pkg::Planes), 400);
@@ -303,6 +479,18 @@ task automatic test_rec_fail_queued();
       into_failed++;
   end
   $display("fail_queued: %0d programs issued to the failed block after the fail", into_failed);
+  // The die's next program reached the die with the LPNs expected
+  next_program = rec_program_after(fail_die, superblock, hit.page + 3, hit.issue_cycle);
+  if (next_program == null) begin
+    error($sformatf("no program of page %0d reached die %0d", hit.page + 3, fail_die));
+  end else begin
+    rec_beats_placed(next_program, hit.complete_cycle, early, late, pads);
+    rec_lpn_bounds(next_program, low, high);
+    $display("fail_queued: program of page %0d issued at cycle %0d with LPNs %0d to %0d, %0d units placed before the fail, %0d after and %0d pads",
+             hit.page + 3, next_program.issue_cycle, low, high, early, late, pads);
+    if (late != 0 || pads != 0 || low != next_first || high != next_last)
+      error("the program of the die's next word line does not hold the LPNs placed before the fail");
+  end
 
   err_wait_mine();
   err_send(aqf_pkg::HostFlush, 0, 1);
@@ -313,6 +501,8 @@ task automatic test_rec_fail_queued();
   err_reg_read(aqf_tb_pkg::RegEraseRefused, refused);
   if (refused != 0) error($sformatf("ERASE_REFUSED is %0d after the collection", refused));
   rec_read_range(0, span);
+  rec_side_end();
+  err_free_watch_end();
   err_finish(4600);
   rec_check_pools();
 endtask
@@ -458,5 +648,402 @@ task automatic test_rec_no_victim();
   apb.apb_write(aqf_tb_pkg::RegGcStart, aqf_pkg::DefaultGcStart);
   apb.apb_write(aqf_tb_pkg::RegGcStop, aqf_pkg::DefaultGcStop);
   gc_finish(span);
+  rec_check_pools();
+endtask
+
+// Reads of a list of LPNs and where their data came from
+class rec_read_watch extends aqf_tb_pkg::aqf_observer;
+  bit lpns[longint unsigned];
+  bit enabled;
+  longint accepts[$];
+  bit reading[int];
+  int flash_reads;
+  int copy_reads;
+
+  virtual function void on_accept(aqf_pkg::host_cmd_t cmd, longint cycle);
+    if (enabled && cmd.op == aqf_pkg::HostRead && cmd.length == 1 &&
+        lpns.exists(longint'(cmd.lpn))) begin
+      reading[int'(cmd.tag)] = 1'b1;
+      accepts.push_back(cycle);
+    end
+  endfunction
+
+  virtual function void on_read_data(aqf_pkg::host_dest_t dest, longint token, bit is_zero,
+                                     bit from_flash, logic [47:0] spare_seq,
+                                     logic [31:0] spare_lpn, longint cycle);
+    if (!reading.exists(int'(dest.tag))) return;
+    if (from_flash) flash_reads++;
+    else if (!is_zero) copy_reads++;
+  endfunction
+
+  virtual function void on_complete(aqf_pkg::host_cpl_t cpl, longint cycle);
+    reading.delete(int'(cpl.tag));
+  endfunction
+endclass
+
+localparam int RecSweepSpan = 168;
+localparam int RecSweepStride = 4;
+localparam int RecSweepDense = 8;
+localparam int RecSweepBefore = 60;
+localparam int RecSweepAfter = 200;
+localparam int RecSweepTail = 100;
+localparam longint RecSweepLimit = 40000;
+localparam int RecPortIdle = 0;
+localparam int RecPortStalled = 1;
+localparam int RecPortSweep = 2;
+localparam int RecPortOther = 3;
+
+// Host reads of the units of a failing program, accepted at every cycle
+// offset from the fail's completion until after the re-issue has swapped the
+// entry of every failed unit. Each of four fails is read at every fourth
+// offset, shifted by one from the fail before, because reads sent every
+// cycle pile up until no tag is free. The failing program is held at its end
+// until the reads are flowing, so the sweep does not depend on the read
+// latency. Each read's data and sequence number are checked by the model.
+task automatic test_rec_fail_read_sweep();
+  bit covered[longint];
+  longint common_last = 0;
+  int uncovered = 0;
+
+  err_start();
+  err_write_range(4000, 600, 4);
+  err_wait_mine();
+  rec_side_start(4000, 600, 40, 30);
+  err_free_watch_start(2000);
+
+  for (int round = 0; round < RecSweepStride; round++) begin
+    int die = (round + 1) % aqf_pkg::Dies;
+    aqf_pkg::plane_mask_t planes = aqf_pkg::plane_mask_t'(1) << ((round + 1) % aqf_pkg::Planes);
+    longint first = round * 1000;
+    longint pushes[$];
+    longint lag = -1;
+    bit aligned = 1'b0;
+    err_op_t hit;
+    rec_read_watch watch = new();
+    longint unsigned lpns[$];
+    aqf_pkg::pua_t puas[$];
+    bit moved[$];
+    int port[longint];
+    bit stop = 1'b0;
+    int left;
+    int missed = 0;
+    int stalled = 0;
+    int reads = 0;
+    longint start;
+    longint released = 0;
+    longint moved_at = 0;
+    longint window_end = 0;
+    longint last_offset;
+
+    // A side write waiting for the held die could hold up the test's own
+    // writes, so the side traffic writes nothing while a program is held
+    rec_side_writes = 1'b0;
+    fork
+      rec_arm_held_fail(die, -1, planes, first, first + RecSweepSpan, hit);
+      err_write_range(first, RecSweepSpan, 8);
+    join
+
+    // Data units on the failed plane, once their writes have completed
+    start = cycle;
+    foreach (hit.beats[b]) begin
+      int page_offset;
+      int plane;
+      int unit;
+      aqf_pkg::pua_t pua;
+      aqf_tb_pkg::program_unit_place(hit.planes, b, page_offset, plane, unit);
+      if (!planes[plane] || hit.beats[b].lpn == aqf_pkg::PadLpn) continue;
+      while (!rec_placed(longint'(hit.beats[b].lpn), longint'(hit.beats[b].seq)) &&
+             cycle - start < RecSweepLimit)
+        @(posedge clk);
+      if (!rec_placed(longint'(hit.beats[b].lpn), longint'(hit.beats[b].seq))) continue;
+      pua.superblock = aqf_pkg::superblock_t'(hit.block);
+      pua.page = aqf_pkg::page_t'(hit.page + page_offset);
+      pua.die = aqf_pkg::die_t'(die);
+      pua.plane = aqf_pkg::plane_t'(plane);
+      pua.unit = aqf_pkg::unit_t'(unit);
+      lpns.push_back(longint'(hit.beats[b].lpn));
+      puas.push_back(pua);
+      moved.push_back(1'b0);
+      watch.lpns[longint'(hit.beats[b].lpn)] = 1'b1;
+    end
+    while (!hit.holding && cycle - start < RecSweepLimit) @(posedge clk);
+    if (lpns.size() == 0 || !hit.holding) begin
+      error($sformatf("round %0d: %0d data units of the held program on planes %b, holding %0d",
+                      round, lpns.size(), planes, hit.holding));
+      hit.hold_end = 1'b0;
+      rec_side_writes = 1'b1;
+      continue;
+    end
+    add_observer(watch);
+    watch.enabled = 1'b1;
+
+    // The host port takes one command a cycle, so the side traffic pauses
+    // for the sweep
+    rec_side_pause = 1'b1;
+    while (host.queued != 0 && cycle - start < RecSweepLimit) @(posedge clk);
+    $display("fail_read_sweep round %0d: %0d units of the held program, sweep from cycle %0d",
+             round, lpns.size(), cycle);
+
+    fork
+      // Reads of the failed units in turn, one every RecSweepStride cycles,
+      // and one every cycle from the release until RecSweepDense cycles
+      // after the fail's completion, which comes a few cycles after the
+      // release. The sends are then shifted so that the reads are accepted
+      // at offsets from the completion equal to the round number modulo the
+      // stride, using the lag measured from send to acceptance.
+      begin
+        int n = 0;
+        longint next_send = cycle;
+        while (!stop) begin
+          if (lag < 0 && watch.accepts.size() != 0) lag = watch.accepts[0] - pushes[0];
+          if (released != 0 && (hit.complete_cycle == 0 ||
+                                cycle < hit.complete_cycle + RecSweepDense))
+            next_send = cycle;
+          else if (!aligned && hit.complete_cycle != 0 && lag >= 0) begin
+            next_send = cycle;
+            while ((next_send + lag - hit.complete_cycle) % RecSweepStride != round)
+              next_send++;
+            aligned = 1'b1;
+          end
+          if (cycle >= next_send && host.outstanding() < aqf_pkg::Tags - 8) begin
+            int tag;
+            pushes.push_back(cycle);
+            send_cmd(aqf_pkg::HostRead, lpns[n % lpns.size()], 1, tag);
+            n++;
+            next_send = cycle + RecSweepStride;
+          end
+          @(posedge clk);
+        end
+      end
+
+      // What the host command port did in each cycle
+      while (!stop) begin
+        @(negedge clk);
+        if (!host_cmd_valid) port[cycle] = RecPortIdle;
+        else if (!host_cmd_ready) port[cycle] = RecPortStalled;
+        else if (host_cmd.op == aqf_pkg::HostRead && host_cmd.length == 1 &&
+                 watch.lpns.exists(longint'(host_cmd.lpn)))
+          port[cycle] = RecPortSweep;
+        else port[cycle] = RecPortOther;
+      end
+
+      // Release the fail, then follow the re-issue swaps through MAP_*
+      begin
+        wait_cycles(RecSweepBefore);
+        released = cycle;
+        hit.hold_end = 1'b0;
+        err_wait_complete(hit);
+        left = lpns.size();
+        while (left != 0 && cycle - released < RecSweepLimit) begin
+          foreach (lpns[i]) begin
+            aqf_pkg::map_entry_t entry;
+            if (moved[i]) continue;
+            err_map_read(lpns[i], entry);
+            if (!aqf_pkg::entry_is_pua(entry) || aqf_pkg::entry_to_pua(entry) != puas[i]) begin
+              moved[i] = 1'b1;
+              left--;
+            end
+          end
+        end
+        moved_at = cycle;
+        window_end = hit.complete_cycle + RecSweepAfter;
+        if (moved_at + RecSweepTail > window_end) window_end = moved_at + RecSweepTail;
+        while (cycle < window_end) @(posedge clk);
+        stop = 1'b1;
+      end
+    join
+    watch.enabled = 1'b0;
+    rec_side_pause = 1'b0;
+    rec_side_writes = 1'b1;
+
+
+    // A sweep read was accepted in every cycle from the fail's completion to
+    // past the last swap, except where the port held ready low
+    last_offset = moved_at - hit.complete_cycle;
+    if (last_offset < RecSweepAfter) last_offset = RecSweepAfter;
+    foreach (port[c]) if (port[c] == RecPortSweep) reads++;
+    for (longint offset = 0; offset <= last_offset; offset++) begin
+      longint at = hit.complete_cycle + offset;
+      if (offset >= RecSweepDense && offset % RecSweepStride != round) continue;
+      if (!port.exists(at) || port[at] == RecPortIdle || port[at] == RecPortOther) missed++;
+      else if (port[at] == RecPortStalled) stalled++;
+      else covered[offset] = 1'b1;
+    end
+    if (round == 0 || last_offset < common_last) common_last = last_offset;
+    $display("fail_read_sweep round %0d: die %0d superblock %0d page %0d planes %b ended %s at cycle %0d, %0d units, %0d reads from offset %0d, %0d from flash and %0d by copy, last swap seen by offset %0d, offsets of this round up to %0d: %0d with ready low, %0d missed",
+             round, die, hit.block, hit.page, planes, hit.status.name(), hit.complete_cycle,
+             lpns.size(), reads, released - RecSweepBefore - hit.complete_cycle,
+             watch.flash_reads, watch.copy_reads, moved_at - hit.complete_cycle, last_offset,
+             stalled, missed);
+    if (hit.status != aqf_pkg::FlashProgramFail)
+      error($sformatf("round %0d: the held program ended %s", round, hit.status.name()));
+    if (left != 0)
+      error($sformatf("round %0d: %0d failed units still mapped to the failed block %0d cycles after the fail",
+                      round, left, RecSweepLimit));
+    if (missed != 0)
+      error($sformatf("round %0d: no read accepted at %0d offsets of the window", round, missed));
+
+    // Every read of the sweep completes
+    start = cycle;
+    while (watch.reading.num() != 0 && cycle - start < RecSweepLimit) @(posedge clk);
+    if (watch.reading.num() != 0) begin
+      int shown = 0;
+      error($sformatf("round %0d: %0d reads of the failed units still in flight %0d cycles after the sweep, %0d commands outstanding",
+                      round, watch.reading.num(), RecSweepLimit, host.outstanding()));
+      foreach (ref_model.in_flight[tag])
+        if (shown++ < 8)
+          $display("  in flight: %s", ref_model.describe(ref_model.commands[ref_model.in_flight[tag]]));
+      finish_test();
+    end
+    err_wait_mine();
+  end
+
+  // The rounds together read at every offset up to the earliest last swap
+  for (longint offset = 0; offset <= common_last; offset++)
+    if (!covered.exists(offset)) uncovered++;
+  $display("fail_read_sweep: offsets 0 to %0d, %0d read in some round, %0d not", common_last,
+           common_last + 1 - uncovered, uncovered);
+  if (uncovered != 0)
+    error($sformatf("%0d offsets from 0 to %0d had no read accepted in any round", uncovered,
+                    common_last));
+
+  err_send(aqf_pkg::HostFlush, 0, 1);
+  err_wait_mine();
+  for (int round = 0; round < RecSweepStride; round++) rec_read_range(round * 1000, RecSweepSpan);
+  rec_side_end();
+  err_free_watch_end();
+  err_finish(4600);
+  rec_check_pools();
+endtask
+
+localparam int RecFilled = 16;
+localparam int unsigned RecLongPad = 32'd10_000_000;
+
+// A program fail while the same stream's next program on that die is still
+// filling. Cold writes, one at a time so that programs fill in LPN order, go
+// up to 16 units into that program while the failing program is held at its
+// end and the pad timer is out of reach. After the fail the takeover must
+// pad that program as it stands and issue it, so no unit written after the
+// fail lands on the failed block. Then GC collects the superblock to its
+// erase.
+task automatic test_rec_fail_filling();
+  err_op_t hit;
+  err_op_t next_program;
+  err_op_t erases[$];
+  longint unsigned keep[$];
+  longint next_lpn = 2000;
+  longint low;
+  longint high;
+  longint filling_first;
+  longint filling_last;
+  aqf_pkg::plane_mask_t fail_planes = 2'b01;
+  int fail_die = 2;
+  int superblock;
+  int early;
+  int late;
+  int pads;
+  int unsigned refused;
+  int span = 1800;
+  longint next_write = 0;
+  bit no_stop = 1'b0;
+  bit reached;
+  longint hold_start;
+
+  err_start();
+  rec_writes = new();
+  add_observer(rec_writes);
+  err_write_range(4000, 600, 4);
+  err_wait_mine();
+  wait_cycles(4000);
+  rec_side_start(4000, 600, 60, 30);
+  err_free_watch_start(2000);
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, RecLongPad);
+
+  // Cold writes one at a time up to the end of the failing program, word
+  // line 0 of die 2, which the stream fills after word line 0 of the dies
+  // before it. A side write waiting for the held die could hold up the
+  // test's own writes, so the side traffic writes nothing while the program
+  // is held.
+  rec_side_writes = 1'b0;
+  fork
+    rec_arm_held_fail(fail_die, 0, fail_planes, 0, span, hit);
+    rec_write_serial(next_write, (fail_die + 1) * aqf_pkg::UnitsPerProgram - 1, no_stop);
+  join
+  superblock = hit.block;
+  rec_lpn_bounds(hit, low, high);
+  $display("fail_filling: failing program holds LPNs %0d to %0d, LPNs up to %0d written when it was armed",
+           low, high, next_write - 1);
+  if (high - low != aqf_pkg::UnitsPerProgram - 1)
+    error($sformatf("the failing program holds LPNs %0d to %0d, not one full program", low,
+                    high));
+
+  // The programs of the other dies, then 16 units into the die's next one
+  filling_first = high + 1 + (aqf_pkg::Dies - 1) * aqf_pkg::UnitsPerProgram;
+  filling_last = filling_first + RecFilled - 1;
+  if (next_write > filling_first)
+    error($sformatf("LPN %0d of the die's next program was written before the fail was armed",
+                    filling_first));
+  rec_write_serial(next_write, filling_last, no_stop);
+  hold_start = cycle;
+  while (rec_writes.of(filling_last) < 0 && cycle - hold_start < RecHoldLimit) wait_cycles(10);
+  wait_cycles(RecQueueMargin);
+  reached = rec_writes.of(filling_last) >= 0 &&
+            ref_model.lpn_state(filling_last + 1).kind == err_model_t::UnitUnmapped;
+  $display("fail_filling: LPNs %0d to %0d placed in the die's next program before the fail: %0d",
+           filling_first, filling_last, reached);
+  hit.hold_end = 1'b0;
+  err_wait_complete(hit);
+  rec_side_writes = 1'b1;
+  if (hit.status != aqf_pkg::FlashProgramFail)
+    error($sformatf("armed program ended %s", hit.status.name()));
+
+  // More cold writes, with the pad timer still out of reach until the
+  // filling program has reached the die, so only the takeover can pad it
+  wait_cycles(100);
+  err_write_range(next_write, span - int'(next_write), 8);
+  for (int n = 0; n < 200 && next_program == null; n++) begin
+    wait_cycles(100);
+    next_program = rec_program_after(fail_die, superblock, hit.page + 3, hit.issue_cycle);
+  end
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, aqf_pkg::DefaultPadTimeout);
+  err_wait_mine();
+
+  // The filling program reached the die as it stood, padded
+  err_wait_retired(superblock, aqf_pkg::block_mask_t'(fail_planes) << (fail_die * aqf_pkg::Planes),
+                   400);
+  next_program = rec_program_after(fail_die, superblock, hit.page + 3, hit.issue_cycle);
+  if (next_program == null) begin
+    error($sformatf("the filling program of page %0d never reached die %0d", hit.page + 3,
+                    fail_die));
+  end else begin
+    rec_beats_placed(next_program, hit.complete_cycle, early, late, pads);
+    $display("fail_filling: program of page %0d issued at cycle %0d (fail at %0d) with %0d units placed before the fail, %0d after and %0d pads",
+             hit.page + 3, next_program.issue_cycle, hit.complete_cycle, early, late, pads);
+    rec_lpn_bounds(next_program, low, high);
+    if (!reached || early != RecFilled || low != filling_first ||
+        next_program.issue_cycle < hit.complete_cycle)
+      error($sformatf("the die's next program was not filling at the fail: %0d units placed before it",
+                      early));
+    if (late != 0)
+      error($sformatf("%0d units written after the fail were placed on the failed block", late));
+  end
+  rec_check_failed_block_idle(fail_die, superblock, fail_planes, hit.complete_cycle,
+                              hit.page + 3);
+
+  err_send(aqf_pkg::HostFlush, 0, 1);
+  err_wait_mine();
+  rec_read_range(0, span);
+  err_close(superblock, next_lpn);
+  err_collect(superblock, keep, 80, hit.complete_cycle, erases);
+  foreach (erases[i])
+    if (erases[i].die == fail_die && (erases[i].planes & fail_planes) != '0)
+      error($sformatf("erase of superblock %0d on die %0d includes retired planes %b", superblock,
+                      fail_die, erases[i].planes));
+  err_reg_read(aqf_tb_pkg::RegEraseRefused, refused);
+  if (refused != 0) error($sformatf("ERASE_REFUSED is %0d after the collection", refused));
+  rec_read_range(0, span);
+  rec_side_end();
+  err_free_watch_end();
+  err_finish(4600);
   rec_check_pools();
 endtask

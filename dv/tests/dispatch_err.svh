@@ -9,6 +9,7 @@ task automatic run_err_test(string name, output bit found);
     "err_erase_fail": test_err_erase_fail();
     "err_host_uncorrectable": test_err_host_uncorrectable();
     "err_gc_lost": test_err_gc_lost();
+    "err_summary_unit_lost": test_err_summary_unit_lost();
     "err_mixed": test_err_mixed();
     default: found = 1'b0;
   endcase

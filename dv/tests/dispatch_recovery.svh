@@ -9,6 +9,8 @@ task automatic run_recovery_test(string name, output bit found);
     "rec_fail_queued": test_rec_fail_queued();
     "rec_reissue_durable": test_rec_reissue_durable();
     "rec_no_victim": test_rec_no_victim();
+    "rec_fail_read_sweep": test_rec_fail_read_sweep();
+    "rec_fail_filling": test_rec_fail_filling();
     default: found = 1'b0;
   endcase
 endtask

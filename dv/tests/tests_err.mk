@@ -7,6 +7,7 @@ ERR_TESTS_SMALL := \
   err_erase_fail:1:+max_cycles=5000000,+quiet,+tprog=600,+tbers=2000 \
   err_host_uncorrectable:1:+max_cycles=1000000,+quiet \
   err_gc_lost:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
+  err_summary_unit_lost:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
   err_mixed:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
   err_mixed:2:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000,+cpl_stall=20,+buf_stall=20
 

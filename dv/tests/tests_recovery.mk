@@ -6,9 +6,11 @@ REC_TESTS_SMALL := \
   rec_paced_owned:1:+max_cycles=6000000,+quiet,+handles=1024,+tprog=600,+tbers=2000 \
   rec_second_fail:1:+max_cycles=5000000,+quiet,+tprog=600,+tbers=2000 \
   rec_fail_after_summary:1:+max_cycles=5000000,+quiet,+tprog=600,+tbers=2000 \
-  rec_fail_queued:1:+max_cycles=5000000,+quiet,+tprog=3000,+tbers=2000 \
+  rec_fail_queued:1:+max_cycles=5000000,+quiet,+tprog=600,+tbers=2000 \
   rec_reissue_durable:1:+max_cycles=1000000,+quiet,+tprog=4000,+tbers=2000 \
-  rec_no_victim:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000
+  rec_no_victim:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
+  rec_fail_read_sweep:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
+  rec_fail_filling:1:+max_cycles=5000000,+quiet,+tprog=600,+tbers=2000
 
 .PHONY: test-top-recovery
 
