@@ -271,10 +271,12 @@ once more from the requirements and the plan alone.
      - The failed planes leave the mask at the fail. The error handler takes
        over every program already placed on the failed blocks and scrubs
        only units whose programs passed, then retires the blocks.
-     - ``rec_fail_queued`` (passes, with two programs issued to the failed
-       block after the fail) and ``unit_errhdl_directed``. The allocator's
-       half of the takeover is not built, so the error handler's takeover
-       is tied off in the core (see the known issues).
+     - ``rec_fail_queued`` (passes, with the queued program issued to the
+       failed block after the fail and the superblock erased),
+       ``rec_fail_filling`` (fails: the filling program takes units written
+       after the fail) and ``unit_errhdl_directed``. The allocator's half of
+       the takeover is not built, so the error handler's takeover is tied
+       off in the core (see the known issues).
    * - 18
      - Relocated units hold their owned handles until their GC programs
        pass, so a share sized for the 64 slots caps GC, and one shared pool

@@ -35,9 +35,9 @@ Missing features
    * - Failed slot and a late lookup
      - A read whose pending-program lookup arrives just after a failed
        program's slot is freed can miss both the slot and the re-issued
-       copy's map entry for a few cycles. The drain handshake between the
-       allocator and the read router that would close this window is not
-       built, and no test reaches that cycle.
+       copy's map entry. The drain handshake between the allocator and the
+       read router that would close this window is not built.
+       ``small.rec_fail_read_sweep.1`` reaches it (see below).
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
@@ -75,6 +75,17 @@ Failing tests and missed targets
        into its retired block on die 3. The first test passed before this
        change of the allocator and intake timing, because its fail then
        came before the summary program was placed.
+   * - ``small.rec_fail_read_sweep.1``
+     - In the first of the four fails, the one with the die's next program
+       queued behind it, 10 reads of failed units accepted 2 to 58 cycles
+       before the fail completion completed uncorrectable about 7,800
+       cycles after it. They went to the failed unit on NAND, which is the
+       late lookup above. The last re-issue swap of that fail was seen
+       5,431 cycles after the completion, against 235 to 493 in the other
+       three. An earlier version of the test, which read all 12 failed
+       units in turn after the fail instead of the last one, saw that swap
+       after 484 cycles and no error, so the read load on one unit stretches
+       the window.
    * - ``small.rec_fail_filling.1``
      - The die's next program of the failing stream held 16 units placed
        before the fail. It was not padded at the fail but filled with 8

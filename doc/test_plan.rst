@@ -442,8 +442,10 @@ a check that both buffer pools balance and every write handle is back.
    * - ``rec_fail_read_sweep``
      - Four program fails on different dies, each held at its end while
        single-unit host reads of its failed units start, then released.
-       Round r reads at the cycle offsets from the fail's completion that
-       equal r modulo 4, so the four rounds together read at every offset.
+       From the release on, the reads are of the last failed unit, whose
+       re-issue swap comes last. Round r reads at the cycle offsets from the
+       fail's completion that equal r modulo 4 (and at every offset below
+       8), so the four rounds together read at every offset.
        One fail has the die's next program queued behind it. Reads, trims
        and short writes run on another range, paused during each sweep
        because the host port takes one command a cycle

@@ -115,9 +115,10 @@ task automatic rec_side_end();
   $display("side traffic: %0d commands", rec_side_done);
 endtask
 
-// Arms a fail on the first program of that die and page (any data page if
-// page is negative) that holds a data unit of LPNs first to last - 1, and
-// keeps the program from ending until the test clears hold_end
+// Arms a fail on the first program of that die and page that holds a data
+// unit of LPNs first to last - 1, and keeps the program from ending until
+// the test clears hold_end. A negative page takes any word line but the
+// last, because a fail there can come after the die's summary program.
 err_op_t rec_armed;
 
 task automatic rec_arm_held_fail(int die, int page, aqf_pkg::plane_mask_t planes, longint first,
@@ -132,7 +133,8 @@ task automatic rec_arm_held_fail(int die, int page, aqf_pkg::plane_mask_t planes
       scanned++;
       if (op.op != aqf_pkg::FlashProgram || op.die != die || op.finished ||
           (op.planes & planes) == '0 || op.page == aqf_pkg::SummaryPage ||
-          (page >= 0 && op.page != page))
+          (page >= 0 && op.page != page) ||
+          (page < 0 && op.page >= (aqf_pkg::Wordlines - 1) * aqf_pkg::PagesPerWordline))
         continue;
       foreach (op.beats[b])
         if (longint'(op.beats[b].lpn) >= first && longint'(op.beats[b].lpn) < last) ours = 1'b1;
@@ -785,7 +787,9 @@ task automatic test_rec_fail_read_sweep();
              round, lpns.size(), cycle);
 
     fork
-      // Reads of the failed units in turn, one every RecSweepStride cycles,
+      // Reads of the failed units in turn until the release and then of the
+      // last one, whose re-issue swap comes last and is followed by the
+      // failed slot leaving the lookups. One every RecSweepStride cycles,
       // and one every cycle from the release until RecSweepDense cycles
       // after the fail's completion, which comes a few cycles after the
       // release. The sends are then shifted so that the reads are accepted
@@ -808,7 +812,7 @@ task automatic test_rec_fail_read_sweep();
           if (cycle >= next_send && host.outstanding() < aqf_pkg::Tags - 8) begin
             int tag;
             pushes.push_back(cycle);
-            send_cmd(aqf_pkg::HostRead, lpns[n % lpns.size()], 1, tag);
+            send_cmd(aqf_pkg::HostRead, released == 0 ? lpns[n % lpns.size()] : lpns[$], 1, tag);
             n++;
             next_send = cycle + RecSweepStride;
           end
