@@ -23,9 +23,9 @@ Missing features
    * - Failed slot and a late lookup
      - A read whose pending-program lookup arrives just after a failed
        program's slot is freed can miss both the slot and the re-issued
-       copy's map entry for a few cycles. The drain handshake between the
-       allocator and the read router that would close this window is not
-       built, and no test reaches that cycle.
+       copy's map entry. The drain handshake between the allocator and the
+       read router that would close this window is not built.
+       ``small.rec_fail_read_sweep.1`` reaches it (see below).
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
@@ -56,13 +56,24 @@ Failing tests and missed targets
        are not measured. The cause has not been found; the small-geometry
        run with every write handle held while paced
        (``small.rec_paced_owned.1``) finishes.
-   * - ``small.rec_fail_queued.1``
-     - The test checks that the next word line of the failing die is placed
-       while the failing program runs, which is its stimulus for a second
-       program queued behind the fail. With the new intake and allocator
-       timing the stimulus no longer makes that happen, so the test stops
-       before its real check. It passed on the previous design, with two
-       programs issued to the failed block after the fail.
+   * - ``small.rec_fail_read_sweep.1``
+     - In the first of the four fails, the one with the die's next program
+       queued behind it, 10 reads of failed units accepted 2 to 58 cycles
+       before the fail completion completed uncorrectable about 7,800
+       cycles after it. They went to the failed unit on NAND, which is the
+       late lookup above. The last re-issue swap of that fail was seen
+       5,431 cycles after the completion, against 235 to 493 in the other
+       three. An earlier version of the test, which read all 12 failed
+       units in turn after the fail instead of the last one, saw that swap
+       after 484 cycles and no error, so the read load on one unit stretches
+       the window.
+   * - ``small.rec_fail_filling.1``
+     - The die's next program of the failing stream held 16 units placed
+       before the fail. It was not padded at the fail but filled with 8
+       units written after it and issued to the failed block 138 cycles
+       after the fail completion, against the rule that no unit placed
+       after the fail lands on a failed block. The rest of the test passes: the block is
+       retired, GC erases the superblock and the invariants hold.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is
@@ -107,6 +118,23 @@ Known weaknesses
        only by loading every superblock that holds data as retired before
        the format, as ``rec_rebuild_seq_next`` does, and those superblocks
        are then never collected or erased.
+   * - Held programs in the error tests
+     - ``rec_fail_queued``, ``rec_fail_filling`` and ``rec_fail_read_sweep``
+       keep the failing program at the end of its array time
+       (``hold_end``) for up to a few thousand cycles beyond tPROG, so the
+       fail arrives after the case has been set up. No die takes that long.
+       The first two send their cold writes one at a time so that programs
+       fill in LPN order, which concurrent writes do not do (their units
+       are interleaved in the programs).
+   * - Queued program after a fail
+     - In one run of ``rec_fail_queued`` on the current design, the die's
+       next program, full and queued when the fail arrived, reached the die
+       about 71,000 cycles after the fail. The test passes, and the cause
+       of the delay was not looked into.
+   * - Unreadable summary test size
+     - ``err_summary_unit_lost`` runs at the small geometry, where a
+       block's summary is one unit, so a summary that is partly readable is
+       not tested. It makes one live unit unreadable under one summary.
    * - Failed blocks in the error handler
      - The handler keeps at most four failed blocks. Fails of a fifth block
        wait, and five blocks failing with their fails interleaved can hang

@@ -10,6 +10,8 @@ task automatic run_recovery_test(string name, output bit found);
     "rec_reissue_durable": test_rec_reissue_durable();
     "rec_no_victim": test_rec_no_victim();
     "rec_rebuild_seq_next": test_rec_rebuild_seq_next();
+    "rec_fail_read_sweep": test_rec_fail_read_sweep();
+    "rec_fail_filling": test_rec_fail_filling();
     default: found = 1'b0;
   endcase
 endtask
