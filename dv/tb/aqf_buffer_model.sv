@@ -81,7 +81,10 @@ module aqf_buffer_model
     int first;
     if (owned_size >= 0 || buffers.size == 0) return;
     if (!$value$plusargs("owned_handles=%d", owned_size)) owned_size = DefaultOwnedHandles;
-    if (owned_size > buffers.size / 2) owned_size = buffers.size / 2;
+    // The interface asks for a pool of at least OwnedHandles, so the pool is
+    // never cut to fit +handles. When it would take more than half of them,
+    // the buffer grows instead and keeps half of +handles for writes.
+    if (owned_size > buffers.size / 2) buffers.grow(owned_size - buffers.size / 2);
     first = buffers.size - owned_size;
     foreach (buffers.free_pool[i]) begin
       if (buffers.free_pool[i] < first) keep.push_back(buffers.free_pool[i]);

@@ -166,6 +166,19 @@ package aqf_tb_pkg;
       pad_handle = -1;
     endfunction
 
+    // More free handles, numbered on from the last
+    function void grow(int count);
+      int first = size;
+      size += count;
+      state = new[size] (state);
+      token = new[size] (token);
+      for (int h = first; h < size; h++) begin
+        state[h] = HandleFree;
+        token[h] = 0;
+        free_pool.push_back(h);
+      end
+    endfunction
+
     function void configure(int handles);
       size = handles;
       state = new[handles];
