@@ -365,6 +365,7 @@ module tb_top;
 
   task automatic bring_up(bit erase);
     int pad;
+    int hold;
     reg_poll(RegStatus, StatusReady, 1'b1);
     dram.fill(0, longint'(LogicalUnits), 32'hFFFF_FFFF);
     apb.apb_write(RegMapBaseLo, 32'h0);
@@ -372,6 +373,12 @@ module tb_top;
     pad = buffer.reserve_pad();
     if (pad < 0) error("bring_up: no handle left for the pad handle");
     apb.apb_write(RegPadHandle, 32'(pad));
+
+    // Suspend holds other than the reset values, for measurements only
+    if ($value$plusargs("suspend_hold=%d", hold)) apb.apb_write(RegSuspendHold, 32'(hold));
+    if ($value$plusargs("suspend_hold_last=%d", hold)) begin
+      apb.apb_write(RegSuspendHoldLast, 32'(hold));
+    end
     apb.apb_write(RegCmd, (32'd1 << CmdFormat) | (32'(erase) << CmdErase));
     reg_poll(RegStatus, StatusFormatBusy, 1'b0);
     apb.apb_write(RegCtrl, 32'd1 << CtrlEnable);
