@@ -43,19 +43,29 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - ``small.read_wait.1``: host-read wait at a die
-     - The longest wait of a host read at its die was 7,835 cycles over
-       3,339 reads, against the bound of suspend latency plus one tR (250
-       cycles at the test's timing), and the 99.99th percentile is the same
-       figure. 22 reads met an operation already suspended 4 times, and the
-       longest of them is that same wait, which the four-suspend cap allows.
    * - ``perf.latency_gc.1``
-     - The hit-latency run with GC active on the 64-die build still stops
-       at its 3,000,000-cycle watchdog with the owned-handle pool split
-       from the write handles, so the hit and miss latency with GC running
-       are not measured. The cause has not been found; the small-geometry
-       run with every write handle held while paced
-       (``small.rec_paced_owned.1``) finishes.
+     - The hit-latency run with GC active on the 64-die build stops at its
+       3,000,000-cycle watchdog, so the hit and miss latency with GC
+       running are not measured. The test starts GC at once, so its first
+       victim is a superblock written once and still all valid (V = U =
+       15,360). Each GC unit then adds no credit and host placement waits
+       for the whole victim, as the pacing rule allows. The walker hands
+       out entries one block at a time, so all 64 relocation slots hold
+       units of one die and the victim moves at about one unit per tR
+       (about 39,000 cycles per die, 2.7 million for the victim). The walk
+       has to interleave the dies' blocks, which needs a larger walker share
+       of owned handles.
+   * - Read wait at the reset hold times
+     - ``small.read_wait.1`` meets the bound of 250 cycles (longest wait and
+       99.99th percentile 225 cycles over 3,358 reads, no read met a fourth
+       suspend) with ``SUSPEND_HOLD`` at 2,000 and ``SUSPEND_HOLD_LAST`` at
+       8,000 cycles, which the test writes as firmware would. At the reset
+       values (64 and 512) the longest wait is 7,835 cycles, from 22 reads
+       that met an operation already suspended 4 times, and at 1,000 and
+       4,000 it is 4,264 cycles. The longer holds made the run 24% longer
+       for the same commands, because a die waits out the hold after every
+       window. This was measured on one seed only, and the long read-wait
+       run (``make read-wait``) has not finished.
    * - ``small.rec_fail_read_sweep.1``
      - In the first of the four fails, the one with the die's next program
        queued behind it, 10 reads of failed units accepted 2 to 58 cycles

@@ -11,7 +11,7 @@ GC_TESTS_SMALL := \
   gc_erase_after_program:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
   seq_next_rebuild:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
   read_meets_fourth_suspend:1:+max_cycles=2000000,+quiet,+tprog=600 \
-  read_wait:1:+max_cycles=4000000,+quiet
+  read_wait:1:+max_cycles=4000000,+quiet,+suspend_hold=2000,+suspend_hold_last=8000
 
 GC_TESTS_PERF := \
   latency_gc:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000
@@ -19,7 +19,7 @@ GC_TESTS_PERF := \
 # Long runs, outside make test. The write-amplification run uses short NAND
 # times because GC reads bound its speed, and the greedy figure does not
 # depend on them.
-GC_TESTS_READ_WAIT := read_wait:2:+max_cycles=40000000,+quiet,+read_wait_commands=200000
+GC_TESTS_READ_WAIT := read_wait:2:+max_cycles=40000000,+quiet,+read_wait_commands=200000,+suspend_hold=2000,+suspend_hold_last=8000
 GC_TESTS_WA := wa_steady:1:+max_cycles=200000000,+quiet,+handles=16384,+tr=10,+tprog=50,+tbers=100,+txfer=1
 
 WA_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 +define+AQF_PLANES=2 \
