@@ -92,14 +92,14 @@ plan and the known issues.
 | Intake to die-queue enqueue, map hit (/D, 64 dies) | at most 16 cycles | 11 cycles, max and mean | `make test` (`perf.latency_hit.1`) |
 | Map miss beyond its AXI round trip | nothing beyond the hit latency | 11 cycles, max and mean, with the hit latency 11 cycles in the same run | `make test` (`perf.latency_miss.1`) |
 | Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.5% hits | `make test` (`perf.read_rate.1`) |
-| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 7,835 cycles over 3,339 reads; 22 reads met an operation already suspended 4 times, the longest of them the same 7,835 (missed, see known issues) | `make test` (`small.read_wait.1`) |
+| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 225 cycles over 3,358 reads, none met a fourth suspend, with the hold times at 2,000 and 8,000 cycles; 7,835 cycles at the reset values of 64 and 512 (see known issues) | `make test` (`small.read_wait.1`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 28 of 30 caught, 2 equivalent and waived | `make mutants` |
-| Hit latency with GC running (/D, 64 dies) | at most 16 cycles | not measured: the run stops at its cycle watchdog (see known issues) | `make test` (`perf.latency_gc.1`) |
+| Hit latency with GC running (/D, 64 dies) | at most 16 cycles | not measured: the run stops at its cycle watchdog while GC moves an all-valid victim one die at a time (see known issues) | `make test` (`perf.latency_gc.1`) |
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
-| Formal, map compare-and-swap order | proof | bounded, depth 27 before the fill-path change; the rerun reached step 16 of 27 in its 600 s, undecided (see known issues) | `make formal` |
-| Formal, suspend count and one operation per die | proof | bounded, depth 30, not rerun since the channel change | `make formal` |
+| Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
+| Formal, suspend count and one operation per die | proof | bounded, depth 30, pass | `make formal` |
 | Synthesis, full-size /D, slow corner, 3.0 ns | no negative slack, at most 250 macros | not finished on the reshaped design: ABC ran over an hour on each of the allocator and map units; the units that finished meet setup timing, among them the intake (411,537 cells, 6 macros, +562 ps) and the block manager (88 macros, +149 ps) (see `doc/synthesis.rst`) | `make synth` |
 
 Write amplification (`make wa`) has not been measured yet.
