@@ -56,13 +56,24 @@ timing of the whole design:
      - Cells by kind and area (Yosys)
    * - ``reports/asap7/aqf_ftl_d/<variant>/timing.rpt``
      - WNS, TNS, the worst paths, the worst path and the failing endpoints of
-       every unit
+       every unit, and the macro input nets
    * - ``reports/asap7/aqf_ftl_d/<variant>/timing.paths.rpt``
      - Full text of the five worst paths
    * - ``logs/asap7/aqf_ftl_d/<variant>/1_2_yosys.log``
      - Yosys log, with run time and peak memory on its last line
    * - ``summary_<variant>.txt``
      - The summary printed by make
+
+The timing script also checks the macro inputs. The architecture asks for
+every macro bank to have its own registered address, write enable and data,
+so that no net drives more than 64 macro pins before placement. For every
+data input of every macro (the clock pins aside) it finds the driving net,
+counts the macro pins on it and follows it back through buffers and
+inverters. The report lists every net to more than 64 macro pins
+(``SYN_MACRO_FANOUT``) and every net that does not come straight from a flop,
+with the first macro pin it reaches. A tie cell is not counted. A port
+counts as not registered in a unit run, because the flop is in another unit,
+so the whole-design run is the one that decides.
 
 The summary script fails when a report or one of its sections is missing,
 when a line in a section does not parse, when the cell kinds do not add up to

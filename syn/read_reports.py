@@ -15,6 +15,11 @@ FIGURE_LINE = re.compile(r"^(\w+) (-?[\d.]+)$")
 PATH_LINE = re.compile(r"^\s*(-?[\d.]+)\s+(-?[\d.]+)\s+(\d+)\s+(\d+)\s+(\S+) -> (\S+)$")
 FAILING_LINE = re.compile(r"^\s*(\d+) (\S+)$")
 LIMITED_SECTION = "worst path per unit below the fanout limit"
+MACRO_SECTION = "macro inputs"
+MACRO_NETS_SECTION = "macro input nets over the limit or not from a flop"
+MACRO_NET_LINE = re.compile(r"^\s*(\d+) (flop|port|logic)\s+(\S+ -> \S+)$")
+MACRO_KEYS = ["macro_fanout_limit", "macro_input_pins", "macro_driver_nets",
+              "macro_widest_net_pins", "macro_nets_over_limit", "macro_unregistered_nets"]
 TIMING_KEYS = ["clock_period_ps", "wns_ps", "worst_slack_ps", "tns_ps", "violating_endpoints",
                "hold_worst_slack_ps", "hold_violating_endpoints"]
 
@@ -87,7 +92,7 @@ def read_timing(path):
     if len(limited) != 1:
         fail(f"{path}: no section '{LIMITED_SECTION} N'")
     for section in ["timing", "worst paths", "worst path per unit", "failing endpoints per unit",
-                    "end"]:
+                    MACRO_SECTION, MACRO_NETS_SECTION, "end"]:
         if section not in sections:
             fail(f"{path}: no section '{section}'")
 
@@ -122,7 +127,28 @@ def read_timing(path):
     if sum(failing.values()) != figures["violating_endpoints"]:
         fail(f"{path}: failing endpoints per unit add up to {sum(failing.values())}, "
              f"not {figures['violating_endpoints']:g}")
-    return figures, paths, failing
+
+    macro = {}
+    for line in sections[MACRO_SECTION]:
+        match = FIGURE_LINE.match(line)
+        if not match:
+            fail(f"{path}: unparsed macro line: {line!r}")
+        macro[match.group(1)] = int(match.group(2))
+    for key in MACRO_KEYS:
+        if key not in macro:
+            fail(f"{path}: no figure {key}")
+    macro_nets = []
+    for line in sections[MACRO_NETS_SECTION][1:]:
+        match = MACRO_NET_LINE.match(line)
+        if not match:
+            fail(f"{path}: unparsed macro net line: {line!r}")
+        macro_nets.append((int(match.group(1)), match.group(2), match.group(3)))
+    listed_over = sum(1 for pins, _, _ in macro_nets if pins > macro["macro_fanout_limit"])
+    listed_unregistered = sum(1 for _, source, _ in macro_nets if source != "flop")
+    if (listed_over, listed_unregistered) != (macro["macro_nets_over_limit"],
+                                              macro["macro_unregistered_nets"]):
+        fail(f"{path}: macro nets listed do not match the counts")
+    return figures, paths, failing, macro, macro_nets
 
 
 def main():
@@ -140,7 +166,7 @@ def main():
             area += top_area
             for kind, count in top_kinds.items():
                 kinds[kind] = kinds.get(kind, 0) + count
-        figures, paths, failing = read_timing(timing_path)
+        figures, paths, failing, macro, macro_nets = read_timing(timing_path)
     except OSError as error:
         fail(str(error))
 
@@ -162,6 +188,12 @@ def main():
     print("failing endpoints per unit:")
     for unit, count in sorted(failing.items(), key=lambda item: -item[1]):
         print(f"  {count:9d} {unit}")
+    print(f"macro input pins {macro['macro_input_pins']} from {macro['macro_driver_nets']} nets, "
+          f"widest net {macro['macro_widest_net_pins']} pins")
+    print(f"macro input nets over {macro['macro_fanout_limit']} pins: "
+          f"{macro['macro_nets_over_limit']}, not from a flop: {macro['macro_unregistered_nets']}")
+    for pins, source, driver in macro_nets:
+        print(f"  {pins:6d} {source:<6s} {driver}")
     for section, rows in paths.items():
         print(f"{section}:")
         print("     slack    arrival levels fanout  start -> end")

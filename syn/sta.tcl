@@ -6,6 +6,7 @@
 # SYN_TOP      top module
 # SYN_PATHS    number of worst paths listed
 # SYN_FANOUT   largest net fanout of a path counted as limited by its logic
+# SYN_MACRO_FANOUT  most macro pins one net may drive
 # SYN_OUT      report file
 
 proc env_or {name default} {
@@ -18,6 +19,7 @@ proc env_or {name default} {
 set top          [env_or SYN_TOP aqf_ftl_d]
 set path_rows    [env_or SYN_PATHS 20]
 set fanout_limit [env_or SYN_FANOUT 32]
+set macro_limit  [env_or SYN_MACRO_FANOUT 64]
 set out_file  $::env(SYN_OUT)
 
 foreach lib $::env(SYN_LIBS) {
@@ -178,6 +180,104 @@ foreach path_end $path_ends {
     lappend done $unit
     puts $out [path_row $path_end]
   }
+}
+
+# Macro inputs. Every bank should have its own registered address, write
+# enable and data, so no net drives more than the limit of macro pins. A
+# source is a flop reached through buffers and inverters only, a port, a tie
+# cell or logic. Constant pins are not counted.
+proc is_macro {cell} {
+  return [string match fake* [get_property $cell ref_name]]
+}
+
+proc pin_source {pin depth} {
+  if {[$pin is_top_level_port]} {
+    return port
+  }
+  set ref [get_property [get_cells -of_objects $pin] ref_name]
+  if {[string match *DFF* $ref]} {
+    return flop
+  }
+  if {[string match TIE* $ref]} {
+    return tie
+  }
+  if {$depth < 4 && ([string match BUF* $ref] || [string match INV* $ref] || [string match HB* $ref])} {
+    foreach input [get_pins -of_objects [get_cells -of_objects $pin] -filter "direction == input"] {
+      foreach driver [get_fanin -to $input -pin_levels 1 -flat] {
+        if {$driver ne $input && [get_property $driver direction] ne "input"} {
+          return [pin_source $driver [expr {$depth + 1}]]
+        }
+        if {$driver ne $input && [$driver is_top_level_port]} {
+          return port
+        }
+      }
+    }
+  }
+  return logic
+}
+
+set macro_pins 0
+set drivers [dict create]
+foreach macro [get_cells -hierarchical -filter "ref_name =~ fake*"] {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    if {[lsearch -exact {clk rclk wclk} [get_property $pin lib_pin_name]] >= 0} {
+      continue
+    }
+    foreach driver [get_fanin -to $pin -pin_levels 1 -flat] {
+      if {$driver eq $pin} {
+        continue
+      }
+      if {[$driver is_top_level_port] || [get_property $driver direction] ne "input"} {
+        incr macro_pins
+        dict set drivers [get_full_name $driver] $driver
+        break
+      }
+    }
+  }
+}
+
+set macro_rows {}
+set widest 0
+set over 0
+set unregistered 0
+dict for {name driver} $drivers {
+  set source [pin_source $driver 0]
+  if {$source eq "tie"} {
+    continue
+  }
+  set pins 0
+  set first {}
+  foreach load [get_fanout -from $driver -pin_levels 1 -flat] {
+    if {$load ne $driver && ![$load is_top_level_port] && [is_macro [get_cells -of_objects $load]]} {
+      incr pins
+      if {$first eq {}} {
+        set first [get_full_name $load]
+      }
+    }
+  }
+  set widest [expr {max($widest, $pins)}]
+  if {$pins > $macro_limit} {
+    incr over
+  }
+  if {$source ne "flop"} {
+    incr unregistered
+  }
+  if {$pins > $macro_limit || $source ne "flop"} {
+    lappend macro_rows [list $pins $source [rtl_name $name] [string map {/ .} $first]]
+  }
+}
+
+puts $out "== macro inputs"
+puts $out "macro_fanout_limit $macro_limit"
+puts $out "macro_input_pins $macro_pins"
+puts $out "macro_driver_nets [dict size $drivers]"
+puts $out "macro_widest_net_pins $widest"
+puts $out "macro_nets_over_limit $over"
+puts $out "macro_unregistered_nets $unregistered"
+puts $out "== macro input nets over the limit or not from a flop"
+puts $out "  pins source driver -> first macro pin"
+foreach row [lsort -integer -decreasing -index 0 $macro_rows] {
+  puts $out [format "%6d %-6s %s -> %s" {*}$row]
 }
 
 puts $out "== end"
