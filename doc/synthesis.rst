@@ -133,6 +133,50 @@ table took about 18 minutes in ABC, the hazard table about 16 minutes, and
 the map pipeline, which is 514 AND levels deep as ABC reads it, about 40
 minutes. These times were taken on a loaded machine.
 
+On the reshaped design ABC ran for over an hour on each of the allocator
+pending module (``aqf_alloc_pend``) and the map pipeline (``aqf_map_pipe``)
+without finishing. To see why, we elaborated each module alone with Yosys
+(``proc``, ``opt``, ``memory``, ``techmap``, its submodules flattened in),
+counted the gates by RTL source line, and ran the commands of the ABC speed
+script one at a time on the map pipeline's AIG:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Gates after ``techmap``
+     - Flops
+     - Where the gates are
+   * - ``aqf_alloc_pend``
+     - 270,840
+     - 58,178
+     - The slot headers (``hdr_q``, 16 channels of 32 pool slots of 66
+       bits, 33,792 flops) are read at random by the completion (31,600
+       gates), the re-issue (23,400), the issue (15,800) and the block
+       query (15,800), each through a 512-to-1 multiplexer. The carry counts
+       are incremented in place through two more, and with the writes
+       about 72,000 gates decode into the array.
+   * - ``aqf_map_pipe``
+     - 132,495
+     - 12,570
+     - The valid, dirty, busy and pseudo-LRU bits of the 512 sets (7,680
+       flops) are written by five separate statements, each at the stage 2
+       set and its own way, so every flop gets its own chain of decoded
+       write enables.
+
+The map pipeline is 241,247 AIG nodes and 514 levels deep (the any-dirty OR
+runs through all 512 sets in one chain). ``&syn2`` took 3 s, ``&if -g``
+18 s and ``&nf`` 6 s on it, but ``&dch`` had not finished after 14 minutes
+and ``dch`` of the area script had not finished after 30 minutes. The speed
+script computes choices six times (``&dch`` once and ``&synch2`` five times)
+and the area script once, so neither ABC script of the flow gets through
+these modules in reasonable time, and no flow setting splits a module. With
+the AIG balanced first (63 levels) ``&dch`` had not finished after 6 minutes
+either, so the depth is not the main cause. When the map pipeline writes the whole 15-bit row of its set once,
+computed from the stage 2 read, it has 80,814 cells and 116,051 AIG nodes,
+and ``&dch`` finishes in 485 s. All these times were taken on a machine
+loaded with other builds.
+
 The round-robin arbiter was a large part of the gate count because it
 searched the requesters from the last grant with a 32-bit index sum, a
 compare and a variable bit select per requester. It now masks the requesters
