@@ -45,7 +45,7 @@ endef
 .PHONY: synth synth-units synth-glue
 
 # ABC writes its temporary files under TMPDIR. Each unit runs on one core,
-# so make -j4 runs four at a time.
+# so make -j3 runs three at a time.
 synth-unit-%:
 	mkdir -p $(SYN_BUILD)
 	TMPDIR=/tmp $(call syn_flow,$*,$*) synth
@@ -55,9 +55,12 @@ synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
 
 # The black boxes keep their parameters in the glue netlist, which OpenSTA
 # does not read, so they are dropped. Every unit has its default parameters.
+# The flow's rule for the netlist is relative to its build folder, and its
+# synth target would go on to an OpenROAD database that cannot read the
+# parameters either.
 synth-glue:
 	mkdir -p $(SYN_BUILD)
-	TMPDIR=/tmp $(SYN_GLUE_FLOW) $(SYN_RESULTS)/$(SYN_PREFIX)glue/1_2_yosys.v
+	TMPDIR=/tmp $(SYN_GLUE_FLOW) results/asap7/aqf_ftl_d/$(SYN_PREFIX)glue/1_2_yosys.v
 	perl -0pe 's/^(\s*aqf_\w+) #\(\n.*?\n\s*\) (\\\S+ +\()/$$1 $$2/msg' \
 	  $(SYN_RESULTS)/$(SYN_PREFIX)glue/1_2_yosys.v > $(SYN_RESULTS)/$(SYN_PREFIX)glue/aqf_ftl_d.v
 
