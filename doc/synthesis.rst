@@ -290,113 +290,63 @@ arrival, the number of cells and the largest net fanout on the path.
 Macros
 ------
 
-At full size the synthesized netlists contain 1,520 macros of six kinds.
+The architecture allows at most 250 macros in all, 64 in the allocator and 8
+in the intake. The counts below come from the netlists of the last run where
+the unit finished, and from the elaborated netlist (before ABC) where it did
+not.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Macros
+     - Source
    * - Allocator
-     - 1,056 ``fakeregfile_128x64`` (pending table 1,024, summaries 32) and
-       256 ``fakeram_512x8`` (completion handles)
-   * - Block manager
-     - 78 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64`` and 8
-       ``fakeram7_256x256``
-   * - Intake
-     - 66 ``fakeregfile_128x64`` (handles and sequence numbers)
-   * - Die scheduler
-     - 32 ``fakeregfile_128x64``
+     - 49 ``fakeram7_2048x39`` (three per channel for the unit store, one
+       for the summary handles)
+     - Elaborated netlist, synthesis not finished
    * - Map engine
      - 8 ``fakeram7_2048x39`` and 8 ``fakeram7_256x32`` (cache data and
        tags), 4 ``fakeregfile_64x64`` (write-back buffer) and 2
-       ``fakeregfile_128x64`` (miss pool)
+       ``fakeregfile_128x64`` (miss pool), 22 in all
+     - Elaborated netlist, synthesis not finished
+   * - Block manager
+     - 78 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64`` and 8
+       ``fakeram7_256x256``, 88 in all
+     - Unit netlist
+   * - Die scheduler
+     - 32 ``fakeregfile_128x64``
+     - Elaborated netlist, synthesis still running
+   * - Intake
+     - 4 ``fakeram7_2048x39`` (handles) and 2 ``fakeregfile_128x64``
+       (sequence numbers), 6 in all
+     - Unit netlist
 
-The allocator alone holds 1,312 of them. A floorplan with that many macros is
-not practical, so the layout run has to use a reduced geometry until the
-allocator tables are reshaped into fewer, deeper arrays.
+That makes 197 macros, within all three limits.
+
+The macro input check of the unit runs found no net to more than 64 macro
+pins. The widest are 32 pins in the block manager and 2 in the intake. Not
+every macro input comes straight from a flop, though:
+
+* In the block manager, 989 driver nets reach macro inputs through logic.
+  They are the write data of the min-tree node RAMs (every level) and of the
+  retired-block RAM, which are computed in the cycle of the write, the read
+  address of the record RAM, and the row enables that ``aqf_ram_2p``
+  decodes from the address when a RAM spans several register files.
+* In the intake, the read and write enables of the two sequence-number
+  register files are such decoded row enables (4 nets).
+
+Both units meet setup timing as they are, so these were not changed.
 
 Results
 -------
 
-The figures in this section and the next come from the design before the
-hazard table was counted, the allocator's pending table was pooled and the
-intake's handle RAM was banked. ``make -j4 synth`` was started again on the
-reshaped design, but ABC ran for over 50 minutes on each of
-``aqf_alloc_pend`` and ``aqf_map_pipe`` without finishing, so the reshaped
-design has no whole-design figure yet. These unit runs of the reshaped
-design did finish (setup slack before placement, data pins only):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Macros
-     - Worst setup slack
-   * - ``aqf_intake``
-     - 411,537
-     - 39,474
-     - 6 (4 ``fakeram7_2048x39``, 2 ``fakeregfile_128x64``)
-     - +562 ps (hold -14.7 ps on 39 endpoints)
-   * - ``aqf_blkmgr``
-     - 64,546
-     - 9,598
-     - 88 (8 ``fakeram7_256x256``, 78 ``fakeregfile_128x64``, 2
-       ``fakeregfile_64x64``)
-     - +149 ps
-   * - ``aqf_gc`` (before the lost-unit change)
-     - 103,841
-     - 15,562
-     - 0
-     - +419 ps
-   * - ``aqf_regs``
-     - 12,573
-     - 2,126
-     - 0
-     - +169 ps
-   * - ``aqf_rdroute``
-     - 1,219
-     - 94
-     - 0
-     - +290 ps
-
-By construction the allocator now has 49 macros (three ``fakeram7_2048x39``
-per channel for the unit store and one for the summary handles). The hazard
-table has 20,762 flops, counted by hand
-and matched by a Yosys elaboration of the intake.
-
-The whole design before the reshaping, timed as one netlist from the unit
-runs and the glue:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 1,661,601, of which 1,520 macros and 231,329 flops
-   * - Area
-     - 656,516 um\ :sup:`2` (cells and macros, before placement)
-   * - Worst setup slack
-     - -29,971 ps
-   * - TNS
-     - -503,826 ns
-   * - Failing setup endpoints
-     - 59,191 (alloc pending table 56,320, alloc completion 2,823, intake
-       48)
-   * - Worst slack of an endpoint whose worst path has no net above 32 pins
-     - +190 ps
-   * - Hold at the slow corner
-     - -1.1 ps, 2 endpoints
-
-The worst path of every failing endpoint runs through a net to more than 32
-pins. Among the endpoints whose worst path has no such net, the worst has
-190 ps of slack. A second path to a failing endpoint is not listed, so a
-slow path behind one of those nets can still show up once they are fixed.
-
-Each unit built alone, with its own ports constrained as above:
+These figures come from the unit targets of ``make synth`` (``make
+synth-unit-<unit>``) on this RTL, started between 23:40 and 01:26 UTC on a
+machine shared with other builds. The allocator is main's RTL, before its
+store macros got the die scheduler's beat address from a register. Slack is setup slack before placement at the
+slow corner, on data pins only. Hold is at the slow corner with ideal
+clocks, so it means little before the layout run.
 
 .. list-table::
    :header-rows: 1
@@ -406,167 +356,101 @@ Each unit built alone, with its own ports constrained as above:
      - Flops
      - Macros
      - Area (um\ :sup:`2`)
-     - Worst slack (ps)
-     - Failing endpoints
-     - Worst slack, fanout up to 32 (ps)
-     - Yosys run time
+     - Worst setup slack
+     - Hold
+     - Yosys wall time
+   * - ``aqf_intake``
+     - 411,537
+     - 39,474
+     - 6
+     - 64,490
+     - +562.3 ps
+     - -14.7 ps, 39 endpoints
+     - 57:21
+   * - ``aqf_blkmgr``
+     - 64,546
+     - 9,598
+     - 88
+     - 52,497
+     - +149.4 ps
+     - -1.1 ps, 2 endpoints
+     - 4:33
+   * - ``aqf_gc``
+     - 99,976
+     - 15,561
+     - 0
+     - 13,487
+     - +419.2 ps
+     - -14.7 ps, 2 endpoints
+     - 7:27
+   * - ``aqf_diesched``
+     - still running
+     -
+     - 32 (elaborated)
+     -
+     -
+     -
+     - started 01:26 UTC
    * - ``aqf_regs``
-     - 12,337
+     - 12,573
      - 2,126
      - 0
-     - 1,749
-     - 154.5
+     - 1,764
+     - +169.1 ps
+     - met
+     - 1:04
+   * - ``aqf_errhdl``
+     - 13,920
+     - 2,283
      - 0
-     - 154.5
-     - 0:31
-   * - ``aqf_intake``
-     - 535,741
-     - 101,585
-     - 66
-     - 98,005
-     - -437.3
-     - 48
-     - 562.3
-     - 34:53
-   * - ``aqf_map_dram``
-     - 241,510
-     - 28,959
-     - 22
-     - 61,465
-     - -220.2
-     - 7
-     - -220.2
-     - 46:52
+     - 1,911
+     - +155.4 ps
+     - met
+     - 1:01
    * - ``aqf_rdroute``
      - 1,219
      - 94
      - 0
      - 127
-     - 290.0
-     - 0
-     - 290.0
-     - 0:03
+     - +290.0 ps
+     - met
+     - 0:09
    * - ``aqf_alloc``
-     - 496,827
-     - 46,463
-     - 1,312
-     - 393,000
-     - -29,971.4
-     - 68,459
-     - -182.6
-     - 30:25
-   * - ``aqf_blkmgr``
-     - 64,846
-     - 9,597
-     - 88
-     - 52,539
-     - 31.4
-     - 0
-     - 31.4
-     - 1:37
-   * - ``aqf_diesched``
-     - 228,108
-     - 30,347
-     - 32
-     - 38,735
-     - 168.2
-     - 0
-     - 168.2
-     - 25:55
-   * - ``aqf_gc``
-     - 73,273
-     - 10,907
-     - 0
-     - 9,844
-     - 372.1
-     - 0
-     - 372.1
-     - 3:53
-   * - ``aqf_errhdl``
-     - 7,232
-     - 1,244
-     - 0
-     - 978
-     - 108.4
-     - 0
-     - 108.4
-     - 0:10
+     - not finished
+     -
+     - 49 (elaborated)
+     -
+     -
+     -
+     - ABC in ``aqf_alloc_pend`` from 00:23 UTC
+   * - ``aqf_map_dram``
+     - not finished
+     -
+     - 22 (elaborated)
+     -
+     -
+     -
+     - ABC in ``aqf_map_pipe`` from 23:55 UTC
    * - Glue
-     - 508
-     - 
+     - 514
+     -
      - 0
      - 75
-     - 
-     - 
-     - 
-     - 0:05
+     -
+     -
+     - 0:11
 
-The run times are wall clock on a shared machine with one core per unit.
-The map engine, the allocator, the intake and the die scheduler take 25 to
-47 minutes each, so ``make -j4 synth`` takes about 50 minutes and the timing
-of the whole design about 7 minutes and 6 GB more. The failing unit paths of
-the map engine (``req_valid_i`` to ``req_ready_o``) and of the allocator
-below the fanout limit (``query_stream_i`` to ``query_busy_o``, and
-``host_pace_ok_i`` to the summary table) go from a unit input to a unit
-output or start at a unit input. They meet timing in the whole design.
+No finished unit has a failing setup endpoint. Each unit is timed with its
+own ports constrained as described above, so these slacks include the paths
+from unit inputs to unit outputs.
 
-Failing paths
--------------
+The hazard table of the intake run has 20,752 flops (``aqf_hazard`` 20,133
+and ``aqf_hazard_count`` 619), within its limit of 24,000.
 
-These are the paths with negative slack in the whole design, one row per
-group of endpoints, from ``reports/asap7/aqf_ftl_d/aqf_ftl_d/timing.rpt``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Endpoints
-     - Worst slack (ps)
-     - Cells on the path, largest fanout
-     - Path
-     - Cause
-   * - 56,320
-     - -29,971
-     - 4, 1,024
-     - ``u_alloc.u_pend.sweeping_q`` to the write address of the pending
-       table macros
-     - One multiplexer (sweep or unit write) drives the write address of all
-       1,024 ``fakeregfile_128x64`` of the 16 channel banks, 5.1 pF
-   * - 2,823
-     - -8,527
-     - 10, 257
-     - ``u_alloc.u_place.handle_wr_valid_o`` to the completion handle macros
-     - One write enable to 256 ``fakeram_512x8``
-   * - 17
-     - -437
-     - 16, 66
-     - ``u_intake.pair_index_q`` to the pairing queue pointers
-     - ``pair_index_q`` also drives the write address of the 64 handle RAM
-       macros, and the last-handle compare hangs off that net
-   * - 22
-     - -322
-     - 10, 67
-     - ``u_intake.g_type[1].u_queue.rd_ptr_q`` to ``write_read_q``
-     - The write queue head tag drives the read address of 66 macros and
-       ``write_read_q`` from one net
-   * - 9
-     - -189
-     - 9, 66
-     - ``u_intake.pair_index_q`` to ``u_hazard.handles_tag_q``
-     - As the first intake row
-
-Every one of them runs through a net to 66 macro pins or more, which has no
-buffer tree before placement. They are still worth fixing in the RTL,
-because a buffer tree to 1,024 pins spread over the die costs most of a
-cycle:
-
-* The allocator pending table needs fewer, deeper macros (a one-port banked
-  layout) and a registered address per channel bank.
-* The completion handles need the same, 256 ``fakeram_512x8`` for one table.
-* In the intake, the last-handle test should come from a count of the
-  handles left, loaded with the length when the head is taken, so that
-  ``pair_index_q`` drives only the handle RAM. The write queue head tag
-  should be registered once for the RAM address and once for the unit.
-
-The handle RAM of the intake (8,192 x 16) is itself tiled into 64
-``fakeregfile_128x64``, because the register file is the only two-port macro
-and it is 128 deep. It uses a quarter of their bits.
+The whole design was not timed. ``make synth`` times it only once every unit
+netlist is there, and the allocator and the map engine did not get through
+ABC (see above). The paths between units, and everything in the allocator
+and the map engine, therefore have no timing figure on this RTL. The last
+whole-design timing was taken before the allocator's pending table was
+pooled and the intake's handle RAM was banked. Its failing endpoints all sat
+behind nets to 66 or more macro pins in those two tables, and both are gone.
