@@ -14,11 +14,11 @@ units as black boxes, and OpenSTA links all the netlists into one
 Running
 -------
 
-``make -j4 synth`` builds every unit, the glue and the timing of the whole
+``make -j3 synth`` builds every unit, the glue and the timing of the whole
 design in ``build/syn`` and prints a summary. Each unit runs on one core, so
-``-j4`` runs four at a time. One unit alone is built and timed with
+``-j3`` runs three at a time. One unit alone is built and timed with
 ``make synth-unit-aqf_intake``, for example. A reduced geometry is built with
-``SYN_DEFINES``, for example ``make -j4 synth SYN_DEFINES="AQF_CHANNELS=2
+``SYN_DEFINES``, for example ``make -j3 synth SYN_DEFINES="AQF_CHANNELS=2
 AQF_SUPERBLOCKS=32"``, and its folders get a ``reduced_`` prefix so that the
 full-size results stay.
 
@@ -127,7 +127,7 @@ ABC got this as one 197 MB netlist and did not finish in over 20 minutes,
 with either script. Two changes bring the time down. With
 ``SYNTH_HIERARCHICAL = 1`` every module above ``SYNTH_MINIMUM_KEEP_SIZE``
 (1,000 NAND2 equivalents on ASAP7) keeps its hierarchy and ABC maps one module
-at a time. Building the units as separate runs then lets four of them map in
+at a time. Building the units as separate runs then lets three of them map in
 parallel. The slow modules are still slow on their own. The allocator pending
 table took about 18 minutes in ABC, the hazard table about 16 minutes, and
 the map pipeline, which is 514 AND levels deep as ABC reads it, about 40
