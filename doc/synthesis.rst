@@ -153,9 +153,10 @@ script one at a time on the map pipeline's AIG:
      - The slot headers (``hdr_q``, 16 channels of 32 pool slots of 66
        bits, 33,792 flops) are read at random by the completion (31,600
        gates), the re-issue (23,400), the issue (15,800) and the block
-       query (15,800), each through a 512-to-1 multiplexer. The carry counts
-       are incremented in place through two more, and with the writes
-       about 72,000 gates decode into the array.
+       query (15,800), each through a 512-to-1 multiplexer. The writes into
+       the slot state (allocation, the carry counts, which are incremented
+       in place through two more such reads, completion and release) take
+       about 72,000 gates more.
    * - ``aqf_map_pipe``
      - 132,495
      - 12,570
