@@ -450,7 +450,12 @@ and ``aqf_hazard_count`` 619), within its limit of 24,000.
 
 The whole design was not timed. ``make synth`` times it only once every unit
 netlist is there, and the allocator and the map engine did not get through
-ABC (see above). The paths between units, and everything in the allocator
+ABC (see above). We did time the glue with the six units that had finished
+by hand, with ``syn/sta.tcl`` on their netlists and the allocator, the map
+engine and the die scheduler left as black boxes. That run (604,288 cells,
+94 macros) has a worst setup slack of +193.1 ps, from ``buf_rsp_i`` to
+``buf_rsp_ready_o``, and no failing endpoint. It says nothing about paths
+into or out of the three black boxes. The paths between units, and everything in the allocator
 and the map engine, therefore have no timing figure on this RTL. The last
 whole-design timing was taken before the allocator's pending table was
 pooled and the intake's handle RAM was banked. Its failing endpoints all sat
