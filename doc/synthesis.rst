@@ -454,9 +454,8 @@ ABC (see above). We did time the glue with the six units that had finished
 by hand, with ``syn/sta.tcl`` on their netlists and the allocator, the map
 engine and the die scheduler left as black boxes. That run (604,288 cells,
 94 macros) has a worst setup slack of +193.1 ps, from ``buf_rsp_i`` to
-``buf_rsp_ready_o``, and no failing endpoint. It says nothing about paths
-into or out of the three black boxes. The paths between units, and everything in the allocator
-and the map engine, therefore have no timing figure on this RTL. The last
-whole-design timing was taken before the allocator's pending table was
+``buf_rsp_ready_o``, and no failing endpoint. Paths into or out of the
+three black boxes, and everything inside the allocator and the map engine,
+have no timing figure on this RTL. The last whole-design timing was taken before the allocator's pending table was
 pooled and the intake's handle RAM was banked. Its failing endpoints all sat
 behind nets to 66 or more macro pins in those two tables, and both are gone.
