@@ -452,7 +452,7 @@ The whole design was not timed. ``make synth`` times it only once every unit
 netlist is there, and the allocator and the map engine did not get through
 ABC (see above). We did time the glue with the six units that had finished
 by hand, with ``syn/sta.tcl`` on their netlists and the allocator, the map
-engine and the die scheduler left as black boxes. That run (604,288 cells,
+engine and the die scheduler left as black boxes. That run (604,285 cells,
 94 macros) has a worst setup slack of +193.1 ps, from ``buf_rsp_i`` to
 ``buf_rsp_ready_o``, and no failing endpoint. Paths into or out of the
 three black boxes, and everything inside the allocator and the map engine,
