@@ -355,7 +355,50 @@ module aqf_map_pipe
   assign wb_alloc_o = evict || clean;
   assign wb_alloc_line_o = {evict ? s2_tags[victim] : s2_tags[s2_q.way], s2_set};
 
-  // Cache state
+  // Cache state, one row write per cycle
+  logic [  MapWays-1:0] row_valid;
+  logic [  MapWays-1:0] row_dirty;
+  logic [  MapWays-1:0] row_busy;
+  logic [PlruWidth-1:0] row_plru;
+  logic                 row_write;
+
+  always_comb begin
+    row_valid = s2_valid_bits;
+    row_dirty = s2_dirty_bits;
+    row_busy  = s2_busy_bits;
+    row_plru  = s2_plru;
+    // An update marks the line dirty here, before its write, so a victim
+    // chosen in the next cycle is written back. A CAS that fails leaves the
+    // line dirty.
+    if (data_access) begin
+      row_plru = plru_touch(s2_plru, data_way);
+      if (op_writes(s2_q.op)) begin
+        row_dirty[data_way] = 1'b1;
+      end
+    end
+    if (take_way) begin
+      row_valid[victim] = 1'b0;
+      row_dirty[victim] = 1'b0;
+      row_busy[victim]  = 1'b1;
+      row_plru          = plru_touch(s2_plru, victim);
+    end
+    if (filled_o) begin
+      row_valid[s2_q.way] = 1'b1;
+      row_plru            = plru_touch(s2_plru, s2_q.way);
+      if (op_writes(s2_q.op)) begin
+        row_dirty[s2_q.way] = 1'b1;
+      end
+    end
+    if (release_i) begin
+      row_busy[s2_q.way] = 1'b0;
+    end
+    if (clean) begin
+      row_dirty[s2_q.way] = 1'b0;
+    end
+  end
+
+  assign row_write = data_access || take_way || filled_o || release_i || clean;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < MapSets; s++) begin
@@ -371,35 +414,11 @@ module aqf_map_pipe
         busy_q[s]  <= '0;
         plru_q[s]  <= '0;
       end
-    end else begin
-      // An update marks the line dirty here, before its write, so a victim
-      // chosen in the next cycle is written back. A CAS that fails leaves the
-      // line dirty.
-      if (data_access) begin
-        plru_q[s2_set] <= plru_touch(s2_plru, data_way);
-        if (op_writes(s2_q.op)) begin
-          dirty_q[s2_set][data_way] <= 1'b1;
-        end
-      end
-      if (take_way) begin
-        valid_q[s2_set][victim] <= 1'b0;
-        dirty_q[s2_set][victim] <= 1'b0;
-        busy_q[s2_set][victim]  <= 1'b1;
-        plru_q[s2_set]          <= plru_touch(s2_plru, victim);
-      end
-      if (filled_o) begin
-        valid_q[s2_set][s2_q.way] <= 1'b1;
-        plru_q[s2_set]            <= plru_touch(s2_plru, s2_q.way);
-        if (op_writes(s2_q.op)) begin
-          dirty_q[s2_set][s2_q.way] <= 1'b1;
-        end
-      end
-      if (release_i) begin
-        busy_q[s2_set][s2_q.way] <= 1'b0;
-      end
-      if (clean) begin
-        dirty_q[s2_set][s2_q.way] <= 1'b0;
-      end
+    end else if (row_write) begin
+      valid_q[s2_set] <= row_valid;
+      dirty_q[s2_set] <= row_dirty;
+      busy_q[s2_set]  <= row_busy;
+      plru_q[s2_set]  <= row_plru;
     end
   end
 
