@@ -190,10 +190,9 @@ covers it. A row whose test is not written yet says so.
      - ``unit_errhdl_directed`` and ``unit_errhdl_random`` (clear, re-issue,
        quiet, scrub, retire in that order), ``err_program_fail_stripe``,
        ``err_program_fail_overwrite`` and ``err_summary_fail``,
-       ``err_mixed`` and ``rec_second_fail``. A fail after the die's summary
-       program was placed is not scrubbed yet, because the allocator's half
-       of the takeover is not built (listed, with
-       ``err_program_fail_overwrite`` and ``rec_fail_after_summary``).
+       ``err_mixed``, ``rec_second_fail`` and ``rec_fail_after_summary``
+       (a fail after the die's summary program was placed is scrubbed from
+       the summary handles of the taken-over summary program).
    * - R5
      - A victim's summary page is unreadable, so its live units cannot be
        found, its count never reaches zero and GC stops for good. Summaries
@@ -204,8 +203,9 @@ covers it. A row whose test is not written yet says so.
        sweep of the map and swapped to lost.
      - ``unit_gc_directed`` and ``unit_gc_random`` (unreadable summaries,
        unreadable units under them, the map sweep with host writes between
-       its lookups and swaps). No top-level test injects an unreadable
-       summary yet.
+       its lookups and swaps), and ``err_summary_unit_lost`` at the top
+       level (an unreadable summary with an unreadable live unit under it,
+       the LPN swapped to lost and the superblock erased).
    * - R6
      - Reset arrives while a die holds a suspended program, or halfway
        through a program's unit beats. The channel never goes idle, or the
@@ -274,12 +274,14 @@ once more from the requirements and the plan alone.
      - The failed planes leave the mask at the fail. The error handler takes
        over every program already placed on the failed blocks and scrubs
        only units whose programs passed, then retires the blocks.
-     - ``rec_fail_queued`` (passes, with the queued program issued to the
-       failed block after the fail and the superblock erased),
-       ``rec_fail_filling`` (fails: the filling program takes units written
-       after the fail) and ``unit_errhdl_directed``. The allocator's half of
-       the takeover is not built, so the error handler's takeover is tied
-       off in the core (see the known issues).
+     - ``rec_fail_queued`` (the next program full and queued on the die at
+       the fail, then GC of the superblock to its erase), ``rec_fail_filling``
+       (the next program still filling at the fail is padded and issued as
+       it stands), ``unit_alloc_take`` (takeover of queued, filling and
+       summary programs) and ``unit_errhdl_directed``. The die's placement
+       is not held until the takeover ends. The clear pads the filling
+       program and later programs leave the failed planes out, because a
+       held GC-stream die could wait for its own re-issued units.
    * - 18
      - Relocated units hold their owned handles until their GC programs
        pass, so a share sized for the 64 slots caps GC, and one shared pool

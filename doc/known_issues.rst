@@ -20,12 +20,19 @@ Missing features
        and map-block GC are not built, so /C does not run at the top level
        and has no file list. The register block's directory window is
        built but has never been simulated.
-   * - Failed slot and a late lookup
-     - A read whose pending-program lookup arrives just after a failed
-       program's slot is freed can miss both the slot and the re-issued
-       copy's map entry. The drain handshake between the allocator and the
-       read router that would close this window is not built.
-       ``small.rec_fail_read_sweep.1`` reaches it (see below).
+   * - Handle of a re-issued unit released under a read
+     - A unit of a failed program is re-issued from its handle into a new
+       program, and that program's completion releases the handle. The
+       failed slot stays visible to pending lookups until the re-issue swap
+       has been answered and late lookups have drained, but nothing keeps
+       the new program from passing and releasing the handle before that
+       when the swap is slow. A read that finds the failed slot in that time
+       copies from a free handle, which can hold other data by then (wrong
+       data to the host). ``small.rec_fail_read_sweep.1`` shows it: 10
+       copies from free handles about 7,000 cycles after a fail whose last
+       swap was answered 5,431 cycles after the fail completion. The release
+       of a re-issued unit's handle must wait until its failed slot has
+       left.
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
@@ -67,23 +74,12 @@ Failing tests and missed targets
        window. This was measured on one seed only, and the long read-wait
        run (``make read-wait``) has not finished.
    * - ``small.rec_fail_read_sweep.1``
-     - In the first of the four fails, the one with the die's next program
-       queued behind it, 10 reads of failed units accepted 2 to 58 cycles
-       before the fail completion completed uncorrectable about 7,800
-       cycles after it. They went to the failed unit on NAND, which is the
-       late lookup above. The last re-issue swap of that fail was seen
-       5,431 cycles after the completion, against 235 to 493 in the other
-       three. An earlier version of the test, which read all 12 failed
-       units in turn after the fail instead of the last one, saw that swap
-       after 484 cycles and no error, so the read load on one unit stretches
-       the window.
-   * - ``small.rec_fail_filling.1``
-     - The die's next program of the failing stream held 16 units placed
-       before the fail. It was not padded at the fail but filled with 8
-       units written after it and issued to the failed block 138 cycles
-       after the fail completion, against the rule that no unit placed
-       after the fail lands on a failed block. The rest of the test passes: the block is
-       retired, GC erases the superblock and the invariants hold.
+     - Reads of the units of a failed program, one every 4 cycles from
+       before the fail completion, copy from free handles in the first of
+       the four fails (see the handle of a re-issued unit above), and a
+       map-window access of the test in the third fail then stays busy. In
+       the first two fails no read missed both the failed slot and the
+       re-issued copy, which the drain of late lookups is there to prevent.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is
