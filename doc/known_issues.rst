@@ -85,20 +85,32 @@ Failing tests and missed targets
        read-wait`` have not been run to the end, so neither figure is
        measured.
    * - Synthesis timing and storage budgets
-     - ``make synth`` was started on the final RTL but its full-size units
-       did not finish in the time available (ABC ran for over an hour on
-       each of ``aqf_alloc_pend`` and ``aqf_map_pipe``), so there is no new
-       cell count, macro count or slack for the whole design, and the
-       250-macro budget is not confirmed by synthesis. Unit runs that did
-       finish: ``aqf_intake`` 411,537 cells, 39,474 flops, 6 macros, worst
-       setup slack +562 ps; ``aqf_blkmgr`` 64,546
-       cells, 9,598 flops, 88 macros, worst setup slack +149 ps;
-       ``aqf_gc`` 103,841 cells, 15,562 flops, no macros, +419 ps (both
-       before the lost-unit change to GC); ``aqf_regs`` and ``aqf_rdroute``
-       meet timing. The hazard table is 20,762 flops by count, and the
-       allocator 49 macros by construction. ``aqf_blkmgr`` alone has 88
-       macros. The figures of the previous
-       run in the synthesis document describe the old design.
+     - ``make synth`` has been run twice on the reshaped design and the
+       whole design is still not timed, because ABC's choice computation
+       did not finish on ``aqf_alloc_pend`` (over 90 minutes) or on
+       ``aqf_map_pipe`` (about two hours) either time. Best figures so far:
+       every unit that finished has no failing setup endpoint (intake
+       +562 ps, block manager +149 ps, GC +419 ps, registers +169 ps, error
+       handler +155 ps, read router +290 ps), and the glue timed with those
+       units, with the allocator, map engine and die scheduler as black
+       boxes, has +193 ps. By netlist count the design has 197 macros
+       (allocator 49, map engine 22, die scheduler 32, block manager 88,
+       intake 6), within the budgets, and the hazard table 20,752 flops.
+       No net reaches more than 64 macro pins, but 989 macro input nets of
+       the block manager and 4 of the intake do not come straight from a
+       flop, and the die scheduler's beat address reaches the allocator's
+       store macros without a register of its own, because the die
+       scheduler takes the data the cycle after its request. The map
+       pipeline's cache-state bits are now written as one row a cycle,
+       which halves the module's gates, but that version has not been
+       through the flow. ``doc/synthesis.rst`` gives the proposed changes
+       to the allocator's slot headers.
+   * - Modules over the split size
+     - ``aqf_alloc_pend`` (869 lines of logic) and ``aqf_alloc_place``
+       (691) are still over the house limit of about 600, and
+       ``aqf_blkmgr`` (626), ``aqf_regs`` (603) and ``aqf_gc`` (602) are at
+       it. ``aqf_ftl_core`` has 909 lines, nearly all unit instances and
+       their connections.
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path) but checked only
