@@ -83,7 +83,12 @@ Failing tests and missed targets
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is
-       measured.
+       measured. The last ``make wa`` run had sent its fill (458,752
+       units) and two warm-up chunks by cycle 9.26 million of its 200
+       million when it was stopped, on a loaded machine, before any
+       comparison with the reference model. The long read-wait run needs
+       about 30 million cycles, several hours at the speed the machine
+       gave.
    * - Synthesis timing and storage budgets
      - ``make synth`` has been run twice on the reshaped design and the
        whole design is still not timed, because ABC's choice computation
