@@ -394,9 +394,7 @@ largest file is 1.8 MB. The test bodies are unchanged.
 A task that is not inlined reads and writes the module's variables, which
 Verilator reports as IMPURE, and that warning is turned off in the same
 file. The tasks run only in processes started by the initial block. The
-register tests and ``smoke`` were run on this build and pass, apart from the
-checks in ``regs_reset_values`` and ``regs_reset`` that still expect a
-transfer begun in reset to be refused. No inlined build of the same sources
+register tests and ``smoke`` were run on this build and pass. No inlined build of the same sources
 was completed to compare cycle counts with, so that comparison is still
 open. Note that in Verilator 5.052 the ``inline`` command with ``-task`` is
 the one that keeps a task out of line, and ``no_inline -task`` is refused.

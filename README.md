@@ -80,7 +80,7 @@ make mutants  # planted one-line faults against their catching tests
 make model    # Murphi protocol models (needs the rumur package)
 ```
 
-`.ci/run` runs lint, test, elab and mutants. The file list of the /D build is
+`.ci/run` runs lint, test, elab and mutants (about 35 minutes on 8 cores, of which the tests take 26). The file list of the /D build is
 `rtl/aqf_ftl_d.f`. Documents are in `doc/`: the interface specification
 (`interface.rst`), the unit designs (`units/`), the design review, the test
 plan and the known issues.
