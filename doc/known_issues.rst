@@ -116,6 +116,12 @@ Failing tests and missed targets
        ``aqf_blkmgr`` (626), ``aqf_regs`` (603) and ``aqf_gc`` (602) are at
        it. ``aqf_ftl_core`` has 909 lines, nearly all unit instances and
        their connections.
+   * - CI time
+     - A full ``.ci/run`` took 2,070 seconds on 8 cores (lint 20, tests
+       1,570 with elab beside them, mutants 478), against the aim of ten
+       minutes. The two top-level builds take 566 and 903 seconds, and the
+       longest tests are ``small.gc_slow_reads.1`` (667 seconds) and
+       ``perf.latency_gc.1`` (624 seconds, to its watchdog).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path) but checked only
