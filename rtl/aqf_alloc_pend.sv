@@ -1,9 +1,8 @@
 // Pending programs of the write allocator. Each channel has a pool of
-// program slots shared by its dies and streams, with headers in flops and
-// units in the channel's unit store. A program keeps the name the die
-// scheduler knows it by ({stream, die, ring slot}) and a name map finds its
-// pool slot. The module issues full programs, takes their completions, queues
-// releases and answers pending lookups.
+// program slots shared by its dies and streams, with headers in the slot
+// table and units in the channel's unit store. This module takes program
+// completions, finishes slots and queues their releases, and runs the
+// re-issue, takeover and late-lookup drain around the slot table.
 
 `include "aqf_assert.svh"
 
@@ -148,27 +147,7 @@ module aqf_alloc_pend
     output logic slots_busy_o
 );
 
-  localparam int unsigned IssueDepth = 4;
   localparam int unsigned CtxWidth = PoolWidth + StreamWidth + DieWidth + PendingSlotWidth;
-
-  typedef struct packed {
-    stream_t       stream;
-    die_t          die;
-    pending_slot_t slot;
-    pool_slot_t    pool;
-    logic          wait_writes;
-    logic [7:0]    target;
-  } issue_t;
-
-  typedef struct packed {
-    stream_t       stream;
-    die_t          die;
-    pending_slot_t slot;
-    superblock_t   superblock;
-    page_t         page;
-    logic          summary;
-    plane_mask_t   planes;
-  } fail_t;
 
   function automatic die_t full_die(die_in_channel_t die, channel_t channel);
     return die_t'({die, channel});
@@ -176,30 +155,20 @@ module aqf_alloc_pend
 
   assign init_done_o = 1'b1;
 
-  // Names, as the die scheduler and the error handler see programs
-  logic                             name_busy_q        [     Streams] [     Dies] [PendingSlots];
-  logic                             name_out_q         [     Streams] [     Dies] [PendingSlots];
-  pool_slot_t                       name_pool_q        [     Streams] [     Dies] [PendingSlots];
-  pending_slot_t                    next_q             [     Streams] [     Dies];
-  pool_slot_t                       cur_pool_q         [     Streams];
-
-  // Pool slots
-  logic                             busy_q             [    Channels] [PoolSlots];
-  logic                             live_q             [    Channels] [PoolSlots];
-  slot_hdr_t                        hdr_q              [    Channels] [PoolSlots];
-  plane_mask_t                      fail_planes_q      [    Channels] [PoolSlots];
-  // Takeover state: program full, planes taken over, planes whose takeover
-  // has ended (out of the block query) and drained (out of the lookups), and
-  // completion held back while the takeover runs
-  logic                             full_q             [    Channels] [PoolSlots];
-  plane_mask_t                      taken_q            [    Channels] [PoolSlots];
-  plane_mask_t                      took_q             [    Channels] [PoolSlots];
-  plane_mask_t                      hidden_q           [    Channels] [PoolSlots];
-  logic                             take_wait_q        [    Channels] [PoolSlots];
-  logic                             busy_d             [    Channels] [PoolSlots];
-  pool_slot_t                       pick_q             [    Channels];
-  logic                             any_q              [    Channels];
-  logic                             spare_q            [    Channels];
+  // Slot table
+  logic                             name_busy          [     Streams] [     Dies] [PendingSlots];
+  logic                             name_out           [     Streams] [     Dies] [PendingSlots];
+  pool_slot_t                       name_pool          [     Streams] [     Dies] [PendingSlots];
+  pool_slot_t                       cur_pool           [     Streams];
+  logic                             live               [    Channels] [PoolSlots];
+  slot_hdr_t                        hdr                [    Channels] [PoolSlots];
+  plane_mask_t                      fail_planes        [    Channels] [PoolSlots];
+  logic                             full               [    Channels] [PoolSlots];
+  plane_mask_t                      taken              [    Channels] [PoolSlots];
+  plane_mask_t                      hidden             [    Channels] [PoolSlots];
+  logic                             take_wait          [    Channels] [PoolSlots];
+  count_t                           alloc_count;
+  logic                             slots_busy;
 
   // Stores
   logic          [    Channels-1:0] store_room;
@@ -268,85 +237,36 @@ module aqf_alloc_pend
   logic                             tk_hide;
   logic                             tk_busy;
 
-  // Cursor checks: a free name, fewer than two programs outstanding on the
-  // die, a free pool slot and room in the store's write queue. A program is
-  // outstanding from its first unit to its completion. Host streams leave
-  // the last pool slots of a channel to the GC stream.
+  // Durable ring
   ring_index_t                      ring_tail;
   logic                             ring_room;
 
-  for (genvar s = 0; s < Streams; s++) begin : g_start
-    always_comb begin
-      logic          [2:0] queued;
-      logic                found;
-      pending_slot_t       pick;
-      die_t                die;
-      channel_t            channel;
-      die     = cursor_die_i[s];
-      channel = die_channel(die);
-      queued  = '0;
-      found   = 1'b0;
-      pick    = next_q[s][die];
-      for (int unsigned offset = 0; offset < PendingSlots; offset++) begin
-        pending_slot_t candidate;
-        candidate = next_q[s][die] + PendingSlotWidth'(offset);
-        if (!found && !name_busy_q[s][die][candidate]) begin
-          found = 1'b1;
-          pick  = candidate;
-        end
-      end
-      for (int unsigned slot = 0; slot < PendingSlots; slot++) begin
-        queued = queued + 3'(name_out_q[s][die][slot]);
-      end
-      start_ok_o[s] = found && (queued < 3'd2) && any_q[channel] &&
-                      ((s == int'(StreamGc)) || spare_q[channel]) &&
-                      ((s != int'(StreamGc)) || ring_room);
-      start_slot_o[s] = pick;
-      room_o[s] = store_room[channel];
-    end
-  end
-
-  // Units of a program being started
-  count_t alloc_count;
-  assign alloc_count = alloc_summary_i ? count_t'({plane_count(
-      alloc_planes_i
-  ), 2'b00}) : count_t'({plane_count(
-      alloc_planes_i
-  ), 3'b000}) + count_t'({plane_count(
-      alloc_planes_i
-  ), 2'b00});
-
-  channel_t   alloc_channel;
-  pool_slot_t alloc_pool;
-  assign alloc_channel = die_channel(alloc_die_i);
-  assign alloc_pool    = pick_q[alloc_channel];
-
   // Completion decode
-  logic          cpl_fire;
-  logic          cpl_pass;
-  pool_slot_t    cpl_pool;
-  stream_t       cpl_stream;
-  die_t          cpl_die;
-  pending_slot_t cpl_slot;
-  channel_t      cpl_channel;
+  logic                             cpl_fire;
+  logic                             cpl_pass;
+  pool_slot_t                       cpl_pool;
+  stream_t                          cpl_stream;
+  die_t                             cpl_die;
+  pending_slot_t                    cpl_slot;
+  channel_t                         cpl_channel;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t     cpl_hdr;
+  slot_hdr_t                        cpl_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          fail_push_ready;
+  logic                             fail_push_ready;
 
   // Slot finish
-  logic          fin_valid;
-  channel_t      fin_channel;
-  pool_slot_t    fin_pool;
+  logic                             fin_valid;
+  channel_t                         fin_channel;
+  pool_slot_t                       fin_pool;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t     fin_hdr;
+  slot_hdr_t                        fin_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  plane_mask_t   fin_skip;
+  plane_mask_t                      fin_skip;
 
   assign {cpl_pool, cpl_stream, cpl_die, cpl_slot} = prog_cpl_i.ctx[CtxWidth-1:0];
   assign cpl_channel = die_channel(cpl_die);
   assign cpl_pass = (prog_cpl_i.status == FlashPass);
-  assign cpl_hdr = hdr_q[cpl_channel][cpl_pool];
+  assign cpl_hdr = hdr[cpl_channel][cpl_pool];
 
   // A slot marked for takeover reports a fail only on planes not taken
   // over, and otherwise completes as passed. While its takeover runs, that
@@ -357,176 +277,85 @@ module aqf_alloc_pend
   logic        cpl_defer;
   logic        cpl_now;
 
-  assign cpl_taken = taken_q[cpl_channel][cpl_pool];
+  assign cpl_taken = taken[cpl_channel][cpl_pool];
   assign cpl_fail  = prog_cpl_i.fail_planes & cpl_hdr.planes & ~cpl_taken;
   assign cpl_ok    = cpl_pass || (cpl_fail == '0);
-  assign cpl_defer = cpl_fire && cpl_ok && take_wait_q[cpl_channel][cpl_pool];
-  assign cpl_now   = cpl_fire && cpl_ok && !take_wait_q[cpl_channel][cpl_pool];
+  assign cpl_defer = cpl_fire && cpl_ok && take_wait[cpl_channel][cpl_pool];
+  assign cpl_now   = cpl_fire && cpl_ok && !take_wait[cpl_channel][cpl_pool];
 
   // Only a completion that reports a fail waits for room in the fail queue,
   // because a takeover that the error handler waits on needs the others
   assign prog_cpl_ready_o = enable_i && release_push_ready && (fail_push_ready || cpl_ok);
   assign cpl_fire = prog_cpl_valid_i && prog_cpl_ready_o;
 
-  // Pool next state and the registered free-slot pick per channel
-  always_comb begin
-    for (int unsigned c = 0; c < Channels; c++) begin
-      for (int unsigned k = 0; k < PoolSlots; k++) begin
-        busy_d[c][k] = busy_q[c][k];
-      end
-      if (release_done[c]) begin
-        busy_d[c][release_done_slot[c]] = 1'b0;
-      end
-    end
-    if (alloc_valid_i) begin
-      busy_d[alloc_channel][alloc_pool] = 1'b1;
-    end
-  end
-
-  for (genvar c = 0; c < Channels; c++) begin : g_pick
-    logic                     found;
-    logic       [PoolWidth:0] free;
-    pool_slot_t               first;
-
-    always_comb begin
-      found = 1'b0;
-      first = '0;
-      free  = '0;
-      for (int k = PoolSlots - 1; k >= 0; k--) begin
-        if (!busy_d[c][k]) begin
-          found = 1'b1;
-          first = pool_slot_t'(k);
-        end
-      end
-      for (int unsigned k = 0; k < PoolSlots; k++) begin
-        free = free + (PoolWidth + 1)'(!busy_d[c][k]);
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pick_q[c]  <= '0;
-        any_q[c]   <= 1'b1;
-        spare_q[c] <= (PoolSlots > PoolReserve);
-      end else begin
-        pick_q[c]  <= first;
-        any_q[c]   <= found;
-        spare_q[c] <= (free > (PoolWidth + 1)'(PoolReserve));
-      end
-    end
-  end
-
-  // Slot state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < Streams; s++) begin
-        cur_pool_q[s] <= '0;
-        for (int unsigned d = 0; d < Dies; d++) begin
-          next_q[s][d] <= '0;
-          for (int unsigned k = 0; k < PendingSlots; k++) begin
-            name_busy_q[s][d][k] <= 1'b0;
-            name_out_q[s][d][k]  <= 1'b0;
-            name_pool_q[s][d][k] <= '0;
-          end
-        end
-      end
-      for (int unsigned c = 0; c < Channels; c++) begin
-        for (int unsigned k = 0; k < PoolSlots; k++) begin
-          busy_q[c][k]        <= 1'b0;
-          live_q[c][k]        <= 1'b0;
-          hdr_q[c][k]         <= '0;
-          fail_planes_q[c][k] <= '0;
-          full_q[c][k]        <= 1'b0;
-          taken_q[c][k]       <= '0;
-          took_q[c][k]        <= '0;
-          hidden_q[c][k]      <= '0;
-          take_wait_q[c][k]   <= 1'b0;
-        end
-      end
-    end else begin
-      busy_q <= busy_d;
-      if (alloc_valid_i) begin
-        name_busy_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= 1'b1;
-        name_out_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= 1'b1;
-        name_pool_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= alloc_pool;
-        next_q[alloc_stream_i][alloc_die_i] <= alloc_slot_i + 1'b1;
-        cur_pool_q[alloc_stream_i] <= alloc_pool;
-        live_q[alloc_channel][alloc_pool] <= 1'b1;
-        full_q[alloc_channel][alloc_pool] <= 1'b0;
-        taken_q[alloc_channel][alloc_pool] <= '0;
-        took_q[alloc_channel][alloc_pool] <= '0;
-        hidden_q[alloc_channel][alloc_pool] <= '0;
-        hdr_q[alloc_channel][alloc_pool] <= '{
-            superblock: alloc_superblock_i,
-            die: die_in_channel(alloc_die_i),
-            page: alloc_page_i,
-            summary: alloc_summary_i,
-            planes: alloc_planes_i,
-            count: alloc_count,
-            stream: alloc_stream_i,
-            name: alloc_slot_i,
-            gen: alloc_gen_i,
-            epoch: alloc_epoch_i,
-            ring: ring_tail,
-            carry_host: '0,
-            carry_gc: '0
-        };
-      end
-      if (unit_wr_valid_i && unit_wr_carry_i.host) begin
-        hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]].carry_host[
-            unit_wr_carry_i.epoch] <= hdr_q[die_channel(unit_wr_die_i)][
-            cur_pool_q[unit_wr_addr_i.stream]].carry_host[unit_wr_carry_i.epoch] + 1'b1;
-      end
-      if (unit_wr_valid_i && unit_wr_carry_i.gc) begin
-        hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]].carry_gc <=
-            hdr_q[die_channel(unit_wr_die_i)][cur_pool_q[unit_wr_addr_i.stream]].carry_gc + 1'b1;
-      end
-      if (issue_valid_i) begin
-        full_q[die_channel(issue_die_i)][cur_pool_q[issue_stream_i]] <= 1'b1;
-      end
-      if (cpl_fire) begin
-        name_out_q[cpl_stream][cpl_die][cpl_slot] <= 1'b0;
-        if (!cpl_ok) begin
-          fail_planes_q[cpl_channel][cpl_pool] <= cpl_fail;
-        end
-      end
-      if (fin_valid) begin
-        live_q[fin_channel][fin_pool] <= 1'b0;
-        fail_planes_q[fin_channel][fin_pool] <= '0;
-      end
-      if (tk_mark) begin
-        for (int unsigned k = 0; k < PendingSlots; k++) begin
-          if (tk_mark_slots[k]) begin
-            taken_q[tk_channel][tk_mark_pool[k]] <= taken_q[tk_channel][tk_mark_pool[k]] |
-                                                    tk_mark_planes[k];
-            take_wait_q[tk_channel][tk_mark_pool[k]] <= 1'b1;
-          end
-        end
-      end
-      if (tk_done || tk_hide) begin
-        for (int unsigned k = 0; k < PoolSlots; k++) begin
-          if (take_wait_q[tk_channel][k]) begin
-            if (tk_done) begin
-              took_q[tk_channel][k] <= taken_q[tk_channel][k];
-            end
-            if (tk_hide) begin
-              hidden_q[tk_channel][k] <= taken_q[tk_channel][k];
-            end
-          end
-        end
-      end
-      if (tk_unmark) begin
-        take_wait_q[tk_channel][tk_unmark_pool] <= 1'b0;
-      end
-      for (int unsigned c = 0; c < Channels; c++) begin
-        if (release_done[c]) begin
-          name_busy_q[hdr_q[c][release_done_slot[c]].stream][
-              full_die(hdr_q[c][release_done_slot[c]].die, channel_t'(c))][
-              hdr_q[c][release_done_slot[c]].name] <= 1'b0;
-        end
-      end
-    end
-  end
+  // Slot table
+  aqf_alloc_slots u_slots (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cursor_die_i       (cursor_die_i),
+      .store_room_i       (store_room),
+      .ring_room_i        (ring_room),
+      .start_ok_o         (start_ok_o),
+      .start_slot_o       (start_slot_o),
+      .room_o             (room_o),
+      .alloc_valid_i      (alloc_valid_i),
+      .alloc_stream_i     (alloc_stream_i),
+      .alloc_die_i        (alloc_die_i),
+      .alloc_slot_i       (alloc_slot_i),
+      .alloc_superblock_i (alloc_superblock_i),
+      .alloc_page_i       (alloc_page_i),
+      .alloc_summary_i    (alloc_summary_i),
+      .alloc_planes_i     (alloc_planes_i),
+      .alloc_gen_i        (alloc_gen_i),
+      .alloc_epoch_i      (alloc_epoch_i),
+      .ring_tail_i        (ring_tail),
+      .alloc_count_o      (alloc_count),
+      .unit_wr_valid_i    (unit_wr_valid_i),
+      .unit_wr_die_i      (unit_wr_die_i),
+      .unit_wr_addr_i     (unit_wr_addr_i),
+      .unit_wr_carry_i    (unit_wr_carry_i),
+      .issue_valid_i      (issue_valid_i),
+      .issue_stream_i     (issue_stream_i),
+      .issue_die_i        (issue_die_i),
+      .cpl_fire_i         (cpl_fire),
+      .cpl_ok_i           (cpl_ok),
+      .cpl_stream_i       (cpl_stream),
+      .cpl_die_i          (cpl_die),
+      .cpl_slot_i         (cpl_slot),
+      .cpl_pool_i         (cpl_pool),
+      .cpl_fail_i         (cpl_fail),
+      .fin_valid_i        (fin_valid),
+      .fin_channel_i      (fin_channel),
+      .fin_pool_i         (fin_pool),
+      .take_channel_i     (tk_channel),
+      .mark_i             (tk_mark),
+      .mark_slots_i       (tk_mark_slots),
+      .mark_planes_i      (tk_mark_planes),
+      .mark_pool_i        (tk_mark_pool),
+      .take_done_i        (tk_done),
+      .take_hide_i        (tk_hide),
+      .unmark_i           (tk_unmark),
+      .unmark_pool_i      (tk_unmark_pool),
+      .release_done_i     (release_done),
+      .release_done_slot_i(release_done_slot),
+      .query_stream_i     (query_stream_i),
+      .query_die_i        (query_die_i),
+      .query_superblock_i (query_superblock_i),
+      .query_planes_i     (query_planes_i),
+      .query_busy_o       (query_busy_o),
+      .name_busy_o        (name_busy),
+      .name_out_o         (name_out),
+      .name_pool_o        (name_pool),
+      .cur_pool_o         (cur_pool),
+      .live_o             (live),
+      .hdr_o              (hdr),
+      .fail_planes_o      (fail_planes),
+      .full_o             (full),
+      .taken_o            (taken),
+      .hidden_o           (hidden),
+      .take_wait_o        (take_wait),
+      .busy_o             (slots_busy)
+  );
 
   // Passed programs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -586,13 +415,13 @@ module aqf_alloc_pend
     end else if (re_finish) begin
       fin_channel = die_channel(re_name_die);
       fin_pool    = re_pool;
-      fin_skip    = re_fail | taken_q[die_channel(re_name_die)][re_pool];
+      fin_skip    = re_fail | taken[die_channel(re_name_die)][re_pool];
     end else begin
       fin_channel = tk_channel;
       fin_pool    = tk_finish_pool;
-      fin_skip    = taken_q[tk_channel][tk_finish_pool];
+      fin_skip    = taken[tk_channel][tk_finish_pool];
     end
-    fin_hdr = re_finish && !cpl_now ? re_hdr : hdr_q[fin_channel][fin_pool];
+    fin_hdr = re_finish && !cpl_now ? re_hdr : hdr[fin_channel][fin_pool];
     release_push = '0;
     release_push[fin_channel] = fin_valid;
     release_in = '{
@@ -603,131 +432,45 @@ module aqf_alloc_pend
     };
   end
 
-  // Issue queue
-  logic issue_out_valid;
-  logic issue_out_ready;
-  issue_t issue_out;
-  logic issue_go;
-  logic issue_push_ready;
-  logic req_valid_q;
-  die_req_t req_q;
-  logic [2:0] issue_fill;
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t issue_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  aqf_fifo #(
-      .T    (issue_t),
-      .Depth(IssueDepth)
-  ) u_issue_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .in_valid_i(issue_valid_i),
-      .in_ready_o(issue_push_ready),
-      .in_data_i(
-      '{
-          stream: issue_stream_i,
-          die: issue_die_i,
-          slot: issue_slot_i,
-          pool: cur_pool_q[issue_stream_i],
-          wait_writes: issue_wait_i,
-          target: issue_target_i
-      }
-      ),
-      .out_valid_o(issue_out_valid),
-      .out_ready_i(issue_out_ready),
-      .out_data_o(issue_out),
-      .count_o(issue_fill)
+  // Issue and fail queues
+  aqf_alloc_issue u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .issue_valid_i    (issue_valid_i),
+      .issue_stream_i   (issue_stream_i),
+      .issue_die_i      (issue_die_i),
+      .issue_slot_i     (issue_slot_i),
+      .issue_wait_i     (issue_wait_i),
+      .issue_target_i   (issue_target_i),
+      .writes_done_i    (writes_done_i),
+      .issue_count_o    (issue_count_o),
+      .cur_pool_i       (cur_pool),
+      .wr_slots_i       (wr_slots),
+      .hdr_i            (hdr),
+      .prog_req_valid_o (prog_req_valid_o),
+      .prog_req_ready_i (prog_req_ready_i),
+      .prog_req_o       (prog_req_o),
+      .cpl_fail_valid_i (cpl_fire && !cpl_ok),
+      .cpl_fail_ready_o (fail_push_ready),
+      .cpl_stream_i     (cpl_stream),
+      .cpl_die_i        (cpl_die),
+      .cpl_slot_i       (cpl_slot),
+      .cpl_hdr_i        (cpl_hdr),
+      .cpl_fail_planes_i(cpl_fail),
+      .fail_valid_o     (fail_valid_o),
+      .fail_ready_i     (fail_ready_i),
+      .fail_stream_o    (fail_stream_o),
+      .fail_die_o       (fail_die_o),
+      .fail_slot_o      (fail_slot_o),
+      .fail_superblock_o(fail_superblock_o),
+      .fail_page_o      (fail_page_o),
+      .fail_summary_o   (fail_summary_o),
+      .fail_planes_o    (fail_planes_o)
   );
-
-  assign issue_count_o = 3'(issue_fill);
-
-  // A program leaves once its units are in the store, and a summary once
-  // every buffer write pushed before it was taken
-  logic [7:0] writes_ahead;
-  assign writes_ahead = issue_out.target - writes_done_i;
-  assign issue_go = issue_out_valid && (!req_valid_q || prog_req_ready_i) && !wr_slots[die_channel(
-      issue_out.die
-  )][issue_out.pool] && (!issue_out.wait_writes || writes_ahead[7] || (writes_ahead == '0));
-  assign issue_out_ready = issue_go;
-  assign issue_hdr = hdr_q[die_channel(issue_out.die)][issue_out.pool];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
-    end else begin
-      if (issue_go) begin
-        req_valid_q <= 1'b1;
-        req_q <= '{
-            cls:
-            (
-            issue_out.stream == StreamHot || issue_out.stream == StreamCold
-            ) ?
-            ClassHostProg
-            :
-            ClassGcProg,
-            die: issue_out.die,
-            planes: issue_hdr.planes,
-            block: issue_hdr.superblock,
-            page: issue_hdr.page,
-            unit: '0,
-            count: issue_hdr.count,
-            to_host: 1'b0,
-            handle: handle_t'({issue_out.stream, issue_out.slot}),
-            ctx: die_ctx_t'({issue_out.pool, issue_out.stream, issue_out.die, issue_out.slot})
-        };
-      end else if (prog_req_ready_i) begin
-        req_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign prog_req_valid_o = req_valid_q;
-  assign prog_req_o       = req_q;
-
-  // Program fails, in completion order
-  fail_t fail_out;
-
-  aqf_fifo #(
-      .T    (fail_t),
-      .Depth(4)
-  ) u_fail_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .in_valid_i(cpl_fire && !cpl_ok),
-      .in_ready_o(fail_push_ready),
-      .in_data_i(
-      '{
-          stream: cpl_stream,
-          die: cpl_die,
-          slot: cpl_slot,
-          superblock: cpl_hdr.superblock,
-          page: cpl_hdr.page,
-          summary: cpl_hdr.summary,
-          planes: cpl_fail
-      }
-      ),
-      .out_valid_o(fail_valid_o),
-      .out_ready_i(fail_ready_i),
-      .out_data_o(fail_out),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Fill level not needed
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign fail_stream_o     = fail_out.stream;
-  assign fail_die_o        = fail_out.die;
-  assign fail_slot_o       = fail_out.slot;
-  assign fail_superblock_o = fail_out.superblock;
-  assign fail_page_o       = fail_out.page;
-  assign fail_summary_o    = fail_out.summary;
-  assign fail_planes_o     = fail_out.planes;
 
   // Re-issue reader
   pool_slot_t re_lookup_pool;
-  assign re_lookup_pool = name_pool_q[re_name_stream][re_name_die][re_name_slot];
+  assign re_lookup_pool = name_pool[re_name_stream][re_name_die][re_name_slot];
 
   aqf_alloc_reissue u_reissue (
       .clk_i               (clk_i),
@@ -752,8 +495,8 @@ module aqf_alloc_pend
       .name_slot_o         (re_name_slot),
       .load_pool_o         (re_load_pool),
       .pool_i              (re_lookup_pool),
-      .hdr_i               (hdr_q[die_channel(re_name_die)][re_load_pool]),
-      .fail_i              (fail_planes_q[die_channel(re_name_die)][re_load_pool]),
+      .hdr_i               (hdr[die_channel(re_name_die)][re_load_pool]),
+      .fail_i              (fail_planes[die_channel(re_name_die)][re_load_pool]),
       .drain_req_o         (re_drain_req),
       .drain_ack_i         (re_drain_ack),
       .rd_valid_o          (re_rd_valid),
@@ -782,11 +525,11 @@ module aqf_alloc_pend
   assign tk_channel = die_channel(tk_die);
 
   for (genvar k = 0; k < PendingSlots; k++) begin : g_take_names
-    assign tk_out[k]   = name_out_q[tk_stream][tk_die][k];
-    assign tk_pool[k]  = name_pool_q[tk_stream][tk_die][k];
-    assign tk_hdr[k]   = hdr_q[tk_channel][tk_pool[k]];
-    assign tk_full[k]  = full_q[tk_channel][tk_pool[k]];
-    assign tk_taken[k] = taken_q[tk_channel][tk_pool[k]];
+    assign tk_out[k]   = name_out[tk_stream][tk_die][k];
+    assign tk_pool[k]  = name_pool[tk_stream][tk_die][k];
+    assign tk_hdr[k]   = hdr[tk_channel][tk_pool[k]];
+    assign tk_full[k]  = full[tk_channel][tk_pool[k]];
+    assign tk_taken[k] = taken[tk_channel][tk_pool[k]];
   end
 
   aqf_alloc_take u_take (
@@ -870,7 +613,7 @@ module aqf_alloc_pend
 
     assign rd_name = pend_rd_addr_i[c];
     assign ds_addr = '{
-            slot: name_pool_q[rd_name.stream][full_die(rd_name.die, channel_t'(c))][rd_name.slot],
+            slot: name_pool[rd_name.stream][full_die(rd_name.die, channel_t'(c))][rd_name.slot],
             beat: rd_name.unit
         };
     assign re_valid = re_rd_valid && (die_channel(re_name_die) == channel_t'(c));
@@ -883,7 +626,7 @@ module aqf_alloc_pend
         .ds_addr_i(ds_addr),
         .ds_data_o(pend_rd_data_o[c]),
         .wr_valid_i(unit_wr_valid_i && (die_channel(unit_wr_die_i) == channel_t'(c))),
-        .wr_addr_i('{slot: cur_pool_q[unit_wr_addr_i.stream], beat: unit_wr_addr_i.unit}),
+        .wr_addr_i('{slot: cur_pool[unit_wr_addr_i.stream], beat: unit_wr_addr_i.unit}),
         .wr_data_i(
         '{
             owned: unit_wr_owned_i,
@@ -915,15 +658,6 @@ module aqf_alloc_pend
     );
   end
 
-  for (genvar c = 0; c < Channels; c++) begin : g_release_check
-    `AQF_ASSERT(
-        pend_release_held,
-        release_done[c] |-> (busy_q[c][release_done_slot[c]] && !live_q[c][release_done_slot[c]]),
-        clk_i, rst_ni)
-    `AQF_ASSERT(pend_release_untaken, release_done[c] |-> !take_wait_q[c][release_done_slot[c]],
-                clk_i, rst_ni)
-  end
-
   // Lookup
   aqf_alloc_lookup u_lookup (
       .clk_i              (clk_i),
@@ -935,67 +669,21 @@ module aqf_alloc_pend
       .pend_result_valid_o(pend_result_valid_o),
       .pend_result_ready_i(pend_result_ready_i),
       .pend_result_o      (pend_result_o),
-      .live_i             (live_q),
-      .hidden_i           (hidden_q),
-      .hdr_i              (hdr_q),
+      .live_i             (live),
+      .hidden_i           (hidden),
+      .hdr_i              (hdr),
       .copy_valid_o       (copy_valid),
       .copy_room_i        (copy_room),
       .copy_o             (copy_job)
   );
 
-  // Held slots of a block
-  always_comb begin
-    query_busy_o = 1'b0;
-    for (int unsigned k = 0; k < PendingSlots; k++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      slot_hdr_t hdr;
-      /* verilator lint_on UNUSEDSIGNAL */
-      hdr = hdr_q[die_channel(query_die_i)][name_pool_q[query_stream_i][query_die_i][k]];
-      if (name_busy_q[query_stream_i][query_die_i][k] &&
-          (hdr.superblock == query_superblock_i) &&
-          ((hdr.planes & query_planes_i & ~took_q[die_channel(
-              query_die_i
-          )][name_pool_q[query_stream_i][query_die_i][k]]) != '0)) begin
-        query_busy_o = 1'b1;
-      end
-    end
-  end
-
   // Anything held
-  always_comb begin
-    slots_busy_o = re_busy || tk_busy || drain_wait_q || (store_busy != '0);
-    for (int unsigned c = 0; c < Channels; c++) begin
-      for (int unsigned k = 0; k < PoolSlots; k++) begin
-        slots_busy_o = slots_busy_o | busy_q[c][k];
-      end
-    end
-  end
+  assign slots_busy_o = re_busy || tk_busy || drain_wait_q || (store_busy != '0) || slots_busy;
 
-  `AQF_ASSERT_HANDSHAKE(pend_prog_req, prog_req_valid_o, prog_req_ready_i, prog_req_o, clk_i,
-                        rst_ni)
-  `AQF_ASSERT_KNOWN(pend_prog_req_valid_known, prog_req_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pend_cpl_ready_known, prog_cpl_ready_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(pend_issue_full, issue_valid_i, !issue_push_ready, clk_i, rst_ni)
-  `AQF_ASSERT(pend_alloc_free_name,
-              alloc_valid_i |-> !name_busy_q[alloc_stream_i][alloc_die_i][alloc_slot_i], clk_i,
-              rst_ni)
-  `AQF_ASSERT(pend_alloc_free_slot,
-              alloc_valid_i |-> (any_q[alloc_channel] && !busy_q[alloc_channel][alloc_pool]),
-              clk_i, rst_ni)
-  `AQF_ASSERT(pend_cpl_issued, cpl_fire |-> name_out_q[cpl_stream][cpl_die][cpl_slot], clk_i,
-              rst_ni)
-  logic cpl_slot_match;
-  assign cpl_slot_match = busy_q[cpl_channel][cpl_pool] && (cpl_hdr.stream == cpl_stream) &&
-                          (cpl_hdr.name == cpl_slot) && (cpl_hdr.die == die_in_channel(
-      cpl_die
-  ));
-  `AQF_ASSERT(pend_cpl_slot, cpl_fire |-> cpl_slot_match, clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(pend_fail, fail_valid_o, fail_ready_i, fail_out, clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(pend_fail_valid_known, fail_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, cpl_fire && !cpl_ok, !fail_push_ready, clk_i, rst_ni)
   logic reissue_name_failed;
-  assign reissue_name_failed = name_busy_q[reissue_stream_i][reissue_die_i][reissue_slot_i] &&
-                               !name_out_q[reissue_stream_i][reissue_die_i][reissue_slot_i];
+  assign reissue_name_failed = name_busy[reissue_stream_i][reissue_die_i][reissue_slot_i] &&
+                               !name_out[reissue_stream_i][reissue_die_i][reissue_slot_i];
   `AQF_ASSERT(pend_reissue_failed_slot,
               (reissue_valid_i && reissue_ready_o) |-> reissue_name_failed, clk_i, rst_ni)
   `AQF_ASSERT(pend_cpl_status, cpl_fire |-> (cpl_pass || prog_cpl_i.status == FlashProgramFail),
@@ -1004,7 +692,5 @@ module aqf_alloc_pend
   // still carry its PUA
   `AQF_ASSERT(pend_finish_one, $onehot0({cpl_now, re_finish, tk_finish}), clk_i, rst_ni)
   `AQF_ASSERT(pend_drain_flip_idle, drain_flip_o |-> !drain_wait_q, clk_i, rst_ni)
-  `AQF_ASSERT(pend_unit_wr_slot, unit_wr_valid_i |-> busy_q[die_channel(unit_wr_die_i
-                                 )][cur_pool_q[unit_wr_addr_i.stream]], clk_i, rst_ni)
 
 endmodule

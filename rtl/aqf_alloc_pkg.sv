@@ -63,6 +63,33 @@ package aqf_alloc_pkg;
     logic gc;
   } carry_t;
 
+  // Unit between the two placement stages
+  typedef enum logic [2:0] {
+    ItemHost,
+    ItemGc,
+    ItemPad,
+    ItemSummary,
+    ItemReissue
+  } item_e;
+
+  typedef struct packed {
+    item_e         kind;
+    stream_t       stream;
+    pending_slot_t slot;
+    program_unit_t index;
+    pua_t          pua;
+    host_lpn_t     lpn;
+    seq_t          seq;
+    handle_t       handle;
+    map_ctx_t      ctx;
+    pua_t          victim;
+    logic          summary_handle;
+    logic          owned;
+    carry_t        carry;
+    logic          full;
+  } item_t;
+
+
   // Copy or release read out of a channel store
   typedef struct packed {
     logic       owned;

@@ -1,14 +1,21 @@
 // Stream placement of the write allocator. Each stream has a cursor in its
 // open superblock that fills one-shot programs die by die and word line by
 // word line, and one stream places one unit a cycle. The first stage picks the
-// stream, moves its cursor and reads the summary handle table; the second
-// writes the unit store and pushes the map, summary and issue requests.
+// stream, moves its cursor and reads the summary handle table, and the
+// second (aqf_alloc_push) writes the unit and pushes its requests.
 
 `include "aqf_assert.svh"
 
 module aqf_alloc_place
   import aqf_pkg::*;
   import aqf_alloc_pkg::carry_t;
+  import aqf_alloc_pkg::item_e;
+  import aqf_alloc_pkg::item_t;
+  import aqf_alloc_pkg::ItemHost;
+  import aqf_alloc_pkg::ItemGc;
+  import aqf_alloc_pkg::ItemPad;
+  import aqf_alloc_pkg::ItemSummary;
+  import aqf_alloc_pkg::ItemReissue;
 #(
     localparam int unsigned HandleIndexWidth = index_width(SummaryHandles),
     localparam int unsigned TableAddrWidth = StreamWidth + DieWidth + PlaneWidth + HandleIndexWidth
@@ -133,7 +140,6 @@ module aqf_alloc_place
     output logic busy_o
 );
 
-  localparam int unsigned MapDepth = 4;
   localparam int unsigned LastWordline = Wordlines - 1;
 
   typedef enum logic [2:0] {
@@ -143,32 +149,6 @@ module aqf_alloc_place
     PhaseOpening,
     PhaseOpen
   } sb_phase_e;
-
-  typedef enum logic [2:0] {
-    ItemHost,
-    ItemGc,
-    ItemPad,
-    ItemSummary,
-    ItemReissue
-  } item_e;
-
-
-  typedef struct packed {
-    item_e         kind;
-    stream_t       stream;
-    pending_slot_t slot;
-    program_unit_t index;
-    pua_t          pua;
-    host_lpn_t     lpn;
-    seq_t          seq;
-    handle_t       handle;
-    map_ctx_t      ctx;
-    pua_t          victim;
-    logic          summary_handle;
-    logic          owned;
-    carry_t        carry;
-    logic          full;
-  } item_t;
 
   function automatic plane_mask_t die_planes(block_mask_t mask, die_t die);
     return mask[int'(die)*Planes+:Planes];
@@ -245,13 +225,9 @@ module aqf_alloc_place
   end
 
   // Credits for everything the second stage pushes
-  logic [2:0] host_map_count;
-  logic [2:0] gc_map_count;
-  logic [2:0] err_map_count;
-  logic       credit_ok;
-  assign credit_ok = (host_map_count <= 3'(MapDepth - 2)) && (gc_map_count <= 3'(MapDepth - 2)) &&
-                     (err_map_count <= 3'(MapDepth - 2)) &&
-                     (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
+  logic map_room;
+  logic credit_ok;
+  assign credit_ok = map_room && (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
 
   // Plane-mask clear after a program fail
   logic                               fire;
@@ -622,163 +598,62 @@ module aqf_alloc_place
   assign walk_start_o     = sb_grant_valid_i && sb_grant_ready_o;
   assign walk_stream_o    = req_stream_q;
 
-  // Second stage: unit store, summary write, map and issue
-  // Entry bits above the handle index are not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic    [31:0] item_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  handle_t        item_handle;
-  logic           item_data;
-  assign item_entry = 32'({item_q.pua.page, item_q.pua.unit});
-  assign item_data = (item_q.kind == ItemHost) || (item_q.kind == ItemGc) ||
-                     (item_q.kind == ItemReissue);
-  assign item_handle = (item_q.kind == ItemSummary) ?
-                       (item_q.summary_handle ? table_rd_data_i : pad_handle_i) :
-                       item_q.handle;
+  // Second stage
+  logic push_busy;
 
-  assign unit_wr_valid_o = item_valid_q;
-  assign unit_wr_die_o = item_q.pua.die;
-  assign unit_wr_addr_o = '{
-          stream: item_q.stream,
-          die: die_in_channel(item_q.pua.die),
-          slot: item_q.slot,
-          unit: item_q.index
-      };
-  assign unit_wr_data_o = '{handle: item_handle, lpn: item_q.lpn, seq: item_q.seq};
-
-  assign unit_wr_owned_o = item_q.owned;
-  assign unit_wr_carry_o = item_q.carry;
+  aqf_alloc_push u_push (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pad_handle_i    (pad_handle_i),
+      .item_valid_i    (item_valid_q),
+      .item_i          (item_q),
+      .table_rd_data_i (table_rd_data_i),
+      .writes_pushed_i (writes_pushed_i),
+      .unit_wr_valid_o (unit_wr_valid_o),
+      .unit_wr_die_o   (unit_wr_die_o),
+      .unit_wr_addr_o  (unit_wr_addr_o),
+      .unit_wr_data_o  (unit_wr_data_o),
+      .unit_wr_owned_o (unit_wr_owned_o),
+      .unit_wr_carry_o (unit_wr_carry_o),
+      .write_valid_o   (write_valid_o),
+      .write_o         (write_o),
+      .issue_valid_o   (issue_valid_o),
+      .issue_stream_o  (issue_stream_o),
+      .issue_die_o     (issue_die_o),
+      .issue_slot_o    (issue_slot_o),
+      .issue_wait_o    (issue_wait_o),
+      .issue_target_o  (issue_target_o),
+      .host_map_valid_o(host_map_valid_o),
+      .host_map_ready_i(host_map_ready_i),
+      .host_map_o      (host_map_o),
+      .gc_map_valid_o  (gc_map_valid_o),
+      .gc_map_ready_i  (gc_map_ready_i),
+      .gc_map_o        (gc_map_o),
+      .err_map_valid_o (err_map_valid_o),
+      .err_map_ready_i (err_map_ready_i),
+      .err_map_o       (err_map_o),
+      .map_room_o      (map_room),
+      .host_placed_o   (host_placed_o),
+      .gc_placed_o     (gc_placed_o),
+      .stream_placed_o (stream_placed_o),
+      .busy_o          (push_busy)
+  );
 
   always_comb begin
-    write_o        = '0;
-    write_o.op     = BufWrite;
-    write_o.handle = table_rd_data_i;
-    write_o.word   = item_entry[9:3];
-    write_o.mask   = BufMaskWidth'(4'hF) << {item_entry[2:0], 2'b00};
-    write_o.data   = BufDataWidth'(item_q.lpn) << {item_entry[2:0], 5'b00000};
-    write_o.ctx    = {BufOwnerAlloc, 6'd0};
-  end
-  assign write_valid_o = item_valid_q && (item_q.kind != ItemSummary);
-
-  assign issue_valid_o  = item_valid_q && item_q.full;
-  assign issue_stream_o = item_q.stream;
-  assign issue_die_o    = item_q.pua.die;
-  assign issue_slot_o   = item_q.slot;
-  assign issue_wait_o   = (item_q.kind == ItemSummary);
-  assign issue_target_o = writes_pushed_i;
-
-  // Map updates
-  map_req_t host_map_in;
-  map_req_t gc_map_in;
-  logic     host_map_push_ready;
-  logic     gc_map_push_ready;
-
-  assign host_map_in = '{
-          op: MapUpdate,
-          lpn: lpn_t'(item_q.lpn),
-          new_entry: pua_to_entry(item_q.pua),
-          expected: '0,
-          ctx: item_q.ctx
-      };
-  assign gc_map_in = '{
-          op: MapCas,
-          lpn: lpn_t'(item_q.lpn),
-          new_entry: pua_to_entry(item_q.pua),
-          expected: pua_to_entry(item_q.victim),
-          ctx: item_q.ctx
-      };
-
-  aqf_fifo #(
-      .T    (map_req_t),
-      .Depth(MapDepth)
-  ) u_host_map (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (item_valid_q && (item_q.kind == ItemHost)),
-      .in_ready_o (host_map_push_ready),
-      .in_data_i  (host_map_in),
-      .out_valid_o(host_map_valid_o),
-      .out_ready_i(host_map_ready_i),
-      .out_data_o (host_map_o),
-      .count_o    (host_map_count)
-  );
-
-  // Re-issued units swap from the failed PUA, with results to the error handler
-  logic err_map_push_ready;
-
-  aqf_fifo #(
-      .T    (map_req_t),
-      .Depth(MapDepth)
-  ) u_err_map (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (item_valid_q && (item_q.kind == ItemReissue)),
-      .in_ready_o (err_map_push_ready),
-      .in_data_i  (gc_map_in),
-      .out_valid_o(err_map_valid_o),
-      .out_ready_i(err_map_ready_i),
-      .out_data_o (err_map_o),
-      .count_o    (err_map_count)
-  );
-
-  aqf_fifo #(
-      .T    (map_req_t),
-      .Depth(MapDepth)
-  ) u_gc_map (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (item_valid_q && (item_q.kind == ItemGc)),
-      .in_ready_o (gc_map_push_ready),
-      .in_data_i  (gc_map_in),
-      .out_valid_o(gc_map_valid_o),
-      .out_ready_i(gc_map_ready_i),
-      .out_data_o (gc_map_o),
-      .count_o    (gc_map_count)
-  );
-
-  // Placement counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_placed_o   <= 1'b0;
-      gc_placed_o     <= 1'b0;
-      stream_placed_o <= '0;
-    end else begin
-      host_placed_o   <= item_valid_q && (item_q.kind == ItemHost);
-      gc_placed_o     <= item_valid_q && (item_q.kind == ItemGc);
-      stream_placed_o <= '0;
-      if (item_valid_q && item_data) begin
-        stream_placed_o[item_q.stream] <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    busy_o = item_valid_q || host_map_valid_o || gc_map_valid_o || err_map_valid_o || clear_busy;
+    busy_o = push_busy || clear_busy;
     for (int unsigned s = 0; s < Streams; s++) begin
       busy_o = busy_o || summary_q[s] || pad_q[s] || (count_q[s] != '0);
     end
   end
 
-  `AQF_ASSERT_HANDSHAKE(place_host_map, host_map_valid_o, host_map_ready_i, host_map_o, clk_i,
-                        rst_ni)
-  `AQF_ASSERT_HANDSHAKE(place_gc_map, gc_map_valid_o, gc_map_ready_i, gc_map_o, clk_i, rst_ni)
   `AQF_ASSERT(place_grant_stream,
               (sb_grant_valid_i && sb_grant_ready_o) |-> (sb_grant_i.stream == req_stream_q),
               clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(place_sb_req, sb_req_valid_o, sb_req_ready_i, sb_req_stream_o, clk_i,
                         rst_ni)
-  `AQF_ASSERT_KNOWN(place_host_map_valid_known, host_map_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(place_gc_map_valid_known, gc_map_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(place_err_map, err_map_valid_o, err_map_ready_i, err_map_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(place_err_map_valid_known, {err_map_valid_o, clear_ready_o}, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(place_err_map_full, item_valid_q && (item_q.kind == ItemReissue),
-                              !err_map_push_ready, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(place_sb_req_valid_known, sb_req_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(place_unit_ready_known, host_unit_ready_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(place_host_map_full, item_valid_q && (item_q.kind == ItemHost),
-                              !host_map_push_ready, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(place_gc_map_full, item_valid_q && (item_q.kind == ItemGc),
-                              !gc_map_push_ready, clk_i, rst_ni)
   `AQF_ASSERT(place_grant_has_good_die,
               (sb_grant_valid_i && sb_grant_ready_o) |-> (sb_grant_i.retired != '1), clk_i, rst_ni)
   `AQF_ASSERT(place_plane_good, fire |-> cur_planes[cur_plane], clk_i, rst_ni)

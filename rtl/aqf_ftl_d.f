@@ -36,12 +36,15 @@ rtl/aqf_map_dram.sv
 rtl/aqf_rdroute.sv
 rtl/aqf_alloc_pkg.sv
 rtl/aqf_alloc_clear.sv
+rtl/aqf_alloc_push.sv
 rtl/aqf_alloc_place.sv
 rtl/aqf_alloc_store.sv
 rtl/aqf_alloc_lookup.sv
 rtl/aqf_alloc_reissue.sv
 rtl/aqf_alloc_take.sv
 rtl/aqf_alloc_durable.sv
+rtl/aqf_alloc_slots.sv
+rtl/aqf_alloc_issue.sv
 rtl/aqf_alloc_pend.sv
 rtl/aqf_alloc_summary.sv
 rtl/aqf_alloc_cpl.sv

@@ -21,13 +21,22 @@ The design is split over these files:
    * - ``aqf_alloc_pkg``
      - Pool size, slot header, unit store entry and job types
    * - ``aqf_alloc_place``
-     - Stream cursors, superblock requests, pad timer, the two placement
-       stages, map update queues
+     - Stream cursors, superblock requests, pad timer, the first placement
+       stage
+   * - ``aqf_alloc_push``
+     - The second placement stage, with the unit store and summary writes,
+       the issue push and the map update queues
    * - ``aqf_alloc_clear``
      - Plane-mask clear after a program fail
    * - ``aqf_alloc_pend``
-     - Program names and pool slots, slot headers, program issue, program
-       completions, GC durable count, re-issue carry counts
+     - Program completions, slot finish and release, the late-lookup drain,
+       GC durable count, re-issue carry counts
+   * - ``aqf_alloc_slots``
+     - Program names and pool slots, slot headers and takeover marks, the
+       start checks and the held-slot query of a block
+   * - ``aqf_alloc_issue``
+     - Issue queue and program requests to the die scheduler, and the queue
+       of program fails to the error handler
    * - ``aqf_alloc_store``
      - One channel's unit store, its port arbitration, write queue, copy
        and release readers
@@ -298,7 +307,8 @@ completed, names that superblock and has a failed plane that no earlier
 takeover took. That covers programs in the issue queue, programs queued at
 the die scheduler and the program still filling. No program is marked in a
 cycle with a program completion, so a program is either marked or has
-completed. The marked planes of a slot are kept in ``taken_q``.
+completed. The marked planes of a slot are kept in the slot table
+(``taken_q``).
 
 A filling program that is marked is padded at once and issued as it stands.
 The takeover reads the marked slots one at a time, lowest page first (so a

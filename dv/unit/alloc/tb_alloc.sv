@@ -1465,11 +1465,11 @@ module tb_alloc;
         automatic bit summary = 0;
         automatic bit taken = 0;
         for (int k = 0; k < PoolSlots; k++) begin
-          if (!u_dut.u_pend.busy_q[c][k]) full = 0;
+          if (!u_dut.u_pend.u_slots.busy_q[c][k]) full = 0;
           else begin
-            if (u_dut.u_pend.fail_planes_q[c][k] != '0) failed = 1;
-            if (u_dut.u_pend.hdr_q[c][k].summary) summary = 1;
-            if (u_dut.u_pend.taken_q[c][k] != '0) taken = 1;
+            if (u_dut.u_pend.u_slots.fail_planes_q[c][k] != '0) failed = 1;
+            if (u_dut.u_pend.u_slots.hdr_q[c][k].summary) summary = 1;
+            if (u_dut.u_pend.u_slots.taken_q[c][k] != '0) taken = 1;
           end
         end
         if (full) pool_full_cycles++;
