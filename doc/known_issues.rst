@@ -110,12 +110,11 @@ Failing tests and missed targets
        which halves the module's gates, but that version has not been
        through the flow. ``doc/synthesis.rst`` gives the proposed changes
        to the allocator's slot headers.
-   * - Modules over the split size
-     - ``aqf_alloc_pend`` (869 lines of logic) and ``aqf_alloc_place``
-       (691) are still over the house limit of about 600, and
-       ``aqf_blkmgr`` (626), ``aqf_regs`` (603) and ``aqf_gc`` (602) are at
-       it. ``aqf_ftl_core`` has 909 lines, nearly all unit instances and
-       their connections.
+   * - Modules at the split size
+     - ``aqf_blkmgr`` (626 lines of logic), ``aqf_regs`` (603) and
+       ``aqf_gc`` (602) are at the house limit of about 600 lines.
+       ``aqf_ftl_core`` has 909 lines, nearly all unit instances and their
+       connections.
    * - CI time
      - A full ``.ci/run`` took 2,070 seconds on 8 cores (lint 20, tests
        1,570 with elab beside them, mutants 478), against the aim of ten
