@@ -96,14 +96,17 @@ Failing tests and missed targets
        ``aqf_map_pipe`` (about two hours) either time. Best figures so far:
        every unit that finished has no failing setup endpoint (intake
        +562 ps, block manager +149 ps, GC +419 ps, registers +169 ps, error
-       handler +155 ps, read router +290 ps), and the glue timed with those
+       handler +155 ps, read router +290 ps, die scheduler +168 ps with
+       230,677 cells and 32 macros), and the glue timed with those
        units, with the allocator, map engine and die scheduler as black
-       boxes, has +193 ps. By netlist count the design has 197 macros
+       boxes, has +193 ps (the die scheduler finished after that timing
+       run). By netlist count the design has 197 macros
        (allocator 49, map engine 22, die scheduler 32, block manager 88,
        intake 6), within the budgets, and the hazard table 20,752 flops.
        No net reaches more than 64 macro pins, but 989 macro input nets of
        the block manager and 4 of the intake do not come straight from a
-       flop, and the die scheduler's beat address reaches the allocator's
+       flop (101 in the die scheduler), and the die scheduler's beat
+       address reaches the allocator's
        store macros without a register of its own, because the die
        scheduler takes the data the cycle after its request. The map
        pipeline's cache-state bits are now written as one row a cycle,

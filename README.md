@@ -100,6 +100,6 @@ plan and the known issues.
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass | `make formal` |
-| Synthesis, full-size /D, slow corner, 3.0 ns | no negative slack; at most 250 macros (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table | not finished: ABC did not get through the allocator (`aqf_alloc_pend`) or the map engine (`aqf_map_pipe`), so the whole design is not timed. The units that finished have no negative setup slack: intake 411,537 cells, 6 macros, +562 ps, hazard table 20,752 flops; block manager 88 macros, +149 ps; GC +419 ps; registers +169 ps, error handler +155 ps, read router +290 ps. Macros come to 197, the allocator 49, with the allocator, map engine and die scheduler counted from their elaborated netlists (see `doc/synthesis.rst`) | `make synth` |
+| Synthesis, full-size /D, slow corner, 3.0 ns | no negative slack; at most 250 macros (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table | not finished: ABC did not get through the allocator (`aqf_alloc_pend`) or the map engine (`aqf_map_pipe`), so the whole design is not timed. The units that finished have no negative setup slack: intake 411,537 cells, 6 macros, +562 ps, hazard table 20,752 flops; block manager 88 macros, +149 ps; GC +419 ps; registers +169 ps, error handler +155 ps, read router +290 ps, die scheduler +168 ps (230,677 cells, 32 macros). Macros come to 197, the allocator 49, with the allocator, map engine and die scheduler counted from their elaborated netlists (see `doc/synthesis.rst`) | `make synth` |
 
 Write amplification (`make wa`) has not been measured yet.
