@@ -218,7 +218,7 @@ that is not owned. A handle released twice is caught as a release of a free
 handle.
 
 NAND channels (``g_channel[c].sequencer``) and the flash array
----------------------------------------------------------
+--------------------------------------------------------------
 
 One ``aqf_nand_channel`` per channel takes command beats, checks their
 framing and runs each die's operations. The unit contents of every channel
