@@ -1103,8 +1103,9 @@ only when data it reads is gone.
 A unit written again after a program fail counts as written only when its
 new program passes. A flush completes only after those programs pass, and a
 GC victim is erased only after every unit moved out of it, or written again
-from it, has passed. Each handle is released once, when the program that
-finally holds its data passes.
+from it, has passed. Each handle is released once, after the program that
+finally holds its data has passed and no read can still be served from the
+failed program's copy of it, so its release comes after every copy of it.
 
 Where requests meet
 -------------------

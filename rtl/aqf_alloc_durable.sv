@@ -26,10 +26,10 @@ module aqf_alloc_durable
 
     // Re-issued units read back, and the slot whose carried units are done
     input logic      carry_add_i,
+    // Only the carry kinds and the header's carry counts are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input carry_t    carry_i,
     input logic      done_valid_i,
-    // Only the carry counts of the header are used
-    /* verilator lint_off UNUSEDSIGNAL */
     input slot_hdr_t done_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -188,6 +188,11 @@ module aqf_alloc_pend
   logic                             release_push_ready;
   logic          [    Channels-1:0] release_push;
   release_job_t                     release_in;
+  release_job_t                     fin_job;
+  logic          [    Channels-1:0] copy_sent;
+  logic                             re_open;
+  logic                             take_open;
+  logic                             hold_busy;
 
   // Re-issue
   logic                             re_finish;
@@ -422,15 +427,38 @@ module aqf_alloc_pend
       fin_skip    = taken[tk_channel][tk_finish_pool];
     end
     fin_hdr = re_finish && !cpl_now ? re_hdr : hdr[fin_channel][fin_pool];
-    release_push = '0;
-    release_push[fin_channel] = fin_valid;
-    release_in = '{
-        slot: fin_pool,
-        count: fin_hdr.count,
-        planes: fin_hdr.planes,
-        skip: fin_skip
-    };
+    fin_job = '{slot: fin_pool, count: fin_hdr.count, planes: fin_hdr.planes, skip: fin_skip};
   end
+
+  // Releases of slots that carry re-issued units wait for their sources
+  for (genvar c = 0; c < Channels; c++) begin : g_copy_sent
+    assign copy_sent[c] = result_valid_o[c] && result_ready_i[c] && (result_o[c].op == BufCopy);
+  end
+
+  aqf_alloc_hold u_hold (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .unit_wr_valid_i  (unit_wr_valid_i),
+      .unit_wr_channel_i(die_channel(unit_wr_die_i)),
+      .unit_wr_pool_i   (cur_pool[unit_wr_addr_i.stream]),
+      .unit_wr_carry_i  (unit_wr_carry_i),
+      .re_leave_i       (re_finish),
+      .re_channel_i     (die_channel(re_name_die)),
+      .take_leave_i     (tk_hide),
+      .take_channel_i   (tk_channel),
+      .re_open_o        (re_open),
+      .take_open_o      (take_open),
+      .copy_push_i      (copy_valid),
+      .copy_sent_i      (copy_sent),
+      .fin_valid_i      (fin_valid),
+      .fin_channel_i    (fin_channel),
+      .fin_job_i        (fin_job),
+      .release_room_i   (release_room),
+      .hdr_i            (hdr),
+      .release_push_o   (release_push),
+      .release_o        (release_in),
+      .busy_o           (hold_busy)
+  );
 
   // Issue and fail queues
   aqf_alloc_issue u_issue (
@@ -468,16 +496,19 @@ module aqf_alloc_pend
       .fail_planes_o    (fail_planes_o)
   );
 
-  // Re-issue reader
+  // Re-issue reader. A new re-issue or takeover waits until the copies of
+  // the last one of its kind have drained.
+  logic       re_ready;
   pool_slot_t re_lookup_pool;
+  assign reissue_ready_o = re_ready && re_open;
   assign re_lookup_pool = name_pool[re_name_stream][re_name_die][re_name_slot];
 
   aqf_alloc_reissue u_reissue (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .enable_i            (enable_i),
-      .reissue_valid_i     (reissue_valid_i),
-      .reissue_ready_o     (reissue_ready_o),
+      .reissue_valid_i     (reissue_valid_i && re_open),
+      .reissue_ready_o     (re_ready),
       .reissue_stream_i    (reissue_stream_i),
       .reissue_die_i       (reissue_die_i),
       .reissue_slot_i      (reissue_slot_i),
@@ -535,7 +566,7 @@ module aqf_alloc_pend
   aqf_alloc_take u_take (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .take_valid_i     (take_valid_i),
+      .take_valid_i     (take_valid_i && take_open),
       .take_ready_o     (take_ready_o),
       .take_stream_i    (take_stream_i),
       .take_die_i       (take_die_i),
@@ -678,7 +709,8 @@ module aqf_alloc_pend
   );
 
   // Anything held
-  assign slots_busy_o = re_busy || tk_busy || drain_wait_q || (store_busy != '0) || slots_busy;
+  assign slots_busy_o = re_busy || tk_busy || drain_wait_q || (store_busy != '0) || slots_busy ||
+                        hold_busy;
 
   `AQF_ASSERT_KNOWN(pend_cpl_ready_known, prog_cpl_ready_o, clk_i, rst_ni)
   logic reissue_name_failed;

@@ -57,10 +57,12 @@ package aqf_alloc_pkg;
     pending_unit_t unit;
   } store_entry_t;
 
+  // Re-issued units also name the kind of source they were read from
   typedef struct packed {
     logic host;
     logic epoch;
     logic gc;
+    logic take;
   } carry_t;
 
   // Unit between the two placement stages

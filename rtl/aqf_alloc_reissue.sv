@@ -151,7 +151,8 @@ module aqf_alloc_reissue
   assign carry = '{
           host: host_slot || rd_data_i.carry_host,
           epoch: host_slot ? hdr_q.epoch : rd_data_i.carry_epoch,
-          gc: !host_slot && !rd_data_i.carry_host
+          gc: !host_slot && !rd_data_i.carry_host,
+          take: take_q
       };
   assign carry_add_o = unit_push;
   assign carry_o = carry;

@@ -38,11 +38,11 @@ module aqf_alloc_slots
     // Carry counts of the units written
     input logic          unit_wr_valid_i,
     input die_t          unit_wr_die_i,
-    // Only the stream selects the slot
+    // Only the stream selects the slot, and a carry's source is not counted
     /* verilator lint_off UNUSEDSIGNAL */
     input pending_addr_t unit_wr_addr_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input carry_t        unit_wr_carry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic    issue_valid_i,
     input stream_t issue_stream_i,

@@ -43,6 +43,7 @@ rtl/aqf_alloc_lookup.sv
 rtl/aqf_alloc_reissue.sv
 rtl/aqf_alloc_take.sv
 rtl/aqf_alloc_durable.sv
+rtl/aqf_alloc_hold.sv
 rtl/aqf_alloc_slots.sv
 rtl/aqf_alloc_issue.sv
 rtl/aqf_alloc_pend.sv

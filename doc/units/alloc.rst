@@ -47,6 +47,8 @@ The design is split over these files:
        re-issue
    * - ``aqf_alloc_take``
      - Takeover of the programs placed on failed blocks
+   * - ``aqf_alloc_hold``
+     - Release hold of the slots that carry re-issued units
    * - ``aqf_alloc_summary``
      - Owned-handle walk at superblock open and the summary handle table
    * - ``aqf_alloc_cpl``
@@ -295,7 +297,9 @@ the re-issue is offered on ``reissue_done``. The error handler takes it once
 every re-issue swap has been answered, so until then a read that still finds
 the failed PUA in the map is served from the slot's handles. After the
 late-lookup drain (below) the slot is freed as if it had passed, except that
-its release skips the failed planes.
+its release skips the failed planes. The handles of those planes are
+released by the programs that now carry the units (see Release of a
+re-issued unit).
 
 Takeover
 --------
@@ -373,6 +377,47 @@ error handler takes each end only after its swaps were answered, a read that
 still carries the old PUA entered the map before the flip, so it passes the
 pending lookup while the slot is visible.
 
+Release of a re-issued unit
+---------------------------
+
+A re-issued or taken-over unit keeps its buffer handle, so for a while two
+slots name that handle: the old one, which still serves lookups of the old
+PUA until the late-lookup drain, and the new one. The handle is released
+once, by the new slot, and only when both of these hold:
+
+* the new program has passed,
+* the old slot has left the lookups, and every copy decided from it before
+  that has gone out on ``buf_cmd``.
+
+The old slot's release skips the failed or taken planes, as described
+above. The two slots are often on different channels, whose copies and
+releases are merged round robin, so the store order of one channel does not
+cover this case.
+
+``aqf_alloc_hold`` tracks it with two bits per pool slot, one for the open
+re-issue and one for the open takeover. A bit is set when a unit read back
+by that source is written into the slot (``carry_t.take`` names the source).
+When the source leaves the lookups (the re-issue's slot finish, or the
+takeover's hide after its drain), we note how many copies its channel has
+queued so far and wait until that many have left the store. The bit is then
+cleared in every slot. A new source of the same kind is not started before
+that, so one bit per kind is enough, because the error handler runs one
+re-issue and one takeover at a time.
+
+A slot finish (pass, re-issue end or held-back takeover completion) does
+everything it did before, including leaving the lookups and the fence and
+close bookkeeping, but its release job is held while either bit is set. Held
+slots are released in slot order, one job every other cycle at most, in
+cycles with no other slot finish. A held slot keeps its pool slot and its
+name until the release has been read out.
+
+For example, a GC program B takes units re-issued from a failed host
+program A on another channel, and the error handler waits several thousand
+cycles for the swaps. B passes first. Its completion is accepted and B
+leaves the lookups, but its release waits. A read that still found the old
+PUA copies from A's handle. Once A has been finished after the drain and that
+copy has left, B's release goes to its store.
+
 Pad timer
 ---------
 
@@ -426,10 +471,11 @@ taken.
 
 Each store reads copies ahead of releases, so a release job of a slot is
 read only after every copy decided before the slot was freed, and the
-store's results leave in read order. A handle lives in one slot of one
-channel, so the order between channels does not matter. The channels are
-merged round robin, and their results alternate round robin with summary
-writes onto ``buf_cmd``.
+store's results leave in read order. The channels are merged round robin,
+and their results alternate round robin with summary writes onto
+``buf_cmd``. The merge holds nothing, so a result that has left its store is
+on ``buf_cmd``. A handle is named by one slot, except a re-issued unit's,
+whose release waits as described in Release of a re-issued unit.
 
 Throughput
 ----------
@@ -470,6 +516,9 @@ program and a fence holding slots. Every slot is in one of these states:
    * - Marked by a takeover, completed and held back
      - The takeover's reads and placement, then the drain
      - Yes, a GC program
+   * - Finished with re-issued units, release held
+     - Its sources leaving the lookups, and their copies
+     - No, but a source may still need a GC program
 
 A summary program is an ordinary issued program, and a fence only pads
 filling programs, so both leave by the first two rows. A marked program
@@ -479,9 +528,10 @@ port and the buffer, so every slot that is not failed is freed in bounded
 time without taking a slot. Host streams never take the last free slot of a
 channel, so a freed slot can always go to the GC stream, which places
 re-issued units ahead of GC units. The pool can therefore only block if
-every slot of a channel is failed or held by a takeover, which needs
-``PoolSlots`` programs of one channel failed or marked before one re-issue
-finishes. The error
+every slot of a channel is failed, held by a takeover or held for the release
+of re-issued units, which needs
+``PoolSlots`` programs of one channel failed, marked or carrying re-issued
+units before one re-issue finishes. The error
 handler re-issues one program at a time and every fail clears planes from
 the stream's mask, but the design does not bound the count of waiting
 failed slots below 32 by itself (see Known limits).
@@ -515,6 +565,13 @@ waits for every lookup it has decided. At some re-issue and takeover swaps
 it decides a lookup of the PUA the unit leaves and offers it three cycles
 after the next flip, so it reaches the pending lookup after the slot would
 have been freed without the drain. Such a lookup must hit.
+
+In the takeover and pool tests, half of the re-issue ends are taken only
+once every re-issued unit's new program has passed (or after 20,000 cycles),
+as when the swaps are answered slowly. A late lookup then hits the old slot
+after the new program passed, and its copy must leave before the handle's
+release. The tests require at least one such hit, and every copy and every
+hit of a released handle fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -585,10 +642,14 @@ Known limits
 * A marked program that fails on a plane not taken over while the fail queue
   is full waits for room, and the takeover waits for it. That needs four
   fails queued behind the one being handled.
-* A re-issued unit keeps its buffer handle, and its new program can pass and
-  release that handle while the old slot still serves lookups that read the
-  old PUA. A copy from the old slot and the release from the new one are
-  ordered only when both slots are on one channel.
+* A slot that carries re-issued units keeps its pool slot after its program
+  passed until the sources of those units have left the lookups, which can
+  take as long as the error handler waits for the swaps. It is counted among
+  the slots that can fill a channel's pool.
+* A source's bit is cleared only when every copy its channel queued up to
+  its leave has gone out, including copies of other slots, so under heavy
+  copy traffic on that channel the hold lasts a few cycles longer than
+  needed.
 * The unit testbench drives no plane-mask clear and no block query, so the
   clear's pad and ``query_busy_o`` are only exercised at the top level.
 * The die scheduler's beat address reaches the store macros without a

@@ -384,6 +384,14 @@ module tb_alloc;
   bit drain_set[host_dest_t];
   bit drain_wait;
   int unsigned late_hits;
+  // Some re-issue ends are taken only once the re-issued units' new programs
+  // have passed, as when the swaps are answered slowly, so a late lookup can
+  // copy from the old slot after the new one passed
+  int unsigned slow_end_rate;
+  bit slow_end;
+  int unsigned slow_wait;
+  int unsigned slow_ends;
+  int unsigned late_after_pass;
   int unsigned takes_queued;
   int unsigned takes_filling;
   int unsigned takes_summary;
@@ -1160,6 +1168,7 @@ module tb_alloc;
               else copy_early[buf_cmd.dest] = h;
             end else begin
               if (copy_due[buf_cmd.dest] != h) fail("copy of the wrong handle");
+              if (unit_db.exists(h) && unit_db[h].released) fail("copy after release");
               if (unit_db.exists(h)) unit_db[h].copies_due--;
               copy_due.delete(buf_cmd.dest);
             end
@@ -1192,6 +1201,9 @@ module tb_alloc;
         reissue_slot <= reissue_cur.slot;
         swaps_due = reissue_cur.units.size();
         swaps_done = 0;
+        slow_end = 0;
+        if (slow_end_rate != 0) slow_end = chance(slow_end_rate);
+        slow_wait = 0;
         // Re-issued units go to the GC stream in beat order
         foreach (reissue_cur.units[i]) begin
           order_q[StreamGc].push_back(reissue_cur.units[i]);
@@ -1266,8 +1278,20 @@ module tb_alloc;
         take_superblock <= reissue_cur.sb;
         take_planes <= reissue_cur.planes;
       end
+      if (slow_end && reissue_busy && !take_phase && (swaps_done == swaps_due)) begin
+        automatic bit all_passed = 1;
+        foreach (reissue_cur.units[i]) begin
+          if (!unit_db[reissue_cur.units[i]].passed) all_passed = 0;
+        end
+        slow_wait++;
+        // A new program may be held up behind the re-issue itself
+        if (all_passed || slow_wait > 20000) begin
+          if (all_passed) slow_ends++;
+          slow_end = 0;
+        end
+      end
       reissue_done_ready <= reissue_busy && !take_phase && (swaps_done == swaps_due) &&
-                            !reissue_valid;
+                            !reissue_valid && !slow_end;
       if (take_valid && take_ready) begin
         automatic take_rec_t t;
         t.stream = reissue_cur.stream;
@@ -1334,7 +1358,9 @@ module tb_alloc;
           if (unit_db.exists(h) && unit_db[h].reissued) begin
             // The map of a re-issued unit moves under the lookup, so only the
             // copy it decides is checked
+            if (pend_result.hit && unit_db[h].passed) late_after_pass++;
             if (pend_result.hit && !copy_early.exists(dest)) begin
+              if (unit_db[h].released) fail("hit after release");
               copy_due[dest] = h;
               unit_db[h].copies_due++;
             end else if (pend_result.hit) begin
@@ -1514,6 +1540,10 @@ module tb_alloc;
     late_hits = 0;
     late_sent = 0;
     late_rate = (test_name == "pool" || test_name == "take") ? 30 : 0;
+    slow_end_rate = (test_name == "take") ? 50 : 0;
+    slow_end = 0;
+    slow_ends = 0;
+    late_after_pass = 0;
     takes_queued = 0;
     takes_filling = 0;
     takes_summary = 0;
@@ -1543,6 +1573,7 @@ module tb_alloc;
     end
     void'($value$plusargs("fail_rate=%d", fail_rate));
     void'($value$plusargs("late_rate=%d", late_rate));
+    void'($value$plusargs("slow_end_rate=%d", slow_end_rate));
     $display("test %s seed %0d", test_name, seed);
     host_unit_valid = 0;
     gc_unit_valid = 0;
@@ -1690,11 +1721,14 @@ module tb_alloc;
     if (test_name == "pool" || test_name == "take") begin
       if (fails_seen == 0 || takes.size() == 0) fail("no takeover ran");
       if (late_hits == 0) fail("no lookup was in flight across a drain flip");
+      if (late_after_pass == 0)
+        fail("no lookup hit an old slot after the re-issued unit's new program passed");
     end
     if (test_name == "take") begin
       if (takes_queued == 0) fail("no program queued at the die was taken over");
       if (takes_filling == 0) fail("no program still filling was taken over");
       if (takes_summary == 0) fail("no summary program was taken over");
+      if (slow_ends == 0) fail("no re-issue end waited for the new programs to pass");
     end
     if (test_name == "pool") begin
       if (pool_take_cycles == 0)
@@ -1718,6 +1752,8 @@ module tb_alloc;
     $display("takeovers %0d queued %0d filling %0d summary %0d late lookups %0d hits %0d",
              takes.size(), takes_queued, takes_filling, takes_summary, late_sent, late_hits);
     $display("pool full with a fail, a takeover, a summary and a fence %0d", pool_take_cycles);
+    $display("slow re-issue ends %0d, old-slot hits after the new program passed %0d", slow_ends,
+             late_after_pass);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
