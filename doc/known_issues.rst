@@ -20,19 +20,6 @@ Missing features
        and map-block GC are not built, so /C does not run at the top level
        and has no file list. The register block's directory window is
        built but has never been simulated.
-   * - Handle of a re-issued unit released under a read
-     - A unit of a failed program is re-issued from its handle into a new
-       program, and that program's completion releases the handle. The
-       failed slot stays visible to pending lookups until the re-issue swap
-       has been answered and late lookups have drained, but nothing keeps
-       the new program from passing and releasing the handle before that
-       when the swap is slow. A read that finds the failed slot in that time
-       copies from a free handle, which can hold other data by then (wrong
-       data to the host). ``small.rec_fail_read_sweep.1`` shows it: 10
-       copies from free handles about 7,000 cycles after a fail whose last
-       swap was answered 5,431 cycles after the fail completion. The release
-       of a re-issued unit's handle must wait until its failed slot has
-       left.
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
@@ -73,13 +60,6 @@ Failing tests and missed targets
        for the same commands, because a die waits out the hold after every
        window. This was measured on one seed only, and the long read-wait
        run (``make read-wait``) has not finished.
-   * - ``small.rec_fail_read_sweep.1``
-     - Reads of the units of a failed program, one every 4 cycles from
-       before the fail completion, copy from free handles in the first of
-       the four fails (see the handle of a re-issued unit above), and a
-       map-window access of the test in the third fail then stays busy. In
-       the first two fails no read missed both the failed slot and the
-       re-issued copy, which the drain of late lookups is there to prevent.
    * - Write amplification and long read-wait runs
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is
@@ -206,7 +186,12 @@ Known weaknesses
        because its data is due in the next cycle, so it drives the three
        macros of one channel. A channel's pool blocks if all 32 of its
        slots hold failed programs waiting for re-issue. The carry counters
-       take about 9,000 flops, and re-issue reads one unit a cycle.
+       take about 9,000 flops, and re-issue reads one unit a cycle. A slot
+       that carries re-issued units keeps its pool slot after it passed
+       until the failed slot has left the lookups, which lasts as long as
+       the error handler waits for the swaps (5,431 cycles after the first
+       fail of ``rec_fail_read_sweep``). The hold takes about 3,800 flops
+       at full size, about half of them the skipped planes of held slots.
    * - Hazard broadcast latency
      - Retires wait in one flag per tag and broadcast one a cycle, so when
        every tag retires at once a broadcast can wait about 256 cycles.
