@@ -1,11 +1,9 @@
 // Release hold of re-issued units. A unit read back by a re-issue or a
-// takeover keeps its buffer handle, and its old slot stays visible to the
-// pending lookup until late lookups have drained. We therefore hold the
-// release of every slot that carries such units until each source it took
-// units from has left the lookups and every copy decided before that has
-// passed the channel merge, so the handle is released once, after both.
-// One re-issue and one takeover can be open at a time, so a slot needs one
-// bit per kind of source.
+// takeover keeps its handle while its old slot still serves lookups, so the
+// release of every slot that took such units waits until each of its sources
+// has left the lookups and the copies its channel queued by then are out.
+// We keep one bit per slot for the open re-issue and one for the open
+// takeover, because the error handler runs one of each at a time.
 
 `include "aqf_assert.svh"
 
@@ -61,33 +59,33 @@ module aqf_alloc_hold
 
   typedef logic [TicketWidth-1:0] ticket_t;
 
-  logic        [ Sources-1:0] source_q    [Channels][PoolSlots];
-  logic                       held_q      [Channels][PoolSlots];
-  plane_mask_t                held_skip_q [Channels][PoolSlots];
-  ticket_t                    pushed_q    [Channels];
-  ticket_t                    sent_q      [Channels];
-  logic        [ Sources-1:0] draining_q;
-  channel_t                   drain_channel_q[Sources];
-  ticket_t                    target_q    [Sources];
+  logic        [Sources-1:0] source_q       [Channels] [PoolSlots];
+  logic                      held_q         [Channels] [PoolSlots];
+  plane_mask_t               held_skip_q    [Channels] [PoolSlots];
+  ticket_t                   pushed_q       [Channels];
+  ticket_t                   sent_q         [Channels];
+  logic        [Sources-1:0] draining_q;
+  channel_t                  drain_channel_q[ Sources];
+  ticket_t                   target_q       [ Sources];
 
-  logic        [ Sources-1:0] leave;
-  channel_t                   leave_channel[Sources];
-  logic        [ Sources-1:0] drained;
-  logic                       reissued;
-  logic                       wr_source;
-  logic                       fin_hold;
+  logic        [Sources-1:0] leave;
+  channel_t                  leave_channel  [ Sources];
+  logic        [Sources-1:0] drained;
+  logic                      reissued;
+  logic                      wr_source;
+  logic                      fin_hold;
 
-  assign leave[SourceRe]           = re_leave_i;
-  assign leave[SourceTake]         = take_leave_i;
-  assign leave_channel[SourceRe]   = re_channel_i;
+  assign leave[SourceRe] = re_leave_i;
+  assign leave[SourceTake] = take_leave_i;
+  assign leave_channel[SourceRe] = re_channel_i;
   assign leave_channel[SourceTake] = take_channel_i;
 
-  assign re_open_o   = !draining_q[SourceRe];
+  assign re_open_o = !draining_q[SourceRe];
   assign take_open_o = !draining_q[SourceTake];
 
-  assign reissued  = unit_wr_valid_i && (unit_wr_carry_i.host || unit_wr_carry_i.gc);
+  assign reissued = unit_wr_valid_i && (unit_wr_carry_i.host || unit_wr_carry_i.gc);
   assign wr_source = unit_wr_carry_i.take;
-  assign fin_hold  = fin_valid_i && (source_q[fin_channel_i][fin_job_i.slot] != '0);
+  assign fin_hold = fin_valid_i && (source_q[fin_channel_i][fin_job_i.slot] != '0);
 
   // A source has drained once every copy queued at its channel up to the
   // cycle it left has passed the merge
@@ -169,10 +167,9 @@ module aqf_alloc_hold
       // A source leaves, and copies queued up to now must pass the merge
       for (int unsigned s = 0; s < Sources; s++) begin
         if (leave[s]) begin
-          draining_q[s]      <= 1'b1;
+          draining_q[s] <= 1'b1;
           drain_channel_q[s] <= leave_channel[s];
-          target_q[s]        <= pushed_q[leave_channel[s]] +
-                                ticket_t'(copy_push_i[leave_channel[s]]);
+          target_q[s] <= pushed_q[leave_channel[s]] + ticket_t'(copy_push_i[leave_channel[s]]);
         end else if (drained[s]) begin
           draining_q[s] <= 1'b0;
         end
@@ -219,8 +216,8 @@ module aqf_alloc_hold
   `AQF_ASSERT(hold_re_leave_open, re_leave_i |-> !draining_q[SourceRe], clk_i, rst_ni)
   `AQF_ASSERT(hold_take_leave_open, take_leave_i |-> !draining_q[SourceTake], clk_i, rst_ni)
   `AQF_ASSERT(hold_once, fin_valid_i |-> !held_q[fin_channel_i][fin_job_i.slot], clk_i, rst_ni)
-  `AQF_ASSERT(hold_push_room, (release_push_o != '0) |-> ((release_push_o & ~release_room_i) == '0),
-              clk_i, rst_ni)
+  `AQF_ASSERT(hold_push_room,
+              (release_push_o != '0) |-> ((release_push_o & ~release_room_i) == '0), clk_i, rst_ni)
   for (genvar c = 0; c < Channels; c++) begin : g_ticket_check
     `AQF_ASSERT(hold_ticket_range, (pushed_q[c] - sent_q[c]) < ticket_t'(16), clk_i, rst_ni)
   end

@@ -501,7 +501,7 @@ module aqf_alloc_pend
   logic       re_ready;
   pool_slot_t re_lookup_pool;
   assign reissue_ready_o = re_ready && re_open;
-  assign re_lookup_pool = name_pool[re_name_stream][re_name_die][re_name_slot];
+  assign re_lookup_pool  = name_pool[re_name_stream][re_name_die][re_name_slot];
 
   aqf_alloc_reissue u_reissue (
       .clk_i               (clk_i),
