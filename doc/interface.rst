@@ -1104,8 +1104,8 @@ A unit written again after a program fail counts as written only when its
 new program passes. A flush completes only after those programs pass, and a
 GC victim is erased only after every unit moved out of it, or written again
 from it, has passed. Each handle is released once, after the program that
-finally holds its data has passed and no read can still be served from the
-failed program's copy of it, so its release comes after every copy of it.
+finally holds its data has passed and no read can still find the unit at an
+address it was written to before, and after every copy from the handle.
 
 Where requests meet
 -------------------

@@ -529,9 +529,8 @@ time without taking a slot. Host streams never take the last free slot of a
 channel, so a freed slot can always go to the GC stream, which places
 re-issued units ahead of GC units. The pool can therefore only block if
 every slot of a channel is failed, held by a takeover or held for the release
-of re-issued units, which needs
-``PoolSlots`` programs of one channel failed, marked or carrying re-issued
-units before one re-issue finishes. The error
+of re-issued units, which needs ``PoolSlots`` programs of one channel failed,
+marked or carrying re-issued units before one re-issue finishes. The error
 handler re-issues one program at a time and every fail clears planes from
 the stream's mask, but the design does not bound the count of waiting
 failed slots below 32 by itself (see Known limits).
@@ -566,12 +565,14 @@ it decides a lookup of the PUA the unit leaves and offers it three cycles
 after the next flip, so it reaches the pending lookup after the slot would
 have been freed without the drain. Such a lookup must hit.
 
-In the takeover and pool tests, half of the re-issue ends are taken only
-once every re-issued unit's new program has passed (or after 20,000 cycles),
-as when the swaps are answered slowly. A late lookup then hits the old slot
-after the new program passed, and its copy must leave before the handle's
-release. The tests require at least one such hit, and every copy and every
-hit of a released handle fails the test.
+In the takeover test, half of the re-issue ends are taken only once every
+re-issued unit's new program has passed (or after 20,000 cycles), as when the
+swaps are answered slowly (``+slow_end_rate`` sets the share, 0 in the other
+tests). A late lookup then hits the old slot after the new program passed,
+and its copy must leave before the handle's release. The takeover test needs
+at least one such slow end, the takeover and pool tests need at least one
+lookup that hit an old slot after the new program passed, and a copy or a
+hit of a released handle fails every test.
 
 .. list-table::
    :header-rows: 1
