@@ -192,6 +192,23 @@ Known weaknesses
        the error handler waits for the swaps (5,431 cycles after the first
        fail of ``rec_fail_read_sweep``). The hold takes about 3,800 flops
        at full size, about half of them the skipped planes of held slots.
+   * - Map replays behind one busy line
+     - A miss slot of the /D map engine stays active while new requests for
+       its line join it, and the replay engine serves one slot until its
+       waiter list is empty, so a steady stream of requests for one line
+       holds back the waiters of every other filled slot. In
+       ``rec_fail_read_sweep`` the reads of one LPN every 4 cycles kept one
+       slot at 3 or 4 waiters for about 5,200 cycles in the first fail, and
+       the register window's lookup (``MAP_CTRL.GO``) and the re-issue swaps,
+       waiting on other lines, were answered only when those reads paused.
+       The test passes, but that lookup took about 5,200 of the 6,000 cycles
+       the test allows (measured before the release hold, with the first
+       fail running the same as now). Before the release hold, the third fail
+       stayed in this state for about 72,000 cycles, because the sweep's
+       reads go on until the swaps are seen, and that was the busy
+       ``MAP_CTRL.GO`` the test reported. The register window took every
+       response after its request had been accepted, so its early-response
+       path played no part.
    * - Hazard broadcast latency
      - Retires wait in one flag per tag and broadcast one a cycle, so when
        every tag retires at once a broadcast can wait about 256 cycles.
