@@ -53,6 +53,11 @@ watchdog. It reads these plusargs:
    * - ``+quiet``
      - off
      - Drops the per-operation info lines of the models
+   * - ``+progress=N``
+     - off
+     - In the GC tests, prints the cycle, the host commands accepted and
+       completed, the erases and the program units every N cycles. The long
+       runs (``make wa`` and ``make read-wait``) set it to 1,000,000
 
 The test list is included in ``tb_top`` as ``dv/tests/tests.svh``, which
 collects the files holding ``task automatic test_<name>();``, and

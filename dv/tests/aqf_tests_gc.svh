@@ -86,9 +86,26 @@ task automatic start_erase_monitor();
   join_none
 endtask
 
+// Long runs print their counters every +progress=N cycles. The flush keeps
+// the log current when stdout is a file.
+task automatic start_progress();
+  longint period = 0;
+  if (!$value$plusargs("progress=%d", period) || period <= 0) return;
+  fork
+    forever begin
+      wait_cycles(int'(period));
+      $display("progress: cycle %0d, host commands accepted %0d completed %0d, erases %0d, program units data %0d pad %0d summary %0d",
+               cycle, host.accepted, host.completed, gc_erases_seen, gc_data_units,
+               gc_pad_units, gc_summary_units);
+      $fflush();
+    end
+  join_none
+endtask
+
 task automatic gc_start_test(string geometry);
   ref_start(geometry);
   start_erase_monitor();
+  start_progress();
   ref_bring_up(1'b0);
 endtask
 

@@ -19,8 +19,8 @@ GC_TESTS_PERF := \
 # Long runs, outside make test. The write-amplification run uses short NAND
 # times because GC reads bound its speed, and the greedy figure does not
 # depend on them.
-GC_TESTS_READ_WAIT := read_wait:2:+max_cycles=40000000,+quiet,+read_wait_commands=200000,+suspend_hold=2000,+suspend_hold_last=8000
-GC_TESTS_WA := wa_steady:1:+max_cycles=200000000,+quiet,+handles=16384,+tr=10,+tprog=50,+tbers=100,+txfer=1
+GC_TESTS_READ_WAIT := read_wait:2:+max_cycles=40000000,+quiet,+progress=1000000,+read_wait_commands=200000,+suspend_hold=2000,+suspend_hold_last=8000
+GC_TESTS_WA := wa_steady:1:+max_cycles=200000000,+quiet,+progress=1000000,+handles=16384,+tr=10,+tprog=50,+tbers=100,+txfer=1
 
 WA_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 +define+AQF_PLANES=2 \
                +define+AQF_PAGES_PER_BLOCK=64 +define+AQF_SUPERBLOCKS=256 \
