@@ -71,8 +71,20 @@ Failing tests and missed targets
        that met an operation already suspended 4 times, and at 1,000 and
        4,000 it is 4,264 cycles. The longer holds made the run 24% longer
        for the same commands, because a die waits out the hold after every
-       window. This was measured on one seed only, and the long read-wait
-       run (``make read-wait``) has not finished.
+       window. This was measured on seed 1 only. The long run on seed 2 at
+       the same hold times misses the bound (next line).
+   * - ``small.read_wait.2`` (``make read-wait``)
+     - The long read-wait run misses the bound of 250 cycles. It sends
+       200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
+       tPROG 3,000, tBERS 10,000, a suspend latency of 50 and the hold
+       times at 2,000 and 8,000 cycles. Over 55,665 host reads the 99.99th
+       percentile wait is 225 cycles and the longest is 7,177 cycles. Six
+       reads met an operation already suspended 4 times, and the longest
+       of their waits is also 7,177 cycles, so the longest wait is one of
+       theirs. The run took 28,508,154 cycles. The test prints neither the
+       die nor the issue cycle of that read, so the case is known by its
+       seed only. The run is outside ``make test`` and is not listed in
+       ``dv/known_failures.txt``.
    * - ``small.rec_fail_read_sweep.1``
      - Reads of the units of a failed program, one every 4 cycles from
        before the fail completion, copy from free handles in the first of
@@ -80,15 +92,12 @@ Failing tests and missed targets
        map-window access of the test in the third fail then stays busy. In
        the first two fails no read missed both the failed slot and the
        re-issued copy, which the drain of late lookups is there to prevent.
-   * - Write amplification and long read-wait runs
-     - ``make wa`` (256 superblocks of 64-page blocks) and ``make
-       read-wait`` have not been run to the end, so neither figure is
-       measured. The last ``make wa`` run had sent its fill (458,752
-       units) and two warm-up chunks by cycle 9.26 million of its 200
-       million when it was stopped, on a loaded machine, before any
-       comparison with the reference model. The long read-wait run needs
-       about 30 million cycles, several hours at the speed the machine
-       gave.
+   * - Write amplification run
+     - ``make wa`` (256 superblocks of 64-page blocks) has not been run to
+       the end, so the figure is not measured. The last run had sent its
+       fill (458,752 units) and two warm-up chunks by cycle 9.26 million
+       of its 200 million when it was stopped, on a loaded machine, before
+       any comparison with the reference model.
    * - Synthesis timing and storage budgets
      - ``make synth`` has been run twice on the reshaped design and the
        whole design is still not timed, because ABC's choice computation

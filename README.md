@@ -93,6 +93,7 @@ plan and the known issues.
 | Map miss beyond its AXI round trip | nothing beyond the hit latency | 11 cycles, max and mean, with the hit latency 11 cycles in the same run | `make test` (`perf.latency_miss.1`) |
 | Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.5% hits | `make test` (`perf.read_rate.1`) |
 | Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 225 cycles over 3,358 reads, none met a fourth suspend, with the hold times at 2,000 and 8,000 cycles; 7,835 cycles at the reset values of 64 and 512 (see known issues) | `make test` (`small.read_wait.1`) |
+| Host-read wait at a die, long run (seed 2, 200,000 commands, same NAND times and hold times) | suspend latency plus one tR (250 cycles) | missed: max 7,177 cycles, 99.99th percentile 225 cycles over 55,665 reads; 6 reads met an operation suspended 4 times, longest wait 7,177 cycles; 28,508,154 cycles (see known issues) | `make read-wait` (`small.read_wait.2`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 28 of 30 caught, 2 equivalent and waived | `make mutants` |
