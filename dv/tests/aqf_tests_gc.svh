@@ -1058,6 +1058,10 @@ task automatic test_read_wait();
   longint p9999;
   int index;
   int probe_base;
+  longint worst_wait = -1;
+  int worst_die;
+  longint worst_oldest;
+  longint worst_issue;
 
   void'($value$plusargs("read_wait_commands=%d", commands));
   gc_start_test("small");
@@ -1102,6 +1106,12 @@ task automatic test_read_wait();
     last_issue[op.die] = op.issue_cycle;
     wait_time = op.issue_cycle - oldest;
     waits.push_back(wait_time);
+    if (wait_time > worst_wait) begin
+      worst_wait = wait_time;
+      worst_die = op.die;
+      worst_oldest = oldest;
+      worst_issue = op.issue_cycle;
+    end
 
     // Did it meet a program or erase already suspended 4 times?
     for (int j = i - 1; j >= ops_base && j >= i - 400; j--) begin
@@ -1124,6 +1134,9 @@ task automatic test_read_wait();
            waits.size(), max_of(waits), p9999, bound);
   $display("read_wait: %0d reads met an operation suspended 4 times, longest wait %0d cycles",
            fourth_waits.size(), max_of(fourth_waits));
+  if (worst_wait >= 0)
+    $display("read_wait: longest wait on die %0d, oldest from cycle %0d, issued at cycle %0d",
+             worst_die, worst_oldest, worst_issue);
   if (waits.size() < commands * read_percent / 200) error("too few host reads reached NAND");
   if (max_of(waits) > bound)
     error($sformatf("host read wait of %0d cycles exceeds suspend latency plus tR (%0d)",
