@@ -65,7 +65,9 @@ covers it. A row whose test is not written yet says so.
      - ``unit_diesched_directed`` (cap of 4, no window for GC reads),
        ``read_meets_fourth_suspend``, ``read_wait``, ``sva_diesched_suspend``
        and the bounded proof in ``make formal`` (depth 30). The long
-       read-wait run (``make read-wait``) has not been run to the end.
+       read-wait run (``make read-wait``) misses the bound, and its longest
+       wait is that of a read that met a fourth suspend (see the known
+       issues).
    * - 6
      - /C: a segment copied for write-back is evicted before its program
        passes, a miss loads the old translation page, and an update after
@@ -114,8 +116,8 @@ covers it. A row whose test is not written yet says so.
      - major
      - The write-amplification run uses at least 256 superblocks of 64-page
        blocks.
-     - ``wa_steady`` under ``make wa``, written with its reference but not
-       run to the end yet.
+     - ``wa_steady`` under ``make wa``, which passes with the block's write
+       amplification at 0.9938 of the reference's.
    * - 11
      - GC map checks take every miss slot or fill the write-back buffer, so
        a host miss waits an extra round trip and a hit overruns 16 cycles.

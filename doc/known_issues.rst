@@ -92,12 +92,6 @@ Failing tests and missed targets
        map-window access of the test in the third fail then stays busy. In
        the first two fails no read missed both the failed slot and the
        re-issued copy, which the drain of late lookups is there to prevent.
-   * - Write amplification run
-     - ``make wa`` (256 superblocks of 64-page blocks) has not been run to
-       the end, so the figure is not measured. The last run had sent its
-       fill (458,752 units) and two warm-up chunks by cycle 9.26 million
-       of its 200 million when it was stopped, on a loaded machine, before
-       any comparison with the reference model.
    * - Synthesis timing and storage budgets
      - ``make synth`` has been run twice on the reshaped design and the
        whole design is still not timed, because ABC's choice computation

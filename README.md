@@ -94,6 +94,7 @@ plan and the known issues.
 | Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.5% hits | `make test` (`perf.read_rate.1`) |
 | Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 225 cycles over 3,358 reads, none met a fourth suspend, with the hold times at 2,000 and 8,000 cycles; 7,835 cycles at the reset values of 64 and 512 (see known issues) | `make test` (`small.read_wait.1`) |
 | Host-read wait at a die, long run (seed 2, 200,000 commands, same NAND times and hold times) | suspend latency plus one tR (250 cycles) | missed: max 7,177 cycles, 99.99th percentile 225 cycles over 55,665 reads; 6 reads met an operation suspended 4 times, longest wait 7,177 cycles; 28,508,154 cycles (see known issues) | `make read-wait` (`small.read_wait.2`) |
+| Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.4114, reference 6.4513, ratio 0.9938, over a window of 57,344 host units after the fill and 7 warm-up chunks of 28,672 units; run 35,222,695 cycles | `make wa` (`wa.wa_steady.1`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 28 of 30 caught, 2 equivalent and waived | `make mutants` |
@@ -102,5 +103,3 @@ plan and the known issues.
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass | `make formal` |
 | Synthesis, full-size /D, slow corner, 3.0 ns | no negative slack; at most 250 macros (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table | not finished: ABC did not get through the allocator (`aqf_alloc_pend`) or the map engine (`aqf_map_pipe`), so the whole design is not timed. The units that finished have no negative setup slack: intake 411,537 cells, 6 macros, +562 ps, hazard table 20,752 flops; block manager 88 macros, +149 ps; GC +419 ps; registers +169 ps, error handler +155 ps, read router +290 ps, die scheduler +168 ps (230,677 cells, 32 macros). Macros come to 197, the allocator 49, with the allocator, map engine and die scheduler counted from their elaborated netlists (see `doc/synthesis.rst`) | `make synth` |
-
-Write amplification (`make wa`) has not been measured yet.
