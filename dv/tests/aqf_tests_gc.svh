@@ -86,9 +86,26 @@ task automatic start_erase_monitor();
   join_none
 endtask
 
+// Long runs print their counters every +progress=N cycles. The flush keeps
+// the log current when stdout is a file.
+task automatic start_progress();
+  longint period = 0;
+  if (!$value$plusargs("progress=%d", period) || period <= 0) return;
+  fork
+    forever begin
+      wait_cycles(int'(period));
+      $display("progress: cycle %0d, host commands accepted %0d completed %0d, erases %0d, program units data %0d pad %0d summary %0d",
+               cycle, host.accepted, host.completed, gc_erases_seen, gc_data_units,
+               gc_pad_units, gc_summary_units);
+      $fflush();
+    end
+  join_none
+endtask
+
 task automatic gc_start_test(string geometry);
   ref_start(geometry);
   start_erase_monitor();
+  start_progress();
   ref_bring_up(1'b0);
 endtask
 
@@ -1041,6 +1058,10 @@ task automatic test_read_wait();
   longint p9999;
   int index;
   int probe_base;
+  longint worst_wait = -1;
+  int worst_die;
+  longint worst_oldest;
+  longint worst_issue;
 
   void'($value$plusargs("read_wait_commands=%d", commands));
   gc_start_test("small");
@@ -1085,6 +1106,12 @@ task automatic test_read_wait();
     last_issue[op.die] = op.issue_cycle;
     wait_time = op.issue_cycle - oldest;
     waits.push_back(wait_time);
+    if (wait_time > worst_wait) begin
+      worst_wait = wait_time;
+      worst_die = op.die;
+      worst_oldest = oldest;
+      worst_issue = op.issue_cycle;
+    end
 
     // Did it meet a program or erase already suspended 4 times?
     for (int j = i - 1; j >= ops_base && j >= i - 400; j--) begin
@@ -1107,6 +1134,9 @@ task automatic test_read_wait();
            waits.size(), max_of(waits), p9999, bound);
   $display("read_wait: %0d reads met an operation suspended 4 times, longest wait %0d cycles",
            fourth_waits.size(), max_of(fourth_waits));
+  if (worst_wait >= 0)
+    $display("read_wait: longest wait on die %0d, oldest from cycle %0d, issued at cycle %0d",
+             worst_die, worst_oldest, worst_issue);
   if (waits.size() < commands * read_percent / 200) error("too few host reads reached NAND");
   if (max_of(waits) > bound)
     error($sformatf("host read wait of %0d cycles exceeds suspend latency plus tR (%0d)",
