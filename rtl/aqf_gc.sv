@@ -374,7 +374,8 @@ module aqf_gc
   entry_t   scrub_entry;
 
   aqf_gc_walk #(
-      .ReadTag(WalkTagScrub)
+      .ReadTag(WalkTagScrub),
+      .Ring   (ScrubRing)
   ) u_scrub_walk (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -585,7 +586,10 @@ module aqf_gc
   assign walk_cmd_ready  = buf_push_ready && !release_valid;
   assign scrub_cmd_ready = buf_push_ready && !release_valid && !walk_cmd_valid;
   assign buf_push        = release_valid || walk_cmd_valid || scrub_cmd_valid;
-  assign walk_release    = walk_cmd_valid && walk_cmd_ready && (walk_cmd.op == BufRelease);
+  // A summary handle is held until its release leaves the block, not when it
+  // enters the output queue, because the buffer manager counts it until then
+  assign walk_release    = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease) &&
+                           (buf_cmd_o.ctx == BufCtxWidth'({BufOwnerGc, (BufCtxWidth - 2)'(WalkTagVictim)}));
 
   always_comb begin
     buf_push_cmd = walk_cmd_valid ? walk_cmd : scrub_cmd;

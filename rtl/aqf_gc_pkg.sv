@@ -43,9 +43,11 @@ package aqf_gc_pkg;
     DieKindSpare      = 2'd2
   } die_ctx_kind_e;
 
-  // Summary reads walked ahead of the entries
-  localparam int unsigned SummaryRing = 4;
-  localparam int unsigned SummaryRingWidth = 2;
+  // Summary units held by the victim walker, one per die so that the walk
+  // spreads the slots over every die, and at least four to read ahead. A
+  // scrub covers one die and keeps four.
+  localparam int unsigned SummaryRing = (Dies > 4) ? Dies : 4;
+  localparam int unsigned ScrubRing = 4;
 
   // Owned-handle shares. GC data covers the slots, the GC program filling
   // and two queued GC programs per die, because a relocated unit keeps its
