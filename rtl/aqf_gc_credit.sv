@@ -1,8 +1,9 @@
 // GC pacing credit. While GC runs after a space victim, every GC unit placed
-// adds U-V and every host unit placed below the start watermark subtracts V,
-// with V and U latched per victim. Host placement is held while the balance
-// is negative, also between victims as long as a next victim can come. The
-// four possible steps are formed at the latch, so a cycle costs one add.
+// adds U-V, but at least U/64+1, and every host unit placed below the start
+// watermark subtracts V, with V and U latched per victim. Host placement is
+// held while the balance is negative, also between victims as long as a next
+// victim can come. The four possible steps are formed at the latch, so a
+// cycle costs one add.
 
 `include "aqf_assert.svh"
 
@@ -31,6 +32,10 @@ module aqf_gc_credit
     output logic signed [BalanceWidth-1:0] balance_o
 );
 
+  // The least gain of a GC unit is U/64+1, so that a victim near all valid
+  // still lets the host place one unit per at most 64 GC units
+  localparam int unsigned FloorShift = 6;
+
   typedef logic signed [BalanceWidth-1:0] balance_t;
 
   logic     paced_q;
@@ -44,7 +49,15 @@ module aqf_gc_credit
   balance_t sum;
   logic     applies;
 
-  // Per-victim steps
+  // Per-victim steps, with the floor chosen by one compare of U-V against it
+  balance_t exact_gain;
+  balance_t floor_gain;
+  logic     floored;
+
+  assign exact_gain = balance_t'(units_i) - balance_t'(valid_i);
+  assign floor_gain = balance_t'(units_i >> FloorShift) + balance_t'(1);
+  assign floored    = exact_gain < floor_gain;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       paced_q <= 1'b0;
@@ -53,9 +66,10 @@ module aqf_gc_credit
       both_q  <= '0;
     end else if (latch_i) begin
       paced_q <= !wear_i;
-      gain_q  <= balance_t'(units_i) - balance_t'(valid_i);
+      gain_q  <= floored ? floor_gain : exact_gain;
       cost_q  <= -balance_t'(valid_i);
-      both_q  <= balance_t'(units_i) - 2 * balance_t'(valid_i);
+      both_q  <= floored ? floor_gain - balance_t'(valid_i) :
+          balance_t'(units_i) - 2 * balance_t'(valid_i);
     end else if (!running_i) begin
       paced_q <= 1'b0;
     end

@@ -240,6 +240,11 @@ module tb_gc;
   endfunction
 
   // Lay out a victim's summaries, spares and map entries, return V
+  int duplicate_pct;
+  // Host units placed while a victim with every unit valid is collected
+  int full_victim_host_units;
+  int full_victim_cycles;
+
   function automatic int build_victim(victim_plan_t plan);
     int live = 0;
     int live_lpns[$];
@@ -256,7 +261,7 @@ module tb_gc;
           spare_seq[pua]   = '0;
           continue;
         end
-        if ((live_lpns.size() > 0) && chance(5)) begin
+        if ((live_lpns.size() > 0) && chance(duplicate_pct)) begin
           // an older copy of an LPN that is live elsewhere in the victim
           lpn = live_lpns[$urandom%live_lpns.size()];
         end else begin
@@ -303,7 +308,7 @@ module tb_gc;
   // Owned-handle shares of the interface specification, counted from the
   // handle states: summaries in the walker, GC data from its relocation or
   // spare read until the slots or the allocator release it, and the stock
-  localparam int unsigned ModelWalkerShare = 4;
+  localparam int unsigned ModelWalkerShare = (Dies > 4) ? Dies : 4;
   localparam int unsigned ModelDataShare = RelocationSlots + (2 * Dies + 1) * (3 * Planes * 4);
   int           m_stock;
   int           m_sum;
@@ -917,7 +922,9 @@ module tb_gc;
     m_gc_q   = s_gc;
     if (s_latch) begin
       m_paced = !s_victim.wear;
+      // A GC unit earns U - V, but never less than U / 64 + 1
       m_gain  = longint'(s_victim.units) - longint'(s_victim.valid);
+      if (m_gain < longint'(s_victim.units) / 64 + 1) m_gain = longint'(s_victim.units) / 64 + 1;
       m_cost  = longint'(s_victim.valid);
     end else if (!m_running) begin
       m_paced = 1'b0;
@@ -1087,6 +1094,10 @@ module tb_gc;
 
     // Host placements, only while the host is not held
     host_placed <= host_pace_ok && chance(host_pct);
+    if (gc_active && m_paced && (s_victim.valid == s_victim.units)) begin
+      full_victim_cycles++;
+      if (host_placed) full_victim_host_units++;
+    end
     if (host_placed) begin
       host_units++;
       if ((host_units % host_per_sb) == 0 && free_count > 0) free_count <= free_count - 1'b1;
@@ -1250,6 +1261,9 @@ module tb_gc;
     read_min = 5;
     read_max = 60;
     host_pct = 30;
+    duplicate_pct = 5;
+    full_victim_host_units = 0;
+    full_victim_cycles = 0;
     overwrite_pct = 5;
     sweep_overwrite_pct = 5;
     lost_swap_failed = 0;
@@ -1367,6 +1381,24 @@ module tb_gc;
       read_min = 5;
       read_max = 60;
 
+      // Every unit valid, so a GC unit earns only the floor of U / 64 + 1 and
+      // the host still places units while the victim is collected
+      $display("phase: all-valid victim");
+      duplicate_pct = 0;
+      overwrite_pct = 0;
+      p = plan(13, 100);
+      p.pad_pct = 0;
+      plans.push_back(p);
+      run_until_done(200000);
+      if (full_victim_cycles == 0) error("no victim with every unit valid was paced");
+      // Each of the V GC units earns U / 64 + 1 and a host unit costs V, so
+      // the victim pays for U / 64 + 1 host units after the first one
+      if (full_victim_host_units < int'(s_victim.units) / 64)
+        error($sformatf("host placed %0d units in %0d cycles of an all-valid victim of %0d",
+                        full_victim_host_units, full_victim_cycles, s_victim.units));
+      duplicate_pct = 5;
+      overwrite_pct = 5;
+
       // Host overwrites between check and swap, some of them ahead of the
       // lost swap of an unreadable unit, which then logs nothing
       $display("phase: host overwrites");
@@ -1447,10 +1479,11 @@ module tb_gc;
 
     final_checks();
     $display(
-        "victims erased %0d, lost %0d (failed lost swaps %0d), failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d (%0d between victims), data handles max %0d, sweeps %0d (%0d lookups, %0d swaps, %0d failed), scrubs %0d",
+        "victims erased %0d, lost %0d (failed lost swaps %0d), failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d (%0d between victims), data handles max %0d, sweeps %0d (%0d lookups, %0d swaps, %0d failed), scrubs %0d, all-valid victim %0d cycles with %0d host units",
         victims_done, lost_seen, lost_swap_failed, cas_failed, overwrites, fences, slots_max,
         pace_low_cycles, pace_between_cycles, m_data_max, sweeps_done, sweep_lookups,
-        sweep_swapped.size(), sweep_swap_failed, scrubs_done);
+        sweep_swapped.size(), sweep_swap_failed, scrubs_done, full_victim_cycles,
+        full_victim_host_units);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
