@@ -270,8 +270,8 @@ a block's summary page in use (``ceil(4 * (PagesPerBlock - 1) / 1024)``).
      - Handles
    * - Allocator summaries, two superblocks per stream
      - ``2 * Streams * Dies * Planes * SummaryHandles``
-   * - GC summary reads
-     - 4
+   * - GC summary reads, one summary unit per die and at least 4
+     - ``max(4, Dies)``
    * - GC data, the 64 relocation slots, the GC program filling and two
        queued GC programs per die
      - ``64 + (2 * Dies + 1) * UnitsPerProgram``
@@ -286,9 +286,9 @@ a block's summary page in use (``ceil(4 * (PagesPerBlock - 1) / 1024)``).
      - ``OwnedHandles``
    * - /D full size (64 dies, 4 planes, 1,024 pages)
      - 6,144
-     - 4
+     - 64
      - 6,256
-     - 12,404
+     - 12,464
    * - Small test geometry (4 dies, 2 planes, 16 pages)
      - 48
      - 4
@@ -296,9 +296,9 @@ a block's summary page in use (``ceil(4 * (PagesPerBlock - 1) / 1024)``).
      - 332
    * - Top-level performance geometry (64 dies, 4 planes, 16 pages)
      - 1,536
-     - 4
+     - 64
      - 6,256
-     - 7,796
+     - 7,856
 
 The block counts the owned handles it holds for each share and stops asking
 for one whose count has reached its share, so a full share only ever waits
@@ -967,6 +967,18 @@ still points into the victim to lost, and each of those swaps that takes
 effect logs one record of kind 3 with the LPN and the unit's PUA and is
 counted. Every lost unit is therefore counted and logged once, at the swap
 that made it lost.
+
+Pacing. While GC collects a victim for space (not for wear leveling) and
+the free count is below ``GC_START``, host write units are placed only while
+the credit balance in ``GC_CREDIT`` is not negative. With V and U the values
+in ``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, every GC unit placed adds
+the larger of U - V and floor(U / 64) + 1, and every host unit placed below
+``GC_START`` subtracts V. The floor keeps host writes going at one unit per
+at most 64 GC units when the victim is all or nearly all valid, so they slow
+but never stop while the reserve holds. For example, with U = 480 a victim
+of V = 360 adds 120 per GC unit (three GC units pay for one host unit), and
+one of V = 480 adds 8 (60 GC units pay for one). The balance is cleared when
+a victim is collected and whenever pacing is not in force.
 
 Write amplification. Writing ``WA_CTRL.START`` copies ``NAND_UNITS`` (N) and
 ``HOST_UNITS`` (H) and starts a restoring divide that yields one quotient

@@ -22,8 +22,9 @@ The design is split over seven files:
      - Watermarks, victim request and latch, owned-handle stock and shares,
        die read, map and buffer command merge, scrub start, collection end
    * - ``aqf_gc_walk``
-     - Summary reads (four ahead), word reads, entry walk, spare walk for an
-       unreadable summary (one instance for the victim, one for scrubs)
+     - Summary reads (one unit per die held at once), word reads, entry walk
+       in turn over the held units, spare walk for an unreadable summary (one
+       instance for the victim, one for scrubs)
    * - ``aqf_gc_sweep``
      - Map sweep for units whose LPN is unknown
    * - ``aqf_gc_slots``
@@ -36,7 +37,9 @@ The design is split over seven files:
    * - ``aqf_gc_pkg``
      - Entry and context types
 
-Everything is in flops. The slot table is 64 entries of about 130 bits.
+Everything is in flops. The slot table is 64 entries of about 130 bits, and
+the victim walker holds about 42 bits per held unit (2.7 Kbit at 64 dies)
+plus 16 queued entries.
 
 Starting and stopping
 ---------------------
@@ -67,22 +70,41 @@ time.
 Walking the summaries
 ---------------------
 
-Blocks are visited in ``die * Planes + plane`` order, skipping those set in
-the victim's retired mask. For every good block the walker reads summary
-units 0 to ``SummaryHandles - 1`` on page ``PagesPerBlock - 1``, each into an
-owned handle, with one die read per unit (``ClassGcRead``, one-hot plane,
-``count`` 1, ``to_host`` 0). Up to four summary units are read ahead of the
-walk, and their completions can return in any order.
+A die reads one unit at a time, so the walk has to spread the 64 relocation
+slots over the dies. The walker therefore holds the summary units of several
+blocks at once, one per die (``SummaryRing``, which is ``max(4, Dies)``), and
+hands out their entries in turn.
+
+Summary units are fetched with the die index fastest: unit 0 of (die 0,
+plane 0), (die 1, plane 0) and so on to the last die, then plane 1 of every
+die, and unit 1 of every block after the last plane. Blocks set in the
+victim's retired mask are skipped. Each fetched unit takes a free place in
+the walker (the lowest) and is read into an owned handle with one die read
+(``ClassGcRead``, one-hot plane, page ``PagesPerBlock - 1``, ``count`` 1,
+``to_host`` 0, the place in the context). Completions can return in any
+order. Because the places are refilled in fetch order and every block has
+the same number of entries, the units held lie on different dies.
 
 Summary unit ``u`` holds entries ``u * 1024`` to ``u * 1024 + 1023`` of the
-block, but only entries below ``SummaryEntries`` are used. The walker reads
-the unit back with ``BufRead`` one 32-byte word at a time (eight entries) and
-hands out the entries in order, one per cycle, skipping pads (0xFFFFFFFF).
-Entry ``e`` of block (die ``d``, plane ``p``) is the unit
-``{victim, page e / 4, d, p, unit e mod 4}``. The core keeps read responses
-ready, so the walker issues a word read only when its four-word data queue
-has room for everything in flight. After the last word read of a summary
-unit, its handle is released with ``BufRelease``.
+block, but only entries below ``SummaryEntries`` are used. Every cycle the
+walker picks one held unit that has entries left, round-robin from the one
+after the last pick, and issues a ``BufRead`` of the 32-byte word that holds
+its next entry. Only that entry's lane is kept. The entries leave in pick
+order, one per cycle, and pads (0xFFFFFFFF) are dropped. Entry ``e`` of
+block (die ``d``, plane ``p``) is the unit ``{victim, page e / 4, d, p, unit
+e mod 4}``. With 64 dies the first 64 entries are therefore on 64 dies, and
+a die sees its next entry only after every other held unit has had one.
+
+The core keeps read responses ready, so a pick takes its place in a queue of
+16 entries at issue, and a word read is issued only with room for its data.
+A unit whose entries have all been picked is released with ``BufRelease``
+ahead of the next pick, and its place can be refilled. Reading one word per
+entry costs eight times the buffer reads of a word-by-word walk. That is at
+most one read a cycle, and the entry rate is bound by the slots anyway.
+
+For example, at the top-level performance geometry (64 dies, 4 planes, 60
+entries per block) the walker holds the plane 0 blocks of all 64 dies, and
+the slots hold one or two units of each die instead of 64 units of die 0.
 
 Relocation slots
 ----------------
@@ -151,8 +173,9 @@ host reads on the same die scheduler channel.
 Unreadable summaries
 --------------------
 
-When a summary read completes uncorrectable, the walker releases the handle
-and hands out every position of that summary unit's range as a spare entry.
+When a summary read completes uncorrectable, the walker hands out every
+position of that summary unit's range as a spare entry, in the same turn as
+the other held units and without word reads, and then releases the handle.
 A spare entry takes a slot and an owned handle and is read first. A pad
 (spare LPN 0xFFFFFFFF) is released and its slot freed. Otherwise the spare
 LPN is checked against the map, and a live unit is sent to the allocator
@@ -203,9 +226,9 @@ Scrub jobs
 
 A scrub job (``scrub_*``: superblock, die, planes and the summary handles of
 those blocks) is taken whenever no other scrub runs, whether or not a victim
-is being collected. It has its own walker (``u_scrub_walk``), whose summary
-units enter its read-ahead ring as read, with the given handles, so no
-summary read is issued. Its entries go into the same 64 slots as the
+is being collected. It has its own walker (``u_scrub_walk``), which holds four summary
+units (``ScrubRing``). They enter the walker as read, with the given
+handles, so no summary read is issued. Its entries go into the same 64 slots as the
 victim's and take a free slot ahead of them. Each slot records the
 superblock of its entry and whether it belongs to the scrub, so the victim
 and the scrub each know when their own slots are free. Word reads of the
@@ -260,9 +283,20 @@ Pacing is in force while GC runs and the last victim latched is not a
 wear-leveling one. The balance ``B`` then moves by these rules, with ``V``
 and ``U`` the valid count and data units of that victim, latched with it:
 
-* every ``gc_placed_i`` pulse adds ``U - V``,
+* every ``gc_placed_i`` pulse adds the gain ``G``, the larger of ``U - V``
+  and ``U / 64 + 1`` (rounded down before the add),
 * every ``host_placed_i`` pulse seen while the free count is below
   ``gc_start`` subtracts ``V``.
+
+Without the floor, a victim with every unit valid earns nothing and the host
+would wait for the whole victim, which the requirements rule out while the
+reserve holds. With it the host gets at least one unit per 64 GC units. The
+floor takes effect only for ``V`` above about ``63 U / 64``, where the exact
+rule would leave the host almost stopped. Each such victim then lets the
+host take up to ``U / 64 + 1`` units more than it frees, a sixty-fourth of
+a superblock, and the allocator still keeps the reserve from the host
+streams. Greedy victims in steady state are far from all valid, so the write
+amplification does not change.
 
 ``B`` is cleared when a victim is collected and in every cycle in which
 pacing is not in force. It is not cleared when the next victim is latched, so
@@ -287,14 +321,17 @@ in that gap takes space that the next victim has not yet won back, and with
 ``V`` close to ``U`` each victim wins back only ``U - V`` units.
 
 For example, with ``U`` = 480 and ``V`` = 360, each host unit costs 360 and
-each GC unit earns 120, so three GC units pay for one host unit.
+each GC unit earns 120, so three GC units pay for one host unit. With ``V``
+= 480 each GC unit earns the floor of 8, so 60 GC units pay for one host
+unit.
 
 The timing, which the testbench models exactly, is: a pulse in cycle ``t``
 is registered in ``t + 1`` (a host pulse together with the registered
 below-start flag of ``t``) and is in ``credit_balance_o`` from ``t + 2``. The
-watermark flags are registered from ``free_count_i``. The steps ``U - V``,
-``-V`` and ``U - 2V`` are formed when the victim is latched, so a cycle costs
-one add of ``2 * ValidCountWidth + 2`` bits.
+watermark flags are registered from ``free_count_i``. The steps ``G``,
+``-V`` and ``G - V`` are formed when the victim is latched, with both
+candidates of ``G`` computed beside the compare that picks one, so a cycle
+costs one add of ``2 * ValidCountWidth + 2`` bits.
 
 Ports
 -----
@@ -395,9 +432,10 @@ under "Buffer ports").
      - Counted from
      - Counted until
    * - Summary reads
-     - 4 (the read-ahead ring)
+     - ``max(4, Dies)``, the units the walker holds (64 at /D full size and
+       at the top-level performance geometry, 4 at the small test geometry)
      - The summary read
-     - The walker's ``BufRelease``
+     - The walker's ``BufRelease`` leaving the engine
    * - GC data
      - ``64 + (2 * Dies + 1) * UnitsPerProgram`` (6,256 at /D full size,
        280 at the small test geometry)
@@ -408,7 +446,7 @@ under "Buffer ports").
 A relocated unit's handle belongs to the allocator from the ``gc_unit``
 handshake until its GC program passes, so the GC data share covers the 64
 slots, the GC program filling and two queued GC programs on every die. A
-summary read is issued only while its count is below 4 and a relocation or
+summary read is issued only while its count is below its share and a relocation or
 spare read only while the GC data count is below its share, and the stock
 takes a handle only while the stock and both counts stay within the sum of
 the two shares. A full share therefore waits only for its own handles. The
@@ -466,7 +504,9 @@ read and a unit that read fine expect no record. Run the tests with
        280 under slow program passes, a scrub started and finished while a
        slow victim is collected, unreadable units under unreadable summaries
        and the map sweep with host writes between a sweep lookup and its
-       swap, all 64 slots busy under slow reads, host overwrites between check
+       swap, all 64 slots busy under slow reads, an all-valid victim during
+       which the host must still place at least ``U / 64`` units, host
+       overwrites between check
        and swap with unreadable units among them, unreadable summaries and
        units with a retired block, an empty and a wear-leveling victim, a
        stop and restart
@@ -482,6 +522,15 @@ Known limits
 
 * The next victim is requested only after the current one has no slot in
   flight, so the relocation pipe drains at every victim boundary.
+* Held summary units advance in step, so they run out together, and at
+  every plane the walk waits for a round of summary reads, each queued at its
+  die behind that die's relocation reads.
+* The buffer command stream is shared round-robin with the allocator and the
+  read router, so under heavy host traffic the walker gets a third of it,
+  and a victim of mostly dead entries walks at most one entry per three
+  cycles.
+* The unit testbench has 4 dies, so its walker holds 4 units and the turn
+  over 64 held units has run only in the top-level performance build.
 * A map sweep walks the whole LPN space however few units it looks for.
 * Scrubs take free slots ahead of the victim but have none of their own. If
   every slot waits for the GC stream and the GC stream waits for the scrub,

@@ -201,7 +201,7 @@ class aqf_ref_greedy;
         if (!can_place(StreamGc)) return 0;
         place(StreamGc, lpn);
         gc_units++;
-        if (paced()) balance += victim_u - victim_v;
+        if (paced()) balance += aqf_ref_pkg::aqf_ref_model::credit_gain(victim_v, victim_u);
         if (victim_walk == contents[victim].size()) finish_victim();
         return 1;
       end

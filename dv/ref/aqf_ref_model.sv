@@ -510,11 +510,17 @@ class aqf_ref_model;
     return best;
   endfunction
 
-  // Pacing balance of one victim: U - V for each GC unit placed and -V for
-  // each host unit placed below the start watermark
+  // Pacing gain of one GC unit: U - V, but at least U / 64 + 1
+  static function longint credit_gain(int valid, int units);
+    longint least = longint'(units / 64) + 1;
+    return (longint'(units - valid) < least) ? least : longint'(units - valid);
+  endfunction
+
+  // Pacing balance of one victim: the gain for each GC unit placed and -V
+  // for each host unit placed below the start watermark
   static function longint credit_balance(int valid, int units, longint gc_units,
                                          longint host_units_below_start);
-    return longint'(units - valid) * gc_units - longint'(valid) * host_units_below_start;
+    return credit_gain(valid, units) * gc_units - longint'(valid) * host_units_below_start;
   endfunction
 
   function string describe(command_t entry);

@@ -345,6 +345,10 @@ module aqf_ref_selftest;
                 33'(aqf_ref_model::credit_balance(360, 480, 3, 0)), 33'd360);
     check_value("credit after one paced host unit",
                 33'(aqf_ref_model::credit_balance(360, 480, 3, 1)), 33'd0);
+    check_value("credit of 60 GC units of an all-valid victim, U 480",
+                33'(aqf_ref_model::credit_balance(480, 480, 60, 1)), 33'd0);
+    check_value("credit of one GC unit at U 15360, V 15200",
+                33'(aqf_ref_model::credit_balance(15200, 15360, 1, 0)), 33'd241);
     begin
       int counts[int];
       bit closed[int];

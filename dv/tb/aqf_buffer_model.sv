@@ -24,9 +24,10 @@ module aqf_buffer_model
 
   // Owned pool, kept apart from the write handles. The default covers two
   // superblocks' summaries per stream, the GC slots with the GC programs
-  // filling and queued, and the walker's summary and spare handles.
+  // filling and queued, the walker's summary handles (one per die, at least
+  // four) and two spare handles.
   localparam int DefaultOwnedHandles = Streams * 2 * BlocksPerSuperblock * SummaryHandles +
-      RelocationSlots + (2 * Dies + 1) * UnitsPerProgram + 4 + 2;
+      RelocationSlots + (2 * Dies + 1) * UnitsPerProgram + ((Dies > 4) ? Dies : 4) + 2;
   int owned_size = -1;
   bit owned_origin[int];
   int owned_free[$];
