@@ -586,10 +586,13 @@ module aqf_gc
   assign walk_cmd_ready  = buf_push_ready && !release_valid;
   assign scrub_cmd_ready = buf_push_ready && !release_valid && !walk_cmd_valid;
   assign buf_push        = release_valid || walk_cmd_valid || scrub_cmd_valid;
+
   // A summary handle is held until its release leaves the block, not when it
   // enters the output queue, because the buffer manager counts it until then
-  assign walk_release    = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease) &&
-                           (buf_cmd_o.ctx == BufCtxWidth'({BufOwnerGc, (BufCtxWidth - 2)'(WalkTagVictim)}));
+  localparam logic [BufCtxWidth-1:0] WalkCtx = {BufOwnerGc, (BufCtxWidth - 2)'(WalkTagVictim)};
+
+  assign walk_release = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease) &&
+                        (buf_cmd_o.ctx == WalkCtx);
 
   always_comb begin
     buf_push_cmd = walk_cmd_valid ? walk_cmd : scrub_cmd;

@@ -55,7 +55,7 @@ module aqf_gc_credit
   logic     floored;
 
   assign exact_gain = balance_t'(units_i) - balance_t'(valid_i);
-  assign floor_gain = balance_t'(units_i >> FloorShift) + balance_t'(1);
+  assign floor_gain = (balance_t'(units_i) >>> FloorShift) + balance_t'(1);
   assign floored    = exact_gain < floor_gain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -68,8 +68,7 @@ module aqf_gc_credit
       paced_q <= !wear_i;
       gain_q  <= floored ? floor_gain : exact_gain;
       cost_q  <= -balance_t'(valid_i);
-      both_q  <= floored ? floor_gain - balance_t'(valid_i) :
-          balance_t'(units_i) - 2 * balance_t'(valid_i);
+      both_q  <= floored ? floor_gain - balance_t'(valid_i) : exact_gain - balance_t'(valid_i);
     end else if (!running_i) begin
       paced_q <= 1'b0;
     end

@@ -109,38 +109,38 @@ module aqf_gc_walk
   endfunction
 
   // Fetch walk, die fastest, then plane, then summary unit
-  logic                       fetch_active_q;
-  die_t                       fetch_die_q;
-  plane_t                     fetch_plane_q;
-  handle_index_t              fetch_unit_q;
-  block_index_t               fetch_block;
-  block_mask_t                retired_q;
-  logic                       block_good;
-  logic                       die_last;
-  logic                       plane_last;
-  logic                       unit_last;
-  logic                       fetch_issue;
-  logic                       fetch_skip;
-  logic                       fetch_buffered;
-  logic                       scrub_q;
-  superblock_t                victim_sb_q;
-  handle_t                    scrub_handles_q[     Planes] [SummaryHandles];
+  logic          fetch_active_q;
+  die_t          fetch_die_q;
+  plane_t        fetch_plane_q;
+  handle_index_t fetch_unit_q;
+  block_index_t  fetch_block;
+  block_mask_t   retired_q;
+  logic          block_good;
+  logic          die_last;
+  logic          plane_last;
+  logic          unit_last;
+  logic          fetch_issue;
+  logic          fetch_skip;
+  logic          fetch_buffered;
+  logic          scrub_q;
+  superblock_t   victim_sb_q;
+  handle_t       scrub_handles_q[Planes] [SummaryHandles];
 
   // Summary units held
-  ring_state_e                ring_state_q   [       Ring];
-  handle_t                    ring_handle_q  [       Ring];
-  block_index_t               ring_block_q   [       Ring];
-  handle_index_t              ring_unit_q    [       Ring];
-  entry_count_t               ring_position_q[       Ring];
-  ring_mask_t                 ring_open_q;
-  ring_mask_t                 ring_free;
-  ring_mask_t                 ring_walk;
-  ring_mask_t                 ring_spent;
-  logic                       ring_full;
-  ring_index_t                fetch_index;
-  logic                       fetch_hold_q;
-  ring_index_t                fetch_target_q;
-  ring_index_t                cpl_index;
+  ring_state_e   ring_state_q   [  Ring];
+  handle_t       ring_handle_q  [  Ring];
+  block_index_t  ring_block_q   [  Ring];
+  handle_index_t ring_unit_q    [  Ring];
+  entry_count_t  ring_position_q[  Ring];
+  ring_mask_t    ring_open_q;
+  ring_mask_t    ring_free;
+  ring_mask_t    ring_walk;
+  ring_mask_t    ring_spent;
+  logic          ring_full;
+  ring_index_t   fetch_index;
+  logic          fetch_hold_q;
+  ring_index_t   fetch_target_q;
+  ring_index_t   cpl_index;
 
   always_comb begin
     for (int index = 0; index < Ring; index++) begin
@@ -240,6 +240,7 @@ module aqf_gc_walk
   logic          walk_pick;
   ring_index_t   release_index;
   ring_index_t   walk_index;
+  ring_index_t   cmd_index;
   ring_index_t   turn_q;
   entry_count_t  walk_position;
   entry_count_t  next_position;
@@ -247,16 +248,21 @@ module aqf_gc_walk
   logic          walk_read;
   item_t         walk_item;
 
-  assign cmd_free      = !cmd_valid_q || buf_cmd_ready_i;
+  assign cmd_free = !cmd_valid_q || buf_cmd_ready_i;
   assign release_index = lowest(ring_spent);
-  assign walk_index    = rotate_pick(ring_walk, turn_q);
-  assign release_pick  = cmd_free && (ring_spent != '0);
-  assign walk_pick     = cmd_free && !release_pick && (ring_walk != '0) && item_ready;
+  assign walk_index = rotate_pick(ring_walk, turn_q);
+  assign cmd_index = release_pick ? release_index : walk_index;
+  assign release_pick = cmd_free && (ring_spent != '0);
+  assign walk_pick = cmd_free && !release_pick && (ring_walk != '0) && item_ready;
   assign walk_position = ring_position_q[walk_index];
-  assign walk_unit     = ring_unit_q[walk_index];
+  assign walk_unit = ring_unit_q[walk_index];
   assign next_position = walk_position + 1'b1;
-  assign walk_read     = ring_state_q[walk_index] == RingReady;
-  assign walk_item     = '{read: walk_read, block: ring_block_q[walk_index], position: walk_position};
+  assign walk_read = ring_state_q[walk_index] == RingReady;
+  assign walk_item = '{
+          read: walk_read,
+          block: ring_block_q[walk_index],
+          position: walk_position
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,7 +280,7 @@ module aqf_gc_walk
     if (cmd_free) begin
       cmd_q        <= '0;
       cmd_q.op     <= release_pick ? BufRelease : BufRead;
-      cmd_q.handle <= ring_handle_q[release_pick ? release_index : walk_index];
+      cmd_q.handle <= ring_handle_q[cmd_index];
       cmd_q.word   <= BufWordWidth'(walk_position >> LaneWidth);
       cmd_q.ctx    <= BufCtxWidth'({BufOwnerGc, (BufCtxWidth - 2)'(ReadTag)});
     end
