@@ -1117,8 +1117,16 @@ endtask
 // Intake to enqueue on a map hit while GC collects (perf build)
 task automatic test_latency_gc();
   int span = 20000;
+  // Paced writes hold their tags, so the writes in flight are kept to 16
+  // commands and the reads always find a tag
+  int write_backlog = 16;
   longint latencies[$];
+  longint miss_latencies[$];
   int misses = 0;
+  int unsigned gc_units_start;
+  int unsigned gc_units_end;
+  int erases_start;
+  longint gc_cycle_start;
   int unsigned gc_status;
   longint axi_lines[$];
   int tag;
@@ -1142,14 +1150,20 @@ task automatic test_latency_gc();
 
   // Overwrite until GC collects, keeping it busy with more overwrites
   fork
-    for (int i = 0; i < 40000 && !stop_writes; i++)
+    for (int i = 0; i < 40000 && !stop_writes; i++) begin
+      while (host.outstanding() >= write_backlog) @(posedge clk);
+      if (stop_writes) break;
       send_op(aqf_pkg::HostWrite, $urandom_range(0, span - 1), 32);
+    end
   join_none
   do begin
     wait_cycles(200);
     reg_read(GcRegGcStatus, gc_status);
   end while (!gc_status[0] && cycle < max_cycles - 100000);
   if (!gc_status[0]) error("GC never started");
+  reg_read(aqf_tb_pkg::RegStreamUnits + 12'h8, gc_units_start);
+  erases_start = flash_erases();
+  gc_cycle_start = cycle;
 
   for (int i = 0; i < 200 && gc_status[0]; i++) begin
     longint lpn = $urandom_range(0, span - 1);
@@ -1166,13 +1180,20 @@ task automatic test_latency_gc();
       for (int a = axi_before; a < axi_lines.size(); a++) if (axi_lines[a] == (lpn * 4) >> 5) miss = 1;
       foreach (probes.latency[p]) if (int'(probes.latency[p].tag) == tag && probes.latency[p].index == 0)
         found = probes.latency[p].enqueue_cycle - ref_obs.accept_cycle_of[tag];
-      if (miss) misses++;
-      else if (found >= 0) latencies.push_back(found);
+      if (miss) begin
+        misses++;
+        if (found >= 0) miss_latencies.push_back(found);
+      end else if (found >= 0) latencies.push_back(found);
     end
     reg_read(GcRegGcStatus, gc_status);
   end
   $display("latency_gc: intake to die-queue enqueue on a map hit with GC active: %s cycles (target at most %0d), %0d reads missed",
            stats_text(latencies), LatencyGcTarget, misses);
+  $display("latency_gc: intake to die-queue enqueue on a map miss with GC active: %s cycles",
+           stats_text(miss_latencies));
+  reg_read(aqf_tb_pkg::RegStreamUnits + 12'h8, gc_units_end);
+  $display("latency_gc: %0d GC units and %0d erases in the %0d cycles of the reads",
+           gc_units_end - gc_units_start, flash_erases() - erases_start, cycle - gc_cycle_start);
   if (latencies.size() < 20) error("fewer than 20 hit samples taken while GC was active");
   if (max_of(latencies) > LatencyGcTarget)
     error($sformatf("hit latency %0d cycles with GC active misses the target of %0d",
