@@ -1127,6 +1127,8 @@ task automatic test_latency_gc();
   int unsigned gc_units_end;
   int erases_start;
   longint gc_cycle_start;
+  longint fill_done_cycle;
+  int pairs = 0;
   int unsigned gc_status;
   longint axi_lines[$];
   int tag;
@@ -1139,6 +1141,7 @@ task automatic test_latency_gc();
   fill_range(span, 32);
   send_op(aqf_pkg::HostFlush, 0, 1);
   host.wait_done();
+  fill_done_cycle = cycle;
 
   // AXI read lines, for the hit test
   fork
@@ -1165,11 +1168,23 @@ task automatic test_latency_gc();
   erases_start = flash_erases();
   gc_cycle_start = cycle;
 
-  for (int i = 0; i < 200 && gc_status[0]; i++) begin
+  // A pair counts only when GC is collecting before and after it. GC is
+  // between victims for a short time, so the loop goes on past such a gap.
+  while (latencies.size() < 200 && pairs < 1000 && cycle < max_cycles - 600000) begin
     longint lpn = $urandom_range(0, span - 1);
     int axi_before;
+    bit active_before = gc_status[0];
+    longint first_found = -1;
+    bit first_miss = 0;
+    pairs++;
+    axi_before = axi_lines.size();
+    probes.latency.delete();
     send_cmd(aqf_pkg::HostRead, lpn, 1, tag);
     wait_tag(tag);
+    // The first read of a pair misses when its line was fetched meanwhile
+    for (int a = axi_before; a < axi_lines.size(); a++) if (axi_lines[a] == (lpn * 4) >> 5) first_miss = 1;
+    foreach (probes.latency[p]) if (int'(probes.latency[p].tag) == tag && probes.latency[p].index == 0)
+      first_found = probes.latency[p].enqueue_cycle - ref_obs.accept_cycle_of[tag];
     axi_before = axi_lines.size();
     probes.latency.delete();
     send_cmd(aqf_pkg::HostRead, lpn, 1, tag);
@@ -1180,18 +1195,23 @@ task automatic test_latency_gc();
       for (int a = axi_before; a < axi_lines.size(); a++) if (axi_lines[a] == (lpn * 4) >> 5) miss = 1;
       foreach (probes.latency[p]) if (int'(probes.latency[p].tag) == tag && probes.latency[p].index == 0)
         found = probes.latency[p].enqueue_cycle - ref_obs.accept_cycle_of[tag];
-      if (miss) begin
-        misses++;
-        if (found >= 0) miss_latencies.push_back(found);
-      end else if (found >= 0) latencies.push_back(found);
+      reg_read(GcRegGcStatus, gc_status);
+      if (active_before && gc_status[0]) begin
+        if (first_miss && first_found >= 0) miss_latencies.push_back(first_found);
+        if (miss) begin
+          misses++;
+          if (found >= 0) miss_latencies.push_back(found);
+        end else if (found >= 0) latencies.push_back(found);
+      end
     end
-    reg_read(GcRegGcStatus, gc_status);
   end
   $display("latency_gc: intake to die-queue enqueue on a map hit with GC active: %s cycles (target at most %0d), %0d reads missed",
            stats_text(latencies), LatencyGcTarget, misses);
   $display("latency_gc: intake to die-queue enqueue on a map miss with GC active: %s cycles",
            stats_text(miss_latencies));
   reg_read(aqf_tb_pkg::RegStreamUnits + 12'h8, gc_units_end);
+  $display("latency_gc: fill done at cycle %0d, GC collecting at %0d, %0d read pairs",
+           fill_done_cycle, gc_cycle_start, pairs);
   $display("latency_gc: %0d GC units and %0d erases in the %0d cycles of the reads",
            gc_units_end - gc_units_start, flash_erases() - erases_start, cycle - gc_cycle_start);
   if (latencies.size() < 20) error("fewer than 20 hit samples taken while GC was active");
