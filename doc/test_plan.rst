@@ -189,7 +189,11 @@ and every run has a cycle watchdog (``+max_cycles``) given in the test list.
 
 A measurement prints its figure and its target and fails its test if the
 target is missed. The latency and read-rate runs are without GC, and
-``latency_gc`` repeats the hit-latency run with GC collecting.
+``latency_gc`` repeats the hit-latency run with GC collecting. Overwrites
+of 32 units keep GC busy, with at most 16 commands in flight so that paced
+writes never hold the tags the reads need. Read pairs count only while GC is
+collecting before and after them, and the first read of a pair that fetched
+its map line gives a miss sample, which is printed without a target.
 
 GC, suspend and error tests
 ---------------------------
