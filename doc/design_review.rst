@@ -33,9 +33,10 @@ covers it. A row whose test is not written yet says so.
      - major
      - Wear-leveling victims are collected only at or above the start
        watermark and are not paced. Near-all-valid victims slow the host in
-       proportion but never to zero.
-     - ``unit_gc_directed`` (no pacing for a wear victim), ``wear_level``
-       and ``gc_reserve_floor``.
+       proportion but never to zero, because a GC unit earns at least
+       U/64+1.
+     - ``unit_gc_directed`` (no pacing for a wear victim, host units during
+       an all-valid victim), ``wear_level`` and ``gc_reserve_floor``.
    * - 3
      - The first 64 live entries take every relocation slot and the 65th
        check result blocks the map output, stalling the swaps that would
