@@ -50,18 +50,6 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - ``perf.latency_gc.1``
-     - The hit-latency run with GC active on the 64-die build stops at its
-       3,000,000-cycle watchdog, so the hit and miss latency with GC
-       running are not measured. The test starts GC at once, so its first
-       victim is a superblock written once and still all valid (V = U =
-       15,360). Each GC unit then adds no credit and host placement waits
-       for the whole victim, as the pacing rule allows. The walker hands
-       out entries one block at a time, so all 64 relocation slots hold
-       units of one die and the victim moves at about one unit per tR
-       (about 39,000 cycles per die, 2.7 million for the victim). The walk
-       has to interleave the dies' blocks, which needs a larger walker share
-       of owned handles.
    * - Read wait at the reset hold times
      - ``small.read_wait.1`` meets the bound of 250 cycles (longest wait and
        99.99th percentile 225 cycles over 3,358 reads, no read met a fourth
@@ -123,7 +111,8 @@ Failing tests and missed targets
        1,570 with elab beside them, mutants 478), against the aim of ten
        minutes. The two top-level builds take 566 and 903 seconds, and the
        longest tests are ``small.gc_slow_reads.1`` (667 seconds) and
-       ``perf.latency_gc.1`` (624 seconds, to its watchdog).
+       ``perf.latency_gc.1`` (624 seconds to its watchdog in that run, and 261
+       seconds alone now that it passes).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path) but checked only
@@ -175,6 +164,13 @@ Known weaknesses
        passes, for host flushes and for the GC erase rule. No test covers
        the GC side, because no test fails a GC program and erases its
        victim.
+   * - GC latency run margins
+     - ``perf.latency_gc.1`` passes with a longest hit latency of 16 cycles,
+       exactly its target (mean 11.18 over 200 samples), and its miss
+       samples reach 315 cycles (mean 195 over 35). Its fill of 20,000 units
+       and flush end only at cycle 1,132,331, while the first victim, which
+       is all valid, paces the host. Where that time goes has not been
+       analysed. The run covers one seed.
    * - Pacing edges
      - The host can place 2 or 3 units beyond the window at each pacing
        wait, because the placement pulses arrive late, and that debt is
