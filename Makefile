@@ -26,10 +26,15 @@ COMMON_RTL := rtl/aqf_pkg.sv rtl/aqf_ram_macro_pkg.sv rtl/aqf_rst_sync.sv rtl/aq
 # Loops of more than four passes are kept as loops in the C++ model. Fully
 # unrolled, the loops of the unit benches over blocks and entries gave C++
 # files of several megabytes (15 MB and a 14-minute build for the GC bench).
+# Verilator's run-time library is compiled once for all builds of the tree,
+# through the object cache of dv/bin/objcache. The planted-fault copies use
+# the cache of the tree they were copied from.
+OBJ_CACHE_DIR ?= $(abspath $(BUILD))/objcache
+export OBJ_CACHE_DIR
 VSIM = mkdir -p $(BUILD)/tb && dv/bin/timed $(RESULTS)/builds.txt $@ \
        $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
        --x-assign unique --x-initial unique --unroll-count 4 \
-       -j $(SIM_JOBS) --build-jobs $(SIM_JOBS)
+       -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) -MAKEFLAGS OBJCACHE=$(abspath dv/bin/objcache)
 
 # Each dv/unit/*/unit.mk and dv/tb/top.mk adds its make targets to
 # UNIT_TARGETS or TOP_TARGETS and its test names to ALL_TESTS. A target runs
