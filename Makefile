@@ -26,6 +26,7 @@ COMMON_RTL := rtl/aqf_pkg.sv rtl/aqf_ram_macro_pkg.sv rtl/aqf_rst_sync.sv rtl/aq
 # Loops of more than four passes are kept as loops in the C++ model. Fully
 # unrolled, the loops of the unit benches over blocks and entries gave C++
 # files of several megabytes (15 MB and a 14-minute build for the GC bench).
+#
 # Verilator's run-time library is compiled once for all builds of the tree,
 # through the object cache of dv/bin/objcache. The planted-fault copies use
 # the cache of the tree they were copied from.
@@ -58,17 +59,26 @@ test:
 	$(MAKE) -k test-run; true
 	dv/bin/summarize $(RESULTS) dv/known_failures.txt $(ALL_TESTS)
 
-# The top-level runs come first, longest first. Everything else waits for
-# both top-level builds, because make gives a free job slot to a job that
-# was queued earlier, so a unit build queued during the top-level builds
-# would start ahead of the longest run.
-TEST_RUN_TARGETS := $(TOP_RUNS) $(UNIT_TARGETS) $(filter-out $(TB_LIST_TARGETS),$(TOP_TARGETS))
+# The top-level builds and runs take the job slots of make -j, the longest
+# runs first. The unit builds and tests and the model self-tests run beside
+# them in a make of their own, with UNIT_JOBS slots at a lower CPU priority,
+# so they use the cores that the top-level work leaves idle and never hold a
+# slot that a long run waits for. $(RESULTS)/units.done marks their end.
+UNIT_JOBS ?= 3
+UNIT_NICE ?= 10
+TEST_UNIT_TARGETS := $(UNIT_TARGETS) $(filter tb-selftest,$(TOP_TARGETS))
+TEST_TOP_TARGETS  := $(TOP_RUNS) $(filter-out $(TB_LIST_TARGETS) $(TEST_UNIT_TARGETS),$(TOP_TARGETS))
 
-test-run: $(TEST_RUN_TARGETS)
+.PHONY: test-run-units test-run-top
 
-ifeq ($(MAKECMDGOALS),test-run)
-$(TEST_RUN_TARGETS): | $(TB_FIRST_BUILDS)
-endif
+test-run:
+	{ nice -n $(UNIT_NICE) $(MAKE) -k -j$(UNIT_JOBS) test-run-units; \
+	  mkdir -p $(RESULTS); touch $(RESULTS)/units.done; } & \
+	$(MAKE) -k test-run-top; wait
+
+test-run-units: $(TEST_UNIT_TARGETS)
+
+test-run-top: $(TEST_TOP_TARGETS)
 
 # Verilator -Wall and slang on each shipped build
 lint:
