@@ -357,15 +357,18 @@ whose entries are ``NAME:SEED:PLUSARGS`` with the plusargs joined by commas
 failures list. ``make test-top`` runs both lists.
 
 In ``make test`` every top-level test is a make target of its own
-(``run-small.smoke.1``), so ``make -j`` draws the builds, the top-level tests
-and the unit targets from one pool of job slots. The runs named in
-``TB_LONG_RUNS`` in ``dv/tb/top.mk`` are listed first, longest first,
-because the test stage cannot end before its longest test does. The two
-top-level builds run alone at first, using every core between them, and
-every test and unit target waits for both. Make hands a free job slot to
-the job that was queued first, so a unit build queued during the top-level
-builds would otherwise start ahead of the longest run. Note that a failed
-top-level build therefore leaves every test of ``make test`` without a
+(``run-small.smoke.1``), so ``make -j`` draws the two top-level builds and
+their tests from one pool of job slots. The runs named in ``TB_LONG_RUNS``
+in ``dv/tb/top.mk`` are listed first, longest first, because the test stage
+cannot end before its longest test does, and each starts as soon as its own
+build is done. The unit builds and tests and the model self-tests run at
+the same time in a second make with three job slots of its own
+(``UNIT_JOBS``) at nice 10. They take the cores that the top-level work
+leaves idle, above all while the two top-level builds are in their longest
+files, and they never hold a job slot that a long run waits for. When the
+unit make ends it leaves ``build/results/units.done``, and ``.ci/run``
+then starts the planted faults at nice 15 beside the rest of the test
+stage. A failed top-level build leaves the tests of that build without a
 verdict, and the summary reports each of them. A test missing from
 ``TB_LONG_RUNS`` still runs, only later, and a new list that ``top.mk``
 does not yet name in ``TB_SMALL_RUNS`` or ``TB_PERF_RUNS`` runs through its
@@ -373,10 +376,22 @@ group target as before. The group targets
 (``make test-top-gc`` and so on) still run one list by hand, ``TEST_JOBS``
 tests at a time (1 unless set).
 
-``run_test`` writes each test's wall time next to its verdict
-(``NAME.seconds``), and every simulator build adds a line to
-``build/results/builds.txt``. ``.ci/run`` prints these, with the time of
-each stage, the 20 longest tests and the total.
+``run_test`` writes each test's wall time and CPU time next to its verdict
+(``NAME.seconds`` and ``NAME.cpu``) and prints the simulated cycles per CPU
+second of a top-level test, and every simulator build adds a line with its
+wall and CPU time to ``build/results/builds.txt``. ``.ci/run`` prints
+these, with the time of each stage, the 20 longest tests, the total and
+the CPU time of the whole run. The machine is often shared, so the CPU
+times are the figures to compare between runs.
+
+Every build compiles Verilator's run-time library (``verilated.cpp`` and
+its companions) with the same flags, about 16 s of CPU time for a unit
+build and 25 s for a top-level build. ``dv/bin/objcache`` is given to each
+build as Verilator's ``OBJCACHE``, and it keeps those objects in
+``build/objcache``, keyed by the compile command, the compiler version and
+the sources, so that only the first build of a run compiles them. The
+planted-fault copies use the cache of the tree they were copied from. The
+generated model files are always compiled.
 
 Build time
 ----------
@@ -413,7 +428,9 @@ build ``-O2`` took 504 s of compile CPU time against 370 s at ``-Os``, and
 against 36.9 s. The unit benches stay at ``-Os``. Their tests run for
 seconds, and on the GC bench the lower levels saved little of the C++
 build (50 s at ``-Os``, 53 s at ``-O1``, 43 s at ``-O0``), while ``-O0``
-ran its tests five times slower.
+ran its tests five times slower. The allocator bench gave the same picture: 60 s
+of build CPU time at ``-Os`` and 51 s at ``-O0``, and its three tests
+then took 6.4 s of CPU time against 0.7 s.
 
 The figures below were taken on the 8-core development machine while other
 builds kept its load average between 17 and 24, so the wall times are long
