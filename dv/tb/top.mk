@@ -18,6 +18,12 @@ TB_DEPS    := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/tb/*.sv dv
 # so the model comes out as many C++ files of moderate size, compiled by
 # TB_JOBS compilers at once. The later options override the ones in VSIM.
 #
+# Verilator 5.052 joins the C++ files into as many compile units as the
+# first -j in VSIM asks for, two, whatever --build-jobs says later. The perf
+# build then compiled its per-cycle code as two files of 13 MB, each about
+# half of the build's 1,173 s of CPU time in one compiler, which set its
+# build time. We ask for one compile unit a compiler job instead.
+#
 # The model's per-cycle code is compiled at -O2 rather than Verilator's -Os.
 # On the small build this took 36% more compile CPU time and ran
 # small.rw_random.1 in 27% less, and the top-level tests run for far longer
@@ -25,7 +31,7 @@ TB_DEPS    := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/tb/*.sv dv
 TB_JOBS    ?= $(SIM_JOBS)
 TB_FLAGS   := --timescale 1ns/1ps -Irtl -Idv/tb -Idv/ref -Idv/tests --top-module tb_top -o Vtb_top \
               dv/tb/tb_top.vlt --output-split 20000 --output-split-cfuncs 20000 \
-              -j $(TB_JOBS) --build-jobs $(TB_JOBS) -MAKEFLAGS OPT_FAST=-O2
+              -j $(TB_JOBS) --build-jobs $(TB_JOBS) --output-groups $(TB_JOBS) -MAKEFLAGS OPT_FAST=-O2
 
 # Test lists TOP_TESTS_SMALL and TOP_TESTS_PERF, entries NAME:SEED:PLUSARGS
 -include dv/tests/tests.mk
