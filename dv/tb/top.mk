@@ -24,13 +24,20 @@ TB_DEPS    := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/macros/*.sv dv/tb/*.sv dv
 # half of the build's 1,173 s of CPU time in one compiler, which set its
 # build time. We ask for one compile unit a compiler job instead.
 #
+# Verilator's per-cycle functions are split at 3,000 statements. At 20,000
+# they were single functions of up to 1.6 MB, which gcc at -O2 compiles far
+# more slowly per megabyte than small ones. On the small build the model's
+# compile CPU time fell from 719 s to 440 s (with one compile unit a file at
+# 20,000 and eight units at 3,000), and small.rw_random.1 ran the same
+# 342,538 cycles in 20.0 s of CPU time against 21.2 s.
+#
 # The model's per-cycle code is compiled at -O2 rather than Verilator's -Os.
 # On the small build this took 36% more compile CPU time and ran
 # small.rw_random.1 in 27% less, and the top-level tests run for far longer
 # than their builds take.
 TB_JOBS    ?= $(SIM_JOBS)
 TB_FLAGS   := --timescale 1ns/1ps -Irtl -Idv/tb -Idv/ref -Idv/tests --top-module tb_top -o Vtb_top \
-              dv/tb/tb_top.vlt --output-split 20000 --output-split-cfuncs 20000 \
+              dv/tb/tb_top.vlt --output-split 20000 --output-split-cfuncs 3000 \
               -j $(TB_JOBS) --build-jobs $(TB_JOBS) --output-groups $(TB_JOBS) -MAKEFLAGS OPT_FAST=-O2
 
 # Test lists TOP_TESTS_SMALL and TOP_TESTS_PERF, entries NAME:SEED:PLUSARGS
