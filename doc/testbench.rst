@@ -415,9 +415,43 @@ open. Note that in Verilator 5.052 the ``inline`` command with ``-task`` is
 the one that keeps a task out of line, and ``no_inline -task`` is refused.
 
 ``TB_JOBS`` sets the compiler jobs of the top-level builds (``SIM_JOBS``
-unless set, the number of cores in ``.ci/run``). The split options
-``--output-split`` and ``--output-split-cfuncs`` are set for these builds,
-but they were not measured on their own. On the /C map bench,
+unless set, the number of cores in ``.ci/run``), and as many compile units
+(``--output-groups``). Verilator 5.052 otherwise takes the number of
+compile units from the first ``-j`` on its command line, the two of
+``VSIM``, and the perf build was compiled as two files of 13 MB of
+per-cycle code, each taking about half of the build's 1,173 s of CPU time
+in a single compiler.
+
+The per-cycle functions are split at 3,000 statements
+(``--output-split-cfuncs``). At 20,000 they were single functions of up to
+1.6 MB, and gcc at ``-O2`` spends far longer on a megabyte of such a
+function than on smaller ones: one 1.6 MB function of the perf build took
+71 s of CPU time at ``-O2`` and 43 s at ``-O1``. The table gives the small
+build's model compile time (without Verilator's run-time library) on the
+same loaded machine. The first build also had one compile unit a file
+rather than eight, which adds the start-up cost of each unit (about 5 s of
+CPU time on that machine), so part of the difference is the grouping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Small build
+     - Model compile CPU time
+     - Largest unit
+     - ``small.rw_random.1``, 342,538 cycles
+   * - Split at 20,000, 83 units
+     - 719 s
+     - 145 s
+     - 21.2 s CPU
+   * - Split at 3,000, eight units and the large files alone
+     - 440 s
+     - 54 s
+     - 20.0 s CPU
+
+Smaller files do not help on their own. With ``--output-split 3000`` as
+well and no grouping, 25 files of 0.1 MB took 106 s of CPU time a megabyte
+against 60 s for the 20,000 split, because each compile unit loads the
+precompiled header and Verilator's headers again. On the /C map bench,
 ``--output-split-cfuncs 2000`` left its one function of 82,000 lines whole
 and the build took the same CPU time.
 
