@@ -119,11 +119,18 @@ Failing tests and missed targets
        ``aqf_ftl_core`` has 909 lines, nearly all unit instances and their
        connections.
    * - CI time
-     - A full ``.ci/run`` took 2,070 seconds on 8 cores (lint 20, tests
-       1,570 with elab beside them, mutants 478), against the aim of ten
-       minutes. The two top-level builds take 566 and 903 seconds, and the
-       longest tests are ``small.gc_slow_reads.1`` (667 seconds) and
-       ``perf.latency_gc.1`` (624 seconds, to its watchdog).
+     - The aim is ten minutes for ``.ci/run``. The last full run before
+       the current schedule took 1,857 seconds on 8 cores (lint 18, tests
+       1,441 with elab beside them, planted faults 397 after them). Its
+       perf build took 850 seconds for 1,173 s of CPU time, because the
+       per-cycle code was compiled as two 13 MB units, and its longest
+       tests were ``small.gc_slow_reads.1`` (591 seconds) and
+       ``perf.latency_gc.1`` (557 seconds, to its watchdog). Those two
+       tests alone keep the run above ten minutes. The unit work and the
+       planted faults now run beside the top-level tests, and the
+       top-level builds compile in one unit a compiler job with smaller
+       functions (see the testbench document), but no full run of that
+       schedule has finished on a quiet machine.
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path) but checked only
