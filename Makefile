@@ -80,6 +80,15 @@ test-run-units: $(TEST_UNIT_TARGETS)
 
 test-run-top: $(TEST_TOP_TARGETS)
 
+# Every top-level run waits for both top-level builds. Make resumes its scan
+# of the run list where it last stopped rather than at the top, so a run
+# whose build finished first would otherwise hold the slots that the
+# longest runs of the other build need when it is done (perf.latency_gc.1
+# and perf.read_rate.1 were left until last that way).
+ifeq ($(MAKECMDGOALS),test-run-top)
+$(TEST_TOP_TARGETS): | $(TB_FIRST_BUILDS)
+endif
+
 # Verilator -Wall and slang on each shipped build
 lint:
 	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(RTL_D_F) $(MACRO_SIM) \

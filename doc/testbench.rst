@@ -360,8 +360,10 @@ In ``make test`` every top-level test is a make target of its own
 (``run-small.smoke.1``), so ``make -j`` draws the two top-level builds and
 their tests from one pool of job slots. The runs named in ``TB_LONG_RUNS``
 in ``dv/tb/top.mk`` are listed first, longest first, because the test stage
-cannot end before its longest test does, and each starts as soon as its own
-build is done. The unit builds and tests and the model self-tests run at
+cannot end before its longest test does. Every top-level run waits for both
+top-level builds. Make resumes its scan of the run list where it last
+stopped, so when the runs of the small build started first, the longest
+perf runs were left until last. The unit builds and tests and the model self-tests run at
 the same time in a second make with three job slots of its own
 (``UNIT_JOBS``) at nice 10. They take the cores that the top-level work
 leaves idle, above all while the two top-level builds are in their longest

@@ -109,6 +109,7 @@ ALL_TESTS += $(foreach s,$(TB_SELFTESTS),tb.$(s)_selftest) \
 # in TB_LONG_RUNS start first, longest first, because the test stage cannot
 # end before its longest run. The group targets above stay for running one
 # list by hand.
+TB_FIRST_BUILDS := $(TB_SMALL_BUILD)/Vtb_top $(TB_PERF_BUILD)/Vtb_top
 TB_LIST_TARGETS := test-top-small test-top-perf test-top-edge test-top-err test-top-gc \
                    test-top-recovery
 TB_SMALL_RUNS   := $(TOP_TESTS_SMALL) $(EDGE_TESTS_SMALL) $(ERR_TESTS_SMALL) $(GC_TESTS_SMALL) \
