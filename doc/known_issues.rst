@@ -130,7 +130,14 @@ Failing tests and missed targets
        planted faults now run beside the top-level tests, and the
        top-level builds compile in one unit a compiler job with smaller
        functions (see the testbench document), but no full run of that
-       schedule has finished on a quiet machine.
+       schedule has finished. One run on a clean clone, on a machine whose
+       load average stayed between 28 and 37, was stopped after 62
+       minutes with 22 top-level tests passed. Its small and perf builds
+       took 534 and 1,081 s of CPU time (the perf build as eight compile
+       units, before the function split), the small tests ran at about
+       12,500 cycles a CPU second and the perf tests at 5,400, and the
+       unit builds at nice 10 had had almost no CPU time, so the planted
+       faults had not started.
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path) but checked only
