@@ -26,10 +26,16 @@ COMMON_RTL := rtl/aqf_pkg.sv rtl/aqf_ram_macro_pkg.sv rtl/aqf_rst_sync.sv rtl/aq
 # Loops of more than four passes are kept as loops in the C++ model. Fully
 # unrolled, the loops of the unit benches over blocks and entries gave C++
 # files of several megabytes (15 MB and a 14-minute build for the GC bench).
+#
+# Verilator's run-time library is compiled once for all builds of the tree,
+# through the object cache of dv/bin/objcache. The planted-fault copies use
+# the cache of the tree they were copied from.
+OBJ_CACHE_DIR ?= $(abspath $(BUILD))/objcache
+export OBJ_CACHE_DIR
 VSIM = mkdir -p $(BUILD)/tb && dv/bin/timed $(RESULTS)/builds.txt $@ \
        $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
        --x-assign unique --x-initial unique --unroll-count 4 \
-       -j $(SIM_JOBS) --build-jobs $(SIM_JOBS)
+       -j $(SIM_JOBS) --build-jobs $(SIM_JOBS) -MAKEFLAGS OBJCACHE=$(abspath dv/bin/objcache)
 
 # Each dv/unit/*/unit.mk and dv/tb/top.mk adds its make targets to
 # UNIT_TARGETS or TOP_TARGETS and its test names to ALL_TESTS. A target runs
@@ -53,16 +59,34 @@ test:
 	$(MAKE) -k test-run; true
 	dv/bin/summarize $(RESULTS) dv/known_failures.txt $(ALL_TESTS)
 
-# The top-level runs come first, longest first. Everything else waits for
-# both top-level builds, because make gives a free job slot to a job that
-# was queued earlier, so a unit build queued during the top-level builds
-# would start ahead of the longest run.
-TEST_RUN_TARGETS := $(TOP_RUNS) $(UNIT_TARGETS) $(filter-out $(TB_LIST_TARGETS),$(TOP_TARGETS))
+# The top-level builds and runs take the job slots of make -j, the longest
+# runs first. The unit builds and tests and the model self-tests run beside
+# them in a make of their own, with UNIT_JOBS slots at a lower CPU priority,
+# so they use the cores that the top-level work leaves idle and never hold a
+# slot that a long run waits for. $(RESULTS)/units.done marks their end.
+UNIT_JOBS ?= 3
+UNIT_NICE ?= 10
+TEST_UNIT_TARGETS := $(UNIT_TARGETS) $(filter tb-selftest,$(TOP_TARGETS))
+TEST_TOP_TARGETS  := $(TOP_RUNS) $(filter-out $(TB_LIST_TARGETS) $(TEST_UNIT_TARGETS),$(TOP_TARGETS))
 
-test-run: $(TEST_RUN_TARGETS)
+.PHONY: test-run-units test-run-top
 
-ifeq ($(MAKECMDGOALS),test-run)
-$(TEST_RUN_TARGETS): | $(TB_FIRST_BUILDS)
+test-run:
+	{ nice -n $(UNIT_NICE) $(MAKE) -k -j$(UNIT_JOBS) test-run-units; \
+	  mkdir -p $(RESULTS); touch $(RESULTS)/units.done; } & \
+	$(MAKE) -k test-run-top; wait
+
+test-run-units: $(TEST_UNIT_TARGETS)
+
+test-run-top: $(TEST_TOP_TARGETS)
+
+# Every top-level run waits for both top-level builds. Make resumes its scan
+# of the run list where it last stopped rather than at the top, so a run
+# whose build finished first would otherwise hold the slots that the
+# longest runs of the other build need when it is done (perf.latency_gc.1
+# and perf.read_rate.1 were left until last that way).
+ifeq ($(MAKECMDGOALS),test-run-top)
+$(TEST_TOP_TARGETS): | $(TB_FIRST_BUILDS)
 endif
 
 # Verilator -Wall and slang on each shipped build

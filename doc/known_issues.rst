@@ -90,12 +90,25 @@ Failing tests and missed targets
        ``aqf_ftl_core`` has 909 lines, nearly all unit instances and their
        connections.
    * - CI time
-     - A full ``.ci/run`` took 2,070 seconds on 8 cores (lint 20, tests
-       1,570 with elab beside them, mutants 478), against the aim of ten
-       minutes. The two top-level builds take 566 and 903 seconds, and the
-       longest tests are ``small.gc_slow_reads.1`` (667 seconds) and
-       ``perf.latency_gc.1`` (624 seconds to its watchdog in that run, and 261
-       seconds alone now that it passes).
+     - The aim is ten minutes for ``.ci/run``. The last full run before
+       the current schedule took 1,857 seconds on 8 cores (lint 18, tests
+       1,441 with elab beside them, planted faults 397 after them). Its
+       perf build took 850 seconds for 1,173 s of CPU time, because the
+       per-cycle code was compiled as two 13 MB units, and its longest
+       tests were ``small.gc_slow_reads.1`` (591 seconds) and
+       ``perf.latency_gc.1`` (557 seconds, to its watchdog, which it no
+       longer reaches). The unit work and the
+       planted faults now run beside the top-level tests, and the
+       top-level builds compile in one unit a compiler job with smaller
+       functions (see the testbench document), but no full run of that
+       schedule has finished. One run on a clean clone, on a machine whose
+       load average stayed between 28 and 37, was stopped after 62
+       minutes with 22 top-level tests passed. Its small and perf builds
+       took 534 and 1,081 s of CPU time (the perf build as eight compile
+       units, before the function split), the small tests ran at about
+       12,500 cycles a CPU second and the perf tests at 5,400, and the
+       unit builds at nice 10 had had almost no CPU time, so the planted
+       faults had not started.
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path) but checked only
