@@ -1,9 +1,10 @@
 // Unit store of one channel. The units of the channel's program slots sit in
 // one one-port RAM. The die scheduler's beat reads always win the port,
-// because its read data must arrive the next cycle. Placement writes (through
-// a small queue), copies, releases and re-issue reads take turns in the other
-// cycles from one registered port stage, and a copy checks the write queue
-// first.
+// because their data is due two cycles after the request. Placement writes
+// (through a small queue), copies, releases and re-issue reads take turns in
+// the other cycles from one registered port stage, and a copy checks the
+// write queue first. Every access passes a register at the macro inputs, so
+// all of them see the RAM in the order they won the port.
 
 `include "aqf_assert.svh"
 
@@ -57,7 +58,7 @@ module aqf_alloc_store
   localparam int unsigned WriteDepth = 4;
   localparam int unsigned WritePtrWidth = $clog2(WriteDepth);
   localparam int unsigned JobDepth = 4;
-  localparam int unsigned ResultDepth = 4;
+  localparam int unsigned ResultDepth = 5;
   localparam int unsigned JobCountWidth = $clog2(JobDepth + 1);
   localparam int unsigned ResultCountWidth = $clog2(ResultDepth + 1);
 
@@ -177,6 +178,8 @@ module aqf_alloc_store
   logic                        port_load;
   logic                        read_room;
   logic [ResultCountWidth-1:0] result_count;
+  logic                        mem_valid_q;
+  op_t                         mem_q;
   logic                        rd_valid_q;
   op_t                         rd_q;
   logic                        want_write;
@@ -191,7 +194,7 @@ module aqf_alloc_store
   assign port_go = port_valid_q && !ds_en_i;
   assign port_load = !port_valid_q || port_go;
   assign read_room = (32'(result_count) + 32'(port_valid_q && (port_q.kind != OpWrite)) +
-                      32'(rd_valid_q)) < ResultDepth;
+                      32'(mem_valid_q) + 32'(rd_valid_q)) < ResultDepth;
 
   assign want_write = (wq_count_q != '0);
   assign want_read = (copy_valid || release_valid) && read_room;
@@ -274,6 +277,8 @@ module aqf_alloc_store
     if (!rst_ni) begin
       port_valid_q    <= 1'b0;
       port_q          <= '0;
+      mem_valid_q     <= 1'b0;
+      mem_q           <= '0;
       rd_valid_q      <= 1'b0;
       rd_q            <= '0;
       turn_q          <= '0;
@@ -287,8 +292,10 @@ module aqf_alloc_store
       if (pick_write || pick_read || pick_reissue) begin
         turn_q <= (turn_q == 2'd2) ? 2'd0 : turn_q + 1'b1;
       end
-      rd_valid_q <= port_go && (port_q.kind != OpWrite);
-      rd_q       <= port_q;
+      mem_valid_q <= port_go && (port_q.kind != OpWrite);
+      mem_q       <= port_q;
+      rd_valid_q  <= mem_valid_q;
+      rd_q        <= mem_q;
 
       // Release walk: beat, then good plane
       if (pick_read && !copy_valid) begin
@@ -303,27 +310,46 @@ module aqf_alloc_store
     end
   end
 
-  // Store RAM. The die scheduler's address reaches the macros through the
-  // grant mux without a register, because its data is due the next cycle.
-  // The store has few macros, so the net stays small.
+  // Store RAM inputs
   logic         ram_req;
   logic         ram_we;
   store_addr_t  ram_addr;
+  logic         ram_req_q;
+  logic         ram_we_q;
+  store_addr_t  ram_addr_q;
+  store_entry_t ram_wdata_q;
   store_entry_t ram_rdata;
 
   assign ram_req  = ds_en_i || (port_go && !port_q.forward);
   assign ram_we   = !ds_en_i && port_go && (port_q.kind == OpWrite);
   assign ram_addr = ds_en_i ? ds_addr_i : port_q.addr;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_req_q <= 1'b0;
+      ram_we_q  <= 1'b0;
+    end else begin
+      ram_req_q <= ram_req;
+      ram_we_q  <= ram_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_req) begin
+      ram_addr_q  <= ram_addr;
+      ram_wdata_q <= port_q.data;
+    end
+  end
+
   aqf_ram_1p #(
       .Depth(StoreDepth),
       .Width($bits(store_entry_t))
   ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(port_q.data),
+      .req_i  (ram_req_q),
+      .we_i   (ram_we_q),
+      .addr_i (ram_addr_q),
+      .wdata_i(ram_wdata_q),
       .rdata_o(ram_rdata)
   );
 
@@ -384,7 +410,7 @@ module aqf_alloc_store
   end
 
   assign busy_o = (wq_count_q != '0) || copy_valid || release_valid || port_valid_q ||
-                  rd_valid_q || out_valid_o;
+                  mem_valid_q || rd_valid_q || out_valid_o;
 
   `AQF_ASSERT_HANDSHAKE(store_out, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(store_out_valid_known, out_valid_o, clk_i, rst_ni)

@@ -1,9 +1,9 @@
 // One flash channel of the die scheduler. Its dies take turns at issuing,
 // one command at a time: a pop is read from the descriptor pool through the
 // shared read port, then sent as a header and its unit beats, which for a
-// program come from the allocator's pending-program table. Completions are
-// matched to the die's running operation or window read and leave for the
-// enqueuing port.
+// program come from the allocator's pending-program table two cycles after
+// each read. Completions are matched to the die's running operation or
+// window read and leave for the enqueuing port.
 
 `include "aqf_assert.svh"
 
@@ -56,7 +56,7 @@ module aqf_diesched_chan
     output cmd_id_t     free_id_o
 );
 
-  localparam int unsigned BeatDepth = 3;
+  localparam int unsigned BeatDepth = 4;
   localparam int unsigned BeatCountWidth = $clog2(BeatDepth + 1);
   localparam int unsigned CplDepth = 2;
   localparam int unsigned FreeDepth = 2;
@@ -222,7 +222,8 @@ module aqf_diesched_chan
   die_in_channel_t                      eng_die_q;
   pending_ref_t                         eng_ref_q;
   flash_unit_t                          eng_unit_q;
-  logic                                 inflight_q;
+  logic                                 inflight_early_q;
+  logic                                 inflight_late_q;
   logic                                 eng_start;
   logic                                 pend_issue;
   logic                                 eng_read_beat;
@@ -231,9 +232,12 @@ module aqf_diesched_chan
   assign eng_read_beat = eng_busy_q && !eng_program_q && (beat_count < BeatCountWidth'(BeatDepth));
 
   // A pending-table read is issued only with room for its data, which
-  // arrives the next cycle and cannot wait.
+  // arrives two cycles later and cannot wait. The allocator registers the
+  // store address behind its name map, so the beats of a program still
+  // stream one a cycle with four beat entries.
   assign pend_issue = eng_busy_q && eng_program_q && (eng_issued_q != eng_count_q) &&
-      ((BeatCountWidth + 1)'(beat_count) + (BeatCountWidth + 1)'(inflight_q) <
+      ((BeatCountWidth + 1)'(beat_count) + (BeatCountWidth + 1)'(inflight_early_q) +
+       (BeatCountWidth + 1)'(inflight_late_q) <
        (BeatCountWidth + 1)'(BeatDepth));
 
   assign pend_rd_en_o = pend_issue;
@@ -254,7 +258,7 @@ module aqf_diesched_chan
     end else if (eng_read_beat) begin
       beat_push = 1'b1;
       beat.unit = eng_unit_q;
-    end else if (inflight_q) begin
+    end else if (inflight_late_q) begin
       beat_push = 1'b1;
       beat.unit = '{
           to_host: 1'b0,
@@ -283,24 +287,25 @@ module aqf_diesched_chan
   // Issue registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q        <= DieIndexWidth'(DiesPerChannel - 1);
-      req_valid_q   <= 1'b0;
-      req_id_q      <= '0;
-      req_die_q     <= '0;
-      req_cls_q     <= ClassHostRead;
-      rd_wait_q     <= 1'b0;
-      cmd_valid_q   <= 1'b0;
-      cmd_hdr_q     <= '0;
-      cmd_unit_q    <= '0;
-      cmd_ref_q     <= '0;
-      eng_busy_q    <= 1'b0;
-      eng_program_q <= 1'b0;
-      eng_count_q   <= '0;
-      eng_issued_q  <= '0;
-      eng_die_q     <= '0;
-      eng_ref_q     <= '0;
-      eng_unit_q    <= '0;
-      inflight_q    <= 1'b0;
+      last_q           <= DieIndexWidth'(DiesPerChannel - 1);
+      req_valid_q      <= 1'b0;
+      req_id_q         <= '0;
+      req_die_q        <= '0;
+      req_cls_q        <= ClassHostRead;
+      rd_wait_q        <= 1'b0;
+      cmd_valid_q      <= 1'b0;
+      cmd_hdr_q        <= '0;
+      cmd_unit_q       <= '0;
+      cmd_ref_q        <= '0;
+      eng_busy_q       <= 1'b0;
+      eng_program_q    <= 1'b0;
+      eng_count_q      <= '0;
+      eng_issued_q     <= '0;
+      eng_die_q        <= '0;
+      eng_ref_q        <= '0;
+      eng_unit_q       <= '0;
+      inflight_early_q <= 1'b0;
+      inflight_late_q  <= 1'b0;
     end else begin
       // Selection
       if (select_open && select_found) begin
@@ -367,8 +372,9 @@ module aqf_diesched_chan
       if (pend_issue) begin
         eng_issued_q <= eng_issued_q + 1'b1;
       end
-      inflight_q <= pend_issue;
-      if (eng_busy_q && eng_program_q && inflight_q && !pend_issue &&
+      inflight_early_q <= pend_issue;
+      inflight_late_q  <= inflight_early_q;
+      if (eng_busy_q && eng_program_q && inflight_late_q && !inflight_early_q && !pend_issue &&
           (eng_issued_q == eng_count_q)) begin
         eng_busy_q <= 1'b0;
       end

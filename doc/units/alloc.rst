@@ -163,7 +163,7 @@ copy of the handles. Four users share the store's port:
      - Access
      - Priority
    * - Die scheduler beat reads (``pend_rd_*``)
-     - Read, data the next cycle, never stalled
+     - Read, data two cycles later, never stalled
      - Always first
    * - Placement writes
      - Through a 4-entry write queue
@@ -175,23 +175,19 @@ copy of the handles. Four users share the store's port:
      - Read, one at a time
      - Round robin
 
-The three users below the die scheduler load a registered port stage, which
-drives the macros' address, write enable and data. A die scheduler read in
-the same cycle takes the port and the staged access waits a cycle. A copy
+The three users below the die scheduler load a registered port stage. A die
+scheduler read in the same cycle takes the port and the staged access waits
+a cycle. The winner of each cycle, die scheduler read or staged access, is
+registered at the macro inputs (address, write enable, data and request),
+so every bank of the store has its own registered inputs and no access
+reaches the macros through the name map or the grant mux in its own cycle.
+Read data leaves two cycles after the die scheduler's request, and the
+copy, release and re-issue results a cycle later than the port stage. Every
+access passes that one register, so the RAM sees them in grant order. A copy
 first searches the write queue and takes the unit from there on a match. A
 program is sent to the die scheduler only once none of its units is left in
 the write queue or the port stage, so beat reads never need that search,
 and releases and re-issue reads only touch passed or failed programs.
-
-The die scheduler's address reaches the macros through the name map (a 16
-to 64 entry mux per channel) and the grant mux without a register of the
-store's own, because the die scheduler takes the read data in the cycle
-after ``pend_rd_en_o``. That breaks the rule that every macro bank has its
-own registered address, write enable and data. Registering it needs the die
-scheduler to take the data two cycles after the request (its beat FIFO room
-check then counts two reads in flight). The store would then register the
-winning access of each cycle, with the die scheduler's read still first, in
-one stage per bank.
 
 .. list-table::
    :header-rows: 1
@@ -591,5 +587,3 @@ Known limits
   ordered only when both slots are on one channel.
 * The unit testbench drives no plane-mask clear and no block query, so the
   clear's pad and ``query_busy_o`` are only exercised at the top level.
-* The die scheduler's beat address reaches the store macros without a
-  register of the store's own (see Program slots and unit store).

@@ -121,10 +121,14 @@ nothing in between.
 For a program the engine reads the pending-program table at
 ``{stream, die, slot, unit}``, where stream and slot are the
 ``pending_ref_t`` in the low bits of the request's ``handle``. The data is
-taken in the cycle after ``pend_rd_en_o``. A read is issued only when the
-three-entry beat FIFO has room for its data, which keeps one beat per cycle
-on the channel while it is ready. Suspend and resume carry the running
-operation's id in ``cmd_id``, the die, and zero in every other field.
+taken two cycles after ``pend_rd_en_o``, because the allocator registers the
+store address behind its name map before it reaches the macros. A read is
+issued only when the four-entry beat FIFO has room for its data, counting
+the two reads that can be in flight, so a program's unit beats still leave
+one a cycle while the channel is ready. The first unit beat follows the
+header two cycles later than it did with a one-cycle table. Suspend and
+resume carry the running operation's id in ``cmd_id``, the die, and zero in
+every other field.
 
 Completions
 -----------

@@ -814,6 +814,9 @@ module tb_alloc;
   logic [Channels-1:0] rd_en_q;
   int rd_prog_q[Channels];
   int unsigned rd_index_q[Channels];
+  logic [Channels-1:0] rd_en_m;
+  int rd_prog_m[Channels];
+  int unsigned rd_index_m[Channels];
   logic [Channels-1:0] rd_en_d;
   int rd_prog_d[Channels];
   int unsigned rd_index_d[Channels];
@@ -838,6 +841,7 @@ module tb_alloc;
       if (gc_release_due) gc_released_count--;
       gc_release_due = 0;
       rd_en_q = '0;
+      rd_en_m = '0;
       rd_en_d = '0;
     end else begin
       // Pending reads returned this cycle
@@ -1075,10 +1079,13 @@ module tb_alloc;
       end
 
       // Die model reads one unit per channel per cycle. The read leaves
-      // with the next edge and its data is sampled one edge later.
-      rd_en_q = rd_en_d;
-      rd_prog_q = rd_prog_d;
-      rd_index_q = rd_index_d;
+      // with the next edge and its data is sampled two edges later.
+      rd_en_q = rd_en_m;
+      rd_prog_q = rd_prog_m;
+      rd_index_q = rd_index_m;
+      rd_en_m = rd_en_d;
+      rd_prog_m = rd_prog_d;
+      rd_index_m = rd_index_d;
       for (int c = 0; c < Channels; c++) begin
         rd_en_d[c] = 1'b0;
         if (channel_prog[c] < 0 && prog_ids_by_channel[c].size() > 0) begin

@@ -34,6 +34,7 @@ module tb_diesched;
   logic              [Channels-1:0] pend_rd_en;
   pending_addr_t                    pend_rd_addr[Channels];
   pending_unit_t                    pend_rd_data[Channels];
+  pending_unit_t                    pend_rd_next[Channels];
   logic              [Channels-1:0] fcmd_valid;
   logic              [Channels-1:0] fcmd_ready;
   flash_beat_t                      fcmd        [Channels];
@@ -170,6 +171,8 @@ module tb_diesched;
   int            cov_reset_discards;
   int            cov_resets;
   int            cov_stale_suspend;
+  int            cov_streamed_beats;
+  int            beat_gaps;
   longint        lat_first_header;
   longint        lat_visible;
   int            read_met_cap_serial[       $];
@@ -669,12 +672,22 @@ module tb_diesched;
       end
     end
 
-    // Channel beats and completions
+    // Channel beats and completions. The pending table answers two cycles
+    // after a read, with noise when nothing was read.
     for (int c = 0; c < Channels; c++) begin
+      pend_rd_data[c] <= pend_rd_next[c];
       if (pend_rd_en[c]) begin
-        pend_rd_data[c] <= pend_value(pend_rd_addr[c], c);
+        pend_rd_next[c] <= pend_value(pend_rd_addr[c], c);
       end else begin
-        pend_rd_data[c] <= pending_unit_t'({$urandom, $urandom, $urandom, $urandom});
+        pend_rd_next[c] <= pending_unit_t'({$urandom, $urandom, $urandom, $urandom});
+      end
+
+      // With the channel always ready, a program's unit beats follow one
+      // another without a gap
+      if (ready_pct == 100 && rst_n && !flash_halt && hdr_open[c] &&
+          cur_hdr[c].op == FlashProgram && cur_units[c].size() > 0) begin
+        if (fcmd_valid[c]) cov_streamed_beats++;
+        else beat_gaps++;
       end
 
       if (flash_halt) begin
@@ -1165,7 +1178,9 @@ module tb_diesched;
     end
     if (cov_reset_discards == 0) error("no completion was discarded in a drain");
     if (cov_suspends == 0) error("no suspend happened");
+    if (beat_gaps != 0) error($sformatf("%0d gaps between the unit beats of a program", beat_gaps));
     if (test_name == "directed") begin
+      if (cov_streamed_beats == 0) error("no program streamed its beats with the channel ready");
       if (cov_pool_full == 0) error("the pool never filled");
       if (cov_erase_aged == 0) error("no erase went ahead by age");
       if (cov_erase_free_low == 0) error("no erase went ahead at a low free count");
@@ -1175,6 +1190,8 @@ module tb_diesched;
     $display(
         "reads meeting a 4x suspended operation %0d, stale suspends %0d, discarded completions %0d",
         cov_read_met_cap, cov_stale_suspend, cov_reset_discards);
+    $display("program beats streamed with the channel ready %0d, gaps %0d", cov_streamed_beats,
+             beat_gaps);
     $display("cycles %0d, errors %0d", cycle, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
