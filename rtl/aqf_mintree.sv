@@ -1,9 +1,10 @@
 // Pipelined min-tree over the superblocks for victim selection.
 // Each level of the tree sits in its own RAM and each pipeline stage owns one
-// level: it writes its node, gets the sibling read one cycle earlier and
-// combines the two into the parent for the next stage, so one leaf update
-// enters every cycle. A read that meets the previous update's write to the
-// same node takes the written value instead of the RAM's old data.
+// level: it gets the sibling read two cycles earlier and combines it with its
+// own node into the parent for the next stage, so one leaf update enters
+// every cycle. The RAMs register their inputs, so a node is written from the
+// stage below it and the previous update's write to the sibling is taken from
+// that update's stage instead of the RAM.
 
 `include "aqf_assert.svh"
 
@@ -119,13 +120,38 @@ module aqf_mintree
   logic accept;
   assign accept = upd_valid_i && upd_ready_o;
 
-  // Stage k holds an update whose level-k node is written this cycle
+  // Entry stage, which writes the leaf and reads the level 1 sibling
+  logic        entry_valid_q;
+  superblock_t entry_index_q;
+  node_t       entry_node_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= 1'b0;
+    end else begin
+      entry_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      entry_index_q <= upd_superblock_i;
+      entry_node_q <= leaf_node(
+          '{closed: upd_closed_i, valid: upd_valid_count_i, erase: upd_erase_i}, upd_superblock_i
+      );
+    end
+  end
+
+  // Stage k holds an update whose level-k node was written from stage k-1
   logic        stage_valid_q [Levels];
   superblock_t stage_index_q [Levels];
   node_t       stage_node_q  [Levels];
 
   logic        read_en       [Levels];
   superblock_t read_index    [Levels];
+  logic        below_valid   [Levels];
+  superblock_t below_index   [Levels];
+  node_t       below_node    [Levels];
   logic        forward_q     [Levels];
   node_t       forward_node_q[Levels];
   node_t       sibling_ram   [Levels];
@@ -141,30 +167,49 @@ module aqf_mintree
     logic [AddrWidth-1:0] read_addr;
     logic                 write_en;
 
-    // Sibling read one cycle ahead of the stage
+    // Stage below, which writes this level's node
+    if (level == 0) begin : g_below_entry
+      assign below_valid[level] = entry_valid_q;
+      assign below_index[level] = entry_index_q;
+      assign below_node[level]  = entry_node_q;
+    end else begin : g_below_stage
+      assign below_valid[level] = stage_valid_q[level-1];
+      assign below_index[level] = stage_index_q[level-1];
+      assign below_node[level]  = parent[level-1];
+    end
+
+    // Sibling read two cycles ahead of the stage
     if (level == 0) begin : g_read_input
       assign read_en[level]    = accept;
       assign read_index[level] = upd_superblock_i;
+    end else if (level == 1) begin : g_read_entry
+      assign read_en[level]    = entry_valid_q;
+      assign read_index[level] = entry_index_q;
     end else begin : g_read_stage
-      assign read_en[level]    = stage_valid_q[level-1];
-      assign read_index[level] = stage_index_q[level-1];
+      assign read_en[level]    = stage_valid_q[level-2];
+      assign read_index[level] = stage_index_q[level-2];
     end
 
     assign read_addr = AddrWidth'(read_index[level] >> level) ^ AddrWidth'(1);
-    assign write_en = sweeping_q || stage_valid_q[level];
+    assign write_en = sweeping_q || below_valid[level];
     assign write_addr = sweeping_q ? AddrWidth'(sweep_index_q) :
-                                     AddrWidth'(stage_index_q[level] >> level);
+                                     AddrWidth'(below_index[level] >> level);
 
+    // The read misses the write requested in its own cycle, which is the
+    // previous update's. That update is in this stage when the read is one
+    // cycle old, so its node is taken from there.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         forward_q[level] <= 1'b0;
       end else begin
-        forward_q[level] <= read_en[level] && stage_valid_q[level] && (read_addr == write_addr);
+        forward_q[level] <= below_valid[level] && stage_valid_q[level] &&
+            ((AddrWidth'(below_index[level] >> level) ^ AddrWidth'(1)) ==
+             AddrWidth'(stage_index_q[level] >> level));
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (read_en[level]) begin
+      if (below_valid[level]) begin
         forward_node_q[level] <= stage_node_q[level];
       end
     end
@@ -174,16 +219,17 @@ module aqf_mintree
       leaf_t read_leaf;
 
       assign write_leaf = sweeping_q ? EmptyLeaf : '{
-              closed: stage_node_q[0].any,
-              valid: stage_node_q[0].valid,
-              erase: stage_node_q[0].erase
+              closed: entry_node_q.any,
+              valid: entry_node_q.valid,
+              erase: entry_node_q.erase
           };
 
-      aqf_ram_2p #(
+      aqf_ram_2p_reg #(
           .Depth(Depth),
           .Width($bits(leaf_t))
       ) u_ram (
           .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
           .wr_en_i  (write_en),
           .wr_addr_i(write_addr),
           .wr_data_i(write_leaf),
@@ -195,14 +241,15 @@ module aqf_mintree
       assign sibling_ram[level] = leaf_node(read_leaf, stage_index_q[0] ^ superblock_t'(1));
 
     end else begin : g_nodes
-      aqf_ram_2p #(
+      aqf_ram_2p_reg #(
           .Depth(Depth),
           .Width($bits(node_t))
       ) u_ram (
           .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
           .wr_en_i  (write_en),
           .wr_addr_i(write_addr),
-          .wr_data_i(sweeping_q ? EmptyNode : stage_node_q[level]),
+          .wr_data_i(sweeping_q ? EmptyNode : below_node[level]),
           .rd_en_i  (read_en[level]),
           .rd_addr_i(read_addr),
           .rd_data_o(sibling_ram[level])
@@ -223,17 +270,14 @@ module aqf_mintree
         if (!rst_ni) begin
           stage_valid_q[0] <= 1'b0;
         end else begin
-          stage_valid_q[0] <= accept;
+          stage_valid_q[0] <= entry_valid_q;
         end
       end
 
       always_ff @(posedge clk_i) begin
-        if (accept) begin
-          stage_index_q[0] <= upd_superblock_i;
-          stage_node_q[0] <= leaf_node(
-              '{closed: upd_closed_i, valid: upd_valid_count_i, erase: upd_erase_i},
-              upd_superblock_i
-          );
+        if (entry_valid_q) begin
+          stage_index_q[0] <= entry_index_q;
+          stage_node_q[0]  <= entry_node_q;
         end
       end
     end
@@ -266,7 +310,7 @@ module aqf_mintree
 
   // Idle when no update is in flight
   always_comb begin
-    idle_o = 1'b1;
+    idle_o = !entry_valid_q;
     for (int level = 0; level < Levels; level++) begin
       if (stage_valid_q[level]) begin
         idle_o = 1'b0;

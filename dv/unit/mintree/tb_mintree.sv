@@ -4,7 +4,8 @@ module tb_mintree;
   import aqf_pkg::*;
 
   localparam int unsigned Levels = SuperblockWidth;
-  localparam int unsigned Latency = Levels + 1;
+  // The entry stage, one stage a level and the root register
+  localparam int unsigned Latency = Levels + 2;
   localparam int unsigned HistoryDepth = 64;
   localparam int unsigned MaxCycles = 200000;
 
