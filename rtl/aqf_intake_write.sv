@@ -235,16 +235,19 @@ module aqf_intake_write
     );
   end
 
-  aqf_ram_2p #(
+  // Sequence numbers, read at the issue so that the data meets the unit in
+  // the output stage
+  aqf_ram_2p_reg #(
       .Depth(Tags),
       .Width(SeqWidth)
   ) u_seq_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (ins_write_i),
       .wr_addr_i(ins_tag_i),
       .wr_data_i(ins_seq_i),
-      .rd_en_i  (access_valid_q),
-      .rd_addr_i(access_unit_q.tag),
+      .rd_en_i  (issue),
+      .rd_addr_i(cmd_tag_i),
       .rd_data_o(seq_read)
   );
 
@@ -300,6 +303,10 @@ module aqf_intake_write
 
   `AQF_ASSERT_NEVER_FULL_PUSH(write_out_full, out_valid_q, !out_ready, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(write_pairing_full, ins_write_i, !pair_ready, clk_i, rst_ni)
+  // The read at the issue misses a sequence number written in the same
+  // cycle, so a command never issues in the cycle of its insert.
+  `AQF_ASSERT(write_seq_before_issue, !(issue && ins_write_i && (ins_tag_i == cmd_tag_i)), clk_i,
+              rst_ni)
   `AQF_ASSERT(write_bank_one_access, !(issue && handle_accept && (read_bank == write_bank)), clk_i,
               rst_ni)
   `AQF_ASSERT(write_handle_waits_once, !handle_waited_q || !whandle_valid_i || whandle_ready_o,
