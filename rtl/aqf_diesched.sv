@@ -209,6 +209,7 @@ module aqf_diesched
   logic      [ChannelIndexWidth-1:0] rd_other_index;
   logic                              rd_fire;
   logic      [ChannelIndexWidth-1:0] rd_index;
+  logic      [         Channels-1:0] rd_granted_q;
   logic      [         Channels-1:0] rd_data_valid_q;
   desc_t                             rd_desc;
   cmd_id_t                           rd_host_id;
@@ -255,11 +256,13 @@ module aqf_diesched
   assign rd_fire      = rd_host_found || rd_other_found;
   assign rd_index     = rd_host_found ? rd_host_index : rd_other_index;
 
-  aqf_ram_2p #(
+  // The descriptor arrives two cycles after the grant
+  aqf_ram_2p_reg #(
       .Depth(Descriptors),
       .Width($bits(desc_t))
   ) u_desc (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (enq_valid_q),
       .wr_addr_i(enq_id_q),
       .wr_data_i(enq_desc),
@@ -270,9 +273,11 @@ module aqf_diesched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rd_granted_q    <= '0;
       rd_data_valid_q <= '0;
     end else begin
-      rd_data_valid_q <= rd_req_grant;
+      rd_granted_q    <= rd_req_grant;
+      rd_data_valid_q <= rd_granted_q;
     end
   end
 

@@ -1,6 +1,8 @@
 // Free list of the die scheduler's descriptor pool. The ids live in a ring in
-// RAM, filled with every id by a sweep after reset, and two prefetched ids
-// wait in flops so that an enqueue can take one in the cycle it is offered.
+// RAM, filled with every id by a sweep after reset, and up to three
+// prefetched ids wait in flops so that an enqueue can take one in the cycle
+// it is offered. The ring's RAM registers its inputs, so a read returns two
+// cycles later.
 
 `include "aqf_assert.svh"
 
@@ -18,7 +20,7 @@ module aqf_diesched_pool
 );
 
   localparam int unsigned RingCountWidth = $clog2(Descriptors + 1);
-  localparam int unsigned PrefetchDepth = 2;
+  localparam int unsigned PrefetchDepth = 3;
   localparam int unsigned PrefetchCountWidth = $clog2(PrefetchDepth + 1);
 
   logic                             sweep_q;
@@ -26,7 +28,8 @@ module aqf_diesched_pool
   cmd_id_t                          wr_ptr_q;
   cmd_id_t                          rd_ptr_q;
   logic    [    RingCountWidth-1:0] ring_count_q;
-  logic                             inflight_q;
+  logic                             inflight_early_q;
+  logic                             inflight_late_q;
   logic                             ring_push;
   cmd_id_t                          ring_push_id;
   logic                             ring_pop;
@@ -42,19 +45,20 @@ module aqf_diesched_pool
   assign ring_push = sweep_q || free_valid_i;
   assign ring_push_id = sweep_q ? sweep_id_q : free_id_i;
 
-  // Prefetch while fewer than two ids are held or on the way
+  // Prefetch while fewer than three ids are held or on the way
   assign ring_pop = !sweep_q && (ring_count_q != '0) &&
-      ((PrefetchCountWidth + 1)'(prefetch_count) + (PrefetchCountWidth + 1)'(inflight_q) <
-       (PrefetchCountWidth + 1)'(PrefetchDepth));
+      ((PrefetchCountWidth + 1)'(prefetch_count) + (PrefetchCountWidth + 1)'(inflight_early_q) +
+       (PrefetchCountWidth + 1)'(inflight_late_q) < (PrefetchCountWidth + 1)'(PrefetchDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q      <= 1'b1;
-      sweep_id_q   <= '0;
-      wr_ptr_q     <= '0;
-      rd_ptr_q     <= '0;
-      ring_count_q <= '0;
-      inflight_q   <= 1'b0;
+      sweep_q          <= 1'b1;
+      sweep_id_q       <= '0;
+      wr_ptr_q         <= '0;
+      rd_ptr_q         <= '0;
+      ring_count_q     <= '0;
+      inflight_early_q <= 1'b0;
+      inflight_late_q  <= 1'b0;
     end else begin
       if (sweep_q) begin
         sweep_id_q <= next_id(sweep_id_q);
@@ -69,15 +73,17 @@ module aqf_diesched_pool
         rd_ptr_q <= next_id(rd_ptr_q);
       end
       ring_count_q <= ring_count_q + RingCountWidth'(ring_push) - RingCountWidth'(ring_pop);
-      inflight_q   <= ring_pop;
+      inflight_early_q <= ring_pop;
+      inflight_late_q <= inflight_early_q;
     end
   end
 
-  aqf_ram_2p #(
+  aqf_ram_2p_reg #(
       .Depth(Descriptors),
       .Width(CmdIdWidth)
   ) u_ring (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (ring_push),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(ring_push_id),
@@ -92,7 +98,7 @@ module aqf_diesched_pool
   ) u_prefetch (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (inflight_q),
+      .in_valid_i (inflight_late_q),
       .in_ready_o (prefetch_ready),
       .in_data_i  (ring_rd_data),
       .out_valid_o(alloc_valid_o),
@@ -106,12 +112,12 @@ module aqf_diesched_pool
   `AQF_ASSERT(pool_ring_never_overflows,
               !(ring_push && !ring_pop && (ring_count_q == RingCountWidth'(Descriptors))), clk_i,
               rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(pool_prefetch_push, inflight_q, !prefetch_ready, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(pool_prefetch_push, inflight_late_q, !prefetch_ready, clk_i, rst_ni)
   `AQF_ASSERT(pool_take_when_valid, !alloc_take_i || alloc_valid_o, clk_i, rst_ni)
   `AQF_ASSERT(pool_no_free_during_sweep, !(sweep_q && free_valid_i), clk_i, rst_ni)
   `AQF_ASSERT(
       pool_id_count,
-      (ring_count_q + RingCountWidth'(prefetch_count) + RingCountWidth'(inflight_q)) <= RingCountWidth'(Descriptors),
+      (ring_count_q + RingCountWidth'(prefetch_count) + RingCountWidth'(inflight_early_q) + RingCountWidth'(inflight_late_q)) <= RingCountWidth'(Descriptors),
       clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pool_alloc_valid_known, alloc_valid_o, clk_i, rst_ni)
 

@@ -17,7 +17,7 @@ through the pool, and the descriptor index is the flash command id.
      - Enqueue arbitration, descriptor RAM, shared descriptor read port,
        erase urgency, descriptor release, completion ports, channel drain
    * - ``aqf_diesched_pool``
-     - Free list of descriptor ids (ring in RAM, two prefetched ids)
+     - Free list of descriptor ids (ring in RAM, three prefetched ids)
    * - ``aqf_diesched_lists``
      - Head, tail and non-empty flag of every die and class queue (flops),
        next pointers (RAM)
@@ -69,8 +69,11 @@ of every other choice on the channel. A pick is dropped in the cycle after
 any change of the die's state, so it always reflects the state of the cycle
 before. The channel then asks for the descriptor through the one read port
 that all channels share, host reads first, then round-robin over channels.
-The descriptor arrives a cycle later and becomes the command register, and
-the beat engine sends it when the previous command has left.
+The descriptor arrives two cycles after the grant and becomes the command
+register, and the beat engine sends it when the previous command has left.
+The descriptor RAM and the free-id ring register their inputs in front of
+every register file (``aqf_ram_2p_reg``), which is where the second cycle
+comes from.
 
 A channel holds back programs while one of its dies is in a read chain,
 that is, while the die has a host read queued. The one exception is a die
@@ -188,7 +191,7 @@ Latency
      - 2
    * - Enqueue handshake to the header beat of a host read at an idle die,
        idle channel, no other channel asking for the read port
-     - 8
+     - 9
    * - Extra wait for the shared read port
      - up to one cycle per other channel with a host read waiting
 
@@ -201,7 +204,8 @@ Unit testbench
 requests and backpressure on every output, and models a sequencer per
 channel with dies that have tR, tPROG, tBERS and suspend and resume latency
 in cycles. The dies keep running through a reset. The testbench checks the
-command framing and every beat against the request and the pending table,
+command framing and every beat against the request and the pending table
+(which answers two cycles after a read),
 one operation per die and host reads only in a window, the class order, the
 erase age and free-count rules, the suspend count, that each suspend has a
 host read queued behind it, the resume hold, completion routing with every
@@ -217,7 +221,7 @@ bus, and the testbench checks that every host read waits at most
 ``t_suspend + t_read + t_xfer + 16`` cycles from becoming the oldest host
 read at its die to its header, that no program starts inside a chain, and
 that a program starts after each chain. The 16 cycles cover the completion
-and issue pipelines. The longest wait measured was 128 cycles against that
+and issue pipelines. The longest wait measured was 129 cycles against that
 bound of 144.
 
 .. list-table::
@@ -230,7 +234,8 @@ bound of 144.
        four suspends and a read that meets the fifth, erase by age and by
        free count, no program start behind a read chain, host read chains
        beside programs whose transfer (480 cycles) is longer than tR (100
-       cycles), pool full, reset with suspended programs
+       cycles), pool full, reset with suspended programs, and no gap
+       between the unit beats of a program while the channel is ready
    * - ``unit_diesched_random``
      - 2,100 random requests on all ports in three phases with two resets
        in mid-traffic, 5% flash failures and a changing free count
