@@ -45,10 +45,12 @@ endef
 .PHONY: synth synth-units synth-glue
 
 # ABC writes its temporary files under TMPDIR. Each unit runs on one core,
-# so make -j3 runs three at a time.
+# so make -j3 runs three at a time. The flow's rule for the netlist names the
+# netlist and its SDC as two targets of one recipe, so its synth target runs
+# Yosys twice at once under -j. We ask for the netlist alone.
 synth-unit-%:
 	mkdir -p $(SYN_BUILD)
-	TMPDIR=/tmp $(call syn_flow,$*,$*) synth
+	TMPDIR=/tmp $(call syn_flow,$*,$*) results/asap7/aqf_ftl_d/$(SYN_PREFIX)$*/1_2_yosys.v
 	$(call syn_time,$*,$*,$(SYN_RESULTS)/$(SYN_PREFIX)$*/1_2_yosys.v,$*=$(SYN_REPORTS)/$(SYN_PREFIX)$*/synth_stat.txt)
 
 synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
