@@ -1,4 +1,5 @@
-// Free-superblock FIFO in a two-port RAM with a registered head
+// Free-superblock FIFO in a two-port RAM with a registered head. The RAM
+// registers its inputs, so a fetch reaches the head two cycles later.
 
 `include "aqf_assert.svh"
 
@@ -23,30 +24,33 @@ module aqf_blkmgr_fifo
   superblock_t       read_ptr_q;
   superblock_count_t stored_q;
   superblock_count_t count_q;
-  logic              fetch_q;
+  logic              fetch_early_q;
+  logic              fetch_late_q;
   logic              head_valid_q;
   logic              fetch;
   superblock_t       read_data;
 
-  // Refill the head from the RAM. A pop leaves a one-cycle gap, which is
+  // Refill the head from the RAM. A pop leaves a two-cycle gap, which is
   // fine for grants and keeps the RAM output off the address path.
-  assign fetch = (stored_q != '0) && !fetch_q && (!head_valid_q || pop_i);
+  assign fetch = (stored_q != '0) && !fetch_early_q && !fetch_late_q && (!head_valid_q || pop_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q  <= '0;
-      read_ptr_q   <= '0;
-      stored_q     <= '0;
-      count_q      <= '0;
-      fetch_q      <= 1'b0;
-      head_valid_q <= 1'b0;
+      write_ptr_q   <= '0;
+      read_ptr_q    <= '0;
+      stored_q      <= '0;
+      count_q       <= '0;
+      fetch_early_q <= 1'b0;
+      fetch_late_q  <= 1'b0;
+      head_valid_q  <= 1'b0;
     end else if (flush_i) begin
-      write_ptr_q  <= '0;
-      read_ptr_q   <= '0;
-      stored_q     <= '0;
-      count_q      <= '0;
-      fetch_q      <= 1'b0;
-      head_valid_q <= 1'b0;
+      write_ptr_q   <= '0;
+      read_ptr_q    <= '0;
+      stored_q      <= '0;
+      count_q       <= '0;
+      fetch_early_q <= 1'b0;
+      fetch_late_q  <= 1'b0;
+      head_valid_q  <= 1'b0;
     end else begin
       if (push_i) begin
         write_ptr_q <= write_ptr_q + 1'b1;
@@ -55,9 +59,10 @@ module aqf_blkmgr_fifo
         read_ptr_q <= read_ptr_q + 1'b1;
       end
       stored_q <= stored_q + superblock_count_t'(push_i) - superblock_count_t'(fetch);
-      count_q  <= count_q + superblock_count_t'(push_i) - superblock_count_t'(pop_i);
-      fetch_q  <= fetch;
-      if (fetch_q) begin
+      count_q <= count_q + superblock_count_t'(push_i) - superblock_count_t'(pop_i);
+      fetch_early_q <= fetch;
+      fetch_late_q <= fetch_early_q;
+      if (fetch_late_q) begin
         head_valid_q <= 1'b1;
       end else if (pop_i) begin
         head_valid_q <= 1'b0;
@@ -65,11 +70,12 @@ module aqf_blkmgr_fifo
     end
   end
 
-  aqf_ram_2p #(
+  aqf_ram_2p_reg #(
       .Depth(Superblocks),
       .Width(SuperblockWidth)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (push_i),
       .wr_addr_i(write_ptr_q),
       .wr_data_i(push_data_i),
@@ -79,7 +85,7 @@ module aqf_blkmgr_fifo
   );
 
   always_ff @(posedge clk_i) begin
-    if (fetch_q) begin
+    if (fetch_late_q) begin
       head_o <= read_data;
     end
   end
@@ -92,7 +98,7 @@ module aqf_blkmgr_fifo
   `AQF_ASSERT(free_fifo_pop_head, !pop_i || head_valid_q, clk_i, rst_ni)
   `AQF_ASSERT(
       free_fifo_count_split,
-      count_q == stored_q + superblock_count_t'(fetch_q) + superblock_count_t'(head_valid_q),
+      count_q == stored_q + superblock_count_t'(fetch_early_q) + superblock_count_t'(fetch_late_q) + superblock_count_t'(head_valid_q),
       clk_i, rst_ni)
 
 endmodule
