@@ -1,7 +1,8 @@
 // Per-die class queues of the die scheduler, kept as linked lists through the
 // descriptor pool. Head, tail and a non-empty flag of every list are flops,
 // the next pointers are a RAM indexed by descriptor id. A pop reads the next
-// pointer in the cycle it is granted and moves the head one cycle later.
+// pointer in the cycle it is granted and moves the head two cycles later,
+// because the RAM registers its inputs.
 
 `include "aqf_assert.svh"
 
@@ -24,16 +25,19 @@ module aqf_diesched_lists
     output cycle_t      erase_time_o  [Dies]
 );
 
-  cmd_id_t     head_q           [Dies] [Classes];
-  cmd_id_t     tail_q           [Dies] [Classes];
-  class_mask_t nonempty_q       [Dies];
-  cycle_t      erase_time_q     [Dies];
+  cmd_id_t     head_q              [Dies] [Classes];
+  cmd_id_t     tail_q              [Dies] [Classes];
+  class_mask_t nonempty_q          [Dies];
+  cycle_t      erase_time_q        [Dies];
 
   logic        pop_single;
   logic        pop_meets_append;
   logic        link_write;
   link_t       link_wr_data;
   link_t       link_rd_data;
+  logic        refresh_early_q;
+  die_t        refresh_early_die_q;
+  op_class_e   refresh_early_cls_q;
   logic        refresh_q;
   die_t        refresh_die_q;
   op_class_e   refresh_cls_q;
@@ -47,11 +51,12 @@ module aqf_diesched_lists
   assign link_write = append_valid_i && nonempty_q[append_die_i][append_cls_i];
   assign link_wr_data = '{id: append_id_i, stamp: now_i};
 
-  aqf_ram_2p #(
+  aqf_ram_2p_reg #(
       .Depth(Descriptors),
       .Width($bits(link_t))
   ) u_links (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (link_write),
       .wr_addr_i(tail_q[append_die_i][append_cls_i]),
       .wr_data_i(link_wr_data),
@@ -63,9 +68,12 @@ module aqf_diesched_lists
   // List state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refresh_q     <= 1'b0;
-      refresh_die_q <= '0;
-      refresh_cls_q <= ClassHostRead;
+      refresh_early_q     <= 1'b0;
+      refresh_early_die_q <= '0;
+      refresh_early_cls_q <= ClassHostRead;
+      refresh_q           <= 1'b0;
+      refresh_die_q       <= '0;
+      refresh_cls_q       <= ClassHostRead;
       for (int unsigned d = 0; d < Dies; d++) begin
         nonempty_q[d]   <= '0;
         erase_time_q[d] <= '0;
@@ -75,11 +83,14 @@ module aqf_diesched_lists
         end
       end
     end else begin
-      refresh_q     <= pop_valid_i && !pop_single;
-      refresh_die_q <= pop_die_i;
-      refresh_cls_q <= pop_cls_i;
+      refresh_early_q     <= pop_valid_i && !pop_single;
+      refresh_early_die_q <= pop_die_i;
+      refresh_early_cls_q <= pop_cls_i;
+      refresh_q           <= refresh_early_q;
+      refresh_die_q       <= refresh_early_die_q;
+      refresh_cls_q       <= refresh_early_cls_q;
 
-      // Head moves to the next entry one cycle after a pop
+      // Head moves to the next entry two cycles after a pop
       if (refresh_q) begin
         head_q[refresh_die_q][refresh_cls_q] <= link_rd_data.id;
         if (refresh_cls_q == ClassErase) begin
@@ -114,6 +125,10 @@ module aqf_diesched_lists
   `AQF_ASSERT(
       lists_pop_not_refreshing,
       !(pop_valid_i && refresh_q && (pop_die_i == refresh_die_q) && (pop_cls_i == refresh_cls_q)),
+      clk_i, rst_ni)
+  `AQF_ASSERT(
+      lists_pop_not_refreshing_early,
+      !(pop_valid_i && refresh_early_q && (pop_die_i == refresh_early_die_q) && (pop_cls_i == refresh_early_cls_q)),
       clk_i, rst_ni)
   `AQF_ASSERT(
       lists_append_class_known,
