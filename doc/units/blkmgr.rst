@@ -50,10 +50,10 @@ writes it.
      - ``aqf_ram_1p``, Superblocks x BlocksPerSuperblock
    * - Free FIFO
      - Free superblock numbers with a registered head
-     - ``aqf_ram_2p`` in ``aqf_blkmgr_fifo``
+     - ``aqf_ram_2p_reg`` in ``aqf_blkmgr_fifo``
    * - Min-tree
      - One RAM per level, log2(Superblocks) levels
-     - ``aqf_ram_2p`` per level, root in flops
+     - ``aqf_ram_2p_reg`` per level, root in flops
 
 After reset a sweep writes every record (state ``SbRetired``, counts zero,
 every block good) and clears the bitmap, one superblock a cycle. The min-tree
@@ -101,14 +101,20 @@ erase count, over closed superblocks. A superblock that is not closed has
 the largest key and does not count for the erase range. Ties go to the lower
 superblock number.
 
-Stage k of the tree writes the update's node at level k, gets the sibling
-that was read one cycle earlier and writes the parent into stage k + 1. One
-update enters every cycle. A sibling read in the cycle that the previous
-update writes that node takes the written value, because the RAM would
-return the old one. An update taken in cycle t is visible at the root in
-cycle t + log2(Superblocks) + 1 (12 cycles at full size, 6 at the small test
-geometry). ``erase_min_o`` and ``erase_max_o`` come from the root and are 0
-while no superblock is closed.
+The tree RAMs register their enables, address and data in front of every
+register file (``aqf_ram_2p_reg``), so a read returns two cycles after its
+request and a write lands a cycle after it. An accepted update first spends
+a cycle in an entry stage, which requests the write of its leaf. Stage k
+then holds the update's node at level k, gets the sibling whose read was
+requested two cycles earlier, and forms the parent, which stage k + 1 holds
+and whose write into level k + 1 stage k requests. One update enters every
+cycle. The sibling read misses the write that the previous update requests
+in the same cycle, so when that write is to the sibling, the node is taken
+from the previous update's stage one cycle later. An update taken in cycle
+t is visible at the root in cycle t + log2(Superblocks) + 2 (13 cycles at
+full size, 7 at the small test geometry). ``erase_min_o`` and
+``erase_max_o`` come from the root and are 0 while no superblock is
+closed.
 
 Victims
 ~~~~~~~
@@ -198,7 +204,7 @@ at a random density and over a random range of leaves, back-to-back updates on o
 leaves that share only the upper path, and a reset in mid-traffic. It
 recomputes the root from its own copy of the leaves after every cycle's
 update and compares every field of the root in every cycle against the
-value of log2(Superblocks) + 1 cycles earlier. It also checks ``idle_o``.
+value of log2(Superblocks) + 2 cycles earlier. It also checks ``idle_o``.
 
 ``tb_blkmgr`` models the allocator, the map change stream (a small LPN map
 whose entries point into open superblocks), GC (victim, relocation of its

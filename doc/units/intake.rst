@@ -132,7 +132,7 @@ Storage
      - Four ``fakeram7_2048x39`` banks
    * - Sequence bases
      - 256 x 48
-     - Two ``fakeregfile_128x64`` through ``aqf_ram_2p``
+     - Two ``fakeregfile_128x64`` through ``aqf_ram_2p_reg``
    * - Pairing queue
      - 256 x 14
      - Flops (3,584 bits)
@@ -151,7 +151,12 @@ cycle, and in the next cycle a read of that bank waits instead, so a handle
 never waits two cycles in a row. Without that turn a stream of one-unit
 writes would read bank 0 in every cycle and hold the handles off. Each bank has its own registered
 enable, write enable, address and data, so each of these nets drives a
-single macro. The Yosys elaboration check (``syn/elab.tcl``) run on
+single macro. The sequence bases sit behind ``aqf_ram_2p_reg``, which
+registers the row enables, address and data in front of the two register
+files. Their read is requested in the issue cycle and the data meets the
+unit in the output stage, as before. Because a read misses a write
+requested in the same cycle, an assertion checks that no command issues in
+the cycle of its own insert. The Yosys elaboration check (``syn/elab.tcl``) run on
 ``aqf_intake`` alone shows six macros, four ``fakeram7_2048x39`` and two
 ``fakeregfile_128x64``.
 
