@@ -1531,6 +1531,7 @@ module tb_alloc;
       fence_rate = 5;
       fail_rate = 8;
       lookup_rate = 60;
+      host_units = 8000;
     end
     if (test_name == "take") begin
       // Host streams only, failing programs often near the summary pages
