@@ -482,14 +482,16 @@ handler re-issues one program at a time and every fail clears planes from
 the stream's mask, but the design does not bound the count of waiting
 failed slots below 32 by itself (see Known limits).
 
-The pool test (``unit_alloc_pool``) runs the unit testbench with four slots
-a channel, fails 8% of data programs on one plane and re-issues and takes
+The pool test (``unit_alloc_pool``) runs the unit testbench over 8,000 host
+units with four slots a channel, fails 8% of data programs on one plane and
+re-issues and takes
 them over through a model of the error handler, with fences every few
 hundred cycles. It requires that a channel's pool was full while holding a
 failed program and a summary program with a fence open, full while holding
 a failed or taken-over program, a marked slot and a summary program with a
 fence open, that a store port was wanted by all four users in one cycle, and
-that the run ends idle with every check passed.
+that the run ends idle with every check passed. The second of these states
+depends on the seed. Over seeds 1 to 12 it was reached on five.
 
 Unit testbench
 --------------
