@@ -222,8 +222,8 @@ module aqf_diesched_chan
   die_in_channel_t                      eng_die_q;
   pending_ref_t                         eng_ref_q;
   flash_unit_t                          eng_unit_q;
-  logic                                 inflight_early_q;
-  logic                                 inflight_late_q;
+  logic                                 pend_sent_q;
+  logic                                 pend_due_q;
   logic                                 eng_start;
   logic                                 pend_issue;
   logic                                 eng_read_beat;
@@ -236,8 +236,8 @@ module aqf_diesched_chan
   // store address behind its name map, so the beats of a program still
   // stream one a cycle with four beat entries.
   assign pend_issue = eng_busy_q && eng_program_q && (eng_issued_q != eng_count_q) &&
-      ((BeatCountWidth + 1)'(beat_count) + (BeatCountWidth + 1)'(inflight_early_q) +
-       (BeatCountWidth + 1)'(inflight_late_q) <
+      ((BeatCountWidth + 1)'(beat_count) + (BeatCountWidth + 1)'(pend_sent_q) +
+       (BeatCountWidth + 1)'(pend_due_q) <
        (BeatCountWidth + 1)'(BeatDepth));
 
   assign pend_rd_en_o = pend_issue;
@@ -258,7 +258,7 @@ module aqf_diesched_chan
     end else if (eng_read_beat) begin
       beat_push = 1'b1;
       beat.unit = eng_unit_q;
-    end else if (inflight_late_q) begin
+    end else if (pend_due_q) begin
       beat_push = 1'b1;
       beat.unit = '{
           to_host: 1'b0,
@@ -287,25 +287,25 @@ module aqf_diesched_chan
   // Issue registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q           <= DieIndexWidth'(DiesPerChannel - 1);
-      req_valid_q      <= 1'b0;
-      req_id_q         <= '0;
-      req_die_q        <= '0;
-      req_cls_q        <= ClassHostRead;
-      rd_wait_q        <= 1'b0;
-      cmd_valid_q      <= 1'b0;
-      cmd_hdr_q        <= '0;
-      cmd_unit_q       <= '0;
-      cmd_ref_q        <= '0;
-      eng_busy_q       <= 1'b0;
-      eng_program_q    <= 1'b0;
-      eng_count_q      <= '0;
-      eng_issued_q     <= '0;
-      eng_die_q        <= '0;
-      eng_ref_q        <= '0;
-      eng_unit_q       <= '0;
-      inflight_early_q <= 1'b0;
-      inflight_late_q  <= 1'b0;
+      last_q        <= DieIndexWidth'(DiesPerChannel - 1);
+      req_valid_q   <= 1'b0;
+      req_id_q      <= '0;
+      req_die_q     <= '0;
+      req_cls_q     <= ClassHostRead;
+      rd_wait_q     <= 1'b0;
+      cmd_valid_q   <= 1'b0;
+      cmd_hdr_q     <= '0;
+      cmd_unit_q    <= '0;
+      cmd_ref_q     <= '0;
+      eng_busy_q    <= 1'b0;
+      eng_program_q <= 1'b0;
+      eng_count_q   <= '0;
+      eng_issued_q  <= '0;
+      eng_die_q     <= '0;
+      eng_ref_q     <= '0;
+      eng_unit_q    <= '0;
+      pend_sent_q   <= 1'b0;
+      pend_due_q    <= 1'b0;
     end else begin
       // Selection
       if (select_open && select_found) begin
@@ -372,9 +372,9 @@ module aqf_diesched_chan
       if (pend_issue) begin
         eng_issued_q <= eng_issued_q + 1'b1;
       end
-      inflight_early_q <= pend_issue;
-      inflight_late_q  <= inflight_early_q;
-      if (eng_busy_q && eng_program_q && inflight_late_q && !inflight_early_q && !pend_issue &&
+      pend_sent_q <= pend_issue;
+      pend_due_q  <= pend_sent_q;
+      if (eng_busy_q && eng_program_q && pend_due_q && !pend_sent_q && !pend_issue &&
           (eng_issued_q == eng_count_q)) begin
         eng_busy_q <= 1'b0;
       end

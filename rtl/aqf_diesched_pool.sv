@@ -28,8 +28,8 @@ module aqf_diesched_pool
   cmd_id_t                          wr_ptr_q;
   cmd_id_t                          rd_ptr_q;
   logic    [    RingCountWidth-1:0] ring_count_q;
-  logic                             inflight_early_q;
-  logic                             inflight_late_q;
+  logic                             read_sent_q;
+  logic                             read_due_q;
   logic                             ring_push;
   cmd_id_t                          ring_push_id;
   logic                             ring_pop;
@@ -47,18 +47,18 @@ module aqf_diesched_pool
 
   // Prefetch while fewer than three ids are held or on the way
   assign ring_pop = !sweep_q && (ring_count_q != '0) &&
-      ((PrefetchCountWidth + 1)'(prefetch_count) + (PrefetchCountWidth + 1)'(inflight_early_q) +
-       (PrefetchCountWidth + 1)'(inflight_late_q) < (PrefetchCountWidth + 1)'(PrefetchDepth));
+      ((PrefetchCountWidth + 1)'(prefetch_count) + (PrefetchCountWidth + 1)'(read_sent_q) +
+       (PrefetchCountWidth + 1)'(read_due_q) < (PrefetchCountWidth + 1)'(PrefetchDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q          <= 1'b1;
-      sweep_id_q       <= '0;
-      wr_ptr_q         <= '0;
-      rd_ptr_q         <= '0;
-      ring_count_q     <= '0;
-      inflight_early_q <= 1'b0;
-      inflight_late_q  <= 1'b0;
+      sweep_q      <= 1'b1;
+      sweep_id_q   <= '0;
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      ring_count_q <= '0;
+      read_sent_q  <= 1'b0;
+      read_due_q   <= 1'b0;
     end else begin
       if (sweep_q) begin
         sweep_id_q <= next_id(sweep_id_q);
@@ -73,8 +73,8 @@ module aqf_diesched_pool
         rd_ptr_q <= next_id(rd_ptr_q);
       end
       ring_count_q <= ring_count_q + RingCountWidth'(ring_push) - RingCountWidth'(ring_pop);
-      inflight_early_q <= ring_pop;
-      inflight_late_q <= inflight_early_q;
+      read_sent_q  <= ring_pop;
+      read_due_q   <= read_sent_q;
     end
   end
 
@@ -98,7 +98,7 @@ module aqf_diesched_pool
   ) u_prefetch (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (inflight_late_q),
+      .in_valid_i (read_due_q),
       .in_ready_o (prefetch_ready),
       .in_data_i  (ring_rd_data),
       .out_valid_o(alloc_valid_o),
@@ -112,12 +112,12 @@ module aqf_diesched_pool
   `AQF_ASSERT(pool_ring_never_overflows,
               !(ring_push && !ring_pop && (ring_count_q == RingCountWidth'(Descriptors))), clk_i,
               rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(pool_prefetch_push, inflight_late_q, !prefetch_ready, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(pool_prefetch_push, read_due_q, !prefetch_ready, clk_i, rst_ni)
   `AQF_ASSERT(pool_take_when_valid, !alloc_take_i || alloc_valid_o, clk_i, rst_ni)
   `AQF_ASSERT(pool_no_free_during_sweep, !(sweep_q && free_valid_i), clk_i, rst_ni)
   `AQF_ASSERT(
       pool_id_count,
-      (ring_count_q + RingCountWidth'(prefetch_count) + RingCountWidth'(inflight_early_q) + RingCountWidth'(inflight_late_q)) <= RingCountWidth'(Descriptors),
+      (ring_count_q + RingCountWidth'(prefetch_count) + RingCountWidth'(read_sent_q) + RingCountWidth'(read_due_q)) <= RingCountWidth'(Descriptors),
       clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pool_alloc_valid_known, alloc_valid_o, clk_i, rst_ni)
 
