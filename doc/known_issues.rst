@@ -90,29 +90,29 @@ Failing tests and missed targets
        about 30 million cycles, several hours at the speed the machine
        gave.
    * - Synthesis timing and storage budgets
-     - ``make synth`` has been run twice on the reshaped design and the
-       whole design is still not timed, because ABC's choice computation
-       did not finish on ``aqf_alloc_pend`` (over 90 minutes) or on
-       ``aqf_map_pipe`` (about two hours) either time. Best figures so far:
-       every unit that finished has no failing setup endpoint (intake
-       +562 ps, block manager +149 ps, GC +419 ps, registers +169 ps, error
-       handler +155 ps, read router +290 ps, die scheduler +168 ps with
-       230,677 cells and 32 macros), and the glue timed with those
-       units, with the allocator, map engine and die scheduler as black
-       boxes, has +193 ps (the die scheduler finished after that timing
-       run). By netlist count the design has 197 macros
-       (allocator 49, map engine 22, die scheduler 32, block manager 88,
-       intake 6), within the budgets, and the hazard table 20,752 flops.
-       No net reaches more than 64 macro pins, but 989 macro input nets of
-       the block manager and 4 of the intake do not come straight from a
-       flop (101 in the die scheduler), and the die scheduler's beat
-       address reaches the allocator's
-       store macros without a register of its own, because the die
-       scheduler takes the data the cycle after its request. The map
-       pipeline's cache-state bits are now written as one row a cycle,
-       which halves the module's gates, but that version has not been
-       through the flow. ``doc/synthesis.rst`` gives the proposed changes
-       to the allocator's slot headers.
+     - The whole design is still not timed, because no run of ``make
+       synth`` has got ``aqf_alloc_pend`` or ``aqf_map_pipe`` through ABC.
+       The run started at 03:44 UTC on main (before the registered RAM
+       inputs) had by 05:30 finished the registers (+139.7 ps) and the read
+       router (+287.2 ps), spent 69 minutes in ABC on the intake's hazard
+       table, and been in ABC on the map pipeline for 84 minutes with about
+       20 minutes of CPU time. It had not started the allocator, because
+       the flow ran every unit's Yosys twice at once (fixed in
+       ``syn/syn.mk`` since) and each unit held two of the four job slots.
+       Every unit that finished in any run has no failing setup endpoint,
+       and by netlist count the design has 197 macros (allocator 49, map
+       engine 22, die scheduler 32, block manager 88, intake 6), within the
+       budgets, with the hazard table at 20,752 flops. No net reaches more
+       than 64 macro pins. In the block manager run on this RTL (min-tree
+       change only) 394 macro input nets did not come straight from a flop,
+       down from 989: the retired-block and record RAMs of the
+       read-modify-write pipeline (360), the free FIFO (32, since
+       registered) and 2 min-tree read enables behind six buffers and
+       inverters, which the check follows only 4 deep. The die scheduler
+       and intake changes have not been through the macro check, and the
+       allocator's summary handle table still takes its inputs through
+       muxes. ``doc/synthesis.rst`` describes where the allocator's gates
+       are, but no change to its slot headers has been written or tried.
    * - Modules at the split size
      - ``aqf_blkmgr`` (626 lines of logic), ``aqf_regs`` (603) and
        ``aqf_gc`` (602) are at the house limit of about 600 lines.
@@ -130,8 +130,13 @@ Failing tests and missed targets
        steps 0 to 17 in its 600 seconds, so it is undecided and ``make
        formal`` fails. No counterexample was found. The die-scheduler
        proof passes its bounded check at depth 30, which cannot reach a
-       fifth suspend of one operation, and k-induction did not close. Both
-       SVA benches pass.
+       fifth suspend of one operation, and k-induction did not close. Its
+       cover task now fails too: with the descriptor and link RAMs behind
+       registered inputs, ``die_cover_watched_read`` is not reached within
+       its depth of 30 (it was at step 29 before). Run by hand at depth 34
+       it is reached at step 32, and ``die_cover_suspend`` at step 23
+       (21 before). Both SVA benches pass, and the die-scheduler bench's
+       longest watched-read wait is 23 cycles against its bound of 40.
 
 Known weaknesses
 ----------------
@@ -201,12 +206,11 @@ Known weaknesses
    * - Map engine sizes
      - One map set is not supported (the set index is still one bit wide).
    * - Allocator store and pool
-     - The die scheduler's beat address reaches the unit store macros
-       through the name map and the grant without a register of ours,
-       because its data is due in the next cycle, so it drives the three
-       macros of one channel. A channel's pool blocks if all 32 of its
-       slots hold failed programs waiting for re-issue. The carry counters
-       take about 9,000 flops, and re-issue reads one unit a cycle.
+     - A channel's pool blocks if all 32 of its slots hold failed programs
+       waiting for re-issue. The carry counters take about 9,000 flops, and
+       re-issue reads one unit a cycle. The pool test reaches its state of
+       a full pool with a failed program, a takeover, a summary and a fence
+       only on some seeds (5 of seeds 1 to 12).
    * - Hazard broadcast latency
      - Retires wait in one flag per tag and broadcast one a cycle, so when
        every tag retires at once a broadcast can wait about 256 cycles.

@@ -22,6 +22,16 @@ design in ``build/syn`` and prints a summary. Each unit runs on one core, so
 AQF_SUPERBLOCKS=32"``, and its folders get a ``reduced_`` prefix so that the
 full-size results stay.
 
+A unit target asks the flow for the unit's netlist
+(``results/asap7/aqf_ftl_d/<unit>/1_2_yosys.v``) and not for its ``synth``
+target. The flow's rule for the netlist names the netlist and its SDC as two
+targets of one recipe, so under ``make -j`` the ``synth`` target ran that
+recipe twice at once, and every unit was synthesized by two Yosys processes
+side by side, writing the same files and log. The full-size run started at
+03:44 UTC on main's RTL still did that (it shows two Yosys processes for
+each unit, with the second start in its log), so its units took two job
+slots each and ``-j4`` built only two units at a time.
+
 .. list-table::
    :header-rows: 1
 
@@ -178,6 +188,17 @@ computed from the stage 2 read, it has 80,814 cells and 116,051 AIG nodes,
 and ``&dch`` finishes in 485 s. All these times were taken on a machine
 loaded with other builds.
 
+That row version is main's. ABC read its map pipeline in the 03:44 run as
+98,756 AND nodes and still 514 levels deep, because the any-dirty OR was
+computed in a variable of the reset ``always_ff``, one set after the other.
+The slang frontend also warned there, and for the waiter list pointers of
+``aqf_map_miss``, that the asynchronous load value was missing, since such
+variables become flops with no reset value. Both are now computed in
+``always_comb``, the any-dirty OR as a reduction of one flag per set, and
+the whole design elaborates without a frontend warning. Elaborated alone
+(``proc``, ``memory``, ``techmap``), the map pipeline's longest path went
+from 514 cells to 67. It has not been through ABC in this form.
+
 The round-robin arbiter was a large part of the gate count because it
 searched the requesters from the last grant with a 32-bit index sum, a
 compare and a variable bit select per requester. It now masks the requesters
@@ -292,9 +313,11 @@ Macros
 ------
 
 The architecture allows at most 250 macros in all, 64 in the allocator and 8
-in the intake. The counts below come from the netlists of the last run where
-the unit finished, and from the elaborated netlist (before ABC) where it did
-not.
+in the intake, and asks for every macro bank to have its own registered
+address, write enable and data. The counts below come from the netlists of
+the last run where the unit finished, and from the elaborated netlist
+(before ABC) where it did not. Registering the RAM inputs did not change
+any count.
 
 .. list-table::
    :header-rows: 1
@@ -317,7 +340,7 @@ not.
      - Unit netlist
    * - Die scheduler
      - 32 ``fakeregfile_128x64``
-     - Elaborated netlist, synthesis still running
+     - Unit netlist of an earlier RTL
    * - Intake
      - 4 ``fakeram7_2048x39`` (handles) and 2 ``fakeregfile_128x64``
        (sequence numbers), 6 in all
@@ -325,29 +348,83 @@ not.
 
 That makes 197 macros, within all three limits.
 
+The wrappers ``aqf_ram_1p`` and ``aqf_ram_2p`` pass an access to the macros
+in the cycle it is made. When an array spans several macro rows, they
+decode each row's enable from the address, so even with registered inputs
+those enables come through logic. ``aqf_ram_2p_reg`` registers the row
+enables (decoded in front of the register), the address and the data, so
+every macro pin comes straight from a flop. A read returns two cycles after
+its request instead of one, and because reads and writes pass the same
+register, a read still sees exactly the writes requested before its own
+cycle. The allocator's unit store registers its macro inputs itself, behind
+its own port arbitration, and the intake's handle banks already did. The
+allocator's summary handle table (one macro) still takes its request, write
+enable, address and data through muxes, and so does the map engine where
+its RAM wrappers decode row enables. Neither unit has been through the
+macro check, because neither has finished synthesis.
+
 The macro input check of the unit runs found no net to more than 64 macro
-pins. The widest are 32 pins in the block manager and 2 in the intake. Not
-every macro input comes straight from a flop, though:
+pins. The widest are 32 pins in the block manager and 2 in the intake. The
+nets that do not come straight from a flop are:
 
-* In the block manager, 989 driver nets reach macro inputs through logic.
-  They are the write data of the min-tree node RAMs (every level) and of the
-  retired-block RAM, which are computed in the cycle of the write, the read
-  address of the record RAM, and the row enables that ``aqf_ram_2p``
-  decodes from the address when a RAM spans several register files.
-* In the intake, the read and write enables of the two sequence-number
-  register files are such decoded row enables (4 nets).
+.. list-table::
+   :header-rows: 1
 
-Both units meet setup timing as they are, so these were not changed.
+   * - Unit
+     - Last run before these changes
+     - Changed since
+     - Left
+   * - Block manager
+     - 989
+     - Min-tree RAMs and the free FIFO behind ``aqf_ram_2p_reg``
+     - 394 in a unit run before the free FIFO change (below)
+   * - Die scheduler
+     - 101
+     - Descriptor RAM, free-id ring and link RAM behind
+       ``aqf_ram_2p_reg``
+     - Not measured, the unit run has not finished
+   * - Intake
+     - 4 (row enables of the sequence-number register files)
+     - Sequence numbers behind ``aqf_ram_2p_reg``
+     - Not measured
+   * - Allocator
+     - Not measured
+     - Unit store inputs registered
+     - Not measured
+
+The block manager run (RTL with the min-tree change, before the free FIFO
+change) left 394 nets. The write data, address and enables of the
+retired-block RAM (273 nets) and the write data, row enables and read
+address of the record RAM (87 nets) come from the read-modify-write
+pipeline, which reads a record at the issue and writes it back from stage
+B, so registering them needs a third stage and forwarding over two
+operations. The free FIFO's 32 row enables have since moved behind
+``aqf_ram_2p_reg``. The last 2 are the read enables of min-tree levels 4
+and 5. We followed the first by hand in the netlist: it comes from its own
+flop in the wrapper through two buffers, an inverter and three buffers that
+ABC put in, and the check follows buffers and inverters only 4 deep, so it
+reports logic. The second was not followed.
 
 Results
 -------
 
-These figures come from the unit targets of ``make synth`` (``make
-synth-unit-<unit>``) on this RTL, started between 23:40 and 01:26 UTC on a
-machine shared with other builds. The allocator is main's RTL, before its
-store macros got the die scheduler's beat address from a register. Slack is setup slack before placement at the
-slow corner, on data pins only. Hold is at the slow corner with ideal
-clocks, so it means little before the layout run.
+Slack is setup slack before placement at the slow corner, on data pins
+only. Hold is at the slow corner with ideal clocks, so it means little
+before the layout run. Each unit is timed with its own ports constrained as
+described above, so these slacks include the paths from unit inputs to unit
+outputs. All runs shared the machine with other builds.
+
+The figures come from three sets of runs, on different RTL:
+
+* ``make synth -k -j4`` started at 03:44 UTC on main's RTL as of that time,
+  before the registered RAM inputs and the other changes described above.
+  It still ran every unit's Yosys twice at once (see Running).
+* ``make synth-unit-aqf_blkmgr`` and ``make synth-unit-aqf_diesched`` on
+  this RTL. The block manager run had the min-tree change but not the free
+  FIFO change.
+* The unit targets of ``make synth``, started between 23:40 and 01:26 UTC
+  on the RTL of that time, for the units that the 03:44 run had not
+  finished.
 
 .. list-table::
    :header-rows: 1
@@ -360,6 +437,43 @@ clocks, so it means little before the layout run.
      - Worst setup slack
      - Hold
      - Yosys wall time
+     - Run
+   * - ``aqf_regs``
+     - 13,048
+     - 2,193
+     - 0
+     - 1,824
+     - +139.7 ps
+     - met
+     - 1:00
+     - 03:44, main
+   * - ``aqf_rdroute``
+     - 1,341
+     - 116
+     - 0
+     - 145
+     - +287.2 ps
+     - met
+     - 0:09
+     - 03:44, main
+   * - ``aqf_blkmgr``
+     - 69,669
+     - 10,786
+     - 88
+     - 53,296
+     - +149.4 ps
+     - -1.1 ps, 2 endpoints
+     - 7:26
+     - This RTL, before the free FIFO change
+   * - ``aqf_diesched``
+     - not finished
+     -
+     - 32 (elaborated)
+     -
+     -
+     -
+     - ABC in ``aqf_diesched_lists`` from 05:03 UTC
+     - This RTL
    * - ``aqf_intake``
      - 411,537
      - 39,474
@@ -368,14 +482,7 @@ clocks, so it means little before the layout run.
      - +562.3 ps
      - -14.7 ps, 39 endpoints
      - 57:21
-   * - ``aqf_blkmgr``
-     - 64,546
-     - 9,598
-     - 88
-     - 52,497
-     - +149.4 ps
-     - -1.1 ps, 2 endpoints
-     - 4:33
+     - 23:40 to 01:26
    * - ``aqf_gc``
      - 99,976
      - 15,561
@@ -384,22 +491,7 @@ clocks, so it means little before the layout run.
      - +419.2 ps
      - -14.7 ps, 2 endpoints
      - 7:27
-   * - ``aqf_diesched``
-     - still running
-     -
-     - 32 (elaborated)
-     -
-     -
-     -
-     - started 01:26 UTC
-   * - ``aqf_regs``
-     - 12,573
-     - 2,126
-     - 0
-     - 1,764
-     - +169.1 ps
-     - met
-     - 1:04
+     - 23:40 to 01:26
    * - ``aqf_errhdl``
      - 13,920
      - 2,283
@@ -408,14 +500,7 @@ clocks, so it means little before the layout run.
      - +155.4 ps
      - met
      - 1:01
-   * - ``aqf_rdroute``
-     - 1,219
-     - 94
-     - 0
-     - 127
-     - +290.0 ps
-     - met
-     - 0:09
+     - 23:40 to 01:26
    * - ``aqf_alloc``
      - not finished
      -
@@ -423,7 +508,8 @@ clocks, so it means little before the layout run.
      -
      -
      -
-     - ABC in ``aqf_alloc_pend`` from 00:23 UTC
+     - not started by 05:30 UTC
+     - 03:44, main
    * - ``aqf_map_dram``
      - not finished
      -
@@ -431,31 +517,37 @@ clocks, so it means little before the layout run.
      -
      -
      -
-     - ABC in ``aqf_map_pipe`` from 23:55 UTC
-   * - Glue
-     - 514
-     -
-     - 0
-     - 75
-     -
-     -
-     - 0:11
+     - ABC in ``aqf_map_pipe`` from 04:05 UTC
+     - 03:44, main
 
-No finished unit has a failing setup endpoint. Each unit is timed with its
-own ports constrained as described above, so these slacks include the paths
-from unit inputs to unit outputs.
+No unit that finished has a failing setup endpoint.
 
-The hazard table of the intake run has 20,752 flops (``aqf_hazard`` 20,133
-and ``aqf_hazard_count`` 619), within its limit of 24,000.
+The hazard table of the intake run of 23:40 to 01:26 has 20,752 flops
+(``aqf_hazard`` 20,133 and ``aqf_hazard_count`` 619), within its limit of
+24,000.
+
+At 05:30 UTC the 03:44 run had finished the registers and the read
+router. Its intake had spent 69 minutes in ABC on the hazard table (04:05
+to 05:14) and was mapping the smaller modules after it. Its map engine had
+been in ABC on ``aqf_map_pipe`` for 84 minutes, with about 20 minutes of
+CPU time in each of the two copies, because the machine's load average was
+about 30 on 8 cores. The allocator, block manager, die scheduler, GC and
+error handler had not started, because each running unit held two of the
+four job slots. ABC read the map pipeline as 98,756 AND nodes, 514 levels
+deep, and the hazard table as 405,966 AND nodes, 24 levels deep.
+
+The glue alone (``aqf_ftl_d`` with the units as black boxes) was 514 cells
+in the run of 23:40 to 01:26, and the die scheduler of that RTL finished
+later with 230,677 cells, 32 macros and +168 ps. The glue was then timed by
+hand with the six units that had finished, using ``syn/sta.tcl`` on their
+netlists with the allocator, the map engine and the die scheduler left as
+black boxes. That run (604,285 cells, 94 macros) had a worst setup slack of
++193.1 ps, from ``buf_rsp_i`` to ``buf_rsp_ready_o``, and no failing
+endpoint. Paths into or out of the three black boxes have no timing figure.
 
 The whole design was not timed. ``make synth`` times it only once every unit
-netlist is there, and the allocator and the map engine did not get through
-ABC (see above). We did time the glue with the six units that had finished
-by hand, with ``syn/sta.tcl`` on their netlists and the allocator, the map
-engine and the die scheduler left as black boxes. That run (604,285 cells,
-94 macros) has a worst setup slack of +193.1 ps, from ``buf_rsp_i`` to
-``buf_rsp_ready_o``, and no failing endpoint. Paths into or out of the
-three black boxes, and everything inside the allocator and the map engine,
-have no timing figure on this RTL. The last whole-design timing was taken before the allocator's pending table was
-pooled and the intake's handle RAM was banked. Its failing endpoints all sat
-behind nets to 66 or more macro pins in those two tables, and both are gone.
+netlist is there, and the allocator and the map engine have not got through
+ABC in any run. The last whole-design timing was taken before the
+allocator's pending table was pooled and the intake's handle RAM was
+banked. Its failing endpoints all sat behind nets to 66 or more macro pins
+in those two tables, and both are gone.
