@@ -382,7 +382,7 @@ nets that do not come straight from a flop are:
      - 101
      - Descriptor RAM, free-id ring and link RAM behind
        ``aqf_ram_2p_reg``
-     - Not measured, the unit run has not finished
+     - Not measured, the unit run did not finish
    * - Intake
      - 4 (row enables of the sequence-number register files)
      - Sequence numbers behind ``aqf_ram_2p_reg``
@@ -421,7 +421,9 @@ The figures come from three sets of runs, on different RTL:
   It still ran every unit's Yosys twice at once (see Running).
 * ``make synth-unit-aqf_blkmgr`` and ``make synth-unit-aqf_diesched`` on
   this RTL. The block manager run had the min-tree change but not the free
-  FIFO change.
+  FIFO change. The die scheduler run was stopped in ABC on the class lists
+  (136,626 AND nodes, 33 levels deep, 27 minutes of CPU time in 44), to
+  leave the machine to the 03:44 run.
 * The unit targets of ``make synth``, started between 23:40 and 01:26 UTC
   on the RTL of that time, for the units that the 03:44 run had not
   finished.
@@ -472,7 +474,8 @@ The figures come from three sets of runs, on different RTL:
      -
      -
      -
-     - ABC in ``aqf_diesched_lists`` from 05:03 UTC
+     - stopped at 05:47 UTC after 44 minutes in ABC on
+       ``aqf_diesched_lists``
      - This RTL
    * - ``aqf_intake``
      - 411,537
