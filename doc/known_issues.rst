@@ -91,16 +91,19 @@ Failing tests and missed targets
        gave.
    * - Synthesis timing and storage budgets
      - The whole design is still not timed, because no run of ``make
-       synth`` has got ``aqf_alloc_pend`` or ``aqf_map_pipe`` through ABC.
-       The run started at 03:44 UTC on main (before the registered RAM
-       inputs) had by 05:30 finished the registers (+139.7 ps) and the read
-       router (+287.2 ps), spent 69 minutes in ABC on the intake's hazard
-       table, and been in ABC on the map pipeline for 84 minutes with about
-       20 minutes of CPU time. It had not started the allocator, because
+       synth`` has got ``aqf_alloc_pend`` through ABC. The run started at
+       03:44 UTC on main (before the registered RAM inputs) had by 05:50
+       finished the registers (+139.7 ps), the read router (+287.2 ps) and
+       the map engine (about 100 minutes of ABC on the map pipeline). The
+       map engine has 7 failing setup endpoints (-230.9 ps, TNS -1,504 ps),
+       all from ``req_valid_i`` or ``quiesce_i`` to ``req_ready_o``, which
+       get 600 ps in a unit run, and 30 macro input nets not from a flop in
+       its write-back buffer and miss pool. The run spent 69 minutes in ABC
+       on the intake's hazard table and had not started the allocator, because
        the flow ran every unit's Yosys twice at once (fixed in
        ``syn/syn.mk`` since) and each unit held two of the four job slots.
-       Every unit that finished in any run has no failing setup endpoint,
-       and by netlist count the design has 197 macros (allocator 49, map
+       Every other unit that finished in any run has no failing setup
+       endpoint, and by netlist count the design has 197 macros (allocator 49, map
        engine 22, die scheduler 32, block manager 88, intake 6), within the
        budgets, with the hazard table at 20,752 flops. No net reaches more
        than 64 macro pins. In the block manager run on this RTL (min-tree

@@ -333,7 +333,7 @@ any count.
      - 8 ``fakeram7_2048x39`` and 8 ``fakeram7_256x32`` (cache data and
        tags), 4 ``fakeregfile_64x64`` (write-back buffer) and 2
        ``fakeregfile_128x64`` (miss pool), 22 in all
-     - Elaborated netlist, synthesis not finished
+     - Unit netlist
    * - Block manager
      - 78 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64`` and 8
        ``fakeram7_256x256``, 88 in all
@@ -359,9 +359,9 @@ register, a read still sees exactly the writes requested before its own
 cycle. The allocator's unit store registers its macro inputs itself, behind
 its own port arbitration, and the intake's handle banks already did. The
 allocator's summary handle table (one macro) still takes its request, write
-enable, address and data through muxes, and so does the map engine where
-its RAM wrappers decode row enables. Neither unit has been through the
-macro check, because neither has finished synthesis.
+enable, address and data through muxes. The allocator has not been through
+the macro check, because it has not finished synthesis. The map engine's
+30 such nets are given under Results.
 
 The macro input check of the unit runs found no net to more than 64 macro
 pins. The widest are 32 pins in the block manager and 2 in the intake. The
@@ -514,29 +514,38 @@ The figures come from three sets of runs, on different RTL:
      - not started by 05:30 UTC
      - 03:44, main
    * - ``aqf_map_dram``
-     - not finished
-     -
-     - 22 (elaborated)
-     -
-     -
-     -
-     - ABC in ``aqf_map_pipe`` from 04:05 UTC
+     - 237,887
+     - 29,466
+     - 22
+     - 61,655
+     - -230.9 ps, 7 endpoints
+     - -1.1 ps, 2 endpoints
+     - 2:01:37
      - 03:44, main
 
-No unit that finished has a failing setup endpoint.
+The map engine is the only unit with failing setup endpoints (TNS
+-1,504 ps). All 7 are paths from its inputs to its outputs, from
+``req_valid_i`` and ``quiesce_i`` to ``req_ready_o`` (20 cells, 2,031 ps),
+which get only 600 ps in a unit run, so they are not yet failures inside
+the core. Its worst path that ends inside the unit has +641.9 ps, from
+``req_valid_i`` to the read address of the miss pool. Its macro check
+found 30 nets not from a flop, the read enable and address of the
+write-back buffer (6 nets to 4 pins each) and the enables and addresses of
+the miss pool (24 nets to 2 pins each), and no net to more than 8 macro
+pins.
 
 The hazard table of the intake run of 23:40 to 01:26 has 20,752 flops
 (``aqf_hazard`` 20,133 and ``aqf_hazard_count`` 619), within its limit of
 24,000.
 
-At 05:30 UTC the 03:44 run had finished the registers and the read
-router. Its intake had spent 69 minutes in ABC on the hazard table (04:05
-to 05:14) and was mapping the smaller modules after it. Its map engine had
-been in ABC on ``aqf_map_pipe`` for 84 minutes, with about 20 minutes of
-CPU time in each of the two copies, because the machine's load average was
-about 30 on 8 cores. The allocator, block manager, die scheduler, GC and
-error handler had not started, because each running unit held two of the
-four job slots. ABC read the map pipeline as 98,756 AND nodes, 514 levels
+By 05:50 UTC the 03:44 run had finished the registers, the read router
+and the map engine. The map engine's Yosys took 2:01 in each of its two
+copies with 28% of a core, because the machine's load average was about 30
+on 8 cores, and ABC spent about 100 minutes on ``aqf_map_pipe``. The intake
+had spent 69 minutes in ABC on the hazard table (04:05 to 05:14) and was
+mapping its smaller modules. The allocator, block manager, die scheduler,
+GC and error handler had not started, because each running unit held two
+of the four job slots. ABC read the map pipeline as 98,756 AND nodes, 514 levels
 deep, and the hazard table as 405,966 AND nodes, 24 levels deep.
 
 The glue alone (``aqf_ftl_d`` with the units as black boxes) was 514 cells

@@ -100,6 +100,6 @@ plan and the known issues.
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; its cover of a watched host read is no longer reached within depth 30 (step 32 when run by hand at depth 34, see known issues) | `make formal` |
-| Synthesis, full-size /D, slow corner, 3.0 ns | no negative slack; at most 250 macros (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table | not finished: the whole design is not timed, because no run has got the allocator (`aqf_alloc_pend`) or the map engine (`aqf_map_pipe`) through ABC. `make synth -k -j4` on main's RTL of 03:44 UTC had by 05:30 finished the registers (13,048 cells, +139.7 ps) and the read router (1,341 cells, +287.2 ps), with the map engine in ABC since 04:05 and the allocator not started. `make synth-unit-aqf_blkmgr` on this branch's min-tree change gave 69,669 cells, 88 macros and +149.4 ps. Earlier unit runs (RTL of 23:40 to 01:26) had no negative setup slack either: intake 411,537 cells, 6 macros, +562 ps, hazard table 20,752 flops; GC +419 ps; error handler +155 ps; die scheduler +168 ps (230,677 cells, 32 macros). Macros come to 197, the allocator 49, with the allocator and map engine counted from their elaborated netlists (see `doc/synthesis.rst`) | `make synth` |
+| Synthesis, full-size /D, slow corner, 3.0 ns | no negative slack; at most 250 macros (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table | not finished: the whole design is not timed, because no run has got the allocator (`aqf_alloc_pend`) through ABC. `make synth -k -j4` on main's RTL of 03:44 UTC had by 05:50 finished the registers (13,048 cells, +139.7 ps), the read router (1,341 cells, +287.2 ps) and the map engine (237,887 cells, 22 macros, -230.9 ps with 7 failing endpoints, all unit input to unit output paths to `req_ready_o`), with the allocator not started. `make synth-unit-aqf_blkmgr` on this branch's min-tree change gave 69,669 cells, 88 macros and +149.4 ps. Earlier unit runs (RTL of 23:40 to 01:26) had no negative setup slack either: intake 411,537 cells, 6 macros, +562 ps, hazard table 20,752 flops; GC +419 ps; error handler +155 ps; die scheduler +168 ps (230,677 cells, 32 macros). Macros come to 197, the allocator 49, with the allocator counted from its elaborated netlist (see `doc/synthesis.rst`) | `make synth` |
 
 Write amplification (`make wa`) has not been measured yet.
