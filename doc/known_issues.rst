@@ -231,8 +231,11 @@ Known weaknesses
    * - Untimed paths
      - The AXI read ID goes through a 32-to-1 selection to the waiter pool's
        read address in the cycle it arrives, and the intake's write-handle
-       ready depends on its write queue in the same cycle. Neither has been
-       through synthesis.
+       ready depends on its write queue in the same cycle. The map engine's
+       unit run on main of 03:44 UTC has no path ending inside the unit
+       below +641.9 ps, the worst being ``req_valid_i`` to the waiter
+       pool's read address, so the first path meets timing there. The
+       intake's path has not been through synthesis.
    * - /C random unit test margin
      - At its fixed seed 7, ``unit_mapc_random`` returns 1,103 results
        against its floor of 1,000. Run by hand with seeds 1 to 6 it returned
