@@ -1,5 +1,5 @@
-# Die scheduler at its smallest size. Bounded model check to 30 cycles
-# from reset, no unbounded proof. See doc/formal.rst.
+# Die scheduler at its smallest size. Bounded model check to 30 cycles and
+# covers to 34 cycles from reset, no unbounded proof. See doc/formal.rst.
 [tasks]
 bmc
 cover
@@ -8,7 +8,7 @@ cover
 bmc: mode bmc
 bmc: depth 30
 cover: mode cover
-cover: depth 30
+cover: depth 34
 timeout 600
 vcd_sim on
 
