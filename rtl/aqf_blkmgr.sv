@@ -47,6 +47,14 @@ module aqf_blkmgr
     output logic              victim_valid_o,
     input  logic              victim_ready_i,
     output victim_t           victim_o,
+    // Map victims (/C)
+    input  logic              map_victim_req_valid_i,
+    output logic              map_victim_req_ready_o,
+    output logic              map_victim_valid_o,
+    input  logic              map_victim_ready_i,
+    output victim_t           map_victim_o,
+    output logic              map_victim_zero_o,
+    output superblock_count_t map_closed_count_o,
     input  logic              erase_req_valid_i,
     output logic              erase_req_ready_o,
     input  superblock_t       erase_req_i,
@@ -168,6 +176,10 @@ module aqf_blkmgr
   erase_count_t                           tree_min;
   erase_count_t                           tree_max;
   logic                                   wear_trigger;
+  logic                                   map_init_done;
+  logic                                   map_take_valid;
+  logic                                   map_take_issue;
+  superblock_t                            map_take_sb;
 
   // Grant, close count, format and tree updates
   logic                                   grant_out_valid_q;
@@ -202,7 +214,7 @@ module aqf_blkmgr
           sweeping_q <= 1'b0;
         end
       end
-      init_done_q <= !sweeping_q && tree_init_done;
+      init_done_q <= !sweeping_q && tree_init_done && map_init_done;
     end
   end
 
@@ -273,6 +285,7 @@ module aqf_blkmgr
     change_pop          = 1'b0;
     tbl_req_ready_o     = 1'b0;
     format_issue        = 1'b0;
+    map_take_issue      = 1'b0;
 
     if (sweeping_q) begin
       issue_valid      = 1'b1;
@@ -332,6 +345,12 @@ module aqf_blkmgr
       issue.op            = OpGrant;
       issue.superblock    = free_head;
       issue.stream        = sb_req_stream_i;
+    end else if (map_take_valid && !retired_busy) begin
+      issue_valid         = 1'b1;
+      issue_reads_retired = 1'b1;
+      map_take_issue      = 1'b1;
+      issue.op            = OpTakeMap;
+      issue.superblock    = map_take_sb;
     end else if (erase_req_valid_i && (change_count_q == '0) && erase_credit &&
                  erase_start_ok && !retired_busy) begin
       issue_valid         = 1'b1;
@@ -564,6 +583,30 @@ module aqf_blkmgr
 
   assign victim_valid_o = victim_out_valid_q;
   assign victim_o       = victim_out_q;
+
+  // Map victims, built only in /C
+  aqf_blkmgr_map u_map (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_o       (map_init_done),
+      .enable_i          (init_done_q),
+      .b_valid_i         (b_valid_q),
+      .b_op_i            (b_op_q),
+      .record_i          (record),
+      .record_new_i      (record_new),
+      .record_we_i       (record_we),
+      .retired_i         (retired_old),
+      .take_valid_o      (map_take_valid),
+      .take_issue_i      (map_take_issue),
+      .take_superblock_o (map_take_sb),
+      .closed_count_o    (map_closed_count_o),
+      .victim_req_valid_i(map_victim_req_valid_i),
+      .victim_req_ready_o(map_victim_req_ready_o),
+      .victim_valid_o    (map_victim_valid_o),
+      .victim_ready_i    (map_victim_ready_i),
+      .victim_o          (map_victim_o),
+      .victim_zero_o     (map_victim_zero_o)
+  );
 
   // Grant output
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -36,7 +36,8 @@ package aqf_blkmgr_pkg;
     OpRetire,
     OpTableRead,
     OpTableWrite,
-    OpFormat
+    OpFormat,
+    OpTakeMap
   } op_e;
 
   // The flag is the wear bit of a take, the GC requester of a finish and

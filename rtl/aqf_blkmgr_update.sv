@@ -131,14 +131,14 @@ module aqf_blkmgr_update
         end
 
         OpClose: begin
-          if (record_i.state == SbOpen) begin
-            record_new.state = SbClosed;
+          if (record_i.state inside {SbOpen, SbMapOpen}) begin
+            record_new.state = (record_i.state == SbMapOpen) ? SbMapClosed : SbClosed;
             record_we = 1'b1;
           end
         end
 
         OpGrant: begin
-          record_new.state = SbOpen;
+          record_new.state = (op_i.stream == StreamMap) ? SbMapOpen : SbOpen;
           record_we = 1'b1;
           grant_load = 1'b1;
         end
@@ -147,6 +147,15 @@ module aqf_blkmgr_update
           record_new.state = SbVictim;
           record_we = 1'b1;
           victim_load = 1'b1;
+        end
+
+        // A map victim is checked against its record, because the map tree
+        // may still show a superblock whose update is in the pipeline
+        OpTakeMap: begin
+          if (record_i.state == SbMapClosed) begin
+            record_new.state = SbVictim;
+            record_we = 1'b1;
+          end
         end
 
         OpEraseCheck: begin
@@ -263,7 +272,8 @@ module aqf_blkmgr_update
   `AQF_ASSERT(blkmgr_count_below_zero, !below_zero, clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_count_above_max, !above_max, clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_close_open_only,
-              !(valid_i && (op_i.op == OpClose)) || (record_i.state == SbOpen), clk_i, rst_ni)
+              !(valid_i && (op_i.op == OpClose)) || (record_i.state inside {SbOpen, SbMapOpen}),
+              clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_grant_free_only,
               !(valid_i && (op_i.op == OpGrant)) || (record_i.state == SbFree), clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_cpl_slot_live, !(valid_i && (op_i.op == OpEraseCompletion)) || slot_live_i,

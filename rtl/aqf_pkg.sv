@@ -570,7 +570,10 @@ package aqf_pkg;
     SbClosed  = 3'd2,
     SbVictim  = 3'd3,
     SbErasing = 3'd4,
-    SbRetired = 3'd5
+    SbRetired = 3'd5,
+    // Superblocks of the /C map stream, kept out of the data victim tree
+    SbMapOpen   = 3'd6,
+    SbMapClosed = 3'd7
   } sb_state_e;
 
   // Error log records
