@@ -713,6 +713,15 @@ module aqf_ftl_core
   );
 
   // Block manager
+  // Map victims between the block manager and GC (/C)
+  logic              map_victim_req_valid;
+  logic              map_victim_req_ready;
+  logic              map_victim_valid;
+  logic              map_victim_ready;
+  victim_t           map_victim;
+  logic              map_victim_zero;
+  superblock_count_t map_closed_count;
+
   aqf_blkmgr u_blkmgr (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -743,6 +752,13 @@ module aqf_ftl_core
       .victim_valid_o     (victim_valid),
       .victim_ready_i     (victim_ready),
       .victim_o           (victim),
+      .map_victim_req_valid_i(map_victim_req_valid),
+      .map_victim_req_ready_o(map_victim_req_ready),
+      .map_victim_valid_o (map_victim_valid),
+      .map_victim_ready_i (map_victim_ready),
+      .map_victim_o       (map_victim),
+      .map_victim_zero_o  (map_victim_zero),
+      .map_closed_count_o (map_closed_count),
       .erase_req_valid_i  (gc_erase_valid),
       .erase_req_ready_o  (gc_erase_ready),
       .erase_req_i        (gc_erase),
@@ -816,6 +832,27 @@ module aqf_ftl_core
       .victim_ready_o      (victim_ready),
       .victim_i            (victim),
       .victim_avail_i      (closed_any),
+      .map_closed_count_i    (map_closed_count),
+      .map_victim_req_valid_o(map_victim_req_valid),
+      .map_victim_req_ready_i(map_victim_req_ready),
+      .map_victim_valid_i    (map_victim_valid),
+      .map_victim_ready_o    (map_victim_ready),
+      .map_victim_i          (map_victim),
+      .map_victim_zero_i     (map_victim_zero),
+      // The /C map engine attaches here: its directory port through a share
+      // with the register window, its load-dirty port, and the map stream's
+      // placement pulse from the allocator
+      /* verilator lint_off PINCONNECTEMPTY */
+      .dir_req_valid_o       (),
+      .dir_req_ready_i       (1'b0),
+      .dir_req_page_o        (),
+      .dir_rsp_valid_i       (1'b0),
+      .dir_rsp_i             ('0),
+      .load_dirty_valid_o    (),
+      .load_dirty_ready_i    (1'b0),
+      .load_dirty_page_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .map_placed_i          (1'b0),
       .erase_req_valid_o   (gc_erase_valid),
       .erase_req_ready_i   (gc_erase_ready),
       .erase_req_o         (gc_erase),

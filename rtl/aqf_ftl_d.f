@@ -53,12 +53,14 @@ rtl/aqf_blkmgr_fifo.sv
 rtl/aqf_blkmgr_update.sv
 rtl/aqf_blkmgr_erase.sv
 rtl/aqf_mintree.sv
+rtl/aqf_blkmgr_map.sv
 rtl/aqf_blkmgr.sv
 rtl/aqf_gc_walk.sv
 rtl/aqf_gc_slots.sv
 rtl/aqf_gc_fence.sv
 rtl/aqf_gc_sweep.sv
 rtl/aqf_gc_credit.sv
+rtl/aqf_gc_map.sv
 rtl/aqf_gc.sv
 rtl/aqf_errhdl_log.sv
 rtl/aqf_errhdl.sv

@@ -34,6 +34,24 @@ module aqf_gc
     input  victim_t victim_i,
     input  logic    victim_avail_i,
 
+    // Map victims and load-dirty (/C)
+    input  superblock_count_t     map_closed_count_i,
+    output logic                  map_victim_req_valid_o,
+    input  logic                  map_victim_req_ready_i,
+    input  logic                  map_victim_valid_i,
+    output logic                  map_victim_ready_o,
+    input  victim_t               map_victim_i,
+    input  logic                  map_victim_zero_i,
+    output logic                  dir_req_valid_o,
+    input  logic                  dir_req_ready_i,
+    output aqf_gc_pkg::map_page_t dir_req_page_o,
+    input  logic                  dir_rsp_valid_i,
+    input  map_entry_t            dir_rsp_i,
+    output logic                  load_dirty_valid_o,
+    input  logic                  load_dirty_ready_i,
+    output aqf_gc_pkg::map_page_t load_dirty_page_o,
+    input  logic                  map_placed_i,
+
     // Erases
     output logic        erase_req_valid_o,
     input  logic        erase_req_ready_i,
@@ -156,6 +174,7 @@ module aqf_gc
   logic                                collecting_q;
   logic                                latch;
   logic                                collected;
+  logic                                data_done;
   logic                                no_victim;
   superblock_t                         victim_sb_q;
   valid_count_t                        victim_valid_q;
@@ -181,8 +200,9 @@ module aqf_gc
   assign sweep_finished = sweep_started_q && !sweep_busy;
   assign sweep_start = collecting_q && walk_done && victim_slots_empty && sweep_needed_q &&
                        !sweep_started_q;
-  assign collected = collecting_q && walk_done && victim_slots_empty &&
-                     (!sweep_needed_q || sweep_finished) && fence_push_ready;
+  assign data_done = collecting_q && walk_done && victim_slots_empty &&
+                     (!sweep_needed_q || sweep_finished);
+  assign collected = data_done && fence_push_ready;
 
   // A request stays up once raised, so a victim that arrives after GC has
   // stopped is still collected.
@@ -256,6 +276,7 @@ module aqf_gc
 
   // Scrubs run beside the victim, with their own walker
   logic        scrubbing_q;
+  logic        map_active;
   logic        scrub_start;
   logic        scrubbed;
   logic        scrub_walk_done;
@@ -286,7 +307,7 @@ module aqf_gc
   // victim asked for and not yet taken does not count, because the request
   // can wait for a closed superblock indefinitely. Under hold_i the victim
   // is left at the block manager until the hold ends.
-  assign quiet_o = !collecting_q && !scrubbing_q;
+  assign quiet_o = !collecting_q && !scrubbing_q && !map_active;
 
   // Owned handles and their shares. A handle is counted from the stock
   // until its purpose is known, and the stock only fills while the shares
@@ -296,6 +317,17 @@ module aqf_gc
   logic                                handle_push_ready;
   handle_t                             handle;
   logic         [HandleCountWidth-1:0] stock_count;
+  logic         [                 2:0] map_held;
+  logic                                map_sum_valid;
+  logic                                map_sum_ready;
+  die_req_t                            map_sum_req;
+  logic                                map_cpl_valid;
+  logic                                map_cmd_valid;
+  logic                                map_cmd_ready;
+  buf_cmd_t                            map_cmd;
+  logic                                map_rsp_valid;
+  logic                                map_push_valid;
+  superblock_t                         map_push_sb;
   share_count_t                        walker_held_q;
   share_count_t                        data_held_q;
   logic                                walker_room;
@@ -304,9 +336,11 @@ module aqf_gc
 
   assign walker_room = walker_held_q < share_count_t'(WalkerShare);
   assign data_room = data_held_q < share_count_t'(DataShare);
-  assign pool_room   = (share_count_t'(stock_count) + walker_held_q + data_held_q) <
-                       share_count_t'(WalkerShare + DataShare);
-  assign own_ready_o = (collecting_q || scrubbing_q) && handle_push_ready && pool_room;
+  assign pool_room   = (share_count_t'(stock_count) + walker_held_q + data_held_q +
+                        share_count_t'(map_held)) <
+                       share_count_t'(WalkerShare + DataShare + MapWalkerShare);
+  assign own_ready_o = (collecting_q || scrubbing_q || map_active) && handle_push_ready &&
+                       pool_room;
 
   aqf_fifo #(
       .T    (handle_t),
@@ -539,14 +573,15 @@ module aqf_gc
   logic          [CtxKindWidth-1:0] cpl_kind_bits;
 
   assign sum_go         = sum_req_valid && walker_room;
-  assign read_go        = read_req_valid && data_room && !sum_go;
+  assign read_go        = read_req_valid && data_room && !sum_go && !map_sum_valid;
   assign sum_req_ready  = handle_valid && die_push_ready && walker_room;
-  assign read_req_ready = handle_valid && die_push_ready && data_room && !sum_go;
-  assign die_push       = (sum_go || read_go) && handle_valid && die_push_ready;
+  assign map_sum_ready  = handle_valid && die_push_ready && !sum_go;
+  assign read_req_ready = handle_valid && die_push_ready && data_room && !sum_go && !map_sum_valid;
+  assign die_push       = (sum_go || map_sum_valid || read_go) && handle_valid && die_push_ready;
   assign handle_ready   = die_push;
 
   always_comb begin
-    die_push_req        = sum_go ? sum_req : read_req;
+    die_push_req        = sum_go ? sum_req : (map_sum_valid ? map_sum_req : read_req);
     die_push_req.handle = handle;
   end
 
@@ -568,11 +603,14 @@ module aqf_gc
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign cpl_kind_bits   = die_cpl_i.ctx[RelocationSlotWidth+:CtxKindWidth];
-  assign cpl_kind        = die_ctx_kind_e'(cpl_kind_bits);
+  assign cpl_kind_bits = die_cpl_i.ctx[RelocationSlotWidth+:CtxKindWidth];
+  assign cpl_kind = die_ctx_kind_e'(cpl_kind_bits);
   assign die_cpl_ready_o = 1'b1;
-  assign sum_cpl_valid   = die_cpl_valid_i && (cpl_kind == DieKindSummary);
-  assign read_cpl_valid  = die_cpl_valid_i && (cpl_kind != DieKindSummary);
+  assign sum_cpl_valid   = die_cpl_valid_i && (cpl_kind == DieKindSummary) &&
+                           !die_cpl_i.ctx[DieCtxMapBit];
+  assign map_cpl_valid   = die_cpl_valid_i && (cpl_kind == DieKindSummary) &&
+                           die_cpl_i.ctx[DieCtxMapBit];
+  assign read_cpl_valid = die_cpl_valid_i && (cpl_kind != DieKindSummary);
 
   // Buffer commands: releases of the slots, then the victim walker, then
   // the scrub walker
@@ -584,11 +622,12 @@ module aqf_gc
   assign release_ready   = buf_push_ready;
   assign walk_cmd_ready  = buf_push_ready && !release_valid;
   assign scrub_cmd_ready = buf_push_ready && !release_valid && !walk_cmd_valid;
-  assign buf_push        = release_valid || walk_cmd_valid || scrub_cmd_valid;
+  assign map_cmd_ready   = buf_push_ready && !release_valid && !walk_cmd_valid && !scrub_cmd_valid;
+  assign buf_push        = release_valid || walk_cmd_valid || scrub_cmd_valid || map_cmd_valid;
   assign walk_release    = walk_cmd_valid && walk_cmd_ready && (walk_cmd.op == BufRelease);
 
   always_comb begin
-    buf_push_cmd = walk_cmd_valid ? walk_cmd : scrub_cmd;
+    buf_push_cmd = walk_cmd_valid ? walk_cmd : (scrub_cmd_valid ? scrub_cmd : map_cmd);
     if (release_valid) begin
       buf_push_cmd        = '0;
       buf_push_cmd.op     = BufRelease;
@@ -621,8 +660,11 @@ module aqf_gc
 
   assign buf_read_valid  = buf_rsp_valid_i && (buf_rsp_i.op == BufRead) &&
                            (buf_rsp_i.ctx[BufCtxWidth-1-:2] == BufOwnerGc);
-  assign walk_rsp_valid = buf_read_valid && (buf_rsp_i.ctx[0] == WalkTagVictim);
-  assign scrub_rsp_valid = buf_read_valid && (buf_rsp_i.ctx[0] == WalkTagScrub);
+  assign walk_rsp_valid  = buf_read_valid && !buf_rsp_i.ctx[BufCtxMapBit] &&
+                           (buf_rsp_i.ctx[0] == WalkTagVictim);
+  assign scrub_rsp_valid = buf_read_valid && !buf_rsp_i.ctx[BufCtxMapBit] &&
+                           (buf_rsp_i.ctx[0] == WalkTagScrub);
+  assign map_rsp_valid = buf_read_valid && buf_rsp_i.ctx[BufCtxMapBit];
   assign buf_rsp_ready_o = 1'b1;
 
   // Share counts. Summary handles of the victim walker are released by the
@@ -635,7 +677,7 @@ module aqf_gc
   logic       data_take;
 
   assign walker_take   = die_push && sum_go;
-  assign data_take     = die_push && !sum_go;
+  assign data_take     = die_push && !sum_go && !map_sum_valid;
   assign data_released = 2'(release_valid && release_ready) + 2'(gc_data_release_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -656,6 +698,49 @@ module aqf_gc
     end
   end
 
+  // Map victims of /C. They share the stock, the die read port, the buffer
+  // port and the erase fence, where data victims go first. A map victim
+  // needs no durability wait, because its count only reaches zero once the
+  // programs of its moved pages have passed.
+  aqf_gc_map u_map (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable_i),
+      .hold_i            (hold_i),
+      .limit_i           (cfg_i.map_footprint_limit),
+      .closed_count_i    (map_closed_count_i),
+      .active_o          (map_active),
+      .victim_req_valid_o(map_victim_req_valid_o),
+      .victim_req_ready_i(map_victim_req_ready_i),
+      .victim_valid_i    (map_victim_valid_i),
+      .victim_ready_o    (map_victim_ready_o),
+      .victim_i          (map_victim_i),
+      .victim_zero_i     (map_victim_zero_i),
+      .sum_req_valid_o   (map_sum_valid),
+      .sum_req_ready_i   (map_sum_ready),
+      .sum_req_o         (map_sum_req),
+      .sum_handle_i      (handle),
+      .sum_cpl_valid_i   (map_cpl_valid),
+      .sum_cpl_i         (die_cpl_i),
+      .held_o            (map_held),
+      .buf_cmd_valid_o   (map_cmd_valid),
+      .buf_cmd_ready_i   (map_cmd_ready),
+      .buf_cmd_o         (map_cmd),
+      .buf_rsp_valid_i   (map_rsp_valid),
+      .buf_rsp_data_i    (buf_rsp_i.data),
+      .dir_req_valid_o   (dir_req_valid_o),
+      .dir_req_ready_i   (dir_req_ready_i),
+      .dir_req_page_o    (dir_req_page_o),
+      .dir_rsp_valid_i   (dir_rsp_valid_i),
+      .dir_rsp_i         (dir_rsp_i),
+      .load_dirty_valid_o(load_dirty_valid_o),
+      .load_dirty_ready_i(load_dirty_ready_i),
+      .load_dirty_page_o (load_dirty_page_o),
+      .push_valid_o      (map_push_valid),
+      .push_ready_i      (fence_push_ready && !data_done),
+      .push_superblock_o (map_push_sb)
+  );
+
   // Erase fence
   aqf_gc_fence #(
       .PlacedCountWidth(PlacedCountWidth),
@@ -663,10 +748,10 @@ module aqf_gc
   ) u_fence (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .push_valid_i        (collected),
+      .push_valid_i        (collected || (map_push_valid && !data_done)),
       .push_ready_o        (fence_push_ready),
-      .push_superblock_i   (victim_sb_q),
-      .push_target_i       (target_q),
+      .push_superblock_i   (data_done ? victim_sb_q : map_push_sb),
+      .push_target_i       (data_done ? target_q : gc_durable_i),
       .count_o             (fence_count),
       .read_fence_flip_o   (read_fence_flip_o),
       .read_fence_drained_i(read_fence_drained_i),
@@ -704,7 +789,7 @@ module aqf_gc
       .idle_i       (no_victim),
       .below_start_i(below_start_q),
       .host_placed_i(host_placed_i),
-      .gc_placed_i  (gc_placed_i),
+      .gc_placed_i  (gc_placed_i || map_placed_i),
       .pace_ok_o    (host_pace_ok_o),
       .balance_o    (credit_balance_o)
   );
@@ -735,6 +820,7 @@ module aqf_gc
   `AQF_ASSERT(gc_lost_one_source,
               lost_valid_o |-> (slot_lost_valid != (sweep_lost_valid && sweep_lost_ready)), clk_i,
               rst_ni)
+  `AQF_ASSERT(gc_placed_one_stream, !(gc_placed_i && map_placed_i), clk_i, rst_ni)
   `AQF_ASSERT(gc_cpl_kind, die_cpl_valid_i |-> (cpl_kind_bits != 2'd3), clk_i, rst_ni)
   `AQF_ASSERT(gc_erase_done_expected, erase_done_valid_i |-> (erases_q != '0), clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_victim_req, victim_req_valid_o, victim_req_ready_i, 1'b0, clk_i, rst_ni)

@@ -61,4 +61,16 @@ package aqf_gc_pkg;
   localparam logic WalkTagVictim = 1'b0;
   localparam logic WalkTagScrub = 1'b1;
 
+  // Map victims of /C. The spare LPN of a map unit is its translation page
+  // with bit 31 set, and the page's four units are units 0 to 3 of one NAND
+  // page. The map walker is told apart by one context bit on die reads and
+  // one on buffer reads.
+  localparam int unsigned MapPageWidth = LpnWidth - $clog2(EntriesPerTranslationPage);
+  localparam int unsigned MapPages = 1 << MapPageWidth;
+  localparam int unsigned MapWalkerShare = VariantC ? SummaryRing : 0;
+  localparam int unsigned DieCtxMapBit = RelocationSlotWidth + CtxKindWidth;
+  localparam int unsigned BufCtxMapBit = 1;
+
+  typedef logic [MapPageWidth-1:0] map_page_t;
+
 endpackage
