@@ -108,6 +108,9 @@ module aqf_gc_map
     map_page_t                        wait_page_q;
     logic                             dir_issue;
     logic                             live;
+    map_entry_t                       expected_entry;
+    logic                             dir_is_pua;
+    superblock_t                      dir_superblock;
     logic                             live_push_ready;
     logic        [LiveCountWidth-1:0] live_count;
     logic                             unit_zero;
@@ -254,13 +257,11 @@ module aqf_gc_map
       end
     end
 
-    assign live = wait_q && dir_rsp_valid_i && entry_is_pua(
-        dir_rsp_i
-    ) && (wait_any_q ? (entry_to_pua(
-        dir_rsp_i
-    ).superblock == victim_sb_q) : (dir_rsp_i == pua_to_entry(
-        wait_pua_q
-    )));
+    assign expected_entry = pua_to_entry(wait_pua_q);
+    assign dir_superblock = entry_to_pua(dir_rsp_i).superblock;
+    assign dir_is_pua = entry_is_pua(dir_rsp_i);
+    assign live = wait_q && dir_rsp_valid_i && dir_is_pua &&
+                  (wait_any_q ? (dir_superblock == victim_sb_q) : (dir_rsp_i == expected_entry));
 
     aqf_fifo #(
         .T    (map_page_t),
