@@ -147,7 +147,18 @@ module aqf_alloc
     output logic     own_ready_o,
     input  handle_t  own_handle_i,
     // One owned GC data handle released after its program passed
-    output logic     gc_data_release_o
+    output logic     gc_data_release_o,
+
+    // Map stream (/C): translation-page units, each page's placement and pass
+    input  logic          map_unit_valid_i,
+    output logic          map_unit_ready_o,
+    input  pending_unit_t map_unit_i,
+    output logic          map_placed_valid_o,
+    output pua_t          map_placed_o,
+    output logic          map_passed_valid_o,
+    output pua_t          map_passed_o,
+    // One map-stream handle released after its program passed
+    output logic          map_data_release_o
 );
 
   localparam int unsigned HandleIndexWidth = index_width(SummaryHandles);
@@ -229,6 +240,12 @@ module aqf_alloc
   logic                               slots_busy;
   logic                               place_busy;
   logic                               cpl_busy;
+  logic                               mappass_busy;
+  logic                               map_pass_valid;
+  superblock_t                        map_pass_superblock;
+  die_t                               map_pass_die;
+  page_t                              map_pass_page;
+  plane_mask_t                        map_pass_planes;
 
   // Bookkeeping with placement
   logic          [       Streams-1:0] close_busy;
@@ -259,11 +276,16 @@ module aqf_alloc
       .reunit_i          (reunit),
       .reunit_owned_i    (reunit_owned),
       .reunit_carry_i    (reunit_carry),
+      .map_unit_valid_i  (map_unit_valid_i),
+      .map_unit_ready_o  (map_unit_ready_o),
+      .map_unit_i        (map_unit_i),
       .host_pace_ok_i    (host_pace_ok_i),
       .host_sb_ok_i      (free_count_i > cfg_i.reserve),
       .host_placed_o     (host_placed_o),
       .gc_placed_o       (gc_placed_o),
       .stream_placed_o   (stream_placed_o),
+      .map_placed_valid_o(map_placed_valid_o),
+      .map_placed_o      (map_placed_o),
       .host_map_valid_o  (host_map_valid_o),
       .host_map_ready_i  (host_map_ready_i),
       .host_map_o        (host_map_o),
@@ -411,6 +433,11 @@ module aqf_alloc
       .passed_stream_o     (passed_stream),
       .passed_gen_o        (passed_gen),
       .passed_epoch_o      (passed_epoch),
+      .map_pass_valid_o    (map_pass_valid),
+      .map_pass_superblock_o(map_pass_superblock),
+      .map_pass_die_o      (map_pass_die),
+      .map_pass_page_o     (map_pass_page),
+      .map_pass_planes_o   (map_pass_planes),
       .nand_programmed_o   (nand_programmed_o),
       .fail_valid_o        (fail_valid_o),
       .fail_ready_i        (fail_ready_i),
@@ -464,6 +491,20 @@ module aqf_alloc
       .slots_busy_o        (slots_busy)
   );
 
+  // Map-stream pass reports
+  aqf_alloc_mappass u_mappass (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .prog_valid_i      (map_pass_valid),
+      .prog_superblock_i (map_pass_superblock),
+      .prog_die_i        (map_pass_die),
+      .prog_page_i       (map_pass_page),
+      .prog_planes_i     (map_pass_planes),
+      .map_passed_valid_o(map_passed_valid_o),
+      .map_passed_o      (map_passed_o),
+      .busy_o            (mappass_busy)
+  );
+
   aqf_alloc_cpl u_cpl (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -479,6 +520,7 @@ module aqf_alloc
       .buf_cmd_ready_i  (buf_cmd_ready_i),
       .buf_cmd_o        (buf_cmd_o),
       .gc_data_release_o(gc_data_release_o),
+      .map_data_release_o(map_data_release_o),
       .busy_o           (cpl_busy)
   );
 
@@ -614,8 +656,8 @@ module aqf_alloc
   assign sb_closed_valid_o = closed_valid_q;
   assign sb_closed_o = closed_q;
 
-  assign idle_o = enable && !place_busy && !cpl_busy && !slots_busy && !fence_active_q &&
-                  (partial == '0);
+  assign idle_o = enable && !place_busy && !cpl_busy && !slots_busy && !mappass_busy &&
+                  !fence_active_q && (partial == '0);
 
   `AQF_ASSERT_HANDSHAKE(alloc_fence_done, fence_done_valid_o, fence_done_ready_i, fence_done_tag_o,
                         clk_i, rst_ni)

@@ -29,6 +29,7 @@ module aqf_alloc_cpl
     input  logic     buf_cmd_ready_i,
     output buf_cmd_t buf_cmd_o,
     output logic     gc_data_release_o,
+    output logic     map_data_release_o,
 
     output logic busy_o
 );
@@ -37,6 +38,7 @@ module aqf_alloc_cpl
 
   typedef struct packed {
     logic     owned;
+    logic     map;
     buf_cmd_t cmd;
   } merge_t;
 
@@ -68,6 +70,7 @@ module aqf_alloc_cpl
   always_comb begin
     result_cmd            = '0;
     result_cmd.owned      = channel_out.owned;
+    result_cmd.map        = channel_out.map;
     result_cmd.cmd.op     = channel_out.op;
     result_cmd.cmd.handle = channel_out.handle;
     result_cmd.cmd.dest   = channel_out.dest;
@@ -117,7 +120,7 @@ module aqf_alloc_cpl
 
   assign merge_valid   = {write_valid, channel_valid};
   assign merge_data[0] = result_cmd;
-  assign merge_data[1] = '{owned: 1'b0, cmd: write_out};
+  assign merge_data[1] = '{owned: 1'b0, map: 1'b0, cmd: write_out};
   assign channel_ready = merge_ready[0];
   assign write_ready   = merge_ready[1];
 
@@ -141,12 +144,14 @@ module aqf_alloc_cpl
 
   assign buf_cmd_o = merge_out.cmd;
 
-  // Owned GC data handles given back
+  // Owned GC data and map-stream handles given back
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gc_data_release_o <= 1'b0;
+      gc_data_release_o  <= 1'b0;
+      map_data_release_o <= 1'b0;
     end else begin
-      gc_data_release_o <= buf_cmd_valid_o && buf_cmd_ready_i && merge_out.owned;
+      gc_data_release_o  <= buf_cmd_valid_o && buf_cmd_ready_i && merge_out.owned;
+      map_data_release_o <= buf_cmd_valid_o && buf_cmd_ready_i && merge_out.map;
     end
   end
 
@@ -155,6 +160,8 @@ module aqf_alloc_cpl
   `AQF_ASSERT_HANDSHAKE(cpl_buf_cmd, buf_cmd_valid_o, buf_cmd_ready_i, buf_cmd_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(cpl_buf_cmd_valid_known, buf_cmd_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(cpl_write_full, write_valid_i, !write_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT(cpl_map_release,
+              (buf_cmd_valid_o && merge_out.map) |-> (buf_cmd_o.op == BufRelease), clk_i, rst_ni)
   `AQF_ASSERT(cpl_owned_release,
               (buf_cmd_valid_o && merge_out.owned) |-> (buf_cmd_o.op == BufRelease), clk_i, rst_ni)
 

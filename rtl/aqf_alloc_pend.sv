@@ -80,6 +80,12 @@ module aqf_alloc_pend
     output logic           passed_gen_o,
     output logic           passed_epoch_o,
     output count_t         nand_programmed_o,
+    // Map-stream data program passed
+    output logic           map_pass_valid_o,
+    output superblock_t    map_pass_superblock_o,
+    output die_t           map_pass_die_o,
+    output page_t          map_pass_page_o,
+    output plane_mask_t    map_pass_planes_o,
 
     // Program fails to the error handler
     output logic          fail_valid_o,
@@ -365,12 +371,23 @@ module aqf_alloc_pend
       passed_gen_o      <= 1'b0;
       passed_epoch_o    <= 1'b0;
       nand_programmed_o <= '0;
+      map_pass_valid_o      <= 1'b0;
+      map_pass_superblock_o <= '0;
+      map_pass_die_o        <= '0;
+      map_pass_page_o       <= '0;
+      map_pass_planes_o     <= '0;
     end else begin
       passed_valid_o    <= fin_valid;
       passed_stream_o   <= fin_hdr.stream;
       passed_gen_o      <= fin_hdr.gen;
       passed_epoch_o    <= fin_hdr.epoch;
       nand_programmed_o <= (cpl_fire && cpl_pass) ? cpl_hdr.count : '0;
+      map_pass_valid_o      <= cpl_fire && cpl_pass && (cpl_stream == stream_t'(StreamMap)) &&
+                               !cpl_hdr.summary;
+      map_pass_superblock_o <= cpl_hdr.superblock;
+      map_pass_die_o        <= cpl_die;
+      map_pass_page_o       <= cpl_hdr.page;
+      map_pass_planes_o     <= cpl_hdr.planes;
     end
   end
 
@@ -428,7 +445,8 @@ module aqf_alloc_pend
         slot: fin_pool,
         count: fin_hdr.count,
         planes: fin_hdr.planes,
-        skip: fin_skip
+        skip: fin_skip,
+        map: (fin_hdr.stream == stream_t'(StreamMap)) && !fin_hdr.summary
     };
   end
 

@@ -69,7 +69,8 @@ package aqf_alloc_pkg;
     ItemGc,
     ItemPad,
     ItemSummary,
-    ItemReissue
+    ItemReissue,
+    ItemMap
   } item_e;
 
   typedef struct packed {
@@ -93,6 +94,7 @@ package aqf_alloc_pkg;
   // Copy or release read out of a channel store
   typedef struct packed {
     logic       owned;
+    logic       map;
     buf_op_e    op;
     handle_t    handle;
     host_dest_t dest;
@@ -103,6 +105,7 @@ package aqf_alloc_pkg;
     count_t      count;
     plane_mask_t planes;
     plane_mask_t skip;
+    logic        map;
   } release_job_t;
 
   typedef struct packed {

@@ -16,6 +16,7 @@ module aqf_alloc_place
   import aqf_alloc_pkg::ItemPad;
   import aqf_alloc_pkg::ItemSummary;
   import aqf_alloc_pkg::ItemReissue;
+  import aqf_alloc_pkg::ItemMap;
 #(
     localparam int unsigned HandleIndexWidth = index_width(SummaryHandles),
     localparam int unsigned TableAddrWidth = StreamWidth + DieWidth + PlaneWidth + HandleIndexWidth
@@ -41,12 +42,17 @@ module aqf_alloc_place
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       reunit_owned_i,
     input  carry_t     reunit_carry_i,
+    input  logic          map_unit_valid_i,
+    output logic          map_unit_ready_o,
+    input  pending_unit_t map_unit_i,
     input  logic       host_pace_ok_i,
     input  logic       host_sb_ok_i,
 
     output logic               host_placed_o,
     output logic               gc_placed_o,
     output logic [Streams-1:0] stream_placed_o,
+    output logic               map_placed_valid_o,
+    output pua_t               map_placed_o,
 
     // Map updates
     output logic     host_map_valid_o,
@@ -295,6 +301,7 @@ module aqf_alloc_place
         StreamHot:  has_data[s] = host_unit_valid_i && !host_unit_i.cold && host_pace_ok_i;
         StreamCold: has_data[s] = host_unit_valid_i && host_unit_i.cold && host_pace_ok_i;
         StreamGc:   has_data[s] = gc_unit_valid_i || reunit_valid_i;
+        StreamMap:  has_data[s] = map_unit_valid_i;
         default:    has_data[s] = 1'b0;
       endcase
       handles_ok = !walk_waiting_i[s] ||
@@ -361,6 +368,8 @@ module aqf_alloc_place
       cur_kind = ItemReissue;
     end else if (pick == stream_t'(StreamGc)) begin
       cur_kind = ItemGc;
+    end else if (pick == stream_t'(StreamMap)) begin
+      cur_kind = ItemMap;
     end else begin
       cur_kind = ItemHost;
     end
@@ -369,6 +378,7 @@ module aqf_alloc_place
   assign host_unit_ready_o  = fire && (cur_kind == ItemHost);
   assign gc_unit_ready_o    = fire && (cur_kind == ItemGc);
   assign reunit_ready_o     = fire && (cur_kind == ItemReissue);
+  assign map_unit_ready_o   = fire && (cur_kind == ItemMap);
 
   // Slot allocation at the first unit of a program
   assign alloc_valid_o      = fire && starting;
@@ -435,6 +445,11 @@ module aqf_alloc_place
         item_d.ctx    = map_ctx_t'(gc_unit_i.slot);
         item_d.victim = gc_unit_i.victim;
         item_d.owned  = 1'b1;
+      end
+      ItemMap: begin
+        item_d.lpn    = map_unit_i.lpn;
+        item_d.seq    = map_unit_i.seq;
+        item_d.handle = map_unit_i.handle;
       end
       default: ;
     endcase
@@ -539,7 +554,9 @@ module aqf_alloc_place
         end else if (timer_q[s] != '1) begin
           timer_q[s] <= timer_q[s] + 1'b1;
         end
-        if ((count_q[s] != '0) &&
+        // A map-stream pad starts only on a page boundary, because the four
+        // units of a translation page must share one page
+        if ((count_q[s] != '0) && ((stream_e'(s) != StreamMap) || (unit_q[s] == '0)) &&
             (pad_request_i[s] || clear_pad[s] || (timer_q[s] >= pad_timeout_i))) begin
           pad_q[s] <= 1'b1;
         end
@@ -636,6 +653,8 @@ module aqf_alloc_place
       .host_placed_o   (host_placed_o),
       .gc_placed_o     (gc_placed_o),
       .stream_placed_o (stream_placed_o),
+      .map_placed_valid_o(map_placed_valid_o),
+      .map_placed_o    (map_placed_o),
       .busy_o          (push_busy)
   );
 

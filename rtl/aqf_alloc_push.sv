@@ -13,6 +13,7 @@ module aqf_alloc_push
   import aqf_alloc_pkg::ItemGc;
   import aqf_alloc_pkg::ItemSummary;
   import aqf_alloc_pkg::ItemReissue;
+  import aqf_alloc_pkg::ItemMap;
 (
     input logic    clk_i,
     input logic    rst_ni,
@@ -59,6 +60,8 @@ module aqf_alloc_push
     output logic               host_placed_o,
     output logic               gc_placed_o,
     output logic [Streams-1:0] stream_placed_o,
+    output logic               map_placed_valid_o,
+    output pua_t               map_placed_o,
 
     output logic busy_o
 );
@@ -80,7 +83,7 @@ module aqf_alloc_push
   logic           item_data;
   assign item_entry = 32'({item_i.pua.page, item_i.pua.unit});
   assign item_data = (item_i.kind == ItemHost) || (item_i.kind == ItemGc) ||
-                     (item_i.kind == ItemReissue);
+                     (item_i.kind == ItemReissue) || (item_i.kind == ItemMap);
   assign item_handle = (item_i.kind == ItemSummary) ?
                        (item_i.summary_handle ? table_rd_data_i : pad_handle_i) :
                        item_i.handle;
@@ -191,7 +194,12 @@ module aqf_alloc_push
       host_placed_o   <= 1'b0;
       gc_placed_o     <= 1'b0;
       stream_placed_o <= '0;
+      map_placed_valid_o <= 1'b0;
+      map_placed_o       <= '0;
     end else begin
+      // Unit 0 of a translation page names the page
+      map_placed_valid_o <= item_valid_i && (item_i.kind == ItemMap) && (item_i.pua.unit == '0);
+      map_placed_o       <= item_i.pua;
       host_placed_o   <= item_valid_i && (item_i.kind == ItemHost);
       gc_placed_o     <= item_valid_i && (item_i.kind == ItemGc);
       stream_placed_o <= '0;

@@ -76,6 +76,7 @@ module aqf_alloc_store
     host_dest_t   dest;
     logic         skip;
     logic         last;
+    logic         map;
   } op_t;
 
   typedef struct packed {
@@ -264,6 +265,7 @@ module aqf_alloc_store
       pick_op.addr = '{slot: release_head.slot, beat: release_index_q};
       pick_op.skip = release_head.skip[plane_of_rank(release_head.planes, release_rank_q)];
       pick_op.last = release_last;
+      pick_op.map  = release_head.map;
     end else begin
       pick_op.kind = OpReissue;
       pick_op.addr = re_addr_i;
@@ -348,6 +350,7 @@ module aqf_alloc_store
     result_in.handle = rd_data.unit.handle;
     result_in.dest   = (rd_q.kind == OpCopy) ? rd_q.dest : '0;
     result_in.owned  = (rd_q.kind == OpRelease) && rd_data.owned;
+    result_in.map    = (rd_q.kind == OpRelease) && rd_q.map;
   end
 
   aqf_fifo #(

@@ -345,6 +345,11 @@ module aqf_ftl_core
   logic        gc_active;
   logic        gc_buf_rsp_valid;
   logic        gc_buf_rsp_ready;
+  // Read only by the /C map engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        map_buf_rsp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        map_buf_rsp_ready;
   logic        gc_lost_valid;
   pua_t        gc_lost_pua;
   host_lpn_t   gc_lost_lpn;
@@ -359,6 +364,19 @@ module aqf_ftl_core
   logic     gc_unit_ready;
   gc_unit_t gc_unit;
   logic     host_pace_ok;
+
+  // Map stream between the /C map engine and the allocator
+  logic          map_unit_valid;
+  pending_unit_t map_unit;
+  // Read only by the /C map engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          map_unit_ready;
+  logic          map_placed_valid;
+  pua_t          map_placed;
+  logic          map_passed_valid;
+  pua_t          map_passed;
+  logic          map_data_release;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Buffer command producers and handle consumers
   logic [BufPorts-1:0]    buf_cmd_valid;
@@ -550,15 +568,86 @@ module aqf_ftl_core
     assign buf_cmd_valid[BufPortMap] = 1'b0;
     assign buf_cmd[BufPortMap]       = '0;
     assign own_ready[HandlePortMap]  = 1'b0;
+    assign map_buf_rsp_ready         = 1'b1;
+    assign map_unit_valid            = 1'b0;
+    assign map_unit                  = '0;
   end else begin : g_map_nand
-    assign map_err_valid = 1'b0;
-    assign map_err       = '0;
-    // The /C map engine attaches here, and with it the directory window
-    // (dir_req_* into its dir_req_i, dir_rsp_* from its dir_rsp_o)
-    assign dir_req_ready = 1'b0;
-    assign dir_rsp_valid = 1'b0;
-    assign dir_rsp       = '0;
-    `AQF_ASSERT_INIT(variant_c_not_built, 1'b0)
+    aqf_core_map_c u_map (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .cfg_i             (cfg),
+        .init_done_o       (map_init_done),
+        .invalidate_i      (format_start),
+        .quiesce_i         (quiesce_req),
+        .quiesce_done_o    (map_quiesce_done),
+        .req_valid_i       (map_req_valid),
+        .req_ready_o       (map_req_ready),
+        .req_i             (map_req),
+        .rsp_valid_o       (map_rsp_valid),
+        .rsp_ready_i       (map_rsp_ready),
+        .rsp_o             (map_rsp),
+        .change_valid_o    (map_change_valid),
+        .change_ready_i    (map_change_ready),
+        .change_o          (map_change),
+        .dir_req_valid_i   (dir_req_valid),
+        .dir_req_ready_o   (dir_req_ready),
+        .dir_req_write_i   (dir_req_write),
+        .dir_req_index_i   (dir_req_index),
+        .dir_req_wdata_i   (dir_req_wdata),
+        .dir_rsp_valid_o   (dir_rsp_valid),
+        .dir_rsp_ready_i   (dir_rsp_ready),
+        .dir_rsp_o         (dir_rsp),
+        .own_valid_i       (own_valid[HandlePortMap]),
+        .own_ready_o       (own_ready[HandlePortMap]),
+        .own_handle_i      (buf_alloc_handle_i),
+        .buf_cmd_valid_o   (buf_cmd_valid[BufPortMap]),
+        .buf_cmd_ready_i   (buf_cmd_ready[BufPortMap]),
+        .buf_cmd_o         (buf_cmd[BufPortMap]),
+        .buf_rsp_valid_i   (map_buf_rsp_valid),
+        .buf_rsp_ready_o   (map_buf_rsp_ready),
+        .buf_rsp_i         (buf_rsp_i),
+        .die_req_valid_o   (die_req_valid[DiePortMap]),
+        .die_req_ready_i   (die_req_ready[DiePortMap]),
+        .die_req_o         (die_req[DiePortMap]),
+        .die_cpl_valid_i   (die_cpl_valid[DiePortMap]),
+        .die_cpl_ready_o   (die_cpl_ready[DiePortMap]),
+        .die_cpl_i         (die_cpl[DiePortMap]),
+        .map_unit_valid_o  (map_unit_valid),
+        .map_unit_ready_i  (map_unit_ready),
+        .map_unit_o        (map_unit),
+        .map_placed_valid_i(map_placed_valid),
+        .map_placed_i      (map_placed),
+        .map_passed_valid_i(map_passed_valid),
+        .map_passed_i      (map_passed),
+        .map_release_i     (map_data_release)
+    );
+
+    // No DRAM in /C
+    logic unused_axi;
+    assign unused_axi = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bid_i,
+                          m_axi_bresp_i, m_axi_arready_i, m_axi_rvalid_i, m_axi_rid_i,
+                          m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, map_err_ready};
+    assign map_err_valid      = 1'b0;
+    assign map_err            = '0;
+    assign map_set_full_waits = '0;
+    assign m_axi_awvalid_o    = 1'b0;
+    assign m_axi_awid_o       = '0;
+    assign m_axi_awaddr_o     = '0;
+    assign m_axi_awlen_o      = '0;
+    assign m_axi_awsize_o     = '0;
+    assign m_axi_awburst_o    = '0;
+    assign m_axi_wvalid_o     = 1'b0;
+    assign m_axi_wdata_o      = '0;
+    assign m_axi_wstrb_o      = '0;
+    assign m_axi_wlast_o      = 1'b0;
+    assign m_axi_bready_o     = 1'b0;
+    assign m_axi_arvalid_o    = 1'b0;
+    assign m_axi_arid_o       = '0;
+    assign m_axi_araddr_o     = '0;
+    assign m_axi_arlen_o      = '0;
+    assign m_axi_arsize_o     = '0;
+    assign m_axi_arburst_o    = '0;
+    assign m_axi_rready_o     = 1'b0;
   end
 
   // Read router
@@ -709,7 +798,15 @@ module aqf_ftl_core
       .own_valid_i         (own_valid[HandlePortAlloc]),
       .own_ready_o         (own_ready[HandlePortAlloc]),
       .own_handle_i        (buf_alloc_handle_i),
-      .gc_data_release_o   (gc_data_release)
+      .gc_data_release_o   (gc_data_release),
+      .map_unit_valid_i    (map_unit_valid),
+      .map_unit_ready_o    (map_unit_ready),
+      .map_unit_i          (map_unit),
+      .map_placed_valid_o  (map_placed_valid),
+      .map_placed_o        (map_placed),
+      .map_passed_valid_o  (map_passed_valid),
+      .map_passed_o        (map_passed),
+      .map_data_release_o  (map_data_release)
   );
 
   // Block manager
@@ -798,10 +895,6 @@ module aqf_ftl_core
   );
 
   // GC engine
-
-  assign gc_buf_rsp_valid = buf_rsp_valid && (buf_rsp_i.op == BufRead) &&
-                            (buf_rsp_i.ctx[BufCtxWidth-1-:2] == BufOwnerGc);
-
   aqf_gc u_gc (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -959,31 +1052,28 @@ module aqf_ftl_core
       .log_overflow_o      (err_log_overflow)
   );
 
-  // Buffer commands, one ordered stream. Each producer keeps its own order.
-  aqf_rr_arb #(
-      .T     (buf_cmd_t),
-      .Inputs(BufPorts)
-  ) u_buf_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .in_valid_i (buf_cmd_valid),
-      .in_ready_o (buf_cmd_ready),
-      .in_data_i  (buf_cmd),
-      .out_valid_o(buf_cmd_valid_o),
-      .out_ready_i(buf_cmd_ready_i),
-      .out_data_o (buf_cmd_o),
-      // The source of a command is not needed downstream
-      /* verilator lint_off PINCONNECTEMPTY */
-      .out_index_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+  // Buffer commands, one ordered stream, and the routing of the answers
+  aqf_core_bufcmd #(
+      .Ports(BufPorts)
+  ) u_bufcmd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cmd_valid_i    (buf_cmd_valid),
+      .cmd_ready_o    (buf_cmd_ready),
+      .cmd_i          (buf_cmd),
+      .buf_cmd_valid_o(buf_cmd_valid_o),
+      .buf_cmd_ready_i(buf_cmd_ready_i),
+      .buf_cmd_o      (buf_cmd_o),
+      .buf_rsp_valid_i(buf_rsp_valid),
+      .buf_rsp_ready_o(buf_rsp_ready),
+      .buf_rsp_i      (buf_rsp_i),
+      .done_valid_o   (buf_done_valid),
+      .done_ready_i   (buf_done_ready),
+      .gc_rsp_valid_o (gc_buf_rsp_valid),
+      .gc_rsp_ready_i (gc_buf_rsp_ready),
+      .map_rsp_valid_o(map_buf_rsp_valid),
+      .map_rsp_ready_i(map_buf_rsp_ready)
   );
-
-  // Buffer responses: copy and zero completions go to the read router,
-  // read data to the owner named in the context
-  assign buf_done_valid = buf_rsp_valid &&
-                          ((buf_rsp_i.op == BufCopy) || (buf_rsp_i.op == BufZero));
-  assign buf_rsp_ready = buf_done_valid ? buf_done_ready :
-                           (gc_buf_rsp_valid ? gc_buf_rsp_ready : 1'b1);
 
   // Owned handles go to the first consumer that asks, in port order
   always_comb begin

@@ -2,6 +2,7 @@
 rtl/aqf_pkg.sv
 rtl/aqf_diesched_pkg.sv
 rtl/aqf_map_pkg.sv
+rtl/aqf_mapc_pkg.sv
 rtl/aqf_gc_pkg.sv
 rtl/aqf_blkmgr_pkg.sv
 rtl/aqf_ram_macro_pkg.sv
@@ -33,6 +34,18 @@ rtl/aqf_map_fill.sv
 rtl/aqf_map_pipe.sv
 rtl/aqf_map_results.sv
 rtl/aqf_map_dram.sv
+rtl/aqf_mapc_dir.sv
+rtl/aqf_mapc_cand.sv
+rtl/aqf_mapc_cache.sv
+rtl/aqf_mapc_data.sv
+rtl/aqf_mapc_exec.sv
+rtl/aqf_mapc_miss.sv
+rtl/aqf_mapc_load.sv
+rtl/aqf_mapc_copy.sv
+rtl/aqf_mapc_wb.sv
+rtl/aqf_mapc_ports.sv
+rtl/aqf_mapc_issue.sv
+rtl/aqf_map_nand.sv
 rtl/aqf_rdroute.sv
 rtl/aqf_alloc_pkg.sv
 rtl/aqf_alloc_clear.sv
@@ -47,6 +60,7 @@ rtl/aqf_alloc_slots.sv
 rtl/aqf_alloc_issue.sv
 rtl/aqf_alloc_pend.sv
 rtl/aqf_alloc_summary.sv
+rtl/aqf_alloc_mappass.sv
 rtl/aqf_alloc_cpl.sv
 rtl/aqf_alloc.sv
 rtl/aqf_blkmgr_fifo.sv
@@ -67,5 +81,8 @@ rtl/aqf_diesched_lists.sv
 rtl/aqf_diesched_die.sv
 rtl/aqf_diesched_chan.sv
 rtl/aqf_diesched.sv
+rtl/aqf_core_bufcmd.sv
+rtl/aqf_core_map_share.sv
+rtl/aqf_core_map_c.sv
 rtl/aqf_ftl_core.sv
 rtl/aqf_ftl_d.sv

@@ -49,6 +49,11 @@ module aqf_map_nand
     input  logic     own_valid_i,
     output logic     own_ready_o,
     input  handle_t  own_handle_i,
+    // A handle taken from the stock by a load or a write-back, and whether
+    // the write-back share has room
+    output logic     own_load_take_o,
+    output logic     own_wb_take_o,
+    input  logic     own_wb_ok_i,
     output logic     buf_cmd_valid_o,
     input  logic     buf_cmd_ready_i,
     output buf_cmd_t buf_cmd_o,
@@ -117,7 +122,10 @@ module aqf_map_nand
 
   // Port arbitration
   map_req_t                         arb_out;
+  // The pick stage reads the port accept, which includes the valid
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                             arb_out_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             arb_out_ready;
   logic        [     PortWidth-1:0] arb_index;
   logic                             port_accept;
@@ -495,7 +503,9 @@ module aqf_map_nand
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign own_ready_o = init_done_q && pool_push_ready;
+  assign own_ready_o     = init_done_q && pool_push_ready;
+  assign own_load_take_o = miss_handle_take;
+  assign own_wb_take_o   = wb_handle_take;
 
   // Segment loads
   aqf_mapc_miss u_miss (
@@ -590,7 +600,7 @@ module aqf_map_nand
       .dir_write_ready_i (wb_dir_write_ready),
       .dir_write_page_o  (wb_dir_write_page),
       .dir_write_entry_o (wb_dir_write_entry),
-      .handle_valid_i    (pool_valid && !miss_handle_want),
+      .handle_valid_i    (pool_valid && !miss_handle_want && own_wb_ok_i),
       .handle_take_o     (wb_handle_take),
       .handle_i          (pool_handle),
       .copy_valid_o      (wb_copy_valid),

@@ -121,6 +121,10 @@ module tb_mapc;
       .own_valid_i       (own_valid),
       .own_ready_o       (own_ready),
       .own_handle_i      (own_handle),
+      // The shares are kept at the top
+      .own_load_take_o   (),
+      .own_wb_take_o     (),
+      .own_wb_ok_i       (1'b1),
       .buf_cmd_valid_o   (buf_cmd_valid),
       .buf_cmd_ready_i   (buf_cmd_ready),
       .buf_cmd_o         (buf_cmd),

@@ -1,0 +1,158 @@
+// The /C map engine as the core sees it: aqf_map_nand with its owned-handle
+// shares and the register directory window. The engine's load-dirty port is
+// for map-block GC and is held idle here.
+
+`include "aqf_assert.svh"
+
+module aqf_core_map_c
+  import aqf_pkg::*;
+  import aqf_mapc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    output logic init_done_o,
+    input  logic invalidate_i,
+    input  logic quiesce_i,
+    output logic quiesce_done_o,
+
+    // Map requests, results and changes
+    input  logic        [MapPorts-1:0] req_valid_i,
+    output logic        [MapPorts-1:0] req_ready_o,
+    input  map_req_t                   req_i         [MapPorts],
+    output logic        [MapPorts-1:0] rsp_valid_o,
+    input  logic        [MapPorts-1:0] rsp_ready_i,
+    output map_rsp_t                   rsp_o         [MapPorts],
+    output logic                       change_valid_o,
+    input  logic                       change_ready_i,
+    output map_change_t                change_o,
+
+    // Directory window of the registers
+    input  logic              dir_req_valid_i,
+    output logic              dir_req_ready_o,
+    input  logic              dir_req_write_i,
+    // The registers refuse an index past the last translation page
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [31:0] dir_req_index_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  map_entry_t        dir_req_wdata_i,
+    output logic              dir_rsp_valid_o,
+    input  logic              dir_rsp_ready_i,
+    output map_entry_t        dir_rsp_o,
+
+    // Owned handles, buffer commands and read answers
+    input  logic     own_valid_i,
+    output logic     own_ready_o,
+    input  handle_t  own_handle_i,
+    output logic     buf_cmd_valid_o,
+    input  logic     buf_cmd_ready_i,
+    output buf_cmd_t buf_cmd_o,
+    input  logic     buf_rsp_valid_i,
+    output logic     buf_rsp_ready_o,
+    input  buf_rsp_t buf_rsp_i,
+
+    // Die scheduler
+    output logic     die_req_valid_o,
+    input  logic     die_req_ready_i,
+    output die_req_t die_req_o,
+    input  logic     die_cpl_valid_i,
+    output logic     die_cpl_ready_o,
+    input  die_cpl_t die_cpl_i,
+
+    // Allocator map stream
+    output logic          map_unit_valid_o,
+    input  logic          map_unit_ready_i,
+    output pending_unit_t map_unit_o,
+    input  logic          map_placed_valid_i,
+    input  pua_t          map_placed_i,
+    input  logic          map_passed_valid_i,
+    input  pua_t          map_passed_i,
+    input  logic          map_release_i
+);
+
+  dir_req_t  dir_req;
+  map_unit_t map_unit;
+  logic      load_take;
+  logic      wb_take;
+  logic      wb_ok;
+  logic      load_release;
+
+  assign dir_req = '{
+          write: dir_req_write_i,
+          index: tpage_t'(dir_req_index_i),
+          wdata: dir_req_wdata_i
+      };
+
+  aqf_map_nand u_map_nand (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .init_done_o       (init_done_o),
+      .invalidate_i      (invalidate_i),
+      .quiesce_i         (quiesce_i),
+      .quiesce_done_o    (quiesce_done_o),
+      .req_valid_i       (req_valid_i),
+      .req_ready_o       (req_ready_o),
+      .req_i             (req_i),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_ready_i       (rsp_ready_i),
+      .rsp_o             (rsp_o),
+      .change_valid_o    (change_valid_o),
+      .change_ready_i    (change_ready_i),
+      .change_o          (change_o),
+      .dir_req_valid_i   (dir_req_valid_i),
+      .dir_req_ready_o   (dir_req_ready_o),
+      .dir_req_i         (dir_req),
+      .dir_rsp_valid_o   (dir_rsp_valid_o),
+      .dir_rsp_ready_i   (dir_rsp_ready_i),
+      .dir_rsp_o         (dir_rsp_o),
+      // Map-block GC attaches here
+      .load_dirty_valid_i(1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .load_dirty_ready_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .load_dirty_page_i ('0),
+      .own_valid_i       (own_valid_i),
+      .own_ready_o       (own_ready_o),
+      .own_handle_i      (own_handle_i),
+      .own_load_take_o   (load_take),
+      .own_wb_take_o     (wb_take),
+      .own_wb_ok_i       (wb_ok),
+      .buf_cmd_valid_o   (buf_cmd_valid_o),
+      .buf_cmd_ready_i   (buf_cmd_ready_i),
+      .buf_cmd_o         (buf_cmd_o),
+      .buf_rsp_valid_i   (buf_rsp_valid_i),
+      .buf_rsp_ready_o   (buf_rsp_ready_o),
+      .buf_rsp_i         (buf_rsp_i),
+      .die_req_valid_o   (die_req_valid_o),
+      .die_req_ready_i   (die_req_ready_i),
+      .die_req_o         (die_req_o),
+      .die_cpl_valid_i   (die_cpl_valid_i),
+      .die_cpl_ready_o   (die_cpl_ready_o),
+      .die_cpl_i         (die_cpl_i),
+      .map_unit_valid_o  (map_unit_valid_o),
+      .map_unit_ready_i  (map_unit_ready_i),
+      .map_unit_o        (map_unit),
+      .map_placed_valid_i(map_placed_valid_i),
+      .map_placed_i      (map_placed_i),
+      .map_passed_valid_i(map_passed_valid_i),
+      .map_passed_i      (map_passed_i)
+  );
+
+  assign map_unit_o = '{handle: map_unit.handle, lpn: map_unit.lpn, seq: map_unit.seq};
+
+  // The engine releases only the handles of its segment loads
+  assign load_release = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease);
+
+  aqf_core_map_share u_share (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_take_i   (load_take),
+      .load_release_i(load_release),
+      .wb_take_i     (wb_take),
+      .wb_release_i  (map_release_i),
+      .wb_ok_o       (wb_ok)
+  );
+
+endmodule
