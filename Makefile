@@ -10,6 +10,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 
 RTL_D_F    := rtl/aqf_ftl_d.f
+RTL_C_F    := rtl/aqf_ftl_c.f
 MACRO_SIM  := dv/macros/aqf_macro_models.sv
 
 # Test geometries
@@ -70,17 +71,25 @@ lint:
 	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(RTL_D_F) $(MACRO_SIM) \
 	  --top-module aqf_ftl_d
 	$(SLANG) -q -f $(RTL_D_F) $(MACRO_SIM) --top aqf_ftl_d
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(RTL_C_F) $(MACRO_SIM) \
+	  --top-module aqf_ftl_c
+	$(SLANG) -q -f $(RTL_C_F) $(MACRO_SIM) --top aqf_ftl_c
 
 # Yosys elaboration of each shipped build at full size
+ELAB_BUILDS := aqf_ftl_d:$(RTL_D_F) aqf_ftl_c:$(RTL_C_F)
+
 elab:
 	mkdir -p $(BUILD)/elab
-	ELAB_TOP=aqf_ftl_d ELAB_FILELIST=$(RTL_D_F) \
-	  $(YOSYS) -q -l $(BUILD)/elab/aqf_ftl_d.log -c syn/elab.tcl
-	@grep -q "Found and reported 0 problems" $(BUILD)/elab/aqf_ftl_d.log || \
-	  { echo "elab: the check report is missing from the log"; exit 1; }
-	@grep -qE "^ +[0-9]+ cells$$" $(BUILD)/elab/aqf_ftl_d.log || \
-	  { echo "elab: the cell statistics are missing from the log"; exit 1; }
-	@echo "elab: aqf_ftl_d clean"
+	@set -e; for build in $(ELAB_BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; log=$(BUILD)/elab/$$top.log; \
+	  echo "elab: $$top"; \
+	  ELAB_TOP=$$top ELAB_FILELIST=$$list $(YOSYS) -q -l $$log -c syn/elab.tcl; \
+	  grep -q "Found and reported 0 problems" $$log || \
+	    { echo "elab: the check report is missing from $$log"; exit 1; }; \
+	  grep -qE "^ +[0-9]+ cells$$" $$log || \
+	    { echo "elab: the cell statistics are missing from $$log"; exit 1; }; \
+	  echo "elab: $$top clean"; \
+	done
 
 # Planted one-line faults, each run against its catching test
 mutants:
