@@ -275,6 +275,13 @@ a block's summary page in use (``ceil(4 * (PagesPerBlock - 1) / 1024)``).
    * - GC data, the 64 relocation slots, the GC program filling and two
        queued GC programs per die
      - ``64 + (2 * Dies + 1) * UnitsPerProgram``
+   * - /C map segment loads, one per segment cache line
+     - ``SegmentSets * SegmentWays``
+   * - /C map write-backs, four page contexts of four segments, the map
+       program filling and two queued map programs per die
+     - ``16 + (2 * Dies + 1) * UnitsPerProgram``
+   * - /C map engine stock
+     - 2
 
 .. list-table::
    :header-rows: 1
@@ -299,6 +306,31 @@ a block's summary page in use (``ceil(4 * (PagesPerBlock - 1) / 1024)``).
      - 4
      - 6,256
      - 7,796
+
+``Streams`` is 3 in /D and 4 in /C, where the map stream also keeps
+summaries. In /C the three map shares are added to the sum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Geometry
+     - Allocator summaries
+     - GC summary reads
+     - GC data
+     - Map loads, write-backs and stock
+     - ``OwnedHandles``
+   * - /C full size (16 dies, 4 planes, 1,024 pages, 8 x 4 segments)
+     - 2,048
+     - 4
+     - 1,648
+     - 32 + 1,600 + 2
+     - 5,334
+   * - /C small test build (4 dies, 2 planes, 16 pages, 2 x 2 segments)
+     - 64
+     - 4
+     - 280
+     - 4 + 232 + 2
+     - 586
 
 The block counts the owned handles it holds for each share and stops asking
 for one whose count has reached its share, so a full share only ever waits
@@ -489,6 +521,54 @@ map stays correct. Operations on other lines go on. A DRAM that never
 answers OKAY stalls the operations on that line for good, with one record
 per failed response, and the log counts the records it has no room for in
 ``ERRLOG_OVERFLOW``.
+
+Map in NAND (/C)
+----------------
+
+``aqf_ftl_c`` has every port of ``aqf_ftl_d`` except the AXI4 master, and
+the same ports behave the same way. Its map lives on NAND in translation
+pages, found through an on-chip directory that firmware can reach through
+the ``DIR_*`` registers. The differences that can be seen from outside are
+given here.
+
+A translation page ``t`` holds the map entries of LPNs ``t * 4096`` to
+``t * 4096 + 4095``. It is stored as the four units of one NAND page on one
+plane, where unit ``k`` holds segment ``k``: the 1,024 entries of LPNs
+``t * 4096 + k * 1024`` onward, each a little-endian 32-bit word in LPN
+order. Seen in the buffer, word ``w`` of the handle holds entries ``8w`` to
+``8w + 7``, entry ``8w + j`` in bits ``32j + 31`` to ``32j``. For example,
+the entry of LPN 5,002 is in page 1, unit 0, word 113, bits 95 to 64. The
+directory entry of page ``t`` is the PUA of unit 0 of its latest copy, and
+0xFFFFFFFF for a page never written, whose entries all read as unmapped.
+
+Each unit of a translation page carries the spare LPN ``0x80000000 | t``
+and sequence number 0. Translation pages are programmed through a fourth
+open stream, the map stream, with its own open superblock. Its programs
+are ordinary one-shot programs of the GC program class, padded like the
+others when the pad timer expires, so a map superblock never holds host or
+GC data. Its summary pages list the spare LPN of every unit, that is
+``0x80000000 | t`` for a translation-page unit and 0xFFFFFFFF for a pad.
+
+The engine reads one unit of a translation page from NAND when a map
+operation misses its 4 KiB segment cache, into an owned handle, and a read
+for a host read uses the host-read class. Dirty segments are written back a
+whole translation page at a time. A page's directory entry changes only
+when the program holding its new copy has passed. Until then the old copy
+stays valid and is still read for the segments that were not rewritten.
+
+Quiesce in /C writes back every dirty segment, and ``STATUS.QUIESCED``
+also requires that no write-back is in flight. Because a write-back
+completes only when the map program holding it passes, a quiesce that
+needs a write-back lasts at least ``PAD_TIMEOUT`` cycles unless the map
+program fills first. Once quiesced, the directory and the translation pages
+on NAND hold the whole map. ``CMD.FORMAT`` drops every cached
+segment without writing it back and sets every directory entry to
+unmapped, so no DRAM has to be prepared. ``MAP_BASE`` has no effect, and
+the error log never holds records of kinds 6 and 7. ``STREAM_UNITS[3]``
+counts the translation-page units placed in the map stream.
+
+A map program that fails is not handled in this version (see the map
+engine /C document), and map superblocks are not yet collected by GC.
 
 APB4 registers and interrupt
 ----------------------------
