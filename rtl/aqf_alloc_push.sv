@@ -197,9 +197,15 @@ module aqf_alloc_push
       map_placed_valid_o <= 1'b0;
       map_placed_o       <= '0;
     end else begin
-      // Unit 0 of a translation page names the page
-      map_placed_valid_o <= item_valid_i && (item_i.kind == ItemMap) && (item_i.pua.unit == '0);
-      map_placed_o       <= item_i.pua;
+      // A page is reported once its last unit is placed, by the PUA of unit 0
+      map_placed_valid_o <= item_valid_i && (item_i.kind == ItemMap) && (item_i.pua.unit == '1);
+      map_placed_o       <= '{
+          superblock: item_i.pua.superblock,
+          page: item_i.pua.page,
+          die: item_i.pua.die,
+          plane: item_i.pua.plane,
+          unit: '0
+      };
       host_placed_o   <= item_valid_i && (item_i.kind == ItemHost);
       gc_placed_o     <= item_valid_i && (item_i.kind == ItemGc);
       stream_placed_o <= '0;

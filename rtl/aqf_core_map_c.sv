@@ -1,6 +1,7 @@
 // The /C map engine as the core sees it: aqf_map_nand with its owned-handle
-// shares and the register directory window. The engine's load-dirty port is
-// for map-block GC and is held idle here.
+// shares, and its directory port shared by the register window and map-block
+// GC. The directory takes one access at a time, so we note whose access it
+// took and send the answer there.
 
 `include "aqf_assert.svh"
 
@@ -32,7 +33,8 @@ module aqf_core_map_c
     input  logic              dir_req_valid_i,
     output logic              dir_req_ready_o,
     input  logic              dir_req_write_i,
-    // The registers refuse an index past the last translation page
+    // The registers refuse an index past the last translation page, and a
+    // load-dirty page comes from a map summary, so the high bits are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [31:0] dir_req_index_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,6 +42,24 @@ module aqf_core_map_c
     output logic              dir_rsp_valid_o,
     input  logic              dir_rsp_ready_i,
     output map_entry_t        dir_rsp_o,
+
+    // Map-block GC: directory reads, pages to load dirty and the directory
+    // changes
+    input  logic              gc_dir_req_valid_i,
+    output logic              gc_dir_req_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [31:0] gc_dir_req_page_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              gc_dir_rsp_valid_o,
+    output map_entry_t        gc_dir_rsp_o,
+    input  logic        load_dirty_valid_i,
+    output logic        load_dirty_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [31:0] load_dirty_page_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        dir_change_valid_o,
+    input  logic        dir_change_ready_i,
+    output map_change_t dir_change_o,
 
     // Owned handles, buffer commands and read answers
     input  logic     own_valid_i,
@@ -72,17 +92,43 @@ module aqf_core_map_c
 );
 
   dir_req_t  dir_req;
+  logic      dir_valid;
+  logic      dir_ready;
+  logic      dir_rsp_valid;
+  map_entry_t dir_rsp;
+  logic      gc_owner_q;
   map_unit_t map_unit;
   logic      load_take;
   logic      wb_take;
   logic      wb_ok;
   logic      load_release;
 
-  assign dir_req = '{
-          write: dir_req_write_i,
-          index: tpage_t'(dir_req_index_i),
-          wdata: dir_req_wdata_i
-      };
+  // Directory requesters, the registers first
+  assign dir_valid = dir_req_valid_i || gc_dir_req_valid_i;
+  assign dir_req_ready_o = dir_ready;
+  assign gc_dir_req_ready_o = dir_ready && !dir_req_valid_i;
+
+  always_comb begin
+    if (dir_req_valid_i) begin
+      dir_req = '{write: dir_req_write_i, index: tpage_t'(dir_req_index_i), wdata: dir_req_wdata_i};
+    end else begin
+      dir_req = '{write: 1'b0, index: tpage_t'(gc_dir_req_page_i), wdata: '0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gc_owner_q <= 1'b0;
+    end else if (dir_valid && dir_ready) begin
+      gc_owner_q <= !dir_req_valid_i;
+    end
+  end
+
+  // GC takes its answer at once
+  assign dir_rsp_valid_o    = dir_rsp_valid && !gc_owner_q;
+  assign dir_rsp_o          = dir_rsp;
+  assign gc_dir_rsp_valid_o = dir_rsp_valid && gc_owner_q;
+  assign gc_dir_rsp_o       = dir_rsp;
 
   aqf_map_nand u_map_nand (
       .clk_i             (clk_i),
@@ -101,18 +147,18 @@ module aqf_core_map_c
       .change_valid_o    (change_valid_o),
       .change_ready_i    (change_ready_i),
       .change_o          (change_o),
-      .dir_req_valid_i   (dir_req_valid_i),
-      .dir_req_ready_o   (dir_req_ready_o),
+      .dir_req_valid_i   (dir_valid),
+      .dir_req_ready_o   (dir_ready),
       .dir_req_i         (dir_req),
-      .dir_rsp_valid_o   (dir_rsp_valid_o),
-      .dir_rsp_ready_i   (dir_rsp_ready_i),
-      .dir_rsp_o         (dir_rsp_o),
-      // Map-block GC attaches here
-      .load_dirty_valid_i(1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .load_dirty_ready_o(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .load_dirty_page_i ('0),
+      .dir_rsp_valid_o   (dir_rsp_valid),
+      .dir_rsp_ready_i   (gc_owner_q || dir_rsp_ready_i),
+      .dir_rsp_o         (dir_rsp),
+      .load_dirty_valid_i(load_dirty_valid_i),
+      .load_dirty_ready_o(load_dirty_ready_o),
+      .load_dirty_page_i (tpage_t'(load_dirty_page_i)),
+      .dir_change_valid_o(dir_change_valid_o),
+      .dir_change_ready_i(dir_change_ready_i),
+      .dir_change_o      (dir_change_o),
       .own_valid_i       (own_valid_i),
       .own_ready_o       (own_ready_o),
       .own_handle_i      (own_handle_i),
@@ -154,5 +200,8 @@ module aqf_core_map_c
       .wb_release_i  (map_release_i),
       .wb_ok_o       (wb_ok)
   );
+
+  // The directory answers one access before it takes the next
+  `AQF_ASSERT(map_c_dir_one_access, (dir_valid && dir_ready) |-> !dir_rsp_valid, clk_i, rst_ni)
 
 endmodule

@@ -597,6 +597,28 @@ module aqf_ftl_core
         .dir_rsp_valid_o   (dir_rsp_valid),
         .dir_rsp_ready_i   (dir_rsp_ready),
         .dir_rsp_o         (dir_rsp),
+        // Map-block GC attaches here
+        .gc_dir_req_valid_i(1'b0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .gc_dir_req_ready_o(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .gc_dir_req_page_i ('0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .gc_dir_rsp_valid_o(),
+        .gc_dir_rsp_o      (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .load_dirty_valid_i(1'b0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .load_dirty_ready_o(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .load_dirty_page_i ('0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .dir_change_valid_o(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .dir_change_ready_i(1'b1),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .dir_change_o      (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .own_valid_i       (own_valid[HandlePortMap]),
         .own_ready_o       (own_ready[HandlePortMap]),
         .own_handle_i      (buf_alloc_handle_i),

@@ -40,10 +40,14 @@ module aqf_map_nand
     input  logic       dir_rsp_ready_i,
     output map_entry_t dir_rsp_o,
 
-    // Map-block GC
-    input  logic   load_dirty_valid_i,
-    output logic   load_dirty_ready_o,
-    input  tpage_t load_dirty_page_i,
+    // Map-block GC: pages to load dirty, and each directory change made by a
+    // write-back as {old entry, new entry} of the page's unit 0
+    input  logic        load_dirty_valid_i,
+    output logic        load_dirty_ready_o,
+    input  tpage_t      load_dirty_page_i,
+    output logic        dir_change_valid_o,
+    input  logic        dir_change_ready_i,
+    output map_change_t dir_change_o,
 
     // Owned handles, buffer commands and answers
     input  logic     own_valid_i,
@@ -192,6 +196,10 @@ module aqf_map_nand
   logic                             wb_dir_write_ready;
   tpage_t                           wb_dir_write_page;
   map_entry_t                       wb_dir_write_entry;
+  map_entry_t                       wb_dir_write_old;
+  logic                             wb_dir_write_go;
+  logic                             dir_change_push_ready;
+  map_change_t                      dir_change_in;
   map_entry_t                       dir_read_data;
 
   logic                             pool_valid;
@@ -465,7 +473,7 @@ module aqf_map_nand
       .rst_ni           (rst_ni),
       .sweep_start_i    (sweep_start),
       .sweep_busy_o     (sweep_busy),
-      .wb_write_valid_i (wb_dir_write_valid),
+      .wb_write_valid_i (wb_dir_write_go),
       .wb_write_ready_o (wb_dir_write_ready),
       .wb_write_page_i  (wb_dir_write_page),
       .wb_write_entry_i (wb_dir_write_entry),
@@ -482,6 +490,29 @@ module aqf_map_nand
       .dir_rsp_valid_o  (dir_rsp_valid_o),
       .dir_rsp_ready_i  (dir_rsp_ready_i),
       .dir_rsp_o        (dir_rsp_o)
+  );
+
+  // Directory changes. A write-back's directory write waits for room here,
+  // so no change is ever dropped.
+  assign wb_dir_write_go = wb_dir_write_valid && dir_change_push_ready;
+  assign dir_change_in   = '{old_entry: wb_dir_write_old, new_entry: wb_dir_write_entry};
+
+  aqf_fifo #(
+      .T    (map_change_t),
+      .Depth(2)
+  ) u_dir_change (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wb_dir_write_go && wb_dir_write_ready),
+      .in_ready_o (dir_change_push_ready),
+      .in_data_i  (dir_change_in),
+      .out_valid_o(dir_change_valid_o),
+      .out_ready_i(dir_change_ready_i),
+      .out_data_o (dir_change_o),
+      // The fill level is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Owned handles, loads take precedence over write-back
@@ -597,9 +628,10 @@ module aqf_map_nand
       .dir_read_page_o   (wb_dir_read_page),
       .dir_read_data_i   (dir_read_data),
       .dir_write_valid_o (wb_dir_write_valid),
-      .dir_write_ready_i (wb_dir_write_ready),
+      .dir_write_ready_i (wb_dir_write_ready && dir_change_push_ready),
       .dir_write_page_o  (wb_dir_write_page),
       .dir_write_entry_o (wb_dir_write_entry),
+      .dir_write_old_o   (wb_dir_write_old),
       .handle_valid_i    (pool_valid && !miss_handle_want && own_wb_ok_i),
       .handle_take_o     (wb_handle_take),
       .handle_i          (pool_handle),

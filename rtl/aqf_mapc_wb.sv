@@ -44,6 +44,7 @@ module aqf_mapc_wb
     input  logic       dir_write_ready_i,
     output tpage_t     dir_write_page_o,
     output map_entry_t dir_write_entry_o,
+    output map_entry_t dir_write_old_o,
 
     // Owned handles, copies and NAND reads
     input  logic                           handle_valid_i,
@@ -97,6 +98,7 @@ module aqf_mapc_wb
   handle_t    [3:0] dest_q          [WbContexts];
   logic       [3:0] done_q          [WbContexts];
   pua_t             pua_q           [WbContexts];
+  map_entry_t       old_q           [WbContexts];
   logic       [3:0] clean_q         [WbContexts];
 
   // Setup of one context at a time
@@ -315,6 +317,7 @@ module aqf_mapc_wb
   assign dir_write_valid_o = finish_found;
   assign dir_write_page_o  = page_q[finish_context];
   assign dir_write_entry_o = pua_to_entry(pua_q[finish_context]);
+  assign dir_write_old_o   = old_q[finish_context];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,6 +329,7 @@ module aqf_mapc_wb
         dest_q[index]  <= '0;
         done_q[index]  <= '0;
         pua_q[index]   <= '0;
+        old_q[index]   <= '0;
         clean_q[index] <= '0;
       end
       setup_active_q  <= 1'b0;
@@ -370,8 +374,9 @@ module aqf_mapc_wb
         setup_q <= SetupData;
       end
       if (setup_active_q && (setup_q == SetupData)) begin
-        entry_q <= dir_read_data_i;
-        setup_q <= SetupProbe;
+        entry_q                  <= dir_read_data_i;
+        old_q[setup_context_q]   <= dir_read_data_i;
+        setup_q                  <= SetupProbe;
       end
       if (handle_take_o) begin
         handle_q <= handle_i;

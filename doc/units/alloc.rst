@@ -51,17 +51,22 @@ The design is split over these files:
      - Owned-handle walk at superblock open and the summary handle table
    * - ``aqf_alloc_cpl``
      - Merge of the channels' copies and releases with summary writes, and
-       ``gc_data_release_o``
+       ``gc_data_release_o`` and ``map_data_release_o``
+   * - ``aqf_alloc_mappass``
+     - Pass reports of the map stream, one per translation page (/C)
 
 Streams
 -------
 
 There are three streams in /D: host hot (``StreamHot``), host cold
 (``StreamCold``, units with ``host_unit_t.cold`` set) and GC (``StreamGc``).
+/C adds the map stream (``StreamMap``), which takes the translation-page
+units of the map engine (see Map stream).
 A stream asks for a superblock only when it has a unit waiting and no open
 superblock. One request is outstanding at a time and the grant is taken to
 belong to it. GC goes first when several streams wait. The block manager
-decides when a host stream may have one, the allocator just waits.
+decides when a host stream may have one, the allocator just waits. The GC
+and map streams may take the reserve.
 
 The grant gives the superblock and its retired-block mask (bit
 ``die * Planes + plane``). A good block is one whose bit is clear. A die with
@@ -565,6 +570,63 @@ request's ``ctx`` carries the pool slot above {stream, die, ring slot}.
      - High while no host read of the epoch before the last flip is
        between the map request and the pending lookup answer
 
+Map stream
+----------
+
+In /C the map engine (``aqf_map_nand``) sends the four segments of each
+translation page it writes back as four units on ``map_unit``, segment 0
+first. Each unit carries its owned handle, the spare LPN
+``0x80000000 | t`` of translation page ``t`` and sequence number 0. The map
+stream places them like any other stream, in arrival order and into whole
+one-shot programs, and issues its programs with ``ClassGcProg``. The four
+units of a page must land on units 0 to 3 of one page of one plane. That
+holds because placement fills four units of a plane before it moves on, and
+because a map-stream pad starts only when the cursor is at unit 0. The pad
+timer still runs, so a page that has arrived waits at most
+``cfg_i.pad_timeout`` cycles for its program to be issued.
+
+Map units write their spare LPN into the summary like any other unit, so the
+summary of a map block lists ``0x80000000 | t`` for each page unit and
+0xFFFFFFFF for each pad. They have no map update and are not counted on
+``host_placed_o`` or ``gc_placed_o``, but ``stream_placed_o[StreamMap]``
+pulses once per map unit, so ``STREAM_UNITS[3]`` counts them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``map_unit_valid_i``, ``map_unit_ready_o``, ``map_unit_i``
+     - in, out, in
+     - Map units (``pending_unit_t``: handle, LPN, sequence number)
+   * - ``map_placed_valid_o``, ``map_placed_o``
+     - out
+     - One cycle per translation page, two cycles after its unit 3 was
+       taken, with the PUA of unit 0. Pages are reported in arrival order.
+   * - ``map_passed_valid_o``, ``map_passed_o``
+     - out
+     - One cycle per page of a map-stream data program that passed, with the
+       PUA of unit 0 of that page
+   * - ``map_data_release_o``
+     - out
+     - One cycle after each ``BufRelease`` of a map-stream data handle
+       leaves on ``buf_cmd``
+
+When a map-stream data program passes, ``aqf_alloc_mappass`` reports every
+page of it, three pages on each good plane, one a cycle and page by page.
+A page that holds only pads is reported too, and the map engine ignores a
+PUA it never placed. The reports of one program take ``3 x G`` cycles, while
+filling a program takes at least ``12 x G`` placements, so the queue of
+programs to report (``2 x Dies`` entries) never fills. Summary programs of
+the map stream are not reported. The release of a map-stream data handle is
+marked in its release job, because every non-pad beat of such a program is
+a map unit, and ``map_data_release_o`` lets the core count the map engine's
+write-back handles until they are back in the pool.
+
+In /D the map ports are tied off in the core (no unit is offered), and
+``StreamMap`` has no state, since ``Streams`` is 3.
+
 Known limits
 ------------
 
@@ -593,3 +655,12 @@ Known limits
   clear's pad and ``query_busy_o`` are only exercised at the top level.
 * The die scheduler's beat address reaches the store macros without a
   register of the store's own (see Program slots and unit store).
+* A map-stream program that fails is handled like a data program: its
+  units would be re-issued through the GC stream with compare-and-swaps on
+  their spare LPNs, which for translation pages are not LPNs. The map engine
+  does not handle a map program fail either, so a fail on a map program
+  breaks the map. A plane-mask clear that asks for a pad while the map
+  cursor is inside a page holds the map stream on that die until the pad
+  can start, which it never does if no more map units come.
+* The map stream is exercised only at the /C top level. The unit testbench
+  ties it off.

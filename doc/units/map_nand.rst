@@ -85,9 +85,19 @@ Ports
    * - ``load_dirty_valid_i``, ``load_dirty_ready_o``, ``load_dirty_page_i``
      - in
      - Load a translation page's four segments and mark them dirty
+   * - ``dir_change_valid_o``, ``dir_change_ready_i``, ``dir_change_o``
+     - out
+     - One ``{old_entry, new_entry}`` per directory write of a write-back
+       (see Map-block GC)
    * - ``own_valid_i``, ``own_ready_o``, ``own_handle_i``
      - in
      - Owned handles. The engine keeps up to 2 spare.
+   * - ``own_load_take_o``, ``own_wb_take_o``
+     - out
+     - A spare handle was taken by a segment load or by a write-back
+   * - ``own_wb_ok_i``
+     - in
+     - A write-back may take a spare handle
    * - ``buf_cmd_*``
      - out
      - BufRead, BufWrite (full 32-byte words) and BufRelease,
@@ -161,8 +171,10 @@ Allocator map stream
 The engine sends the four segments of one page back to back, segment 0
 first. The allocator must place them as units 0 to 3 of one NAND page, so
 that unit k holds segment k, and report the placements in the order the
-pages were sent. Passes can come in any order. A program fail is not handled
-(see below).
+pages were sent. Passes can come in any order, and a pass whose PUA matches
+no page in flight is ignored, so the allocator reports every page of a
+passed map program, pads included. A program fail is not handled (see
+below).
 
 Cache and tag stage
 -------------------
@@ -300,6 +312,82 @@ until then. The buffer manager, the die scheduler and the allocator must be
 reset with the engine, because answers and completions of commands issued
 before reset are not recognized.
 
+In the core
+-----------
+
+The core builds the engine in /C only, inside ``aqf_core_map_c``, and it
+sits on the map request ports where the /D engine sits in /D. Its other
+connections are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine port
+     - Connected to
+   * - ``die_req_*``, ``die_cpl_*``
+     - Port 4 of the die scheduler. Segment loads for host reads come with
+       ``ClassHostRead``, every other read with ``ClassGcRead``, and the
+       completions return on the same port.
+   * - ``buf_cmd_*``
+     - Input 3 of the buffer command merge (``aqf_core_bufcmd``), a round
+       robin that keeps each producer's order. The engine releases only its
+       load handles, which no copy can name, so the rule that a release never
+       overtakes a copy decided before it is kept by the allocator alone.
+   * - ``buf_rsp_*``
+     - Read answers whose context names ``BufOwnerMap``
+   * - ``own_*``
+     - Third in line for owned handles, after the allocator and GC
+   * - ``map_unit_*``, ``map_placed_*``, ``map_passed_*``
+     - The allocator's map stream
+   * - ``dir_req_*``, ``dir_rsp_*``
+     - The register window ``aqf_regs_dir_window`` (``DIR_*``) and
+       map-block GC, the window first. The answer goes to whoever made the
+       access, because the directory takes one access at a time.
+   * - ``load_dirty_*``, ``dir_change_*``
+     - Held idle (``load_dirty_valid_i`` low, ``dir_change_ready_i`` high)
+       until map-block GC is attached
+
+Owned-handle shares. ``aqf_core_map_share`` counts the handles the engine
+holds for segment loads (from ``own_load_take_o`` to the engine's
+``BufRelease``) and for write-backs (from ``own_wb_take_o`` to the
+allocator's ``map_data_release_o``). A write-back takes a spare handle only
+while the write-back share, ``16 + (2 * Dies + 1) * UnitsPerProgram``
+(1,600 at /C full size), has room, so write-back handles waiting for map
+programs to pass never hold the handles a host read's segment load needs.
+Loads need no limit of their own, because each loading line holds at most
+one handle, so they stay within ``SegmentSets * SegmentWays``, which an
+assertion checks. Loads for GC checks and for the other ports share the
+load count with host-read loads.
+
+Map-block GC
+------------
+
+Map-block GC (a second GC victim context, in the GC engine and the block
+manager) learns about map blocks as follows.
+
+* The map stream's superblocks are the grants the block manager gives for
+  a request with ``sb_req_stream`` = ``StreamMap``, and the allocator
+  reports their close on ``sb_closed`` like any other.
+* Each unit of a map block carries the spare LPN ``0x80000000 | t``, and its
+  summary page lists the same value (0xFFFFFFFF for a pad). The four units
+  of page ``t`` are units 0 to 3 of one page of one plane.
+* The unit at PUA ``p`` with spare LPN ``0x80000000 | t`` is live when the
+  directory entry of ``t`` equals ``p`` with its unit field cleared. GC reads the directory on
+  ``gc_dir_req_*`` of ``aqf_core_map_c`` (page number in, entry out, with
+  no ready on the answer).
+* ``dir_change_o`` reports every directory write of a write-back, when the
+  program holding the new copy has passed: ``new_entry`` is the PUA of
+  unit 0 of the new copy, which becomes valid, and ``old_entry`` the
+  previous entry, whose page stops being valid (0xFFFFFFFF for a page never
+  written). Each pair stands for the page's four units. The engine holds the
+  directory write until the pair fits in a queue of two, so no pair is
+  lost while ``dir_change_ready_i`` is low.
+* GC moves a live page by sending its number on ``load_dirty_*``. Its
+  segments are then written back into the map stream, and its old copy
+  stops being valid at the write-back's ``dir_change``.
+* ``stream_placed[StreamMap]`` of the allocator pulses once per map unit
+  placed, for the pacing.
+
 Limitations
 -----------
 
@@ -315,6 +403,10 @@ Limitations
   written-word bits (128 per line) are flops, about 30,000 at full size.
 * A miss read from a page whose write-back has just passed is possible, and
   map-block GC must not erase an old page while such a read is queued.
+* ``dir_change_*`` is not checked by the unit testbench, which ties its
+  ready high.
+* ``aqf_map_nand`` holds about 720 lines, past the split guideline. Most of
+  it is wiring of the submodules.
 * The segment RAM uses the two-port wrapper, which maps to register-file
   macros at full size.
 

@@ -122,6 +122,9 @@ module tb_mapc;
       .own_ready_o       (own_ready),
       .own_handle_i      (own_handle),
       // The shares are kept at the top
+      .dir_change_valid_o(),
+      .dir_change_ready_i(1'b1),
+      .dir_change_o      (),
       .own_load_take_o   (),
       .own_wb_take_o     (),
       .own_wb_ok_i       (1'b1),
