@@ -60,12 +60,14 @@ rtl/aqf_blkmgr_fifo.sv
 rtl/aqf_blkmgr_update.sv
 rtl/aqf_blkmgr_erase.sv
 rtl/aqf_mintree.sv
+rtl/aqf_blkmgr_map.sv
 rtl/aqf_blkmgr.sv
 rtl/aqf_gc_walk.sv
 rtl/aqf_gc_slots.sv
 rtl/aqf_gc_fence.sv
 rtl/aqf_gc_sweep.sv
 rtl/aqf_gc_credit.sv
+rtl/aqf_gc_map.sv
 rtl/aqf_gc.sv
 rtl/aqf_errhdl_log.sv
 rtl/aqf_errhdl.sv
@@ -77,5 +79,6 @@ rtl/aqf_diesched.sv
 rtl/aqf_core_bufcmd.sv
 rtl/aqf_core_map_share.sv
 rtl/aqf_core_map_c.sv
+rtl/aqf_core_changes.sv
 rtl/aqf_ftl_core.sv
 rtl/aqf_ftl_c.sv

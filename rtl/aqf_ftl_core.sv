@@ -206,6 +206,22 @@ module aqf_ftl_core
   map_rsp_t            map_rsp       [MapPorts];
   logic                map_change_valid;
   logic                map_change_ready;
+  // Map-block GC (/C): directory reads, load-dirty and directory changes
+  logic                  gc_dir_req_valid;
+  logic                  gc_dir_req_ready;
+  aqf_gc_pkg::map_page_t gc_dir_req_page;
+  logic                  gc_dir_rsp_valid;
+  map_entry_t            gc_dir_rsp;
+  logic                  load_dirty_valid;
+  logic                  load_dirty_ready;
+  aqf_gc_pkg::map_page_t load_dirty_page;
+  logic                  dir_change_valid;
+  logic                  dir_change_ready;
+  map_change_t           dir_change;
+  logic                  blkmgr_change_valid;
+  logic                  blkmgr_change_ready;
+  map_change_t           blkmgr_change;
+  logic                  map_unit_placed;
   map_change_t         map_change;
   // Records are read once the error handler takes them
   /* verilator lint_off UNUSEDSIGNAL */
@@ -571,6 +587,16 @@ module aqf_ftl_core
     assign map_buf_rsp_ready         = 1'b1;
     assign map_unit_valid            = 1'b0;
     assign map_unit                  = '0;
+    assign gc_dir_req_ready          = 1'b0;
+    assign gc_dir_rsp_valid          = 1'b0;
+    assign gc_dir_rsp                = '0;
+    assign load_dirty_ready          = 1'b0;
+    assign dir_change_valid          = 1'b0;
+    assign dir_change                = '0;
+    assign map_unit_placed           = 1'b0;
+    logic unused_map_gc;
+    assign unused_map_gc = ^{gc_dir_req_valid, gc_dir_req_page, load_dirty_valid, load_dirty_page,
+                             dir_change_ready};
   end else begin : g_map_nand
     aqf_core_map_c u_map (
         .clk_i             (clk_i),
@@ -597,28 +623,17 @@ module aqf_ftl_core
         .dir_rsp_valid_o   (dir_rsp_valid),
         .dir_rsp_ready_i   (dir_rsp_ready),
         .dir_rsp_o         (dir_rsp),
-        // Map-block GC attaches here
-        .gc_dir_req_valid_i(1'b0),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .gc_dir_req_ready_o(),
-        /* verilator lint_on PINCONNECTEMPTY */
-        .gc_dir_req_page_i ('0),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .gc_dir_rsp_valid_o(),
-        .gc_dir_rsp_o      (),
-        /* verilator lint_on PINCONNECTEMPTY */
-        .load_dirty_valid_i(1'b0),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .load_dirty_ready_o(),
-        /* verilator lint_on PINCONNECTEMPTY */
-        .load_dirty_page_i ('0),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .dir_change_valid_o(),
-        /* verilator lint_on PINCONNECTEMPTY */
-        .dir_change_ready_i(1'b1),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .dir_change_o      (),
-        /* verilator lint_on PINCONNECTEMPTY */
+        .gc_dir_req_valid_i(gc_dir_req_valid),
+        .gc_dir_req_ready_o(gc_dir_req_ready),
+        .gc_dir_req_page_i (32'(gc_dir_req_page)),
+        .gc_dir_rsp_valid_o(gc_dir_rsp_valid),
+        .gc_dir_rsp_o      (gc_dir_rsp),
+        .load_dirty_valid_i(load_dirty_valid),
+        .load_dirty_ready_o(load_dirty_ready),
+        .load_dirty_page_i (32'(load_dirty_page)),
+        .dir_change_valid_o(dir_change_valid),
+        .dir_change_ready_i(dir_change_ready),
+        .dir_change_o      (dir_change),
         .own_valid_i       (own_valid[HandlePortMap]),
         .own_ready_o       (own_ready[HandlePortMap]),
         .own_handle_i      (buf_alloc_handle_i),
@@ -643,6 +658,9 @@ module aqf_ftl_core
         .map_passed_i      (map_passed),
         .map_release_i     (map_data_release)
     );
+
+    // Map units count as GC units in the pacing
+    assign map_unit_placed = stream_unit_placed[StreamMap];
 
     // No DRAM in /C
     logic unused_axi;
@@ -832,6 +850,21 @@ module aqf_ftl_core
   );
 
   // Block manager
+  // Directory changes of /C count map pages in the block manager
+  aqf_core_changes u_changes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .map_valid_i(map_change_valid),
+      .map_ready_o(map_change_ready),
+      .map_i      (map_change),
+      .dir_valid_i(dir_change_valid),
+      .dir_ready_o(dir_change_ready),
+      .dir_i      (dir_change),
+      .out_valid_o(blkmgr_change_valid),
+      .out_ready_i(blkmgr_change_ready),
+      .out_o      (blkmgr_change)
+  );
+
   // Map victims between the block manager and GC (/C)
   logic              map_victim_req_valid;
   logic              map_victim_req_ready;
@@ -850,9 +883,9 @@ module aqf_ftl_core
       .format_erase_i     (format_erase),
       .format_busy_o      (format_busy),
       .formatted_o        (blkmgr_formatted),
-      .change_valid_i     (map_change_valid),
-      .change_ready_o     (map_change_ready),
-      .change_i           (map_change),
+      .change_valid_i     (blkmgr_change_valid),
+      .change_ready_o     (blkmgr_change_ready),
+      .change_i           (blkmgr_change),
       .sb_req_valid_i     (sb_req_valid),
       .sb_req_ready_o     (sb_req_ready),
       .sb_req_stream_i    (sb_req_stream),
@@ -954,20 +987,15 @@ module aqf_ftl_core
       .map_victim_ready_o    (map_victim_ready),
       .map_victim_i          (map_victim),
       .map_victim_zero_i     (map_victim_zero),
-      // The /C map engine attaches here: its directory port through a share
-      // with the register window, its load-dirty port, and the map stream's
-      // placement pulse from the allocator
-      /* verilator lint_off PINCONNECTEMPTY */
-      .dir_req_valid_o       (),
-      .dir_req_ready_i       (1'b0),
-      .dir_req_page_o        (),
-      .dir_rsp_valid_i       (1'b0),
-      .dir_rsp_i             ('0),
-      .load_dirty_valid_o    (),
-      .load_dirty_ready_i    (1'b0),
-      .load_dirty_page_o     (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .map_placed_i          (1'b0),
+      .dir_req_valid_o       (gc_dir_req_valid),
+      .dir_req_ready_i       (gc_dir_req_ready),
+      .dir_req_page_o        (gc_dir_req_page),
+      .dir_rsp_valid_i       (gc_dir_rsp_valid),
+      .dir_rsp_i             (gc_dir_rsp),
+      .load_dirty_valid_o    (load_dirty_valid),
+      .load_dirty_ready_i    (load_dirty_ready),
+      .load_dirty_page_o     (load_dirty_page),
+      .map_placed_i          (map_unit_placed),
       .erase_req_valid_o   (gc_erase_valid),
       .erase_req_ready_i   (gc_erase_ready),
       .erase_req_o         (gc_erase),
