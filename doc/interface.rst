@@ -282,6 +282,8 @@ a block's summary page in use (``ceil(4 * (PagesPerBlock - 1) / 1024)``).
      - ``16 + (2 * Dies + 1) * UnitsPerProgram``
    * - /C map engine stock
      - 2
+   * - /C GC summary reads of map victims
+     - 4
 
 .. list-table::
    :header-rows: 1
@@ -308,29 +310,30 @@ a block's summary page in use (``ceil(4 * (PagesPerBlock - 1) / 1024)``).
      - 7,796
 
 ``Streams`` is 3 in /D and 4 in /C, where the map stream also keeps
-summaries. In /C the three map shares are added to the sum.
+summaries. In /C the three map shares and the map victims' summary reads
+are added to the sum.
 
 .. list-table::
    :header-rows: 1
 
    * - Geometry
      - Allocator summaries
-     - GC summary reads
+     - GC summary reads, data and map victims
      - GC data
      - Map loads, write-backs and stock
      - ``OwnedHandles``
    * - /C full size (16 dies, 4 planes, 1,024 pages, 8 x 4 segments)
      - 2,048
-     - 4
+     - 4 + 4
      - 1,648
      - 32 + 1,600 + 2
-     - 5,334
+     - 5,338
    * - /C small test build (4 dies, 2 planes, 16 pages, 2 x 2 segments)
      - 64
-     - 4
+     - 4 + 4
      - 280
      - 4 + 232 + 2
-     - 586
+     - 590
 
 The block counts the owned handles it holds for each share and stops asking
 for one whose count has reached its share, so a full share only ever waits
@@ -567,8 +570,26 @@ unmapped, so no DRAM has to be prepared. ``MAP_BASE`` has no effect, and
 the error log never holds records of kinds 6 and 7. ``STREAM_UNITS[3]``
 counts the translation-page units placed in the map stream.
 
+Map superblocks are collected by GC on their own. Whenever more map
+superblocks are closed than ``MAP_FOOTPRINT``, GC takes the closed map
+superblock with the fewest valid translation pages (the lowest erase count
+among equals) as a map victim, beside any data victim and whatever the
+watermarks. It reads the victim's summaries, and every translation page
+whose directory entry still points into the victim is loaded into the
+segment cache and marked dirty, so that a later write-back moves it. The
+victim is erased, through the read fence like any GC victim, once the
+directory points to none of its pages. A translation page counts as valid
+while the directory points to it, so the valid count of a map superblock, as
+read through ``TBL_*``, is in translation pages, and its state reads 6 while
+it is open and 7 while it is closed. Units placed in the map stream count
+as GC units in the pacing, and the map stream may take a superblock from the
+reserve like the GC stream. For example, with ``MAP_FOOTPRINT`` = 3, a
+fourth closed map superblock starts the collection of the emptiest one, and
+collection stops when three are left. At the reset value 0 every closed map
+superblock is collected.
+
 A map program that fails is not handled in this version (see the map
-engine /C document), and map superblocks are not yet collected by GC.
+engine /C document).
 
 APB4 registers and interrupt
 ----------------------------
@@ -748,7 +769,7 @@ operation of its own. Bits not listed read 0.
      - RW
      - 0
      - [15:0] /C: closed map superblocks above which map-block GC runs,
-       clamped
+       clamped. See "Map in NAND (/C)".
      - In /D the register is kept only for a common firmware: it stores,
        clamps and reads back a write exactly as in /C and drives nothing.
    * - 0x04C
@@ -1067,7 +1088,7 @@ windows are independent, so an access can run in each at once.
 
 A ``TBL_*`` read leaves the entry in ``TBL_DATA``: the valid count, the
 erase count, the state (0 free, 1 open, 2 closed, 3 victim, 4 erasing, 5
-retired) or, for the retired bitmap, bits [32w+31:32w] of the superblock's
+retired and, in /C, 6 open and 7 closed for a map superblock) or, for the retired bitmap, bits [32w+31:32w] of the superblock's
 bitmap for ``TBL_CTRL.WORD`` = w. Bit b of the bitmap is the block of die
 b / planes, plane b mod planes, and 1 means retired. A ``TBL_*`` write
 replaces the valid count, the erase count or the bitmap word, and

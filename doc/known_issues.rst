@@ -38,8 +38,22 @@ Missing features
    * - Tests of two /C write-back counterexamples
      - The /C write-back model's counterexamples of a directory change at
        program issue and of a stale translation page erased under a read
-       have no directed test, because the /C top and map-block GC are not
-       built.
+       have no directed test, because /C has no top-level test yet.
+   * - Map victims wait for write-back
+     - GC loads a map victim's live translation pages as dirty and waits
+       until the directory has moved away from all of them. The /C map
+       engine writes a dirty segment back only when it needs a line or
+       while half of its lines are dirty, and each write-back cleans only
+       the segment it chose, so with little traffic the last pages of a map
+       victim can stay in the cache and the victim is not erased, and a
+       loaded page can be written back up to four times. Nothing has
+       measured how often this happens.
+   * - Segment loads outside the read fence
+     - The read fence counts reads between map lookup and die-queue enqueue.
+       A /C segment load that read the directory just before a page moved
+       and then waits for an owned handle reaches the die queue later, and
+       could do so after the erase of the map victim that held the old copy.
+       The map engine's loads need to join the fence.
 
 Failing tests and missed targets
 --------------------------------

@@ -22,6 +22,9 @@ scheduler.
      - Erase slots, die walker and GC's erase answer queue
    * - ``aqf_blkmgr_fifo``
      - Free FIFO
+   * - ``aqf_blkmgr_map``
+     - Map superblocks of /C: closed count, map min-tree, map victim pick and
+       the count of the last map victim (nothing is built in /D)
    * - ``aqf_mintree``
      - Victim min-tree
    * - ``aqf_blkmgr_pkg``
@@ -74,8 +77,8 @@ are free, so one change is taken every other cycle when nothing else needs
 the pipeline. A count never goes below zero (an assertion checks it).
 
 Stage A serves its sources in this order: erase completions, retire
-requests, erase finishes, superblock closes, grants, erase requests, count
-operations, table requests, format. Every operation other than a count costs
+requests, erase finishes, superblock closes, grants, map victim takes (/C),
+erase requests, count operations, table requests, format. Every operation other than a count costs
 the change queue one cycle.
 
 A superblock request is granted from the head of the free FIFO. Host streams
@@ -91,6 +94,52 @@ closed record changes, or a record enters or leaves ``SbClosed``, stage B sends
 a leaf update to the min-tree one cycle later. ``closed_any_o`` is high while
 at least one superblock is closed, that is while a victim request can be
 served, one cycle after stage B writes the record.
+
+Map superblocks
+~~~~~~~~~~~~~~~
+
+In /C the map stream writes whole translation pages into superblocks of its
+own. A grant to ``StreamMap`` makes the superblock ``SbMapOpen`` (6) instead
+of ``SbOpen``, and its close makes it ``SbMapClosed`` (7) instead of
+``SbClosed``. Because the data tree and ``closed_any_o`` only look at
+``SbClosed``, a map superblock is never offered as a data victim, and the
+data tree gets exactly the leaf updates it got before. The state is read
+back through ``TableState`` like any other.
+
+The valid count of a map superblock counts translation pages, not units. A
+page is valid while the directory points to it. The /C map engine reports
+every directory write of a write-back as a change from the old directory
+entry to the new one, and the core feeds these changes into the same change
+port as the map changes (``aqf_core_changes``, which lets the two streams
+take turns while both wait). The count of the superblock holding the old
+copy goes down by one and that of the new copy up by one, with the same
+operations as for data units. The two kinds of change touch disjoint
+superblocks, so their relative order does not matter.
+
+``aqf_blkmgr_map`` follows stage B like the data tree does. It keeps
+``map_closed_count_o``, the number of ``SbMapClosed`` records, and a second
+min-tree (an ``aqf_mintree`` instance) whose leaves are the map superblocks.
+Its key is the same {valid count, erase count}, so the map victim has the
+fewest valid pages and the lowest erase count among equals. There is no wear
+rule for map superblocks.
+
+A map victim request (``map_victim_req_*``) is served while at least one map
+superblock is closed. Unlike the data victim, the change stream is not
+stopped. The module waits until the map tree has taken every leaf update sent
+so far and reads its root, then issues an ``OpTakeMap`` for that superblock
+through stage A, below grants and above erase checks and changes. Stage B
+takes it only if the record is still ``SbMapClosed``, makes it ``SbVictim``
+and loads ``map_victim_o`` (superblock, valid pages, good blocks times
+``PagesPerBlock - 1`` pages, the retired mask, ``wear`` 0). The request is
+acknowledged in that cycle. If the record has changed, the pick starts
+again. A change that is still in stage B when the root is read can make the
+choice slightly less greedy, never wrong.
+
+From the take on, the module copies the victim's valid count from every
+stage B write of its record, and ``map_victim_zero_o`` is high while that
+copy is zero. Nothing is written into a victim, so the flag stays high once
+it rises. GC erases the victim through ``erase_req`` like a data victim, and
+the erase check still demands a valid count of zero.
 
 Min-tree
 ~~~~~~~~
@@ -214,7 +263,21 @@ before format, format with and without erase, greedy and wear victims, a
 refused erase, back-to-back changes to one superblock, the reserve rule with
 a waiting host request, and a reset in mid-traffic with an access in the
 first cycle after the sweep. ``unit_blkmgr_random`` runs twelve phases of
-random traffic with a reset in the middle.
+random traffic with a reset in the middle. These tests run the /D build, with
+the map victim request held low.
+
+``tb_blkmgr_map`` (test ``unit_blkmgr_map``) runs the /C build with directed
+traffic: map and data grants, directory changes into map superblocks, erase
+counts set through the table window, closes and victim requests. Its
+expected values follow from the rules above. It checks the states read back,
+``map_closed_count_o`` and ``closed_any_o`` with only map superblocks closed,
+that a data request is not served then and a map request is not served
+without a closed map superblock, the data victim among mixed closed
+superblocks, the map victim by valid count and by erase count on a tie, an
+empty map victim, ``map_victim_zero_o`` before and after the last page
+moves, a refused erase of a map victim with a live page and the erase that
+follows once the page has moved. It is directed only, and it does not check
+the data tree's timing or run a reset.
 
 Two comparisons are loose. The reference finishes an erase when the last
 completion is taken, a few cycles before the block manager does, so erase

@@ -11,7 +11,7 @@ the block manager for erase. Meanwhile the next victim is already being
 collected. Scrubs of failed blocks run beside the victim with their own
 walker. The engine also paces host writes with a credit balance.
 
-The design is split over seven files:
+The design is split over eight files:
 
 .. list-table::
    :header-rows: 1
@@ -33,6 +33,9 @@ The design is split over seven files:
      - Queue of collected victims, read fence, durability wait, erase request
    * - ``aqf_gc_credit``
      - Pacing balance
+   * - ``aqf_gc_map``
+     - Map victim context of /C: request, its own summary walker, directory
+       checks, load-dirty queue, directory sweep (nothing is built in /D)
    * - ``aqf_gc_pkg``
      - Entry and context types
 
@@ -253,6 +256,59 @@ The rule relies on these definitions from the allocator:
   padded.
 * Both are cleared by the same reset.
 
+Map victims
+-----------
+
+In /C the map stream fills superblocks with whole translation pages, and
+each write-back leaves the page's old copy dead in an older map superblock.
+GC keeps their number down with a second victim context, which runs beside
+the data victim and independently of the watermarks. Whenever
+``map_closed_count_i`` (closed map superblocks, from the block manager) is
+greater than ``cfg_i.map_footprint_limit`` and ``enable_i`` is high and
+``hold_i`` low, GC raises ``map_victim_req_valid_o``, one map victim at a
+time.
+
+A map unit's spare LPN is its translation page number with bit 31 set, and
+the four units of a page are units 0 to 3 of one NAND page, so the victim's
+summaries name every page written there. A third instance of the walker
+reads them exactly as for a data victim (good blocks only, four units ahead)
+and hands out one entry per unit. Only entries of unit 0 are checked,
+because the directory holds the PUA of unit 0. For each one GC reads the
+directory entry of the page (``dir_req_*``, one read in flight) and the page
+is live when that entry is this unit's PUA. A live page goes into a queue of
+four and then to the map engine on ``load_dirty_*``, which loads the page's
+segments and marks them dirty, so that a later write-back moves the page. A
+directory read is only issued while the queue has room for its page.
+
+For example, a map victim 40 whose block (die 1, plane 0) has translation page
+5 at page slot 7 gives summary entries 7 x 4 to 7 x 4 + 3, each 0x80000005.
+GC reads directory entry 5. If it holds {40, page 7, die 1, plane 0, unit 0},
+page 5 is loaded dirty. If it holds anything else, page 5 was written again
+later and this copy is dead.
+
+The victim is collected once the walk is over, every check has come back,
+the queue is empty and ``map_victim_zero_i`` is high, that is the block
+manager has seen the directory move away from every page of the victim. It
+then enters the erase queue behind any data victim that is ready in the same
+cycle and goes through the same read fence. Its durability target is
+``gc_durable_i`` at that time, so it does not wait for GC units, because a
+directory entry only changes once the program of the new copy has passed. A
+victim with no valid page skips the walk.
+
+When a summary unit of a map victim is unreadable, the walker hands out
+spare entries for it. The map context drops them and, after the walk, reads
+every directory entry from 0 to 2^(LPN width - 12) - 1 and loads every page
+whose entry points into the victim. A page found live by the walk and again
+by the sweep before its write-back passed is loaded twice, which costs one
+more write-back and nothing else.
+
+The map walker's die reads carry bit 8 of ``ctx`` set (above the kind and
+ring index) and its buffer reads bit 1 of the buffer context, and GC routes
+their completions and data by these bits. Its summary reads go ahead of
+relocation reads on the die port, and its buffer commands come after those
+of the scrub walker. Its handles come from the same stock and are counted
+against a share of their own (see Handles).
+
 Pacing
 ------
 
@@ -260,7 +316,8 @@ Pacing is in force while GC runs and the last victim latched is not a
 wear-leveling one. The balance ``B`` then moves by these rules, with ``V``
 and ``U`` the valid count and data units of that victim, latched with it:
 
-* every ``gc_placed_i`` pulse adds ``U - V``,
+* every ``gc_placed_i`` or ``map_placed_i`` pulse adds ``U - V``, because
+  map-stream units count as GC units in /C,
 * every ``host_placed_i`` pulse seen while the free count is below
   ``gc_start`` subtracts ``V``.
 
@@ -378,6 +435,28 @@ Ports
      - out
      - One-cycle pulse per swap to lost that took effect, with the unit's
        PUA and LPN
+   * - ``map_closed_count_i``
+     - in
+     - /C: closed map superblocks, compared with
+       ``cfg_i.map_footprint_limit``
+   * - ``map_victim_req_*``, ``map_victim_*``
+     - out, in
+     - /C: map victim request and the map victim (``victim_t``, ``valid`` in
+       translation pages)
+   * - ``map_victim_zero_i``
+     - in
+     - /C: the last map victim taken has no valid page left
+   * - ``dir_req_*``, ``dir_rsp_*``
+     - out, in
+     - /C: directory reads by translation page, one in flight, answers
+       always taken
+   * - ``load_dirty_*``
+     - out, in
+     - /C: live translation pages of a map victim, to the map engine
+   * - ``map_placed_i``
+     - in
+     - /C: one-cycle pulse per map-stream unit placed, never in the cycle of
+       a ``gc_placed_i`` pulse
 
 Handles
 -------
@@ -414,6 +493,10 @@ takes a handle only while the stock and both counts stay within the sum of
 the two shares. A full share therefore waits only for its own handles. The
 counts saturate at zero, and assertions check that no release would take
 them below it and that neither goes over its share.
+
+In /C a third share of 4 covers the map walker's summary reads, counted from
+the read to the map walker's ``BufRelease``, and the stock fills only while
+all three counts and the stock stay within the sum of the three shares.
 
 The allocator's summary share is counted by the allocator, and a scrub's
 summaries are the allocator's handles.
@@ -477,6 +560,26 @@ read and a unit that read fine expect no record. Run the tests with
        resets in mid-traffic after which the interrupted victims are
        collected again
 
+``dv/unit/gc/tb_gc_map.sv`` (test ``unit_gc_map``) runs the /C build with
+models of the block manager's map superblocks (closed count, victim offer,
+and a zero flag raised three cycles after the model's last live page has
+moved), the directory (one read at a time, answers after 1 to 4 cycles), the
+map engine (load-dirty with random ready, and a write-back that moves the
+page 10 to 150 cycles later), the die scheduler (summary reads out of order,
+one unreadable summary hiding a live page), the buffer and the read fence,
+with random ready everywhere. Each victim's summaries hold random pages in
+random slots, some pages twice, and the directory points at one slot of some
+of them, elsewhere or nowhere. It checks that a map victim is asked for only
+while the closed map superblocks exceed the limit, that exactly the pages
+live at the take are loaded dirty and, outside a sweep, each once, that no
+second directory read is in flight, that every summary handle is released
+once and never read before its summary, and that the erase comes only at a
+zero count, after a fence flipped once the count was zero and drained. Five
+map victims run with limits of 2 and 0. At the end a data victim is held in
+collection and host, GC and map pulses are checked against the pacing
+rules. The test runs seed 5. Seeds 1 to 4 and 6 to 12 passed when run by
+hand.
+
 Known limits
 ------------
 
@@ -494,3 +597,14 @@ Known limits
   finite.
 * Static wear leveling happens only while GC runs, because GC asks for a
   victim only then.
+* A map victim waits for the map engine to write its loaded pages back. The
+  engine writes back a dirty segment when it needs a line or while half of
+  its lines are dirty, and each write-back cleans only the segment chosen,
+  so the last pages of a map victim can stay dirty while traffic is low,
+  and a loaded page can be written back up to four times.
+* The read fence covers reads between map lookup and die-queue enqueue, but
+  not a /C segment load between its directory read and its NAND read. A load
+  that read the directory just before a page moved and waits long for an
+  owned handle could reach the die queue after the erase of the old copy.
+* The map victim context has only a directed and seeded bench of its own.
+  No test runs it with the /C map engine, and no top-level /C test exists.

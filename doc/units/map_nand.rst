@@ -343,9 +343,11 @@ connections are these:
      - The register window ``aqf_regs_dir_window`` (``DIR_*``) and
        map-block GC, the window first. The answer goes to whoever made the
        access, because the directory takes one access at a time.
-   * - ``load_dirty_*``, ``dir_change_*``
-     - Held idle (``load_dirty_valid_i`` low, ``dir_change_ready_i`` high)
-       until map-block GC is attached
+   * - ``load_dirty_*``
+     - GC's map victim context
+   * - ``dir_change_*``
+     - The block manager's change port, shared with the map changes through
+       ``aqf_core_changes``
 
 Owned-handle shares. ``aqf_core_map_share`` counts the handles the engine
 holds for segment loads (from ``own_load_take_o`` to the engine's
