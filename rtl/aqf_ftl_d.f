@@ -73,6 +73,9 @@ rtl/aqf_gc_walk.sv
 rtl/aqf_gc_slots.sv
 rtl/aqf_gc_fence.sv
 rtl/aqf_gc_sweep.sv
+rtl/aqf_gc_check.sv
+rtl/aqf_gc_bufport.sv
+rtl/aqf_gc_scrub.sv
 rtl/aqf_gc_credit.sv
 rtl/aqf_gc_map.sv
 rtl/aqf_gc.sv

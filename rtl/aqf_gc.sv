@@ -275,39 +275,44 @@ module aqf_gc
   end
 
   // Scrubs run beside the victim, with their own walker
-  logic        scrubbing_q;
-  logic        map_active;
-  logic        scrub_start;
-  logic        scrubbed;
-  logic        scrub_walk_done;
-  logic        scrub_slots_empty;
-  block_mask_t scrub_blocks;
+  logic     scrubbing;
+  logic     map_active;
+  logic     scrub_slots_empty;
+  logic     scrub_cmd_valid;
+  logic     scrub_cmd_ready;
+  buf_cmd_t scrub_cmd;
+  logic     scrub_rsp_valid;
+  logic     scrub_entry_valid;
+  logic     scrub_entry_ready;
+  entry_t   scrub_entry;
 
-  assign scrub_start   = scrub_valid_i && !scrubbing_q && scrub_walk_done && scrub_slots_empty;
-  assign scrub_ready_o = scrub_start;
-  assign scrubbed      = scrubbing_q && scrub_walk_done && scrub_slots_empty;
-  assign scrub_done_o  = scrubbed;
-
-  always_comb begin
-    scrub_blocks = '0;
-    scrub_blocks[int'(scrub_die_i)*Planes+:Planes] = scrub_planes_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrubbing_q <= 1'b0;
-    end else if (scrub_start) begin
-      scrubbing_q <= 1'b1;
-    end else if (scrubbed) begin
-      scrubbing_q <= 1'b0;
-    end
-  end
+  aqf_gc_scrub u_scrub (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .scrub_valid_i     (scrub_valid_i),
+      .scrub_ready_o     (scrub_ready_o),
+      .scrub_superblock_i(scrub_superblock_i),
+      .scrub_die_i       (scrub_die_i),
+      .scrub_planes_i    (scrub_planes_i),
+      .scrub_handles_i   (scrub_handles_i),
+      .scrub_done_o      (scrub_done_o),
+      .slots_empty_i     (scrub_slots_empty),
+      .scrubbing_o       (scrubbing),
+      .buf_cmd_valid_o   (scrub_cmd_valid),
+      .buf_cmd_ready_i   (scrub_cmd_ready),
+      .buf_cmd_o         (scrub_cmd),
+      .buf_rsp_valid_i   (scrub_rsp_valid),
+      .buf_rsp_data_i    (buf_rsp_i.data),
+      .entry_valid_o     (scrub_entry_valid),
+      .entry_ready_i     (scrub_entry_ready),
+      .entry_o           (scrub_entry)
+  );
 
   // Nothing relocated is in flight, so the map and the valid counts agree. A
   // victim asked for and not yet taken does not count, because the request
   // can wait for a closed superblock indefinitely. Under hold_i the victim
   // is left at the block manager until the hold ends.
-  assign quiet_o = !collecting_q && !scrubbing_q && !map_active;
+  assign quiet_o = !collecting_q && !scrubbing && !map_active;
 
   // Owned handles and their shares. A handle is counted from the stock
   // until its purpose is known, and the stock only fills while the shares
@@ -339,8 +344,7 @@ module aqf_gc
   assign pool_room   = (share_count_t'(stock_count) + walker_held_q + data_held_q +
                         share_count_t'(map_held)) <
                        share_count_t'(WalkerShare + DataShare + MapWalkerShare);
-  assign own_ready_o = (collecting_q || scrubbing_q || map_active) && handle_push_ready &&
-                       pool_room;
+  assign own_ready_o = (collecting_q || scrubbing || map_active) && handle_push_ready && pool_room;
 
   aqf_fifo #(
       .T    (handle_t),
@@ -395,46 +399,6 @@ module aqf_gc
       .entry_valid_o  (entry_valid),
       .entry_ready_i  (entry_ready),
       .entry_o        (entry)
-  );
-
-  // Scrub walker. Its summaries are already in the allocator's handles, so
-  // it issues no summary read.
-  logic     scrub_cmd_valid;
-  logic     scrub_cmd_ready;
-  buf_cmd_t scrub_cmd;
-  logic     scrub_rsp_valid;
-  logic     scrub_entry_valid;
-  logic     scrub_entry_ready;
-  entry_t   scrub_entry;
-
-  aqf_gc_walk #(
-      .ReadTag(WalkTagScrub)
-  ) u_scrub_walk (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (scrub_start),
-      .scrub_i        (1'b1),
-      .scrub_handles_i(scrub_handles_i),
-      .victim_sb_i    (scrub_superblock_i),
-      .retired_i      (~scrub_blocks),
-      .done_o         (scrub_walk_done),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // A scrub never reads a summary
-      .sum_req_valid_o(),
-      .sum_req_ready_i(1'b0),
-      .sum_req_o      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .sum_handle_i   (handle),
-      .sum_cpl_valid_i(1'b0),
-      .sum_cpl_i      (die_cpl_i),
-      .buf_cmd_valid_o(scrub_cmd_valid),
-      .buf_cmd_ready_i(scrub_cmd_ready),
-      .buf_cmd_o      (scrub_cmd),
-      .buf_rsp_valid_i(scrub_rsp_valid),
-      .buf_rsp_data_i (buf_rsp_i.data),
-      .entry_valid_o  (scrub_entry_valid),
-      .entry_ready_i  (scrub_entry_ready),
-      .entry_o        (scrub_entry)
   );
 
   // Entries into the slots, scrubs first
@@ -503,64 +467,28 @@ module aqf_gc
   assign map_rsp_ready_o   = 1'b1;
   assign place_rsp_ready_o = 1'b1;
 
-  // Map sweep
-  logic      sweep_map_valid;
-  logic      sweep_map_ready;
-  map_req_t  sweep_map_req;
-  logic      sweep_rsp_valid;
-  logic      sweep_lost_valid;
-  logic      sweep_lost_ready;
-  pua_t      sweep_lost_pua;
-  host_lpn_t sweep_lost_lpn;
-
-  assign sweep_rsp_valid = map_rsp_valid_i &&
-                           (rsp_kind inside {MapKindSweepLookup, MapKindSweepSwap});
-
-  aqf_gc_sweep u_sweep (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (sweep_start),
-      .victim_sb_i    (victim_sb_q),
-      .busy_o         (sweep_busy),
-      .map_req_valid_o(sweep_map_valid),
-      .map_req_ready_i(sweep_map_ready),
-      .map_req_o      (sweep_map_req),
-      .map_rsp_valid_i(sweep_rsp_valid),
-      .map_rsp_i      (map_rsp_i),
-      .lost_valid_o   (sweep_lost_valid),
-      .lost_ready_i   (sweep_lost_ready),
-      .lost_pua_o     (sweep_lost_pua),
-      .lost_lpn_o     (sweep_lost_lpn)
+  // Map check port with the map sweep and the lost log
+  aqf_gc_check u_check (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sweep_start_i    (sweep_start),
+      .victim_sb_i      (victim_sb_q),
+      .sweep_busy_o     (sweep_busy),
+      .slot_valid_i     (slot_map_valid),
+      .slot_ready_o     (slot_map_ready),
+      .slot_req_i       (slot_map_req),
+      .slot_lost_valid_i(slot_lost_valid),
+      .slot_lost_pua_i  (slot_lost_pua),
+      .slot_lost_lpn_i  (slot_lost_lpn),
+      .map_req_valid_o  (map_req_valid_o),
+      .map_req_ready_i  (map_req_ready_i),
+      .map_req_o        (map_req_o),
+      .map_rsp_valid_i  (map_rsp_valid_i),
+      .map_rsp_i        (map_rsp_i),
+      .lost_valid_o     (lost_valid_o),
+      .lost_pua_o       (lost_pua_o),
+      .lost_lpn_o       (lost_lpn_o)
   );
-
-  // Map port, slots first. An offer of the sweep that was not taken stays
-  // on the port until it is, so the port's request never changes under
-  // valid.
-  logic sweep_locked_q;
-  logic map_from_sweep;
-
-  assign map_from_sweep  = sweep_map_valid && (!slot_map_valid || sweep_locked_q);
-  assign map_req_valid_o = slot_map_valid || sweep_map_valid;
-  assign map_req_o       = map_from_sweep ? sweep_map_req : slot_map_req;
-  assign slot_map_ready  = map_req_ready_i && !map_from_sweep;
-  assign sweep_map_ready = map_req_ready_i && map_from_sweep;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_locked_q <= 1'b0;
-    end else begin
-      sweep_locked_q <= map_from_sweep && !map_req_ready_i;
-    end
-  end
-
-  // Lost log, records of the slots first. A slot record is a pulse from a
-  // map result and cannot wait, so a sweep record waits in the sweep's log
-  // queue while the slots log. Both can meet because a scrub can lose a unit
-  // while the victim is swept.
-  assign sweep_lost_ready = !slot_lost_valid;
-  assign lost_valid_o     = slot_lost_valid || sweep_lost_valid;
-  assign lost_pua_o       = slot_lost_valid ? slot_lost_pua : sweep_lost_pua;
-  assign lost_lpn_o       = slot_lost_valid ? slot_lost_lpn : sweep_lost_lpn;
 
   // Die reads, summaries first, each with the next owned handle and only
   // while its purpose is under its share
@@ -612,60 +540,36 @@ module aqf_gc
                            die_cpl_i.ctx[DieCtxMapBit];
   assign read_cpl_valid = die_cpl_valid_i && (cpl_kind != DieKindSummary);
 
-  // Buffer commands: releases of the slots, then the victim walker, then
-  // the scrub walker
-  logic     buf_push_ready;
-  logic     buf_push;
-  buf_cmd_t buf_push_cmd;
-  logic     walk_release;
+  // Buffer commands and read data
+  logic walk_release;
 
-  assign release_ready   = buf_push_ready;
-  assign walk_cmd_ready  = buf_push_ready && !release_valid;
-  assign scrub_cmd_ready = buf_push_ready && !release_valid && !walk_cmd_valid;
-  assign map_cmd_ready   = buf_push_ready && !release_valid && !walk_cmd_valid && !scrub_cmd_valid;
-  assign buf_push        = release_valid || walk_cmd_valid || scrub_cmd_valid || map_cmd_valid;
-  assign walk_release    = walk_cmd_valid && walk_cmd_ready && (walk_cmd.op == BufRelease);
-
-  always_comb begin
-    buf_push_cmd = walk_cmd_valid ? walk_cmd : (scrub_cmd_valid ? scrub_cmd : map_cmd);
-    if (release_valid) begin
-      buf_push_cmd        = '0;
-      buf_push_cmd.op     = BufRelease;
-      buf_push_cmd.handle = release_handle;
-    end
-  end
-
-  aqf_fifo #(
-      .T    (buf_cmd_t),
-      .Depth(OutDepth)
-  ) u_buf_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (buf_push),
-      .in_ready_o (buf_push_ready),
-      .in_data_i  (buf_push_cmd),
-      .out_valid_o(buf_cmd_valid_o),
-      .out_ready_i(buf_cmd_ready_i),
-      .out_data_o (buf_cmd_o),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Fill level not needed
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Read data of the walkers, told apart by the tag in the context. The
-  // core holds read responses ready, so room for them is reserved when the
-  // read is issued.
-  logic buf_read_valid;
-
-  assign buf_read_valid  = buf_rsp_valid_i && (buf_rsp_i.op == BufRead) &&
-                           (buf_rsp_i.ctx[BufCtxWidth-1-:2] == BufOwnerGc);
-  assign walk_rsp_valid  = buf_read_valid && !buf_rsp_i.ctx[BufCtxMapBit] &&
-                           (buf_rsp_i.ctx[0] == WalkTagVictim);
-  assign scrub_rsp_valid = buf_read_valid && !buf_rsp_i.ctx[BufCtxMapBit] &&
-                           (buf_rsp_i.ctx[0] == WalkTagScrub);
-  assign map_rsp_valid = buf_read_valid && buf_rsp_i.ctx[BufCtxMapBit];
+  assign walk_release = walk_cmd_valid && walk_cmd_ready && (walk_cmd.op == BufRelease);
   assign buf_rsp_ready_o = 1'b1;
+
+  aqf_gc_bufport u_bufport (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .release_valid_i  (release_valid),
+      .release_ready_o  (release_ready),
+      .release_handle_i (release_handle),
+      .walk_valid_i     (walk_cmd_valid),
+      .walk_ready_o     (walk_cmd_ready),
+      .walk_cmd_i       (walk_cmd),
+      .scrub_valid_i    (scrub_cmd_valid),
+      .scrub_ready_o    (scrub_cmd_ready),
+      .scrub_cmd_i      (scrub_cmd),
+      .map_valid_i      (map_cmd_valid),
+      .map_ready_o      (map_cmd_ready),
+      .map_cmd_i        (map_cmd),
+      .buf_cmd_valid_o  (buf_cmd_valid_o),
+      .buf_cmd_ready_i  (buf_cmd_ready_i),
+      .buf_cmd_o        (buf_cmd_o),
+      .buf_rsp_valid_i  (buf_rsp_valid_i),
+      .buf_rsp_i        (buf_rsp_i),
+      .walk_rsp_valid_o (walk_rsp_valid),
+      .scrub_rsp_valid_o(scrub_rsp_valid),
+      .map_rsp_valid_o  (map_rsp_valid)
+  );
 
   // Share counts. Summary handles of the victim walker are released by the
   // walker. GC data handles are released by the slots (dead spares, pads
@@ -803,7 +707,6 @@ module aqf_gc
               rst_ni)
   `AQF_ASSERT(gc_victim_sane, latch |-> (victim_i.valid <= victim_i.units), clk_i, rst_ni)
   `AQF_ASSERT(gc_entries_while_collecting, entry_valid |-> collecting_q, clk_i, rst_ni)
-  `AQF_ASSERT(gc_scrub_entries_while_scrubbing, scrub_entry_valid |-> scrubbing_q, clk_i, rst_ni)
   `AQF_ASSERT(gc_walker_share, walker_held_q <= share_count_t'(WalkerShare), clk_i, rst_ni)
   `AQF_ASSERT(gc_data_share, data_held_q <= share_count_t'(DataShare), clk_i, rst_ni)
   `AQF_ASSERT(
@@ -817,9 +720,6 @@ module aqf_gc
               rst_ni)
   `AQF_ASSERT(gc_sweep_after_walk,
               sweep_busy |-> (collecting_q && walk_done && victim_slots_empty), clk_i, rst_ni)
-  `AQF_ASSERT(gc_lost_one_source,
-              lost_valid_o |-> (slot_lost_valid != (sweep_lost_valid && sweep_lost_ready)), clk_i,
-              rst_ni)
   `AQF_ASSERT(gc_placed_one_stream, !(gc_placed_i && map_placed_i), clk_i, rst_ni)
   `AQF_ASSERT(gc_cpl_kind, die_cpl_valid_i |-> (cpl_kind_bits != 2'd3), clk_i, rst_ni)
   `AQF_ASSERT(gc_erase_done_expected, erase_done_valid_i |-> (erases_q != '0), clk_i, rst_ni)

@@ -11,7 +11,7 @@ the block manager for erase. Meanwhile the next victim is already being
 collected. Scrubs of failed blocks run beside the victim with their own
 walker. The engine also paces host writes with a credit balance.
 
-The design is split over eight files:
+The design is split over eleven files:
 
 .. list-table::
    :header-rows: 1
@@ -20,12 +20,18 @@ The design is split over eight files:
      - Contents
    * - ``aqf_gc``
      - Watermarks, victim request and latch, owned-handle stock and shares,
-       die read, map and buffer command merge, scrub start, collection end
+       die read merge, collection end, erase fence and pacing instances
    * - ``aqf_gc_walk``
      - Summary reads (four ahead), word reads, entry walk, spare walk for an
        unreadable summary (one instance for the victim, one for scrubs)
    * - ``aqf_gc_sweep``
      - Map sweep for units whose LPN is unknown
+   * - ``aqf_gc_check``
+     - Map check port shared by the slots and the sweep, lost log
+   * - ``aqf_gc_bufport``
+     - Buffer command merge and read data routing to the walkers
+   * - ``aqf_gc_scrub``
+     - Scrub job state and the scrub walker
    * - ``aqf_gc_slots``
      - The 64 relocation slots, map checks, relocation reads, units to the
        allocator, lost units, handle releases
