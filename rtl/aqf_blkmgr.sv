@@ -90,13 +90,6 @@ module aqf_blkmgr
     superblock_t superblock;
   } change_op_t;
 
-  typedef enum logic [1:0] {
-    VictimIdle,
-    VictimDrain,
-    VictimDecide,
-    VictimTake
-  } victim_state_e;
-
   // Pipeline signals
   logic                                   issue_valid;
   op_t                                    issue;
@@ -163,19 +156,9 @@ module aqf_blkmgr
   superblock_t                            cpl_superblock;
 
   // Victim selection
-  victim_state_e                          victim_state_q;
-  superblock_t                            victim_sb_q;
-  logic                                   victim_wear_q;
-  logic                                   victim_out_valid_q;
-  victim_t                                victim_out_q;
-  logic                                   tree_idle;
-  logic                                   tree_ready;
-  logic                                   tree_any;
-  superblock_t                            tree_sb;
-  superblock_t                            tree_min_sb;
-  erase_count_t                           tree_min;
-  erase_count_t                           tree_max;
-  logic                                   wear_trigger;
+  victim_state_e                          victim_state;
+  superblock_t                            victim_sb;
+  logic                                   victim_wear;
   logic                                   map_init_done;
   logic                                   map_take_valid;
   logic                                   map_take_issue;
@@ -186,17 +169,11 @@ module aqf_blkmgr
   sb_grant_t                              grant_out_q;
   logic                                   host_stream;
   logic                                   grant_ok;
-  superblock_count_t                      closed_count_q;
   logic                                   format_active_q;
   logic                                   format_erase_q;
   logic                                   format_issued_q;
   superblock_t                            format_index_q;
   logic                                   format_issue;
-  logic                                   leaf_valid_q;
-  superblock_t                            leaf_sb_q;
-  logic                                   leaf_closed_q;
-  valid_count_t                           leaf_valid_count_q;
-  erase_count_t                           leaf_erase_q;
   logic                                   refused_q;
   logic                                   rsp_valid_q;
   logic              [              31:0] rsp_data_q;
@@ -228,7 +205,7 @@ module aqf_blkmgr
   assign change_dec = entry_is_pua(change_i.old_entry);
   assign change_inc = entry_is_pua(change_i.new_entry);
   assign change_ready_o = init_done_q && (change_count_q <= 3'(ChangeDepth - 2)) &&
-                          (victim_state_q == VictimIdle) && !erase_req_valid_i;
+                          (victim_state == VictimIdle) && !erase_req_valid_i;
   assign change_accept = change_valid_i && change_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -291,18 +268,18 @@ module aqf_blkmgr
       issue_valid      = 1'b1;
       issue.op         = OpSweep;
       issue.superblock = sweep_index_q;
-    end else if (!init_done_q || (victim_state_q == VictimDecide)) begin
+    end else if (!init_done_q || (victim_state == VictimDecide)) begin
       issue_valid = 1'b0;
-    end else if (victim_state_q == VictimTake) begin
+    end else if (victim_state == VictimTake) begin
       if (!retired_busy) begin
         issue_valid         = 1'b1;
         issue_reads_retired = 1'b1;
         issue.op            = OpTake;
-        issue.superblock    = victim_sb_q;
-        issue.flag          = victim_wear_q;
+        issue.superblock    = victim_sb;
+        issue.flag          = victim_wear;
         victim_req_ready_o  = 1'b1;
       end
-    end else if (victim_state_q == VictimDrain) begin
+    end else if (victim_state == VictimDrain) begin
       if (change_count_q != '0) begin
         issue_valid      = 1'b1;
         change_pop       = 1'b1;
@@ -473,116 +450,35 @@ module aqf_blkmgr
 
   assign free_count_o = free_count;
 
-  // Leaf updates for the tree, whenever a closed record changes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leaf_valid_q   <= 1'b0;
-      closed_count_q <= '0;
-    end else begin
-      leaf_valid_q <= b_valid_q && record_we && (b_op_q.op != OpSweep) &&
-                      ((record.state == SbClosed) || (record_new.state == SbClosed));
-      if (b_valid_q && record_we && (b_op_q.op != OpSweep)) begin
-        closed_count_q <= closed_count_q +
-                          superblock_count_t'(record_new.state == SbClosed) -
-                          superblock_count_t'(record.state == SbClosed);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_valid_q) begin
-      leaf_sb_q          <= b_op_q.superblock;
-      leaf_closed_q      <= (record_new.state == SbClosed);
-      leaf_valid_count_q <= record_new.valid;
-      leaf_erase_q       <= record_new.erase;
-    end
-  end
-
-  aqf_mintree u_tree (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .init_done_o           (tree_init_done),
-      .upd_valid_i           (leaf_valid_q),
-      .upd_ready_o           (tree_ready),
-      .upd_superblock_i      (leaf_sb_q),
-      .upd_closed_i          (leaf_closed_q),
-      .upd_valid_count_i     (leaf_valid_count_q),
-      .upd_erase_i           (leaf_erase_q),
-      .idle_o                (tree_idle),
-      .root_any_o            (tree_any),
-      .root_superblock_o     (tree_sb),
-      // The victim's key is read from its own record instead
-      /* verilator lint_off PINCONNECTEMPTY */
-      .root_valid_o          (),
-      .root_erase_o          (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .erase_min_superblock_o(tree_min_sb),
-      .erase_min_o           (tree_min),
-      .erase_max_o           (tree_max)
+  // Data victims
+  aqf_blkmgr_victim u_victim (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wear_threshold_i  (cfg_i.wear_threshold),
+      .gc_start_i        (cfg_i.gc_start),
+      .free_count_i      (free_count),
+      .init_done_i       (init_done_q),
+      .tree_init_done_o  (tree_init_done),
+      .b_valid_i         (b_valid_q),
+      .b_op_i            (b_op_q),
+      .record_i          (record),
+      .record_new_i      (record_new),
+      .record_we_i       (record_we),
+      .retired_i         (retired_old),
+      .victim_load_i     (victim_load),
+      .change_empty_i    (change_count_q == '0),
+      .state_o           (victim_state),
+      .take_superblock_o (victim_sb),
+      .take_wear_o       (victim_wear),
+      .take_i            (victim_req_ready_o),
+      .closed_any_o      (closed_any_o),
+      .erase_min_o       (erase_min_o),
+      .erase_max_o       (erase_max_o),
+      .victim_req_valid_i(victim_req_valid_i),
+      .victim_valid_o    (victim_valid_o),
+      .victim_ready_i    (victim_ready_i),
+      .victim_o          (victim_o)
   );
-
-  assign erase_min_o = tree_any ? tree_min : '0;
-  assign erase_max_o = tree_any ? tree_max : '0;
-
-  // Victim selection. Issue stops and the change queue empties before the
-  // root is read, so the victim reflects every change taken before it.
-  assign wear_trigger = ((tree_max - tree_min) > cfg_i.wear_threshold) &&
-                        (free_count >= cfg_i.gc_start);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_state_q <= VictimIdle;
-      victim_sb_q    <= '0;
-      victim_wear_q  <= 1'b0;
-    end else begin
-      case (victim_state_q)
-        VictimIdle: begin
-          if (init_done_q && victim_req_valid_i && (closed_count_q != '0) &&
-              !victim_out_valid_q && !(b_valid_q && (b_op_q.op == OpTake))) begin
-            victim_state_q <= VictimDrain;
-          end
-        end
-        VictimDrain: begin
-          if ((change_count_q == '0) && !b_valid_q && !leaf_valid_q && tree_idle) begin
-            victim_state_q <= VictimDecide;
-          end
-        end
-        VictimDecide: begin
-          victim_sb_q    <= wear_trigger ? tree_min_sb : tree_sb;
-          victim_wear_q  <= wear_trigger;
-          victim_state_q <= tree_any ? VictimTake : VictimIdle;
-        end
-        default: begin
-          if (victim_req_ready_o) begin
-            victim_state_q <= VictimIdle;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_out_valid_q <= 1'b0;
-    end else if (victim_load) begin
-      victim_out_valid_q <= 1'b1;
-    end else if (victim_ready_i) begin
-      victim_out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (victim_load) begin
-      victim_out_q.superblock <= b_op_q.superblock;
-      victim_out_q.valid      <= record.valid;
-      victim_out_q.units      <= valid_count_t'(record.good * SummaryEntries);
-      victim_out_q.wear       <= b_op_q.flag;
-      victim_out_q.retired    <= retired_old;
-    end
-  end
-
-  assign victim_valid_o = victim_out_valid_q;
-  assign victim_o       = victim_out_q;
 
   // Map victims, built only in /C
   aqf_blkmgr_map u_map (
@@ -706,8 +602,7 @@ module aqf_blkmgr
     end
   end
 
-  assign formatted_o  = formatted_q;
-  assign closed_any_o = closed_count_q != '0;
+  assign formatted_o = formatted_q;
 
   // Responses and pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -739,7 +634,6 @@ module aqf_blkmgr
       };
 
   `AQF_ASSERT_HANDSHAKE(blkmgr_grant, sb_grant_valid_o, sb_grant_ready_i, sb_grant_o, clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(blkmgr_victim, victim_valid_o, victim_ready_i, victim_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(blkmgr_init_known, init_done_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(blkmgr_format_known, format_busy_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(blkmgr_readies_known, {change_ready_o, sb_req_ready_o, sb_closed_ready_o,
@@ -750,8 +644,6 @@ module aqf_blkmgr
                     clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(blkmgr_free_count_known, free_count_o, clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_cpl_is_erase, !die_cpl_valid_i || (die_cpl_i.cls == ClassErase), clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_closed_count_range, closed_count_q <= superblock_count_t'(Superblocks), clk_i,
-              rst_ni)
   `AQF_ASSERT(blkmgr_change_queue_range, change_count_q <= 3'(ChangeDepth), clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_retired_port, !(retired_we && issue_valid && issue_reads_retired), clk_i,
               rst_ni)
@@ -759,6 +651,5 @@ module aqf_blkmgr
       blkmgr_closed_while_init,
       init_done_o || !(change_ready_o || sb_req_ready_o || sb_closed_ready_o || victim_req_ready_o || erase_req_ready_o || die_cpl_ready_o || retire_ready_o || tbl_req_ready_o),
       clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_tree_takes_update, !leaf_valid_q || tree_ready, clk_i, rst_ni)
 
 endmodule

@@ -16,6 +16,14 @@ package aqf_blkmgr_pkg;
   typedef logic [DieCountWidth-1:0] die_count_t;
   typedef logic [RetiredWords*32-1:0] retired_words_t;
 
+  // Data victim selection
+  typedef enum logic [1:0] {
+    VictimIdle,
+    VictimDrain,
+    VictimDecide,
+    VictimTake
+  } victim_state_e;
+
   typedef struct packed {
     sb_state_e    state;
     erase_count_t erase;

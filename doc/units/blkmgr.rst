@@ -15,7 +15,9 @@ scheduler.
      - Contents
    * - ``aqf_blkmgr``
      - Init sweep, change queue, stage A arbitration, tables, stage B
-       registers, tree updates, victim selection, grant output, format
+       registers, grant output, format
+   * - ``aqf_blkmgr_victim``
+     - Data tree updates, closed count, data victim selection and output
    * - ``aqf_blkmgr_update``
      - Stage B: the effect of each operation on the record and bitmap
    * - ``aqf_blkmgr_erase``
