@@ -153,6 +153,9 @@ module aqf_alloc
     input  logic          map_unit_valid_i,
     output logic          map_unit_ready_o,
     input  pending_unit_t map_unit_i,
+    // Pad the map stream's filling program whenever no map unit waits, so a
+    // quiesce need not wait for the pad timer
+    input  logic          map_pad_i,
     output logic          map_placed_valid_o,
     output pua_t          map_placed_o,
     output logic          map_passed_valid_o,
@@ -580,6 +583,11 @@ module aqf_alloc
     pad_request = take_pad;
     pad_request[StreamHot] = fence_arm_q || take_pad[StreamHot];
     pad_request[StreamCold] = fence_arm_q || take_pad[StreamCold];
+    for (int unsigned s = 0; s < Streams; s++) begin
+      if (stream_e'(s) == StreamMap) begin
+        pad_request[s] = take_pad[s] || (map_pad_i && !map_unit_valid_i);
+      end
+    end
   end
 
   // Host units re-issued after a program fail count until their new programs

@@ -1,7 +1,10 @@
 // The /C map engine as the core sees it: aqf_map_nand with its owned-handle
 // shares, and its directory port shared by the register window and map-block
 // GC. The directory takes one access at a time, so we note whose access it
-// took and send the answer there.
+// took and send the answer there. Each directory change of a write-back
+// joins the engine's change stream as four unit changes, one per unit of the
+// translation page, so the block manager counts valid map units the way it
+// counts data units.
 
 `include "aqf_assert.svh"
 
@@ -43,8 +46,7 @@ module aqf_core_map_c
     input  logic              dir_rsp_ready_i,
     output map_entry_t        dir_rsp_o,
 
-    // Map-block GC: directory reads, pages to load dirty and the directory
-    // changes
+    // Map-block GC: directory reads and pages to load dirty
     input  logic              gc_dir_req_valid_i,
     output logic              gc_dir_req_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -57,9 +59,6 @@ module aqf_core_map_c
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [31:0] load_dirty_page_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        dir_change_valid_o,
-    input  logic        dir_change_ready_i,
-    output map_change_t dir_change_o,
 
     // Owned handles, buffer commands and read answers
     input  logic     own_valid_i,
@@ -97,6 +96,15 @@ module aqf_core_map_c
   logic      dir_rsp_valid;
   map_entry_t dir_rsp;
   logic      gc_owner_q;
+
+  // Change sources: the engine's map changes, then directory changes
+  logic        [1:0] change_valid;
+  logic        [1:0] change_ready;
+  map_change_t       change       [2];
+  logic              dir_change_valid;
+  logic              dir_change_ready;
+  map_change_t       dir_change;
+  logic        [1:0] dir_unit_q;
   map_unit_t map_unit;
   logic      load_take;
   logic      wb_take;
@@ -144,9 +152,9 @@ module aqf_core_map_c
       .rsp_valid_o       (rsp_valid_o),
       .rsp_ready_i       (rsp_ready_i),
       .rsp_o             (rsp_o),
-      .change_valid_o    (change_valid_o),
-      .change_ready_i    (change_ready_i),
-      .change_o          (change_o),
+      .change_valid_o    (change_valid[0]),
+      .change_ready_i    (change_ready[0]),
+      .change_o          (change[0]),
       .dir_req_valid_i   (dir_valid),
       .dir_req_ready_o   (dir_ready),
       .dir_req_i         (dir_req),
@@ -156,9 +164,9 @@ module aqf_core_map_c
       .load_dirty_valid_i(load_dirty_valid_i),
       .load_dirty_ready_o(load_dirty_ready_o),
       .load_dirty_page_i (tpage_t'(load_dirty_page_i)),
-      .dir_change_valid_o(dir_change_valid_o),
-      .dir_change_ready_i(dir_change_ready_i),
-      .dir_change_o      (dir_change_o),
+      .dir_change_valid_o(dir_change_valid),
+      .dir_change_ready_i(dir_change_ready),
+      .dir_change_o      (dir_change),
       .own_valid_i       (own_valid_i),
       .own_ready_o       (own_ready_o),
       .own_handle_i      (own_handle_i),
@@ -187,6 +195,51 @@ module aqf_core_map_c
   );
 
   assign map_unit_o = '{handle: map_unit.handle, lpn: map_unit.lpn, seq: map_unit.seq};
+
+  // Directory changes as unit changes. A page never written has no old
+  // units to take off.
+  function automatic map_entry_t unit_entry(map_entry_t entry, logic [1:0] unit);
+    pua_t pua;
+    if (!entry_is_pua(entry)) begin
+      return entry;
+    end
+    pua      = entry_to_pua(entry);
+    pua.unit = unit_t'(unit);
+    return pua_to_entry(pua);
+  endfunction
+
+  assign change_valid[1]  = dir_change_valid;
+  assign change[1]        = '{
+          old_entry: unit_entry(dir_change.old_entry, dir_unit_q),
+          new_entry: unit_entry(dir_change.new_entry, dir_unit_q)
+      };
+  assign dir_change_ready = change_ready[1] && (dir_unit_q == 2'd3);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_unit_q <= '0;
+    end else if (change_valid[1] && change_ready[1]) begin
+      dir_unit_q <= dir_unit_q + 1'b1;
+    end
+  end
+
+  aqf_rr_arb #(
+      .T     (map_change_t),
+      .Inputs(2)
+  ) u_change_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (change_valid),
+      .in_ready_o (change_ready),
+      .in_data_i  (change),
+      .out_valid_o(change_valid_o),
+      .out_ready_i(change_ready_i),
+      .out_data_o (change_o),
+      // The source of a change is not needed downstream
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_index_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // The engine releases only the handles of its segment loads
   assign load_release = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease);

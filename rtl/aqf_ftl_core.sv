@@ -612,13 +612,6 @@ module aqf_ftl_core
         .load_dirty_ready_o(),
         /* verilator lint_on PINCONNECTEMPTY */
         .load_dirty_page_i ('0),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .dir_change_valid_o(),
-        /* verilator lint_on PINCONNECTEMPTY */
-        .dir_change_ready_i(1'b1),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .dir_change_o      (),
-        /* verilator lint_on PINCONNECTEMPTY */
         .own_valid_i       (own_valid[HandlePortMap]),
         .own_ready_o       (own_ready[HandlePortMap]),
         .own_handle_i      (buf_alloc_handle_i),
@@ -824,6 +817,7 @@ module aqf_ftl_core
       .map_unit_valid_i    (map_unit_valid),
       .map_unit_ready_o    (map_unit_ready),
       .map_unit_i          (map_unit),
+      .map_pad_i           (quiesce_req),
       .map_placed_valid_o  (map_placed_valid),
       .map_placed_o        (map_placed),
       .map_passed_valid_o  (map_passed_valid),

@@ -583,7 +583,10 @@ units of a page must land on units 0 to 3 of one page of one plane. That
 holds because placement fills four units of a plane before it moves on, and
 because a map-stream pad starts only when the cursor is at unit 0. The pad
 timer still runs, so a page that has arrived waits at most
-``cfg_i.pad_timeout`` cycles for its program to be issued.
+``cfg_i.pad_timeout`` cycles for its program to be issued. While
+``map_pad_i`` is high (the core drives it with the quiesce request) and no
+map unit waits, the map stream pads its filling program at once, because
+a quiesce waits for every write-back program to pass.
 
 Map units write their spare LPN into the summary like any other unit, so the
 summary of a map block lists ``0x80000000 | t`` for each page unit and
@@ -600,6 +603,9 @@ pulses once per map unit, so ``STREAM_UNITS[3]`` counts them.
    * - ``map_unit_valid_i``, ``map_unit_ready_o``, ``map_unit_i``
      - in, out, in
      - Map units (``pending_unit_t``: handle, LPN, sequence number)
+   * - ``map_pad_i``
+     - in
+     - Pad the map stream's filling program when no map unit waits
    * - ``map_placed_valid_o``, ``map_placed_o``
      - out
      - One cycle per translation page, two cycles after its unit 3 was

@@ -343,9 +343,13 @@ connections are these:
      - The register window ``aqf_regs_dir_window`` (``DIR_*``) and
        map-block GC, the window first. The answer goes to whoever made the
        access, because the directory takes one access at a time.
-   * - ``load_dirty_*``, ``dir_change_*``
-     - Held idle (``load_dirty_valid_i`` low, ``dir_change_ready_i`` high)
-       until map-block GC is attached
+   * - ``dir_change_*``
+     - Joined with ``change_*`` in ``aqf_core_map_c`` as four unit changes
+       per directory change, one per unit of the page, round robin with the
+       engine's map changes, into the block manager
+   * - ``load_dirty_*``
+     - Held idle (``load_dirty_valid_i`` low) until map-block GC is
+       attached
 
 Owned-handle shares. ``aqf_core_map_share`` counts the handles the engine
 holds for segment loads (from ``own_load_take_o`` to the engine's
@@ -379,9 +383,13 @@ manager) learns about map blocks as follows.
   program holding the new copy has passed: ``new_entry`` is the PUA of
   unit 0 of the new copy, which becomes valid, and ``old_entry`` the
   previous entry, whose page stops being valid (0xFFFFFFFF for a page never
-  written). Each pair stands for the page's four units. The engine holds the
-  directory write until the pair fits in a queue of two, so no pair is
-  lost while ``dir_change_ready_i`` is low.
+  written). The engine holds the directory write until the pair fits in a
+  queue of two, so no pair is lost while ``dir_change_ready_i`` is low. The
+  core turns each pair into four unit changes (unit k of the old copy to
+  unit k of the new one) on the block manager's change stream, so a map
+  superblock's valid count is four times its live translation pages, as a
+  data superblock's is its live data units. Map changes and directory
+  changes never name the same superblock, so their order does not matter.
 * GC moves a live page by sending its number on ``load_dirty_*``. Its
   segments are then written back into the map stream, and its old copy
   stops being valid at the write-back's ``dir_change``.

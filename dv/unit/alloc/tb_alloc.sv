@@ -165,6 +165,7 @@ module tb_alloc;
       .map_unit_valid_i   (1'b0),
       .map_unit_ready_o   (),
       .map_unit_i         ('0),
+      .map_pad_i          (1'b0),
       .map_placed_valid_o (),
       .map_placed_o       (),
       .map_passed_valid_o (),
