@@ -206,7 +206,7 @@ module aqf_ftl_core
   map_rsp_t            map_rsp       [MapPorts];
   logic                map_change_valid;
   logic                map_change_ready;
-  // Map-block GC (/C): directory reads, load-dirty and directory changes
+  // Map-block GC (/C): directory reads and load-dirty
   logic                  gc_dir_req_valid;
   logic                  gc_dir_req_ready;
   aqf_gc_pkg::map_page_t gc_dir_req_page;
@@ -215,12 +215,6 @@ module aqf_ftl_core
   logic                  load_dirty_valid;
   logic                  load_dirty_ready;
   aqf_gc_pkg::map_page_t load_dirty_page;
-  logic                  dir_change_valid;
-  logic                  dir_change_ready;
-  map_change_t           dir_change;
-  logic                  blkmgr_change_valid;
-  logic                  blkmgr_change_ready;
-  map_change_t           blkmgr_change;
   logic                  map_unit_placed;
   map_change_t         map_change;
   // Records are read once the error handler takes them
@@ -591,12 +585,9 @@ module aqf_ftl_core
     assign gc_dir_rsp_valid          = 1'b0;
     assign gc_dir_rsp                = '0;
     assign load_dirty_ready          = 1'b0;
-    assign dir_change_valid          = 1'b0;
-    assign dir_change                = '0;
     assign map_unit_placed           = 1'b0;
     logic unused_map_gc;
-    assign unused_map_gc = ^{gc_dir_req_valid, gc_dir_req_page, load_dirty_valid, load_dirty_page,
-                             dir_change_ready};
+    assign unused_map_gc = ^{gc_dir_req_valid, gc_dir_req_page, load_dirty_valid, load_dirty_page};
   end else begin : g_map_nand
     aqf_core_map_c u_map (
         .clk_i             (clk_i),
@@ -631,9 +622,6 @@ module aqf_ftl_core
         .load_dirty_valid_i(load_dirty_valid),
         .load_dirty_ready_o(load_dirty_ready),
         .load_dirty_page_i (32'(load_dirty_page)),
-        .dir_change_valid_o(dir_change_valid),
-        .dir_change_ready_i(dir_change_ready),
-        .dir_change_o      (dir_change),
         .own_valid_i       (own_valid[HandlePortMap]),
         .own_ready_o       (own_ready[HandlePortMap]),
         .own_handle_i      (buf_alloc_handle_i),
@@ -842,6 +830,7 @@ module aqf_ftl_core
       .map_unit_valid_i    (map_unit_valid),
       .map_unit_ready_o    (map_unit_ready),
       .map_unit_i          (map_unit),
+      .map_pad_i           (quiesce_req),
       .map_placed_valid_o  (map_placed_valid),
       .map_placed_o        (map_placed),
       .map_passed_valid_o  (map_passed_valid),
@@ -850,21 +839,6 @@ module aqf_ftl_core
   );
 
   // Block manager
-  // Directory changes of /C count map pages in the block manager
-  aqf_core_changes u_changes (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .map_valid_i(map_change_valid),
-      .map_ready_o(map_change_ready),
-      .map_i      (map_change),
-      .dir_valid_i(dir_change_valid),
-      .dir_ready_o(dir_change_ready),
-      .dir_i      (dir_change),
-      .out_valid_o(blkmgr_change_valid),
-      .out_ready_i(blkmgr_change_ready),
-      .out_o      (blkmgr_change)
-  );
-
   // Map victims between the block manager and GC (/C)
   logic              map_victim_req_valid;
   logic              map_victim_req_ready;
@@ -883,9 +857,9 @@ module aqf_ftl_core
       .format_erase_i     (format_erase),
       .format_busy_o      (format_busy),
       .formatted_o        (blkmgr_formatted),
-      .change_valid_i     (blkmgr_change_valid),
-      .change_ready_o     (blkmgr_change_ready),
-      .change_i           (blkmgr_change),
+      .change_valid_i     (map_change_valid),
+      .change_ready_o     (map_change_ready),
+      .change_i           (map_change),
       .sb_req_valid_i     (sb_req_valid),
       .sb_req_ready_o     (sb_req_ready),
       .sb_req_stream_i    (sb_req_stream),
