@@ -580,8 +580,8 @@ segment cache and marked dirty, so that a later write-back moves it. The
 victim is erased, through the read fence like any GC victim, once the
 directory points to none of its pages. A translation page counts as valid
 while the directory points to it, so the valid count of a map superblock, as
-read through ``TBL_*``, is in translation pages, and its state reads 6 while
-it is open and 7 while it is closed. Units placed in the map stream count
+read through ``TBL_*``, is four units for each such page, and its state reads
+6 while it is open and 7 while it is closed. Units placed in the map stream count
 as GC units in the pacing, and the map stream may take a superblock from the
 reserve like the GC stream. For example, with ``MAP_FOOTPRINT`` = 3, a
 fourth closed map superblock starts the collection of the emptiest one, and

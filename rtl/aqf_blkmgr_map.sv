@@ -186,7 +186,7 @@ module aqf_blkmgr_map
       if (taken) begin
         out_q.superblock <= b_op_i.superblock;
         out_q.valid      <= record_i.valid;
-        out_q.units      <= valid_count_t'(record_i.good * (PagesPerBlock - 1));
+        out_q.units      <= valid_count_t'(record_i.good * SummaryEntries);
         out_q.wear       <= 1'b0;
         out_q.retired    <= retired_i;
       end
@@ -195,7 +195,7 @@ module aqf_blkmgr_map
     assign victim_valid_o = out_valid_q;
     assign victim_o       = out_q;
 
-    // Valid count of the last map victim, in translation pages. Nothing is
+    // Valid count of the last map victim. Nothing is
     // written into a victim, so once it reads zero it stays there.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

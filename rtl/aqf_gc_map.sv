@@ -309,7 +309,7 @@ module aqf_gc_map
     end
 
     // The victim is collected once every page found live has gone to the
-    // map engine and its count, kept in pages, has reached zero.
+    // map engine and its valid count has reached zero.
     assign collected = collecting_q && walk_done && (!sweep_needed_q || swept_q) &&
                        checks_idle && (live_count == '0) && victim_zero_i && push_ready_i;
     assign push_valid_o = collecting_q && walk_done && (!sweep_needed_q || swept_q) &&

@@ -108,15 +108,15 @@ of ``SbOpen``, and its close makes it ``SbMapClosed`` (7) instead of
 data tree gets exactly the leaf updates it got before. The state is read
 back through ``TableState`` like any other.
 
-The valid count of a map superblock counts translation pages, not units. A
-page is valid while the directory points to it. The /C map engine reports
-every directory write of a write-back as a change from the old directory
-entry to the new one, and the core feeds these changes into the same change
-port as the map changes (``aqf_core_changes``, which lets the two streams
-take turns while both wait). The count of the superblock holding the old
-copy goes down by one and that of the new copy up by one, with the same
-operations as for data units. The two kinds of change touch disjoint
-superblocks, so their relative order does not matter.
+A translation page is valid while the directory points to it. The /C map
+engine reports every directory write of a write-back as a change from the
+old directory entry to the new one, and its wrapper (``aqf_core_map_c``)
+turns each into four unit changes, one per unit of the page, round robin
+with the map changes on the one change port. The valid count of a map
+superblock therefore counts units, four for each live translation page,
+and moves with the same operations as for data units. The two kinds of
+change touch disjoint superblocks, so their relative order does not
+matter.
 
 ``aqf_blkmgr_map`` follows stage B like the data tree does. It keeps
 ``map_closed_count_o``, the number of ``SbMapClosed`` records, and a second
@@ -131,8 +131,8 @@ stopped. The module waits until the map tree has taken every leaf update sent
 so far and reads its root, then issues an ``OpTakeMap`` for that superblock
 through stage A, below grants and above erase checks and changes. Stage B
 takes it only if the record is still ``SbMapClosed``, makes it ``SbVictim``
-and loads ``map_victim_o`` (superblock, valid pages, good blocks times
-``PagesPerBlock - 1`` pages, the retired mask, ``wear`` 0). The request is
+and loads ``map_victim_o`` (superblock, valid count, good blocks times
+``SummaryEntries``, the retired mask, ``wear`` 0). The request is
 acknowledged in that cycle. If the record has changed, the pick starts
 again. A change that is still in stage B when the root is read can make the
 choice slightly less greedy, never wrong.
@@ -276,7 +276,7 @@ expected values follow from the rules above. It checks the states read back,
 that a data request is not served then and a map request is not served
 without a closed map superblock, the data victim among mixed closed
 superblocks, the map victim by valid count and by erase count on a tie, an
-empty map victim, ``map_victim_zero_o`` before and after the last page
+empty map victim, ``map_victim_zero_o`` before and after the last unit
 moves, a refused erase of a map victim with a live page and the erase that
 follows once the page has moved. It is directed only, and it does not check
 the data tree's timing or run a reset.

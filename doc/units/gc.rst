@@ -294,7 +294,8 @@ later and this copy is dead.
 
 The victim is collected once the walk is over, every check has come back,
 the queue is empty and ``map_victim_zero_i`` is high, that is the block
-manager has seen the directory move away from every page of the victim. It
+manager has seen the directory move away from every page of the victim
+(its valid count, four units per live page, is zero). It
 then enters the erase queue behind any data victim that is ready in the same
 cycle and goes through the same read fence. Its durability target is
 ``gc_durable_i`` at that time, so it does not wait for GC units, because a
@@ -447,11 +448,10 @@ Ports
        ``cfg_i.map_footprint_limit``
    * - ``map_victim_req_*``, ``map_victim_*``
      - out, in
-     - /C: map victim request and the map victim (``victim_t``, ``valid`` in
-       translation pages)
+     - /C: map victim request and the map victim (``victim_t``)
    * - ``map_victim_zero_i``
      - in
-     - /C: the last map victim taken has no valid page left
+     - /C: the valid count of the last map victim taken is zero
    * - ``dir_req_*``, ``dir_rsp_*``
      - out, in
      - /C: directory reads by translation page, one in flight, answers

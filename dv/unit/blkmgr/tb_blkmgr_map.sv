@@ -4,7 +4,6 @@ module tb_blkmgr_map;
   import aqf_pkg::*;
 
   localparam int unsigned MaxCycles = 200000;
-  localparam int unsigned MapPagesPerBlock = PagesPerBlock - 1;
 
   logic              clk;
   logic              rst_n;
@@ -303,7 +302,7 @@ module tb_blkmgr_map;
            expected_valid
            ));
     end
-    if (int'(map_victim.units) != BlocksPerSuperblock * MapPagesPerBlock) fail("map victim pages");
+    if (int'(map_victim.units) != BlocksPerSuperblock * SummaryEntries) fail("map victim units");
     if (map_victim.wear) fail("map victim with wear set");
     map_victim_ready = 1'b1;
     step();
@@ -394,7 +393,7 @@ module tb_blkmgr_map;
     expect_table(TableState, 2, int'(SbMapOpen), "state");
     expect_table(TableState, 3, int'(SbOpen), "state");
 
-    // Map pages: 3 in superblock 0, 1 each in 1 and 2. Data units: 2 in 3,
+    // Map units: 3 in superblock 0, 1 each in 1 and 2. Data units: 2 in 3,
     // 4 in 4. Erase counts 5 and 2 make superblock 2 the map victim.
     for (int index = 0; index < 3; index++) send_change_sync('1, entry_in(0, index));
     send_change_sync('1, entry_in(1, 0));
@@ -444,7 +443,7 @@ module tb_blkmgr_map;
     expect_table(TableState, 2, int'(SbFree), "state");
     expect_table(TableErase, 2, 3, "erase count");
 
-    // Next map victim: 1 (one page) ahead of 0 (three pages)
+    // Next map victim: 1 (one unit) ahead of 0 (three units)
     take_map_victim(1, 1);
 
     // The last data superblock goes, then only map superblock 0 is closed
@@ -457,7 +456,7 @@ module tb_blkmgr_map;
     settle(20);
     expect_no_victim(1'b1, 100);
 
-    // A map superblock closed later with no pages goes first
+    // A map superblock closed later with no valid unit goes first
     close(5);
     grant(StreamMap, 6);
     close(6);

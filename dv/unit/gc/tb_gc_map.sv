@@ -525,7 +525,7 @@ module tb_gc_map;
                        chance(30);
       if (map_req_valid && map_req_ready) begin
         map_victim_valid <= 1'b1;
-        map_victim       <= '{superblock: superblock_t'(current_sb), valid: valid_count_t'(live_count),
+        map_victim       <= '{superblock: superblock_t'(current_sb), valid: valid_count_t'(UnitsPerPage * live_count),
                              units: valid_count_t'(BlocksPerSuperblock * SlotsPerBlock), wear: 1'b0,
                              retired: victim_retired};
       end else if (map_victim_ready) begin
