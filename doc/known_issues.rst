@@ -48,12 +48,7 @@ Missing features
        victim can stay in the cache and the victim is not erased, and a
        loaded page can be written back up to four times. Nothing has
        measured how often this happens.
-   * - Segment loads outside the read fence
-     - The read fence counts reads between map lookup and die-queue enqueue.
-       A /C segment load that read the directory just before a page moved
-       and then waits for an owned handle reaches the die queue later, and
-       could do so after the erase of the map victim that held the old copy.
-       The map engine's loads need to join the fence.
+
 
 Failing tests and missed targets
 --------------------------------

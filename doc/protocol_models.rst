@@ -139,7 +139,7 @@ Map cache /C:
 * A member's pin ends when its copy is taken, unless it was updated after the copy. It may then be evicted, and a miss on it waits until the directory names the new page. This replaces the plan's rule of pinning until the program passes, which the engine does not follow, because it frees cache ways sooner. The model checks the rule the engine follows.
 * The segment's generation is compared only at program pass, so the model keeps it as one flag (updated after the copy).
 * A segment that is loading when a write-back starts is not a member. The merge reads it from the old page, and the load completes clean from that same page.
-* A stale translation page is erased only when no load or merge read is in flight to it. The read fence of the data path gives this for map superblocks too.
+* A stale translation page is erased only when no load or merge read is in flight to it. The map engine's segment loads join the read fence for this, and a merge read always ends before its own write-back can move the page.
 
 What the models leave out
 -------------------------

@@ -59,6 +59,8 @@ module aqf_core_map_c
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [31:0] load_dirty_page_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        fence_flip_i,
+    output logic        fence_drained_o,
 
     // Owned handles, buffer commands and read answers
     input  logic     own_valid_i,
@@ -167,6 +169,8 @@ module aqf_core_map_c
       .dir_change_valid_o(dir_change_valid),
       .dir_change_ready_i(dir_change_ready),
       .dir_change_o      (dir_change),
+      .fence_flip_i      (fence_flip_i),
+      .fence_drained_o   (fence_drained_o),
       .own_valid_i       (own_valid_i),
       .own_ready_o       (own_ready_o),
       .own_handle_i      (own_handle_i),

@@ -38,6 +38,7 @@ rtl/aqf_mapc_copy.sv
 rtl/aqf_mapc_wb.sv
 rtl/aqf_mapc_ports.sv
 rtl/aqf_mapc_issue.sv
+rtl/aqf_mapc_fence.sv
 rtl/aqf_map_nand.sv
 rtl/aqf_rdroute.sv
 rtl/aqf_alloc_pkg.sv

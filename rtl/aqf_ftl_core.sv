@@ -213,6 +213,8 @@ module aqf_ftl_core
   logic                  gc_dir_rsp_valid;
   map_entry_t            gc_dir_rsp;
   logic                  load_dirty_valid;
+  logic                  map_fence_drained;
+  logic                  gc_fence_drained;
   logic                  load_dirty_ready;
   aqf_gc_pkg::map_page_t load_dirty_page;
   logic                  map_unit_placed;
@@ -586,6 +588,7 @@ module aqf_ftl_core
     assign gc_dir_rsp                = '0;
     assign load_dirty_ready          = 1'b0;
     assign map_unit_placed           = 1'b0;
+    assign map_fence_drained         = 1'b1;
     logic unused_map_gc;
     assign unused_map_gc = ^{gc_dir_req_valid, gc_dir_req_page, load_dirty_valid, load_dirty_page};
   end else begin : g_map_nand
@@ -622,6 +625,8 @@ module aqf_ftl_core
         .load_dirty_valid_i(load_dirty_valid),
         .load_dirty_ready_o(load_dirty_ready),
         .load_dirty_page_i (32'(load_dirty_page)),
+        .fence_flip_i      (read_fence_flip),
+        .fence_drained_o   (map_fence_drained),
         .own_valid_i       (own_valid[HandlePortMap]),
         .own_ready_o       (own_ready[HandlePortMap]),
         .own_handle_i      (buf_alloc_handle_i),
@@ -940,6 +945,9 @@ module aqf_ftl_core
   );
 
   // GC engine
+  // In /C the segment loads of the map engine join the read fence
+  assign gc_fence_drained = read_fence_drained && map_fence_drained;
+
   aqf_gc u_gc (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -1000,7 +1008,7 @@ module aqf_ftl_core
       .gc_durable_i        (gc_durable),
       .gc_placed_total_i   (gc_placed_total),
       .read_fence_flip_o   (read_fence_flip),
-      .read_fence_drained_i(read_fence_drained),
+      .read_fence_drained_i(gc_fence_drained),
       .buf_cmd_valid_o     (buf_cmd_valid[BufPortGc]),
       .buf_cmd_ready_i     (buf_cmd_ready[BufPortGc]),
       .buf_cmd_o           (buf_cmd[BufPortGc]),

@@ -49,6 +49,10 @@ module aqf_map_nand
     input  logic        dir_change_ready_i,
     output map_change_t dir_change_o,
 
+    // Read fence of segment loads, beside that of the read router
+    input  logic fence_flip_i,
+    output logic fence_drained_o,
+
     // Owned handles, buffer commands and answers
     input  logic     own_valid_i,
     output logic     own_ready_o,
@@ -656,6 +660,22 @@ module aqf_map_nand
 
   // Die requests and completions. A completion waits a cycle when a copy
   // finishes, because both report on the write-back done port.
+  // Loads between their directory read and their NAND read in the die queue
+  logic load_fence_end;
+
+  assign load_fence_end = (die_req_valid_o && die_req_ready_i &&
+                           (die_req_o.ctx[DieCtxKind] == DieCtxMiss)) ||
+                          (ones_valid && ones_ready);
+
+  aqf_mapc_fence u_fence (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (miss_dir_valid && miss_dir_ready),
+      .end_i    (load_fence_end),
+      .flip_i   (fence_flip_i),
+      .drained_o(fence_drained_o)
+  );
+
   aqf_mapc_issue #(
       .DieSources(DieSources)
   ) u_issue (

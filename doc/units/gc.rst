@@ -297,7 +297,11 @@ the queue is empty and ``map_victim_zero_i`` is high, that is the block
 manager has seen the directory move away from every page of the victim
 (its valid count, four units per live page, is zero). It
 then enters the erase queue behind any data victim that is ready in the same
-cycle and goes through the same read fence. Its durability target is
+cycle and goes through the same read fence. In /C the fence also waits for
+the map engine's segment loads that read the directory before the flip
+(``aqf_mapc_fence``), because such a load can still aim at the victim's old
+copy of a page and can wait long for an owned handle before its NAND read
+reaches the die queue. The core gives GC the AND of the two drained flags. Its durability target is
 ``gc_durable_i`` at that time, so it does not wait for GC units, because a
 directory entry only changes once the program of the new copy has passed. A
 victim with no valid page skips the walk.
@@ -608,9 +612,5 @@ Known limits
   its lines are dirty, and each write-back cleans only the segment chosen,
   so the last pages of a map victim can stay dirty while traffic is low,
   and a loaded page can be written back up to four times.
-* The read fence covers reads between map lookup and die-queue enqueue, but
-  not a /C segment load between its directory read and its NAND read. A load
-  that read the directory just before a page moved and waits long for an
-  owned handle could reach the die queue after the erase of the old copy.
 * The map victim context has only a directed and seeded bench of its own.
   No test runs it with the /C map engine, and no top-level /C test exists.

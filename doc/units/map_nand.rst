@@ -349,6 +349,9 @@ connections are these:
        engine's map changes, into the block manager
    * - ``load_dirty_*``
      - GC's map victim context
+   * - ``fence_flip_i``, ``fence_drained_o``
+     - GC's read fence flip, and the engine's drained flag, which the core
+       ANDs with that of the read router
 
 Owned-handle shares. ``aqf_core_map_share`` counts the handles the engine
 holds for segment loads (from ``own_load_take_o`` to the engine's
@@ -408,8 +411,12 @@ Limitations
   synthesized or timed, and this stage will likely need splitting.
 * The park queues (52 entries each), the no-way segment compare and the
   written-word bits (128 per line) are flops, about 30,000 at full size.
-* A miss read from a page whose write-back has just passed is possible, and
-  map-block GC must not erase an old page while such a read is queued.
+* A miss read from a page whose write-back has just passed is possible. Such
+  a load counts against the read fence (``aqf_mapc_fence``) from its
+  directory read until its NAND read leaves the engine, or until it fills
+  unmapped entries instead, so a map victim is erased only after it. Loads
+  leave in the order they read the directory, one at a time, so the fence
+  keeps two counts and takes a leaving load from the older epoch first.
 * ``dir_change_*`` is not checked by the unit testbench, which ties its
   ready high.
 * ``aqf_map_nand`` holds about 720 lines, past the split guideline. Most of

@@ -125,6 +125,8 @@ module tb_mapc;
       .dir_change_valid_o(),
       .dir_change_ready_i(1'b1),
       .dir_change_o      (),
+      .fence_flip_i      (1'b0),
+      .fence_drained_o   (),
       .own_load_take_o   (),
       .own_wb_take_o     (),
       .own_wb_ok_i       (1'b1),
