@@ -50,6 +50,9 @@ module aqf_blkmgr_map
 
   // In /D nothing is built and the ports are tied off
   if (VariantC) begin : g_map
+    localparam int unsigned SettleLimit = 32;
+    localparam int unsigned SettleWidth = $clog2(SettleLimit + 1);
+
     typedef enum logic [1:0] {
       PickIdle,
       PickSettle,
@@ -57,26 +60,27 @@ module aqf_blkmgr_map
       PickCheck
     } pick_state_e;
 
-    logic              stage_b;
-    logic              leaf_valid_q;
-    superblock_t       leaf_sb_q;
-    logic              leaf_closed_q;
-    valid_count_t      leaf_valid_count_q;
-    erase_count_t      leaf_erase_q;
-    superblock_count_t closed_count_q;
-    logic              tree_ready;
-    logic              tree_idle;
-    logic              tree_any;
-    superblock_t       tree_sb;
-    pick_state_e       state_q;
-    superblock_t       pick_sb_q;
-    logic              take_here;
-    logic              taken;
-    logic              out_valid_q;
-    victim_t           out_q;
-    logic              follow_q;
-    superblock_t       follow_sb_q;
-    valid_count_t      follow_valid_q;
+    logic                                stage_b;
+    logic                                leaf_valid_q;
+    superblock_t                         leaf_sb_q;
+    logic                                leaf_closed_q;
+    valid_count_t                        leaf_valid_count_q;
+    erase_count_t                        leaf_erase_q;
+    superblock_count_t                   closed_count_q;
+    logic                                tree_ready;
+    logic                                tree_idle;
+    logic                                tree_any;
+    superblock_t                         tree_sb;
+    pick_state_e                         state_q;
+    superblock_t                         pick_sb_q;
+    logic                                take_here;
+    logic                                taken;
+    logic                                out_valid_q;
+    victim_t                             out_q;
+    logic                                follow_q;
+    logic              [SettleWidth-1:0] settle_q;
+    superblock_t                         follow_sb_q;
+    valid_count_t                        follow_valid_q;
 
     assign stage_b = b_valid_i && record_we_i && (b_op_i.op != OpSweep);
 
@@ -131,8 +135,9 @@ module aqf_blkmgr_map
     );
 
     // Victim pick. The root is read once the tree has taken every leaf update
-    // sent so far. A change still in stage B can make the pick slightly stale,
-    // which costs only the greedy choice, because stage B checks the state.
+    // sent so far, or after SettleLimit cycles, so that a steady stream of
+    // map changes cannot hold the pick off. A stale root costs only the
+    // greedy choice, because stage B checks the state.
     assign take_here = b_valid_i && (b_op_i.op == OpTakeMap);
     assign taken     = take_here && (record_i.state == SbMapClosed);
 
@@ -140,15 +145,18 @@ module aqf_blkmgr_map
       if (!rst_ni) begin
         state_q   <= PickIdle;
         pick_sb_q <= '0;
+        settle_q  <= '0;
       end else begin
         unique case (state_q)
           PickIdle: begin
+            settle_q <= '0;
             if (enable_i && victim_req_valid_i && (closed_count_q != '0) && !out_valid_q) begin
               state_q <= PickSettle;
             end
           end
           PickSettle: begin
-            if (!leaf_valid_q && tree_idle) begin
+            settle_q <= settle_q + 1'b1;
+            if ((!leaf_valid_q && tree_idle) || (settle_q == SettleWidth'(SettleLimit))) begin
               pick_sb_q <= tree_sb;
               state_q   <= tree_any ? PickTake : PickIdle;
             end

@@ -128,7 +128,9 @@ rule for map superblocks.
 A map victim request (``map_victim_req_*``) is served while at least one map
 superblock is closed. Unlike the data victim, the change stream is not
 stopped. The module waits until the map tree has taken every leaf update sent
-so far and reads its root, then issues an ``OpTakeMap`` for that superblock
+so far, or for 32 cycles at most so that a steady stream of map changes
+cannot hold it off, and reads the root. It then issues an ``OpTakeMap`` for
+that superblock
 through stage A, below grants and above erase checks and changes. Stage B
 takes it only if the record is still ``SbMapClosed``, makes it ``SbVictim``
 and loads ``map_victim_o`` (superblock, valid count, good blocks times
