@@ -39,15 +39,12 @@ Missing features
      - The /C write-back model's counterexamples of a directory change at
        program issue and of a stale translation page erased under a read
        have no directed test, because /C has no top-level test yet.
-   * - Map victims wait for write-back
-     - GC loads a map victim's live translation pages as dirty and waits
-       until the directory has moved away from all of them. The /C map
-       engine writes a dirty segment back only when it needs a line or
-       while half of its lines are dirty, and each write-back cleans only
-       the segment it chose, so with little traffic the last pages of a map
-       victim can stay in the cache and the victim is not erased, and a
-       loaded page can be written back up to four times. Nothing has
-       measured how often this happens.
+   * - Repeated write-backs of loaded map pages
+     - GC loads a map victim's live translation pages as dirty. Outside the
+       flush at a victim's tail, the /C map engine cleans only the segment it
+       chose in each write-back, so such a page can be written back up to
+       four times, once per segment. Nothing has measured the cost in map
+       units.
 
 
 Failing tests and missed targets

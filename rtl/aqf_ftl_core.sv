@@ -214,6 +214,8 @@ module aqf_ftl_core
   map_entry_t            gc_dir_rsp;
   logic                  load_dirty_valid;
   logic                  map_fence_drained;
+  logic                  map_flush;
+  logic                  map_quiesce;
   logic                  gc_fence_drained;
   logic                  load_dirty_ready;
   aqf_gc_pkg::map_page_t load_dirty_page;
@@ -590,7 +592,8 @@ module aqf_ftl_core
     assign map_unit_placed           = 1'b0;
     assign map_fence_drained         = 1'b1;
     logic unused_map_gc;
-    assign unused_map_gc = ^{gc_dir_req_valid, gc_dir_req_page, load_dirty_valid, load_dirty_page};
+    assign unused_map_gc = ^{gc_dir_req_valid, gc_dir_req_page, load_dirty_valid, load_dirty_page,
+                             map_quiesce};
   end else begin : g_map_nand
     aqf_core_map_c u_map (
         .clk_i             (clk_i),
@@ -598,7 +601,7 @@ module aqf_ftl_core
         .cfg_i             (cfg),
         .init_done_o       (map_init_done),
         .invalidate_i      (format_start),
-        .quiesce_i         (quiesce_req),
+        .quiesce_i         (map_quiesce),
         .quiesce_done_o    (map_quiesce_done),
         .req_valid_i       (map_req_valid),
         .req_ready_o       (map_req_ready),
@@ -945,6 +948,10 @@ module aqf_ftl_core
   );
 
   // GC engine
+  // GC asks the /C map engine to write everything back while a map victim
+  // waits for its last pages
+  assign map_quiesce = quiesce_req || map_flush;
+
   // In /C the segment loads of the map engine join the read fence
   assign gc_fence_drained = read_fence_drained && map_fence_drained;
 
@@ -978,6 +985,7 @@ module aqf_ftl_core
       .load_dirty_ready_i    (load_dirty_ready),
       .load_dirty_page_o     (load_dirty_page),
       .map_placed_i          (map_unit_placed),
+      .map_flush_o           (map_flush),
       .erase_req_valid_o   (gc_erase_valid),
       .erase_req_ready_i   (gc_erase_ready),
       .erase_req_o         (gc_erase),

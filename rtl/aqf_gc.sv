@@ -51,6 +51,7 @@ module aqf_gc
     input  logic                  load_dirty_ready_i,
     output aqf_gc_pkg::map_page_t load_dirty_page_o,
     input  logic                  map_placed_i,
+    output logic                  map_flush_o,
 
     // Erases
     output logic        erase_req_valid_o,
@@ -640,6 +641,7 @@ module aqf_gc
       .load_dirty_valid_o(load_dirty_valid_o),
       .load_dirty_ready_i(load_dirty_ready_i),
       .load_dirty_page_o (load_dirty_page_o),
+      .flush_o           (map_flush_o),
       .push_valid_o      (map_push_valid),
       .push_ready_i      (fence_push_ready && !data_done),
       .push_superblock_o (map_push_sb)

@@ -59,6 +59,9 @@ module aqf_gc_map
     input  logic      load_dirty_ready_i,
     output map_page_t load_dirty_page_o,
 
+    // Write back every dirty segment while the victim waits for its count
+    output logic flush_o,
+
     // Collected victims to the erase fence
     output logic        push_valid_o,
     input  logic        push_ready_i,
@@ -316,6 +319,13 @@ module aqf_gc_map
                           checks_idle && (live_count == '0) && victim_zero_i;
     assign push_superblock_o = victim_sb_q;
 
+    // Every live page has gone to the map engine, but the engine writes a
+    // dirty segment back only when it needs the line or half of its lines
+    // are dirty. We ask it to write back everything, as on a quiesce, so the
+    // victim's last pages cannot stay in the cache while traffic is low.
+    assign flush_o = collecting_q && walk_done && (!sweep_needed_q || swept_q) && checks_idle &&
+                     (live_count == '0) && !victim_zero_i;
+
     `AQF_ASSERT(gc_map_live_room, live |-> live_push_ready, clk_i, rst_ni)
     `AQF_ASSERT(gc_map_rsp_expected, dir_rsp_valid_i |-> wait_q, clk_i, rst_ni)
     `AQF_ASSERT(gc_map_share, held_q <= 3'(MapWalkerShare), clk_i, rst_ni)
@@ -352,6 +362,7 @@ module aqf_gc_map
     assign dir_req_page_o     = '0;
     assign load_dirty_valid_o = 1'b0;
     assign load_dirty_page_o  = '0;
+    assign flush_o            = 1'b0;
     assign push_valid_o       = 1'b0;
     assign push_superblock_o  = '0;
   end

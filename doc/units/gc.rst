@@ -292,6 +292,15 @@ GC reads directory entry 5. If it holds {40, page 7, die 1, plane 0, unit 0},
 page 5 is loaded dirty. If it holds anything else, page 5 was written again
 later and this copy is dead.
 
+The map engine writes a dirty segment back on its own only when it needs
+the line or while half of its lines are dirty, so with little traffic the
+last loaded pages could stay in the cache. Once every live page has gone to
+the engine and only the count is missing, GC raises ``map_flush_o``, which
+the core ORs into the engine's quiesce input. The engine then writes back
+every dirty segment, each page whole, as on a quiesce, until the count
+reaches zero. This also writes back dirty segments of other pages early,
+which would have gone out later anyway.
+
 The victim is collected once the walk is over, every check has come back,
 the queue is empty and ``map_victim_zero_i`` is high, that is the block
 manager has seen the directory move away from every page of the victim
@@ -467,6 +476,10 @@ Ports
      - in
      - /C: one-cycle pulse per map-stream unit placed, never in the cycle of
        a ``gc_placed_i`` pulse
+   * - ``map_flush_o``
+     - out
+     - /C: a map victim waits only for its count, write back every dirty
+       segment
 
 Handles
 -------
@@ -584,7 +597,10 @@ while the closed map superblocks exceed the limit, that exactly the pages
 live at the take are loaded dirty and, outside a sweep, each once, that no
 second directory read is in flight, that every summary handle is released
 once and never read before its summary, and that the erase comes only at a
-zero count, after a fence flipped once the count was zero and drained. Five
+zero count, after a fence flipped once the count was zero and drained. The
+write-back model moves 40% of the loaded pages only during a flush, and the
+bench checks that the flush comes only after every live page was loaded and
+ends once the count is zero. Five
 map victims run with limits of 2 and 0. At the end a data victim is held in
 collection and host, GC and map pulses are checked against the pacing
 rules. The test runs seed 5. Seeds 1 to 4 and 6 to 12 passed when run by
@@ -607,10 +623,9 @@ Known limits
   finite.
 * Static wear leveling happens only while GC runs, because GC asks for a
   victim only then.
-* A map victim waits for the map engine to write its loaded pages back. The
-  engine writes back a dirty segment when it needs a line or while half of
-  its lines are dirty, and each write-back cleans only the segment chosen,
-  so the last pages of a map victim can stay dirty while traffic is low,
-  and a loaded page can be written back up to four times.
+* Outside a flush the map engine cleans only the segment it chose in each
+  write-back, so a page loaded dirty early in a map victim can be written
+  back up to four times, once per segment. Only the tail of a victim is
+  flushed.
 * The map victim context has only a directed and seeded bench of its own.
   No test runs it with the /C map engine, and no top-level /C test exists.

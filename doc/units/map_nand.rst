@@ -349,6 +349,8 @@ connections are these:
        engine's map changes, into the block manager
    * - ``load_dirty_*``
      - GC's map victim context
+   * - ``quiesce_i``
+     - The register block's quiesce, ORed with GC's ``map_flush_o``
    * - ``fence_flip_i``, ``fence_drained_o``
      - GC's read fence flip, and the engine's drained flag, which the core
        ANDs with that of the read router

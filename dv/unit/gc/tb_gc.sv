@@ -112,6 +112,7 @@ module tb_gc;
       .load_dirty_ready_i    (1'b0),
       .load_dirty_page_o     (),
       .map_placed_i          (1'b0),
+      .map_flush_o           (),
       .erase_req_valid_o   (erase_req_valid),
       .erase_req_ready_i   (erase_req_ready),
       .erase_req_o         (erase_req),

@@ -46,6 +46,7 @@ module tb_gc_map;
   logic                           load_dirty_ready;
   map_page_t                      load_dirty_page;
   logic                           map_placed;
+  logic                           map_flush;
   logic                           erase_req_valid;
   logic                           erase_req_ready;
   superblock_t                    erase_req;
@@ -108,6 +109,7 @@ module tb_gc_map;
       .load_dirty_ready_i    (load_dirty_ready),
       .load_dirty_page_o     (load_dirty_page),
       .map_placed_i          (map_placed),
+      .map_flush_o           (map_flush),
       .erase_req_valid_o     (erase_req_valid),
       .erase_req_ready_i     (erase_req_ready),
       .erase_req_o           (erase_req),
@@ -293,9 +295,12 @@ module tb_gc_map;
     bit filled;
   } handle_use_t;
 
+  // A moved page that the engine would write back on its own, or only on a
+  // flush
   typedef struct {
     int        due;
     map_page_t page;
+    bit        on_flush;
   } pending_move_t;
 
   pending_cpl_t  cpl_pending [$];
@@ -316,6 +321,7 @@ module tb_gc_map;
   bit            hold_data_reads = 1'b1;
   int            erases_seen = 0;
   int            last_req_cycle = -1;
+  int            flush_cycles = 0;
 
   function automatic logic [BufDataWidth-1:0] summary_word(int block, int unit, int word);
     logic [BufDataWidth-1:0] data;
@@ -384,15 +390,16 @@ module tb_gc_map;
         if (loads[page] != 0 && !sweep_victim) error($sformatf("page %0d loaded twice", page));
         if (loads[page] == 0) begin
           pending_move_t move;
-          move.due  = cycle + between(10, 150);
-          move.page = load_dirty_page;
+          move.due      = cycle + between(10, 150);
+          move.page     = load_dirty_page;
+          move.on_flush = chance(40);
           move_pending.push_back(move);
         end
         loads[page]++;
       end
       load_dirty_ready <= chance(ready_pct);
       for (int index = 0; index < move_pending.size(); index++) begin
-        if (move_pending[index].due <= cycle) begin
+        if (move_pending[index].due <= cycle && (!move_pending[index].on_flush || map_flush)) begin
           int page;
           page = int'(move_pending[index].page);
           if (in_superblock(dir[page], current_sb)) begin
@@ -402,6 +409,17 @@ module tb_gc_map;
           move_pending.delete(index);
           break;
         end
+      end
+
+      // A flush only once every live page has been loaded, and not after
+      // the count has been seen at zero
+      if (map_flush) begin
+        flush_cycles++;
+        if (!victim_latched) error("flush without a map victim");
+        for (int page = 0; page < MapPages; page++) begin
+          if (live_at_take[page] && loads[page] == 0) error("flush before every live page was loaded");
+        end
+        if (zero_cycle >= 0 && cycle > zero_cycle + 5) error("flush after the count reached zero");
       end
 
       // The block manager's count reaches zero a few cycles after the last
@@ -663,9 +681,10 @@ module tb_gc_map;
     end
     pulse(PulseMap, 40, 1'b0);
 
-    $display("%0d map victims erased, %0d load-dirty requests, %0d pages live at their takes",
-             victims_done, loads_total, loads_expected);
+    $display("%0d map victims erased, %0d load-dirty requests, %0d pages live at their takes, %0d flush cycles",
+             victims_done, loads_total, loads_expected, flush_cycles);
     if (victims_done != 5) error("not every map victim was erased");
+    if (flush_cycles == 0) error("no flush was seen");
     if (loads_expected == 0) error("no live page in any victim");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
