@@ -304,16 +304,18 @@ which would have gone out later anyway.
 The victim is collected once the walk is over, every check has come back,
 the queue is empty and ``map_victim_zero_i`` is high, that is the block
 manager has seen the directory move away from every page of the victim
-(its valid count, four units per live page, is zero). It
-then enters the erase queue behind any data victim that is ready in the same
-cycle and goes through the same read fence. In /C the fence also waits for
-the map engine's segment loads that read the directory before the flip
-(``aqf_mapc_fence``), because such a load can still aim at the victim's old
-copy of a page and can wait long for an owned handle before its NAND read
-reaches the die queue. The core gives GC the AND of the two drained flags. Its durability target is
-``gc_durable_i`` at that time, so it does not wait for GC units, because a
-directory entry only changes once the program of the new copy has passed. A
-victim with no valid page skips the walk.
+(its valid count, four units per live page, is zero). It then enters the
+erase queue behind any data victim that is ready in the same cycle and goes
+through the same read fence. Its durability target is ``gc_durable_i`` at
+that time, so it does not wait for GC units, because a directory entry only
+changes once the program of the new copy has passed. A victim with no valid
+page skips the walk.
+
+In /C the fence also waits for the map engine's segment loads that read the
+directory before the flip (``aqf_mapc_fence``), because such a load can
+still aim at the victim's old copy of a page and can wait long for an owned
+handle before its NAND read reaches the die queue. The core gives GC the
+AND of the two drained flags.
 
 When a summary unit of a map victim is unreadable, the walker hands out
 spare entries for it. The map context drops them and, after the walk, reads
