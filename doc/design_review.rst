@@ -89,10 +89,11 @@ covers it. A row whose test is not written yet says so.
        map superblocks exceed a limit. Map units count as GC units in the
        pacing and may use the reserve.
      - ``unit_blkmgr_map`` (map superblocks kept apart from data victims,
-       map victim pick, count at zero) and ``unit_gc_map`` (limit, live pages
-       loaded dirty, erase at zero after the fence, map units in the
-       pacing). The corner test at the reserve floor is not written, because
-       /C has no top-level test yet.
+       map victim pick, count at zero), ``unit_gc_map`` (limit, live pages
+       loaded dirty, flush at a victim's tail, erase at zero after the fence,
+       map units in the pacing) and ``unit_mapc_fence`` (segment loads in the
+       read fence). The corner test at the reserve floor is not written,
+       because /C has no top-level test yet.
    * - 8
      - A program fails on one plane, the open superblock's plane mask still
        includes it, later word lines land in the retired block and its count

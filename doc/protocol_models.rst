@@ -180,4 +180,4 @@ Fill over a buffered write. Keep an update to line L's entry waiting in its bank
 
 Operations behind a replaying fill. Queue two updates of one LPN behind a miss, return the fill, and send a third update of that LPN in the cycle the fill enters the pipeline and in each of the next cycles (one run each). Each update must return the value left by the one before it, and only one AXI read of the line may be issued.
 
-Segment write-back (``unit_mapc_directed``). Misses during a write-back must return the current entries, an update during a write-back must go out in the next write-back of that page, and a second write-back of one page must wait until the first one's program has passed. Counterexamples 9 and 10 have no directed test yet, because the /C top and map-block GC are not built.
+Segment write-back (``unit_mapc_directed``). Misses during a write-back must return the current entries, an update during a write-back must go out in the next write-back of that page, and a second write-back of one page must wait until the first one's program has passed. Counterexamples 9 and 10 have no directed test yet, because /C has no top-level test. The segment loads' part of the read fence, which counterexample 10 calls for, has a unit test (``unit_mapc_fence``).
