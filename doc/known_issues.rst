@@ -14,12 +14,23 @@ Missing features
 
    * - Item
      - Reason
-   * - Variant /C at the top level
-     - The map engine ``aqf_map_nand`` is built and unit-tested, but the core
-       does not attach it, and ``aqf_ftl_c``, the allocator's map stream,
-       and map-block GC are not built, so /C does not run at the top level
-       and has no file list. The register block's directory window is
-       built but has never been simulated.
+   * - Map-block GC (/C)
+     - ``aqf_ftl_c`` is built, with the map engine, the allocator's map
+       stream and the directory window, but GC has no victim context for map
+       superblocks yet. The block manager counts valid map units, so a
+       closed map superblock can be taken as a data victim. GC then checks
+       its summary entries (``0x80000000 | t``) against the map as if they
+       were LPNs, finds them all dead, and waits for a count that never
+       reaches zero. Any /C test that fills enough of the drive for GC to
+       run therefore stalls. The map engine's ``load_dirty_*`` port and the
+       GC directory port of ``aqf_core_map_c`` are held idle until
+       map-block GC is attached.
+   * - Map program fail (/C)
+     - A program fail on a map-stream program is handled as a data
+       program's would be, which re-issues translation-page units with
+       compare-and-swaps on LPNs they do not have. The map engine takes no
+       notice of the fail. A fail on a map program therefore corrupts the
+       map.
    * - Handle of a re-issued unit released under a read
      - A unit of a failed program is re-issued from its handle into a new
        program, and that program's completion releases the handle. The
@@ -116,8 +127,8 @@ Failing tests and missed targets
    * - Modules at the split size
      - ``aqf_blkmgr`` (626 lines of logic), ``aqf_regs`` (603) and
        ``aqf_gc`` (602) are at the house limit of about 600 lines.
-       ``aqf_ftl_core`` has 909 lines, nearly all unit instances and their
-       connections.
+       ``aqf_ftl_core`` has about 1,100 lines, nearly all unit instances and
+       their connections.
    * - CI time
      - A full ``.ci/run`` took 2,070 seconds on 8 cores (lint 20, tests
        1,570 with elab beside them, mutants 478), against the aim of ten
@@ -241,8 +252,11 @@ Known weaknesses
      - The per-word dirty bits and the waiting-operation queues take about
        30,000 flops at full size.
    * - Core size
-     - ``aqf_ftl_core`` is about 950 lines, nearly all instances and
-       wiring between the units.
+     - ``aqf_ftl_core`` is about 1,100 lines, nearly all instances and
+       wiring between the units. The /C glue (buffer command merge, map
+       engine shares, directory sharing and change merge) is in
+       ``aqf_core_bufcmd``, ``aqf_core_map_c`` and ``aqf_core_map_share``.
+       ``aqf_map_nand`` is about 720 lines, most of it submodule wiring.
    * - Testbench tasks out of line
      - The top-level testbench compiles its tasks as separate functions
        (``dv/tb/tb_top.vlt``) with Verilator's IMPURE warning off, which

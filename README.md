@@ -67,8 +67,9 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
   with an interrupt.
 - APB4 registers with a C header (`sw/aqf_regs.h`).
 
-Variant /C has its map engine built and unit-tested but is not integrated.
-Open items are in `doc/known_issues.rst`.
+Variant /C (`aqf_ftl_c`) is built with its map engine, the allocator's map
+stream and the directory window. Map-block GC is not yet attached, so /C
+runs only while GC is not needed. Open items are in `doc/known_issues.rst`.
 
 ## Use
 
@@ -80,8 +81,8 @@ make mutants  # planted one-line faults against their catching tests
 make model    # Murphi protocol models (needs the rumur package)
 ```
 
-`.ci/run` runs lint, test, elab and mutants (about 35 minutes on 8 cores, of which the tests take 26). The file list of the /D build is
-`rtl/aqf_ftl_d.f`. Documents are in `doc/`: the interface specification
+`.ci/run` runs lint, test, elab and mutants (about 35 minutes on 8 cores, of which the tests take 26). The file lists of the two builds are
+`rtl/aqf_ftl_d.f` and `rtl/aqf_ftl_c.f`. Documents are in `doc/`: the interface specification
 (`interface.rst`), the unit designs (`units/`), the design review, the test
 plan and the known issues.
 
