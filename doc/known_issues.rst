@@ -14,17 +14,15 @@ Missing features
 
    * - Item
      - Reason
-   * - Map-block GC (/C)
-     - ``aqf_ftl_c`` is built, with the map engine, the allocator's map
-       stream and the directory window, but GC has no victim context for map
-       superblocks yet. The block manager counts valid map units, so a
-       closed map superblock can be taken as a data victim. GC then checks
-       its summary entries (``0x80000000 | t``) against the map as if they
-       were LPNs, finds them all dead, and waits for a count that never
-       reaches zero. Any /C test that fills enough of the drive for GC to
-       run therefore stalls. The map engine's ``load_dirty_*`` port and the
-       GC directory port of ``aqf_core_map_c`` are held idle until
-       map-block GC is attached.
+   * - Map-block GC (/C) at the top level
+     - Map superblocks have their own states and victim context and are
+       never taken as data victims, and GC's map victim context is attached
+       to the map engine's ``load_dirty_*`` and directory ports. It has only
+       been run in its unit benches (``unit_blkmgr_map``, ``unit_gc_map``,
+       ``unit_mapc_fence``) against models. No /C top-level test exists, so
+       it has never run with the map engine, the allocator and the block
+       manager together, and the corner test of the design review at the
+       reserve floor is not written.
    * - Map program fail (/C)
      - A program fail on a map-stream program is handled as a data
        program's would be, which re-issues translation-page units with
@@ -131,8 +129,8 @@ Failing tests and missed targets
        through the flow. ``doc/synthesis.rst`` gives the proposed changes
        to the allocator's slot headers.
    * - Modules at the split size
-     - ``aqf_blkmgr`` (626 lines of logic), ``aqf_regs`` (603) and
-       ``aqf_gc`` (602) are at the house limit of about 600 lines.
+     - ``aqf_regs`` (603 lines of logic) and ``aqf_gc`` (610) are at the
+       house limit of about 600 lines.
        ``aqf_ftl_core`` has about 1,100 lines, nearly all unit instances and
        their connections.
    * - CI time
