@@ -129,7 +129,7 @@ Failing tests and missed targets
        through the flow. ``doc/synthesis.rst`` gives the proposed changes
        to the allocator's slot headers.
    * - Modules at the split size
-     - ``aqf_regs`` (603 lines of logic) and ``aqf_gc`` (610) are at the
+     - ``aqf_regs`` (603 lines of logic) and ``aqf_gc`` (611) are at the
        house limit of about 600 lines.
        ``aqf_ftl_core`` has about 1,100 lines, nearly all unit instances and
        their connections.
