@@ -260,7 +260,7 @@ Known weaknesses
        wiring between the units. The /C glue (buffer command merge, map
        engine shares, directory sharing and change merge) is in
        ``aqf_core_bufcmd``, ``aqf_core_map_c`` and ``aqf_core_map_share``.
-       ``aqf_map_nand`` is about 720 lines, most of it submodule wiring.
+       ``aqf_map_nand`` is about 740 lines, most of it submodule wiring.
    * - Testbench tasks out of line
      - The top-level testbench compiles its tasks as separate functions
        (``dv/tb/tb_top.vlt``) with Verilator's IMPURE warning off, which
