@@ -20,9 +20,11 @@ Missing features
        superblocks yet. The block manager counts valid map units, so a
        closed map superblock can be taken as a data victim. GC then checks
        its summary entries (``0x80000000 | t``) against the map as if they
-       were LPNs, finds them all dead, and waits for a count that never
-       reaches zero. Any /C test that fills enough of the drive for GC to
-       run therefore stalls. The map engine's ``load_dirty_*`` port and the
+       were LPNs (LPN ``t``), finds them all dead and asks for an erase
+       that the block manager must not grant while live translation pages
+       keep the count above zero. This was found by reading the GC walker
+       and has not been run. No /C test that needs GC is expected to pass
+       until map-block GC is attached. The map engine's ``load_dirty_*`` port and the
        GC directory port of ``aqf_core_map_c`` are held idle until
        map-block GC is attached.
    * - Map program fail (/C)
