@@ -230,10 +230,15 @@ module aqf_alloc_place
     assign gen_o[s]        = gen_q[s];
   end
 
-  // Credits for everything the second stage pushes
+  // Credits for everything the second stage pushes. A map-stream unit has no
+  // map update, so it never waits for map queue room. Otherwise a map engine
+  // whose ports are full of operations waiting for a write-back would stop
+  // the very placement that completes the write-back.
   logic map_room;
+  logic push_room;
   logic credit_ok;
-  assign credit_ok = map_room && (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
+  assign push_room = (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
+  assign credit_ok = map_room && push_room;
 
   // Plane-mask clear after a program fail
   logic                               fire;
@@ -307,7 +312,8 @@ module aqf_alloc_place
       handles_ok = !walk_waiting_i[s] ||
                    (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_q[s]));
       slot_ok = (count_q[s] != '0) || start_ok_i[s];
-      eligible[s] = enable_i && credit_ok && (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
+      eligible[s] = enable_i && ((stream_e'(s) == StreamMap) ? push_room : credit_ok) &&
+                    (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
                     room_i[s] && !table_busy_i &&
                     !clear_hold[s] && !(clear_pad[s] && !pad_q[s] && !summary_q[s]) &&
                     (summary_q[s] || pad_q[s] || has_data[s]);
