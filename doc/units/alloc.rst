@@ -588,6 +588,13 @@ timer still runs, so a page that has arrived waits at most
 map unit waits, the map stream pads its filling program at once, because
 a quiesce waits for every write-back program to pass.
 
+A map unit has no map update, so the map stream does not wait for room in
+the map update queues, as the other streams do. This matters because the
+map engine closes its ports while its in-flight operations wait for a
+segment to be written back. The host map queue then fills, and a map
+stream that waited for it would never place the write-back that frees the
+engine.
+
 Map units write their spare LPN into the summary like any other unit, so the
 summary of a map block lists ``0x80000000 | t`` for each page unit and
 0xFFFFFFFF for each pad. They have no map update and are not counted on
