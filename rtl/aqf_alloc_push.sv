@@ -218,7 +218,10 @@ module aqf_alloc_push
   assign busy_o = item_valid_i || host_map_valid_o || gc_map_valid_o || err_map_valid_o;
 
   `AQF_ASSERT_KNOWN(push_item_valid_known, item_valid_i, clk_i, rst_ni)
-  `AQF_ASSERT(push_item_credit, item_valid_i |-> $past(map_room_o), clk_i, rst_ni)
+  // Map-stream items push no map update and do not wait for map queue room
+  `AQF_ASSERT(push_item_credit,
+              (item_valid_i && (item_i.stream != stream_t'(StreamMap))) |-> $past(map_room_o),
+              clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(place_host_map, host_map_valid_o, host_map_ready_i, host_map_o, clk_i,
                         rst_ni)
   `AQF_ASSERT_HANDSHAKE(place_gc_map, gc_map_valid_o, gc_map_ready_i, gc_map_o, clk_i, rst_ni)
