@@ -14,19 +14,34 @@ Missing features
 
    * - Item
      - Reason
-   * - Variant /C at the top level
-     - The map engine ``aqf_map_nand`` is built and unit-tested, but the core
-       does not attach it, and ``aqf_ftl_c``, the allocator's map stream,
-       and map-block GC are not built, so /C does not run at the top level
-       and has no file list. The register block's directory window is
-       built but has never been simulated.
+   * - Map-block GC (/C) at the top level
+     - Map superblocks have their own states and victim context and are
+       never taken as data victims, and GC's map victim context is attached
+       to the map engine's ``load_dirty_*`` and directory ports. It has only
+       been run in its unit benches (``unit_blkmgr_map``, ``unit_gc_map``,
+       ``unit_mapc_fence``) against models. No /C top-level test exists, so
+       it has never run with the map engine, the allocator and the block
+       manager together, and the corner test of the design review at the
+       reserve floor is not written.
+   * - Map program fail (/C)
+     - A program fail on a map-stream program is handled as a data
+       program's would be, which re-issues translation-page units with
+       compare-and-swaps on LPNs they do not have. The map engine takes no
+       notice of the fail. A fail on a map program therefore corrupts the
+       map.
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
      - The /C write-back model's counterexamples of a directory change at
        program issue and of a stale translation page erased under a read
-       have no directed test, because the /C top and map-block GC are not
-       built.
+       have no directed test, because /C has no top-level test yet.
+   * - Repeated write-backs of loaded map pages
+     - GC loads a map victim's live translation pages as dirty. Outside the
+       flush at a victim's tail, the /C map engine cleans only the segment it
+       chose in each write-back, so such a page can be written back up to
+       four times, once per segment. Nothing has measured the cost in map
+       units.
+
 
 Failing tests and missed targets
 --------------------------------
@@ -87,10 +102,10 @@ Failing tests and missed targets
        muxes. ``doc/synthesis.rst`` describes where the allocator's gates
        are, but no change to its slot headers has been written or tried.
    * - Modules at the split size
-     - ``aqf_blkmgr`` (626 lines of logic), ``aqf_regs`` (603) and
-       ``aqf_gc`` (602) are at the house limit of about 600 lines.
-       ``aqf_ftl_core`` has 909 lines, nearly all unit instances and their
-       connections.
+     - ``aqf_regs`` (603 lines of logic) and ``aqf_gc`` (611) are at the
+       house limit of about 600 lines.
+       ``aqf_ftl_core`` has about 1,100 lines, nearly all unit instances and
+       their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run before
        the current schedule took 1,857 seconds on 8 cores (lint 18, tests
@@ -270,8 +285,11 @@ Known weaknesses
      - The per-word dirty bits and the waiting-operation queues take about
        30,000 flops at full size.
    * - Core size
-     - ``aqf_ftl_core`` is about 950 lines, nearly all instances and
-       wiring between the units.
+     - ``aqf_ftl_core`` is about 1,100 lines, nearly all instances and
+       wiring between the units. The /C glue (buffer command merge, map
+       engine shares, directory sharing and change merge) is in
+       ``aqf_core_bufcmd``, ``aqf_core_map_c`` and ``aqf_core_map_share``.
+       ``aqf_map_nand`` is about 740 lines, most of it submodule wiring.
    * - Testbench tasks out of line
      - The top-level testbench compiles its tasks as separate functions
        (``dv/tb/tb_top.vlt``) with Verilator's IMPURE warning off, which

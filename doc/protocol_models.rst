@@ -139,7 +139,7 @@ Map cache /C:
 * A member's pin ends when its copy is taken, unless it was updated after the copy. It may then be evicted, and a miss on it waits until the directory names the new page. This replaces the plan's rule of pinning until the program passes, which the engine does not follow, because it frees cache ways sooner. The model checks the rule the engine follows.
 * The segment's generation is compared only at program pass, so the model keeps it as one flag (updated after the copy).
 * A segment that is loading when a write-back starts is not a member. The merge reads it from the old page, and the load completes clean from that same page.
-* A stale translation page is erased only when no load or merge read is in flight to it. The read fence of the data path gives this for map superblocks too.
+* A stale translation page is erased only when no load or merge read is in flight to it. The map engine's segment loads join the read fence for this, and a merge read always ends before its own write-back can move the page.
 
 What the models leave out
 -------------------------
@@ -180,4 +180,4 @@ Fill over a buffered write. Keep an update to line L's entry waiting in its bank
 
 Operations behind a replaying fill. Queue two updates of one LPN behind a miss, return the fill, and send a third update of that LPN in the cycle the fill enters the pipeline and in each of the next cycles (one run each). Each update must return the value left by the one before it, and only one AXI read of the line may be issued.
 
-Segment write-back (``unit_mapc_directed``). Misses during a write-back must return the current entries, an update during a write-back must go out in the next write-back of that page, and a second write-back of one page must wait until the first one's program has passed. Counterexamples 9 and 10 have no directed test yet, because the /C top and map-block GC are not built.
+Segment write-back (``unit_mapc_directed``). Misses during a write-back must return the current entries, an update during a write-back must go out in the next write-back of that page, and a second write-back of one page must wait until the first one's program has passed. Counterexamples 9 and 10 have no directed test yet, because /C has no top-level test. The segment loads' part of the read fence, which counterexample 10 calls for, has a unit test (``unit_mapc_fence``).

@@ -133,7 +133,9 @@ module aqf_alloc_hold
           slot: pick_pool_q,
           count: hdr_i[pick_channel_q][pick_pool_q].count,
           planes: hdr_i[pick_channel_q][pick_pool_q].planes,
-          skip: held_skip_q[pick_channel_q][pick_pool_q]
+          skip: held_skip_q[pick_channel_q][pick_pool_q],
+          map: (hdr_i[pick_channel_q][pick_pool_q].stream == stream_t'(StreamMap)) &&
+               !hdr_i[pick_channel_q][pick_pool_q].summary
       };
     end
   end

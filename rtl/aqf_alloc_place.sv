@@ -16,6 +16,7 @@ module aqf_alloc_place
   import aqf_alloc_pkg::ItemPad;
   import aqf_alloc_pkg::ItemSummary;
   import aqf_alloc_pkg::ItemReissue;
+  import aqf_alloc_pkg::ItemMap;
 #(
     localparam int unsigned HandleIndexWidth = index_width(SummaryHandles),
     localparam int unsigned TableAddrWidth = StreamWidth + DieWidth + PlaneWidth + HandleIndexWidth
@@ -41,12 +42,17 @@ module aqf_alloc_place
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       reunit_owned_i,
     input  carry_t     reunit_carry_i,
+    input  logic          map_unit_valid_i,
+    output logic          map_unit_ready_o,
+    input  pending_unit_t map_unit_i,
     input  logic       host_pace_ok_i,
     input  logic       host_sb_ok_i,
 
     output logic               host_placed_o,
     output logic               gc_placed_o,
     output logic [Streams-1:0] stream_placed_o,
+    output logic               map_placed_valid_o,
+    output pua_t               map_placed_o,
 
     // Map updates
     output logic     host_map_valid_o,
@@ -224,10 +230,15 @@ module aqf_alloc_place
     assign gen_o[s]        = gen_q[s];
   end
 
-  // Credits for everything the second stage pushes
+  // Credits for everything the second stage pushes. A map-stream unit has no
+  // map update, so it never waits for map queue room. Otherwise a map engine
+  // whose ports are full of operations waiting for a write-back would stop
+  // the very placement that completes the write-back.
   logic map_room;
+  logic push_room;
   logic credit_ok;
-  assign credit_ok = map_room && (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
+  assign push_room = (write_count_i <= 4'd6) && (issue_count_i <= 3'd2);
+  assign credit_ok = map_room && push_room;
 
   // Plane-mask clear after a program fail
   logic                               fire;
@@ -295,12 +306,14 @@ module aqf_alloc_place
         StreamHot:  has_data[s] = host_unit_valid_i && !host_unit_i.cold && host_pace_ok_i;
         StreamCold: has_data[s] = host_unit_valid_i && host_unit_i.cold && host_pace_ok_i;
         StreamGc:   has_data[s] = gc_unit_valid_i || reunit_valid_i;
+        StreamMap:  has_data[s] = map_unit_valid_i;
         default:    has_data[s] = 1'b0;
       endcase
       handles_ok = !walk_waiting_i[s] ||
                    (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_q[s]));
       slot_ok = (count_q[s] != '0) || start_ok_i[s];
-      eligible[s] = enable_i && credit_ok && (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
+      eligible[s] = enable_i && ((stream_e'(s) == StreamMap) ? push_room : credit_ok) &&
+                    (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
                     room_i[s] && !table_busy_i &&
                     !clear_hold[s] && !(clear_pad[s] && !pad_q[s] && !summary_q[s]) &&
                     (summary_q[s] || pad_q[s] || has_data[s]);
@@ -361,6 +374,8 @@ module aqf_alloc_place
       cur_kind = ItemReissue;
     end else if (pick == stream_t'(StreamGc)) begin
       cur_kind = ItemGc;
+    end else if (pick == stream_t'(StreamMap)) begin
+      cur_kind = ItemMap;
     end else begin
       cur_kind = ItemHost;
     end
@@ -369,6 +384,7 @@ module aqf_alloc_place
   assign host_unit_ready_o  = fire && (cur_kind == ItemHost);
   assign gc_unit_ready_o    = fire && (cur_kind == ItemGc);
   assign reunit_ready_o     = fire && (cur_kind == ItemReissue);
+  assign map_unit_ready_o   = fire && (cur_kind == ItemMap);
 
   // Slot allocation at the first unit of a program
   assign alloc_valid_o      = fire && starting;
@@ -435,6 +451,11 @@ module aqf_alloc_place
         item_d.ctx    = map_ctx_t'(gc_unit_i.slot);
         item_d.victim = gc_unit_i.victim;
         item_d.owned  = 1'b1;
+      end
+      ItemMap: begin
+        item_d.lpn    = map_unit_i.lpn;
+        item_d.seq    = map_unit_i.seq;
+        item_d.handle = map_unit_i.handle;
       end
       default: ;
     endcase
@@ -539,7 +560,9 @@ module aqf_alloc_place
         end else if (timer_q[s] != '1) begin
           timer_q[s] <= timer_q[s] + 1'b1;
         end
-        if ((count_q[s] != '0) &&
+        // A map-stream pad starts only on a page boundary, because the four
+        // units of a translation page must share one page
+        if ((count_q[s] != '0) && ((stream_e'(s) != StreamMap) || (unit_q[s] == '0)) &&
             (pad_request_i[s] || clear_pad[s] || (timer_q[s] >= pad_timeout_i))) begin
           pad_q[s] <= 1'b1;
         end
@@ -636,6 +659,8 @@ module aqf_alloc_place
       .host_placed_o   (host_placed_o),
       .gc_placed_o     (gc_placed_o),
       .stream_placed_o (stream_placed_o),
+      .map_placed_valid_o(map_placed_valid_o),
+      .map_placed_o    (map_placed_o),
       .busy_o          (push_busy)
   );
 

@@ -34,6 +34,25 @@ module aqf_gc
     input  victim_t victim_i,
     input  logic    victim_avail_i,
 
+    // Map victims and load-dirty (/C)
+    input  superblock_count_t     map_closed_count_i,
+    output logic                  map_victim_req_valid_o,
+    input  logic                  map_victim_req_ready_i,
+    input  logic                  map_victim_valid_i,
+    output logic                  map_victim_ready_o,
+    input  victim_t               map_victim_i,
+    input  logic                  map_victim_zero_i,
+    output logic                  dir_req_valid_o,
+    input  logic                  dir_req_ready_i,
+    output aqf_gc_pkg::map_page_t dir_req_page_o,
+    input  logic                  dir_rsp_valid_i,
+    input  map_entry_t            dir_rsp_i,
+    output logic                  load_dirty_valid_o,
+    input  logic                  load_dirty_ready_i,
+    output aqf_gc_pkg::map_page_t load_dirty_page_o,
+    input  logic                  map_placed_i,
+    output logic                  map_flush_o,
+
     // Erases
     output logic        erase_req_valid_o,
     input  logic        erase_req_ready_i,
@@ -156,6 +175,7 @@ module aqf_gc
   logic                                collecting_q;
   logic                                latch;
   logic                                collected;
+  logic                                data_done;
   logic                                no_victim;
   superblock_t                         victim_sb_q;
   valid_count_t                        victim_valid_q;
@@ -181,8 +201,9 @@ module aqf_gc
   assign sweep_finished = sweep_started_q && !sweep_busy;
   assign sweep_start = collecting_q && walk_done && victim_slots_empty && sweep_needed_q &&
                        !sweep_started_q;
-  assign collected = collecting_q && walk_done && victim_slots_empty &&
-                     (!sweep_needed_q || sweep_finished) && fence_push_ready;
+  assign data_done = collecting_q && walk_done && victim_slots_empty &&
+                     (!sweep_needed_q || sweep_finished);
+  assign collected = data_done && fence_push_ready;
 
   // A request stays up once raised, so a victim that arrives after GC has
   // stopped is still collected.
@@ -255,38 +276,44 @@ module aqf_gc
   end
 
   // Scrubs run beside the victim, with their own walker
-  logic        scrubbing_q;
-  logic        scrub_start;
-  logic        scrubbed;
-  logic        scrub_walk_done;
-  logic        scrub_slots_empty;
-  block_mask_t scrub_blocks;
+  logic     scrubbing;
+  logic     map_active;
+  logic     scrub_slots_empty;
+  logic     scrub_cmd_valid;
+  logic     scrub_cmd_ready;
+  buf_cmd_t scrub_cmd;
+  logic     scrub_rsp_valid;
+  logic     scrub_entry_valid;
+  logic     scrub_entry_ready;
+  entry_t   scrub_entry;
 
-  assign scrub_start   = scrub_valid_i && !scrubbing_q && scrub_walk_done && scrub_slots_empty;
-  assign scrub_ready_o = scrub_start;
-  assign scrubbed      = scrubbing_q && scrub_walk_done && scrub_slots_empty;
-  assign scrub_done_o  = scrubbed;
-
-  always_comb begin
-    scrub_blocks = '0;
-    scrub_blocks[int'(scrub_die_i)*Planes+:Planes] = scrub_planes_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrubbing_q <= 1'b0;
-    end else if (scrub_start) begin
-      scrubbing_q <= 1'b1;
-    end else if (scrubbed) begin
-      scrubbing_q <= 1'b0;
-    end
-  end
+  aqf_gc_scrub u_scrub (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .scrub_valid_i     (scrub_valid_i),
+      .scrub_ready_o     (scrub_ready_o),
+      .scrub_superblock_i(scrub_superblock_i),
+      .scrub_die_i       (scrub_die_i),
+      .scrub_planes_i    (scrub_planes_i),
+      .scrub_handles_i   (scrub_handles_i),
+      .scrub_done_o      (scrub_done_o),
+      .slots_empty_i     (scrub_slots_empty),
+      .scrubbing_o       (scrubbing),
+      .buf_cmd_valid_o   (scrub_cmd_valid),
+      .buf_cmd_ready_i   (scrub_cmd_ready),
+      .buf_cmd_o         (scrub_cmd),
+      .buf_rsp_valid_i   (scrub_rsp_valid),
+      .buf_rsp_data_i    (buf_rsp_i.data),
+      .entry_valid_o     (scrub_entry_valid),
+      .entry_ready_i     (scrub_entry_ready),
+      .entry_o           (scrub_entry)
+  );
 
   // Nothing relocated is in flight, so the map and the valid counts agree. A
   // victim asked for and not yet taken does not count, because the request
   // can wait for a closed superblock indefinitely. Under hold_i the victim
   // is left at the block manager until the hold ends.
-  assign quiet_o = !collecting_q && !scrubbing_q;
+  assign quiet_o = !collecting_q && !scrubbing && !map_active;
 
   // Owned handles and their shares. A handle is counted from the stock
   // until its purpose is known, and the stock only fills while the shares
@@ -296,6 +323,17 @@ module aqf_gc
   logic                                handle_push_ready;
   handle_t                             handle;
   logic         [HandleCountWidth-1:0] stock_count;
+  logic         [                 2:0] map_held;
+  logic                                map_sum_valid;
+  logic                                map_sum_ready;
+  die_req_t                            map_sum_req;
+  logic                                map_cpl_valid;
+  logic                                map_cmd_valid;
+  logic                                map_cmd_ready;
+  buf_cmd_t                            map_cmd;
+  logic                                map_rsp_valid;
+  logic                                map_push_valid;
+  superblock_t                         map_push_sb;
   share_count_t                        walker_held_q;
   share_count_t                        data_held_q;
   logic                                walker_room;
@@ -304,9 +342,10 @@ module aqf_gc
 
   assign walker_room = walker_held_q < share_count_t'(WalkerShare);
   assign data_room = data_held_q < share_count_t'(DataShare);
-  assign pool_room   = (share_count_t'(stock_count) + walker_held_q + data_held_q) <
-                       share_count_t'(WalkerShare + DataShare);
-  assign own_ready_o = (collecting_q || scrubbing_q) && handle_push_ready && pool_room;
+  assign pool_room   = (share_count_t'(stock_count) + walker_held_q + data_held_q +
+                        share_count_t'(map_held)) <
+                       share_count_t'(WalkerShare + DataShare + MapWalkerShare);
+  assign own_ready_o = (collecting_q || scrubbing || map_active) && handle_push_ready && pool_room;
 
   aqf_fifo #(
       .T    (handle_t),
@@ -361,47 +400,6 @@ module aqf_gc
       .entry_valid_o  (entry_valid),
       .entry_ready_i  (entry_ready),
       .entry_o        (entry)
-  );
-
-  // Scrub walker. Its summaries are already in the allocator's handles, so
-  // it issues no summary read.
-  logic     scrub_cmd_valid;
-  logic     scrub_cmd_ready;
-  buf_cmd_t scrub_cmd;
-  logic     scrub_rsp_valid;
-  logic     scrub_entry_valid;
-  logic     scrub_entry_ready;
-  entry_t   scrub_entry;
-
-  aqf_gc_walk #(
-      .ReadTag(WalkTagScrub),
-      .Ring   (ScrubRing)
-  ) u_scrub_walk (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (scrub_start),
-      .scrub_i        (1'b1),
-      .scrub_handles_i(scrub_handles_i),
-      .victim_sb_i    (scrub_superblock_i),
-      .retired_i      (~scrub_blocks),
-      .done_o         (scrub_walk_done),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // A scrub never reads a summary
-      .sum_req_valid_o(),
-      .sum_req_ready_i(1'b0),
-      .sum_req_o      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .sum_handle_i   (handle),
-      .sum_cpl_valid_i(1'b0),
-      .sum_cpl_i      (die_cpl_i),
-      .buf_cmd_valid_o(scrub_cmd_valid),
-      .buf_cmd_ready_i(scrub_cmd_ready),
-      .buf_cmd_o      (scrub_cmd),
-      .buf_rsp_valid_i(scrub_rsp_valid),
-      .buf_rsp_data_i (buf_rsp_i.data),
-      .entry_valid_o  (scrub_entry_valid),
-      .entry_ready_i  (scrub_entry_ready),
-      .entry_o        (scrub_entry)
   );
 
   // Entries into the slots, scrubs first
@@ -470,64 +468,28 @@ module aqf_gc
   assign map_rsp_ready_o   = 1'b1;
   assign place_rsp_ready_o = 1'b1;
 
-  // Map sweep
-  logic      sweep_map_valid;
-  logic      sweep_map_ready;
-  map_req_t  sweep_map_req;
-  logic      sweep_rsp_valid;
-  logic      sweep_lost_valid;
-  logic      sweep_lost_ready;
-  pua_t      sweep_lost_pua;
-  host_lpn_t sweep_lost_lpn;
-
-  assign sweep_rsp_valid = map_rsp_valid_i &&
-                           (rsp_kind inside {MapKindSweepLookup, MapKindSweepSwap});
-
-  aqf_gc_sweep u_sweep (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (sweep_start),
-      .victim_sb_i    (victim_sb_q),
-      .busy_o         (sweep_busy),
-      .map_req_valid_o(sweep_map_valid),
-      .map_req_ready_i(sweep_map_ready),
-      .map_req_o      (sweep_map_req),
-      .map_rsp_valid_i(sweep_rsp_valid),
-      .map_rsp_i      (map_rsp_i),
-      .lost_valid_o   (sweep_lost_valid),
-      .lost_ready_i   (sweep_lost_ready),
-      .lost_pua_o     (sweep_lost_pua),
-      .lost_lpn_o     (sweep_lost_lpn)
+  // Map check port with the map sweep and the lost log
+  aqf_gc_check u_check (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sweep_start_i    (sweep_start),
+      .victim_sb_i      (victim_sb_q),
+      .sweep_busy_o     (sweep_busy),
+      .slot_valid_i     (slot_map_valid),
+      .slot_ready_o     (slot_map_ready),
+      .slot_req_i       (slot_map_req),
+      .slot_lost_valid_i(slot_lost_valid),
+      .slot_lost_pua_i  (slot_lost_pua),
+      .slot_lost_lpn_i  (slot_lost_lpn),
+      .map_req_valid_o  (map_req_valid_o),
+      .map_req_ready_i  (map_req_ready_i),
+      .map_req_o        (map_req_o),
+      .map_rsp_valid_i  (map_rsp_valid_i),
+      .map_rsp_i        (map_rsp_i),
+      .lost_valid_o     (lost_valid_o),
+      .lost_pua_o       (lost_pua_o),
+      .lost_lpn_o       (lost_lpn_o)
   );
-
-  // Map port, slots first. An offer of the sweep that was not taken stays
-  // on the port until it is, so the port's request never changes under
-  // valid.
-  logic sweep_locked_q;
-  logic map_from_sweep;
-
-  assign map_from_sweep  = sweep_map_valid && (!slot_map_valid || sweep_locked_q);
-  assign map_req_valid_o = slot_map_valid || sweep_map_valid;
-  assign map_req_o       = map_from_sweep ? sweep_map_req : slot_map_req;
-  assign slot_map_ready  = map_req_ready_i && !map_from_sweep;
-  assign sweep_map_ready = map_req_ready_i && map_from_sweep;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_locked_q <= 1'b0;
-    end else begin
-      sweep_locked_q <= map_from_sweep && !map_req_ready_i;
-    end
-  end
-
-  // Lost log, records of the slots first. A slot record is a pulse from a
-  // map result and cannot wait, so a sweep record waits in the sweep's log
-  // queue while the slots log. Both can meet because a scrub can lose a unit
-  // while the victim is swept.
-  assign sweep_lost_ready = !slot_lost_valid;
-  assign lost_valid_o     = slot_lost_valid || sweep_lost_valid;
-  assign lost_pua_o       = slot_lost_valid ? slot_lost_pua : sweep_lost_pua;
-  assign lost_lpn_o       = slot_lost_valid ? slot_lost_lpn : sweep_lost_lpn;
 
   // Die reads, summaries first, each with the next owned handle and only
   // while its purpose is under its share
@@ -540,14 +502,15 @@ module aqf_gc
   logic          [CtxKindWidth-1:0] cpl_kind_bits;
 
   assign sum_go         = sum_req_valid && walker_room;
-  assign read_go        = read_req_valid && data_room && !sum_go;
+  assign read_go        = read_req_valid && data_room && !sum_go && !map_sum_valid;
   assign sum_req_ready  = handle_valid && die_push_ready && walker_room;
-  assign read_req_ready = handle_valid && die_push_ready && data_room && !sum_go;
-  assign die_push       = (sum_go || read_go) && handle_valid && die_push_ready;
+  assign map_sum_ready  = handle_valid && die_push_ready && !sum_go;
+  assign read_req_ready = handle_valid && die_push_ready && data_room && !sum_go && !map_sum_valid;
+  assign die_push       = (sum_go || map_sum_valid || read_go) && handle_valid && die_push_ready;
   assign handle_ready   = die_push;
 
   always_comb begin
-    die_push_req        = sum_go ? sum_req : read_req;
+    die_push_req        = sum_go ? sum_req : (map_sum_valid ? map_sum_req : read_req);
     die_push_req.handle = handle;
   end
 
@@ -569,24 +532,9 @@ module aqf_gc
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign cpl_kind_bits   = die_cpl_i.ctx[RelocationSlotWidth+:CtxKindWidth];
-  assign cpl_kind        = die_ctx_kind_e'(cpl_kind_bits);
+  assign cpl_kind_bits = die_cpl_i.ctx[RelocationSlotWidth+:CtxKindWidth];
+  assign cpl_kind = die_ctx_kind_e'(cpl_kind_bits);
   assign die_cpl_ready_o = 1'b1;
-  assign sum_cpl_valid   = die_cpl_valid_i && (cpl_kind == DieKindSummary);
-  assign read_cpl_valid  = die_cpl_valid_i && (cpl_kind != DieKindSummary);
-
-  // Buffer commands: releases of the slots, then the victim walker, then
-  // the scrub walker
-  logic     buf_push_ready;
-  logic     buf_push;
-  buf_cmd_t buf_push_cmd;
-  logic     walk_release;
-
-  assign release_ready   = buf_push_ready;
-  assign walk_cmd_ready  = buf_push_ready && !release_valid;
-  assign scrub_cmd_ready = buf_push_ready && !release_valid && !walk_cmd_valid;
-  assign buf_push        = release_valid || walk_cmd_valid || scrub_cmd_valid;
-
   // A summary handle is held until its release leaves the block, not when it
   // enters the output queue, because the buffer manager counts it until then
   localparam logic [BufCtxWidth-1:0] WalkCtx = {BufOwnerGc, (BufCtxWidth - 2)'(WalkTagVictim)};
@@ -594,43 +542,36 @@ module aqf_gc
   assign walk_release = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease) &&
                         (buf_cmd_o.ctx == WalkCtx);
 
-  always_comb begin
-    buf_push_cmd = walk_cmd_valid ? walk_cmd : scrub_cmd;
-    if (release_valid) begin
-      buf_push_cmd        = '0;
-      buf_push_cmd.op     = BufRelease;
-      buf_push_cmd.handle = release_handle;
-    end
-  end
+  // Buffer commands and read data
+  logic walk_release;
 
-  aqf_fifo #(
-      .T    (buf_cmd_t),
-      .Depth(OutDepth)
-  ) u_buf_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (buf_push),
-      .in_ready_o (buf_push_ready),
-      .in_data_i  (buf_push_cmd),
-      .out_valid_o(buf_cmd_valid_o),
-      .out_ready_i(buf_cmd_ready_i),
-      .out_data_o (buf_cmd_o),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Fill level not needed
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // Read data of the walkers, told apart by the tag in the context. The
-  // core holds read responses ready, so room for them is reserved when the
-  // read is issued.
-  logic buf_read_valid;
-
-  assign buf_read_valid  = buf_rsp_valid_i && (buf_rsp_i.op == BufRead) &&
-                           (buf_rsp_i.ctx[BufCtxWidth-1-:2] == BufOwnerGc);
-  assign walk_rsp_valid = buf_read_valid && (buf_rsp_i.ctx[0] == WalkTagVictim);
-  assign scrub_rsp_valid = buf_read_valid && (buf_rsp_i.ctx[0] == WalkTagScrub);
+  assign walk_release = walk_cmd_valid && walk_cmd_ready && (walk_cmd.op == BufRelease);
   assign buf_rsp_ready_o = 1'b1;
+
+  aqf_gc_bufport u_bufport (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .release_valid_i  (release_valid),
+      .release_ready_o  (release_ready),
+      .release_handle_i (release_handle),
+      .walk_valid_i     (walk_cmd_valid),
+      .walk_ready_o     (walk_cmd_ready),
+      .walk_cmd_i       (walk_cmd),
+      .scrub_valid_i    (scrub_cmd_valid),
+      .scrub_ready_o    (scrub_cmd_ready),
+      .scrub_cmd_i      (scrub_cmd),
+      .map_valid_i      (map_cmd_valid),
+      .map_ready_o      (map_cmd_ready),
+      .map_cmd_i        (map_cmd),
+      .buf_cmd_valid_o  (buf_cmd_valid_o),
+      .buf_cmd_ready_i  (buf_cmd_ready_i),
+      .buf_cmd_o        (buf_cmd_o),
+      .buf_rsp_valid_i  (buf_rsp_valid_i),
+      .buf_rsp_i        (buf_rsp_i),
+      .walk_rsp_valid_o (walk_rsp_valid),
+      .scrub_rsp_valid_o(scrub_rsp_valid),
+      .map_rsp_valid_o  (map_rsp_valid)
+  );
 
   // Share counts. Summary handles of the victim walker are released by the
   // walker. GC data handles are released by the slots (dead spares, pads
@@ -642,7 +583,7 @@ module aqf_gc
   logic       data_take;
 
   assign walker_take   = die_push && sum_go;
-  assign data_take     = die_push && !sum_go;
+  assign data_take     = die_push && !sum_go && !map_sum_valid;
   assign data_released = 2'(release_valid && release_ready) + 2'(gc_data_release_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -663,6 +604,50 @@ module aqf_gc
     end
   end
 
+  // Map victims of /C. They share the stock, the die read port, the buffer
+  // port and the erase fence, where data victims go first. A map victim
+  // needs no durability wait, because its count only reaches zero once the
+  // programs of its moved pages have passed.
+  aqf_gc_map u_map (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable_i),
+      .hold_i            (hold_i),
+      .limit_i           (cfg_i.map_footprint_limit),
+      .closed_count_i    (map_closed_count_i),
+      .active_o          (map_active),
+      .victim_req_valid_o(map_victim_req_valid_o),
+      .victim_req_ready_i(map_victim_req_ready_i),
+      .victim_valid_i    (map_victim_valid_i),
+      .victim_ready_o    (map_victim_ready_o),
+      .victim_i          (map_victim_i),
+      .victim_zero_i     (map_victim_zero_i),
+      .sum_req_valid_o   (map_sum_valid),
+      .sum_req_ready_i   (map_sum_ready),
+      .sum_req_o         (map_sum_req),
+      .sum_handle_i      (handle),
+      .sum_cpl_valid_i   (map_cpl_valid),
+      .sum_cpl_i         (die_cpl_i),
+      .held_o            (map_held),
+      .buf_cmd_valid_o   (map_cmd_valid),
+      .buf_cmd_ready_i   (map_cmd_ready),
+      .buf_cmd_o         (map_cmd),
+      .buf_rsp_valid_i   (map_rsp_valid),
+      .buf_rsp_data_i    (buf_rsp_i.data),
+      .dir_req_valid_o   (dir_req_valid_o),
+      .dir_req_ready_i   (dir_req_ready_i),
+      .dir_req_page_o    (dir_req_page_o),
+      .dir_rsp_valid_i   (dir_rsp_valid_i),
+      .dir_rsp_i         (dir_rsp_i),
+      .load_dirty_valid_o(load_dirty_valid_o),
+      .load_dirty_ready_i(load_dirty_ready_i),
+      .load_dirty_page_o (load_dirty_page_o),
+      .flush_o           (map_flush_o),
+      .push_valid_o      (map_push_valid),
+      .push_ready_i      (fence_push_ready && !data_done),
+      .push_superblock_o (map_push_sb)
+  );
+
   // Erase fence
   aqf_gc_fence #(
       .PlacedCountWidth(PlacedCountWidth),
@@ -670,10 +655,10 @@ module aqf_gc
   ) u_fence (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .push_valid_i        (collected),
+      .push_valid_i        (collected || (map_push_valid && !data_done)),
       .push_ready_o        (fence_push_ready),
-      .push_superblock_i   (victim_sb_q),
-      .push_target_i       (target_q),
+      .push_superblock_i   (data_done ? victim_sb_q : map_push_sb),
+      .push_target_i       (data_done ? target_q : gc_durable_i),
       .count_o             (fence_count),
       .read_fence_flip_o   (read_fence_flip_o),
       .read_fence_drained_i(read_fence_drained_i),
@@ -711,7 +696,7 @@ module aqf_gc
       .idle_i       (no_victim),
       .below_start_i(below_start_q),
       .host_placed_i(host_placed_i),
-      .gc_placed_i  (gc_placed_i),
+      .gc_placed_i  (gc_placed_i || map_placed_i),
       .pace_ok_o    (host_pace_ok_o),
       .balance_o    (credit_balance_o)
   );
@@ -725,7 +710,6 @@ module aqf_gc
               rst_ni)
   `AQF_ASSERT(gc_victim_sane, latch |-> (victim_i.valid <= victim_i.units), clk_i, rst_ni)
   `AQF_ASSERT(gc_entries_while_collecting, entry_valid |-> collecting_q, clk_i, rst_ni)
-  `AQF_ASSERT(gc_scrub_entries_while_scrubbing, scrub_entry_valid |-> scrubbing_q, clk_i, rst_ni)
   `AQF_ASSERT(gc_walker_share, walker_held_q <= share_count_t'(WalkerShare), clk_i, rst_ni)
   `AQF_ASSERT(gc_data_share, data_held_q <= share_count_t'(DataShare), clk_i, rst_ni)
   `AQF_ASSERT(
@@ -739,9 +723,7 @@ module aqf_gc
               rst_ni)
   `AQF_ASSERT(gc_sweep_after_walk,
               sweep_busy |-> (collecting_q && walk_done && victim_slots_empty), clk_i, rst_ni)
-  `AQF_ASSERT(gc_lost_one_source,
-              lost_valid_o |-> (slot_lost_valid != (sweep_lost_valid && sweep_lost_ready)), clk_i,
-              rst_ni)
+  `AQF_ASSERT(gc_placed_one_stream, !(gc_placed_i && map_placed_i), clk_i, rst_ni)
   `AQF_ASSERT(gc_cpl_kind, die_cpl_valid_i |-> (cpl_kind_bits != 2'd3), clk_i, rst_ni)
   `AQF_ASSERT(gc_erase_done_expected, erase_done_valid_i |-> (erases_q != '0), clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_victim_req, victim_req_valid_o, victim_req_ready_i, 1'b0, clk_i, rst_ni)
