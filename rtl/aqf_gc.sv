@@ -535,17 +535,21 @@ module aqf_gc
   assign cpl_kind_bits = die_cpl_i.ctx[RelocationSlotWidth+:CtxKindWidth];
   assign cpl_kind = die_ctx_kind_e'(cpl_kind_bits);
   assign die_cpl_ready_o = 1'b1;
-  // A summary handle is held until its release leaves the block, not when it
-  // enters the output queue, because the buffer manager counts it until then
+  assign sum_cpl_valid   = die_cpl_valid_i && (cpl_kind == DieKindSummary) &&
+                           !die_cpl_i.ctx[DieCtxMapBit];
+  assign map_cpl_valid   = die_cpl_valid_i && (cpl_kind == DieKindSummary) &&
+                           die_cpl_i.ctx[DieCtxMapBit];
+  assign read_cpl_valid = die_cpl_valid_i && (cpl_kind != DieKindSummary);
+
+  // Buffer commands and read data. A summary handle is held until its release
+  // leaves the block, not when it enters the output queue, because the buffer
+  // manager counts it until then.
   localparam logic [BufCtxWidth-1:0] WalkCtx = {BufOwnerGc, (BufCtxWidth - 2)'(WalkTagVictim)};
+
+  logic walk_release;
 
   assign walk_release = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease) &&
                         (buf_cmd_o.ctx == WalkCtx);
-
-  // Buffer commands and read data
-  logic walk_release;
-
-  assign walk_release = walk_cmd_valid && walk_cmd_ready && (walk_cmd.op == BufRelease);
   assign buf_rsp_ready_o = 1'b1;
 
   aqf_gc_bufport u_bufport (

@@ -185,7 +185,8 @@ module aqf_gc_map
     assign held_o = held_q;
 
     aqf_gc_walk #(
-        .ReadTag(WalkTagVictim)
+        .ReadTag(WalkTagVictim),
+        .Ring   (MapRing)
     ) u_walk (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

@@ -69,7 +69,8 @@ package aqf_gc_pkg;
   // one on buffer reads.
   localparam int unsigned MapPageWidth = LpnWidth - $clog2(EntriesPerTranslationPage);
   localparam int unsigned MapPages = 1 << MapPageWidth;
-  localparam int unsigned MapWalkerShare = VariantC ? SummaryRing : 0;
+  localparam int unsigned MapRing = 4;
+  localparam int unsigned MapWalkerShare = VariantC ? MapRing : 0;
   localparam int unsigned DieCtxMapBit = RelocationSlotWidth + CtxKindWidth;
   localparam int unsigned BufCtxMapBit = 1;
 
