@@ -18,13 +18,16 @@ Missing features
      - ``aqf_ftl_c`` is built, with the map engine, the allocator's map
        stream and the directory window, but GC has no victim context for map
        superblocks yet. The block manager counts valid map units, so a
-       closed map superblock can be taken as a data victim. GC then checks
-       its summary entries (``0x80000000 | t``) against the map as if they
-       were LPNs (LPN ``t``), finds them all dead and asks for an erase
-       that the block manager must not grant while live translation pages
-       keep the count above zero. This was found by reading the GC walker
-       and has not been run. No /C test that needs GC is expected to pass
-       until map-block GC is attached. The map engine's ``load_dirty_*`` port and the
+       closed map superblock can be taken as a data victim. One whose
+       translation pages are all stale has a count of zero and is erased
+       correctly, which is what happened in the one /C GC test run
+       (``gc_overwrite_relocating``, seed 1, 60 erases, no error). One that
+       still holds live pages, taken when its count is the lowest, is not
+       handled: GC checks its summary entries (``0x80000000 | t``) against
+       the map as if they were LPNs (LPN ``t``), finds them all dead and
+       asks for an erase that the block manager must not grant while the
+       count is above zero. That case was found by reading the GC walker
+       and has not been run. The map engine's ``load_dirty_*`` port and the
        GC directory port of ``aqf_core_map_c`` are held idle until
        map-block GC is attached.
    * - Map program fail (/C)

@@ -68,8 +68,8 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
 - APB4 registers with a C header (`sw/aqf_regs.h`).
 
 Variant /C (`aqf_ftl_c`) is built with its map engine, the allocator's map
-stream and the directory window. Map-block GC is not yet attached, so /C
-runs only while GC is not needed. Open items are in `doc/known_issues.rst`.
+stream and the directory window. Map-block GC is not yet attached, so data
+GC can meet a map superblock that still holds live translation pages. Open items are in `doc/known_issues.rst`.
 
 ## Use
 
