@@ -103,6 +103,51 @@ class aqf_invariants;
     end
   endfunction
 
+  // /C: every written translation page named by the directory lies on
+  // four units of one data page, unit k holding segment k with spare LPN
+  // {1, page} and sequence number 0, and no unit is named twice. Its four
+  // units are added to map_count, so call this after check_map.
+  function void check_directory(aqf_ref_backdoor backdoor, int unsigned directory[]);
+    longint unsigned owner[longint unsigned];
+    foreach (directory[page]) begin
+      aqf_pkg::map_entry_t entry = directory[page];
+      aqf_pkg::pua_t pua;
+      if (entry == aqf_pkg::MapUnmapped) continue;
+      if (!aqf_pkg::entry_is_pua(entry) || entry >> aqf_pkg::PuaWidth != 0) begin
+        fail($sformatf("translation page %0d has directory entry 0x%08h", page, entry));
+        continue;
+      end
+      pua = aqf_pkg::entry_to_pua(entry);
+      if (pua.unit != 0 || pua.superblock >= aqf_pkg::Superblocks ||
+          pua.page >= aqf_pkg::SummaryPage) begin
+        fail($sformatf("translation page %0d at %s, not unit 0 of a data page", page,
+                       pua_text(pua)));
+        continue;
+      end
+      if (owner.exists(longint'(pua))) begin
+        fail($sformatf("translation pages %0d and %0d both at %s", owner[longint'(pua)], page,
+                       pua_text(pua)));
+        continue;
+      end
+      owner[longint'(pua)] = page;
+      for (int unit = 0; unit < aqf_pkg::UnitsPerPage; unit++) begin
+        longint unsigned token;
+        logic [31:0] spare_lpn;
+        logic [47:0] spare_seq;
+        pua.unit = aqf_pkg::unit_t'(unit);
+        if (!backdoor.nand_unit(pua, token, spare_lpn, spare_seq)) begin
+          fail($sformatf("translation page %0d: %s is not programmed", page, pua_text(pua)));
+          continue;
+        end
+        if (spare_lpn != (32'h8000_0000 | 32'(page)) || spare_seq != 0)
+          fail($sformatf("translation page %0d: %s has spare LPN 0x%08h seq %0d", page,
+                         pua_text(pua), spare_lpn, spare_seq));
+        if (map_count.exists(int'(pua.superblock))) map_count[int'(pua.superblock)]++;
+        else map_count[int'(pua.superblock)] = 1;
+      end
+    end
+  endfunction
+
   // Valid counts read from table 0, one per superblock
   function void check_valid_counts(int unsigned valid[]);
     if (valid.size() != aqf_pkg::Superblocks) begin

@@ -42,6 +42,9 @@ package aqf_tb_pkg;
   localparam logic [11:0] RegMapLpn = 12'h0D4;
   localparam logic [11:0] RegMapData = 12'h0D8;
   localparam logic [11:0] RegMapExpected = 12'h0DC;
+  localparam logic [11:0] RegDirCtrl = 12'h0E0;
+  localparam logic [11:0] RegDirIndex = 12'h0E4;
+  localparam logic [11:0] RegDirData = 12'h0E8;
   localparam logic [11:0] RegIrqStatus = 12'h140;
   localparam logic [11:0] RegIrqMask = 12'h144;
 

@@ -1,4 +1,4 @@
-// Top-level testbench of aqf_ftl_d
+// Top-level testbench of aqf_ftl_d, or of aqf_ftl_c when built with AQF_VARIANT_C
 
 module tb_top;
   import aqf_pkg::*;
@@ -86,6 +86,56 @@ module tb_top;
   logic pslverr;
   logic irq;
 
+`ifdef AQF_VARIANT_C
+  aqf_ftl_c dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .host_cmd_valid_i   (host_cmd_valid),
+      .host_cmd_ready_o   (host_cmd_ready),
+      .host_cmd_i         (host_cmd),
+      .host_cpl_valid_o   (host_cpl_valid),
+      .host_cpl_ready_i   (host_cpl_ready),
+      .host_cpl_o         (host_cpl),
+      .buf_whandle_valid_i(whandle_valid),
+      .buf_whandle_ready_o(whandle_ready),
+      .buf_whandle_i      (whandle),
+      .buf_alloc_valid_i  (alloc_valid),
+      .buf_alloc_ready_o  (alloc_ready),
+      .buf_alloc_handle_i (alloc_handle),
+      .buf_cmd_valid_o    (buf_cmd_valid),
+      .buf_cmd_ready_i    (buf_cmd_ready),
+      .buf_cmd_o          (buf_cmd),
+      .buf_rsp_valid_i    (buf_rsp_valid),
+      .buf_rsp_ready_o    (buf_rsp_ready),
+      .buf_rsp_i          (buf_rsp),
+      .fcmd_valid_o       (fcmd_valid),
+      .fcmd_ready_i       (fcmd_ready),
+      .fcmd_o             (fcmd),
+      .fcpl_valid_i       (fcpl_valid),
+      .fcpl_ready_o       (fcpl_ready),
+      .fcpl_i             (fcpl),
+      .fch_idle_i         (fch_idle),
+      .flash_halt_o       (flash_halt),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (pprot),
+      .pready_o           (pready),
+      .prdata_o           (prdata),
+      .pslverr_o          (pslverr),
+      .irq_o              (irq)
+  );
+
+  // No DRAM in /C. The AXI nets stay idle for the port checks.
+  assign {awready, wready, bvalid, arready, rvalid} = '0;
+  assign {bid, bresp, rid, rdata, rresp, rlast} = '0;
+  assign {awvalid, awid, awaddr, awlen, awsize, awburst} = '0;
+  assign {wvalid, wdata, wstrb, wlast, bready, arvalid, arid, araddr} = '0;
+  assign {arlen, arsize, arburst, rready} = '0;
+`else
   aqf_ftl_d dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -156,6 +206,7 @@ module tb_top;
       .pslverr_o          (pslverr),
       .irq_o              (irq)
   );
+`endif
 
   aqf_host_driver host (
       .clk_i          (clk),
@@ -201,6 +252,7 @@ module tb_top;
     );
   end
 
+`ifndef AQF_VARIANT_C
   aqf_axi_dram dram (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -234,6 +286,7 @@ module tb_top;
       .rresp_o  (rresp),
       .rlast_o  (rlast)
   );
+`endif
 
   aqf_apb_driver apb (
       .clk_i    (clk),
@@ -367,9 +420,13 @@ module tb_top;
     int pad;
     int hold;
     reg_poll(RegStatus, StatusReady, 1'b1);
+`ifndef AQF_VARIANT_C
     dram.fill(0, longint'(LogicalUnits), 32'hFFFF_FFFF);
     apb.apb_write(RegMapBaseLo, 32'h0);
     apb.apb_write(RegMapBaseHi, 32'h0);
+`else
+    if ($value$plusargs("map_footprint=%d", hold)) apb.apb_write(RegMapFootprint, 32'(hold));
+`endif
     pad = buffer.reserve_pad();
     if (pad < 0) error("bring_up: no handle left for the pad handle");
     apb.apb_write(RegPadHandle, 32'(pad));
@@ -423,10 +480,16 @@ module tb_top;
     if ($value$plusargs("host_idle=%d", value)) host.idle_percent = value;
     if ($value$plusargs("cpl_stall=%d", value)) host.cpl_stall_percent = value;
     if ($value$plusargs("buf_stall=%d", value)) buffer.stall_percent = value;
+`ifndef AQF_VARIANT_C
     if ($value$plusargs("axi_stall=%d", value)) dram.stall_percent = value;
+`endif
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     $display("test %s, seed %0d, geometry %0dx%0d dies, %0d planes, %0d pages, %0d superblocks",
              test_name, seed, Channels, DiesPerChannel, Planes, PagesPerBlock, Superblocks);
+`ifdef AQF_VARIANT_C
+    $display("variant C: %0d translation pages, segment cache of %0d sets x %0d ways",
+             TranslationPages, SegmentSets, SegmentWays);
+`endif
 
     rst_n = 1'b0;
     repeat (8) @(posedge clk);

@@ -55,6 +55,7 @@ tb_run    = trap wait EXIT; \
 -include dv/tests/tests_edge.mk
 # Recovery, durability and owned-handle tests
 -include dv/tests/tests_recovery.mk
+-include dv/tests/tests_c.mk
 
 $(TB_SMALL_BUILD)/Vtb_top: $(TB_DEPS)
 	$(VSIM) $(SMALL_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_SMALL_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \

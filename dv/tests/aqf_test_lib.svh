@@ -188,6 +188,70 @@ task automatic read_valid_count(int superblock, output int unsigned count);
   count = value;
 endtask
 
+// Map entry of one LPN for the checks after a quiesce. /D reads the DRAM
+// back door. /C reads the translation page named by the last directory
+// snapshot from NAND, so read_directory must run after the quiesce.
+`ifdef AQF_VARIANT_C
+int unsigned directory[];
+int map_image_errors = 0;
+
+task automatic dir_access(bit write, int unsigned index, logic [31:0] wdata,
+                          output logic [31:0] data);
+  logic [31:0] value;
+  int polls = 0;
+  apb.apb_write(aqf_tb_pkg::RegDirIndex, index);
+  if (write) apb.apb_write(aqf_tb_pkg::RegDirData, wdata);
+  apb.apb_write(aqf_tb_pkg::RegDirCtrl, 32'h8000_0000 | 32'(write));
+  do begin
+    apb_read_value(aqf_tb_pkg::RegDirCtrl, value);
+    polls++;
+  end while (value[31] && polls < 1000);
+  if (value[31]) error($sformatf("DIR_CTRL.GO stuck for translation page %0d", index));
+  apb_read_value(aqf_tb_pkg::RegDirData, data);
+endtask
+
+task automatic read_directory();
+  logic [31:0] value;
+  directory = new[aqf_pkg::TranslationPages];
+  foreach (directory[page]) begin
+    dir_access(1'b0, page, '0, value);
+    directory[page] = value;
+  end
+endtask
+
+// Unit k of a translation page holds entries 1024k to 1024k+1023, eight to
+// a 32-byte word, entry 0 of a word in its low bits
+function automatic aqf_pkg::map_entry_t tb_map_entry(longint unsigned lpn);
+  longint unsigned page = lpn / aqf_pkg::EntriesPerTranslationPage;
+  int segment = int'((lpn / aqf_pkg::EntriesPerHandle) % 4);
+  int word = int'((lpn % aqf_pkg::EntriesPerHandle) / 8);
+  aqf_pkg::pua_t pua;
+  aqf_tb_pkg::aqf_image image;
+  if (page >= directory.size()) begin
+    error($sformatf("LPN 0x%0h lies past the %0d translation pages read", lpn, directory.size()));
+    return aqf_pkg::MapLost;
+  end
+  if (directory[page] == aqf_pkg::MapUnmapped) return aqf_pkg::MapUnmapped;
+  if (!aqf_pkg::entry_is_pua(directory[page])) return aqf_pkg::MapLost;
+  pua = aqf_pkg::entry_to_pua(directory[page]);
+  pua.unit = aqf_pkg::unit_t'(segment);
+  image = aqf_tb_pkg::flash.get_image(int'(pua.die), int'(pua.plane), int'(pua.superblock),
+                                      int'(pua.page), int'(pua.unit));
+  if (image == null || !image.words.exists(word)) begin
+    map_image_errors++;
+    if (map_image_errors <= 10)
+      error($sformatf("translation page %0d: %s holds no word %0d for LPN 0x%0h", page,
+                      aqf_ref_pkg::aqf_invariants::pua_text(pua), word, lpn));
+    return aqf_pkg::MapLost;
+  end
+  return image.words[word][32*(lpn%8)+:32];
+endfunction
+`else
+function automatic aqf_pkg::map_entry_t tb_map_entry(longint unsigned lpn);
+  return dram.read_word(40'(4 * lpn));
+endfunction
+`endif
+
 // Quiesce, then check the map, the units it names, the valid counts, the
 // erase refusals and the handle releases. lpn_count bounds the map walk.
 task automatic check_invariants(longint unsigned lpn_count = aqf_pkg::LogicalUnits);
@@ -201,8 +265,10 @@ task automatic check_invariants(longint unsigned lpn_count = aqf_pkg::LogicalUni
 
   backdoor = new();
   backdoor.map = new[lpn_count];
-  for (longint unsigned lpn = 0; lpn < lpn_count; lpn++)
-    backdoor.map[lpn] = dram.read_word(40'(4 * lpn));
+`ifdef AQF_VARIANT_C
+  read_directory();
+`endif
+  for (longint unsigned lpn = 0; lpn < lpn_count; lpn++) backdoor.map[lpn] = tb_map_entry(lpn);
   for (longint unsigned lpn = lpn_count; lpn < aqf_pkg::LogicalUnits; lpn++)
     if (ref_model.lpn_state(lpn).kind != aqf_ref_pkg::aqf_ref_model::UnitUnmapped) begin
       error($sformatf("invariant walk of %0d LPNs misses written LPN 0x%0h", lpn_count, lpn));
@@ -214,6 +280,9 @@ task automatic check_invariants(longint unsigned lpn_count = aqf_pkg::LogicalUni
 
   invariants = new(ref_model);
   invariants.check_map(backdoor, lpn_count);
+`ifdef AQF_VARIANT_C
+  invariants.check_directory(backdoor, directory);
+`endif
   invariants.check_valid_counts(valid);
   foreach (invariants.failures[i]) error({"invariant: ", invariants.failures[i]});
   $display("invariants: %0d LPNs walked, %0d mapped, %0d errors", lpn_count, invariants.mapped,
@@ -333,6 +402,7 @@ longint axi_read_requests = 0;
 longint axi_read_responses = 0;
 
 task automatic watch_axi();
+`ifndef AQF_VARIANT_C
   fork
     forever begin
       @(negedge clk);
@@ -345,7 +415,23 @@ task automatic watch_axi();
       end
     end
   join_none
+`endif
 endtask
+
+// A map read is outstanding: an AXI read in /D, a NAND read into an owned
+// handle in /C (a segment load, a write-back merge read or a GC read)
+function automatic bit map_read_outstanding();
+`ifdef AQF_VARIANT_C
+  for (int i = aqf_tb_pkg::flash.log.size() - 1; i >= 0 && i >= aqf_tb_pkg::flash.log.size() - 64;
+       i--)
+    if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashRead && !aqf_tb_pkg::flash.log[i].to_host &&
+        aqf_tb_pkg::flash.log[i].complete_cycle == 0)
+      return 1'b1;
+  return 1'b0;
+`else
+  return axi_read_requests > axi_read_responses;
+`endif
+endfunction
 
 // Statistics
 function automatic string stats_text(longint values[$]);

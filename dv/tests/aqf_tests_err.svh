@@ -574,7 +574,7 @@ task automatic err_check_retired_unmapped(longint unsigned lpn_count);
   retired = new[aqf_pkg::Superblocks];
   foreach (retired[sb]) err_retired(sb, retired[sb]);
   for (longint unsigned lpn = 0; lpn < lpn_count; lpn++) begin
-    aqf_pkg::map_entry_t entry = dram.read_word(40'(4 * lpn));
+    aqf_pkg::map_entry_t entry = tb_map_entry(lpn);
     aqf_pkg::pua_t pua;
     if (!aqf_pkg::entry_is_pua(entry)) continue;
     pua = aqf_pkg::entry_to_pua(entry);

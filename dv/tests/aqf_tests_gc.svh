@@ -918,7 +918,9 @@ task automatic test_seq_next_rebuild();
 
   // Firmware rebuild: format with erase, then SEQ_NEXT above every spare
   ref_model.format();
+`ifndef AQF_VARIANT_C
   dram.fill(0, longint'(aqf_pkg::LogicalUnits), 32'hFFFF_FFFF);
+`endif
   pad = buffer.reserve_pad();
   apb.apb_write(aqf_tb_pkg::RegPadHandle, 32'(pad));
   apb.apb_write(aqf_tb_pkg::RegCmd,
@@ -1115,6 +1117,7 @@ task automatic test_read_wait();
 endtask
 
 // Intake to enqueue on a map hit while GC collects (perf build)
+`ifndef AQF_VARIANT_C
 task automatic test_latency_gc();
   int span = 20000;
   longint latencies[$];
@@ -1181,6 +1184,7 @@ task automatic test_latency_gc();
   host.wait_done();
   gc_finish(span);
 endtask
+`endif
 
 // Steady-state write amplification against the greedy reference
 // (WA build: 2x2 dies, 2 planes, 64 pages, 256 superblocks)

@@ -2,6 +2,7 @@
 
 // Random traffic over more LPNs than the map cache holds, with AXI
 // latency of 60 to 300 cycles and request backpressure (+axi_stall)
+`ifndef AQF_VARIANT_C
 task automatic test_axi_latency();
   int commands = 800;
   longint rtt_min = -1, rtt_max = 0;
@@ -26,6 +27,7 @@ task automatic test_axi_latency();
                     dram.reads, dram.writes));
   ref_finish();
 endtask
+`endif
 
 // Host port monitor after a reset: records the first cycle the command
 // port is ready and whether a command was waiting on it
@@ -141,7 +143,7 @@ task automatic test_reset_mid_traffic();
     while (waited < 100000) begin
       wait_cycles(1);
       waited++;
-      if (count_programs_open(cycle) > 0 && axi_read_requests > axi_read_responses &&
+      if (count_programs_open(cycle) > 0 && map_read_outstanding() &&
           host.outstanding() > 0) begin
         reached = 1;
         break;

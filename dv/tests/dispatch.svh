@@ -12,19 +12,29 @@ task automatic run_test(string name);
     "unmapped": test_unmapped();
     "aborted": test_aborted();
     "uncorrectable": test_uncorrectable();
+`ifndef AQF_VARIANT_C
     "axi_latency": test_axi_latency();
+`endif
     "reset_mid_traffic": test_reset_mid_traffic();
     "reset_sequencer": test_reset_sequencer();
+`ifndef AQF_VARIANT_C
     "latency_hit": test_latency_hit();
     "latency_miss": test_latency_miss();
     "read_rate": test_read_rate();
+`endif
     default: begin
       bit found;
       run_gc_test(name, found);
+`ifndef AQF_VARIANT_C
       if (!found) run_regs_test(name, found);
+`endif
       if (!found) run_err_test(name, found);
+`ifndef AQF_VARIANT_C
       if (!found) run_edge_test(name, found);
       if (!found) run_recovery_test(name, found);
+`else
+      if (!found) run_mapc_test(name, found);
+`endif
       if (!found) error($sformatf("unknown test '%s'", name));
     end
   endcase

@@ -10,7 +10,9 @@ task automatic run_gc_test(string name, output bit found);
     "wear_level": test_wear_level();
     "read_meets_fourth_suspend": test_read_meets_fourth_suspend();
     "read_wait": test_read_wait();
+`ifndef AQF_VARIANT_C
     "latency_gc": test_latency_gc();
+`endif
     "wa_steady": test_wa_steady();
     "gc_erase_after_program": test_gc_erase_after_program();
     "seq_next_rebuild": test_seq_next_rebuild();

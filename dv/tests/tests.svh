@@ -3,14 +3,23 @@
 `include "aqf_test_lib.svh"
 `include "aqf_tests_host.svh"
 `include "aqf_tests_system.svh"
+`ifndef AQF_VARIANT_C
 `include "aqf_tests_perf.svh"
+`endif
 `include "aqf_tests_gc.svh"
 `include "dispatch_gc.svh"
+`ifndef AQF_VARIANT_C
 `include "aqf_tests_regs.svh"
 `include "dispatch_regs.svh"
+`endif
 `include "aqf_tests_err.svh"
 `include "dispatch_err.svh"
+`ifndef AQF_VARIANT_C
 `include "aqf_tests_edge.svh"
 `include "dispatch_edge.svh"
 `include "aqf_tests_recovery.svh"
 `include "dispatch_recovery.svh"
+`else
+`include "aqf_tests_mapc.svh"
+`include "dispatch_mapc.svh"
+`endif
