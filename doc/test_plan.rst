@@ -1,10 +1,10 @@
 Top-level test plan
 ===================
 
-The top-level tests drive ``aqf_ftl_d`` through the testbench models and
-check it against a transaction-level reference model. The model and the
-tests were written from the interface specification and the port list of
-the top alone, without the RTL.
+The top-level tests drive ``aqf_ftl_d`` and ``aqf_ftl_c`` through the
+testbench models and check them against a transaction-level reference
+model. The model and the tests were written from the interface
+specification and the port lists of the tops alone, without the RTL.
 
 Reference model
 ---------------
@@ -704,6 +704,90 @@ reports that constant. The balance check is exact in practice, because the
 GC and host counters read around the balance mostly agree. With the model's
 step per GC unit changed to U - V + 1 in a scratch copy, ``regs_counters``
 failed at 67 of its 80 balance samples.
+
+/C tests
+--------
+
+The /C build (see the testbench document) runs the host, reset, GC and
+error tests of the small lists unchanged, with watchdogs twice as long.
+``reset_mid_traffic`` waits for a NAND read into an owned handle instead of
+an AXI read before each reset. Each test ends with the same checks, where
+the map comes from the directory and the translation pages on NAND.
+
+Invariants in /C. After the quiesce, besides the checks above:
+
+* every directory entry is unmapped or the PUA of unit 0 of a data page,
+  and no two translation pages share one,
+* the four units of that page are programmed, with spare LPN
+  0x80000000 + translation page and sequence number 0,
+* each superblock's valid count equals its data entries plus four for every
+  translation page in it.
+
+The last rule is our reading, because the interface specification does not
+yet say how translation pages count in the valid counts. The spare of map
+units and the entry layout in a unit (entry ``e`` of a segment in bits
+``32 (e mod 8)`` up of word ``e / 8``) are taken from the map engine /C
+unit document for the same reason.
+
+The map tests add a monitor of the flash log. It follows every program
+whose units carry translation pages, keeps each page's location at its last
+passed program, and fails the test when:
+
+* two programs holding one translation page are in flight together,
+* an erase hits the block that holds a page's current copy,
+* a read into a handle names a unit that is not programmed, or completes
+  uncorrectable (these tests inject no read faults).
+
+The directory read through ``DIR_*`` after a quiesce must equal the
+monitor's location, or unmapped for a page never programmed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - Checks
+     - Measures
+   * - ``mapc_writeback_races``
+     - Every translation page written back once, then six rounds. Each
+       round dirties a page's segments and reads the other pages until a
+       write-back program of that page appears, and holds its array time
+       for about 9,000 cycles. Meanwhile ``DIR_*`` must keep the old entry,
+       and the round writes and reads every segment of the page and reads
+       every other segment, so that segments of the page miss and are
+       updated during its write-back. After the release a quiesce must
+       write the page back a second time. Reads of every LPN and the
+       invariants end the test. A round that finds no write-back to hold,
+       no map read of a held page, or no second write-back fails it
+     - Map unit reads of a held page, updates while held
+   * - ``mapc_reserve_floor``
+     - The ``gc_reserve_floor`` traffic (GC start 5, stop 6, 6,000 random
+       single-unit writes over 10,400 LPNs) with ``MAP_FOOTPRINT`` 1, so
+       that map-block GC runs. The free count, sampled every 100 cycles,
+       never reaches 0 and reaches the floor (reserve + 1), at least one
+       map program is issued at the floor, map-block GC erases at least one
+       map block, and host completions never stop for 200,000 cycles
+     - Lowest free count, map programs at the floor
+   * - ``mapc_dir_window``
+     - ``DIR_*`` reads unmapped after the format. GO with ``DIR_INDEX`` at
+       the directory depth is refused and changes nothing, and at depth - 1
+       it is served. After traffic and a quiesce every entry equals the
+       monitor's location and the invariants hold. 64 ``MAP_*`` lookups
+       equal the translation pages on NAND. A ``DIR_*`` write leaves the
+       written value in ``DIR_DATA`` and reads back, and the old entry is
+       written back before any command. A ``DIR_INDEX`` write right behind
+       GO is refused exactly when it does not change the register
+     -
+   * - ``mapc_latency_hit``
+     - 200 single-unit reads of LPNs 0 to 63, one at a time, after the
+       segment was loaded, with no map unit read during the run
+     - Intake to die-queue enqueue on a segment hit, maximum and mean.
+       Target at most 16 cycles
+
+Note that the monitor cannot tell a segment load from a write-back's merge
+read, so "map unit reads of a held page" counts both. A stale load is
+caught by the data it returns (the model checks every read) and by the
+invariants after the next write-back.
 
 Cover points
 ------------

@@ -508,6 +508,49 @@ models, which compile as before. A build at ``-O0`` was not kept, because
 it was started but not finished on the loaded machine either, so its
 slowdown was not measured.
 
+The /C build
+------------
+
+Built with ``+define+AQF_VARIANT_C``, ``tb_top`` instantiates ``aqf_ftl_c``
+instead of ``aqf_ftl_d``. Its ports are those of ``aqf_ftl_d`` without the
+AXI master, so there is no DRAM slave, the AXI nets of ``tb_top`` are tied
+idle for the port checks, ``+axi_stall`` is ignored and ``bring_up`` skips
+the DRAM fill and the ``MAP_BASE`` writes. ``+map_footprint=N`` makes
+``bring_up`` write ``MAP_FOOTPRINT``, which otherwise keeps its reset
+value of 0. Every other model, the observers and the reference model are
+the same as in /D.
+
+``dv/tests/tests_c.mk`` builds ``build/tb/top_c`` from ``rtl/aqf_ftl_c.f``
+at the small geometry with a segment cache of 2 sets of 2 ways
+(``AQF_SEGMENT_SETS`` and ``AQF_SEGMENT_WAYS``). That is 4 segments of
+1,024 entries against 14,336 LPNs, or 14 segments in 4 translation pages
+(the last one half used), so the LPN space is 3.5 times the cache and
+ordinary traffic misses, evicts and writes back. This geometry was fixed
+before any /C figure was taken. Its tests are named ``c.NAME.SEED`` and run
+with ``make test-top-c``, or ``make test-top-c-map`` for the map tests
+alone.
+
+The tests that need the AXI port or the DRAM model are left out of the /C
+build (``axi_latency``, ``latency_gc``, the perf measurements, the edge
+tests), and so are the register and recovery tests, which read the map
+through the DRAM back door or are not yet on the /C list.
+
+In /C the map has no back door. ``check_invariants`` reads the directory
+through the ``DIR_*`` window after the quiesce (``read_directory``, one
+``dir_access`` per translation page) and then takes the entry of LPN ``n``
+from the NAND array: translation page ``n / 4096`` is at the PUA in its
+directory entry, unit ``(n / 1024) mod 4`` of that NAND page holds its
+segment, and the entry is bits ``32 (n mod 8)`` up of 32-byte word
+``(n mod 1024) / 8`` of the unit's stored image (``tb_map_entry``). A
+missing image word is an error. The same function reads the DRAM back door
+in /D, so the tests that walk the map use it in both builds.
+
+The buffer manager's default owned pool adds, in /C only, the map stream's
+programs filling and queued (``(2 x Dies + 1) x UnitsPerProgram``) and 32
+handles for segment loads and write-back contexts, 248 handles at the /C
+build. The interface specification does not give the /C pool yet, so this
+share is the testbench's own allowance.
+
 Port assertions
 ---------------
 
