@@ -751,7 +751,8 @@ monitor's location, or unmapped for a page never programmed.
    * - ``mapc_writeback_races``
      - Every translation page written back once, then six rounds. Each
        round dirties a page's segments and reads the other pages until a
-       write-back program of that page appears, and holds its array time
+       write-back program of that page appears (with a quiesce request
+       after 20,000 cycles to pad a map program), and holds its array time
        for about 9,000 cycles. Meanwhile ``DIR_*`` must keep the old entry,
        and the round writes and reads every segment of the page and reads
        every other segment, so that segments of the page miss and are
@@ -761,8 +762,9 @@ monitor's location, or unmapped for a page never programmed.
        no map read of a held page, or no second write-back fails it
      - Map unit reads of a held page, updates while held
    * - ``mapc_reserve_floor``
-     - The ``gc_reserve_floor`` traffic (GC start 5, stop 6, 6,000 random
-       single-unit writes over 10,400 LPNs) with ``MAP_FOOTPRINT`` 1, so
+     - The ``gc_reserve_floor`` traffic (GC start 5, stop 6, random
+       single-unit writes over 10,400 LPNs, here 3,000 of them) with
+       ``MAP_FOOTPRINT`` 1, so
        that map-block GC runs. The free count, sampled every 100 cycles,
        never reaches 0 and reaches the floor (reserve + 1), at least one
        map program is issued at the floor, map-block GC erases at least one

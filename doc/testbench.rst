@@ -545,11 +545,10 @@ segment, and the entry is bits ``32 (n mod 8)`` up of 32-byte word
 missing image word is an error. The same function reads the DRAM back door
 in /D, so the tests that walk the map use it in both builds.
 
-The buffer manager's default owned pool adds, in /C only, the map stream's
-programs filling and queued (``(2 x Dies + 1) x UnitsPerProgram``) and 32
-handles for segment loads and write-back contexts, 248 handles at the /C
-build. The interface specification does not give the /C pool yet, so this
-share is the testbench's own allowance.
+The buffer manager's default owned pool adds, in /C only, the three map
+shares of the interface specification (segment loads, write-backs with the
+map programs filling and queued, and the engine's stock), 238 handles at
+the /C build, for 588 in all.
 
 Port assertions
 ---------------

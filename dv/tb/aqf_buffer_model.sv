@@ -22,11 +22,10 @@ module aqf_buffer_model
   int max_delay = 20;
   bit offer_owned = 1;
 
-  // /C also holds map units until their program passes (the map stream's
-  // programs filling and queued) and handles for segment loads and the four
-  // write-back contexts. This share is the testbench's own allowance until
-  // the interface gives the /C pool.
-  localparam int CMapOwnedHandles = VariantC ? (2 * Dies + 1) * UnitsPerProgram + 32 : 0;
+  // /C map shares: a load per segment cache line, four write-back contexts
+  // with the map programs filling and queued, and the engine's stock
+  localparam int CMapOwnedHandles =
+      VariantC ? SegmentSets * SegmentWays + 16 + (2 * Dies + 1) * UnitsPerProgram + 2 : 0;
 
   // Owned pool, kept apart from the write handles. The default covers two
   // superblocks' summaries per stream, the GC slots with the GC programs

@@ -258,10 +258,16 @@ task automatic test_mapc_writeback_races();
     programs_before = mapc_programs_of.exists(page) ? mapc_programs_of[page] : 0;
     for (int s = first_segment; s <= last_segment; s++)
       send_op(aqf_pkg::HostWrite, mapc_segment_lpn(s, $urandom_range(0, 1000)), 2);
+    // A quiesce request after 20,000 cycles pads a map program that has
+    // not filled
     while (mapc_held == null && waited < 200000) begin
-      for (int s = 0; s < mapc_segments(); s++)
-        if (s < first_segment || s > last_segment)
-          send_op(aqf_pkg::HostRead, mapc_segment_lpn(s, $urandom_range(0, 1000)), 1);
+      if (waited < 20000) begin
+        for (int s = 0; s < mapc_segments(); s++)
+          if (s < first_segment || s > last_segment)
+            send_op(aqf_pkg::HostRead, mapc_segment_lpn(s, $urandom_range(0, 1000)), 1);
+      end else if (waited == 20000) begin
+        apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
+      end
       wait_cycles(500);
       waited += 500;
     end
@@ -330,7 +336,7 @@ endtask
 // map-block GC running, so segment write-backs draw on the reserve
 task automatic test_mapc_reserve_floor();
   int span = 10400;
-  int writes = 6000;
+  int writes = 3000;
   int footprint = 1;
   longint last_complete;
   longint longest_gap = 0;

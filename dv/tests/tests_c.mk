@@ -4,7 +4,7 @@
 # evicted and are written back. The watchdogs are twice those of the /D
 # lists, because every map miss is a NAND read.
 
-RTL_C_F     := rtl/aqf_ftl_c.f
+RTL_C_F     ?= rtl/aqf_ftl_c.f
 TB_C_BUILD  := $(TB_BUILD)/top_c
 C_GEOMETRY  := $(SMALL_GEOMETRY) +define+AQF_VARIANT_C +define+AQF_SEGMENT_SETS=2 \
                +define+AQF_SEGMENT_WAYS=2
