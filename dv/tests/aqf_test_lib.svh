@@ -101,6 +101,9 @@ task automatic ref_start(string geometry);
   ref_obs = new(ref_model);
   add_observer(ref_obs);
   watch_axi();
+`ifdef AQF_VARIANT_C
+  mapc_start_monitor();
+`endif
   $display("geometry %s: %0d dies, %0d planes, %0d pages, %0d superblocks, %0d LPNs", geometry,
            aqf_pkg::Dies, aqf_pkg::Planes, aqf_pkg::PagesPerBlock, aqf_pkg::Superblocks,
            aqf_pkg::LogicalUnits);
@@ -261,6 +264,9 @@ task automatic check_invariants(longint unsigned lpn_count = aqf_pkg::LogicalUni
   logic [31:0] value;
 
   ref_drain();
+`ifdef AQF_VARIANT_C
+  $display("check_invariants: quiesce requested at cycle %0d", cycle);
+`endif
   quiesce();
 
   backdoor = new();

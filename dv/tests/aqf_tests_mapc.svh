@@ -15,16 +15,20 @@ endfunction
 // that are visible at the flash ports:
 // - one program of a translation page in flight at a time,
 // - no erase of the block that holds a page's current copy,
-// - no read into a handle of a unit that is not programmed, and no such
-//   read that completes uncorrectable (these tests inject no read faults).
+// - no read into a handle of an unprogrammed unit of a block that held
+//   map units, and no read of a map unit that completes uncorrectable.
+// Every /C test runs it, from ref_start.
 // It can also hold the array time of the next program of one page.
 int mapc_scanned = 0;
 aqf_tb_pkg::aqf_flash_op mapc_inflight[$];
-aqf_tb_pkg::aqf_flash_op mapc_reads[$];
+aqf_tb_pkg::aqf_flash_op mapc_map_reads[$];
 int unsigned mapc_location[int];
 longint mapc_pass_cycle[int];
 int mapc_programs_of[int];
 bit mapc_map_block[longint];
+bit mapc_was_map_block[longint];
+bit mapc_trace = 0;
+bit mapc_monitor_on = 0;
 
 longint mapc_map_programs = 0;
 longint mapc_map_units = 0;
@@ -74,6 +78,16 @@ function automatic void mapc_issue(aqf_tb_pkg::aqf_flash_op op);
     if (pages.size() == 0) return;
     mapc_map_programs++;
     mapc_map_block[longint'(op.block) * aqf_pkg::Dies + op.die] = 1;
+    mapc_was_map_block[longint'(op.block) * aqf_pkg::Dies + op.die] = 1;
+    if (mapc_trace) begin
+      string text = "";
+      foreach (op.beats[b])
+        if (mapc_page_of_spare(op.beats[b].lpn) >= 0 && mapc_beat_pua(op, b).unit == 0)
+          text = {text, $sformatf(" page %0d at 0x%08h", mapc_page_of_spare(op.beats[b].lpn),
+                                  aqf_pkg::pua_to_entry(mapc_beat_pua(op, b)))};
+      $display("map trace: [%0d] program id %0d die %0d block %0d page %0d, %0d beats:%s", cycle,
+               op.cmd_id, op.die, op.block, op.page, op.beats.size(), text);
+    end
     if (mapc_free_valid && mapc_free_seen <= mapc_floor) mapc_programs_at_floor++;
     foreach (pages[page]) begin
       foreach (mapc_inflight[i])
@@ -96,16 +110,19 @@ function automatic void mapc_issue(aqf_tb_pkg::aqf_flash_op op);
     logic [47:0] seq;
     void'(aqf_tb_pkg::flash.get_unit(op.die, $clog2(op.planes), op.block, op.page, op.unit,
                                      programmed, token, lpn, seq));
-    if (!programmed)
-      error($sformatf("read into a handle of unit die %0d block %0d page %0d unit %0d, which is not programmed",
+    if (!programmed && mapc_was_map_block.exists(longint'(op.block) * aqf_pkg::Dies + op.die))
+      error($sformatf("read into a handle of unit die %0d block %0d page %0d unit %0d of a map block, which is not programmed",
                       op.die, op.block, op.page, op.unit));
     if (mapc_page_of_spare(lpn) >= 0) begin
+      if (mapc_trace)
+        $display("map trace: [%0d] read of page %0d unit %0d at die %0d block %0d page %0d", cycle,
+                 mapc_page_of_spare(lpn), op.unit, op.die, op.block, op.page);
+      mapc_map_reads.push_back(op);
       mapc_unit_reads++;
       if (mapc_held != null && mapc_held.complete_cycle == 0 &&
           mapc_holds_page(mapc_held, mapc_page_of_spare(lpn)))
         mapc_reads_while_held++;
     end
-    mapc_reads.push_back(op);
   end else if (op.op == aqf_pkg::FlashErase) begin
     if (mapc_map_block.exists(longint'(op.block) * aqf_pkg::Dies + op.die)) begin
       mapc_map_block_erases++;
@@ -121,6 +138,9 @@ function automatic void mapc_issue(aqf_tb_pkg::aqf_flash_op op);
 endfunction
 
 function automatic void mapc_complete(aqf_tb_pkg::aqf_flash_op op);
+  if (mapc_trace)
+    $display("map trace: [%0d] program id %0d die %0d block %0d page %0d ends %s", cycle, op.cmd_id,
+             op.die, op.block, op.page, op.status.name());
   if (op.status != aqf_pkg::FlashPass) begin
     error($sformatf("map program on die %0d block %0d page %0d ended with status %s", op.die,
                     op.block, op.page, op.status.name()));
@@ -136,6 +156,9 @@ function automatic void mapc_complete(aqf_tb_pkg::aqf_flash_op op);
 endfunction
 
 task automatic mapc_start_monitor();
+  if (mapc_monitor_on) return;
+  mapc_monitor_on = 1;
+  mapc_trace = $test$plusargs("map_trace");
   fork
     forever begin
       @(posedge clk);
@@ -148,13 +171,13 @@ task automatic mapc_start_monitor();
           mapc_complete(mapc_inflight[i]);
           mapc_inflight.delete(i);
         end
-      for (int i = mapc_reads.size() - 1; i >= 0; i--)
-        if (mapc_reads[i].complete_cycle != 0) begin
-          if (mapc_reads[i].status == aqf_pkg::FlashUncorrectable)
-            error($sformatf("read into a handle of die %0d block %0d page %0d unit %0d completed uncorrectable",
-                            mapc_reads[i].die, mapc_reads[i].block, mapc_reads[i].page,
-                            mapc_reads[i].unit));
-          mapc_reads.delete(i);
+      for (int i = mapc_map_reads.size() - 1; i >= 0; i--)
+        if (mapc_map_reads[i].complete_cycle != 0) begin
+          if (mapc_map_reads[i].status == aqf_pkg::FlashUncorrectable)
+            error($sformatf("read of a map unit at die %0d block %0d page %0d unit %0d completed uncorrectable",
+                            mapc_map_reads[i].die, mapc_map_reads[i].block, mapc_map_reads[i].page,
+                            mapc_map_reads[i].unit));
+          mapc_map_reads.delete(i);
         end
     end
   join_none
@@ -380,6 +403,16 @@ task automatic test_mapc_reserve_floor();
   mapc_check_directory("at the end");
 endtask
 
+task automatic mapc_dir_wait(string what);
+  logic [31:0] value;
+  int polls = 0;
+  do begin
+    apb_read_value(aqf_tb_pkg::RegDirCtrl, value);
+    polls++;
+  end while (value[31] && polls < 1000);
+  if (value[31]) error($sformatf("%s: DIR_CTRL.GO still 1 after %0d polls", what, polls));
+endtask
+
 // DIR_* read and write rules, and the directory against the passed map
 // programs and the model
 task automatic test_mapc_dir_window();
@@ -403,17 +436,19 @@ task automatic test_mapc_dir_window();
   apb.apb_write(aqf_tb_pkg::RegDirIndex, depth - 1);
   apb.apb_write(aqf_tb_pkg::RegDirCtrl, 32'h8000_0000);
   if (apb.last_slverr) error($sformatf("DIR_CTRL.GO at index %0d was refused", depth - 1));
-  do apb_read_value(aqf_tb_pkg::RegDirCtrl, value); while (value[31]);
+  mapc_dir_wait("GO at the last index");
   apb_read_value(aqf_tb_pkg::RegDirData, value);
   if (value != aqf_pkg::MapUnmapped)
     error($sformatf("DIR translation page %0d reads 0x%08h after the format", depth - 1, value));
 
   // Traffic over every page, then the directory after a quiesce
+  $display("dir_window: refusal checks done at cycle %0d", cycle);
   mapc_touch_all(aqf_pkg::HostWrite);
   random_traffic(400, 0, int'(aqf_pkg::LogicalUnits));
   send_op(aqf_pkg::HostFlush, 0, 1);
   check_invariants();
   mapc_check_directory("after traffic");
+  $display("dir_window: directory checked after traffic at cycle %0d", cycle);
 
   // MAP_* lookups against the translation pages on NAND
   for (int i = 0; i < 64; i++) begin
@@ -447,7 +482,7 @@ task automatic test_mapc_dir_window();
   apb.apb_write(aqf_tb_pkg::RegDirCtrl, 32'h8000_0000);
   apb.apb_write(aqf_tb_pkg::RegDirIndex, 2);
   slverr = apb.last_slverr;
-  do apb_read_value(aqf_tb_pkg::RegDirCtrl, value); while (value[31]);
+  mapc_dir_wait("GO with a DIR_INDEX write behind it");
   apb_read_value(aqf_tb_pkg::RegDirIndex, value);
   if (slverr && value != 1) error($sformatf("refused DIR_INDEX write changed it to %0d", value));
   if (!slverr && value != 2) error($sformatf("accepted DIR_INDEX write reads back %0d", value));
