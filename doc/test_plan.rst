@@ -723,20 +723,21 @@ Invariants in /C. After the quiesce, besides the checks above:
 * each superblock's valid count equals its data entries plus four for every
   translation page in it.
 
-The last rule is our reading, because the interface specification does not
-yet say how translation pages count in the valid counts. The spare of map
-units and the entry layout in a unit (entry ``e`` of a segment in bits
-``32 (e mod 8)`` up of word ``e / 8``) are taken from the map engine /C
-unit document for the same reason.
+The layout, the spare and the valid count of translation pages are those
+of the interface specification, section "Map in NAND (/C)".
 
-The map tests add a monitor of the flash log. It follows every program
+Every /C test runs a monitor of the flash log. It follows every program
 whose units carry translation pages, keeps each page's location at its last
 passed program, and fails the test when:
 
 * two programs holding one translation page are in flight together,
 * an erase hits the block that holds a page's current copy,
-* a read into a handle names a unit that is not programmed, or completes
-  uncorrectable (these tests inject no read faults).
+* a read into a handle names an unprogrammed unit of a block that held
+  translation pages, or a read of a translation-page unit completes
+  uncorrectable.
+
+With ``+map_trace`` it prints every map program, its end and every read of
+a translation-page unit.
 
 The directory read through ``DIR_*`` after a quiesce must equal the
 monitor's location, or unmapped for a page never programmed.
