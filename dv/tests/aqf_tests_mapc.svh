@@ -17,7 +17,7 @@ endfunction
 // - no erase of the block that holds a page's current copy,
 // - no read into a handle of an unprogrammed unit of a block that held
 //   map units, and no read of a map unit that completes uncorrectable.
-// Every /C test runs it, from ref_start.
+// Every /C test runs it, from ref_start. A format clears what it knows.
 // It can also hold the array time of the next program of one page.
 int mapc_scanned = 0;
 aqf_tb_pkg::aqf_flash_op mapc_inflight[$];
@@ -155,6 +155,19 @@ function automatic void mapc_complete(aqf_tb_pkg::aqf_flash_op op);
   end
 endfunction
 
+// A format sets every directory entry unmapped, so the monitor forgets the
+// locations and the programs issued before it
+longint mapc_format_cycle = -1;
+
+function automatic void mapc_format();
+  mapc_format_cycle = cycle;
+  mapc_location.delete();
+  mapc_pass_cycle.delete();
+  mapc_map_block.delete();
+  mapc_inflight.delete();
+  if (mapc_trace) $display("map trace: [%0d] format", cycle);
+endfunction
+
 task automatic mapc_start_monitor();
   if (mapc_monitor_on) return;
   mapc_monitor_on = 1;
@@ -162,8 +175,15 @@ task automatic mapc_start_monitor();
   fork
     forever begin
       @(posedge clk);
+      if (psel && penable && pwrite && pready && paddr == aqf_tb_pkg::RegCmd &&
+          pwdata[aqf_tb_pkg::CmdFormat])
+        mapc_format();
+    end
+    forever begin
+      @(posedge clk);
       while (mapc_scanned < aqf_tb_pkg::flash.log.size()) begin
-        mapc_issue(aqf_tb_pkg::flash.log[mapc_scanned]);
+        if (aqf_tb_pkg::flash.log[mapc_scanned].issue_cycle > mapc_format_cycle)
+          mapc_issue(aqf_tb_pkg::flash.log[mapc_scanned]);
         mapc_scanned++;
       end
       for (int i = mapc_inflight.size() - 1; i >= 0; i--)

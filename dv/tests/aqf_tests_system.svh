@@ -134,12 +134,14 @@ endtask
 task automatic test_reset_mid_traffic();
   int waited = 0;
   bit reached = 0;
+  // In /C the span covers twice the segment cache, so that misses read NAND
+  int span = aqf_pkg::VariantC ? 8192 : 4096;
   ref_start("small");
   ref_bring_up(1'b1);
 
   for (int round = 0; round < 2; round++) begin
     // Traffic with programs and map misses outstanding at the reset
-    random_traffic(200, 0, 4096);
+    random_traffic(200, 0, span);
     while (waited < 100000) begin
       wait_cycles(1);
       waited++;
@@ -155,14 +157,14 @@ task automatic test_reset_mid_traffic();
     reset_dut(8);
     restart_after_reset($sformatf("reset %0d", round));
 
-    random_traffic(300, 0, 4096);
+    random_traffic(300, 0, span);
     ref_drain();
     send_op(aqf_pkg::HostFlush, 0, 1);
     ref_drain();
     waited = 0;
     reached = 0;
   end
-  check_invariants(4096);
+  check_invariants(span);
   ref_finish();
 endtask
 
