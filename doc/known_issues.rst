@@ -36,10 +36,11 @@ Missing features
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
-     - The /C write-back model's counterexamples of a directory change at
-       program issue and of a stale translation page erased under a read
-       have no directed test, because the /C top and map-block GC are not
-       built.
+     - ``c.mapc_writeback_races.1`` reads the directory while a write-back
+       program is held, and every /C test fails a read of a translation-page
+       unit that completes uncorrectable or reads an erased map block. No
+       /C test has yet run far enough to exercise either case, because of
+       the write-back stall below.
 
 Failing tests and missed targets
 --------------------------------
@@ -80,7 +81,36 @@ Failing tests and missed targets
        map-window access of the test in the third fail then stays busy. In
        the first two fails no read missed both the failed slot and the
        re-issued copy, which the drain of late lookups is there to prevent.
-   * - Write amplification and long read-wait runs
+   * - /C map write-backs stall under traffic (``c.mapc_writeback_races.1``,
+       ``c.mapc_dir_window.1``, ``c.mapc_reserve_floor.1``)
+     - When host traffic spans more segments than the segment cache holds,
+       no map program reaches NAND until a quiesce and the host commands
+       stop completing. ``rw_random`` with ``+span=14336`` stops at its
+       watchdog with 30 commands (no map program in 400,000 cycles) and
+       passes with 10, where the only map programs are issued during the
+       final quiesce. The interface asks for map programs to be padded like
+       the others when the pad timer expires. The three map tests stop in
+       their first traffic phase, ``c.mapc_reserve_floor.1`` was stopped by
+       hand after 1,400 s of wall time without reaching its watchdog.
+   * - /C GC and error tests over more than four segments
+       (``c.gc_overwrite_relocating.1``, ``c.gc_episodes.1``,
+       ``c.gc_reserve_floor.1``, ``c.err_program_fail_stripe.1``,
+       ``c.err_program_fail_overwrite.1``, ``c.err_gc_lost.1``)
+     - Run with a watchdog of 600,000 cycles and ``+map_trace``, each
+       stopped at the watchdog with no map program or map read after cycle
+       9,000 to 97,000, the write-back stall above. Their listed runs were
+       stopped by hand after 10 to 18 minutes of wall time.
+   * - ``c.err_host_uncorrectable.1``
+     - Right after the flush of LPNs 100 to 131 completed (cycle 2,053),
+       ``MAP_*`` gave LPN 132, written by a command of LPNs 128 to 135
+       accepted before the flush, the PUA 0x33, whose unit was not
+       programmed. The flush rule makes that write durable at the flush's
+       completion. The same test passes on /D. The cause was not found.
+   * - ``c.err_mixed.1``
+     - After two program fails and the scrub, 30 LPNs still map into the
+       retired block of superblock 28, die 0, plane 1, whose units hold
+       their data, so the block was retired before its units were moved.
+       The map, the spares and the valid counts agree with the model.
      - ``make wa`` (256 superblocks of 64-page blocks) and ``make
        read-wait`` have not been run to the end, so neither figure is
        measured. The last ``make wa`` run had sent its fill (458,752
