@@ -517,8 +517,10 @@ AXI master, so there is no DRAM slave, the AXI nets of ``tb_top`` are tied
 idle for the port checks, ``+axi_stall`` is ignored and ``bring_up`` skips
 the DRAM fill and the ``MAP_BASE`` writes. ``+map_footprint=N`` makes
 ``bring_up`` write ``MAP_FOOTPRINT``, which otherwise keeps its reset
-value of 0. Every other model, the observers and the reference model are
-the same as in /D.
+value of 0. ``+map_trace`` prints each map program, its end and each read
+of a translation-page unit, as the map monitor of the /C tests sees them.
+Every other model, the observers and the reference model are the same as
+in /D.
 
 ``dv/tests/tests_c.mk`` builds ``build/tb/top_c`` from ``rtl/aqf_ftl_c.f``
 at the small geometry with a segment cache of 2 sets of 2 ways
