@@ -94,12 +94,15 @@ Failing tests and missed targets
        hand after 1,400 s of wall time without reaching its watchdog.
    * - /C GC and error tests over more than four segments
        (``c.gc_overwrite_relocating.1``, ``c.gc_episodes.1``,
-       ``c.gc_reserve_floor.1``, ``c.err_program_fail_stripe.1``,
-       ``c.err_program_fail_overwrite.1``, ``c.err_gc_lost.1``)
+       ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``, ``c.wear_level.1``,
+       ``c.read_meets_fourth_suspend.1``, ``c.read_wait.1``,
+       ``c.err_program_fail_stripe.1``, ``c.err_program_fail_overwrite.1``,
+       ``c.err_gc_lost.1``)
      - Run with a watchdog of 600,000 cycles and ``+map_trace``, each
        stopped at the watchdog with no map program or map read after cycle
-       9,000 to 97,000, the write-back stall above. Their listed runs were
-       stopped by hand after 10 to 18 minutes of wall time.
+       9,000 to 246,000, the write-back stall above. Their listed runs were
+       not run to the end: the three error tests were stopped by hand after
+       10 to 18 minutes of wall time, the others were not started.
    * - ``c.err_host_uncorrectable.1``
      - Right after the flush of LPNs 100 to 131 completed (cycle 2,053),
        ``MAP_*`` gave LPN 132, written by a command of LPNs 128 to 135
