@@ -109,6 +109,12 @@ Failing tests and missed targets
        accepted before the flush, the PUA 0x33, whose unit was not
        programmed. The flush rule makes that write durable at the flush's
        completion. The same test passes on /D. The cause was not found.
+   * - ``c.err_mixed.2``
+     - With completion and buffer backpressure, the run stops after its
+       ninth round (cycle 196,053, 255 commands outstanding) and reaches
+       its watchdog at 16,000,000 cycles. It was not traced, so it is not
+       known whether this is the write-back stall, although its 4,000 LPNs
+       fit in the segment cache.
    * - ``c.err_mixed.1``
      - After two program fails and the scrub, 30 LPNs still map into the
        retired block of superblock 28, die 0, plane 1, whose units hold
