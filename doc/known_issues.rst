@@ -109,6 +109,11 @@ Failing tests and missed targets
        accepted before the flush, the PUA 0x33, whose unit was not
        programmed. The flush rule makes that write durable at the flush's
        completion. The same test passes on /D. The cause was not found.
+   * - ``c.reset_mid_traffic.1``
+     - Over 8,192 LPNs (twice the segment cache) no NAND map read was seen
+       before the first reset, because no write-back had reached NAND, and
+       after the reset the traffic stopped until the watchdog at 4,000,000
+       cycles, which matches the write-back stall above.
    * - ``c.err_mixed.2``
      - With completion and buffer backpressure, the run stops after its
        ninth round (cycle 196,053, 255 commands outstanding) and reaches
