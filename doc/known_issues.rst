@@ -32,16 +32,17 @@ Missing features
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
-     - The /C write-back model's counterexamples of a directory change at
-       program issue and of a stale translation page erased under a read
-       have no directed test, because /C has no top-level test yet.
+     - ``c.mapc_writeback_races.1`` reads the directory while a write-back
+       program is held, and every /C test fails a read of a translation-page
+       unit that completes uncorrectable or reads an erased map block. No
+       /C test has yet run far enough to exercise either case, because of
+       the write-back stall below.
    * - Repeated write-backs of loaded map pages
      - GC loads a map victim's live translation pages as dirty. Outside the
        flush at a victim's tail, the /C map engine cleans only the segment it
        chose in each write-back, so such a page can be written back up to
        four times, once per segment. Nothing has measured the cost in map
        units.
-
 
 Failing tests and missed targets
 --------------------------------
@@ -75,6 +76,50 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
+   * - /C map write-backs stall under traffic (``c.mapc_writeback_races.1``,
+       ``c.mapc_dir_window.1``, ``c.mapc_reserve_floor.1``)
+     - When host traffic spans more segments than the segment cache holds,
+       no map program reaches NAND until a quiesce and the host commands
+       stop completing. ``rw_random`` with ``+span=14336`` stops at its
+       watchdog with 30 commands (no map program in 400,000 cycles) and
+       passes with 10, where the only map programs are issued during the
+       final quiesce. The interface asks for map programs to be padded like
+       the others when the pad timer expires. The three map tests stop in
+       their first traffic phase, ``c.mapc_reserve_floor.1`` was stopped by
+       hand after 1,400 s of wall time without reaching its watchdog.
+   * - /C GC and error tests over more than four segments
+       (``c.gc_overwrite_relocating.1``, ``c.gc_episodes.1``,
+       ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``, ``c.wear_level.1``,
+       ``c.read_meets_fourth_suspend.1``, ``c.read_wait.1``,
+       ``c.err_program_fail_stripe.1``, ``c.err_program_fail_overwrite.1``,
+       ``c.err_gc_lost.1``)
+     - Run with a watchdog of 600,000 cycles and ``+map_trace``, each
+       stopped at the watchdog with no map program or map read after cycle
+       9,000 to 246,000, the write-back stall above. Their listed runs were
+       not run to the end: the three error tests were stopped by hand after
+       10 to 18 minutes of wall time, the others were not started.
+   * - ``c.err_host_uncorrectable.1``
+     - Right after the flush of LPNs 100 to 131 completed (cycle 2,053),
+       ``MAP_*`` gave LPN 132, written by a command of LPNs 128 to 135
+       accepted before the flush, the PUA 0x33, whose unit was not
+       programmed. The flush rule makes that write durable at the flush's
+       completion. The same test passes on /D. The cause was not found.
+   * - ``c.reset_mid_traffic.1``
+     - Over 8,192 LPNs (twice the segment cache) no NAND map read was seen
+       before the first reset, because no write-back had reached NAND, and
+       after the reset the traffic stopped until the watchdog at 4,000,000
+       cycles, which matches the write-back stall above.
+   * - ``c.err_mixed.2``
+     - With completion and buffer backpressure, the run stops after its
+       ninth round (cycle 196,053, 255 commands outstanding) and reaches
+       its watchdog at 16,000,000 cycles. It was not traced, so it is not
+       known whether this is the write-back stall, although its 4,000 LPNs
+       fit in the segment cache.
+   * - ``c.err_mixed.1``
+     - After two program fails and the scrub, 30 LPNs still map into the
+       retired block of superblock 28, die 0, plane 1, whose units hold
+       their data, so the block was retired before its units were moved.
+       The map, the spares and the valid counts agree with the model.
    * - Synthesis timing and storage budgets
      - The whole design is still not timed, because no run of ``make
        synth`` has got ``aqf_alloc_pend`` through ABC. The last run, on the

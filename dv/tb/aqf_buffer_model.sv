@@ -22,12 +22,18 @@ module aqf_buffer_model
   int max_delay = 20;
   bit offer_owned = 1;
 
+  // /C map shares: a load per segment cache line, four write-back contexts
+  // with the map programs filling and queued, and the engine's stock
+  localparam int CMapOwnedHandles =
+      VariantC ? SegmentSets * SegmentWays + 16 + (2 * Dies + 1) * UnitsPerProgram + 2 : 0;
+
   // Owned pool, kept apart from the write handles. The default covers two
   // superblocks' summaries per stream, the GC slots with the GC programs
   // filling and queued, the walker's summary handles (one per die, at least
   // four) and two spare handles.
   localparam int DefaultOwnedHandles = Streams * 2 * BlocksPerSuperblock * SummaryHandles +
-      RelocationSlots + (2 * Dies + 1) * UnitsPerProgram + ((Dies > 4) ? Dies : 4) + 2;
+      RelocationSlots + (2 * Dies + 1) * UnitsPerProgram + ((Dies > 4) ? Dies : 4) + 2 +
+      (VariantC ? 4 : 0) + CMapOwnedHandles;
   int owned_size = -1;
   bit owned_origin[int];
   int owned_free[$];
