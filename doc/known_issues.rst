@@ -266,16 +266,17 @@ Known weaknesses
      - One map set is not supported (the set index is still one bit wide).
    * - Allocator store and pool
      - A channel's pool blocks if all 32 of its slots hold failed
-       programs        waiting for re-issue. The carry counters take
-       about 9,000 flops, and        re-issue reads one unit a cycle.
-       The pool test reaches its state of        a full pool with a
-       failed program, a takeover, a summary and a fence        only on
-       some seeds (5 of seeds 1 to 12). A slot that carries re-issued
-       units keeps its pool slot after it passed until the failed slot
-       has left the lookups, which lasts as long as the error handler
-       waits for the swaps (5,431 cycles after the first fail of
-       ``rec_fail_read_sweep``). The hold takes about 3,800 flops at
-       full size, about half of them the skipped planes of held slots.
+       programs waiting for re-issue. The carry counters take about
+       9,000 flops, and re-issue reads one unit a cycle. The pool test
+       reaches its state of a full pool with a failed program, a
+       takeover, a summary and a fence only on some seeds (seeds 4, 8
+       and 10 of 1 to 12 on the current design), so the test runs seed
+       4. A slot that carries re-issued units keeps its pool slot after
+       it passed until the failed slot has left the lookups, which lasts
+       as long as the error handler waits for the swaps (5,431 cycles
+       after the first fail of ``rec_fail_read_sweep``). The hold takes
+       about 3,800 flops at full size, about half of them the skipped
+       planes of held slots.
    * - Map replays behind one busy line
      - A miss slot of the /D map engine stays active while new requests for
        its line join it, and the replay engine serves one slot until its

@@ -545,7 +545,8 @@ failed program and a summary program with a fence open, full while holding
 a failed or taken-over program, a marked slot and a summary program with a
 fence open, that a store port was wanted by all four users in one cycle, and
 that the run ends idle with every check passed. The second of these states
-depends on the seed. Over seeds 1 to 12 it was reached on five.
+depends on the seed. Over seeds 1 to 12 it was reached on seeds 4, 8 and 10
+in the last run, so the test runs seed 4.
 
 Unit testbench
 --------------

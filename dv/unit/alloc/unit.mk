@@ -11,7 +11,7 @@ test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC
 	dv/bin/run_test unit_alloc_random $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=random +seed=7
 	dv/bin/run_test unit_alloc_take $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=take +seed=11
 	dv/bin/run_test unit_alloc_large_block $(RESULTS) $(ALLOC_BUILD)_large/Vtb_alloc +test=random +seed=3
-	dv/bin/run_test unit_alloc_pool $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool +seed=5
+	dv/bin/run_test unit_alloc_pool $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool +seed=4
 
 # Blocks of 1,024 pages, so that a summary takes four handles as at full size
 ALL_TESTS += unit_alloc_large_block
