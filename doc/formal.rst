@@ -262,13 +262,18 @@ RTL, because a replayed result looks like any other at the ports.
      - 21
      - 85 s
    * - ``die_cover_suspend``. A suspend is issued
-     - 30
-     - 21
-     - 162 s
+     - 34
+     - 23
+     - see below
    * - ``die_cover_watched_read``. A watched host read is issued
-     - 30
-     - 29
-     - 162 s
+     - 34
+     - 32
+     - see below
+
+The two die scheduler covers were rerun after its descriptor and link RAMs
+moved behind registered inputs, which made the watched read two steps later,
+so their depth went from 30 to 34. The times of that run were not recorded
+because the machine was shared.
 
 The concurrent forms in the testbenches use ``|->`` and ``##N``, for example
 ``$rose(stopped) |-> ##DrainBound all_answered`` and

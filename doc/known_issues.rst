@@ -177,12 +177,11 @@ Failing tests and missed targets
        steps 0 to 17 in its 600 seconds, so it is undecided and ``make
        formal`` fails. No counterexample was found. The die-scheduler
        proof passes its bounded check at depth 30, which cannot reach a
-       fifth suspend of one operation, and k-induction did not close. Its
-       cover task now fails too: with the descriptor and link RAMs behind
-       registered inputs, ``die_cover_watched_read`` is not reached within
-       its depth of 30 (it was at step 29 before). Run by hand at depth 34
-       it is reached at step 32, and ``die_cover_suspend`` at step 23
-       (21 before). Both SVA benches pass, and the die-scheduler bench's
+       fifth suspend of one operation, and k-induction did not close. With
+       the descriptor and link RAMs behind registered inputs, its cover of
+       a watched host read needs step 32 (29 before), so the cover task
+       now runs to depth 34, where it passes (``die_cover_suspend`` at step
+       23). Only that cover task was rerun after the change. Both SVA benches pass, and the die-scheduler bench's
        longest watched-read wait is 23 cycles against its bound of 40.
 
 Known weaknesses

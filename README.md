@@ -99,8 +99,9 @@ plan and the known issues.
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 28 of 30 caught, 2 equivalent and waived | `make mutants` |
-| Hit latency with GC running (/D, 64 dies) | at most 16 cycles | not measured: the run stops at its cycle watchdog while GC moves an all-valid victim one die at a time (see known issues) | `make test` (`perf.latency_gc.1`) |
+| Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 16 cycles, mean 11.18, over 200 samples while GC collected (26,037 GC units and 128 erases during the samples); map misses in the same run max 315 cycles, mean 195, over 35 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
+| Intake to die-queue enqueue, segment hit (/C, small geometry) | at most 16 cycles | 10 cycles, max and mean | `make test` (`c.mapc_latency_hit.1`) |
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
-| Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; its cover of a watched host read is no longer reached within depth 30 (step 32 when run by hand at depth 34, see known issues) | `make formal` |
-| Synthesis, full-size /D, slow corner, 3.0 ns | no negative slack; at most 250 macros (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table | not finished: the whole design is not timed, because no run has got the allocator (`aqf_alloc_pend`) through ABC. `make synth -k -j4` on the revision before the registered RAM inputs finished the registers (13,048 cells, +139.7 ps), the read router (1,341 cells, +287.2 ps) and the map engine (237,887 cells, 22 macros, -230.9 ps with 7 failing endpoints, all unit input to unit output paths to `req_ready_o`), with the allocator not started. `make synth-unit-aqf_blkmgr` on this branch's min-tree change gave 69,669 cells, 88 macros and +149.4 ps. Unit runs on earlier revisions had no negative setup slack either: intake 411,537 cells, 6 macros, +562 ps, hazard table 20,752 flops; GC +419 ps; error handler +155 ps; die scheduler +168 ps (230,677 cells, 32 macros). Macros come to 197, the allocator 49, with the allocator counted from its elaborated netlist (see `doc/synthesis.rst`) | `make synth` |
+| Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; covers run to depth 34, a suspend reached at step 23 and a watched host read at step 32 (cover task run alone) | `make formal` |
+| Synthesis, full-size /D, slow corner, 3.0 ns | no negative slack; at most 250 macros (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table | not finished: the whole design is not timed, because no run has got the allocator (`aqf_alloc_pend`) through ABC. `make synth -k -j4` on the revision before the registered RAM inputs finished the registers (13,048 cells, +139.7 ps), the read router (1,341 cells, +287.2 ps) and the map engine (237,887 cells, 22 macros, -230.9 ps with 7 failing endpoints, all unit input to unit output paths to `req_ready_o`), with the allocator not started. `make synth-unit-aqf_blkmgr` on the block manager with the min-tree's registered RAM inputs gave 69,669 cells, 88 macros and +149.4 ps. Unit runs on earlier revisions had no negative setup slack either: intake 411,537 cells, 6 macros, +562 ps, hazard table 20,752 flops; GC +419 ps; error handler +155 ps; die scheduler +168 ps (230,677 cells, 32 macros). Macros come to 197, the allocator 49, with the allocator counted from its elaborated netlist (see `doc/synthesis.rst`) | `make synth` |
