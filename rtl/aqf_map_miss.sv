@@ -81,6 +81,9 @@ module aqf_map_miss
   waiter_index_t                           head_q          [MissSlots];
   waiter_index_t                           tail_q          [MissSlots];
   logic          [   WaiterCountWidth-1:0] count_q         [MissSlots];
+  waiter_index_t                           head_d          [MissSlots];
+  waiter_index_t                           tail_d          [MissSlots];
+  logic          [   WaiterCountWidth-1:0] count_d         [MissSlots];
   waiter_index_t                           pool_index;
   logic                                    pool_found;
   waiter_t                                 pool_read_data;
@@ -237,6 +240,24 @@ module aqf_map_miss
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < MissSlots; i++) begin
+      logic                        add;
+      logic [WaiterCountWidth-1:0] left;
+      add        = append_i && (append_slot_i == slot_t'(i));
+      left       = count_q[i] - WaiterCountWidth'(taken[i]);
+      head_d[i]  = taken[i] ? next_q[head_q[i]] : head_q[i];
+      tail_d[i]  = tail_q[i];
+      count_d[i] = left + WaiterCountWidth'(add);
+      if (add) begin
+        tail_d[i] = pool_index;
+        if (left == '0) begin
+          head_d[i] = pool_index;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pool_free_q <= '1;
@@ -256,22 +277,9 @@ module aqf_map_miss
         pool_free_q[pool_index] <= 1'b0;
       end
       for (int i = 0; i < MissSlots; i++) begin
-        logic                        take;
-        logic                        add;
-        logic [WaiterCountWidth-1:0] left;
-        take = taken[i];
-        add  = append_i && (append_slot_i == slot_t'(i));
-        left = count_q[i] - WaiterCountWidth'(take);
-        if (take) begin
-          head_q[i] <= next_q[head_q[i]];
-        end
-        if (add) begin
-          tail_q[i] <= pool_index;
-          if (left == '0) begin
-            head_q[i] <= pool_index;
-          end
-        end
-        count_q[i] <= left + WaiterCountWidth'(add);
+        head_q[i]  <= head_d[i];
+        tail_q[i]  <= tail_d[i];
+        count_q[i] <= count_d[i];
       end
     end
   end

@@ -594,16 +594,19 @@ module aqf_map_pipe
   assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q || s5_write_q;
 
   // Dirty lines, for quiesce
+  logic [MapSets-1:0] set_dirty;
+
+  always_comb begin
+    for (int s = 0; s < MapSets; s++) begin
+      set_dirty[s] = |(dirty_q[s] & valid_q[s]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       any_dirty_q <= 1'b0;
     end else begin
-      logic dirty;
-      dirty = 1'b0;
-      for (int s = 0; s < MapSets; s++) begin
-        dirty = dirty || (|(dirty_q[s] & valid_q[s]));
-      end
-      any_dirty_q <= dirty;
+      any_dirty_q <= |set_dirty;
     end
   end
 
