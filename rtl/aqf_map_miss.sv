@@ -3,7 +3,9 @@
 // shared waiter pool. The first waiter is answered by the fill path, the
 // fill then installs the line through the pipeline, the other waiters are
 // replayed one by one, and the slot is freed when the last of them has
-// passed the decision stage.
+// passed the decision stage. Filled slots take turns round-robin, one
+// waiter per turn, so a line that keeps gaining waiters cannot hold back
+// the waiters of other lines.
 
 `include "aqf_assert.svh"
 
@@ -89,23 +91,22 @@ module aqf_map_miss
   waiter_t                                 pool_read_data;
 
   // Replay engine
-  logic                                    current_valid_q;
-  slot_t                                   current_q;
+  logic          [          MissSlots-1:0] ready_q;
+  logic          [          MissSlots-1:0] ready_d;
+  logic          [          MissSlots-1:0] waiting;
+  logic          [          MissSlots-1:0] waiting_after;
+  logic                                    pick_found;
+  slot_t                                   pick;
+  logic                                    pick_valid_q;
+  slot_t                                   pick_q;
+  slot_t                                   serve_q;
   logic                                    fetch;
   logic                                    fetch_q;
   logic                                    stage_valid_q;
   waiter_t                                 stage_q;
   logic          [ReplayInflightWidth-1:0] inflight_q;
   logic                                    ready_push;
-  logic                                    ready_valid;
-  slot_t                                   ready_slot;
-  logic                                    ready_pop;
   logic          [          MissSlots-1:0] taken;
-  logic                                    ready_in_ready;
-  // The ready queue holds at most one entry per slot
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [     SlotCountWidth-1:0] ready_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign active_o     = active_q;
   assign no_way_o     = no_way_q;
@@ -226,16 +227,16 @@ module aqf_map_miss
       .wr_data_i(append_waiter_i),
       .rd_en_i  (fetch || fill_load_i || early_wait_i),
       .rd_addr_i(fill_load_i ? head_q[fill_load_slot_i] : early_wait_i ? head_q[fill_slot_i] :
-          head_q[current_q]),
+          head_q[pick_q]),
       .rd_data_o(pool_read_data)
   );
 
   // Waiter lists, append at the tail and take from the head. The replay of
-  // the current slot and the early answer of another slot can both take a
-  // head in one cycle.
+  // one slot and the early answer of another slot can both take a head in
+  // one cycle.
   always_comb begin
     for (int i = 0; i < MissSlots; i++) begin
-      taken[i] = (replay_take_i && (current_q == slot_t'(i))) ||
+      taken[i] = (replay_take_i && (serve_q == slot_t'(i))) ||
           (early_take_i && (fill_slot_i == slot_t'(i)));
     end
   end
@@ -268,7 +269,7 @@ module aqf_map_miss
       end
     end else begin
       if (replay_take_i) begin
-        pool_free_q[head_q[current_q]] <= 1'b1;
+        pool_free_q[head_q[serve_q]] <= 1'b1;
       end
       if (early_take_i) begin
         pool_free_q[head_q[fill_slot_i]] <= 1'b1;
@@ -290,42 +291,63 @@ module aqf_map_miss
     end
   end
 
-  // Slots whose fill has passed with waiters left, in fill order
+  // Slots whose fill has passed with waiters left
   assign ready_push = filled_i && (count_q[filled_slot_i] != '0);
-  assign ready_pop  = !current_valid_q && ready_valid;
 
-  aqf_fifo #(
-      .T    (slot_t),
-      .Depth(MissSlots)
-  ) u_ready (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ready_push),
-      .in_ready_o (ready_in_ready),
-      .in_data_i  (filled_slot_i),
-      .out_valid_o(ready_valid),
-      .out_ready_i(ready_pop),
-      .out_data_o (ready_slot),
-      .count_o    (ready_count)
-  );
+  always_comb begin
+    ready_d = ready_q;
+    if (ready_push) begin
+      ready_d[filled_slot_i] = 1'b1;
+    end
+    if (release_o) begin
+      ready_d[release_slot_o] = 1'b0;
+    end
+  end
+
+  // Next slot to replay, round-robin after the slot served last. The choice
+  // is made from next cycle's counts and registered, so the pool's read
+  // address sees only a register and the head select.
+  always_comb begin
+    for (int i = 0; i < MissSlots; i++) begin
+      waiting[i]       = ready_d[i] && (count_d[i] != '0);
+      waiting_after[i] = waiting[i] && (slot_t'(i) > serve_q);
+    end
+  end
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick       = '0;
+    for (int i = MissSlots - 1; i >= 0; i--) begin
+      if (waiting[i]) begin
+        pick_found = 1'b1;
+        pick       = slot_t'(i);
+      end
+    end
+    for (int i = MissSlots - 1; i >= 0; i--) begin
+      if (waiting_after[i]) begin
+        pick = slot_t'(i);
+      end
+    end
+  end
 
   // Replay staging, when the pool's read port is not needed for a fill
-  assign fetch = current_valid_q && !stage_valid_q && !fetch_q && (count_q[current_q] != '0) &&
-      !fill_load_i && !early_wait_i;
+  assign fetch = pick_valid_q && !stage_valid_q && !fetch_q && !fill_load_i && !early_wait_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      current_valid_q <= 1'b0;
-      current_q       <= '0;
-      fetch_q         <= 1'b0;
-      stage_valid_q   <= 1'b0;
-      inflight_q      <= '0;
+      ready_q       <= '0;
+      pick_valid_q  <= 1'b0;
+      pick_q        <= '0;
+      serve_q       <= '0;
+      fetch_q       <= 1'b0;
+      stage_valid_q <= 1'b0;
+      inflight_q    <= '0;
     end else begin
-      if (ready_pop) begin
-        current_valid_q <= 1'b1;
-        current_q       <= ready_slot;
-      end else if (release_o && !filled_i) begin
-        current_valid_q <= 1'b0;
+      ready_q      <= ready_d;
+      pick_valid_q <= pick_found;
+      pick_q       <= pick;
+      if (fetch) begin
+        serve_q <= pick_q;
       end
       fetch_q <= fetch;
       if (fetch_q) begin
@@ -345,7 +367,7 @@ module aqf_map_miss
   end
 
   assign replay_valid_o  = stage_valid_q;
-  assign replay_slot_o   = current_q;
+  assign replay_slot_o   = serve_q;
   assign replay_waiter_o = stage_q;
   assign waiter_o        = pool_read_data;
 
@@ -354,10 +376,13 @@ module aqf_map_miss
   `AQF_ASSERT(miss_append_active,
               !append_i || active_q[append_slot_i] || (alloc_i && (append_slot_i == free_slot_o)),
               clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(miss_ready_push, ready_push, !ready_in_ready, clk_i, rst_ni)
-  `AQF_ASSERT(miss_replay_current,
-              !replay_done_i || (current_valid_q && (replay_done_slot_i == current_q)), clk_i,
+  `AQF_ASSERT(miss_ready_push_once, !ready_push || !ready_q[filled_slot_i], clk_i, rst_ni)
+  `AQF_ASSERT(miss_ready_active, (ready_q & ~active_q) == '0, clk_i, rst_ni)
+  `AQF_ASSERT(miss_fetch_waiting, !fetch || (ready_q[pick_q] && (count_q[pick_q] != '0)), clk_i,
               rst_ni)
+  `AQF_ASSERT(miss_replay_ready, !replay_done_i || ready_q[replay_done_slot_i], clk_i, rst_ni)
+  `AQF_ASSERT(miss_one_replay_in_flight, inflight_q <= ReplayInflightWidth'(1), clk_i, rst_ni)
+  `AQF_ASSERT(miss_early_not_ready, !early_take_i || !ready_q[fill_slot_i], clk_i, rst_ni)
   `AQF_ASSERT(miss_take_staged, !replay_take_i || stage_valid_q, clk_i, rst_ni)
   `AQF_ASSERT(miss_early_has_waiter, !early_take_i || (count_q[fill_slot_i] != '0), clk_i, rst_ni)
   `AQF_ASSERT(miss_pool_count, 32'(pool_free_count_q) <= Waiters, clk_i, rst_ni)
