@@ -1197,6 +1197,100 @@ module tb_map;
     quiesce_and_compare("after replay order");
   endtask
 
+  // True while a miss slot holds the line
+  function automatic bit line_busy(longint unsigned line);
+    for (int i = 0; i < MissSlots; i++)
+      if (dut.u_miss.active_q[i] && longint'(dut.u_miss.line_q[i]) == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // One line kept busy by the two host ports while bursts on other lines
+  // miss. Filled slots take replay turns, one waiter each, and a turn takes
+  // at most ReplayTurnCycles while no other fill is in progress. A burst's
+  // last result is therefore due at most this many cycles after its fill is
+  // issued: 2 for the fill to reach stage 2, 1 to choose the slot, one turn
+  // for a replay of the busy line already staged, a turn of each of the two
+  // lines per replayed waiter, and the hit latency.
+  localparam int unsigned ReplayTurnCycles = 4;
+  bit busy_streaming;
+  localparam int unsigned BurstOps = 4;
+  localparam int unsigned BusyBursts = 24;
+  localparam int unsigned HitCycles = 5;
+  localparam int unsigned BurstBound = 2 + 1 + ReplayTurnCycles +
+      (BurstOps - 1) * 2 * ReplayTurnCycles + HitCycles;
+
+  task automatic test_busy_line();
+    int unsigned busy_line;
+    int unsigned worst;
+    map_port_e burst_ports[4];
+
+    use_ideal_ports();
+    read_latency_min = 80;
+    read_latency_max = 80;
+    busy_line = 60;
+    burst_ports = '{MapPortRegs, MapPortError, MapPortGcCheck, MapPortGcPlace};
+    busy_streaming = 1'b1;
+    fork
+      while (busy_streaming) begin
+        @(negedge clk);
+        if (directed_q[MapPortHostRead].size() == 0)
+          send(MapPortHostRead, MapLookup, busy_line * 8 + $urandom % 8);
+        if (directed_q[MapPortHostWrite].size() == 0)
+          send(MapPortHostWrite, MapUpdate, busy_line * 8 + $urandom % 8, {1'b0, 31'($urandom)});
+      end
+    join_none
+    wait_cycles(300);
+
+    worst = 0;
+    for (int k = 0; k < BusyBursts; k++) begin
+      longint unsigned line;
+      map_port_e p;
+      int guard;
+      int unsigned spent;
+      bit left_slot;
+      line = 100 + k;
+      left_slot = 1'b0;
+      p = burst_ports[k % 4];
+      fill_cycle.delete(line);
+      for (int i = 0; i < BurstOps; i++) begin
+        int unsigned lpn;
+        lpn = int'(line) * 8 + $urandom % 8;
+        unique case (i % 3)
+          0: send(p, MapLookup, lpn);
+          1: send(p, MapUpdate, lpn, {1'b0, 31'($urandom)});
+          default: send(p, MapCas, lpn, {1'b0, 31'($urandom)}, ref_get(lpn));
+        endcase
+      end
+
+      guard = 0;
+      while ((directed_q[p].size() != 0 || owed[p].num() != 0) && guard < 5000) begin
+        @(negedge clk);
+        guard++;
+        if (fill_cycle.exists(line) && !line_busy(busy_line)) left_slot = 1'b1;
+      end
+      if (left_slot) fail($sformatf("burst %0d: busy line %0h left its miss slot", k, busy_line));
+      if (guard >= 5000 || !fill_cycle.exists(line)) begin
+        fail($sformatf("burst %0d on line %0h not answered in 5000 cycles", k, line));
+        break;
+      end
+      spent = int'(cycle - fill_cycle[line]);
+      if (spent > worst) worst = spent;
+      if (spent > BurstBound)
+        fail($sformatf("burst %0d on line %0h answered %0d cycles after its fill, bound %0d", k,
+                       line, spent, BurstBound));
+      if (ar_count(line) != 1)
+        fail($sformatf("burst %0d: %0d AXI reads of line %0h", k, ar_count(line), line));
+      wait_cycles($urandom % 40);
+    end
+    $display("[%0d] %0d bursts beside a busy line, last result at most %0d cycles after the fill (bound %0d)",
+             cycle, BusyBursts, worst, BurstBound);
+    busy_streaming = 1'b0;
+    drain();
+    read_latency_min = 60;
+    read_latency_max = 300;
+    quiesce_and_compare("after the busy line");
+  endtask
+
   // A line whose reads or writes keep failing holds only its own
   // operations, and they finish once DRAM answers OKAY
   task automatic stuck_line(int unsigned line, bit on_write, int failures);
@@ -1363,6 +1457,7 @@ module tb_map;
       "newest_copy": test_newest_copy();
       "fill_over_write": test_fill_over_write();
       "replay_order": test_replay_order();
+      "busy_line": test_busy_line();
       "errors": test_errors();
       default: fail({"unknown test ", test_name});
     endcase
