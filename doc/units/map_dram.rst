@@ -245,10 +245,9 @@ to the result and change queues, it leaves the list, and its new entry is
 written into the line in the register. The fill is then offered to the
 arbiter and goes through the pipeline only to install the line, setting it
 dirty if the answer wrote. The other waiters are replayed one at a time
-through the pipeline as hits, at most one every two cycles, and the slot is
-freed when its last operation has passed stage 2 (the fill itself if it had
-only one waiter). Fills and replays alternate with new requests when both
-wait.
+through the pipeline as hits, and the slot is freed when its last operation
+has passed stage 2 (the fill itself if it had only one waiter). Fills and
+replays alternate with new requests when both wait.
 
 The early answer is pushed only in a cycle in which stage 4 pushes no
 result, so each queue still takes one entry a cycle and a result and its
@@ -272,6 +271,31 @@ buffer is full, the miss still takes its slot but gets no way. The slot is
 retried through the pipeline after any slot is freed or any write-back is
 acknowledged. The misses that found every way busy are counted in
 ``set_full_waits_o``, which software reads as ``MAP_SET_FULL_WAITS``.
+
+Replays
+-------
+
+A slot whose fill has passed stage 2 with waiters left is ready. The ready
+slots take turns round-robin in slot order, and each turn replays the head
+waiter of one slot. The next slot is chosen one cycle ahead from the
+updated waiter counts and held in a register, which addresses the waiter
+pool. A turn reads the pool, stages the waiter and offers it to the arbiter,
+so replays leave at most one every three cycles. A turn takes a fourth
+cycle when the replay alternates with a new request, and waits while a
+fill reads the pool or takes the pipeline, or while the change queue has
+no room for a replayed write. Only one replay is between the arbiter and
+stage 2 at a time, so a slot is freed when a replay of it passes stage 2
+and its list is empty.
+
+A slot keeps its turn order while new requests join it, so one line with a
+steady stream of requests cannot hold back the others. With N slots ready
+(at most 32), the k-th replayed waiter of a slot is issued within 1 + k·N turns after its
+fill passes stage 2 (the first turn finishes a replay already staged). For
+example, with one line kept busy by the host ports and a fresh line of four
+operations, the last of the three replays of the fresh line is issued
+within 1 + 3·2 = 7 turns, or 28 cycles while no other fill arrives, and its
+result is valid 5 cycles later. Operations on one line still take effect in
+arrival order, because each slot's list is replayed from its head.
 
 AXI errors
 ----------
@@ -348,8 +372,10 @@ Limitations
   heads to the waiter pool's read address in the cycle of the R handshake.
 * The waiter pool and the write-back buffer RAMs take their addresses
   through selection logic, not straight from registers.
-* A slot's waiters after the first are replayed at most one every two
-  cycles, one slot at a time in fill order.
+* A slot's waiters after the first are replayed at most one every three
+  cycles, shared round-robin with the other ready slots. A line that gains
+  waiters as fast as they are replayed keeps its slot, and the line stays
+  busy.
 * A failed CAS on a hit marks its line dirty.
 * Stage 2 holds the tag compare, a ``MapSets``-to-1 selection of the state
   bits, the victim choice and the slot and buffer allocations. It has not
@@ -419,6 +445,14 @@ the reference.
        CAS wait while other lines go on) and one whose next 9 write-backs fail
        (a lookup is served from the write-back buffer meanwhile), with the
        record output ready 10% of the time
+   * - ``unit_map_busy_line``
+     - The host read and host write ports keep one line's slot full of
+       lookups and updates while 24 bursts of four operations (lookup,
+       update, CAS) on fresh lines come from the other ports. The busy line
+       must hold its slot throughout, each burst's line is read once, and
+       its last result must come within 36 cycles of its fill being issued:
+       2 cycles to stage 2, 1 to choose the slot, 7 turns of 4 cycles and
+       the hit latency
 
 Measured on these tests: the hit latency is 5 cycles from request handshake
 to result valid for a lookup and for an update. A lookup that misses on an
@@ -427,7 +461,9 @@ handshake, and a CAS that misses 171 cycles with a round trip of 166, 5
 cycles beyond the round trip in both cases, which is the hit latency. A
 stream of 256 updates and lookups on hits from one port, on rotating banks,
 is accepted in 256 cycles. The same number of updates all in one bank takes
-504 cycles. ``unit_map_errors`` injects about 310 read and 250 write error
+504 cycles. In ``unit_map_busy_line`` the last result of a burst came at
+most 25 cycles after its fill was issued (seeds 1 to 6), against the bound
+of 36. ``unit_map_errors`` injects about 310 read and 250 write error
 responses and checks every record.
 
 The SVA run of the formal harness (``sva_map_cas``) passes. The bounded
