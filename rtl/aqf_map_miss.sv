@@ -17,14 +17,14 @@ module aqf_map_miss
     input logic rst_ni,
 
     // Slot table
-    output logic  [     MissSlots-1:0] active_o,
-    output logic  [     MissSlots-1:0] no_way_o,
-    output line_t                      line_o      [MissSlots],
-    output way_t                       way_o       [MissSlots],
-    output logic                       free_valid_o,
-    output slot_t                      free_slot_o,
-    output logic  [SlotCountWidth-1:0] used_o,
-    output logic  [SlotCountWidth-1:0] used_other_o,
+    output logic  [       MissSlots-1:0] active_o,
+    output logic  [       MissSlots-1:0] no_way_o,
+    output line_t                        line_o      [MissSlots],
+    output way_t                         way_o       [MissSlots],
+    output logic                         free_valid_o,
+    output slot_t                        free_slot_o,
+    output logic  [  SlotCountWidth-1:0] used_o,
+    output logic  [  SlotCountWidth-1:0] used_other_o,
     output logic  [WaiterCountWidth-1:0] pool_free_o,
 
     // Decisions of pipeline stage 2
@@ -48,13 +48,13 @@ module aqf_map_miss
     input logic    wb_freed_i,
 
     // Internal operations offered to the arbiter
-    output logic       replay_valid_o,
-    output slot_t      replay_slot_o,
-    output waiter_t    replay_waiter_o,
-    input  logic       replay_take_i,
-    output logic       retry_valid_o,
-    output slot_t      retry_slot_o,
-    input  logic       retry_take_i,
+    output logic    replay_valid_o,
+    output slot_t   replay_slot_o,
+    output waiter_t replay_waiter_o,
+    input  logic    replay_take_i,
+    output logic    retry_valid_o,
+    output slot_t   retry_slot_o,
+    input  logic    retry_take_i,
     // Fill path
     input  logic    fill_load_i,
     input  slot_t   fill_load_slot_i,
@@ -71,21 +71,21 @@ module aqf_map_miss
   logic          [          MissSlots-1:0] no_way_q;
   logic          [          MissSlots-1:0] host_q;
   logic          [          MissSlots-1:0] retry_q;
-  line_t                                   line_q          [MissSlots];
-  way_t                                    way_q           [MissSlots];
+  line_t                                   line_q            [MissSlots];
+  way_t                                    way_q             [MissSlots];
   logic          [     SlotCountWidth-1:0] used_q;
   logic          [     SlotCountWidth-1:0] used_other_q;
   logic          [   WaiterCountWidth-1:0] pool_free_count_q;
 
   // Waiter lists
   logic          [            Waiters-1:0] pool_free_q;
-  waiter_index_t                           next_q          [  Waiters];
-  waiter_index_t                           head_q          [MissSlots];
-  waiter_index_t                           tail_q          [MissSlots];
-  logic          [   WaiterCountWidth-1:0] count_q         [MissSlots];
-  waiter_index_t                           head_d          [MissSlots];
-  waiter_index_t                           tail_d          [MissSlots];
-  logic          [   WaiterCountWidth-1:0] count_d         [MissSlots];
+  waiter_index_t                           next_q            [  Waiters];
+  waiter_index_t                           head_q            [MissSlots];
+  waiter_index_t                           tail_q            [MissSlots];
+  logic          [   WaiterCountWidth-1:0] count_q           [MissSlots];
+  waiter_index_t                           head_d            [MissSlots];
+  waiter_index_t                           tail_d            [MissSlots];
+  logic          [   WaiterCountWidth-1:0] count_d           [MissSlots];
   waiter_index_t                           pool_index;
   logic                                    pool_found;
   waiter_t                                 pool_read_data;
@@ -221,11 +221,11 @@ module aqf_map_miss
       .Depth(Waiters),
       .Width($bits(waiter_t))
   ) u_pool (
-      .clk_i    (clk_i),
-      .wr_en_i  (append_i),
+      .clk_i(clk_i),
+      .wr_en_i(append_i),
       .wr_addr_i(pool_index),
       .wr_data_i(append_waiter_i),
-      .rd_en_i  (fetch || fill_load_i || early_wait_i),
+      .rd_en_i(fetch || fill_load_i || early_wait_i),
       .rd_addr_i(fill_load_i ? head_q[fill_load_slot_i] : early_wait_i ? head_q[fill_slot_i] :
           head_q[pick_q]),
       .rd_data_o(pool_read_data)
