@@ -324,10 +324,10 @@ are added to the sum.
      - ``OwnedHandles``
    * - /C full size (16 dies, 4 planes, 1,024 pages, 8 x 4 segments)
      - 2,048
-     - 4 + 4
+     - 16 + 4
      - 1,648
      - 32 + 1,600 + 2
-     - 5,338
+     - 5,350
    * - /C small test build (4 dies, 2 planes, 16 pages, 2 x 2 segments)
      - 64
      - 4 + 4

@@ -17,12 +17,11 @@ Missing features
    * - Map-block GC (/C) at the top level
      - Map superblocks have their own states and victim context and are
        never taken as data victims, and GC's map victim context is attached
-       to the map engine's ``load_dirty_*`` and directory ports. It has only
-       been run in its unit benches (``unit_blkmgr_map``, ``unit_gc_map``,
-       ``unit_mapc_fence``) against models. No /C top-level test exists, so
-       it has never run with the map engine, the allocator and the block
-       manager together, and the corner test of the design review at the
-       reserve floor is not written.
+       to the map engine's ``load_dirty_*`` and directory ports. At the top
+       level it has run only in the /C tests of ``make test``, none of which
+       checks that a map victim was collected, and the corner test of the
+       design review at the reserve floor (``c.mapc_reserve_floor.1``) has
+       not finished (see the /C tests outside ``make test``).
    * - Map program fail (/C)
      - A program fail on a map-stream program is handled as a data
        program's would be, which re-issues translation-page units with
@@ -35,8 +34,9 @@ Missing features
      - ``c.mapc_writeback_races.1`` reads the directory while a write-back
        program is held, and every /C test fails a read of a translation-page
        unit that completes uncorrectable or reads an erased map block. No
-       /C test has yet run far enough to exercise either case, because of
-       the write-back stall below.
+       /C test has yet shown either case, and ``c.mapc_writeback_races.1``
+       never reads a translation-page unit while its write-back is held
+       (below).
    * - Repeated write-backs of loaded map pages
      - GC loads a map victim's live translation pages as dirty. Outside the
        flush at a victim's tail, the /C map engine cleans only the segment it
@@ -76,50 +76,33 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
-   * - /C map write-backs stall under traffic (``c.mapc_writeback_races.1``,
-       ``c.mapc_dir_window.1``, ``c.mapc_reserve_floor.1``)
-     - When host traffic spans more segments than the segment cache holds,
-       no map program reaches NAND until a quiesce and the host commands
-       stop completing. ``rw_random`` with ``+span=14336`` stops at its
-       watchdog with 30 commands (no map program in 400,000 cycles) and
-       passes with 10, where the only map programs are issued during the
-       final quiesce. The interface asks for map programs to be padded like
-       the others when the pad timer expires. The three map tests stop in
-       their first traffic phase, ``c.mapc_reserve_floor.1`` was stopped by
-       hand after 1,400 s of wall time without reaching its watchdog.
-   * - /C GC and error tests over more than four segments
-       (``c.gc_overwrite_relocating.1``, ``c.gc_episodes.1``,
-       ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``, ``c.wear_level.1``,
-       ``c.read_meets_fourth_suspend.1``, ``c.read_wait.1``,
-       ``c.err_program_fail_stripe.1``, ``c.err_program_fail_overwrite.1``,
-       ``c.err_gc_lost.1``)
-     - Run with a watchdog of 600,000 cycles and ``+map_trace``, each
-       stopped at the watchdog with no map program or map read after cycle
-       9,000 to 246,000, the write-back stall above. Their listed runs were
-       not run to the end: the three error tests were stopped by hand after
-       10 to 18 minutes of wall time, the others were not started.
+   * - ``c.mapc_writeback_races.1``
+     - The test completes with its invariants and map checks clean, but
+       its stimulus never reads a unit of a translation page while that
+       page's write-back program is held, so it fails its own check that
+       the case was reached.
+   * - ``c.read_meets_fourth_suspend.1``
+     - On /C the test's host reads never meet the erase it holds (the
+       erase is suspended 0 times), so its four checks that each read was
+       served in a suspend window fail. The invariants are clean. Whether
+       the /C map reads change the test's timing or the die scheduler
+       behaves differently was not looked into.
    * - ``c.err_host_uncorrectable.1``
      - Right after the flush of LPNs 100 to 131 completed (cycle 2,053),
        ``MAP_*`` gave LPN 132, written by a command of LPNs 128 to 135
        accepted before the flush, the PUA 0x33, whose unit was not
        programmed. The flush rule makes that write durable at the flush's
        completion. The same test passes on /D. The cause was not found.
-   * - ``c.reset_mid_traffic.1``
-     - Over 8,192 LPNs (twice the segment cache) no NAND map read was seen
-       before the first reset, because no write-back had reached NAND, and
-       after the reset the traffic stopped until the watchdog at 4,000,000
-       cycles, which matches the write-back stall above.
-   * - ``c.err_mixed.2``
-     - With completion and buffer backpressure, the run stops after its
-       ninth round (cycle 196,053, 255 commands outstanding) and reaches
-       its watchdog at 16,000,000 cycles. It was not traced, so it is not
-       known whether this is the write-back stall, although its 4,000 LPNs
-       fit in the segment cache.
-   * - ``c.err_mixed.1``
-     - After two program fails and the scrub, 30 LPNs still map into the
-       retired block of superblock 28, die 0, plane 1, whose units hold
-       their data, so the block was retired before its units were moved.
-       The map, the spares and the valid counts agree with the model.
+   * - /C tests outside ``make test``
+     - ``c.gc_episodes.1``, ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``,
+       ``c.read_wait.1``, ``c.err_mixed.2``, ``c.mapc_reserve_floor.1`` and
+       ``c.mapc_dir_window.1`` (``make test-top-c-long``) had not finished
+       after 25 minutes of wall time in the one run of the /C list on the
+       current design, with watchdogs of 2 to 16 million cycles, so whether
+       they pass is not known. They are kept out of ``make test`` until
+       they have been run to the end. An earlier build, before the fix that
+       lets the map stream place while the map update queues are full,
+       stalled its map write-backs in each of them.
    * - Synthesis timing and storage budgets
      - The whole design is still not timed, because no run of ``make
        synth`` has got ``aqf_alloc_pend`` through ABC. The last run, on the
@@ -147,10 +130,11 @@ Failing tests and missed targets
        muxes. ``doc/synthesis.rst`` describes where the allocator's gates
        are, but no change to its slot headers has been written or tried.
    * - Modules at the split size
-     - ``aqf_regs`` (603 lines of logic) and ``aqf_gc`` (611) are at the
-       house limit of about 600 lines.
-       ``aqf_ftl_core`` has about 1,100 lines, nearly all unit instances and
-       their connections.
+     - Counted as lines that are neither blank nor comments,
+       ``aqf_alloc_pend`` has 640, ``aqf_map_nand`` 635, ``aqf_gc`` 613,
+       ``aqf_alloc_place`` 603 and ``aqf_regs`` 603, past the house limit
+       of about 600. ``aqf_ftl_core`` has 1,068, nearly all unit instances
+       and their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run before
        the current schedule took 1,857 seconds on 8 cores (lint 18, tests

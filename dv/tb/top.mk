@@ -111,8 +111,9 @@ ALL_TESTS += $(foreach s,$(TB_SELFTESTS),tb.$(s)_selftest) \
 # end before its longest run. The group targets above stay for running one
 # list by hand.
 TB_FIRST_BUILDS := $(TB_SMALL_BUILD)/Vtb_top $(TB_PERF_BUILD)/Vtb_top
+TB_FIRST_BUILDS += $(TB_C_BUILD)/Vtb_top
 TB_LIST_TARGETS := test-top-small test-top-perf test-top-edge test-top-err test-top-gc \
-                   test-top-recovery
+                   test-top-recovery test-top-c
 TB_SMALL_RUNS   := $(TOP_TESTS_SMALL) $(EDGE_TESTS_SMALL) $(ERR_TESTS_SMALL) $(GC_TESTS_SMALL) \
                    $(REC_TESTS_SMALL)
 TB_PERF_RUNS    := $(TOP_TESTS_PERF) $(GC_TESTS_PERF)
@@ -121,7 +122,10 @@ TB_PERF_RUNS    := $(TOP_TESTS_PERF) $(GC_TESTS_PERF)
 TB_LONG_RUNS := \
   perf.latency_gc.1 \
   small.gc_slow_reads.1 \
+  c.gc_overwrite_relocating.1 \
   perf.read_rate.1 \
+  c.reset_mid_traffic.1 \
+  c.wear_level.1 \
   small.gc_reserve_floor.1 \
   small.gc_episodes.1 \
   small.read_wait.1 \
@@ -150,6 +154,7 @@ endef
 TB_RUN_IDS :=
 $(foreach t,$(TB_SMALL_RUNS),$(eval $(call tb_run_rule,$(t),small,$(TB_SMALL_BUILD)/Vtb_top)))
 $(foreach t,$(TB_PERF_RUNS),$(eval $(call tb_run_rule,$(t),perf,$(TB_PERF_BUILD)/Vtb_top)))
+$(foreach t,$(C_TESTS),$(eval $(call tb_run_rule,$(t),c,$(TB_C_BUILD)/Vtb_top)))
 
 TOP_RUNS := $(addprefix run-,$(filter $(TB_RUN_IDS),$(TB_LONG_RUNS)) \
               $(filter-out $(TB_LONG_RUNS),$(TB_RUN_IDS)))

@@ -67,9 +67,12 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
   with an interrupt.
 - APB4 registers with a C header (`sw/aqf_regs.h`).
 
-Variant /C (`aqf_ftl_c`) is built with its map engine, the allocator's map
-stream and the directory window. Map-block GC is not yet attached, so data
-GC can meet a map superblock that still holds live translation pages. Open items are in `doc/known_issues.rst`.
+Variant /C (`aqf_ftl_c`) is built from the same tree with its NAND map
+engine (directory, segment cache, batched write-back through a fourth,
+map stream), map-block GC as a second victim context and the directory
+register window. 29 of its top-level tests run in `make test` (26 pass,
+3 are listed failures), and seven longer ones have not been run to the
+end. Open items of both variants are in `doc/known_issues.rst`.
 
 ## Use
 
