@@ -76,6 +76,16 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
+   * - ``small.rec_fail_read_sweep.1``
+     - In its fourth round the held program's fail completes 347 cycles
+       after the sweep of reads starts, against about 65 in the other
+       rounds, so the sweep's reads end before its window does and 115
+       offsets up to the last swap (offset 544) get no read. The test
+       counts that as a failure of its own stimulus. Every read it made
+       completed with the right data, no copy came from a free handle and
+       the invariants are clean. The sweep is timed from its start rather
+       than from the fail's completion, which the merged design reaches
+       later than the separate branches did.
    * - ``c.mapc_writeback_races.1``
      - The test completes with its invariants and map checks clean, but
        its stimulus never reads a unit of a translation page while that
