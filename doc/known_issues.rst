@@ -76,6 +76,19 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
+   * - ``small.err_mixed.1``
+     - After its program fails, 28 LPNs still map into the retired block of
+       superblock 21, die 0, plane 1 (pages 0 to 10), so a block was
+       retired before its units were moved, which loses their data. The
+       log shows the program fail at page 12 and a second record for the
+       summary page of that block. The test passed before the RAM input
+       registers were added: it passes on the revision with the unit
+       store's registers and those of the min-tree and the intake's
+       sequence RAM, and fails with the later registers of the die
+       scheduler's descriptor, free-id and link RAMs and of the
+       free-superblock FIFO. Which of those changes exposes it, and
+       whether it causes the fault or changes the timing of an older one,
+       is not known yet.
    * - ``small.rec_fail_read_sweep.1``
      - In its fourth round the held program's fail completes 347 cycles
        after the sweep of reads starts, against about 65 in the other
