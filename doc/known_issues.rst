@@ -119,13 +119,17 @@ Failing tests and missed targets
    * - /C tests outside ``make test``
      - ``c.gc_episodes.1``, ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``,
        ``c.read_wait.1``, ``c.err_mixed.2``, ``c.mapc_reserve_floor.1`` and
-       ``c.mapc_dir_window.1`` (``make test-top-c-long``) had not finished
-       after 25 minutes of wall time in the one run of the /C list on the
-       current design, with watchdogs of 2 to 16 million cycles, so whether
-       they pass is not known. They are kept out of ``make test`` until
-       they have been run to the end. An earlier build, before the fix that
-       lets the map stream place while the map update queues are full,
-       stalled its map write-backs in each of them.
+       ``c.mapc_dir_window.1`` (``make test-top-c-long``) are kept out of
+       ``make test``. In the one run of the /C list on the current RTL,
+       ``c.mapc_dir_window.1`` passed in 98 seconds. ``c.gc_episodes.1``,
+       ``c.gc_reserve_floor.1``, ``c.read_wait.1`` and
+       ``c.mapc_reserve_floor.1`` stopped at their watchdogs of 8,000,000
+       cycles with no other error, so each fails, and ``c.gc_slow_reads.1``
+       and ``c.err_mixed.2`` (watchdogs of 16 million cycles) had not
+       finished after more than an hour of wall time on a loaded machine.
+       Why the four runs do not end was not looked into. An earlier build,
+       before the fix that lets the map stream place while the map update
+       queues are full, stalled its map write-backs in each of them.
    * - Synthesis timing and storage budgets
      - The whole design is still not timed, because no run of ``make
        synth`` has got ``aqf_alloc_pend`` through ABC. The last run, on the
@@ -159,25 +163,16 @@ Failing tests and missed targets
        of about 600. ``aqf_ftl_core`` has 1,068, nearly all unit instances
        and their connections.
    * - CI time
-     - The aim is ten minutes for ``.ci/run``. The last full run before
-       the current schedule took 1,857 seconds on 8 cores (lint 18, tests
-       1,441 with elab beside them, planted faults 397 after them). Its
-       perf build took 850 seconds for 1,173 s of CPU time, because the
-       per-cycle code was compiled as two 13 MB units, and its longest
-       tests were ``small.gc_slow_reads.1`` (591 seconds) and
-       ``perf.latency_gc.1`` (557 seconds, to its watchdog, which it no
-       longer reaches). The unit work and the
-       planted faults now run beside the top-level tests, and the
-       top-level builds compile in one unit a compiler job with smaller
-       functions (see the testbench document), but no full run of that
-       schedule has finished. One run on a clean clone, on a machine whose
-       load average stayed between 28 and 37, was stopped after 62
-       minutes with 22 top-level tests passed. Its small and perf builds
-       took 534 and 1,081 s of CPU time (the perf build as eight compile
-       units, before the function split), the small tests ran at about
-       12,500 cycles a CPU second and the perf tests at 5,400, and the
-       unit builds at nice 10 had had almost no CPU time, so the planted
-       faults had not started.
+     - The aim is ten minutes for ``.ci/run``. The run of the landed tree
+       on a clean clone with an empty HOME took 1,712 seconds on 8 cores:
+       lint 36, tests 1,134 (with elab beside them), planted faults 539
+       (beside the tests, from their end). The three top-level builds ran
+       at once in 341 to 360 seconds of wall time each (463 to 895 s of
+       CPU time), and the longest runs were ``c.gc_overwrite_relocating.1``
+       (470 s), ``small.gc_slow_reads.1`` (461 s) and
+       ``perf.latency_gc.1`` (376 s). The run before this one's build
+       changes, without /C, took 1,857 seconds. The build changes are
+       described in the testbench document.
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path) but checked only
