@@ -177,7 +177,9 @@ Failing tests and missed targets
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path) but checked only
        steps 0 to 17 in its 600 seconds, so it is undecided and ``make
-       formal`` fails. No counterexample was found. The die-scheduler
+       formal`` fails. A second attempt on the current map engine, run by
+       hand with a limit of 3,600 seconds, checked steps 0 to 20 and timed
+       out in step 21, also undecided. No counterexample was found. The die-scheduler
        proof passes its bounded check at depth 30, which cannot reach a
        fifth suspend of one operation, and k-induction did not close. With
        the descriptor and link RAMs behind registered inputs, its cover of
@@ -326,6 +328,11 @@ Known weaknesses
    * - /C segment cache flops
      - The per-word dirty bits and the waiting-operation queues take about
        30,000 flops at full size.
+   * - Repeated code
+     - The map victim's output register in ``aqf_blkmgr_map`` repeats the
+       data victim's in ``aqf_blkmgr_victim``, the registered-input RAM
+       wrapper repeats the tiling of the plain two-port wrapper, and the
+       testbench connects each variant's top with the same port list.
    * - Core size
      - ``aqf_ftl_core`` is about 1,100 lines, nearly all instances and
        wiring between the units. The /C glue (buffer command merge, map
