@@ -1,26 +1,29 @@
-# OpenROAD flow configuration of aqf_ftl_d, shared by make synth and make pnr
+# OpenROAD flow configuration of aqf_ftl_d and aqf_ftl_c, shared by make synth and make pnr
 
 SYN_HOME  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_HOME := $(patsubst %/,%,$(dir $(SYN_HOME)))
 
 export PLATFORM         = asap7
-# A unit can be synthesized alone as the top, with SYN_TOP=aqf_intake for
-# example, at the same geometry, flow settings and constraints
-SYN_TOP ?= aqf_ftl_d
+# SYN_VARIANT picks the build, d or c. A unit can be synthesized alone as
+# the top, with SYN_TOP=aqf_intake for example, at the same geometry, flow
+# settings and constraints.
+SYN_VARIANT ?= d
+SYN_TOP ?= aqf_ftl_$(SYN_VARIANT)
 export DESIGN_NAME      = $(SYN_TOP)
-export DESIGN_NICKNAME  = aqf_ftl_d
+export DESIGN_NICKNAME  = aqf_ftl_$(SYN_VARIANT)
 
 # Sources, in the order of the file list
-RTL_FILELIST := $(REPO_HOME)/rtl/aqf_ftl_d.f
+RTL_FILELIST := $(REPO_HOME)/rtl/aqf_ftl_$(SYN_VARIANT).f
 
-export VERILOG_FILES        = $(addprefix $(REPO_HOME)/,$(filter-out +incdir+%,$(shell cat $(RTL_FILELIST))))
-export VERILOG_INCLUDE_DIRS = $(addprefix $(REPO_HOME)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(RTL_FILELIST)))))
+RTL_WORDS := $(shell cat $(RTL_FILELIST))
+export VERILOG_FILES        = $(addprefix $(REPO_HOME)/,$(filter-out +incdir+% +define+%,$(RTL_WORDS)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(REPO_HOME)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(RTL_WORDS))))
 export SDC_FILE             = $(SYN_HOME)/constraints.sdc
 
 # Geometry overrides for a reduced build, for example
 # SYN_DEFINES="AQF_CHANNELS=8 AQF_SUPERBLOCKS=1024"
 SYN_DEFINES ?=
-export VERILOG_DEFINES = $(addprefix -D,$(SYN_DEFINES))
+export VERILOG_DEFINES = $(addprefix -D,$(patsubst +define+%,%,$(filter +define+%,$(RTL_WORDS))) $(SYN_DEFINES))
 
 export SYNTH_HDL_FRONTEND = slang
 # FSM extraction ran for over 12 minutes at full size without finishing, so

@@ -55,7 +55,7 @@ proc unit_of {path_end} {
     return ports
   }
   set parts [split [rtl_name [get_full_name $pin]] .]
-  set depth [expr {$::top eq "aqf_ftl_d" ? 2 : 1}]
+  set depth [expr {[string match aqf_ftl_? $::top] ? 2 : 1}]
   set unit {}
   foreach part [lrange $parts 0 end-1] {
     if {[string match g_* $part] || $part eq "u_core"} {
