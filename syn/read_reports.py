@@ -4,6 +4,7 @@ statistics of the top and of every unit built alone, and the timing figures
 and worst paths from syn/sta.tcl. Exits non-zero when a file or a section is
 missing or a line does not parse."""
 
+import os
 import re
 import sys
 
@@ -18,6 +19,7 @@ LIMITED_SECTION = "worst path per unit below the fanout limit"
 MACRO_SECTION = "macro inputs"
 MACRO_NETS_SECTION = "macro input nets over the limit or not from a flop"
 MACRO_NET_LINE = re.compile(r"^\s*(\d+) (flop|port|logic)\s+(\S+ -> \S+)$")
+ELAPSED_LINE = re.compile(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\. CPU time: user ([\d.]+) sys ([\d.]+)")
 MACRO_KEYS = ["macro_fanout_limit", "macro_input_pins", "macro_driver_nets",
               "macro_widest_net_pins", "macro_nets_over_limit", "macro_unregistered_nets"]
 TIMING_KEYS = ["clock_period_ps", "wns_ps", "worst_slack_ps", "tns_ps", "violating_endpoints",
@@ -74,6 +76,22 @@ def read_stat(path, top):
     if sum(kinds.values()) != cells:
         fail(f"{path}: cell kinds add up to {sum(kinds.values())}, not {cells}")
     return cells, kinds, area
+
+
+def read_yosys_time(stat_path):
+    """Wall and CPU seconds of the Yosys run that wrote a statistics file,
+    from the flow's last line of its log."""
+    log_path = os.path.join(os.path.dirname(stat_path.replace("/reports/", "/logs/")),
+                            "1_2_yosys.log")
+    with open(log_path) as log_file:
+        matches = [ELAPSED_LINE.match(line) for line in log_file.read().splitlines()]
+    matches = [match for match in matches if match]
+    if not matches:
+        fail(f"{log_path}: no elapsed time line")
+    wall = 0.0
+    for part in matches[-1].group(1).split(":"):
+        wall = wall * 60 + float(part)
+    return wall, float(matches[-1].group(2)) + float(matches[-1].group(3))
 
 
 def read_timing(path):
@@ -158,10 +176,12 @@ def main():
     cells = 0
     kinds = {}
     area = 0.0
+    units = []
     try:
         for arg in sys.argv[2:]:
             top, stat_path = arg.split("=", 1)
             top_cells, top_kinds, top_area = read_stat(stat_path, top)
+            units.append((top, top_cells, top_kinds, read_yosys_time(stat_path)))
             cells += top_cells
             area += top_area
             for kind, count in top_kinds.items():
@@ -183,6 +203,14 @@ def main():
     for kind, count in sorted(macros.items()):
         print(f"  {count:6d} {kind}")
     print(f"area_um2 {area:.1f}")
+    print("per unit:   cells    flops macros  yosys wall s   cpu s  unit")
+    for top, top_cells, top_kinds, (wall, cpu) in units:
+        own = {kind: count for kind, count in top_kinds.items()
+               if kind not in [name for name, *_ in units]}
+        unit_macros = sum(count for kind, count in own.items() if kind.startswith("fake"))
+        unit_flops = sum(count for kind, count in own.items() if "DFF" in kind)
+        print(f"  {sum(own.values()):12d} {unit_flops:8d} {unit_macros:6d} {wall:13.0f} "
+              f"{cpu:7.0f}  {top}")
     for key in TIMING_KEYS:
         print(f"{key} {figures[key]:g}")
     print("failing endpoints per unit:")
