@@ -48,7 +48,7 @@ define syn_time
 	cat $(SYN_BUILD)/summary_$(SYN_DESIGN)_$(SYN_PREFIX)$(2).txt
 endef
 
-.PHONY: synth synth-c synth-units synth-glue
+.PHONY: synth synth-c synth-units synth-glue synth-time
 
 # ABC writes its temporary files under TMPDIR. Each unit runs on one core,
 # so make -j3 runs three at a time. The flow's rule for the netlist names the
@@ -73,6 +73,11 @@ synth-glue:
 	  $(SYN_RESULTS)/$(SYN_PREFIX)glue/1_2_yosys.v > $(SYN_RESULTS)/$(SYN_PREFIX)glue/$(SYN_DESIGN).v
 
 synth: synth-units synth-glue
+	$(MAKE) --no-print-directory synth-time
+
+# Timing of the whole design from the unit and glue netlists already in
+# $(SYN_BUILD), without rebuilding any of them
+synth-time:
 	$(call syn_time,$(SYN_DESIGN),$(SYN_DESIGN),$(SYN_RESULTS)/$(SYN_PREFIX)glue/$(SYN_DESIGN).v \
 	  $(foreach unit,$(SYN_UNITS),$(SYN_RESULTS)/$(SYN_PREFIX)$(unit)/1_2_yosys.v),\
 	  $(SYN_DESIGN)=$(SYN_REPORTS)/$(SYN_PREFIX)glue/synth_stat.txt \
