@@ -177,6 +177,22 @@ module tb_diesched;
   longint        lat_visible;
   int            read_met_cap_serial[       $];
 
+  // Every-die test: channel program hold and append patterns
+  longint        last_hdr_at        [Channels];
+  longint        cap_last           [    Dies];
+  int            issued_per         [    Dies] [Classes];
+  int            issues_total;
+  int            last_hs_die;
+  int            last_hs_cls;
+  longint        last_hs_at;
+  int            cov_same_back;
+  int            cov_chan_spread;
+  int            cov_append_pop;
+  int            hold_checks;
+  int            hold_reads_seen;
+  int            hold_binding;
+  longint        append_at          [    Dies] [Classes];
+
   // Free count history
   longint        free_low_since;
   longint        last_free_low;
@@ -319,6 +335,36 @@ module tb_diesched;
     if (cls == ClassErase) begin
       if ((now - recs[serial].hs) > longint'(cfg.erase_age_limit)) cov_erase_aged++;
       if (last_free_low + 3 >= freed) cov_erase_free_low++;
+    end
+  endtask
+
+  // Programs are held back on a channel while one of its dies has a host
+  // read queued, except behind an operation suspended four times. The pick
+  // of this program came after the previous header of the channel, so only
+  // reads queued HoldSlack cycles before that header are taken as seen.
+  localparam int HoldSlack = 8;
+
+  task automatic check_channel_hold(int channel, longint prev_header);
+    hold_checks++;
+    for (int k = 0; k < DiesPerChannel; k++) begin
+      int die;
+      die = k * Channels + channel;
+      if (cap_last[die] + HoldSlack >= prev_header) continue;
+      foreach (queued[die][ClassHostRead][i]) begin
+        int serial;
+        serial = queued[die][ClassHostRead][i];
+        hold_reads_seen++;
+        if (recs[serial].hs + HoldSlack <= prev_header) begin
+          error($sformatf(
+                "program header on channel %0d while host read %0d waited at die %0d since %0d (previous header %0d)",
+                channel,
+                serial,
+                die,
+                recs[serial].hs,
+                prev_header
+                ));
+        end
+      end
     end
   endtask
 
@@ -474,12 +520,26 @@ module tb_diesched;
       end
     end
     if (r.req.cls == ClassHostRead) begin
+      for (int k = 0; k < DiesPerChannel; k++) begin
+        int other;
+        other = k * Channels + channel;
+        if (other == die || ds_state[other] != DsIdle) continue;
+        for (int c = ClassHostProg; c <= ClassGcProg; c++) begin
+          if (queued[other][c].size() > 0 && recs[queued[other][c][0]].hs + HoldSlack < now &&
+              ds_free_at[other] + HoldSlack < now)
+            hold_binding++;
+        end
+      end
+    end
+    if (r.req.cls == ClassHostRead) begin
       longint oldest;
       oldest = (last_read_issue[die] > r.hs) ? last_read_issue[die] : r.hs;
       if (now - oldest > read_wait_max) read_wait_max = now - oldest;
       read_wait_count++;
       last_read_issue[die] = now;
     end
+    issued_per[die][int'(r.req.cls)]++;
+    issues_total++;
     recs[serial].issued   = 1'b1;
     recs[serial].issue_at = now;
     issue_log[die].push_back(serial);
@@ -631,6 +691,21 @@ module tb_diesched;
           recs[s].accepted = 1'b1;
           recs[s].hs = cycle;
           queued[int'(recs[s].req.die)][int'(recs[s].req.cls)].push_back(s);
+          begin
+            int die;
+            int cls;
+            die = int'(recs[s].req.die);
+            cls = int'(recs[s].req.cls);
+            if (last_hs_at == cycle - 1 && last_hs_die == die && last_hs_cls == cls)
+              cov_same_back++;
+            if (last_hs_at == cycle - 1 && last_hs_die != die &&
+                last_hs_die % Channels == die % Channels)
+              cov_chan_spread++;
+            last_hs_die = die;
+            last_hs_cls = cls;
+            last_hs_at = cycle;
+            append_at[die][cls] = cycle;
+          end
           outstanding++;
           accepted_total++;
           if (ds_state[int'(recs[s].req.die)] == DsBusy && ds_suspends[int'(recs[s].req.die)] == 4 &&
@@ -699,6 +774,19 @@ module tb_diesched;
           if (!fcmd[c].header) begin
             error($sformatf("channel %0d unit beat without a header", c));
           end else begin
+            begin
+              int die;
+              die = int'(fcmd[c].hdr.die) * Channels + c;
+              if (fcmd[c].hdr.op == FlashProgram) check_channel_hold(c, last_hdr_at[c]);
+              if (fcmd[c].hdr.op inside {FlashRead, FlashProgram, FlashErase}) begin
+                for (int k = 0; k < Classes; k++) begin
+                  if (queued[die][k].size() > 0 && append_at[die][k] + 4 >= cycle &&
+                      append_at[die][k] > recs[queued[die][k][0]].hs)
+                    cov_append_pop++;
+                end
+              end
+              last_hdr_at[c] = cycle;
+            end
             cur_hdr[c] = fcmd[c].hdr;
             cur_units[c].delete();
             hdr_open[c] = (fcmd[c].hdr.count != 0);
@@ -738,6 +826,9 @@ module tb_diesched;
     end
 
     advance_dies();
+    for (int d = 0; d < Dies; d++) begin
+      if (ds_suspends[d] >= 4 && ds_state[d] != DsIdle) cap_last[d] = cycle;
+    end
 
     for (int c = 0; c < Channels; c++) begin
       bit idle;
@@ -1073,6 +1164,99 @@ module tb_diesched;
     wait_quiet(40000);
   endtask
 
+  function automatic int port_for(int cls);
+    unique case (cls)
+      ClassHostRead: return 0;
+      ClassGcRead: return 1;
+      ClassHostProg: return 2;
+      ClassErase: return 3;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic int class_count(int cls);
+    if (cls == ClassErase) return 0;
+    if (cls == ClassHostRead || cls == ClassGcRead) return 1;
+    return random_count();
+  endfunction
+
+  // Every class of every die, back-to-back appends to one die and class,
+  // and appends to every die of one channel in consecutive cycles, all
+  // while the dies pop and issue
+  task automatic every_test();
+    t_read = 40;
+    t_prog = 300;
+    t_erase = 700;
+    t_suspend = 8;
+    t_resume = 4;
+    fail_pct = 3;
+    ready_pct = 80;
+    cpl_ready_pct = 80;
+    fcpl_pct = 70;
+    valid_pct = 100;
+    cfg.suspend_hold = 16'd10;
+    cfg.suspend_hold_last = 16'd40;
+    cfg.erase_age_limit = 32'd1500;
+    for (int round = 0; round < 8; round++) begin
+      int die;
+      int cls;
+      int channel;
+
+      // All five classes of every die
+      for (int d = 0; d < Dies; d++) begin
+        for (int c = 0; c < Classes; c++) begin
+          void'(make_request(port_for(c), class_of(c), d, class_count(c)));
+        end
+      end
+      wait_cycles($urandom_range(20, 200));
+
+      // One die and class on consecutive cycles, from one port
+      die = $urandom_range(0, Dies - 1);
+      cls = $urandom_range(0, Classes - 1);
+      while (send_q_total() > 0) @(posedge clk);
+      for (int n = 0; n < 6; n++) begin
+        void'(make_request(port_for(cls), class_of(cls), die, class_count(cls)));
+      end
+      while (send_q_total() > 0) @(posedge clk);
+
+      // Every die of one channel, one port each, offered together
+      channel = round % Channels;
+      for (int n = 0; n < 3; n++) begin
+        for (int p = 0; p < Ports; p++) begin
+          int k;
+          int c;
+          k = (p + n) % DiesPerChannel;
+          c = p;
+          if (p == 2) c = ClassHostProg;
+          if (p == 3) c = ClassErase;
+          if (p == 4) c = $urandom_range(0, Classes - 1);
+          void'(make_request(p, class_of(c), k * Channels + channel, class_count(c)));
+        end
+      end
+      wait_cycles($urandom_range(50, 400));
+
+      // A chain of host reads on one die while programs wait on the other
+      // die of its channel
+      for (int n = 0; n < 3; n++) begin
+        void'(make_request(4, ClassGcProg, Channels + channel, random_count()));
+      end
+      for (int r = 0; r < 8; r++) begin
+        void'(make_request(0, ClassHostRead, channel, 1));
+        wait_cycles($urandom_range(5, 30));
+      end
+      wait_cycles($urandom_range(50, 200));
+
+      // Host reads into dies that run programs, for suspends
+      for (int d = 0; d < Dies; d++) void'(make_request(2, ClassHostProg, d, UnitsPerProgram));
+      wait_cycles(60);
+      for (int d = 0; d < Dies; d++) begin
+        for (int r = 0; r < 2; r++) void'(make_request(0, ClassHostRead, d, 1));
+      end
+      wait_cycles($urandom_range(100, 600));
+    end
+    wait_quiet(200000);
+  endtask
+
   task automatic random_test();
     t_read = 40;
     t_prog = 300;
@@ -1129,6 +1313,24 @@ module tb_diesched;
       last_read_issue[d] = 0;
     end
     for (int c = 0; c < Channels; c++) bus_die[c] = -1;
+    for (int c = 0; c < Channels; c++) last_hdr_at[c] = 0;
+    for (int d = 0; d < Dies; d++) begin
+      cap_last[d] = -1000;
+      for (int c = 0; c < Classes; c++) begin
+        append_at[d][c]  = -1000;
+        issued_per[d][c] = 0;
+      end
+    end
+    issues_total = 0;
+    last_hs_at = -10;
+    last_hs_die = -1;
+    last_hs_cls = -1;
+    cov_same_back = 0;
+    cov_chan_spread = 0;
+    cov_append_pop = 0;
+    hold_checks = 0;
+    hold_reads_seen = 0;
+    hold_binding = 0;
     read_wait_max = 0;
     read_wait_count = 0;
     t_xfer = 0;
@@ -1166,6 +1368,8 @@ module tb_diesched;
     if (test_name == "directed") begin
       fcpl_pct = 100;
       directed();
+    end else if (test_name == "every") begin
+      every_test();
     end else begin
       random_test();
     end
@@ -1184,6 +1388,29 @@ module tb_diesched;
       if (cov_pool_full == 0) error("the pool never filled");
       if (cov_erase_aged == 0) error("no erase went ahead by age");
       if (cov_erase_free_low == 0) error("no erase went ahead at a low free count");
+    end
+    if (test_name == "every") begin
+      for (int d = 0; d < Dies; d++) begin
+        for (int c = 0; c < Classes; c++) begin
+          if (issued_per[d][c] == 0)
+            error($sformatf("die %0d issued no request of class %0d", d, c));
+        end
+      end
+      if (issues_total != completed_total)
+        error($sformatf(
+              "%0d operations issued, %0d requests completed", issues_total, completed_total));
+      if (cov_same_back == 0) error("no two appends to one die and class on consecutive cycles");
+      if (cov_chan_spread == 0)
+        error("no appends to two dies of one channel on consecutive cycles");
+      if (cov_append_pop == 0) error("no append close to an issue from the same die");
+      if (hold_binding == 0)
+        error("no program waited at an idle die while host reads issued on its channel");
+      if (hold_reads_seen == 0) error("no program header met a host read queued on its channel");
+      $display("appends back to back %0d, across a channel %0d, beside an issue %0d",
+               cov_same_back, cov_chan_spread, cov_append_pop);
+      $display(
+          "program headers checked for the channel hold %0d, host reads queued there %0d, programs waiting beside a host read issue %0d",
+          hold_checks, hold_reads_seen, hold_binding);
     end
     $display("requests accepted %0d, completed %0d, resets %0d, suspends %0d, fourth windows %0d",
              accepted_total, completed_total, cov_resets, cov_suspends, cov_windows_full);
