@@ -5,6 +5,7 @@
 module tb_alloc;
   import aqf_pkg::*;
   import aqf_alloc_pkg::PoolSlots;
+  import aqf_alloc_pkg::PoolReserve;
 
   localparam handle_t PadHandle = 16'h7FFF;
   localparam handle_t OwnBase = 16'h4000;
@@ -95,6 +96,11 @@ module tb_alloc;
   logic take_summary;
   handle_t take_handles[Planes][SummaryHandles];
   logic drain_flip, drain_done;
+  stream_t query_stream;
+  die_t query_die;
+  superblock_t query_superblock;
+  plane_mask_t query_planes;
+  logic query_busy;
 
   superblock_count_t model_free_count;
 
@@ -188,7 +194,7 @@ module tb_alloc;
       .clear_table_ok_o   (),
       .clear_handles_o    (),
       .reissue_handles_o  (),
-      .query_busy_o       (),
+      .query_busy_o       (query_busy),
       /* verilator lint_on PINCONNECTEMPTY */
       .clear_valid_i      (1'b0),
       .clear_stream_i     ('0),
@@ -214,10 +220,10 @@ module tb_alloc;
       .take_handles_o     (take_handles),
       .drain_flip_o       (drain_flip),
       .drain_done_i       (drain_done),
-      .query_stream_i     ('0),
-      .query_die_i        ('0),
-      .query_superblock_i ('0),
-      .query_planes_i     ('0)
+      .query_stream_i     (query_stream),
+      .query_die_i        (query_die),
+      .query_superblock_i (query_superblock),
+      .query_planes_i     (query_planes)
   );
 
   task automatic fail(string msg);
@@ -459,7 +465,143 @@ module tb_alloc;
   int channel_read_prog[Channels];
   int unsigned channel_read_index[Channels];
 
+  // Programs seen started and not yet completed, from the map updates and
+  // program requests. Each holds a pool slot and counts as outstanding, so
+  // these counts are lower bounds of the slots held.
+  typedef struct {
+    int stream;
+    int channel;
+    die_t die;
+    superblock_t sb;
+    longint unsigned start;
+  } open_rec_t;
+  open_rec_t open_progs[longint];
+  superblock_t done_keys[longint];
+  int open_count[Channels];
+  int open_host[Channels];
+  int open_stream_die[Streams][Dies];
+  int open_peak[Channels];
+
+  // Completions held back per channel, and what other channels did while a
+  // held channel's pool was full
+  logic [Channels-1:0] hold_mask;
+  bit full_watch;
+  int unsigned full_channel;
+  longint unsigned full_cycles;
+  longint unsigned full_starts;
+  longint unsigned other_cpl;
+  longint unsigned other_releases;
+  longint unsigned other_issues;
+  longint unsigned host_stalls;
+
+  // Store port test: the channel whose port is loaded, and the cycles in
+  // which each of its users was seen at the ports
+  localparam int unsigned PortChannel = 0;
+  bit port_test;
+  bit port_read_at[longint unsigned];
+  bit port_write_at[longint unsigned];
+  bit port_copy_at[longint unsigned];
+  bit port_release_at[longint unsigned];
+  longint unsigned port_lookups;
+
+  // Completion test: completions presented back to back across channels,
+  // a re-issue started while a takeover of another channel runs, the GC
+  // durable count and the held-slot query
+  bit cpl_test;
+  bit overlap_errors;
+  bit cpl_burst;
+  bit cpl_taken;
+  int cpl_last_channel;
+  longint unsigned cpl_last_at;
+  longint unsigned cpl_switches;
+  longint unsigned cpl_out_of_order;
+  longint unsigned cpl_fails;
+  bit reissue_ended;
+  longint unsigned reissue_at;
+  bit err_is_take;
+  fail_rec_t take_cur;
+  fail_rec_t take_wait_q[$];
+  longint unsigned overlap_starts;
+  typedef struct {
+    handle_t handle;
+    longint unsigned at;
+  } staged_t;
+  staged_t gc_staged[$];
+  int gc_prog_ids[$];
+  int unsigned gc_prog_count[int];
+  bit gc_settled[int];
+  longint unsigned durable_bound;
+  longint unsigned durable_prev;
+  longint unsigned durable_moves;
+  longint unsigned carried_freezes;
+  longint unsigned gc_carried[handle_t];
+  int query_left;
+  bit query_sweeping;
+  longint unsigned query_sweep_checks;
+  int query_expect;
+  longint query_key;
+  longint unsigned query_busy_checks;
+  longint unsigned query_idle_checks;
+
+  function automatic longint prog_key(superblock_t sb, die_t die, int unsigned page);
+    int unsigned group = (page == SummaryPage) ? Wordlines : page / 3;
+    return (longint'(sb) * Dies + longint'(die)) * (Wordlines + 1) + group;
+  endfunction
+
+  task automatic open_note(superblock_t sb, die_t die, int unsigned page, int stream);
+    longint key = prog_key(sb, die, page);
+    int channel = die_channel(die);
+    if (open_progs.exists(key) || done_keys.exists(key)) return;
+    open_progs[key] = '{stream: stream, channel: channel, die: die, sb: sb, start: cycle};
+    open_count[channel]++;
+    if (stream != StreamGc) open_host[channel]++;
+    open_stream_die[stream][die]++;
+    if (full_watch && channel == full_channel) full_starts++;
+    if (open_count[channel] > open_peak[channel]) open_peak[channel] = open_count[channel];
+    if (open_count[channel] > PoolSlots)
+      fail($sformatf("channel %0d holds %0d programs not completed, pool of %0d", channel,
+                     open_count[channel], PoolSlots));
+    if (stream != StreamGc && open_host[channel] > PoolSlots - PoolReserve)
+      fail($sformatf("channel %0d holds %0d host programs not completed, reserve broken", channel,
+                     open_host[channel]));
+    if (open_stream_die[stream][die] > 2)
+      fail($sformatf("stream %0d has %0d programs outstanding on die %0d", stream,
+                     open_stream_die[stream][die], die));
+  endtask
+
+  task automatic open_close(superblock_t sb, die_t die, int unsigned page);
+    longint key = prog_key(sb, die, page);
+    if (!open_progs.exists(key)) begin
+      fail($sformatf("completion of a program never seen started, die %0d sb %0d page %0d", die, sb,
+                     page));
+      return;
+    end
+    open_count[open_progs[key].channel]--;
+    if (open_progs[key].stream != StreamGc) open_host[open_progs[key].channel]--;
+    open_stream_die[open_progs[key].stream][die]--;
+    open_progs.delete(key);
+    done_keys[key] = sb;
+  endtask
+
   task automatic clear_model();
+    gc_staged.delete();
+    gc_prog_ids.delete();
+    gc_prog_count.delete();
+    gc_settled.delete();
+    gc_carried.delete();
+    take_wait_q.delete();
+    durable_bound = 0;
+    durable_prev = 0;
+    reissue_ended = 0;
+    query_left = 0;
+    query_expect = -1;
+    open_progs.delete();
+    done_keys.delete();
+    for (int c = 0; c < Channels; c++) begin
+      open_count[c] = 0;
+      open_host[c]  = 0;
+    end
+    foreach (open_stream_die[st, d]) open_stream_die[st][d] = 0;
     fail_check_q.delete();
     reissue_q.delete();
     reissue_old.delete();
@@ -648,6 +790,9 @@ module tb_alloc;
     if (unit_db[data.handle].lpn != data.lpn || unit_db[data.handle].seq != data.seq)
       fail($sformatf("spare of handle %h", data.handle));
     if (unit_db[data.handle].stream != s) fail("unit placed in another stream");
+    if (unit_db[data.handle].has_place && !unit_db[data.handle].reissued)
+      fail($sformatf("handle %h placed twice, at %h and %h", data.handle,
+                     unit_db[data.handle].place_pua, pua));
     unit_db[data.handle].has_place = 1;
     unit_db[data.handle].place_pua = pua;
     if (unit_db[data.handle].has_map && unit_db[data.handle].map_pua != pua)
@@ -735,6 +880,113 @@ module tb_alloc;
     end
     return m;
   endfunction
+
+  // GC-stream units in placement order: a GC unit is placed at its
+  // handshake, a re-issued or taken-over unit two edges before its swap
+  task automatic gc_stage(handle_t h, longint unsigned at);
+    int pos = gc_staged.size();
+    while (pos > 0 && gc_staged[pos-1].at > at) pos--;
+    gc_staged.insert(pos, '{handle: h, at: at});
+  endtask
+
+  task automatic gc_unstage(longint unsigned upto);
+    while (gc_staged.size() > 0 && gc_staged[0].at <= upto) begin
+      order_q[StreamGc].push_back(gc_staged[0].handle);
+      void'(gc_staged.pop_front());
+    end
+  endtask
+
+  function automatic bit block_taken(stream_t stream, die_t die, superblock_t sb);
+    foreach (takes[t]) begin
+      if (takes[t].stream == stream && takes[t].die == die && takes[t].sb == sb) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit block_unused(superblock_t sb);
+    foreach (open_progs[k]) if (open_progs[k].sb == sb) return 0;
+    foreach (done_keys[k]) if (done_keys[k] == sb) return 0;
+    return sb_state[sb] == 0;
+  endfunction
+
+  // At the end every slot is free, so no block that held one is busy
+  task automatic query_sweep();
+    bit seen[longint];
+    query_sweeping = 1;
+    foreach (done_progs[i]) begin
+      automatic longint key = (longint'(done_progs[i].stream) * Dies + done_progs[i].die) *
+          Superblocks + done_progs[i].sb;
+      if (seen.exists(key) || seen.size() >= 64) continue;
+      seen[key] = 1;
+      query_stream <= stream_t'(done_progs[i].stream);
+      query_die <= done_progs[i].die;
+      query_superblock <= done_progs[i].sb;
+      query_planes <= '1;
+      repeat (8) @(posedge clk);
+      query_sweep_checks++;
+      if (query_busy)
+        fail($sformatf("query of stream %0d die %0d sb %0d busy after every slot was freed",
+                       done_progs[i].stream, done_progs[i].die, done_progs[i].sb));
+    end
+    query_sweeping = 0;
+  endtask
+
+  // A lookup of a unit of the loaded channel whose program has not passed
+  task automatic port_lookup();
+    handle_t h;
+    host_dest_t dest;
+    bit found = 0;
+    if (mapped_q.size() == 0) return;
+    for (int tries = 0; tries < 8 && !found; tries++) begin
+      h = mapped_q[$urandom%mapped_q.size()];
+      found = unit_db.exists(h) && !unit_db[h].passed && unit_db[h].has_map &&
+          die_channel(unit_db[h].map_pua.die) == PortChannel;
+    end
+    if (!found) return;
+    dest = host_dest_t'(next_dest++);
+    if (lookup_handle.exists(dest)) return;
+    lookup_handle[dest] = h;
+    lookup_pua[dest] = unit_db[h].map_pua;
+    port_lookups++;
+    pend_lookup_valid <= 1;
+    pend_lookup <= '{pua: unit_db[h].map_pua, dest: dest};
+  endtask
+
+  // Completions wait until every channel has one ready (or one has waited
+  // 300 cycles), then leave one a cycle, the channels taken in turn and a
+  // random ready program within each
+  task automatic cpl_choose(output int pick);
+    int ready_count[Channels];
+    bit stale = 0;
+    pick = -1;
+    foreach (ready_count[c]) ready_count[c] = 0;
+    foreach (done_q[i]) begin
+      if (progs[done_q[i]].ready_at <= cycle) begin
+        ready_count[die_channel(progs[done_q[i]].die)]++;
+        if (progs[done_q[i]].ready_at + 300 < cycle) stale = 1;
+      end
+    end
+    if (!cpl_burst) begin
+      cpl_burst = 1;
+      foreach (ready_count[c]) if (ready_count[c] == 0) cpl_burst = 0;
+      if (stale) cpl_burst = 1;
+    end
+    if (!cpl_burst) return;
+    for (int k = 0; k < Channels && pick < 0; k++) begin
+      automatic int channel = (cpl_last_channel + 1 + k) % Channels;
+      automatic int choice;
+      if (ready_count[channel] == 0) continue;
+      choice = $urandom % ready_count[channel];
+      foreach (done_q[i]) begin
+        if (pick < 0 && progs[done_q[i]].ready_at <= cycle &&
+            die_channel(progs[done_q[i]].die) == channel) begin
+          if (choice == 0) pick = i;
+          choice--;
+        end
+      end
+    end
+    if (pick < 0) cpl_burst = 0;
+  endtask
 
   task automatic late_arm(handle_t h, pua_t old);
     host_dest_t dest;
@@ -862,6 +1114,35 @@ module tb_alloc;
       rd_en_m = '0;
       rd_en_d = '0;
     end else begin
+      if (cpl_test) gc_unstage(cycle - 4);
+
+      // GC durable count: in placement order, never ahead of the GC data
+      // programs completed, and still while a GC unit is carried
+      while (gc_prog_ids.size() > 0 && gc_settled.exists(gc_prog_ids[0])) begin
+        durable_bound += gc_prog_count[gc_prog_ids[0]];
+        void'(gc_prog_ids.pop_front());
+      end
+      if (longint'(gc_durable) > durable_bound)
+        fail($sformatf("GC durable count %0d above the %0d units of completed GC programs",
+                       gc_durable, durable_bound));
+      if (gc_durable > gc_placed_total)
+        fail($sformatf("GC durable count %0d above GC units placed %0d", gc_durable,
+                       gc_placed_total));
+      if (longint'(gc_durable) < durable_prev)
+        fail($sformatf("GC durable count went back from %0d to %0d", durable_prev, gc_durable));
+      foreach (gc_carried[h]) if (!unit_db.exists(h) || unit_db[h].passed) gc_carried.delete(h);
+      if (longint'(gc_durable) > durable_prev) begin
+        durable_moves++;
+        foreach (gc_carried[h]) begin
+          if (gc_carried[h] + 4 <= cycle)
+            fail($sformatf("GC durable count moved while GC unit %h was carried since %0d", h,
+                           gc_carried[h]));
+        end
+      end else if (gc_carried.size() > 0) begin
+        carried_freezes++;
+      end
+      durable_prev = longint'(gc_durable);
+
       // Pending reads returned this cycle
       for (int c = 0; c < Channels; c++) begin
         if (rd_en_q[c]) begin
@@ -875,7 +1156,7 @@ module tb_alloc;
               data_ready[progs[id].stream][progs[id].ordinal] = 1;
               check_order(progs[id].stream);
             end
-            progs[id].ready_at = cycle + 5 + $urandom % 150;
+            progs[id].ready_at = cycle + 5 + $urandom % (port_test ? 20 : 150);
             done_q.push_back(id);
           end
         end
@@ -909,7 +1190,8 @@ module tb_alloc;
             default: 0
         };
         lpn_handle[host_lpn_t'(gc_unit.lpn)] = h;
-        order_q[StreamGc].push_back(h);
+        if (cpl_test) gc_stage(h, cycle);
+        else order_q[StreamGc].push_back(h);
         gc_lpn_handle[gc_unit.lpn] = h;
         gc_accepted_count++;
       end
@@ -933,6 +1215,8 @@ module tb_alloc;
           unit_db[h].has_map = 1;
           unit_db[h].map_pua = pua;
           pua_handle[pua] = h;
+          if (port_test && die_channel(pua.die) == PortChannel)
+            port_write_at[unit_db[h].accepted_at+1] = 1;
           if (unit_db[h].has_place && unit_db[h].place_pua != pua) fail("host map PUA");
           mapped_q.push_back(h);
           if (mapped_q.size() > 64) void'(mapped_q.pop_front());
@@ -954,6 +1238,28 @@ module tb_alloc;
           if (unit_db[h].has_place && unit_db[h].place_pua != pua) fail("GC map PUA");
         end
       end
+      // Program starts seen at the ports
+      if (host_map_valid && ctx_handle.exists(host_map.ctx)) begin
+        automatic pua_t pua = entry_to_pua(host_map.new_entry);
+        open_note(pua.superblock, pua.die, pua.page, unit_db[ctx_handle[host_map.ctx]].stream);
+      end
+      if (gc_map_valid) begin
+        automatic pua_t pua = entry_to_pua(gc_map.new_entry);
+        open_note(pua.superblock, pua.die, pua.page, StreamGc);
+      end
+      if (err_map_valid) begin
+        automatic pua_t pua = entry_to_pua(err_map.new_entry);
+        open_note(pua.superblock, pua.die, pua.page, StreamGc);
+      end
+      if (prog_req_valid) begin
+        automatic pending_ref_t ref_bits = pending_ref_t'(prog_req.handle);
+        open_note(prog_req.block, prog_req.die, prog_req.page, ref_bits.stream);
+      end
+
+      if (full_watch && open_count[full_channel] == PoolSlots) begin
+        full_cycles++;
+        if (host_unit_valid && !host_unit_ready) host_stalls++;
+      end
       host_placed_count += host_placed;
       gc_placed_count += gc_placed;
       programmed_seen += nand_programmed;
@@ -967,6 +1273,7 @@ module tb_alloc;
       end
       if (sb_grant_valid && sb_grant_ready) begin
         sb_grant_valid <= 0;
+        foreach (done_keys[k]) if (done_keys[k] == sb_grant.superblock) done_keys.delete(k);
         grant_q[req_stream].push_back(sb_grant.superblock);
         grant_good_q[req_stream].push_back(~sb_grant.retired);
         owned_expected += longint'($countones(~sb_grant.retired)) * SummaryHandles;
@@ -1041,20 +1348,42 @@ module tb_alloc;
             slot: ref_bits.slot,
             unit: '0
         };
-        if (s == StreamGc && prog_req.page != page_t'(SummaryPage))
+        if (s == StreamGc && prog_req.page != page_t'(SummaryPage)) begin
           gc_data_issued += longint'(prog_req.count);
+          gc_prog_ids.push_back(id);
+          gc_prog_count[id] = prog_req.count;
+        end
         if (prog_req.cls != ((s == StreamGc) ? ClassGcProg : ClassHostProg) ||
             prog_req.to_host || prog_req.unit != '0)
           fail("program request fields");
         check_program(id);
+        if (full_watch && die_channel(prog_req.die) != full_channel) other_issues++;
         queued[s][prog_req.die]++;
         if (queued[s][prog_req.die] > 2) fail("more than two programs queued at a die");
         prog_ids_by_channel[die_channel(prog_req.die)].push_back(id);
       end
+      cpl_taken = 0;
       if (prog_cpl_valid && prog_cpl_ready) begin
         foreach (takes[t]) begin
           if (takes[t].mark_at == cycle) fail("takeover marked in the cycle of a completion");
         end
+        open_close(progs[cpl_prog].sb, progs[cpl_prog].die, progs[cpl_prog].page);
+        if (gc_prog_count.exists(cpl_prog)) gc_settled[cpl_prog] = 1;
+        if (cpl_test) begin
+          automatic int channel = die_channel(progs[cpl_prog].die);
+          automatic bit older = 0;
+          if (cpl_last_at + 1 == cycle && channel != cpl_last_channel) cpl_switches++;
+          foreach (progs[i]) begin
+            if (i != cpl_prog && die_channel(progs[i].die) == channel &&
+                progs[i].issued_at < progs[cpl_prog].issued_at)
+              older = 1;
+          end
+          if (older) cpl_out_of_order++;
+          if (prog_cpl.status == FlashProgramFail) cpl_fails++;
+          cpl_last_channel = channel;
+          cpl_last_at = cycle;
+        end
+        if (full_watch && die_channel(progs[cpl_prog].die) != full_channel) other_cpl++;
         if (prog_cpl.status == FlashProgramFail) mark_failed(cpl_prog, prog_cpl.fail_planes);
         else mark_passed(cpl_prog);
         progs[cpl_prog].done_at = cycle;
@@ -1062,10 +1391,15 @@ module tb_alloc;
         progs.delete(cpl_prog);
         prog_cpl_valid <= 0;
         cpl_pending = 0;
-      end else if (!cpl_pending && done_q.size() > 0 && chance(60)) begin
-        automatic int pick = $urandom % done_q.size();
-        automatic int id = done_q[pick];
-        if (progs[id].ready_at <= cycle) begin
+        cpl_taken = 1;
+      end
+      if (!cpl_pending && done_q.size() > 0 && (cpl_test || (!cpl_taken && chance(60)))) begin
+        automatic int pick;
+        automatic int id;
+        if (cpl_test) cpl_choose(pick);
+        else pick = $urandom % done_q.size();
+        id = (pick >= 0) ? done_q[pick] : -1;
+        if (id >= 0 && progs[id].ready_at <= cycle && !hold_mask[die_channel(progs[id].die)]) begin
           done_q.delete(pick);
           cpl_pending = 1;
           cpl_prog = id;
@@ -1110,7 +1444,7 @@ module tb_alloc;
           channel_prog[c]  = prog_ids_by_channel[c].pop_front();
           channel_index[c] = 0;
         end
-        if (channel_prog[c] >= 0 && chance(80)) begin
+        if (channel_prog[c] >= 0 && chance((port_test && c == PortChannel) ? 100 : 80)) begin
           automatic pending_addr_t addr = progs[channel_prog[c]].base;
           addr.unit = program_unit_t'(channel_index[c]);
           pend_rd_addr[c] <= addr;
@@ -1121,6 +1455,7 @@ module tb_alloc;
           if (channel_index[c] == progs[channel_prog[c]].count) channel_prog[c] = -1;
         end
       end
+      if (port_test && pend_rd_en[PortChannel]) port_read_at[cycle] = 1;
       pend_rd_en <= rd_en_d;
 
       // Owned handles
@@ -1160,6 +1495,12 @@ module tb_alloc;
           end
           BufRelease: begin
             releases_seen++;
+            if (full_watch && unit_db.exists(h) && unit_db[h].has_place &&
+                die_channel(unit_db[h].place_pua.die) != full_channel)
+              other_releases++;
+            if (port_test && unit_db.exists(h) && unit_db[h].has_place &&
+                die_channel(unit_db[h].place_pua.die) == PortChannel)
+              port_release_at[cycle] = 1;
             if (h == PadHandle) fail("pad handle released");
             else if (!unit_db.exists(h)) fail($sformatf("release of unknown handle %h", h));
             else if (!unit_db[h].passed)
@@ -1209,9 +1550,14 @@ module tb_alloc;
       end
       if (reissue_valid && reissue_ready) begin
         reissue_valid <= 0;
-      end else if (!reissue_valid && !reissue_busy && reissue_q.size() > 0) begin
+      end else if (!reissue_valid && !reissue_busy && reissue_q.size() > 0 &&
+                   (!overlap_errors || (take_wait_q.size() == 0 && (!take_phase ||
+                   die_channel(reissue_q[0].die) != die_channel(take_cur.die))))) begin
         reissue_cur = reissue_q.pop_front();
         reissue_busy = 1;
+        reissue_ended = 0;
+        reissue_at = cycle;
+        if (overlap_errors && take_phase) overlap_starts++;
         reissue_valid <= 1;
         reissue_stream <= stream_t'(reissue_cur.stream);
         reissue_die <= reissue_cur.die;
@@ -1223,12 +1569,23 @@ module tb_alloc;
         slow_wait = 0;
         // Re-issued units go to the GC stream in beat order
         foreach (reissue_cur.units[i]) begin
-          order_q[StreamGc].push_back(reissue_cur.units[i]);
+          if (!cpl_test) order_q[StreamGc].push_back(reissue_cur.units[i]);
           unit_db[reissue_cur.units[i]].stream = StreamGc;
           reissued_units++;
         end
       end
-      if (err_map_valid && take_active) begin
+      // With a re-issue beside the takeover, a swap of a unit of the
+      // re-issued program belongs to the re-issue
+      err_is_take = err_map_valid && take_active;
+      if (err_is_take && overlap_errors && reissue_busy) begin
+        foreach (reissue_cur.units[i]) begin
+          automatic handle_t h = reissue_cur.units[i];
+          if (lpn_t'(unit_db[h].lpn) == err_map.lpn &&
+              err_map.expected == pua_to_entry(reissue_old[h]))
+            err_is_take = 0;
+        end
+      end
+      if (err_is_take) begin
         automatic take_rec_t t = takes[$];
         automatic pua_t old = entry_to_pua(err_map.expected);
         automatic pua_t pua = entry_to_pua(err_map.new_entry);
@@ -1258,7 +1615,9 @@ module tb_alloc;
           unit_db[h].map_pua = pua;
           reunit_edge[pua] = cycle - 2;
           pua_handle[pua] = h;
-          order_q[StreamGc].push_back(h);
+          if (cpl_test) gc_stage(h, cycle - 2);
+          else order_q[StreamGc].push_back(h);
+          if (unit_db[h].owned) gc_carried[h] = cycle;
           reissued_units++;
           late_arm(h, old);
         end
@@ -1281,21 +1640,40 @@ module tb_alloc;
           if (unit_db[h].has_place && unit_db[h].place_pua != pua) fail("re-issue map PUA");
           reunit_edge[pua] = cycle - 2;
           pua_handle[pua] = h;
+          if (cpl_test) gc_stage(h, cycle - 2);
+          if (unit_db[h].owned) gc_carried[h] = cycle;
           swaps_done++;
           late_arm(h, reissue_old[h]);
         end
       end
       if (reissue_done_valid && reissue_done_ready) begin
         sb_passed[reissue_cur.sb]++;
+        reissue_ended = 1;
         // Then every other program on the failed blocks is taken over
+        if (overlap_errors) begin
+          take_wait_q.push_back(reissue_cur);
+          reissue_busy = 0;
+        end else begin
+          take_cur = reissue_cur;
+          take_phase = 1;
+          take_valid <= 1;
+          take_stream <= stream_t'(take_cur.stream);
+          take_die <= take_cur.die;
+          take_superblock <= take_cur.sb;
+          take_planes <= take_cur.planes;
+        end
+      end
+      if (overlap_errors && !take_phase && take_wait_q.size() > 0) begin
+        take_cur = take_wait_q.pop_front();
         take_phase = 1;
         take_valid <= 1;
-        take_stream <= stream_t'(reissue_cur.stream);
-        take_die <= reissue_cur.die;
-        take_superblock <= reissue_cur.sb;
-        take_planes <= reissue_cur.planes;
+        take_stream <= stream_t'(take_cur.stream);
+        take_die <= take_cur.die;
+        take_superblock <= take_cur.sb;
+        take_planes <= take_cur.planes;
       end
-      if (slow_end && reissue_busy && !take_phase && (swaps_done == swaps_due)) begin
+      if (slow_end && reissue_busy && !(overlap_errors ? reissue_ended : take_phase) &&
+          (swaps_done == swaps_due)) begin
         automatic bit all_passed = 1;
         foreach (reissue_cur.units[i]) begin
           if (!unit_db[reissue_cur.units[i]].passed) all_passed = 0;
@@ -1307,14 +1685,14 @@ module tb_alloc;
           slow_end = 0;
         end
       end
-      reissue_done_ready <= reissue_busy && !take_phase && (swaps_done == swaps_due) &&
-                            !reissue_valid && !slow_end;
+      reissue_done_ready <= reissue_busy && !(overlap_errors ? reissue_ended : take_phase) &&
+                            (swaps_done == swaps_due) && !reissue_valid && !slow_end;
       if (take_valid && take_ready) begin
         automatic take_rec_t t;
-        t.stream = reissue_cur.stream;
-        t.die = reissue_cur.die;
-        t.sb = reissue_cur.sb;
-        t.planes = reissue_cur.planes;
+        t.stream = take_cur.stream;
+        t.die = take_cur.die;
+        t.sb = take_cur.sb;
+        t.planes = take_cur.planes;
         t.mark_at = cycle;
         t.done = 0;
         t.summary = 0;
@@ -1329,7 +1707,7 @@ module tb_alloc;
         takes[$].handles = take_handles;
         take_active = 0;
         take_phase = 0;
-        reissue_busy = 0;
+        if (!overlap_errors) reissue_busy = 0;
       end
       take_done_ready <= take_active && chance(50);
 
@@ -1337,6 +1715,9 @@ module tb_alloc;
       if (pend_lookup_valid && pend_lookup_ready) begin
         lookup_sent[pend_lookup.dest] = cycle;
         pend_lookup_valid <= 0;
+        if (port_test) port_lookup();
+      end else if (port_test && !pend_lookup_valid) begin
+        port_lookup();
       end else if (late_armed && late_flip_seen && late_wait == 0 && !pend_lookup_valid) begin
         late_armed <= 0;
         late_sent++;
@@ -1391,6 +1772,8 @@ module tb_alloc;
               fail($sformatf("lookup missed handle %h still pending", h));
             if (pend_result.hit) begin
               hits++;
+              if (port_test && die_channel(pend_result.pua.die) == PortChannel)
+                port_copy_at[lookup_sent[dest]+2] = 1;
               if (copy_early.exists(dest)) begin
                 copy_early.delete(dest);
               end else begin
@@ -1485,6 +1868,54 @@ module tb_alloc;
         gc_sent++;
       end
 
+      // Held-slot query of a block: busy while a program of it has started
+      // and not completed, idle for a superblock never used
+      if (cpl_test && !query_sweeping) begin
+        if (query_left > 0) begin
+          query_left--;
+        end else begin
+          if (query_expect == 1 && open_progs.exists(query_key) &&
+              !block_taken(query_stream, query_die, query_superblock)) begin
+            query_busy_checks++;
+            if (!query_busy)
+              fail($sformatf("query of stream %0d die %0d sb %0d planes %b idle with a program held",
+                             query_stream, query_die, query_superblock, query_planes));
+          end else if (query_expect == 0 && block_unused(query_superblock)) begin
+            query_idle_checks++;
+            if (query_busy)
+              fail($sformatf("query of stream %0d die %0d sb %0d busy, superblock never used",
+                             query_stream, query_die, query_superblock));
+          end
+          query_expect = -1;
+          if (chance(60) && open_progs.size() > 0) begin
+            automatic int seen = 0;
+            foreach (open_progs[k]) begin
+              if (open_progs[k].start + 8 <= cycle) begin
+                seen++;
+                if ($urandom % seen == 0) query_key = k;
+              end
+            end
+            if (seen > 0) begin
+              query_expect = 1;
+              query_stream <= stream_t'(open_progs[query_key].stream);
+              query_die <= open_progs[query_key].die;
+              query_superblock <= open_progs[query_key].sb;
+              query_planes <= plane_mask_t'(1 + $urandom % ((1 << Planes) - 1));
+            end
+          end else begin
+            automatic superblock_t b = superblock_t'($urandom % Superblocks);
+            if (block_unused(b)) begin
+              query_expect = 0;
+              query_stream <= stream_t'($urandom % Streams);
+              query_die <= die_t'($urandom % Dies);
+              query_superblock <= b;
+              query_planes <= plane_mask_t'(1 + $urandom % ((1 << Planes) - 1));
+            end
+          end
+          query_left = 12;
+        end
+      end
+
       // Backpressure
       host_map_ready <= !chance(pressure);
       gc_map_ready <= !chance(pressure);
@@ -1528,6 +1959,44 @@ module tb_alloc;
     end
   end
 
+  // Wait until every channel of the mask holds PoolSlots programs whose
+  // completions are held back
+  task automatic wait_pool_full(logic [Channels-1:0] mask, string what);
+    longint unsigned start = cycle;
+    bit full = 0;
+    while (!full && cycle - start < 60000) begin
+      @(posedge clk);
+      full = 1;
+      for (int c = 0; c < Channels; c++) if (mask[c] && open_count[c] < PoolSlots) full = 0;
+    end
+    if (!full) fail($sformatf("%s: the pool never filled with held programs", what));
+  endtask
+
+  // Channel 0's completions held until its pool is full, then every
+  // channel's, then all of them returned
+  task automatic pool_full_phases();
+    hold_mask = 1;
+    wait_pool_full(1, "channel 0");
+    full_channel = 0;
+    full_watch = 1;
+    repeat (3000) @(posedge clk);
+    full_watch = 0;
+    $display("[%0d] channel 0 full %0d cycles: starts %0d, other channels issued %0d completed %0d released %0d, host stalls %0d",
+             cycle, full_cycles, full_starts, other_issues, other_cpl, other_releases, host_stalls);
+    if (full_starts != 0) fail("a program started on channel 0 while its pool was full");
+    if (other_cpl == 0 || other_releases == 0)
+      fail("no other channel completed and released a program while channel 0 was full");
+    if (host_stalls == 0) fail("host placement never stalled on the full pool");
+    hold_mask = '0;
+    repeat (1000) @(posedge clk);
+    hold_mask = '1;
+    wait_pool_full('1, "every channel");
+    repeat (3000) @(posedge clk);
+    $display("[%0d] every channel full, peak programs per channel %0d %0d", cycle, open_peak[0],
+             open_peak[Channels-1]);
+    hold_mask = '0;
+  endtask
+
   // Run
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1565,6 +2034,35 @@ module tb_alloc;
     takes_filling = 0;
     takes_summary = 0;
     pool_take_cycles = 0;
+    hold_mask = '0;
+    port_lookups = 0;
+    cpl_burst = 0;
+    cpl_taken = 0;
+    cpl_last_channel = Channels - 1;
+    cpl_last_at = 0;
+    cpl_switches = 0;
+    cpl_out_of_order = 0;
+    cpl_fails = 0;
+    overlap_starts = 0;
+    durable_moves = 0;
+    carried_freezes = 0;
+    query_busy_checks = 0;
+    query_idle_checks = 0;
+    query_sweep_checks = 0;
+    query_sweeping = 0;
+    query_stream = '0;
+    query_die = '0;
+    query_superblock = '0;
+    query_planes = '0;
+    full_watch = 0;
+    full_channel = 0;
+    full_cycles = 0;
+    full_starts = 0;
+    other_cpl = 0;
+    other_releases = 0;
+    other_issues = 0;
+    host_stalls = 0;
+    foreach (open_peak[c]) open_peak[c] = 0;
     if (test_name == "pool") begin
       // Host streams only, so that the GC stream carries the re-issued units
       pressure = 30;
@@ -1579,6 +2077,32 @@ module tb_alloc;
       fence_rate = 2;
       fail_rate = 15;
       lookup_rate = 70;
+      host_units = 6000;
+    end
+    port_test = (test_name == "port");
+    cpl_test = (test_name == "cpl");
+    overlap_errors = cpl_test;
+    if (port_test) begin
+      // Host streams with every buffer command taken at once, so that
+      // releases leave while the channel's store is busy with the rest
+      host_units = 5000;
+      fence_rate = 1;
+    end
+    if (cpl_test) begin
+      // Host and GC streams with program fails on both
+      gc_every = 4;
+      pressure = 10;
+      fail_rate = 12;
+      lookup_rate = 40;
+      late_rate = 20;
+      fence_rate = 1;
+      host_units = 5000;
+    end
+    if (test_name == "pool_full") begin
+      // Host and GC streams, so that the GC stream takes the last slot
+      gc_every = 4;
+      pressure = 10;
+      lookup_rate = 30;
       host_units = 6000;
     end
     if (test_name == "random") begin
@@ -1624,6 +2148,7 @@ module tb_alloc;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     wait (init_done);
+    if (test_name == "pool_full") pool_full_phases();
     if (reset_at != 0) begin
       repeat (reset_at) @(posedge clk);
       $display("[%0d] reset in traffic", cycle);
@@ -1637,13 +2162,27 @@ module tb_alloc;
     repeat (50) @(posedge clk);
     wait (idle && !fence_valid && fence_tags.size() == 0 && done_q.size() == 0);
     repeat (20) @(posedge clk);
+    if (cpl_test) query_sweep();
     finish_checks();
   end
 
   initial begin
     #1;
     while (cycle < Watchdog) @(posedge clk);
-    $display("watchdog at cycle %0d", cycle);
+    $display("watchdog at cycle %0d: %0d of %0d host units sent, %0d programs at the die", cycle,
+             units_sent, host_units, progs.size());
+    if (reissue_busy)
+      $display(
+          "re-issue of stream %0d die %0d slot %0d open since %0d, %0d of %0d swaps, %0d fails queued",
+          reissue_cur.stream, reissue_cur.die, reissue_cur.slot, reissue_at, swaps_done, swaps_due,
+          reissue_q.size());
+    if (take_phase)
+      $display("takeover of stream %0d die %0d sb %0d open, %0d units moved, %0d fails queued",
+               take_cur.stream, take_cur.die, take_cur.sb, takes.size() ? takes[$].swapped.size() : 0,
+               reissue_q.size());
+    if (cpl_pending && !prog_cpl_ready)
+      $display("completion of die %0d waiting since before the watchdog", prog_cpl.die);
+    report_new_modes();
     $display("TEST FAILED");
     $finish;
   end
@@ -1714,7 +2253,42 @@ module tb_alloc;
     end
   endtask
 
+  // Cycles in which the loaded channel's store port had all four users at
+  // the ports: a die scheduler read and a unit entering the write queue in
+  // that cycle, a hit lookup's compare within a cycle of it and a release
+  // of the channel on the buffer stream within the next eight cycles
+  function automatic longint unsigned port_contended();
+    longint unsigned total = 0;
+    foreach (port_read_at[t]) begin
+      automatic bit released = 0;
+      if (!port_write_at.exists(t)) continue;
+      if (!port_copy_at.exists(t - 1) && !port_copy_at.exists(t) && !port_copy_at.exists(t + 1))
+        continue;
+      for (longint unsigned u = t + 1; u <= t + 8; u++) if (port_release_at.exists(u)) released = 1;
+      if (released) total++;
+    end
+    return total;
+  endfunction
+
+  task automatic report_new_modes();
+    if (port_test)
+      $display("channel %0d: store reads %0d, writes %0d, hit lookups %0d, releases %0d, all four %0d",
+               PortChannel, port_read_at.size(), port_write_at.size(), port_copy_at.size(),
+               port_release_at.size(), port_contended());
+    if (cpl_test) begin
+      $display("completions back to back across channels %0d, out of order %0d, fails %0d",
+               cpl_switches, cpl_out_of_order, cpl_fails);
+      $display("re-issues started beside a takeover of another channel %0d, takeovers %0d",
+               overlap_starts, takes.size());
+      $display("GC durable moves %0d, cycles held by a carried GC unit %0d", durable_moves,
+               carried_freezes);
+      $display("block queries checked busy %0d, idle %0d, at the end %0d", query_busy_checks,
+               query_idle_checks, query_sweep_checks);
+    end
+  endtask
+
   task automatic finish_checks();
+    if (cpl_test) gc_unstage(cycle + 100);
     // Every GC data program has passed, so every GC unit is durable
     if (longint'(gc_placed_total) != gc_data_issued || gc_durable != gc_placed_total)
       fail($sformatf("GC units placed %0d durable %0d, GC data units issued %0d",
@@ -1756,6 +2330,19 @@ module tb_alloc;
         fail("the pool was never full with a failed program, a summary and a fence");
       if (port_contended_cycles == 0) fail("no store port was wanted by all four users at once");
       if (fails_seen == 0 || reissued_units == 0) fail("no program fail was re-issued");
+    end
+    report_new_modes();
+    if (port_test && port_contended() < 20)
+      fail("the loaded store port saw all four users together fewer than 20 times");
+    if (cpl_test) begin
+      if (cpl_switches == 0) fail("no completions of different channels on consecutive cycles");
+      if (cpl_out_of_order == 0) fail("no completion out of issue order within a channel");
+      if (cpl_fails == 0 || takes.size() == 0) fail("no program fail was taken over");
+      if (overlap_starts == 0) fail("no re-issue started while a takeover of another channel ran");
+      if (durable_moves == 0) fail("the GC durable count never moved");
+      if (carried_freezes == 0) fail("no GC unit was carried");
+      if (query_busy_checks == 0 || query_idle_checks == 0 || query_sweep_checks == 0)
+        fail("the block query was not checked both ways");
     end
     if (gc_data_pulses != gc_released_count)
       fail($sformatf("%0d GC data release pulses, %0d GC handles released", gc_data_pulses,
