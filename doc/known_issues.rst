@@ -53,6 +53,33 @@ Failing tests and missed targets
 
    * - Item
      - Reason
+   * - ``unit_alloc_port``
+     - The allocator bench offers a pending lookup every cycle, each of a
+       channel 0 unit whose program has not passed, while the die
+       scheduler model reads channel 0's programs every cycle and every
+       buffer command is taken at once. Every lookup hits, so a copy is
+       queued at channel 0's store every cycle. From about cycle 470 the
+       store's release reads no longer win the port against the copies,
+       the completion port stays mostly not ready and placement stops. Over
+       400,000 cycles 396,969 lookups hit and only 391 handles were
+       released, and the run ends at its watchdog with 1,066 of 5,000 host
+       units sent. Whether the read router can keep up one hit a cycle on
+       one channel at the top level was not checked.
+   * - ``unit_alloc_cpl``
+     - The allocator bench fails 12% of data programs on one plane, GC
+       programs included, with host and GC traffic. On seed 9 the re-issue
+       of stream 1, die 0, slot 3 is accepted at cycle 7,985 and none of its
+       12 units is ever placed. Every stream stops, no program is left at
+       the die and the run ends at its watchdog. The slot table then holds
+       a failed GC program of die 1 that waits for its own re-issue, and
+       the GC stream's next program is on die 1. The likely cause is that
+       the GC stream, which must place the re-issued units, cannot take the
+       ring slot that the failed GC program holds. Seeds 1 to 8 stop too,
+       seven of them in a re-issue and seed 7 in a takeover that moved no
+       unit. Seeds 1, 2 and 9 also stop when the bench's error handler
+       starts a re-issue only after the takeover before it has ended. With
+       fails on host programs only, those three seeds run to the end with
+       every other check passing.
    * - Read wait at the reset hold times
      - ``small.read_wait.1`` meets the bound of 250 cycles (longest wait and
        99.99th percentile 225 cycles over 3,358 reads, no read met a fourth
