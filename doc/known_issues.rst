@@ -57,14 +57,17 @@ Failing tests and missed targets
      - The allocator bench offers a pending lookup every cycle, each of a
        channel 0 unit whose program has not passed, while the die
        scheduler model reads channel 0's programs every cycle and every
-       buffer command is taken at once. Every lookup hits, so a copy is
-       queued at channel 0's store every cycle. From about cycle 470 the
-       store's release reads no longer win the port against the copies,
-       the completion port stays mostly not ready and placement stops. Over
-       400,000 cycles 396,969 lookups hit and only 391 handles were
-       released, and the run ends at its watchdog with 1,066 of 5,000 host
-       units sent. Whether the read router can keep up one hit a cycle on
-       one channel at the top level was not checked.
+       buffer command is taken at once. Nearly every lookup hits, so a copy
+       is queued at channel 0's store every cycle, and the store's release
+       reads rarely win the port against the copies. From cycle 584 the
+       completion port stays not ready for more than 1,000 cycles at a
+       time and placement stops. Over 400,000 cycles 398,189 copies and
+       only 460 releases left on the buffer command stream, and the run
+       ends at its watchdog with 678 of 5,000 host units sent. With a
+       lookup offered in 90% or 50% of cycles instead (a changed bench, not
+       kept) the same seed runs to the end with every check passing, so
+       the stall needs a hit on one channel nearly every cycle. Whether the
+       read router can send that many at the top level was not checked.
    * - ``unit_alloc_cpl``
      - The allocator bench fails 12% of data programs on one plane, GC
        programs included, with host and GC traffic. On seed 9 the re-issue

@@ -494,14 +494,19 @@ module tb_alloc;
   longint unsigned other_issues;
   longint unsigned host_stalls;
 
-  // Store port test: the channel whose port is loaded, and the cycles in
-  // which each of its users was seen at the ports
+  // Store port test: the loaded channel, and what its store's users want
+  // as seen at the ports. A copy is wanted from two edges after its lookup
+  // until it leaves on buf_cmd, a release while a unit of the channel has
+  // passed and is not released, and a write from the edge after a unit's
+  // handshake. Cycles with a beat read, a copy and a release wanted are
+  // kept until the map updates tell which units went to the channel.
   localparam int unsigned PortChannel = 0;
   bit port_test;
-  bit port_read_at[longint unsigned];
+  longint unsigned port_copy_from[host_dest_t];
+  longint unsigned port_release_open;
+  longint unsigned port_reads;
   bit port_write_at[longint unsigned];
-  bit port_copy_at[longint unsigned];
-  bit port_release_at[longint unsigned];
+  bit port_three_at[longint unsigned];
   longint unsigned port_lookups;
 
   // Completion test: completions presented back to back across channels,
@@ -585,6 +590,8 @@ module tb_alloc;
 
   task automatic clear_model();
     gc_staged.delete();
+    port_copy_from.delete();
+    port_release_open = 0;
     gc_prog_ids.delete();
     gc_prog_count.delete();
     gc_settled.delete();
@@ -1022,6 +1029,7 @@ module tb_alloc;
       end
       unit_db[h].passed = 1;
       unit_db[h].passed_at = cycle;
+      if (port_test && die_channel(progs[id].die) == PortChannel) port_release_open++;
     end
     if (count_units) units_passed += progs[id].count;
     sb_passed[progs[id].sb]++;
@@ -1440,7 +1448,11 @@ module tb_alloc;
       rd_index_m = rd_index_d;
       for (int c = 0; c < Channels; c++) begin
         rd_en_d[c] = 1'b0;
-        if (channel_prog[c] < 0 && prog_ids_by_channel[c].size() > 0) begin
+        // The loaded channel's programs are read once the stream has come
+        // back to that channel, so reads meet its placement writes
+        if (channel_prog[c] < 0 && prog_ids_by_channel[c].size() > 0 &&
+            (!port_test || c != PortChannel ||
+             progs[prog_ids_by_channel[c][0]].issued_at + 60 <= cycle)) begin
           channel_prog[c]  = prog_ids_by_channel[c].pop_front();
           channel_index[c] = 0;
         end
@@ -1455,7 +1467,12 @@ module tb_alloc;
           if (channel_index[c] == progs[channel_prog[c]].count) channel_prog[c] = -1;
         end
       end
-      if (port_test && pend_rd_en[PortChannel]) port_read_at[cycle] = 1;
+      if (port_test && pend_rd_en[PortChannel]) begin
+        automatic bit copy_wanted = 0;
+        port_reads++;
+        foreach (port_copy_from[d]) if (port_copy_from[d] + 2 <= cycle) copy_wanted = 1;
+        if (copy_wanted && port_release_open != 0) port_three_at[cycle] = 1;
+      end
       pend_rd_en <= rd_en_d;
 
       // Owned handles
@@ -1498,9 +1515,10 @@ module tb_alloc;
             if (full_watch && unit_db.exists(h) && unit_db[h].has_place &&
                 die_channel(unit_db[h].place_pua.die) != full_channel)
               other_releases++;
-            if (port_test && unit_db.exists(h) && unit_db[h].has_place &&
-                die_channel(unit_db[h].place_pua.die) == PortChannel)
-              port_release_at[cycle] = 1;
+            if (port_test && unit_db.exists(h) && unit_db[h].has_place && unit_db[h].passed &&
+                !unit_db[h].released && die_channel(unit_db[h].place_pua.die) == PortChannel &&
+                port_release_open != 0)
+              port_release_open--;
             if (h == PadHandle) fail("pad handle released");
             else if (!unit_db.exists(h)) fail($sformatf("release of unknown handle %h", h));
             else if (!unit_db[h].passed)
@@ -1518,6 +1536,7 @@ module tb_alloc;
           end
           BufCopy: begin
             copies_seen++;
+            port_copy_from.delete(buf_cmd.dest);
             // The copy may leave before the lookup result is taken
             if (!copy_due.exists(buf_cmd.dest)) begin
               if (!lookup_handle.exists(buf_cmd.dest)) fail("copy nobody asked for");
@@ -1714,6 +1733,7 @@ module tb_alloc;
       // Lookups
       if (pend_lookup_valid && pend_lookup_ready) begin
         lookup_sent[pend_lookup.dest] = cycle;
+        if (port_test) port_copy_from[pend_lookup.dest] = cycle;
         pend_lookup_valid <= 0;
         if (port_test) port_lookup();
       end else if (port_test && !pend_lookup_valid) begin
@@ -1737,6 +1757,7 @@ module tb_alloc;
       if (pend_result_valid && pend_result_ready) begin
         automatic host_dest_t dest = pend_result.dest;
         lookups_done++;
+        if (!pend_result.hit) port_copy_from.delete(dest);
         if (!lookup_handle.exists(dest)) begin
           fail("result for no lookup");
         end else begin
@@ -1772,8 +1793,6 @@ module tb_alloc;
               fail($sformatf("lookup missed handle %h still pending", h));
             if (pend_result.hit) begin
               hits++;
-              if (port_test && die_channel(pend_result.pua.die) == PortChannel)
-                port_copy_at[lookup_sent[dest]+2] = 1;
               if (copy_early.exists(dest)) begin
                 copy_early.delete(dest);
               end else begin
@@ -2036,6 +2055,7 @@ module tb_alloc;
     pool_take_cycles = 0;
     hold_mask = '0;
     port_lookups = 0;
+    port_reads = 0;
     cpl_burst = 0;
     cpl_taken = 0;
     cpl_last_channel = Channels - 1;
@@ -2169,8 +2189,9 @@ module tb_alloc;
   initial begin
     #1;
     while (cycle < Watchdog) @(posedge clk);
-    $display("watchdog at cycle %0d: %0d of %0d host units sent, %0d programs at the die", cycle,
-             units_sent, host_units, progs.size());
+    $display(
+        "watchdog at cycle %0d: %0d of %0d host units sent, %0d programs at the die, %0d copies, %0d releases",
+        cycle, units_sent, host_units, progs.size(), copies_seen, releases_seen);
     if (reissue_busy)
       $display(
           "re-issue of stream %0d die %0d slot %0d open since %0d, %0d of %0d swaps, %0d fails queued",
@@ -2259,22 +2280,19 @@ module tb_alloc;
   // of the channel on the buffer stream within the next eight cycles
   function automatic longint unsigned port_contended();
     longint unsigned total = 0;
-    foreach (port_read_at[t]) begin
-      automatic bit released = 0;
-      if (!port_write_at.exists(t)) continue;
-      if (!port_copy_at.exists(t - 1) && !port_copy_at.exists(t) && !port_copy_at.exists(t + 1))
-        continue;
-      for (longint unsigned u = t + 1; u <= t + 8; u++) if (port_release_at.exists(u)) released = 1;
-      if (released) total++;
+    foreach (port_three_at[t]) begin
+      if (port_write_at.exists(t) || port_write_at.exists(t - 1) || port_write_at.exists(t - 2))
+        total++;
     end
     return total;
   endfunction
 
   task automatic report_new_modes();
     if (port_test)
-      $display("channel %0d: store reads %0d, writes %0d, hit lookups %0d, releases %0d, all four %0d",
-               PortChannel, port_read_at.size(), port_write_at.size(), port_copy_at.size(),
-               port_release_at.size(), port_contended());
+      $display(
+          "channel %0d: beat reads %0d, unit writes %0d, lookups %0d, reads beside a copy and a release %0d, all four %0d",
+          PortChannel, port_reads, port_write_at.size(), port_lookups, port_three_at.size(),
+          port_contended());
     if (cpl_test) begin
       $display("completions back to back across channels %0d, out of order %0d, fails %0d",
                cpl_switches, cpl_out_of_order, cpl_fails);
