@@ -1138,7 +1138,11 @@ module tb_alloc;
                        gc_placed_total));
       if (longint'(gc_durable) < durable_prev)
         fail($sformatf("GC durable count went back from %0d to %0d", durable_prev, gc_durable));
-      foreach (gc_carried[h]) if (!unit_db.exists(h) || unit_db[h].passed) gc_carried.delete(h);
+      begin
+        automatic handle_t landed[$];
+        foreach (gc_carried[h]) if (!unit_db.exists(h) || unit_db[h].passed) landed.push_back(h);
+        foreach (landed[i]) gc_carried.delete(landed[i]);
+      end
       if (longint'(gc_durable) > durable_prev) begin
         durable_moves++;
         foreach (gc_carried[h]) begin
