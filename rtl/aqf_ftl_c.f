@@ -30,6 +30,8 @@ rtl/aqf_intake_done.sv
 rtl/aqf_intake.sv
 rtl/aqf_mapc_dir.sv
 rtl/aqf_mapc_cand.sv
+rtl/aqf_mapc_victim.sv
+rtl/aqf_mapc_match.sv
 rtl/aqf_mapc_cache.sv
 rtl/aqf_mapc_data.sv
 rtl/aqf_mapc_exec.sv
@@ -40,6 +42,8 @@ rtl/aqf_mapc_wb.sv
 rtl/aqf_mapc_ports.sv
 rtl/aqf_mapc_issue.sv
 rtl/aqf_mapc_fence.sv
+rtl/aqf_mapc_front.sv
+rtl/aqf_mapc_fetch.sv
 rtl/aqf_map_nand.sv
 rtl/aqf_rdroute.sv
 rtl/aqf_alloc_pkg.sv

@@ -37,6 +37,8 @@ rtl/aqf_map_results.sv
 rtl/aqf_map_dram.sv
 rtl/aqf_mapc_dir.sv
 rtl/aqf_mapc_cand.sv
+rtl/aqf_mapc_victim.sv
+rtl/aqf_mapc_match.sv
 rtl/aqf_mapc_cache.sv
 rtl/aqf_mapc_data.sv
 rtl/aqf_mapc_exec.sv
@@ -46,6 +48,8 @@ rtl/aqf_mapc_copy.sv
 rtl/aqf_mapc_wb.sv
 rtl/aqf_mapc_ports.sv
 rtl/aqf_mapc_issue.sv
+rtl/aqf_mapc_front.sv
+rtl/aqf_mapc_fetch.sv
 rtl/aqf_map_nand.sv
 rtl/aqf_rdroute.sv
 rtl/aqf_alloc_pkg.sv

@@ -95,8 +95,6 @@ module aqf_map_nand
   } inv_state_e;
 
   localparam int unsigned DieSources = 2;
-  localparam int unsigned LoadDirtyWidth = $clog2(LoadDirtyOps + 1);
-  localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
 
   // Control
   inv_state_e                       inv_state_q;
@@ -107,47 +105,28 @@ module aqf_map_nand
   logic                             walk_done;
   logic                             cache_idle;
   logic                             exec_idle;
-  logic                             miss_idle;
+  logic                             fetch_idle;
   logic                             copy_idle;
-  logic                             load_idle;
+  logic                             ports_idle;
   logic                             dirty_any;
   logic                             wb_enable;
   logic                             init_done_q;
+  logic                             ld_active;
 
-  // Tag stage input
+  // Match stage input
   logic                             pick_valid;
   cache_op_t                        pick;
   logic                             way_head_valid;
+  logic                             way_head_take;
   cache_op_t                        way_head;
   logic                             noway_head_valid;
   cache_op_t                        noway_head;
   logic                             probe_valid;
   logic                             probe_ready;
   cache_op_t                        probe;
-  logic                             internal_pick;
-  logic                             pick_hold;
-  logic        [   StarveWidth-1:0] starve_q;
-
-  // Port arbitration
-  map_req_t                         arb_out;
-  // The pick stage reads the port accept, which includes the valid
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                             arb_out_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                             arb_out_ready;
-  logic        [     PortWidth-1:0] arb_index;
-  logic                             port_accept;
-  logic                             ports_idle;
-
-  // Load-dirty operations
-  logic                             ld_active_q;
-  tpage_t                           ld_page_q;
-  logic        [               2:0] ld_sent_q;
-  logic        [LoadDirtyWidth-1:0] ld_left_q;
-  logic                             ld_valid;
   logic                             load_dirty_done;
 
-  // Cache, exec, loads, copies and write-back
+  // Cache, entry access and write-back
   logic                             exec_valid;
   exec_op_t                         exec_op;
   logic                             miss_valid;
@@ -163,8 +142,8 @@ module aqf_map_nand
   logic                             probe_rsp_valid;
   probe_rsp_t                       probe_rsp;
   logic        [    WbContexts-1:0] wb_busy;
-  tpage_t                           wb_page            [WbContexts];
-  logic        [               3:0] wb_copied          [WbContexts];
+  tpage_t                           wb_page               [WbContexts];
+  logic        [               3:0] wb_copied             [WbContexts];
   logic                             candidate_valid;
   tpage_t                           candidate_page;
   logic        [               3:0] candidate_clean;
@@ -190,6 +169,7 @@ module aqf_map_nand
   data_word_t                       load_wr_data;
   data_word_t                       data_rd;
 
+  // Directory
   logic                             miss_dir_valid;
   logic                             miss_dir_ready;
   tpage_t                           miss_dir_page;
@@ -206,19 +186,10 @@ module aqf_map_nand
   map_change_t                      dir_change_in;
   map_entry_t                       dir_read_data;
 
-  logic                             pool_valid;
-  handle_t                          pool_handle;
-  logic                             pool_push_ready;
-  logic                             miss_handle_want;
-  logic                             miss_handle_take;
+  // Handles, copies and buffer commands
+  logic                             wb_handle_valid;
   logic                             wb_handle_take;
-
-  logic                             ones_valid;
-  logic                             ones_ready;
-  line_t                            ones_line;
-  logic                             load_nand_valid;
-  logic                             load_nand_ready;
-  load_job_t                        load_nand;
+  handle_t                          pool_handle;
   logic                             load_cmd_valid;
   logic                             load_cmd_ready;
   buf_cmd_t                         load_cmd;
@@ -234,19 +205,19 @@ module aqf_map_nand
   logic                             copy_done_valid;
   copy_job_t                        copy_done;
 
+  // Die requests and completions
   logic        [    DieSources-1:0] die_in_valid;
   logic        [    DieSources-1:0] die_in_ready;
-  die_req_t                         die_in             [DieSources];
+  die_req_t                         die_in                [DieSources];
   logic                             die_cpl_fire;
   logic                             wb_done_valid;
   logic        [WbContextWidth-1:0] wb_done_context;
   logic        [               1:0] wb_done_index;
   logic                             wb_done_patch;
 
-
   // Reset sweep, then invalidate: drain, release every line, sweep again
-  assign drained = ports_idle && !ld_active_q && cache_idle && exec_idle && miss_idle &&
-                   copy_idle && load_idle && (wb_busy == '0);
+  assign drained = ports_idle && !ld_active && cache_idle && exec_idle && fetch_idle &&
+                   copy_idle && (wb_busy == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,115 +241,45 @@ module aqf_map_nand
   assign wb_enable   = init_done_q && ((inv_state_q == InvIdle) || (inv_state_q == InvDrain));
   assign init_done_o = init_done_q;
 
-  // Ports and their result queues
-  aqf_mapc_ports u_ports (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (req_valid_i),
-      .req_ready_o    (req_ready_o),
-      .req_i          (req_i),
-      .rsp_valid_o    (rsp_valid_o),
-      .rsp_ready_i    (rsp_ready_i),
-      .rsp_o          (rsp_o),
-      .change_valid_o (change_valid_o),
-      .change_ready_i (change_ready_i),
-      .change_o       (change_o),
-      .arb_out_valid_o(arb_out_valid),
-      .arb_out_ready_i(arb_out_ready),
-      .arb_out_o      (arb_out),
-      .arb_index_o    (arb_index),
-      .port_accept_o  (port_accept),
-      .result_valid_i (result_valid),
-      .result_port_i  (result_port),
-      .result_i       (result),
-      .change_push_i  (change_push),
-      .change_i       (change),
-      .done_write_op_i(done_write_op),
-      .idle_o         (ports_idle)
+  // Ports, load-dirty and the pick
+  aqf_mapc_front u_front (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done_q),
+      .ports_open_i       (ports_open),
+      .req_valid_i        (req_valid_i),
+      .req_ready_o        (req_ready_o),
+      .req_i              (req_i),
+      .rsp_valid_o        (rsp_valid_o),
+      .rsp_ready_i        (rsp_ready_i),
+      .rsp_o              (rsp_o),
+      .change_valid_o     (change_valid_o),
+      .change_ready_i     (change_ready_i),
+      .change_o           (change_o),
+      .result_valid_i     (result_valid),
+      .result_port_i      (result_port),
+      .result_i           (result),
+      .change_push_i      (change_push),
+      .change_i           (change),
+      .done_write_op_i    (done_write_op),
+      .load_dirty_valid_i (load_dirty_valid_i),
+      .load_dirty_ready_o (load_dirty_ready_o),
+      .load_dirty_page_i  (load_dirty_page_i),
+      .load_dirty_done_i  (load_dirty_done),
+      .load_dirty_active_o(ld_active),
+      .way_head_valid_i   (way_head_valid),
+      .way_head_take_o    (way_head_take),
+      .way_head_i         (way_head),
+      .noway_head_valid_i (noway_head_valid),
+      .noway_head_i       (noway_head),
+      .probe_valid_i      (probe_valid),
+      .probe_ready_o      (probe_ready),
+      .probe_i            (probe),
+      .ram_refused_i      ((copy_rd_valid && !copy_rd_ready) || (load_wr_valid && !load_wr_ready)),
+      .pick_valid_o       (pick_valid),
+      .pick_o             (pick),
+      .idle_o             (ports_idle)
   );
-
-  // The entry access has the segment RAM first. A load write or copy read
-  // refused for StarveLimit cycles in a row holds the tag stage picks until
-  // it gets through, so that a stream of hits cannot starve the loads.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      starve_q <= '0;
-    end else if ((copy_rd_valid && !copy_rd_ready) || (load_wr_valid && !load_wr_ready)) begin
-      if (!pick_hold) begin
-        starve_q <= starve_q + 1'b1;
-      end
-    end else begin
-      starve_q <= '0;
-    end
-  end
-
-  assign pick_hold     = (starve_q == StarveWidth'(StarveLimit));
-
-  // Tag stage pick: replays, probes, load-dirty, then the ports
-  assign ld_valid      = ld_active_q && (ld_sent_q != 3'd4) && init_done_q && !pick_hold;
-  assign internal_pick = way_head_valid || noway_head_valid || probe_valid || ld_valid;
-  assign arb_out_ready = ports_open && !internal_pick && !pick_hold;
-  assign probe_ready   = probe_valid && !way_head_valid && !noway_head_valid && !pick_hold;
-
-  always_comb begin
-    pick_valid = 1'b1;
-    pick       = '0;
-    if (way_head_valid) begin
-      pick     = way_head;
-      pick.src = SrcWayQueue;
-    end else if (noway_head_valid) begin
-      pick     = noway_head;
-      pick.src = SrcNoWay;
-    end else if (probe_valid) begin
-      pick = probe;
-    end else if (ld_valid) begin
-      pick.src      = SrcLoadDirty;
-      pick.internal = 1'b1;
-      pick.op       = MapLookup;
-      pick.lpn      = lpn_t'({ld_page_q, ld_sent_q[1:0], EntryWidth'(0)});
-    end else begin
-      pick_valid     = port_accept;
-      pick.src       = SrcPort;
-      pick.port      = arb_index;
-      pick.op        = arb_out.op;
-      pick.lpn       = arb_out.lpn;
-      pick.new_entry = arb_out.new_entry;
-      pick.expected  = arb_out.expected;
-      pick.ctx       = arb_out.ctx;
-    end
-    if (pick_hold) begin
-      pick_valid = 1'b0;
-    end
-  end
-
-  // A page to load dirty becomes four operations
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ld_active_q <= 1'b0;
-      ld_page_q   <= '0;
-      ld_sent_q   <= '0;
-      ld_left_q   <= '0;
-    end else begin
-      if (load_dirty_valid_i && load_dirty_ready_o) begin
-        ld_active_q <= 1'b1;
-        ld_page_q   <= load_dirty_page_i;
-        ld_sent_q   <= '0;
-        ld_left_q   <= LoadDirtyWidth'(LoadDirtyOps);
-      end else begin
-        if (ld_valid && !way_head_valid && !noway_head_valid && !probe_valid) begin
-          ld_sent_q <= ld_sent_q + 1'b1;
-        end
-        if (load_dirty_done) begin
-          ld_left_q <= ld_left_q - 1'b1;
-          if (ld_left_q == LoadDirtyWidth'(1)) begin
-            ld_active_q <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  assign load_dirty_ready_o = ports_open && !ld_active_q;
 
   // Segment cache
   aqf_mapc_cache u_cache (
@@ -387,6 +288,7 @@ module aqf_map_nand
       .op_valid_i        (pick_valid),
       .op_i              (pick),
       .way_head_valid_o  (way_head_valid),
+      .way_head_take_i   (way_head_take),
       .way_head_o        (way_head),
       .noway_head_valid_o(noway_head_valid),
       .noway_head_o      (noway_head),
@@ -401,9 +303,9 @@ module aqf_map_nand
       .done_valid_i      (done_valid),
       .done_line_i       (done_line),
       .done_word_i       (done_word),
+      .done_write_i      (done_write),
       .word_dirty_line_i (copy_dirty_line),
       .word_dirty_o      (copy_word_dirty),
-      .done_write_i      (done_write),
       .probe_valid_o     (probe_rsp_valid),
       .probe_o           (probe_rsp),
       .unpin_valid_i     (copy_done_valid && !copy_done.ones),
@@ -519,75 +421,53 @@ module aqf_map_nand
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Owned handles, loads take precedence over write-back
-  aqf_fifo #(
-      .T    (handle_t),
-      .Depth(2)
-  ) u_pool (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (own_valid_i && init_done_q),
-      .in_ready_o (pool_push_ready),
-      .in_data_i  (own_handle_i),
-      .out_valid_o(pool_valid),
-      .out_ready_i(miss_handle_take || wb_handle_take),
-      .out_data_o (pool_handle),
-      // The fill level is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign own_ready_o     = init_done_q && pool_push_ready;
-  assign own_load_take_o = miss_handle_take;
-  assign own_wb_take_o   = wb_handle_take;
-
-  // Segment loads
-  aqf_mapc_miss u_miss (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .miss_valid_i    (miss_valid),
-      .miss_ready_o    (miss_ready),
-      .miss_i          (miss),
+  // Segment loads. A die completion waits a cycle when a copy finishes,
+  // because both report on the write-back done port.
+  aqf_mapc_fetch u_fetch (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_done_i(init_done_q),
+      .miss_valid_i(miss_valid),
+      .miss_ready_o(miss_ready),
+      .miss_i(miss),
       .dir_read_valid_o(miss_dir_valid),
       .dir_read_ready_i(miss_dir_ready),
-      .dir_read_page_o (miss_dir_page),
-      .dir_read_data_i (dir_read_data),
-      .handle_valid_i  (pool_valid),
-      .handle_want_o   (miss_handle_want),
-      .handle_take_o   (miss_handle_take),
-      .handle_i        (pool_handle),
-      .die_req_valid_o (die_in_valid[0]),
-      .die_req_ready_i (die_in_ready[0]),
-      .die_req_o       (die_in[0]),
-      .ones_valid_o    (ones_valid),
-      .ones_ready_i    (ones_ready),
-      .ones_line_o     (ones_line),
-      .idle_o          (miss_idle)
+      .dir_read_page_o(miss_dir_page),
+      .dir_read_data_i(dir_read_data),
+      .own_valid_i(own_valid_i),
+      .own_ready_o(own_ready_o),
+      .own_handle_i(own_handle_i),
+      .own_load_take_o(own_load_take_o),
+      .own_wb_ok_i(own_wb_ok_i),
+      .wb_handle_valid_o(wb_handle_valid),
+      .wb_handle_take_i(wb_handle_take),
+      .handle_o(pool_handle),
+      .die_req_valid_o(die_in_valid[0]),
+      .die_req_ready_i(die_in_ready[0]),
+      .die_req_o(die_in[0]),
+      .die_req_sent_i   (die_req_valid_o && die_req_ready_i &&
+                         (die_req_o.ctx[DieCtxKind] == DieCtxMiss)),
+      .die_cpl_valid_i(die_cpl_valid_i),
+      .die_cpl_ready_o(die_cpl_ready_o),
+      .die_cpl_i(die_cpl_i),
+      .die_cpl_hold_i(copy_done_valid),
+      .fence_flip_i(fence_flip_i),
+      .fence_drained_o(fence_drained_o),
+      .cmd_valid_o(load_cmd_valid),
+      .cmd_ready_i(load_cmd_ready),
+      .cmd_o(load_cmd),
+      .rsp_valid_i(buf_rsp_valid_i),
+      .rsp_data_i(buf_rsp_i.data),
+      .wr_valid_o(load_wr_valid),
+      .wr_ready_i(load_wr_ready),
+      .wr_addr_o(load_wr_addr),
+      .wr_data_o(load_wr_data),
+      .fill_valid_o(fill_valid),
+      .fill_line_o(fill_line),
+      .idle_o(fetch_idle)
   );
 
-  aqf_mapc_load u_load (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ones_valid_i(ones_valid),
-      .ones_ready_o(ones_ready),
-      .ones_line_i (ones_line),
-      .nand_valid_i(load_nand_valid),
-      .nand_ready_o(load_nand_ready),
-      .nand_i      (load_nand),
-      .cmd_valid_o (load_cmd_valid),
-      .cmd_ready_i (load_cmd_ready),
-      .cmd_o       (load_cmd),
-      .rsp_valid_i (buf_rsp_valid_i && init_done_q),
-      .rsp_data_i  (buf_rsp_i.data),
-      .wr_valid_o  (load_wr_valid),
-      .wr_ready_i  (load_wr_ready),
-      .wr_addr_o   (load_wr_addr),
-      .wr_data_o   (load_wr_data),
-      .fill_valid_o(fill_valid),
-      .fill_line_o (fill_line),
-      .idle_o      (load_idle)
-  );
+  assign own_wb_take_o = wb_handle_take;
 
   // Write-back copies
   aqf_mapc_copy u_copy (
@@ -636,7 +516,7 @@ module aqf_map_nand
       .dir_write_page_o  (wb_dir_write_page),
       .dir_write_entry_o (wb_dir_write_entry),
       .dir_write_old_o   (wb_dir_write_old),
-      .handle_valid_i    (pool_valid && !miss_handle_want && own_wb_ok_i),
+      .handle_valid_i    (wb_handle_valid),
       .handle_take_o     (wb_handle_take),
       .handle_i          (pool_handle),
       .copy_valid_o      (wb_copy_valid),
@@ -658,24 +538,7 @@ module aqf_map_nand
       .map_passed_i      (map_passed_i)
   );
 
-  // Die requests and completions. A completion waits a cycle when a copy
-  // finishes, because both report on the write-back done port.
-  // Loads between their directory read and their NAND read in the die queue
-  logic load_fence_end;
-
-  assign load_fence_end = (die_req_valid_o && die_req_ready_i &&
-                           (die_req_o.ctx[DieCtxKind] == DieCtxMiss)) ||
-                          (ones_valid && ones_ready);
-
-  aqf_mapc_fence u_fence (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (miss_dir_valid && miss_dir_ready),
-      .end_i    (load_fence_end),
-      .flip_i   (fence_flip_i),
-      .drained_o(fence_drained_o)
-  );
-
+  // Die requests and buffer commands
   aqf_mapc_issue #(
       .DieSources(DieSources)
   ) u_issue (
@@ -699,18 +562,14 @@ module aqf_map_nand
       .copy_last_out_o (copy_last_out)
   );
 
-  assign die_cpl_ready_o = init_done_q && !copy_done_valid &&
-                           ((die_cpl_i.ctx[DieCtxKind] == DieCtxWb) || load_nand_ready);
+  // Write-back done: a finished copy, or a write-back read completion
   assign die_cpl_fire = die_cpl_valid_i && die_cpl_ready_o;
 
   always_comb begin
-    load_nand_valid  = die_cpl_fire && (die_cpl_i.ctx[DieCtxKind] == DieCtxMiss);
-    load_nand.line   = die_cpl_i.ctx[LineWidth-1:0];
-    load_nand.handle = die_cpl_i.ctx[DieCtxHandle+:HandleWidth];
-    wb_done_valid    = 1'b0;
-    wb_done_context  = die_cpl_i.ctx[WbContextWidth+1:2];
-    wb_done_index    = die_cpl_i.ctx[1:0];
-    wb_done_patch    = 1'b0;
+    wb_done_valid   = 1'b0;
+    wb_done_context = die_cpl_i.ctx[WbContextWidth+1:2];
+    wb_done_index   = die_cpl_i.ctx[1:0];
+    wb_done_patch   = 1'b0;
     if (copy_done_valid) begin
       wb_done_valid   = 1'b1;
       wb_done_context = copy_done.wb_context;
@@ -721,7 +580,7 @@ module aqf_map_nand
     end
   end
 
-  assign quiesce_done_o = init_done_q && !dirty_any && (wb_busy == '0) && !ld_active_q;
+  assign quiesce_done_o = init_done_q && !dirty_any && (wb_busy == '0) && !ld_active;
 
   // The map base address is a /D setting. A NAND read is taken as passed
   // whatever its status.

@@ -1,9 +1,10 @@
-// Segment cache of the map engine /C. The tag stage decides every operation
-// in one cycle against the line state flops: it proceeds to the segment RAM,
-// parks behind a load in the way queue, or parks in the no-way queue when its
-// set has no line to give. A dirty line is pinned from its write-back probe
-// until its copy is taken, and a write that lands on a pinned line sets its
-// generation bit so that it stays dirty.
+// Segment cache of the map engine /C. An operation passes a match stage,
+// which compares its segment with the no-way queue, and then the tag stage,
+// which decides it against the line state flops: it proceeds to the segment
+// RAM, parks behind a load in the way queue, or parks in the no-way queue
+// when its set has no line to give. Victims are picked a cycle ahead for
+// every set. A dirty line is pinned from its write-back probe until its copy
+// is taken, and a write that lands on a pinned line sets its generation bit.
 
 `include "aqf_assert.svh"
 
@@ -14,12 +15,14 @@ module aqf_mapc_cache
     input logic clk_i,
     input logic rst_ni,
 
-    // Tag stage input, one operation a cycle
+    // Match stage input, one operation a cycle
     input logic      op_valid_i,
     input cache_op_t op_i,
 
-    // Park queue heads offered for replay
+    // Park queue heads offered for replay. The way queue head leaves the
+    // queue when it is picked.
     output logic      way_head_valid_o,
+    input  logic      way_head_take_i,
     output cache_op_t way_head_o,
     output logic      noway_head_valid_o,
     output cache_op_t noway_head_o,
@@ -91,18 +94,26 @@ module aqf_mapc_cache
   logic                             walk_done_q;
   logic                             walk_step;
 
-  // Tag stage register
+  // Match stage and tag stage registers
+  logic                             m_valid_q;
+  cache_op_t                        m_q;
   logic                             t_valid_q;
   cache_op_t                        t_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+      m_q       <= '0;
       t_valid_q <= 1'b0;
       t_q       <= '0;
     end else begin
-      t_valid_q <= op_valid_i;
+      m_valid_q <= op_valid_i;
+      t_valid_q <= m_valid_q;
       if (op_valid_i) begin
-        t_q <= op_i;
+        m_q <= op_i;
+      end
+      if (m_valid_q) begin
+        t_q <= m_q;
       end
     end
   end
@@ -116,36 +127,31 @@ module aqf_mapc_cache
     return line_t'({set, way});
   endfunction
 
-  segment_t                t_segment;
-  set_t                    t_set;
-  seg_tag_t                t_tag;
-  logic     [    Ways-1:0] t_hit_ways;
-  logic                    t_hit;
-  line_t                   t_hit_line;
-  logic                    t_hit_ready;
-  logic     [    Ways-1:0] t_free_ways;
-  logic     [    Ways-1:0] t_spare_ways;
-  logic                    t_victim_found;
-  logic     [WayWidth-1:0] t_victim_way;
-  line_t                   t_victim_line;
-  logic                    t_alloc_ok;
+  segment_t            m_segment;
+  segment_t            t_segment;
+  set_t                t_set;
+  seg_tag_t            t_tag;
+  logic     [Ways-1:0] t_hit_ways;
+  logic                t_hit;
+  line_t               t_hit_line;
+  logic                t_hit_ready;
+  logic                t_victim_found;
+  line_t               t_victim_line;
+  logic                t_alloc_ok;
+  logic                t_segment_waiting;
 
+  assign m_segment = lpn_segment(m_q.lpn);
   assign t_segment = lpn_segment(t_q.lpn);
   assign t_set     = t_segment[SetWidth-1:0];
   assign t_tag     = t_segment[SegmentWidth-1:SetWidth];
 
   always_comb begin
-    t_hit_ways   = '0;
-    t_free_ways  = '0;
-    t_spare_ways = '0;
-    t_hit_line   = line_of(t_set, '0);
+    t_hit_ways = '0;
+    t_hit_line = line_of(t_set, '0);
     for (int unsigned way = 0; way < Ways; way++) begin
       line_t line;
       line = line_of(t_set, WayWidth'(way));
       t_hit_ways[way] = (state_q[line] != LineFree) && (tag_q[line] == t_tag);
-      t_free_ways[way] = (state_q[line] == LineFree);
-      t_spare_ways[way] = (state_q[line] == LineReady) && !dirty_q[line] && !pinned_q[line] &&
-                          (parked_q[line] == '0) && (active_q[line] == '0);
       if (t_hit_ways[way]) begin
         t_hit_line = line;
       end
@@ -169,79 +175,79 @@ module aqf_mapc_cache
     return busy;
   endfunction
 
-  // Victim: a free line first, else a clean idle line from the set pointer
-  // on, which points past the line used last. A line copied by a write-back
-  // in flight goes last, since it cannot be loaded again until that ends.
-  logic [Ways-1:0] t_late_ways;
+  // Victim choices, a cycle old
+  logic [Lines-1:0] line_free;
+  logic [Lines-1:0] line_spare;
+  logic [Sets-1:0] first_valid;
+  logic [WayWidth-1:0] first_way[Sets];
+  logic [Sets-1:0] second_valid;
+  logic [WayWidth-1:0] second_way[Sets];
 
   always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      t_late_ways[way] = page_busy(segment_t'({tag_q[line_of(t_set, WayWidth'(way))], t_set}));
+    for (int unsigned line = 0; line < Lines; line++) begin
+      line_free[line] = (state_q[line] == LineFree);
+      line_spare[line] = (state_q[line] == LineReady) && !dirty_q[line] && !pinned_q[line] &&
+                         (parked_q[line] == '0) && (active_q[line] == '0);
     end
   end
 
-  always_comb begin
-    t_victim_found = 1'b0;
-    t_victim_way   = '0;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      if (!t_victim_found && t_free_ways[way]) begin
-        t_victim_found = 1'b1;
-        t_victim_way   = WayWidth'(way);
-      end
-    end
-    for (int unsigned offset = 0; offset < Ways; offset++) begin
-      logic [WayWidth-1:0] way;
-      way = WayWidth'(int'(victim_ptr_q[t_set]) + offset);
-      if (!t_victim_found && t_spare_ways[way] && !t_late_ways[way]) begin
-        t_victim_found = 1'b1;
-        t_victim_way   = way;
-      end
-    end
-    for (int unsigned offset = 0; offset < Ways; offset++) begin
-      logic [WayWidth-1:0] way;
-      way = WayWidth'(int'(victim_ptr_q[t_set]) + offset);
-      if (!t_victim_found && t_spare_ways[way]) begin
-        t_victim_found = 1'b1;
-        t_victim_way   = way;
-      end
-    end
-  end
+  aqf_mapc_victim u_victim (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .free_i        (line_free),
+      .spare_i       (line_spare),
+      .tag_i         (tag_q),
+      .victim_ptr_i  (victim_ptr_q),
+      .wb_busy_i     (wb_busy_i),
+      .wb_page_i     (wb_page_i),
+      .wb_copied_i   (wb_copied_i),
+      .first_valid_o (first_valid),
+      .first_way_o   (first_way),
+      .second_valid_o(second_valid),
+      .second_way_o  (second_way)
+  );
 
-  assign t_victim_line = line_of(t_set, t_victim_way);
+  // The line the tag stage took, parked on or sent to the RAM in the last
+  // cycle is the only one whose state the choices have not seen. We forward
+  // it by taking the set's second choice when it is the first.
+  logic  touch_valid_q;
+  line_t touch_line_q;
+  line_t first_line;
+  line_t second_line;
+  logic  first_ok;
+  logic  second_ok;
 
-  assign t_alloc_ok = t_victim_found && miss_ready_i && !page_busy(t_segment);
+  assign first_line     = line_of(t_set, first_way[t_set]);
+  assign second_line    = line_of(t_set, second_way[t_set]);
+  assign first_ok       = first_valid[t_set] && !(touch_valid_q && (touch_line_q == first_line));
+  assign second_ok      = second_valid[t_set] && !(touch_valid_q && (touch_line_q == second_line));
+  assign t_victim_found = first_ok || second_ok;
+  assign t_victim_line  = first_ok ? first_line : second_line;
+
+  assign t_alloc_ok     = t_victim_found && miss_ready_i && !page_busy(t_segment);
 
   // Segments of the no-way queue entries, kept beside the queue. An
   // operation on a segment that waits there parks behind it, so that the
   // operations on one LPN stay in order while the rest of the set goes on.
-  localparam int unsigned ParkPtrWidth = $clog2(ParkDepth);
+  logic t_park_noway;
+  logic t_pop_noway;
 
-  logic     [   ParkDepth-1:0] wait_valid_q;
-  segment_t                    wait_segment_q    [ParkDepth];
-  logic     [ParkPtrWidth-1:0] wait_push_ptr_q;
-  logic     [ParkPtrWidth-1:0] wait_pop_ptr_q;
-  logic                        t_segment_waiting;
-
-  function automatic logic [ParkPtrWidth-1:0] park_next(logic [ParkPtrWidth-1:0] ptr);
-    return (ptr == ParkPtrWidth'(ParkDepth - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  always_comb begin
-    t_segment_waiting = 1'b0;
-    for (int unsigned index = 0; index < ParkDepth; index++) begin
-      if (wait_valid_q[index] && (wait_segment_q[index] == t_segment)) begin
-        t_segment_waiting = 1'b1;
-      end
-    end
-  end
+  aqf_mapc_match u_match (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .match_segment_i(m_segment),
+      .tag_valid_i    (t_valid_q),
+      .tag_segment_i  (t_segment),
+      .push_i         (t_park_noway),
+      .pop_i          (t_pop_noway),
+      .waiting_o      (t_segment_waiting)
+  );
 
   // Decision
   logic  t_proceed;
   logic  t_park_way;
-  logic  t_park_noway;
   logic  t_alloc;
   logic  t_pop_way;
-  logic  t_pop_noway;
   logic  t_probe_pin;
   line_t t_line;
 
@@ -296,22 +302,11 @@ module aqf_mapc_cache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_valid_q    <= '0;
-      wait_push_ptr_q <= '0;
-      wait_pop_ptr_q  <= '0;
-      for (int unsigned index = 0; index < ParkDepth; index++) begin
-        wait_segment_q[index] <= '0;
-      end
+      touch_valid_q <= 1'b0;
+      touch_line_q  <= '0;
     end else begin
-      if (t_park_noway) begin
-        wait_valid_q[wait_push_ptr_q]   <= 1'b1;
-        wait_segment_q[wait_push_ptr_q] <= t_segment;
-        wait_push_ptr_q                 <= park_next(wait_push_ptr_q);
-      end
-      if (t_pop_noway) begin
-        wait_valid_q[wait_pop_ptr_q] <= 1'b0;
-        wait_pop_ptr_q               <= park_next(wait_pop_ptr_q);
-      end
+      touch_valid_q <= t_proceed || t_park_way;
+      touch_line_q  <= t_line;
     end
   end
 
@@ -339,7 +334,7 @@ module aqf_mapc_cache
       .in_ready_o (way_push_ready),
       .in_data_i  (park_op),
       .out_valid_o(way_out_valid),
-      .out_ready_i(t_pop_way),
+      .out_ready_i(way_head_take_i),
       .out_data_o (way_out),
       // The fill level is not needed
       /* verilator lint_off PINCONNECTEMPTY */
@@ -365,43 +360,43 @@ module aqf_mapc_cache
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Replay offers. A head already in the tag stage is not offered again.
+  // Replay offers. The no-way head stays in its queue until the tag stage
+  // decides it, so it is not offered while it is in either stage. Its spare
+  // check uses the victim choices, which are a cycle old, and the tag stage
+  // makes the final decision.
   segment_t head_segment;
   set_t     head_set;
   seg_tag_t head_tag;
   logic     head_hit;
   logic     head_spare;
   logic     head_blocked;
+  logic     head_in_flight;
 
   always_comb begin
     head_segment = lpn_segment(noway_out.lpn);
     head_set     = head_segment[SetWidth-1:0];
     head_tag     = head_segment[SegmentWidth-1:SetWidth];
     head_hit     = 1'b0;
-    head_spare   = 1'b0;
     for (int unsigned way = 0; way < Ways; way++) begin
       line_t line;
       line = line_of(head_set, WayWidth'(way));
       if ((state_q[line] != LineFree) && (tag_q[line] == head_tag)) begin
         head_hit = 1'b1;
       end
-      if ((state_q[line] == LineFree) ||
-          ((state_q[line] == LineReady) && !dirty_q[line] && !pinned_q[line] &&
-           (parked_q[line] == '0) && (active_q[line] == '0))) begin
-        head_spare = 1'b1;
-      end
     end
   end
 
+  assign head_spare = first_valid[head_set];
   assign head_blocked = noway_out_valid && !head_hit && !head_spare;
+  assign head_in_flight = (m_valid_q && (m_q.src == SrcNoWay)) ||
+                          (t_valid_q && (t_q.src == SrcNoWay));
 
-  assign way_head_valid_o = way_out_valid && (state_q[way_out.line] == LineReady) &&
-                            !(t_valid_q && (t_q.src == SrcWayQueue));
+  assign way_head_valid_o = way_out_valid && (state_q[way_out.line] == LineReady);
   assign way_head_o = way_out;
-  assign noway_head_valid_o = noway_out_valid &&
+  assign noway_head_valid_o = noway_out_valid && !head_in_flight &&
                               (head_hit || (head_spare && miss_ready_i && !page_busy(
       head_segment
-  ))) && !(t_valid_q && (t_q.src == SrcNoWay));
+  )));
   assign noway_head_o = noway_out;
 
   // Outputs of the decision
@@ -504,7 +499,7 @@ module aqf_mapc_cache
         tag_q[t_victim_line]     <= t_tag;
         dirty_q[t_victim_line]   <= 1'b0;
         changed_q[t_victim_line] <= 1'b0;
-        victim_ptr_q[t_set]      <= t_victim_way + 1'b1;
+        victim_ptr_q[t_set]      <= t_victim_line[WayWidth-1:0] + 1'b1;
       end
       if (t_proceed) begin
         victim_ptr_q[t_set] <= t_line[WayWidth-1:0] + 1'b1;
@@ -576,7 +571,7 @@ module aqf_mapc_cache
   );
 
   assign dirty_any_o = |dirty_q;
-  assign idle_o = !t_valid_q && !way_out_valid && !noway_out_valid;
+  assign idle_o = !m_valid_q && !t_valid_q && !way_out_valid && !noway_out_valid;
 
   // Invariants
   `AQF_ASSERT_NEVER_FULL_PUSH(way_queue_push, t_park_way, !way_push_ready, clk_i, rst_ni)
@@ -585,7 +580,12 @@ module aqf_mapc_cache
   `AQF_ASSERT(fill_on_loading_line, !fill_valid_i || (state_q[fill_line_i] == LineLoading), clk_i,
               rst_ni)
   `AQF_ASSERT(miss_pushed_when_ready, !miss_valid_o || miss_ready_i, clk_i, rst_ni)
-  `AQF_ASSERT(no_walk_under_traffic, !(inval_walk_i && t_valid_q), clk_i, rst_ni)
+  `AQF_ASSERT(no_walk_under_traffic, !(inval_walk_i && (m_valid_q || t_valid_q)), clk_i, rst_ni)
+  `AQF_ASSERT(way_take_when_offered, !way_head_take_i || way_head_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT(victim_never_pinned, !t_alloc || !pinned_q[t_victim_line], clk_i, rst_ni)
+  `AQF_ASSERT(victim_free_or_spare,
+              !t_alloc || line_free[t_victim_line] || line_spare[t_victim_line], clk_i, rst_ni)
+  `AQF_ASSERT(way_replay_on_parked_line, !t_pop_way || (parked_q[t_line] != '0), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(exec_valid_known, exec_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_INIT(cache_sets_pow2, (Sets >= 2) && ((Sets & (Sets - 1)) == 0))
   `AQF_ASSERT_INIT(cache_ways_pow2, (Ways >= 2) && ((Ways & (Ways - 1)) == 0))

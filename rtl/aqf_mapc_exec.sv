@@ -1,8 +1,8 @@
 // Entry access of the map engine /C. An operation that proceeds from the tag
-// stage reads its 32-byte word from the segment RAM in the same cycle, the
-// word is registered in stage 1, and stage 2 applies the operation and writes
-// the whole word back. The two writes that a stage 2 read cannot see yet are
-// forwarded from registers.
+// stage has its segment RAM address registered in stage 0 and reads its
+// 32-byte word there, the word is registered in stage 1, and stage 2 applies
+// the operation and writes the whole word back. The two writes that a stage 2
+// read cannot see yet are forwarded from registers.
 
 `include "aqf_assert.svh"
 
@@ -48,9 +48,27 @@ module aqf_mapc_exec
     return data_addr_t'({line, seg_word_t'(lpn >> WordEntryWidth)});
   endfunction
 
-  // Stage 0 read
-  assign rd_en_o   = exec_valid_i;
-  assign rd_addr_o = word_addr(exec_i.line, exec_i.lpn);
+  // Stage 0, registered read
+  logic       s0_valid_q;
+  exec_op_t   s0_q;
+  data_addr_t s0_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
+      s0_q       <= '0;
+      s0_addr_q  <= '0;
+    end else begin
+      s0_valid_q <= exec_valid_i;
+      if (exec_valid_i) begin
+        s0_q      <= exec_i;
+        s0_addr_q <= word_addr(exec_i.line, exec_i.lpn);
+      end
+    end
+  end
+
+  assign rd_en_o   = s0_valid_q;
+  assign rd_addr_o = s0_addr_q;
 
   // Stage 1 and stage 2
   logic       s1_valid_q;
@@ -67,10 +85,10 @@ module aqf_mapc_exec
       s2_q       <= '0;
       s2_word_q  <= '0;
     end else begin
-      s1_valid_q <= exec_valid_i;
+      s1_valid_q <= s0_valid_q;
       s2_valid_q <= s1_valid_q;
-      if (exec_valid_i) begin
-        s1_q <= exec_i;
+      if (s0_valid_q) begin
+        s1_q <= s0_q;
       end
       if (s1_valid_q) begin
         s2_q      <= s1_q;
@@ -158,7 +176,7 @@ module aqf_mapc_exec
   assign done_write_o       = applied;
   assign done_write_op_o    = s2_valid_q && (s2_q.op != MapLookup);
 
-  assign idle_o             = !s1_valid_q && !s2_valid_q;
+  assign idle_o             = !s0_valid_q && !s1_valid_q && !s2_valid_q;
 
   `AQF_ASSERT(lookup_never_writes, !wr_en_o || (s2_q.op != MapLookup), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(result_valid_known, result_valid_o, clk_i, rst_ni)

@@ -2,9 +2,9 @@ MAPC_BUILD    := $(BUILD)/unit_mapc
 MAPC_GEOMETRY := +define+AQF_VARIANT_C +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 \
                  +define+AQF_PLANES=2 +define+AQF_PAGES_PER_BLOCK=16 +define+AQF_SUPERBLOCKS=64 \
                  +define+AQF_SEGMENT_SETS=4 +define+AQF_SEGMENT_WAYS=2
-MAPC_RTL      := rtl/aqf_mapc_pkg.sv rtl/aqf_mapc_dir.sv rtl/aqf_mapc_cand.sv rtl/aqf_mapc_cache.sv rtl/aqf_mapc_data.sv \
+MAPC_RTL      := rtl/aqf_mapc_pkg.sv rtl/aqf_mapc_dir.sv rtl/aqf_mapc_cand.sv rtl/aqf_mapc_victim.sv rtl/aqf_mapc_match.sv rtl/aqf_mapc_cache.sv rtl/aqf_mapc_data.sv \
                  rtl/aqf_mapc_exec.sv rtl/aqf_mapc_miss.sv rtl/aqf_mapc_load.sv rtl/aqf_mapc_copy.sv \
-                 rtl/aqf_mapc_wb.sv rtl/aqf_mapc_ports.sv rtl/aqf_mapc_issue.sv rtl/aqf_mapc_fence.sv rtl/aqf_map_nand.sv
+                 rtl/aqf_mapc_wb.sv rtl/aqf_mapc_ports.sv rtl/aqf_mapc_issue.sv rtl/aqf_mapc_fence.sv rtl/aqf_mapc_front.sv rtl/aqf_mapc_fetch.sv rtl/aqf_map_nand.sv
 UNIT_TARGETS += test-unit-mapc
 ALL_TESTS    += unit_mapc_directed unit_mapc_random
 $(MAPC_BUILD)/Vtb_mapc: $(COMMON_RTL) $(MAPC_RTL) $(wildcard dv/unit/mapc/*.sv)
