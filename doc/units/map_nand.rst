@@ -18,22 +18,32 @@ engine /D document).
    * - Module
      - Contents
    * - ``aqf_map_nand``
-     - Tag stage pick, load-dirty operations, segment RAM starvation hold,
-       owned-handle pool, completion routing, invalidate
+     - Invalidate, directory change queue, write-back done routing, and the
+       connections of the modules below
+   * - ``aqf_mapc_front``
+     - Request ports, load-dirty operations, segment RAM starvation hold,
+       the pick into the match stage
    * - ``aqf_mapc_ports``
      - Port arbitration and credits, result and change queues
    * - ``aqf_mapc_issue``
      - Die request and buffer command arbitration
    * - ``aqf_mapc_cache``
-     - Line state, the tag stage, the two park queues with the segments
-       waiting in the no-way queue, words written per line
+     - Line state, the match and tag stages, the two park queues, words
+       written per line
+   * - ``aqf_mapc_match``
+     - Segments waiting in the no-way queue and the registered match vector
+   * - ``aqf_mapc_victim``
+     - First and second victim choice of every set, a cycle ahead
    * - ``aqf_mapc_cand``
      - Write-back candidate
    * - ``aqf_mapc_data``
      - Segment RAM and its two read and two write requesters
    * - ``aqf_mapc_exec``
-     - Entry read, operation apply, entry write, forwarding of the last two
-       writes
+     - Registered entry read, operation apply, entry write, forwarding of the
+       last two writes
+   * - ``aqf_mapc_fetch``
+     - Segment loads: owned-handle pool, misses, read fence, load
+       completions and buffer reads
    * - ``aqf_mapc_miss``
      - Directory read and NAND read of each miss
    * - ``aqf_mapc_load``
@@ -189,7 +199,10 @@ operations parked on the line and operations between the tag stage and their
 result. A line can be a victim when it is free, or ready, clean, unpinned and
 both counters are zero.
 
-The tag stage decides every operation in the cycle after it is picked:
+An operation passes two stages before it reaches the segment RAM. The match
+stage compares its segment with the segments of the no-way queue entries
+and registers the match vector. The tag stage, a cycle later, compares the
+tags of the operation's set and decides:
 
 * A hit on a ready line with nothing parked proceeds to the segment RAM.
 * A hit on a loading line, or on a line with parked operations, parks in the
@@ -199,32 +212,77 @@ The tag stage decides every operation in the cycle after it is picked:
 * A miss takes a victim line, starts its load and parks in the way queue.
 * A miss without a victim parks in the no-way queue.
 
-The way queue head replays once its line is ready. The no-way queue head
-replays when its segment hits or its set has a victim. Both queues are in
-order, which keeps the per-LPN order. A segment waiting in the no-way queue
-holds back only the operations on that segment, so hits on the other lines of
-its set go on. The segments of the no-way queue entries are kept in flops
-beside the queue for this compare.
+The way queue head replays once its line is ready, and it leaves the queue
+when it is picked. The no-way queue head replays when its segment hits or
+its set has a victim, and it leaves the queue only when the tag stage takes
+it, so it is not offered again while it is in the match or tag stage. Both
+queues are in order, which keeps the per-LPN order. A segment waiting in the
+no-way queue holds back only the operations on that segment, so hits on the
+other lines of its set go on. The segments of the no-way queue entries are
+kept in flops beside the queue for the match stage.
 
 The victim is a free line first, then a clean idle line starting from the
 set's pointer, which every hit and every load moves past the line it used, so
 with two ways the line used last is never the victim. A clean line whose
 segment was copied by a write-back still in flight is taken only when no
 other line is spare, because that segment cannot be loaded again until the
-write-back ends.
+write-back ends. The choice is made a cycle ahead for every set from the
+registered line state, and each set keeps its first and second choice in
+flops. The tag stage reads the choices of its set and compares nothing but
+one line number.
+
+Pipeline hazards
+----------------
+
+The match vector and the victim choices are a cycle old when the tag stage
+uses them, so the tag stage's own changes of the cycle before are forwarded.
+Nothing stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change made by the older operation
+     - How the younger one sees it
+   * - It parks in the no-way queue on the same segment
+     - The push is forwarded into the match vector, so the younger one
+       parks behind it
+   * - It leaves the no-way queue
+     - The pop clears that bit of the match vector
+   * - It takes a line as victim, parks on it or sends an operation to it
+     - That line is the only one whose state the choices have not seen. When
+       it is the set's first choice, the second choice is used, and a set
+       with no second choice has no victim for that cycle.
+   * - Tag compare, line state, parked and in-flight counts, pins and
+       write-back pages
+     - Read in the tag stage from the flops, so they are current
+
+For example, two misses on different segments of set 3 come back to back.
+The first takes way 1, its set's first choice. In the next cycle the second
+sees way 1 as its first choice and way 2 as its second, and the forward
+gives it way 2. Without the forward both would load into way 1, which the
+assertion ``victim_free_or_spare`` catches.
+
+Assertions of the stages: the registered match vector equals a compare made
+in the tag stage (``match_still_valid``) and names only waiting entries, a
+victim is never pinned and is free or spare when it is taken
+(``victim_never_pinned``, ``victim_free_or_spare``), the two choices of a set
+differ, a way queue replay finds its line with operations parked, and a
+way queue head is taken only when offered.
 
 Entry access
 ------------
 
-An operation that proceeds reads its 32-byte word from the segment RAM in the
-tag stage cycle. Stage 1 registers the word. Stage 2 takes the entry, applies
-the operation, sends the result and change and writes the whole word back.
-A read in stage 0 does not see the writes of the two operations ahead of it,
-so stage 2 forwards the newest of those two when the row matches.
+An operation that proceeds has its segment RAM address registered in stage
+0, which reads its 32-byte word. Stage 1 registers the word. Stage 2 takes
+the entry, applies the operation, sends the result and change and writes the
+whole word back. A read in stage 0 does not see the writes of the two
+operations ahead of it, so stage 2 forwards the newest of those two when the
+row matches.
 
-Hit latency is 4 cycles from the request handshake to ``rsp_valid_o``
-(acceptance, tag stage, stage 1, stage 2 into the result queue). The
-intake-to-enqueue budget of 16 cycles allots 4 cycles to the map pipeline.
+Hit latency is 6 cycles from the request handshake to ``rsp_valid_o``
+(acceptance, match stage, tag stage, stage 0, stage 1, stage 2 into the
+result queue). The intake-to-enqueue budget of 16 cycles allots 4 cycles to
+the map pipeline, so the /C engine takes 2 cycles of the 3 spare.
 
 The entry access has the segment RAM first. Segment fills use the write port
 and write-back copies the read port when the entry access leaves it free. A
@@ -407,10 +465,9 @@ Limitations
   program fail is not handled.
 * Firmware writes to the directory through ``dir_req`` are only safe while
   the engine is quiesced and its cache holds none of that page.
-* The tag stage selects the set, compares the tags, compares the segment
-  with the 52 no-way queue entries and picks a victim in one cycle, and the
-  segment RAM read address comes out of that decision. Nothing has been
-  synthesized or timed, and this stage will likely need splitting.
+* The tag stage still compares the tags of the set, decides, and updates the
+  parked and in-flight counts of the line in one cycle. It has not been
+  timed.
 * The park queues (52 entries each), the no-way segment compare and the
   written-word bits (128 per line) are flops, about 30,000 at full size.
 * A miss read from a page whose write-back has just passed is possible. Such
@@ -421,8 +478,9 @@ Limitations
   keeps two counts and takes a leaving load from the older epoch first.
 * ``dir_change_*`` is not checked by the unit testbench, which ties its
   ready high.
-* ``aqf_map_nand`` holds about 720 lines, past the split guideline. Most of
-  it is wiring of the submodules.
+* The written-word bits are written one bit at a time, at a line (one of
+  32) and a word (one of 128) decoded apart, and read a line at a time
+  through a 32-entry mux.
 * The segment RAM uses the two-port wrapper, which maps to register-file
   macros at full size.
 
@@ -466,12 +524,13 @@ second write-back of a page in flight, and reads of unwritten units.
    * - Figure
      - Value
    * - Hit lookup and hit update latency, handshake to result
-     - 4 cycles
+     - 6 cycles
    * - ``unit_mapc_random`` at its seed 7
-     - 1,103 results, 139 page write-backs, 619 NAND reads, 0 mismatches
+     - 1,234 results, 148 page write-backs, 683 NAND reads, 0 mismatches
    * - The same test run by hand with seeds 1 to 6
-     - 1,154, 1,009, 1,202, 1,187, 825 and 925 results, so seeds 5 and 6
-       fall below the floor of 1,000
+     - 780, 1,028, 1,324, 1,319, 1,073 and 1,365 results, so seed 1 falls
+       below the floor of 1,000. The RTL before the match stage gave 864,
+       986, 898, 913, 1,068 and 1,091 (and 1,125 at seed 7).
 
 With this test's buffer model (one command a cycle at most, 30% backpressure)
 and NAND model (reads of 20 to 220 cycles), the results are limited by the

@@ -682,6 +682,7 @@ module tb_mapc;
     map_entry_t first_page;
     int reads_before;
     longint start;
+    int set_one_others[4] = '{1, 17, 21, 25};
 
     // Access in the first cycle after reset, queued while ready is low
     send(MapPortHostWrite, MapUpdate, lpn_t'(5), 32'h0000_1234, '0);
@@ -704,6 +705,30 @@ module tb_mapc;
     send(MapPortHostWrite, MapUpdate, lpn_t'(7), 32'h0000_0077, '0);
     wait_idle();
     $display("[%0d] hit update latency %0d cycles from acceptance to result", cycle, latency_sum);
+
+    // Two misses of one set in consecutive cycles must load into different
+    // lines, because the victim choices are a cycle old. Segments 9 and 13
+    // (set 1) get NAND copies and are evicted, then looked up together.
+    lpn_a = lpn_t'(9 * EntriesPerHandle + 1);
+    lpn_b = lpn_t'(13 * EntriesPerHandle + 1);
+    send(MapPortHostWrite, MapUpdate, lpn_a, 32'h0000_0909, '0);
+    send(MapPortHostWrite, MapUpdate, lpn_b, 32'h0000_1313, '0);
+    quiesce_and_check("set 1 pages written");
+    foreach (set_one_others[i]) begin
+      send(MapPortHostRead, MapLookup, lpn_t'(set_one_others[i] * EntriesPerHandle), '0, '0);
+      wait_idle();
+    end
+    reads_before = die_reads;
+    send(0, MapLookup, lpn_a, '0, '0);
+    send(1, MapLookup, lpn_b, '0, '0);
+    wait_idle();
+    if (die_reads != reads_before + 2) fail("two misses of one set did not read two segments");
+    reads_before = die_reads;
+    send(2, MapLookup, lpn_a, '0, '0);
+    send(3, MapLookup, lpn_b, '0, '0);
+    wait_idle();
+    if (die_reads != reads_before) fail("a miss of one set evicted the segment loaded beside it");
+    else $display("[%0d] back-to-back misses of one set loaded two lines", cycle);
     backpressure = 20;
     offer = 60;
 
