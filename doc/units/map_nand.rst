@@ -465,9 +465,15 @@ Limitations
   program fail is not handled.
 * Firmware writes to the directory through ``dir_req`` are only safe while
   the engine is quiesced and its cache holds none of that page.
-* The tag stage still compares the tags of the set, decides, and updates the
-  parked and in-flight counts of the line in one cycle. It has not been
-  timed.
+* The engine has been synthesized alone at /C full size (8 sets of 4 ways)
+  and timed before placement at the slow corner with a 3.0 ns clock. Every
+  endpoint in the cache (match stage, victim choices and tag stage) has at
+  least 1,013.6 ps of slack and the entry access at least 1,767.2 ps. The
+  segment RAM's macro pins fail by up to 2,572.1 ps, because their address,
+  enable and data come through the muxes of ``aqf_mapc_data`` (entry access
+  or copy, entry access or load) to 128 register-file macros, on nets of up
+  to 128 pins that do not start at a flop. ``req_valid_i`` to
+  ``req_ready_o`` fails by 11.3 ps.
 * The park queues (52 entries each), the no-way segment compare and the
   written-word bits (128 per line) are flops, about 30,000 at full size.
 * A miss read from a page whose write-back has just passed is possible. Such
@@ -507,7 +513,8 @@ second write-back of a page in flight, and reads of unwritten units.
    * - Test
      - Content
    * - ``unit_mapc_directed``
-     - Access in the first cycle after reset, hit latency, lookups of
+     - Access in the first cycle after reset, hit latency, two misses of one
+       set in consecutive cycles (both segments must stay loaded), lookups of
        written-back segments during a held write-back (no NAND read
        allowed), an update after the copy (must go out in the next
        write-back), two write-backs of one page (the second waits and reads
@@ -531,6 +538,10 @@ second write-back of a page in flight, and reads of unwritten units.
      - 780, 1,028, 1,324, 1,319, 1,073 and 1,365 results, so seed 1 falls
        below the floor of 1,000. The RTL before the match stage gave 864,
        986, 898, 913, 1,068 and 1,091 (and 1,125 at seed 7).
+   * - Intake to die-queue enqueue on a segment hit at the top level
+       (``c.mapc_latency_hit.1``, budget 16)
+     - 12 cycles in each of 200 samples (10 before the match stage and the
+       registered RAM address)
 
 With this test's buffer model (one command a cycle at most, 30% backpressure)
 and NAND model (reads of 20 to 220 cycles), the results are limited by the
