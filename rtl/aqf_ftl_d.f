@@ -80,7 +80,9 @@ rtl/aqf_gc_check.sv
 rtl/aqf_gc_bufport.sv
 rtl/aqf_gc_scrub.sv
 rtl/aqf_gc_credit.sv
+rtl/aqf_gc_request.sv
 rtl/aqf_gc_map.sv
+rtl/aqf_gc_victim.sv
 rtl/aqf_gc.sv
 rtl/aqf_errhdl_log.sv
 rtl/aqf_errhdl.sv

@@ -148,132 +148,65 @@ module aqf_gc
   typedef logic [PlacedCountWidth-1:0] placed_count_t;
   typedef logic [ShareCountWidth-1:0] share_count_t;
 
-  // Watermarks, ignored until the block is formatted because the free count
-  // reads 0 before that
-  logic running_q;
-  logic below_start_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q     <= 1'b0;
-      below_start_q <= 1'b0;
-    end else begin
-      below_start_q <= enable_i && (free_count_i < cfg_i.gc_start);
-      if (!enable_i) begin
-        running_q <= 1'b0;
-      end else if (free_count_i < cfg_i.gc_start) begin
-        running_q <= 1'b1;
-      end else if (free_count_i > cfg_i.gc_stop) begin
-        running_q <= 1'b0;
-      end
-    end
-  end
-
-  // Victim request and latch
-  logic                                asking_q;
-  logic                                awaiting_q;
-  logic                                collecting_q;
+  // Victim sequencing
+  logic                                running;
+  logic                                below_start;
+  logic                                no_victim;
+  logic                                collecting;
   logic                                latch;
   logic                                collected;
   logic                                data_done;
-  logic                                no_victim;
-  superblock_t                         victim_sb_q;
-  valid_count_t                        victim_valid_q;
-  valid_count_t                        victim_units_q;
-  placed_count_t                       target_q;
+  superblock_t                         victim_sb;
+  placed_count_t                       target;
   logic                                walk_start;
   logic                                walk_done;
   logic                                victim_slots_empty;
   logic                                fence_push_ready;
   logic          [FenceCountWidth-1:0] fence_count;
-
-  // Map sweep of the victim
   logic                                unknown;
-  logic                                sweep_needed_q;
-  logic                                sweep_started_q;
   logic                                sweep_start;
   logic                                sweep_busy;
-  logic                                sweep_finished;
 
-  assign latch = victim_valid_i && victim_ready_o;
-  assign victim_ready_o = awaiting_q && !hold_i;
-  assign walk_start = latch && (victim_i.valid != '0);
-  assign sweep_finished = sweep_started_q && !sweep_busy;
-  assign sweep_start = collecting_q && walk_done && victim_slots_empty && sweep_needed_q &&
-                       !sweep_started_q;
-  assign data_done = collecting_q && walk_done && victim_slots_empty &&
-                     (!sweep_needed_q || sweep_finished);
-  assign collected = data_done && fence_push_ready;
-
-  // A request stays up once raised, so a victim that arrives after GC has
-  // stopped is still collected.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      asking_q     <= 1'b0;
-      awaiting_q   <= 1'b0;
-      collecting_q <= 1'b0;
-    end else begin
-      if (asking_q) begin
-        if (victim_req_ready_i) begin
-          asking_q   <= 1'b0;
-          awaiting_q <= 1'b1;
-        end
-      end else if (running_q && !hold_i && !awaiting_q && !collecting_q &&
-                   (fence_count < FenceCountWidth'(FenceDepth))) begin
-        asking_q <= 1'b1;
-      end
-      if (latch) begin
-        awaiting_q   <= 1'b0;
-        collecting_q <= 1'b1;
-      end else if (collected) begin
-        collecting_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_needed_q  <= 1'b0;
-      sweep_started_q <= 1'b0;
-    end else if (latch) begin
-      sweep_needed_q  <= 1'b0;
-      sweep_started_q <= 1'b0;
-    end else begin
-      if (unknown) begin
-        sweep_needed_q <= 1'b1;
-      end
-      if (sweep_start) begin
-        sweep_started_q <= 1'b1;
-      end
-    end
-  end
-
-  assign victim_req_valid_o = asking_q;
-
-  // GC has nothing to collect for while no victim is in hand or promised
-  // and the block manager holds no closed superblock, or while a hold keeps
-  // the next victim away. Pacing is then lifted, or host writes would wait
-  // for credit that no GC unit can earn.
-  assign no_victim = !collecting_q && (hold_i || (!awaiting_q && !victim_avail_i));
-
-  // The erase target is the GC placement count seen with the last swap
-  // result before collection, which counts every unit relocated out of the
-  // victim. Swap results of a scrub can only move it later.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_sb_q    <= '0;
-      victim_valid_q <= '0;
-      victim_units_q <= '0;
-      target_q       <= '0;
-    end else if (latch) begin
-      victim_sb_q    <= victim_i.superblock;
-      victim_valid_q <= victim_i.valid;
-      victim_units_q <= victim_i.units;
-      target_q       <= gc_durable_i;
-    end else if (place_rsp_valid_i) begin
-      target_q <= gc_placed_total_i;
-    end
-  end
+  aqf_gc_victim #(
+      .PlacedCountWidth(PlacedCountWidth),
+      .FenceDepth      (FenceDepth)
+  ) u_victim (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .gc_start_i        (cfg_i.gc_start),
+      .gc_stop_i         (cfg_i.gc_stop),
+      .free_count_i      (free_count_i),
+      .enable_i          (enable_i),
+      .hold_i            (hold_i),
+      .running_o         (running),
+      .below_start_o     (below_start),
+      .no_victim_o       (no_victim),
+      .victim_req_valid_o(victim_req_valid_o),
+      .victim_req_ready_i(victim_req_ready_i),
+      .victim_valid_i    (victim_valid_i),
+      .victim_ready_o    (victim_ready_o),
+      .victim_i          (victim_i),
+      .victim_avail_i    (victim_avail_i),
+      .latch_o           (latch),
+      .walk_start_o      (walk_start),
+      .walk_done_i       (walk_done),
+      .slots_empty_i     (victim_slots_empty),
+      .unknown_i         (unknown),
+      .sweep_start_o     (sweep_start),
+      .sweep_busy_i      (sweep_busy),
+      .collecting_o      (collecting),
+      .data_done_o       (data_done),
+      .collected_o       (collected),
+      .fence_push_ready_i(fence_push_ready),
+      .fence_count_i     (fence_count),
+      .place_rsp_valid_i (place_rsp_valid_i),
+      .gc_durable_i      (gc_durable_i),
+      .gc_placed_total_i (gc_placed_total_i),
+      .victim_sb_o       (victim_sb),
+      .victim_valid_o    (victim_valid_count_o),
+      .victim_units_o    (victim_units_o),
+      .target_o          (target)
+  );
 
   // Scrubs run beside the victim, with their own walker
   logic     scrubbing;
@@ -313,7 +246,7 @@ module aqf_gc
   // victim asked for and not yet taken does not count, because the request
   // can wait for a closed superblock indefinitely. Under hold_i the victim
   // is left at the block manager until the hold ends.
-  assign quiet_o = !collecting_q && !scrubbing && !map_active;
+  assign quiet_o = !collecting && !scrubbing && !map_active;
 
   // Owned handles and their shares. A handle is counted from the stock
   // until its purpose is known, and the stock only fills while the shares
@@ -345,7 +278,7 @@ module aqf_gc
   assign pool_room   = (share_count_t'(stock_count) + walker_held_q + data_held_q +
                         share_count_t'(map_held)) <
                        share_count_t'(WalkerShare + DataShare + MapWalkerShare);
-  assign own_ready_o = (collecting_q || scrubbing || map_active) && handle_push_ready && pool_room;
+  assign own_ready_o = (collecting || scrubbing || map_active) && handle_push_ready && pool_room;
 
   aqf_fifo #(
       .T    (handle_t),
@@ -473,7 +406,7 @@ module aqf_gc
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .sweep_start_i    (sweep_start),
-      .victim_sb_i      (victim_sb_q),
+      .victim_sb_i      (victim_sb),
       .sweep_busy_o     (sweep_busy),
       .slot_valid_i     (slot_map_valid),
       .slot_ready_o     (slot_map_ready),
@@ -661,8 +594,8 @@ module aqf_gc
       .rst_ni              (rst_ni),
       .push_valid_i        (collected || (map_push_valid && !data_done)),
       .push_ready_o        (fence_push_ready),
-      .push_superblock_i   (data_done ? victim_sb_q : map_push_sb),
-      .push_target_i       (data_done ? target_q : gc_durable_i),
+      .push_superblock_i   (data_done ? victim_sb : map_push_sb),
+      .push_target_i       (data_done ? target : gc_durable_i),
       .count_o             (fence_count),
       .read_fence_flip_o   (read_fence_flip_o),
       .read_fence_drained_i(read_fence_drained_i),
@@ -696,9 +629,9 @@ module aqf_gc
       .units_i      (victim_i.units),
       .wear_i       (victim_i.wear),
       .done_i       (collected),
-      .running_i    (running_q),
+      .running_i    (running),
       .idle_i       (no_victim),
-      .below_start_i(below_start_q),
+      .below_start_i(below_start),
       .host_placed_i(host_placed_i),
       .gc_placed_i  (gc_placed_i || map_placed_i),
       .pace_ok_o    (host_pace_ok_o),
@@ -706,14 +639,9 @@ module aqf_gc
   );
 
   // Status
-  assign gc_active_o          = collecting_q;
-  assign victim_valid_count_o = victim_valid_q;
-  assign victim_units_o       = victim_units_q;
+  assign gc_active_o = collecting;
 
-  `AQF_ASSERT(gc_victim_only_awaited, victim_valid_i |-> (awaiting_q || collecting_q), clk_i,
-              rst_ni)
-  `AQF_ASSERT(gc_victim_sane, latch |-> (victim_i.valid <= victim_i.units), clk_i, rst_ni)
-  `AQF_ASSERT(gc_entries_while_collecting, entry_valid |-> collecting_q, clk_i, rst_ni)
+  `AQF_ASSERT(gc_entries_while_collecting, entry_valid |-> collecting, clk_i, rst_ni)
   `AQF_ASSERT(gc_walker_share, walker_held_q <= share_count_t'(WalkerShare), clk_i, rst_ni)
   `AQF_ASSERT(gc_data_share, data_held_q <= share_count_t'(DataShare), clk_i, rst_ni)
   `AQF_ASSERT(
@@ -725,12 +653,9 @@ module aqf_gc
   `AQF_ASSERT(gc_data_no_underflow,
               (data_held_q + share_count_t'(data_take)) >= share_count_t'(data_released), clk_i,
               rst_ni)
-  `AQF_ASSERT(gc_sweep_after_walk,
-              sweep_busy |-> (collecting_q && walk_done && victim_slots_empty), clk_i, rst_ni)
   `AQF_ASSERT(gc_placed_one_stream, !(gc_placed_i && map_placed_i), clk_i, rst_ni)
   `AQF_ASSERT(gc_cpl_kind, die_cpl_valid_i |-> (cpl_kind_bits != 2'd3), clk_i, rst_ni)
   `AQF_ASSERT(gc_erase_done_expected, erase_done_valid_i |-> (erases_q != '0), clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(gc_victim_req, victim_req_valid_o, victim_req_ready_i, 1'b0, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_erase_req, erase_req_valid_o, erase_req_ready_i, erase_req_o, clk_i,
                         rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_die_req, die_req_valid_o, die_req_ready_i, die_req_o, clk_i, rst_ni)

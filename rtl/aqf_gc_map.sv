@@ -74,9 +74,7 @@ module aqf_gc_map
     localparam int unsigned LiveCountWidth = $clog2(LiveDepth + 1);
 
     // Request and latch
-    logic                             asking_q;
-    logic                             awaiting_q;
-    logic                             collecting_q;
+    logic                             collecting;
     logic                             latch;
     logic                             collected;
     superblock_t                      victim_sb_q;
@@ -126,44 +124,41 @@ module aqf_gc_map
     logic                             sweep_offer;
     logic                             checks_idle;
 
-    assign latch          = victim_valid_i && victim_ready_o;
-    assign victim_ready_o = awaiting_q && !hold_i;
-    assign walk_start     = latch && (victim_i.valid != '0);
+    assign walk_start = latch && (victim_i.valid != '0);
+
+    aqf_gc_request u_request (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .want_i            (enable_i && (closed_count_i > limit_i)),
+        .hold_i            (hold_i),
+        .victim_req_valid_o(victim_req_valid_o),
+        .victim_req_ready_i(victim_req_ready_i),
+        .victim_valid_i    (victim_valid_i),
+        .victim_ready_o    (victim_ready_o),
+        .done_i            (collected),
+        .latch_o           (latch),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // Not needed by the map context
+        .awaiting_o        (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .collecting_o      (collecting)
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        asking_q     <= 1'b0;
-        awaiting_q   <= 1'b0;
-        collecting_q <= 1'b0;
-        victim_sb_q  <= '0;
-      end else begin
-        if (asking_q) begin
-          if (victim_req_ready_i) begin
-            asking_q   <= 1'b0;
-            awaiting_q <= 1'b1;
-          end
-        end else if (enable_i && !hold_i && !awaiting_q && !collecting_q &&
-                     (closed_count_i > limit_i)) begin
-          asking_q <= 1'b1;
-        end
-        if (latch) begin
-          awaiting_q   <= 1'b0;
-          collecting_q <= 1'b1;
-          victim_sb_q  <= victim_i.superblock;
-        end else if (collected) begin
-          collecting_q <= 1'b0;
-        end
+        victim_sb_q <= '0;
+      end else if (latch) begin
+        victim_sb_q <= victim_i.superblock;
       end
     end
 
-    assign victim_req_valid_o = asking_q;
-    assign active_o           = collecting_q;
+    assign active_o        = collecting;
 
     // Summary walker, with its own share of summary handles
-    assign room               = held_q < 3'(MapWalkerShare);
-    assign sum_req_valid_o    = walk_sum_valid && room;
-    assign walk_sum_ready     = sum_req_ready_i && room;
-    assign release_done       = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease);
+    assign room            = held_q < 3'(MapWalkerShare);
+    assign sum_req_valid_o = walk_sum_valid && room;
+    assign walk_sum_ready  = sum_req_ready_i && room;
+    assign release_done    = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease);
 
     always_comb begin
       sum_req_o = walk_sum;
@@ -300,7 +295,7 @@ module aqf_gc_map
         if (entry_valid && entry_ready && entry.spare) begin
           sweep_needed_q <= 1'b1;
         end
-        if (collecting_q && walk_done && sweep_needed_q && !sweeping_q) begin
+        if (collecting && walk_done && sweep_needed_q && !sweeping_q) begin
           sweeping_q <= 1'b1;
         end
         if (cand_load && !entry_valid) begin
@@ -314,9 +309,9 @@ module aqf_gc_map
 
     // The victim is collected once every page found live has gone to the
     // map engine and its valid count has reached zero.
-    assign collected = collecting_q && walk_done && (!sweep_needed_q || swept_q) &&
+    assign collected = collecting && walk_done && (!sweep_needed_q || swept_q) &&
                        checks_idle && (live_count == '0) && victim_zero_i && push_ready_i;
-    assign push_valid_o = collecting_q && walk_done && (!sweep_needed_q || swept_q) &&
+    assign push_valid_o = collecting && walk_done && (!sweep_needed_q || swept_q) &&
                           checks_idle && (live_count == '0) && victim_zero_i;
     assign push_superblock_o = victim_sb_q;
 
@@ -324,18 +319,14 @@ module aqf_gc_map
     // dirty segment back only when it needs the line or half of its lines
     // are dirty. We ask it to write back everything, as on a quiesce, so the
     // victim's last pages cannot stay in the cache while traffic is low.
-    assign flush_o = collecting_q && walk_done && (!sweep_needed_q || swept_q) && checks_idle &&
+    assign flush_o = collecting && walk_done && (!sweep_needed_q || swept_q) && checks_idle &&
                      (live_count == '0) && !victim_zero_i;
 
     `AQF_ASSERT(gc_map_live_room, live |-> live_push_ready, clk_i, rst_ni)
     `AQF_ASSERT(gc_map_rsp_expected, dir_rsp_valid_i |-> wait_q, clk_i, rst_ni)
     `AQF_ASSERT(gc_map_share, held_q <= 3'(MapWalkerShare), clk_i, rst_ni)
     `AQF_ASSERT(gc_map_no_underflow, release_done |-> (held_q != '0), clk_i, rst_ni)
-    `AQF_ASSERT(gc_map_entries_while_collecting, entry_valid |-> collecting_q, clk_i, rst_ni)
-    `AQF_ASSERT(gc_map_victim_awaited, victim_valid_i |-> (awaiting_q || collecting_q), clk_i,
-                rst_ni)
-    `AQF_ASSERT_HANDSHAKE(gc_map_victim_req, victim_req_valid_o, victim_req_ready_i, 1'b0, clk_i,
-                          rst_ni)
+    `AQF_ASSERT(gc_map_entries_while_collecting, entry_valid |-> collecting, clk_i, rst_ni)
     `AQF_ASSERT_HANDSHAKE(gc_map_dir_req, dir_req_valid_o, dir_req_ready_i, dir_req_page_o, clk_i,
                           rst_ni)
     `AQF_ASSERT_HANDSHAKE(gc_map_load_dirty, load_dirty_valid_o, load_dirty_ready_i,

@@ -1,7 +1,7 @@
 GC_BUILD := $(BUILD)/unit_gc
 GC_RTL   := rtl/aqf_gc_pkg.sv rtl/aqf_gc_walk.sv rtl/aqf_gc_slots.sv rtl/aqf_gc_credit.sv \
             rtl/aqf_gc_fence.sv rtl/aqf_gc_sweep.sv rtl/aqf_gc_check.sv rtl/aqf_gc_bufport.sv rtl/aqf_gc_scrub.sv \
-            rtl/aqf_gc_map.sv rtl/aqf_gc.sv
+            rtl/aqf_gc_request.sv rtl/aqf_gc_map.sv rtl/aqf_gc_victim.sv rtl/aqf_gc.sv
 UNIT_TARGETS += test-unit-gc
 ALL_TESTS    += unit_gc_directed unit_gc_random
 $(GC_BUILD)/Vtb_gc: $(COMMON_RTL) $(wildcard rtl/aqf_gc*.sv) dv/unit/gc/tb_gc.sv
