@@ -16,6 +16,7 @@ rtl/aqf_ram_2p_reg.sv
 rtl/aqf_ram_macro.sv
 rtl/aqf_regfile_macro.sv
 rtl/aqf_regs_wa.sv
+rtl/aqf_regs_count.sv
 rtl/aqf_regs_tbl_window.sv
 rtl/aqf_regs_map_window.sv
 rtl/aqf_regs_dir_window.sv

@@ -109,11 +109,11 @@ module aqf_regs
   logic               format_seen_busy_q;
   logic               quiesce_q;
   logic [       15:0] seq_hi_q;
-  logic [       31:0] erase_refused_q;
-  logic [       31:0] gc_lost_q;
-  logic [       63:0] host_units_q;
-  logic [       63:0] nand_units_q;
-  logic [       31:0] stream_units_q     [Streams];
+  logic [       31:0] erase_refused_count;
+  logic [       31:0] gc_lost_count;
+  logic [       63:0] host_units;
+  logic [       63:0] nand_units;
+  logic [       31:0] stream_units        [Streams];
   logic [IrqBits-1:0] irq_status_q;
   logic [IrqBits-1:0] irq_mask_q;
   logic [IrqBits-1:0] irq_set;
@@ -174,10 +174,10 @@ module aqf_regs
 
   // Write amplification
   logic                            wa_start;
-  logic                            wa_busy_q;
-  logic                            wa_valid_q;
-  logic                            wa_saturated_q;
-  logic        [             31:0] wa_quotient_q;
+  logic                            wa_busy;
+  logic                            wa_valid;
+  logic                            wa_saturated;
+  logic        [             31:0] wa_quotient;
 
   // pready follows the captured decode, so it stays low in reset and until
   // the synchronizer releases. A transfer whose setup phase was sampled in
@@ -259,29 +259,29 @@ module aqf_regs
       end
       AddrFreeCount:           read_value = 32'(free_count_i);
       AddrEraseSpread:         read_value = {erase_max_i, erase_min_i};
-      AddrEraseRefused:        read_value = erase_refused_q;
+      AddrEraseRefused:        read_value = erase_refused_count;
       AddrMapSetFullWaits:     read_value = map_set_full_waits_i;
       AddrGcStatus:            read_value[0] = gc_active_i;
       AddrGcVictimValid:       read_value = 32'(gc_victim_valid_i);
       AddrGcVictimUnits:       read_value = 32'(gc_victim_units_i);
       AddrGcCredit:            read_value = gc_credit_i[31:0];
       AddrGcCreditHi:          read_value = gc_credit_i[63:32];
-      AddrGcLostUnits:         read_value = gc_lost_q;
+      AddrGcLostUnits:         read_value = gc_lost_count;
       AddrWaCtrl: begin
-        read_value[0] = wa_busy_q;
-        read_value[1] = wa_valid_q;
-        read_value[2] = wa_saturated_q;
+        read_value[0] = wa_busy;
+        read_value[1] = wa_valid;
+        read_value[2] = wa_saturated;
         writable      = 1'b1;
       end
       AddrWriteAmp: begin
-        if (wa_valid_q) begin
-          read_value = wa_saturated_q ? '1 : wa_quotient_q;
+        if (wa_valid) begin
+          read_value = wa_saturated ? '1 : wa_quotient;
         end
       end
-      AddrHostUnitsLo:         read_value = host_units_q[31:0];
-      AddrHostUnitsHi:         read_value = host_units_q[63:32];
-      AddrNandUnitsLo:         read_value = nand_units_q[31:0];
-      AddrNandUnitsHi:         read_value = nand_units_q[63:32];
+      AddrHostUnitsLo:         read_value = host_units[31:0];
+      AddrHostUnitsHi:         read_value = host_units[63:32];
+      AddrNandUnitsLo:         read_value = nand_units[31:0];
+      AddrNandUnitsHi:         read_value = nand_units[63:32];
       AddrTblCtrl: begin
         read_value[1:0] = tbl_table_q;
         read_value[4:2] = tbl_word_q;
@@ -359,7 +359,7 @@ module aqf_regs
       default: begin
         if (stream_hit) begin
           if (32'(stream_index) < Streams) begin
-            read_value = stream_units_q[stream_index];
+            read_value = stream_units[stream_index];
           end
         end else begin
           read_mapped = 1'b0;
@@ -501,48 +501,27 @@ module aqf_regs
     end
   end
 
-  // Counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_units_q    <= '0;
-      nand_units_q    <= '0;
-      erase_refused_q <= '0;
-      gc_lost_q       <= '0;
-      for (int unsigned stream = 0; stream < Streams; stream++) begin
-        stream_units_q[stream] <= '0;
-      end
-    end else begin
-      if (host_unit_placed_i) begin
-        host_units_q <= host_units_q + 64'd1;
-      end
-      nand_units_q <= nand_units_q + 64'(nand_units_programmed_i);
-      if (erase_refused_i) begin
-        erase_refused_q <= erase_refused_q + 32'd1;
-      end
-      if (gc_lost_i) begin
-        gc_lost_q <= gc_lost_q + 32'd1;
-      end
-      for (int unsigned stream = 0; stream < Streams; stream++) begin
-        if (stream_unit_placed_i[stream]) begin
-          stream_units_q[stream] <= stream_units_q[stream] + 32'd1;
-        end
-      end
-    end
-  end
-
-  // Write amplification, NAND units * 2^16 / host units
+  // Counters and write amplification
   assign wa_start = write_access && (paddr_i == AddrWaCtrl) && pwdata_i[0];
 
-  aqf_regs_wa u_wa (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (wa_start),
-      .host_units_i(host_units_q),
-      .nand_units_i(nand_units_q),
-      .busy_o      (wa_busy_q),
-      .valid_o     (wa_valid_q),
-      .saturated_o (wa_saturated_q),
-      .quotient_o  (wa_quotient_q)
+  aqf_regs_count u_count (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .host_unit_placed_i     (host_unit_placed_i),
+      .stream_unit_placed_i   (stream_unit_placed_i),
+      .nand_units_programmed_i(nand_units_programmed_i),
+      .erase_refused_i        (erase_refused_i),
+      .gc_lost_i              (gc_lost_i),
+      .host_units_o           (host_units),
+      .nand_units_o           (nand_units),
+      .erase_refused_o        (erase_refused_count),
+      .gc_lost_o              (gc_lost_count),
+      .stream_units_o         (stream_units),
+      .wa_start_i             (wa_start),
+      .wa_busy_o              (wa_busy),
+      .wa_valid_o             (wa_valid),
+      .wa_saturated_o         (wa_saturated),
+      .wa_quotient_o          (wa_quotient)
   );
 
   // Error log, read at its head and popped by a write
