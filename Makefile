@@ -18,8 +18,8 @@ SMALL_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 +define+
                   +define+AQF_PAGES_PER_BLOCK=16 +define+AQF_SUPERBLOCKS=32 \
                   +define+AQF_MAP_SETS=16 +define+AQF_DESCRIPTORS=64
 COMMON_RTL := rtl/aqf_pkg.sv rtl/aqf_ram_macro_pkg.sv rtl/aqf_rst_sync.sv rtl/aqf_fifo.sv \
-              rtl/aqf_rr_arb.sv rtl/aqf_ram_1p.sv rtl/aqf_ram_2p.sv rtl/aqf_ram_2p_reg.sv \
-              rtl/aqf_ram_macro.sv rtl/aqf_regfile_macro.sv $(MACRO_SIM)
+              rtl/aqf_rr_arb.sv rtl/aqf_ram_1p.sv rtl/aqf_ram_2p_tiles.sv rtl/aqf_ram_2p.sv \
+              rtl/aqf_ram_2p_reg.sv rtl/aqf_ram_macro.sv rtl/aqf_regfile_macro.sv $(MACRO_SIM)
 
 # Simulation builds: assertions on, warnings left to `make lint`. Each build
 # adds its wall time to $(RESULTS)/builds.txt.

@@ -12,6 +12,7 @@ rtl/aqf_rst_sync.sv
 rtl/aqf_fifo.sv
 rtl/aqf_rr_arb.sv
 rtl/aqf_ram_1p.sv
+rtl/aqf_ram_2p_tiles.sv
 rtl/aqf_ram_2p.sv
 rtl/aqf_ram_2p_reg.sv
 rtl/aqf_ram_macro.sv
