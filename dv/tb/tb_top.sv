@@ -86,47 +86,51 @@ module tb_top;
   logic pslverr;
   logic irq;
 
+  // Ports of both tops, connected once
+`define AQF_TB_DUT_PORTS \
+    .clk_i              (clk), \
+    .rst_ni             (rst_n), \
+    .host_cmd_valid_i   (host_cmd_valid), \
+    .host_cmd_ready_o   (host_cmd_ready), \
+    .host_cmd_i         (host_cmd), \
+    .host_cpl_valid_o   (host_cpl_valid), \
+    .host_cpl_ready_i   (host_cpl_ready), \
+    .host_cpl_o         (host_cpl), \
+    .buf_whandle_valid_i(whandle_valid), \
+    .buf_whandle_ready_o(whandle_ready), \
+    .buf_whandle_i      (whandle), \
+    .buf_alloc_valid_i  (alloc_valid), \
+    .buf_alloc_ready_o  (alloc_ready), \
+    .buf_alloc_handle_i (alloc_handle), \
+    .buf_cmd_valid_o    (buf_cmd_valid), \
+    .buf_cmd_ready_i    (buf_cmd_ready), \
+    .buf_cmd_o          (buf_cmd), \
+    .buf_rsp_valid_i    (buf_rsp_valid), \
+    .buf_rsp_ready_o    (buf_rsp_ready), \
+    .buf_rsp_i          (buf_rsp), \
+    .fcmd_valid_o       (fcmd_valid), \
+    .fcmd_ready_i       (fcmd_ready), \
+    .fcmd_o             (fcmd), \
+    .fcpl_valid_i       (fcpl_valid), \
+    .fcpl_ready_o       (fcpl_ready), \
+    .fcpl_i             (fcpl), \
+    .fch_idle_i         (fch_idle), \
+    .flash_halt_o       (flash_halt), \
+    .psel_i             (psel), \
+    .penable_i          (penable), \
+    .pwrite_i           (pwrite), \
+    .paddr_i            (paddr), \
+    .pwdata_i           (pwdata), \
+    .pstrb_i            (pstrb), \
+    .pprot_i            (pprot), \
+    .pready_o           (pready), \
+    .prdata_o           (prdata), \
+    .pslverr_o          (pslverr), \
+    .irq_o              (irq)
+
 `ifdef AQF_VARIANT_C
   aqf_ftl_c dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .host_cmd_valid_i   (host_cmd_valid),
-      .host_cmd_ready_o   (host_cmd_ready),
-      .host_cmd_i         (host_cmd),
-      .host_cpl_valid_o   (host_cpl_valid),
-      .host_cpl_ready_i   (host_cpl_ready),
-      .host_cpl_o         (host_cpl),
-      .buf_whandle_valid_i(whandle_valid),
-      .buf_whandle_ready_o(whandle_ready),
-      .buf_whandle_i      (whandle),
-      .buf_alloc_valid_i  (alloc_valid),
-      .buf_alloc_ready_o  (alloc_ready),
-      .buf_alloc_handle_i (alloc_handle),
-      .buf_cmd_valid_o    (buf_cmd_valid),
-      .buf_cmd_ready_i    (buf_cmd_ready),
-      .buf_cmd_o          (buf_cmd),
-      .buf_rsp_valid_i    (buf_rsp_valid),
-      .buf_rsp_ready_o    (buf_rsp_ready),
-      .buf_rsp_i          (buf_rsp),
-      .fcmd_valid_o       (fcmd_valid),
-      .fcmd_ready_i       (fcmd_ready),
-      .fcmd_o             (fcmd),
-      .fcpl_valid_i       (fcpl_valid),
-      .fcpl_ready_o       (fcpl_ready),
-      .fcpl_i             (fcpl),
-      .fch_idle_i         (fch_idle),
-      .flash_halt_o       (flash_halt),
-      .psel_i             (psel),
-      .penable_i          (penable),
-      .pwrite_i           (pwrite),
-      .paddr_i            (paddr),
-      .pwdata_i           (pwdata),
-      .pstrb_i            (pstrb),
-      .pprot_i            (pprot),
-      .pready_o           (pready),
-      .prdata_o           (prdata),
-      .pslverr_o          (pslverr),
-      .irq_o              (irq)
+      `AQF_TB_DUT_PORTS
   );
 
   // No DRAM in /C. The AXI nets stay idle for the port checks.
@@ -137,34 +141,7 @@ module tb_top;
   assign {arlen, arsize, arburst, rready} = '0;
 `else
   aqf_ftl_d dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .host_cmd_valid_i   (host_cmd_valid),
-      .host_cmd_ready_o   (host_cmd_ready),
-      .host_cmd_i         (host_cmd),
-      .host_cpl_valid_o   (host_cpl_valid),
-      .host_cpl_ready_i   (host_cpl_ready),
-      .host_cpl_o         (host_cpl),
-      .buf_whandle_valid_i(whandle_valid),
-      .buf_whandle_ready_o(whandle_ready),
-      .buf_whandle_i      (whandle),
-      .buf_alloc_valid_i  (alloc_valid),
-      .buf_alloc_ready_o  (alloc_ready),
-      .buf_alloc_handle_i (alloc_handle),
-      .buf_cmd_valid_o    (buf_cmd_valid),
-      .buf_cmd_ready_i    (buf_cmd_ready),
-      .buf_cmd_o          (buf_cmd),
-      .buf_rsp_valid_i    (buf_rsp_valid),
-      .buf_rsp_ready_o    (buf_rsp_ready),
-      .buf_rsp_i          (buf_rsp),
-      .fcmd_valid_o       (fcmd_valid),
-      .fcmd_ready_i       (fcmd_ready),
-      .fcmd_o             (fcmd),
-      .fcpl_valid_i       (fcpl_valid),
-      .fcpl_ready_o       (fcpl_ready),
-      .fcpl_i             (fcpl),
-      .fch_idle_i         (fch_idle),
-      .flash_halt_o       (flash_halt),
+      `AQF_TB_DUT_PORTS,
       .m_axi_awvalid_o    (awvalid),
       .m_axi_awready_i    (awready),
       .m_axi_awid_o       (awid),
@@ -193,20 +170,10 @@ module tb_top;
       .m_axi_rid_i        (rid),
       .m_axi_rdata_i      (rdata),
       .m_axi_rresp_i      (rresp),
-      .m_axi_rlast_i      (rlast),
-      .psel_i             (psel),
-      .penable_i          (penable),
-      .pwrite_i           (pwrite),
-      .paddr_i            (paddr),
-      .pwdata_i           (pwdata),
-      .pstrb_i            (pstrb),
-      .pprot_i            (pprot),
-      .pready_o           (pready),
-      .prdata_o           (prdata),
-      .pslverr_o          (pslverr),
-      .irq_o              (irq)
+      .m_axi_rlast_i      (rlast)
   );
 `endif
+`undef AQF_TB_DUT_PORTS
 
   aqf_host_driver host (
       .clk_i          (clk),
