@@ -114,6 +114,7 @@ module aqf_gc_walk
   plane_t        fetch_plane_q;
   handle_index_t fetch_unit_q;
   block_index_t  fetch_block;
+  block_mask_t   retired_order;
   block_mask_t   retired_q;
   logic          block_good;
   logic          die_last;
@@ -150,8 +151,17 @@ module aqf_gc_walk
     end
   end
 
+  // Retired blocks are kept in walk order and turned by one at every step,
+  // so the block being fetched is always bit 0. Indexing the mask by block
+  // would put a mux over every block of the superblock on this path.
+  for (genvar plane = 0; plane < Planes; plane++) begin : g_retired_plane
+    for (genvar die = 0; die < Dies; die++) begin : g_retired_die
+      assign retired_order[plane*Dies+die] = retired_i[{die_t'(die), plane_t'(plane)}];
+    end
+  end
+
   assign fetch_block = {fetch_die_q, fetch_plane_q};
-  assign block_good = !retired_q[fetch_block];
+  assign block_good = !retired_q[0];
   assign die_last = (fetch_die_q == die_t'(Dies - 1));
   assign plane_last = (fetch_plane_q == plane_t'(Planes - 1));
   assign unit_last = (fetch_unit_q == handle_index_t'(SummaryHandles - 1));
@@ -209,11 +219,12 @@ module aqf_gc_walk
       fetch_die_q     <= '0;
       fetch_plane_q   <= '0;
       fetch_unit_q    <= '0;
-      retired_q       <= retired_i;
+      retired_q       <= retired_order;
       scrub_q         <= scrub_i;
       victim_sb_q     <= victim_sb_i;
       scrub_handles_q <= scrub_handles_i;
     end else if (fetch_skip || fetch_issue) begin
+      retired_q   <= {retired_q[0], retired_q[BlocksPerSuperblock-1:1]};
       fetch_die_q <= fetch_die_q + 1'b1;
       if (die_last) begin
         fetch_die_q   <= '0;
