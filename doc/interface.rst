@@ -732,14 +732,14 @@ operation of its own. Bits not listed read 0.
    * - 0x034
      - ``SUSPEND_HOLD``
      - RW
-     - 64
+     - 2000
      - [15:0] cycles the host-read queue of a die must stay empty before a
        suspended operation resumes, for suspend windows 1 to 3
      - None
    * - 0x038
      - ``SUSPEND_HOLD_LAST``
      - RW
-     - 512
+     - 8000
      - [15:0] the same for the fourth suspend window of an operation
      - None
    * - 0x03C

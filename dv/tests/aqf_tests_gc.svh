@@ -1064,6 +1064,9 @@ task automatic test_read_wait();
   int worst_die;
   longint worst_oldest;
   longint worst_issue;
+  longint mix_start;
+  longint mix_cycles;
+  longint mix_writes = 0;
 
   void'($value$plusargs("read_wait_commands=%d", commands));
   gc_start_test("small");
@@ -1075,12 +1078,17 @@ task automatic test_read_wait();
   ops_base = aqf_tb_pkg::flash.log.size();
   probes.latency.delete();
 
+  mix_start = cycle;
   for (int i = 0; i < commands; i++) begin
     if ($urandom_range(0, 99) < read_percent)
       send_op(aqf_pkg::HostRead, $urandom_range(0, GcSpan - 1), 1);
-    else send_op(aqf_pkg::HostWrite, $urandom_range(0, GcSpan - 1), 1);
+    else begin
+      send_op(aqf_pkg::HostWrite, $urandom_range(0, GcSpan - 1), 1);
+      mix_writes++;
+    end
   end
   host.wait_done();
+  mix_cycles = cycle - mix_start;
   foreach (probes.latency[p])
     enqueues[int'(probes.latency[p].tag) * 32 + int'(probes.latency[p].index)].push_back(
         probes.latency[p].enqueue_cycle);
@@ -1136,6 +1144,8 @@ task automatic test_read_wait();
            waits.size(), max_of(waits), p9999, bound);
   $display("read_wait: %0d reads met an operation suspended 4 times, longest wait %0d cycles",
            fourth_waits.size(), max_of(fourth_waits));
+  $display("read_wait: %0d host write units in %0d cycles, %0d units per million cycles",
+           mix_writes, mix_cycles, mix_cycles > 0 ? mix_writes * 1000000 / mix_cycles : 0);
   if (worst_wait >= 0)
     $display("read_wait: longest wait on die %0d, oldest from cycle %0d, issued at cycle %0d",
              worst_die, worst_oldest, worst_issue);

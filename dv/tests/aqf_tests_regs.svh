@@ -72,8 +72,8 @@ function automatic void regs_spec(output regs_spec_t map[$]);
   map.push_back('{"RESERVE", RegReserve, RegsRw, 4, 32'hFFFF, 1, 0});
   map.push_back('{"PAD_TIMEOUT", RegPadTimeout, RegsRw, 4096, 32'hFFFF_FFFF, 0, 0});
   map.push_back('{"COLD_LENGTH", RegColdLength, RegsRw, 8, 32'h3F, 0, 0});
-  map.push_back('{"SUSPEND_HOLD", RegSuspendHold, RegsRw, 64, 32'hFFFF, 0, 0});
-  map.push_back('{"SUSPEND_HOLD_LAST", RegSuspendHoldLast, RegsRw, 512, 32'hFFFF, 0, 0});
+  map.push_back('{"SUSPEND_HOLD", RegSuspendHold, RegsRw, 2000, 32'hFFFF, 0, 0});
+  map.push_back('{"SUSPEND_HOLD_LAST", RegSuspendHoldLast, RegsRw, 8000, 32'hFFFF, 0, 0});
   map.push_back('{"ERASE_AGE_LIMIT", RegEraseAgeLimit, RegsRw, 65536, 32'hFFFF_FFFF, 0, 0});
   map.push_back('{"WEAR_THRESHOLD", RegWearThreshold, RegsRw, 1024, 32'hFFFF, 0, 0});
   map.push_back('{"MIN_GOOD_BLOCKS", RegMinGoodBlocks, RegsRw,

@@ -11,7 +11,7 @@ GC_TESTS_SMALL := \
   gc_erase_after_program:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
   seq_next_rebuild:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
   read_meets_fourth_suspend:1:+max_cycles=2000000,+quiet,+tprog=600 \
-  read_wait:1:+max_cycles=4000000,+quiet,+suspend_hold=2000,+suspend_hold_last=8000
+  read_wait:1:+max_cycles=4000000,+quiet
 
 GC_TESTS_PERF := \
   latency_gc:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000
