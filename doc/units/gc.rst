@@ -11,7 +11,7 @@ the block manager for erase. Meanwhile the next victim is already being
 collected. Scrubs of failed blocks run beside the victim with their own
 walker. The engine also paces host writes with a credit balance.
 
-The design is split over eleven files:
+The design is split over thirteen files:
 
 .. list-table::
    :header-rows: 1
@@ -19,8 +19,14 @@ The design is split over eleven files:
    * - Module
      - Contents
    * - ``aqf_gc``
-     - Watermarks, victim request and latch, owned-handle stock and shares,
-       die read merge, collection end, erase fence and pacing instances
+     - Owned-handle stock and shares, die read merge, and the wiring of the
+       modules below
+   * - ``aqf_gc_victim``
+     - Watermarks, the data victim's request and latch, map sweep start,
+       collection end and the erase target
+   * - ``aqf_gc_request``
+     - Victim request and latch handshake, one instance for the data victim
+       and one for the map victim of /C
    * - ``aqf_gc_walk``
      - Summary reads (one unit per die held at once), word reads, entry walk
        in turn over the held units, spare walk for an unreadable summary (one
@@ -87,7 +93,10 @@ hands out their entries in turn.
 Summary units are fetched with the die index fastest: unit 0 of (die 0,
 plane 0), (die 1, plane 0) and so on to the last die, then plane 1 of every
 die, and unit 1 of every block after the last plane. Blocks set in the
-victim's retired mask are skipped. Each fetched unit takes a free place in
+victim's retired mask are skipped. The walker keeps that mask in fetch order
+and turns it by one place at each fetch step, so the current block's bit is
+always bit 0 and no mux over the 256 blocks of a full-size superblock is
+needed. Each fetched unit takes a free place in
 the walker (the lowest) and is read into an owned handle with one die read
 (``ClassGcRead``, one-hot plane, page ``PagesPerBlock - 1``, ``count`` 1,
 ``to_host`` 0, the place in the context). Completions can return in any
