@@ -12,11 +12,13 @@ rtl/aqf_rst_sync.sv
 rtl/aqf_fifo.sv
 rtl/aqf_rr_arb.sv
 rtl/aqf_ram_1p.sv
+rtl/aqf_ram_2p_tiles.sv
 rtl/aqf_ram_2p.sv
 rtl/aqf_ram_2p_reg.sv
 rtl/aqf_ram_macro.sv
 rtl/aqf_regfile_macro.sv
 rtl/aqf_regs_wa.sv
+rtl/aqf_regs_count.sv
 rtl/aqf_regs_tbl_window.sv
 rtl/aqf_regs_map_window.sv
 rtl/aqf_regs_dir_window.sv
@@ -78,7 +80,9 @@ rtl/aqf_gc_check.sv
 rtl/aqf_gc_bufport.sv
 rtl/aqf_gc_scrub.sv
 rtl/aqf_gc_credit.sv
+rtl/aqf_gc_request.sv
 rtl/aqf_gc_map.sv
+rtl/aqf_gc_victim.sv
 rtl/aqf_gc.sv
 rtl/aqf_errhdl_log.sv
 rtl/aqf_errhdl.sv
