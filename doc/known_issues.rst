@@ -89,16 +89,6 @@ Failing tests and missed targets
        free-superblock FIFO. Which of those changes exposes it, and
        whether it causes the fault or changes the timing of an older one,
        is not known yet.
-   * - ``small.rec_fail_read_sweep.1``
-     - In its fourth round the held program's fail completes 347 cycles
-       after the sweep of reads starts, against about 65 in the other
-       rounds, so the sweep's reads end before its window does and 115
-       offsets up to the last swap (offset 544) get no read. The test
-       counts that as a failure of its own stimulus. Every read it made
-       completed with the right data, no copy came from a free handle and
-       the invariants are clean. The sweep is timed from its start rather
-       than from the fail's completion, which the merged design reaches
-       later than the separate branches did.
    * - ``c.mapc_writeback_races.1``
      - The test completes with its invariants and map checks clean, but
        its stimulus never reads a unit of a translation page while that

@@ -754,6 +754,7 @@ task automatic test_rec_fail_read_sweep();
     int stalled = 0;
     int reads = 0;
     longint start;
+    longint sweep_start;
     longint released = 0;
     longint moved_at = 0;
     longint window_end = 0;
@@ -805,25 +806,32 @@ task automatic test_rec_fail_read_sweep();
     // for the sweep
     rec_side_pause = 1'b1;
     while (host.queued != 0 && cycle - start < RecSweepLimit) @(posedge clk);
+    sweep_start = cycle;
     $display("fail_read_sweep round %0d: %0d units of the held program, sweep from cycle %0d",
-             round, lpns.size(), cycle);
+             round, lpns.size(), sweep_start);
 
     fork
       // Reads of the failed units in turn until the release and then of the
       // last one, whose re-issue swap comes last and is followed by the
       // failed slot leaving the lookups. One every RecSweepStride cycles,
-      // and one every cycle from the release until RecSweepDense cycles
-      // after the fail's completion, which comes a few cycles after the
-      // release. The sends are then shifted so that the reads are accepted
-      // at offsets from the completion equal to the round number modulo the
-      // stride, using the lag measured from send to acceptance.
+      // and one every cycle from the end of the fail's array time until
+      // RecSweepDense cycles after its completion. The sends are then
+      // shifted so that the reads are accepted at offsets from the
+      // completion equal to the round number modulo the stride, using the
+      // lag measured from send to acceptance.
+      //
+      // The dense reads start when the NAND model has decided the fail, not
+      // at the release, because a held program that a host read has
+      // suspended ends only after its resume. Reads sent every cycle over
+      // that wait took every tag, and the window after the completion then
+      // went without reads.
       begin
         int n = 0;
         longint next_send = cycle;
         while (!stop) begin
           if (lag < 0 && watch.accepts.size() != 0) lag = watch.accepts[0] - pushes[0];
-          if (released != 0 && (hit.complete_cycle == 0 ||
-                                cycle < hit.complete_cycle + RecSweepDense))
+          if (hit.finished && (hit.complete_cycle == 0 ||
+                               cycle < hit.complete_cycle + RecSweepDense))
             next_send = cycle;
           else if (!aligned && hit.complete_cycle != 0 && lag >= 0) begin
             next_send = cycle;
@@ -853,9 +861,13 @@ task automatic test_rec_fail_read_sweep();
         else port[cycle] = RecPortOther;
       end
 
-      // Release the fail, then follow the re-issue swaps through MAP_*
+      // Release the fail while the program is not suspended, then follow
+      // the re-issue swaps through MAP_*
       begin
         wait_cycles(RecSweepBefore);
+        while ((hit.suspended || hit.suspend_wait != 0 || hit.resume_wait != 0) &&
+               cycle - start < RecSweepLimit)
+          @(posedge clk);
         released = cycle;
         hit.hold_end = 1'b0;
         err_wait_complete(hit);
@@ -896,9 +908,10 @@ task automatic test_rec_fail_read_sweep();
       else covered[offset] = 1'b1;
     end
     if (round == 0 || last_offset < common_last) common_last = last_offset;
-    $display("fail_read_sweep round %0d: die %0d superblock %0d page %0d planes %b ended %s at cycle %0d, %0d units, %0d reads from offset %0d, %0d from flash and %0d by copy, last swap seen by offset %0d, offsets of this round up to %0d: %0d with ready low, %0d missed",
+    $display("fail_read_sweep round %0d: die %0d superblock %0d page %0d planes %b ended %s at cycle %0d (released at %0d, array end at %0d, %0d suspends), %0d units, %0d reads from offset %0d, %0d from flash and %0d by copy, last swap seen by offset %0d, offsets of this round up to %0d: %0d with ready low, %0d missed",
              round, die, hit.block, hit.page, planes, hit.status.name(), hit.complete_cycle,
-             lpns.size(), reads, released - RecSweepBefore - hit.complete_cycle,
+             released, hit.end_cycle, hit.suspends, lpns.size(), reads,
+             sweep_start - hit.complete_cycle,
              watch.flash_reads, watch.copy_reads, moved_at - hit.complete_cycle, last_offset,
              stalled, missed);
     if (hit.status != aqf_pkg::FlashProgramFail)
