@@ -529,11 +529,13 @@ a check that both buffer pools balance and every write handle is back.
        units had a passed re-issued copy when the flush completed
    * - ``rec_fail_read_sweep``
      - Four program fails on different dies, each held at its end while
-       single-unit host reads of its failed units start, then released.
-       From the release on, the reads are of the last failed unit, whose
-       re-issue swap comes last. Round r reads at the cycle offsets from the
-       fail's completion that equal r modulo 4 (and at every offset below
-       8), so the four rounds together read at every offset.
+       single-unit host reads of its failed units start, then released at
+       a cycle where the program is not suspended. From the release on,
+       the reads are of the last failed unit, whose re-issue swap comes
+       last. Reads go every cycle from the end of the fail's array time to
+       8 cycles after its completion, and after that round r reads at the
+       cycle offsets from the completion that equal r modulo 4, so the
+       four rounds together read at every offset.
        One fail has the die's next program queued behind it. Reads, trims
        and short writes run on another range, paused during each sweep
        because the host port takes one command a cycle
