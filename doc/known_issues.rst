@@ -88,7 +88,48 @@ Failing tests and missed targets
        scheduler's descriptor, free-id and link RAMs and of the
        free-superblock FIFO. Which of those changes exposes it, and
        whether it causes the fault or changes the timing of an older one,
-       is not known yet.
+       is not known yet. The summary-lost record (kind 4, page 15 of the
+       failed block) says that GC found that summary page unreadable. Run
+       by hand on seeds 1 to 6 without stalls and with the stalls of
+       ``small.err_mixed.2``, ten runs had program fails. Two failed: seed
+       1 without stalls as above, and seed 5 with stalls, which stopped at
+       the block's ``core_no_erase_refused`` assertion (about cycle 634,094)
+       after a fail on word line 4 of die 0, plane 0 of superblock 19 and
+       a summary-lost record for that block. Seed 3 without stalls and
+       seed 6 with stalls had no program fail, which the test counts as a
+       failure of its stimulus.
+   * - ``small.err_six_blocks.2``
+     - Four held programs of word line 2 (both planes of die 0 and one
+       plane of die 3 in the hot stream, one plane of die 1 and both planes
+       of die 2 in the cold stream) are released in one cycle and fail
+       within 3 cycles (6,403 to 6,406). At about cycle 8,724 the allocator's
+       ``place_plane_good`` assertion fires and the run stops. The same
+       fails on word line 0 (``small.err_six_blocks.1``) pass, with every
+       block retired and the data read back. Whether the double-plane fails
+       or the number of blocks in handling causes it was not looked into.
+   * - ``small.err_pool_full.1``
+     - Every data program of channel 0 is set to fail on one plane under
+       random traffic from cycle 37,830. Program issue stops on every die
+       by cycle 67,414 with 16 programs of channel 0 failed, and from the
+       first progress line (cycle 137,833) on, 256 host commands stay
+       outstanding, none completes and the free count stays at 22, until
+       the watchdog ends the run (2,000,000 cycles). The pool's state
+       cannot be seen from the ports, and with 16 failed programs it cannot
+       have been full of failed programs alone.
+   * - ``small.err_fail_collected.1`` and ``.2``
+     - The tests fail their own check that GC took the superblock while its
+       failed block was still being handled. On seed 1 (fail on the last
+       word line) the first read of the retired bitmap, started right
+       after the fail completed at cycle 15,941, returns only at cycle
+       113,480, with the block retired, and GC's first summary read of the
+       superblock is at cycle 113,457. On seed 2 (word line 2, the next
+       word line queued) the block is seen retired by cycle 60,869 and
+       GC's walk starts at 61,232. In both runs the erase leaves out the
+       retired plane and the data, the invariants and the map check of
+       retired blocks are clean, and no summary-lost record is logged, so
+       neither reproduces ``small.err_mixed.1``. Whether the design keeps
+       a superblock out of GC while one of its blocks is being handled is
+       not stated in the interface specification.
    * - ``c.mapc_writeback_races.1``
      - The test completes with its invariants and map checks clean, but
        its stimulus never reads a unit of a translation page while that
@@ -214,12 +255,17 @@ Known weaknesses
    * - Failed blocks in the error handler
      - The handler keeps at most four failed blocks. Fails of a fifth block
        wait, and five blocks failing with their fails interleaved can hang
-       it.
+       it. ``err_six_blocks`` fails six blocks within 3 cycles: on word
+       line 0 the run passes, and on word line 2 it stops at an allocator
+       assertion (above).
    * - Re-issued GC units and the erase rule
      - A re-issued unit now counts as durable only when its new program
-       passes, for host flushes and for the GC erase rule. No test covers
-       the GC side, because no test fails a GC program and erases its
-       victim.
+       passes, for host flushes and for the GC erase rule.
+       ``err_gc_program_fail`` fails one GC program, which held the last 8
+       of the victim's units and 16 other units, and the victim's erase
+       came 16 cycles after the re-issued copies passed. That is one run of
+       one case. The failed program was full rather than padded, so the
+       pad that GC adds at a victim's end was not tested with a fail.
    * - GC latency run margins
      - ``perf.latency_gc.1`` passes with a longest hit latency of 16 cycles,
        exactly its target (mean 11.18 over 200 samples), and its miss

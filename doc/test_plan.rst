@@ -585,6 +585,84 @@ not completed, because the block may then swap the entry to lost before
 that command's map update overwrites it. The register must lie between the
 two counts.
 
+Error-handler limit tests
+-------------------------
+
+These tests run on the small build, are listed in
+``dv/tests/tests_err2.mk`` (``make test-top-err2``) and run in ``make test``
+with the recovery list. They take their rules from the "NAND errors"
+section of the interface specification and the failed-block and pool
+limits from the architecture's "Errors" and "Write allocator" sections.
+Each ends with the invariant checks after a quiesce, the check that no map
+entry points into a retired block, and the check that every write handle
+is back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks and printed figures
+   * - ``err_fail_collected``
+     - Cold writes one at a time from LPN 0, so that the first cold
+       superblock holds program k on die k mod 4. The program of word line
+       ``+fail_wordline`` on die 0 fails on plane 1 and is held at its end
+       while the stream places on die 0 behind it: the die's summary for
+       the last word line (seeds 1 and 3), or the next word line, full and
+       queued (seed 2, word line 2). Every LPN on the other dies is trimmed
+       and the watermarks are raised before the release, and reads take
+       2,000 cycles from the release on. On seeds 1 and 2 GC has no other
+       victim and takes the superblock when it closes. On seed 3
+       (``+busy_victim=1``) a closed hot superblock is collected first, so
+       the failed block's units wait for GC's slots
+     - The failing program holds the LPNs of the layout. On seeds 1 and 2
+       GC takes the superblock while its failed block is not yet retired (a
+       read of the retired bitmap that started after GC's first read of one
+       of the superblock's summary pages still shows the block good), else
+       the case was not reached. On
+       seed 3 GC is collecting the hot superblock when the fail completes.
+       The erase leaves out the retired plane with ``ERASE_REFUSED`` at 0,
+       and every LPN reads back. Prints the cycles of the fail, the start
+       of GC's walk and the retirement, and the program-fail and
+       summary-lost records
+   * - ``err_six_blocks``
+     - Hot writes of 4 units and cold writes of 8 on their own ranges, and
+       one held program on each die: both planes of die 0 and one of die 3
+       in the hot stream, one plane of die 1 and both of die 2 in the cold
+       stream. All four are released in one cycle, so six blocks fail
+       together, more than the four the error handler keeps. Seed 1 arms
+       the first programs, seed 2 (``+fail_wordline=2``) programs of word
+       line 2 or 3, whose blocks hold passed units to move
+     - The fails complete within one tPROG of each other, every write
+       completes, each of the six blocks ends retired, the log holds one
+       program fail record for each held program and no other, and both
+       ranges read back
+   * - ``err_pool_full``
+     - Writes over 3,000 LPNs, then random traffic (70% writes) while
+       every data program issued on channel 0 fails on its lowest plane,
+       until 64 programs have been set to fail or 600,000 cycles have
+       passed, then 100,000 cycles more of traffic. A progress line every
+       100,000 cycles gives the host commands, the failed programs, the
+       free count and the last program issued on each die
+     - No hang (the watchdog), every command completes, the range reads
+       back. From the NAND log, the largest number of failed programs of
+       channel 0 waiting at once for their units to show up in a later
+       program, an upper bound on those waiting for re-issue. Below the
+       pool's 32 slots the test fails, because the pool was then never
+       full of them
+   * - ``err_gc_program_fail``
+     - Three superblocks of cold data, a flush, every unit of the first
+       superblock but one in six trimmed, and GC of it. The GC program
+       that carries the last of its live units fails on every plane and
+       is held at its end for 300 cycles
+     - Every unit of the failed GC program that is still the newest copy
+       has a passed copy before the victim's first erase, every erase
+       passes the relocation and live-data checks of the GC tests, and
+       after a flush of the whole range every LPN's newest data is
+       programmed on NAND (by number and token) and reads back. Prints
+       each program that carried the victim's units
+
 Register tests
 --------------
 

@@ -32,6 +32,7 @@ task automatic run_test(string name);
 `ifndef AQF_VARIANT_C
       if (!found) run_edge_test(name, found);
       if (!found) run_recovery_test(name, found);
+      if (!found) run_err2_test(name, found);
 `else
       if (!found) run_mapc_test(name, found);
 `endif

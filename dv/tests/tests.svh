@@ -19,6 +19,8 @@
 `include "dispatch_edge.svh"
 `include "aqf_tests_recovery.svh"
 `include "dispatch_recovery.svh"
+`include "aqf_tests_err2.svh"
+`include "dispatch_err2.svh"
 `else
 `include "aqf_tests_mapc.svh"
 `include "dispatch_mapc.svh"

@@ -15,6 +15,10 @@ REC_TESTS_SMALL := \
 # Two power cycles with a rebuild from the spares after each
 REC_TESTS_SMALL += rec_rebuild_seq_next:1:+max_cycles=2000000,+quiet
 
+# The error handler's limits, run by make test as runs of this list
+-include dv/tests/tests_err2.mk
+REC_TESTS_SMALL += $(ERR2_TESTS_SMALL)
+
 .PHONY: test-top-recovery
 
 test-top-recovery: $(TB_SMALL_BUILD)/Vtb_top
