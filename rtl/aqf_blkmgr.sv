@@ -1,9 +1,10 @@
 // Block manager: per-superblock valid count, erase count, good-block count
 // and state in one record table, the retired bitmap, the free FIFO and the
-// victim min-tree. Every table change goes through one two-stage pipeline
-// (read, then modify and write) that takes one operation a cycle, with the
-// written record forwarded to the next read. Erases are walked out die by die
-// and finish in the order they started, so format pushes ascending numbers.
+// victim min-trees. Every table change goes through one three-stage pipeline
+// (issue, RAM read, then modify and write) that takes one operation a cycle,
+// with the writes still in flight forwarded to later reads. Erases are walked
+// out die by die and finish in the order they started, so format pushes
+// ascending numbers.
 
 `include "aqf_assert.svh"
 
@@ -83,29 +84,20 @@ module aqf_blkmgr
     output tbl_rsp_t          tbl_rsp_o
 );
 
-  localparam int unsigned ChangeDepth = 4;
-
-  typedef struct packed {
-    logic        increment;
-    superblock_t superblock;
-  } change_op_t;
-
   // Pipeline signals
   logic                                   issue_valid;
   op_t                                    issue;
   logic                                   issue_reads_retired;
-  logic                                   b_valid_q;
-  op_t                                    b_op_q;
-  logic                                   b_forward_q;
-  record_t                                b_forward_record_q;
-  record_t                                record_ram;
+  logic                                   r_valid;
+  op_t                                    r_op;
+  logic                                   b_valid;
+  op_t                                    b_op;
   record_t                                record;
   record_t                                record_new;
   logic                                   record_we;
   block_mask_t                            retired_old;
   block_mask_t                            retired_new;
   logic                                   retired_we;
-  logic                                   retired_busy;
 
   // Stage B results
   logic                                   free_push;
@@ -127,14 +119,7 @@ module aqf_blkmgr
   logic                                   tree_init_done;
 
   // Change queue
-  change_op_t                             change_queue_q      [ChangeDepth];
-  logic              [               1:0] change_head_q;
-  logic              [               1:0] change_tail_q;
-  logic              [               2:0] change_count_q;
-  logic                                   change_accept;
-  logic                                   change_pop;
-  logic                                   change_dec;
-  logic                                   change_inc;
+  logic                                   change_empty;
 
   // Free FIFO
   logic                                   free_pop;
@@ -146,7 +131,6 @@ module aqf_blkmgr
   // Erase slots
   logic                                   finish_ready;
   logic                                   finish_issue;
-  logic                                   erase_start_ok;
   logic              [SlotCountWidth-1:0] slot_count;
   logic                                   walk_active;
   logic                                   slot_live;
@@ -167,8 +151,6 @@ module aqf_blkmgr
   // Grant, close count, format and tree updates
   logic                                   grant_out_valid_q;
   sb_grant_t                              grant_out_q;
-  logic                                   host_stream;
-  logic                                   grant_ok;
   logic                                   format_active_q;
   logic                                   format_erase_q;
   logic                                   format_issued_q;
@@ -197,224 +179,96 @@ module aqf_blkmgr
 
   assign init_done_o = init_done_q;
 
-  // Change queue. An erase request holds new changes off until the queue is
-  // empty, because the last relocation's change must land before the check.
-  // A change splits into a decrement of the old superblock
-  // and an increment of the new one; space for both is kept, so a change is
-  // taken every other cycle while the pipeline drains one a cycle.
-  assign change_dec = entry_is_pua(change_i.old_entry);
-  assign change_inc = entry_is_pua(change_i.new_entry);
-  assign change_ready_o = init_done_q && (change_count_q <= 3'(ChangeDepth - 2)) &&
-                          (victim_state == VictimIdle) && !erase_req_valid_i;
-  assign change_accept = change_valid_i && change_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      change_head_q  <= '0;
-      change_tail_q  <= '0;
-      change_count_q <= '0;
-    end else begin
-      change_head_q <= change_head_q + 2'(change_pop);
-      change_tail_q  <= change_tail_q + 2'(change_accept && change_dec) +
-                        2'(change_accept && change_inc);
-      change_count_q <= change_count_q + 3'(change_accept && change_dec) +
-                        3'(change_accept && change_inc) - 3'(change_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (change_accept && change_dec) begin
-      change_queue_q[change_tail_q] <= '{
-          increment: 1'b0,
-          superblock: entry_to_pua(change_i.old_entry).superblock
-      };
-    end
-    if (change_accept && change_inc) begin
-      change_queue_q[change_tail_q+2'(change_dec)] <= '{
-          increment: 1'b1,
-          superblock: entry_to_pua(change_i.new_entry).superblock
-      };
-    end
-  end
-
-  // Issue arbitration
-  assign retired_busy = b_valid_q && (b_op_q.op inside {OpSweep, OpEraseCompletion, OpRetire,
-                                                        OpTableWrite});
-  assign erase_start_ok = (slot_count < SlotCountWidth'(EraseSlots)) && !walk_active &&
-                          !(b_valid_q && (b_op_q.op inside {OpEraseCheck, OpFormat}));
-  assign host_stream = (sb_req_stream_i == StreamHot) || (sb_req_stream_i == StreamCold);
-  assign grant_ok = sb_req_valid_i && free_head_valid && !grant_out_valid_q &&
-                    !(b_valid_q && (b_op_q.op == OpGrant)) &&
-                    (!host_stream || (free_count > cfg_i.reserve));
-
-  always_comb begin
-    issue               = '0;
-    issue_valid         = 1'b0;
-    issue_reads_retired = 1'b0;
-    die_cpl_ready_o     = 1'b0;
-    retire_ready_o      = 1'b0;
-    finish_issue        = 1'b0;
-    sb_closed_ready_o   = 1'b0;
-    sb_req_ready_o      = 1'b0;
-    free_pop            = 1'b0;
-    victim_req_ready_o  = 1'b0;
-    erase_req_ready_o   = 1'b0;
-    change_pop          = 1'b0;
-    tbl_req_ready_o     = 1'b0;
-    format_issue        = 1'b0;
-    map_take_issue      = 1'b0;
-
-    if (sweeping_q) begin
-      issue_valid      = 1'b1;
-      issue.op         = OpSweep;
-      issue.superblock = sweep_index_q;
-    end else if (!init_done_q || (victim_state == VictimDecide)) begin
-      issue_valid = 1'b0;
-    end else if (victim_state == VictimTake) begin
-      if (!retired_busy) begin
-        issue_valid         = 1'b1;
-        issue_reads_retired = 1'b1;
-        issue.op            = OpTake;
-        issue.superblock    = victim_sb;
-        issue.flag          = victim_wear;
-        victim_req_ready_o  = 1'b1;
-      end
-    end else if (victim_state == VictimDrain) begin
-      if (change_count_q != '0) begin
-        issue_valid      = 1'b1;
-        change_pop       = 1'b1;
-        issue.op         = change_queue_q[change_head_q].increment ? OpIncrement : OpDecrement;
-        issue.superblock = change_queue_q[change_head_q].superblock;
-      end
-    end else if (die_cpl_valid_i && !retired_busy) begin
-      issue_valid         = 1'b1;
-      issue_reads_retired = 1'b1;
-      die_cpl_ready_o     = 1'b1;
-      issue.op            = OpEraseCompletion;
-      issue.slot          = slot_t'(die_cpl_i.ctx);
-      issue.superblock    = cpl_superblock;
-      issue.die           = die_cpl_i.die;
-      issue.planes        = (die_cpl_i.status == FlashEraseFail) ? die_cpl_i.fail_planes : '0;
-    end else if (retire_valid_i && !retired_busy) begin
-      issue_valid         = 1'b1;
-      issue_reads_retired = 1'b1;
-      retire_ready_o      = 1'b1;
-      issue.op            = OpRetire;
-      issue.superblock    = retire_i.superblock;
-      issue.die           = retire_i.die;
-      issue.planes        = retire_i.planes;
-    end else if (finish_ready) begin
-      issue_valid      = 1'b1;
-      finish_issue     = 1'b1;
-      issue.op         = OpEraseFinish;
-      issue.superblock = slot_head_sb;
-      issue.flag       = slot_head_gc;
-    end else if (sb_closed_valid_i) begin
-      issue_valid       = 1'b1;
-      sb_closed_ready_o = 1'b1;
-      issue.op          = OpClose;
-      issue.superblock  = sb_closed_i;
-    end else if (grant_ok && !retired_busy) begin
-      issue_valid         = 1'b1;
-      issue_reads_retired = 1'b1;
-      sb_req_ready_o      = 1'b1;
-      free_pop            = 1'b1;
-      issue.op            = OpGrant;
-      issue.superblock    = free_head;
-      issue.stream        = sb_req_stream_i;
-    end else if (map_take_valid && !retired_busy) begin
-      issue_valid         = 1'b1;
-      issue_reads_retired = 1'b1;
-      map_take_issue      = 1'b1;
-      issue.op            = OpTakeMap;
-      issue.superblock    = map_take_sb;
-    end else if (erase_req_valid_i && (change_count_q == '0) && erase_credit &&
-                 erase_start_ok && !retired_busy) begin
-      issue_valid         = 1'b1;
-      issue_reads_retired = 1'b1;
-      erase_req_ready_o   = 1'b1;
-      issue.op            = OpEraseCheck;
-      issue.superblock    = erase_req_i;
-    end else if (change_count_q != '0) begin
-      issue_valid      = 1'b1;
-      change_pop       = 1'b1;
-      issue.op         = change_queue_q[change_head_q].increment ? OpIncrement : OpDecrement;
-      issue.superblock = change_queue_q[change_head_q].superblock;
-    end else if (tbl_req_valid_i && !retired_busy) begin
-      issue_valid         = 1'b1;
-      issue_reads_retired = 1'b1;
-      tbl_req_ready_o     = 1'b1;
-      issue.op            = tbl_req_i.write ? OpTableWrite : OpTableRead;
-      issue.superblock    = tbl_req_i.index;
-      issue.table_id      = tbl_req_i.table_id;
-      issue.word          = tbl_req_i.word;
-      issue.wdata         = tbl_req_i.wdata;
-    end else if (format_active_q && !format_issued_q && !retired_busy &&
-                 (!format_erase_q || erase_start_ok)) begin
-      issue_valid         = 1'b1;
-      issue_reads_retired = 1'b1;
-      format_issue        = 1'b1;
-      issue.op            = OpFormat;
-      issue.superblock    = format_index_q;
-      issue.flag          = format_erase_q;
-    end
-  end
+  // Issue
+  aqf_blkmgr_issue u_issue (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .sweeping_i           (sweeping_q),
+      .sweep_index_i        (sweep_index_q),
+      .init_done_i          (init_done_q),
+      .reserve_i            (cfg_i.reserve),
+      .change_valid_i       (change_valid_i),
+      .change_ready_o       (change_ready_o),
+      .change_i             (change_i),
+      .change_empty_o       (change_empty),
+      .sb_req_valid_i       (sb_req_valid_i),
+      .sb_req_ready_o       (sb_req_ready_o),
+      .sb_req_stream_i      (sb_req_stream_i),
+      .sb_closed_valid_i    (sb_closed_valid_i),
+      .sb_closed_ready_o    (sb_closed_ready_o),
+      .sb_closed_i          (sb_closed_i),
+      .victim_req_ready_o   (victim_req_ready_o),
+      .erase_req_valid_i    (erase_req_valid_i),
+      .erase_req_ready_o    (erase_req_ready_o),
+      .erase_req_i          (erase_req_i),
+      .die_cpl_valid_i      (die_cpl_valid_i),
+      .die_cpl_ready_o      (die_cpl_ready_o),
+      .die_cpl_i            (die_cpl_i),
+      .retire_valid_i       (retire_valid_i),
+      .retire_ready_o       (retire_ready_o),
+      .retire_i             (retire_i),
+      .tbl_req_valid_i      (tbl_req_valid_i),
+      .tbl_req_ready_o      (tbl_req_ready_o),
+      .tbl_req_i            (tbl_req_i),
+      .victim_state_i       (victim_state),
+      .victim_sb_i          (victim_sb),
+      .victim_wear_i        (victim_wear),
+      .map_take_valid_i     (map_take_valid),
+      .map_take_sb_i        (map_take_sb),
+      .map_take_issue_o     (map_take_issue),
+      .free_head_valid_i    (free_head_valid),
+      .free_head_i          (free_head),
+      .free_count_i         (free_count),
+      .free_pop_o           (free_pop),
+      .grant_out_valid_i    (grant_out_valid_q),
+      .finish_ready_i       (finish_ready),
+      .finish_issue_o       (finish_issue),
+      .slot_head_sb_i       (slot_head_sb),
+      .slot_head_gc_i       (slot_head_gc),
+      .cpl_superblock_i     (cpl_superblock),
+      .slot_count_i         (slot_count),
+      .walk_active_i        (walk_active),
+      .erase_credit_i       (erase_credit),
+      .format_active_i      (format_active_q),
+      .format_erase_i       (format_erase_q),
+      .format_issued_i      (format_issued_q),
+      .format_index_i       (format_index_q),
+      .format_issue_o       (format_issue),
+      .r_valid_i            (r_valid),
+      .r_op_i               (r_op),
+      .b_valid_i            (b_valid),
+      .b_op_i               (b_op),
+      .issue_valid_o        (issue_valid),
+      .issue_o              (issue),
+      .issue_reads_retired_o(issue_reads_retired)
+  );
 
   // Tables
-  aqf_ram_2p #(
-      .Depth(Superblocks),
-      .Width($bits(record_t))
-  ) u_record_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (record_we),
-      .wr_addr_i(b_op_q.superblock),
-      .wr_data_i(record_new),
-      .rd_en_i  (issue_valid && (issue.op != OpSweep)),
-      .rd_addr_i(issue.superblock),
-      .rd_data_o(record_ram)
+  aqf_blkmgr_pipe u_pipe (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .issue_valid_i        (issue_valid),
+      .issue_i              (issue),
+      .issue_reads_retired_i(issue_reads_retired),
+      .r_valid_o            (r_valid),
+      .r_op_o               (r_op),
+      .b_valid_o            (b_valid),
+      .b_op_o               (b_op),
+      .record_o             (record),
+      .retired_o            (retired_old),
+      .record_we_i          (record_we),
+      .record_new_i         (record_new),
+      .retired_we_i         (retired_we),
+      .retired_new_i        (retired_new)
   );
-
-  // One port is enough for the bitmap because its writers are rare. An
-  // operation that reads it is held back while stage B writes it.
-  aqf_ram_1p #(
-      .Depth(Superblocks),
-      .Width(BlocksPerSuperblock)
-  ) u_retired_ram (
-      .clk_i  (clk_i),
-      .req_i  (retired_we || (issue_valid && issue_reads_retired)),
-      .we_i   (retired_we),
-      .addr_i (retired_we ? b_op_q.superblock : issue.superblock),
-      .wdata_i(retired_new),
-      .rdata_o(retired_old)
-  );
-
-  // Stage B registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q   <= 1'b0;
-      b_forward_q <= 1'b0;
-    end else begin
-      b_valid_q   <= issue_valid;
-      b_forward_q <= issue_valid && record_we && (issue.superblock == b_op_q.superblock);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_valid) begin
-      b_op_q             <= issue;
-      b_forward_record_q <= record_new;
-    end
-  end
-
-  assign record = b_forward_q ? b_forward_record_q : record_ram;
 
   // Stage B: modify and write
   aqf_blkmgr_update u_update (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .min_good_i      (cfg_i.min_good_blocks),
-      .valid_i         (b_valid_q),
-      .op_i            (b_op_q),
+      .valid_i         (b_valid),
+      .op_i            (b_op),
       .record_i        (record),
       .retired_i       (retired_old),
       .slot_live_i     (slot_live),
@@ -441,7 +295,7 @@ module aqf_blkmgr
       .rst_ni      (rst_ni),
       .flush_i     (free_flush),
       .push_i      (free_push),
-      .push_data_i (b_op_q.superblock),
+      .push_data_i (b_op.superblock),
       .pop_i       (free_pop),
       .head_valid_o(free_head_valid),
       .head_o      (free_head),
@@ -459,14 +313,16 @@ module aqf_blkmgr
       .free_count_i      (free_count),
       .init_done_i       (init_done_q),
       .tree_init_done_o  (tree_init_done),
-      .b_valid_i         (b_valid_q),
-      .b_op_i            (b_op_q),
+      .r_valid_i         (r_valid),
+      .r_op_i            (r_op.op),
+      .b_valid_i         (b_valid),
+      .b_op_i            (b_op),
       .record_i          (record),
       .record_new_i      (record_new),
       .record_we_i       (record_we),
       .retired_i         (retired_old),
       .victim_load_i     (victim_load),
-      .change_empty_i    (change_count_q == '0),
+      .change_empty_i    (change_empty),
       .state_o           (victim_state),
       .take_superblock_o (victim_sb),
       .take_wear_o       (victim_wear),
@@ -486,8 +342,8 @@ module aqf_blkmgr
       .rst_ni            (rst_ni),
       .init_done_o       (map_init_done),
       .enable_i          (init_done_q),
-      .b_valid_i         (b_valid_q),
-      .b_op_i            (b_op_q),
+      .b_valid_i         (b_valid),
+      .b_op_i            (b_op),
       .record_i          (record),
       .record_new_i      (record_new),
       .record_we_i       (record_we),
@@ -517,11 +373,7 @@ module aqf_blkmgr
 
   always_ff @(posedge clk_i) begin
     if (grant_load) begin
-      grant_out_q <= '{
-          stream: b_op_q.stream,
-          superblock: b_op_q.superblock,
-          retired: retired_old
-      };
+      grant_out_q <= '{stream: b_op.stream, superblock: b_op.superblock, retired: retired_old};
     end
   end
 
@@ -534,10 +386,10 @@ module aqf_blkmgr
       .rst_ni             (rst_ni),
       .start_i            (erase_start),
       .start_gc_i         (erase_start_gc),
-      .start_superblock_i (b_op_q.superblock),
+      .start_superblock_i (b_op.superblock),
       .start_good_i       (~retired_old),
       .completion_i       (completion),
-      .completion_slot_i  (b_op_q.slot),
+      .completion_slot_i  (b_op.slot),
       .completion_live_o  (slot_live),
       .lookup_slot_i      (slot_t'(die_cpl_i.ctx)),
       .lookup_superblock_o(cpl_superblock),
@@ -553,7 +405,7 @@ module aqf_blkmgr
       .take_i             (erase_req_ready_o),
       .credit_o           (erase_credit),
       .done_push_i        (done_push),
-      .done_i             ('{superblock: b_op_q.superblock, passed: done_passed}),
+      .done_i             ('{superblock: b_op.superblock, passed: done_passed}),
       .erase_done_valid_o (erase_done_valid_o),
       .erase_done_ready_i (erase_done_ready_i),
       .erase_done_o       (erase_done_o)
@@ -580,7 +432,7 @@ module aqf_blkmgr
           format_issued_q <= 1'b1;
         end
       end
-      if (format_issued_q && (slot_count == '0) && !walk_active && !b_valid_q) begin
+      if (format_issued_q && (slot_count == '0) && !walk_active && !r_valid && !b_valid) begin
         format_active_q <= 1'b0;
       end
     end
@@ -597,7 +449,7 @@ module aqf_blkmgr
     end else if (free_flush) begin
       formatted_q <= 1'b0;
     end else if (format_active_q && format_issued_q && (slot_count == '0) && !walk_active &&
-                 !b_valid_q) begin
+                 !r_valid && !b_valid) begin
       formatted_q <= 1'b1;
     end
   end
@@ -644,9 +496,6 @@ module aqf_blkmgr
                     clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(blkmgr_free_count_known, free_count_o, clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_cpl_is_erase, !die_cpl_valid_i || (die_cpl_i.cls == ClassErase), clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_change_queue_range, change_count_q <= 3'(ChangeDepth), clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_retired_port, !(retired_we && issue_valid && issue_reads_retired), clk_i,
-              rst_ni)
   `AQF_ASSERT(
       blkmgr_closed_while_init,
       init_done_o || !(change_ready_o || sb_req_ready_o || sb_closed_ready_o || victim_req_ready_o || erase_req_ready_o || die_cpl_ready_o || retire_ready_o || tbl_req_ready_o),

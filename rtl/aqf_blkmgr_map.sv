@@ -75,8 +75,7 @@ module aqf_blkmgr_map
     superblock_t                         pick_sb_q;
     logic                                take_here;
     logic                                taken;
-    logic                                out_valid_q;
-    victim_t                             out_q;
+    logic                                out_valid;
     logic                                follow_q;
     logic              [SettleWidth-1:0] settle_q;
     superblock_t                         follow_sb_q;
@@ -150,7 +149,7 @@ module aqf_blkmgr_map
         unique case (state_q)
           PickIdle: begin
             settle_q <= '0;
-            if (enable_i && victim_req_valid_i && (closed_count_q != '0) && !out_valid_q) begin
+            if (enable_i && victim_req_valid_i && (closed_count_q != '0) && !out_valid) begin
               state_q <= PickSettle;
             end
           end
@@ -180,28 +179,20 @@ module aqf_blkmgr_map
     assign take_superblock_o  = pick_sb_q;
     assign victim_req_ready_o = taken;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        out_valid_q <= 1'b0;
-      end else if (taken) begin
-        out_valid_q <= 1'b1;
-      end else if (victim_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-    end
+    aqf_blkmgr_victim_out u_out (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .load_i      (taken),
+        .superblock_i(b_op_i.superblock),
+        .record_i    (record_i),
+        .retired_i   (retired_i),
+        .wear_i      (1'b0),
+        .valid_o     (out_valid),
+        .ready_i     (victim_ready_i),
+        .victim_o    (victim_o)
+    );
 
-    always_ff @(posedge clk_i) begin
-      if (taken) begin
-        out_q.superblock <= b_op_i.superblock;
-        out_q.valid      <= record_i.valid;
-        out_q.units      <= valid_count_t'(record_i.good * SummaryEntries);
-        out_q.wear       <= 1'b0;
-        out_q.retired    <= retired_i;
-      end
-    end
-
-    assign victim_valid_o = out_valid_q;
-    assign victim_o       = out_q;
+    assign victim_valid_o = out_valid;
 
     // Valid count of the last map victim. Nothing is
     // written into a victim, so once it reads zero it stays there.
@@ -228,8 +219,6 @@ module aqf_blkmgr_map
                 (follow_q && stage_b && (b_op_i.superblock == follow_sb_q) &&
                  (record_i.state == SbVictim)) |-> (record_new_i.valid <= record_i.valid),
                 clk_i, rst_ni)
-    `AQF_ASSERT_HANDSHAKE(blkmgr_map_victim, victim_valid_o, victim_ready_i, victim_o, clk_i,
-                          rst_ni)
     `AQF_ASSERT_KNOWN(blkmgr_map_valids_known, {take_valid_o, victim_valid_o, victim_req_ready_o},
                       clk_i, rst_ni)
 

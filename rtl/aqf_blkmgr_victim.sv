@@ -22,7 +22,9 @@ module aqf_blkmgr_victim
     input  logic              init_done_i,
     output logic              tree_init_done_o,
 
-    // Stage B of the table pipeline
+    // Stages R and B of the table pipeline
+    input logic        r_valid_i,
+    input op_e         r_op_i,
     input logic        b_valid_i,
     // Only the operation, superblock and flag are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -54,8 +56,7 @@ module aqf_blkmgr_victim
   victim_state_e     victim_state_q;
   superblock_t       victim_sb_q;
   logic              victim_wear_q;
-  logic              victim_out_valid_q;
-  victim_t           victim_out_q;
+  logic              victim_out_valid;
   logic              tree_idle;
   logic              tree_ready;
   logic              tree_any;
@@ -64,6 +65,7 @@ module aqf_blkmgr_victim
   erase_count_t      tree_min;
   erase_count_t      tree_max;
   logic              wear_trigger;
+  logic              take_in_flight;
   superblock_count_t closed_count_q;
   logic              leaf_valid_q;
   superblock_t       leaf_sb_q;
@@ -119,8 +121,11 @@ module aqf_blkmgr_victim
       .erase_max_o           (tree_max)
   );
 
-  assign erase_min_o  = tree_any ? tree_min : '0;
-  assign erase_max_o  = tree_any ? tree_max : '0;
+  assign erase_min_o = tree_any ? tree_min : '0;
+  assign erase_max_o = tree_any ? tree_max : '0;
+
+  // A take in stages R or B has not loaded the output yet
+  assign take_in_flight = (r_valid_i && (r_op_i == OpTake)) || (b_valid_i && (b_op_i.op == OpTake));
 
   // Victim selection. Issue stops and the change queue empties before the
   // root is read, so the victim reflects every change taken before it.
@@ -135,12 +140,12 @@ module aqf_blkmgr_victim
       case (victim_state_q)
         VictimIdle: begin
           if (init_done_i && victim_req_valid_i && (closed_count_q != '0) &&
-              !victim_out_valid_q && !(b_valid_i && (b_op_i.op == OpTake))) begin
+              !victim_out_valid && !take_in_flight) begin
             victim_state_q <= VictimDrain;
           end
         end
         VictimDrain: begin
-          if (change_empty_i && !b_valid_i && !leaf_valid_q && tree_idle) begin
+          if (change_empty_i && !r_valid_i && !b_valid_i && !leaf_valid_q && tree_idle) begin
             victim_state_q <= VictimDecide;
           end
         end
@@ -158,35 +163,26 @@ module aqf_blkmgr_victim
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_out_valid_q <= 1'b0;
-    end else if (victim_load_i) begin
-      victim_out_valid_q <= 1'b1;
-    end else if (victim_ready_i) begin
-      victim_out_valid_q <= 1'b0;
-    end
-  end
+  aqf_blkmgr_victim_out u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (victim_load_i),
+      .superblock_i(b_op_i.superblock),
+      .record_i    (record_i),
+      .retired_i   (retired_i),
+      .wear_i      (b_op_i.flag),
+      .valid_o     (victim_out_valid),
+      .ready_i     (victim_ready_i),
+      .victim_o    (victim_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (victim_load_i) begin
-      victim_out_q.superblock <= b_op_i.superblock;
-      victim_out_q.valid      <= record_i.valid;
-      victim_out_q.units      <= valid_count_t'(record_i.good * SummaryEntries);
-      victim_out_q.wear       <= b_op_i.flag;
-      victim_out_q.retired    <= retired_i;
-    end
-  end
-
-  assign victim_valid_o    = victim_out_valid_q;
-  assign victim_o          = victim_out_q;
+  assign victim_valid_o    = victim_out_valid;
 
   assign state_o           = victim_state_q;
   assign take_superblock_o = victim_sb_q;
   assign take_wear_o       = victim_wear_q;
   assign closed_any_o      = closed_count_q != '0;
 
-  `AQF_ASSERT_HANDSHAKE(blkmgr_victim, victim_valid_o, victim_ready_i, victim_o, clk_i, rst_ni)
   `AQF_ASSERT(blkmgr_closed_count_range, closed_count_q <= superblock_count_t'(Superblocks), clk_i,
               rst_ni)
   `AQF_ASSERT(blkmgr_tree_takes_update, !leaf_valid_q || tree_ready, clk_i, rst_ni)

@@ -63,8 +63,12 @@ rtl/aqf_blkmgr_fifo.sv
 rtl/aqf_blkmgr_update.sv
 rtl/aqf_blkmgr_erase.sv
 rtl/aqf_mintree.sv
+rtl/aqf_blkmgr_victim_out.sv
 rtl/aqf_blkmgr_victim.sv
 rtl/aqf_blkmgr_map.sv
+rtl/aqf_blkmgr_retired.sv
+rtl/aqf_blkmgr_pipe.sv
+rtl/aqf_blkmgr_issue.sv
 rtl/aqf_blkmgr.sv
 rtl/aqf_gc_walk.sv
 rtl/aqf_gc_slots.sv

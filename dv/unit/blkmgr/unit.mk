@@ -1,7 +1,8 @@
 BLKMGR_BUILD := $(BUILD)/unit_blkmgr
 BLKMGR_RTL   := rtl/aqf_blkmgr_pkg.sv rtl/aqf_mintree.sv rtl/aqf_blkmgr_fifo.sv \
-                rtl/aqf_blkmgr_update.sv rtl/aqf_blkmgr_erase.sv rtl/aqf_blkmgr_victim.sv rtl/aqf_blkmgr_map.sv \
-                rtl/aqf_blkmgr.sv
+                rtl/aqf_blkmgr_update.sv rtl/aqf_blkmgr_erase.sv rtl/aqf_blkmgr_victim_out.sv \
+                rtl/aqf_blkmgr_victim.sv rtl/aqf_blkmgr_map.sv rtl/aqf_blkmgr_retired.sv \
+                rtl/aqf_blkmgr_pipe.sv rtl/aqf_blkmgr_issue.sv rtl/aqf_blkmgr.sv
 UNIT_TARGETS += test-unit-blkmgr
 ALL_TESTS    += unit_blkmgr_directed unit_blkmgr_random
 $(BLKMGR_BUILD)/Vtb_blkmgr: $(COMMON_RTL) $(BLKMGR_RTL) dv/unit/blkmgr/tb_blkmgr.sv
