@@ -2,6 +2,7 @@
 
 module tb_blkmgr;
   import aqf_pkg::*;
+  import aqf_blkmgr_pkg::*;
 
   localparam int unsigned Lpns = 160;
   localparam int unsigned MaxCycles = 400000;
@@ -208,6 +209,42 @@ module tb_blkmgr;
   logic                tbl_req_taken;
   logic                format_request_erase;
   int                  longest_change_wait;
+
+  // Pipeline hazards met, counted from the stage B writes of the last two
+  // cycles: the same superblock one and two cycles later, a neighbour one
+  // cycle later, and a bitmap read one cycle after its write
+  int                  hazard_near;
+  int                  hazard_far;
+  int                  hazard_neighbour;
+  int                  hazard_retired;
+  logic                write_valid_q   [2];
+  int                  write_sb_q      [2];
+  logic                retired_write_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_q   <= '{1'b0, 1'b0};
+      retired_write_q <= 1'b0;
+    end else begin
+      if (dut.b_valid && dut.b_op.op != OpSweep) begin
+        if (write_valid_q[0] && write_sb_q[0] == int'(dut.b_op.superblock)) hazard_near++;
+        if (write_valid_q[1] && write_sb_q[1] == int'(dut.b_op.superblock)) hazard_far++;
+        if (write_valid_q[0] && (write_sb_q[0] ^ 1) == int'(dut.b_op.superblock)) begin
+          hazard_neighbour++;
+        end
+        if (retired_write_q && write_sb_q[0] == int'(dut.b_op.superblock) &&
+            dut.b_op.op inside {OpGrant, OpTake, OpTableRead, OpTableWrite, OpRetire,
+                                OpEraseCheck, OpEraseCompletion, OpFormat}) begin
+          hazard_retired++;
+        end
+      end
+      write_valid_q[1] <= write_valid_q[0];
+      write_sb_q[1]    <= write_sb_q[0];
+      write_valid_q[0] <= dut.record_we;
+      write_sb_q[0]    <= int'(dut.b_op.superblock);
+      retired_write_q  <= dut.retired_we;
+    end
+  end
 
   task automatic fail(string message);
     errors++;
@@ -1112,6 +1149,120 @@ module tb_blkmgr;
     read_all_tables();
   endtask
 
+  // Close a superblock, move its units out and ask for its erase in the
+  // cycle after the last change is taken, so the erase check reads the count
+  // the last decrement is still writing
+  task automatic collect_now(int sb);
+    close_queue.push_back(sb);
+    open_sbs.delete(0);
+    open_streams.delete(0);
+    settle();
+    for (int lpn = 0; lpn < Lpns; lpn++) begin
+      if (lpn_sb[lpn] == sb) begin
+        change_lpn_queue.push_back(lpn);
+        change_target_queue.push_back(-1);
+      end
+    end
+    while (change_lpn_queue.size() != 0 || change_valid) step();
+    erase_queue.push_back(sb);
+    settle();
+  endtask
+
+  // Operations on one superblock and on neighbours in one RAM row, one a cycle
+  task automatic back_to_back_test();
+    int first;
+    int second;
+    int victim_sb;
+
+    run_format(1'b0);
+    grant_one(StreamGc);
+    grant_one(StreamGc);
+    first  = open_sbs[0];
+    second = open_sbs[1];
+    if ((first ^ 1) != second) fail($sformatf("grants %0d and %0d are not neighbours", first, second));
+
+    // Increments of one superblock, then moves between the neighbours, then
+    // moves within one superblock, each followed at once by a count read
+    for (int lpn = 0; lpn < 40; lpn++) begin
+      change_lpn_queue.push_back(lpn);
+      change_target_queue.push_back(first);
+    end
+    table_access(TableValid, first, 1'b0, 0);
+    settle();
+    for (int round = 0; round < 3; round++) begin
+      for (int lpn = 0; lpn < 30; lpn++) begin
+        change_lpn_queue.push_back(lpn);
+        change_target_queue.push_back((round % 2 == 0) ? second : first);
+      end
+      table_access(TableValid, first, 1'b0, 0);
+      table_access(TableValid, second, 1'b0, 0);
+      settle();
+    end
+    for (int lpn = 0; lpn < 30; lpn++) begin
+      change_lpn_queue.push_back(lpn);
+      change_target_queue.push_back(second);
+    end
+    table_access(TableValid, second, 1'b0, 0);
+    settle();
+
+    // Table writes and reads, one a cycle, alternating between the neighbours
+    for (int round = 0; round < 6; round++) begin
+      int sb;
+      sb = (round % 2 == 0) ? first : second;
+      table_access(TableErase, sb, 1'b1, 3 + round);
+      table_access(TableErase, sb, 1'b0, 0);
+      table_access(TableErase, sb ^ 1, 1'b0, 0);
+      table_access(TableState, sb, 1'b0, 0);
+      table_access(TableRetired, sb, 1'b1, 0, 0);
+      table_access(TableRetired, sb, 1'b0, 0, 0);
+      table_access(TableRetired, sb ^ 1, 1'b0, 0, 0);
+      table_access(TableValid, sb, 1'b0, 0);
+    end
+    settle();
+
+    // A retire and a close, each followed at once by a read of what it wrote
+    for (int die = 0; die < Dies; die++) begin
+      retire_t request;
+      request.superblock = superblock_t'(first);
+      request.die        = die_t'(die);
+      request.planes     = plane_mask_t'(1);
+      retire_queue.push_back(request);
+      table_access(TableRetired, first, 1'b0, 0, 0);
+      table_access(TableRetired, second, 1'b0, 0, 0);
+    end
+    settle();
+    close_queue.push_back(second);
+    open_sbs.delete(1);
+    open_streams.delete(1);
+    table_access(TableState, second, 1'b0, 0);
+    table_access(TableValid, second, 1'b0, 0);
+    settle();
+
+    // The retired blocks leave too few good ones, so the erase check must see
+    // the last decrement and the finish must retire the superblock
+    collect_now(first);
+    read_all_tables();
+    if (erases_done == 0) fail("the emptied superblock was not erased");
+    if (ref_state[first] != SbRetired) fail("the erase with retired blocks did not retire");
+
+    // A greedy victim and its erase with the same timing
+    take_victim(victim_sb);
+    gc_victim      = victim_sb;
+    gc_have_victim = 1'b1;
+    for (int lpn = 0; lpn < Lpns; lpn++) begin
+      if (lpn_sb[lpn] == victim_sb) begin
+        change_lpn_queue.push_back(lpn);
+        change_target_queue.push_back(-1);
+      end
+    end
+    while (change_lpn_queue.size() != 0 || change_valid) step();
+    erase_queue.push_back(victim_sb);
+    gc_erase_sent = 1'b1;
+    settle();
+    gc_have_victim = 1'b0;
+    read_all_tables();
+  endtask
+
   task automatic random_test();
     fail_percent = 10;
     run_format(1'b1);
@@ -1178,7 +1329,12 @@ module tb_blkmgr;
     apply_reset(3);
     wait_init_with_access();
 
+    hazard_near      = 0;
+    hazard_far       = 0;
+    hazard_neighbour = 0;
+    hazard_retired   = 0;
     if (test_name == "random") random_test();
+    else if (test_name == "back_to_back") back_to_back_test();
     else directed_test();
 
     $display("blkmgr %s: %0d grants, %0d victims, %0d changes, %0d erases, %0d refusals",
@@ -1186,8 +1342,18 @@ module tb_blkmgr;
     $display(
         "blkmgr %s: %0d table checks, %0d skipped near an erase finish, longest change wait %0d",
         test_name, table_checks, table_skips, longest_change_wait);
+    $display("blkmgr %s: hazards %0d near, %0d far, %0d neighbour, %0d bitmap", test_name,
+             hazard_near, hazard_far, hazard_neighbour, hazard_retired);
     if (refusals != expected_refusals) fail("erase_refused_o count");
-    if (errors == 0 && grants > 10 && victims > 1 && erases_done > 10 && table_checks > 100) begin
+    if (test_name == "back_to_back") begin
+      if (hazard_near < 20 || hazard_far < 20 || hazard_neighbour < 20 || hazard_retired < 2) begin
+        fail("too few back-to-back hazards");
+      end
+      if (victims < 1 || erases_done < 2 || table_checks < 100) fail("too little traffic");
+    end else if (grants <= 10 || victims <= 1 || erases_done <= 10 || table_checks <= 100) begin
+      fail("too little traffic");
+    end
+    if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
       $display("errors: %0d", errors);

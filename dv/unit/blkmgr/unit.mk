@@ -4,12 +4,13 @@ BLKMGR_RTL   := rtl/aqf_blkmgr_pkg.sv rtl/aqf_mintree.sv rtl/aqf_blkmgr_fifo.sv 
                 rtl/aqf_blkmgr_victim.sv rtl/aqf_blkmgr_map.sv rtl/aqf_blkmgr_retired.sv \
                 rtl/aqf_blkmgr_pipe.sv rtl/aqf_blkmgr_issue.sv rtl/aqf_blkmgr.sv
 UNIT_TARGETS += test-unit-blkmgr
-ALL_TESTS    += unit_blkmgr_directed unit_blkmgr_random
+ALL_TESTS    += unit_blkmgr_directed unit_blkmgr_random unit_blkmgr_back_to_back
 $(BLKMGR_BUILD)/Vtb_blkmgr: $(COMMON_RTL) $(BLKMGR_RTL) dv/unit/blkmgr/tb_blkmgr.sv
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(BLKMGR_BUILD) -o Vtb_blkmgr --top-module tb_blkmgr $(COMMON_RTL) $(BLKMGR_RTL) dv/unit/blkmgr/tb_blkmgr.sv
 test-unit-blkmgr: $(BLKMGR_BUILD)/Vtb_blkmgr
 	dv/bin/run_test unit_blkmgr_directed $(RESULTS) $(BLKMGR_BUILD)/Vtb_blkmgr +test=directed +seed=3
 	dv/bin/run_test unit_blkmgr_random $(RESULTS) $(BLKMGR_BUILD)/Vtb_blkmgr +test=random +seed=17
+	dv/bin/run_test unit_blkmgr_back_to_back $(RESULTS) $(BLKMGR_BUILD)/Vtb_blkmgr +test=back_to_back +seed=5
 # Map superblocks of variant /C
 BLKMGR_MAP_BUILD := $(BUILD)/unit_blkmgr_map
 UNIT_TARGETS += test-unit-blkmgr-map
