@@ -14,10 +14,17 @@ scheduler.
    * - Module
      - Contents
    * - ``aqf_blkmgr``
-     - Init sweep, change queue, stage A arbitration, tables, stage B
-       registers, grant output, format
+     - Init sweep, grant output, format, responses and the unit instances
+   * - ``aqf_blkmgr_issue``
+     - Change queue and stage A arbitration
+   * - ``aqf_blkmgr_pipe``
+     - Record and bitmap tables, stage R and B registers, forwarding
+   * - ``aqf_blkmgr_retired``
+     - Retired bitmap RAM banks behind their input register
    * - ``aqf_blkmgr_victim``
-     - Data tree updates, closed count, data victim selection and output
+     - Data tree updates, closed count and data victim selection
+   * - ``aqf_blkmgr_victim_out``
+     - Victim output register, used by the data and the map victim
    * - ``aqf_blkmgr_update``
      - Stage B: the effect of each operation on the record and bitmap
    * - ``aqf_blkmgr_erase``
@@ -32,14 +39,36 @@ scheduler.
    * - ``aqf_blkmgr_pkg``
      - Record, operation and slot types
 
-Every change to the tables goes through one two-stage pipeline. Stage A
-picks one operation a cycle and reads the record and, when it needs it, the
-retired bitmap. Stage B modifies the record and writes it back. A record
-written in stage B is forwarded to an operation that read the same
-superblock in the same cycle, so back-to-back operations on one superblock
-see each other. The bitmap is a one-port RAM because it is written rarely.
-An operation that reads it is held back for the one cycle that stage B
-writes it.
+Every change to the tables goes through one pipeline of three stages. Stage
+A picks one operation a cycle and requests the read of its record and, when
+it needs it, of its retired bitmap. Stage R waits while the RAMs read, and
+stage B modifies the record and requests its write. Both tables register
+their inputs in front of the macros, so every macro pin is driven straight
+from a flop, as the storage budget asks. The price is that a write lands a
+cycle after stage B requests it, and a read requested in stage A misses the
+writes of the two operations ahead of it.
+
+Those writes are forwarded. When an operation issues, we compare its
+superblock with the one stage B is writing (the far write), and a cycle
+later, in stage R, with the one stage B is writing then (the near write).
+The operation takes the near record if it matches, else the far one, else
+the RAM's. For example, a decrement of superblock 5 followed in the next two
+cycles by an increment of 6 and a table read of 5 gives the read the count
+the decrement wrote, from the far path, while 6 (in the same RAM row) is
+never forwarded. Concurrent assertions in ``aqf_blkmgr_pipe`` restate the
+rule against the writes of the last two cycles.
+
+The bitmap is a one-port RAM because it is written rarely. An operation that
+reads it is held back while stage B writes it, since both would use the port
+in the same cycle. The far bitmap write therefore never meets a read of the
+same superblock, and only the near one is forwarded. The bitmap is split into
+one bank per macro row (8 banks of 256 x 256 at full /D size), and the bank
+enables are decoded before the input register.
+
+Grants and erase starts change state in stage B that stage A checks (the
+grant output, the erase slots), so stage A waits while one of its kind is in
+stage R or B. The data victim selection likewise waits for both stages to
+drain.
 
 .. list-table::
    :header-rows: 1
@@ -49,16 +78,24 @@ writes it.
      - RAM
    * - Record
      - State (``sb_state_e``), erase count, valid count, good blocks
-     - ``aqf_ram_2p``, Superblocks x 48 bits at full size
+     - ``aqf_ram_2p_reg``, Superblocks x 48 bits at full size
    * - Retired bitmap
      - Bit ``die * Planes + plane`` set for a retired block
-     - ``aqf_ram_1p``, Superblocks x BlocksPerSuperblock
+     - ``aqf_ram_1p`` banks in ``aqf_blkmgr_retired``, Superblocks x
+       BlocksPerSuperblock
    * - Free FIFO
      - Free superblock numbers with a registered head
      - ``aqf_ram_2p_reg`` in ``aqf_blkmgr_fifo``
    * - Min-tree
      - One RAM per level, log2(Superblocks) levels
      - ``aqf_ram_2p_reg`` per level, root in flops
+
+No flop array of the unit is read or written at a random index through a mux
+of more than 64 entries at full size. The record, bitmap, free FIFO and
+leaf tables are macros there, and the wrappers keep in flops only the tree
+levels of 32 nodes or fewer. The widest flop mux left is the erase walker's
+pick of one die's planes from the good-block mask, 64 entries at full /D
+size.
 
 After reset a sweep writes every record (state ``SbRetired``, counts zero,
 every block good) and clears the bitmap, one superblock a cycle. The min-tree
@@ -136,7 +173,7 @@ takes it only if the record is still ``SbMapClosed``, makes it ``SbVictim``
 and loads ``map_victim_o`` (superblock, valid count, good blocks times
 ``SummaryEntries``, the retired mask, ``wear`` 0). The request is
 acknowledged in that cycle. If the record has changed, the pick starts
-again. A change that is still in stage B when the root is read can make the
+again. A change that is still in stage R or B when the root is read can make the
 choice slightly less greedy, never wrong.
 
 From the take on, the module copies the victim's valid count from every
@@ -242,8 +279,8 @@ Table access
      - ``sb_state_e`` value
      - Ignored
 
-Every accepted request gets exactly one response, in order, two cycles after
-it was taken. A write returns the old value. A table request is taken only
+Every accepted request gets exactly one response, in order, three cycles
+after it was taken. A write returns the old value. A table request is taken only
 when the change queue is empty, so it sees every change taken before it. A
 table request and a change taken in the same cycle are applied in that
 order.
@@ -273,8 +310,17 @@ before format, format with and without erase, greedy and wear victims, a
 refused erase, back-to-back changes to one superblock, the reserve rule with
 a waiting host request, and a reset in mid-traffic with an access in the
 first cycle after the sweep. ``unit_blkmgr_random`` runs twelve phases of
-random traffic with a reset in the middle. These tests run the /D build, with
-the map victim request held low.
+random traffic with a reset in the middle. ``unit_blkmgr_back_to_back``
+issues operations one a cycle on one superblock and on two neighbours that
+share a RAM row: increments of one superblock, units moved back and forth
+between the neighbours and within one of them, table writes and reads
+alternating between the neighbours, retires and a close each read back at
+once, and erase requests presented the cycle after the last change that
+empties the superblock. Every value it checks comes from the reference. It
+counts the hazards it met from the stage B writes of the last two cycles
+(the same superblock one and two cycles later, the neighbour one cycle
+later, a bitmap read after its write) and fails below 20, 20, 20 and 2 of
+them. These tests run the /D build, with the map victim request held low.
 
 ``tb_blkmgr_map`` (test ``unit_blkmgr_map``) runs the /C build with directed
 traffic: map and data grants, directory changes into map superblocks, erase
