@@ -291,7 +291,7 @@ Synthesis
 ``make synth-unit-aqf_blkmgr`` at full /D size gave 74,603 cells, of which
 11,594 are flops, and 88 macros (8 fakeram7_256x256 for the bitmap, 78
 fakeregfile_128x64 and 2 fakeregfile_64x64 for the record table, the free
-FIFO and the two trees' RAM levels). The area is 53,874 um2 and the worst
+FIFO and the data tree's levels). The area is 53,874 um2 and the worst
 setup slack at the slow corner +166.8 ps, on an input-to-output path
 (``cfg_i`` to ``sb_req_ready_o``). Hold misses by 1.1 ps at 2 endpoints
 before placement. Every macro input net comes from a flop, and none drives
