@@ -27,6 +27,7 @@ rtl/aqf_intake_split.sv
 rtl/aqf_intake_write.sv
 rtl/aqf_intake_done.sv
 rtl/aqf_intake.sv
+rtl/aqf_map_state.sv
 rtl/aqf_map_tags.sv
 rtl/aqf_map_bank.sv
 rtl/aqf_map_wb.sv
@@ -34,6 +35,7 @@ rtl/aqf_map_miss.sv
 rtl/aqf_map_fill.sv
 rtl/aqf_map_pipe.sv
 rtl/aqf_map_results.sv
+rtl/aqf_map_arb.sv
 rtl/aqf_map_dram.sv
 rtl/aqf_mapc_dir.sv
 rtl/aqf_mapc_cand.sv

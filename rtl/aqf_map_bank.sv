@@ -26,6 +26,7 @@ module aqf_map_bank
 
     // Update write, stage 4
     input logic        push_i,
+    input logic        push_maybe_i,
     input line_index_t push_addr_i,
     input map_entry_t  push_data_i,
 
@@ -36,8 +37,8 @@ module aqf_map_bank
   localparam int unsigned BufferCountWidth = $clog2(BankBufferDepth + 1);
 
   logic        [ BankBufferDepth-1:0] valid_q;
-  line_index_t                        addr_q      [BankBufferDepth];
-  map_entry_t                         data_q      [BankBufferDepth];
+  line_index_t                        addr_q          [BankBufferDepth];
+  map_entry_t                         data_q          [BankBufferDepth];
   line_index_t                        read_addr_q;
 
   logic        [ BankBufferDepth-1:0] push_match;
@@ -104,7 +105,9 @@ module aqf_map_bank
     end
   end
 
-  assign high_o = count >= BufferCountWidth'(BankBufferHigh);
+  // Counts a possible write of this cycle, because the arbiter decides the
+  // next cycle's issue from it
+  assign high_o = (count + BufferCountWidth'(push_maybe_i)) >= BufferCountWidth'(BankBufferHigh);
 
   // RAM port
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,6 +200,7 @@ module aqf_map_bank
     end
   end
 
+  `AQF_ASSERT(bank_push_expected, !push_i || push_maybe_i, clk_i, rst_ni)
   `AQF_ASSERT(bank_push_room, !push_i || push_hit || free_found, clk_i, rst_ni)
   `AQF_ASSERT(bank_one_access, !(read_i && fill_i), clk_i, rst_ni)
   `AQF_ASSERT(bank_push_not_filled, !(push_i && ram_fill_q && (push_addr_i == ram_addr_q)), clk_i,

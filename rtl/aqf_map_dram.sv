@@ -84,6 +84,7 @@ module aqf_map_dram
 
   // Pipeline status
   logic                               init_done;
+  logic                               sweep;
   logic                               tag_high;
   logic                               bank_high;
   logic        [                 2:0] changes_pending;
@@ -97,8 +98,8 @@ module aqf_map_dram
   // Miss slots
   logic        [       MissSlots-1:0] slot_active;
   logic        [       MissSlots-1:0] slot_no_way;
-  line_t                              slot_line        [MissSlots];
-  way_t                               slot_way         [MissSlots];
+  line_t                              slot_line         [MissSlots];
+  way_t                               slot_way          [MissSlots];
   logic                               slot_free_valid;
   slot_t                              slot_free;
   logic        [  SlotCountWidth-1:0] slots_used;
@@ -152,9 +153,6 @@ module aqf_map_dram
   logic                               early_applied;
   map_change_t                        early_change;
   logic                               early_take;
-  logic                               early_writes;
-  logic                               early_bubble;
-  logic        [                 2:0] bubble_wait_q;
   logic                               clean_valid;
   logic                               clean_take;
 
@@ -192,23 +190,8 @@ module aqf_map_dram
   logic                               issue;
   pipe_op_t                           issue_op;
   line_data_t                         issue_data;
-  logic                               internal_open;
-  logic                               external_open;
-  logic                               change_room;
-  logic                               early_change_room;
-  logic                               pool_room;
-  logic                               host_slot_room;
-  logic                               other_slot_room;
-  logic        [        MapPorts-1:0] eligible;
-  logic                               internal_want;
-  logic                               internal_wins;
-  logic                               turn_external_q;
-  logic        [        MapPorts-1:0] arb_valid;
-  logic                               arb_out_valid;
-  map_req_t                           arb_out;
-  port_t                              arb_index;
-  logic        [   InflightWidth-1:0] inflight_q       [ MapPorts];
-  logic                               replay_ok;
+  logic        [   InflightWidth-1:0] inflight_q        [ MapPorts];
+  logic                               early_change_take;
 
   // Results and changes
   logic                               rsp_push;
@@ -223,7 +206,6 @@ module aqf_map_dram
   logic                               quiesce_done_q;
   set_t                               walk_set_q;
   way_t                               walk_way_q;
-  logic        [         MapWays-1:0] walk_dirty;
   logic                               walking;
   logic                               walk_step;
 
@@ -231,6 +213,7 @@ module aqf_map_dram
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .init_done_o       (init_done),
+      .sweep_o           (sweep),
       .clear_i           (clear_q),
       .issue_i           (issue),
       .issue_op_i        (issue_op),
@@ -243,8 +226,6 @@ module aqf_map_dram
       .busy_o            (pipe_busy),
       .any_dirty_o       (any_dirty),
       .set_full_waits_o  (set_full_waits),
-      .walk_set_i        (walk_set_q),
-      .walk_dirty_o      (walk_dirty),
       .slot_active_i     (slot_active),
       .slot_no_way_i     (slot_no_way),
       .slot_line_i       (slot_line),
@@ -436,130 +417,58 @@ module aqf_map_dram
 
   assign init_done_o = init_done;
 
-  // Early answer of a fill's first waiter, straight to the result and change
-  // queues in a cycle when stage 4 pushes nothing. Its result space was
-  // reserved when the waiter was accepted. While it waits, one issue slot in
-  // every four is left empty, so stage 4 soon has a free cycle even under a
-  // stream of hits.
-  assign early_change_room = (32'(change_count) + 32'(changes_pending)) < ChangeDepth;
-  assign early_take = early_valid && !rsp_push &&
-      (!early_op_writes || early_change_room);
-  assign early_writes = early_take && early_op_writes;
-  assign early_bubble = early_valid && !early_take && (bubble_wait_q == '0);
+  // Issue
+  assign walking     = quiesce_i && any_dirty && init_done && !invalidating_q;
+  assign clean_valid = walking && wb_free_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bubble_wait_q <= '0;
-    end else if (early_bubble) begin
-      bubble_wait_q <= 3'd4;
-    end else if (bubble_wait_q != '0) begin
-      bubble_wait_q <= bubble_wait_q - 1'b1;
-    end
-  end
-
-  // Issue conditions. Result space, a miss slot, a waiter and change space
-  // are held for every operation between issue and the point where it uses
-  // them.
-  assign internal_open = init_done && !tag_high && !bank_high && !early_bubble;
-  assign external_open = internal_open && !invalidating_q;
-  assign change_room = (32'(change_count) + 32'(changes_pending) + 32'(early_writes)) <
-      ChangeDepth;
-  assign pool_room = 32'(pool_free) > (32'(undecided_host) + 32'(undecided_other));
-  assign host_slot_room = (32'(slots_used) + 32'(undecided_host) + 32'(undecided_other)) <
-      MissSlots;
-  assign other_slot_room = host_slot_room &&
-      ((32'(slots_used_other) + 32'(undecided_other)) < OtherMissSlots);
-
-  always_comb begin
-    for (int p = 0; p < MapPorts; p++) begin
-      eligible[p] = req_valid_i[p] && external_open &&
-          (inflight_q[p] < InflightWidth'(ResultDepth)) &&
-          (port_is_host(port_t'(p)) ? host_slot_room : other_slot_room) &&
-          pool_room && (!op_writes(req_i[p].op) || change_room);
-    end
-  end
-
-  // Internal operations, fills first
-  assign replay_ok     = replay_valid && (!op_writes(replay_waiter.op) || change_room);
-  assign walking       = quiesce_i && any_dirty && init_done && !invalidating_q;
-  assign clean_valid   = walking && walk_dirty[walk_way_q] && wb_free_valid;
-  assign internal_want = internal_open && (fill_valid || replay_ok || retry_valid || clean_valid);
-
-  // Fill replays and new requests alternate when both wait
-  assign internal_wins = internal_want && (!(|eligible) || !turn_external_q);
-  assign arb_valid     = internal_wins ? '0 : eligible;
-
-  aqf_rr_arb #(
-      .T     (map_req_t),
-      .Inputs(MapPorts)
-  ) u_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (arb_valid),
-      .in_ready_o (req_ready_o),
-      .in_data_i  (req_i),
-      .out_valid_o(arb_out_valid),
-      .out_ready_i(1'b1),
-      .out_data_o (arb_out),
-      .out_index_o(arb_index)
+  aqf_map_arb u_arb (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_valid_i         (req_valid_i),
+      .req_ready_o         (req_ready_o),
+      .req_i               (req_i),
+      .init_done_i         (init_done),
+      .sweep_i             (sweep),
+      .tag_high_i          (tag_high),
+      .bank_high_i         (bank_high),
+      .closed_i            (invalidating_q || clear_q),
+      .close_next_i        (invalidate_i),
+      .changes_pending_i   (changes_pending),
+      .undecided_host_i    (undecided_host),
+      .undecided_other_i   (undecided_other),
+      .slots_used_i        (slots_used),
+      .slots_used_other_i  (slots_used_other),
+      .pool_free_i         (pool_free),
+      .change_count_i      (change_count),
+      .inflight_i          (inflight_q),
+      .rsp_push_i          (rsp_push),
+      .fill_valid_i        (fill_valid),
+      .fill_slot_i         (fill_slot),
+      .fill_dirty_i        (fill_dirty),
+      .fill_data_i         (fill_data),
+      .fill_take_o         (fill_take),
+      .replay_valid_i      (replay_valid),
+      .replay_slot_i       (replay_slot),
+      .replay_waiter_i     (replay_waiter),
+      .replay_take_o       (replay_take),
+      .retry_valid_i       (retry_valid),
+      .retry_slot_i        (retry_slot),
+      .retry_take_o        (retry_take),
+      .clean_valid_i       (clean_valid),
+      .clean_set_i         (walk_set_q),
+      .clean_way_i         (walk_way_q),
+      .clean_take_o        (clean_take),
+      .slot_line_i         (slot_line),
+      .slot_way_i          (slot_way),
+      .early_valid_i       (early_valid),
+      .early_writes_i      (early_op_writes),
+      .early_take_o        (early_take),
+      .early_applied_take_o(early_change_take),
+      .early_applied_i     (early_applied),
+      .issue_o             (issue),
+      .issue_op_o          (issue_op),
+      .issue_data_o        (issue_data)
   );
-
-  assign fill_take   = internal_wins && fill_valid;
-  assign replay_take = internal_wins && !fill_valid && replay_ok;
-  assign retry_take  = internal_wins && !fill_valid && !replay_ok && retry_valid;
-  assign clean_take  = internal_wins && !fill_valid && !replay_ok && !retry_valid;
-
-  always_comb begin
-    issue_op           = '0;
-    issue_data         = fill_data;
-    issue_op.kind      = PipeRequest;
-    issue_op.port      = arb_index;
-    issue_op.op        = arb_out.op;
-    issue_op.line      = arb_out.lpn[LpnWidth-1:EntryIndexWidth];
-    issue_op.index     = arb_out.lpn[EntryIndexWidth-1:0];
-    issue_op.new_entry = arb_out.new_entry;
-    issue_op.expected  = arb_out.expected;
-    issue_op.ctx       = arb_out.ctx;
-    if (fill_take) begin
-      issue_op      = '0;
-      issue_op.kind = PipeFill;
-      issue_op.slot = fill_slot;
-      issue_op.op   = fill_dirty ? MapUpdate : MapLookup;
-      issue_op.line = slot_line[fill_slot];
-      issue_op.way  = slot_way[fill_slot];
-    end else if (replay_take) begin
-      issue_op.kind      = PipeReplay;
-      issue_op.port      = replay_waiter.port;
-      issue_op.op        = replay_waiter.op;
-      issue_op.line      = slot_line[replay_slot];
-      issue_op.index     = replay_waiter.index;
-      issue_op.new_entry = replay_waiter.new_entry;
-      issue_op.expected  = replay_waiter.expected;
-      issue_op.ctx       = replay_waiter.ctx;
-      issue_op.slot      = replay_slot;
-      issue_op.way       = slot_way[replay_slot];
-    end else if (retry_take) begin
-      issue_op      = '0;
-      issue_op.kind = PipeAlloc;
-      issue_op.slot = retry_slot;
-      issue_op.line = slot_line[retry_slot];
-    end else if (clean_take) begin
-      issue_op      = '0;
-      issue_op.kind = PipeClean;
-      issue_op.line = line_t'(walk_set_q);
-      issue_op.way  = walk_way_q;
-    end
-  end
-
-  assign issue = internal_wins || arb_out_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_external_q <= 1'b0;
-    end else if (issue) begin
-      turn_external_q <= internal_wins;
-    end
-  end
 
   aqf_map_results u_results (
       .clk_i              (clk_i),
@@ -574,7 +483,7 @@ module aqf_map_dram
       .early_rsp_i        (early_rsp),
       .change_push_i      (change_push),
       .change_i           (change),
-      .early_change_push_i(early_take && early_applied),
+      .early_change_push_i(early_change_take),
       .early_change_i     (early_change),
       .change_count_o     (change_count),
       .rsp_valid_o        (rsp_valid_o),
@@ -594,8 +503,9 @@ module aqf_map_dram
       .err_o              (err_o)
   );
 
-  // Quiesce walker, one line position a cycle
-  assign walk_step = walking && (!walk_dirty[walk_way_q] || clean_take);
+  // Quiesce walker. Every line position is offered to the pipeline as a
+  // clean, which writes the line back only if it is dirty and idle there.
+  assign walk_step = clean_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -648,7 +558,6 @@ module aqf_map_dram
   `AQF_ASSERT_KNOWN(init_done_known, init_done_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(quiesce_done_known, quiesce_done_o, clk_i, rst_ni)
   `AQF_ASSERT(ready_after_init, !(|req_ready_o) || init_done_o, clk_i, rst_ni)
-  `AQF_ASSERT(one_issue_source, !(internal_wins && arb_out_valid), clk_i, rst_ni)
   `AQF_ASSERT(release_active, !release_slot || slot_active[released_slot], clk_i, rst_ni)
 
 endmodule

@@ -1,6 +1,7 @@
-// Map cache pipeline. Stage 1 reads the tags and matches the miss slots,
-// stage 2 decides hit, join a miss, or allocate a way, stage 3 accesses the
-// entry banks, and stage 4 returns the old entry and writes the new one.
+// Map cache pipeline. Stage 1 reads the tags and the set state and matches
+// the miss slots, stage 2 decides hit, join a miss, or allocate a way and
+// writes the set's row back, stage 3 accesses the entry banks, and stage 4
+// returns the old entry and writes the new one.
 // A fill only installs its line, because its first waiter has already been
 // answered from the fill data. Every decision is taken in stage 2 in issue
 // order, and nothing after it can stall, so the arbiter reserves what it
@@ -16,6 +17,7 @@ module aqf_map_pipe
     input logic rst_ni,
 
     output logic init_done_o,
+    output logic sweep_o,
     input  logic clear_i,
 
     // Issue from the arbiter
@@ -32,10 +34,6 @@ module aqf_map_pipe
     output logic        busy_o,
     output logic        any_dirty_o,
     output logic [31:0] set_full_waits_o,
-
-    // Quiesce walker
-    input  set_t               walk_set_i,
-    output logic [MapWays-1:0] walk_dirty_o,
 
     // Miss slots
     input  logic      [MissSlots-1:0] slot_active_i,
@@ -90,93 +88,89 @@ module aqf_map_pipe
     output map_change_t change_o
 );
 
-  localparam int unsigned PlruWidth = MapWays - 1;
-
-  // Cache state in flops
-  logic       [            MapWays-1:0] valid_q            [       MapSets];
-  logic       [            MapWays-1:0] dirty_q            [       MapSets];
-  logic       [            MapWays-1:0] busy_q             [       MapSets];
-  logic       [          PlruWidth-1:0] plru_q             [       MapSets];
+  // Set state
+  set_row_t                        s2_row;
+  logic                            row_write;
+  set_row_t                        row_next;
 
   // Tags as of stage 2
-  logic                                 tag_read_next;
-  logic                                 tag_push;
-  way_t                                 tag_push_way;
-  line_tag_t                            s2_tags            [       MapWays];
+  logic                            tag_read_next;
+  logic                            tag_push;
+  way_t                            tag_push_way;
+  line_tag_t                       s2_tags           [       MapWays];
 
   // Stage registers
-  logic                                 s1_valid_q;
-  pipe_op_t                             s1_q;
-  line_data_t                           s1_data_q;
-  logic                                 s2_valid_q;
-  pipe_op_t                             s2_q;
-  line_data_t                           s2_data_q;
-  logic       [          MissSlots-1:0] s2_slot_match_q;
-  logic                                 s2_forward_q;
-  slot_t                                s2_forward_slot_q;
+  logic                            s1_valid_q;
+  pipe_op_t                        s1_q;
+  line_data_t                      s1_data_q;
+  logic                            s2_valid_q;
+  pipe_op_t                        s2_q;
+  line_data_t                      s2_data_q;
+  logic       [     MissSlots-1:0] s2_slot_match_q;
+  logic                            s2_forward_q;
+  slot_t                           s2_forward_slot_q;
 
-  logic                                 s3_valid_q;
-  logic                                 s3_read_q;
-  logic                                 s3_evict_q;
-  pipe_op_t                             s3_q;
-  way_t                                 s3_way;
-  way_t                                 s3_way_q;
-  wb_index_t                            s3_wb_index_q;
-  line_t                                s3_victim_line_q;
+  logic                            s3_valid_q;
+  logic                            s3_read_q;
+  logic                            s3_evict_q;
+  pipe_op_t                        s3_q;
+  way_t                            s3_way;
+  way_t                            s3_way_q;
+  wb_index_t                       s3_wb_index_q;
+  line_t                           s3_victim_line_q;
 
-  logic                                 s4_valid_q;
-  logic                                 s4_read_q;
-  logic                                 s4_evict_q;
+  logic                            s4_valid_q;
+  logic                            s4_read_q;
+  logic                            s4_evict_q;
   // Kind, slot and way are done with after stage 3
   /* verilator lint_off UNUSEDSIGNAL */
-  pipe_op_t                             s4_q;
+  pipe_op_t                        s4_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  way_t                                 s4_way_q;
-  wb_index_t                            s4_wb_index_q;
+  way_t                            s4_way_q;
+  wb_index_t                       s4_wb_index_q;
 
-  logic                                 s5_write_q;
-  wb_index_t                            s5_wb_index_q;
-  line_data_t                           s5_data_q;
+  logic                            s5_write_q;
+  wb_index_t                       s5_wb_index_q;
+  line_data_t                      s5_data_q;
 
   // Stage 2 decision
-  set_t                                 s2_set;
-  line_tag_t                            s2_tag;
-  logic       [            MapWays-1:0] s2_valid_bits;
-  logic       [            MapWays-1:0] s2_dirty_bits;
-  logic       [            MapWays-1:0] s2_busy_bits;
-  logic       [          PlruWidth-1:0] s2_plru;
-  logic       [            MapWays-1:0] tag_hit;
-  way_t                                 hit_way;
-  logic       [          MissSlots-1:0] slot_match;
-  logic                                 slot_hit;
-  slot_t                                slot_hit_index;
-  logic       [            MapWays-1:0] candidates;
-  logic                                 have_victim;
-  way_t                                 victim;
-  logic                                 victim_dirty;
-  logic                                 can_alloc;
-  logic                                 is_request;
-  logic                                 request_join;
-  logic                                 request_hit;
-  logic                                 request_miss;
-  logic                                 alloc_retry;
-  logic                                 take_way;
-  logic                                 evict;
-  logic                                 clean;
-  logic                                 data_access;
-  way_t                                 data_way;
-  logic                                 full_set_wait;
-  logic                                 s1_writes;
-  logic                                 s2_writes;
-  slot_t                                fetch_slot;
-  logic       [                   31:0] set_full_waits_q;
+  set_t                            s2_set;
+  line_tag_t                       s2_tag;
+  logic       [       MapWays-1:0] s2_valid_bits;
+  logic       [       MapWays-1:0] s2_dirty_bits;
+  logic       [       MapWays-1:0] s2_busy_bits;
+  logic       [     PlruWidth-1:0] s2_plru;
+  logic       [       MapWays-1:0] tag_hit;
+  way_t                            hit_way;
+  logic       [     MissSlots-1:0] slot_match;
+  logic                            slot_hit;
+  slot_t                           slot_hit_index;
+  logic       [       MapWays-1:0] candidates;
+  logic                            have_victim;
+  way_t                            victim;
+  logic                            victim_dirty;
+  logic                            can_alloc;
+  logic                            is_request;
+  logic                            request_join;
+  logic                            request_hit;
+  logic                            request_miss;
+  logic                            alloc_retry;
+  logic                            take_way;
+  logic                            evict;
+  logic                            clean;
+  logic                            data_access;
+  way_t                            data_way;
+  logic                            full_set_wait;
+  logic                            s1_writes;
+  logic                            s2_writes;
+  slot_t                           fetch_slot;
+  logic       [              31:0] set_full_waits_q;
 
   // Stage 4
-  map_entry_t                           bank_data          [MapLineEntries];
-  logic       [     MapLineEntries-1:0] bank_high;
-  map_entry_t                           s4_old;
-  logic                                 s4_applied;
-  logic                                 any_dirty_q;
+  map_entry_t                      bank_data         [MapLineEntries];
+  logic       [MapLineEntries-1:0] bank_high;
+  map_entry_t                      s4_old;
+  logic                            s4_applied;
 
   function automatic way_t plru_victim(logic [PlruWidth-1:0] bits);
     return bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
@@ -194,13 +188,27 @@ module aqf_map_pipe
     return next;
   endfunction
 
-  // Tag array
+  // Set state and tag array
+  aqf_map_state u_state (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(init_done_o),
+      .sweep_o    (sweep_o),
+      .clear_i    (clear_i),
+      .read_i     (issue_i),
+      .read_set_i (line_set(issue_op_i.line)),
+      .row_o      (s2_row),
+      .write_i    (row_write),
+      .write_set_i(s2_set),
+      .write_row_i(row_next),
+      .any_dirty_o(any_dirty_o)
+  );
+
   assign tag_read_next = issue_i && (issue_op_i.kind inside {PipeRequest, PipeAlloc, PipeClean});
 
   aqf_map_tags u_tags (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .init_done_o    (init_done_o),
       .read_next_i    (tag_read_next),
       .read_set_next_i(line_set(issue_op_i.line)),
       .s2_set_i       (s2_set),
@@ -253,10 +261,10 @@ module aqf_map_pipe
 
   assign s2_set        = line_set(s2_q.line);
   assign s2_tag        = line_tag(s2_q.line);
-  assign s2_valid_bits = valid_q[s2_set];
-  assign s2_dirty_bits = dirty_q[s2_set];
-  assign s2_busy_bits  = busy_q[s2_set];
-  assign s2_plru       = plru_q[s2_set];
+  assign s2_valid_bits = s2_row.valid;
+  assign s2_dirty_bits = s2_row.dirty;
+  assign s2_busy_bits  = s2_row.busy;
+  assign s2_plru       = s2_row.plru;
 
   always_comb begin
     hit_way = '0;
@@ -355,72 +363,40 @@ module aqf_map_pipe
   assign wb_alloc_o = evict || clean;
   assign wb_alloc_line_o = {evict ? s2_tags[victim] : s2_tags[s2_q.way], s2_set};
 
-  // Cache state, one row write per cycle
-  logic [  MapWays-1:0] row_valid;
-  logic [  MapWays-1:0] row_dirty;
-  logic [  MapWays-1:0] row_busy;
-  logic [PlruWidth-1:0] row_plru;
-  logic                 row_write;
-
+  // Set state, one row write per cycle
   always_comb begin
-    row_valid = s2_valid_bits;
-    row_dirty = s2_dirty_bits;
-    row_busy  = s2_busy_bits;
-    row_plru  = s2_plru;
+    row_next = s2_row;
     // An update marks the line dirty here, before its write, so a victim
     // chosen in the next cycle is written back. A CAS that fails leaves the
     // line dirty.
     if (data_access) begin
-      row_plru = plru_touch(s2_plru, data_way);
+      row_next.plru = plru_touch(s2_plru, data_way);
       if (op_writes(s2_q.op)) begin
-        row_dirty[data_way] = 1'b1;
+        row_next.dirty[data_way] = 1'b1;
       end
     end
     if (take_way) begin
-      row_valid[victim] = 1'b0;
-      row_dirty[victim] = 1'b0;
-      row_busy[victim]  = 1'b1;
-      row_plru          = plru_touch(s2_plru, victim);
+      row_next.valid[victim] = 1'b0;
+      row_next.dirty[victim] = 1'b0;
+      row_next.busy[victim]  = 1'b1;
+      row_next.plru          = plru_touch(s2_plru, victim);
     end
     if (filled_o) begin
-      row_valid[s2_q.way] = 1'b1;
-      row_plru            = plru_touch(s2_plru, s2_q.way);
+      row_next.valid[s2_q.way] = 1'b1;
+      row_next.plru            = plru_touch(s2_plru, s2_q.way);
       if (op_writes(s2_q.op)) begin
-        row_dirty[s2_q.way] = 1'b1;
+        row_next.dirty[s2_q.way] = 1'b1;
       end
     end
     if (release_i) begin
-      row_busy[s2_q.way] = 1'b0;
+      row_next.busy[s2_q.way] = 1'b0;
     end
     if (clean) begin
-      row_dirty[s2_q.way] = 1'b0;
+      row_next.dirty[s2_q.way] = 1'b0;
     end
   end
 
   assign row_write = data_access || take_way || filled_o || release_i || clean;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < MapSets; s++) begin
-        valid_q[s] <= '0;
-        dirty_q[s] <= '0;
-        busy_q[s]  <= '0;
-        plru_q[s]  <= '0;
-      end
-    end else if (clear_i) begin
-      for (int s = 0; s < MapSets; s++) begin
-        valid_q[s] <= '0;
-        dirty_q[s] <= '0;
-        busy_q[s]  <= '0;
-        plru_q[s]  <= '0;
-      end
-    end else if (row_write) begin
-      valid_q[s2_set] <= row_valid;
-      dirty_q[s2_set] <= row_dirty;
-      busy_q[s2_set]  <= row_busy;
-      plru_q[s2_set]  <= row_plru;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -454,7 +430,7 @@ module aqf_map_pipe
     end
   end
 
-  assign s3_way = take_way ? victim : data_way;
+  assign s3_way           = take_way ? victim : data_way;
 
   // Where the missing line comes from, decided with the miss so the AXI read
   // can leave at the end of stage 2
@@ -475,18 +451,19 @@ module aqf_map_pipe
   // Entry banks, each told in stage 2 what to do in stage 3
   for (genvar b = 0; b < MapLineEntries; b++) begin : g_banks
     aqf_map_bank u_bank (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (clear_i),
-        .read_i     ((data_access && (s2_q.index == entry_index_t'(b))) || wb_alloc_o),
-        .fill_i     (filled_o),
-        .addr_i     ({s2_set, s3_way}),
-        .fill_data_i(s2_data_q[b*MapEntryWidth+:MapEntryWidth]),
-        .read_data_o(bank_data[b]),
-        .push_i     (s4_read_q && s4_applied && (s4_q.index == entry_index_t'(b))),
-        .push_addr_i({line_set(s4_q.line), s4_way_q}),
-        .push_data_i(s4_q.new_entry),
-        .high_o     (bank_high[b])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (clear_i),
+        .read_i      ((data_access && (s2_q.index == entry_index_t'(b))) || wb_alloc_o),
+        .fill_i      (filled_o),
+        .addr_i      ({s2_set, s3_way}),
+        .fill_data_i (s2_data_q[b*MapEntryWidth+:MapEntryWidth]),
+        .read_data_o (bank_data[b]),
+        .push_i      (s4_read_q && s4_applied && (s4_q.index == entry_index_t'(b))),
+        .push_maybe_i(s4_read_q && op_writes(s4_q.op) && (s4_q.index == entry_index_t'(b))),
+        .push_addr_i ({line_set(s4_q.line), s4_way_q}),
+        .push_data_i (s4_q.new_entry),
+        .high_o      (bank_high[b])
     );
   end
 
@@ -591,27 +568,7 @@ module aqf_map_pipe
     end
   end
 
-  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q || s5_write_q;
-
-  // Dirty lines, for quiesce
-  logic [MapSets-1:0] set_dirty;
-
-  always_comb begin
-    for (int s = 0; s < MapSets; s++) begin
-      set_dirty[s] = |(dirty_q[s] & valid_q[s]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      any_dirty_q <= 1'b0;
-    end else begin
-      any_dirty_q <= |set_dirty;
-    end
-  end
-
-  assign any_dirty_o  = any_dirty_q;
-  assign walk_dirty_o = valid_q[walk_set_i] & dirty_q[walk_set_i] & ~busy_q[walk_set_i];
+  assign busy_o = sweep_o || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q || s5_write_q;
 
   `AQF_ASSERT(pipe_alloc_slot, !alloc_o || slot_free_valid_i, clk_i, rst_ni)
   `AQF_ASSERT(pipe_alloc_wb, !wb_alloc_o || wb_free_valid_i, clk_i, rst_ni)
@@ -625,7 +582,7 @@ module aqf_map_pipe
       clk_i, rst_ni)
   `AQF_ASSERT(pipe_fill_busy, !filled_o || (s2_busy_bits[s2_q.way] && !s2_valid_bits[s2_q.way]),
               clk_i, rst_ni)
-  `AQF_ASSERT(pipe_no_issue_in_sweep, !issue_i || init_done_o, clk_i, rst_ni)
+  `AQF_ASSERT(pipe_no_issue_in_sweep, !issue_i || (init_done_o && !sweep_o), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pipe_rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -13,6 +13,8 @@ package aqf_map_pkg;
   localparam int unsigned CacheLines = MapSets * MapWays;
   localparam int unsigned LineIndexWidth = SetWidth + WayWidth;
   localparam int unsigned LineBytesShift = 5;
+  localparam int unsigned PlruWidth = MapWays - 1;
+  localparam int unsigned DirtyCountWidth = $clog2(CacheLines + 1);
 
   // Miss slots, waiters and write-back buffer
   localparam int unsigned SlotWidth = $clog2(MissSlots);
@@ -54,6 +56,14 @@ package aqf_map_pkg;
   typedef logic [WaiterWidth-1:0] waiter_index_t;
   typedef logic [PortWidth-1:0] port_t;
   typedef logic [AxiDataWidth-1:0] line_data_t;
+
+  // State of one set, kept as one row
+  typedef struct packed {
+    logic [MapWays-1:0]   valid;
+    logic [MapWays-1:0]   dirty;
+    logic [MapWays-1:0]   busy;
+    logic [PlruWidth-1:0] plru;
+  } set_row_t;
 
   // What an operation does in the pipeline
   typedef enum logic [2:0] {

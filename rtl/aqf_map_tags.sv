@@ -1,8 +1,9 @@
 // Tag array of the map cache, one one-port RAM per way, with a small write
 // buffer. Each RAM's address, enable, write enable and data come straight
 // from its own registers, loaded in the cycle before the access: a read for
-// the operation being issued, else a sweep write after reset, else the drain
-// of one buffered tag write. Stage 2 sees buffered writes by forwarding.
+// the operation being issued, else the drain of one buffered tag write.
+// Stage 2 sees buffered writes by forwarding. The tags are never cleared,
+// because a tag only counts where its valid bit in the set state is set.
 
 `include "aqf_assert.svh"
 
@@ -12,8 +13,6 @@ module aqf_map_tags
 (
     input logic clk_i,
     input logic rst_ni,
-
-    output logic init_done_o,
 
     // Read of the operation being issued, done in stage 1
     input logic read_next_i,
@@ -34,51 +33,30 @@ module aqf_map_tags
   localparam int unsigned BufferIndexWidth = $clog2(TagBufferDepth);
   localparam int unsigned BufferCountWidth = $clog2(TagBufferDepth + 1);
 
-  // Sweep after reset
-  logic                                sweep_q;
-  set_t                                sweep_set_q;
-
   // Write buffer
-  logic       [  TagBufferDepth-1:0] valid_q;
-  set_t                              set_q          [TagBufferDepth];
-  way_t                              way_q          [TagBufferDepth];
-  line_tag_t                         tag_q          [TagBufferDepth];
-  logic       [  TagBufferDepth-1:0] push_match;
-  logic       [BufferIndexWidth-1:0] push_slot;
-  logic                              push_room;
-  logic       [BufferCountWidth-1:0] count;
+  logic      [  TagBufferDepth-1:0] valid_q;
+  set_t                             set_q           [TagBufferDepth];
+  way_t                             way_q           [TagBufferDepth];
+  line_tag_t                        tag_q           [TagBufferDepth];
+  logic      [  TagBufferDepth-1:0] push_match;
+  logic      [BufferIndexWidth-1:0] push_slot;
+  logic                             push_room;
+  logic      [BufferCountWidth-1:0] count;
 
   // Drain, picked one cycle ahead of its RAM write
-  logic                              drain_pick;
-  logic       [BufferIndexWidth-1:0] drain_pick_slot;
-  logic                              draining_q;
-  logic       [BufferIndexWidth-1:0] draining_slot_q;
-  logic                              renewed_q;
-  logic                              renewed_now;
+  logic                             drain_pick;
+  logic      [BufferIndexWidth-1:0] drain_pick_slot;
+  logic                             draining_q;
+  logic      [BufferIndexWidth-1:0] draining_slot_q;
+  logic                             renewed_q;
+  logic                             renewed_now;
 
   // RAM inputs, one register set per way
-  logic       [         MapWays-1:0] ram_req_q;
-  logic       [         MapWays-1:0] ram_we_q;
-  set_t                              ram_addr_q     [       MapWays];
-  line_tag_t                         ram_wdata_q    [       MapWays];
-  line_tag_t                         ram_rdata      [       MapWays];
-
-  // Sweep
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_q     <= 1'b1;
-      sweep_set_q <= '0;
-    end else if (sweep_q) begin
-      sweep_set_q <= sweep_set_q + 1'b1;
-      if (sweep_set_q == set_t'(MapSets - 1)) begin
-        sweep_q <= 1'b0;
-      end
-    end
-  end
-
-  // The last sweep write is in the cycle after sweep_q falls, which is
-  // before the RAM read of any operation issued from then on
-  assign init_done_o = !sweep_q;
+  logic      [         MapWays-1:0] ram_req_q;
+  logic      [         MapWays-1:0] ram_we_q;
+  set_t                             ram_addr_q      [       MapWays];
+  line_tag_t                        ram_wdata_q     [       MapWays];
+  line_tag_t                        ram_rdata       [       MapWays];
 
   // Buffer slots
   always_comb begin
@@ -100,7 +78,9 @@ module aqf_map_tags
     end
   end
 
-  assign high_o = count >= BufferCountWidth'(TagBufferHigh);
+  // Counts the write of this cycle, because the arbiter decides the next
+  // cycle's issue from it
+  assign high_o = (count + BufferCountWidth'(push_i)) >= BufferCountWidth'(TagBufferHigh);
 
   // An entry is written to its RAM in the cycle after the pick and leaves
   // the buffer at the end of that cycle, unless a newer tag for the same way
@@ -110,7 +90,7 @@ module aqf_map_tags
     drain_pick_slot = '0;
     for (int i = TagBufferDepth - 1; i >= 0; i--) begin
       if (valid_q[i] && !(draining_q && (draining_slot_q == BufferIndexWidth'(i)))) begin
-        drain_pick      = !read_next_i && !sweep_q;
+        drain_pick      = !read_next_i;
         drain_pick_slot = BufferIndexWidth'(i);
       end
     end
@@ -157,15 +137,14 @@ module aqf_map_tags
         ram_req_q[w] <= 1'b0;
         ram_we_q[w]  <= 1'b0;
       end else begin
-        ram_req_q[w] <= sweep_q || read_next_i || drain_here;
-        ram_we_q[w]  <= sweep_q || !read_next_i;
+        ram_req_q[w] <= read_next_i || drain_here;
+        ram_we_q[w]  <= !read_next_i;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      ram_addr_q[w]  <= sweep_q ? sweep_set_q : read_next_i ? read_set_next_i :
-          set_q[drain_pick_slot];
-      ram_wdata_q[w] <= sweep_q ? '0 : tag_q[drain_pick_slot];
+      ram_addr_q[w]  <= read_next_i ? read_set_next_i : set_q[drain_pick_slot];
+      ram_wdata_q[w] <= tag_q[drain_pick_slot];
     end
 
     aqf_ram_1p #(
@@ -194,7 +173,6 @@ module aqf_map_tags
   end
 
   `AQF_ASSERT(tags_push_room, !push_i || push_room || (|push_match), clk_i, rst_ni)
-  `AQF_ASSERT(tags_no_read_in_sweep, !(read_next_i && sweep_q), clk_i, rst_ni)
   `AQF_ASSERT(tags_unique, $onehot0(push_match), clk_i, rst_ni)
   `AQF_ASSERT(tags_drain_valid, !draining_q || valid_q[draining_slot_q], clk_i, rst_ni)
 

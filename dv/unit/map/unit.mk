@@ -1,6 +1,6 @@
 MAP_BUILD := $(BUILD)/unit_map
-MAP_RTL   := rtl/aqf_map_pkg.sv rtl/aqf_map_tags.sv rtl/aqf_map_bank.sv rtl/aqf_map_wb.sv rtl/aqf_map_miss.sv rtl/aqf_map_fill.sv \
-             rtl/aqf_map_pipe.sv rtl/aqf_map_results.sv rtl/aqf_map_dram.sv
+MAP_RTL   := rtl/aqf_map_pkg.sv rtl/aqf_map_state.sv rtl/aqf_map_tags.sv rtl/aqf_map_bank.sv rtl/aqf_map_wb.sv rtl/aqf_map_miss.sv rtl/aqf_map_fill.sv \
+             rtl/aqf_map_pipe.sv rtl/aqf_map_results.sv rtl/aqf_map_arb.sv rtl/aqf_map_dram.sv
 UNIT_TARGETS += test-unit-map
 ALL_TESTS    += unit_map_directed unit_map_random unit_map_random_2 unit_map_heavy \
                 unit_map_two_writebacks unit_map_newest_copy unit_map_fill_over_write \
