@@ -20,14 +20,19 @@ The design is split over these files:
    * - Module
      - Contents
    * - ``aqf_map_dram``
-     - Arbitration and reservations, early answers, quiesce walker,
-       invalidate
+     - Connections between the parts, quiesce walker, invalidate
+   * - ``aqf_map_arb``
+     - Request grants a cycle ahead and their reservations, internal
+       operations, early answers and the issue into the pipeline
    * - ``aqf_map_results``
      - Result queues and the results in flight per port, change queue,
        error record queue
    * - ``aqf_map_pipe``
-     - Valid, dirty, busy and replacement bits, the four pipeline stages and
-       the decision logic
+     - The four pipeline stages and the decision logic
+   * - ``aqf_map_state``
+     - Valid, dirty, busy and replacement bits as one row per set in a
+       register file, with forwarding, the clearing sweep and the count of
+       dirty lines
    * - ``aqf_map_tags``
      - Tag RAMs with their input registers and write buffer
    * - ``aqf_map_bank``
@@ -82,7 +87,8 @@ Ports
      - Use
    * - ``req_valid_i``, ``req_ready_o``, ``req_i``
      - in
-     - One request stream per ``map_port_e``. Ready is low until
+     - One request stream per ``map_port_e``. Ready comes from a register
+       and is high for at most one port, see Arbitration. It is low until
        ``init_done_o`` and during an invalidate.
    * - ``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``
      - out
@@ -99,7 +105,7 @@ Ports
      - Only ``map_base`` is used
    * - ``init_done_o``
      - out
-     - Rises when the tag sweep after reset ends
+     - Rises when the sweep of the set state after reset ends
    * - ``invalidate_i``
      - in
      - Pulse. Drops every line without write-back.
@@ -123,9 +129,24 @@ Tags are kept in four RAMs of ``MapSets`` x tag bits, one per way, so a tag
 write touches one way only. The data is kept in eight entry banks of
 ``MapSets * 4`` x 32 bits (2,048 x 32 at full size, one fakeram7_2048x39
 each). Bank ``e`` holds entry ``e`` of every line at address ``{set, way}``.
-Valid, dirty and busy bits and the replacement state are flops. A line is
-busy from the miss that takes its way until the last operation waiting on it
-has been replayed, and a busy line is never chosen as a victim.
+A line is busy from the miss that takes its way until the last operation
+waiting on it has been replayed, and a busy line is never chosen as a
+victim.
+
+The valid, dirty and busy bits of the four ways and the replacement bits
+form one 15-bit row per set, kept in a two-port register file
+(``aqf_ram_2p_reg``, 512 x 15 at full size). We read the row of every
+operation in its issue cycle, so it arrives in stage 2 with the tags, and
+stage 2 writes back at most one whole row a cycle. A read does not see the
+rows written in the two cycles after it was requested, so the last two rows
+written are held in registers and forwarded. Their set matches are taken in
+stage 1, which leaves only a 3-to-1 selection after the register file. A
+table of 512 rows in flops would have needed a 512-to-1 selection for every
+read and a decoded write of every row, which is what made synthesis slow.
+
+The engine also counts its dirty lines. Each row write adds the valid dirty
+ways of the new row and subtracts those of the old one, so the count is
+always the number of dirty lines and quiesce needs no OR over the sets.
 
 Replacement is a tree pseudo-LRU of 3 bits per set, updated on every hit and
 every way taken. The victim is the lowest invalid way that is not busy, else
@@ -148,11 +169,13 @@ An operation is accepted in cycle 0 and its result is valid in cycle 5.
        loaded into the tag RAMs' input registers.
    * - 1
      - Stage 1
-     - Tag RAMs read, line compared with the 32 miss slots
+     - Tag RAMs and set state read, line compared with the 32 miss slots,
+       set compared with the rows being written
    * - 2
      - Stage 2
      - Decision: join a miss slot, hit, or miss (take a slot and a way).
-       State bits, tag writes and slot and buffer allocations are done here.
+       The set's row is written back, and tag writes and slot and buffer
+       allocations are done here.
        A new miss looks up the write-back buffer and loads its AXI read.
        The bank accesses of stage 3 are loaded into each bank's input
        registers.
@@ -197,9 +220,22 @@ leaves the line dirty, which costs one needless write-back.
 Arbitration
 -----------
 
-The seven ports share one round-robin arbiter. Internal operations (fills,
-replays, way retries and quiesce cleans, in that priority) alternate with the
-ports when both wait. A port's request is accepted only when:
+The ports are granted one cycle ahead, so ``req_ready_o`` is a register and
+no path runs from ``req_valid_i`` or ``quiesce_i`` to it. In each cycle the
+arbiter picks the port that will be ready in the next one. A port whose
+request is waiting and not taken this cycle is picked round-robin after the
+port granted last. Without such a request, the grant stays with the port
+taken this cycle, so a port that sends one request a cycle keeps that rate,
+or else with the port granted last. A request that arrives at another port
+while the engine is idle waits one cycle for its grant. A granted request
+is accepted and issued in the same cycle. The engine relies on a request
+staying valid and unchanged until it is taken, as the handshake rules
+require, and checks it with an assertion.
+
+Internal operations (fills, replays, way retries and quiesce cleans, in that
+priority) take the cycles that no granted request uses. When both wait, the
+next cycle is left without a grant after a request was issued, so internal
+operations and requests alternate. A port is granted only when:
 
 * its results in flight, counted from acceptance to the result transfer, are
   fewer than 16, so its result queue never overflows;
@@ -212,9 +248,14 @@ ports when both wait. A port's request is accepted only when:
 * the waiter pool has a free entry for it and for every request in stages 1
   and 2, because each of them can take one in stage 2.
 
-Every port is also held off while the tag write buffer holds 2 entries or any
-bank write buffer holds 4, which gives the buffers a cycle to drain. A full
-result queue therefore stalls only its own port.
+Every count is taken as it will stand after the issue of the current cycle,
+with no frees counted. A port that was just taken may send a request whose
+operation is not known yet, so it is granted again only if the change queue
+has room, and one place in the change queue is kept for an early answer in
+the next cycle. Every port is also held off while the tag write buffer holds
+2 entries or any bank write buffer holds 4, counting the writes of the
+current cycle, which gives the buffers a cycle to drain. A full result queue
+therefore stalls only its own port.
 
 Misses
 ------
@@ -252,7 +293,7 @@ replays alternate with new requests when both wait.
 The early answer is pushed only in a cycle in which stage 4 pushes no
 result, so each queue still takes one entry a cycle and a result and its
 change leave their queues together. When stage 4 is busy, the arbiter
-leaves one issue slot empty and waits four cycles before leaving another,
+leaves the next issue slot empty and waits four cycles before leaving another,
 so under a stream of hits the answer waits at most four cycles. An early
 answer that writes also needs room in the change queue.
 
@@ -339,11 +380,13 @@ is served from entry 7.
 Quiesce, invalidate and reset
 -----------------------------
 
-While ``quiesce_i`` is high and a line is dirty, a walker visits one line
-position a cycle and issues a clean for every dirty, idle line. The line
-stays valid and becomes clean. A clean that finds the write-back buffer full
-is skipped, and the line is visited again on the next pass. A pass takes
-``MapSets * 4`` cycles. ``quiesce_done_o`` is high when no line is dirty, the
+While ``quiesce_i`` is high and a line is dirty, a walker issues a clean for
+every line position in turn, as an internal operation. In stage 2 the clean
+writes the line back if it is valid, dirty and idle, and the line stays
+valid and becomes clean. Other positions pass through without effect. A
+clean that finds the write-back buffer full is skipped, and the line is
+visited again on the next pass. A pass takes ``MapSets * 4`` issue cycles,
+shared with requests when both wait. ``quiesce_done_o`` is high when no line is dirty, the
 pipeline is empty, no miss slot is in use and the write-back buffer is empty.
 It does not depend on ``quiesce_i``. A write accepted after it rose makes its
 line dirty again, so the map in DRAM matches the engine only while no
@@ -351,12 +394,15 @@ requester writes (GC relocations included).
 
 ``invalidate_i`` stops new requests. Once every operation in flight has
 finished and every write-back already in the buffer has been acknowledged,
-all valid, dirty and busy bits are cleared in one cycle and ready returns.
+the set state is cleared by a sweep of ``MapSets`` cycles, one row a cycle
+through the register file's write port, and ready returns when it ends.
 
-After reset the tag RAMs are cleared by a sweep of ``MapSets`` cycles and
-``init_done_o`` rises when it ends. The valid, dirty and busy bits are flops
-and are cleared by the reset itself. The AXI port shares the reset, and every
-request and slot in flight is dropped.
+After reset the same sweep clears every row, and ``init_done_o`` rises
+when it ends. Nothing relies on the initial contents of the register file.
+The tag RAMs are never cleared, because a tag is only compared for a way
+whose valid bit is set, and a valid bit is only set by a fill that has
+written its tag. The AXI port shares the reset, and every request and slot
+in flight is dropped.
 
 Limitations
 -----------
@@ -377,9 +423,12 @@ Limitations
   waiters as fast as they are replayed keeps its slot, and the line stays
   busy.
 * A failed CAS on a hit marks its line dirty.
-* Stage 2 holds the tag compare, a ``MapSets``-to-1 selection of the state
-  bits, the victim choice and the slot and buffer allocations. It has not
-  been synthesized or timed.
+* Stage 2 holds the tag compare, the forwarding of the set state, the victim
+  choice and the slot and buffer allocations. The grant for the next cycle
+  depends on the tag compare through the tag buffer count.
+* A request that arrives at an idle port without the grant waits one cycle,
+  and a grant held by a port that sends nothing leaves its cycle to the
+  internal operations.
 
 Verification
 ------------

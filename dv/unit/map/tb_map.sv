@@ -630,6 +630,18 @@ module tb_map;
       release_cycle[longint'(dut.slot_line[dut.released_slot])] = cycle;
   end
 
+  // Set state rows that stage 2 took from the rows being written, one and
+  // two cycles after the read
+  int forwarded_last;
+  int forwarded_older;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_pipe.u_state.s2_read_q && dut.u_pipe.u_state.last_match_q)
+      forwarded_last++;
+    if (rst_n && dut.u_pipe.u_state.s2_read_q && !dut.u_pipe.u_state.last_match_q &&
+        dut.u_pipe.u_state.older_match_q)
+      forwarded_older++;
+  end
+
   // A fill that finds a buffered write to its own bank address
   for (genvar b = 0; b < MapLineEntries; b++) begin : g_drop_probe
     always @(posedge clk) begin
@@ -1469,6 +1481,10 @@ module tb_map;
     if (latency_count > 0)
       $display("mean result latency over all operations: %0d cycles", latency_sum / latency_count);
     $display("misses that waited for a way in a full set: %0d", set_full_waits);
+    $display("set state rows forwarded from the last write: %0d, from the one before: %0d",
+             forwarded_last, forwarded_older);
+    if (test_name == "random" && (forwarded_last == 0 || forwarded_older == 0))
+      fail("set state forwarding not exercised");
     if (checked_results < min_results || checked_results < directed_sent || checked_lines == 0)
       fail("too few checks ran");
     if (owed_change_count != 0) fail("changes missing");
