@@ -6,8 +6,8 @@ FORMAL_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=2 +define
                    +define+AQF_PAGES_PER_BLOCK=16 +define+AQF_SUPERBLOCKS=32 \
                    +define+AQF_MAP_SETS=2 +define+AQF_DESCRIPTORS=8 +define+AQF_MISS_SLOTS=4 \
                    +define+AQF_WRITEBACK_LINES=2 +define+AQF_MAP_WAITERS=16
-FORMAL_MAP_RTL  := rtl/aqf_map_pkg.sv rtl/aqf_map_tags.sv rtl/aqf_map_bank.sv rtl/aqf_map_wb.sv rtl/aqf_map_miss.sv rtl/aqf_map_fill.sv \
-                   rtl/aqf_map_pipe.sv rtl/aqf_map_results.sv rtl/aqf_map_dram.sv
+FORMAL_MAP_RTL  := rtl/aqf_map_pkg.sv rtl/aqf_map_state.sv rtl/aqf_map_tags.sv rtl/aqf_map_bank.sv rtl/aqf_map_wb.sv rtl/aqf_map_miss.sv rtl/aqf_map_fill.sv \
+                   rtl/aqf_map_pipe.sv rtl/aqf_map_results.sv rtl/aqf_map_arb.sv rtl/aqf_map_dram.sv
 FORMAL_DIE_RTL  := rtl/aqf_diesched_pkg.sv rtl/aqf_diesched_pool.sv rtl/aqf_diesched_lists.sv \
                    rtl/aqf_diesched_die.sv rtl/aqf_diesched_chan.sv rtl/aqf_diesched.sv
 SBY             ?= sby
