@@ -37,6 +37,7 @@ module aqf_map_arb
     input logic [ChangeCountWidth-1:0] change_count_i,
     input logic [   InflightWidth-1:0] inflight_i        [MapPorts],
     input logic                        rsp_push_i,
+    input logic                        rsp_push_next_i,
 
     // Internal operations
     input  logic       fill_valid_i,
@@ -59,6 +60,7 @@ module aqf_map_arb
     input  way_t       slot_way_i     [MissSlots],
 
     // Early answer of a fill's first waiter
+    input  logic early_load_i,
     input  logic early_valid_i,
     input  logic early_writes_i,
     output logic early_take_o,
@@ -123,11 +125,15 @@ module aqf_map_arb
   // stage 4 pushes nothing. Its result space was reserved when the waiter
   // was accepted. While it waits, one issue slot in every four is left
   // empty, so stage 4 soon has a free cycle even under a stream of hits.
+  // The empty slot is chosen a cycle ahead, from the fill load and the
+  // stage 3 read that make an answer wait next cycle, so it falls in the
+  // first cycle of the wait, as a grant in the same cycle would.
   assign early_change_room = (32'(change_count_i) + 32'(changes_pending_i)) < ChangeDepth;
   assign early_take_o = early_valid_i && !rsp_push_i && (!early_writes_i || early_change_room);
   assign early_writes = early_take_o && early_writes_i;
   assign early_applied_take_o = early_take_o && early_applied_i;
-  assign bubble_d = early_valid_i && !early_take_o && (bubble_wait_q == '0);
+  assign bubble_d = (early_load_i || (early_valid_i && !early_take_o)) && rsp_push_next_i &&
+      (bubble_wait_q <= 3'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,7 +142,7 @@ module aqf_map_arb
     end else begin
       bubble_q <= bubble_d;
       if (bubble_d) begin
-        bubble_wait_q <= 3'd4;
+        bubble_wait_q <= 3'd5;
       end else if (bubble_wait_q != '0) begin
         bubble_wait_q <= bubble_wait_q - 1'b1;
       end

@@ -195,6 +195,7 @@ module aqf_map_dram
 
   // Results and changes
   logic                               rsp_push;
+  logic                               rsp_push_next;
   port_t                              rsp_port;
   map_rsp_t                           rsp;
   logic                               change_push;
@@ -267,6 +268,7 @@ module aqf_map_dram
       .wb_write_o        (wb_write),
       .wb_write_index_o  (wb_write_index),
       .wb_write_data_o   (wb_write_data),
+      .rsp_next_o        (rsp_push_next),
       .rsp_valid_o       (rsp_push),
       .rsp_port_o        (rsp_port),
       .rsp_o             (rsp),
@@ -442,6 +444,7 @@ module aqf_map_dram
       .change_count_i      (change_count),
       .inflight_i          (inflight_q),
       .rsp_push_i          (rsp_push),
+      .rsp_push_next_i     (rsp_push_next),
       .fill_valid_i        (fill_valid),
       .fill_slot_i         (fill_slot),
       .fill_dirty_i        (fill_dirty),
@@ -460,6 +463,7 @@ module aqf_map_dram
       .clean_take_o        (clean_take),
       .slot_line_i         (slot_line),
       .slot_way_i          (slot_way),
+      .early_load_i        (fill_load),
       .early_valid_i       (early_valid),
       .early_writes_i      (early_op_writes),
       .early_take_o        (early_take),

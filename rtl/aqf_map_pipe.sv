@@ -81,6 +81,7 @@ module aqf_map_pipe
     output line_data_t wb_write_data_o,
 
     // Results, stage 4
+    output logic        rsp_next_o,
     output logic        rsp_valid_o,
     output port_t       rsp_port_o,
     output map_rsp_t    rsp_o,
@@ -500,6 +501,7 @@ module aqf_map_pipe
     endcase
   end
 
+  assign rsp_next_o         = s3_read_q;
   assign rsp_valid_o        = s4_read_q;
   assign rsp_port_o         = s4_q.port;
   assign rsp_o.ctx          = s4_q.ctx;
