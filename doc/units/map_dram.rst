@@ -293,9 +293,11 @@ replays alternate with new requests when both wait.
 The early answer is pushed only in a cycle in which stage 4 pushes no
 result, so each queue still takes one entry a cycle and a result and its
 change leave their queues together. When stage 4 is busy, the arbiter
-leaves the next issue slot empty and waits four cycles before leaving another,
-so under a stream of hits the answer waits at most four cycles. An early
-answer that writes also needs room in the change queue.
+leaves one issue slot empty and waits four cycles before leaving another,
+so under a stream of hits the answer waits at most four cycles. Because
+requests are granted a cycle ahead, the empty slot is chosen one cycle
+early, from the fill load and the stage 3 read that will make the answer
+wait. An early answer that writes also needs room in the change queue.
 
 For example, a lookup accepted in cycle 0 misses in stage 2 and its AR
 handshake can be in cycle 3. If the R handshake comes R cycles later, the
