@@ -273,9 +273,9 @@ module aqf_map_arb
   end
 
   // Without a known request the grant stays with the port taken this cycle,
-  // else with the port granted last, so that a stream keeps its rate and a
-  // lone request meets a ready port
-  assign spare_index = external_issue ? grant_port_q : last_q;
+  // so that a stream keeps its rate, else it rests on the host read port,
+  // whose lone reads carry the latency target
+  assign spare_index = external_issue ? grant_port_q : port_t'(MapPortHostRead);
   assign spare_ok    = eligible_next[spare_index];
 
   always_comb begin

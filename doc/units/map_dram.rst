@@ -226,8 +226,10 @@ arbiter picks the port that will be ready in the next one. A port whose
 request is waiting and not taken this cycle is picked round-robin after the
 port granted last. Without such a request, the grant stays with the port
 taken this cycle, so a port that sends one request a cycle keeps that rate,
-or else with the port granted last. A request that arrives at another port
-while the engine is idle waits one cycle for its grant. A granted request
+or else rests on the host read port, because a lone host read carries the
+latency target. A request that arrives at another port while the engine is
+idle waits one cycle for its grant, and so does a host read that arrives
+just after another port was taken. A granted request
 is accepted and issued in the same cycle. The engine relies on a request
 staying valid and unchanged until it is taken, as the handshake rules
 require, and checks it with an assertion.
@@ -428,9 +430,10 @@ Limitations
 * Stage 2 holds the tag compare, the forwarding of the set state, the victim
   choice and the slot and buffer allocations. The grant for the next cycle
   depends on the tag compare through the tag buffer count.
-* A request that arrives at an idle port without the grant waits one cycle,
-  and a grant held by a port that sends nothing leaves its cycle to the
-  internal operations.
+* A request that arrives at a port without the grant waits one cycle. For
+  example, a GC check that arrives on an idle engine is accepted one cycle
+  later than before the grant was registered. A grant held by a port that
+  sends nothing leaves its cycle to the internal operations.
 
 Verification
 ------------
