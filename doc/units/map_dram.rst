@@ -510,18 +510,25 @@ the reference.
 
 Measured on these tests: the hit latency is 5 cycles from request handshake
 to result valid for a lookup and for an update. A lookup that misses on an
-idle engine takes 162 cycles with a round trip of 157 cycles from AR to R
-handshake, and a CAS that misses 255 cycles with a round trip of 250, 5
+idle engine takes 253 cycles with a round trip of 248 cycles from AR to R
+handshake, and a CAS that misses 178 cycles with a round trip of 173, 5
 cycles beyond the round trip in both cases, which is the hit latency. A
 stream of 256 updates and lookups on hits from one port, on rotating banks,
 is accepted in 256 cycles. The same number of updates all in one bank takes
 535 cycles, against 504 before the bank buffer counted the write of the
 current cycle. In ``unit_map_busy_line`` the last result of a burst came at
 most 25 cycles after its fill was issued (seed 1), against the bound of 36.
-``unit_map_errors`` (seed 11) injects 297 read and 232 write error responses
-and checks all 529 records. Every test prints how many set state rows stage
+``unit_map_errors`` (seed 11) injects 305 read and 213 write error responses
+and checks all 518 records. Every test prints how many set state rows stage
 2 took from the last and from the one before last row write, and
 ``unit_map_random`` fails if either count is zero.
+
+At the top level, with the /D perf geometry, a host read that hits the map
+takes 11 cycles from intake to die-queue enqueue (``perf.latency_hit.1``,
+200 samples, target 16), a miss adds its AXI round trip and 11 cycles
+(``perf.latency_miss.1``, 64 samples), and 2,000 random reads at a hit
+ratio of 0.713 run at one every 48.00 cycles (``perf.read_rate.1``, target
+48).
 
 The SVA run of the formal harness (``sva_map_cas``) passes. The bounded
 proof (``map_cas``, task ``bmc``, depth 27) reached its time limit of 600
