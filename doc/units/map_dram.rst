@@ -530,12 +530,23 @@ takes 11 cycles from intake to die-queue enqueue (``perf.latency_hit.1``,
 ratio of 0.713 run at one every 48.00 cycles (``perf.read_rate.1``, target
 48).
 
-The SVA run of the formal harness (``sva_map_cas``) passes. The bounded
-proof (``map_cas``, task ``bmc``, depth 27) reached its time limit of 600
-seconds at step 16 on a shared machine with a load of about 20, which counts
-as a failure. A run with a longer limit reached step 19 in 16 minutes and was
-stopped. The full-size synthesis (``make synth-unit-aqf_map_dram``) was
-still mapping ``aqf_map_pipe`` with ABC after 100 minutes on the same
-machine and was stopped, so there are no cell, flop, macro or slack figures
-for this version. Not run: the full-size geometry in simulation (it is
-linted only), the cover tasks of the proof, and coverage.
+The SVA run of the formal harness (``sva_map_cas``) passes on this version.
+The bounded proof (``map_cas``) was not run on it. On the version before
+the set state change, the proof reached its time limit of 600 seconds at
+step 16 of 27, which counts as a failure.
+
+The full-size synthesis (``make synth-unit-aqf_map_dram``) of this version
+ran Yosys in 11.5 minutes on one core, 444 seconds of it in ABC, on a shared
+machine with a load of about 16. It gives 195,396 cells, 21,717 flops and 26
+macros: eight 2,048 x 39 entry banks, eight 256 x 32 tag macros, six
+register files of 128 x 64 (four for the set state, two for the waiter
+pool) and four of 64 x 64 (write-back buffer). Its unit timing at 3.0 ns has
+no failing setup endpoint, with a worst slack of +511.7 ps from
+``req_valid_i`` to the waiter pool's read address, and 2 hold endpoints at
+-1.1 ps before clock tree synthesis. Thirty macro input nets still do not
+come from a flop: the read enable and address of the write-back buffer, the
+enables and addresses of the waiter pool, and the row enables of the tag
+RAMs.
+
+Not run: the full-size geometry in simulation (it is linted only), the
+cover tasks of the proof, and coverage.
