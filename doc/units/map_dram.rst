@@ -20,14 +20,19 @@ The design is split over these files:
    * - Module
      - Contents
    * - ``aqf_map_dram``
-     - Arbitration and reservations, early answers, quiesce walker,
-       invalidate
+     - Connections between the parts, quiesce walker, invalidate
+   * - ``aqf_map_arb``
+     - Request grants a cycle ahead and their reservations, internal
+       operations, early answers and the issue into the pipeline
    * - ``aqf_map_results``
      - Result queues and the results in flight per port, change queue,
        error record queue
    * - ``aqf_map_pipe``
-     - Valid, dirty, busy and replacement bits, the four pipeline stages and
-       the decision logic
+     - The four pipeline stages and the decision logic
+   * - ``aqf_map_state``
+     - Valid, dirty, busy and replacement bits as one row per set in a
+       register file, with forwarding, the clearing sweep and the count of
+       dirty lines
    * - ``aqf_map_tags``
      - Tag RAMs with their input registers and write buffer
    * - ``aqf_map_bank``
@@ -82,7 +87,8 @@ Ports
      - Use
    * - ``req_valid_i``, ``req_ready_o``, ``req_i``
      - in
-     - One request stream per ``map_port_e``. Ready is low until
+     - One request stream per ``map_port_e``. Ready comes from a register
+       and is high for at most one port, see Arbitration. It is low until
        ``init_done_o`` and during an invalidate.
    * - ``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``
      - out
@@ -99,7 +105,7 @@ Ports
      - Only ``map_base`` is used
    * - ``init_done_o``
      - out
-     - Rises when the tag sweep after reset ends
+     - Rises when the sweep of the set state after reset ends
    * - ``invalidate_i``
      - in
      - Pulse. Drops every line without write-back.
@@ -123,9 +129,24 @@ Tags are kept in four RAMs of ``MapSets`` x tag bits, one per way, so a tag
 write touches one way only. The data is kept in eight entry banks of
 ``MapSets * 4`` x 32 bits (2,048 x 32 at full size, one fakeram7_2048x39
 each). Bank ``e`` holds entry ``e`` of every line at address ``{set, way}``.
-Valid, dirty and busy bits and the replacement state are flops. A line is
-busy from the miss that takes its way until the last operation waiting on it
-has been replayed, and a busy line is never chosen as a victim.
+A line is busy from the miss that takes its way until the last operation
+waiting on it has been replayed, and a busy line is never chosen as a
+victim.
+
+The valid, dirty and busy bits of the four ways and the replacement bits
+form one 15-bit row per set, kept in a two-port register file
+(``aqf_ram_2p_reg``, 512 x 15 at full size). We read the row of every
+operation in its issue cycle, so it arrives in stage 2 with the tags, and
+stage 2 writes back at most one whole row a cycle. A read does not see the
+rows written in the two cycles after it was requested, so the last two rows
+written are held in registers and forwarded. Their set matches are taken in
+stage 1, which leaves only a 3-to-1 selection after the register file. A
+table of 512 rows in flops would have needed a 512-to-1 selection for every
+read and a decoded write of every row, which is what made synthesis slow.
+
+The engine also counts its dirty lines. Each row write adds the valid dirty
+ways of the new row and subtracts those of the old one, so the count is
+always the number of dirty lines and quiesce needs no OR over the sets.
 
 Replacement is a tree pseudo-LRU of 3 bits per set, updated on every hit and
 every way taken. The victim is the lowest invalid way that is not busy, else
@@ -148,11 +169,13 @@ An operation is accepted in cycle 0 and its result is valid in cycle 5.
        loaded into the tag RAMs' input registers.
    * - 1
      - Stage 1
-     - Tag RAMs read, line compared with the 32 miss slots
+     - Tag RAMs and set state read, line compared with the 32 miss slots,
+       set compared with the rows being written
    * - 2
      - Stage 2
      - Decision: join a miss slot, hit, or miss (take a slot and a way).
-       State bits, tag writes and slot and buffer allocations are done here.
+       The set's row is written back, and tag writes and slot and buffer
+       allocations are done here.
        A new miss looks up the write-back buffer and loads its AXI read.
        The bank accesses of stage 3 are loaded into each bank's input
        registers.
@@ -197,9 +220,24 @@ leaves the line dirty, which costs one needless write-back.
 Arbitration
 -----------
 
-The seven ports share one round-robin arbiter. Internal operations (fills,
-replays, way retries and quiesce cleans, in that priority) alternate with the
-ports when both wait. A port's request is accepted only when:
+The ports are granted one cycle ahead, so ``req_ready_o`` is a register and
+no path runs from ``req_valid_i`` or ``quiesce_i`` to it. In each cycle the
+arbiter picks the port that will be ready in the next one. A port whose
+request is waiting and not taken this cycle is picked round-robin after the
+port granted last. Without such a request, the grant stays with the port
+taken this cycle, so a port that sends one request a cycle keeps that rate,
+or else rests on the host read port, because a lone host read carries the
+latency target. A request that arrives at another port while the engine is
+idle waits one cycle for its grant, and so does a host read that arrives
+just after another port was taken. A granted request
+is accepted and issued in the same cycle. The engine relies on a request
+staying valid and unchanged until it is taken, as the handshake rules
+require, and checks it with an assertion.
+
+Internal operations (fills, replays, way retries and quiesce cleans, in that
+priority) take the cycles that no granted request uses. When both wait, the
+next cycle is left without a grant after a request was issued, so internal
+operations and requests alternate. A port is granted only when:
 
 * its results in flight, counted from acceptance to the result transfer, are
   fewer than 16, so its result queue never overflows;
@@ -212,9 +250,14 @@ ports when both wait. A port's request is accepted only when:
 * the waiter pool has a free entry for it and for every request in stages 1
   and 2, because each of them can take one in stage 2.
 
-Every port is also held off while the tag write buffer holds 2 entries or any
-bank write buffer holds 4, which gives the buffers a cycle to drain. A full
-result queue therefore stalls only its own port.
+Every count is taken as it will stand after the issue of the current cycle,
+with no frees counted. A port that was just taken may send a request whose
+operation is not known yet, so it is granted again only if the change queue
+has room, and one place in the change queue is kept for an early answer in
+the next cycle. Every port is also held off while the tag write buffer holds
+2 entries or any bank write buffer holds 4, counting the writes of the
+current cycle, which gives the buffers a cycle to drain. A full result queue
+therefore stalls only its own port.
 
 Misses
 ------
@@ -253,8 +296,10 @@ The early answer is pushed only in a cycle in which stage 4 pushes no
 result, so each queue still takes one entry a cycle and a result and its
 change leave their queues together. When stage 4 is busy, the arbiter
 leaves one issue slot empty and waits four cycles before leaving another,
-so under a stream of hits the answer waits at most four cycles. An early
-answer that writes also needs room in the change queue.
+so under a stream of hits the answer waits at most four cycles. Because
+requests are granted a cycle ahead, the empty slot is chosen one cycle
+early, from the fill load and the stage 3 read that will make the answer
+wait. An early answer that writes also needs room in the change queue.
 
 For example, a lookup accepted in cycle 0 misses in stage 2 and its AR
 handshake can be in cycle 3. If the R handshake comes R cycles later, the
@@ -339,11 +384,13 @@ is served from entry 7.
 Quiesce, invalidate and reset
 -----------------------------
 
-While ``quiesce_i`` is high and a line is dirty, a walker visits one line
-position a cycle and issues a clean for every dirty, idle line. The line
-stays valid and becomes clean. A clean that finds the write-back buffer full
-is skipped, and the line is visited again on the next pass. A pass takes
-``MapSets * 4`` cycles. ``quiesce_done_o`` is high when no line is dirty, the
+While ``quiesce_i`` is high and a line is dirty, a walker issues a clean for
+every line position in turn, as an internal operation. In stage 2 the clean
+writes the line back if it is valid, dirty and idle, and the line stays
+valid and becomes clean. Other positions pass through without effect. A
+clean that finds the write-back buffer full is skipped, and the line is
+visited again on the next pass. A pass takes ``MapSets * 4`` issue cycles,
+shared with requests when both wait. ``quiesce_done_o`` is high when no line is dirty, the
 pipeline is empty, no miss slot is in use and the write-back buffer is empty.
 It does not depend on ``quiesce_i``. A write accepted after it rose makes its
 line dirty again, so the map in DRAM matches the engine only while no
@@ -351,12 +398,15 @@ requester writes (GC relocations included).
 
 ``invalidate_i`` stops new requests. Once every operation in flight has
 finished and every write-back already in the buffer has been acknowledged,
-all valid, dirty and busy bits are cleared in one cycle and ready returns.
+the set state is cleared by a sweep of ``MapSets`` cycles, one row a cycle
+through the register file's write port, and ready returns when it ends.
 
-After reset the tag RAMs are cleared by a sweep of ``MapSets`` cycles and
-``init_done_o`` rises when it ends. The valid, dirty and busy bits are flops
-and are cleared by the reset itself. The AXI port shares the reset, and every
-request and slot in flight is dropped.
+After reset the same sweep clears every row, and ``init_done_o`` rises
+when it ends. Nothing relies on the initial contents of the register file.
+The tag RAMs are never cleared, because a tag is only compared for a way
+whose valid bit is set, and a valid bit is only set by a fill that has
+written its tag. The AXI port shares the reset, and every request and slot
+in flight is dropped.
 
 Limitations
 -----------
@@ -377,9 +427,13 @@ Limitations
   waiters as fast as they are replayed keeps its slot, and the line stays
   busy.
 * A failed CAS on a hit marks its line dirty.
-* Stage 2 holds the tag compare, a ``MapSets``-to-1 selection of the state
-  bits, the victim choice and the slot and buffer allocations. It has not
-  been synthesized or timed.
+* Stage 2 holds the tag compare, the forwarding of the set state, the victim
+  choice and the slot and buffer allocations. The grant for the next cycle
+  depends on the tag compare through the tag buffer count.
+* A request that arrives at a port without the grant waits one cycle. For
+  example, a GC check that arrives on an idle engine is accepted one cycle
+  later than before the grant was registered. A grant held by a port that
+  sends nothing leaves its cycle to the internal operations.
 
 Verification
 ------------
@@ -456,22 +510,43 @@ the reference.
 
 Measured on these tests: the hit latency is 5 cycles from request handshake
 to result valid for a lookup and for an update. A lookup that misses on an
-idle engine takes 237 cycles with a round trip of 232 cycles from AR to R
-handshake, and a CAS that misses 171 cycles with a round trip of 166, 5
+idle engine takes 253 cycles with a round trip of 248 cycles from AR to R
+handshake, and a CAS that misses 178 cycles with a round trip of 173, 5
 cycles beyond the round trip in both cases, which is the hit latency. A
 stream of 256 updates and lookups on hits from one port, on rotating banks,
 is accepted in 256 cycles. The same number of updates all in one bank takes
-504 cycles. In ``unit_map_busy_line`` the last result of a burst came at
-most 25 cycles after its fill was issued (seeds 1 to 6), against the bound
-of 36. ``unit_map_errors`` injects about 310 read and 250 write error
-responses and checks every record.
+535 cycles, against 504 before the bank buffer counted the write of the
+current cycle. In ``unit_map_busy_line`` the last result of a burst came at
+most 25 cycles after its fill was issued (seed 1), against the bound of 36.
+``unit_map_errors`` (seed 11) injects 305 read and 213 write error responses
+and checks all 518 records. Every test prints how many set state rows stage
+2 took from the last and from the one before last row write, and
+``unit_map_random`` fails if either count is zero.
 
-The SVA run of the formal harness (``sva_map_cas``) passes. The bounded
-proof (``map_cas``, task ``bmc``, depth 27) reached its time limit of 600
-seconds at step 16 on a shared machine with a load of about 20, which counts
-as a failure. A run with a longer limit reached step 19 in 16 minutes and was
-stopped. The full-size synthesis (``make synth-unit-aqf_map_dram``) was
-still mapping ``aqf_map_pipe`` with ABC after 100 minutes on the same
-machine and was stopped, so there are no cell, flop, macro or slack figures
-for this version. Not run: the full-size geometry in simulation (it is
-linted only), the cover tasks of the proof, and coverage.
+At the top level, with the /D perf geometry, a host read that hits the map
+takes 11 cycles from intake to die-queue enqueue (``perf.latency_hit.1``,
+200 samples, target 16), a miss adds its AXI round trip and 11 cycles
+(``perf.latency_miss.1``, 64 samples), and 2,000 random reads at a hit
+ratio of 0.713 run at one every 48.00 cycles (``perf.read_rate.1``, target
+48).
+
+The SVA run of the formal harness (``sva_map_cas``) passes on this version.
+The bounded proof (``map_cas``) was not run on it. On the version before
+the set state change, the proof reached its time limit of 600 seconds at
+step 16 of 27, which counts as a failure.
+
+The full-size synthesis (``make synth-unit-aqf_map_dram``) of this version
+ran Yosys in 11.5 minutes on one core, 444 seconds of it in ABC, on a shared
+machine with a load of about 16. It gives 195,396 cells, 21,717 flops and 26
+macros: eight 2,048 x 39 entry banks, eight 256 x 32 tag macros, six
+register files of 128 x 64 (four for the set state, two for the waiter
+pool) and four of 64 x 64 (write-back buffer). Its unit timing at 3.0 ns has
+no failing setup endpoint, with a worst slack of +511.7 ps from
+``req_valid_i`` to the waiter pool's read address, and 2 hold endpoints at
+-1.1 ps before clock tree synthesis. Thirty macro input nets still do not
+come from a flop: the read enable and address of the write-back buffer, the
+enables and addresses of the waiter pool, and the row enables of the tag
+RAMs.
+
+Not run: the full-size geometry in simulation (it is linted only), the
+cover tasks of the proof, and coverage.
