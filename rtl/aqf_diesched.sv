@@ -1,5 +1,6 @@
 // Die scheduler. Requests from the enqueue ports take a descriptor from a
-// shared pool and join one of five class queues of their die. Each die runs
+// shared pool and join one of five class queues of their die, kept in the
+// slice of the die's channel. Each die runs
 // one operation at a time, picked in class order, and suspends a program or
 // erase for queued host reads. Each channel sends its dies' commands as beats
 // and routes completions back to the enqueuing port by command id. After
@@ -158,21 +159,27 @@ module aqf_diesched
     end
   end
 
-  // Enqueue stage: descriptor write and list append
-  logic        enq_valid_q;
-  die_req_t    enq_req_q;
-  port_index_t enq_port_q;
-  cmd_id_t     enq_id_q;
-  desc_t       enq_desc;
+  // Enqueue stage: descriptor write, and the list append steered to the
+  // channel of its die
+  logic                       enq_valid_q;
+  logic        [Channels-1:0] append_valid_q;
+  die_req_t                   enq_req_q;
+  port_index_t                enq_port_q;
+  cmd_id_t                    enq_id_q;
+  desc_t                      enq_desc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enq_valid_q <= 1'b0;
-      enq_req_q   <= '0;
-      enq_port_q  <= '0;
-      enq_id_q    <= '0;
+      enq_valid_q    <= 1'b0;
+      append_valid_q <= '0;
+      enq_req_q      <= '0;
+      enq_port_q     <= '0;
+      enq_id_q       <= '0;
     end else begin
       enq_valid_q <= enq_fire;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        append_valid_q[c] <= enq_fire && (die_channel(enq_req.die) == channel_t'(c));
+      end
       if (enq_fire) begin
         enq_req_q  <= enq_req;
         enq_port_q <= enq_port;
@@ -197,7 +204,6 @@ module aqf_diesched
   logic      [         Channels-1:0] rd_req_valid;
   logic      [         Channels-1:0] rd_req_grant;
   cmd_id_t                           rd_req_id       [Channels];
-  die_t                              rd_req_die      [Channels];
   op_class_e                         rd_req_cls      [Channels];
   logic      [         Channels-1:0] rd_host_valid;
   logic      [         Channels-1:0] rd_other_valid;
@@ -205,10 +211,12 @@ module aqf_diesched
   logic      [         Channels-1:0] rd_other_grant;
   logic                              rd_host_found;
   logic                              rd_other_found;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The granted channel keeps its own pop, so the index is not needed.
   logic      [ChannelIndexWidth-1:0] rd_host_index;
   logic      [ChannelIndexWidth-1:0] rd_other_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              rd_fire;
-  logic      [ChannelIndexWidth-1:0] rd_index;
   logic      [         Channels-1:0] rd_granted_q;
   logic      [         Channels-1:0] rd_data_valid_q;
   desc_t                             rd_desc;
@@ -254,9 +262,12 @@ module aqf_diesched
 
   assign rd_req_grant = rd_host_grant | rd_other_grant;
   assign rd_fire      = rd_host_found || rd_other_found;
-  assign rd_index     = rd_host_found ? rd_host_index : rd_other_index;
 
-  // The descriptor arrives two cycles after the grant
+  // The descriptor and the next pointer arrive two cycles after the grant
+  cmd_id_t rd_id;
+
+  assign rd_id = rd_host_found ? rd_host_id : rd_other_id;
+
   aqf_ram_2p_reg #(
       .Depth(Descriptors),
       .Width($bits(desc_t))
@@ -267,8 +278,45 @@ module aqf_diesched
       .wr_addr_i(enq_id_q),
       .wr_data_i(enq_desc),
       .rd_en_i  (rd_fire),
-      .rd_addr_i(rd_host_found ? rd_host_id : rd_other_id),
+      .rd_addr_i(rd_id),
       .rd_data_o(rd_desc)
+  );
+
+  // Next pointers of every list. The channels register their link writes,
+  // and the appends, one a cycle, leave at most one of them valid.
+  logic    [Channels-1:0] link_wr_valid;
+  cmd_id_t                link_wr_addr    [Channels];
+  link_t                  link_wr_data    [Channels];
+  logic                   link_write;
+  cmd_id_t                link_write_addr;
+  link_t                  link_write_data;
+  link_t                  link_rd_data;
+
+  always_comb begin
+    link_write_addr = '0;
+    link_write_data = '0;
+    for (int unsigned c = 0; c < Channels; c++) begin
+      if (link_wr_valid[c]) begin
+        link_write_addr = link_write_addr | link_wr_addr[c];
+        link_write_data = link_write_data | link_wr_data[c];
+      end
+    end
+  end
+
+  assign link_write = |link_wr_valid;
+
+  aqf_ram_2p_reg #(
+      .Depth(Descriptors),
+      .Width($bits(link_t))
+  ) u_links (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (link_write),
+      .wr_addr_i(link_write_addr),
+      .wr_data_i(link_write_data),
+      .rd_en_i  (rd_fire),
+      .rd_addr_i(rd_id),
+      .rd_data_o(link_rd_data)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,43 +329,14 @@ module aqf_diesched
     end
   end
 
-  // Class queues
-  class_mask_t nonempty  [Dies];
-  cmd_id_t     head      [Dies] [Classes];
-  cycle_t      erase_time[Dies];
-
-  aqf_diesched_lists u_lists (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .now_i         (now_q),
-      .append_valid_i(enq_valid_q),
-      .append_die_i  (enq_req_q.die),
-      .append_cls_i  (enq_req_q.cls),
-      .append_id_i   (enq_id_q),
-      .pop_valid_i   (rd_fire),
-      .pop_die_i     (rd_req_die[rd_index]),
-      .pop_cls_i     (rd_req_cls[rd_index]),
-      .nonempty_o    (nonempty),
-      .head_o        (head),
-      .erase_time_o  (erase_time)
-  );
-
-  // Erase urgency, registered per die
+  // Free count at or below the GC start makes every erase urgent
   logic free_low_q;
-  logic erase_aged_q[Dies];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_low_q <= 1'b0;
-      for (int unsigned d = 0; d < Dies; d++) begin
-        erase_aged_q[d] <= 1'b0;
-      end
     end else begin
       free_low_q <= free_count_i <= cfg_i.gc_start;
-      for (int unsigned d = 0; d < Dies; d++) begin
-        erase_aged_q[d] <= nonempty[d][ClassErase] &&
-            ((now_q - erase_time[d]) > cfg_i.erase_age_limit);
-      end
     end
   end
 
@@ -331,50 +350,47 @@ module aqf_diesched
   cmd_id_t                    chan_free_id    [Channels];
 
   for (genvar c = 0; c < Channels; c++) begin : g_chan
-    class_mask_t chan_nonempty[DiesPerChannel];
-    cmd_id_t     chan_head    [DiesPerChannel] [Classes];
-    logic        chan_urgent  [DiesPerChannel];
-
-    for (genvar k = 0; k < DiesPerChannel; k++) begin : g_die
-      assign chan_nonempty[k] = nonempty[k*Channels+c];
-      assign chan_head[k]     = head[k*Channels+c];
-      assign chan_urgent[k]   = erase_aged_q[k*Channels+c] || free_low_q;
-    end
-
     aqf_diesched_chan #(
         .Channel(c)
     ) u_chan (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .hold_i         (cfg_i.suspend_hold),
-        .hold_last_i    (cfg_i.suspend_hold_last),
-        .halt_i         (halt_q),
-        .nonempty_i     (chan_nonempty),
-        .head_i         (chan_head),
-        .erase_urgent_i (chan_urgent),
-        .rd_req_valid_o (rd_req_valid[c]),
-        .rd_req_grant_i (rd_req_grant[c]),
-        .rd_req_id_o    (rd_req_id[c]),
-        .rd_req_die_o   (rd_req_die[c]),
-        .rd_req_cls_o   (rd_req_cls[c]),
-        .rd_data_valid_i(rd_data_valid_q[c]),
-        .rd_data_i      (rd_desc),
-        .fcmd_valid_o   (fcmd_valid_o[c]),
-        .fcmd_ready_i   (fcmd_ready_i[c]),
-        .fcmd_o         (fcmd_o[c]),
-        .pend_rd_en_o   (pend_rd_en_o[c]),
-        .pend_rd_addr_o (pend_rd_addr_o[c]),
-        .pend_rd_data_i (pend_rd_data_i[c]),
-        .fcpl_valid_i   (fcpl_valid_i[c]),
-        .fcpl_ready_o   (fcpl_ready_o[c]),
-        .fcpl_i         (fcpl_i[c]),
-        .cpl_valid_o    (chan_cpl_valid[c]),
-        .cpl_take_i     (chan_cpl_take[c]),
-        .cpl_port_o     (chan_cpl_port[c]),
-        .cpl_o          (chan_cpl[c]),
-        .free_valid_o   (chan_free_valid[c]),
-        .free_ready_i   (chan_free_ready[c]),
-        .free_id_o      (chan_free_id[c])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .hold_i           (cfg_i.suspend_hold),
+        .hold_last_i      (cfg_i.suspend_hold_last),
+        .halt_i           (halt_q),
+        .now_i            (now_q),
+        .erase_age_limit_i(cfg_i.erase_age_limit),
+        .free_low_i       (free_low_q),
+        .append_valid_i   (append_valid_q[c]),
+        .append_die_i     (die_in_channel(enq_req_q.die)),
+        .append_cls_i     (enq_req_q.cls),
+        .append_id_i      (enq_id_q),
+        .rd_req_valid_o   (rd_req_valid[c]),
+        .rd_req_grant_i   (rd_req_grant[c]),
+        .rd_req_id_o      (rd_req_id[c]),
+        .rd_req_cls_o     (rd_req_cls[c]),
+        .rd_data_valid_i  (rd_data_valid_q[c]),
+        .rd_data_i        (rd_desc),
+        .link_rd_data_i   (link_rd_data),
+        .link_wr_valid_o  (link_wr_valid[c]),
+        .link_wr_addr_o   (link_wr_addr[c]),
+        .link_wr_data_o   (link_wr_data[c]),
+        .fcmd_valid_o     (fcmd_valid_o[c]),
+        .fcmd_ready_i     (fcmd_ready_i[c]),
+        .fcmd_o           (fcmd_o[c]),
+        .pend_rd_en_o     (pend_rd_en_o[c]),
+        .pend_rd_addr_o   (pend_rd_addr_o[c]),
+        .pend_rd_data_i   (pend_rd_data_i[c]),
+        .fcpl_valid_i     (fcpl_valid_i[c]),
+        .fcpl_ready_o     (fcpl_ready_o[c]),
+        .fcpl_i           (fcpl_i[c]),
+        .cpl_valid_o      (chan_cpl_valid[c]),
+        .cpl_take_i       (chan_cpl_take[c]),
+        .cpl_port_o       (chan_cpl_port[c]),
+        .cpl_o            (chan_cpl[c]),
+        .free_valid_o     (chan_free_valid[c]),
+        .free_ready_i     (chan_free_ready[c]),
+        .free_id_o        (chan_free_id[c])
     );
   end
 
@@ -472,6 +488,12 @@ module aqf_diesched
   `AQF_ASSERT(diesched_one_enqueue, $onehot0(req_ready_o & req_valid_i), clk_i, rst_ni)
   `AQF_ASSERT(diesched_no_issue_while_halted, !(halt_q && (|fcmd_valid_o)), clk_i, rst_ni)
   `AQF_ASSERT(diesched_one_read, $onehot0(rd_req_grant), clk_i, rst_ni)
+  `AQF_ASSERT(diesched_one_append, $onehot0(append_valid_q), clk_i, rst_ni)
+  `AQF_ASSERT(diesched_append_with_enqueue, (|append_valid_q) == enq_valid_q, clk_i, rst_ni)
+  `AQF_ASSERT(diesched_append_channel, !enq_valid_q || append_valid_q[die_channel(enq_req_q.die)],
+              clk_i, rst_ni)
+  `AQF_ASSERT(diesched_one_link_write, $onehot0(link_wr_valid), clk_i, rst_ni)
+  `AQF_ASSERT(diesched_link_write_after_append, !link_write || $past(enq_valid_q), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(diesched_req_ready_known, req_ready_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(diesched_fcmd_valid_known, fcmd_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(diesched_fcpl_ready_known, fcpl_ready_o, clk_i, rst_ni)

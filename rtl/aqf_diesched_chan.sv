@@ -1,9 +1,10 @@
-// One flash channel of the die scheduler. Its dies take turns at issuing,
-// one command at a time: a pop is read from the descriptor pool through the
-// shared read port, then sent as a header and its unit beats, which for a
-// program come from the allocator's pending-program table two cycles after
-// each read. Completions are matched to the die's running operation or
-// window read and leave for the enqueuing port.
+// One flash channel of the die scheduler. It keeps the class queues of its
+// dies, and its dies take turns at issuing, one command at a time: a pop is
+// read from the descriptor pool through the shared read port, then sent as a
+// header and its unit beats, which for a program come from the allocator's
+// pending-program table two cycles after each read. Completions are matched
+// to the die's running operation or window read and leave for the enqueuing
+// port.
 
 `include "aqf_assert.svh"
 
@@ -13,25 +14,34 @@ module aqf_diesched_chan
 #(
     parameter int unsigned Channel = 0
 ) (
-    input logic  clk_i,
-    input logic  rst_ni,
-    input hold_t hold_i,
-    input hold_t hold_last_i,
-    input logic  halt_i,
+    input logic   clk_i,
+    input logic   rst_ni,
+    input hold_t  hold_i,
+    input hold_t  hold_last_i,
+    input logic   halt_i,
+    input cycle_t now_i,
+    input cycle_t erase_age_limit_i,
+    input logic   free_low_i,
 
-    // Queue state of the channel's dies
-    input class_mask_t nonempty_i    [DiesPerChannel],
-    input cmd_id_t     head_i        [DiesPerChannel][Classes],
-    input logic        erase_urgent_i[DiesPerChannel],
+    // Append to a queue of the channel
+    input logic            append_valid_i,
+    input die_in_channel_t append_die_i,
+    input op_class_e       append_cls_i,
+    input cmd_id_t         append_id_i,
 
-    // Descriptor read
+    // Descriptor and next-pointer read
     output logic      rd_req_valid_o,
     input  logic      rd_req_grant_i,
     output cmd_id_t   rd_req_id_o,
-    output die_t      rd_req_die_o,
     output op_class_e rd_req_cls_o,
     input  logic      rd_data_valid_i,
     input  desc_t     rd_data_i,
+    input  link_t     link_rd_data_i,
+
+    // Next-pointer write
+    output logic    link_wr_valid_o,
+    output cmd_id_t link_wr_addr_o,
+    output link_t   link_wr_data_o,
 
     // Flash command and pending-program table
     output logic          fcmd_valid_o,
@@ -74,6 +84,50 @@ module aqf_diesched_chan
     endcase
   endfunction
 
+  // Issue state
+  logic                                req_valid_q;
+  cmd_id_t                             req_id_q;
+  die_in_channel_t                     req_die_q;
+  op_class_e                           req_cls_q;
+  logic                                rd_wait_q;
+  logic                                cmd_valid_q;
+  flash_header_t                       cmd_hdr_q;
+  flash_unit_t                         cmd_unit_q;
+  pending_ref_t                        cmd_ref_q;
+  logic            [DieIndexWidth-1:0] last_q;
+  logic                                select_open;
+  logic                                select_found;
+  logic            [DieIndexWidth-1:0] select_pick;
+  want_t                               select_want;
+
+  // Class queues
+  class_mask_t                         nonempty     [DiesPerChannel];
+  cmd_id_t                             head         [DiesPerChannel] [Classes];
+  logic                                erase_aged   [DiesPerChannel];
+
+  aqf_diesched_lists u_lists (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .now_i            (now_i),
+      .erase_age_limit_i(erase_age_limit_i),
+      .append_valid_i   (append_valid_i),
+      .append_die_i     (append_die_i),
+      .append_cls_i     (append_cls_i),
+      .append_id_i      (append_id_i),
+      .pop_valid_i      (rd_req_grant_i),
+      .pop_die_i        (req_die_q),
+      .pop_cls_i        (req_cls_q),
+      .pop_id_i         (req_id_q),
+      .link_valid_i     (rd_data_valid_i),
+      .link_i           (link_rd_data_i),
+      .link_wr_valid_o  (link_wr_valid_o),
+      .link_wr_addr_o   (link_wr_addr_o),
+      .link_wr_data_o   (link_wr_data_o),
+      .nonempty_o       (nonempty),
+      .head_o           (head),
+      .erase_aged_o     (erase_aged)
+  );
+
   // Dies
   want_t       want      [DiesPerChannel];
   die_status_t die_status[DiesPerChannel];
@@ -88,9 +142,9 @@ module aqf_diesched_chan
         .hold_i        (hold_i),
         .hold_last_i   (hold_last_i),
         .halt_i        (halt_i),
-        .nonempty_i    (nonempty_i[k]),
-        .head_i        (head_i[k]),
-        .erase_urgent_i(erase_urgent_i[k]),
+        .nonempty_i    (nonempty[k]),
+        .head_i        (head[k]),
+        .erase_urgent_i(erase_aged[k] || free_low_i),
         .want_o        (want[k]),
         .grant_i       (die_grant[k]),
         .fill_valid_i  (die_fill[k]),
@@ -128,33 +182,17 @@ module aqf_diesched_chan
   // Completions that arrive while halted are dropped
   assign fcpl_ready_o = halt_i || cpl_fifo_ready;
 
-  // Issue state
-  logic                                 req_valid_q;
-  cmd_id_t                              req_id_q;
-  die_in_channel_t                      req_die_q;
-  op_class_e                            req_cls_q;
-  logic                                 rd_wait_q;
-  logic                                 cmd_valid_q;
-  flash_header_t                        cmd_hdr_q;
-  flash_unit_t                          cmd_unit_q;
-  pending_ref_t                         cmd_ref_q;
-  logic            [ DieIndexWidth-1:0] last_q;
-  logic                                 select_open;
-  logic                                 select_found;
-  logic            [ DieIndexWidth-1:0] select_pick;
-  want_t                                select_want;
-
   // Read chains and request urgency per die. A die is in a read chain while
   // a host read waits in its queue, unless that read must wait for a program
   // or erase that has already been suspended four times.
-  logic                                 read_chain;
-  logic            [DiesPerChannel-1:0] want_urgent;
-  logic            [DiesPerChannel-1:0] want_eligible;
+  logic                      read_chain;
+  logic [DiesPerChannel-1:0] want_urgent;
+  logic [DiesPerChannel-1:0] want_eligible;
 
   always_comb begin
     read_chain = 1'b0;
     for (int unsigned k = 0; k < DiesPerChannel; k++) begin
-      if (nonempty_i[k][ClassHostRead] &&
+      if (nonempty[k][ClassHostRead] &&
           !(die_status[k].suspends_spent &&
             (die_status[k].state inside {DieRun, DieResuming}) &&
             (die_status[k].op.cls inside {ClassHostProg, ClassGcProg, ClassErase}))) begin
@@ -383,7 +421,6 @@ module aqf_diesched_chan
 
   assign rd_req_valid_o = req_valid_q;
   assign rd_req_id_o    = req_id_q;
-  assign rd_req_die_o   = full_die(req_die_q);
   assign rd_req_cls_o   = req_cls_q;
 
   // Completion matching
@@ -466,8 +503,8 @@ module aqf_diesched_chan
   );
 
   `AQF_ASSERT_HANDSHAKE(chan_fcmd, fcmd_valid_o, fcmd_ready_i, fcmd_o, clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(chan_rd_req, rd_req_valid_o, rd_req_grant_i, {rd_req_id_o, rd_req_die_o,
-                                                                      rd_req_cls_o}, clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(chan_rd_req, rd_req_valid_o, rd_req_grant_i, {rd_req_id_o, rd_req_cls_o},
+                        clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(chan_cpl, cpl_valid_o, cpl_take_i, {cpl_port_o, cpl_o}, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(chan_beat_push, beat_push, !beat_ready, clk_i, rst_ni)
   `AQF_ASSERT(chan_grant_when_requested, !rd_req_grant_i || req_valid_q, clk_i, rst_ni)

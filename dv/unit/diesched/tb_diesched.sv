@@ -878,7 +878,7 @@ module tb_diesched;
       while (!recs[s0].issued) begin
         @(posedge clk);
         if (recs[s0].accepted && hs_seen < 0) hs_seen = recs[s0].hs;
-        if (hs_seen >= 0 && vis_seen < 0 && u_dut.u_lists.nonempty_q[0][ClassHostRead]) begin
+        if (hs_seen >= 0 && vis_seen < 0 && u_dut.g_chan[0].u_chan.u_lists.nonempty_q[0][ClassHostRead]) begin
           vis_seen = cycle;
         end
       end
