@@ -14,16 +14,17 @@ through the pool, and the descriptor index is the flash command id.
    * - Module
      - Contents
    * - ``aqf_diesched``
-     - Enqueue arbitration, descriptor RAM, shared descriptor read port,
-       erase urgency, descriptor release, completion ports, channel drain
+     - Enqueue arbitration, descriptor RAM, next-pointer RAM, shared read
+       port, free-count compare, descriptor release, completion ports,
+       channel drain
    * - ``aqf_diesched_pool``
      - Free list of descriptor ids (ring in RAM, three prefetched ids)
-   * - ``aqf_diesched_lists``
-     - Head, tail and non-empty flag of every die and class queue (flops),
-       next pointers (RAM)
    * - ``aqf_diesched_chan``
-     - One per channel: die selection, command register, beat engine,
-       completion matching
+     - One per channel: its dies' queues, die selection, command register,
+       beat engine, completion matching
+   * - ``aqf_diesched_lists``
+     - One per channel: head, tail and non-empty flag of each class queue of
+       the channel's dies, erase age per die
    * - ``aqf_diesched_die``
      - One per die: operation state, suspend count and hold timer, and the
        die's next request to its channel
@@ -45,6 +46,48 @@ RAM and appended to the queue of its die and class. Its class comes from
 class. The queue is non-empty, and the request can be picked, two cycles
 after the handshake.
 
+Queues
+------
+
+The queues of a die are kept in the slice of its channel
+(``aqf_diesched_lists`` inside ``aqf_diesched_chan``), which holds the head,
+tail and non-empty flag of each of its dies' five lists. At full size /D a
+slice has 4 dies, so an append or a pop selects one of 20 lists, never one of
+320. The handshake cycle decodes the channel bits of the die and registers a
+valid for that channel alone, together with the die within the channel, the
+class and the id, so the append reaches exactly one slice in the next cycle.
+
+The next pointers, each with the enqueue cycle of the entry it points to,
+are a RAM indexed by descriptor id that all channels share
+(``u_links``). We kept it shared because every access already comes one a
+cycle. Appends are accepted one a cycle over all ports, so at most one slice
+writes a link in a cycle, and every pop goes through the shared descriptor
+read port, whose grant and id also address the link read. A RAM per channel
+would need the whole id range in each of 16 slices. An append to a non-empty
+list registers its link write (the old tail, the new id and the cycle) in its
+slice. The top ORs the valid writes of all slices into the RAM's input
+register, and the ``diesched_one_link_write`` assertion checks that at most
+one is valid.
+
+A pop happens in the cycle the read port grants the channel. Popping the
+last entry clears the flag at once, and a pop of a longer list moves the head
+two cycles later, when the next pointer arrives with the descriptor. Because
+the link write leaves a cycle after its append, a pop in the cycle right
+after an append to a one-entry list would read the old link. The slice
+compares its registered link write with the popped id in that cycle and, on
+a match, takes the link from its own register. For example, with only A in
+die 1's host-read queue, B is appended in cycle 10 and the link A to B is
+written to the RAM in cycle 11. If A is popped in cycle 11, its read gets
+the old data, so the slice keeps B from its register and makes it the head
+in cycle 13. An append that meets a pop of a one-entry list in the same
+cycle becomes the new head directly.
+
+No other table of the unit is read at a random index through a wide mux.
+The operation state, suspend count and hold timer of a die sit in that
+die's own ``aqf_diesched_die``, the channel reads one of its own dies'
+status for a completion, and the erase age is computed per die in the
+slice.
+
 Choosing the next operation
 ---------------------------
 
@@ -60,8 +103,9 @@ of its first non-empty queue in this order:
 
 An erase is urgent when the one at the head of the die's erase queue has
 waited more than ``erase_age_limit`` cycles since it was appended, or when
-``free_count_i`` is at or below ``gc_start``. Within one class the queue is
-first in, first out.
+``free_count_i`` is at or below ``gc_start``. Both are registered, the age in
+the channel slice and the free-count compare once for the unit. Within one
+class the queue is first in, first out.
 
 Each die registers its choice every cycle, and the channel picks one die
 round-robin among those with a choice. Host-read pops and suspends go ahead
