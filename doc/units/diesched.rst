@@ -65,7 +65,7 @@ writes a link in a cycle, and every pop goes through the shared descriptor
 read port, whose grant and id also address the link read. A RAM per channel
 would need the whole id range in each of 16 slices. An append to a non-empty
 list registers its link write (the old tail, the new id and the cycle) in its
-slice. The top ORs the valid writes of all slices into the RAM's input
+slice. The top level ORs the valid writes of all slices into the RAM's input
 register, and the ``diesched_one_link_write`` assertion checks that at most
 one is valid.
 
@@ -77,9 +77,9 @@ after an append to a one-entry list would read the old link. The slice
 compares its registered link write with the popped id in that cycle and, on
 a match, takes the link from its own register. For example, with only A in
 die 1's host-read queue, B is appended in cycle 10 and the link A to B is
-written to the RAM in cycle 11. If A is popped in cycle 11, its read gets
-the old data, so the slice keeps B from its register and makes it the head
-in cycle 13. An append that meets a pop of a one-entry list in the same
+requested at the RAM in cycle 11. If A is popped in cycle 11, its read gets
+the old data, so the slice takes B from its register when the read returns
+in cycle 13 and B is the head from cycle 14. An append that meets a pop of a one-entry list in the same
 cycle becomes the new head directly.
 
 No other table of the unit is read at a random index through a wide mux.
