@@ -22,13 +22,14 @@ module aqf_alloc_issue
     input  logic          [7:0] writes_done_i,
     output logic          [2:0] issue_count_o,
 
-    // Slot table
-    input pool_slot_t                 cur_pool_i[ Streams],
-    input logic       [PoolSlots-1:0] wr_slots_i[Channels],
-    // Only the program fields of a header are sent
-    /* verilator lint_off UNUSEDSIGNAL */
-    input slot_hdr_t                  hdr_i     [Channels][PoolSlots],
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Filling program of each stream
+    input pool_slot_t cur_pool_i[Streams],
+    input program_t   cur_prog_i[Streams],
+
+    // Head program, still being written into its channel store
+    output die_t       head_die_o,
+    output pool_slot_t head_pool_o,
+    input  logic       head_writing_i,
 
     // Die scheduler
     output logic     prog_req_valid_o,
@@ -66,6 +67,7 @@ module aqf_alloc_issue
     die_t          die;
     pending_slot_t slot;
     pool_slot_t    pool;
+    program_t      prog;
     logic          wait_writes;
     logic [7:0]    target;
   } issue_t;
@@ -89,9 +91,6 @@ module aqf_alloc_issue
   logic req_valid_q;
   die_req_t req_q;
   logic [2:0] issue_fill;
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t issue_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   aqf_fifo #(
       .T    (issue_t),
@@ -107,6 +106,7 @@ module aqf_alloc_issue
           die: issue_die_i,
           slot: issue_slot_i,
           pool: cur_pool_i[issue_stream_i],
+          prog: cur_prog_i[issue_stream_i],
           wait_writes: issue_wait_i,
           target: issue_target_i
       }
@@ -123,11 +123,11 @@ module aqf_alloc_issue
   // every buffer write pushed before it was taken
   logic [7:0] writes_ahead;
   assign writes_ahead = issue_out.target - writes_done_i;
-  assign issue_go = issue_out_valid && (!req_valid_q || prog_req_ready_i) && !wr_slots_i[die_channel(
-      issue_out.die
-  )][issue_out.pool] && (!issue_out.wait_writes || writes_ahead[7] || (writes_ahead == '0));
+  assign head_die_o = issue_out.die;
+  assign head_pool_o = issue_out.pool;
+  assign issue_go = issue_out_valid && (!req_valid_q || prog_req_ready_i) && !head_writing_i &&
+                    (!issue_out.wait_writes || writes_ahead[7] || (writes_ahead == '0));
   assign issue_out_ready = issue_go;
-  assign issue_hdr = hdr_i[die_channel(issue_out.die)][issue_out.pool];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,11 +145,11 @@ module aqf_alloc_issue
             :
             ClassGcProg,
             die: issue_out.die,
-            planes: issue_hdr.planes,
-            block: issue_hdr.superblock,
-            page: issue_hdr.page,
+            planes: issue_out.prog.planes,
+            block: issue_out.prog.superblock,
+            page: issue_out.prog.page,
             unit: '0,
-            count: issue_hdr.count,
+            count: issue_out.prog.count,
             to_host: 1'b0,
             handle: handle_t'({issue_out.stream, issue_out.slot}),
             ctx: die_ctx_t'({issue_out.pool, issue_out.stream, issue_out.die, issue_out.slot})

@@ -1,7 +1,7 @@
 // Pending lookup of the read router. The first stage holds the request and
-// the second compares its PUA with every slot header of its channel, so a
-// hit is known two cycles after acceptance. A hit queues a copy at the
-// channel's unit store.
+// sends its PUA to every channel slice, and the slice of its channel compares
+// it with its headers, so a hit is known two cycles after acceptance. A hit
+// queues a copy at the channel's unit store.
 
 `include "aqf_assert.svh"
 
@@ -20,19 +20,14 @@ module aqf_alloc_lookup
     input  logic            pend_result_ready_i,
     output pending_result_t pend_result_o,
 
-    // Slot headers
-    input logic        live_i  [Channels][PoolSlots],
-    // Planes taken over and drained no longer hit
-    input plane_mask_t hidden_i[Channels][PoolSlots],
-    // Only the placement fields of a header are compared
-    /* verilator lint_off UNUSEDSIGNAL */
-    input slot_hdr_t   hdr_i   [Channels][PoolSlots],
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Compare results of the channel slices
+    output pua_t                       look_pua_o,
+    input  logic        [Channels-1:0] match_i,
 
     // Copies to the channel stores
-    output logic      [Channels-1:0] copy_valid_o,
-    input  logic      [Channels-1:0] copy_room_i,
-    output copy_job_t                copy_o
+    output logic        [Channels-1:0] copy_valid_o,
+    input  logic        [Channels-1:0] copy_room_i,
+    output host_dest_t                 copy_dest_o
 );
 
   logic            look_valid_q;
@@ -42,56 +37,15 @@ module aqf_alloc_lookup
   logic            look_advance;
   channel_t        look_channel;
   logic            match_any;
-  copy_job_t       match;
 
   assign look_channel = die_channel(look_q.pua.die);
   assign look_advance = look_valid_q && (!result_valid_q || pend_result_ready_i) &&
                         copy_room_i[look_channel];
   assign pend_lookup_ready_o = enable_i && (!look_valid_q || look_advance);
 
-  // Compare with the channel's headers
-  always_comb begin
-    pua_t look_pua;
-    look_pua  = look_q.pua;
-    match_any = 1'b0;
-    match     = '0;
-    for (int unsigned k = 0; k < PoolSlots; k++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      slot_hdr_t           hdr;
-      /* verilator lint_on UNUSEDSIGNAL */
-      page_t               offset;
-      logic          [2:0] rank;
-      logic          [2:0] good;
-      logic          [3:0] group;
-      program_unit_t       index;
-      logic                hit;
-      hdr    = hdr_i[look_channel][k];
-      offset = look_pua.page - hdr.page;
-      good   = plane_count(hdr.planes);
-      rank   = '0;
-      for (int unsigned plane = 0; plane < Planes; plane++) begin
-        if (plane < int'(look_pua.plane)) begin
-          rank = rank + 3'(hdr.planes[plane]);
-        end
-      end
-      case (offset[1:0])
-        2'd1:    group = 4'(good) + 4'(rank);
-        2'd2:    group = {good, 1'b0} + 4'(rank);
-        default: group = 4'(rank);
-      endcase
-      index = program_unit_t'({group, look_pua.unit});
-      hit = live_i[look_channel][k] && (hdr.die == die_in_channel(look_pua.die)) &&
-          (hdr.superblock == look_pua.superblock) && hdr.planes[look_pua.plane] &&
-          !hidden_i[look_channel][k][look_pua.plane] &&
-          (hdr.summary ? (offset == '0) : (offset < page_t'(PagesPerWordline)));
-      if (hit) begin
-        match_any  = 1'b1;
-        match.slot = match.slot | pool_slot_t'(k);
-        match.beat = match.beat | index;
-      end
-    end
-    match.dest = look_q.dest;
-  end
+  // Each slice compares the PUA with its own headers
+  assign look_pua_o = look_q.pua;
+  assign match_any  = match_i[look_channel];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +76,7 @@ module aqf_alloc_lookup
     copy_valid_o = '0;
     copy_valid_o[look_channel] = look_advance && match_any;
   end
-  assign copy_o = match;
+  assign copy_dest_o = look_q.dest;
 
   `AQF_ASSERT_HANDSHAKE(lookup_result, pend_result_valid_o, pend_result_ready_i, pend_result_o,
                         clk_i, rst_ni)

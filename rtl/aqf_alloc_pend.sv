@@ -1,8 +1,9 @@
 // Pending programs of the write allocator. Each channel has a pool of
-// program slots shared by its dies and streams, with headers in the slot
-// table and units in the channel's unit store. This module takes program
-// completions, finishes slots and queues their releases, and runs the
-// re-issue, takeover and late-lookup drain around the slot table.
+// program slots shared by its dies and streams, kept in its own channel
+// slice with the channel's unit store. This module holds what the channels
+// share: the completion stage, the issue and fail queues, the durable count,
+// the re-issue, takeover and late-lookup drain. It reaches a slot through
+// requests broadcast to the slices and registered views selected by channel.
 
 `include "aqf_assert.svh"
 
@@ -153,337 +154,232 @@ module aqf_alloc_pend
     output logic slots_busy_o
 );
 
-  localparam int unsigned CtxWidth = PoolWidth + StreamWidth + DieWidth + PendingSlotWidth;
+  typedef struct packed {
+    stream_t     stream;
+    die_t        die;
+    superblock_t superblock;
+    plane_mask_t planes;
+  } query_t;
 
-  function automatic die_t full_die(die_in_channel_t die, channel_t channel);
-    return die_t'({die, channel});
+  function automatic logic [Channels-1:0] channel_hot(channel_t channel);
+    logic [Channels-1:0] hot;
+    hot = '0;
+    hot[channel] = 1'b1;
+    return hot;
   endfunction
 
   assign init_done_o = 1'b1;
 
-  // Slot table
-  logic                             name_busy          [     Streams] [     Dies] [PendingSlots];
-  logic                             name_out           [     Streams] [     Dies] [PendingSlots];
-  pool_slot_t                       name_pool          [     Streams] [     Dies] [PendingSlots];
-  pool_slot_t                       cur_pool           [     Streams];
-  logic                             live               [    Channels] [PoolSlots];
-  slot_hdr_t                        hdr                [    Channels] [PoolSlots];
-  plane_mask_t                      fail_planes        [    Channels] [PoolSlots];
-  logic                             full               [    Channels] [PoolSlots];
-  plane_mask_t                      taken              [    Channels] [PoolSlots];
-  plane_mask_t                      hidden             [    Channels] [PoolSlots];
-  logic                             take_wait          [    Channels] [PoolSlots];
-  count_t                           alloc_count;
-  logic                             slots_busy;
+  // Slice results
+  logic                                 start_ok_c     [Channels][ Streams];
+  pending_slot_t                        start_slot_c   [Channels][ Streams];
+  logic          [      Channels-1:0]   room_c;
+  pool_slot_t                           pick_c         [Channels];
+  logic          [      Channels-1:0]   head_writing_c;
+  slot_hdr_t                            cpl_hdr_c      [Channels];
+  plane_mask_t                          cpl_taken_c    [Channels];
+  logic          [      Channels-1:0]   cpl_wait_c;
+  slot_hdr_t                            fin_hdr_c      [Channels];
+  name_view_t                           view_c         [Channels][PendingSlots];
+  pool_slot_t                           re_pool_c      [Channels];
+  slot_hdr_t                            re_hdr_c       [Channels];
+  plane_mask_t                          re_fail_c      [Channels];
+  logic          [      Channels-1:0]   re_rd_ready_c;
+  logic          [      Channels-1:0]   re_data_valid_c;
+  store_entry_t                         re_data_c      [Channels];
+  logic          [      Channels-1:0]   query_busy_c;
+  logic          [      Channels-1:0]   check_failed_c;
+  logic          [      Channels-1:0]   match_c;
+  logic          [      Channels-1:0]   copy_room;
+  ticket_t                              pushed_c       [Channels];
+  ticket_t                              sent_c         [Channels];
+  logic          [      Channels-1:0]   release_room;
+  logic          [      Channels-1:0]   busy_c;
 
-  // Stores
-  logic          [    Channels-1:0] store_room;
-  logic          [    Channels-1:0] copy_room;
-  logic          [    Channels-1:0] release_room;
-  logic          [    Channels-1:0] release_done;
-  pool_slot_t                       release_done_slot  [    Channels];
-  logic          [   PoolSlots-1:0] wr_slots           [    Channels];
-  logic          [    Channels-1:0] copy_valid;
-  copy_job_t                        copy_job;
-  logic                             re_rd_valid;
-  logic          [    Channels-1:0] re_rd_ready;
-  store_addr_t                      re_rd_addr;
-  logic          [    Channels-1:0] re_data_valid;
-  store_entry_t                     re_data            [    Channels];
-  logic          [    Channels-1:0] store_busy;
-  logic                             release_push_ready;
-  logic          [    Channels-1:0] release_push;
-  release_job_t                     release_in;
-  release_job_t                     fin_job;
-  logic          [    Channels-1:0] copy_sent;
-  logic                             re_open;
-  logic                             take_open;
-  logic                             hold_busy;
+  // Stream state
+  pool_slot_t                           cur_pool_q     [ Streams];
+  program_t                             cur_prog_q     [ Streams];
+  count_t                               alloc_count;
+  channel_t                             alloc_channel;
 
   // Re-issue
-  logic                             re_finish;
-  logic                             re_finish_ok;
-  pool_slot_t                       re_pool;
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t                        re_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  plane_mask_t                      re_fail;
-  stream_t                          re_name_stream;
-  die_t                             re_name_die;
-  pending_slot_t                    re_name_slot;
-  logic                             re_busy;
-  logic                             carry_add;
-  carry_t                           carry_new;
-  pool_slot_t                       re_load_pool;
-  logic                             re_drain_req;
-  logic                             re_drain_ack;
-  logic                             re_take_done;
+  logic                                 re_finish;
+  logic                                 re_finish_ok;
+  pool_slot_t                           re_pool;
+  plane_mask_t                          re_fail;
+  stream_t                              re_name_stream;
+  die_t                                 re_name_die;
+  channel_t                             re_channel;
+  pending_slot_t                        re_name_slot;
+  logic                                 re_take;
+  logic                                 re_busy;
+  logic                                 carry_add;
+  carry_t                               carry_new;
+  logic                                 re_drain_req;
+  logic                                 re_drain_ack;
+  logic                                 re_take_done;
+  logic                                 re_rd_valid;
+  store_addr_t                          re_rd_addr;
+  logic                                 re_open;
+  logic                                 take_open;
+  logic          [               1:0]   drained;
+  logic                                 source_busy;
 
   // Takeover
-  stream_t                          tk_stream;
-  die_t                             tk_die;
-  channel_t                         tk_channel;
-  logic                             tk_out             [PendingSlots];
-  pool_slot_t                       tk_pool            [PendingSlots];
-  slot_hdr_t                        tk_hdr             [PendingSlots];
-  logic                             tk_full            [PendingSlots];
-  plane_mask_t                      tk_taken           [PendingSlots];
-  plane_mask_t                      tk_job_planes;
-  logic                             tk_mark;
-  logic          [PendingSlots-1:0] tk_mark_slots;
-  plane_mask_t                      tk_mark_planes     [PendingSlots];
-  pool_slot_t                       tk_mark_pool       [PendingSlots];
-  logic                             tk_job_start;
-  die_t                             tk_job_die;
-  pool_slot_t                       tk_job_pool;
-  logic                             tk_finish_valid;
-  logic                             tk_finish_ready;
-  pool_slot_t                       tk_finish_pool;
-  logic                             tk_finish;
-  logic                             tk_unmark;
-  pool_slot_t                       tk_unmark_pool;
-  logic                             tk_drain_req;
-  logic                             tk_drain_ack;
-  logic                             tk_done;
-  logic                             tk_hide;
-  logic                             tk_busy;
+  stream_t                              tk_stream;
+  die_t                                 tk_die;
+  channel_t                             tk_channel;
+  plane_mask_t                          tk_job_planes;
+  logic                                 tk_mark;
+  logic          [  PendingSlots-1:0]   tk_mark_slots;
+  plane_mask_t                          tk_mark_planes [PendingSlots];
+  pool_slot_t                           tk_mark_pool   [PendingSlots];
+  logic                                 tk_job_start;
+  die_t                                 tk_job_die;
+  pool_slot_t                           tk_job_pool;
+  logic                                 tk_finish_valid;
+  logic                                 tk_finish_ready;
+  pool_slot_t                           tk_finish_pool;
+  logic                                 tk_unmark;
+  pool_slot_t                           tk_unmark_pool;
+  logic                                 tk_drain_req;
+  logic                                 tk_drain_ack;
+  logic                                 tk_done;
+  logic                                 tk_hide;
+  logic                                 tk_busy;
 
   // Durable ring
-  ring_index_t                      ring_tail;
-  logic                             ring_room;
+  ring_index_t                          ring_tail;
+  logic                                 ring_room;
 
-  // Completion decode
-  logic                             cpl_fire;
-  logic                             cpl_pass;
-  pool_slot_t                       cpl_pool;
-  stream_t                          cpl_stream;
-  die_t                             cpl_die;
-  pending_slot_t                    cpl_slot;
-  channel_t                         cpl_channel;
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t                        cpl_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                             fail_push_ready;
+  // Completion stage and finish
+  logic                                 cpl_load;
+  channel_t                             cpl_load_channel;
+  pool_slot_t                           cpl_load_pool;
+  logic                                 cpl_fire;
+  logic                                 cpl_ok;
+  logic                                 cpl_defer;
+  channel_t                             cpl_channel;
+  pool_slot_t                           cpl_pool;
+  stream_t                              cpl_stream;
+  die_t                                 cpl_die;
+  pending_slot_t                        cpl_slot;
+  plane_mask_t                          cpl_fail;
+  slot_hdr_t                            cpl_hdr;
+  logic                                 fail_push_ready;
+  logic                                 fin_valid;
+  channel_t                             fin_channel;
+  pool_slot_t                           fin_pool;
+  plane_mask_t                          fin_skip;
+  logic                                 finish_busy;
 
-  // Slot finish
-  logic                             fin_valid;
-  channel_t                         fin_channel;
-  pool_slot_t                       fin_pool;
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t                        fin_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  plane_mask_t                      fin_skip;
+  // Lookup
+  pua_t                                 look_pua;
+  logic          [      Channels-1:0]   copy_valid;
+  host_dest_t                           copy_dest;
 
-  assign {cpl_pool, cpl_stream, cpl_die, cpl_slot} = prog_cpl_i.ctx[CtxWidth-1:0];
-  assign cpl_channel = die_channel(cpl_die);
-  assign cpl_pass = (prog_cpl_i.status == FlashPass);
-  assign cpl_hdr = hdr[cpl_channel][cpl_pool];
+  // Stream state and the slot check of each cursor
+  assign alloc_count = alloc_summary_i ? count_t'({plane_count(
+      alloc_planes_i
+  ), 2'b00}) : count_t'({plane_count(
+      alloc_planes_i
+  ), 3'b000}) + count_t'({plane_count(
+      alloc_planes_i
+  ), 2'b00});
+  assign alloc_channel = die_channel(alloc_die_i);
 
-  // A slot marked for takeover reports a fail only on planes not taken
-  // over, and otherwise completes as passed. While its takeover runs, that
-  // completion is held back.
-  plane_mask_t cpl_taken;
-  plane_mask_t cpl_fail;
-  logic        cpl_ok;
-  logic        cpl_defer;
-  logic        cpl_now;
-
-  assign cpl_taken = taken[cpl_channel][cpl_pool];
-  assign cpl_fail  = prog_cpl_i.fail_planes & cpl_hdr.planes & ~cpl_taken;
-  assign cpl_ok    = cpl_pass || (cpl_fail == '0);
-  assign cpl_defer = cpl_fire && cpl_ok && take_wait[cpl_channel][cpl_pool];
-  assign cpl_now   = cpl_fire && cpl_ok && !take_wait[cpl_channel][cpl_pool];
-
-  // Only a completion that reports a fail waits for room in the fail queue,
-  // because a takeover that the error handler waits on needs the others
-  assign prog_cpl_ready_o = enable_i && release_push_ready && (fail_push_ready || cpl_ok);
-  assign cpl_fire = prog_cpl_valid_i && prog_cpl_ready_o;
-
-  // Slot table
-  aqf_alloc_slots u_slots (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cursor_die_i       (cursor_die_i),
-      .store_room_i       (store_room),
-      .ring_room_i        (ring_room),
-      .start_ok_o         (start_ok_o),
-      .start_slot_o       (start_slot_o),
-      .room_o             (room_o),
-      .alloc_valid_i      (alloc_valid_i),
-      .alloc_stream_i     (alloc_stream_i),
-      .alloc_die_i        (alloc_die_i),
-      .alloc_slot_i       (alloc_slot_i),
-      .alloc_superblock_i (alloc_superblock_i),
-      .alloc_page_i       (alloc_page_i),
-      .alloc_summary_i    (alloc_summary_i),
-      .alloc_planes_i     (alloc_planes_i),
-      .alloc_gen_i        (alloc_gen_i),
-      .alloc_epoch_i      (alloc_epoch_i),
-      .ring_tail_i        (ring_tail),
-      .alloc_count_o      (alloc_count),
-      .unit_wr_valid_i    (unit_wr_valid_i),
-      .unit_wr_die_i      (unit_wr_die_i),
-      .unit_wr_addr_i     (unit_wr_addr_i),
-      .unit_wr_carry_i    (unit_wr_carry_i),
-      .issue_valid_i      (issue_valid_i),
-      .issue_stream_i     (issue_stream_i),
-      .issue_die_i        (issue_die_i),
-      .cpl_fire_i         (cpl_fire),
-      .cpl_ok_i           (cpl_ok),
-      .cpl_stream_i       (cpl_stream),
-      .cpl_die_i          (cpl_die),
-      .cpl_slot_i         (cpl_slot),
-      .cpl_pool_i         (cpl_pool),
-      .cpl_fail_i         (cpl_fail),
-      .fin_valid_i        (fin_valid),
-      .fin_channel_i      (fin_channel),
-      .fin_pool_i         (fin_pool),
-      .take_channel_i     (tk_channel),
-      .mark_i             (tk_mark),
-      .mark_slots_i       (tk_mark_slots),
-      .mark_planes_i      (tk_mark_planes),
-      .mark_pool_i        (tk_mark_pool),
-      .take_done_i        (tk_done),
-      .take_hide_i        (tk_hide),
-      .unmark_i           (tk_unmark),
-      .unmark_pool_i      (tk_unmark_pool),
-      .release_done_i     (release_done),
-      .release_done_slot_i(release_done_slot),
-      .query_stream_i     (query_stream_i),
-      .query_die_i        (query_die_i),
-      .query_superblock_i (query_superblock_i),
-      .query_planes_i     (query_planes_i),
-      .query_busy_o       (query_busy_o),
-      .name_busy_o        (name_busy),
-      .name_out_o         (name_out),
-      .name_pool_o        (name_pool),
-      .cur_pool_o         (cur_pool),
-      .live_o             (live),
-      .hdr_o              (hdr),
-      .fail_planes_o      (fail_planes),
-      .full_o             (full),
-      .taken_o            (taken),
-      .hidden_o           (hidden),
-      .take_wait_o        (take_wait),
-      .busy_o             (slots_busy)
-  );
-
-  // Passed programs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      passed_valid_o    <= 1'b0;
-      passed_stream_o   <= '0;
-      passed_gen_o      <= 1'b0;
-      passed_epoch_o    <= 1'b0;
-      nand_programmed_o <= '0;
-      map_pass_valid_o      <= 1'b0;
-      map_pass_superblock_o <= '0;
-      map_pass_die_o        <= '0;
-      map_pass_page_o       <= '0;
-      map_pass_planes_o     <= '0;
-    end else begin
-      passed_valid_o    <= fin_valid;
-      passed_stream_o   <= fin_hdr.stream;
-      passed_gen_o      <= fin_hdr.gen;
-      passed_epoch_o    <= fin_hdr.epoch;
-      nand_programmed_o <= (cpl_fire && cpl_pass) ? cpl_hdr.count : '0;
-      map_pass_valid_o      <= cpl_fire && cpl_pass && (cpl_stream == stream_t'(StreamMap)) &&
-                               !cpl_hdr.summary;
-      map_pass_superblock_o <= cpl_hdr.superblock;
-      map_pass_die_o        <= cpl_die;
-      map_pass_page_o       <= cpl_hdr.page;
-      map_pass_planes_o     <= cpl_hdr.planes;
+      for (int unsigned s = 0; s < Streams; s++) begin
+        cur_pool_q[s] <= '0;
+        cur_prog_q[s] <= '0;
+      end
+    end else if (alloc_valid_i) begin
+      cur_pool_q[alloc_stream_i] <= pick_c[alloc_channel];
+      cur_prog_q[alloc_stream_i] <= '{
+          superblock: alloc_superblock_i,
+          page: alloc_page_i,
+          planes: alloc_planes_i,
+          count: alloc_count
+      };
     end
   end
 
-  // GC durable count and re-issue carry counts
-
-  aqf_alloc_durable u_durable (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(alloc_valid_i && (alloc_stream_i == stream_t'(StreamGc)) && !alloc_summary_i),
-      .push_count_i(alloc_count),
-      .tail_o(ring_tail),
-      .room_o(ring_room),
-      .mark_i(cpl_now && (cpl_stream == stream_t'(StreamGc)) && !cpl_hdr.summary),
-      .mark_ring_i(cpl_hdr.ring),
-      .mark_failed_i(fin_valid && !cpl_now && (fin_hdr.stream == stream_t'(StreamGc)) &&
-                     !fin_hdr.summary),
-      .mark_failed_ring_i(fin_hdr.ring),
-      .carry_add_i(carry_add),
-      .carry_i(carry_new),
-      .done_valid_i(fin_valid),
-      .done_hdr_i(fin_hdr),
-      .carry_idle_o(carry_idle_o),
-      .gc_durable_o(gc_durable_o),
-      .gc_placed_total_o(gc_placed_total_o)
-  );
-
-  // Slot finish: a completion that passed, the end of a re-issue, or a
-  // completion held back by a takeover, one a cycle in that order. A slot
-  // keeps the handles of its failed and taken-over planes out of its
-  // release, because they now belong to the re-issued units or the scrub.
-  assign release_push_ready = (release_room == '1);
-  assign re_finish_ok = release_push_ready && !cpl_now;
-  assign tk_finish_ready = release_push_ready && !cpl_now && !re_finish;
-  assign tk_finish = tk_finish_valid && tk_finish_ready;
-  assign fin_valid = cpl_now || re_finish || tk_finish;
-
-  always_comb begin
-    if (cpl_now) begin
-      fin_channel = cpl_channel;
-      fin_pool    = cpl_pool;
-      fin_skip    = cpl_taken;
-    end else if (re_finish) begin
-      fin_channel = die_channel(re_name_die);
-      fin_pool    = re_pool;
-      fin_skip    = re_fail | taken[die_channel(re_name_die)][re_pool];
-    end else begin
-      fin_channel = tk_channel;
-      fin_pool    = tk_finish_pool;
-      fin_skip    = taken[tk_channel][tk_finish_pool];
-    end
-    fin_hdr = re_finish && !cpl_now ? re_hdr : hdr[fin_channel][fin_pool];
-    fin_job = '{
-        slot: fin_pool,
-        count: fin_hdr.count,
-        planes: fin_hdr.planes,
-        skip: fin_skip,
-        map: (fin_hdr.stream == stream_t'(StreamMap)) && !fin_hdr.summary
-    };
+  for (genvar s = 0; s < Streams; s++) begin : g_start
+    channel_t channel;
+    assign channel         = die_channel(cursor_die_i[s]);
+    assign start_ok_o[s]   = start_ok_c[channel][s];
+    assign start_slot_o[s] = start_slot_c[channel][s];
+    assign room_o[s]       = room_c[channel];
   end
 
-  // Releases of slots that carry re-issued units wait for their sources
-  for (genvar c = 0; c < Channels; c++) begin : g_copy_sent
-    assign copy_sent[c] = result_valid_o[c] && result_ready_i[c] && (result_o[c].op == BufCopy);
-  end
-
-  aqf_alloc_hold u_hold (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .unit_wr_valid_i  (unit_wr_valid_i),
-      .unit_wr_channel_i(die_channel(unit_wr_die_i)),
-      .unit_wr_pool_i   (cur_pool[unit_wr_addr_i.stream]),
-      .unit_wr_carry_i  (unit_wr_carry_i),
-      .re_leave_i       (re_finish),
-      .re_channel_i     (die_channel(re_name_die)),
-      .take_leave_i     (tk_hide),
-      .take_channel_i   (tk_channel),
-      .re_open_o        (re_open),
-      .take_open_o      (take_open),
-      .copy_push_i      (copy_valid),
-      .copy_sent_i      (copy_sent),
-      .fin_valid_i      (fin_valid),
-      .fin_channel_i    (fin_channel),
-      .fin_job_i        (fin_job),
-      .release_room_i   (release_room),
-      .hdr_i            (hdr),
-      .release_push_o   (release_push),
-      .release_o        (release_in),
-      .busy_o           (hold_busy)
+  // Completion stage, slot finish and the durable count
+  aqf_alloc_finish u_finish (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .enable_i             (enable_i),
+      .prog_cpl_valid_i     (prog_cpl_valid_i),
+      .prog_cpl_ready_o     (prog_cpl_ready_o),
+      .prog_cpl_i           (prog_cpl_i),
+      .load_o               (cpl_load),
+      .load_channel_o       (cpl_load_channel),
+      .load_pool_o          (cpl_load_pool),
+      .fail_ready_i         (fail_push_ready),
+      .release_room_i       (release_room),
+      .cpl_hdr_i            (cpl_hdr_c),
+      .cpl_taken_i          (cpl_taken_c),
+      .cpl_wait_i           (cpl_wait_c),
+      .cpl_fire_o           (cpl_fire),
+      .cpl_ok_o             (cpl_ok),
+      .cpl_defer_o          (cpl_defer),
+      .cpl_channel_o        (cpl_channel),
+      .cpl_pool_o           (cpl_pool),
+      .cpl_stream_o         (cpl_stream),
+      .cpl_die_o            (cpl_die),
+      .cpl_slot_o           (cpl_slot),
+      .cpl_fail_o           (cpl_fail),
+      .cpl_hdr_o            (cpl_hdr),
+      .re_finish_i          (re_finish),
+      .re_finish_ok_o       (re_finish_ok),
+      .re_channel_i         (re_channel),
+      .re_pool_i            (re_pool),
+      .re_fail_i            (re_fail),
+      .tk_finish_valid_i    (tk_finish_valid),
+      .tk_finish_ready_o    (tk_finish_ready),
+      .tk_channel_i         (tk_channel),
+      .tk_finish_pool_i     (tk_finish_pool),
+      .fin_valid_o          (fin_valid),
+      .fin_channel_o        (fin_channel),
+      .fin_pool_o           (fin_pool),
+      .fin_skip_o           (fin_skip),
+      .fin_hdr_i            (fin_hdr_c),
+      .push_i               (alloc_valid_i && (alloc_stream_i == stream_t'(StreamGc)) &&
+                             !alloc_summary_i),
+      .push_count_i         (alloc_count),
+      .ring_tail_o          (ring_tail),
+      .ring_room_o          (ring_room),
+      .carry_add_i          (carry_add),
+      .carry_i              (carry_new),
+      .carry_idle_o         (carry_idle_o),
+      .gc_durable_o         (gc_durable_o),
+      .gc_placed_total_o    (gc_placed_total_o),
+      .passed_valid_o       (passed_valid_o),
+      .passed_stream_o      (passed_stream_o),
+      .passed_gen_o         (passed_gen_o),
+      .passed_epoch_o       (passed_epoch_o),
+      .nand_programmed_o    (nand_programmed_o),
+      .map_pass_valid_o     (map_pass_valid_o),
+      .map_pass_superblock_o(map_pass_superblock_o),
+      .map_pass_die_o       (map_pass_die_o),
+      .map_pass_page_o      (map_pass_page_o),
+      .map_pass_planes_o    (map_pass_planes_o),
+      .busy_o               (finish_busy)
   );
 
   // Issue and fail queues
+  die_t       head_die;
+  pool_slot_t head_pool;
+
   aqf_alloc_issue u_issue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -495,9 +391,11 @@ module aqf_alloc_pend
       .issue_target_i   (issue_target_i),
       .writes_done_i    (writes_done_i),
       .issue_count_o    (issue_count_o),
-      .cur_pool_i       (cur_pool),
-      .wr_slots_i       (wr_slots),
-      .hdr_i            (hdr),
+      .cur_pool_i       (cur_pool_q),
+      .cur_prog_i       (cur_prog_q),
+      .head_die_o       (head_die),
+      .head_pool_o      (head_pool),
+      .head_writing_i   (head_writing_c[die_channel(head_die)]),
       .prog_req_valid_o (prog_req_valid_o),
       .prog_req_ready_i (prog_req_ready_i),
       .prog_req_o       (prog_req_o),
@@ -521,10 +419,9 @@ module aqf_alloc_pend
 
   // Re-issue reader. A new re-issue or takeover waits until the copies of
   // the last one of its kind have drained.
-  logic       re_ready;
-  pool_slot_t re_lookup_pool;
+  logic re_ready;
   assign reissue_ready_o = re_ready && re_open;
-  assign re_lookup_pool  = name_pool[re_name_stream][re_name_die][re_name_slot];
+  assign re_channel      = die_channel(re_name_die);
 
   aqf_alloc_reissue u_reissue (
       .clk_i               (clk_i),
@@ -547,17 +444,17 @@ module aqf_alloc_pend
       .name_stream_o       (re_name_stream),
       .name_die_o          (re_name_die),
       .name_slot_o         (re_name_slot),
-      .load_pool_o         (re_load_pool),
-      .pool_i              (re_lookup_pool),
-      .hdr_i               (hdr[die_channel(re_name_die)][re_load_pool]),
-      .fail_i              (fail_planes[die_channel(re_name_die)][re_load_pool]),
+      .take_o              (re_take),
+      .pool_i              (re_pool_c[re_channel]),
+      .hdr_i               (re_hdr_c[re_channel]),
+      .fail_i              (re_fail_c[re_channel]),
       .drain_req_o         (re_drain_req),
       .drain_ack_i         (re_drain_ack),
       .rd_valid_o          (re_rd_valid),
-      .rd_ready_i          (re_rd_ready[die_channel(re_name_die)]),
+      .rd_ready_i          (re_rd_ready_c[re_channel]),
       .rd_addr_o           (re_rd_addr),
-      .rd_data_valid_i     (re_data_valid[die_channel(re_name_die)]),
-      .rd_data_i           (re_data[die_channel(re_name_die)]),
+      .rd_data_valid_i     (re_data_valid_c[re_channel]),
+      .rd_data_i           (re_data_c[re_channel]),
       .reunit_valid_o      (reunit_valid_o),
       .reunit_ready_i      (reunit_ready_i),
       .reunit_o            (reunit_o),
@@ -568,44 +465,58 @@ module aqf_alloc_pend
       .finish_ok_i         (re_finish_ok),
       .finish_o            (re_finish),
       .pool_o              (re_pool),
-      .hdr_o               (re_hdr),
       .fail_o              (re_fail),
       .busy_o              (re_busy)
   );
 
   assign take_handles_o = reissue_handles_o;
 
-  // Takeover
-  assign tk_channel = die_channel(tk_die);
+  // Takeover request, registered before its channel slice sees it. The error
+  // handler holds it until the marks are made.
+  logic        tk_req_valid_q;
+  stream_t     tk_req_stream_q;
+  die_t        tk_req_die_q;
+  superblock_t tk_req_superblock_q;
+  plane_mask_t tk_req_planes_q;
+  name_view_t  tk_view            [PendingSlots];
 
-  for (genvar k = 0; k < PendingSlots; k++) begin : g_take_names
-    assign tk_out[k]   = name_out[tk_stream][tk_die][k];
-    assign tk_pool[k]  = name_pool[tk_stream][tk_die][k];
-    assign tk_hdr[k]   = hdr[tk_channel][tk_pool[k]];
-    assign tk_full[k]  = full[tk_channel][tk_pool[k]];
-    assign tk_taken[k] = taken[tk_channel][tk_pool[k]];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tk_req_valid_q      <= 1'b0;
+      tk_req_stream_q     <= '0;
+      tk_req_die_q        <= '0;
+      tk_req_superblock_q <= '0;
+      tk_req_planes_q     <= '0;
+    end else if (take_ready_o) begin
+      tk_req_valid_q <= 1'b0;
+    end else if (take_valid_i && take_open && !tk_req_valid_q && !tk_busy) begin
+      tk_req_valid_q      <= 1'b1;
+      tk_req_stream_q     <= take_stream_i;
+      tk_req_die_q        <= take_die_i;
+      tk_req_superblock_q <= take_superblock_i;
+      tk_req_planes_q     <= take_planes_i;
+    end
   end
+
+  assign tk_channel = die_channel(tk_die);
+  assign tk_view    = view_c[tk_channel];
 
   aqf_alloc_take u_take (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .take_valid_i     (take_valid_i && take_open),
+      .take_valid_i     (tk_req_valid_q),
       .take_ready_o     (take_ready_o),
-      .take_stream_i    (take_stream_i),
-      .take_die_i       (take_die_i),
-      .take_superblock_i(take_superblock_i),
-      .take_planes_i    (take_planes_i),
+      .take_stream_i    (tk_req_stream_q),
+      .take_die_i       (tk_req_die_q),
+      .take_superblock_i(tk_req_superblock_q),
+      .take_planes_i    (tk_req_planes_q),
       .take_done_valid_o(take_done_valid_o),
       .take_done_ready_i(take_done_ready_i),
       .take_summary_o   (take_summary_o),
       .name_stream_o    (tk_stream),
       .name_die_o       (tk_die),
-      .name_out_i       (tk_out),
-      .name_pool_i      (tk_pool),
-      .name_hdr_i       (tk_hdr),
-      .name_full_i      (tk_full),
-      .name_taken_i     (tk_taken),
-      .cpl_fire_i       (cpl_fire),
+      .name_i           (tk_view),
+      .cpl_fire_i       (cpl_fire || cpl_load),
       .mark_o           (tk_mark),
       .mark_slots_o     (tk_mark_slots),
       .mark_planes_o    (tk_mark_planes),
@@ -659,58 +570,55 @@ module aqf_alloc_pend
     end
   end
 
-  // Channel stores
-  for (genvar c = 0; c < Channels; c++) begin : g_store
-    store_addr_t ds_addr;
-    pending_addr_t rd_name;
-    logic re_valid;
+  // Release hold of the re-issue sources
+  aqf_alloc_source u_source (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .re_leave_i    (re_finish),
+      .re_channel_i  (re_channel),
+      .take_leave_i  (tk_hide),
+      .take_channel_i(tk_channel),
+      .re_open_o     (re_open),
+      .take_open_o   (take_open),
+      .pushed_i      (pushed_c),
+      .sent_i        (sent_c),
+      .drained_o     (drained),
+      .busy_o        (source_busy)
+  );
 
-    assign rd_name = pend_rd_addr_i[c];
-    assign ds_addr = '{
-            slot: name_pool[rd_name.stream][full_die(rd_name.die, channel_t'(c))][rd_name.slot],
-            beat: rd_name.unit
-        };
-    assign re_valid = re_rd_valid && (die_channel(re_name_die) == channel_t'(c));
+  // Held-slot query of a block. The slices answer the query registered two
+  // cycles back, so the answer also counts as busy while the query is newer
+  // than that or a program started on its die in the cycle after it.
+  query_t query;
+  query_t query_q;
+  query_t query_last_q;
+  logic   alloc_last_q;
+  die_t   alloc_last_die_q;
 
-    aqf_alloc_store u_store (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .pad_handle_i(pad_handle_i),
-        .ds_en_i(pend_rd_en_i[c]),
-        .ds_addr_i(ds_addr),
-        .ds_data_o(pend_rd_data_o[c]),
-        .wr_valid_i(unit_wr_valid_i && (die_channel(unit_wr_die_i) == channel_t'(c))),
-        .wr_addr_i('{slot: cur_pool[unit_wr_addr_i.stream], beat: unit_wr_addr_i.unit}),
-        .wr_data_i(
-        '{
-            owned: unit_wr_owned_i,
-            carry_host: unit_wr_carry_i.host,
-            carry_epoch: unit_wr_carry_i.epoch,
-            carry_gc: unit_wr_carry_i.gc,
-            unit: unit_wr_data_i
-        }
-        ),
-        .wr_room_o(store_room[c]),
-        .wr_slots_o(wr_slots[c]),
-        .copy_valid_i(copy_valid[c]),
-        .copy_room_o(copy_room[c]),
-        .copy_i(copy_job),
-        .release_valid_i(release_push[c]),
-        .release_room_o(release_room[c]),
-        .release_i(release_in),
-        .release_done_o(release_done[c]),
-        .release_done_slot_o(release_done_slot[c]),
-        .re_valid_i(re_valid),
-        .re_ready_o(re_rd_ready[c]),
-        .re_addr_i(re_rd_addr),
-        .re_data_valid_o(re_data_valid[c]),
-        .re_data_o(re_data[c]),
-        .out_valid_o(result_valid_o[c]),
-        .out_ready_i(result_ready_i[c]),
-        .out_o(result_o[c]),
-        .busy_o(store_busy[c])
-    );
+  assign query = '{
+          stream: query_stream_i,
+          die: query_die_i,
+          superblock: query_superblock_i,
+          planes: query_planes_i
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_q          <= '0;
+      query_last_q     <= '0;
+      alloc_last_q     <= 1'b0;
+      alloc_last_die_q <= '0;
+    end else begin
+      query_q          <= query;
+      query_last_q     <= query_q;
+      alloc_last_q     <= alloc_valid_i;
+      alloc_last_die_q <= alloc_die_i;
+    end
   end
+
+  assign query_busy_o = query_busy_c[die_channel(query_last_q.die)] || (query != query_q) ||
+                        (query_q != query_last_q) ||
+                        (alloc_last_q && (alloc_last_die_q == query_die_i));
 
   // Lookup
   aqf_alloc_lookup u_lookup (
@@ -723,29 +631,155 @@ module aqf_alloc_pend
       .pend_result_valid_o(pend_result_valid_o),
       .pend_result_ready_i(pend_result_ready_i),
       .pend_result_o      (pend_result_o),
-      .live_i             (live),
-      .hidden_i           (hidden),
-      .hdr_i              (hdr),
+      .look_pua_o         (look_pua),
+      .match_i            (match_c),
       .copy_valid_o       (copy_valid),
       .copy_room_i        (copy_room),
-      .copy_o             (copy_job)
+      .copy_dest_o        (copy_dest)
   );
 
-  // Anything held
-  assign slots_busy_o = re_busy || tk_busy || drain_wait_q || (store_busy != '0) || slots_busy ||
-                        hold_busy;
+  // Channel slices
+  for (genvar c = 0; c < Channels; c++) begin : g_chan
+    logic here_alloc;
+    logic here_unit;
+    logic here_issue;
+    logic here_load;
+    logic here_cpl;
+    logic here_fin;
+    logic here_take;
+    logic here_re;
 
-  `AQF_ASSERT_KNOWN(pend_cpl_ready_known, prog_cpl_ready_o, clk_i, rst_ni)
-  logic reissue_name_failed;
-  assign reissue_name_failed = name_busy[reissue_stream_i][reissue_die_i][reissue_slot_i] &&
-                               !name_out[reissue_stream_i][reissue_die_i][reissue_slot_i];
-  `AQF_ASSERT(pend_reissue_failed_slot,
-              (reissue_valid_i && reissue_ready_o) |-> reissue_name_failed, clk_i, rst_ni)
-  `AQF_ASSERT(pend_cpl_status, cpl_fire |-> (cpl_pass || prog_cpl_i.status == FlashProgramFail),
-              clk_i, rst_ni)
-  // A slot leaves the lookups only after the drain of the reads that could
-  // still carry its PUA
-  `AQF_ASSERT(pend_finish_one, $onehot0({cpl_now, re_finish, tk_finish}), clk_i, rst_ni)
+    assign here_alloc = (alloc_channel == channel_t'(c));
+    assign here_unit  = (die_channel(unit_wr_die_i) == channel_t'(c));
+    assign here_issue = (die_channel(issue_die_i) == channel_t'(c));
+    assign here_load  = (cpl_load_channel == channel_t'(c));
+    assign here_cpl   = (cpl_channel == channel_t'(c));
+    assign here_fin   = (fin_channel == channel_t'(c));
+    assign here_take  = (tk_channel == channel_t'(c));
+    assign here_re    = (re_channel == channel_t'(c));
+
+    aqf_alloc_chan #(
+        .Channel(c)
+    ) u_chan (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .pad_handle_i      (pad_handle_i),
+        .cursor_die_i      (cursor_die_i),
+        .ring_room_i       (ring_room),
+        .start_ok_o        (start_ok_c[c]),
+        .start_slot_o      (start_slot_c[c]),
+        .room_o            (room_c[c]),
+        .pick_o            (pick_c[c]),
+        .alloc_valid_i     (alloc_valid_i && here_alloc),
+        .alloc_stream_i    (alloc_stream_i),
+        .alloc_die_i       (die_in_channel(alloc_die_i)),
+        .alloc_slot_i      (alloc_slot_i),
+        .alloc_superblock_i(alloc_superblock_i),
+        .alloc_page_i      (alloc_page_i),
+        .alloc_summary_i   (alloc_summary_i),
+        .alloc_planes_i    (alloc_planes_i),
+        .alloc_count_i     (alloc_count),
+        .alloc_gen_i       (alloc_gen_i),
+        .alloc_epoch_i     (alloc_epoch_i),
+        .alloc_ring_i      (ring_tail),
+        .unit_wr_valid_i   (unit_wr_valid_i && here_unit),
+        .unit_wr_pool_i    (cur_pool_q[unit_wr_addr_i.stream]),
+        .unit_wr_beat_i    (unit_wr_addr_i.unit),
+        .unit_wr_data_i    (unit_wr_data_i),
+        .unit_wr_owned_i   (unit_wr_owned_i),
+        .unit_wr_carry_i   (unit_wr_carry_i),
+        .issue_valid_i     (issue_valid_i && here_issue),
+        .issue_pool_i      (cur_pool_q[issue_stream_i]),
+        .head_pool_i       (head_pool),
+        .head_writing_o    (head_writing_c[c]),
+        .cpl_load_i        (cpl_load && here_load),
+        .cpl_load_pool_i   (cpl_load_pool),
+        .cpl_hdr_o         (cpl_hdr_c[c]),
+        .cpl_pool_i        (cpl_pool),
+        .cpl_taken_o       (cpl_taken_c[c]),
+        .cpl_wait_o        (cpl_wait_c[c]),
+        .cpl_fire_i        (cpl_fire && here_cpl),
+        .cpl_ok_i          (cpl_ok),
+        .cpl_stream_i      (cpl_stream),
+        .cpl_die_i         (die_in_channel(cpl_die)),
+        .cpl_slot_i        (cpl_slot),
+        .cpl_fail_i        (cpl_fail),
+        .fin_valid_i       (fin_valid && here_fin),
+        .fin_pool_i        (fin_pool),
+        .fin_skip_i        (fin_skip),
+        .fin_hdr_o         (fin_hdr_c[c]),
+        .view_stream_i     (tk_stream),
+        .view_die_i        (die_in_channel(tk_die)),
+        .view_o            (view_c[c]),
+        .mark_i            (tk_mark && here_take),
+        .mark_slots_i      (tk_mark_slots),
+        .mark_planes_i     (tk_mark_planes),
+        .mark_pool_i       (tk_mark_pool),
+        .take_done_i       (tk_done && here_take),
+        .take_hide_i       (tk_hide && here_take),
+        .unmark_i          (tk_unmark && here_take),
+        .unmark_pool_i     (tk_unmark_pool),
+        .re_stream_i       (re_name_stream),
+        .re_die_i          (die_in_channel(re_name_die)),
+        .re_slot_i         (re_name_slot),
+        .re_take_i         (re_take),
+        .re_pool_i         (re_pool),
+        .re_pool_o         (re_pool_c[c]),
+        .re_hdr_o          (re_hdr_c[c]),
+        .re_fail_o         (re_fail_c[c]),
+        .re_rd_valid_i     (re_rd_valid && here_re),
+        .re_rd_ready_o     (re_rd_ready_c[c]),
+        .re_rd_addr_i      (re_rd_addr),
+        .re_data_valid_o   (re_data_valid_c[c]),
+        .re_data_o         (re_data_c[c]),
+        .query_stream_i    (query_q.stream),
+        .query_die_i       (die_in_channel(query_q.die)),
+        .query_superblock_i(query_q.superblock),
+        .query_planes_i    (query_q.planes),
+        .query_busy_o      (query_busy_c[c]),
+        .check_stream_i    (reissue_stream_i),
+        .check_die_i       (die_in_channel(reissue_die_i)),
+        .check_slot_i      (reissue_slot_i),
+        .check_failed_o    (check_failed_c[c]),
+        .look_pua_i        (look_pua),
+        .match_o           (match_c[c]),
+        .copy_valid_i      (copy_valid[c]),
+        .copy_dest_i       (copy_dest),
+        .copy_room_o       (copy_room[c]),
+        .ds_en_i           (pend_rd_en_i[c]),
+        .ds_addr_i         (pend_rd_addr_i[c]),
+        .ds_data_o         (pend_rd_data_o[c]),
+        .drained_i         (drained),
+        .pushed_o          (pushed_c[c]),
+        .sent_o            (sent_c[c]),
+        .release_room_o    (release_room[c]),
+        .result_valid_o    (result_valid_o[c]),
+        .result_ready_i    (result_ready_i[c]),
+        .result_o          (result_o[c]),
+        .busy_o            (busy_c[c])
+    );
+  end
+
+  // Anything held
+  assign slots_busy_o = re_busy || tk_busy || drain_wait_q || (busy_c != '0) || source_busy ||
+                        finish_busy || tk_req_valid_q;
+
+  `AQF_ASSERT(pend_reissue_failed_slot, (reissue_valid_i && reissue_ready_o) |->
+              check_failed_c[die_channel(reissue_die_i)], clk_i, rst_ni)
   `AQF_ASSERT(pend_drain_flip_idle, drain_flip_o |-> !drain_wait_q, clk_i, rst_ni)
+  // A source takes no units while it drains
+  `AQF_ASSERT(hold_unit_open, (unit_wr_valid_i && (unit_wr_carry_i.host || unit_wr_carry_i.gc)) |->
+              (unit_wr_carry_i.take ? take_open : re_open), clk_i, rst_ni)
+
+  // Slice requests and views: one takeover request held by the error
+  // handler, and answers only from the channel that was asked
+  `AQF_ASSERT(pend_take_request_held, tk_req_valid_q |-> (take_valid_i &&
+              (take_stream_i == tk_req_stream_q) && (take_die_i == tk_req_die_q) &&
+              (take_superblock_i == tk_req_superblock_q) && (take_planes_i == tk_req_planes_q)),
+              clk_i, rst_ni)
+  `AQF_ASSERT(pend_take_ready_requested, take_ready_o |-> tk_req_valid_q, clk_i, rst_ni)
+  `AQF_ASSERT(pend_re_data_channel, (re_data_valid_c & ~channel_hot(re_channel)) == '0, clk_i,
+              rst_ni)
+  `AQF_ASSERT(pend_copy_channel, $onehot0(copy_valid), clk_i, rst_ni)
 
 endmodule

@@ -46,6 +46,30 @@ package aqf_alloc_pkg;
     program_unit_t beat;
   } store_addr_t;
 
+  // Program fields sent to the die scheduler, kept per stream from the start
+  typedef struct packed {
+    superblock_t superblock;
+    page_t       page;
+    plane_mask_t planes;
+    count_t      count;
+  } program_t;
+
+  // One name of a takeover's stream and die, as its channel slice sees it
+  typedef struct packed {
+    logic        out;
+    logic        full;
+    pool_slot_t  pool;
+    superblock_t superblock;
+    page_t       page;
+    logic        summary;
+    plane_mask_t planes;
+    plane_mask_t taken;
+  } name_view_t;
+
+  // Copies between a store's copy queue and the merge stay well below this
+  localparam int unsigned TicketWidth = 5;
+  typedef logic [TicketWidth-1:0] ticket_t;
+
   // An owned unit is GC data whose handle the GC engine counts. A re-issued
   // unit is counted on its own until its new program passes: one carried
   // for a fence of its host epoch, or for the GC durable count.

@@ -32,11 +32,12 @@ module aqf_alloc_reissue
     input  logic        take_clear_i,
     output logic        take_read_done_o,
 
-    // Slot of the failed program, looked up from its name
+    // Slot of the failed program, looked up from its name by the channel
+    // slice, or named by the takeover. The slice returns it registered.
     output stream_t       name_stream_o,
     output die_t          name_die_o,
     output pending_slot_t name_slot_o,
-    output pool_slot_t    load_pool_o,
+    output logic          take_o,
     input  pool_slot_t    pool_i,
     input  slot_hdr_t     hdr_i,
     input  plane_mask_t   fail_i,
@@ -70,7 +71,6 @@ module aqf_alloc_reissue
     input  logic        finish_ok_i,
     output logic        finish_o,
     output pool_slot_t  pool_o,
-    output slot_hdr_t   hdr_o,
     output plane_mask_t fail_o,
     output logic        busy_o
 );
@@ -90,7 +90,8 @@ module aqf_alloc_reissue
   } reunit_t;
 
   logic                                 active_q;
-  logic                                 load_q;
+  logic          [                 1:0] load_q;
+  logic                                 loading;
   stream_t                              stream_q;
   die_t                                 die_q;
   pending_slot_t                        slot_q;
@@ -122,9 +123,10 @@ module aqf_alloc_reissue
   assign name_stream_o = stream_q;
   assign name_die_o = die_q;
   assign name_slot_o = slot_q;
-  assign load_pool_o = take_q ? pool_q : pool_i;
+  assign take_o = take_q;
+  assign loading = (load_q != '0);
 
-  assign walking = active_q && !load_q && (beat_q != hdr_q.count);
+  assign walking = active_q && !loading && (beat_q != hdr_q.count);
   assign plane = plane_of_rank(hdr_q.planes, rank_q);
   assign beat_fail = fail_q[plane];
   assign good = plane_count(hdr_q.planes);
@@ -200,7 +202,7 @@ module aqf_alloc_reissue
   // waits for the units to be placed.
   logic       read_done;
 
-  assign read_done = active_q && !load_q && !walking && !wait_q;
+  assign read_done = active_q && !loading && !walking && !wait_q;
   assign placed = read_done && !take_q && !reunit_valid_o && !done_q;
   assign take_read_done_o = read_done && take_q;
   assign finish_o = done_q && drained_q && finish_ok_i;
@@ -209,14 +211,13 @@ module aqf_alloc_reissue
   assign reissue_done_valid_o = placed && (settle_q == 2'd2);
   assign reissue_handles_o = handles_q;
   assign pool_o = pool_q;
-  assign hdr_o = hdr_q;
   assign fail_o = fail_q;
   assign busy_o = active_q || reunit_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q  <= 1'b0;
-      load_q    <= 1'b0;
+      load_q    <= '0;
       stream_q  <= '0;
       die_q     <= '0;
       slot_q    <= '0;
@@ -238,10 +239,10 @@ module aqf_alloc_reissue
         end
       end
     end else begin
-      load_q <= 1'b0;
+      load_q <= {load_q[0], 1'b0};
       if (reissue_valid_i && reissue_ready_o) begin
         active_q <= 1'b1;
-        load_q   <= 1'b1;
+        load_q   <= 2'b01;
         stream_q <= reissue_stream_i;
         die_q    <= reissue_die_i;
         slot_q   <= reissue_slot_i;
@@ -252,7 +253,7 @@ module aqf_alloc_reissue
       end
       if (take_start_i) begin
         active_q <= 1'b1;
-        load_q   <= 1'b1;
+        load_q   <= 2'b01;
         take_q   <= 1'b1;
         die_q    <= take_die_i;
         pool_q   <= take_pool_i;
@@ -272,9 +273,10 @@ module aqf_alloc_reissue
         active_q <= 1'b0;
         take_q   <= 1'b0;
       end
-      // The slot is found from the name one cycle after the handshake
-      if (load_q) begin
-        pool_q <= load_pool_o;
+      // The slice reads the slot from the registered name, and its view is
+      // taken two cycles after the handshake
+      if (load_q[1]) begin
+        pool_q <= pool_i;
         hdr_q  <= hdr_i;
         if (!take_q) begin
           fail_q <= fail_i;

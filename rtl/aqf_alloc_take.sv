@@ -26,17 +26,10 @@ module aqf_alloc_take
     input  logic        take_done_ready_i,
     output logic        take_summary_o,
 
-    // Names of the takeover's stream and die
-    output stream_t     name_stream_o,
-    output die_t        name_die_o,
-    input  logic        name_out_i   [PendingSlots],
-    input  pool_slot_t  name_pool_i  [PendingSlots],
-    // Only placement fields of the headers are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_hdr_t   name_hdr_i   [PendingSlots],
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        name_full_i  [PendingSlots],
-    input  plane_mask_t name_taken_i [PendingSlots],
+    // Names of the takeover's stream and die, from their channel slice
+    output stream_t    name_stream_o,
+    output die_t       name_die_o,
+    input  name_view_t name_i       [PendingSlots],
     // No marking in a cycle with a program completion
     input  logic        cpl_fire_i,
 
@@ -108,12 +101,12 @@ module aqf_alloc_take
     pad_o = '0;
     for (int unsigned k = 0; k < PendingSlots; k++) begin
       // Planes taken over before are not read again
-      mark_planes_o[k] = name_hdr_i[k].planes & take_planes_i & ~name_taken_i[k];
-      mark[k] = name_out_i[k] && (name_hdr_i[k].superblock == take_superblock_i) &&
+      mark_planes_o[k] = name_i[k].planes & take_planes_i & ~name_i[k].taken;
+      mark[k] = name_i[k].out && (name_i[k].superblock == take_superblock_i) &&
                 (mark_planes_o[k] != '0);
-      mark_pool_o[k] = name_pool_i[k];
+      mark_pool_o[k] = name_i[k].pool;
       // A marked program still filling is padded as it stands
-      if (mark[k] && !name_full_i[k]) begin
+      if (mark[k] && !name_i[k].full) begin
         pad_o[take_stream_i] = take_ready_o;
       end
     end
@@ -132,7 +125,7 @@ module aqf_alloc_take
     next_slot  = '0;
     for (int unsigned k = 0; k < PendingSlots; k++) begin
       if (marked_q[k] && !read_q[k] &&
-          (!next_found || (name_hdr_i[k].page < name_hdr_i[next_slot].page))) begin
+          (!next_found || (name_i[k].page < name_i[next_slot].page))) begin
         next_found = 1'b1;
         next_slot  = PendingSlotWidth'(k);
       end
@@ -143,7 +136,7 @@ module aqf_alloc_take
   // the die still transfers its data from the handles that the re-issued
   // units and the scrub take over
   assign job_start_o = (state_q == TakeRead) && !job_q && next_found && reader_idle_i &&
-                       !name_out_i[next_slot];
+                       !name_i[next_slot].out;
   assign job_die_o = die_q;
   assign job_pool_o = pool_q[next_slot];
   assign job_planes_o = planes_q[next_slot];
@@ -205,7 +198,7 @@ module aqf_alloc_take
             summary_q <= 1'b0;
             job_q     <= 1'b0;
             for (int unsigned k = 0; k < PendingSlots; k++) begin
-              pool_q[k]   <= name_pool_i[k];
+              pool_q[k]   <= name_i[k].pool;
               planes_q[k] <= mark_planes_o[k];
             end
           end
@@ -214,7 +207,7 @@ module aqf_alloc_take
           if (job_start_o) begin
             job_q <= 1'b1;
             read_q[next_slot] <= 1'b1;
-            if (name_hdr_i[next_slot].summary) begin
+            if (name_i[next_slot].summary) begin
               summary_q <= 1'b1;
             end
           end

@@ -52,7 +52,10 @@ rtl/aqf_alloc_reissue.sv
 rtl/aqf_alloc_take.sv
 rtl/aqf_alloc_durable.sv
 rtl/aqf_alloc_hold.sv
-rtl/aqf_alloc_slots.sv
+rtl/aqf_alloc_source.sv
+rtl/aqf_alloc_match.sv
+rtl/aqf_alloc_chan.sv
+rtl/aqf_alloc_finish.sv
 rtl/aqf_alloc_issue.sv
 rtl/aqf_alloc_pend.sv
 rtl/aqf_alloc_summary.sv

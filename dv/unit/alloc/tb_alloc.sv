@@ -1508,11 +1508,11 @@ module tb_alloc;
         automatic bit summary = 0;
         automatic bit taken = 0;
         for (int k = 0; k < PoolSlots; k++) begin
-          if (!u_dut.u_pend.u_slots.busy_q[c][k]) full = 0;
+          if (!u_dut.u_pend.g_chan[c].u_chan.busy_q[k]) full = 0;
           else begin
-            if (u_dut.u_pend.u_slots.fail_planes_q[c][k] != '0) failed = 1;
-            if (u_dut.u_pend.u_slots.hdr_q[c][k].summary) summary = 1;
-            if (u_dut.u_pend.u_slots.taken_q[c][k] != '0) taken = 1;
+            if (u_dut.u_pend.g_chan[c].u_chan.fail_planes_q[k] != '0) failed = 1;
+            if (u_dut.u_pend.g_chan[c].u_chan.hdr_q[k].summary) summary = 1;
+            if (u_dut.u_pend.g_chan[c].u_chan.taken_q[k] != '0) taken = 1;
           end
         end
         if (full) pool_full_cycles++;
@@ -1520,9 +1520,9 @@ module tb_alloc;
         if (full && (failed || u_dut.u_pend.u_take.busy_o) && taken && summary &&
             u_dut.fence_active_q)
           pool_take_cycles++;
-        if (u_dut.u_pend.g_store[c].u_store.ds_en_i && u_dut.u_pend.g_store[c].u_store.want_write &&
-            u_dut.u_pend.g_store[c].u_store.copy_valid &&
-            u_dut.u_pend.g_store[c].u_store.release_valid)
+        if (u_dut.u_pend.g_chan[c].u_chan.u_store.ds_en_i && u_dut.u_pend.g_chan[c].u_chan.u_store.want_write &&
+            u_dut.u_pend.g_chan[c].u_chan.u_store.copy_valid &&
+            u_dut.u_pend.g_chan[c].u_chan.u_store.release_valid)
           port_contended_cycles++;
       end
     end

@@ -1,6 +1,6 @@
 ALLOC_BUILD := $(BUILD)/unit_alloc
 ALLOC_RTL   := rtl/aqf_alloc_pkg.sv rtl/aqf_alloc_store.sv rtl/aqf_alloc_lookup.sv \
-               rtl/aqf_alloc_reissue.sv rtl/aqf_alloc_take.sv rtl/aqf_alloc_durable.sv rtl/aqf_alloc_hold.sv rtl/aqf_alloc_slots.sv rtl/aqf_alloc_issue.sv rtl/aqf_alloc_pend.sv rtl/aqf_alloc_mappass.sv rtl/aqf_alloc_cpl.sv \
+               rtl/aqf_alloc_reissue.sv rtl/aqf_alloc_take.sv rtl/aqf_alloc_durable.sv rtl/aqf_alloc_hold.sv rtl/aqf_alloc_source.sv rtl/aqf_alloc_match.sv rtl/aqf_alloc_chan.sv rtl/aqf_alloc_finish.sv rtl/aqf_alloc_issue.sv rtl/aqf_alloc_pend.sv rtl/aqf_alloc_mappass.sv rtl/aqf_alloc_cpl.sv \
                rtl/aqf_alloc_summary.sv rtl/aqf_alloc_clear.sv rtl/aqf_alloc_push.sv rtl/aqf_alloc_place.sv rtl/aqf_alloc.sv
 UNIT_TARGETS += test-unit-alloc
 ALL_TESTS    += unit_alloc_directed unit_alloc_random unit_alloc_take
@@ -11,7 +11,7 @@ test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC
 	dv/bin/run_test unit_alloc_random $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=random +seed=7
 	dv/bin/run_test unit_alloc_take $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=take +seed=11
 	dv/bin/run_test unit_alloc_large_block $(RESULTS) $(ALLOC_BUILD)_large/Vtb_alloc +test=random +seed=3
-	dv/bin/run_test unit_alloc_pool $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool +seed=4
+	dv/bin/run_test unit_alloc_pool $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool +seed=2
 
 # Blocks of 1,024 pages, so that a summary takes four handles as at full size
 ALL_TESTS += unit_alloc_large_block
@@ -27,7 +27,10 @@ $(RDROUTE_BUILD)/Vtb_rdroute: $(COMMON_RTL) rtl/aqf_rdroute.sv dv/unit/alloc/tb_
 test-unit-rdroute: $(RDROUTE_BUILD)/Vtb_rdroute
 	dv/bin/run_test unit_rdroute_random $(RESULTS) $(RDROUTE_BUILD)/Vtb_rdroute +seed=3
 
-# Four program slots a channel, so that the pool fills, with program fails
+# Four program slots a channel, so that the pool fills, with program fails.
+# Few seeds reach the probed state of a full pool with a fail, a takeover, a
+# summary and a fence (seeds 2, 6 and 12 of 1 to 15 with the channel slices),
+# so the seed is chosen again when the allocator's timing changes.
 ALL_TESTS += unit_alloc_pool
 $(ALLOC_BUILD)_pool/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 	$(VSIM) $(SMALL_GEOMETRY) +define+AQF_POOL_SLOTS=4 -Irtl -Mdir $(ALLOC_BUILD)_pool -o Vtb_alloc \
