@@ -154,20 +154,6 @@ module aqf_alloc_pend
     output logic slots_busy_o
 );
 
-  typedef struct packed {
-    stream_t     stream;
-    die_t        die;
-    superblock_t superblock;
-    plane_mask_t planes;
-  } query_t;
-
-  function automatic logic [Channels-1:0] channel_hot(channel_t channel);
-    logic [Channels-1:0] hot;
-    hot = '0;
-    hot[channel] = 1'b1;
-    return hot;
-  endfunction
-
   assign init_done_o = 1'b1;
 
   // Slice results
@@ -202,51 +188,42 @@ module aqf_alloc_pend
   count_t                               alloc_count;
   channel_t                             alloc_channel;
 
-  // Re-issue
+  // Re-issue, takeover and query requests
   logic                                 re_finish;
   logic                                 re_finish_ok;
   pool_slot_t                           re_pool;
   plane_mask_t                          re_fail;
-  stream_t                              re_name_stream;
-  die_t                                 re_name_die;
   channel_t                             re_channel;
-  pending_slot_t                        re_name_slot;
+  stream_t                              re_stream;
+  die_in_channel_t                      re_die;
+  pending_slot_t                        re_slot;
   logic                                 re_take;
-  logic                                 re_busy;
   logic                                 carry_add;
   carry_t                               carry_new;
-  logic                                 re_drain_req;
-  logic                                 re_drain_ack;
-  logic                                 re_take_done;
   logic                                 re_rd_valid;
   store_addr_t                          re_rd_addr;
   logic                                 re_open;
   logic                                 take_open;
   logic          [               1:0]   drained;
-  logic                                 source_busy;
-
-  // Takeover
   stream_t                              tk_stream;
-  die_t                                 tk_die;
+  die_in_channel_t                      tk_die;
   channel_t                             tk_channel;
-  plane_mask_t                          tk_job_planes;
   logic                                 tk_mark;
   logic          [  PendingSlots-1:0]   tk_mark_slots;
   plane_mask_t                          tk_mark_planes [PendingSlots];
   pool_slot_t                           tk_mark_pool   [PendingSlots];
-  logic                                 tk_job_start;
-  die_t                                 tk_job_die;
-  pool_slot_t                           tk_job_pool;
   logic                                 tk_finish_valid;
   logic                                 tk_finish_ready;
   pool_slot_t                           tk_finish_pool;
   logic                                 tk_unmark;
   pool_slot_t                           tk_unmark_pool;
-  logic                                 tk_drain_req;
-  logic                                 tk_drain_ack;
   logic                                 tk_done;
   logic                                 tk_hide;
-  logic                                 tk_busy;
+  logic                                 recover_busy;
+  stream_t                              query_stream;
+  die_in_channel_t                      query_die;
+  superblock_t                          query_superblock;
+  plane_mask_t                          query_planes;
 
   // Durable ring
   ring_index_t                          ring_tail;
@@ -417,208 +394,93 @@ module aqf_alloc_pend
       .fail_planes_o    (fail_planes_o)
   );
 
-  // Re-issue reader. A new re-issue or takeover waits until the copies of
-  // the last one of its kind have drained.
-  logic re_ready;
-  assign reissue_ready_o = re_ready && re_open;
-  assign re_channel      = die_channel(re_name_die);
-
-  aqf_alloc_reissue u_reissue (
+  // Re-issue, takeover and held-slot query
+  aqf_alloc_recover u_recover (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .enable_i            (enable_i),
-      .reissue_valid_i     (reissue_valid_i && re_open),
-      .reissue_ready_o     (re_ready),
+      .reissue_valid_i     (reissue_valid_i),
+      .reissue_ready_o     (reissue_ready_o),
       .reissue_stream_i    (reissue_stream_i),
       .reissue_die_i       (reissue_die_i),
       .reissue_slot_i      (reissue_slot_i),
-      .reissue_done_valid_o(reissue_done_valid_o),
-      .reissue_done_ready_i(reissue_done_ready_i),
-      .reissue_handles_o   (reissue_handles_o),
-      .take_start_i        (tk_job_start),
-      .take_die_i          (tk_job_die),
-      .take_pool_i         (tk_job_pool),
-      .take_planes_i       (tk_job_planes),
-      .take_clear_i        (tk_mark),
-      .take_read_done_o    (re_take_done),
-      .name_stream_o       (re_name_stream),
-      .name_die_o          (re_name_die),
-      .name_slot_o         (re_name_slot),
-      .take_o              (re_take),
-      .pool_i              (re_pool_c[re_channel]),
-      .hdr_i               (re_hdr_c[re_channel]),
-      .fail_i              (re_fail_c[re_channel]),
-      .drain_req_o         (re_drain_req),
-      .drain_ack_i         (re_drain_ack),
-      .rd_valid_o          (re_rd_valid),
-      .rd_ready_i          (re_rd_ready_c[re_channel]),
-      .rd_addr_o           (re_rd_addr),
-      .rd_data_valid_i     (re_data_valid_c[re_channel]),
-      .rd_data_i           (re_data_c[re_channel]),
       .reunit_valid_o      (reunit_valid_o),
       .reunit_ready_i      (reunit_ready_i),
       .reunit_o            (reunit_o),
       .reunit_owned_o      (reunit_owned_o),
       .reunit_carry_o      (reunit_carry_o),
+      .reissue_done_valid_o(reissue_done_valid_o),
+      .reissue_done_ready_i(reissue_done_ready_i),
+      .reissue_handles_o   (reissue_handles_o),
+      .take_valid_i        (take_valid_i),
+      .take_ready_o        (take_ready_o),
+      .take_stream_i       (take_stream_i),
+      .take_die_i          (take_die_i),
+      .take_superblock_i   (take_superblock_i),
+      .take_planes_i       (take_planes_i),
+      .take_done_valid_o   (take_done_valid_o),
+      .take_done_ready_i   (take_done_ready_i),
+      .take_summary_o      (take_summary_o),
+      .take_handles_o      (take_handles_o),
+      .take_pad_o          (take_pad_o),
+      .drain_flip_o        (drain_flip_o),
+      .drain_done_i        (drain_done_i),
+      .query_stream_i      (query_stream_i),
+      .query_die_i         (query_die_i),
+      .query_superblock_i  (query_superblock_i),
+      .query_planes_i      (query_planes_i),
+      .query_busy_o        (query_busy_o),
+      .alloc_valid_i       (alloc_valid_i),
+      .alloc_die_i         (alloc_die_i),
+      .cpl_busy_i          (cpl_fire || cpl_load),
+      .cpl_defer_i         (cpl_defer),
+      .cpl_pool_i          (cpl_pool),
+      .re_finish_ok_i      (re_finish_ok),
+      .re_finish_o         (re_finish),
+      .re_channel_o        (re_channel),
+      .re_pool_o           (re_pool),
+      .re_fail_o           (re_fail),
+      .tk_finish_valid_o   (tk_finish_valid),
+      .tk_finish_ready_i   (tk_finish_ready),
+      .tk_channel_o        (tk_channel),
+      .tk_finish_pool_o    (tk_finish_pool),
       .carry_add_o         (carry_add),
       .carry_o             (carry_new),
-      .finish_ok_i         (re_finish_ok),
-      .finish_o            (re_finish),
-      .pool_o              (re_pool),
-      .fail_o              (re_fail),
-      .busy_o              (re_busy)
+      .re_stream_o         (re_stream),
+      .re_die_o            (re_die),
+      .re_slot_o           (re_slot),
+      .re_take_o           (re_take),
+      .re_pool_i           (re_pool_c),
+      .re_hdr_i            (re_hdr_c),
+      .re_fail_i           (re_fail_c),
+      .re_rd_valid_o       (re_rd_valid),
+      .re_rd_addr_o        (re_rd_addr),
+      .re_rd_ready_i       (re_rd_ready_c),
+      .re_data_valid_i     (re_data_valid_c),
+      .re_data_i           (re_data_c),
+      .tk_stream_o         (tk_stream),
+      .tk_die_o            (tk_die),
+      .view_i              (view_c),
+      .mark_o              (tk_mark),
+      .mark_slots_o        (tk_mark_slots),
+      .mark_planes_o       (tk_mark_planes),
+      .mark_pool_o         (tk_mark_pool),
+      .take_done_o         (tk_done),
+      .take_hide_o         (tk_hide),
+      .unmark_o            (tk_unmark),
+      .unmark_pool_o       (tk_unmark_pool),
+      .query_stream_o      (query_stream),
+      .query_die_o         (query_die),
+      .query_superblock_o  (query_superblock),
+      .query_planes_o      (query_planes),
+      .query_busy_i        (query_busy_c),
+      .pushed_i            (pushed_c),
+      .sent_i              (sent_c),
+      .drained_o           (drained),
+      .re_open_o           (re_open),
+      .take_open_o         (take_open),
+      .busy_o              (recover_busy)
   );
-
-  assign take_handles_o = reissue_handles_o;
-
-  // Takeover request, registered before its channel slice sees it. The error
-  // handler holds it until the marks are made.
-  logic        tk_req_valid_q;
-  stream_t     tk_req_stream_q;
-  die_t        tk_req_die_q;
-  superblock_t tk_req_superblock_q;
-  plane_mask_t tk_req_planes_q;
-  name_view_t  tk_view            [PendingSlots];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tk_req_valid_q      <= 1'b0;
-      tk_req_stream_q     <= '0;
-      tk_req_die_q        <= '0;
-      tk_req_superblock_q <= '0;
-      tk_req_planes_q     <= '0;
-    end else if (take_ready_o) begin
-      tk_req_valid_q <= 1'b0;
-    end else if (take_valid_i && take_open && !tk_req_valid_q && !tk_busy) begin
-      tk_req_valid_q      <= 1'b1;
-      tk_req_stream_q     <= take_stream_i;
-      tk_req_die_q        <= take_die_i;
-      tk_req_superblock_q <= take_superblock_i;
-      tk_req_planes_q     <= take_planes_i;
-    end
-  end
-
-  assign tk_channel = die_channel(tk_die);
-  assign tk_view    = view_c[tk_channel];
-
-  aqf_alloc_take u_take (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .take_valid_i     (tk_req_valid_q),
-      .take_ready_o     (take_ready_o),
-      .take_stream_i    (tk_req_stream_q),
-      .take_die_i       (tk_req_die_q),
-      .take_superblock_i(tk_req_superblock_q),
-      .take_planes_i    (tk_req_planes_q),
-      .take_done_valid_o(take_done_valid_o),
-      .take_done_ready_i(take_done_ready_i),
-      .take_summary_o   (take_summary_o),
-      .name_stream_o    (tk_stream),
-      .name_die_o       (tk_die),
-      .name_i           (tk_view),
-      .cpl_fire_i       (cpl_fire || cpl_load),
-      .mark_o           (tk_mark),
-      .mark_slots_o     (tk_mark_slots),
-      .mark_planes_o    (tk_mark_planes),
-      .mark_pool_o      (tk_mark_pool),
-      .pad_o            (take_pad_o),
-      .reader_idle_i    (!re_busy),
-      .job_start_o      (tk_job_start),
-      .job_die_o        (tk_job_die),
-      .job_pool_o       (tk_job_pool),
-      .job_planes_o     (tk_job_planes),
-      .job_done_i       (re_take_done),
-      .reunit_busy_i    (reunit_valid_o),
-      .defer_i          (cpl_defer),
-      .defer_pool_i     (cpl_pool),
-      .finish_valid_o   (tk_finish_valid),
-      .finish_pool_o    (tk_finish_pool),
-      .finish_ready_i   (tk_finish_ready),
-      .unmark_o         (tk_unmark),
-      .unmark_pool_o    (tk_unmark_pool),
-      .drain_req_o      (tk_drain_req),
-      .drain_ack_i      (tk_drain_ack),
-      .done_o           (tk_done),
-      .hide_o           (tk_hide),
-      .busy_o           (tk_busy)
-  );
-
-  // Late-lookup drain. One flip of the read router's drain epoch serves
-  // every request raised before it, and the acknowledge comes once every
-  // host read that was in the map before the flip has passed the pending
-  // lookup.
-  logic       drain_wait_q;
-  logic [1:0] drain_served_q;
-  logic [1:0] drain_req;
-  logic [1:0] drain_ack;
-
-  assign drain_req    = {tk_drain_req, re_drain_req};
-  assign drain_flip_o = !drain_wait_q && (drain_req != '0);
-  assign drain_ack    = (drain_wait_q && drain_done_i) ? drain_served_q : 2'b00;
-  assign re_drain_ack = drain_ack[0];
-  assign tk_drain_ack = drain_ack[1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_wait_q   <= 1'b0;
-      drain_served_q <= '0;
-    end else if (drain_flip_o) begin
-      drain_wait_q   <= 1'b1;
-      drain_served_q <= drain_req;
-    end else if (drain_wait_q && drain_done_i) begin
-      drain_wait_q <= 1'b0;
-    end
-  end
-
-  // Release hold of the re-issue sources
-  aqf_alloc_source u_source (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .re_leave_i    (re_finish),
-      .re_channel_i  (re_channel),
-      .take_leave_i  (tk_hide),
-      .take_channel_i(tk_channel),
-      .re_open_o     (re_open),
-      .take_open_o   (take_open),
-      .pushed_i      (pushed_c),
-      .sent_i        (sent_c),
-      .drained_o     (drained),
-      .busy_o        (source_busy)
-  );
-
-  // Held-slot query of a block. The slices answer the query registered two
-  // cycles back, so the answer also counts as busy while the query is newer
-  // than that or a program started on its die in the cycle after it.
-  query_t query;
-  query_t query_q;
-  query_t query_last_q;
-  logic   alloc_last_q;
-  die_t   alloc_last_die_q;
-
-  assign query = '{
-          stream: query_stream_i,
-          die: query_die_i,
-          superblock: query_superblock_i,
-          planes: query_planes_i
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      query_q          <= '0;
-      query_last_q     <= '0;
-      alloc_last_q     <= 1'b0;
-      alloc_last_die_q <= '0;
-    end else begin
-      query_q          <= query;
-      query_last_q     <= query_q;
-      alloc_last_q     <= alloc_valid_i;
-      alloc_last_die_q <= alloc_die_i;
-    end
-  end
-
-  assign query_busy_o = query_busy_c[die_channel(query_last_q.die)] || (query != query_q) ||
-                        (query_q != query_last_q) ||
-                        (alloc_last_q && (alloc_last_die_q == query_die_i));
 
   // Lookup
   aqf_alloc_lookup u_lookup (
@@ -709,7 +571,7 @@ module aqf_alloc_pend
         .fin_skip_i        (fin_skip),
         .fin_hdr_o         (fin_hdr_c[c]),
         .view_stream_i     (tk_stream),
-        .view_die_i        (die_in_channel(tk_die)),
+        .view_die_i        (tk_die),
         .view_o            (view_c[c]),
         .mark_i            (tk_mark && here_take),
         .mark_slots_i      (tk_mark_slots),
@@ -719,9 +581,9 @@ module aqf_alloc_pend
         .take_hide_i       (tk_hide && here_take),
         .unmark_i          (tk_unmark && here_take),
         .unmark_pool_i     (tk_unmark_pool),
-        .re_stream_i       (re_name_stream),
-        .re_die_i          (die_in_channel(re_name_die)),
-        .re_slot_i         (re_name_slot),
+        .re_stream_i       (re_stream),
+        .re_die_i          (re_die),
+        .re_slot_i         (re_slot),
         .re_take_i         (re_take),
         .re_pool_i         (re_pool),
         .re_pool_o         (re_pool_c[c]),
@@ -732,10 +594,10 @@ module aqf_alloc_pend
         .re_rd_addr_i      (re_rd_addr),
         .re_data_valid_o   (re_data_valid_c[c]),
         .re_data_o         (re_data_c[c]),
-        .query_stream_i    (query_q.stream),
-        .query_die_i       (die_in_channel(query_q.die)),
-        .query_superblock_i(query_q.superblock),
-        .query_planes_i    (query_q.planes),
+        .query_stream_i    (query_stream),
+        .query_die_i       (query_die),
+        .query_superblock_i(query_superblock),
+        .query_planes_i    (query_planes),
         .query_busy_o      (query_busy_c[c]),
         .check_stream_i    (reissue_stream_i),
         .check_die_i       (die_in_channel(reissue_die_i)),
@@ -761,25 +623,14 @@ module aqf_alloc_pend
   end
 
   // Anything held
-  assign slots_busy_o = re_busy || tk_busy || drain_wait_q || (busy_c != '0) || source_busy ||
-                        finish_busy || tk_req_valid_q;
+  assign slots_busy_o = (busy_c != '0) || finish_busy || recover_busy;
 
   `AQF_ASSERT(pend_reissue_failed_slot, (reissue_valid_i && reissue_ready_o) |->
               check_failed_c[die_channel(reissue_die_i)], clk_i, rst_ni)
-  `AQF_ASSERT(pend_drain_flip_idle, drain_flip_o |-> !drain_wait_q, clk_i, rst_ni)
   // A source takes no units while it drains
   `AQF_ASSERT(hold_unit_open, (unit_wr_valid_i && (unit_wr_carry_i.host || unit_wr_carry_i.gc)) |->
               (unit_wr_carry_i.take ? take_open : re_open), clk_i, rst_ni)
-
-  // Slice requests and views: one takeover request held by the error
-  // handler, and answers only from the channel that was asked
-  `AQF_ASSERT(pend_take_request_held, tk_req_valid_q |-> (take_valid_i &&
-              (take_stream_i == tk_req_stream_q) && (take_die_i == tk_req_die_q) &&
-              (take_superblock_i == tk_req_superblock_q) && (take_planes_i == tk_req_planes_q)),
-              clk_i, rst_ni)
-  `AQF_ASSERT(pend_take_ready_requested, take_ready_o |-> tk_req_valid_q, clk_i, rst_ni)
-  `AQF_ASSERT(pend_re_data_channel, (re_data_valid_c & ~channel_hot(re_channel)) == '0, clk_i,
-              rst_ni)
+  // One lookup copy at a time, into the channel that was asked
   `AQF_ASSERT(pend_copy_channel, $onehot0(copy_valid), clk_i, rst_ni)
 
 endmodule

@@ -56,6 +56,7 @@ rtl/aqf_alloc_source.sv
 rtl/aqf_alloc_match.sv
 rtl/aqf_alloc_chan.sv
 rtl/aqf_alloc_finish.sv
+rtl/aqf_alloc_recover.sv
 rtl/aqf_alloc_issue.sv
 rtl/aqf_alloc_pend.sv
 rtl/aqf_alloc_summary.sv

@@ -1517,7 +1517,7 @@ module tb_alloc;
         end
         if (full) pool_full_cycles++;
         if (full && failed && summary && u_dut.fence_active_q) pool_mixed_cycles++;
-        if (full && (failed || u_dut.u_pend.u_take.busy_o) && taken && summary &&
+        if (full && (failed || u_dut.u_pend.u_recover.u_take.busy_o) && taken && summary &&
             u_dut.fence_active_q)
           pool_take_cycles++;
         if (u_dut.u_pend.g_chan[c].u_chan.u_store.ds_en_i && u_dut.u_pend.g_chan[c].u_chan.u_store.want_write &&
