@@ -22,9 +22,12 @@ module aqf_alloc_issue
     input  logic          [7:0] writes_done_i,
     output logic          [2:0] issue_count_o,
 
-    // Filling program of each stream
-    input pool_slot_t cur_pool_i[Streams],
-    input program_t   cur_prog_i[Streams],
+    // Filling program of each stream, from its first unit
+    input  logic       alloc_valid_i,
+    input  stream_t    alloc_stream_i,
+    input  pool_slot_t alloc_pool_i,
+    input  program_t   alloc_prog_i,
+    output pool_slot_t cur_pool_o    [Streams],
 
     // Head program, still being written into its channel store
     output die_t       head_die_o,
@@ -82,6 +85,24 @@ module aqf_alloc_issue
     plane_mask_t   planes;
   } fail_t;
 
+  // Pool slot and program fields of each stream's filling program
+  pool_slot_t cur_pool_q[Streams];
+  program_t   cur_prog_q[Streams];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < Streams; s++) begin
+        cur_pool_q[s] <= '0;
+        cur_prog_q[s] <= '0;
+      end
+    end else if (alloc_valid_i) begin
+      cur_pool_q[alloc_stream_i] <= alloc_pool_i;
+      cur_prog_q[alloc_stream_i] <= alloc_prog_i;
+    end
+  end
+
+  assign cur_pool_o = cur_pool_q;
+
   // Issue queue
   logic issue_out_valid;
   logic issue_out_ready;
@@ -105,8 +126,8 @@ module aqf_alloc_issue
           stream: issue_stream_i,
           die: issue_die_i,
           slot: issue_slot_i,
-          pool: cur_pool_i[issue_stream_i],
-          prog: cur_prog_i[issue_stream_i],
+          pool: cur_pool_q[issue_stream_i],
+          prog: cur_prog_q[issue_stream_i],
           wait_writes: issue_wait_i,
           target: issue_target_i
       }

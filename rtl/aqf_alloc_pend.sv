@@ -183,8 +183,7 @@ module aqf_alloc_pend
   logic          [      Channels-1:0]   busy_c;
 
   // Stream state
-  pool_slot_t                           cur_pool_q     [ Streams];
-  program_t                             cur_prog_q     [ Streams];
+  pool_slot_t                           cur_pool       [ Streams];
   count_t                               alloc_count;
   channel_t                             alloc_channel;
 
@@ -256,31 +255,8 @@ module aqf_alloc_pend
   host_dest_t                           copy_dest;
 
   // Stream state and the slot check of each cursor
-  assign alloc_count = alloc_summary_i ? count_t'({plane_count(
-      alloc_planes_i
-  ), 2'b00}) : count_t'({plane_count(
-      alloc_planes_i
-  ), 3'b000}) + count_t'({plane_count(
-      alloc_planes_i
-  ), 2'b00});
+  assign alloc_count   = program_count(alloc_summary_i, alloc_planes_i);
   assign alloc_channel = die_channel(alloc_die_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < Streams; s++) begin
-        cur_pool_q[s] <= '0;
-        cur_prog_q[s] <= '0;
-      end
-    end else if (alloc_valid_i) begin
-      cur_pool_q[alloc_stream_i] <= pick_c[alloc_channel];
-      cur_prog_q[alloc_stream_i] <= '{
-          superblock: alloc_superblock_i,
-          page: alloc_page_i,
-          planes: alloc_planes_i,
-          count: alloc_count
-      };
-    end
-  end
 
   for (genvar s = 0; s < Streams; s++) begin : g_start
     channel_t channel;
@@ -368,8 +344,16 @@ module aqf_alloc_pend
       .issue_target_i   (issue_target_i),
       .writes_done_i    (writes_done_i),
       .issue_count_o    (issue_count_o),
-      .cur_pool_i       (cur_pool_q),
-      .cur_prog_i       (cur_prog_q),
+      .alloc_valid_i    (alloc_valid_i),
+      .alloc_stream_i   (alloc_stream_i),
+      .alloc_pool_i     (pick_c[alloc_channel]),
+      .alloc_prog_i     ('{
+          superblock: alloc_superblock_i,
+          page: alloc_page_i,
+          planes: alloc_planes_i,
+          count: alloc_count
+      }),
+      .cur_pool_o       (cur_pool),
       .head_die_o       (head_die),
       .head_pool_o      (head_pool),
       .head_writing_i   (head_writing_c[die_channel(head_die)]),
@@ -502,24 +486,6 @@ module aqf_alloc_pend
 
   // Channel slices
   for (genvar c = 0; c < Channels; c++) begin : g_chan
-    logic here_alloc;
-    logic here_unit;
-    logic here_issue;
-    logic here_load;
-    logic here_cpl;
-    logic here_fin;
-    logic here_take;
-    logic here_re;
-
-    assign here_alloc = (alloc_channel == channel_t'(c));
-    assign here_unit  = (die_channel(unit_wr_die_i) == channel_t'(c));
-    assign here_issue = (die_channel(issue_die_i) == channel_t'(c));
-    assign here_load  = (cpl_load_channel == channel_t'(c));
-    assign here_cpl   = (cpl_channel == channel_t'(c));
-    assign here_fin   = (fin_channel == channel_t'(c));
-    assign here_take  = (tk_channel == channel_t'(c));
-    assign here_re    = (re_channel == channel_t'(c));
-
     aqf_alloc_chan #(
         .Channel(c)
     ) u_chan (
@@ -532,7 +498,7 @@ module aqf_alloc_pend
         .start_slot_o      (start_slot_c[c]),
         .room_o            (room_c[c]),
         .pick_o            (pick_c[c]),
-        .alloc_valid_i     (alloc_valid_i && here_alloc),
+        .alloc_valid_i     (alloc_valid_i && (alloc_channel == channel_t'(c))),
         .alloc_stream_i    (alloc_stream_i),
         .alloc_die_i       (die_in_channel(alloc_die_i)),
         .alloc_slot_i      (alloc_slot_i),
@@ -544,42 +510,42 @@ module aqf_alloc_pend
         .alloc_gen_i       (alloc_gen_i),
         .alloc_epoch_i     (alloc_epoch_i),
         .alloc_ring_i      (ring_tail),
-        .unit_wr_valid_i   (unit_wr_valid_i && here_unit),
-        .unit_wr_pool_i    (cur_pool_q[unit_wr_addr_i.stream]),
+        .unit_wr_valid_i   (unit_wr_valid_i && (die_channel(unit_wr_die_i) == channel_t'(c))),
+        .unit_wr_pool_i    (cur_pool[unit_wr_addr_i.stream]),
         .unit_wr_beat_i    (unit_wr_addr_i.unit),
         .unit_wr_data_i    (unit_wr_data_i),
         .unit_wr_owned_i   (unit_wr_owned_i),
         .unit_wr_carry_i   (unit_wr_carry_i),
-        .issue_valid_i     (issue_valid_i && here_issue),
-        .issue_pool_i      (cur_pool_q[issue_stream_i]),
+        .issue_valid_i     (issue_valid_i && (die_channel(issue_die_i) == channel_t'(c))),
+        .issue_pool_i      (cur_pool[issue_stream_i]),
         .head_pool_i       (head_pool),
         .head_writing_o    (head_writing_c[c]),
-        .cpl_load_i        (cpl_load && here_load),
+        .cpl_load_i        (cpl_load && (cpl_load_channel == channel_t'(c))),
         .cpl_load_pool_i   (cpl_load_pool),
         .cpl_hdr_o         (cpl_hdr_c[c]),
         .cpl_pool_i        (cpl_pool),
         .cpl_taken_o       (cpl_taken_c[c]),
         .cpl_wait_o        (cpl_wait_c[c]),
-        .cpl_fire_i        (cpl_fire && here_cpl),
+        .cpl_fire_i        (cpl_fire && (cpl_channel == channel_t'(c))),
         .cpl_ok_i          (cpl_ok),
         .cpl_stream_i      (cpl_stream),
         .cpl_die_i         (die_in_channel(cpl_die)),
         .cpl_slot_i        (cpl_slot),
         .cpl_fail_i        (cpl_fail),
-        .fin_valid_i       (fin_valid && here_fin),
+        .fin_valid_i       (fin_valid && (fin_channel == channel_t'(c))),
         .fin_pool_i        (fin_pool),
         .fin_skip_i        (fin_skip),
         .fin_hdr_o         (fin_hdr_c[c]),
         .view_stream_i     (tk_stream),
         .view_die_i        (tk_die),
         .view_o            (view_c[c]),
-        .mark_i            (tk_mark && here_take),
+        .mark_i            (tk_mark && (tk_channel == channel_t'(c))),
         .mark_slots_i      (tk_mark_slots),
         .mark_planes_i     (tk_mark_planes),
         .mark_pool_i       (tk_mark_pool),
-        .take_done_i       (tk_done && here_take),
-        .take_hide_i       (tk_hide && here_take),
-        .unmark_i          (tk_unmark && here_take),
+        .take_done_i       (tk_done && (tk_channel == channel_t'(c))),
+        .take_hide_i       (tk_hide && (tk_channel == channel_t'(c))),
+        .unmark_i          (tk_unmark && (tk_channel == channel_t'(c))),
         .unmark_pool_i     (tk_unmark_pool),
         .re_stream_i       (re_stream),
         .re_die_i          (re_die),
@@ -589,7 +555,7 @@ module aqf_alloc_pend
         .re_pool_o         (re_pool_c[c]),
         .re_hdr_o          (re_hdr_c[c]),
         .re_fail_o         (re_fail_c[c]),
-        .re_rd_valid_i     (re_rd_valid && here_re),
+        .re_rd_valid_i     (re_rd_valid && (re_channel == channel_t'(c))),
         .re_rd_ready_o     (re_rd_ready_c[c]),
         .re_rd_addr_i      (re_rd_addr),
         .re_data_valid_o   (re_data_valid_c[c]),

@@ -149,6 +149,13 @@ package aqf_alloc_pkg;
     return total;
   endfunction
 
+  // Units of a program: four a good plane for a summary, twelve for data
+  function automatic count_t program_count(logic summary, plane_mask_t planes);
+    count_t good;
+    good = count_t'(plane_count(planes));
+    return summary ? count_t'(good << 2) : count_t'((good << 3) + (good << 2));
+  endfunction
+
   // Plane of the rank-th good plane in a mask
   function automatic plane_t plane_of_rank(plane_mask_t mask, logic [2:0] rank);
     logic   [2:0] seen;
