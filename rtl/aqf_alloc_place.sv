@@ -13,8 +13,6 @@ module aqf_alloc_place
   import aqf_alloc_pkg::item_t;
   import aqf_alloc_pkg::ItemHost;
   import aqf_alloc_pkg::ItemGc;
-  import aqf_alloc_pkg::ItemPad;
-  import aqf_alloc_pkg::ItemSummary;
   import aqf_alloc_pkg::ItemReissue;
   import aqf_alloc_pkg::ItemMap;
 #(
@@ -36,10 +34,7 @@ module aqf_alloc_place
     input  gc_unit_t   gc_unit_i,
     input  logic       reunit_valid_i,
     output logic       reunit_ready_o,
-    // A re-issued unit has no relocation slot
-    /* verilator lint_off UNUSEDSIGNAL */
     input  gc_unit_t   reunit_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       reunit_owned_i,
     input  carry_t     reunit_carry_i,
     input  logic          map_unit_valid_i,
@@ -189,41 +184,8 @@ module aqf_alloc_place
   die_t                 next_die_q  [Streams];
   logic                 next_wrap_q [Streams];
   die_t                 first_die   [Streams];
-  die_t                 next_die_d  [Streams];
-  logic                 next_wrap_d [Streams];
 
-  // Die search, registered one cycle ahead of use
-  for (genvar s = 0; s < Streams; s++) begin : g_search
-    always_comb begin
-      first_die[s] = '0;
-      for (int d = Dies - 1; d >= 0; d--) begin
-        if (die_planes(good_q[s], die_t'(d)) != '0) begin
-          first_die[s] = die_t'(d);
-        end
-      end
-    end
-
-    always_comb begin
-      next_die_d[s]  = first_die[s];
-      next_wrap_d[s] = 1'b1;
-      for (int d = Dies - 1; d >= 0; d--) begin
-        if ((d > int'(die_q[s])) && (die_planes(good_q[s], die_t'(d)) != '0)) begin
-          next_die_d[s]  = die_t'(d);
-          next_wrap_d[s] = 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        next_die_q[s]  <= '0;
-        next_wrap_q[s] <= 1'b1;
-      end else begin
-        next_die_q[s]  <= next_die_d[s];
-        next_wrap_q[s] <= next_wrap_d[s];
-      end
-    end
-
+  for (genvar s = 0; s < Streams; s++) begin : g_stream
     assign cursor_die_o[s] = die_q[s];
     assign good_o[s]       = good_q[s];
     assign partial_o[s]    = (count_q[s] != '0);
@@ -294,53 +256,62 @@ module aqf_alloc_place
       .busy_o            (clear_busy)
   );
 
-  // Eligible streams
-  logic [Streams-1:0] eligible;
-  logic [Streams-1:0] has_data;
-
-  always_comb begin
-    for (int unsigned s = 0; s < Streams; s++) begin
-      logic handles_ok;
-      logic slot_ok;
-      case (stream_e'(s))
-        StreamHot:  has_data[s] = host_unit_valid_i && !host_unit_i.cold && host_pace_ok_i;
-        StreamCold: has_data[s] = host_unit_valid_i && host_unit_i.cold && host_pace_ok_i;
-        StreamGc:   has_data[s] = gc_unit_valid_i || reunit_valid_i;
-        StreamMap:  has_data[s] = map_unit_valid_i;
-        default:    has_data[s] = 1'b0;
-      endcase
-      handles_ok = !walk_waiting_i[s] ||
-                   (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_q[s]));
-      slot_ok = (count_q[s] != '0) || start_ok_i[s];
-      eligible[s] = enable_i && ((stream_e'(s) == StreamMap) ? push_room : credit_ok) &&
-                    (phase_q[s] == PhaseOpen) && handles_ok && slot_ok &&
-                    room_i[s] && !table_busy_i &&
-                    !clear_hold[s] && !(clear_pad[s] && !pad_q[s] && !summary_q[s]) &&
-                    (summary_q[s] || pad_q[s] || has_data[s]);
-    end
-  end
-
-  // Round-robin pick
+  // Stream pick
+  logic    req_valid_q;
+  stream_t req_stream_q;
+  logic    grant_wait_q;
   stream_t pick;
-  stream_t last_q;
+  logic    req_start;
+  stream_t req_pick;
+  logic    open     [Streams];
+  logic    empty    [Streams];
+  logic    filling  [Streams];
 
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    pick  = '0;
-    for (int unsigned offset = 1; offset <= Streams; offset++) begin
-      int unsigned candidate;
-      candidate = int'(last_q) + offset;
-      if (candidate >= Streams) begin
-        candidate = candidate - Streams;
-      end
-      if (!found && eligible[candidate]) begin
-        found = 1'b1;
-        pick  = stream_t'(candidate);
-      end
-    end
-    fire = found;
+  for (genvar s = 0; s < Streams; s++) begin : g_pick_state
+    assign open[s]    = (phase_q[s] == PhaseOpen);
+    assign empty[s]   = (phase_q[s] == PhaseEmpty);
+    assign filling[s] = (count_q[s] != '0);
   end
+
+  aqf_alloc_pick u_pick (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable_i),
+      .open_i        (open),
+      .empty_i       (empty),
+      .good_i        (good_q),
+      .die_i         (die_q),
+      .filling_i     (filling),
+      .summary_i     (summary_q),
+      .pad_i         (pad_q),
+      .first_die_o   (first_die),
+      .next_die_o    (next_die_q),
+      .next_wrap_o   (next_wrap_q),
+      .host_valid_i  (host_unit_valid_i),
+      .host_cold_i   (host_unit_i.cold),
+      .host_pace_ok_i(host_pace_ok_i),
+      .host_sb_ok_i  (host_sb_ok_i),
+      .gc_valid_i    (gc_unit_valid_i),
+      .reunit_valid_i(reunit_valid_i),
+      .map_valid_i   (map_unit_valid_i),
+      .push_room_i   (push_room),
+      .credit_ok_i   (credit_ok),
+      .walk_waiting_i(walk_waiting_i),
+      .walk_active_i (walk_active_i),
+      .walk_stream_i (walk_stream_i),
+      .walk_die_i    (walk_die_i),
+      .start_ok_i    (start_ok_i),
+      .room_i        (room_i),
+      .table_busy_i  (table_busy_i),
+      .clear_hold_i  (clear_hold),
+      .clear_pad_i   (clear_pad),
+      .close_busy_i  (close_busy_i),
+      .request_busy_i(req_valid_q || grant_wait_q),
+      .fire_o        (fire),
+      .pick_o        (pick),
+      .req_start_o   (req_start),
+      .req_pick_o    (req_pick)
+  );
 
   // Cursor of the picked stream
   plane_mask_t                cur_planes;
@@ -364,22 +335,6 @@ module aqf_alloc_place
   assign cur_page   = summary_q[pick] ? page_t'(SummaryPage)
                                       : base_page_q[pick] + page_t'(page_off_q[pick]);
   assign entry = 32'({cur_page, unit_q[pick]});
-
-  always_comb begin
-    if (summary_q[pick]) begin
-      cur_kind = ItemSummary;
-    end else if (pad_q[pick]) begin
-      cur_kind = ItemPad;
-    end else if ((pick == stream_t'(StreamGc)) && reunit_valid_i) begin
-      cur_kind = ItemReissue;
-    end else if (pick == stream_t'(StreamGc)) begin
-      cur_kind = ItemGc;
-    end else if (pick == stream_t'(StreamMap)) begin
-      cur_kind = ItemMap;
-    end else begin
-      cur_kind = ItemHost;
-    end
-  end
 
   assign host_unit_ready_o  = fire && (cur_kind == ItemHost);
   assign gc_unit_ready_o    = fire && (cur_kind == ItemGc);
@@ -411,86 +366,38 @@ module aqf_alloc_place
   item_t item_q;
   item_t item_d;
 
-  always_comb begin
-    item_d = '0;
-    item_d.kind = cur_kind;
-    item_d.stream = pick;
-    item_d.slot = starting ? start_slot_i[pick] : slot_q[pick];
-    item_d.index = count_q[pick];
-    item_d.pua = '{
-        superblock: superblock_q[pick],
-        page: cur_page,
-        die: die_q[pick],
-        plane: cur_plane,
-        unit: unit_q[pick]
-    };
-    item_d.full = full;
-    item_d.summary_handle = (32'(unit_q[pick]) < SummaryHandles);
-    item_d.lpn = PadLpn;
-    item_d.seq = PadSeq;
-    item_d.handle = pad_handle_i;
-    case (cur_kind)
-      ItemHost: begin
-        item_d.lpn    = host_lpn_t'(host_unit_i.lpn);
-        item_d.seq    = host_unit_i.seq;
-        item_d.handle = host_unit_i.handle;
-        item_d.ctx    = map_ctx_t'({host_unit_i.tag, host_unit_i.index});
-      end
-      ItemReissue: begin
-        item_d.lpn    = host_lpn_t'(reunit_i.lpn);
-        item_d.seq    = reunit_i.seq;
-        item_d.handle = reunit_i.handle;
-        item_d.victim = reunit_i.victim;
-        item_d.owned  = reunit_owned_i;
-        item_d.carry  = reunit_carry_i;
-      end
-      ItemGc: begin
-        item_d.lpn    = host_lpn_t'(gc_unit_i.lpn);
-        item_d.seq    = gc_unit_i.seq;
-        item_d.handle = gc_unit_i.handle;
-        item_d.ctx    = map_ctx_t'(gc_unit_i.slot);
-        item_d.victim = gc_unit_i.victim;
-        item_d.owned  = 1'b1;
-      end
-      ItemMap: begin
-        item_d.lpn    = map_unit_i.lpn;
-        item_d.seq    = map_unit_i.seq;
-        item_d.handle = map_unit_i.handle;
-      end
-      default: ;
-    endcase
-  end
+  aqf_alloc_item u_item (
+      .stream_i      (pick),
+      .summary_i     (summary_q[pick]),
+      .pad_i         (pad_q[pick]),
+      .slot_i        (starting ? start_slot_i[pick] : slot_q[pick]),
+      .index_i       (count_q[pick]),
+      .pua_i         ('{
+          superblock: superblock_q[pick],
+          page: cur_page,
+          die: die_q[pick],
+          plane: cur_plane,
+          unit: unit_q[pick]
+      }),
+      .full_i        (full),
+      .pad_handle_i  (pad_handle_i),
+      .host_unit_i   (host_unit_i),
+      .reunit_valid_i(reunit_valid_i),
+      .reunit_i      (reunit_i),
+      .reunit_owned_i(reunit_owned_i),
+      .reunit_carry_i(reunit_carry_i),
+      .gc_unit_i     (gc_unit_i),
+      .map_unit_i    (map_unit_i),
+      .kind_o        (cur_kind),
+      .item_o        (item_d)
+  );
 
   // Cursor, superblock and timer state
-  logic    req_valid_q;
-  stream_t req_stream_q;
-  logic    grant_wait_q;
-  logic    req_start;
-  stream_t req_pick;
-
-  always_comb begin
-    logic found;
-    found    = 1'b0;
-    req_pick = '0;
-    for (int s = Streams - 1; s >= 0; s--) begin
-      if ((phase_q[s] == PhaseEmpty) && has_data[s] && !close_busy_i[s] &&
-          ((s == int'(StreamGc)) || (s == int'(StreamMap)) || host_sb_ok_i)) begin
-        found    = 1'b1;
-        req_pick = stream_t'(s);
-      end
-    end
-    if (gc_unit_valid_i && (phase_q[StreamGc] == PhaseEmpty) && !close_busy_i[StreamGc]) begin
-      req_pick = stream_t'(StreamGc);
-    end
-    req_start = enable_i && found && !req_valid_q && !grant_wait_q;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q       <= 1'b0;
       req_stream_q      <= '0;
       grant_wait_q      <= 1'b0;
-      last_q            <= stream_t'(Streams - 1);
       item_valid_q      <= 1'b0;
       item_q            <= '0;
       done_valid_o      <= 1'b0;
@@ -573,7 +480,6 @@ module aqf_alloc_place
       item_valid_q <= fire;
       if (fire) begin
         item_q <= item_d;
-        last_q <= pick;
         count_q[pick] <= count_q[pick] + 1'b1;
         if (starting) begin
           slot_q[pick] <= start_slot_i[pick];

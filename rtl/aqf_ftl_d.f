@@ -51,6 +51,8 @@ rtl/aqf_rdroute.sv
 rtl/aqf_alloc_pkg.sv
 rtl/aqf_alloc_clear.sv
 rtl/aqf_alloc_push.sv
+rtl/aqf_alloc_pick.sv
+rtl/aqf_alloc_item.sv
 rtl/aqf_alloc_place.sv
 rtl/aqf_alloc_store.sv
 rtl/aqf_alloc_lookup.sv
