@@ -39,16 +39,16 @@ module aqf_alloc_chan
     input ring_index_t     alloc_ring_i,
 
     // Unit writes and full programs
-    input logic          unit_wr_valid_i,
-    input pool_slot_t    unit_wr_pool_i,
-    input program_unit_t unit_wr_beat_i,
-    input pending_unit_t unit_wr_data_i,
-    input logic          unit_wr_owned_i,
-    input carry_t        unit_wr_carry_i,
-    input logic          issue_valid_i,
-    input pool_slot_t    issue_pool_i,
-    input pool_slot_t    head_pool_i,
-    output logic         head_writing_o,
+    input  logic          unit_wr_valid_i,
+    input  pool_slot_t    unit_wr_pool_i,
+    input  program_unit_t unit_wr_beat_i,
+    input  pending_unit_t unit_wr_data_i,
+    input  logic          unit_wr_owned_i,
+    input  carry_t        unit_wr_carry_i,
+    input  logic          issue_valid_i,
+    input  pool_slot_t    issue_pool_i,
+    input  pool_slot_t    head_pool_i,
+    output logic          head_writing_o,
 
     // Completions: the header is read as the completion is taken in
     input  logic            cpl_load_i,
@@ -71,17 +71,17 @@ module aqf_alloc_chan
     output slot_hdr_t   fin_hdr_o,
 
     // Names of the takeover's stream and die, and its marks
-    input  stream_t                           view_stream_i,
-    input  die_in_channel_t                   view_die_i,
-    output name_view_t                        view_o         [PendingSlots],
-    input  logic                              mark_i,
+    input  stream_t                            view_stream_i,
+    input  die_in_channel_t                    view_die_i,
+    output name_view_t                         view_o       [PendingSlots],
+    input  logic                               mark_i,
     input  logic            [PendingSlots-1:0] mark_slots_i,
-    input  plane_mask_t                       mark_planes_i  [PendingSlots],
-    input  pool_slot_t                        mark_pool_i    [PendingSlots],
-    input  logic                              take_done_i,
-    input  logic                              take_hide_i,
-    input  logic                              unmark_i,
-    input  pool_slot_t                        unmark_pool_i,
+    input  plane_mask_t                        mark_planes_i[PendingSlots],
+    input  pool_slot_t                         mark_pool_i  [PendingSlots],
+    input  logic                               take_done_i,
+    input  logic                               take_hide_i,
+    input  logic                               unmark_i,
+    input  pool_slot_t                         unmark_pool_i,
 
     // Slot of a re-issue or takeover read, registered
     input  stream_t         re_stream_i,
@@ -137,28 +137,28 @@ module aqf_alloc_chan
 );
 
   // Names of the channel's dies
-  logic          name_busy_q  [Streams] [DiesPerChannel] [PendingSlots];
-  logic          name_out_q   [Streams] [DiesPerChannel] [PendingSlots];
-  pool_slot_t    name_pool_q  [Streams] [DiesPerChannel] [PendingSlots];
-  pending_slot_t next_q       [Streams] [DiesPerChannel];
+  logic                          name_busy_q       [  Streams] [DiesPerChannel] [PendingSlots];
+  logic                          name_out_q        [  Streams] [DiesPerChannel] [PendingSlots];
+  pool_slot_t                    name_pool_q       [  Streams] [DiesPerChannel] [PendingSlots];
+  pending_slot_t                 next_q            [  Streams] [DiesPerChannel];
 
   // Pool slots
-  logic          busy_q       [PoolSlots];
-  logic          busy_d       [PoolSlots];
-  logic          live_q       [PoolSlots];
-  slot_hdr_t     hdr_q        [PoolSlots];
-  plane_mask_t   fail_planes_q[PoolSlots];
+  logic                          busy_q            [PoolSlots];
+  logic                          busy_d            [PoolSlots];
+  logic                          live_q            [PoolSlots];
+  slot_hdr_t                     hdr_q             [PoolSlots];
+  plane_mask_t                   fail_planes_q     [PoolSlots];
   // Takeover state: program full, planes taken over, planes whose takeover
   // has ended (out of the block query) and drained (out of the lookups), and
   // completion held back while the takeover runs
-  logic          full_q       [PoolSlots];
-  plane_mask_t   taken_q      [PoolSlots];
-  plane_mask_t   took_q       [PoolSlots];
-  plane_mask_t   hidden_q     [PoolSlots];
-  logic          take_wait_q  [PoolSlots];
-  pool_slot_t    pick_q;
-  logic          any_q;
-  logic          spare_q;
+  logic                          full_q            [PoolSlots];
+  plane_mask_t                   taken_q           [PoolSlots];
+  plane_mask_t                   took_q            [PoolSlots];
+  plane_mask_t                   hidden_q          [PoolSlots];
+  logic                          take_wait_q       [PoolSlots];
+  pool_slot_t                    pick_q;
+  logic                          any_q;
+  logic                          spare_q;
 
   logic          [PoolSlots-1:0] wr_slots;
   logic                          release_push;
@@ -282,14 +282,14 @@ module aqf_alloc_chan
       // Allocation
       if (alloc_valid_i) begin
         name_busy_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= 1'b1;
-        name_out_q[alloc_stream_i][alloc_die_i][alloc_slot_i]  <= 1'b1;
+        name_out_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= 1'b1;
         name_pool_q[alloc_stream_i][alloc_die_i][alloc_slot_i] <= pick_q;
-        next_q[alloc_stream_i][alloc_die_i]                    <= alloc_slot_i + 1'b1;
-        live_q[pick_q]                                         <= 1'b1;
-        full_q[pick_q]                                         <= 1'b0;
-        taken_q[pick_q]                                        <= '0;
-        took_q[pick_q]                                         <= '0;
-        hidden_q[pick_q]                                       <= '0;
+        next_q[alloc_stream_i][alloc_die_i] <= alloc_slot_i + 1'b1;
+        live_q[pick_q] <= 1'b1;
+        full_q[pick_q] <= 1'b0;
+        taken_q[pick_q] <= '0;
+        took_q[pick_q] <= '0;
+        hidden_q[pick_q] <= '0;
         hdr_q[pick_q] <= '{
             superblock: alloc_superblock_i,
             die: alloc_die_i,
@@ -540,20 +540,21 @@ module aqf_alloc_chan
 
   `AQF_ASSERT_KNOWN(chan_update_known, {alloc_valid_i, cpl_fire_i, fin_valid_i, mark_i, unmark_i},
                     clk_i, rst_ni)
-  `AQF_ASSERT(pend_alloc_free_name, alloc_valid_i |-> !name_busy_q[alloc_stream_i][alloc_die_i][
-              alloc_slot_i], clk_i, rst_ni)
+  `AQF_ASSERT(pend_alloc_free_name,
+              alloc_valid_i |-> !name_busy_q[alloc_stream_i][alloc_die_i][alloc_slot_i], clk_i,
+              rst_ni)
   `AQF_ASSERT(pend_alloc_free_slot, alloc_valid_i |-> (any_q && !busy_q[pick_q]), clk_i, rst_ni)
   `AQF_ASSERT(pend_unit_wr_slot, unit_wr_valid_i |-> busy_q[unit_wr_pool_i], clk_i, rst_ni)
   `AQF_ASSERT(pend_cpl_issued, cpl_fire_i |-> name_out_q[cpl_stream_i][cpl_die_i][cpl_slot_i],
               clk_i, rst_ni)
-  `AQF_ASSERT(pend_cpl_slot, cpl_fire_i |-> (busy_q[cpl_pool_i] &&
-                                            (hdr_q[cpl_pool_i].stream == cpl_stream_i) &&
-                                            (hdr_q[cpl_pool_i].name == cpl_slot_i) &&
-                                            (hdr_q[cpl_pool_i].die == cpl_die_i)), clk_i, rst_ni)
-  `AQF_ASSERT(pend_release_held, release_done |-> (busy_q[release_done_slot] &&
-                                                   !live_q[release_done_slot]), clk_i, rst_ni)
-  `AQF_ASSERT(pend_release_untaken, release_done |-> !take_wait_q[release_done_slot], clk_i,
+  `AQF_ASSERT(
+      pend_cpl_slot,
+      cpl_fire_i |-> (busy_q[cpl_pool_i] && (hdr_q[cpl_pool_i].stream == cpl_stream_i) && (hdr_q[cpl_pool_i].name == cpl_slot_i) && (hdr_q[cpl_pool_i].die == cpl_die_i)),
+      clk_i, rst_ni)
+  `AQF_ASSERT(pend_release_held,
+              release_done |-> (busy_q[release_done_slot] && !live_q[release_done_slot]), clk_i,
               rst_ni)
+  `AQF_ASSERT(pend_release_untaken, release_done |-> !take_wait_q[release_done_slot], clk_i, rst_ni)
   // The completion view was loaded from the slot it names
   `AQF_ASSERT(chan_cpl_view, cpl_fire_i |-> (cpl_hdr_q == hdr_q[cpl_pool_i]), clk_i, rst_ni)
   `AQF_ASSERT(chan_fin_live, fin_valid_i |-> live_q[fin_pool_i], clk_i, rst_ni)

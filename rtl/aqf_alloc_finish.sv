@@ -29,21 +29,21 @@ module aqf_alloc_finish
     output pool_slot_t load_pool_o,
 
     // Stage towards the slices and the fail queue
-    input  logic                       fail_ready_i,
-    input  logic        [Channels-1:0] release_room_i,
-    input  slot_hdr_t                  cpl_hdr_i     [Channels],
-    input  plane_mask_t                cpl_taken_i   [Channels],
-    input  logic        [Channels-1:0] cpl_wait_i,
-    output logic                       cpl_fire_o,
-    output logic                       cpl_ok_o,
-    output logic                       cpl_defer_o,
-    output channel_t                   cpl_channel_o,
-    output pool_slot_t                 cpl_pool_o,
-    output stream_t                    cpl_stream_o,
-    output die_t                       cpl_die_o,
-    output pending_slot_t              cpl_slot_o,
-    output plane_mask_t                cpl_fail_o,
-    output slot_hdr_t                  cpl_hdr_o,
+    input  logic                         fail_ready_i,
+    input  logic          [Channels-1:0] release_room_i,
+    input  slot_hdr_t                    cpl_hdr_i     [Channels],
+    input  plane_mask_t                  cpl_taken_i   [Channels],
+    input  logic          [Channels-1:0] cpl_wait_i,
+    output logic                         cpl_fire_o,
+    output logic                         cpl_ok_o,
+    output logic                         cpl_defer_o,
+    output channel_t                     cpl_channel_o,
+    output pool_slot_t                   cpl_pool_o,
+    output stream_t                      cpl_stream_o,
+    output die_t                         cpl_die_o,
+    output pending_slot_t                cpl_slot_o,
+    output plane_mask_t                  cpl_fail_o,
+    output slot_hdr_t                    cpl_hdr_o,
 
     // Finish of a re-issued slot and of a completion held by a takeover
     input  logic        re_finish_i,
@@ -61,7 +61,7 @@ module aqf_alloc_finish
     output channel_t    fin_channel_o,
     output pool_slot_t  fin_pool_o,
     output plane_mask_t fin_skip_o,
-    input  slot_hdr_t   fin_hdr_i   [Channels],
+    input  slot_hdr_t   fin_hdr_i    [Channels],
 
     // GC data programs started and re-issued units read back
     input  logic        push_i,
@@ -72,19 +72,19 @@ module aqf_alloc_finish
     input  carry_t      carry_i,
 
     // Passed programs
-    output logic    [ 1:0] carry_idle_o,
-    output logic    [31:0] gc_durable_o,
-    output logic    [31:0] gc_placed_total_o,
-    output logic           passed_valid_o,
-    output stream_t        passed_stream_o,
-    output logic           passed_gen_o,
-    output logic           passed_epoch_o,
-    output count_t         nand_programmed_o,
-    output logic           map_pass_valid_o,
-    output superblock_t    map_pass_superblock_o,
-    output die_t           map_pass_die_o,
-    output page_t          map_pass_page_o,
-    output plane_mask_t    map_pass_planes_o,
+    output logic        [ 1:0] carry_idle_o,
+    output logic        [31:0] gc_durable_o,
+    output logic        [31:0] gc_placed_total_o,
+    output logic               passed_valid_o,
+    output stream_t            passed_stream_o,
+    output logic               passed_gen_o,
+    output logic               passed_epoch_o,
+    output count_t             nand_programmed_o,
+    output logic               map_pass_valid_o,
+    output superblock_t        map_pass_superblock_o,
+    output die_t               map_pass_die_o,
+    output page_t              map_pass_page_o,
+    output plane_mask_t        map_pass_planes_o,
 
     output logic busy_o
 );
@@ -94,28 +94,28 @@ module aqf_alloc_finish
   // Completion stage. The slice of the completion's channel reads the slot
   // header as the completion is taken in, and the stage works from that
   // registered view and the slot's takeover bits.
-  logic                  cpl_valid_q;
-  logic [CtxWidth-1:0]   cpl_ctx_q;
-  logic                  cpl_pass_q;
-  plane_mask_t           cpl_planes_q;
-  logic                  cpl_accept;
-  logic                  cpl_fire;
-  pool_slot_t            in_pool;
-  die_t                  in_die;
+  logic                         cpl_valid_q;
+  logic          [CtxWidth-1:0] cpl_ctx_q;
+  logic                         cpl_pass_q;
+  plane_mask_t                  cpl_planes_q;
+  logic                         cpl_accept;
+  logic                         cpl_fire;
+  pool_slot_t                   in_pool;
+  die_t                         in_die;
   // The stage takes the name of the slot from its own copy of the context
   /* verilator lint_off UNUSEDSIGNAL */
-  stream_t               in_stream;
-  pending_slot_t         in_slot;
+  stream_t                      in_stream;
+  pending_slot_t                in_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  pool_slot_t            cpl_pool;
-  stream_t               cpl_stream;
-  die_t                  cpl_die;
-  pending_slot_t         cpl_slot;
-  channel_t              cpl_channel;
+  pool_slot_t                   cpl_pool;
+  stream_t                      cpl_stream;
+  die_t                         cpl_die;
+  pending_slot_t                cpl_slot;
+  channel_t                     cpl_channel;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_hdr_t             cpl_hdr;
+  slot_hdr_t                    cpl_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  release_push_ready;
+  logic                         release_push_ready;
 
   assign {in_pool, in_stream, in_die, in_slot} = prog_cpl_i.ctx[CtxWidth-1:0];
   assign {cpl_pool, cpl_stream, cpl_die, cpl_slot} = cpl_ctx_q;
@@ -132,10 +132,10 @@ module aqf_alloc_finish
   logic        cpl_now;
 
   assign cpl_taken = cpl_taken_i[cpl_channel];
-  assign cpl_fail  = cpl_planes_q & cpl_hdr.planes & ~cpl_taken;
-  assign cpl_ok    = cpl_pass_q || (cpl_fail == '0);
+  assign cpl_fail = cpl_planes_q & cpl_hdr.planes & ~cpl_taken;
+  assign cpl_ok = cpl_pass_q || (cpl_fail == '0);
   assign cpl_defer = cpl_fire && cpl_ok && cpl_wait_i[cpl_channel];
-  assign cpl_now   = cpl_fire && cpl_ok && !cpl_wait_i[cpl_channel];
+  assign cpl_now = cpl_fire && cpl_ok && !cpl_wait_i[cpl_channel];
 
   // A completion is taken in only when it can leave the stage in the next
   // cycle, because the die scheduler and the lookups count it as done from
@@ -229,17 +229,17 @@ module aqf_alloc_finish
       map_pass_page_o       <= '0;
       map_pass_planes_o     <= '0;
     end else begin
-      passed_valid_o        <= fin_valid_q;
-      passed_stream_o       <= fin_hdr.stream;
-      passed_gen_o          <= fin_hdr.gen;
-      passed_epoch_o        <= fin_hdr.epoch;
-      nand_programmed_o     <= (cpl_fire && cpl_pass_q) ? cpl_hdr.count : '0;
+      passed_valid_o <= fin_valid_q;
+      passed_stream_o <= fin_hdr.stream;
+      passed_gen_o <= fin_hdr.gen;
+      passed_epoch_o <= fin_hdr.epoch;
+      nand_programmed_o <= (cpl_fire && cpl_pass_q) ? cpl_hdr.count : '0;
       map_pass_valid_o      <= cpl_fire && cpl_pass_q && (cpl_stream == stream_t'(StreamMap)) &&
                                !cpl_hdr.summary;
       map_pass_superblock_o <= cpl_hdr.superblock;
-      map_pass_die_o        <= cpl_die;
-      map_pass_page_o       <= cpl_hdr.page;
-      map_pass_planes_o     <= cpl_hdr.planes;
+      map_pass_die_o <= cpl_die;
+      map_pass_page_o <= cpl_hdr.page;
+      map_pass_planes_o <= cpl_hdr.planes;
     end
   end
 
@@ -288,9 +288,10 @@ module aqf_alloc_finish
   assign busy_o         = cpl_valid_q || fin_valid_q;
 
   `AQF_ASSERT_KNOWN(pend_cpl_ready_known, prog_cpl_ready_o, clk_i, rst_ni)
-  `AQF_ASSERT(pend_cpl_status, cpl_accept |-> ((prog_cpl_i.status == FlashPass) ||
-                                               (prog_cpl_i.status == FlashProgramFail)), clk_i,
-              rst_ni)
+  `AQF_ASSERT(
+      pend_cpl_status,
+      cpl_accept |-> ((prog_cpl_i.status == FlashPass) || (prog_cpl_i.status == FlashProgramFail)),
+      clk_i, rst_ni)
   // A slot leaves the lookups only after the drain of the reads that could
   // still carry its PUA
   `AQF_ASSERT(pend_finish_one, $onehot0({cpl_now, re_finish_i, tk_finish}), clk_i, rst_ni)

@@ -21,13 +21,13 @@ module aqf_alloc_lookup
     output pending_result_t pend_result_o,
 
     // Compare results of the channel slices
-    output pua_t                       look_pua_o,
-    input  logic        [Channels-1:0] match_i,
+    output pua_t                look_pua_o,
+    input  logic [Channels-1:0] match_i,
 
     // Copies to the channel stores
-    output logic        [Channels-1:0] copy_valid_o,
-    input  logic        [Channels-1:0] copy_room_i,
-    output host_dest_t                 copy_dest_o
+    output logic       [Channels-1:0] copy_valid_o,
+    input  logic       [Channels-1:0] copy_room_i,
+    output host_dest_t                copy_dest_o
 );
 
   logic            look_valid_q;
@@ -45,7 +45,7 @@ module aqf_alloc_lookup
 
   // Each slice compares the PUA with its own headers
   assign look_pua_o = look_q.pua;
-  assign match_any  = match_i[look_channel];
+  assign match_any = match_i[look_channel];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -52,9 +52,8 @@ module aqf_alloc_match
       endcase
       index = program_unit_t'({group, pua_i.unit});
       hit = live_i[k] && (hdr.die == die_in_channel(pua_i.die)) &&
-          (hdr.superblock == pua_i.superblock) && hdr.planes[pua_i.plane] &&
-          !hidden_i[k][pua_i.plane] &&
-          (hdr.summary ? (offset == '0) : (offset < page_t'(PagesPerWordline)));
+          (hdr.superblock == pua_i.superblock) && hdr.planes[pua_i.plane] && !hidden_i[k][
+          pua_i.plane] && (hdr.summary ? (offset == '0) : (offset < page_t'(PagesPerWordline)));
       if (hit) begin
         hit_o  = 1'b1;
         slot_o = slot_o | pool_slot_t'(k);

@@ -73,20 +73,20 @@ module aqf_alloc_pend
     output pending_unit_t                pend_rd_data_o[Channels],
 
     // Passed programs
-    output logic    [ 1:0] carry_idle_o,
-    output logic    [31:0] gc_durable_o,
-    output logic    [31:0] gc_placed_total_o,
-    output logic           passed_valid_o,
-    output stream_t        passed_stream_o,
-    output logic           passed_gen_o,
-    output logic           passed_epoch_o,
-    output count_t         nand_programmed_o,
+    output logic        [ 1:0] carry_idle_o,
+    output logic        [31:0] gc_durable_o,
+    output logic        [31:0] gc_placed_total_o,
+    output logic               passed_valid_o,
+    output stream_t            passed_stream_o,
+    output logic               passed_gen_o,
+    output logic               passed_epoch_o,
+    output count_t             nand_programmed_o,
     // Map-stream data program passed
-    output logic           map_pass_valid_o,
-    output superblock_t    map_pass_superblock_o,
-    output die_t           map_pass_die_o,
-    output page_t          map_pass_page_o,
-    output plane_mask_t    map_pass_planes_o,
+    output logic               map_pass_valid_o,
+    output superblock_t        map_pass_superblock_o,
+    output die_t               map_pass_die_o,
+    output page_t              map_pass_page_o,
+    output plane_mask_t        map_pass_planes_o,
 
     // Program fails to the error handler
     output logic          fail_valid_o,
@@ -157,102 +157,102 @@ module aqf_alloc_pend
   assign init_done_o = 1'b1;
 
   // Slice results
-  logic                                 start_ok_c     [Channels][ Streams];
-  pending_slot_t                        start_slot_c   [Channels][ Streams];
-  logic          [      Channels-1:0]   room_c;
-  pool_slot_t                           pick_c         [Channels];
-  logic          [      Channels-1:0]   head_writing_c;
-  slot_hdr_t                            cpl_hdr_c      [Channels];
-  plane_mask_t                          cpl_taken_c    [Channels];
-  logic          [      Channels-1:0]   cpl_wait_c;
-  slot_hdr_t                            fin_hdr_c      [Channels];
-  name_view_t                           view_c         [Channels][PendingSlots];
-  pool_slot_t                           re_pool_c      [Channels];
-  slot_hdr_t                            re_hdr_c       [Channels];
-  plane_mask_t                          re_fail_c      [Channels];
-  logic          [      Channels-1:0]   re_rd_ready_c;
-  logic          [      Channels-1:0]   re_data_valid_c;
-  store_entry_t                         re_data_c      [Channels];
-  logic          [      Channels-1:0]   query_busy_c;
-  logic          [      Channels-1:0]   check_failed_c;
-  logic          [      Channels-1:0]   match_c;
-  logic          [      Channels-1:0]   copy_room;
-  ticket_t                              pushed_c       [Channels];
-  ticket_t                              sent_c         [Channels];
-  logic          [      Channels-1:0]   release_room;
-  logic          [      Channels-1:0]   busy_c;
+  logic                               start_ok_c       [    Channels] [     Streams];
+  pending_slot_t                      start_slot_c     [    Channels] [     Streams];
+  logic            [    Channels-1:0] room_c;
+  pool_slot_t                         pick_c           [    Channels];
+  logic            [    Channels-1:0] head_writing_c;
+  slot_hdr_t                          cpl_hdr_c        [    Channels];
+  plane_mask_t                        cpl_taken_c      [    Channels];
+  logic            [    Channels-1:0] cpl_wait_c;
+  slot_hdr_t                          fin_hdr_c        [    Channels];
+  name_view_t                         view_c           [    Channels] [PendingSlots];
+  pool_slot_t                         re_pool_c        [    Channels];
+  slot_hdr_t                          re_hdr_c         [    Channels];
+  plane_mask_t                        re_fail_c        [    Channels];
+  logic            [    Channels-1:0] re_rd_ready_c;
+  logic            [    Channels-1:0] re_data_valid_c;
+  store_entry_t                       re_data_c        [    Channels];
+  logic            [    Channels-1:0] query_busy_c;
+  logic            [    Channels-1:0] check_failed_c;
+  logic            [    Channels-1:0] match_c;
+  logic            [    Channels-1:0] copy_room;
+  ticket_t                            pushed_c         [    Channels];
+  ticket_t                            sent_c           [    Channels];
+  logic            [    Channels-1:0] release_room;
+  logic            [    Channels-1:0] busy_c;
 
   // Stream state
-  pool_slot_t                           cur_pool       [ Streams];
-  count_t                               alloc_count;
-  channel_t                             alloc_channel;
+  pool_slot_t                         cur_pool         [     Streams];
+  count_t                             alloc_count;
+  channel_t                           alloc_channel;
 
   // Re-issue, takeover and query requests
-  logic                                 re_finish;
-  logic                                 re_finish_ok;
-  pool_slot_t                           re_pool;
-  plane_mask_t                          re_fail;
-  channel_t                             re_channel;
-  stream_t                              re_stream;
-  die_in_channel_t                      re_die;
-  pending_slot_t                        re_slot;
-  logic                                 re_take;
-  logic                                 carry_add;
-  carry_t                               carry_new;
-  logic                                 re_rd_valid;
-  store_addr_t                          re_rd_addr;
-  logic                                 re_open;
-  logic                                 take_open;
-  logic          [               1:0]   drained;
-  stream_t                              tk_stream;
-  die_in_channel_t                      tk_die;
-  channel_t                             tk_channel;
-  logic                                 tk_mark;
-  logic          [  PendingSlots-1:0]   tk_mark_slots;
-  plane_mask_t                          tk_mark_planes [PendingSlots];
-  pool_slot_t                           tk_mark_pool   [PendingSlots];
-  logic                                 tk_finish_valid;
-  logic                                 tk_finish_ready;
-  pool_slot_t                           tk_finish_pool;
-  logic                                 tk_unmark;
-  pool_slot_t                           tk_unmark_pool;
-  logic                                 tk_done;
-  logic                                 tk_hide;
-  logic                                 recover_busy;
-  stream_t                              query_stream;
-  die_in_channel_t                      query_die;
-  superblock_t                          query_superblock;
-  plane_mask_t                          query_planes;
+  logic                               re_finish;
+  logic                               re_finish_ok;
+  pool_slot_t                         re_pool;
+  plane_mask_t                        re_fail;
+  channel_t                           re_channel;
+  stream_t                            re_stream;
+  die_in_channel_t                    re_die;
+  pending_slot_t                      re_slot;
+  logic                               re_take;
+  logic                               carry_add;
+  carry_t                             carry_new;
+  logic                               re_rd_valid;
+  store_addr_t                        re_rd_addr;
+  logic                               re_open;
+  logic                               take_open;
+  logic            [             1:0] drained;
+  stream_t                            tk_stream;
+  die_in_channel_t                    tk_die;
+  channel_t                           tk_channel;
+  logic                               tk_mark;
+  logic            [PendingSlots-1:0] tk_mark_slots;
+  plane_mask_t                        tk_mark_planes   [PendingSlots];
+  pool_slot_t                         tk_mark_pool     [PendingSlots];
+  logic                               tk_finish_valid;
+  logic                               tk_finish_ready;
+  pool_slot_t                         tk_finish_pool;
+  logic                               tk_unmark;
+  pool_slot_t                         tk_unmark_pool;
+  logic                               tk_done;
+  logic                               tk_hide;
+  logic                               recover_busy;
+  stream_t                            query_stream;
+  die_in_channel_t                    query_die;
+  superblock_t                        query_superblock;
+  plane_mask_t                        query_planes;
 
   // Durable ring
-  ring_index_t                          ring_tail;
-  logic                                 ring_room;
+  ring_index_t                        ring_tail;
+  logic                               ring_room;
 
   // Completion stage and finish
-  logic                                 cpl_load;
-  channel_t                             cpl_load_channel;
-  pool_slot_t                           cpl_load_pool;
-  logic                                 cpl_fire;
-  logic                                 cpl_ok;
-  logic                                 cpl_defer;
-  channel_t                             cpl_channel;
-  pool_slot_t                           cpl_pool;
-  stream_t                              cpl_stream;
-  die_t                                 cpl_die;
-  pending_slot_t                        cpl_slot;
-  plane_mask_t                          cpl_fail;
-  slot_hdr_t                            cpl_hdr;
-  logic                                 fail_push_ready;
-  logic                                 fin_valid;
-  channel_t                             fin_channel;
-  pool_slot_t                           fin_pool;
-  plane_mask_t                          fin_skip;
-  logic                                 finish_busy;
+  logic                               cpl_load;
+  channel_t                           cpl_load_channel;
+  pool_slot_t                         cpl_load_pool;
+  logic                               cpl_fire;
+  logic                               cpl_ok;
+  logic                               cpl_defer;
+  channel_t                           cpl_channel;
+  pool_slot_t                         cpl_pool;
+  stream_t                            cpl_stream;
+  die_t                               cpl_die;
+  pending_slot_t                      cpl_slot;
+  plane_mask_t                        cpl_fail;
+  slot_hdr_t                          cpl_hdr;
+  logic                               fail_push_ready;
+  logic                               fin_valid;
+  channel_t                           fin_channel;
+  pool_slot_t                         fin_pool;
+  plane_mask_t                        fin_skip;
+  logic                               finish_busy;
 
   // Lookup
-  pua_t                                 look_pua;
-  logic          [      Channels-1:0]   copy_valid;
-  host_dest_t                           copy_dest;
+  pua_t                               look_pua;
+  logic            [    Channels-1:0] copy_valid;
+  host_dest_t                         copy_dest;
 
   // Stream state and the slot check of each cursor
   assign alloc_count   = program_count(alloc_summary_i, alloc_planes_i);
@@ -268,65 +268,64 @@ module aqf_alloc_pend
 
   // Completion stage, slot finish and the durable count
   aqf_alloc_finish u_finish (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .enable_i             (enable_i),
-      .prog_cpl_valid_i     (prog_cpl_valid_i),
-      .prog_cpl_ready_o     (prog_cpl_ready_o),
-      .prog_cpl_i           (prog_cpl_i),
-      .load_o               (cpl_load),
-      .load_channel_o       (cpl_load_channel),
-      .load_pool_o          (cpl_load_pool),
-      .fail_ready_i         (fail_push_ready),
-      .release_room_i       (release_room),
-      .cpl_hdr_i            (cpl_hdr_c),
-      .cpl_taken_i          (cpl_taken_c),
-      .cpl_wait_i           (cpl_wait_c),
-      .cpl_fire_o           (cpl_fire),
-      .cpl_ok_o             (cpl_ok),
-      .cpl_defer_o          (cpl_defer),
-      .cpl_channel_o        (cpl_channel),
-      .cpl_pool_o           (cpl_pool),
-      .cpl_stream_o         (cpl_stream),
-      .cpl_die_o            (cpl_die),
-      .cpl_slot_o           (cpl_slot),
-      .cpl_fail_o           (cpl_fail),
-      .cpl_hdr_o            (cpl_hdr),
-      .re_finish_i          (re_finish),
-      .re_finish_ok_o       (re_finish_ok),
-      .re_channel_i         (re_channel),
-      .re_pool_i            (re_pool),
-      .re_fail_i            (re_fail),
-      .tk_finish_valid_i    (tk_finish_valid),
-      .tk_finish_ready_o    (tk_finish_ready),
-      .tk_channel_i         (tk_channel),
-      .tk_finish_pool_i     (tk_finish_pool),
-      .fin_valid_o          (fin_valid),
-      .fin_channel_o        (fin_channel),
-      .fin_pool_o           (fin_pool),
-      .fin_skip_o           (fin_skip),
-      .fin_hdr_i            (fin_hdr_c),
-      .push_i               (alloc_valid_i && (alloc_stream_i == stream_t'(StreamGc)) &&
-                             !alloc_summary_i),
-      .push_count_i         (alloc_count),
-      .ring_tail_o          (ring_tail),
-      .ring_room_o          (ring_room),
-      .carry_add_i          (carry_add),
-      .carry_i              (carry_new),
-      .carry_idle_o         (carry_idle_o),
-      .gc_durable_o         (gc_durable_o),
-      .gc_placed_total_o    (gc_placed_total_o),
-      .passed_valid_o       (passed_valid_o),
-      .passed_stream_o      (passed_stream_o),
-      .passed_gen_o         (passed_gen_o),
-      .passed_epoch_o       (passed_epoch_o),
-      .nand_programmed_o    (nand_programmed_o),
-      .map_pass_valid_o     (map_pass_valid_o),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(enable_i),
+      .prog_cpl_valid_i(prog_cpl_valid_i),
+      .prog_cpl_ready_o(prog_cpl_ready_o),
+      .prog_cpl_i(prog_cpl_i),
+      .load_o(cpl_load),
+      .load_channel_o(cpl_load_channel),
+      .load_pool_o(cpl_load_pool),
+      .fail_ready_i(fail_push_ready),
+      .release_room_i(release_room),
+      .cpl_hdr_i(cpl_hdr_c),
+      .cpl_taken_i(cpl_taken_c),
+      .cpl_wait_i(cpl_wait_c),
+      .cpl_fire_o(cpl_fire),
+      .cpl_ok_o(cpl_ok),
+      .cpl_defer_o(cpl_defer),
+      .cpl_channel_o(cpl_channel),
+      .cpl_pool_o(cpl_pool),
+      .cpl_stream_o(cpl_stream),
+      .cpl_die_o(cpl_die),
+      .cpl_slot_o(cpl_slot),
+      .cpl_fail_o(cpl_fail),
+      .cpl_hdr_o(cpl_hdr),
+      .re_finish_i(re_finish),
+      .re_finish_ok_o(re_finish_ok),
+      .re_channel_i(re_channel),
+      .re_pool_i(re_pool),
+      .re_fail_i(re_fail),
+      .tk_finish_valid_i(tk_finish_valid),
+      .tk_finish_ready_o(tk_finish_ready),
+      .tk_channel_i(tk_channel),
+      .tk_finish_pool_i(tk_finish_pool),
+      .fin_valid_o(fin_valid),
+      .fin_channel_o(fin_channel),
+      .fin_pool_o(fin_pool),
+      .fin_skip_o(fin_skip),
+      .fin_hdr_i(fin_hdr_c),
+      .push_i(alloc_valid_i && (alloc_stream_i == stream_t'(StreamGc)) && !alloc_summary_i),
+      .push_count_i(alloc_count),
+      .ring_tail_o(ring_tail),
+      .ring_room_o(ring_room),
+      .carry_add_i(carry_add),
+      .carry_i(carry_new),
+      .carry_idle_o(carry_idle_o),
+      .gc_durable_o(gc_durable_o),
+      .gc_placed_total_o(gc_placed_total_o),
+      .passed_valid_o(passed_valid_o),
+      .passed_stream_o(passed_stream_o),
+      .passed_gen_o(passed_gen_o),
+      .passed_epoch_o(passed_epoch_o),
+      .nand_programmed_o(nand_programmed_o),
+      .map_pass_valid_o(map_pass_valid_o),
       .map_pass_superblock_o(map_pass_superblock_o),
-      .map_pass_die_o       (map_pass_die_o),
-      .map_pass_page_o      (map_pass_page_o),
-      .map_pass_planes_o    (map_pass_planes_o),
-      .busy_o               (finish_busy)
+      .map_pass_die_o(map_pass_die_o),
+      .map_pass_page_o(map_pass_page_o),
+      .map_pass_planes_o(map_pass_planes_o),
+      .busy_o(finish_busy)
   );
 
   // Issue and fail queues
@@ -334,48 +333,50 @@ module aqf_alloc_pend
   pool_slot_t head_pool;
 
   aqf_alloc_issue u_issue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .issue_valid_i    (issue_valid_i),
-      .issue_stream_i   (issue_stream_i),
-      .issue_die_i      (issue_die_i),
-      .issue_slot_i     (issue_slot_i),
-      .issue_wait_i     (issue_wait_i),
-      .issue_target_i   (issue_target_i),
-      .writes_done_i    (writes_done_i),
-      .issue_count_o    (issue_count_o),
-      .alloc_valid_i    (alloc_valid_i),
-      .alloc_stream_i   (alloc_stream_i),
-      .alloc_pool_i     (pick_c[alloc_channel]),
-      .alloc_prog_i     ('{
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .issue_valid_i(issue_valid_i),
+      .issue_stream_i(issue_stream_i),
+      .issue_die_i(issue_die_i),
+      .issue_slot_i(issue_slot_i),
+      .issue_wait_i(issue_wait_i),
+      .issue_target_i(issue_target_i),
+      .writes_done_i(writes_done_i),
+      .issue_count_o(issue_count_o),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_stream_i(alloc_stream_i),
+      .alloc_pool_i(pick_c[alloc_channel]),
+      .alloc_prog_i(
+      '{
           superblock: alloc_superblock_i,
           page: alloc_page_i,
           planes: alloc_planes_i,
           count: alloc_count
-      }),
-      .cur_pool_o       (cur_pool),
-      .head_die_o       (head_die),
-      .head_pool_o      (head_pool),
-      .head_writing_i   (head_writing_c[die_channel(head_die)]),
-      .prog_req_valid_o (prog_req_valid_o),
-      .prog_req_ready_i (prog_req_ready_i),
-      .prog_req_o       (prog_req_o),
-      .cpl_fail_valid_i (cpl_fire && !cpl_ok),
-      .cpl_fail_ready_o (fail_push_ready),
-      .cpl_stream_i     (cpl_stream),
-      .cpl_die_i        (cpl_die),
-      .cpl_slot_i       (cpl_slot),
-      .cpl_hdr_i        (cpl_hdr),
+      }
+      ),
+      .cur_pool_o(cur_pool),
+      .head_die_o(head_die),
+      .head_pool_o(head_pool),
+      .head_writing_i(head_writing_c[die_channel(head_die)]),
+      .prog_req_valid_o(prog_req_valid_o),
+      .prog_req_ready_i(prog_req_ready_i),
+      .prog_req_o(prog_req_o),
+      .cpl_fail_valid_i(cpl_fire && !cpl_ok),
+      .cpl_fail_ready_o(fail_push_ready),
+      .cpl_stream_i(cpl_stream),
+      .cpl_die_i(cpl_die),
+      .cpl_slot_i(cpl_slot),
+      .cpl_hdr_i(cpl_hdr),
       .cpl_fail_planes_i(cpl_fail),
-      .fail_valid_o     (fail_valid_o),
-      .fail_ready_i     (fail_ready_i),
-      .fail_stream_o    (fail_stream_o),
-      .fail_die_o       (fail_die_o),
-      .fail_slot_o      (fail_slot_o),
+      .fail_valid_o(fail_valid_o),
+      .fail_ready_i(fail_ready_i),
+      .fail_stream_o(fail_stream_o),
+      .fail_die_o(fail_die_o),
+      .fail_slot_o(fail_slot_o),
       .fail_superblock_o(fail_superblock_o),
-      .fail_page_o      (fail_page_o),
-      .fail_summary_o   (fail_summary_o),
-      .fail_planes_o    (fail_planes_o)
+      .fail_page_o(fail_page_o),
+      .fail_summary_o(fail_summary_o),
+      .fail_planes_o(fail_planes_o)
   );
 
   // Re-issue, takeover and held-slot query
@@ -591,11 +592,14 @@ module aqf_alloc_pend
   // Anything held
   assign slots_busy_o = (busy_c != '0) || finish_busy || recover_busy;
 
-  `AQF_ASSERT(pend_reissue_failed_slot, (reissue_valid_i && reissue_ready_o) |->
-              check_failed_c[die_channel(reissue_die_i)], clk_i, rst_ni)
+  `AQF_ASSERT(pend_reissue_failed_slot,
+              (reissue_valid_i && reissue_ready_o) |-> check_failed_c[die_channel(reissue_die_i)],
+              clk_i, rst_ni)
   // A source takes no units while it drains
-  `AQF_ASSERT(hold_unit_open, (unit_wr_valid_i && (unit_wr_carry_i.host || unit_wr_carry_i.gc)) |->
-              (unit_wr_carry_i.take ? take_open : re_open), clk_i, rst_ni)
+  `AQF_ASSERT(
+      hold_unit_open,
+      (unit_wr_valid_i && (unit_wr_carry_i.host || unit_wr_carry_i.gc)) |-> (unit_wr_carry_i.take ? take_open : re_open),
+      clk_i, rst_ni)
   // One lookup copy at a time, into the channel that was asked
   `AQF_ASSERT(pend_copy_channel, $onehot0(copy_valid), clk_i, rst_ni)
 

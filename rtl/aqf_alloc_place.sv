@@ -26,22 +26,22 @@ module aqf_alloc_place
     input logic           enable_i,
 
     // Units
-    input  logic       host_unit_valid_i,
-    output logic       host_unit_ready_o,
-    input  host_unit_t host_unit_i,
-    input  logic       gc_unit_valid_i,
-    output logic       gc_unit_ready_o,
-    input  gc_unit_t   gc_unit_i,
-    input  logic       reunit_valid_i,
-    output logic       reunit_ready_o,
-    input  gc_unit_t   reunit_i,
-    input  logic       reunit_owned_i,
-    input  carry_t     reunit_carry_i,
+    input  logic          host_unit_valid_i,
+    output logic          host_unit_ready_o,
+    input  host_unit_t    host_unit_i,
+    input  logic          gc_unit_valid_i,
+    output logic          gc_unit_ready_o,
+    input  gc_unit_t      gc_unit_i,
+    input  logic          reunit_valid_i,
+    output logic          reunit_ready_o,
+    input  gc_unit_t      reunit_i,
+    input  logic          reunit_owned_i,
+    input  carry_t        reunit_carry_i,
     input  logic          map_unit_valid_i,
     output logic          map_unit_ready_o,
     input  pending_unit_t map_unit_i,
-    input  logic       host_pace_ok_i,
-    input  logic       host_sb_ok_i,
+    input  logic          host_pace_ok_i,
+    input  logic          host_sb_ok_i,
 
     output logic               host_placed_o,
     output logic               gc_placed_o,
@@ -263,9 +263,9 @@ module aqf_alloc_place
   stream_t pick;
   logic    req_start;
   stream_t req_pick;
-  logic    open     [Streams];
-  logic    empty    [Streams];
-  logic    filling  [Streams];
+  logic    open         [Streams];
+  logic    empty        [Streams];
+  logic    filling      [Streams];
 
   for (genvar s = 0; s < Streams; s++) begin : g_pick_state
     assign open[s]    = (phase_q[s] == PhaseOpen);
@@ -336,22 +336,22 @@ module aqf_alloc_place
                                       : base_page_q[pick] + page_t'(page_off_q[pick]);
   assign entry = 32'({cur_page, unit_q[pick]});
 
-  assign host_unit_ready_o  = fire && (cur_kind == ItemHost);
-  assign gc_unit_ready_o    = fire && (cur_kind == ItemGc);
-  assign reunit_ready_o     = fire && (cur_kind == ItemReissue);
-  assign map_unit_ready_o   = fire && (cur_kind == ItemMap);
+  assign host_unit_ready_o = fire && (cur_kind == ItemHost);
+  assign gc_unit_ready_o = fire && (cur_kind == ItemGc);
+  assign reunit_ready_o = fire && (cur_kind == ItemReissue);
+  assign map_unit_ready_o = fire && (cur_kind == ItemMap);
 
   // Slot allocation at the first unit of a program
-  assign alloc_valid_o      = fire && starting;
-  assign alloc_stream_o     = pick;
-  assign alloc_die_o        = die_q[pick];
-  assign alloc_slot_o       = start_slot_i[pick];
+  assign alloc_valid_o = fire && starting;
+  assign alloc_stream_o = pick;
+  assign alloc_die_o = die_q[pick];
+  assign alloc_slot_o = start_slot_i[pick];
   assign alloc_superblock_o = superblock_q[pick];
-  assign alloc_page_o       = summary_q[pick] ? page_t'(SummaryPage) : base_page_q[pick];
-  assign alloc_summary_o    = summary_q[pick];
-  assign alloc_planes_o     = cur_planes;
-  assign alloc_gen_o        = gen_q[pick];
-  assign alloc_epoch_o      = epoch_i;
+  assign alloc_page_o = summary_q[pick] ? page_t'(SummaryPage) : base_page_q[pick];
+  assign alloc_summary_o = summary_q[pick];
+  assign alloc_planes_o = cur_planes;
+  assign alloc_gen_o = gen_q[pick];
+  assign alloc_epoch_o = epoch_i;
 
   // Summary handle of the unit, or of the summary program beat
   logic [HandleIndexWidth-1:0] table_index;
@@ -367,29 +367,31 @@ module aqf_alloc_place
   item_t item_d;
 
   aqf_alloc_item u_item (
-      .stream_i      (pick),
-      .summary_i     (summary_q[pick]),
-      .pad_i         (pad_q[pick]),
-      .slot_i        (starting ? start_slot_i[pick] : slot_q[pick]),
-      .index_i       (count_q[pick]),
-      .pua_i         ('{
+      .stream_i(pick),
+      .summary_i(summary_q[pick]),
+      .pad_i(pad_q[pick]),
+      .slot_i(starting ? start_slot_i[pick] : slot_q[pick]),
+      .index_i(count_q[pick]),
+      .pua_i(
+      '{
           superblock: superblock_q[pick],
           page: cur_page,
           die: die_q[pick],
           plane: cur_plane,
           unit: unit_q[pick]
-      }),
-      .full_i        (full),
-      .pad_handle_i  (pad_handle_i),
-      .host_unit_i   (host_unit_i),
+      }
+      ),
+      .full_i(full),
+      .pad_handle_i(pad_handle_i),
+      .host_unit_i(host_unit_i),
       .reunit_valid_i(reunit_valid_i),
-      .reunit_i      (reunit_i),
+      .reunit_i(reunit_i),
       .reunit_owned_i(reunit_owned_i),
       .reunit_carry_i(reunit_carry_i),
-      .gc_unit_i     (gc_unit_i),
-      .map_unit_i    (map_unit_i),
-      .kind_o        (cur_kind),
-      .item_o        (item_d)
+      .gc_unit_i(gc_unit_i),
+      .map_unit_i(map_unit_i),
+      .kind_o(cur_kind),
+      .item_o(item_d)
   );
 
   // Cursor, superblock and timer state
@@ -531,43 +533,43 @@ module aqf_alloc_place
   logic push_busy;
 
   aqf_alloc_push u_push (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .pad_handle_i    (pad_handle_i),
-      .item_valid_i    (item_valid_q),
-      .item_i          (item_q),
-      .table_rd_data_i (table_rd_data_i),
-      .writes_pushed_i (writes_pushed_i),
-      .unit_wr_valid_o (unit_wr_valid_o),
-      .unit_wr_die_o   (unit_wr_die_o),
-      .unit_wr_addr_o  (unit_wr_addr_o),
-      .unit_wr_data_o  (unit_wr_data_o),
-      .unit_wr_owned_o (unit_wr_owned_o),
-      .unit_wr_carry_o (unit_wr_carry_o),
-      .write_valid_o   (write_valid_o),
-      .write_o         (write_o),
-      .issue_valid_o   (issue_valid_o),
-      .issue_stream_o  (issue_stream_o),
-      .issue_die_o     (issue_die_o),
-      .issue_slot_o    (issue_slot_o),
-      .issue_wait_o    (issue_wait_o),
-      .issue_target_o  (issue_target_o),
-      .host_map_valid_o(host_map_valid_o),
-      .host_map_ready_i(host_map_ready_i),
-      .host_map_o      (host_map_o),
-      .gc_map_valid_o  (gc_map_valid_o),
-      .gc_map_ready_i  (gc_map_ready_i),
-      .gc_map_o        (gc_map_o),
-      .err_map_valid_o (err_map_valid_o),
-      .err_map_ready_i (err_map_ready_i),
-      .err_map_o       (err_map_o),
-      .map_room_o      (map_room),
-      .host_placed_o   (host_placed_o),
-      .gc_placed_o     (gc_placed_o),
-      .stream_placed_o (stream_placed_o),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pad_handle_i      (pad_handle_i),
+      .item_valid_i      (item_valid_q),
+      .item_i            (item_q),
+      .table_rd_data_i   (table_rd_data_i),
+      .writes_pushed_i   (writes_pushed_i),
+      .unit_wr_valid_o   (unit_wr_valid_o),
+      .unit_wr_die_o     (unit_wr_die_o),
+      .unit_wr_addr_o    (unit_wr_addr_o),
+      .unit_wr_data_o    (unit_wr_data_o),
+      .unit_wr_owned_o   (unit_wr_owned_o),
+      .unit_wr_carry_o   (unit_wr_carry_o),
+      .write_valid_o     (write_valid_o),
+      .write_o           (write_o),
+      .issue_valid_o     (issue_valid_o),
+      .issue_stream_o    (issue_stream_o),
+      .issue_die_o       (issue_die_o),
+      .issue_slot_o      (issue_slot_o),
+      .issue_wait_o      (issue_wait_o),
+      .issue_target_o    (issue_target_o),
+      .host_map_valid_o  (host_map_valid_o),
+      .host_map_ready_i  (host_map_ready_i),
+      .host_map_o        (host_map_o),
+      .gc_map_valid_o    (gc_map_valid_o),
+      .gc_map_ready_i    (gc_map_ready_i),
+      .gc_map_o          (gc_map_o),
+      .err_map_valid_o   (err_map_valid_o),
+      .err_map_ready_i   (err_map_ready_i),
+      .err_map_o         (err_map_o),
+      .map_room_o        (map_room),
+      .host_placed_o     (host_placed_o),
+      .gc_placed_o       (gc_placed_o),
+      .stream_placed_o   (stream_placed_o),
       .map_placed_valid_o(map_placed_valid_o),
-      .map_placed_o    (map_placed_o),
-      .busy_o          (push_busy)
+      .map_placed_o      (map_placed_o),
+      .busy_o            (push_busy)
   );
 
   always_comb begin

@@ -74,42 +74,42 @@ module aqf_alloc_recover
     output carry_t      carry_o,
 
     // Re-issue reads through the slices
-    output stream_t         re_stream_o,
-    output die_in_channel_t re_die_o,
-    output pending_slot_t   re_slot_o,
-    output logic            re_take_o,
-    input  pool_slot_t      re_pool_i      [Channels],
-    input  slot_hdr_t       re_hdr_i       [Channels],
-    input  plane_mask_t     re_fail_i      [Channels],
-    output logic            re_rd_valid_o,
-    output store_addr_t     re_rd_addr_o,
+    output stream_t                        re_stream_o,
+    output die_in_channel_t                re_die_o,
+    output pending_slot_t                  re_slot_o,
+    output logic                           re_take_o,
+    input  pool_slot_t                     re_pool_i      [Channels],
+    input  slot_hdr_t                      re_hdr_i       [Channels],
+    input  plane_mask_t                    re_fail_i      [Channels],
+    output logic                           re_rd_valid_o,
+    output store_addr_t                    re_rd_addr_o,
     input  logic            [Channels-1:0] re_rd_ready_i,
     input  logic            [Channels-1:0] re_data_valid_i,
-    input  store_entry_t    re_data_i      [Channels],
+    input  store_entry_t                   re_data_i      [Channels],
 
     // Takeover names and marks through the slices
-    output stream_t                          tk_stream_o,
-    output die_in_channel_t                  tk_die_o,
-    input  name_view_t                       view_i        [Channels][PendingSlots],
-    output logic                             mark_o,
-    output logic           [PendingSlots-1:0] mark_slots_o,
-    output plane_mask_t                      mark_planes_o [PendingSlots],
-    output pool_slot_t                       mark_pool_o   [PendingSlots],
-    output logic                             take_done_o,
-    output logic                             take_hide_o,
-    output logic                             unmark_o,
-    output pool_slot_t                       unmark_pool_o,
+    output stream_t                            tk_stream_o,
+    output die_in_channel_t                    tk_die_o,
+    input  name_view_t                         view_i       [    Channels][PendingSlots],
+    output logic                               mark_o,
+    output logic            [PendingSlots-1:0] mark_slots_o,
+    output plane_mask_t                        mark_planes_o[PendingSlots],
+    output pool_slot_t                         mark_pool_o  [PendingSlots],
+    output logic                               take_done_o,
+    output logic                               take_hide_o,
+    output logic                               unmark_o,
+    output pool_slot_t                         unmark_pool_o,
 
     // Held-slot query through the slices
-    output stream_t                      query_stream_o,
-    output die_in_channel_t              query_die_o,
-    output superblock_t                  query_superblock_o,
-    output plane_mask_t                  query_planes_o,
-    input  logic          [Channels-1:0] query_busy_i,
+    output stream_t                        query_stream_o,
+    output die_in_channel_t                query_die_o,
+    output superblock_t                    query_superblock_o,
+    output plane_mask_t                    query_planes_o,
+    input  logic            [Channels-1:0] query_busy_i,
 
     // Release drain of the re-issue sources
-    input  ticket_t       pushed_i [Channels],
-    input  ticket_t       sent_i   [Channels],
+    input  ticket_t       pushed_i   [Channels],
+    input  ticket_t       sent_i     [Channels],
     output logic    [1:0] drained_o,
     output logic          re_open_o,
     output logic          take_open_o,
@@ -153,21 +153,21 @@ module aqf_alloc_recover
   logic          tk_hide;
   logic          tk_busy;
 
-  assign re_finish_o    = re_finish;
-  assign re_channel_o   = re_channel;
-  assign re_pool_o      = re_pool;
-  assign re_fail_o      = re_fail;
-  assign re_stream_o    = re_name_stream;
-  assign re_die_o       = die_in_channel(re_name_die);
-  assign re_slot_o      = re_name_slot;
-  assign re_take_o      = re_take;
-  assign tk_channel_o   = tk_channel;
-  assign tk_stream_o    = tk_stream;
-  assign tk_die_o       = die_in_channel(tk_die);
-  assign mark_o         = tk_mark;
-  assign take_hide_o    = tk_hide;
-  assign re_open_o      = re_open;
-  assign take_open_o    = take_open;
+  assign re_finish_o  = re_finish;
+  assign re_channel_o = re_channel;
+  assign re_pool_o    = re_pool;
+  assign re_fail_o    = re_fail;
+  assign re_stream_o  = re_name_stream;
+  assign re_die_o     = die_in_channel(re_name_die);
+  assign re_slot_o    = re_name_slot;
+  assign re_take_o    = re_take;
+  assign tk_channel_o = tk_channel;
+  assign tk_stream_o  = tk_stream;
+  assign tk_die_o     = die_in_channel(tk_die);
+  assign mark_o       = tk_mark;
+  assign take_hide_o  = tk_hide;
+  assign re_open_o    = re_open;
+  assign take_open_o  = take_open;
 
   // Re-issue reader. A new re-issue or takeover waits until the copies of
   // the last one of its kind have drained.
@@ -230,7 +230,7 @@ module aqf_alloc_recover
   die_t        tk_req_die_q;
   superblock_t tk_req_superblock_q;
   plane_mask_t tk_req_planes_q;
-  name_view_t  tk_view            [PendingSlots];
+  name_view_t  tk_view             [PendingSlots];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,28 +368,29 @@ module aqf_alloc_recover
     end
   end
 
-  assign query_busy_o = query_busy_i[die_channel(query_last_q.die)] || (query != query_q) ||
-                        (query_q != query_last_q) ||
-                        (alloc_last_q && (alloc_last_die_q == query_die_i));
+  assign query_busy_o = query_busy_i[die_channel(
+      query_last_q.die
+  )] || (query != query_q) || (query_q != query_last_q) ||
+      (alloc_last_q && (alloc_last_die_q == query_die_i));
 
 
-  assign query_stream_o     = query_q.stream;
-  assign query_die_o        = die_in_channel(query_q.die);
+  assign query_stream_o = query_q.stream;
+  assign query_die_o = die_in_channel(query_q.die);
   assign query_superblock_o = query_q.superblock;
-  assign query_planes_o     = query_q.planes;
+  assign query_planes_o = query_q.planes;
 
   assign busy_o = re_busy || tk_busy || drain_wait_q || source_busy || tk_req_valid_q;
 
   `AQF_ASSERT(pend_drain_flip_idle, drain_flip_o |-> !drain_wait_q, clk_i, rst_ni)
   // The error handler holds a takeover request until the marks are made
-  `AQF_ASSERT(pend_take_request_held, tk_req_valid_q |-> (take_valid_i &&
-              (take_stream_i == tk_req_stream_q) && (take_die_i == tk_req_die_q) &&
-              (take_superblock_i == tk_req_superblock_q) && (take_planes_i == tk_req_planes_q)),
-              clk_i, rst_ni)
+  `AQF_ASSERT(
+      pend_take_request_held,
+      tk_req_valid_q |-> (take_valid_i && (take_stream_i == tk_req_stream_q) && (take_die_i == tk_req_die_q) && (take_superblock_i == tk_req_superblock_q) && (take_planes_i == tk_req_planes_q)),
+      clk_i, rst_ni)
   `AQF_ASSERT(pend_take_ready_requested, take_ready_o |-> tk_req_valid_q, clk_i, rst_ni)
   // Re-issue data comes only from the channel that was read
-  `AQF_ASSERT(pend_re_data_channel, (re_data_valid_i & ~(Channels'(1) << re_channel)) == '0,
-              clk_i, rst_ni)
+  `AQF_ASSERT(pend_re_data_channel, (re_data_valid_i & ~(Channels'(1) << re_channel)) == '0, clk_i,
+              rst_ni)
   `AQF_ASSERT(pend_re_one_read, re_rd_valid_o |-> !re_data_valid_i[re_channel], clk_i, rst_ni)
 
 endmodule

@@ -31,7 +31,7 @@ module aqf_alloc_take
     output die_t       name_die_o,
     input  name_view_t name_i       [PendingSlots],
     // No marking in a cycle with a program completion
-    input  logic        cpl_fire_i,
+    input  logic       cpl_fire_i,
 
     // Marks, one cycle
     output logic                           mark_o,
