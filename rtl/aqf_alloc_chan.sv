@@ -9,9 +9,7 @@
 module aqf_alloc_chan
   import aqf_pkg::*;
   import aqf_alloc_pkg::*;
-#(
-    parameter int unsigned Channel = 0
-) (
+(
     input logic    clk_i,
     input logic    rst_ni,
     input handle_t pad_handle_i,

@@ -18,7 +18,10 @@ module aqf_alloc_item
     input handle_t       pad_handle_i,
 
     // Units of the sources
+    // The cold bit only picks the stream
+    /* verilator lint_off UNUSEDSIGNAL */
     input host_unit_t    host_unit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic          reunit_valid_i,
     // A re-issued unit has no relocation slot
     /* verilator lint_off UNUSEDSIGNAL */

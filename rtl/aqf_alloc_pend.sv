@@ -487,9 +487,7 @@ module aqf_alloc_pend
 
   // Channel slices
   for (genvar c = 0; c < Channels; c++) begin : g_chan
-    aqf_alloc_chan #(
-        .Channel(c)
-    ) u_chan (
+    aqf_alloc_chan u_chan (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .pad_handle_i      (pad_handle_i),

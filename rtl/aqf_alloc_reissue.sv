@@ -96,7 +96,10 @@ module aqf_alloc_reissue
   die_t                                 die_q;
   pending_slot_t                        slot_q;
   pool_slot_t                           pool_q;
+  // Only the placement fields of the header are used
+  /* verilator lint_off UNUSEDSIGNAL */
   slot_hdr_t                            hdr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   plane_mask_t                          fail_q;
   count_t                               beat_q;
   logic          [                 2:0] rank_q;
