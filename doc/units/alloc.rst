@@ -23,32 +23,49 @@ The design is split over these files:
    * - ``aqf_alloc_place``
      - Stream cursors, superblock requests, pad timer, the first placement
        stage
+   * - ``aqf_alloc_pick``
+     - Eligible streams, the round-robin stream pick, the next superblock
+       request and the next-die search
+   * - ``aqf_alloc_item``
+     - The unit that the picked stream places
    * - ``aqf_alloc_push``
      - The second placement stage, with the unit store and summary writes,
        the issue push and the map update queues
    * - ``aqf_alloc_clear``
      - Plane-mask clear after a program fail
    * - ``aqf_alloc_pend``
-     - Program completions, slot finish and release, the late-lookup drain,
-       GC durable count, re-issue carry counts
-   * - ``aqf_alloc_slots``
-     - Program names and pool slots, slot headers and takeover marks, the
-       start checks and the held-slot query of a block
+     - The 16 channel slices and the logic they share, with the requests
+       broadcast to the slices and the selects of their views
+   * - ``aqf_alloc_chan``
+     - One channel slice: the channel's slot headers, slot state and name
+       map, the start checks, the free-slot pick, its unit store and
+       release hold
+   * - ``aqf_alloc_match``
+     - Pending lookup compare against one slice's 32 headers
+   * - ``aqf_alloc_finish``
+     - Completion stage, slot finish, passed reports, GC durable count and
+       re-issue carry counts
+   * - ``aqf_alloc_recover``
+     - Re-issue, takeover and held-slot query requests of the error
+       handler, the late-lookup drain
    * - ``aqf_alloc_issue``
-     - Issue queue and program requests to the die scheduler, and the queue
-       of program fails to the error handler
+     - Filling program of each stream, issue queue and program requests to
+       the die scheduler, and the queue of program fails to the error
+       handler
    * - ``aqf_alloc_store``
      - One channel's unit store, its port arbitration, write queue, copy
        and release readers
    * - ``aqf_alloc_lookup``
-     - Pending lookup against the channel's slot headers
+     - The two pending lookup stages and the select of the slices' hits
    * - ``aqf_alloc_reissue``
      - Read-back of a failed or taken-over program's units for their
        re-issue
    * - ``aqf_alloc_take``
      - Takeover of the programs placed on failed blocks
    * - ``aqf_alloc_hold``
-     - Release hold of the slots that carry re-issued units
+     - Release hold of one channel's slots that carry re-issued units
+   * - ``aqf_alloc_source``
+     - Drain of the re-issue and takeover sources for the release hold
    * - ``aqf_alloc_summary``
      - Owned-handle walk at superblock open and the summary handle table
    * - ``aqf_alloc_cpl``
@@ -216,6 +233,77 @@ A unit enters the write queue in the cycle after its handshake, and its map
 update enters the map queue in the same cycle, so the map engine sees the
 update at the earliest one cycle after the unit can be found by a copy.
 
+Channel slices
+--------------
+
+The pending table is built as one slice per channel (``aqf_alloc_chan``,
+16 at full size). A slice keeps its channel's 32 slot headers, the slot
+state (busy, live, failed planes, full, taken, took, hidden, takeover wait)
+and the name map of its four dies in flops, next to the channel's unit
+store and release hold. It takes the channel's allocations, unit writes,
+completions, finishes and releases, picks its own free slot and compares a
+pending lookup with its own headers. No flop array of the allocator is read
+or written at a random index through a mux of more than 64 entries. The
+name map of a slice has ``Streams x 4 x 4`` entries (48 in /D, 64 in /C).
+
+Work that names a slot from outside its channel reaches the slice through a
+register that is broadcast to every slice with the channel, and comes back
+through a select by that channel of one header at most. The selects are fed
+by registers in the slice, or by the compare of one slice in the lookup's
+second stage, which returns a hit and a slot. Writes from the shared logic
+(allocation, unit writes, issue, completion, finish, marks) are broadcast
+with a channel enable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Registered request
+     - Answer
+     - Cycles added
+   * - Completion
+     - The completion stage
+     - Header read in the slice as the completion is taken in
+     - 1 to the slot finish and the fail event
+   * - Slot finish
+     - Finish broadcast
+     - Finished header, for the passed report and the durable count
+     - 1 to ``passed_*`` and the durable count
+   * - Re-issue or takeover read
+     - Name or pool slot in the reader
+     - Slot, header and failed planes, registered in the slice
+     - 1 to the reader's load
+   * - Takeover marks
+     - Takeover request register
+     - Names, slots and placement fields of the four ring slots
+     - 1 before ``take_ready_o``
+   * - Held-slot query
+     - Query register
+     - Busy bit, registered in the slice
+     - 2 to ``query_busy_o``
+   * - Pending lookup
+     - First lookup stage
+     - Hit and slot of the channel's compare
+     - None
+
+A completion is taken in only when it can leave the stage in the next
+cycle, because the die scheduler, the lookups and the testbench count it as
+done from its handshake. It needs room in the fail queue and in every
+channel's release queue, and it never follows a completion that reports a
+fail in the next cycle. A slice that still finds its release queue full at
+the finish holds the release as in Release of a re-issued unit.
+
+``query_busy_o`` answers the query of two cycles before. It also reads busy
+while the query inputs differ from those of either of the two cycles
+before, and when a program started on the query's die in the cycle before,
+because only a start can make a block busy again. The error handler can
+therefore take a low ``query_busy_o`` as it did before.
+
+The issue queue does not read a header. It keeps the program fields of each
+stream's filling program from its first unit and sends them with the
+program, and it learns from the slice of the queue head's channel whether
+units of that slot are still in the store's write queue.
+
 Map updates
 -----------
 
@@ -280,7 +368,7 @@ relocated units and re-issued units that were relocated units before. Pad,
 summary and host write handles never pulse it. At most one release leaves a
 cycle, so one bit is enough.
 ``nand_programmed_o`` gives the unit count of the passed program (data, pad
-and summary beats alike) one cycle after the completion handshake.
+and summary beats alike) two cycles after the completion handshake.
 
 A superblock is reported on ``sb_closed`` once it is fully placed and every
 program of it, data and summary, has passed.
@@ -306,13 +394,15 @@ Takeover
 --------
 
 After the re-issue, the error handler asks for the takeover of every other
-program on the failed blocks (``take_*``). In the cycle of ``take_ready_o``
-the allocator marks each program of that stream and die that has not
+program on the failed blocks (``take_*``). The request is registered and
+sent to the slice of its die, so ``take_ready_o`` rises one cycle after
+``take_valid_i`` at the earliest. In the cycle of ``take_ready_o`` the
+allocator marks each program of that stream and die that has not
 completed, names that superblock and has a failed plane that no earlier
 takeover took. That covers programs in the issue queue, programs queued at
 the die scheduler and the program still filling. No program is marked in a
-cycle with a program completion, so a program is either marked or has
-completed. The marked planes of a slot are kept in the slot table
+cycle in which a completion is taken in or leaves the completion stage, so
+a program is either marked or has completed. The marked planes of a slot are kept in the slot table
 (``taken_q``).
 
 A filling program that is marked is padded at once and issued as it stands.
@@ -343,8 +433,9 @@ follows.
    * - Fail on a plane not taken
      - Fail event with only those planes, then an ordinary re-issue of them
 
-Only a completion that reports a fail waits for room in the fail queue, so a
-takeover never waits on a completion stuck behind queued fails.
+Every completion is taken in only with room in the fail queue (see Channel
+slices). While four fails are queued, completions wait, and a takeover that
+needs one of them waits too.
 
 ``query_busy_o`` stops counting the taken planes of a slot once
 ``take_done`` has been taken, and the pending lookup stops hitting them
@@ -407,9 +498,11 @@ re-issue and one takeover at a time.
 
 A slot finish (pass, re-issue end or held-back takeover completion) does
 everything it did before, including leaving the lookups and the fence and
-close bookkeeping, but its release job is held while either bit is set. Held
-slots are released in slot order, one job every other cycle at most, in
-cycles with no other slot finish. A held slot keeps its pool slot and its
+close bookkeeping, but its release job is held while either bit is set. Each
+slice keeps its own bits and tickets, and ``aqf_alloc_source`` keeps the
+channel and the ticket each draining source waits for. A slice releases its
+held slots lowest slot first, one job every other cycle at most, in cycles
+with no other finish on its channel. A held slot keeps its pool slot and its
 name until the release has been read out.
 
 For example, a GC program B takes units re-issued from a failed host
@@ -458,13 +551,13 @@ Pending lookup and buffer commands
 
 A lookup (``pend_lookup``) is accepted when the first lookup stage is free or
 moving on. In the next cycle its PUA is compared with the 32 slot headers of
-its channel. It hits when a live slot holds the PUA's die, superblock and
-plane, the page is in the slot's word line (or is the summary page of a
-summary slot) and the program has not passed. The result (hit, PUA,
-destination) is valid two cycles after acceptance when ``pend_result`` is
-not stalled and the channel's copy queue has room. A program whose
-completion was accepted before the cycle of the compare is a miss, and one
-whose completion is accepted in that cycle still hits.
+its channel, in that channel's slice. It hits when a live slot holds the
+PUA's die, superblock and plane, the page is in the slot's word line (or is
+the summary page of a summary slot) and the program has not passed. The
+result (hit, PUA, destination) is valid two cycles after acceptance when
+``pend_result`` is not stalled and the channel's copy queue has room. A
+lookup accepted in a cycle after a completion's handshake misses that
+program, and one accepted in the same cycle can still hit it.
 
 A hit queues one ``BufCopy`` (handle of that unit, ``dest``) at the
 channel's store. The copy can leave on ``buf_cmd`` before the result is
@@ -545,8 +638,9 @@ failed program and a summary program with a fence open, full while holding
 a failed or taken-over program, a marked slot and a summary program with a
 fence open, that a store port was wanted by all four users in one cycle, and
 that the run ends idle with every check passed. The second of these states
-depends on the seed. Over seeds 1 to 12 it was reached on seeds 4, 8 and 10
-in the last run, so the test runs seed 4.
+depends on the seed. Before the channel slices it was reached on seeds 4, 8
+and 10 of 1 to 15, and with them on seeds 2, 6 and 12, so the test runs
+seed 2.
 
 Unit testbench
 --------------

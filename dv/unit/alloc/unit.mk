@@ -27,10 +27,7 @@ $(RDROUTE_BUILD)/Vtb_rdroute: $(COMMON_RTL) rtl/aqf_rdroute.sv dv/unit/alloc/tb_
 test-unit-rdroute: $(RDROUTE_BUILD)/Vtb_rdroute
 	dv/bin/run_test unit_rdroute_random $(RESULTS) $(RDROUTE_BUILD)/Vtb_rdroute +seed=3
 
-# Four program slots a channel, so that the pool fills, with program fails.
-# Few seeds reach the probed state of a full pool with a fail, a takeover, a
-# summary and a fence (seeds 2, 6 and 12 of 1 to 15 with the channel slices),
-# so the seed is chosen again when the allocator's timing changes.
+# Four program slots a channel, so that the pool fills, with program fails
 ALL_TESTS += unit_alloc_pool
 $(ALLOC_BUILD)_pool/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 	$(VSIM) $(SMALL_GEOMETRY) +define+AQF_POOL_SLOTS=4 -Irtl -Mdir $(ALLOC_BUILD)_pool -o Vtb_alloc \
