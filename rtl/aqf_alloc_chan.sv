@@ -536,7 +536,7 @@ module aqf_alloc_chan
   end
   assign busy_o = slot_busy || store_busy || hold_busy;
 
-  `AQF_ASSERT_KNOWN(chan_update_known, {alloc_valid_i, cpl_fire_i, fin_valid_i, mark_i, unmark_i},
+  `AQF_ASSERT_KNOWN(slots_update_known, {alloc_valid_i, cpl_fire_i, fin_valid_i, mark_i, unmark_i},
                     clk_i, rst_ni)
   `AQF_ASSERT(pend_alloc_free_name,
               alloc_valid_i |-> !name_busy_q[alloc_stream_i][alloc_die_i][alloc_slot_i], clk_i,

@@ -224,11 +224,9 @@ module aqf_alloc_pend
   superblock_t                        query_superblock;
   plane_mask_t                        query_planes;
 
-  // Durable ring
+  // Completion stage, finish and the durable ring
   ring_index_t                        ring_tail;
   logic                               ring_room;
-
-  // Completion stage and finish
   logic                               cpl_load;
   channel_t                           cpl_load_channel;
   pool_slot_t                         cpl_load_pool;
@@ -248,8 +246,6 @@ module aqf_alloc_pend
   pool_slot_t                         fin_pool;
   plane_mask_t                        fin_skip;
   logic                               finish_busy;
-
-  // Lookup
   pua_t                               look_pua;
   logic            [    Channels-1:0] copy_valid;
   host_dest_t                         copy_dest;

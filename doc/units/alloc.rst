@@ -830,3 +830,9 @@ Known limits
   can start, which it never does if no more map units come.
 * The map stream is exercised only at the /C top level. The unit testbench
   ties it off.
+* Two flop arrays of the allocator are still read at a random index through
+  a mux of more than 64 entries. The GC durable ring (``Dies x
+  PendingSlots`` entries, 256 at full size) is read at its head and marked
+  passed at the ring index of a completion, and the map-stream pass queue
+  (``2 x Dies`` entries, 128 at full size, /C only) is read at its head.
+  Neither is sliced or in a RAM yet.
