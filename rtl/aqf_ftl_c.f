@@ -51,6 +51,8 @@ rtl/aqf_rdroute.sv
 rtl/aqf_alloc_pkg.sv
 rtl/aqf_alloc_clear.sv
 rtl/aqf_alloc_push.sv
+rtl/aqf_alloc_pick.sv
+rtl/aqf_alloc_item.sv
 rtl/aqf_alloc_place.sv
 rtl/aqf_alloc_store.sv
 rtl/aqf_alloc_lookup.sv
@@ -58,7 +60,11 @@ rtl/aqf_alloc_reissue.sv
 rtl/aqf_alloc_take.sv
 rtl/aqf_alloc_durable.sv
 rtl/aqf_alloc_hold.sv
-rtl/aqf_alloc_slots.sv
+rtl/aqf_alloc_source.sv
+rtl/aqf_alloc_match.sv
+rtl/aqf_alloc_chan.sv
+rtl/aqf_alloc_finish.sv
+rtl/aqf_alloc_recover.sv
 rtl/aqf_alloc_issue.sv
 rtl/aqf_alloc_pend.sv
 rtl/aqf_alloc_summary.sv

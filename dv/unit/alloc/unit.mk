@@ -1,7 +1,7 @@
 ALLOC_BUILD := $(BUILD)/unit_alloc
 ALLOC_RTL   := rtl/aqf_alloc_pkg.sv rtl/aqf_alloc_store.sv rtl/aqf_alloc_lookup.sv \
-               rtl/aqf_alloc_reissue.sv rtl/aqf_alloc_take.sv rtl/aqf_alloc_durable.sv rtl/aqf_alloc_hold.sv rtl/aqf_alloc_slots.sv rtl/aqf_alloc_issue.sv rtl/aqf_alloc_pend.sv rtl/aqf_alloc_mappass.sv rtl/aqf_alloc_cpl.sv \
-               rtl/aqf_alloc_summary.sv rtl/aqf_alloc_clear.sv rtl/aqf_alloc_push.sv rtl/aqf_alloc_place.sv rtl/aqf_alloc.sv
+               rtl/aqf_alloc_reissue.sv rtl/aqf_alloc_take.sv rtl/aqf_alloc_durable.sv rtl/aqf_alloc_hold.sv rtl/aqf_alloc_source.sv rtl/aqf_alloc_match.sv rtl/aqf_alloc_chan.sv rtl/aqf_alloc_finish.sv rtl/aqf_alloc_recover.sv rtl/aqf_alloc_issue.sv rtl/aqf_alloc_pend.sv rtl/aqf_alloc_mappass.sv rtl/aqf_alloc_cpl.sv \
+               rtl/aqf_alloc_summary.sv rtl/aqf_alloc_clear.sv rtl/aqf_alloc_push.sv rtl/aqf_alloc_pick.sv rtl/aqf_alloc_item.sv rtl/aqf_alloc_place.sv rtl/aqf_alloc.sv
 UNIT_TARGETS += test-unit-alloc
 ALL_TESTS    += unit_alloc_directed unit_alloc_random unit_alloc_take
 ALL_TESTS    += unit_alloc_port unit_alloc_cpl
@@ -12,7 +12,7 @@ test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC
 	dv/bin/run_test unit_alloc_random $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=random +seed=7
 	dv/bin/run_test unit_alloc_take $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=take +seed=11
 	dv/bin/run_test unit_alloc_large_block $(RESULTS) $(ALLOC_BUILD)_large/Vtb_alloc +test=random +seed=3
-	dv/bin/run_test unit_alloc_pool $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool +seed=4
+	dv/bin/run_test unit_alloc_pool $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool +seed=2
 	dv/bin/run_test unit_alloc_pool_full $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool_full +seed=4
 	dv/bin/run_test unit_alloc_port $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=port +seed=6
 	dv/bin/run_test unit_alloc_cpl $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=cpl +seed=9
