@@ -16,3 +16,10 @@ later draw only adds rows. A row leaves the table only if it does not build
 or its line is gone. A fault is caught when any of its tests fails. Only the
 units named in `active_units.txt`, whose own tests pass, run in CI. At most
 two rows may carry a waiver, each with its reason.
+
+Row M20 left the table when the map engine's tag sweep after reset was
+removed, since its line is gone. Its replacement, M35, was drawn with `shuf`
+from the data-path lines of the allocator's completion handling
+(`aqf_alloc_chan` and `aqf_alloc_finish`), so that a fault in a channel
+slice's completion path is planted too. Rows whose code moved into new files
+(M02, M07, M15, M23, M32) keep their fault on the moved line.
