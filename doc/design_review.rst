@@ -301,3 +301,22 @@ once more from the requirements and the plan alone.
        is stated in the interface specification.
      - ``rec_paced_owned`` (host writes hold every write handle while paced,
        with GC collecting) and ``unit_gc_directed`` (share counts).
+
+Review of the channel slices
+----------------------------
+
+Once the whole design could not be taken through synthesis, the allocator's
+pending table and the die scheduler's class lists were moved into channel
+slices, with the rule that no flop array is read or written at a random
+index through a mux of more than 64 entries. The same review covered a
+power-fail drain and mount, a map program fail in /C and the handling of AXI
+error responses. It found no fault it could show in the channel slices or
+in the structure rule. Its findings on the drain and mount, the AXI errors
+and a reset during a suspend window belong to features that are not built
+yet, and are listed in the known issues until they are.
+
+The slices themselves are checked by the unit tests of the allocator
+(``unit_alloc_pool_full``, ``unit_alloc_port``, ``unit_alloc_cpl`` and the
+earlier ones) and of the die scheduler (``unit_diesched_every``), by every
+top-level test, and by the planted fault M35 in the slice's completion
+handling.

@@ -206,6 +206,42 @@ host read that arrives after the fourth window waits until the operation
 completes. The suspend count is reset when the die starts a new operation
 and is asserted never to exceed four.
 
+The hold times reset to 2,000 and 8,000 cycles. A short hold resumes the
+operation between two reads of one burst, which spends the four suspends
+early, and the reads that come after the fourth window wait for the whole
+operation. In ``small.read_wait.1`` (tR 200, tPROG 3,000, tBERS 10,000,
+suspend latency 50) the longest host-read wait and the cost in host writes
+were these, all on seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold, last hold (cycles)
+     - Host write units per million cycles
+     - Longest wait (cycles)
+     - Reads that met a fourth suspend
+   * - 64, 512
+     - 6,348
+     - 8,569
+     - 16
+   * - 1,000, 8,000
+     - 5,500
+     - 5,894
+     - 3
+   * - 1,500, 8,000
+     - 5,181
+     - 6,455
+     - 2
+   * - 2,000, 8,000
+     - 5,093
+     - 238
+     - 0
+
+So the reset values cost about 20% of the write rate of the shortest hold in
+this mix, and only they meet the wait bound of 250 cycles. The figures were
+taken on the block with the new reset values, with the other rows written
+through the registers.
+
 The operation can finish while a suspend is on its way. The sequencer then
 sends the operation's completion and drops the suspend without an answer,
 and the die goes idle. Note that a host read that arrives in the cycle the
