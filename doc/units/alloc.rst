@@ -242,9 +242,16 @@ state (busy, live, failed planes, full, taken, took, hidden, takeover wait)
 and the name map of its four dies in flops, next to the channel's unit
 store and release hold. It takes the channel's allocations, unit writes,
 completions, finishes and releases, picks its own free slot and compares a
-pending lookup with its own headers. No flop array of the allocator is read
-or written at a random index through a mux of more than 64 entries. The
-name map of a slice has ``Streams x 4 x 4`` entries (48 in /D, 64 in /C).
+pending lookup with its own headers. The name map of a slice has
+``Streams x 4 x 4`` entries (48 in /D, 64 in /C). Four tables of the
+allocator outside the slices are still read at a random index through more
+than 64 entries at full size: the GC durable ring (256 entries in /D), the
+map-stream pass queue (128 entries in /D, where the map stream is not used),
+and the per-stream good-block masks that placement and the summary walk read
+(192 and 768 entries). The selects across slices also add up to 512 entries
+where a 32-slot select inside each slice feeds a 16-way channel select in the
+same cycle. The synthesis document lists them with the rest of the design's
+exceptions.
 
 Work that names a slot from outside its channel reaches the slice through a
 register that is broadcast to every slice with the channel, and comes back
