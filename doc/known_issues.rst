@@ -367,7 +367,8 @@ Known weaknesses
      - ``aqf_ftl_core`` is about 1,100 lines, nearly all instances and
        wiring between the units. The /C glue (buffer command merge, map
        engine shares, directory sharing and change merge) is in
-       ``aqf_core_bufcmd``, ``aqf_core_map_c`` and ``aqf_core_map_share``.
+       ``aqf_core_bufcmd``, ``aqf_core_map_c`` and ``aqf_core_map_share``,
+       and the erase hold of both variants in ``aqf_core_erase_hold``.
        ``aqf_map_nand`` is about 740 lines, most of it submodule wiring.
    * - Testbench tasks out of line
      - The top-level testbench compiles its tasks as separate functions

@@ -31,6 +31,8 @@ module aqf_core_map_c
     output logic                       change_valid_o,
     input  logic                       change_ready_i,
     output map_change_t                change_o,
+    output logic        [         1:0] change_head_valid_o,
+    output logic        [         1:0] change_head_taken_o,
 
     // Directory window of the registers
     input  logic              dir_req_valid_i,
@@ -244,6 +246,10 @@ module aqf_core_map_c
       .out_index_o()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // Heads of the change sources, for the erase hold
+  assign change_head_valid_o = change_valid;
+  assign change_head_taken_o = change_valid & change_ready;
 
   // The engine releases only the handles of its segment loads
   assign load_release = buf_cmd_valid_o && buf_cmd_ready_i && (buf_cmd_o.op == BufRelease);

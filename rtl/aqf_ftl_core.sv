@@ -221,6 +221,8 @@ module aqf_ftl_core
   aqf_gc_pkg::map_page_t load_dirty_page;
   logic                  map_unit_placed;
   map_change_t         map_change;
+  logic [         1:0] change_head_valid;
+  logic [         1:0] change_head_taken;
   // Records are read once the error handler takes them
   /* verilator lint_off UNUSEDSIGNAL */
   logic                map_err_valid;
@@ -289,6 +291,9 @@ module aqf_ftl_core
   logic        gc_erase_valid;
   logic        gc_erase_ready;
   superblock_t gc_erase;
+  logic        erase_valid;
+  logic        erase_ready;
+  superblock_t erase;
   logic        gc_erase_done_valid;
   logic        gc_erase_done_ready;
   erase_done_t gc_erase_done;
@@ -570,6 +575,10 @@ module aqf_ftl_core
         .m_axi_rlast_i  (m_axi_rlast_i)
     );
 
+    // One change source in /D, the engine's own queue
+    assign change_head_valid = {1'b0, map_change_valid};
+    assign change_head_taken = {1'b0, map_change_valid && map_change_ready};
+
     // No directory in /D, where its registers are unmapped
     assign dir_req_ready = 1'b0;
     assign dir_rsp_valid = 1'b0;
@@ -612,6 +621,8 @@ module aqf_ftl_core
         .change_valid_o    (map_change_valid),
         .change_ready_i    (map_change_ready),
         .change_o          (map_change),
+        .change_head_valid_o(change_head_valid),
+        .change_head_taken_o(change_head_taken),
         .dir_req_valid_i   (dir_req_valid),
         .dir_req_ready_o   (dir_req_ready),
         .dir_req_write_i   (dir_req_write),
@@ -856,6 +867,24 @@ module aqf_ftl_core
   logic              map_victim_zero;
   superblock_count_t map_closed_count;
 
+  // GC erases wait for the map changes queued ahead of them, because the
+  // victim's last decrements can still be behind its last swap results.
+  aqf_core_erase_hold #(
+      .Sources(2),
+      .Depth  (VariantC ? aqf_mapc_pkg::ChangeDepth : aqf_map_pkg::ChangeDepth)
+  ) u_erase_hold (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .change_valid_i(change_head_valid),
+      .change_taken_i(change_head_taken),
+      .erase_valid_i (gc_erase_valid),
+      .erase_ready_o (gc_erase_ready),
+      .erase_i       (gc_erase),
+      .erase_valid_o (erase_valid),
+      .erase_ready_i (erase_ready),
+      .erase_o       (erase)
+  );
+
   aqf_blkmgr u_blkmgr (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -893,9 +922,9 @@ module aqf_ftl_core
       .map_victim_o       (map_victim),
       .map_victim_zero_o  (map_victim_zero),
       .map_closed_count_o (map_closed_count),
-      .erase_req_valid_i  (gc_erase_valid),
-      .erase_req_ready_o  (gc_erase_ready),
-      .erase_req_i        (gc_erase),
+      .erase_req_valid_i  (erase_valid),
+      .erase_req_ready_o  (erase_ready),
+      .erase_req_i        (erase),
       .erase_done_valid_o (gc_erase_done_valid),
       .erase_done_ready_i (gc_erase_done_ready),
       .erase_done_o       (gc_erase_done),
@@ -1169,6 +1198,12 @@ module aqf_ftl_core
   `AQF_ASSERT_KNOWN(core_buf_cmd_valid_known, buf_cmd_valid_o, clk_i, rst_n)
   `AQF_ASSERT_KNOWN(core_fcmd_valid_known, fcmd_valid_o, clk_i, rst_n)
   `AQF_ASSERT(core_no_erase_refused, !erase_refused, clk_i, rst_n)
+
+  // An erase offered to the block manager has no decrement of its own
+  // superblock waiting at the change input
+  `AQF_ASSERT(core_erase_behind_changes,
+              (erase_valid && map_change_valid && entry_is_pua(map_change.old_entry)) |->
+                  (entry_to_pua(map_change.old_entry).superblock != erase), clk_i, rst_n)
   `AQF_ASSERT(core_closed_before_open, !ports_open |-> !host_cmd_ready_o, clk_i, rst_n)
 
 endmodule

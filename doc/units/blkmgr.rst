@@ -192,6 +192,15 @@ when the valid count is zero and the superblock is a victim or closed.
 Otherwise ``erase_refused_o`` pulses for one cycle and ``erase_done`` returns
 the superblock with ``passed`` 0.
 
+The map engine pushes a change into its change queue in the same cycle as
+the result that GC acts on, so the victim's last decrements can still wait
+in that queue (and in /C in the change merge of ``aqf_core_map_c``) when GC
+raises its erase. The core therefore passes GC's erase through
+``aqf_core_erase_hold``, which offers it to the block manager only once every
+change queued ahead of it has been taken. It takes each change source as
+full when the erase arrives (8 changes in /D, 48 in /C) and counts the
+changes that leave it, and a source that is seen empty is clear at once.
+
 An accepted erase takes one of 4 erase slots and the superblock becomes
 ``SbErasing``. A walker sends one ``die_req_t`` per die that has good planes,
 in die order (``cls`` ``ClassErase``, ``planes`` the die's good planes,
