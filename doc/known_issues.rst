@@ -119,6 +119,16 @@ Failing tests and missed targets
        free-superblock FIFO. Which of those changes exposes it, and
        whether it causes the fault or changes the timing of an older one,
        is not known yet.
+   * - ``c.err_mixed.1``
+     - The test now forces two program fails and one erase fail at set
+       rounds on top of its random rates (before, this run drew no program
+       fail and failed its own check). The run had 5 program fails and 1
+       erase fail. After a random program fail at page 12 of superblock 23,
+       die 2, plane 1, and a summary-lost record for its page 15,
+       7 LPNs still map into the retired block (pages 0 to 9), so the run
+       meets the fault of ``small.err_mixed.1``. The forced fails were on
+       other superblocks (programs on superblocks 9 and 13, an erase on
+       superblock 8).
    * - ``small.rec_fail_read_sweep.1``
      - In its fourth round the held program's fail completes 347 cycles
        after the sweep of reads starts, against about 65 in the other

@@ -1247,7 +1247,38 @@ task automatic test_err_summary_unit_lost();
   err_finish(4600);
 endtask
 
-// Every error type at low rates under random traffic with GC running
+// Fails one plane of the next program or erase that starts on any die. The
+// injection is made while the operation runs, as the NAND model decides its
+// status when it ends.
+task automatic err_arm_next_fail(aqf_pkg::flash_op_e kind);
+  int scanned = aqf_tb_pkg::flash.log.size();
+  err_op_t hit = null;
+  aqf_pkg::plane_mask_t planes = '0;
+  int pick;
+  while (hit == null) begin
+    @(posedge clk);
+    while (scanned < aqf_tb_pkg::flash.log.size() && hit == null) begin
+      err_op_t op = aqf_tb_pkg::flash.log[scanned];
+      scanned++;
+      if (op.op == kind && !op.finished && op.planes != '0) hit = op;
+    end
+  end
+  pick = $urandom_range($countones(hit.planes) - 1);
+  for (int plane = 0; plane < aqf_pkg::Planes; plane++) begin
+    if (hit.planes[plane]) begin
+      if (pick == 0) planes[plane] = 1'b1;
+      pick--;
+    end
+  end
+  if (kind == aqf_pkg::FlashErase) aqf_tb_pkg::flash.inject_erase_fail(hit.die, hit.block, planes);
+  else aqf_tb_pkg::flash.inject_program_fail(hit.die, hit.block, hit.page, planes);
+  $display("%s fail armed on die %0d superblock %0d page %0d planes %b at cycle %0d",
+           kind.name(), hit.die, hit.block, hit.page, planes, cycle);
+endtask
+
+// Every error type at low rates under random traffic with GC running. Two
+// program fails and one erase fail are forced at set rounds on top of the
+// random rates, because the random draws alone may miss them in a run.
 task automatic test_err_mixed();
   int span = 4000;
   int program_fails = 0;
@@ -1269,6 +1300,18 @@ task automatic test_err_mixed();
 
   for (int round = 0; round < 20; round++) begin
     int unsigned free_count;
+    // Forced fails
+    if (round == 2 || round == 8) begin
+      fork
+        err_arm_next_fail(aqf_pkg::FlashProgram);
+      join_none
+    end
+    if (round == 5) begin
+      fork
+        err_arm_next_fail(aqf_pkg::FlashErase);
+      join_none
+    end
+
     random_traffic(100, 0, span);
     err_reg_read(aqf_tb_pkg::RegFreeCount, free_count);
     $display("mixed round %0d at cycle %0d: %0d commands outstanding, free count %0d", round,
@@ -1308,7 +1351,8 @@ task automatic test_err_mixed();
            program_fails, erase_fails, made.size(), err_predict.gc_read_fails,
            err_predict.lost_lpns.size(), err_predict.maybe_lost_lpns.size(),
            err_predict.maybe_lost_lpns);
-  if (program_fails == 0) error("no program fail happened");
+  if (program_fails < 2) error($sformatf("%0d program fails, at least 2 forced", program_fails));
+  if (erase_fails == 0) error("no erase fail happened, 1 forced");
   if (overflow == 0 && err_count_kind(aqf_pkg::ErrProgramFail) != program_fails)
     error($sformatf("%0d program fail records for %0d program fails",
                     err_count_kind(aqf_pkg::ErrProgramFail), program_fails));
