@@ -118,7 +118,10 @@ Failing tests and missed targets
        scheduler's descriptor, free-id and link RAMs and of the
        free-superblock FIFO. Which of those changes exposes it, and
        whether it causes the fault or changes the timing of an older one,
-       is not known yet.
+       is not known yet. With the forced program and erase fails of the
+       test, one run of ``small.err_mixed.1`` passed, while
+       ``c.err_mixed.1`` met the same fault (next line), so the test stays
+       listed.
    * - ``c.err_mixed.1``
      - The test now forces two program fails and one erase fail at set
        rounds on top of its random rates (before, this run drew no program
