@@ -132,6 +132,15 @@ Failing tests and missed targets
        meets the fault of ``small.err_mixed.1``. The forced fails were on
        other superblocks (programs on superblocks 9 and 13, an erase on
        superblock 8).
+   * - ``c.wear_level.2`` (outside the lists)
+     - Seed 2 of the /C wear-leveling test reports victims 9 (cycle
+       1,082,110) and 17 (cycle 1,219,623) as greedy victims with erase
+       count 3 while closed superblocks with erase count 0 wait. A run with
+       a temporary display of the block manager's victim hand-offs showed
+       both as map victims, given 12 cycles before those summary reads. The
+       test takes every GC summary read as a data victim, so in /C it checks
+       map victims against the data victims' wear rule. The erase monitor
+       and the invariants are clean in that run.
    * - ``small.rec_fail_read_sweep.1``
      - In its fourth round the held program's fail completes 347 cycles
        after the sweep of reads starts, against about 65 in the other
@@ -152,7 +161,9 @@ Failing tests and missed targets
        erase is suspended 0 times), so its four checks that each read was
        served in a suspend window fail. The invariants are clean. Whether
        the /C map reads change the test's timing or the die scheduler
-       behaves differently was not looked into.
+       behaves differently was not looked into. In one run with the erase
+       hold in the core, the erase was suspended once and three of the
+       reads were not served in a window.
    * - ``c.err_host_uncorrectable.1``
      - Right after the flush of LPNs 100 to 131 completed (cycle 2,053),
        ``MAP_*`` gave LPN 132, written by a command of LPNs 128 to 135
