@@ -181,7 +181,9 @@ Failing tests and missed targets
        cycles with no other error, so each fails, and ``c.gc_slow_reads.1``
        and ``c.err_mixed.2`` (watchdogs of 16 million cycles) had not
        finished after more than an hour of wall time on a loaded machine.
-       Why the four runs do not end was not looked into. An earlier build,
+       Why the four runs do not end was not looked into. With the erase
+       hold in the core and the forced fails of the mixed error test,
+       ``c.err_mixed.2`` passed in one run (776,914 cycles, 57 seconds). An earlier build,
        before the fix that lets the map stream place while the map update
        queues are full, stalled its map write-backs in each of them.
    * - Synthesis timing and storage budgets
