@@ -128,6 +128,10 @@ Failing tests and missed targets
        a summary-lost record for that block. Seed 3 without stalls and
        seed 6 with stalls had no program fail, which the test counts as a
        failure of its stimulus.
+       With the forced program and erase fails of the
+       test, one run of ``small.err_mixed.1`` passed, while
+       ``c.err_mixed.1`` met the same fault (below), so the test stays
+       listed.
    * - ``small.err_six_blocks.2``
      - Four held programs of word line 2 (both planes of die 0 and one
        plane of die 3 in the hot stream, one plane of die 1 and both planes
@@ -160,6 +164,25 @@ Failing tests and missed targets
        neither reproduces ``small.err_mixed.1``. Whether the design keeps
        a superblock out of GC while one of its blocks is being handled is
        not stated in the interface specification.
+   * - ``c.err_mixed.1``
+     - The test now forces two program fails and one erase fail at set
+       rounds on top of its random rates (before, this run drew no program
+       fail and failed its own check). The run had 5 program fails and 1
+       erase fail. After a random program fail at page 12 of superblock 23,
+       die 2, plane 1, and a summary-lost record for its page 15,
+       7 LPNs still map into the retired block (pages 0 to 9), so the run
+       meets the fault of ``small.err_mixed.1``. The forced fails were on
+       other superblocks (programs on superblocks 9 and 13, an erase on
+       superblock 8).
+   * - ``c.wear_level.2`` (outside the lists)
+     - Seed 2 of the /C wear-leveling test reports victims 9 (cycle
+       1,082,110) and 17 (cycle 1,219,623) as greedy victims with erase
+       count 3 while closed superblocks with erase count 0 wait. A run with
+       a temporary display of the block manager's victim hand-offs showed
+       both as map victims, given 12 cycles before those summary reads. The
+       test takes every GC summary read as a data victim, so in /C it checks
+       map victims against the data victims' wear rule. The erase monitor
+       and the invariants are clean in that run.
    * - ``c.mapc_writeback_races.1``
      - The test completes with its invariants and map checks clean, but
        its stimulus never reads a unit of a translation page while that
@@ -170,7 +193,9 @@ Failing tests and missed targets
        erase is suspended 0 times), so its four checks that each read was
        served in a suspend window fail. The invariants are clean. Whether
        the /C map reads change the test's timing or the die scheduler
-       behaves differently was not looked into.
+       behaves differently was not looked into. In one run with the erase
+       hold in the core, the erase was suspended once and three of the
+       reads were not served in a window.
    * - ``c.err_host_uncorrectable.1``
      - Right after the flush of LPNs 100 to 131 completed (cycle 2,053),
        ``MAP_*`` gave LPN 132, written by a command of LPNs 128 to 135
@@ -188,7 +213,9 @@ Failing tests and missed targets
        cycles with no other error, so each fails, and ``c.gc_slow_reads.1``
        and ``c.err_mixed.2`` (watchdogs of 16 million cycles) had not
        finished after more than an hour of wall time on a loaded machine.
-       Why the four runs do not end was not looked into. An earlier build,
+       Why the four runs do not end was not looked into. With the erase
+       hold in the core and the forced fails of the mixed error test,
+       ``c.err_mixed.2`` passed in one run (776,914 cycles, 57 seconds). An earlier build,
        before the fix that lets the map stream place while the map update
        queues are full, stalled its map write-backs in each of them.
    * - Synthesis timing and storage budgets
@@ -403,7 +430,8 @@ Known weaknesses
      - ``aqf_ftl_core`` is about 1,100 lines, nearly all instances and
        wiring between the units. The /C glue (buffer command merge, map
        engine shares, directory sharing and change merge) is in
-       ``aqf_core_bufcmd``, ``aqf_core_map_c`` and ``aqf_core_map_share``.
+       ``aqf_core_bufcmd``, ``aqf_core_map_c`` and ``aqf_core_map_share``,
+       and the erase hold of both variants in ``aqf_core_erase_hold``.
        ``aqf_map_nand`` is about 740 lines, most of it submodule wiring.
    * - Testbench tasks out of line
      - The top-level testbench compiles its tasks as separate functions
