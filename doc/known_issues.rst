@@ -365,9 +365,9 @@ Known weaknesses
        programs waiting for re-issue. The carry counters take about
        9,000 flops, and re-issue reads one unit a cycle. The pool test
        reaches its state of a full pool with a failed program, a
-       takeover, a summary and a fence only on some seeds (seeds 4, 8
-       and 10 of 1 to 12 on the current design), so the test runs seed
-       4. A slot that carries re-issued units keeps its pool slot after
+       takeover, a summary and a fence only on some seeds (seeds 3, 4,
+       5, 7, 11, 14 and 16 of 1 to 16 on the current design), so the
+       test runs seed 4. A slot that carries re-issued units keeps its pool slot after
        it passed until the failed slot has left the lookups, which lasts
        as long as the error handler waits for the swaps (5,431 cycles
        after the first fail of ``rec_fail_read_sweep``). The hold takes

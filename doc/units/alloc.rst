@@ -645,9 +645,8 @@ failed program and a summary program with a fence open, full while holding
 a failed or taken-over program, a marked slot and a summary program with a
 fence open, that a store port was wanted by all four users in one cycle, and
 that the run ends idle with every check passed. The second of these states
-depends on the seed. Before the channel slices it was reached on seeds 4, 8
-and 10 of 1 to 15, and with them on seeds 2, 6 and 12, so the test runs
-seed 2.
+depends on the seed. On the current design and bench it is reached on
+seeds 3, 4, 5, 7, 11, 14 and 16 of 1 to 16, so the test runs seed 4.
 
 Unit testbench
 --------------
