@@ -183,6 +183,17 @@ Failing tests and missed targets
        test takes every GC summary read as a data victim, so in /C it checks
        map victims against the data victims' wear rule. The erase monitor
        and the invariants are clean in that run.
+   * - ``small.rec_fail_read_sweep.1``
+     - The sweep of reads is now timed from the end of the fail's array
+       time, and rounds 0 to 2 reach their windows. In round 3 the last
+       swap is seen at offset 448, while the round's 114 reads end earlier,
+       so 118 offsets of its window get no read, and 59 offsets from 0 to
+       244 get none in any round. The test counts that as a failure of its
+       own stimulus. Every read completed with the right data and the
+       invariants are clean. The swaps of the re-issued units come later
+       since the pending table was split into channel slices, which adds a
+       registered cycle to each request that names a slot of another
+       channel. Whether that alone moves the window was not checked.
    * - ``c.mapc_writeback_races.1``
      - The test completes with its invariants and map checks clean, but
        its stimulus never reads a unit of a translation page while that
