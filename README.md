@@ -45,14 +45,16 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
 - Write allocator: hot, cold and GC streams, 48-unit one-shot TLC programs
   striped across dies and channels, per-unit spare LPN and 48-bit sequence
   number, per-block summary pages, pad timer and flush fences, reads of
-  unprogrammed data served from the buffer; a pool of 32 program slots per
-  channel with its units in one-port macros.
+  unprogrammed data served from the buffer; the pending-program table built
+  as one slice per channel, each with a pool of 32 program slots and its
+  units in one-port macros.
 - Block manager: valid and erase counts, retired-block bitmap, free FIFO with
   a reserve for the host streams, pipelined greedy min-tree with erase-count
   tie-break.
-- Die scheduler: per-die queues in a shared descriptor pool with priority
-  host read, GC read, host program, GC program, erase; erase aging; program
-  and erase suspend for host reads, at most 4 times per operation.
+- Die scheduler: per-die queues in a shared descriptor pool, with the list
+  heads of each channel's dies in that channel's slice, and priority host
+  read, GC read, host program, GC program, erase; erase aging; program and
+  erase suspend for host reads, at most 4 times per operation.
 - GC engine: greedy and wear-leveling victims, summary walk, 64 relocation
   slots reserved before each map check, compare-and-swap relocation, a
   two-epoch read fence and an erase that waits until every relocated unit is
@@ -95,15 +97,15 @@ plan and the known issues.
 |---|---|---|---|
 | Intake to die-queue enqueue, map hit (/D, 64 dies) | at most 16 cycles | 11 cycles, max and mean | `make test` (`perf.latency_hit.1`) |
 | Map miss beyond its AXI round trip | nothing beyond the hit latency | 11 cycles, max and mean, with the hit latency 11 cycles in the same run | `make test` (`perf.latency_miss.1`) |
-| Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.5% hits | `make test` (`perf.read_rate.1`) |
-| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 225 cycles over 3,358 reads, none met a fourth suspend, with the hold times at 2,000 and 8,000 cycles; 7,835 cycles at the reset values of 64 and 512 (see known issues) | `make test` (`small.read_wait.1`) |
+| Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.2% hits | `make test` (`perf.read_rate.1`) |
+| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 222 cycles over 3,345 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,184 host write units per million cycles | `make test` (`small.read_wait.1`) |
 | Host-read wait at a die, long run (seed 2, 200,000 commands, same NAND times and hold times) | suspend latency plus one tR (250 cycles) | missed: max 7,177 cycles, 99.99th percentile 225 cycles over 55,665 reads; 6 reads met an operation suspended 4 times, longest wait 7,177 cycles; 28,508,154 cycles (see known issues) | `make read-wait` (`small.read_wait.2`) |
 | Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.4114, reference 6.4513, ratio 0.9938, over a window of 57,344 host units after the fill and 7 warm-up chunks of 28,672 units; run 35,222,695 cycles | `make wa` (`wa.wa_steady.1`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 28 of 30 caught, 2 equivalent and waived | `make mutants` |
-| Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 16 cycles, mean 11.18, over 200 samples while GC collected (26,037 GC units and 128 erases during the samples); map misses in the same run max 315 cycles, mean 195, over 35 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
-| Intake to die-queue enqueue, segment hit (/C, small geometry) | at most 16 cycles | 10 cycles, max and mean | `make test` (`c.mapc_latency_hit.1`) |
+| Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 13 cycles, mean 11.63, over 200 samples while GC collected (26,578 GC units and 128 erases during the samples); map misses in the same run max 309 cycles, mean 198, over 34 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
+| Intake to die-queue enqueue, segment hit (/C, small geometry) | at most 16 cycles | 12 cycles, max and mean | `make test` (`c.mapc_latency_hit.1`) |
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; covers run to depth 34, a suspend reached at step 23 and a watched host read at step 32 (cover task run alone) | `make formal` |
