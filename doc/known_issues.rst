@@ -83,17 +83,16 @@ Failing tests and missed targets
        starts a re-issue only after the takeover before it has ended. With
        fails on host programs only, those three seeds run to the end with
        every other check passing.
-   * - Read wait at the reset hold times
-     - ``small.read_wait.1`` meets the bound of 250 cycles (longest wait and
-       99.99th percentile 225 cycles over 3,358 reads, no read met a fourth
-       suspend) with ``SUSPEND_HOLD`` at 2,000 and ``SUSPEND_HOLD_LAST`` at
-       8,000 cycles, which the test writes as firmware would. At the reset
-       values (64 and 512) the longest wait is 7,835 cycles, from 22 reads
-       that met an operation already suspended 4 times, and at 1,000 and
-       4,000 it is 4,264 cycles. The longer holds made the run 24% longer
-       for the same commands, because a die waits out the hold after every
-       window. This was measured on seed 1 only. The long run on seed 2 at
-       the same hold times misses the bound (next line).
+   * - Read wait and the fourth suspend
+     - ``small.read_wait.1`` meets the bound of 250 cycles at the reset
+       hold times of 2,000 and 8,000 cycles (longest wait and 99.99th
+       percentile 222 cycles over 3,345 reads in the last run, no read met
+       a fourth suspend), at about 20% of the host write rate of the old
+       reset values (see the die scheduler document). The result depends on
+       timing. On the block manager's branch before the merge, with one
+       more pipeline stage, seed 1 met an operation suspended four times
+       and waited 796 cycles, while seed 2, which fails on the design before
+       this change (547 cycles), passed. Only seed 1 is in the list.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
@@ -141,6 +140,9 @@ Failing tests and missed targets
        fails on word line 0 (``small.err_six_blocks.1``) pass, with every
        block retired and the data read back. Whether the double-plane fails
        or the number of blocks in handling causes it was not looked into.
+       On the merged design with the channel slices the test passed in the
+       one run of the full list, so the fault may only have moved; it stays
+       listed until its cause is known.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
        random traffic from cycle 37,830. Program issue stops on every die
@@ -256,11 +258,10 @@ Failing tests and missed targets
        muxes. ``doc/synthesis.rst`` describes where the allocator's gates
        are, but no change to its slot headers has been written or tried.
    * - Modules at the split size
-     - Counted as lines that are neither blank nor comments,
-       ``aqf_alloc_pend`` has 640, ``aqf_map_nand`` 635, ``aqf_gc`` 613,
-       ``aqf_alloc_place`` 603 and ``aqf_regs`` 603, past the house limit
-       of about 600. ``aqf_ftl_core`` has 1,068, nearly all unit instances
-       and their connections.
+     - Counted as lines that are neither blank nor comments, every module
+       is now at or under about 600 (``aqf_alloc`` 601, ``aqf_regs`` 584),
+       except ``aqf_ftl_core`` with 1,068, nearly all unit instances and
+       their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The run of the landed tree
        on a clean clone with an empty HOME took 1,712 seconds on 8 cores:
@@ -413,37 +414,40 @@ Known weaknesses
    * - Untimed paths
      - The AXI read ID goes through a 32-to-1 selection to the waiter pool's
        read address in the cycle it arrives, and the intake's write-handle
-       ready depends on its write queue in the same cycle. The map engine's
-       unit run on the revision before the registered RAM inputs has no path ending inside the unit
-       below +641.9 ps, the worst being ``req_valid_i`` to the waiter
-       pool's read address, so the first path meets timing there. The
-       intake's path has not been through synthesis.
+       ready depends on its write queue in the same cycle. Both are timed
+       only inside their unit runs, which have no failing endpoint, and not
+       yet across the whole design.
    * - /C random unit test margin
      - At its fixed seed 7, ``unit_mapc_random`` returns 1,103 results
        against its floor of 1,000. Run by hand with seeds 1 to 6 it returned
        1,154, 1,009, 1,202, 1,187, 825 and 925, so two seeds fall short. The
        test's buffer port and NAND model make map load and write-back traffic
        the limit. Every result returned was correct.
-   * - /C tag stage timing
-     - The tag stage of ``aqf_mapc_cache`` compares the segment with 52
-       waiting operations, picks a victim and drives the segment RAM address
-       in one cycle. It has not been synthesized and will probably need a
-       second stage.
+   * - /C segment RAM timing
+     - The tag stage of ``aqf_mapc_cache`` now has a match stage ahead of it
+       and takes its victim choices a cycle ahead, and all its endpoints
+       have at least +1,013 ps in the unit run. The segment RAM (4,096 x
+       256 bits as 128 register files) still takes its address, enables and
+       data through muxes from logic: 410 macro input nets do not start at
+       a flop, 14 drive 128 macro pins, and the unit run fails by up to
+       2,572 ps at 1,795 endpoints, all on those pins (see the synthesis
+       document).
    * - /C segment cache flops
      - The per-word dirty bits and the waiting-operation queues take about
        30,000 flops at full size.
    * - Repeated code
-     - The map victim's output register in ``aqf_blkmgr_map`` repeats the
-       data victim's in ``aqf_blkmgr_victim``, the registered-input RAM
-       wrapper repeats the tiling of the plain two-port wrapper, and the
-       testbench connects each variant's top with the same port list.
+     - The write buffer with forwarding of ``aqf_map_bank`` repeats that of
+       ``aqf_map_tags``, and ``aqf_map_miss`` repeats one shape of its
+       waiter list handling. The register windows for the directory and the
+       tables share a port list shape, as do the GC scrub and walker.
    * - Core size
      - ``aqf_ftl_core`` is about 1,100 lines, nearly all instances and
        wiring between the units. The /C glue (buffer command merge, map
        engine shares, directory sharing and change merge) is in
        ``aqf_core_bufcmd``, ``aqf_core_map_c`` and ``aqf_core_map_share``,
        and the erase hold of both variants in ``aqf_core_erase_hold``.
-       ``aqf_map_nand`` is about 740 lines, most of it submodule wiring.
+       ``aqf_map_nand`` has about 520 lines of logic, most of it submodule
+       wiring.
    * - Testbench tasks out of line
      - The top-level testbench compiles its tasks as separate functions
        (``dv/tb/tb_top.vlt``) with Verilator's IMPURE warning off, which
