@@ -59,6 +59,9 @@ module aqf_mapc_copy
   logic      [  AheadWidth-1:0] out_count;
   logic                         room;
   logic                         issue;
+  logic                         wait_valid_q;
+  buf_cmd_t                     wait_cmd_q;
+  logic                         wait_ones_q;
   logic                         stage_valid_q;
   buf_cmd_t                     stage_cmd_q;
   logic                         stage_ones_q;
@@ -104,7 +107,7 @@ module aqf_mapc_copy
   end
 
   // Word issue, space in the output queue counted at issue
-  assign room = (32'(out_count) + 32'(stage_valid_q)) < CopyAhead;
+  assign room = (32'(out_count) + 32'(wait_valid_q) + 32'(stage_valid_q)) < CopyAhead;
   assign rd_valid_o = job_valid && !job.ones && room && (!last_word || finish_push_ready);
   assign rd_addr_o = data_addr_t'({job.line, next_word});
   assign issue = job_valid && room && (!last_word || finish_push_ready) && (job.ones || rd_ready_i);
@@ -112,23 +115,38 @@ module aqf_mapc_copy
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issued_q      <= '0;
+      issued_q     <= '0;
+      wait_valid_q <= 1'b0;
+      wait_cmd_q   <= '0;
+      wait_ones_q  <= 1'b0;
+    end else begin
+      wait_valid_q <= issue;
+      if (issue) begin
+        issued_q                         <= last_word ? '0 : (issued_q | next_onehot);
+        wait_ones_q                      <= job.ones;
+        wait_cmd_q                       <= '0;
+        wait_cmd_q.op                    <= BufWrite;
+        wait_cmd_q.handle                <= job.dest;
+        wait_cmd_q.word                  <= BufWordWidth'(next_word);
+        wait_cmd_q.mask                  <= '1;
+        wait_cmd_q.ctx                   <= '0;
+        wait_cmd_q.ctx[BufCtxWidth-1-:2] <= BufOwnerMap;
+        wait_cmd_q.ctx[BufCtxCopyLast]   <= last_word;
+      end
+    end
+  end
+
+  // The RAM registers the read first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       stage_cmd_q   <= '0;
       stage_ones_q  <= 1'b0;
     end else begin
-      stage_valid_q <= issue;
-      if (issue) begin
-        issued_q                          <= last_word ? '0 : (issued_q | next_onehot);
-        stage_ones_q                      <= job.ones;
-        stage_cmd_q                       <= '0;
-        stage_cmd_q.op                    <= BufWrite;
-        stage_cmd_q.handle                <= job.dest;
-        stage_cmd_q.word                  <= BufWordWidth'(next_word);
-        stage_cmd_q.mask                  <= '1;
-        stage_cmd_q.ctx                   <= '0;
-        stage_cmd_q.ctx[BufCtxWidth-1-:2] <= BufOwnerMap;
-        stage_cmd_q.ctx[BufCtxCopyLast]   <= last_word;
+      stage_valid_q <= wait_valid_q;
+      if (wait_valid_q) begin
+        stage_cmd_q  <= wait_cmd_q;
+        stage_ones_q <= wait_ones_q;
       end
     end
   end
@@ -186,8 +204,8 @@ module aqf_mapc_copy
   end
 
   assign done_valid_o = done_q;
-  assign done_o       = done_job_q;
-  assign idle_o       = !job_valid && !stage_valid_q && !cmd_valid_o && !finish_valid && !done_q;
+  assign done_o = done_job_q;
+  assign idle_o       = !job_valid && !wait_valid_q && !stage_valid_q && !cmd_valid_o && !finish_valid && !done_q;
 
   `AQF_ASSERT_HANDSHAKE(copy_cmd, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(copy_out_push, stage_valid_q, !out_push_ready, clk_i, rst_ni)

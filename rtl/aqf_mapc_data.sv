@@ -1,4 +1,7 @@
-// Segment RAM of the map engine /C, one row per 32-byte word of a line
+// Segment RAM of the map engine /C, one row per 32-byte word of a line. The
+// requests are registered in front of the macros, so read data arrives two
+// cycles after the read request. A read sees the writes requested at least
+// one cycle before it.
 
 `include "aqf_assert.svh"
 
@@ -42,11 +45,15 @@ module aqf_mapc_data
   assign wr_addr         = exec_wr_en_i ? exec_wr_addr_i : load_wr_addr_i;
   assign wr_data         = exec_wr_en_i ? exec_wr_data_i : load_wr_data_i;
 
-  aqf_ram_2p #(
-      .Depth(DataDepth),
-      .Width(BufDataWidth)
+  // No address flop drives more than 64 macro pins
+  aqf_ram_2p_tiles #(
+      .Depth       (DataDepth),
+      .Width       (BufDataWidth),
+      .InputReg    (1'b1),
+      .MaxMacroPins(64)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (wr_en),
       .wr_addr_i(wr_addr),
       .wr_data_i(wr_data),

@@ -1,8 +1,9 @@
 // Entry access of the map engine /C. An operation that proceeds from the tag
-// stage has its segment RAM address registered in stage 0 and reads its
-// 32-byte word there, the word is registered in stage 1, and stage 2 applies
-// the operation and writes the whole word back. The two writes that a stage 2
-// read cannot see yet are forwarded from registers.
+// stage has its segment RAM address registered in stage 0 and requests its
+// 32-byte word there. The RAM registers the request in stage 1, the word
+// arrives in stage 2 and is registered, and stage 3 applies the operation and
+// writes the whole word back. The three writes that a stage 3 operation's
+// read could not see are forwarded from registers.
 
 `include "aqf_assert.svh"
 
@@ -40,7 +41,7 @@ module aqf_mapc_exec
     output logic                        idle_o
 );
 
-  localparam int unsigned Forwards = 2;
+  localparam int unsigned Forwards = 3;
 
   typedef logic [WordEntryWidth-1:0] word_entry_t;
 
@@ -70,12 +71,14 @@ module aqf_mapc_exec
   assign rd_en_o   = s0_valid_q;
   assign rd_addr_o = s0_addr_q;
 
-  // Stage 1 and stage 2
+  // Stages 1 to 3
   logic       s1_valid_q;
   exec_op_t   s1_q;
   logic       s2_valid_q;
   exec_op_t   s2_q;
-  data_word_t s2_word_q;
+  logic       s3_valid_q;
+  exec_op_t   s3_q;
+  data_word_t s3_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,38 +86,44 @@ module aqf_mapc_exec
       s1_q       <= '0;
       s2_valid_q <= 1'b0;
       s2_q       <= '0;
-      s2_word_q  <= '0;
+      s3_valid_q <= 1'b0;
+      s3_q       <= '0;
+      s3_word_q  <= '0;
     end else begin
       s1_valid_q <= s0_valid_q;
       s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
       if (s0_valid_q) begin
         s1_q <= s0_q;
       end
       if (s1_valid_q) begin
-        s2_q      <= s1_q;
-        s2_word_q <= rd_data_i;
+        s2_q <= s1_q;
+      end
+      if (s2_valid_q) begin
+        s3_q      <= s2_q;
+        s3_word_q <= rd_data_i;
       end
     end
   end
 
-  // Writes of the last two cycles, newest first
+  // Writes of the last three cycles, newest first
   logic        [Forwards-1:0] fwd_valid_q;
   data_addr_t                 fwd_addr_q  [Forwards];
   data_word_t                 fwd_word_q  [Forwards];
-  data_addr_t                 s2_addr;
+  data_addr_t                 s3_addr;
   data_word_t                 word;
   map_entry_t                 old_entry;
   word_entry_t                entry_index;
   logic                       applied;
   data_word_t                 new_word;
 
-  assign s2_addr     = word_addr(s2_q.line, s2_q.lpn);
-  assign entry_index = s2_q.lpn[WordEntryWidth-1:0];
+  assign s3_addr     = word_addr(s3_q.line, s3_q.lpn);
+  assign entry_index = s3_q.lpn[WordEntryWidth-1:0];
 
   always_comb begin
-    word = s2_word_q;
+    word = s3_word_q;
     for (int index = Forwards - 1; index >= 0; index--) begin
-      if (fwd_valid_q[index] && (fwd_addr_q[index] == s2_addr)) begin
+      if (fwd_valid_q[index] && (fwd_addr_q[index] == s3_addr)) begin
         word = fwd_word_q[index];
       end
     end
@@ -123,20 +132,20 @@ module aqf_mapc_exec
   assign old_entry = word[entry_index*MapEntryWidth+:MapEntryWidth];
 
   always_comb begin
-    unique case (s2_q.op)
+    unique case (s3_q.op)
       MapUpdate: applied = 1'b1;
-      MapCas:    applied = (old_entry == s2_q.expected);
+      MapCas:    applied = (old_entry == s3_q.expected);
       default:   applied = 1'b0;
     endcase
   end
 
   always_comb begin
     new_word = word;
-    new_word[entry_index*MapEntryWidth+:MapEntryWidth] = s2_q.new_entry;
+    new_word[entry_index*MapEntryWidth+:MapEntryWidth] = s3_q.new_entry;
   end
 
-  assign wr_en_o   = s2_valid_q && applied;
-  assign wr_addr_o = s2_addr;
+  assign wr_en_o   = s3_valid_q && applied;
+  assign wr_addr_o = s3_addr;
   assign wr_data_o = new_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,7 +159,7 @@ module aqf_mapc_exec
       fwd_valid_q <= '0;
     end else begin
       fwd_valid_q[0] <= wr_en_o;
-      fwd_addr_q[0]  <= s2_addr;
+      fwd_addr_q[0]  <= s3_addr;
       fwd_word_q[0]  <= new_word;
       for (int unsigned index = 1; index < Forwards; index++) begin
         fwd_valid_q[index] <= fwd_valid_q[index-1];
@@ -161,24 +170,47 @@ module aqf_mapc_exec
   end
 
   // Results
-  assign result_valid_o     = s2_valid_q;
-  assign result_port_o      = s2_q.port;
-  assign result_o.ctx       = s2_q.ctx;
-  assign result_o.lpn       = s2_q.lpn;
+  assign result_valid_o     = s3_valid_q;
+  assign result_port_o      = s3_q.port;
+  assign result_o.ctx       = s3_q.ctx;
+  assign result_o.lpn       = s3_q.lpn;
   assign result_o.old_entry = old_entry;
   assign result_o.applied   = applied;
   assign change_valid_o     = wr_en_o;
   assign change_o.old_entry = old_entry;
-  assign change_o.new_entry = s2_q.new_entry;
-  assign done_valid_o       = s2_valid_q;
-  assign done_line_o        = s2_q.line;
-  assign done_word_o        = seg_word_t'(s2_q.lpn >> WordEntryWidth);
+  assign change_o.new_entry = s3_q.new_entry;
+  assign done_valid_o       = s3_valid_q;
+  assign done_line_o        = s3_q.line;
+  assign done_word_o        = seg_word_t'(s3_q.lpn >> WordEntryWidth);
   assign done_write_o       = applied;
-  assign done_write_op_o    = s2_valid_q && (s2_q.op != MapLookup);
+  assign done_write_op_o    = s3_valid_q && (s3_q.op != MapLookup);
 
-  assign idle_o             = !s0_valid_q && !s1_valid_q && !s2_valid_q;
+  assign idle_o             = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q;
 
-  `AQF_ASSERT(lookup_never_writes, !wr_en_o || (s2_q.op != MapLookup), clk_i, rst_ni)
+  // Forwarding, checked against the write port of the last three cycles
+  `AQF_ASSERT(forward_newest_1, (s3_valid_q && !$past(clear_i, 1) && $past(wr_en_o, 1) && ($past
+                                (wr_addr_o, 1) == s3_addr)) |-> (word == $past(wr_data_o, 1)),
+              clk_i, rst_ni)
+  `AQF_ASSERT(forward_newest_2, (s3_valid_q && !$past(clear_i, 1) && !$past(clear_i, 2) && !($past
+                                (wr_en_o, 1) && ($past(wr_addr_o, 1) == s3_addr)) && $past
+                                (wr_en_o, 2) && ($past(wr_addr_o, 2)
+                                == s3_addr)) |-> (word == $past(wr_data_o, 2)), clk_i, rst_ni)
+  `AQF_ASSERT(forward_newest_3, (s3_valid_q && !$past(clear_i, 1) && !$past(clear_i, 2) && !$past
+                                (clear_i, 3) && !($past(wr_en_o, 1) && ($past(wr_addr_o, 1)
+                                == s3_addr)) && !($past(wr_en_o, 2) && ($past(wr_addr_o, 2)
+                                == s3_addr)) && $past(wr_en_o, 3) && ($past(wr_addr_o, 3)
+                                == s3_addr)) |-> (word == $past(wr_data_o, 3)), clk_i, rst_ni)
+  // The RAM itself must return a write made one cycle before the read
+  `AQF_ASSERT(forward_ram_sees_older,
+              (s3_valid_q && !($past(wr_en_o, 1) && ($past(wr_addr_o, 1) == s3_addr)) && !($past
+              (wr_en_o, 2) && ($past(wr_addr_o, 2) == s3_addr)) && !($past(wr_en_o, 3) && ($past
+              (wr_addr_o, 3) == s3_addr)) && $past(wr_en_o, 4) && ($past(wr_addr_o, 4)
+              == s3_addr)) |-> (s3_word_q == $past(wr_data_o, 4)), clk_i, rst_ni)
+  `AQF_ASSERT(forward_none, (s3_valid_q && !($past(wr_en_o, 1) && ($past(wr_addr_o, 1)
+                            == s3_addr)) && !($past(wr_en_o, 2) && ($past(wr_addr_o, 2)
+                            == s3_addr)) && !($past(wr_en_o, 3) && ($past(wr_addr_o, 3)
+                            == s3_addr))) |-> (word == s3_word_q), clk_i, rst_ni)
+  `AQF_ASSERT(lookup_never_writes, !wr_en_o || (s3_q.op != MapLookup), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(result_valid_known, result_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(write_known, wr_en_o, clk_i, rst_ni)
 

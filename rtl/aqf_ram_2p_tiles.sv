@@ -1,12 +1,15 @@
 // Register-file tiling of the two-port RAM wrappers. With InputReg set, the
 // row enables are decoded before a register in front of every bank, so
 // every macro pin is driven straight from a flop and read data arrives one
-// cycle later.
+// cycle later. MaxMacroPins, when not 0, splits the rows into groups whose
+// address registers are kept apart, so no address flop drives more macro
+// pins than that.
 
 module aqf_ram_2p_tiles #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
     parameter bit InputReg = 1'b0,
+    parameter int unsigned MaxMacroPins = 0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -29,6 +32,10 @@ module aqf_ram_2p_tiles #(
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned GroupRowsLimit = (MaxMacroPins >= Cols) ? MaxMacroPins / Cols : 1;
+  localparam int unsigned GroupRows =
+      (!InputReg || (MaxMacroPins == 0) || (GroupRowsLimit >= Rows)) ? Rows : GroupRowsLimit;
+  localparam int unsigned Groups = (Rows + GroupRows - 1) / GroupRows;
 
   logic [       RowWidth-1:0] wr_row;
   logic [       RowWidth-1:0] rd_row;
@@ -36,13 +43,13 @@ module aqf_ram_2p_tiles #(
   logic [           Rows-1:0] rd_rows;
   logic [           Rows-1:0] bank_wr_en;
   logic [           Rows-1:0] bank_rd_en;
-  logic [ MacroAddrWidth-1:0] bank_wr_addr;
-  logic [ MacroAddrWidth-1:0] bank_rd_addr;
+  logic [ MacroAddrWidth-1:0] bank_wr_addr [Groups];
+  logic [ MacroAddrWidth-1:0] bank_rd_addr [Groups];
   logic [Cols*MacroWidth-1:0] bank_wr_data;
   logic                       bank_rd_take;
   logic [       RowWidth-1:0] bank_rd_row;
   logic [       RowWidth-1:0] rd_row_out_q;
-  logic [Cols*MacroWidth-1:0] rd_data_rows [Rows];
+  logic [Cols*MacroWidth-1:0] rd_data_rows [  Rows];
 
   // Row decode
   if (Rows > 1) begin : g_row
@@ -62,8 +69,6 @@ module aqf_ram_2p_tiles #(
   if (InputReg) begin : g_input_reg
     logic [           Rows-1:0] wr_en_q;
     logic [           Rows-1:0] rd_en_q;
-    logic [ MacroAddrWidth-1:0] wr_addr_q;
-    logic [ MacroAddrWidth-1:0] rd_addr_q;
     logic [Cols*MacroWidth-1:0] wr_data_q;
     logic [       RowWidth-1:0] rd_row_q;
 
@@ -79,31 +84,60 @@ module aqf_ram_2p_tiles #(
 
     always_ff @(posedge clk_i) begin
       if (wr_en_i) begin
-        wr_addr_q <= MacroAddrWidth'(wr_addr_i);
         wr_data_q <= (Cols * MacroWidth)'(wr_data_i);
       end
       if (rd_en_i) begin
-        rd_addr_q <= MacroAddrWidth'(rd_addr_i);
-        rd_row_q  <= rd_row;
+        rd_row_q <= rd_row;
       end
+    end
+
+    // Address registers, one set per row group. A group loads only when its
+    // own rows are addressed, which also keeps synthesis from merging the
+    // copies back into one.
+    for (genvar g = 0; g < Groups; g++) begin : g_groups
+      localparam int unsigned First = g * GroupRows;
+      localparam int unsigned Count = (First + GroupRows > Rows) ? Rows - First : GroupRows;
+
+      logic                      group_wr;
+      logic                      group_rd;
+      logic [MacroAddrWidth-1:0] wr_addr_q;
+      logic [MacroAddrWidth-1:0] rd_addr_q;
+
+      if (Groups > 1) begin : g_split
+        assign group_wr = |wr_rows[First+:Count];
+        assign group_rd = |rd_rows[First+:Count];
+      end else begin : g_whole
+        assign group_wr = wr_en_i;
+        assign group_rd = rd_en_i;
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (group_wr) begin
+          wr_addr_q <= MacroAddrWidth'(wr_addr_i);
+        end
+        if (group_rd) begin
+          rd_addr_q <= MacroAddrWidth'(rd_addr_i);
+        end
+      end
+
+      assign bank_wr_addr[g] = wr_addr_q;
+      assign bank_rd_addr[g] = rd_addr_q;
     end
 
     assign bank_wr_en   = wr_en_q;
     assign bank_rd_en   = rd_en_q;
-    assign bank_wr_addr = wr_addr_q;
-    assign bank_rd_addr = rd_addr_q;
     assign bank_wr_data = wr_data_q;
     assign bank_rd_take = rd_en_q != '0;
     assign bank_rd_row  = rd_row_q;
 
   end else begin : g_direct
-    assign bank_wr_en   = wr_rows;
-    assign bank_rd_en   = rd_rows;
-    assign bank_wr_addr = MacroAddrWidth'(wr_addr_i);
-    assign bank_rd_addr = MacroAddrWidth'(rd_addr_i);
-    assign bank_wr_data = (Cols * MacroWidth)'(wr_data_i);
-    assign bank_rd_take = rd_en_i;
-    assign bank_rd_row  = rd_row;
+    assign bank_wr_en      = wr_rows;
+    assign bank_rd_en      = rd_rows;
+    assign bank_wr_addr[0] = MacroAddrWidth'(wr_addr_i);
+    assign bank_rd_addr[0] = MacroAddrWidth'(rd_addr_i);
+    assign bank_wr_data    = (Cols * MacroWidth)'(wr_data_i);
+    assign bank_rd_take    = rd_en_i;
+    assign bank_rd_row     = rd_row;
   end
 
   // Macros
@@ -114,10 +148,10 @@ module aqf_ram_2p_tiles #(
       ) u_macro (
           .clk_i    (clk_i),
           .wr_en_i  (bank_wr_en[r]),
-          .wr_addr_i(bank_wr_addr),
+          .wr_addr_i(bank_wr_addr[r/GroupRows]),
           .wr_data_i(bank_wr_data[c*MacroWidth+:MacroWidth]),
           .rd_en_i  (bank_rd_en[r]),
-          .rd_addr_i(bank_rd_addr),
+          .rd_addr_i(bank_rd_addr[r/GroupRows]),
           .rd_data_o(rd_data_rows[r][c*MacroWidth+:MacroWidth])
       );
     end
