@@ -205,7 +205,9 @@ module aqf_mapc_copy
 
   assign done_valid_o = done_q;
   assign done_o = done_job_q;
-  assign idle_o       = !job_valid && !wait_valid_q && !stage_valid_q && !cmd_valid_o && !finish_valid && !done_q;
+
+  assign idle_o = !job_valid && !wait_valid_q && !stage_valid_q && !cmd_valid_o && !finish_valid &&
+      !done_q;
 
   `AQF_ASSERT_HANDSHAKE(copy_cmd, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(copy_out_push, stage_valid_q, !out_push_ready, clk_i, rst_ni)

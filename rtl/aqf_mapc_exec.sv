@@ -187,29 +187,64 @@ module aqf_mapc_exec
 
   assign idle_o             = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q;
 
-  // Forwarding, checked against the write port of the last three cycles
-  `AQF_ASSERT(forward_newest_1, (s3_valid_q && !$past(clear_i, 1) && $past(wr_en_o, 1) && ($past
-                                (wr_addr_o, 1) == s3_addr)) |-> (word == $past(wr_data_o, 1)),
+`ifndef SYNTHESIS
+  // Write port history
+  localparam int unsigned History = 4;
+  localparam int unsigned Oldest = History - 1;
+
+  logic                     past_wr_q  [History];
+  data_addr_t               past_addr_q[History];
+  data_word_t               past_data_q[History];
+  logic       [History-1:0] past_hit;
+  logic       [History-1:0] past_newer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < History; index++) begin
+        past_wr_q[index]   <= 1'b0;
+        past_addr_q[index] <= '0;
+        past_data_q[index] <= '0;
+      end
+    end else begin
+      past_wr_q[0]   <= wr_en_o && !clear_i;
+      past_addr_q[0] <= wr_addr_o;
+      past_data_q[0] <= wr_data_o;
+      for (int unsigned index = 1; index < History; index++) begin
+        past_wr_q[index]   <= past_wr_q[index-1] && !clear_i;
+        past_addr_q[index] <= past_addr_q[index-1];
+        past_data_q[index] <= past_data_q[index-1];
+      end
+    end
+  end
+
+  for (genvar age = 0; age < History; age++) begin : g_past_hit
+    assign past_hit[age] = past_wr_q[age] && (past_addr_q[age] == s3_addr);
+    if (age == 0) begin : g_newest
+      assign past_newer[age] = 1'b0;
+    end else begin : g_older
+      assign past_newer[age] = past_hit[age-1] || past_newer[age-1];
+    end
+  end
+
+  // Forwarding of the three writes the read missed, newest first
+  for (genvar age = 0; age < Oldest; age++) begin : g_forward_checks
+    `AQF_ASSERT(forward_newest,
+                (s3_valid_q && past_hit[age] && !past_newer[age]) |-> (word == past_data_q[age]),
+                clk_i, rst_ni)
+  end
+
+  // The RAM returns a write made one cycle before the read
+  logic ram_owes_oldest;
+
+  assign ram_owes_oldest = s3_valid_q && past_hit[Oldest] && !past_newer[Oldest];
+
+  `AQF_ASSERT(forward_ram_sees_older, ram_owes_oldest |-> (s3_word_q == past_data_q[Oldest]),
               clk_i, rst_ni)
-  `AQF_ASSERT(forward_newest_2, (s3_valid_q && !$past(clear_i, 1) && !$past(clear_i, 2) && !($past
-                                (wr_en_o, 1) && ($past(wr_addr_o, 1) == s3_addr)) && $past
-                                (wr_en_o, 2) && ($past(wr_addr_o, 2)
-                                == s3_addr)) |-> (word == $past(wr_data_o, 2)), clk_i, rst_ni)
-  `AQF_ASSERT(forward_newest_3, (s3_valid_q && !$past(clear_i, 1) && !$past(clear_i, 2) && !$past
-                                (clear_i, 3) && !($past(wr_en_o, 1) && ($past(wr_addr_o, 1)
-                                == s3_addr)) && !($past(wr_en_o, 2) && ($past(wr_addr_o, 2)
-                                == s3_addr)) && $past(wr_en_o, 3) && ($past(wr_addr_o, 3)
-                                == s3_addr)) |-> (word == $past(wr_data_o, 3)), clk_i, rst_ni)
-  // The RAM itself must return a write made one cycle before the read
-  `AQF_ASSERT(forward_ram_sees_older,
-              (s3_valid_q && !($past(wr_en_o, 1) && ($past(wr_addr_o, 1) == s3_addr)) && !($past
-              (wr_en_o, 2) && ($past(wr_addr_o, 2) == s3_addr)) && !($past(wr_en_o, 3) && ($past
-              (wr_addr_o, 3) == s3_addr)) && $past(wr_en_o, 4) && ($past(wr_addr_o, 4)
-              == s3_addr)) |-> (s3_word_q == $past(wr_data_o, 4)), clk_i, rst_ni)
-  `AQF_ASSERT(forward_none, (s3_valid_q && !($past(wr_en_o, 1) && ($past(wr_addr_o, 1)
-                            == s3_addr)) && !($past(wr_en_o, 2) && ($past(wr_addr_o, 2)
-                            == s3_addr)) && !($past(wr_en_o, 3) && ($past(wr_addr_o, 3)
-                            == s3_addr))) |-> (word == s3_word_q), clk_i, rst_ni)
+  `AQF_ASSERT(forward_none,
+              (s3_valid_q && !past_hit[Oldest-1] && !past_newer[Oldest-1]) |-> (word == s3_word_q),
+              clk_i, rst_ni)
+`endif
+
   `AQF_ASSERT(lookup_never_writes, !wr_en_o || (s3_q.op != MapLookup), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(result_valid_known, result_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(write_known, wr_en_o, clk_i, rst_ni)

@@ -37,10 +37,11 @@ engine /D document).
    * - ``aqf_mapc_cand``
      - Write-back candidate
    * - ``aqf_mapc_data``
-     - Segment RAM and its two read and two write requesters
+     - Segment RAM behind registered inputs, and its two read and two write
+       requesters
    * - ``aqf_mapc_exec``
      - Registered entry read, operation apply, entry write, forwarding of the
-       last two writes
+       last three writes
    * - ``aqf_mapc_fetch``
      - Segment loads: owned-handle pool, misses, read fence, load
        completions and buffer reads
@@ -273,16 +274,39 @@ Entry access
 ------------
 
 An operation that proceeds has its segment RAM address registered in stage
-0, which reads its 32-byte word. Stage 1 registers the word. Stage 2 takes
-the entry, applies the operation, sends the result and change and writes the
-whole word back. A read in stage 0 does not see the writes of the two
-operations ahead of it, so stage 2 forwards the newest of those two when the
-row matches.
+0, which requests its 32-byte word. The RAM registers the request in stage 1
+and returns the word in stage 2, where it is registered. Stage 3 takes the
+entry, applies the operation, sends the result and change and writes the
+whole word back.
 
-Hit latency is 6 cycles from the request handshake to ``rsp_valid_o``
-(acceptance, match stage, tag stage, stage 0, stage 1, stage 2 into the
-result queue). The intake-to-enqueue budget of 16 cycles allots 4 cycles to
-the map pipeline, so the /C engine takes 2 cycles of the 3 spare.
+The RAM registers its write requests too, and a read sees every write
+requested at least one cycle before the read request. The read of an
+operation is requested three cycles before its stage 3, so it misses the
+writes of the three operations ahead of it. Stage 3 keeps those three writes
+in registers and takes the newest one whose row matches. For example, three
+updates of one word in consecutive cycles each read the old word from the
+RAM, and the second and third build on the word written by the one before.
+Assertions in ``aqf_mapc_exec`` compare the word used in stage 3 with the
+newest matching write of the last three cycles, and the RAM's word with a
+write made four cycles before when no newer one matches.
+
+Hit latency is 7 cycles from the request handshake to ``rsp_valid_o``
+(acceptance, match stage, tag stage, stages 0 to 3 into the result queue).
+The intake-to-enqueue budget of 16 cycles allots 4 cycles to the map
+pipeline, so the /C engine takes all 3 spare cycles.
+
+Segment RAM
+-----------
+
+The segment RAM is tiled into 128 register files (``fakeregfile_128x64``)
+at full size, 32 rows of 4. The requests are chosen first (entry access
+over copy reads, entry writes over load writes) and then registered in
+front of the macros. The row enables are decoded before that register, so
+each row has its own read and write enable flop. The read and write
+addresses are registered once per group of 16 rows, so no address flop
+drives more than 64 macro pins, and a group loads its address only when one
+of its rows is addressed. Each bit of the write data drives 32 macro pins.
+The output mux picks the row of the last read from a registered row number.
 
 The entry access has the segment RAM first. Segment fills use the write port
 and write-back copies the read port when the entry access leaves it free. A
@@ -345,6 +369,11 @@ page 1 is evicted and written back, and while the program is pending segment
 5 of page 1 is updated. Segment 5 stays dirty. The next write-back of page 1
 waits for the first pass and reads segment 5's old unit from the first one's
 new page before patching it.
+
+The copy engine reads one word a cycle whenever the entry access leaves the
+RAM's read port free. The word arrives two cycles after its read, and the
+words in those two cycles count against the four entries of the output
+queue, so a read is issued only when its word has a place there.
 
 A copy ends only when its last BufWrite has left on ``buf_cmd_o``, so the
 allocator never gets a handle with a write still pending.
@@ -487,8 +516,6 @@ Limitations
 * The written-word bits are written one bit at a time, at a line (one of
   32) and a word (one of 128) decoded apart, and read a line at a time
   through a 32-entry mux.
-* The segment RAM uses the two-port wrapper, which maps to register-file
-  macros at full size.
 
 Verification
 ------------
@@ -531,13 +558,12 @@ second write-back of a page in flight, and reads of unwritten units.
    * - Figure
      - Value
    * - Hit lookup and hit update latency, handshake to result
-     - 6 cycles
+     - 7 cycles
    * - ``unit_mapc_random`` at its seed 7
-     - 1,234 results, 148 page write-backs, 683 NAND reads, 0 mismatches
+     - 1,293 results, 155 page write-backs, 728 NAND reads, 0 mismatches
    * - The same test run by hand with seeds 1 to 6
-     - 780, 1,028, 1,324, 1,319, 1,073 and 1,365 results, so seed 1 falls
-       below the floor of 1,000. The RTL before the match stage gave 864,
-       986, 898, 913, 1,068 and 1,091 (and 1,125 at seed 7).
+     - 1,180, 932, 1,229, 926, 1,038 and 1,149 results, so seeds 2 and 4
+       fall below the floor of 1,000
    * - Intake to die-queue enqueue on a segment hit at the top level
        (``c.mapc_latency_hit.1``, budget 16)
      - 12 cycles in each of 200 samples (10 before the match stage and the
