@@ -299,9 +299,8 @@ Segment RAM
 -----------
 
 The segment RAM is tiled into 128 register files (``fakeregfile_128x64``)
-at full size, 32 rows of 4. The requests are chosen first (entry access
-over copy reads, entry writes over load writes) and then registered in
-front of the macros. The row enables are decoded before that register, so
+at full size, 32 rows of 4. The read and write requests are chosen first
+and then registered in front of the macros. The row enables are decoded before that register, so
 each row has its own read and write enable flop. The read and write
 addresses are registered once per group of 16 rows, so no address flop
 drives more than 64 macro pins, and a group loads its address only when one
@@ -495,14 +494,14 @@ Limitations
 * Firmware writes to the directory through ``dir_req`` are only safe while
   the engine is quiesced and its cache holds none of that page.
 * The engine has been synthesized alone at /C full size (8 sets of 4 ways)
-  and timed before placement at the slow corner with a 3.0 ns clock. Every
-  endpoint in the cache (match stage, victim choices and tag stage) has at
-  least 1,013.6 ps of slack and the entry access at least 1,767.2 ps. The
-  segment RAM's macro pins fail by up to 2,572.1 ps, because their address,
-  enable and data come through the muxes of ``aqf_mapc_data`` (entry access
-  or copy, entry access or load) to 128 register-file macros, on nets of up
-  to 128 pins that do not start at a flop. ``req_valid_i`` to
-  ``req_ready_o`` fails by 11.3 ps.
+  and timed before placement at the slow corner with a 3.0 ns clock. Three
+  endpoints fail, all of them ``req_valid_i`` to ``req_ready_o`` paths, by
+  up to 11.3 ps. Every macro input net of the segment RAM starts at a flop,
+  and the widest macro input net drives 64 pins. The segment RAM's input
+  registers have at least 1,259.7 ps of slack (from the copy engine's job
+  queue) and the entry access at least 1,767.2 ps. The directory RAM's
+  address, write data and enables (76 nets of up to 32 pins) still come
+  from logic, with at least 500.4 ps of slack.
 * The park queues (52 entries each), the no-way segment compare and the
   written-word bits (128 per line) are flops, about 30,000 at full size.
 * A miss read from a page whose write-back has just passed is possible. Such
@@ -566,8 +565,8 @@ second write-back of a page in flight, and reads of unwritten units.
        fall below the floor of 1,000
    * - Intake to die-queue enqueue on a segment hit at the top level
        (``c.mapc_latency_hit.1``, budget 16)
-     - 12 cycles in each of 200 samples (10 before the match stage and the
-       registered RAM address)
+     - 13 cycles in each of 200 samples (12 before the segment RAM inputs
+       were registered)
 
 With this test's buffer model (one command a cycle at most, 30% backpressure)
 and NAND model (reads of 20 to 220 cycles), the results are limited by the
