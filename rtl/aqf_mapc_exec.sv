@@ -49,7 +49,7 @@ module aqf_mapc_exec
     return data_addr_t'({line, seg_word_t'(lpn >> WordEntryWidth)});
   endfunction
 
-  // Stage 0, registered read
+  // Stage 0, read request
   logic       s0_valid_q;
   exec_op_t   s0_q;
   data_addr_t s0_addr_q;
