@@ -1,9 +1,9 @@
 // GC durable count and re-issue carry counts of the write allocator. Data
-// programs of the GC stream enter a ring in placement order, and the durable
-// count moves over a program only when it and every program started before it
-// have passed. The placed total counts whole programs at their start, so a
-// relocated unit is durable once the durable count reaches the placed total
-// seen after its placement.
+// programs of the GC stream enter a ring in placement order and leave it in
+// that order once completed. The durable count takes what left the ring only
+// while no GC program waits for its re-issue or takeover and no re-issued GC
+// unit is carried, so a relocated unit is durable once the durable count
+// reaches the placed total seen after its placement.
 
 `include "aqf_assert.svh"
 
@@ -14,15 +14,17 @@ module aqf_alloc_durable
     input logic clk_i,
     input logic rst_ni,
 
-    // GC data program started, passed, or failed and re-issued
+    // GC data program started, passed, failed or held by a takeover, and
+    // finished after its re-issue or takeover
     input  logic        push_i,
     input  count_t      push_count_i,
     output ring_index_t tail_o,
     output logic        room_o,
     input  logic        mark_i,
     input  ring_index_t mark_ring_i,
-    input  logic        mark_failed_i,
-    input  ring_index_t mark_failed_ring_i,
+    input  logic        wait_i,
+    input  ring_index_t wait_ring_i,
+    input  logic        wait_done_i,
 
     // Re-issued units read back, and the slot whose carried units are done
     input logic      carry_add_i,
@@ -39,6 +41,7 @@ module aqf_alloc_durable
 );
 
   localparam int unsigned CarryWidth = 16;
+  localparam int unsigned WaitWidth = RingIndexWidth + 1;
 
   count_t                         ring_count_q      [RingDepth];
   logic                           ring_passed_q     [RingDepth];
@@ -46,21 +49,30 @@ module aqf_alloc_durable
   ring_index_t                    ring_tail_q;
   logic        [RingIndexWidth:0] ring_used_q;
   logic                           ring_pop;
+  logic        [            31:0] ring_out_q;
+  logic        [   WaitWidth-1:0] wait_q;
+  logic                           durable_move;
   logic        [            31:0] gc_durable_q;
   logic        [            31:0] gc_placed_total_q;
   logic        [  CarryWidth-1:0] carry_host_q      [        2];
   logic        [  CarryWidth-1:0] carry_gc_q;
 
-  // Re-issued GC units hold the durable count until their new programs pass
-  assign ring_pop = (ring_used_q != '0) && ring_passed_q[ring_head_q] && (carry_gc_q == '0);
-  assign room_o   = (ring_used_q < (RingIndexWidth + 1)'(RingDepth));
-  assign tail_o   = ring_tail_q;
+  // A failed or held GC program leaves the ring at its completion, because
+  // its re-issue or takeover needs the GC stream to start programs, and a
+  // full ring would stop that stream for good. The count of what left the
+  // ring reaches the durable count only while nothing waits or is carried.
+  assign ring_pop = (ring_used_q != '0) && ring_passed_q[ring_head_q];
+  assign durable_move = (wait_q == '0) && !wait_i && (carry_gc_q == '0);
+  assign room_o = (ring_used_q < (RingIndexWidth + 1)'(RingDepth));
+  assign tail_o = ring_tail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_head_q       <= '0;
       ring_tail_q       <= '0;
       ring_used_q       <= '0;
+      ring_out_q        <= '0;
+      wait_q            <= '0;
       gc_durable_q      <= '0;
       gc_placed_total_q <= '0;
       for (int unsigned index = 0; index < RingDepth; index++) begin
@@ -77,15 +89,23 @@ module aqf_alloc_durable
       if (mark_i) begin
         ring_passed_q[mark_ring_i] <= 1'b1;
       end
-      if (mark_failed_i) begin
-        ring_passed_q[mark_failed_ring_i] <= 1'b1;
+      if (wait_i) begin
+        ring_passed_q[wait_ring_i] <= 1'b1;
       end
       if (ring_pop) begin
         ring_passed_q[ring_head_q] <= 1'b0;
         ring_head_q                <= ring_head_q + 1'b1;
-        gc_durable_q               <= gc_durable_q + 32'(ring_count_q[ring_head_q]);
       end
       ring_used_q <= ring_used_q + (RingIndexWidth + 1)'(push_i) - (RingIndexWidth + 1)'(ring_pop);
+      wait_q <= wait_q + WaitWidth'(wait_i) - WaitWidth'(wait_done_i);
+
+      // Durable count
+      if (durable_move) begin
+        gc_durable_q <= gc_durable_q + ring_out_q + (ring_pop ? 32'(ring_count_q[ring_head_q]) : '0);
+        ring_out_q <= '0;
+      end else if (ring_pop) begin
+        ring_out_q <= ring_out_q + 32'(ring_count_q[ring_head_q]);
+      end
     end
   end
 
@@ -115,6 +135,8 @@ module aqf_alloc_durable
   assign carry_idle_o[1] = (carry_host_q[1] == '0);
 
   `AQF_ASSERT(durable_ring_room, !(push_i && !room_o), clk_i, rst_ni)
-  `AQF_ASSERT(durable_one_mark, !(mark_i && mark_failed_i), clk_i, rst_ni)
+  `AQF_ASSERT(durable_one_mark, !(mark_i && wait_i), clk_i, rst_ni)
+  `AQF_ASSERT(durable_wait_under, wait_done_i |-> ((wait_q != '0) || wait_i), clk_i, rst_ni)
+  `AQF_ASSERT(durable_wait_over, wait_i |-> (wait_q < WaitWidth'(RingDepth)), clk_i, rst_ni)
 
 endmodule

@@ -243,28 +243,45 @@ module aqf_alloc_finish
     end
   end
 
-  // GC durable count and re-issue carry counts
-  logic fin_gc_data;
+  // GC durable count and re-issue carry counts. A GC data program that
+  // fails or is held by a takeover leaves the durable ring at its completion
+  // and holds the durable count until its slot finishes.
+  logic        fin_gc_data;
+  logic        cpl_wait_q;
+  ring_index_t cpl_wait_ring_q;
+
   assign fin_gc_data = fin_valid_q && (fin_hdr.stream == stream_t'(StreamGc)) && !fin_hdr.summary;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_wait_q      <= 1'b0;
+      cpl_wait_ring_q <= '0;
+    end else begin
+      cpl_wait_q      <= cpl_fire && !cpl_now && (cpl_hdr.stream == stream_t'(StreamGc)) &&
+                         !cpl_hdr.summary;
+      cpl_wait_ring_q <= cpl_hdr.ring;
+    end
+  end
+
   aqf_alloc_durable u_durable (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .push_i            (push_i),
-      .push_count_i      (push_count_i),
-      .tail_o            (ring_tail_o),
-      .room_o            (ring_room_o),
-      .mark_i            (fin_gc_data && fin_cpl_q),
-      .mark_ring_i       (fin_hdr.ring),
-      .mark_failed_i     (fin_gc_data && !fin_cpl_q),
-      .mark_failed_ring_i(fin_hdr.ring),
-      .carry_add_i       (carry_add_i),
-      .carry_i           (carry_i),
-      .done_valid_i      (fin_valid_q),
-      .done_hdr_i        (fin_hdr),
-      .carry_idle_o      (carry_idle_o),
-      .gc_durable_o      (gc_durable_o),
-      .gc_placed_total_o (gc_placed_total_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (push_i),
+      .push_count_i     (push_count_i),
+      .tail_o           (ring_tail_o),
+      .room_o           (ring_room_o),
+      .mark_i           (fin_gc_data && fin_cpl_q),
+      .mark_ring_i      (fin_hdr.ring),
+      .wait_i           (cpl_wait_q),
+      .wait_ring_i      (cpl_wait_ring_q),
+      .wait_done_i      (fin_gc_data && !fin_cpl_q),
+      .carry_add_i      (carry_add_i),
+      .carry_i          (carry_i),
+      .done_valid_i     (fin_valid_q),
+      .done_hdr_i       (fin_hdr),
+      .carry_idle_o     (carry_idle_o),
+      .gc_durable_o     (gc_durable_o),
+      .gc_placed_total_o(gc_placed_total_o)
   );
 
 
