@@ -197,6 +197,43 @@ module aqf_alloc_store
   assign read_room = (32'(result_count) + 32'(port_valid_q && (port_q.kind != OpWrite)) +
                       32'(mem_valid_q) + 32'(rd_valid_q)) < ResultDepth;
 
+  // Release turn. A release job first waits for the copies queued when it
+  // reached the head, because every copy of its handles was decided before
+  // its slot left the lookups. Later copies cannot name its slot, so from
+  // then on the job and the copies take the buffer reads in turn, and a
+  // stream of copy hits cannot hold releases back.
+  logic                     release_armed_q;
+  logic [JobCountWidth-1:0] release_wait_q;
+  logic                     release_turn_q;
+  logic                     release_free;
+  logic                     read_release;
+  logic [JobCountWidth-1:0] copy_count_next;
+
+  assign copy_count_next = copy_count + JobCountWidth'(copy_valid_i && copy_push_ready) -
+                           JobCountWidth'(copy_pop);
+  assign release_free = release_armed_q && (release_wait_q == '0);
+  assign read_release = release_valid && (!copy_valid || (release_free && release_turn_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_armed_q <= 1'b0;
+      release_wait_q  <= '0;
+      release_turn_q  <= 1'b1;
+    end else begin
+      if (release_pop) begin
+        release_armed_q <= 1'b0;
+      end else if (release_valid && !release_armed_q) begin
+        release_armed_q <= 1'b1;
+        release_wait_q  <= copy_count_next;
+      end else if (copy_pop && (release_wait_q != '0)) begin
+        release_wait_q <= release_wait_q - 1'b1;
+      end
+      if (pick_read && copy_valid && release_valid && release_free) begin
+        release_turn_q <= !read_release;
+      end
+    end
+  end
+
   assign want_write = (wq_count_q != '0);
   assign want_read = (copy_valid || release_valid) && read_room;
   assign want_reissue = re_valid_i;
@@ -231,8 +268,8 @@ module aqf_alloc_store
   end
 
   assign wq_pop = pick_write;
-  assign copy_pop = pick_read && copy_valid;
-  assign release_pop = pick_read && !copy_valid && release_last;
+  assign copy_pop = pick_read && !read_release;
+  assign release_pop = pick_read && read_release && release_last;
   assign re_ready_o = pick_reissue;
 
   // A copy of a unit still in the write queue takes its data from there
@@ -257,7 +294,7 @@ module aqf_alloc_store
       pick_op.kind = OpWrite;
       pick_op.addr = wq_q[wq_head_q].addr;
       pick_op.data = wq_q[wq_head_q].data;
-    end else if (pick_read && copy_valid) begin
+    end else if (pick_read && !read_release) begin
       pick_op.kind    = OpCopy;
       pick_op.addr    = '{slot: copy_head.slot, beat: copy_head.beat};
       pick_op.data    = copy_data;
@@ -300,7 +337,7 @@ module aqf_alloc_store
       rd_q        <= mem_q;
 
       // Release walk: beat, then good plane
-      if (pick_read && !copy_valid) begin
+      if (pick_read && read_release) begin
         release_index_q <= release_last ? '0 : release_index_q + 1'b1;
         if (release_last) begin
           release_rank_q <= '0;
@@ -423,6 +460,10 @@ module aqf_alloc_store
   `AQF_ASSERT_NEVER_FULL_PUSH(store_release_full, release_valid_i, !release_push_ready, clk_i,
                               rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(store_result_full, result_push, !result_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT(store_release_wait, release_armed_q |-> (release_wait_q <= copy_count), clk_i, rst_ni)
+  `AQF_ASSERT(store_release_turn,
+              (pick_read && copy_valid && release_free && !release_turn_q) |-> copy_pop, clk_i,
+              rst_ni)
   `AQF_ASSERT(store_release_count, release_valid |-> (release_head.count != '0), clk_i, rst_ni)
   // The die scheduler reads only programs whose writes have all landed
   `AQF_ASSERT(store_ds_after_writes, ds_en_i |-> !wr_slots_o[ds_addr_i.slot], clk_i, rst_ni)
