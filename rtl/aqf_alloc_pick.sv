@@ -112,7 +112,8 @@ module aqf_alloc_pick
       endcase
       handles_ok = !walk_waiting_i[s] ||
                    (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_i[s]));
-      slot_ok = filling_i[s] || start_ok_i[s];
+      // A cursor on a die without a good plane waits for its skip
+      slot_ok = filling_i[s] || (start_ok_i[s] && (die_planes(good_i[s], die_i[s]) != '0));
       eligible[s] = enable_i && ((stream_e'(s) == StreamMap) ? push_room_i : credit_ok_i) &&
                     open_i[s] && handles_ok && slot_ok && room_i[s] && !table_busy_i &&
                     !clear_hold_i[s] && !(clear_pad_i[s] && !pad_i[s] && !summary_i[s]) &&

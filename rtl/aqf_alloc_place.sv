@@ -166,24 +166,41 @@ module aqf_alloc_place
   endfunction
 
   // Stream state
-  sb_phase_e            phase_q     [Streams];
-  superblock_t          superblock_q[Streams];
-  block_mask_t          good_q      [Streams];
-  logic                 gen_q       [Streams];
-  die_t                 die_q       [Streams];
-  wordline_t            wordline_q  [Streams];
-  page_t                base_page_q [Streams];
-  logic          [ 1:0] page_off_q  [Streams];
-  plane_t               plane_q     [Streams];
-  unit_t                unit_q      [Streams];
-  program_unit_t        count_q     [Streams];
-  pending_slot_t        slot_q      [Streams];
-  logic                 summary_q   [Streams];
-  logic                 pad_q       [Streams];
-  logic          [31:0] timer_q     [Streams];
-  die_t                 next_die_q  [Streams];
-  logic                 next_wrap_q [Streams];
-  die_t                 first_die   [Streams];
+  sb_phase_e                   phase_q     [Streams];
+  superblock_t                 superblock_q[Streams];
+  block_mask_t                 good_q      [Streams];
+  logic                        gen_q       [Streams];
+  die_t                        die_q       [Streams];
+  wordline_t                   wordline_q  [Streams];
+  page_t                       base_page_q [Streams];
+  logic          [        1:0] page_off_q  [Streams];
+  plane_t                      plane_q     [Streams];
+  unit_t                       unit_q      [Streams];
+  program_unit_t               count_q     [Streams];
+  pending_slot_t               slot_q      [Streams];
+  logic                        summary_q   [Streams];
+  logic                        pad_q       [Streams];
+  logic          [       31:0] timer_q     [Streams];
+  die_t                        next_die_q  [Streams];
+  logic                        next_wrap_q [Streams];
+  die_t                        first_die   [Streams];
+
+  // A clear can take every plane of the die that a stream's cursor waits
+  // on. That die is then passed over as if its program had been placed. The
+  // skip waits for the clear's hold, which covers the registered die search,
+  // and never runs in two cycles in a row, so the search sees each new die.
+  logic          [Streams-1:0] skip;
+  logic          [Streams-1:0] skip_gap_q;
+  logic          [Streams-1:0] die_empty;
+  logic                        fire_done;
+  logic                        fire;
+  logic          [Streams-1:0] clear_hold;
+
+  for (genvar s = 0; s < Streams; s++) begin : g_skip
+    assign die_empty[s] = (die_planes(good_q[s], die_q[s]) == '0);
+    assign skip[s] = (phase_q[s] == PhaseOpen) && (count_q[s] == '0) && die_empty[s] &&
+                     !clear_hold[s] && !skip_gap_q[s] && !fire_done;
+  end
 
   for (genvar s = 0; s < Streams; s++) begin : g_stream
     assign cursor_die_o[s] = die_q[s];
@@ -203,11 +220,8 @@ module aqf_alloc_place
   assign credit_ok = map_room && push_room;
 
   // Plane-mask clear after a program fail
-  logic                               fire;
-
   logic                               clear_read;
   logic                               clear_apply;
-  logic        [         Streams-1:0] clear_hold;
   logic        [         Streams-1:0] clear_pad;
   logic                               clear_busy;
   stream_t                            clear_stream;
@@ -335,6 +349,7 @@ module aqf_alloc_place
   assign cur_page   = summary_q[pick] ? page_t'(SummaryPage)
                                       : base_page_q[pick] + page_t'(page_off_q[pick]);
   assign entry = 32'({cur_page, unit_q[pick]});
+  assign fire_done = fire && full && summary_q[pick];
 
   assign host_unit_ready_o = fire && (cur_kind == ItemHost);
   assign gc_unit_ready_o = fire && (cur_kind == ItemGc);
@@ -406,6 +421,7 @@ module aqf_alloc_place
       done_stream_o     <= '0;
       done_gen_o        <= 1'b0;
       done_superblock_o <= '0;
+      skip_gap_q        <= '0;
       for (int unsigned s = 0; s < Streams; s++) begin
         phase_q[s]      <= PhaseEmpty;
         superblock_q[s] <= '0;
@@ -520,6 +536,27 @@ module aqf_alloc_place
           end
         end
       end
+
+      // Die without a good plane
+      for (int unsigned s = 0; s < Streams; s++) begin
+        skip_gap_q[s] <= skip[s];
+        if (skip[s]) begin
+          die_q[s]     <= next_die_q[s];
+          summary_q[s] <= 1'b0;
+          if (next_wrap_q[s]) begin
+            if (summary_q[s] || (wordline_q[s] == wordline_t'(LastWordline))) begin
+              phase_q[s]        <= PhaseEmpty;
+              done_valid_o      <= 1'b1;
+              done_stream_o     <= stream_t'(s);
+              done_gen_o        <= gen_q[s];
+              done_superblock_o <= superblock_q[s];
+            end else begin
+              wordline_q[s]  <= wordline_q[s] + 1'b1;
+              base_page_q[s] <= base_page_q[s] + page_t'(PagesPerWordline);
+            end
+          end
+        end
+      end
     end
   end
 
@@ -590,6 +627,8 @@ module aqf_alloc_place
   `AQF_ASSERT(place_grant_has_good_die,
               (sb_grant_valid_i && sb_grant_ready_o) |-> (sb_grant_i.retired != '1), clk_i, rst_ni)
   `AQF_ASSERT(place_plane_good, fire |-> cur_planes[cur_plane], clk_i, rst_ni)
+  `AQF_ASSERT(place_skip_one_done, !(fire_done && (skip != '0)), clk_i, rst_ni)
+  `AQF_ASSERT(place_skip_not_picked, fire |-> !skip[pick], clk_i, rst_ni)
   `AQF_ASSERT(place_index_range, fire |-> (32'(count_q[pick]) < UnitsPerProgram), clk_i, rst_ni)
   `AQF_ASSERT_INIT(place_wordlines_check, (PagesPerBlock - 1) % PagesPerWordline == 0)
 
