@@ -53,7 +53,9 @@ module aqf_alloc_recover
     input  plane_mask_t query_planes_i,
     output logic        query_busy_o,
     input  logic        alloc_valid_i,
+    input  stream_t     alloc_stream_i,
     input  die_t        alloc_die_i,
+    input  superblock_t alloc_superblock_i,
 
     // Completions: no marks in a cycle with one, and those held back
     input logic       cpl_busy_i,
@@ -340,12 +342,15 @@ module aqf_alloc_recover
 
   // Held-slot query of a block. The slices answer the query registered two
   // cycles back, so the answer also counts as busy while the query is newer
-  // than that or a program started on its die in the cycle after it.
-  query_t query;
-  query_t query_q;
-  query_t query_last_q;
-  logic   alloc_last_q;
-  die_t   alloc_last_die_q;
+  // than that or a program of its stream, die and superblock started in the
+  // cycle after it.
+  query_t      query;
+  query_t      query_q;
+  query_t      query_last_q;
+  logic        alloc_last_q;
+  stream_t     alloc_last_stream_q;
+  die_t        alloc_last_die_q;
+  superblock_t alloc_last_superblock_q;
 
   assign query = '{
           stream: query_stream_i,
@@ -356,22 +361,27 @@ module aqf_alloc_recover
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      query_q          <= '0;
-      query_last_q     <= '0;
-      alloc_last_q     <= 1'b0;
-      alloc_last_die_q <= '0;
+      query_q                 <= '0;
+      query_last_q            <= '0;
+      alloc_last_q            <= 1'b0;
+      alloc_last_stream_q     <= '0;
+      alloc_last_die_q        <= '0;
+      alloc_last_superblock_q <= '0;
     end else begin
-      query_q          <= query;
-      query_last_q     <= query_q;
-      alloc_last_q     <= alloc_valid_i;
-      alloc_last_die_q <= alloc_die_i;
+      query_q                 <= query;
+      query_last_q            <= query_q;
+      alloc_last_q            <= alloc_valid_i;
+      alloc_last_stream_q     <= alloc_stream_i;
+      alloc_last_die_q        <= alloc_die_i;
+      alloc_last_superblock_q <= alloc_superblock_i;
     end
   end
 
   assign query_busy_o = query_busy_i[die_channel(
       query_last_q.die
   )] || (query != query_q) || (query_q != query_last_q) ||
-      (alloc_last_q && (alloc_last_die_q == query_die_i));
+      (alloc_last_q && (alloc_last_stream_q == query_stream_i) &&
+       (alloc_last_die_q == query_die_i) && (alloc_last_superblock_q == query_superblock_i));
 
 
   assign query_stream_o = query_q.stream;
