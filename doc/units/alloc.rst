@@ -192,8 +192,8 @@ copy of the handles. Four users share the store's port:
    * - Placement writes
      - Through a 4-entry write queue
      - Round robin with the next two
-   * - Copies, then releases
-     - Read, one beat a grant
+   * - Copies and releases
+     - Read, one beat a grant, in turn once the release job's copies are out
      - Round robin
    * - Re-issue reads
      - Read, one at a time
@@ -295,8 +295,9 @@ the finish holds the release as in Release of a re-issued unit.
 
 ``query_busy_o`` answers the query of two cycles before. It also reads busy
 while the query inputs differ from those of either of the two cycles
-before, and when a program started on the query's die in the cycle before,
-because only a start can make a block busy again. The error handler can
+before, and when a program of the query's stream, die and superblock
+started in the cycle before, because only such a start can make the block
+busy again. The error handler can
 therefore take a low ``query_busy_o`` as it did before.
 
 The issue queue does not read a header. It keeps the program fields of each
@@ -451,6 +452,15 @@ failed planes out. Holding the die until ``take_done`` would stop a GC
 stream whose cursor comes back to that die while it still has re-issued or
 taken-over units to place, and the takeover could never end.
 
+A clear can take the last good plane of the die on which a stream's cursor
+waits for its next program (for example, both planes of die 0 fail in one
+program). The stream then passes over that die as if its program had been
+placed: the cursor moves to the next die with a good plane, a new word line
+starts after the last die, and the superblock is finished when the skip
+passes its last word line or the die's summary program. A skip waits for the
+clear's hold to end, so the die search already sees the new mask, and two
+skips of a stream are at least a cycle apart.
+
 Late-lookup drain
 -----------------
 
@@ -546,6 +556,17 @@ off. ``fence_done`` also waits until no host unit of the old epoch is
 carried, and the GC durable count (``gc_durable_o``) does not move while any
 GC unit is carried.
 
+GC data programs enter the durable ring (``Dies x PendingSlots`` entries) at
+their first unit and leave it in that order once completed. A program that
+fails, or whose completion a takeover holds back, leaves the ring at its
+completion, because its re-issue or takeover needs new GC programs and the
+GC stream cannot start one while the ring is full. The counts of the
+programs that left the ring are added to ``gc_durable_o`` only while no such
+program waits for its slot finish and no GC unit is carried. For example,
+with a failed GC program at the ring head, the GC programs started after it
+still pass and leave the ring, and ``gc_durable_o`` takes all their units at
+once after the re-issued units' new programs have passed.
+
 Pending lookup and buffer commands
 ----------------------------------
 
@@ -563,9 +584,13 @@ A hit queues one ``BufCopy`` (handle of that unit, ``dest``) at the
 channel's store. The copy can leave on ``buf_cmd`` before the result is
 taken.
 
-Each store reads copies ahead of releases, so a release job of a slot is
-read only after every copy decided before the slot was freed, and the
-store's results leave in read order. The channels are merged round robin,
+A release job at the head of a store's release queue first waits for the
+copies that were queued when it got there. Every copy of one of its handles
+was decided before its slot left the lookups, so it is among them. From then
+on the job and the newer copies take the buffer reads in turn, so a lookup
+that hits on the channel every cycle slows the release down to one beat
+every other read but never stops it. The store's results leave in read
+order. The channels are merged round robin,
 and their results alternate round robin with summary writes onto
 ``buf_cmd``. The merge holds nothing, so a result that has left its store is
 on ``buf_cmd``. A handle is named by one slot, except a re-issued unit's,
@@ -628,6 +653,14 @@ marked or carrying re-issued units before one re-issue finishes. The error
 handler re-issues one program at a time and every fail clears planes from
 the stream's mask, but the design does not bound the count of waiting
 failed slots below 32 by itself (see Known limits).
+
+A free pool slot is not all the GC stream needs to start a program. It also
+needs a free name on its cursor's die, room in the durable ring and, when it
+has placed its whole superblock, the close of the superblock before the
+last. A failed or held-back GC program leaves the durable ring at its
+completion (see Re-issued units), so the ring does not wait for a re-issue.
+The other two can still wait for one, which stops every stream (see Known
+limits).
 
 The pool test (``unit_alloc_pool``) runs the unit testbench over 8,000 host
 units with four slots a channel, fails 8% of data programs on one plane and
@@ -802,6 +835,18 @@ Known limits
 * The sustained rate is set by the buffer command stream, not by placement.
 * The count of failed and marked slots waiting on one channel is not
   bounded below ``PoolSlots`` by the design.
+* A failed program keeps its name until its re-issue ends. When all four
+  names of the GC stream on the die its cursor waits on belong to failed
+  programs, the GC stream cannot start a program there, so the re-issue in
+  progress never places a unit and placement stops. The unit testbench can
+  reach it with 12% of GC programs failing and no plane-mask clear.
+* A failed program keeps its superblock from closing until its re-issue
+  ends, and a stream that has placed its whole superblock waits for the
+  superblock before the last to close. When that is a GC superblock whose
+  failed program waits behind the re-issue in progress, the GC stream gets
+  no new superblock and placement stops (``unit_alloc_cpl`` on seeds 1 and
+  3 to 8 of 1 to 9, which the test does not run). Closing such a superblock early is not a fix, because GC
+  could then collect it while the map still points at the failed pages.
 * The clear pads the filling program on the failed die instead of holding
   placement of the stream on that die until the takeover ends (see
   Takeover). The error handler's document asks for the hold.
