@@ -53,36 +53,6 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - ``unit_alloc_port``
-     - The allocator bench offers a pending lookup every cycle, each of a
-       channel 0 unit whose program has not passed, while the die
-       scheduler model reads channel 0's programs every cycle and every
-       buffer command is taken at once. Nearly every lookup hits, so a copy
-       is queued at channel 0's store every cycle, and the store's release
-       reads rarely win the port against the copies. From cycle 584 the
-       completion port stays not ready for more than 1,000 cycles at a
-       time and placement stops. Over 400,000 cycles 398,189 copies and
-       only 460 releases left on the buffer command stream, and the run
-       ends at its watchdog with 678 of 5,000 host units sent. With a
-       lookup offered in 90% or 50% of cycles instead (a changed bench, not
-       kept) the same seed runs to the end with every check passing, so
-       the stall needs a hit on one channel nearly every cycle. Whether the
-       read router can send that many at the top level was not checked.
-   * - ``unit_alloc_cpl``
-     - The allocator bench fails 12% of data programs on one plane, GC
-       programs included, with host and GC traffic. On seed 9 the re-issue
-       of stream 1, die 0, slot 3 is accepted at cycle 7,985 and none of its
-       12 units is ever placed. Every stream stops, no program is left at
-       the die and the run ends at its watchdog. The slot table then holds
-       a failed GC program of die 1 that waits for its own re-issue, and
-       the GC stream's next program is on die 1. The likely cause is that
-       the GC stream, which must place the re-issued units, cannot take the
-       ring slot that the failed GC program holds. Seeds 1 to 8 stop too,
-       seven of them in a re-issue and seed 7 in a takeover that moved no
-       unit. Seeds 1, 2 and 9 also stop when the bench's error handler
-       starts a re-issue only after the takeover before it has ended. With
-       fails on host programs only, those three seeds run to the end with
-       every other check passing.
    * - Read wait and the fourth suspend
      - ``small.read_wait.1`` meets the bound of 250 cycles at the reset
        hold times of 2,000 and 8,000 cycles (longest wait and 99.99th
@@ -131,27 +101,16 @@ Failing tests and missed targets
        test, one run of ``small.err_mixed.1`` passed, while
        ``c.err_mixed.1`` met the same fault (below), so the test stays
        listed.
-   * - ``small.err_six_blocks.2``
-     - Four held programs of word line 2 (both planes of die 0 and one
-       plane of die 3 in the hot stream, one plane of die 1 and both planes
-       of die 2 in the cold stream) are released in one cycle and fail
-       within 3 cycles (6,403 to 6,406). At about cycle 8,724 the allocator's
-       ``place_plane_good`` assertion fires and the run stops. The same
-       fails on word line 0 (``small.err_six_blocks.1``) pass, with every
-       block retired and the data read back. Whether the double-plane fails
-       or the number of blocks in handling causes it was not looked into.
-       On the merged design with the channel slices the test passed in the
-       one run of the full list, so the fault may only have moved; it stays
-       listed until its cause is known.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
        random traffic from cycle 37,830. Program issue stops on every die
-       by cycle 67,414 with 16 programs of channel 0 failed, and from the
-       first progress line (cycle 137,833) on, 256 host commands stay
-       outstanding, none completes and the free count stays at 22, until
-       the watchdog ends the run (2,000,000 cycles). The pool's state
-       cannot be seen from the ports, and with 16 failed programs it cannot
-       have been full of failed programs alone.
+       with 16 programs of channel 0 failed, and 256 host commands stay
+       outstanding until the watchdog ends the run (2,000,000 cycles). A
+       debug build showed a takeover (stream 0, die 0, superblock 7) that
+       read its first marked program and never starts the second, whose
+       completion was taken in and held back, while the fail queue to the
+       error handler is full, so every completion waits and no program is
+       issued. Why the takeover does not go on was not found.
    * - ``small.err_fail_collected.1`` and ``.2``
      - The tests fail their own check that GC took the superblock while its
        failed block was still being handled. On seed 1 (fail on the last
@@ -324,9 +283,11 @@ Known weaknesses
    * - Failed blocks in the error handler
      - The handler keeps at most four failed blocks. Fails of a fifth block
        wait, and five blocks failing with their fails interleaved can hang
-       it. ``err_six_blocks`` fails six blocks within 3 cycles: on word
-       line 0 the run passes, and on word line 2 it stops at an allocator
-       assertion (above).
+       it. ``err_six_blocks`` fails six blocks within 3 cycles on word line
+       0 and on word line 2, and both runs pass. Word line 2 stopped at an
+       allocator assertion until placement skipped a die whose every plane
+       had been cleared from the mask while a stream's cursor waited on
+       it.
    * - Re-issued GC units and the erase rule
      - A re-issued unit now counts as durable only when its new program
        passes, for host flushes and for the GC erase rule.
@@ -372,6 +333,18 @@ Known weaknesses
        the log, the read data behind it waits too.
    * - Map engine sizes
      - One map set is not supported (the set index is still one bit wide).
+   * - Re-issue and a stream's next superblock
+     - A stream that has placed its whole superblock waits for the one
+       before the last to close. A superblock with a failed program that
+       waits behind the current re-issue never closes, so the GC stream
+       gets no new superblock and the re-issue it must place never ends.
+       ``unit_alloc_cpl`` passes at its seed 9, but seeds 1 and 3 to 8 of
+       1 to 9 still stop this way. A failed program also keeps its
+       die-scheduler name until its re-issue ends, so four failed GC
+       programs on one die could hold every GC name of that die; no run of
+       the final design stopped that way. The GC durable ring now lets a
+       failed or held-back program leave it at its completion, so a full
+       ring no longer blocks the GC stream.
    * - Allocator store and pool
      - A channel's pool blocks if all 32 of its slots hold failed
        programs waiting for re-issue. The carry counters take about
