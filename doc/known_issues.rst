@@ -396,15 +396,15 @@ Known weaknesses
        1,154, 1,009, 1,202, 1,187, 825 and 925, so two seeds fall short. The
        test's buffer port and NAND model make map load and write-back traffic
        the limit. Every result returned was correct.
-   * - /C segment RAM timing
-     - The tag stage of ``aqf_mapc_cache`` now has a match stage ahead of it
-       and takes its victim choices a cycle ahead, and all its endpoints
-       have at least +1,013 ps in the unit run. The segment RAM (4,096 x
-       256 bits as 128 register files) still takes its address, enables and
-       data through muxes from logic: 410 macro input nets do not start at
-       a flop, 14 drive 128 macro pins, and the unit run fails by up to
-       2,572 ps at 1,795 endpoints, all on those pins (see the synthesis
-       document).
+   * - /C map engine timing
+     - The tag stage of ``aqf_mapc_cache`` has a match stage ahead of it and
+       takes its victim choices a cycle ahead, and the segment RAM (4,096 x
+       256 bits as 128 register files) takes its inputs from registers, with
+       one address register per 64 macro pins. In its unit run the engine
+       still fails by 11.3 ps at 3 endpoints, all on the path from
+       ``req_valid_i`` to ``req_ready_o``, which gets 600 ps in a unit run,
+       and the 76 input nets of the directory RAM (32 pins each) do not
+       come straight from a flop.
    * - /C segment cache flops
      - The per-word dirty bits and the waiting-operation queues take about
        30,000 flops at full size.
