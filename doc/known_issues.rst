@@ -191,31 +191,28 @@ Failing tests and missed targets
        before the fix that lets the map stream place while the map update
        queues are full, stalled its map write-backs in each of them.
    * - Synthesis timing and storage budgets
-     - The whole design is still not timed, because no run of ``make
-       synth`` has got ``aqf_alloc_pend`` through ABC. The last run, on the
-       RTL before the registered RAM inputs, had finished the registers (+139.7 ps), the read router (+287.2 ps) and
-       the map engine (about 100 minutes of ABC on the map pipeline). The
-       map engine has 7 failing setup endpoints (-230.9 ps, TNS -1,504 ps),
-       all from ``req_valid_i`` or ``quiesce_i`` to ``req_ready_o``, which
-       get 600 ps in a unit run, and 30 macro input nets not from a flop in
-       its write-back buffer and miss pool. The run spent 69 minutes in ABC
-       on the intake's hazard table and had not started the allocator, because
-       the flow ran every unit's Yosys twice at once (fixed in
-       ``syn/syn.mk`` since) and each unit held two of the four job slots.
-       Every other unit that finished in any run has no failing setup
-       endpoint, and by netlist count the design has 197 macros (allocator 49, map
-       engine 22, die scheduler 32, block manager 88, intake 6), within the
-       budgets, with the hazard table at 20,752 flops. No net reaches more
-       than 64 macro pins. In the block manager run on this RTL (min-tree
-       change only) 394 macro input nets did not come straight from a flop,
-       down from 989: the retired-block and record RAMs of the
-       read-modify-write pipeline (360), the free FIFO (32, since
-       registered) and 2 min-tree read enables behind six buffers and
-       inverters, which the check follows only 4 deep. The die scheduler
-       and intake changes have not been through the macro check, and the
-       allocator's summary handle table still takes its inputs through
-       muxes. ``doc/synthesis.rst`` describes where the allocator's gates
-       are, but no change to its slot headers has been written or tried.
+     - The whole design has not been timed at full size, /D or /C.
+       ALLOC_KNOWN On /D every other unit finished with no negative setup
+       slack. The map engine still has 30 macro input nets that do not
+       come from a flop (write-back buffer and miss pool) and the block
+       manager 2 (min-tree read enables behind more buffers than the check
+       follows). On /C the map engine fails by 11.3 ps at 3 endpoints from
+       ``req_valid_i`` to ``req_ready_o``, which get 600 ps in a unit run,
+       and its directory RAM takes its 76 input nets from logic. The /C
+       allocator, block manager, die scheduler and glue runs were stopped
+       to leave the machine to /D, so ``make synth-c`` has not run to its
+       end. The unit netlists of /D come from the revision before the
+       erase hold, the allocator's fail fixes and the registered /C
+       segment RAM. Every run shared the machine with other builds.
+   * - Structure rule
+     - Seven places still read or write a flop array at a random index
+       through more than 64 entries: the intake's per-tag LPN, length and
+       completion status, its handle pairing FIFO, the allocator's GC
+       durable ring, map-stream pass queue and good-block masks, the /D
+       map engine's waiter list links and the /C segment cache's per-word
+       dirty bits. The allocator's selects across slices also add up to
+       512 entries in one cycle. The synthesis document lists each with
+       its fix, and the exceptions kept on purpose with their reasons.
    * - Modules at the split size
      - Counted as lines that are neither blank nor comments, every module
        is now at or under about 600 (``aqf_alloc`` 601, ``aqf_regs`` 584),

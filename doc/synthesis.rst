@@ -1,36 +1,35 @@
 Synthesis and timing
 ====================
 
-We synthesize the full-size /D design (``aqf_ftl_d`` with its default
-geometry: 16 channels of 4 dies, 2,048 superblocks and the 64 KiB map cache)
-with Yosys through the stock OpenROAD flow, and time the netlist with OpenSTA
-at the slow ASAP7 corner against the 3.0 ns clock. The design is built bottom
-up. Each unit of ``aqf_ftl_core`` is synthesized alone as the top, at full
-size and with the same flow configuration (``syn/config.mk``) and constraints
-(``syn/constraints.sdc``). The top and the core glue are synthesized with the
-units as black boxes, and OpenSTA links all the netlists into one
-``aqf_ftl_d`` and times it as a whole, so paths between units are timed too.
+We synthesize both builds at full size with Yosys through the stock OpenROAD
+flow and time the netlists with OpenSTA at the slow ASAP7 corner against the
+3.0 ns clock. ``aqf_ftl_d`` has 16 channels of 4 dies, 2,048 superblocks and
+the 64 KiB map cache. ``aqf_ftl_c`` has 8 channels of 2 dies, 1,024
+superblocks and the NAND map engine. The design is built bottom up. Each
+unit of ``aqf_ftl_core`` is synthesized alone as the top, at full size and
+with the same flow configuration (``syn/config.mk``) and constraints
+(``syn/constraints.sdc``). The top and the core glue are synthesized with
+the units as black boxes, and OpenSTA links all the netlists into one design
+and times it as a whole, so paths between units are timed too.
 
 Running
 -------
 
-``make -j3 synth`` builds every unit, the glue and the timing of the whole
-design in ``build/syn`` and prints a summary. Each unit runs on one core, so
-``-j3`` runs three at a time. One unit alone is built and timed with
-``make synth-unit-aqf_intake``, for example. A reduced geometry is built with
-``SYN_DEFINES``, for example ``make -j3 synth SYN_DEFINES="AQF_CHANNELS=2
-AQF_SUPERBLOCKS=32"``, and its folders get a ``reduced_`` prefix so that the
-full-size results stay.
+``make -j3 synth`` builds every unit of /D, the glue and the timing of the
+whole design in ``build/syn`` and prints a summary, and ``make -j3 synth-c``
+does the same for /C. Each unit runs on one core, so ``-j3`` runs three at a
+time. One unit alone is built and timed with ``make synth-unit-aqf_intake``
+(``SYN_VARIANT=c`` for its /C build). ``make synth-time`` times the whole
+design from the netlists already in ``build/syn`` without rebuilding them. A
+reduced geometry is built with ``SYN_DEFINES``, for example ``make -j3 synth
+SYN_DEFINES="AQF_CHANNELS=2 AQF_SUPERBLOCKS=32"``, and its folders get a
+``reduced_`` prefix so that the full-size results stay.
 
 A unit target asks the flow for the unit's netlist
 (``results/asap7/aqf_ftl_d/<unit>/1_2_yosys.v``) and not for its ``synth``
-target. The flow's rule for the netlist names the netlist and its SDC as two
-targets of one recipe, so under ``make -j`` the ``synth`` target ran that
-recipe twice at once, and every unit was synthesized by two Yosys processes
-side by side, writing the same files and log. The last full-size run, on the
-revision before the registered RAM inputs, still did that (it shows two Yosys processes for
-each unit, with the second start in its log), so its units took two job
-slots each and ``-j4`` built only two units at a time.
+target, because the flow's rule for the netlist names the netlist and its SDC
+as two targets of one recipe, and under ``make -j`` that recipe ran twice at
+once.
 
 .. list-table::
    :header-rows: 1
@@ -38,174 +37,58 @@ slots each and ``-j4`` built only two units at a time.
    * - File
      - Contents
    * - ``syn/config.mk``
-     - Flow configuration, shared with the layout run
+     - Flow configuration of both builds, shared with the layout run
    * - ``syn/constraints.sdc``
      - Clock, port delays and the one timing exception
    * - ``syn/sta.tcl``
      - OpenSTA script that writes the timing report
    * - ``syn/read_reports.py``
      - Adds up the cell statistics of the top and the units, reads the
-       timing report and prints the summary
+       Yosys run times and the timing report, and prints the summary
    * - ``syn/syn.mk``
-     - The ``synth``, ``synth-units`` and ``synth-unit-<unit>`` targets
+     - The ``synth``, ``synth-c``, ``synth-time``, ``synth-units`` and
+       ``synth-unit-<unit>`` targets
 
-The results land in ``build/syn``, in one variant folder per unit
-(``aqf_intake`` for example), ``glue`` for the top and ``aqf_ftl_d`` for the
-timing of the whole design:
+The results land in ``build/syn``, in one folder per build and unit
+(``aqf_ftl_d/aqf_intake`` for example), ``glue`` for the top and the build's
+own name for the timing of the whole design:
 
 .. list-table::
    :header-rows: 1
 
    * - File
      - Contents
-   * - ``results/asap7/aqf_ftl_d/<variant>/1_2_yosys.v``
+   * - ``results/asap7/<build>/<unit>/1_2_yosys.v``
      - Netlist of a unit or of the glue
-   * - ``results/asap7/aqf_ftl_d/glue/aqf_ftl_d.v``
-     - Glue netlist as OpenSTA reads it
-   * - ``reports/asap7/aqf_ftl_d/<variant>/synth_stat.txt``
+   * - ``reports/asap7/<build>/<unit>/synth_stat.txt``
      - Cells by kind and area (Yosys)
-   * - ``reports/asap7/aqf_ftl_d/<variant>/timing.rpt``
+   * - ``reports/asap7/<build>/<unit>/timing.rpt``
      - WNS, TNS, the worst paths, the worst path and the failing endpoints of
        every unit, and the macro input nets
-   * - ``reports/asap7/aqf_ftl_d/<variant>/timing.paths.rpt``
-     - Full text of the five worst paths
-   * - ``logs/asap7/aqf_ftl_d/<variant>/1_2_yosys.log``
-     - Yosys log, with run time and peak memory on its last line
-   * - ``summary_<variant>.txt``
+   * - ``logs/asap7/<build>/<unit>/1_2_yosys.log``
+     - Yosys log, with its wall and CPU time on its last line
+   * - ``summary_<build>_<unit>.txt``
      - The summary printed by make
 
-The timing script also checks the macro inputs. The architecture asks for
-every macro bank to have its own registered address, write enable and data,
-so that no net drives more than 64 macro pins before placement. For every
-data input of every macro (the clock pins aside) it finds the driving net,
-counts the macro pins on it and follows it back through buffers and
-inverters. The report lists every net to more than 64 macro pins
-(``SYN_MACRO_FANOUT``) and every net that does not come straight from a flop,
-with the first macro pin it reaches. A tie cell is not counted. A port
+The summary gives each unit's cells, flops, macros and the wall and CPU
+time of its Yosys run (the synthesis step, ABC included; the read step
+before it takes a few seconds). The timing script also checks the macro
+inputs. For every data input of every macro (the clock pins aside) it finds
+the driving net, counts the macro pins on it and follows it back through
+buffers and inverters, up to 4 deep. The report lists every net to more than
+64 macro pins and every net that does not come straight from a flop. A port
 counts as not registered in a unit run, because the flop is in another unit,
-so the whole-design run is the one that decides.
+so the whole-design run is the one that decides. The summary script fails
+when a report, a log line or one of its sections is missing, when a line
+does not parse, or when the counts do not add up, so a broken run never
+passes as a clean one.
 
-The summary script fails when a report or one of its sections is missing,
-when a line in a section does not parse, when the cell kinds do not add up to
-the cell count, or when the failing endpoints per unit do not add up to the
-total. A broken run therefore never passes as a clean one.
-
-Why bottom up
--------------
-
-The flow maps the logic to cells with ABC after the flops are mapped, and
-``SYNTH_ARGS = -noabc`` only removes the ``abc -fast`` pass inside
-``synth``. The final ABC run uses the flow's timing script
-(``abc_speed.script``, five rounds of restructuring and mapping).
-
-The flat full-size netlist is about 3.1 million generic gates before ABC.
-We measured this with Yosys on the elaborated design (``proc``, ``memory``,
-``memory_map`` and ``techmap`` with the hierarchy kept, about six minutes):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Gates after ``techmap``
-     - Flops
-   * - Hazard table (``aqf_hazard``)
-     - 693,353
-     - 83,018
-   * - Allocator pending table (``aqf_alloc_pend``)
-     - 506,110
-     - 40,454
-   * - Round-robin arbiters, all instances
-     - 243,403
-     - 
-   * - Intake (``aqf_intake``)
-     - 173,294
-     - 13,888
-   * - FIFOs, all instances
-     - 167,071
-     - 
-   * - Die scheduler channels, all 16
-     - 151,200
-     - 
-   * - Intake pickers, all 5
-     - 150,565
-     - 
-   * - Map pipeline (``aqf_map_pipe``)
-     - 135,638
-     - 9,488
-
-ABC got this as one 197 MB netlist and did not finish in over 20 minutes,
-with either script. Two changes bring the time down. With
-``SYNTH_HIERARCHICAL = 1`` every module above ``SYNTH_MINIMUM_KEEP_SIZE``
-(1,000 NAND2 equivalents on ASAP7) keeps its hierarchy and ABC maps one module
-at a time. Building the units as separate runs then lets three of them map in
-parallel. The slow modules are still slow on their own. The allocator pending
-table took about 18 minutes in ABC, the hazard table about 16 minutes, and
-the map pipeline, which is 514 AND levels deep as ABC reads it, about 40
-minutes. These times were taken on a loaded machine.
-
-On the reshaped design ABC ran for over an hour on each of the allocator
-pending module (``aqf_alloc_pend``) and the map pipeline (``aqf_map_pipe``)
-without finishing. To see why, we elaborated each module alone with Yosys
-(``proc``, ``opt``, ``memory``, ``techmap``, its submodules flattened in),
-counted the gates by RTL source line, and ran the commands of the ABC speed
-script one at a time on the map pipeline's AIG:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Gates after ``techmap``
-     - Flops
-     - Where the gates are
-   * - ``aqf_alloc_pend``
-     - 270,840
-     - 58,178
-     - The slot headers (``hdr_q``, 16 channels of 32 pool slots of 66
-       bits, 33,792 flops) are read at random by the completion (31,600
-       gates), the re-issue (23,400), the issue (15,800) and the block
-       query (15,800), each through a 512-to-1 multiplexer. The writes into
-       the slot state (allocation, the carry counts, which are incremented
-       in place through two more such reads, completion and release) take
-       about 72,000 gates more.
-   * - ``aqf_map_pipe``
-     - 132,495
-     - 12,570
-     - The valid, dirty, busy and pseudo-LRU bits of the 512 sets (7,680
-       flops) are written by five separate statements, each at the stage 2
-       set and its own way, so every flop gets its own chain of decoded
-       write enables.
-
-The map pipeline is 241,247 AIG nodes and 514 levels deep (the any-dirty OR
-runs through all 512 sets in one chain). ``&syn2`` took 3 s, ``&if -g``
-18 s and ``&nf`` 6 s on it, but ``&dch`` had not finished after 14 minutes
-and ``dch`` of the area script had not finished after 30 minutes. The speed
-script computes choices six times (``&dch`` once and ``&synch2`` five times)
-and the area script once, so neither ABC script of the flow gets through
-these modules in reasonable time, and no flow setting splits a module. With
-the AIG balanced first (63 levels) ``&dch`` had not finished after 6 minutes
-either, so the depth is not the main cause. When the map pipeline writes the whole 15-bit row of its set once,
-computed from the stage 2 read, it has 80,814 cells and 116,051 AIG nodes,
-and ``&dch`` finishes in 485 s. All these times were taken on a machine
-loaded with other builds.
-
-That row version is the one in the full run. ABC read its map pipeline in the full run as
-98,756 AND nodes and still 514 levels deep, because the any-dirty OR was
-computed in a variable of the reset ``always_ff``, one set after the other.
-The slang frontend also warned there, and for the waiter list pointers of
-``aqf_map_miss``, that the asynchronous load value was missing, since such
-variables become flops with no reset value. Both are now computed in
-``always_comb``, the any-dirty OR as a reduction of one flag per set, and
-the whole design elaborates without a frontend warning. Elaborated alone
-(``proc``, ``memory``, ``techmap``), the map pipeline's longest path went
-from 514 cells to 67. It has not been through ABC in this form.
-
-The round-robin arbiter was a large part of the gate count because it
-searched the requesters from the last grant with a 32-bit index sum, a
-compare and a variable bit select per requester. It now masks the requesters
-above the last grant and picks the lowest one with an add and an OR encoder,
-which gives the same grant (checked against the old version with a Yosys SAT
-miter from reset, 20 cycles at 3 and 4 requesters, 16 at 5, 14 at 8 and 4 at
-64).
+The flow maps the logic to cells with ABC after the flops, whatever
+``SYNTH_ARGS`` says, and the flat full-size netlist of about 3.1 million
+generic gates did not get through ABC in over 20 minutes. With
+``SYNTH_HIERARCHICAL = 1`` every module above 1,000 NAND2 equivalents keeps
+its hierarchy and ABC maps one module at a time, and building the units as
+separate runs lets several of them map in parallel.
 
 Flow settings
 -------------
@@ -216,8 +99,11 @@ Flow settings
    * - Setting
      - Value
      - Reason
+   * - ``SYN_VARIANT``
+     - ``d`` or ``c``
+     - Picks the build: its file list, its defines and its results folder
    * - ``SYN_TOP``
-     - ``aqf_ftl_d`` or a unit
+     - ``aqf_ftl_d``, ``aqf_ftl_c`` or a unit
      - Builds one unit alone at the same geometry, settings and constraints
    * - ``SYNTH_HDL_FRONTEND``
      - ``slang``
@@ -309,256 +195,337 @@ it, the report also gives the worst path of every unit on which no net drives
 more than 32 pins (``SYN_FANOUT``). Each path row gives the slack, the
 arrival, the number of cells and the largest net fanout on the path.
 
+Structure for synthesis
+-----------------------
+
+State that belongs to one channel or one die is kept and worked on in that
+channel's slice, and no flop array is read or written at a random index
+through a mux of more than 64 entries. A larger table is sliced, or is a RAM
+read a cycle ahead. Four structures broke this badly enough that ABC did not
+finish them in reasonable time, and they were rebuilt:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Before
+     - Now
+   * - Allocator pending table
+     - 512 slot headers of 66 bits in flops, read at a random channel and
+       slot through 512-to-1 muxes from four places; ABC ran over an hour
+       on ``aqf_alloc_pend`` without finishing
+     - One slice per channel (``aqf_alloc_chan``) with its 32 headers, name
+       map, unit store, completions and releases; work from outside the
+       channel goes through a registered request and a registered select
+   * - Die scheduler class lists
+     - 320 heads and tails read and written at a random die and class; ABC
+       stopped after 44 minutes on ``aqf_diesched_lists``
+     - The 20 lists of a channel in that channel's slice
+   * - /D map set state
+     - Valid, dirty, busy and pseudo-LRU bits of 512 sets in flops,
+       written by five statements at computed indices, and an OR over all
+       sets; about 100 minutes of ABC on ``aqf_map_pipe``
+     - One 15-bit row per set in a register file, read a cycle ahead and
+       written once, with the two rows in flight forwarded, and a count of
+       dirty lines
+   * - Block manager tables
+     - Write data, address and enables of the retired-block and record
+       RAMs from the read-modify-write pipeline, 360 macro input nets not
+       from a flop
+     - A third pipeline stage registers them, with forwarding over the two
+       writes in flight
+
+The /C segment cache's tag stage got a match stage of its own and victim
+choices made a cycle ahead, and the GC walker keeps the victim's retired
+mask in walk order instead of reading it at the block index.
+
+A full-size elaboration of both builds (``proc`` in Yosys, then every mux,
+shift and memory port with a signal index traced to its array and line) found
+the cases below. The first group is kept on purpose. The second group breaks
+the rule and has not been fixed yet, so it is also in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Array, entries x width at /D
+     - Why
+   * - ``aqf_hazard`` (writes at the insert tag, reads at the queued tag)
+     - Entry valid, state, count, type and LPN range, 256 x 1 to 31
+     - Every entry is compared with every new command in every cycle, so
+       the entries must be flops. The one random read goes straight into a
+       register.
+   * - ``aqf_hazard_count``
+     - Captured compare vectors, 256 x 1
+     - A one-bit pick from the vector that the compare has just written
+   * - ``aqf_intake_done`` (``remaining_q``, ``busy_q``)
+     - 256 x 6 and 256 x 1
+     - Every entry counts down or is read whole (``idle_o``) in one cycle,
+       and the writes are decoders
+   * - Allocator selects across slices
+     - 32 slots in a slice, then 16 channels (512 in all)
+     - The two selects are registered on each side, but the slice's 32-way
+       select and the channel select sit in one cycle in the completion,
+       the issue check and the takeover views
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Array, entries x width at /D
+     - Fix
+   * - ``aqf_intake`` and ``aqf_intake_done``
+     - Per-tag LPN and length, 256 x 38, read at four types' picks and at
+       the completion, and completion status, 256 x 7
+     - A two-port RAM read a cycle ahead of the registered pick
+   * - ``aqf_intake_write``
+     - Handle pairing FIFO, 256 x 14 in flops
+     - The FIFO over a RAM with a prefetched head
+   * - ``aqf_alloc_durable``
+     - GC durable ring, 256 x 7
+     - A RAM with the head read a cycle ahead, or the passed bits kept by
+       die and slot in the slices
+   * - ``aqf_alloc_mappass``
+     - Map-stream pass queue, 128 x 31 (the map stream exists only in /C,
+       where the queue has 32 entries)
+     - Size it by the /C build only
+   * - ``aqf_alloc_place``, ``aqf_alloc_summary``
+     - Good-block masks read at stream and die, 192 x 4 and 768 x 1
+     - Keep the masks in the channel slices, or register the row a cycle
+       ahead
+   * - ``aqf_map_miss``
+     - Waiter list links, 128 x 7, read by all 32 slots, and the free
+       flags
+     - A successor register per slot, or the links in a RAM read a cycle
+       ahead
+   * - ``aqf_mapc_cache`` (/C only)
+     - Per-word dirty bits, 32 lines x 128 words, written at a random line
+       and word
+     - Keep them only for lines in flight, or in a RAM
+
+The RAM wrappers also select among the outputs of their macro rows. That
+reads macros, not flops, so it is outside the rule, but it is deep for the
+/C segment RAM (32 rows of 256 bits) and directory (32 rows of 39 bits).
+
 Macros
 ------
 
-The architecture allows at most 250 macros in all, 64 in the allocator and 8
+The architecture allows at most 250 macros in /D, 64 in the allocator and 8
 in the intake, and asks for every macro bank to have its own registered
-address, write enable and data. The counts below come from the netlists of
-the last run where the unit finished, and from the elaborated netlist
-(before ABC) where it did not. Registering the RAM inputs did not change
-any count.
+address, write enable and data. The /D counts below come from the unit
+netlists of the run described under Results.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Macros
-     - Source
+     - Macros at /D
    * - Allocator
      - 49 ``fakeram7_2048x39`` (three per channel for the unit store, one
-       for the summary handles)
-     - Elaborated netlist, synthesis not finished
-   * - Map engine
+       for the summary handles), counted from the elaborated netlist
+   * - Map engine /D
      - 8 ``fakeram7_2048x39`` and 8 ``fakeram7_256x32`` (cache data and
-       tags), 4 ``fakeregfile_64x64`` (write-back buffer) and 2
-       ``fakeregfile_128x64`` (miss pool), 22 in all
-     - Unit netlist
+       tags), 6 ``fakeregfile_128x64`` (set state rows and miss pool) and 4
+       ``fakeregfile_64x64`` (write-back buffer), 26 in all
    * - Block manager
      - 78 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64`` and 8
        ``fakeram7_256x256``, 88 in all
-     - Unit netlist
    * - Die scheduler
      - 32 ``fakeregfile_128x64``
-     - Unit netlist of an earlier RTL
    * - Intake
      - 4 ``fakeram7_2048x39`` (handles) and 2 ``fakeregfile_128x64``
        (sequence numbers), 6 in all
-     - Unit netlist
 
-That makes 197 macros, within all three limits.
+That makes 201 macros, within all three limits. The /C map engine has 160:
+32 ``fakeram7_2048x39`` for the directory and 128 ``fakeregfile_128x64`` for
+the segment RAM, which must have one read and one write port.
 
 The wrappers ``aqf_ram_1p`` and ``aqf_ram_2p`` pass an access to the macros
-in the cycle it is made. When an array spans several macro rows, they
-decode each row's enable from the address, so even with registered inputs
-those enables come through logic. ``aqf_ram_2p_reg`` registers the row
-enables (decoded in front of the register), the address and the data, so
-every macro pin comes straight from a flop. A read returns two cycles after
-its request instead of one, and because reads and writes pass the same
-register, a read still sees exactly the writes requested before its own
-cycle. The allocator's unit store registers its macro inputs itself, behind
-its own port arbitration, and the intake's handle banks already did. The
-allocator's summary handle table (one macro) still takes its request, write
-enable, address and data through muxes. The allocator has not been through
-the macro check, because it has not finished synthesis. The map engine's
-30 such nets are given under Results.
-
-The macro input check of the unit runs found no net to more than 64 macro
-pins. The widest are 32 pins in the block manager and 2 in the intake. The
-nets that do not come straight from a flop are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Last run before these changes
-     - Changed since
-     - Left
-   * - Block manager
-     - 989
-     - Min-tree RAMs and the free FIFO behind ``aqf_ram_2p_reg``
-     - 394 in a unit run before the free FIFO change (below)
-   * - Die scheduler
-     - 101
-     - Descriptor RAM, free-id ring and link RAM behind
-       ``aqf_ram_2p_reg``
-     - Not measured, the unit run did not finish
-   * - Intake
-     - 4 (row enables of the sequence-number register files)
-     - Sequence numbers behind ``aqf_ram_2p_reg``
-     - Not measured
-   * - Allocator
-     - Not measured
-     - Unit store inputs registered
-     - Not measured
-
-The block manager run (RTL with the min-tree change, before the free FIFO
-change) left 394 nets. The write data, address and enables of the
-retired-block RAM (273 nets) and the write data, row enables and read
-address of the record RAM (87 nets) come from the read-modify-write
-pipeline, which reads a record at the issue and writes it back from stage
-B, so registering them needs a third stage and forwarding over two
-operations. The free FIFO's 32 row enables have since moved behind
-``aqf_ram_2p_reg``. The last 2 are the read enables of min-tree levels 4
-and 5. We followed the first by hand in the netlist: it comes from its own
-flop in the wrapper through two buffers, an inverter and three buffers that
-ABC put in, and the check follows buffers and inverters only 4 deep, so it
-reports logic. The second was not followed.
+in the cycle it is made, and decode each macro row's enable from the
+address. ``aqf_ram_2p_reg`` registers the row enables (decoded in front of
+the register), the address and the data, so every macro pin comes straight
+from a flop, and a read returns two cycles after its request instead of
+one. Both share their tiling (``aqf_ram_2p_tiles``), which can also keep one
+address register per group of rows so that no register drives more than 64
+macro pins, as the /C segment RAM does.
 
 Results
 -------
 
 Slack is setup slack before placement at the slow corner, on data pins
-only. Hold is at the slow corner with ideal clocks, so it means little
+only, and hold is at the slow corner with ideal clocks, so it means little
 before the layout run. Each unit is timed with its own ports constrained as
 described above, so these slacks include the paths from unit inputs to unit
-outputs. All runs shared the machine with other builds.
+outputs, which get 600 ps. The Yosys times are the synthesis step of the
+flow. Every run shared the machine with simulation builds and other
+synthesis runs (load average 10 to 28 on 8 cores), so the CPU time is the
+figure for one core and the wall time is longer.
 
-The figures come from three sets of runs, on different RTL:
+The /D units below were built by ``make -j3 synth`` on the revision in which
+the channel slices and the other changes of this document were merged.
+Three later changes are not in these netlists: the erase hold in the core
+glue, the allocator's program-fail fixes (durable ring, store arbitration,
+the skip of a die with no planes left) and the /C segment RAM registers. The
+last adds a parameter to ``aqf_ram_2p_tiles`` whose default keeps the
+earlier logic, which the /D units use.
 
-* ``make synth -k -j4`` on the revision before the registered RAM inputs
-  and the other changes described above (the full run below).
-  It still ran every unit's Yosys twice at once (see Running).
-* ``make synth-unit-aqf_blkmgr`` and ``make synth-unit-aqf_diesched`` on
-  this RTL. The block manager run had the min-tree change but not the free
-  FIFO change. The die scheduler run was stopped in ABC on the class lists
-  (136,626 AND nodes, 33 levels deep, 27 minutes of CPU time in 44), to
-  leave the machine to the full run.
-* The unit targets of ``make synth`` on an earlier revision, for the
-  units that the full run had not finished.
-
-.. list-table::
+.. list-table:: /D at full size
    :header-rows: 1
 
    * - Unit
      - Cells
      - Flops
      - Macros
-     - Area (um\ :sup:`2`)
      - Worst setup slack
      - Hold
-     - Yosys wall time
-     - Run
+     - Macro inputs not from a flop
+     - Yosys wall, CPU
+   * - ``aqf_intake``
+     - 411,572
+     - 39,534
+     - 6
+     - +562.3 ps
+     - -14.7 ps, 39 endpoints
+     - 0
+     - 52:22, 30:53
+   * - ``aqf_map_dram``
+     - 195,078
+     - 21,717
+     - 26
+     - +453.1 ps
+     - -1.1 ps, 2 endpoints
+     - 30 (write-back buffer and miss pool)
+     - 25:18, 8:49
+   * - ``aqf_diesched``
+     - 259,973
+     - 34,606
+     - 32
+     - +232.3 ps
+     - met
+     - 0
+     - 15:39, 10:24
+   * - ``aqf_blkmgr``
+     - 73,377
+     - 11,585
+     - 88
+     - +166.9 ps
+     - -1.1 ps, 2 endpoints
+     - 2 (min-tree read enables, see below)
+     - 4:40, 2:22
    * - ``aqf_regs``
-     - 13,048
+     - 13,313
      - 2,193
      - 0
-     - 1,824
-     - +139.7 ps
+     - +141.2 ps
      - met
-     - 1:00
-     - Full run
+     - 0
+     - 2:04, 0:41
+   * - ``aqf_errhdl``
+     - 13,924
+     - 2,283
+     - 0
+     - +157.4 ps
+     - met
+     - 0
+     - 1:13, 0:44
    * - ``aqf_rdroute``
      - 1,341
      - 116
      - 0
-     - 145
      - +287.2 ps
      - met
-     - 0:09
-     - Full run
-   * - ``aqf_blkmgr``
-     - 69,669
-     - 10,786
-     - 88
-     - 53,296
-     - +149.4 ps
-     - -1.1 ps, 2 endpoints
-     - 7:26
-     - This RTL, before the free FIFO change
-   * - ``aqf_diesched``
-     - not finished
-     -
-     - 32 (elaborated)
-     -
-     -
-     -
-     - stopped after 44 minutes in ABC on
-       ``aqf_diesched_lists``
-     - This RTL
-   * - ``aqf_intake``
-     - 411,537
-     - 39,474
-     - 6
-     - 64,490
-     - +562.3 ps
-     - -14.7 ps, 39 endpoints
-     - 57:21
-     - Earlier unit runs
+     - 0
+     - 0:25, 0:05
    * - ``aqf_gc``
-     - 99,976
-     - 15,561
+     - 114,958
+     - 17,981
      - 0
-     - 13,487
-     - +419.2 ps
-     - -14.7 ps, 2 endpoints
-     - 7:27
-     - Earlier unit runs
-   * - ``aqf_errhdl``
-     - 13,920
-     - 2,283
+     - +449.8 ps
+     - -1.8 ps, 1 endpoint
      - 0
-     - 1,911
-     - +155.4 ps
-     - met
-     - 1:01
-     - Earlier unit runs
+     - 8:39, 6:42
    * - ``aqf_alloc``
-     - not finished
-     -
-     - 49 (elaborated)
-     -
-     -
-     -
-     - not started
-     - Full run
-   * - ``aqf_map_dram``
-     - 237,887
-     - 29,466
-     - 22
-     - 61,655
-     - -230.9 ps, 7 endpoints
-     - -1.1 ps, 2 endpoints
-     - 2:01:37
-     - Full run
+     - ALLOC_CELLS
+     - ALLOC_FLOPS
+     - ALLOC_MACROS
+     - ALLOC_SLACK
+     - ALLOC_HOLD
+     - ALLOC_MACRO_NETS
+     - ALLOC_TIME
 
-The map engine is the only unit with failing setup endpoints (TNS
--1,504 ps). All 7 are paths from its inputs to its outputs, from
-``req_valid_i`` and ``quiesce_i`` to ``req_ready_o`` (20 cells, 2,031 ps),
-which get only 600 ps in a unit run, so they are not yet failures inside
-the core. Its worst path that ends inside the unit has +641.9 ps, from
-``req_valid_i`` to the read address of the miss pool. Its macro check
-found 30 nets not from a flop, the read enable and address of the
-write-back buffer (6 nets to 4 pins each) and the enables and addresses of
-the miss pool (24 nets to 2 pins each), and no net to more than 8 macro
-pins.
+GC's figures come from ``make synth-unit-aqf_gc`` on the revision with the
+split GC engine, whose GC RTL is the same as above. The hazard table has
+20,752 flops (``aqf_hazard`` 20,133 and ``aqf_hazard_count`` 619), within its
+limit of 24,000. No net drives more than 64 macro pins in any unit. The two
+nets of the block manager are min-tree read enables that come from their own
+flops in the wrapper through more buffers and inverters than the check
+follows. The map engine's 30 are the read enable and address of the
+write-back buffer and the enables and addresses of the miss pool, which are
+not registered yet because the pool's read side would add a cycle to the
+first answer of a miss.
 
-The hazard table of the intake run on an earlier revision has 20,752 flops
-(``aqf_hazard`` 20,133 and ``aqf_hazard_count`` 619), within its limit of
-24,000.
+WHOLE_D
 
-When it was stopped, the full run had finished the registers, the read router
-and the map engine. The map engine's Yosys took 2:01 in each of its two
-copies with 28% of a core, because the machine's load average was about 30
-on 8 cores, and ABC spent about 100 minutes on ``aqf_map_pipe``. The intake
-had spent 69 minutes in ABC on the hazard table  and was
-mapping its smaller modules. The allocator, block manager, die scheduler,
-GC and error handler had not started, because each running unit held two
-of the four job slots. ABC read the map pipeline as 98,756 AND nodes, 514 levels
-deep, and the hazard table as 405,966 AND nodes, 24 levels deep.
+The /C units were built alone at full size, on three revisions, and the
+whole /C design has not been timed:
 
-The glue alone (``aqf_ftl_d`` with the units as black boxes) was 514 cells
-in the earlier unit runs, and the die scheduler of that RTL finished
-later with 230,677 cells, 32 macros and +168 ps. The glue was then timed by
-hand with the six units that had finished, using ``syn/sta.tcl`` on their
-netlists with the allocator, the map engine and the die scheduler left as
-black boxes. That run (604,285 cells, 94 macros) had a worst setup slack of
-+193.1 ps, from ``buf_rsp_i`` to ``buf_rsp_ready_o``, and no failing
-endpoint. Paths into or out of the three black boxes have no timing figure.
+.. list-table:: /C at full size
+   :header-rows: 1
 
-The whole design was not timed. ``make synth`` times it only once every unit
-netlist is there, and the allocator and the map engine have not got through
-ABC in any run. The last whole-design timing was taken before the
-allocator's pending table was pooled and the intake's handle RAM was
-banked. Its failing endpoints all sat behind nets to 66 or more macro pins
-in those two tables, and both are gone.
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst setup slack
+     - Yosys wall, CPU
+     - Revision
+   * - ``aqf_map_nand``
+     - 222,172
+     - 36,373
+     - 160
+     - -11.3 ps, 3 endpoints, all ``req_valid_i`` to ``req_ready_o``
+     - 10:46, 10:18
+     - With the registered segment RAM
+   * - ``aqf_intake``
+     - 385,359
+     - 37,941
+     - 6
+     - +562.3 ps
+     - 51:45, 33:32
+     - Before the changes of this document (intake RTL unchanged since)
+   * - ``aqf_gc``
+     - 107,278
+     - 16,464
+     - 0
+     - +445.8 ps
+     - 7:45, 5:48
+     - The split GC engine (GC RTL unchanged since)
+   * - ``aqf_regs``
+     - 13,206
+     - 2,173
+     - 0
+     - +181.0 ps
+     - 2:13, 0:51
+     - The split registers (unchanged since)
+   * - ``aqf_errhdl``
+     - 13,521
+     - 2,220
+     - 0
+     - +132.3 ps
+     - 1:22, 0:34
+     - As the /D run
+   * - ``aqf_rdroute``
+     - 1,332
+     - 116
+     - 0
+     - +287.2 ps
+     - 0:17, 0:05
+     - As the /D run
+
+Before the segment RAM was registered, the /C map engine failed by up to
+2,572 ps at 1,795 endpoints, all pins of the segment RAM, whose address came
+from 31 levels of logic and drove 128 macro pins. Its directory RAM still
+takes its 76 input nets from logic (32 macro pins each). The /C allocator,
+block manager and die scheduler and the /C glue were started and then
+stopped, to leave the machine to the /D run, so ``make synth-c`` has not run
+to its end.
