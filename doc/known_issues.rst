@@ -192,7 +192,11 @@ Failing tests and missed targets
        queues are full, stalled its map write-backs in each of them.
    * - Synthesis timing and storage budgets
      - The whole design has not been timed at full size, /D or /C.
-       ALLOC_KNOWN On /D every other unit finished with no negative setup
+       On /D the allocator fails by up to 922 ps at 14,960 endpoints,
+       every failing path running through one unbuffered net of 86 pins
+       from ``host_unit_valid_i``; its worst path without a net over 32
+       pins has +316.6 ps, and its summary handle table takes 45 input nets
+       from logic. Every other /D unit finished with no negative setup
        slack. The map engine still has 30 macro input nets that do not
        come from a flop (write-back buffer and miss pool) and the block
        manager 2 (min-tree read enables behind more buffers than the check
@@ -219,16 +223,12 @@ Failing tests and missed targets
        except ``aqf_ftl_core`` with 1,068, nearly all unit instances and
        their connections.
    * - CI time
-     - The aim is ten minutes for ``.ci/run``. The run of the landed tree
-       on a clean clone with an empty HOME took 1,712 seconds on 8 cores:
-       lint 36, tests 1,134 (with elab beside them), planted faults 539
-       (beside the tests, from their end). The three top-level builds ran
-       at once in 341 to 360 seconds of wall time each (463 to 895 s of
-       CPU time), and the longest runs were ``c.gc_overwrite_relocating.1``
-       (470 s), ``small.gc_slow_reads.1`` (461 s) and
-       ``perf.latency_gc.1`` (376 s). The run before this one's build
-       changes, without /C, took 1,857 seconds. The build changes are
-       described in the testbench document.
+     - The aim is ten minutes for ``.ci/run``. The last full run, on a
+       clean clone with an empty HOME and with synthesis on the same
+       machine, took 1,213 seconds on 8 cores: lint 96, tests 872 (with
+       elab beside them, 219) and planted faults 243. The longest runs were
+       ``c.gc_overwrite_relocating.1`` (317 s), ``small.gc_slow_reads.1``
+       (298 s) and ``perf.latency_gc.1`` (284 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path) but checked only

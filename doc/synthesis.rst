@@ -445,13 +445,26 @@ earlier logic, which the /D units use.
      - 0
      - 8:39, 6:42
    * - ``aqf_alloc``
-     - ALLOC_CELLS
-     - ALLOC_FLOPS
-     - ALLOC_MACROS
-     - ALLOC_SLACK
-     - ALLOC_HOLD
-     - ALLOC_MACRO_NETS
-     - ALLOC_TIME
+     - 1,008,776
+     - 91,746
+     - 49
+     - -922.0 ps, 14,960 endpoints (below)
+     - -11.4 ps, 23 endpoints
+     - 45 (summary handle table)
+     - 1:09:35, 52:10
+
+The allocator fails by up to 922 ps (TNS -2,371,560 ps) at 14,960
+endpoints, 14,772 of them in the pending table. Every failing path starts at
+``host_unit_valid_i`` and runs through one net of 86 pins, which is not
+buffered before placement, and 24 to 40 cells. The worst path of the unit
+on which no net drives more than 32 pins has +316.6 ps (``query_die_i`` to
+``query_busy_o``), so the failures come from that fan-out at the unit's
+input and are for the layout run or a registered copy of the input to
+settle. The allocator is also the largest unit by far, with 1,008,776
+cells and 91,746 flops, and its size has not been broken down yet. Its 45 macro input nets that do not come from a flop are
+the write enable, address and data of the summary handle table, which is
+still written through muxes. Its Yosys run took 52:10 of CPU time, under
+the hour, and 1:09:35 of wall time on the loaded machine.
 
 GC's figures come from ``make synth-unit-aqf_gc`` on the revision with the
 split GC engine, whose GC RTL is the same as above. The hazard table has

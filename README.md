@@ -86,7 +86,7 @@ make mutants  # planted one-line faults against their catching tests
 make model    # Murphi protocol models (needs the rumur package)
 ```
 
-`.ci/run` runs lint, test, elab and mutants (1,712 seconds on 8 cores in the last run, of which the tests took 1,134). The file lists of the two builds are
+`.ci/run` runs lint, test, elab and mutants (1,213 seconds on 8 cores in the last full run, of which the tests took 872, while synthesis shared the machine). The file lists of the two builds are
 `rtl/aqf_ftl_d.f` and `rtl/aqf_ftl_c.f`. Documents are in `doc/`: the interface specification
 (`interface.rst`), the unit designs (`units/`), the design review, the test
 plan and the known issues.
@@ -103,10 +103,10 @@ plan and the known issues.
 | Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.4114, reference 6.4513, ratio 0.9938, over a window of 57,344 host units after the fill and 7 warm-up chunks of 28,672 units; run 35,222,695 cycles | `make wa` (`wa.wa_steady.1`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
-| Planted faults caught | all but at most 2 waived | 28 of 30 caught, 2 equivalent and waived | `make mutants` |
+| Planted faults caught | all but at most 2 waived | 29 of 30 caught, 1 equivalent and waived (one row's tests widened after a run where it survived, then caught alone) | `make mutants` |
 | Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 13 cycles, mean 11.63, over 200 samples while GC collected (26,578 GC units and 128 erases during the samples); map misses in the same run max 309 cycles, mean 198, over 34 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
 | Intake to die-queue enqueue, segment hit (/C, small geometry) | at most 16 cycles | 12 cycles, max and mean | `make test` (`c.mapc_latency_hit.1`) |
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; covers run to depth 34, a suspend reached at step 23 and a watched host read at step 32 (cover task run alone) | `make formal` |
-| Synthesis at full size, slow corner, 3.0 ns | no negative setup slack; at most 250 macros in /D (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table; every macro input from a flop; each unit's Yosys run under an hour on one core | /D, on the merged channel slices before the erase hold and the allocator's fail fixes: every unit but the allocator finished with no negative setup slack (worst +141.2 ps, the registers), the longest Yosys run the intake's at 30:53 of CPU time (52:22 wall on a loaded machine); ALLOC_STATE The whole design has not been timed. Macros come to 201 (allocator 49, counted from its elaborated netlist, intake 6), the hazard table has 20,752 flops, no net drives more than 64 macro pins and 32 macro input nets do not come from a flop (map engine 30, block manager 2). /C: the map engine fails by 11.3 ps at 3 endpoints (`req_valid_i` to `req_ready_o`) with 160 macros and 76 directory RAM nets not from a flop; intake, GC, registers, error handler and read router have no negative slack; allocator, block manager, die scheduler and the whole design not run (see `doc/synthesis.rst`) | `make synth`, `make synth-c`, `make synth-unit-<unit>` |
+| Synthesis at full size, slow corner, 3.0 ns | no negative setup slack; at most 250 macros in /D (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table; every macro input from a flop; each unit's Yosys run under an hour on one core | /D, on the merged channel slices before the erase hold and the allocator's fail fixes: every unit but the allocator finished with no negative setup slack (worst +141.2 ps, the registers), the longest Yosys run the intake's at 30:53 of CPU time (52:22 wall on a loaded machine); the allocator (1,008,776 cells) fails by 922 ps at 14,960 endpoints, all behind one unbuffered net of 86 pins from `host_unit_valid_i`, with +316.6 ps on its worst path without a net over 32 pins, and took 52:10 of CPU time. The whole design has not been timed. Macros come to 201 (allocator 49, counted from its elaborated netlist, intake 6), the hazard table has 20,752 flops, no net drives more than 64 macro pins and 32 macro input nets do not come from a flop (map engine 30, block manager 2). /C: the map engine fails by 11.3 ps at 3 endpoints (`req_valid_i` to `req_ready_o`) with 160 macros and 76 directory RAM nets not from a flop; intake, GC, registers, error handler and read router have no negative slack; allocator, block manager, die scheduler and the whole design not run (see `doc/synthesis.rst`) | `make synth`, `make synth-c`, `make synth-unit-<unit>` |

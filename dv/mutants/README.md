@@ -23,3 +23,9 @@ from the data-path lines of the allocator's completion handling
 (`aqf_alloc_chan` and `aqf_alloc_finish`), so that a fault in a channel
 slice's completion path is planted too. Rows whose code moved into new files
 (M02, M07, M15, M23, M32) keep their fault on the moved line.
+
+M19 (the GC durable ring's tail) survived a run once the ring was changed
+to let failed GC programs leave it, because only the allocator tests with
+GC program fails move that tail. Its row now runs every allocator unit test
+that passes, and `unit_alloc_take`, `unit_alloc_pool`, `unit_alloc_cpl` and
+others catch it.
