@@ -191,7 +191,11 @@ Failing tests and missed targets
        before the fix that lets the map stream place while the map update
        queues are full, stalled its map write-backs in each of them.
    * - Synthesis timing and storage budgets
-     - The whole design has not been timed at full size, /D or /C.
+     - The whole /D design, timed from unit netlists of the revision
+       before the erase hold and the allocator's fail fixes, has a worst
+       setup slack of -779.1 ps at 10,201 endpoints, all in the allocator,
+       on paths from the placement cursor through one unbuffered net of
+       164 pins and up to 50 cells. The whole /C design has not been timed.
        On /D the allocator fails by up to 922 ps at 14,960 endpoints,
        every failing path running through one unbuffered net of 86 pins
        from ``host_unit_valid_i``; its worst path without a net over 32

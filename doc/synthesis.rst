@@ -477,7 +477,20 @@ write-back buffer and the enables and addresses of the miss pool, which are
 not registered yet because the pool's read side would add a cycle to the
 first answer of a miss.
 
-WHOLE_D
+``make synth`` then timed the whole /D design from these netlists and the
+glue of the same revision. Its worst setup slack is -779.1 ps, with a TNS of
+-1,743,700 ps over 10,201 failing endpoints, and hold misses by 1.1 ps at 2
+endpoints. The failing endpoints are in the allocator, and the worst paths
+start at the placement stage's cursor (``cursor_die_o``), whose net drives
+164 pins and is not buffered before placement, and run through up to 50
+cells to the GC placed total. The worst path that ends in each other unit
+has positive slack: GC +165.7 ps (from the same allocator net), the intake
++306.3 ps, the error handler +421.0 ps, the map engine +512.4 ps, the block
+manager +997.7 ps, the die scheduler +1,064.0 ps and the registers
++1,168.8 ps, and the top's ports +169.0 ps. The OpenSTA run had not
+written the rest of its report (failing endpoints per unit, paths below the
+fan-out limit and the macro input check of the whole design) when these
+figures were taken, so they are not given here.
 
 The /C units were built alone at full size, on three revisions, and the
 whole /C design has not been timed:

@@ -109,4 +109,4 @@ plan and the known issues.
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; covers run to depth 34, a suspend reached at step 23 and a watched host read at step 32 (cover task run alone) | `make formal` |
-| Synthesis at full size, slow corner, 3.0 ns | no negative setup slack; at most 250 macros in /D (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table; every macro input from a flop; each unit's Yosys run under an hour on one core | /D, on the merged channel slices before the erase hold and the allocator's fail fixes: every unit but the allocator finished with no negative setup slack (worst +141.2 ps, the registers), the longest Yosys run the intake's at 30:53 of CPU time (52:22 wall on a loaded machine); the allocator (1,008,776 cells) fails by 922 ps at 14,960 endpoints, all behind one unbuffered net of 86 pins from `host_unit_valid_i`, with +316.6 ps on its worst path without a net over 32 pins, and took 52:10 of CPU time. The whole design has not been timed. Macros come to 201 (allocator 49, counted from its elaborated netlist, intake 6), the hazard table has 20,752 flops, no net drives more than 64 macro pins and 32 macro input nets do not come from a flop (map engine 30, block manager 2). /C: the map engine fails by 11.3 ps at 3 endpoints (`req_valid_i` to `req_ready_o`) with 160 macros and 76 directory RAM nets not from a flop; intake, GC, registers, error handler and read router have no negative slack; allocator, block manager, die scheduler and the whole design not run (see `doc/synthesis.rst`) | `make synth`, `make synth-c`, `make synth-unit-<unit>` |
+| Synthesis at full size, slow corner, 3.0 ns | no negative setup slack; at most 250 macros in /D (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table; every macro input from a flop; each unit's Yosys run under an hour on one core | /D, on the merged channel slices before the erase hold and the allocator's fail fixes: every unit but the allocator finished with no negative setup slack (worst +141.2 ps, the registers), the longest Yosys run the intake's at 30:53 of CPU time (52:22 wall on a loaded machine); the allocator (1,008,776 cells) fails by 922 ps at 14,960 endpoints, all behind one unbuffered net of 86 pins from `host_unit_valid_i`, with +316.6 ps on its worst path without a net over 32 pins, and took 52:10 of CPU time. The whole design, timed from those netlists, has a worst setup slack of -779.1 ps at 10,201 endpoints, all in the allocator behind one unbuffered net of 164 pins from its placement cursor; every other unit's worst path has positive slack. Macros come to 201 (allocator 49, counted from its elaborated netlist, intake 6), the hazard table has 20,752 flops, no net drives more than 64 macro pins and 32 macro input nets do not come from a flop (map engine 30, block manager 2). /C: the map engine fails by 11.3 ps at 3 endpoints (`req_valid_i` to `req_ready_o`) with 160 macros and 76 directory RAM nets not from a flop; intake, GC, registers, error handler and read router have no negative slack; allocator, block manager, die scheduler and the whole design not run (see `doc/synthesis.rst`) | `make synth`, `make synth-c`, `make synth-unit-<unit>` |
