@@ -100,7 +100,7 @@ Failing tests and missed targets
        With the forced program and erase fails of the
        test, one run of ``small.err_mixed.1`` passed, while
        ``c.err_mixed.1`` met the same fault (below), so the test stays
-       listed.
+       listed. In the last full run of the list both tests passed.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
        random traffic from cycle 37,830. Program issue stops on every die
