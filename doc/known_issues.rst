@@ -176,10 +176,9 @@ Failing tests and missed targets
        completion. The same test passes on /D. The cause was not found.
    * - /C tests outside ``make test``
      - ``c.gc_episodes.1``, ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``,
-       ``c.read_wait.1``, ``c.err_mixed.2``, ``c.mapc_reserve_floor.1`` and
-       ``c.mapc_dir_window.1`` (``make test-top-c-long``) are kept out of
-       ``make test``. In the one run of the /C list on the current RTL,
-       ``c.mapc_dir_window.1`` passed in 98 seconds. ``c.gc_episodes.1``,
+       ``c.read_wait.1``, ``c.err_mixed.2`` and ``c.mapc_reserve_floor.1``
+       (``make test-top-c-long``) are kept out of ``make test``.
+       ``c.gc_episodes.1``,
        ``c.gc_reserve_floor.1``, ``c.read_wait.1`` and
        ``c.mapc_reserve_floor.1`` stopped at their watchdogs of 8,000,000
        cycles with no other error, so each fails, and ``c.gc_slow_reads.1``

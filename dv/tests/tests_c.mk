@@ -44,7 +44,8 @@ C_TESTS_ERR := \
 
 C_TESTS_MAP := \
   mapc_writeback_races:1:+max_cycles=4000000,+quiet \
-  mapc_latency_hit:1:+max_cycles=1000000,+quiet
+  mapc_latency_hit:1:+max_cycles=1000000,+quiet \
+  mapc_dir_window:1:+max_cycles=2000000,+quiet
 
 # Tests that had not finished when the list was last run (see the known
 # issues), outside make test until they have
@@ -54,8 +55,7 @@ C_TESTS_LONG := \
   gc_slow_reads:1:+max_cycles=16000000,+quiet,+tprog=600,+tbers=2000 \
   read_wait:1:+max_cycles=8000000,+quiet,+suspend_hold=2000,+suspend_hold_last=8000 \
   err_mixed:2:+max_cycles=16000000,+quiet,+tprog=600,+tbers=2000,+cpl_stall=20,+buf_stall=20 \
-  mapc_reserve_floor:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
-  mapc_dir_window:1:+max_cycles=2000000,+quiet
+  mapc_reserve_floor:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000
 
 C_TESTS := $(C_TESTS_HOST) $(C_TESTS_GC) $(C_TESTS_ERR) $(C_TESTS_MAP)
 
