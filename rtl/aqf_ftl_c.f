@@ -27,6 +27,9 @@ rtl/aqf_hazard_count.sv
 rtl/aqf_hazard.sv
 rtl/aqf_intake_pick.sv
 rtl/aqf_intake_split.sv
+rtl/aqf_intake_bank.sv
+rtl/aqf_intake_queue.sv
+rtl/aqf_intake_pairing.sv
 rtl/aqf_intake_write.sv
 rtl/aqf_intake_done.sv
 rtl/aqf_intake.sv

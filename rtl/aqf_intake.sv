@@ -3,7 +3,8 @@
 // older conflicting command remains. Eligible commands go to one queue per
 // type and are split into units there. Unit completions are counted per tag,
 // and a command leaves the table when the broadcast of its retire has passed,
-// which releases its host completion.
+// which releases its host completion. The per-tag fields are kept in four
+// banks of 64 tags, and every pick is made within a bank.
 
 `include "aqf_assert.svh"
 
@@ -81,61 +82,70 @@ module aqf_intake
     output logic idle_o
 );
 
-  localparam int unsigned QueueDepth = 2;
   localparam int unsigned WideLpnWidth = HostLpnWidth + 1;
   localparam int unsigned Types = 4;
+  // Flushes need no fields, so the banks have one reader per other type.
+  localparam int unsigned Readers = Types - 1;
+  localparam int unsigned GroupTags = 64;
+  localparam int unsigned Groups = Tags / GroupTags;
+  localparam int unsigned IndexWidth = $clog2(GroupTags);
 
   typedef logic [WideLpnWidth-1:0] wide_lpn_t;
+  typedef logic [IndexWidth-1:0] index_t;
 
-  typedef struct packed {
-    tag_t    tag;
-    lpn_t    first;
-    length_t length;
-  } queued_t;
-
-  logic                  alive_q;
+  logic                     alive_q;
 
   // Intake stage
-  logic                  cmd_accept;
-  logic                  in_valid_q;
-  host_cmd_t             in_cmd_q;
-  wide_lpn_t             in_last_q;
-  logic                  in_abort;
+  logic                     cmd_accept;
+  logic                     in_valid_q;
+  host_cmd_t                in_cmd_q;
+  wide_lpn_t                in_last_q;
+  logic                     in_abort;
 
   // Insertion stage
-  logic                  ins_valid_q;
-  logic                  ins_abort_q;
-  host_cmd_t             ins_cmd_q;
-  logic                  ins_write;
+  logic                     ins_valid_q;
+  logic                     ins_abort_q;
+  host_cmd_t                ins_cmd_q;
+  logic                     ins_write;
 
-  // Per-tag command fields
-  host_lpn_t             lpn_q           [ Tags];
-  length_t               length_q        [ Tags];
+  // Tag banks
+  index_t                   pick_index       [ Types] [ Groups];
+  host_lpn_t                pick_lpn         [ Types] [ Groups];
+  length_t                  pick_length      [ Types] [ Groups];
+  index_t                   bank_index       [Groups] [Readers];
+  host_lpn_t                bank_lpn         [Groups] [Readers];
+  length_t                  bank_length      [Groups] [Readers];
+  logic                     read_done_valid;
+  tag_t                     read_done_tag;
+  unit_index_t              read_done_index;
+  unit_status_e             read_done_status;
+  index_t                   cpl_index        [Groups];
+  host_lpn_t                cpl_lpn          [Groups];
+  cpl_status_e              cpl_status       [Groups];
+  unit_index_t              cpl_worst        [Groups];
 
   // Hazard table
-  logic      [ Tags-1:0] eligible;
-  logic      [ Tags-1:0] table_valid;
-  host_op_e              table_op        [ Tags];
-  logic      [ Tags-1:0] dispatch;
-  logic      [ Tags-1:0] retire;
-  logic                  bcast_valid;
-  tag_t                  bcast_tag;
-  logic                  handles_valid;
-  tag_t                  handles_tag;
+  logic         [ Tags-1:0] eligible;
+  logic         [ Tags-1:0] table_valid;
+  host_op_e                 table_op         [  Tags];
+  logic         [ Tags-1:0] dispatch;
+  logic         [ Tags-1:0] retire;
+  logic                     bcast_valid;
+  tag_t                     bcast_tag;
+  logic                     handles_valid;
+  tag_t                     handles_tag;
 
   // Sequence numbers
-  seq_t                  seq_q;
+  seq_t                     seq_q;
 
   // Dispatch queues
-  logic      [ Tags-1:0] type_request    [Types];
-  logic      [ Tags-1:0] type_grant      [Types];
-  tag_t                  type_index      [Types];
-  logic      [Types-1:0] type_pick;
-  logic      [Types-1:0] queue_in_ready;
-  logic      [Types-1:0] queue_out_valid;
-  logic      [Types-1:0] queue_pop;
-  queued_t               queue_in        [Types];
-  queued_t               queue_head      [Types];
+  logic         [ Tags-1:0] type_request     [ Types];
+  logic         [ Tags-1:0] type_dispatch    [ Types];
+  logic         [Types-1:0] queue_out_valid;
+  logic         [Types-1:0] queue_pop;
+  tag_t                     queue_tag        [ Types];
+  lpn_t                     queue_first      [ Types];
+  length_t                  queue_length     [ Types];
 
   // Ports open one cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,11 +216,46 @@ module aqf_intake
 
   assign ins_write = ins_valid_q && !ins_abort_q && (ins_cmd_q.op == HostWrite);
 
-  always_ff @(posedge clk_i) begin
-    if (ins_valid_q) begin
-      lpn_q[ins_cmd_q.tag]    <= ins_cmd_q.lpn;
-      length_q[ins_cmd_q.tag] <= ins_cmd_q.length;
+  // Tag banks
+  // Bank reads are wired by type on the bank side and by group on the queue
+  // side.
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      for (int unsigned r = 0; r < Readers; r++) begin
+        bank_index[g][r]  = pick_index[r][g];
+        pick_lpn[r][g]    = bank_lpn[g][r];
+        pick_length[r][g] = bank_length[g][r];
+      end
+      pick_lpn[HostFlush][g]    = '0;
+      pick_length[HostFlush][g] = '0;
     end
+  end
+
+  for (genvar g = 0; g < Groups; g++) begin : g_bank
+    aqf_intake_bank #(
+        .Group    (g),
+        .GroupTags(GroupTags),
+        .Readers  (Readers)
+    ) u_bank (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .ins_valid_i       (ins_valid_q),
+        .ins_abort_i       (ins_abort_q),
+        .ins_tag_i         (ins_cmd_q.tag),
+        .ins_lpn_i         (ins_cmd_q.lpn),
+        .ins_length_i      (ins_cmd_q.length),
+        .read_done_valid_i (read_done_valid),
+        .read_done_tag_i   (read_done_tag),
+        .read_done_index_i (read_done_index),
+        .read_done_status_i(read_done_status),
+        .pick_index_i      (bank_index[g]),
+        .pick_lpn_o        (bank_lpn[g]),
+        .pick_length_o     (bank_length[g]),
+        .cpl_index_i       (cpl_index[g]),
+        .cpl_lpn_o         (cpl_lpn[g]),
+        .cpl_status_o      (cpl_status[g]),
+        .cpl_worst_o       (cpl_worst[g])
+    );
   end
 
   // Sequence numbers
@@ -226,7 +271,7 @@ module aqf_intake
 
   assign seq_next_o = seq_q;
 
-  // Dispatch, one pick per type and cycle
+  // Dispatch, one pick per type, group and cycle
   for (genvar type_id = 0; type_id < Types; type_id++) begin : g_type
     always_comb begin
       for (int unsigned i = 0; i < Tags; i++) begin
@@ -234,49 +279,28 @@ module aqf_intake
       end
     end
 
-    aqf_intake_pick #(
-        .Width(Tags)
-    ) u_pick (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .request_i(type_request[type_id]),
-        .advance_i(queue_in_ready[type_id]),
-        .valid_o  (type_pick[type_id]),
-        .grant_o  (type_grant[type_id]),
-        .index_o  (type_index[type_id])
-    );
-
-    assign queue_in[type_id] = '{
-            tag: type_index[type_id],
-            first: lpn_t'(lpn_q[type_index[type_id]]),
-            length: length_q[type_index[type_id]]
-        };
-
-    // The queue is sized by its ready alone, so its count is unused.
-    /* verilator lint_off PINCONNECTEMPTY */
-    aqf_fifo #(
-        .T    (queued_t),
-        .Depth(QueueDepth)
+    aqf_intake_queue #(
+        .GroupTags(GroupTags)
     ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (type_pick[type_id]),
-        .in_ready_o (queue_in_ready[type_id]),
-        .in_data_i  (queue_in[type_id]),
-        .out_valid_o(queue_out_valid[type_id]),
-        .out_ready_i(queue_pop[type_id]),
-        .out_data_o (queue_head[type_id]),
-        .count_o    ()
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .request_i    (type_request[type_id]),
+        .dispatch_o   (type_dispatch[type_id]),
+        .read_index_o (pick_index[type_id]),
+        .read_lpn_i   (pick_lpn[type_id]),
+        .read_length_i(pick_length[type_id]),
+        .head_valid_o (queue_out_valid[type_id]),
+        .head_pop_i   (queue_pop[type_id]),
+        .head_tag_o   (queue_tag[type_id]),
+        .head_first_o (queue_first[type_id]),
+        .head_length_o(queue_length[type_id])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   always_comb begin
     dispatch = '0;
     for (int unsigned type_id = 0; type_id < Types; type_id++) begin
-      if (queue_in_ready[type_id]) begin
-        dispatch = dispatch | type_grant[type_id];
-      end
+      dispatch = dispatch | type_dispatch[type_id];
     end
   end
 
@@ -289,9 +313,9 @@ module aqf_intake
       .rst_ni      (rst_ni),
       .cmd_valid_i (queue_out_valid[HostRead]),
       .cmd_pop_o   (queue_pop[HostRead]),
-      .cmd_tag_i   (queue_head[HostRead].tag),
-      .cmd_first_i (queue_head[HostRead].first),
-      .cmd_length_i(queue_head[HostRead].length),
+      .cmd_tag_i   (queue_tag[HostRead]),
+      .cmd_first_i (queue_first[HostRead]),
+      .cmd_length_i(queue_length[HostRead]),
       .map_valid_o (rd_map_valid_o),
       .map_ready_i (rd_map_ready_i),
       .map_o       (rd_map_o)
@@ -306,9 +330,9 @@ module aqf_intake
       .rst_ni      (rst_ni),
       .cmd_valid_i (queue_out_valid[HostTrim]),
       .cmd_pop_o   (queue_pop[HostTrim]),
-      .cmd_tag_i   (queue_head[HostTrim].tag),
-      .cmd_first_i (queue_head[HostTrim].first),
-      .cmd_length_i(queue_head[HostTrim].length),
+      .cmd_tag_i   (queue_tag[HostTrim]),
+      .cmd_first_i (queue_first[HostTrim]),
+      .cmd_length_i(queue_length[HostTrim]),
       .map_valid_o (trim_map_valid_o),
       .map_ready_i (trim_map_ready_i),
       .map_o       (trim_map_o)
@@ -316,7 +340,7 @@ module aqf_intake
 
   // Flush fences
   assign fence_valid_o        = queue_out_valid[HostFlush];
-  assign fence_tag_o          = queue_head[HostFlush].tag;
+  assign fence_tag_o          = queue_tag[HostFlush];
   assign queue_pop[HostFlush] = fence_valid_o && fence_ready_i;
 
   // Write handles and units
@@ -336,16 +360,18 @@ module aqf_intake
       .handles_tag_o  (handles_tag),
       .cmd_valid_i    (queue_out_valid[HostWrite]),
       .cmd_pop_o      (queue_pop[HostWrite]),
-      .cmd_tag_i      (queue_head[HostWrite].tag),
-      .cmd_first_i    (queue_head[HostWrite].first),
-      .cmd_length_i   (queue_head[HostWrite].length),
+      .cmd_tag_i      (queue_tag[HostWrite]),
+      .cmd_first_i    (queue_first[HostWrite]),
+      .cmd_length_i   (queue_length[HostWrite]),
       .wr_unit_valid_o(wr_unit_valid_o),
       .wr_unit_ready_i(wr_unit_ready_i),
       .wr_unit_o      (wr_unit_o)
   );
 
   // Unit completions and host completions
-  aqf_intake_done u_done (
+  aqf_intake_done #(
+      .GroupTags(GroupTags)
+  ) u_done (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .alive_i           (alive_q),
@@ -372,7 +398,14 @@ module aqf_intake
       .bcast_tag_i       (bcast_tag),
       .table_valid_i     (table_valid),
       .table_op_i        (table_op),
-      .lpn_i             (lpn_q),
+      .read_done_valid_o (read_done_valid),
+      .read_done_tag_o   (read_done_tag),
+      .read_done_index_o (read_done_index),
+      .read_done_status_o(read_done_status),
+      .cpl_index_o       (cpl_index),
+      .cpl_lpn_i         (cpl_lpn),
+      .cpl_status_i      (cpl_status),
+      .cpl_worst_i       (cpl_worst),
       .host_cpl_valid_o  (host_cpl_valid_o),
       .host_cpl_ready_i  (host_cpl_ready_i),
       .host_cpl_o        (host_cpl_o),

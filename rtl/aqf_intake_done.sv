@@ -1,14 +1,21 @@
-// Completion side of the intake. Unit completions are counted per tag and
-// the read status is kept, and a command retires from the hazard table with
-// its last unit. The host completion is released by the retire broadcast,
-// picked round-robin from the pending tags and built from the tag's state,
-// which stays unchanged until the host takes it.
+// Completion side of the intake. Unit completions are counted per tag, read
+// results go to the tag banks for the status, and a command retires from the
+// hazard table with its last unit. The host completion is released by the
+// retire broadcast. Every group of 64 tags picks its pending tags round-robin
+// into a slot with the status and LPN read from its bank, and the slots take
+// turns into the completion queue. A tag's state stays unchanged until the
+// host takes its completion.
 
 `include "aqf_assert.svh"
 
 module aqf_intake_done
   import aqf_pkg::*;
-(
+#(
+    parameter int unsigned GroupTags = 64,
+    localparam int unsigned Groups = Tags / GroupTags,
+    localparam int unsigned IndexWidth = $clog2(GroupTags),
+    localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic alive_i,
@@ -44,8 +51,17 @@ module aqf_intake_done
     input  logic     [Tags-1:0] table_valid_i,
     input  host_op_e            table_op_i   [Tags],
 
-    // First LPN of every tag
-    input host_lpn_t lpn_i[Tags],
+    // Read results to the tag banks
+    output logic         read_done_valid_o,
+    output tag_t         read_done_tag_o,
+    output unit_index_t  read_done_index_o,
+    output unit_status_e read_done_status_o,
+
+    // Completion reads in the tag banks
+    output logic        [IndexWidth-1:0] cpl_index_o [Groups],
+    input  host_lpn_t                    cpl_lpn_i   [Groups],
+    input  cpl_status_e                  cpl_status_i[Groups],
+    input  unit_index_t                  cpl_worst_i [Groups],
 
     // Host completions
     output logic      host_cpl_valid_o,
@@ -56,41 +72,53 @@ module aqf_intake_done
 );
 
   localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+
+  typedef logic [GroupWidth-1:0] group_t;
 
   typedef struct packed {
     logic valid;
     tag_t tag;
   } unit_event_t;
 
+  typedef struct packed {
+    tag_t        tag;
+    cpl_status_e status;
+    host_lpn_t   lpn;
+    unit_index_t worst;
+  } slot_t;
+
   // Unit completions
-  unit_event_t                      read_done_q;
-  unit_index_t                      read_index_q;
-  unit_status_e                     read_status_q;
-  unit_event_t                      write_done_q;
-  unit_event_t                      trim_done_q;
-  logic                             fence_done_q;
-  tag_t                             fence_done_tag_q;
-  logic         [         Tags-1:0] unit_hit;
+  unit_event_t                              read_done_q;
+  unit_index_t                              read_index_q;
+  unit_status_e                             read_status_q;
+  unit_event_t                              write_done_q;
+  unit_event_t                              trim_done_q;
+  logic                                     fence_done_q;
+  tag_t                                     fence_done_tag_q;
+  logic         [  Tags-1:0]                unit_hit;
 
   // Per-tag state
-  logic         [         Tags-1:0] busy_q;
-  logic         [         Tags-1:0] cpl_pending_q;
-  length_t                          remaining_q      [Tags];
-  cpl_status_e                      status_q         [Tags];
-  unit_index_t                      worst_q          [Tags];
-  logic         [         Tags-1:0] released;
+  logic         [  Tags-1:0]                busy_q;
+  logic         [  Tags-1:0]                cpl_pending_q;
+  length_t                                  remaining_q      [  Tags];
+  logic         [  Tags-1:0]                released;
+
+  // Group picks and slots
+  logic         [Groups-1:0]                pick_valid;
+  logic         [Groups-1:0][GroupTags-1:0] pick_grant;
+  logic         [Groups-1:0]                slot_load;
+  logic         [  Tags-1:0]                picked;
+  logic         [Groups-1:0]                slot_valid_q;
+  slot_t                                    slot_q           [Groups];
+  logic         [Groups-1:0]                slot_take;
+  logic                                     slot_any;
+  logic         [Groups-1:0]                slot_grant;
+  group_t                                   slot_index;
 
   // Host completions
-  logic                             cpl_any;
-  logic                             cpl_pick;
-  logic         [         Tags-1:0] cpl_grant;
-  tag_t                             cpl_index;
-  logic                             cpl_build_q;
-  tag_t                             cpl_tag_q;
-  host_cpl_t                        cpl_built;
-  logic                             cpl_in_ready;
-  logic         [OutCountWidth-1:0] cpl_count;
+  host_cpl_t                                cpl_built;
+  logic                                     cpl_push;
+  logic                                     cpl_in_ready;
 
   assign trim_rsp_ready_o   = alive_i;
   assign wr_rsp_ready_o     = alive_i;
@@ -129,13 +157,11 @@ module aqf_intake_done
     end
   end
 
-  // Per-tag command state
+  // Unit counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < Tags; i++) begin
         remaining_q[i] <= '0;
-        status_q[i]    <= CplOk;
-        worst_q[i]     <= '0;
       end
     end else begin
       for (int unsigned i = 0; i < Tags; i++) begin
@@ -143,30 +169,17 @@ module aqf_intake_done
           remaining_q[i] <= remaining_q[i] - 1'b1;
         end
       end
-
-      // Worst read status, lowest unit first
-      if (read_done_q.valid) begin
-        if ((read_status_q == UnitUncorrectable) &&
-            ((status_q[read_done_q.tag] != CplUncorrectable) ||
-             (read_index_q < worst_q[read_done_q.tag]))) begin
-          status_q[read_done_q.tag] <= CplUncorrectable;
-          worst_q[read_done_q.tag]  <= read_index_q;
-        end else if ((read_status_q == UnitUnmapped) &&
-                     ((status_q[read_done_q.tag] == CplOk) ||
-                      ((status_q[read_done_q.tag] == CplUnmapped) &&
-                       (read_index_q < worst_q[read_done_q.tag])))) begin
-          status_q[read_done_q.tag] <= CplUnmapped;
-          worst_q[read_done_q.tag]  <= read_index_q;
-        end
-      end
-
       if (ins_valid_i) begin
         remaining_q[ins_tag_i] <= ins_abort_i ? '0 : ins_length_i;
-        status_q[ins_tag_i]    <= ins_abort_i ? CplAborted : CplOk;
-        worst_q[ins_tag_i]     <= '0;
       end
     end
   end
+
+  // Read results, for the worst status in the banks
+  assign read_done_valid_o  = read_done_q.valid;
+  assign read_done_tag_o    = read_done_q.tag;
+  assign read_done_index_o  = read_index_q;
+  assign read_done_status_o = read_status_q;
 
   // Tags in flight and pending completions
   // A completion is released by the retire broadcast, so the host cannot
@@ -187,7 +200,7 @@ module aqf_intake_done
       busy_q        <= '0;
       cpl_pending_q <= '0;
     end else begin
-      cpl_pending_q <= (cpl_pending_q & ~(cpl_pick ? cpl_grant : '0)) | released;
+      cpl_pending_q <= (cpl_pending_q & ~picked) | released;
 
       if (host_cpl_valid_o && host_cpl_ready_i) begin
         busy_q[host_cpl_o.tag] <= 1'b0;
@@ -200,56 +213,89 @@ module aqf_intake_done
 
   assign idle_o = (busy_q == '0);
 
-  // Host completions
-  // A pending tag is picked when the output queue has room, and its LPN is
-  // formed in the next cycle.
-  assign cpl_pick = cpl_any &&
-      ((cpl_count + OutCountWidth'(cpl_build_q)) < OutCountWidth'(OutDepth));
+  // Group picks
+  // A group picks a pending tag when its slot is free or being taken, and
+  // the slot is loaded with the tag's status and LPN from the bank.
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    assign slot_load[g] = pick_valid[g] && (!slot_valid_q[g] || slot_take[g]);
+    assign picked[g*GroupTags+:GroupTags] = slot_load[g] ? pick_grant[g] : '0;
 
-  aqf_intake_pick #(
-      .Width(Tags)
-  ) u_cpl_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(cpl_pending_q),
-      .advance_i(cpl_pick),
-      .valid_o  (cpl_any),
-      .grant_o  (cpl_grant),
-      .index_o  (cpl_index)
-  );
+    aqf_intake_pick #(
+        .Width(GroupTags)
+    ) u_pick (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .request_i(cpl_pending_q[g*GroupTags+:GroupTags]),
+        .advance_i(slot_load[g]),
+        .valid_o  (pick_valid[g]),
+        .grant_o  (pick_grant[g]),
+        .index_o  (cpl_index_o[g])
+    );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_build_q <= 1'b0;
-      cpl_tag_q   <= '0;
-    end else begin
-      cpl_build_q <= cpl_pick;
-      if (cpl_pick) begin
-        cpl_tag_q <= cpl_index;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q[g] <= 1'b0;
+      end else if (slot_load[g]) begin
+        slot_valid_q[g] <= 1'b1;
+      end else if (slot_take[g]) begin
+        slot_valid_q[g] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (slot_load[g]) begin
+        slot_q[g] <= '{
+            tag: tag_t'({group_t'(g), cpl_index_o[g]}),
+            status: cpl_status_i[g],
+            lpn: cpl_lpn_i[g],
+            worst: cpl_worst_i[g]
+        };
       end
     end
   end
 
+  // Slots to the completion queue, one a cycle
+  assign slot_any  = (slot_valid_q != '0);
+  assign cpl_push  = slot_any && cpl_in_ready;
+  assign slot_take = cpl_push ? slot_grant : '0;
+
+  aqf_intake_pick #(
+      .Width(Groups)
+  ) u_slot_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(slot_valid_q),
+      .advance_i(cpl_in_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .valid_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_o  (slot_grant),
+      .index_o  (slot_index)
+  );
+
   assign cpl_built = '{
-          tag: cpl_tag_q,
-          status: status_q[cpl_tag_q],
-          lpn: lpn_i[cpl_tag_q] + HostLpnWidth'(worst_q[cpl_tag_q])
+          tag: slot_q[slot_index].tag,
+          status: slot_q[slot_index].status,
+          lpn: slot_q[slot_index].lpn + HostLpnWidth'(slot_q[slot_index].worst)
       };
 
+  // The queue is sized by its ready alone, so its count is unused.
+  /* verilator lint_off PINCONNECTEMPTY */
   aqf_fifo #(
       .T    (host_cpl_t),
       .Depth(OutDepth)
   ) u_cpl_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cpl_build_q),
+      .in_valid_i (cpl_push),
       .in_ready_o (cpl_in_ready),
       .in_data_i  (cpl_built),
       .out_valid_o(host_cpl_valid_o),
       .out_ready_i(host_cpl_ready_i),
       .out_data_o (host_cpl_o),
-      .count_o    (cpl_count)
+      .count_o    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Host protocol: a tag is reused only after its completion was taken
   `AQF_ASSERT(done_tag_free, !cmd_accept_i || !busy_q[cmd_tag_i], clk_i, rst_ni)
@@ -273,7 +319,13 @@ module aqf_intake_done
       clk_i, rst_ni)
 
   // Pending completions and the table
-  `AQF_ASSERT_NEVER_FULL_PUSH(done_cpl_out_full, cpl_build_q, !cpl_in_ready, clk_i, rst_ni)
+  for (genvar g = 0; g < Groups; g++) begin : g_slot_checks
+    `AQF_ASSERT(done_slot_busy, !slot_valid_q[g] || busy_q[slot_q[g].tag], clk_i, rst_ni)
+    `AQF_ASSERT(
+        done_slot_released,
+        !slot_valid_q[g] || (!table_valid_i[slot_q[g].tag] && !cpl_pending_q[slot_q[g].tag]), clk_i,
+        rst_ni)
+  end
   `AQF_ASSERT(done_pending_busy, (cpl_pending_q & ~busy_q) == '0, clk_i, rst_ni)
   `AQF_ASSERT(done_table_busy, (table_valid_i & ~busy_q) == '0, clk_i, rst_ni)
   `AQF_ASSERT(done_release_once, (released & cpl_pending_q) == '0, clk_i, rst_ni)

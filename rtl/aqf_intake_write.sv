@@ -106,26 +106,21 @@ module aqf_intake_write
   logic                            out_ready;
 
   // Pairing queue, in acceptance order
-  // The queue holds at most one entry per tag, so its count is unused.
-  /* verilator lint_off PINCONNECTEMPTY */
-  aqf_fifo #(
-      .T    (pairing_t),
-      .Depth(Tags)
-  ) u_pairing (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ins_write_i),
-      .in_ready_o (pair_ready),
-      .in_data_i  ('{tag: ins_tag_i, length: ins_length_i}),
-      .out_valid_o(pair_valid),
-      .out_ready_i(pair_take),
-      .out_data_o (pair_head),
-      .count_o    ()
+  aqf_intake_pairing u_pairing (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (ins_write_i),
+      .in_ready_o  (pair_ready),
+      .in_tag_i    (ins_tag_i),
+      .in_length_i (ins_length_i),
+      .out_valid_o (pair_valid),
+      .out_ready_i (pair_take),
+      .out_tag_o   (pair_head.tag),
+      .out_length_o(pair_head.length)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // The head of the pairing queue is held in a register, so the decision to
-  // pop does not wait for the 256-entry read mux of the queue.
+  // pop does not wait for the read mux of the prefetch queue.
   assign pair_take = pair_valid && (!head_valid_q || pair_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

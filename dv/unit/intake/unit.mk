@@ -1,5 +1,6 @@
 INTAKE_BUILD := $(BUILD)/unit_intake
-INTAKE_RTL   := rtl/aqf_intake_pick.sv rtl/aqf_intake_split.sv rtl/aqf_hazard_count.sv \
+INTAKE_RTL   := rtl/aqf_intake_pick.sv rtl/aqf_intake_split.sv rtl/aqf_intake_bank.sv \
+                rtl/aqf_intake_queue.sv rtl/aqf_intake_pairing.sv rtl/aqf_hazard_count.sv \
                 rtl/aqf_hazard.sv rtl/aqf_intake_write.sv rtl/aqf_intake_done.sv rtl/aqf_intake.sv
 UNIT_TARGETS += test-unit-intake
 ALL_TESTS    += unit_intake_directed unit_intake_random
