@@ -179,6 +179,7 @@ module tb_intake;
   int         most_waiting;
   int         most_in_count;
   int         handle_turns;
+  int         pairing_ram_writes;
   int         forced_status     [ 64];
 
   // Previous output values for the stability check
@@ -517,12 +518,13 @@ module tb_intake;
     end else begin
       bit issue;
 
-      // Coverage only: retires queued for broadcast and the largest wait
-      // count, read from the table
+      // Coverage only: retires queued for broadcast, the largest wait count
+      // and the pairing entries that went through the RAM
       if ($countones(dut.u_hazard.waiting_q) > most_waiting) begin
         most_waiting = $countones(dut.u_hazard.waiting_q);
       end
       if (dut.u_write.handle_waited_q) handle_turns++;
+      if (dut.u_write.u_pairing.ram_write) pairing_ram_writes++;
       if (dut.u_hazard.u_count.load_valid_o &&
           (int'(dut.u_hazard.u_count.load_count_o) > most_in_count)) begin
         most_in_count = int'(dut.u_hazard.u_count.load_count_o);
@@ -1234,6 +1236,7 @@ module tb_intake;
     most_waiting = 0;
     most_in_count = 0;
     handle_turns = 0;
+    pairing_ram_writes = 0;
     lpn_space = 64;
     long_pct = 10;
     abort_pct = 4;
@@ -1304,6 +1307,8 @@ module tb_intake;
       random_phase("wide", 6000, 80, 30, 80);
       lpn_space = 64;
       random_phase("fast tags", 6000, 100, 200, 100);
+      // The pairing queue skips its RAM while the RAM is empty
+      if (pairing_ram_writes == 0) fail("no write waited for handles in the pairing RAM");
     end else begin
       fail($sformatf("unknown test %s", test));
     end
@@ -1316,6 +1321,7 @@ module tb_intake;
              status_seen[0], status_seen[1], status_seen[2], status_seen[3]);
     $display("largest wait count loaded %0d, most retires waiting %0d, handles held off %0d",
              most_in_count, most_waiting, handle_turns);
+    $display("pairing entries written to the RAM %0d", pairing_ram_writes);
     if (dispatch_checks == 0) fail("no command was dispatched");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
