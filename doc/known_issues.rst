@@ -211,14 +211,16 @@ Failing tests and missed targets
        to leave the machine to /D, so ``make synth-c`` has not run to its
        end. The unit netlists of /D come from the revision before the
        erase hold, the allocator's fail fixes and the registered /C
-       segment RAM. Every run shared the machine with other builds.
+       segment RAM. The intake was built alone later, with its banked
+       tables and pairing RAM, and has no negative setup slack, but the
+       whole design has not been timed with that netlist and the /C intake
+       has not been rebuilt. Every run shared the machine with other
+       builds.
    * - Structure rule
-     - Seven places still read or write a flop array at a random index
-       through more than 64 entries: the intake's per-tag LPN, length and
-       completion status, its handle pairing FIFO, the allocator's GC
-       durable ring, map-stream pass queue and good-block masks, the /D
-       map engine's waiter list links and the /C segment cache's per-word
-       dirty bits. The allocator's selects across slices also add up to
+     - Five places still read or write a flop array at a random index
+       through more than 64 entries: the allocator's GC durable ring,
+       map-stream pass queue and good-block masks, the /D map engine's
+       waiter list links and the /C segment cache's per-word dirty bits. The allocator's selects across slices also add up to
        512 entries in one cycle. The synthesis document lists each with
        its fix, and the exceptions kept on purpose with their reasons.
    * - Modules at the split size

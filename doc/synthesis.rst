@@ -122,8 +122,8 @@ Flow settings
      - The units come from their own runs
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 8192
-     - The 256-entry LPN arrays of the intake and of the hazard table are
-       flops of up to 8,192 bits, read all at once or by several ports
+     - The 256-entry LPN arrays of the hazard table are flops of 7,936
+       bits, compared all at once
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - The macros below
      - Arrays over 4,096 bits are tiled by ``aqf_ram_1p`` and ``aqf_ram_2p``
@@ -239,6 +239,37 @@ The /C segment cache's tag stage got a match stage of its own and victim
 choices made a cycle ahead, and the GC walker keeps the victim's retired
 mask in walk order instead of reading it at the block index.
 
+Two intake structures were rebuilt to the rule later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Before
+     - Now
+   * - Intake per-tag fields
+     - First LPN and length, 256 x 38, and read status and worst unit,
+       256 x 7, in flops, read at the four types' picks and at the
+       completion pick through 256-to-1 muxes
+     - Four banks of 64 tags (``aqf_intake_bank``) with a read port per
+       reader. Each type and the completion pick within a bank into a
+       queue or slot of that bank, and the head or slot that goes on is
+       chosen among the four with a registered select
+   * - Intake pairing queue
+     - {tag, length} of every write, 256 x 14 in flops, read at its head
+       pointer
+     - Two ``fakeregfile_128x64`` with a prefetched head of four entries
+       (``aqf_intake_pairing``). An entry that finds the RAM empty goes
+       straight to the prefetch queue
+
+An unblocked read still shows its first unit four cycles after the host
+handshake, and the map-hit latency at the top level stays at 11 cycles
+(``perf.latency_hit.1``). A RAM for the per-tag fields was weighed first. The pairing queue takes
+the last two macros of the intake's limit of 8, which leaves one read port
+for five readers (three type queues, the completion pick and the read
+status update), and a read from a registered address would put two cycles
+on the four-cycle path of an unblocked read.
+
 A full-size elaboration of both builds (``proc`` in Yosys, then every mux,
 shift and memory port with a signal index traced to its array and line) found
 the cases below. The first group is kept on purpose. The second group breaks
@@ -274,13 +305,6 @@ the rule and has not been fixed yet, so it is also in the known-issues list.
    * - Where
      - Array, entries x width at /D
      - Fix
-   * - ``aqf_intake`` and ``aqf_intake_done``
-     - Per-tag LPN and length, 256 x 38, read at four types' picks and at
-       the completion, and completion status, 256 x 7
-     - A two-port RAM read a cycle ahead of the registered pick
-   * - ``aqf_intake_write``
-     - Handle pairing FIFO, 256 x 14 in flops
-     - The FIFO over a RAM with a prefetched head
    * - ``aqf_alloc_durable``
      - GC durable ring, 256 x 7
      - A RAM with the head read a cycle ahead, or the passed bits kept by
@@ -333,10 +357,11 @@ netlists of the run described under Results.
    * - Die scheduler
      - 32 ``fakeregfile_128x64``
    * - Intake
-     - 4 ``fakeram7_2048x39`` (handles) and 2 ``fakeregfile_128x64``
-       (sequence numbers), 6 in all
+     - 4 ``fakeram7_2048x39`` (handles) and 4 ``fakeregfile_128x64``
+       (sequence numbers and pairing queue), 8 in all, from the intake's
+       own run described under Results
 
-That makes 201 macros, within all three limits. The /C map engine has 160:
+That makes 203 macros, within all three limits. The /C map engine has 160:
 32 ``fakeram7_2048x39`` for the directory and 128 ``fakeregfile_128x64`` for
 the segment RAM, which must have one read and one write port.
 
@@ -358,11 +383,12 @@ before the layout run. Each unit is timed with its own ports constrained as
 described above, so these slacks include the paths from unit inputs to unit
 outputs, which get 600 ps. The Yosys times are the synthesis step of the
 flow. Every run shared the machine with simulation builds and other
-synthesis runs (load average 10 to 28 on 8 cores), so the CPU time is the
+synthesis runs (load average 10 to 38 on 8 cores), so the CPU time is the
 figure for one core and the wall time is longer.
 
 The /D units below were built by ``make -j3 synth`` on the revision in which
-the channel slices and the other changes of this document were merged.
+the channel slices and the other changes of this document were merged,
+except the intake, which was built alone later (see below).
 Three later changes are not in these netlists: the erase hold in the core
 glue, the allocator's program-fail fixes (durable ring, store arbitration,
 the skip of a die with no planes left) and the /C segment RAM registers. The
@@ -381,13 +407,13 @@ earlier logic, which the /D units use.
      - Macro inputs not from a flop
      - Yosys wall, CPU
    * - ``aqf_intake``
-     - 411,572
-     - 39,534
-     - 6
+     - 398,546
+     - 37,452
+     - 8
      - +562.3 ps
      - -14.7 ps, 39 endpoints
      - 0
-     - 52:22, 30:53
+     - 59:39, 31:57
    * - ``aqf_map_dram``
      - 195,078
      - 21,717
@@ -466,6 +492,16 @@ the write enable, address and data of the summary handle table, which is
 still written through muxes. Its Yosys run took 52:10 of CPU time, under
 the hour, and 1:09:35 of wall time on the loaded machine.
 
+The intake's figures come from ``make synth-unit-aqf_intake`` on the
+revision that moved its per-tag fields into banks of 64 tags and its
+pairing queue into a RAM. Before that change it had 411,572 cells, 39,534
+flops and 6 macros, with the same slacks, and its Yosys run took 52:22 of
+wall time and 30:53 of CPU time. The worst path is still the unit's
+port-to-port path from ``host_open_i`` to ``host_cmd_ready_o``, and the
+worst path that ends inside has +1,242.3 ps (``host_cmd_i`` to the last
+LPN of the intake stage). The hazard table still takes most of the run.
+ABC was mapping ``aqf_hazard`` for over 20 minutes of wall time.
+
 GC's figures come from ``make synth-unit-aqf_gc`` on the revision with the
 split GC engine, whose GC RTL is the same as above. The hazard table has
 20,752 flops (``aqf_hazard`` 20,133 and ``aqf_hazard_count`` 619), within its
@@ -477,8 +513,9 @@ write-back buffer and the enables and addresses of the miss pool, which are
 not registered yet because the pool's read side would add a cycle to the
 first answer of a miss.
 
-``make synth`` then timed the whole /D design from these netlists and the
-glue of the same revision. Its worst setup slack is -779.1 ps, with a TNS of
+``make synth`` then timed the whole /D design from the unit netlists of the
+merge revision, with the intake's netlist from before its banked tables,
+and the glue of the same revision. Its worst setup slack is -779.1 ps, with a TNS of
 -1,743,700 ps over 10,201 failing endpoints, and hold misses by 1.1 ps at 2
 endpoints. The failing endpoints are in the allocator, and the worst paths
 start at the placement stage's cursor (``cursor_die_o``), whose net drives
@@ -518,7 +555,8 @@ whole /C design has not been timed:
      - 6
      - +562.3 ps
      - 51:45, 33:32
-     - Before the changes of this document (intake RTL unchanged since)
+     - Before the changes of this document. The intake's banked tables
+       and pairing RAM came later and have not been built for /C
    * - ``aqf_gc``
      - 107,278
      - 16,464

@@ -37,8 +37,8 @@ export SYNTH_ARGS         = -noabc -nofsm
 # by one.
 export SYNTH_HIERARCHICAL ?= 1
 
-# The hazard table and the intake keep 256-entry LPN arrays of up to 8,192
-# bits in flops, because every entry is read at once or by several ports.
+# The hazard table keeps its 256-entry LPN arrays of 7,936 bits in flops,
+# because every entry is compared at once.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # Arrays over 4,096 bits, as tiled by the RAM wrappers at full size

@@ -14,8 +14,14 @@ per command.
    * - Module
      - Contents
    * - ``aqf_intake``
-     - Intake and insertion stages, sequence counter, per-type picks and
-       queues, read and trim splitting
+     - Intake and insertion stages, sequence counter, the tag banks and
+       type queues, read and trim splitting
+   * - ``aqf_intake_bank``
+     - First LPN, length, read status and worst unit of 64 tags, with one
+       read port per type queue and one for the completion
+   * - ``aqf_intake_queue``
+     - One type's dispatch: a pick and a queue of two per bank, and the
+       registered choice of the bank whose head is offered
    * - ``aqf_hazard``
      - The 256-entry hazard table, its two-stage range compare, the wait
        counts and the retire broadcast
@@ -24,14 +30,17 @@ per command.
    * - ``aqf_intake_write``
      - Handle pairing, the handle banks, the sequence base RAM and the
        write unit stream
+   * - ``aqf_intake_pairing``
+     - The pairing queue in a register-file RAM with a prefetched head
    * - ``aqf_intake_done``
-     - Unit completion counting, read status, retire, and the host
-       completion queue
+     - Unit completion counting, retire, the completion picks and slots,
+       and the host completion queue
    * - ``aqf_intake_split``
      - Splitting of queued reads and trims into map requests
    * - ``aqf_intake_pick``
-     - Round-robin pick of one tag out of 256, used by dispatch, retire and
-       completion
+     - Round-robin pick of one request, over 64 tags in dispatch and
+       completion, over 256 in the retire queue and over the four
+       completion slots
 
 Pipeline
 --------
@@ -58,7 +67,8 @@ host handshake.
        empty, sequence number taken, handle pairing queued
    * - 3
      - Dispatch
-     - Eligible entries picked per type into the type queues
+     - Eligible entries picked per type and bank into the group queues,
+       with their fields read from the bank, and the group to offer chosen
    * - 4
      - Unit out
      - First unit valid on ``rd_map``, ``trim_map`` or ``fence``
@@ -135,13 +145,15 @@ Storage
      - Two ``fakeregfile_128x64`` through ``aqf_ram_2p_reg``
    * - Pairing queue
      - 256 x 14
-     - Flops (3,584 bits)
-   * - First LPN and length per tag
-     - 256 x 38
-     - Flops, read by the four type picks and the completion in one cycle
-   * - Unit count, read status and worst unit per tag
-     - 256 x 13
-     - Flops
+     - Two ``fakeregfile_128x64`` through ``aqf_ram_2p_tiles``, and a
+       prefetch queue of 4 x 14 in flops
+   * - First LPN, length, read status and worst unit per tag
+     - 256 x 45
+     - Flops in four banks of 64 tags, each bank read through 64-entry
+       muxes
+   * - Unit count per tag
+     - 256 x 6
+     - Flops, every count moves down on its own
 
 The handle RAM keeps one word per {tag, unit index}. The two low bits of
 the unit index pick the bank, and the tag and the upper index bits form the
@@ -156,9 +168,30 @@ registers the row enables, address and data in front of the two register
 files. Their read is requested in the issue cycle and the data meets the
 unit in the output stage, as before. Because a read misses a write
 requested in the same cycle, an assertion checks that no command issues in
-the cycle of its own insert. The Yosys elaboration check (``syn/elab.tcl``) run on
-``aqf_intake`` alone shows six macros, four ``fakeram7_2048x39`` and two
-``fakeregfile_128x64``.
+the cycle of its own insert. A Yosys elaboration of ``aqf_intake`` alone at full size (read, ``proc``,
+``flatten``, ``stat``) shows eight macros, four ``fakeram7_2048x39`` and
+four ``fakeregfile_128x64``, which is the intake's limit.
+
+Per-tag fields. No flop array of the intake is read at a random index
+through more than 64 entries, so the fields of a tag are kept in the bank
+of its two upper tag bits (``aqf_intake_bank``). The insertion stage writes
+the first LPN and the length, and resets the status, of every command,
+aborted or not. A read result updates its tag's status and worst unit with
+a read through the bank's own 64-entry mux. Each bank has a read port for
+the read, write and trim queues and one for the completion pick, so every
+pick reads its fields in the cycle it is made. A RAM would not do here: the
+two register files left in the limit give one read port for the four
+readers, and a read from a registered address would add two cycles to the
+unblocked read.
+
+Pairing queue. The queue of {tag, length} is 3,584 bits, under the flop
+threshold of the RAM wrappers, so ``aqf_intake_pairing`` uses the tiling
+(``aqf_ram_2p_tiles`` with its input register) directly. A read returns two
+cycles after its request, and the head is prefetched into a queue of four in
+flops, with a read issued while the prefetch queue and the reads in flight
+leave room, so one entry can leave every cycle. An entry that arrives while
+the RAM is empty and no read is in flight skips the RAM, so the first
+handle of a write is taken as early as with the flop queue.
 
 The hazard table holds 20,762 flops at 256 tags, against a limit of 24,000.
 We counted them by hand from the register declarations at the full-size
@@ -192,11 +225,19 @@ which it still holds as memories at that point.
 Dispatch and units
 ------------------
 
-Each type (read, write, trim, flush) has its own round-robin pick over the
-eligible entries and its own queue of two commands, so a write stalled by
-pacing never holds back a read. A pick is made only while the type's queue
-has room, and the entry stays eligible in the table until then. Every
-stream sends one unit a cycle.
+Each type (read, write, trim, flush) has its own queues
+(``aqf_intake_queue``), so a write stalled by pacing never holds back a
+read. Within a type every bank of 64 tags has a round-robin pick over its
+eligible entries and a queue of two commands, so a type can dispatch up to
+four commands a cycle. A pick is made only while its queue has room, and
+the entry stays eligible in the table until then. One group queue at a time
+offers its head to the stream. The offering group is chosen a cycle ahead
+from the queues that will hold a command: it keeps the turn until its head
+is popped, and then passes it round-robin to the next filled group. The
+head mux therefore has a registered select, and a command picked into an
+empty type still shows its first unit in the next cycle. The order of
+commands within a type is free, since every queued command is eligible.
+Every stream sends one unit a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -224,7 +265,8 @@ stage pushes every write that was not aborted onto a pairing queue of
 index. When a command's last handle is in, its entry is marked complete for
 handles one cycle later. The head of the pairing queue is held in a
 register, so ``whandle_ready_o`` rises two cycles after the push at the
-earliest.
+earliest. The queue sits in a RAM behind its prefetch queue, as described
+under Storage.
 
 Completion
 ----------
@@ -257,8 +299,12 @@ that has it.
 The entry retires in the cycle after its last unit completion is taken.
 Its broadcast passes three cycles later at the earliest, and up to about 256
 cycles later when every tag retires at once. The broadcast releases the
-completion, and the tag stays busy until the completion handshake. Completions are picked round-robin from a per-tag
-pending vector into a queue of four, so their order is free. An aborted
+completion, and the tag stays busy until the completion handshake. Every bank of 64 tags picks round-robin from its part of the pending
+vector into a slot of its own, loaded with the tag's status, worst unit
+and first LPN from the bank. The four slots take turns into a queue of
+four, and the LPN is formed on the way in. A released completion reaches
+the queue's output three cycles after the broadcast, as before, and the
+order of completions is free. An aborted
 command never enters the table. It is released straight from the insertion
 stage and takes no handles.
 
@@ -269,9 +315,10 @@ Reset
 -----
 
 Reset drops every command. All control state, including the wait counts,
-the retire flags and the bank enables, is reset. The LPN ranges, the handle
-banks and the sequence RAM are not cleared, because a word is always written
-before it is read. Every input stream's ready is low in reset and in the
+the retire flags and the bank enables, is reset. The LPN ranges, the first
+LPN and length in the tag banks, the handle banks, the pairing RAM and the
+sequence RAM are not cleared, because a word is always written before it is
+read. Every input stream's ready is low in reset and in the
 first cycle after it.
 
 Assertions
@@ -298,11 +345,18 @@ Assertions
      - No push into a full output or pairing queue, one access per bank a
        cycle, a handle held off at most one cycle, known handles and bank
        enables, bank shape
+   * - ``aqf_intake_pairing``
+     - No push into a full queue or a full prefetch queue, one source into
+       the prefetch queue a cycle, the RAM count in range
+   * - ``aqf_intake_bank``
+     - A read result never meets the insert of its own tag, group shape
+   * - ``aqf_intake_queue``
+     - Pop only of a valid head, a filled group queue is always offered
    * - ``aqf_intake_done``
      - No tag accepted while busy, every unit completion matches a command
        of that type in the table with units left, a completion is released
-       once and only for a tag out of the table, no push into a full
-       completion queue
+       once and only for a tag out of the table, a slot holds a busy tag
+       that is out of the table and no longer pending
 
 Unit testbench
 --------------
@@ -368,4 +422,8 @@ Measured results
      - 20,762
    * - Macros in the intake
      - At most 8
-     - 6
+     - 8
+   * - Macro input nets not from a flop, ``aqf_intake`` synthesized alone
+       at full size
+     - 0
+     - 0
