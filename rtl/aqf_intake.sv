@@ -1,10 +1,9 @@
 // Intake and hazard table. Host commands are checked, given their sequence
 // numbers and entered into the hazard table, which holds each one until no
-// older conflicting command remains. Eligible commands go to one queue per
-// type and are split into units there. Unit completions are counted per tag,
-// and a command leaves the table when the broadcast of its retire has passed,
-// which releases its host completion. The per-tag fields are kept in four
-// banks of 64 tags, and every pick is made within a bank.
+// older conflicting command remains. Eligible commands are picked per type
+// from four banks of 64 tags and split into units. A command leaves the table
+// when the broadcast of its retire has passed, which releases its host
+// completion.
 
 `include "aqf_assert.svh"
 

@@ -1,10 +1,8 @@
-// Completion side of the intake. Unit completions are counted per tag, read
-// results go to the tag banks for the status, and a command retires from the
-// hazard table with its last unit. The host completion is released by the
-// retire broadcast. Every group of 64 tags picks its pending tags round-robin
-// into a slot with the status and LPN read from its bank, and the slots take
-// turns into the completion queue. A tag's state stays unchanged until the
-// host takes its completion.
+// Completion side of the intake. Unit completions are counted per tag, and a
+// command retires from the hazard table with its last unit. The retire
+// broadcast releases the host completion, and each bank of 64 tags picks its
+// released tags into a slot with their status and LPN. The slots take turns
+// into the completion queue.
 
 `include "aqf_assert.svh"
 
