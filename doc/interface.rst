@@ -194,8 +194,8 @@ Host completion port
      - Tag of the command
    * - ``host_cpl_o.status``
      - out
-     - 2
-     - 0 ok, 1 unmapped data, 2 uncorrectable, 3 aborted
+     - 3
+     - 0 ok, 1 unmapped data, 2 uncorrectable, 3 aborted, 4 internal error
    * - ``host_cpl_o.lpn``
      - out
      - 32
@@ -209,6 +209,12 @@ ok with ``lpn`` the command's first LPN. Writes, trims and flushes complete
 ok, and aborted commands aborted, with the command's first LPN. A completion
 is sent only after every unit's data has been delivered to the host's read
 buffer. No data is delivered for a unit that is uncorrectable or lost.
+
+Internal error is the status of a command that needs a map entry the block
+could not read or write after a fatal AXI error (see "AXI4 master (/D)").
+It takes precedence over every other status, and ``lpn`` is the lowest LPN
+of the command whose map entry could not be read or written. No data is
+delivered for such a unit. Internal error never occurs in /C.
 
 Buffer ports
 ------------
@@ -510,20 +516,68 @@ order writes with different IDs, and it never reads a line whose write it has
 not seen acknowledged. Firmware fills the map region with 0xFFFFFFFF before
 a format, or with a rebuilt map before enabling the host port.
 
-Error responses. Every R or B response other than OKAY (SLVERR or DECERR)
-adds one record to the error log, of kind 6 (map DRAM read error) for R and
-kind 7 (map DRAM write error) for B. The record's LPN is the first LPN of
-the 32-byte line (the line address minus ``MAP_BASE``, divided by 4) and its
-other fields are 0. The block then sends the same request again, a read of
-the same line or a write of the same line with the same data, until it is
-answered OKAY. A failed write counts as not acknowledged, so the line is
-neither read from DRAM nor written a second time before its OKAY. Data of a
-failed read is dropped. Every map operation waiting on the line waits for
-the retry, so every command still completes with its normal status and the
-map stays correct. Operations on other lines go on. A DRAM that never
-answers OKAY stalls the operations on that line for good, with one record
-per failed response, and the log counts the records it has no room for in
-``ERRLOG_OVERFLOW``.
+Error responses. An R or B response other than OKAY (SLVERR or DECERR) is
+an error response. Each one adds a record to the error log, of kind 6 (map
+DRAM read error) for R and kind 7 (map DRAM write error) for B. The
+record's LPN is the first LPN of the 32-byte line (the line address minus
+``MAP_BASE``, divided by 4) and its other fields are 0. Data of a failed
+read is dropped.
+
+A request, that is a read of a line or a write-back of a line, counts its
+error responses. The block sends it again while that count is at most
+``AXI_RETRY_LIMIT``, and the error response that takes the count above the
+limit is fatal. The fatal response adds one more record, of kind 8 (map
+DRAM fatal error), with the same LPN. An OKAY response ends the request and
+its count. For example, with the reset value 8 a read answered SLVERR
+eight times and then OKAY leaves eight records of kind 6 and is otherwise
+invisible, while a ninth SLVERR would have been fatal and left a ninth
+record of kind 6 and one of kind 8. With the limit 0 the first error
+response is fatal.
+
+While the count stays within the limit the error is transient, and the host
+does not see it: every map operation waiting on the line waits for the
+retry, every command completes with its normal status and data, and only
+the error log shows what happened. Operations on other lines go on
+meanwhile.
+
+A line has at most one write-back in flight until that write is answered
+OKAY. A failed write counts as not acknowledged, so the line is not read
+from DRAM before its OKAY (a miss on it is served from the write-back
+buffer). A retried write sends the line's newest data. If the line left the
+cache again after the first send, the retry carries that newer copy, with
+every update made since, and the older copy is dropped. An update made
+while the line is back in the cache goes out with the line's next
+write-back, after the OKAY. A retried write therefore never lands after a
+newer one, and DRAM ends with the newest line.
+
+Fatal error. At the fatal response the block does the following:
+
+* Every host command waiting on the failed read completes with status
+  internal error, with ``lpn`` as given under "Host completion port".
+* A host write whose map update waits on the failed line also completes
+  with internal error. Its data may or may not be on NAND, and reads of its
+  LPNs after the fatal error are not defined.
+* GC operations waiting on the failed read drop their victim, which stays
+  closed with its valid count.
+* A failing write-back keeps its line dirty and pinned. The copy stays in
+  the write-back buffer and is never evicted or dropped, a miss on the line
+  is served from it, and it is not sent again.
+* ``IRQ_STATUS`` bit 4 (fatal error) is set, and ``STATUS.FATAL`` reads 1
+  until reset.
+* The host command port closes (``host_cmd_ready_o`` low and
+  ``STATUS.HOST_OPEN`` 0) until the next reset, whatever ``CTRL.ENABLE``
+  says.
+* GC takes no new victim and the credit pacing is cleared, so writes
+  already accepted are not held by pacing.
+
+Commands already accepted that need no failed line complete afterwards with
+their normal status. A later map operation that misses on a line whose
+read has failed completes its command with internal error instead of
+sending the read again. Every accepted command gets its completion and
+no read returns wrong data. A request on another line can fail later as
+well, each with its own count and its own record of kind 8. Only a reset
+recovers the block, because a quiesce or a format needs every dirty line
+written back and never finishes while a failed copy is pinned.
 
 Map in NAND (/C)
 ----------------
@@ -567,7 +621,7 @@ program fills first. Once quiesced, the directory and the translation pages
 on NAND hold the whole map. ``CMD.FORMAT`` drops every cached
 segment without writing it back and sets every directory entry to
 unmapped, so no DRAM has to be prepared. ``MAP_BASE`` has no effect, and
-the error log never holds records of kinds 6 and 7. ``STREAM_UNITS[3]``
+the error log never holds records of kinds 6, 7 and 8. ``STREAM_UNITS[3]``
 counts the translation-page units placed in the map stream.
 
 Map superblocks are collected by GC on their own. Whenever more map
@@ -674,9 +728,9 @@ operation of its own. Bits not listed read 0.
      - RW
      - 0
      - [0] ENABLE
-     - ENABLE = 1 opens the host command port once ``STATUS.READY`` is 1.
-       ENABLE = 0 closes it to new commands; commands already accepted
-       complete.
+     - ENABLE = 1 opens the host command port once ``STATUS.READY`` is 1,
+       unless ``STATUS.FATAL`` is 1. ENABLE = 0 closes it to new commands;
+       commands already accepted complete.
    * - 0x014
      - ``CMD``
      - W1S
@@ -696,8 +750,10 @@ operation of its own. Bits not listed read 0.
      - RO
      - 0
      - [0] READY (sweep and channel drain done), [1] FORMAT_BUSY,
-       [2] QUIESCED, [3] HOST_OPEN (ENABLE and READY)
+       [2] QUIESCED, [3] HOST_OPEN (ENABLE and READY and not FATAL),
+       [4] FATAL (a fatal AXI error has occurred)
      - None. It reads 0x5 once the sweep is done and before any format.
+       FATAL stays 1 until reset.
    * - 0x020
      - ``GC_START``
      - RW
@@ -1007,9 +1063,10 @@ operation of its own. Bits not listed read 0.
      - ``ERRLOG_KIND``
      - RO
      - 0
-     - Oldest record: [2:0] kind (1 program fail, 2 erase fail, 3 lost GC
+     - Oldest record: [3:0] kind (1 program fail, 2 erase fail, 3 lost GC
        read, 4 summary lost, 5 uncorrectable host read, 6 map DRAM read
-       error, 7 map DRAM write error), [15:8] die, [23:16] planes
+       error, 7 map DRAM write error, 8 map DRAM fatal error), [15:8] die,
+       [23:16] planes
      - Reads 0 while the log is empty
    * - 0x10C
      - ``ERRLOG_BLOCK``
@@ -1034,21 +1091,31 @@ operation of its own. Bits not listed read 0.
      - W1C
      - 0
      - [0] format done, [1] quiesce done, [2] erase refused, [3] error
-       logged
+       logged, [4] fatal error
      - Writing 1 to a bit clears it. An event in the same cycle as the
        clear sets the bit again (see "Interrupts" below).
    * - 0x144
      - ``IRQ_MASK``
      - RW
      - 0
-     - [3:0] 1 enables the interrupt of that status bit
+     - [4:0] 1 enables the interrupt of that status bit
      - None
    * - 0x148
      - ``IRQ_TEST``
      - WO
      - 0
-     - Write [3:0]
-     - Writing 1 to a bit sets that status bit, as its event would
+     - Write [4:0]
+     - Writing 1 to a bit sets that status bit, as its event would. Bit 4
+       sets only the status bit, and neither ``STATUS.FATAL`` nor the
+       block's behaviour changes.
+   * - 0x14C
+     - ``AXI_RETRY_LIMIT``
+     - RW
+     - 8
+     - [7:0] times one AXI request is sent again after error responses
+     - /D: see "AXI4 master (/D)". A new value applies to the next error
+       response of every request. In /C the register stores and reads back
+       a write and drives nothing.
 
 Counters. Every counter starts at 0 on reset and wraps at its width. The
 unit counters follow the units with a delay of at most three cycles, so
@@ -1131,7 +1198,9 @@ a ``DIR_*`` write replaces it and leaves the written value.
 Interrupts. A status bit is set by its event and stays set until firmware
 writes 1 to it in ``IRQ_STATUS``. An event in the same cycle as the clear
 wins, so no event is lost. Erase refused has no event in a correct block,
-so ``IRQ_TEST`` is its only source in a test.
+so ``IRQ_TEST`` is its only source in a test. Every fatal AXI response is
+an event of the fatal error bit, and the first one also sets
+``STATUS.FATAL``.
 
 Format. Writing ``CMD.FORMAT`` drops every cached map line without writing
 it back, makes every superblock with at least ``MIN_GOOD_BLOCKS`` good blocks

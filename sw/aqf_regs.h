@@ -39,6 +39,7 @@
 #define AQF_STATUS_FORMAT_BUSY      0x00000002u
 #define AQF_STATUS_QUIESCED         0x00000004u
 #define AQF_STATUS_HOST_OPEN        0x00000008u
+#define AQF_STATUS_FATAL            0x00000010u
 
 /* Policy */
 #define AQF_REG_GC_START            0x020u
@@ -163,7 +164,7 @@
 #define AQF_REG_ERRLOG_BLOCK        0x10Cu
 #define AQF_REG_ERRLOG_LPN          0x110u
 #define AQF_REG_ERRLOG_POP          0x114u
-#define AQF_ERRLOG_KIND_MASK        0x00000007u
+#define AQF_ERRLOG_KIND_MASK        0x0000000Fu
 #define AQF_ERRLOG_DIE_MASK         0x0000FF00u
 #define AQF_ERRLOG_DIE_SHIFT        8
 #define AQF_ERRLOG_PLANES_MASK      0x00FF0000u
@@ -178,6 +179,7 @@
 #define AQF_ERR_HOST_UNCORRECTABLE  5
 #define AQF_ERR_MAP_READ            6
 #define AQF_ERR_MAP_WRITE           7
+#define AQF_ERR_MAP_FATAL           8
 #define AQF_ERRLOG_COUNT_MASK       0x0000001Fu
 #define AQF_ERRLOG_POP_BIT          0x00000001u
 #define AQF_ERRLOG_DEPTH            16
@@ -190,6 +192,12 @@
 #define AQF_IRQ_QUIESCE_DONE        0x00000002u
 #define AQF_IRQ_ERASE_REFUSED       0x00000004u
 #define AQF_IRQ_ERROR_LOGGED        0x00000008u
-#define AQF_IRQ_ALL                 0x0000000Fu
+#define AQF_IRQ_FATAL               0x00000010u
+#define AQF_IRQ_ALL                 0x0000001Fu
+
+/* AXI error handling, /D */
+#define AQF_REG_AXI_RETRY_LIMIT     0x14Cu
+#define AQF_AXI_RETRY_LIMIT_MASK    0x000000FFu
+#define AQF_AXI_RETRY_LIMIT_RESET   8u
 
 #endif
