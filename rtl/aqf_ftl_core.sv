@@ -151,6 +151,8 @@ module aqf_ftl_core
   logic              quiesce_req;
   logic              quiesce_done;
   logic              gc_hold;
+  logic              map_fatal;
+  logic              fatal;
   logic              gc_quiet;
   logic              map_quiesce_done;
   logic              alloc_idle;
@@ -430,6 +432,8 @@ module aqf_ftl_core
       .cfg_o             (cfg),
       .ports_open_i      (ports_open),
       .host_open_o       (host_open),
+      .fatal_event_i     (map_fatal),
+      .fatal_o           (fatal),
       .format_start_o    (format_start),
       .format_erase_o    (format_erase),
       .format_busy_i     (format_busy),
@@ -541,6 +545,7 @@ module aqf_ftl_core
         .change_valid_o (map_change_valid),
         .change_ready_i (map_change_ready),
         .change_o       (map_change),
+        .fatal_o        (map_fatal),
         .err_valid_o    (map_err_valid),
         .err_ready_i    (map_err_ready),
         .err_o          (map_err),
@@ -676,6 +681,7 @@ module aqf_ftl_core
                           m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, map_err_ready};
     assign map_err_valid      = 1'b0;
     assign map_err            = '0;
+    assign map_fatal          = 1'b0;
     assign map_set_full_waits = '0;
     assign m_axi_awvalid_o    = 1'b0;
     assign m_axi_awid_o       = '0;
@@ -991,6 +997,7 @@ module aqf_ftl_core
       .free_count_i        (free_count),
       .enable_i            (blkmgr_formatted),
       .hold_i              (gc_hold),
+      .stop_i              (fatal),
       .quiet_o             (gc_quiet),
       .victim_req_valid_o  (victim_req_valid),
       .victim_req_ready_i  (victim_req_ready),

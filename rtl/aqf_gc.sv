@@ -24,6 +24,7 @@ module aqf_gc
     input  superblock_count_t free_count_i,
     input  logic              enable_i,
     input  logic              hold_i,
+    input  logic              stop_i,
     output logic              quiet_o,
 
     // Victims
@@ -178,6 +179,7 @@ module aqf_gc
       .free_count_i      (free_count_i),
       .enable_i          (enable_i),
       .hold_i            (hold_i),
+      .stop_i            (stop_i),
       .running_o         (running),
       .below_start_o     (below_start),
       .no_victim_o       (no_victim),

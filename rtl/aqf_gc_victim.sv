@@ -22,6 +22,8 @@ module aqf_gc_victim
     input  superblock_count_t free_count_i,
     input  logic              enable_i,
     input  logic              hold_i,
+    // Fatal map error: no new victim, no pacing and no erase of this one
+    input  logic              stop_i,
     output logic              running_o,
     output logic              below_start_o,
     output logic              no_victim_o,
@@ -74,7 +76,7 @@ module aqf_gc_victim
       below_start_q <= 1'b0;
     end else begin
       below_start_q <= enable_i && (free_count_i < gc_start_i);
-      if (!enable_i) begin
+      if (!enable_i || stop_i) begin
         running_q <= 1'b0;
       end else if (free_count_i < gc_start_i) begin
         running_q <= 1'b1;
@@ -110,13 +112,13 @@ module aqf_gc_victim
                        !sweep_started_q;
   assign data_done = collecting && walk_done_i && slots_empty_i &&
                      (!sweep_needed_q || sweep_finished);
-  assign collected = data_done && fence_push_ready_i;
+  assign collected = data_done && fence_push_ready_i && !stop_i;
 
   aqf_gc_request u_request (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .want_i            (running_q && (fence_count_i < FenceCountWidth'(FenceDepth))),
-      .hold_i            (hold_i),
+      .hold_i            (hold_i || stop_i),
       .victim_req_valid_o(victim_req_valid_o),
       .victim_req_ready_i(victim_req_ready_i),
       .victim_valid_i    (victim_valid_i),

@@ -30,9 +30,13 @@ module aqf_intake_done
     input  logic       wr_rsp_valid_i,
     output logic       wr_rsp_ready_o,
     input  tag_t       wr_rsp_tag_i,
+    input  unit_index_t wr_rsp_index_i,
+    input  logic       wr_rsp_failed_i,
     input  logic       trim_rsp_valid_i,
     output logic       trim_rsp_ready_o,
     input  tag_t       trim_rsp_tag_i,
+    input  unit_index_t trim_rsp_index_i,
+    input  logic       trim_rsp_failed_i,
     input  logic       fence_done_valid_i,
     output logic       fence_done_ready_o,
     input  tag_t       fence_done_tag_i,
@@ -69,6 +73,9 @@ module aqf_intake_done
   unit_status_e                     read_status_q;
   unit_event_t                      write_done_q;
   unit_event_t                      trim_done_q;
+  logic         [              1:0] map_failed_q;
+  tag_t                             map_failed_tag_q [2];
+  unit_index_t                      map_failed_index_q[2];
   logic                             fence_done_q;
   tag_t                             fence_done_tag_q;
   logic         [         Tags-1:0] unit_hit;
@@ -107,6 +114,7 @@ module aqf_intake_done
       trim_done_q      <= '0;
       fence_done_q     <= 1'b0;
       fence_done_tag_q <= '0;
+      map_failed_q     <= '0;
     end else begin
       read_done_q <= '{valid: unit_done_valid_i && unit_done_ready_o, tag: unit_done_i.dest.tag};
       read_index_q <= unit_done_i.dest.index;
@@ -115,7 +123,16 @@ module aqf_intake_done
       trim_done_q <= '{valid: trim_rsp_valid_i && trim_rsp_ready_o, tag: trim_rsp_tag_i};
       fence_done_q <= fence_done_valid_i && fence_done_ready_o;
       fence_done_tag_q <= fence_done_tag_i;
+      map_failed_q[0] <= wr_rsp_valid_i && wr_rsp_ready_o && wr_rsp_failed_i;
+      map_failed_q[1] <= trim_rsp_valid_i && trim_rsp_ready_o && trim_rsp_failed_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    map_failed_tag_q[0]   <= wr_rsp_tag_i;
+    map_failed_index_q[0] <= wr_rsp_index_i;
+    map_failed_tag_q[1]   <= trim_rsp_tag_i;
+    map_failed_index_q[1] <= trim_rsp_index_i;
   end
 
   // Each tag has one type, so it sees at most one unit completion a cycle.
@@ -144,9 +161,15 @@ module aqf_intake_done
         end
       end
 
-      // Worst read status, lowest unit first
+      // Worst read status, lowest unit first, internal error above all
       if (read_done_q.valid) begin
-        if ((read_status_q == UnitUncorrectable) &&
+        if ((read_status_q == UnitInternalError) &&
+            ((status_q[read_done_q.tag] != CplInternalError) ||
+             (read_index_q < worst_q[read_done_q.tag]))) begin
+          status_q[read_done_q.tag] <= CplInternalError;
+          worst_q[read_done_q.tag]  <= read_index_q;
+        end else if ((read_status_q == UnitUncorrectable) &&
+            (status_q[read_done_q.tag] != CplInternalError) &&
             ((status_q[read_done_q.tag] != CplUncorrectable) ||
              (read_index_q < worst_q[read_done_q.tag]))) begin
           status_q[read_done_q.tag] <= CplUncorrectable;
@@ -157,6 +180,17 @@ module aqf_intake_done
                        (read_index_q < worst_q[read_done_q.tag])))) begin
           status_q[read_done_q.tag] <= CplUnmapped;
           worst_q[read_done_q.tag]  <= read_index_q;
+        end
+      end
+
+      // Map updates that could not be made. A write and a trim have
+      // different tags, so the two never meet.
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (map_failed_q[e] &&
+            ((status_q[map_failed_tag_q[e]] != CplInternalError) ||
+             (map_failed_index_q[e] < worst_q[map_failed_tag_q[e]]))) begin
+          status_q[map_failed_tag_q[e]] <= CplInternalError;
+          worst_q[map_failed_tag_q[e]]  <= map_failed_index_q[e];
         end
       end
 

@@ -43,12 +43,14 @@ module aqf_map_arb
     input  logic       fill_valid_i,
     input  slot_t      fill_slot_i,
     input  logic       fill_dirty_i,
+    input  logic       fill_failed_i,
     input  line_data_t fill_data_i,
     output logic       fill_take_o,
     input  logic       replay_valid_i,
     input  slot_t      replay_slot_i,
     input  waiter_t    replay_waiter_i,
     output logic       replay_take_o,
+    input  logic [MissSlots-1:0] slot_failed_i,
     input  logic       retry_valid_i,
     input  slot_t      retry_slot_i,
     output logic       retry_take_o,
@@ -180,9 +182,10 @@ module aqf_map_arb
       issue_op_o      = '0;
       issue_op_o.kind = PipeFill;
       issue_op_o.slot = fill_slot_i;
-      issue_op_o.op   = fill_dirty_i ? MapUpdate : MapLookup;
-      issue_op_o.line = slot_line_i[fill_slot_i];
-      issue_op_o.way  = slot_way_i[fill_slot_i];
+      issue_op_o.op     = fill_dirty_i ? MapUpdate : MapLookup;
+      issue_op_o.line   = slot_line_i[fill_slot_i];
+      issue_op_o.way    = slot_way_i[fill_slot_i];
+      issue_op_o.failed = fill_failed_i;
     end else if (replay_take_o) begin
       issue_op_o.kind      = PipeReplay;
       issue_op_o.port      = replay_waiter_i.port;
@@ -194,6 +197,7 @@ module aqf_map_arb
       issue_op_o.ctx       = replay_waiter_i.ctx;
       issue_op_o.slot      = replay_slot_i;
       issue_op_o.way       = slot_way_i[replay_slot_i];
+      issue_op_o.failed    = slot_failed_i[replay_slot_i];
     end else if (retry_take_o) begin
       issue_op_o      = '0;
       issue_op_o.kind = PipeAlloc;

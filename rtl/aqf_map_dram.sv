@@ -4,7 +4,8 @@
 // Misses wait in 32 miss slots with their later operations on the same line
 // queued behind them, while operations on other lines go on. Dirty victims
 // leave through a write-back buffer, so neither a fill nor an eviction waits
-// for a write response. AXI error responses are logged and retried.
+// for a write response. AXI error responses are logged and retried up to a
+// limit, and the response past it fails the line for good.
 
 `include "aqf_assert.svh"
 
@@ -17,7 +18,7 @@ module aqf_map_dram
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the map base is used here
+    // Only the map base and the retry limit are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,6 +43,9 @@ module aqf_map_dram
     output logic        change_valid_o,
     input  logic        change_ready_i,
     output map_change_t change_o,
+
+    // A request failed for good
+    output logic fatal_o,
 
     // AXI error records to the error log
     output logic        err_valid_o,
@@ -145,6 +149,10 @@ module aqf_map_dram
   slot_t                              fill_slot;
   line_data_t                         fill_data;
   logic                               fill_dirty;
+  logic                               fill_failed;
+  logic        [       MissSlots-1:0] slot_failed;
+  logic                               read_fatal;
+  logic                               write_fatal;
   logic                               fill_take;
   logic                               early_valid;
   port_t                              early_port;
@@ -325,6 +333,8 @@ module aqf_map_dram
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .map_base_i     (cfg_i.map_base),
+      .retry_limit_i  (cfg_i.axi_retry_limit),
+      .fatal_o        (read_fatal),
       .active_i       (slot_active),
       .no_way_i       (slot_no_way),
       .line_i         (slot_line),
@@ -342,7 +352,9 @@ module aqf_map_dram
       .fill_slot_o    (fill_slot),
       .fill_data_o    (fill_data),
       .fill_dirty_o   (fill_dirty),
+      .fill_failed_o  (fill_failed),
       .fill_take_i    (fill_take),
+      .slot_failed_o  (slot_failed),
       .early_valid_o  (early_valid),
       .early_port_o   (early_port),
       .early_writes_o (early_op_writes),
@@ -376,6 +388,8 @@ module aqf_map_dram
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .map_base_i     (cfg_i.map_base),
+      .retry_limit_i  (cfg_i.axi_retry_limit),
+      .fatal_o        (write_fatal),
       .free_valid_o   (wb_free_valid),
       .free_index_o   (wb_free_index),
       .alloc_i        (wb_alloc),
@@ -418,6 +432,7 @@ module aqf_map_dram
   );
 
   assign init_done_o = init_done;
+  assign fatal_o     = read_fatal || write_fatal;
 
   // Issue
   assign walking     = quiesce_i && any_dirty && init_done && !invalidating_q;
@@ -448,12 +463,14 @@ module aqf_map_dram
       .fill_valid_i        (fill_valid),
       .fill_slot_i         (fill_slot),
       .fill_dirty_i        (fill_dirty),
+      .fill_failed_i       (fill_failed),
       .fill_data_i         (fill_data),
       .fill_take_o         (fill_take),
       .replay_valid_i      (replay_valid),
       .replay_slot_i       (replay_slot),
       .replay_waiter_i     (replay_waiter),
       .replay_take_o       (replay_take),
+      .slot_failed_i       (slot_failed),
       .retry_valid_i       (retry_valid),
       .retry_slot_i        (retry_slot),
       .retry_take_o        (retry_take),

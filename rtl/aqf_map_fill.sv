@@ -3,7 +3,10 @@
 // there. A fill is held in one register, where its first waiter is answered
 // from the fill data in the cycle after the data arrives and its write is
 // merged into the line. The fill is then offered to the arbiter to install
-// the line. A read answered with an error is logged and sent again.
+// the line. A read answered with an error is logged and sent again until its
+// error count passes the retry limit. The response past the limit is fatal:
+// the slot's fill is marked failed, so its waiters are answered as failed,
+// and its line is recorded so that a later miss on it fails without a read.
 
 `include "aqf_assert.svh"
 
@@ -14,6 +17,8 @@ module aqf_map_fill
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic [AxiAddrWidth-1:0] map_base_i,
+    input logic [             7:0] retry_limit_i,
+    output logic                   fatal_o,
 
     // Slot table
     input logic  [MissSlots-1:0] active_i,
@@ -39,7 +44,11 @@ module aqf_map_fill
     output slot_t      fill_slot_o,
     output line_data_t fill_data_o,
     output logic       fill_dirty_o,
+    output logic       fill_failed_o,
     input  logic       fill_take_i,
+
+    // Slots whose read has failed, for their replays
+    output logic [MissSlots-1:0] slot_failed_o,
 
     // First waiter of a fill, answered before the fill issues
     output logic        early_valid_o,
@@ -88,11 +97,15 @@ module aqf_map_fill
     wb_index_t index;
   } local_fill_t;
 
+  localparam int unsigned FailedLines = MissSlots;
+  localparam int unsigned FailedLineWidth = $clog2(FailedLines);
+
   // Every queue holds at most one entry per slot
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [     SlotCountWidth-1:0] ar_count;
   logic          [                    1:0] r_count;
   logic          [     SlotCountWidth-1:0] local_count;
+  logic          [     SlotCountWidth-1:0] fail_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Fill sources
@@ -127,6 +140,29 @@ module aqf_map_fill
   logic                                    r_pop_error;
   logic                                    r_error_in;
   logic                                    retry_read;
+  logic                                    read_new;
+
+  // Error counts and failed lines
+  logic          [                    7:0] error_count_q     [MissSlots];
+  logic          [          MissSlots-1:0] failed_q;
+  logic                                    fill_failed_q;
+  logic                                    fatal;
+  logic          [        FailedLines-1:0] record_valid_q;
+  line_t                                   record_line_q     [FailedLines];
+  logic          [    FailedLineWidth-1:0] record_next_q;
+  logic                                    checking;
+  logic                                    check_valid_q;
+  slot_t                                   check_slot_q;
+  line_t                                   check_line_q;
+  logic                                    check_hit;
+  logic                                    check_pass;
+  logic                                    check_fail;
+  logic                                    fail_push;
+  slot_t                                   fail_push_slot;
+  logic                                    fail_in_ready;
+  logic                                    fail_valid;
+  slot_t                                   fail_slot;
+  logic                                    fail_pop;
 
   // Early answer of the first waiter
   waiter_t                                 early_waiter;
@@ -135,6 +171,8 @@ module aqf_map_fill
 
   // Read error record
   logic                                    error_valid_q;
+  logic                                    error_fatal_q;
+  logic                                    fatal_record_q;
   line_t                                   error_line_q;
 
   // AXI read address
@@ -144,9 +182,9 @@ module aqf_map_fill
   ) u_ar (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i ((read_i && !ar_direct) || retry_read),
+      .in_valid_i ((read_new && !ar_direct) || check_pass || retry_read),
       .in_ready_o (ar_in_ready),
-      .in_data_i  (retry_read ? r_head.slot : read_slot_i),
+      .in_data_i  (retry_read ? r_head.slot : check_pass ? check_slot_q : read_slot_i),
       .out_valid_o(ar_valid),
       .out_ready_i(ar_pop),
       .out_data_o (ar_slot),
@@ -157,8 +195,40 @@ module aqf_map_fill
   // slot's line is written in the same cycle, so its address comes from the
   // pipeline.
   assign ar_pop       = ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
-  assign ar_direct    = read_i && !ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
+  assign ar_direct    = read_new && !ar_valid && (!m_axi_arvalid_o || m_axi_arready_i);
   assign ar_load_slot = ar_valid ? ar_slot : read_slot_i;
+
+  // Once a line has failed, every new read is first checked against the
+  // failed lines, one cycle later. Until then reads leave at once.
+  assign checking     = |record_valid_q;
+  assign read_new     = read_i && !checking;
+
+  always_comb begin
+    check_hit = 1'b0;
+    for (int i = 0; i < FailedLines; i++) begin
+      if (record_valid_q[i] && (record_line_q[i] == check_line_q)) begin
+        check_hit = 1'b1;
+      end
+    end
+  end
+
+  assign check_pass = check_valid_q && !check_hit;
+  assign check_fail = check_valid_q && check_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= read_i && checking;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_i) begin
+      check_slot_q <= read_slot_i;
+      check_line_q <= read_line_i;
+    end
+  end
   assign ar_load_line = ar_valid ? line_i[ar_slot] : read_line_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,24 +283,85 @@ module aqf_map_fill
       .count_o    (local_count)
   );
 
+  // Slots that failed, waiting for the fill register
+  aqf_fifo #(
+      .T    (slot_t),
+      .Depth(MissSlots)
+  ) u_fail (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fail_push),
+      .in_ready_o (fail_in_ready),
+      .in_data_i  (fail_push_slot),
+      .out_valid_o(fail_valid),
+      .out_ready_i(fail_pop),
+      .out_data_o (fail_slot),
+      .count_o    (fail_count)
+  );
+
   // Fill register loads, from the write-back buffer first. A victim
   // evicted one cycle ahead of the miss writes its data in the cycle this
   // read could happen, so the read waits for the entry's data. Good read
-  // data skips its queue when nothing is ahead of it.
+  // data skips its queue when nothing is ahead of it, and failed slots come
+  // last.
   assign r_error_in      = m_axi_rresp_i != AxiRespOkay;
   assign fill_load_free  = (!fill_valid_q || fill_take_i) && !local_read_q;
   assign local_pop       = fill_load_free && local_valid && wb_data_ready_i[local_head.index];
   assign r_pop_fill      = fill_load_free && !local_pop && r_valid && !r_head.error;
   assign r_direct        = fill_load_free && !local_pop && !r_valid && m_axi_rvalid_i && !r_error_in;
-  assign fill_load       = local_read_q || r_pop_fill || r_direct;
+  assign fail_pop        = fill_load_free && !local_pop && !r_pop_fill && !r_direct && fail_valid;
+  assign fill_load       = local_read_q || r_pop_fill || r_direct || fail_pop;
   assign fill_load_slot  = local_read_q ? local_slot_q : r_pop_fill ? r_head.slot :
-      slot_t'(m_axi_rid_i);
+      fail_pop ? fail_slot : slot_t'(m_axi_rid_i);
 
   // A failed read leaves a record and goes back to the address queue, where
-  // it waits while stage 2 pushes a new read
-  assign r_pop_error     = r_valid && r_head.error && !error_valid_q && !read_i;
-  assign retry_read      = r_pop_error;
+  // it waits while stage 2 or the check pushes a new read. The response that
+  // takes its count past the limit fails the slot instead.
+  assign r_pop_error     = r_valid && r_head.error && !error_valid_q && !fatal_record_q &&
+      !read_i && !check_valid_q;
+  assign fatal           = r_pop_error && (error_count_q[r_head.slot] >= retry_limit_i);
+  assign retry_read      = r_pop_error && !fatal;
   assign r_pop           = r_pop_fill || r_pop_error;
+  assign fail_push       = fatal || check_fail;
+  assign fail_push_slot  = check_fail ? check_slot_q : r_head.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q       <= '0;
+      record_valid_q <= '0;
+      record_next_q  <= '0;
+      for (int i = 0; i < MissSlots; i++) begin
+        error_count_q[i] <= '0;
+      end
+    end else begin
+      if (retry_read) begin
+        error_count_q[r_head.slot] <= error_count_q[r_head.slot] + 1'b1;
+      end
+      if (read_i) begin
+        error_count_q[read_slot_i] <= '0;
+        failed_q[read_slot_i]      <= 1'b0;
+      end
+      if (local_i) begin
+        failed_q[local_slot_i] <= 1'b0;
+      end
+      if (fail_pop) begin
+        failed_q[fail_slot] <= 1'b1;
+      end
+      if (fatal) begin
+        record_valid_q[record_next_q] <= 1'b1;
+        record_next_q                 <= record_next_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fatal) begin
+      record_line_q[record_next_q] <= line_i[r_head.slot];
+    end
+  end
+
+  assign fatal_o       = fatal;
+  assign slot_failed_o = failed_q;
 
   assign wb_read_o       = local_pop;
   assign wb_read_index_o = local_head.index;
@@ -239,20 +370,22 @@ module aqf_map_fill
     if (!rst_ni) begin
       local_read_q <= 1'b0;
       local_slot_q <= '0;
-      fill_valid_q <= 1'b0;
-      fill_first_q <= 1'b0;
-      fill_dirty_q <= 1'b0;
-      fill_slot_q  <= '0;
+      fill_valid_q  <= 1'b0;
+      fill_first_q  <= 1'b0;
+      fill_dirty_q  <= 1'b0;
+      fill_failed_q <= 1'b0;
+      fill_slot_q   <= '0;
     end else begin
       local_read_q <= local_pop;
       if (local_pop) begin
         local_slot_q <= local_head.slot;
       end
       if (fill_load) begin
-        fill_valid_q <= 1'b1;
-        fill_first_q <= 1'b1;
-        fill_dirty_q <= 1'b0;
-        fill_slot_q  <= fill_load_slot;
+        fill_valid_q  <= 1'b1;
+        fill_first_q  <= 1'b1;
+        fill_dirty_q  <= 1'b0;
+        fill_failed_q <= fail_pop;
+        fill_slot_q   <= fill_load_slot;
       end else if (fill_take_i) begin
         fill_valid_q <= 1'b0;
       end else if (early_take_i) begin
@@ -283,19 +416,20 @@ module aqf_map_fill
 
   always_comb begin
     unique case (early_waiter.op)
-      MapUpdate: early_applied = 1'b1;
-      MapCas:    early_applied = (early_old == early_waiter.expected);
+      MapUpdate: early_applied = !fill_failed_q;
+      MapCas:    early_applied = !fill_failed_q && (early_old == early_waiter.expected);
       default:   early_applied = 1'b0;
     endcase
   end
 
   assign early_valid_o             = early_wait;
   assign early_port_o              = early_waiter.port;
-  assign early_writes_o            = op_writes(early_waiter.op);
+  assign early_writes_o            = op_writes(early_waiter.op) && !fill_failed_q;
   assign early_rsp_o.ctx           = early_waiter.ctx;
   assign early_rsp_o.lpn           = {line_i[fill_slot_q], early_waiter.index};
-  assign early_rsp_o.old_entry     = early_old;
+  assign early_rsp_o.old_entry     = fill_failed_q ? MapLost : early_old;
   assign early_rsp_o.applied       = early_applied;
+  assign early_rsp_o.failed        = fill_failed_q;
   assign early_applied_o           = early_applied;
   assign early_change_o.old_entry  = early_old;
   assign early_change_o.new_entry  = early_waiter.new_entry;
@@ -305,15 +439,23 @@ module aqf_map_fill
   assign fill_slot_o   = fill_slot_q;
   assign fill_data_o   = fill_data_q;
   assign fill_dirty_o  = fill_dirty_q;
+  assign fill_failed_o = fill_failed_q;
 
-  // Read error record
+  // Read error records, the fatal one after the response's own
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_valid_q <= 1'b0;
-      error_line_q  <= '0;
+      error_valid_q  <= 1'b0;
+      error_fatal_q  <= 1'b0;
+      fatal_record_q <= 1'b0;
+      error_line_q   <= '0;
     end else if (r_pop_error) begin
-      error_valid_q <= 1'b1;
-      error_line_q  <= line_i[r_head.slot];
+      error_valid_q  <= 1'b1;
+      error_fatal_q  <= 1'b0;
+      fatal_record_q <= fatal;
+      error_line_q   <= line_i[r_head.slot];
+    end else if (error_ready_i && fatal_record_q) begin
+      error_fatal_q  <= 1'b1;
+      fatal_record_q <= 1'b0;
     end else if (error_ready_i) begin
       error_valid_q <= 1'b0;
     end
@@ -321,7 +463,7 @@ module aqf_map_fill
 
   always_comb begin
     error_o      = '0;
-    error_o.kind = ErrMapRead;
+    error_o.kind = error_fatal_q ? ErrMapFatal : ErrMapRead;
     error_o.lpn  = host_lpn_t'({error_line_q, entry_index_t'(0)});
   end
 
@@ -344,7 +486,11 @@ module aqf_map_fill
   `AQF_ASSERT(fill_rlast, !m_axi_rvalid_i || m_axi_rlast_i, clk_i, rst_ni)
   `AQF_ASSERT(fill_early_waiting, !early_take_i || early_wait, clk_i, rst_ni)
   `AQF_ASSERT(fill_answered, !fill_take_i || (fill_valid_q && !fill_first_q), clk_i, rst_ni)
-  `AQF_ASSERT(fill_retry_alone, !retry_read || !(read_i && !ar_direct), clk_i, rst_ni)
+  `AQF_ASSERT(fill_retry_alone, !retry_read || !((read_new && !ar_direct) || check_pass), clk_i,
+              rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(fill_fail_push, fail_push, !fail_in_ready, clk_i, rst_ni)
+  `AQF_ASSERT(fill_fail_alone, !(fatal && check_fail), clk_i, rst_ni)
+  `AQF_ASSERT(fill_fatal_record_valid, !fatal_record_q || error_valid_q, clk_i, rst_ni)
   `AQF_ASSERT(fill_load_free_register, !fill_load || !fill_valid_q || fill_take_i, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(fill_error, error_valid_o, error_ready_i, error_o, clk_i, rst_ni)
 

@@ -113,6 +113,7 @@ module aqf_map_pipe
 
   logic                            s3_valid_q;
   logic                            s3_read_q;
+  logic                            s3_failed_q;
   logic                            s3_evict_q;
   pipe_op_t                        s3_q;
   way_t                            s3_way;
@@ -122,6 +123,7 @@ module aqf_map_pipe
 
   logic                            s4_valid_q;
   logic                            s4_read_q;
+  logic                            s4_failed_q;
   logic                            s4_evict_q;
   // Kind, slot and way are done with after stage 3
   /* verilator lint_off UNUSEDSIGNAL */
@@ -160,6 +162,7 @@ module aqf_map_pipe
   logic                            evict;
   logic                            clean;
   logic                            data_access;
+  logic                            failed_replay;
   way_t                            data_way;
   logic                            full_set_wait;
   logic                            s1_writes;
@@ -330,7 +333,8 @@ module aqf_map_pipe
   assign evict = take_way && victim_dirty;
   assign clean        = s2_valid_q && (s2_q.kind == PipeClean) && s2_valid_bits[s2_q.way] &&
       s2_dirty_bits[s2_q.way] && !s2_busy_bits[s2_q.way] && wb_free_valid_i;
-  assign data_access = request_hit || (s2_valid_q && (s2_q.kind == PipeReplay));
+  assign data_access = request_hit || (s2_valid_q && (s2_q.kind == PipeReplay) && !s2_q.failed);
+  assign failed_replay = s2_valid_q && (s2_q.kind == PipeReplay) && s2_q.failed;
   assign data_way = request_hit ? hit_way : s2_q.way;
   assign full_set_wait = request_miss && !have_victim;
 
@@ -382,7 +386,7 @@ module aqf_map_pipe
       row_next.busy[victim]  = 1'b1;
       row_next.plru          = plru_touch(s2_plru, victim);
     end
-    if (filled_o) begin
+    if (filled_o && !s2_q.failed) begin
       row_next.valid[s2_q.way] = 1'b1;
       row_next.plru            = plru_touch(s2_plru, s2_q.way);
       if (op_writes(s2_q.op)) begin
@@ -413,11 +417,13 @@ module aqf_map_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
-      s3_read_q  <= 1'b0;
-      s3_evict_q <= 1'b0;
+      s3_read_q   <= 1'b0;
+      s3_failed_q <= 1'b0;
+      s3_evict_q  <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q;
-      s3_read_q  <= data_access;
+      s3_valid_q  <= s2_valid_q;
+      s3_read_q   <= data_access;
+      s3_failed_q <= failed_replay;
       s3_evict_q <= wb_alloc_o;
     end
   end
@@ -456,7 +462,7 @@ module aqf_map_pipe
         .rst_ni      (rst_ni),
         .clear_i     (clear_i),
         .read_i      ((data_access && (s2_q.index == entry_index_t'(b))) || wb_alloc_o),
-        .fill_i      (filled_o),
+        .fill_i      (filled_o && !s2_q.failed),
         .addr_i      ({s2_set, s3_way}),
         .fill_data_i (s2_data_q[b*MapEntryWidth+:MapEntryWidth]),
         .read_data_o (bank_data[b]),
@@ -474,11 +480,13 @@ module aqf_map_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
-      s4_read_q  <= 1'b0;
-      s4_evict_q <= 1'b0;
+      s4_read_q   <= 1'b0;
+      s4_failed_q <= 1'b0;
+      s4_evict_q  <= 1'b0;
     end else begin
-      s4_valid_q <= s3_valid_q;
-      s4_read_q  <= s3_read_q;
+      s4_valid_q  <= s3_valid_q;
+      s4_read_q   <= s3_read_q;
+      s4_failed_q <= s3_failed_q;
       s4_evict_q <= s3_evict_q;
     end
   end
@@ -501,13 +509,15 @@ module aqf_map_pipe
     endcase
   end
 
-  assign rsp_next_o         = s3_read_q;
-  assign rsp_valid_o        = s4_read_q;
+  // A waiter of a failed line is answered without touching the line
+  assign rsp_next_o         = s3_read_q || s3_failed_q;
+  assign rsp_valid_o        = s4_read_q || s4_failed_q;
   assign rsp_port_o         = s4_q.port;
   assign rsp_o.ctx          = s4_q.ctx;
   assign rsp_o.lpn          = {s4_q.line, s4_q.index};
-  assign rsp_o.old_entry    = s4_old;
-  assign rsp_o.applied      = s4_applied;
+  assign rsp_o.old_entry    = s4_failed_q ? MapLost : s4_old;
+  assign rsp_o.applied      = s4_applied && !s4_failed_q;
+  assign rsp_o.failed       = s4_failed_q;
   assign change_valid_o     = s4_read_q && s4_applied;
   assign change_o.old_entry = s4_old;
   assign change_o.new_entry = s4_q.new_entry;
@@ -580,7 +590,7 @@ module aqf_map_pipe
   `AQF_ASSERT(pipe_hit_idle, !request_hit || !s2_busy_bits[hit_way], clk_i, rst_ni)
   `AQF_ASSERT(
       pipe_replay_line_valid,
-      !(s2_valid_q && (s2_q.kind == PipeReplay)) || (s2_valid_bits[s2_q.way] && s2_busy_bits[s2_q.way]),
+      !data_access || request_hit || (s2_valid_bits[s2_q.way] && s2_busy_bits[s2_q.way]),
       clk_i, rst_ni)
   `AQF_ASSERT(pipe_fill_busy, !filled_o || (s2_busy_bits[s2_q.way] && !s2_valid_bits[s2_q.way]),
               clk_i, rst_ni)

@@ -95,6 +95,7 @@ package aqf_map_pkg;
     map_ctx_t     ctx;
     slot_t        slot;
     way_t         way;
+    logic         failed;
   } pipe_op_t;
 
   // Each takes the whole line and uses its own field of it

@@ -4,7 +4,10 @@
 // still in the buffer is served from here on a miss, and a second copy of one
 // line waits for the first one's B response because AXI does not order
 // writes with different IDs. A write answered with an error is logged and
-// sent again from the same entry.
+// sent again until its error count passes the retry limit, and then the
+// entry is kept for good and never sent again. A retry goes out from the
+// line's newest copy: a newer copy waiting behind the failed one takes over
+// its count, and the older copy is dropped.
 
 `include "aqf_assert.svh"
 
@@ -15,6 +18,8 @@ module aqf_map_wb
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic [AxiAddrWidth-1:0] map_base_i,
+    input logic [             7:0] retry_limit_i,
+    output logic                   fatal_o,
 
     // Allocation, pipeline stage 2
     output logic      free_valid_o,
@@ -97,7 +102,19 @@ module aqf_map_wb
   logic                            bresp_error;
   wb_index_t                       bid;
   logic                            error_valid_q;
+  logic                            error_fatal_q;
+  logic                            fatal_record_q;
   line_t                           error_line_q;
+
+  // Error counts and takeovers by a newer copy
+  logic       [               7:0] error_count_q   [WritebackLines];
+  logic       [WritebackLines-1:0] failed_q;
+  logic                            fatal;
+  logic       [WritebackLines-1:0] successor_match;
+  logic                            successor_found;
+  wb_index_t                       successor;
+  logic                            bresp_takeover;
+  logic                            link_takeover;
 
   logic                            ram_read;
   wb_index_t                       ram_read_index;
@@ -152,8 +169,31 @@ module aqf_map_wb
     end
   end
 
+  // The copy held behind an entry
+  always_comb begin
+    successor = '0;
+    for (int i = 0; i < WritebackLines; i++) begin
+      successor_match[i] = used_q[i] && held_q[i] && (held_by_q[i] == bid);
+    end
+    successor_found = |successor_match;
+    for (int i = WritebackLines - 1; i >= 0; i--) begin
+      if (successor_match[i]) begin
+        successor = wb_index_t'(i);
+      end
+    end
+  end
+
+  // A failed write is sent again from its newest copy. A newer copy that
+  // exists already takes over at the response, one linked later takes over
+  // at its link if the retry has not gone out yet.
+  assign fatal = bresp_error && (error_count_q[bid] >= retry_limit_i);
+  assign bresp_takeover = bresp_error && successor_found;
+  assign link_takeover = link_i && link_found &&
+      (failed_q[link_prev] || (!sent_q[link_prev] && (error_count_q[link_prev] != '0) &&
+                               !(send_pick && (send_index == link_prev))));
+
   // Next write to send
-  assign send_candidates = used_q & ready_q & ~sent_q & ~held_q;
+  assign send_candidates = used_q & ready_q & ~sent_q & ~held_q & ~failed_q;
 
   always_comb begin
     send_index = '0;
@@ -176,9 +216,23 @@ module aqf_map_wb
       sent_q   <= '0;
       held_q   <= '0;
       newest_q <= '0;
+      failed_q <= '0;
+      for (int i = 0; i < WritebackLines; i++) begin
+        error_count_q[i] <= '0;
+      end
     end else begin
       if (bresp_error) begin
         sent_q[bid] <= 1'b0;
+        if (bresp_takeover) begin
+          used_q[bid]          <= 1'b0;
+          held_q[successor]    <= 1'b0;
+          failed_q[successor]  <= fatal;
+          error_count_q[successor] <= error_count_q[bid] + 1'b1;
+        end else if (fatal) begin
+          failed_q[bid] <= 1'b1;
+        end else begin
+          error_count_q[bid] <= error_count_q[bid] + 1'b1;
+        end
       end
       if (bresp_ok) begin
         used_q[bid]   <= 1'b0;
@@ -196,10 +250,18 @@ module aqf_map_wb
         sent_q[free_index_o]   <= 1'b0;
         held_q[free_index_o]   <= 1'b0;
         newest_q[free_index_o] <= 1'b0;
+        failed_q[free_index_o] <= 1'b0;
+        error_count_q[free_index_o] <= '0;
       end
       if (link_i) begin
         newest_q[link_index_i] <= 1'b1;
-        if (link_found) begin
+        if (link_takeover) begin
+          newest_q[link_prev]         <= 1'b0;
+          used_q[link_prev]           <= 1'b0;
+          failed_q[link_prev]         <= 1'b0;
+          failed_q[link_index_i]      <= failed_q[link_prev];
+          error_count_q[link_index_i] <= error_count_q[link_prev];
+        end else if (link_found) begin
           newest_q[link_prev] <= 1'b0;
           if (!(bresp_ok && (bid == link_prev))) begin
             held_q[link_index_i] <= 1'b1;
@@ -294,18 +356,26 @@ module aqf_map_wb
   assign m_axi_wlast_o   = 1'b1;
   assign m_axi_bready_o  = !error_valid_q;
 
-  assign freed_o         = bresp_ok;
+  assign freed_o         = bresp_ok || bresp_takeover || link_takeover;
+  assign fatal_o         = fatal;
   assign data_ready_o    = ready_q;
   assign empty_o         = !(|used_q) && !(|pinned_q);
 
-  // Write error record
+  // Write error records, the fatal one after the response's own
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_valid_q <= 1'b0;
-      error_line_q  <= '0;
+      error_valid_q  <= 1'b0;
+      error_fatal_q  <= 1'b0;
+      fatal_record_q <= 1'b0;
+      error_line_q   <= '0;
     end else if (bresp_error) begin
-      error_valid_q <= 1'b1;
-      error_line_q  <= line_q[bid];
+      error_valid_q  <= 1'b1;
+      error_fatal_q  <= 1'b0;
+      fatal_record_q <= fatal;
+      error_line_q   <= line_q[bid];
+    end else if (error_ready_i && fatal_record_q) begin
+      error_fatal_q  <= 1'b1;
+      fatal_record_q <= 1'b0;
     end else if (error_ready_i) begin
       error_valid_q <= 1'b0;
     end
@@ -313,7 +383,7 @@ module aqf_map_wb
 
   always_comb begin
     error_o      = '0;
-    error_o.kind = ErrMapWrite;
+    error_o.kind = error_fatal_q ? ErrMapFatal : ErrMapWrite;
     error_o.lpn  = host_lpn_t'({error_line_q, entry_index_t'(0)});
   end
 
@@ -332,5 +402,8 @@ module aqf_map_wb
   `AQF_ASSERT(wb_fill_pinned, !fill_read_i || (pinned_q[fill_index_i] && ready_q[fill_index_i]),
               clk_i, rst_ni)
   `AQF_ASSERT(wb_one_newest, $onehot0(lookup_match), clk_i, rst_ni)
+  `AQF_ASSERT(wb_one_successor, $onehot0(successor_match) || !bresp_error, clk_i, rst_ni)
+  `AQF_ASSERT(wb_failed_unsent, (failed_q & sent_q) == '0, clk_i, rst_ni)
+  `AQF_ASSERT(wb_fatal_record_valid, !fatal_record_q || error_valid_q, clk_i, rst_ni)
 
 endmodule

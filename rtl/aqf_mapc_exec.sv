@@ -174,6 +174,7 @@ module aqf_mapc_exec
   assign result_port_o      = s3_q.port;
   assign result_o.ctx       = s3_q.ctx;
   assign result_o.lpn       = s3_q.lpn;
+  assign result_o.failed    = 1'b0;
   assign result_o.old_entry = old_entry;
   assign result_o.applied   = applied;
   assign change_valid_o     = wr_en_o;

@@ -174,6 +174,7 @@ package aqf_pkg;
   localparam int unsigned DefaultGcStart = 8;
   localparam int unsigned DefaultGcStop = 12;
   localparam int unsigned DefaultPadTimeout = 4096;
+  localparam int unsigned DefaultAxiRetryLimit = 8;
   localparam int unsigned DefaultColdLength = 8;
   localparam int unsigned DefaultSuspendHold = 2000;
   localparam int unsigned DefaultSuspendHoldLast = 8000;
@@ -267,11 +268,12 @@ package aqf_pkg;
     length_t   length;
   } host_cmd_t;
 
-  typedef enum logic [1:0] {
-    CplOk            = 2'd0,
-    CplUnmapped      = 2'd1,
-    CplUncorrectable = 2'd2,
-    CplAborted       = 2'd3
+  typedef enum logic [2:0] {
+    CplOk            = 3'd0,
+    CplUnmapped      = 3'd1,
+    CplUncorrectable = 3'd2,
+    CplAborted       = 3'd3,
+    CplInternalError = 3'd4
   } cpl_status_e;
 
   typedef struct packed {
@@ -480,6 +482,8 @@ package aqf_pkg;
     lpn_t       lpn;
     map_entry_t old_entry;
     logic       applied;
+    // The entry could not be read after a fatal AXI error
+    logic       failed;
   } map_rsp_t;
 
   typedef struct packed {
@@ -500,7 +504,8 @@ package aqf_pkg;
   typedef enum logic [1:0] {
     UnitOk            = 2'd0,
     UnitUnmapped      = 2'd1,
-    UnitUncorrectable = 2'd2
+    UnitUncorrectable = 2'd2,
+    UnitInternalError = 2'd3
   } unit_status_e;
 
   typedef struct packed {
@@ -577,15 +582,16 @@ package aqf_pkg;
   } sb_state_e;
 
   // Error log records
-  typedef enum logic [2:0] {
-    ErrNone            = 3'd0,
-    ErrProgramFail     = 3'd1,
-    ErrEraseFail       = 3'd2,
-    ErrGcLost          = 3'd3,
-    ErrSummaryLost     = 3'd4,
-    ErrHostUncorrectable = 3'd5,
-    ErrMapRead         = 3'd6,
-    ErrMapWrite        = 3'd7
+  typedef enum logic [3:0] {
+    ErrNone              = 4'd0,
+    ErrProgramFail       = 4'd1,
+    ErrEraseFail         = 4'd2,
+    ErrGcLost            = 4'd3,
+    ErrSummaryLost       = 4'd4,
+    ErrHostUncorrectable = 4'd5,
+    ErrMapRead           = 4'd6,
+    ErrMapWrite          = 4'd7,
+    ErrMapFatal          = 4'd8
   } err_kind_e;
 
   typedef struct packed {
@@ -612,6 +618,7 @@ package aqf_pkg;
     logic [15:0]             min_good_blocks;
     superblock_count_t       map_footprint_limit;
     handle_t                 pad_handle;
+    logic [7:0]              axi_retry_limit;
   } cfg_t;
 
 endpackage

@@ -146,23 +146,28 @@ module aqf_rdroute
   end
   assign buf_cmd_valid_o = zero_valid;
 
-  // Lost entries and reserved values complete at once
-  logic       lost_valid;
-  logic       lost_ready;
-  host_dest_t lost_dest;
+  // Lost entries, reserved values and failed lookups complete at once
+  typedef struct packed {
+    host_dest_t dest;
+    logic       failed;
+  } lost_t;
+
+  logic  lost_valid;
+  logic  lost_ready;
+  lost_t lost;
 
   aqf_fifo #(
-      .T    (host_dest_t),
+      .T    (lost_t),
       .Depth(2)
   ) u_lost_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (map_fire && !map_is_pua && !map_unmapped),
       .in_ready_o (lost_push_ready),
-      .in_data_i  (map_dest),
+      .in_data_i  ('{dest: map_dest, failed: map_rsp_i.failed}),
       .out_valid_o(lost_valid),
       .out_ready_i(lost_ready),
-      .out_data_o (lost_dest),
+      .out_data_o (lost),
       /* verilator lint_off PINCONNECTEMPTY */
       // Fill level not needed
       .count_o    ()
@@ -310,7 +315,10 @@ module aqf_rdroute
           dest: buf_done_i.dest,
           status: (buf_done_i.op == BufZero) ? UnitUnmapped : UnitOk
       };
-  assign done_data[2] = '{dest: lost_dest, status: UnitUncorrectable};
+  assign done_data[2] = '{
+          dest: lost.dest,
+          status: lost.failed ? UnitInternalError : UnitUncorrectable
+      };
 
   assign die_cpl_ready_o = done_ready[0];
   assign buf_done_ready_o = done_ready[1];

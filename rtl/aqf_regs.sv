@@ -34,6 +34,10 @@ module aqf_regs
     output cfg_t cfg_o,
     input  logic ports_open_i,
     output logic host_open_o,
+
+    // Fatal AXI error, an event per failed request and the state until reset
+    input  logic fatal_event_i,
+    output logic fatal_o,
     output logic format_start_o,
     output logic format_erase_o,
     input  logic format_busy_i,
@@ -89,12 +93,13 @@ module aqf_regs
 );
 
   localparam logic [31:0] IdValue = 32'h4151_4601;
-  localparam int unsigned IrqBits = 4;
+  localparam int unsigned IrqBits = 5;
   localparam int unsigned IrqErrorLogged = 3;
   localparam int unsigned LogDepth = 16;
   localparam int unsigned IrqFormatDone = 0;
   localparam int unsigned IrqQuiesceDone = 1;
   localparam int unsigned IrqEraseRefused = 2;
+  localparam int unsigned IrqFatal = 4;
   localparam int unsigned StreamSlots = 4;
   localparam int unsigned SuperblockField = 16;
   // One directory entry per translation page of four map segments
@@ -104,6 +109,7 @@ module aqf_regs
   // Configuration and control state
   cfg_t               cfg_q;
   logic               enable_q;
+  logic               fatal_q;
   logic               format_erase_q;
   logic               format_pending_q;
   logic               format_seen_busy_q;
@@ -236,6 +242,7 @@ module aqf_regs
         read_value[1] = format_pending_q;
         read_value[2] = quiesce_done_i;
         read_value[3] = host_open_o;
+        read_value[4] = fatal_q;
       end
       AddrGcStart,
       AddrGcStop,
@@ -253,6 +260,7 @@ module aqf_regs
       AddrMapBaseHi,
       AddrSeqNextLo,
       AddrSeqNextHi,
+      AddrAxiRetryLimit,
       AddrIrqMask: begin
         read_value = cfg_read;
         writable   = 1'b1;
@@ -339,7 +347,7 @@ module aqf_regs
       AddrLogOverflow:         read_value = log_overflow_i + log_dropped_q;
       AddrLogKind: begin
         if (log_head_valid) begin
-          read_value[2:0]   = log_head.kind;
+          read_value[3:0]   = log_head.kind;
           read_value[15:8]  = 8'(log_head.die);
           read_value[23:16] = 8'(log_head.planes);
         end
@@ -404,6 +412,7 @@ module aqf_regs
       AddrSeqNextLo: cfg_read = seq_next_i[31:0];
       AddrSeqNextHi: cfg_read = 32'(seq_next_i[SeqWidth-1:32]);
       AddrIrqMask: cfg_read = 32'(irq_mask_q);
+      AddrAxiRetryLimit: cfg_read = 32'(cfg_q.axi_retry_limit);
       default: ;
     endcase
   end
@@ -433,6 +442,7 @@ module aqf_regs
       cfg_q.min_good_blocks     <= 16'(DefaultMinGoodBlocks);
       cfg_q.map_footprint_limit <= '0;
       cfg_q.pad_handle          <= '0;
+      cfg_q.axi_retry_limit     <= 8'(DefaultAxiRetryLimit);
       enable_q                  <= 1'b0;
       seq_hi_q                  <= '0;
       irq_mask_q                <= '0;
@@ -452,6 +462,7 @@ module aqf_regs
         AddrMapFootprint:
         cfg_q.map_footprint_limit <= clamp_superblocks(pwdata_i[SuperblockField-1:0]);
         AddrPadHandle: cfg_q.pad_handle <= handle_t'(pwdata_i);
+        AddrAxiRetryLimit: cfg_q.axi_retry_limit <= pwdata_i[7:0];
         AddrMapBaseLo: cfg_q.map_base[31:0] <= {pwdata_i[31:5], 5'b0};
         AddrMapBaseHi: cfg_q.map_base[AxiAddrWidth-1:32] <= pwdata_i[AxiAddrWidth-33:0];
         AddrSeqNextHi: seq_hi_q <= pwdata_i[15:0];
@@ -463,7 +474,17 @@ module aqf_regs
   end
 
   assign cfg_o = cfg_q;
-  assign host_open_o = enable_q && ports_open_i;
+  // The host port closes for good at a fatal AXI error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+    end else if (fatal_event_i) begin
+      fatal_q <= 1'b1;
+    end
+  end
+
+  assign fatal_o     = fatal_q;
+  assign host_open_o = enable_q && ports_open_i && !fatal_q;
 
   // Sequence number load
   assign seq_load_valid_o = write_access && (paddr_i == AddrSeqNextLo);
@@ -561,6 +582,7 @@ module aqf_regs
     irq_set[IrqFormatDone] = format_pending_q && format_seen_busy_q && !format_busy_i;
     irq_set[IrqQuiesceDone] = quiesce_q && quiesce_done_i;
     irq_set[IrqEraseRefused] = erase_refused_i;
+    irq_set[IrqFatal] = fatal_event_i;
     if (write_access && (paddr_i == AddrIrqTest)) begin
       irq_set = irq_set | pwdata_i[IrqBits-1:0];
     end

@@ -62,5 +62,6 @@ package aqf_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h140;
   localparam logic [ApbAddrWidth-1:0] AddrIrqMask = 12'h144;
   localparam logic [ApbAddrWidth-1:0] AddrIrqTest = 12'h148;
+  localparam logic [ApbAddrWidth-1:0] AddrAxiRetryLimit = 12'h14C;
 
 endpackage

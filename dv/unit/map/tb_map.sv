@@ -14,6 +14,7 @@ module tb_map;
     lpn_t       lpn;
     map_entry_t old_entry;
     logic       applied;
+    logic       failed;
     longint     accepted;
   } expect_t;
 
@@ -84,6 +85,7 @@ module tb_map;
   logic                             err_valid;
   logic                             err_ready;
   err_record_t                      err;
+  logic                             fatal;
 
   aqf_map_dram dut (
       .clk_i           (clk),
@@ -103,6 +105,7 @@ module tb_map;
       .change_valid_o  (change_valid),
       .change_ready_i  (change_ready),
       .change_o        (change),
+      .fatal_o         (fatal),
       .err_valid_o     (err_valid),
       .err_ready_i     (err_ready),
       .err_o           (err),
@@ -187,12 +190,16 @@ module tb_map;
   int                                 fail_reads_of        [longint unsigned];
   int                                 fail_writes_of       [longint unsigned];
   int                                 failed_write_open    [longint unsigned];
-  logic            [  AxiIdWidth-1:0] failed_write_id      [longint unsigned];
   int                                 owed_errors          [logic              [63:0]];
   int                                 owed_error_count;
   int                                 read_errors;
   int                                 write_errors;
   int                                 checked_errors;
+
+  // Lines whose read fails for good, so every operation on them fails
+  bit                                 doomed               [longint unsigned];
+  int                                 fatal_count;
+  int                                 failed_results;
 
   // Per-line AXI traffic and writes to hold until released
   int                                 hold_count           [longint unsigned];
@@ -354,11 +361,17 @@ module tb_map;
           e.lpn = req[p].lpn;
           e.old_entry = old;
           e.accepted = cycle;
+          e.failed = 1'b0;
           unique case (req[p].op)
             MapLookup: e.applied = 1'b0;
             MapUpdate: e.applied = 1'b1;
             default:   e.applied = (old == req[p].expected);
           endcase
+          if (doomed.exists(longint'(req[p].lpn) / MapLineEntries)) begin
+            e.old_entry = MapLost;
+            e.applied   = 1'b0;
+            e.failed    = 1'b1;
+          end
           if (e.applied) begin
             ref_map[req[p].lpn] = req[p].new_entry;
             owed_changes[{old, req[p].new_entry}] = owed_changes.exists({old, req[p].new_entry}) ?
@@ -384,19 +397,22 @@ module tb_map;
             owed[p].delete(rsp[p].ctx);
             checked_results++;
             if (rsp[p].lpn != e.lpn || rsp[p].old_entry != e.old_entry ||
-                rsp[p].applied != e.applied) begin
+                rsp[p].applied != e.applied || rsp[p].failed != e.failed) begin
               fail($sformatf(
-                   "port %0d ctx %0d lpn %0h: got old %h applied %0d, want lpn %0h old %h applied %0d",
+                   "port %0d ctx %0d lpn %0h: got old %h applied %0d failed %0d, want lpn %0h old %h applied %0d failed %0d",
                    p,
                    rsp[p].ctx,
                    rsp[p].lpn,
                    rsp[p].old_entry,
                    rsp[p].applied,
+                   rsp[p].failed,
                    e.lpn,
                    e.old_entry,
-                   e.applied
+                   e.applied,
+                   e.failed
                    ));
             end
+            if (rsp[p].failed) failed_results++;
             latency = int'(cycle - e.accepted);
             latency_sum += latency;
             latency_count++;
@@ -469,11 +485,9 @@ module tb_map;
           if (aw_lines[i] == line)
             fail($sformatf("AW of line %0h while its previous AW waits for W", line));
         end
-        // Only the retry of a failed write may follow it, with its own ID
+        // The next write of a line after a failed one is its retry. It may
+        // come from a newer copy of the line, with that copy's ID.
         if (failed_write_open.exists(line) && failed_write_open[line] > 0) begin
-          if (awid != failed_write_id[line])
-            fail($sformatf("AW ID %0d of line %0h before the retry of its failed write ID %0d",
-                           awid, line, failed_write_id[line]));
           failed_write_open[line]--;
         end
         aw_per_line[line]   = aw_per_line.exists(line) ? aw_per_line[line] + 1 : 1;
@@ -564,7 +578,6 @@ module tb_map;
             failed_write_open[writes[index].line] =
                 failed_write_open.exists(writes[index].line) ?
                 failed_write_open[writes[index].line] + 1 : 1;
-            failed_write_id[writes[index].line] = writes[index].id;
           end else begin
             last_b_cycle[writes[index].line] = cycle;
           end
@@ -616,6 +629,10 @@ module tb_map;
       change_ready <= chance(change_ready_percent);
       err_ready <= chance(err_ready_percent);
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fatal) fatal_count++;
   end
 
   // Events the directed cases must reach
@@ -1370,12 +1387,206 @@ module tb_map;
     read_error_percent = 0;
     write_error_percent = 0;
     err_ready_percent = 10;
+    cfg.axi_retry_limit = 8'd12;
     stuck_line(77, 1'b0, 12);
     stuck_line(78, 1'b1, 9);
     quiesce_and_compare("after repeated failures");
+    if (fatal_count != 0) fail($sformatf("%0d fatal errors within the retry limit", fatal_count));
     $display("[%0d] injected %0d read errors and %0d write errors, %0d records checked", cycle,
              read_errors, write_errors, checked_errors);
     if (read_errors < 20 || write_errors < 20) fail("too few injected errors");
+  endtask
+
+  // Exactly the limit of error responses on a read and on a write-back,
+  // then OKAY: every result is normal and only the records show it
+  task automatic test_axi_transient();
+    int unsigned line_r;
+    int unsigned line_w;
+    int reads_before;
+    int writes_before;
+
+    use_ideal_ports();
+    err_ready_percent = 50;
+    min_results = 10;
+    cfg.axi_retry_limit = 8'd3;
+    line_r = 21;
+    line_w = 22;
+
+    reads_before = read_errors;
+    fail_reads_of[line_r] = 3;
+    send(MapPortHostRead, MapLookup, line_r * 8 + 1);
+    send(MapPortHostWrite, MapUpdate, line_r * 8 + 2, 32'h0000_4444);
+    send(MapPortGcPlace, MapCas, line_r * 8 + 3, 32'h0000_5555, ref_get(line_r * 8 + 3));
+    send(MapPortGcCheck, MapLookup, (line_r + 1) * 8);
+    drain();
+    if (read_errors - reads_before != 3) fail("read of the line not failed three times");
+    if (ar_count(line_r) != 4)
+      fail($sformatf("%0d reads of the line, want 4 (three failed)", ar_count(line_r)));
+
+    writes_before = write_errors;
+    send(MapPortHostWrite, MapUpdate, line_w * 8 + 5, 32'h0000_6666);
+    drain();
+    fail_writes_of[line_w] = 3;
+    evict(line_w, 1);
+    for (int guard = 0; guard < 20000 && (write_errors - writes_before) < 3; guard++)
+      @(posedge clk);
+    wait_for_aw(line_w, 4, "write-back after three failures");
+    wait_for_b(line_w, "write-back after three failures");
+    if (write_errors - writes_before != 3) fail("write of the line not failed three times");
+    if (aw_count(line_w) != 4)
+      fail($sformatf("%0d writes of the line, want 4 (three failed)", aw_count(line_w)));
+
+    send(MapPortHostRead, MapLookup, line_w * 8 + 5);
+    drain();
+    if (failed_results != 0) fail($sformatf("%0d failed results within the limit", failed_results));
+    if (fatal_count != 0) fail($sformatf("%0d fatal errors within the limit", fatal_count));
+    quiesce_and_compare("after transient errors");
+  endtask
+
+  // One line's read and another line's write-back fail for good. The read's
+  // waiters fail, later misses on that line fail without a read, the
+  // failed copy stays in the buffer and serves the line, and other lines
+  // go on.
+  task automatic test_axi_fatal();
+    int unsigned line_r;
+    int unsigned line_w;
+    int unsigned line_n;
+    int reads_before;
+    int writes_before;
+    int ar_before;
+    int aw_before;
+    logic [AxiDataWidth-1:0] data;
+
+    use_ideal_ports();
+    err_ready_percent = 50;
+    min_results = 20;
+    cfg.axi_retry_limit = 8'd2;
+    line_r = 40;
+    line_w = 60;
+    line_n = 41;
+
+    // Read failure, with operations from several ports waiting on it
+    reads_before = read_errors;
+    fail_reads_of[line_r] = 1000;
+    doomed[line_r] = 1'b1;
+    owe_error(ErrMapFatal, line_r);
+    send(MapPortHostRead, MapLookup, line_r * 8 + 1);
+    send(MapPortHostWrite, MapUpdate, line_r * 8 + 2, 32'h0000_7777);
+    send(MapPortGcPlace, MapCas, line_r * 8 + 3, 32'h0000_8888, ref_get(line_r * 8 + 3));
+    send(MapPortTrim, MapUpdate, line_r * 8 + 4, MapUnmapped);
+    send(MapPortHostRead, MapLookup, line_r * 8 + 1);
+    for (int k = 0; k < 6; k++) send(MapPortGcCheck, MapLookup, (line_r + 2 + k) * 8 + k);
+    drain();
+    if (read_errors - reads_before != 3)
+      fail($sformatf("%0d failed reads of the line, want 3", read_errors - reads_before));
+    if (ar_count(line_r) != 3)
+      fail($sformatf("%0d reads of the failed line, want 3", ar_count(line_r)));
+    if (fatal_count != 1) fail($sformatf("%0d fatal errors after the read, want 1", fatal_count));
+    if (failed_results != 5) fail($sformatf("%0d failed results, want 5", failed_results));
+
+    // A later miss on the failed line fails without a read, a new line is read
+    ar_before = ar_count(line_r);
+    send(MapPortHostRead, MapLookup, line_r * 8 + 6);
+    send(MapPortHostWrite, MapUpdate, line_r * 8 + 7, 32'h0000_9999);
+    send(MapPortHostRead, MapLookup, line_n * 8 + 6);
+    send(MapPortHostWrite, MapUpdate, line_n * 8 + 7, 32'h0000_aaaa);
+    drain();
+    if (ar_count(line_r) != ar_before) fail("the failed line was read again");
+    if (ar_count(line_n) != 1) fail("a new line after the fatal error was not read once");
+    if (failed_results != 7) fail($sformatf("%0d failed results, want 7", failed_results));
+
+    // Write-back failure of another line
+    writes_before = write_errors;
+    send(MapPortHostWrite, MapUpdate, line_w * 8 + 3, 32'h0000_bbbb);
+    drain();
+    fail_writes_of[line_w] = 1000;
+    owe_error(ErrMapFatal, line_w);
+    evict(line_w, 1);
+    for (int guard = 0; guard < 20000 && fatal_count < 2; guard++) @(posedge clk);
+    wait_cycles(1000);
+    if (write_errors - writes_before != 3)
+      fail($sformatf("%0d failed writes of the line, want 3", write_errors - writes_before));
+    if (aw_count(line_w) != 3) fail($sformatf("%0d writes of the line, want 3", aw_count(line_w)));
+    if (fatal_count != 2) fail($sformatf("%0d fatal errors, want 2", fatal_count));
+
+    // The failed copy serves the line, and a newer copy takes its place
+    // without being sent
+    ar_before = ar_count(line_w);
+    aw_before = aw_count(line_w);
+    send(MapPortHostRead, MapLookup, line_w * 8 + 3);
+    send(MapPortHostWrite, MapUpdate, line_w * 8 + 4, 32'h0000_cccc);
+    drain();
+    evict(line_w, 5);
+    wait_cycles(1000);
+    send(MapPortHostRead, MapLookup, line_w * 8 + 4);
+    send(MapPortHostRead, MapLookup, line_w * 8 + 3);
+    drain();
+    if (ar_count(line_w) != ar_before) fail("line with a failed write-back read from DRAM");
+    if (aw_count(line_w) != aw_before) fail("failed line written again");
+    if ($countones(dut.u_wb.failed_q) != 1)
+      fail($sformatf("%0d failed copies in the buffer, want 1", $countones(dut.u_wb.failed_q)));
+
+    // DRAM never saw a failed update of either line
+    data = dram_line(line_r);
+    for (int e = 0; e < MapLineEntries; e++) begin
+      checked_lines++;
+      if (data[e*32+:32] != ref_get(line_r * 8 + e))
+        fail($sformatf("DRAM entry %0d of the failed read line changed", e));
+    end
+    data = dram_line(line_w);
+    for (int e = 0; e < MapLineEntries; e++) begin
+      checked_lines++;
+      if (data[e*32+:32] != initial_entry(lpn_t'(line_w * 8 + e)))
+        fail($sformatf("DRAM entry %0d of the failed write line changed", e));
+    end
+
+    // A quiesce cannot finish while the copy is pinned
+    quiesce = 1'b1;
+    wait_cycles(2000);
+    if (quiesce_done) fail("quiesce finished with a failed write-back pinned");
+    quiesce = 1'b0;
+    $display("[%0d] fatal read and write-back: %0d failed results, %0d records checked", cycle,
+             failed_results, checked_errors);
+  endtask
+
+  // A write-back answered SLVERR while the line is updated and evicted
+  // again: the retry carries the newer copy, and a miss then reads it
+  task automatic test_axi_rewrite();
+    int unsigned line_l;
+    logic [AxiDataWidth-1:0] data;
+
+    use_ideal_ports();
+    err_ready_percent = 50;
+    min_results = 10;
+    line_l = 7;
+    two_copies(line_l, 32'h0000_1111, 32'h0000_2222);
+
+    fail_writes_of[line_l] = 1;
+    release_writes(line_l);
+    for (int guard = 0; guard < 20000 && write_errors == 0; guard++) @(posedge clk);
+    wait_for_aw(line_l, 2, "retry");
+    wait_for_b(line_l, "retry");
+    wait_cycles(1000);
+    if (write_errors != 1) fail($sformatf("%0d failed writes, want 1", write_errors));
+    if (aw_count(line_l) != 2)
+      fail($sformatf("%0d writes of L, want 2 (the failed one and its retry)", aw_count(line_l)));
+
+    // The retry alone brought DRAM up to date
+    data = dram_line(line_l);
+    for (int e = 0; e < MapLineEntries; e++) begin
+      checked_lines++;
+      if (data[e*32+:32] != ref_get(line_l * 8 + e))
+        fail($sformatf(
+             "DRAM entry %0d of L holds %h after the retry, want %h", e, data[e*32+:32],
+             ref_get(line_l * 8 + e)));
+    end
+
+    send(MapPortHostRead, MapLookup, line_l * 8 + 1);
+    send(MapPortHostRead, MapLookup, line_l * 8 + 2);
+    drain();
+    if (ar_count(line_l) != 2) fail("L not read again from DRAM after the retry");
+    if (fatal_count != 0) fail("fatal error on a single failure");
+    quiesce_and_compare("after the rewrite");
   endtask
 
   task automatic test_random();
@@ -1434,6 +1645,9 @@ module tb_map;
     void'($urandom(seed));
     cfg = '0;
     cfg.map_base = MapBase;
+    cfg.axi_retry_limit = 8'(DefaultAxiRetryLimit);
+    fatal_count = 0;
+    failed_results = 0;
     invalidate = 1'b0;
     quiesce = 1'b0;
     cycle = 0;
@@ -1471,6 +1685,9 @@ module tb_map;
       "replay_order": test_replay_order();
       "busy_line": test_busy_line();
       "errors": test_errors();
+      "axi_transient": test_axi_transient();
+      "axi_fatal": test_axi_fatal();
+      "axi_rewrite": test_axi_rewrite();
       default: fail({"unknown test ", test_name});
     endcase
 
