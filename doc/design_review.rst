@@ -311,9 +311,46 @@ slices, with the rule that no flop array is read or written at a random
 index through a mux of more than 64 entries. The same review covered a
 power-fail drain and mount, a map program fail in /C and the handling of AXI
 error responses. It found no fault it could show in the channel slices or
-in the structure rule. Its findings on the drain and mount, the AXI errors
-and a reset during a suspend window belong to features that are not built
-yet, and are listed in the known issues until they are.
+in the structure rule. Its findings on the drain and mount and a reset
+during a suspend window belong to features that are not built yet, and are
+listed in the known issues until they are. The two on AXI errors are fixed
+as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - /D: line X's write-back W1 gets SLVERR. X is evicted again and W2
+       (newer) is answered OKAY. W1 is retried after W2, and DRAM ends with
+       the old entry.
+     - critical
+     - A line has one write in flight until it is answered OKAY, and a
+       newer copy waits behind it. A retry sends the line's newest data: at
+       the error response a waiting newer copy takes over the retry and its
+       error count, and the older copy is dropped.
+     - ``unit_map_axi_rewrite`` (one SLVERR with a newer copy waiting: two
+       AXI writes in all, DRAM up to date after the retry, then a miss reads
+       the newest data) and ``unit_map_errors``. At the top level
+       ``small.edge_axi_error_rewrite.1``, which verification writes from
+       the interface specification and which is not in this branch yet.
+   * - 24
+     - After an AXI failure drops a victim, it is still the greedy minimum,
+       GC takes it again for ever, and paced host writes never complete.
+     - major
+     - Retries stop at ``AXI_RETRY_LIMIT``, and the response past it is a
+       fatal error. At the fatal error GC takes no new victim and never
+       erases the one it has, the credit pacing is cleared, and the host
+       port closes for good, so writes already accepted complete.
+     - ``unit_map_axi_fatal`` and ``unit_map_axi_transient`` (the limit, the
+       failed results and the records). At the top level
+       ``small.edge_axi_fatal.1`` and ``small.edge_axi_transient.1``, written
+       by verification and not in this branch yet.
 
 The slices themselves are checked by the unit tests of the allocator
 (``unit_alloc_pool_full``, ``unit_alloc_port``, ``unit_alloc_cpl`` and the

@@ -557,8 +557,9 @@ Fatal error. At the fatal response the block does the following:
 * A host write whose map update waits on the failed line also completes
   with internal error. Its data may or may not be on NAND, and reads of its
   LPNs after the fatal error are not defined.
-* GC operations waiting on the failed read drop their victim, which stays
-  closed with its valid count.
+* GC operations waiting on the failed read drop their victim. GC takes no
+  new victim and never erases the one it holds, which keeps its valid
+  count and reads state 3 (victim) through ``TBL_*``.
 * A failing write-back keeps its line dirty and pinned. The copy stays in
   the write-back buffer and is never evicted or dropped, a miss on the line
   is served from it, and it is not sent again.
@@ -573,8 +574,11 @@ Fatal error. At the fatal response the block does the following:
 Commands already accepted that need no failed line complete afterwards with
 their normal status. A later map operation that misses on a line whose
 read has failed completes its command with internal error instead of
-sending the read again. Every accepted command gets its completion and
-no read returns wrong data. A request on another line can fail later as
+sending the read again. Other map operations on a failed line (GC checks
+and swaps, the compare-and-swaps of a re-issue after a program fail and
+``MAP_*`` accesses) are not applied, so a ``MAP_*`` access leaves
+0xFFFFFFFE in ``MAP_DATA`` with ``APPLIED`` 0. Every accepted command gets
+its completion and no read returns wrong data. A request on another line can fail later as
 well, each with its own count and its own record of kind 8. Only a reset
 recovers the block, because a quiesce or a format needs every dirty line
 written back and never finishes while a failed copy is pinned.

@@ -327,11 +327,42 @@ Known weaknesses
    * - GC while quiesced
      - GC takes no new victim while the block is quiesced, so no collection
        runs between a quiesce and the next host command.
-   * - Map DRAM that never answers OKAY
-     - A failed AXI read or write is retried until it is answered OKAY, so
-       a line whose DRAM keeps failing stalls its operations for good, with
-       one log record per response. While a read error record waits for
-       the log, the read data behind it waits too.
+   * - Read error records
+     - While a read error record waits for the log, the read data behind it
+       waits too.
+   * - Victim after a fatal AXI error
+     - The settled behaviour has the victim that GC drops stay closed. GC
+       stops and never erases it, but the block manager has no operation
+       that returns a victim to closed, so it reads state 3 (victim) through
+       ``TBL_*`` and the interface specification says so.
+   * - Failed lines remembered
+     - The map engine records the lines whose read failed in a table of 32
+       entries. Once more than 32 lines have failed, the oldest is
+       forgotten, and a later miss on it reads DRAM again (with its own
+       count, records and fatal response) instead of failing at once. No
+       test fails more than two lines.
+   * - Quiesce and format after a failed write-back
+     - A write-back that failed for good keeps its entry in the write-back
+       buffer, so a quiesce or a format started after it never finishes.
+       Only a reset recovers the block, as the interface specification
+       states.
+   * - Free space after a fatal AXI error
+     - GC stops at the fatal error, so writes already accepted are placed
+       only while free superblocks above the reserve last. A block that is
+       at the reserve with many writes accepted could hold them for good.
+       No test has shown this.
+   * - Newer copy linked at an error response
+     - A newer copy of a line that is linked in the same cycle as the error
+       response of the older copy waits behind the older copy's retry
+       instead of taking it over. The line is then written twice, in order,
+       which is correct. If that response is the fatal one, the newer copy
+       waits for good and the line takes a second buffer entry.
+   * - Top-level AXI error tests
+     - ``small.edge_axi_transient.1``, ``small.edge_axi_fatal.1`` and
+       ``small.edge_axi_error_rewrite.1`` are written by verification from
+       the interface specification and are not in this branch yet. The
+       limit, the fatal error and the rewrite are tested in the map engine's
+       unit tests only.
    * - Map engine sizes
      - One map set is not supported (the set index is still one bit wide).
    * - Re-issue and a stream's next superblock

@@ -77,6 +77,13 @@ queue. Scrubs do not hold the victim request back.
 While ``hold_i`` is high (the core raises it during a quiesce and while the
 block is quiesced) no new request is raised and no victim is taken, so a
 victim offered by the block manager waits there until the hold ends.
+``stop_i`` rises at a fatal AXI error of the map engine and stays high until
+reset. GC then stops as if ``enable_i`` were low, so the pacing no longer
+applies and its balance is cleared, it takes no victim, and the victim in
+collection never counts as collected, so it is never erased. Its relocations
+already in flight finish, and a check or swap on a failed map line comes
+back not applied.
+
 ``quiet_o`` is high when no victim is in collection (the map sweep included)
 and no scrub runs, that is when no relocation can change the map. A request that is up does not
 keep ``quiet_o`` low, because it can wait for a closed superblock for a long

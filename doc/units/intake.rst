@@ -233,7 +233,10 @@ Unit completions come from ``unit_done`` (reads), ``wr_rsp`` (writes) and
 ``trim_rsp`` (trims), and are counted per tag. A flush is done when
 ``fence_done`` returns its tag. All completion ports are always ready after
 reset. For a read we keep the worst status so far and the lowest unit index
-that has it.
+that has it. A read unit can also complete with ``UnitInternalError``, and a
+write or trim result can come back with ``failed`` set, when its map entry
+could not be read after a fatal AXI error. Internal error ranks above every
+other status.
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +244,10 @@ that has it.
    * - Command
      - Status
      - LPN
-   * - Read with an uncorrectable unit
+   * - Read, write or trim with a unit whose map entry failed
+     - ``CplInternalError``
+     - Lowest such LPN
+   * - Read with an uncorrectable unit and none failed
      - ``CplUncorrectable``
      - Lowest uncorrectable LPN
    * - Read with an unmapped unit and none uncorrectable

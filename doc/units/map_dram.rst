@@ -10,7 +10,8 @@ answered straight from the read data, later operations on the line wait
 behind it in order and are replayed once the line is in. Dirty victims
 leave through a write-back buffer, so neither a fill nor an eviction waits
 for a write response. An AXI error response is logged and the request is
-sent again.
+sent again, up to a limit, and the response past the limit fails the line
+for good.
 
 The design is split over these files:
 
@@ -99,10 +100,13 @@ Ports
    * - ``err_valid_o``, ``err_ready_i``, ``err_o``
      - out
      - Valid/ready stream of ``err_record_t``, one record per AXI error
-       response, from a queue of 4
+       response and one more per fatal response, from a queue of 4
+   * - ``fatal_o``
+     - out
+     - Pulse for each request that failed for good
    * - ``cfg_i``
      - in
-     - Only ``map_base`` is used
+     - Only ``map_base`` and ``axi_retry_limit`` are used
    * - ``init_done_o``
      - out
      - Rises when the sweep of the set state after reset ends
@@ -345,20 +349,58 @@ arrival order, because each slot's list is replayed from its head.
 AXI errors
 ----------
 
+Every request counts its error responses, a miss slot's read in
+``aqf_map_fill`` and a write-back entry's write in ``aqf_map_wb``, each in
+an 8-bit counter per slot or entry. An error response is retried while the
+count before it is below ``axi_retry_limit``. The response that finds the
+count at the limit is fatal, and ``fatal_o`` pulses for it.
+
 A read answered with SLVERR or DECERR goes into the read data queue like
-good data, but when it reaches the head its data is dropped, a record of
-kind ``ErrMapRead`` is made and the slot goes back into the AR queue, so the
-same line is read again with the same ID. The slot and its waiters stay as
-they are. The record register holds one record, and the next failed read
-waits at the head of the queue until the record has moved on, which holds
-back the fills behind it too.
+good data, but when it reaches the head its data is dropped and a record of
+kind ``ErrMapRead`` is made. Within the limit the slot goes back into the AR
+queue, so the same line is read again with the same ID, and the slot and
+its waiters stay as they are. The record register holds one record, and the
+next failed read waits at the head of the queue until the record has moved
+on, which holds back the fills behind it too.
+
+A fatal read makes a second record, of kind ``ErrMapFatal``, right after the
+first, and puts the slot into a queue of failed slots. That queue loads the
+fill register when neither a local fill nor good read data wants it, with
+the fill marked failed. The first waiter is answered from it as usual, but
+with ``failed`` set, ``old_entry`` 0xFFFFFFFE and ``applied`` 0, and no
+change. The failed fill then passes the pipeline without installing the
+line, and the slot's other waiters are replayed with the slot's failed flag,
+so stage 2 leaves the set state and the banks alone and stage 4 answers them
+the same way. The slot is freed by its last replay as usual, which also
+frees its way.
+
+The line of a fatal read is also recorded in a table of 32 failed lines,
+written round-robin. Once a line has failed, every new read passes a check
+stage one cycle after stage 2. A read whose line is in the table goes
+straight to the failed-slot queue without an AR, and any other read goes to
+the AR queue. Before the first failure reads leave straight from stage 2, so
+the miss latency is unchanged. For example, with the limit 2, a lookup of
+line 40 that keeps getting DECERR makes three ARs and four records (three of
+kind 6 and one of kind 8) and is answered failed with every operation queued
+behind it, and a later update of line 40 is answered failed without a
+fourth AR.
 
 A write answered with an error is handled by the write-back buffer. A
-record of kind ``ErrMapWrite`` is made, and the entry is marked unsent, so
-the same data is sent again with the same ID. The entry stays in use, so a
-miss of the line is still served from it, and a newer copy of the line stays
-held behind it until the retry is answered OKAY. ``bready`` is low while the
-write record register is full.
+record of kind ``ErrMapWrite`` is made, and ``bready`` is low while the
+write record register is full. Within the limit the retry goes out from the
+line's newest copy. If a newer copy is held behind the failed entry, that
+copy takes over the count and is released, and the failed entry is freed.
+Otherwise the entry is marked unsent and sends its data again with its ID,
+unless a newer copy is linked before the retry has gone out, which then
+takes over in the same way. A line therefore never has two writes in flight
+and a retry never lands after a newer write.
+
+A fatal write makes a second record, of kind ``ErrMapFatal``. The newest
+copy of the line is then kept in the buffer for good, marked failed and
+never sent again, and a miss of the line is served from it. A copy of the
+line evicted later takes over the failed mark and frees the older copy, so
+one line never holds more than one entry this way. Because the failed entry
+is never freed, ``quiesce_done_o`` stays low and an invalidate never ends.
 
 Both records carry the first LPN of the line, with every other field 0,
 and are merged into a queue of 4 entries, read errors first. Records are
@@ -374,8 +416,8 @@ one AXI write with the entry index as ``awid`` and ``wstrb`` all ones. The
 entry is freed by its B response.
 
 AXI does not order two writes with different IDs even to one address, so a
-second copy of a line is held in the buffer until the first copy's B
-response. If two copies of a line are in the buffer, a miss is served from
+second copy of a line is held in the buffer until the first copy's OKAY
+response (see AXI errors for an error response). If two copies of a line are in the buffer, a miss is served from
 the newer one. For example, line L is evicted dirty into entry 3, a lookup of
 L is served from entry 3, L is updated and evicted again into entry 7. Entry
 7 is not sent until entry 3's B response has arrived, and a third miss of L
@@ -411,7 +453,12 @@ in flight is dropped.
 Limitations
 -----------
 
-* A DRAM that keeps failing one line stalls every operation on that line.
+* The table of failed lines has 32 entries. A line whose read failed is
+  forgotten once 32 later lines have failed, and a miss on it then reads
+  DRAM again, with its own count and records.
+* A newer copy linked in the same cycle as its older copy's error response
+  waits behind the retry of the older data, which is still correct but sends
+  the line twice. At a fatal response it would wait for good.
 * A stream of updates that all fall in one bank (the same ``lpn[2:0]``) runs
   at about one operation every two cycles, because the bank's write buffer
   only drains in cycles when the bank is idle.
@@ -452,7 +499,7 @@ unchanged and is answered with an error, at random or for the next n
 responses of one line.
 
 Every result is checked against the reference (``lpn``, old entry,
-``applied``), every change against the writes still owed, every error
+``applied``, ``failed``), every change against the writes still owed, every error
 record against the error responses still owed (kind, LPN, other fields 0),
 and after each quiesce every DRAM entry of the 256-line test space against
 the reference.
@@ -495,10 +542,31 @@ the reference.
    * - ``unit_map_errors``
      - The random test with 8% of reads and 8% of writes answered with an
        error and the record output ready half the time, quiesce and compare
-       twice, then one line whose next 12 reads fail (its lookup, update and
-       CAS wait while other lines go on) and one whose next 9 write-backs fail
-       (a lookup is served from the write-back buffer meanwhile), with the
-       record output ready 10% of the time
+       twice, then, with the limit 12, one line whose next 12 reads fail
+       (its lookup, update and CAS wait while other lines go on) and one
+       whose next 9 write-backs fail (a lookup is served from the write-back
+       buffer meanwhile), with the record output ready 10% of the time and
+       no fatal error
+   * - ``unit_map_axi_transient``
+     - Limit 3: a line whose read gets exactly three error responses (its
+       lookup, update and CAS wait) and a line whose write-back gets three,
+       then OKAY. Four ARs and four AWs, normal results, no fatal error,
+       and DRAM matches after a quiesce
+   * - ``unit_map_axi_fatal``
+     - Limit 2: a line whose reads always fail, with five operations from
+       four ports waiting on it, gives three ARs, three records of kind 6,
+       one of kind 8, one ``fatal_o`` pulse and five failed results. Two
+       later operations on it fail without an AR, and a fresh line is read
+       once and answered normally. A line whose write-backs always fail
+       gives three AWs and records of kind 7 and 8, is served from the
+       buffer with its newest data, and an update evicted again takes over
+       the failed entry without an AW. Neither line's DRAM entries change,
+       and a quiesce does not finish
+   * - ``unit_map_axi_rewrite``
+     - A write-back held by DRAM with a newer copy of its line held behind
+       it is answered SLVERR: the newer copy is the retry, so the line sees
+       two AWs in all, DRAM matches the reference right after the retry's
+       OKAY, and a miss reads the newest data
    * - ``unit_map_busy_line``
      - The host read and host write ports keep one line's slot full of
        lookups and updates while 24 bursts of four operations (lookup,
@@ -518,8 +586,8 @@ is accepted in 256 cycles. The same number of updates all in one bank takes
 535 cycles, against 504 before the bank buffer counted the write of the
 current cycle. In ``unit_map_busy_line`` the last result of a burst came at
 most 25 cycles after its fill was issued (seed 1), against the bound of 36.
-``unit_map_errors`` (seed 11) injects 305 read and 213 write error responses
-and checks all 518 records. Every test prints how many set state rows stage
+``unit_map_errors`` (seed 11) injects 326 read and 233 write error responses
+and checks all 559 records. Every test prints how many set state rows stage
 2 took from the last and from the one before last row write, and
 ``unit_map_random`` fails if either count is zero.
 

@@ -59,7 +59,7 @@ class aqf_ref_model;
   longint flash_deliveries;
   longint copy_deliveries;
   longint zero_deliveries;
-  longint status_count[4];
+  longint status_count[5];
   longint write_units;
   longint max_in_flight;
 

@@ -80,6 +80,7 @@ static const aqf_header_entry entries[] = {
     {"IRQ_STATUS", AQF_REG_IRQ_STATUS, AQF_IRQ_ALL},
     {"IRQ_MASK", AQF_REG_IRQ_MASK, AQF_IRQ_ALL},
     {"IRQ_TEST", AQF_REG_IRQ_TEST, AQF_IRQ_ALL},
+    {"AXI_RETRY_LIMIT", AQF_REG_AXI_RETRY_LIMIT, AQF_AXI_RETRY_LIMIT_MASK},
 };
 
 // Fields that software decodes from read-only registers
@@ -95,6 +96,7 @@ static const aqf_header_entry fields[] = {
     {"STATUS.FORMAT_BUSY", 1, AQF_STATUS_FORMAT_BUSY},
     {"STATUS.QUIESCED", 2, AQF_STATUS_QUIESCED},
     {"STATUS.HOST_OPEN", 3, AQF_STATUS_HOST_OPEN},
+    {"STATUS.FATAL", 4, AQF_STATUS_FATAL},
     {"ERASE_SPREAD.MIN", 0, AQF_ERASE_SPREAD_MIN_MASK},
     {"ERASE_SPREAD.MAX", AQF_ERASE_SPREAD_MAX_SHIFT, AQF_ERASE_SPREAD_MAX_MASK},
     {"WA_CTRL.BUSY", 0, AQF_WA_CTRL_BUSY},
@@ -141,6 +143,10 @@ static const aqf_header_entry fields[] = {
     {"IRQ.QUIESCE_DONE", 1, AQF_IRQ_QUIESCE_DONE},
     {"IRQ.ERASE_REFUSED", 2, AQF_IRQ_ERASE_REFUSED},
     {"IRQ.ERROR_LOGGED", 3, AQF_IRQ_ERROR_LOGGED},
+    {"ERR.MAP_FATAL", 0, AQF_ERR_MAP_FATAL},
+    {"IRQ.FATAL", 4, AQF_IRQ_FATAL},
+    {"AXI_RETRY_LIMIT.LIMIT", 0, AQF_AXI_RETRY_LIMIT_MASK},
+    {"AXI_RETRY_LIMIT.RESET", 0, AQF_AXI_RETRY_LIMIT_RESET},
 };
 
 #define COUNT(table) ((int)(sizeof(table) / sizeof((table)[0])))

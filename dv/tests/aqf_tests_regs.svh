@@ -46,10 +46,11 @@ localparam logic [11:0] RegsLogBlock = 12'h10C;
 localparam logic [11:0] RegsLogLpn = 12'h110;
 localparam logic [11:0] RegsLogPop = 12'h114;
 localparam logic [11:0] RegsIrqTest = 12'h148;
+localparam logic [11:0] RegsAxiRetryLimit = 12'h14C;
 
 localparam logic [31:0] RegsGo = 32'h8000_0000;
 localparam logic [31:0] RegsStatusIdle = 32'h5;
-localparam int RegsIrqs = 4;
+localparam int RegsIrqs = 5;
 
 // Register map from the interface specification
 function automatic void regs_spec(output regs_spec_t map[$]);
@@ -120,9 +121,10 @@ function automatic void regs_spec(output regs_spec_t map[$]);
   map.push_back('{"ERRLOG_BLOCK", RegsLogBlock, RegsRo, 0, 0, 0, 0});
   map.push_back('{"ERRLOG_LPN", RegsLogLpn, RegsRo, 0, 0, 0, 0});
   map.push_back('{"ERRLOG_POP", RegsLogPop, RegsWo, 0, 32'h1, 0, 1});
-  map.push_back('{"IRQ_STATUS", RegIrqStatus, RegsW1c, 0, 32'hF, 0, 1});
-  map.push_back('{"IRQ_MASK", RegIrqMask, RegsRw, 0, 32'hF, 0, 0});
-  map.push_back('{"IRQ_TEST", RegsIrqTest, RegsWo, 0, 32'hF, 0, 1});
+  map.push_back('{"IRQ_STATUS", RegIrqStatus, RegsW1c, 0, 32'h1F, 0, 1});
+  map.push_back('{"IRQ_MASK", RegIrqMask, RegsRw, 0, 32'h1F, 0, 0});
+  map.push_back('{"IRQ_TEST", RegsIrqTest, RegsWo, 0, 32'h1F, 0, 1});
+  map.push_back('{"AXI_RETRY_LIMIT", RegsAxiRetryLimit, RegsRw, 8, 32'hFF, 0, 0});
 endfunction
 
 // Decoded fields, as the header names them: shift and mask
@@ -130,7 +132,8 @@ function automatic void regs_fields(output string names[$], output int shifts[$]
                                     output logic [31:0] masks[$]);
   names = {"GEOMETRY0.CHANNELS", "GEOMETRY0.DIES", "GEOMETRY0.PLANES", "GEOMETRY0.VARIANT_C",
            "GEOMETRY1.PAGES", "GEOMETRY1.SUPERBLOCKS", "GEOMETRY2.PUA_WIDTH", "STATUS.READY",
-           "STATUS.FORMAT_BUSY", "STATUS.QUIESCED", "STATUS.HOST_OPEN", "ERASE_SPREAD.MIN",
+           "STATUS.FORMAT_BUSY", "STATUS.QUIESCED", "STATUS.HOST_OPEN", "STATUS.FATAL",
+           "ERASE_SPREAD.MIN",
            "ERASE_SPREAD.MAX", "WA_CTRL.BUSY", "WA_CTRL.VALID", "WA_CTRL.SATURATED",
            "TBL_CTRL.GO", "MAP_CTRL.APPLIED", "MAP_CTRL.GO", "DIR_CTRL.GO", "ERRLOG_KIND.KIND",
            "ERRLOG_KIND.DIE", "ERRLOG_KIND.PLANES", "ERRLOG_BLOCK.SUPERBLOCK",
@@ -141,18 +144,20 @@ function automatic void regs_fields(output string names[$], output int shifts[$]
            "DIR.ENTRIES_PER_PAGE", "ERR.PROGRAM_FAIL", "ERR.ERASE_FAIL", "ERR.GC_LOST",
            "ERR.SUMMARY_LOST", "ERR.HOST_UNCORRECTABLE", "ERR.MAP_READ", "ERR.MAP_WRITE",
            "ERRLOG_COUNT.COUNT", "ERRLOG_POP.POP", "IRQ.FORMAT_DONE", "IRQ.QUIESCE_DONE",
-           "IRQ.ERASE_REFUSED", "IRQ.ERROR_LOGGED"};
+           "IRQ.ERASE_REFUSED", "IRQ.ERROR_LOGGED", "ERR.MAP_FATAL", "IRQ.FATAL",
+           "AXI_RETRY_LIMIT.LIMIT", "AXI_RETRY_LIMIT.RESET"};
   shifts = {0, 8, 16, 24, 0, 16, 0, StatusReady, StatusFormatBusy, StatusQuiesced,
-            StatusHostOpen, 0, 16, 0, 1, 2, 31, 30, 31, 31, 0, 8, 16, 0, 16, 0, 0, 0, 0, 0,
-            0, 0, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 2, 3};
+            StatusHostOpen, 4, 0, 16, 0, 1, 2, 31, 30, 31, 31, 0, 8, 16, 0, 16, 0, 0, 0, 0, 0,
+            0, 0, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 2, 3,
+            0, 4, 0, 0};
   masks = {32'hFF, 32'hFF00, 32'hFF_0000, 32'h100_0000, 32'hFFFF, 32'hFFFF_0000, 32'hFF,
            32'h1 << StatusReady, 32'h1 << StatusFormatBusy, 32'h1 << StatusQuiesced,
-           32'h1 << StatusHostOpen, 32'hFFFF, 32'hFFFF_0000, 32'h1, 32'h2, 32'h4, RegsGo,
-           32'h4000_0000, RegsGo, RegsGo, 32'h7, 32'hFF00, 32'hFF_0000, 32'hFFFF,
+           32'h1 << StatusHostOpen, 32'h10, 32'hFFFF, 32'hFFFF_0000, 32'h1, 32'h2, 32'h4,
+           RegsGo, 32'h4000_0000, RegsGo, RegsGo, 32'hF, 32'hFF00, 32'hFF_0000, 32'hFFFF,
            32'hFFFF_0000, aqf_pkg::MapUnmapped, aqf_pkg::MapLost, 32'h4151_4601, 32'd16,
            32'd16, 32'h1, 32'h3, 32'h1C, 32'd0, 32'd1, 32'd2, 32'd3, 32'd0, 32'd1, 32'd2, 32'd3,
            32'd4, 32'd5, 32'd4096, 32'd1, 32'd2, 32'd3, 32'd4, 32'd5, 32'd6, 32'd7, 32'h1F, 32'h1,
-           32'h1, 32'h2, 32'h4, 32'h8};
+           32'h1, 32'h2, 32'h4, 32'h8, 32'd8, 32'h10, 32'hFF, 32'd8};
 endfunction
 
 // Value read back after writing value to a RW register
@@ -901,7 +906,7 @@ task automatic test_regs_counters();
 endtask
 
 // Interrupts: raised, masked and cleared
-task automatic regs_irq_expect(logic [3:0] status, string what);
+task automatic regs_irq_expect(logic [4:0] status, string what);
   regs_expect(RegIrqStatus, 32'(status), what);
   wait_cycles(1);
 endtask
@@ -922,14 +927,14 @@ task automatic test_regs_irq();
   for (int b = 0; b < RegsIrqs; b++) begin
     regs_write(RegIrqMask, 32'h0, 1'b0, "IRQ_MASK");
     regs_write(RegsIrqTest, 32'h1 << b, 1'b0, "IRQ_TEST");
-    regs_irq_expect(4'(1 << b), $sformatf("IRQ_TEST bit %0d", b));
+    regs_irq_expect(5'(1 << b), $sformatf("IRQ_TEST bit %0d", b));
     regs_irq_pin(1'b0, $sformatf("bit %0d masked", b));
-    regs_write(RegIrqMask, ~(32'h1 << b) & 32'hF, 1'b0, "IRQ_MASK");
+    regs_write(RegIrqMask, ~(32'h1 << b) & 32'h1F, 1'b0, "IRQ_MASK");
     regs_irq_pin(1'b0, $sformatf("bit %0d, other bits unmasked", b));
     regs_write(RegIrqMask, 32'h1 << b, 1'b0, "IRQ_MASK");
     regs_irq_pin(1'b1, $sformatf("bit %0d unmasked", b));
     regs_write(RegIrqStatus, ~(32'h1 << b), 1'b0, "IRQ_STATUS other bits");
-    regs_irq_expect(4'(1 << b), $sformatf("bit %0d after clearing the others", b));
+    regs_irq_expect(5'(1 << b), $sformatf("bit %0d after clearing the others", b));
     regs_write(RegIrqStatus, 32'h1 << b, 1'b0, "IRQ_STATUS");
     regs_irq_expect(4'h0, $sformatf("bit %0d cleared", b));
     regs_irq_pin(1'b0, $sformatf("bit %0d cleared", b));

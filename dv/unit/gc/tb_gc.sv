@@ -88,6 +88,7 @@ module tb_gc;
       .free_count_i        (free_count),
       .enable_i            (enable),
       .hold_i              (1'b0),
+      .stop_i              (1'b0),
       .quiet_o             (),
       .victim_req_valid_o  (victim_req_valid),
       .victim_req_ready_i  (victim_req_ready),

@@ -147,7 +147,7 @@ module tb_intake;
   int         completions;
   int         aborted_seen;
   int         dispatch_checks;
-  int         status_seen       [  4];
+  int         status_seen       [  5];
   int         read_latency      [256];
   int         blocked_at_accept;
   int         most_in_flight;
@@ -354,7 +354,14 @@ module tb_intake;
   function automatic int draw_status(longint lpn);
     if ((lpn < 64) && (forced_status[lpn] >= 0)) return forced_status[lpn];
     if (!chance(bad_unit_pct)) return int'(UnitOk);
+    if (chance(20)) return int'(UnitInternalError);
     return chance(50) ? int'(UnitUnmapped) : int'(UnitUncorrectable);
+  endfunction
+
+  // A write or trim unit whose map update failed, as after a fatal AXI error
+  function automatic int draw_update_status(longint lpn);
+    if ((lpn < 64) && (forced_status[lpn] >= 0)) return forced_status[lpn];
+    return chance(bad_unit_pct / 5) ? int'(UnitInternalError) : int'(UnitOk);
   endfunction
 
   // Expected host completion
@@ -365,6 +372,14 @@ module tb_intake;
     if (c.abort) begin
       status = CplAborted;
       return;
+    end
+    if (c.op == HostFlush) return;
+    for (int i = 0; i < c.length; i++) begin
+      if (c.unit_status[i] == int'(UnitInternalError)) begin
+        status = CplInternalError;
+        lpn = host_lpn_t'(c.lpn + i);
+        return;
+      end
     end
     if (c.op != HostRead) return;
     for (int i = 0; i < c.length; i++) begin
@@ -619,7 +634,7 @@ module tb_intake;
                  ));
           end
           on_unit(c, index);
-          schedule(trim_pending, c, index, 0);
+          schedule(trim_pending, c, index, draw_update_status(c.lpn + index));
         end
       end
 
@@ -648,7 +663,7 @@ module tb_intake;
                  ));
           end
           on_unit(c, index);
-          schedule(write_pending, c, index, 0);
+          schedule(write_pending, c, index, draw_update_status(c.lpn + index));
         end
       end
 
@@ -678,10 +693,12 @@ module tb_intake;
         read_shown = null;
       end
       if (trim_rsp_valid && trim_rsp_ready) begin
+        trim_shown.command.unit_status[trim_shown.index] = trim_shown.status;
         on_responded(trim_shown.command);
         trim_shown = null;
       end
       if (wr_rsp_valid && wr_rsp_ready) begin
+        write_shown.command.unit_status[write_shown.index] = write_shown.status;
         on_responded(write_shown.command);
         write_shown = null;
       end
@@ -716,8 +733,9 @@ module tb_intake;
         trim_rsp <= '{
             ctx: MapCtxWidth'({tag_t'(trim_shown.command.tag), unit_index_t'(trim_shown.index)}),
             lpn: lpn_t'(trim_shown.command.lpn + trim_shown.index),
-            old_entry: 32'h0000_0100,
-            applied: 1'b1
+            old_entry: (trim_shown.status != 0) ? MapLost : 32'h0000_0100,
+            applied: (trim_shown.status == 0),
+            failed: (trim_shown.status != 0)
         };
       end
       if ((write_shown == null) && !hold_responses) write_shown = pick_due(write_pending);
@@ -726,8 +744,9 @@ module tb_intake;
         wr_rsp <= '{
             ctx: MapCtxWidth'({tag_t'(write_shown.command.tag), unit_index_t'(write_shown.index)}),
             lpn: lpn_t'(write_shown.command.lpn + write_shown.index),
-            old_entry: MapUnmapped,
-            applied: 1'b1
+            old_entry: (write_shown.status != 0) ? MapLost : MapUnmapped,
+            applied: (write_shown.status == 0),
+            failed: (write_shown.status != 0)
         };
       end
       if ((fence_shown == null) && !hold_fence_done && !hold_responses) begin
@@ -995,12 +1014,23 @@ module tb_intake;
     forced_status[3]  = int'(UnitUncorrectable);
     forced_status[12] = int'(UnitUnmapped);
     forced_status[14] = int'(UnitUnmapped);
+    forced_status[41] = int'(UnitUncorrectable);
+    forced_status[43] = int'(UnitInternalError);
+    forced_status[46] = int'(UnitInternalError);
+    forced_status[47] = int'(UnitInternalError);
+    forced_status[52] = int'(UnitInternalError);
     send(HostRead, 50, 0, 8);
     send(HostRead, 51, 10, 8);
     send(HostRead, 52, 20, 8);
     send(HostRead, 53, 5, 1);
     send(HostRead, 54, 14, 1);
+    send(HostRead, 55, 40, 4);
+    send(HostWrite, 56, 45, 4);
+    send(HostTrim, 57, 50, 4);
     drain("statuses");
+    if (status_seen[int'(CplInternalError)] < 3)
+      fail($sformatf("%0d internal-error completions, want at least 3",
+                     status_seen[int'(CplInternalError)]));
     for (int i = 0; i < 64; i++) forced_status[i] = -1;
   endtask
 
@@ -1312,8 +1342,9 @@ module tb_intake;
              completions, aborted_seen, dispatch_checks);
     $display("commands blocked at acceptance %0d, most commands in flight %0d", blocked_at_accept,
              most_in_flight);
-    $display("completion statuses: ok %0d, unmapped %0d, uncorrectable %0d, aborted %0d",
-             status_seen[0], status_seen[1], status_seen[2], status_seen[3]);
+    $display(
+        "completion statuses: ok %0d, unmapped %0d, uncorrectable %0d, aborted %0d, internal error %0d",
+             status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4]);
     $display("largest wait count loaded %0d, most retires waiting %0d, handles held off %0d",
              most_in_count, most_waiting, handle_turns);
     if (dispatch_checks == 0) fail("no command was dispatched");
