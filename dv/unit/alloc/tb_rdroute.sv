@@ -82,6 +82,7 @@ module tb_rdroute;
   int unsigned pressure;
   unit_status_e expected[host_dest_t];
   map_entry_t entry_of[host_dest_t];
+  bit failed_of[host_dest_t];
   longint unsigned taken_at[host_dest_t];
   map_rsp_t map_queue[$];
   map_ctx_t held_ctx;
@@ -123,7 +124,8 @@ module tb_rdroute;
         if (map_req.lpn != lookup.lpn || host_dest_t'(map_req.ctx) != dest)
           fail("lookup fields changed on the way");
         before_flip[dest] = dest;
-        map_queue.push_back('{ctx: map_req.ctx, lpn: '0, old_entry: entry_of[dest], applied: 1'b0});
+        map_queue.push_back('{ctx: map_req.ctx, lpn: '0, old_entry: entry_of[dest], applied: 1'b0,
+                            failed: failed_of[dest]});
         lookup_valid <= 0;
       end else if (!lookup_valid && sent < Reads && chance(60)) begin
         automatic host_dest_t dest = host_dest_t'(sent);
@@ -132,9 +134,13 @@ module tb_rdroute;
         if (kind == 0) entry = MapUnmapped;
         else if (kind == 1) entry = MapLost;
         else if (kind == 2) entry = 32'h8000_0000 | $urandom;
+        // A lookup that failed after a fatal AXI error
+        else if (kind == 3) entry = MapLost;
         else entry = pua_to_entry(pua_t'($urandom));
         entry_of[dest] = entry;
-        expected[dest] = (kind == 0) ? UnitUnmapped : (kind <= 2) ? UnitUncorrectable : UnitOk;
+        failed_of[dest] = (kind == 3);
+        expected[dest] = (kind == 0) ? UnitUnmapped : (kind <= 2) ? UnitUncorrectable :
+            (kind == 3) ? UnitInternalError : UnitOk;
         lookup_valid <= 1;
         lookup <= '{op: MapLookup, lpn: lpn_t'($urandom), new_entry: '0, expected: '0,
                     ctx: map_ctx_t'(dest)};

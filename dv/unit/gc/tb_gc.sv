@@ -71,6 +71,7 @@ module tb_gc;
   pua_t                                     lost_pua;
   host_lpn_t                                lost_lpn;
   logic                                     enable;
+  logic                                     stop;
   logic                                     victim_avail;
   logic                                     data_release;
   logic                                     scrub_valid;
@@ -88,7 +89,7 @@ module tb_gc;
       .free_count_i        (free_count),
       .enable_i            (enable),
       .hold_i              (1'b0),
-      .stop_i              (1'b0),
+      .stop_i              (stop),
       .quiet_o             (),
       .victim_req_valid_o  (victim_req_valid),
       .victim_req_ready_i  (victim_req_ready),
@@ -679,7 +680,7 @@ module tb_gc;
       int kind = int'(map_req.ctx[RelocationSlotWidth+:2]);
       map_entry_t old = map_get(lpn);
       p.due = cycle + between(5, 40);
-      p.rsp = '{ctx: map_req.ctx, lpn: map_req.lpn, old_entry: old, applied: 1'b0};
+      p.rsp = '{ctx: map_req.ctx, lpn: map_req.lpn, old_entry: old, applied: 1'b0, failed: 1'b0};
       if (map_req.op == MapLookup) begin
         if (kind == 2) begin
           // map sweep lookup
@@ -976,7 +977,8 @@ module tb_gc;
     s_gc = gc_placed;
     s_req = victim_req_valid;
     s_free = int'(free_count);
-    s_enable = enable;
+    // A fatal map error stops GC as a low enable would
+    s_enable = enable && !stop;
     s_novictim = novictim;
     if (victim_req_valid && victim_req_ready) m_awaiting = 1'b1;
     if (latch) m_awaiting = 1'b0;
@@ -1074,7 +1076,8 @@ module tb_gc;
           ctx: map_ctx_t'(p.unit.slot),
           lpn: lpn_t'(lpn),
           old_entry: map_get(lpn),
-          applied: (map_get(lpn) == map_entry_t'(key))
+          applied: (map_get(lpn) == map_entry_t'(key)),
+          failed: 1'b0
       };
       if (r.rsp.applied) map_m[lpn] = map_entry_t'(target);
       else cas_failed++;
@@ -1291,6 +1294,7 @@ module tb_gc;
     pass_min = 10;
     pass_max = 300;
     enable = 1'b1;
+    stop = 1'b0;
     cfg = '0;
     cfg.gc_start = superblock_count_t'(DefaultGcStart);
     cfg.gc_stop = superblock_count_t'(DefaultGcStop);
@@ -1458,6 +1462,38 @@ module tb_gc;
       run_until_done(200000);
       if (pace_low_cycles == 0) error("host was never paced");
       if (pace_between_cycles == 0) error("host was never paced between victims");
+
+      // A fatal map error with a victim in collection and another waiting:
+      // pacing ends, the victim is never erased and no other is taken
+      $display("phase: stop at a fatal map error");
+      begin
+        int stopped_sb;
+        int erased_before;
+        int paced_before;
+        plans.push_back(plan(9, 80));
+        plans.push_back(plan(10, 50));
+        while (taken.size() == 0) @(posedge clk);
+        stopped_sb = taken[$].sb;
+        repeat (300) @(posedge clk);
+        // The stop reaches the watermark register one edge later
+        stop <= 1'b1;
+        repeat (2) @(posedge clk);
+        erased_before = victims_done;
+        paced_before  = pace_low_cycles;
+        repeat (30000) begin
+          @(posedge clk);
+          if (erase_req_valid && (int'(erase_req) == stopped_sb))
+            error($sformatf("erase of %0d asked for after the stop", stopped_sb));
+          if (victim_req_valid) error("victim asked for after the stop");
+        end
+        if (victims_done != erased_before) error("victim erased after the stop");
+        if (pace_low_cycles != paced_before)
+          error($sformatf("host paced %0d cycles after the stop", pace_low_cycles - paced_before));
+        if (taken.size() != 1) error($sformatf("%0d victims taken, want 1", taken.size()));
+        $display("[%0d] stopped with victim %0d in collection", cycle, stopped_sb);
+        taken.delete();
+        plans.delete();
+      end
     end else begin
       // Random victims, backpressure and resets in mid-traffic
       victims = 14;

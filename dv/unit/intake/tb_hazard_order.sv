@@ -535,7 +535,8 @@ module tb_hazard_order;
             ctx: ctx_of(shown[StreamTrim]),
             lpn: lpn_t'(shown[StreamTrim].command.lpn + shown[StreamTrim].index),
             old_entry: MapUnmapped,
-            applied: 1'b1
+            applied: 1'b1,
+            failed: 1'b0
         };
       end
       wr_rsp_valid <= (shown[StreamWrite] != null);
@@ -544,7 +545,8 @@ module tb_hazard_order;
             ctx: ctx_of(shown[StreamWrite]),
             lpn: lpn_t'(shown[StreamWrite].command.lpn + shown[StreamWrite].index),
             old_entry: MapUnmapped,
-            applied: 1'b1
+            applied: 1'b1,
+            failed: 1'b0
         };
       end
       fence_done_valid <= (shown[StreamFence] != null);
