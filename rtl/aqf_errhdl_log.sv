@@ -184,7 +184,8 @@ module aqf_errhdl_log
   `AQF_ASSERT(errhdl_fail_room, fail_push_i |-> pulse_room[0], clk_i, rst_ni)
   `AQF_ASSERT(errhdl_lost_summary_room, lost_summary_push_i |-> pulse_room[3], clk_i, rst_ni)
   `AQF_ASSERT(errhdl_map_err_kind,
-              map_err_valid_i |-> (map_err_i.kind inside {ErrMapRead, ErrMapWrite, ErrMapFatal}), clk_i, rst_ni)
+              map_err_valid_i |-> (map_err_i.kind inside {ErrMapRead, ErrMapWrite, ErrMapFatal}),
+              clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(errhdl_log_valid_known, {log_valid_o, map_err_ready_o}, clk_i, rst_ni)
 
 endmodule

@@ -24,22 +24,22 @@ module aqf_intake_done
     input length_t ins_length_i,
 
     // Unit completions
-    input  logic       unit_done_valid_i,
-    output logic       unit_done_ready_o,
-    input  unit_done_t unit_done_i,
-    input  logic       wr_rsp_valid_i,
-    output logic       wr_rsp_ready_o,
-    input  tag_t       wr_rsp_tag_i,
+    input  logic        unit_done_valid_i,
+    output logic        unit_done_ready_o,
+    input  unit_done_t  unit_done_i,
+    input  logic        wr_rsp_valid_i,
+    output logic        wr_rsp_ready_o,
+    input  tag_t        wr_rsp_tag_i,
     input  unit_index_t wr_rsp_index_i,
-    input  logic       wr_rsp_failed_i,
-    input  logic       trim_rsp_valid_i,
-    output logic       trim_rsp_ready_o,
-    input  tag_t       trim_rsp_tag_i,
+    input  logic        wr_rsp_failed_i,
+    input  logic        trim_rsp_valid_i,
+    output logic        trim_rsp_ready_o,
+    input  tag_t        trim_rsp_tag_i,
     input  unit_index_t trim_rsp_index_i,
-    input  logic       trim_rsp_failed_i,
-    input  logic       fence_done_valid_i,
-    output logic       fence_done_ready_o,
-    input  tag_t       fence_done_tag_i,
+    input  logic        trim_rsp_failed_i,
+    input  logic        fence_done_valid_i,
+    output logic        fence_done_ready_o,
+    input  tag_t        fence_done_tag_i,
 
     // Hazard table
     output logic     [Tags-1:0] retire_o,
@@ -74,8 +74,8 @@ module aqf_intake_done
   unit_event_t                      write_done_q;
   unit_event_t                      trim_done_q;
   logic         [              1:0] map_failed_q;
-  tag_t                             map_failed_tag_q [2];
-  unit_index_t                      map_failed_index_q[2];
+  tag_t                             map_failed_tag_q  [   2];
+  unit_index_t                      map_failed_index_q[   2];
   logic                             fence_done_q;
   tag_t                             fence_done_tag_q;
   logic         [         Tags-1:0] unit_hit;
@@ -83,9 +83,9 @@ module aqf_intake_done
   // Per-tag state
   logic         [         Tags-1:0] busy_q;
   logic         [         Tags-1:0] cpl_pending_q;
-  length_t                          remaining_q      [Tags];
-  cpl_status_e                      status_q         [Tags];
-  unit_index_t                      worst_q          [Tags];
+  length_t                          remaining_q       [Tags];
+  cpl_status_e                      status_q          [Tags];
+  unit_index_t                      worst_q           [Tags];
   logic         [         Tags-1:0] released;
 
   // Host completions

@@ -40,26 +40,26 @@ module aqf_map_arb
     input logic                        rsp_push_next_i,
 
     // Internal operations
-    input  logic       fill_valid_i,
-    input  slot_t      fill_slot_i,
-    input  logic       fill_dirty_i,
-    input  logic       fill_failed_i,
-    input  line_data_t fill_data_i,
-    output logic       fill_take_o,
-    input  logic       replay_valid_i,
-    input  slot_t      replay_slot_i,
-    input  waiter_t    replay_waiter_i,
-    output logic       replay_take_o,
-    input  logic [MissSlots-1:0] slot_failed_i,
-    input  logic       retry_valid_i,
-    input  slot_t      retry_slot_i,
-    output logic       retry_take_o,
-    input  logic       clean_valid_i,
-    input  set_t       clean_set_i,
-    input  way_t       clean_way_i,
-    output logic       clean_take_o,
-    input  line_t      slot_line_i    [MissSlots],
-    input  way_t       slot_way_i     [MissSlots],
+    input  logic                       fill_valid_i,
+    input  slot_t                      fill_slot_i,
+    input  logic                       fill_dirty_i,
+    input  logic                       fill_failed_i,
+    input  line_data_t                 fill_data_i,
+    output logic                       fill_take_o,
+    input  logic                       replay_valid_i,
+    input  slot_t                      replay_slot_i,
+    input  waiter_t                    replay_waiter_i,
+    output logic                       replay_take_o,
+    input  logic       [MissSlots-1:0] slot_failed_i,
+    input  logic                       retry_valid_i,
+    input  slot_t                      retry_slot_i,
+    output logic                       retry_take_o,
+    input  logic                       clean_valid_i,
+    input  set_t                       clean_set_i,
+    input  way_t                       clean_way_i,
+    output logic                       clean_take_o,
+    input  line_t                      slot_line_i    [MissSlots],
+    input  way_t                       slot_way_i     [MissSlots],
 
     // Early answer of a fill's first waiter
     input  logic early_load_i,
@@ -179,9 +179,9 @@ module aqf_map_arb
     issue_op_o.expected  = external_req.expected;
     issue_op_o.ctx       = external_req.ctx;
     if (fill_take_o) begin
-      issue_op_o      = '0;
-      issue_op_o.kind = PipeFill;
-      issue_op_o.slot = fill_slot_i;
+      issue_op_o        = '0;
+      issue_op_o.kind   = PipeFill;
+      issue_op_o.slot   = fill_slot_i;
       issue_op_o.op     = fill_dirty_i ? MapUpdate : MapLookup;
       issue_op_o.line   = slot_line_i[fill_slot_i];
       issue_op_o.way    = slot_way_i[fill_slot_i];

@@ -416,7 +416,7 @@ module aqf_map_pipe
   // Stage 3
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
+      s3_valid_q  <= 1'b0;
       s3_read_q   <= 1'b0;
       s3_failed_q <= 1'b0;
       s3_evict_q  <= 1'b0;
@@ -424,7 +424,7 @@ module aqf_map_pipe
       s3_valid_q  <= s2_valid_q;
       s3_read_q   <= data_access;
       s3_failed_q <= failed_replay;
-      s3_evict_q <= wb_alloc_o;
+      s3_evict_q  <= wb_alloc_o;
     end
   end
 
@@ -479,7 +479,7 @@ module aqf_map_pipe
   // Stage 4
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s4_valid_q <= 1'b0;
+      s4_valid_q  <= 1'b0;
       s4_read_q   <= 1'b0;
       s4_failed_q <= 1'b0;
       s4_evict_q  <= 1'b0;
@@ -487,7 +487,7 @@ module aqf_map_pipe
       s4_valid_q  <= s3_valid_q;
       s4_read_q   <= s3_read_q;
       s4_failed_q <= s3_failed_q;
-      s4_evict_q <= s3_evict_q;
+      s4_evict_q  <= s3_evict_q;
     end
   end
 
@@ -588,10 +588,9 @@ module aqf_map_pipe
   `AQF_ASSERT(pipe_one_slot_hit, $onehot0(slot_match) && !(s2_forward_q && (|slot_match)), clk_i,
               rst_ni)
   `AQF_ASSERT(pipe_hit_idle, !request_hit || !s2_busy_bits[hit_way], clk_i, rst_ni)
-  `AQF_ASSERT(
-      pipe_replay_line_valid,
-      !data_access || request_hit || (s2_valid_bits[s2_q.way] && s2_busy_bits[s2_q.way]),
-      clk_i, rst_ni)
+  `AQF_ASSERT(pipe_replay_line_valid,
+              !data_access || request_hit || (s2_valid_bits[s2_q.way] && s2_busy_bits[s2_q.way]),
+              clk_i, rst_ni)
   `AQF_ASSERT(pipe_fill_busy, !filled_o || (s2_busy_bits[s2_q.way] && !s2_valid_bits[s2_q.way]),
               clk_i, rst_ni)
   `AQF_ASSERT(pipe_no_issue_in_sweep, !issue_i || (init_done_o && !sweep_o), clk_i, rst_ni)

@@ -15,11 +15,11 @@ module aqf_map_wb
   import aqf_pkg::*;
   import aqf_map_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic [AxiAddrWidth-1:0] map_base_i,
-    input logic [             7:0] retry_limit_i,
-    output logic                   fatal_o,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic [AxiAddrWidth-1:0] map_base_i,
+    input  logic [             7:0] retry_limit_i,
+    output logic                    fatal_o,
 
     // Allocation, pipeline stage 2
     output logic      free_valid_o,
@@ -224,9 +224,9 @@ module aqf_map_wb
       if (bresp_error) begin
         sent_q[bid] <= 1'b0;
         if (bresp_takeover) begin
-          used_q[bid]          <= 1'b0;
-          held_q[successor]    <= 1'b0;
-          failed_q[successor]  <= fatal;
+          used_q[bid]              <= 1'b0;
+          held_q[successor]        <= 1'b0;
+          failed_q[successor]      <= fatal;
           error_count_q[successor] <= error_count_q[bid] + 1'b1;
         end else if (fatal) begin
           failed_q[bid] <= 1'b1;
@@ -245,10 +245,10 @@ module aqf_map_wb
         end
       end
       if (alloc_i) begin
-        used_q[free_index_o]   <= 1'b1;
-        ready_q[free_index_o]  <= 1'b0;
-        sent_q[free_index_o]   <= 1'b0;
-        held_q[free_index_o]   <= 1'b0;
+        used_q[free_index_o] <= 1'b1;
+        ready_q[free_index_o] <= 1'b0;
+        sent_q[free_index_o] <= 1'b0;
+        held_q[free_index_o] <= 1'b0;
         newest_q[free_index_o] <= 1'b0;
         failed_q[free_index_o] <= 1'b0;
         error_count_q[free_index_o] <= '0;

@@ -483,7 +483,7 @@ module aqf_regs
     end
   end
 
-  assign fatal_o     = fatal_q;
+  assign fatal_o = fatal_q;
   assign host_open_o = enable_q && ports_open_i && !fatal_q;
 
   // Sequence number load
