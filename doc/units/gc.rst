@@ -633,7 +633,8 @@ read and a unit that read fine expect no record. Run the tests with
        overwrites between check
        and swap with unreadable units among them, unreadable summaries and
        units with a retired block, an empty and a wear-leveling victim, a
-       stop and restart
+       stop and restart, and ``stop_i`` raised with a victim in collection
+       and another waiting (no erase of it, no new victim, no pacing)
    * - ``unit_gc_random``
      - 14 random victims with random backpressure, read delays and host
        rates, host writes between checks or sweep lookups and their swaps,

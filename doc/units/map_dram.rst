@@ -595,7 +595,7 @@ At the top level, with the /D perf geometry, a host read that hits the map
 takes 11 cycles from intake to die-queue enqueue (``perf.latency_hit.1``,
 200 samples, target 16), a miss adds its AXI round trip and 11 cycles
 (``perf.latency_miss.1``, 64 samples), and 2,000 random reads at a hit
-ratio of 0.713 run at one every 48.00 cycles (``perf.read_rate.1``, target
+ratio of 0.712 run at one every 48.00 cycles (``perf.read_rate.1``, target
 48).
 
 The SVA run of the formal harness (``sva_map_cas``) passes on this version.

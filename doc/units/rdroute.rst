@@ -24,6 +24,10 @@ low 13 bits. The entry decides the path.
    * - 0xFFFFFFFE (lost), or any other value with bit 31 set
      - None
      - ``UnitUncorrectable`` at once
+   * - A result with ``failed`` set (its line failed after a fatal AXI
+       error, entry 0xFFFFFFFE)
+     - None
+     - ``UnitInternalError`` at once
    * - PUA, lookup hits
      - The allocator sends ``BufCopy`` from the unit's handle
      - ``UnitOk`` when the ``BufCopy`` response comes back
