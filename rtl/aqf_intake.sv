@@ -118,6 +118,9 @@ module aqf_intake
   tag_t                     read_done_tag;
   unit_index_t              read_done_index;
   unit_status_e             read_done_status;
+  logic         [      1:0] map_failed_valid;
+  tag_t                     map_failed_tag   [     2];
+  unit_index_t              map_failed_index [     2];
   index_t                   cpl_index        [Groups];
   host_lpn_t                cpl_lpn          [Groups];
   cpl_status_e              cpl_status       [Groups];
@@ -247,6 +250,9 @@ module aqf_intake
         .read_done_tag_i   (read_done_tag),
         .read_done_index_i (read_done_index),
         .read_done_status_i(read_done_status),
+        .map_failed_valid_i(map_failed_valid),
+        .map_failed_tag_i  (map_failed_tag),
+        .map_failed_index_i(map_failed_index),
         .pick_index_i      (bank_index[g]),
         .pick_lpn_o        (bank_lpn[g]),
         .pick_length_o     (bank_length[g]),
@@ -386,9 +392,13 @@ module aqf_intake
       .wr_rsp_valid_i    (wr_rsp_valid_i),
       .wr_rsp_ready_o    (wr_rsp_ready_o),
       .wr_rsp_tag_i      (wr_rsp_i.ctx[UnitIndexWidth+:TagWidth]),
+      .wr_rsp_index_i    (wr_rsp_i.ctx[UnitIndexWidth-1:0]),
+      .wr_rsp_failed_i   (wr_rsp_i.failed),
       .trim_rsp_valid_i  (trim_rsp_valid_i),
       .trim_rsp_ready_o  (trim_rsp_ready_o),
       .trim_rsp_tag_i    (trim_rsp_i.ctx[UnitIndexWidth+:TagWidth]),
+      .trim_rsp_index_i  (trim_rsp_i.ctx[UnitIndexWidth-1:0]),
+      .trim_rsp_failed_i (trim_rsp_i.failed),
       .fence_done_valid_i(fence_done_valid_i),
       .fence_done_ready_o(fence_done_ready_o),
       .fence_done_tag_i  (fence_done_tag_i),
@@ -401,6 +411,9 @@ module aqf_intake
       .read_done_tag_o   (read_done_tag),
       .read_done_index_o (read_done_index),
       .read_done_status_o(read_done_status),
+      .map_failed_valid_o(map_failed_valid),
+      .map_failed_tag_o  (map_failed_tag),
+      .map_failed_index_o(map_failed_index),
       .cpl_index_o       (cpl_index),
       .cpl_lpn_i         (cpl_lpn),
       .cpl_status_i      (cpl_status),

@@ -30,6 +30,11 @@ module aqf_intake_bank
     input unit_index_t  read_done_index_i,
     input unit_status_e read_done_status_i,
 
+    // Map updates that failed, write then trim
+    input logic        [1:0] map_failed_valid_i,
+    input tag_t              map_failed_tag_i  [2],
+    input unit_index_t       map_failed_index_i[2],
+
     // Dispatch picks
     input  logic      [IndexWidth-1:0] pick_index_i [Readers],
     output host_lpn_t                  pick_lpn_o   [Readers],
@@ -44,17 +49,15 @@ module aqf_intake_bank
 
   typedef logic [IndexWidth-1:0] index_t;
 
-  host_lpn_t   lpn_q       [GroupTags];
-  length_t     length_q    [GroupTags];
-  cpl_status_e status_q    [GroupTags];
-  unit_index_t worst_q     [GroupTags];
+  host_lpn_t   lpn_q      [GroupTags];
+  length_t     length_q   [GroupTags];
+  cpl_status_e status_q   [GroupTags];
+  unit_index_t worst_q    [GroupTags];
 
   logic        ins_here;
   index_t      ins_index;
   logic        read_here;
   index_t      read_index;
-  cpl_status_e read_status;
-  unit_index_t read_worst;
 
   assign ins_here = ins_valid_i && (ins_tag_i[TagWidth-1-:GroupWidth] == GroupWidth'(Group));
   assign ins_index = ins_tag_i[IndexWidth-1:0];
@@ -70,9 +73,62 @@ module aqf_intake_bank
     end
   end
 
-  // Worst read status, lowest unit first
-  assign read_status = status_q[read_index];
-  assign read_worst  = worst_q[read_index];
+  // Worst status, internal error above uncorrectable above unmapped, and
+  // the lowest unit within a status. A read, a write and a trim have
+  // different tags, so the three results of a cycle never meet on one tag.
+  function automatic cpl_status_e unit_to_cpl(unit_status_e status);
+    case (status)
+      UnitInternalError: return CplInternalError;
+      UnitUncorrectable: return CplUncorrectable;
+      UnitUnmapped:      return CplUnmapped;
+      default:           return CplOk;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] rank(cpl_status_e status);
+    case (status)
+      CplInternalError: return 2'd3;
+      CplUncorrectable: return 2'd2;
+      CplUnmapped:      return 2'd1;
+      default:          return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic worse(cpl_status_e status, unit_index_t index, cpl_status_e held,
+                                 unit_index_t held_worst);
+    return (status != CplOk) && (held != CplAborted) &&
+        ((rank(status) > rank(held)) || ((status == held) && (index < held_worst)));
+  endfunction
+
+  typedef struct packed {
+    logic        valid;
+    index_t      index;
+    cpl_status_e status;
+    unit_index_t unit;
+  } result_t;
+
+  result_t result[3];
+
+  always_comb begin
+    result[0] = '{
+        valid: read_here,
+        index: read_index,
+        status: unit_to_cpl(read_done_status_i),
+        unit: read_done_index_i
+    };
+    for (int unsigned e = 0; e < 2; e++) begin
+      result[e+1] = '{
+          valid:
+          map_failed_valid_i[e]
+          && (
+          map_failed_tag_i[e][TagWidth-1-:GroupWidth] == GroupWidth'(Group)
+          ),
+          index: map_failed_tag_i[e][IndexWidth-1:0],
+          status: CplInternalError,
+          unit: map_failed_index_i[e]
+      };
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,16 +137,15 @@ module aqf_intake_bank
         worst_q[i]  <= '0;
       end
     end else begin
-      if (read_here) begin
-        if ((read_done_status_i == UnitUncorrectable) &&
-            ((read_status != CplUncorrectable) || (read_done_index_i < read_worst))) begin
-          status_q[read_index] <= CplUncorrectable;
-          worst_q[read_index]  <= read_done_index_i;
-        end else if ((read_done_status_i == UnitUnmapped) &&
-                     ((read_status == CplOk) ||
-                      ((read_status == CplUnmapped) && (read_done_index_i < read_worst)))) begin
-          status_q[read_index] <= CplUnmapped;
-          worst_q[read_index]  <= read_done_index_i;
+      for (int unsigned e = 0; e < 3; e++) begin
+        if (result[e].valid && worse(
+                result[e].status,
+                result[e].unit,
+                status_q[result[e].index],
+                worst_q[result[e].index]
+            )) begin
+          status_q[result[e].index] <= result[e].status;
+          worst_q[result[e].index]  <= result[e].unit;
         end
       end
 

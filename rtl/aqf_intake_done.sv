@@ -29,18 +29,22 @@ module aqf_intake_done
     input length_t ins_length_i,
 
     // Unit completions
-    input  logic       unit_done_valid_i,
-    output logic       unit_done_ready_o,
-    input  unit_done_t unit_done_i,
-    input  logic       wr_rsp_valid_i,
-    output logic       wr_rsp_ready_o,
-    input  tag_t       wr_rsp_tag_i,
-    input  logic       trim_rsp_valid_i,
-    output logic       trim_rsp_ready_o,
-    input  tag_t       trim_rsp_tag_i,
-    input  logic       fence_done_valid_i,
-    output logic       fence_done_ready_o,
-    input  tag_t       fence_done_tag_i,
+    input  logic        unit_done_valid_i,
+    output logic        unit_done_ready_o,
+    input  unit_done_t  unit_done_i,
+    input  logic        wr_rsp_valid_i,
+    output logic        wr_rsp_ready_o,
+    input  tag_t        wr_rsp_tag_i,
+    input  unit_index_t wr_rsp_index_i,
+    input  logic        wr_rsp_failed_i,
+    input  logic        trim_rsp_valid_i,
+    output logic        trim_rsp_ready_o,
+    input  tag_t        trim_rsp_tag_i,
+    input  unit_index_t trim_rsp_index_i,
+    input  logic        trim_rsp_failed_i,
+    input  logic        fence_done_valid_i,
+    output logic        fence_done_ready_o,
+    input  tag_t        fence_done_tag_i,
 
     // Hazard table
     output logic     [Tags-1:0] retire_o,
@@ -54,6 +58,11 @@ module aqf_intake_done
     output tag_t         read_done_tag_o,
     output unit_index_t  read_done_index_o,
     output unit_status_e read_done_status_o,
+
+    // Map updates that failed, write then trim, to the tag banks
+    output logic        [1:0] map_failed_valid_o,
+    output tag_t              map_failed_tag_o  [2],
+    output unit_index_t       map_failed_index_o[2],
 
     // Completion reads in the tag banks
     output logic        [IndexWidth-1:0] cpl_index_o [Groups],
@@ -91,6 +100,9 @@ module aqf_intake_done
   unit_status_e                             read_status_q;
   unit_event_t                              write_done_q;
   unit_event_t                              trim_done_q;
+  logic         [       1:0]                map_failed_q;
+  tag_t                                     map_failed_tag_q  [     2];
+  unit_index_t                              map_failed_index_q[     2];
   logic                                     fence_done_q;
   tag_t                                     fence_done_tag_q;
   logic         [  Tags-1:0]                unit_hit;
@@ -98,7 +110,7 @@ module aqf_intake_done
   // Per-tag state
   logic         [  Tags-1:0]                busy_q;
   logic         [  Tags-1:0]                cpl_pending_q;
-  length_t                                  remaining_q      [  Tags];
+  length_t                                  remaining_q       [  Tags];
   logic         [  Tags-1:0]                released;
 
   // Group picks and slots
@@ -107,7 +119,7 @@ module aqf_intake_done
   logic         [Groups-1:0]                slot_load;
   logic         [  Tags-1:0]                picked;
   logic         [Groups-1:0]                slot_valid_q;
-  slot_t                                    slot_q           [Groups];
+  slot_t                                    slot_q            [Groups];
   logic         [Groups-1:0]                slot_take;
   logic                                     slot_any;
   logic         [Groups-1:0]                slot_grant;
@@ -133,6 +145,7 @@ module aqf_intake_done
       trim_done_q      <= '0;
       fence_done_q     <= 1'b0;
       fence_done_tag_q <= '0;
+      map_failed_q     <= '0;
     end else begin
       read_done_q <= '{valid: unit_done_valid_i && unit_done_ready_o, tag: unit_done_i.dest.tag};
       read_index_q <= unit_done_i.dest.index;
@@ -141,7 +154,16 @@ module aqf_intake_done
       trim_done_q <= '{valid: trim_rsp_valid_i && trim_rsp_ready_o, tag: trim_rsp_tag_i};
       fence_done_q <= fence_done_valid_i && fence_done_ready_o;
       fence_done_tag_q <= fence_done_tag_i;
+      map_failed_q[0] <= wr_rsp_valid_i && wr_rsp_ready_o && wr_rsp_failed_i;
+      map_failed_q[1] <= trim_rsp_valid_i && trim_rsp_ready_o && trim_rsp_failed_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    map_failed_tag_q[0]   <= wr_rsp_tag_i;
+    map_failed_index_q[0] <= wr_rsp_index_i;
+    map_failed_tag_q[1]   <= trim_rsp_tag_i;
+    map_failed_index_q[1] <= trim_rsp_index_i;
   end
 
   // Each tag has one type, so it sees at most one unit completion a cycle.
@@ -178,6 +200,9 @@ module aqf_intake_done
   assign read_done_tag_o    = read_done_q.tag;
   assign read_done_index_o  = read_index_q;
   assign read_done_status_o = read_status_q;
+  assign map_failed_valid_o = map_failed_q;
+  assign map_failed_tag_o   = map_failed_tag_q;
+  assign map_failed_index_o = map_failed_index_q;
 
   // Tags in flight and pending completions
   // A completion is released by the retire broadcast, so the host cannot

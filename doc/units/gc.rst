@@ -77,6 +77,13 @@ queue. Scrubs do not hold the victim request back.
 While ``hold_i`` is high (the core raises it during a quiesce and while the
 block is quiesced) no new request is raised and no victim is taken, so a
 victim offered by the block manager waits there until the hold ends.
+``stop_i`` rises at a fatal AXI error of the map engine and stays high until
+reset. GC then stops as if ``enable_i`` were low, so the pacing no longer
+applies and its balance is cleared, it takes no victim, and the victim in
+collection never counts as collected, so it is never erased. Its relocations
+already in flight finish, and a check or swap on a failed map line comes
+back not applied.
+
 ``quiet_o`` is high when no victim is in collection (the map sweep included)
 and no scrub runs, that is when no relocation can change the map. A request that is up does not
 keep ``quiet_o`` low, because it can wait for a closed superblock for a long
@@ -626,7 +633,8 @@ read and a unit that read fine expect no record. Run the tests with
        overwrites between check
        and swap with unreadable units among them, unreadable summaries and
        units with a retired block, an empty and a wear-leveling victim, a
-       stop and restart
+       stop and restart, and ``stop_i`` raised with a victim in collection
+       and another waiting (no erase of it, no new victim, no pacing)
    * - ``unit_gc_random``
      - 14 random victims with random backpressure, read delays and host
        rates, host writes between checks or sweep lookups and their swaps,

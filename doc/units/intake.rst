@@ -275,7 +275,10 @@ Unit completions come from ``unit_done`` (reads), ``wr_rsp`` (writes) and
 ``trim_rsp`` (trims), and are counted per tag. A flush is done when
 ``fence_done`` returns its tag. All completion ports are always ready after
 reset. For a read we keep the worst status so far and the lowest unit index
-that has it.
+that has it. A read unit can also complete with ``UnitInternalError``, and a
+write or trim result can come back with ``failed`` set, when its map entry
+could not be read after a fatal AXI error. Internal error ranks above every
+other status.
 
 .. list-table::
    :header-rows: 1
@@ -283,7 +286,10 @@ that has it.
    * - Command
      - Status
      - LPN
-   * - Read with an uncorrectable unit
+   * - Read, write or trim with a unit whose map entry failed
+     - ``CplInternalError``
+     - Lowest such LPN
+   * - Read with an uncorrectable unit and none failed
      - ``CplUncorrectable``
      - Lowest uncorrectable LPN
    * - Read with an unmapped unit and none uncorrectable
@@ -392,7 +398,8 @@ fails if its queue never held eight retires.
      - Read latency on an idle table, basic mix, later commands passing a
        blocked write, type queues under backpressure, trim and flush
        barriers, entry freed before the host takes the completion, read
-       statuses, aborts, sequence load with the port closed, conflicting
+       statuses (internal error in a read, a write and a trim among them),
+       aborts, sequence load with the port closed, conflicting
        commands of every type pair one a cycle, one entry waiting on several
        that retire out of order, 48 retires at once with a tag reused for a
        conflicting write in the cycle its completion is taken and a read of
@@ -400,7 +407,7 @@ fails if its queue never held eight retires.
        pass, reset in traffic with a command in the first open cycle
    * - ``unit_intake_random``
      - Random mixes on 64 and 16 LPNs with lengths 1 to 32, aborts, random
-       unit statuses, varying backpressure and delays, all 256 tags in
+       unit statuses (failed map updates of writes and trims included), varying backpressure and delays, all 256 tags in
        flight, two resets in traffic and a sequence load after one of them
 
 Run them with ``make test-unit-intake``.
