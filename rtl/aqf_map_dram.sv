@@ -139,9 +139,7 @@ module aqf_map_dram
   logic                               retry_take;
   logic                               fill_valid;
   logic                               fill_load;
-  slot_t                              fill_load_slot;
-  logic                               early_wait;
-  waiter_t                            pool_waiter;
+  waiter_t                            first_waiter;
   slot_t                              fill_slot;
   line_data_t                         fill_data;
   logic                               fill_dirty;
@@ -313,11 +311,8 @@ module aqf_map_dram
       .retry_valid_o     (retry_valid),
       .retry_slot_o      (retry_slot),
       .retry_take_i      (retry_take),
-      .fill_load_i       (fill_load),
-      .fill_load_slot_i  (fill_load_slot),
-      .early_wait_i      (early_wait),
       .fill_slot_i       (fill_slot),
-      .waiter_o          (pool_waiter),
+      .waiter_o          (first_waiter),
       .early_take_i      (early_take)
   );
 
@@ -335,9 +330,7 @@ module aqf_map_dram
       .local_slot_i   (local_slot),
       .local_index_i  (local_index),
       .load_o         (fill_load),
-      .load_slot_o    (fill_load_slot),
-      .early_wait_o   (early_wait),
-      .waiter_i       (pool_waiter),
+      .waiter_i       (first_waiter),
       .fill_valid_o   (fill_valid),
       .fill_slot_o    (fill_slot),
       .fill_data_o    (fill_data),

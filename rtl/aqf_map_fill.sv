@@ -28,10 +28,8 @@ module aqf_map_fill
     input slot_t     local_slot_i,
     input wb_index_t local_index_i,
 
-    // Waiter pool reads for the first waiter
+    // Fill register loads, and the first waiter of the slot held there
     output logic    load_o,
-    output slot_t   load_slot_o,
-    output logic    early_wait_o,
     input  waiter_t waiter_i,
 
     // Fill offered to the arbiter
@@ -55,7 +53,7 @@ module aqf_map_fill
     input  logic        error_ready_i,
     output err_record_t error_o,
 
-    // Write-back buffer read for fills from it
+    // Write-back buffer read for fills from it, data two cycles later
     input  logic       [WritebackLines-1:0] wb_data_ready_i,
     output logic                            wb_read_o,
     output wb_index_t                       wb_read_index_o,
@@ -112,7 +110,9 @@ module aqf_map_fill
   local_fill_t                             local_head;
   logic                                    local_pop;
   logic                                    local_read_q;
+  logic                                    local_data_q;
   slot_t                                   local_slot_q;
+  slot_t                                   local_data_slot_q;
   logic                                    fill_valid_q;
   logic                                    fill_first_q;
   logic                                    fill_dirty_q;
@@ -215,15 +215,16 @@ module aqf_map_fill
 
   // Fill register loads, from the write-back buffer first. A victim
   // evicted one cycle ahead of the miss writes its data in the cycle this
-  // read could happen, so the read waits for the entry's data. Good read
-  // data skips its queue when nothing is ahead of it.
+  // read could happen, so the read waits for the entry's data. The register
+  // is kept free for the two cycles of that read. Good read data skips its
+  // queue when nothing is ahead of it.
   assign r_error_in      = m_axi_rresp_i != AxiRespOkay;
-  assign fill_load_free  = (!fill_valid_q || fill_take_i) && !local_read_q;
+  assign fill_load_free  = (!fill_valid_q || fill_take_i) && !local_read_q && !local_data_q;
   assign local_pop       = fill_load_free && local_valid && wb_data_ready_i[local_head.index];
   assign r_pop_fill      = fill_load_free && !local_pop && r_valid && !r_head.error;
   assign r_direct        = fill_load_free && !local_pop && !r_valid && m_axi_rvalid_i && !r_error_in;
-  assign fill_load       = local_read_q || r_pop_fill || r_direct;
-  assign fill_load_slot  = local_read_q ? local_slot_q : r_pop_fill ? r_head.slot :
+  assign fill_load       = local_data_q || r_pop_fill || r_direct;
+  assign fill_load_slot  = local_data_q ? local_data_slot_q : r_pop_fill ? r_head.slot :
       slot_t'(m_axi_rid_i);
 
   // A failed read leaves a record and goes back to the address queue, where
@@ -237,14 +238,18 @@ module aqf_map_fill
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      local_read_q <= 1'b0;
-      local_slot_q <= '0;
+      local_read_q      <= 1'b0;
+      local_data_q      <= 1'b0;
+      local_slot_q      <= '0;
+      local_data_slot_q <= '0;
       fill_valid_q <= 1'b0;
       fill_first_q <= 1'b0;
       fill_dirty_q <= 1'b0;
       fill_slot_q  <= '0;
     end else begin
-      local_read_q <= local_pop;
+      local_read_q      <= local_pop;
+      local_data_q      <= local_read_q;
+      local_data_slot_q <= local_slot_q;
       if (local_pop) begin
         local_slot_q <= local_head.slot;
       end
@@ -264,7 +269,7 @@ module aqf_map_fill
 
   // The early answer's write goes into the line before it is installed
   always_ff @(posedge clk_i) begin
-    if (local_read_q) begin
+    if (local_data_q) begin
       fill_data_q <= wb_read_data_i;
     end else if (r_pop_fill) begin
       fill_data_q <= r_head.data;
@@ -275,8 +280,7 @@ module aqf_map_fill
     end
   end
 
-  // First waiter, read from the pool in the load cycle and again in every
-  // cycle its answer waits, so it is on the pool's output while it waits
+  // First waiter, kept in its miss slot
   assign early_wait    = fill_valid_q && fill_first_q;
   assign early_waiter  = waiter_i;
   assign early_old     = fill_data_q[early_waiter.index*MapEntryWidth+:MapEntryWidth];
@@ -327,9 +331,7 @@ module aqf_map_fill
 
   assign error_valid_o = error_valid_q;
 
-  assign load_o       = fill_load;
-  assign load_slot_o  = fill_load_slot;
-  assign early_wait_o = early_wait;
+  assign load_o = fill_load;
 
   `AQF_ASSERT_HANDSHAKE(fill_ar, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o},
                         clk_i, rst_ni)

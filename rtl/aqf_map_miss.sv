@@ -1,11 +1,12 @@
 // Miss slots of the map cache. Each slot holds one line that is being
-// fetched and the in-order list of operations waiting on it, kept in a
-// shared waiter pool. The first waiter is answered by the fill path, the
-// fill then installs the line through the pipeline, the other waiters are
-// replayed one by one, and the slot is freed when the last of them has
-// passed the decision stage. Filled slots take turns round-robin, one
-// waiter per turn, so a line that keeps gaining waiters cannot hold back
-// the waiters of other lines.
+// fetched, the operation that missed, and the in-order list of later
+// operations on the line, kept in a shared waiter pool. The operation that
+// missed is kept in the slot so that the fill path can answer it as soon as
+// the data arrives. The fill then installs the line through the pipeline,
+// the pool waiters are replayed one by one, and the slot is freed when the
+// last of them has passed the decision stage. Filled slots take turns
+// round-robin, one waiter per turn, so a line that keeps gaining waiters
+// cannot hold back the waiters of other lines.
 
 `include "aqf_assert.svh"
 
@@ -55,10 +56,8 @@ module aqf_map_miss
     output logic    retry_valid_o,
     output slot_t   retry_slot_o,
     input  logic    retry_take_i,
-    // Fill path
-    input  logic    fill_load_i,
-    input  slot_t   fill_load_slot_i,
-    input  logic    early_wait_i,
+
+    // First waiter of the slot in the fill register
     input  slot_t   fill_slot_i,
     output waiter_t waiter_o,
     input  logic    early_take_i
@@ -66,29 +65,55 @@ module aqf_map_miss
 
   localparam int unsigned ReplayInflightWidth = 2;
 
+  function automatic waiter_index_t next_index(waiter_index_t index);
+    return (32'(index) == Waiters - 1) ? '0 : index + 1'b1;
+  endfunction
+
   // Slot table
   logic          [          MissSlots-1:0] active_q;
   logic          [          MissSlots-1:0] no_way_q;
   logic          [          MissSlots-1:0] host_q;
   logic          [          MissSlots-1:0] retry_q;
-  line_t                                   line_q            [MissSlots];
-  way_t                                    way_q             [MissSlots];
+  line_t                                   line_q             [MissSlots];
+  way_t                                    way_q              [MissSlots];
+  waiter_t                                 first_q            [MissSlots];
   logic          [     SlotCountWidth-1:0] used_q;
   logic          [     SlotCountWidth-1:0] used_other_q;
   logic          [   WaiterCountWidth-1:0] pool_free_count_q;
 
   // Waiter lists
-  logic          [            Waiters-1:0] pool_free_q;
-  waiter_index_t                           next_q            [  Waiters];
-  waiter_index_t                           head_q            [MissSlots];
-  waiter_index_t                           tail_q            [MissSlots];
-  logic          [   WaiterCountWidth-1:0] count_q           [MissSlots];
-  waiter_index_t                           head_d            [MissSlots];
-  waiter_index_t                           tail_d            [MissSlots];
-  logic          [   WaiterCountWidth-1:0] count_d           [MissSlots];
-  waiter_index_t                           pool_index;
-  logic                                    pool_found;
+  logic                                    join_append;
+  waiter_index_t                           head_q             [MissSlots];
+  waiter_index_t                           tail_q             [MissSlots];
+  logic          [   WaiterCountWidth-1:0] count_q            [MissSlots];
+  waiter_index_t                           head_d             [MissSlots];
+  waiter_index_t                           tail_d             [MissSlots];
+  logic          [   WaiterCountWidth-1:0] count_d            [MissSlots];
+  logic          [          MissSlots-1:0] taken;
+  logic                                    link_write;
+  waiter_index_t                           link_index;
+  waiter_index_t                           link_read_data;
   waiter_t                                 pool_read_data;
+
+  // Free waiter places
+  logic          [   WaiterCountWidth-1:0] fresh_q;
+  logic                                    fresh_left;
+  waiter_index_t                           free_wr_q;
+  waiter_index_t                           free_rd_q;
+  logic          [   WaiterCountWidth-1:0] free_stored_q;
+  logic                                    free_head_valid_q;
+  waiter_index_t                           free_head_q;
+  logic                                    free_read_q;
+  waiter_index_t                           free_read_data;
+  logic                                    free_out_valid;
+  waiter_index_t                           free_out;
+  logic                                    free_pop;
+  logic                                    free_refill;
+  logic                                    free_read;
+  logic                                    free_bypass;
+  logic                                    free_store;
+  logic                                    pool_found;
+  waiter_index_t                           pool_index;
 
   // Replay engine
   logic          [          MissSlots-1:0] ready_q;
@@ -100,13 +125,19 @@ module aqf_map_miss
   logic                                    pick_valid_q;
   slot_t                                   pick_q;
   slot_t                                   serve_q;
+  waiter_index_t                           fetch_head;
+  waiter_index_t                           serve_head_q;
   logic                                    fetch;
   logic                                    fetch_q;
+  logic                                    fetch_data_q;
   logic                                    stage_valid_q;
   waiter_t                                 stage_q;
+  waiter_index_t                           successor_q;
+  logic                                    snoop_valid_q;
+  waiter_index_t                           snoop_q;
+  waiter_index_t                           successor;
   logic          [ReplayInflightWidth-1:0] inflight_q;
   logic                                    ready_push;
-  logic          [          MissSlots-1:0] taken;
 
   assign active_o     = active_q;
   assign no_way_o     = no_way_q;
@@ -115,7 +146,7 @@ module aqf_map_miss
   assign used_o       = used_q;
   assign used_other_o = used_other_q;
 
-  // Free slot and free waiter
+  // Free slot
   always_comb begin
     free_valid_o = 1'b0;
     free_slot_o  = '0;
@@ -127,25 +158,16 @@ module aqf_map_miss
     end
   end
 
-  always_comb begin
-    pool_found = 1'b0;
-    pool_index = '0;
-    for (int i = Waiters - 1; i >= 0; i--) begin
-      if (pool_free_q[i]) begin
-        pool_found = 1'b1;
-        pool_index = waiter_index_t'(i);
-      end
-    end
-  end
+  // The operation that allocates a slot is its first waiter and stays in the
+  // slot. Later operations on the line take a place in the pool.
+  assign join_append = append_i && !alloc_i;
 
-  // Free waiters. A waiter is freed by an early answer or a replay, and a
-  // request that joins or misses takes one in stage 2.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pool_free_count_q <= WaiterCountWidth'(Waiters);
     end else begin
-      pool_free_count_q <= pool_free_count_q + WaiterCountWidth'(replay_take_i) +
-          WaiterCountWidth'(early_take_i) - WaiterCountWidth'(append_i);
+      pool_free_count_q <= pool_free_count_q + WaiterCountWidth'(replay_take_i) -
+          WaiterCountWidth'(join_append);
     end
   end
 
@@ -196,13 +218,16 @@ module aqf_map_miss
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      line_q[free_slot_o] <= alloc_line_i;
-      way_q[free_slot_o]  <= alloc_way_i;
+      line_q[free_slot_o]  <= alloc_line_i;
+      way_q[free_slot_o]   <= alloc_way_i;
+      first_q[free_slot_o] <= append_waiter_i;
     end
     if (assign_i) begin
       way_q[assign_slot_i] <= assign_way_i;
     end
   end
+
+  assign waiter_o = first_q[fill_slot_i];
 
   // Retry of a slot that found no way
   always_comb begin
@@ -216,28 +241,110 @@ module aqf_map_miss
     end
   end
 
-  // Waiter payloads
+  // Free waiter places. Places never used are handed out from a counter
+  // first. A freed place goes through a FIFO in a small RAM, whose head is
+  // read a cycle ahead into a register, or straight into that register when
+  // the FIFO is empty. A place freed in one cycle can be taken in the next.
+  assign fresh_left     = 32'(fresh_q) != Waiters;
+  assign free_out_valid = free_head_valid_q || free_read_q;
+  assign free_out       = free_read_q ? free_read_data : free_head_q;
+  assign pool_found     = fresh_left || free_out_valid;
+  assign pool_index     = fresh_left ? waiter_index_t'(fresh_q) : free_out;
+  assign free_pop       = join_append && !fresh_left;
+  assign free_refill    = !free_out_valid || free_pop;
+  assign free_read      = free_refill && (free_stored_q != '0);
+  assign free_bypass    = replay_take_i && free_refill && (free_stored_q == '0);
+  assign free_store     = replay_take_i && !free_bypass;
+
   aqf_ram_2p #(
+      .Depth(Waiters),
+      .Width(WaiterWidth)
+  ) u_free (
+      .clk_i    (clk_i),
+      .wr_en_i  (free_store),
+      .wr_addr_i(free_wr_q),
+      .wr_data_i(serve_head_q),
+      .rd_en_i  (free_read),
+      .rd_addr_i(free_rd_q),
+      .rd_data_o(free_read_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q           <= '0;
+      free_wr_q         <= '0;
+      free_rd_q         <= '0;
+      free_stored_q     <= '0;
+      free_head_valid_q <= 1'b0;
+      free_head_q       <= '0;
+      free_read_q       <= 1'b0;
+    end else begin
+      if (join_append && fresh_left) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
+      if (free_store) begin
+        free_wr_q <= next_index(free_wr_q);
+      end
+      if (free_read) begin
+        free_rd_q <= next_index(free_rd_q);
+      end
+      free_stored_q <= free_stored_q + WaiterCountWidth'(free_store) -
+          WaiterCountWidth'(free_read);
+      free_read_q <= free_read;
+      if (free_bypass) begin
+        free_head_valid_q <= 1'b1;
+        free_head_q       <= serve_head_q;
+      end else if (free_out_valid && !free_pop) begin
+        free_head_valid_q <= 1'b1;
+        free_head_q       <= free_out;
+      end else begin
+        free_head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Waiter payloads, with registered inputs so that every macro pin comes
+  // from a flop. Data returns two cycles after the read.
+  aqf_ram_2p_reg #(
       .Depth(Waiters),
       .Width($bits(waiter_t))
   ) u_pool (
-      .clk_i(clk_i),
-      .wr_en_i(append_i),
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (join_append),
       .wr_addr_i(pool_index),
       .wr_data_i(append_waiter_i),
-      .rd_en_i(fetch || fill_load_i || early_wait_i),
-      .rd_addr_i(fill_load_i ? head_q[fill_load_slot_i] : early_wait_i ? head_q[fill_slot_i] :
-          head_q[pick_q]),
+      .rd_en_i  (fetch),
+      .rd_addr_i(fetch_head),
       .rd_data_o(pool_read_data)
   );
 
-  // Waiter lists, append at the tail and take from the head. The replay of
-  // one slot and the early answer of another slot can both take a head in
-  // one cycle.
+  // Links from a waiter to the next one of its slot, written when the next
+  // one is appended and read with the payload. A link written from the
+  // fetch on is too late for that read and is caught from the write itself.
+  assign link_write = join_append &&
+      ((count_q[append_slot_i] - WaiterCountWidth'(taken[append_slot_i])) != '0);
+  assign link_index = tail_q[append_slot_i];
+
+  aqf_ram_2p #(
+      .Depth(Waiters),
+      .Width(WaiterWidth)
+  ) u_links (
+      .clk_i    (clk_i),
+      .wr_en_i  (link_write),
+      .wr_addr_i(link_index),
+      .wr_data_i(pool_index),
+      .rd_en_i  (fetch),
+      .rd_addr_i(fetch_head),
+      .rd_data_o(link_read_data)
+  );
+
+  assign successor = snoop_valid_q ? snoop_q : successor_q;
+
+  // Waiter lists, append at the tail and take from the head
   always_comb begin
     for (int i = 0; i < MissSlots; i++) begin
-      taken[i] = (replay_take_i && (serve_q == slot_t'(i))) ||
-          (early_take_i && (fill_slot_i == slot_t'(i)));
+      taken[i] = replay_take_i && (serve_q == slot_t'(i));
     end
   end
 
@@ -245,9 +352,9 @@ module aqf_map_miss
     for (int i = 0; i < MissSlots; i++) begin
       logic                        add;
       logic [WaiterCountWidth-1:0] left;
-      add        = append_i && (append_slot_i == slot_t'(i));
+      add        = join_append && (append_slot_i == slot_t'(i));
       left       = count_q[i] - WaiterCountWidth'(taken[i]);
-      head_d[i]  = taken[i] ? next_q[head_q[i]] : head_q[i];
+      head_d[i]  = taken[i] ? successor : head_q[i];
       tail_d[i]  = tail_q[i];
       count_d[i] = left + WaiterCountWidth'(add);
       if (add) begin
@@ -261,33 +368,17 @@ module aqf_map_miss
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pool_free_q <= '1;
       for (int i = 0; i < MissSlots; i++) begin
         count_q[i] <= '0;
         head_q[i]  <= '0;
         tail_q[i]  <= '0;
       end
     end else begin
-      if (replay_take_i) begin
-        pool_free_q[head_q[serve_q]] <= 1'b1;
-      end
-      if (early_take_i) begin
-        pool_free_q[head_q[fill_slot_i]] <= 1'b1;
-      end
-      if (append_i) begin
-        pool_free_q[pool_index] <= 1'b0;
-      end
       for (int i = 0; i < MissSlots; i++) begin
         head_q[i]  <= head_d[i];
         tail_q[i]  <= tail_d[i];
         count_q[i] <= count_d[i];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (append_i && (count_q[append_slot_i] - WaiterCountWidth'(taken[append_slot_i]) != '0)) begin
-      next_q[tail_q[append_slot_i]] <= pool_index;
     end
   end
 
@@ -305,8 +396,7 @@ module aqf_map_miss
   end
 
   // Next slot to replay, round-robin after the slot served last. The choice
-  // is made from next cycle's counts and registered, so the pool's read
-  // address sees only a register and the head select.
+  // is made from next cycle's counts and registered.
   always_comb begin
     for (int i = 0; i < MissSlots; i++) begin
       waiting[i]       = ready_d[i] && (count_d[i] != '0);
@@ -330,8 +420,9 @@ module aqf_map_miss
     end
   end
 
-  // Replay staging, when the pool's read port is not needed for a fill
-  assign fetch = pick_valid_q && !stage_valid_q && !fetch_q && !fill_load_i && !early_wait_i;
+  // Replay staging, one head in flight from its read to its take
+  assign fetch      = pick_valid_q && !fetch_q && !fetch_data_q && !stage_valid_q;
+  assign fetch_head = head_q[pick_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,21 +430,38 @@ module aqf_map_miss
       pick_valid_q  <= 1'b0;
       pick_q        <= '0;
       serve_q       <= '0;
+      serve_head_q  <= '0;
       fetch_q       <= 1'b0;
+      fetch_data_q  <= 1'b0;
       stage_valid_q <= 1'b0;
+      snoop_valid_q <= 1'b0;
+      snoop_q       <= '0;
+      successor_q   <= '0;
       inflight_q    <= '0;
     end else begin
       ready_q      <= ready_d;
       pick_valid_q <= pick_found;
       pick_q       <= pick;
       if (fetch) begin
-        serve_q <= pick_q;
+        serve_q      <= pick_q;
+        serve_head_q <= fetch_head;
       end
-      fetch_q <= fetch;
-      if (fetch_q) begin
+      fetch_q      <= fetch;
+      fetch_data_q <= fetch_q;
+      if (fetch_data_q) begin
         stage_valid_q <= 1'b1;
       end else if (replay_take_i) begin
         stage_valid_q <= 1'b0;
+      end
+      if (fetch_q) begin
+        successor_q <= link_read_data;
+      end
+      if (fetch) begin
+        snoop_valid_q <= link_write && (link_index == fetch_head);
+        snoop_q       <= pool_index;
+      end else if (link_write && (link_index == serve_head_q)) begin
+        snoop_valid_q <= 1'b1;
+        snoop_q       <= pool_index;
       end
       inflight_q <= inflight_q + ReplayInflightWidth'(replay_take_i) -
           ReplayInflightWidth'(replay_done_i);
@@ -361,7 +469,7 @@ module aqf_map_miss
   end
 
   always_ff @(posedge clk_i) begin
-    if (fetch_q) begin
+    if (fetch_data_q) begin
       stage_q <= pool_read_data;
     end
   end
@@ -369,22 +477,27 @@ module aqf_map_miss
   assign replay_valid_o  = stage_valid_q;
   assign replay_slot_o   = serve_q;
   assign replay_waiter_o = stage_q;
-  assign waiter_o        = pool_read_data;
 
   `AQF_ASSERT(miss_alloc_free, !alloc_i || free_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT(miss_append_room, !append_i || pool_found, clk_i, rst_ni)
-  `AQF_ASSERT(miss_append_active,
-              !append_i || active_q[append_slot_i] || (alloc_i && (append_slot_i == free_slot_o)),
-              clk_i, rst_ni)
+  `AQF_ASSERT(miss_alloc_appends, !alloc_i || (append_i && (append_slot_i == free_slot_o)), clk_i,
+              rst_ni)
+  `AQF_ASSERT(miss_append_room, !join_append || pool_found, clk_i, rst_ni)
+  `AQF_ASSERT(miss_append_active, !join_append || active_q[append_slot_i], clk_i, rst_ni)
+  `AQF_ASSERT(miss_free_places,
+              32'(pool_free_count_q) == Waiters - 32'(fresh_q) + 32'(free_head_valid_q) +
+              32'(free_read_q) + 32'(free_stored_q), clk_i, rst_ni)
+  `AQF_ASSERT(miss_free_head_one, !(free_head_valid_q && free_read_q), clk_i, rst_ni)
+  `AQF_ASSERT(miss_free_head_first, free_out_valid || (free_stored_q == '0), clk_i, rst_ni)
   `AQF_ASSERT(miss_ready_push_once, !ready_push || !ready_q[filled_slot_i], clk_i, rst_ni)
   `AQF_ASSERT(miss_ready_active, (ready_q & ~active_q) == '0, clk_i, rst_ni)
   `AQF_ASSERT(miss_fetch_waiting, !fetch || (ready_q[pick_q] && (count_q[pick_q] != '0)), clk_i,
               rst_ni)
+  `AQF_ASSERT(miss_take_head, !replay_take_i || (head_q[serve_q] == serve_head_q), clk_i, rst_ni)
   `AQF_ASSERT(miss_replay_ready, !replay_done_i || ready_q[replay_done_slot_i], clk_i, rst_ni)
   `AQF_ASSERT(miss_one_replay_in_flight, inflight_q <= ReplayInflightWidth'(1), clk_i, rst_ni)
   `AQF_ASSERT(miss_early_not_ready, !early_take_i || !ready_q[fill_slot_i], clk_i, rst_ni)
+  `AQF_ASSERT(miss_early_active, !early_take_i || active_q[fill_slot_i], clk_i, rst_ni)
   `AQF_ASSERT(miss_take_staged, !replay_take_i || stage_valid_q, clk_i, rst_ni)
-  `AQF_ASSERT(miss_early_has_waiter, !early_take_i || (count_q[fill_slot_i] != '0), clk_i, rst_ni)
   `AQF_ASSERT(miss_pool_count, 32'(pool_free_count_q) <= Waiters, clk_i, rst_ni)
   `AQF_ASSERT(miss_one_release, !(filled_i && replay_done_i), clk_i, rst_ni)
   `AQF_ASSERT(

@@ -38,7 +38,7 @@ module aqf_map_wb
     input wb_index_t  write_index_i,
     input line_data_t write_data_i,
 
-    // Fill read, data one cycle later
+    // Fill read, data two cycles later
     input  logic       fill_read_i,
     input  wb_index_t  fill_index_i,
     output line_data_t fill_data_o,
@@ -89,7 +89,9 @@ module aqf_map_wb
   wb_index_t                       send_index;
   logic                            send_pick;
   logic                            send_read_q;
+  logic                            send_data_q;
   wb_index_t                       send_index_q;
+  wb_index_t                       send_data_index_q;
   logic                            aw_pending_q;
   logic                            w_pending_q;
   logic                            bresp;
@@ -164,8 +166,8 @@ module aqf_map_wb
     end
   end
 
-  assign send_pick = (|send_candidates) && !fill_read_i && !send_read_q && !aw_pending_q &&
-      !w_pending_q;
+  assign send_pick = (|send_candidates) && !fill_read_i && !send_read_q && !send_data_q &&
+      !aw_pending_q && !w_pending_q;
 
   // Entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -230,15 +232,17 @@ module aqf_map_wb
     end
   end
 
-  // Line data
+  // Line data, with registered inputs so that every macro pin comes from a
+  // flop. A read sees the data written a cycle or more before it.
   assign ram_read       = fill_read_i || send_pick;
   assign ram_read_index = fill_read_i ? fill_index_i : send_index;
 
-  aqf_ram_2p #(
+  aqf_ram_2p_reg #(
       .Depth(WritebackLines),
       .Width(AxiDataWidth)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (write_i),
       .wr_addr_i(write_index_i),
       .wr_data_i(write_data_i),
@@ -252,22 +256,26 @@ module aqf_map_wb
   // AXI write address and data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      send_read_q    <= 1'b0;
-      send_index_q   <= '0;
-      aw_pending_q   <= 1'b0;
-      w_pending_q    <= 1'b0;
-      m_axi_awid_o   <= '0;
-      m_axi_awaddr_o <= '0;
+      send_read_q       <= 1'b0;
+      send_data_q       <= 1'b0;
+      send_index_q      <= '0;
+      send_data_index_q <= '0;
+      aw_pending_q      <= 1'b0;
+      w_pending_q       <= 1'b0;
+      m_axi_awid_o      <= '0;
+      m_axi_awaddr_o    <= '0;
     end else begin
-      send_read_q <= send_pick;
+      send_read_q       <= send_pick;
+      send_data_q       <= send_read_q;
+      send_data_index_q <= send_index_q;
       if (send_pick) begin
         send_index_q <= send_index;
       end
-      if (send_read_q) begin
+      if (send_data_q) begin
         aw_pending_q   <= 1'b1;
         w_pending_q    <= 1'b1;
-        m_axi_awid_o   <= AxiIdWidth'(send_index_q);
-        m_axi_awaddr_o <= map_base_i + (AxiAddrWidth'(line_q[send_index_q]) << LineBytesShift);
+        m_axi_awid_o   <= AxiIdWidth'(send_data_index_q);
+        m_axi_awaddr_o <= map_base_i + (AxiAddrWidth'(line_q[send_data_index_q]) << LineBytesShift);
       end else begin
         if (m_axi_awready_i) begin
           aw_pending_q <= 1'b0;
@@ -280,7 +288,7 @@ module aqf_map_wb
   end
 
   always_ff @(posedge clk_i) begin
-    if (send_read_q) begin
+    if (send_data_q) begin
       m_axi_wdata_o <= ram_read_data;
     end
   end
