@@ -275,7 +275,8 @@ module aqf_map_wb
         aw_pending_q   <= 1'b1;
         w_pending_q    <= 1'b1;
         m_axi_awid_o   <= AxiIdWidth'(send_data_index_q);
-        m_axi_awaddr_o <= map_base_i + (AxiAddrWidth'(line_q[send_data_index_q]) << LineBytesShift);
+        m_axi_awaddr_o <= map_base_i +
+            (AxiAddrWidth'(line_q[send_data_index_q]) << LineBytesShift);
       end else begin
         if (m_axi_awready_i) begin
           aw_pending_q <= 1'b0;
