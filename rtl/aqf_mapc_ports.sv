@@ -1,7 +1,9 @@
-// Request ports of the map engine /C. A port takes part in arbitration only
-// while its result queue, the operations in flight and the change queue all
-// have room, so the results and changes are never refused later. The tag
-// stage takes the winner while the ports are open and no replay, probe or
+// Request ports of the map engine /C. Ports are granted a cycle ahead, so
+// req_ready_o depends on registered state and on the front end's pick, never
+// on req_valid_i. A grant is given only while the port's result queue, the
+// operations in flight and the change queue will all have room, so the
+// results and changes are never refused later. The tag stage takes the
+// granted request while the ports are open and no replay, probe or
 // load-dirty operation is waiting.
 
 `include "aqf_assert.svh"
@@ -42,12 +44,25 @@ module aqf_mapc_ports
     output logic idle_o
 );
 
-  logic     [        MapPorts-1:0] port_ok;
-  logic     [        MapPorts-1:0] arb_in_valid;
-  logic     [        MapPorts-1:0] arb_in_ready;
   map_req_t                        arb_out;
   logic                            arb_out_valid;
   logic     [       PortWidth-1:0] arb_index;
+
+  // Grant
+  logic     [        MapPorts-1:0] grant_q;
+  logic     [        MapPorts-1:0] grant_d;
+  logic     [       PortWidth-1:0] grant_port_q;
+  logic     [       PortWidth-1:0] grant_port_d;
+  logic     [       PortWidth-1:0] last_q;
+  logic     [        MapPorts-1:0] accepted;
+  logic     [        MapPorts-1:0] known_next;
+  logic     [        MapPorts-1:0] eligible_next;
+  logic     [        MapPorts-1:0] after_last;
+  logic                            known_found;
+  logic     [       PortWidth-1:0] known_index;
+  logic     [       PortWidth-1:0] spare_index;
+  logic                            inflight_room_next;
+  logic                            change_room_next;
   logic     [ResultCountWidth-1:0] port_flight_q     [MapPorts];
   logic     [   InflightWidth-1:0] inflight_q;
   logic     [ChangeCountWidth-1:0] writes_q;
@@ -57,33 +72,12 @@ module aqf_mapc_ports
   logic                            change_push_ready;
   logic     [        MapPorts-1:0] result_push_ready;
 
-  // Credits: result space per port, operations in flight, change space
-  always_comb begin
-    for (int unsigned port = 0; port < MapPorts; port++) begin
-      port_ok[port] = (port_flight_q[port] != ResultCountWidth'(ResultDepth)) &&
-                      (inflight_q != InflightWidth'(Inflight)) &&
-                      ((req_i[port].op == MapLookup) ||
-                       (writes_q + change_count < ChangeCountWidth'(ChangeDepth)));
-      arb_in_valid[port] = req_valid_i[port] && port_ok[port];
-    end
-  end
-
-  aqf_rr_arb #(
-      .T     (map_req_t),
-      .Inputs(MapPorts)
-  ) u_port_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (arb_in_valid),
-      .in_ready_o (arb_in_ready),
-      .in_data_i  (req_i),
-      .out_valid_o(arb_out_valid),
-      .out_ready_i(arb_out_ready_i),
-      .out_data_o (arb_out),
-      .out_index_o(arb_index)
-  );
-
-  assign req_ready_o     = arb_in_ready;
+  // This cycle's request
+  assign arb_index       = grant_port_q;
+  assign arb_out         = req_i[grant_port_q];
+  assign arb_out_valid   = (grant_q & req_valid_i) != '0;
+  assign req_ready_o     = grant_q & {MapPorts{arb_out_ready_i}};
+  assign accepted        = req_ready_o & req_valid_i;
   assign port_accept     = arb_out_valid && arb_out_ready_i;
   assign write_accept    = port_accept && (arb_out.op != MapLookup);
 
@@ -91,6 +85,74 @@ module aqf_mapc_ports
   assign arb_out_o       = arb_out;
   assign arb_index_o     = arb_index;
   assign port_accept_o   = port_accept;
+
+  // Room next cycle: result space per port, operations in flight and change
+  // space, each as it will stand after this cycle with frees not counted. A
+  // request not taken this cycle is still there next cycle with the same
+  // operation. A port taken this cycle may send another one, whose
+  // operation is not known yet, so it is granted only with change room.
+  assign inflight_room_next = (32'(inflight_q) + 32'(port_accept)) < Inflight;
+  assign change_room_next = (32'(writes_q) + 32'(change_count) + 32'(write_accept) +
+                             32'(change_push_i)) < ChangeDepth;
+
+  always_comb begin
+    for (int unsigned port = 0; port < MapPorts; port++) begin
+      logic writes;
+      known_next[port] = req_valid_i[port] && !accepted[port];
+      writes = known_next[port] ? (req_i[port].op != MapLookup) : 1'b1;
+      eligible_next[port] = ((32'(port_flight_q[port]) + 32'(accepted[port])) < ResultDepth) &&
+          inflight_room_next && (!writes || change_room_next);
+      after_last[port] = PortWidth'(port) > last_q;
+    end
+  end
+
+  // Round-robin over the known requests, after the port granted last
+  always_comb begin
+    logic [MapPorts-1:0] candidates;
+    logic [MapPorts-1:0] later;
+    logic [MapPorts-1:0] pool;
+    candidates  = known_next & eligible_next;
+    later       = candidates & after_last;
+    pool        = (later != '0) ? later : candidates;
+    known_found = candidates != '0;
+    known_index = '0;
+    for (int port = MapPorts - 1; port >= 0; port--) begin
+      if (pool[port]) begin
+        known_index = PortWidth'(port);
+      end
+    end
+  end
+
+  // Without a known request the grant stays with the port taken this cycle,
+  // so that a stream keeps its rate, else it rests on the host read port,
+  // whose lone reads carry the latency target
+  assign spare_index = port_accept ? grant_port_q : PortWidth'(MapPortHostRead);
+
+  always_comb begin
+    grant_d      = '0;
+    grant_port_d = grant_port_q;
+    if (known_found) begin
+      grant_d[known_index] = 1'b1;
+      grant_port_d         = known_index;
+    end else if (eligible_next[spare_index]) begin
+      grant_d[spare_index] = 1'b1;
+      grant_port_d         = spare_index;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q      <= '0;
+      grant_port_q <= '0;
+      last_q       <= PortWidth'(MapPorts - 1);
+    end else begin
+      grant_q      <= grant_d;
+      grant_port_q <= grant_port_d;
+      if (port_accept) begin
+        last_q <= grant_port_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,9 +213,40 @@ module aqf_mapc_ports
       .count_o    (change_count)
   );
 
+`ifndef SYNTHESIS
+  // The grant relies on a request held until it is taken
+  logic     [MapPorts-1:0] held_q;
+  map_req_t                held_req_q[MapPorts];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= req_valid_i & ~req_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_req_q <= req_i;
+  end
+
+  for (genvar port = 0; port < MapPorts; port++) begin : g_req_checks
+    `AQF_ASSERT(ports_request_held,
+                !held_q[port] || (req_valid_i[port] && (req_i[port] == held_req_q[port])), clk_i,
+                rst_ni)
+  end
+`endif
+
+  `AQF_ASSERT(ports_one_grant, $onehot0(grant_q), clk_i, rst_ni)
+  `AQF_ASSERT(ports_grant_port, (grant_q == '0) || grant_q[grant_port_q], clk_i, rst_ni)
+  `AQF_ASSERT(ports_accept_result_room,
+              !port_accept || (32'(port_flight_q[arb_index]) < ResultDepth), clk_i, rst_ni)
+  `AQF_ASSERT(ports_accept_change_room,
+              !write_accept || ((32'(writes_q) + 32'(change_count)) < ChangeDepth), clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(change_out, change_valid_o, change_ready_i, change_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(change_push_full, change_push_i, !change_push_ready, clk_i, rst_ni)
   `AQF_ASSERT(inflight_bound, inflight_q <= InflightWidth'(Inflight), clk_i, rst_ni)
+  `AQF_ASSERT(inflight_accept_room, !port_accept || (32'(inflight_q) < Inflight), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(req_ready_known, req_ready_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
 
