@@ -442,24 +442,29 @@ module aqf_mapc_cache
     end
   end
 
-  // Written words. A write wins over the clear of the same cycle.
+  // Written words, one row of bits per line. Each row decodes its own
+  // clears and sets, so the rows are never indexed by line and word
+  // together. A write wins over the clear of the same cycle.
+  logic [SegmentWords-1:0] word_bit;
+
+  assign word_bit = SegmentWords'(1) << done_word_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned line = 0; line < Lines; line++) begin
         word_dirty_q[line] <= '0;
       end
     end else begin
-      if (walk_step) begin
-        word_dirty_q[walk_line_q] <= '0;
-      end
-      if (t_alloc) begin
-        word_dirty_q[t_victim_line] <= '0;
-      end
-      if (unpin_valid_i && !changed_q[unpin_line_i]) begin
-        word_dirty_q[unpin_line_i] <= '0;
-      end
-      if (done_valid_i && done_write_i) begin
-        word_dirty_q[done_line_i][done_word_i] <= 1'b1;
+      for (int unsigned line = 0; line < Lines; line++) begin
+        logic clear;
+        logic set;
+        clear = (walk_step && (walk_line_q == line_t'(line))) ||
+            (t_alloc && (t_victim_line == line_t'(line))) ||
+            (unpin_valid_i && !changed_q[unpin_line_i] && (unpin_line_i == line_t'(line)));
+        set = done_valid_i && done_write_i && (done_line_i == line_t'(line));
+        if (clear || set) begin
+          word_dirty_q[line] <= (clear ? '0 : word_dirty_q[line]) | (set ? word_bit : '0);
+        end
       end
     end
   end
