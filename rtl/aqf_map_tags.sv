@@ -1,7 +1,8 @@
 // Tag array of the map cache, one one-port RAM per way, with a small write
-// buffer. Each RAM's address, enable, write enable and data come straight
-// from its own registers, loaded in the cycle before the access: a read for
-// the operation being issued, else the drain of one buffered tag write.
+// buffer. Each RAM's address, write enable and data, and the enable of each
+// of its macro rows, come straight from its own registers, loaded in the
+// cycle before the access: a read for the operation being issued, else the
+// drain of one buffered tag write.
 // Stage 2 sees buffered writes by forwarding. The tags are never cleared,
 // because a tag only counts where its valid bit in the set state is set.
 
@@ -33,6 +34,17 @@ module aqf_map_tags
   localparam int unsigned BufferIndexWidth = $clog2(TagBufferDepth);
   localparam int unsigned BufferCountWidth = $clog2(TagBufferDepth + 1);
 
+  // Macro rows of one way, each a RAM of its own
+  localparam int unsigned MacroThreshold = 4096;
+  localparam int unsigned TagKind = aqf_ram_macro_pkg::best_1p(MapSets, LineTagWidth);
+  localparam int unsigned TagMacroDepth = aqf_ram_macro_pkg::depth_1p(TagKind);
+  localparam int unsigned RowDepth =
+      ((MapSets * LineTagWidth <= MacroThreshold) || (MapSets <= TagMacroDepth)) ? MapSets :
+      TagMacroDepth;
+  localparam int unsigned Rows = MapSets / RowDepth;
+  localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned RowAddrWidth = $clog2(RowDepth);
+
   // Write buffer
   logic      [  TagBufferDepth-1:0] valid_q;
   set_t                             set_q           [TagBufferDepth];
@@ -51,8 +63,8 @@ module aqf_map_tags
   logic                             renewed_q;
   logic                             renewed_now;
 
-  // RAM inputs, one register set per way
-  logic      [         MapWays-1:0] ram_req_q;
+  // RAM inputs, one register set per way and an enable per macro row
+  logic      [            Rows-1:0] ram_req_q       [       MapWays];
   logic      [         MapWays-1:0] ram_we_q;
   set_t                             ram_addr_q      [       MapWays];
   line_tag_t                        ram_wdata_q     [       MapWays];
@@ -129,35 +141,66 @@ module aqf_map_tags
 
   // RAMs
   for (genvar w = 0; w < MapWays; w++) begin : g_ways
-    logic drain_here;
+    logic                    drain_here;
+    logic                    access;
+    set_t                    access_set;
+    logic [    RowWidth-1:0] access_row;
+    logic [    RowWidth-1:0] out_row_q;
+    line_tag_t               row_rdata  [Rows];
+
     assign drain_here = drain_pick && (way_q[drain_pick_slot] == way_t'(w));
+    assign access     = read_next_i || drain_here;
+    assign access_set = read_next_i ? read_set_next_i : set_q[drain_pick_slot];
+
+    if (Rows > 1) begin : g_row
+      assign access_row = RowWidth'(access_set >> RowAddrWidth);
+    end else begin : g_one_row
+      assign access_row = '0;
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ram_req_q[w] <= 1'b0;
+        ram_req_q[w] <= '0;
         ram_we_q[w]  <= 1'b0;
       end else begin
-        ram_req_q[w] <= read_next_i || drain_here;
-        ram_we_q[w]  <= !read_next_i;
+        for (int r = 0; r < Rows; r++) begin
+          ram_req_q[w][r] <= access && (access_row == RowWidth'(r));
+        end
+        ram_we_q[w] <= !read_next_i;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      ram_addr_q[w]  <= read_next_i ? read_set_next_i : set_q[drain_pick_slot];
+      ram_addr_q[w]  <= access_set;
       ram_wdata_q[w] <= tag_q[drain_pick_slot];
     end
 
-    aqf_ram_1p #(
-        .Depth(MapSets),
-        .Width(LineTagWidth)
-    ) u_tag (
-        .clk_i  (clk_i),
-        .req_i  (ram_req_q[w]),
-        .we_i   (ram_we_q[w]),
-        .addr_i (ram_addr_q[w]),
-        .wdata_i(ram_wdata_q[w]),
-        .rdata_o(ram_rdata[w])
-    );
+    for (genvar r = 0; r < Rows; r++) begin : g_rows
+      aqf_ram_1p #(
+          .Depth(RowDepth),
+          .Width(LineTagWidth)
+      ) u_tag (
+          .clk_i  (clk_i),
+          .req_i  (ram_req_q[w][r]),
+          .we_i   (ram_we_q[w]),
+          .addr_i (RowAddrWidth'(ram_addr_q[w])),
+          .wdata_i(ram_wdata_q[w]),
+          .rdata_o(row_rdata[r])
+      );
+    end
+
+    // Row of the last read picks the output
+    if (Rows > 1) begin : g_out_row
+      always_ff @(posedge clk_i) begin
+        if ((ram_req_q[w] != '0) && !ram_we_q[w]) begin
+          out_row_q <= RowWidth'(ram_addr_q[w] >> RowAddrWidth);
+        end
+      end
+    end else begin : g_one_out_row
+      assign out_row_q = '0;
+    end
+
+    assign ram_rdata[w] = row_rdata[out_row_q];
   end
 
   // Forwarding of buffered writes to stage 2
