@@ -39,7 +39,8 @@ The design is split over these files:
      - One entry bank with its input registers, write buffer and forwarding
        (eight instances)
    * - ``aqf_map_miss``
-     - Miss slots, waiter pool and lists, replay
+     - Miss slots with the operation that missed, waiter pool, links and
+       free list, replay
    * - ``aqf_map_fill``
      - AXI read channels, fills from the write-back buffer, the fill
        register and the early answer, read retries
@@ -263,12 +264,27 @@ Misses
 ------
 
 A miss takes the lowest free slot and a victim way. Its own operation is the
-first waiter on the slot, and every later operation on the line joins the
-slot's list in order. Waiters are kept in a shared pool of 128 entries. Every
-waiter is an operation that holds result space, so at full size the 7 x 16
-operations in flight always fit and the pool check above never holds a port
-back. The check matters at reduced sizes (the formal harness uses a pool of
-16), where the pool is smaller than the result space.
+first waiter on the slot and is kept in the slot, in a register of its own.
+Every later operation on the line joins the slot's list in order. These
+waiters are kept in a shared pool of 128 entries. Every waiter is an
+operation that holds result space, so at full size the 7 x 16 operations in
+flight always fit and the pool check above never holds a port back. The
+check matters at reduced sizes (the formal harness uses a pool of 16), where
+the pool is smaller than the result space.
+
+The pool is a two-port register file behind ``aqf_ram_2p_reg``, so its
+enables, addresses and data come from registers and a read returns two
+cycles after it is requested. Each list has a head, a tail and a count per
+slot. The link from a waiter to the next one of its slot is written into a
+RAM of 128 x 7 at the old tail when the next waiter joins, and it is read
+together with the waiter's payload. A link written at or after that read
+(the waiter was the tail when it was read) is taken from the write itself.
+Free places are handed out by a counter until every place has been used
+once. After that a freed place goes into a FIFO in a second RAM of 128 x 7,
+whose head is read a cycle ahead into a register, or straight into that
+register when the FIFO is empty, so a place freed in one cycle can be taken
+in the next. Both small RAMs are flops in the wrapper, each read at one
+registered address, and no table of 128 entries is read by every slot.
 
 In stage 2 the new miss also looks for its line in the write-back buffer.
 If the line is there and has not been acknowledged, the fill is taken from
@@ -279,13 +295,13 @@ Otherwise the slot's AXI read of one beat, with the slot number as
 ``arid``, goes to the address register at the end of stage 2, or to a
 queue behind it when another read is waiting.
 
-Good read data goes straight to the fill register when no other fill waits,
-and data from the write-back buffer is read into it the same way. In the
-cycle the register is loaded, the slot's first waiter is read from the
-pool. In the next cycle the waiter is answered from the fill data: its old
-entry and CAS compare come from the line, its result and change go straight
-to the result and change queues, it leaves the list, and its new entry is
-written into the line in the register. The fill is then offered to the
+Good read data goes straight to the fill register when no other fill waits.
+Data from the write-back buffer is read into it two cycles after the read
+request, and the register takes no other fill in those two cycles. In the
+cycle after the register is loaded, the slot's first waiter is answered from
+the fill data and from the slot's register: its old entry and CAS compare
+come from the line, its result and change go straight to the result and
+change queues, and its new entry is written into the line in the register. The fill is then offered to the
 arbiter and goes through the pipeline only to install the line, setting it
 dirty if the answer wrote. The other waiters are replayed one at a time
 through the pipeline as hits, and the slot is freed when its last operation
@@ -323,12 +339,12 @@ Replays
 A slot whose fill has passed stage 2 with waiters left is ready. The ready
 slots take turns round-robin in slot order, and each turn replays the head
 waiter of one slot. The next slot is chosen one cycle ahead from the
-updated waiter counts and held in a register, which addresses the waiter
-pool. A turn reads the pool, stages the waiter and offers it to the arbiter,
-so replays leave at most one every three cycles. A turn takes a fourth
-cycle when the replay alternates with a new request, and waits while a
-fill reads the pool or takes the pipeline, or while the change queue has
-no room for a replayed write. Only one replay is between the arbiter and
+updated waiter counts and held in a register, which selects the head that
+is read from the pool. A turn reads the pool and the link (two cycles),
+stages the waiter and offers it to the arbiter, so replays leave at most
+one every four cycles. A turn takes a fifth cycle when the replay alternates
+with a new request, and waits while a fill takes the pipeline, or while the
+change queue has no room for a replayed write. Only one replay is between the arbiter and
 stage 2 at a time, so a slot is freed when a replay of it passes stage 2
 and its list is empty.
 
@@ -338,7 +354,7 @@ steady stream of requests cannot hold back the others. With N slots ready
 fill passes stage 2 (the first turn finishes a replay already staged). For
 example, with one line kept busy by the host ports and a fresh line of four
 operations, the last of the three replays of the fresh line is issued
-within 1 + 3·2 = 7 turns, or 28 cycles while no other fill arrives, and its
+within 1 + 3·2 = 7 turns, or 35 cycles while no other fill arrives, and its
 result is valid 5 cycles later. Operations on one line still take effect in
 arrival order, because each slot's list is replayed from its head.
 
@@ -371,7 +387,10 @@ Write-back
 A dirty victim, or a line cleaned by quiesce, takes one of 32 write-back
 buffer entries in stage 2. Its data is written in cycle 5 and it is sent as
 one AXI write with the entry index as ``awid`` and ``wstrb`` all ones. The
-entry is freed by its B response.
+entry is freed by its B response. The buffer is a register file behind
+``aqf_ram_2p_reg``, so every macro pin comes from a register. A read, for a
+fill or for a write to send, returns two cycles after its request, and it
+sees data written in any earlier cycle.
 
 AXI does not order two writes with different IDs even to one address, so a
 second copy of a line is held in the buffer until the first copy's B
@@ -418,11 +437,12 @@ Limitations
 * A miss's answer can wait up to four cycles for a free stage 4 under a
   stream of hits, and the slot's later waiters wait for the fill to pass the
   pipeline.
-* The AXI read data ID goes through a 32-to-1 selection of the waiter list
-  heads to the waiter pool's read address in the cycle of the R handshake.
-* The waiter pool and the write-back buffer RAMs take their addresses
-  through selection logic, not straight from registers.
-* A slot's waiters after the first are replayed at most one every three
+* The operation that missed is kept in its slot, 96 bits for each of the 32
+  slots, so that its answer does not wait for a pool read. That costs
+  about 3,100 flops.
+* A fill from the write-back buffer waits two cycles for its data, and
+  holds back the fills from AXI in those cycles.
+* A slot's waiters after the first are replayed at most one every four
   cycles, shared round-robin with the other ready slots. A line that gains
   waiters as fast as they are replayed keeps its slot, and the line stays
   busy.
@@ -506,7 +526,9 @@ the reference.
        must hold its slot throughout, each burst's line is read once, and
        its last result must come within 36 cycles of its fill being issued:
        2 cycles to stage 2, 1 to choose the slot, 7 turns of 4 cycles and
-       the hit latency
+       the hit latency. A turn that alternates with requests takes 5
+       cycles, so the bound holds only while the ports leave some cycles
+       free.
 
 Measured on these tests: the hit latency is 5 cycles from request handshake
 to result valid for a lookup and for an update. A lookup that misses on an
@@ -517,9 +539,9 @@ stream of 256 updates and lookups on hits from one port, on rotating banks,
 is accepted in 256 cycles. The same number of updates all in one bank takes
 535 cycles, against 504 before the bank buffer counted the write of the
 current cycle. In ``unit_map_busy_line`` the last result of a burst came at
-most 25 cycles after its fill was issued (seed 1), against the bound of 36.
-``unit_map_errors`` (seed 11) injects 305 read and 213 write error responses
-and checks all 518 records. Every test prints how many set state rows stage
+most 31 cycles after its fill was issued (seed 1), against the bound of 36
+(25 before the pool read took two cycles). ``unit_map_errors`` (seed 11)
+injects 283 read and 258 write error responses and checks all 541 records. Every test prints how many set state rows stage
 2 took from the last and from the one before last row write, and
 ``unit_map_random`` fails if either count is zero.
 

@@ -74,6 +74,20 @@ the engine, and for an update or CAS when the change queue (48 entries) has
 room for it and every write ahead of it. Ports are served round robin after
 the internal operations (replays, write-back probes, load-dirty).
 
+As in /D, the ports are granted one cycle ahead, so ``req_ready_o`` comes
+from the registered grant and from the pick of the front end (ports open,
+no internal operation waiting), and never from ``req_valid_i``. The grant
+for the next cycle checks the three limits above with the counts as they
+will stand after the current cycle, frees not counted. A port whose request
+waits and is not taken is granted round robin after the port granted last.
+Without such a request the grant stays with the port taken in this cycle,
+or else rests on the host read port, so a lone host read is taken in its
+first cycle. A port that was just taken may send a request whose operation
+is not known yet, so it is granted again only if the change queue has room.
+A request that arrives at another port on an idle engine waits one cycle
+for its grant. The engine relies on a request staying valid and unchanged
+until it is taken, and checks it with an assertion.
+
 Ports
 -----
 
@@ -312,6 +326,22 @@ and write-back copies the read port when the entry access leaves it free. A
 fill or copy that is refused for 4 cycles in a row holds the tag stage
 picks until it gets through, so a stream of hits cannot starve the loads.
 
+Directory
+---------
+
+The directory is a one-port RAM of ``DirDepth`` x 32 bits (64 Ki x 32 at
+full size) split into banks of one ``fakeram7_2048x39`` each. Every access
+is chosen in front of a register stage. Each bank has its own registered
+enable, and the write enable, address and write data are registered once
+for all banks, so each of those bits drives 32 macro pins. The order is the
+sweep, the write-back's directory write, loads, write-back reads and the
+register port. A write is granted in the cycle it is registered. A load or
+write-back read is registered first and granted in the next cycle, when the
+RAM reads it, so its data still comes one cycle after the grant. Both readers
+hold their request until it is granted, which assertions check, and the
+reader being granted is not chosen again in the same cycle. A read on the
+register port returns its entry two cycles after its grant.
+
 Segment loads
 -------------
 
@@ -493,15 +523,7 @@ Limitations
   program fail is not handled.
 * Firmware writes to the directory through ``dir_req`` are only safe while
   the engine is quiesced and its cache holds none of that page.
-* The engine has been synthesized alone at /C full size (8 sets of 4 ways)
-  and timed before placement at the slow corner with a 3.0 ns clock. Three
-  endpoints fail, all of them ``req_valid_i`` to ``req_ready_o`` paths, by
-  up to 11.3 ps. Every macro input net of the segment RAM starts at a flop,
-  and the widest macro input net drives 64 pins. The segment RAM's input
-  registers have at least 1,259.7 ps of slack (from the copy engine's job
-  queue) and the entry access at least 1,767.2 ps. The directory RAM's
-  address, write data and enables (76 nets of up to 32 pins) still come
-  from logic, with at least 500.4 ps of slack.
+* SYNTH_NAND_PLACEHOLDER
 * The park queues (52 entries each), the no-way segment compare and the
   written-word bits (128 per line) are flops, about 30,000 at full size.
 * A miss read from a page whose write-back has just passed is possible. Such
@@ -512,9 +534,12 @@ Limitations
   keeps two counts and takes a leaving load from the older epoch first.
 * ``dir_change_*`` is not checked by the unit testbench, which ties its
   ready high.
-* The written-word bits are written one bit at a time, at a line (one of
-  32) and a word (one of 128) decoded apart, and read a line at a time
-  through a 32-entry mux.
+* The written-word bits are kept as one row of 128 flops per line. Each row
+  decodes its own clears and the set of one bit at a write's word, and the
+  copy engine reads one row through a 32-entry mux. They are neither in a
+  RAM nor limited to the lines being written back, because a masked copy
+  needs the words written since the line was loaded, and a RAM would need a
+  read-modify-write for every written word.
 
 Verification
 ------------
@@ -559,10 +584,11 @@ second write-back of a page in flight, and reads of unwritten units.
    * - Hit lookup and hit update latency, handshake to result
      - 7 cycles
    * - ``unit_mapc_random`` at its seed 7
-     - 1,293 results, 155 page write-backs, 728 NAND reads, 0 mismatches
+     - 1,237 results, 146 page write-backs, 650 NAND reads, 0 mismatches
    * - The same test run by hand with seeds 1 to 6
-     - 1,180, 932, 1,229, 926, 1,038 and 1,149 results, so seeds 2 and 4
-       fall below the floor of 1,000
+     - 882, 1,095, 1,290, 1,006, 1,303 and 1,376 results, so seed 1 falls
+       below the floor of 1,000 (before the grants were registered, seeds 2
+       and 4 did, with 932 and 926)
    * - Intake to die-queue enqueue on a segment hit at the top level
        (``c.mapc_latency_hit.1``, budget 16)
      - 13 cycles in each of 200 samples (12 before the segment RAM inputs
