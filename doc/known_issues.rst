@@ -201,10 +201,10 @@ Failing tests and missed targets
        from ``host_unit_valid_i``; its worst path without a net over 32
        pins has +316.6 ps, and its summary handle table takes 45 input nets
        from logic. Every other /D unit finished with no negative setup
-       slack. The map engine still has 30 macro input nets that do not
-       come from a flop (write-back buffer and miss pool) and the block
-       manager 2 (min-tree read enables behind more buffers than the check
-       follows). On /C the map engine fails by 11.3 ps at 3 endpoints from
+       slack. The block manager still has 2 macro input nets that do not
+       come from a flop (min-tree read enables behind more buffers than the
+       check follows). The map engine has none since its waiter pool,
+       write-back buffer and tag rows got registered inputs. On /C the map engine fails by 11.3 ps at 3 endpoints from
        ``req_valid_i`` to ``req_ready_o``, which get 600 ps in a unit run,
        and its directory RAM takes its 76 input nets from logic. The /C
        allocator, block manager, die scheduler and glue runs were stopped
@@ -213,13 +213,12 @@ Failing tests and missed targets
        erase hold, the allocator's fail fixes and the registered /C
        segment RAM. Every run shared the machine with other builds.
    * - Structure rule
-     - Seven places still read or write a flop array at a random index
+     - Five places still read or write a flop array at a random index
        through more than 64 entries: the intake's per-tag LPN, length and
-       completion status, its handle pairing FIFO, the allocator's GC
-       durable ring, map-stream pass queue and good-block masks, the /D
-       map engine's waiter list links and the /C segment cache's per-word
-       dirty bits. The allocator's selects across slices also add up to
-       512 entries in one cycle. The synthesis document lists each with
+       completion status, its handle pairing FIFO, and the allocator's GC
+       durable ring, map-stream pass queue and good-block masks. The
+       allocator's selects across slices also add up to 512 entries in one
+       cycle. The synthesis document lists each with
        its fix, and the exceptions kept on purpose with their reasons.
    * - Modules at the split size
      - Counted as lines that are neither blank nor comments, every module

@@ -239,6 +239,19 @@ The /C segment cache's tag stage got a match stage of its own and victim
 choices made a cycle ahead, and the GC walker keeps the victim's retired
 mask in walk order instead of reading it at the block index.
 
+The /D miss slots used to keep their waiter links as 128 x 7 flops, read at
+the head of every one of the 32 slots, and 128 free flags found by a
+priority encoder. Each slot now keeps the operation that missed in a
+register of its own, the links are in a RAM of 128 x 7 read with the
+waiter's payload, and free places come from a counter and then from a FIFO
+in a second RAM of 128 x 7 whose head is read a cycle ahead. Both small
+RAMs are flops in ``aqf_ram_2p``, each read at one registered address. The
+/C written-word bits (32 lines of 128) were written at a line and a word
+together. They are now one row per line that decodes its own clears and
+sets, and the copy engine reads one row through a 32-entry mux. They stay
+in flops, because a masked copy needs the words written since the line was
+loaded and a RAM would need a read-modify-write for every written word.
+
 A full-size elaboration of both builds (``proc`` in Yosys, then every mux,
 shift and memory port with a signal index traced to its array and line) found
 the cases below. The first group is kept on purpose. The second group breaks
@@ -293,15 +306,6 @@ the rule and has not been fixed yet, so it is also in the known-issues list.
      - Good-block masks read at stream and die, 192 x 4 and 768 x 1
      - Keep the masks in the channel slices, or register the row a cycle
        ahead
-   * - ``aqf_map_miss``
-     - Waiter list links, 128 x 7, read by all 32 slots, and the free
-       flags
-     - A successor register per slot, or the links in a RAM read a cycle
-       ahead
-   * - ``aqf_mapc_cache`` (/C only)
-     - Per-word dirty bits, 32 lines x 128 words, written at a random line
-       and word
-     - Keep them only for lines in flight, or in a RAM
 
 The RAM wrappers also select among the outputs of their macro rows. That
 reads macros, not flops, so it is outside the rule, but it is deep for the
@@ -367,7 +371,11 @@ Three later changes are not in these netlists: the erase hold in the core
 glue, the allocator's program-fail fixes (durable ring, store arbitration,
 the skip of a die with no planes left) and the /C segment RAM registers. The
 last adds a parameter to ``aqf_ram_2p_tiles`` whose default keeps the
-earlier logic, which the /D units use.
+earlier logic, which the /D units use. The map engine's row is the
+exception. It comes from ``make synth-unit-aqf_map_dram`` on the later
+revision in which the miss slots keep the operation that missed and the
+waiter pool, the write-back buffer and the tag RAM rows have registered
+inputs.
 
 .. list-table:: /D at full size
    :header-rows: 1
@@ -389,13 +397,13 @@ earlier logic, which the /D units use.
      - 0
      - 52:22, 30:53
    * - ``aqf_map_dram``
-     - 195,078
-     - 21,717
+     - 166,281
+     - 26,028
      - 26
-     - +453.1 ps
+     - +565.2 ps
      - -1.1 ps, 2 endpoints
-     - 30 (write-back buffer and miss pool)
-     - 25:18, 8:49
+     - 0
+     - 15:00, 7:33
    * - ``aqf_diesched``
      - 259,973
      - 34,606
@@ -472,10 +480,18 @@ split GC engine, whose GC RTL is the same as above. The hazard table has
 limit of 24,000. No net drives more than 64 macro pins in any unit. The two
 nets of the block manager are min-tree read enables that come from their own
 flops in the wrapper through more buffers and inverters than the check
-follows. The map engine's 30 are the read enable and address of the
-write-back buffer and the enables and addresses of the miss pool, which are
-not registered yet because the pool's read side would add a cycle to the
-first answer of a miss.
+follows.
+
+The map engine used to have 30 macro input nets that did not come from a
+flop: the read enable and address of the write-back buffer, the enables and
+addresses of the waiter pool and the row enables of the tag RAMs. With the
+pool and the buffer behind ``aqf_ram_2p_reg`` and a RAM of its own for each
+tag macro row, all 1,148 macro input pins (813 nets, at most 8 pins each)
+come from flops. The operation that missed is now kept in its slot (about
+3,100 flops), so its answer still comes in the cycle after the read data
+without a pool read. The unit has 4,311 more flops and 28,797 fewer cells
+than before. Its worst path, +565.2 ps, runs from stage 2's line through
+the slot and pool counts to the next grant.
 
 ``make synth`` then timed the whole /D design from these netlists and the
 glue of the same revision. Its worst setup slack is -779.1 ps, with a TNS of
