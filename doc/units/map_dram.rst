@@ -548,9 +548,10 @@ injects 283 read and 258 write error responses and checks all 541 records. Every
 At the top level, with the /D perf geometry, a host read that hits the map
 takes 11 cycles from intake to die-queue enqueue (``perf.latency_hit.1``,
 200 samples, target 16), a miss adds its AXI round trip and 11 cycles
-(``perf.latency_miss.1``, 64 samples), and 2,000 random reads at a hit
-ratio of 0.713 run at one every 48.00 cycles (``perf.read_rate.1``, target
-48).
+(``perf.latency_miss.1``, 64 samples, round trips of up to 284 cycles), and
+2,000 random reads at a hit ratio of 0.712 run at one every 48.00 cycles
+(``perf.read_rate.1``, target 48). These are the same figures as before the
+pool and the write-back buffer got registered inputs.
 
 The SVA run of the formal harness (``sva_map_cas``) passes on this version.
 The bounded proof (``map_cas``) was not run on it. On the version before
@@ -558,17 +559,23 @@ the set state change, the proof reached its time limit of 600 seconds at
 step 16 of 27, which counts as a failure.
 
 The full-size synthesis (``make synth-unit-aqf_map_dram``) of this version
-ran Yosys in 11.5 minutes on one core, 444 seconds of it in ABC, on a shared
-machine with a load of about 16. It gives 195,396 cells, 21,717 flops and 26
-macros: eight 2,048 x 39 entry banks, eight 256 x 32 tag macros, six
+ran Yosys in 15:00 of wall time and 7:33 of CPU time on one core of a
+machine shared with other builds (load about 35). It gives 166,281 cells,
+26,028 flops and 26 macros: eight 2,048 x 39 entry banks, eight 256 x 32
+tag macros (two rows per way, each with its own enable register), six
 register files of 128 x 64 (four for the set state, two for the waiter
 pool) and four of 64 x 64 (write-back buffer). Its unit timing at 3.0 ns has
-no failing setup endpoint, with a worst slack of +511.7 ps from
-``req_valid_i`` to the waiter pool's read address, and 2 hold endpoints at
--1.1 ps before clock tree synthesis. Thirty macro input nets still do not
-come from a flop: the read enable and address of the write-back buffer, the
-enables and addresses of the waiter pool, and the row enables of the tag
-RAMs.
+no failing setup endpoint, with a worst slack of +565.2 ps from stage 2's
+line to the next grant, and 2 hold endpoints at -1.1 ps before clock tree
+synthesis. Every one of the 1,148 macro input pins comes from a flop.
+Before this version the unit had 195,396 cells and 21,717 flops, and 30 macro
+input nets came from logic.
 
-Not run: the full-size geometry in simulation (it is linted only), the
-cover tasks of the proof, and coverage.
+The unit tests were also built once at full size (512 sets) and run by hand.
+The random, heavy, replay-order and busy-line tests passed. The directed and
+error tests failed only on their own reach checks (no write-back of line L,
+no full-set wait, too few injected errors), because the cache then holds the
+whole test space. Every DRAM comparison had 0 mismatches. These runs are no
+part of the test list.
+
+Not run: the cover tasks of the proof, and coverage.
