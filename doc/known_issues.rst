@@ -204,14 +204,14 @@ Failing tests and missed targets
        slack. The block manager still has 2 macro input nets that do not
        come from a flop (min-tree read enables behind more buffers than the
        check follows). The map engine has none since its waiter pool,
-       write-back buffer and tag rows got registered inputs. On /C the map engine fails by 11.3 ps at 3 endpoints from
-       ``req_valid_i`` to ``req_ready_o``, which get 600 ps in a unit run,
-       and its directory RAM takes its 76 input nets from logic. The /C
-       allocator, block manager, die scheduler and glue runs were stopped
-       to leave the machine to /D, so ``make synth-c`` has not run to its
-       end. The unit netlists of /D come from the revision before the
-       erase hold, the allocator's fail fixes and the registered /C
-       segment RAM. Every run shared the machine with other builds.
+       write-back buffer and tag rows got registered inputs. On /C the map
+       engine meets timing with +339.7 ps and takes every macro input from
+       a flop. The /C allocator, block manager, die scheduler and glue runs
+       were stopped to leave the machine to /D, so ``make synth-c`` has not
+       run to its end. The unit netlists of /D, except the map engine's,
+       come from the revision before the erase hold, the allocator's fail
+       fixes and the registered /C segment RAM. Every run shared the
+       machine with other builds.
    * - Structure rule
      - Five places still read or write a flop array at a random index
        through more than 64 entries: the intake's per-tag LPN, length and

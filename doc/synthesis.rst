@@ -522,12 +522,12 @@ whole /C design has not been timed:
      - Yosys wall, CPU
      - Revision
    * - ``aqf_map_nand``
-     - 222,172
-     - 36,373
+     - 221,779
+     - 36,464
      - 160
-     - -11.3 ps, 3 endpoints, all ``req_valid_i`` to ``req_ready_o``
-     - 10:46, 10:18
-     - With the registered segment RAM
+     - +339.7 ps
+     - 18:30, 9:35
+     - With the registered directory inputs and port grants
    * - ``aqf_intake``
      - 385,359
      - 37,941
@@ -566,8 +566,15 @@ whole /C design has not been timed:
 
 Before the segment RAM was registered, the /C map engine failed by up to
 2,572 ps at 1,795 endpoints, all pins of the segment RAM, whose address came
-from 31 levels of logic and drove 128 macro pins. Its directory RAM still
-takes its 76 input nets from logic (32 macro pins each). The /C allocator,
+from 31 levels of logic and drove 128 macro pins. On the next revision it
+failed by 11.3 ps at 3 endpoints, all ``req_valid_i`` to ``req_ready_o``,
+and its directory RAM took its 76 input nets from logic. Now the ports are
+granted a cycle ahead and every directory bank has registered inputs. No
+endpoint fails, hold is met (+1.5 ps), and all 11,680 macro input pins (424
+nets, at most 64 pins each) come from flops. The worst path, +339.7 ps, is
+the register port's ``dir_req_valid_i`` to ``dir_req_ready_o``, an
+in-to-out path with 600 ps, and the map ports' ready has +437.6 ps from the
+no-way queue's read pointer. The /C allocator,
 block manager and die scheduler and the /C glue were started and then
 stopped, to leave the machine to the /D run, so ``make synth-c`` has not run
 to its end.

@@ -523,7 +523,19 @@ Limitations
   program fail is not handled.
 * Firmware writes to the directory through ``dir_req`` are only safe while
   the engine is quiesced and its cache holds none of that page.
-* SYNTH_NAND_PLACEHOLDER
+* The engine has been synthesized alone at /C full size (8 sets of 4 ways)
+  and timed before placement at the slow corner with a 3.0 ns clock
+  (``make synth-unit-aqf_map_nand SYN_VARIANT=c``). No endpoint fails and
+  hold is met. The worst path, +339.7 ps, runs from ``dir_req_valid_i`` to
+  ``dir_req_ready_o`` through 5 cells, because the register port is still
+  granted in the cycle of its request, and ``req_ready_o`` has +437.6 ps
+  from the no-way queue. All 11,680 macro input pins of the segment RAM and
+  the directory come from flops, and the widest macro input net drives 64
+  pins. The run gives 221,779 cells, 36,464 flops and 160 macros, in 18:30
+  of Yosys wall time and 9:35 of CPU time on a shared machine. Before the
+  port grants and the directory registers, 3 endpoints failed by up to
+  11.3 ps, all ``req_valid_i`` to ``req_ready_o``, and the directory took
+  its 76 input nets from logic.
 * The park queues (52 entries each), the no-way segment compare and the
   written-word bits (128 per line) are flops, about 30,000 at full size.
 * A miss read from a page whose write-back has just passed is possible. Such
