@@ -362,8 +362,9 @@ before the layout run. Each unit is timed with its own ports constrained as
 described above, so these slacks include the paths from unit inputs to unit
 outputs, which get 600 ps. The Yosys times are the synthesis step of the
 flow. Every run shared the machine with simulation builds and other
-synthesis runs (load average 10 to 28 on 8 cores), so the CPU time is the
-figure for one core and the wall time is longer.
+synthesis runs (load average 10 to 28 on 8 cores, about 35 for the two map
+engine runs of the later revisions), so the CPU time is the figure for one
+core and the wall time is longer.
 
 The /D units below were built by ``make -j3 synth`` on the revision in which
 the channel slices and the other changes of this document were merged.
