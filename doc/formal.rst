@@ -341,7 +341,11 @@ converging.
 The first result of the map engine now leaves at step 11 where it took 24
 before, because a fill's first waiter is answered from the fill data. The
 other waiters of the miss still replay after the install, so the replay
-path became the longest one and sets the depth.
+path became the longest one and sets the depth. Since the waiter pool got
+registered inputs, a replay reads the pool one cycle later, so by the
+design's timing the first replayed result should leave at step 22 and the
+depth should be 23. The cover task has not been run again to confirm it,
+and the harness still asks for 22.
 
 .. list-table::
    :header-rows: 1

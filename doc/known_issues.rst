@@ -234,7 +234,8 @@ Failing tests and missed targets
        (298 s) and ``perf.latency_gc.1`` (284 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
-       its fill is the longest request-to-result path) but checked only
+       its fill is the longest request-to-result path), and by the design's
+       timing 23 since the waiter pool got registered inputs, but checked only
        steps 0 to 17 in its 600 seconds, so it is undecided and ``make
        formal`` fails. A second attempt on the current map engine, run by
        hand with a limit of 3,600 seconds, checked steps 0 to 20 and timed
