@@ -301,9 +301,9 @@ request, and the register takes no other fill in those two cycles. In the
 cycle after the register is loaded, the slot's first waiter is answered from
 the fill data and from the slot's register: its old entry and CAS compare
 come from the line, its result and change go straight to the result and
-change queues, and its new entry is written into the line in the register. The fill is then offered to the
-arbiter and goes through the pipeline only to install the line, setting it
-dirty if the answer wrote. The other waiters are replayed one at a time
+change queues, and its new entry is written into the line in the
+register. The fill is then offered to the arbiter and goes through the
+pipeline only to install the line, setting it dirty if the answer wrote. The other waiters are replayed one at a time
 through the pipeline as hits, and the slot is freed when its last operation
 has passed stage 2 (the fill itself if it had only one waiter). Fills and
 replays alternate with new requests when both wait.
