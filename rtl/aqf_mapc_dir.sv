@@ -40,7 +40,9 @@ module aqf_mapc_dir
     output map_entry_t dir_rsp_o
 );
 
-  localparam int unsigned BankDepth = (DirDepth > 2048) ? 2048 : DirDepth;
+  // One fakeram7_2048x39 per bank
+  localparam int unsigned MacroDepth = 2048;
+  localparam int unsigned BankDepth = (DirDepth > MacroDepth) ? MacroDepth : DirDepth;
   localparam int unsigned Banks = DirDepth / BankDepth;
   localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
   localparam int unsigned BankAddrWidth = $clog2(BankDepth);
