@@ -34,9 +34,12 @@ Missing features
      - ``c.mapc_writeback_races.1`` reads the directory while a write-back
        program is held, and every /C test fails a read of a translation-page
        unit that completes uncorrectable or reads an erased map block. No
-       /C test has yet shown either case, and ``c.mapc_writeback_races.1``
-       never reads a translation-page unit while its write-back is held
-       (below).
+       /C test has yet shown either case. ``c.mapc_writeback_races.1``
+       now reads a translation-page unit once while its write-back is held
+       (1 read in 6 held rounds), which its own check asks for, so it
+       passes. It reached that read only after the directory reads and the
+       port grants took a cycle more, not through a change of its
+       stimulus, so a later change of timing can lose it again.
    * - Repeated write-backs of loaded map pages
      - GC loads a map victim's live translation pages as dirty. Outside the
        flush at a victim's tail, the /C map engine cleans only the segment it
@@ -155,11 +158,6 @@ Failing tests and missed targets
        since the pending table was split into channel slices, which adds a
        registered cycle to each request that names a slot of another
        channel. Whether that alone moves the window was not checked.
-   * - ``c.mapc_writeback_races.1``
-     - The test completes with its invariants and map checks clean, but
-       its stimulus never reads a unit of a translation page while that
-       page's write-back program is held, so it fails its own check that
-       the case was reached.
    * - ``c.read_meets_fourth_suspend.1``
      - On /C the test's host reads never meet the erase it holds (the
        erase is suspended 0 times), so its four checks that each read was
