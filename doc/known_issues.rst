@@ -34,9 +34,12 @@ Missing features
      - ``c.mapc_writeback_races.1`` reads the directory while a write-back
        program is held, and every /C test fails a read of a translation-page
        unit that completes uncorrectable or reads an erased map block. No
-       /C test has yet shown either case, and ``c.mapc_writeback_races.1``
-       never reads a translation-page unit while its write-back is held
-       (below).
+       /C test has yet shown either case. ``c.mapc_writeback_races.1``
+       now reads a translation-page unit once while its write-back is held
+       (1 read in 6 held rounds), which its own check asks for, so it
+       passes. It reached that read only after the directory reads and the
+       port grants took a cycle more, not through a change of its
+       stimulus, so a later change of timing can lose it again.
    * - Repeated write-backs of loaded map pages
      - GC loads a map victim's live translation pages as dirty. Outside the
        flush at a victim's tail, the /C map engine cleans only the segment it
@@ -155,11 +158,6 @@ Failing tests and missed targets
        since the pending table was split into channel slices, which adds a
        registered cycle to each request that names a slot of another
        channel. Whether that alone moves the window was not checked.
-   * - ``c.mapc_writeback_races.1``
-     - The test completes with its invariants and map checks clean, but
-       its stimulus never reads a unit of a translation page while that
-       page's write-back program is held, so it fails its own check that
-       the case was reached.
    * - ``c.read_meets_fourth_suspend.1``
      - On /C the test's host reads never meet the erase it holds (the
        erase is suspended 0 times), so its four checks that each read was
@@ -200,27 +198,26 @@ Failing tests and missed targets
        from ``host_unit_valid_i``; its worst path without a net over 32
        pins has +316.6 ps, and its summary handle table takes 45 input nets
        from logic. Every other /D unit finished with no negative setup
-       slack. The map engine still has 30 macro input nets that do not
-       come from a flop (write-back buffer and miss pool) and the block
-       manager 2 (min-tree read enables behind more buffers than the check
-       follows). On /C the map engine fails by 11.3 ps at 3 endpoints from
-       ``req_valid_i`` to ``req_ready_o``, which get 600 ps in a unit run,
-       and its directory RAM takes its 76 input nets from logic. The /C
-       allocator, block manager, die scheduler and glue runs were stopped
-       to leave the machine to /D, so ``make synth-c`` has not run to its
-       end. The unit netlists of /D come from the revision before the
-       erase hold, the allocator's fail fixes and the registered /C
-       segment RAM. The intake was built alone later, with its banked
-       tables and pairing RAM, and has no negative setup slack, but the
-       whole design has not been timed with that netlist and the /C intake
-       has not been rebuilt. Every run shared the machine with other
-       builds.
+       slack. The block manager still has 2 macro input nets that do not
+       come from a flop (min-tree read enables behind more buffers than the
+       check follows). The map engine has none since its waiter pool,
+       write-back buffer and tag rows got registered inputs. On /C the map
+       engine meets timing with +339.7 ps and takes every macro input from
+       a flop. The /C allocator, block manager, die scheduler and glue runs
+       were stopped to leave the machine to /D, so ``make synth-c`` has not
+       run to its end. The unit netlists of /D, except the map engine's and
+       the intake's, come from the revision before the erase hold, the
+       allocator's fail fixes and the registered /C segment RAM. The intake
+       and the map engine were built alone later, and neither has negative
+       setup slack, but the whole design has not been timed with their
+       netlists and the /C intake has not been rebuilt. Every run shared
+       the machine with other builds.
    * - Structure rule
-     - Five places still read or write a flop array at a random index
+     - Three places still read or write a flop array at a random index
        through more than 64 entries: the allocator's GC durable ring,
-       map-stream pass queue and good-block masks, the /D map engine's
-       waiter list links and the /C segment cache's per-word dirty bits. The allocator's selects across slices also add up to
-       512 entries in one cycle. The synthesis document lists each with
+       map-stream pass queue and good-block masks. The allocator's selects
+       across slices also add up to 512 entries in one cycle. The
+       synthesis document lists each with
        its fix, and the exceptions kept on purpose with their reasons.
    * - Modules at the split size
      - Counted as lines that are neither blank nor comments, every module
@@ -236,7 +233,8 @@ Failing tests and missed targets
        (298 s) and ``perf.latency_gc.1`` (284 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
-       its fill is the longest request-to-result path) but checked only
+       its fill is the longest request-to-result path), and by the design's
+       timing 23 since the waiter pool got registered inputs, but checked only
        steps 0 to 17 in its 600 seconds, so it is undecided and ``make
        formal`` fails. A second attempt on the current map engine, run by
        hand with a limit of 3,600 seconds, checked steps 0 to 20 and timed

@@ -270,6 +270,19 @@ for five readers (three type queues, the completion pick and the read
 status update), and a read from a registered address would put two cycles
 on the four-cycle path of an unblocked read.
 
+The /D miss slots used to keep their waiter links as 128 x 7 flops, read at
+the head of every one of the 32 slots, and 128 free flags found by a
+priority encoder. Each slot now keeps the operation that missed in a
+register of its own, the links are in a RAM of 128 x 7 read with the
+waiter's payload, and free places come from a counter and then from a FIFO
+in a second RAM of 128 x 7 whose head is read a cycle ahead. Both small
+RAMs are flops in ``aqf_ram_2p``, each read at one registered address. The
+/C written-word bits (32 lines of 128) were written at a line and a word
+together. They are now one row per line that decodes its own clears and
+sets, and the copy engine reads one row through a 32-entry mux. They stay
+in flops, because a masked copy needs the words written since the line was
+loaded and a RAM would need a read-modify-write for every written word.
+
 A full-size elaboration of both builds (``proc`` in Yosys, then every mux,
 shift and memory port with a signal index traced to its array and line) found
 the cases below. The first group is kept on purpose. The second group breaks
@@ -317,15 +330,6 @@ the rule and has not been fixed yet, so it is also in the known-issues list.
      - Good-block masks read at stream and die, 192 x 4 and 768 x 1
      - Keep the masks in the channel slices, or register the row a cycle
        ahead
-   * - ``aqf_map_miss``
-     - Waiter list links, 128 x 7, read by all 32 slots, and the free
-       flags
-     - A successor register per slot, or the links in a RAM read a cycle
-       ahead
-   * - ``aqf_mapc_cache`` (/C only)
-     - Per-word dirty bits, 32 lines x 128 words, written at a random line
-       and word
-     - Keep them only for lines in flight, or in a RAM
 
 The RAM wrappers also select among the outputs of their macro rows. That
 reads macros, not flops, so it is outside the rule, but it is deep for the
@@ -393,7 +397,11 @@ Three later changes are not in these netlists: the erase hold in the core
 glue, the allocator's program-fail fixes (durable ring, store arbitration,
 the skip of a die with no planes left) and the /C segment RAM registers. The
 last adds a parameter to ``aqf_ram_2p_tiles`` whose default keeps the
-earlier logic, which the /D units use.
+earlier logic, which the /D units use. The map engine's row is the
+exception. It comes from ``make synth-unit-aqf_map_dram`` on the later
+revision in which the miss slots keep the operation that missed and the
+waiter pool, the write-back buffer and the tag RAM rows have registered
+inputs.
 
 .. list-table:: /D at full size
    :header-rows: 1
@@ -415,13 +423,13 @@ earlier logic, which the /D units use.
      - 0
      - 59:39, 31:57
    * - ``aqf_map_dram``
-     - 195,078
-     - 21,717
+     - 166,281
+     - 26,028
      - 26
-     - +453.1 ps
+     - +565.2 ps
      - -1.1 ps, 2 endpoints
-     - 30 (write-back buffer and miss pool)
-     - 25:18, 8:49
+     - 0
+     - 15:00, 7:33
    * - ``aqf_diesched``
      - 259,973
      - 34,606
@@ -508,10 +516,18 @@ split GC engine, whose GC RTL is the same as above. The hazard table has
 limit of 24,000. No net drives more than 64 macro pins in any unit. The two
 nets of the block manager are min-tree read enables that come from their own
 flops in the wrapper through more buffers and inverters than the check
-follows. The map engine's 30 are the read enable and address of the
-write-back buffer and the enables and addresses of the miss pool, which are
-not registered yet because the pool's read side would add a cycle to the
-first answer of a miss.
+follows.
+
+The map engine used to have 30 macro input nets that did not come from a
+flop: the read enable and address of the write-back buffer, the enables and
+addresses of the waiter pool and the row enables of the tag RAMs. With the
+pool and the buffer behind ``aqf_ram_2p_reg`` and a RAM of its own for each
+tag macro row, all 1,148 macro input pins (813 nets, at most 8 pins each)
+come from flops. The operation that missed is now kept in its slot (about
+3,100 flops), so its answer still comes in the cycle after the read data
+without a pool read. The unit has 4,311 more flops and 28,797 fewer cells
+than before. Its worst path, +565.2 ps, runs from stage 2's line through
+the slot and pool counts to the next grant.
 
 ``make synth`` then timed the whole /D design from the unit netlists of the
 merge revision, with the intake's netlist from before its banked tables,
@@ -543,12 +559,12 @@ whole /C design has not been timed:
      - Yosys wall, CPU
      - Revision
    * - ``aqf_map_nand``
-     - 222,172
-     - 36,373
+     - 221,779
+     - 36,464
      - 160
-     - -11.3 ps, 3 endpoints, all ``req_valid_i`` to ``req_ready_o``
-     - 10:46, 10:18
-     - With the registered segment RAM
+     - +339.7 ps
+     - 18:30, 9:35
+     - With the registered directory inputs and port grants
    * - ``aqf_intake``
      - 385,359
      - 37,941
@@ -588,8 +604,15 @@ whole /C design has not been timed:
 
 Before the segment RAM was registered, the /C map engine failed by up to
 2,572 ps at 1,795 endpoints, all pins of the segment RAM, whose address came
-from 31 levels of logic and drove 128 macro pins. Its directory RAM still
-takes its 76 input nets from logic (32 macro pins each). The /C allocator,
+from 31 levels of logic and drove 128 macro pins. On the next revision it
+failed by 11.3 ps at 3 endpoints, all ``req_valid_i`` to ``req_ready_o``,
+and its directory RAM took its 76 input nets from logic. Now the ports are
+granted a cycle ahead and every directory bank has registered inputs. No
+endpoint fails, hold is met (+1.5 ps), and all 11,680 macro input pins (424
+nets, at most 64 pins each) come from flops. The worst path, +339.7 ps, is
+the register port's ``dir_req_valid_i`` to ``dir_req_ready_o``, an
+in-to-out path with 600 ps, and the map ports' ready has +437.6 ps from the
+no-way queue's read pointer. The /C allocator,
 block manager and die scheduler and the /C glue were started and then
 stopped, to leave the machine to the /D run, so ``make synth-c`` has not run
 to its end.

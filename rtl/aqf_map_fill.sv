@@ -14,16 +14,16 @@ module aqf_map_fill
   import aqf_pkg::*;
   import aqf_map_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic [AxiAddrWidth-1:0] map_base_i,
-    input logic [             7:0] retry_limit_i,
-    output logic                   fatal_o,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic [AxiAddrWidth-1:0] map_base_i,
+    input  logic [             7:0] retry_limit_i,
+    output logic                    fatal_o,
 
     // Slot table
     input logic  [MissSlots-1:0] active_i,
     input logic  [MissSlots-1:0] no_way_i,
-    input line_t                 line_i    [MissSlots],
+    input line_t                 line_i  [MissSlots],
 
     // Stage 2, where the line comes from
     input logic      read_i,
@@ -33,10 +33,8 @@ module aqf_map_fill
     input slot_t     local_slot_i,
     input wb_index_t local_index_i,
 
-    // Waiter pool reads for the first waiter
+    // Fill register loads, and the first waiter of the slot held there
     output logic    load_o,
-    output slot_t   load_slot_o,
-    output logic    early_wait_o,
     input  waiter_t waiter_i,
 
     // Fill offered to the arbiter
@@ -64,7 +62,7 @@ module aqf_map_fill
     input  logic        error_ready_i,
     output err_record_t error_o,
 
-    // Write-back buffer read for fills from it
+    // Write-back buffer read for fills from it, data two cycles later
     input  logic       [WritebackLines-1:0] wb_data_ready_i,
     output logic                            wb_read_o,
     output wb_index_t                       wb_read_index_o,
@@ -102,78 +100,80 @@ module aqf_map_fill
 
   // Every queue holds at most one entry per slot
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [     SlotCountWidth-1:0] ar_count;
-  logic          [                    1:0] r_count;
-  logic          [     SlotCountWidth-1:0] local_count;
-  logic          [     SlotCountWidth-1:0] fail_count;
+  logic        [ SlotCountWidth-1:0] ar_count;
+  logic        [                1:0] r_count;
+  logic        [ SlotCountWidth-1:0] local_count;
+  logic        [ SlotCountWidth-1:0] fail_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Fill sources
-  logic                                    ar_in_ready;
-  logic                                    ar_valid;
-  slot_t                                   ar_slot;
-  logic                                    ar_pop;
-  logic                                    ar_direct;
-  slot_t                                   ar_load_slot;
-  line_t                                   ar_load_line;
-  logic                                    r_in_ready;
-  logic                                    r_valid;
-  read_fill_t                              r_head;
-  logic                                    r_pop;
-  logic                                    local_in_ready;
-  logic                                    local_valid;
-  local_fill_t                             local_head;
-  logic                                    local_pop;
-  logic                                    local_read_q;
-  slot_t                                   local_slot_q;
-  logic                                    fill_valid_q;
-  logic                                    fill_first_q;
-  logic                                    fill_dirty_q;
-  slot_t                                   fill_slot_q;
-  line_data_t                              fill_data_q;
-  logic                                    fill_load_free;
-  logic                                    fill_load;
-  slot_t                                   fill_load_slot;
-  logic                                    early_wait;
-  logic                                    r_direct;
-  logic                                    r_pop_fill;
-  logic                                    r_pop_error;
-  logic                                    r_error_in;
-  logic                                    retry_read;
-  logic                                    read_new;
+  logic                              ar_in_ready;
+  logic                              ar_valid;
+  slot_t                             ar_slot;
+  logic                              ar_pop;
+  logic                              ar_direct;
+  slot_t                             ar_load_slot;
+  line_t                             ar_load_line;
+  logic                              r_in_ready;
+  logic                              r_valid;
+  read_fill_t                        r_head;
+  logic                              r_pop;
+  logic                              local_in_ready;
+  logic                              local_valid;
+  local_fill_t                       local_head;
+  logic                              local_pop;
+  logic                              local_read_q;
+  logic                              local_data_q;
+  slot_t                             local_slot_q;
+  slot_t                             local_data_slot_q;
+  logic                              fill_valid_q;
+  logic                              fill_first_q;
+  logic                              fill_dirty_q;
+  slot_t                             fill_slot_q;
+  line_data_t                        fill_data_q;
+  logic                              fill_load_free;
+  logic                              fill_load;
+  slot_t                             fill_load_slot;
+  logic                              early_wait;
+  logic                              r_direct;
+  logic                              r_pop_fill;
+  logic                              r_pop_error;
+  logic                              r_error_in;
+  logic                              retry_read;
+  logic                              read_new;
 
   // Error counts and failed lines
-  logic          [                    7:0] error_count_q     [MissSlots];
-  logic          [          MissSlots-1:0] failed_q;
-  logic                                    fill_failed_q;
-  logic                                    fatal;
-  logic          [        FailedLines-1:0] record_valid_q;
-  line_t                                   record_line_q     [FailedLines];
-  logic          [    FailedLineWidth-1:0] record_next_q;
-  logic                                    checking;
-  logic                                    check_valid_q;
-  slot_t                                   check_slot_q;
-  line_t                                   check_line_q;
-  logic                                    check_hit;
-  logic                                    check_pass;
-  logic                                    check_fail;
-  logic                                    fail_push;
-  slot_t                                   fail_push_slot;
-  logic                                    fail_in_ready;
-  logic                                    fail_valid;
-  slot_t                                   fail_slot;
-  logic                                    fail_pop;
+  logic        [                7:0] error_count_q     [  MissSlots];
+  logic        [      MissSlots-1:0] failed_q;
+  logic                              fill_failed_q;
+  logic                              fatal;
+  logic        [    FailedLines-1:0] record_valid_q;
+  line_t                             record_line_q     [FailedLines];
+  logic        [FailedLineWidth-1:0] record_next_q;
+  logic                              checking;
+  logic                              check_valid_q;
+  slot_t                             check_slot_q;
+  line_t                             check_line_q;
+  logic                              check_hit;
+  logic                              check_pass;
+  logic                              check_fail;
+  logic                              fail_push;
+  slot_t                             fail_push_slot;
+  logic                              fail_in_ready;
+  logic                              fail_valid;
+  slot_t                             fail_slot;
+  logic                              fail_pop;
 
   // Early answer of the first waiter
-  waiter_t                                 early_waiter;
-  map_entry_t                              early_old;
-  logic                                    early_applied;
+  waiter_t                           early_waiter;
+  map_entry_t                        early_old;
+  logic                              early_applied;
 
   // Read error record
-  logic                                    error_valid_q;
-  logic                                    error_fatal_q;
-  logic                                    fatal_record_q;
-  line_t                                   error_line_q;
+  logic                              error_valid_q;
+  logic                              error_fatal_q;
+  logic                              fatal_record_q;
+  line_t                             error_line_q;
 
   // AXI read address
   aqf_fifo #(
@@ -301,17 +301,17 @@ module aqf_map_fill
 
   // Fill register loads, from the write-back buffer first. A victim
   // evicted one cycle ahead of the miss writes its data in the cycle this
-  // read could happen, so the read waits for the entry's data. Good read
-  // data skips its queue when nothing is ahead of it, and failed slots come
-  // last.
-  assign r_error_in      = m_axi_rresp_i != AxiRespOkay;
-  assign fill_load_free  = (!fill_valid_q || fill_take_i) && !local_read_q;
-  assign local_pop       = fill_load_free && local_valid && wb_data_ready_i[local_head.index];
-  assign r_pop_fill      = fill_load_free && !local_pop && r_valid && !r_head.error;
-  assign r_direct        = fill_load_free && !local_pop && !r_valid && m_axi_rvalid_i && !r_error_in;
-  assign fail_pop        = fill_load_free && !local_pop && !r_pop_fill && !r_direct && fail_valid;
-  assign fill_load       = local_read_q || r_pop_fill || r_direct || fail_pop;
-  assign fill_load_slot  = local_read_q ? local_slot_q : r_pop_fill ? r_head.slot :
+  // read could happen, so the read waits for the entry's data. The register
+  // is kept free for the two cycles of that read. Good read data skips its
+  // queue when nothing is ahead of it, and failed slots come last.
+  assign r_error_in = m_axi_rresp_i != AxiRespOkay;
+  assign fill_load_free = (!fill_valid_q || fill_take_i) && !local_read_q && !local_data_q;
+  assign local_pop = fill_load_free && local_valid && wb_data_ready_i[local_head.index];
+  assign r_pop_fill = fill_load_free && !local_pop && r_valid && !r_head.error;
+  assign r_direct = fill_load_free && !local_pop && !r_valid && m_axi_rvalid_i && !r_error_in;
+  assign fail_pop = fill_load_free && !local_pop && !r_pop_fill && !r_direct && fail_valid;
+  assign fill_load = local_data_q || r_pop_fill || r_direct || fail_pop;
+  assign fill_load_slot  = local_data_q ? local_data_slot_q : r_pop_fill ? r_head.slot :
       fail_pop ? fail_slot : slot_t'(m_axi_rid_i);
 
   // A failed read leaves a record and goes back to the address queue, where
@@ -319,11 +319,11 @@ module aqf_map_fill
   // takes its count past the limit fails the slot instead.
   assign r_pop_error     = r_valid && r_head.error && !error_valid_q && !fatal_record_q &&
       !read_i && !check_valid_q;
-  assign fatal           = r_pop_error && (error_count_q[r_head.slot] >= retry_limit_i);
-  assign retry_read      = r_pop_error && !fatal;
-  assign r_pop           = r_pop_fill || r_pop_error;
-  assign fail_push       = fatal || check_fail;
-  assign fail_push_slot  = check_fail ? check_slot_q : r_head.slot;
+  assign fatal = r_pop_error && (error_count_q[r_head.slot] >= retry_limit_i);
+  assign retry_read = r_pop_error && !fatal;
+  assign r_pop = r_pop_fill || r_pop_error;
+  assign fail_push = fatal || check_fail;
+  assign fail_push_slot = check_fail ? check_slot_q : r_head.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,23 +360,27 @@ module aqf_map_fill
     end
   end
 
-  assign fatal_o       = fatal;
-  assign slot_failed_o = failed_q;
+  assign fatal_o         = fatal;
+  assign slot_failed_o   = failed_q;
 
   assign wb_read_o       = local_pop;
   assign wb_read_index_o = local_head.index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      local_read_q <= 1'b0;
-      local_slot_q <= '0;
-      fill_valid_q  <= 1'b0;
-      fill_first_q  <= 1'b0;
-      fill_dirty_q  <= 1'b0;
-      fill_failed_q <= 1'b0;
-      fill_slot_q   <= '0;
+      local_read_q      <= 1'b0;
+      local_data_q      <= 1'b0;
+      local_slot_q      <= '0;
+      local_data_slot_q <= '0;
+      fill_valid_q      <= 1'b0;
+      fill_first_q      <= 1'b0;
+      fill_dirty_q      <= 1'b0;
+      fill_failed_q     <= 1'b0;
+      fill_slot_q       <= '0;
     end else begin
-      local_read_q <= local_pop;
+      local_read_q      <= local_pop;
+      local_data_q      <= local_read_q;
+      local_data_slot_q <= local_slot_q;
       if (local_pop) begin
         local_slot_q <= local_head.slot;
       end
@@ -397,7 +401,7 @@ module aqf_map_fill
 
   // The early answer's write goes into the line before it is installed
   always_ff @(posedge clk_i) begin
-    if (local_read_q) begin
+    if (local_data_q) begin
       fill_data_q <= wb_read_data_i;
     end else if (r_pop_fill) begin
       fill_data_q <= r_head.data;
@@ -408,11 +412,10 @@ module aqf_map_fill
     end
   end
 
-  // First waiter, read from the pool in the load cycle and again in every
-  // cycle its answer waits, so it is on the pool's output while it waits
-  assign early_wait    = fill_valid_q && fill_first_q;
-  assign early_waiter  = waiter_i;
-  assign early_old     = fill_data_q[early_waiter.index*MapEntryWidth+:MapEntryWidth];
+  // First waiter, kept in its miss slot
+  assign early_wait   = fill_valid_q && fill_first_q;
+  assign early_waiter = waiter_i;
+  assign early_old    = fill_data_q[early_waiter.index*MapEntryWidth+:MapEntryWidth];
 
   always_comb begin
     unique case (early_waiter.op)
@@ -422,24 +425,24 @@ module aqf_map_fill
     endcase
   end
 
-  assign early_valid_o             = early_wait;
-  assign early_port_o              = early_waiter.port;
-  assign early_writes_o            = op_writes(early_waiter.op) && !fill_failed_q;
-  assign early_rsp_o.ctx           = early_waiter.ctx;
-  assign early_rsp_o.lpn           = {line_i[fill_slot_q], early_waiter.index};
-  assign early_rsp_o.old_entry     = fill_failed_q ? MapLost : early_old;
-  assign early_rsp_o.applied       = early_applied;
-  assign early_rsp_o.failed        = fill_failed_q;
-  assign early_applied_o           = early_applied;
-  assign early_change_o.old_entry  = early_old;
-  assign early_change_o.new_entry  = early_waiter.new_entry;
+  assign early_valid_o            = early_wait;
+  assign early_port_o             = early_waiter.port;
+  assign early_writes_o           = op_writes(early_waiter.op) && !fill_failed_q;
+  assign early_rsp_o.ctx          = early_waiter.ctx;
+  assign early_rsp_o.lpn          = {line_i[fill_slot_q], early_waiter.index};
+  assign early_rsp_o.old_entry    = fill_failed_q ? MapLost : early_old;
+  assign early_rsp_o.applied      = early_applied;
+  assign early_rsp_o.failed       = fill_failed_q;
+  assign early_applied_o          = early_applied;
+  assign early_change_o.old_entry = early_old;
+  assign early_change_o.new_entry = early_waiter.new_entry;
 
   // The fill is offered once its first waiter has been answered
-  assign fill_valid_o  = fill_valid_q && !fill_first_q;
-  assign fill_slot_o   = fill_slot_q;
-  assign fill_data_o   = fill_data_q;
-  assign fill_dirty_o  = fill_dirty_q;
-  assign fill_failed_o = fill_failed_q;
+  assign fill_valid_o             = fill_valid_q && !fill_first_q;
+  assign fill_slot_o              = fill_slot_q;
+  assign fill_data_o              = fill_data_q;
+  assign fill_dirty_o             = fill_dirty_q;
+  assign fill_failed_o            = fill_failed_q;
 
   // Read error records, the fatal one after the response's own
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -469,9 +472,7 @@ module aqf_map_fill
 
   assign error_valid_o = error_valid_q;
 
-  assign load_o       = fill_load;
-  assign load_slot_o  = fill_load_slot;
-  assign early_wait_o = early_wait;
+  assign load_o = fill_load;
 
   `AQF_ASSERT_HANDSHAKE(fill_ar, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o},
                         clk_i, rst_ni)
@@ -480,9 +481,10 @@ module aqf_map_fill
   `AQF_ASSERT_NEVER_FULL_PUSH(fill_ar_push, (read_i && !ar_direct) || retry_read, !ar_in_ready,
                               clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(fill_local_push, local_i, !local_in_ready, clk_i, rst_ni)
-  `AQF_ASSERT(fill_rid_reading,
-              !m_axi_rvalid_i || (active_i[slot_t'(m_axi_rid_i)] && !no_way_i[slot_t'(m_axi_rid_i)]),
-              clk_i, rst_ni)
+  `AQF_ASSERT(
+      fill_rid_reading,
+      !m_axi_rvalid_i || (active_i[slot_t'(m_axi_rid_i)] && !no_way_i[slot_t'(m_axi_rid_i)]),
+      clk_i, rst_ni)
   `AQF_ASSERT(fill_rlast, !m_axi_rvalid_i || m_axi_rlast_i, clk_i, rst_ni)
   `AQF_ASSERT(fill_early_waiting, !early_take_i || early_wait, clk_i, rst_ni)
   `AQF_ASSERT(fill_answered, !fill_take_i || (fill_valid_q && !fill_first_q), clk_i, rst_ni)
