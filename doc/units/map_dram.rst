@@ -609,7 +609,8 @@ is accepted in 256 cycles. The same number of updates all in one bank takes
 current cycle. In ``unit_map_busy_line`` the last result of a burst came at
 most 31 cycles after its fill was issued (seed 1), against the bound of 36
 (25 before the pool read took two cycles). ``unit_map_errors`` (seed 11)
-injects 283 read and 258 write error responses and checks all 541 records. Every test prints how many set state rows stage
+injects 304 read and 222 write error responses, with the retry limit at 12,
+and checks all 526 records. Every test prints how many set state rows stage
 2 took from the last and from the one before last row write, and
 ``unit_map_random`` fails if either count is zero.
 
