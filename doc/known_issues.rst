@@ -397,8 +397,13 @@ Known weaknesses
        now seen within 577 cycles of the fail). Such a line still keeps its
        slot and stays busy while requests join it as fast as they are
        replayed. A waiter's bound grows with the number of ready slots
-       (1 + k·N turns of 3 or 4 cycles, N up to 32) and stretches while
-       other fills use the waiter pool or the pipeline. The choice of the
+       (1 + k·N turns of 4 or 5 cycles since the waiter pool got
+       registered inputs, 3 or 4 before, N up to 32) and stretches while
+       other fills use the waiter pool or the pipeline.
+       ``unit_map_busy_line`` now measures 31 cycles against its bound of 36
+       (25 before), and a turn that alternates with new requests can take 5
+       cycles, so the worst case of that test's pattern is above its bound
+       although no run has shown it. The choice of the
        next slot runs from the arbiter's take through the waiter counts in
        one cycle and has not been synthesized.
    * - Hazard broadcast latency
