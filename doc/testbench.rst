@@ -334,11 +334,33 @@ waits a random 0 to 3 cycles.
      - Round trips in cycles, request handshake to R or B handshake
    * - ``reads``, ``writes``
      - Transaction counts
+   * - ``fail_line(write, addr, count)``
+     - The next ``count`` R (or B) responses of that line are errors, every
+       one of them for a negative count. The code is ``error_resp``, or
+       SLVERR or DECERR at random while that is 0
+   * - ``hold_writes(addr, hold)``
+     - While set, the B response of a write to that line is not sent, and
+       writes behind it on the same ID wait as well
+   * - ``read_error_percent``, ``write_error_percent``, ``error_budget``
+     - Random error picks (``+axi_rerr_pct``, ``+axi_werr_pct``,
+       ``+axi_err_limit``). A pick fails ``error_repeat`` responses of the
+       line in a row (``+axi_err_repeat``), or 1 to ``error_repeat_max``
+       when that is set, and never takes a line's run of error responses
+       past ``error_run_cap`` when that is set
+   * - ``injected[$]``
+     - Every error response sent: direction, address, code and cycle
+   * - ``keep_log``, ``write_sent[$]``, ``write_log[$]``, ``read_log[$]``
+     - While ``keep_log`` is set, every write as its data is taken, every
+       answered write and every answered read, with address, data,
+       response code and the cycles of the request and the answer
 
-These are errors: two writes to one 32-byte line outstanding together, a
-read of a line with a write outstanding, and a request other than one
-256-bit beat (``axlen`` 0, ``axsize`` 5, INCR, ``wstrb`` all ones) at a
-32-byte aligned address.
+A write answered with an error does not land, and a read answered with an
+error returns lines of entry 0x00000005, which a block that used them would
+map to a real PUA. These are errors: two writes to one 32-byte line
+outstanding together, a read of a line with a write outstanding or whose
+last write was answered with an error and not yet rewritten with OKAY, and
+a request other than one 256-bit beat (``axlen`` 0, ``axsize`` 5, INCR,
+``wstrb`` all ones) at a 32-byte aligned address.
 
 APB driver (``apb``)
 --------------------

@@ -103,12 +103,41 @@ module aqf_axi_dram
   int write_error_percent;
   int error_budget;
   int error_repeat = 1;
+
+  // Random errors: a pick fails 1 to error_repeat_max responses in a row
+  // when that is set, and never takes a line's run of error responses
+  // above error_run_cap when that is set
+  int error_repeat_max;
+  int error_run_cap;
+  int read_run[longint];
+  int write_run[longint];
   logic [1:0] error_resp;
   int read_fails_left[longint];
   int write_fails_left[longint];
   axi_error_t injected[$];
   logic [1:0] r_resp;
   logic [1:0] b_resp;
+
+  // Lines whose write was answered with an error and not yet with OKAY.
+  // Such a line must not be read.
+  bit lines_write_failed[longint];
+
+  // Lines whose write responses are held back while set
+  bit write_held[longint];
+
+  // Every answered transaction, for tests that follow one line
+  typedef struct {
+    longint                  addr;
+    logic [AxiDataWidth-1:0] data;
+    logic [1:0]              resp;
+    longint                  start;
+    longint                  done;
+  } axi_done_t;
+
+  axi_done_t write_sent[$];
+  axi_done_t write_log[$];
+  axi_done_t read_log[$];
+  bit keep_log;
 
   initial begin
     awready_o = 1'b0;
@@ -198,6 +227,7 @@ module aqf_axi_dram
   function automatic logic [1:0] next_resp(bit write, longint addr);
     longint line = addr / LineBytes;
     bit fail_now = 0;
+    int repeat_count = error_repeat;
     logic [1:0] resp;
     if (write && write_fails_left.exists(line)) begin
       fail_now = 1;
@@ -214,13 +244,27 @@ module aqf_axi_dram
         fail_now = 1;
       end else if (error_budget > 0 && chance(write ? write_error_percent : read_error_percent))
       begin
-        error_budget--;
-        fail_now = 1;
+        int run = write ? (write_run.exists(line) ? write_run[line] : 0) :
+            (read_run.exists(line) ? read_run[line] : 0);
+        if (error_repeat_max > 0) repeat_count = $urandom_range(1, error_repeat_max);
+        if (error_run_cap > 0 && run + repeat_count > error_run_cap)
+          repeat_count = error_run_cap - run;
+        if (repeat_count > 0) begin
+          error_budget--;
+          fail_now = 1;
+        end
       end
-      if (fail_now && error_repeat > 1) begin
-        if (write) write_fails_left[line] = error_repeat - 1;
-        else read_fails_left[line] = error_repeat - 1;
+      if (fail_now && repeat_count > 1) begin
+        if (write) write_fails_left[line] = repeat_count - 1;
+        else read_fails_left[line] = repeat_count - 1;
       end
+    end
+    if (write) begin
+      if (fail_now) write_run[line] = write_run.exists(line) ? write_run[line] + 1 : 1;
+      else write_run.delete(line);
+    end else begin
+      if (fail_now) read_run[line] = read_run.exists(line) ? read_run[line] + 1 : 1;
+      else read_run.delete(line);
     end
     if (!fail_now) return RespOkay;
     resp = error_pick();
@@ -228,6 +272,25 @@ module aqf_axi_dram
     tb_info($sformatf("dram: %s response %0d for line 0x%0h", write ? "write" : "read", resp,
                       addr));
     return resp;
+  endfunction
+
+  // Error responses for one line: the next count requests of that kind
+  // fail, every one of them when count is negative
+  function automatic void fail_line(bit write, longint addr, int count);
+    longint line = addr / LineBytes;
+    int fails = (count < 0) ? 32'h3FFF_FFFF : count;
+    if (write) begin
+      if (fails == 0) write_fails_left.delete(line);
+      else write_fails_left[line] = fails;
+    end else begin
+      if (fails == 0) read_fails_left.delete(line);
+      else read_fails_left[line] = fails;
+    end
+  endfunction
+
+  function automatic void hold_writes(longint addr, bit hold);
+    if (hold) write_held[addr / LineBytes] = 1'b1;
+    else write_held.delete(addr / LineBytes);
   endfunction
 
   function automatic int injected_count(bit write);
@@ -240,7 +303,9 @@ module aqf_axi_dram
   function automatic int pick_write();
     int ready[$];
     for (int i = 0; i < Ids; i++) begin
-      if (b_pending[i].size() != 0 && b_pending[i][0].due <= cycle) ready.push_back(i);
+      if (b_pending[i].size() != 0 && b_pending[i][0].due <= cycle &&
+          !write_held.exists(longint'(b_pending[i][0].addr) / LineBytes))
+        ready.push_back(i);
     end
     if (ready.size() == 0) return -1;
     return ready[$urandom_range(ready.size() - 1)];
@@ -267,8 +332,12 @@ module aqf_axi_dram
       r_pending[i].delete();
     end
     lines_writing.delete();
+    lines_write_failed.delete();
+    write_held.delete();
     read_fails_left.delete();
     write_fails_left.delete();
+    read_run.delete();
+    write_run.delete();
     b_id = -1;
     r_id = -1;
   endfunction
@@ -310,6 +379,10 @@ module aqf_axi_dram
           if (last != (i == txn.beats - 1)) fail("wlast out of place");
           b_data[txn.id].push_back(w_data.pop_front());
           b_strb[txn.id].push_back(w_strb.pop_front());
+          if (keep_log)
+            write_sent.push_back('{addr: longint'(txn.addr) + i * LineBytes,
+                                   data: b_data[txn.id][$], resp: RespOkay, start: txn.start,
+                                   done: 0});
         end
         for (int i = 0; i < txn.beats; i++) begin
           line = (longint'(txn.addr) + i * LineBytes) / LineBytes;
@@ -336,6 +409,10 @@ module aqf_axi_dram
             fail($sformatf("read of line 0x%0h while its write is outstanding",
                            line * LineBytes));
           end
+          if (lines_write_failed.exists(line)) begin
+            fail($sformatf("read of line 0x%0h before its failed write was answered OKAY",
+                           line * LineBytes));
+          end
         end
         r_pending[txn.id].push_back(txn);
       end
@@ -348,7 +425,15 @@ module aqf_axi_dram
           automatic longint line = addr / LineBytes;
           automatic logic [AxiDataWidth-1:0] data = b_data[b_id].pop_front();
           automatic logic [AxiDataWidth/8-1:0] strb = b_strb[b_id].pop_front();
-          if (b_resp == RespOkay) write_line(addr, data, strb);
+          if (b_resp == RespOkay) begin
+            write_line(addr, data, strb);
+            lines_write_failed.delete(line);
+          end else begin
+            lines_write_failed[line] = 1'b1;
+          end
+          if (keep_log)
+            write_log.push_back('{addr: addr, data: data, resp: b_resp, start: txn.start,
+                                  done: cycle});
           lines_writing[line]--;
           if (lines_writing[line] <= 0) lines_writing.delete(line);
         end
@@ -374,6 +459,9 @@ module aqf_axi_dram
         r_beat++;
         if (r_beat == r_pending[r_id][0].beats) begin
           automatic txn_t txn = r_pending[r_id].pop_front();
+          if (keep_log)
+            read_log.push_back('{addr: longint'(txn.addr), data: rdata_o, resp: r_resp,
+                                 start: txn.start, done: cycle});
           read_rtt.push_back(cycle - txn.start);
           reads++;
           r_id = -1;
