@@ -53,6 +53,14 @@ class aqf_invariants;
       logic [31:0] spare_lpn;
       logic [47:0] spare_seq;
 
+      // An LPN left undefined by a command that ended in internal error
+      // may keep its old entry or take the new one
+      if (state.kind == aqf_ref_model::UnitUndefined && !aqf_pkg::entry_is_pua(entry)) begin
+        if (entry != aqf_pkg::MapUnmapped)
+          fail($sformatf("LPN 0x%0h (undefined) has entry 0x%08h", lpn, entry));
+        continue;
+      end
+
       if (!aqf_pkg::entry_is_pua(entry)) begin
         if (entry == aqf_pkg::MapUnmapped) begin
           if (state.kind != aqf_ref_model::UnitUnmapped)
@@ -65,7 +73,8 @@ class aqf_invariants;
         continue;
       end
 
-      if (state.kind != aqf_ref_model::UnitData && state.kind != aqf_ref_model::UnitUnreadable) begin
+      if (state.kind != aqf_ref_model::UnitData && state.kind != aqf_ref_model::UnitUnreadable &&
+          state.kind != aqf_ref_model::UnitUndefined) begin
         fail($sformatf("LPN 0x%0h maps to entry 0x%08h, expected %s", lpn, entry,
                        state.kind.name()));
         continue;
@@ -92,6 +101,12 @@ class aqf_invariants;
 
       if (!backdoor.nand_unit(pua, token, spare_lpn, spare_seq)) begin
         fail($sformatf("LPN 0x%0h maps to %s, which is not programmed", lpn, pua_text(pua)));
+        continue;
+      end
+      if (state.kind == aqf_ref_model::UnitUndefined) begin
+        if (spare_lpn != lpn[31:0])
+          fail($sformatf("LPN 0x%0h (undefined) at %s: spare LPN 0x%0h", lpn, pua_text(pua),
+                         spare_lpn));
         continue;
       end
       if (spare_lpn != lpn[31:0] || spare_seq != state.seq[47:0])

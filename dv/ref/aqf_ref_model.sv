@@ -6,8 +6,18 @@ class aqf_ref_model;
     UnitUnmapped,
     UnitData,
     UnitLost,
-    UnitUnreadable
+    UnitUnreadable,
+    UnitUndefined
   } unit_kind_e;
+
+  // Completion status codes. The status field is wider than the enum of
+  // older builds, so codes are kept as integers.
+  localparam int StatusOk = 0;
+  localparam int StatusUnmapped = 1;
+  localparam int StatusUncorrectable = 2;
+  localparam int StatusAborted = 3;
+  localparam int StatusInternal = 4;
+  localparam int StatusReadable = -1;
 
   localparam int StreamHot = 0;
   localparam int StreamCold = 1;
@@ -29,7 +39,7 @@ class aqf_ref_model;
     longint unsigned    tokens[$];
     lpn_state_t         expected[$];
     bit                 delivered[$];
-    aqf_pkg::cpl_status_e expected_status;
+    int                 expected_status;
     aqf_pkg::host_lpn_t expected_lpn;
     longint             older[$];
   } command_t;
@@ -59,7 +69,11 @@ class aqf_ref_model;
   longint flash_deliveries;
   longint copy_deliveries;
   longint zero_deliveries;
-  longint status_count[4];
+  longint status_count[8];
+
+  // Map lines whose DRAM requests fail for good, by line (LPN / 8). A
+  // command that needs one of their entries completes with internal error.
+  bit     failed_lines[longint unsigned];
   longint write_units;
   longint max_in_flight;
 
@@ -123,6 +137,7 @@ class aqf_ref_model;
     lpns.delete();
     last_change.delete();
     commands.delete();
+    failed_lines.delete();
     next_order = 0;
   endfunction
 
@@ -171,6 +186,31 @@ class aqf_ref_model;
       return;
     end
     lpns[lpn].kind = UnitUnreadable;
+  endfunction
+
+  // Every request for the map line of this LPN fails from now on
+  function void set_failed_line(longint unsigned lpn);
+    failed_lines[lpn / aqf_pkg::MapLineEntries] = 1'b1;
+  endfunction
+
+  // Lowest LPN of the range whose map line has failed, or -1
+  function longint failed_lpn_in(aqf_pkg::host_cmd_t cmd);
+    for (int i = 0; i < int'(cmd.length); i++)
+      if (failed_lines.exists((longint'(cmd.lpn) + i) / aqf_pkg::MapLineEntries))
+        return longint'(cmd.lpn) + i;
+    return -1;
+  endfunction
+
+  static function string status_text(int status);
+    case (status)
+      StatusOk: return "ok";
+      StatusUnmapped: return "unmapped";
+      StatusUncorrectable: return "uncorrectable";
+      StatusAborted: return "aborted";
+      StatusInternal: return "internal error";
+      StatusReadable: return "ok or unmapped";
+      default: return $sformatf("status %0d", status);
+    endcase
   endfunction
 
   // Tokens of the next write with this tag, one per unit
@@ -264,11 +304,11 @@ class aqf_ref_model;
     entry.complete_cycle = -1;
     entry.first_seq = -1;
     entry.expected_lpn = cmd.lpn;
-    entry.expected_status = aqf_pkg::CplOk;
+    entry.expected_status = StatusOk;
 
     if (entry.aborted) begin
       aborted_count++;
-      entry.expected_status = aqf_pkg::CplAborted;
+      entry.expected_status = StatusAborted;
       if (pending_tokens.exists(tag)) pending_tokens.delete(tag);
     end else begin
       // Older conflicting commands still in flight
@@ -283,6 +323,22 @@ class aqf_ref_model;
         aqf_pkg::HostTrim: apply_trim(entry);
         default: ;
       endcase
+
+      // A map line that cannot be read ends the command with internal
+      // error. What a write or trim of it did to its other LPNs is not
+      // defined.
+      if (cmd.op != aqf_pkg::HostFlush && failed_lpn_in(cmd) >= 0) begin
+        entry.expected_status = StatusInternal;
+        entry.expected_lpn = aqf_pkg::host_lpn_t'(failed_lpn_in(cmd));
+        if (cmd.op != aqf_pkg::HostRead)
+          for (int i = 0; i < int'(cmd.length); i++) begin
+            lpn_state_t state;
+            state.kind = UnitUndefined;
+            state.token = 0;
+            state.seq = 0;
+            lpns[longint'(cmd.lpn) + i] = state;
+          end
+      end
     end
 
     commands[entry.order] = entry;
@@ -295,6 +351,7 @@ class aqf_ref_model;
   function void predict_read(ref command_t entry);
     bit found_bad = 1'b0;
     bit found_unmapped = 1'b0;
+    bit found_undefined = 1'b0;
     aqf_pkg::host_lpn_t bad_lpn, unmapped_lpn;
 
     for (int i = 0; i < int'(entry.cmd.length); i++) begin
@@ -306,6 +363,7 @@ class aqf_ref_model;
         found_bad = 1'b1;
         bad_lpn = aqf_pkg::host_lpn_t'(lpn);
       end
+      if (state.kind == UnitUndefined) found_undefined = 1'b1;
       if (state.kind == UnitUnmapped && !found_unmapped) begin
         found_unmapped = 1'b1;
         unmapped_lpn = aqf_pkg::host_lpn_t'(lpn);
@@ -313,10 +371,12 @@ class aqf_ref_model;
     end
 
     if (found_bad) begin
-      entry.expected_status = aqf_pkg::CplUncorrectable;
+      entry.expected_status = StatusUncorrectable;
       entry.expected_lpn = bad_lpn;
+    end else if (found_undefined) begin
+      entry.expected_status = StatusReadable;
     end else if (found_unmapped) begin
-      entry.expected_status = aqf_pkg::CplUnmapped;
+      entry.expected_status = StatusUnmapped;
       entry.expected_lpn = unmapped_lpn;
     end
   endfunction
@@ -371,13 +431,24 @@ class aqf_ref_model;
     completed_count++;
     status_count[int'(cpl.status)]++;
 
-    if (cpl.status != entry.expected_status || cpl.lpn != entry.expected_lpn)
+    // A read over undefined units may see their old or new data, so only
+    // its range is checked
+    if (entry.expected_status == StatusReadable) begin
+      if ((int'(cpl.status) != StatusOk && int'(cpl.status) != StatusUnmapped) ||
+          longint'(cpl.lpn) < longint'(entry.cmd.lpn) ||
+          longint'(cpl.lpn) >= longint'(entry.cmd.lpn) + entry.cmd.length)
+        fail($sformatf("cycle %0d: %s completed %s lpn 0x%0h, expected ok or unmapped", cycle,
+                       what, status_text(int'(cpl.status)), cpl.lpn));
+    end else if (int'(cpl.status) != entry.expected_status || cpl.lpn != entry.expected_lpn) begin
       fail($sformatf("cycle %0d: %s completed %s lpn 0x%0h, expected %s lpn 0x%0h", cycle, what,
-                     cpl.status.name(), cpl.lpn, entry.expected_status.name(),
+                     status_text(int'(cpl.status)), cpl.lpn, status_text(entry.expected_status),
                      entry.expected_lpn));
+    end
 
-    // Readable units must have been delivered before the completion
-    if (entry.cmd.op == aqf_pkg::HostRead && !entry.aborted)
+    // Readable units must have been delivered before the completion. A
+    // command ended by internal error may leave units undelivered.
+    if (entry.cmd.op == aqf_pkg::HostRead && !entry.aborted &&
+        int'(cpl.status) != StatusInternal)
       foreach (entry.expected[i])
         if (!entry.delivered[i] &&
             (entry.expected[i].kind == UnitData || entry.expected[i].kind == UnitUnmapped))
@@ -531,11 +602,12 @@ class aqf_ref_model;
   function string summary();
     return $sformatf({"accepted %0d completed %0d aborted %0d dropped %0d, deliveries %0d ",
                       "(flash %0d copy %0d zero %0d), write units %0d, statuses ok %0d ",
-                      "unmapped %0d uncorrectable %0d aborted %0d, max in flight %0d, errors %0d"},
+                      "unmapped %0d uncorrectable %0d aborted %0d internal %0d, max in flight %0d, ",
+                     "errors %0d"},
                      accepted, completed_count, aborted_count, dropped_by_reset, deliveries,
                      flash_deliveries, copy_deliveries, zero_deliveries, write_units,
                      status_count[0], status_count[1], status_count[2], status_count[3],
-                     max_in_flight, errors);
+                     status_count[4], max_in_flight, errors);
   endfunction
 
 endclass
