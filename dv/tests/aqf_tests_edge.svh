@@ -104,6 +104,10 @@ task automatic edge_axi_error_run(int repeat_count, string what);
   ref_bring_up(1'b0);
   edge_records.delete();
   dram.error_repeat = repeat_count;
+
+  // A ninth error response in a row is fatal at the reset retry limit, so
+  // random picks never take one request's run past 8
+  dram.error_run_cap = 8;
   rand_read_percent = 40;
   rand_write_percent = 45;
   rand_trim_percent = 10;
