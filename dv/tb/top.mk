@@ -68,6 +68,10 @@ tb_run    = trap wait EXIT; \
 -include dv/tests/tests_edge.mk
 # Recovery, durability and owned-handle tests
 -include dv/tests/tests_recovery.mk
+# AXI error limit and fatal error tests
+-include dv/tests/tests_axi.mk
+# Program fails against power loss, busy slots and the map sweep
+-include dv/tests/tests_fail.mk
 -include dv/tests/tests_c.mk
 
 $(TB_SMALL_BUILD)/Vtb_top: $(TB_DEPS)
@@ -113,9 +117,9 @@ ALL_TESTS += $(foreach s,$(TB_SELFTESTS),tb.$(s)_selftest) \
 TB_FIRST_BUILDS := $(TB_SMALL_BUILD)/Vtb_top $(TB_PERF_BUILD)/Vtb_top
 TB_FIRST_BUILDS += $(TB_C_BUILD)/Vtb_top
 TB_LIST_TARGETS := test-top-small test-top-perf test-top-edge test-top-err test-top-gc \
-                   test-top-recovery test-top-c
+                   test-top-recovery test-top-c test-top-axi test-top-fail
 TB_SMALL_RUNS   := $(TOP_TESTS_SMALL) $(EDGE_TESTS_SMALL) $(ERR_TESTS_SMALL) $(GC_TESTS_SMALL) \
-                   $(REC_TESTS_SMALL)
+                   $(REC_TESTS_SMALL) $(AXI_TESTS_SMALL) $(FAIL_TESTS_SMALL)
 TB_PERF_RUNS    := $(TOP_TESTS_PERF) $(GC_TESTS_PERF)
 
 # Longest runs of the last CI test stage, longest first

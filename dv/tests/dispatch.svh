@@ -33,6 +33,8 @@ task automatic run_test(string name);
       if (!found) run_edge_test(name, found);
       if (!found) run_recovery_test(name, found);
       if (!found) run_err2_test(name, found);
+      if (!found) run_axi_test(name, found);
+      if (!found) run_fail_test(name, found);
 `else
       if (!found) run_mapc_test(name, found);
 `endif

@@ -21,6 +21,10 @@
 `include "dispatch_recovery.svh"
 `include "aqf_tests_err2.svh"
 `include "dispatch_err2.svh"
+`include "aqf_tests_axi.svh"
+`include "dispatch_axi.svh"
+`include "aqf_tests_fail.svh"
+`include "dispatch_fail.svh"
 `else
 `include "aqf_tests_mapc.svh"
 `include "dispatch_mapc.svh"
