@@ -100,7 +100,23 @@ Failing tests and missed targets
        With the forced program and erase fails of the
        test, one run of ``small.err_mixed.1`` passed, while
        ``c.err_mixed.1`` met the same fault (below), so the test stays
-       listed. In the last full run of the list both tests passed.
+       listed. In the last full run of the list both tests passed. On
+       the revision that added the AXI error tests, seeds 1 to 6 with the
+       settings of ``small.err_mixed.1`` and of ``small.err_mixed.2`` all
+       passed (12 runs, 2 to 6 program fails each, no summary-lost
+       record), so the fault was not met and the test stays listed.
+   * - ``small.edge_axi_transient.1``
+     - The block has no ``AXI_RETRY_LIMIT`` yet: the offset
+       0x14C reads 0 and a write of it is refused with ``pslverr``. The
+       error runs of exactly 8 and 3 responses are transient as the
+       interface specification asks, and the log, the completions and the
+       invariants are clean.
+   * - ``small.edge_axi_fatal.1``
+     - The block still retries a failed AXI request without limit, as the
+       interface specification asked before the retry limit: after the ninth DECERR on the failed line's reads
+       ``STATUS.FATAL`` never sets, and the commands that need the line
+       never complete, so the test stops when its wait for the fatal error
+       runs out.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
        random traffic from cycle 37,830. Program issue stops on every die

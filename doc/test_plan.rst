@@ -39,6 +39,15 @@ A unit that is lost, or whose NAND copy was made uncorrectable, needs no
 delivery and its data is not checked. The read's status must still be
 uncorrectable with the lowest such LPN.
 
+A test that makes every DRAM read of one map line fail names that line to
+the model (``set_failed_line``). Every read, write or trim accepted later
+whose range touches the line must then complete with internal error (status
+4), with ``lpn`` the lowest LPN of the range in the line, and it may leave
+its other units undelivered. The LPNs of such a write or trim become
+undefined: a read of them may see old or new data and completes ok or
+unmapped, and the map walk accepts an unmapped entry or any programmed unit
+with the right spare LPN. Flushes need no map line and complete as usual.
+
 A reset drops the commands in flight and loads the sequence counter with 1.
 A format leaves every LPN unmapped.
 
@@ -311,9 +320,14 @@ live. It only sees the ports, so it needs no change when the table is
 redesigned.
 
 The edge tests run on the small top-level build and are listed in
-``dv/tests/tests_edge.mk`` (``make test-top-edge``). Apart from
+``dv/tests/tests_edge.mk`` (``make test-top-edge``), except the three on
+the AXI retry limit and the fatal error, which are listed in
+``dv/tests/tests_axi.mk`` (``make test-top-axi``) and take their rules from
+the "AXI4 master (/D)" section of the interface specification. Apart from
 ``edge_apb_reset``'s resets, each ends with the reference model's checks
-and the invariants after a quiesce.
+and the invariants after a quiesce. ``edge_axi_fatal`` cannot drain the
+host port, which stays closed, so it waits for every accepted command and
+then quiesces.
 
 .. list-table::
    :header-rows: 1
@@ -360,7 +374,58 @@ and the invariants after a quiesce.
    * - ``edge_axi_error_repeat``
      - The same with each failing line failing 4 responses in a row and
        AXI ready stalls of 20%
-     - As above
+     - As above. Since the retry limit was specified, random picks never
+       take one line's run of error responses past 8 (the reset value of
+       ``AXI_RETRY_LIMIT``), so both tests stay transient
+   * - ``edge_axi_transient``
+     - At the reset limit of 8, a read of a line answered SLVERR 8 times and
+       a write-back answered DECERR 8 times, the same lines again after an
+       eviction with the codes swapped, then 600 random commands on 8,192
+       LPNs with random runs of 1 to 4 error responses. Then
+       ``AXI_RETRY_LIMIT`` set to 3 and the same with runs of exactly 3
+       and random runs of 1 to 3
+     - ``AXI_RETRY_LIMIT`` reads 8 after reset and the written value
+       after a write. Every run of error responses ends in OKAY and every
+       command completes with the model's status and data. For each limit,
+       the longest run ended by OKAY equals the limit on R and on B (else
+       the case was not reached) and no run is longer. One record of kind 6
+       or 7 per error response, none of kind 8, ``STATUS.FATAL`` and
+       ``IRQ_STATUS`` bit 4 clear, both codes injected, and the invariants
+   * - ``edge_axi_error_rewrite``
+     - LPNs 1,000 and 1,001 written, the line's write-back held in the
+       DRAM model and set to fail once with SLVERR. While it is held, LPNs
+       1,000 and 1,005 are written again and 256 other lines are read, so
+       the line is updated and pushed out again. Then the answer, more
+       evictions and reads of every LPN of the line, with 10% AXI ready
+       stalls
+     - The first answer is SLVERR and a later write of the line is
+       answered OKAY. The updates complete before that answer and a read
+       of the line follows the OKAY (else the case was not reached). No
+       two writes of the line are outstanding and the line is not read
+       before its OKAY (DRAM model). After a quiesce ``MAP_DATA`` and DRAM
+       hold the same entry, newer than the first write-back's, no older
+       copy of the line lands after the newest, the reads return the
+       model's data, one kind 7 record, and the invariants
+   * - ``edge_axi_fatal``
+     - 2,400 LPNs written, the watermarks at 30 and 31 so that GC always
+       collects, and random writes and reads on that range until three
+       samples show GC collecting with a negative credit balance. Then every
+       read of the map line of LPN 12,000 answers DECERR, and a read of
+       12,000, a read of 11,998 to 12,001 and a write of 12,003 and 12,004
+       are sent while the traffic goes on
+     - The three commands complete with internal error at LPN 12,000 and
+       every other accepted command completes with the model's status and
+       data. Writes were in flight and GC was collecting at the fatal
+       error (else the case was not reached). ``STATUS.FATAL``,
+       ``IRQ_STATUS`` bit 4, ``STATUS.HOST_OPEN`` 0 even after
+       ``CTRL.ENABLE`` is written again, and ``host_cmd_ready_o`` low from
+       then on. Each read of the line is answered with an error, 9 a
+       request, none is sent after the fatal response, with one kind 6
+       record each and one kind 8 record a request. ``GC_STATUS`` falls,
+       the credit balance reads 0 and no GC read is issued for 50,000
+       cycles after. After a quiesce the map walk and the valid counts
+       agree with the model, and only the unaccepted commands and the
+       failed write hold write handles
    * - ``edge_apb_reset``
      - APB reads and writes whose setup phase is sampled in reset, at the
        first and second edge after ``rst_ni`` rises and at the third, one
@@ -473,7 +538,9 @@ Recovery, durability and owned-handle tests
 -------------------------------------------
 
 These tests run on the small build and are listed in
-``dv/tests/tests_recovery.mk`` (``make test-top-recovery``). They take the
+``dv/tests/tests_recovery.mk`` (``make test-top-recovery``), except
+``rec_gc_fail_power_loss`` and the two scrub tests, which are listed in
+``dv/tests/tests_fail.mk`` (``make test-top-fail``). They take the
 error-handling rules from the "NAND errors" section of the interface
 specification, and the owned-handle pool from its "Buffer ports" section.
 Each test that
@@ -564,6 +631,42 @@ a check that both buffer pools balance and every write handle is back.
      - No gap between host completions longer than 200,000 cycles while
        writes are waiting, samples both with and without a victim, and the
        invariants
+   * - ``rec_gc_fail_power_loss``
+     - As ``err_gc_program_fail``: the GC program that carries the last
+       of the victim's kept units fails on every plane. Each program that
+       carries one of its units again is held at its end, and once every
+       failed unit is in such a program (or 200,000 cycles later) the
+       block is reset. The held programs are failed as the power goes, so
+       those copies are lost
+     - At least one re-issued unit was in a held program at the reset
+       (else the case was not reached), and none of them had ended. The
+       victim was not erased before the reset. A rebuild from the spares
+       finds every LPN flushed and not trimmed since with its flushed
+       number and token, the rebuilt drive reads every LPN back, and the
+       invariants
+   * - ``rec_scrub_slots_busy``
+     - A hot superblock written full, then cold writes one at a time up to
+       the program of word line 2 on die 0, which fails on plane 1 and is
+       held. GC takes the hot superblock with 3,000-cycle reads until it
+       holds 64 owned handles over its count before GC, then the fail is
+       released
+     - At the fail the block holds at least 64 owned handles more than
+       before GC, and the first scrub read of the failed block comes before
+       the hot superblock's erase (else the case was not reached). The
+       failed block is retired, its live units move out, every LPN reads
+       back, no entry points into a retired block, and the invariants
+   * - ``rec_scrub_map_sweep``
+     - As ``err_summary_unit_lost``: one block of a closed superblock with
+       its summary and one live unit under it made uncorrectable, and GC
+       of the superblock. Once GC's read of the unreadable unit fails,
+       which starts the map sweep, cold writes go on one at a time and the
+       next program on the following die at word line 1 or above (not the
+       last) fails on plane 1
+     - A program failed during the sweep, and a scrub read of the failed
+       block comes before the swept superblock's erase (else the case was
+       not reached). The unit turns lost, the failed block is retired with
+       its live units moved, every LPN reads back, no entry points into a
+       retired block, and the invariants
    * - ``rec_rebuild_seq_next``
      - Overwrites of 192 LPNs, a flush, and more overwrites cut by a reset.
        Firmware rebuilds the map from the spares on NAND and starts the
@@ -662,6 +765,22 @@ is back.
        after a flush of the whole range every LPN's newest data is
        programmed on NAND (by number and token) and reads back. Prints
        each program that carried the victim's units
+   * - ``err_fail_retire_state``
+     - The state of the known failure of ``err_mixed`` seed 1, reached on
+       purpose (listed in ``dv/tests/tests_fail.mk``). Cold writes one at a
+       time fill a superblock, and the program of word line 4
+       (``+fail_wordline``) on die 0, which has live units on the word
+       lines below, fails on plane 1 and is held while the die's summary
+       program is placed behind it. The failed block's summary units are
+       made uncorrectable, every LPN of the other dies is trimmed and the
+       watermarks are raised. Once issued, the die's summary program is
+       held at its end until GC's walk of the superblock has begun, so
+       the failed block cannot go quiet before GC reaches it
+     - GC reads the failed block's summary page after the fail, or the log
+       holds a summary-lost record for the superblock (else the case was
+       not reached). After GC of the superblock and a quiesce, no map entry
+       points into a retired block, every LPN reads back and the
+       invariants hold
 
 Register tests
 --------------
@@ -918,3 +1037,8 @@ source and completions by status.
    * - Backpressure
      - Completion, buffer command, flash command and AXI request ports,
        each while the others stall
+   * - AXI error responses
+     - SLVERR and DECERR on R and B, runs of 1 up to the retry limit at 8
+       and at 3, a write-back answered with an error while its line is
+       updated and pushed out, and a fatal read with writes paced and GC
+       collecting

@@ -350,15 +350,28 @@ task automatic test_rec_scrub_slots_busy();
 endtask
 
 // A program fail whose scrub runs while GC sweeps the map for a unit whose
-// summary entry and spare are both unreadable. Once GC's read of that unit
-// has failed, which starts the sweep, cold writes go on one at a time and the
-// next program of word line 1 or above on another die fails on plane 1.
+// summary entry and spare are both unreadable. The sweep is seen as the DRAM
+// reads of map lines that no test traffic touches (LPN FailSweepProbe and
+// up). From its first one on, cold writes go on one at a time and the next
+// program of word line 1 or above on another die fails on plane 1.
+localparam longint FailSweepProbe = 8192;
+
 err_op_t fail_sweep_hit;
+
+// First and last DRAM read of a map line at or above the probe LPN
+function automatic void fail_sweep_span(longint after, output longint first, output longint last);
+  first = -1;
+  last = -1;
+  foreach (dram.read_log[i])
+    if (dram.read_log[i].addr >= 4 * FailSweepProbe && dram.read_log[i].start > after) begin
+      if (first < 0) first = dram.read_log[i].start;
+      last = dram.read_log[i].start;
+    end
+endfunction
 
 task automatic test_rec_scrub_map_sweep();
   err_op_t erases[$];
   longint unsigned on_block[$];
-  longint unsigned below[$];
   longint unsigned keep[$];
   longint unsigned bad[$];
   longint unsigned done[$];
@@ -368,7 +381,10 @@ task automatic test_rec_scrub_map_sweep();
   longint next_lpn = 2000;
   longint cold_next = 6000;
   longint armed;
+  longint unit_failed = -1;
   longint sweep_at = -1;
+  longint sweep_first;
+  longint sweep_last;
   longint scrub_at = -1;
   longint erase_at;
   int superblock;
@@ -380,6 +396,7 @@ task automatic test_rec_scrub_map_sweep();
   bit sweep_stop = 1'b0;
 
   err_start();
+  dram.keep_log = 1'b1;
 
   // A closed superblock with an unreadable summary over an unreadable unit
   err_write_range(0, 1200, 8);
@@ -410,13 +427,14 @@ task automatic test_rec_scrub_map_sweep();
   $display("scrub_map_sweep: superblock %0d die %0d plane %0d summary unreadable, LPN 0x%0h unreadable at %s",
            superblock, die, plane, done[0], aqf_ref_pkg::aqf_invariants::pua_text(bad_pua));
 
-  // From the failed read of the unit on: cold writes, and a fail armed on
-  // the next program of die fail_die at word line 1 or above
+  // From the sweep's first read on: cold writes, and a fail armed on the
+  // next program of die fail_die at word line 1 or above
   fail_sweep_hit = null;
   armed = cycle;
   fork
     begin
       int scanned = aqf_tb_pkg::flash.log.size();
+      int read_seen = dram.read_log.size();
       err_op_t watching[$];
       while (sweep_at < 0 && !sweep_stop) begin
         @(posedge clk);
@@ -430,8 +448,12 @@ task automatic test_rec_scrub_map_sweep();
         end
         foreach (watching[i])
           if (watching[i].finished && watching[i].status == aqf_pkg::FlashUncorrectable &&
-              sweep_at < 0)
-            sweep_at = watching[i].complete_cycle;
+              unit_failed < 0)
+            unit_failed = cycle;
+        while (read_seen < dram.read_log.size()) begin
+          if (dram.read_log[read_seen].addr >= 4 * FailSweepProbe) sweep_at = cycle;
+          read_seen++;
+        end
       end
       scanned = aqf_tb_pkg::flash.log.size();
       while (fail_sweep_hit == null && !sweep_stop) begin
@@ -468,18 +490,20 @@ task automatic test_rec_scrub_map_sweep();
     err_wait_complete(fail_sweep_hit);
     if (fail_sweep_hit.status != aqf_pkg::FlashProgramFail)
       error($sformatf("armed program ended %s", fail_sweep_hit.status.name()));
-    err_live_on_block(fail_die, fail_plane, fail_sweep_hit.block, below);
     erase_at = fail_first_erase(superblock, armed);
     scrub_at = fail_first_scrub_read(fail_die, fail_plane, fail_sweep_hit.block,
                                      int'(fail_sweep_hit.page), fail_sweep_hit.complete_cycle);
-    $display("scrub_map_sweep: read of the unit failed at cycle %0d, program fail on die %0d superblock %0d page %0d at %0d with %0d live units below, first scrub read at %0d, erase of superblock %0d at %0d",
-             sweep_at, fail_die, fail_sweep_hit.block, fail_sweep_hit.page,
-             fail_sweep_hit.complete_cycle, below.size(), scrub_at, superblock, erase_at);
-    if (scrub_at < 0 || erase_at < 0 || scrub_at > erase_at)
-      error("case not reached: no scrub read between the sweep's start and the erase");
+    fail_sweep_span(armed, sweep_first, sweep_last);
+    $display("scrub_map_sweep: read of the unit failed at cycle %0d, sweep reads from %0d to %0d, program fail on die %0d superblock %0d page %0d at %0d, first scrub read at %0d, erase of superblock %0d at %0d",
+             unit_failed, sweep_first, sweep_last, fail_die, fail_sweep_hit.block,
+             fail_sweep_hit.page, fail_sweep_hit.complete_cycle, scrub_at, superblock, erase_at);
+    if (unit_failed < 0 || (sweep_first >= 0 && unit_failed > sweep_first))
+      error("the sweep did not follow a failed read of the unreadable unit");
+    if (scrub_at < 0 || sweep_first < 0 || scrub_at < sweep_first || scrub_at > sweep_last)
+      error("case not reached: no scrub read while the sweep read the map");
     fail_settle(fail_die, fail_plane, fail_sweep_hit.block, cold_next);
   end
-  if (sweep_at < 0) error("case not reached: the read of the unreadable unit never failed");
+  if (sweep_at < 0) error("case not reached: no sweep of the map was seen");
   err_read_each(done);
   err_wait_mine();
   err_finish(8000);
@@ -488,15 +512,14 @@ endtask
 
 // The state of the mixed error test's known failure, reached on purpose: a
 // program fail on word line 4 of die 0, plane 1, with live units on the word
-// lines below and the die's summary program placed behind it. That summary
-// program is held at its end once issued, so the failed block cannot go
-// quiet, and the rest of the superblock is trimmed so that GC takes it
-// meanwhile. The failed block's summary units are made uncorrectable, and
-// the summary program is released once GC's walk of the superblock has
-// begun, so GC finds that summary unreadable while the block is handled.
+// lines below and the die's summary program placed behind it. Every LPN of
+// the other dies is trimmed and the watermarks are raised, so GC takes the
+// superblock as soon as it closes, and reads take FailSlowRead cycles
+// (+slow_read) from the release of the fail on, so the scrub of the failed
+// block is still running when GC walks the superblock. The failed block's summary units
+// are made uncorrectable, so GC finds that summary unreadable.
 task automatic test_err_fail_retire_state();
   err_op_t hit;
-  err_op_t summary = null;
   err_op_t erases[$];
   longint unsigned keep[$];
   longint unsigned on_block[$];
@@ -506,16 +529,20 @@ task automatic test_err_fail_retire_state();
   longint start;
   longint walk_at = -1;
   longint walked = -1;
+  longint retired_at = -1;
   aqf_pkg::plane_mask_t fail_planes = 2'b10;
+  aqf_pkg::block_mask_t retired;
   int fail_die = 0;
   int wordline = aqf_pkg::Wordlines - 1;
   int superblock;
   int summary_lost = 0;
+  int normal_read = aqf_tb_pkg::flash.t_read;
+  int slow_read = FailSlowRead;
   int unsigned refused;
   bit no_stop = 1'b0;
-  bit watch_stop = 1'b0;
 
   void'($value$plusargs("fail_wordline=%d", wordline));
+  void'($value$plusargs("slow_read=%d", slow_read));
   fail_first = longint'((wordline * aqf_pkg::Dies + fail_die) * aqf_pkg::UnitsPerProgram);
   write_last = longint'(aqf_pkg::Wordlines * aqf_pkg::Dies * aqf_pkg::UnitsPerProgram - 1);
   err_start();
@@ -535,9 +562,10 @@ task automatic test_err_fail_retire_state();
   for (int unit = 0; unit < aqf_pkg::SummaryHandles; unit++)
     aqf_tb_pkg::flash.inject_uncorrectable(fail_die, 1, superblock, aqf_pkg::SummaryPage, unit);
   err_live_on_block(fail_die, 1, superblock, on_block);
-  $display("fail_retire_state: word line %0d of die %0d fails in superblock %0d, %0d live units below it",
+  $display("fail_retire_state: word line %0d of die %0d fails in superblock %0d, %0d live units on the block",
            wordline, fail_die, superblock, on_block.size());
-  if (on_block.size() == 0) error("no live unit below the failing word line");
+  if (on_block.size() <= aqf_pkg::UnitsPerProgram / aqf_pkg::Planes)
+    error("no live unit below the failing word line");
 
   // Only die 0 keeps live data, and GC wants a victim
   for (longint lpn = 0; lpn < next_write; lpn += aqf_pkg::UnitsPerProgram)
@@ -546,49 +574,21 @@ task automatic test_err_fail_retire_state();
   err_wait_mine();
   apb.apb_write(aqf_tb_pkg::RegGcStop, aqf_pkg::Superblocks - 1);
   apb.apb_write(aqf_tb_pkg::RegGcStart, aqf_pkg::Superblocks - 1);
-
-  // The die's summary program is held once it is issued
-  fork
-    begin
-      int scanned = aqf_tb_pkg::flash.log.size();
-      while (summary == null && !watch_stop) begin
-        @(posedge clk);
-        while (scanned < aqf_tb_pkg::flash.log.size() && summary == null) begin
-          err_op_t op = aqf_tb_pkg::flash.log[scanned];
-          scanned++;
-          if (op.op == aqf_pkg::FlashProgram && op.die == fail_die && op.block == superblock &&
-              op.page == aqf_pkg::SummaryPage && !op.finished) begin
-            op.hold_end = 1'b1;
-            summary = op;
-          end
-        end
-      end
-    end
-  join_none
+  fail_set_read_time(slow_read);
   hit.hold_end = 1'b0;
   err_wait_complete(hit);
   apb.apb_write(aqf_tb_pkg::RegPadTimeout, aqf_pkg::DefaultPadTimeout);
   if (hit.status != aqf_pkg::FlashProgramFail)
     error($sformatf("armed program ended %s", hit.status.name()));
 
-  // GC's walk of the superblock begins on the other dies, then the summary
-  // program goes on
+  // GC reads the failed block's summary page, or the log says it is lost,
+  // before the block is retired
   start = cycle;
-  while (walk_at < 0 && cycle - start < 400000) begin
-    wait_cycles(200);
-    walk_at = err2_walk_start(superblock, fail_die, 2'b11, hit.complete_cycle);
-  end
-  watch_stop = 1'b1;
-  $display("fail_retire_state: fail at cycle %0d, summary program %s, GC's walk from cycle %0d",
-           hit.complete_cycle, summary == null ? "never issued" :
-           $sformatf("issued at %0d", summary.issue_cycle), walk_at);
-  if (summary != null) summary.hold_end = 1'b0;
-  if (walk_at < 0) error($sformatf("GC never took superblock %0d", superblock));
-
-  // GC reads the failed block's summary page, or the log says it is lost
-  start = cycle;
-  while (walked < 0 && cycle - start < 400000) begin
+  while ((walked < 0 || retired_at < 0) && cycle - start < FailWaitLimit &&
+         !(walk_at >= 0 && retired_at >= 0 && cycle - start > 100000 &&
+           cycle > (walk_at > retired_at ? walk_at : retired_at) + 100000)) begin
     wait_cycles(1000);
+    if (walk_at < 0) walk_at = err2_walk_start(superblock, fail_die, 2'b11, hit.complete_cycle);
     foreach (aqf_tb_pkg::flash.log[i]) begin
       err_op_t op = aqf_tb_pkg::flash.log[i];
       if (op.op == aqf_pkg::FlashRead && !op.to_host && op.die == fail_die && op.planes[1] &&
@@ -602,10 +602,15 @@ task automatic test_err_fail_retire_state();
       if (err_records[r].kind == aqf_pkg::ErrSummaryLost && err_records[r].block == superblock)
         summary_lost++;
     if (summary_lost != 0 && walked < 0) walked = cycle;
+    err_retired(superblock, retired);
+    if ((retired & err2_block_bits(fail_die, fail_planes)) != '0 && retired_at < 0)
+      retired_at = cycle;
   end
-  $display("fail_retire_state: failed block's summary read at %0d, %0d summary-lost records",
-           walked, summary_lost);
-  if (walked < 0) error("case not reached: the failed block's summary page was never found unreadable");
+  fail_set_read_time(normal_read);
+  $display("fail_retire_state: fail at cycle %0d, GC's walk from %0d, failed block's summary read at %0d, %0d summary-lost records, block retired by %0d",
+           hit.complete_cycle, walk_at, walked, summary_lost, retired_at);
+  if (walked < 0 || (retired_at >= 0 && walked > retired_at))
+    error("case not reached: GC did not find the failed block's summary unreadable before its retirement");
 
   err_collect(superblock, keep, 0, hit.complete_cycle, erases);
   err_reg_read(aqf_tb_pkg::RegEraseRefused, refused);

@@ -3,7 +3,7 @@
 AXI_TESTS_SMALL := \
   edge_axi_transient:1:+max_cycles=3000000,+quiet \
   edge_axi_error_rewrite:1:+max_cycles=1500000,+quiet,+axi_stall=10 \
-  edge_axi_fatal:1:+max_cycles=4000000,+quiet
+  edge_axi_fatal:1:+max_cycles=2500000,+quiet
 
 .PHONY: test-top-axi
 
