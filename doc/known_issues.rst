@@ -117,6 +117,18 @@ Failing tests and missed targets
        ``STATUS.FATAL`` never sets, and the commands that need the line
        never complete, so the test stops when its wait for the fatal error
        runs out.
+   * - ``small.err_fail_retire_state.1``
+     - The test fails its own check that GC found the failed block's
+       summary unreadable before the block was retired, so the state of
+       ``small.err_mixed.1`` is not reached. With the fail on word line 4
+       of die 0 and reads of 3,000 cycles, the scrub of the block's 48 live
+       units ran first, and GC's walk of the superblock began at cycle
+       159,924 as the block was retired (seen at 159,990), so GC never read
+       that summary page and no summary-lost record was logged. With reads
+       of 400 cycles the walk began at 35,120 and the retirement was seen
+       at 35,797. In both runs the invariants, the map check of retired
+       blocks and the reads are clean. The scrub seems to run before GC's
+       next victim, which the interface specification does not state.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
        random traffic from cycle 37,830. Program issue stops on every die
@@ -396,7 +408,11 @@ Known weaknesses
      - A scrub runs beside the victim and takes free slots ahead of it,
        but has no slots of its own. If every slot holds a victim unit that
        waits for the GC stream while the GC stream waits for the scrub, GC
-       still stalls. No unit test runs a scrub during a map sweep.
+       still stalls. No unit test runs a scrub during a map sweep. At the
+       top level ``rec_scrub_map_sweep`` runs one (a scrub read of the failed
+       block while the sweep reads the map) and ``rec_scrub_slots_busy``
+       runs a scrub beside a victim holding 70 owned handles over its base,
+       and both pass, but neither makes every slot wait for the GC stream.
    * - Map sweep length
      - A victim with a unit whose summary and spare are both unreadable gets
        a sweep of the whole map before its erase, about 1.9G lookups (at

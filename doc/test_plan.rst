@@ -421,11 +421,13 @@ then quiesces.
        ``CTRL.ENABLE`` is written again, and ``host_cmd_ready_o`` low from
        then on. Each read of the line is answered with an error, 9 a
        request, none is sent after the fatal response, with one kind 6
-       record each and one kind 8 record a request. ``GC_STATUS`` falls,
-       the credit balance reads 0 and no GC read is issued for 50,000
-       cycles after. After a quiesce the map walk and the valid counts
-       agree with the model, and only the unaccepted commands and the
-       failed write hold write handles
+       record each and one kind 8 record a request. The credit balance
+       reads 0, GC reads no superblock after the fatal error that it had
+       not read in the 20,000 cycles before, and ``GC_STATUS`` falls within
+       300,000 cycles, because the victim in collection needs no failed
+       line and GC finishes it as under a quiesce. After a quiesce the map
+       walk and the valid counts agree with the model, and only the
+       unaccepted commands and the failed write hold write handles
    * - ``edge_apb_reset``
      - APB reads and writes whose setup phase is sampled in reset, at the
        first and second edge after ``rst_ni`` rises and at the third, one
@@ -770,17 +772,18 @@ is back.
        purpose (listed in ``dv/tests/tests_fail.mk``). Cold writes one at a
        time fill a superblock, and the program of word line 4
        (``+fail_wordline``) on die 0, which has live units on the word
-       lines below, fails on plane 1 and is held while the die's summary
-       program is placed behind it. The failed block's summary units are
-       made uncorrectable, every LPN of the other dies is trimmed and the
-       watermarks are raised. Once issued, the die's summary program is
-       held at its end until GC's walk of the superblock has begun, so
-       the failed block cannot go quiet before GC reaches it
-     - GC reads the failed block's summary page after the fail, or the log
-       holds a summary-lost record for the superblock (else the case was
-       not reached). After GC of the superblock and a quiesce, no map entry
-       points into a retired block, every LPN reads back and the
-       invariants hold
+       lines below, fails on plane 1 and is held while the stream places
+       behind it. The failed block's summary units are made uncorrectable,
+       every LPN of the other dies is trimmed and the watermarks are
+       raised, so GC takes the superblock as soon as it closes. From the
+       release of the fail on, reads take 3,000 cycles (``+slow_read``), so
+       that the scrub of the failed block is meant to be still running
+       when GC walks the superblock
+     - GC reads the failed block's summary page, or the log holds a
+       summary-lost record for the superblock, before the block reads
+       retired (else the case was not reached). After GC of the superblock
+       and a quiesce, no map entry points into a retired block, every LPN
+       reads back and the invariants hold
 
 Register tests
 --------------

@@ -54,6 +54,10 @@ class aqf_ref_model;
   longint          next_order;
   longint unsigned pending_tokens[int][$];
 
+  // Map lines whose DRAM reads fail for good, by line (LPN / 8). A command
+  // that needs one of their entries completes with internal error.
+  bit              failed_lines[longint unsigned];
+
   // Results
   int    errors;
   string failures[$];
@@ -69,11 +73,7 @@ class aqf_ref_model;
   longint flash_deliveries;
   longint copy_deliveries;
   longint zero_deliveries;
-  longint status_count[8];
-
-  // Map lines whose DRAM requests fail for good, by line (LPN / 8). A
-  // command that needs one of their entries completes with internal error.
-  bit     failed_lines[longint unsigned];
+  longint status_count[5];
   longint write_units;
   longint max_in_flight;
 

@@ -410,7 +410,6 @@ task automatic test_edge_axi_fatal();
   longint start;
   longint fatal_seen = -1;
   longint fatal_response = -1;
-  longint gc_stopped = -1;
   longint last_collecting = -1;
   longint balance;
   longint unsigned failed_tokens[$];
@@ -423,7 +422,7 @@ task automatic test_edge_axi_fatal();
   int kind6 = 0;
   int kind8 = 0;
   int gc_reads_after = 0;
-  int flash_seen;
+  bit collecting[int];
   bit ready_watch_on = 1'b0;
   int ready_high = 0;
 
@@ -523,25 +522,34 @@ task automatic test_edge_axi_fatal();
     error($sformatf("%0d commands completed with internal error, 3 needed the failed line",
                     ref_model.status_count[4]));
 
-  // GC stops and the pacing is cleared
+  // GC takes no new victim: after the fatal error it reads only
+  // superblocks it read in the 20,000 cycles before, and the pacing is
+  // cleared
+  axi_read_credit(balance);
+  if (balance != 0) error($sformatf("credit balance %0d after the fatal error", balance));
+  wait_cycles(50000);
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[i];
+    if (op.op != aqf_pkg::FlashRead || op.to_host) continue;
+    if (op.issue_cycle <= fatal_seen && op.issue_cycle > fatal_seen - 20000)
+      collecting[op.block] = 1'b1;
+    else if (op.issue_cycle > fatal_seen && !collecting.exists(op.block)) gc_reads_after++;
+  end
+  $display("edge_axi_fatal: GC read %0d superblocks in the 20,000 cycles before the fatal error, %0d reads of others after it",
+           collecting.num(), gc_reads_after);
+  if (gc_reads_after != 0)
+    error($sformatf("GC took a new victim after the fatal error: %0d reads of other superblocks",
+                    gc_reads_after));
+
+  // The victim in collection is finished, as under a quiesce, because
+  // nothing of it needs the failed line
   start = cycle;
   do begin
     apb_read_value(AxiRegGcStatus, gc_status);
     if (gc_status[0]) wait_cycles(1000);
-  end while (gc_status[0] && cycle - start < 1500000);
-  if (gc_status[0]) error("GC still collecting 1,500,000 cycles after the fatal error");
-  gc_stopped = cycle;
-  flash_seen = aqf_tb_pkg::flash.log.size();
-  axi_read_credit(balance);
-  if (balance != 0) error($sformatf("credit balance %0d after the fatal error", balance));
-  wait_cycles(50000);
-  for (int i = flash_seen; i < aqf_tb_pkg::flash.log.size(); i++)
-    if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashRead && !aqf_tb_pkg::flash.log[i].to_host)
-      gc_reads_after++;
-  apb_read_value(AxiRegGcStatus, gc_status);
-  if (gc_status[0] || gc_reads_after != 0)
-    error($sformatf("GC took a victim after the fatal error: GC_STATUS %0d, %0d GC reads",
-                    gc_status[0], gc_reads_after));
+  end while (gc_status[0] && cycle - start < 300000);
+  if (gc_status[0])
+    error("GC still collecting 350,000 cycles after the fatal error, with no read of the failed line");
 
   // The log: one kind 6 record per error response of the line, one kind 8
   edge_read_log();
@@ -576,8 +584,8 @@ task automatic test_edge_axi_fatal();
   do begin
     apb_read_value(aqf_tb_pkg::RegStatus, status);
     if (!status[aqf_tb_pkg::StatusQuiesced]) wait_cycles(500);
-  end while (!status[aqf_tb_pkg::StatusQuiesced] && cycle - start < 1000000);
-  if (!status[aqf_tb_pkg::StatusQuiesced]) error("no quiesce after the fatal error");
+  end while (!status[aqf_tb_pkg::StatusQuiesced] && cycle - start < 300000);
+  if (!status[aqf_tb_pkg::StatusQuiesced]) error("no quiesce 300,000 cycles after the fatal error");
   else axi_fatal_invariants(failed_tokens);
   if (ready_high != 0)
     error($sformatf("host_cmd_ready_o high on %0d cycles after the fatal error", ready_high));

@@ -557,7 +557,13 @@ task automatic test_err_fail_retire_state();
     rec_write_serial(next_write, fail_first + aqf_pkg::UnitsPerProgram - 1, no_stop);
   join
   superblock = hit.block;
-  rec_write_serial(next_write, write_last, no_stop);
+
+  // Behind a held fail below the last word line the stream places only the
+  // die's next word line, so the rest waits for the release
+  if (wordline + 1 < aqf_pkg::Wordlines)
+    rec_write_serial(next_write, fail_first + aqf_pkg::Dies * aqf_pkg::UnitsPerProgram +
+                                 aqf_pkg::UnitsPerProgram - 1, no_stop);
+  else rec_write_serial(next_write, write_last, no_stop);
   wait_cycles(RecQueueMargin);
   for (int unit = 0; unit < aqf_pkg::SummaryHandles; unit++)
     aqf_tb_pkg::flash.inject_uncorrectable(fail_die, 1, superblock, aqf_pkg::SummaryPage, unit);
@@ -580,6 +586,7 @@ task automatic test_err_fail_retire_state();
   apb.apb_write(aqf_tb_pkg::RegPadTimeout, aqf_pkg::DefaultPadTimeout);
   if (hit.status != aqf_pkg::FlashProgramFail)
     error($sformatf("armed program ended %s", hit.status.name()));
+  rec_write_serial(next_write, write_last, no_stop);
 
   // GC reads the failed block's summary page, or the log says it is lost,
   // before the block is retired
