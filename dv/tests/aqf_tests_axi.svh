@@ -533,7 +533,12 @@ task automatic test_edge_axi_fatal();
     if (op.op != aqf_pkg::FlashRead || op.to_host) continue;
     if (op.issue_cycle <= fatal_seen && op.issue_cycle > fatal_seen - 20000)
       collecting[op.block] = 1'b1;
-    else if (op.issue_cycle > fatal_seen && !collecting.exists(op.block)) gc_reads_after++;
+    else if (op.issue_cycle > fatal_seen && !collecting.exists(op.block)) begin
+      gc_reads_after++;
+      if (gc_reads_after <= 5)
+        $display("edge_axi_fatal: read of superblock %0d page %0d die %0d issued at cycle %0d, after the fatal error",
+                 op.block, op.page, op.die, op.issue_cycle);
+    end
   end
   $display("edge_axi_fatal: GC read %0d superblocks in the 20,000 cycles before the fatal error, %0d reads of others after it",
            collecting.num(), gc_reads_after);
