@@ -422,8 +422,9 @@ then quiesces.
        then on. Each read of the line is answered with an error, 9 a
        request, none is sent after the fatal response, with one kind 6
        record each and one kind 8 record a request. The credit balance
-       reads 0, GC reads no superblock after the fatal error that it had
-       not read in the 20,000 cycles before, and ``GC_STATUS`` falls within
+       reads 0, GC reads no superblock after the fatal error that was
+       neither a victim then (``TBL_*`` state) nor read in the 20,000
+       cycles before, and ``GC_STATUS`` falls within
        300,000 cycles, because the victim in collection needs no failed
        line and GC finishes it as under a quiesce. After a quiesce the map
        walk and the valid counts agree with the model, and only the

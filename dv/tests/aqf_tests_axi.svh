@@ -474,6 +474,13 @@ task automatic test_edge_axi_fatal();
     error("STATUS.FATAL never set after a line failed every read");
     finish_test();
   end
+
+  // Superblocks in victim state at the fatal error may still be read
+  for (int sb = 0; sb < aqf_pkg::Superblocks; sb++) begin
+    aqf_pkg::sb_state_e state;
+    err_state(sb, state);
+    if (state == aqf_pkg::SbVictim) collecting[sb] = 1'b1;
+  end
   foreach (dram.read_log[i])
     if (dram.read_log[i].addr == addr) begin
       line_reads++;
@@ -522,9 +529,9 @@ task automatic test_edge_axi_fatal();
     error($sformatf("%0d commands completed with internal error, 3 needed the failed line",
                     ref_model.status_count[4]));
 
-  // GC takes no new victim: after the fatal error it reads only
-  // superblocks it read in the 20,000 cycles before, and the pacing is
-  // cleared
+  // GC takes no new victim: after the fatal error it reads only the
+  // superblocks that were victims then or that it read in the 20,000 cycles
+  // before, and the pacing is cleared
   axi_read_credit(balance);
   if (balance != 0) error($sformatf("credit balance %0d after the fatal error", balance));
   wait_cycles(50000);
@@ -540,7 +547,7 @@ task automatic test_edge_axi_fatal();
                  op.block, op.page, op.die, op.issue_cycle);
     end
   end
-  $display("edge_axi_fatal: GC read %0d superblocks in the 20,000 cycles before the fatal error, %0d reads of others after it",
+  $display("edge_axi_fatal: %0d superblocks were victims at the fatal error or read by GC in the 20,000 cycles before, %0d reads of others after it",
            collecting.num(), gc_reads_after);
   if (gc_reads_after != 0)
     error($sformatf("GC took a new victim after the fatal error: %0d reads of other superblocks",
