@@ -392,20 +392,26 @@ then quiesces.
        or 7 per error response, none of kind 8, ``STATUS.FATAL`` and
        ``IRQ_STATUS`` bit 4 clear, both codes injected, and the invariants
    * - ``edge_axi_error_rewrite``
-     - LPNs 1,000 and 1,001 written, the line's write-back held in the
-       DRAM model and set to fail once with SLVERR. While it is held, LPNs
-       1,000 and 1,005 are written again and 256 other lines are read, so
-       the line is updated and pushed out again. Then the answer, more
+     - Four rounds, on the lines of LPNs 1,000, 1,200, 1,400 and 1,600.
+       Two LPNs of the line are written, and the line's write-back is held
+       in the DRAM model and set to fail once (SLVERR, then DECERR) or
+       twice in a row (each code). While it is held, the first LPN and the
+       line's sixth are written again and 256 other lines are read, so
+       the line is updated and pushed out again. Then the answers, more
        evictions and reads of every LPN of the line, with 10% AXI ready
        stalls
-     - The first answer is SLVERR and a later write of the line is
-       answered OKAY. The updates complete before that answer and a read
-       of the line follows the OKAY (else the case was not reached). No
-       two writes of the line are outstanding and the line is not read
-       before its OKAY (DRAM model). After a quiesce ``MAP_DATA`` and DRAM
-       hold the same entry, newer than the first write-back's, no older
-       copy of the line lands after the newest, the reads return the
-       model's data, one kind 7 record, and the invariants
+     - The first answer has the injected code, as many error answers as
+       injected come before an OKAY, the updates complete before the first
+       answer and a read of the line follows the OKAY (else the case was
+       not reached). No two writes of the line are outstanding and the
+       line is not read before its OKAY (DRAM model). After a quiesce
+       ``MAP_DATA`` (read at the end of the round) and DRAM hold the same
+       entry, newer than the first write-back's, no older copy of the line
+       lands after the newest, the reads return the model's data, one
+       kind 7 record per error answer, and the invariants. Whether the
+       retry itself carries the update depends on whether the line left
+       the cache, which the ports do not show, so the retry's data is only
+       printed
    * - ``edge_axi_fatal``
      - 2,400 LPNs written, the watermarks at 30 and 31 so that GC always
        collects, and random writes and reads on that range until three
