@@ -580,8 +580,10 @@ and swaps, the compare-and-swaps of a re-issue after a program fail and
 0xFFFFFFFE in ``MAP_DATA`` with ``APPLIED`` 0. Every accepted command gets
 its completion and no read returns wrong data. A request on another line can fail later as
 well, each with its own count and its own record of kind 8. Only a reset
-recovers the block, because a quiesce or a format needs every dirty line
-written back and never finishes while a failed copy is pinned.
+recovers the block. A quiesce or a format needs every dirty line written
+back and never finishes while a failed copy is pinned, and a quiesce also
+needs GC without a victim, so it never finishes while GC holds the victim
+it kept at the fatal error.
 
 Map in NAND (/C)
 ----------------
