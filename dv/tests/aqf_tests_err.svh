@@ -985,9 +985,12 @@ task automatic test_err_host_uncorrectable();
   int unsigned count;
   int record;
 
+  // LPN 132 is written by the command of LPNs 132 to 139, which is still in
+  // flight when the flushes are accepted, so the second flush covers it
   err_start();
   err_write_range(100, 64, 8);
   err_send(aqf_pkg::HostFlush, 100, 32);
+  err_send(aqf_pkg::HostFlush, 132, 32);
   err_wait_mine();
   err_make_unreadable(bad, done);
 
