@@ -1,7 +1,8 @@
 // Write-back candidate of the map engine /C: a dirty line whose page has no
 // write-back in flight. A set that blocks the no-way queue goes first, then
 // the lines that are next in line for eviction, and any dirty line on a
-// quiesce. The pick is registered, so a candidate is a cycle old.
+// quiesce. The pick is registered, so a candidate is a cycle old. Every
+// dirty segment of the candidate's page is cleaned in the same write-back.
 
 `include "aqf_assert.svh"
 
@@ -45,14 +46,6 @@ module aqf_mapc_cand
   line_t                      pick_line;
   logic  [LineCountWidth-1:0] dirty_count;
   logic  [LineCountWidth-1:0] dirty_count_q;
-
-  function automatic set_t set_of(line_t line);
-    return set_t'(line >> WayWidth);
-  endfunction
-
-  function automatic logic [1:0] line_index(line_t line);
-    return 2'({tag_i[line], set_of(line)});
-  endfunction
 
   function automatic tpage_t line_page(line_t line);
     return tpage_t'({tag_i[line], line[LineWidth-1:WayWidth]} >> 2);
@@ -106,6 +99,8 @@ module aqf_mapc_cand
     end
   end
 
+  assign candidate_clean_o = 4'hF;
+
   always_comb begin
     dirty_count = '0;
     for (int unsigned line = 0; line < Lines; line++) begin
@@ -117,12 +112,10 @@ module aqf_mapc_cand
     if (!rst_ni) begin
       candidate_valid_o <= 1'b0;
       candidate_page_o  <= '0;
-      candidate_clean_o <= '0;
       dirty_count_q     <= '0;
     end else begin
       candidate_valid_o <= wb_enable_i && pick_found;
       candidate_page_o  <= line_page(pick_line);
-      candidate_clean_o <= quiesce_i ? 4'hF : 4'(1) << line_index(pick_line);
       dirty_count_q     <= dirty_count;
     end
   end
