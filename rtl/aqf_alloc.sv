@@ -160,6 +160,9 @@ module aqf_alloc
     output pua_t          map_placed_o,
     output logic          map_passed_valid_o,
     output pua_t          map_passed_o,
+    // Pages of a failed map-stream program, sent again by the map engine
+    output logic          map_failed_valid_o,
+    output pua_t          map_failed_o,
     // One map-stream handle released after its program passed
     output logic          map_data_release_o
 );
@@ -461,6 +464,8 @@ module aqf_alloc
       .reunit_o            (reunit),
       .reunit_owned_o      (reunit_owned),
       .reunit_carry_o      (reunit_carry),
+      .map_failed_valid_o  (map_failed_valid_o),
+      .map_failed_o        (map_failed_o),
       .reissue_done_valid_o(reissue_done_valid_o),
       .reissue_done_ready_i(reissue_done_ready_i),
       .reissue_handles_o   (reissue_handles_o),

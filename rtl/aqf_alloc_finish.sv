@@ -215,7 +215,12 @@ module aqf_alloc_finish
 
   assign fin_hdr = fin_hdr_i[fin_channel_q];
 
-  // Passed programs
+  // Passed programs. The pages of a map-stream program pass on every plane
+  // that neither failed nor was taken over, whatever the other planes did.
+  plane_mask_t map_good;
+
+  assign map_good = cpl_hdr.planes & ~cpl_taken & ~(cpl_pass_q ? '0 : cpl_planes_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       passed_valid_o        <= 1'b0;
@@ -234,12 +239,12 @@ module aqf_alloc_finish
       passed_gen_o <= fin_hdr.gen;
       passed_epoch_o <= fin_hdr.epoch;
       nand_programmed_o <= (cpl_fire && cpl_pass_q) ? cpl_hdr.count : '0;
-      map_pass_valid_o      <= cpl_fire && cpl_pass_q && (cpl_stream == stream_t'(StreamMap)) &&
-                               !cpl_hdr.summary;
+      map_pass_valid_o      <= cpl_fire && (cpl_stream == stream_t'(StreamMap)) &&
+                               !cpl_hdr.summary && (map_good != '0);
       map_pass_superblock_o <= cpl_hdr.superblock;
       map_pass_die_o <= cpl_die;
       map_pass_page_o <= cpl_hdr.page;
-      map_pass_planes_o <= cpl_hdr.planes;
+      map_pass_planes_o <= map_good;
     end
   end
 

@@ -2,7 +2,9 @@
 // error handler, or for one slot of a takeover, it walks the slot's beats in
 // order, reads those on the chosen planes from the channel's unit store and
 // hands data units back to placement for the GC stream. The handles of a
-// summary program are kept for the scrub.
+// summary program are kept for the scrub. Units of a map-stream program are
+// not placed again here: the map engine sends the page again from the same
+// handles, so we only name each failed page by the PUA of its unit 0.
 
 `include "aqf_assert.svh"
 
@@ -62,6 +64,10 @@ module aqf_alloc_reissue
     output gc_unit_t reunit_o,
     output logic     reunit_owned_o,
     output carry_t   reunit_carry_o,
+
+    // Failed map-stream pages, by the PUA of unit 0
+    output logic map_failed_valid_o,
+    output pua_t map_failed_o,
 
     // Units that now wait for a new program
     output logic   carry_add_o,
@@ -146,7 +152,13 @@ module aqf_alloc_reissue
   assign rd_addr_o = '{slot: pool_q, beat: program_unit_t'(beat_q)};
   assign step = walking && (!beat_fail || (rd_valid_o && rd_ready_i));
 
-  assign unit_push = rd_data_valid_i && wait_q && !hdr_q.summary && (rd_data_i.unit.lpn != PadLpn);
+  logic map_slot;
+  logic map_beat;
+
+  assign map_slot  = (hdr_q.stream == stream_t'(StreamMap));
+  assign map_beat  = rd_data_valid_i && wait_q && !hdr_q.summary && map_slot;
+  assign unit_push = rd_data_valid_i && wait_q && !hdr_q.summary && !map_slot &&
+                     (rd_data_i.unit.lpn != PadLpn);
 
   // A host unit keeps the epoch of its first program
   carry_t carry;
@@ -208,8 +220,11 @@ module aqf_alloc_reissue
   assign read_done = active_q && !loading && !walking && !wait_q;
   assign placed = read_done && !take_q && !reunit_valid_o && !done_q;
   assign take_read_done_o = read_done && take_q;
-  assign finish_o = done_q && drained_q && finish_ok_i;
-  assign drain_req_o = done_q && !drained_q;
+  // No map entry names a map-stream unit, so such a slot needs no drain of
+  // late lookups. Waiting for one could hang, because a host read in the map
+  // engine can wait for a write-back whose program is this slot's.
+  assign finish_o = done_q && (drained_q || map_slot) && finish_ok_i;
+  assign drain_req_o = done_q && !drained_q && !map_slot;
   assign reissue_ready_o = enable_i && !active_q && !take_start_i;
   assign reissue_done_valid_o = placed && (settle_q == 2'd2);
   assign reissue_handles_o = handles_q;
@@ -236,6 +251,8 @@ module aqf_alloc_reissue
       drained_q <= 1'b0;
       take_q    <= 1'b0;
       settle_q  <= '0;
+      map_failed_valid_o <= 1'b0;
+      map_failed_o       <= '0;
       for (int unsigned p = 0; p < Planes; p++) begin
         for (int unsigned index = 0; index < SummaryHandles; index++) begin
           handles_q[p][index] <= '0;
@@ -309,6 +326,9 @@ module aqf_alloc_reissue
         handles_q[rd_q.pua.plane][rd_q.pua.unit] <= rd_data_i.unit.handle;
       end
 
+      map_failed_valid_o <= map_beat && (rd_q.pua.unit == '0) && (rd_data_i.unit.lpn != PadLpn);
+      map_failed_o       <= rd_q.pua;
+
       if (!placed) begin
         settle_q <= '0;
       end else if (settle_q != 2'd2) begin
@@ -334,6 +354,6 @@ module aqf_alloc_reissue
   `AQF_ASSERT_NEVER_FULL_PUSH(reissue_reunit_full, unit_push, !unit_push_ready, clk_i, rst_ni)
   `AQF_ASSERT(reissue_data_expected, rd_data_valid_i |-> wait_q, clk_i, rst_ni)
   `AQF_ASSERT(reissue_take_idle, take_start_i |-> !active_q, clk_i, rst_ni)
-  `AQF_ASSERT(reissue_finish_drained, finish_o |-> drained_q, clk_i, rst_ni)
+  `AQF_ASSERT(reissue_finish_drained, finish_o |-> (drained_q || map_slot), clk_i, rst_ni)
 
 endmodule

@@ -156,9 +156,14 @@ module aqf_alloc_take
 
   assign take_done_valid_o = (state_q == TakeDone);
   assign take_summary_o = summary_q;
-  assign drain_req_o = (state_q == TakeDrain);
+  // A map-stream takeover needs no drain of late lookups, as in the re-issue
+  // reader
+  logic drain_skip;
+
+  assign drain_skip = (stream_q == stream_t'(StreamMap));
+  assign drain_req_o = (state_q == TakeDrain) && !drain_skip;
   assign done_o = take_done_valid_o && take_done_ready_i;
-  assign hide_o = drain_req_o && drain_ack_i;
+  assign hide_o = (state_q == TakeDrain) && (drain_ack_i || drain_skip);
   assign busy_o = (state_q != TakeIdle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,7 +241,7 @@ module aqf_alloc_take
           end
         end
         TakeDrain: begin
-          if (drain_ack_i) begin
+          if (hide_o) begin
             state_q  <= TakeFinish;
             finish_q <= '0;
           end

@@ -91,6 +91,8 @@ module aqf_core_map_c
     input  pua_t          map_placed_i,
     input  logic          map_passed_valid_i,
     input  pua_t          map_passed_i,
+    input  logic          map_failed_valid_i,
+    input  pua_t          map_failed_i,
     input  logic          map_release_i
 );
 
@@ -197,7 +199,9 @@ module aqf_core_map_c
       .map_placed_valid_i(map_placed_valid_i),
       .map_placed_i      (map_placed_i),
       .map_passed_valid_i(map_passed_valid_i),
-      .map_passed_i      (map_passed_i)
+      .map_passed_i      (map_passed_i),
+      .map_failed_valid_i(map_failed_valid_i),
+      .map_failed_i      (map_failed_i)
   );
 
   assign map_unit_o = '{handle: map_unit.handle, lpn: map_unit.lpn, seq: map_unit.seq};

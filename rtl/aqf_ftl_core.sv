@@ -394,6 +394,8 @@ module aqf_ftl_core
   pua_t          map_placed;
   logic          map_passed_valid;
   pua_t          map_passed;
+  logic          map_failed_valid;
+  pua_t          map_failed;
   logic          map_data_release;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -663,6 +665,8 @@ module aqf_ftl_core
         .map_placed_i      (map_placed),
         .map_passed_valid_i(map_passed_valid),
         .map_passed_i      (map_passed),
+        .map_failed_valid_i(map_failed_valid),
+        .map_failed_i      (map_failed),
         .map_release_i     (map_data_release)
     );
 
@@ -854,6 +858,8 @@ module aqf_ftl_core
       .map_placed_o        (map_placed),
       .map_passed_valid_o  (map_passed_valid),
       .map_passed_o        (map_passed),
+      .map_failed_valid_o  (map_failed_valid),
+      .map_failed_o        (map_failed),
       .map_data_release_o  (map_data_release)
   );
 

@@ -84,7 +84,9 @@ module aqf_map_nand
     input  logic      map_placed_valid_i,
     input  pua_t      map_placed_i,
     input  logic      map_passed_valid_i,
-    input  pua_t      map_passed_i
+    input  pua_t      map_passed_i,
+    input  logic      map_failed_valid_i,
+    input  pua_t      map_failed_i
 );
 
   typedef enum logic [1:0] {
@@ -535,7 +537,9 @@ module aqf_map_nand
       .map_placed_valid_i(map_placed_valid_i && init_done_q),
       .map_placed_i      (map_placed_i),
       .map_passed_valid_i(map_passed_valid_i && init_done_q),
-      .map_passed_i      (map_passed_i)
+      .map_passed_i      (map_passed_i),
+      .map_failed_valid_i(map_failed_valid_i && init_done_q),
+      .map_failed_i      (map_failed_i)
   );
 
   // Die requests and buffer commands

@@ -1,14 +1,15 @@
 // Write-back batcher of the map engine /C. A context takes one translation
-// page and the segments to clean in it: the line to evict, or every dirty
-// segment on a quiesce or of a page never written. It reads the page's
-// directory entry, probes the four segments in the cache and pins the dirty
-// ones to clean. Each segment gets a fresh owned handle, filled from the
-// segment RAM by the copy engine when it is pinned and read from the page's
-// current NAND copy when it is not. A dirty segment left out stays dirty, so
-// its newer entries go out in a later write-back. The four handles go to the
-// allocator's map stream, and the directory entry is written when the
-// program has passed. Until then a copied segment is not loaded again,
-// because its old NAND copy is stale.
+// page and the segments to clean in it, normally every dirty one. It reads
+// the page's directory entry, probes the four segments in the cache and pins
+// the dirty ones to clean. Each segment gets a fresh owned handle, filled
+// from the segment RAM by the copy engine when it is pinned and read from
+// the page's current NAND copy when it is not. A segment that becomes dirty
+// later stays dirty, so its newer entries go out in a later write-back. The
+// four handles go to the allocator's map stream, and the directory entry is
+// written when the program has passed. If the program fails, the allocator
+// gives the handles back and the page goes out again. Until the directory
+// is written a copied segment is not loaded again, because its old NAND
+// copy is stale.
 
 `include "aqf_assert.svh"
 
@@ -68,7 +69,9 @@ module aqf_mapc_wb
     input  logic      map_placed_valid_i,
     input  pua_t      map_placed_i,
     input  logic      map_passed_valid_i,
-    input  pua_t      map_passed_i
+    input  pua_t      map_passed_i,
+    input  logic      map_failed_valid_i,
+    input  pua_t      map_failed_i
 );
 
   typedef enum logic [2:0] {
@@ -423,6 +426,16 @@ module aqf_mapc_wb
           end
         end
       end
+
+      // A failed page goes out again from the same handles, which the
+      // allocator gives back unchanged. The directory keeps its old entry.
+      if (map_failed_valid_i) begin
+        for (int unsigned index = 0; index < WbContexts; index++) begin
+          if ((state_q[index] == CtxPassed) && (pua_q[index] == map_failed_i)) begin
+            state_q[index] <= CtxGather;
+          end
+        end
+      end
       if (dir_write_valid_o && dir_write_ready_i) begin
         state_q[finish_context] <= CtxIdle;
       end
@@ -445,6 +458,8 @@ module aqf_mapc_wb
   `AQF_ASSERT(placed_expected, !map_placed_valid_i || placed_valid, clk_i, rst_ni)
   `AQF_ASSERT(placed_in_order, !map_placed_valid_i || (state_q[placed_context] == CtxPlaced),
               clk_i, rst_ni)
+  `AQF_ASSERT(pass_and_fail_apart, !(map_passed_valid_i && map_failed_valid_i &&
+                                      (map_passed_i == map_failed_i)), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(map_unit_valid_known, map_unit_valid_o, clk_i, rst_ni)
 
 endmodule

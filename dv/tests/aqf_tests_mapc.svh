@@ -14,6 +14,7 @@ endfunction
 // the directory must hold once the block is quiesced), and checks the rules
 // that are visible at the flash ports:
 // - one program of a translation page in flight at a time,
+// - a page on a plane whose program failed keeps its last passed location,
 // - no erase of the block that holds a page's current copy,
 // - no read into a handle of an unprogrammed unit of a block that held
 //   map units, and no read of a map unit that completes uncorrectable.
@@ -141,15 +142,18 @@ function automatic void mapc_complete(aqf_tb_pkg::aqf_flash_op op);
   if (mapc_trace)
     $display("map trace: [%0d] program id %0d die %0d block %0d page %0d ends %s", cycle, op.cmd_id,
              op.die, op.block, op.page, op.status.name());
-  if (op.status != aqf_pkg::FlashPass) begin
+  if (op.status != aqf_pkg::FlashPass && op.status != aqf_pkg::FlashProgramFail) begin
     error($sformatf("map program on die %0d block %0d page %0d ended with status %s", op.die,
                     op.block, op.page, op.status.name()));
     return;
   end
+  // Pages on a failed plane are written again elsewhere, and the directory
+  // keeps their old copy until then
   foreach (op.beats[b]) begin
     int page = mapc_page_of_spare(op.beats[b].lpn);
     aqf_pkg::pua_t pua = mapc_beat_pua(op, b);
     if (page < 0 || pua.unit != 0) continue;
+    if (op.status == aqf_pkg::FlashProgramFail && op.fail_planes[pua.plane]) continue;
     mapc_location[page] = aqf_pkg::pua_to_entry(pua);
     mapc_pass_cycle[page] = op.complete_cycle;
   end

@@ -91,6 +91,8 @@ module tb_mapc;
   pua_t                       map_placed;
   logic                       map_passed_valid;
   pua_t                       map_passed;
+  logic                       map_failed_valid;
+  pua_t                       map_failed;
 
   aqf_map_nand dut (
       .clk_i             (clk),
@@ -148,7 +150,9 @@ module tb_mapc;
       .map_placed_valid_i(map_placed_valid),
       .map_placed_i      (map_placed),
       .map_passed_valid_i(map_passed_valid),
-      .map_passed_i      (map_passed)
+      .map_passed_i      (map_passed),
+      .map_failed_valid_i(map_failed_valid),
+      .map_failed_i      (map_failed)
   );
 
   // Test state
@@ -158,6 +162,10 @@ module tb_mapc;
   int pass_min = 100;
   int pass_span = 500;
   bit pass_hold = 0;
+  // Percentage of map programs that fail instead of passing
+  int fail_percent = 0;
+  int fails = 0;
+  int resent = 0;
   bit traffic = 0;
   int offer = 50;
   int ctx_next = 1;
@@ -191,6 +199,10 @@ module tb_mapc;
   int page_dir[int];
   int writebacks[int];
   int passes[int];
+  // Handles and images of a failed page, which must come back unchanged
+  bit failed_pages[int];
+  handle_t failed_handles[int];
+  word_t failed_words[longint];
   int next_page_slot = 0;
   int die_reads = 0;
   int stale_unit = -1;
@@ -218,6 +230,9 @@ module tb_mapc;
     unit_group.delete();
     page_busy.delete();
     page_dir.delete();
+    failed_pages.delete();
+    failed_handles.delete();
+    failed_words.delete();
     for (int p = 0; p < MapPorts; p++) begin
       expected[p].delete();
       req_queue[p].delete();
@@ -247,6 +262,7 @@ module tb_mapc;
       map_unit_ready   <= 1'b0;
       map_placed_valid <= 1'b0;
       map_passed_valid <= 1'b0;
+      map_failed_valid <= 1'b0;
     end else begin
       // Accepted requests update the reference in acceptance order
       for (int p = 0; p < MapPorts; p++) begin
@@ -421,6 +437,7 @@ module tb_mapc;
       // Allocator map stream: groups of four, placed in order, passed later
       map_placed_valid <= 1'b0;
       map_passed_valid <= 1'b0;
+      map_failed_valid <= 1'b0;
       if (map_unit_valid && map_unit_ready) begin
         int page;
         page = int'(map_unit.lpn[30:0]);
@@ -434,6 +451,22 @@ module tb_mapc;
           program_t prog;
           if (page_busy.exists(page))
             fail($sformatf("second write-back of page %0d in flight", page));
+          if (failed_pages.exists(page)) begin
+            for (int k = 0; k < 4; k++) begin
+              handle_t h;
+              h = unit_group[k];
+              if (h != failed_handles[page*4+k])
+                fail($sformatf("failed page %0d sent again with other handles", page));
+              for (int w = 0; w < SegmentWords; w++) begin
+                longint key;
+                key = longint'(page * 4 + k) * SegmentWords + w;
+                if (images[h][w] != failed_words[key])
+                  fail($sformatf("failed page %0d sent again with changed data", page));
+              end
+            end
+            failed_pages.delete(page);
+            resent++;
+          end
           page_busy[page] = 1;
           writebacks[page]++;
           prog.page = page;
@@ -470,7 +503,27 @@ module tb_mapc;
         pick = -1;
         foreach (programs[i])
         if (pick < 0 && programs[i].placed && programs[i].passed_due <= cycle) pick = i;
-        if (pick >= 0) begin
+        if (pick >= 0 && chance(fail_percent)) begin
+          // A failed program leaves NAND and the directory as they were and
+          // gives the handles back to the engine
+          program_t prog;
+          prog = programs[pick];
+          programs.delete(pick);
+          for (int k = 0; k < 4; k++) begin
+            for (int w = 0; w < SegmentWords; w++)
+            if (images[prog.handles[k]][w] != prog.images[k][w])
+              fail("map handle changed after hand-off");
+            owner[prog.handles[k]] = OwnMap;
+            failed_handles[prog.page*4+k] = prog.handles[k];
+            for (int w = 0; w < SegmentWords; w++)
+            failed_words[longint'(prog.page * 4 + k) * SegmentWords + w] = prog.images[k][w];
+          end
+          failed_pages[prog.page] = 1;
+          page_busy.delete(prog.page);
+          fails++;
+          map_failed_valid <= 1'b1;
+          map_failed <= prog.pua;
+        end else if (pick >= 0) begin
           program_t prog;
           prog = programs[pick];
           programs.delete(pick);
@@ -670,6 +723,10 @@ module tb_mapc;
       $display("[%0d] %0d results checked, %0d NAND reads, %0d page write-backs", cycle, results,
                die_reads, total);
       if (results < 1000 || total < 20) fail("too little traffic reached the checks");
+      if (fail_percent > 0) begin
+        $display("[%0d] %0d map programs failed, %0d pages sent again", cycle, fails, resent);
+        if (fails < 5 || resent < 5) fail("too few map program fails reached the checks");
+      end
     end
   endtask
 
@@ -824,6 +881,7 @@ module tb_mapc;
     string test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("map_fail_pct=%d", fail_percent)) fail_percent = 0;
     void'($urandom(seed));
     cfg = '0;
     invalidate = 1'b0;
@@ -838,6 +896,7 @@ module tb_mapc;
     die_cpl = '0;
     map_placed = '0;
     map_passed = '0;
+    map_failed = '0;
     for (int p = 0; p < MapPorts; p++) req[p] = '0;
     models_reset();
     $display("mapc test %s seed %0d: %0d translation pages, %0d x %0d segment lines", test, seed,
