@@ -210,6 +210,7 @@ module aqf_gc
 
   // Scrubs run beside the victim, with their own walker
   logic     scrubbing;
+  logic     map_scrub_idle;
   logic     map_active;
   logic     scrub_slots_empty;
   logic     scrub_cmd_valid;
@@ -230,7 +231,7 @@ module aqf_gc
       .scrub_planes_i    (scrub_planes_i),
       .scrub_handles_i   (scrub_handles_i),
       .scrub_done_o      (scrub_done_o),
-      .slots_empty_i     (scrub_slots_empty),
+      .slots_empty_i     (scrub_slots_empty && map_scrub_idle),
       .scrubbing_o       (scrubbing),
       .buf_cmd_valid_o   (scrub_cmd_valid),
       .buf_cmd_ready_i   (scrub_cmd_ready),
@@ -335,15 +336,19 @@ module aqf_gc
       .entry_o        (entry)
   );
 
-  // Entries into the slots, scrubs first
+  // Entries into the slots, scrubs first. A scrub of a map block checks its
+  // translation pages against the directory in the map context instead.
   logic   slot_entry_valid;
   logic   slot_entry_ready;
   entry_t slot_entry;
+  logic   scrub_data_valid;
+  logic   map_scrub_ready;
 
-  assign slot_entry_valid  = scrub_entry_valid || entry_valid;
-  assign slot_entry        = scrub_entry_valid ? scrub_entry : entry;
-  assign scrub_entry_ready = slot_entry_ready;
-  assign entry_ready       = slot_entry_ready && !scrub_entry_valid;
+  assign scrub_data_valid  = scrub_entry_valid && !scrub_entry.map;
+  assign slot_entry_valid  = scrub_data_valid || entry_valid;
+  assign slot_entry        = scrub_data_valid ? scrub_entry : entry;
+  assign scrub_entry_ready = scrub_entry.map ? map_scrub_ready : slot_entry_ready;
+  assign entry_ready       = slot_entry_ready && !scrub_data_valid;
 
   // Slots
   logic          slot_map_valid;
@@ -579,6 +584,10 @@ module aqf_gc
       .load_dirty_valid_o(load_dirty_valid_o),
       .load_dirty_ready_i(load_dirty_ready_i),
       .load_dirty_page_o (load_dirty_page_o),
+      .scrub_valid_i     (scrub_entry_valid && scrub_entry.map),
+      .scrub_ready_o     (map_scrub_ready),
+      .scrub_entry_i     (scrub_entry),
+      .scrub_idle_o      (map_scrub_idle),
       .flush_o           (map_flush_o),
       .push_valid_o      (map_push_valid),
       .push_ready_i      (fence_push_ready && !data_done),

@@ -4,7 +4,9 @@
 // directory. A page the directory still points to is handed to the map
 // engine as load-dirty, so that write-back moves it. Once the block manager
 // reports the victim's count at zero, the victim joins the erase fence. If a
-// summary is unreadable, the whole directory is checked instead.
+// summary is unreadable, the whole directory is checked instead. The scrub
+// of a failed map block sends its entries here too, so its live pages are
+// loaded dirty before the block is retired.
 
 `include "aqf_assert.svh"
 
@@ -58,6 +60,12 @@ module aqf_gc_map
     output logic      load_dirty_valid_o,
     input  logic      load_dirty_ready_i,
     output map_page_t load_dirty_page_o,
+
+    // Entries of a map block's scrub, and no check of them left
+    input  logic   scrub_valid_i,
+    output logic   scrub_ready_o,
+    input  entry_t scrub_entry_i,
+    output logic   scrub_idle_o,
 
     // Write back every dirty segment while the victim waits for its count
     output logic flush_o,
@@ -209,12 +217,24 @@ module aqf_gc_map
 
     // Entries. Only unit 0 of a page is checked, because the directory
     // holds the PUA of unit 0. A spare entry means an unreadable summary,
-    // whose pages are found by the directory sweep instead.
+    // whose pages are found by the directory sweep instead. The victim's
+    // entries go first, then a scrub's, then the sweep.
+    logic cand_free;
+    logic scrub_check;
+    logic scrub_load;
+    logic sweep_load;
+
     assign unit_zero = (entry.offset[UnitWidth-1:0] == '0);
     assign sweep_offer = sweeping_q && !swept_q;
-    assign entry_ready = !cand_valid_q || dir_issue;
-    assign cand_load = (entry_valid && entry_ready && !entry.spare && unit_zero) ||
-                       (sweep_offer && !entry_valid && (!cand_valid_q || dir_issue));
+    assign cand_free = !cand_valid_q || dir_issue;
+    assign entry_ready = cand_free;
+    assign scrub_check = scrub_valid_i && !scrub_entry_i.spare &&
+                         (scrub_entry_i.offset[UnitWidth-1:0] == '0);
+    assign scrub_load = scrub_check && cand_free && !entry_valid;
+    assign scrub_ready_o = !scrub_check || scrub_load;
+    assign sweep_load = sweep_offer && !entry_valid && !scrub_check && cand_free;
+    assign cand_load = (entry_valid && entry_ready && !entry.spare && unit_zero) || scrub_load ||
+                       sweep_load;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -228,9 +248,16 @@ module aqf_gc_map
 
     always_ff @(posedge clk_i) begin
       if (cand_load) begin
-        cand_any_q  <= !entry_valid;
-        cand_page_q <= entry_valid ? map_page_t'(entry.lpn) : sweep_page_q;
-        cand_pua_q  <= pua_t'({entry.superblock, entry.offset});
+        cand_any_q <= sweep_load;
+        if (entry_valid) begin
+          cand_page_q <= map_page_t'(entry.lpn);
+          cand_pua_q  <= pua_t'({entry.superblock, entry.offset});
+        end else if (scrub_load) begin
+          cand_page_q <= map_page_t'(scrub_entry_i.lpn);
+          cand_pua_q  <= pua_t'({scrub_entry_i.superblock, scrub_entry_i.offset});
+        end else begin
+          cand_page_q <= sweep_page_q;
+        end
       end
     end
 
@@ -279,6 +306,7 @@ module aqf_gc_map
 
     // Directory sweep, started once the walk is over
     assign checks_idle = !cand_valid_q && !wait_q;
+    assign scrub_idle_o = checks_idle && (live_count == '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -298,7 +326,7 @@ module aqf_gc_map
         if (collecting && walk_done && sweep_needed_q && !sweeping_q) begin
           sweeping_q <= 1'b1;
         end
-        if (cand_load && !entry_valid) begin
+        if (sweep_load) begin
           sweep_page_q <= sweep_page_q + 1'b1;
           if (sweep_page_q == map_page_t'(MapPages - 1)) begin
             swept_q <= 1'b1;
@@ -354,6 +382,8 @@ module aqf_gc_map
     assign dir_req_page_o     = '0;
     assign load_dirty_valid_o = 1'b0;
     assign load_dirty_page_o  = '0;
+    assign scrub_ready_o      = 1'b1;
+    assign scrub_idle_o       = 1'b1;
     assign flush_o            = 1'b0;
     assign push_valid_o       = 1'b0;
     assign push_superblock_o  = '0;

@@ -17,8 +17,10 @@ package aqf_gc_pkg;
   typedef logic [BlockIndexWidth-1:0] block_index_t;
 
   // One walked entry. A spare entry has no LPN yet, it comes from the
-  // unit's spare area after the read.
+  // unit's spare area after the read. A map entry is a translation-page unit
+  // of a map block (/C), and its LPN is the page number.
   typedef struct packed {
+    logic        map;
     logic        scrub;
     superblock_t superblock;
     logic        spare;

@@ -14,10 +14,12 @@ module aqf_gc_slots
     input logic clk_i,
     input logic rst_ni,
 
-    // Walked entries
+    // Walked entries. Map entries never reach the slots.
     input  logic               entry_valid_i,
     output logic               entry_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  aqf_gc_pkg::entry_t entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Map checks and lost swaps
     output logic     map_req_valid_o,

@@ -419,6 +419,7 @@ module aqf_gc_walk
   assign data_pop = item_pop && item.read;
 
   assign entry_o = '{
+          map: item.read && data[HostLpnWidth-1],
           scrub: scrub_q,
           superblock: victim_sb_q,
           spare: !item.read,
