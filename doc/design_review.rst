@@ -302,6 +302,57 @@ once more from the requirements and the plan alone.
      - ``rec_paced_owned`` (host writes hold every write handle while paced,
        with GC collecting) and ``unit_gc_directed`` (share counts).
 
+Cases of the /C map engine
+--------------------------
+
+These /C cases came up once the /C tests ran at the top level, and were
+worked through like the rows above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A map-stream program fails. Its translation-page units are re-issued
+       like data units, with compare-and-swaps on the host LPNs that their
+       page numbers alias, and the map is corrupted.
+     - critical
+     - A failed or taken-over map page is not re-issued. The allocator
+       names it to the map engine, which sends the same four handles again
+       as a new page, and the directory keeps its old entry until a program
+       of the page passes. Pages on good planes pass as usual. The scrub of
+       a failed map block checks its pages against the directory and loads
+       the live ones dirty, so the block is retired only after they have
+       reached the engine.
+     - ``unit_mapc_map_fail`` (engine, one fail in five map programs). The
+       top-level test ``c.err_map_program_fail.1`` is to come.
+   * - C2
+     - A flush of LPNs 100 to 131 completes, and LPN 132 of a write of LPNs
+       132 to 139 accepted just before it is not on NAND yet.
+     - none (test)
+     - The write overlaps no LPN of the flush and had not completed when
+       the flush was accepted, so the flush rule does not cover it. It was
+       placed after the flush's fence. The test now flushes every LPN it
+       wrote before it makes any of them unreadable.
+     - ``c.err_host_uncorrectable.1``. A test of a flush that covers a
+       write in flight on the map path (``c.flush_durable_wb.1``) is to
+       come.
+   * - C3
+     - GC loads a map victim's page as four dirty segments, and each
+       write-back cleans only the segment that was chosen, so the page is
+       programmed up to four times.
+     - minor
+     - A write-back cleans every segment of its page that is dirty when it
+       probes the page.
+     - ``unit_mapc_directed`` and ``unit_mapc_random``, which check the
+       map after each write-back. No test counts the programs of a page
+       loaded dirty yet.
+
 Review of the channel slices
 ----------------------------
 

@@ -555,7 +555,8 @@ GC data. Its summary pages list the spare LPN of every unit, that is
 The engine reads one unit of a translation page from NAND when a map
 operation misses its 4 KiB segment cache, into an owned handle, and a read
 for a host read uses the host-read class. Dirty segments are written back a
-whole translation page at a time. A page's directory entry changes only
+whole translation page at a time, with every segment of the page that is
+dirty when its write-back starts in the same program. A page's directory entry changes only
 when the program holding its new copy has passed. Until then the old copy
 stays valid and is still read for the segments that were not rewritten.
 
@@ -588,8 +589,15 @@ fourth closed map superblock starts the collection of the emptiest one, and
 collection stops when three are left. At the reset value 0 every closed map
 superblock is collected.
 
-A map program that fails is not handled in this version (see the map
-engine /C document).
+A map program that fails costs no map entry. Each translation page on a
+failed plane is written again from the same data to a new page of the map
+stream, and its directory entry keeps the old copy until a program of the
+page has passed. Map units carry no host LPN, so no compare-and-swap is
+made for them. The failed blocks are scrubbed and retired as for a data
+program, where the scrub moves every translation page that the directory
+still points to in them through a write-back, as map-block GC does. A
+failed summary program of the map stream is handled the same way. The log
+records are those of a data program fail.
 
 APB4 registers and interrupt
 ----------------------------
@@ -1194,6 +1202,12 @@ only when data it reads is gone.
        No unit placed after the fail completion was taken lands on a failed
        block.
      - Kind 1, with die, failed planes, superblock and page
+   * - Program fail of a map-stream program (/C)
+     - Each translation page on a failed plane is written again to a new
+       map-stream page from the same data, and the directory keeps its old
+       entry until that program passes. Blocks are handled as for any
+       program fail (see "Map in NAND (/C)").
+     - Kind 1, as above
    * - Erase fail (status 2)
      - The failed blocks are marked retired. The superblock becomes free with
        holes, or is retired whole when fewer than ``MIN_GOOD_BLOCKS`` good

@@ -22,27 +22,40 @@ Missing features
        checks that a map victim was collected, and the corner test of the
        design review at the reserve floor (``c.mapc_reserve_floor.1``) has
        not finished (see the /C tests outside ``make test``).
-   * - Map program fail (/C)
-     - A program fail on a map-stream program is handled as a data
-       program's would be, which re-issues translation-page units with
-       compare-and-swaps on LPNs they do not have. The map engine takes no
-       notice of the fail. A fail on a map program therefore corrupts the
-       map.
+   * - Map program fail (/C) at the top level
+     - A failed map-stream program now has its pages sent again from the
+       same handles, and the scrub of a failed map block loads its live
+       pages dirty (see the map engine /C document). The engine's half is
+       run by ``unit_mapc_map_fail``. No top-level test in the lists forces
+       a fail on a write-back program, on a map-stream summary program or
+       during map-block GC yet (``c.err_map_program_fail.1`` is to come).
+       One probe was run by hand on the /C build and not kept: with
+       ``MAP_FOOTPRINT`` at 1, it failed one plane of four map write-back
+       programs (word line 1 of superblock 1 on each die) and the summary
+       program of die 0 of that superblock, under rounds of host writes to
+       every segment and random traffic. Every fail was handled, the
+       re-sent pages passed, and the directory matched the map monitor
+       after the quiesce of round 3 (of 12). From cycle 2,114,572 on, in
+       round 7, 38 host commands stayed outstanding until the watchdog at
+       8,000,000, with one write-back context waiting for its placement
+       and one for its pass, and the error handler idle. That matches the
+       stop of the long /C tests (below) and was not followed further.
+       Before the late-lookup drain was skipped for map-stream slots, the
+       same probe hung at its second fail: the first fail's re-issue waited
+       for the drain, the drain for a host read in the map engine, the read
+       for the page whose re-sent program had failed again, and that fail
+       for the first.
    * - Coverage
      - Line, branch and cover-point coverage are not collected yet.
    * - Tests of two /C write-back counterexamples
      - ``c.mapc_writeback_races.1`` reads the directory while a write-back
        program is held, and every /C test fails a read of a translation-page
        unit that completes uncorrectable or reads an erased map block. No
-       /C test has yet shown either case, and ``c.mapc_writeback_races.1``
-       never reads a translation-page unit while its write-back is held
-       (below).
-   * - Repeated write-backs of loaded map pages
-     - GC loads a map victim's live translation pages as dirty. Outside the
-       flush at a victim's tail, the /C map engine cleans only the segment it
-       chose in each write-back, so such a page can be written back up to
-       four times, once per segment. Nothing has measured the cost in map
-       units.
+       /C test has yet shown either case. Since write-backs clean every
+       dirty segment of a page, ``c.mapc_writeback_races.1`` passes: in the
+       last run one read of a translation-page unit met a held write-back,
+       in round 1 of 6, and none in the other rounds, so the case is
+       reached by a margin of one read.
 
 Failing tests and missed targets
 --------------------------------
@@ -100,7 +113,9 @@ Failing tests and missed targets
        With the forced program and erase fails of the
        test, one run of ``small.err_mixed.1`` passed, while
        ``c.err_mixed.1`` met the same fault (below), so the test stays
-       listed. In the last full run of the list both tests passed.
+       listed. In the last full run of the list both tests passed, and
+       ``c.err_mixed.1`` passed again in the /C list run with the map
+       program fail handling (2 forced program fails, 1 erase fail).
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
        random traffic from cycle 37,830. Program issue stops on every die
@@ -155,11 +170,18 @@ Failing tests and missed targets
        since the pending table was split into channel slices, which adds a
        registered cycle to each request that names a slot of another
        channel. Whether that alone moves the window was not checked.
-   * - ``c.mapc_writeback_races.1``
-     - The test completes with its invariants and map checks clean, but
-       its stimulus never reads a unit of a translation page while that
-       page's write-back program is held, so it fails its own check that
-       the case was reached.
+   * - ``unit_mapc_random``
+     - Since a write-back cleans every dirty segment of its page, seed 7 of
+       the test returns 940 results against its floor of 1,000 (104 page
+       write-backs, 480 NAND reads), so it fails its own check that enough
+       traffic reached the checks. Run by hand with seeds 1 to 6 it returned
+       1,375, 1,233, 1,353, 1,384, 1,104 and 940. Before the change the same
+       tree returned 1,069 at seed 7 (134 write-backs) and 1,060, 1,119 and
+       1,365 at seeds 1 to 3. A write-back now pins a line in each set that
+       holds a dirty segment of its page until the patch of that segment
+       ends, which in the test's cache of 4 sets of 2 ways leaves misses
+       fewer victims. Whether that alone costs the results was not
+       measured. Every result returned was correct.
    * - ``c.read_meets_fourth_suspend.1``
      - On /C the test's host reads never meet the erase it holds (the
        erase is suspended 0 times), so its four checks that each read was
@@ -168,12 +190,6 @@ Failing tests and missed targets
        behaves differently was not looked into. In one run with the erase
        hold in the core, the erase was suspended once and three of the
        reads were not served in a window.
-   * - ``c.err_host_uncorrectable.1``
-     - Right after the flush of LPNs 100 to 131 completed (cycle 2,053),
-       ``MAP_*`` gave LPN 132, written by a command of LPNs 128 to 135
-       accepted before the flush, the PUA 0x33, whose unit was not
-       programmed. The flush rule makes that write durable at the flush's
-       completion. The same test passes on /D. The cause was not found.
    * - /C tests outside ``make test``
      - ``c.gc_episodes.1``, ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``,
        ``c.read_wait.1``, ``c.err_mixed.2``, ``c.mapc_reserve_floor.1`` and
@@ -185,7 +201,14 @@ Failing tests and missed targets
        cycles with no other error, so each fails, and ``c.gc_slow_reads.1``
        and ``c.err_mixed.2`` (watchdogs of 16 million cycles) had not
        finished after more than an hour of wall time on a loaded machine.
-       Why the four runs do not end was not looked into. With the erase
+       On the tree with the map program fail handling, ``c.gc_episodes.1``
+       ran again by hand: episode 0 ended with GC stopped at cycle
+       3,510,661 (13 free, 232 erases) and its writes after the stop done
+       in 16,190 cycles, and the run then stopped at the watchdog in
+       episode 1 with no other error. Why the runs stop was not found. The
+       probe run of map program fails stopped the same way with host
+       commands outstanding and map write-backs waiting for placement and
+       pass (see Map program fail above). With the erase
        hold in the core and the forced fails of the mixed error test,
        ``c.err_mixed.2`` passed in one run (776,914 cycles, 57 seconds). An earlier build,
        before the fix that lets the map stream place while the map update
@@ -391,12 +414,6 @@ Known weaknesses
        ready depends on its write queue in the same cycle. Both are timed
        only inside their unit runs, which have no failing endpoint, and not
        yet across the whole design.
-   * - /C random unit test margin
-     - At its fixed seed 7, ``unit_mapc_random`` returns 1,103 results
-       against its floor of 1,000. Run by hand with seeds 1 to 6 it returned
-       1,154, 1,009, 1,202, 1,187, 825 and 925, so two seeds fall short. The
-       test's buffer port and NAND model make map load and write-back traffic
-       the limit. Every result returned was correct.
    * - /C map engine timing
      - The tag stage of ``aqf_mapc_cache`` has a match stage ahead of it and
        takes its victim choices a cycle ahead, and the segment RAM (4,096 x

@@ -278,6 +278,20 @@ operation until its completion handshake.
    * - ``stall_percent``
      - ``fcmd_ready_i`` backpressure
 
+A /C test can fail a map program the same way. A record of ``log[$]``
+whose beats carry a spare LPN with bit 31 set (``mapc_page_of_spare``) and
+that is not ``finished`` is a write-back program of the map stream, and
+``inject_program_fail(op.die, op.block, op.page, planes)`` fails it when it
+ends. A summary program of a map block is the record at
+``SummaryPage`` of a die and block that the map monitor has seen holding
+map units (``mapc_was_map_block[block * Dies + die]``). With
+``MAP_FOOTPRINT`` set low (for example 1) map-block GC runs all the time,
+and a map program issued while a map victim is collected carries the pages
+it loaded dirty. ``hold_end`` can keep such a program running until the
+case is set up. The map monitor takes a failed map program's pages on the
+failed planes as not written, so the directory must keep their last passed
+location.
+
 A program stores, for each unit, the token of its handle at the header (0
 for the pad handle), its spare LPN and sequence number, and the image of an
 owned handle. A read completion carries the unit's spare. A read to the host

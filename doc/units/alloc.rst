@@ -811,13 +811,18 @@ pulses once per map unit, so ``STREAM_UNITS[3]`` counts them.
      - out
      - One cycle per page of a map-stream data program that passed, with the
        PUA of unit 0 of that page
+   * - ``map_failed_valid_o``, ``map_failed_o``
+     - out
+     - One cycle per page of a map-stream data program on a failed or
+       taken-over plane, with the PUA of unit 0 of that page
    * - ``map_data_release_o``
      - out
      - One cycle after each ``BufRelease`` of a map-stream data handle
        leaves on ``buf_cmd``
 
-When a map-stream data program passes, ``aqf_alloc_mappass`` reports every
-page of it, three pages on each good plane, one a cycle and page by page.
+When a map-stream data program completes, ``aqf_alloc_mappass`` reports
+every page of it on each plane that neither failed nor was taken over,
+three pages a plane, one a cycle and page by page.
 A page that holds only pads is reported too, and the map engine ignores a
 PUA it never placed. The reports of one program take ``3 x G`` cycles, while
 filling a program takes at least ``12 x G`` placements, so the queue of
@@ -826,6 +831,17 @@ the map stream are not reported. The release of a map-stream data handle is
 marked in its release job, because every non-pad beat of such a program is
 a map unit, and ``map_data_release_o`` lets the core count the map engine's
 write-back handles until they are back in the pool.
+
+A failed or taken-over map-stream program goes through the re-issue reader
+like any other, but its units are not placed again. The reader pulses
+``map_failed_o`` with the PUA of unit 0 of each page it reads, and the
+slot's release skips those planes as usual, so the four handles of the page
+go back to the map engine, which sends them again as a new page. Nothing is
+sent on the error map port for them, because a map unit has no host LPN.
+Such a slot, and a takeover of the map stream, also skips the late-lookup
+drain: no map entry names a map unit, and the drain could wait for a host
+read that the map engine holds until the failed page has been written
+again, which a second fail of that page would keep behind the first.
 
 In /D the map ports are tied off in the core (no unit is offered), and
 ``StreamMap`` has no state, since ``Streams`` is 3.

@@ -50,6 +50,11 @@ The fail stage runs these steps for each fail, in order:
    still filling (see below), and takes the end when every swap has been
    answered.
 
+A fail of a map-stream program (/C) takes the same steps. Its re-issue and
+takeover place no unit and make no swap: the allocator names each page on
+the failed planes to the map engine, which writes it again from the same
+handles, so the end comes as soon as the slots are read.
+
 The block stage takes one entry at a time, the lowest entry that the fail
 stage is not working on:
 
@@ -64,7 +69,9 @@ stage is not working on:
    victims: it walks the entries, checks each against the map and relocates
    the live ones, then releases the summary handles. A unit whose program
    was re-issued or taken over now maps elsewhere, so the walk finds it dead
-   and only units of programs that passed are moved.
+   and only units of programs that passed are moved. For a map block GC
+   checks translation pages against the directory instead and loads the
+   live ones dirty in the map engine.
 #. Retire. ``retire`` {superblock, die, planes} goes to the block manager,
    which sets the retired bits. Planes whose summary handles were never
    held are logged as ``ErrSummaryLost`` before the scrub.

@@ -255,6 +255,16 @@ the responses are steered by it. ``scrub_done_o`` pulses once the scrub's
 walk is over and none of its slots is busy. A scrub does not enter the erase
 queue and does not end the victim.
 
+In /C a scrub can walk a map block, whose entries are translation-page
+units (spare LPN ``0x80000000 | t``, marked ``map`` by the walker). They do
+not go to the slots. The map context takes them after its own victim's
+entries and checks unit 0 of each page against the directory, like a map
+victim's, and a page the directory still points to is loaded dirty. The
+scrub then also waits until the map context has no check in flight and its
+live-page queue is empty, so every such page has reached the map engine
+before the block is retired. Its old copy stays readable on the retired
+block until the write-back moves it.
+
 Scrubs used to wait for the victim to be collected. When the allocator's
 own GC superblock failed, its close waited for the retire, the retire for
 the scrub and the scrub for the victim, whose units had nowhere to go, so

@@ -124,8 +124,9 @@ Ports
    * - ``die_cpl_*``
      - in
      - Their completions, matched by ``ctx``
-   * - ``map_unit_*``, ``map_placed_*``, ``map_passed_*``
-     - out, in, in
+   * - ``map_unit_*``, ``map_placed_*``, ``map_passed_*``,
+       ``map_failed_*``
+     - out, in, in, in
      - Allocator map stream, see below
 
 A segment load for a request from the host-read port uses class
@@ -178,14 +179,54 @@ Allocator map stream
      - in
      - PUA
      - PUA of the page's unit 0, as placed
+   * - ``map_failed_valid_i``
+     - in
+     - 1
+     - One-cycle pulse when the page has to be written again (program fail
+       or takeover of its plane)
+   * - ``map_failed_i``
+     - in
+     - PUA
+     - PUA of the page's unit 0, as placed
 
 The engine sends the four segments of one page back to back, segment 0
 first. The allocator must place them as units 0 to 3 of one NAND page, so
 that unit k holds segment k, and report the placements in the order the
 pages were sent. Passes can come in any order, and a pass whose PUA matches
 no page in flight is ignored, so the allocator reports every page of a
-passed map program, pads included. A program fail is not handled (see
-below).
+passed map program, pads included. A pass and a fail never name the same
+PUA in one cycle.
+
+Map program fail
+----------------
+
+When a map-stream data program fails, the pages on its good planes are
+reported passed as usual. For each page on a failed plane the allocator
+sends ``map_failed`` instead of re-issuing its units, and gives the page's
+four handles back to the engine unchanged: it neither releases them nor
+places them again. The same holds for a page on a plane that the error
+handler's takeover took from a later program on the failed blocks. The
+write-back context of the page goes back to the state in which its four
+handles are ready, and it sends the same handles to the map stream again,
+as a new page that gets a new placement and a new pass. The directory
+keeps its old entry until that pass, so every miss on the page still reads
+its last good copy.
+
+We send the handles again rather than copy the pinned segments a second
+time, because the handles hold exactly the page that the failed program
+was given, and copies and patches made since then went to no handle. An
+update that reached a segment after its copy has kept the segment dirty,
+as after any write-back, and goes out in a later one.
+
+The failed blocks are retired by the error handler as for a data program.
+Before that, GC scrubs the block from its summary: the entries of a map
+block carry spare LPN ``0x80000000 | t``, and GC sends them to its map
+context, which checks unit 0 of each page against the directory and loads
+a page still pointed into the block as dirty, as for a map victim. A failed
+summary program of the map stream is scrubbed the same way from its held
+summary handles. A test can force such fails with
+``flash.inject_program_fail`` of the testbench's flash model (see the
+testbench document).
 
 Cache and tag stage
 -------------------
@@ -329,18 +370,18 @@ other, in the order their NAND reads complete.
 Write-back
 ----------
 
-A write-back cleans chosen dirty segments of one translation page. The
-candidate is picked from the dirty, unpinned lines whose page has no
-write-back in flight, in this order:
+A write-back cleans every dirty segment of one translation page in one
+program. The candidate page is picked from the dirty, unpinned lines whose
+page has no write-back in flight, in this order:
 
 #. a line in the set of a blocked no-way queue head,
 #. while at least half of the lines are dirty, a line that is next in line
    for eviction in its set,
 #. on a quiesce, any dirty line.
 
-Only the candidate line is cleaned, except on a quiesce and for a page never
-written, where every dirty segment of the page is. Each of four contexts
-handles one page:
+Every dirty ready line of the page is cleaned, not only the candidate, so a
+page loaded dirty by map-block GC goes out in one program rather than one
+per segment. Each of four contexts handles one page:
 
 #. The directory entry of the page is read.
 #. Four probes pass the tag stage. A dirty ready line to clean is pinned and
@@ -355,7 +396,8 @@ handles one page:
 
 A pinned line is unpinned when its copy ends. It becomes clean unless its
 generation bit was set, and its written-word bits are cleared with it. A
-dirty segment that was not cleaned goes into the new page with its old NAND
+segment that becomes dirty after the probes (its line was still loading, or
+a load-dirty marked it later) goes into the new page with its old NAND
 contents and stays dirty with its written-word bits, so its newer entries go
 out in a later write-back. Until the directory is written, a segment that was
 copied is not loaded again, because the old page is stale for it. Other
@@ -423,7 +465,8 @@ connections are these:
      - Read answers whose context names ``BufOwnerMap``
    * - ``own_*``
      - Third in line for owned handles, after the allocator and GC
-   * - ``map_unit_*``, ``map_placed_*``, ``map_passed_*``
+   * - ``map_unit_*``, ``map_placed_*``, ``map_passed_*``,
+       ``map_failed_*``
      - The allocator's map stream
    * - ``dir_req_*``, ``dir_rsp_*``
      - The register window ``aqf_regs_dir_window`` (``DIR_*``) and
@@ -489,8 +532,9 @@ manager) learns about map blocks as follows.
 Limitations
 -----------
 
-* A NAND read completion is taken as passed whatever its status, and a map
-  program fail is not handled.
+* A NAND read completion is taken as passed whatever its status.
+* A segment of a load-dirty request that is marked dirty only after its
+  page's write-back has probed the page goes out in a later write-back.
 * Firmware writes to the directory through ``dir_req`` are only safe while
   the engine is quiesced and its cache holds none of that page.
 * The engine has been synthesized alone at /C full size (8 sets of 4 ways)
@@ -512,6 +556,9 @@ Limitations
   keeps two counts and takes a leaving load from the older epoch first.
 * ``dir_change_*`` is not checked by the unit testbench, which ties its
   ready high.
+* The unit testbench fails whole pages only. A program holding pages of
+  several write-backs, pages on good planes of a failed program and the
+  takeover of map programs are left to the top level.
 * The written-word bits are written one bit at a time, at a line (one of
   32) and a word (one of 128) decoded apart, and read a line at a time
   through a 32-entry mux.
@@ -550,6 +597,12 @@ second write-back of a page in flight, and reads of unwritten units.
        window of segments, load-dirty requests, quiesce and compare three
        times, reset in mid-traffic, invalidate. It needs at least 1,000
        results and 20 page write-backs.
+   * - ``unit_mapc_map_fail``
+     - ``unit_mapc_random`` with one map program in five failing instead of
+       passing (``+map_fail_pct=20``). A failed page must come back with
+       the same four handles and unchanged data, and the directory and NAND
+       pages are compared as before. It needs at least 5 fails and 5 pages
+       sent again.
 
 .. list-table:: Results at the unit test geometry
    :header-rows: 1
@@ -559,10 +612,13 @@ second write-back of a page in flight, and reads of unwritten units.
    * - Hit lookup and hit update latency, handshake to result
      - 7 cycles
    * - ``unit_mapc_random`` at its seed 7
-     - 1,293 results, 155 page write-backs, 728 NAND reads, 0 mismatches
+     - 940 results (below the floor of 1,000, see the known issues), 104
+       page write-backs, 480 NAND reads, 0 mismatches
    * - The same test run by hand with seeds 1 to 6
-     - 1,180, 932, 1,229, 926, 1,038 and 1,149 results, so seeds 2 and 4
-       fall below the floor of 1,000
+     - 1,375, 1,233, 1,353, 1,384, 1,104 and 940 results
+   * - ``unit_mapc_map_fail`` at seed 7
+     - 1,181 results, 135 page write-backs, 26 map programs failed and 26
+       pages sent again, 0 mismatches
    * - Intake to die-queue enqueue on a segment hit at the top level
        (``c.mapc_latency_hit.1``, budget 16)
      - 13 cycles in each of 200 samples (12 before the segment RAM inputs
