@@ -33,9 +33,10 @@ Missing features
        ``MAP_FOOTPRINT`` at 1, it failed one plane of four map write-back
        programs (word line 1 of superblock 1 on each die) and the summary
        program of die 0 of that superblock, under rounds of host writes to
-       every segment and random traffic. Every fail was handled, the
-       re-sent pages passed, and the directory matched the map monitor
-       after the quiesce of round 3 (of 12). From cycle 2,114,572 on, in
+       every segment and random traffic. The error handler was idle again
+       by cycle 214,572 (it was sampled every 50,000 cycles), the quiesce
+       of round 3 (of 12) ended with no write-back context busy, and the
+       directory then matched the map monitor for every page. From cycle 2,114,572 on, in
        round 7, 38 host commands stayed outstanding until the watchdog at
        8,000,000, with one write-back context waiting for its placement
        and one for its pass, and the error handler idle. That matches the
