@@ -39,8 +39,16 @@ Missing features
        directory then matched the map monitor for every page. From cycle 2,114,572 on, in
        round 7, 38 host commands stayed outstanding until the watchdog at
        8,000,000, with one write-back context waiting for its placement
-       and one for its pass, and the error handler idle. That matches the
-       stop of the long /C tests (below) and was not followed further.
+       and one for its pass, and the error handler idle. A debug build of
+       the same run showed, at cycles 2,200,000 and 2,300,000, the map
+       stream's filling program (superblock 14, die 1, word line 4) holding
+       7 units with its page cursor at unit 3, so it waits for the fourth
+       unit of a page, while the map engine offers no unit and its context
+       for that page waits for the placement, so the engine has sent all
+       four. The pad timer (227,425 cycles) cannot pad it, because a
+       map-stream pad starts only on a page boundary. Where the fourth unit
+       went was not found. This may be the stop of the long /C tests
+       (below), which was not checked.
        Before the late-lookup drain was skipped for map-stream slots, the
        same probe hung at its second fail: the first fail's re-issue waited
        for the drain, the drain for a host read in the map engine, the read
