@@ -313,6 +313,13 @@ Known weaknesses
      - ``err_summary_unit_lost`` runs at the small geometry, where a
        block's summary is one unit, so a summary that is partly readable is
        not tested. It makes one live unit unreadable under one summary.
+   * - Clear of a map-stream die in mid-page
+     - Found by reading the allocator, not seen in a run. While a clear
+       waits on a die where the map stream is filling a program, it asks
+       for a pad and the stream may not place until the pad starts, but a
+       map-stream pad starts only on a page boundary. If the fail's clear
+       meets the map stream between units of a translation page on that
+       die, the page can never be finished and the stream would hang.
    * - Failed blocks in the error handler
      - The handler keeps at most four failed blocks. Fails of a fifth block
        wait, and five blocks failing with their fails interleaved can hang
