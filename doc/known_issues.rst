@@ -46,9 +46,16 @@ Missing features
        unit of a page, while the map engine offers no unit and its context
        for that page waits for the placement, so the engine has sent all
        four. The pad timer (227,425 cycles) cannot pad it, because a
-       map-stream pad starts only on a page boundary. Where the fourth unit
-       went was not found. This may be the stop of the long /C tests
-       (below), which was not checked.
+       map-stream pad starts only on a page boundary. A trace of the map
+       stream shows how it got there: at cycle 2,071,088 the engine sent
+       three units of page 1 (handles 3525, 3656 and 3661) to die 1, the
+       stream then waited, and at cycle 2,072,571 the next unit came as a
+       unit of page 0 (handle 3553), followed by three more of page 0. So
+       the write-back context being sent changed its page between two
+       units of one page, and every later placement is one unit out of
+       step with the engine's pages. No map program failed near that time.
+       Which state change of ``aqf_mapc_wb`` allows it was not found. This
+       may be the stop of the long /C tests (below), which was not checked.
        Before the late-lookup drain was skipped for map-stream slots, the
        same probe hung at its second fail: the first fail's re-issue waited
        for the drain, the drain for a host read in the map engine, the read
