@@ -320,3 +320,32 @@ The slices themselves are checked by the unit tests of the allocator
 earlier ones) and of the die scheduler (``unit_diesched_every``), by every
 top-level test, and by the planted fault M35 in the slice's completion
 handling.
+
+Later findings
+--------------
+
+These cases were found in the recovery tests and their analysis after the
+design was complete.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GC1
+     - Every one of the 64 relocation slots holds a victim unit that waits
+       for the GC stream, while the GC stream waits for a failed block's
+       retire, which waits for its scrub. The scrub gets no slot and GC
+       stalls.
+     - major
+     - Slots 60 to 63 are kept for scrubs and never take a victim entry, and
+       a scrub entry takes one of them first.
+     - ``unit_gc_directed`` (a scrub of dead units ends and a scrub of live
+       units fills the kept slots while the GC stream takes nothing and the
+       victim holds its 60 slots, and a scrub with unreadable units during
+       a map sweep). Without the kept slots the first scrub does not end.
+

@@ -377,10 +377,11 @@ Known weaknesses
        Completions and unblocked commands come 3 cycles later than with the
        old dependency matrix.
    * - Scrubs and the GC stream
-     - A scrub runs beside the victim and takes free slots ahead of it,
-       but has no slots of its own. If every slot holds a victim unit that
-       waits for the GC stream while the GC stream waits for the scrub, GC
-       still stalls. No unit test runs a scrub during a map sweep.
+     - Four relocation slots are kept for scrubs, so a scrub no longer
+       waits for slots that hold victim units. Its live units still need
+       the GC stream to take units, so a GC stream that can take no unit
+       until the scrub's own block retires would still stall GC. No
+       top-level test has run a scrub while every victim slot was busy.
    * - Map sweep length
      - A victim with a unit whose summary and spare are both unreadable gets
        a sweep of the whole map before its erase, about 1.9G lookups (at

@@ -49,6 +49,11 @@ package aqf_gc_pkg;
   localparam int unsigned SummaryRing = (Dies > 4) ? Dies : 4;
   localparam int unsigned ScrubRing = 4;
 
+  // Relocation slots that only a scrub may take. A scrub gates the retire of
+  // a failed block, which the GC stream can wait for, so it must never wait
+  // for a slot that holds a victim unit.
+  localparam int unsigned ScrubSlots = 4;
+
   // Owned-handle shares. GC data covers the slots, the GC program filling
   // and two queued GC programs per die, because a relocated unit keeps its
   // handle until its GC program passes.

@@ -4,7 +4,9 @@
 // when its entry is dead. Each outgoing stream picks the lowest pending slot
 // into an output register, so valid and data hold until the transfer. An
 // uncorrectable read swaps its entry to lost, and the unit is logged from
-// that swap's result, only when the entry still held the victim PUA.
+// that swap's result, only when the entry still held the victim PUA. The
+// top ScrubSlots slots never take a victim entry, so a scrub always finds a
+// slot even while every victim slot waits for the GC stream.
 
 `include "aqf_assert.svh"
 
@@ -70,6 +72,8 @@ module aqf_gc_slots
   import aqf_gc_pkg::*;
 
   localparam int unsigned Slots = RelocationSlots;
+  localparam int unsigned VictimSlots = Slots - ScrubSlots;
+  localparam logic [Slots-1:0] VictimMask = {{ScrubSlots{1'b0}}, {VictimSlots{1'b1}}};
 
   typedef enum logic [3:0] {
     SlotFree,
@@ -139,11 +143,26 @@ module aqf_gc_slots
     return victim_pua(sb_q[slot], offset_q[slot]);
   endfunction
 
-  // Entry intake
-  pick_t entry_pick;
-  logic  entry_take;
+  // Entry intake. A victim entry takes the lowest free slot below the scrub
+  // reserve. A scrub entry takes a reserve slot first, by picking over the
+  // free flags rotated so that the reserve comes lowest, and then any slot.
+  pick_t            entry_pick;
+  pick_t            victim_pick;
+  pick_t            scrub_rotated_pick;
+  pick_t            scrub_pick;
+  logic [Slots-1:0] scrub_rotated_free;
+  logic             entry_take;
 
-  assign entry_pick    = pick_first(free_vec);
+  assign victim_pick = pick_first(free_vec & VictimMask);
+  assign scrub_rotated_free = {free_vec[VictimSlots-1:0], free_vec[Slots-1:VictimSlots]};
+  assign scrub_rotated_pick = pick_first(scrub_rotated_free);
+
+  always_comb begin
+    scrub_pick      = scrub_rotated_pick;
+    scrub_pick.slot = scrub_rotated_pick.slot + relocation_slot_t'(VictimSlots);
+  end
+
+  assign entry_pick    = entry_i.scrub ? scrub_pick : victim_pick;
   assign entry_ready_o = entry_pick.found;
   assign entry_take    = entry_valid_i && entry_ready_o;
 
@@ -426,6 +445,12 @@ module aqf_gc_slots
 
   // An unreadable spare leaves a victim unit whose LPN nobody knows
   assign unknown_o = read_cpl_valid_i && !cpl_pass && spare_q[cpl_slot] && !scrub_vec[cpl_slot];
+
+  // A reserve slot is free or holds a scrub entry
+  `AQF_ASSERT(gc_slots_scrub_reserve, (free_vec | scrub_vec | VictimMask) == '1, clk_i, rst_ni)
+  `AQF_ASSERT(gc_slots_scrub_taken,
+              (entry_valid_i && entry_i.scrub && ((free_vec & ~VictimMask) != '0)) |->
+              entry_ready_o, clk_i, rst_ni)
 
   // Every result and completion must find its slot waiting for it
   `AQF_ASSERT(

@@ -127,8 +127,10 @@ the slots hold one or two units of each die instead of 64 units of die 0.
 Relocation slots
 ----------------
 
-Every entry takes a free slot (the lowest) before its check is issued, so a
-check result never waits for a slot. A slot then moves as follows.
+Every entry takes a free slot before its check is issued, so a check result
+never waits for a slot. A victim entry takes the lowest free slot of slots 0
+to 59, and slots 60 to 63 are kept for scrubs (see Scrub jobs). A slot then
+moves as follows.
 
 .. list-table::
    :header-rows: 1
@@ -155,7 +157,7 @@ check result never waits for a slot. A slot then moves as follows.
      - Slot freed, nothing logged
 
 All stages run in parallel over different slots, so up to 64 relocations are
-in flight together and each stream can move one slot per cycle. Every stream
+in flight together (60 of one victim) and each stream can move one slot per cycle. Every stream
 out of the slots (map requests, reads, units, releases) picks the lowest
 pending slot into an output register, lost swaps ahead of checks on the map
 port. The handle of a relocated unit belongs to the allocator from the
@@ -247,7 +249,7 @@ those blocks) is taken whenever no other scrub runs, whether or not a victim
 is being collected. It has its own walker (``u_scrub_walk``), which holds four summary
 units (``ScrubRing``). They enter the walker as read, with the given
 handles, so no summary read is issued. Its entries go into the same 64 slots as the
-victim's and take a free slot ahead of them. Each slot records the
+victim's and are offered ahead of the victim's entries. Each slot records the
 superblock of its entry and whether it belongs to the scrub, so the victim
 and the scrub each know when their own slots are free. Word reads of the
 two walkers carry a tag in the lowest context bit (0 victim, 1 scrub), and
@@ -258,8 +260,26 @@ queue and does not end the victim.
 Scrubs used to wait for the victim to be collected. When the allocator's
 own GC superblock failed, its close waited for the retire, the retire for
 the scrub and the scrub for the victim, whose units had nowhere to go, so
-GC stalled for good. The summary handles of a scrub are the allocator's and
-are not counted in GC's shares, but the walker releases them.
+GC stalled for good. Running the scrub beside the victim is not enough on
+its own, because the victim can hold every slot with units that wait for
+the GC stream while the stream waits for the retire. We therefore keep the
+top ``ScrubSlots`` (4) slots for scrubs. A victim entry never takes one of
+them, and a scrub entry takes one of them first and any free slot after
+that, so a scrub always has four slots whatever the victim holds. The
+scrub's checks, reads and lost swaps then need only the map, the die
+scheduler and the buffer, and its live units need the GC stream to take
+units. The victim gives up 4 of its 64 slots for this, and the
+``gc_slots_scrub_reserve`` assertion checks that a kept slot is free or
+holds a scrub entry.
+
+For example, with the GC stream stalled and slots 0 to 59 holding units of
+the victim that wait to be sent, a scrub of a failed block takes slots 60
+to 63. A dead entry frees its slot at its check result, so a scrub whose
+units are all dead ends while the stream is still stalled, and a live unit
+waits in its slot for the stream like the victim's.
+
+The summary handles of a scrub are the allocator's and are not counted in
+GC's shares, but the walker releases them.
 
 Collection end and erase
 ------------------------
@@ -593,7 +613,8 @@ flight, a victim ends only with every slot free, the erase follows the fence
 flip and drain after the last swap and only once every relocated unit has
 passed, host writes between check and swap survive, every unreadable unit
 of known LPN gets its lost swap, every handle is released exactly once,
-victims are asked for only while GC runs, and the balance and
+victims are asked for only while GC runs, no victim holds more than 60
+slots, and the balance and
 ``host_pace_ok_o`` match a model of the rules above in every cycle. It also
 counts the owned handles GC holds per share from the handle states and
 checks them against the shares of the interface specification in every
@@ -621,7 +642,11 @@ read and a unit that read fine expect no record. Run the tests with
        280 under slow program passes, a scrub started and finished while a
        slow victim is collected, unreadable units under unreadable summaries
        and the map sweep with host writes between a sweep lookup and its
-       swap, all 64 slots busy under slow reads, an all-valid victim during
+       swap, all 60 victim slots busy under slow reads, two scrubs while
+       every victim slot waits for a stalled GC stream (one of dead units,
+       which must end within 20,000 cycles with the stream still stalled,
+       then one of live units, which must fill all 64 slots), a scrub with
+       unreadable units during a map sweep, an all-valid victim during
        which the host must still place at least ``U / 64`` units, host
        overwrites between check
        and swap with unreadable units among them, unreadable summaries and
@@ -672,12 +697,13 @@ Known limits
 * The unit testbench has 4 dies, so its walker holds 4 units and the turn
   over 64 held units has run only in the top-level performance build.
 * A map sweep walks the whole LPN space however few units it looks for.
-* Scrubs take free slots ahead of the victim but have none of their own. If
-  every slot waits for the GC stream and the GC stream waits for the scrub,
-  GC still stalls. The unit tests run scrubs only in the directed test, and
-  never across a reset.
-* No unit test runs a scrub during a map sweep, so a sweep lost record
-  waiting behind a slot lost record has not been exercised in simulation.
+* A scrub's live units still need the GC stream to take units, so a GC
+  stream that waits for the scrub's own retire to take any unit stalls
+  GC. The kept slots only remove the wait for a slot.
+* The unit tests run scrubs only in the directed test, and never across a
+  reset. The directed test runs a scrub with unreadable units during a map
+  sweep, but a sweep lost record waiting behind a slot lost record in the
+  same cycle has not been seen in simulation.
 * The slot and lost paths pick the lowest pending slot, which is not fair
   between slots. Every slot is still served because the work per slot is
   finite.

@@ -10,6 +10,9 @@ module tb_gc;
   localparam int unsigned TargetSuperblock = Superblocks - 4;
   localparam int unsigned MapResults = 16;
   localparam int unsigned BlockEntries = SummaryEntries;
+  // Slots a victim may hold, the rest are kept for scrubs
+  localparam int unsigned ModelScrubSlots = 4;
+  localparam int unsigned ModelVictimSlots = RelocationSlots - ModelScrubSlots;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -362,6 +365,12 @@ module tb_gc;
   bit           scrub_started_in_victim;
   bit           scrub_done_in_victim;
   int           scrubs_done;
+  // The GC stream takes no unit while this is set
+  bit           stream_hold;
+  bit           victim_slots_flagged;
+  // Scrub lost records during a map sweep, and slot and sweep records met
+  int           scrub_lost_in_sweep;
+  int           lost_records_met;
 
   // Map sweep model
   bit           victim_unknown;
@@ -595,6 +604,7 @@ module tb_gc;
     if (latch) begin
       taken.push_back(plans.pop_front());
       forget_sb(int'(victim.superblock));
+      victim_slots_flagged = 1'b0;
       victim_unknown = 1'b0;
       sweep_seen.delete();
       last_swap[int'(victim.superblock)] = cycle;
@@ -913,6 +923,17 @@ module tb_gc;
       scrubs_done++;
     end
 
+    // A victim never holds a slot kept for scrubs
+    if ((taken.size() > 0) && (slots_of(taken[$].sb) > int'(ModelVictimSlots)) &&
+        !victim_slots_flagged) begin
+      error($sformatf("victim %0d holds %0d slots, at most %0d", taken[$].sb,
+                      slots_of(taken[$].sb), ModelVictimSlots));
+      victim_slots_flagged = 1'b1;
+    end
+    if (lost_valid && scrub_on && (pua_sb(int'(lost_pua)) == scrub_plan.sb) && u_dut.sweep_busy)
+      scrub_lost_in_sweep++;
+    if (u_dut.u_check.slot_lost_valid_i && u_dut.u_check.sweep_lost_valid) lost_records_met++;
+
     // Owned-handle shares
     if (m_data > int'(ModelDataShare))
       error($sformatf("GC holds %0d data handles, share %0d", m_data, ModelDataShare));
@@ -1053,7 +1074,7 @@ module tb_gc;
     map_req_ready <= chance(ready_pct) && (map_pending.size() < MapResults - 1);
 
     // Allocator: placement, swap, durability
-    gc_unit_ready <= chance(ready_pct);
+    gc_unit_ready <= chance(ready_pct) && !stream_hold;
     gc_placed <= 1'b0;
     if ((place_pending.size() > 0) && (place_pending[0].due <= cycle)) begin
       pending_place_t p = place_pending.pop_front();
@@ -1206,8 +1227,9 @@ module tb_gc;
 
   // Lay out one die of a superblock and offer it as a scrub with its
   // summaries in lent handles
-  task automatic start_scrub(int sb, int die, int live_pct);
+  task automatic start_scrub(int sb, int die, int live_pct, int ucor_pct = 0);
     victim_plan_t p = plan(sb, live_pct);
+    p.ucor_pct = ucor_pct;
     p.retired = '1;
     for (int plane = 0; plane < Planes; plane++) p.retired[die*Planes+plane] = 1'b0;
     void'(build_victim(p));
@@ -1238,6 +1260,13 @@ module tb_gc;
             "watchdog: %0d victims left after %0d cycles", plans.size() + taken.size(), limit));
     end
     repeat (400) @(posedge clk);
+  endtask
+
+  // Wait for a count of scrubs to have ended, or flag the limit
+  task automatic wait_scrubs(int count, longint limit, string what);
+    longint start = cycle;
+    while ((scrubs_done < count) && (cycle - start < limit)) @(posedge clk);
+    if (scrubs_done < count) error($sformatf("%s: scrub not done after %0d cycles", what, limit));
   endtask
 
   task automatic reset_pulse(int cycles);
@@ -1295,6 +1324,9 @@ module tb_gc;
     cfg.gc_stop = superblock_count_t'(DefaultGcStop);
     free_count = superblock_count_t'(DefaultGcStart - 2);
     scrub_handle_next = 40000;
+    stream_hold = 1'b0;
+    scrub_lost_in_sweep = 0;
+    lost_records_met = 0;
     m_data_max = 0;
     m_sum_max = 0;
     drive_idle();
@@ -1394,10 +1426,75 @@ module tb_gc;
       p.pad_pct = 0;
       plans.push_back(p);
       run_until_done(200000);
-      if (slots_max != RelocationSlots)
-        error($sformatf("slot limit never reached (%0d)", slots_max));
+      if (slots_max != ModelVictimSlots)
+        error($sformatf("victim slot limit never reached (%0d of %0d)", slots_max,
+                        ModelVictimSlots));
       read_min = 5;
       read_max = 60;
+
+      // The GC stream takes nothing while every victim slot holds a live
+      // unit. A scrub of dead entries must still end in the slots kept for
+      // scrubs, and a scrub of live units then fills them.
+      $display("phase: scrubs while every victim slot waits for the GC stream");
+      stream_hold = 1'b1;
+      slots_max = 0;
+      duplicate_pct = 0;
+      overwrite_pct = 0;
+      begin
+        longint start;
+        int scrubs_before;
+        scrubs_before = scrubs_done;
+        p = plan(14, 100);
+        p.pad_pct = 0;
+        plans.push_back(p);
+        wait (gc_active);
+        start = cycle;
+        while ((slots_of(14) < int'(ModelVictimSlots)) && (cycle - start < 50000)) @(posedge clk);
+        if (slots_of(14) != int'(ModelVictimSlots))
+          error($sformatf("victim holds %0d slots with the GC stream stalled", slots_of(14)));
+        repeat (2000) @(posedge clk);
+        start_scrub(15, 0, 0);
+        wait_scrubs(scrubs_before + 1, 20000, "dead scrub with the GC stream stalled");
+        start_scrub(16, 3, 100);
+        start = cycle;
+        while ((slots_in_use < int'(RelocationSlots)) && (cycle - start < 20000)) @(posedge clk);
+        if (slots_max != RelocationSlots)
+          error($sformatf("victim and scrub held %0d slots with the GC stream stalled", slots_max));
+        if (scrubs_done != scrubs_before + 1) error("live scrub ended with the GC stream stalled");
+        if (taken.size() == 0 || taken[$].sb != 14) error("victim ended with the GC stream stalled");
+        stream_hold = 1'b0;
+        wait_scrubs(scrubs_before + 2, 100000, "live scrub after the GC stream went on");
+        run_until_done(200000);
+      end
+      duplicate_pct = 5;
+      overwrite_pct = 5;
+
+      // A scrub with unreadable units runs while the victim's map sweep
+      // runs, so lost records of the scrub's slots meet those of the sweep
+      $display("phase: scrub during a map sweep");
+      sweep_overwrite_pct = 20;
+      begin
+        longint start;
+        int scrubs_before;
+        int sweeps_before;
+        scrubs_before = scrubs_done;
+        sweeps_before = sweeps_done;
+        p = plan(17, 70);
+        p.bad_summary = block_mask_t'(3);
+        p.double_fault = 1'b1;
+        p.ucor_pct = 15;
+        plans.push_back(p);
+        start = cycle;
+        while (!u_dut.sweep_busy && (cycle - start < 200000)) @(posedge clk);
+        if (!u_dut.sweep_busy) error("no map sweep started");
+        start_scrub(18, 1, 80, 20);
+        wait_scrubs(scrubs_before + 1, 100000, "scrub during a map sweep");
+        if (!u_dut.sweep_busy) error("map sweep ended before the scrub");
+        run_until_done(400000);
+        if (sweeps_done != sweeps_before + 1) error("map sweep did not end");
+        if (scrub_lost_in_sweep == 0) error("no lost record of the scrub during the map sweep");
+      end
+      sweep_overwrite_pct = 5;
 
       // Every unit valid, so a GC unit earns only the floor of U / 64 + 1 and
       // the host still places units while the victim is collected
@@ -1497,10 +1594,11 @@ module tb_gc;
 
     final_checks();
     $display(
-        "victims erased %0d, lost %0d (failed lost swaps %0d), failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d (%0d between victims), data handles max %0d, sweeps %0d (%0d lookups, %0d swaps, %0d failed), scrubs %0d, all-valid victim %0d cycles with %0d host units",
+        "victims erased %0d, lost %0d (failed lost swaps %0d), failed swaps %0d, overwrites %0d, fences %0d, slots max %0d, paced cycles %0d (%0d between victims), data handles max %0d, sweeps %0d (%0d lookups, %0d swaps, %0d failed), scrubs %0d (%0d lost records during a sweep, %0d met a sweep record), all-valid victim %0d cycles with %0d host units",
         victims_done, lost_seen, lost_swap_failed, cas_failed, overwrites, fences, slots_max,
         pace_low_cycles, pace_between_cycles, m_data_max, sweeps_done, sweep_lookups,
-        sweep_swapped.size(), sweep_swap_failed, scrubs_done, full_victim_cycles,
+        sweep_swapped.size(), sweep_swap_failed, scrubs_done, scrub_lost_in_sweep,
+        lost_records_met, full_victim_cycles,
         full_victim_host_units);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
