@@ -146,12 +146,12 @@ module aqf_gc_slots
   // Entry intake. A victim entry takes the lowest free slot below the scrub
   // reserve. A scrub entry takes a reserve slot first, by picking over the
   // free flags rotated so that the reserve comes lowest, and then any slot.
-  pick_t            entry_pick;
-  pick_t            victim_pick;
-  pick_t            scrub_rotated_pick;
-  pick_t            scrub_pick;
-  logic [Slots-1:0] scrub_rotated_free;
-  logic             entry_take;
+  pick_t             entry_pick;
+  pick_t             victim_pick;
+  pick_t             scrub_rotated_pick;
+  pick_t             scrub_pick;
+  logic  [Slots-1:0] scrub_rotated_free;
+  logic              entry_take;
 
   assign victim_pick = pick_first(free_vec & VictimMask);
   assign scrub_rotated_free = {free_vec[VictimSlots-1:0], free_vec[Slots-1:VictimSlots]};
@@ -448,9 +448,10 @@ module aqf_gc_slots
 
   // A reserve slot is free or holds a scrub entry
   `AQF_ASSERT(gc_slots_scrub_reserve, (free_vec | scrub_vec | VictimMask) == '1, clk_i, rst_ni)
-  `AQF_ASSERT(gc_slots_scrub_taken,
-              (entry_valid_i && entry_i.scrub && ((free_vec & ~VictimMask) != '0)) |->
-              entry_ready_o, clk_i, rst_ni)
+  `AQF_ASSERT(
+      gc_slots_scrub_taken,
+      (entry_valid_i && entry_i.scrub && ((free_vec & ~VictimMask) != '0)) |-> entry_ready_o,
+      clk_i, rst_ni)
 
   // Every result and completion must find its slot waiting for it
   `AQF_ASSERT(
