@@ -1,7 +1,10 @@
 // Operation state of one die. The die runs one read, program or erase at a
 // time, and while a program or erase is suspended it runs host reads one at a
 // time. Each cycle it registers what it wants from its channel next: a pop
-// from one of its queues in class order, a suspend or a resume.
+// from one of its queues in class order, a suspend or a resume. A window
+// ends after the hold time without a host read, or once it has been idle
+// for the last hold time in all, so reads that keep arriving within the
+// hold cannot leave the suspended operation waiting for ever.
 
 `include "aqf_assert.svh"
 
@@ -32,6 +35,8 @@ module aqf_diesched_die
   slot_t          read_q;
   suspend_count_t suspend_count_q;
   hold_t          hold_count_q;
+  hold_t          window_idle_q;
+  logic           window_idle;
   want_t          want_q;
   want_t          want_next;
   op_class_e      pick;
@@ -41,8 +46,10 @@ module aqf_diesched_die
 
   assign host_read_queued = nonempty_i[ClassHostRead];
   assign op_long = op_q.cls inside {ClassHostProg, ClassGcProg, ClassErase};
-  assign hold_done = hold_count_q >= ((suspend_count_q == SuspendCountWidth'(SuspendLimit)) ?
-                                      hold_last_i : hold_i);
+  assign window_idle = (state_q == DieSuspended) && !host_read_queued && !read_busy_q;
+  assign hold_done = (hold_count_q >= ((suspend_count_q == SuspendCountWidth'(SuspendLimit)) ?
+                                       hold_last_i : hold_i)) ||
+                     (window_idle_q >= hold_last_i);
 
   // Class order, with an urgent erase ahead of programs
   always_comb begin
@@ -112,6 +119,7 @@ module aqf_diesched_die
       read_q          <= '{id: '0, port: '0, cls: ClassHostRead, ctx: '0};
       suspend_count_q <= '0;
       hold_count_q    <= '0;
+      window_idle_q   <= '0;
     end else begin
       if (grant_i) begin
         unique case (want_q.kind)
@@ -157,10 +165,17 @@ module aqf_diesched_die
       endcase
 
       // Hold time counts while no host read is queued or running
-      if ((state_q != DieSuspended) || host_read_queued || read_busy_q) begin
+      if (!window_idle) begin
         hold_count_q <= '0;
       end else if (hold_count_q != '1) begin
         hold_count_q <= hold_count_q + 1'b1;
+      end
+
+      // Idle time of the whole window
+      if (state_q != DieSuspended) begin
+        window_idle_q <= '0;
+      end else if (window_idle && (window_idle_q != '1)) begin
+        window_idle_q <= window_idle_q + 1'b1;
       end
     end
   end
@@ -189,6 +204,12 @@ module aqf_diesched_die
   `AQF_ASSERT(die_resumed_event, (event_i != EventResumed) || (state_q == DieResuming), clk_i,
               rst_ni)
   `AQF_ASSERT(die_read_only_in_window, !read_busy_q || (state_q == DieSuspended), clk_i, rst_ni)
+  // A window idle for the last hold time in all asks to resume in the next
+  // cycle, unless a grant, completion or halt drops the request
+  `AQF_ASSERT(
+      die_window_idle_bound,
+      (window_idle && (window_idle_q >= hold_last_i) && !grant_i && (event_i == EventNone) && !halt_i) |=> (want_q.kind == WantResume),
+      clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(die_want_known, want_q.kind, clk_i, rst_ni)
 
 endmodule

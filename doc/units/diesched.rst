@@ -186,10 +186,24 @@ operation and its window read, which each die keeps with its port and
 ends the operation and goes to its port with ``cls``, the full die number,
 ``ctx``, and ``status``, ``fail_planes``, ``lpn`` and ``seq`` of the flash
 completion. Suspended and resumed acknowledgements only move the die's
-state. Each channel takes one completion per cycle into a two-entry FIFO. A
-completion whose port is not ready holds back the later completions of its
-own channel and nothing else. Released ids pass a two-entry FIFO per channel
-and go back to the free list at one per cycle.
+state. Each channel takes one completion per cycle into a two-entry FIFO.
+Released ids pass a two-entry FIFO per channel and go back to the free list
+at one per cycle.
+
+The operation ends, and its descriptor is freed, only when its port takes
+the completion. A completion whose port is not ready therefore keeps its die
+in the running state and holds back the later completions of its channel,
+so no die of that channel issues again until the port takes it. A failed
+program is no exception. Its completion frees its descriptor when the
+allocator's program port takes it, which that port does only while its
+queue of fails to the error handler has room. The allocator keeps its own
+name for the program (the pending slot carried in ``handle``) until the
+program's re-issue ends, but the scheduler never sees that name, so it
+neither holds the die's queue nor keeps a descriptor. A descriptor can only
+be held for as long as a port holds back a completion, and while it is held
+the other dies' requests keep taking descriptors, so a long hold can fill
+the pool and stop enqueues on every port. ``small.err_pool_full.1`` stalls
+at a full fail queue in this way.
 
 Suspend and resume
 ------------------
@@ -205,6 +219,33 @@ sends ``FlashResume``, and after ``FlashResumed`` the operation runs again. A
 host read that arrives after the fourth window waits until the operation
 completes. The suspend count is reset when the die starts a new operation
 and is asserted never to exceed four.
+
+A window also ends once it has been idle for ``suspend_hold_last`` cycles in
+all, counting every cycle from ``FlashSuspended`` in which no host read was
+queued or running. Without that limit, host reads that arrive just inside
+the hold keep one window open for as long as they come. The die then idles
+between them, the suspended operation makes no progress, and everything
+queued behind it waits. In ``small.rec_fail_queued.1`` the side traffic's
+reads reached the failing program's die every 200 to 3,000 cycles, and that
+program's one window lasted from cycle 206,424 to 221,270, about 9,900
+cycles of it idle. The next program of the die, queued at cycle 214,110,
+could start only after it. Reads that are queued in a window are still
+served back to back, so the limit only cuts the idle gaps, and a read that
+arrives after the window ends opens the next one if the operation has
+suspends left.
+
+This gives the bound for a die with an operation queued behind a suspended
+one. The suspended operation idles at most ``suspend_hold_last`` cycles per
+window, and it has at most four windows, so at the reset values it idles at
+most 4 x 8,000 cycles in all, plus the sequencer's suspend and resume
+latencies and the host reads it serves. Once the operation completes, the
+die registers its next pop in the following cycle. The
+``die_window_idle_bound`` assertion checks that a window idle for
+``suspend_hold_last`` cycles in all asks to resume in the next cycle. How
+long the channel then takes to grant the die is not bounded inside the
+scheduler, because a program also waits for host reads queued anywhere on
+its channel, for the shared descriptor port (which host reads of every
+channel take first) and for the sequencer's ready.
 
 The hold times reset to 2,000 and 8,000 cycles. A short hold resumes the
 operation between two reads of one burst, which spends the four suspends
@@ -288,7 +329,10 @@ command framing and every beat against the request and the pending table
 (which answers two cycles after a read),
 one operation per die and host reads only in a window, the class order, the
 erase age and free-count rules, the suspend count, that each suspend has a
-host read queued behind it, the resume hold, completion routing with every
+host read queued behind it, the resume hold and the window's idle limit (a
+resume before the hold only once the window has been idle for the last hold
+in all, and never more than 16 cycles per window read past it, because the
+bench counts idle time up to each read's header), completion routing with every
 field, and the drain after reset. Run it with
 ``make test-unit-diesched BUILD=build/diesched``.
 
@@ -311,7 +355,10 @@ bound of 144.
      - Content
    * - ``unit_diesched_directed``
      - Latency, class order behind an erase, GC read during a program,
-       four suspends and a read that meets the fifth, erase by age and by
+       four suspends and a read that meets the fifth, host reads 150 cycles
+       apart during a program with a hold of 200 and a last hold of 600
+       (the window must end on its idle limit, so the program is suspended
+       at least twice), erase by age and by
        free count, no program start behind a read chain, host read chains
        beside programs whose transfer (480 cycles) is longer than tR (100
        cycles), pool full, reset with suspended programs, and no gap

@@ -140,6 +140,10 @@ module tb_diesched;
   int            ds_last_cmd        [    Dies];
   longint        ds_free_at         [    Dies];
   longint        ds_busy_end        [    Dies];
+  // Idle time of the current window before its last busy end, counted up to
+  // each window read's header, and the window's reads
+  longint        ds_win_idle        [    Dies];
+  int            ds_win_reads       [    Dies];
   longint        ds_prev_susp_end   [    Dies];
   int            issue_log          [    Dies] [      $];
 
@@ -164,6 +168,7 @@ module tb_diesched;
   // Coverage and measurements
   int            cov_suspends;
   int            cov_windows_full;
+  longint        cov_window_idle_max;
   int            cov_read_met_cap;
   int            cov_erase_aged;
   int            cov_erase_free_low;
@@ -407,6 +412,7 @@ module tb_diesched;
     end
     if (hdr.op == FlashResume) begin
       longint hold;
+      longint idle_total;
       if (ds_state[die] != DsSuspended || int'(hdr.cmd_id) != ds_cmd[die] || ds_win[die]) begin
         error($sformatf(
               "resume at die %0d id %0d in state %0d window %0d",
@@ -418,11 +424,19 @@ module tb_diesched;
         return;
       end
       hold = (ds_suspends[die] == 4) ? longint'(cfg.suspend_hold_last) : longint'(cfg.suspend_hold);
-      if (now < ds_busy_end[die] + hold) begin
+      // The window's idle time counted here runs to each read's header, so
+      // it is a few cycles a read above the scheduler's own
+      idle_total = ds_win_idle[die] + now - ds_busy_end[die];
+      if (now < ds_busy_end[die] + hold && idle_total < longint'(cfg.suspend_hold_last)) begin
         error($sformatf(
-              "resume at die %0d after %0d idle cycles, hold %0d", die, now - ds_busy_end[die], hold
-              ));
+              "resume at die %0d after %0d idle cycles, hold %0d, %0d idle in the window",
+              die, now - ds_busy_end[die], hold, idle_total));
       end
+      if (idle_total > longint'(cfg.suspend_hold_last) + 16 * longint'(ds_win_reads[die] + 1)) begin
+        error($sformatf("window at die %0d idle for %0d cycles with %0d reads, last hold %0d",
+                        die, idle_total, ds_win_reads[die], cfg.suspend_hold_last));
+      end
+      if (idle_total > cov_window_idle_max) cov_window_idle_max = idle_total;
       foreach (queued[die][ClassHostRead][i]) begin
         if (recs[queued[die][ClassHostRead][i]].hs + 2 <= ds_busy_end[die]) begin
           error($sformatf(
@@ -489,6 +503,8 @@ module tb_diesched;
         error($sformatf("window read %0d out of order at die %0d", serial, die));
       end
       ds_win[die] = 1'b1;
+      ds_win_idle[die] += now - ds_busy_end[die];
+      ds_win_reads[die]++;
       ds_win_serial[die] = serial;
       ds_win_cmd[die] = int'(hdr.cmd_id);
       ds_win_left[die] = t_read;
@@ -815,6 +831,8 @@ module tb_diesched;
           cov_reset_discards++;
         end else if (done.status == FlashSuspended) begin
           ds_busy_end[die] = cycle;
+          ds_win_idle[die] = 0;
+          ds_win_reads[die] = 0;
         end else if (done.status != FlashResumed) begin
           if (ds_state[die] == DsSuspended) begin
             ds_busy_end[die] = cycle;
@@ -1019,6 +1037,36 @@ module tb_diesched;
       if (recs[read_met_cap_serial[i]].issue_at < recs[prog].done_at) begin
         error($sformatf("read %0d passed an operation suspended 4 times", read_met_cap_serial[i]));
       end
+    end
+
+    // Host reads that keep arriving within the hold keep a window open only
+    // until it has been idle for the last hold time in all. The program then
+    // resumes, and later reads open new windows.
+    begin
+      int    saved_read;
+      int    window_reads[$];
+      saved_read = t_read;
+      t_read = 40;
+      t_prog = 4000;
+      cfg.suspend_hold = 16'd200;
+      cfg.suspend_hold_last = 16'd600;
+      prog = make_request(2, ClassHostProg, 1, 24);
+      wait_issued(prog);
+      wait_cycles(100);
+      for (int r = 0; r < 24; r++) begin
+        window_reads.push_back(make_request(0, ClassHostRead, 1, 1));
+        wait_cycles(150);
+      end
+      wait_quiet(40000);
+      if (recs[prog].suspends < 2) begin
+        error($sformatf("reads 150 cycles apart kept the program suspended %0d times",
+                        recs[prog].suspends));
+      end
+      $display("measured: reads 150 cycles apart, %0d suspends, program done %0d cycles after its issue, longest window idle %0d",
+               recs[prog].suspends, recs[prog].done_at - recs[prog].issue_at, cov_window_idle_max);
+      t_read = saved_read;
+      cfg.suspend_hold = 16'd20;
+      cfg.suspend_hold_last = 16'd60;
     end
 
     // Erase age limit
