@@ -79,13 +79,16 @@ endclass
 rec_write_watch rec_writes;
 
 // Reads, trims and short writes on their own range, never a flush, so the
-// cold stream's programs are filled by the test's own writes only
+// cold stream's programs are filled by the test's own writes only. With
+// in_flight above zero, no command is sent while that many commands of any
+// source are outstanding.
 bit rec_side_stop;
 bit rec_side_pause;
 bit rec_side_writes;
 int rec_side_done;
 
-task automatic rec_side_start(longint base, int span, int gap, int write_percent);
+task automatic rec_side_start(longint base, int span, int gap, int write_percent,
+                              int in_flight = 0);
   rec_side_stop = 1'b0;
   rec_side_pause = 1'b0;
   rec_side_writes = 1'b1;
@@ -98,7 +101,7 @@ task automatic rec_side_start(longint base, int span, int gap, int write_percent
       aqf_pkg::host_op_e op = aqf_pkg::HostRead;
       if (pick < write_percent && rec_side_writes) op = aqf_pkg::HostWrite;
       else if (pick < write_percent + 15) op = aqf_pkg::HostTrim;
-      if (rec_side_pause) begin
+      if (rec_side_pause || (in_flight > 0 && host.outstanding() >= in_flight)) begin
         @(posedge clk);
         continue;
       end
@@ -706,6 +709,7 @@ class rec_read_watch extends aqf_tb_pkg::aqf_observer;
 endclass
 
 localparam int RecSweepSpan = 168;
+localparam int RecSweepSideInFlight = 32;
 localparam int RecSweepStride = 4;
 localparam int RecSweepDense = 8;
 localparam int RecSweepBefore = 60;
@@ -724,6 +728,12 @@ localparam int RecPortOther = 3;
 // cycle pile up until no tag is free. The failing program is held at its end
 // until the reads are flowing, so the sweep does not depend on the read
 // latency. Each read's data and sequence number are checked by the model.
+//
+// The side traffic keeps at most RecSweepSideInFlight commands outstanding.
+// Its reads of 1 to 4 units every 20 cycles on average ask for about five
+// times the unit reads that four dies with tR 200 can give once its range
+// is on NAND, and without the limit they took every tag from the third
+// round on, so no read of the sweep could be sent in its window.
 task automatic test_rec_fail_read_sweep();
   bit covered[longint];
   longint common_last = 0;
@@ -732,7 +742,7 @@ task automatic test_rec_fail_read_sweep();
   err_start();
   err_write_range(4000, 600, 4);
   err_wait_mine();
-  rec_side_start(4000, 600, 40, 30);
+  rec_side_start(4000, 600, 40, 30, RecSweepSideInFlight);
   err_free_watch_start(2000);
 
   for (int round = 0; round < RecSweepStride; round++) begin
@@ -807,8 +817,8 @@ task automatic test_rec_fail_read_sweep();
     rec_side_pause = 1'b1;
     while (host.queued != 0 && cycle - start < RecSweepLimit) @(posedge clk);
     sweep_start = cycle;
-    $display("fail_read_sweep round %0d: %0d units of the held program, sweep from cycle %0d",
-             round, lpns.size(), sweep_start);
+    $display("fail_read_sweep round %0d: %0d units of the held program, sweep from cycle %0d with %0d commands outstanding",
+             round, lpns.size(), sweep_start, host.outstanding());
 
     fork
       // Reads of the failed units in turn until the release and then of the
