@@ -144,17 +144,6 @@ Failing tests and missed targets
        test takes every GC summary read as a data victim, so in /C it checks
        map victims against the data victims' wear rule. The erase monitor
        and the invariants are clean in that run.
-   * - ``small.rec_fail_read_sweep.1``
-     - The sweep of reads is now timed from the end of the fail's array
-       time, and rounds 0 to 2 reach their windows. In round 3 the last
-       swap is seen at offset 448, while the round's 114 reads end earlier,
-       so 118 offsets of its window get no read, and 59 offsets from 0 to
-       244 get none in any round. The test counts that as a failure of its
-       own stimulus. Every read completed with the right data and the
-       invariants are clean. The swaps of the re-issued units come later
-       since the pending table was split into channel slices, which adds a
-       registered cycle to each request that names a slot of another
-       channel. Whether that alone moves the window was not checked.
    * - ``c.mapc_writeback_races.1``
      - The test completes with its invariants and map checks clean, but
        its stimulus never reads a unit of a translation page while that
@@ -272,11 +261,19 @@ Known weaknesses
        The first two send their cold writes one at a time so that programs
        fill in LPN order, which concurrent writes do not do (their units
        are interleaved in the programs).
-   * - Queued program after a fail
-     - In one run of ``rec_fail_queued`` on the current design, the die's
-       next program, full and queued when the fail arrived, reached the die
-       about 71,000 cycles after the fail. The test passes, and the cause
-       of the delay was not looked into.
+   * - Programs behind suspend windows
+     - In ``rec_fail_queued`` the die's next program, full and queued at
+       cycle 214,110, was issued 8 cycles after the failing program
+       completed, but that program completed only at cycle 221,287, about
+       12,800 cycles after the test released it. Host reads of the side
+       traffic reached its die every 200 to 3,000 cycles and opened two
+       suspend windows (cycles 206,425 to 213,217 and 213,891 to 221,273),
+       each ended by the hold of 2,000 cycles after its last read, and the
+       die was idle for most of them. A window now ends once it has idled
+       for ``SUSPEND_HOLD_LAST`` cycles in all, so an operation idles at most
+       4 x 8,000 cycles at the reset values, but a program queued behind a
+       suspended one can still wait that long plus the reads served. The
+       71,000 cycles seen on an earlier design were not reproduced.
    * - Unreadable summary test size
      - ``err_summary_unit_lost`` runs at the small geometry, where a
        block's summary is one unit, so a summary that is partly readable is
@@ -324,6 +321,13 @@ Known weaknesses
    * - Programs held by host reads
      - Programs of a channel wait as long as host reads keep its queue
        non-empty. The effect on write throughput is not measured.
+   * - Completions held at a port
+     - A completion that its port does not take keeps its die running in
+       the die scheduler and holds back every later completion of its
+       channel, so no die of that channel issues until the port takes it,
+       and its descriptor stays taken. The allocator's program port takes a
+       failed program's completion only while its fail queue to the error
+       handler has room (``small.err_pool_full.1``).
    * - GC while quiesced
      - GC takes no new victim while the block is quiesced, so no collection
        runs between a quiesce and the next host command.
