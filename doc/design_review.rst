@@ -350,16 +350,15 @@ design was complete.
        a map sweep). Without the kept slots the first scrub does not end.
    * - DS1
      - Host reads reach a die every 200 to 3,000 cycles while its program is
-       suspended. Each read restarts the hold, so the window stays open for
+       suspended. Each read restarts the hold, so the windows stay open for
        as long as they come, the die idles between them, and the suspended
-       program and every program queued behind it wait without bound
-       (about 15,000 cycles in ``rec_fail_queued``).
+       program and every program queued behind it wait without bound.
      - major
-     - A window also ends once it has idled for ``SUSPEND_HOLD_LAST`` cycles
-       in all, so a suspended operation idles at most four times that. The
-       ``die_window_idle_bound`` assertion checks the resume request.
-     - ``unit_diesched_directed`` (reads 150 cycles apart with holds of 200
-       and 600 must give at least two suspends; the design before the
-       change gave one window idle for 2,731 cycles) and
+     - An operation's windows also end once they have idled for four times
+       ``SUSPEND_HOLD_LAST`` in all, so a suspended operation idles at most
+       32,000 cycles at the reset values. The ``die_window_idle_bound``
+       assertion checks the resume request.
+     - ``unit_diesched_directed`` (40 reads 150 cycles apart with holds of
+       200 and 500 must give at least two suspends; the design before the
+       change gave one window idle for 4,491 cycles) and
        ``rec_fail_queued``.
-

@@ -740,9 +740,9 @@ operation of its own. Bits not listed read 0.
      - ``SUSPEND_HOLD_LAST``
      - RW
      - 8000
-     - [15:0] the same for the fourth suspend window of an operation, and
-       the most cycles any window spends with no host read queued or
-       running, counted over the whole window
+     - [15:0] the same for the fourth suspend window of an operation. An
+       operation's windows also end once they have spent four times this
+       many cycles in all with no host read queued or running
      - None
    * - 0x03C
      - ``ERASE_AGE_LIMIT``

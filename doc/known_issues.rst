@@ -269,11 +269,11 @@ Known weaknesses
        traffic reached its die every 200 to 3,000 cycles and opened two
        suspend windows (cycles 206,425 to 213,217 and 213,891 to 221,273),
        each ended by the hold of 2,000 cycles after its last read, and the
-       die was idle for most of them. A window now ends once it has idled
-       for ``SUSPEND_HOLD_LAST`` cycles in all, so an operation idles at most
-       4 x 8,000 cycles at the reset values, but a program queued behind a
-       suspended one can still wait that long plus the reads served. The
-       71,000 cycles seen on an earlier design were not reproduced.
+       die was idle for most of them. An operation's windows now end once
+       they have idled for four times ``SUSPEND_HOLD_LAST`` in all, so a
+       program queued behind a suspended one can still wait up to 32,000
+       idle cycles at the reset values plus the reads served. The 71,000
+       cycles seen on an earlier design were not reproduced.
    * - Unreadable summary test size
      - ``err_summary_unit_lost`` runs at the small geometry, where a
        block's summary is one unit, so a summary that is partly readable is

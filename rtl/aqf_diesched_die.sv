@@ -2,9 +2,9 @@
 // time, and while a program or erase is suspended it runs host reads one at a
 // time. Each cycle it registers what it wants from its channel next: a pop
 // from one of its queues in class order, a suspend or a resume. A window
-// ends after the hold time without a host read, or once it has been idle
-// for the last hold time in all, so reads that keep arriving within the
-// hold cannot leave the suspended operation waiting for ever.
+// ends after the hold time without a host read, or once the operation's
+// windows have been idle for four last hold times in all, so reads that keep
+// arriving within the hold cannot leave the operation waiting for ever.
 
 `include "aqf_assert.svh"
 
@@ -35,7 +35,8 @@ module aqf_diesched_die
   slot_t          read_q;
   suspend_count_t suspend_count_q;
   hold_t          hold_count_q;
-  hold_t          window_idle_q;
+  idle_t          op_idle_q;
+  idle_t          idle_limit;
   logic           window_idle;
   want_t          want_q;
   want_t          want_next;
@@ -47,9 +48,9 @@ module aqf_diesched_die
   assign host_read_queued = nonempty_i[ClassHostRead];
   assign op_long = op_q.cls inside {ClassHostProg, ClassGcProg, ClassErase};
   assign window_idle = (state_q == DieSuspended) && !host_read_queued && !read_busy_q;
+  assign idle_limit = idle_t'(hold_last_i) * idle_t'(SuspendLimit);
   assign hold_done = (hold_count_q >= ((suspend_count_q == SuspendCountWidth'(SuspendLimit)) ?
-                                       hold_last_i : hold_i)) ||
-                     (window_idle_q >= hold_last_i);
+                                       hold_last_i : hold_i)) || (op_idle_q >= idle_limit);
 
   // Class order, with an urgent erase ahead of programs
   always_comb begin
@@ -119,7 +120,7 @@ module aqf_diesched_die
       read_q          <= '{id: '0, port: '0, cls: ClassHostRead, ctx: '0};
       suspend_count_q <= '0;
       hold_count_q    <= '0;
-      window_idle_q   <= '0;
+      op_idle_q       <= '0;
     end else begin
       if (grant_i) begin
         unique case (want_q.kind)
@@ -171,11 +172,11 @@ module aqf_diesched_die
         hold_count_q <= hold_count_q + 1'b1;
       end
 
-      // Idle time of the whole window
-      if (state_q != DieSuspended) begin
-        window_idle_q <= '0;
-      end else if (window_idle && (window_idle_q != '1)) begin
-        window_idle_q <= window_idle_q + 1'b1;
+      // Idle time of every window of the operation
+      if (grant_i && (want_q.kind == WantPop) && (state_q == DieIdle)) begin
+        op_idle_q <= '0;
+      end else if (window_idle && (op_idle_q != '1)) begin
+        op_idle_q <= op_idle_q + 1'b1;
       end
     end
   end
@@ -204,11 +205,12 @@ module aqf_diesched_die
   `AQF_ASSERT(die_resumed_event, (event_i != EventResumed) || (state_q == DieResuming), clk_i,
               rst_ni)
   `AQF_ASSERT(die_read_only_in_window, !read_busy_q || (state_q == DieSuspended), clk_i, rst_ni)
-  // A window idle for the last hold time in all asks to resume in the next
-  // cycle, unless a grant, completion or halt drops the request
+  // Once the operation's windows have idled for the limit, a window with no
+  // host read asks to resume in the next cycle, unless a grant, completion
+  // or halt drops the request
   `AQF_ASSERT(
       die_window_idle_bound,
-      (window_idle && (window_idle_q >= hold_last_i) && !grant_i && (event_i == EventNone) && !halt_i) |=> (want_q.kind == WantResume),
+      (window_idle && (op_idle_q >= idle_limit) && !grant_i && (event_i == EventNone) && !halt_i) |=> (want_q.kind == WantResume),
       clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(die_want_known, want_q.kind, clk_i, rst_ni)
 

@@ -15,6 +15,9 @@ package aqf_diesched_pkg;
   typedef logic [TimeWidth-1:0] cycle_t;
   typedef logic [SuspendCountWidth-1:0] suspend_count_t;
   typedef logic [HoldWidth-1:0] hold_t;
+
+  // Idle time of an operation's suspend windows, up to SuspendLimit holds
+  typedef logic [HoldWidth+1:0] idle_t;
   typedef logic [Classes-1:0] class_mask_t;
 
   // Descriptor pool entry, the request without its die

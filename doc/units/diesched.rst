@@ -220,28 +220,32 @@ host read that arrives after the fourth window waits until the operation
 completes. The suspend count is reset when the die starts a new operation
 and is asserted never to exceed four.
 
-A window also ends once it has been idle for ``suspend_hold_last`` cycles in
-all, counting every cycle from ``FlashSuspended`` in which no host read was
-queued or running. Without that limit, host reads that arrive just inside
-the hold keep one window open for as long as they come. The die then idles
-between them, the suspended operation makes no progress, and everything
-queued behind it waits. In ``small.rec_fail_queued.1`` the side traffic's
-reads reached the failing program's die every 200 to 3,000 cycles, and that
-program's one window lasted from cycle 206,424 to 221,270, about 9,900
-cycles of it idle. The next program of the die, queued at cycle 214,110,
-could start only after it. Reads that are queued in a window are still
-served back to back, so the limit only cuts the idle gaps, and a read that
-arrives after the window ends opens the next one if the operation has
-suspends left.
+A window also ends once the operation's windows have been idle for four
+times ``suspend_hold_last`` cycles in all, counting every cycle in a window
+in which no host read was queued or running. Without that limit, host reads
+that arrive just inside the hold keep the windows open for as long as they
+come. The die then idles between them, the suspended operation makes no
+progress, and everything queued behind it waits. Once the limit is reached,
+each later window serves the reads queued when it opened and resumes at its
+first idle cycle. Reads that are queued in a window are still served back to
+back, so the limit only cuts the idle gaps.
+
+In ``small.rec_fail_queued.1`` the side traffic's reads reached the failing
+program's die every 200 to 3,000 cycles and opened two windows (cycles
+206,425 to 213,217 and 213,891 to 221,273), each ended by the hold after its
+last read. The program completed at cycle 221,287 and the die's next
+program, queued at cycle 214,110, was issued 8 cycles later. That run stays
+below the limit. We first tried a limit of one ``suspend_hold_last`` per
+window, which ended windows of ``small.read_wait.1`` early enough that a
+host read met an operation suspended four times and waited 2,556 cycles.
 
 This gives the bound for a die with an operation queued behind a suspended
-one. The suspended operation idles at most ``suspend_hold_last`` cycles per
-window, and it has at most four windows, so at the reset values it idles at
-most 4 x 8,000 cycles in all, plus the sequencer's suspend and resume
-latencies and the host reads it serves. Once the operation completes, the
-die registers its next pop in the following cycle. The
-``die_window_idle_bound`` assertion checks that a window idle for
-``suspend_hold_last`` cycles in all asks to resume in the next cycle. How
+one. The suspended operation idles at most 4 x ``suspend_hold_last`` cycles
+in all, 32,000 at the reset values, plus the sequencer's suspend and resume
+latencies and the host reads it serves. Once it completes, the die
+registers its next pop in the following cycle. The
+``die_window_idle_bound`` assertion checks that a die whose windows have
+reached the limit asks to resume in the next idle cycle of a window. How
 long the channel then takes to grant the die is not bounded inside the
 scheduler, because a program also waits for host reads queued anywhere on
 its channel, for the shared descriptor port (which host reads of every
@@ -329,10 +333,11 @@ command framing and every beat against the request and the pending table
 (which answers two cycles after a read),
 one operation per die and host reads only in a window, the class order, the
 erase age and free-count rules, the suspend count, that each suspend has a
-host read queued behind it, the resume hold and the window's idle limit (a
-resume before the hold only once the window has been idle for the last hold
-in all, and never more than 16 cycles per window read past it, because the
-bench counts idle time up to each read's header), completion routing with every
+host read queued behind it, the resume hold and the idle limit (a resume
+before the hold only once the operation's windows have been idle for four
+last holds in all, and never more than 16 cycles per window read and
+suspend past that, because the bench counts idle time up to each read's
+header), completion routing with every
 field, and the drain after reset. Run it with
 ``make test-unit-diesched BUILD=build/diesched``.
 
@@ -355,10 +360,10 @@ bound of 144.
      - Content
    * - ``unit_diesched_directed``
      - Latency, class order behind an erase, GC read during a program,
-       four suspends and a read that meets the fifth, host reads 150 cycles
-       apart during a program with a hold of 200 and a last hold of 600
-       (the window must end on its idle limit, so the program is suspended
-       at least twice), erase by age and by
+       four suspends and a read that meets the fifth, 40 host reads 150
+       cycles apart during a program with a hold of 200 and a last hold of
+       500 (the windows must end on their idle limit of 2,000 cycles, so the
+       program is suspended at least twice), erase by age and by
        free count, no program start behind a read chain, host read chains
        beside programs whose transfer (480 cycles) is longer than tR (100
        cycles), pool full, reset with suspended programs, and no gap

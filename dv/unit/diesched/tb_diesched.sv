@@ -140,10 +140,11 @@ module tb_diesched;
   int            ds_last_cmd        [    Dies];
   longint        ds_free_at         [    Dies];
   longint        ds_busy_end        [    Dies];
-  // Idle time of the current window before its last busy end, counted up to
-  // each window read's header, and the window's reads
-  longint        ds_win_idle        [    Dies];
-  int            ds_win_reads       [    Dies];
+  // Idle time of the running operation's windows before the last busy end,
+  // counted up to each window read's header and to each resume, and the
+  // operation's window reads
+  longint        ds_op_idle         [    Dies];
+  int            ds_op_reads        [    Dies];
   longint        ds_prev_susp_end   [    Dies];
   int            issue_log          [    Dies] [      $];
 
@@ -426,15 +427,17 @@ module tb_diesched;
       hold = (ds_suspends[die] == 4) ? longint'(cfg.suspend_hold_last) : longint'(cfg.suspend_hold);
       // The window's idle time counted here runs to each read's header, so
       // it is a few cycles a read above the scheduler's own
-      idle_total = ds_win_idle[die] + now - ds_busy_end[die];
-      if (now < ds_busy_end[die] + hold && idle_total < longint'(cfg.suspend_hold_last)) begin
+      idle_total = ds_op_idle[die] + now - ds_busy_end[die];
+      ds_op_idle[die] = idle_total;
+      if (now < ds_busy_end[die] + hold && idle_total < 4 * longint'(cfg.suspend_hold_last)) begin
         error($sformatf(
-              "resume at die %0d after %0d idle cycles, hold %0d, %0d idle in the window",
+              "resume at die %0d after %0d idle cycles, hold %0d, %0d idle in the operation's windows",
               die, now - ds_busy_end[die], hold, idle_total));
       end
-      if (idle_total > longint'(cfg.suspend_hold_last) + 16 * longint'(ds_win_reads[die] + 1)) begin
-        error($sformatf("window at die %0d idle for %0d cycles with %0d reads, last hold %0d",
-                        die, idle_total, ds_win_reads[die], cfg.suspend_hold_last));
+      if (idle_total > 4 * longint'(cfg.suspend_hold_last) +
+                       16 * longint'(ds_op_reads[die] + ds_suspends[die])) begin
+        error($sformatf("windows at die %0d idle for %0d cycles with %0d reads, last hold %0d",
+                        die, idle_total, ds_op_reads[die], cfg.suspend_hold_last));
       end
       if (idle_total > cov_window_idle_max) cov_window_idle_max = idle_total;
       foreach (queued[die][ClassHostRead][i]) begin
@@ -503,13 +506,15 @@ module tb_diesched;
         error($sformatf("window read %0d out of order at die %0d", serial, die));
       end
       ds_win[die] = 1'b1;
-      ds_win_idle[die] += now - ds_busy_end[die];
-      ds_win_reads[die]++;
+      ds_op_idle[die] += now - ds_busy_end[die];
+      ds_op_reads[die]++;
       ds_win_serial[die] = serial;
       ds_win_cmd[die] = int'(hdr.cmd_id);
       ds_win_left[die] = t_read;
     end else if (ds_state[die] == DsIdle) begin
       check_priority(die, int'(r.req.cls), serial, now);
+      ds_op_idle[die] = 0;
+      ds_op_reads[die] = 0;
       ds_state[die] = DsBusy;
       ds_serial[die] = serial;
       ds_cmd[die] = int'(hdr.cmd_id);
@@ -831,8 +836,6 @@ module tb_diesched;
           cov_reset_discards++;
         end else if (done.status == FlashSuspended) begin
           ds_busy_end[die] = cycle;
-          ds_win_idle[die] = 0;
-          ds_win_reads[die] = 0;
         end else if (done.status != FlashResumed) begin
           if (ds_state[die] == DsSuspended) begin
             ds_busy_end[die] = cycle;
@@ -1040,8 +1043,8 @@ module tb_diesched;
     end
 
     // Host reads that keep arriving within the hold keep a window open only
-    // until it has been idle for the last hold time in all. The program then
-    // resumes, and later reads open new windows.
+    // until the program's windows have been idle for four last hold times in
+    // all. The program then resumes, and later reads open new windows.
     begin
       int    saved_read;
       int    window_reads[$];
@@ -1049,11 +1052,11 @@ module tb_diesched;
       t_read = 40;
       t_prog = 4000;
       cfg.suspend_hold = 16'd200;
-      cfg.suspend_hold_last = 16'd600;
+      cfg.suspend_hold_last = 16'd500;
       prog = make_request(2, ClassHostProg, 1, 24);
       wait_issued(prog);
       wait_cycles(100);
-      for (int r = 0; r < 24; r++) begin
+      for (int r = 0; r < 40; r++) begin
         window_reads.push_back(make_request(0, ClassHostRead, 1, 1));
         wait_cycles(150);
       end
@@ -1062,7 +1065,7 @@ module tb_diesched;
         error($sformatf("reads 150 cycles apart kept the program suspended %0d times",
                         recs[prog].suspends));
       end
-      $display("measured: reads 150 cycles apart, %0d suspends, program done %0d cycles after its issue, longest window idle %0d",
+      $display("measured: reads 150 cycles apart, %0d suspends, program done %0d cycles after its issue, longest idle of an operation's windows %0d",
                recs[prog].suspends, recs[prog].done_at - recs[prog].issue_at, cov_window_idle_max);
       t_read = saved_read;
       cfg.suspend_hold = 16'd20;
