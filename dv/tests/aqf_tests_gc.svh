@@ -992,9 +992,11 @@ task automatic test_read_meets_fourth_suspend();
   fill_range(GcSpan, 8);
   scanned = aqf_tb_pkg::flash.log.size();
 
-  // Writes until an erase starts, then no more traffic
+  // Writes until an erase starts, then no more traffic. New writes wait
+  // while 64 commands are outstanding, because paced writes that hold every
+  // tag would keep the reads below from being sent until the erase is over.
   while (erase == null && cycle < max_cycles - 200000) begin
-    random_writes(16, GcSpan);
+    if (host.outstanding() < 64) random_writes(16, GcSpan);
     wait_cycles(20);
     while (scanned < aqf_tb_pkg::flash.log.size()) begin
       if (aqf_tb_pkg::flash.log[scanned].op == aqf_pkg::FlashErase && erase == null)
