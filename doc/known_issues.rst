@@ -53,16 +53,19 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - Read wait and the fourth suspend
-     - ``small.read_wait.1`` meets the bound of 250 cycles at the reset
-       hold times of 2,000 and 8,000 cycles (longest wait and 99.99th
-       percentile 222 cycles over 3,345 reads in the last run, no read met
-       a fourth suspend), at about 20% of the host write rate of the old
-       reset values (see the die scheduler document). The result depends on
-       timing. On the block manager's branch before the merge, with one
-       more pipeline stage, seed 1 met an operation suspended four times
-       and waited 796 cycles, while seed 2, which fails on the design before
-       this change (547 cycles), passed. Only seed 1 is in the list.
+   * - ``small.read_wait.1``
+     - The run misses the bound of 250 cycles at the reset hold times of
+       2,000 and 8,000 cycles. Over 3,364 host reads the longest wait and
+       the 99.99th percentile are 2,483 cycles, the wait of the one read
+       that met an operation already suspended 4 times (die 1, oldest from
+       cycle 1,233,403, issued at cycle 1,235,886), at 5,132 host write
+       units per million cycles. Before the four relocation slots kept for
+       scrubs, the same seed passed with a longest wait of 222 cycles. A
+       build with only that change gives the same run cycle for cycle
+       (2,113,496 cycles), so the suspend-window idle limit plays no part.
+       The result depends on timing. On the block manager's branch before
+       an earlier merge, seed 1 also met an operation suspended four times
+       and waited 796 cycles. Only seed 1 is in the list.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
@@ -264,10 +267,10 @@ Known weaknesses
    * - Programs behind suspend windows
      - In ``rec_fail_queued`` the die's next program, full and queued at
        cycle 214,110, was issued 8 cycles after the failing program
-       completed, but that program completed only at cycle 221,287, about
-       12,800 cycles after the test released it. Host reads of the side
+       completed, but that program completed only at cycle 221,280, about
+       13,200 cycles after the test released it. Host reads of the side
        traffic reached its die every 200 to 3,000 cycles and opened two
-       suspend windows (cycles 206,425 to 213,217 and 213,891 to 221,273),
+       suspend windows (cycles 206,424 to 213,216 and 213,942 to 221,274),
        each ended by the hold of 2,000 cycles after its last read, and the
        die was idle for most of them. An operation's windows now end once
        they have idled for four times ``SUSPEND_HOLD_LAST`` in all, so a

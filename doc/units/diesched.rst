@@ -232,12 +232,13 @@ back, so the limit only cuts the idle gaps.
 
 In ``small.rec_fail_queued.1`` the side traffic's reads reached the failing
 program's die every 200 to 3,000 cycles and opened two windows (cycles
-206,425 to 213,217 and 213,891 to 221,273), each ended by the hold after its
-last read. The program completed at cycle 221,287 and the die's next
+206,424 to 213,216 and 213,942 to 221,274), each ended by the hold after its
+last read. The program completed at cycle 221,280 and the die's next
 program, queued at cycle 214,110, was issued 8 cycles later. That run stays
-below the limit. We first tried a limit of one ``suspend_hold_last`` per
-window, which ended windows of ``small.read_wait.1`` early enough that a
-host read met an operation suspended four times and waited 2,556 cycles.
+below the limit. A limit of one ``suspend_hold_last`` per window, which we
+tried first, changed the run of ``small.read_wait.1`` (a host read met an
+operation suspended four times and waited 2,556 cycles), while the limit
+over all windows leaves that run cycle for cycle as it is without a limit.
 
 This gives the bound for a die with an operation queued behind a suspended
 one. The suspended operation idles at most 4 x ``suspend_hold_last`` cycles
@@ -283,9 +284,13 @@ were these, all on seed 1:
      - 0
 
 So the reset values cost about 20% of the write rate of the shortest hold in
-this mix, and only they meet the wait bound of 250 cycles. The figures were
+this mix, and only they met the wait bound of 250 cycles. The figures were
 taken on the block with the new reset values, with the other rows written
-through the registers.
+through the registers. On the current design, with four relocation slots
+kept for scrubs, the same run at the reset values gives 5,132 host write
+units per million cycles and a longest wait of 2,483 cycles, that of one
+read that met an operation suspended four times, so it misses the bound
+(see the known issues).
 
 The operation can finish while a suspend is on its way. The sequencer then
 sends the operation's completion and drops the suspend without an answer,
