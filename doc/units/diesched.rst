@@ -196,7 +196,7 @@ in the running state and holds back the later completions of its channel,
 so no die of that channel issues again until the port takes it. A failed
 program is no exception. Its completion frees its descriptor when the
 allocator's program port takes it, which that port does only while its
-queue of fails to the error handler has room. The allocator keeps its own
+queue of fails to the error handler and its release queues have room. The allocator keeps its own
 name for the program (the pending slot carried in ``handle``) until the
 program's re-issue ends, but the scheduler never sees that name, so it
 neither holds the die's queue nor keeps a descriptor. A descriptor can only
@@ -242,7 +242,8 @@ over all windows leaves that run cycle for cycle as it is without a limit.
 
 This gives the bound for a die with an operation queued behind a suspended
 one. The suspended operation idles at most 4 x ``suspend_hold_last`` cycles
-in all, 32,000 at the reset values, plus the sequencer's suspend and resume
+in all (32,000 at the reset values) and one cycle in each later window, plus
+the sequencer's suspend and resume
 latencies and the host reads it serves. Once it completes, the die
 registers its next pop in the following cycle. The
 ``die_window_idle_bound`` assertion checks that a die whose windows have
