@@ -408,3 +408,45 @@ The slices themselves are checked by the unit tests of the allocator
 earlier ones) and of the die scheduler (``unit_diesched_every``), by every
 top-level test, and by the planted fault M35 in the slice's completion
 handling.
+
+Later findings
+--------------
+
+These cases were found in the recovery tests and their analysis after the
+design was complete.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GC1
+     - Every one of the 64 relocation slots holds a victim unit that waits
+       for the GC stream, while the GC stream waits for a failed block's
+       retire, which waits for its scrub. The scrub gets no slot and GC
+       stalls.
+     - major
+     - Slots 60 to 63 are kept for scrubs and never take a victim entry, and
+       a scrub entry takes one of them first.
+     - ``unit_gc_directed`` (a scrub of dead units ends and a scrub of live
+       units fills the kept slots while the GC stream takes nothing and the
+       victim holds its 60 slots, and a scrub with unreadable units during
+       a map sweep). Without the kept slots the first scrub does not end.
+   * - DS1
+     - Host reads reach a die every 200 to 3,000 cycles while its program is
+       suspended. Each read restarts the hold, so the windows stay open for
+       as long as they come, the die idles between them, and the suspended
+       program and every program queued behind it wait without bound.
+     - major
+     - An operation's windows also end once they have idled for four times
+       ``SUSPEND_HOLD_LAST`` in all, so a suspended operation idles at most
+       32,000 cycles at the reset values. The ``die_window_idle_bound``
+       assertion checks the resume request.
+     - ``unit_diesched_directed`` (40 reads 150 cycles apart with holds of
+       200 and 500 must give at least two suspends; the design before the
+       change gave one window idle for 4,491 cycles) and
+       ``rec_fail_queued``.

@@ -84,16 +84,19 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - Read wait and the fourth suspend
-     - ``small.read_wait.1`` meets the bound of 250 cycles at the reset
-       hold times of 2,000 and 8,000 cycles (longest wait and 99.99th
-       percentile 222 cycles over 3,345 reads in the last run, no read met
-       a fourth suspend), at about 20% of the host write rate of the old
-       reset values (see the die scheduler document). The result depends on
-       timing. On the block manager's branch before the merge, with one
-       more pipeline stage, seed 1 met an operation suspended four times
-       and waited 796 cycles, while seed 2, which fails on the design before
-       this change (547 cycles), passed. Only seed 1 is in the list.
+   * - ``small.read_wait.1``
+     - The run misses the bound of 250 cycles at the reset hold times of
+       2,000 and 8,000 cycles. Over 3,364 host reads the longest wait and
+       the 99.99th percentile are 2,483 cycles, the wait of the one read
+       that met an operation already suspended 4 times (die 1, oldest from
+       cycle 1,233,403, issued at cycle 1,235,886), at 5,132 host write
+       units per million cycles. Before the four relocation slots kept for
+       scrubs, the same seed passed with a longest wait of 222 cycles. A
+       build with only that change gives the same run cycle for cycle
+       (2,113,496 cycles), so the suspend-window idle limit plays no part.
+       The result depends on timing. On the block manager's branch before
+       an earlier merge, seed 1 also met an operation suspended four times
+       and waited 796 cycles. Only seed 1 is in the list.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
@@ -205,17 +208,6 @@ Failing tests and missed targets
        test takes every GC summary read as a data victim, so in /C it checks
        map victims against the data victims' wear rule. The erase monitor
        and the invariants are clean in that run.
-   * - ``small.rec_fail_read_sweep.1``
-     - The sweep of reads is now timed from the end of the fail's array
-       time, and rounds 0 to 2 reach their windows. In round 3 the last
-       swap is seen at offset 448, while the round's 114 reads end earlier,
-       so 118 offsets of its window get no read, and 59 offsets from 0 to
-       244 get none in any round. The test counts that as a failure of its
-       own stimulus. Every read completed with the right data and the
-       invariants are clean. The swaps of the re-issued units come later
-       since the pending table was split into channel slices, which adds a
-       registered cycle to each request that names a slot of another
-       channel. Whether that alone moves the window was not checked.
    * - ``unit_mapc_random``
      - Since a write-back cleans every dirty segment of its page, seed 7 of
        the test returns 940 results against its floor of 1,000 (104 page
@@ -342,11 +334,19 @@ Known weaknesses
        The first two send their cold writes one at a time so that programs
        fill in LPN order, which concurrent writes do not do (their units
        are interleaved in the programs).
-   * - Queued program after a fail
-     - In one run of ``rec_fail_queued`` on the current design, the die's
-       next program, full and queued when the fail arrived, reached the die
-       about 71,000 cycles after the fail. The test passes, and the cause
-       of the delay was not looked into.
+   * - Programs behind suspend windows
+     - In ``rec_fail_queued`` the die's next program, full and queued at
+       cycle 214,110, was issued 8 cycles after the failing program
+       completed, but that program completed only at cycle 221,280, about
+       13,200 cycles after the test released it. Host reads of the side
+       traffic reached its die every 200 to 3,000 cycles and opened two
+       suspend windows (cycles 206,424 to 213,216 and 213,942 to 221,274),
+       each ended by the hold of 2,000 cycles after its last read, and the
+       die was idle for most of them. An operation's windows now end once
+       they have idled for four times ``SUSPEND_HOLD_LAST`` in all, so a
+       program queued behind a suspended one can still wait up to 32,000
+       idle cycles at the reset values plus the reads served. The 71,000
+       cycles seen on an earlier design were not reproduced.
    * - Unreadable summary test size
      - ``err_summary_unit_lost`` runs at the small geometry, where a
        block's summary is one unit, so a summary that is partly readable is
@@ -401,6 +401,13 @@ Known weaknesses
    * - Programs held by host reads
      - Programs of a channel wait as long as host reads keep its queue
        non-empty. The effect on write throughput is not measured.
+   * - Completions held at a port
+     - A completion that its port does not take keeps its die running in
+       the die scheduler and holds back every later completion of its
+       channel, so no die of that channel issues until the port takes it,
+       and its descriptor stays taken. The allocator's program port takes a
+       failed program's completion only while its fail queue to the error
+       handler has room (``small.err_pool_full.1``).
    * - GC while quiesced
      - GC takes no new victim while the block is quiesced, so no collection
        runs between a quiesce and the next host command.
@@ -490,14 +497,16 @@ Known weaknesses
        Completions and unblocked commands come 3 cycles later than with the
        old dependency matrix.
    * - Scrubs and the GC stream
-     - A scrub runs beside the victim and takes free slots ahead of it,
-       but has no slots of its own. If every slot holds a victim unit that
-       waits for the GC stream while the GC stream waits for the scrub, GC
-       still stalls. No unit test runs a scrub during a map sweep. At the
-       top level ``rec_scrub_map_sweep`` runs one (a scrub read of the failed
-       block while the sweep reads the map) and ``rec_scrub_slots_busy``
-       runs a scrub beside a victim holding 70 owned handles over its base,
-       and both pass, but neither makes every slot wait for the GC stream.
+     - Four relocation slots are kept for scrubs, so a scrub no longer
+       waits for slots that hold victim units. Its live units still need
+       the GC stream to take units, so a GC stream that can take no unit
+       until the scrub's own block retires would still stall GC. No
+       top-level test has run a scrub while every victim slot was busy.
+       At the top level ``rec_scrub_map_sweep`` runs a scrub read of a
+       failed block while the sweep reads the map, and
+       ``rec_scrub_slots_busy`` runs a scrub beside a victim holding 70
+       owned handles over its base. Both passed before the kept slots were
+       added, and neither makes every slot wait for the GC stream.
    * - Map sweep length
      - A victim with a unit whose summary and spare are both unreadable gets
        a sweep of the whole map before its erase, about 1.9G lookups (at
