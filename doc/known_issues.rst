@@ -208,18 +208,19 @@ Failing tests and missed targets
        test takes every GC summary read as a data victim, so in /C it checks
        map victims against the data victims' wear rule. The erase monitor
        and the invariants are clean in that run.
-   * - ``unit_mapc_random``
-     - Since a write-back cleans every dirty segment of its page, seed 7 of
-       the test returns 940 results against its floor of 1,000 (104 page
-       write-backs, 480 NAND reads), so it fails its own check that enough
-       traffic reached the checks. Run by hand with seeds 1 to 6 it returned
-       1,375, 1,233, 1,353, 1,384, 1,104 and 940. Before the change the same
-       tree returned 1,069 at seed 7 (134 write-backs) and 1,060, 1,119 and
-       1,365 at seeds 1 to 3. A write-back now pins a line in each set that
-       holds a dirty segment of its page until the patch of that segment
-       ends, which in the test's cache of 4 sets of 2 ways leaves misses
-       fewer victims. Whether that alone costs the results was not
-       measured. Every result returned was correct.
+   * - ``unit_mapc_random`` traffic floor
+     - The test fails unless 1,000 results reach its checks. With the
+       batched write-backs and the registered directory reads together,
+       its listed seed 7 returns 1,117 results (105 page write-backs) and
+       passes, but seeds 1 to 6 run by hand returned 1,273, 1,008, 1,534,
+       1,308, 826 and 1,422, so seed 5 falls below the floor. Longer rounds
+       (8,000 cycles instead of 6,000) did not lift seed 7 of a tree in
+       between by more than 2%, so the engine's rate, not the run length,
+       sets the count. A write-back pins a line in each set that holds a
+       dirty segment of its page until the patch of that segment ends,
+       which in the test's cache of 4 sets of 2 ways leaves misses fewer
+       victims. Whether that alone costs the results was not measured.
+       Every result returned was correct.
    * - ``c.read_meets_fourth_suspend.1``
      - On /C the test's host reads never meet the erase it holds (the
        erase is suspended 0 times), so its four checks that each read was

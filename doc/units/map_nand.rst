@@ -649,10 +649,10 @@ second write-back of a page in flight, and reads of unwritten units.
    * - Hit lookup and hit update latency, handshake to result
      - 7 cycles
    * - ``unit_mapc_random`` at its seed 7
-     - 940 results (below the floor of 1,000, see the known issues), 104
-       page write-backs, 480 NAND reads, 0 mismatches
+     - 1,117 results, 105 page write-backs, 486 NAND reads, 0 mismatches
    * - The same test run by hand with seeds 1 to 6
-     - 1,375, 1,233, 1,353, 1,384, 1,104 and 940 results
+     - 1,273, 1,008, 1,534, 1,308, 826 and 1,422 results, so seed 5 falls
+       below the floor of 1,000 (see the known issues)
    * - ``unit_mapc_map_fail`` at seed 7
      - 1,181 results, 135 page write-backs, 26 map programs failed and 26
        pages sent again, 0 mismatches
