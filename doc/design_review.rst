@@ -362,10 +362,10 @@ slices, with the rule that no flop array is read or written at a random
 index through a mux of more than 64 entries. The same review covered a
 power-fail drain and mount, a map program fail in /C and the handling of AXI
 error responses. It found no fault it could show in the channel slices or
-in the structure rule. Its findings on the drain and mount and a reset
-during a suspend window belong to features that are not built yet, and are
-listed in the known issues until they are. The two on AXI errors are fixed
-as below.
+in the structure rule. Its findings on the drain and mount belong to features that are not built
+yet, and are listed in the known issues until they are. The two on AXI
+errors are fixed as below, and the one on a reset during a suspend window
+is met by the channel's idle rule.
 
 .. list-table::
    :header-rows: 1
@@ -402,6 +402,23 @@ as below.
        failed results and the records). At the top level
        ``small.edge_axi_fatal.1`` and ``small.edge_axi_transient.1``, written
        by verification and not in this branch yet.
+
+   * - 25
+     - After a reset a die still holds a suspended program, its channel
+       reports idle, and the block issues a new program to that die with
+       nothing resuming the old one.
+     - major
+     - A channel reports idle only when no operation on its dies is
+       running or suspended, and the sequencer, which is not reset,
+       resumes what it suspended. The block already issues nothing until
+       every channel has reported idle after a reset. The NAND channel
+       model follows the rule: it resumes suspended operations while
+       ``flash_halt_o`` is high and reports idle only when nothing runs or
+       is suspended.
+     - Not covered yet. ``reset_sequencer`` resets 5 cycles after a
+       suspend command, before the operation is suspended, and its later
+       programs are not aimed at that die, and ``reset_mid_traffic`` does
+       not aim at a suspend. Listed in the known issues.
 
 The slices themselves are checked by the unit tests of the allocator
 (``unit_alloc_pool_full``, ``unit_alloc_port``, ``unit_alloc_cpl`` and the

@@ -320,6 +320,15 @@ Known weaknesses
 
    * - Item
      - Reason
+   * - Reset during a suspend window
+     - No test resets the block while a die holds a suspended operation
+       and then sends programs to that die (finding 25 of the design
+       review). ``reset_sequencer`` resets 5 cycles after a suspend
+       command, with a suspend latency of 50 cycles, so the operation is
+       not yet suspended, and its later programs are not aimed at that die.
+       A test must reset after the suspended answer, check that
+       ``flash_halt_o`` stays high until the old operation has finished,
+       and then place a program on every die.
    * - Start of a rebuilt drive
      - The interface specification gives no way to load a superblock's
        state: writes of the state table are ignored and a format makes every
