@@ -401,7 +401,11 @@ earlier logic, which the /D units use. The map engine's row is the
 exception. It comes from ``make synth-unit-aqf_map_dram`` on the later
 revision in which the miss slots keep the operation that missed and the
 waiter pool, the write-back buffer and the tag RAM rows have registered
-inputs.
+inputs. Later still, and in none of these netlists, came the AXI error
+limit and fatal error (map engine, intake, read router, registers and GC),
+the four relocation slots kept for scrubs in GC, the bound on a die's idle
+suspend windows in the die scheduler, and the /C map program fail and
+batched write-backs.
 
 .. list-table:: /D at full size
    :header-rows: 1
