@@ -40,8 +40,10 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
 - Map engine /D: 64 KiB 4-way cache of 32-byte lines, 32 miss slots (8 kept
   for host operations), hit under miss, entry-sliced one-port banks with
   write buffers, a 32-line write-back buffer, compare-and-swap for
-  relocations; a miss answers its first waiter straight from the fill, and
-  AXI error responses are logged and retried.
+  relocations; a miss answers its first waiter straight from the fill. AXI
+  error responses are logged and retried up to a limit in a register, and a
+  request past it is a fatal error: its commands complete with internal
+  error, the host port closes, GC stops and an interrupt is raised.
 - Write allocator: hot, cold and GC streams, 48-unit one-shot TLC programs
   striped across dies and channels, per-unit spare LPN and 48-bit sequence
   number, per-block summary pages, pad timer and flush fences, reads of
@@ -60,8 +62,8 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
   two-epoch read fence and an erase that waits until every relocated unit is
   programmed, and exact credit pacing with no divider. Owned handles come
   from a pool that host data cannot take, counted against shares per
-  purpose. Scrubs run beside the victim, and a map sweep finds units whose
-  summary and spare are both unreadable.
+  purpose. Scrubs run beside the victim with four relocation slots of their own,
+  and a map sweep finds units whose summary and spare are both unreadable.
 - Error handler: program-fail re-issue from the held handles, with re-issued
   units durable only once their new programs pass; plane-mask clear, scrub
   of the failed block and retirement, up to four failed blocks at once;
@@ -70,8 +72,9 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
 - APB4 registers with a C header (`sw/aqf_regs.h`).
 
 Variant /C (`aqf_ftl_c`) is built from the same tree with its NAND map
-engine (directory, segment cache, batched write-back through a fourth,
-map stream), map-block GC as a second victim context and the directory
+engine (directory, segment cache, write-back of every dirty segment of a
+translation page in one program through a fourth, map stream, and a failed
+map program sent again from the pinned segments), map-block GC as a second victim context and the directory
 register window. 29 of its top-level tests run in `make test` (26 pass,
 3 are listed failures), and seven longer ones have not been run to the
 end. Open items of both variants are in `doc/known_issues.rst`.
@@ -109,4 +112,4 @@ plan and the known issues.
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; covers run to depth 34, a suspend reached at step 23 and a watched host read at step 32 (cover task run alone) | `make formal` |
-| Synthesis at full size, slow corner, 3.0 ns | no negative setup slack; at most 250 macros in /D (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table; every macro input from a flop; each unit's Yosys run under an hour on one core | /D, on the merged channel slices before the erase hold and the allocator's fail fixes: every unit but the allocator finished with no negative setup slack (worst +141.2 ps, the registers), the longest Yosys run the intake's at 30:53 of CPU time (52:22 wall on a loaded machine); the allocator (1,008,776 cells) fails by 922 ps at 14,960 endpoints, all behind one unbuffered net of 86 pins from `host_unit_valid_i`, with +316.6 ps on its worst path without a net over 32 pins, and took 52:10 of CPU time. The whole design, timed from those netlists, has a worst setup slack of -779.1 ps at 10,201 endpoints, all in the allocator behind one unbuffered net of 164 pins from its placement cursor; every other unit's worst path has positive slack. Macros come to 201 (allocator 49, counted from its elaborated netlist, intake 6), the hazard table has 20,752 flops, no net drives more than 64 macro pins and 32 macro input nets do not come from a flop (map engine 30, block manager 2). /C: the map engine fails by 11.3 ps at 3 endpoints (`req_valid_i` to `req_ready_o`) with 160 macros and 76 directory RAM nets not from a flop; intake, GC, registers, error handler and read router have no negative slack; allocator, block manager, die scheduler and the whole design not run (see `doc/synthesis.rst`) | `make synth`, `make synth-c`, `make synth-unit-<unit>` |
+| Synthesis at full size, slow corner, 3.0 ns | no negative setup slack; at most 250 macros in /D (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table; every macro input from a flop; each unit's Yosys run under an hour on one core | /D units, each from its own revision (see `doc/synthesis.rst`): every unit but the allocator has no negative setup slack (worst +141.2 ps, the registers); the intake with its banked tables and pairing RAM has 398,546 cells, 8 macros and +562.3 ps, the longest Yosys run at 31:57 of CPU time (59:39 wall on a loaded machine); the map engine with registered macro inputs has 166,281 cells and +565.2 ps. The allocator (1,008,776 cells, on a revision before its timing changes) fails by 922 ps at 14,960 endpoints, all behind one unbuffered net of 86 pins from `host_unit_valid_i`, with +316.6 ps on its worst path without a net over 32 pins, and took 52:10 of CPU time. The whole design, timed from the earlier netlists, has a worst setup slack of -779.1 ps at 10,201 endpoints, all in the allocator behind one unbuffered net of 164 pins from its placement cursor; it has not been timed with the newer intake and map engine netlists or with any netlist of the current RTL. Macros come to 203 (allocator 49, counted from its elaborated netlist, intake 8), the hazard table has 20,752 flops, no net drives more than 64 macro pins, and the allocator's 45 summary-table nets and the block manager's 2 do not come from a flop. /C: the map engine meets timing with +339.7 ps, 160 macros and every macro input from a flop; intake, GC, registers, error handler and read router have no negative slack; allocator, block manager, die scheduler and the whole design not run | `make synth`, `make synth-c`, `make synth-unit-<unit>` |
