@@ -388,8 +388,9 @@ is met by the channel's idle rule.
      - ``unit_map_axi_rewrite`` (one SLVERR with a newer copy waiting: two
        AXI writes in all, DRAM up to date after the retry, then a miss reads
        the newest data) and ``unit_map_errors``. At the top level
-       ``small.edge_axi_error_rewrite.1``, which verification writes from
-       the interface specification and which is not in this branch yet.
+       ``small.edge_axi_error_rewrite.1`` (a write-back answered SLVERR while
+       its line is updated and evicted again, then a miss on the line),
+       which passes.
    * - 24
      - After an AXI failure drops a victim, it is still the greedy minimum,
        GC takes it again for ever, and paced host writes never complete.
@@ -400,8 +401,11 @@ is met by the channel's idle rule.
        port closes for good, so writes already accepted complete.
      - ``unit_map_axi_fatal`` and ``unit_map_axi_transient`` (the limit, the
        failed results and the records). At the top level
-       ``small.edge_axi_fatal.1`` and ``small.edge_axi_transient.1``, written
-       by verification and not in this branch yet.
+       ``small.edge_axi_transient.1`` passes. ``small.edge_axi_fatal.1``
+       passes its checks of the completions, the closed port, the pacing
+       and the log, but fails because it also waits for GC to finish its
+       victim and for a quiesce, which the specification rules out (listed
+       in the known issues).
 
    * - 25
      - After a reset a die still holds a suspended program, its channel

@@ -67,13 +67,7 @@ Missing features
      - ``c.mapc_writeback_races.1`` reads the directory while a write-back
        program is held, and every /C test fails a read of a translation-page
        unit that completes uncorrectable or reads an erased map block. No
-       /C test has yet shown either case. ``c.mapc_writeback_races.1``
-       passes. It reads a translation-page unit while its write-back is
-       held once in its six rounds, both on the revision whose directory
-       reads and port grants take a cycle more and on the revision whose
-       write-backs clean every dirty segment of a page. Neither came from a
-       change of its stimulus, so the case is reached by a margin of one
-       read and a later change of timing can lose it again.
+       /C test has yet shown either case (below).
 
 Failing tests and missed targets
 --------------------------------
@@ -85,18 +79,21 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - ``small.read_wait.1``
-     - The run misses the bound of 250 cycles at the reset hold times of
-       2,000 and 8,000 cycles. Over 3,364 host reads the longest wait and
-       the 99.99th percentile are 2,483 cycles, the wait of the one read
-       that met an operation already suspended 4 times (die 1, oldest from
-       cycle 1,233,403, issued at cycle 1,235,886), at 5,132 host write
-       units per million cycles. Before the four relocation slots kept for
-       scrubs, the same seed passed with a longest wait of 222 cycles. A
-       build with only that change gives the same run cycle for cycle
-       (2,113,496 cycles), so the suspend-window idle limit plays no part.
-       The result depends on timing. On the block manager's branch before
-       an earlier merge, seed 1 also met an operation suspended four times
-       and waited 796 cycles. Only seed 1 is in the list.
+     - The result depends on timing, and the test stays listed. On the
+       branch that added the four relocation slots kept for scrubs the run
+       missed the bound of 250 cycles at the reset hold times of 2,000 and
+       8,000 cycles: over 3,364 host reads the longest wait and the 99.99th
+       percentile were 2,483 cycles, the wait of the one read that met an
+       operation already suspended 4 times (die 1, oldest from cycle
+       1,233,403, issued at cycle 1,235,886), at 5,132 host write units per
+       million cycles. A build with only that change gave the same run
+       cycle for cycle, so the suspend-window idle limit plays no part. In
+       the last full run of the merged design it passed: 3,378 host reads,
+       longest wait and 99.99th percentile 224 cycles, no read met a fourth
+       suspend, 5,112 host write units per million cycles. On the block
+       manager's branch before an earlier merge, seed 1 also met an
+       operation suspended four times and waited 796 cycles. Only seed 1 is
+       in the list.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
@@ -141,18 +138,6 @@ Failing tests and missed targets
        settings of ``small.err_mixed.1`` and of ``small.err_mixed.2`` all
        passed (12 runs, 2 to 6 program fails each, no summary-lost
        record), so the fault was not met and the test stays listed.
-   * - ``small.edge_axi_transient.1``
-     - The block has no ``AXI_RETRY_LIMIT`` yet: the offset
-       0x14C reads 0 and a write of it is refused with ``pslverr``. The
-       error runs of exactly 8 and 3 responses are transient as the
-       interface specification asks, and the log, the completions and the
-       invariants are clean.
-   * - ``small.edge_axi_fatal.1``
-     - The block still retries a failed AXI request without limit, as the
-       interface specification asked before the retry limit: after the ninth DECERR on the failed line's reads
-       ``STATUS.FATAL`` never sets, and the commands that need the line
-       never complete, so the test stops when its wait for the fatal error
-       runs out.
    * - ``small.err_fail_retire_state.1``
      - The test fails its own check that GC found the failed block's
        summary unreadable before the block was retired, so the state of
@@ -221,14 +206,14 @@ Failing tests and missed targets
        which in the test's cache of 4 sets of 2 ways leaves misses fewer
        victims. Whether that alone costs the results was not measured.
        Every result returned was correct.
-   * - ``c.read_meets_fourth_suspend.1``
-     - On /C the test's host reads never meet the erase it holds (the
-       erase is suspended 0 times), so its four checks that each read was
-       served in a suspend window fail. The invariants are clean. Whether
-       the /C map reads change the test's timing or the die scheduler
-       behaves differently was not looked into. In one run with the erase
-       hold in the core, the erase was suspended once and three of the
-       reads were not served in a window.
+   * - ``c.mapc_writeback_races.1``
+     - The test completes with its invariants and map checks clean, but in
+       the last full run its stimulus never read a unit of a translation
+       page while that page's write-back program was held, so it failed its
+       own check that the case was reached. It passed on two branches of
+       the merged changes (one such read in six rounds each), so it reaches
+       the case by a margin of about one read, through timing rather than
+       through its stimulus.
    * - /C tests outside ``make test``
      - ``c.gc_episodes.1``, ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``,
        ``c.read_wait.1``, ``c.err_mixed.2`` and ``c.mapc_reserve_floor.1``
@@ -451,12 +436,18 @@ Known weaknesses
        instead of taking it over. The line is then written twice, in order,
        which is correct. If that response is the fatal one, the newer copy
        waits for good and the line takes a second buffer entry.
-   * - Top-level AXI error tests
-     - ``small.edge_axi_transient.1``, ``small.edge_axi_fatal.1`` and
-       ``small.edge_axi_error_rewrite.1`` are written by verification from
-       the interface specification and are not in this branch yet. The
-       limit, the fatal error and the rewrite are tested in the map engine's
-       unit tests only.
+   * - ``small.edge_axi_fatal.1``
+     - The test expects GC to finish the victim it was collecting at the
+       fatal error and a quiesce to end afterwards, and then checks the map
+       and the valid counts from DRAM. The interface specification says
+       that GC keeps that victim and never erases it, and that a quiesce
+       never ends while GC holds a victim, and the design does so: in the
+       last full run GC still held its victim 350,000 cycles after the
+       fatal error and no quiesce ended. Everything else the test checks
+       passed (3 internal-error completions, the closed host port, no new
+       victim, the pacing cleared, 9 kind 6 records and 1 kind 8 record).
+       The test has to check the map without a quiesce, through the
+       ``MAP_*`` window, which has not been written yet.
    * - Map engine sizes
      - One map set is not supported (the set index is still one bit wide).
    * - Re-issue and a stream's next superblock

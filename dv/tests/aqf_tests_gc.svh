@@ -1265,7 +1265,8 @@ task automatic test_latency_gc();
                     max_of(latencies), LatencyGcTarget));
   stop_writes = 1;
   host.wait_done();
-  gc_finish(span);
+  // A write of 32 units can start at span - 1, so the walk goes 31 LPNs on
+  gc_finish(span + 31);
 endtask
 `endif
 

@@ -1197,30 +1197,33 @@ module tb_intake;
 
   // The read pick is round-robin by tag, so a read on a high tag is
   // dispatched within one turn of the tags even while reads on low tags keep
-  // arriving faster than the read port takes them
-  task automatic directed_fair_pick();
+  // arriving faster than the read port takes them. Tag 250 sits in another
+  // bank of tags than the flood and tag 63 in the same one, so both the pick
+  // across banks and the pick inside a bank are checked.
+  task automatic directed_fair_pick(int watched);
     int start;
     set_traffic(100, 1);
     hold_rd_ready = 1'b1;
     for (int tag = 0; tag < 32; tag++) send(HostRead, tag, 600 + tag, 1);
     step(20);
-    send(HostRead, 250, 500, 1);
+    send(HostRead, watched, 500, 1);
     step(20);
-    if (owner[250].first_valid_cycle >= 0) fail("read on tag 250 shown before the low tags");
+    if (owner[watched].first_valid_cycle >= 0)
+      fail($sformatf("read on tag %0d shown before the low tags", watched));
     rd_ready_pct = 25;
     hold_rd_ready = 1'b0;
     start = cycle;
     while (cycle - start < 3000) begin
-      if (owner[250] == null || owner[250].first_valid_cycle >= 0) break;
+      if (owner[watched] == null || owner[watched].first_valid_cycle >= 0) break;
       for (int tag = 0; tag < 32; tag++) begin
         if (!tag_reserved[tag]) send(HostRead, tag, 600 + tag, 1);
       end
       @(posedge clk);
     end
     if (cycle - start > 1000)
-      fail($sformatf("read on tag 250 waited %0d cycles behind reads on lower tags",
+      fail($sformatf("read on tag %0d waited %0d cycles behind reads on lower tags", watched,
                      cycle - start));
-    else $display("fair pick: read on tag 250 dispatched after %0d cycles", cycle - start);
+    else $display("fair pick: read on tag %0d dispatched after %0d cycles", watched, cycle - start);
     rd_ready_pct = 100;
     drain("fair pick");
   endtask
@@ -1295,7 +1298,8 @@ module tb_intake;
       directed_counts();
       directed_broadcast_backlog();
       directed_long_wait();
-      directed_fair_pick();
+      directed_fair_pick(250);
+      directed_fair_pick(63);
       directed_reset();
     end else if (test == "random") begin
       random_phase("light", 4000, 90, 6, 30);
