@@ -275,11 +275,11 @@ Failing tests and missed targets
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
-       clean clone with an empty HOME and with synthesis on the same
-       machine, took 1,213 seconds on 8 cores: lint 96, tests 872 (with
-       elab beside them, 219) and planted faults 243. The longest runs were
-       ``c.gc_overwrite_relocating.1`` (317 s), ``small.gc_slow_reads.1``
-       (298 s) and ``perf.latency_gc.1`` (284 s).
+       clean clone with an empty HOME, took 1,052 seconds on 8 cores: lint
+       37, tests 733 (with elab beside them, 129) and planted faults 279.
+       The longest runs were ``perf.latency_gc.1`` (276 s),
+       ``small.gc_slow_reads.1`` (226 s) and ``c.gc_overwrite_relocating.1``
+       (177 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path), and by the design's
