@@ -62,6 +62,17 @@ module aqf_alloc_chan
     input  pending_slot_t   cpl_slot_i,
     input  plane_mask_t     cpl_fail_i,
 
+    // Fails that wait in their slots for room in the fail queue, and fails
+    // that the error handler handed back
+    input  logic        cpl_park_i,
+    input  logic        defer_i,
+    input  pool_slot_t  defer_pool_i,
+    input  logic        owed_take_i,
+    output logic        owed_valid_o,
+    output pool_slot_t  owed_pool_o,
+    output slot_hdr_t   owed_hdr_o,
+    output plane_mask_t owed_planes_o,
+
     // Slot finish, with its header a cycle later
     input  logic        fin_valid_i,
     input  pool_slot_t  fin_pool_i,
@@ -71,11 +82,13 @@ module aqf_alloc_chan
     // Names of the takeover's stream and die, and its marks
     input  stream_t                            view_stream_i,
     input  die_in_channel_t                    view_die_i,
-    output name_view_t                         view_o       [PendingSlots],
+    output name_view_t                         view_o            [PendingSlots],
     input  logic                               mark_i,
+    input  superblock_t                        mark_superblock_i,
+    input  plane_mask_t                        mark_take_planes_i,
     input  logic            [PendingSlots-1:0] mark_slots_i,
-    input  plane_mask_t                        mark_planes_i[PendingSlots],
-    input  pool_slot_t                         mark_pool_i  [PendingSlots],
+    input  plane_mask_t                        mark_planes_i     [PendingSlots],
+    input  pool_slot_t                         mark_pool_i       [PendingSlots],
     input  logic                               take_done_i,
     input  logic                               take_hide_i,
     input  logic                               unmark_i,
@@ -154,6 +167,13 @@ module aqf_alloc_chan
   plane_mask_t                   took_q            [PoolSlots];
   plane_mask_t                   hidden_q          [PoolSlots];
   logic                          take_wait_q       [PoolSlots];
+  // Planes marked at a fail completion that no takeover has read yet, and
+  // the failed planes of each stream and die's latest superblock whose
+  // takeover has not marked yet
+  plane_mask_t                   pre_q             [PoolSlots];
+  superblock_t                   last_sb_q         [  Streams] [DiesPerChannel];
+  superblock_t                   pend_sb_q         [  Streams] [DiesPerChannel];
+  plane_mask_t                   pend_planes_q     [  Streams] [DiesPerChannel];
   pool_slot_t                    pick_q;
   logic                          any_q;
   logic                          spare_q;
@@ -250,12 +270,53 @@ module aqf_alloc_chan
     end
   end
 
+  // Early marks. A fail marks the die's summary program of its stream and
+  // superblock on the failed planes if it has not completed, or when it
+  // starts later, until the fail's takeover marks. Without this, a summary
+  // program that completes before the takeover comes (it is often queued
+  // right behind the failed program) releases the block's summary, and the
+  // scrub has nothing to walk. A data program that passes meanwhile needs no
+  // mark, because the scrub moves its units. Data programs are not held
+  // either, because a held program keeps its name, and the names of the GC
+  // stream on a die may be what the takeover waits for.
+  superblock_t cpl_superblock;
+  logic        cpl_failed;
+  plane_mask_t early_planes   [PendingSlots];
+  plane_mask_t alloc_early;
+
+  assign cpl_superblock = hdr_q[cpl_pool_i].superblock;
+  assign cpl_failed     = cpl_fire_i && !cpl_ok_i;
+
+  always_comb begin
+    for (int unsigned k = 0; k < PendingSlots; k++) begin
+      pool_slot_t pool;
+      pool = name_pool_q[cpl_stream_i][cpl_die_i][k];
+      early_planes[k] = '0;
+      if (cpl_failed && name_out_q[cpl_stream_i][cpl_die_i][k] && hdr_q[pool].summary &&
+          (pending_slot_t'(k) != cpl_slot_i) && (hdr_q[pool].superblock == cpl_superblock)) begin
+        early_planes[k] = hdr_q[pool].planes & cpl_fail_i;
+      end
+    end
+    alloc_early = '0;
+    if (pend_sb_q[alloc_stream_i][alloc_die_i] == alloc_superblock_i) begin
+      alloc_early = pend_planes_q[alloc_stream_i][alloc_die_i];
+    end
+    if (cpl_failed && (cpl_stream_i == alloc_stream_i) && (cpl_die_i == alloc_die_i) &&
+        (cpl_superblock == alloc_superblock_i)) begin
+      alloc_early = alloc_early | cpl_fail_i;
+    end
+    alloc_early = alloc_summary_i ? (alloc_early & alloc_planes_i) : '0;
+  end
+
   // Slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < Streams; s++) begin
         for (int unsigned d = 0; d < DiesPerChannel; d++) begin
-          next_q[s][d] <= '0;
+          next_q[s][d]        <= '0;
+          last_sb_q[s][d]     <= '0;
+          pend_sb_q[s][d]     <= '0;
+          pend_planes_q[s][d] <= '0;
           for (int unsigned k = 0; k < PendingSlots; k++) begin
             name_busy_q[s][d][k] <= 1'b0;
             name_out_q[s][d][k]  <= 1'b0;
@@ -273,6 +334,7 @@ module aqf_alloc_chan
         took_q[k]        <= '0;
         hidden_q[k]      <= '0;
         take_wait_q[k]   <= 1'b0;
+        pre_q[k]         <= '0;
       end
     end else begin
       busy_q <= busy_d;
@@ -285,7 +347,10 @@ module aqf_alloc_chan
         next_q[alloc_stream_i][alloc_die_i] <= alloc_slot_i + 1'b1;
         live_q[pick_q] <= 1'b1;
         full_q[pick_q] <= 1'b0;
-        taken_q[pick_q] <= '0;
+        taken_q[pick_q] <= alloc_early;
+        pre_q[pick_q] <= alloc_early;
+        take_wait_q[pick_q] <= (alloc_early != '0);
+        last_sb_q[alloc_stream_i][alloc_die_i] <= alloc_superblock_i;
         took_q[pick_q] <= '0;
         hidden_q[pick_q] <= '0;
         hdr_q[pick_q] <= '{
@@ -329,23 +394,52 @@ module aqf_alloc_chan
         fail_planes_q[fin_pool_i] <= '0;
       end
 
-      // Takeover marks
+      // Early marks at a fail, and the failed planes for later programs of
+      // the stream's latest superblock on that die
+      if (cpl_failed) begin
+        for (int unsigned k = 0; k < PendingSlots; k++) begin
+          pool_slot_t pool;
+          pool = name_pool_q[cpl_stream_i][cpl_die_i][k];
+          if (early_planes[k] != '0) begin
+            taken_q[pool]     <= taken_q[pool] | early_planes[k];
+            pre_q[pool]       <= pre_q[pool] | early_planes[k];
+            take_wait_q[pool] <= 1'b1;
+          end
+        end
+        if (cpl_superblock == last_sb_q[cpl_stream_i][cpl_die_i]) begin
+          pend_sb_q[cpl_stream_i][cpl_die_i] <= cpl_superblock;
+          pend_planes_q[cpl_stream_i][cpl_die_i] <= cpl_fail_i |
+              ((pend_sb_q[cpl_stream_i][cpl_die_i] == cpl_superblock) ?
+               pend_planes_q[cpl_stream_i][cpl_die_i] : '0);
+        end
+      end
+
+      // Takeover marks. A takeover reads the early-marked planes it covers,
+      // and later programs leave its planes out of their early marks.
       if (mark_i) begin
         for (int unsigned k = 0; k < PendingSlots; k++) begin
           if (mark_slots_i[k]) begin
             taken_q[mark_pool_i[k]]     <= taken_q[mark_pool_i[k]] | mark_planes_i[k];
+            pre_q[mark_pool_i[k]]       <= pre_q[mark_pool_i[k]] & ~mark_planes_i[k];
             take_wait_q[mark_pool_i[k]] <= 1'b1;
           end
         end
+        if (pend_sb_q[view_stream_i][view_die_i] == mark_superblock_i) begin
+          pend_planes_q[view_stream_i][view_die_i] <=
+              pend_planes_q[view_stream_i][view_die_i] & ~mark_take_planes_i;
+        end
       end
+
+      // Planes of a slot that wait for a later takeover stay in the query
+      // and the lookups
       if (take_done_i || take_hide_i) begin
         for (int unsigned k = 0; k < PoolSlots; k++) begin
           if (take_wait_q[k]) begin
             if (take_done_i) begin
-              took_q[k] <= taken_q[k];
+              took_q[k] <= taken_q[k] & ~pre_q[k];
             end
             if (take_hide_i) begin
-              hidden_q[k] <= taken_q[k];
+              hidden_q[k] <= taken_q[k] & ~pre_q[k];
             end
           end
         end
@@ -361,6 +455,69 @@ module aqf_alloc_chan
       end
     end
   end
+
+  // Fails waiting for the fail queue, and the registered pick of the next
+  // one in slot order after the last taken. The pick leaves out a slot taken
+  // in this cycle, so it is never offered twice. The order rotates because a
+  // fail that the error handler hands back comes here again, and a fixed
+  // order would offer that fail ahead of every other one for good.
+  logic        owed_q        [PoolSlots];
+  logic        owed_valid_q;
+  pool_slot_t  owed_pool_q;
+  pool_slot_t  owed_next_q;
+  slot_hdr_t   owed_hdr_q;
+  plane_mask_t owed_planes_q;
+  logic        owed_found;
+  pool_slot_t  owed_pick;
+
+  always_comb begin
+    owed_found = 1'b0;
+    owed_pick  = '0;
+    for (int unsigned offset = 0; offset < PoolSlots; offset++) begin
+      int unsigned k;
+      k = int'(owed_next_q) + offset;
+      if (k >= PoolSlots) begin
+        k = k - PoolSlots;
+      end
+      if (!owed_found && owed_q[k] && !(owed_take_i && (owed_pool_q == pool_slot_t'(k)))) begin
+        owed_found = 1'b1;
+        owed_pick  = pool_slot_t'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < PoolSlots; k++) begin
+        owed_q[k] <= 1'b0;
+      end
+      owed_valid_q  <= 1'b0;
+      owed_pool_q   <= '0;
+      owed_next_q   <= '0;
+      owed_hdr_q    <= '0;
+      owed_planes_q <= '0;
+    end else begin
+      if (cpl_fire_i && !cpl_ok_i && cpl_park_i) begin
+        owed_q[cpl_pool_i] <= 1'b1;
+      end
+      if (defer_i) begin
+        owed_q[defer_pool_i] <= 1'b1;
+      end
+      if (owed_take_i) begin
+        owed_q[owed_pool_q] <= 1'b0;
+        owed_next_q         <= (int'(owed_pool_q) + 1 < PoolSlots) ? owed_pool_q + 1'b1 : '0;
+      end
+      owed_valid_q  <= owed_found;
+      owed_pool_q   <= owed_pick;
+      owed_hdr_q    <= hdr_q[owed_pick];
+      owed_planes_q <= fail_planes_q[owed_pick];
+    end
+  end
+
+  assign owed_valid_o  = owed_valid_q;
+  assign owed_pool_o   = owed_pool_q;
+  assign owed_hdr_o    = owed_hdr_q;
+  assign owed_planes_o = owed_planes_q;
 
   // Registered views of one slot
   slot_hdr_t   cpl_hdr_q;
@@ -424,12 +581,20 @@ module aqf_alloc_chan
     assign view_o[k] = '{
             out: name_out_q[view_stream_i][view_die_i][k],
             full: full_q[pool],
+            waiting:
+            name_busy_q[view_stream_i][view_die_i][k]
+            && !
+            name_out_q[view_stream_i][view_die_i][k]
+            &&
+            take_wait_q[pool],
+            held: (fail_planes_q[pool] == '0),
             pool: pool,
             superblock: hdr_q[pool].superblock,
             page: hdr_q[pool].page,
             summary: hdr_q[pool].summary,
             planes: hdr_q[pool].planes,
-            taken: taken_q[pool]
+            taken: taken_q[pool],
+            pre: pre_q[pool]
         };
   end
 
@@ -553,8 +718,17 @@ module aqf_alloc_chan
               release_done |-> (busy_q[release_done_slot] && !live_q[release_done_slot]), clk_i,
               rst_ni)
   `AQF_ASSERT(pend_release_untaken, release_done |-> !take_wait_q[release_done_slot], clk_i, rst_ni)
+  // Early-marked planes are released only after a takeover has read them
+  `AQF_ASSERT(chan_release_early_read, release_done |-> (pre_q[release_done_slot] == '0), clk_i,
+              rst_ni)
   // The completion view was loaded from the slot it names
   `AQF_ASSERT(chan_cpl_view, cpl_fire_i |-> (cpl_hdr_q == hdr_q[cpl_pool_i]), clk_i, rst_ni)
   `AQF_ASSERT(chan_fin_live, fin_valid_i |-> live_q[fin_pool_i], clk_i, rst_ni)
+  // A fail waits in its slot only while the slot is failed and held
+  `AQF_ASSERT(chan_owed_take, owed_take_i |-> (owed_valid_q && owed_q[owed_pool_q]), clk_i, rst_ni)
+  `AQF_ASSERT(chan_owed_failed,
+              defer_i |-> (busy_q[defer_pool_i] && (fail_planes_q[defer_pool_i] != '0)), clk_i,
+              rst_ni)
+  `AQF_ASSERT(chan_owed_fin, fin_valid_i |-> !owed_q[fin_pool_i], clk_i, rst_ni)
 
 endmodule

@@ -28,8 +28,7 @@ module aqf_alloc_finish
     output channel_t   load_channel_o,
     output pool_slot_t load_pool_o,
 
-    // Stage towards the slices and the fail queue
-    input  logic                         fail_ready_i,
+    // Stage towards the slices
     input  logic          [Channels-1:0] release_room_i,
     input  slot_hdr_t                    cpl_hdr_i     [Channels],
     input  plane_mask_t                  cpl_taken_i   [Channels],
@@ -79,6 +78,11 @@ module aqf_alloc_finish
     output stream_t            passed_stream_o,
     output logic               passed_gen_o,
     output logic               passed_epoch_o,
+    output superblock_t        passed_superblock_o,
+    output logic               passed_stuck_o,
+    output logic               stuck_valid_o,
+    output stream_t            stuck_stream_o,
+    output logic               stuck_gen_o,
     output count_t             nand_programmed_o,
     output logic               map_pass_valid_o,
     output superblock_t        map_pass_superblock_o,
@@ -139,13 +143,15 @@ module aqf_alloc_finish
 
   // A completion is taken in only when it can leave the stage in the next
   // cycle, because the die scheduler and the lookups count it as done from
-  // the handshake. It needs room in the fail queue in case it reports a
-  // fail, and it never follows a fail straight away. It also waits for room
-  // in every release queue, and a slice holds the rare release that still
-  // meets a full queue in the next cycle.
+  // the handshake, and it never follows a fail straight away. It also waits
+  // for room in every release queue, and a slice holds the rare release that
+  // still meets a full queue in the next cycle. A fail never waits for the
+  // fail queue: one that finds it full waits in its slot instead. Otherwise
+  // a takeover that needs the completion of a marked program would wait
+  // for the error handler, which waits for the takeover.
   assign release_push_ready = (release_room_i == '1);
-  assign cpl_fire = cpl_valid_q && enable_i && (fail_ready_i || cpl_ok);
-  assign prog_cpl_ready_o = enable_i && fail_ready_i && release_push_ready &&
+  assign cpl_fire = cpl_valid_q && enable_i;
+  assign prog_cpl_ready_o = enable_i && release_push_ready &&
                             (!cpl_valid_q || (cpl_fire && cpl_ok));
   assign cpl_accept = prog_cpl_valid_i && prog_cpl_ready_o;
 
@@ -222,6 +228,11 @@ module aqf_alloc_finish
       passed_stream_o       <= '0;
       passed_gen_o          <= 1'b0;
       passed_epoch_o        <= 1'b0;
+      passed_superblock_o   <= '0;
+      passed_stuck_o        <= 1'b0;
+      stuck_valid_o         <= 1'b0;
+      stuck_stream_o        <= '0;
+      stuck_gen_o           <= 1'b0;
       nand_programmed_o     <= '0;
       map_pass_valid_o      <= 1'b0;
       map_pass_superblock_o <= '0;
@@ -233,6 +244,12 @@ module aqf_alloc_finish
       passed_stream_o <= fin_hdr.stream;
       passed_gen_o <= fin_hdr.gen;
       passed_epoch_o <= fin_hdr.epoch;
+      passed_superblock_o <= fin_hdr.superblock;
+      passed_stuck_o <= !fin_cpl_q;
+      // A completion that failed or was held back
+      stuck_valid_o <= cpl_fire && !cpl_now;
+      stuck_stream_o <= cpl_hdr.stream;
+      stuck_gen_o <= cpl_hdr.gen;
       nand_programmed_o <= (cpl_fire && cpl_pass_q) ? cpl_hdr.count : '0;
       map_pass_valid_o      <= cpl_fire && cpl_pass_q && (cpl_stream == stream_t'(StreamMap)) &&
                                !cpl_hdr.summary;

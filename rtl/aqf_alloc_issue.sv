@@ -1,7 +1,8 @@
 // Program queues of the pending table towards the die scheduler and the
 // error handler. Full programs wait here until their units are in the channel
 // store, and a summary program also waits for the buffer writes pushed ahead
-// of it. Failed completions queue for the error handler in completion order.
+// of it. Failed completions queue for the error handler, or wait in their
+// slots while the queue is full.
 
 `include "aqf_assert.svh"
 
@@ -39,17 +40,21 @@ module aqf_alloc_issue
     input  logic     prog_req_ready_i,
     output die_req_t prog_req_o,
 
-    // Failed completions
+    // Failed completions, and fails that waited in their slots for room
     input  logic          cpl_fail_valid_i,
-    output logic          cpl_fail_ready_o,
+    output logic          fail_room_o,
     input  stream_t       cpl_stream_i,
     input  die_t          cpl_die_i,
     input  pending_slot_t cpl_slot_i,
+    input  pool_slot_t    cpl_pool_i,
     // Only the placement fields of a header are reported
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_hdr_t     cpl_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  plane_mask_t   cpl_fail_planes_i,
+    input  logic          owed_valid_i,
+    input  fail_t         owed_i,
+    output logic          owed_take_o,
 
     // Program fails to the error handler
     output logic          fail_valid_o,
@@ -60,7 +65,8 @@ module aqf_alloc_issue
     output superblock_t   fail_superblock_o,
     output page_t         fail_page_o,
     output logic          fail_summary_o,
-    output plane_mask_t   fail_planes_o
+    output plane_mask_t   fail_planes_o,
+    output pool_slot_t    fail_pool_o
 );
 
   localparam int unsigned IssueDepth = 4;
@@ -74,16 +80,6 @@ module aqf_alloc_issue
     logic          wait_writes;
     logic [7:0]    target;
   } issue_t;
-
-  typedef struct packed {
-    stream_t       stream;
-    die_t          die;
-    pending_slot_t slot;
-    superblock_t   superblock;
-    page_t         page;
-    logic          summary;
-    plane_mask_t   planes;
-  } fail_t;
 
   // Pool slot and program fields of each stream's filling program
   pool_slot_t cur_pool_q[Streams];
@@ -184,8 +180,27 @@ module aqf_alloc_issue
   assign prog_req_valid_o = req_valid_q;
   assign prog_req_o       = req_q;
 
-  // Program fails, in completion order
+  // Program fails. A fail that finds the queue full waits in its slot, so
+  // completions never wait for the error handler, and joins the queue in a
+  // cycle without a direct push.
+  fail_t fail_in;
   fail_t fail_out;
+  logic  fail_room;
+
+  assign owed_take_o = owed_valid_i && !cpl_fail_valid_i && fail_room;
+  assign fail_room_o = fail_room;
+  assign fail_in = cpl_fail_valid_i ?
+      '{
+          stream: cpl_stream_i,
+          die: cpl_die_i,
+          slot: cpl_slot_i,
+          pool: cpl_pool_i,
+          superblock: cpl_hdr_i.superblock,
+          page: cpl_hdr_i.page,
+          summary: cpl_hdr_i.summary,
+          planes: cpl_fail_planes_i
+      }
+      : owed_i;
 
   aqf_fifo #(
       .T    (fail_t),
@@ -193,19 +208,9 @@ module aqf_alloc_issue
   ) u_fail_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(cpl_fail_valid_i),
-      .in_ready_o(cpl_fail_ready_o),
-      .in_data_i(
-      '{
-          stream: cpl_stream_i,
-          die: cpl_die_i,
-          slot: cpl_slot_i,
-          superblock: cpl_hdr_i.superblock,
-          page: cpl_hdr_i.page,
-          summary: cpl_hdr_i.summary,
-          planes: cpl_fail_planes_i
-      }
-      ),
+      .in_valid_i((cpl_fail_valid_i && fail_room) || owed_take_o),
+      .in_ready_o(fail_room),
+      .in_data_i(fail_in),
       .out_valid_o(fail_valid_o),
       .out_ready_i(fail_ready_i),
       .out_data_o(fail_out),
@@ -222,14 +227,16 @@ module aqf_alloc_issue
   assign fail_page_o       = fail_out.page;
   assign fail_summary_o    = fail_out.summary;
   assign fail_planes_o     = fail_out.planes;
+  assign fail_pool_o       = fail_out.pool;
 
-  `AQF_ASSERT_KNOWN(issue_push_valid_known, {issue_valid_i, cpl_fail_valid_i}, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(issue_push_valid_known, {issue_valid_i, cpl_fail_valid_i, owed_valid_i}, clk_i,
+                    rst_ni)
   `AQF_ASSERT_HANDSHAKE(pend_prog_req, prog_req_valid_o, prog_req_ready_i, prog_req_o, clk_i,
                         rst_ni)
   `AQF_ASSERT_KNOWN(pend_prog_req_valid_known, prog_req_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(pend_issue_full, issue_valid_i, !issue_push_ready, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(pend_fail, fail_valid_o, fail_ready_i, fail_out, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pend_fail_valid_known, fail_valid_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, cpl_fail_valid_i, !cpl_fail_ready_o, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(pend_fail_full, owed_take_o, !fail_room, clk_i, rst_ni)
 
 endmodule

@@ -80,6 +80,11 @@ module aqf_alloc_pend
     output stream_t            passed_stream_o,
     output logic               passed_gen_o,
     output logic               passed_epoch_o,
+    output superblock_t        passed_superblock_o,
+    output logic               passed_stuck_o,
+    output logic               stuck_valid_o,
+    output stream_t            stuck_stream_o,
+    output logic               stuck_gen_o,
     output count_t             nand_programmed_o,
     // Map-stream data program passed
     output logic               map_pass_valid_o,
@@ -98,6 +103,8 @@ module aqf_alloc_pend
     output page_t         fail_page_o,
     output logic          fail_summary_o,
     output plane_mask_t   fail_planes_o,
+    // With the handshake: the fail goes back to its slot and comes again
+    input  logic          fail_defer_i,
 
     // Re-issue of a failed slot
     input  logic          reissue_valid_i,
@@ -157,33 +164,33 @@ module aqf_alloc_pend
   assign init_done_o = 1'b1;
 
   // Slice results
-  logic                               start_ok_c       [    Channels] [     Streams];
-  pending_slot_t                      start_slot_c     [    Channels] [     Streams];
+  logic                               start_ok_c          [    Channels] [     Streams];
+  pending_slot_t                      start_slot_c        [    Channels] [     Streams];
   logic            [    Channels-1:0] room_c;
-  pool_slot_t                         pick_c           [    Channels];
+  pool_slot_t                         pick_c              [    Channels];
   logic            [    Channels-1:0] head_writing_c;
-  slot_hdr_t                          cpl_hdr_c        [    Channels];
-  plane_mask_t                        cpl_taken_c      [    Channels];
+  slot_hdr_t                          cpl_hdr_c           [    Channels];
+  plane_mask_t                        cpl_taken_c         [    Channels];
   logic            [    Channels-1:0] cpl_wait_c;
-  slot_hdr_t                          fin_hdr_c        [    Channels];
-  name_view_t                         view_c           [    Channels] [PendingSlots];
-  pool_slot_t                         re_pool_c        [    Channels];
-  slot_hdr_t                          re_hdr_c         [    Channels];
-  plane_mask_t                        re_fail_c        [    Channels];
+  slot_hdr_t                          fin_hdr_c           [    Channels];
+  name_view_t                         view_c              [    Channels] [PendingSlots];
+  pool_slot_t                         re_pool_c           [    Channels];
+  slot_hdr_t                          re_hdr_c            [    Channels];
+  plane_mask_t                        re_fail_c           [    Channels];
   logic            [    Channels-1:0] re_rd_ready_c;
   logic            [    Channels-1:0] re_data_valid_c;
-  store_entry_t                       re_data_c        [    Channels];
+  store_entry_t                       re_data_c           [    Channels];
   logic            [    Channels-1:0] query_busy_c;
   logic            [    Channels-1:0] check_failed_c;
   logic            [    Channels-1:0] match_c;
   logic            [    Channels-1:0] copy_room;
-  ticket_t                            pushed_c         [    Channels];
-  ticket_t                            sent_c           [    Channels];
+  ticket_t                            pushed_c            [    Channels];
+  ticket_t                            sent_c              [    Channels];
   logic            [    Channels-1:0] release_room;
   logic            [    Channels-1:0] busy_c;
 
   // Stream state
-  pool_slot_t                         cur_pool         [     Streams];
+  pool_slot_t                         cur_pool            [     Streams];
   count_t                             alloc_count;
   channel_t                           alloc_channel;
 
@@ -208,9 +215,11 @@ module aqf_alloc_pend
   die_in_channel_t                    tk_die;
   channel_t                           tk_channel;
   logic                               tk_mark;
+  superblock_t                        tk_mark_superblock;
+  plane_mask_t                        tk_mark_take_planes;
   logic            [PendingSlots-1:0] tk_mark_slots;
-  plane_mask_t                        tk_mark_planes   [PendingSlots];
-  pool_slot_t                         tk_mark_pool     [PendingSlots];
+  plane_mask_t                        tk_mark_planes      [PendingSlots];
+  pool_slot_t                         tk_mark_pool        [PendingSlots];
   logic                               tk_finish_valid;
   logic                               tk_finish_ready;
   pool_slot_t                         tk_finish_pool;
@@ -240,7 +249,7 @@ module aqf_alloc_pend
   pending_slot_t                      cpl_slot;
   plane_mask_t                        cpl_fail;
   slot_hdr_t                          cpl_hdr;
-  logic                               fail_push_ready;
+  logic                               fail_room;
   logic                               fin_valid;
   channel_t                           fin_channel;
   pool_slot_t                         fin_pool;
@@ -273,7 +282,6 @@ module aqf_alloc_pend
       .load_o(cpl_load),
       .load_channel_o(cpl_load_channel),
       .load_pool_o(cpl_load_pool),
-      .fail_ready_i(fail_push_ready),
       .release_room_i(release_room),
       .cpl_hdr_i(cpl_hdr_c),
       .cpl_taken_i(cpl_taken_c),
@@ -315,6 +323,11 @@ module aqf_alloc_pend
       .passed_stream_o(passed_stream_o),
       .passed_gen_o(passed_gen_o),
       .passed_epoch_o(passed_epoch_o),
+      .passed_superblock_o(passed_superblock_o),
+      .passed_stuck_o(passed_stuck_o),
+      .stuck_valid_o(stuck_valid_o),
+      .stuck_stream_o(stuck_stream_o),
+      .stuck_gen_o(stuck_gen_o),
       .nand_programmed_o(nand_programmed_o),
       .map_pass_valid_o(map_pass_valid_o),
       .map_pass_superblock_o(map_pass_superblock_o),
@@ -323,6 +336,56 @@ module aqf_alloc_pend
       .map_pass_planes_o(map_pass_planes_o),
       .busy_o(finish_busy)
   );
+
+  // Fails waiting in their slots: the next channel that has one, in turn
+  logic        [Channels-1:0] owed_valid_c;
+  pool_slot_t                 owed_pool_c  [Channels];
+  slot_hdr_t                  owed_hdr_c   [Channels];
+  plane_mask_t                owed_planes_c[Channels];
+  logic                       owed_found;
+  channel_t                   owed_channel;
+  logic                       owed_take;
+  fail_t                      owed;
+  pool_slot_t                 fail_pool;
+  logic                       fail_defer;
+
+  channel_t                   owed_turn_q;
+
+  always_comb begin
+    owed_found   = 1'b0;
+    owed_channel = '0;
+    for (int unsigned offset = 0; offset < Channels; offset++) begin
+      int unsigned c;
+      c = int'(owed_turn_q) + offset;
+      if (c >= Channels) begin
+        c = c - Channels;
+      end
+      if (!owed_found && owed_valid_c[c]) begin
+        owed_found   = 1'b1;
+        owed_channel = channel_t'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_turn_q <= '0;
+    end else if (owed_take) begin
+      owed_turn_q <= (int'(owed_channel) + 1 < Channels) ? owed_channel + 1'b1 : '0;
+    end
+  end
+
+  assign owed = '{
+          stream: owed_hdr_c[owed_channel].stream,
+          die: {owed_hdr_c[owed_channel].die, owed_channel},
+          slot: owed_hdr_c[owed_channel].name,
+          pool: owed_pool_c[owed_channel],
+          superblock: owed_hdr_c[owed_channel].superblock,
+          page: owed_hdr_c[owed_channel].page,
+          summary: owed_hdr_c[owed_channel].summary,
+          planes: owed_planes_c[owed_channel]
+      };
+  assign fail_defer = fail_valid_o && fail_ready_i && fail_defer_i;
 
   // Issue and fail queues
   die_t       head_die;
@@ -358,12 +421,16 @@ module aqf_alloc_pend
       .prog_req_ready_i(prog_req_ready_i),
       .prog_req_o(prog_req_o),
       .cpl_fail_valid_i(cpl_fire && !cpl_ok),
-      .cpl_fail_ready_o(fail_push_ready),
+      .fail_room_o(fail_room),
       .cpl_stream_i(cpl_stream),
       .cpl_die_i(cpl_die),
       .cpl_slot_i(cpl_slot),
+      .cpl_pool_i(cpl_pool),
       .cpl_hdr_i(cpl_hdr),
       .cpl_fail_planes_i(cpl_fail),
+      .owed_valid_i(owed_found),
+      .owed_i(owed),
+      .owed_take_o(owed_take),
       .fail_valid_o(fail_valid_o),
       .fail_ready_i(fail_ready_i),
       .fail_stream_o(fail_stream_o),
@@ -372,7 +439,8 @@ module aqf_alloc_pend
       .fail_superblock_o(fail_superblock_o),
       .fail_page_o(fail_page_o),
       .fail_summary_o(fail_summary_o),
-      .fail_planes_o(fail_planes_o)
+      .fail_planes_o(fail_planes_o),
+      .fail_pool_o(fail_pool)
   );
 
   // Re-issue, takeover and held-slot query
@@ -445,6 +513,8 @@ module aqf_alloc_pend
       .tk_die_o            (tk_die),
       .view_i              (view_c),
       .mark_o              (tk_mark),
+      .mark_superblock_o   (tk_mark_superblock),
+      .mark_take_planes_o  (tk_mark_take_planes),
       .mark_slots_o        (tk_mark_slots),
       .mark_planes_o       (tk_mark_planes),
       .mark_pool_o         (tk_mark_pool),
@@ -529,6 +599,14 @@ module aqf_alloc_pend
         .cpl_die_i         (die_in_channel(cpl_die)),
         .cpl_slot_i        (cpl_slot),
         .cpl_fail_i        (cpl_fail),
+        .cpl_park_i        (!fail_room),
+        .defer_i           (fail_defer && (die_channel(fail_die_o) == channel_t'(c))),
+        .defer_pool_i      (fail_pool),
+        .owed_take_i       (owed_take && (owed_channel == channel_t'(c))),
+        .owed_valid_o      (owed_valid_c[c]),
+        .owed_pool_o       (owed_pool_c[c]),
+        .owed_hdr_o        (owed_hdr_c[c]),
+        .owed_planes_o     (owed_planes_c[c]),
         .fin_valid_i       (fin_valid && (fin_channel == channel_t'(c))),
         .fin_pool_i        (fin_pool),
         .fin_skip_i        (fin_skip),
@@ -537,6 +615,8 @@ module aqf_alloc_pend
         .view_die_i        (tk_die),
         .view_o            (view_c[c]),
         .mark_i            (tk_mark && (tk_channel == channel_t'(c))),
+        .mark_superblock_i (tk_mark_superblock),
+        .mark_take_planes_i(tk_mark_take_planes),
         .mark_slots_i      (tk_mark_slots),
         .mark_planes_i     (tk_mark_planes),
         .mark_pool_i       (tk_mark_pool),

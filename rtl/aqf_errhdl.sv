@@ -26,6 +26,8 @@ module aqf_errhdl
     input  page_t         fail_page_i,
     input  logic          fail_summary_i,
     input  plane_mask_t   fail_planes_i,
+    // With the handshake: the allocator keeps the fail and offers it again
+    output logic          fail_defer_o,
 
     // Plane-mask clear in the allocator
     output logic        clear_valid_o,
@@ -167,6 +169,12 @@ module aqf_errhdl
     end
   end
 
+  // A fail above the first word line leaves passed units below it, which
+  // only the scrub can move, so the block must not be retired without it
+  logic fail_above_first;
+
+  assign fail_above_first = (fail_page_i >= page_t'(PagesPerWordline));
+
   // Block table
   logic          [BlockSlots-1:0] valid_q;
   logic          [BlockSlots-1:0] send_q;
@@ -176,6 +184,8 @@ module aqf_errhdl
   superblock_t                    superblock_q      [BlockSlots];
   plane_mask_t                    planes_q          [BlockSlots];
   plane_mask_t                    have_q            [BlockSlots];
+  // Failed planes with passed programs below the failed word line
+  plane_mask_t                    passed_q          [BlockSlots];
   handle_t                        handles_q         [BlockSlots] [Planes][SummaryHandles];
 
   // Fail stage
@@ -228,7 +238,16 @@ module aqf_errhdl
                           (block_state_q inside {BlockScrub, BlockScrubWait, BlockRetire});
   assign take_fail = fail_valid_i && log_fail_room && (fail_state_q == FailIdle) &&
                      (match_found ? !match_retiring : free_found);
-  assign fail_ready_o = take_fail;
+
+  // A fail of a new block while every entry is in use goes back to the
+  // allocator, which offers it again later. Waiting for it here would hold
+  // up the fails queued behind it, and one of them can be the fail that a
+  // block in the table needs before it can go quiet.
+  logic defer_fail;
+
+  assign defer_fail   = fail_valid_i && (fail_state_q == FailIdle) && !match_found && !free_found;
+  assign fail_ready_o = take_fail || defer_fail;
+  assign fail_defer_o = defer_fail;
 
   // Block stage pick and quiet condition
   logic   pick_found;
@@ -471,6 +490,7 @@ module aqf_errhdl
         superblock_q[e] <= '0;
         planes_q[e]     <= '0;
         have_q[e]       <= '0;
+        passed_q[e]     <= '0;
         for (int unsigned plane = 0; plane < Planes; plane++) begin
           for (int unsigned index = 0; index < SummaryHandles; index++) begin
             handles_q[e][plane][index] <= '0;
@@ -482,7 +502,11 @@ module aqf_errhdl
       if (take_fail) begin
         if (match_found) begin
           planes_q[match_entry] <= planes_q[match_entry] | fail_planes_i;
+          if (fail_above_first) begin
+            passed_q[match_entry] <= passed_q[match_entry] | fail_planes_i;
+          end
         end else begin
+          passed_q[free_entry]     <= fail_above_first ? fail_planes_i : '0;
           valid_q[free_entry]      <= 1'b1;
           send_q[free_entry]       <= 1'b0;
           held_q[free_entry]       <= 1'b0;
@@ -592,6 +616,8 @@ module aqf_errhdl
               rst_ni)
   `AQF_ASSERT(errhdl_block_entry_valid, (block_state_q != BlockIdle) |-> valid_q[block], clk_i,
               rst_ni)
+  `AQF_ASSERT(errhdl_retire_scrubbed, retire_fire |-> ((passed_q[block] & ~have_q[block]) == '0),
+              clk_i, rst_ni)
   `AQF_ASSERT(errhdl_have_in_planes, (have_q[fail_entry_q] & ~planes_q[fail_entry_q]) == '0, clk_i,
               rst_ni)
 

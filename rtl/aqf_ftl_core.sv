@@ -311,6 +311,7 @@ module aqf_ftl_core
   page_t         err_fail_page;
   logic          err_fail_summary;
   plane_mask_t   err_fail_planes;
+  logic          err_fail_defer;
   logic          err_clear_valid;
   logic          err_clear_ready;
   stream_t       err_clear_stream;
@@ -791,6 +792,7 @@ module aqf_ftl_core
       .fail_page_o         (err_fail_page),
       .fail_summary_o      (err_fail_summary),
       .fail_planes_o       (err_fail_planes),
+      .fail_defer_i        (err_fail_defer),
       .clear_valid_i       (err_clear_valid),
       .clear_ready_o       (err_clear_ready),
       .clear_stream_i      (err_clear_stream),
@@ -1085,6 +1087,7 @@ module aqf_ftl_core
       .fail_page_i         (err_fail_page),
       .fail_summary_i      (err_fail_summary),
       .fail_planes_i       (err_fail_planes),
+      .fail_defer_o        (err_fail_defer),
       .clear_valid_o       (err_clear_valid),
       .clear_ready_i       (err_clear_ready),
       .clear_stream_o      (err_clear_stream),

@@ -21,6 +21,7 @@ module tb_errhdl;
   page_t                fail_page;
   logic                 fail_summary;
   plane_mask_t          fail_planes;
+  logic                 fail_defer;
   logic                 clear_valid;
   logic                 clear_ready;
   stream_t              clear_stream;
@@ -104,6 +105,7 @@ module tb_errhdl;
       .fail_page_i         (fail_page),
       .fail_summary_i      (fail_summary),
       .fail_planes_i       (fail_planes),
+      .fail_defer_o        (fail_defer),
       .clear_valid_o       (clear_valid),
       .clear_ready_i       (clear_ready),
       .clear_stream_o      (clear_stream),
@@ -299,6 +301,7 @@ module tb_errhdl;
     if (rst_n) begin
       if (fail_valid && fail_ready) begin
         check(stage_fail < 0 || stage_step == 5, "fail taken before the last one ended");
+        check(!fail_defer, "fail handed back while the table had room");
       end
       if (clear_valid && clear_ready) begin
         check(stage_step == 0, "clear out of order");
@@ -604,16 +607,21 @@ module tb_errhdl;
       run_scenario();
       // Two blocks of one superblock, and a repeated fail of one plane
       fails.push_back(make_fail(13, 0, 1, 0, 1, 0));
-      fails.push_back(make_fail(13, 1, 2, 0, 0, 0));
+      fails.push_back(make_fail(13, 1, 2, 0, 0, 1));
       fails.push_back(make_fail(13, 0, 1, 0, 0, 1));
       run_scenario();
     end else begin
       for (int n = 0; n < 60; n++) begin
         int count = $urandom_range(1, 4);
         repeat (count) begin
-          fails.push_back(make_fail($urandom_range(0, 2), $urandom_range(0, 1),
-                                    $urandom_range(1, (1 << Planes) - 1), $urandom_range(0, 3) == 0,
-                                    $urandom_range(0, 1), $urandom_range(0, 1)));
+          // The allocator always holds the summary of a block that failed
+          // above its first word line, in its table or in a program taken
+          // over, so only a fail on page 0 can find no summary
+          fail_t f = make_fail($urandom_range(0, 2), $urandom_range(0, 1),
+                               $urandom_range(1, (1 << Planes) - 1), $urandom_range(0, 3) == 0,
+                               $urandom_range(0, 1), $urandom_range(0, 1));
+          if (fails.size() != 0 && !f.summary && !f.ok) f.take_summary = 1'b1;
+          fails.push_back(f);
         end
         run_scenario();
       end
