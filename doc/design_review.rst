@@ -320,3 +320,78 @@ The slices themselves are checked by the unit tests of the allocator
 earlier ones) and of the die scheduler (``unit_diesched_every``), by every
 top-level test, and by the planted fault M35 in the slice's completion
 handling.
+
+Faults found by the error tests
+-------------------------------
+
+The mixed error tests, the pool test at the top level and the allocator's
+completion test stopped or lost data after program fails. Each case below
+was worked through the design, and the rows give the fix and what runs it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - A program fails on the last word line of a die, with the die's
+       summary program queued behind it. The summary program passes while
+       the failed program's units are re-issued, before the takeover marks
+       it, and its release frees the block's summary handles. The block is
+       retired with a summary-lost record and no scrub, and the units of its
+       earlier word lines are lost (``small.err_mixed.1`` and
+       ``c.err_mixed.1`` before).
+     - critical
+     - A fail marks the die's summary program of its stream and superblock
+       early, on the failed planes, whether it is outstanding or started
+       later, until the fail's takeover marks. Its completion is held and
+       the takeover reads it even when it has completed. The error handler
+       asserts that a block that failed above its first word line is
+       scrubbed on every failed plane before its retire.
+     - ``unit_alloc_take`` (19 takeovers of a summary program that had
+       completed before the mark, each returning its handles),
+       ``errhdl_retire_scrubbed`` in every top-level run,
+       ``small.err_mixed.1`` and ``.2`` on seeds 1 to 6 and
+       ``c.err_mixed.1``. No top-level run of this revision met the case
+       itself.
+   * - 20
+     - Four fails are queued for the error handler, whose takeover waits
+       for the completion of a marked program. A fifth failing completion
+       waits in the completion stage for room in the fail queue, every
+       completion behind it waits, and no program is issued
+       (``small.err_pool_full.1``).
+     - critical
+     - A completion never waits for the fail queue. A fail that finds it
+       full waits in its slot and joins the queue later, each slice and
+       then each channel in turn.
+     - ``small.err_pool_full.1`` now gets past that point (44 fails of
+       channel 0 against 10), but still stops later for a cause not found
+       yet, so the test stays listed.
+   * - 21
+     - Four blocks fill the error handler's table. A fail of a fifth block
+       waits at the head of the fail queue, and behind it the second fail
+       of a block in the table, which that block needs before it can go
+       quiet. The handler waits for good.
+     - major
+     - A fail of a new block that finds the table full is handed back with
+       the handshake and waits in its slot in the allocator, which offers
+       the waiting fails in turn.
+     - Hand-backs were seen in a debug run of ``small.err_pool_full.1``.
+       ``err_six_blocks`` fails six plane blocks of four die blocks, so the
+       table never holds a fifth, and no passing test reaches the case yet.
+   * - 22
+     - A GC superblock is fully placed and one of its programs has failed
+       behind the re-issue in progress. The GC stream waits for that
+       superblock to close before it takes a new one, and the re-issue
+       waits for the GC stream (``unit_alloc_cpl`` on most seeds).
+     - major
+     - A fully placed superblock whose open programs have all failed or
+       are held by a takeover leaves close tracking for a wait table of two
+       entries and closes from there.
+     - ``unit_alloc_cpl`` passes on seeds 1 and 6 of 1 to 9. The others,
+       seed 9 among them, stop on the GC stream's names (see the known
+       issues).

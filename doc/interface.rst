@@ -1213,6 +1213,12 @@ only when data it reads is gone.
        entry swapped to lost.
      - Kind 3 for each entry swapped to lost
 
+A superblock with a failed block that is still being handled is not
+reported closed, so GC never takes it as a victim before every such block
+is retired. Until then the units on the earlier word lines of the failed
+blocks are moved by the scrub alone, and the later collection of the
+superblock skips the retired blocks.
+
 A unit written again after a program fail counts as written only when its
 new program passes. A flush completes only after those programs pass, and a
 GC victim is erased only after every unit moved out of it, or written again

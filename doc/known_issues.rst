@@ -75,66 +75,36 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
-   * - ``small.err_mixed.1``
-     - After its program fails, 28 LPNs still map into the retired block of
-       superblock 21, die 0, plane 1 (pages 0 to 10), so a block was
-       retired before its units were moved, which loses their data. The
-       log shows the program fail at page 12 and a second record for the
-       summary page of that block. The test passed before the RAM input
-       registers were added: it passes on the revision with the unit
-       store's registers and those of the min-tree and the intake's
-       sequence RAM, and fails with the later registers of the die
-       scheduler's descriptor, free-id and link RAMs and of the
-       free-superblock FIFO. Which of those changes exposes it, and
-       whether it causes the fault or changes the timing of an older one,
-       is not known yet. The summary-lost record (kind 4, page 15 of the
-       failed block) says that GC found that summary page unreadable. Run
-       by hand on seeds 1 to 6 without stalls and with the stalls of
-       ``small.err_mixed.2``, ten runs had program fails. Two failed: seed
-       1 without stalls as above, and seed 5 with stalls, which stopped at
-       the block's ``core_no_erase_refused`` assertion (about cycle 634,094)
-       after a fail on word line 4 of die 0, plane 0 of superblock 19 and
-       a summary-lost record for that block. Seed 3 without stalls and
-       seed 6 with stalls had no program fail, which the test counts as a
-       failure of its stimulus.
-       With the forced program and erase fails of the
-       test, one run of ``small.err_mixed.1`` passed, while
-       ``c.err_mixed.1`` met the same fault (below), so the test stays
-       listed. In the last full run of the list both tests passed.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
-       random traffic from cycle 37,830. Program issue stops on every die
-       with 16 programs of channel 0 failed, and 256 host commands stay
-       outstanding until the watchdog ends the run (2,000,000 cycles). A
-       debug build showed a takeover (stream 0, die 0, superblock 7) that
-       read its first marked program and never starts the second, whose
-       completion was taken in and held back, while the fail queue to the
-       error handler is full, so every completion waits and no program is
-       issued. Why the takeover does not go on was not found.
+       random traffic. Completions no longer wait for room in the fail
+       queue, and the run now gets to 44 failed programs of channel 0
+       (10 before), but program issue still stops on every die by about
+       cycle 110,000, and 256 host commands stay outstanding until the
+       watchdog ends the run (2,000,000 cycles). The cause of this second
+       stop was not found.
+   * - ``unit_alloc_cpl``
+     - The completion test fails 12% of host and GC programs with no
+       plane-mask clear. Since a fail holds the die's summary program for
+       its takeover, the run at seed 9 stops at cycle 400,000 with the four
+       GC names of die 0 held by two failed programs and two held summary
+       programs, whose fails wait behind the re-issue in progress (see
+       "Re-issue and the GC stream's names"). It passed at seed 9 before,
+       and seeds 1 and 6 of 1 to 9 now pass.
    * - ``small.err_fail_collected.1`` and ``.2``
      - The tests fail their own check that GC took the superblock while its
-       failed block was still being handled. On seed 1 (fail on the last
-       word line) the first read of the retired bitmap, started right
-       after the fail completed at cycle 15,941, returns only at cycle
-       113,480, with the block retired, and GC's first summary read of the
-       superblock is at cycle 113,457. On seed 2 (word line 2, the next
-       word line queued) the block is seen retired by cycle 60,869 and
-       GC's walk starts at 61,232. In both runs the erase leaves out the
-       retired plane and the data, the invariants and the map check of
-       retired blocks are clean, and no summary-lost record is logged, so
-       neither reproduces ``small.err_mixed.1``. Whether the design keeps
-       a superblock out of GC while one of its blocks is being handled is
-       not stated in the interface specification.
-   * - ``c.err_mixed.1``
-     - The test now forces two program fails and one erase fail at set
-       rounds on top of its random rates (before, this run drew no program
-       fail and failed its own check). The run had 5 program fails and 1
-       erase fail. After a random program fail at page 12 of superblock 23,
-       die 2, plane 1, and a summary-lost record for its page 15,
-       7 LPNs still map into the retired block (pages 0 to 9), so the run
-       meets the fault of ``small.err_mixed.1``. The forced fails were on
-       other superblocks (programs on superblocks 9 and 13, an erase on
-       superblock 8).
+       failed block was still being handled. The design keeps such a
+       superblock out of GC until the block is retired, which is now the
+       rule of the interface specification ("NAND errors"), so the check
+       cannot be met. On seed 1 (fail on the last word line) GC's walk of
+       the superblock starts at cycle 111,946 and the block is seen retired
+       by 111,945. On seed 2 (word line 2) the walk starts at 60,628 and the
+       block is seen retired by 60,350. The erase leaves out the retired
+       plane, the invariants and the map check are clean and no
+       summary-lost record is logged. The tests should instead check that
+       GC's first summary read of the superblock comes after the failed
+       block is retired, that GC reads no page of the retired planes, that
+       the erase leaves them out and that every LPN reads back.
    * - ``c.wear_level.2`` (outside the lists)
      - Seed 2 of the /C wear-leveling test reports victims 9 (cycle
        1,082,110) and 17 (cycle 1,219,623) as greedy victims with erase
@@ -282,13 +252,14 @@ Known weaknesses
        block's summary is one unit, so a summary that is partly readable is
        not tested. It makes one live unit unreadable under one summary.
    * - Failed blocks in the error handler
-     - The handler keeps at most four failed blocks. Fails of a fifth block
-       wait, and five blocks failing with their fails interleaved can hang
-       it. ``err_six_blocks`` fails six blocks within 3 cycles on word line
-       0 and on word line 2, and both runs pass. Word line 2 stopped at an
-       allocator assertion until placement skipped a die whose every plane
-       had been cleared from the mask while a stream's cursor waited on
-       it.
+     - The handler keeps at most four failed blocks. A fail of a fifth block
+       is handed back to the allocator and offered again later, so fails
+       behind it are not held up. ``err_six_blocks`` fails six plane blocks
+       of four die blocks within 3 cycles, on word line 0 and on word line
+       2, and both runs pass, but they never fill the table, so no passing
+       test reaches a fifth block. Word line 2 stopped at an allocator
+       assertion until placement skipped a die whose every plane had been
+       cleared from the mask while a stream's cursor waited on it.
    * - Re-issued GC units and the erase rule
      - A re-issued unit now counts as durable only when its new program
        passes, for host flushes and for the GC erase rule.
@@ -334,21 +305,26 @@ Known weaknesses
        the log, the read data behind it waits too.
    * - Map engine sizes
      - One map set is not supported (the set index is still one bit wide).
-   * - Re-issue and a stream's next superblock
-     - A stream that has placed its whole superblock waits for the one
-       before the last to close. A superblock with a failed program that
-       waits behind the current re-issue never closes, so the GC stream
-       gets no new superblock and the re-issue it must place never ends.
-       ``unit_alloc_cpl`` passes at its seed 9, but seeds 1 and 3 to 8 of
-       1 to 9 still stop this way. A failed program also keeps its
-       die-scheduler name until its re-issue ends, so four failed GC
-       programs on one die could hold every GC name of that die; no run of
-       the final design stopped that way. The GC durable ring now lets a
-       failed or held-back program leave it at its completion, so a full
-       ring no longer blocks the GC stream.
+   * - Re-issue and the GC stream's names
+     - A failed program keeps its die-scheduler name until its re-issue
+       ends, and a summary program held for a takeover keeps its name until
+       the takeover has read it. When these take all four GC names of the
+       die on which the GC cursor waits, the GC stream cannot start the
+       program that the re-issue in progress needs, and placement stops.
+       ``unit_alloc_cpl`` stops this way on seeds 2 to 5 and 7 to 9 of 1
+       to 9, seed 9 (its listed seed) included, and passes on seeds 1 and
+       6. Its bench drives no plane-mask clear, so every later GC program
+       of the die lands on the failed plane again. The superblock before
+       the last no longer blocks a stream while its only open programs are
+       failed or held, because such a superblock moves to a wait table of
+       two entries. A third one in that state waits as before. The GC
+       durable ring lets a failed or held-back program leave it at its
+       completion, so a full ring does not block the GC stream.
    * - Allocator store and pool
      - A channel's pool blocks if all 32 of its slots hold failed
-       programs waiting for re-issue. The carry counters take about
+       programs waiting for re-issue. Every busy slot holds a name, so at
+       the small geometry (24 names a channel) the pool cannot fill, but at
+       full size (48 names a channel) it can, and no assertion checks it. The carry counters take about
        9,000 flops, and re-issue reads one unit a cycle. The pool test
        reaches its state of a full pool with a failed program, a
        takeover, a summary and a fence only on some seeds (seeds 3, 4,

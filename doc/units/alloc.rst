@@ -16,8 +16,10 @@ The design is split over these files:
    * - Module
      - Contents
    * - ``aqf_alloc``
-     - Flush fence, superblock close bookkeeping, ``idle_o`` and
-       ``init_done_o``
+     - Flush fence, ``idle_o`` and ``init_done_o``
+   * - ``aqf_alloc_close``
+     - Superblock close bookkeeping and the table of superblocks that wait
+       only for failed or held programs
    * - ``aqf_alloc_pkg``
      - Pool size, slot header, unit store entry and job types
    * - ``aqf_alloc_place``
@@ -94,7 +96,12 @@ no good block is skipped.
 A stream that has placed its whole superblock (every summary issued) asks for
 the next one when its next unit arrives. It also waits while the superblock
 before the last one has not closed, because close tracking keeps two
-superblocks per stream.
+superblocks per stream. A fully placed superblock whose open programs have
+all failed or are held by a takeover leaves close tracking for a wait table
+of two entries, where it closes once those programs have finished. Without
+it, a GC superblock whose failed program waits behind the re-issue in
+progress would keep the GC stream from a new superblock, and that re-issue
+needs the GC stream to place its units.
 
 Placement order
 ---------------
@@ -284,6 +291,10 @@ with a channel enable.
      - Takeover request register
      - Names, slots and placement fields of the four ring slots
      - 1 before ``take_ready_o``
+   * - Fail waiting in its slot
+     - The slice's pick of its next waiting fail
+     - Slot, header and failed planes of that fail
+     - 1 to the fail queue
    * - Held-slot query
      - Query register
      - Busy bit, registered in the slice
@@ -295,9 +306,9 @@ with a channel enable.
 
 A completion is taken in only when it can leave the stage in the next
 cycle, because the die scheduler, the lookups and the testbench count it as
-done from its handshake. It needs room in the fail queue and in every
-channel's release queue, and it never follows a completion that reports a
-fail in the next cycle. A slice that still finds its release queue full at
+done from its handshake. It needs room in every channel's release queue,
+and it never follows a completion that reports a fail in the next cycle. It
+does not need room in the fail queue (see Takeover). A slice that still finds its release queue full at
 the finish holds the release as in Release of a re-issued unit.
 
 ``query_busy_o`` answers the query of two cycles before. It also reads busy
@@ -441,9 +452,26 @@ follows.
    * - Fail on a plane not taken
      - Fail event with only those planes, then an ordinary re-issue of them
 
-Every completion is taken in only with room in the fail queue (see Channel
-slices). While four fails are queued, completions wait, and a takeover that
-needs one of them waits too.
+A completion never waits for the fail queue. A fail that finds the queue
+(four entries) full is kept in its slot (``owed``) and joins the queue in a
+later cycle with room and no fail from the completion stage. Each slice
+offers its lowest waiting slot, registered, and the lowest channel with one
+goes first. A fail that the error handler hands back because its block table
+is full goes back to its slot the same way. Before this, completions waited
+for room, so a takeover that needed the completion of a marked program
+waited for the error handler, which waited for the takeover.
+
+A fail also marks the die's summary program of its stream and superblock
+early, on the failed planes, when that program has not completed or when it
+is started later, until the fail's own takeover marks. The early mark holds
+the summary program's completion like a takeover mark. The takeover then
+takes it even when it has already completed, and reads only its early-marked
+planes. Without this, a summary program queued right behind the failed
+program could pass during the re-issue, before the takeover comes, and
+release the block's summary handles. The block would then be retired with
+no scrub and its passed units lost. Data programs are not marked early. One
+that passes before the takeover is moved by the scrub, and holding it would
+keep its name, which the GC stream may need for the re-issue.
 
 ``query_busy_o`` stops counting the taken planes of a slot once
 ``take_done`` has been taken, and the pending lookup stops hitting them
@@ -661,6 +689,15 @@ handler re-issues one program at a time and every fail clears planes from
 the stream's mask, but the design does not bound the count of waiting
 failed slots below 32 by itself (see Known limits).
 
+A bound from the names covers the geometries tested. Every busy slot holds
+the name of its stream and die until its release, and a channel has
+``Streams x DiesPerChannel x PendingSlots`` names. At the small geometry (2
+dies a channel) that is 24 names for 32 slots, so the pool can never be full
+and a re-issue never waits for a slot. At full size (4 dies a channel) a
+channel has 48 names, so the pool can fill, and the bound above rests on
+the count of failed and held slots, which the design does not limit (see
+Known limits).
+
 A free pool slot is not all the GC stream needs to start a program. It also
 needs a free name on its cursor's die, room in the durable ring and, when it
 has placed its whole superblock, the close of the superblock before the
@@ -689,7 +726,10 @@ summaries, map updates, releases, copies, fences and closes against its own
 model. Its error handler model re-issues each failed program and then takes
 over the block. It predicts the marked programs from the programs it saw
 issued and completed: a program is marked when it placed its first unit
-before the mark and completed after it. It checks that every takeover moved
+before the mark and completed after it. A summary program that completed
+after a fail of its stream, die and superblock but before that fail's
+takeover marked is marked early, and the takeover must return its handles
+for the fail's planes (19 such takeovers in ``unit_alloc_take``). It checks that every takeover moved
 exactly the data units on its planes of those programs, each with a swap
 from its old PUA, that a queued summary program's handles come back, and
 that a marked program's fail reports only the planes not taken over. A
@@ -840,28 +880,34 @@ Known limits
   handling.
 * The sustained rate is set by the buffer command stream, not by placement.
 * The count of failed and marked slots waiting on one channel is not
-  bounded below ``PoolSlots`` by the design.
+  bounded below ``PoolSlots`` by the design. At full size the pool of a
+  channel can therefore fill with them (see Pool progress), and no
+  assertion checks for it.
 * A failed program keeps its name until its re-issue ends. When all four
   names of the GC stream on the die its cursor waits on belong to failed
   programs, the GC stream cannot start a program there, so the re-issue in
   progress never places a unit and placement stops. The unit testbench can
   reach it with 12% of GC programs failing and no plane-mask clear.
 * A failed program keeps its superblock from closing until its re-issue
-  ends, and a stream that has placed its whole superblock waits for the
-  superblock before the last to close. When that is a GC superblock whose
-  failed program waits behind the re-issue in progress, the GC stream gets
-  no new superblock and placement stops (``unit_alloc_cpl`` on seeds 1 and
-  3 to 8 of 1 to 9, which the test does not run). Closing such a superblock early is not a fix, because GC
-  could then collect it while the map still points at the failed pages.
+  ends. Such a superblock leaves close tracking for the wait table, so the
+  stream can take a new one, but the table has two entries, and a third
+  superblock in that state waits in close tracking as before.
+* An early-marked summary program that completes keeps its name until its
+  takeover has read it, like a failed program. With the names of failed
+  programs, it can take all four GC names of a die, and the GC stream then
+  cannot start the program that the re-issue in progress needs.
+  ``unit_alloc_cpl`` stops this way on seeds 2 to 5 and 7 to 9 of 1 to 9
+  (seed 9 is the listed one): a die's four GC names belong to failed
+  programs and held summary programs whose fails wait behind that re-issue.
+  The bench drives no plane-mask clear, so every later GC program of the
+  die lands on the failed plane again. At the top level the clear keeps
+  later programs off the failed planes.
 * The clear pads the filling program on the failed die instead of holding
   placement of the stream on that die until the takeover ends (see
   Takeover). The error handler's document asks for the hold.
 * The takeover ends only after every marked program has completed, so the
   error handler's fail stage waits for them. The error handler's document
   expects the takeover to end without waiting for those programs.
-* A marked program that fails on a plane not taken over while the fail queue
-  is full waits for room, and the takeover waits for it. That needs four
-  fails queued behind the one being handled.
 * A slot that carries re-issued units keeps its pool slot after its program
   passed until the sources of those units have left the lookups, which can
   take as long as the error handler waits for the swaps. It is counted among

@@ -20,9 +20,13 @@ waits for another block's scrub.
 
 A block is one die's blocks of one superblock in one stream. A fail whose
 stream, die and superblock match a table entry joins that entry, and its
-planes are added to the block. A fail of a new block takes a free entry, and
-waits while the table is full. A fail that matches an entry whose scrub has
-already started waits for that retire and then opens a new entry.
+planes are added to the block. A fail of a new block takes a free entry.
+While the table is full, such a fail is handed back (``fail_defer_o`` with
+the handshake), and the allocator keeps it in its slot and offers it again
+later. It cannot wait at the head of the queue, because a fail behind it can
+be the second fail of a block in the table, which keeps that block from
+going quiet until it has joined. A fail that matches an entry whose scrub
+has already started waits for that retire and then opens a new entry.
 
 The fail stage runs these steps for each fail, in order:
 
@@ -67,7 +71,11 @@ stage is not working on:
    and only units of programs that passed are moved.
 #. Retire. ``retire`` {superblock, die, planes} goes to the block manager,
    which sets the retired bits. Planes whose summary handles were never
-   held are logged as ``ErrSummaryLost`` before the scrub.
+   held are logged as ``ErrSummaryLost`` before the scrub. That can only be
+   a fail on the first word line, where the block holds no passed unit. A
+   block that failed above its first word line holds passed units that only
+   the scrub moves, and the assertion ``errhdl_retire_scrubbed`` checks that
+   each of its failed planes was scrubbed before the retire.
 
 A plane's summary handles come from one of three places, depending on when
 the fail arrived:
@@ -83,7 +91,9 @@ the fail arrived:
      - The skipped beats of the failed slot, with the re-issue end
    * - Data program, die's summary program already placed
      - The beats of the taken-over summary program, with the takeover end
-       (``take_summary_i`` high)
+       (``take_summary_i`` high). The allocator marks that summary program
+       at the fail, so it is held and taken over even when it completes
+       before the takeover request
 
 For example, take a superblock of 4 word lines per block. Die 1 places its
 last word line and then its summary program, and the program of word line 2
@@ -223,7 +233,8 @@ Ports
      - Description
    * - ``fail_*``
      - allocator
-     - Fail events, valid/ready
+     - Fail events, valid/ready, and ``fail_defer_o`` with the handshake
+       for a fail handed back
    * - ``clear_*``
      - allocator
      - Plane-mask clear; ``clear_ready_i`` is high for one cycle when the
@@ -281,6 +292,7 @@ block manager's erase result is observed where GC takes it.
        .fail_page_i         (err_fail_page),
        .fail_summary_i      (err_fail_summary),
        .fail_planes_i       (err_fail_planes),
+       .fail_defer_o        (err_fail_defer),
        .clear_valid_o       (err_clear_valid),
        .clear_ready_i       (err_clear_ready),
        .clear_stream_o      (err_clear_stream),
@@ -385,22 +397,22 @@ and map records beside GC pulses. Run it with ``make test-unit-errhdl``.
    * - Test
      - Content
    * - ``unit_errhdl_directed``
-     - Handles from the table, a failed summary program, a lost summary, a
-       fail after the summary program was placed (handles from the
-       takeover), a second fail of a block queued behind a fail of another
-       block, two blocks of one superblock with a repeated plane
+     - Handles from the table, a failed summary program, a lost summary on
+       the first word line, a fail after the summary program was placed
+       (handles from the takeover), a second fail of a block queued behind a
+       fail of another block, two blocks of one superblock with a repeated
+       plane
    * - ``unit_errhdl_random``
      - 60 scenarios of one to four fails over six blocks, with joins,
-       random summary flags and handle sources
+       random summary flags and handle sources. Only a fail on the first
+       word line may come without a source, as from the allocator
 
 Known limits
 ------------
 
 * At most ``BlockSlots`` blocks are handled at once. A fail of a fifth block
-  waits for a retire, and a fail queued behind it in the allocator waits
-  too. If one of the four blocks cannot go quiet until such a fail is
-  taken, the handler waits for good. This needs five different blocks
-  failing with their fails interleaved.
+  is handed back until a retire frees an entry, so it may pass the queue
+  several times and reach the handler out of completion order.
 * A die that loses its last good plane in an open superblock leaves the
   stream's cursor on an empty die.
 * The scrub runs only between victims, and GC does not start it while its
