@@ -369,8 +369,8 @@ was worked through the design, and the rows give the fix and what runs it.
        full waits in its slot and joins the queue later, each slice and
        then each channel in turn.
      - ``small.err_pool_full.1`` now gets past that point (44 fails of
-       channel 0 against 10), but still stops later for a cause not found
-       yet, so the test stays listed.
+       channel 0 against 10), but then stops on the GC stream's names (see
+       the known issues), so the test stays listed.
    * - 21
      - Four blocks fill the error handler's table. A fail of a fifth block
        waits at the head of the fail queue, and behind it the second fail

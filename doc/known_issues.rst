@@ -81,8 +81,13 @@ Failing tests and missed targets
        queue, and the run now gets to 44 failed programs of channel 0
        (10 before), but program issue still stops on every die by about
        cycle 110,000, and 256 host commands stay outstanding until the
-       watchdog ends the run (2,000,000 cycles). The cause of this second
-       stop was not found.
+       watchdog ends the run (2,000,000 cycles). A run with temporary
+       displays showed the GC stream's names at this second stop (see
+       "Re-issue and the GC stream's names"): the re-issue in progress
+       waits for the GC stream, whose cursor is on die 2, and the four GC
+       names of die 2 are held by three failed GC programs of one block
+       (pages 6, 9 and 12, all placed before the fail's plane-mask clear)
+       and by that block's summary program, held for its takeover.
    * - ``unit_alloc_cpl``
      - The completion test fails 12% of host and GC programs with no
        plane-mask clear. Since a fail holds the die's summary program for
@@ -314,7 +319,8 @@ Known weaknesses
        ``unit_alloc_cpl`` stops this way on seeds 2 to 5 and 7 to 9 of 1
        to 9, seed 9 (its listed seed) included, and passes on seeds 1 and
        6. Its bench drives no plane-mask clear, so every later GC program
-       of the die lands on the failed plane again. The superblock before
+       of the die lands on the failed plane again. ``small.err_pool_full.1``
+       stops the same way at the top level. The superblock before
        the last no longer blocks a stream while its only open programs are
        failed or held, because such a superblock moves to a wait table of
        two entries. A third one in that state waits as before. The GC

@@ -901,7 +901,12 @@ Known limits
   programs and held summary programs whose fails wait behind that re-issue.
   The bench drives no plane-mask clear, so every later GC program of the
   die lands on the failed plane again. At the top level the clear keeps
-  later programs off the failed planes.
+  later programs off the failed planes, but only once the error handler
+  takes the fail. ``small.err_pool_full.1`` stops this way on die 2, with
+  three GC programs of one block placed before the clear, all failed, and
+  that block's held summary program. Freeing the name of a failed or held
+  slot at its completion would need the re-issue, the takeover and the
+  block query to find such slots by pool slot rather than by name.
 * The clear pads the filling program on the failed die instead of holding
   placement of the stream on that die until the takeover ends (see
   Takeover). The error handler's document asks for the hold.
