@@ -230,11 +230,6 @@ module aqf_alloc
   logic                               passed_valid;
   stream_t                            passed_stream;
   logic                               passed_gen;
-  superblock_t                        passed_superblock;
-  logic                               passed_stuck;
-  logic                               stuck_valid;
-  stream_t                            stuck_stream;
-  logic                               stuck_gen;
   logic                               passed_epoch;
   logic                               reunit_valid;
   logic                               reunit_ready;
@@ -441,11 +436,6 @@ module aqf_alloc
       .passed_valid_o      (passed_valid),
       .passed_stream_o     (passed_stream),
       .passed_gen_o        (passed_gen),
-      .passed_superblock_o (passed_superblock),
-      .passed_stuck_o      (passed_stuck),
-      .stuck_valid_o       (stuck_valid),
-      .stuck_stream_o      (stuck_stream),
-      .stuck_gen_o         (stuck_gen),
       .passed_epoch_o      (passed_epoch),
       .map_pass_valid_o    (map_pass_valid),
       .map_pass_superblock_o(map_pass_superblock),
@@ -609,32 +599,72 @@ module aqf_alloc
   assign fence_done_tag_o = fence_tag_q;
 
   // Superblock close: every program of a finished superblock has passed
-  aqf_alloc_close #(
-      .ProgramWidth(ProgramCountWidth)
-  ) u_close (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .alloc_valid_i      (alloc_valid),
-      .alloc_stream_i     (alloc_stream),
-      .alloc_gen_i        (alloc_gen),
-      .stuck_valid_i      (stuck_valid),
-      .stuck_stream_i     (stuck_stream),
-      .stuck_gen_i        (stuck_gen),
-      .passed_valid_i     (passed_valid),
-      .passed_stream_i    (passed_stream),
-      .passed_gen_i       (passed_gen),
-      .passed_superblock_i(passed_superblock),
-      .passed_stuck_i     (passed_stuck),
-      .done_valid_i       (done_valid),
-      .done_stream_i      (done_stream),
-      .done_gen_i         (done_gen),
-      .done_superblock_i  (done_superblock),
-      .gen_i              (gen),
-      .close_busy_o       (close_busy),
-      .sb_closed_valid_o  (sb_closed_valid_o),
-      .sb_closed_ready_i  (sb_closed_ready_i),
-      .sb_closed_o        (sb_closed_o)
-  );
+  program_count_t open_programs_q[Streams][2];
+  logic           finished_q     [Streams][2];
+  superblock_t    finished_sb_q  [Streams][2];
+  logic           closed_valid_q;
+  superblock_t    closed_q;
+  logic           close_pick;
+  stream_t        close_stream;
+  logic           close_gen;
+
+  always_comb begin
+    close_pick   = 1'b0;
+    close_stream = '0;
+    close_gen    = 1'b0;
+    for (int s = Streams - 1; s >= 0; s--) begin
+      for (int g = 1; g >= 0; g--) begin
+        if (finished_q[s][g] && (open_programs_q[s][g] == '0)) begin
+          close_pick   = 1'b1;
+          close_stream = stream_t'(s);
+          close_gen    = g[0];
+        end
+      end
+    end
+    close_pick = close_pick && (!closed_valid_q || sb_closed_ready_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < Streams; s++) begin
+        for (int unsigned g = 0; g < 2; g++) begin
+          open_programs_q[s][g] <= '0;
+          finished_q[s][g]      <= 1'b0;
+          finished_sb_q[s][g]   <= '0;
+        end
+      end
+      closed_valid_q <= 1'b0;
+      closed_q       <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Streams; s++) begin
+        for (int unsigned g = 0; g < 2; g++) begin
+          open_programs_q[s][g] <= open_programs_q[s][g] +
+              program_count_t'(alloc_valid && (alloc_stream == stream_t'(s)) &&
+                               (alloc_gen == g[0])) -
+              program_count_t'(passed_valid && (passed_stream == stream_t'(s)) &&
+                               (passed_gen == g[0]));
+        end
+      end
+      if (close_pick) begin
+        finished_q[close_stream][close_gen] <= 1'b0;
+        closed_valid_q                      <= 1'b1;
+        closed_q                            <= finished_sb_q[close_stream][close_gen];
+      end else if (sb_closed_ready_i) begin
+        closed_valid_q <= 1'b0;
+      end
+      if (done_valid) begin
+        finished_q[done_stream][done_gen]    <= 1'b1;
+        finished_sb_q[done_stream][done_gen] <= done_superblock;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Streams; s++) begin : g_close_busy
+    assign close_busy[s] = finished_q[s][!gen[s]];
+  end
+
+  assign sb_closed_valid_o = closed_valid_q;
+  assign sb_closed_o = closed_q;
 
   assign idle_o = enable && !place_busy && !cpl_busy && !slots_busy && !mappass_busy &&
                   !fence_active_q && (partial == '0);
@@ -650,6 +680,7 @@ module aqf_alloc
   assign any_ready = host_unit_ready_o || gc_unit_ready_o || fence_ready_o ||
                      pend_lookup_ready_o || prog_cpl_ready_o || own_ready_o || sb_grant_ready_o;
   `AQF_ASSERT(alloc_closed_before_init, !enable |-> !any_ready, clk_i, rst_ni)
+  `AQF_ASSERT(alloc_finish_once, done_valid |-> !finished_q[done_stream][done_gen], clk_i, rst_ni)
   `AQF_ASSERT(alloc_host_epoch_underflow, passed_host |-> (host_open_q[passed_epoch] != '0), clk_i,
               rst_ni)
 

@@ -82,13 +82,11 @@ module aqf_alloc_chan
     // Names of the takeover's stream and die, and its marks
     input  stream_t                            view_stream_i,
     input  die_in_channel_t                    view_die_i,
-    output name_view_t                         view_o            [PendingSlots],
+    output name_view_t                         view_o       [PendingSlots],
     input  logic                               mark_i,
-    input  superblock_t                        mark_superblock_i,
-    input  plane_mask_t                        mark_take_planes_i,
     input  logic            [PendingSlots-1:0] mark_slots_i,
-    input  plane_mask_t                        mark_planes_i     [PendingSlots],
-    input  pool_slot_t                         mark_pool_i       [PendingSlots],
+    input  plane_mask_t                        mark_planes_i[PendingSlots],
+    input  pool_slot_t                         mark_pool_i  [PendingSlots],
     input  logic                               take_done_i,
     input  logic                               take_hide_i,
     input  logic                               unmark_i,
@@ -167,13 +165,6 @@ module aqf_alloc_chan
   plane_mask_t                   took_q            [PoolSlots];
   plane_mask_t                   hidden_q          [PoolSlots];
   logic                          take_wait_q       [PoolSlots];
-  // Planes marked at a fail completion that no takeover has read yet, and
-  // the failed planes of each stream and die's latest superblock whose
-  // takeover has not marked yet
-  plane_mask_t                   pre_q             [PoolSlots];
-  superblock_t                   last_sb_q         [  Streams] [DiesPerChannel];
-  superblock_t                   pend_sb_q         [  Streams] [DiesPerChannel];
-  plane_mask_t                   pend_planes_q     [  Streams] [DiesPerChannel];
   pool_slot_t                    pick_q;
   logic                          any_q;
   logic                          spare_q;
@@ -270,53 +261,12 @@ module aqf_alloc_chan
     end
   end
 
-  // Early marks. A fail marks the die's summary program of its stream and
-  // superblock on the failed planes if it has not completed, or when it
-  // starts later, until the fail's takeover marks. Without this, a summary
-  // program that completes before the takeover comes (it is often queued
-  // right behind the failed program) releases the block's summary, and the
-  // scrub has nothing to walk. A data program that passes meanwhile needs no
-  // mark, because the scrub moves its units. Data programs are not held
-  // either, because a held program keeps its name, and the names of the GC
-  // stream on a die may be what the takeover waits for.
-  superblock_t cpl_superblock;
-  logic        cpl_failed;
-  plane_mask_t early_planes   [PendingSlots];
-  plane_mask_t alloc_early;
-
-  assign cpl_superblock = hdr_q[cpl_pool_i].superblock;
-  assign cpl_failed     = cpl_fire_i && !cpl_ok_i;
-
-  always_comb begin
-    for (int unsigned k = 0; k < PendingSlots; k++) begin
-      pool_slot_t pool;
-      pool = name_pool_q[cpl_stream_i][cpl_die_i][k];
-      early_planes[k] = '0;
-      if (cpl_failed && name_out_q[cpl_stream_i][cpl_die_i][k] && hdr_q[pool].summary &&
-          (pending_slot_t'(k) != cpl_slot_i) && (hdr_q[pool].superblock == cpl_superblock)) begin
-        early_planes[k] = hdr_q[pool].planes & cpl_fail_i;
-      end
-    end
-    alloc_early = '0;
-    if (pend_sb_q[alloc_stream_i][alloc_die_i] == alloc_superblock_i) begin
-      alloc_early = pend_planes_q[alloc_stream_i][alloc_die_i];
-    end
-    if (cpl_failed && (cpl_stream_i == alloc_stream_i) && (cpl_die_i == alloc_die_i) &&
-        (cpl_superblock == alloc_superblock_i)) begin
-      alloc_early = alloc_early | cpl_fail_i;
-    end
-    alloc_early = alloc_summary_i ? (alloc_early & alloc_planes_i) : '0;
-  end
-
   // Slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < Streams; s++) begin
         for (int unsigned d = 0; d < DiesPerChannel; d++) begin
-          next_q[s][d]        <= '0;
-          last_sb_q[s][d]     <= '0;
-          pend_sb_q[s][d]     <= '0;
-          pend_planes_q[s][d] <= '0;
+          next_q[s][d] <= '0;
           for (int unsigned k = 0; k < PendingSlots; k++) begin
             name_busy_q[s][d][k] <= 1'b0;
             name_out_q[s][d][k]  <= 1'b0;
@@ -334,7 +284,6 @@ module aqf_alloc_chan
         took_q[k]        <= '0;
         hidden_q[k]      <= '0;
         take_wait_q[k]   <= 1'b0;
-        pre_q[k]         <= '0;
       end
     end else begin
       busy_q <= busy_d;
@@ -347,10 +296,7 @@ module aqf_alloc_chan
         next_q[alloc_stream_i][alloc_die_i] <= alloc_slot_i + 1'b1;
         live_q[pick_q] <= 1'b1;
         full_q[pick_q] <= 1'b0;
-        taken_q[pick_q] <= alloc_early;
-        pre_q[pick_q] <= alloc_early;
-        take_wait_q[pick_q] <= (alloc_early != '0);
-        last_sb_q[alloc_stream_i][alloc_die_i] <= alloc_superblock_i;
+        taken_q[pick_q] <= '0;
         took_q[pick_q] <= '0;
         hidden_q[pick_q] <= '0;
         hdr_q[pick_q] <= '{
@@ -394,52 +340,23 @@ module aqf_alloc_chan
         fail_planes_q[fin_pool_i] <= '0;
       end
 
-      // Early marks at a fail, and the failed planes for later programs of
-      // the stream's latest superblock on that die
-      if (cpl_failed) begin
-        for (int unsigned k = 0; k < PendingSlots; k++) begin
-          pool_slot_t pool;
-          pool = name_pool_q[cpl_stream_i][cpl_die_i][k];
-          if (early_planes[k] != '0) begin
-            taken_q[pool]     <= taken_q[pool] | early_planes[k];
-            pre_q[pool]       <= pre_q[pool] | early_planes[k];
-            take_wait_q[pool] <= 1'b1;
-          end
-        end
-        if (cpl_superblock == last_sb_q[cpl_stream_i][cpl_die_i]) begin
-          pend_sb_q[cpl_stream_i][cpl_die_i] <= cpl_superblock;
-          pend_planes_q[cpl_stream_i][cpl_die_i] <= cpl_fail_i |
-              ((pend_sb_q[cpl_stream_i][cpl_die_i] == cpl_superblock) ?
-               pend_planes_q[cpl_stream_i][cpl_die_i] : '0);
-        end
-      end
-
-      // Takeover marks. A takeover reads the early-marked planes it covers,
-      // and later programs leave its planes out of their early marks.
+      // Takeover marks
       if (mark_i) begin
         for (int unsigned k = 0; k < PendingSlots; k++) begin
           if (mark_slots_i[k]) begin
             taken_q[mark_pool_i[k]]     <= taken_q[mark_pool_i[k]] | mark_planes_i[k];
-            pre_q[mark_pool_i[k]]       <= pre_q[mark_pool_i[k]] & ~mark_planes_i[k];
             take_wait_q[mark_pool_i[k]] <= 1'b1;
           end
         end
-        if (pend_sb_q[view_stream_i][view_die_i] == mark_superblock_i) begin
-          pend_planes_q[view_stream_i][view_die_i] <=
-              pend_planes_q[view_stream_i][view_die_i] & ~mark_take_planes_i;
-        end
       end
-
-      // Planes of a slot that wait for a later takeover stay in the query
-      // and the lookups
       if (take_done_i || take_hide_i) begin
         for (int unsigned k = 0; k < PoolSlots; k++) begin
           if (take_wait_q[k]) begin
             if (take_done_i) begin
-              took_q[k] <= taken_q[k] & ~pre_q[k];
+              took_q[k] <= taken_q[k];
             end
             if (take_hide_i) begin
-              hidden_q[k] <= taken_q[k] & ~pre_q[k];
+              hidden_q[k] <= taken_q[k];
             end
           end
         end
@@ -581,20 +498,12 @@ module aqf_alloc_chan
     assign view_o[k] = '{
             out: name_out_q[view_stream_i][view_die_i][k],
             full: full_q[pool],
-            waiting:
-            name_busy_q[view_stream_i][view_die_i][k]
-            && !
-            name_out_q[view_stream_i][view_die_i][k]
-            &&
-            take_wait_q[pool],
-            held: (fail_planes_q[pool] == '0),
             pool: pool,
             superblock: hdr_q[pool].superblock,
             page: hdr_q[pool].page,
             summary: hdr_q[pool].summary,
             planes: hdr_q[pool].planes,
-            taken: taken_q[pool],
-            pre: pre_q[pool]
+            taken: taken_q[pool]
         };
   end
 
@@ -718,9 +627,6 @@ module aqf_alloc_chan
               release_done |-> (busy_q[release_done_slot] && !live_q[release_done_slot]), clk_i,
               rst_ni)
   `AQF_ASSERT(pend_release_untaken, release_done |-> !take_wait_q[release_done_slot], clk_i, rst_ni)
-  // Early-marked planes are released only after a takeover has read them
-  `AQF_ASSERT(chan_release_early_read, release_done |-> (pre_q[release_done_slot] == '0), clk_i,
-              rst_ni)
   // The completion view was loaded from the slot it names
   `AQF_ASSERT(chan_cpl_view, cpl_fire_i |-> (cpl_hdr_q == hdr_q[cpl_pool_i]), clk_i, rst_ni)
   `AQF_ASSERT(chan_fin_live, fin_valid_i |-> live_q[fin_pool_i], clk_i, rst_ni)

@@ -78,11 +78,6 @@ module aqf_alloc_finish
     output stream_t            passed_stream_o,
     output logic               passed_gen_o,
     output logic               passed_epoch_o,
-    output superblock_t        passed_superblock_o,
-    output logic               passed_stuck_o,
-    output logic               stuck_valid_o,
-    output stream_t            stuck_stream_o,
-    output logic               stuck_gen_o,
     output count_t             nand_programmed_o,
     output logic               map_pass_valid_o,
     output superblock_t        map_pass_superblock_o,
@@ -228,11 +223,6 @@ module aqf_alloc_finish
       passed_stream_o       <= '0;
       passed_gen_o          <= 1'b0;
       passed_epoch_o        <= 1'b0;
-      passed_superblock_o   <= '0;
-      passed_stuck_o        <= 1'b0;
-      stuck_valid_o         <= 1'b0;
-      stuck_stream_o        <= '0;
-      stuck_gen_o           <= 1'b0;
       nand_programmed_o     <= '0;
       map_pass_valid_o      <= 1'b0;
       map_pass_superblock_o <= '0;
@@ -244,12 +234,6 @@ module aqf_alloc_finish
       passed_stream_o <= fin_hdr.stream;
       passed_gen_o <= fin_hdr.gen;
       passed_epoch_o <= fin_hdr.epoch;
-      passed_superblock_o <= fin_hdr.superblock;
-      passed_stuck_o <= !fin_cpl_q;
-      // A completion that failed or was held back
-      stuck_valid_o <= cpl_fire && !cpl_now;
-      stuck_stream_o <= cpl_hdr.stream;
-      stuck_gen_o <= cpl_hdr.gen;
       nand_programmed_o <= (cpl_fire && cpl_pass_q) ? cpl_hdr.count : '0;
       map_pass_valid_o      <= cpl_fire && cpl_pass_q && (cpl_stream == stream_t'(StreamMap)) &&
                                !cpl_hdr.summary;

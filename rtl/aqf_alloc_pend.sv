@@ -80,11 +80,6 @@ module aqf_alloc_pend
     output stream_t            passed_stream_o,
     output logic               passed_gen_o,
     output logic               passed_epoch_o,
-    output superblock_t        passed_superblock_o,
-    output logic               passed_stuck_o,
-    output logic               stuck_valid_o,
-    output stream_t            stuck_stream_o,
-    output logic               stuck_gen_o,
     output count_t             nand_programmed_o,
     // Map-stream data program passed
     output logic               map_pass_valid_o,
@@ -215,8 +210,6 @@ module aqf_alloc_pend
   die_in_channel_t                    tk_die;
   channel_t                           tk_channel;
   logic                               tk_mark;
-  superblock_t                        tk_mark_superblock;
-  plane_mask_t                        tk_mark_take_planes;
   logic            [PendingSlots-1:0] tk_mark_slots;
   plane_mask_t                        tk_mark_planes      [PendingSlots];
   pool_slot_t                         tk_mark_pool        [PendingSlots];
@@ -323,11 +316,6 @@ module aqf_alloc_pend
       .passed_stream_o(passed_stream_o),
       .passed_gen_o(passed_gen_o),
       .passed_epoch_o(passed_epoch_o),
-      .passed_superblock_o(passed_superblock_o),
-      .passed_stuck_o(passed_stuck_o),
-      .stuck_valid_o(stuck_valid_o),
-      .stuck_stream_o(stuck_stream_o),
-      .stuck_gen_o(stuck_gen_o),
       .nand_programmed_o(nand_programmed_o),
       .map_pass_valid_o(map_pass_valid_o),
       .map_pass_superblock_o(map_pass_superblock_o),
@@ -513,8 +501,6 @@ module aqf_alloc_pend
       .tk_die_o            (tk_die),
       .view_i              (view_c),
       .mark_o              (tk_mark),
-      .mark_superblock_o   (tk_mark_superblock),
-      .mark_take_planes_o  (tk_mark_take_planes),
       .mark_slots_o        (tk_mark_slots),
       .mark_planes_o       (tk_mark_planes),
       .mark_pool_o         (tk_mark_pool),
@@ -615,8 +601,6 @@ module aqf_alloc_pend
         .view_die_i        (tk_die),
         .view_o            (view_c[c]),
         .mark_i            (tk_mark && (tk_channel == channel_t'(c))),
-        .mark_superblock_i (tk_mark_superblock),
-        .mark_take_planes_i(tk_mark_take_planes),
         .mark_slots_i      (tk_mark_slots),
         .mark_planes_i     (tk_mark_planes),
         .mark_pool_i       (tk_mark_pool),

@@ -66,22 +66,16 @@ package aqf_alloc_pkg;
     plane_mask_t   planes;
   } fail_t;
 
-  // One name of a takeover's stream and die, as its channel slice sees it.
-  // A completed program still waits for a takeover when a fail marked it
-  // ahead of time (pre, the planes no takeover has read yet), and its
-  // completion is held when it did not fail itself.
+  // One name of a takeover's stream and die, as its channel slice sees it
   typedef struct packed {
     logic        out;
     logic        full;
-    logic        waiting;
-    logic        held;
     pool_slot_t  pool;
     superblock_t superblock;
     page_t       page;
     logic        summary;
     plane_mask_t planes;
     plane_mask_t taken;
-    plane_mask_t pre;
   } name_view_t;
 
   // Copies between a store's copy queue and the merge stay well below this

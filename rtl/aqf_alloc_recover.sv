@@ -94,8 +94,6 @@ module aqf_alloc_recover
     output die_in_channel_t                    tk_die_o,
     input  name_view_t                         view_i       [    Channels][PendingSlots],
     output logic                               mark_o,
-    output superblock_t                        mark_superblock_o,
-    output plane_mask_t                        mark_take_planes_o,
     output logic            [PendingSlots-1:0] mark_slots_o,
     output plane_mask_t                        mark_planes_o[PendingSlots],
     output pool_slot_t                         mark_pool_o  [PendingSlots],
@@ -191,7 +189,6 @@ module aqf_alloc_recover
       .reissue_done_valid_o(reissue_done_valid_o),
       .reissue_done_ready_i(reissue_done_ready_i),
       .reissue_handles_o   (reissue_handles_o),
-      .take_handles_o      (take_handles_o),
       .take_start_i        (tk_job_start),
       .take_die_i          (tk_job_die),
       .take_pool_i         (tk_job_pool),
@@ -226,6 +223,7 @@ module aqf_alloc_recover
       .busy_o              (re_busy)
   );
 
+  assign take_handles_o = reissue_handles_o;
 
   // Takeover request, registered before its channel slice sees it. The error
   // handler holds it until the marks are made.
@@ -274,8 +272,6 @@ module aqf_alloc_recover
       .name_i           (tk_view),
       .cpl_fire_i       (cpl_busy_i),
       .mark_o           (tk_mark),
-      .mark_superblock_o (mark_superblock_o),
-      .mark_take_planes_o(mark_take_planes_o),
       .mark_slots_o     (mark_slots_o),
       .mark_planes_o    (mark_planes_o),
       .mark_pool_o      (mark_pool_o),

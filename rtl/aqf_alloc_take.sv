@@ -35,11 +35,9 @@ module aqf_alloc_take
 
     // Marks, one cycle
     output logic                           mark_o,
-    output superblock_t                    mark_superblock_o,
-    output plane_mask_t                    mark_take_planes_o,
     output logic        [PendingSlots-1:0] mark_slots_o,
-    output plane_mask_t                    mark_planes_o     [PendingSlots],
-    output pool_slot_t                     mark_pool_o       [PendingSlots],
+    output plane_mask_t                    mark_planes_o[PendingSlots],
+    output pool_slot_t                     mark_pool_o  [PendingSlots],
     output logic        [     Streams-1:0] pad_o,
 
     // Re-issue reader
@@ -102,15 +100,10 @@ module aqf_alloc_take
   always_comb begin
     pad_o = '0;
     for (int unsigned k = 0; k < PendingSlots; k++) begin
-      // Planes taken over before are not read again, except those that a
-      // fail marked early for this takeover. A completed program is taken
-      // only for its early marks.
-      if (name_i[k].out) begin
-        mark_planes_o[k] = name_i[k].planes & take_planes_i & (~name_i[k].taken | name_i[k].pre);
-      end else begin
-        mark_planes_o[k] = name_i[k].waiting ? (name_i[k].pre & take_planes_i) : '0;
-      end
-      mark[k] = (name_i[k].superblock == take_superblock_i) && (mark_planes_o[k] != '0);
+      // Planes taken over before are not read again
+      mark_planes_o[k] = name_i[k].planes & take_planes_i & ~name_i[k].taken;
+      mark[k] = name_i[k].out && (name_i[k].superblock == take_superblock_i) &&
+                (mark_planes_o[k] != '0);
       mark_pool_o[k] = name_i[k].pool;
       // A marked program still filling is padded as it stands
       if (mark[k] && !name_i[k].full) begin
@@ -119,11 +112,9 @@ module aqf_alloc_take
     end
   end
 
-  assign take_ready_o       = take_valid_i && (state_q == TakeIdle) && !cpl_fire_i;
-  assign mark_o             = take_ready_o;
-  assign mark_superblock_o  = take_superblock_i;
-  assign mark_take_planes_o = take_planes_i;
-  assign mark_slots_o       = mark;
+  assign take_ready_o = take_valid_i && (state_q == TakeIdle) && !cpl_fire_i;
+  assign mark_o       = take_ready_o;
+  assign mark_slots_o = mark;
 
   // Next slot to read: the lowest page among the marked slots not yet read
   logic                        next_found;
@@ -152,19 +143,15 @@ module aqf_alloc_take
 
   // Held completions are finished in slot order after the drain. A slot
   // passed over here without one goes back to the normal completion path,
-  // and no step is taken in a cycle with a completion. A slot with early
-  // marks of another fail left stays held for that fail's takeover.
+  // and no step is taken in a cycle with a completion.
   logic finish_step;
-  logic finish_keep;
 
-  assign finish_keep = marked_q[finish_q] && (name_i[finish_q].pre != '0);
-  assign finish_valid_o = (state_q == TakeFinish) && seen_q[finish_q] && !finish_keep &&
-                          !cpl_fire_i;
+  assign finish_valid_o = (state_q == TakeFinish) && seen_q[finish_q] && !cpl_fire_i;
   assign finish_pool_o = pool_q[finish_q];
   assign finish_step    = (state_q == TakeFinish) && !cpl_fire_i &&
-                          (!seen_q[finish_q] || finish_keep || finish_ready_i);
+                          (!seen_q[finish_q] || finish_ready_i);
 
-  assign unmark_o = finish_step && marked_q[finish_q] && !finish_keep;
+  assign unmark_o = finish_step && marked_q[finish_q];
   assign unmark_pool_o = pool_q[finish_q];
 
   assign take_done_valid_o = (state_q == TakeDone);
@@ -207,13 +194,12 @@ module aqf_alloc_take
             die_q     <= take_die_i;
             marked_q  <= mark;
             read_q    <= '0;
+            seen_q    <= '0;
             summary_q <= 1'b0;
             job_q     <= 1'b0;
             for (int unsigned k = 0; k < PendingSlots; k++) begin
               pool_q[k]   <= name_i[k].pool;
               planes_q[k] <= mark_planes_o[k];
-              // A completion held by an early mark has been seen already
-              seen_q[k]   <= mark[k] && !name_i[k].out && name_i[k].held;
             end
           end
         end
@@ -273,6 +259,7 @@ module aqf_alloc_take
                         rst_ni)
   `AQF_ASSERT_KNOWN(take_valid_known, {take_ready_o, take_done_valid_o, job_start_o,
                                        finish_valid_o, drain_req_o}, clk_i, rst_ni)
+  `AQF_ASSERT(take_defer_marked, defer_i |-> (state_q != TakeIdle), clk_i, rst_ni)
   `AQF_ASSERT(take_job_done_expected, job_done_i |-> job_q, clk_i, rst_ni)
 
 endmodule

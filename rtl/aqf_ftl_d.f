@@ -78,7 +78,6 @@ rtl/aqf_alloc_pend.sv
 rtl/aqf_alloc_summary.sv
 rtl/aqf_alloc_mappass.sv
 rtl/aqf_alloc_cpl.sv
-rtl/aqf_alloc_close.sv
 rtl/aqf_alloc.sv
 rtl/aqf_blkmgr_fifo.sv
 rtl/aqf_blkmgr_update.sv

@@ -306,7 +306,6 @@ module tb_alloc;
     handle_t handles[$];
     longint unsigned done_at;
     plane_mask_t taken;
-    plane_mask_t early;
   } prog_rec_t;
 
   typedef struct {
@@ -378,18 +377,6 @@ module tb_alloc;
     handle_t swapped[$];
   } take_rec_t;
   take_rec_t takes[$];
-
-  // Fails whose takeover has not marked yet. A summary program of the same
-  // stream, die and superblock that completes meanwhile is marked early on
-  // their planes, held, and read by the takeover of the fail.
-  typedef struct {
-    int stream;
-    die_t die;
-    superblock_t sb;
-    plane_mask_t planes;
-    longint unsigned at;
-  } early_rec_t;
-  early_rec_t early_q[$];
   bit take_active;
   bit take_due;
   pua_t taken_old[handle_t];
@@ -423,7 +410,6 @@ module tb_alloc;
   int unsigned slow_ends;
   int unsigned late_after_pass;
   int unsigned takes_queued;
-  int unsigned takes_early;
   int unsigned takes_filling;
   int unsigned takes_summary;
   longint unsigned pool_take_cycles;
@@ -900,17 +886,6 @@ module tb_alloc;
           takes[t].mark_at < cycle && prog_started(p, takes[t].mark_at))
         m |= takes[t].planes & p.planes;
     end
-    return m | early_planes(p);
-  endfunction
-
-  function automatic plane_mask_t early_planes(prog_rec_t p);
-    plane_mask_t m = '0;
-    if (!p.summary) return m;
-    foreach (early_q[e]) begin
-      if (early_q[e].stream == p.stream && early_q[e].die == p.die && early_q[e].sb == p.sb &&
-          early_q[e].at < cycle)
-        m |= early_q[e].planes & p.planes;
-    end
     return m;
   endfunction
 
@@ -1043,7 +1018,6 @@ module tb_alloc;
   task automatic mark_done(int id, bit count_units);
     plane_mask_t tp = taken_planes(progs[id]);
     progs[id].taken = tp;
-    progs[id].early = early_planes(progs[id]);
     foreach (progs[id].handles[i]) begin
       handle_t h = progs[id].handles[i];
       pua_t pua = layout(progs[id].sb, progs[id].die, progs[id].page, progs[id].planes, i);
@@ -1074,9 +1048,6 @@ module tb_alloc;
       return;
     end
     progs[id].taken = tp;
-    progs[id].early = early_planes(progs[id]);
-    early_q.push_back('{stream: progs[id].stream, die: progs[id].die, sb: progs[id].sb,
-                        planes: planes, at: cycle});
     rec.stream = progs[id].stream;
     rec.die = progs[id].die;
     rec.slot = progs[id].base.slot;
@@ -1750,13 +1721,6 @@ module tb_alloc;
         t.done = 0;
         t.summary = 0;
         takes.push_back(t);
-        for (int e = early_q.size() - 1; e >= 0; e--) begin
-          if (early_q[e].stream == t.stream && early_q[e].die == t.die && early_q[e].sb == t.sb)
-            begin
-            early_q[e].planes &= ~t.planes;
-            if (early_q[e].planes == '0) early_q.delete(e);
-          end
-        end
         take_active = 1;
         take_valid <= 0;
       end
@@ -2091,7 +2055,6 @@ module tb_alloc;
     slow_ends = 0;
     late_after_pass = 0;
     takes_queued = 0;
-    takes_early = 0;
     takes_filling = 0;
     takes_summary = 0;
     pool_take_cycles = 0;
@@ -2266,20 +2229,16 @@ module tb_alloc;
         automatic prog_rec_t p = done_progs[i];
         automatic plane_mask_t earlier = '0;
         automatic plane_mask_t fresh;
-        automatic bit early_take;
-        if (p.stream != takes[t].stream || p.die != takes[t].die || p.sb != takes[t].sb) continue;
-        // A program that completed before the mark is read only for its
-        // early marks that no earlier takeover read
-        early_take = (p.done_at <= takes[t].mark_at);
+        if (p.stream != takes[t].stream || p.die != takes[t].die || p.sb != takes[t].sb ||
+            p.done_at <= takes[t].mark_at)
+          continue;
         for (int j = 0; j < t; j++) begin
           if (takes[j].stream == p.stream && takes[j].die == p.die && takes[j].sb == p.sb &&
-              (early_take ? (takes[j].mark_at >= p.done_at) :
-               (takes[j].mark_at < p.done_at && prog_started(p, takes[j].mark_at))))
+              takes[j].mark_at < p.done_at && prog_started(p, takes[j].mark_at))
             earlier |= takes[j].planes & p.planes;
         end
-        fresh = takes[t].planes & (early_take ? p.early : p.planes) & ~earlier;
+        fresh = takes[t].planes & p.planes & ~earlier;
         if (fresh == '0) continue;
-        if (early_take) takes_early++;
         if (p.summary) begin
           if (p.issued_at < takes[t].mark_at) expect_summary = 1;
           else maybe_summary = 1;
@@ -2288,10 +2247,7 @@ module tb_alloc;
               automatic pua_t pua = layout(p.sb, p.die, p.page, p.planes, k);
               if (fresh[pua.plane] && (k % 4) < SummaryHandles &&
                   takes[t].handles[pua.plane][k%4] != p.handles[k])
-                fail($sformatf("takeover %0d (sb %0d die %0d stream %0d planes %b marked %0d) summary handle plane %0d index %0d is %h, expected %h (program done %0d early %b)",
-                               t, takes[t].sb, takes[t].die, takes[t].stream, takes[t].planes, takes[t].mark_at, pua.plane, k % 4, takes[t].handles[pua.plane][k%4],
-                               p.handles[k], p.done_at, p.early));
-              if (0) fail($sformatf("takeover summary handle plane %0d index %0d is %h, expected %h",
+                fail($sformatf("takeover summary handle plane %0d index %0d is %h, expected %h",
                                pua.plane, k % 4, takes[t].handles[pua.plane][k%4],
                                p.handles[k]));
             end
@@ -2299,11 +2255,9 @@ module tb_alloc;
           end
           continue;
         end
-        if (!early_take) begin
-          if (!prog_started(p, takes[t].mark_at)) continue;
-          if (p.issued_at < takes[t].mark_at) takes_queued++;
-          else if (p.pad_started) takes_filling++;
-        end
+        if (!prog_started(p, takes[t].mark_at)) continue;
+        if (p.issued_at < takes[t].mark_at) takes_queued++;
+        else if (p.pad_started) takes_filling++;
         foreach (p.handles[k]) begin
           automatic pua_t pua = layout(p.sb, p.die, p.page, p.planes, k);
           automatic bit found = 0;
@@ -2423,9 +2377,8 @@ module tb_alloc;
         fences_done, closed_seen, cycle);
     $display("fails %0d re-issued %0d pool full %0d mixed %0d port contended %0d", fails_seen,
              reissued_units, pool_full_cycles, pool_mixed_cycles, port_contended_cycles);
-    $display("takeovers %0d queued %0d filling %0d early %0d summary %0d late lookups %0d hits %0d",
-             takes.size(), takes_queued, takes_filling, takes_early, takes_summary, late_sent,
-             late_hits);
+    $display("takeovers %0d queued %0d filling %0d summary %0d late lookups %0d hits %0d",
+             takes.size(), takes_queued, takes_filling, takes_summary, late_sent, late_hits);
     $display("pool full with a fail, a takeover, a summary and a fence %0d", pool_take_cycles);
     $display("slow re-issue ends %0d, old-slot hits after the new program passed %0d", slow_ends,
              late_after_pass);

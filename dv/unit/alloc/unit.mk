@@ -1,6 +1,6 @@
 ALLOC_BUILD := $(BUILD)/unit_alloc
 ALLOC_RTL   := rtl/aqf_alloc_pkg.sv rtl/aqf_alloc_store.sv rtl/aqf_alloc_lookup.sv \
-               rtl/aqf_alloc_reissue.sv rtl/aqf_alloc_take.sv rtl/aqf_alloc_durable.sv rtl/aqf_alloc_hold.sv rtl/aqf_alloc_source.sv rtl/aqf_alloc_match.sv rtl/aqf_alloc_chan.sv rtl/aqf_alloc_finish.sv rtl/aqf_alloc_recover.sv rtl/aqf_alloc_issue.sv rtl/aqf_alloc_pend.sv rtl/aqf_alloc_mappass.sv rtl/aqf_alloc_cpl.sv rtl/aqf_alloc_close.sv \
+               rtl/aqf_alloc_reissue.sv rtl/aqf_alloc_take.sv rtl/aqf_alloc_durable.sv rtl/aqf_alloc_hold.sv rtl/aqf_alloc_source.sv rtl/aqf_alloc_match.sv rtl/aqf_alloc_chan.sv rtl/aqf_alloc_finish.sv rtl/aqf_alloc_recover.sv rtl/aqf_alloc_issue.sv rtl/aqf_alloc_pend.sv rtl/aqf_alloc_mappass.sv rtl/aqf_alloc_cpl.sv \
                rtl/aqf_alloc_summary.sv rtl/aqf_alloc_clear.sv rtl/aqf_alloc_push.sv rtl/aqf_alloc_pick.sv rtl/aqf_alloc_item.sv rtl/aqf_alloc_place.sv rtl/aqf_alloc.sv
 UNIT_TARGETS += test-unit-alloc
 ALL_TESTS    += unit_alloc_directed unit_alloc_random unit_alloc_take
