@@ -326,7 +326,8 @@ Faults found by the error tests
 
 The mixed error tests, the pool test at the top level and the allocator's
 completion test stopped or lost data after program fails. Each case below
-was worked through the design, and the rows give the fix and what runs it.
+was worked through the design, and the rows give the fix and what runs it,
+or why the case is still open.
 
 .. list-table::
    :header-rows: 1
@@ -346,18 +347,15 @@ was worked through the design, and the rows give the fix and what runs it.
        earlier word lines are lost (``small.err_mixed.1`` and
        ``c.err_mixed.1`` before).
      - critical
-     - A fail marks the die's summary program of its stream and superblock
-       early, on the failed planes, whether it is outstanding or started
-       later, until the fail's takeover marks. Its completion is held and
-       the takeover reads it even when it has completed. The error handler
-       asserts that a block that failed above its first word line is
-       scrubbed on every failed plane before its retire.
-     - ``unit_alloc_take`` (19 takeovers of a summary program that had
-       completed before the mark, each returning its handles),
-       ``errhdl_retire_scrubbed`` in every top-level run,
-       ``small.err_mixed.1`` and ``.2`` on seeds 1 to 6 and
-       ``c.err_mixed.1``. No top-level run of this revision met the case
-       itself.
+     - Open. Marking the die's summary program at the fail and holding it
+       for the takeover fixed the case, but the held summary programs took
+       the GC names of a die and stopped ``unit_alloc_cpl`` at its seed 9,
+       so the marks were taken back. The error handler keeps the assertion
+       ``errhdl_retire_scrubbed``, which stops a run whose block that failed
+       above its first word line is retired without a scrub on every failed
+       plane.
+     - ``errhdl_retire_scrubbed`` in every top-level run. No run of this
+       revision was seen to meet the case.
    * - 20
      - Four fails are queued for the error handler, whose takeover waits
        for the completion of a marked program. A fifth failing completion
@@ -368,9 +366,9 @@ was worked through the design, and the rows give the fix and what runs it.
      - A completion never waits for the fail queue. A fail that finds it
        full waits in its slot and joins the queue later, each slice and
        then each channel in turn.
-     - ``small.err_pool_full.1`` now gets past that point (44 fails of
-       channel 0 against 10), but then stops on the GC stream's names (see
-       the known issues), so the test stays listed.
+     - With the early marks of row 19, ``small.err_pool_full.1`` got past
+       that point (44 fails of channel 0 against 10) and then stopped on the
+       GC stream's names (see the known issues), so the test stays listed.
    * - 21
      - Four blocks fill the error handler's table. A fail of a fifth block
        waits at the head of the fail queue, and behind it the second fail
@@ -389,9 +387,9 @@ was worked through the design, and the rows give the fix and what runs it.
        superblock to close before it takes a new one, and the re-issue
        waits for the GC stream (``unit_alloc_cpl`` on most seeds).
      - major
-     - A fully placed superblock whose open programs have all failed or
-       are held by a takeover leaves close tracking for a wait table of two
-       entries and closes from there.
-     - ``unit_alloc_cpl`` passes on seeds 1 and 6 of 1 to 9. The others,
-       seed 9 among them, stop on the GC stream's names (see the known
-       issues).
+     - Open. A wait table of two entries, to which a fully placed
+       superblock whose open programs had all failed or were held left
+       close tracking, was tried and taken back, because with it
+       ``unit_alloc_cpl`` stopped at its seed 9.
+     - ``unit_alloc_cpl`` passes at seed 9 and stops on seeds 1 and 3 to 8
+       of 1 to 9, as before.

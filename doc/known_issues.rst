@@ -75,27 +75,30 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
+   * - ``small.err_mixed.1`` and ``c.err_mixed.1``
+     - After a program fail, LPNs still map into the retired block (28 in
+       an earlier run of ``small.err_mixed.1``, 7 in one of
+       ``c.err_mixed.1``), with a summary-lost record for the block's
+       summary page. The die's summary program, queued behind the failed
+       program, passes during the re-issue before the takeover marks it, and
+       its release frees the block's summary handles, so the block is
+       retired without a scrub. Marking that summary program at the fail
+       fixed it, but was taken back because it stopped ``unit_alloc_cpl``
+       at its seed 9 (see "Re-issue and the GC stream's names"). The error
+       handler's assertion ``errhdl_retire_scrubbed`` now stops a run that
+       meets the case. Both tests passed in earlier full runs, so the case
+       depends on timing. Neither was run on this revision.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
-       random traffic. Completions no longer wait for room in the fail
-       queue, and the run now gets to 44 failed programs of channel 0
-       (10 before), but program issue still stops on every die by about
-       cycle 110,000, and 256 host commands stay outstanding until the
-       watchdog ends the run (2,000,000 cycles). A run with temporary
-       displays showed the GC stream's names at this second stop (see
-       "Re-issue and the GC stream's names"): the re-issue in progress
-       waits for the GC stream, whose cursor is on die 2, and the four GC
-       names of die 2 are held by three failed GC programs of one block
-       (pages 6, 9 and 12, all placed before the fail's plane-mask clear)
-       and by that block's summary program, held for its takeover.
-   * - ``unit_alloc_cpl``
-     - The completion test fails 12% of host and GC programs with no
-       plane-mask clear. Since a fail holds the die's summary program for
-       its takeover, the run at seed 9 stops at cycle 400,000 with the four
-       GC names of die 0 held by two failed programs and two held summary
-       programs, whose fails wait behind the re-issue in progress (see
-       "Re-issue and the GC stream's names"). It passed at seed 9 before,
-       and seeds 1 and 6 of 1 to 9 now pass.
+       random traffic. With completions waiting for room in the fail queue,
+       program issue stopped after 10 fails of channel 0, with the fail
+       queue full and a takeover waiting for a held completion. Completions
+       no longer wait for it. A run with that change and with early marks
+       of the summary program got to 44 fails of channel 0 and stopped by
+       about cycle 110,000, with the four GC names of die 2 held by three
+       failed GC programs of one block and that block's held summary
+       program (see "Re-issue and the GC stream's names"). The early marks
+       are taken back, and the test was not run on this revision.
    * - ``small.err_fail_collected.1`` and ``.2``
      - The tests fail their own check that GC took the superblock while its
        failed block was still being handled. The design keeps such a
@@ -312,20 +315,29 @@ Known weaknesses
      - One map set is not supported (the set index is still one bit wide).
    * - Re-issue and the GC stream's names
      - A failed program keeps its die-scheduler name until its re-issue
-       ends, and a summary program held for a takeover keeps its name until
-       the takeover has read it. When these take all four GC names of the
-       die on which the GC cursor waits, the GC stream cannot start the
-       program that the re-issue in progress needs, and placement stops.
-       ``unit_alloc_cpl`` stops this way on seeds 2 to 5 and 7 to 9 of 1
-       to 9, seed 9 (its listed seed) included, and passes on seeds 1 and
-       6. Its bench drives no plane-mask clear, so every later GC program
-       of the die lands on the failed plane again. ``small.err_pool_full.1``
-       stops the same way at the top level. The superblock before
-       the last no longer blocks a stream while its only open programs are
-       failed or held, because such a superblock moves to a wait table of
-       two entries. A third one in that state waits as before. The GC
-       durable ring lets a failed or held-back program leave it at its
-       completion, so a full ring does not block the GC stream.
+       ends. When failed programs take all four GC names of the die on
+       which the GC cursor waits, the GC stream cannot start the program
+       that the re-issue in progress needs, and placement stops. A summary
+       program held for a takeover keeps its name too. Marking the die's
+       summary program at a fail and holding it until the takeover had read
+       it (the fix of ``small.err_mixed.1``) added such held programs, and
+       ``unit_alloc_cpl`` then stopped at its seed 9 with the four GC names
+       of die 0 held by two failed programs and two held summary programs.
+       Those marks were taken back. Its bench drives no plane-mask clear,
+       so every later GC program of the die lands on the failed plane
+       again.
+   * - Re-issue and a stream's next superblock
+     - A stream that has placed its whole superblock waits for the one
+       before the last to close. A superblock with a failed program that
+       waits behind the current re-issue never closes, so the GC stream
+       gets no new superblock and the re-issue it must place never ends.
+       ``unit_alloc_cpl`` passes at its seed 9 and at seed 2, but seeds 1
+       and 3 to 8 stop at the watchdog with a re-issue that does not end.
+       Which of the two stops each seed meets was not looked into. A wait table of two entries, to which
+       such a superblock left close tracking, was tried and taken back,
+       because with it ``unit_alloc_cpl`` stopped at seed 9. The GC durable
+       ring lets a failed or held-back program leave it at its completion,
+       so a full ring does not block the GC stream.
    * - Allocator store and pool
      - A channel's pool blocks if all 32 of its slots hold failed
        programs waiting for re-issue. Every busy slot holds a name, so at

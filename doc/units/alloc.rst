@@ -16,10 +16,8 @@ The design is split over these files:
    * - Module
      - Contents
    * - ``aqf_alloc``
-     - Flush fence, ``idle_o`` and ``init_done_o``
-   * - ``aqf_alloc_close``
-     - Superblock close bookkeeping and the table of superblocks that wait
-       only for failed or held programs
+     - Flush fence, superblock close bookkeeping, ``idle_o`` and
+       ``init_done_o``
    * - ``aqf_alloc_pkg``
      - Pool size, slot header, unit store entry and job types
    * - ``aqf_alloc_place``
@@ -96,12 +94,7 @@ no good block is skipped.
 A stream that has placed its whole superblock (every summary issued) asks for
 the next one when its next unit arrives. It also waits while the superblock
 before the last one has not closed, because close tracking keeps two
-superblocks per stream. A fully placed superblock whose open programs have
-all failed or are held by a takeover leaves close tracking for a wait table
-of two entries, where it closes once those programs have finished. Without
-it, a GC superblock whose failed program waits behind the re-issue in
-progress would keep the GC stream from a new superblock, and that re-issue
-needs the GC stream to place its units.
+superblocks per stream.
 
 Placement order
 ---------------
@@ -308,7 +301,8 @@ A completion is taken in only when it can leave the stage in the next
 cycle, because the die scheduler, the lookups and the testbench count it as
 done from its handshake. It needs room in every channel's release queue,
 and it never follows a completion that reports a fail in the next cycle. It
-does not need room in the fail queue (see Takeover). A slice that still finds its release queue full at
+does not need room in the fail queue (see Takeover). A slice that still
+finds its release queue full at
 the finish holds the release as in Release of a re-issued unit.
 
 ``query_busy_o`` answers the query of two cycles before. It also reads busy
@@ -455,23 +449,15 @@ follows.
 A completion never waits for the fail queue. A fail that finds the queue
 (four entries) full is kept in its slot (``owed``) and joins the queue in a
 later cycle with room and no fail from the completion stage. Each slice
-offers its lowest waiting slot, registered, and the lowest channel with one
-goes first. A fail that the error handler hands back because its block table
-is full goes back to its slot the same way. Before this, completions waited
-for room, so a takeover that needed the completion of a marked program
-waited for the error handler, which waited for the takeover.
+offers its waiting slots in turn, registered, and the channels take turns
+too. A fail that the error handler hands back because its block table is
+full goes back to its slot the same way. Before this, completions waited for
+room, so a takeover that needed the completion of a marked program waited
+for the error handler, which waited for the takeover.
 
-A fail also marks the die's summary program of its stream and superblock
-early, on the failed planes, when that program has not completed or when it
-is started later, until the fail's own takeover marks. The early mark holds
-the summary program's completion like a takeover mark. The takeover then
-takes it even when it has already completed, and reads only its early-marked
-planes. Without this, a summary program queued right behind the failed
-program could pass during the re-issue, before the takeover comes, and
-release the block's summary handles. The block would then be retired with
-no scrub and its passed units lost. Data programs are not marked early. One
-that passes before the takeover is moved by the scrub, and holding it would
-keep its name, which the GC stream may need for the re-issue.
+A summary program that passes after a fail of its die, stream and
+superblock but before that fail's takeover marks is released like any other
+program, and with it the block's summary handles (see Known limits).
 
 ``query_busy_o`` stops counting the taken planes of a slot once
 ``take_done`` has been taken, and the pending lookup stops hitting them
@@ -726,10 +712,7 @@ summaries, map updates, releases, copies, fences and closes against its own
 model. Its error handler model re-issues each failed program and then takes
 over the block. It predicts the marked programs from the programs it saw
 issued and completed: a program is marked when it placed its first unit
-before the mark and completed after it. A summary program that completed
-after a fail of its stream, die and superblock but before that fail's
-takeover marked is marked early, and the takeover must return its handles
-for the fail's planes (19 such takeovers in ``unit_alloc_take``). It checks that every takeover moved
+before the mark and completed after it. It checks that every takeover moved
 exactly the data units on its planes of those programs, each with a swap
 from its old PUA, that a queued summary program's handles come back, and
 that a marked program's fail reports only the planes not taken over. A
@@ -889,30 +872,35 @@ Known limits
   progress never places a unit and placement stops. The unit testbench can
   reach it with 12% of GC programs failing and no plane-mask clear.
 * A failed program keeps its superblock from closing until its re-issue
-  ends. Such a superblock leaves close tracking for the wait table, so the
-  stream can take a new one, but the table has two entries, and a third
-  superblock in that state waits in close tracking as before.
-* An early-marked summary program that completes keeps its name until its
-  takeover has read it, like a failed program. With the names of failed
-  programs, it can take all four GC names of a die, and the GC stream then
-  cannot start the program that the re-issue in progress needs.
-  ``unit_alloc_cpl`` stops this way on seeds 2 to 5 and 7 to 9 of 1 to 9
-  (seed 9 is the listed one): a die's four GC names belong to failed
-  programs and held summary programs whose fails wait behind that re-issue.
-  The bench drives no plane-mask clear, so every later GC program of the
-  die lands on the failed plane again. At the top level the clear keeps
-  later programs off the failed planes, but only once the error handler
-  takes the fail. ``small.err_pool_full.1`` stops this way on die 2, with
-  three GC programs of one block placed before the clear, all failed, and
-  that block's held summary program. Freeing the name of a failed or held
-  slot at its completion would need the re-issue, the takeover and the
-  block query to find such slots by pool slot rather than by name.
+  ends, and a stream that has placed its whole superblock waits for the
+  superblock before the last to close. When that is a GC superblock whose
+  failed program waits behind the re-issue in progress, the GC stream gets
+  no new superblock and placement stops (``unit_alloc_cpl`` on seeds 1 and
+  3 to 8 of 1 to 9, which the test does not run). Closing such a superblock
+  early is not a fix, because GC could then collect it while the map still
+  points at the failed pages. A wait table of two entries, to which such a
+  superblock left close tracking so that its stream could take a new one,
+  was tried and taken back, because with it ``unit_alloc_cpl`` stopped at
+  its seed 9 (a re-issue of stream 1 on die 3 had swapped none of its 12
+  units at the watchdog). Why that re-issue stopped was not looked into.
 * The clear pads the filling program on the failed die instead of holding
   placement of the stream on that die until the takeover ends (see
   Takeover). The error handler's document asks for the hold.
 * The takeover ends only after every marked program has completed, so the
   error handler's fail stage waits for them. The error handler's document
   expects the takeover to end without waiting for those programs.
+* A data program that fails can have the die's summary program of its
+  stream and superblock queued behind it. When that summary program passes
+  during the re-issue, before the fail's takeover marks it, its release
+  frees the block's summary handles, and the block is retired without a
+  scrub, so the passed units of its earlier word lines are lost. The error
+  handler's assertion ``errhdl_retire_scrubbed`` stops such a run. Marking
+  the summary program at the fail and holding it for the takeover closes
+  the case, but a held summary program keeps its name like a failed one,
+  and with the names of failed GC programs it took all four GC names of a
+  die in ``unit_alloc_cpl`` at its seed 9, so that run stopped. Holding the
+  summary handles without the name would need the re-issue, the takeover
+  and the block query to find such slots by pool slot rather than by name.
 * A slot that carries re-issued units keeps its pool slot after its program
   passed until the sources of those units have left the lookups, which can
   take as long as the error handler waits for the swaps. It is counted among

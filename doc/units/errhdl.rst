@@ -71,11 +71,13 @@ stage is not working on:
    and only units of programs that passed are moved.
 #. Retire. ``retire`` {superblock, die, planes} goes to the block manager,
    which sets the retired bits. Planes whose summary handles were never
-   held are logged as ``ErrSummaryLost`` before the scrub. That can only be
-   a fail on the first word line, where the block holds no passed unit. A
-   block that failed above its first word line holds passed units that only
-   the scrub moves, and the assertion ``errhdl_retire_scrubbed`` checks that
-   each of its failed planes was scrubbed before the retire.
+   held are logged as ``ErrSummaryLost`` before the scrub. That should
+   only be a fail on the first word line, where the block holds no passed
+   unit. A block that failed above its first word line holds passed units
+   that only the scrub moves, and the assertion ``errhdl_retire_scrubbed``
+   checks that each of its failed planes was scrubbed before the retire.
+   The allocator can still release the summary of such a block before the
+   takeover (see its known limits), and the assertion then stops the run.
 
 A plane's summary handles come from one of three places, depending on when
 the fail arrived:
@@ -91,9 +93,7 @@ the fail arrived:
      - The skipped beats of the failed slot, with the re-issue end
    * - Data program, die's summary program already placed
      - The beats of the taken-over summary program, with the takeover end
-       (``take_summary_i`` high). The allocator marks that summary program
-       at the fail, so it is held and taken over even when it completes
-       before the takeover request
+       (``take_summary_i`` high)
 
 For example, take a superblock of 4 word lines per block. Die 1 places its
 last word line and then its summary program, and the program of word line 2
@@ -405,7 +405,8 @@ and map records beside GC pulses. Run it with ``make test-unit-errhdl``.
    * - ``unit_errhdl_random``
      - 60 scenarios of one to four fails over six blocks, with joins,
        random summary flags and handle sources. Only a fail on the first
-       word line may come without a source, as from the allocator
+       word line may come without a source, as the assertion on the retire
+       requires
 
 Known limits
 ------------
