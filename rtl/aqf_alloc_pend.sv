@@ -159,33 +159,33 @@ module aqf_alloc_pend
   assign init_done_o = 1'b1;
 
   // Slice results
-  logic                               start_ok_c          [    Channels] [     Streams];
-  pending_slot_t                      start_slot_c        [    Channels] [     Streams];
+  logic                               start_ok_c       [    Channels] [     Streams];
+  pending_slot_t                      start_slot_c     [    Channels] [     Streams];
   logic            [    Channels-1:0] room_c;
-  pool_slot_t                         pick_c              [    Channels];
+  pool_slot_t                         pick_c           [    Channels];
   logic            [    Channels-1:0] head_writing_c;
-  slot_hdr_t                          cpl_hdr_c           [    Channels];
-  plane_mask_t                        cpl_taken_c         [    Channels];
+  slot_hdr_t                          cpl_hdr_c        [    Channels];
+  plane_mask_t                        cpl_taken_c      [    Channels];
   logic            [    Channels-1:0] cpl_wait_c;
-  slot_hdr_t                          fin_hdr_c           [    Channels];
-  name_view_t                         view_c              [    Channels] [PendingSlots];
-  pool_slot_t                         re_pool_c           [    Channels];
-  slot_hdr_t                          re_hdr_c            [    Channels];
-  plane_mask_t                        re_fail_c           [    Channels];
+  slot_hdr_t                          fin_hdr_c        [    Channels];
+  name_view_t                         view_c           [    Channels] [PendingSlots];
+  pool_slot_t                         re_pool_c        [    Channels];
+  slot_hdr_t                          re_hdr_c         [    Channels];
+  plane_mask_t                        re_fail_c        [    Channels];
   logic            [    Channels-1:0] re_rd_ready_c;
   logic            [    Channels-1:0] re_data_valid_c;
-  store_entry_t                       re_data_c           [    Channels];
+  store_entry_t                       re_data_c        [    Channels];
   logic            [    Channels-1:0] query_busy_c;
   logic            [    Channels-1:0] check_failed_c;
   logic            [    Channels-1:0] match_c;
   logic            [    Channels-1:0] copy_room;
-  ticket_t                            pushed_c            [    Channels];
-  ticket_t                            sent_c              [    Channels];
+  ticket_t                            pushed_c         [    Channels];
+  ticket_t                            sent_c           [    Channels];
   logic            [    Channels-1:0] release_room;
   logic            [    Channels-1:0] busy_c;
 
   // Stream state
-  pool_slot_t                         cur_pool            [     Streams];
+  pool_slot_t                         cur_pool         [     Streams];
   count_t                             alloc_count;
   channel_t                           alloc_channel;
 
@@ -211,8 +211,8 @@ module aqf_alloc_pend
   channel_t                           tk_channel;
   logic                               tk_mark;
   logic            [PendingSlots-1:0] tk_mark_slots;
-  plane_mask_t                        tk_mark_planes      [PendingSlots];
-  pool_slot_t                         tk_mark_pool        [PendingSlots];
+  plane_mask_t                        tk_mark_planes   [PendingSlots];
+  pool_slot_t                         tk_mark_pool     [PendingSlots];
   logic                               tk_finish_valid;
   logic                               tk_finish_ready;
   pool_slot_t                         tk_finish_pool;
