@@ -354,8 +354,9 @@ or why the case is still open.
        ``errhdl_retire_scrubbed``, which stops a run whose block that failed
        above its first word line is retired without a scrub on every failed
        plane.
-     - ``errhdl_retire_scrubbed`` in every top-level run. No run of this
-       revision was seen to meet the case.
+     - ``errhdl_retire_scrubbed`` in every top-level run. On this revision
+       it stops ``small.err_pool_full.1``, while ``small.err_mixed.1`` and
+       ``.2`` pass.
    * - 20
      - Four fails are queued for the error handler, whose takeover waits
        for the completion of a marked program. A fifth failing completion
@@ -368,7 +369,8 @@ or why the case is still open.
        then each channel in turn.
      - With the early marks of row 19, ``small.err_pool_full.1`` got past
        that point (44 fails of channel 0 against 10) and then stopped on the
-       GC stream's names (see the known issues), so the test stays listed.
+       GC stream's names (see the known issues). Without them it stops at
+       the assertion of row 19, so the test stays listed.
    * - 21
      - Four blocks fill the error handler's table. A fail of a fifth block
        waits at the head of the fail queue, and behind it the second fail

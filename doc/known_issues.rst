@@ -86,8 +86,9 @@ Failing tests and missed targets
        fixed it, but was taken back because it stopped ``unit_alloc_cpl``
        at its seed 9 (see "Re-issue and the GC stream's names"). The error
        handler's assertion ``errhdl_retire_scrubbed`` now stops a run that
-       meets the case. Both tests passed in earlier full runs, so the case
-       depends on timing. Neither was run on this revision.
+       meets the case. The case depends on timing: ``small.err_mixed.1``
+       and ``.2`` both passed on this revision, and ``c.err_mixed.1`` was
+       not run. The tests stay listed because the case is still open.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
        random traffic. With completions waiting for room in the fail queue,
@@ -97,8 +98,11 @@ Failing tests and missed targets
        of the summary program got to 44 fails of channel 0 and stopped by
        about cycle 110,000, with the four GC names of die 2 held by three
        failed GC programs of one block and that block's held summary
-       program (see "Re-issue and the GC stream's names"). The early marks
-       are taken back, and the test was not run on this revision.
+       program (see "Re-issue and the GC stream's names"). With the early
+       marks taken back, the run now stops earlier, at the assertion
+       ``errhdl_retire_scrubbed`` (simulation time 243,257,000), the check
+       of the case of ``small.err_mixed.1``. Which program released that
+       block's summary was not looked into.
    * - ``small.err_fail_collected.1`` and ``.2``
      - The tests fail their own check that GC took the superblock while its
        failed block was still being handled. The design keeps such a
