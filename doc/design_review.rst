@@ -433,8 +433,8 @@ handling.
 Later findings
 --------------
 
-These cases were found in the recovery tests and their analysis after the
-design was complete.
+These cases were found in the recovery and error tests and their analysis
+after the design was complete. Where a case is still open the row says why.
 
 .. list-table::
    :header-rows: 1
@@ -471,3 +471,60 @@ design was complete.
        200 and 500 must give at least two suspends; the design before the
        change gave one window idle for 4,491 cycles) and
        ``rec_fail_queued``.
+   * - PF1
+     - A program fails on the last word line of a die, with the die's
+       summary program queued behind it. The summary program passes while
+       the failed program's units are re-issued, before the takeover marks
+       it, and its release frees the block's summary handles. The block is
+       retired with a summary-lost record and no scrub, and the units of its
+       earlier word lines are lost (``small.err_mixed.1`` and
+       ``c.err_mixed.1`` before).
+     - critical
+     - Open. Marking the die's summary program at the fail and holding it
+       for the takeover fixed the case, but the held summary programs took
+       the GC names of a die and stopped ``unit_alloc_cpl`` at its seed 9,
+       so the marks were taken back. The error handler keeps the assertion
+       ``errhdl_retire_scrubbed``, which stops a run whose block that failed
+       above its first word line is retired without a scrub on every failed
+       plane.
+     - ``errhdl_retire_scrubbed`` in every top-level run. On this revision
+       it stops ``small.err_pool_full.1``, while ``small.err_mixed.1`` and
+       ``.2`` pass.
+   * - PF2
+     - Four fails are queued for the error handler, whose takeover waits
+       for the completion of a marked program. A fifth failing completion
+       waits in the completion stage for room in the fail queue, every
+       completion behind it waits, and no program is issued
+       (``small.err_pool_full.1``).
+     - critical
+     - A completion never waits for the fail queue. A fail that finds it
+       full waits in its slot and joins the queue later, each slice and
+       then each channel in turn.
+     - With the early marks of row PF1, ``small.err_pool_full.1`` got past
+       that point (44 fails of channel 0 against 10) and then stopped on the
+       GC stream's names (see the known issues). Without them it stops at
+       the assertion of row PF1, so the test stays listed.
+   * - PF3
+     - Four blocks fill the error handler's table. A fail of a fifth block
+       waits at the head of the fail queue, and behind it the second fail
+       of a block in the table, which that block needs before it can go
+       quiet. The handler waits for good.
+     - major
+     - A fail of a new block that finds the table full is handed back with
+       the handshake and waits in its slot in the allocator, which offers
+       the waiting fails in turn.
+     - Hand-backs were seen in a debug run of ``small.err_pool_full.1``.
+       ``err_six_blocks`` fails six plane blocks of four die blocks, so the
+       table never holds a fifth, and no passing test reaches the case yet.
+   * - PF4
+     - A GC superblock is fully placed and one of its programs has failed
+       behind the re-issue in progress. The GC stream waits for that
+       superblock to close before it takes a new one, and the re-issue
+       waits for the GC stream (``unit_alloc_cpl`` on most seeds).
+     - major
+     - Open. A wait table of two entries, to which a fully placed
+       superblock whose open programs had all failed or were held left
+       close tracking, was tried and taken back, because with it
+       ``unit_alloc_cpl`` stopped at its seed 9.
+     - ``unit_alloc_cpl`` passes at seed 9 and stops on seeds 1 and 3 to 8
+       of 1 to 9, as before.

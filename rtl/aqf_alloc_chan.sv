@@ -62,6 +62,17 @@ module aqf_alloc_chan
     input  pending_slot_t   cpl_slot_i,
     input  plane_mask_t     cpl_fail_i,
 
+    // Fails that wait in their slots for room in the fail queue, and fails
+    // that the error handler handed back
+    input  logic        cpl_park_i,
+    input  logic        defer_i,
+    input  pool_slot_t  defer_pool_i,
+    input  logic        owed_take_i,
+    output logic        owed_valid_o,
+    output pool_slot_t  owed_pool_o,
+    output slot_hdr_t   owed_hdr_o,
+    output plane_mask_t owed_planes_o,
+
     // Slot finish, with its header a cycle later
     input  logic        fin_valid_i,
     input  pool_slot_t  fin_pool_i,
@@ -362,6 +373,69 @@ module aqf_alloc_chan
     end
   end
 
+  // Fails waiting for the fail queue, and the registered pick of the next
+  // one in slot order after the last taken. The pick leaves out a slot taken
+  // in this cycle, so it is never offered twice. The order rotates because a
+  // fail that the error handler hands back comes here again, and a fixed
+  // order would offer that fail ahead of every other one for good.
+  logic        owed_q        [PoolSlots];
+  logic        owed_valid_q;
+  pool_slot_t  owed_pool_q;
+  pool_slot_t  owed_next_q;
+  slot_hdr_t   owed_hdr_q;
+  plane_mask_t owed_planes_q;
+  logic        owed_found;
+  pool_slot_t  owed_pick;
+
+  always_comb begin
+    owed_found = 1'b0;
+    owed_pick  = '0;
+    for (int unsigned offset = 0; offset < PoolSlots; offset++) begin
+      int unsigned k;
+      k = int'(owed_next_q) + offset;
+      if (k >= PoolSlots) begin
+        k = k - PoolSlots;
+      end
+      if (!owed_found && owed_q[k] && !(owed_take_i && (owed_pool_q == pool_slot_t'(k)))) begin
+        owed_found = 1'b1;
+        owed_pick  = pool_slot_t'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < PoolSlots; k++) begin
+        owed_q[k] <= 1'b0;
+      end
+      owed_valid_q  <= 1'b0;
+      owed_pool_q   <= '0;
+      owed_next_q   <= '0;
+      owed_hdr_q    <= '0;
+      owed_planes_q <= '0;
+    end else begin
+      if (cpl_fire_i && !cpl_ok_i && cpl_park_i) begin
+        owed_q[cpl_pool_i] <= 1'b1;
+      end
+      if (defer_i) begin
+        owed_q[defer_pool_i] <= 1'b1;
+      end
+      if (owed_take_i) begin
+        owed_q[owed_pool_q] <= 1'b0;
+        owed_next_q         <= (int'(owed_pool_q) + 1 < PoolSlots) ? owed_pool_q + 1'b1 : '0;
+      end
+      owed_valid_q  <= owed_found;
+      owed_pool_q   <= owed_pick;
+      owed_hdr_q    <= hdr_q[owed_pick];
+      owed_planes_q <= fail_planes_q[owed_pick];
+    end
+  end
+
+  assign owed_valid_o  = owed_valid_q;
+  assign owed_pool_o   = owed_pool_q;
+  assign owed_hdr_o    = owed_hdr_q;
+  assign owed_planes_o = owed_planes_q;
+
   // Registered views of one slot
   slot_hdr_t   cpl_hdr_q;
   slot_hdr_t   fin_hdr_q;
@@ -556,5 +630,11 @@ module aqf_alloc_chan
   // The completion view was loaded from the slot it names
   `AQF_ASSERT(chan_cpl_view, cpl_fire_i |-> (cpl_hdr_q == hdr_q[cpl_pool_i]), clk_i, rst_ni)
   `AQF_ASSERT(chan_fin_live, fin_valid_i |-> live_q[fin_pool_i], clk_i, rst_ni)
+  // A fail waits in its slot only while the slot is failed and held
+  `AQF_ASSERT(chan_owed_take, owed_take_i |-> (owed_valid_q && owed_q[owed_pool_q]), clk_i, rst_ni)
+  `AQF_ASSERT(chan_owed_failed,
+              defer_i |-> (busy_q[defer_pool_i] && (fail_planes_q[defer_pool_i] != '0)), clk_i,
+              rst_ni)
+  `AQF_ASSERT(chan_owed_fin, fin_valid_i |-> !owed_q[fin_pool_i], clk_i, rst_ni)
 
 endmodule

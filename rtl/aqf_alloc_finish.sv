@@ -28,8 +28,7 @@ module aqf_alloc_finish
     output channel_t   load_channel_o,
     output pool_slot_t load_pool_o,
 
-    // Stage towards the slices and the fail queue
-    input  logic                         fail_ready_i,
+    // Stage towards the slices
     input  logic          [Channels-1:0] release_room_i,
     input  slot_hdr_t                    cpl_hdr_i     [Channels],
     input  plane_mask_t                  cpl_taken_i   [Channels],
@@ -139,13 +138,15 @@ module aqf_alloc_finish
 
   // A completion is taken in only when it can leave the stage in the next
   // cycle, because the die scheduler and the lookups count it as done from
-  // the handshake. It needs room in the fail queue in case it reports a
-  // fail, and it never follows a fail straight away. It also waits for room
-  // in every release queue, and a slice holds the rare release that still
-  // meets a full queue in the next cycle.
+  // the handshake, and it never follows a fail straight away. It also waits
+  // for room in every release queue, and a slice holds the rare release that
+  // still meets a full queue in the next cycle. A fail never waits for the
+  // fail queue: one that finds it full waits in its slot instead. Otherwise
+  // a takeover that needs the completion of a marked program would wait
+  // for the error handler, which waits for the takeover.
   assign release_push_ready = (release_room_i == '1);
-  assign cpl_fire = cpl_valid_q && enable_i && (fail_ready_i || cpl_ok);
-  assign prog_cpl_ready_o = enable_i && fail_ready_i && release_push_ready &&
+  assign cpl_fire = cpl_valid_q && enable_i;
+  assign prog_cpl_ready_o = enable_i && release_push_ready &&
                             (!cpl_valid_q || (cpl_fire && cpl_ok));
   assign cpl_accept = prog_cpl_valid_i && prog_cpl_ready_o;
 

@@ -98,6 +98,8 @@ module aqf_alloc_pend
     output page_t         fail_page_o,
     output logic          fail_summary_o,
     output plane_mask_t   fail_planes_o,
+    // With the handshake: the fail goes back to its slot and comes again
+    input  logic          fail_defer_i,
 
     // Re-issue of a failed slot
     input  logic          reissue_valid_i,
@@ -242,7 +244,7 @@ module aqf_alloc_pend
   pending_slot_t                      cpl_slot;
   plane_mask_t                        cpl_fail;
   slot_hdr_t                          cpl_hdr;
-  logic                               fail_push_ready;
+  logic                               fail_room;
   logic                               fin_valid;
   channel_t                           fin_channel;
   pool_slot_t                         fin_pool;
@@ -275,7 +277,6 @@ module aqf_alloc_pend
       .load_o(cpl_load),
       .load_channel_o(cpl_load_channel),
       .load_pool_o(cpl_load_pool),
-      .fail_ready_i(fail_push_ready),
       .release_room_i(release_room),
       .cpl_hdr_i(cpl_hdr_c),
       .cpl_taken_i(cpl_taken_c),
@@ -326,6 +327,56 @@ module aqf_alloc_pend
       .busy_o(finish_busy)
   );
 
+  // Fails waiting in their slots: the next channel that has one, in turn
+  logic        [Channels-1:0] owed_valid_c;
+  pool_slot_t                 owed_pool_c  [Channels];
+  slot_hdr_t                  owed_hdr_c   [Channels];
+  plane_mask_t                owed_planes_c[Channels];
+  logic                       owed_found;
+  channel_t                   owed_channel;
+  logic                       owed_take;
+  fail_t                      owed;
+  pool_slot_t                 fail_pool;
+  logic                       fail_defer;
+
+  channel_t                   owed_turn_q;
+
+  always_comb begin
+    owed_found   = 1'b0;
+    owed_channel = '0;
+    for (int unsigned offset = 0; offset < Channels; offset++) begin
+      int unsigned c;
+      c = int'(owed_turn_q) + offset;
+      if (c >= Channels) begin
+        c = c - Channels;
+      end
+      if (!owed_found && owed_valid_c[c]) begin
+        owed_found   = 1'b1;
+        owed_channel = channel_t'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_turn_q <= '0;
+    end else if (owed_take) begin
+      owed_turn_q <= (int'(owed_channel) + 1 < Channels) ? owed_channel + 1'b1 : '0;
+    end
+  end
+
+  assign owed = '{
+          stream: owed_hdr_c[owed_channel].stream,
+          die: {owed_hdr_c[owed_channel].die, owed_channel},
+          slot: owed_hdr_c[owed_channel].name,
+          pool: owed_pool_c[owed_channel],
+          superblock: owed_hdr_c[owed_channel].superblock,
+          page: owed_hdr_c[owed_channel].page,
+          summary: owed_hdr_c[owed_channel].summary,
+          planes: owed_planes_c[owed_channel]
+      };
+  assign fail_defer = fail_valid_o && fail_ready_i && fail_defer_i;
+
   // Issue and fail queues
   die_t       head_die;
   pool_slot_t head_pool;
@@ -360,12 +411,16 @@ module aqf_alloc_pend
       .prog_req_ready_i(prog_req_ready_i),
       .prog_req_o(prog_req_o),
       .cpl_fail_valid_i(cpl_fire && !cpl_ok),
-      .cpl_fail_ready_o(fail_push_ready),
+      .fail_room_o(fail_room),
       .cpl_stream_i(cpl_stream),
       .cpl_die_i(cpl_die),
       .cpl_slot_i(cpl_slot),
+      .cpl_pool_i(cpl_pool),
       .cpl_hdr_i(cpl_hdr),
       .cpl_fail_planes_i(cpl_fail),
+      .owed_valid_i(owed_found),
+      .owed_i(owed),
+      .owed_take_o(owed_take),
       .fail_valid_o(fail_valid_o),
       .fail_ready_i(fail_ready_i),
       .fail_stream_o(fail_stream_o),
@@ -374,7 +429,8 @@ module aqf_alloc_pend
       .fail_superblock_o(fail_superblock_o),
       .fail_page_o(fail_page_o),
       .fail_summary_o(fail_summary_o),
-      .fail_planes_o(fail_planes_o)
+      .fail_planes_o(fail_planes_o),
+      .fail_pool_o(fail_pool)
   );
 
   // Re-issue, takeover and held-slot query
@@ -533,6 +589,14 @@ module aqf_alloc_pend
         .cpl_die_i         (die_in_channel(cpl_die)),
         .cpl_slot_i        (cpl_slot),
         .cpl_fail_i        (cpl_fail),
+        .cpl_park_i        (!fail_room),
+        .defer_i           (fail_defer && (die_channel(fail_die_o) == channel_t'(c))),
+        .defer_pool_i      (fail_pool),
+        .owed_take_i       (owed_take && (owed_channel == channel_t'(c))),
+        .owed_valid_o      (owed_valid_c[c]),
+        .owed_pool_o       (owed_pool_c[c]),
+        .owed_hdr_o        (owed_hdr_c[c]),
+        .owed_planes_o     (owed_planes_c[c]),
         .fin_valid_i       (fin_valid && (fin_channel == channel_t'(c))),
         .fin_pool_i        (fin_pool),
         .fin_skip_i        (fin_skip),

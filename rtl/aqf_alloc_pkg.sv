@@ -54,6 +54,18 @@ package aqf_alloc_pkg;
     count_t      count;
   } program_t;
 
+  // Program fail for the error handler, with the pool slot that holds it
+  typedef struct packed {
+    stream_t       stream;
+    die_t          die;
+    pending_slot_t slot;
+    pool_slot_t    pool;
+    superblock_t   superblock;
+    page_t         page;
+    logic          summary;
+    plane_mask_t   planes;
+  } fail_t;
+
   // One name of a takeover's stream and die, as its channel slice sees it
   typedef struct packed {
     logic        out;

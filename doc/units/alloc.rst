@@ -284,6 +284,10 @@ with a channel enable.
      - Takeover request register
      - Names, slots and placement fields of the four ring slots
      - 1 before ``take_ready_o``
+   * - Fail waiting in its slot
+     - The slice's pick of its next waiting fail
+     - Slot, header and failed planes of that fail
+     - 1 to the fail queue
    * - Held-slot query
      - Query register
      - Busy bit, registered in the slice
@@ -295,9 +299,10 @@ with a channel enable.
 
 A completion is taken in only when it can leave the stage in the next
 cycle, because the die scheduler, the lookups and the testbench count it as
-done from its handshake. It needs room in the fail queue and in every
-channel's release queue, and it never follows a completion that reports a
-fail in the next cycle. A slice that still finds its release queue full at
+done from its handshake. It needs room in every channel's release queue,
+and it never follows a completion that reports a fail in the next cycle. It
+does not need room in the fail queue (see Takeover). A slice that still
+finds its release queue full at
 the finish holds the release as in Release of a re-issued unit.
 
 ``query_busy_o`` answers the query of two cycles before. It also reads busy
@@ -441,9 +446,18 @@ follows.
    * - Fail on a plane not taken
      - Fail event with only those planes, then an ordinary re-issue of them
 
-Every completion is taken in only with room in the fail queue (see Channel
-slices). While four fails are queued, completions wait, and a takeover that
-needs one of them waits too.
+A completion never waits for the fail queue. A fail that finds the queue
+(four entries) full is kept in its slot (``owed``) and joins the queue in a
+later cycle with room and no fail from the completion stage. Each slice
+offers its waiting slots in turn, registered, and the channels take turns
+too. A fail that the error handler hands back because its block table is
+full goes back to its slot the same way. Before this, completions waited for
+room, so a takeover that needed the completion of a marked program waited
+for the error handler, which waited for the takeover.
+
+A summary program that passes after a fail of its die, stream and
+superblock but before that fail's takeover marks is released like any other
+program, and with it the block's summary handles (see Known limits).
 
 ``query_busy_o`` stops counting the taken planes of a slot once
 ``take_done`` has been taken, and the pending lookup stops hitting them
@@ -661,6 +675,15 @@ handler re-issues one program at a time and every fail clears planes from
 the stream's mask, but the design does not bound the count of waiting
 failed slots below 32 by itself (see Known limits).
 
+A bound from the names covers the geometries tested. Every busy slot holds
+the name of its stream and die until its release, and a channel has
+``Streams x DiesPerChannel x PendingSlots`` names. At the small geometry (2
+dies a channel) that is 24 names for 32 slots, so the pool can never be full
+and a re-issue never waits for a slot. At full size (4 dies a channel) a
+channel has 48 names, so the pool can fill, and the bound above rests on
+the count of failed and held slots, which the design does not limit (see
+Known limits).
+
 A free pool slot is not all the GC stream needs to start a program. It also
 needs a free name on its cursor's die, room in the durable ring and, when it
 has placed its whole superblock, the close of the superblock before the
@@ -856,7 +879,9 @@ Known limits
   handling.
 * The sustained rate is set by the buffer command stream, not by placement.
 * The count of failed and marked slots waiting on one channel is not
-  bounded below ``PoolSlots`` by the design.
+  bounded below ``PoolSlots`` by the design. At full size the pool of a
+  channel can therefore fill with them (see Pool progress), and no
+  assertion checks for it.
 * A failed program keeps its name until its re-issue ends. When all four
   names of the GC stream on the die its cursor waits on belong to failed
   programs, the GC stream cannot start a program there, so the re-issue in
@@ -867,17 +892,31 @@ Known limits
   superblock before the last to close. When that is a GC superblock whose
   failed program waits behind the re-issue in progress, the GC stream gets
   no new superblock and placement stops (``unit_alloc_cpl`` on seeds 1 and
-  3 to 8 of 1 to 9, which the test does not run). Closing such a superblock early is not a fix, because GC
-  could then collect it while the map still points at the failed pages.
+  3 to 8 of 1 to 9, which the test does not run). Closing such a superblock
+  early is not a fix, because GC could then collect it while the map still
+  points at the failed pages. A wait table of two entries, to which such a
+  superblock left close tracking so that its stream could take a new one,
+  was tried and taken back, because with it ``unit_alloc_cpl`` stopped at
+  its seed 9 (a re-issue of stream 1 on die 3 had swapped none of its 12
+  units at the watchdog). Why that re-issue stopped was not looked into.
 * The clear pads the filling program on the failed die instead of holding
   placement of the stream on that die until the takeover ends (see
   Takeover). The error handler's document asks for the hold.
 * The takeover ends only after every marked program has completed, so the
   error handler's fail stage waits for them. The error handler's document
   expects the takeover to end without waiting for those programs.
-* A marked program that fails on a plane not taken over while the fail queue
-  is full waits for room, and the takeover waits for it. That needs four
-  fails queued behind the one being handled.
+* A data program that fails can have the die's summary program of its
+  stream and superblock queued behind it. When that summary program passes
+  during the re-issue, before the fail's takeover marks it, its release
+  frees the block's summary handles, and the block is retired without a
+  scrub, so the passed units of its earlier word lines are lost. The error
+  handler's assertion ``errhdl_retire_scrubbed`` stops such a run. Marking
+  the summary program at the fail and holding it for the takeover closes
+  the case, but a held summary program keeps its name like a failed one,
+  and with the names of failed GC programs it took all four GC names of a
+  die in ``unit_alloc_cpl`` at its seed 9, so that run stopped. Holding the
+  summary handles without the name would need the re-issue, the takeover
+  and the block query to find such slots by pool slot rather than by name.
 * A slot that carries re-issued units keeps its pool slot after its program
   passed until the sources of those units have left the lookups, which can
   take as long as the error handler waits for the swaps. It is counted among

@@ -190,6 +190,7 @@ module tb_alloc;
       .fail_page_o        (),
       .fail_summary_o     (),
       .fail_planes_o      (fail_planes),
+      .fail_defer_i       (1'b0),
       .clear_ready_o      (),
       .clear_table_ok_o   (),
       .clear_handles_o    (),
