@@ -142,10 +142,13 @@ Failing tests and missed targets
        about cycle 110,000, with the four GC names of die 2 held by three
        failed GC programs of one block and that block's held summary
        program (see "Re-issue and the GC stream's names"). With the early
-       marks taken back, the run now stops earlier, at the assertion
-       ``errhdl_retire_scrubbed`` (simulation time 243,257,000), the check
-       of the case of ``small.err_mixed.1``. Which program released that
-       block's summary was not looked into.
+       marks taken back, a run on that branch stopped earlier, at the
+       assertion ``errhdl_retire_scrubbed`` (simulation time 243,257,000),
+       the check of the case of ``small.err_mixed.1``. In the last full run
+       of the merged design no assertion fired: 38 programs of channel 0
+       failed, the last program was issued by cycle 111,068, and 256 host
+       commands stayed outstanding until the watchdog at 2,000,000 cycles.
+       Which names or slots hold the dies there was not looked into.
    * - ``small.err_fail_collected.1`` and ``.2``
      - The tests fail their own check that GC took the superblock while its
        failed block was still being handled. The design keeps such a
@@ -251,11 +254,11 @@ Failing tests and missed targets
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
-       clean clone with an empty HOME, took 1,052 seconds on 8 cores: lint
-       37, tests 733 (with elab beside them, 129) and planted faults 279.
-       The longest runs were ``perf.latency_gc.1`` (276 s),
-       ``small.gc_slow_reads.1`` (226 s) and ``c.gc_overwrite_relocating.1``
-       (177 s).
+       clean clone with an empty HOME, took 1,022 seconds on 8 cores: lint
+       39, tests 656 (with elab beside them, 124) and planted faults 322.
+       The longest runs were ``perf.latency_gc.1`` (239 s),
+       ``small.gc_slow_reads.1`` (188 s) and ``c.gc_overwrite_relocating.1``
+       (151 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path), and by the design's

@@ -87,7 +87,7 @@ make mutants  # planted one-line faults against their catching tests
 make model    # Murphi protocol models (needs the rumur package)
 ```
 
-`.ci/run` runs lint, test, elab and mutants (1,052 seconds on 8 cores in the last full run, of which the tests took 733). The file lists of the two builds are
+`.ci/run` runs lint, test, elab and mutants (1,022 seconds on 8 cores in the last full run, of which the tests took 656). The file lists of the two builds are
 `rtl/aqf_ftl_d.f` and `rtl/aqf_ftl_c.f`. Documents are in `doc/`: the interface specification
 (`interface.rst`), the unit designs (`units/`), the design review, the test
 plan and the known issues.
