@@ -92,16 +92,25 @@ Clock and reset
 
 There is one clock domain, so a reset of the domain is a reset of the whole
 block. Reset drops every command in flight without a completion and clears
-all control state. The AXI port shares this reset. The flash sequencers do
-not: a NAND operation in flight cannot be abandoned.
+all control state. The AXI slave shares this reset. The flash sequencers do
+not, because a NAND operation in flight cannot be abandoned, and the buffer
+manager and the host front end may keep running through a reset of the
+block alone. The outputs ``flash_halt_o``, ``fcmd_valid_o``, ``fcmd_o``,
+``buf_cmd_valid_o``, ``host_cpl_valid_o`` and ``host_cmd_ready_o`` change as
+soon as ``rst_ni`` falls. While any peer keeps running, ``rst_ni`` must
+therefore fall in step with ``clk_i``, meeting the block's setup and hold
+time, so that a running peer never samples these outputs as they change.
 
 After reset is released the block clears its RAM-backed tables with a sweep.
 While the sweep runs, and until every flash channel has been seen idle, every
-input stream holds ready low and ``STATUS.READY`` reads 0. During that time
-``flash_halt_o`` is high and every flash completion is accepted and
-discarded. No port takes a transfer while ``rst_ni`` is low or before the
-first rising edge after the synchronizer's release, so the flash
-completion and buffer response ports hold ready low for that time as well.
+input stream other than the flash completion and buffer response ports
+holds ready low and ``STATUS.READY`` reads 0. ``flash_halt_o`` is high
+until every channel has been seen idle, which can be before the sweep ends,
+and every flash completion is accepted and discarded while it is high. No
+port takes a transfer while ``rst_ni`` is low or before the first rising
+edge after the synchronizer's release. The buffer response port is ready
+from the cycle after the release, and the buffer manager must not answer a
+command issued before the reset.
 The host command port then stays closed until firmware sets
 ``CTRL.ENABLE``, normally after ``CMD.FORMAT`` has finished or after it has
 loaded the tables of a rebuilt drive. The synchronizer releases the block's
@@ -163,8 +172,10 @@ command that does not conflict with it. Completions may return in any order.
   Its data stays in its buffer handle until the program passes, and reads in
   the meantime are served from the handle.
 * A trim sets each LPN of its range unmapped.
-* A flush completes after every older overlapping command has completed and
-  every host data program issued before it has passed on NAND. Partly filled
+* A flush completes after every older overlapping command has finished
+  inside the block (a read once all its data is in the host buffer), though
+  their completions may reach the port after its own, and after every host
+  data program issued before it has passed on NAND. Partly filled
   host programs are padded and issued for it. Writes that completed before
   the flush was accepted are therefore durable when it completes. Summary
   programs are not waited for, and a write that had not completed when the
@@ -248,7 +259,7 @@ handles.
      - Buffer responses, in command order
 
 Write handles arrive in command acceptance order, and within a command in
-unit order. The block takes exactly ``length`` handles for each accepted
+unit order. The buffer manager must have at least 32 write handles. The block takes exactly ``length`` handles for each accepted
 write and none for other commands. It may accept a write command before all
 its handles have arrived, and a handle may be offered before its command is
 accepted, in which case it waits until that command has been accepted.
@@ -378,7 +389,7 @@ the owned handles it needs to earn the credit that lets those writes go.
 Release returns a handle to the buffer manager. Every write handle and every
 owned handle is released exactly once, after the program that holds its data
 has passed (or, for an owned handle used for reading, when the block is done
-with it). The pad handle (``PAD_HANDLE``) is never released. Copy delivers
+with it). After a program fail, passed means passed on that handle's plane. The pad handle (``PAD_HANDLE``) is never released. Copy delivers
 the 4 KiB of a handle to host read unit ``dest``. Zero delivers zeros to
 ``dest``. Write stores the masked bytes of ``data`` into word ``word`` of the
 handle. Read returns word ``word`` of the handle.
@@ -410,7 +421,8 @@ signal.
      - Completions of channel c
    * - ``fch_idle_i[c]``
      - in
-     - Channel c has no operation in flight and no suspended operation
+     - Channel c has no operation in flight, no suspended operation and no
+       completion waiting to be taken
    * - ``flash_halt_o``
      - out
      - The block is in reset or draining; see below
@@ -494,8 +506,8 @@ without an answer, and the operation's completion is then its only answer.
 Each die's completions come back in the order its operations end.
 
 Reset and the sequencers. ``flash_halt_o`` is high from reset until the
-block has seen every ``fch_idle_i`` high together after the sweep. While it
-is high a sequencer must drop any partly received command, resume every
+block has seen every ``fch_idle_i`` high together, which can be before the
+sweep ends. While it is high a sequencer must drop any partly received command, resume every
 suspended operation and let it finish, and report idle only when no
 operation is in flight. From the cycle after the reset release the block
 accepts and discards completions during that time, and it issues no
@@ -791,14 +803,17 @@ operation of its own. Bits not listed read 0.
      - ``PAD_TIMEOUT``
      - RW
      - 4096
-     - [31:0] cycles after which a partly filled program is padded
+     - [31:0] cycles after the last unit placed in a partly filled program,
+       after which it is padded
      - None
    * - 0x030
      - ``COLD_LENGTH``
      - RW
      - 8
      - [5:0] writes of this many units or more go to the cold stream
-     - None
+     - Each unit of a write is classed when the intake passes it to the
+       allocator, so a change applies to units not yet passed on and can
+       split a write in flight between the hot and cold streams
    * - 0x034
      - ``SUSPEND_HOLD``
      - RW
@@ -827,7 +842,10 @@ operation of its own. Bits not listed read 0.
      - 1024
      - [15:0] erase-count spread that triggers static wear leveling
      - Wear leveling triggers when the largest erase count of a closed
-       superblock exceeds the smallest by more than this value
+       superblock exceeds the smallest by more than this value. A
+       wear-leveling victim is taken in place of a greedy one only while GC
+       is collecting with the free count at or above ``GC_START``, so static
+       wear leveling does not run while GC is stopped
    * - 0x044
      - ``MIN_GOOD_BLOCKS``
      - RW
@@ -935,7 +953,10 @@ operation of its own. Bits not listed read 0.
      - RO
      - 0
      - [31:0] data units placed by stream s: host hot (0), host cold (1), GC
-       (2) and, in /C, map (3). Slot 3 (0x09C) reads 0 in /D.
+       (2) and, in /C, map (3). Slot 3 (0x09C) reads 0 in /D. A unit written
+       again after a program fail counts again here, in the stream that
+       places it (GC for a data unit, map for a translation page), and not
+       again in ``HOST_UNITS``.
      - None
    * - 0x0A0
      - ``GC_STATUS``
@@ -1020,8 +1041,9 @@ operation of its own. Bits not listed read 0.
      - [0] WRITE, [1] CAS (compare-and-swap, takes precedence over WRITE),
        [30] APPLIED, [31] GO
      - Writing with GO = 1 starts one map access to ``MAP_LPN``, and GO
-       reads 1 until it has finished. APPLIED reads 1 if the last write or
-       compare-and-swap changed the entry. Busy: every write to a ``MAP_*``
+       reads 1 until it has finished. APPLIED reads 1 if the last access
+       wrote the entry: always for a WRITE, and for a compare-and-swap when
+       the entry held ``MAP_EXPECTED``. Busy: every write to a ``MAP_*``
        register is refused while GO reads 1.
    * - 0x0D4
      - ``MAP_LPN``
@@ -1164,6 +1186,15 @@ of V = 360 adds 120 per GC unit (three GC units pay for one host unit), and
 one of V = 480 adds 8 (60 GC units pay for one). The balance is cleared when
 a victim is collected and whenever pacing is not in force.
 
+GC starts collecting when the free count falls below ``GC_START`` and takes
+greedy victims one after another until the free count rises above
+``GC_STOP``, finishing the victim in hand. While the free count is at or
+above ``GC_START`` it relocates at its own rate, unpaced. The reference
+model of write amplification assumes the same watermarks and victims, with
+one GC unit placed per host unit while GC runs unpaced and the credit rule
+above below ``GC_START``. The write-amplification target compares the block
+with that model.
+
 Write amplification. Writing ``WA_CTRL.START`` copies ``NAND_UNITS`` (N) and
 ``HOST_UNITS`` (H) and starts a restoring divide that yields one quotient
 bit every two cycles, so ``WA_CTRL.BUSY`` reads 1 for 160 cycles. The result
@@ -1264,11 +1295,15 @@ only when data it reads is gone.
      - What the block does
      - Log record
    * - Program fail (status 1, failed planes in the completion)
-     - Every unit of the program is written again elsewhere from the handle
-       the block still holds, each with a compare-and-swap from the failed
-       PUA, so a host write or trim of the LPN in between wins. Reads of
-       these units are served from the buffer until the new copies are
-       placed. The failed blocks leave the open superblock before that die's
+     - The data units on the failed planes are written again elsewhere from
+       the handles the block still holds, each with a compare-and-swap from
+       the failed PUA, so a host write or trim of the LPN in between wins.
+       Reads of these units are served from the buffer until the new copies
+       are placed. Units on the planes that passed stay where they are, and
+       their handles are released after the program's completion. Pad and
+       summary units are not written again. The summary handles of a failed
+       summary program go to the scrub of the failed blocks and are released
+       after it. The failed blocks leave the open superblock before that die's
        next word line. Units on earlier word lines of the failed blocks are
        moved by GC, and the blocks are then marked in the retired bitmap.
        A later program of the same stream that was already placed on the
@@ -1291,8 +1326,11 @@ only when data it reads is gone.
        blocks remain.
      - Kind 2, with die, planes and superblock
    * - Uncorrectable host read (status 3)
-     - The command completes uncorrectable with the lowest failing LPN.
-     - Kind 5, with die, superblock, page and LPN
+     - The command completes uncorrectable with the lowest failing LPN. A
+       read of an LPN whose entry is lost completes uncorrectable as well.
+     - Kind 5, one per command, for its lowest failing LPN, with die,
+       superblock, page and LPN. For a lost entry die, superblock and page
+       are 0.
    * - Uncorrectable GC read
      - The map entry is swapped from the victim PUA to lost, so later host
        reads of the LPN complete uncorrectable until the host writes it.
