@@ -122,7 +122,10 @@ module aqf_errhdl
     output logic               log_valid_o,
     input  logic               log_ready_i,
     output err_record_t        log_o,
-    output logic        [31:0] log_overflow_o
+    output logic        [31:0] log_overflow_o,
+
+    // No failed block in hand, which a quiesce waits for
+    output logic idle_o
 );
 
   localparam int unsigned SwapCountWidth = 8;
@@ -548,6 +551,10 @@ module aqf_errhdl
     end
   end
 
+  // A fail offered and not yet taken counts as in hand, as does a retired
+  // block whose held close is still to be sent
+  assign idle_o = (valid_q == '0) && !fail_valid_i;
+
   // Log
   aqf_errhdl_log #(
       .LogDepth(LogDepth)
@@ -614,6 +621,8 @@ module aqf_errhdl
               clk_i, rst_ni)
   `AQF_ASSERT(errhdl_fail_entry_valid, (fail_state_q != FailIdle) |-> valid_q[fail_entry_q], clk_i,
               rst_ni)
+  `AQF_ASSERT(errhdl_idle_no_scrub, idle_o |-> !scrub_valid_o && (block_state_q == BlockIdle) &&
+              (fail_state_q == FailIdle), clk_i, rst_ni)
   `AQF_ASSERT(errhdl_block_entry_valid, (block_state_q != BlockIdle) |-> valid_q[block], clk_i,
               rst_ni)
   `AQF_ASSERT(errhdl_retire_scrubbed, retire_fire |-> ((passed_q[block] & ~have_q[block]) == '0),

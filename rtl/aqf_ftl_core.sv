@@ -150,6 +150,8 @@ module aqf_ftl_core
   logic              format_busy;
   logic              quiesce_req;
   logic              quiesce_done;
+  logic              quiesced;
+  logic              errhdl_idle;
   logic              gc_hold;
   logic              map_fatal;
   logic              fatal;
@@ -413,9 +415,12 @@ module aqf_ftl_core
   assign ports_open = map_init_done && alloc_init_done && blkmgr_init_done &&
                       diesched_init_done && drained;
   // GC takes no new victim during a quiesce or while quiesced, so a quiesced
-  // map and its valid counts stay consistent until host traffic returns.
-  assign gc_hold      = quiesce_req || quiesce_done;
-  assign quiesce_done = map_quiesce_done && alloc_idle && intake_idle && gc_quiet;
+  // map and its valid counts stay consistent until the next host command.
+  // The hold follows the quiesced state rather than the idle condition
+  // below, which a MAP_* access clears while it runs. Scrubs are held only
+  // once quiesced, because reaching the quiesce waits for them.
+  assign gc_hold      = quiesce_req || quiesced;
+  assign quiesce_done = map_quiesce_done && alloc_idle && intake_idle && gc_quiet && errhdl_idle;
 
   // Registers
   aqf_regs u_regs (
@@ -442,6 +447,8 @@ module aqf_ftl_core
       .format_busy_i     (format_busy),
       .quiesce_o         (quiesce_req),
       .quiesce_done_i    (quiesce_done),
+      .quiesced_o        (quiesced),
+      .host_cmd_accept_i (host_cmd_valid_i && host_cmd_ready_o),
       .seq_load_valid_o  (seq_load_valid),
       .seq_load_o        (seq_load),
       .seq_next_i        (seq_next),
@@ -1005,6 +1012,7 @@ module aqf_ftl_core
       .free_count_i        (free_count),
       .enable_i            (blkmgr_formatted),
       .hold_i              (gc_hold),
+      .scrub_hold_i        (quiesced),
       .stop_i              (fatal),
       .quiet_o             (gc_quiet),
       .victim_req_valid_o  (victim_req_valid),
@@ -1171,7 +1179,8 @@ module aqf_ftl_core
       .log_valid_o         (err_log_valid),
       .log_ready_i         (err_log_ready),
       .log_o               (err_log),
-      .log_overflow_o      (err_log_overflow)
+      .log_overflow_o      (err_log_overflow),
+      .idle_o              (errhdl_idle)
   );
 
   // Buffer commands, one ordered stream, and the routing of the answers

@@ -24,6 +24,7 @@ module aqf_gc
     input  superblock_count_t free_count_i,
     input  logic              enable_i,
     input  logic              hold_i,
+    input  logic              scrub_hold_i,
     input  logic              stop_i,
     output logic              quiet_o,
 
@@ -233,6 +234,7 @@ module aqf_gc
       .scrub_planes_i    (scrub_planes_i),
       .scrub_handles_i   (scrub_handles_i),
       .scrub_done_o      (scrub_done_o),
+      .hold_i            (scrub_hold_i),
       .slots_empty_i     (scrub_slots_empty && map_scrub_idle),
       .scrubbing_o       (scrubbing),
       .buf_cmd_valid_o   (scrub_cmd_valid),

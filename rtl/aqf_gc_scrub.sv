@@ -1,7 +1,8 @@
 // GC scrub jobs. A scrub walks the summary of a failed block, which the
 // allocator still holds in its own handles, so its walker issues no summary
 // read. A new job is taken once the last one's walk is over and none of its
-// slots is busy, whether or not a victim is being collected.
+// slots is busy, whether or not a victim is being collected, and never while
+// the block is quiesced.
 
 `include "aqf_assert.svh"
 
@@ -19,6 +20,7 @@ module aqf_gc_scrub
     input  plane_mask_t scrub_planes_i,
     input  handle_t     scrub_handles_i   [Planes][SummaryHandles],
     output logic        scrub_done_o,
+    input  logic        hold_i,
     input  logic        slots_empty_i,
     output logic        scrubbing_o,
 
@@ -41,7 +43,7 @@ module aqf_gc_scrub
   logic        walk_done;
   block_mask_t blocks;
 
-  assign start         = scrub_valid_i && !scrubbing_q && walk_done && slots_empty_i;
+  assign start         = scrub_valid_i && !hold_i && !scrubbing_q && walk_done && slots_empty_i;
   assign scrub_ready_o = start;
   assign scrubbed      = scrubbing_q && walk_done && slots_empty_i;
   assign scrub_done_o  = scrubbed;
@@ -93,6 +95,7 @@ module aqf_gc_scrub
       .entry_o        (entry_o)
   );
 
+  `AQF_ASSERT(gc_scrub_no_start_on_hold, hold_i |-> !scrub_ready_o, clk_i, rst_ni)
   `AQF_ASSERT(gc_scrub_entries_while_scrubbing, entry_valid_o |-> scrubbing_q, clk_i, rst_ni)
 
 endmodule

@@ -43,6 +43,8 @@ module aqf_regs
     input  logic format_busy_i,
     output logic quiesce_o,
     input  logic quiesce_done_i,
+    output logic quiesced_o,
+    input  logic host_cmd_accept_i,
     output logic seq_load_valid_o,
     output seq_t seq_load_o,
     input  seq_t seq_next_i,
@@ -114,6 +116,8 @@ module aqf_regs
   logic               format_pending_q;
   logic               format_seen_busy_q;
   logic               quiesce_q;
+  logic               quiesced_q;
+  logic               quiesce_reached;
   logic [       15:0] seq_hi_q;
   logic [       31:0] erase_refused_count;
   logic [       31:0] gc_lost_count;
@@ -240,7 +244,7 @@ module aqf_regs
       AddrStatus: begin
         read_value[0] = ports_open_i;
         read_value[1] = format_pending_q;
-        read_value[2] = quiesce_done_i;
+        read_value[2] = quiesced_q;
         read_value[3] = host_open_o;
         read_value[4] = fatal_q;
       end
@@ -494,6 +498,11 @@ module aqf_regs
   assign format_start_o = write_access && (paddr_i == AddrCmd) && pwdata_i[0] && !format_pending_q;
   assign format_erase_o = format_start_o ? pwdata_i[1] : format_erase_q;
   assign quiesce_o = quiesce_q;
+  assign quiesced_o = quiesced_q;
+
+  // A quiesce is not reached in the cycle a host command is accepted, because
+  // that command is not yet counted in flight. The request then stays up.
+  assign quiesce_reached = quiesce_q && quiesce_done_i && !host_cmd_accept_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -501,6 +510,7 @@ module aqf_regs
       format_seen_busy_q <= 1'b0;
       format_erase_q     <= 1'b0;
       quiesce_q          <= 1'b0;
+      quiesced_q         <= 1'b0;
     end else begin
       if (format_start_o) begin
         format_pending_q   <= 1'b1;
@@ -516,8 +526,15 @@ module aqf_regs
 
       if (write_access && (paddr_i == AddrCmd) && pwdata_i[2]) begin
         quiesce_q <= 1'b1;
-      end else if (quiesce_q && quiesce_done_i) begin
+      end else if (quiesce_reached) begin
         quiesce_q <= 1'b0;
+      end
+
+      // Quiesced until the next host command or format
+      if (host_cmd_accept_i || format_start_o) begin
+        quiesced_q <= 1'b0;
+      end else if (quiesce_reached) begin
+        quiesced_q <= 1'b1;
       end
     end
   end
@@ -580,7 +597,7 @@ module aqf_regs
     irq_set = '0;
     irq_set[IrqErrorLogged] = log_valid_i;
     irq_set[IrqFormatDone] = format_pending_q && format_seen_busy_q && !format_busy_i;
-    irq_set[IrqQuiesceDone] = quiesce_q && quiesce_done_i;
+    irq_set[IrqQuiesceDone] = quiesce_reached;
     irq_set[IrqEraseRefused] = erase_refused_i;
     irq_set[IrqFatal] = fatal_event_i;
     if (write_access && (paddr_i == AddrIrqTest)) begin
