@@ -528,3 +528,33 @@ after the design was complete. Where a case is still open the row says why.
        ``unit_alloc_cpl`` stopped at its seed 9.
      - ``unit_alloc_cpl`` passes at seed 9 and stops on seeds 1 and 3 to 8
        of 1 to 9, as before.
+   * - Q1
+     - /D: after a quiesce, with GC held back only by it, one ``MAP_*``
+       lookup of a line that misses the cache takes a miss slot. The idle
+       condition that both ``STATUS.QUIESCED`` and the GC hold followed
+       falls while the lookup runs, GC takes a new victim and relocates it,
+       and ``STATUS.QUIESCED`` reads 0 with no host command sent.
+     - major
+     - The quiesced state is a flag in the register block, set when a
+       requested quiesce is reached and cleared only by the next accepted
+       host command, a format or reset. ``STATUS.QUIESCED`` reads the flag,
+       and GC is held on the request or the flag.
+     - ``regs_counters`` (a host read ends the quiesced state and GC goes
+       on). A top-level test of a ``MAP_*`` access after a quiesce is not
+       written yet.
+   * - Q2
+     - /C: a map program fails shortly before a quiesce. The failed block
+       still waits in the error handler for its quiet step, GC has no scrub
+       running, so the quiesce is reported. The scrub then starts and loads
+       a live translation page dirty, and ``STATUS.QUIESCED`` reads 0 with
+       no host command sent.
+     - major
+     - A quiesce is reached only while the error handler has no failed
+       block in hand (``idle_o``), in both variants. A scrub job is not
+       taken while the block is quiesced. Scrubs are not held during the
+       quiesce itself, because reaching it waits for them.
+     - ``unit_errhdl_directed`` and ``unit_errhdl_random`` (``idle_o`` is
+       low while a taken block is not retired, and high once every block
+       is retired) and ``unit_gc_directed`` (a scrub offered under the hold
+       is not taken until the hold ends). A top-level test of a map program
+       fail before a quiesce is not written yet.

@@ -1227,16 +1227,23 @@ and the retired bitmap are kept, so firmware can load them through
 hold unmapped entries.
 
 Quiesce. While ``CMD.QUIESCE`` is set the block writes back every dirty map
-line. The bit clears itself once the block reports quiesced. Quiesced is a
-snapshot: host traffic may go on afterwards, and the block keeps its owned
-handles.
-``STATUS.QUIESCED`` is 1 when no command is in flight, no program is pending
-or partly filled, GC has no victim in collection and no map line is dirty.
-Firmware stops the host traffic and sends a flush first. GC finishes the
-victim it is collecting but takes no new one while ``CMD.QUIESCE`` is set or
-the block is quiesced, so the map in DRAM and the valid counts agree for as
-long as ``STATUS.QUIESCED`` reads 1. The next host command ends the quiesced
-state and GC goes on.
+line, and GC finishes the victim it is collecting but takes no new one.
+Firmware stops the host traffic and sends a flush first. The quiesce is
+reached when no command is in flight, no program is pending or partly
+filled, GC has no victim in collection, no map line is dirty and the error
+handler has no failed block in hand, that is no block waits for its quiet,
+scrub or retire step and no scrub runs. ``CMD.QUIESCE`` then clears itself
+and the block enters the quiesced state, which ``STATUS.QUIESCED`` reads.
+
+The quiesced state ends only when the next host command is accepted at the
+host port, when a format starts, or at reset. While it lasts GC takes no new
+victim and starts no scrub, and the block issues no flash read or program of
+its own, so the map and the valid counts agree. ``MAP_*``, ``TBL_*``
+and other register accesses do not end it. A victim whose units have all
+moved counts as collected, so its erase can still be issued after
+``STATUS.QUIESCED`` reads 1. The block keeps its owned handles. For example,
+firmware can quiesce, read the map through ``MAP_*`` and the valid counts
+through ``TBL_*``, and then send a host command, at which GC goes on.
 
 Reset. Every register returns to its reset value, and a window access or
 divide in flight is dropped. ``pready_o`` is held low while ``rst_ni`` is low

@@ -86,6 +86,13 @@ stage is not working on:
    The allocator can still release the summary of such a block before the
    takeover (see its known limits), and the assertion then stops the run.
 
+``idle_o`` is high when the table is empty and no fail is offered, so no
+block waits for its quiet, scrub or retire step and no scrub runs. A block
+whose close is still held counts as in hand until the close has been sent
+on. The core reaches a quiesce only while ``idle_o`` is high, so a block
+that failed before the quiesce is scrubbed and retired before
+``STATUS.QUIESCED`` reads 1.
+
 A plane's summary handles come from one of three places, depending on when
 the fail arrived:
 
@@ -277,6 +284,9 @@ Ports
    * - ``log_*``, ``log_overflow_o``
      - registers
      - Log stream and overflow count
+   * - ``idle_o``
+     - core
+     - No failed block in hand, a condition of the quiesce
 
 Core instance
 -------------
@@ -370,7 +380,8 @@ block manager's erase result is observed where GC takes it.
        .log_valid_o         (err_log_valid),
        .log_ready_i         (err_log_ready),
        .log_o               (err_log),
-       .log_overflow_o      (err_log_overflow)
+       .log_overflow_o      (err_log_overflow),
+       .idle_o              (errhdl_idle)
    );
 
 The allocator's new ports connect by the same names (``fail_*_o`` to

@@ -76,7 +76,11 @@ queue. Scrubs do not hold the victim request back.
 
 While ``hold_i`` is high (the core raises it during a quiesce and while the
 block is quiesced) no new request is raised and no victim is taken, so a
-victim offered by the block manager waits there until the hold ends.
+victim offered by the block manager waits there until the hold ends. While
+``scrub_hold_i`` is high (the core raises it only while the block is
+quiesced) no scrub job is taken, and the job offered waits at the error
+handler. Scrubs are not held during the quiesce itself, because the quiesce
+is reached only once the error handler has no failed block left to scrub.
 ``stop_i`` rises at a fatal AXI error of the map engine and stays high until
 reset. GC then stops as if ``enable_i`` were low, so the pacing no longer
 applies and its balance is cleared, it takes no victim, and the victim in
@@ -252,8 +256,8 @@ Scrub jobs
 ----------
 
 A scrub job (``scrub_*``: superblock, die, planes and the summary handles of
-those blocks) is taken whenever no other scrub runs, whether or not a victim
-is being collected. It has its own walker (``u_scrub_walk``), which holds four summary
+those blocks) is taken whenever no other scrub runs and ``scrub_hold_i`` is
+low, whether or not a victim is being collected. It has its own walker (``u_scrub_walk``), which holds four summary
 units (``ScrubRing``). They enter the walker as read, with the given
 handles, so no summary read is issued. Its entries go into the same 64 slots as the
 victim's and are offered ahead of the victim's entries. Each slot records the
@@ -476,6 +480,9 @@ Ports
    * - ``hold_i``, ``quiet_o``
      - in, out
      - No new victim, and nothing of GC in flight
+   * - ``scrub_hold_i``
+     - in
+     - No new scrub job (the block is quiesced)
    * - ``victim_avail_i``
      - in
      - The block manager holds a closed superblock

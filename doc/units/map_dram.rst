@@ -456,6 +456,10 @@ pipeline is empty, no miss slot is in use and the write-back buffer is empty.
 It does not depend on ``quiesce_i``. A write accepted after it rose makes its
 line dirty again, so the map in DRAM matches the engine only while no
 requester writes (GC relocations included).
+The core uses ``quiesce_done_o`` only to decide when a requested quiesce is
+reached. The quiesced state itself is a flag in the register block, so a
+``MAP_*`` lookup, which holds a miss slot and lowers ``quiesce_done_o``
+while it runs, does not end it.
 
 ``invalidate_i`` stops new requests. Once every operation in flight has
 finished and every write-back already in the buffer has been acknowledged,

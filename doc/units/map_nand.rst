@@ -453,7 +453,11 @@ Quiesce, invalidate, load-dirty and reset
 -----------------------------------------
 
 ``quiesce_done_o`` is high when no line is dirty, no write-back context is
-busy and no load-dirty is running. It does not depend on ``quiesce_i``.
+busy and no load-dirty is running. It does not depend on ``quiesce_i``. As
+in /D, the core uses it only to decide when a requested quiesce is reached,
+and the quiesced state is a flag in the register block. A failed map block
+is scrubbed before the quiesce is reached, so the live pages that its scrub
+loads dirty are written back within the quiesce.
 
 ``invalidate_i`` closes the ports and waits until every operation, load,
 copy and write-back has finished. All line state is then cleared and the
