@@ -764,10 +764,11 @@ operation of its own. Bits not listed read 0.
      - RO
      - 0
      - [0] READY (sweep and channel drain done), [1] FORMAT_BUSY,
-       [2] QUIESCED, [3] HOST_OPEN (ENABLE and READY and not FATAL),
-       [4] FATAL (a fatal AXI error has occurred)
-     - None. It reads 0x5 once the sweep is done and before any format.
-       FATAL stays 1 until reset.
+       [2] QUIESCED (the quiesced state, see "Quiesce" below),
+       [3] HOST_OPEN (ENABLE and READY and not FATAL), [4] FATAL (a fatal
+       AXI error has occurred)
+     - None. It reads 0x1 once the sweep is done and before any format,
+       because reset ends the quiesced state. FATAL stays 1 until reset.
    * - 0x020
      - ``GC_START``
      - RW

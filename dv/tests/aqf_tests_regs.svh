@@ -49,7 +49,7 @@ localparam logic [11:0] RegsIrqTest = 12'h148;
 localparam logic [11:0] RegsAxiRetryLimit = 12'h14C;
 
 localparam logic [31:0] RegsGo = 32'h8000_0000;
-localparam logic [31:0] RegsStatusIdle = 32'h5;
+localparam logic [31:0] RegsStatusIdle = 32'h1;
 localparam int RegsIrqs = 5;
 
 // Register map from the interface specification
