@@ -386,6 +386,12 @@ Known weaknesses
    * - GC while quiesced
      - GC takes no new victim while the block is quiesced, so no collection
        runs between a quiesce and the next host command.
+   * - Scrub during a quiesce with no free superblock
+     - A quiesce waits for the error handler to scrub and retire its failed
+       blocks, and GC takes no new victim while the quiesce is requested.
+       If a scrub needs a new superblock for the GC stream while the free
+       FIFO is empty, nothing frees one and only a reset ends the wait.
+       This follows from the rules and has not been seen in a test.
    * - Read error records
      - While a read error record waits for the log, the read data behind it
        waits too.
