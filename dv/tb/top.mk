@@ -73,6 +73,8 @@ tb_run    = trap wait EXIT; \
 # Program fails against power loss, busy slots and the map sweep
 -include dv/tests/tests_fail.mk
 -include dv/tests/tests_c.mk
+# Failed-block retirement, fatal-error completion and quiesced-state tests
+-include dv/tests/tests_settle.mk
 
 $(TB_SMALL_BUILD)/Vtb_top: $(TB_DEPS)
 	$(VSIM) $(SMALL_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_SMALL_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \
@@ -117,9 +119,9 @@ ALL_TESTS += $(foreach s,$(TB_SELFTESTS),tb.$(s)_selftest) \
 TB_FIRST_BUILDS := $(TB_SMALL_BUILD)/Vtb_top $(TB_PERF_BUILD)/Vtb_top
 TB_FIRST_BUILDS += $(TB_C_BUILD)/Vtb_top
 TB_LIST_TARGETS := test-top-small test-top-perf test-top-edge test-top-err test-top-gc \
-                   test-top-recovery test-top-c test-top-axi test-top-fail
+                   test-top-recovery test-top-c test-top-axi test-top-fail test-top-settle
 TB_SMALL_RUNS   := $(TOP_TESTS_SMALL) $(EDGE_TESTS_SMALL) $(ERR_TESTS_SMALL) $(GC_TESTS_SMALL) \
-                   $(REC_TESTS_SMALL) $(AXI_TESTS_SMALL) $(FAIL_TESTS_SMALL)
+                   $(REC_TESTS_SMALL) $(AXI_TESTS_SMALL) $(FAIL_TESTS_SMALL) $(SETTLE_TESTS_SMALL)
 TB_PERF_RUNS    := $(TOP_TESTS_PERF) $(GC_TESTS_PERF)
 
 # Longest runs of the last CI test stage, longest first
@@ -158,7 +160,7 @@ endef
 TB_RUN_IDS :=
 $(foreach t,$(TB_SMALL_RUNS),$(eval $(call tb_run_rule,$(t),small,$(TB_SMALL_BUILD)/Vtb_top)))
 $(foreach t,$(TB_PERF_RUNS),$(eval $(call tb_run_rule,$(t),perf,$(TB_PERF_BUILD)/Vtb_top)))
-$(foreach t,$(C_TESTS),$(eval $(call tb_run_rule,$(t),c,$(TB_C_BUILD)/Vtb_top)))
+$(foreach t,$(C_TESTS) $(SETTLE_TESTS_C),$(eval $(call tb_run_rule,$(t),c,$(TB_C_BUILD)/Vtb_top)))
 
 TOP_RUNS := $(addprefix run-,$(filter $(TB_RUN_IDS),$(TB_LONG_RUNS)) \
               $(filter-out $(TB_LONG_RUNS),$(TB_RUN_IDS)))

@@ -29,3 +29,5 @@
 `include "aqf_tests_mapc.svh"
 `include "dispatch_mapc.svh"
 `endif
+`include "aqf_tests_settle.svh"
+`include "dispatch_settle.svh"

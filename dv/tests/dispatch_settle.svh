@@ -1,0 +1,16 @@
+// Failed-block retirement, fatal-error completion and quiesced-state tests,
+// called from run_test
+
+task automatic run_settle_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "err_summary_behind_fail": test_err_summary_behind_fail();
+`ifndef AQF_VARIANT_C
+    "edge_axi_fatal_full": test_edge_axi_fatal_full();
+    "quiesce_map_window": test_quiesce_map_window();
+`else
+    "mapc_quiesce_fail": test_mapc_quiesce_fail();
+`endif
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,23 @@
+# A failed block scrubbed before retirement, completions after a fatal AXI
+# error with free space running out, and the quiesced state against MAP_*
+# accesses and map-program fails, NAME:SEED:PLUSARGS. The fatal-error test
+# queues more write units than the default buffer pool holds.
+
+SETTLE_TESTS_SMALL := \
+  err_summary_behind_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
+  edge_axi_fatal_full:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+handles=16384 \
+  quiesce_map_window:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000
+
+SETTLE_TESTS_C := \
+  err_summary_behind_fail:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000 \
+  mapc_quiesce_fail:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000
+
+.PHONY: test-top-settle
+
+test-top-settle: $(TB_SMALL_BUILD)/Vtb_top $(TB_C_BUILD)/Vtb_top
+	$(foreach t,$(SETTLE_TESTS_SMALL),$(call tb_run,$(t),small,$(TB_SMALL_BUILD)/Vtb_top)) \
+	$(foreach t,$(SETTLE_TESTS_C),$(call tb_run,$(t),c,$(TB_C_BUILD)/Vtb_top)) true
+
+TOP_TARGETS += test-top-settle
+ALL_TESTS += $(foreach t,$(SETTLE_TESTS_SMALL),small.$(call tb_name,$(t)).$(call tb_seed,$(t))) \
+             $(foreach t,$(SETTLE_TESTS_C),c.$(call tb_name,$(t)).$(call tb_seed,$(t)))
