@@ -92,6 +92,7 @@ module tb_errhdl;
   logic                 log_ready;
   err_record_t          log_record;
   logic          [31:0] log_overflow;
+  logic                 idle;
 
   aqf_errhdl u_dut (
       .clk_i               (clk),
@@ -175,7 +176,8 @@ module tb_errhdl;
       .log_valid_o         (log_valid),
       .log_ready_i         (log_ready),
       .log_o               (log_record),
-      .log_overflow_o      (log_overflow)
+      .log_overflow_o      (log_overflow),
+      .idle_o              (idle)
   );
 
   int errors;
@@ -296,9 +298,21 @@ module tb_errhdl;
     end
   endtask
 
+  // A block is in hand from the take of its first fail until its retire
+  function automatic bit in_hand();
+    if (in_scrub) return 1'b1;
+    for (int f = 0; f < presented && f < fails.size(); f++) begin
+      int b = block_of(fails[f].sb, fails[f].die);
+      if (b >= 0 && !blocks[b].retired) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Stage checks on every handshake
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      check(!(idle && in_hand()), "error handler idle with a failed block in hand");
+      check(!(idle && fail_valid), "error handler idle with a fail offered");
       if (fail_valid && fail_ready) begin
         check(stage_fail < 0 || stage_step == 5, "fail taken before the last one ended");
         check(!fail_defer, "fail handed back while the table had room");
@@ -546,6 +560,8 @@ module tb_errhdl;
     end while (!all_done && waited < 20000);
     check(all_done, $sformatf("scenario did not finish: %0d of %0d closes out", closes_out,
                               close_sbs.size()));
+    repeat (2) @(posedge clk);
+    check(idle, "error handler not idle after every block was retired");
     check(other_seen, "close of another superblock passed");
     fails.delete();
   endtask

@@ -84,6 +84,7 @@ module tb_gc;
   plane_mask_t                              scrub_planes;
   handle_t                                  scrub_handles        [Planes][SummaryHandles];
   logic                                     scrub_done;
+  logic                                     scrub_hold;
 
   aqf_gc u_dut (
       .clk_i               (clk),
@@ -92,6 +93,7 @@ module tb_gc;
       .free_count_i        (free_count),
       .enable_i            (enable),
       .hold_i              (1'b0),
+      .scrub_hold_i        (scrub_hold),
       .stop_i              (stop),
       .quiet_o             (),
       .victim_req_valid_o  (victim_req_valid),
@@ -1209,6 +1211,7 @@ module tb_gc;
     victim_avail     <= 1'b0;
     data_release     <= 1'b0;
     scrub_valid      <= 1'b0;
+    scrub_hold       <= 1'b0;
     scrub_sb         <= '0;
     scrub_die        <= '0;
     scrub_planes     <= '0;
@@ -1500,6 +1503,20 @@ module tb_gc;
         if (scrub_lost_in_sweep == 0) error("no lost record of the scrub during the map sweep");
       end
       sweep_overwrite_pct = 5;
+
+      // A scrub offered while the block is quiesced waits for the hold to end
+      $display("phase: scrub held while quiesced");
+      begin
+        int scrubs_before;
+        scrubs_before = scrubs_done;
+        scrub_hold <= 1'b1;
+        start_scrub(19, 2, 60);
+        repeat (5000) @(posedge clk);
+        if (scrub_on || scrubs_done != scrubs_before) error("scrub started under the hold");
+        if (!scrub_valid) error("scrub offer withdrawn under the hold");
+        scrub_hold <= 1'b0;
+        wait_scrubs(scrubs_before + 1, 100000, "scrub after the hold");
+      end
 
       // Every unit valid, so a GC unit earns only the floor of U / 64 + 1 and
       // the host still places units while the victim is collected

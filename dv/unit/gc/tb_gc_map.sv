@@ -86,6 +86,7 @@ module tb_gc_map;
       .free_count_i          (free_count),
       .enable_i              (1'b1),
       .hold_i                (1'b0),
+      .scrub_hold_i          (1'b0),
       .stop_i                (1'b0),
       .quiet_o               (quiet),
       .victim_req_valid_o    (victim_req_valid),
