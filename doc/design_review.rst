@@ -539,9 +539,11 @@ after the design was complete. Where a case is still open the row says why.
        requested quiesce is reached and cleared only by the next accepted
        host command, a format or reset. ``STATUS.QUIESCED`` reads the flag,
        and GC is held on the request or the flag.
-     - ``regs_counters`` (a host read ends the quiesced state and GC goes
-       on). A top-level test of a ``MAP_*`` access after a quiesce is not
-       written yet.
+     - ``small.quiesce_map_window.1`` (a ``MAP_*`` read that misses and
+       one that hits after a quiesce, with GC otherwise free to run.
+       ``STATUS`` reads 0xD and no flash read or program is issued until a
+       host read, after which GC reads again) and ``regs_counters`` (a host
+       read ends the quiesced state and GC goes on).
    * - Q2
      - /C: a map program fails shortly before a quiesce. The failed block
        still waits in the error handler for its quiet step, GC has no scrub
@@ -556,5 +558,6 @@ after the design was complete. Where a case is still open the row says why.
      - ``unit_errhdl_directed`` and ``unit_errhdl_random`` (``idle_o`` is
        low while a taken block is not retired, and high once every block
        is retired) and ``unit_gc_directed`` (a scrub offered under the hold
-       is not taken until the hold ends). A top-level test of a map program
-       fail before a quiesce is not written yet.
+       is not taken until the hold ends). ``c.mapc_quiesce_fail.1`` is
+       written for the case but stalls in its host traffic before the
+       quiesce (see the known issues).
