@@ -78,6 +78,12 @@ Failing tests and missed targets
 
    * - Item
      - Reason
+   * - ``c.mapc_quiesce_fail.1``
+     - The test does not reach its quiesce. Three map-stream programs fail
+       by cycle 23,318 (superblock 1, dies 1 and 2), and the host traffic
+       of its first rounds never drains, so the watchdog stops the run at
+       cycle 6,000,000. The quiesce rule for failed blocks is checked only
+       by the error handler and GC unit benches until the stall is found.
    * - ``small.read_wait.1``
      - The result depends on timing, and the test stays listed. On the
        branch that added the four relocation slots kept for scrubs the run
@@ -386,6 +392,12 @@ Known weaknesses
    * - GC while quiesced
      - GC takes no new victim while the block is quiesced, so no collection
        runs between a quiesce and the next host command.
+   * - Scrub during a quiesce with no free superblock
+     - A quiesce waits for the error handler to scrub and retire its failed
+       blocks, and GC takes no new victim while the quiesce is requested.
+       If a scrub needs a new superblock for the GC stream while the free
+       FIFO is empty, nothing frees one and only a reset ends the wait.
+       This follows from the rules and has not been seen in a test.
    * - Read error records
      - While a read error record waits for the log, the read data behind it
        waits too.
