@@ -34,6 +34,10 @@ module aqf_alloc
     // A host stream asks for a superblock only while the block manager can
     // grant it, so a request it must hold back never blocks the GC stream
     input  superblock_count_t free_count_i,
+    input  logic              fatal_i,
+    // Host streams whose next unit must be dropped, because the fatal AXI
+    // error has been taken and they have no superblock and none is free
+    output logic [Streams-1:0] host_drop_o,
 
     output logic                 host_placed_o,
     output logic                 gc_placed_o,
@@ -266,6 +270,24 @@ module aqf_alloc
   logic                               done_gen;
   superblock_t                        done_superblock;
 
+  // Host streams and the reserve. GC frees no superblock after a fatal AXI
+  // error, so the host streams may then take the reserve too.
+  logic               free_none;
+  logic               host_sb_ok;
+  // Only the host streams' bits are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Streams-1:0] stream_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign free_none  = (free_count_i == '0);
+  assign host_sb_ok = fatal_i ? !free_none : (free_count_i > cfg_i.reserve);
+
+  always_comb begin
+    host_drop_o             = '0;
+    host_drop_o[StreamHot]  = fatal_i && free_none && stream_empty[StreamHot];
+    host_drop_o[StreamCold] = fatal_i && free_none && stream_empty[StreamCold];
+  end
+
   aqf_alloc_place u_place (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -287,7 +309,7 @@ module aqf_alloc
       .map_unit_ready_o  (map_unit_ready_o),
       .map_unit_i        (map_unit_i),
       .host_pace_ok_i    (host_pace_ok_i),
-      .host_sb_ok_i      (free_count_i > cfg_i.reserve),
+      .host_sb_ok_i      (host_sb_ok),
       .host_placed_o     (host_placed_o),
       .gc_placed_o       (gc_placed_o),
       .stream_placed_o   (stream_placed_o),
@@ -367,6 +389,7 @@ module aqf_alloc
       .write_o           (write_cmd),
       .write_count_i     (write_count),
       .writes_pushed_i   (writes_pushed),
+      .empty_o           (stream_empty),
       .busy_o            (place_busy)
   );
 

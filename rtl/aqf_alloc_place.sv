@@ -138,7 +138,9 @@ module aqf_alloc_place
     input  logic     [3:0] write_count_i,
     input  logic     [7:0] writes_pushed_i,
 
-    output logic busy_o
+    // Streams without a superblock and without a request for one
+    output logic [Streams-1:0] empty_o,
+    output logic               busy_o
 );
 
   localparam int unsigned LastWordline = Wordlines - 1;
@@ -285,6 +287,7 @@ module aqf_alloc_place
     assign open[s]    = (phase_q[s] == PhaseOpen);
     assign empty[s]   = (phase_q[s] == PhaseEmpty);
     assign filling[s] = (count_q[s] != '0);
+    assign empty_o[s] = empty[s];
   end
 
   aqf_alloc_pick u_pick (

@@ -22,6 +22,9 @@ module aqf_blkmgr
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t              cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // GC frees no superblock after a fatal AXI error, so the reserve is
+    // opened to the host streams from then on
+    input  logic              fatal_i,
     output logic              init_done_o,
     input  logic              format_start_i,
     input  logic              format_erase_i,
@@ -186,7 +189,7 @@ module aqf_blkmgr
       .sweeping_i           (sweeping_q),
       .sweep_index_i        (sweep_index_q),
       .init_done_i          (init_done_q),
-      .reserve_i            (cfg_i.reserve),
+      .reserve_i            (fatal_i ? '0 : cfg_i.reserve),
       .change_valid_i       (change_valid_i),
       .change_ready_o       (change_ready_o),
       .change_i             (change_i),

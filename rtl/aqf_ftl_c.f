@@ -108,5 +108,6 @@ rtl/aqf_core_bufcmd.sv
 rtl/aqf_core_map_share.sv
 rtl/aqf_core_map_c.sv
 rtl/aqf_core_erase_hold.sv
+rtl/aqf_core_fatal_drop.sv
 rtl/aqf_ftl_core.sv
 rtl/aqf_ftl_c.sv

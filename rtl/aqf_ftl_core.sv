@@ -103,7 +103,8 @@ module aqf_ftl_core
   localparam int unsigned BufPortRead = 1;
   localparam int unsigned BufPortGc = 2;
   localparam int unsigned BufPortMap = 3;
-  localparam int unsigned BufPorts = 4;
+  localparam int unsigned BufPortDrop = 4;
+  localparam int unsigned BufPorts = 5;
 
   // Owned-handle consumers
   localparam int unsigned HandlePortAlloc = 0;
@@ -233,9 +234,15 @@ module aqf_ftl_core
   logic                map_err_ready;
 
   // Intake to allocator and flush fence
-  logic       host_unit_valid;
-  logic       host_unit_ready;
-  host_unit_t host_unit;
+  logic               host_unit_valid;
+  logic               host_unit_ready;
+  host_unit_t         host_unit;
+  logic               alloc_unit_valid;
+  logic               alloc_unit_ready;
+  logic [Streams-1:0] host_drop;
+  logic               write_rsp_valid;
+  logic               write_rsp_ready;
+  map_rsp_t           write_rsp;
   logic       fence_valid;
   logic       fence_ready;
   tag_t       fence_tag;
@@ -510,9 +517,9 @@ module aqf_ftl_core
       .wr_unit_valid_o    (host_unit_valid),
       .wr_unit_ready_i    (host_unit_ready),
       .wr_unit_o          (host_unit),
-      .wr_rsp_valid_i     (map_rsp_valid[MapPortHostWrite]),
-      .wr_rsp_ready_o     (map_rsp_ready[MapPortHostWrite]),
-      .wr_rsp_i           (map_rsp[MapPortHostWrite]),
+      .wr_rsp_valid_i     (write_rsp_valid),
+      .wr_rsp_ready_o     (write_rsp_ready),
+      .wr_rsp_i           (write_rsp),
       .fence_valid_o      (fence_valid),
       .fence_ready_i      (fence_ready),
       .fence_tag_o        (fence_tag),
@@ -748,6 +755,27 @@ module aqf_ftl_core
       .drain_done_o        (lookup_drain_done)
   );
 
+  // Host units that find no superblock after a fatal AXI error
+  aqf_core_fatal_drop u_fatal_drop (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .drop_i         (host_drop),
+      .unit_valid_i   (host_unit_valid),
+      .unit_ready_o   (host_unit_ready),
+      .unit_i         (host_unit),
+      .alloc_valid_o  (alloc_unit_valid),
+      .alloc_ready_i  (alloc_unit_ready),
+      .buf_cmd_valid_o(buf_cmd_valid[BufPortDrop]),
+      .buf_cmd_ready_i(buf_cmd_ready[BufPortDrop]),
+      .buf_cmd_o      (buf_cmd[BufPortDrop]),
+      .map_rsp_valid_i(map_rsp_valid[MapPortHostWrite]),
+      .map_rsp_ready_o(map_rsp_ready[MapPortHostWrite]),
+      .map_rsp_i      (map_rsp[MapPortHostWrite]),
+      .wr_rsp_valid_o (write_rsp_valid),
+      .wr_rsp_ready_i (write_rsp_ready),
+      .wr_rsp_o       (write_rsp)
+  );
+
   // Write allocator
   aqf_alloc u_alloc (
       .clk_i               (clk_i),
@@ -755,14 +783,16 @@ module aqf_ftl_core
       .cfg_i               (cfg),
       .init_done_o         (alloc_init_done),
       .idle_o              (alloc_idle),
-      .host_unit_valid_i   (host_unit_valid),
-      .host_unit_ready_o   (host_unit_ready),
+      .host_unit_valid_i   (alloc_unit_valid),
+      .host_unit_ready_o   (alloc_unit_ready),
       .host_unit_i         (host_unit),
       .gc_unit_valid_i     (gc_unit_valid),
       .gc_unit_ready_o     (gc_unit_ready),
       .gc_unit_i           (gc_unit),
       .host_pace_ok_i      (host_pace_ok),
       .free_count_i        (free_count),
+      .fatal_i             (fatal),
+      .host_drop_o         (host_drop),
       .host_placed_o       (host_unit_placed),
       .gc_placed_o         (gc_unit_placed),
       .stream_placed_o     (stream_unit_placed),
@@ -903,6 +933,7 @@ module aqf_ftl_core
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .cfg_i              (cfg),
+      .fatal_i            (fatal),
       .init_done_o        (blkmgr_init_done),
       .format_start_i     (format_start),
       .format_erase_i     (format_erase),

@@ -103,6 +103,7 @@ module tb_alloc;
   logic query_busy;
 
   superblock_count_t model_free_count;
+  logic [Streams-1:0] host_drop;
 
   aqf_alloc u_dut (
       .clk_i              (clk),
@@ -118,6 +119,8 @@ module tb_alloc;
       .gc_unit_i          (gc_unit),
       .host_pace_ok_i     (1'b1),
       .free_count_i       (model_free_count),
+      .fatal_i            (1'b0),
+      .host_drop_o        (host_drop),
       .host_placed_o      (host_placed),
       .gc_placed_o        (gc_placed),
       .stream_placed_o    (stream_placed),

@@ -13,6 +13,7 @@ module tb_blkmgr;
   logic              clk;
   logic              rst_n;
   cfg_t              cfg;
+  logic              fatal;
   logic              init_done;
   logic              format_start;
   logic              format_erase;
@@ -66,6 +67,7 @@ module tb_blkmgr;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .cfg_i             (cfg),
+      .fatal_i           (fatal),
       .init_done_o       (init_done),
       .format_start_i    (format_start),
       .format_erase_i    (format_erase),
@@ -768,7 +770,7 @@ module tb_blkmgr;
     if (sb_req_valid && sb_req_ready) begin
       sb_req_taken   = 1'b1;
       granted_stream = sb_req_stream;
-      if ((sb_req_stream == StreamHot || sb_req_stream == StreamCold) &&
+      if ((sb_req_stream == StreamHot || sb_req_stream == StreamCold) && !fatal &&
           !(ref_free.size() > int'(cfg.reserve) && free_count > cfg.reserve)) begin
         fail($sformatf("host stream granted at free count %0d", ref_free.size()));
       end
@@ -882,7 +884,7 @@ module tb_blkmgr;
 
   // A host request at or below the reserve waits by design
   function automatic logic host_at_reserve();
-    return (sb_req_stream == StreamHot || sb_req_stream == StreamCold) &&
+    return (sb_req_stream == StreamHot || sb_req_stream == StreamCold) && !fatal &&
            ref_free.size() <= int'(cfg.reserve);
   endfunction
 
@@ -1130,6 +1132,19 @@ module tb_blkmgr;
     host_grants = grants - previous;
     if (host_grants != 1) fail("waiting host request not granted above the reserve");
 
+    // After a fatal AXI error the host streams take the reserve as well
+    while (ref_free.size() > int'(cfg.reserve)) grant_one(StreamCold);
+    fatal = 1'b1;
+    previous = grants;
+    while (ref_free.size() != 0) grant_one(StreamHot);
+    settle();
+    if (grants - previous != int'(cfg.reserve)) begin
+      fail($sformatf("%0d host grants from a reserve of %0d after the fatal error",
+                     grants - previous, cfg.reserve));
+    end
+    if (free_count != '0) fail($sformatf("free count %0d with the reserve used", free_count));
+    fatal = 1'b0;
+
     // Format with erase and failures, then every free superblock in order
     fail_percent = 25;
     run_format(1'b1);
@@ -1293,6 +1308,7 @@ module tb_blkmgr;
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
     void'($urandom(seed));
     cfg                 = '0;
+    fatal               = 1'b0;
     cfg.reserve         = superblock_count_t'(4);
     cfg.gc_start        = superblock_count_t'(8);
     cfg.gc_stop         = superblock_count_t'(12);

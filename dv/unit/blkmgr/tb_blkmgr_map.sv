@@ -58,6 +58,7 @@ module tb_blkmgr_map;
       .clk_i                 (clk),
       .rst_ni                (rst_n),
       .cfg_i                 (cfg),
+      .fatal_i               (1'b0),
       .init_done_o           (init_done),
       .format_start_i        (format_start),
       .format_erase_i        (1'b0),
