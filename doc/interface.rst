@@ -211,10 +211,12 @@ is sent only after every unit's data has been delivered to the host's read
 buffer. No data is delivered for a unit that is uncorrectable or lost.
 
 Internal error is the status of a command that needs a map entry the block
-could not read or write after a fatal AXI error (see "AXI4 master (/D)").
-It takes precedence over every other status, and ``lpn`` is the lowest LPN
-of the command whose map entry could not be read or written. No data is
-delivered for such a unit. Internal error never occurs in /C.
+could not read or write after a fatal AXI error, or of a write with a unit
+that found no free superblock after it (see "AXI4 master (/D)"). It takes
+precedence over every other status, and ``lpn`` is the lowest LPN of the
+command whose map entry could not be read or written or whose unit was not
+placed. No data is delivered for such a unit. Internal error never occurs in
+/C.
 
 Buffer ports
 ------------
@@ -570,20 +572,32 @@ Fatal error. At the fatal response the block does the following:
   says.
 * GC takes no new victim and the credit pacing is cleared, so writes
   already accepted are not held by pacing.
+* The host streams may also take the superblocks of the reserve, because GC
+  will never free one again.
 
 Commands already accepted that need no failed line complete afterwards with
-their normal status. A later map operation that misses on a line whose
-read has failed completes its command with internal error instead of
-sending the read again. Other map operations on a failed line (GC checks
-and swaps, the compare-and-swaps of a re-issue after a program fail and
-``MAP_*`` accesses) are not applied, so a ``MAP_*`` access leaves
-0xFFFFFFFE in ``MAP_DATA`` with ``APPLIED`` 0. Every accepted command gets
-its completion and no read returns wrong data. A request on another line can fail later as
-well, each with its own count and its own record of kind 8. Only a reset
-recovers the block. A quiesce or a format needs every dirty line written
-back and never finishes while a failed copy is pinned, and a quiesce also
-needs GC without a victim, so it never finishes while GC holds the victim
-it kept at the fatal error.
+their normal status, except the writes that find no free superblock (below).
+A later map operation that misses on a line whose read has failed completes
+its command with internal error instead of sending the read again. Other map
+operations on a failed line (GC checks and swaps, the compare-and-swaps of a
+re-issue after a program fail and ``MAP_*`` accesses) are not applied, so a
+``MAP_*`` access leaves 0xFFFFFFFE in ``MAP_DATA`` with ``APPLIED`` 0. Every
+accepted command gets its completion and no read returns wrong data. A
+request on another line can fail later as well, each with its own count and
+its own record of kind 8. Only a reset recovers the block. A quiesce or a
+format needs every dirty line written back and never finishes while a failed
+copy is pinned, and a quiesce also needs GC without a victim, so it never
+finishes while GC holds the victim it kept at the fatal error.
+
+Writes accepted before or at the fatal error are placed while free
+superblocks last. A host write unit whose stream needs a new superblock when
+none is free is not placed. Its buffer handle is released as for a completed
+write, and its command completes with internal error. Such a write may have
+some or none of its units on NAND, and reads of its LPNs are not defined.
+For example, if only the 4 superblocks of the reserve are free at the fatal
+error and far more write units wait than fit in them, the host streams fill
+those 4 superblocks, each write whose units all went in completes ok, and
+every other write completes with internal error.
 
 Map in NAND (/C)
 ----------------
@@ -785,7 +799,8 @@ operation of its own. Bits not listed read 0.
      - ``RESERVE``
      - RW
      - 4
-     - [15:0] free superblocks kept from the host streams, clamped
+     - [15:0] free superblocks kept from the host streams until a fatal
+       AXI error, clamped
      - None
    * - 0x02C
      - ``PAD_TIMEOUT``

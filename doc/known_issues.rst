@@ -405,11 +405,14 @@ Known weaknesses
        buffer, so a quiesce or a format started after it never finishes.
        Only a reset recovers the block, as the interface specification
        states.
-   * - Free space after a fatal AXI error
-     - GC stops at the fatal error, so writes already accepted are placed
-       only while free superblocks above the reserve last. A block that is
-       at the reserve with many writes accepted could hold them for good.
-       No test has shown this.
+   * - Program fail after a fatal AXI error
+     - After the fatal error a host write unit that finds no free
+       superblock completes with internal error, but the GC stream still
+       waits for one. A program that fails then has its units re-issued
+       through the GC stream, and once no superblock is free that re-issue
+       waits for good, its superblock never closes and a flush waiting on
+       its host units never completes. No test fails a program after the
+       fatal error.
    * - Newer copy linked at an error response
      - A newer copy of a line that is linked in the same cycle as the error
        response of the older copy waits behind the older copy's retry

@@ -87,6 +87,18 @@ belong to it. GC goes first when several streams wait. The block manager
 decides when a host stream may have one, the allocator just waits. The GC
 and map streams may take the reserve.
 
+After a fatal AXI error (``fatal_i``) GC frees no superblock again, so the
+host streams may take the reserve as well. A host stream that has no
+superblock and no request while no superblock is free is then flagged on
+``host_drop_o``. Its next unit is not offered to the allocator. The core's
+drop stage (``aqf_core_fatal_drop``) takes it from the intake, releases its
+handle on a buffer command port of its own and answers it on the intake's
+write response port as a map update with ``failed`` set, so its command
+completes with internal error. The map engine's answers go first on that
+port. No read can name such a handle, because the unit has no map entry and
+no slot, and the hazard table holds reads of its LPNs until the write has
+completed, so the release needs no ordering against copies.
+
 The grant gives the superblock and its retired-block mask (bit
 ``die * Planes + plane``). A good block is one whose bit is clear. A die with
 no good block is skipped.
@@ -782,6 +794,12 @@ request's ``ctx`` carries the pool slot above {stream, die, ring slot}.
      - in
      - High while no host read of the epoch before the last flip is
        between the map request and the pending lookup answer
+   * - ``fatal_i``
+     - in
+     - High from the fatal AXI error until reset
+   * - ``host_drop_o``
+     - out
+     - Per stream, high for a host stream whose next unit must be dropped
 
 Map stream
 ----------

@@ -123,7 +123,9 @@ the change queue one cycle.
 A superblock request is granted from the head of the free FIFO. Host streams
 (``StreamHot``, ``StreamCold``) are granted only while ``free_count_o`` is
 greater than ``cfg_i.reserve``, the GC and map streams whenever the FIFO is
-not empty. A request waits and is never refused. The grant carries the
+not empty. Once ``fatal_i`` is high (a fatal AXI error) the host streams are
+also granted whenever the FIFO is not empty, because GC frees no superblock
+after it. A request waits and is never refused. The grant carries the
 superblock, its retired mask and the requesting stream, and the superblock
 becomes ``SbOpen``. One grant is outstanding at a time. ``free_count_o`` is
 the FIFO's count and drops in the cycle the request is taken.
@@ -329,7 +331,8 @@ free count, the erase range, ``formatted_o`` and ``closed_any_o``. It also
 checks that ``formatted_o`` stays low while a format runs. ``unit_blkmgr_directed`` covers table loads
 before format, format with and without erase, greedy and wear victims, a
 refused erase, back-to-back changes to one superblock, the reserve rule with
-a waiting host request, and a reset in mid-traffic with an access in the
+a waiting host request, the whole reserve granted to a host stream while
+``fatal_i`` is high, and a reset in mid-traffic with an access in the
 first cycle after the sweep. ``unit_blkmgr_random`` runs twelve phases of
 random traffic with a reset in the middle. ``unit_blkmgr_back_to_back``
 issues operations one a cycle on one superblock and on two neighbours that

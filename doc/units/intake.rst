@@ -277,7 +277,9 @@ Unit completions come from ``unit_done`` (reads), ``wr_rsp`` (writes) and
 reset. For a read we keep the worst status so far and the lowest unit index
 that has it. A read unit can also complete with ``UnitInternalError``, and a
 write or trim result can come back with ``failed`` set, when its map entry
-could not be read after a fatal AXI error. Internal error ranks above every
+could not be read after a fatal AXI error. The core also answers a write
+unit with ``failed`` set when it finds no free superblock after a fatal
+error (see the allocator's document). Internal error ranks above every
 other status.
 
 .. list-table::
