@@ -528,3 +528,21 @@ after the design was complete. Where a case is still open the row says why.
        ``unit_alloc_cpl`` stopped at its seed 9.
      - ``unit_alloc_cpl`` passes at seed 9 and stops on seeds 1 and 3 to 8
        of 1 to 9, as before.
+   * - AX1
+     - /D: GC is collecting with the free count near the reserve when a map
+       line fails for good. GC frees no superblock again, the host streams
+       stop at the reserve, and the writes accepted before the fatal error
+       that need a new superblock never complete.
+     - critical
+     - From the fatal error on the host streams may take the reserve. A
+       host write unit whose stream needs a superblock when none is free is
+       not placed: its handle is released and its command completes with
+       internal error.
+     - ``unit_blkmgr_directed`` (a host stream is granted the whole reserve
+       after the fatal error, and waits at the reserve without the fix) and
+       ``small.edge_axi_fatal_full``. On seed 2 it passes: 182 commands in
+       flight at the fatal error all complete within 47,000 cycles, 114 of
+       them with internal error, the free count ends at 0 and no write
+       handle is held. Seed 1 completes all 250 in the same way (182 with
+       internal error) but fails its own check that a write was still
+       queued at the port (listed in the known issues).

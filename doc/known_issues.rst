@@ -419,6 +419,15 @@ Known weaknesses
        instead of taking it over. The line is then written twice, in order,
        which is correct. If that response is the fatal one, the newer copy
        waits for good and the line takes a second buffer entry.
+   * - ``small.edge_axi_fatal_full.1``
+     - The test fails its own check that a write was still queued at the
+       host port at the fatal error. With 256 tags the port had accepted
+       all 250 writes and the read before ``STATUS.FATAL`` was seen (cycle
+       1,414,335, free count 5). Every check of the behaviour passed: the
+       250 commands in flight all completed by cycle 1,456,551, 182 of them
+       with internal error and none with another status, no write handle
+       was held and the free count ended at 0. Seed 2 reaches the case (68
+       writes queued) and passes.
    * - ``small.edge_axi_fatal.1``
      - The test expects GC to finish the victim it was collecting at the
        fatal error and a quiesce to end afterwards, and then checks the map
