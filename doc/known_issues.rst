@@ -417,17 +417,29 @@ Known weaknesses
        buffer, so a quiesce or a format started after it never finishes.
        Only a reset recovers the block, as the interface specification
        states.
-   * - Free space after a fatal AXI error
-     - GC stops at the fatal error, so writes already accepted are placed
-       only while free superblocks above the reserve last. A block that is
-       at the reserve with many writes accepted could hold them for good.
-       No test has shown this.
+   * - Program fail after a fatal AXI error
+     - After the fatal error a host write unit that finds no free
+       superblock completes with internal error, but the GC stream still
+       waits for one. A program that fails then has its units re-issued
+       through the GC stream, and once no superblock is free that re-issue
+       waits for good, its superblock never closes and a flush waiting on
+       its host units never completes. No test fails a program after the
+       fatal error.
    * - Newer copy linked at an error response
      - A newer copy of a line that is linked in the same cycle as the error
        response of the older copy waits behind the older copy's retry
        instead of taking it over. The line is then written twice, in order,
        which is correct. If that response is the fatal one, the newer copy
        waits for good and the line takes a second buffer entry.
+   * - ``small.edge_axi_fatal_full.1``
+     - The test fails its own check that a write was still queued at the
+       host port at the fatal error. With 256 tags the port had accepted
+       all 250 writes and the read before ``STATUS.FATAL`` was seen (cycle
+       1,414,335, free count 5). Every check of the behaviour passed: the
+       250 commands in flight all completed by cycle 1,456,551, 182 of them
+       with internal error and none with another status, no write handle
+       was held and the free count ended at 0. Seed 2 reaches the case (68
+       writes queued) and passes.
    * - ``small.edge_axi_fatal.1``
      - The test expects GC to finish the victim it was collecting at the
        fatal error and a quiesce to end afterwards, and then checks the map
