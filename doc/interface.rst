@@ -960,7 +960,8 @@ operation of its own. Bits not listed read 0.
      - RO
      - 0
      - Credit balance of the pacing [31:0], two's complement
-     - None
+     - None. A read also captures the balance [63:32] in the same cycle for
+       ``GC_CREDIT_HI``.
    * - 0x0B0
      - ``GC_LOST_UNITS``
      - RO
@@ -972,8 +973,9 @@ operation of its own. Bits not listed read 0.
      - ``GC_CREDIT_HI``
      - RO
      - 0
-     - Credit balance [63:32]
-     - As ``HOST_UNITS_HI``
+     - Credit balance [63:32] captured by the last read of ``GC_CREDIT_LO``
+     - None. The balance can cross zero between two reads, so firmware
+       reads LO and then HI, and the pair is one value the balance had.
    * - 0x0B8
      - ``WA_CTRL``
      - W1S

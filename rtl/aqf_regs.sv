@@ -119,6 +119,8 @@ module aqf_regs
   logic [       31:0] gc_lost_count;
   logic [       63:0] host_units;
   logic [       63:0] nand_units;
+  logic [       31:0] credit_hi_q;
+  logic               credit_lo_read;
   logic [       31:0] stream_units        [Streams];
   logic [IrqBits-1:0] irq_status_q;
   logic [IrqBits-1:0] irq_mask_q;
@@ -273,7 +275,7 @@ module aqf_regs
       AddrGcVictimValid:       read_value = 32'(gc_victim_valid_i);
       AddrGcVictimUnits:       read_value = 32'(gc_victim_units_i);
       AddrGcCredit:            read_value = gc_credit_i[31:0];
-      AddrGcCreditHi:          read_value = gc_credit_i[63:32];
+      AddrGcCreditHi:          read_value = credit_hi_q;
       AddrGcLostUnits:         read_value = gc_lost_count;
       AddrWaCtrl: begin
         read_value[0] = wa_busy;
@@ -390,6 +392,18 @@ module aqf_regs
       prdata_q   <= '0;
     end
   end
+
+  // The balance can cross zero between two transfers, so a read of the low
+  // half takes the high half in the same cycle and the high half reads that
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_hi_q <= '0;
+    end else if (credit_lo_read) begin
+      credit_hi_q <= gc_credit_i[63:32];
+    end
+  end
+
+  assign credit_lo_read = decode && !pwrite_i && (paddr_i == AddrGcCredit);
 
   // Configuration read-back
   always_comb begin

@@ -102,6 +102,7 @@
 #define AQF_REG_GC_STATUS           0x0A0u
 #define AQF_REG_GC_VICTIM_VALID     0x0A4u
 #define AQF_REG_GC_VICTIM_UNITS     0x0A8u
+/* Read GC_CREDIT_LO first: it captures the upper half that GC_CREDIT_HI returns */
 #define AQF_REG_GC_CREDIT_LO        0x0ACu
 #define AQF_REG_GC_LOST_UNITS       0x0B0u
 #define AQF_REG_GC_CREDIT_HI        0x0B4u

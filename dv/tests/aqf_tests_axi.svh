@@ -396,12 +396,9 @@ endtask
 task automatic axi_read_credit(output longint balance);
   logic [31:0] low;
   logic [31:0] high;
-  logic [31:0] again;
-  do begin
-    apb_read_value(AxiRegCreditHi, high);
-    apb_read_value(AxiRegCreditLo, low);
-    apb_read_value(AxiRegCreditHi, again);
-  end while (again != high);
+  // LO captures the high half that HI then returns
+  apb_read_value(AxiRegCreditLo, low);
+  apb_read_value(AxiRegCreditHi, high);
   balance = longint'({high, low});
 endtask
 

@@ -6,16 +6,13 @@ localparam logic [11:0] RecRegCreditHi = 12'h0B4;
 localparam int RecSpan = 6000;
 localparam longint RecGapLimit = 200000;
 
-// Signed credit balance, read until the high word is stable
+// Signed credit balance
 task automatic rec_read_credit(output longint balance);
   logic [31:0] low;
   logic [31:0] high;
-  logic [31:0] again;
-  do begin
-    apb_read_value(RecRegCreditHi, high);
-    apb_read_value(RecRegCreditLo, low);
-    apb_read_value(RecRegCreditHi, again);
-  end while (again != high);
+  // LO captures the high half that HI then returns
+  apb_read_value(RecRegCreditLo, low);
+  apb_read_value(RecRegCreditHi, high);
   balance = longint'({high, low});
 endtask
 

@@ -714,7 +714,6 @@ task automatic regs_credit_round(int round, longint lpn_count, bit with_writes,
   logic [31:0] units;
   logic [31:0] credit_low;
   logic [31:0] credit_high;
-  logic [31:0] credit_check;
   int polls = 0;
   int waited = 0;
   int samples = 0;
@@ -779,16 +778,9 @@ task automatic regs_credit_round(int round, longint lpn_count, bit with_writes,
       for (int i = 0; i < 4; i++) send_op(aqf_pkg::HostWrite, 64 * i, i + 1);
     regs_read(RegStreamUnits + 12'h8, gc_before, 1'b0, "STREAM_UNITS_GC");
     regs_read(RegHostUnitsLo, host_before, 1'b0, "HOST_UNITS_LO");
-    // HI, LO, HI again until HI holds, as the register table asks of firmware
+    // LO, then HI, which returns the half captured with LO
+    regs_read(RegsGcCreditLo, credit_low, 1'b0, "GC_CREDIT_LO");
     regs_read(RegsGcCreditHi, credit_high, 1'b0, "GC_CREDIT_HI");
-    for (int attempt = 0; attempt < 8; attempt++) begin
-      regs_read(RegsGcCreditLo, credit_low, 1'b0, "GC_CREDIT_LO");
-      regs_read(RegsGcCreditHi, credit_check, 1'b0, "GC_CREDIT_HI");
-      if (credit_check == credit_high) break;
-      credit_high = credit_check;
-    end
-    if (credit_check != credit_high)
-      error($sformatf("credit round %0d: GC_CREDIT_HI changed on eight reads in a row", round));
     regs_read(RegStreamUnits + 12'h8, gc_after, 1'b0, "STREAM_UNITS_GC");
     regs_read(RegHostUnitsLo, host_after, 1'b0, "HOST_UNITS_LO");
     regs_read(RegsGcVictimValid, valid_now, 1'b0, "GC_VICTIM_VALID");
