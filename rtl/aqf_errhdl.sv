@@ -89,6 +89,7 @@ module aqf_errhdl
     output die_t        scrub_die_o,
     output plane_mask_t scrub_planes_o,
     output handle_t     scrub_handles_o   [Planes][SummaryHandles],
+    output page_t       scrub_pages_o     [Planes],
     input  logic        scrub_done_i,
 
     // Retire to the block manager
@@ -186,7 +187,9 @@ module aqf_errhdl
   plane_mask_t                    have_q            [BlockSlots];
   // Failed planes with passed programs below the failed word line
   plane_mask_t                    passed_q          [BlockSlots];
-  handle_t                        handles_q         [BlockSlots] [Planes][SummaryHandles];
+  handle_t                        handles_q         [BlockSlots] [Planes] [SummaryHandles];
+  // First page of the lowest failed word line of each failed plane
+  page_t                          fail_pages_q      [BlockSlots] [Planes];
 
   // Fail stage
   fail_state_e                    fail_state_q;
@@ -470,6 +473,7 @@ module aqf_errhdl
   assign scrub_die_o = die_q[block];
   assign scrub_planes_o = have_q[block];
   assign scrub_handles_o = handles_q[block];
+  assign scrub_pages_o = fail_pages_q[block];
 
   assign retire_valid_o = (block_state_q == BlockRetire);
   assign retire_o = '{
@@ -477,6 +481,16 @@ module aqf_errhdl
           die: die_q[block],
           planes: planes_q[block]
       };
+
+  // A fail lower on a plane that already failed moves its scrub limit down
+  plane_mask_t page_lower;
+
+  always_comb begin
+    for (int unsigned plane = 0; plane < Planes; plane++) begin
+      page_lower[plane] = !planes_q[match_entry][plane] ||
+                          (fail_page_i < fail_pages_q[match_entry][plane]);
+    end
+  end
 
   // Table updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -492,6 +506,7 @@ module aqf_errhdl
         have_q[e]       <= '0;
         passed_q[e]     <= '0;
         for (int unsigned plane = 0; plane < Planes; plane++) begin
+          fail_pages_q[e][plane] <= '0;
           for (int unsigned index = 0; index < SummaryHandles; index++) begin
             handles_q[e][plane][index] <= '0;
           end
@@ -505,6 +520,11 @@ module aqf_errhdl
           if (fail_above_first) begin
             passed_q[match_entry] <= passed_q[match_entry] | fail_planes_i;
           end
+          for (int unsigned plane = 0; plane < Planes; plane++) begin
+            if (fail_planes_i[plane] && page_lower[plane]) begin
+              fail_pages_q[match_entry][plane] <= fail_page_i;
+            end
+          end
         end else begin
           passed_q[free_entry]     <= fail_above_first ? fail_planes_i : '0;
           valid_q[free_entry]      <= 1'b1;
@@ -515,6 +535,9 @@ module aqf_errhdl
           superblock_q[free_entry] <= fail_superblock_i;
           planes_q[free_entry]     <= fail_planes_i;
           have_q[free_entry]       <= '0;
+          for (int unsigned plane = 0; plane < Planes; plane++) begin
+            fail_pages_q[free_entry][plane] <= fail_page_i;
+          end
         end
       end
 

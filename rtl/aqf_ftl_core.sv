@@ -354,6 +354,7 @@ module aqf_ftl_core
   die_t          scrub_die;
   plane_mask_t   scrub_planes;
   handle_t       scrub_handles         [Planes][SummaryHandles];
+  page_t         scrub_pages           [Planes];
   logic          scrub_done;
   logic          alloc_closed_valid;
   logic          alloc_closed_ready;
@@ -1084,6 +1085,7 @@ module aqf_ftl_core
       .scrub_die_i         (scrub_die),
       .scrub_planes_i      (scrub_planes),
       .scrub_handles_i     (scrub_handles),
+      .scrub_pages_i       (scrub_pages),
       .scrub_done_o        (scrub_done)
   );
 
@@ -1147,6 +1149,7 @@ module aqf_ftl_core
       .scrub_die_o         (scrub_die),
       .scrub_planes_o      (scrub_planes),
       .scrub_handles_o     (scrub_handles),
+      .scrub_pages_o       (scrub_pages),
       .scrub_done_i        (scrub_done),
       .retire_valid_o      (retire_valid),
       .retire_ready_i      (retire_ready),

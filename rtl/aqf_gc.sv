@@ -106,6 +106,7 @@ module aqf_gc
     input  die_t        scrub_die_i,
     input  plane_mask_t scrub_planes_i,
     input  handle_t     scrub_handles_i   [Planes][SummaryHandles],
+    input  page_t       scrub_pages_i     [Planes],
     output logic        scrub_done_o,
 
     // Read fence
@@ -232,6 +233,7 @@ module aqf_gc
       .scrub_die_i       (scrub_die_i),
       .scrub_planes_i    (scrub_planes_i),
       .scrub_handles_i   (scrub_handles_i),
+      .scrub_pages_i     (scrub_pages_i),
       .scrub_done_o      (scrub_done_o),
       .slots_empty_i     (scrub_slots_empty && map_scrub_idle),
       .scrubbing_o       (scrubbing),
@@ -319,6 +321,7 @@ module aqf_gc
       .start_i        (walk_start),
       .scrub_i        (1'b0),
       .scrub_handles_i(scrub_handles_i),
+      .scrub_pages_i  ('{default: '0}),
       .victim_sb_i    (victim_i.superblock),
       .retired_i      (victim_i.retired),
       .done_o         (walk_done),

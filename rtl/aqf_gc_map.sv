@@ -196,6 +196,7 @@ module aqf_gc_map
         .start_i        (walk_start),
         .scrub_i        (1'b0),
         .scrub_handles_i('{default: '0}),
+        .scrub_pages_i  ('{default: '0}),
         .victim_sb_i    (victim_i.superblock),
         .retired_i      (victim_i.retired),
         .done_o         (walk_done),

@@ -4,7 +4,9 @@
 // block in turn. Each entry costs one 32-byte word read, of which one lane is
 // kept. When a summary read is uncorrectable we hand out every unit position
 // of its range as a spare entry instead, whose LPN comes from the unit's own
-// spare after the relocation read.
+// spare after the relocation read. A scrub walks only the entries below the
+// first failed word line of each plane, because the allocator writes an
+// entry only when it places the unit and the rest of the handle is stale.
 
 `include "aqf_assert.svh"
 
@@ -21,6 +23,8 @@ module aqf_gc_walk
     input  logic        start_i,
     input  logic        scrub_i,
     input  handle_t     scrub_handles_i[Planes][SummaryHandles],
+    // First page of the first failed word line of each plane
+    input  page_t       scrub_pages_i  [Planes],
     input  superblock_t victim_sb_i,
     input  block_mask_t retired_i,
     output logic        done_o,
@@ -126,18 +130,20 @@ module aqf_gc_walk
   logic          scrub_q;
   superblock_t   victim_sb_q;
   handle_t       scrub_handles_q[Planes] [SummaryHandles];
+  entry_count_t  entry_limit_q  [Planes];
+  entry_count_t  fetch_end;
 
   // Summary units held
   ring_state_e   ring_state_q   [  Ring];
   handle_t       ring_handle_q  [  Ring];
   block_index_t  ring_block_q   [  Ring];
-  handle_index_t ring_unit_q    [  Ring];
   entry_count_t  ring_position_q[  Ring];
   ring_mask_t    ring_open_q;
   ring_mask_t    ring_free;
   ring_mask_t    ring_walk;
   ring_mask_t    ring_spent;
   logic          ring_full;
+  entry_count_t  ring_end_q     [  Ring];
   ring_index_t   fetch_index;
   logic          fetch_hold_q;
   ring_index_t   fetch_target_q;
@@ -176,6 +182,14 @@ module aqf_gc_walk
   assign fetch_skip = fetch_active_q && !block_good;
   assign cpl_index = ring_index_t'(sum_cpl_i.ctx);
 
+  // Walk end of the unit being fetched
+  always_comb begin
+    fetch_end = range_end(fetch_unit_q);
+    if (entry_limit_q[fetch_plane_q] < fetch_end) begin
+      fetch_end = entry_limit_q[fetch_plane_q];
+    end
+  end
+
   assign sum_req_valid_o = fetch_active_q && block_good && !ring_full && !scrub_q;
   assign sum_req_o = '{
           cls: ClassGcRead,
@@ -210,11 +224,16 @@ module aqf_gc_walk
       scrub_q        <= 1'b0;
       victim_sb_q    <= '0;
       for (int unsigned plane = 0; plane < Planes; plane++) begin
+        entry_limit_q[plane] <= '0;
         for (int unsigned index = 0; index < SummaryHandles; index++) begin
           scrub_handles_q[plane][index] <= '0;
         end
       end
     end else if (start_i) begin
+      for (int unsigned plane = 0; plane < Planes; plane++) begin
+        entry_limit_q[plane] <= scrub_i ?
+            entry_count_t'({scrub_pages_i[plane], UnitWidth'(0)}) : entry_count_t'(SummaryEntries);
+      end
       fetch_active_q  <= 1'b1;
       fetch_die_q     <= '0;
       fetch_plane_q   <= '0;
@@ -243,21 +262,20 @@ module aqf_gc_walk
   // Pick stage: a spent unit's release first, otherwise the next entry in
   // turn. Every item takes its place in the item queue here, so the word
   // data always has room when it comes back.
-  logic          cmd_valid_q;
-  buf_cmd_t      cmd_q;
-  logic          cmd_free;
-  logic          item_ready;
-  logic          release_pick;
-  logic          walk_pick;
-  ring_index_t   release_index;
-  ring_index_t   walk_index;
-  ring_index_t   cmd_index;
-  ring_index_t   turn_q;
-  entry_count_t  walk_position;
-  entry_count_t  next_position;
-  handle_index_t walk_unit;
-  logic          walk_read;
-  item_t         walk_item;
+  logic         cmd_valid_q;
+  buf_cmd_t     cmd_q;
+  logic         cmd_free;
+  logic         item_ready;
+  logic         release_pick;
+  logic         walk_pick;
+  ring_index_t  release_index;
+  ring_index_t  walk_index;
+  ring_index_t  cmd_index;
+  ring_index_t  turn_q;
+  entry_count_t walk_position;
+  entry_count_t next_position;
+  logic         walk_read;
+  item_t        walk_item;
 
   assign cmd_free = !cmd_valid_q || buf_cmd_ready_i;
   assign release_index = lowest(ring_spent);
@@ -266,7 +284,6 @@ module aqf_gc_walk
   assign release_pick = cmd_free && (ring_spent != '0);
   assign walk_pick = cmd_free && !release_pick && (ring_walk != '0) && item_ready;
   assign walk_position = ring_position_q[walk_index];
-  assign walk_unit = ring_unit_q[walk_index];
   assign next_position = walk_position + 1'b1;
   assign walk_read = ring_state_q[walk_index] == RingReady;
   assign walk_item = '{
@@ -312,7 +329,8 @@ module aqf_gc_walk
       if (fetch_issue) begin
         ring_state_q[fetch_index]    <= fetch_buffered ? RingReady : RingReading;
         ring_position_q[fetch_index] <= range_start(fetch_unit_q);
-        ring_open_q[fetch_index]     <= 1'b1;
+        // A scrub unit wholly past the limit is only released
+        ring_open_q[fetch_index]     <= range_start(fetch_unit_q) < fetch_end;
       end
       if (sum_cpl_valid_i) begin
         ring_state_q[cpl_index] <= (sum_cpl_i.status == FlashPass) ? RingReady : RingBad;
@@ -322,7 +340,7 @@ module aqf_gc_walk
       end
       if (walk_pick) begin
         ring_position_q[walk_index] <= next_position;
-        ring_open_q[walk_index]     <= next_position != range_end(walk_unit);
+        ring_open_q[walk_index]     <= next_position != ring_end_q[walk_index];
       end
     end
   end
@@ -332,7 +350,7 @@ module aqf_gc_walk
       ring_handle_q[fetch_index] <= fetch_buffered ?
           scrub_handles_q[fetch_plane_q][fetch_unit_q] : sum_handle_i;
       ring_block_q[fetch_index] <= fetch_block;
-      ring_unit_q[fetch_index] <= fetch_unit_q;
+      ring_end_q[fetch_index] <= fetch_end;
     end
   end
 
@@ -441,6 +459,8 @@ module aqf_gc_walk
               clk_i, rst_ni)
   `AQF_ASSERT(gc_walk_fetch_free, fetch_issue |-> ring_free[fetch_index], clk_i, rst_ni)
   `AQF_ASSERT(gc_walk_start_idle, start_i |-> done_o, clk_i, rst_ni)
+  `AQF_ASSERT(gc_walk_within_end, walk_pick |-> (walk_position < ring_end_q[walk_index]), clk_i,
+              rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_walk_sum_req, sum_req_valid_o, sum_req_ready_i, sum_req_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_walk_buf_cmd, buf_cmd_valid_o, buf_cmd_ready_i, buf_cmd_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_walk_entry, entry_valid_o, entry_ready_i, entry_o, clk_i, rst_ni)

@@ -69,10 +69,15 @@ stage is not working on:
    that is still queued behind other fails keeps the block from going quiet
    until it has been taken and joined.
 #. Scrub. The planes whose summary handles are held are handed to GC as a
-   scrub job (superblock, die, planes, summary handles). GC runs it between
-   victims: it walks the entries, checks each against the map and relocates
-   the live ones, then releases the summary handles. A unit whose program
-   was re-issued or taken over now maps elsewhere, so the walk finds it dead
+   scrub job (superblock, die, planes, summary handles, and the first page
+   of the lowest failed word line of each plane). GC walks the entries of
+   the word lines below that page, checks each against the map and
+   relocates the live ones, then releases the summary handles. The
+   allocator writes an entry only when it places the unit, so the entries
+   from the failed word line on can hold anything the handle held before.
+   The units of the failed word line and of the programs taken over are
+   re-issued instead. A unit of a lower word line whose program was
+   re-issued or taken over now maps elsewhere, so the walk finds it dead
    and only units of programs that passed are moved. For a map block GC
    checks translation pages against the directory instead and loads the
    live ones dirty in the map engine.
@@ -109,7 +114,9 @@ handles for the block, but the summary program does. The takeover keeps
 those beats out of the summary program's release and hands them over, and
 GC scrubs word lines 0 and 1 of plane 0 from them. Word lines 2 and 3 of
 plane 0 are re-issued (the failed program by the re-issue, the other by the
-takeover) and are dead in the map when the scrub walks them.
+takeover), and the scrub stops at page 6, the first page of word line 2.
+A fail of the same plane on a lower word line that is taken later moves
+that page down.
 
 Takeover interface
 ------------------
@@ -346,6 +353,7 @@ block manager's erase result is observed where GC takes it.
        .scrub_die_o         (scrub_die),
        .scrub_planes_o      (scrub_planes),
        .scrub_handles_o     (scrub_handles),
+       .scrub_pages_o       (scrub_pages),
        .scrub_done_i        (scrub_done),
        .retire_valid_o      (retire_valid),
        .retire_ready_i      (retire_ready),

@@ -71,6 +71,7 @@ module tb_errhdl;
   die_t                 scrub_die;
   plane_mask_t          scrub_planes;
   handle_t              scrub_handles      [Planes][SummaryHandles];
+  page_t                scrub_pages        [Planes];
   logic                 scrub_done;
   logic                 retire_valid;
   logic                 retire_ready;
@@ -152,6 +153,7 @@ module tb_errhdl;
       .scrub_die_o         (scrub_die),
       .scrub_planes_o      (scrub_planes),
       .scrub_handles_o     (scrub_handles),
+      .scrub_pages_o       (scrub_pages),
       .scrub_done_i        (scrub_done),
       .retire_valid_o      (retire_valid),
       .retire_ready_i      (retire_ready),
@@ -209,6 +211,7 @@ module tb_errhdl;
     plane_mask_t planes;
     plane_mask_t have;
     handle_t     handles  [Planes][SummaryHandles];
+    page_t       pages    [Planes];
     int          busy_until;
     bit          scrubbed;
     bit          retired;
@@ -273,6 +276,12 @@ module tb_errhdl;
         fresh.retired = 0;
         blocks.push_back(fresh);
         b = blocks.size() - 1;
+      end
+      for (int p = 0; p < Planes; p++) begin
+        if (!fails[f].planes[p]) continue;
+        // the lowest failed word line of a plane bounds its scrub
+        if (!blocks[b].planes[p] || (page_t'(3 * f) < blocks[b].pages[p]))
+          blocks[b].pages[p] = page_t'(3 * f);
       end
       blocks[b].planes |= fails[f].planes;
       for (int p = 0; p < Planes; p++) begin
@@ -340,6 +349,10 @@ module tb_errhdl;
           check(scrub_planes == blocks[b].have, $sformatf("scrub planes %b, expected %b",
                                                           scrub_planes, blocks[b].have));
           for (int p = 0; p < Planes; p++) begin
+            if (blocks[b].have[p])
+              check(scrub_pages[p] == blocks[b].pages[p], $sformatf(
+                    "scrub page of plane %0d: %0d, expected %0d", p, scrub_pages[p],
+                    blocks[b].pages[p]));
             for (int i = 0; i < SummaryHandles; i++) begin
               if (blocks[b].have[p])
                 check(scrub_handles[p][i] == blocks[b].handles[p][i], $sformatf(

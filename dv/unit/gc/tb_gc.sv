@@ -83,6 +83,7 @@ module tb_gc;
   die_t                                     scrub_die;
   plane_mask_t                              scrub_planes;
   handle_t                                  scrub_handles        [Planes][SummaryHandles];
+  page_t                                    scrub_pages          [Planes];
   logic                                     scrub_done;
 
   aqf_gc u_dut (
@@ -165,6 +166,7 @@ module tb_gc;
       .scrub_die_i         (scrub_die),
       .scrub_planes_i      (scrub_planes),
       .scrub_handles_i     (scrub_handles),
+      .scrub_pages_i       (scrub_pages),
       .scrub_done_o        (scrub_done),
       .gc_active_o         (gc_active),
       .victim_valid_count_o(victim_valid_count),
@@ -327,6 +329,8 @@ module tb_gc;
   bit handle_scrub[int];  // summary handle lent by the allocator for a scrub
   int next_handle;
   int scrub_handle_next;
+  int scrub_limit[Planes];  // entries of each scrubbed plane the allocator wrote
+  int scrub_fail_pages[Planes] = '{default: SummaryPage};
 
   // Owned-handle shares of the interface specification, counted from the
   // handle states: summaries in the walker, GC data from its relocation or
@@ -709,6 +713,8 @@ module tb_gc;
           end
         end else if (kind != 0) begin
           error("lookup with a lost context");
+        end else if (lpn >= int'(LogicalUnits)) begin
+          error($sformatf("check of LPN %0d, past the logical space", lpn));
         end else if (!(slot_use.exists(slot) && slot_use[slot] == 2)) begin
           slot_take(slot, "check", lpn_owner.exists(lpn) ? lpn_owner[lpn] : -1);
         end
@@ -822,6 +828,10 @@ module tb_gc;
         int sb = handle_sb.exists(h) ? handle_sb[h] : 0;
         if (!handle_state.exists(h) || (handle_state[h] != 2) || (handle_pua[h] >= 0)) begin
           error("word read of a handle without a summary");
+        end
+        if (handle_scrub.exists(h) && (int'(buf_cmd.word) * 8 >= scrub_limit[block % Planes])) begin
+          error($sformatf("scrub read of summary word %0d of plane %0d, past its %0d written entries",
+                          buf_cmd.word, block % Planes, scrub_limit[block % Planes]));
         end
         if (buf_cmd.ctx[BufCtxWidth-1-:2] != BufOwnerGc) error("buffer read context not GC");
         p.rsp = '0;
@@ -1213,6 +1223,7 @@ module tb_gc;
     scrub_die        <= '0;
     scrub_planes     <= '0;
     scrub_handles    <= '{default: '0};
+    scrub_pages      <= '{default: '0};
   endtask
 
   function automatic victim_plan_t plan(int sb, int live_pct);
@@ -1230,7 +1241,11 @@ module tb_gc;
   endfunction
 
   // Lay out one die of a superblock and offer it as a scrub with its
-  // summaries in lent handles
+  // summaries in lent handles. Each plane failed at the word line that
+  // starts at its page in scrub_fail_pages, SummaryPage for a failed summary
+  // program. Entries from there on were never written by the allocator, so
+  // they hold stale LPNs past the logical space, and their units are no
+  // longer live because the error handler wrote them again elsewhere.
   task automatic start_scrub(int sb, int die, int live_pct, int ucor_pct = 0);
     victim_plan_t p = plan(sb, live_pct);
     p.ucor_pct = ucor_pct;
@@ -1239,6 +1254,21 @@ module tb_gc;
     void'(build_victim(p));
     p.built = 1'b1;
     scrub_plan = p;
+    for (int plane = 0; plane < Planes; plane++) begin
+      scrub_limit[plane] = scrub_fail_pages[plane] * 4;
+      scrub_pages[plane] <= page_t'(scrub_fail_pages[plane]);
+      for (int e = scrub_limit[plane]; e < BlockEntries; e++) begin
+        int pua = make_pua(sb, e / 4, die, plane, e % 4);
+        host_lpn_t lpn = summary_lpn[pua];
+        if ((lpn != PadLpn) && (map_get(int'(lpn)) == map_entry_t'(pua))) begin
+          int target = new_target();
+          map_m[int'(lpn)] = map_entry_t'(target);
+          host_final[int'(lpn)] = target;
+        end
+        summary_lpn[pua] = host_lpn_t'(LogicalUnits + longint'($urandom_range(0, 1 << 20)));
+        read_ucor[pua] = 1'b0;
+      end
+    end
     for (int plane = 0; plane < Planes; plane++) begin
       for (int index = 0; index < SummaryHandles; index++) begin
         int h = scrub_handle_next++;
@@ -1500,6 +1530,23 @@ module tb_gc;
         if (scrub_lost_in_sweep == 0) error("no lost record of the scrub during the map sweep");
       end
       sweep_overwrite_pct = 5;
+
+      // Blocks that failed on inner word lines, and one on word line 0 whose
+      // scrub has nothing to walk and only releases its summary handles
+      $display("phase: scrub below the failed word lines");
+      begin
+        int scrubs_before;
+        scrubs_before = scrubs_done;
+        scrub_fail_pages[0] = PagesPerWordline;
+        scrub_fail_pages[Planes-1] = 3 * PagesPerWordline;
+        start_scrub(19, 2, 80);
+        wait_scrubs(scrubs_before + 1, 100000, "scrub below word lines 1 and 3");
+        scrub_fail_pages[0] = 0;
+        scrub_fail_pages[Planes-1] = 2 * PagesPerWordline;
+        start_scrub(20, 0, 90);
+        wait_scrubs(scrubs_before + 2, 100000, "scrub below word lines 0 and 2");
+        scrub_fail_pages = '{default: SummaryPage};
+      end
 
       // Every unit valid, so a GC unit earns only the floor of U / 64 + 1 and
       // the host still places units while the victim is collected
