@@ -1294,7 +1294,9 @@ only when data it reads is gone.
      - Kind 2, with die, planes and superblock
    * - Uncorrectable host read (status 3)
      - The command completes uncorrectable with the lowest failing LPN.
-     - Kind 5, with die, superblock, page and LPN
+     - Kind 5, with the LPN and the die, superblock and page where its unit
+       was read. A unit whose map entry was already lost is not read, and
+       its record gives die, superblock and page 0.
    * - Uncorrectable GC read
      - The map entry is swapped from the victim PUA to lost, so later host
        reads of the LPN complete uncorrectable until the host writes it.

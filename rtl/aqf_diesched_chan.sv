@@ -150,6 +150,8 @@ module aqf_diesched_chan
         .fill_valid_i  (die_fill[k]),
         .fill_port_i   (rd_data_i.port),
         .fill_ctx_i    (rd_data_i.ctx),
+        .fill_block_i  (rd_data_i.block),
+        .fill_page_i   (rd_data_i.page),
         .event_i       (die_event[k]),
         .status_o      (die_status[k])
     );
@@ -472,7 +474,9 @@ module aqf_diesched_chan
           status: cpl_head.status,
           fail_planes: cpl_head.fail_planes,
           lpn: cpl_head.lpn,
-          seq: cpl_head.seq
+          seq: cpl_head.seq,
+          block: head_slot.block,
+          page: head_slot.page
       };
   assign cpl_head_pop = cpl_head_valid && (head_routed ? cpl_take_i : 1'b1);
 

@@ -25,6 +25,8 @@ module aqf_diesched_die
     input  logic        fill_valid_i,
     input  port_index_t fill_port_i,
     input  die_ctx_t    fill_ctx_i,
+    input  superblock_t fill_block_i,
+    input  page_t       fill_page_i,
     input  die_event_e  event_i,
     output die_status_t status_o
 );
@@ -115,9 +117,9 @@ module aqf_diesched_die
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= DieIdle;
-      op_q            <= '{id: '0, port: '0, cls: ClassHostRead, ctx: '0};
+      op_q            <= '{id: '0, port: '0, cls: ClassHostRead, ctx: '0, block: '0, page: '0};
       read_busy_q     <= 1'b0;
-      read_q          <= '{id: '0, port: '0, cls: ClassHostRead, ctx: '0};
+      read_q          <= '{id: '0, port: '0, cls: ClassHostRead, ctx: '0, block: '0, page: '0};
       suspend_count_q <= '0;
       hold_count_q    <= '0;
       op_idle_q       <= '0;
@@ -149,11 +151,15 @@ module aqf_diesched_die
 
       if (fill_valid_i) begin
         if (read_busy_q) begin
-          read_q.port <= fill_port_i;
-          read_q.ctx  <= fill_ctx_i;
+          read_q.port  <= fill_port_i;
+          read_q.ctx   <= fill_ctx_i;
+          read_q.block <= fill_block_i;
+          read_q.page  <= fill_page_i;
         end else begin
-          op_q.port <= fill_port_i;
-          op_q.ctx  <= fill_ctx_i;
+          op_q.port  <= fill_port_i;
+          op_q.ctx   <= fill_ctx_i;
+          op_q.block <= fill_block_i;
+          op_q.page  <= fill_page_i;
         end
       end
 

@@ -78,6 +78,8 @@ package aqf_diesched_pkg;
     port_index_t port;
     op_class_e   cls;
     die_ctx_t    ctx;
+    superblock_t block;
+    page_t       page;
   } slot_t;
 
   // What the channel needs to know of a die

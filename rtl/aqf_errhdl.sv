@@ -106,13 +106,14 @@ module aqf_errhdl
     output superblock_t closed_o,
 
     // Other error events, one-cycle pulses
-    input logic      erase_fail_valid_i,
-    input retire_t   erase_fail_i,
-    input logic      lost_valid_i,
-    input pua_t      lost_pua_i,
-    input host_lpn_t lost_lpn_i,
-    input logic      host_error_valid_i,
-    input host_lpn_t host_error_lpn_i,
+    input logic        erase_fail_valid_i,
+    input retire_t     erase_fail_i,
+    input logic        lost_valid_i,
+    input pua_t        lost_pua_i,
+    input host_lpn_t   lost_lpn_i,
+    input logic        host_error_valid_i,
+    input host_lpn_t   host_error_lpn_i,
+    input read_place_t host_error_place_i,
 
     // Map DRAM error records
     input  logic        map_err_valid_i,
@@ -608,6 +609,7 @@ module aqf_errhdl
       .lost_lpn_i(lost_lpn_i),
       .host_error_valid_i(host_error_valid_i),
       .host_error_lpn_i(host_error_lpn_i),
+      .host_error_place_i(host_error_place_i),
       .map_err_valid_i(map_err_valid_i),
       .map_err_ready_o(map_err_ready_o),
       .map_err_i(map_err_i),

@@ -24,16 +24,17 @@ module aqf_errhdl_log
     input  err_record_t lost_summary_record_i,
 
     // One-cycle pulses
-    input logic      erase_fail_valid_i,
-    input retire_t   erase_fail_i,
-    input logic      lost_valid_i,
+    input logic        erase_fail_valid_i,
+    input retire_t     erase_fail_i,
+    input logic        lost_valid_i,
     // The unit field is not part of a record
     /* verilator lint_off UNUSEDSIGNAL */
-    input pua_t      lost_pua_i,
+    input pua_t        lost_pua_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input host_lpn_t lost_lpn_i,
-    input logic      host_error_valid_i,
-    input host_lpn_t host_error_lpn_i,
+    input host_lpn_t   lost_lpn_i,
+    input logic        host_error_valid_i,
+    input host_lpn_t   host_error_lpn_i,
+    input read_place_t host_error_place_i,
 
     // Map DRAM error records
     input  logic        map_err_valid_i,
@@ -90,10 +91,10 @@ module aqf_errhdl_log
     pulse_record[3] = lost_summary_record_i;
     pulse_record[4] = '{
         kind: ErrHostUncorrectable,
-        die: '0,
+        die: host_error_place_i.die,
         planes: '0,
-        block: '0,
-        page: '0,
+        block: host_error_place_i.block,
+        page: host_error_place_i.page,
         lpn: host_error_lpn_i
     };
   end

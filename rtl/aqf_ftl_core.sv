@@ -256,6 +256,7 @@ module aqf_ftl_core
   logic            unit_done_valid;
   logic            unit_done_ready;
   unit_done_t      unit_done;
+  read_place_t     host_cpl_place;
   logic            buf_done_valid;
   logic            buf_done_ready;
   logic            read_fence_flip;
@@ -499,6 +500,7 @@ module aqf_ftl_core
       .host_cpl_valid_o   (host_cpl_valid_o),
       .host_cpl_ready_i   (host_cpl_ready_i),
       .host_cpl_o         (host_cpl_o),
+      .host_cpl_place_o   (host_cpl_place),
       .rd_map_valid_o     (read_lookup_valid),
       .rd_map_ready_i     (read_lookup_ready),
       .rd_map_o           (read_lookup),
@@ -1168,6 +1170,7 @@ module aqf_ftl_core
       .host_error_valid_i  (host_cpl_valid_o && host_cpl_ready_i &&
                             (host_cpl_o.status == CplUncorrectable)),
       .host_error_lpn_i    (host_cpl_o.lpn),
+      .host_error_place_i  (host_cpl_place),
       .map_err_valid_i     (map_err_valid),
       .map_err_ready_o     (map_err_ready),
       .map_err_i           (map_err),

@@ -22,12 +22,14 @@ module aqf_intake
     input logic host_open_i,
 
     // Host commands and completions
-    input  logic      host_cmd_valid_i,
-    output logic      host_cmd_ready_o,
-    input  host_cmd_t host_cmd_i,
-    output logic      host_cpl_valid_o,
-    input  logic      host_cpl_ready_i,
-    output host_cpl_t host_cpl_o,
+    input  logic        host_cmd_valid_i,
+    output logic        host_cmd_ready_o,
+    input  host_cmd_t   host_cmd_i,
+    output logic        host_cpl_valid_o,
+    input  logic        host_cpl_ready_i,
+    output host_cpl_t   host_cpl_o,
+    // Where the unit of an uncorrectable completion's LPN was read
+    output read_place_t host_cpl_place_o,
 
     // Write handles
     input  logic    whandle_valid_i,
@@ -118,6 +120,7 @@ module aqf_intake
   tag_t                     read_done_tag;
   unit_index_t              read_done_index;
   unit_status_e             read_done_status;
+  read_place_t              read_done_place;
   logic         [      1:0] map_failed_valid;
   tag_t                     map_failed_tag   [     2];
   unit_index_t              map_failed_index [     2];
@@ -125,6 +128,7 @@ module aqf_intake
   host_lpn_t                cpl_lpn          [Groups];
   cpl_status_e              cpl_status       [Groups];
   unit_index_t              cpl_worst        [Groups];
+  read_place_t              cpl_place        [Groups];
 
   // Hazard table
   logic         [ Tags-1:0] eligible;
@@ -250,6 +254,7 @@ module aqf_intake
         .read_done_tag_i   (read_done_tag),
         .read_done_index_i (read_done_index),
         .read_done_status_i(read_done_status),
+        .read_done_place_i (read_done_place),
         .map_failed_valid_i(map_failed_valid),
         .map_failed_tag_i  (map_failed_tag),
         .map_failed_index_i(map_failed_index),
@@ -259,7 +264,8 @@ module aqf_intake
         .cpl_index_i       (cpl_index[g]),
         .cpl_lpn_o         (cpl_lpn[g]),
         .cpl_status_o      (cpl_status[g]),
-        .cpl_worst_o       (cpl_worst[g])
+        .cpl_worst_o       (cpl_worst[g]),
+        .cpl_place_o       (cpl_place[g])
     );
   end
 
@@ -411,6 +417,7 @@ module aqf_intake
       .read_done_tag_o   (read_done_tag),
       .read_done_index_o (read_done_index),
       .read_done_status_o(read_done_status),
+      .read_done_place_o (read_done_place),
       .map_failed_valid_o(map_failed_valid),
       .map_failed_tag_o  (map_failed_tag),
       .map_failed_index_o(map_failed_index),
@@ -418,9 +425,11 @@ module aqf_intake
       .cpl_lpn_i         (cpl_lpn),
       .cpl_status_i      (cpl_status),
       .cpl_worst_i       (cpl_worst),
+      .cpl_place_i       (cpl_place),
       .host_cpl_valid_o  (host_cpl_valid_o),
       .host_cpl_ready_i  (host_cpl_ready_i),
       .host_cpl_o        (host_cpl_o),
+      .host_cpl_place_o  (host_cpl_place_o),
       .idle_o            (idle_o)
   );
 

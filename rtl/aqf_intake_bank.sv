@@ -1,7 +1,7 @@
 // Per-tag command fields of one group of tags. The first LPN, the length,
-// the read status and its worst unit are kept here in flops, written at
-// insertion and by read completions, and read through 64-entry muxes by the
-// dispatch picks and the completion pick of this group.
+// the read status, its worst unit and where that unit was read are kept here
+// in flops, written at insertion and by read completions, and read through
+// 64-entry muxes by the dispatch picks and the completion pick of this group.
 
 `include "aqf_assert.svh"
 
@@ -29,6 +29,7 @@ module aqf_intake_bank
     input tag_t         read_done_tag_i,
     input unit_index_t  read_done_index_i,
     input unit_status_e read_done_status_i,
+    input read_place_t  read_done_place_i,
 
     // Map updates that failed, write then trim
     input logic        [1:0] map_failed_valid_i,
@@ -44,7 +45,8 @@ module aqf_intake_bank
     input  logic        [IndexWidth-1:0] cpl_index_i,
     output host_lpn_t                    cpl_lpn_o,
     output cpl_status_e                  cpl_status_o,
-    output unit_index_t                  cpl_worst_o
+    output unit_index_t                  cpl_worst_o,
+    output read_place_t                  cpl_place_o
 );
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -53,6 +55,7 @@ module aqf_intake_bank
   length_t     length_q   [GroupTags];
   cpl_status_e status_q   [GroupTags];
   unit_index_t worst_q    [GroupTags];
+  read_place_t place_q    [GroupTags];
 
   logic        ins_here;
   index_t      ins_index;
@@ -135,6 +138,7 @@ module aqf_intake_bank
       for (int unsigned i = 0; i < GroupTags; i++) begin
         status_q[i] <= CplOk;
         worst_q[i]  <= '0;
+        place_q[i]  <= '0;
       end
     end else begin
       for (int unsigned e = 0; e < 3; e++) begin
@@ -146,6 +150,7 @@ module aqf_intake_bank
             )) begin
           status_q[result[e].index] <= result[e].status;
           worst_q[result[e].index]  <= result[e].unit;
+          place_q[result[e].index]  <= (e == 0) ? read_done_place_i : '0;
         end
       end
 
@@ -165,6 +170,7 @@ module aqf_intake_bank
   assign cpl_lpn_o    = lpn_q[cpl_index_i];
   assign cpl_status_o = status_q[cpl_index_i];
   assign cpl_worst_o  = worst_q[cpl_index_i];
+  assign cpl_place_o  = place_q[cpl_index_i];
 
   // A command is inserted only into an idle tag, so a read result never
   // meets the insert of its own tag.

@@ -58,6 +58,7 @@ module aqf_intake_done
     output tag_t         read_done_tag_o,
     output unit_index_t  read_done_index_o,
     output unit_status_e read_done_status_o,
+    output read_place_t  read_done_place_o,
 
     // Map updates that failed, write then trim, to the tag banks
     output logic        [1:0] map_failed_valid_o,
@@ -69,11 +70,13 @@ module aqf_intake_done
     input  host_lpn_t                    cpl_lpn_i   [Groups],
     input  cpl_status_e                  cpl_status_i[Groups],
     input  unit_index_t                  cpl_worst_i [Groups],
+    input  read_place_t                  cpl_place_i [Groups],
 
-    // Host completions
-    output logic      host_cpl_valid_o,
-    input  logic      host_cpl_ready_i,
-    output host_cpl_t host_cpl_o,
+    // Host completions, with the place of the worst unit read for the log
+    output logic        host_cpl_valid_o,
+    input  logic        host_cpl_ready_i,
+    output host_cpl_t   host_cpl_o,
+    output read_place_t host_cpl_place_o,
 
     output logic idle_o
 );
@@ -92,12 +95,19 @@ module aqf_intake_done
     cpl_status_e status;
     host_lpn_t   lpn;
     unit_index_t worst;
+    read_place_t place;
   } slot_t;
+
+  typedef struct packed {
+    host_cpl_t   cpl;
+    read_place_t place;
+  } cpl_out_t;
 
   // Unit completions
   unit_event_t                              read_done_q;
   unit_index_t                              read_index_q;
   unit_status_e                             read_status_q;
+  read_place_t                              read_place_q;
   unit_event_t                              write_done_q;
   unit_event_t                              trim_done_q;
   logic         [       1:0]                map_failed_q;
@@ -126,7 +136,8 @@ module aqf_intake_done
   group_t                                   slot_index;
 
   // Host completions
-  host_cpl_t                                cpl_built;
+  cpl_out_t                                 cpl_built;
+  cpl_out_t                                 cpl_out;
   logic                                     cpl_push;
   logic                                     cpl_in_ready;
 
@@ -141,6 +152,7 @@ module aqf_intake_done
       read_done_q      <= '0;
       read_index_q     <= '0;
       read_status_q    <= UnitOk;
+      read_place_q     <= '0;
       write_done_q     <= '0;
       trim_done_q      <= '0;
       fence_done_q     <= 1'b0;
@@ -150,6 +162,7 @@ module aqf_intake_done
       read_done_q <= '{valid: unit_done_valid_i && unit_done_ready_o, tag: unit_done_i.dest.tag};
       read_index_q <= unit_done_i.dest.index;
       read_status_q <= unit_done_i.status;
+      read_place_q <= unit_done_i.place;
       write_done_q <= '{valid: wr_rsp_valid_i && wr_rsp_ready_o, tag: wr_rsp_tag_i};
       trim_done_q <= '{valid: trim_rsp_valid_i && trim_rsp_ready_o, tag: trim_rsp_tag_i};
       fence_done_q <= fence_done_valid_i && fence_done_ready_o;
@@ -200,6 +213,7 @@ module aqf_intake_done
   assign read_done_tag_o    = read_done_q.tag;
   assign read_done_index_o  = read_index_q;
   assign read_done_status_o = read_status_q;
+  assign read_done_place_o  = read_place_q;
   assign map_failed_valid_o = map_failed_q;
   assign map_failed_tag_o   = map_failed_tag_q;
   assign map_failed_index_o = map_failed_index_q;
@@ -271,7 +285,8 @@ module aqf_intake_done
             tag: tag_t'({group_t'(g), cpl_index_o[g]}),
             status: cpl_status_i[g],
             lpn: cpl_lpn_i[g],
-            worst: cpl_worst_i[g]
+            worst: cpl_worst_i[g],
+            place: cpl_place_i[g]
         };
       end
     end
@@ -297,15 +312,18 @@ module aqf_intake_done
   );
 
   assign cpl_built = '{
-          tag: slot_q[slot_index].tag,
-          status: slot_q[slot_index].status,
-          lpn: slot_q[slot_index].lpn + HostLpnWidth'(slot_q[slot_index].worst)
+          cpl: '{
+              tag: slot_q[slot_index].tag,
+              status: slot_q[slot_index].status,
+              lpn: slot_q[slot_index].lpn + HostLpnWidth'(slot_q[slot_index].worst)
+          },
+          place: slot_q[slot_index].place
       };
 
   // The queue is sized by its ready alone, so its count is unused.
   /* verilator lint_off PINCONNECTEMPTY */
   aqf_fifo #(
-      .T    (host_cpl_t),
+      .T    (cpl_out_t),
       .Depth(OutDepth)
   ) u_cpl_out (
       .clk_i      (clk_i),
@@ -315,10 +333,13 @@ module aqf_intake_done
       .in_data_i  (cpl_built),
       .out_valid_o(host_cpl_valid_o),
       .out_ready_i(host_cpl_ready_i),
-      .out_data_o (host_cpl_o),
+      .out_data_o (cpl_out),
       .count_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign host_cpl_o       = cpl_out.cpl;
+  assign host_cpl_place_o = cpl_out.place;
 
   // Host protocol: a tag is reused only after its completion was taken
   `AQF_ASSERT(done_tag_free, !cmd_accept_i || !busy_q[cmd_tag_i], clk_i, rst_ni)

@@ -175,7 +175,8 @@ module aqf_mapc_fetch
   // The rest of a completion goes to the write-back
   logic unused_cpl;
   assign unused_cpl = ^{die_cpl_i.cls, die_cpl_i.die, die_cpl_i.status, die_cpl_i.fail_planes,
-                        die_cpl_i.lpn, die_cpl_i.seq, die_cpl_i.ctx};
+                        die_cpl_i.lpn, die_cpl_i.seq, die_cpl_i.ctx, die_cpl_i.block,
+                        die_cpl_i.page};
 
   `AQF_ASSERT(handle_taken_once, !(miss_handle_take && wb_handle_take_i), clk_i, rst_ni)
   `AQF_ASSERT(wb_take_when_offered, !wb_handle_take_i || wb_handle_valid_o, clk_i, rst_ni)

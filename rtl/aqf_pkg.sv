@@ -410,6 +410,8 @@ package aqf_pkg;
     plane_mask_t   fail_planes;
     host_lpn_t     lpn;
     seq_t          seq;
+    superblock_t   block;
+    page_t         page;
   } die_cpl_t;
 
   // Streams
@@ -508,9 +510,17 @@ package aqf_pkg;
     UnitInternalError = 2'd3
   } unit_status_e;
 
+  // Where a host read unit was read, for its error record
+  typedef struct packed {
+    die_t        die;
+    superblock_t block;
+    page_t       page;
+  } read_place_t;
+
   typedef struct packed {
     host_dest_t   dest;
     unit_status_e status;
+    read_place_t  place;
   } unit_done_t;
 
   // GC units placed by the allocator

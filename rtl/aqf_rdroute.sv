@@ -309,15 +309,18 @@ module aqf_rdroute
   assign done_valid = {lost_valid, buf_done_valid_i, die_cpl_valid_i};
   assign done_data[0] = '{
           dest: host_dest_t'(die_cpl_i.ctx[$bits(host_dest_t)-1:0]),
-          status: (die_cpl_i.status == FlashPass) ? UnitOk : UnitUncorrectable
+          status: (die_cpl_i.status == FlashPass) ? UnitOk : UnitUncorrectable,
+          place: '{die: die_cpl_i.die, block: die_cpl_i.block, page: die_cpl_i.page}
       };
   assign done_data[1] = '{
           dest: buf_done_i.dest,
-          status: (buf_done_i.op == BufZero) ? UnitUnmapped : UnitOk
+          status: (buf_done_i.op == BufZero) ? UnitUnmapped : UnitOk,
+          place: '0
       };
   assign done_data[2] = '{
           dest: lost.dest,
-          status: lost.failed ? UnitInternalError : UnitUncorrectable
+          status: lost.failed ? UnitInternalError : UnitUncorrectable,
+          place: '0
       };
 
   assign die_cpl_ready_o = done_ready[0];

@@ -181,12 +181,12 @@ Completions
 -----------
 
 A completion is matched by die and ``cmd_id`` against the die's running
-operation and its window read, which each die keeps with its port and
-``ctx`` in flops. A read, program or erase completion frees the descriptor,
-ends the operation and goes to its port with ``cls``, the full die number,
-``ctx``, and ``status``, ``fail_planes``, ``lpn`` and ``seq`` of the flash
-completion. Suspended and resumed acknowledgements only move the die's
-state. Each channel takes one completion per cycle into a two-entry FIFO.
+operation and its window read, which each die keeps with its port, ``ctx``,
+superblock and page in flops. A read, program or erase completion frees the
+descriptor, ends the operation and goes to its port with ``cls``, the full
+die number, ``ctx``, the request's superblock and page, and ``status``,
+``fail_planes``, ``lpn`` and ``seq`` of the flash completion. Suspended
+and resumed acknowledgements only move the die's state. Each channel takes one completion per cycle into a two-entry FIFO.
 Released ids pass a two-entry FIFO per channel and go back to the free list
 at one per cycle.
 

@@ -222,7 +222,10 @@ Log records
      - die, those planes, superblock, summary page
    * - ``ErrHostUncorrectable``
      - A host read completion with uncorrectable status
-     - LPN of the completion (the lowest failing LPN), other fields 0
+     - LPN of the completion (the lowest failing LPN), and the die,
+       superblock and page where that unit was read (``host_error_place_i``
+       from the intake). Planes 0, and die, superblock and page 0 for a
+       unit whose map entry was lost
    * - ``ErrMapRead``, ``ErrMapWrite``
      - Map engine error stream (``map_err_*``)
      - As given by the map engine
@@ -372,6 +375,7 @@ block manager's erase result is observed where GC takes it.
        .host_error_valid_i  (host_cpl_valid_o && host_cpl_ready_i &&
                              (host_cpl_o.status == CplUncorrectable)),
        .host_error_lpn_i    (host_cpl_o.lpn),
+       .host_error_place_i  (host_cpl_place),
        .map_err_valid_i     (map_err_valid),
        .map_err_ready_o     (map_err_ready),
        .map_err_i           (map_err),

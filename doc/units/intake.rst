@@ -17,8 +17,8 @@ per command.
      - Intake and insertion stages, sequence counter, the tag banks and
        type queues, read and trim splitting
    * - ``aqf_intake_bank``
-     - First LPN, length, read status and worst unit of 64 tags, with one
-       read port per type queue and one for the completion
+     - First LPN, length, read status, worst unit and its read place of 64
+       tags, with one read port per type queue and one for the completion
    * - ``aqf_intake_queue``
      - One type's dispatch: a pick and a queue of two per bank, and the
        registered choice of the bank whose head is offered
@@ -147,8 +147,9 @@ Storage
      - 256 x 14
      - Two ``fakeregfile_128x64`` through ``aqf_ram_2p_tiles``, and a
        prefetch queue of 4 x 14 in flops
-   * - First LPN, length, read status and worst unit per tag
-     - 256 x 45
+   * - First LPN, length, read status, worst unit and its read place per
+       tag
+     - 256 x 72 (/D full size)
      - Flops in four banks of 64 tags, each bank read through 64-entry
        muxes
    * - Unit count per tag
@@ -275,7 +276,10 @@ Unit completions come from ``unit_done`` (reads), ``wr_rsp`` (writes) and
 ``trim_rsp`` (trims), and are counted per tag. A flush is done when
 ``fence_done`` returns its tag. All completion ports are always ready after
 reset. For a read we keep the worst status so far and the lowest unit index
-that has it. A read unit can also complete with ``UnitInternalError``, and a
+that has it, and with them the die, superblock and page where that unit was
+read (``place`` of ``unit_done``, 0 for a unit that did not reach flash).
+The completion queue carries that place beside the host completion on
+``host_cpl_place_o``, for the error handler's kind 5 record. A read unit can also complete with ``UnitInternalError``, and a
 write or trim result can come back with ``failed`` set, when its map entry
 could not be read after a fatal AXI error. Internal error ranks above every
 other status.

@@ -63,7 +63,9 @@ Completions
 
 Unit completions come from three places: flash completions on ``die_cpl``,
 buffer responses on ``buf_done`` and lost entries. They are merged
-round-robin onto ``unit_done``. None is dropped. A source whose turn has not
+round-robin onto ``unit_done``. A flash completion's die, superblock and page
+go with it as ``place``, for the error record of an uncorrectable read, and
+the other two sources give 0. None is dropped. A source whose turn has not
 come is held by its own ready, and lost entries wait in a two-entry queue.
 
 Read fence

@@ -26,6 +26,7 @@ typedef struct {
 } err_entry_t;
 
 err_entry_t err_records[$];
+aqf_pkg::pua_t err_unreadable_pua[longint unsigned];  // by LPN
 bit err_traffic_stop;
 int err_traffic_done;
 int err_tags[$];
@@ -214,6 +215,7 @@ task automatic err_start();
   ref_start("small");
   err_predict = new(ref_model);
   err_records.delete();
+  err_unreadable_pua.delete();
   err_tags.delete();
   err_tag_seen.delete();
   err_cpls = new();
@@ -974,7 +976,10 @@ task automatic err_make_unreadable(longint unsigned lpns[$], ref longint unsigne
     if (!err_predict.make_unreadable(aqf_pkg::entry_to_pua(entry), lpn, why) || lpn != lpns[i])
       error($sformatf("LPN 0x%0h at entry 0x%08h could not be made unreadable: %s (unit LPN 0x%0h)",
                       lpns[i], entry, why, lpn));
-    else done.push_back(lpns[i]);
+    else begin
+      done.push_back(lpns[i]);
+      err_unreadable_pua[lpns[i]] = aqf_pkg::entry_to_pua(entry);
+    end
   end
 endtask
 
@@ -1014,6 +1019,26 @@ task automatic test_err_host_uncorrectable();
     foreach (bad[i]) if (err_records[record].lpn == bad[i]) known = 1'b1;
     if (!known) error($sformatf("uncorrectable host read record with LPN 0x%0h",
                                 err_records[record].lpn));
+  end
+
+  // Each of them names the die, superblock and page where its unit was read,
+  // unless GC found the unit first and its entry became lost
+  foreach (err_records[i]) begin
+    aqf_pkg::pua_t pua;
+    bit lost = 1'b0;
+    if (err_records[i].kind != aqf_pkg::ErrHostUncorrectable) continue;
+    if (!err_unreadable_pua.exists(err_records[i].lpn)) continue;
+    foreach (err_records[j])
+      if (err_records[j].kind == aqf_pkg::ErrGcLost && err_records[j].lpn == err_records[i].lpn)
+        lost = 1'b1;
+    if (lost) continue;
+    pua = err_unreadable_pua[err_records[i].lpn];
+    if (err_records[i].die != int'(pua.die) || err_records[i].block != int'(pua.superblock) ||
+        err_records[i].page != int'(pua.page))
+      error($sformatf("kind 5 record of LPN 0x%0h names die %0d superblock %0d page %0d, %s",
+                      err_records[i].lpn, err_records[i].die, err_records[i].block,
+                      err_records[i].page, $sformatf("the unit is at %0d, %0d, %0d", pua.die,
+                                                     pua.superblock, pua.page)));
   end
 
   // A rewrite and a trim make two of them readable again

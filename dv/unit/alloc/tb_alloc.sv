@@ -1424,7 +1424,9 @@ module tb_alloc;
               status: FlashPass,
               fail_planes: '0,
               lpn: '0,
-              seq: '0
+              seq: '0,
+              block: '0,
+              page: '0
           };
           // Program fail on one good plane of a data program
           if (!progs[id].summary && chance(fail_rate)) begin

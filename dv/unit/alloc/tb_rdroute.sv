@@ -92,6 +92,7 @@ module tb_rdroute;
   host_dest_t zero_q[$];
   host_dest_t copy_q[$];
   host_dest_t flash_q[$];
+  read_place_t place_of[host_dest_t];  // flash reads only
   int in_flight = 0;
   longint unsigned flip_at = 0;
   bit flip_wait = 0;
@@ -184,6 +185,7 @@ module tb_rdroute;
               !die_req.to_host || die_req.handle != handle_t'(pend_result.dest))
             fail("read request fields");
           flash_q.push_back(pend_result.dest);
+          place_of[pend_result.dest] = '{die: pua.die, block: pua.superblock, page: pua.page};
         end
         before_flip.delete(pend_result.dest);
       end else if (!pend_result_valid && lookups.size() > 0 && cycle >= lookup_at[0] + 2) begin
@@ -217,12 +219,14 @@ module tb_rdroute;
         die_cpl_valid <= 1;
         die_cpl <= '{
             cls: ClassHostRead,
-            die: '0,
+            die: place_of[dest].die,
             ctx: die_ctx_t'(dest),
             status: bad ? FlashUncorrectable : FlashPass,
             fail_planes: '0,
             lpn: '0,
-            seq: '0
+            seq: '0,
+            block: place_of[dest].block,
+            page: place_of[dest].page
         };
       end
 
@@ -238,7 +242,12 @@ module tb_rdroute;
                  unit_done.status,
                  expected[unit_done.dest]
                  ));
+          if (unit_done.place != (place_of.exists(unit_done.dest) ? place_of[unit_done.dest] : '0))
+            fail($sformatf("unit %0d read place %0h, expected %0h", unit_done.dest,
+                           unit_done.place, place_of.exists(unit_done.dest) ?
+                           place_of[unit_done.dest] : '0));
           expected.delete(unit_done.dest);
+          place_of.delete(unit_done.dest);
         end
       end
 

@@ -604,7 +604,9 @@ module tb_diesched;
             status: c.status,
             fail_planes: c.fail_planes,
             lpn: c.lpn,
-            seq: c.seq
+            seq: c.seq,
+            block: r.req.block,
+            page: r.req.page
         };
       end
     end

@@ -89,6 +89,7 @@ module tb_errhdl;
   host_lpn_t            lost_lpn;
   logic                 host_error_valid;
   host_lpn_t            host_error_lpn;
+  read_place_t          host_error_place;
   logic                 log_valid;
   logic                 log_ready;
   err_record_t          log_record;
@@ -171,6 +172,7 @@ module tb_errhdl;
       .lost_lpn_i          (lost_lpn),
       .host_error_valid_i  (host_error_valid),
       .host_error_lpn_i    (host_error_lpn),
+      .host_error_place_i  (host_error_place),
       .map_err_valid_i     (map_err_valid),
       .map_err_ready_o     (map_err_ready),
       .map_err_i           (map_err),
@@ -589,6 +591,7 @@ module tb_errhdl;
     lost_lpn = '0;
     host_error_valid = 0;
     host_error_lpn = '0;
+    host_error_place = '0;
     map_err_valid = 0;
     map_err = '0;
     in_scrub = 0;
@@ -654,13 +657,15 @@ module tb_errhdl;
       repeat (10) @(posedge clk);
     end
 
-    // Uncorrectable host reads: logged with their LPN only
+    // Uncorrectable host reads: logged with the LPN and where its unit was read
     for (int n = 0; n < 3; n++) begin
       @(negedge clk);
       host_error_valid = 1;
       host_error_lpn   = $urandom;
-      expected_log.push_back('{kind: ErrHostUncorrectable, die: '0, planes: '0, block: '0,
-                             page: '0, lpn: host_error_lpn});
+      host_error_place = read_place_t'($urandom);
+      expected_log.push_back('{kind: ErrHostUncorrectable, die: host_error_place.die, planes: '0,
+                             block: host_error_place.block, page: host_error_place.page,
+                             lpn: host_error_lpn});
       @(negedge clk);
       host_error_valid = 0;
       repeat (10) @(posedge clk);

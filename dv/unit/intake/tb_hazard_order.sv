@@ -526,7 +526,8 @@ module tb_hazard_order;
                 tag: tag_t'(shown[StreamRead].command.tag),
                 index: unit_index_t'(shown[StreamRead].index)
             },
-            status: unit_status_e'(shown[StreamRead].status)
+            status: unit_status_e'(shown[StreamRead].status),
+            place: '0
         };
       end
       trim_rsp_valid <= (shown[StreamTrim] != null);

@@ -724,7 +724,8 @@ module tb_intake;
       if (read_shown != null) begin
         unit_done <= '{
             dest: '{tag: tag_t'(read_shown.command.tag), index: unit_index_t'(read_shown.index)},
-            status: unit_status_e'(read_shown.status)
+            status: unit_status_e'(read_shown.status),
+            place: '0
         };
       end
       if ((trim_shown == null) && !hold_trim_rsp && !hold_responses) begin
