@@ -22,6 +22,10 @@ module aqf_buffer_model
   int max_delay = 20;
   bit offer_owned = 1;
 
+  // With +owned_stale every owned handle is offered holding random words, as
+  // a buffer manager's recycled handle would, instead of its token pattern
+  bit owned_stale;
+
   // /C map shares: a load per segment cache line, four write-back contexts
   // with the map programs filling and queued, and the engine's stock
   localparam int CMapOwnedHandles =
@@ -64,6 +68,7 @@ module aqf_buffer_model
     rsp_shown = 0;
     offered = -1;
     in_reset = 0;
+    owned_stale = $test$plusargs("owned_stale");
   end
 
   function automatic void fail(string msg);
@@ -116,9 +121,20 @@ module aqf_buffer_model
     buffers.state[h] = HandleOffered;
     buffers.token[h] = buffers.next_token();
     buffers.image.delete(h);
+    if (owned_stale) fill_stale(h);
     buffers.allocations++;
     owned_taken++;
     return h;
+  endfunction
+
+  function automatic void fill_stale(int h);
+    aqf_image stale = new();
+    for (int word = 0; word < BufWords; word++) begin
+      logic [BufDataWidth-1:0] value;
+      for (int part = 0; part < BufDataWidth / 32; part++) value[32*part+:32] = $urandom;
+      stale.words[word] = value;
+    end
+    buffers.image[h] = stale;
   endfunction
 
   function automatic void owned_return(int h);

@@ -73,6 +73,8 @@ tb_run    = trap wait EXIT; \
 # Program fails against power loss, busy slots and the map sweep
 -include dv/tests/tests_fail.mk
 -include dv/tests/tests_c.mk
+# Scrub range, error records, format, logical space and pacing
+-include dv/tests/tests_rules.mk
 
 $(TB_SMALL_BUILD)/Vtb_top: $(TB_DEPS)
 	$(VSIM) $(SMALL_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_SMALL_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \
@@ -117,9 +119,10 @@ ALL_TESTS += $(foreach s,$(TB_SELFTESTS),tb.$(s)_selftest) \
 TB_FIRST_BUILDS := $(TB_SMALL_BUILD)/Vtb_top $(TB_PERF_BUILD)/Vtb_top
 TB_FIRST_BUILDS += $(TB_C_BUILD)/Vtb_top
 TB_LIST_TARGETS := test-top-small test-top-perf test-top-edge test-top-err test-top-gc \
-                   test-top-recovery test-top-c test-top-axi test-top-fail
+                   test-top-recovery test-top-c test-top-axi test-top-fail test-top-rules
 TB_SMALL_RUNS   := $(TOP_TESTS_SMALL) $(EDGE_TESTS_SMALL) $(ERR_TESTS_SMALL) $(GC_TESTS_SMALL) \
-                   $(REC_TESTS_SMALL) $(AXI_TESTS_SMALL) $(FAIL_TESTS_SMALL)
+                   $(REC_TESTS_SMALL) $(AXI_TESTS_SMALL) $(FAIL_TESTS_SMALL) \
+                   $(RULES_TESTS_SMALL)
 TB_PERF_RUNS    := $(TOP_TESTS_PERF) $(GC_TESTS_PERF)
 
 # Longest runs of the last CI test stage, longest first

@@ -38,6 +38,7 @@ task automatic run_test(string name);
 `else
       if (!found) run_mapc_test(name, found);
 `endif
+      if (!found) run_rules_test(name, found);
       if (!found) error($sformatf("unknown test '%s'", name));
     end
   endcase

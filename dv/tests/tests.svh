@@ -29,3 +29,5 @@
 `include "aqf_tests_mapc.svh"
 `include "dispatch_mapc.svh"
 `endif
+`include "aqf_tests_rules.svh"
+`include "dispatch_rules.svh"

@@ -1,0 +1,17 @@
+// Scrub range, error record, format, logical space and pacing tests, called
+// from run_test
+
+task automatic run_rules_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+`ifndef AQF_VARIANT_C
+    "scrub_map_range": test_scrub_map_range();
+    "fill_logical_space": test_fill_logical_space();
+    "pacing_floor": test_pacing_floor();
+    "credit_whole_read": test_credit_whole_read();
+`endif
+    "errlog_read_location": test_errlog_read_location();
+    "format_then_serve": test_format_then_serve();
+    default: found = 1'b0;
+  endcase
+endtask
