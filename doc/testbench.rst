@@ -40,6 +40,10 @@ watchdog. It reads these plusargs:
    * - ``+owned_handles=N``
      - see below
      - Handles of the owned pool, at most half of ``+handles``
+   * - ``+owned_stale``
+     - off
+     - Offer every owned handle holding random words, as a recycled buffer
+       would, rather than the handle's token pattern
    * - ``+tr=``, ``+tprog=``, ``+tbers=``, ``+tsusp=``, ``+txfer=``
      - 200, 1,500, 4,000, 50, 2
      - NAND timing in cycles: tR, tPROG, tBERS, suspend latency, and
