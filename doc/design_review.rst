@@ -528,3 +528,48 @@ after the design was complete. Where a case is still open the row says why.
        ``unit_alloc_cpl`` stopped at its seed 9.
      - ``unit_alloc_cpl`` passes at seed 9 and stops on seeds 1 and 3 to 8
        of 1 to 9, as before.
+   * - SF1
+     - A block fails on word line 1 of plane 0 (small test build). The
+       allocator has written only entries 0 to 23 of that plane's summary
+       handle, but the scrub walks all 60 and takes the stale words for
+       LPNs, so GC checks an LPN past the logical space, a map read leaves
+       the map region, and in /C a stale word with bit 31 set is taken for a
+       translation page.
+     - major
+     - The error handler keeps the first page of the lowest failed word
+       line of each failed plane and hands it over with the scrub job. The
+       scrub walker ends each summary unit there and only releases a unit
+       that lies wholly past it.
+     - ``scrub_map_range`` (both planes of die 0 fail on word line 1 with
+       stale owned handles, and every AXI line address stays in the map
+       region), ``unit_gc_directed`` (phase "scrub below the failed word
+       lines": stale entries past word lines 0, 1, 2 and 3, and no summary
+       word or LPN past them may be read, which the walker before the fix
+       failed with 580 errors), ``unit_errhdl_directed`` and
+       ``unit_errhdl_random`` (the pages of each scrub against the fails).
+   * - EL1
+     - An uncorrectable host read logs its kind 5 record with the right
+       LPN but die, superblock and page 0, so firmware cannot tell which
+       block went bad.
+     - minor
+     - The die scheduler returns each read's superblock and page with its
+       completion, the read router passes them with the unit completion,
+       and the intake keeps them beside the worst unit of each tag and
+       gives them to the error handler with the host completion.
+     - ``errlog_read_location`` in both variants (every kind 5 record
+       against the unit the NAND model failed), ``err_host_uncorrectable``
+       (every kind 5 record of a unit made unreadable names its die,
+       superblock and page), ``unit_rdroute_random``,
+       ``unit_diesched_random`` and ``unit_errhdl_directed``.
+   * - RG1
+     - The pacing balance crosses zero every few cycles. Read HI, LO, HI
+       by the rule of the unit counters, HI can change and change back
+       between the reads, and the pair gives a balance of about -2^32.
+     - minor
+     - A read of ``GC_CREDIT_LO`` captures the high half in the same cycle
+       and ``GC_CREDIT_HI`` returns it, so firmware reads LO, then HI.
+     - ``regs_counters`` (every balance sample read LO, then HI, within
+       the model's bounds) and ``credit_whole_read`` (no LO-then-HI read
+       outside the 32-bit range of a balance in 1,600 reads with 40 sign
+       changes). The latter stays listed because its balance still falls
+       below -V (see "Pacing edges" in the known issues).

@@ -288,7 +288,8 @@ has a passed program outside the erased superblock.
      - Blocks retired, the superblock reused with holes or retired whole
    * - ``err_host_uncorrectable``
      - Host reads of units made uncorrectable
-     - Status uncorrectable with the first failing LPN, and a log record
+     - Status uncorrectable with the first failing LPN, and a kind 5 record
+       whose die, superblock and page are those of the unit's PUA
    * - ``err_gc_lost``
      - Uncorrectable GC reads
      - A log record with PUA and LPN, later host reads uncorrectable, and a
@@ -860,8 +861,8 @@ of accepted writes. After a quiesce the counts must be exact.
        against the NAND model, then ``GC_VICTIM_VALID`` and
        ``GC_VICTIM_UNITS`` of the first victim against the model, with the
        map that the invariant checks have just matched against the model
-       giving the valid counts, and its balance sampled every 150 cycles
-       against the model between the GC and host unit counters read around
+       giving the valid counts, and its balance (read ``GC_CREDIT_LO``, then
+       ``GC_CREDIT_HI``) sampled every 150 cycles against the model between the GC and host unit counters read around
        it. A round fails unless it samples the first victim after GC units
        were placed, and the second also after host units were placed
    * - ``regs_irq``
