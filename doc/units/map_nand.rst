@@ -233,10 +233,11 @@ update that reached a segment after its copy has kept the segment dirty,
 as after any write-back, and goes out in a later one.
 
 The failed blocks are retired by the error handler as for a data program.
-Before that, GC scrubs the block from its summary: the entries of a map
-block carry spare LPN ``0x80000000 | t``, and GC sends them to its map
-context, which checks unit 0 of each page against the directory and loads
-a page still pointed into the block as dirty, as for a map victim. A failed
+Before that, GC scrubs the block from its summary, up to the failed word
+line as for a data block. The entries of a map block carry spare LPN
+``0x80000000 | t``, and GC sends them to its map context, which checks
+unit 0 of each page against the directory and loads a page still pointed
+into the block as dirty, as for a map victim. A failed
 summary program of the map stream is scrubbed the same way from its held
 summary handles. A test can force such fails with
 ``flash.inject_program_fail`` of the testbench's flash model (see the
