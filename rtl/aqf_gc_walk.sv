@@ -5,7 +5,7 @@
 // kept. When a summary read is uncorrectable we hand out every unit position
 // of its range as a spare entry instead, whose LPN comes from the unit's own
 // spare after the relocation read. A scrub walks only the entries below the
-// first failed word line of each plane, because the allocator writes an
+// lowest failed word line of each plane, because the allocator writes an
 // entry only when it places the unit and the rest of the handle is stale.
 
 `include "aqf_assert.svh"
@@ -23,7 +23,7 @@ module aqf_gc_walk
     input  logic        start_i,
     input  logic        scrub_i,
     input  handle_t     scrub_handles_i[Planes][SummaryHandles],
-    // First page of the first failed word line of each plane
+    // First page of the lowest failed word line of each plane
     input  page_t       scrub_pages_i  [Planes],
     input  superblock_t victim_sb_i,
     input  block_mask_t retired_i,
