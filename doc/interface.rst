@@ -997,7 +997,8 @@ operation of its own. Bits not listed read 0.
      - RO
      - 0
      - Credit balance of the pacing [31:0], two's complement
-     - None
+     - None. A read also captures the balance [63:32] in the same cycle for
+       ``GC_CREDIT_HI``.
    * - 0x0B0
      - ``GC_LOST_UNITS``
      - RO
@@ -1009,8 +1010,9 @@ operation of its own. Bits not listed read 0.
      - ``GC_CREDIT_HI``
      - RO
      - 0
-     - Credit balance [63:32]
-     - As ``HOST_UNITS_HI``
+     - Credit balance [63:32] captured by the last read of ``GC_CREDIT_LO``
+     - None. The balance can cross zero between two reads, so firmware
+       reads LO and then HI, and the pair is one value the balance had.
    * - 0x0B8
      - ``WA_CTRL``
      - W1S
@@ -1351,9 +1353,10 @@ only when data it reads is gone.
    * - Uncorrectable host read (status 3)
      - The command completes uncorrectable with the lowest failing LPN. A
        read of an LPN whose entry is lost completes uncorrectable as well.
-     - Kind 5, one per command, for its lowest failing LPN, with die,
-       superblock, page and LPN. For a lost entry die, superblock and page
-       are 0.
+     - Kind 5, one per command, for its lowest failing LPN, with the LPN and
+       the die, superblock and page where its unit was read. A unit whose
+       map entry was already lost is not read, and its record gives die,
+       superblock and page 0.
    * - Uncorrectable GC read
      - The map entry is swapped from the victim PUA to lost, so later host
        reads of the LPN complete uncorrectable until the host writes it.
@@ -1370,6 +1373,14 @@ reported closed, so GC never takes it as a victim before every such block
 is retired. Until then the units on the earlier word lines of the failed
 blocks are moved by the scrub alone, and the later collection of the
 superblock skips the retired blocks.
+
+The scrub finds these units in the block's summary entries, which the
+block still holds in its summary handles. An entry is written only when its
+unit is placed, so the scrub of each failed plane walks only the entries of
+the word lines below the lowest word line that failed on that plane. For
+example, a fail of word line 1 (pages 3 to 5) on plane 0 leaves entries 0
+to 11 of that plane to walk, and a fail of the summary program leaves every
+entry. The rest of the summary handle is never read.
 
 A unit written again after a program fail counts as written only when its
 new program passes. A flush completes only after those programs pass, and a

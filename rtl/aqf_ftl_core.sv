@@ -265,6 +265,7 @@ module aqf_ftl_core
   logic            unit_done_valid;
   logic            unit_done_ready;
   unit_done_t      unit_done;
+  read_place_t     host_cpl_place;
   logic            buf_done_valid;
   logic            buf_done_ready;
   logic            read_fence_flip;
@@ -363,6 +364,7 @@ module aqf_ftl_core
   die_t          scrub_die;
   plane_mask_t   scrub_planes;
   handle_t       scrub_handles         [Planes][SummaryHandles];
+  page_t         scrub_pages           [Planes];
   logic          scrub_done;
   logic          alloc_closed_valid;
   logic          alloc_closed_ready;
@@ -512,6 +514,7 @@ module aqf_ftl_core
       .host_cpl_valid_o   (host_cpl_valid_o),
       .host_cpl_ready_i   (host_cpl_ready_i),
       .host_cpl_o         (host_cpl_o),
+      .host_cpl_place_o   (host_cpl_place),
       .rd_map_valid_o     (read_lookup_valid),
       .rd_map_ready_i     (read_lookup_ready),
       .rd_map_o           (read_lookup),
@@ -1123,6 +1126,7 @@ module aqf_ftl_core
       .scrub_die_i         (scrub_die),
       .scrub_planes_i      (scrub_planes),
       .scrub_handles_i     (scrub_handles),
+      .scrub_pages_i       (scrub_pages),
       .scrub_done_o        (scrub_done)
   );
 
@@ -1186,6 +1190,7 @@ module aqf_ftl_core
       .scrub_die_o         (scrub_die),
       .scrub_planes_o      (scrub_planes),
       .scrub_handles_o     (scrub_handles),
+      .scrub_pages_o       (scrub_pages),
       .scrub_done_i        (scrub_done),
       .retire_valid_o      (retire_valid),
       .retire_ready_i      (retire_ready),
@@ -1204,6 +1209,7 @@ module aqf_ftl_core
       .host_error_valid_i  (host_cpl_valid_o && host_cpl_ready_i &&
                             (host_cpl_o.status == CplUncorrectable)),
       .host_error_lpn_i    (host_cpl_o.lpn),
+      .host_error_place_i  (host_cpl_place),
       .map_err_valid_i     (map_err_valid),
       .map_err_ready_o     (map_err_ready),
       .map_err_i           (map_err),

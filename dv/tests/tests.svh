@@ -31,3 +31,5 @@
 `endif
 `include "aqf_tests_settle.svh"
 `include "dispatch_settle.svh"
+`include "aqf_tests_rules.svh"
+`include "dispatch_rules.svh"

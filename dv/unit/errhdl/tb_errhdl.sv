@@ -71,6 +71,7 @@ module tb_errhdl;
   die_t                 scrub_die;
   plane_mask_t          scrub_planes;
   handle_t              scrub_handles      [Planes][SummaryHandles];
+  page_t                scrub_pages        [Planes];
   logic                 scrub_done;
   logic                 retire_valid;
   logic                 retire_ready;
@@ -88,6 +89,7 @@ module tb_errhdl;
   host_lpn_t            lost_lpn;
   logic                 host_error_valid;
   host_lpn_t            host_error_lpn;
+  read_place_t          host_error_place;
   logic                 log_valid;
   logic                 log_ready;
   err_record_t          log_record;
@@ -153,6 +155,7 @@ module tb_errhdl;
       .scrub_die_o         (scrub_die),
       .scrub_planes_o      (scrub_planes),
       .scrub_handles_o     (scrub_handles),
+      .scrub_pages_o       (scrub_pages),
       .scrub_done_i        (scrub_done),
       .retire_valid_o      (retire_valid),
       .retire_ready_i      (retire_ready),
@@ -170,6 +173,7 @@ module tb_errhdl;
       .lost_lpn_i          (lost_lpn),
       .host_error_valid_i  (host_error_valid),
       .host_error_lpn_i    (host_error_lpn),
+      .host_error_place_i  (host_error_place),
       .map_err_valid_i     (map_err_valid),
       .map_err_ready_o     (map_err_ready),
       .map_err_i           (map_err),
@@ -211,6 +215,7 @@ module tb_errhdl;
     plane_mask_t planes;
     plane_mask_t have;
     handle_t     handles  [Planes][SummaryHandles];
+    page_t       pages    [Planes];
     int          busy_until;
     bit          scrubbed;
     bit          retired;
@@ -275,6 +280,12 @@ module tb_errhdl;
         fresh.retired = 0;
         blocks.push_back(fresh);
         b = blocks.size() - 1;
+      end
+      for (int p = 0; p < Planes; p++) begin
+        if (!fails[f].planes[p]) continue;
+        // the lowest failed word line of a plane bounds its scrub
+        if (!blocks[b].planes[p] || (page_t'(3 * f) < blocks[b].pages[p]))
+          blocks[b].pages[p] = page_t'(3 * f);
       end
       blocks[b].planes |= fails[f].planes;
       for (int p = 0; p < Planes; p++) begin
@@ -354,6 +365,10 @@ module tb_errhdl;
           check(scrub_planes == blocks[b].have, $sformatf("scrub planes %b, expected %b",
                                                           scrub_planes, blocks[b].have));
           for (int p = 0; p < Planes; p++) begin
+            if (blocks[b].have[p])
+              check(scrub_pages[p] == blocks[b].pages[p], $sformatf(
+                    "scrub page of plane %0d: %0d, expected %0d", p, scrub_pages[p],
+                    blocks[b].pages[p]));
             for (int i = 0; i < SummaryHandles; i++) begin
               if (blocks[b].have[p])
                 check(scrub_handles[p][i] == blocks[b].handles[p][i], $sformatf(
@@ -592,6 +607,7 @@ module tb_errhdl;
     lost_lpn = '0;
     host_error_valid = 0;
     host_error_lpn = '0;
+    host_error_place = '0;
     map_err_valid = 0;
     map_err = '0;
     in_scrub = 0;
@@ -657,13 +673,15 @@ module tb_errhdl;
       repeat (10) @(posedge clk);
     end
 
-    // Uncorrectable host reads: logged with their LPN only
+    // Uncorrectable host reads: logged with the LPN and where its unit was read
     for (int n = 0; n < 3; n++) begin
       @(negedge clk);
       host_error_valid = 1;
       host_error_lpn   = $urandom;
-      expected_log.push_back('{kind: ErrHostUncorrectable, die: '0, planes: '0, block: '0,
-                             page: '0, lpn: host_error_lpn});
+      host_error_place = read_place_t'($urandom);
+      expected_log.push_back('{kind: ErrHostUncorrectable, die: host_error_place.die, planes: '0,
+                             block: host_error_place.block, page: host_error_place.page,
+                             lpn: host_error_lpn});
       @(negedge clk);
       host_error_valid = 0;
       repeat (10) @(posedge clk);
