@@ -38,6 +38,9 @@ module aqf_alloc
     // Host streams whose next unit must be dropped, because the fatal AXI
     // error has been taken and they have no superblock and none is free
     output logic [Streams-1:0] host_drop_o,
+    // The same for the GC stream. The GC engine then takes back every unit
+    // it offers, and re-issued units are swapped to lost instead of placed.
+    output logic               gc_drop_o,
 
     output logic                 host_placed_o,
     output logic                 gc_placed_o,
@@ -274,13 +277,18 @@ module aqf_alloc
   // error, so the host streams may then take the reserve too.
   logic               free_none;
   logic               host_sb_ok;
-  // Only the host streams' bits are read
+  logic               gc_sb_ok;
+  logic               drop_valid;
+  carry_t             drop_carry;
+  // The map stream's bit is not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Streams-1:0] stream_empty;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign free_none  = (free_count_i == '0);
   assign host_sb_ok = fatal_i ? !free_none : (free_count_i > cfg_i.reserve);
+  assign gc_sb_ok   = !(fatal_i && free_none);
+  assign gc_drop_o  = fatal_i && free_none && stream_empty[StreamGc];
 
   always_comb begin
     host_drop_o             = '0;
@@ -310,6 +318,10 @@ module aqf_alloc
       .map_unit_i        (map_unit_i),
       .host_pace_ok_i    (host_pace_ok_i),
       .host_sb_ok_i      (host_sb_ok),
+      .gc_sb_ok_i        (gc_sb_ok),
+      .gc_drop_i         (gc_drop_o),
+      .drop_valid_o      (drop_valid),
+      .drop_carry_o      (drop_carry),
       .host_placed_o     (host_placed_o),
       .gc_placed_o       (gc_placed_o),
       .stream_placed_o   (stream_placed_o),
@@ -415,6 +427,8 @@ module aqf_alloc
 
   aqf_alloc_pend u_pend (
       .clk_i               (clk_i),
+      .carry_drop_i        (drop_valid),
+      .carry_drop_kind_i   (drop_carry),
       .carry_idle_o        (carry_idle),
       .gc_durable_o        (gc_durable_o),
       .gc_placed_total_o   (gc_placed_total_o),

@@ -31,6 +31,8 @@ module aqf_alloc_durable
     // Only the carry kinds and the header's carry counts are used
     /* verilator lint_off UNUSEDSIGNAL */
     input carry_t    carry_i,
+    input logic      carry_drop_i,
+    input carry_t    carry_drop_kind_i,
     input logic      done_valid_i,
     input slot_hdr_t done_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -114,7 +116,8 @@ module aqf_alloc_durable
 
   // Re-issued units not yet in a passed program. A unit is added when it is
   // read back for its re-issue and removed when the program that carries it
-  // passes or is itself re-issued, so there is no gap between the two.
+  // passes or is itself re-issued, so there is no gap between the two. A unit
+  // dropped after a fatal AXI error is removed at the drop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carry_host_q[0] <= '0;
@@ -124,9 +127,12 @@ module aqf_alloc_durable
       for (int unsigned e = 0; e < 2; e++) begin
         carry_host_q[e] <= carry_host_q[e] +
                            CarryWidth'(carry_add_i && carry_i.host && (carry_i.epoch == e[0])) -
+                           CarryWidth'(carry_drop_i && carry_drop_kind_i.host &&
+                                       (carry_drop_kind_i.epoch == e[0])) -
                            (done_valid_i ? CarryWidth'(done_hdr_i.carry_host[e]) : '0);
       end
       carry_gc_q <= carry_gc_q + CarryWidth'(carry_add_i && carry_i.gc) -
+                    CarryWidth'(carry_drop_i && carry_drop_kind_i.gc) -
                     (done_valid_i ? CarryWidth'(done_hdr_i.carry_gc) : '0);
     end
   end

@@ -69,6 +69,8 @@ module aqf_alloc_finish
     output logic        ring_room_o,
     input  logic        carry_add_i,
     input  carry_t      carry_i,
+    input  logic        carry_drop_i,
+    input  carry_t      carry_drop_kind_i,
 
     // Passed programs
     output logic        [ 1:0] carry_idle_o,
@@ -283,6 +285,8 @@ module aqf_alloc_finish
       .wait_done_i      (fin_gc_data && !fin_cpl_q),
       .carry_add_i      (carry_add_i),
       .carry_i          (carry_i),
+      .carry_drop_i     (carry_drop_i),
+      .carry_drop_kind_i(carry_drop_kind_i),
       .done_valid_i     (fin_valid_q),
       .done_hdr_i       (fin_hdr),
       .carry_idle_o     (carry_idle_o),

@@ -46,6 +46,9 @@ module aqf_alloc_pend
     input pending_unit_t unit_wr_data_i,
     input logic          unit_wr_owned_i,
     input carry_t        unit_wr_carry_i,
+    // Re-issued unit dropped instead of placed
+    input logic          carry_drop_i,
+    input carry_t        carry_drop_kind_i,
 
     // Full programs, a summary waits for its buffer writes
     input  logic                issue_valid_i,
@@ -311,6 +314,8 @@ module aqf_alloc_pend
       .ring_room_o(ring_room),
       .carry_add_i(carry_add),
       .carry_i(carry_new),
+      .carry_drop_i(carry_drop_i),
+      .carry_drop_kind_i(carry_drop_kind_i),
       .carry_idle_o(carry_idle_o),
       .gc_durable_o(gc_durable_o),
       .gc_placed_total_o(gc_placed_total_o),

@@ -30,6 +30,7 @@ module aqf_alloc_pick
     input logic host_cold_i,
     input logic host_pace_ok_i,
     input logic host_sb_ok_i,
+    input logic gc_sb_ok_i,
     input logic gc_valid_i,
     input logic reunit_valid_i,
     input logic map_valid_i,
@@ -157,12 +158,13 @@ module aqf_alloc_pick
     req_pick_o = '0;
     for (int s = Streams - 1; s >= 0; s--) begin
       if (empty_i[s] && has_data[s] && !close_busy_i[s] &&
-          ((s == int'(StreamGc)) || (s == int'(StreamMap)) || host_sb_ok_i)) begin
+          (((s == int'(StreamGc)) && gc_sb_ok_i) || (s == int'(StreamMap)) ||
+           ((s != int'(StreamGc)) && host_sb_ok_i))) begin
         found      = 1'b1;
         req_pick_o = stream_t'(s);
       end
     end
-    if (gc_valid_i && empty_i[StreamGc] && !close_busy_i[StreamGc]) begin
+    if (gc_valid_i && empty_i[StreamGc] && !close_busy_i[StreamGc] && gc_sb_ok_i) begin
       req_pick_o = stream_t'(StreamGc);
     end
     req_start_o = enable_i && found && !request_busy_i;

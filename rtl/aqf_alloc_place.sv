@@ -42,6 +42,11 @@ module aqf_alloc_place
     input  pending_unit_t map_unit_i,
     input  logic          host_pace_ok_i,
     input  logic          host_sb_ok_i,
+    input  logic          gc_sb_ok_i,
+    input  logic          gc_drop_i,
+    // Re-issued unit dropped, with the carry it leaves
+    output logic          drop_valid_o,
+    output carry_t        drop_carry_o,
 
     output logic               host_placed_o,
     output logic               gc_placed_o,
@@ -308,6 +313,7 @@ module aqf_alloc_place
       .host_cold_i   (host_unit_i.cold),
       .host_pace_ok_i(host_pace_ok_i),
       .host_sb_ok_i  (host_sb_ok_i),
+      .gc_sb_ok_i    (gc_sb_ok_i),
       .gc_valid_i    (gc_unit_valid_i),
       .reunit_valid_i(reunit_valid_i),
       .map_valid_i   (map_unit_valid_i),
@@ -354,9 +360,38 @@ module aqf_alloc_place
   assign entry = 32'({cur_page, unit_q[pick]});
   assign fire_done = fire && full && summary_q[pick];
 
+  // Dropped GC-stream units. The GC stream has no superblock here, so it is
+  // never picked. A relocated unit goes back to the GC engine, which releases
+  // its handle. A re-issued unit is swapped from its failed PUA to lost, so
+  // the error handler still gets one answer per unit, and keeps its handle
+  // because reads of the failed slot may still copy from it.
+  logic     reunit_drop;
+  logic     drop_valid_q;
+  gc_unit_t drop_unit_q;
+  carry_t   drop_carry_q;
+
+  assign reunit_drop = gc_drop_i && reunit_valid_i && map_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_valid_q <= 1'b0;
+      drop_unit_q  <= '0;
+      drop_carry_q <= '0;
+    end else begin
+      drop_valid_q <= reunit_drop;
+      if (reunit_drop) begin
+        drop_unit_q  <= reunit_i;
+        drop_carry_q <= reunit_carry_i;
+      end
+    end
+  end
+
+  assign drop_valid_o = drop_valid_q;
+  assign drop_carry_o = drop_carry_q;
+
   assign host_unit_ready_o = fire && (cur_kind == ItemHost);
-  assign gc_unit_ready_o = fire && (cur_kind == ItemGc);
-  assign reunit_ready_o = fire && (cur_kind == ItemReissue);
+  assign gc_unit_ready_o = (fire && (cur_kind == ItemGc)) || (gc_drop_i && !reunit_valid_i);
+  assign reunit_ready_o = (fire && (cur_kind == ItemReissue)) || reunit_drop;
   assign map_unit_ready_o = fire && (cur_kind == ItemMap);
 
   // Slot allocation at the first unit of a program
@@ -578,6 +613,8 @@ module aqf_alloc_place
       .pad_handle_i      (pad_handle_i),
       .item_valid_i      (item_valid_q),
       .item_i            (item_q),
+      .drop_valid_i      (drop_valid_q),
+      .drop_unit_i       (drop_unit_q),
       .table_rd_data_i   (table_rd_data_i),
       .writes_pushed_i   (writes_pushed_i),
       .unit_wr_valid_o   (unit_wr_valid_o),
@@ -630,6 +667,8 @@ module aqf_alloc_place
   `AQF_ASSERT(place_grant_has_good_die,
               (sb_grant_valid_i && sb_grant_ready_o) |-> (sb_grant_i.retired != '1), clk_i, rst_ni)
   `AQF_ASSERT(place_plane_good, fire |-> cur_planes[cur_plane], clk_i, rst_ni)
+  `AQF_ASSERT(place_drop_not_placed, gc_drop_i |-> !(fire && (pick == stream_t'(StreamGc))),
+              clk_i, rst_ni)
   `AQF_ASSERT(place_skip_one_done, !(fire_done && (skip != '0)), clk_i, rst_ni)
   `AQF_ASSERT(place_skip_not_picked, fire |-> !skip[pick], clk_i, rst_ni)
   `AQF_ASSERT(place_index_range, fire |-> (32'(count_q[pick]) < UnitsPerProgram), clk_i, rst_ni)

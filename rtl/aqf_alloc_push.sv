@@ -25,6 +25,13 @@ module aqf_alloc_push
     input handle_t       table_rd_data_i,
     input logic    [7:0] writes_pushed_i,
 
+    // Re-issued unit dropped after a fatal AXI error
+    input logic     drop_valid_i,
+    // Only the LPN and the failed PUA are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gc_unit_t drop_unit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Unit store
     output logic          unit_wr_valid_o,
     output die_t          unit_wr_die_o,
@@ -155,8 +162,20 @@ module aqf_alloc_push
       .count_o    (host_map_count)
   );
 
-  // Re-issued units swap from the failed PUA, with results to the error handler
-  logic err_map_push_ready;
+  // Re-issued units swap from the failed PUA, with results to the error
+  // handler. A dropped one swaps to lost.
+  logic     err_map_push_ready;
+  logic     err_map_push;
+  map_req_t err_map_in;
+
+  assign err_map_push = (item_valid_i && (item_i.kind == ItemReissue)) || drop_valid_i;
+  assign err_map_in = drop_valid_i ? '{
+          op: MapCas,
+          lpn: drop_unit_i.lpn,
+          new_entry: MapLost,
+          expected: pua_to_entry(drop_unit_i.victim),
+          ctx: '0
+      } : gc_map_in;
 
   aqf_fifo #(
       .T    (map_req_t),
@@ -164,9 +183,9 @@ module aqf_alloc_push
   ) u_err_map (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (item_valid_i && (item_i.kind == ItemReissue)),
+      .in_valid_i (err_map_push),
       .in_ready_o (err_map_push_ready),
-      .in_data_i  (gc_map_in),
+      .in_data_i  (err_map_in),
       .out_valid_o(err_map_valid_o),
       .out_ready_i(err_map_ready_i),
       .out_data_o (err_map_o),
@@ -215,7 +234,7 @@ module aqf_alloc_push
     end
   end
 
-  assign busy_o = item_valid_i || host_map_valid_o || gc_map_valid_o || err_map_valid_o;
+  assign busy_o = item_valid_i || drop_valid_i || host_map_valid_o || gc_map_valid_o || err_map_valid_o;
 
   `AQF_ASSERT_KNOWN(push_item_valid_known, item_valid_i, clk_i, rst_ni)
   // Map-stream items push no map update and do not wait for map queue room
@@ -228,8 +247,10 @@ module aqf_alloc_push
   `AQF_ASSERT_KNOWN(place_host_map_valid_known, host_map_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(place_gc_map_valid_known, gc_map_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(place_err_map, err_map_valid_o, err_map_ready_i, err_map_o, clk_i, rst_ni)
-  `AQF_ASSERT_NEVER_FULL_PUSH(place_err_map_full, item_valid_i && (item_i.kind == ItemReissue),
-                              !err_map_push_ready, clk_i, rst_ni)
+  `AQF_ASSERT_NEVER_FULL_PUSH(place_err_map_full, err_map_push, !err_map_push_ready, clk_i,
+                              rst_ni)
+  `AQF_ASSERT(push_drop_alone, !(drop_valid_i && item_valid_i && (item_i.kind == ItemReissue)),
+              clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(place_host_map_full, item_valid_i && (item_i.kind == ItemHost),
                               !host_map_push_ready, clk_i, rst_ni)
   `AQF_ASSERT_NEVER_FULL_PUSH(place_gc_map_full, item_valid_i && (item_i.kind == ItemGc),

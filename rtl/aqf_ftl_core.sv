@@ -391,6 +391,7 @@ module aqf_ftl_core
   logic [31:0] gc_placed_total;
   logic     gc_unit_valid;
   logic     gc_unit_ready;
+  logic     gc_drop;
   gc_unit_t gc_unit;
   logic     host_pace_ok;
 
@@ -793,6 +794,7 @@ module aqf_ftl_core
       .free_count_i        (free_count),
       .fatal_i             (fatal),
       .host_drop_o         (host_drop),
+      .gc_drop_o           (gc_drop),
       .host_placed_o       (host_unit_placed),
       .gc_placed_o         (gc_unit_placed),
       .stream_placed_o     (stream_unit_placed),
@@ -1084,6 +1086,7 @@ module aqf_ftl_core
       .place_rsp_i         (map_rsp[MapPortGcPlace]),
       .gc_unit_valid_o     (gc_unit_valid),
       .gc_unit_ready_i     (gc_unit_ready),
+      .gc_drop_i           (gc_drop),
       .gc_unit_o           (gc_unit),
       .host_pace_ok_o      (host_pace_ok),
       .host_placed_i       (host_unit_placed),

@@ -87,10 +87,12 @@ module aqf_gc
     output logic     place_rsp_ready_o,
     input  map_rsp_t place_rsp_i,
 
-    // GC units to the allocator
+    // GC units to the allocator. A unit taken while gc_drop_i is high was
+    // not placed and is released here.
     output logic     gc_unit_valid_o,
     input  logic     gc_unit_ready_i,
     output gc_unit_t gc_unit_o,
+    input  logic     gc_drop_i,
 
     // Pacing and durability
     output logic                        host_pace_ok_o,
@@ -392,6 +394,7 @@ module aqf_gc
       .unit_valid_o     (gc_unit_valid_o),
       .unit_ready_i     (gc_unit_ready_i),
       .unit_o           (gc_unit_o),
+      .unit_drop_i      (gc_drop_i),
       .place_rsp_valid_i(place_rsp_valid_i),
       .place_rsp_i      (place_rsp_i),
       .release_valid_o  (release_valid),

@@ -48,6 +48,7 @@ module aqf_gc_slots
     output logic     unit_valid_o,
     input  logic     unit_ready_i,
     output gc_unit_t unit_o,
+    input  logic     unit_drop_i,
     input  logic     place_rsp_valid_i,
     // A swap result frees its slot whether it was applied or not
     /* verilator lint_off UNUSEDSIGNAL */
@@ -397,6 +398,11 @@ module aqf_gc_slots
       state_d[place_slot] = SlotFree;
     end
 
+    // A unit that the allocator could not place stays at its old PUA
+    if (unit_valid_q && unit_ready_i && unit_drop_i) begin
+      state_d[unit_q.slot] = SlotReleaseQueued;
+    end
+
     if (release_load && release_pick.found) begin
       state_d[release_pick.slot] = (release_lost && !spare_q[release_pick.slot]) ?
           SlotLostCas : SlotFree;
@@ -470,6 +476,9 @@ module aqf_gc_slots
   `AQF_ASSERT(gc_slots_lost_from_swap, lost_valid_o |-> $past(lost_taken), clk_i, rst_ni)
   `AQF_ASSERT(gc_slots_lost_lpn, lost_taken |-> (map_rsp_i.lpn == lpn_q[rsp_slot]), clk_i, rst_ni)
   `AQF_ASSERT(gc_slots_place_state, place_rsp_valid_i |-> (state_q[place_slot] == SlotPlaceWait),
+              clk_i, rst_ni)
+  `AQF_ASSERT(gc_slots_drop_state,
+              (unit_valid_q && unit_ready_i && unit_drop_i) |-> (state_q[unit_q.slot] == SlotPlaceWait),
               clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_slots_map, map_req_valid_o, map_req_ready_i, map_req_o, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(gc_slots_read, read_req_valid_o, read_req_ready_i, read_req_o, clk_i,

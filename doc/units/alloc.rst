@@ -99,6 +99,19 @@ port. No read can name such a handle, because the unit has no map entry and
 no slot, and the hazard table holds reads of its LPNs until the write has
 completed, so the release needs no ordering against copies.
 
+The GC stream is treated the same way after the fatal error. While no
+superblock is free it asks for none, and once it has no superblock either,
+``gc_drop_o`` is raised. Every GC unit offered is then taken on ``gc_unit``
+and not placed. The GC engine sees ``gc_drop_o`` with the handshake and
+releases the unit's handle itself, so the unit stays at its victim PUA,
+which is never erased after the fatal error. A re-issued or taken-over unit
+is taken from the re-issue reader in a cycle with map queue room and becomes
+a ``MapCas`` from its failed PUA to lost on ``err_map``, so the error handler
+still gets one answer per unit. Its carried count is taken off at once, so a
+flush no longer waits for it. Its handle is kept, because the failed slot
+can still serve copies from it until the late-lookup drain, and no program
+will release it.
+
 The grant gives the superblock and its retired-block mask (bit
 ``die * Planes + plane``). A good block is one whose bit is clear. A die with
 no good block is skipped.
@@ -800,6 +813,9 @@ request's ``ctx`` carries the pool slot above {stream, die, ring slot}.
    * - ``host_drop_o``
      - out
      - Per stream, high for a host stream whose next unit must be dropped
+   * - ``gc_drop_o``
+     - out
+     - High while the GC stream's units are taken and not placed
 
 Map stream
 ----------

@@ -84,6 +84,12 @@ collection never counts as collected, so it is never erased. Its relocations
 already in flight finish, and a check or swap on a failed map line comes
 back not applied.
 
+Once the allocator's GC stream can get no superblock after the fatal error,
+the allocator raises ``gc_drop_i`` and takes every unit offered on
+``gc_unit`` without placing it. A unit taken while ``gc_drop_i`` is high
+expects no swap result. Its slot releases the handle, as for a dead spare
+entry, and is then free, so the unit stays at its victim PUA.
+
 ``quiet_o`` is high when no victim is in collection (the map sweep included)
 and no scrub runs, that is when no relocation can change the map. A request that is up does not
 keep ``quiet_o`` low, because it can wait for a closed superblock for a long
@@ -497,6 +503,10 @@ Ports
    * - ``gc_unit_*``
      - out
      - Relocated units (``gc_unit_t``)
+   * - ``gc_drop_i``
+     - in
+     - High while a unit taken on ``gc_unit`` is not placed (after a fatal
+       AXI error with no superblock for the GC stream)
    * - ``host_pace_ok_o``
      - out
      - Low while host placement must wait
@@ -669,7 +679,10 @@ read and a unit that read fine expect no record. Run the tests with
        and swap with unreadable units among them, unreadable summaries and
        units with a retired block, an empty and a wear-leveling victim, a
        stop and restart, and ``stop_i`` raised with a victim in collection
-       and another waiting (no erase of it, no new victim, no pacing)
+       and another waiting (no erase of it, no new victim, no pacing). With
+       the stop, ``gc_drop_i`` is raised, and every unit taken from then on
+       must have its handle released by GC and its slot freed within 30,000
+       cycles
    * - ``unit_gc_random``
      - 14 random victims with random backpressure, read delays and host
        rates, host writes between checks or sweep lookups and their swaps,

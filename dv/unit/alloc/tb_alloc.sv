@@ -121,6 +121,7 @@ module tb_alloc;
       .free_count_i       (model_free_count),
       .fatal_i            (1'b0),
       .host_drop_o        (host_drop),
+      .gc_drop_o          (),
       .host_placed_o      (host_placed),
       .gc_placed_o        (gc_placed),
       .stream_placed_o    (stream_placed),

@@ -75,6 +75,7 @@ module tb_gc;
   host_lpn_t                                lost_lpn;
   logic                                     enable;
   logic                                     stop;
+  logic                                     gc_drop;
   logic                                     victim_avail;
   logic                                     data_release;
   logic                                     scrub_valid;
@@ -142,6 +143,7 @@ module tb_gc;
       .gc_unit_valid_o     (gc_unit_valid),
       .gc_unit_ready_i     (gc_unit_ready),
       .gc_unit_o           (gc_unit),
+      .gc_drop_i           (gc_drop),
       .host_pace_ok_o      (host_pace_ok),
       .host_placed_i       (host_placed),
       .gc_placed_i         (gc_placed),
@@ -322,6 +324,8 @@ module tb_gc;
   // Handles: 0 held by GC, 1 in a read, 2 holds data, 3 given to the
   // allocator, 4 released, 5 dropped by a reset
   int handle_state[int];
+  bit dropped_handle[int];  // handle of a unit handed back unplaced
+  int dropped_count;
   int handle_pua[int];  // unit in the handle, or -1 - block for a summary
   int handle_sb[int];  // superblock of a summary handle
   bit handle_scrub[int];  // summary handle lent by the allocator for a scrub
@@ -788,8 +792,18 @@ module tb_gc;
       end
     end
 
-    // GC units to the allocator
-    if (gc_unit_valid && gc_unit_ready) begin
+    // GC units to the allocator, or handed back unplaced
+    if (gc_unit_valid && gc_unit_ready && gc_drop) begin
+      int h = int'(gc_unit.handle);
+      if (!handle_state.exists(h) || (handle_state[h] != 2) ||
+          (handle_pua[h] != int'(gc_unit.victim))) begin
+        error($sformatf("dropped GC unit handle %0d does not hold unit %0h", h, gc_unit.victim));
+      end
+      // The slot may take a new entry once the release is queued
+      slot_drop(int'(gc_unit.slot));
+      dropped_handle[h] = 1'b1;
+      dropped_count++;
+    end else if (gc_unit_valid && gc_unit_ready) begin
       pending_place_t p;
       int key = int'(gc_unit.victim);
       int h = int'(gc_unit.handle);
@@ -842,7 +856,11 @@ module tb_gc;
         if (!handle_state.exists(h) || !(handle_state[h] inside {0, 2})) begin
           error($sformatf("release of handle %0d not held by GC", h));
         end else begin
-          if (handle_state[h] == 2 && handle_pua[h] >= 0) begin
+          if (handle_state[h] == 2 && dropped_handle.exists(h)) begin
+            // The unit stays at its old PUA
+            dropped_handle.delete(h);
+            m_data--;
+          end else if (handle_state[h] == 2 && handle_pua[h] >= 0) begin
             int key = handle_pua[h];
             if (!unreadable.exists(key) && !plan_of(pua_sb(key)).bad_summary[block_of(key)]) begin
               error("release of a relocated unit's data");
@@ -1324,6 +1342,8 @@ module tb_gc;
     pass_max = 300;
     enable = 1'b1;
     stop = 1'b0;
+    gc_drop = 1'b0;
+    dropped_count = 0;
     cfg = '0;
     cfg.gc_start = superblock_count_t'(DefaultGcStart);
     cfg.gc_stop = superblock_count_t'(DefaultGcStop);
@@ -1572,8 +1592,11 @@ module tb_gc;
         while (taken.size() == 0) @(posedge clk);
         stopped_sb = taken[$].sb;
         repeat (300) @(posedge clk);
-        // The stop reaches the watermark register one edge later
+        // The stop reaches the watermark register one edge later. The GC
+        // stream finds no superblock from then on, so every unit offered is
+        // handed back unplaced.
         stop <= 1'b1;
+        gc_drop <= 1'b1;
         repeat (2) @(posedge clk);
         erased_before = victims_done;
         paced_before  = pace_low_cycles;
@@ -1587,7 +1610,14 @@ module tb_gc;
         if (pace_low_cycles != paced_before)
           error($sformatf("host paced %0d cycles after the stop", pace_low_cycles - paced_before));
         if (taken.size() != 1) error($sformatf("%0d victims taken, want 1", taken.size()));
-        $display("[%0d] stopped with victim %0d in collection", cycle, stopped_sb);
+        if (dropped_count == 0) error("no unit handed back after the stop");
+        if (dropped_handle.size() != 0)
+          error($sformatf("%0d handed-back units never released", dropped_handle.size()));
+        foreach (slot_use[k]) if (slot_use[k] == 3) slot_drop(k);
+        if (slots_in_use != 0)
+          error($sformatf("%0d slots still busy 30000 cycles after the stop", slots_in_use));
+        $display("[%0d] stopped with victim %0d in collection, %0d units handed back", cycle,
+                 stopped_sb, dropped_count);
         taken.delete();
         plans.delete();
       end

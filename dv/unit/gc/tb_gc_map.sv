@@ -134,6 +134,7 @@ module tb_gc_map;
       .place_rsp_i           ('0),
       .gc_unit_valid_o       (gc_unit_valid),
       .gc_unit_ready_i       (1'b1),
+      .gc_drop_i             (1'b0),
       .gc_unit_o             (gc_unit),
       .host_pace_ok_o        (host_pace_ok),
       .host_placed_i         (host_placed),
