@@ -546,3 +546,18 @@ after the design was complete. Where a case is still open the row says why.
        handle is held. Seed 1 completes all 250 in the same way (182 with
        internal error) but fails its own check that a write was still
        queued at the port (listed in the known issues).
+   * - AX2
+     - /D: a program fails after the fatal AXI error while no superblock is
+       free. Its units are re-issued through the GC stream, which waits for
+       a superblock for good, and a flush waiting on those units never
+       completes. GC relocations of the victim in hand wait the same way.
+     - critical
+     - After the fatal error the GC stream asks for a superblock only while
+       one is free. Once it has none, its units are not placed: a relocated
+       unit stays at its victim PUA and GC releases its handle, and a
+       re-issued unit is swapped from its failed PUA to lost and its carried
+       count is taken off, so the flush completes.
+     - ``unit_gc_directed`` (every unit taken while the GC stream cannot
+       place is released and its slot freed; with the slot change taken out
+       60 units are never released). ``small.edge_axi_fatal_fail`` is
+       written but has not reached the case (listed in the known issues).

@@ -599,6 +599,26 @@ error and far more write units wait than fit in them, the host streams fill
 those 4 superblocks, each write whose units all went in completes ok, and
 every other write completes with internal error.
 
+The GC stream follows the same rule after the fatal error. Once it needs a
+new superblock and none is free, it asks for none, and its units are not
+placed:
+
+* A unit that GC relocates from its victim or from a scrub stays at its old
+  PUA, and GC releases its buffer handle. The victim is never erased after
+  the fatal error, so the map entry stays good.
+* A unit re-issued after a program fail (or taken over from a program on the
+  failed block) has its map entry swapped from the failed PUA to lost, as
+  for a GC unit whose read failed, unless a host write or trim has changed
+  the entry since. Later reads of that LPN complete uncorrectable. No record
+  is logged for it, ``GC_LOST_UNITS`` does not count it, and its buffer
+  handle is kept until reset.
+
+A flush waits for such a dropped unit no longer, so it completes with its
+normal status. For example, if a host program fails on one plane after the
+free count has reached 0 and the GC stream has no open superblock, the 12
+units of that plane are swapped to lost, and a flush waiting on the program
+completes.
+
 Map in NAND (/C)
 ----------------
 

@@ -405,14 +405,28 @@ Known weaknesses
        buffer, so a quiesce or a format started after it never finishes.
        Only a reset recovers the block, as the interface specification
        states.
-   * - Program fail after a fatal AXI error
-     - After the fatal error a host write unit that finds no free
-       superblock completes with internal error, but the GC stream still
-       waits for one. A program that fails then has its units re-issued
-       through the GC stream, and once no superblock is free that re-issue
-       waits for good, its superblock never closes and a flush waiting on
-       its host units never completes. No test fails a program after the
+   * - Failed blocks after a fatal AXI error
+     - The scrub of a failed block runs only between victims, and GC keeps
+       the victim it holds at the fatal error for good, so a block that
+       fails after the fatal error is never scrubbed or retired and keeps
+       its entry in the error handler's table. Once the four entries are
+       taken, a fail of a fifth block is handed back for good, its program
+       is never re-issued and a flush waiting on it never completes. Found
+       by reading the design. No test fails more than one program after the
        fatal error.
+   * - GC stream request at an empty free list
+     - After the fatal error the GC stream asks for a superblock only while
+       one is free. A request made before the fatal error while the free
+       count was 0 (the GC stream had taken the whole reserve) still waits
+       at the block manager, and the GC stream's units then wait for good
+       instead of being dropped. Found by reading the design, and not
+       reached by any test.
+   * - Handles of dropped re-issued units
+     - A re-issued unit dropped after the fatal error keeps its buffer
+       handle until reset, because no program will release it and the
+       failed slot may still copy from it until its drain. A host write
+       handle is then not returned, and an owned handle stays counted in
+       GC's data share.
    * - Newer copy linked at an error response
      - A newer copy of a line that is linked in the same cycle as the error
        response of the older copy waits behind the older copy's retry
@@ -428,6 +442,18 @@ Known weaknesses
        with internal error and none with another status, no write handle
        was held and the free count ended at 0. Seed 2 reaches the case (68
        writes queued) and passes.
+   * - ``small.edge_axi_fatal_fail.1``
+     - The test fails its own check that the case was reached. It waits
+       after the fatal error until the GC stream has no superblock (seen
+       inside the design) before it fails a program, but in its run the GC
+       stream kept its open superblock for the whole 300,000 cycles, with
+       the free count at 0 and the flush already completed. So no top-level
+       test has yet failed a program whose re-issue finds no superblock. An
+       earlier version that failed the first program after the free count
+       read 0 saw its 12 failed units re-issued into the GC stream's open
+       superblock and every command complete. The stimulus needs a victim
+       with more live units than the GC stream has room for, and a flush
+       accepted later.
    * - ``small.edge_axi_fatal.1``
      - The test expects GC to finish the victim it was collecting at the
        fatal error and a quiesce to end afterwards, and then checks the map

@@ -7,6 +7,7 @@ task automatic run_settle_test(string name, output bit found);
     "err_summary_behind_fail": test_err_summary_behind_fail();
 `ifndef AQF_VARIANT_C
     "edge_axi_fatal_full": test_edge_axi_fatal_full();
+    "edge_axi_fatal_fail": test_edge_axi_fatal_fail();
     "quiesce_map_window": test_quiesce_map_window();
 `else
     "mapc_quiesce_fail": test_mapc_quiesce_fail();
