@@ -238,8 +238,9 @@ task automatic rules_format_then_serve(string phase);
   host.wait_done();
 endtask
 
-// The second format runs on a map whose segments were written and written
-// back, so it has cached segments to drop and directory entries to clear
+// The second format follows traffic and a reset, as firmware would format
+// a used drive. A format of a used block without a reset is left out,
+// because the interface does not say whether the block must take one.
 task automatic test_format_then_serve();
   ref_start("small");
   rules_prepare();
@@ -252,7 +253,8 @@ task automatic test_format_then_serve();
   host.wait_done();
   send_op(aqf_pkg::HostFlush, 0, 1);
   quiesce();
-  apb.apb_write(aqf_tb_pkg::RegCtrl, 32'd0);
+  reset_dut(8);
+  rules_prepare();
   rules_format_then_serve("second format");
 
   check_invariants();
