@@ -2,7 +2,7 @@
 # floor and GC_CREDIT read tests, NAME:SEED:PLUSARGS
 
 RULES_TESTS_SMALL := \
-  scrub_map_range:1:+max_cycles=3000000,+quiet,+owned_stale,+tprog=600,+tbers=2000 \
+  scrub_map_range:2:+max_cycles=3000000,+quiet,+owned_stale,+tprog=600,+tbers=2000 \
   errlog_read_location:1:+max_cycles=1000000,+quiet \
   fill_logical_space:1:+max_cycles=10000000,+quiet,+tr=20,+tprog=600,+tbers=2000 \
   pacing_floor:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
