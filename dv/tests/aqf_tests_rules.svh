@@ -177,7 +177,7 @@ task automatic rules_prepare();
   apb.apb_write(aqf_tb_pkg::RegPadHandle, 32'(pad));
 endtask
 
-task automatic rules_format_then_serve(string phase);
+task automatic rules_format_then_serve(string phase, bit erase);
   logic [31:0] value;
   longint start;
   longint done_at;
@@ -191,7 +191,8 @@ task automatic rules_format_then_serve(string phase);
   apb.apb_write(aqf_tb_pkg::RegIrqStatus, 32'h1F);
   ref_model.format();
   start = cycle;
-  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdFormat);
+  apb.apb_write(aqf_tb_pkg::RegCmd,
+                (32'd1 << aqf_tb_pkg::CmdFormat) | (32'(erase) << aqf_tb_pkg::CmdErase));
   do apb_read_value(aqf_tb_pkg::RegCmd, value);
   while (value[aqf_tb_pkg::CmdFormat] && cycle - start < 2_000_000);
   done_at = cycle;
@@ -239,12 +240,12 @@ task automatic rules_format_then_serve(string phase);
 endtask
 
 // The second format follows traffic and a reset, as firmware would format
-// a used drive. A format of a used block without a reset is left out,
+// a used drive, and erases the free superblocks because they hold data. A format of a used block without a reset is left out,
 // because the interface does not say whether the block must take one.
 task automatic test_format_then_serve();
   ref_start("small");
   rules_prepare();
-  rules_format_then_serve("first format");
+  rules_format_then_serve("first format", 1'b0);
 
   for (int i = 0; i < 300; i++) begin
     int length = $urandom_range(1, 8);
@@ -255,7 +256,7 @@ task automatic test_format_then_serve();
   quiesce();
   reset_dut(8);
   rules_prepare();
-  rules_format_then_serve("second format");
+  rules_format_then_serve("second format", 1'b1);
 
   check_invariants();
   ref_finish();
