@@ -473,8 +473,9 @@ task automatic test_pacing_floor();
     if (s.balance < floor_value) begin
       below++;
       if (below <= 10)
-        error($sformatf("GC_CREDIT %0d below -V = %0d at cycle %0d (FREE_COUNT %0d, U %0d)",
-                        s.balance, floor_value, s.cycle, s.free_count, s.units));
+        error($sformatf("GC_CREDIT %0d below -V = %0d at cycle %0d (FREE_COUNT %0d, U %0d, GC_STATUS %0d, last GC read of superblock %0d)",
+                        s.balance, floor_value, s.cycle, s.free_count, s.units, s.gc_status,
+                        s.gc_block));
     end
 
     // Between two samples of one victim under pacing the balance moves by
