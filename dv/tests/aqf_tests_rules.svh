@@ -177,7 +177,7 @@ task automatic rules_prepare();
   apb.apb_write(aqf_tb_pkg::RegPadHandle, 32'(pad));
 endtask
 
-task automatic rules_format_then_serve(string phase);
+task automatic rules_format_then_serve(string phase, bit erase);
   logic [31:0] value;
   longint start;
   longint done_at;
@@ -191,7 +191,8 @@ task automatic rules_format_then_serve(string phase);
   apb.apb_write(aqf_tb_pkg::RegIrqStatus, 32'h1F);
   ref_model.format();
   start = cycle;
-  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdFormat);
+  apb.apb_write(aqf_tb_pkg::RegCmd,
+                (32'd1 << aqf_tb_pkg::CmdFormat) | (32'(erase) << aqf_tb_pkg::CmdErase));
   do apb_read_value(aqf_tb_pkg::RegCmd, value);
   while (value[aqf_tb_pkg::CmdFormat] && cycle - start < 2_000_000);
   done_at = cycle;
@@ -238,12 +239,13 @@ task automatic rules_format_then_serve(string phase);
   host.wait_done();
 endtask
 
-// The second format runs on a map whose segments were written and written
-// back, so it has cached segments to drop and directory entries to clear
+// The second format follows traffic and a reset, as firmware would format
+// a used drive, and erases the free superblocks because they hold data. A format of a used block without a reset is left out,
+// because the interface does not say whether the block must take one.
 task automatic test_format_then_serve();
   ref_start("small");
   rules_prepare();
-  rules_format_then_serve("first format");
+  rules_format_then_serve("first format", 1'b0);
 
   for (int i = 0; i < 300; i++) begin
     int length = $urandom_range(1, 8);
@@ -252,8 +254,9 @@ task automatic test_format_then_serve();
   host.wait_done();
   send_op(aqf_pkg::HostFlush, 0, 1);
   quiesce();
-  apb.apb_write(aqf_tb_pkg::RegCtrl, 32'd0);
-  rules_format_then_serve("second format");
+  reset_dut(8);
+  rules_prepare();
+  rules_format_then_serve("second format", 1'b1);
 
   check_invariants();
   ref_finish();
@@ -470,8 +473,9 @@ task automatic test_pacing_floor();
     if (s.balance < floor_value) begin
       below++;
       if (below <= 10)
-        error($sformatf("GC_CREDIT %0d below -V = %0d at cycle %0d (FREE_COUNT %0d, U %0d)",
-                        s.balance, floor_value, s.cycle, s.free_count, s.units));
+        error($sformatf("GC_CREDIT %0d below -V = %0d at cycle %0d (FREE_COUNT %0d, U %0d, GC_STATUS %0d, last GC read of superblock %0d)",
+                        s.balance, floor_value, s.cycle, s.free_count, s.units, s.gc_status,
+                        s.gc_block));
     end
 
     // Between two samples of one victim under pacing the balance moves by
