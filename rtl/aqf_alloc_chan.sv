@@ -55,6 +55,7 @@ module aqf_alloc_chan
     input  pool_slot_t      cpl_pool_i,
     output plane_mask_t     cpl_taken_o,
     output logic            cpl_wait_o,
+    output logic            cpl_park_o,
     input  logic            cpl_fire_i,
     input  logic            cpl_ok_i,
     input  stream_t         cpl_stream_i,
@@ -79,18 +80,29 @@ module aqf_alloc_chan
     input  plane_mask_t fin_skip_i,
     output slot_hdr_t   fin_hdr_o,
 
-    // Names of the takeover's stream and die, and its marks
+    // Names of the takeover's stream and die, its parked summary program,
+    // and its marks
     input  stream_t                            view_stream_i,
     input  die_in_channel_t                    view_die_i,
-    output name_view_t                         view_o       [PendingSlots],
+    input  superblock_t                        view_superblock_i,
+    input  plane_mask_t                        view_planes_i,
+    output name_view_t                         view_o            [PendingSlots],
+    output logic                               park_valid_o,
+    output name_view_t                         park_view_o,
     input  logic                               mark_i,
     input  logic            [PendingSlots-1:0] mark_slots_i,
-    input  plane_mask_t                        mark_planes_i[PendingSlots],
-    input  pool_slot_t                         mark_pool_i  [PendingSlots],
+    input  plane_mask_t                        mark_planes_i     [PendingSlots],
+    input  pool_slot_t                         mark_pool_i       [PendingSlots],
+    input  logic                               mark_park_i,
+    input  plane_mask_t                        mark_park_planes_i,
+    input  pool_slot_t                         mark_park_pool_i,
     input  logic                               take_done_i,
     input  logic                               take_hide_i,
     input  logic                               unmark_i,
     input  pool_slot_t                         unmark_pool_i,
+    input  pool_slot_t                         finish_pool_i,
+    output logic                               finish_park_o,
+    input  logic                               park_i,
 
     // Slot of a re-issue or takeover read, registered
     input  stream_t         re_stream_i,
@@ -165,6 +177,12 @@ module aqf_alloc_chan
   plane_mask_t                   took_q            [PoolSlots];
   plane_mask_t                   hidden_q          [PoolSlots];
   logic                          take_wait_q       [PoolSlots];
+  // Summary program held for a later takeover, with its name given back
+  logic                          park_q            [PoolSlots];
+  // Failed planes of each stream and die's latest failed superblock whose
+  // takeover has not marked yet
+  superblock_t                   fail_sb_q         [  Streams] [DiesPerChannel];
+  plane_mask_t                   fail_wait_q       [  Streams] [DiesPerChannel];
   pool_slot_t                    pick_q;
   logic                          any_q;
   logic                          spare_q;
@@ -261,12 +279,35 @@ module aqf_alloc_chan
     end
   end
 
+  // Parking. A summary program holds the summary handles of its blocks. If
+  // it completes while a fail of one of those blocks still waits for its
+  // takeover, usually because it was queued right behind the failed program,
+  // its release would leave the block without a summary to scrub. It is held
+  // in its slot instead, and the takeover reads it as if it were still
+  // outstanding. Its name goes back at once, because the re-issue that runs
+  // ahead of that takeover may need every name of the die.
+  function automatic logic park_needed(slot_hdr_t hdr, plane_mask_t taken);
+    return hdr.summary && (fail_sb_q[hdr.stream][hdr.die] == hdr.superblock) &&
+           ((fail_wait_q[hdr.stream][hdr.die] & hdr.planes & ~taken) != '0);
+  endfunction
+
+  logic park_cpl;
+  logic park_cpl_fire;
+  logic park_fin;
+
+  assign park_cpl      = park_needed(cpl_hdr_q, taken_q[cpl_pool_i]) && !take_wait_q[cpl_pool_i];
+  assign park_cpl_fire = cpl_fire_i && cpl_ok_i && park_cpl;
+  assign finish_park_o = park_needed(hdr_q[finish_pool_i], taken_q[finish_pool_i]);
+  assign park_fin      = park_i && !park_q[finish_pool_i];
+
   // Slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < Streams; s++) begin
         for (int unsigned d = 0; d < DiesPerChannel; d++) begin
-          next_q[s][d] <= '0;
+          next_q[s][d]      <= '0;
+          fail_sb_q[s][d]   <= '0;
+          fail_wait_q[s][d] <= '0;
           for (int unsigned k = 0; k < PendingSlots; k++) begin
             name_busy_q[s][d][k] <= 1'b0;
             name_out_q[s][d][k]  <= 1'b0;
@@ -284,6 +325,7 @@ module aqf_alloc_chan
         took_q[k]        <= '0;
         hidden_q[k]      <= '0;
         take_wait_q[k]   <= 1'b0;
+        park_q[k]        <= 1'b0;
       end
     end else begin
       busy_q <= busy_d;
@@ -299,6 +341,7 @@ module aqf_alloc_chan
         taken_q[pick_q] <= '0;
         took_q[pick_q] <= '0;
         hidden_q[pick_q] <= '0;
+        park_q[pick_q] <= 1'b0;
         hdr_q[pick_q] <= '{
             superblock: alloc_superblock_i,
             die: alloc_die_i,
@@ -335,6 +378,29 @@ module aqf_alloc_chan
           fail_planes_q[cpl_pool_i] <= cpl_fail_i;
         end
       end
+
+      // Failed planes waiting for their takeover, and parked slots
+      if (cpl_fire_i && !cpl_ok_i) begin
+        fail_sb_q[cpl_stream_i][cpl_die_i] <= cpl_hdr_q.superblock;
+        fail_wait_q[cpl_stream_i][cpl_die_i] <= cpl_fail_i |
+            ((fail_sb_q[cpl_stream_i][cpl_die_i] == cpl_hdr_q.superblock) ?
+             fail_wait_q[cpl_stream_i][cpl_die_i] : '0);
+      end
+      if (mark_i && (fail_sb_q[view_stream_i][view_die_i] == view_superblock_i)) begin
+        fail_wait_q[view_stream_i][view_die_i] <=
+            fail_wait_q[view_stream_i][view_die_i] & ~view_planes_i;
+      end
+      if (park_cpl_fire) begin
+        park_q[cpl_pool_i] <= 1'b1;
+        name_busy_q[cpl_stream_i][cpl_die_i][cpl_slot_i] <= 1'b0;
+      end
+      if (park_i) begin
+        park_q[finish_pool_i] <= 1'b1;
+      end
+      if (park_fin) begin
+        name_busy_q[hdr_q[finish_pool_i].stream][hdr_q[finish_pool_i].die][
+            hdr_q[finish_pool_i].name] <= 1'b0;
+      end
       if (fin_valid_i) begin
         live_q[fin_pool_i]        <= 1'b0;
         fail_planes_q[fin_pool_i] <= '0;
@@ -347,6 +413,10 @@ module aqf_alloc_chan
             taken_q[mark_pool_i[k]]     <= taken_q[mark_pool_i[k]] | mark_planes_i[k];
             take_wait_q[mark_pool_i[k]] <= 1'b1;
           end
+        end
+        if (mark_park_i) begin
+          taken_q[mark_park_pool_i]     <= taken_q[mark_park_pool_i] | mark_park_planes_i;
+          take_wait_q[mark_park_pool_i] <= 1'b1;
         end
       end
       if (take_done_i || take_hide_i) begin
@@ -365,8 +435,8 @@ module aqf_alloc_chan
         take_wait_q[unmark_pool_i] <= 1'b0;
       end
 
-      // Release frees the name
-      if (release_done) begin
+      // Release frees the name, unless a park gave it back already
+      if (release_done && !park_q[release_done_slot]) begin
         name_busy_q[hdr_q[release_done_slot].stream][hdr_q[release_done_slot].die][
             hdr_q[release_done_slot].name] <= 1'b0;
       end
@@ -459,6 +529,13 @@ module aqf_alloc_chan
         query_busy = 1'b1;
       end
     end
+    for (int unsigned k = 0; k < PoolSlots; k++) begin
+      if (park_q[k] && live_q[k] && (hdr_q[k].stream == query_stream_i) &&
+          (hdr_q[k].die == query_die_i) && (hdr_q[k].superblock == query_superblock_i) &&
+          ((hdr_q[k].planes & query_planes_i & ~took_q[k]) != '0)) begin
+        query_busy = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -490,7 +567,8 @@ module aqf_alloc_chan
   assign re_fail_o    = re_fail_q;
   assign query_busy_o = query_busy_q;
   assign cpl_taken_o  = taken_q[cpl_pool_i];
-  assign cpl_wait_o   = take_wait_q[cpl_pool_i];
+  assign cpl_wait_o   = take_wait_q[cpl_pool_i] || park_cpl;
+  assign cpl_park_o   = park_cpl;
 
   for (genvar k = 0; k < PendingSlots; k++) begin : g_view
     pool_slot_t pool;
@@ -506,6 +584,36 @@ module aqf_alloc_chan
             taken: taken_q[pool]
         };
   end
+
+  // Parked slot of the takeover's stream, die and superblock. A summary
+  // program is the only one of its superblock on a die, so at most one
+  // matches.
+  logic       park_found;
+  pool_slot_t park_pick;
+
+  always_comb begin
+    park_found = 1'b0;
+    park_pick  = '0;
+    for (int k = PoolSlots - 1; k >= 0; k--) begin
+      if (park_q[k] && live_q[k] && (hdr_q[k].stream == view_stream_i) &&
+          (hdr_q[k].die == view_die_i) && (hdr_q[k].superblock == view_superblock_i)) begin
+        park_found = 1'b1;
+        park_pick  = pool_slot_t'(k);
+      end
+    end
+  end
+
+  assign park_valid_o = park_found;
+  assign park_view_o = '{
+          out: 1'b0,
+          full: 1'b1,
+          pool: park_pick,
+          superblock: hdr_q[park_pick].superblock,
+          page: hdr_q[park_pick].page,
+          summary: hdr_q[park_pick].summary,
+          planes: hdr_q[park_pick].planes,
+          taken: taken_q[park_pick]
+      };
 
   assign check_failed_o = name_busy_q[check_stream_i][check_die_i][check_slot_i] &&
                           !name_out_q[check_stream_i][check_die_i][check_slot_i];
@@ -630,6 +738,13 @@ module aqf_alloc_chan
   // The completion view was loaded from the slot it names
   `AQF_ASSERT(chan_cpl_view, cpl_fire_i |-> (cpl_hdr_q == hdr_q[cpl_pool_i]), clk_i, rst_ni)
   `AQF_ASSERT(chan_fin_live, fin_valid_i |-> live_q[fin_pool_i], clk_i, rst_ni)
+  // A parked slot holds only a summary program, and leaves only through the
+  // takeover that reads it
+  `AQF_ASSERT(chan_park_summary,
+              park_i |-> (hdr_q[finish_pool_i].summary && take_wait_q[finish_pool_i]), clk_i,
+              rst_ni)
+  `AQF_ASSERT(chan_park_fin, (fin_valid_i && park_q[fin_pool_i]) |-> take_wait_q[fin_pool_i],
+              clk_i, rst_ni)
   // A fail waits in its slot only while the slot is failed and held
   `AQF_ASSERT(chan_owed_take, owed_take_i |-> (owed_valid_q && owed_q[owed_pool_q]), clk_i, rst_ni)
   `AQF_ASSERT(chan_owed_failed,

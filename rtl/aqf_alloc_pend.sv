@@ -161,33 +161,37 @@ module aqf_alloc_pend
   assign init_done_o = 1'b1;
 
   // Slice results
-  logic                               start_ok_c       [    Channels] [     Streams];
-  pending_slot_t                      start_slot_c     [    Channels] [     Streams];
+  logic                               start_ok_c          [    Channels] [     Streams];
+  pending_slot_t                      start_slot_c        [    Channels] [     Streams];
   logic            [    Channels-1:0] room_c;
-  pool_slot_t                         pick_c           [    Channels];
+  pool_slot_t                         pick_c              [    Channels];
   logic            [    Channels-1:0] head_writing_c;
-  slot_hdr_t                          cpl_hdr_c        [    Channels];
-  plane_mask_t                        cpl_taken_c      [    Channels];
+  slot_hdr_t                          cpl_hdr_c           [    Channels];
+  plane_mask_t                        cpl_taken_c         [    Channels];
   logic            [    Channels-1:0] cpl_wait_c;
-  slot_hdr_t                          fin_hdr_c        [    Channels];
-  name_view_t                         view_c           [    Channels] [PendingSlots];
-  pool_slot_t                         re_pool_c        [    Channels];
-  slot_hdr_t                          re_hdr_c         [    Channels];
-  plane_mask_t                        re_fail_c        [    Channels];
+  logic            [    Channels-1:0] cpl_park_c;
+  slot_hdr_t                          fin_hdr_c           [    Channels];
+  name_view_t                         view_c              [    Channels] [PendingSlots];
+  logic            [    Channels-1:0] park_valid_c;
+  name_view_t                         park_view_c         [    Channels];
+  logic            [    Channels-1:0] finish_park_c;
+  pool_slot_t                         re_pool_c           [    Channels];
+  slot_hdr_t                          re_hdr_c            [    Channels];
+  plane_mask_t                        re_fail_c           [    Channels];
   logic            [    Channels-1:0] re_rd_ready_c;
   logic            [    Channels-1:0] re_data_valid_c;
-  store_entry_t                       re_data_c        [    Channels];
+  store_entry_t                       re_data_c           [    Channels];
   logic            [    Channels-1:0] query_busy_c;
   logic            [    Channels-1:0] check_failed_c;
   logic            [    Channels-1:0] match_c;
   logic            [    Channels-1:0] copy_room;
-  ticket_t                            pushed_c         [    Channels];
-  ticket_t                            sent_c           [    Channels];
+  ticket_t                            pushed_c            [    Channels];
+  ticket_t                            sent_c              [    Channels];
   logic            [    Channels-1:0] release_room;
   logic            [    Channels-1:0] busy_c;
 
   // Stream state
-  pool_slot_t                         cur_pool         [     Streams];
+  pool_slot_t                         cur_pool            [     Streams];
   count_t                             alloc_count;
   channel_t                           alloc_channel;
 
@@ -210,11 +214,17 @@ module aqf_alloc_pend
   logic            [             1:0] drained;
   stream_t                            tk_stream;
   die_in_channel_t                    tk_die;
+  superblock_t                        tk_superblock;
+  plane_mask_t                        tk_planes;
   channel_t                           tk_channel;
   logic                               tk_mark;
   logic            [PendingSlots-1:0] tk_mark_slots;
-  plane_mask_t                        tk_mark_planes   [PendingSlots];
-  pool_slot_t                         tk_mark_pool     [PendingSlots];
+  plane_mask_t                        tk_mark_planes      [PendingSlots];
+  pool_slot_t                         tk_mark_pool        [PendingSlots];
+  logic                               tk_mark_park;
+  plane_mask_t                        tk_mark_park_planes;
+  pool_slot_t                         tk_mark_park_pool;
+  logic                               tk_park;
   logic                               tk_finish_valid;
   logic                               tk_finish_ready;
   pool_slot_t                         tk_finish_pool;
@@ -476,7 +486,7 @@ module aqf_alloc_pend
       .alloc_die_i         (alloc_die_i),
       .alloc_superblock_i  (alloc_superblock_i),
       .cpl_busy_i          (cpl_fire || cpl_load),
-      .cpl_defer_i         (cpl_defer),
+      .cpl_defer_i         (cpl_defer && !cpl_park_c[cpl_channel]),
       .cpl_pool_i          (cpl_pool),
       .re_finish_ok_i      (re_finish_ok),
       .re_finish_o         (re_finish),
@@ -503,11 +513,20 @@ module aqf_alloc_pend
       .re_data_i           (re_data_c),
       .tk_stream_o         (tk_stream),
       .tk_die_o            (tk_die),
+      .tk_superblock_o     (tk_superblock),
+      .tk_planes_o         (tk_planes),
       .view_i              (view_c),
+      .park_valid_i        (park_valid_c),
+      .park_view_i         (park_view_c),
       .mark_o              (tk_mark),
       .mark_slots_o        (tk_mark_slots),
       .mark_planes_o       (tk_mark_planes),
       .mark_pool_o         (tk_mark_pool),
+      .mark_park_o         (tk_mark_park),
+      .mark_park_planes_o  (tk_mark_park_planes),
+      .mark_park_pool_o    (tk_mark_park_pool),
+      .finish_park_i       (finish_park_c),
+      .park_o              (tk_park),
       .take_done_o         (tk_done),
       .take_hide_o         (tk_hide),
       .unmark_o            (tk_unmark),
@@ -583,6 +602,7 @@ module aqf_alloc_pend
         .cpl_pool_i        (cpl_pool),
         .cpl_taken_o       (cpl_taken_c[c]),
         .cpl_wait_o        (cpl_wait_c[c]),
+        .cpl_park_o        (cpl_park_c[c]),
         .cpl_fire_i        (cpl_fire && (cpl_channel == channel_t'(c))),
         .cpl_ok_i          (cpl_ok),
         .cpl_stream_i      (cpl_stream),
@@ -603,15 +623,25 @@ module aqf_alloc_pend
         .fin_hdr_o         (fin_hdr_c[c]),
         .view_stream_i     (tk_stream),
         .view_die_i        (tk_die),
+        .view_superblock_i (tk_superblock),
+        .view_planes_i     (tk_planes),
         .view_o            (view_c[c]),
+        .park_valid_o      (park_valid_c[c]),
+        .park_view_o       (park_view_c[c]),
         .mark_i            (tk_mark && (tk_channel == channel_t'(c))),
         .mark_slots_i      (tk_mark_slots),
         .mark_planes_i     (tk_mark_planes),
         .mark_pool_i       (tk_mark_pool),
+        .mark_park_i       (tk_mark_park),
+        .mark_park_planes_i(tk_mark_park_planes),
+        .mark_park_pool_i  (tk_mark_park_pool),
         .take_done_i       (tk_done && (tk_channel == channel_t'(c))),
         .take_hide_i       (tk_hide && (tk_channel == channel_t'(c))),
         .unmark_i          (tk_unmark && (tk_channel == channel_t'(c))),
         .unmark_pool_i     (tk_unmark_pool),
+        .finish_pool_i     (tk_unmark_pool),
+        .finish_park_o     (finish_park_c[c]),
+        .park_i            (tk_park && (tk_channel == channel_t'(c))),
         .re_stream_i       (re_stream),
         .re_die_i          (re_die),
         .re_slot_i         (re_slot),

@@ -306,6 +306,7 @@ module tb_alloc;
     handle_t handles[$];
     longint unsigned done_at;
     plane_mask_t taken;
+    plane_mask_t early;
   } prog_rec_t;
 
   typedef struct {
@@ -377,6 +378,18 @@ module tb_alloc;
     handle_t swapped[$];
   } take_rec_t;
   take_rec_t takes[$];
+
+  // Fails whose takeover has not marked yet. A summary program of the same
+  // stream, die and superblock that passes meanwhile is held on their
+  // planes and read by the takeover of the fail.
+  typedef struct {
+    int stream;
+    die_t die;
+    superblock_t sb;
+    plane_mask_t planes;
+    longint unsigned at;
+  } early_rec_t;
+  early_rec_t early_q[$];
   bit take_active;
   bit take_due;
   pua_t taken_old[handle_t];
@@ -410,6 +423,7 @@ module tb_alloc;
   int unsigned slow_ends;
   int unsigned late_after_pass;
   int unsigned takes_queued;
+  int unsigned takes_early;
   int unsigned takes_filling;
   int unsigned takes_summary;
   longint unsigned pool_take_cycles;
@@ -889,6 +903,17 @@ module tb_alloc;
     return m;
   endfunction
 
+  function automatic plane_mask_t early_planes(prog_rec_t p);
+    plane_mask_t m = '0;
+    if (!p.summary) return m;
+    foreach (early_q[e]) begin
+      if (early_q[e].stream == p.stream && early_q[e].die == p.die && early_q[e].sb == p.sb &&
+          early_q[e].at < cycle)
+        m |= early_q[e].planes & p.planes;
+    end
+    return m;
+  endfunction
+
   // GC-stream units in placement order: a GC unit is placed at its
   // handshake, a re-issued or taken-over unit two edges before its swap
   task automatic gc_stage(handle_t h, longint unsigned at);
@@ -1018,6 +1043,7 @@ module tb_alloc;
   task automatic mark_done(int id, bit count_units);
     plane_mask_t tp = taken_planes(progs[id]);
     progs[id].taken = tp;
+    progs[id].early = early_planes(progs[id]) & ~tp;
     foreach (progs[id].handles[i]) begin
       handle_t h = progs[id].handles[i];
       pua_t pua = layout(progs[id].sb, progs[id].die, progs[id].page, progs[id].planes, i);
@@ -1048,6 +1074,9 @@ module tb_alloc;
       return;
     end
     progs[id].taken = tp;
+    progs[id].early = '0;
+    early_q.push_back('{stream: progs[id].stream, die: progs[id].die, sb: progs[id].sb,
+                        planes: planes, at: cycle});
     rec.stream = progs[id].stream;
     rec.die = progs[id].die;
     rec.slot = progs[id].base.slot;
@@ -1721,6 +1750,13 @@ module tb_alloc;
         t.done = 0;
         t.summary = 0;
         takes.push_back(t);
+        for (int e = early_q.size() - 1; e >= 0; e--) begin
+          if (early_q[e].stream == t.stream && early_q[e].die == t.die && early_q[e].sb == t.sb)
+            begin
+            early_q[e].planes &= ~t.planes;
+            if (early_q[e].planes == '0) early_q.delete(e);
+          end
+        end
         take_active = 1;
         take_valid <= 0;
       end
@@ -2055,6 +2091,7 @@ module tb_alloc;
     slow_ends = 0;
     late_after_pass = 0;
     takes_queued = 0;
+    takes_early = 0;
     takes_filling = 0;
     takes_summary = 0;
     pool_take_cycles = 0;
@@ -2229,16 +2266,30 @@ module tb_alloc;
         automatic prog_rec_t p = done_progs[i];
         automatic plane_mask_t earlier = '0;
         automatic plane_mask_t fresh;
-        if (p.stream != takes[t].stream || p.die != takes[t].die || p.sb != takes[t].sb ||
-            p.done_at <= takes[t].mark_at)
-          continue;
+        automatic plane_mask_t held = '0;
+        automatic bit early_take;
+        if (p.stream != takes[t].stream || p.die != takes[t].die || p.sb != takes[t].sb) continue;
+        // A program that completed before the mark is read only for the
+        // planes it was held on that no earlier takeover read
+        early_take = (p.done_at <= takes[t].mark_at);
         for (int j = 0; j < t; j++) begin
           if (takes[j].stream == p.stream && takes[j].die == p.die && takes[j].sb == p.sb &&
-              takes[j].mark_at < p.done_at && prog_started(p, takes[j].mark_at))
+              (early_take ? (takes[j].mark_at >= p.done_at) :
+               (takes[j].mark_at < p.done_at && prog_started(p, takes[j].mark_at))))
             earlier |= takes[j].planes & p.planes;
+          if (early_take && takes[j].stream == p.stream && takes[j].die == p.die &&
+              takes[j].sb == p.sb &&
+              ((takes[j].mark_at < p.done_at && prog_started(p, takes[j].mark_at)) ||
+               (takes[j].mark_at >= p.done_at && (takes[j].planes & p.early) != '0)))
+            held = p.planes;
         end
-        fresh = takes[t].planes & p.planes & ~earlier;
+        // A summary program still held for an earlier takeover when a later
+        // fail of its block came may be held again for that fail's takeover
+        if (early_take && p.summary && (takes[t].planes & held & ~p.early & ~earlier) != '0)
+          maybe_summary = 1;
+        fresh = takes[t].planes & (early_take ? p.early : p.planes) & ~earlier;
         if (fresh == '0) continue;
+        if (early_take) takes_early++;
         if (p.summary) begin
           if (p.issued_at < takes[t].mark_at) expect_summary = 1;
           else maybe_summary = 1;
@@ -2255,9 +2306,11 @@ module tb_alloc;
           end
           continue;
         end
-        if (!prog_started(p, takes[t].mark_at)) continue;
-        if (p.issued_at < takes[t].mark_at) takes_queued++;
-        else if (p.pad_started) takes_filling++;
+        if (!early_take) begin
+          if (!prog_started(p, takes[t].mark_at)) continue;
+          if (p.issued_at < takes[t].mark_at) takes_queued++;
+          else if (p.pad_started) takes_filling++;
+        end
         foreach (p.handles[k]) begin
           automatic pua_t pua = layout(p.sb, p.die, p.page, p.planes, k);
           automatic bit found = 0;
@@ -2343,6 +2396,7 @@ module tb_alloc;
       if (takes_queued == 0) fail("no program queued at the die was taken over");
       if (takes_filling == 0) fail("no program still filling was taken over");
       if (takes_summary == 0) fail("no summary program was taken over");
+      if (takes_early == 0) fail("no summary program that passed before its takeover was held");
       if (slow_ends == 0) fail("no re-issue end waited for the new programs to pass");
     end
     if (test_name == "pool") begin
@@ -2377,8 +2431,9 @@ module tb_alloc;
         fences_done, closed_seen, cycle);
     $display("fails %0d re-issued %0d pool full %0d mixed %0d port contended %0d", fails_seen,
              reissued_units, pool_full_cycles, pool_mixed_cycles, port_contended_cycles);
-    $display("takeovers %0d queued %0d filling %0d summary %0d late lookups %0d hits %0d",
-             takes.size(), takes_queued, takes_filling, takes_summary, late_sent, late_hits);
+    $display("takeovers %0d queued %0d filling %0d early %0d summary %0d late lookups %0d hits %0d",
+             takes.size(), takes_queued, takes_filling, takes_early, takes_summary, late_sent,
+             late_hits);
     $display("pool full with a fail, a takeover, a summary and a fence %0d", pool_take_cycles);
     $display("slow re-issue ends %0d, old-slot hits after the new program passed %0d", slow_ends,
              late_after_pass);
