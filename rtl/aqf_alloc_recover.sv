@@ -200,6 +200,7 @@ module aqf_alloc_recover
       .reissue_done_valid_o(reissue_done_valid_o),
       .reissue_done_ready_i(reissue_done_ready_i),
       .reissue_handles_o   (reissue_handles_o),
+      .take_handles_o      (take_handles_o),
       .take_start_i        (tk_job_start),
       .take_die_i          (tk_job_die),
       .take_pool_i         (tk_job_pool),
@@ -236,7 +237,6 @@ module aqf_alloc_recover
       .busy_o              (re_busy)
   );
 
-  assign take_handles_o = reissue_handles_o;
 
   // Takeover request, registered before its channel slice sees it. The error
   // handler holds it until the marks are made.

@@ -24,6 +24,7 @@ module aqf_alloc_reissue
     output logic          reissue_done_valid_o,
     input  logic          reissue_done_ready_i,
     output handle_t       reissue_handles_o   [Planes][SummaryHandles],
+    output handle_t       take_handles_o      [Planes][SummaryHandles],
 
     // One slot of a takeover, named by its pool slot. Its handles add up
     // over the slots of one takeover until take_clear_i.
@@ -115,7 +116,11 @@ module aqf_alloc_reissue
   logic                                 done_q;
   logic                                 drained_q;
   logic                                 take_q;
+  // Summary handles of the re-issue and of the takeover, kept apart because
+  // a re-issue can start while a takeover that has read a summary program
+  // waits for its end
   handle_t                              handles_q       [Planes][SummaryHandles];
+  handle_t                              take_handles_q  [Planes][SummaryHandles];
 
   logic                                 walking;
   logic                                 beat_fail;
@@ -155,8 +160,8 @@ module aqf_alloc_reissue
   logic map_slot;
   logic map_beat;
 
-  assign map_slot  = (hdr_q.stream == stream_t'(StreamMap));
-  assign map_beat  = rd_data_valid_i && wait_q && !hdr_q.summary && map_slot;
+  assign map_slot = (hdr_q.stream == stream_t'(StreamMap));
+  assign map_beat = rd_data_valid_i && wait_q && !hdr_q.summary && map_slot;
   assign unit_push = rd_data_valid_i && wait_q && !hdr_q.summary && !map_slot &&
                      (rd_data_i.unit.lpn != PadLpn);
 
@@ -228,34 +233,36 @@ module aqf_alloc_reissue
   assign reissue_ready_o = enable_i && !active_q && !take_start_i;
   assign reissue_done_valid_o = placed && (settle_q == 2'd2);
   assign reissue_handles_o = handles_q;
+  assign take_handles_o    = take_handles_q;
   assign pool_o = pool_q;
   assign fail_o = fail_q;
   assign busy_o = active_q || reunit_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q  <= 1'b0;
-      load_q    <= '0;
-      stream_q  <= '0;
-      die_q     <= '0;
-      slot_q    <= '0;
-      pool_q    <= '0;
-      hdr_q     <= '0;
-      fail_q    <= '0;
-      beat_q    <= '0;
-      rank_q    <= '0;
-      page_q    <= '0;
-      wait_q    <= 1'b0;
-      rd_q      <= '0;
-      done_q    <= 1'b0;
-      drained_q <= 1'b0;
-      take_q    <= 1'b0;
-      settle_q  <= '0;
+      active_q           <= 1'b0;
+      load_q             <= '0;
+      stream_q           <= '0;
+      die_q              <= '0;
+      slot_q             <= '0;
+      pool_q             <= '0;
+      hdr_q              <= '0;
+      fail_q             <= '0;
+      beat_q             <= '0;
+      rank_q             <= '0;
+      page_q             <= '0;
+      wait_q             <= 1'b0;
+      rd_q               <= '0;
+      done_q             <= 1'b0;
+      drained_q          <= 1'b0;
+      take_q             <= 1'b0;
+      settle_q           <= '0;
       map_failed_valid_o <= 1'b0;
       map_failed_o       <= '0;
       for (int unsigned p = 0; p < Planes; p++) begin
         for (int unsigned index = 0; index < SummaryHandles; index++) begin
-          handles_q[p][index] <= '0;
+          handles_q[p][index]      <= '0;
+          take_handles_q[p][index] <= '0;
         end
       end
     end else begin
@@ -282,10 +289,17 @@ module aqf_alloc_reissue
         rank_q   <= '0;
         page_q   <= '0;
       end
-      if ((reissue_valid_i && reissue_ready_o) || take_clear_i) begin
+      if (reissue_valid_i && reissue_ready_o) begin
         for (int unsigned p = 0; p < Planes; p++) begin
           for (int unsigned index = 0; index < SummaryHandles; index++) begin
             handles_q[p][index] <= '0;
+          end
+        end
+      end
+      if (take_clear_i) begin
+        for (int unsigned p = 0; p < Planes; p++) begin
+          for (int unsigned index = 0; index < SummaryHandles; index++) begin
+            take_handles_q[p][index] <= '0;
           end
         end
       end
@@ -323,7 +337,11 @@ module aqf_alloc_reissue
         wait_q <= 1'b0;
       end
       if (rd_data_valid_i && wait_q && hdr_q.summary && rd_q.summary_handle) begin
-        handles_q[rd_q.pua.plane][rd_q.pua.unit] <= rd_data_i.unit.handle;
+        if (take_q) begin
+          take_handles_q[rd_q.pua.plane][rd_q.pua.unit] <= rd_data_i.unit.handle;
+        end else begin
+          handles_q[rd_q.pua.plane][rd_q.pua.unit] <= rd_data_i.unit.handle;
+        end
       end
 
       map_failed_valid_o <= map_beat && (rd_q.pua.unit == '0) && (rd_data_i.unit.lpn != PadLpn);
