@@ -106,20 +106,6 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
-   * - ``small.err_mixed.1`` and ``c.err_mixed.1``
-     - After a program fail, LPNs still map into the retired block (28 in
-       an earlier run of ``small.err_mixed.1``, 7 in one of
-       ``c.err_mixed.1``), with a summary-lost record for the block's
-       summary page. The die's summary program, queued behind the failed
-       program, passes during the re-issue before the takeover marks it, and
-       its release frees the block's summary handles, so the block is
-       retired without a scrub. Marking that summary program at the fail
-       fixed it, but was taken back because it stopped ``unit_alloc_cpl``
-       at its seed 9 (see "Re-issue and the GC stream's names"). The error
-       handler's assertion ``errhdl_retire_scrubbed`` now stops a run that
-       meets the case. The case depends on timing: ``small.err_mixed.1``
-       and ``.2`` both passed on this revision, and ``c.err_mixed.1`` was
-       not run. The tests stay listed because the case is still open.
    * - ``small.err_fail_retire_state.1``
      - The test fails its own check that GC found the failed block's
        summary unreadable before the block was retired, so the state of
@@ -144,11 +130,14 @@ Failing tests and missed targets
        program (see "Re-issue and the GC stream's names"). With the early
        marks taken back, a run on that branch stopped earlier, at the
        assertion ``errhdl_retire_scrubbed`` (simulation time 243,257,000),
-       the check of the case of ``small.err_mixed.1``. In the last full run
+       the check of a block retired without its scrub. In the last full run
        of the merged design no assertion fired: 38 programs of channel 0
        failed, the last program was issued by cycle 111,068, and 256 host
        commands stayed outstanding until the watchdog at 2,000,000 cycles.
-       Which names or slots hold the dies there was not looked into.
+       With summary programs parked for their takeover the run stops the
+       same way (38 fails, last program issued at cycle 111,132, 256
+       commands outstanding, no assertion). Which names or slots hold the
+       dies there was not looked into.
    * - ``small.err_fail_collected.1`` and ``.2``
      - The tests fail their own check that GC took the superblock while its
        failed block was still being handled. The design keeps such a
@@ -434,31 +423,40 @@ Known weaknesses
      - A failed program keeps its die-scheduler name until its re-issue
        ends. When failed programs take all four GC names of the die on
        which the GC cursor waits, the GC stream cannot start the program
-       that the re-issue in progress needs, and placement stops. A summary
-       program held for a takeover keeps its name too. Marking the die's
-       summary program at a fail and holding it until the takeover had read
-       it (the fix of ``small.err_mixed.1``) added such held programs, and
-       ``unit_alloc_cpl`` then stopped at its seed 9 with the four GC names
-       of die 0 held by two failed programs and two held summary programs.
-       Those marks were taken back. Its bench drives no plane-mask clear,
-       so every later GC program of the die lands on the failed plane
-       again.
+       that the re-issue in progress needs, and placement stops. A program
+       marked by a takeover while outstanding keeps its name until the
+       takeover finishes it. A summary program that passed before its
+       takeover and is parked for it gives its name back at its completion.
+       The allocator bench drives no plane-mask clear, so every later GC
+       program of the die lands on the failed plane again.
    * - Re-issue and a stream's next superblock
      - A stream that has placed its whole superblock waits for the one
        before the last to close. A superblock with a failed program that
        waits behind the current re-issue never closes, so the GC stream
        gets no new superblock and the re-issue it must place never ends.
-       ``unit_alloc_cpl`` passes at its seed 9 and at seed 2, but seeds 1
-       and 3 to 8 stop at the watchdog with a re-issue that does not end.
-       Which of the two stops each seed meets was not looked into. A wait table of two entries, to which
-       such a superblock left close tracking, was tried and taken back,
-       because with it ``unit_alloc_cpl`` stopped at seed 9. The GC durable
+       ``unit_alloc_cpl`` fails at its listed seed 9 since summary programs
+       that pass before their takeover are parked for it. The state at the
+       watchdog was read out once: the GC stream had placed its whole
+       superblock and waited for superblock 7, its superblock before the
+       last, to close, and superblock 7 held a failed GC program queued
+       behind the re-issue in progress (hot stream, die 2, 7 of 12 units
+       placed) and its parked summary program. The failed program alone
+       keeps the superblock open, so this is the stop above, met at a new
+       seed because the timing changed. Of seeds 1 to 16 the test now passes
+       on 1, 4 and 13, and before parking it passed on 2, 9, 10 and 15.
+       Every other seed stops at the watchdog with a re-issue open, and
+       which of the two stops each meets was not looked into. The test is
+       not in ``dv/known_failures.txt``. A wait table of two entries, to
+       which such a superblock left close tracking, was tried earlier and
+       taken back, because with it ``unit_alloc_cpl`` stopped at seed 9. The GC durable
        ring lets a failed or held-back program leave it at its completion,
        so a full ring does not block the GC stream.
    * - Allocator store and pool
      - A channel's pool blocks if all 32 of its slots hold failed
-       programs waiting for re-issue. Every busy slot holds a name, so at
-       the small geometry (24 names a channel) the pool cannot fill, but at
+       programs waiting for re-issue. Every busy slot except a parked summary
+       program holds a name, so at the small geometry (24 names a channel)
+       the pool fills only if at least 8 summary programs of a channel are
+       parked at once, but at
        full size (48 names a channel) it can, and no assertion checks it. The carry counters take about
        9,000 flops, and re-issue reads one unit a cycle. The pool test
        reaches its state of a full pool with a failed program, a

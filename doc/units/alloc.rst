@@ -455,9 +455,28 @@ full goes back to its slot the same way. Before this, completions waited for
 room, so a takeover that needed the completion of a marked program waited
 for the error handler, which waited for the takeover.
 
-A summary program that passes after a fail of its die, stream and
-superblock but before that fail's takeover marks is released like any other
-program, and with it the block's summary handles (see Known limits).
+A summary program can complete between a fail of its stream, die and
+superblock and the mark of that fail's takeover, for example when it was
+queued right behind the failed program and passes while the re-issue runs.
+Its release would free the summary handles that the scrub of the failed
+block needs, so the slice parks it instead. Each slice keeps, per stream and
+die, the superblock of the latest fail and its failed planes that no
+takeover has marked yet. A summary program of that superblock that passes
+(or fails only on taken planes) with one of those planes among its own is
+held like a marked slot whose completion was held back, but it gives its
+name back at once. The takeover of its superblock sees the parked slot as
+one more entry beside the names of its stream and die, marks it, reads its
+summary beats last and finishes it after the drain, as for any held
+completion. A parked or marked summary program that a later fail of its
+block still needs when its takeover finishes it is parked again for that
+fail's takeover.
+
+Parked slots are found by pool slot, so they hold no name. A held name
+would count against the four names of its stream on the die, and a
+re-issue that runs ahead of the takeover may need every GC name of that
+die. A data program that passes before the takeover marks it is released
+as usual, and its units on the failed blocks are moved by the scrub, which
+walks them as live units of the block.
 
 ``query_busy_o`` stops counting the taken planes of a slot once
 ``take_done`` has been taken, and the pending lookup stops hitting them
@@ -717,7 +736,12 @@ exactly the data units on its planes of those programs, each with a swap
 from its old PUA, that a queued summary program's handles come back, and
 that a marked program's fail reports only the planes not taken over. A
 summary program issued after the mark may or may not have been marked, so
-only its handles are checked when the takeover reports one.
+only its handles are checked when the takeover reports one. The model also
+keeps the failed planes of each fail until its takeover marks. A summary
+program of that stream, die and superblock that passes on one of those
+planes meanwhile must come back from that takeover with its handles. One
+that an earlier takeover still held when a later fail of its block came may
+come back from the later takeover, and then its handles are checked too.
 
 For the drain, the testbench models the read router's counter: a flip
 waits for every lookup it has decided. At some re-issue and takeover swaps
@@ -745,8 +769,8 @@ hit of a released handle fails every test.
    * - ``unit_alloc_take``
      - Host streams with 15% of data programs failing on one plane. It
        requires a takeover of a program queued at the die, of a program not
-       yet issued and padded, and of a summary program, and late lookups
-       that hit
+       yet issued and padded, of a summary program and of a summary program
+       that passed before its takeover, and late lookups that hit
    * - ``unit_alloc_large_block``
      - Blocks of 1,024 pages
    * - ``unit_alloc_pool``
@@ -891,8 +915,8 @@ Known limits
   ends, and a stream that has placed its whole superblock waits for the
   superblock before the last to close. When that is a GC superblock whose
   failed program waits behind the re-issue in progress, the GC stream gets
-  no new superblock and placement stops (``unit_alloc_cpl`` on seeds 1 and
-  3 to 8 of 1 to 9, which the test does not run). Closing such a superblock
+  no new superblock and placement stops. ``unit_alloc_cpl`` stops so at its
+  listed seed 9 (see the parked summary limit below). Closing such a superblock
   early is not a fix, because GC could then collect it while the map still
   points at the failed pages. A wait table of two entries, to which such a
   superblock left close tracking so that its stream could take a new one,
@@ -905,18 +929,29 @@ Known limits
 * The takeover ends only after every marked program has completed, so the
   error handler's fail stage waits for them. The error handler's document
   expects the takeover to end without waiting for those programs.
-* A data program that fails can have the die's summary program of its
-  stream and superblock queued behind it. When that summary program passes
-  during the re-issue, before the fail's takeover marks it, its release
-  frees the block's summary handles, and the block is retired without a
-  scrub, so the passed units of its earlier word lines are lost. The error
-  handler's assertion ``errhdl_retire_scrubbed`` stops such a run. Marking
-  the summary program at the fail and holding it for the takeover closes
-  the case, but a held summary program keeps its name like a failed one,
-  and with the names of failed GC programs it took all four GC names of a
-  die in ``unit_alloc_cpl`` at its seed 9, so that run stopped. Holding the
-  summary handles without the name would need the re-issue, the takeover
-  and the block query to find such slots by pool slot rather than by name.
+* A slice keeps the failed planes waiting for a takeover for one
+  superblock per stream and die, the one of the latest fail. A summary
+  program of an older superblock that completes after a fail of a newer one
+  on the same die is not parked. The die runs a stream's programs in order,
+  so this needs completions out of order within a die.
+* The search for a parked slot compares the stream, die and superblock of
+  every pool slot of the channel in the cycle of the takeover's mark, ahead
+  of the header select that the names also go through, and the block query
+  does the same for parked slots. Neither path has been synthesized.
+* A summary program that fails itself, on planes other than those waiting
+  for a takeover, is re-issued as usual, and the end of its re-issue
+  releases its beats on the waiting planes. Only its failed planes' handles
+  go to the error handler.
+* A parked summary program keeps its superblock from closing until its
+  takeover ends, a little after the failed program of that superblock
+  stops keeping it at its re-issue end. Parking changed the timing of
+  ``unit_alloc_cpl`` enough that its listed seed 9 now meets the next
+  superblock stop above: at the watchdog the GC stream had placed its whole
+  superblock and waited for its superblock before the last to close, whose
+  failed GC program was one of four fails queued behind a re-issue of
+  the hot stream that had placed 7 of its 12 units. Of seeds 1 to 16 the
+  test passes on 1, 4 and 13 (before parking on 2, 9, 10 and 15), and every
+  other seed stops at the watchdog with a re-issue open.
 * A slot that carries re-issued units keeps its pool slot after its program
   passed until the sources of those units have left the lookups, which can
   take as long as the error handler waits for the swaps. It is counted among

@@ -83,8 +83,6 @@ stage is not working on:
    unit. A block that failed above its first word line holds passed units
    that only the scrub moves, and the assertion ``errhdl_retire_scrubbed``
    checks that each of its failed planes was scrubbed before the retire.
-   The allocator can still release the summary of such a block before the
-   takeover (see its known limits), and the assertion then stops the run.
 
 A plane's summary handles come from one of three places, depending on when
 the fail arrived:
@@ -100,7 +98,8 @@ the fail arrived:
      - The skipped beats of the failed slot, with the re-issue end
    * - Data program, die's summary program already placed
      - The beats of the taken-over summary program, with the takeover end
-       (``take_summary_i`` high)
+       (``take_summary_i`` high). A summary program that passed before the
+       takeover came is held by the allocator for it
 
 For example, take a superblock of 4 word lines per block. Die 1 places its
 last word line and then its summary program, and the program of word line 2
@@ -135,8 +134,10 @@ The allocator provides the other half (see the allocator's document,
      - The allocator has marked every slot of that stream and die whose
        header names that superblock and shares a plane with
        ``take_planes_o`` and that has not completed (waiting in the issue
-       queue, queued at the die scheduler, or the filling program). The
-       failed slot itself is not marked
+       queue, queued at the die scheduler, or the filling program), and the
+       summary program of that superblock if it completed after a fail of
+       the block and is held for this takeover. The failed slot itself is
+       not marked
    * - ``take_done_valid_i``
      - in
      - Every beat of the marked slots on ``take_planes_o`` has been read,
