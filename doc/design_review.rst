@@ -477,19 +477,25 @@ after the design was complete. Where a case is still open the row says why.
        the failed program's units are re-issued, before the takeover marks
        it, and its release frees the block's summary handles. The block is
        retired with a summary-lost record and no scrub, and the units of its
-       earlier word lines are lost (``small.err_mixed.1`` and
-       ``c.err_mixed.1`` before).
+       earlier word lines are lost.
      - critical
-     - Open. Marking the die's summary program at the fail and holding it
-       for the takeover fixed the case, but the held summary programs took
-       the GC names of a die and stopped ``unit_alloc_cpl`` at its seed 9,
-       so the marks were taken back. The error handler keeps the assertion
-       ``errhdl_retire_scrubbed``, which stops a run whose block that failed
-       above its first word line is retired without a scrub on every failed
-       plane.
-     - ``errhdl_retire_scrubbed`` in every top-level run. On this revision
-       it stops ``small.err_pool_full.1``, while ``small.err_mixed.1`` and
-       ``.2`` pass.
+     - A summary program that completes while a fail of its stream, die
+       and superblock on one of its planes waits for its takeover is parked
+       in its slot with its handles, and gives its name back. The takeover
+       finds it by pool slot, reads its summary beats and hands them to the
+       scrub. A summary program still held when a later fail of its block
+       comes is parked again for that fail. A data program that passes
+       before its takeover is released, and the scrub moves its units.
+       ``errhdl_retire_scrubbed`` stays in the error handler.
+     - ``unit_alloc_take``, whose model expects a summary program that
+       passed before its takeover to come back from it with its handles
+       (24 such takeovers at seed 11, at least one required; the design
+       before the change missed 18), ``small.err_mixed.1`` and
+       ``c.err_mixed.1``, and ``errhdl_retire_scrubbed`` in every top-level
+       run. ``err_summary_behind_fail`` (small and /C) sees the summary
+       program pass 83 and 81 cycles after the fail and the block retired
+       with none of its 48 live units left in it, but then fails its
+       collection step (see the known issues).
    * - PF2
      - Four fails are queued for the error handler, whose takeover waits
        for the completion of a marked program. A fifth failing completion

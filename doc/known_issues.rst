@@ -106,6 +106,23 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
+   * - ``small.err_summary_behind_fail.1`` and ``c.err_summary_behind_fail.1``
+     - The tests hold the failing last word line of die 3 until the die's
+       summary program is queued behind it, and the summary program passes
+       83 (small) and 81 (/C) cycles after the fail completion. Both pass
+       their check of the case: the block is retired with none of its 48
+       live units left in it (by cycle 30,910 on the small build and 19,512
+       on /C). They then fail their collection step. GC takes the
+       superblock and its valid count reads 0, but no erase of it comes
+       within 2,000,000 cycles, and the flush and reads that follow (small)
+       or a quiesce (/C) do not finish before the watchdog. The tests leave
+       ``PAD_TIMEOUT`` at 10,000,000 cycles through the collection, so the
+       GC stream's last program is never padded and the GC erase rule,
+       which waits for every relocated unit's program to pass, cannot be
+       met. A build of the small test that set ``PAD_TIMEOUT`` back to its
+       reset value before the collection passed in 71,476 cycles, with the
+       superblock erased on all 4 dies by cycle 54,032. The tests should
+       restore the pad timeout as the other fail tests do.
    * - ``small.err_fail_retire_state.1``
      - The test fails its own check that GC found the failed block's
        summary unreadable before the block was retired, so the state of
