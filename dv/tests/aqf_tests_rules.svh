@@ -204,17 +204,7 @@ task automatic rules_format_then_serve(string phase, bit erase);
   if (value[aqf_tb_pkg::StatusFormatBusy])
     error($sformatf("%s: STATUS.FORMAT_BUSY reads 1 after CMD.FORMAT read 0", phase));
 
-`ifdef AQF_VARIANT_C
-  for (int page = 0; page < aqf_pkg::TranslationPages; page++) begin
-    dir_access(1'b0, page, '0, value);
-    if (value != aqf_pkg::MapUnmapped) begin
-      not_unmapped++;
-      error($sformatf("%s: directory entry %0d reads 0x%08h after the format", phase, page,
-                      value));
-    end
-  end
-`endif
-
+  // Commands before the directory reads
   apb.apb_write(aqf_tb_pkg::RegCtrl, 32'd1 << aqf_tb_pkg::CtrlEnable);
   sent = cycle;
   send_cmd(aqf_pkg::HostRead, read_lpn, 1, read_tag);
@@ -237,6 +227,24 @@ task automatic rules_format_then_serve(string phase, bit erase);
     error($sformatf("%s: write of LPN 0x%0h not done within %0d cycles of the format", phase,
                     write_lpn, RulesServeBound));
   host.wait_done();
+
+  // The written page may already have been written back, so its entry is
+  // left out.
+`ifdef AQF_VARIANT_C
+  for (int page = 0; page < aqf_pkg::TranslationPages; page++) begin
+    if (page == write_lpn / aqf_pkg::EntriesPerTranslationPage) continue;
+    dir_access(1'b0, page, '0, value);
+    if (value != aqf_pkg::MapUnmapped) begin
+      not_unmapped++;
+      if (not_unmapped <= 10)
+        error($sformatf("%s: directory entry %0d reads 0x%08h after the format", phase, page,
+                        value));
+    end
+  end
+  if (not_unmapped > 10)
+    error($sformatf("%s: %0d directory entries not unmapped after the format", phase,
+                    not_unmapped));
+`endif
 endtask
 
 // The second format follows traffic and a reset, as firmware would format
