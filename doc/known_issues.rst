@@ -120,6 +120,15 @@ Failing tests and missed targets
        meets the case. The case depends on timing: ``small.err_mixed.1``
        and ``.2`` both passed on this revision, and ``c.err_mixed.1`` was
        not run. The tests stay listed because the case is still open.
+   * - ``c_format.format_then_serve.1``
+     - In /C, ``CMD.FORMAT`` reads 0 and the format-done interrupt is set
+       before the directory is cleared, and the block does not serve
+       commands until it is. On the /C format build the first format read
+       0 after 267 cycles, and a read and a write sent right after it
+       completed after 8,089 and 8,205 cycles against a bound of 3,000. The
+       second format, with erase, lasts longer than the directory sweep, so
+       its commands were served within 283 cycles. The small /C build has
+       only four translation pages, so ``c.format_then_serve.1`` passes.
    * - ``small.err_fail_retire_state.1``
      - The test fails its own check that GC found the failed block's
        summary unreadable before the block was retired, so the state of

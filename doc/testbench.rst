@@ -630,6 +630,16 @@ before any /C figure was taken. Its tests are named ``c.NAME.SEED`` and run
 with ``make test-top-c``, or ``make test-top-c-map`` for the map tests
 alone.
 
+``dv/tests/tests_rules.mk`` adds a second /C build for the format test,
+``build/tb/top_c_format``, with 2 channels of 4 dies, 4 planes, 1,024 pages
+per block, 256 superblocks and the same segment cache. Its directory has
+7,168 translation pages against 256 superblocks, so a format that reports
+done before its directory is cleared is seen by the commands sent right
+after ``CMD.FORMAT`` reads 0. In the small /C build the four pages are
+cleared before the first command arrives. The run is named
+``c_format.format_then_serve.1`` and is started with
+``make test-top-c-format``.
+
 The tests that need the AXI port or the DRAM model are left out of the /C
 build (``axi_latency``, ``latency_gc``, the perf measurements, the edge
 tests), and so are the register and recovery tests, which read the map

@@ -35,7 +35,7 @@ C_FORMAT_GEOMETRY := +define+AQF_CHANNELS=2 +define+AQF_DIES_PER_CHANNEL=4 +defi
                      +define+AQF_SEGMENT_SETS=2 +define+AQF_SEGMENT_WAYS=2
 
 RULES_TESTS_C_FORMAT := \
-  format_then_serve:1:+max_cycles=4000000,+quiet
+  format_then_serve:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=600
 
 $(TB_C_FORMAT_BUILD)/Vtb_top: $(TB_DEPS)
 	$(VSIM) $(C_FORMAT_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_C_FORMAT_BUILD) -f $(RTL_C_F) \
