@@ -129,6 +129,15 @@ Failing tests and missed targets
        reset value before the collection passed in 71,476 cycles, with the
        superblock erased on all 4 dies by cycle 54,032. The tests should
        restore the pad timeout as the other fail tests do.
+   * - ``c_format.format_then_serve.1``
+     - In /C, ``CMD.FORMAT`` reads 0 and the format-done interrupt is set
+       before the directory is cleared, and the block does not serve
+       commands until it is. On the /C format build the first format read
+       0 after 267 cycles, and a read and a write sent right after it
+       completed after 8,089 and 8,205 cycles against a bound of 3,000. The
+       second format, with erase, lasts longer than the directory sweep, so
+       its commands were served within 283 cycles. The small /C build has
+       only four translation pages, so ``c.format_then_serve.1`` passes.
    * - ``small.err_fail_retire_state.1``
      - The test fails its own check that GC found the failed block's
        summary unreadable before the block was retired, so the state of
