@@ -168,6 +168,7 @@ module aqf_alloc_chan
   logic                          busy_d            [PoolSlots];
   logic                          live_q            [PoolSlots];
   slot_hdr_t                     hdr_q             [PoolSlots];
+  slot_hdr_t                     cpl_hdr_q;
   plane_mask_t                   fail_planes_q     [PoolSlots];
   // Takeover state: program full, planes taken over, planes whose takeover
   // has ended (out of the block query) and drained (out of the lookups), and
@@ -286,10 +287,14 @@ module aqf_alloc_chan
   // in its slot instead, and the takeover reads it as if it were still
   // outstanding. Its name goes back at once, because the re-issue that runs
   // ahead of that takeover may need every name of the die.
+  // Only the summary flag, stream, die, superblock and planes of the header
+  // are read
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic park_needed(slot_hdr_t hdr, plane_mask_t taken);
     return hdr.summary && (fail_sb_q[hdr.stream][hdr.die] == hdr.superblock) &&
            ((fail_wait_q[hdr.stream][hdr.die] & hdr.planes & ~taken) != '0);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic park_cpl;
   logic park_cpl_fire;
@@ -507,7 +512,6 @@ module aqf_alloc_chan
   assign owed_planes_o = owed_planes_q;
 
   // Registered views of one slot
-  slot_hdr_t   cpl_hdr_q;
   slot_hdr_t   fin_hdr_q;
   pool_slot_t  re_pool_q;
   slot_hdr_t   re_hdr_q;
