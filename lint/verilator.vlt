@@ -1,9 +1,11 @@
 `verilator_config
 // Waivers for `make lint`, each with its reason
 
-// The assertion macros disable on reset with `disable iff`, which Verilator
-// counts as a synchronous use of the asynchronous reset
-lint_off -rule SYNCASYNCNET
+// The synchronizer's last stage is the asynchronous clear of every other flop
+// (rst_no), and each stage is also the data of the next, so Verilator sees
+// sync_q used both ways. The waiver is kept to that signal so that any other
+// mixed use of a reset is still reported.
+lint_off -rule SYNCASYNCNET -file "*rtl/aqf_rst_sync.sv" -match "*sync_q*"
 
 // The package serves every unit and every geometry, so a build uses only
 // some of its constants and some bits of its helper functions' arguments
