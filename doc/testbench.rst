@@ -419,6 +419,62 @@ group target as before. The group targets
 (``make test-top-gc`` and so on) still run one list by hand, ``TEST_JOBS``
 tests at a time (1 unless set).
 
+Verdicts and known failures
+---------------------------
+
+``dv/bin/run_test`` passes a test when its simulator exits with 0, prints
+``TEST PASSED`` and prints no failure message. A failure message is a line
+that starts with ``ERROR:`` (the testbench's own checks), or a line with
+``%Error``, ``%Fatal`` or a failed assertion. ``dv/bin/summarize`` then
+counts the verdicts of every test in ``ALL_TESTS`` against
+``dv/known_failures.txt``. Each line of that list names one failing test, the
+signature of its failure and the reason, separated by `` | ``:
+
+.. code-block:: text
+
+   small.err_pool_full.1 | watchdog: test err_pool_full still running after [0-9]+ cycles | program issue stops ...
+
+The signature is an extended regular expression (``grep -E``) matched
+against the failure messages of the test's log. A listed test fails in the
+known way only when its log has a failure message and every failure message
+matches the signature, so a second fault in the same test, a data miscompare
+for example, still fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Summary line
+     - Fails ``make test``
+   * - Listed test fails with its signature only
+     - ``known failure: NAME``
+     - No
+   * - Listed test passes
+     - ``listed but passed: NAME``
+     - No
+   * - Listed test fails with any other message, or with none
+     - ``unexpected failure: NAME (listed, ...)`` and the first three
+       messages that do not match
+     - Yes
+   * - Test not listed fails
+     - ``unexpected failure: NAME``
+     - Yes
+   * - Test has no verdict (build or run failed)
+     - ``no verdict: NAME``
+     - Yes
+   * - Listed test is not in the run
+     - ``known failure not in the run: NAME``
+     - Yes
+   * - List line without three fields, or with a signature that is not
+       a valid pattern
+     - ``known-failures list line N ...``
+     - Yes
+
+The last line of the summary counts the tests passed, failed, unexpected and
+listed but passed. A listed test that passes is taken off the list, after it
+has also passed on more seeds where its result depends on timing (the read
+wait test, for example).
+
 ``run_test`` writes each test's wall time and CPU time next to its verdict
 (``NAME.seconds`` and ``NAME.cpu``) and prints the simulated cycles per CPU
 second of a top-level test, and every simulator build adds a line with its
