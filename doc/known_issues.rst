@@ -3,7 +3,8 @@ Known issues
 
 Each line is a missing feature, a failing test, a missed target or a known
 weakness, with its reason. Tests named here are listed in
-``dv/known_failures.txt`` and do not fail ``make test``.
+``dv/known_failures.txt`` with the signature of their failure message, and
+they do not fail ``make test`` as long as they fail with that message only.
 
 Missing features
 ----------------
@@ -79,21 +80,18 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - ``small.read_wait.1``
-     - The result depends on timing, and the test stays listed. On the
-       branch that added the four relocation slots kept for scrubs the run
-       missed the bound of 250 cycles at the reset hold times of 2,000 and
-       8,000 cycles: over 3,364 host reads the longest wait and the 99.99th
-       percentile were 2,483 cycles, the wait of the one read that met an
-       operation already suspended 4 times (die 1, oldest from cycle
-       1,233,403, issued at cycle 1,235,886), at 5,132 host write units per
-       million cycles. A build with only that change gave the same run
-       cycle for cycle, so the suspend-window idle limit plays no part. In
-       the last full run of the merged design it passed: 3,378 host reads,
-       longest wait and 99.99th percentile 224 cycles, no read met a fourth
-       suspend, 5,112 host write units per million cycles. On the block
-       manager's branch before an earlier merge, seed 1 also met an
-       operation suspended four times and waited 796 cycles. Only seed 1 is
-       in the list.
+     - The result depends on timing and on the seed, so the test stays
+       listed with the signature of its bound check. Seed 1 passes: over
+       3,378 host reads the longest wait and the 99.99th percentile are 224
+       cycles against the bound of 250, no read met a fourth suspend, and
+       5,112 host write units are placed per million cycles. Seeds 2 to 5
+       were run by hand with the same plusargs and are in no list. Seed 2
+       passes (3,367 reads, 227 cycles). Seed 3 misses the bound: one of
+       its 3,378 reads met an operation already suspended 4 times and
+       waited 825 cycles (die 2, oldest from cycle 1,886,778, issued at
+       cycle 1,887,603). Seeds 4 and 5 pass (223 and 227 cycles). Seed 1
+       missed the bound in the same way on
+       two earlier branches of the design.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
@@ -126,11 +124,11 @@ Failing tests and missed targets
        ``small.err_mixed.1`` is not reached. With the fail on word line 4
        of die 0 and reads of 3,000 cycles, the scrub of the block's 48 live
        units ran first, and GC's walk of the superblock began at cycle
-       159,924 as the block was retired (seen at 159,990), so GC never read
-       that summary page and no summary-lost record was logged. With reads
-       of 400 cycles the walk began at 35,120 and the retirement was seen
-       at 35,797. In both runs the invariants, the map check of retired
-       blocks and the reads are clean. The scrub seems to run before GC's
+       161,369 as the block was retired (seen by 161,433), so GC never read
+       that summary page and no summary-lost record was logged. That check
+       is the test's only failure. With reads of 400 cycles the walk began
+       at 35,120 and the retirement was seen at 35,797. In both runs the
+       invariants, the map check of retired blocks and the reads are clean. The scrub seems to run before GC's
        next victim, which the interface specification does not state.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
@@ -155,9 +153,10 @@ Failing tests and missed targets
        superblock out of GC until the block is retired, which is now the
        rule of the interface specification ("NAND errors"), so the check
        cannot be met. On seed 1 (fail on the last word line) GC's walk of
-       the superblock starts at cycle 111,946 and the block is seen retired
-       by 111,945. On seed 2 (word line 2) the walk starts at 60,628 and the
-       block is seen retired by 60,350. The erase leaves out the retired
+       the superblock starts at cycle 113,399 and the block is seen retired
+       by 113,394. On seed 2 (word line 2) the walk starts at 61,234 and the
+       block is seen retired by 60,844. Each run fails with that message
+       only. The erase leaves out the retired
        plane, the invariants and the map check are clean and no
        summary-lost record is logged. The tests should instead check that
        GC's first summary read of the superblock comes after the failed
@@ -189,7 +188,9 @@ Failing tests and missed targets
      - The test completes with its invariants and map checks clean, but in
        the last full run its stimulus never read a unit of a translation
        page while that page's write-back program was held, so it failed its
-       own check that the case was reached. It passed on two branches of
+       own check that the case was reached. A run on this revision held
+       six rounds with no such read and failed that check only. It passed
+       on two branches of
        the merged changes (one such read in six rounds each), so it reaches
        the case by a margin of about one read, through timing rather than
        through its stimulus.
