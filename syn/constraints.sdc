@@ -29,7 +29,17 @@ set_output_delay -clock clk_i -min $io_min $data_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
 
-# rst_ni is asynchronous to clk_i and feeds only the clear pins of the reset
-# synchronizer, whose output releases the rest of the design on the clock.
-# No timing relation to the clock exists at this port, so it is not timed.
-set_false_path -from [get_ports rst_ni]
+# At the top, rst_ni is asynchronous to clk_i and feeds only the clear pins
+# of the reset synchronizer, whose output releases the rest of the design on
+# the clock, so it is not timed. A unit built alone gets the synchronized
+# reset on its rst_ni, launched by the synchronizer's flop on clk_i, so it is
+# timed like any other input and layout checks its release (recovery and
+# removal) at every clear pin of the unit.
+set reset_port [get_ports rst_ni]
+if {[string match aqf_ftl_? [current_design]]} {
+  set_false_path -from $reset_port
+} else {
+  set_input_delay -clock clk_i -max $io_max $reset_port
+  set_input_delay -clock clk_i -min $io_min $reset_port
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
+}

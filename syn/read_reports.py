@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Summary of a synthesis run: cells, macros and area from the Yosys
 statistics of the top and of every unit built alone, and the timing figures
-and worst paths from syn/sta.tcl. Exits non-zero when a file or a section is
-missing or a line does not parse."""
+and worst paths from syn/sta.tcl. With --layout, the summary of a layout run:
+cells, nets and router DRC from syn/pnr_check.tcl and the timing at each
+corner. Exits non-zero when a file or a section is missing, a line does not
+parse, or a slack is negative."""
 
 import os
 import re
@@ -22,6 +24,8 @@ MACRO_NET_LINE = re.compile(r"^\s*(\d+) (flop|port|logic)\s+(\S+ -> \S+)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\. CPU time: user ([\d.]+) sys ([\d.]+)")
 MACRO_KEYS = ["macro_fanout_limit", "macro_input_pins", "macro_driver_nets",
               "macro_widest_net_pins", "macro_nets_over_limit", "macro_unregistered_nets"]
+LAYOUT_KEYS = ["cells", "standard_cells", "macros", "signal_nets", "routed_nets", "unrouted_nets",
+               "drc_violations"]
 TIMING_KEYS = ["clock_period_ps", "wns_ps", "worst_slack_ps", "tns_ps", "violating_endpoints",
                "hold_worst_slack_ps", "hold_violating_endpoints"]
 
@@ -109,7 +113,8 @@ def read_timing(path):
     limited = [name for name in sections if name.startswith(LIMITED_SECTION)]
     if len(limited) != 1:
         fail(f"{path}: no section '{LIMITED_SECTION} N'")
-    for section in ["timing", "worst paths", "worst path per unit", "failing endpoints per unit",
+    for section in ["timing", "checks", "worst paths", "worst path per unit",
+                    "failing endpoints per unit",
                     MACRO_SECTION, MACRO_NETS_SECTION, "end"]:
         if section not in sections:
             fail(f"{path}: no section '{section}'")
@@ -123,6 +128,13 @@ def read_timing(path):
     for key in TIMING_KEYS:
         if key not in figures:
             fail(f"{path}: no figure {key}")
+    for line in sections["checks"]:
+        match = FIGURE_LINE.match(line)
+        if not match:
+            fail(f"{path}: unparsed check line: {line!r}")
+        figures[match.group(1)] = float(match.group(2))
+    if "recovery_removal_checked" not in figures:
+        fail(f"{path}: no figure recovery_removal_checked")
 
     paths = {}
     for section in ["worst paths", "worst path per unit", limited[0]]:
@@ -169,7 +181,78 @@ def read_timing(path):
     return figures, paths, failing, macro, macro_nets
 
 
+def slack_misses(figures):
+    """Negative worst slacks of a timing report, by kind of check"""
+    return [f"{key} {value:g}" for key, value in figures.items()
+            if key.endswith("worst_slack_ps") and value < 0]
+
+
+def check_lines(figures):
+    return [f"{key} {figures[key]:g}" for key in sorted(figures)
+            if key.endswith(("_worst_slack_ps", "_violating_endpoints"))
+            and key not in TIMING_KEYS]
+
+
+def read_layout(path):
+    figures = {}
+    with open(path) as layout_file:
+        lines = layout_file.read().splitlines()
+    if not lines or lines[0] != "== layout" or lines[-1] != "== end":
+        fail(f"{path}: not a layout report")
+    for line in lines[1:-1]:
+        match = FIGURE_LINE.match(line)
+        if not match:
+            fail(f"{path}: unparsed layout line: {line!r}")
+        figures[match.group(1)] = int(float(match.group(2)))
+    for key in LAYOUT_KEYS:
+        if key not in figures:
+            fail(f"{path}: no figure {key}")
+    return figures
+
+
+def layout_main(args):
+    """Layout run: the layout report and one timing report per corner. Every
+    net must be routed, the router must leave no DRC violation, and every
+    check at every corner, recovery and removal included, must have
+    non-negative slack."""
+    if len(args) < 2 or not all("=" in arg for arg in args[1:]):
+        fail("usage: read_reports.py --layout LAYOUT_REPORT CORNER=TIMING_REPORT...")
+    try:
+        layout = read_layout(args[0])
+        corners = [(corner, read_timing(path)[0])
+                   for corner, path in (arg.split("=", 1) for arg in args[1:])]
+    except OSError as error:
+        fail(str(error))
+
+    for key in LAYOUT_KEYS:
+        print(f"{key} {layout[key]}")
+    misses = []
+    if layout["unrouted_nets"]:
+        misses.append(f"unrouted_nets {layout['unrouted_nets']}")
+    if layout["drc_violations"]:
+        misses.append(f"drc_violations {layout['drc_violations']}")
+    for corner, figures in corners:
+        print(f"corner {corner}:")
+        for key in TIMING_KEYS:
+            print(f"  {key} {figures[key]:g}")
+        for line in check_lines(figures):
+            print(f"  {line}")
+        if figures["recovery_removal_checked"] != 1:
+            misses.append(f"{corner} recovery and removal not checked")
+        for kind in ["recovery", "removal"]:
+            if f"{kind}_worst_slack_ps" not in figures:
+                misses.append(f"{corner} has no {kind} check")
+        misses += [f"{corner} {miss}" for miss in slack_misses(figures)]
+    for miss in misses:
+        print(f"layout fails: {miss}")
+    if misses:
+        sys.exit(1)
+
+
 def main():
+    if sys.argv[1:2] == ["--layout"]:
+        layout_main(sys.argv[2:])
+        return
     if len(sys.argv) < 3 or not all("=" in arg for arg in sys.argv[2:]):
         fail("usage: read_reports.py TIMING_REPORT TOP=SYNTH_STAT...")
     timing_path = sys.argv[1]
@@ -213,6 +296,8 @@ def main():
               f"{cpu:7.0f}  {top}")
     for key in TIMING_KEYS:
         print(f"{key} {figures[key]:g}")
+    for line in check_lines(figures):
+        print(line)
     print("failing endpoints per unit:")
     for unit, count in sorted(failing.items(), key=lambda item: -item[1]):
         print(f"  {count:9d} {unit}")
@@ -227,6 +312,11 @@ def main():
         print("     slack    arrival levels fanout  start -> end")
         for row in rows:
             print(row)
+    misses = slack_misses(figures)
+    for miss in misses:
+        print(f"timing fails: {miss}")
+    if misses:
+        sys.exit(1)
 
 
 if __name__ == "__main__":

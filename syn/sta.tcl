@@ -1,7 +1,9 @@
-# Pre-placement timing of the synthesized netlist at one corner
+# Timing of the synthesized or routed netlist at one corner
 #
 # SYN_LIBS     Liberty files of the corner, macros included
-# SYN_NETLIST  Yosys netlists, the top and the units built alone
+# SYN_NETLIST  Yosys netlists, the top and the units built alone, or the
+#              routed netlist
+# SYN_SPEF     parasitics of the routed netlist, empty before placement
 # SYN_SDC      constraints
 # SYN_TOP      top module
 # SYN_PATHS    number of worst paths listed
@@ -31,10 +33,18 @@ foreach netlist $::env(SYN_NETLIST) {
 link_design $top
 read_sdc $::env(SYN_SDC)
 
-# Data pins only. The reset tree is a single unbuffered net before placement,
-# so recovery and removal checks on the clear pins are left to the layout run.
-set sta_recovery_removal_checks_enabled 0
+# Data pins only before placement. The reset tree is a single unbuffered net
+# there, so recovery and removal checks on the clear pins are left to the
+# layout run. A clear never propagates to a flop output in either run.
+set spef [env_or SYN_SPEF ""]
 set sta_preset_clear_arcs_enabled 0
+if {$spef eq ""} {
+  set sta_recovery_removal_checks_enabled 0
+} else {
+  set sta_recovery_removal_checks_enabled 1
+  read_spef $spef
+  set_propagated_clock [all_clocks]
+}
 
 # Yosys names carry the RTL hierarchy with "." inside a flattened module and
 # "/" between kept modules, and end in a cell suffix and the pin
@@ -135,6 +145,32 @@ puts $out [format "tns_ps %.1f" [ps [sta::total_negative_slack_cmd max]]]
 puts $out [format "violating_endpoints %d" [sta::endpoint_violation_count max]]
 puts $out [format "hold_worst_slack_ps %.1f" [ps [sta::worst_slack_cmd min]]]
 puts $out [format "hold_violating_endpoints %d" [sta::endpoint_violation_count min]]
+
+# Worst slack of each kind of check, so that the release of the reset shows
+# apart from setup and hold. A kind with no endpoint has no line.
+puts $out "== checks"
+puts $out [format "recovery_removal_checked %d" $sta_recovery_removal_checks_enabled]
+foreach min_max {max min} {
+  set worst [dict create]
+  set count [dict create]
+  foreach path_end [find_timing_paths -path_delay $min_max -group_path_count 10000000 \
+                      -endpoint_path_count 1 -sort_by_slack] {
+    set role [string map {" " _} [$path_end check_role]]
+    set slack [ps [$path_end slack]]
+    if {![dict exists $worst $role] || $slack < [dict get $worst $role]} {
+      dict set worst $role $slack
+    }
+    if {$slack < 0} {
+      dict incr count $role
+    } elseif {![dict exists $count $role]} {
+      dict set count $role 0
+    }
+  }
+  dict for {role slack} $worst {
+    puts $out [format "%s_worst_slack_ps %.1f" $role $slack]
+    puts $out [format "%s_violating_endpoints %d" $role [dict get $count $role]]
+  }
+}
 
 # One path per endpoint, worst first
 set path_ends [find_timing_paths -path_delay max -group_path_count 10000000 \

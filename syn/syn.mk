@@ -44,8 +44,8 @@ define syn_time
 	  { tail -20 $(SYN_BUILD)/sta_$(SYN_DESIGN)_$(SYN_PREFIX)$(2).log; exit 1; }
 	! grep "Creating black box" $(SYN_BUILD)/sta_$(SYN_DESIGN)_$(SYN_PREFIX)$(2).log
 	$(PYTHON) syn/read_reports.py $(SYN_REPORTS)/$(SYN_PREFIX)$(2)/timing.rpt $(4) \
-	  > $(SYN_BUILD)/summary_$(SYN_DESIGN)_$(SYN_PREFIX)$(2).txt
-	cat $(SYN_BUILD)/summary_$(SYN_DESIGN)_$(SYN_PREFIX)$(2).txt
+	  > $(SYN_BUILD)/summary_$(SYN_DESIGN)_$(SYN_PREFIX)$(2).txt; \
+	  status=$$?; cat $(SYN_BUILD)/summary_$(SYN_DESIGN)_$(SYN_PREFIX)$(2).txt; exit $$status
 endef
 
 .PHONY: synth synth-c synth-units synth-glue synth-time
@@ -86,3 +86,59 @@ synth-time:
 # The same for /C at full size (8 channels of 2 dies)
 synth-c:
 	$(MAKE) --no-print-directory synth SYN_VARIANT=c
+
+# Layout of one top (SYN_TOP, the whole build by default) at the geometry of
+# SYN_DEFINES, through the stock flow to the routed and filled design
+SYN_TOP    ?= $(SYN_DESIGN)
+PNR_CORES  ?= 3
+PNR_NAME   := pnr_$(SYN_PREFIX)$(SYN_TOP)
+PNR_FLOW   := $(MAKE) --no-print-directory -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(SYN_CONFIG) SYN_VARIANT=$(SYN_VARIANT) SYN_TOP=$(SYN_TOP) \
+              FLOW_VARIANT=$(PNR_NAME) NUM_CORES=$(PNR_CORES)
+
+PNR_RESULTS := $(SYN_RESULTS)/$(PNR_NAME)
+PNR_REPORTS := $(SYN_REPORTS)/$(PNR_NAME)
+PNR_LOG     := $(SYN_BUILD)/logs/asap7/$(SYN_DESIGN)/$(PNR_NAME)
+PNR_CORNERS := WC BC
+OPENROAD    ?= openroad
+IVERILOG_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: pnr pnr-flow pnr-report pnr-timing pnr-gl
+
+# The report steps run on whatever the flow left, and each fails on its own
+pnr: pnr-flow
+	$(MAKE) --no-print-directory -k pnr-report
+
+pnr-flow:
+	mkdir -p $(SYN_BUILD)
+	TMPDIR=/tmp $(PNR_FLOW) finish
+
+pnr-report: pnr-timing pnr-gl
+
+# Cells, routed nets and router DRC, then the routed netlist with its
+# extracted parasitics at each corner, recovery and removal included
+pnr-timing:
+	PNR_ODB=$(PNR_RESULTS)/6_final.odb PNR_ROUTE_LOG=$(PNR_LOG)/5_2_route.log \
+	  PNR_OUT=$(PNR_REPORTS)/layout.rpt \
+	  $(OPENROAD) -no_init -no_splash -exit syn/pnr_check.tcl > $(PNR_LOG)/layout_check.log 2>&1 || \
+	  { tail -20 $(PNR_LOG)/layout_check.log; exit 1; }
+	set -e; for corner in $(PNR_CORNERS); do \
+	  mkdir -p $(PNR_REPORTS)/$$corner; \
+	  SYN_LIBS="$$($(PNR_FLOW) -s print-$${corner}_LIB_FILES | sed "s/^$${corner}_LIB_FILES: //")" \
+	    SYN_NETLIST=$(PNR_RESULTS)/6_final.v SYN_SPEF=$(PNR_RESULTS)/6_final.spef \
+	    SYN_SDC=$(abspath syn/constraints.sdc) SYN_TOP=$(SYN_TOP) SYN_PATHS=$(SYN_PATHS) \
+	    SYN_OUT=$(PNR_REPORTS)/$$corner/timing.rpt \
+	    $(STA) -no_init -no_splash -exit syn/sta.tcl > $(PNR_LOG)/sta_$$corner.log 2>&1 || \
+	    { tail -20 $(PNR_LOG)/sta_$$corner.log; exit 1; }; \
+	  ! grep "Creating black box" $(PNR_LOG)/sta_$$corner.log; \
+	done
+	$(PYTHON) syn/read_reports.py --layout $(PNR_REPORTS)/layout.rpt \
+	  $(foreach corner,$(PNR_CORNERS),$(corner)=$(PNR_REPORTS)/$(corner)/timing.rpt) \
+	  > $(SYN_BUILD)/summary_$(PNR_NAME).txt; \
+	  status=$$?; cat $(SYN_BUILD)/summary_$(PNR_NAME).txt; exit $$status
+
+# Reset from X on the routed netlist in Icarus
+pnr-gl:
+	$(PYTHON) syn/gl_reset.py $(PNR_RESULTS)/6_final.v $(SYN_TOP) $(PNR_RESULTS)/gl_reset \
+	  $(IVERILOG_CELLS)
