@@ -221,7 +221,8 @@ Failing tests and missed targets
        before the erase hold and the allocator's fail fixes, has a worst
        setup slack of -779.1 ps at 10,201 endpoints, all in the allocator,
        on paths from the placement cursor through one unbuffered net of
-       164 pins and up to 50 cells. The whole /C design has not been timed.
+       164 pins and up to 50 cells, so ``make synth``, which fails on any
+       negative worst slack, fails. The whole /C design has not been timed.
        On /D the allocator fails by up to 922 ps at 14,960 endpoints,
        every failing path running through one unbuffered net of 86 pins
        from ``host_unit_valid_i``; its worst path without a net over 32
@@ -241,6 +242,23 @@ Failing tests and missed targets
        setup slack, but the whole design has not been timed with their
        netlists and the /C intake has not been rebuilt. Every run shared
        the machine with other builds.
+   * - Layout
+     - ``make pnr`` has laid out only ``aqf_regs`` at the small test
+       geometry, and that run had not finished its detailed route when the
+       figures were taken (3,506 router violations after the first
+       iteration). So no unrouted-net count, final DRC count or timing with
+       extracted parasitics, and no reset check of a routed netlist, exists
+       yet. At global route the flow reports +22.2 ps setup and +1,070.5 ps
+       recovery at WC, and +14.0 ps hold and +19.6 ps removal at BC, and the
+       reset check passes on the netlist of the clock-tree stage. No other unit has been laid out, at any
+       size, and neither has the whole block, which at about two million
+       cells at full size is far beyond what our machine can route. So the
+       release of the synchronized reset from ``aqf_rst_sync`` to the clear
+       pins of the whole design, hold at the fast corner in every other
+       unit, and the top-level tests and the reset from X on a synthesized
+       or routed netlist of the whole design have not been run. A unit with
+       macros also needs macro models in Icarus for the reset check, and
+       none has been written.
    * - Structure rule
      - Three places still read or write a flop array at a random index
        through more than 64 entries: the allocator's GC durable ring,

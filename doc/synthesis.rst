@@ -41,13 +41,21 @@ once.
    * - ``syn/constraints.sdc``
      - Clock, port delays and the one timing exception
    * - ``syn/sta.tcl``
-     - OpenSTA script that writes the timing report
+     - OpenSTA script that writes the timing report, before placement or
+       of a routed netlist with its parasitics
    * - ``syn/read_reports.py``
      - Adds up the cell statistics of the top and the units, reads the
-       Yosys run times and the timing report, and prints the summary
+       Yosys run times and the timing report, and prints the summary. With
+       ``--layout`` it reads the layout and timing reports of a layout run
+   * - ``syn/pnr_check.tcl``
+     - OpenROAD script that counts the cells, routed nets and router DRC
+       violations of a finished layout
+   * - ``syn/gl_reset.py``
+     - Writes and runs the Icarus testbench that takes a netlist out of
+       reset from X
    * - ``syn/syn.mk``
-     - The ``synth``, ``synth-c``, ``synth-time``, ``synth-units`` and
-       ``synth-unit-<unit>`` targets
+     - The ``synth``, ``synth-c``, ``synth-time``, ``synth-units``,
+       ``synth-unit-<unit>`` and ``pnr`` targets
 
 The results land in ``build/syn``, in one folder per build and unit
 (``aqf_ftl_d/aqf_intake`` for example), ``glue`` for the top and the build's
@@ -174,9 +182,12 @@ A unit built alone gets the same delays on its own ports, so a path from a
 unit input to a unit output has 600 ps, which is stricter than inside the
 core.
 
-The only timing exception is a false path from ``rst_ni``. The reset is
-asynchronous and goes only to the clear pins of ``aqf_rst_sync``, whose
-output releases the rest of the design on the clock.
+The only timing exception is a false path from ``rst_ni`` of the top. The
+reset is asynchronous and goes only to the clear pins of ``aqf_rst_sync``,
+whose output releases the rest of the design on the clock. A unit built
+alone gets that synchronized reset on its own ``rst_ni``, so there the port
+is timed like any other input (1,200 ps and 0 ps), and the layout run
+checks recovery and removal from it to every clear pin of the unit.
 
 Timing before placement
 -----------------------
@@ -184,9 +195,12 @@ Timing before placement
 Before placement we time data pins only. The synchronized reset is one
 unbuffered net to every flop, so recovery and removal checks on the clear
 pins mean nothing until the layout run has buffered it. ``syn/sta.tcl`` turns
-them off, and it does so outside the SDC so that the layout run still checks
-them. Hold is reported at the slow corner with ideal clocks, and only the
-layout run checks it properly, at the fast corner.
+them off when it is given no parasitics, and it does so outside the SDC so
+that the layout run still checks them. Hold is reported at the slow corner
+with ideal clocks, and only the layout run checks it properly, at the fast
+corner. Every timing target fails when any worst slack in its report is
+negative, setup and hold before placement included, and prints its summary
+first, so ``make synth`` fails today on the allocator (see Results).
 
 No net is buffered across a kept module boundary either, and a net that
 drives hundreds of macro pins can show tens of nanoseconds here. The layout
@@ -620,3 +634,127 @@ no-way queue's read pointer. The /C allocator,
 block manager and die scheduler and the /C glue were started and then
 stopped, to leave the machine to the /D run, so ``make synth-c`` has not run
 to its end.
+
+Layout
+------
+
+``make pnr`` lays out one top through the stock OpenROAD flow, from the same
+``syn/config.mk`` and ``syn/constraints.sdc`` as synthesis, to the routed and
+filled design and its GDS, and then checks the result. ``SYN_TOP`` picks the
+top (the whole build by default) and ``SYN_DEFINES`` the geometry. The run
+described below is the registers at the small test geometry:
+
+.. code-block:: shell
+
+   make pnr SYN_TOP=aqf_regs SYN_DEFINES="AQF_CHANNELS=2 AQF_DIES_PER_CHANNEL=2 \
+     AQF_PLANES=2 AQF_PAGES_PER_BLOCK=16 AQF_SUPERBLOCKS=32 AQF_MAP_SETS=16 \
+     AQF_DESCRIPTORS=64"
+
+The flow runs on ``PNR_CORES`` threads (3) and writes its results under the
+flow variant ``pnr_reduced_aqf_regs`` (``pnr_<top>`` at full size) in
+``build/syn``. Nothing of a layout run is kept in the repository.
+
+The whole block cannot be laid out on our machine. About 30,000 cells route
+in an hour and 60,000 cells take 18 GB, while the /D units add up to about
+two million cells at full size. We therefore use the requirements' allowance
+for a block of more than 40,000 cells and lay it out unit by unit, at reduced
+size, from the one configuration and SDC. So far only ``aqf_regs`` at the
+small test geometry has been laid out (see Results of the layout run below).
+
+After the flow, ``make pnr`` runs three checks, and each one fails the target
+on its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - What fails it
+   * - ``syn/pnr_check.tcl`` on the final database counts the cells (taps,
+       fillers and decaps left out), the signal nets with two pins or more
+       and how many of them have a routed wire, and takes the router's
+       violation count from the log of the detailed route
+     - An unrouted net, a DRC violation, or a route log without its count
+   * - ``syn/sta.tcl`` on the routed netlist with the parasitics extracted
+       by the flow, once with the slow (WC) and once with the fast (BC)
+       libraries of ``config.mk``, clocks propagated and recovery and
+       removal checks on
+     - A negative worst slack of any kind of check at either corner, or a
+       corner report with no recovery or no removal check
+   * - ``syn/gl_reset.py`` runs the routed netlist in Icarus with the ASAP7
+       ``*RVT*.v`` cell models and ``empty.v``. Every flop starts at X,
+       ``rst_ni`` goes from X to low for 4 cycles with every other input at
+       0, and is then released for 32 cycles
+     - Any output bit at X or Z in reset or in any cycle after the release
+
+The flow extracts one set of parasitics, and both corners use it. A clear
+pin is never timed through to its flop's output. The cell models are
+simulated without delays, so the reset check shows the logic of the
+netlist and not its timing. A unit with macros would need models of the
+macros in Icarus, and no such unit has been laid out yet.
+
+In a unit run, ``rst_ni`` is the synchronized reset and is timed from the
+port with the input delays of the SDC, so recovery and removal are checked
+at every clear pin of the unit. The synchronizer itself sits in
+``aqf_ftl_core`` and is laid out only with the whole block.
+
+Results of the layout run
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run of ``make pnr`` on ``aqf_regs`` at the small test geometry, on
+this revision, had not finished when these figures were taken. The flow got
+through synthesis, floorplan, placement, clock tree and global routing, and
+its detailed route was still working through its iterations (3,506
+violations after the first, 1,166 at 90% of the second, about 16 minutes of
+wall time each on a machine with a load average of 11 to 24). So the final
+database, the routed netlist and its parasitics did not exist yet, and none
+of the three checks of ``make pnr`` ran on them. The figures below come from
+the flow's own logs and reports of the stages that did finish. The timing is
+the flow's report after global routing, at both corners with parasitics
+estimated from the global routes and propagated clocks.
+
+.. list-table:: ``aqf_regs`` at the small test geometry
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Stage and report
+   * - Cells after synthesis
+     - 11,689 (area 1,603 um\ :sup:`2`)
+     - Yosys, ``synth_stat.txt``
+   * - Cells after the clock tree, taps left out
+     - 15,463, of which 2,285 hold buffers (16,167 with the taps)
+     - Clock tree, ``4_1_cts.log``
+   * - Utilization
+     - 41% at floorplan, 48% after the clock tree
+     - ``2_1_floorplan.log``, ``4_1_cts.log``
+   * - Nets routed by the global router
+     - 15,818, wire length 90,843 um
+     - ``5_1_grt.log``
+   * - Worst setup slack (WC)
+     - +22.2 ps, ``paddr_i[11]`` to ``format_erase_o``, a port-to-port path
+       with 600 ps; register to register +1,943.7 ps
+     - ``5_global_route.rpt``
+   * - Worst recovery slack (WC)
+     - +1,070.5 ps, ``rst_ni`` to a clear pin of ``cfg_o``
+     - ``5_global_route.rpt``
+   * - Worst hold slack (BC)
+     - +14.0 ps, ``log_i[37]`` to the log FIFO
+     - ``5_global_route.rpt``
+   * - Worst removal slack (BC)
+     - +19.6 ps, ``rst_ni`` to a clear pin of the directory window
+     - ``5_global_route.rpt``
+   * - Router DRC violations
+     - Not final, 3,506 after the first iteration
+     - ``5_2_route.log``
+
+Before the clock tree, 2,031 endpoints failed hold at the fast corner, by
+up to 180.9 ps, and the worst of them was the removal check of a clear pin.
+Every input has a minimum delay of 0 ps, so each path from a port to a flop
+needs enough delay to cover the clock insertion delay, and the flow added the
+2,285 hold buffers for it.
+
+``syn/gl_reset.py`` was also run by hand on the netlist that OpenROAD writes
+from the clock-tree database (hold buffers and clock tree included, physical
+cells left out). Every bit of its 23 output ports was known in reset and in each of the 32
+cycles after the release. This is the check of ``make pnr`` on the netlist
+of the stage before routing, not on the routed netlist.
