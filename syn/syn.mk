@@ -131,7 +131,7 @@ pnr-timing:
 	    SYN_OUT=$(PNR_REPORTS)/$$corner/timing.rpt \
 	    $(STA) -no_init -no_splash -exit syn/sta.tcl > $(PNR_LOG)/sta_$$corner.log 2>&1 || \
 	    { tail -20 $(PNR_LOG)/sta_$$corner.log; exit 1; }; \
-	  ! grep "Creating black box" $(PNR_LOG)/sta_$$corner.log; \
+	  if grep "Creating black box" $(PNR_LOG)/sta_$$corner.log; then exit 1; fi; \
 	done
 	$(PYTHON) syn/read_reports.py --layout $(PNR_REPORTS)/layout.rpt \
 	  $(foreach corner,$(PNR_CORNERS),$(corner)=$(PNR_REPORTS)/$(corner)/timing.rpt) \
