@@ -658,8 +658,9 @@ The whole block cannot be laid out on our machine. About 30,000 cells route
 in an hour and 60,000 cells take 18 GB, while the /D units add up to about
 two million cells at full size. We therefore use the requirements' allowance
 for a block of more than 40,000 cells and lay it out unit by unit, at reduced
-size, from the one configuration and SDC. So far only ``aqf_regs`` at the
-small test geometry has been laid out (see Results of the layout run below).
+size, from the one configuration and SDC. So far the only run is of
+``aqf_regs`` at the small test geometry (see Results of the layout run
+below).
 
 After the flow, ``make pnr`` runs three checks, and each one fails the target
 on its own:
@@ -684,7 +685,8 @@ on its own:
        ``*RVT*.v`` cell models and ``empty.v``. Every flop starts at X,
        ``rst_ni`` goes from X to low for 4 cycles with every other input at
        0, and is then released for 32 cycles
-     - Any output bit at X or Z in reset or in any cycle after the release
+     - Any output bit at X or Z in reset or in any cycle after the
+       release, data outputs included
 
 The flow extracts one set of parasitics, and both corners use it. A clear
 pin is never timed through to its flop's output. The cell models are
