@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Gate-level reset check of a netlist in Icarus: every flop starts at X,
-rst_ni goes from X to asserted with every other input held at 0, and after
-the release every output bit must be known in each of the cycles checked.
-
-usage: gl_reset.py NETLIST TOP WORKDIR CELL_MODEL..."""
+"""Reset from X of a gate-level netlist in Icarus, every output bit known"""
 
 import os
 import re
