@@ -244,21 +244,18 @@ Failing tests and missed targets
        the machine with other builds.
    * - Layout
      - ``make pnr`` has laid out only ``aqf_regs`` at the small test
-       geometry, and that run had not finished its detailed route when the
-       figures were taken (3,506 router violations after the first
-       iteration). So no unrouted-net count, final DRC count or timing with
-       extracted parasitics, and no reset check of a routed netlist, exists
-       yet. At global route the flow reports +22.2 ps setup and +1,070.5 ps
-       recovery at WC, and +14.0 ps hold and +19.6 ps removal at BC, and the
-       reset check passes on the netlist of the clock-tree stage. No other unit has been laid out, at any
+       geometry. That run passes every check: all 15,818 nets routed, no
+       router DRC violation, no negative setup, hold, recovery or removal
+       slack at WC or BC (worst setup +35.1 ps at WC, worst hold +19.3 ps
+       and removal +26.6 ps at BC), and the routed netlist leaves reset from
+       X with every output known. No other unit has been laid out, at any
        size, and neither has the whole block, which at about two million
        cells at full size is far beyond what our machine can route. So the
        release of the synchronized reset from ``aqf_rst_sync`` to the clear
        pins of the whole design, hold at the fast corner in every other
-       unit, and the top-level tests and the reset from X on a synthesized
-       or routed netlist of the whole design have not been run. A unit with
-       macros also needs macro models in Icarus for the reset check, and
-       none has been written.
+       unit, and a top-level test and the reset from X on a netlist of the
+       whole design have not been run. A unit with macros also needs macro
+       models in Icarus for the reset check, and none has been written.
    * - Structure rule
      - Three places still read or write a flop array at a random index
        through more than 64 entries: the allocator's GC durable ring,

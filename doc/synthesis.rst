@@ -702,52 +702,51 @@ at every clear pin of the unit. The synchronizer itself sits in
 Results of the layout run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The run of ``make pnr`` on ``aqf_regs`` at the small test geometry, on
-this revision, had not finished when these figures were taken. The flow got
-through synthesis, floorplan, placement, clock tree and global routing, and
-its detailed route was still working through its iterations (3,506
-violations after the first, 1,166 at 90% of the second, about 16 minutes of
-wall time each on a machine with a load average of 11 to 24). So the final
-database, the routed netlist and its parasitics did not exist yet, and none
-of the three checks of ``make pnr`` ran on them. The figures below come from
-the flow's own logs and reports of the stages that did finish. The timing is
-the flow's report after global routing, at both corners with parasitics
-estimated from the global routes and propagated clocks.
+``make pnr`` on ``aqf_regs`` at the small test geometry ran the whole flow
+in 5,435 s of wall time (about 91 minutes on a machine with a load average
+of 11 to 24), and all three checks pass. The detailed route needed five
+iterations (3,506, 468, 231, 8 and 0 violations). Timing is from
+``syn/sta.tcl`` on the routed netlist with the parasitics extracted by the
+flow and propagated clocks.
 
-.. list-table:: ``aqf_regs`` at the small test geometry
+.. list-table:: ``aqf_regs`` at the small test geometry, ``make pnr``
    :header-rows: 1
 
    * - Figure
-     - Value
-     - Stage and report
+     - WC
+     - BC
    * - Cells after synthesis
      - 11,689 (area 1,603 um\ :sup:`2`)
-     - Yosys, ``synth_stat.txt``
-   * - Cells after the clock tree, taps left out
-     - 15,463, of which 2,285 hold buffers (16,167 with the taps)
-     - Clock tree, ``4_1_cts.log``
-   * - Utilization
-     - 41% at floorplan, 48% after the clock tree
-     - ``2_1_floorplan.log``, ``4_1_cts.log``
-   * - Nets routed by the global router
-     - 15,818, wire length 90,843 um
-     - ``5_1_grt.log``
-   * - Worst setup slack (WC)
-     - +22.2 ps, ``paddr_i[11]`` to ``format_erase_o``, a port-to-port path
-       with 600 ps; register to register +1,943.7 ps
-     - ``5_global_route.rpt``
-   * - Worst recovery slack (WC)
-     - +1,070.5 ps, ``rst_ni`` to a clear pin of ``cfg_o``
-     - ``5_global_route.rpt``
-   * - Worst hold slack (BC)
-     - +14.0 ps, ``log_i[37]`` to the log FIFO
-     - ``5_global_route.rpt``
-   * - Worst removal slack (BC)
-     - +19.6 ps, ``rst_ni`` to a clear pin of the directory window
-     - ``5_global_route.rpt``
+     -
+   * - Cells in the layout, taps and fillers left out
+     - 15,463, of which 2,285 hold buffers
+     -
+   * - Utilization after the clock tree
+     - 48%
+     -
+   * - Signal nets routed
+     - 15,818 of 15,818
+     -
    * - Router DRC violations
-     - Not final, 3,506 after the first iteration
-     - ``5_2_route.log``
+     - 0
+     -
+   * - Worst setup slack
+     - +35.1 ps (``paddr_i[11]`` to ``format_erase_o``, a port-to-port
+       path with 600 ps), +690.7 ps at a flop
+     - +329.1 ps
+   * - Worst hold slack
+     - +85.0 ps
+     - +19.3 ps
+   * - Worst recovery slack
+     - +1,087.3 ps
+     - +1,440.9 ps
+   * - Worst removal slack
+     - +85.6 ps
+     - +26.6 ps
+   * - Reset from X in Icarus (routed netlist)
+     - Pass, every bit of the 23 output ports known in reset and in each
+       of the 32 cycles after the release
+     -
 
 Before the clock tree, 2,031 endpoints failed hold at the fast corner, by
 up to 180.9 ps, and the worst of them was the removal check of a clear pin.
@@ -755,8 +754,6 @@ Every input has a minimum delay of 0 ps, so each path from a port to a flop
 needs enough delay to cover the clock insertion delay, and the flow added the
 2,285 hold buffers for it.
 
-``syn/gl_reset.py`` was also run by hand on the netlist that OpenROAD writes
-from the clock-tree database (hold buffers and clock tree included, physical
-cells left out). Every bit of its 23 output ports was known in reset and in each of the 32
-cycles after the release. This is the check of ``make pnr`` on the netlist
-of the stage before routing, not on the routed netlist.
+This is one unit at the small geometry. The other units, the whole block at
+any size and a top-level test on a netlist have not been run (see the
+known issues).

@@ -115,7 +115,7 @@ plan and the known issues.
 | Planted faults caught | all but at most 2 waived | 29 of 30 caught, 1 equivalent and waived | `make mutants` |
 | Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 16 cycles, mean 11.74, over 200 samples while GC collected (33,126 GC units and 192 erases during the samples); map misses in the same run max 305 cycles, mean 198.78, over 37 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
 | Intake to die-queue enqueue, segment hit (/C, small geometry) | at most 16 cycles | 13 cycles, max and mean | `make test` (`c.mapc_latency_hit.1`) |
-| Layout, stock OpenROAD flow to routing, WC and BC, 3.0 ns | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner; the netlist leaves reset from X with every control output known and passes one top-level test | Only `aqf_regs` at the small test geometry was laid out, and its run had not finished detailed routing (3,506 router violations after the first iteration), so the checks on the routed design did not run. At global route (15,463 cells and 2,285 hold buffers, 15,818 nets routed by the global router) the flow reports +22.2 ps setup and +1,070.5 ps recovery at WC and +14.0 ps hold and +19.6 ps removal at BC. The reset check passed on the netlist of the clock-tree stage, run by hand. No other unit and not the whole block has been laid out, and no top-level test has run on a netlist (see known issues) | `make pnr SYN_TOP=aqf_regs` at the small geometry |
+| Layout, stock OpenROAD flow to routing, WC and BC, 3.0 ns | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner; the netlist leaves reset from X with every control output known and passes one top-level test | `aqf_regs` at the small test geometry only: 15,463 cells (2,285 of them hold buffers), 15,818 of 15,818 nets routed, 0 router DRC violations; worst setup +35.1 ps (WC), hold +19.3 ps (BC), recovery +1,087.3 ps (WC), removal +26.6 ps (BC); reset from X in Icarus passes on the routed netlist. No other unit and not the whole block has been laid out, and no top-level test has run on a netlist (see known issues) | `make pnr SYN_TOP=aqf_regs` at the small geometry |
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; covers run to depth 34, a suspend reached at step 23 and a watched host read at step 32 (cover task run alone) | `make formal` |
