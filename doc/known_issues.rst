@@ -3,7 +3,8 @@ Known issues
 
 Each line is a missing feature, a failing test, a missed target or a known
 weakness, with its reason. Tests named here are listed in
-``dv/known_failures.txt`` and do not fail ``make test``.
+``dv/known_failures.txt`` with the signature of their failure message, and
+they do not fail ``make test`` as long as they fail with that message only.
 
 Missing features
 ----------------
@@ -85,21 +86,18 @@ Failing tests and missed targets
        cycle 6,000,000. The quiesce rule for failed blocks is checked only
        by the error handler and GC unit benches until the stall is found.
    * - ``small.read_wait.1``
-     - The result depends on timing, and the test stays listed. On the
-       branch that added the four relocation slots kept for scrubs the run
-       missed the bound of 250 cycles at the reset hold times of 2,000 and
-       8,000 cycles: over 3,364 host reads the longest wait and the 99.99th
-       percentile were 2,483 cycles, the wait of the one read that met an
-       operation already suspended 4 times (die 1, oldest from cycle
-       1,233,403, issued at cycle 1,235,886), at 5,132 host write units per
-       million cycles. A build with only that change gave the same run
-       cycle for cycle, so the suspend-window idle limit plays no part. In
-       the last full run of the merged design it passed: 3,378 host reads,
-       longest wait and 99.99th percentile 224 cycles, no read met a fourth
-       suspend, 5,112 host write units per million cycles. On the block
-       manager's branch before an earlier merge, seed 1 also met an
-       operation suspended four times and waited 796 cycles. Only seed 1 is
-       in the list.
+     - The result depends on timing and on the seed, so the test stays
+       listed with the signature of its bound check. Seed 1 passes: over
+       3,378 host reads the longest wait and the 99.99th percentile are 224
+       cycles against the bound of 250, no read met a fourth suspend, and
+       5,112 host write units are placed per million cycles. Seeds 2 to 5
+       were run by hand with the same plusargs and are in no list. Seed 2
+       passes (3,367 reads, 227 cycles). Seed 3 misses the bound: one of
+       its 3,378 reads met an operation already suspended 4 times and
+       waited 825 cycles (die 2, oldest from cycle 1,886,778, issued at
+       cycle 1,887,603). Seeds 4 and 5 pass (223 and 227 cycles). Seed 1
+       missed the bound in the same way on
+       two earlier branches of the design.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
@@ -144,11 +142,11 @@ Failing tests and missed targets
        ``small.err_mixed.1`` is not reached. With the fail on word line 4
        of die 0 and reads of 3,000 cycles, the scrub of the block's 48 live
        units ran first, and GC's walk of the superblock began at cycle
-       159,924 as the block was retired (seen at 159,990), so GC never read
-       that summary page and no summary-lost record was logged. With reads
-       of 400 cycles the walk began at 35,120 and the retirement was seen
-       at 35,797. In both runs the invariants, the map check of retired
-       blocks and the reads are clean. The scrub seems to run before GC's
+       161,369 as the block was retired (seen by 161,433), so GC never read
+       that summary page and no summary-lost record was logged. That check
+       is the test's only failure. With reads of 400 cycles the walk began
+       at 35,120 and the retirement was seen at 35,797. In both runs the
+       invariants, the map check of retired blocks and the reads are clean. The scrub seems to run before GC's
        next victim, which the interface specification does not state.
    * - ``small.err_pool_full.1``
      - Every data program of channel 0 is set to fail on one plane under
@@ -176,9 +174,10 @@ Failing tests and missed targets
        superblock out of GC until the block is retired, which is now the
        rule of the interface specification ("NAND errors"), so the check
        cannot be met. On seed 1 (fail on the last word line) GC's walk of
-       the superblock starts at cycle 111,946 and the block is seen retired
-       by 111,945. On seed 2 (word line 2) the walk starts at 60,628 and the
-       block is seen retired by 60,350. The erase leaves out the retired
+       the superblock starts at cycle 113,399 and the block is seen retired
+       by 113,394. On seed 2 (word line 2) the walk starts at 61,234 and the
+       block is seen retired by 60,844. Each run fails with that message
+       only. The erase leaves out the retired
        plane, the invariants and the map check are clean and no
        summary-lost record is logged. The tests should instead check that
        GC's first summary read of the superblock comes after the failed
@@ -210,7 +209,9 @@ Failing tests and missed targets
      - The test completes with its invariants and map checks clean, but in
        the last full run its stimulus never read a unit of a translation
        page while that page's write-back program was held, so it failed its
-       own check that the case was reached. It passed on two branches of
+       own check that the case was reached. A run on this revision held
+       six rounds with no such read and failed that check only. It passed
+       on two branches of
        the merged changes (one such read in six rounds each), so it reaches
        the case by a margin of about one read, through timing rather than
        through its stimulus.
@@ -241,7 +242,8 @@ Failing tests and missed targets
        before the erase hold and the allocator's fail fixes, has a worst
        setup slack of -779.1 ps at 10,201 endpoints, all in the allocator,
        on paths from the placement cursor through one unbuffered net of
-       164 pins and up to 50 cells. The whole /C design has not been timed.
+       164 pins and up to 50 cells, so ``make synth``, which fails on any
+       negative worst slack, fails. The whole /C design has not been timed.
        On /D the allocator fails by up to 922 ps at 14,960 endpoints,
        every failing path running through one unbuffered net of 86 pins
        from ``host_unit_valid_i``; its worst path without a net over 32
@@ -261,6 +263,20 @@ Failing tests and missed targets
        setup slack, but the whole design has not been timed with their
        netlists and the /C intake has not been rebuilt. Every run shared
        the machine with other builds.
+   * - Layout
+     - ``make pnr`` has laid out only ``aqf_regs`` at the small test
+       geometry. That run passes every check: all 15,818 nets routed, no
+       router DRC violation, no negative setup, hold, recovery or removal
+       slack at WC or BC (worst setup +35.1 ps at WC, worst hold +19.3 ps
+       and removal +26.6 ps at BC), and the routed netlist leaves reset from
+       X with every output known. No other unit has been laid out, at any
+       size, and neither has the whole block, which at about two million
+       cells at full size is far beyond what our machine can route. So the
+       release of the synchronized reset from ``aqf_rst_sync`` to the clear
+       pins of the whole design, hold at the fast corner in every other
+       unit, and a top-level test and the reset from X on a netlist of the
+       whole design have not been run. A unit with macros also needs macro
+       models in Icarus for the reset check, and none has been written.
    * - Structure rule
      - Three places still read or write a flop array at a random index
        through more than 64 entries: the allocator's GC durable ring,

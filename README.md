@@ -85,7 +85,15 @@ make lint     # Verilator -Wall and slang on each shipped build
 make elab     # Yosys elaboration: no latch, loop, undriven or multi-driven net
 make mutants  # planted one-line faults against their catching tests
 make model    # Murphi protocol models (needs the rumur package)
+make synth    # synthesis of every /D unit and timing of the whole design
+make pnr SYN_TOP=aqf_regs SYN_DEFINES="..."  # layout of one unit, outside CI
 ```
+
+The design is far too large to lay out whole on our machines, so `make pnr`
+lays it out unit by unit at a reduced geometry, from the one flow
+configuration and SDC (`syn/config.mk`, `syn/constraints.sdc`). Only the
+registers (`aqf_regs`) at the small test geometry have been laid out. The
+command and the checks are in `doc/synthesis.rst`.
 
 `.ci/run` runs lint, test, elab and mutants (1,022 seconds on 8 cores in the last full run, of which the tests took 656). The file lists of the two builds are
 `rtl/aqf_ftl_d.f` and `rtl/aqf_ftl_c.f`. Documents are in `doc/`: the interface specification
@@ -99,7 +107,7 @@ plan and the known issues.
 | Intake to die-queue enqueue, map hit (/D, 64 dies) | at most 16 cycles | 11 cycles, max and mean | `make test` (`perf.latency_hit.1`) |
 | Map miss beyond its AXI round trip | nothing beyond the hit latency | 11 cycles, max and mean, with the hit latency 11 cycles in the same run | `make test` (`perf.latency_miss.1`) |
 | Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.2% hits | `make test` (`perf.read_rate.1`) |
-| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 224 cycles over 3,378 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,112 host write units per million cycles. The result depends on timing, and a branch of this design missed it (see known issues) | `make test` (`small.read_wait.1`) |
+| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 224 cycles over 3,378 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,112 host write units per million cycles. Seed 3 of the same test, run by hand, misses it with one read that met a fourth suspend and waited 825 cycles, so the test stays a listed known failure (see known issues) | `make test` (`small.read_wait.1`) |
 | Host-read wait at a die, long run (seed 2, 200,000 commands, same NAND times and hold times) | suspend latency plus one tR (250 cycles) | missed: max 7,177 cycles, 99.99th percentile 225 cycles over 55,665 reads; 6 reads met an operation suspended 4 times, longest wait 7,177 cycles; 28,508,154 cycles (see known issues) | `make read-wait` (`small.read_wait.2`) |
 | Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.4114, reference 6.4513, ratio 0.9938, over a window of 57,344 host units after the fill and 7 warm-up chunks of 28,672 units; run 35,222,695 cycles | `make wa` (`wa.wa_steady.1`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
@@ -107,6 +115,7 @@ plan and the known issues.
 | Planted faults caught | all but at most 2 waived | 29 of 30 caught, 1 equivalent and waived | `make mutants` |
 | Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 16 cycles, mean 11.74, over 200 samples while GC collected (33,126 GC units and 192 erases during the samples); map misses in the same run max 305 cycles, mean 198.78, over 37 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
 | Intake to die-queue enqueue, segment hit (/C, small geometry) | at most 16 cycles | 13 cycles, max and mean | `make test` (`c.mapc_latency_hit.1`) |
+| Layout, stock OpenROAD flow to routing, WC and BC, 3.0 ns | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner; the netlist leaves reset from X with every control output known and passes one top-level test | `aqf_regs` at the small test geometry only: 15,463 cells (2,285 of them hold buffers), 15,818 of 15,818 nets routed, 0 router DRC violations; worst setup +35.1 ps (WC), hold +19.3 ps (BC), recovery +1,087.3 ps (WC), removal +26.6 ps (BC); reset from X in Icarus passes on the routed netlist. No other unit and not the whole block has been laid out, and no top-level test has run on a netlist (see known issues) | `make pnr SYN_TOP=aqf_regs` at the small geometry |
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; covers run to depth 34, a suspend reached at step 23 and a watched host read at step 32 (cover task run alone) | `make formal` |
