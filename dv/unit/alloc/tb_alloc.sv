@@ -2238,7 +2238,7 @@ module tb_alloc;
     #1;
     while (cycle < Watchdog) @(posedge clk);
     $display(
-        "watchdog at cycle %0d: %0d of %0d host units sent, %0d programs at the die, %0d copies, %0d releases",
+        "ERROR: watchdog at cycle %0d: %0d of %0d host units sent, %0d programs at the die, %0d copies, %0d releases",
         cycle, units_sent, host_units, progs.size(), copies_seen, releases_seen);
     if (reissue_busy)
       $display(
