@@ -28,26 +28,52 @@ The geometry is fixed at build time by the defines read in ``aqf_pkg``.
      - /D full size
      - /C full size
      - Small test build
+     - Performance test build
+     - Write-amplification test build
    * - Channels x dies per channel
      - 16 x 4
      - 8 x 2
      - 2 x 2
+     - 16 x 4
+     - 2 x 2
    * - Planes per die
      - 4
+     - 4
+     - 2
      - 4
      - 2
    * - Pages per block (16 KiB, 4 units each)
      - 1,024
      - 1,024
      - 16
+     - 16
+     - 64
    * - Superblocks
      - 2,048
      - 1,024
      - 32
+     - 64
+     - 256
    * - PUA width
      - 31
      - 28
      - 14
+     - 20
+     - 19
+   * - Data units per superblock
+     - 1,047,552
+     - 261,888
+     - 480
+     - 15,360
+     - 2,016
+   * - Logical space (LPNs)
+     - 1,879,048,192
+     - 234,881,024
+     - 11,264 in /D, 10,240 in /C
+     - 860,160
+     - 458,752
+
+The performance and write-amplification test builds are /D builds.
 
 A 4 KiB unit on NAND is named by its physical unit address (PUA), the bit
 concatenation {superblock, page, die, plane, unit}. Every field count is a
@@ -64,8 +90,19 @@ lands on page ``3w + u / (4G)``. The last page of every block holds its
 summary, a list of 32-bit LPNs in page-and-unit order (entry
 ``page * 4 + unit``). Pad units carry LPN 0xFFFFFFFF and sequence number 0.
 
-The logical space is 7/8 of the raw units. A map entry is 32 bits: with bit
-31 clear it holds a PUA, 0xFFFFFFFF means unmapped and 0xFFFFFFFE means lost.
+The logical space is 7/8 of the raw units (12.5% over-provisioning), unless
+the superblocks left beside the reserve hold fewer data units. Those are
+every superblock but 4 for the reserve (the reset value of ``RESERVE``), one
+open superblock for each stream (3 in /D, 4 in /C) and one victim. The
+logical space is then their data units, rounded down to a multiple of 1,024
+(one map segment). For example, the small test build in /D keeps
+32 - 4 - 3 - 1 = 24 superblocks of 480 data units, 11,520 units, so its
+logical space is 11,264 LPNs. The full-size builds and the write-amplification
+test build have 7/8 of raw. The small and performance test builds lose 1/16
+of every block to the summary page and have the smaller figure.
+
+A map entry is 32 bits: with bit 31 clear it holds a PUA, 0xFFFFFFFF means
+unmapped and 0xFFFFFFFE means lost.
 Other values with bit 31 set are reserved and read as lost.
 
 Sequence numbers are 48 bits, one per write unit, assigned in the order the

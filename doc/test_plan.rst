@@ -416,10 +416,10 @@ then quiesces.
      - 2,400 LPNs written, the watermarks at 30 and 31 so that GC always
        collects, and random writes and reads on that range until three
        samples show GC collecting with a negative credit balance. Then every
-       read of the map line of LPN 12,000 answers DECERR, and a read of
-       12,000, a read of 11,998 to 12,001 and a write of 12,003 and 12,004
+       read of the map line of LPN 10,000 answers DECERR, and a read of
+       10,000, a read of 9,998 to 10,001 and a write of 10,003 and 10,004
        are sent while the traffic goes on
-     - The three commands complete with internal error at LPN 12,000 and
+     - The three commands complete with internal error at LPN 10,000 and
        every other accepted command completes with the model's status and
        data. Writes were in flight and GC was collecting at the fatal
        error (else the case was not reached). ``STATUS.FATAL``,
@@ -977,7 +977,8 @@ monitor's location, or unmapped for a page never programmed.
      - Map unit reads of a held page, updates while held
    * - ``mapc_reserve_floor``
      - The ``gc_reserve_floor`` traffic (GC start 5, stop 6, random
-       single-unit writes over 10,400 LPNs, here 3,000 of them) with
+       single-unit writes, here over the whole logical space of 10,240
+       LPNs and 3,000 of them) with
        ``MAP_FOOTPRINT`` 1, so
        that map-block GC runs. The free count, sampled every 100 cycles,
        never reaches 0 and reaches the floor (reserve + 1), at least one

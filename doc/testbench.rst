@@ -619,8 +619,8 @@ in /D.
 ``dv/tests/tests_c.mk`` builds ``build/tb/top_c`` from ``rtl/aqf_ftl_c.f``
 at the small geometry with a segment cache of 2 sets of 2 ways
 (``AQF_SEGMENT_SETS`` and ``AQF_SEGMENT_WAYS``). That is 4 segments of
-1,024 entries against 14,336 LPNs, or 14 segments in 4 translation pages
-(the last one half used), so the LPN space is 3.5 times the cache and
+1,024 entries against 10,240 LPNs, or 10 segments in 3 translation pages
+(the last one half used), so the LPN space is 2.5 times the cache and
 ordinary traffic misses, evicts and writes back. This geometry was fixed
 before any /C figure was taken. Its tests are named ``c.NAME.SEED`` and run
 with ``make test-top-c``, or ``make test-top-c-map`` for the map tests

@@ -96,9 +96,8 @@ package aqf_pkg;
   localparam int unsigned WordlineWidth = index_width(Wordlines);
   localparam int unsigned PuaWidth = SuperblockWidth + PageWidth + DieWidth + PlaneWidth + UnitWidth;
 
-  // Logical space, 7/8 of raw
+  // LPN field
   localparam longint unsigned RawUnits = longint'(1) << PuaWidth;
-  localparam longint unsigned LogicalUnits = (RawUnits / 8) * 7;
   localparam int unsigned LpnWidth = PuaWidth;
 
   // Host interface
@@ -144,9 +143,6 @@ package aqf_pkg;
 
   // Map /C
   localparam int unsigned EntriesPerTranslationPage = 4 * EntriesPerHandle;
-  localparam int unsigned TranslationPages =
-      int'((LogicalUnits + longint'(EntriesPerTranslationPage) - 64'd1) /
-           longint'(EntriesPerTranslationPage));
   localparam int unsigned SegmentSets = `AQF_SEGMENT_SETS;
   localparam int unsigned SegmentWays = `AQF_SEGMENT_WAYS;
 
@@ -181,6 +177,24 @@ package aqf_pkg;
   localparam int unsigned DefaultEraseAgeLimit = 65536;
   localparam int unsigned DefaultWearThreshold = 1024;
   localparam int unsigned DefaultMinGoodBlocks = BlocksPerSuperblock / 2;
+
+  // Logical space
+  // It is 7/8 of the raw units, unless the data units of the superblocks left
+  // beside the reserve, one open superblock per stream and one victim hold
+  // fewer. Then it is those units rounded down to whole map segments. Small
+  // test geometries lose 1/16 or more of every block to its summary page and
+  // would otherwise hold more LPNs than GC can keep room for.
+  localparam int unsigned SpareSuperblocks = DefaultReserve + Streams + 1;
+  localparam int unsigned DataSuperblocks = Superblocks - SpareSuperblocks;
+  localparam longint unsigned OverProvisionedUnits = (RawUnits / 8) * 7;
+  localparam longint unsigned FittingUnits =
+      longint'(DataSuperblocks) * longint'(DataUnitsPerSuperblock) /
+      longint'(EntriesPerHandle) * longint'(EntriesPerHandle);
+  localparam longint unsigned LogicalUnits =
+      (FittingUnits < OverProvisionedUnits) ? FittingUnits : OverProvisionedUnits;
+  localparam int unsigned TranslationPages =
+      int'((LogicalUnits + longint'(EntriesPerTranslationPage) - 64'd1) /
+           longint'(EntriesPerTranslationPage));
 
   // Scalar types
   typedef logic [TagWidth-1:0] tag_t;

@@ -372,7 +372,7 @@ endtask
 // Persistent DECERR on the reads of one line while GC collects with pacing
 // in force. The commands that need the line end with internal error, the
 // block stops its host port and GC, and every other command completes.
-localparam longint AxiFatalLpn = 12000;
+localparam longint AxiFatalLpn = 10000;
 localparam int AxiFatalSpan = 2400;
 
 bit axi_side_stop;

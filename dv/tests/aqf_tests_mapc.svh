@@ -382,7 +382,7 @@ endtask
 // Random writes over most of the space with GC at the reserve floor and
 // map-block GC running, so segment write-backs draw on the reserve
 task automatic test_mapc_reserve_floor();
-  int span = 10400;
+  int span = int'(aqf_pkg::LogicalUnits);
   int writes = 3000;
   int footprint = 1;
   longint last_complete;
