@@ -1261,7 +1261,12 @@ free with a valid count of 0, and retires the others. With ``CMD.ERASE`` the
 free superblocks are erased first, except their retired blocks. Erase counts
 and the retired bitmap are kept, so firmware can load them through
 ``TBL_*`` between reset and the format. The map region in DRAM must already
-hold unmapped entries.
+hold unmapped entries. ``CMD.FORMAT`` and ``STATUS.FORMAT_BUSY`` read 1, and
+the format-done interrupt waits, until the block manager has set every
+superblock and the map engine has dropped its cache and, in /C, cleared every
+directory entry. The block then serves commands as soon as ``CTRL.ENABLE``
+is set. In /C the directory is cleared one entry a cycle, so a full-size
+format lasts at least 65,536 cycles.
 
 Quiesce. While ``CMD.QUIESCE`` is set the block writes back every dirty map
 line. The bit clears itself once the block reports quiesced. Quiesced is a

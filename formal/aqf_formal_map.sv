@@ -108,6 +108,7 @@ module aqf_formal_map
       .cfg_i          (cfg),
       .init_done_o    (init_done),
       .invalidate_i   (1'b0),
+      .invalidate_busy_o(),
       .quiesce_i      (quiesce_i),
       .quiesce_done_o (quiesce_done),
       .req_valid_i    (req_valid),

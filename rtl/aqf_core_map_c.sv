@@ -18,6 +18,7 @@ module aqf_core_map_c
 
     output logic init_done_o,
     input  logic invalidate_i,
+    output logic invalidate_busy_o,
     input  logic quiesce_i,
     output logic quiesce_done_o,
 
@@ -150,6 +151,7 @@ module aqf_core_map_c
       .cfg_i             (cfg_i),
       .init_done_o       (init_done_o),
       .invalidate_i      (invalidate_i),
+      .invalidate_busy_o (invalidate_busy_o),
       .quiesce_i         (quiesce_i),
       .quiesce_done_o    (quiesce_done_o),
       .req_valid_i       (req_valid_i),

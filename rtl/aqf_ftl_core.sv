@@ -148,6 +148,8 @@ module aqf_ftl_core
   logic              format_start;
   logic              format_erase;
   logic              format_busy;
+  logic              blkmgr_format_busy;
+  logic              map_format_busy;
   logic              quiesce_req;
   logic              quiesce_done;
   logic              gc_hold;
@@ -409,6 +411,10 @@ module aqf_ftl_core
   logic [HandlePorts-1:0] own_valid;
   logic [HandlePorts-1:0] own_ready;
 
+  // A format lasts until the map engine has dropped its cache as well. In /C
+  // its directory sweep runs on long after the block manager has finished.
+  assign format_busy = blkmgr_format_busy || map_format_busy;
+
   // Ports open once every table sweep and the channel drain are done
   assign ports_open = map_init_done && alloc_init_done && blkmgr_init_done &&
                       diesched_init_done && drained;
@@ -536,6 +542,7 @@ module aqf_ftl_core
         .cfg_i          (cfg),
         .init_done_o    (map_init_done),
         .invalidate_i   (format_start),
+        .invalidate_busy_o(map_format_busy),
         .quiesce_i      (quiesce_req),
         .quiesce_done_o (map_quiesce_done),
         .set_full_waits_o(map_set_full_waits),
@@ -618,6 +625,7 @@ module aqf_ftl_core
         .cfg_i             (cfg),
         .init_done_o       (map_init_done),
         .invalidate_i      (format_start),
+        .invalidate_busy_o (map_format_busy),
         .quiesce_i         (map_quiesce),
         .quiesce_done_o    (map_quiesce_done),
         .req_valid_i       (map_req_valid),
@@ -906,7 +914,7 @@ module aqf_ftl_core
       .init_done_o        (blkmgr_init_done),
       .format_start_i     (format_start),
       .format_erase_i     (format_erase),
-      .format_busy_o      (format_busy),
+      .format_busy_o      (blkmgr_format_busy),
       .formatted_o        (blkmgr_formatted),
       .change_valid_i     (map_change_valid),
       .change_ready_o     (map_change_ready),

@@ -25,6 +25,7 @@ module aqf_map_dram
 
     output logic init_done_o,
     input  logic invalidate_i,
+    output logic invalidate_busy_o,
     input  logic quiesce_i,
     output logic quiesce_done_o,
 
@@ -424,8 +425,9 @@ module aqf_map_dram
       .m_axi_bresp_i  (m_axi_bresp_i)
   );
 
-  assign init_done_o = init_done;
-  assign fatal_o     = read_fatal || write_fatal;
+  assign init_done_o       = init_done;
+  assign invalidate_busy_o = invalidating_q || clear_q || sweep;
+  assign fatal_o           = read_fatal || write_fatal;
 
   // Issue
   assign walking     = quiesce_i && any_dirty && init_done && !invalidating_q;

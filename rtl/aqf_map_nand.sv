@@ -18,6 +18,7 @@ module aqf_map_nand
 
     output logic init_done_o,
     input  logic invalidate_i,
+    output logic invalidate_busy_o,
     input  logic quiesce_i,
     output logic quiesce_done_o,
 
@@ -241,7 +242,8 @@ module aqf_map_nand
   assign sweep_start = (inv_state_q == InvWalk) && walk_done;
   assign ports_open  = init_done_q && (inv_state_q == InvIdle);
   assign wb_enable   = init_done_q && ((inv_state_q == InvIdle) || (inv_state_q == InvDrain));
-  assign init_done_o = init_done_q;
+  assign init_done_o       = init_done_q;
+  assign invalidate_busy_o = (inv_state_q != InvIdle);
 
   // Ports, load-dirty and the pick
   aqf_mapc_front u_front (

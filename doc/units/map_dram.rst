@@ -114,6 +114,11 @@ Ports
    * - ``invalidate_i``
      - in
      - Pulse. Drops every line without write-back.
+   * - ``invalidate_busy_o``
+     - out
+     - High from the cycle after ``invalidate_i`` until the drain, the clear
+       and the sweep of the set state are over. The core holds the format
+       busy while it is high.
    * - ``quiesce_i``, ``quiesce_done_o``
      - in, out
      - Level. Writes back every dirty line.

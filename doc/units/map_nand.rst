@@ -98,7 +98,8 @@ Ports
      - Direction
      - Use
    * - ``req_*``, ``rsp_*``, ``change_*``, ``cfg_i``, ``init_done_o``,
-       ``invalidate_i``, ``quiesce_i``, ``quiesce_done_o``
+       ``invalidate_i``, ``invalidate_busy_o``, ``quiesce_i``,
+       ``quiesce_done_o``
      - as /D
      - ``cfg_i`` is not used
    * - ``dir_req_valid_i``, ``dir_req_ready_o``, ``dir_req_i``
@@ -457,7 +458,11 @@ busy and no load-dirty is running. It does not depend on ``quiesce_i``.
 
 ``invalidate_i`` closes the ports and waits until every operation, load,
 copy and write-back has finished. All line state is then cleared and the
-directory is swept to unmapped.
+directory is swept to unmapped. ``invalidate_busy_o`` is high from the cycle
+after ``invalidate_i`` until the sweep ends and the ports open again. At full
+size the sweep alone takes 64 Ki cycles, far longer than the block manager's
+format, so the core holds ``CMD.FORMAT`` and ``STATUS.FORMAT_BUSY`` on this
+signal as well.
 
 A load-dirty request becomes four internal operations, one per segment,
 which load the segment if needed and mark it dirty. The next request is

@@ -42,6 +42,7 @@ module tb_map;
 
   logic                             init_done;
   logic                             invalidate;
+  logic                             invalidate_busy;
   logic                             quiesce;
   logic                             quiesce_done;
   logic        [              31:0] set_full_waits;
@@ -93,6 +94,7 @@ module tb_map;
       .cfg_i           (cfg),
       .init_done_o     (init_done),
       .invalidate_i    (invalidate),
+      .invalidate_busy_o(invalidate_busy),
       .quiesce_i       (quiesce),
       .quiesce_done_o  (quiesce_done),
       .set_full_waits_o(set_full_waits),
@@ -954,7 +956,10 @@ module tb_map;
     invalidate = 1'b0;
     wait_cycles(2);
     if (req_ready != '0) fail("ready during invalidate");
-    while (!(dut.u_pipe.busy_o == 1'b0 && dut.invalidating_q == 1'b0)) @(posedge clk);
+    if (!invalidate_busy) fail("invalidate not busy");
+    while (invalidate_busy) @(posedge clk);
+    if (dut.u_pipe.busy_o || dut.invalidating_q || dut.sweep)
+      fail("invalidate busy fell before the cache was cleared");
     ref_from_dram();
     for (int i = 0; i < 16; i++) send(MapPortHostRead, MapLookup, i * 8);
     drain();

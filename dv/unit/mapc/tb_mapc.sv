@@ -49,6 +49,7 @@ module tb_mapc;
   cfg_t                       cfg;
   logic                       init_done;
   logic                       invalidate;
+  logic                       invalidate_busy;
   logic                       quiesce;
   logic                       quiesce_done;
   logic        [MapPorts-1:0] req_valid;
@@ -100,6 +101,7 @@ module tb_mapc;
       .cfg_i             (cfg),
       .init_done_o       (init_done),
       .invalidate_i      (invalidate),
+      .invalidate_busy_o (invalidate_busy),
       .quiesce_i         (quiesce),
       .quiesce_done_o    (quiesce_done),
       .req_valid_i       (req_valid),
@@ -687,13 +689,25 @@ module tb_mapc;
     $display("[%0d] %s: %0d handles held", cycle, label, held);
   endtask
 
+  // The engine stays busy through the directory sweep, with its ports
+  // closed, and the sweep is over when busy falls
   task automatic invalidate_all();
+    int busy_cycles;
     invalidate <= 1'b1;
     @(posedge clk);
     invalidate <= 1'b0;
-    wait_cycles(4);
-    while (!(req_ready != '0 || (dut.inv_state_q == 0))) @(posedge clk);
-    wait_cycles(DirDepth + 8);
+    @(posedge clk);
+    busy_cycles = 0;
+    while (invalidate_busy) begin
+      if (req_ready != '0) fail("request port open while the invalidate is busy");
+      busy_cycles++;
+      @(posedge clk);
+    end
+    if (busy_cycles < DirDepth)
+      fail($sformatf("invalidate busy for %0d cycles, fewer than the %0d directory entries",
+                     busy_cycles, DirDepth));
+    if (dut.sweep_busy) fail("directory sweep still running after the invalidate");
+    $display("[%0d] invalidate busy for %0d cycles", cycle, busy_cycles);
     for (int n = 0; n < LpnSpace; n++) ref_map[n] = MapUnmapped;
   endtask
 
