@@ -528,3 +528,44 @@ after the design was complete. Where a case is still open the row says why.
        ``unit_alloc_cpl`` stopped at its seed 9.
      - ``unit_alloc_cpl`` passes at seed 9 and stops on seeds 1 and 3 to 8
        of 1 to 9, as before.
+   * - FM1
+     - /C format: the block manager ends its part of the format while the
+       map engine still drains its cache and sweeps the directory, one entry
+       a cycle over 65,536 entries at full size. ``CMD.FORMAT`` reads 0 and
+       the format-done interrupt is raised about 65,000 cycles early, and
+       every command sent in that time waits.
+     - minor
+     - Each map engine reports its invalidate busy until its ports open
+       again, and the format stays busy while the block manager or the map
+       engine is. /D has the same rule, where the set sweep is shorter than
+       the block manager's format.
+     - ``unit_mapc_random`` and ``unit_mapc_directed`` (busy through the
+       whole directory sweep with the request ports closed),
+       ``unit_map_directed``. No top-level test of a /C format followed by
+       commands is in the lists yet.
+   * - LS1
+     - Small test build: the logical space of 7/8 of raw (14,336 LPNs) is
+       more than 32 superblocks of 480 data units hold beside the reserve
+       and the open streams. Writing every LPN once leaves writes without a
+       completion and GC with nothing to free.
+     - major
+     - The logical space is 7/8 of raw, or the data units of the superblocks
+       left beside the reserve, one open superblock per stream and one
+       victim, in whole map segments, whichever is smaller. The full-size
+       and write-amplification figures are unchanged.
+     - The top-level tests of the small, /C and performance builds take
+       the new logical space (11,264, 10,240 and 860,160 LPNs) from the
+       package. No test that writes every LPN of the small build is in the
+       lists yet.
+   * - PC1
+     - Pacing: the credit took a host unit from the allocator's placement
+       pulse, two cycles after the pick had read the pacing gate, so three
+       or four host units could be placed on one non-negative balance and
+       the balance fell to about -4V.
+     - minor
+     - The credit charges a host unit in the cycle the allocator takes it,
+       selecting between two sums formed from registers, so no host unit is
+       in flight to the balance and it never falls below -V.
+     - ``unit_gc_directed`` and ``unit_gc_random`` (balance against the
+       model, and no host unit charged to a negative balance), and the
+       assertion ``gc_credit_host_paced`` in every top-level test.

@@ -356,17 +356,14 @@ Known weaknesses
        and flush end only at cycle 1,132,331, while the first victim, which
        is all valid, paces the host. Where that time goes has not been
        analysed. The run covers one seed.
-   * - Pacing edges
-     - The host can place 2 or 3 units beyond the window at each pacing
-       wait, because the placement pulses arrive late, and that debt is
-       forgiven at each collection. With a victim near all valid the pacing
-       floor gives the host one unit per up to 64 GC units, so where GC
-       places fewer than one unit per 64 cycles, paced host units come more
-       than 4,096 cycles apart and the pad timer pads around each one. When
-       the start watermark is set near the superblock count and little data
-       is invalid, as in ``perf.latency_gc.1``, every victim is near all
-       valid and host writes run at about a sixty-fourth of the GC rate for
-       as long as that lasts.
+   * - Pacing with a victim near all valid
+     - The pacing floor gives the host one unit per up to 64 GC units, so
+       where GC places fewer than one unit per 64 cycles, paced host units
+       come more than 4,096 cycles apart and the pad timer pads around each
+       one. When the start watermark is set near the superblock count and
+       little data is invalid, as in ``perf.latency_gc.1``, every victim is
+       near all valid and host writes run at about a sixty-fourth of the GC
+       rate for as long as that lasts.
    * - Host read behind a program transfer
      - A channel holds programs while a host read waits on it, whatever the
        transfer time, but a read that arrives while a program's data is

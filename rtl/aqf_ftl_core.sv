@@ -388,6 +388,7 @@ module aqf_ftl_core
   logic     gc_unit_ready;
   gc_unit_t gc_unit;
   logic     host_pace_ok;
+  logic     host_unit_taken;
 
   // Map stream between the /C map engine and the allocator
   logic          map_unit_valid;
@@ -756,6 +757,9 @@ module aqf_ftl_core
       .drain_done_o        (lookup_drain_done)
   );
 
+  // The pacing credit charges a host unit in the cycle it is taken
+  assign host_unit_taken = host_unit_valid && host_unit_ready;
+
   // Write allocator
   aqf_alloc u_alloc (
       .clk_i               (clk_i),
@@ -1063,7 +1067,7 @@ module aqf_ftl_core
       .gc_unit_ready_i     (gc_unit_ready),
       .gc_unit_o           (gc_unit),
       .host_pace_ok_o      (host_pace_ok),
-      .host_placed_i       (host_unit_placed),
+      .host_taken_i        (host_unit_taken),
       .gc_placed_i         (gc_unit_placed),
       .gc_durable_i        (gc_durable),
       .gc_placed_total_i   (gc_placed_total),

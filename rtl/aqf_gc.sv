@@ -94,7 +94,7 @@ module aqf_gc
 
     // Pacing and durability
     output logic                        host_pace_ok_o,
-    input  logic                        host_placed_i,
+    input  logic                        host_taken_i,
     input  logic                        gc_placed_i,
     input  logic [PlacedCountWidth-1:0] gc_durable_i,
     input  logic [PlacedCountWidth-1:0] gc_placed_total_i,
@@ -643,7 +643,7 @@ module aqf_gc
       .running_i    (running),
       .idle_i       (no_victim),
       .below_start_i(below_start),
-      .host_placed_i(host_placed_i),
+      .host_taken_i (host_taken_i),
       .gc_placed_i  (gc_placed_i || map_placed_i),
       .pace_ok_o    (host_pace_ok_o),
       .balance_o    (credit_balance_o)

@@ -1,9 +1,10 @@
 // GC pacing credit. While GC runs after a space victim, every GC unit placed
-// adds U-V, but at least U/64+1, and every host unit placed below the start
+// adds U-V, but at least U/64+1, and every host unit taken below the start
 // watermark subtracts V, with V and U latched per victim. Host placement is
 // held while the balance is negative, also between victims as long as a next
-// victim can come. The four possible steps are formed at the latch, so a
-// cycle costs one add.
+// victim can come. The four possible steps are formed at the latch. We charge
+// a host unit in the cycle the allocator takes it, so the balance never falls
+// below -V, while the GC pulses may arrive a few cycles late.
 
 `include "aqf_assert.svh"
 
@@ -25,7 +26,7 @@ module aqf_gc_credit
     input logic idle_i,
     input logic below_start_i,
 
-    input logic host_placed_i,
+    input logic host_taken_i,
     input logic gc_placed_i,
 
     output logic                           pace_ok_o,
@@ -42,11 +43,13 @@ module aqf_gc_credit
   balance_t gain_q;
   balance_t cost_q;
   balance_t both_q;
-  logic     host_q;
   logic     gc_q;
   balance_t balance_q;
-  balance_t step;
+  balance_t gc_step;
+  balance_t host_step;
   balance_t sum;
+  balance_t host_sum;
+  logic     host_charged;
   logic     applies;
 
   // Per-victim steps, with the floor chosen by one compare of U-V against it
@@ -74,30 +77,22 @@ module aqf_gc_credit
     end
   end
 
-  // Placement pulses
+  // GC placement pulse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      host_q <= 1'b0;
-      gc_q   <= 1'b0;
+      gc_q <= 1'b0;
     end else begin
-      host_q <= host_placed_i && below_start_i;
-      gc_q   <= gc_placed_i;
+      gc_q <= gc_placed_i;
     end
   end
 
-  assign applies = paced_q && running_i && !idle_i;
-  assign sum     = balance_q + step;
-
-  always_comb begin
-    unique case ({
-      gc_q, host_q
-    })
-      2'b10:   step = gain_q;
-      2'b01:   step = cost_q;
-      2'b11:   step = both_q;
-      default: step = '0;
-    endcase
-  end
+  // Both sums are formed from registers, and the take selects one late
+  assign applies      = paced_q && running_i && !idle_i;
+  assign host_charged = host_taken_i && below_start_i;
+  assign gc_step      = gc_q ? gain_q : '0;
+  assign host_step    = gc_q ? both_q : cost_q;
+  assign sum          = balance_q + gc_step;
+  assign host_sum     = balance_q + host_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,7 +100,7 @@ module aqf_gc_credit
     end else if (!applies || done_i) begin
       balance_q <= '0;
     end else begin
-      balance_q <= sum;
+      balance_q <= host_charged ? host_sum : sum;
     end
   end
 
@@ -113,10 +108,16 @@ module aqf_gc_credit
   assign balance_o = balance_q;
 
   // The balance stays within one victim's worth of GC credit
-  `AQF_ASSERT(
-      gc_credit_no_overflow,
-      (applies && (step[BalanceWidth-1] == balance_q[BalanceWidth-1])) |-> (sum[BalanceWidth-1] == balance_q[BalanceWidth-1]),
-      clk_i, rst_ni)
+  `AQF_ASSERT(gc_credit_no_overflow,
+              (applies && !balance_q[BalanceWidth-1]) |-> !sum[BalanceWidth-1], clk_i, rst_ni)
+  `AQF_ASSERT(gc_credit_host_no_overflow,
+              (applies && balance_q[BalanceWidth-1] && !gc_q) |-> host_sum[BalanceWidth-1],
+              clk_i, rst_ni)
+
+  // A host unit is taken below the start watermark only on a balance that is
+  // not negative, so one unit's cost is the deepest the balance goes
+  `AQF_ASSERT(gc_credit_host_paced,
+              (applies && host_charged) |-> !balance_q[BalanceWidth-1], clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(gc_credit_pace_known, pace_ok_o, clk_i, rst_ni)
 
 endmodule

@@ -339,7 +339,9 @@ Pad units have no map update. The results go to the intake and to GC, not to
 the allocator. ``host_placed_o``, ``gc_placed_o`` and ``stream_placed_o``
 pulse for one cycle per host or GC unit, two cycles after its handshake. Pad
 and summary beats are not counted there. Host placement waits while
-``host_pace_ok_i`` is low.
+``host_pace_ok_i`` is low, in the same cycle, because the pacing credit
+charges a host unit at its handshake on ``host_unit_*`` and not at the later
+pulse.
 
 Program issue and completion
 ----------------------------

@@ -410,8 +410,18 @@ and ``U`` the valid count and data units of that victim, latched with it:
 * every ``gc_placed_i`` or ``map_placed_i`` pulse adds the gain ``G``, the
   larger of ``U - V`` and ``U / 64 + 1`` (rounded down before the add),
   because map-stream units count as GC units in /C,
-* every ``host_placed_i`` pulse seen while the free count is below
+* every ``host_taken_i`` pulse seen while the free count is below
   ``gc_start`` subtracts ``V``.
+
+``host_taken_i`` is high in the cycle the allocator takes a host unit from
+the intake, which is also the cycle its pick reads ``host_pace_ok_o``. The
+allocator's own placement pulse comes two cycles later, and a balance
+charged from it let the host take three or four units on one stale
+non-negative balance. Charged at the take, no unit is in flight to the
+balance, so a unit is taken only on a balance that is not negative and the
+balance never falls below ``-V``. GC and map units are still counted from
+their placement pulses. A gain that arrives late only holds the host a few
+cycles longer.
 
 Without the floor, a victim with every unit valid earns nothing and the host
 would wait for the whole victim, which the requirements rule out while the
@@ -450,13 +460,16 @@ each GC unit earns 120, so three GC units pay for one host unit. With ``V``
 = 480 each GC unit earns the floor of 8, so 60 GC units pay for one host
 unit.
 
-The timing, which the testbench models exactly, is: a pulse in cycle ``t``
-is registered in ``t + 1`` (a host pulse together with the registered
-below-start flag of ``t``) and is in ``credit_balance_o`` from ``t + 2``. The
+The timing, which the testbench models exactly, is: a host take in cycle
+``t``, with the registered below-start flag of ``t``, is in
+``credit_balance_o`` from ``t + 1``. A GC or map pulse in cycle ``t`` is
+registered in ``t + 1`` and is in ``credit_balance_o`` from ``t + 2``. The
 watermark flags are registered from ``free_count_i``. The steps ``G``,
 ``-V`` and ``G - V`` are formed when the victim is latched, with both
-candidates of ``G`` computed beside the compare that picks one, so a cycle
-costs one add of ``2 * ValidCountWidth + 2`` bits.
+candidates of ``G`` computed beside the compare that picks one. Each cycle
+forms the balance with and without the host step in two adds of
+``2 * ValidCountWidth + 2`` bits, and the take, which comes late in the
+cycle from the allocator's pick, only selects between them.
 
 Ports
 -----
@@ -500,9 +513,12 @@ Ports
    * - ``host_pace_ok_o``
      - out
      - Low while host placement must wait
-   * - ``host_placed_i``, ``gc_placed_i``
+   * - ``host_taken_i``
      - in
-     - One-cycle pulses per host and GC unit placed
+     - High in each cycle the allocator takes a host unit
+   * - ``gc_placed_i``
+     - in
+     - One-cycle pulse per GC unit placed
    * - ``gc_durable_i``, ``gc_placed_total_i``
      - in
      - 32-bit counts, defined above

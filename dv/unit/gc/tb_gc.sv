@@ -51,7 +51,8 @@ module tb_gc;
   logic                                     gc_unit_ready;
   gc_unit_t                                 gc_unit;
   logic                                     host_pace_ok;
-  logic                                     host_placed;
+  logic                                     host_want;
+  logic                                     host_taken;
   logic                                     gc_placed;
   logic              [PlacedCountWidth-1:0] gc_durable;
   logic              [PlacedCountWidth-1:0] gc_placed_total;
@@ -143,7 +144,7 @@ module tb_gc;
       .gc_unit_ready_i     (gc_unit_ready),
       .gc_unit_o           (gc_unit),
       .host_pace_ok_o      (host_pace_ok),
-      .host_placed_i       (host_placed),
+      .host_taken_i        (host_taken),
       .gc_placed_i         (gc_placed),
       .gc_durable_i        (gc_durable),
       .gc_placed_total_i   (gc_placed_total),
@@ -571,6 +572,9 @@ module tb_gc;
     s_free = int'(free_count);
   endfunction
 
+  // The allocator takes a host unit only while pacing lets it
+  assign host_taken = host_want && host_pace_ok;
+
   // Everything the DUT showed before this edge
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -954,12 +958,14 @@ module tb_gc;
 
     // Pacing model, stepped for the previous edge
     applies = m_paced && m_running && !s_novictim;
+    m_host_q = s_host && m_below;
     if (!applies || done) begin
       next_balance = 0;
     end else begin
+      if (m_host_q && m_balance < 0)
+        error($sformatf("host unit charged to a balance of %0d", m_balance));
       next_balance = m_balance + (m_gc_q ? m_gain : 0) - (m_host_q ? m_cost : 0);
     end
-    m_host_q = s_host && m_below;
     m_gc_q   = s_gc;
     if (s_latch) begin
       m_paced = !s_victim.wear;
@@ -994,7 +1000,7 @@ module tb_gc;
     s_active = gc_active;
     s_latch = latch;
     s_victim = victim;
-    s_host = host_placed;
+    s_host = host_taken;
     s_gc = gc_placed;
     s_req = victim_req_valid;
     s_free = int'(free_count);
@@ -1136,12 +1142,12 @@ module tb_gc;
     victim_avail <= plans.size() > 0;
 
     // Host placements, only while the host is not held
-    host_placed <= host_pace_ok && chance(host_pct);
+    host_want <= chance(host_pct);
     if (gc_active && m_paced && (s_victim.valid == s_victim.units)) begin
       full_victim_cycles++;
-      if (host_placed) full_victim_host_units++;
+      if (host_taken) full_victim_host_units++;
     end
-    if (host_placed) begin
+    if (host_taken) begin
       host_units++;
       if ((host_units % host_per_sb) == 0 && free_count > 0) free_count <= free_count - 1'b1;
     end
@@ -1196,7 +1202,7 @@ module tb_gc;
     place_rsp_valid  <= 1'b0;
     place_rsp        <= '0;
     gc_unit_ready    <= 1'b0;
-    host_placed      <= 1'b0;
+    host_want        <= 1'b0;
     gc_placed        <= 1'b0;
     gc_durable       <= '0;
     gc_placed_total  <= '0;
