@@ -565,7 +565,9 @@ after the design was complete. Where a case is still open the row says why.
      - minor
      - The credit charges a host unit in the cycle the allocator takes it,
        selecting between two sums formed from registers, so no host unit is
-       in flight to the balance and it never falls below -V.
+       in flight to the balance. A unit taken between two victims costs the
+       earlier V, and the next victim raises a balance below its -V to -V.
      - ``unit_gc_directed`` and ``unit_gc_random`` (balance against the
-       model, and no host unit charged to a negative balance), and the
-       assertion ``gc_credit_host_paced`` in every top-level test.
+       model, never below -V, no host unit charged to a negative balance),
+       the assertions ``gc_credit_host_paced`` and ``gc_credit_floor`` in
+       every top-level test, and ``pacing_floor``.

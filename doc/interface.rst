@@ -1194,15 +1194,17 @@ free count is below ``GC_START``, host write units are placed only while the
 credit balance in ``GC_CREDIT`` is not negative. With V and U the values in
 ``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, every GC unit placed adds the
 larger of U - V and floor(U / 64) + 1, and every host unit placed below
-``GC_START`` subtracts V. A host unit is charged in the cycle it is placed,
-so the balance never falls below -V. GC units are added a few cycles after
-they are placed, which can only hold the host a little longer. The floor
-keeps host writes going at one unit per at most 64 GC units when the victim
-is all or nearly all valid, so they slow but never stop while the reserve
-holds. For example, with U = 480 a victim of V = 360 adds 120 per GC unit
-(three GC units pay for one host unit), and one of V = 480 adds 8 (60 GC
-units pay for one). The balance is cleared when a victim is collected and
-whenever pacing is not in force.
+``GC_START`` subtracts V. A host unit is charged in the cycle it is placed.
+A unit placed between two victims costs the V of the earlier one, and when
+the next victim is taken a balance below its -V is raised to -V, so the
+balance never falls below -V. GC units are added a few cycles after they are
+placed, which can only hold the host a little longer. The floor keeps host
+writes going at one unit per at most 64 GC units when the victim is all or
+nearly all valid, so they slow but never stop while the reserve holds. For
+example, with U = 480 a victim of V = 360 adds 120 per GC unit (three GC
+units pay for one host unit), and one of V = 480 adds 8 (60 GC units pay for
+one). The balance is cleared when a victim is collected and whenever pacing
+is not in force.
 
 Write amplification. Writing ``WA_CTRL.START`` copies ``NAND_UNITS`` (N) and
 ``HOST_UNITS`` (H) and starts a restoring divide that yields one quotient

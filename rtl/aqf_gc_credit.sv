@@ -4,7 +4,9 @@
 // held while the balance is negative, also between victims as long as a next
 // victim can come. The four possible steps are formed at the latch. We charge
 // a host unit in the cycle the allocator takes it, so the balance never falls
-// below -V, while the GC pulses may arrive a few cycles late.
+// below -V, while the GC pulses may arrive a few cycles late. A host unit
+// taken between two victims costs the old V, so a new victim with a smaller
+// V raises the balance to its own -V.
 
 `include "aqf_assert.svh"
 
@@ -49,6 +51,9 @@ module aqf_gc_credit
   balance_t host_step;
   balance_t sum;
   balance_t host_sum;
+  balance_t latch_floor;
+  logic     raise;
+  logic     host_raise;
   logic     host_charged;
   logic     applies;
 
@@ -94,13 +99,20 @@ module aqf_gc_credit
   assign sum          = balance_q + gc_step;
   assign host_sum     = balance_q + host_step;
 
+  // Floor of the next victim
+  assign latch_floor = -balance_t'(valid_i);
+  assign raise       = latch_i && (sum < latch_floor);
+  assign host_raise  = latch_i && (host_sum < latch_floor);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       balance_q <= '0;
     end else if (!applies || done_i) begin
       balance_q <= '0;
+    end else if (host_charged) begin
+      balance_q <= host_raise ? latch_floor : host_sum;
     end else begin
-      balance_q <= host_charged ? host_sum : sum;
+      balance_q <= raise ? latch_floor : sum;
     end
   end
 
@@ -118,6 +130,7 @@ module aqf_gc_credit
   // not negative, so one unit's cost is the deepest the balance goes
   `AQF_ASSERT(gc_credit_host_paced,
               (applies && host_charged) |-> !balance_q[BalanceWidth-1], clk_i, rst_ni)
+  `AQF_ASSERT(gc_credit_floor, balance_q >= cost_q, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(gc_credit_pace_known, pace_ok_o, clk_i, rst_ni)
 
 endmodule

@@ -423,6 +423,12 @@ balance never falls below ``-V``. GC and map units are still counted from
 their placement pulses. A gain that arrives late only holds the host a few
 cycles longer.
 
+A host unit taken after one victim is collected and before the next is
+latched costs the old ``V``. When the next victim is latched, a balance below
+its own ``-V`` is raised to ``-V``, so a victim with fewer valid units does
+not start below its floor. The compare is made on both sums in the latch
+cycle, against ``-V`` formed from ``valid_i``.
+
 Without the floor, a victim with every unit valid earns nothing and the host
 would wait for the whole victim, which the requirements rule out while the
 reserve holds. With it the host gets at least one unit per 64 GC units. The

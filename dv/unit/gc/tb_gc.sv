@@ -965,6 +965,9 @@ module tb_gc;
       if (m_host_q && m_balance < 0)
         error($sformatf("host unit charged to a balance of %0d", m_balance));
       next_balance = m_balance + (m_gc_q ? m_gain : 0) - (m_host_q ? m_cost : 0);
+      // A new victim raises the balance to its own -V
+      if (s_latch && next_balance < -longint'(s_victim.valid))
+        next_balance = -longint'(s_victim.valid);
     end
     m_gc_q   = s_gc;
     if (s_latch) begin
@@ -977,6 +980,7 @@ module tb_gc;
       m_paced = 1'b0;
     end
     m_balance = next_balance;
+    if (m_balance < -m_cost) error($sformatf("credit balance %0d below -V %0d", m_balance, -m_cost));
     if (!s_enable) m_running = 1'b0;
     else if (s_free < int'(cfg.gc_start)) m_running = 1'b1;
     else if (s_free > int'(cfg.gc_stop)) m_running = 1'b0;
