@@ -541,8 +541,10 @@ after the design was complete. Where a case is still open the row says why.
        the block manager's format.
      - ``unit_mapc_random`` and ``unit_mapc_directed`` (busy through the
        whole directory sweep with the request ports closed),
-       ``unit_map_directed``. No top-level test of a /C format followed by
-       commands is in the lists yet.
+       ``unit_map_directed``, and ``c.format_then_serve.1`` for the bound on
+       the first commands after the format. The small /C build's directory
+       has only 4 entries, so no top-level test reaches the full-size
+       delay.
    * - LS1
      - Small test build: the logical space of 7/8 of raw (14,336 LPNs) is
        more than 32 superblocks of 480 data units hold beside the reserve
@@ -553,10 +555,10 @@ after the design was complete. Where a case is still open the row says why.
        left beside the reserve, one open superblock per stream and one
        victim, in whole map segments, whichever is smaller. The full-size
        and write-amplification figures are unchanged.
-     - The top-level tests of the small, /C and performance builds take
-       the new logical space (11,264, 10,240 and 860,160 LPNs) from the
-       package. No test that writes every LPN of the small build is in the
-       lists yet.
+     - ``small.fill_logical_space.1`` writes every LPN of the small build
+       once in 32-unit writes, each within a bound. The other top-level
+       tests of the small, /C and performance builds take the new logical
+       space (11,264, 10,240 and 860,160 LPNs) from the package.
    * - PC1
      - Pacing: the credit took a host unit from the allocator's placement
        pulse, two cycles after the pick had read the pacing gate, so three
