@@ -645,3 +645,48 @@ after the design was complete. Where a case is still open the row says why.
        place is released and its slot freed; with the slot change taken out
        60 units are never released). ``small.edge_axi_fatal_fail`` is
        written but has not reached the case (listed in the known issues).
+   * - FM1
+     - /C format: the block manager ends its part of the format while the
+       map engine still drains its cache and sweeps the directory, one entry
+       a cycle over 65,536 entries at full size. ``CMD.FORMAT`` reads 0 and
+       the format-done interrupt is raised about 65,000 cycles early, and
+       every command sent in that time waits.
+     - minor
+     - Each map engine reports its invalidate busy until its ports open
+       again, and the format stays busy while the block manager or the map
+       engine is. /D has the same rule, where the set sweep is shorter than
+       the block manager's format.
+     - ``unit_mapc_random`` and ``unit_mapc_directed`` (busy through the
+       whole directory sweep with the request ports closed),
+       ``unit_map_directed``, and ``c.format_then_serve.1`` for the bound on
+       the first commands after the format. The small /C build's directory
+       has only 4 entries, so no top-level test reaches the full-size
+       delay.
+   * - LS1
+     - Small test build: the logical space of 7/8 of raw (14,336 LPNs) is
+       more than 32 superblocks of 480 data units hold beside the reserve
+       and the open streams. Writing every LPN once leaves writes without a
+       completion and GC with nothing to free.
+     - major
+     - The logical space is 7/8 of raw, or the data units of the superblocks
+       left beside the reserve, one open superblock per stream and one
+       victim, in whole map segments, whichever is smaller. The full-size
+       and write-amplification figures are unchanged.
+     - ``small.fill_logical_space.1`` writes every LPN of the small build
+       once in 32-unit writes, each within a bound. The other top-level
+       tests of the small, /C and performance builds take the new logical
+       space (11,264, 10,240 and 860,160 LPNs) from the package.
+   * - PC1
+     - Pacing: the credit took a host unit from the allocator's placement
+       pulse, two cycles after the pick had read the pacing gate, so three
+       or four host units could be placed on one non-negative balance and
+       the balance fell to about -4V.
+     - minor
+     - The credit charges a host unit in the cycle the allocator takes it,
+       selecting between two sums formed from registers, so no host unit is
+       in flight to the balance. A unit taken between two victims costs the
+       earlier V, and the next victim raises a balance below its -V to -V.
+     - ``unit_gc_directed`` and ``unit_gc_random`` (balance against the
+       model, never below -V, no host unit charged to a negative balance),
+       the assertions ``gc_credit_host_paced`` and ``gc_credit_floor`` in
+       every top-level test, and ``pacing_floor``.

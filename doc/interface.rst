@@ -28,26 +28,52 @@ The geometry is fixed at build time by the defines read in ``aqf_pkg``.
      - /D full size
      - /C full size
      - Small test build
+     - Performance test build
+     - Write-amplification test build
    * - Channels x dies per channel
      - 16 x 4
      - 8 x 2
      - 2 x 2
+     - 16 x 4
+     - 2 x 2
    * - Planes per die
      - 4
+     - 4
+     - 2
      - 4
      - 2
    * - Pages per block (16 KiB, 4 units each)
      - 1,024
      - 1,024
      - 16
+     - 16
+     - 64
    * - Superblocks
      - 2,048
      - 1,024
      - 32
+     - 64
+     - 256
    * - PUA width
      - 31
      - 28
      - 14
+     - 20
+     - 19
+   * - Data units per superblock
+     - 1,047,552
+     - 261,888
+     - 480
+     - 15,360
+     - 2,016
+   * - Logical space (LPNs)
+     - 1,879,048,192
+     - 234,881,024
+     - 11,264 in /D, 10,240 in /C
+     - 860,160
+     - 458,752
+
+The performance and write-amplification test builds are /D builds.
 
 A 4 KiB unit on NAND is named by its physical unit address (PUA), the bit
 concatenation {superblock, page, die, plane, unit}. Every field count is a
@@ -64,8 +90,19 @@ lands on page ``3w + u / (4G)``. The last page of every block holds its
 summary, a list of 32-bit LPNs in page-and-unit order (entry
 ``page * 4 + unit``). Pad units carry LPN 0xFFFFFFFF and sequence number 0.
 
-The logical space is 7/8 of the raw units. A map entry is 32 bits: with bit
-31 clear it holds a PUA, 0xFFFFFFFF means unmapped and 0xFFFFFFFE means lost.
+The logical space is 7/8 of the raw units (12.5% over-provisioning), unless
+the superblocks left beside the reserve hold fewer data units. Those are
+every superblock but 4 for the reserve (the reset value of ``RESERVE``), one
+open superblock for each stream (3 in /D, 4 in /C) and one victim. The
+logical space is then their data units, rounded down to a multiple of 1,024
+(one map segment). For example, the small test build in /D keeps
+32 - 4 - 3 - 1 = 24 superblocks of 480 data units, 11,520 units, so its
+logical space is 11,264 LPNs. The full-size builds and the write-amplification
+test build have 7/8 of raw. The small and performance test builds lose 1/16
+of every block to the summary page and have the smaller figure.
+
+A map entry is 32 bits: with bit 31 clear it holds a PUA, 0xFFFFFFFF means
+unmapped and 0xFFFFFFFE means lost.
 Other values with bit 31 set are reserved and read as lost.
 
 Sequence numbers are 48 bits, one per write unit, assigned in the order the
@@ -1212,17 +1249,22 @@ effect logs one record of kind 3 with the LPN and the unit's PUA and is
 counted. Every lost unit is therefore counted and logged once, at the swap
 that made it lost.
 
-Pacing. While GC collects a victim for space (not for wear leveling) and
-the free count is below ``GC_START``, host write units are placed only while
-the credit balance in ``GC_CREDIT`` is not negative. With V and U the values
-in ``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, every GC unit placed adds
-the larger of U - V and floor(U / 64) + 1, and every host unit placed below
-``GC_START`` subtracts V. The floor keeps host writes going at one unit per
-at most 64 GC units when the victim is all or nearly all valid, so they slow
-but never stop while the reserve holds. For example, with U = 480 a victim
-of V = 360 adds 120 per GC unit (three GC units pay for one host unit), and
-one of V = 480 adds 8 (60 GC units pay for one). The balance is cleared when
-a victim is collected and whenever pacing is not in force.
+Pacing. While GC collects a victim for space (not for wear leveling) and the
+free count is below ``GC_START``, host write units are placed only while the
+credit balance in ``GC_CREDIT`` is not negative. With V and U the values in
+``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, every GC unit placed adds the
+larger of U - V and floor(U / 64) + 1, and every host unit placed below
+``GC_START`` subtracts V. A host unit is charged in the cycle it is placed.
+A unit placed between two victims costs the V of the earlier one, and when
+the next victim is taken a balance below its -V is raised to -V, so the
+balance never falls below -V. GC units are added a few cycles after they are
+placed, which can only hold the host a little longer. The floor keeps host
+writes going at one unit per at most 64 GC units when the victim is all or
+nearly all valid, so they slow but never stop while the reserve holds. For
+example, with U = 480 a victim of V = 360 adds 120 per GC unit (three GC
+units pay for one host unit), and one of V = 480 adds 8 (60 GC units pay for
+one). The balance is cleared when a victim is collected and whenever pacing
+is not in force.
 
 GC starts collecting when the free count falls below ``GC_START`` and takes
 greedy victims one after another until the free count rises above
@@ -1293,7 +1335,12 @@ free with a valid count of 0, and retires the others. With ``CMD.ERASE`` the
 free superblocks are erased first, except their retired blocks. Erase counts
 and the retired bitmap are kept, so firmware can load them through
 ``TBL_*`` between reset and the format. The map region in DRAM must already
-hold unmapped entries.
+hold unmapped entries. ``CMD.FORMAT`` and ``STATUS.FORMAT_BUSY`` read 1, and
+the format-done interrupt waits, until the block manager has set every
+superblock and the map engine has dropped its cache and, in /C, cleared every
+directory entry. The block then serves commands as soon as ``CTRL.ENABLE``
+is set. In /C the directory is cleared one entry a cycle, so a full-size
+format lasts at least 65,536 cycles.
 
 Quiesce. While ``CMD.QUIESCE`` is set the block writes back every dirty map
 line, and GC finishes the victim it is collecting but takes no new one.

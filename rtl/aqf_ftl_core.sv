@@ -149,6 +149,8 @@ module aqf_ftl_core
   logic              format_start;
   logic              format_erase;
   logic              format_busy;
+  logic              blkmgr_format_busy;
+  logic              map_format_busy;
   logic              quiesce_req;
   logic              quiesce_done;
   logic              quiesced;
@@ -398,6 +400,7 @@ module aqf_ftl_core
   logic     gc_drop;
   gc_unit_t gc_unit;
   logic     host_pace_ok;
+  logic     host_unit_taken;
 
   // Map stream between the /C map engine and the allocator
   logic          map_unit_valid;
@@ -420,6 +423,10 @@ module aqf_ftl_core
   buf_cmd_t               buf_cmd        [BufPorts];
   logic [HandlePorts-1:0] own_valid;
   logic [HandlePorts-1:0] own_ready;
+
+  // A format lasts until the map engine has dropped its cache as well. In /C
+  // its directory sweep runs on long after the block manager has finished.
+  assign format_busy = blkmgr_format_busy || map_format_busy;
 
   // Ports open once every table sweep and the channel drain are done
   assign ports_open = map_init_done && alloc_init_done && blkmgr_init_done &&
@@ -554,6 +561,7 @@ module aqf_ftl_core
         .cfg_i          (cfg),
         .init_done_o    (map_init_done),
         .invalidate_i   (format_start),
+        .invalidate_busy_o(map_format_busy),
         .quiesce_i      (quiesce_req),
         .quiesce_done_o (map_quiesce_done),
         .set_full_waits_o(map_set_full_waits),
@@ -636,6 +644,7 @@ module aqf_ftl_core
         .cfg_i             (cfg),
         .init_done_o       (map_init_done),
         .invalidate_i      (format_start),
+        .invalidate_busy_o (map_format_busy),
         .quiesce_i         (map_quiesce),
         .quiesce_done_o    (map_quiesce_done),
         .req_valid_i       (map_req_valid),
@@ -786,6 +795,9 @@ module aqf_ftl_core
       .wr_rsp_ready_i (write_rsp_ready),
       .wr_rsp_o       (write_rsp)
   );
+
+  // The pacing credit charges a host unit in the cycle the allocator takes it
+  assign host_unit_taken = alloc_unit_valid && alloc_unit_ready;
 
   // Write allocator
   aqf_alloc u_alloc (
@@ -949,7 +961,7 @@ module aqf_ftl_core
       .init_done_o        (blkmgr_init_done),
       .format_start_i     (format_start),
       .format_erase_i     (format_erase),
-      .format_busy_o      (format_busy),
+      .format_busy_o      (blkmgr_format_busy),
       .formatted_o        (blkmgr_formatted),
       .change_valid_i     (map_change_valid),
       .change_ready_o     (map_change_ready),
@@ -1100,7 +1112,7 @@ module aqf_ftl_core
       .gc_drop_i           (gc_drop),
       .gc_unit_o           (gc_unit),
       .host_pace_ok_o      (host_pace_ok),
-      .host_placed_i       (host_unit_placed),
+      .host_taken_i        (host_unit_taken),
       .gc_placed_i         (gc_unit_placed),
       .gc_durable_i        (gc_durable),
       .gc_placed_total_i   (gc_placed_total),
