@@ -98,11 +98,40 @@ endtask
 // so the program of word line w on die d holds LPNs (w * Dies + d) * 24 on.
 // The program of the last data word line of die +fail_die fails on its last
 // plane and is held at its end until the die's summary program has been
-// placed behind it. The program time is then cut to +summary_tprog cycles,
-// so the summary program passes soon after the fail completion, well
-// before a re-issue of the failed units can have finished. The failed
-// block's live units on the earlier word lines must all have moved when
-// its retired bit is seen, and GC must then empty and erase the superblock.
+// placed behind it. Meanwhile single-unit writes to other map lines (other
+// segments in /C) push the superblock's map entries out of the cache, so
+// the compare-and-swaps of the re-issue miss. At the release the program
+// time is cut to +summary_tprog cycles and background traffic starts, so
+// the summary program passes soon after the fail completion while the
+// re-issue is still busy. The failed block's live units on the earlier word
+// lines must all have moved when its retired bit is seen, and GC must then
+// empty and erase the superblock.
+localparam longint SettleTrafficBase = 600;
+localparam int SettleTrafficSpan = 300;
+
+task automatic settle_evict_map(longint avoid_last);
+  longint stride = aqf_pkg::VariantC ? aqf_pkg::EntriesPerHandle : aqf_pkg::MapLineEntries;
+  longint count = aqf_pkg::VariantC ? 4 * aqf_pkg::TranslationPages
+                                    : 2 * aqf_pkg::MapSets * aqf_pkg::MapWays;
+  longint base = aqf_pkg::VariantC ? aqf_pkg::EntriesPerHandle + 512 : 1024;
+  int sent = 0;
+  for (longint i = 0; i < count; i++) begin
+    longint lpn = base + i * stride;
+    if (lpn >= longint'(aqf_pkg::LogicalUnits)) break;
+    if (lpn <= avoid_last) continue;
+    err_send(aqf_pkg::HostWrite, lpn, 1);
+    sent++;
+  end
+`ifdef AQF_VARIANT_C
+  // Write-backs of these segments may need a map program on the held die,
+  // so the writes are not waited for here
+  wait_cycles(SettleQueueMargin);
+`else
+  err_wait_mine();
+`endif
+  $display("summary_behind_fail: %0d writes to other map %0s sent by cycle %0d", sent,
+           aqf_pkg::VariantC ? "segments" : "lines", cycle);
+endtask
 task automatic test_err_summary_behind_fail();
   err_op_t hit;
   err_op_t summary = null;
@@ -146,10 +175,12 @@ task automatic test_err_summary_behind_fail();
   join
   superblock = hit.block;
   wait_cycles(SettleQueueMargin);
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, aqf_pkg::DefaultPadTimeout);
   err_live_on_block(fail_die, fail_plane, superblock, on_block);
   $display("summary_behind_fail: word line %0d of die %0d plane %0d held in superblock %0d, LPNs 0 to %0d written, %0d live units on the block's earlier word lines",
            wordline, fail_die, fail_plane, superblock, next_write - 1, on_block.size());
   if (on_block.size() == 0) error("case not reached: no live unit on the failed block");
+  settle_evict_map(write_last);
   foreach (aqf_tb_pkg::flash.log[i]) begin
     err_op_t op = aqf_tb_pkg::flash.log[i];
     if (op.op == aqf_pkg::FlashProgram && op.die == fail_die && op.block == superblock &&
@@ -162,6 +193,10 @@ task automatic test_err_summary_behind_fail();
   aqf_tb_pkg::flash.set_timing(aqf_tb_pkg::flash.t_read, summary_tprog,
                                aqf_tb_pkg::flash.t_erase, aqf_tb_pkg::flash.t_suspend,
                                aqf_tb_pkg::flash.t_transfer);
+`ifndef AQF_VARIANT_C
+  dram.stall_percent = 50;
+`endif
+  err_traffic_start(SettleTrafficBase, SettleTrafficSpan, 20);
   hit.hold_end = 1'b0;
   err_wait_complete(hit);
   start = cycle;
@@ -178,6 +213,9 @@ task automatic test_err_summary_behind_fail();
   aqf_tb_pkg::flash.set_timing(aqf_tb_pkg::flash.t_read, normal_tprog,
                                aqf_tb_pkg::flash.t_erase, aqf_tb_pkg::flash.t_suspend,
                                aqf_tb_pkg::flash.t_transfer);
+`ifndef AQF_VARIANT_C
+  dram.stall_percent = 0;
+`endif
   if (hit.status != aqf_pkg::FlashProgramFail)
     error($sformatf("armed program ended %s", hit.status.name()));
   if (summary == null) begin
@@ -211,6 +249,7 @@ task automatic test_err_summary_behind_fail();
                     left, superblock));
     finish_test();
   end
+  err_traffic_end();
 
   // GC empties the superblock and erases its good blocks. The valid count
   // is sampled meanwhile, because the erased superblock can be opened again
@@ -245,7 +284,7 @@ task automatic test_err_summary_behind_fail();
   err_read_log();
   $display("summary_behind_fail: %0d program fail records", err_count_kind(aqf_pkg::ErrProgramFail));
   if (err_count_kind(aqf_pkg::ErrProgramFail) == 0) error("no program fail record in the error log");
-  err_finish(write_last + 1);
+  err_finish(aqf_pkg::LogicalUnits);
 endtask
 
 `ifndef AQF_VARIANT_C
@@ -373,9 +412,13 @@ task automatic test_edge_axi_fatal_full();
   end
   if (host.queued != 0) error($sformatf("%0d of the first writes not accepted by cycle %0d",
                                         host.queued, cycle));
+  // The driver offers a command on one cycle in twenty from here on, so
+  // that most of the later writes still wait at the port when the read's
+  // answer makes the error fatal
   dram.error_resp = EdgeSlverr;
   dram.fail_line(1'b0, axi_line_addr(missing_lpn), -1);
   settle_send(aqf_pkg::HostRead, missing_lpn, 1, read_tag);
+  host.idle_percent = 95;
   for (int i = 0; i < SettleFatalLater; i++)
     settle_send(aqf_pkg::HostWrite, $urandom_range(0, int'(span / 32) - 1) * 32, 32, tag);
 
@@ -470,6 +513,22 @@ task automatic settle_expect_quiesced(string what, longint since);
   end
 endtask
 
+// Writes CMD.QUIESCE and polls CMD until the bit clears
+task automatic settle_quiesce(output longint done_at);
+  logic [31:0] value;
+  longint start = cycle;
+  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
+  do begin
+    apb_read_value(aqf_tb_pkg::RegCmd, value);
+    if (value[aqf_tb_pkg::CmdQuiesce]) wait_cycles(100);
+  end while (value[aqf_tb_pkg::CmdQuiesce] && cycle - start < 1_000_000);
+  if (value[aqf_tb_pkg::CmdQuiesce]) begin
+    error("CMD.QUIESCE still set 1,000,000 cycles after it was written");
+    finish_test();
+  end
+  done_at = cycle;
+endtask
+
 task automatic test_quiesce_map_window();
   longint miss_lpn = longint'(aqf_pkg::LogicalUnits) - aqf_pkg::MapLineEntries;
   longint start;
@@ -500,23 +559,11 @@ task automatic test_quiesce_map_window();
   send_op(aqf_pkg::HostFlush, 0, 1);
   host.wait_done();
 
-  // The quiesce, polled through CMD
-  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
-  start = cycle;
-  do begin
-    apb_read_value(aqf_tb_pkg::RegCmd, value);
-    if (value[aqf_tb_pkg::CmdQuiesce]) wait_cycles(100);
-  end while (value[aqf_tb_pkg::CmdQuiesce] && cycle - start < 1_000_000);
-  if (value[aqf_tb_pkg::CmdQuiesce]) begin
-    error("CMD.QUIESCE still set 1,000,000 cycles after it was written");
-    finish_test();
-  end
-  quiesced_at = cycle;
+  // A MAP_* read that misses
+  settle_quiesce(quiesced_at);
   settle_expect_quiesced("after CMD.QUIESCE cleared", quiesced_at);
   wait_cycles(5000);
   settle_expect_quiesced("after 5,000 idle cycles", quiesced_at);
-
-  // A MAP_* read that misses, then one that hits
   err_map_read(miss_lpn, entry);
   $display("quiesce_map_window: MAP_DATA 0x%08h for LPN %0d, not cached", entry, miss_lpn);
   if (entry != aqf_pkg::MapUnmapped)
@@ -524,12 +571,16 @@ task automatic test_quiesce_map_window();
   settle_expect_quiesced("after a MAP_* read of a line not cached", quiesced_at);
   wait_cycles(SettleQuietCycles);
   settle_expect_quiesced("20,000 cycles after the MAP_* read that missed", quiesced_at);
+
+  // A MAP_* read of the same line, now cached, from a fresh quiesce
+  settle_quiesce(quiesced_at);
   err_map_read(miss_lpn + 1, entry);
   settle_expect_quiesced("after a MAP_* read of a cached line", quiesced_at);
   wait_cycles(SettleQuietCycles);
   settle_expect_quiesced("20,000 cycles after the MAP_* read that hit", quiesced_at);
 
   // Map and valid counts agree while quiesced
+  settle_quiesce(quiesced_at);
   check_invariants(SettleQuiesceSpan);
   settle_expect_quiesced("after the invariant checks", quiesced_at);
 
@@ -563,9 +614,11 @@ endtask
 // Rounds of 100 commands (two thirds writes, one third reads, 1 to 5 units)
 // over the whole logical space make the segment cache write translation
 // pages back, and each map-stream program fails on one plane at a chance of
-// one in +map_fail_odds. With +quiesce_fail=1 the first map program issued
-// after CMD.QUIESCE is written fails as well. After a drain, a flush and
-// the quiesce, every failed block must be retired, and STATUS.QUIESCED must
+// one in +map_fail_odds, up to +map_fail_max such fails. The small build's
+// map superblock has only eight blocks, so more random fails would soon
+// take most of it. With +quiesce_fail=1 the first map program issued after
+// CMD.QUIESCE is written fails as well. After a drain, a flush and the
+// quiesce, every failed block must be retired, and STATUS.QUIESCED must
 // hold with no flash read or program for SettleQuietCycles cycles.
 localparam int SettleMapRounds = 2;
 localparam int SettleMapRoundsMax = 8;
@@ -581,7 +634,7 @@ function automatic bit settle_is_map_program(err_op_t op);
   return 1'b0;
 endfunction
 
-task automatic settle_map_fail_start(int odds);
+task automatic settle_map_fail_start(int odds, int most);
   settle_map_fail_stop = 1'b0;
   settle_map_fail_next = 1'b0;
   settle_map_fails = 0;
@@ -595,7 +648,9 @@ task automatic settle_map_fail_start(int odds);
           aqf_pkg::plane_mask_t planes = '0;
           scanned++;
           if (op.finished || !settle_is_map_program(op)) continue;
-          if (!settle_map_fail_next && $urandom_range(0, odds - 1) != 0) continue;
+          if (!settle_map_fail_next &&
+              (settle_map_fails >= most || $urandom_range(0, odds - 1) != 0))
+            continue;
           foreach (op.beats[b]) begin
             int page_offset;
             int plane;
@@ -622,6 +677,7 @@ task automatic test_mapc_quiesce_fail();
   logic [31:0] value;
   aqf_pkg::block_mask_t retired;
   int odds = 6;
+  int most = 2;
   int directed = 1;
   int rounds = 0;
   int reads;
@@ -631,10 +687,11 @@ task automatic test_mapc_quiesce_fail();
 
   void'($value$plusargs("map_fail_odds=%d", odds));
   void'($value$plusargs("quiesce_fail=%d", directed));
+  void'($value$plusargs("map_fail_max=%d", most));
   ref_start("small");
   ref_bring_up(1'b0);
   apb.apb_write(aqf_tb_pkg::RegPadTimeout, 32'd1500);
-  settle_map_fail_start(odds);
+  settle_map_fail_start(odds, most);
 
   // Traffic until at least one map program has failed
   while (rounds < SettleMapRounds || (settle_map_fails == 0 && rounds < SettleMapRoundsMax)) begin
