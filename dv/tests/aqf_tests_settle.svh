@@ -616,16 +616,19 @@ endtask
 // pages back, and each map-stream program fails on one plane at a chance of
 // one in +map_fail_odds, up to +map_fail_max such fails. The small build's
 // map superblock has only eight blocks, so more random fails would soon
-// take most of it. With +quiesce_fail=1 the first map program issued after
-// CMD.QUIESCE is written fails as well. After a drain, a flush and the
-// quiesce, every failed block must be retired, and STATUS.QUIESCED must
-// hold with no flash read or program for SettleQuietCycles cycles.
-localparam int SettleMapRounds = 2;
-localparam int SettleMapRoundsMax = 8;
+// take most of it. After each round the traffic drains, a flush is sent
+// and the block is quiesced. The first map program issued during the
+// quiesce onto a block that holds the current copy of a translation page on
+// an earlier word line fails on that plane, so the block needs a scrub
+// before it can be retired. Rounds go on until such a fail has happened in
+// a quiesce. Then every failed block must be retired, and STATUS.QUIESCED
+// must hold with no flash read or program for SettleQuietCycles cycles.
+localparam int SettleMapRoundsMax = 12;
 
 bit settle_map_fail_stop;
 bit settle_map_fail_next;
 int settle_map_fails;
+err_op_t settle_map_directed;
 
 function automatic bit settle_is_map_program(err_op_t op);
   if (op.op != aqf_pkg::FlashProgram) return 1'b0;
@@ -634,10 +637,25 @@ function automatic bit settle_is_map_program(err_op_t op);
   return 1'b0;
 endfunction
 
+// A plane of the program whose block holds the current copy of a
+// translation page on an earlier word line, from the map monitor
+function automatic aqf_pkg::plane_mask_t settle_live_map_planes(err_op_t op);
+  aqf_pkg::plane_mask_t planes = '0;
+  if (op.page < aqf_pkg::PagesPerWordline) return planes;
+  foreach (mapc_location[page]) begin
+    aqf_pkg::pua_t pua = aqf_pkg::entry_to_pua(mapc_location[page]);
+    if (int'(pua.superblock) == op.block && int'(pua.die) == op.die && int'(pua.page) < op.page &&
+        op.planes[pua.plane] && planes == '0)
+      planes[pua.plane] = 1'b1;
+  end
+  return planes;
+endfunction
+
 task automatic settle_map_fail_start(int odds, int most);
   settle_map_fail_stop = 1'b0;
   settle_map_fail_next = 1'b0;
   settle_map_fails = 0;
+  settle_map_directed = null;
   fork
     begin
       int scanned = aqf_tb_pkg::flash.log.size();
@@ -646,24 +664,31 @@ task automatic settle_map_fail_start(int odds, int most);
         while (scanned < aqf_tb_pkg::flash.log.size()) begin
           err_op_t op = aqf_tb_pkg::flash.log[scanned];
           aqf_pkg::plane_mask_t planes = '0;
+          bit directed = 1'b0;
           scanned++;
           if (op.finished || !settle_is_map_program(op)) continue;
-          if (!settle_map_fail_next &&
-              (settle_map_fails >= most || $urandom_range(0, odds - 1) != 0))
-            continue;
-          foreach (op.beats[b]) begin
-            int page_offset;
-            int plane;
-            int unit;
-            aqf_tb_pkg::program_unit_place(op.planes, b, page_offset, plane, unit);
-            if (op.beats[b].lpn[31] && op.beats[b].lpn != aqf_pkg::PadLpn && planes == '0)
-              planes[plane] = 1'b1;
+          if (settle_map_fail_next) begin
+            planes = settle_live_map_planes(op);
+            directed = planes != '0;
+          end
+          if (!directed) begin
+            if (settle_map_fails >= most || $urandom_range(0, odds - 1) != 0) continue;
+            foreach (op.beats[b]) begin
+              int page_offset;
+              int plane;
+              int unit;
+              aqf_tb_pkg::program_unit_place(op.planes, b, page_offset, plane, unit);
+              if (op.beats[b].lpn[31] && op.beats[b].lpn != aqf_pkg::PadLpn && planes == '0)
+                planes[plane] = 1'b1;
+            end
+            settle_map_fails++;
+          end else begin
+            settle_map_fail_next = 1'b0;
+            settle_map_directed = op;
           end
           aqf_tb_pkg::flash.inject_program_fail(op.die, op.block, op.page, planes);
-          settle_map_fail_next = 1'b0;
-          settle_map_fails++;
-          $display("map program fail armed on die %0d superblock %0d page %0d planes %b at cycle %0d",
-                   op.die, op.block, op.page, planes, cycle);
+          $display("%s map program fail armed on die %0d superblock %0d page %0d planes %b at cycle %0d",
+                   directed ? "directed" : "random", op.die, op.block, op.page, planes, cycle);
         end
       end
     end
@@ -678,7 +703,6 @@ task automatic test_mapc_quiesce_fail();
   aqf_pkg::block_mask_t retired;
   int odds = 6;
   int most = 2;
-  int directed = 1;
   int rounds = 0;
   int reads;
   int programs;
@@ -686,46 +710,52 @@ task automatic test_mapc_quiesce_fail();
   int unretired = 0;
 
   void'($value$plusargs("map_fail_odds=%d", odds));
-  void'($value$plusargs("quiesce_fail=%d", directed));
   void'($value$plusargs("map_fail_max=%d", most));
   ref_start("small");
   ref_bring_up(1'b0);
   apb.apb_write(aqf_tb_pkg::RegPadTimeout, 32'd1500);
   settle_map_fail_start(odds, most);
 
-  // Traffic until at least one map program has failed
-  while (rounds < SettleMapRounds || (settle_map_fails == 0 && rounds < SettleMapRoundsMax)) begin
+  // Rounds of traffic, each drained, flushed and quiesced
+  do begin
     for (int i = 0; i < 100; i++) begin
       int length = $urandom_range(1, 5);
       longint lpn = $urandom_range(0, int'(aqf_pkg::LogicalUnits) - length);
       send_op(($urandom_range(0, 2) == 0) ? aqf_pkg::HostRead : aqf_pkg::HostWrite, lpn, length);
     end
     host.wait_done();
+    send_op(aqf_pkg::HostFlush, 0, 1);
+    host.wait_done();
     rounds++;
-  end
-  send_op(aqf_pkg::HostFlush, 0, 1);
-  host.wait_done();
-  $display("mapc_quiesce_fail: %0d rounds of 100 commands, %0d map program fails armed by cycle %0d",
-           rounds, settle_map_fails, cycle);
-
-  // The quiesce, with the first map program after it failing
-  settle_map_fail_next = directed != 0;
-  quiesce_at = cycle;
-  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
-  start = cycle;
-  do begin
-    apb_read_value(aqf_tb_pkg::RegCmd, value);
-    if (value[aqf_tb_pkg::CmdQuiesce]) wait_cycles(100);
-  end while (value[aqf_tb_pkg::CmdQuiesce] && cycle - start < 2_000_000);
-  quiesced_at = cycle;
+    settle_map_fail_next = 1'b1;
+    quiesce_at = cycle;
+    apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
+    start = cycle;
+    do begin
+      apb_read_value(aqf_tb_pkg::RegCmd, value);
+      if (value[aqf_tb_pkg::CmdQuiesce]) wait_cycles(100);
+    end while (value[aqf_tb_pkg::CmdQuiesce] && cycle - start < 2_000_000);
+    quiesced_at = cycle;
+    settle_map_fail_next = 1'b0;
+    if (value[aqf_tb_pkg::CmdQuiesce]) begin
+      error($sformatf("CMD.QUIESCE still set 2,000,000 cycles after it was written in round %0d",
+                      rounds));
+      finish_test();
+    end
+    $display("mapc_quiesce_fail: round %0d, quiesce written at cycle %0d, CMD.QUIESCE clear at %0d, %0d random fails, directed fail %0s",
+             rounds, quiesce_at, quiesced_at, settle_map_fails,
+             settle_map_directed == null ? "not yet" : "armed");
+  end while (settle_map_directed == null && rounds < SettleMapRoundsMax);
   settle_map_fail_stop = 1'b1;
-  if (value[aqf_tb_pkg::CmdQuiesce]) begin
-    error("CMD.QUIESCE still set 2,000,000 cycles after it was written");
+  if (settle_map_directed == null) begin
+    error($sformatf("case not reached: no map program onto a block with a live translation page was issued during %0d quiesces",
+                    rounds));
     finish_test();
   end
   apb_read_value(aqf_tb_pkg::RegStatus, value);
-  $display("mapc_quiesce_fail: quiesce written at cycle %0d, CMD.QUIESCE clear at %0d, STATUS 0x%0h",
-           quiesce_at, quiesced_at, value);
+  $display("mapc_quiesce_fail: directed fail on die %0d superblock %0d page %0d completed %s at cycle %0d, STATUS 0x%0h after the quiesce",
+           settle_map_directed.die, settle_map_directed.block, settle_map_directed.page,
+           settle_map_directed.status.name(), settle_map_directed.complete_cycle, value);
   if (!value[SettleStatusQuiesced]) error("STATUS.QUIESCED reads 0 after CMD.QUIESCE cleared");
 
   // Every failed block is retired
@@ -734,7 +764,6 @@ task automatic test_mapc_quiesce_fail();
     aqf_pkg::block_mask_t bits;
     if (op.op != aqf_pkg::FlashProgram || op.status != aqf_pkg::FlashProgramFail) continue;
     failed_programs++;
-    if (!op.finished || op.complete_cycle == 0) continue;
     bits = aqf_pkg::block_mask_t'(op.fail_planes) << (op.die * aqf_pkg::Planes);
     err_retired(op.block, retired);
     if ((retired & bits) != bits) begin
@@ -745,7 +774,6 @@ task automatic test_mapc_quiesce_fail();
   end
   $display("mapc_quiesce_fail: %0d program fails, %0d of their blocks not retired", failed_programs,
            unretired);
-  if (failed_programs == 0) error("case not reached: no map program failed");
 
   // The state holds with no host command
   for (int n = 0; n < int'(SettleQuietCycles / 1000); n++) begin
