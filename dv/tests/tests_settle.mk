@@ -1,7 +1,9 @@
 # A failed block scrubbed before retirement, completions after a fatal AXI
 # error with free space running out, and the quiesced state against MAP_*
 # accesses and map-program fails, NAME:SEED:PLUSARGS. The fatal-error test
-# queues more write units than the default buffer pool holds.
+# queues more write units than the default buffer pool holds. The second
+# /C quiesce run fails only the map program placed during a quiesce, with
+# no random map-program fails, at the default NAND timing.
 
 SETTLE_TESTS_SMALL := \
   err_summary_behind_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
@@ -10,7 +12,8 @@ SETTLE_TESTS_SMALL := \
 
 SETTLE_TESTS_C := \
   err_summary_behind_fail:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000 \
-  mapc_quiesce_fail:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000
+  mapc_quiesce_fail:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
+  mapc_quiesce_fail:2:+max_cycles=8000000,+quiet,+map_fail_max=0
 
 .PHONY: test-top-settle
 
