@@ -98,11 +98,40 @@ endtask
 // so the program of word line w on die d holds LPNs (w * Dies + d) * 24 on.
 // The program of the last data word line of die +fail_die fails on its last
 // plane and is held at its end until the die's summary program has been
-// placed behind it. The program time is then cut to +summary_tprog cycles,
-// so the summary program passes soon after the fail completion, well
-// before a re-issue of the failed units can have finished. The failed
-// block's live units on the earlier word lines must all have moved when
-// its retired bit is seen, and GC must then empty and erase the superblock.
+// placed behind it. Meanwhile single-unit writes to other map lines (other
+// segments in /C) push the superblock's map entries out of the cache, so
+// the compare-and-swaps of the re-issue miss. At the release the program
+// time is cut to +summary_tprog cycles and background traffic starts, so
+// the summary program passes soon after the fail completion while the
+// re-issue is still busy. The failed block's live units on the earlier word
+// lines must all have moved when its retired bit is seen, and GC must then
+// empty and erase the superblock.
+localparam longint SettleTrafficBase = 600;
+localparam int SettleTrafficSpan = 300;
+
+task automatic settle_evict_map(longint avoid_last);
+  longint stride = aqf_pkg::VariantC ? aqf_pkg::EntriesPerHandle : aqf_pkg::MapLineEntries;
+  longint count = aqf_pkg::VariantC ? 4 * aqf_pkg::TranslationPages
+                                    : 2 * aqf_pkg::MapSets * aqf_pkg::MapWays;
+  longint base = aqf_pkg::VariantC ? aqf_pkg::EntriesPerHandle + 512 : 1024;
+  int sent = 0;
+  for (longint i = 0; i < count; i++) begin
+    longint lpn = base + i * stride;
+    if (lpn >= longint'(aqf_pkg::LogicalUnits)) break;
+    if (lpn <= avoid_last) continue;
+    err_send(aqf_pkg::HostWrite, lpn, 1);
+    sent++;
+  end
+`ifdef AQF_VARIANT_C
+  // Write-backs of these segments may need a map program on the held die,
+  // so the writes are not waited for here
+  wait_cycles(SettleQueueMargin);
+`else
+  err_wait_mine();
+`endif
+  $display("summary_behind_fail: %0d writes to other map %0s sent by cycle %0d", sent,
+           aqf_pkg::VariantC ? "segments" : "lines", cycle);
+endtask
 task automatic test_err_summary_behind_fail();
   err_op_t hit;
   err_op_t summary = null;
@@ -146,10 +175,12 @@ task automatic test_err_summary_behind_fail();
   join
   superblock = hit.block;
   wait_cycles(SettleQueueMargin);
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, aqf_pkg::DefaultPadTimeout);
   err_live_on_block(fail_die, fail_plane, superblock, on_block);
   $display("summary_behind_fail: word line %0d of die %0d plane %0d held in superblock %0d, LPNs 0 to %0d written, %0d live units on the block's earlier word lines",
            wordline, fail_die, fail_plane, superblock, next_write - 1, on_block.size());
   if (on_block.size() == 0) error("case not reached: no live unit on the failed block");
+  settle_evict_map(write_last);
   foreach (aqf_tb_pkg::flash.log[i]) begin
     err_op_t op = aqf_tb_pkg::flash.log[i];
     if (op.op == aqf_pkg::FlashProgram && op.die == fail_die && op.block == superblock &&
@@ -162,6 +193,10 @@ task automatic test_err_summary_behind_fail();
   aqf_tb_pkg::flash.set_timing(aqf_tb_pkg::flash.t_read, summary_tprog,
                                aqf_tb_pkg::flash.t_erase, aqf_tb_pkg::flash.t_suspend,
                                aqf_tb_pkg::flash.t_transfer);
+`ifndef AQF_VARIANT_C
+  dram.stall_percent = 50;
+`endif
+  err_traffic_start(SettleTrafficBase, SettleTrafficSpan, 20);
   hit.hold_end = 1'b0;
   err_wait_complete(hit);
   start = cycle;
@@ -178,6 +213,9 @@ task automatic test_err_summary_behind_fail();
   aqf_tb_pkg::flash.set_timing(aqf_tb_pkg::flash.t_read, normal_tprog,
                                aqf_tb_pkg::flash.t_erase, aqf_tb_pkg::flash.t_suspend,
                                aqf_tb_pkg::flash.t_transfer);
+`ifndef AQF_VARIANT_C
+  dram.stall_percent = 0;
+`endif
   if (hit.status != aqf_pkg::FlashProgramFail)
     error($sformatf("armed program ended %s", hit.status.name()));
   if (summary == null) begin
@@ -211,6 +249,7 @@ task automatic test_err_summary_behind_fail();
                     left, superblock));
     finish_test();
   end
+  err_traffic_end();
 
   // GC empties the superblock and erases its good blocks. The valid count
   // is sampled meanwhile, because the erased superblock can be opened again
@@ -245,7 +284,7 @@ task automatic test_err_summary_behind_fail();
   err_read_log();
   $display("summary_behind_fail: %0d program fail records", err_count_kind(aqf_pkg::ErrProgramFail));
   if (err_count_kind(aqf_pkg::ErrProgramFail) == 0) error("no program fail record in the error log");
-  err_finish(write_last + 1);
+  err_finish(aqf_pkg::LogicalUnits);
 endtask
 
 `ifndef AQF_VARIANT_C
@@ -382,9 +421,13 @@ task automatic test_edge_axi_fatal_full();
   end
   if (host.queued != 0) error($sformatf("%0d of the first writes not accepted by cycle %0d",
                                         host.queued, cycle));
+  // The driver offers a command on one cycle in twenty from here on, so
+  // that most of the later writes still wait at the port when the read's
+  // answer makes the error fatal
   dram.error_resp = EdgeSlverr;
   dram.fail_line(1'b0, axi_line_addr(missing_lpn), -1);
   settle_send(aqf_pkg::HostRead, missing_lpn, 1, read_tag);
+  host.idle_percent = 95;
   for (int i = 0; i < SettleFatalLater; i++)
     settle_send(aqf_pkg::HostWrite, $urandom_range(0, int'(span / 32) - 1) * 32, 32, tag);
 
@@ -632,6 +675,22 @@ task automatic settle_expect_quiesced(string what, longint since);
   end
 endtask
 
+// Writes CMD.QUIESCE and polls CMD until the bit clears
+task automatic settle_quiesce(output longint done_at);
+  logic [31:0] value;
+  longint start = cycle;
+  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
+  do begin
+    apb_read_value(aqf_tb_pkg::RegCmd, value);
+    if (value[aqf_tb_pkg::CmdQuiesce]) wait_cycles(100);
+  end while (value[aqf_tb_pkg::CmdQuiesce] && cycle - start < 1_000_000);
+  if (value[aqf_tb_pkg::CmdQuiesce]) begin
+    error("CMD.QUIESCE still set 1,000,000 cycles after it was written");
+    finish_test();
+  end
+  done_at = cycle;
+endtask
+
 task automatic test_quiesce_map_window();
   longint miss_lpn = longint'(aqf_pkg::LogicalUnits) - aqf_pkg::MapLineEntries;
   longint start;
@@ -662,23 +721,11 @@ task automatic test_quiesce_map_window();
   send_op(aqf_pkg::HostFlush, 0, 1);
   host.wait_done();
 
-  // The quiesce, polled through CMD
-  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
-  start = cycle;
-  do begin
-    apb_read_value(aqf_tb_pkg::RegCmd, value);
-    if (value[aqf_tb_pkg::CmdQuiesce]) wait_cycles(100);
-  end while (value[aqf_tb_pkg::CmdQuiesce] && cycle - start < 1_000_000);
-  if (value[aqf_tb_pkg::CmdQuiesce]) begin
-    error("CMD.QUIESCE still set 1,000,000 cycles after it was written");
-    finish_test();
-  end
-  quiesced_at = cycle;
+  // A MAP_* read that misses
+  settle_quiesce(quiesced_at);
   settle_expect_quiesced("after CMD.QUIESCE cleared", quiesced_at);
   wait_cycles(5000);
   settle_expect_quiesced("after 5,000 idle cycles", quiesced_at);
-
-  // A MAP_* read that misses, then one that hits
   err_map_read(miss_lpn, entry);
   $display("quiesce_map_window: MAP_DATA 0x%08h for LPN %0d, not cached", entry, miss_lpn);
   if (entry != aqf_pkg::MapUnmapped)
@@ -686,12 +733,16 @@ task automatic test_quiesce_map_window();
   settle_expect_quiesced("after a MAP_* read of a line not cached", quiesced_at);
   wait_cycles(SettleQuietCycles);
   settle_expect_quiesced("20,000 cycles after the MAP_* read that missed", quiesced_at);
+
+  // A MAP_* read of the same line, now cached, from a fresh quiesce
+  settle_quiesce(quiesced_at);
   err_map_read(miss_lpn + 1, entry);
   settle_expect_quiesced("after a MAP_* read of a cached line", quiesced_at);
   wait_cycles(SettleQuietCycles);
   settle_expect_quiesced("20,000 cycles after the MAP_* read that hit", quiesced_at);
 
   // Map and valid counts agree while quiesced
+  settle_quiesce(quiesced_at);
   check_invariants(SettleQuiesceSpan);
   settle_expect_quiesced("after the invariant checks", quiesced_at);
 
@@ -725,16 +776,21 @@ endtask
 // Rounds of 100 commands (two thirds writes, one third reads, 1 to 5 units)
 // over the whole logical space make the segment cache write translation
 // pages back, and each map-stream program fails on one plane at a chance of
-// one in +map_fail_odds. With +quiesce_fail=1 the first map program issued
-// after CMD.QUIESCE is written fails as well. After a drain, a flush and
-// the quiesce, every failed block must be retired, and STATUS.QUIESCED must
-// hold with no flash read or program for SettleQuietCycles cycles.
-localparam int SettleMapRounds = 2;
-localparam int SettleMapRoundsMax = 8;
+// one in +map_fail_odds, up to +map_fail_max such fails. The small build's
+// map superblock has only eight blocks, so more random fails would soon
+// take most of it. After each round the traffic drains, a flush is sent
+// and the block is quiesced. The first map program issued during the
+// quiesce onto a block that holds the current copy of a translation page on
+// an earlier word line fails on that plane, so the block needs a scrub
+// before it can be retired. Rounds go on until such a fail has happened in
+// a quiesce. Then every failed block must be retired, and STATUS.QUIESCED
+// must hold with no flash read or program for SettleQuietCycles cycles.
+localparam int SettleMapRoundsMax = 12;
 
 bit settle_map_fail_stop;
 bit settle_map_fail_next;
 int settle_map_fails;
+err_op_t settle_map_directed;
 
 function automatic bit settle_is_map_program(err_op_t op);
   if (op.op != aqf_pkg::FlashProgram) return 1'b0;
@@ -743,10 +799,25 @@ function automatic bit settle_is_map_program(err_op_t op);
   return 1'b0;
 endfunction
 
-task automatic settle_map_fail_start(int odds);
+// A plane of the program whose block holds the current copy of a
+// translation page on an earlier word line, from the map monitor
+function automatic aqf_pkg::plane_mask_t settle_live_map_planes(err_op_t op);
+  aqf_pkg::plane_mask_t planes = '0;
+  if (op.page < aqf_pkg::PagesPerWordline) return planes;
+  foreach (mapc_location[page]) begin
+    aqf_pkg::pua_t pua = aqf_pkg::entry_to_pua(mapc_location[page]);
+    if (int'(pua.superblock) == op.block && int'(pua.die) == op.die && int'(pua.page) < op.page &&
+        op.planes[pua.plane] && planes == '0)
+      planes[pua.plane] = 1'b1;
+  end
+  return planes;
+endfunction
+
+task automatic settle_map_fail_start(int odds, int most);
   settle_map_fail_stop = 1'b0;
   settle_map_fail_next = 1'b0;
   settle_map_fails = 0;
+  settle_map_directed = null;
   fork
     begin
       int scanned = aqf_tb_pkg::flash.log.size();
@@ -755,22 +826,31 @@ task automatic settle_map_fail_start(int odds);
         while (scanned < aqf_tb_pkg::flash.log.size()) begin
           err_op_t op = aqf_tb_pkg::flash.log[scanned];
           aqf_pkg::plane_mask_t planes = '0;
+          bit directed = 1'b0;
           scanned++;
           if (op.finished || !settle_is_map_program(op)) continue;
-          if (!settle_map_fail_next && $urandom_range(0, odds - 1) != 0) continue;
-          foreach (op.beats[b]) begin
-            int page_offset;
-            int plane;
-            int unit;
-            aqf_tb_pkg::program_unit_place(op.planes, b, page_offset, plane, unit);
-            if (op.beats[b].lpn[31] && op.beats[b].lpn != aqf_pkg::PadLpn && planes == '0)
-              planes[plane] = 1'b1;
+          if (settle_map_fail_next) begin
+            planes = settle_live_map_planes(op);
+            directed = planes != '0;
+          end
+          if (!directed) begin
+            if (settle_map_fails >= most || $urandom_range(0, odds - 1) != 0) continue;
+            foreach (op.beats[b]) begin
+              int page_offset;
+              int plane;
+              int unit;
+              aqf_tb_pkg::program_unit_place(op.planes, b, page_offset, plane, unit);
+              if (op.beats[b].lpn[31] && op.beats[b].lpn != aqf_pkg::PadLpn && planes == '0)
+                planes[plane] = 1'b1;
+            end
+            settle_map_fails++;
+          end else begin
+            settle_map_fail_next = 1'b0;
+            settle_map_directed = op;
           end
           aqf_tb_pkg::flash.inject_program_fail(op.die, op.block, op.page, planes);
-          settle_map_fail_next = 1'b0;
-          settle_map_fails++;
-          $display("map program fail armed on die %0d superblock %0d page %0d planes %b at cycle %0d",
-                   op.die, op.block, op.page, planes, cycle);
+          $display("%s map program fail armed on die %0d superblock %0d page %0d planes %b at cycle %0d",
+                   directed ? "directed" : "random", op.die, op.block, op.page, planes, cycle);
         end
       end
     end
@@ -784,7 +864,7 @@ task automatic test_mapc_quiesce_fail();
   logic [31:0] value;
   aqf_pkg::block_mask_t retired;
   int odds = 6;
-  int directed = 1;
+  int most = 2;
   int rounds = 0;
   int reads;
   int programs;
@@ -792,45 +872,52 @@ task automatic test_mapc_quiesce_fail();
   int unretired = 0;
 
   void'($value$plusargs("map_fail_odds=%d", odds));
-  void'($value$plusargs("quiesce_fail=%d", directed));
+  void'($value$plusargs("map_fail_max=%d", most));
   ref_start("small");
   ref_bring_up(1'b0);
   apb.apb_write(aqf_tb_pkg::RegPadTimeout, 32'd1500);
-  settle_map_fail_start(odds);
+  settle_map_fail_start(odds, most);
 
-  // Traffic until at least one map program has failed
-  while (rounds < SettleMapRounds || (settle_map_fails == 0 && rounds < SettleMapRoundsMax)) begin
+  // Rounds of traffic, each drained, flushed and quiesced
+  do begin
     for (int i = 0; i < 100; i++) begin
       int length = $urandom_range(1, 5);
       longint lpn = $urandom_range(0, int'(aqf_pkg::LogicalUnits) - length);
       send_op(($urandom_range(0, 2) == 0) ? aqf_pkg::HostRead : aqf_pkg::HostWrite, lpn, length);
     end
     host.wait_done();
+    send_op(aqf_pkg::HostFlush, 0, 1);
+    host.wait_done();
     rounds++;
-  end
-  send_op(aqf_pkg::HostFlush, 0, 1);
-  host.wait_done();
-  $display("mapc_quiesce_fail: %0d rounds of 100 commands, %0d map program fails armed by cycle %0d",
-           rounds, settle_map_fails, cycle);
-
-  // The quiesce, with the first map program after it failing
-  settle_map_fail_next = directed != 0;
-  quiesce_at = cycle;
-  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
-  start = cycle;
-  do begin
-    apb_read_value(aqf_tb_pkg::RegCmd, value);
-    if (value[aqf_tb_pkg::CmdQuiesce]) wait_cycles(100);
-  end while (value[aqf_tb_pkg::CmdQuiesce] && cycle - start < 2_000_000);
-  quiesced_at = cycle;
+    settle_map_fail_next = 1'b1;
+    quiesce_at = cycle;
+    apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
+    start = cycle;
+    do begin
+      apb_read_value(aqf_tb_pkg::RegCmd, value);
+      if (value[aqf_tb_pkg::CmdQuiesce]) wait_cycles(100);
+    end while (value[aqf_tb_pkg::CmdQuiesce] && cycle - start < 2_000_000);
+    quiesced_at = cycle;
+    settle_map_fail_next = 1'b0;
+    if (value[aqf_tb_pkg::CmdQuiesce]) begin
+      error($sformatf("CMD.QUIESCE still set 2,000,000 cycles after it was written in round %0d",
+                      rounds));
+      finish_test();
+    end
+    $display("mapc_quiesce_fail: round %0d, quiesce written at cycle %0d, CMD.QUIESCE clear at %0d, %0d random fails, directed fail %0s",
+             rounds, quiesce_at, quiesced_at, settle_map_fails,
+             settle_map_directed == null ? "not yet" : "armed");
+  end while (settle_map_directed == null && rounds < SettleMapRoundsMax);
   settle_map_fail_stop = 1'b1;
-  if (value[aqf_tb_pkg::CmdQuiesce]) begin
-    error("CMD.QUIESCE still set 2,000,000 cycles after it was written");
+  if (settle_map_directed == null) begin
+    error($sformatf("case not reached: no map program onto a block with a live translation page was issued during %0d quiesces",
+                    rounds));
     finish_test();
   end
   apb_read_value(aqf_tb_pkg::RegStatus, value);
-  $display("mapc_quiesce_fail: quiesce written at cycle %0d, CMD.QUIESCE clear at %0d, STATUS 0x%0h",
-           quiesce_at, quiesced_at, value);
+  $display("mapc_quiesce_fail: directed fail on die %0d superblock %0d page %0d completed %s at cycle %0d, STATUS 0x%0h after the quiesce",
+           settle_map_directed.die, settle_map_directed.block, settle_map_directed.page,
+           settle_map_directed.status.name(), settle_map_directed.complete_cycle, value);
   if (!value[SettleStatusQuiesced]) error("STATUS.QUIESCED reads 0 after CMD.QUIESCE cleared");
 
   // Every failed block is retired
@@ -839,7 +926,6 @@ task automatic test_mapc_quiesce_fail();
     aqf_pkg::block_mask_t bits;
     if (op.op != aqf_pkg::FlashProgram || op.status != aqf_pkg::FlashProgramFail) continue;
     failed_programs++;
-    if (!op.finished || op.complete_cycle == 0) continue;
     bits = aqf_pkg::block_mask_t'(op.fail_planes) << (op.die * aqf_pkg::Planes);
     err_retired(op.block, retired);
     if ((retired & bits) != bits) begin
@@ -850,7 +936,6 @@ task automatic test_mapc_quiesce_fail();
   end
   $display("mapc_quiesce_fail: %0d program fails, %0d of their blocks not retired", failed_programs,
            unretired);
-  if (failed_programs == 0) error("case not reached: no map program failed");
 
   // The state holds with no host command
   for (int n = 0; n < int'(SettleQuietCycles / 1000); n++) begin
