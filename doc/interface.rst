@@ -1434,6 +1434,13 @@ only when data it reads is gone.
        whose spare is unreadable too is found by a sweep of the map and its
        entry swapped to lost.
      - Kind 3 for each entry swapped to lost
+   * - Failed block without its summary handle on a failed plane (a
+       summary program of the block that failed itself released the handle
+       at the end of its re-issue)
+     - The block is retired without a scrub of that plane, so units on its
+       earlier word lines are not moved.
+     - Kind 4, with die, the failed planes without a summary handle,
+       superblock and the summary page
 
 A superblock with a failed block that is still being handled is not
 reported closed, so GC never takes it as a victim before every such block

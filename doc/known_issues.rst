@@ -369,6 +369,14 @@ Known weaknesses
        map-stream pad starts only on a page boundary. If the fail's clear
        meets the map stream between units of a translation page on that
        die, the page can never be finished and the stream would hang.
+   * - Summary program that fails itself
+     - A summary program that fails on planes other than those of a failed
+       block waiting for its takeover is re-issued as usual, and the end of
+       its re-issue releases its handles on the waiting planes. The failed
+       block is then retired with a kind 4 record and without a scrub of
+       those planes, so live units on their earlier word lines still map
+       into a retired block. Found by reading the design. No test reaches
+       it.
    * - Failed blocks in the error handler
      - The handler keeps at most four failed blocks. A fail of a fifth block
        is handed back to the allocator and offered again later, so fails
