@@ -211,9 +211,11 @@ module aqf_errhdl
   entry_t                         match_entry;
   logic                           free_found;
   entry_t                         free_entry;
-  logic                           match_retiring;
+  logic                           block_retiring;
   logic                           take_fail;
   logic                           log_fail_room;
+
+  assign block_retiring = block_state_q inside {BlockScrub, BlockScrubWait, BlockRetire};
 
   always_comb begin
     match_found = 1'b0;
@@ -222,7 +224,8 @@ module aqf_errhdl
     free_entry  = '0;
     for (int unsigned e = 0; e < BlockSlots; e++) begin
       fail_match[e] = valid_q[e] && !send_q[e] && (stream_q[e] == fail_stream_i) &&
-                      (die_q[e] == fail_die_i) && (superblock_q[e] == fail_superblock_i);
+                      (die_q[e] == fail_die_i) && (superblock_q[e] == fail_superblock_i) &&
+                      !(block_retiring && (block_entry_q == entry_t'(e)));
       if (fail_match[e] && !match_found) begin
         match_found = 1'b1;
         match_entry = entry_t'(e);
@@ -235,12 +238,12 @@ module aqf_errhdl
   end
 
   // A fail joins its block's entry at any time before the scrub starts. A
-  // fail of a block already past that waits for the retire and then opens a
-  // new entry.
-  assign match_retiring = match_found && (block_entry_q == match_entry) &&
-                          (block_state_q inside {BlockScrub, BlockScrubWait, BlockRetire});
+  // fail of a block already past that opens an entry of its own at once. It
+  // must not wait for the retire, because the scrub of a map block loads
+  // pages dirty in the map engine, whose write-backs can be held by the
+  // very map program that failed until its re-issue names them.
   assign take_fail = fail_valid_i && log_fail_room && (fail_state_q == FailIdle) &&
-                     (match_found ? !match_retiring : free_found);
+                     (match_found || free_found);
 
   // A fail of a new block while every entry is in use goes back to the
   // allocator, which offers it again later. Waiting for it here would hold

@@ -26,7 +26,15 @@ the handshake), and the allocator keeps it in its slot and offers it again
 later. It cannot wait at the head of the queue, because a fail behind it can
 be the second fail of a block in the table, which keeps that block from
 going quiet until it has joined. A fail that matches an entry whose scrub
-has already started waits for that retire and then opens a new entry.
+has already started opens a new entry at once, or is handed back while the
+table is full. It must not wait for the retire. The scrub of a map block
+loads its live pages dirty in the map engine, and while the engine's
+write-back contexts all wait for pages of the failed map program, only the
+re-issue of that program can free them. For example, die 1 of a map
+superblock fails on plane 0 at word line 0 and its scrub starts. The map
+program of word line 1 then fails on plane 1. Its entry is opened, the
+re-issue names its pages to the map engine, they are written again, and the
+scrub of plane 0 can finish.
 
 The fail stage runs these steps for each fail, in order:
 
@@ -449,5 +457,9 @@ Known limits
   ask the allocator to change this.
 * The allocator's ``nand_programmed_o`` counts nothing for a failed
   program, including its passed planes.
+* The unit testbench keeps a block busy until every fail of it in the
+  scenario has been re-issued, so it never offers a fail of a block whose
+  scrub has started. That case, with two entries of one block, is only run
+  at the /C top level (``c.mapc_quiesce_fail.1``).
 * Uncorrectable summary reads in GC are not logged yet, because the GC
   engine has no output for them.
