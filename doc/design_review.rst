@@ -558,6 +558,23 @@ after the design was complete. Where a case is still open the row says why.
      - ``unit_errhdl_directed`` and ``unit_errhdl_random`` (``idle_o`` is
        low while a taken block is not retired, and high once every block
        is retired) and ``unit_gc_directed`` (a scrub offered under the hold
-       is not taken until the hold ends). ``c.mapc_quiesce_fail.1`` is
-       written for the case but stalls in its host traffic before the
-       quiesce (see the known issues).
+       is not taken until the hold ends), and ``c.mapc_quiesce_fail.1``
+       (nine map program fails, two of them after the quiesce request.
+       Every failed block is retired when ``CMD.QUIESCE`` clears, and
+       ``STATUS`` reads 0xD with no flash read or program for 20,000
+       cycles).
+   * - Q3
+     - /C: a map program fails on a block whose scrub has started, for
+       example die 1 of a map superblock on plane 0 at word line 0 and then
+       on plane 1 at word line 1. The second fail waits for the first
+       block's retire. The scrub loads live translation pages dirty in the
+       map engine, whose write-back contexts wait for the passes of pages
+       in the second failed program, and those pages are named back to the
+       engine only by its re-issue. Host traffic stops for good.
+     - critical
+     - The error handler takes a fail of a block whose scrub has started
+       into a new entry at once, or hands it back while the table is full.
+       The block stage takes the new entry after the first one retires.
+     - ``c.mapc_quiesce_fail.1`` (the case at cycle 23,941, three fails
+       of superblock 1 before it). The error handler's unit bench never
+       offers a fail of a block under scrub.

@@ -78,12 +78,6 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - ``c.mapc_quiesce_fail.1``
-     - The test does not reach its quiesce. Three map-stream programs fail
-       by cycle 23,318 (superblock 1, dies 1 and 2), and the host traffic
-       of its first rounds never drains, so the watchdog stops the run at
-       cycle 6,000,000. The quiesce rule for failed blocks is checked only
-       by the error handler and GC unit benches until the stall is found.
    * - ``small.read_wait.1``
      - The result depends on timing, and the test stays listed. On the
        branch that added the four relocation slots kept for scrubs the run
