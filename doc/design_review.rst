@@ -575,6 +575,7 @@ after the design was complete. Where a case is still open the row says why.
      - The error handler takes a fail of a block whose scrub has started
        into a new entry at once, or hands it back while the table is full.
        The block stage takes the new entry after the first one retires.
-     - ``c.mapc_quiesce_fail.1`` (the case at cycle 23,941, three fails
-       of superblock 1 before it). The error handler's unit bench never
-       offers a fail of a block under scrub.
+     - ``unit_errhdl_directed`` (a fail offered while a scrub of its block
+       runs, with the scrub held until that fail's re-issue ends) and
+       ``c.mapc_quiesce_fail.1`` (the case at cycle 23,941, after two
+       earlier fails of superblock 1).

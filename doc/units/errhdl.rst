@@ -408,9 +408,11 @@ Unit testbench
 order, as the allocator's fail queue would, and answers every port after a
 random delay, with swaps on the error map port before each re-issue and
 takeover end. Its model keeps each failed slot's block busy until that
-fail's re-issue has ended, and predicts from the fails alone each block's
-planes, which planes are scrubbed with which summary handles, the retire
-and the log records. It checks the fail-stage order and fields, that a
+fail's re-issue has ended. A late fail is offered once a scrub runs, opens
+a block of its own, and holds the end of that scrub until its re-issue has
+ended, as a map engine would. The model predicts from the fails alone each
+block's planes, which planes are scrubbed with which summary handles, the
+retire and the log records. It checks the fail-stage order and fields, that a
 scrub or retire starts only on a quiet block, and that a close of a failed
 block's superblock passes only after its last retire, while a close of
 another superblock passes at once. It then checks GC lost and host records,
@@ -427,7 +429,8 @@ and map records beside GC pulses. Run it with ``make test-unit-errhdl``.
        the first word line, a fail after the summary program was placed
        (handles from the takeover), a second fail of a block queued behind a
        fail of another block, two blocks of one superblock with a repeated
-       plane
+       plane, and a fail of a block under scrub whose scrub ends only after
+       that fail's re-issue
    * - ``unit_errhdl_random``
      - 60 scenarios of one to four fails over six blocks, with joins,
        random summary flags and handle sources. Only a fail on the first
@@ -457,9 +460,5 @@ Known limits
   ask the allocator to change this.
 * The allocator's ``nand_programmed_o`` counts nothing for a failed
   program, including its passed planes.
-* The unit testbench keeps a block busy until every fail of it in the
-  scenario has been re-issued, so it never offers a fail of a block whose
-  scrub has started. That case, with two entries of one block, is only run
-  at the /C top level (``c.mapc_quiesce_fail.1``).
 * Uncorrectable summary reads in GC are not logged yet, because the GC
   engine has no output for them.

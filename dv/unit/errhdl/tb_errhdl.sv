@@ -193,7 +193,10 @@ module tb_errhdl;
 
   // Scenario model. Fails are offered in order, as by the allocator's fail
   // queue. The failed slot of a fail keeps its block busy until its re-issue
-  // ends, so a block can only go quiet once every fail of it was taken.
+  // ends, so a block can only go quiet once every fail of it was taken. A
+  // late fail is offered only once a scrub runs and opens a block of its
+  // own. The scrub then ends only after the late fail's re-issue, as the
+  // scrub of a map block waits for the map engine.
   typedef struct {
     superblock_t   sb;
     die_t          die;
@@ -203,6 +206,8 @@ module tb_errhdl;
     logic          summary;
     logic          ok;
     logic          take_summary;
+    bit            late;
+    int            block;
   } fail_t;
 
   typedef struct {
@@ -239,18 +244,29 @@ module tb_errhdl;
     return handle_t'(handle_base + fail * 64 + source * 16 + plane * 4 + index);
   endfunction
 
+  // The oldest block of a die and superblock that is not retired yet
   function automatic int block_of(superblock_t sb, die_t die);
+    foreach (blocks[b])
+      if (blocks[b].sb == sb && blocks[b].die == die && !blocks[b].retired) return b;
     foreach (blocks[b]) if (blocks[b].sb == sb && blocks[b].die == die) return b;
     return -1;
+  endfunction
+
+  function automatic int last_block_of(superblock_t sb, die_t die);
+    for (int b = blocks.size() - 1; b >= 0; b--)
+      if (blocks[b].sb == sb && blocks[b].die == die) return b;
+    return -1;
+  endfunction
+
+  function automatic bit late_fail_waiting();
+    foreach (fails[f]) if (fails[f].late && !reissued[f]) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit block_busy(int b);
     if (b < 0) return 1'b0;
     if (cycle < blocks[b].busy_until) return 1'b1;
-    foreach (fails[f]) begin
-      if (fails[f].sb == blocks[b].sb && fails[f].die == blocks[b].die && !reissued[f])
-        return 1'b1;
-    end
+    foreach (fails[f]) if (fails[f].block == b && !reissued[f]) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -261,7 +277,7 @@ module tb_errhdl;
   task automatic predict();
     blocks.delete();
     foreach (fails[f]) begin
-      int b = block_of(fails[f].sb, fails[f].die);
+      int b = fails[f].late ? -1 : last_block_of(fails[f].sb, fails[f].die);
       expected_log.push_back('{kind: ErrProgramFail, die: fails[f].die, planes: fails[f].planes,
                              block: fails[f].sb, page: page_t'(3 * f), lpn: UnknownLpn});
       if (b < 0) begin
@@ -276,6 +292,7 @@ module tb_errhdl;
         blocks.push_back(fresh);
         b = blocks.size() - 1;
       end
+      fails[f].block = b;
       blocks[b].planes |= fails[f].planes;
       for (int p = 0; p < Planes; p++) begin
         if (!fails[f].planes[p]) continue;
@@ -302,7 +319,7 @@ module tb_errhdl;
   function automatic bit in_hand();
     if (in_scrub) return 1'b1;
     for (int f = 0; f < presented && f < fails.size(); f++) begin
-      int b = block_of(fails[f].sb, fails[f].die);
+      int b = fails[f].block;
       if (b >= 0 && !blocks[b].retired) return 1'b1;
     end
     return 1'b0;
@@ -478,10 +495,10 @@ module tb_errhdl;
       in_scrub   <= 1;
       scrub_wait <= $urandom_range(5, 40);
     end else if (in_scrub) begin
-      if (scrub_wait == 0) begin
+      if (scrub_wait == 0 && !late_fail_waiting()) begin
         scrub_done <= 1;
         in_scrub   <= 0;
-      end else scrub_wait <= scrub_wait - 1;
+      end else if (scrub_wait != 0) scrub_wait <= scrub_wait - 1;
     end
   end
 
@@ -528,6 +545,13 @@ module tb_errhdl;
     other_sb = superblock_t'(Superblocks - 1);
     while (presented < fails.size()) begin
       @(negedge clk);
+      if (fails[presented].late) begin
+        while (!in_scrub && waited < 20000) begin
+          @(negedge clk);
+          waited++;
+        end
+        check(in_scrub, "no scrub started before a late fail");
+      end
       fail_valid      = 1;
       fail_stream     = fails[presented].stream;
       fail_die        = fails[presented].die;
@@ -575,6 +599,8 @@ module tb_errhdl;
     f.summary = summary;
     f.ok = ok && !summary;
     f.take_summary = take_summary && !summary && !ok;
+    f.late = 0;
+    f.block = -1;
     return f;
   endfunction
 
@@ -626,6 +652,14 @@ module tb_errhdl;
       fails.push_back(make_fail(13, 1, 2, 0, 0, 1));
       fails.push_back(make_fail(13, 0, 1, 0, 0, 1));
       run_scenario();
+      // A fail of a block under scrub, whose re-issue the scrub waits for
+      begin
+        fail_t late = make_fail(15, 1, 2, 0, 1, 0);
+        late.late = 1;
+        fails.push_back(make_fail(15, 1, 1, 0, 1, 0));
+        fails.push_back(late);
+        run_scenario();
+      end
     end else begin
       for (int n = 0; n < 60; n++) begin
         int count = $urandom_range(1, 4);
