@@ -28,9 +28,10 @@ be the second fail of a block in the table, which keeps that block from
 going quiet until it has joined. A fail that matches an entry whose scrub
 has already started opens a new entry at once, or is handed back while the
 table is full. It must not wait for the retire. The scrub of a map block
-loads its live pages dirty in the map engine, and while the engine's
-write-back contexts all wait for pages of the failed map program, only the
-re-issue of that program can free them. For example, die 1 of a map
+loads its live pages dirty in the map engine, which needs free cache lines.
+When the lines that could be written back belong to pages whose write-back
+is in the failed map program, only the re-issue of that program frees them,
+because it names those pages to the map engine. For example, die 1 of a map
 superblock fails on plane 0 at word line 0 and its scrub starts. The map
 program of word line 1 then fails on plane 1. Its entry is opened, the
 re-issue names its pages to the map engine, they are written again, and the
