@@ -557,8 +557,8 @@ after the design was complete. Where a case is still open the row says why.
        quiesce itself, because reaching it waits for them.
      - ``unit_errhdl_directed`` and ``unit_errhdl_random`` (``idle_o`` is
        low while a taken block is not retired, and high once every block
-       is retired) and ``unit_gc_directed`` (a scrub offered under the hold
-       is not taken until the hold ends), and ``c.mapc_quiesce_fail.1``
+       is retired), ``unit_gc_directed`` (a scrub offered under the hold
+       is not taken until the hold ends) and ``c.mapc_quiesce_fail.1``
        (nine map program fails, two of them after the quiesce request.
        Every failed block is retired when ``CMD.QUIESCE`` clears, and
        ``STATUS`` reads 0xD with no flash read or program for 20,000
