@@ -690,3 +690,25 @@ after the design was complete. Where a case is still open the row says why.
        model, never below -V, no host unit charged to a negative balance),
        the assertions ``gc_credit_host_paced`` and ``gc_credit_floor`` in
        every top-level test, and ``pacing_floor``.
+       is retired), ``unit_gc_directed`` (a scrub offered under the hold
+       is not taken until the hold ends) and ``c.mapc_quiesce_fail.1``
+       (nine map program fails, two of them after the quiesce request.
+       Every failed block is retired when ``CMD.QUIESCE`` clears, and
+       ``STATUS`` reads 0xD with no flash read or program for 20,000
+       cycles).
+   * - Q3
+     - /C: a map program fails on a block whose scrub has started, for
+       example die 1 of a map superblock on plane 0 at word line 0 and then
+       on plane 1 at word line 1. The second fail waits for the first
+       block's retire. The scrub loads live translation pages dirty in the
+       map engine, whose write-back contexts wait for the passes of pages
+       in the second failed program, and those pages are named back to the
+       engine only by its re-issue. Host traffic stops for good.
+     - critical
+     - The error handler takes a fail of a block whose scrub has started
+       into a new entry at once, or hands it back while the table is full.
+       The block stage takes the new entry after the first one retires.
+     - ``unit_errhdl_directed`` (a fail offered while a scrub of its block
+       runs, with the scrub held until that fail's re-issue ends) and
+       ``c.mapc_quiesce_fail.1`` (the case at cycle 23,941, after two
+       earlier fails of superblock 1).

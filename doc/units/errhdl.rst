@@ -26,7 +26,16 @@ the handshake), and the allocator keeps it in its slot and offers it again
 later. It cannot wait at the head of the queue, because a fail behind it can
 be the second fail of a block in the table, which keeps that block from
 going quiet until it has joined. A fail that matches an entry whose scrub
-has already started waits for that retire and then opens a new entry.
+has already started opens a new entry at once, or is handed back while the
+table is full. It must not wait for the retire. The scrub of a map block
+loads its live pages dirty in the map engine, which needs free cache lines.
+When the lines that could be written back belong to pages whose write-back
+is in the failed map program, only the re-issue of that program frees them,
+because it names those pages to the map engine. For example, die 1 of a map
+superblock fails on plane 0 at word line 0 and its scrub starts. The map
+program of word line 1 then fails on plane 1. Its entry is opened, the
+re-issue names its pages to the map engine, they are written again, and the
+scrub of plane 0 can finish.
 
 The fail stage runs these steps for each fail, in order:
 
@@ -413,9 +422,11 @@ Unit testbench
 order, as the allocator's fail queue would, and answers every port after a
 random delay, with swaps on the error map port before each re-issue and
 takeover end. Its model keeps each failed slot's block busy until that
-fail's re-issue has ended, and predicts from the fails alone each block's
-planes, which planes are scrubbed with which summary handles, the retire
-and the log records. It checks the fail-stage order and fields, that a
+fail's re-issue has ended. A late fail is offered once a scrub runs, opens
+a block of its own, and holds the end of that scrub until its re-issue has
+ended, as a map engine would. The model predicts from the fails alone each
+block's planes, which planes are scrubbed with which summary handles, the
+retire and the log records. It checks the fail-stage order and fields, that a
 scrub or retire starts only on a quiet block, and that a close of a failed
 block's superblock passes only after its last retire, while a close of
 another superblock passes at once. It then checks GC lost and host records,
@@ -432,7 +443,8 @@ and map records beside GC pulses. Run it with ``make test-unit-errhdl``.
        the first word line, a fail after the summary program was placed
        (handles from the takeover), a second fail of a block queued behind a
        fail of another block, two blocks of one superblock with a repeated
-       plane
+       plane, and a fail of a block under scrub whose scrub ends only after
+       that fail's re-issue
    * - ``unit_errhdl_random``
      - 60 scenarios of one to four fails over six blocks, with joins,
        random summary flags and handle sources. Only a fail on the first
