@@ -27,5 +27,6 @@ slice's completion path is planted too. Rows whose code moved into new files
 M19 (the GC durable ring's tail) survived a run once the ring was changed
 to let failed GC programs leave it, because only the allocator tests with
 GC program fails move that tail. Its row now runs every allocator unit test
-that passes, and `unit_alloc_take`, `unit_alloc_pool`, `unit_alloc_cpl` and
-others catch it.
+that passes, and `unit_alloc_take`, `unit_alloc_pool` and others catch it.
+`unit_alloc_cpl` left the row when it became a listed known failure, since
+a test that fails on the unchanged design cannot show a catch.
