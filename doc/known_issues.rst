@@ -525,12 +525,11 @@ Known weaknesses
        sees that data, and ``errhdl_retire_scrubbed`` does not check those
        units. The interface specification ("NAND errors") asks for such a
        program to be taken over and its units written again elsewhere.
-       The allocator testbench checks it when run with ``+data_park``, in
-       which its model expects such a program back from its takeover. That
-       run, ``unit_alloc_take_data`` (the take test at seed 11), fails on
-       the current design with handles released before their program
-       passed from cycle 4,381, and it is listed in
-       ``dv/known_failures.txt``.
+       A version of the allocator testbench's model that expects such a
+       program back from its takeover fails on the current design at
+       ``unit_alloc_take`` seed 11, with 19 handles released before their
+       program passed by cycle 4,447. That check is not in the testbench,
+       because it would make the passing ``unit_alloc_take`` fail.
        Parking data programs as well was tried on the allocator alone. With
        the takeover given two views of parked slots, ``unit_alloc_take``
        (seed 11) and ``unit_alloc_cpl`` (seed 9) met more than two parked

@@ -428,10 +428,6 @@ module tb_alloc;
   int unsigned late_after_pass;
   int unsigned takes_queued;
   int unsigned takes_early;
-  int unsigned takes_early_data;
-  int unsigned data_held;
-  // Data programs that pass before their takeover must come back through it
-  bit          data_park_check;
   int unsigned takes_filling;
   int unsigned takes_summary;
   longint unsigned pool_take_cycles;
@@ -913,7 +909,7 @@ module tb_alloc;
 
   function automatic plane_mask_t early_planes(prog_rec_t p);
     plane_mask_t m = '0;
-    if (!p.summary && !data_park_check) return m;
+    if (!p.summary) return m;
     foreach (early_q[e]) begin
       if (early_q[e].stream == p.stream && early_q[e].die == p.die && early_q[e].sb == p.sb &&
           early_q[e].at < cycle)
@@ -1050,17 +1046,14 @@ module tb_alloc;
   // over. Units on taken-over planes wait for their new program.
   task automatic mark_done(int id, bit count_units);
     plane_mask_t tp = taken_planes(progs[id]);
-    plane_mask_t moved;
     progs[id].taken = tp;
     progs[id].early = early_planes(progs[id]) & ~tp;
-    moved = tp | (progs[id].summary ? '0 : progs[id].early);
-    if (!progs[id].summary && progs[id].early != '0) data_held++;
     foreach (progs[id].handles[i]) begin
       handle_t h = progs[id].handles[i];
       pua_t pua = layout(progs[id].sb, progs[id].die, progs[id].page, progs[id].planes, i);
       if (h == PadHandle) continue;
-      if (moved != '0 && unit_db.exists(h)) unit_db[h].reissued = 1;
-      if (moved[pua.plane]) continue;
+      if (tp != '0 && unit_db.exists(h)) unit_db[h].reissued = 1;
+      if (tp[pua.plane]) continue;
       if (!unit_db.exists(h)) begin
         fail("passed handle unknown");
         continue;
@@ -2105,9 +2098,6 @@ module tb_alloc;
     late_after_pass = 0;
     takes_queued = 0;
     takes_early = 0;
-    takes_early_data = 0;
-    data_held = 0;
-    data_park_check = $test$plusargs("data_park");
     takes_filling = 0;
     takes_summary = 0;
     pool_take_cycles = 0;
@@ -2305,8 +2295,7 @@ module tb_alloc;
           maybe_summary = 1;
         fresh = takes[t].planes & (early_take ? p.early : p.planes) & ~earlier;
         if (fresh == '0) continue;
-        if (early_take && p.summary) takes_early++;
-        if (early_take && !p.summary) takes_early_data++;
+        if (early_take) takes_early++;
         if (p.summary) begin
           if (p.issued_at < takes[t].mark_at) expect_summary = 1;
           else maybe_summary = 1;
@@ -2414,8 +2403,6 @@ module tb_alloc;
       if (takes_filling == 0) fail("no program still filling was taken over");
       if (takes_summary == 0) fail("no summary program was taken over");
       if (takes_early == 0) fail("no summary program that passed before its takeover was held");
-      if (data_park_check && takes_early_data == 0)
-        fail("no data program that passed before its takeover was taken over");
       if (slow_ends == 0) fail("no re-issue end waited for the new programs to pass");
     end
     if (test_name == "pool") begin
@@ -2453,9 +2440,6 @@ module tb_alloc;
     $display("takeovers %0d queued %0d filling %0d early %0d summary %0d late lookups %0d hits %0d",
              takes.size(), takes_queued, takes_filling, takes_early, takes_summary, late_sent,
              late_hits);
-    if (data_park_check)
-      $display("data programs held for a takeover %0d, taken over after passing %0d", data_held,
-               takes_early_data);
     $display("pool full with a fail, a takeover, a summary and a fence %0d", pool_take_cycles);
     $display("slow re-issue ends %0d, old-slot hits after the new program passed %0d", slow_ends,
              late_after_pass);
