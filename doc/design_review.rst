@@ -485,10 +485,8 @@ after the design was complete. Where a case is still open the row says why.
        finds it by pool slot, reads its summary beats and hands them to the
        scrub. A summary program still held when a later fail of its block
        comes is parked again for that fail. A data program that passes
-       before its takeover is still released, and the scrub does not move
-       its units if it lies on a later word line than the fail (see the
-       known issues). ``errhdl_retire_scrubbed`` stays in the error
-       handler.
+       before its takeover is released, and the scrub moves its units.
+       ``errhdl_retire_scrubbed`` stays in the error handler.
      - ``unit_alloc_take``, whose model expects a summary program that
        passed before its takeover to come back from it with its handles
        (24 such takeovers at seed 11, at least one required; the design

@@ -510,36 +510,6 @@ Known weaknesses
        ``MAP_*`` window, which has not been written yet.
    * - Map engine sizes
      - One map set is not supported (the set index is still one bit wide).
-   * - Data program of a failed block that passes before its takeover
-     - Found by reading the design, not by a failing test. A program fails
-       on a word line of a block, and a data program of the same stream on
-       a later word line of that block is queued behind it at the die (for
-       example the die's next word line). The failed program's re-issue
-       runs before the takeover and can take thousands of cycles, so the
-       queued program can pass first. Only summary programs are parked for
-       their takeover, so this data program is released as a normal pass
-       and its units stay mapped at their PUAs on the failed planes. The
-       scrub walks only the summary entries below each failed plane's
-       lowest failed word line, so it does not move them either. After the
-       retirement their LPNs still map into a retired block, GC no longer
-       sees that data, and ``errhdl_retire_scrubbed`` does not check those
-       units. The interface specification ("NAND errors") asks for such a
-       program to be taken over and its units written again elsewhere.
-       A version of the allocator testbench's model that expects such a
-       program back from its takeover fails on the current design at
-       ``unit_alloc_take`` seed 11, with 19 handles released before their
-       program passed by cycle 4,447. That check is not in the testbench,
-       because it would make the passing ``unit_alloc_take`` fail.
-       Parking data programs as well was tried on the allocator alone. With
-       the takeover given two views of parked slots, ``unit_alloc_take``
-       (seed 11) and ``unit_alloc_cpl`` (seed 9) met more than two parked
-       slots of one block at a mark, because the unit testbench drives no
-       plane-mask clear, so every later program of that die lands on the
-       failed planes and is parked. The takeover would have to collect any
-       number of parked slots, and that change was not made. The same loss
-       follows when a data program on a later word line fails itself on
-       other planes while the first fail waits, because its units on the
-       waiting planes are released at the end of its re-issue.
    * - Re-issue and the GC stream's names
      - A failed program keeps its die-scheduler name until its re-issue
        ends. When failed programs take all four GC names of the die on

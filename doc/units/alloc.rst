@@ -502,9 +502,8 @@ Parked slots are found by pool slot, so they hold no name. A held name
 would count against the four names of its stream on the die, and a
 re-issue that runs ahead of the takeover may need every GC name of that
 die. A data program that passes before the takeover marks it is released
-as usual. The scrub moves its units only if they lie below the lowest
-failed word line of their plane, so those of a later word line stay mapped
-into the failed block (a known weakness).
+as usual, and its units on the failed blocks are moved by the scrub, which
+walks them as live units of the block.
 
 ``query_busy_o`` stops counting the taken planes of a slot once
 ``take_done`` has been taken, and the pending lookup stops hitting them
