@@ -491,11 +491,12 @@ after the design was complete. Where a case is still open the row says why.
        passed before its takeover to come back from it with its handles
        (24 such takeovers at seed 11, at least one required; the design
        before the change missed 18), ``small.err_mixed.1`` and
-       ``c.err_mixed.1``, and ``errhdl_retire_scrubbed`` in every top-level
-       run. ``err_summary_behind_fail`` (small and /C) sees the summary
-       program pass 83 and 81 cycles after the fail and the block retired
-       with none of its 48 live units left in it, but then fails its
-       collection step (see the known issues).
+       ``c.err_mixed.1``, ``err_summary_behind_fail`` (small and /C: the
+       summary program passes about 80 cycles after the fail, and the block
+       is retired with none of its live units left in it and its
+       superblock later erased; on the design before the change
+       ``errhdl_retire_scrubbed`` stops both runs), and
+       ``errhdl_retire_scrubbed`` in every top-level run.
    * - PF2
      - Four fails are queued for the error handler, whose takeover waits
        for the completion of a marked program. A fifth failing completion
@@ -593,17 +594,25 @@ after the design was complete. Where a case is still open the row says why.
        the map region, and in /C a stale word with bit 31 set is taken for a
        translation page.
      - major
-     - The error handler keeps the first page of the lowest failed word
-       line of each failed plane and hands it over with the scrub job. The
-       scrub walker ends each summary unit there and only releases a unit
-       that lies wholly past it.
+     - The allocator's clear gives, with the summary handles it reads, the
+       first page past the word lines placed on the failed die, from its
+       stream cursor (the summary page for handles of a summary program).
+       The error handler hands it over with the scrub job, and the scrub
+       walker ends each summary unit there and only releases a unit that
+       lies wholly past it. A first version ended the walk at the lowest
+       failed word line, which left the units of a later data program that
+       passed before its takeover in the retired block
+       (``err_six_blocks.1`` and ``.2`` and ``err_gc_program_fail.1`` found
+       them mapped there).
      - ``scrub_map_range`` (both planes of die 0 fail on word line 1 with
        stale owned handles, and every AXI line address stays in the map
        region), ``unit_gc_directed`` (phase "scrub below the failed word
        lines": stale entries past word lines 0, 1, 2 and 3, and no summary
        word or LPN past them may be read, which the walker before the fix
        failed with 580 errors), ``unit_errhdl_directed`` and
-       ``unit_errhdl_random`` (the pages of each scrub against the fails).
+       ``unit_errhdl_random`` (the limit of each scrub against the source
+       of its handles), and ``err_six_blocks``, ``err_gc_program_fail`` and
+       ``err_mixed`` (no LPN maps into a retired block).
    * - EL1
      - An uncorrectable host read logs its kind 5 record with the right
        LPN but die, superblock and page 0, so firmware cannot tell which

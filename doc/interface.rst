@@ -1451,10 +1451,13 @@ superblock skips the retired blocks.
 The scrub finds these units in the block's summary entries, which the
 block still holds in its summary handles. An entry is written only when its
 unit is placed, so the scrub of each failed plane walks only the entries of
-the word lines below the lowest word line that failed on that plane. For
-example, a fail of word line 1 (pages 3 to 5) on plane 0 leaves entries 0
-to 11 of that plane to walk, and a fail of the summary program leaves every
-entry. The rest of the summary handle is never read.
+the word lines placed on the block before its plane-mask clear. For example,
+a fail of word line 1 (pages 3 to 5) on plane 0 of a die whose word line 2
+was already placed leaves entries 0 to 35 of that plane to walk, and a fail
+of the summary program leaves every entry. The rest of the summary handle is
+never read. A later data program of the block that passes before the
+takeover marks it is released as a program that passed, and its units on
+the failed planes are moved by the scrub.
 
 A unit written again after a program fail counts as written only when its
 new program passes. A flush completes only after those programs pass, and a

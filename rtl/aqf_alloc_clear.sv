@@ -3,7 +3,9 @@
 // with, so it is padded and the clear waits for it to fill, then holds the stream while it
 // reads the cleared blocks' summary handles in cycles that placement leaves
 // free, and clears the mask bits last. The hold lasts one cycle longer so
-// that the registered die search sees the new mask.
+// that the registered die search sees the new mask. With the handles it gives
+// the first page past the word lines placed on the failed die, since the scrub
+// must walk no summary entry beyond them.
 
 `include "aqf_assert.svh"
 
@@ -23,6 +25,7 @@ module aqf_alloc_clear
     input  plane_mask_t clear_planes_i,
     output logic        clear_table_ok_o,
     output handle_t     clear_handles_o   [Planes][SummaryHandles],
+    output page_t       clear_extent_o,
 
     // Stream cursors
     input logic        open_i         [Streams],
@@ -30,6 +33,8 @@ module aqf_alloc_clear
     input logic        filling_i      [Streams],
     input die_t        die_i          [Streams],
     input logic        last_wordline_i[Streams],
+    input page_t       base_page_i    [Streams],
+    input logic        summary_i      [Streams],
 
     // Summary handle table, shared with placement
     input logic    fire_i,
@@ -77,6 +82,8 @@ module aqf_alloc_clear
   logic                                clear_last;
   logic         [         Streams-1:0] clear_hold;
   logic                                clear_ok_q;
+  logic                                die_placed;
+  page_t                               clear_extent_q;
   logic                                clear_apply;
   handle_t                             clear_handles_q  [Planes][SummaryHandles];
 
@@ -93,6 +100,12 @@ module aqf_alloc_clear
   assign clear_apply = (clear_phase_q == ClearApply) && !clear_rd_valid_q;
   assign clear_ready_o = clear_apply;
   assign clear_table_ok_o = clear_ok_q;
+  assign clear_extent_o   = clear_extent_q;
+
+  // The cursor visits dies in ascending order on each word line, and a die on
+  // the last word line gets its summary program before the cursor moves on
+  assign die_placed = (clear_q.die < die_i[clear_q.stream]) ||
+                      ((clear_q.die == die_i[clear_q.stream]) && summary_i[clear_q.stream]);
   assign clear_handles_o = clear_handles_q;
 
   // A program filling on the failed die is padded as it stands, and the
@@ -125,6 +138,7 @@ module aqf_alloc_clear
       clear_rd_plane_q <= '0;
       clear_rd_index_q <= '0;
       clear_ok_q       <= 1'b0;
+      clear_extent_q   <= '0;
       for (int unsigned plane = 0; plane < Planes; plane++) begin
         for (int unsigned index = 0; index < SummaryHandles; index++) begin
           clear_handles_q[plane][index] <= '0;
@@ -159,6 +173,8 @@ module aqf_alloc_clear
             // The table is stale once the die's summary program was placed
             clear_ok_q <= !(last_wordline_i[clear_q.stream] &&
                             (die_i[clear_q.stream] > clear_q.die));
+            clear_extent_q <= base_page_i[clear_q.stream] +
+                              (die_placed ? page_t'(PagesPerWordline) : page_t'(0));
             clear_phase_q <= ClearRead;
           end
         end

@@ -75,6 +75,7 @@ module aqf_alloc_place
     input  plane_mask_t clear_planes_i,
     output logic        clear_table_ok_o,
     output handle_t     clear_handles_o   [Planes][SummaryHandles],
+    output page_t       clear_extent_o,
 
     // Superblocks
     output logic      sb_req_valid_o,
@@ -257,11 +258,14 @@ module aqf_alloc_place
       .clear_planes_i    (clear_planes_i),
       .clear_table_ok_o  (clear_table_ok_o),
       .clear_handles_o   (clear_handles_o),
+      .clear_extent_o    (clear_extent_o),
       .open_i            (stream_open),
       .superblock_i      (superblock_q),
       .filling_i         (stream_filling),
       .die_i             (die_q),
       .last_wordline_i   (stream_last_wl),
+      .base_page_i       (base_page_q),
+      .summary_i         (summary_q),
       .fire_i            (fire),
       .table_busy_i      (table_busy_i),
       .table_rd_data_i   (table_rd_data_i),

@@ -38,6 +38,7 @@ module aqf_errhdl
     output plane_mask_t clear_planes_o,
     input  logic        clear_table_ok_i,
     input  handle_t     clear_handles_i   [Planes][SummaryHandles],
+    input  page_t       clear_extent_i,
 
     // Re-issue of the failed slot
     output logic          reissue_valid_o,
@@ -192,8 +193,9 @@ module aqf_errhdl
   // Failed planes with passed programs below the failed word line
   plane_mask_t                    passed_q          [BlockSlots];
   handle_t                        handles_q         [BlockSlots] [Planes] [SummaryHandles];
-  // First page of the lowest failed word line of each failed plane
-  page_t                          fail_pages_q      [BlockSlots] [Planes];
+  // First page past the word lines placed on each plane's block, where its
+  // scrub ends. Summary entries past them were never written.
+  page_t                          scrub_end_q       [BlockSlots] [Planes];
 
   // Fail stage
   fail_state_e                    fail_state_q;
@@ -412,6 +414,7 @@ module aqf_errhdl
   logic        take_done_fire;
   plane_mask_t handle_load;
   handle_t     handle_source     [Planes][SummaryHandles];
+  page_t       extent_source;
 
   assign clear_fire        = clear_valid_o && clear_ready_i;
   assign reissue_done_fire = reissue_done_valid_i && reissue_done_ready_o;
@@ -420,16 +423,20 @@ module aqf_errhdl
   always_comb begin
     handle_load   = '0;
     handle_source = clear_handles_i;
+    extent_source = clear_extent_i;
+    // A summary program's handles come after every data word line of the die
     if (clear_fire && !fail_summary_q && clear_table_ok_i) begin
       handle_load = fail_planes_q;
     end
     if (reissue_done_fire && fail_summary_q) begin
       handle_load   = fail_planes_q;
       handle_source = reissue_handles_i;
+      extent_source = page_t'(SummaryPage);
     end
     if (take_done_fire && take_summary_i) begin
       handle_load   = fail_planes_q & ~have_q[fail_entry_q];
       handle_source = take_handles_i;
+      extent_source = page_t'(SummaryPage);
     end
   end
 
@@ -480,7 +487,7 @@ module aqf_errhdl
   assign scrub_die_o = die_q[block];
   assign scrub_planes_o = have_q[block];
   assign scrub_handles_o = handles_q[block];
-  assign scrub_pages_o = fail_pages_q[block];
+  assign scrub_pages_o = scrub_end_q[block];
 
   assign retire_valid_o = (block_state_q == BlockRetire);
   assign retire_o = '{
@@ -488,16 +495,6 @@ module aqf_errhdl
           die: die_q[block],
           planes: planes_q[block]
       };
-
-  // A fail lower on a plane that already failed moves its scrub limit down
-  plane_mask_t page_lower;
-
-  always_comb begin
-    for (int unsigned plane = 0; plane < Planes; plane++) begin
-      page_lower[plane] = !planes_q[match_entry][plane] ||
-                          (fail_page_i < fail_pages_q[match_entry][plane]);
-    end
-  end
 
   // Table updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -513,7 +510,7 @@ module aqf_errhdl
         have_q[e]       <= '0;
         passed_q[e]     <= '0;
         for (int unsigned plane = 0; plane < Planes; plane++) begin
-          fail_pages_q[e][plane] <= '0;
+          scrub_end_q[e][plane] <= '0;
           for (int unsigned index = 0; index < SummaryHandles; index++) begin
             handles_q[e][plane][index] <= '0;
           end
@@ -527,11 +524,6 @@ module aqf_errhdl
           if (fail_above_first) begin
             passed_q[match_entry] <= passed_q[match_entry] | fail_planes_i;
           end
-          for (int unsigned plane = 0; plane < Planes; plane++) begin
-            if (fail_planes_i[plane] && page_lower[plane]) begin
-              fail_pages_q[match_entry][plane] <= fail_page_i;
-            end
-          end
         end else begin
           passed_q[free_entry]     <= fail_above_first ? fail_planes_i : '0;
           valid_q[free_entry]      <= 1'b1;
@@ -542,9 +534,6 @@ module aqf_errhdl
           superblock_q[free_entry] <= fail_superblock_i;
           planes_q[free_entry]     <= fail_planes_i;
           have_q[free_entry]       <= '0;
-          for (int unsigned plane = 0; plane < Planes; plane++) begin
-            fail_pages_q[free_entry][plane] <= fail_page_i;
-          end
         end
       end
 
@@ -552,7 +541,8 @@ module aqf_errhdl
       if (handle_load != '0) begin
         for (int unsigned plane = 0; plane < Planes; plane++) begin
           if (handle_load[plane]) begin
-            handles_q[fail_entry_q][plane] <= handle_source[plane];
+            handles_q[fail_entry_q][plane]   <= handle_source[plane];
+            scrub_end_q[fail_entry_q][plane] <= extent_source;
           end
         end
         have_q[fail_entry_q] <= have_q[fail_entry_q] | handle_load;

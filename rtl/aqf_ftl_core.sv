@@ -334,6 +334,7 @@ module aqf_ftl_core
   plane_mask_t   err_clear_planes;
   logic          err_clear_table_ok;
   handle_t       err_clear_handles     [Planes][SummaryHandles];
+  page_t         err_clear_extent;
   logic          err_reissue_valid;
   logic          err_reissue_ready;
   stream_t       err_reissue_stream;
@@ -865,6 +866,7 @@ module aqf_ftl_core
       .clear_planes_i      (err_clear_planes),
       .clear_table_ok_o    (err_clear_table_ok),
       .clear_handles_o     (err_clear_handles),
+      .clear_extent_o      (err_clear_extent),
       .reissue_valid_i     (err_reissue_valid),
       .reissue_ready_o     (err_reissue_ready),
       .reissue_stream_i    (err_reissue_stream),
@@ -1167,6 +1169,7 @@ module aqf_ftl_core
       .clear_planes_o      (err_clear_planes),
       .clear_table_ok_i    (err_clear_table_ok),
       .clear_handles_i     (err_clear_handles),
+      .clear_extent_i      (err_clear_extent),
       .reissue_valid_o     (err_reissue_valid),
       .reissue_ready_i     (err_reissue_ready),
       .reissue_stream_o    (err_reissue_stream),

@@ -78,14 +78,18 @@ stage is not working on:
    that is still queued behind other fails keeps the block from going quiet
    until it has been taken and joined.
 #. Scrub. The planes whose summary handles are held are handed to GC as a
-   scrub job (superblock, die, planes, summary handles, and the first page
-   of the lowest failed word line of each plane). GC walks the entries of
-   the word lines below that page, checks each against the map and
-   relocates the live ones, then releases the summary handles. The
-   allocator writes an entry only when it places the unit, so the entries
-   from the failed word line on can hold anything the handle held before.
-   The units of the failed word line and of the programs taken over are
-   re-issued instead. A unit of a lower word line whose program was
+   scrub job (superblock, die, planes, summary handles, and for each plane
+   the first page past the word lines placed on the block). GC walks the
+   entries below that page, checks each against the map and relocates the
+   live ones, then releases the summary handles. The allocator writes an
+   entry only when it places the unit, so the entries past the placed word
+   lines can hold anything the handle held before. The allocator's clear
+   gives that page with the handles it reads from its table, from its
+   stream cursor when the clear starts (``clear_extent_o``). Handles of a
+   summary program come after every data word line of the die, so their
+   limit is the summary page. The units of the failed word line and of the
+   programs taken over are re-issued instead, and those of a later data
+   program that passed before its takeover are moved by the scrub. A unit of a lower word line whose program was
    re-issued or taken over now maps elsewhere, so the walk finds it dead
    and only units of programs that passed are moved. For a map block GC
    checks translation pages against the directory instead and loads the

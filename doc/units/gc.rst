@@ -262,20 +262,20 @@ Scrub jobs
 ----------
 
 A scrub job (``scrub_*``: superblock, die, planes, the summary handles of
-those blocks and the first page of each plane's lowest failed word line) is
+those blocks and the first page past the word lines placed on each plane) is
 taken whenever no other scrub runs and ``scrub_hold_i`` is low, whether or
 not a victim is being collected. It has its own walker (``u_scrub_walk``), which holds four summary
 units (``ScrubRing``). They enter the walker as read, with the given
 handles, so no summary read is issued.
 
-A scrub walks only the entries below its plane's failed page (page x 4
+A scrub walks only the entries below its plane's limit page (page x 4
 entries), because the allocator writes a summary entry only when it places
 the unit and the rest of the handle holds stale data. Each ring unit keeps
 its own end, the smaller of its entry range's end and that limit, and a
 unit that starts at or past the limit enters spent and is only released.
-For example, with a fail of word line 1 (page 3) on plane 0 the scrub walks
-entries 0 to 11 and reads summary words 0 and 1 of that plane, and with a
-fail of word line 0 it reads nothing and releases the handles. The victim
+For example, with a limit of page 3 (word line 0 placed) on plane 0 the
+scrub walks entries 0 to 11 and reads summary words 0 and 1 of that plane,
+and with a limit of page 0 it reads nothing and releases the handles. The victim
 walker uses the whole range. Its entries go into the same 64 slots as the
 victim's and are offered ahead of the victim's entries. Each slot records the
 superblock of its entry and whether it belongs to the scrub, so the victim

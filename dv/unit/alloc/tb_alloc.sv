@@ -198,6 +198,7 @@ module tb_alloc;
       .clear_ready_o      (),
       .clear_table_ok_o   (),
       .clear_handles_o    (),
+      .clear_extent_o     (),
       .reissue_handles_o  (),
       .query_busy_o       (query_busy),
       /* verilator lint_on PINCONNECTEMPTY */

@@ -30,6 +30,7 @@ module tb_errhdl;
   plane_mask_t          clear_planes;
   logic                 clear_table_ok;
   handle_t              clear_handles      [Planes][SummaryHandles];
+  page_t                clear_extent;
   logic                 reissue_valid;
   logic                 reissue_ready;
   stream_t              reissue_stream;
@@ -117,6 +118,7 @@ module tb_errhdl;
       .clear_planes_o      (clear_planes),
       .clear_table_ok_i    (clear_table_ok),
       .clear_handles_i     (clear_handles),
+      .clear_extent_i      (clear_extent),
       .reissue_valid_o     (reissue_valid),
       .reissue_ready_i     (reissue_ready),
       .reissue_stream_o    (reissue_stream),
@@ -297,12 +299,6 @@ module tb_errhdl;
         blocks.push_back(fresh);
         b = blocks.size() - 1;
       end
-      for (int p = 0; p < Planes; p++) begin
-        if (!fails[f].planes[p]) continue;
-        // the lowest failed word line of a plane bounds its scrub
-        if (!blocks[b].planes[p] || (page_t'(3 * f) < blocks[b].pages[p]))
-          blocks[b].pages[p] = page_t'(3 * f);
-      end
       fails[f].block = b;
       blocks[b].planes |= fails[f].planes;
       for (int p = 0; p < Planes; p++) begin
@@ -314,6 +310,13 @@ module tb_errhdl;
               fails[f].take_summary)
             blocks[b].handles[p][i] = handle_of(f, 2, p, i);
         end
+        // The scrub ends where the handles' source says the placed word
+        // lines end: the clear's extent, or the whole block for a summary
+        if (!fails[f].summary && fails[f].ok) blocks[b].pages[p] = extent_of(f);
+        if (fails[f].summary) blocks[b].pages[p] = page_t'(SummaryPage);
+        if (!(blocks[b].have[p] || (!fails[f].summary && fails[f].ok) || fails[f].summary) &&
+            fails[f].take_summary)
+          blocks[b].pages[p] = page_t'(SummaryPage);
       end
       if (fails[f].summary || fails[f].ok || fails[f].take_summary)
         blocks[b].have |= fails[f].planes;
@@ -523,6 +526,7 @@ module tb_errhdl;
     f = (stage_fail < 0) ? 0 : stage_fail;
     query_busy = block_busy(block_of(query_superblock, query_die));
     clear_table_ok = (fails.size() != 0) ? fails[f].ok : 1'b0;
+    clear_extent = extent_of(f);
     take_summary = (fails.size() != 0) ? fails[f].take_summary : 1'b0;
     for (int p = 0; p < Planes; p++) begin
       for (int i = 0; i < SummaryHandles; i++) begin
@@ -604,6 +608,12 @@ module tb_errhdl;
     check(other_seen, "close of another superblock passed");
     fails.delete();
   endtask
+
+  // Placed extent that the allocator's clear gives with fail f's handles
+  function automatic page_t extent_of(int f);
+    int page = PagesPerWordline * ((f % 5) + 1);
+    return page_t'((page > SummaryPage) ? SummaryPage : page);
+  endfunction
 
   function automatic fail_t make_fail(int sb, int die, int planes, bit summary, bit ok,
                                       bit take_summary);
