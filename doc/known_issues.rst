@@ -104,32 +104,30 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
-   * - ``small.err_summary_behind_fail.1`` and ``c.err_summary_behind_fail.1``
-     - The tests hold the failing last word line of die 3 until the die's
-       summary program is queued behind it, and the summary program passes
-       83 (small) and 81 (/C) cycles after the fail completion. Both pass
-       their check of the case: the block is retired with none of its 48
-       live units left in it (by cycle 30,910 on the small build and 19,512
-       on /C). They then fail their collection step. GC takes the
-       superblock and its valid count reads 0, but no erase of it comes
-       within 2,000,000 cycles, and the flush and reads that follow (small)
-       or a quiesce (/C) do not finish before the watchdog. The tests leave
-       ``PAD_TIMEOUT`` at 10,000,000 cycles through the collection, so the
-       GC stream's last program is never padded and the GC erase rule,
-       which waits for every relocated unit's program to pass, cannot be
-       met. A build of the small test that set ``PAD_TIMEOUT`` back to its
-       reset value before the collection passed in 71,476 cycles, with the
-       superblock erased on all 4 dies by cycle 54,032. The tests should
-       restore the pad timeout as the other fail tests do.
-   * - ``c_format.format_then_serve.1``
-     - In /C, ``CMD.FORMAT`` reads 0 and the format-done interrupt is set
-       before the directory is cleared, and the block does not serve
-       commands until it is. On the /C format build the first format read
-       0 after 267 cycles, and a read and a write sent right after it
-       completed after 8,089 and 8,205 cycles against a bound of 3,000. The
-       second format, with erase, lasts longer than the directory sweep, so
-       its commands were served within 283 cycles. The small /C build has
-       only four translation pages, so ``c.format_then_serve.1`` passes.
+   * - ``small.edge_axi_fatal_fail.1``
+     - The test fails its own check that the case was reached. It waits
+       after the fatal error until the GC stream has no superblock (seen
+       inside the design) before it fails a program, but in its run the GC
+       stream kept its open superblock for the whole 300,000 cycles, with
+       the free count at 0 and the flush already completed. So no top-level
+       test has yet failed a program whose re-issue finds no superblock. An
+       earlier version that failed the first program after the free count
+       read 0 saw its 12 failed units re-issued into the GC stream's open
+       superblock and every command complete. The stimulus needs a victim
+       with more live units than the GC stream has room for, and a flush
+       accepted later.
+   * - ``small.edge_axi_fatal.1``
+     - The test expects GC to finish the victim it was collecting at the
+       fatal error and a quiesce to end afterwards, and then checks the map
+       and the valid counts from DRAM. The interface specification says
+       that GC keeps that victim and never erases it, and that a quiesce
+       never ends while GC holds a victim, and the design does so: in the
+       last full run GC still held its victim 350,000 cycles after the
+       fatal error and no quiesce ended. Everything else the test checks
+       passed (3 internal-error completions, the closed host port, no new
+       victim, the pacing cleared, 9 kind 6 records and 1 kind 8 record).
+       The test has to check the map without a quiesce, through the
+       ``MAP_*`` window, which has not been written yet.
    * - ``small.err_fail_retire_state.1``
      - The test fails its own check that GC found the failed block's
        summary unreadable before the block was retired, so the state of
@@ -279,9 +277,10 @@ Failing tests and missed targets
        synthesis document lists each with
        its fix, and the exceptions kept on purpose with their reasons.
    * - Modules at the split size
-     - Counted as lines that are neither blank nor comments, every module
-       is now at or under about 600 (``aqf_alloc`` 601, ``aqf_regs`` 584),
-       except ``aqf_ftl_core`` with 1,068, nearly all unit instances and
+     - Counted as lines that are neither blank nor comments, four modules
+       are now a little past 600 (``aqf_alloc`` 636, ``aqf_alloc_chan`` 632,
+       ``aqf_alloc_pend`` 628 and ``aqf_regs`` 624) and have not been split
+       again, and ``aqf_ftl_core`` has 1,165, nearly all unit instances and
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
@@ -475,39 +474,6 @@ Known weaknesses
        instead of taking it over. The line is then written twice, in order,
        which is correct. If that response is the fatal one, the newer copy
        waits for good and the line takes a second buffer entry.
-   * - ``small.edge_axi_fatal_full.1``
-     - The test fails its own check that a write was still queued at the
-       host port at the fatal error. With 256 tags the port had accepted
-       all 250 writes and the read before ``STATUS.FATAL`` was seen (cycle
-       1,414,335, free count 5). Every check of the behaviour passed: the
-       250 commands in flight all completed by cycle 1,456,551, 182 of them
-       with internal error and none with another status, no write handle
-       was held and the free count ended at 0. Seed 2 reaches the case (68
-       writes queued) and passes.
-   * - ``small.edge_axi_fatal_fail.1``
-     - The test fails its own check that the case was reached. It waits
-       after the fatal error until the GC stream has no superblock (seen
-       inside the design) before it fails a program, but in its run the GC
-       stream kept its open superblock for the whole 300,000 cycles, with
-       the free count at 0 and the flush already completed. So no top-level
-       test has yet failed a program whose re-issue finds no superblock. An
-       earlier version that failed the first program after the free count
-       read 0 saw its 12 failed units re-issued into the GC stream's open
-       superblock and every command complete. The stimulus needs a victim
-       with more live units than the GC stream has room for, and a flush
-       accepted later.
-   * - ``small.edge_axi_fatal.1``
-     - The test expects GC to finish the victim it was collecting at the
-       fatal error and a quiesce to end afterwards, and then checks the map
-       and the valid counts from DRAM. The interface specification says
-       that GC keeps that victim and never erases it, and that a quiesce
-       never ends while GC holds a victim, and the design does so: in the
-       last full run GC still held its victim 350,000 cycles after the
-       fatal error and no quiesce ended. Everything else the test checks
-       passed (3 internal-error completions, the closed host port, no new
-       victim, the pacing cleared, 9 kind 6 records and 1 kind 8 record).
-       The test has to check the map without a quiesce, through the
-       ``MAP_*`` window, which has not been written yet.
    * - Map engine sizes
      - One map set is not supported (the set index is still one bit wide).
    * - Re-issue and the GC stream's names

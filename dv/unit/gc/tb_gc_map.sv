@@ -138,7 +138,7 @@ module tb_gc_map;
       .gc_drop_i             (1'b0),
       .gc_unit_o             (gc_unit),
       .host_pace_ok_o        (host_pace_ok),
-      .host_placed_i         (host_placed),
+      .host_taken_i          (host_placed),
       .gc_placed_i           (gc_placed),
       .gc_durable_i          ('0),
       .gc_placed_total_i     ('0),
