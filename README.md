@@ -43,7 +43,10 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
   relocations; a miss answers its first waiter straight from the fill. AXI
   error responses are logged and retried up to a limit in a register, and a
   request past it is a fatal error: its commands complete with internal
-  error, the host port closes, GC stops and an interrupt is raised.
+  error, the host port closes, GC stops and an interrupt is raised. After
+  it the host streams may use the reserve, and a write unit that finds no
+  free superblock completes its command with internal error, so every
+  accepted command completes.
 - Write allocator: hot, cold and GC streams, 48-unit one-shot TLC programs
   striped across dies and channels, per-unit spare LPN and 48-bit sequence
   number, per-block summary pages, pad timer and flush fences, reads of
@@ -66,10 +69,14 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
   and a map sweep finds units whose summary and spare are both unreadable.
 - Error handler: program-fail re-issue from the held handles, with re-issued
   units durable only once their new programs pass; plane-mask clear, scrub
-  of the failed block and retirement, up to four failed blocks at once;
+  of the failed block over the word lines placed on it, and retirement, up
+  to four failed blocks at once; a summary program that passes before its
+  block's takeover is held for it;
   erase-fail retirement; lost GC reads swapped to lost; an error log FIFO
   with an interrupt.
-- APB4 registers with a C header (`sw/aqf_regs.h`).
+- APB4 registers with a C header (`sw/aqf_regs.h`), a quiesced state held
+  until the next host command, and a 64-bit credit balance read whole as
+  LO, then HI.
 
 Variant /C (`aqf_ftl_c`) is built from the same tree with its NAND map
 engine (directory, segment cache, write-back of every dirty segment of a
