@@ -156,10 +156,14 @@ Failing tests and missed targets
        of the merged design no assertion fired: 38 programs of channel 0
        failed, the last program was issued by cycle 111,068, and 256 host
        commands stayed outstanding until the watchdog at 2,000,000 cycles.
-       With summary programs parked for their takeover the run stops the
-       same way (38 fails, last program issued at cycle 111,132, 256
-       commands outstanding, no assertion). Which names or slots hold the
-       dies there was not looked into.
+       With summary programs parked for their takeover, a fail of a block
+       under scrub given an entry of its own and the scrub ended at the
+       placed word lines, the run no longer stops: all 64 programs of
+       channel 0 set to fail were handled and the traffic drained by about
+       cycle 450,000. It now fails its own check of the case, because at
+       most 21 failed programs of channel 0 waited for re-issue at once, so
+       the pool of 32 slots was never full of them. Which change ended the
+       stop was not looked into.
    * - ``small.err_fail_collected.1`` and ``.2``
      - The tests fail their own check that GC took the superblock while its
        failed block was still being handled. The design keeps such a
