@@ -1007,6 +1007,87 @@ read, so "map unit reads of a held page" counts both. A stale load is
 caught by the data it returns (the model checks every read) and by the
 invariants after the next write-back.
 
+Failed-block, fatal-error, quiesce and register-rule tests
+-----------------------------------------------------------
+
+These tests are listed in ``dv/tests/tests_settle.mk`` (``make
+test-top-settle``) and ``dv/tests/tests_rules.mk`` (``make
+test-top-rules`` and ``make test-top-c-format``) and run in ``make test``.
+Each was seen to fail on the design before the change that its rule
+describes, except where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Build
+     - Checks
+   * - ``err_summary_behind_fail``
+     - small, /C
+     - The last data word line of die 3 fails while the die's summary
+       program is queued behind it and passes before the takeover. No live
+       LPN may map into the block once it reads retired, GC must then erase
+       the superblock, and the invariants must hold.
+   * - ``edge_axi_fatal_full``
+     - small
+     - Drive filled to three quarters with GC collecting, 250 writes of 32
+       units queued, and a fatal AXI error (retry limit 0, a read error on a
+       missing line). Every accepted command gets exactly one completion,
+       with status ok or internal error, within 400,000 cycles, every write
+       handle comes back, ``STATUS.FATAL`` is 1 and the host port stays
+       closed.
+   * - ``edge_axi_fatal_fail``
+     - small
+     - The same with a program failing after the fatal error once the GC
+       stream has no superblock, and a flush outstanding. The flush and
+       every command must complete. Its case is not reached yet (see the
+       known issues).
+   * - ``quiesce_map_window``
+     - small
+     - After a quiesce with GC free to run, a ``MAP_*`` read of a line that
+       misses and one of a cached line. ``STATUS`` must stay 0xD and no
+       flash read or program may be issued for 20,000 cycles, until a host
+       read, after which GC goes on.
+   * - ``mapc_quiesce_fail``
+     - /C
+     - Rounds of reads and writes over 80 segments with map-stream programs
+       failing at random, then a flush and a quiesce. Once ``CMD.QUIESCE``
+       clears, ``STATUS`` must stay 0xD with no flash read or program and no
+       host command. Seed 2 fails only the map program placed during the
+       quiesce. On the design before the change neither seed reached its
+       quiesce check, because the traffic stopped first.
+   * - ``scrub_map_range``
+     - small
+     - Owned handles offered with stale contents (``+owned_stale``), and a
+       program fail on word line 1 of die 0. Every AXI map access must lie
+       inside the map region, and the invariants must hold.
+   * - ``errlog_read_location``
+     - small, /C
+     - Uncorrectable reads of units on die 3, superblock 0, pages 0 and 1.
+       Each kind 5 record must carry the unit's die, superblock, page and
+       LPN.
+   * - ``fill_logical_space``
+     - small
+     - Every LPN of the logical space written once in 32-unit writes with
+       the default watermarks. Every write must complete.
+   * - ``pacing_floor``
+     - small
+     - GC collecting below ``GC_START`` with writes kept queued.
+       ``GC_CREDIT``, read LO then HI, must never be below the victim's
+       ``-V``, and its moves must match ``HOST_UNITS`` and
+       ``STREAM_UNITS[2]``.
+   * - ``credit_whole_read``
+     - small
+     - 1,600 LO-then-HI reads of ``GC_CREDIT`` while the balance crosses
+       zero. Each pair must be a value the balance could have had.
+   * - ``format_then_serve``
+     - /C, /C format build
+     - A read and a write sent as soon as ``CMD.FORMAT`` reads 0 must
+       complete within 3,000 cycles, and the directory must read unmapped.
+       Only the format build, whose directory has 7,168 pages against 256
+       superblocks, shows the fault.
+
 Cover points
 ------------
 
