@@ -565,9 +565,11 @@ after the design was complete. Where a case is still open the row says why.
      - ``unit_errhdl_directed`` and ``unit_errhdl_random`` (``idle_o`` is
        low while a taken block is not retired, and high once every block
        is retired) and ``unit_gc_directed`` (a scrub offered under the hold
-       is not taken until the hold ends). ``c.mapc_quiesce_fail.1`` is
-       written for the case but stalls in its host traffic before the
-       quiesce (see the known issues).
+       is not taken until the hold ends). ``c.mapc_quiesce_fail.1`` and
+       ``.2`` (map program fails, two of them after the quiesce request in
+       seed 1, then ``STATUS`` reads 0xD with no flash read or program for
+       20,000 cycles) pass, but they do not show the case: with the stop of
+       row Q3 mended and this change taken out, both still pass.
    * - AX1
      - /D: GC is collecting with the free count near the reserve when a map
        line fails for good. GC frees no superblock again, the host streams
@@ -580,12 +582,10 @@ after the design was complete. Where a case is still open the row says why.
        internal error.
      - ``unit_blkmgr_directed`` (a host stream is granted the whole reserve
        after the fatal error, and waits at the reserve without the fix) and
-       ``small.edge_axi_fatal_full``. On seed 2 it passes: 182 commands in
-       flight at the fatal error all complete within 47,000 cycles, 114 of
-       them with internal error, the free count ends at 0 and no write
-       handle is held. Seed 1 completes all 250 in the same way (182 with
-       internal error) but fails its own check that a write was still
-       queued at the port (listed in the known issues).
+       ``small.edge_axi_fatal_full.1`` (every command accepted before the
+       fatal error completes, with status ok or internal error, and no
+       write handle is held. On the design before the change 99 accepted
+       writes had no completion 400,000 cycles later).
    * - SF1
      - A block fails on word line 1 of plane 0 (small test build). The
        allocator has written only entries 0 to 23 of that plane's summary
@@ -637,8 +637,7 @@ after the design was complete. Where a case is still open the row says why.
      - ``regs_counters`` (every balance sample read LO, then HI, within
        the model's bounds) and ``credit_whole_read`` (no LO-then-HI read
        outside the 32-bit range of a balance in 1,600 reads with 40 sign
-       changes). The latter stays listed because its balance still falls
-       below -V (see "Pacing edges" in the known issues).
+       changes).
    * - AX2
      - /D: a program fails after the fatal AXI error while no superblock is
        free. Its units are re-issued through the GC stream, which waits for
@@ -699,12 +698,6 @@ after the design was complete. Where a case is still open the row says why.
        model, never below -V, no host unit charged to a negative balance),
        the assertions ``gc_credit_host_paced`` and ``gc_credit_floor`` in
        every top-level test, and ``pacing_floor``.
-       is retired), ``unit_gc_directed`` (a scrub offered under the hold
-       is not taken until the hold ends) and ``c.mapc_quiesce_fail.1``
-       (nine map program fails, two of them after the quiesce request.
-       Every failed block is retired when ``CMD.QUIESCE`` clears, and
-       ``STATUS`` reads 0xD with no flash read or program for 20,000
-       cycles).
    * - Q3
      - /C: a map program fails on a block whose scrub has started, for
        example die 1 of a map superblock on plane 0 at word line 0 and then

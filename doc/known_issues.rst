@@ -128,6 +128,13 @@ Failing tests and missed targets
        victim, the pacing cleared, 9 kind 6 records and 1 kind 8 record).
        The test has to check the map without a quiesce, through the
        ``MAP_*`` window, which has not been written yet.
+   * - /C quiesce with a failed block in hand (no top-level case)
+     - A map program that fails shortly before a quiesce, with the failed
+       block still waiting for its quiet step when the rest of the block is
+       idle, is the case of design review row Q2. Its mend is checked by
+       the error handler and GC unit benches only. ``c.mapc_quiesce_fail.1``
+       and ``.2`` pass, but they pass as well with the quiesced-state change
+       taken out, so no top-level test reaches the case.
    * - ``small.err_fail_retire_state.1``
      - The test fails its own check that GC found the failed block's
        summary unreadable before the block was retired, so the state of

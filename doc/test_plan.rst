@@ -1056,7 +1056,9 @@ describes, except where the table says otherwise.
        clears, ``STATUS`` must stay 0xD with no flash read or program and no
        host command. Seed 2 fails only the map program placed during the
        quiesce. On the design before the change neither seed reached its
-       quiesce check, because the traffic stopped first.
+       quiesce check, because the traffic stopped first. With that stop
+       mended and the quiesced-state change taken out both seeds pass, so
+       the test does not show a scrub that starts after a quiesce.
    * - ``scrub_map_range``
      - small
      - Owned handles offered with stale contents (``+owned_stale``), and a
