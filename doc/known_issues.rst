@@ -302,11 +302,11 @@ Failing tests and missed targets
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
-       clean clone with an empty HOME, took 1,022 seconds on 8 cores: lint
-       39, tests 656 (with elab beside them, 124) and planted faults 322.
-       The longest runs were ``perf.latency_gc.1`` (239 s),
-       ``small.gc_slow_reads.1`` (188 s) and ``c.gc_overwrite_relocating.1``
-       (151 s).
+       clean clone with an empty HOME, took 1,075 seconds on 8 cores: lint
+       48, tests 781 (with elab beside them, 162) and planted faults 244.
+       The longest runs were ``perf.latency_gc.1`` (341 s),
+       ``small.gc_slow_reads.1`` (257 s) and ``c.gc_overwrite_relocating.1``
+       (169 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path), and by the design's
