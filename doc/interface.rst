@@ -1177,9 +1177,9 @@ operation of its own. Bits not listed read 0.
      - RO
      - 0
      - Oldest record: [3:0] kind (1 program fail, 2 erase fail, 3 lost GC
-       read, 4 summary lost, 5 uncorrectable host read, 6 map DRAM read
-       error, 7 map DRAM write error, 8 map DRAM fatal error), [15:8] die,
-       [23:16] planes
+       read, 5 uncorrectable host read, 6 map DRAM read error, 7 map DRAM
+       write error, 8 map DRAM fatal error, other values reserved), [15:8]
+       die, [23:16] planes
      - Reads 0 while the log is empty
    * - 0x10C
      - ``ERRLOG_BLOCK``
@@ -1434,13 +1434,6 @@ only when data it reads is gone.
        whose spare is unreadable too is found by a sweep of the map and its
        entry swapped to lost.
      - Kind 3 for each entry swapped to lost
-   * - Failed block without its summary handle on a failed plane (a
-       summary program of the block that failed itself released the handle
-       at the end of its re-issue)
-     - The block is retired without a scrub of that plane, so units on its
-       earlier word lines are not moved.
-     - Kind 4, with die, the failed planes without a summary handle,
-       superblock and the summary page
 
 A superblock with a failed block that is still being handled is not
 reported closed, so GC never takes it as a victim before every such block

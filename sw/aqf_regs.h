@@ -176,7 +176,6 @@
 #define AQF_ERR_PROGRAM_FAIL        1
 #define AQF_ERR_ERASE_FAIL          2
 #define AQF_ERR_GC_LOST             3
-#define AQF_ERR_SUMMARY_LOST        4
 #define AQF_ERR_HOST_UNCORRECTABLE  5
 #define AQF_ERR_MAP_READ            6
 #define AQF_ERR_MAP_WRITE           7

@@ -142,13 +142,13 @@ function automatic void regs_fields(output string names[$], output int shifts[$]
            "TBL.VALID_COUNT", "TBL.ERASE_COUNT", "TBL.RETIRED", "TBL.STATE", "SB.FREE",
            "SB.OPEN", "SB.CLOSED", "SB.VICTIM", "SB.ERASING", "SB.RETIRED",
            "DIR.ENTRIES_PER_PAGE", "ERR.PROGRAM_FAIL", "ERR.ERASE_FAIL", "ERR.GC_LOST",
-           "ERR.SUMMARY_LOST", "ERR.HOST_UNCORRECTABLE", "ERR.MAP_READ", "ERR.MAP_WRITE",
+           "ERR.HOST_UNCORRECTABLE", "ERR.MAP_READ", "ERR.MAP_WRITE",
            "ERRLOG_COUNT.COUNT", "ERRLOG_POP.POP", "IRQ.FORMAT_DONE", "IRQ.QUIESCE_DONE",
            "IRQ.ERASE_REFUSED", "IRQ.ERROR_LOGGED", "ERR.MAP_FATAL", "IRQ.FATAL",
            "AXI_RETRY_LIMIT.LIMIT", "AXI_RETRY_LIMIT.RESET"};
   shifts = {0, 8, 16, 24, 0, 16, 0, StatusReady, StatusFormatBusy, StatusQuiesced,
             StatusHostOpen, 4, 0, 16, 0, 1, 2, 31, 30, 31, 31, 0, 8, 16, 0, 16, 0, 0, 0, 0, 0,
-            0, 0, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 2, 3,
+            0, 0, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 2, 3,
             0, 4, 0, 0};
   masks = {32'hFF, 32'hFF00, 32'hFF_0000, 32'h100_0000, 32'hFFFF, 32'hFFFF_0000, 32'hFF,
            32'h1 << StatusReady, 32'h1 << StatusFormatBusy, 32'h1 << StatusQuiesced,
@@ -156,7 +156,7 @@ function automatic void regs_fields(output string names[$], output int shifts[$]
            RegsGo, 32'h4000_0000, RegsGo, RegsGo, 32'hF, 32'hFF00, 32'hFF_0000, 32'hFFFF,
            32'hFFFF_0000, aqf_pkg::MapUnmapped, aqf_pkg::MapLost, 32'h4151_4601, 32'd16,
            32'd16, 32'h1, 32'h3, 32'h1C, 32'd0, 32'd1, 32'd2, 32'd3, 32'd0, 32'd1, 32'd2, 32'd3,
-           32'd4, 32'd5, 32'd4096, 32'd1, 32'd2, 32'd3, 32'd4, 32'd5, 32'd6, 32'd7, 32'h1F, 32'h1,
+           32'd4, 32'd5, 32'd4096, 32'd1, 32'd2, 32'd3, 32'd5, 32'd6, 32'd7, 32'h1F, 32'h1,
            32'h1, 32'h2, 32'h4, 32'h8, 32'd8, 32'h10, 32'hFF, 32'd8};
 endfunction
 
