@@ -287,6 +287,190 @@ task automatic test_err_summary_behind_fail();
   err_finish(aqf_pkg::LogicalUnits);
 endtask
 
+// The die's summary program failing itself behind a failed data word line
+//
+// As in err_summary_behind_fail, the last data word line of die +fail_die
+// is held at its end with a fail armed on plane 1, and the die's summary
+// program of that superblock is placed behind it. That summary program is
+// made to fail on plane 0 only, so it fails itself while the data fail on
+// plane 1 still waits for its takeover. Both blocks must then be scrubbed
+// and retired, each logged once as a program fail and neither as a block
+// without its summary handles, and no live LPN may map into them.
+localparam int SettleSummaryPolls = 5000;
+
+function automatic int settle_find_record(int kind, int die, int planes, int superblock,
+                                          int page);
+  foreach (err_records[i])
+    if (err_records[i].kind == kind && err_records[i].die == die &&
+        err_records[i].planes == planes && err_records[i].block == superblock &&
+        err_records[i].page == page)
+      return i;
+  return -1;
+endfunction
+
+function automatic void settle_no_summary_lost(int first);
+  for (int i = first; i < err_records.size(); i++)
+    if (err_records[i].kind == aqf_pkg::ErrSummaryLost)
+      error($sformatf("summary lost record for die %0d planes %b superblock %0d page %0d",
+                      err_records[i].die, err_records[i].planes, err_records[i].block,
+                      err_records[i].page));
+endfunction
+
+task automatic test_err_summary_fails_itself();
+  err_op_t hit;
+  err_op_t summary = null;
+  longint unsigned on_data[$];
+  longint unsigned on_summary[$];
+  longint next_write = 0;
+  longint fail_first;
+  longint write_last;
+  longint retired_at = -1;
+  aqf_pkg::block_mask_t data_bit;
+  aqf_pkg::block_mask_t summary_bit;
+  aqf_pkg::block_mask_t retired;
+  aqf_pkg::plane_mask_t data_planes = aqf_pkg::plane_mask_t'(2'b10);
+  aqf_pkg::plane_mask_t summary_planes = aqf_pkg::plane_mask_t'(2'b01);
+  int fail_die = aqf_pkg::Dies - 1;
+  int wordline = aqf_pkg::Wordlines - 1;
+  int data_page = wordline * aqf_pkg::PagesPerWordline;
+  int summary_tprog = 40;
+  int normal_tprog = aqf_tb_pkg::flash.t_program;
+  int superblock;
+  int left_data;
+  int left_summary;
+  int polls = 0;
+  int checked;
+  bit reached = 1'b1;
+
+  void'($value$plusargs("fail_die=%d", fail_die));
+  void'($value$plusargs("summary_tprog=%d", summary_tprog));
+  data_bit = aqf_pkg::block_mask_t'(data_planes) << (fail_die * aqf_pkg::Planes);
+  summary_bit = aqf_pkg::block_mask_t'(summary_planes) << (fail_die * aqf_pkg::Planes);
+  fail_first = longint'((wordline * aqf_pkg::Dies + fail_die) * aqf_pkg::UnitsPerProgram);
+  write_last = longint'(aqf_pkg::Wordlines * aqf_pkg::Dies * aqf_pkg::UnitsPerProgram - 1);
+
+  err_start();
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, SettleLongPad);
+
+  // Last data word line held with its plane 1 fail, summary fail armed
+  fork
+    settle_arm_held_fail(fail_die, data_page, data_planes, fail_first,
+                         fail_first + aqf_pkg::UnitsPerProgram, hit);
+    settle_write_serial(next_write, write_last);
+  join
+  superblock = hit.block;
+  aqf_tb_pkg::flash.inject_program_fail(fail_die, superblock, aqf_pkg::SummaryPage,
+                                        summary_planes);
+  wait_cycles(SettleQueueMargin);
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, aqf_pkg::DefaultPadTimeout);
+  err_live_on_block(fail_die, 1, superblock, on_data);
+  err_live_on_block(fail_die, 0, superblock, on_summary);
+  $display("summary_fails_itself: page %0d of die %0d held in superblock %0d, LPNs 0 to %0d written, %0d live units on plane 1 and %0d on plane 0",
+           data_page, fail_die, superblock, next_write - 1, on_data.size(), on_summary.size());
+  if (on_data.size() == 0) error("case not reached: no live unit on the block of the data fail");
+  settle_evict_map(write_last);
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    err_op_t op = aqf_tb_pkg::flash.log[i];
+    if (op.op == aqf_pkg::FlashProgram && op.die == fail_die && op.block == superblock &&
+        op.page == aqf_pkg::SummaryPage)
+      error($sformatf("summary program of die %0d issued at cycle %0d, while the die was busy",
+                      fail_die, op.issue_cycle));
+  end
+
+  // Release with a short program time and traffic, then the summary program
+  aqf_tb_pkg::flash.set_timing(aqf_tb_pkg::flash.t_read, summary_tprog,
+                               aqf_tb_pkg::flash.t_erase, aqf_tb_pkg::flash.t_suspend,
+                               aqf_tb_pkg::flash.t_transfer);
+`ifndef AQF_VARIANT_C
+  dram.stall_percent = 50;
+`endif
+  err_traffic_start(SettleTrafficBase, SettleTrafficSpan, 20);
+  hit.hold_end = 1'b0;
+  err_wait_complete(hit);
+  while (summary == null && polls < SettleSummaryPolls) begin
+    wait_cycles(10);
+    polls++;
+    foreach (aqf_tb_pkg::flash.log[i]) begin
+      err_op_t op = aqf_tb_pkg::flash.log[i];
+      if (op.op == aqf_pkg::FlashProgram && op.die == fail_die && op.block == superblock &&
+          op.page == aqf_pkg::SummaryPage && summary == null)
+        summary = op;
+    end
+  end
+  if (summary != null) begin
+    err_wait_complete(summary);
+    err_retired(superblock, retired);
+  end
+  aqf_tb_pkg::flash.set_timing(aqf_tb_pkg::flash.t_read, normal_tprog,
+                               aqf_tb_pkg::flash.t_erase, aqf_tb_pkg::flash.t_suspend,
+                               aqf_tb_pkg::flash.t_transfer);
+`ifndef AQF_VARIANT_C
+  dram.stall_percent = 0;
+`endif
+
+  // Both fails where they were aimed, the summary one ahead of the retirement
+  $display("summary_fails_itself: data program planes %b ended %s on planes %b at cycle %0d",
+           hit.planes, hit.status.name(), hit.fail_planes, hit.complete_cycle);
+  if (hit.status != aqf_pkg::FlashProgramFail || hit.fail_planes != data_planes) begin
+    error($sformatf("case not reached: the data program of page %0d ended %s on planes %b",
+                    data_page, hit.status.name(), hit.fail_planes));
+    reached = 1'b0;
+  end
+  if (summary == null) begin
+    error("case not reached: the die's summary program never issued");
+    finish_test();
+  end
+  $display("summary_fails_itself: summary program planes %b issued at %0d, ended %s on planes %b at %0d, retired bitmap %b read at %0d",
+           summary.planes, summary.issue_cycle, summary.status.name(), summary.fail_planes,
+           summary.complete_cycle, retired, cycle);
+  if (summary.status != aqf_pkg::FlashProgramFail || summary.fail_planes != summary_planes ||
+      summary.planes != (data_planes | summary_planes)) begin
+    error("case not reached: the summary program did not fail on plane 0 alone with plane 1 placed");
+    reached = 1'b0;
+  end
+  if ((retired & data_bit) != '0) begin
+    error("case not reached: the block of the data fail read retired before the summary fail was seen completed");
+    reached = 1'b0;
+  end
+  if (!reached) finish_test();
+
+  // Both blocks retired with no live unit left in them
+  for (int n = 0; n < SettleRetirePolls && retired_at < 0; n++) begin
+    err_retired(superblock, retired);
+    if ((retired & (data_bit | summary_bit)) == (data_bit | summary_bit)) retired_at = cycle;
+    else wait_cycles(500);
+  end
+  if (retired_at < 0)
+    error($sformatf("superblock %0d retired bitmap %b, blocks of die %0d planes 0 and 1 expected",
+                    superblock, retired, fail_die));
+  settle_count_on_block(fail_die, 1, superblock, on_data, left_data);
+  settle_count_on_block(fail_die, 0, superblock, on_summary, left_summary);
+  $display("summary_fails_itself: retired bitmap %b by cycle %0d, live LPNs still mapped into plane 1 %0d of %0d, plane 0 %0d of %0d",
+           retired, retired_at, left_data, on_data.size(), left_summary, on_summary.size());
+  err_traffic_end();
+
+  // Log records of both fails and none for a missing summary
+  err_read_log();
+  if (settle_find_record(aqf_pkg::ErrProgramFail, fail_die, int'(data_planes), superblock,
+                         data_page) < 0)
+    error($sformatf("no program fail record for die %0d planes %b superblock %0d page %0d",
+                    fail_die, data_planes, superblock, data_page));
+  if (settle_find_record(aqf_pkg::ErrProgramFail, fail_die, int'(summary_planes), superblock,
+                         aqf_pkg::SummaryPage) < 0)
+    error($sformatf("no program fail record for die %0d planes %b superblock %0d page %0d",
+                    fail_die, summary_planes, superblock, aqf_pkg::SummaryPage));
+  settle_no_summary_lost(0);
+  checked = err_records.size();
+
+  // Every written LPN reads back, then the invariants
+  err_send(aqf_pkg::HostFlush, 0, 1);
+  err_wait_mine();
+  for (longint lpn = 0; lpn <= write_last; lpn += 32) err_send(aqf_pkg::HostRead, lpn, 32);
+  err_wait_mine();
+  err_finish(aqf_pkg::LogicalUnits);
+  settle_no_summary_lost(checked);
+endtask
+
 `ifndef AQF_VARIANT_C
 
 // Completions by tag, without the reference model, because writes may end

@@ -5,6 +5,7 @@ task automatic run_settle_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "err_summary_behind_fail": test_err_summary_behind_fail();
+    "err_summary_fails_itself": test_err_summary_fails_itself();
 `ifndef AQF_VARIANT_C
     "edge_axi_fatal_full": test_edge_axi_fatal_full();
     "edge_axi_fatal_fail": test_edge_axi_fatal_fail();

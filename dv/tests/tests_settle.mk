@@ -7,12 +7,14 @@
 
 SETTLE_TESTS_SMALL := \
   err_summary_behind_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
+  err_summary_fails_itself:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
   edge_axi_fatal_full:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+handles=16384 \
   edge_axi_fatal_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+handles=16384 \
   quiesce_map_window:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000
 
 SETTLE_TESTS_C := \
   err_summary_behind_fail:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000 \
+  err_summary_fails_itself:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000 \
   mapc_quiesce_fail:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
   mapc_quiesce_fail:2:+max_cycles=8000000,+quiet,+map_fail_max=0
 
