@@ -312,8 +312,8 @@ function automatic void settle_no_summary_lost(int first);
   for (int i = first; i < err_records.size(); i++)
     if (err_records[i].kind == aqf_pkg::ErrSummaryLost)
       error($sformatf("summary lost record for die %0d planes %b superblock %0d page %0d",
-                      err_records[i].die, err_records[i].planes, err_records[i].block,
-                      err_records[i].page));
+                      err_records[i].die, aqf_pkg::plane_mask_t'(err_records[i].planes),
+                      err_records[i].block, err_records[i].page));
 endfunction
 
 task automatic test_err_summary_fails_itself();
