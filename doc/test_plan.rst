@@ -1029,6 +1029,17 @@ describes, except where the table says otherwise.
        program is queued behind it and passes before the takeover. No live
        LPN may map into the block once it reads retired, GC must then erase
        the superblock, and the invariants must hold.
+   * - ``err_summary_fails_itself``
+     - small, /C
+     - As ``err_summary_behind_fail``, but the last data word line of die 3
+       (page 12) fails on plane 1 and the die's summary program (page 15)
+       fails on plane 0. The summary fail must complete while the plane 1
+       block still reads unretired, else the test reports its case not
+       reached. Both blocks must then read retired, both fails must be
+       logged as kind 1 with their die, planes, superblock and page, no
+       kind 4 record may be logged, no live LPN may map into either block,
+       every written LPN must read back and the invariants must hold. The
+       test fails on the current design (see the known issues).
    * - ``edge_axi_fatal_full``
      - small
      - Drive filled to three quarters with GC collecting, 250 writes of 32
