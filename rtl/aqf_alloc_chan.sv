@@ -89,6 +89,7 @@ module aqf_alloc_chan
     output name_view_t                         view_o            [PendingSlots],
     output logic                               park_valid_o,
     output name_view_t                         park_view_o,
+    output logic                               park_held_o,
     input  logic                               mark_i,
     input  logic            [PendingSlots-1:0] mark_slots_i,
     input  plane_mask_t                        mark_planes_i     [PendingSlots],
@@ -111,6 +112,8 @@ module aqf_alloc_chan
     input  logic            re_take_i,
     input  pool_slot_t      re_pool_i,
     output pool_slot_t      re_pool_o,
+    output logic            re_park_o,
+    input  logic            re_park_i,
     output slot_hdr_t       re_hdr_o,
     output plane_mask_t     re_fail_o,
     input  logic            re_rd_valid_i,
@@ -180,6 +183,8 @@ module aqf_alloc_chan
   logic                          take_wait_q       [PoolSlots];
   // Summary program held for a later takeover, with its name given back
   logic                          park_q            [PoolSlots];
+  // Failed summary program shown to a later takeover, with its name kept
+  logic                          fail_park_q       [PoolSlots];
   // Failed planes of each stream and die's latest failed superblock whose
   // takeover has not marked yet
   superblock_t                   fail_sb_q         [  Streams] [DiesPerChannel];
@@ -287,6 +292,13 @@ module aqf_alloc_chan
   // in its slot instead, and the takeover reads it as if it were still
   // outstanding. Its name goes back at once, because the re-issue that runs
   // ahead of that takeover may need every name of the die.
+  //
+  // A summary program that fails itself on other planes in that window keeps
+  // its name for its own re-issue, and is flagged so that the takeover still
+  // sees it beside the names. If its re-issue ends before that takeover has
+  // marked it, which happens when the error handler handed the first fail
+  // back, the slot is parked at the re-issue end instead of being freed.
+
   // Only the summary flag, stream, die, superblock and planes of the header
   // are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,11 +311,20 @@ module aqf_alloc_chan
   logic park_cpl;
   logic park_cpl_fire;
   logic park_fin;
+  logic fail_park_cpl;
 
-  assign park_cpl      = park_needed(cpl_hdr_q, taken_q[cpl_pool_i]) && !take_wait_q[cpl_pool_i];
+  assign park_cpl = park_needed(cpl_hdr_q, taken_q[cpl_pool_i]) && !take_wait_q[cpl_pool_i];
   assign park_cpl_fire = cpl_fire_i && cpl_ok_i && park_cpl;
-  assign finish_park_o = park_needed(hdr_q[finish_pool_i], taken_q[finish_pool_i]);
-  assign park_fin      = park_i && !park_q[finish_pool_i];
+  assign fail_park_cpl = cpl_fire_i && !cpl_ok_i && park_needed(
+      cpl_hdr_q, taken_q[cpl_pool_i] | cpl_fail_i
+  );
+  assign finish_park_o = park_needed(
+      hdr_q[finish_pool_i], taken_q[finish_pool_i] | fail_planes_q[finish_pool_i]
+  );
+  assign park_fin = park_i && !park_q[finish_pool_i];
+  assign re_park_o = fail_park_q[re_pool_i] && park_needed(
+      hdr_q[re_pool_i], taken_q[re_pool_i] | fail_planes_q[re_pool_i]
+  );
 
   // Slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,6 +352,7 @@ module aqf_alloc_chan
         hidden_q[k]      <= '0;
         take_wait_q[k]   <= 1'b0;
         park_q[k]        <= 1'b0;
+        fail_park_q[k]   <= 1'b0;
       end
     end else begin
       busy_q <= busy_d;
@@ -347,6 +369,7 @@ module aqf_alloc_chan
         took_q[pick_q] <= '0;
         hidden_q[pick_q] <= '0;
         park_q[pick_q] <= 1'b0;
+        fail_park_q[pick_q] <= 1'b0;
         hdr_q[pick_q] <= '{
             superblock: alloc_superblock_i,
             die: alloc_die_i,
@@ -406,9 +429,17 @@ module aqf_alloc_chan
         name_busy_q[hdr_q[finish_pool_i].stream][hdr_q[finish_pool_i].die][
             hdr_q[finish_pool_i].name] <= 1'b0;
       end
+      if (fail_park_cpl) begin
+        fail_park_q[cpl_pool_i] <= 1'b1;
+      end
+      if (re_park_i) begin
+        park_q[re_pool_i] <= 1'b1;
+        name_busy_q[hdr_q[re_pool_i].stream][hdr_q[re_pool_i].die][hdr_q[re_pool_i].name] <= 1'b0;
+      end
       if (fin_valid_i) begin
         live_q[fin_pool_i]        <= 1'b0;
         fail_planes_q[fin_pool_i] <= '0;
+        fail_park_q[fin_pool_i]   <= 1'b0;
       end
 
       // Takeover marks
@@ -589,9 +620,10 @@ module aqf_alloc_chan
         };
   end
 
-  // Parked slot of the takeover's stream, die and superblock. A summary
-  // program is the only one of its superblock on a die, so at most one
-  // matches.
+  // Parked or flagged slot of the takeover's stream, die and superblock. A
+  // summary program is the only one of its superblock on a die, so at most
+  // one matches. The failed planes of a flagged slot are its own re-issue's,
+  // so they count as taken here.
   logic       park_found;
   pool_slot_t park_pick;
 
@@ -599,7 +631,7 @@ module aqf_alloc_chan
     park_found = 1'b0;
     park_pick  = '0;
     for (int k = PoolSlots - 1; k >= 0; k--) begin
-      if (park_q[k] && live_q[k] && (hdr_q[k].stream == view_stream_i) &&
+      if ((park_q[k] || fail_park_q[k]) && live_q[k] && (hdr_q[k].stream == view_stream_i) &&
           (hdr_q[k].die == view_die_i) && (hdr_q[k].superblock == view_superblock_i)) begin
         park_found = 1'b1;
         park_pick  = pool_slot_t'(k);
@@ -608,6 +640,7 @@ module aqf_alloc_chan
   end
 
   assign park_valid_o = park_found;
+  assign park_held_o = park_q[park_pick];
   assign park_view_o = '{
           out: 1'b0,
           full: 1'b1,
@@ -616,7 +649,7 @@ module aqf_alloc_chan
           page: hdr_q[park_pick].page,
           summary: hdr_q[park_pick].summary,
           planes: hdr_q[park_pick].planes,
-          taken: taken_q[park_pick]
+          taken: taken_q[park_pick] | fail_planes_q[park_pick]
       };
 
   assign check_failed_o = name_busy_q[check_stream_i][check_die_i][check_slot_i] &&
@@ -635,12 +668,12 @@ module aqf_alloc_chan
 
   // Release job of a finished slot. It keeps the handles of its failed and
   // taken-over planes, because they now belong to the re-issued units or the
-  // scrub.
+  // scrub. A slot parked at its re-issue end still holds its failed planes.
   assign fin_job = '{
           slot: fin_pool_i,
           count: hdr_q[fin_pool_i].count,
           planes: hdr_q[fin_pool_i].planes,
-          skip: fin_skip_i | taken_q[fin_pool_i],
+          skip: fin_skip_i | taken_q[fin_pool_i] | fail_planes_q[fin_pool_i],
           map: (hdr_q[fin_pool_i].stream == stream_t'(StreamMap)) && !hdr_q[fin_pool_i].summary
       };
 
@@ -749,6 +782,9 @@ module aqf_alloc_chan
               rst_ni)
   `AQF_ASSERT(chan_park_fin, (fin_valid_i && park_q[fin_pool_i]) |-> take_wait_q[fin_pool_i],
               clk_i, rst_ni)
+  `AQF_ASSERT(chan_park_reissue, re_park_i |-> (fail_park_q[re_pool_i] && live_q[re_pool_i]),
+              clk_i, rst_ni)
+  `AQF_ASSERT(chan_fail_park_summary, fail_park_cpl |-> cpl_hdr_q.summary, clk_i, rst_ni)
   // A fail waits in its slot only while the slot is failed and held
   `AQF_ASSERT(chan_owed_take, owed_take_i |-> (owed_valid_q && owed_q[owed_pool_q]), clk_i, rst_ni)
   `AQF_ASSERT(chan_owed_failed,

@@ -177,6 +177,9 @@ module aqf_alloc_pend
   name_view_t                         view_c              [    Channels] [PendingSlots];
   logic            [    Channels-1:0] park_valid_c;
   name_view_t                         park_view_c         [    Channels];
+  logic            [    Channels-1:0] park_held_c;
+  logic            [    Channels-1:0] re_park_c;
+  logic                               re_park;
   logic            [    Channels-1:0] finish_park_c;
   pool_slot_t                         re_pool_c           [    Channels];
   slot_hdr_t                          re_hdr_c            [    Channels];
@@ -279,6 +282,10 @@ module aqf_alloc_pend
     assign room_o[s]       = room_c[channel];
   end
 
+  // A failed summary program that a waiting takeover still needs is parked
+  // at its re-issue end instead of finished
+  assign re_park = re_finish && re_park_c[re_channel];
+
   // Completion stage, slot finish and the durable count
   aqf_alloc_finish u_finish (
       .clk_i(clk_i),
@@ -304,7 +311,7 @@ module aqf_alloc_pend
       .cpl_slot_o(cpl_slot),
       .cpl_fail_o(cpl_fail),
       .cpl_hdr_o(cpl_hdr),
-      .re_finish_i(re_finish),
+      .re_finish_i(re_finish && !re_park),
       .re_finish_ok_o(re_finish_ok),
       .re_channel_i(re_channel),
       .re_pool_i(re_pool),
@@ -523,6 +530,7 @@ module aqf_alloc_pend
       .view_i              (view_c),
       .park_valid_i        (park_valid_c),
       .park_view_i         (park_view_c),
+      .park_held_i         (park_held_c),
       .mark_o              (tk_mark),
       .mark_slots_o        (tk_mark_slots),
       .mark_planes_o       (tk_mark_planes),
@@ -633,6 +641,7 @@ module aqf_alloc_pend
         .view_o            (view_c[c]),
         .park_valid_o      (park_valid_c[c]),
         .park_view_o       (park_view_c[c]),
+        .park_held_o       (park_held_c[c]),
         .mark_i            (tk_mark && (tk_channel == channel_t'(c))),
         .mark_slots_i      (tk_mark_slots),
         .mark_planes_i     (tk_mark_planes),
@@ -653,6 +662,8 @@ module aqf_alloc_pend
         .re_take_i         (re_take),
         .re_pool_i         (re_pool),
         .re_pool_o         (re_pool_c[c]),
+        .re_park_o         (re_park_c[c]),
+        .re_park_i         (re_park && (re_channel == channel_t'(c))),
         .re_hdr_o          (re_hdr_c[c]),
         .re_fail_o         (re_fail_c[c]),
         .re_rd_valid_i     (re_rd_valid && (re_channel == channel_t'(c))),

@@ -8,7 +8,9 @@
 // lookups have drained, so their units stay visible until then. A summary
 // program that completed before its takeover came is parked in its slice
 // without a name, and the takeover of its superblock marks and reads it as
-// one more entry after the names.
+// one more entry after the names. A summary program that failed itself in
+// that window is shown in the same entry, but its completion is not held
+// here, because its own re-issue finishes it.
 
 `include "aqf_assert.svh"
 
@@ -37,6 +39,7 @@ module aqf_alloc_take
     input  name_view_t  name_i           [PendingSlots],
     input  logic        park_valid_i,
     input  name_view_t  park_i,
+    input  logic        park_held_i,
     // No marking in a cycle with a program completion
     input  logic        cpl_fire_i,
 
@@ -246,7 +249,7 @@ module aqf_alloc_take
             marked_q     <= mark;
             read_q       <= '0;
             // A parked slot has completed and is held already
-            seen_q       <= mark & (Entries'(1) << ParkEntry);
+            seen_q       <= park_held_i ? (mark & (Entries'(1) << ParkEntry)) : '0;
             summary_q    <= 1'b0;
             job_q        <= 1'b0;
             for (int unsigned k = 0; k < Entries; k++) begin

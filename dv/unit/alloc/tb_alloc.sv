@@ -95,6 +95,7 @@ module tb_alloc;
   logic take_done_valid, take_done_ready;
   logic take_summary;
   handle_t take_handles[Planes][SummaryHandles];
+  handle_t reissue_handles[Planes][SummaryHandles];
   logic drain_flip, drain_done;
   stream_t query_stream;
   die_t query_die;
@@ -199,7 +200,7 @@ module tb_alloc;
       .clear_table_ok_o   (),
       .clear_handles_o    (),
       .clear_extent_o     (),
-      .reissue_handles_o  (),
+      .reissue_handles_o  (reissue_handles),
       .query_busy_o       (query_busy),
       /* verilator lint_on PINCONNECTEMPTY */
       .clear_valid_i      (1'b0),
@@ -367,6 +368,11 @@ module tb_alloc;
     superblock_t sb;
     plane_mask_t planes;
     handle_t units[$];
+    // A failed summary program hands its handles on the failed planes back
+    // with the re-issue end
+    bit summary;
+    handle_t handles[Planes][SummaryHandles];
+    longint unsigned at;
   } fail_rec_t;
 
   // Takeovers: the block, the edge of the mark, the units swapped and the
@@ -528,6 +534,16 @@ module tb_alloc;
   bit port_write_at[longint unsigned];
   bit port_three_at[longint unsigned];
   longint unsigned port_lookups;
+
+  // Summary fail test: a data program on the last word line of a block fails
+  // on one plane, the block's summary program then fails on another plane
+  // before the takeover of the first fail marks, and that takeover waits
+  // until the summary program has completed
+  bit sumfail_test;
+  int unsigned sumfail_blocks;
+  int unsigned sumfail_hits;
+  bit take_pending;
+  int unsigned take_hold;
 
   // Completion test: completions presented back to back across channels,
   // a re-issue started while a takeover of another channel runs, the GC
@@ -1079,7 +1095,12 @@ module tb_alloc;
       return;
     end
     progs[id].taken = tp;
-    progs[id].early = '0;
+    // A summary program that fails while an earlier fail of its block waits
+    // for its takeover still owes that takeover its other planes. Their
+    // summary handles must stay unreleased for the scrub, as must those of
+    // its own failed planes, which go back with its re-issue end.
+    progs[id].early = progs[id].summary ? (early_planes(progs[id]) & ~tp & ~planes) : '0;
+    if (progs[id].early != '0) sumfail_hits++;
     early_q.push_back('{stream: progs[id].stream, die: progs[id].die, sb: progs[id].sb,
                         planes: planes, at: cycle});
     rec.stream = progs[id].stream;
@@ -1087,9 +1108,20 @@ module tb_alloc;
     rec.slot = progs[id].base.slot;
     rec.sb = progs[id].sb;
     rec.planes = planes;
+    rec.summary = progs[id].summary;
+    rec.at = cycle;
     foreach (progs[id].handles[i]) begin
       handle_t h = progs[id].handles[i];
       pua_t pua = layout(progs[id].sb, progs[id].die, progs[id].page, progs[id].planes, i);
+      if (progs[id].summary) begin
+        if ((i % 4) < SummaryHandles) rec.handles[pua.plane][i%4] = h;
+        if (h == PadHandle || !unit_db.exists(h)) continue;
+        if (!planes[pua.plane] && !progs[id].early[pua.plane]) begin
+          unit_db[h].passed = 1;
+          unit_db[h].passed_at = cycle;
+        end
+        continue;
+      end
       if (h == PadHandle || !unit_db.exists(h)) continue;
       if (tp[pua.plane]) begin
         unit_db[h].reissued = 1;
@@ -1446,6 +1478,16 @@ module tb_alloc;
         if (cpl_test) cpl_choose(pick);
         else pick = $urandom % done_q.size();
         id = (pick >= 0) ? done_q[pick] : -1;
+        // In the summary fail test a summary program completes after every
+        // data program of its block
+        if (id >= 0 && sumfail_test && progs[id].summary) begin
+          foreach (progs[i]) begin
+            if (i != id && !progs[i].summary && progs[i].stream == progs[id].stream &&
+                progs[i].die == progs[id].die && progs[i].sb == progs[id].sb)
+              id = -1;
+            if (id < 0) break;
+          end
+        end
         if (id >= 0 && progs[id].ready_at <= cycle && !hold_mask[die_channel(progs[id].die)]) begin
           done_q.delete(pick);
           cpl_pending = 1;
@@ -1475,6 +1517,33 @@ module tb_alloc;
             end
             prog_cpl.status <= FlashProgramFail;
             prog_cpl.fail_planes <= bad;
+          end
+          // Summary fail test: the lowest good plane of a program on the last
+          // word line fails, and then the highest good plane of the block's
+          // summary program, which stays off the planes that wait
+          if (sumfail_test && !progs[id].summary &&
+              progs[id].page == (Wordlines - 1) * PagesPerWordline &&
+              good_count(progs[id].planes) > 1 && sumfail_blocks < 8) begin
+            if (chance(50)) begin
+              automatic plane_mask_t bad = '0;
+              for (int p = Planes - 1; p >= 0; p--) begin
+                if (progs[id].planes[p]) bad = plane_mask_t'(1) << p;
+              end
+              sumfail_blocks++;
+              prog_cpl.status <= FlashProgramFail;
+              prog_cpl.fail_planes <= bad;
+            end
+          end
+          if (sumfail_test && progs[id].summary && early_planes(progs[id]) != '0) begin
+            automatic plane_mask_t wait_planes = early_planes(progs[id]);
+            automatic plane_mask_t bad = '0;
+            for (int p = 0; p < Planes; p++) begin
+              if (progs[id].planes[p] && !wait_planes[p]) bad = plane_mask_t'(1) << p;
+            end
+            if (bad != '0) begin
+              prog_cpl.status <= FlashProgramFail;
+              prog_cpl.fail_planes <= bad;
+            end
           end
         end
       end
@@ -1709,6 +1778,15 @@ module tb_alloc;
       if (reissue_done_valid && reissue_done_ready) begin
         sb_passed[reissue_cur.sb]++;
         reissue_ended = 1;
+        if (reissue_cur.summary) begin
+          for (int p = 0; p < Planes; p++) begin
+            for (int k = 0; k < SummaryHandles; k++) begin
+              if (reissue_cur.planes[p] && reissue_handles[p][k] != reissue_cur.handles[p][k])
+                fail($sformatf("re-issue summary handle plane %0d index %0d is %h, expected %h",
+                               p, k, reissue_handles[p][k], reissue_cur.handles[p][k]));
+            end
+          end
+        end
         // Then every other program on the failed blocks is taken over
         if (overlap_errors) begin
           take_wait_q.push_back(reissue_cur);
@@ -1716,6 +1794,23 @@ module tb_alloc;
         end else begin
           take_cur = reissue_cur;
           take_phase = 1;
+          take_pending = 1;
+          take_hold = 0;
+        end
+      end
+      // In the summary fail test the takeover waits for the block's summary
+      // program to complete, so that it completes before the mark
+      if (take_pending) begin
+        automatic bit summary_done = !sumfail_test;
+        foreach (done_progs[i]) begin
+          if (done_progs[i].summary && done_progs[i].stream == take_cur.stream &&
+              done_progs[i].die == take_cur.die && done_progs[i].sb == take_cur.sb &&
+              done_progs[i].done_at >= take_cur.at)
+            summary_done = 1;
+        end
+        take_hold++;
+        if (summary_done || take_hold > 5000) begin
+          take_pending = 0;
           take_valid <= 1;
           take_stream <= stream_t'(take_cur.stream);
           take_die <= take_cur.die;
@@ -2093,6 +2188,11 @@ module tb_alloc;
     late_hits = 0;
     late_sent = 0;
     late_rate = (test_name == "pool" || test_name == "take") ? 30 : 0;
+    sumfail_test = (test_name == "sumfail");
+    sumfail_blocks = 0;
+    sumfail_hits = 0;
+    take_pending = 0;
+    take_hold = 0;
     slow_end_rate = (test_name == "take") ? 50 : 0;
     slow_end = 0;
     slow_ends = 0;
@@ -2147,6 +2247,12 @@ module tb_alloc;
       fail_rate = 15;
       lookup_rate = 70;
       host_units = 6000;
+    end
+    if (sumfail_test) begin
+      // Host streams only, with program fails only where the test puts them
+      pressure = 10;
+      lookup_rate = 30;
+      host_units = 4000;
     end
     port_test = (test_name == "port");
     cpl_test = (test_name == "cpl");
@@ -2399,6 +2505,11 @@ module tb_alloc;
       if (late_after_pass == 0)
         fail("no lookup hit an old slot after the re-issued unit's new program passed");
     end
+    if (sumfail_test) begin
+      if (sumfail_hits == 0)
+        fail("no summary program failed while a fail of its block waited for its takeover");
+      if (takes_early == 0) fail("no takeover read a summary program that completed before it");
+    end
     if (test_name == "take") begin
       if (takes_queued == 0) fail("no program queued at the die was taken over");
       if (takes_filling == 0) fail("no program still filling was taken over");
@@ -2444,6 +2555,9 @@ module tb_alloc;
     $display("pool full with a fail, a takeover, a summary and a fence %0d", pool_take_cycles);
     $display("slow re-issue ends %0d, old-slot hits after the new program passed %0d", slow_ends,
              late_after_pass);
+    if (sumfail_test)
+      $display("summary fail test: blocks failed %0d, summary programs failed behind them %0d",
+               sumfail_blocks, sumfail_hits);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
