@@ -77,6 +77,8 @@ module tb_alloc;
   logic err_map_valid;
   map_req_t err_map;
   logic fail_valid;
+  logic fail_summary;
+  logic fail_defer;
   stream_t fail_stream;
   die_t fail_die;
   pending_slot_t fail_slot;
@@ -193,9 +195,9 @@ module tb_alloc;
       /* verilator lint_off PINCONNECTEMPTY */
       .fail_superblock_o  (fail_superblock),
       .fail_page_o        (),
-      .fail_summary_o     (),
+      .fail_summary_o     (fail_summary),
       .fail_planes_o      (fail_planes),
-      .fail_defer_i       (1'b0),
+      .fail_defer_i       (fail_defer),
       .clear_ready_o      (),
       .clear_table_ok_o   (),
       .clear_handles_o    (),
@@ -544,6 +546,21 @@ module tb_alloc;
   int unsigned sumfail_hits;
   bit take_pending;
   int unsigned take_hold;
+  // With sumdefer, the data fail is handed back, as by a full block table of
+  // the error handler, until the summary program's own re-issue has ended
+  bit sumdefer_test;
+  int unsigned sumdefer_hits;
+  bit defer_free[longint];
+  longint unsigned defer_start[longint];
+
+  function automatic longint block_key(int stream, die_t die, superblock_t sb);
+    return (longint'(stream) * Dies + die) * Superblocks + sb;
+  endfunction
+
+  always_comb begin
+    fail_defer = sumdefer_test && fail_valid && !fail_summary &&
+                 !defer_free.exists(block_key(fail_stream, fail_die, fail_superblock));
+  end
 
   // Completion test: completions presented back to back across channels,
   // a re-issue started while a takeover of another channel runs, the GC
@@ -1665,11 +1682,29 @@ module tb_alloc;
       end
 
       // Error handler
-      if (fail_valid) begin
-        if (fail_check_q.size() == 0) begin
+      if (fail_valid && fail_defer) begin
+        automatic longint key = block_key(fail_stream, fail_die, fail_superblock);
+        if (!defer_start.exists(key)) defer_start[key] = cycle;
+      end else if (fail_valid) begin
+        automatic int found = sumdefer_test ? -1 : 0;
+        if (sumdefer_test) begin
+          automatic longint key = block_key(fail_stream, fail_die, fail_superblock);
+          if (!fail_summary && defer_start.exists(key)) begin
+            if (defer_free[key]) sumdefer_hits++;
+            defer_start.delete(key);
+          end
+          if (!fail_summary) defer_free.delete(key);
+          foreach (fail_check_q[i]) begin
+            if (found < 0 && fail_check_q[i].stream == fail_stream &&
+                fail_check_q[i].die == fail_die && fail_check_q[i].slot == fail_slot)
+              found = i;
+          end
+        end
+        if (fail_check_q.size() == 0 || found < 0) begin
           fail("program fail event with no failed program");
         end else begin
-          automatic fail_rec_t rec = fail_check_q.pop_front();
+          automatic fail_rec_t rec = fail_check_q[found];
+          fail_check_q.delete(found);
           if (fail_stream != stream_t'(rec.stream) || fail_die != rec.die ||
               fail_slot != rec.slot || fail_planes != rec.planes || fail_superblock != rec.sb)
             fail($sformatf("program fail event fields, planes %b expected %b", fail_planes,
@@ -1778,6 +1813,8 @@ module tb_alloc;
       if (reissue_done_valid && reissue_done_ready) begin
         sb_passed[reissue_cur.sb]++;
         reissue_ended = 1;
+        if (reissue_cur.summary && sumdefer_test)
+          defer_free[block_key(reissue_cur.stream, reissue_cur.die, reissue_cur.sb)] = 1;
         if (reissue_cur.summary) begin
           for (int p = 0; p < Planes; p++) begin
             for (int k = 0; k < SummaryHandles; k++) begin
@@ -1797,6 +1834,9 @@ module tb_alloc;
           take_pending = 1;
           take_hold = 0;
         end
+      end
+      foreach (defer_start[key]) begin
+        if (defer_start[key] + 20000 < cycle && !defer_free.exists(key)) defer_free[key] = 0;
       end
       // In the summary fail test the takeover waits for the block's summary
       // program to complete, so that it completes before the mark
@@ -2188,7 +2228,9 @@ module tb_alloc;
     late_hits = 0;
     late_sent = 0;
     late_rate = (test_name == "pool" || test_name == "take") ? 30 : 0;
-    sumfail_test = (test_name == "sumfail");
+    sumdefer_test = (test_name == "sumdefer");
+    sumfail_test = (test_name == "sumfail") || sumdefer_test;
+    sumdefer_hits = 0;
     sumfail_blocks = 0;
     sumfail_hits = 0;
     take_pending = 0;
@@ -2510,6 +2552,8 @@ module tb_alloc;
         fail("no summary program failed while a fail of its block waited for its takeover");
       if (takes_early == 0) fail("no takeover read a summary program that completed before it");
     end
+    if (sumdefer_test && sumdefer_hits == 0)
+      fail("no data fail was taken after the re-issue of its block's failed summary program");
     if (test_name == "take") begin
       if (takes_queued == 0) fail("no program queued at the die was taken over");
       if (takes_filling == 0) fail("no program still filling was taken over");
@@ -2556,8 +2600,8 @@ module tb_alloc;
     $display("slow re-issue ends %0d, old-slot hits after the new program passed %0d", slow_ends,
              late_after_pass);
     if (sumfail_test)
-      $display("summary fail test: blocks failed %0d, summary programs failed behind them %0d",
-               sumfail_blocks, sumfail_hits);
+      $display("summary fail test: blocks failed %0d, summary programs failed behind them %0d, data fails handed back past them %0d",
+               sumfail_blocks, sumfail_hits, sumdefer_hits);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

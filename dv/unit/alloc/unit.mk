@@ -4,7 +4,7 @@ ALLOC_RTL   := rtl/aqf_alloc_pkg.sv rtl/aqf_alloc_store.sv rtl/aqf_alloc_lookup.
                rtl/aqf_alloc_summary.sv rtl/aqf_alloc_clear.sv rtl/aqf_alloc_push.sv rtl/aqf_alloc_pick.sv rtl/aqf_alloc_item.sv rtl/aqf_alloc_place.sv rtl/aqf_alloc.sv
 UNIT_TARGETS += test-unit-alloc
 ALL_TESTS    += unit_alloc_directed unit_alloc_random unit_alloc_take
-ALL_TESTS    += unit_alloc_port unit_alloc_cpl unit_alloc_sumfail
+ALL_TESTS    += unit_alloc_port unit_alloc_cpl unit_alloc_sumfail unit_alloc_sumdefer
 $(ALLOC_BUILD)/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(ALLOC_BUILD) -o Vtb_alloc --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC_BUILD)_pool/Vtb_alloc
@@ -17,6 +17,7 @@ test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC
 	dv/bin/run_test unit_alloc_port $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=port +seed=6
 	dv/bin/run_test unit_alloc_cpl $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=cpl +seed=9
 	dv/bin/run_test unit_alloc_sumfail $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=sumfail +seed=1
+	dv/bin/run_test unit_alloc_sumdefer $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=sumdefer +seed=1
 
 # Blocks of 1,024 pages, so that a summary takes four handles as at full size
 ALL_TESTS += unit_alloc_large_block
