@@ -183,8 +183,9 @@ module aqf_alloc_chan
   logic                          take_wait_q       [PoolSlots];
   // Summary program held for a later takeover, with its name given back
   logic                          park_q            [PoolSlots];
-  // Failed summary program shown to a later takeover, with its name kept
-  logic                          fail_park_q       [PoolSlots];
+  // Planes of a summary program's blocks whose fails waited for their
+  // takeovers when it completed
+  plane_mask_t                   owe_q             [PoolSlots];
   // Failed planes of each stream and die's latest failed superblock whose
   // takeover has not marked yet
   superblock_t                   fail_sb_q         [  Streams] [DiesPerChannel];
@@ -294,37 +295,44 @@ module aqf_alloc_chan
   // ahead of that takeover may need every name of the die.
   //
   // A summary program that fails itself on other planes in that window keeps
-  // its name for its own re-issue, and is flagged so that the takeover still
-  // sees it beside the names. If its re-issue ends before that takeover has
-  // marked it, which happens when the error handler handed the first fail
-  // back, the slot is parked at the re-issue end instead of being freed.
+  // its name for its own re-issue, and the takeover still sees it beside the
+  // names. If its re-issue ends before that takeover has marked it, as when
+  // the error handler handed the first fail back, the slot is parked at the
+  // re-issue end instead of being freed.
+  //
+  // The planes owed are noted at the completion and kept in the slot. Every
+  // other program of the block on that die was placed, and so completes,
+  // before the summary program, so no fail of the block comes later. A fail
+  // of the die's next superblock can replace the waiting planes in the
+  // meantime, and that must not free the program early.
 
   // Only the summary flag, stream, die, superblock and planes of the header
   // are read
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic park_needed(slot_hdr_t hdr, plane_mask_t taken);
-    return hdr.summary && (fail_sb_q[hdr.stream][hdr.die] == hdr.superblock) &&
-           ((fail_wait_q[hdr.stream][hdr.die] & hdr.planes & ~taken) != '0);
+  function automatic plane_mask_t park_owed(slot_hdr_t hdr, plane_mask_t taken);
+    if (!hdr.summary || (fail_sb_q[hdr.stream][hdr.die] != hdr.superblock)) begin
+      return '0;
+    end
+    return fail_wait_q[hdr.stream][hdr.die] & hdr.planes & ~taken;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic park_cpl;
-  logic park_cpl_fire;
-  logic park_fin;
-  logic fail_park_cpl;
+  plane_mask_t cpl_owe;
+  logic        park_cpl;
+  logic        park_cpl_fire;
+  logic        park_fin;
+  logic        fail_park     [PoolSlots];
 
-  assign park_cpl = park_needed(cpl_hdr_q, taken_q[cpl_pool_i]) && !take_wait_q[cpl_pool_i];
+  assign cpl_owe = park_owed(cpl_hdr_q, taken_q[cpl_pool_i] | cpl_fail_i);
+  assign park_cpl = (cpl_owe != '0) && !take_wait_q[cpl_pool_i];
   assign park_cpl_fire = cpl_fire_i && cpl_ok_i && park_cpl;
-  assign fail_park_cpl = cpl_fire_i && !cpl_ok_i && park_needed(
-      cpl_hdr_q, taken_q[cpl_pool_i] | cpl_fail_i
-  );
-  assign finish_park_o = park_needed(
-      hdr_q[finish_pool_i], taken_q[finish_pool_i] | fail_planes_q[finish_pool_i]
-  );
+  assign finish_park_o = (owe_q[finish_pool_i] & ~taken_q[finish_pool_i]) != '0;
   assign park_fin = park_i && !park_q[finish_pool_i];
-  assign re_park_o = fail_park_q[re_pool_i] && park_needed(
-      hdr_q[re_pool_i], taken_q[re_pool_i] | fail_planes_q[re_pool_i]
-  );
+  assign re_park_o = (owe_q[re_pool_i] & ~taken_q[re_pool_i]) != '0;
+
+  for (genvar k = 0; k < PoolSlots; k++) begin : g_fail_park
+    assign fail_park[k] = (fail_planes_q[k] != '0) && (owe_q[k] != '0);
+  end
 
   // Slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,7 +360,7 @@ module aqf_alloc_chan
         hidden_q[k]      <= '0;
         take_wait_q[k]   <= 1'b0;
         park_q[k]        <= 1'b0;
-        fail_park_q[k]   <= 1'b0;
+        owe_q[k]         <= '0;
       end
     end else begin
       busy_q <= busy_d;
@@ -369,7 +377,7 @@ module aqf_alloc_chan
         took_q[pick_q] <= '0;
         hidden_q[pick_q] <= '0;
         park_q[pick_q] <= 1'b0;
-        fail_park_q[pick_q] <= 1'b0;
+        owe_q[pick_q] <= '0;
         hdr_q[pick_q] <= '{
             superblock: alloc_superblock_i,
             die: alloc_die_i,
@@ -429,8 +437,8 @@ module aqf_alloc_chan
         name_busy_q[hdr_q[finish_pool_i].stream][hdr_q[finish_pool_i].die][
             hdr_q[finish_pool_i].name] <= 1'b0;
       end
-      if (fail_park_cpl) begin
-        fail_park_q[cpl_pool_i] <= 1'b1;
+      if (cpl_fire_i) begin
+        owe_q[cpl_pool_i] <= cpl_owe;
       end
       if (re_park_i) begin
         park_q[re_pool_i] <= 1'b1;
@@ -439,7 +447,6 @@ module aqf_alloc_chan
       if (fin_valid_i) begin
         live_q[fin_pool_i]        <= 1'b0;
         fail_planes_q[fin_pool_i] <= '0;
-        fail_park_q[fin_pool_i]   <= 1'b0;
       end
 
       // Takeover marks
@@ -631,7 +638,7 @@ module aqf_alloc_chan
     park_found = 1'b0;
     park_pick  = '0;
     for (int k = PoolSlots - 1; k >= 0; k--) begin
-      if ((park_q[k] || fail_park_q[k]) && live_q[k] && (hdr_q[k].stream == view_stream_i) &&
+      if ((park_q[k] || fail_park[k]) && live_q[k] && (hdr_q[k].stream == view_stream_i) &&
           (hdr_q[k].die == view_die_i) && (hdr_q[k].superblock == view_superblock_i)) begin
         park_found = 1'b1;
         park_pick  = pool_slot_t'(k);
@@ -782,9 +789,8 @@ module aqf_alloc_chan
               rst_ni)
   `AQF_ASSERT(chan_park_fin, (fin_valid_i && park_q[fin_pool_i]) |-> take_wait_q[fin_pool_i],
               clk_i, rst_ni)
-  `AQF_ASSERT(chan_park_reissue, re_park_i |-> (fail_park_q[re_pool_i] && live_q[re_pool_i]),
-              clk_i, rst_ni)
-  `AQF_ASSERT(chan_fail_park_summary, fail_park_cpl |-> cpl_hdr_q.summary, clk_i, rst_ni)
+  `AQF_ASSERT(chan_park_reissue, re_park_i |-> (fail_park[re_pool_i] && live_q[re_pool_i]), clk_i,
+              rst_ni)
   // A fail waits in its slot only while the slot is failed and held
   `AQF_ASSERT(chan_owed_take, owed_take_i |-> (owed_valid_q && owed_q[owed_pool_q]), clk_i, rst_ni)
   `AQF_ASSERT(chan_owed_failed,
