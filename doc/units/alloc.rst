@@ -498,6 +498,35 @@ completion. A parked or marked summary program that a later fail of its
 block still needs when its takeover finishes it is parked again for that
 fail's takeover.
 
+The slice notes at the completion which of the waiting planes the summary
+program still owes a takeover (``owe_q``), and keeps them with the slot. A
+fail of the die's next superblock can replace the waiting planes before
+those takeovers come, and that must not free the program early. No fail of
+the block itself can come later, because every other program of the block
+on that die was placed before the summary program, and a die completes the
+programs of one stream in order.
+
+A summary program can also fail itself in that window, on planes other than
+the waiting ones. Its fail event reports only its own failed planes, and it
+keeps its name, because its own re-issue needs it. The takeover sees it in
+the parked entry with its failed planes counted as taken, marks and reads
+the planes it owes and leaves its completion alone, because the re-issue
+end finishes the slot. That release then skips both its failed and its
+taken planes, so the summary handles of the first go to the scrub with the
+re-issue end and those of the second with the takeover end. The re-issue
+can also end before the takeover has marked it, for example when the error
+handler handed the first fail back and took the summary program's fail
+first. The slot is then parked at the re-issue end instead of finished, its
+name goes back, and the takeover finishes it later like any parked slot.
+The release of such a slot skips the planes of its own fail as well.
+
+For example, die 1 fails word line 4 on plane 0 while its summary program
+is queued, and the summary program then fails on plane 1 while word line 4
+is re-issued. Its fail event names plane 1 only. The takeover of the
+plane-0 fail marks the summary program on plane 0 and returns that plane's
+handles, the summary program's own re-issue end returns those of plane 1,
+and none of its handles is released.
+
 Parked slots are found by pool slot, so they hold no name. A held name
 would count against the four names of its stream on the die, and a
 re-issue that runs ahead of the takeover may need every GC name of that
@@ -798,6 +827,20 @@ hit of a released handle fails every test.
        requires a takeover of a program queued at the die, of a program not
        yet issued and padded, of a summary program and of a summary program
        that passed before its takeover, and late lookups that hit
+   * - ``unit_alloc_sumfail``
+     - Host streams. The last word line of a die fails on its lowest good
+       plane, and that block's summary program, held until every data
+       program of the block has completed, fails on another plane. The
+       takeover of the first fail waits until the summary program has
+       completed. It requires at least one such case, checks that the
+       takeover returns the summary handles of the waiting planes, that the
+       re-issue end returns those of the summary program's own failed
+       planes, and that none of them is released
+   * - ``unit_alloc_sumdefer``
+     - As ``unit_alloc_sumfail``, but the bench hands the data fail back
+       (``fail_defer_i``) until the summary program's own re-issue has
+       ended, so the slot is parked at that end. It requires at least one
+       data fail taken after such a re-issue
    * - ``unit_alloc_large_block``
      - Blocks of 1,024 pages
    * - ``unit_alloc_pool``

@@ -96,11 +96,14 @@ stage is not working on:
    live ones dirty in the map engine.
 #. Retire. ``retire`` {superblock, die, planes} goes to the block manager,
    which sets the retired bits. Planes whose summary handles were never
-   held are logged as ``ErrSummaryLost`` before the scrub. That should
-   only be a fail on the first word line, where the block holds no passed
-   unit. A block that failed above its first word line holds passed units
-   that only the scrub moves, and the assertion ``errhdl_retire_scrubbed``
-   checks that each of its failed planes was scrubbed before the retire.
+   held are logged as ``ErrSummaryLost`` before the scrub. Each failed
+   plane gets its handles from one of the three sources below, so a
+   correct design never logs this record. It is kept as a check of the
+   allocator, for example of a die that completed a summary program ahead
+   of an earlier program of its stream. A block that failed above its
+   first word line holds passed units that only the scrub moves, and the
+   assertion ``errhdl_retire_scrubbed`` checks that each of its failed
+   planes was scrubbed before the retire.
 
 ``idle_o`` is high when the table is empty and no fail is offered, so no
 block waits for its quiet, scrub or retire step and no scrub runs. A block
@@ -124,7 +127,9 @@ the fail arrived:
    * - Data program, die's summary program already placed
      - The beats of the taken-over summary program, with the takeover end
        (``take_summary_i`` high). A summary program that passed before the
-       takeover came is held by the allocator for it
+       takeover came is held by the allocator for it, and so is one that
+       failed itself on other planes (its own failed planes come with its
+       re-issue end)
 
 For example, take a superblock of 4 word lines per block. Die 1 places its
 last word line and then its summary program, and the program of word line 2
