@@ -535,6 +535,26 @@ after the design was complete. Where a case is still open the row says why.
        ``unit_alloc_cpl`` stopped at its seed 9.
      - ``unit_alloc_cpl`` passes at seed 9 and stops on seeds 1 and 3 to 8
        of 1 to 9, as before.
+   * - PF5
+     - A program fails on the last data word line of a die on one plane,
+       and the die's summary program behind it fails on the other plane
+       before the takeover marks it. The summary program is neither
+       outstanding nor parked when the takeover looks, so the end of its
+       own re-issue releases its handles of the waiting plane. That block
+       is retired without its scrub and its live units stay mapped into it.
+     - critical
+     - At its completion a summary program records the waiting planes it
+       still owes a takeover. A failed one keeps its name for its own
+       re-issue and is shown to the takeover as parked, which reads only
+       the owed planes. If its re-issue ends first, the slot is parked
+       there and the later takeover finishes it. The release at the
+       re-issue end skips the failed and the taken planes.
+     - ``unit_alloc_sumfail`` and ``unit_alloc_sumdefer`` (the re-issue
+       ending first); on the design before the change both report handles
+       released before their program passed and a takeover that missed the
+       summary program. ``err_summary_fails_itself`` (small and /C): before
+       the change ``errhdl_retire_scrubbed`` stops both runs, after it both
+       blocks are retired with none of their live units left in them.
    * - Q1
      - /D: after a quiesce, with GC held back only by it, one ``MAP_*``
        lookup of a line that misses the cache takes a miss slot. The idle

@@ -1403,6 +1403,9 @@ only when data it reads is gone.
        taken over. A filling one is padded as it stands and issued, every
        such program still goes to the die, and its units on the failed
        blocks are written again elsewhere like those of the failed program.
+       A summary program of the failed block that completes before that
+       takeover, whether it passed or failed itself on other planes, is held
+       for it, so its summary handles of the failed planes go to the scrub.
        No unit placed after the fail completion was taken lands on a failed
        block.
      - Kind 1, with die, failed planes, superblock and page

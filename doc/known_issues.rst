@@ -186,19 +186,6 @@ Failing tests and missed targets
        GC's first summary read of the superblock comes after the failed
        block is retired, that GC reads no page of the retired planes, that
        the erase leaves them out and that every LPN reads back.
-   * - ``small.err_summary_fails_itself.1`` and ``c.err_summary_fails_itself.1``
-     - The tests reach the weakness "Summary program that fails itself"
-       (below). The last data word line of die 3 in superblock 0 fails on
-       plane 1, and the die's summary program behind it fails on plane 0
-       at cycle 21,886 (small) and 13,672 (/C), with the plane 1 block not
-       yet retired. The assertion ``errhdl_retire_scrubbed`` then stops
-       both runs, at simulation time 108,311,000 (small) and 104,678,000
-       (/C), which is about cycle 36,100 and 34,900. A run of each build
-       past the assertion (``+verilator+error+limit+1000``) showed a kind 4
-       record for plane 1 at page 15, both blocks retired, and all 48 live
-       units of the plane 1 block's earlier word lines still mapped into
-       it, while the 48 of plane 0 had been moved. Its reads, the
-       reference model and the invariants were clean otherwise.
    * - ``c.wear_level.2`` (outside the lists)
      - Seed 2 of the /C wear-leveling test reports victims 9 (cycle
        1,082,110) and 17 (cycle 1,219,623) as greedy victims with erase
@@ -393,14 +380,6 @@ Known weaknesses
        map-stream pad starts only on a page boundary. If the fail's clear
        meets the map stream between units of a translation page on that
        die, the page can never be finished and the stream would hang.
-   * - Summary program that fails itself
-     - A summary program that fails on planes other than those of a failed
-       block waiting for its takeover is re-issued as usual, and the end of
-       its re-issue releases its handles on the waiting planes. The failed
-       block is then retired with a kind 4 record and without a scrub of
-       those planes, so live units on their earlier word lines still map
-       into a retired block. Found by reading the design, and reached by
-       ``err_summary_fails_itself`` (see the failing tests above).
    * - Failed blocks in the error handler
      - The handler keeps at most four failed blocks. A fail of a fifth block
        is handed back to the allocator and offered again later, so fails

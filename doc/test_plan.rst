@@ -1038,8 +1038,7 @@ describes, except where the table says otherwise.
        reached. Both blocks must then read retired, both fails must be
        logged as kind 1 with their die, planes, superblock and page, no
        kind 4 record may be logged, no live LPN may map into either block,
-       every written LPN must read back and the invariants must hold. The
-       test fails on the current design (see the known issues).
+       every written LPN must read back and the invariants must hold.
    * - ``edge_axi_fatal_full``
      - small
      - Drive filled to three quarters with GC collecting, 250 writes of 32
