@@ -493,7 +493,9 @@ Known weaknesses
        that the re-issue in progress needs, and placement stops. A program
        marked by a takeover while outstanding keeps its name until the
        takeover finishes it. A summary program that passed before its
-       takeover and is parked for it gives its name back at its completion.
+       takeover and is parked for it gives its name back at its
+       completion. A summary program that failed itself keeps its name
+       until its re-issue ends.
        The allocator bench drives no plane-mask clear, so every later GC
        program of the die lands on the failed plane again.
    * - Re-issue and a stream's next superblock
