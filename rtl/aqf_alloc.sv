@@ -112,6 +112,8 @@ module aqf_alloc
     output logic fence_done_valid_o,
     input  logic fence_done_ready_i,
     output tag_t fence_done_tag_o,
+    // A host unit of the fenced writes was dropped after a fatal AXI error
+    output logic fence_done_lost_o,
 
     // Block manager
     output logic        sb_req_valid_o,
@@ -642,6 +644,29 @@ module aqf_alloc
                               carry_idle[!epoch_q];
   assign fence_done_tag_o = fence_tag_q;
 
+  // Host units dropped after a fatal AXI error, per fence epoch. The carry
+  // counts such a unit as finished so that the fence is not held for good,
+  // but its data never reaches NAND, so the flush must not complete ok. The
+  // mark then passes to the next epoch and stays until reset, because every
+  // later flush covers the same write.
+  logic dropped_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q[0] <= 1'b0;
+      dropped_q[1] <= 1'b0;
+    end else begin
+      if (drop_valid && drop_carry.host) begin
+        dropped_q[drop_carry.epoch] <= 1'b1;
+      end
+      if (fence_done_valid_o && fence_done_ready_i && dropped_q[!epoch_q]) begin
+        dropped_q[epoch_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign fence_done_lost_o = dropped_q[!epoch_q];
+
   // Superblock close: every program of a finished superblock has passed
   program_count_t open_programs_q[Streams][2];
   logic           finished_q     [Streams][2];
@@ -713,8 +738,8 @@ module aqf_alloc
   assign idle_o = enable && !place_busy && !cpl_busy && !slots_busy && !mappass_busy &&
                   !fence_active_q && (partial == '0);
 
-  `AQF_ASSERT_HANDSHAKE(alloc_fence_done, fence_done_valid_o, fence_done_ready_i, fence_done_tag_o,
-                        clk_i, rst_ni)
+  `AQF_ASSERT_HANDSHAKE(alloc_fence_done, fence_done_valid_o, fence_done_ready_i, {
+                        fence_done_tag_o, fence_done_lost_o}, clk_i, rst_ni)
   `AQF_ASSERT_HANDSHAKE(alloc_sb_closed, sb_closed_valid_o, sb_closed_ready_i, sb_closed_o, clk_i,
                         rst_ni)
   `AQF_ASSERT_KNOWN(alloc_fence_done_known, fence_done_valid_o, clk_i, rst_ni)
@@ -725,6 +750,10 @@ module aqf_alloc
                      pend_lookup_ready_o || prog_cpl_ready_o || own_ready_o || sb_grant_ready_o;
   `AQF_ASSERT(alloc_closed_before_init, !enable |-> !any_ready, clk_i, rst_ni)
   `AQF_ASSERT(alloc_finish_once, done_valid |-> !finished_q[done_stream][done_gen], clk_i, rst_ni)
+  `AQF_ASSERT(
+      alloc_drop_before_done,
+      (drop_valid && drop_carry.host && (drop_carry.epoch != epoch_q)) |-> !fence_done_valid_o,
+      clk_i, rst_ni)
   `AQF_ASSERT(alloc_host_epoch_underflow, passed_host |-> (host_open_q[passed_epoch] != '0), clk_i,
               rst_ni)
 

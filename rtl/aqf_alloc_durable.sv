@@ -58,13 +58,14 @@ module aqf_alloc_durable
   logic        [            31:0] gc_placed_total_q;
   logic        [  CarryWidth-1:0] carry_host_q      [        2];
   logic        [  CarryWidth-1:0] carry_gc_q;
+  logic                           gc_dropped_q;
 
   // A failed or held GC program leaves the ring at its completion, because
   // its re-issue or takeover needs the GC stream to start programs, and a
   // full ring would stop that stream for good. The count of what left the
   // ring reaches the durable count only while nothing waits or is carried.
   assign ring_pop = (ring_used_q != '0) && ring_passed_q[ring_head_q];
-  assign durable_move = (wait_q == '0) && !wait_i && (carry_gc_q == '0);
+  assign durable_move = (wait_q == '0) && !wait_i && (carry_gc_q == '0) && !gc_dropped_q;
   assign room_o = (ring_used_q < (RingIndexWidth + 1)'(RingDepth));
   assign tail_o = ring_tail_q;
 
@@ -134,6 +135,16 @@ module aqf_alloc_durable
       carry_gc_q <= carry_gc_q + CarryWidth'(carry_add_i && carry_i.gc) -
                     CarryWidth'(carry_drop_i && carry_drop_kind_i.gc) -
                     (done_valid_i ? CarryWidth'(done_hdr_i.carry_gc) : '0);
+    end
+  end
+
+  // A GC unit dropped after a fatal AXI error never passes. The durable count
+  // then stops until reset, so no victim that still holds its data is erased.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gc_dropped_q <= 1'b0;
+    end else if (carry_drop_i && carry_drop_kind_i.gc) begin
+      gc_dropped_q <= 1'b1;
     end
   end
 

@@ -253,6 +253,7 @@ module aqf_ftl_core
   logic       fence_done_valid;
   logic       fence_done_ready;
   tag_t       fence_done_tag;
+  logic       fence_done_lost;
 
   // Read router
   logic            read_lookup_valid;
@@ -545,6 +546,7 @@ module aqf_ftl_core
       .fence_done_valid_i (fence_done_valid),
       .fence_done_ready_o (fence_done_ready),
       .fence_done_tag_i   (fence_done_tag),
+      .fence_done_lost_i  (fence_done_lost),
       .unit_done_valid_i  (unit_done_valid),
       .unit_done_ready_o  (unit_done_ready),
       .unit_done_i        (unit_done),
@@ -836,6 +838,7 @@ module aqf_ftl_core
       .fence_done_valid_o  (fence_done_valid),
       .fence_done_ready_i  (fence_done_ready),
       .fence_done_tag_o    (fence_done_tag),
+      .fence_done_lost_o   (fence_done_lost),
       .sb_req_valid_o      (sb_req_valid),
       .sb_req_ready_i      (sb_req_ready),
       .sb_req_stream_o     (sb_req_stream),

@@ -69,6 +69,8 @@ module aqf_intake
     input  logic fence_done_valid_i,
     output logic fence_done_ready_o,
     input  tag_t fence_done_tag_i,
+    // A unit that the flush waited for was dropped after a fatal AXI error
+    input  logic fence_done_lost_i,
 
     // Read units delivered
     input  logic       unit_done_valid_i,
@@ -121,9 +123,9 @@ module aqf_intake
   unit_index_t              read_done_index;
   unit_status_e             read_done_status;
   read_place_t              read_done_place;
-  logic         [      1:0] map_failed_valid;
-  tag_t                     map_failed_tag   [     2];
-  unit_index_t              map_failed_index [     2];
+  logic         [      2:0] map_failed_valid;
+  tag_t                     map_failed_tag   [     3];
+  unit_index_t              map_failed_index [     3];
   index_t                   cpl_index        [Groups];
   host_lpn_t                cpl_lpn          [Groups];
   cpl_status_e              cpl_status       [Groups];
@@ -408,6 +410,7 @@ module aqf_intake
       .fence_done_valid_i(fence_done_valid_i),
       .fence_done_ready_o(fence_done_ready_o),
       .fence_done_tag_i  (fence_done_tag_i),
+      .fence_done_lost_i (fence_done_lost_i),
       .retire_o          (retire),
       .bcast_valid_i     (bcast_valid),
       .bcast_tag_i       (bcast_tag),

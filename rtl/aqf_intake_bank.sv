@@ -31,10 +31,10 @@ module aqf_intake_bank
     input unit_status_e read_done_status_i,
     input read_place_t  read_done_place_i,
 
-    // Map updates that failed, write then trim
-    input logic        [1:0] map_failed_valid_i,
-    input tag_t              map_failed_tag_i  [2],
-    input unit_index_t       map_failed_index_i[2],
+    // Map updates that failed, write then trim, and flushes over a lost unit
+    input logic        [2:0] map_failed_valid_i,
+    input tag_t              map_failed_tag_i  [3],
+    input unit_index_t       map_failed_index_i[3],
 
     // Dispatch picks
     input  logic      [IndexWidth-1:0] pick_index_i [Readers],
@@ -110,7 +110,7 @@ module aqf_intake_bank
     unit_index_t unit;
   } result_t;
 
-  result_t result[3];
+  result_t result[4];
 
   always_comb begin
     result[0] = '{
@@ -119,7 +119,7 @@ module aqf_intake_bank
         status: unit_to_cpl(read_done_status_i),
         unit: read_done_index_i
     };
-    for (int unsigned e = 0; e < 2; e++) begin
+    for (int unsigned e = 0; e < 3; e++) begin
       result[e+1] = '{
           valid:
           map_failed_valid_i[e]
@@ -141,7 +141,7 @@ module aqf_intake_bank
         place_q[i]  <= '0;
       end
     end else begin
-      for (int unsigned e = 0; e < 3; e++) begin
+      for (int unsigned e = 0; e < 4; e++) begin
         if (result[e].valid && worse(
                 result[e].status,
                 result[e].unit,

@@ -45,6 +45,7 @@ module aqf_intake_done
     input  logic        fence_done_valid_i,
     output logic        fence_done_ready_o,
     input  tag_t        fence_done_tag_i,
+    input  logic        fence_done_lost_i,
 
     // Hazard table
     output logic     [Tags-1:0] retire_o,
@@ -60,10 +61,11 @@ module aqf_intake_done
     output unit_status_e read_done_status_o,
     output read_place_t  read_done_place_o,
 
-    // Map updates that failed, write then trim, to the tag banks
-    output logic        [1:0] map_failed_valid_o,
-    output tag_t              map_failed_tag_o  [2],
-    output unit_index_t       map_failed_index_o[2],
+    // Map updates that failed, write then trim, and flushes over a lost
+    // unit, to the tag banks
+    output logic        [2:0] map_failed_valid_o,
+    output tag_t              map_failed_tag_o  [3],
+    output unit_index_t       map_failed_index_o[3],
 
     // Completion reads in the tag banks
     output logic        [IndexWidth-1:0] cpl_index_o [Groups],
@@ -110,9 +112,9 @@ module aqf_intake_done
   read_place_t                              read_place_q;
   unit_event_t                              write_done_q;
   unit_event_t                              trim_done_q;
-  logic         [       1:0]                map_failed_q;
-  tag_t                                     map_failed_tag_q  [     2];
-  unit_index_t                              map_failed_index_q[     2];
+  logic         [       2:0]                map_failed_q;
+  tag_t                                     map_failed_tag_q  [     3];
+  unit_index_t                              map_failed_index_q[     3];
   logic                                     fence_done_q;
   tag_t                                     fence_done_tag_q;
   logic         [  Tags-1:0]                unit_hit;
@@ -169,6 +171,7 @@ module aqf_intake_done
       fence_done_tag_q <= fence_done_tag_i;
       map_failed_q[0] <= wr_rsp_valid_i && wr_rsp_ready_o && wr_rsp_failed_i;
       map_failed_q[1] <= trim_rsp_valid_i && trim_rsp_ready_o && trim_rsp_failed_i;
+      map_failed_q[2] <= fence_done_valid_i && fence_done_ready_o && fence_done_lost_i;
     end
   end
 
@@ -177,6 +180,8 @@ module aqf_intake_done
     map_failed_index_q[0] <= wr_rsp_index_i;
     map_failed_tag_q[1]   <= trim_rsp_tag_i;
     map_failed_index_q[1] <= trim_rsp_index_i;
+    map_failed_tag_q[2]   <= fence_done_tag_i;
+    map_failed_index_q[2] <= '0;
   end
 
   // Each tag has one type, so it sees at most one unit completion a cycle.

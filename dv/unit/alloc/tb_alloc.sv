@@ -52,6 +52,7 @@ module tb_alloc;
   tag_t fence_tag;
   logic fence_done_valid, fence_done_ready;
   tag_t fence_done_tag;
+  logic fence_done_lost;
   logic sb_req_valid, sb_req_ready;
   stream_t sb_req_stream;
   logic sb_grant_valid, sb_grant_ready;
@@ -140,6 +141,7 @@ module tb_alloc;
       .fence_done_valid_o (fence_done_valid),
       .fence_done_ready_i (fence_done_ready),
       .fence_done_tag_o   (fence_done_tag),
+      .fence_done_lost_o  (fence_done_lost),
       .sb_req_valid_o     (sb_req_valid),
       .sb_req_ready_i     (sb_req_ready),
       .sb_req_stream_o    (sb_req_stream),
@@ -1892,6 +1894,7 @@ module tb_alloc;
         end else begin
           automatic handle_t list[$] = fence_units.pop_front();
           if (fence_tags.pop_front() != fence_done_tag) fail("fence done out of order");
+          if (fence_done_lost) fail("fence done with a lost unit, with no fatal error");
           foreach (list[i]) begin
             if (unit_db.exists(list[i]) && !unit_db[list[i]].passed)
               fail($sformatf("fence done before handle %h passed", list[i]));

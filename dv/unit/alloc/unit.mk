@@ -7,7 +7,8 @@ ALL_TESTS    += unit_alloc_directed unit_alloc_random unit_alloc_take
 ALL_TESTS    += unit_alloc_port unit_alloc_cpl
 $(ALLOC_BUILD)/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(ALLOC_BUILD) -o Vtb_alloc --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
-test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC_BUILD)_pool/Vtb_alloc
+test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC_BUILD)_pool/Vtb_alloc \
+                 $(ALLOC_BUILD)_fatal/Vtb_alloc_fatal
 	dv/bin/run_test unit_alloc_directed $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=directed +seed=1
 	dv/bin/run_test unit_alloc_random $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=random +seed=7
 	dv/bin/run_test unit_alloc_take $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=take +seed=11
@@ -16,6 +17,7 @@ test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC
 	dv/bin/run_test unit_alloc_pool_full $(RESULTS) $(ALLOC_BUILD)_pool/Vtb_alloc +test=pool_full +seed=4
 	dv/bin/run_test unit_alloc_port $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=port +seed=6
 	dv/bin/run_test unit_alloc_cpl $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=cpl +seed=9
+	dv/bin/run_test unit_alloc_fatal_flush $(RESULTS) $(ALLOC_BUILD)_fatal/Vtb_alloc_fatal +test=flush
 
 # Blocks of 1,024 pages, so that a summary takes four handles as at full size
 ALL_TESTS += unit_alloc_large_block
@@ -36,3 +38,9 @@ ALL_TESTS += unit_alloc_pool unit_alloc_pool_full
 $(ALLOC_BUILD)_pool/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 	$(VSIM) $(SMALL_GEOMETRY) +define+AQF_POOL_SLOTS=4 -Irtl -Mdir $(ALLOC_BUILD)_pool -o Vtb_alloc \
 	  --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
+
+# Directed cases after a fatal AXI error
+ALL_TESTS += unit_alloc_fatal_flush
+$(ALLOC_BUILD)_fatal/Vtb_alloc_fatal: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc_fatal.sv
+	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(ALLOC_BUILD)_fatal -o Vtb_alloc_fatal \
+	  --top-module tb_alloc_fatal $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc_fatal.sv

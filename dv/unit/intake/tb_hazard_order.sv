@@ -128,6 +128,7 @@ module tb_hazard_order;
       .fence_done_valid_i(fence_done_valid),
       .fence_done_ready_o(fence_done_ready),
       .fence_done_tag_i  (fence_done_tag),
+      .fence_done_lost_i (1'b0),
       .unit_done_valid_i (unit_done_valid),
       .unit_done_ready_o (unit_done_ready),
       .unit_done_i       (unit_done),

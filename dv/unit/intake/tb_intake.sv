@@ -115,6 +115,7 @@ module tb_intake;
       .fence_done_valid_i(fence_done_valid),
       .fence_done_ready_o(fence_done_ready),
       .fence_done_tag_i  (fence_done_tag),
+      .fence_done_lost_i (1'b0),
       .unit_done_valid_i (unit_done_valid),
       .unit_done_ready_o (unit_done_ready),
       .unit_done_i       (unit_done),
