@@ -351,6 +351,7 @@ module aqf_alloc
       .sb_req_valid_o    (sb_req_valid_o),
       .sb_req_ready_i    (sb_req_ready_i),
       .sb_req_stream_o   (sb_req_stream_o),
+      .sb_withdraw_i     (fatal_i && free_none),
       .sb_grant_valid_i  (sb_grant_valid_i),
       .sb_grant_ready_o  (sb_grant_ready_o),
       .sb_grant_i        (sb_grant_i),

@@ -81,6 +81,8 @@ module aqf_alloc_place
     output logic      sb_req_valid_o,
     input  logic      sb_req_ready_i,
     output stream_t   sb_req_stream_o,
+    // No superblock is free after a fatal AXI error, and none ever will be
+    input  logic      sb_withdraw_i,
     input  logic      sb_grant_valid_i,
     output logic      sb_grant_ready_o,
     input  sb_grant_t sb_grant_i,
@@ -491,6 +493,12 @@ module aqf_alloc_place
         req_valid_q           <= 1'b0;
         grant_wait_q          <= 1'b1;
         phase_q[req_stream_q] <= PhaseGrant;
+      end else if (req_valid_q && sb_withdraw_i) begin
+        // A request made before the fatal error at an empty free list would
+        // wait for good. Taking it back leaves the stream empty, so that its
+        // units are dropped.
+        req_valid_q           <= 1'b0;
+        phase_q[req_stream_q] <= PhaseEmpty;
       end
       if (sb_grant_valid_i && sb_grant_ready_o) begin
         grant_wait_q               <= 1'b0;
@@ -663,8 +671,17 @@ module aqf_alloc_place
   `AQF_ASSERT(place_grant_stream,
               (sb_grant_valid_i && sb_grant_ready_o) |-> (sb_grant_i.stream == req_stream_q),
               clk_i, rst_ni)
-  `AQF_ASSERT_HANDSHAKE(place_sb_req, sb_req_valid_o, sb_req_ready_i, sb_req_stream_o, clk_i,
-                        rst_ni)
+  // The superblock request handshake, which only a withdrawal may break
+  logic sb_req_waiting;
+  assign sb_req_waiting = sb_req_valid_o && !sb_req_ready_i;
+
+  `AQF_ASSERT(place_sb_req_hold, (sb_req_waiting && !sb_withdraw_i) |=> sb_req_valid_o, clk_i,
+              rst_ni)
+  `AQF_ASSERT(place_sb_req_stable,
+              sb_req_waiting |=> (!sb_req_valid_o || $stable(sb_req_stream_o)), clk_i, rst_ni)
+  `AQF_ASSERT(place_sb_req_withdraw,
+              (sb_req_waiting && sb_withdraw_i) |=> (phase_q[req_stream_q] == PhaseEmpty), clk_i,
+              rst_ni)
   `AQF_ASSERT_KNOWN(place_err_map_valid_known, {err_map_valid_o, clear_ready_o}, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(place_sb_req_valid_known, sb_req_valid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(place_unit_ready_known, host_unit_ready_o, clk_i, rst_ni)

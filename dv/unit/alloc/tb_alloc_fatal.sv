@@ -217,9 +217,6 @@ module tb_alloc_fatal;
   int unsigned fences_done;
   bit fence_lost[$];
   int unsigned gc_taken_back;
-  longint unsigned fatal_at;
-  longint unsigned withdrawn_at;
-  longint unsigned drop_seen_at;
   bit reissue_pending;
   bit drain_seen;
 
@@ -245,7 +242,6 @@ module tb_alloc_fatal;
         grant_due = 1;
         free_count <= free_count - 1'b1;
       end
-      if (fatal && withdrawn_at == 0 && !sb_req_valid) withdrawn_at = cycle;
 
       // Owned handles for the summary tables
       if (own_valid && own_ready) begin
@@ -268,7 +264,6 @@ module tb_alloc_fatal;
         else if (lost_from.exists(host_lpn_t'(err_map.lpn)))
           fail($sformatf("LPN %h swapped to lost twice", err_map.lpn));
         else lost_from[host_lpn_t'(err_map.lpn)] = entry_to_pua(err_map.expected);
-        if (drop_seen_at == 0) drop_seen_at = cycle;
       end
 
       // Programs and their completions
@@ -412,7 +407,6 @@ module tb_alloc_fatal;
     wait_program(2);
     free_count <= 0;
     @(posedge clk);
-    fatal_at = cycle;
     fatal <= 1;
     repeat (10) @(posedge clk);
     if (!gc_drop) fail("GC stream not dropping with no superblock after the fatal error");
@@ -426,6 +420,33 @@ module tb_alloc_fatal;
     wait_fences(3, 1000);
     if (fences_done >= 3 && !fence_lost[2])
       fail("flush after a dropped unit completed ok");
+  endtask
+
+  // A GC-stream request made at an empty free list is withdrawn at the fatal
+  // error, so the re-issued units behind it are dropped
+  task automatic test_gc_request();
+    free_count <= 1;
+    write_units(0);
+    gc_unit_valid <= 1;
+    gc_unit <= '{lpn: lpn_t'(32'h100), seq: seq_t'(77), handle: OwnBase - 1'b1, victim: '0,
+                 slot: '0};
+    repeat (10) @(posedge clk);
+    if (!(sb_req_valid && sb_req_stream == StreamGc))
+      fail("no GC-stream superblock request at the empty free list");
+    send_fence(0);
+    wait_program(1);
+    @(posedge clk);
+    fatal <= 1;
+    repeat (10) @(posedge clk);
+    if (sb_req_valid) fail("GC-stream superblock request still waiting after the fatal error");
+    if (!gc_drop) fail("GC stream not dropping after the fatal error");
+    if (gc_taken_back != 1) fail("GC unit not taken back after the fatal error");
+    complete_program(progs[0], 2'b01);
+    wait_fences(1, 3000);
+    check_dropped(progs[0], '0, 0);
+    if (fences_done >= 1 && !fence_lost[0])
+      fail("flush over a unit dropped after the fatal error completed ok");
+    if (reissue_pending) fail("re-issue not finished");
   endtask
 
   initial begin
@@ -447,9 +468,6 @@ module tb_alloc_fatal;
     sb_next = 0;
     fences_done = 0;
     gc_taken_back = 0;
-    fatal_at = 0;
-    withdrawn_at = 0;
-    drop_seen_at = 0;
     reissue_pending = 0;
     drain_seen = 0;
     repeat (3) @(posedge clk);
@@ -457,6 +475,7 @@ module tb_alloc_fatal;
     wait (init_done);
     @(posedge clk);
     if (test_name == "flush") test_flush();
+    else if (test_name == "gc_request") test_gc_request();
     else fail($sformatf("unknown test %s", test_name));
     repeat (50) @(posedge clk);
     if (reissue_pending) fail("re-issue still open at the end");
