@@ -952,7 +952,9 @@ module tb_gc;
         if (entry_is_pua(map_m[lpn]) && (pua_sb(int'(map_m[lpn])) == scrub_plan.sb) &&
             !scrub_plan.retired[block_of(int'(map_m[lpn]))]) into++;
       end
-      if (into != 0) error($sformatf("scrub done with %0d entries in the scrubbed blocks", into));
+      // Units handed back after a fatal map error stay where they are
+      if ((into != 0) && !gc_drop)
+        error($sformatf("scrub done with %0d entries in the scrubbed blocks", into));
       scrub_on = 1'b0;
       scrub_finished = cycle;
       scrub_done_in_victim = gc_active;
@@ -1661,6 +1663,8 @@ module tb_gc;
         int stopped_sb;
         int erased_before;
         int paced_before;
+        int dropped_before;
+        int scrubs_before;
         plans.push_back(plan(9, 80));
         plans.push_back(plan(10, 50));
         while (taken.size() == 0) @(posedge clk);
@@ -1692,6 +1696,23 @@ module tb_gc;
           error($sformatf("%0d slots still busy 30000 cycles after the stop", slots_in_use));
         $display("[%0d] stopped with victim %0d in collection, %0d units handed back", cycle,
                  stopped_sb, dropped_count);
+
+        // Blocks that fail after the stop are still scrubbed with the victim
+        // held, and the units the scrub finds are handed back unplaced
+        dropped_before = dropped_count;
+        scrubs_before  = scrubs_done;
+        scrub_fail_pages = '{default: SummaryPage};
+        start_scrub(21, 1, 80);
+        wait_scrubs(scrubs_before + 1, 100000, "first scrub after the stop");
+        start_scrub(22, 2, 60);
+        wait_scrubs(scrubs_before + 2, 100000, "second scrub after the stop");
+        repeat (400) @(posedge clk);
+        if (!gc_active) error("victim no longer held after the scrubs");
+        if (dropped_count == dropped_before) error("no scrubbed unit handed back after the stop");
+        if (dropped_handle.size() != 0)
+          error($sformatf("%0d handed-back scrub units never released", dropped_handle.size()));
+        $display("[%0d] %0d scrubs after the stop, %0d scrubbed units handed back", cycle,
+                 scrubs_done - scrubs_before, dropped_count - dropped_before);
         taken.delete();
         plans.delete();
       end
