@@ -259,12 +259,12 @@ is sent only after every unit's data has been delivered to the host's read
 buffer. No data is delivered for a unit that is uncorrectable or lost.
 
 Internal error is the status of a command that needs a map entry the block
-could not read or write after a fatal AXI error, or of a write with a unit
-that found no free superblock after it (see "AXI4 master (/D)"). It takes
-precedence over every other status, and ``lpn`` is the lowest LPN of the
-command whose map entry could not be read or written or whose unit was not
-placed. No data is delivered for such a unit. Internal error never occurs in
-/C.
+could not read or write after a fatal AXI error, of a write with a unit that
+found no free superblock after it, or of a flush that covers a unit dropped
+after it (see "AXI4 master (/D)"). It takes precedence over every other
+status, and ``lpn`` is the lowest LPN of the command whose map entry could
+not be read or written or whose unit was not placed, or a flush's first LPN.
+No data is delivered for such a unit. Internal error never occurs in /C.
 
 Buffer ports
 ------------
@@ -649,8 +649,9 @@ those 4 superblocks, each write whose units all went in completes ok, and
 every other write completes with internal error.
 
 The GC stream follows the same rule after the fatal error. Once it needs a
-new superblock and none is free, it asks for none, and its units are not
-placed:
+new superblock and none is free, it asks for none, and a request it made
+before the fatal error that is still waiting is withdrawn. Its units are
+then not placed:
 
 * A unit that GC relocates from its victim or from a scrub stays at its old
   PUA, and GC releases its buffer handle. The victim is never erased after
@@ -662,11 +663,14 @@ placed:
   is logged for it, ``GC_LOST_UNITS`` does not count it, and its buffer
   handle is kept until reset.
 
-A flush waits for such a dropped unit no longer, so it completes with its
-normal status. For example, if a host program fails on one plane after the
-free count has reached 0 and the GC stream has no open superblock, the 12
-units of that plane are swapped to lost, and a flush waiting on the program
-completes.
+A flush that covers such a dropped host unit completes with internal error,
+because the unit's data is not on NAND. Every later flush covers the same
+write, so it too completes with internal error until reset. For example, if
+a host program fails on one plane after the free count has reached 0 and
+the GC stream has no open superblock, the 12 units of that plane are
+swapped to lost, and a flush waiting on the program completes with internal
+error. A GC victim collected before the fatal error is not erased once a GC
+unit has been dropped this way.
 
 Map in NAND (/C)
 ----------------

@@ -465,21 +465,16 @@ Known weaknesses
        Only a reset recovers the block, as the interface specification
        states.
    * - Failed blocks after a fatal AXI error
-     - The scrub of a failed block runs only between victims, and GC keeps
-       the victim it holds at the fatal error for good, so a block that
-       fails after the fatal error is never scrubbed or retired and keeps
-       its entry in the error handler's table. Once the four entries are
-       taken, a fail of a fifth block is handed back for good, its program
-       is never re-issued and a flush waiting on it never completes. Found
-       by reading the design. No test fails more than one program after the
-       fatal error.
-   * - GC stream request at an empty free list
-     - After the fatal error the GC stream asks for a superblock only while
-       one is free. A request made before the fatal error while the free
-       count was 0 (the GC stream had taken the whole reserve) still waits
-       at the block manager, and the GC stream's units then wait for good
-       instead of being dropped. Found by reading the design, and not
-       reached by any test.
+     - A block that fails after the fatal error is still scrubbed. The scrub
+       takes its job whatever the victim that GC keeps, and the units it
+       finds are handed back and stay in the failed block when no
+       superblock is free. ``unit_gc_directed`` scrubs two failed blocks
+       after the stop with the victim held. The error handler's steps before
+       and after the scrub depend on neither the fatal error nor the victim,
+       and the map engine answers the re-issue swaps on a failed line (not
+       applied), so the block is then retired. That last part was found by
+       reading the design. No top-level test has yet failed more than one
+       program after the fatal error, so five such blocks have not been run.
    * - Handles of dropped re-issued units
      - A re-issued unit dropped after the fatal error keeps its buffer
        handle until reset, because no program will release it and the

@@ -112,6 +112,23 @@ flush no longer waits for it. Its handle is kept, because the failed slot
 can still serve copies from it until the late-lookup drain, and no program
 will release it.
 
+A dropped unit never reaches NAND, so nothing may count it as durable. A
+dropped host unit marks its fence epoch, and the fence that completes over
+that epoch raises ``fence_done_lost_o`` with ``fence_done``. The mark then
+passes to the next epoch and stays until reset, because every later flush
+covers the same write. The intake completes such a flush with internal
+error. A dropped GC unit stops ``gc_durable_o`` until reset, so no victim
+collected before the fatal error that may still hold the unit's data is
+erased.
+
+A request that a stream made before the fatal error while no superblock was
+free would wait for good. Only the GC stream can be left with one, because
+a host stream asks only while the block manager can grant at once. While
+``fatal_i`` is high and no superblock is free, a waiting request is
+withdrawn: ``sb_req_valid_o`` falls without a handshake and the stream is
+empty again, so its units are dropped as above. The block manager keeps no
+state for a request it has not taken.
+
 The grant gives the superblock and its retired-block mask (bit
 ``die * Planes + plane``). A good block is one whose bit is clear. A die with
 no good block is skipped.
@@ -785,6 +802,13 @@ at least one such slow end, the takeover and pool tests need at least one
 lookup that hit an old slot after the new program passed, and a copy or a
 hit of a released handle fails every test.
 
+``dv/unit/alloc/tb_alloc_fatal.sv`` drives the fatal-error cases directly,
+with simple models around the allocator: a block manager that takes a
+request only while its free count is above 0, a die that completes each
+program when told, and an error handler that re-issues each fail at once.
+The failed plane's units are found from the host map updates it saw, and
+each must come back as exactly one swap from its PUA to lost.
+
 .. list-table::
    :header-rows: 1
 
@@ -802,6 +826,18 @@ hit of a released handle fails every test.
      - Blocks of 1,024 pages
    * - ``unit_alloc_pool``
      - Four slots a channel, as above
+   * - ``unit_alloc_fatal_flush``
+     - Directed (``tb_alloc_fatal``). A flush over passed programs completes
+       without the lost mark. Then a host program fails on plane 0 after the
+       fatal error with no superblock free: its four units must be swapped
+       to lost from their PUAs, the flush over them and a later flush must
+       complete with the lost mark
+   * - ``unit_alloc_fatal_gc_request``
+     - Directed (``tb_alloc_fatal``). The GC stream asks for a superblock at
+       an empty free list, then the fatal error comes: the request must be
+       withdrawn, the GC unit handed back, and the units of a host program
+       that then fails must be swapped to lost and the flush over them
+       complete with the lost mark
 
 Reset and idle
 --------------
@@ -842,6 +878,10 @@ request's ``ctx`` carries the pool slot above {stream, die, ring slot}.
    * - ``gc_drop_o``
      - out
      - High while the GC stream's units are taken and not placed
+   * - ``fence_done_lost_o``
+     - out
+     - With ``fence_done``, a host unit of the fenced writes was dropped
+       after the fatal error
 
 Map stream
 ----------

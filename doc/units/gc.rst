@@ -94,6 +94,11 @@ the allocator raises ``gc_drop_i`` and takes every unit offered on
 expects no swap result. Its slot releases the handle, as for a dead spare
 entry, and is then free, so the unit stays at its victim PUA.
 
+A scrub does not depend on the victim, so failed blocks are still scrubbed
+after the stop while the victim stays in collection. With ``gc_drop_i`` high
+the units the scrub finds are handed back in the same way and stay in the
+failed block, which the error handler then retires.
+
 ``quiet_o`` is high when no victim is in collection (the map sweep included)
 and no scrub runs, that is when no relocation can change the map. A request that is up does not
 keep ``quiet_o`` low, because it can wait for a closed superblock for a long
@@ -722,7 +727,9 @@ read and a unit that read fine expect no record. Run the tests with
        and another waiting (no erase of it, no new victim, no pacing). With
        the stop, ``gc_drop_i`` is raised, and every unit taken from then on
        must have its handle released by GC and its slot freed within 30,000
-       cycles
+       cycles. Two scrubs then start and must each end within 100,000
+       cycles with the victim still held, their units handed back and every
+       handle released
    * - ``unit_gc_random``
      - 14 random victims with random backpressure, read delays and host
        rates, host writes between checks or sweep lookups and their swaps,

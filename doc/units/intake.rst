@@ -283,8 +283,10 @@ The completion queue carries that place beside the host completion on
 write or trim result can come back with ``failed`` set, when its map entry
 could not be read after a fatal AXI error. The core also answers a write
 unit with ``failed`` set when it finds no free superblock after a fatal
-error (see the allocator's document). Internal error ranks above every
-other status.
+error (see the allocator's document). A flush whose ``fence_done`` comes with
+``fence_done_lost_i`` covers a unit that was dropped after the fatal error,
+and completes with internal error. Internal error ranks above every other
+status.
 
 .. list-table::
    :header-rows: 1
@@ -295,6 +297,9 @@ other status.
    * - Read, write or trim with a unit whose map entry failed
      - ``CplInternalError``
      - Lowest such LPN
+   * - Flush over a unit dropped after the fatal error
+     - ``CplInternalError``
+     - First LPN
    * - Read with an uncorrectable unit and none failed
      - ``CplUncorrectable``
      - Lowest uncorrectable LPN
