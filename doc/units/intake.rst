@@ -409,7 +409,8 @@ fails if its queue never held eight retires.
      - Read latency on an idle table, basic mix, later commands passing a
        blocked write, type queues under backpressure, trim and flush
        barriers, entry freed before the host takes the completion, read
-       statuses (internal error in a read, a write and a trim among them),
+       statuses (internal error in a read, a write, a trim and a flush
+       among them),
        aborts, sequence load with the port closed, conflicting
        commands of every type pair one a cycle, one entry waiting on several
        that retire out of order, 48 retires at once with a tag reused for a
@@ -418,7 +419,8 @@ fails if its queue never held eight retires.
        pass, reset in traffic with a command in the first open cycle
    * - ``unit_intake_random``
      - Random mixes on 64 and 16 LPNs with lengths 1 to 32, aborts, random
-       unit statuses (failed map updates of writes and trims included), varying backpressure and delays, all 256 tags in
+       unit statuses (failed map updates of writes and trims and flushes
+       over a lost unit included), varying backpressure and delays, all 256 tags in
        flight, two resets in traffic and a sequence load after one of them
 
 Run them with ``make test-unit-intake``.

@@ -72,6 +72,7 @@ module tb_intake;
   logic       fence_done_valid;
   logic       fence_done_ready;
   tag_t       fence_done_tag;
+  logic       fence_done_lost;
   logic       unit_done_valid;
   logic       unit_done_ready;
   unit_done_t unit_done;
@@ -115,7 +116,7 @@ module tb_intake;
       .fence_done_valid_i(fence_done_valid),
       .fence_done_ready_o(fence_done_ready),
       .fence_done_tag_i  (fence_done_tag),
-      .fence_done_lost_i (1'b0),
+      .fence_done_lost_i (fence_done_lost),
       .unit_done_valid_i (unit_done_valid),
       .unit_done_ready_o (unit_done_ready),
       .unit_done_i       (unit_done),
@@ -375,7 +376,10 @@ module tb_intake;
       status = CplAborted;
       return;
     end
-    if (c.op == HostFlush) return;
+    if (c.op == HostFlush) begin
+      if (c.unit_status[0] == int'(UnitInternalError)) status = CplInternalError;
+      return;
+    end
     for (int i = 0; i < c.length; i++) begin
       if (c.unit_status[i] == int'(UnitInternalError)) begin
         status = CplInternalError;
@@ -525,6 +529,7 @@ module tb_intake;
       trim_rsp_valid   <= 1'b0;
       wr_rsp_valid     <= 1'b0;
       fence_done_valid <= 1'b0;
+      fence_done_lost  <= 1'b0;
       unit_done_valid  <= 1'b0;
       rd_map_wait      <= 1'b0;
       trim_map_wait    <= 1'b0;
@@ -676,7 +681,9 @@ module tb_intake;
         c = unit_owner(int'(fence_tag), 0, HostFlush, "fence");
         if (c != null) begin
           on_unit(c, 0);
-          schedule(fence_pending, c, 0, 0);
+          // A flush over a unit dropped after a fatal AXI error comes back
+          // marked lost
+          schedule(fence_pending, c, 0, draw_update_status(c.lpn));
         end
       end
 
@@ -706,6 +713,7 @@ module tb_intake;
         write_shown = null;
       end
       if (fence_done_valid && fence_done_ready) begin
+        fence_shown.command.unit_status[0] = fence_shown.status;
         on_responded(fence_shown.command);
         fence_shown = null;
       end
@@ -758,6 +766,7 @@ module tb_intake;
       end
       fence_done_valid <= (fence_shown != null);
       if (fence_shown != null) fence_done_tag <= tag_t'(fence_shown.command.tag);
+      fence_done_lost <= (fence_shown != null) && (fence_shown.status != 0);
 
       // Handles in acceptance order
       if (!(whandle_valid && !whandle_ready)) begin
@@ -1031,9 +1040,11 @@ module tb_intake;
     send(HostRead, 55, 40, 4);
     send(HostWrite, 56, 45, 4);
     send(HostTrim, 57, 50, 4);
+    forced_status[60] = int'(UnitInternalError);
+    send(HostFlush, 58, 60, 2);
     drain("statuses");
-    if (status_seen[int'(CplInternalError)] < 3)
-      fail($sformatf("%0d internal-error completions, want at least 3",
+    if (status_seen[int'(CplInternalError)] < 4)
+      fail($sformatf("%0d internal-error completions, want at least 4",
                      status_seen[int'(CplInternalError)]));
     for (int i = 0; i < 64; i++) forced_status[i] = -1;
   endtask
@@ -1260,6 +1271,7 @@ module tb_intake;
     trim_rsp = '0;
     wr_rsp = '0;
     fence_done_tag = '0;
+    fence_done_lost = 1'b0;
     generate_on = 1'b0;
     hold_handles = 1'b0;
     hold_rd_ready = 1'b0;
