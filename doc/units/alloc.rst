@@ -838,6 +838,13 @@ each must come back as exactly one swap from its PUA to lost.
        withdrawn, the GC unit handed back, and the units of a host program
        that then fails must be swapped to lost and the flush over them
        complete with the lost mark
+   * - ``unit_alloc_fatal_gc_durable``
+     - Directed (``tb_alloc_fatal``). The GC stream fills its superblock
+       while every program passes except its first data program of the last
+       word line, and then asks for a superblock at an empty free list. At
+       the fatal error that request must be withdrawn. The held program then
+       fails on plane 0: its units there must be swapped to lost, and
+       ``gc_durable_o`` must never take the held program's units
 
 Reset and idle
 --------------

@@ -9,6 +9,7 @@ module tb_alloc_fatal;
   localparam handle_t OwnBase = 16'h4000;
   localparam int unsigned Watchdog = 100000;
   localparam int unsigned WriteUnits = 4;
+  localparam int unsigned HeldPage = (Wordlines - 1) * PagesPerWordline;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -32,6 +33,8 @@ module tb_alloc_fatal;
   logic host_map_valid;
   map_req_t host_map;
   logic gc_map_valid;
+  logic [31:0] gc_durable;
+  logic [31:0] gc_placed_total;
   map_req_t gc_map;
   logic err_map_valid;
   map_req_t err_map;
@@ -90,8 +93,8 @@ module tb_alloc_fatal;
       .gc_placed_o         (),
       .stream_placed_o     (),
       .nand_programmed_o   (),
-      .gc_durable_o        (),
-      .gc_placed_total_o   (),
+      .gc_durable_o        (gc_durable),
+      .gc_placed_total_o   (gc_placed_total),
       .fail_superblock_o   (),
       .fail_page_o         (),
       .fail_summary_o      (),
@@ -213,6 +216,12 @@ module tb_alloc_fatal;
   // Records seen at the ports
   pua_t host_pua[host_lpn_t];
   pua_t lost_from[host_lpn_t];
+  pua_t gc_pua[host_lpn_t];
+  bit gc_traffic;
+  bit auto_pass;
+  die_req_t pass_queue[$];
+  die_req_t held;
+  bit held_valid;
   die_req_t progs[$];
   int unsigned fences_done;
   bit fence_lost[$];
@@ -255,7 +264,10 @@ module tb_alloc_fatal;
       if (host_map_valid) begin
         host_pua[host_lpn_t'(host_map.lpn)] = entry_to_pua(host_map.new_entry);
       end
-      if (gc_map_valid) fail($sformatf("GC swap of LPN %h, with no GC unit placed", gc_map.lpn));
+      if (gc_map_valid) begin
+        if (!gc_traffic) fail($sformatf("GC swap of LPN %h, with no GC unit sent", gc_map.lpn));
+        else gc_pua[host_lpn_t'(gc_map.lpn)] = entry_to_pua(gc_map.new_entry);
+      end
       if (err_map_valid) begin
         if (!fatal) fail("re-issue swap before the fatal error");
         else if (err_map.op != MapCas || err_map.new_entry != MapLost)
@@ -267,7 +279,38 @@ module tb_alloc_fatal;
       end
 
       // Programs and their completions
-      if (prog_req_valid) progs.push_back(prog_req);
+      if (prog_req_valid) begin
+        progs.push_back(prog_req);
+        if (auto_pass && !held_valid && (prog_req.cls == ClassGcProg) &&
+            (prog_req.page == page_t'(HeldPage))) begin
+          held_valid = 1;
+          held = prog_req;
+        end else if (auto_pass) begin
+          pass_queue.push_back(prog_req);
+        end
+      end
+
+      // Die model in the durable-count test: every program passes as it
+      // comes, but the first GC data program of the last word line
+      if (auto_pass) begin
+        if (prog_cpl_valid && prog_cpl_ready) prog_cpl_valid <= 0;
+        if ((!prog_cpl_valid || prog_cpl_ready) && (pass_queue.size() != 0)) begin
+          automatic die_req_t req = pass_queue.pop_front();
+          automatic pending_ref_t ref_bits = pending_ref_t'(req.handle);
+          prog_cpl_valid <= 1;
+          prog_cpl <= '{
+              cls: (ref_bits.stream == StreamGc) ? ClassGcProg : ClassHostProg,
+              die: req.die,
+              ctx: req.ctx,
+              status: FlashPass,
+              fail_planes: '0,
+              lpn: '0,
+              seq: '0,
+              block: '0,
+              page: '0
+          };
+        end
+      end
 
       // Error handler model: every fail is re-issued at once
       if (reissue_valid && reissue_ready) begin
@@ -289,9 +332,9 @@ module tb_alloc_fatal;
 
       // GC units and fences
       if (gc_unit_valid && gc_unit_ready) begin
-        gc_unit_valid <= 0;
         if (gc_drop) gc_taken_back++;
-        else fail("GC unit placed although no superblock was granted to the GC stream");
+        else if (!gc_traffic) fail("GC unit placed although no superblock was granted to the GC stream");
+        if (!gc_traffic || gc_drop) gc_unit_valid <= 0;
       end
       if (fence_done_valid) begin
         fences_done++;
@@ -343,9 +386,10 @@ module tb_alloc_fatal;
   endtask
 
   task automatic complete_program(die_req_t req, plane_mask_t bad);
+    pending_ref_t ref_bits = pending_ref_t'(req.handle);
     prog_cpl_valid <= 1;
     prog_cpl <= '{
-        cls: ClassHostProg,
+        cls: (ref_bits.stream == StreamGc) ? ClassGcProg : ClassHostProg,
         die: req.die,
         ctx: req.ctx,
         status: (bad != '0) ? FlashProgramFail : FlashPass,
@@ -449,6 +493,67 @@ module tb_alloc_fatal;
     if (reissue_pending) fail("re-issue not finished");
   endtask
 
+  // A GC unit dropped after the fatal error never passes, so the GC durable
+  // count must never take the units of its program
+  task automatic test_gc_durable();
+    int unsigned sent = 0;
+    int unsigned on_plane = 0;
+    free_count <= 1;
+    gc_traffic = 1;
+    auto_pass  = 1;
+
+    // GC units until the stream has placed its whole superblock and asks
+    // for the next one, which the empty free list holds back
+    forever begin
+      gc_unit_valid <= 1;
+      gc_unit <= '{
+          lpn: lpn_t'(32'h200 + sent),
+          seq: seq_t'(sent + 1),
+          handle: handle_t'(16'h1000 + sent),
+          victim: pua_t'(32'h40000 + sent),
+          slot: '0
+      };
+      @(negedge clk);
+      while (!gc_unit_ready && !(sb_req_valid && (sb_req_stream == StreamGc) && (sb_next == 1)) &&
+             (cycle < 20000))
+        @(negedge clk);
+      if (!gc_unit_ready) break;
+      @(posedge clk);
+      sent++;
+    end
+    if (!sb_req_valid) fail("the GC stream never asked for a second superblock");
+    $display("[%0d] %0d GC units placed, the GC stream waits for a superblock", cycle, sent);
+    repeat (200) @(posedge clk);
+    if (!held_valid) fail("no GC program on the last word line");
+    if (pass_queue.size() != 0 || prog_cpl_valid) fail("programs still queued at the die model");
+    if (gc_durable + 32'(held.count) > gc_placed_total)
+      fail($sformatf("GC durable count %0d of %0d placed with a program of %0d units held",
+                     gc_durable, gc_placed_total, held.count));
+
+    auto_pass = 0;
+    fatal <= 1;
+    repeat (10) @(posedge clk);
+    if (sb_req_valid) fail("GC-stream superblock request still waiting after the fatal error");
+    if (!gc_drop) fail("GC stream not dropping after the fatal error");
+    foreach (gc_pua[lpn]) begin
+      if (gc_pua[lpn].superblock == held.block && gc_pua[lpn].die == held.die &&
+          gc_pua[lpn].plane == 0 && gc_pua[lpn].page >= held.page &&
+          gc_pua[lpn].page < held.page + page_t'(PagesPerWordline))
+        on_plane++;
+    end
+    complete_program(held, 2'b01);
+    repeat (500) @(posedge clk);
+    if (on_plane == 0) fail("no GC unit on the failed plane");
+    if (lost_from.size() != on_plane)
+      fail($sformatf("%0d units swapped to lost, %0d GC units on the failed plane", lost_from.size(),
+                     on_plane));
+    if (gc_durable + 32'(held.count) > gc_placed_total)
+      fail($sformatf("GC durable count %0d of %0d placed takes the dropped units", gc_durable,
+                     gc_placed_total));
+    $display("[%0d] GC placed %0d, durable %0d, %0d units swapped to lost", cycle,
+             gc_placed_total, gc_durable, lost_from.size());
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "flush";
     $display("test %s", test_name);
@@ -470,12 +575,16 @@ module tb_alloc_fatal;
     gc_taken_back = 0;
     reissue_pending = 0;
     drain_seen = 0;
+    gc_traffic = 0;
+    auto_pass = 0;
+    held_valid = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     wait (init_done);
     @(posedge clk);
     if (test_name == "flush") test_flush();
     else if (test_name == "gc_request") test_gc_request();
+    else if (test_name == "gc_durable") test_gc_durable();
     else fail($sformatf("unknown test %s", test_name));
     repeat (50) @(posedge clk);
     if (reissue_pending) fail("re-issue still open at the end");

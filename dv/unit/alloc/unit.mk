@@ -19,6 +19,7 @@ test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC
 	dv/bin/run_test unit_alloc_cpl $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=cpl +seed=9
 	dv/bin/run_test unit_alloc_fatal_flush $(RESULTS) $(ALLOC_BUILD)_fatal/Vtb_alloc_fatal +test=flush
 	dv/bin/run_test unit_alloc_fatal_gc_request $(RESULTS) $(ALLOC_BUILD)_fatal/Vtb_alloc_fatal +test=gc_request
+	dv/bin/run_test unit_alloc_fatal_gc_durable $(RESULTS) $(ALLOC_BUILD)_fatal/Vtb_alloc_fatal +test=gc_durable
 
 # Blocks of 1,024 pages, so that a summary takes four handles as at full size
 ALL_TESTS += unit_alloc_large_block
@@ -41,7 +42,7 @@ $(ALLOC_BUILD)_pool/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc
 	  --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 
 # Directed cases after a fatal AXI error
-ALL_TESTS += unit_alloc_fatal_flush unit_alloc_fatal_gc_request
+ALL_TESTS += unit_alloc_fatal_flush unit_alloc_fatal_gc_request unit_alloc_fatal_gc_durable
 $(ALLOC_BUILD)_fatal/Vtb_alloc_fatal: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc_fatal.sv
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(ALLOC_BUILD)_fatal -o Vtb_alloc_fatal \
 	  --top-module tb_alloc_fatal $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc_fatal.sv
