@@ -241,8 +241,11 @@ module tb_alloc_fatal;
       if (sb_grant_valid && sb_grant_ready) sb_grant_valid <= 0;
       if (grant_due) begin
         sb_grant_valid <= 1;
-        sb_grant <= '{stream: stream_t'(grant_stream), superblock: superblock_t'(sb_next),
-                      retired: '0};
+        sb_grant <= '{
+            stream: stream_t'(grant_stream),
+            superblock: superblock_t'(sb_next),
+            retired: '0
+        };
         sb_next++;
         grant_due = 0;
       end
@@ -271,8 +274,8 @@ module tb_alloc_fatal;
       if (err_map_valid) begin
         if (!fatal) fail("re-issue swap before the fatal error");
         else if (err_map.op != MapCas || err_map.new_entry != MapLost)
-          fail($sformatf("re-issue swap of LPN %h to %h, not to lost", err_map.lpn,
-                         err_map.new_entry));
+          fail($sformatf(
+               "re-issue swap of LPN %h to %h, not to lost", err_map.lpn, err_map.new_entry));
         else if (lost_from.exists(host_lpn_t'(err_map.lpn)))
           fail($sformatf("LPN %h swapped to lost twice", err_map.lpn));
         else lost_from[host_lpn_t'(err_map.lpn)] = entry_to_pua(err_map.expected);
@@ -319,10 +322,10 @@ module tb_alloc_fatal;
       if (fail_valid) begin
         if (reissue_pending) fail("second program fail");
         reissue_pending = 1;
-        reissue_valid   <= 1;
-        reissue_stream  <= fail_stream;
-        reissue_die     <= fail_die;
-        reissue_slot    <= fail_slot;
+        reissue_valid  <= 1;
+        reissue_stream <= fail_stream;
+        reissue_die    <= fail_die;
+        reissue_slot   <= fail_slot;
       end
       if (reissue_done_valid) reissue_pending = 0;
 
@@ -333,7 +336,7 @@ module tb_alloc_fatal;
       // GC units and fences
       if (gc_unit_valid && gc_unit_ready) begin
         if (gc_drop) gc_taken_back++;
-        else if (!gc_traffic) fail("GC unit placed although no superblock was granted to the GC stream");
+        else if (!gc_traffic) fail("GC unit placed with no superblock granted to the GC stream");
         if (!gc_traffic || gc_drop) gc_unit_valid <= 0;
       end
       if (fence_done_valid) begin
@@ -345,7 +348,7 @@ module tb_alloc_fatal;
 
   // Stimulus steps. A ready is sampled at the falling edge, and the transfer
   // is the rising edge after it.
-`define TB_HANDSHAKE(ready) \
+  `define TB_HANDSHAKE(ready) \
     @(negedge clk); \
     while (!(ready)) @(negedge clk); \
     @(posedge clk);
@@ -406,8 +409,12 @@ module tb_alloc_fatal;
   task automatic wait_fences(int unsigned count, int unsigned limit);
     for (int unsigned i = 0; i < limit && fences_done < count; i++) @(posedge clk);
     if (fences_done < count)
-      fail($sformatf("flush %0d not done %0d cycles on, %0d units swapped to lost", count, limit,
-                     lost_from.size()));
+      fail($sformatf(
+           "flush %0d not done %0d cycles on, %0d units swapped to lost",
+           count,
+           limit,
+           lost_from.size()
+           ));
   endtask
 
   // The units of the failed plane of a program, from the map updates seen
@@ -424,11 +431,12 @@ module tb_alloc_fatal;
       end
     end
     if (expected != WriteUnits)
-      fail($sformatf("%0d units of the written LPNs on the failed plane, expected %0d", expected,
-                     WriteUnits));
+      fail($sformatf(
+           "%0d units of the written LPNs on the failed plane, expected %0d", expected, WriteUnits
+           ));
     if (lost_from.size() != expected)
-      fail($sformatf("%0d units swapped to lost, %0d on the failed plane", lost_from.size(),
-                     expected));
+      fail($sformatf(
+           "%0d units swapped to lost, %0d on the failed plane", lost_from.size(), expected));
     foreach (lost_from[lpn]) begin
       if (lpn < first || lpn >= first + WriteUnits)
         fail($sformatf("LPN %h swapped to lost but not in the failed program", lpn));
@@ -462,8 +470,7 @@ module tb_alloc_fatal;
 
     send_fence(2);
     wait_fences(3, 1000);
-    if (fences_done >= 3 && !fence_lost[2])
-      fail("flush after a dropped unit completed ok");
+    if (fences_done >= 3 && !fence_lost[2]) fail("flush after a dropped unit completed ok");
   endtask
 
   // A GC-stream request made at an empty free list is withdrawn at the fatal
@@ -472,8 +479,13 @@ module tb_alloc_fatal;
     free_count <= 1;
     write_units(0);
     gc_unit_valid <= 1;
-    gc_unit <= '{lpn: lpn_t'(32'h100), seq: seq_t'(77), handle: OwnBase - 1'b1, victim: '0,
-                 slot: '0};
+    gc_unit <= '{
+        lpn: lpn_t'(32'h100),
+        seq: seq_t'(77),
+        handle: OwnBase - 1'b1,
+        victim: '0,
+        slot: '0
+    };
     repeat (10) @(posedge clk);
     if (!(sb_req_valid && sb_req_stream == StreamGc))
       fail("no GC-stream superblock request at the empty free list");
@@ -516,7 +528,7 @@ module tb_alloc_fatal;
       @(negedge clk);
       while (!gc_unit_ready && !(sb_req_valid && (sb_req_stream == StreamGc) && (sb_next == 1)) &&
              (cycle < 20000))
-        @(negedge clk);
+      @(negedge clk);
       if (!gc_unit_ready) break;
       @(posedge clk);
       sent++;
@@ -527,8 +539,12 @@ module tb_alloc_fatal;
     if (!held_valid) fail("no GC program on the last word line");
     if (pass_queue.size() != 0 || prog_cpl_valid) fail("programs still queued at the die model");
     if (gc_durable + 32'(held.count) > gc_placed_total)
-      fail($sformatf("GC durable count %0d of %0d placed with a program of %0d units held",
-                     gc_durable, gc_placed_total, held.count));
+      fail($sformatf(
+           "GC durable count %0d of %0d placed with a program of %0d units held",
+           gc_durable,
+           gc_placed_total,
+           held.count
+           ));
 
     auto_pass = 0;
     fatal <= 1;
@@ -545,13 +561,15 @@ module tb_alloc_fatal;
     repeat (500) @(posedge clk);
     if (on_plane == 0) fail("no GC unit on the failed plane");
     if (lost_from.size() != on_plane)
-      fail($sformatf("%0d units swapped to lost, %0d GC units on the failed plane", lost_from.size(),
-                     on_plane));
+      fail($sformatf(
+           "%0d units swapped to lost, %0d GC units on the failed plane", lost_from.size(), on_plane
+           ));
     if (gc_durable + 32'(held.count) > gc_placed_total)
-      fail($sformatf("GC durable count %0d of %0d placed takes the dropped units", gc_durable,
-                     gc_placed_total));
-    $display("[%0d] GC placed %0d, durable %0d, %0d units swapped to lost", cycle,
-             gc_placed_total, gc_durable, lost_from.size());
+      fail($sformatf(
+           "GC durable count %0d of %0d placed takes the dropped units", gc_durable, gc_placed_total
+           ));
+    $display("[%0d] GC placed %0d, durable %0d, %0d units swapped to lost", cycle, gc_placed_total,
+             gc_durable, lost_from.size());
   endtask
 
   initial begin
