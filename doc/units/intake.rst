@@ -283,8 +283,10 @@ The completion queue carries that place beside the host completion on
 write or trim result can come back with ``failed`` set, when its map entry
 could not be read after a fatal AXI error. The core also answers a write
 unit with ``failed`` set when it finds no free superblock after a fatal
-error (see the allocator's document). Internal error ranks above every
-other status.
+error (see the allocator's document). A flush whose ``fence_done`` comes with
+``fence_done_lost_i`` covers a unit that was dropped after the fatal error,
+and completes with internal error. Internal error ranks above every other
+status.
 
 .. list-table::
    :header-rows: 1
@@ -295,6 +297,9 @@ other status.
    * - Read, write or trim with a unit whose map entry failed
      - ``CplInternalError``
      - Lowest such LPN
+   * - Flush over a unit dropped after the fatal error
+     - ``CplInternalError``
+     - First LPN
    * - Read with an uncorrectable unit and none failed
      - ``CplUncorrectable``
      - Lowest uncorrectable LPN
@@ -404,7 +409,8 @@ fails if its queue never held eight retires.
      - Read latency on an idle table, basic mix, later commands passing a
        blocked write, type queues under backpressure, trim and flush
        barriers, entry freed before the host takes the completion, read
-       statuses (internal error in a read, a write and a trim among them),
+       statuses (internal error in a read, a write, a trim and a flush
+       among them),
        aborts, sequence load with the port closed, conflicting
        commands of every type pair one a cycle, one entry waiting on several
        that retire out of order, 48 retires at once with a tag reused for a
@@ -413,7 +419,8 @@ fails if its queue never held eight retires.
        pass, reset in traffic with a command in the first open cycle
    * - ``unit_intake_random``
      - Random mixes on 64 and 16 LPNs with lengths 1 to 32, aborts, random
-       unit statuses (failed map updates of writes and trims included), varying backpressure and delays, all 256 tags in
+       unit statuses (failed map updates of writes and trims and flushes
+       over a lost unit included), varying backpressure and delays, all 256 tags in
        flight, two resets in traffic and a sequence load after one of them
 
 Run them with ``make test-unit-intake``.
