@@ -788,6 +788,7 @@ endtask
 localparam int SettleMapRoundsMax = 12;
 
 bit settle_map_fail_stop;
+bit settle_late_armed;
 bit settle_map_fail_next;
 int settle_map_fails;
 err_op_t settle_map_directed;
@@ -834,7 +835,9 @@ task automatic settle_map_fail_start(int odds, int most);
             directed = planes != '0;
           end
           if (!directed) begin
-            if (settle_map_fails >= most || $urandom_range(0, odds - 1) != 0) continue;
+            if (settle_late_armed || settle_map_fails >= most ||
+                $urandom_range(0, odds - 1) != 0)
+              continue;
             foreach (op.beats[b]) begin
               int page_offset;
               int plane;
@@ -955,6 +958,338 @@ task automatic test_mapc_quiesce_fail();
                     programs));
     settle_show_ops_after(quiesced_at, 5);
   end
+  check_invariants(aqf_pkg::LogicalUnits);
+  ref_finish();
+endtask
+
+// A quiesce reached while a failed map block is still in hand (/C)
+//
+// Rounds of 100 commands (two thirds writes, one third reads, 1 to 5 units)
+// over the whole logical space make the segment cache write translation
+// pages back, with random map-program fails as in mapc_quiesce_fail. Each
+// round is drained, flushed and quiesced. A quiesce pads every write-back
+// into a program of its own, so the program holds one translation page and
+// its other plane holds only pads. The first such program whose pad-only
+// plane holds, lower in the same block, the current copy of a translation
+// page fails on that plane. Nothing is written again, so the failed block
+// is all that is left to do, and its scrub has a live page to move. The
+// program is held at its end until every other flash operation has been
+// done for SettleLateSettle cycles, so its fail completion is the last
+// event before the quiesce can be reached.
+localparam int SettleLateRounds = 30;
+localparam int SettleLateSettle = 3000;
+localparam int SettleLateWindowSteps = 20;
+
+err_op_t settle_late;
+aqf_pkg::plane_mask_t settle_late_planes;
+
+// Planes of a map program that hold only pads and also hold, lower in the
+// same block, the current copy of a translation page that no program in
+// flight writes again
+function automatic aqf_pkg::plane_mask_t settle_pad_live_planes(err_op_t op);
+  aqf_pkg::plane_mask_t carries = '0;
+  aqf_pkg::plane_mask_t planes = '0;
+  if (op.page == aqf_pkg::SummaryPage) return planes;
+  foreach (op.beats[b]) begin
+    int page_offset;
+    int plane;
+    int unit;
+    aqf_tb_pkg::program_unit_place(op.planes, b, page_offset, plane, unit);
+    if (mapc_page_of_spare(op.beats[b].lpn) >= 0) carries[plane] = 1'b1;
+  end
+  foreach (mapc_location[page]) begin
+    aqf_pkg::pua_t pua = aqf_pkg::entry_to_pua(mapc_location[page]);
+    bit moving = 1'b0;
+    foreach (mapc_inflight[i]) if (mapc_holds_page(mapc_inflight[i], page)) moving = 1'b1;
+    if (int'(pua.superblock) == op.block && int'(pua.die) == op.die && int'(pua.page) < op.page &&
+        op.planes[pua.plane] && !carries[pua.plane] && !moving && planes == '0)
+      planes[pua.plane] = 1'b1;
+  end
+  return planes;
+endfunction
+
+task automatic settle_late_watch();
+  settle_late_armed = 1'b0;
+  settle_late = null;
+  fork
+    begin
+      int scanned = aqf_tb_pkg::flash.log.size();
+      forever begin
+        @(posedge clk);
+        while (scanned < aqf_tb_pkg::flash.log.size()) begin
+          err_op_t op = aqf_tb_pkg::flash.log[scanned];
+          aqf_pkg::plane_mask_t planes;
+          scanned++;
+          if (!settle_late_armed || settle_late != null || op.finished ||
+              !settle_is_map_program(op))
+            continue;
+          planes = settle_pad_live_planes(op);
+          if (planes == '0) continue;
+          op.hold_end = 1'b1;
+          aqf_tb_pkg::flash.inject_program_fail(op.die, op.block, op.page, planes);
+          settle_late = op;
+          settle_late_planes = planes;
+          $display("mapc_quiesce_failed_block: map program on die %0d superblock %0d page %0d held, fail armed on pad-only planes %b at cycle %0d",
+                   op.die, op.block, op.page, planes, cycle);
+        end
+      end
+    end
+  join_none
+endtask
+
+// True while a flash operation other than the held one is unfinished
+function automatic bit settle_others_busy(ref int first_open, input err_op_t held);
+  while (first_open < aqf_tb_pkg::flash.log.size() && aqf_tb_pkg::flash.log[first_open].finished)
+    first_open++;
+  for (int i = first_open; i < aqf_tb_pkg::flash.log.size(); i++)
+    if (!aqf_tb_pkg::flash.log[i].finished && aqf_tb_pkg::flash.log[i] != held) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Writes CMD.QUIESCE and polls STATUS until QUIESCED reads 1. The held
+// program is let go once the rest of the flash has been idle for a while.
+task automatic settle_late_quiesce(output longint quiesce_at, output longint quiesced_at,
+                                   output aqf_pkg::block_mask_t retired_at_release);
+  logic [31:0] status;
+  int first_open = 0;
+  longint idle_since = -1;
+  longint start;
+  longint read_at;
+
+  retired_at_release = '0;
+  settle_late_armed = 1'b1;
+  quiesce_at = cycle;
+  apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
+  start = cycle;
+  do begin
+    if (settle_late != null && settle_late.hold_end && settle_late.holding) begin
+      if (settle_others_busy(first_open, settle_late)) idle_since = -1;
+      else if (idle_since < 0) idle_since = cycle;
+      if (idle_since >= 0 && cycle - idle_since >= SettleLateSettle) begin
+        err_retired(settle_late.block, retired_at_release);
+        $display("mapc_quiesce_failed_block: held program released at cycle %0d, retired bitmap %b",
+                 cycle, retired_at_release);
+        settle_late.hold_end = 1'b0;
+      end
+    end
+    read_at = cycle;
+    apb_read_value(aqf_tb_pkg::RegStatus, status);
+    if (!status[SettleStatusQuiesced]) wait_cycles(20);
+  end while (!status[SettleStatusQuiesced] && cycle - start < 2_000_000);
+  quiesced_at = read_at;
+  settle_late_armed = 1'b0;
+  if (!status[SettleStatusQuiesced]) begin
+    error("STATUS.QUIESCED still 0 2,000,000 cycles after CMD.QUIESCE was written");
+    finish_test();
+  end
+endtask
+
+// MAP_* reads made in the quiesced state, from GO written to GO clear
+longint settle_window_from[$];
+longint settle_window_to[$];
+
+task automatic settle_window_map_read(longint unsigned lpn, output aqf_pkg::map_entry_t entry);
+  settle_window_from.push_back(cycle);
+  err_map_read(lpn, entry);
+  settle_window_to.push_back(cycle);
+endtask
+
+// A read of the current copy of a translation page made during a MAP_*
+// read, which loads the segment on a miss
+function automatic bit settle_is_window_load(err_op_t op);
+  bit programmed;
+  longint token;
+  logic [31:0] lpn;
+  logic [47:0] seq;
+  int page;
+  aqf_pkg::pua_t pua;
+  bit during = 1'b0;
+  if (op.op != aqf_pkg::FlashRead || op.to_host) return 1'b0;
+  foreach (settle_window_from[i])
+    if (op.issue_cycle >= settle_window_from[i] && op.issue_cycle <= settle_window_to[i])
+      during = 1'b1;
+  if (!during) return 1'b0;
+  void'(aqf_tb_pkg::flash.get_unit(op.die, $clog2(op.planes), op.block, op.page, op.unit,
+                                   programmed, token, lpn, seq));
+  page = mapc_page_of_spare(lpn);
+  if (page < 0 || !mapc_location.exists(page)) return 1'b0;
+  pua = aqf_pkg::entry_to_pua(mapc_location[page]);
+  return int'(pua.die) == op.die && int'(pua.superblock) == op.block &&
+         int'(pua.page) == op.page && op.planes[pua.plane];
+endfunction
+
+// Flash operations issued after a cycle. Segment loads of MAP_* reads are
+// left out, and so are erases of superblocks whose valid count reads 0,
+// because a collected victim may be erased late.
+task automatic settle_count_ops_after(longint after, output int count);
+  count = 0;
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    err_op_t op = aqf_tb_pkg::flash.log[i];
+    if (op.issue_cycle <= after || settle_is_window_load(op)) continue;
+    if (op.op == aqf_pkg::FlashErase) begin
+      int unsigned valid;
+      read_valid_count(op.block, valid);
+      if (valid == 0) continue;
+    end
+    count++;
+    if (count <= 5)
+      $display("  %s die %0d superblock %0d page %0d unit %0d planes %b issued at cycle %0d",
+               op.op.name(), op.die, op.block, op.page, op.unit, op.planes, op.issue_cycle);
+  end
+endtask
+
+task automatic settle_expect_still_quiesced(string what, longint quiesced_at);
+  logic [31:0] status;
+  int count;
+  apb_read_value(aqf_tb_pkg::RegStatus, status);
+  if (!status[SettleStatusQuiesced])
+    error($sformatf("STATUS 0x%0h %s, %0d cycles after QUIESCED first read 1, with no host command",
+                    status, what, cycle - quiesced_at));
+  settle_count_ops_after(quiesced_at, count);
+  if (count != 0)
+    error($sformatf("%0d flash operations issued in the quiesced state, by %s", count, what));
+endtask
+
+task automatic test_mapc_quiesce_failed_block();
+  logic [31:0] value;
+  longint quiesce_at;
+  longint quiesced_at;
+  longint host_at;
+  aqf_pkg::block_mask_t retired;
+  aqf_pkg::block_mask_t retired_at_release;
+  aqf_pkg::block_mask_t late_bits;
+  int odds = 6;
+  int most = 1;
+  int rounds = 0;
+  int rounds_max = SettleLateRounds;
+  int failed_programs = 0;
+  int count;
+
+  void'($value$plusargs("map_fail_odds=%d", odds));
+  void'($value$plusargs("map_fail_max=%d", most));
+  void'($value$plusargs("rounds=%d", rounds_max));
+  ref_start("small");
+  ref_bring_up(1'b0);
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, 32'd1500);
+  settle_map_fail_start(odds, most);
+
+  // Rounds of traffic, each drained, flushed and quiesced, until a
+  // quiesce write-back program can fail on a pad-only plane
+  settle_late_watch();
+  while (settle_late == null && rounds < rounds_max) begin
+    for (int i = 0; i < 100; i++) begin
+      int length = $urandom_range(1, 5);
+      longint lpn = $urandom_range(0, int'(aqf_pkg::LogicalUnits) - length);
+      send_op(($urandom_range(0, 2) == 0) ? aqf_pkg::HostRead : aqf_pkg::HostWrite, lpn, length);
+    end
+    host.wait_done();
+    send_op(aqf_pkg::HostFlush, 0, 1);
+    host.wait_done();
+    rounds++;
+    settle_late_quiesce(quiesce_at, quiesced_at, retired_at_release);
+    $display("mapc_quiesce_failed_block: round %0d, quiesce written at cycle %0d, STATUS.QUIESCED read 1 at %0d, %0d random map program fails",
+             rounds, quiesce_at, quiesced_at, settle_map_fails);
+  end
+  settle_map_fail_stop = 1'b1;
+  if (settle_late == null) begin
+    error($sformatf("case not reached: no quiesce write-back program with a pad-only plane over a live translation page in %0d rounds",
+                    rounds));
+    finish_test();
+    return;
+  end
+  late_bits = aqf_pkg::block_mask_t'(settle_late_planes) << (settle_late.die * aqf_pkg::Planes);
+  $display("mapc_quiesce_failed_block: fail on die %0d superblock %0d page %0d ended %s planes %b at cycle %0d",
+           settle_late.die, settle_late.block, settle_late.page, settle_late.status.name(),
+           settle_late.fail_planes, settle_late.complete_cycle);
+  if (settle_late.status != aqf_pkg::FlashProgramFail ||
+      settle_late.fail_planes != settle_late_planes ||
+      settle_late.complete_cycle <= quiesce_at || settle_late.complete_cycle > quiesced_at ||
+      (retired_at_release & late_bits) != '0) begin
+    error("case not reached: the map program fail did not complete during the quiesce with its block not yet retired");
+    finish_test();
+    return;
+  end
+
+  // Failed blocks retired and logged when QUIESCED first reads 1
+  err_read_log();
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    err_op_t op = aqf_tb_pkg::flash.log[i];
+    aqf_pkg::block_mask_t bits;
+    bit logged = 1'b0;
+    if (op.op != aqf_pkg::FlashProgram || op.status != aqf_pkg::FlashProgramFail) continue;
+    failed_programs++;
+    bits = aqf_pkg::block_mask_t'(op.fail_planes) << (op.die * aqf_pkg::Planes);
+    err_retired(op.block, retired);
+    if ((retired & bits) != bits)
+      error($sformatf("failed block of die %0d planes %b superblock %0d (fail at cycle %0d) not retired when QUIESCED read 1",
+                      op.die, op.fail_planes, op.block, op.complete_cycle));
+    foreach (err_records[r])
+      if (err_records[r].kind == int'(aqf_pkg::ErrProgramFail) && err_records[r].die == op.die &&
+          err_records[r].block == op.block && err_records[r].page == op.page &&
+          aqf_pkg::plane_mask_t'(err_records[r].planes) == op.fail_planes)
+        logged = 1'b1;
+    if (!logged)
+      error($sformatf("no kind 1 record for the fail of die %0d planes %b superblock %0d page %0d",
+                      op.die, op.fail_planes, op.block, op.page));
+  end
+  $display("mapc_quiesce_failed_block: %0d program fails, %0d kind 1 records", failed_programs,
+           err_count_kind(int'(aqf_pkg::ErrProgramFail)));
+  settle_expect_still_quiesced("after the retired bitmap and error log reads", quiesced_at);
+
+  // Register, TBL_* and DIR_* reads while quiesced
+  for (int step = 0; step < SettleLateWindowSteps; step++) begin
+    int unsigned valid;
+    wait_cycles(1000);
+    read_valid_count($urandom_range(0, aqf_pkg::Superblocks - 1), valid);
+    apb_read_value(aqf_tb_pkg::RegFreeCount, value);
+    apb_read_value(aqf_tb_pkg::RegIrqStatus, value);
+    if (step % 5 == 0) mapc_check_directory($sformatf("quiesced, step %0d", step));
+    settle_expect_still_quiesced($sformatf("at register step %0d", step), quiesced_at);
+  end
+
+  // MAP_* reads, each against the translation page on NAND
+  read_directory();
+  for (int step = 0; step < SettleLateWindowSteps; step++) begin
+    longint lpn = $urandom_range(0, int'(aqf_pkg::LogicalUnits) - 1);
+    aqf_pkg::map_entry_t entry;
+    wait_cycles(1000);
+    settle_window_map_read(lpn, entry);
+    if (entry != tb_map_entry(lpn))
+      error($sformatf("MAP_DATA 0x%08h for LPN 0x%0h, translation page on NAND holds 0x%08h",
+                      entry, lpn, tb_map_entry(lpn)));
+    settle_expect_still_quiesced($sformatf("at MAP_* step %0d", step), quiesced_at);
+  end
+  check_invariants(aqf_pkg::LogicalUnits);
+  mapc_check_directory("after the invariant checks");
+  settle_expect_still_quiesced("after the invariant checks", quiesced_at);
+  apb_read_value(aqf_tb_pkg::RegStatus, value);
+  settle_count_ops_after(quiesced_at, count);
+  $display("mapc_quiesce_failed_block: STATUS 0x%0h at cycle %0d, %0d flash operations since QUIESCED first read 1",
+           value, cycle, count);
+
+  // A host command ends the state and traffic goes on
+  send_op(aqf_pkg::HostRead, 0, 1);
+  host_at = cycle;
+  host.wait_done();
+  apb_read_value(aqf_tb_pkg::RegStatus, value);
+  if (value[SettleStatusQuiesced])
+    error($sformatf("STATUS 0x%0h after a host command ended the quiesced state", value));
+  for (int i = 0; i < 200; i++) begin
+    int length = $urandom_range(1, 5);
+    longint lpn = $urandom_range(0, int'(aqf_pkg::LogicalUnits) - length);
+    send_op(($urandom_range(0, 2) == 0) ? aqf_pkg::HostRead : aqf_pkg::HostWrite, lpn, length);
+  end
+  host.wait_done();
+  send_op(aqf_pkg::HostFlush, 0, 1);
+  host.wait_done();
+  count = 0;
+  foreach (aqf_tb_pkg::flash.log[i])
+    if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashProgram &&
+        aqf_tb_pkg::flash.log[i].issue_cycle > host_at)
+      count++;
+  $display("mapc_quiesce_failed_block: %0d programs issued after the host command at cycle %0d",
+           count, host_at);
+  if (count == 0) error("no program issued after the host command");
   check_invariants(aqf_pkg::LogicalUnits);
   ref_finish();
 endtask

@@ -11,6 +11,7 @@ task automatic run_settle_test(string name, output bit found);
     "quiesce_map_window": test_quiesce_map_window();
 `else
     "mapc_quiesce_fail": test_mapc_quiesce_fail();
+    "mapc_quiesce_failed_block": test_mapc_quiesce_failed_block();
 `endif
     default: found = 1'b0;
   endcase

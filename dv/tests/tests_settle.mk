@@ -14,7 +14,8 @@ SETTLE_TESTS_SMALL := \
 SETTLE_TESTS_C := \
   err_summary_behind_fail:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000 \
   mapc_quiesce_fail:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
-  mapc_quiesce_fail:2:+max_cycles=8000000,+quiet,+map_fail_max=0
+  mapc_quiesce_fail:2:+max_cycles=8000000,+quiet,+map_fail_max=0 \
+  mapc_quiesce_failed_block:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000
 
 .PHONY: test-top-settle
 
