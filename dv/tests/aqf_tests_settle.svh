@@ -971,12 +971,16 @@ endtask
 // into a program of its own, so the program holds one translation page and
 // its other plane holds only pads. The first such program whose pad-only
 // plane holds, lower in the same block, the current copy of a translation
-// page fails on that plane. Nothing is written again, so the failed block
+// page fails on that plane. After a round that leaves a copy on plane 1,
+// up to SettleLateSteps one-unit writes to the other pages, each flushed
+// and quiesced, walk the map stream's programs round the dies to that
+// copy's block. Nothing is written again, so the failed block
 // is all that is left to do, and its scrub has a live page to move. The
 // program is held at its end until every other flash operation has been
 // done for SettleLateSettle cycles, so its fail completion is the last
 // event before the quiesce can be reached.
 localparam int SettleLateRounds = 30;
+localparam int SettleLateSteps = 8;
 localparam int SettleLateSettle = 3000;
 localparam int SettleLateWindowSteps = 20;
 
@@ -1006,6 +1010,23 @@ function automatic aqf_pkg::plane_mask_t settle_pad_live_planes(err_op_t op);
       planes[pua.plane] = 1'b1;
   end
   return planes;
+endfunction
+
+// A translation page whose current copy lies on a plane other than plane 0
+// of the superblock the map stream last programmed, the given one first,
+// or -1
+function automatic int settle_later_plane_page(int prefer);
+  int open_block = -1;
+  int found = -1;
+  for (int i = aqf_tb_pkg::flash.log.size() - 1; i >= 0 && open_block < 0; i--)
+    if (settle_is_map_program(aqf_tb_pkg::flash.log[i]))
+      open_block = aqf_tb_pkg::flash.log[i].block;
+  foreach (mapc_location[page]) begin
+    aqf_pkg::pua_t pua = aqf_pkg::entry_to_pua(mapc_location[page]);
+    if (pua.plane == 0 || int'(pua.superblock) != open_block) continue;
+    if (found < 0 || page == prefer) found = page;
+  end
+  return found;
 endfunction
 
 task automatic settle_late_watch();
@@ -1080,6 +1101,13 @@ task automatic settle_late_quiesce(output longint quiesce_at, output longint qui
   settle_late_armed = 1'b0;
   if (!status[SettleStatusQuiesced]) begin
     error("STATUS.QUIESCED still 0 2,000,000 cycles after CMD.QUIESCE was written");
+    if (settle_late != null) begin
+      aqf_pkg::block_mask_t retired;
+      err_retired(settle_late.block, retired);
+      $display("mapc_quiesce_failed_block: failed program on die %0d superblock %0d page %0d ended %s at cycle %0d, retired bitmap %b",
+               settle_late.die, settle_late.block, settle_late.page, settle_late.status.name(),
+               settle_late.complete_cycle, retired);
+    end
     finish_test();
   end
 endtask
@@ -1162,6 +1190,7 @@ task automatic test_mapc_quiesce_failed_block();
   int most = 1;
   int rounds = 0;
   int rounds_max = SettleLateRounds;
+  int kept;
   int failed_programs = 0;
   int count;
 
@@ -1189,6 +1218,27 @@ task automatic test_mapc_quiesce_failed_block();
     settle_late_quiesce(quiesce_at, quiesced_at, retired_at_release);
     $display("mapc_quiesce_failed_block: round %0d, quiesce written at cycle %0d, STATUS.QUIESCED read 1 at %0d, %0d random map program fails",
              rounds, quiesce_at, quiesced_at, settle_map_fails);
+
+    // Steer the next write-backs past a copy that sits on a later plane
+    kept = -1;
+    for (int step = 0; step < SettleLateSteps && settle_late == null; step++) begin
+      int page;
+      longint first;
+      longint last;
+      kept = settle_later_plane_page(kept);
+      if (kept < 0) break;
+      page = (kept + 1 + step % (aqf_pkg::TranslationPages - 1)) % aqf_pkg::TranslationPages;
+      first = longint'(page) * aqf_pkg::EntriesPerTranslationPage;
+      last = first + aqf_pkg::EntriesPerTranslationPage - 1;
+      if (last >= longint'(aqf_pkg::LogicalUnits)) last = longint'(aqf_pkg::LogicalUnits) - 1;
+      send_op(aqf_pkg::HostWrite, $urandom_range(int'(first), int'(last)), 1);
+      host.wait_done();
+      send_op(aqf_pkg::HostFlush, 0, 1);
+      host.wait_done();
+      settle_late_quiesce(quiesce_at, quiesced_at, retired_at_release);
+      $display("mapc_quiesce_failed_block: step %0d keeps translation page %0d, writes page %0d, STATUS.QUIESCED read 1 at %0d",
+               step, kept, page, quiesced_at);
+    end
   end
   settle_map_fail_stop = 1'b1;
   if (settle_late == null) begin
