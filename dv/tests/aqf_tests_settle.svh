@@ -986,6 +986,7 @@ localparam int SettleLateWindowSteps = 20;
 
 err_op_t settle_late;
 aqf_pkg::plane_mask_t settle_late_planes;
+int settle_quiesce_after = -1;
 
 // Planes of a map program that hold only pads and also hold, lower in the
 // same block, the current copy of a translation page that no program in
@@ -1078,9 +1079,14 @@ task automatic settle_late_quiesce(output longint quiesce_at, output longint qui
   longint read_at;
 
   retired_at_release = '0;
-  settle_late_armed = 1'b1;
+  settle_late_armed = settle_quiesce_after < 0;
   quiesce_at = cycle;
   apb.apb_write(aqf_tb_pkg::RegCmd, 32'd1 << aqf_tb_pkg::CmdQuiesce);
+  if (settle_late != null && settle_late.complete_cycle != 0) begin
+    err_retired(settle_late.block, retired_at_release);
+    $display("mapc_quiesce_failed_block: CMD.QUIESCE written %0d cycles after the fail completion, retired bitmap %b",
+             quiesce_at - settle_late.complete_cycle, retired_at_release);
+  end
   start = cycle;
   do begin
     if (settle_late != null && settle_late.hold_end && settle_late.holding) begin
@@ -1178,6 +1184,44 @@ task automatic settle_expect_still_quiesced(string what, longint quiesced_at);
     error($sformatf("%0d flash operations issued in the quiesced state, by %s", count, what));
 endtask
 
+// With +quiesce_after, the write-back comes from an eviction instead. The
+// other segments are read so that the written one leaves the cache, and
+// its program, padded by the pad timer, is held. It is let go once the rest
+// of the flash is idle, and CMD.QUIESCE is written that many cycles after
+// its fail completion. Without such a program the step quiesces as usual.
+task automatic settle_evict_then_quiesce(longint written, output longint quiesce_at,
+                                         output longint quiesced_at,
+                                         output aqf_pkg::block_mask_t retired);
+  int first_open = 0;
+  longint idle_since = -1;
+  longint start;
+  int written_segment = int'(written / aqf_pkg::EntriesPerHandle);
+
+  for (int segment = 0; segment < mapc_segments(); segment++)
+    if (segment != written_segment)
+      send_op(aqf_pkg::HostRead, mapc_segment_lpn(segment, $urandom_range(0, 1023)), 1);
+  host.wait_done();
+  send_op(aqf_pkg::HostFlush, 0, 1);
+  host.wait_done();
+  settle_late_armed = 1'b1;
+  start = cycle;
+  while (cycle - start < 4 * SettleLateSettle && settle_late == null) wait_cycles(20);
+  settle_late_armed = 1'b0;
+  if (settle_late != null) begin
+    start = cycle;
+    while (cycle - start < 200_000 && (idle_since < 0 || cycle - idle_since < SettleLateSettle)) begin
+      wait_cycles(20);
+      if (!settle_late.holding || settle_others_busy(first_open, settle_late)) idle_since = -1;
+      else if (idle_since < 0) idle_since = cycle;
+    end
+    $display("mapc_quiesce_failed_block: held program released at cycle %0d", cycle);
+    settle_late.hold_end = 1'b0;
+    err_wait_complete(settle_late);
+    wait_cycles(settle_quiesce_after);
+  end
+  settle_late_quiesce(quiesce_at, quiesced_at, retired);
+endtask
+
 task automatic test_mapc_quiesce_failed_block();
   logic [31:0] value;
   longint quiesce_at;
@@ -1197,6 +1241,7 @@ task automatic test_mapc_quiesce_failed_block();
   void'($value$plusargs("map_fail_odds=%d", odds));
   void'($value$plusargs("map_fail_max=%d", most));
   void'($value$plusargs("rounds=%d", rounds_max));
+  void'($value$plusargs("quiesce_after=%d", settle_quiesce_after));
   ref_start("small");
   ref_bring_up(1'b0);
   apb.apb_write(aqf_tb_pkg::RegPadTimeout, 32'd1500);
@@ -1225,17 +1270,23 @@ task automatic test_mapc_quiesce_failed_block();
       int page;
       longint first;
       longint last;
+      longint written;
       kept = settle_later_plane_page(kept);
       if (kept < 0) break;
       page = (kept + 1 + step % (aqf_pkg::TranslationPages - 1)) % aqf_pkg::TranslationPages;
       first = longint'(page) * aqf_pkg::EntriesPerTranslationPage;
       last = first + aqf_pkg::EntriesPerTranslationPage - 1;
       if (last >= longint'(aqf_pkg::LogicalUnits)) last = longint'(aqf_pkg::LogicalUnits) - 1;
-      send_op(aqf_pkg::HostWrite, $urandom_range(int'(first), int'(last)), 1);
+      written = $urandom_range(int'(first), int'(last));
+      send_op(aqf_pkg::HostWrite, written, 1);
       host.wait_done();
-      send_op(aqf_pkg::HostFlush, 0, 1);
-      host.wait_done();
-      settle_late_quiesce(quiesce_at, quiesced_at, retired_at_release);
+      if (settle_quiesce_after >= 0) begin
+        settle_evict_then_quiesce(written, quiesce_at, quiesced_at, retired_at_release);
+      end else begin
+        send_op(aqf_pkg::HostFlush, 0, 1);
+        host.wait_done();
+        settle_late_quiesce(quiesce_at, quiesced_at, retired_at_release);
+      end
       $display("mapc_quiesce_failed_block: step %0d keeps translation page %0d, writes page %0d, STATUS.QUIESCED read 1 at %0d",
                step, kept, page, quiesced_at);
     end
@@ -1253,9 +1304,10 @@ task automatic test_mapc_quiesce_failed_block();
            settle_late.fail_planes, settle_late.complete_cycle);
   if (settle_late.status != aqf_pkg::FlashProgramFail ||
       settle_late.fail_planes != settle_late_planes ||
-      settle_late.complete_cycle <= quiesce_at || settle_late.complete_cycle > quiesced_at ||
+      settle_late.complete_cycle > quiesced_at ||
+      (settle_quiesce_after < 0 && settle_late.complete_cycle <= quiesce_at) ||
       (retired_at_release & late_bits) != '0) begin
-    error("case not reached: the map program fail did not complete during the quiesce with its block not yet retired");
+    error("case not reached: no map program fail completed before the quiesce with its block not retired at the request");
     finish_test();
     return;
   end

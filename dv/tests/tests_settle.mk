@@ -3,7 +3,9 @@
 # accesses and map-program fails, NAME:SEED:PLUSARGS. The fatal-error test
 # queues more write units than the default buffer pool holds. The second
 # /C quiesce run fails only the map program placed during a quiesce, with
-# no random map-program fails, at the default NAND timing.
+# no random map-program fails, at the default NAND timing. The failed-block
+# quiesce test fails a quiesce write-back program at seed 1 and writes the
+# quiesce 20 cycles after an evicted write-back's fail at seed 2.
 
 SETTLE_TESTS_SMALL := \
   err_summary_behind_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
@@ -15,7 +17,8 @@ SETTLE_TESTS_C := \
   err_summary_behind_fail:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000 \
   mapc_quiesce_fail:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
   mapc_quiesce_fail:2:+max_cycles=8000000,+quiet,+map_fail_max=0 \
-  mapc_quiesce_failed_block:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000
+  mapc_quiesce_failed_block:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
+  mapc_quiesce_failed_block:2:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000,+quiesce_after=20
 
 .PHONY: test-top-settle
 
