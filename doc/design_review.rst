@@ -570,6 +570,12 @@ after the design was complete. Where a case is still open the row says why.
        seed 1, then ``STATUS`` reads 0xD with no flash read or program for
        20,000 cycles) pass, but they do not show the case: with the stop of
        row Q3 mended and this change taken out, both still pass.
+       ``c.mapc_quiesce_failed_block.1`` and ``.2`` fail a map program on a
+       plane that holds only pads over a live translation page, as the last
+       flash operation of a quiesce (seed 1) or 20 cycles before
+       ``CMD.QUIESCE`` (seed 2), and pass. With this change taken out,
+       seed 1 fails because the quiesce never ends (``STATUS.QUIESCED``
+       still 0 after 2,000,000 cycles, the block retired).
    * - AX1
      - /D: GC is collecting with the free count near the reserve when a map
        line fails for good. GC frees no superblock again, the host streams

@@ -128,13 +128,20 @@ Failing tests and missed targets
        victim, the pacing cleared, 9 kind 6 records and 1 kind 8 record).
        The test has to check the map without a quiesce, through the
        ``MAP_*`` window, which has not been written yet.
-   * - /C quiesce with a failed block in hand (no top-level case)
-     - A map program that fails shortly before a quiesce, with the failed
-       block still waiting for its quiet step when the rest of the block is
-       idle, is the case of design review row Q2. Its mend is checked by
-       the error handler and GC unit benches only. ``c.mapc_quiesce_fail.1``
-       and ``.2`` pass, but they pass as well with the quiesced-state change
-       taken out, so no top-level test reaches the case.
+   * - /C quiesce with a failed block in hand
+     - ``c.mapc_quiesce_failed_block.1`` and ``.2`` reach the case of design
+       review row Q2 and pass. With the quiesced-state change taken out,
+       seed 1 fails in another way than the row describes. The failed map
+       block is scrubbed and retired, but ``STATUS.QUIESCED`` is still 0
+       2,000,000 cycles after ``CMD.QUIESCE`` was written, so the quiesce
+       never ends rather than ending early. Seed 3 with ``+quiesce_after=20``
+       (not in the lists) fails the same way. Seed 3 reached the case there,
+       kept ``STATUS`` at 0xD until the host command and then failed only
+       because ``STATUS`` still read 0xD after it. Seed 2 stopped at its watchdog
+       in the traffic of round 25 before it reached the case, which may be
+       the stop of the long /C tests. A quiesce reported before the failed
+       block's scrub, followed by a scrub read and ``STATUS`` 0x9, has not
+       been seen at the top level.
    * - ``small.err_fail_retire_state.1``
      - The test fails its own check that GC found the failed block's
        summary unreadable before the block was retired, so the state of

@@ -1059,6 +1059,27 @@ describes, except where the table says otherwise.
        quiesce check, because the traffic stopped first. With that stop
        mended and the quiesced-state change taken out both seeds pass, so
        the test does not show a scrub that starts after a quiesce.
+   * - ``mapc_quiesce_failed_block``
+     - /C
+     - Rounds as in ``mapc_quiesce_fail``, then one-unit writes that walk
+       the map stream round the dies until a write-back program holds one
+       translation page and its other plane holds only pads over the live
+       copy of a page lower in the block. That plane fails, and the program
+       is held at its end until the rest of the flash is idle. Seed 1 fails
+       the program that the quiesce itself writes back, and seed 2 fails
+       one written back on an eviction and requests the quiesce 20 cycles
+       after its completion. When ``STATUS.QUIESCED`` first reads 1 every
+       failed block must be retired with its kind 1 record logged. Until the
+       next host command ``STATUS`` must stay quiesced and no flash read,
+       program or erase may be issued (a segment load of a ``MAP_*`` read
+       and the erase of a superblock with no valid unit are allowed) while
+       ``TBL_*``, ``DIR_*``, ``MAP_*`` and register reads are made, and the
+       directory, translation pages and invariants must match the model.
+       Host traffic must then complete. It fails with "case not reached"
+       unless the fail completed with the block not yet retired when the
+       quiesce was requested. Without the quiesced-state change seed 1
+       fails because its quiesce never ends, and seed 2 stopped before its
+       case was reached (see the known issues).
    * - ``scrub_map_range``
      - small
      - Owned handles offered with stale contents (``+owned_stale``), and a
