@@ -272,6 +272,16 @@ has a passed program outside the erased superblock.
        one chunk of logical/16 units is within 1% of the chunk before
      - Write amplification over a window of logical/8 units against the
        greedy model's, within 2%
+   * - ``wa_small``
+     - Single-unit writes of LPNs 0 to 5,999 in order, then to LPNs drawn
+       uniformly from the same range, 21,000 units in all with four
+       commands waiting at the host port. The watermarks are at their reset
+       values, ``PAD_TIMEOUT`` is 100,000 cycles and the NAND times are
+       tR 20, tPROG 60 and tBERS 100
+     - Write amplification from ``HOST_UNITS`` and ``NAND_UNITS`` over the
+       last 9,000 host units against the greedy model's over the same
+       writes, within 2%, and every write completes. Listed as a known
+       failure
    * - ``err_program_fail_stripe``
      - A program fail on one die of a stripe whose other dies passed, then
        GC of that superblock through its erase

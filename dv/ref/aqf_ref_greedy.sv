@@ -25,6 +25,11 @@ class aqf_ref_greedy;
   // print the result for more than one value.
   real unpaced_gc_per_host;
 
+  // The block pads a program only once PAD_TIMEOUT cycles pass with no unit
+  // placed in it. We take that to happen to the GC stream whenever GC stops,
+  // unless the run sets a timeout long enough to rule it out.
+  bit pad_gc_on_stop;
+
   int          superblocks;
   int          data_units;
   int          summary_units;
@@ -65,6 +70,7 @@ class aqf_ref_greedy;
     gc_stop = aqf_pkg::DefaultGcStop;
     cold_length = aqf_pkg::DefaultColdLength;
     unpaced_gc_per_host = 1.0;
+    pad_gc_on_stop = 1;
     location = new[logical_units];
     foreach (location[i]) location[i] = -1;
     valid = new[superblocks];
@@ -90,6 +96,8 @@ class aqf_ref_greedy;
     end
     gc_running = 0;
     victim = -1;
+    victim_v = 0;
+    victim_u = 0;
     balance = 0;
     gc_debt = 0.0;
   endfunction
@@ -103,8 +111,10 @@ class aqf_ref_greedy;
     else if (free_count() > gc_stop) gc_running = 0;
   endfunction
 
+  // Pacing holds between two victims too, where a host unit costs the V of
+  // the earlier one, as GC_VICTIM_VALID still holds it
   function bit paced();
-    return gc_running && victim >= 0 && free_count() < gc_start;
+    return gc_running && free_count() < gc_start;
   endfunction
 
   // A stream can place when its superblock has room or it can get one
@@ -173,7 +183,7 @@ class aqf_ref_greedy;
     victim_walk = 0;
     victim_v = valid[victim];
     victim_u = data_units;
-    balance = 0;
+    if (balance < -victim_v) balance = -victim_v;
     victims++;
   endfunction
 
@@ -185,29 +195,31 @@ class aqf_ref_greedy;
     victim = -1;
     balance = 0;
     update_watermarks();
-    if (!gc_running) pad_stream(StreamGc);
+    if (!gc_running && pad_gc_on_stop) pad_stream(StreamGc);
   endfunction
 
   // Walks victim entries up to and including the next live one, and relocates it.
-  // Returns 0 when GC has nothing to do.
-  function bit gc_step();
+  // Returns 0 when GC has nothing to do, 1 for a unit placed and 2 for a
+  // victim collected with no unit left to place.
+  function int gc_step();
     if (!gc_running && victim < 0) return 0;
     if (victim < 0) start_victim();
     if (victim < 0) return 0;
     while (victim_walk < contents[victim].size()) begin
       int lpn = contents[victim][victim_walk];
-      victim_walk++;
       if (lpn >= 0 && location[lpn] == victim) begin
         if (!can_place(StreamGc)) return 0;
+        victim_walk++;
         place(StreamGc, lpn);
         gc_units++;
         if (paced()) balance += aqf_ref_pkg::aqf_ref_model::credit_gain(victim_v, victim_u);
         if (victim_walk == contents[victim].size()) finish_victim();
         return 1;
       end
+      victim_walk++;
     end
     finish_victim();
-    return 1;
+    return 2;
   endfunction
 
   // One host write unit, with GC run ahead of it as the pacing requires
@@ -216,19 +228,25 @@ class aqf_ref_greedy;
     update_watermarks();
     if (!paced()) balance = 0;
 
-    // Unpaced GC keeps its own rate beside the host
-    if (gc_running && !paced()) begin
+    // GC takes its next victim without waiting for host units
+    if (gc_running && victim < 0) start_victim();
+
+    // Unpaced GC keeps its own rate beside the host, counted in units placed
+    if ((gc_running || victim >= 0) && !paced()) begin
       gc_debt += unpaced_gc_per_host;
-      while (gc_debt >= 1.0) begin
-        gc_debt -= 1.0;
-        if (!gc_step()) break;
-        if (paced()) break;
+      while (gc_debt >= 1.0 && !paced()) begin
+        int step = gc_step();
+        if (step == 0) begin
+          gc_debt = 0.0;
+          break;
+        end
+        if (step == 1) gc_debt -= 1.0;
       end
     end
 
     while ((paced() && balance < 0) || !can_place(stream)) begin
       stalls++;
-      if (!gc_step()) begin
+      if (gc_step() == 0) begin
         if (guard++ > 4) begin
           $display("[greedy] ERROR host unit cannot be placed, free %0d", free_count());
           return;

@@ -1425,3 +1425,96 @@ task automatic test_wa_steady();
                     ref_wa[0]));
   gc_finish(logical);
 endtask
+
+// Write amplification at the small build against the greedy reference.
+// Single-unit writes fill GcSpan LPNs in order and then overwrite them at
+// random, and the figure is taken over the last writes only.
+localparam int WaSmallUnits = 21000;
+localparam int WaSmallWindow = 9000;
+localparam int WaSmallQueued = 4;
+localparam int WaSmallPadTimeout = 100000;
+
+task automatic wa_small_write(aqf_ref_greedy model, int lpn);
+  while (host.queued >= WaSmallQueued) @(posedge clk);
+  send_op(aqf_pkg::HostWrite, lpn, 1);
+  model.write(lpn, 1);
+endtask
+
+task automatic test_wa_small();
+  aqf_ref_greedy model = new(aqf_pkg::LogicalUnits);
+  int warm_up = WaSmallUnits - WaSmallWindow;
+  int unsigned watermark;
+  longint unsigned host_from;
+  longint unsigned nand_from;
+  longint unsigned host_to;
+  longint unsigned nand_to;
+  longint model_host_from;
+  longint model_nand_from;
+  longint pads_from;
+  longint data_from;
+  longint summary_from;
+  longint window_cycle;
+  real block_wa;
+  real model_wa;
+  real ratio;
+
+  // Watermarks at their reset values, and a pad timeout no idle stream
+  // reaches, so the model needs no pads
+  ref_start("small");
+  start_erase_monitor();
+  start_progress();
+  reg_poll(aqf_tb_pkg::RegStatus, aqf_tb_pkg::StatusReady, 1'b1);
+  apb.apb_write(aqf_tb_pkg::RegGcStart, aqf_pkg::DefaultGcStart);
+  apb.apb_write(aqf_tb_pkg::RegGcStop, aqf_pkg::DefaultGcStop);
+  apb.apb_write(aqf_tb_pkg::RegReserve, aqf_pkg::DefaultReserve);
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, WaSmallPadTimeout);
+  reg_read(aqf_tb_pkg::RegGcStart, watermark);
+  if (watermark != aqf_pkg::DefaultGcStart) error($sformatf("GC_START reads %0d", watermark));
+  model.gc_start = aqf_pkg::DefaultGcStart;
+  model.gc_stop = aqf_pkg::DefaultGcStop;
+  model.reserve = aqf_pkg::DefaultReserve;
+  model.pad_gc_on_stop = 0;
+  ref_bring_up(1'b0);
+
+  // Fill in order, then random overwrites up to the window
+  for (int lpn = 0; lpn < GcSpan; lpn++) wa_small_write(model, lpn);
+  for (int i = GcSpan; i < warm_up; i++) wa_small_write(model, $urandom_range(0, GcSpan - 1));
+  host.wait_done();
+  wa_counters(host_from, nand_from);
+  model_host_from = model.host_units;
+  model_nand_from = model.nand_units;
+  pads_from = gc_pad_units;
+  data_from = gc_data_units;
+  summary_from = gc_summary_units;
+  window_cycle = cycle;
+  $display("wa_small: %0d units sent by cycle %0d, block host %0d nand %0d, model host %0d nand %0d",
+           warm_up, cycle, host_from, nand_from, model_host_from, model_nand_from);
+  if (host_from != longint'(warm_up))
+    error($sformatf("HOST_UNITS reads %0d after %0d units were sent", host_from, warm_up));
+
+  // Window
+  for (int i = 0; i < WaSmallWindow; i++) wa_small_write(model, $urandom_range(0, GcSpan - 1));
+  host.wait_done();
+  wa_counters(host_to, nand_to);
+  if (host_to - host_from != longint'(WaSmallWindow))
+    error($sformatf("HOST_UNITS moved by %0d over a window of %0d units sent",
+                    host_to - host_from, WaSmallWindow));
+
+  block_wa = real'(nand_to - nand_from) / real'(host_to - host_from);
+  model_wa = model.write_amplification(model_host_from, model_nand_from);
+  ratio = model_wa > 0.0 ? block_wa / model_wa : 0.0;
+  $display("wa_small: window of %0d host units took %0d cycles, block nand %0d, model nand %0d",
+           host_to - host_from, cycle - window_cycle, nand_to - nand_from,
+           model.nand_units - model_nand_from);
+  $display("wa_small: issued in the window: %0d data, %0d pad, %0d summary units",
+           gc_data_units - data_from, gc_pad_units - pads_from, gc_summary_units - summary_from);
+  $display("wa_small: model %0d victims, %0d GC units, %0d pad units, %0d host stalls",
+           model.victims, model.gc_units, model.pad_units, model.stalls);
+  $display("wa_small: block WA %0.4f, model WA %0.4f, ratio %0.4f (target within %0.0f%%)",
+           block_wa, model_wa, ratio, WaTolerance * 100.0);
+  if (model_wa <= 1.0) error("the model predicts no garbage collection in the window");
+  if (ratio > 1.0 + WaTolerance || ratio < 1.0 - WaTolerance)
+    error($sformatf("write amplification %0.4f is not within 2%% of the model's %0.4f (ratio %0.4f)",
+                    block_wa, model_wa, ratio));
+  gc_finish(GcSpan);
+endtask

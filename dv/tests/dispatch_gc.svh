@@ -14,6 +14,7 @@ task automatic run_gc_test(string name, output bit found);
     "latency_gc": test_latency_gc();
 `endif
     "wa_steady": test_wa_steady();
+    "wa_small": test_wa_small();
     "gc_erase_after_program": test_gc_erase_after_program();
     "seq_next_rebuild": test_seq_next_rebuild();
     default: found = 1'b0;
