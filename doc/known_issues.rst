@@ -93,14 +93,19 @@ Failing tests and missed targets
        missed the bound in the same way on
        two earlier branches of the design.
    * - ``small.wa_small.1``
-     - The block's write amplification on the small build is about 4% below
+     - The block's write amplification on the small build is about 5% below
        the greedy model's, outside the target of 2%. Over the last 9,000 of
-       21,000 random single-unit writes to 6,000 LPNs, seed 1 gives 1.4444
-       for the block and 1.5042 for the model (ratio 0.9603). Seeds 2 and 3
+       21,000 random single-unit writes to 6,000 LPNs, seed 1 gives 1.4391
+       for the block and 1.5124 for the model (ratio 0.9515). Seeds 2 and 3
        were run by hand with the same plusargs and are in no list. They give
-       1.4418 against 1.5003 (0.9610) and 1.4418 against 1.5068 (0.9569).
+       1.4373 against 1.4993 (0.9586) and 1.4258 against 1.4997 (0.9507).
        The block issued no pad unit in the window of any seed, every write
-       completed and the invariants held. The cause has not been traced.
+       completed and the invariants held. In the window of seed 1 the block
+       relocated about 3,120 units and the model 3,780, and the mean free
+       count per host unit was 6.75 in the block against 8.38 in the model.
+       The model climbs above ``GC_START`` and runs one GC unit per host unit
+       up to ``GC_STOP``, while the block stays mostly below ``GC_START``.
+       The cause in the block has not been traced.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,

@@ -280,7 +280,8 @@ has a passed program outside the erased superblock.
        tR 20, tPROG 60 and tBERS 100
      - Write amplification from ``HOST_UNITS`` and ``NAND_UNITS`` over the
        last 9,000 host units against the greedy model's over the same
-       writes, within 2%, and every write completes. Listed as a known
+       writes, within 2%, and every write completes. The relocated units
+       and the mean free count of both are printed. Listed as a known
        failure
    * - ``err_program_fail_stripe``
      - A program fail on one die of a stripe whose other dies passed, then

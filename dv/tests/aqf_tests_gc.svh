@@ -1443,6 +1443,7 @@ endtask
 task automatic test_wa_small();
   aqf_ref_greedy model = new(aqf_pkg::LogicalUnits);
   int warm_up = WaSmallUnits - WaSmallWindow;
+  int lpns[WaSmallUnits];
   int unsigned watermark;
   longint unsigned host_from;
   longint unsigned nand_from;
@@ -1453,6 +1454,13 @@ task automatic test_wa_small();
   longint pads_from;
   longint data_from;
   longint summary_from;
+  longint erases_from;
+  longint model_gc_from;
+  longint model_victims_from;
+  longint model_free_sum = 0;
+  longint block_free_sum = 0;
+  longint block_free_weight = 0;
+  bit window_done = 0;
   longint window_cycle;
   real block_wa;
   real model_wa;
@@ -1476,9 +1484,10 @@ task automatic test_wa_small();
   model.pad_gc_on_stop = 0;
   ref_bring_up(1'b0);
 
-  // Fill in order, then random overwrites up to the window
-  for (int lpn = 0; lpn < GcSpan; lpn++) wa_small_write(model, lpn);
-  for (int i = GcSpan; i < warm_up; i++) wa_small_write(model, $urandom_range(0, GcSpan - 1));
+  // Fill in order, then random overwrites. The LPNs are drawn here, so the
+  // sampling thread of the window does not change them.
+  foreach (lpns[i]) lpns[i] = i < GcSpan ? i : $urandom_range(0, GcSpan - 1);
+  for (int i = 0; i < warm_up; i++) wa_small_write(model, lpns[i]);
   host.wait_done();
   wa_counters(host_from, nand_from);
   model_host_from = model.host_units;
@@ -1486,15 +1495,41 @@ task automatic test_wa_small();
   pads_from = gc_pad_units;
   data_from = gc_data_units;
   summary_from = gc_summary_units;
+  erases_from = gc_erases_seen;
+  model_gc_from = model.gc_units;
+  model_victims_from = model.victims;
   window_cycle = cycle;
   $display("wa_small: %0d units sent by cycle %0d, block host %0d nand %0d, model host %0d nand %0d",
            warm_up, cycle, host_from, nand_from, model_host_from, model_nand_from);
   if (host_from != longint'(warm_up))
     error($sformatf("HOST_UNITS reads %0d after %0d units were sent", host_from, warm_up));
 
-  // Window
-  for (int i = 0; i < WaSmallWindow; i++) wa_small_write(model, $urandom_range(0, GcSpan - 1));
-  host.wait_done();
+  // Window, with the free count of the block sampled and weighted by the
+  // host units placed since the sample before
+  fork
+    begin
+      longint unsigned host_last = host_from;
+      while (!window_done) begin
+        int unsigned free_count;
+        longint unsigned host_now;
+        wait_cycles(500);
+        if (window_done) break;
+        reg_read(aqf_tb_pkg::RegFreeCount, free_count);
+        reg_read64(aqf_tb_pkg::RegHostUnitsLo, host_now);
+        block_free_sum += longint'(free_count) * longint'(host_now - host_last);
+        block_free_weight += longint'(host_now - host_last);
+        host_last = host_now;
+      end
+    end
+    begin
+      for (int i = warm_up; i < WaSmallUnits; i++) begin
+        wa_small_write(model, lpns[i]);
+        model_free_sum += model.free_count();
+      end
+      host.wait_done();
+      window_done = 1;
+    end
+  join
   wa_counters(host_to, nand_to);
   if (host_to - host_from != longint'(WaSmallWindow))
     error($sformatf("HOST_UNITS moved by %0d over a window of %0d units sent",
@@ -1508,7 +1543,13 @@ task automatic test_wa_small();
            model.nand_units - model_nand_from);
   $display("wa_small: issued in the window: %0d data, %0d pad, %0d summary units",
            gc_data_units - data_from, gc_pad_units - pads_from, gc_summary_units - summary_from);
-  $display("wa_small: model %0d victims, %0d GC units, %0d pad units, %0d host stalls",
+  $display("wa_small: in the window the block issued %0d erases and about %0d relocated units, the model collected %0d victims and relocated %0d units",
+           gc_erases_seen - erases_from, gc_data_units - data_from - (host_to - host_from),
+           model.victims - model_victims_from, model.gc_units - model_gc_from);
+  $display("wa_small: mean free count per host unit in the window, block %0.2f (sampled every 500 cycles), model %0.2f",
+           block_free_weight > 0 ? real'(block_free_sum) / real'(block_free_weight) : 0.0,
+           real'(model_free_sum) / real'(WaSmallWindow));
+  $display("wa_small: model %0d victims, %0d GC units, %0d pad units, %0d host stalls in all",
            model.victims, model.gc_units, model.pad_units, model.stalls);
   $display("wa_small: block WA %0.4f, model WA %0.4f, ratio %0.4f (target within %0.0f%%)",
            block_wa, model_wa, ratio, WaTolerance * 100.0);
