@@ -297,6 +297,7 @@ class settle_cpl_watch extends aqf_tb_pkg::aqf_observer;
   int     completed;
   int     status_count[8];
   int     status_of[int];
+  longint complete_at[int];
   longint last_complete;
 
   virtual function void on_accept(aqf_pkg::host_cmd_t cmd, longint cycle);
@@ -304,6 +305,7 @@ class settle_cpl_watch extends aqf_tb_pkg::aqf_observer;
       aqf_tb_pkg::tb_error($sformatf("tag %0d accepted while in flight", cmd.tag));
     in_flight[int'(cmd.tag)] = 1'b1;
     status_of.delete(int'(cmd.tag));
+    complete_at.delete(int'(cmd.tag));
     accepted++;
   endfunction
 
@@ -315,6 +317,7 @@ class settle_cpl_watch extends aqf_tb_pkg::aqf_observer;
     end
     in_flight.delete(int'(cpl.tag));
     status_of[int'(cpl.tag)] = int'(cpl.status);
+    complete_at[int'(cpl.tag)] = cycle;
     status_count[int'(cpl.status)]++;
     completed++;
     last_complete = cycle;
@@ -379,7 +382,6 @@ endtask
 localparam longint SettleFatalBound = 400_000;
 localparam int SettleFatalFirst = 100;
 localparam int SettleFatalLater = 150;
-localparam int SettleFatalFail = 60;
 
 task automatic test_edge_axi_fatal_full();
   longint span = (longint'(aqf_pkg::LogicalUnits) * 3 / 4) / 32 * 32;
@@ -493,159 +495,6 @@ task automatic test_edge_axi_fatal_full();
   if (status[aqf_tb_pkg::StatusHostOpen]) error("STATUS.HOST_OPEN reads 1 at the end");
   if (ready_high != 0)
     error($sformatf("host_cmd_ready_o high on %0d cycles after the fatal error", ready_high));
-endtask
-
-// A program fail after a fatal AXI error, with no superblock free
-//
-// The drive is filled as in edge_axi_fatal_full. With AXI_RETRY_LIMIT 0,
-// 100 writes of 32 units are accepted, then a read of the last map line of
-// the logical space, which is answered SLVERR, 60 more writes and a flush.
-// Once the GC stream has no superblock after the fatal error, every program
-// that completes fails one plane until the first fail is seen. The failed units that the GC stream
-// cannot place are swapped to lost, so each accepted command, the flush
-// included, must still get one completion, pass or internal error, within
-// SettleFatalBound cycles of the fail, and at least one LPN of a failed
-// program must map to lost.
-task automatic test_edge_axi_fatal_fail();
-  longint span = (longint'(aqf_pkg::LogicalUnits) * 3 / 4) / 32 * 32;
-  longint missing_lpn = longint'(aqf_pkg::LogicalUnits) - aqf_pkg::MapLineEntries;
-  longint start;
-  longint fatal_seen = -1;
-  longint empty_seen = -1;
-  longint fail_seen = -1;
-  longint settled_at = -1;
-  logic [31:0] status;
-  logic [31:0] free_count;
-  aqf_pkg::map_entry_t entry;
-  aqf_tb_pkg::aqf_flash_op failed[$];
-  longint failed_lpns[$];
-  int first_op;
-  int read_tag;
-  int flush_tag;
-  int tag;
-  int overwrites = 3000;
-  int lost = 0;
-  bit flush_waiting = 1'b0;
-
-  void'($value$plusargs("overwrites=%d", overwrites));
-  settle_cpls = new();
-  add_observer(settle_cpls);
-  dram.keep_log = 1'b1;
-  bring_up(1'b0);
-  apb.apb_write(aqf_tb_pkg::RegIrqMask, 32'h1F);
-  settle_fatal_fill("axi_fatal_fail", span, overwrites);
-
-  // Writes and a flush accepted, then the read of the failing line
-  for (int i = 0; i < SettleFatalFirst; i++)
-    settle_send(aqf_pkg::HostWrite, $urandom_range(0, int'(span / 32) - 1) * 32, 32, tag);
-  start = cycle;
-  while (host.queued != 0 && cycle - start < 400_000) wait_cycles(100);
-  if (host.queued != 0) error($sformatf("%0d of the first writes not accepted by cycle %0d",
-                                        host.queued, cycle));
-  dram.error_resp = EdgeSlverr;
-  dram.fail_line(1'b0, axi_line_addr(missing_lpn), -1);
-  settle_send(aqf_pkg::HostRead, missing_lpn, 1, read_tag);
-  for (int i = 0; i < SettleFatalFail; i++)
-    settle_send(aqf_pkg::HostWrite, $urandom_range(0, int'(span / 32) - 1) * 32, 32, tag);
-  settle_send(aqf_pkg::HostFlush, 0, 1, flush_tag);
-
-  // The fatal error, then no free superblock
-  start = cycle;
-  while (fatal_seen < 0 && cycle - start < 200_000) begin
-    apb_read_value(aqf_tb_pkg::RegStatus, status);
-    if (status[SettleStatusFatal]) fatal_seen = cycle;
-    else wait_cycles(50);
-  end
-  if (fatal_seen < 0) begin
-    error("STATUS.FATAL never set after the SLVERR with AXI_RETRY_LIMIT 0");
-    finish_test();
-  end
-  if (!settle_cpls.in_flight.exists(flush_tag) && !settle_cpls.status_of.exists(flush_tag))
-    error("case not reached: the flush was not accepted before the fatal error");
-
-  // The fail is held back until the GC stream has no superblock, which is
-  // seen inside the design because no register shows it
-  start = cycle;
-  while (empty_seen < 0 && cycle - start < 300_000) begin
-    @(posedge clk);
-    if (tb_top.dut.u_core.gc_drop) empty_seen = cycle;
-  end
-  apb_read_value(aqf_tb_pkg::RegFreeCount, free_count);
-  $display("axi_fatal_fail: STATUS 0x%0h at cycle %0d, GC stream without a superblock at cycle %0d, free count %0d, flush %s",
-           status, fatal_seen, empty_seen, free_count,
-           settle_cpls.in_flight.exists(flush_tag) ? "outstanding" : "done");
-  if (empty_seen < 0) begin
-    error("case not reached: the GC stream kept a superblock for 300,000 cycles after the fatal error");
-    finish_test();
-  end
-
-  // Program fails until the first one is seen
-  first_op = aqf_tb_pkg::flash.log.size();
-  aqf_tb_pkg::flash.program_fail_ppm = 1_000_000;
-  start = cycle;
-  while (fail_seen < 0 && cycle - start < 200_000) begin
-    @(posedge clk);
-    for (int i = first_op; i < aqf_tb_pkg::flash.log.size(); i++)
-      if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashProgram &&
-          aqf_tb_pkg::flash.log[i].complete_cycle != 0 &&
-          aqf_tb_pkg::flash.log[i].status == aqf_pkg::FlashProgramFail)
-        fail_seen = cycle;
-  end
-  aqf_tb_pkg::flash.program_fail_ppm = 0;
-  flush_waiting = settle_cpls.in_flight.exists(flush_tag);
-  for (int i = first_op; i < aqf_tb_pkg::flash.log.size(); i++)
-    if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashProgram &&
-        aqf_tb_pkg::flash.log[i].status == aqf_pkg::FlashProgramFail)
-      failed.push_back(aqf_tb_pkg::flash.log[i]);
-  $display("axi_fatal_fail: %0d programs failed by cycle %0d, flush %s", failed.size(), fail_seen,
-           flush_waiting ? "outstanding" : "done");
-  if (fail_seen < 0) begin
-    error("case not reached: no program failed in 200,000 cycles after FREE_COUNT read 0");
-    finish_test();
-  end
-  if (!flush_waiting) error("case not reached: the flush completed before the program fail");
-
-  // Every accepted command completes, the flush included
-  start = cycle;
-  while (settled_at < 0 && cycle - start < SettleFatalBound) begin
-    wait_cycles(1000);
-    if (settle_cpls.in_flight.num() == 0) settled_at = cycle;
-  end
-  apb_read_value(aqf_tb_pkg::RegStatus, status);
-  apb_read_value(aqf_tb_pkg::RegFreeCount, free_count);
-  $display("axi_fatal_fail: at cycle %0d, %0d accepted, %0d completed (%0d pass, %0d internal error), %0d still in flight, flush status %0d, STATUS 0x%0h, free count %0d",
-           cycle, settle_cpls.accepted, settle_cpls.completed, settle_cpls.status_count[0],
-           settle_cpls.status_count[4], settle_cpls.in_flight.num(),
-           settle_cpls.status_of.exists(flush_tag) ? settle_cpls.status_of[flush_tag] : -1,
-           status, free_count);
-  if (settle_cpls.in_flight.num() != 0)
-    error($sformatf("%0d accepted commands without a completion %0d cycles after the program fail",
-                    settle_cpls.in_flight.num(), cycle - fail_seen));
-  if (settle_cpls.in_flight.exists(flush_tag)) error("the flush never completed");
-  for (int s = 0; s < 8; s++)
-    if (s != int'(aqf_pkg::CplOk) && s != int'(aqf_pkg::CplInternalError) &&
-        settle_cpls.status_count[s] != 0)
-      error($sformatf("%0d commands completed with status %0d", settle_cpls.status_count[s], s));
-
-  // Units of the failed planes that found no superblock are lost
-  foreach (failed[f]) begin
-    for (int beat = 0; beat < failed[f].beats.size(); beat++) begin
-      int page_offset;
-      int plane;
-      int unit;
-      aqf_tb_pkg::program_unit_place(failed[f].planes, beat, page_offset, plane, unit);
-      if (failed[f].fail_planes[plane] && failed[f].beats[beat].lpn < aqf_pkg::LogicalUnits &&
-          failed[f].beats[beat].lpn != missing_lpn)
-        failed_lpns.push_back(longint'(failed[f].beats[beat].lpn));
-    end
-  end
-  foreach (failed_lpns[i]) begin
-    err_map_read(failed_lpns[i], entry);
-    if (entry == aqf_pkg::MapLost) lost++;
-  end
-  $display("axi_fatal_fail: %0d units on failed planes, %0d of them map to lost", failed_lpns.size(),
-           lost);
-  if (lost == 0) error("case not reached: every failed unit found a superblock");
 endtask
 
 // The quiesced state against MAP_* accesses

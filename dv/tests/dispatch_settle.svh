@@ -8,6 +8,8 @@ task automatic run_settle_test(string name, output bit found);
 `ifndef AQF_VARIANT_C
     "edge_axi_fatal_full": test_edge_axi_fatal_full();
     "edge_axi_fatal_fail": test_edge_axi_fatal_fail();
+    "edge_axi_fatal_flush_lost": test_edge_axi_fatal_flush_lost();
+    "edge_axi_fatal_many_fails": test_edge_axi_fatal_many_fails();
     "quiesce_map_window": test_quiesce_map_window();
 `else
     "mapc_quiesce_fail": test_mapc_quiesce_fail();

@@ -30,6 +30,7 @@
 `include "dispatch_mapc.svh"
 `endif
 `include "aqf_tests_settle.svh"
+`include "aqf_tests_fatal.svh"
 `include "dispatch_settle.svh"
 `include "aqf_tests_rules.svh"
 `include "dispatch_rules.svh"

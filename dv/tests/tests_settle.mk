@@ -8,7 +8,9 @@
 SETTLE_TESTS_SMALL := \
   err_summary_behind_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
   edge_axi_fatal_full:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+handles=16384 \
-  edge_axi_fatal_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+handles=16384 \
+  edge_axi_fatal_fail:1:+max_cycles=3000000,+quiet,+handles=16384 \
+  edge_axi_fatal_flush_lost:1:+max_cycles=3000000,+quiet,+handles=16384 \
+  edge_axi_fatal_many_fails:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+handles=16384 \
   quiesce_map_window:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000
 
 SETTLE_TESTS_C := \
