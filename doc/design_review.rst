@@ -651,8 +651,11 @@ after the design was complete. Where a case is still open the row says why.
        count is taken off, so the flush completes.
      - ``unit_gc_directed`` (every unit taken while the GC stream cannot
        place is released and its slot freed; with the slot change taken out
-       60 units are never released). ``small.edge_axi_fatal_fail`` is
-       written but has not reached the case (listed in the known issues).
+       60 units are never released). ``small.edge_axi_fatal_fail`` fails
+       a host program after the fatal error with the free list empty and
+       the GC stream without a superblock. It passes on seeds 1 to 5, each
+       with the 12 units of the failed plane mapped to lost and every
+       command completed. It was not run on the design before the change.
    * - FM1
      - /C format: the block manager ends its part of the format while the
        map engine still drains its cache and sweeps the directory, one entry

@@ -104,18 +104,15 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
-   * - ``small.edge_axi_fatal_fail.1``
-     - The test fails its own check that the case was reached. It waits
-       after the fatal error until the GC stream has no superblock (seen
-       inside the design) before it fails a program, but in its run the GC
-       stream kept its open superblock for the whole 300,000 cycles, with
-       the free count at 0 and the flush already completed. So no top-level
-       test has yet failed a program whose re-issue finds no superblock. An
-       earlier version that failed the first program after the free count
-       read 0 saw its 12 failed units re-issued into the GC stream's open
-       superblock and every command complete. The stimulus needs a victim
-       with more live units than the GC stream has room for, and a flush
-       accepted later.
+   * - ``small.edge_axi_fatal_flush_lost.1``
+     - The test expects a flush to complete ok only when the data it covers
+       is on NAND. The interface specification ("AXI4 master (/D)") still
+       lets a flush complete with its normal status once a re-issued unit
+       it waits for is dropped after the fatal error, and the design does
+       so. In the test a write of 4 units and its flush are accepted, plane
+       0 of their program fails after the fatal error with no superblock
+       free, and the flush completes with status 0 80 cycles after the
+       fail, though its data is lost. Seeds 1 to 5 fail the same way.
    * - ``small.edge_axi_fatal.1``
      - The test expects GC to finish the victim it was collecting at the
        fatal error and a quiesce to end afterwards, and then checks the map
@@ -465,14 +462,15 @@ Known weaknesses
        Only a reset recovers the block, as the interface specification
        states.
    * - Failed blocks after a fatal AXI error
-     - The scrub of a failed block runs only between victims, and GC keeps
-       the victim it holds at the fatal error for good, so a block that
-       fails after the fatal error is never scrubbed or retired and keeps
-       its entry in the error handler's table. Once the four entries are
-       taken, a fail of a fifth block is handed back for good, its program
-       is never re-issued and a flush waiting on it never completes. Found
-       by reading the design. No test fails more than one program after the
-       fatal error.
+     - Reading the design suggested that the scrub of a failed block runs
+       only between victims, so that with GC keeping its victim after the
+       fatal error a fifth failed block would be handed back for good and a
+       flush waiting on it would never complete. ``small.edge_axi_fatal_many_fails``
+       did not show it. On seeds 1 to 4, with GC holding a victim at the
+       fatal error, six blocks failed after it 5,000 cycles apart, five of
+       them not yet retired when the sixth failed, and every block was
+       retired and every command completed, with one kind 1 record a block.
+       Why the reading and the runs differ was not looked into.
    * - GC stream request at an empty free list
      - After the fatal error the GC stream asks for a superblock only while
        one is free. A request made before the fatal error while the free

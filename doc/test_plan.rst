@@ -1039,10 +1039,32 @@ describes, except where the table says otherwise.
        closed.
    * - ``edge_axi_fatal_fail``
      - small
-     - The same with a program failing after the fatal error once the GC
-       stream has no superblock, and a flush outstanding. The flush and
-       every command must complete. Its case is not reached yet (see the
-       known issues).
+     - GC off and no reserve, LPNs 0 to 9,999 written and overwritten until
+       ``FREE_COUNT`` reads 0, so the GC stream never opens a superblock.
+       With programs of 30,000 cycles, 12 writes of 4 units are read back
+       from the buffer and a flush of the first is sent. After a fatal AXI
+       error every program that completes fails one plane until the first
+       fail. Every command must complete, each failed unit not written since
+       must map to lost through ``MAP_*`` and the flush must complete with
+       internal error only if its data was lost. Not run on the design
+       before the change to the GC stream after the fatal error.
+   * - ``edge_axi_fatal_flush_lost``
+     - small
+     - The same fill, then a write of 4 units and a flush that pads their
+       program. After the fatal error plane 0 of that program fails, so the
+       write's data is lost, and the flush must complete with internal
+       error. It fails on the current design (see the known issues).
+   * - ``edge_axi_fatal_many_fails``
+     - small
+     - The fill of ``edge_axi_fatal_full``, so GC holds a victim at the
+       fatal error with free superblocks left. Six writes, each followed by
+       a flush, have their programs held and then failed on one plane after
+       the fatal error, 5,000 cycles apart, on six different blocks. Every
+       command must complete, a flush with internal error only if its data
+       was lost, each failed block must get one kind 1 record and every
+       failed block must read retired in the end. It passes on the current
+       design, so the stop of a fifth failed block in the known issues was
+       not seen.
    * - ``quiesce_map_window``
      - small
      - After a quiesce with GC free to run, a ``MAP_*`` read of a line that

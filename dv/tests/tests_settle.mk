@@ -1,9 +1,10 @@
-# A failed block scrubbed before retirement, completions after a fatal AXI
-# error with free space running out, and the quiesced state against MAP_*
-# accesses and map-program fails, NAME:SEED:PLUSARGS. The fatal-error test
-# queues more write units than the default buffer pool holds. The second
-# /C quiesce run fails only the map program placed during a quiesce, with
-# no random map-program fails, at the default NAND timing.
+# A failed block scrubbed before retirement, completions and program fails
+# after a fatal AXI error, and the quiesced state against MAP_* accesses and
+# map-program fails, NAME:SEED:PLUSARGS. The fatal-error tests queue more
+# write units than the default buffer pool holds, and two of them set
+# their own NAND timing for the fill. The second /C quiesce run fails only
+# the map program placed during a quiesce, with no random map-program fails,
+# at the default NAND timing.
 
 SETTLE_TESTS_SMALL := \
   err_summary_behind_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
