@@ -653,9 +653,11 @@ after the design was complete. Where a case is still open the row says why.
        place is released and its slot freed; with the slot change taken out
        60 units are never released). ``small.edge_axi_fatal_fail`` fails
        a host program after the fatal error with the free list empty and
-       the GC stream without a superblock. It passes on seeds 1 to 5, each
-       with the 12 units of the failed plane mapped to lost and every
-       command completed. It was not run on the design before the change.
+       the GC stream without a superblock. On seeds 1 to 5 the 12 units of
+       the failed plane map to lost and every command completes. The test
+       still fails its check that the flush over those writes completes
+       with internal error (listed in the known issues). It was not run on
+       the design before the change.
    * - FM1
      - /C format: the block manager ends its part of the format while the
        map engine still drains its cache and sweeps the directory, one entry

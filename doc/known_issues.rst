@@ -113,6 +113,13 @@ Failing tests and missed targets
        0 of their program fails after the fatal error with no superblock
        free, and the flush completes with status 0 80 cycles after the
        fail, though its data is lost. Seeds 1 to 5 fail the same way.
+   * - ``small.edge_axi_fatal_fail.1``
+     - The same rule fails this test. A program fails on one plane after the
+       fatal error with no superblock free, its 12 units on that plane are
+       swapped to lost as required and every command completes, but the
+       flush accepted after the 12 writes it covers completes with status 0
+       instead of internal error. That is the test's only failure, on seeds
+       1 to 5.
    * - ``small.edge_axi_fatal.1``
      - The test expects GC to finish the victim it was collecting at the
        fatal error and a quiesce to end afterwards, and then checks the map

@@ -1046,8 +1046,10 @@ describes, except where the table says otherwise.
        error every program that completes fails one plane until the first
        fail. Every command must complete, each failed unit not written since
        must map to lost through ``MAP_*`` and the flush must complete with
-       internal error only if its data was lost. Not run on the design
-       before the change to the GC stream after the fatal error.
+       internal error if any unit of those writes was lost. It was not run
+       on the design before the change to the GC stream after the fatal
+       error, and it fails on the current design at the flush's status (see
+       the known issues).
    * - ``edge_axi_fatal_flush_lost``
      - small
      - The same fill, then a write of 4 units and a flush that pads their
@@ -1060,8 +1062,8 @@ describes, except where the table says otherwise.
        fatal error with free superblocks left. Six writes, each followed by
        a flush, have their programs held and then failed on one plane after
        the fatal error, 5,000 cycles apart, on six different blocks. Every
-       command must complete, a flush with internal error only if its data
-       was lost, each failed block must get one kind 1 record and every
+       command must complete, a flush with internal error only if a write
+       it covers lost data, each failed block must get one kind 1 record and every
        failed block must read retired in the end. It passes on the current
        design, so the stop of a fifth failed block in the known issues was
        not seen.

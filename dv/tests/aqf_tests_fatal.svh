@@ -306,7 +306,8 @@ endtask
 // fails one plane until the first fail is seen. The failed units find no
 // superblock, so each whose LPN was not written since must map to lost.
 // Every accepted command must complete within FatalSettleBound cycles of the
-// fail, and the flush with internal error if its data was lost.
+// fail. The flush covers every write that completed before it was accepted,
+// so it must complete with internal error if any of their units was lost.
 localparam int FatalFailWrites = 12;
 
 task automatic test_edge_axi_fatal_fail();
@@ -422,21 +423,21 @@ task automatic test_edge_axi_fatal_fail();
       err_map_read(lpn, entry);
       if (entry == aqf_pkg::MapLost) begin
         lost++;
-        if (lpn >= write_lpns[0] && lpn < write_lpns[0] + 4) flush_lost = 1'b1;
+        flush_lost = 1'b1;
       end else begin
         error($sformatf("LPN %0d of a failed unit (die %0d superblock %0d page %0d) maps to 0x%0h, not lost",
                         lpn, failed[f].die, failed[f].block, failed[f].page + page_offset, entry));
       end
     end
   end
-  $display("axi_fatal_fail: %0d failed units not written since, %0d of them map to lost, the flush's data %s",
-           checked, lost, flush_lost ? "lost" : "kept");
+  $display("axi_fatal_fail: %0d failed units not written since, %0d of them map to lost",
+           checked, lost);
   if (checked == 0) error("case not reached: no failed unit held the newest data of its LPN");
   if (settle_cpls.status_of.exists(flush_tag)) begin
     int expected = flush_lost ? int'(aqf_pkg::CplInternalError) : int'(aqf_pkg::CplOk);
     if (settle_cpls.status_of[flush_tag] != expected)
-      error($sformatf("the flush completed with status %0d, expected %0d with its data %s",
-                      settle_cpls.status_of[flush_tag], expected, flush_lost ? "lost" : "kept"));
+      error($sformatf("the flush completed with status %0d, expected %0d with %0s of the writes before it lost",
+                      settle_cpls.status_of[flush_tag], expected, flush_lost ? "units" : "no unit"));
   end else begin
     error("the flush never completed");
   end
@@ -452,8 +453,9 @@ endtask
 // at a time, FatalFailGap cycles apart, each failing the plane of the
 // write's first unit. The host port closes at the fatal error, so the
 // flushes are sent before it. Every accepted command must complete, a flush
-// with internal error only if its data was lost, each failed block must get
-// one record of kind 1 and every failed block must read retired in the end.
+// with internal error only if a write it covers (its own or an earlier one)
+// lost data, each failed block must get one record of kind 1 and every
+// failed block must read retired in the end.
 localparam int FatalManyPairs = 6;
 localparam int FatalManyBlocks = 5;
 localparam int FatalFailGap = 5000;
@@ -669,14 +671,17 @@ task automatic test_edge_axi_fatal_many_fails();
                     settle_cpls.in_flight.num(), cycle - last_release));
   fatal_check_statuses(read_tag);
 
-  // Flushes by their data, then one record and retirement per failed block
+  // Flushes by the data they cover, then one record and retirement per
+  // failed block
   for (int i = 0; i < FatalManyPairs; i++) begin
     bit lost = 1'b0;
     int expected;
-    for (int u = 0; u < pair_length[i]; u++) begin
-      aqf_pkg::map_entry_t entry;
-      err_map_read(pair_lpn[i] + u, entry);
-      if (entry == aqf_pkg::MapLost) lost = 1'b1;
+    for (int j = 0; j <= i; j++) begin
+      for (int u = 0; u < pair_length[j]; u++) begin
+        aqf_pkg::map_entry_t entry;
+        err_map_read(pair_lpn[j] + u, entry);
+        if (entry == aqf_pkg::MapLost) lost = 1'b1;
+      end
     end
     expected = lost ? int'(aqf_pkg::CplInternalError) : int'(aqf_pkg::CplOk);
     if (!settle_cpls.status_of.exists(flush_tag[i]))
