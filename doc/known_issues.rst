@@ -473,11 +473,15 @@ Known weaknesses
        only between victims, so that with GC keeping its victim after the
        fatal error a fifth failed block would be handed back for good and a
        flush waiting on it would never complete. ``small.edge_axi_fatal_many_fails``
-       did not show it. On seeds 1 to 4, with GC holding a victim at the
-       fatal error, six blocks failed after it 5,000 cycles apart, five of
-       them not yet retired when the sixth failed, and every block was
-       retired and every command completed, with one kind 1 record a block.
-       Why the reading and the runs differ was not looked into.
+       did not show it. On seeds 1 to 4 six blocks failed after the fatal
+       error, 5,000 cycles apart, and five of them were not yet retired when
+       the sixth failed. On seed 1 GC's victim still held 189 valid units at
+       the first five fails and 169 at the sixth, and GC went on to empty it
+       without an erase. Every block was then retired (the first seen at
+       cycle 218,374, 5,000 cycles after the last fail), every command
+       completed and each block had one kind 1 record. So the scrubs may
+       wait for the victim to be emptied rather than for good. Why the
+       reading and the runs differ was not looked into.
    * - GC stream request at an empty free list
      - After the fatal error the GC stream asks for a superblock only while
        one is free. A request made before the fatal error while the free

@@ -531,6 +531,7 @@ task automatic test_edge_axi_fatal_many_fails();
   logic [31:0] value;
   bit used[longint];
   int victim = -1;
+  int unsigned victim_valid = 0;
   int read_tag;
   int overwrites = 3000;
   int released = 0;
@@ -600,8 +601,9 @@ task automatic test_edge_axi_fatal_many_fails();
     err_table_read(ErrTableState, sb, value);
     if (value[2:0] == 3'd3) victim = sb;
   end
-  $display("axi_fatal_many_fails: STATUS.FATAL at cycle %0d, free count %0d, GC_STATUS %0d, victim %0d, %0d programs held",
-           fatal_seen, free_count, gc_status, victim, holder.held.size());
+  if (victim >= 0) read_valid_count(victim, victim_valid);
+  $display("axi_fatal_many_fails: STATUS.FATAL at cycle %0d, free count %0d, GC_STATUS %0d, victim %0d with %0d valid units, %0d programs held",
+           fatal_seen, free_count, gc_status, victim, victim_valid, holder.held.size());
   if (free_count == 0) error("case not reached: no superblock free at the fatal error");
   if (victim < 0) error("case not reached: GC held no victim at the fatal error");
 
@@ -616,6 +618,7 @@ task automatic test_edge_axi_fatal_many_fails();
     wait_cycles(FatalFailGap);
     fatal_pop_log();
     fatal_sample_retired(blocks, in_hand);
+    if (victim >= 0) read_valid_count(victim, victim_valid);
     foreach (holder.held[h]) if (op == null && holder.held[h].hold_end) op = holder.held[h];
     if (op == null) continue;
     foreach (op.tokens[b])
@@ -636,8 +639,8 @@ task automatic test_edge_axi_fatal_many_fails();
     op.hold_end = 1'b0;
     released++;
     last_release = cycle;
-    $display("axi_fatal_many_fails: program of pair %0d let go with plane %0d failing at cycle %0d (die %0d superblock %0d page %0d), %0d failed blocks in hand",
-             pair, block.plane, cycle, op.die, op.block, op.page, in_hand);
+    $display("axi_fatal_many_fails: program of pair %0d let go with plane %0d failing at cycle %0d (die %0d superblock %0d page %0d), %0d failed blocks in hand, %0d valid units in the victim",
+             pair, block.plane, cycle, op.die, op.block, op.page, in_hand, victim_valid);
     foreach (blocks[k])
       if (blocks[k].die == block.die && blocks[k].plane == block.plane &&
           blocks[k].superblock == block.superblock)
@@ -722,6 +725,16 @@ task automatic test_edge_axi_fatal_many_fails();
     if (blocks[k].retired_at < 0)
       error($sformatf("failed block of die %0d plane %0d superblock %0d not retired %0d cycles after the last fail",
                       blocks[k].die, blocks[k].plane, blocks[k].superblock, cycle - last_release));
+  end
+  if (victim >= 0) begin
+    int victim_reads = 0;
+    foreach (aqf_tb_pkg::flash.log[i])
+      if (aqf_tb_pkg::flash.log[i].op == aqf_pkg::FlashRead && !aqf_tb_pkg::flash.log[i].to_host &&
+          aqf_tb_pkg::flash.log[i].block == victim && aqf_tb_pkg::flash.log[i].issue_cycle > fatal_seen)
+        victim_reads++;
+    read_valid_count(victim, victim_valid);
+    $display("axi_fatal_many_fails: victim %0d has %0d valid units at the end, %0d reads of it after the fatal error",
+             victim, victim_valid, victim_reads);
   end
   apb_read_value(ErrRegLogOverflow, value);
   if (value != 0) error($sformatf("ERRLOG_OVERFLOW reads %0d, so records were lost", value));
