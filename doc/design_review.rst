@@ -674,11 +674,38 @@ after the design was complete. Where a case is still open the row says why.
        one is free. Once it has none, its units are not placed: a relocated
        unit stays at its victim PUA and GC releases its handle, and a
        re-issued unit is swapped from its failed PUA to lost and its carried
-       count is taken off, so the flush completes.
+       count is taken off, so the flush completes. A superblock request made
+       before the fatal error at an empty free list is withdrawn at it.
      - ``unit_gc_directed`` (every unit taken while the GC stream cannot
        place is released and its slot freed; with the slot change taken out
-       60 units are never released). ``small.edge_axi_fatal_fail`` is
-       written but has not reached the case (listed in the known issues).
+       60 units are never released). ``small.edge_axi_fatal_fail`` fails
+       a host program after the fatal error with the free list empty and
+       the GC stream without a superblock. On seeds 1 to 5 the 12 units of
+       the failed plane map to lost, every command completes and the flush
+       over those writes completes with internal error (row AX3). It was
+       not run on the design before the change. ``unit_alloc_fatal_gc_request``
+       for the withdrawn request (before the change the request still waited
+       and no unit was handed back).
+   * - AX3
+     - /D: a write and a flush over it are accepted, and the write's program
+       fails after the fatal error with no superblock free. The re-issued
+       units are dropped and their entries swapped to lost, and the dropped
+       units count as finished, so the flush completes ok although its data
+       is not on NAND.
+     - critical
+     - The allocator marks the fence epoch of each dropped host unit, and
+       the mark carries into every later epoch until reset, because every
+       later flush covers the same write. The intake completes a flush of a
+       marked epoch with internal error. A dropped GC unit stops the GC
+       durable count until reset, so a victim is never erased over it.
+     - ``unit_alloc_fatal_flush``, ``unit_alloc_fatal_gc_durable`` and the
+       intake benches (each failed on the design before the change),
+       ``small.edge_axi_fatal_flush_lost`` (before the change the flush
+       completed with status 0 about 80 cycles after the fail on seeds 1 to
+       5), ``small.edge_axi_fatal_fail`` and
+       ``small.edge_axi_fatal_many_fails`` (six blocks failed after the
+       fatal error, each retired with one kind 1 record, every command
+       completed).
    * - FM1
      - /C format: the block manager ends its part of the format while the
        map engine still drains its cache and sweeps the directory, one entry

@@ -118,18 +118,6 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
-   * - ``small.edge_axi_fatal_fail.1``
-     - The test fails its own check that the case was reached. It waits
-       after the fatal error until the GC stream has no superblock (seen
-       inside the design) before it fails a program, but in its run the GC
-       stream kept its open superblock for the whole 300,000 cycles, with
-       the free count at 0 and the flush already completed. So no top-level
-       test has yet failed a program whose re-issue finds no superblock. An
-       earlier version that failed the first program after the free count
-       read 0 saw its 12 failed units re-issued into the GC stream's open
-       superblock and every command complete. The stimulus needs a victim
-       with more live units than the GC stream has room for, and a flush
-       accepted later.
    * - ``small.edge_axi_fatal.1``
      - The test expects GC to finish the victim it was collecting at the
        fatal error and a quiesce to end afterwards, and then checks the map
@@ -477,17 +465,6 @@ Known weaknesses
        buffer, so a quiesce or a format started after it never finishes.
        Only a reset recovers the block, as the interface specification
        states.
-   * - Failed blocks after a fatal AXI error
-     - A block that fails after the fatal error is still scrubbed. The scrub
-       takes its job whatever the victim that GC keeps, and the units it
-       finds are handed back and stay in the failed block when no
-       superblock is free. ``unit_gc_directed`` scrubs two failed blocks
-       after the stop with the victim held. The error handler's steps before
-       and after the scrub depend on neither the fatal error nor the victim,
-       and the map engine answers the re-issue swaps on a failed line (not
-       applied), so the block is then retired. That last part was found by
-       reading the design. No top-level test has yet failed more than one
-       program after the fatal error, so five such blocks have not been run.
    * - Handles of dropped re-issued units
      - A re-issued unit dropped after the fatal error keeps its buffer
        handle until reset, because no program will release it and the

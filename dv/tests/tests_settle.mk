@@ -1,17 +1,20 @@
-# A failed block scrubbed before retirement, completions after a fatal AXI
-# error with free space running out, and the quiesced state against MAP_*
-# accesses and map-program fails, NAME:SEED:PLUSARGS. The fatal-error test
-# queues more write units than the default buffer pool holds. The second
-# /C quiesce run fails only the map program placed during a quiesce, with
-# no random map-program fails, at the default NAND timing. The failed-block
-# quiesce test fails a quiesce write-back program at seed 1 and writes the
-# quiesce 20 cycles after an evicted write-back's fail at seed 2.
+# A failed block scrubbed before retirement, completions and program fails
+# after a fatal AXI error, and the quiesced state against MAP_* accesses and
+# map-program fails, NAME:SEED:PLUSARGS. The fatal-error tests queue more
+# write units than the default buffer pool holds, and two of them set
+# their own NAND timing for the fill. The second /C quiesce run fails only
+# the map program placed during a quiesce, with no random map-program fails,
+# at the default NAND timing. The failed-block quiesce test fails a quiesce
+# write-back program at seed 1 and writes the quiesce 20 cycles after an
+# evicted write-back's fail at seed 2.
 
 SETTLE_TESTS_SMALL := \
   err_summary_behind_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
   err_summary_fails_itself:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
   edge_axi_fatal_full:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+handles=16384 \
-  edge_axi_fatal_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+handles=16384 \
+  edge_axi_fatal_fail:1:+max_cycles=3000000,+quiet,+handles=16384 \
+  edge_axi_fatal_flush_lost:1:+max_cycles=3000000,+quiet,+handles=16384 \
+  edge_axi_fatal_many_fails:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+handles=16384 \
   quiesce_map_window:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000
 
 SETTLE_TESTS_C := \
