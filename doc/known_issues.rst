@@ -105,7 +105,18 @@ Failing tests and missed targets
        count per host unit was 6.75 in the block against 8.38 in the model.
        The model climbs above ``GC_START`` and runs one GC unit per host unit
        up to ``GC_STOP``, while the block stays mostly below ``GC_START``.
-       The cause in the block has not been traced.
+       The cause in the block has not been traced. The policy text of the
+       interface specification ("APB4 registers and interrupt", after the
+       Pacing paragraph) can be read in more than one way: a model of the
+       same text that stays near ``GC_START`` has been reported at 1.32 on
+       this input, with the block about 8% above it. Which reading the text
+       means has to be settled, once, before the block is changed to it. A
+       change that paced GC's own relocations by the balance and by a lead
+       of host units was tried. It brought the block to 1.4258, 1.4169 and
+       1.4160 on seeds 1 to 3 (0.943 of this model), independent of the NAND
+       times, but it doubled the fill of ``perf.latency_gc.1`` (to cycle
+       2,268,231), which then took too few hit samples while GC was active,
+       so it was not kept.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
