@@ -83,7 +83,7 @@ Variant /C (`aqf_ftl_c`) is built from the same tree with its NAND map
 engine (directory, segment cache, write-back of every dirty segment of a
 translation page in one program through a fourth, map stream, and a failed
 map program sent again from the pinned segments), map-block GC as a second victim context and the directory
-register window. 36 of its top-level tests run in `make test` (35 pass, 1 is a listed failure), and six longer ones have not been run to the end. Open items of both variants are in `doc/known_issues.rst`.
+register window. 38 of its top-level tests run in `make test` (37 pass, 1 is a listed failure), and six longer ones have not been run to the end. Open items of both variants are in `doc/known_issues.rst`.
 
 ## Use
 
