@@ -601,7 +601,9 @@ Known weaknesses
      - The write buffer with forwarding of ``aqf_map_bank`` repeats that of
        ``aqf_map_tags``, and ``aqf_map_miss`` repeats one shape of its
        waiter list handling. The register windows for the directory and the
-       tables share a port list shape, as do the GC scrub and walker.
+       tables share a port list shape, as do the GC scrub and walker. The
+       allocator bench of the fatal-error cases repeats the allocator
+       instance and clock set-up of the main allocator bench.
    * - Core size
      - ``aqf_ftl_core`` is about 1,100 lines, nearly all instances and
        wiring between the units. The /C glue (buffer command merge, map
