@@ -316,17 +316,16 @@ Failing tests and missed targets
        its fix, and the exceptions kept on purpose with their reasons.
    * - Modules at the split size
      - Counted as lines that are neither blank nor comments, four modules
-       are now a little past 600 (``aqf_alloc`` 636, ``aqf_alloc_chan`` 632,
-       ``aqf_alloc_pend`` 628 and ``aqf_regs`` 624) and have not been split
-       again, and ``aqf_ftl_core`` has 1,165, nearly all unit instances and
+       are now a little past 600 (``aqf_alloc`` 657, ``aqf_alloc_chan`` 657,
+       ``aqf_alloc_pend`` 636 and ``aqf_regs`` 624) and have not been split
+       again, and ``aqf_ftl_core`` has 1,168, nearly all unit instances and
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
-       clean clone with an empty HOME, took 1,075 seconds on 8 cores: lint
-       48, tests 781 (with elab beside them, 162) and planted faults 244.
-       The longest runs were ``perf.latency_gc.1`` (341 s),
-       ``small.gc_slow_reads.1`` (257 s) and ``c.gc_overwrite_relocating.1``
-       (169 s).
+       clean clone with an empty HOME, took 706 seconds on 8 cores: lint
+       33, tests 494 (with elab beside them, 82) and planted faults 178.
+       The longest runs were ``perf.latency_gc.1`` (244 s),
+       ``small.gc_slow_reads.1`` (133 s) and ``perf.read_rate.1`` (95 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path), and by the design's
