@@ -1253,31 +1253,60 @@ effect logs one record of kind 3 with the LPN and the unit's PUA and is
 counted. Every lost unit is therefore counted and logged once, at the swap
 that made it lost.
 
-Pacing. While GC collects a victim for space (not for wear leveling) and the
-free count is below ``GC_START``, host write units are placed only while the
-credit balance in ``GC_CREDIT`` is not negative. With V and U the values in
-``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, every GC unit placed adds the
-larger of U - V and floor(U / 64) + 1, and every host unit placed below
-``GC_START`` subtracts V. A host unit is charged in the cycle it is placed.
-A unit placed between two victims costs the V of the earlier one, and when
-the next victim is taken a balance below its -V is raised to -V, so the
-balance never falls below -V. GC units are added a few cycles after they are
-placed, which can only hold the host a little longer. The floor keeps host
-writes going at one unit per at most 64 GC units when the victim is all or
-nearly all valid, so they slow but never stop while the reserve holds. For
-example, with U = 480 a victim of V = 360 adds 120 per GC unit (three GC
-units pay for one host unit), and one of V = 480 adds 8 (60 GC units pay for
-one). The balance is cleared when a victim is collected and whenever pacing
-is not in force.
-
 GC starts collecting when the free count falls below ``GC_START`` and takes
 greedy victims one after another until the free count rises above
-``GC_STOP``, finishing the victim in hand. While the free count is at or
-above ``GC_START`` it relocates at its own rate, unpaced. The reference
-model of write amplification assumes the same watermarks and victims, with
-one GC unit placed per host unit while GC runs unpaced and the credit rule
-above below ``GC_START``. The write-amplification target compares the block
-with that model.
+``GC_STOP``, finishing the victim in hand. In these watermark rules and in
+the pacing below, the free count is ``FREE_COUNT`` plus the superblocks that
+GC has collected and whose erase has not yet finished, so a slow erase does
+not make GC take more victims. A victim counts as collected once every live
+unit in it has been relocated and placed.
+
+Pacing. While GC runs and the last victim it took was taken for space (not
+for wear leveling), GC and the host share the placement through a credit balance,
+read in ``GC_CREDIT``. With V and U the values in ``GC_VICTIM_VALID`` and
+``GC_VICTIM_UNITS``, every GC unit placed adds the gain G, the larger of
+U - V and floor(U / 64) + 1, and every host unit placed while the free count
+is below ``GC_START`` subtracts V. Below ``GC_START`` two rules hold:
+
+* A host write unit is placed only while the balance is not negative.
+* GC starts the relocation of a live unit only while the balance, with G
+  added for every relocation it has started and not yet placed, is below
+  64 G. GC thus runs at most 64 units ahead of what the host has spent.
+
+At or above ``GC_START``, host units are not charged and GC starts no
+relocation, except in the unpaced cases below. Under a steady stream of host
+writes the free count therefore stays just below ``GC_START``, and GC
+collects up to ``GC_STOP`` only once host writes pause. For example, with
+U = 480 a victim of V = 360 adds 120 per GC unit (three GC units pay for one
+host unit), and one of V = 480 adds 8 (60 GC units pay for one). The floor of
+G keeps host writes going at one unit per at most 64 GC units when the
+victim is all or nearly all valid, so they slow but never stop while the
+reserve holds.
+
+A host unit is charged in the cycle it is placed, and GC units are added a
+few cycles after they are placed, which can only hold the host a little
+longer. The balance carries over from one victim to the next, so a unit
+placed between two victims costs the V of the earlier one. When the next
+victim is taken, a balance below its -V is raised to -V and one above its
+64 G is lowered to 64 G, so the balance stays between those two bounds. The
+balance is cleared whenever pacing is not in force.
+
+GC relocates without pacing while it finishes a victim after it has stopped,
+while a quiesce is requested or in force, while ``FREE_COUNT`` is at or below
+``RESERVE`` (the host streams are then held by the reserve, and only GC can
+free space), and once no host write unit has waited for placement for 255
+cycles. In these cases the balance still counts the GC units and never rises
+above 64 G. Scrubs, map victims (/C) and units whose summary entry was
+unreadable are never paced.
+
+The reference model of write amplification places one unit at a time with
+the same watermarks, victims and balance, without the lead. While GC runs and
+the free count is below ``GC_START``, it places a GC unit while the balance
+is negative and a host unit otherwise. At or above ``GC_START`` it places
+host units only. A victim is collected, and its superblock is free, once its
+last live unit is placed, and a summary page per block is counted when its
+superblock closes. The write-amplification target compares the block with
+that model.
 
 Write amplification. Writing ``WA_CTRL.START`` copies ``NAND_UNITS`` (N) and
 ``HOST_UNITS`` (H) and starts a restoring divide that yields one quotient
