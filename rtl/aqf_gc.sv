@@ -26,6 +26,7 @@ module aqf_gc
     input  logic              hold_i,
     input  logic              scrub_hold_i,
     input  logic              stop_i,
+    input  logic              host_offered_i,
     output logic              quiet_o,
 
     // Victims
@@ -171,6 +172,7 @@ module aqf_gc
   logic                                unknown;
   logic                                sweep_start;
   logic                                sweep_busy;
+  logic          [  FenceCountWidth:0] erases_q;
 
   aqf_gc_victim #(
       .PlacedCountWidth(PlacedCountWidth),
@@ -181,6 +183,7 @@ module aqf_gc
       .gc_start_i        (cfg_i.gc_start),
       .gc_stop_i         (cfg_i.gc_stop),
       .free_count_i      (free_count_i),
+      .erasing_i         (erases_q),
       .enable_i          (enable_i),
       .hold_i            (hold_i),
       .stop_i            (stop_i),
@@ -375,6 +378,9 @@ module aqf_gc
   pua_t          slot_lost_pua;
   host_lpn_t     slot_lost_lpn;
   map_ctx_kind_e rsp_kind;
+  logic          reloc_ok;
+  logic          reloc_start;
+  logic    [1:0] reloc_ends;
 
   assign rsp_kind = map_ctx_kind_e'(map_rsp_i.ctx[RelocationSlotWidth+:MapCtxKindWidth]);
   assign slot_rsp_valid = map_rsp_valid_i && (rsp_kind inside {MapKindCheck, MapKindLost});
@@ -396,6 +402,9 @@ module aqf_gc
       .read_handle_i    (handle),
       .read_cpl_valid_i (read_cpl_valid),
       .read_cpl_i       (die_cpl_i),
+      .reloc_ok_i       (reloc_ok),
+      .reloc_start_o    (reloc_start),
+      .reloc_ends_o     (reloc_ends),
       .unit_valid_o     (gc_unit_valid_o),
       .unit_ready_i     (gc_unit_ready_i),
       .unit_o           (gc_unit_o),
@@ -624,10 +633,8 @@ module aqf_gc
       .erase_req_o         (erase_req_o)
   );
 
-  // Erases in flight, for the checks only, because the block manager
-  // answers every erase it takes
-  logic [FenceCountWidth:0] erases_q;
-
+  // Erases in flight, counted as free by the watermarks. The block manager
+  // answers every erase it takes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       erases_q <= '0;
@@ -647,12 +654,17 @@ module aqf_gc
       .valid_i      (victim_i.valid),
       .units_i      (victim_i.units),
       .wear_i       (victim_i.wear),
-      .done_i       (collected),
       .running_i    (running),
       .idle_i       (no_victim),
       .below_start_i(below_start),
       .host_taken_i (host_taken_i),
       .gc_placed_i  (gc_placed_i || map_placed_i),
+      .hold_i       (hold_i),
+      .floor_i      (free_count_i <= cfg_i.reserve),
+      .host_offered_i(host_offered_i),
+      .reloc_start_i(reloc_start),
+      .reloc_ends_i (reloc_ends),
+      .reloc_ok_o   (reloc_ok),
       .pace_ok_o    (host_pace_ok_o),
       .balance_o    (credit_balance_o)
   );

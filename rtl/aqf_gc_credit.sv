@@ -1,12 +1,12 @@
 // GC pacing credit. While GC runs after a space victim, every GC unit placed
-// adds U-V, but at least U/64+1, and every host unit taken below the start
-// watermark subtracts V, with V and U latched per victim. Host placement is
-// held while the balance is negative, also between victims as long as a next
-// victim can come. The four possible steps are formed at the latch. We charge
-// a host unit in the cycle the allocator takes it, so the balance never falls
-// below -V, while the GC pulses may arrive a few cycles late. A host unit
-// taken between two victims costs the old V, so a new victim with a smaller
-// V raises the balance to its own -V.
+// adds the gain G, U-V but at least U/64+1, and every host unit taken below
+// the start watermark subtracts V, with V and U latched per victim. Host
+// placement is held while the balance is negative, and below the start
+// watermark a relocation starts only while the balance, with G added for
+// every paced relocation in flight, is below 64 G. At or above the start
+// watermark no paced relocation starts. The balance carries over from one
+// victim to the next and is clamped to the new victim's bounds in the cycle
+// after its latch, from the registered bounds.
 
 `include "aqf_assert.svh"
 
@@ -22,7 +22,6 @@ module aqf_gc_credit
     input valid_count_t valid_i,
     input valid_count_t units_i,
     input logic         wear_i,
-    input logic         done_i,
 
     input logic running_i,
     input logic idle_i,
@@ -31,13 +30,25 @@ module aqf_gc_credit
     input logic host_taken_i,
     input logic gc_placed_i,
 
+    // Relocation pacing and the cases that lift it
+    input  logic       hold_i,
+    input  logic       floor_i,
+    input  logic       host_offered_i,
+    input  logic       reloc_start_i,
+    input  logic [1:0] reloc_ends_i,
+    output logic       reloc_ok_o,
+
     output logic                           pace_ok_o,
     output logic signed [BalanceWidth-1:0] balance_o
 );
 
   // The least gain of a GC unit is U/64+1, so that a victim near all valid
-  // still lets the host place one unit per at most 64 GC units
-  localparam int unsigned FloorShift = 6;
+  // still lets the host place one unit per at most 64 GC units. The same
+  // shift gives the ceiling of 64 G.
+  localparam int unsigned LeadShift = 6;
+
+  // Cycles without a host unit offered before GC stops pacing
+  localparam int unsigned IdleWidth = 8;
 
   typedef logic signed [BalanceWidth-1:0] balance_t;
 
@@ -45,38 +56,43 @@ module aqf_gc_credit
   balance_t gain_q;
   balance_t cost_q;
   balance_t both_q;
+  balance_t ceiling_q;
+  logic     clamp_q;
   logic     gc_q;
   balance_t balance_q;
+  balance_t balance_d;
   balance_t gc_step;
   balance_t host_step;
   balance_t sum;
   balance_t host_sum;
-  balance_t latch_floor;
-  logic     raise;
-  logic     host_raise;
+  balance_t next;
   logic     host_charged;
   logic     applies;
 
   // Per-victim steps, with the floor chosen by one compare of U-V against it
   balance_t exact_gain;
   balance_t floor_gain;
+  balance_t gain;
   logic     floored;
 
   assign exact_gain = balance_t'(units_i) - balance_t'(valid_i);
-  assign floor_gain = (balance_t'(units_i) >>> FloorShift) + balance_t'(1);
+  assign floor_gain = (balance_t'(units_i) >>> LeadShift) + balance_t'(1);
   assign floored    = exact_gain < floor_gain;
+  assign gain       = floored ? floor_gain : exact_gain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      paced_q <= 1'b0;
-      gain_q  <= '0;
-      cost_q  <= '0;
-      both_q  <= '0;
+      paced_q   <= 1'b0;
+      gain_q    <= '0;
+      cost_q    <= '0;
+      both_q    <= '0;
+      ceiling_q <= '0;
     end else if (latch_i) begin
-      paced_q <= !wear_i;
-      gain_q  <= floored ? floor_gain : exact_gain;
-      cost_q  <= -balance_t'(valid_i);
-      both_q  <= floored ? floor_gain - balance_t'(valid_i) : exact_gain - balance_t'(valid_i);
+      paced_q   <= !wear_i;
+      gain_q    <= gain;
+      cost_q    <= -balance_t'(valid_i);
+      both_q    <= gain - balance_t'(valid_i);
+      ceiling_q <= gain <<< LeadShift;
     end else if (!running_i) begin
       paced_q <= 1'b0;
     end
@@ -91,6 +107,15 @@ module aqf_gc_credit
     end
   end
 
+  // Clamp to the bounds of a victim just latched
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clamp_q <= 1'b0;
+    end else begin
+      clamp_q <= latch_i;
+    end
+  end
+
   // Both sums are formed from registers, and the take selects one late
   assign applies      = paced_q && running_i && !idle_i;
   assign host_charged = host_taken_i && below_start_i;
@@ -98,39 +123,95 @@ module aqf_gc_credit
   assign host_step    = gc_q ? both_q : cost_q;
   assign sum          = balance_q + gc_step;
   assign host_sum     = balance_q + host_step;
+  assign next         = host_charged ? host_sum : sum;
 
-  // Floor of the next victim
-  assign latch_floor = -balance_t'(valid_i);
-  assign raise       = latch_i && (sum < latch_floor);
-  assign host_raise  = latch_i && (host_sum < latch_floor);
+  // The balance saturates at 64 G at all times, and only the clamp after a
+  // latch can raise it, because a host unit is taken on a balance that is
+  // not negative
+  always_comb begin
+    balance_d = next;
+    if (next > ceiling_q) begin
+      balance_d = ceiling_q;
+    end else if (clamp_q && (next < cost_q)) begin
+      balance_d = cost_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       balance_q <= '0;
-    end else if (!applies || done_i) begin
+    end else if (!applies) begin
       balance_q <= '0;
-    end else if (host_charged) begin
-      balance_q <= host_raise ? latch_floor : host_sum;
     end else begin
-      balance_q <= raise ? latch_floor : sum;
+      balance_q <= balance_d;
     end
   end
 
   assign pace_ok_o = !(applies && below_start_i && balance_q[BalanceWidth-1]);
   assign balance_o = balance_q;
 
-  // The balance stays within one victim's worth of GC credit
-  `AQF_ASSERT(gc_credit_no_overflow,
-              (applies && !balance_q[BalanceWidth-1]) |-> !sum[BalanceWidth-1], clk_i, rst_ni)
-  `AQF_ASSERT(gc_credit_host_no_overflow,
-              (applies && balance_q[BalanceWidth-1] && !gc_q) |-> host_sum[BalanceWidth-1],
-              clk_i, rst_ni)
+  // Gain of the paced relocations started and not yet placed or given up.
+  // Nothing is in flight when a victim is latched, so one gain serves them
+  // all.
+  balance_t ahead_q;
+  balance_t start_step;
+  balance_t end_step;
+  logic     lead_full;
+
+  assign start_step = reloc_start_i ? gain_q : '0;
+  assign end_step   = (reloc_ends_i[0] ? gain_q : '0) + (reloc_ends_i[1] ? gain_q <<< 1 : '0);
+  assign lead_full  = (balance_q + ahead_q) >= ceiling_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else begin
+      ahead_q <= ahead_q + start_step - end_step;
+    end
+  end
+
+  // Host units offered to the allocator. A unit held by the pacing is still
+  // offered, so only a host that has stopped writing lets GC run free.
+  logic [IdleWidth-1:0] idle_count_q;
+  logic                 host_idle;
+
+  assign host_idle = (idle_count_q == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_count_q <= '0;
+    end else if (host_offered_i) begin
+      idle_count_q <= '0;
+    end else if (!host_idle) begin
+      idle_count_q <= idle_count_q + 1'b1;
+    end
+  end
+
+  // Unpaced relocations
+  logic unpaced;
+
+  assign unpaced    = !applies || hold_i || floor_i || host_idle;
+  assign reloc_ok_o = unpaced || (below_start_i && !lead_full);
+
+  // The balance stays within the bounds of the latched victim, apart from
+  // the cycle that clamps it
+  `AQF_ASSERT(gc_credit_ceiling, (applies && !clamp_q) |-> (balance_q <= ceiling_q), clk_i, rst_ni)
+  `AQF_ASSERT(gc_credit_floor, (applies && !clamp_q) |-> (balance_q >= cost_q), clk_i, rst_ni)
+  `AQF_ASSERT(gc_credit_no_raise, (applies && !clamp_q) |-> (next >= cost_q), clk_i, rst_ni)
 
   // A host unit is taken below the start watermark only on a balance that is
   // not negative, so one unit's cost is the deepest the balance goes
   `AQF_ASSERT(gc_credit_host_paced,
               (applies && host_charged) |-> !balance_q[BalanceWidth-1], clk_i, rst_ni)
-  `AQF_ASSERT(gc_credit_floor, balance_q >= cost_q, clk_i, rst_ni)
-  `AQF_ASSERT_KNOWN(gc_credit_pace_known, pace_ok_o, clk_i, rst_ni)
+  `AQF_ASSERT_KNOWN(gc_credit_pace_known, {pace_ok_o, reloc_ok_o}, clk_i, rst_ni)
+
+  // Every relocation placed or given up was started, and none is in flight
+  // across a latch
+  `AQF_ASSERT(gc_credit_ahead, !ahead_q[BalanceWidth-1], clk_i, rst_ni)
+  `AQF_ASSERT(gc_credit_ahead_at_latch, latch_i |-> (ahead_q == '0), clk_i, rst_ni)
+
+  // A paced relocation starts only with room below 64 G
+  `AQF_ASSERT(gc_credit_lead,
+              (reloc_start_i && !unpaced) |-> (below_start_i && !lead_full), clk_i, rst_ni)
 
 endmodule

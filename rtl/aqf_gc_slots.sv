@@ -6,7 +6,8 @@
 // uncorrectable read swaps its entry to lost, and the unit is logged from
 // that swap's result, only when the entry still held the victim PUA. The
 // top ScrubSlots slots never take a victim entry, so a scrub always finds a
-// slot even while every victim slot waits for the GC stream.
+// slot even while every victim slot waits for the GC stream. The read of a
+// live victim unit, which starts its relocation, waits for the pacing.
 
 `include "aqf_assert.svh"
 
@@ -43,6 +44,12 @@ module aqf_gc_slots
     /* verilator lint_off UNUSEDSIGNAL */
     input  die_cpl_t read_cpl_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Paced relocations, started by their read and ended by their swap
+    // result, a failed read or a drop
+    input  logic       reloc_ok_i,
+    output logic       reloc_start_o,
+    output logic [1:0] reloc_ends_o,
 
     // Units to the allocator and their swap results
     output logic     unit_valid_o,
@@ -230,8 +237,22 @@ module aqf_gc_slots
   pick_t            read_pick;
   pua_t             read_pua;
 
+  // A victim unit read from its summary waits for the pacing. Spare reads,
+  // which come before the map check, and scrubs never wait.
+  logic [Slots-1:0] spare_vec;
+  logic [Slots-1:0] unpaced_vec;
+  logic [Slots-1:0] paced_q;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      spare_vec[slot] = spare_q[slot];
+    end
+  end
+
+  assign unpaced_vec = scrub_vec | spare_vec;
+
   assign read_load = !read_valid_q || read_req_ready_i;
-  assign read_pick = pick_first(read_vec);
+  assign read_pick = pick_first(read_vec & (reloc_ok_i ? '1 : unpaced_vec));
   assign read_pua  = slot_pua(read_pick.slot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -351,6 +372,39 @@ module aqf_gc_slots
     end
   end
 
+  // Paced relocations in flight
+  logic reloc_start;
+  logic place_end;
+  logic fail_end;
+  logic drop_end;
+
+  assign reloc_start = read_load && read_pick.found && !unpaced_vec[read_pick.slot];
+  assign place_end   = place_rsp_valid_i && paced_q[place_slot];
+  assign fail_end    = read_cpl_valid_i && !cpl_pass && paced_q[cpl_slot];
+  assign drop_end    = unit_valid_q && unit_ready_i && unit_drop_i && paced_q[unit_q.slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paced_q <= '0;
+    end else begin
+      if (place_end) begin
+        paced_q[place_slot] <= 1'b0;
+      end
+      if (fail_end) begin
+        paced_q[cpl_slot] <= 1'b0;
+      end
+      if (drop_end) begin
+        paced_q[unit_q.slot] <= 1'b0;
+      end
+      if (reloc_start) begin
+        paced_q[read_pick.slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign reloc_start_o = reloc_start;
+  assign reloc_ends_o  = 2'(place_end) + 2'(fail_end) + 2'(drop_end);
+
   // Slot state. Every event moves a different slot, because each state has
   // exactly one event that leaves it.
   always_comb begin
@@ -453,6 +507,10 @@ module aqf_gc_slots
 
   // An unreadable spare leaves a victim unit whose LPN nobody knows
   assign unknown_o = read_cpl_valid_i && !cpl_pass && spare_q[cpl_slot] && !scrub_vec[cpl_slot];
+
+  // A paced relocation holds its slot from the read to its end
+  `AQF_ASSERT(gc_slots_paced_busy, (paced_q & free_vec) == '0, clk_i, rst_ni)
+  `AQF_ASSERT(gc_slots_paced_victim, (paced_q & scrub_vec) == '0, clk_i, rst_ni)
 
   // A reserve slot is free or holds a scrub entry
   `AQF_ASSERT(gc_slots_scrub_reserve, (free_vec | scrub_vec | VictimMask) == '1, clk_i, rst_ni)

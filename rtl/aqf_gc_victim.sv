@@ -2,7 +2,9 @@
 // asked for while the erase fence has room and latched when the block
 // manager hands it over, and it counts as collected once its walk is over,
 // its slots are empty and any map sweep it needed has finished. The erase
-// target is latched with the victim and follows the GC placement count.
+// target is latched with the victim and follows the GC placement count. The
+// watermarks count a collected superblock as free from its collection on,
+// so how long its erase waits does not change how many victims GC takes.
 
 `include "aqf_assert.svh"
 
@@ -20,6 +22,7 @@ module aqf_gc_victim
     input  superblock_count_t gc_start_i,
     input  superblock_count_t gc_stop_i,
     input  superblock_count_t free_count_i,
+    input  logic [FenceCountWidth:0] erasing_i,
     input  logic              enable_i,
     input  logic              hold_i,
     // Fatal map error: no new victim, no pacing and no erase of this one
@@ -66,21 +69,31 @@ module aqf_gc_victim
   typedef logic [PlacedCountWidth-1:0] placed_count_t;
 
   // Watermarks, ignored until the block is formatted because the free count
-  // reads 0 before that
-  logic running_q;
-  logic below_start_q;
+  // reads 0 before that. A superblock counts as free from its collection on,
+  // through the erase fence and its erase.
+  localparam int unsigned FreeWidth = SuperblockCountWidth + 1;
+
+  typedef logic [FreeWidth-1:0] free_sum_t;
+
+  logic      running_q;
+  logic      below_start_q;
+  logic      collected;
+  free_sum_t free_sum;
+
+  assign free_sum = free_sum_t'(free_count_i) + free_sum_t'(fence_count_i) +
+                    free_sum_t'(erasing_i) + free_sum_t'(collected);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q     <= 1'b0;
       below_start_q <= 1'b0;
     end else begin
-      below_start_q <= enable_i && (free_count_i < gc_start_i);
+      below_start_q <= enable_i && (free_sum < free_sum_t'(gc_start_i));
       if (!enable_i || stop_i) begin
         running_q <= 1'b0;
-      end else if (free_count_i < gc_start_i) begin
+      end else if (free_sum < free_sum_t'(gc_start_i)) begin
         running_q <= 1'b1;
-      end else if (free_count_i > gc_stop_i) begin
+      end else if (free_sum > free_sum_t'(gc_stop_i)) begin
         running_q <= 1'b0;
       end
     end
@@ -93,7 +106,6 @@ module aqf_gc_victim
   logic          awaiting;
   logic          collecting;
   logic          latch;
-  logic          collected;
   logic          data_done;
   superblock_t   victim_sb_q;
   valid_count_t  victim_valid_q;

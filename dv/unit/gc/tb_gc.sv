@@ -98,6 +98,7 @@ module tb_gc;
       .hold_i              (1'b0),
       .scrub_hold_i        (scrub_hold),
       .stop_i              (stop),
+      .host_offered_i      (host_want),
       .quiet_o             (),
       .victim_req_valid_o  (victim_req_valid),
       .victim_req_ready_i  (victim_req_ready),
@@ -193,6 +194,7 @@ module tb_gc;
   int     host_pct;
   int     overwrite_pct;
   int     host_per_sb;
+  int     paced_starts;
 
   function automatic void error(string msg);
     errors++;
@@ -533,6 +535,25 @@ module tb_gc;
   logic         s_novictim;
   logic         s_enable;
   int           s_free;
+  logic         s_erase_done;
+  // Collected victims whose erase has not yet added to the free count
+  int           m_pending;
+  // Relocation pacing: the clamp after a latch, the paced relocations in
+  // flight by slot, the idle count of the host and the gate of each cycle
+  logic         m_clamp;
+  bit           m_paced_slot [RelocationSlots];
+  int           m_inflight;
+  int           m_idle_count;
+  logic         s_want;
+  logic         s_read_valid;
+  logic         s_read_fire;
+  logic         s_gate_open;
+  logic         s_gate_idle;
+  int           lead_full_cycles;
+  int           above_held_cycles;
+  int           idle_starts;
+  int           carried_latches;
+  int           clamped_latches;
   victim_t      s_victim;
   int           pace_low_cycles;
   int           pace_between_cycles;
@@ -578,7 +599,15 @@ module tb_gc;
     foreach (handle_state[h]) if (handle_state[h] inside {0, 1, 2, 3}) handle_state[h] = 5;
     {m_running, m_below, m_paced, m_host_q, m_gc_q, m_awaiting, s_novictim} = '0;
     m_balance = 0;
-    {s_active, s_latch, s_host, s_gc, s_req} = '0;
+    m_pending = 0;
+    m_clamp = 1'b0;
+    m_paced_slot = '{default: 1'b0};
+    m_inflight = 0;
+    m_idle_count = 0;
+    {s_want, s_read_valid, s_read_fire} = '0;
+    s_gate_open = 1'b1;
+    s_gate_idle = 1'b0;
+    {s_active, s_latch, s_host, s_gc, s_req, s_erase_done} = '0;
     s_free = int'(free_count);
   endfunction
 
@@ -596,7 +625,13 @@ module tb_gc;
     logic   done;
     logic   applies;
     logic   novictim;
+    logic   gate_open;
+    logic   gate_forced;
+    logic   gate_lead;
+    logic   fresh;
     longint next_balance;
+    longint ceiling;
+    int     free_sum;
 
     if (die_cpl_valid && !die_cpl_ready) error("die completion held");
     if (map_rsp_valid && !map_rsp_ready) error("map result held");
@@ -618,6 +653,7 @@ module tb_gc;
       victim_due = cycle + between(1, 6);
     end
     if (latch) begin
+      if (m_inflight != 0) error($sformatf("victim latched with %0d relocations in flight", m_inflight));
       taken.push_back(plans.pop_front());
       forget_sb(int'(victim.superblock));
       victim_slots_flagged = 1'b0;
@@ -625,6 +661,26 @@ module tb_gc;
       sweep_seen.delete();
       last_swap[int'(victim.superblock)] = cycle;
     end
+
+    // Relocation reads as the slots pick them. A read picked in a cycle
+    // shows in the slots' output register in the next, and is paced when it
+    // reads a live unit of the victim by its summary entry.
+    fresh = u_dut.read_req_valid && (!s_read_valid || s_read_fire);
+    if (fresh && (taken.size() > 0) && (int'(u_dut.read_req.block) == taken[$].sb) &&
+        (int'(u_dut.read_req.ctx[RelocationSlotWidth+:2]) == 1)) begin
+      int slot = int'(relocation_slot_t'(u_dut.read_req.ctx));
+      if (!s_gate_open) begin
+        error($sformatf("relocation of slot %0d started with pacing closed (balance %0d, in flight %0d, gain %0d, below %0b)",
+                        slot, m_balance, m_inflight, m_gain, m_below));
+      end
+      if (m_paced_slot[slot]) error($sformatf("paced relocation of slot %0d started twice", slot));
+      m_paced_slot[slot] = 1'b1;
+      m_inflight++;
+      paced_starts++;
+      if (s_gate_idle) idle_starts++;
+    end
+    s_read_fire  = u_dut.read_req_valid && u_dut.read_req_ready;
+    s_read_valid = u_dut.read_req_valid;
 
     // Die requests
     if (die_req_valid && die_req_ready) begin
@@ -991,16 +1047,21 @@ module tb_gc;
     // Pacing model, stepped for the previous edge
     applies = m_paced && m_running && !s_novictim;
     m_host_q = s_host && m_below;
-    if (!applies || done) begin
+    if (!applies) begin
       next_balance = 0;
     end else begin
       if (m_host_q && m_balance < 0)
         error($sformatf("host unit charged to a balance of %0d", m_balance));
       next_balance = m_balance + (m_gc_q ? m_gain : 0) - (m_host_q ? m_cost : 0);
-      // A new victim raises the balance to its own -V
-      if (s_latch && next_balance < -longint'(s_victim.valid))
-        next_balance = -longint'(s_victim.valid);
+      // The balance never rises above 64 G, and in the edge after a latch
+      // it is brought into the new victim's bounds
+      if (next_balance > 64 * m_gain) next_balance = 64 * m_gain;
+      else if (m_clamp && next_balance < -m_cost) next_balance = -m_cost;
+      if (m_clamp && (next_balance != m_balance + (m_gc_q ? m_gain : 0) - (m_host_q ? m_cost : 0)))
+        clamped_latches++;
     end
+    if (s_latch && applies && (m_balance != 0)) carried_latches++;
+    m_clamp  = s_latch;
     m_gc_q   = s_gc;
     if (s_latch) begin
       m_paced = !s_victim.wear;
@@ -1012,11 +1073,18 @@ module tb_gc;
       m_paced = 1'b0;
     end
     m_balance = next_balance;
-    if (m_balance < -m_cost) error($sformatf("credit balance %0d below -V %0d", m_balance, -m_cost));
+    ceiling = 64 * m_gain;
+    if (!s_latch && (m_balance < -m_cost || m_balance > ceiling))
+      error($sformatf("credit balance %0d outside [%0d, %0d]", m_balance, -m_cost, ceiling));
+    // The watermarks count a collected victim as free from its collection
+    free_sum = s_free + m_pending + int'(done);
     if (!s_enable) m_running = 1'b0;
-    else if (s_free < int'(cfg.gc_start)) m_running = 1'b1;
-    else if (s_free > int'(cfg.gc_stop)) m_running = 1'b0;
-    m_below = s_enable && (s_free < int'(cfg.gc_start));
+    else if (free_sum < int'(cfg.gc_start)) m_running = 1'b1;
+    else if (free_sum > int'(cfg.gc_stop)) m_running = 1'b0;
+    m_below = s_enable && (free_sum < int'(cfg.gc_start));
+    m_pending = m_pending + int'(done) - int'(s_erase_done);
+    if (s_want) m_idle_count = 0;
+    else if (m_idle_count < 255) m_idle_count++;
     // No victim in hand or promised and none at the block manager
     novictim = !gc_active && !m_awaiting && !victim_avail;
     if (longint'(balance) != m_balance) begin
@@ -1026,6 +1094,33 @@ module tb_gc;
     if (host_pace_ok != !(m_paced && m_running && !novictim && m_below && (m_balance < 0))) begin
       error("host_pace_ok differs from the model");
     end
+    // A paced relocation may start in this cycle only below the start
+    // watermark and with the balance and the gain in flight below 64 G
+    gate_forced = !(m_paced && m_running && !novictim) || (int'(free_count) <= int'(cfg.reserve));
+    gate_lead = m_below && (m_balance + longint'(m_inflight) * m_gain < ceiling);
+    gate_open = gate_forced || gate_lead || (m_idle_count == 255);
+    if (!gate_open && m_below) lead_full_cycles++;
+    if (!gate_open && !m_below) above_held_cycles++;
+    s_gate_open = gate_open;
+    s_gate_idle = !gate_forced && !gate_lead && (m_idle_count == 255);
+
+    // Ends of paced relocations, which count from the next cycle
+    if (place_rsp_valid && m_paced_slot[int'(relocation_slot_t'(place_rsp.ctx))]) begin
+      m_paced_slot[int'(relocation_slot_t'(place_rsp.ctx))] = 1'b0;
+      m_inflight--;
+    end
+    if (die_cpl_valid && (die_cpl.status != FlashPass) &&
+        (int'(die_cpl.ctx[RelocationSlotWidth+:2]) == 1) &&
+        m_paced_slot[int'(relocation_slot_t'(die_cpl.ctx))]) begin
+      m_paced_slot[int'(relocation_slot_t'(die_cpl.ctx))] = 1'b0;
+      m_inflight--;
+    end
+    if (gc_unit_valid && gc_unit_ready && gc_drop && m_paced_slot[int'(gc_unit.slot)]) begin
+      m_paced_slot[int'(gc_unit.slot)] = 1'b0;
+      m_inflight--;
+    end
+    s_want = host_want;
+
     if (!host_pace_ok) begin
       pace_low_cycles++;
       if (!gc_active) pace_between_cycles++;
@@ -1040,6 +1135,7 @@ module tb_gc;
     s_gc = gc_placed;
     s_req = victim_req_valid;
     s_free = int'(free_count);
+    s_erase_done = erase_done_valid;
     // A fatal map error stops GC as a low enable would
     s_enable = enable && !stop;
     s_novictim = novictim;
@@ -1383,6 +1479,12 @@ module tb_gc;
     lost_swap_failed = 0;
     sweep_swap_failed = 0;
     host_per_sb = 400;
+    paced_starts = 0;
+    lead_full_cycles = 0;
+    above_held_cycles = 0;
+    idle_starts = 0;
+    carried_latches = 0;
+    clamped_latches = 0;
     pass_min = 10;
     pass_max = 300;
     enable = 1'b1;
@@ -1615,6 +1717,63 @@ module tb_gc;
       duplicate_pct = 5;
       overwrite_pct = 5;
 
+      // Relocations follow the host. Below the start watermark GC runs at
+      // most 64 G ahead of the balance, at or above it a writing host holds
+      // every relocation, and an idle host lets GC finish on its own.
+      $display("phase: paced relocations");
+      begin
+        int held_before;
+        int starts_before;
+        int idle_before;
+        int victims_before;
+        duplicate_pct = 0;
+        overwrite_pct = 0;
+        host_pct = 10;
+        free_count <= superblock_count_t'(DefaultGcStart - 2);
+        // Half the victim is valid, so it takes more than 64 GC units and a
+        // host unit costs about one
+        p = plan(21, 50);
+        p.pad_pct = 0;
+        plans.push_back(p);
+        held_before = lead_full_cycles;
+        run_until_done(400000);
+        if (lead_full_cycles == held_before)
+          error("relocations never waited for the host below the start watermark");
+
+        // At the start watermark, with host units that never change it
+        host_per_sb = 1 << 30;
+        free_count <= superblock_count_t'(DefaultGcStart - 2);
+        p = plan(22, 80);
+        p.pad_pct = 0;
+        plans.push_back(p);
+        wait (gc_active);
+        repeat (200) @(posedge clk);
+        free_count <= superblock_count_t'(DefaultGcStart);
+        repeat (10) @(posedge clk);
+        if (!m_running || m_below) error("GC not running at the start watermark");
+        starts_before = paced_starts;
+        held_before = above_held_cycles;
+        repeat (20000) @(posedge clk);
+        if (paced_starts != starts_before)
+          error($sformatf("%0d relocations started at the start watermark while the host wrote",
+                          paced_starts - starts_before));
+        if (above_held_cycles == held_before) error("no relocation held at the start watermark");
+        if (!gc_active) error("victim collected while its relocations were held");
+
+        // The host stops writing and GC finishes the victim
+        host_pct = 0;
+        idle_before = idle_starts;
+        victims_before = victims_done;
+        run_until_done(400000);
+        if (victims_done == victims_before) error("victim not finished with the host idle");
+        if (idle_starts == idle_before) error("no relocation started for an idle host");
+        host_per_sb = 400;
+        host_pct = 30;
+        duplicate_pct = 5;
+        overwrite_pct = 5;
+        free_count <= superblock_count_t'(DefaultGcStart - 2);
+      end
+
       // Host overwrites between check and swap, some of them ahead of the
       // lost swap of an unreadable unit, which then logs nothing
       $display("phase: host overwrites");
@@ -1655,6 +1814,7 @@ module tb_gc;
       run_until_done(200000);
       if (pace_low_cycles == 0) error("host was never paced");
       if (pace_between_cycles == 0) error("host was never paced between victims");
+      if (carried_latches == 0) error("no victim latched on a balance carried over");
 
       // A fatal map error with a victim in collection and another waiting:
       // pacing ends, the victim is never erased and no other is taken
@@ -1762,6 +1922,10 @@ module tb_gc;
         sweep_swapped.size(), sweep_swap_failed, scrubs_done, scrub_lost_in_sweep,
         lost_records_met, full_victim_cycles,
         full_victim_host_units);
+    $display(
+        "paced relocations %0d (%0d while the host was idle), lead full %0d cycles, held at or above the start watermark %0d cycles, latches on a carried balance %0d (%0d clamped)",
+        paced_starts, idle_starts, lead_full_cycles, above_held_cycles, carried_latches,
+        clamped_latches);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
