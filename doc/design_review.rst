@@ -23,9 +23,9 @@ covers it. A row whose test is not written yet says so.
        the window. Nothing adds credit again and host writes hang.
      - critical
      - Pacing applies only while GC collects for space. The balance is
-       cleared when a victim's count reaches zero and when GC stops.
-     - ``unit_gc_directed`` and ``unit_gc_random`` (balance cleared at
-       victim end and GC stop, checked against a model), ``gc_episodes``
+       cleared when GC stops and never rises above 64 G.
+     - ``unit_gc_directed`` and ``unit_gc_random`` (balance carried across
+       victims and cleared at GC stop, checked against a model), ``gc_episodes``
        (host writes keep completing after each stop).
    * - 2
      - A wear-leveling victim or a victim near all valid has V equal to U.

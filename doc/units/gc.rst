@@ -9,7 +9,8 @@ relocation of the victim is in flight, the victim waits behind the read
 fence and the durability count of its relocated units, and is then handed to
 the block manager for erase. Meanwhile the next victim is already being
 collected. Scrubs of failed blocks run beside the victim with their own
-walker. The engine also paces host writes with a credit balance.
+walker. The engine also paces host writes and its own relocations with a
+credit balance.
 
 The design is split over thirteen files:
 
@@ -45,7 +46,7 @@ The design is split over thirteen files:
    * - ``aqf_gc_fence``
      - Queue of collected victims, read fence, durability wait, erase request
    * - ``aqf_gc_credit``
-     - Pacing balance
+     - Pacing balance, gain in flight, relocation gate and the unpaced cases
    * - ``aqf_gc_map``
      - Map victim context of /C: request, its own summary walker, directory
        checks, load-dirty queue, directory sweep (nothing is built in /D)
@@ -59,9 +60,14 @@ plus 16 queued entries.
 Starting and stopping
 ---------------------
 
-GC runs from the cycle after ``free_count_i`` is below ``cfg_i.gc_start``
+GC runs from the cycle after its free count is below ``cfg_i.gc_start``
 until the cycle after it is above ``cfg_i.gc_stop``, but only while
-``enable_i`` is high. The core drives ``enable_i`` from the block manager's
+``enable_i`` is high. Its free count is ``free_count_i`` plus the collected
+victims in the erase queue, the erases in flight and a victim collected in
+that cycle. A victim thus counts as free from its collection, as in the
+write-amplification model, and a slow program or erase does not make GC take
+one victim more before it stops. An erase that fails leaves the count one
+too high until its answer comes back. The core drives ``enable_i`` from the block manager's
 ``formatted_o``, because the free count reads 0 from reset until a format
 has filled the free FIFO, and GC must not ask for a victim then. While
 ``enable_i`` is low GC stops, and the start watermark reads as not crossed.
@@ -429,6 +435,12 @@ against a share of their own (see Handles).
 Pacing
 ------
 
+We pace both sides. The balance below holds host units while GC has not yet
+earned them, and GC in turn runs at most 64 units ahead of what the host has
+spent. Without the second half GC relocated at its own rate, collected its
+victims earlier than the model while they still held more live units, and
+the write amplification depended on the NAND times and the host rate.
+
 Pacing is in force while GC runs and the last victim latched is not a
 wear-leveling one. The balance ``B`` then moves by these rules, with ``V``
 and ``U`` the valid count and data units of that victim, latched with it:
@@ -449,11 +461,20 @@ balance never falls below ``-V``. GC and map units are still counted from
 their placement pulses. A gain that arrives late only holds the host a few
 cycles longer.
 
-A host unit taken after one victim is collected and before the next is
-latched costs the old ``V``. When the next victim is latched, a balance below
-its own ``-V`` is raised to ``-V``, so a victim with fewer valid units does
-not start below its floor. The compare is made on both sums in the latch
-cycle, against ``-V`` formed from ``valid_i``.
+``B`` never rises above ``64 G``. Each cycle the new balance is compared
+with the registered ``64 G`` and saturates there, in GC's unpaced cases as
+well.
+
+``B`` carries over from one victim to the next. A host unit taken after one
+victim is collected and before the next is latched costs the old ``V``. In
+the cycle after the latch, ``B`` is clamped to ``[-V, 64 G]`` of the new
+victim, from the bounds registered at the latch, so a victim with fewer valid
+units does not start below its floor and one with a smaller gain does not
+start above its ceiling. We clamp a cycle late to keep the gain's compare and
+shift out of the balance's path. For that cycle ``B`` may lie outside the new
+bounds, and the assertions on the bounds skip it. A host unit is taken only
+on a balance that is not negative, so outside that cycle the lower clamp
+never acts, which an assertion also checks.
 
 Without the floor, a victim with every unit valid earns nothing and the host
 would wait for the whole victim, which the requirements rule out while the
@@ -465,10 +486,9 @@ a superblock, and the allocator still keeps the reserve from the host
 streams. Greedy victims in steady state are far from all valid, so the write
 amplification does not change.
 
-``B`` is cleared when a victim is collected and in every cycle in which
-pacing is not in force. It is not cleared when the next victim is latched, so
-host units placed between two victims are paid for by the GC units of the
-next one. Pacing ends when GC stops or a wear-leveling victim is latched.
+``B`` is cleared in every cycle in which pacing is not in force. Pacing ends
+when GC stops, at a fatal map error (which stops GC) or when a wear-leveling
+victim is latched.
 
 Pacing is also out of force, and ``B`` cleared, in every cycle in which GC
 has no victim to collect for: no victim is being collected, and either
@@ -485,7 +505,8 @@ We keep pacing on between victims because the time from one victim's
 collection to the next victim's first GC unit (the last reads and swaps, the
 victim request and the summary reads) earns no credit. A host left unpaced
 in that gap takes space that the next victim has not yet won back, and with
-``V`` close to ``U`` each victim wins back only ``U - V`` units.
+``V`` close to ``U`` each victim wins back only ``U - V`` units. The credit
+that GC earned ahead on the last victim pays for those units.
 
 For example, with ``U`` = 480 and ``V`` = 360, each host unit costs 360 and
 each GC unit earns 120, so three GC units pay for one host unit. With ``V``
@@ -496,12 +517,64 @@ The timing, which the testbench models exactly, is: a host take in cycle
 ``t``, with the registered below-start flag of ``t``, is in
 ``credit_balance_o`` from ``t + 1``. A GC or map pulse in cycle ``t`` is
 registered in ``t + 1`` and is in ``credit_balance_o`` from ``t + 2``. The
-watermark flags are registered from ``free_count_i``. The steps ``G``,
-``-V`` and ``G - V`` are formed when the victim is latched, with both
+watermark flags are registered from the free count. The steps ``G``,
+``-V``, ``G - V`` and the ceiling ``64 G`` are formed when the victim is latched, with both
 candidates of ``G`` computed beside the compare that picks one. Each cycle
 forms the balance with and without the host step in two adds of
 ``2 * ValidCountWidth + 2`` bits, and the take, which comes late in the
 cycle from the allocator's pick, only selects between them.
+
+Relocation pacing
+-----------------
+
+A relocation starts when the slots load the read of a live victim unit
+(``reloc_start``), after its map check, and ends with its swap result, a
+failed read or a drop (``reloc_ends``, up to three in one cycle). Each slot
+keeps a flag from its start to its end. The credit module keeps the gain of
+the relocations in flight, ``A``, by adding ``G`` at every start and
+subtracting it at every end. A victim is latched only after every slot of the
+last one is free, so one ``G`` serves all of them, and an assertion checks
+that ``A`` is zero at the latch. The end comes from the swap result, which
+follows the placement pulse, so for a few cycles a placed unit is counted in
+both ``B`` and ``A``. GC then waits a little longer and never runs further
+ahead.
+
+``reloc_ok`` lets the slots pick a victim read. It is high in these cases:
+
+* below the start watermark while pacing is in force, when ``B + A`` is
+  below ``64 G``,
+* always in the unpaced cases: pacing is not in force (GC has stopped and
+  finishes its victim, the last victim was a wear-leveling one, or no
+  victim is there to collect for), ``hold_i`` is high (a quiesce is
+  requested or in force), ``free_count_i`` is at or below ``cfg_i.reserve``,
+  or ``host_offered_i`` has been low for 255 cycles in a row.
+
+At or above the start watermark, with pacing in force and none of these
+cases, no victim read starts. The host units placed there are not charged,
+so the free count falls back below ``gc_start`` and GC follows.
+
+The core drives ``host_offered_i`` from the valid of the allocator's host
+unit input. A unit that the pacing holds keeps that valid high, so a waiting
+host never counts as idle, and the count keeps the gap between two commands
+from releasing GC. At the reserve floor the allocator holds the host
+streams, so no host unit can come to spend the balance, and GC must run
+freely. The free count of the floor is ``free_count_i`` itself, without the
+collected victims. Reads of scrub slots and spare reads of a victim unit
+whose summary was unreadable are never masked and do not count in ``A``.
+
+The gate is formed from registers, as ``B + A - 64 G`` in one three-input
+add of ``2 * ValidCountWidth + 2`` bits, and masks the read pick of the
+slots. A start in cycle ``t`` is in ``A`` from ``t + 1``.
+
+For example, take ``U`` = 480 and ``V`` = 360 below the start watermark, so
+``G`` = 120 and ``64 G`` = 7,680. From ``B`` = 0 GC starts relocations as
+fast as its slots allow until ``B + A`` reaches 7,680, that is 64 units
+ahead, and then waits. As they are placed ``B`` climbs to 7,680 and ``A``
+falls to 0. Each host unit now takes 360 off ``B``, which lets three more
+relocations start.
+With a victim of ``V`` = 480, ``G`` is 8 and each host unit lets 60 start.
+Once the host stops writing for 255 cycles, GC starts the rest of the victim
+at once, and ``B`` stops at 7,680 (or 512 for the second victim).
 
 Ports
 -----
@@ -555,6 +628,9 @@ Ports
    * - ``host_taken_i``
      - in
      - High in each cycle the allocator takes a host unit
+   * - ``host_offered_i``
+     - in
+     - The allocator's host unit input is valid
    * - ``gc_placed_i``
      - in
      - One-cycle pulse per GC unit placed
