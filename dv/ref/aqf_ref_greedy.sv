@@ -1,4 +1,4 @@
-// Greedy-policy write amplification at the build geometry
+// Greedy-policy write amplification at the build geometry, one unit at a time
 
 class aqf_ref_greedy;
 
@@ -20,14 +20,9 @@ class aqf_ref_greedy;
   int gc_stop;
   int cold_length;
 
-  // Relocations per host unit while GC runs unpaced (free count at or
-  // above the start watermark). The block does not fix this ratio, so we
-  // print the result for more than one value.
-  real unpaced_gc_per_host;
-
-  // The block pads a program only once PAD_TIMEOUT cycles pass with no unit
-  // placed in it. We take that to happen to the GC stream whenever GC stops,
-  // unless the run sets a timeout long enough to rule it out.
+  // The block pads a partly filled program once PAD_TIMEOUT cycles pass with
+  // no unit placed in it. The model has no time, so we pad the GC stream when
+  // GC stops, unless the run sets a timeout that no pause of GC reaches.
   bit pad_gc_on_stop;
 
   int          superblocks;
@@ -45,20 +40,23 @@ class aqf_ref_greedy;
   int          open_sb[StreamCount];
   int          fill[StreamCount];
 
+  // GC and its pacing, with V, U and G of the last victim taken
   bit          gc_running;
   int          victim;
   int          victim_walk;
-  longint      victim_v;
-  longint      victim_u;
+  longint      victim_valid;
+  longint      victim_units;
+  longint      gain;
   longint      balance;
-  real         gc_debt;
 
   longint      host_units;
   longint      nand_units;
   longint      gc_units;
+  longint      unpaced_units;
   longint      pad_units;
   longint      victims;
   longint      stalls;
+  int          errors;
 
   function new(longint unsigned logical_units);
     superblocks = aqf_pkg::Superblocks;
@@ -69,10 +67,8 @@ class aqf_ref_greedy;
     gc_start = aqf_pkg::DefaultGcStart;
     gc_stop = aqf_pkg::DefaultGcStop;
     cold_length = aqf_pkg::DefaultColdLength;
-    unpaced_gc_per_host = 1.0;
     pad_gc_on_stop = 1;
     location = new[logical_units];
-    foreach (location[i]) location[i] = -1;
     valid = new[superblocks];
     erases = new[superblocks];
     state = new[superblocks];
@@ -96,52 +92,54 @@ class aqf_ref_greedy;
     end
     gc_running = 0;
     victim = -1;
-    victim_v = 0;
-    victim_u = 0;
+    victim_walk = 0;
+    victim_valid = 0;
+    victim_units = 0;
+    gain = 0;
     balance = 0;
-    gc_debt = 0.0;
+  endfunction
+
+  function void error(string message);
+    errors++;
+    $display("[greedy] ERROR %s, free count %0d", message, free_count());
   endfunction
 
   function int free_count();
     return free_list.size();
   endfunction
 
-  function void update_watermarks();
-    if (free_count() < gc_start) gc_running = 1;
-    else if (free_count() > gc_stop) gc_running = 0;
-  endfunction
-
-  // Pacing holds between two victims too, where a host unit costs the V of
-  // the earlier one, as GC_VICTIM_VALID still holds it
-  function bit paced();
-    return gc_running && free_count() < gc_start;
-  endfunction
-
-  // A stream can place when its superblock has room or it can get one
-  function bit can_place(int stream);
-    if (open_sb[stream] >= 0 && fill[stream] < data_units) return 1;
-    if (stream == StreamGc) return free_count() > 0;
-    return free_count() > reserve;
+  // Smallest and largest erase count of closed superblocks, as ERASE_SPREAD
+  function int erase_spread();
+    int low = -1;
+    int high = -1;
+    for (int sb = 0; sb < superblocks; sb++) begin
+      if (state[sb] != SbClosed) continue;
+      if (low < 0 || erases[sb] < low) low = erases[sb];
+      if (erases[sb] > high) high = erases[sb];
+    end
+    return high - low;
   endfunction
 
   function void close_sb(int stream);
-    int sb = open_sb[stream];
     nand_units += summary_units;
-    state[sb] = SbClosed;
+    state[open_sb[stream]] = SbClosed;
     open_sb[stream] = -1;
   endfunction
 
-  // One unit into a stream, an LPN or a pad (-1)
+  // One unit into a stream, an LPN or a pad (-1). A stream takes its next
+  // superblock with the first unit that needs it.
   function void place(int stream, int lpn);
     int sb;
-    if (open_sb[stream] < 0 || fill[stream] >= data_units) begin
-      if (open_sb[stream] >= 0) close_sb(stream);
+    if (open_sb[stream] < 0) begin
+      if (free_count() == 0) begin
+        error($sformatf("stream %0d needs a superblock and none is free", stream));
+        return;
+      end
       sb = free_list.pop_front();
       state[sb] = SbOpen;
       contents[sb].delete();
       open_sb[stream] = sb;
       fill[stream] = 0;
-      update_watermarks();
     end
     sb = open_sb[stream];
     fill[stream]++;
@@ -155,16 +153,15 @@ class aqf_ref_greedy;
     if (fill[stream] == data_units) close_sb(stream);
   endfunction
 
-  // Pads the open program of a stream, as the pad timer does when a stream idles
   function void pad_stream(int stream);
     if (open_sb[stream] < 0) return;
-    while (fill[stream] % program_units != 0) begin
+    while (open_sb[stream] >= 0 && fill[stream] % program_units != 0) begin
       place(stream, -1);
       pad_units++;
     end
   endfunction
 
-  // Least valid closed superblock, then the lowest erase count, then the lowest number
+  // Fewest valid units, then the lowest erase count, then the lowest number
   function int pick_victim();
     int best = -1;
     for (int sb = 0; sb < superblocks; sb++) begin
@@ -176,87 +173,112 @@ class aqf_ref_greedy;
     return best;
   endfunction
 
-  function void start_victim();
-    victim = pick_victim();
-    if (victim < 0) return;
-    state[victim] = SbVictim;
+  // Latches V, U and G, and brings a balance carried over from the last
+  // victim within [-V, 64 G] of this one
+  function bit take_victim();
+    int sb = pick_victim();
+    if (sb < 0) return 0;
+    victim = sb;
+    state[sb] = SbVictim;
     victim_walk = 0;
-    victim_v = valid[victim];
-    victim_u = data_units;
-    if (balance < -victim_v) balance = -victim_v;
+    victim_valid = valid[sb];
+    victim_units = data_units;
+    gain = aqf_ref_pkg::aqf_ref_model::credit_gain(int'(victim_valid), int'(victim_units));
+    if (balance < -victim_valid) balance = -victim_valid;
+    if (balance > 64 * gain) balance = 64 * gain;
     victims++;
+    return 1;
   endfunction
 
-  function void finish_victim();
+  // A victim is free as soon as its last live unit is placed elsewhere,
+  // before its erase
+  function void collect();
     contents[victim].delete();
     erases[victim]++;
     state[victim] = SbFree;
     free_list.push_back(victim);
     victim = -1;
-    balance = 0;
-    update_watermarks();
-    if (!gc_running && pad_gc_on_stop) pad_stream(StreamGc);
   endfunction
 
-  // Walks victim entries up to and including the next live one, and relocates it.
-  // Returns 0 when GC has nothing to do, 1 for a unit placed and 2 for a
-  // victim collected with no unit left to place.
-  function int gc_step();
-    if (!gc_running && victim < 0) return 0;
-    if (victim < 0) start_victim();
-    if (victim < 0) return 0;
-    while (victim_walk < contents[victim].size()) begin
-      int lpn = contents[victim][victim_walk];
-      if (lpn >= 0 && location[lpn] == victim) begin
-        if (!can_place(StreamGc)) return 0;
-        victim_walk++;
-        place(StreamGc, lpn);
-        gc_units++;
-        if (paced()) balance += aqf_ref_pkg::aqf_ref_model::credit_gain(victim_v, victim_u);
-        if (victim_walk == contents[victim].size()) finish_victim();
-        return 1;
-      end
+  // Relocates the next live unit of the victim. While GC runs the balance
+  // counts it, paced or not, and never rises above 64 G.
+  function void relocate();
+    int lpn;
+    while (victim_walk < contents[victim].size() &&
+           !(contents[victim][victim_walk] >= 0 &&
+             location[contents[victim][victim_walk]] == victim))
       victim_walk++;
+    if (victim_walk >= contents[victim].size()) begin
+      error($sformatf("victim %0d has valid count %0d and no live unit left", victim,
+                      valid[victim]));
+      valid[victim] = 0;
+      return;
     end
-    finish_victim();
-    return 2;
+    lpn = contents[victim][victim_walk];
+    victim_walk++;
+    place(StreamGc, lpn);
+    gc_units++;
+    if (gc_running) begin
+      balance += gain;
+      if (balance > 64 * gain) balance = 64 * gain;
+    end
   endfunction
 
-  // One host write unit, with GC run ahead of it as the pacing requires
+  // Watermarks, collection and the next victim after every change. GC stops
+  // above GC_STOP once it has finished the victim in hand, unpaced.
+  function void settle();
+    forever begin
+      if (victim >= 0 && valid[victim] == 0) begin
+        collect();
+        continue;
+      end
+      if (!gc_running && free_count() < gc_start) begin
+        gc_running = 1;
+        continue;
+      end
+      if (gc_running && free_count() > gc_stop) begin
+        gc_running = 0;
+        balance = 0;
+        while (victim >= 0 && valid[victim] > 0 && errors == 0) begin
+          relocate();
+          unpaced_units++;
+        end
+        if (victim >= 0) collect();
+        if (pad_gc_on_stop) pad_stream(StreamGc);
+        continue;
+      end
+      if (gc_running && victim < 0 && take_victim()) continue;
+      break;
+    end
+  endfunction
+
+  // One host write unit. Below GC_START a GC unit goes first while the
+  // balance is negative, and the reserve holds the host stream back until
+  // GC has freed a superblock.
   function void host_unit(int lpn, int stream);
-    int guard = 0;
-    update_watermarks();
-    if (!paced()) balance = 0;
-
-    // GC takes its next victim without waiting for host units
-    if (gc_running && victim < 0) start_victim();
-
-    // Unpaced GC keeps its own rate beside the host, counted in units placed
-    if ((gc_running || victim >= 0) && !paced()) begin
-      gc_debt += unpaced_gc_per_host;
-      while (gc_debt >= 1.0 && !paced()) begin
-        int step = gc_step();
-        if (step == 0) begin
-          gc_debt = 0.0;
-          break;
-        end
-        if (step == 1) gc_debt -= 1.0;
+    bit waited = 0;
+    bit held_by_reserve;
+    bit paced;
+    settle();
+    forever begin
+      held_by_reserve = open_sb[stream] < 0 && free_count() <= reserve;
+      paced = gc_running && free_count() < gc_start && balance < 0;
+      if (!held_by_reserve && !(paced && victim >= 0)) break;
+      if (victim < 0 || errors > 0) begin
+        error("host unit held with no victim to collect");
+        return;
       end
+      relocate();
+      if (held_by_reserve && !paced) unpaced_units++;
+      waited = 1;
+      settle();
     end
-
-    while ((paced() && balance < 0) || !can_place(stream)) begin
-      stalls++;
-      if (gc_step() == 0) begin
-        if (guard++ > 4) begin
-          $display("[greedy] ERROR host unit cannot be placed, free %0d", free_count());
-          return;
-        end
-      end
-    end
+    if (waited) stalls++;
 
     place(stream, lpn);
     host_units++;
-    if (paced()) balance -= victim_v;
+    if (gc_running && free_count() < gc_start) balance -= victim_valid;
+    settle();
   endfunction
 
   function void write(int lpn, int length);
@@ -269,6 +291,7 @@ class aqf_ref_greedy;
       if (location[lpn+i] >= 0) valid[location[lpn+i]]--;
       location[lpn+i] = -1;
     end
+    settle();
   endfunction
 
   function real write_amplification(longint host_from, longint nand_from);

@@ -4,6 +4,8 @@ module aqf_ref_selftest;
   import aqf_pkg::*;
   import aqf_ref_pkg::*;
 
+`include "aqf_ref_greedy.sv"
+
   int failures = 0;
   aqf_ref_model model;
   longint cycle = 0;
@@ -387,6 +389,67 @@ module aqf_ref_selftest;
     complete(40, CplOk, 500);
     check_value("write units completed", 33'(model.completed_write_units - done_before), 33'd7);
     expect_errors("stream counts", 0);
+
+    // Greedy model at the small build (480 data units and 32 summary units a
+    // superblock), watermarks at reset. LPNs 0 to 11,039 fill superblocks 0
+    // to 22. Superblock 23 then takes 120 of superblock 0's LPNs, 15 of each
+    // of superblocks 1 to 22 and 30 new ones, so superblock 0 keeps 360
+    // valid units (G = 120) and superblocks 1 to 22 keep 465 (G = 15).
+    begin
+      aqf_ref_greedy greedy = new(aqf_pkg::LogicalUnits);
+      greedy.pad_gc_on_stop = 0;
+      for (int lpn = 0; lpn < 11040; lpn++) greedy.write(lpn, 1);
+      for (int lpn = 0; lpn < 120; lpn++) greedy.write(lpn, 1);
+      for (int sb = 1; sb <= 22; sb++)
+        for (int i = 0; i < 15; i++) greedy.write(sb * 480 + i, 1);
+      for (int lpn = 11040; lpn < 11070; lpn++) greedy.write(lpn, 1);
+      check_value("greedy: free count after 24 superblocks", 33'(greedy.free_count()), 33'd8);
+      check_value("greedy: GC stopped at the start watermark", 33'(greedy.gc_running), 33'd0);
+      check_value("greedy: NAND units of 24 closed superblocks", 33'(greedy.nand_units),
+                  33'd12288);
+
+      // The unit that takes superblock 24 starts GC uncharged. Every later
+      // host unit costs 360 and three GC units pay for it.
+      greedy.write(11070, 1);
+      check_value("greedy: GC started", 33'(greedy.gc_running), 33'd1);
+      check_value("greedy: victim V 360", 33'(greedy.victim_valid), 33'd360);
+      check_value("greedy: balance at the first victim", 33'(greedy.balance), 33'd0);
+      for (int lpn = 11071; lpn < 11191; lpn++) greedy.write(lpn, 1);
+      check_value("greedy: GC units for 120 charged host units", 33'(greedy.gc_units), 33'd357);
+      check_value("greedy: balance after a host unit", 33'(greedy.balance), -33'sd360);
+      check_value("greedy: free count with the GC stream open", 33'(greedy.free_count()), 33'd6);
+
+      // Superblock 0 is free with its last live unit placed, and superblock 1
+      // is taken at once. Its V of 465 is then paid by 31 GC units of 15.
+      greedy.write(11191, 1);
+      check_value("greedy: victims", 33'(greedy.victims), 33'd2);
+      check_value("greedy: next victim V 465", 33'(greedy.victim_valid), 33'd465);
+      check_value("greedy: first victim erased once", 33'(greedy.erases[0]), 33'd1);
+      check_value("greedy: free count after the first victim", 33'(greedy.free_count()), 33'd7);
+      greedy.write(11192, 1);
+      check_value("greedy: GC units after 31 more", 33'(greedy.gc_units), 33'd391);
+      check_value("greedy: balance at the second victim", 33'(greedy.balance), -33'sd465);
+      check_value("greedy: NAND units", 33'(greedy.nand_units), 33'd12802);
+      check_value("greedy: host units held for GC", 33'(greedy.stalls), 33'd121);
+      check_value("greedy: model errors", 33'(greedy.errors), 33'd0);
+    end
+
+    // LPNs 0 to 479 written 24 times leave superblocks 0 to 22 without a
+    // valid unit. GC starts with the 25th pass and collects them at once,
+    // one after another, until the free count of 13 stops it.
+    begin
+      aqf_ref_greedy greedy = new(aqf_pkg::LogicalUnits);
+      greedy.pad_gc_on_stop = 0;
+      for (int pass = 0; pass < 24; pass++)
+        for (int lpn = 0; lpn < 480; lpn++) greedy.write(lpn, 1);
+      greedy.write(0, 1);
+      check_value("greedy: empty victims collected", 33'(greedy.victims), 33'd6);
+      check_value("greedy: free count above the stop watermark", 33'(greedy.free_count()),
+                  33'd13);
+      check_value("greedy: GC stopped", 33'(greedy.gc_running), 33'd0);
+      check_value("greedy: no GC unit for empty victims", 33'(greedy.gc_units), 33'd0);
+      check_value("greedy: balance cleared", 33'(greedy.balance), 33'd0);
+    end
 
     $display("%s", model.summary());
     if (failures == 0) $display("TEST PASSED");

@@ -1272,19 +1272,17 @@ endtask
 
 // Steady-state write amplification against the greedy reference
 // (WA build: 2x2 dies, 2 planes, 64 pages, 256 superblocks)
-localparam int WaRatios = 3;
-
-aqf_ref_greedy wa_models[WaRatios];
+aqf_ref_greedy wa_model;
 longint wa_units_sent = 0;
 
 // Single-unit writes at random over the whole logical space, each one fed
-// to the reference models in the order it is sent
+// to the reference model in the order it is sent
 task automatic wa_random_writes(longint count);
   longint logical = aqf_pkg::LogicalUnits;
   for (longint i = 0; i < count; i++) begin
     int lpn = $urandom_range(0, int'(logical) - 1);
     send_op(aqf_pkg::HostWrite, lpn, 1);
-    foreach (wa_models[r]) wa_models[r].write(lpn, 1);
+    wa_model.write(lpn, 1);
     wa_units_sent++;
   end
 endtask
@@ -1301,7 +1299,6 @@ task automatic test_wa_steady();
   int max_chunks = 40;
   real settle_tolerance = 0.01;
   longint window_units = logical / 8;
-  real ratios[WaRatios] = '{1.0, 0.25, 4.0};
   real chunk_wa[$];
   bit settled = 0;
   longint unsigned host_from;
@@ -1310,8 +1307,8 @@ task automatic test_wa_steady();
   longint unsigned nand_mid;
   longint unsigned host_to;
   longint unsigned nand_to;
-  longint ref_host_from[WaRatios];
-  longint ref_nand_from[WaRatios];
+  longint ref_host_from;
+  longint ref_nand_from;
   longint ref_host_mid;
   longint ref_nand_mid;
   longint sent_from;
@@ -1321,7 +1318,7 @@ task automatic test_wa_steady();
   real dut_wa;
   real dut_first;
   real dut_second;
-  real ref_wa[WaRatios];
+  real ref_wa;
   real ref_first;
   real ref_second;
   longint start_cycle;
@@ -1331,10 +1328,7 @@ task automatic test_wa_steady();
   void'($value$plusargs("wa_min_chunks=%d", min_chunks));
   void'($value$plusargs("wa_max_chunks=%d", max_chunks));
   void'($value$plusargs("wa_window=%d", window_units));
-  foreach (wa_models[r]) begin
-    wa_models[r] = new(aqf_pkg::LogicalUnits);
-    wa_models[r].unpaced_gc_per_host = ratios[r];
-  end
+  wa_model = new(aqf_pkg::LogicalUnits);
   gc_erase_sample = 64;
   gc_log_trim = 1;
   gc_start_test("wa");
@@ -1343,7 +1337,7 @@ task automatic test_wa_steady();
   // Sequential fill in 32-unit writes
   for (int lpn = 0; lpn < logical; lpn += 32) begin
     send_op(aqf_pkg::HostWrite, lpn, 32);
-    foreach (wa_models[r]) wa_models[r].write(lpn, 32);
+    wa_model.write(lpn, 32);
     wa_units_sent += 32;
   end
   $display("wa_steady: fill of %0d units sent at cycle %0d", logical, cycle);
@@ -1352,10 +1346,10 @@ task automatic test_wa_steady();
   // chunk is within the settle tolerance of the chunk before it. The model
   // sees the same writes, so its state tracks the block's.
   for (int chunk = 0; chunk < max_chunks && !settled; chunk++) begin
-    longint host_before = wa_models[0].host_units;
-    longint nand_before = wa_models[0].nand_units;
+    longint host_before = wa_model.host_units;
+    longint nand_before = wa_model.nand_units;
     wa_random_writes(chunk_units);
-    chunk_wa.push_back(wa_models[0].write_amplification(host_before, nand_before));
+    chunk_wa.push_back(wa_model.write_amplification(host_before, nand_before));
     $display("wa_steady: warm-up chunk %0d done sending at cycle %0d, reference WA %0.4f",
              chunk, cycle, chunk_wa[chunk]);
     if (chunk >= 1 && chunk + 1 >= min_chunks &&
@@ -1369,10 +1363,8 @@ task automatic test_wa_steady();
   // Window, in two halves
   wa_counters(host_from, nand_from);
   sent_from = wa_units_sent;
-  foreach (wa_models[r]) begin
-    ref_host_from[r] = wa_models[r].host_units;
-    ref_nand_from[r] = wa_models[r].nand_units;
-  end
+  ref_host_from = wa_model.host_units;
+  ref_nand_from = wa_model.nand_units;
   pads_from = gc_pad_units;
   data_from = gc_data_units;
   summary_from = gc_summary_units;
@@ -1385,8 +1377,8 @@ task automatic test_wa_steady();
   wa_random_writes(window_units / 2);
   host.wait_done();
   wa_counters(host_mid, nand_mid);
-  ref_host_mid = wa_models[0].host_units;
-  ref_nand_mid = wa_models[0].nand_units;
+  ref_host_mid = wa_model.host_units;
+  ref_nand_mid = wa_model.nand_units;
   wa_random_writes(window_units - window_units / 2);
   host.wait_done();
   wa_counters(host_to, nand_to);
@@ -1397,32 +1389,33 @@ task automatic test_wa_steady();
   dut_wa = real'(nand_to - nand_from) / real'(host_to - host_from);
   dut_first = real'(nand_mid - nand_from) / real'(host_mid - host_from);
   dut_second = real'(nand_to - nand_mid) / real'(host_to - host_mid);
-  foreach (wa_models[r])
-    ref_wa[r] = wa_models[r].write_amplification(ref_host_from[r], ref_nand_from[r]);
-  ref_first = real'(ref_nand_mid - ref_nand_from[0]) / real'(ref_host_mid - ref_host_from[0]);
-  ref_second = real'(wa_models[0].nand_units - ref_nand_mid) /
-               real'(wa_models[0].host_units - ref_host_mid);
+  ref_wa = wa_model.write_amplification(ref_host_from, ref_nand_from);
+  ref_first = real'(ref_nand_mid - ref_nand_from) / real'(ref_host_mid - ref_host_from);
+  ref_second = real'(wa_model.nand_units - ref_nand_mid) /
+               real'(wa_model.host_units - ref_host_mid);
 
   $display("wa_steady: geometry %0dx%0d dies, %0d planes, %0d pages, %0d superblocks, %0d LPNs",
            aqf_pkg::Channels, aqf_pkg::DiesPerChannel, aqf_pkg::Planes, aqf_pkg::PagesPerBlock,
            aqf_pkg::Superblocks, logical);
   $display("wa_steady: warm-up of %0d chunks of %0d units after the fill, window of %0d host units",
            chunk_wa.size(), chunk_units, host_to - host_from);
-  foreach (wa_models[r])
-    $display("wa_steady: reference, unpaced GC %0.2f per host unit: WA %0.4f, %0d victims, %0d pad units",
-             ratios[r], ref_wa[r], wa_models[r].victims, wa_models[r].pad_units);
+  $display("wa_steady: reference %0d victims, %0d GC units (%0d unpaced), %0d pad units in all",
+           wa_model.victims, wa_model.gc_units, wa_model.unpaced_units, wa_model.pad_units);
   $display("wa_steady: issued in the window: %0d data, %0d pad, %0d summary units",
            gc_data_units - data_from, gc_pad_units - pads_from, gc_summary_units - summary_from);
   $display("wa_steady: halves, block %0.4f and %0.4f, reference %0.4f and %0.4f", dut_first,
            dut_second, ref_first, ref_second);
   $display("wa_steady: block WA %0.4f, reference WA %0.4f, ratio %0.4f (target within %0.0f%%)",
-           dut_wa, ref_wa[0], dut_wa / ref_wa[0], WaTolerance * 100.0);
+           dut_wa, ref_wa, dut_wa / ref_wa, WaTolerance * 100.0);
   $display("wa_steady: window took %0d cycles, run %0d cycles", cycle - window_cycle,
            cycle - start_cycle);
-  if (ref_wa[0] <= 1.0) error("the reference predicts no garbage collection in the window");
-  if (dut_wa > ref_wa[0] * (1.0 + WaTolerance) || dut_wa < ref_wa[0] * (1.0 - WaTolerance))
+  if (wa_model.errors > 0) error("the reference model could not place every unit");
+  if (wa_model.erase_spread() > int'(aqf_pkg::DefaultWearThreshold))
+    error("the reference has no wear leveling, and its erase spread passed WEAR_THRESHOLD");
+  if (ref_wa <= 1.0) error("the reference predicts no garbage collection in the window");
+  if (dut_wa > ref_wa * (1.0 + WaTolerance) || dut_wa < ref_wa * (1.0 - WaTolerance))
     error($sformatf("write amplification %0.4f is not within 2%% of the reference %0.4f", dut_wa,
-                    ref_wa[0]));
+                    ref_wa));
   gc_finish(logical);
 endtask
 
@@ -1549,10 +1542,13 @@ task automatic test_wa_small();
   $display("wa_small: mean free count per host unit in the window, block %0.2f (sampled every 500 cycles), model %0.2f",
            block_free_weight > 0 ? real'(block_free_sum) / real'(block_free_weight) : 0.0,
            real'(model_free_sum) / real'(WaSmallWindow));
-  $display("wa_small: model %0d victims, %0d GC units, %0d pad units, %0d host stalls in all",
-           model.victims, model.gc_units, model.pad_units, model.stalls);
+  $display("wa_small: model %0d victims, %0d GC units (%0d unpaced), %0d pad units, %0d host units held in all",
+           model.victims, model.gc_units, model.unpaced_units, model.pad_units, model.stalls);
   $display("wa_small: block WA %0.4f, model WA %0.4f, ratio %0.4f (target within %0.0f%%)",
            block_wa, model_wa, ratio, WaTolerance * 100.0);
+  if (model.errors > 0) error("the model could not place every unit");
+  if (model.erase_spread() > int'(aqf_pkg::DefaultWearThreshold))
+    error("the model has no wear leveling, and its erase spread passed WEAR_THRESHOLD");
   if (model_wa <= 1.0) error("the model predicts no garbage collection in the window");
   if (ratio > 1.0 + WaTolerance || ratio < 1.0 - WaTolerance)
     error($sformatf("write amplification %0.4f is not within 2%% of the model's %0.4f (ratio %0.4f)",

@@ -26,7 +26,8 @@ TOP_TESTS_PERF := \
 REF_SELFTEST_DIR := $(BUILD)/ref/selftest
 REF_SELFTEST_SRC := rtl/aqf_pkg.sv dv/ref/aqf_ref_pkg.sv dv/ref/aqf_ref_selftest.sv
 
-$(REF_SELFTEST_DIR)/selftest: $(REF_SELFTEST_SRC) dv/ref/aqf_ref_model.sv dv/ref/aqf_invariants.sv
+$(REF_SELFTEST_DIR)/selftest: $(REF_SELFTEST_SRC) dv/ref/aqf_ref_model.sv dv/ref/aqf_invariants.sv \
+                             dv/ref/aqf_ref_greedy.sv
 	mkdir -p $(REF_SELFTEST_DIR)
 	$(VSIM) $(SMALL_GEOMETRY) -Idv/ref --top-module aqf_ref_selftest --Mdir $(REF_SELFTEST_DIR) \
 	  -o selftest $(REF_SELFTEST_SRC)
