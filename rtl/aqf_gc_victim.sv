@@ -70,17 +70,32 @@ module aqf_gc_victim
 
   // Watermarks, ignored until the block is formatted because the free count
   // reads 0 before that. A superblock counts as free from its collection on,
-  // through the erase fence and its erase.
+  // through the erase fence and its erase. The block manager adds an erased
+  // superblock to its free count a cycle before the erase answer reaches us,
+  // so we take the free count and the enable a cycle late, or the superblock
+  // would count twice for a cycle and could stop GC one victim early.
   localparam int unsigned FreeWidth = SuperblockCountWidth + 1;
 
   typedef logic [FreeWidth-1:0] free_sum_t;
 
-  logic      running_q;
-  logic      below_start_q;
-  logic      collected;
-  free_sum_t free_sum;
+  superblock_count_t free_count_q;
+  logic              enable_q;
+  logic              running_q;
+  logic              below_start_q;
+  logic              collected;
+  free_sum_t         free_sum;
 
-  assign free_sum = free_sum_t'(free_count_i) + free_sum_t'(fence_count_i) +
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= '0;
+      enable_q     <= 1'b0;
+    end else begin
+      free_count_q <= free_count_i;
+      enable_q     <= enable_i;
+    end
+  end
+
+  assign free_sum = free_sum_t'(free_count_q) + free_sum_t'(fence_count_i) +
                     free_sum_t'(erasing_i) + free_sum_t'(collected);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -88,8 +103,8 @@ module aqf_gc_victim
       running_q     <= 1'b0;
       below_start_q <= 1'b0;
     end else begin
-      below_start_q <= enable_i && (free_sum < free_sum_t'(gc_start_i));
-      if (!enable_i || stop_i) begin
+      below_start_q <= enable_q && (free_sum < free_sum_t'(gc_start_i));
+      if (!enable_q || stop_i) begin
         running_q <= 1'b0;
       end else if (free_sum < free_sum_t'(gc_start_i)) begin
         running_q <= 1'b1;

@@ -535,6 +535,10 @@ module tb_gc;
   logic         s_novictim;
   logic         s_enable;
   int           s_free;
+  // The free count and the enable as GC registers them, a cycle late
+  int           s_free_late;
+  logic         s_enable_late;
+  logic         s_stop;
   logic         s_erase_done;
   // Collected victims whose erase has not yet added to the free count
   int           m_pending;
@@ -609,6 +613,8 @@ module tb_gc;
     s_gate_idle = 1'b0;
     {s_active, s_latch, s_host, s_gc, s_req, s_erase_done} = '0;
     s_free = int'(free_count);
+    s_free_late = s_free;
+    {s_enable_late, s_stop} = '0;
   endfunction
 
   // The allocator takes a host unit only while pacing lets it
@@ -1077,11 +1083,11 @@ module tb_gc;
     if (!s_latch && (m_balance < -m_cost || m_balance > ceiling))
       error($sformatf("credit balance %0d outside [%0d, %0d]", m_balance, -m_cost, ceiling));
     // The watermarks count a collected victim as free from its collection
-    free_sum = s_free + m_pending + int'(done);
-    if (!s_enable) m_running = 1'b0;
+    free_sum = s_free_late + m_pending + int'(done);
+    if (!s_enable_late || s_stop) m_running = 1'b0;
     else if (free_sum < int'(cfg.gc_start)) m_running = 1'b1;
     else if (free_sum > int'(cfg.gc_stop)) m_running = 1'b0;
-    m_below = s_enable && (free_sum < int'(cfg.gc_start));
+    m_below = s_enable_late && (free_sum < int'(cfg.gc_start));
     m_pending = m_pending + int'(done) - int'(s_erase_done);
     if (s_want) m_idle_count = 0;
     else if (m_idle_count < 255) m_idle_count++;
@@ -1134,10 +1140,13 @@ module tb_gc;
     s_host = host_taken;
     s_gc = gc_placed;
     s_req = victim_req_valid;
+    s_free_late = s_free;
+    s_enable_late = s_enable;
     s_free = int'(free_count);
     s_erase_done = erase_done_valid;
     // A fatal map error stops GC as a low enable would
-    s_enable = enable && !stop;
+    s_enable = enable;
+    s_stop = stop;
     s_novictim = novictim;
     if (victim_req_valid && victim_req_ready) m_awaiting = 1'b1;
     if (latch) m_awaiting = 1'b0;
@@ -1313,9 +1322,11 @@ module tb_gc;
 
     // Erases
     erase_req_ready <= chance(ready_pct);
+    // The block manager adds the superblock to its free count in the cycle
+    // its answer comes out
     erase_done_valid <= erase_req_valid && erase_req_ready;
     erase_done <= '{superblock: erase_req, passed: 1'b1};
-    if (erase_done_valid) free_count <= free_count + 1'b1;
+    if (erase_req_valid && erase_req_ready) free_count <= free_count + 1'b1;
   endtask
 
   task automatic drive_idle();
