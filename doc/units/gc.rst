@@ -67,7 +67,12 @@ victims in the erase queue, the erases in flight and a victim collected in
 that cycle. A victim thus counts as free from its collection, as in the
 write-amplification model, and a slow program or erase does not make GC take
 one victim more before it stops. An erase that fails leaves the count one
-too high until its answer comes back. The core drives ``enable_i`` from the block manager's
+too high until its answer comes back. The block manager adds an erased
+superblock to ``free_count_i`` a cycle before its answer reaches GC, so
+``free_count_i`` and ``enable_i`` are registered before the sum. Without
+that register the superblock counted twice for a cycle, and GC stopped at
+``gc_stop`` rather than above it when an erase ended at that count. The core
+drives ``enable_i`` from the block manager's
 ``formatted_o``, because the free count reads 0 from reset until a format
 has filled the free FIFO, and GC must not ask for a victim then. While
 ``enable_i`` is low GC stops, and the start watermark reads as not crossed.
