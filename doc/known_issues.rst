@@ -92,31 +92,24 @@ Failing tests and missed targets
        cycle 1,887,603). Seeds 4 and 5 pass (223 and 227 cycles). Seed 1
        missed the bound in the same way on
        two earlier branches of the design.
-   * - ``small.wa_small.1``
-     - The block's write amplification on the small build is about 5% below
-       the greedy model's, outside the target of 2%. Over the last 9,000 of
-       21,000 random single-unit writes to 6,000 LPNs, seed 1 gives 1.4391
-       for the block and 1.5124 for the model (ratio 0.9515). Seeds 2 and 3
-       were run by hand with the same plusargs and are in no list. They give
-       1.4373 against 1.4993 (0.9586) and 1.4258 against 1.4997 (0.9507).
-       The block issued no pad unit in the window of any seed, every write
-       completed and the invariants held. In the window of seed 1 the block
-       relocated about 3,120 units and the model 3,780, and the mean free
-       count per host unit was 6.75 in the block against 8.38 in the model.
-       The model climbs above ``GC_START`` and runs one GC unit per host unit
-       up to ``GC_STOP``, while the block stays mostly below ``GC_START``.
-       The cause in the block has not been traced. The policy text of the
-       interface specification ("APB4 registers and interrupt", after the
-       Pacing paragraph) can be read in more than one way: a model of the
-       same text that stays near ``GC_START`` has been reported at 1.32 on
-       this input, with the block about 8% above it. Which reading the text
-       means has to be settled, once, before the block is changed to it. A
-       change that paced GC's own relocations by the balance and by a lead
-       of host units was tried. It brought the block to 1.4258, 1.4169 and
-       1.4160 on seeds 1 to 3 (0.943 of this model), independent of the NAND
-       times, but it doubled the fill of ``perf.latency_gc.1`` (to cycle
-       2,268,231), which then took too few hit samples while GC was active,
-       so it was not kept.
+   * - ``small.wa_small.2``
+     - At the NAND times of the read-wait runs (tR 200, tPROG 3,000, tBERS
+       10,000) the block's write amplification is about 6% above the
+       greedy model's, outside the target of 2%. Over the last 9,000 of
+       21,000 random single-unit writes to 6,000 LPNs, seed 2 gives 1.5200
+       for the block and 1.4154 for the model (ratio 1.0739). Seeds 1 and 3
+       were run by hand with the same plusargs and are in no list. They
+       give 1.4987 against 1.4150 (1.0591) and 1.5013 against 1.4144
+       (1.0614). In the window of seed 2 the block relocated about 3,770
+       units and the model 2,970, the mean free count per host unit was
+       6.94 in the block against 6.66 in the model, the block issued no
+       pad unit, and every write completed with the invariants holding.
+       The same input at tR 20, tPROG 60 and tBERS 100 passes
+       (``small.wa_small.1``, and seeds 2 and 3 by hand, at ratios 1.0170,
+       1.0155 and 1.0080), so the block relocates more units only when the
+       NAND is slow. The design's GC pacing predates the current pacing
+       text of the interface specification ("APB4 registers and
+       interrupt"), and the cause has not been traced.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
@@ -351,6 +344,21 @@ Known weaknesses
 
    * - Item
      - Reason
+   * - Scope of the greedy write-amplification model
+     - The model places one unit at a time and has no notion of time. It
+       counts a unit in ``NAND_UNITS`` when it is placed rather than when
+       its program passes, relocates only units that are live when they
+       are placed, pads the GC stream only when GC stops and never pads a
+       host stream, and has no wear leveling. ``wa_small`` and
+       ``wa_steady`` therefore fail if the model's erase spread passes
+       ``WEAR_THRESHOLD``, and ``wa_small`` sets a ``PAD_TIMEOUT`` that no
+       pause of its streams reaches. It also leaves out the unpaced
+       relocations of the block once no host write unit has waited for 255
+       cycles, which only pauses of the host reach.
+   * - ``wa_steady`` against the current model
+     - ``make wa`` builds with the model of the current pacing text, but
+       ``wa.wa_steady.1`` has not been run with it. Its figures in the
+       README come from the earlier model.
    * - Reset during a suspend window
      - No test resets the block while a die holds a suspended operation
        and then sends programs to that die (finding 25 of the design

@@ -276,13 +276,16 @@ has a passed program outside the erased superblock.
      - Single-unit writes of LPNs 0 to 5,999 in order, then to LPNs drawn
        uniformly from the same range, 21,000 units in all with four
        commands waiting at the host port. The watermarks are at their reset
-       values, ``PAD_TIMEOUT`` is 100,000 cycles and the NAND times are
-       tR 20, tPROG 60 and tBERS 100
+       values and ``PAD_TIMEOUT`` is 100,000 cycles. Seed 1 runs at tR 20,
+       tPROG 60 and tBERS 100, and seed 2 at the read-wait times of tR 200,
+       tPROG 3,000 and tBERS 10,000, because the model has no time and must
+       predict the block at both
      - Write amplification from ``HOST_UNITS`` and ``NAND_UNITS`` over the
        last 9,000 host units against the greedy model's over the same
        writes, within 2%, and every write completes. The relocated units
-       and the mean free count of both are printed. Listed as a known
-       failure
+       and the mean free count of both are printed. The model must place
+       every unit and stay below ``WEAR_THRESHOLD``. Seed 2 is listed as a
+       known failure
    * - ``err_program_fail_stripe``
      - A program fail on one die of a stripe whose other dies passed, then
        GC of that superblock through its erase

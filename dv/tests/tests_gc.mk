@@ -12,7 +12,8 @@ GC_TESTS_SMALL := \
   seq_next_rebuild:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
   read_meets_fourth_suspend:1:+max_cycles=2000000,+quiet,+tprog=600 \
   read_wait:1:+max_cycles=4000000,+quiet \
-  wa_small:1:+max_cycles=4000000,+quiet,+tr=20,+tprog=60,+tbers=100
+  wa_small:1:+max_cycles=4000000,+quiet,+tr=20,+tprog=60,+tbers=100 \
+  wa_small:2:+max_cycles=5000000,+quiet,+tr=200,+tprog=3000,+tbers=10000
 
 GC_TESTS_PERF := \
   latency_gc:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000
