@@ -110,6 +110,23 @@ Failing tests and missed targets
        NAND is slow. The design's GC pacing predates the current pacing
        text of the interface specification ("APB4 registers and
        interrupt"), and the cause has not been traced.
+   * - ``small.wear_level.1``
+     - No wear-leveling victim is taken. The block manager takes one only
+       while GC collects with ``FREE_COUNT`` at or above ``GC_START``, and
+       by the pacing text of the interface specification GC starts no
+       relocation at or above ``GC_START`` while host units are offered, so
+       under the test's unbroken hot writes the free count stays just below
+       ``GC_START``. In the run, 135 victims after ``WEAR_THRESHOLD`` was
+       lowered to 1 were all decided below ``GC_START``, no cold superblock
+       was collected and ``ERASE_SPREAD`` reached 0 to 7 over 60,032 writes.
+       Either the test must pause its writes for more than 255 cycles or
+       the specification must let wear leveling trigger below ``GC_START``.
+       ``c.wear_level.1`` was not run and may fail in the same way.
+   * - ``small.regs_counters.1``
+     - The test's model of ``GC_CREDIT`` has no ceiling, while the
+       interface specification holds the balance at or below 64 G. In the
+       run the balance stops at 19,200 (G = 300) as GC places its 65th unit
+       of the victim with no host unit, and the model expects 19,500.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
