@@ -92,24 +92,6 @@ Failing tests and missed targets
        cycle 1,887,603). Seeds 4 and 5 pass (223 and 227 cycles). Seed 1
        missed the bound in the same way on
        two earlier branches of the design.
-   * - ``small.wa_small.2``
-     - At the NAND times of the read-wait runs (tR 200, tPROG 3,000, tBERS
-       10,000) the block's write amplification is about 6% above the
-       greedy model's, outside the target of 2%. Over the last 9,000 of
-       21,000 random single-unit writes to 6,000 LPNs, seed 2 gives 1.5200
-       for the block and 1.4154 for the model (ratio 1.0739). Seeds 1 and 3
-       were run by hand with the same plusargs and are in no list. They
-       give 1.4987 against 1.4150 (1.0591) and 1.5013 against 1.4144
-       (1.0614). In the window of seed 2 the block relocated about 3,770
-       units and the model 2,970, the mean free count per host unit was
-       6.94 in the block against 6.66 in the model, the block issued no
-       pad unit, and every write completed with the invariants holding.
-       The same input at tR 20, tPROG 60 and tBERS 100 passes
-       (``small.wa_small.1``, and seeds 2 and 3 by hand, at ratios 1.0170,
-       1.0155 and 1.0080), so the block relocates more units only when the
-       NAND is slow. The design's GC pacing predates the current pacing
-       text of the interface specification ("APB4 registers and
-       interrupt"), and the cause has not been traced.
    * - ``small.wear_level.1``
      - No wear-leveling victim is taken. The block manager takes one only
        while GC collects with ``FREE_COUNT`` at or above ``GC_START``, and
@@ -441,6 +423,19 @@ Known weaknesses
        came 16 cycles after the re-issued copies passed. That is one run of
        one case. The failed program was full rather than padded, so the
        pad that GC adds at a victim's end was not tested with a fail.
+   * - Write-amplification margin
+     - ``wa_small`` passes on seeds 1 to 3 at both sets of NAND times, and
+       the block is below the model in five of the six runs. Over the last
+       9,000 of 21,000 random single-unit writes to 6,000 LPNs the ratios
+       are 1.0064, 0.9985 and 0.9992 at tR 20, tPROG 60 and tBERS 100, and
+       0.9856, 0.9916 and 0.9980 at tR 200, tPROG 3,000 and tBERS 10,000
+       (``small.wa_small.1`` and ``small.wa_small.2``, the other seeds run
+       by hand with the same plusargs). Seed 1 at the slow times is nearest
+       the bound, with about 2,740 units relocated in the window against
+       the model's 2,970. With slow erases the sampled ``FREE_COUNT`` is
+       lower in the block (5.36 per host unit against 6.69), because the
+       block's watermarks count a collected superblock as free while its
+       erase runs and ``FREE_COUNT`` does not.
    * - GC latency run margins
      - ``perf.latency_gc.1`` passes with a longest hit latency of 16 cycles,
        exactly its target (mean 11.18 over 200 samples), and its miss
