@@ -284,8 +284,7 @@ has a passed program outside the erased superblock.
        last 9,000 host units against the greedy model's over the same
        writes, within 2%, and every write completes. The relocated units
        and the mean free count of both are printed. The model must place
-       every unit and stay below ``WEAR_THRESHOLD``. Seed 2 is listed as a
-       known failure
+       every unit and stay below ``WEAR_THRESHOLD``
    * - ``err_program_fail_stripe``
      - A program fail on one die of a stripe whose other dies passed, then
        GC of that superblock through its erase
