@@ -363,24 +363,24 @@ module aqf_gc
   assign entry_ready       = slot_entry_ready && !scrub_data_valid;
 
   // Slots
-  logic          slot_map_valid;
-  logic          slot_map_ready;
-  map_req_t      slot_map_req;
-  logic          slot_rsp_valid;
-  logic          read_req_valid;
-  logic          read_req_ready;
-  die_req_t      read_req;
-  logic          read_cpl_valid;
-  logic          release_valid;
-  logic          release_ready;
-  handle_t       release_handle;
-  logic          slot_lost_valid;
-  pua_t          slot_lost_pua;
-  host_lpn_t     slot_lost_lpn;
-  map_ctx_kind_e rsp_kind;
-  logic          reloc_ok;
-  logic          reloc_start;
-  logic    [1:0] reloc_ends;
+  logic                slot_map_valid;
+  logic                slot_map_ready;
+  map_req_t            slot_map_req;
+  logic                slot_rsp_valid;
+  logic                read_req_valid;
+  logic                read_req_ready;
+  die_req_t            read_req;
+  logic                read_cpl_valid;
+  logic                release_valid;
+  logic                release_ready;
+  handle_t             release_handle;
+  logic                slot_lost_valid;
+  pua_t                slot_lost_pua;
+  host_lpn_t           slot_lost_lpn;
+  map_ctx_kind_e       rsp_kind;
+  logic                reloc_ok;
+  logic                reloc_start;
+  logic          [1:0] reloc_ends;
 
   assign rsp_kind = map_ctx_kind_e'(map_rsp_i.ctx[RelocationSlotWidth+:MapCtxKindWidth]);
   assign slot_rsp_valid = map_rsp_valid_i && (rsp_kind inside {MapKindCheck, MapKindLost});
@@ -648,25 +648,25 @@ module aqf_gc
 
   // Pacing
   aqf_gc_credit u_credit (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .latch_i      (latch),
-      .valid_i      (victim_i.valid),
-      .units_i      (victim_i.units),
-      .wear_i       (victim_i.wear),
-      .running_i    (running),
-      .idle_i       (no_victim),
-      .below_start_i(below_start),
-      .host_taken_i (host_taken_i),
-      .gc_placed_i  (gc_placed_i || map_placed_i),
-      .hold_i       (hold_i),
-      .floor_i      (free_count_i <= cfg_i.reserve),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .latch_i       (latch),
+      .valid_i       (victim_i.valid),
+      .units_i       (victim_i.units),
+      .wear_i        (victim_i.wear),
+      .running_i     (running),
+      .idle_i        (no_victim),
+      .below_start_i (below_start),
+      .host_taken_i  (host_taken_i),
+      .gc_placed_i   (gc_placed_i || map_placed_i),
+      .hold_i        (hold_i),
+      .floor_i       (free_count_i <= cfg_i.reserve),
       .host_offered_i(host_offered_i),
-      .reloc_start_i(reloc_start),
-      .reloc_ends_i (reloc_ends),
-      .reloc_ok_o   (reloc_ok),
-      .pace_ok_o    (host_pace_ok_o),
-      .balance_o    (credit_balance_o)
+      .reloc_start_i (reloc_start),
+      .reloc_ends_i  (reloc_ends),
+      .reloc_ok_o    (reloc_ok),
+      .pace_ok_o     (host_pace_ok_o),
+      .balance_o     (credit_balance_o)
   );
 
   // Status

@@ -201,8 +201,8 @@ module aqf_gc_credit
 
   // A host unit is taken below the start watermark only on a balance that is
   // not negative, so one unit's cost is the deepest the balance goes
-  `AQF_ASSERT(gc_credit_host_paced,
-              (applies && host_charged) |-> !balance_q[BalanceWidth-1], clk_i, rst_ni)
+  `AQF_ASSERT(gc_credit_host_paced, (applies && host_charged) |-> !balance_q[BalanceWidth-1],
+              clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(gc_credit_pace_known, {pace_ok_o, reloc_ok_o}, clk_i, rst_ni)
 
   // Every relocation placed or given up was started, and none is in flight
@@ -211,7 +211,7 @@ module aqf_gc_credit
   `AQF_ASSERT(gc_credit_ahead_at_latch, latch_i |-> (ahead_q == '0), clk_i, rst_ni)
 
   // A paced relocation starts only with room below 64 G
-  `AQF_ASSERT(gc_credit_lead,
-              (reloc_start_i && !unpaced) |-> (below_start_i && !lead_full), clk_i, rst_ni)
+  `AQF_ASSERT(gc_credit_lead, (reloc_start_i && !unpaced) |-> (below_start_i && !lead_full), clk_i,
+              rst_ni)
 
 endmodule

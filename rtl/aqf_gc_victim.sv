@@ -19,17 +19,17 @@ module aqf_gc_victim
     input logic rst_ni,
 
     // Watermarks
-    input  superblock_count_t gc_start_i,
-    input  superblock_count_t gc_stop_i,
-    input  superblock_count_t free_count_i,
-    input  logic [FenceCountWidth:0] erasing_i,
-    input  logic              enable_i,
-    input  logic              hold_i,
+    input  superblock_count_t                     gc_start_i,
+    input  superblock_count_t                     gc_stop_i,
+    input  superblock_count_t                     free_count_i,
+    input  logic              [FenceCountWidth:0] erasing_i,
+    input  logic                                  enable_i,
+    input  logic                                  hold_i,
     // Fatal map error: no new victim, no pacing and no erase of this one
-    input  logic              stop_i,
-    output logic              running_o,
-    output logic              below_start_o,
-    output logic              no_victim_o,
+    input  logic                                  stop_i,
+    output logic                                  running_o,
+    output logic                                  below_start_o,
+    output logic                                  no_victim_o,
 
     // Victims
     output logic    victim_req_valid_o,
