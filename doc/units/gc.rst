@@ -571,6 +571,13 @@ The gate is formed from registers, as ``B + A - 64 G`` in one three-input
 add of ``2 * ValidCountWidth + 2`` bits, and masks the read pick of the
 slots. A start in cycle ``t`` is in ``A`` from ``t + 1``.
 
+The unit testbench keeps its own count of the paced relocations in flight,
+from the reads it sees leave the slots and the swap results, failed reads
+and drops it drives, and checks every victim read against the gate of the
+cycle it was picked in. Its directed test holds a victim below the start
+watermark with the host writing one unit in ten cycles, then at the start
+watermark, where no read may start, and then lets the host go idle.
+
 For example, take ``U`` = 480 and ``V`` = 360 below the start watermark, so
 ``G`` = 120 and ``64 G`` = 7,680. From ``B`` = 0 GC starts relocations as
 fast as its slots allow until ``B + A`` reaches 7,680, that is 64 units
