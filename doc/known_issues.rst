@@ -437,12 +437,13 @@ Known weaknesses
        block's watermarks count a collected superblock as free while its
        erase runs and ``FREE_COUNT`` does not.
    * - GC latency run margins
-     - ``perf.latency_gc.1`` passes with a longest hit latency of 16 cycles,
-       exactly its target (mean 11.18 over 200 samples), and its miss
-       samples reach 315 cycles (mean 195 over 35). Its fill of 20,000 units
-       and flush end only at cycle 1,132,331, while the first victim, which
-       is all valid, paces the host. Where that time goes has not been
-       analysed. The run covers one seed.
+     - ``perf.latency_gc.1`` passes with a longest hit latency of 15 cycles
+       against its target of 16 (mean 11.79 over 200 samples), and its miss
+       samples reach 311 cycles (mean 213.76 over 41). Its fill of 20,000
+       units and flush end at cycle 1,207,157, and GC starts collecting only
+       206 cycles later, so the relocation pacing does not change the fill
+       (the design before it gave the same cycle). Where the fill's time
+       goes has not been analysed. The run covers one seed.
    * - Pacing with a victim near all valid
      - The pacing floor gives the host one unit per up to 64 GC units, so
        where GC places fewer than one unit per 64 cycles, paced host units
