@@ -123,7 +123,7 @@ covers it. A row whose test is not written yet says so.
      - The write-amplification run uses at least 256 superblocks of 64-page
        blocks.
      - ``wa_steady`` under ``make wa``, which passes with the block's write
-       amplification at 0.9938 of the reference's.
+       amplification at 0.9987 of the reference's.
    * - 11
      - GC map checks take every miss slot or fill the write-back buffer, so
        a host miss waits an extra round trip and a hit overruns 16 cycles.

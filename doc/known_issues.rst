@@ -279,13 +279,6 @@ Failing tests and missed targets
        setup slack, but the whole design has not been timed with their
        netlists and the /C intake has not been rebuilt. Every run shared
        the machine with other builds.
-   * - Write amplification after the pacing change
-     - The ``make wa`` figure in the README was measured before a host unit
-       was charged to the credit in the cycle the allocator takes it and a
-       new victim's floor raised the balance. Pacing decides when GC runs
-       ahead of host writes, so the figure can move. A rerun on this
-       revision was started and stopped at 18 million of its about 35
-       million cycles, so it has not been measured again.
    * - Layout
      - ``make pnr`` has laid out only ``aqf_regs`` at the small test
        geometry. That run passes every check: all 15,818 nets routed, no
@@ -355,10 +348,6 @@ Known weaknesses
        pause of its streams reaches. It also leaves out the unpaced
        relocations of the block once no host write unit has waited for 255
        cycles, which only pauses of the host reach.
-   * - ``wa_steady`` against the current model
-     - ``make wa`` builds with the model of the current pacing text, but
-       ``wa.wa_steady.1`` has not been run with it. Its figures in the
-       README come from the earlier model.
    * - Reset during a suspend window
      - No test resets the block while a die holds a suspended operation
        and then sends programs to that die (finding 25 of the design
