@@ -96,20 +96,21 @@ Failing tests and missed targets
      - At the NAND times of the read-wait runs (tR 200, tPROG 3,000, tBERS
        10,000) the block's write amplification is about 6% above the
        greedy model's, outside the target of 2%. Over the last 9,000 of
-       21,000 random single-unit writes to 6,000 LPNs, seed 2 gives 1.5200
-       for the block and 1.4154 for the model (ratio 1.0739). Seeds 1 and 3
+       21,000 random single-unit writes to 6,000 LPNs, seed 2 gives 1.5173
+       for the block and 1.4154 for the model (ratio 1.0720). Seeds 1 and 3
        were run by hand with the same plusargs and are in no list. They
        give 1.4987 against 1.4150 (1.0591) and 1.5013 against 1.4144
-       (1.0614). In the window of seed 2 the block relocated about 3,770
-       units and the model 2,970, the mean free count per host unit was
-       6.94 in the block against 6.66 in the model, the block issued no
-       pad unit, and every write completed with the invariants holding.
-       The same input at tR 20, tPROG 60 and tBERS 100 passes
-       (``small.wa_small.1``, and seeds 2 and 3 by hand, at ratios 1.0170,
-       1.0155 and 1.0080), so the block relocates more units only when the
-       NAND is slow. The design's GC pacing predates the current pacing
-       text of the interface specification ("APB4 registers and
-       interrupt"), and the cause has not been traced.
+       (1.0614). The block's GC runs ahead of the host. In the window of
+       seed 2, 21.7% of the host units were placed at a free count at or
+       above ``GC_START`` against 2.2% in the model, the victims' mean V
+       was 136.1 against 120.3, and the block relocated about 3,770 units
+       against 2,970. It issued no pad unit, and every write completed
+       with the invariants holding. The same input at tR 20, tPROG 60 and
+       tBERS 100 passes (``small.wa_small.1``, and seeds 2 and 3 by hand,
+       at ratios 1.0170, 1.0155 and 1.0080), with 5% to 8% of the host
+       units at or above ``GC_START``. The design's GC pacing predates the
+       current pacing text of the interface specification ("APB4
+       registers and interrupt"), and the cause has not been traced.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,

@@ -55,6 +55,7 @@ class aqf_ref_greedy;
   longint      unpaced_units;
   longint      pad_units;
   longint      victims;
+  longint      victim_valid_sum;
   longint      stalls;
   int          errors;
 
@@ -187,6 +188,7 @@ class aqf_ref_greedy;
     if (balance < -victim_valid) balance = -victim_valid;
     if (balance > 64 * gain) balance = 64 * gain;
     victims++;
+    victim_valid_sum += victim_valid;
     return 1;
   endfunction
 

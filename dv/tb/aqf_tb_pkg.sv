@@ -35,6 +35,7 @@ package aqf_tb_pkg;
   localparam logic [11:0] RegNandUnitsLo = 12'h088;
   localparam logic [11:0] RegNandUnitsHi = 12'h08C;
   localparam logic [11:0] RegStreamUnits = 12'h090;
+  localparam logic [11:0] RegGcVictimValid = 12'h0A4;
   localparam logic [11:0] RegTblCtrl = 12'h0C0;
   localparam logic [11:0] RegTblIndex = 12'h0C4;
   localparam logic [11:0] RegTblData = 12'h0C8;

@@ -1450,9 +1450,14 @@ task automatic test_wa_small();
   longint erases_from;
   longint model_gc_from;
   longint model_victims_from;
+  longint model_valid_from;
   longint model_free_sum = 0;
+  longint model_above_start = 0;
   longint block_free_sum = 0;
   longint block_free_weight = 0;
+  longint block_above_start = 0;
+  longint block_valid_sum = 0;
+  int block_victims_seen = 0;
   bit window_done = 0;
   longint window_cycle;
   real block_wa;
@@ -1491,6 +1496,7 @@ task automatic test_wa_small();
   erases_from = gc_erases_seen;
   model_gc_from = model.gc_units;
   model_victims_from = model.victims;
+  model_valid_from = model.victim_valid_sum;
   window_cycle = cycle;
   $display("wa_small: %0d units sent by cycle %0d, block host %0d nand %0d, model host %0d nand %0d",
            warm_up, cycle, host_from, nand_from, model_host_from, model_nand_from);
@@ -1498,19 +1504,31 @@ task automatic test_wa_small();
     error($sformatf("HOST_UNITS reads %0d after %0d units were sent", host_from, warm_up));
 
   // Window, with the free count of the block sampled and weighted by the
-  // host units placed since the sample before
+  // host units placed since the sample before. A change of GC_VICTIM_VALID
+  // is taken as a new victim, so victims of equal V in a row count once.
   fork
     begin
       longint unsigned host_last = host_from;
+      int unsigned victim_valid_last;
+      reg_read(aqf_tb_pkg::RegGcVictimValid, victim_valid_last);
       while (!window_done) begin
         int unsigned free_count;
+        int unsigned victim_valid;
         longint unsigned host_now;
         wait_cycles(500);
         if (window_done) break;
         reg_read(aqf_tb_pkg::RegFreeCount, free_count);
+        reg_read(aqf_tb_pkg::RegGcVictimValid, victim_valid);
         reg_read64(aqf_tb_pkg::RegHostUnitsLo, host_now);
         block_free_sum += longint'(free_count) * longint'(host_now - host_last);
         block_free_weight += longint'(host_now - host_last);
+        if (free_count >= aqf_pkg::DefaultGcStart)
+          block_above_start += longint'(host_now - host_last);
+        if (victim_valid != victim_valid_last) begin
+          block_valid_sum += victim_valid;
+          block_victims_seen++;
+          victim_valid_last = victim_valid;
+        end
         host_last = host_now;
       end
     end
@@ -1518,6 +1536,7 @@ task automatic test_wa_small();
       for (int i = warm_up; i < WaSmallUnits; i++) begin
         wa_small_write(model, lpns[i]);
         model_free_sum += model.free_count();
+        if (model.free_count() >= model.gc_start) model_above_start++;
       end
       host.wait_done();
       window_done = 1;
@@ -1542,6 +1561,16 @@ task automatic test_wa_small();
   $display("wa_small: mean free count per host unit in the window, block %0.2f (sampled every 500 cycles), model %0.2f",
            block_free_weight > 0 ? real'(block_free_sum) / real'(block_free_weight) : 0.0,
            real'(model_free_sum) / real'(WaSmallWindow));
+  $display("wa_small: host units of the window at a free count at or above GC_START, block %0.1f%% (sampled), model %0.1f%%",
+           block_free_weight > 0 ? 100.0 * real'(block_above_start) / real'(block_free_weight) : 0.0,
+           100.0 * real'(model_above_start) / real'(WaSmallWindow));
+  $display("wa_small: mean V of the victims of the window, block %0.1f over %0d seen in GC_VICTIM_VALID, model %0.1f over %0d",
+           block_victims_seen > 0 ? real'(block_valid_sum) / real'(block_victims_seen) : 0.0,
+           block_victims_seen,
+           model.victims > model_victims_from ?
+               real'(model.victim_valid_sum - model_valid_from) /
+               real'(model.victims - model_victims_from) : 0.0,
+           model.victims - model_victims_from);
   $display("wa_small: model %0d victims, %0d GC units (%0d unpaced), %0d pad units, %0d host units held in all",
            model.victims, model.gc_units, model.unpaced_units, model.pad_units, model.stalls);
   $display("wa_small: block WA %0.4f, model WA %0.4f, ratio %0.4f (target within %0.0f%%)",
