@@ -69,7 +69,9 @@ collects the files holding ``task automatic test_<name>();``, and
 Both are compiled inside the module, so a test reaches the names below
 directly (``host.send(cmd)``, ``bring_up(1)``). The reference model package
 ``dv/ref/aqf_ref_pkg.sv`` is compiled ahead of ``tb_top`` and includes the
-rest of ``dv/ref`` itself.
+model and the invariant checks. The greedy write-amplification model
+(``dv/ref/aqf_ref_greedy.sv``) is a class of its own, included by the GC
+tests and by the model's self-test.
 
 When ``run_test`` returns, ``tb_top`` prints the error count and then
 ``TEST PASSED`` as its last line if no error was counted anywhere (models,
