@@ -413,18 +413,17 @@ Known weaknesses
        one case. The failed program was full rather than padded, so the
        pad that GC adds at a victim's end was not tested with a fail.
    * - Write-amplification margin
-     - ``wa_small`` passes on seeds 1 to 3 at both sets of NAND times, and
-       the block is below the model in five of the six runs. Over the last
-       9,000 of 21,000 random single-unit writes to 6,000 LPNs the ratios
-       are 1.0064, 0.9985 and 0.9992 at tR 20, tPROG 60 and tBERS 100, and
-       0.9856, 0.9916 and 0.9980 at tR 200, tPROG 3,000 and tBERS 10,000
-       (``small.wa_small.1`` and ``small.wa_small.2``, the other seeds run
-       by hand with the same plusargs). Seed 1 at the slow times is nearest
-       the bound, with about 2,740 units relocated in the window against
-       the model's 2,970. With slow erases the sampled ``FREE_COUNT`` is
-       lower in the block (5.36 per host unit against 6.69), because the
-       block's watermarks count a collected superblock as free while its
-       erase runs and ``FREE_COUNT`` does not.
+     - ``wa_small`` passes on seeds 1 to 3 at both sets of NAND times. Over
+       the last 9,000 of 21,000 random single-unit writes to 6,000 LPNs the
+       ratios to the model are 1.0038, 1.0004 and 0.9992 at tR 20, tPROG 60
+       and tBERS 100, and 0.9856, 0.9916 and 0.9980 at tR 200, tPROG 3,000
+       and tBERS 10,000 (``small.wa_small.1`` and ``small.wa_small.2``, the
+       other seeds run by hand with the same plusargs). Seed 1 at the slow
+       times is nearest the bound, with about 2,740 units relocated in the
+       window against the model's 2,970. With slow erases the sampled
+       ``FREE_COUNT`` is lower in the block (5.36 per host unit against
+       6.69), because the block's watermarks count a collected superblock
+       as free while its erase runs and ``FREE_COUNT`` does not.
    * - GC latency run margins
      - ``perf.latency_gc.1`` passes with a longest hit latency of 15 cycles
        against its target of 16 (mean 11.79 over 200 samples), and its miss
