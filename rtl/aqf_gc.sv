@@ -646,7 +646,13 @@ module aqf_gc
 
   assign erase_done_ready_o = 1'b1;
 
-  // Pacing
+  // Pacing. Map units free no data space, so they earn the host nothing,
+  // and GC runs free one superblock above the reserve to win back what the
+  // exact pacing cannot, such as pads and scrubs.
+  logic near_reserve;
+
+  assign near_reserve = {1'b0, free_count_i} <= ({1'b0, cfg_i.reserve} + 1'b1);
+
   aqf_gc_credit u_credit (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -655,12 +661,12 @@ module aqf_gc
       .units_i       (victim_i.units),
       .wear_i        (victim_i.wear),
       .running_i     (running),
-      .idle_i        (no_victim),
+      .idle_i        (no_victim || sweep_busy),
       .below_start_i (below_start),
       .host_taken_i  (host_taken_i),
-      .gc_placed_i   (gc_placed_i || map_placed_i),
+      .gc_placed_i   (gc_placed_i),
       .hold_i        (hold_i),
-      .floor_i       (free_count_i <= cfg_i.reserve),
+      .floor_i       (near_reserve),
       .host_offered_i(host_offered_i),
       .reloc_start_i (reloc_start),
       .reloc_ends_i  (reloc_ends),
