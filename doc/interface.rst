@@ -729,9 +729,9 @@ victim is erased, through the read fence like any GC victim, once the
 directory points to none of its pages. A translation page counts as valid
 while the directory points to it, so the valid count of a map superblock, as
 read through ``TBL_*``, is four units for each such page, and its state reads
-6 while it is open and 7 while it is closed. Units placed in the map stream count
-as GC units in the pacing, and the map stream may take a superblock from the
-reserve like the GC stream. For example, with ``MAP_FOOTPRINT`` = 3, a
+6 while it is open and 7 while it is closed. Units placed in the map stream
+add nothing to the pacing balance, and the map stream may take a superblock
+from the reserve like the GC stream. For example, with ``MAP_FOOTPRINT`` = 3, a
 fourth closed map superblock starts the collection of the emptiest one, and
 collection stops when three are left. At the reset value 0 every closed map
 superblock is collected.
@@ -1259,54 +1259,63 @@ greedy victims one after another until the free count rises above
 the pacing below, the free count is ``FREE_COUNT`` plus the superblocks that
 GC has collected and whose erase has not yet finished, so a slow erase does
 not make GC take more victims. A victim counts as collected once every live
-unit in it has been relocated and placed.
+unit in it has been relocated and placed and any map sweep it needs (see
+"Lost GC reads") has finished.
 
 Pacing. While GC runs and the last victim it took was taken for space (not
-for wear leveling), GC and the host share the placement through a credit balance,
-read in ``GC_CREDIT``. With V and U the values in ``GC_VICTIM_VALID`` and
-``GC_VICTIM_UNITS``, every GC unit placed adds the gain G, the larger of
-U - V and floor(U / 64) + 1, and every host unit placed while the free count
-is below ``GC_START`` subtracts V. Below ``GC_START`` two rules hold:
+for wear leveling), GC and the host share the placement through a credit
+balance, read in ``GC_CREDIT``. With V and U the values in
+``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, every unit placed in the GC
+stream adds the gain G, the larger of U - V and floor(U / 64) + 1,
+and every host unit placed while the free count is below ``GC_START``
+subtracts V. The balance saturates at 64 G. Below ``GC_START`` two rules
+hold:
 
 * A host write unit is placed only while the balance is not negative.
 * GC starts the relocation of a live unit only while the balance, with G
-  added for every relocation it has started and not yet placed, is below
-  64 G. GC thus runs at most 64 units ahead of what the host has spent.
+  added for every relocation it has started whose gain has not yet been
+  added, is below 64 G. GC thus runs at most 64 units ahead of what the host
+  has spent.
 
 At or above ``GC_START``, host units are not charged and GC starts no
-relocation, except in the unpaced cases below. Under a steady stream of host
-writes the free count therefore stays just below ``GC_START``, and GC
-collects up to ``GC_STOP`` only once host writes pause. For example, with
-U = 480 a victim of V = 360 adds 120 per GC unit (three GC units pay for one
-host unit), and one of V = 480 adds 8 (60 GC units pay for one). The floor of
-G keeps host writes going at one unit per at most 64 GC units when the
-victim is all or nearly all valid, so they slow but never stop while the
-reserve holds.
+relocation, except in the unpaced cases below. Under a steady stream of
+uniform random host writes the free count therefore stays just below
+``GC_START``, and GC collects up to ``GC_STOP`` only once host writes pause.
+For example, with U = 480 a victim of V = 360 adds 120 per GC unit (three GC
+units pay for one host unit), and one of V = 480 adds 8 (60 GC units pay for
+one). The floor of G keeps host writes going at one unit per at most 64 GC
+units when the victim is all or nearly all valid.
 
 A host unit is charged in the cycle it is placed, and GC units are added a
 few cycles after they are placed, which can only hold the host a little
 longer. The balance carries over from one victim to the next, so a unit
 placed between two victims costs the V of the earlier one. When the next
 victim is taken, a balance below its -V is raised to -V and one above its
-64 G is lowered to 64 G, so the balance stays between those two bounds. The
-balance is cleared whenever pacing is not in force.
+64 G is lowered to 64 G. The balance thus stays between -V and 64 G of the
+victim in hand. It is cleared whenever pacing is not in force, while the
+victim in hand is in its map sweep, and while GC holds no victim and can
+take none (a quiesce is requested or in force, or no superblock is closed),
+so the host is never held by a balance that no GC unit can raise.
 
 GC relocates without pacing while it finishes a victim after it has stopped,
 while a quiesce is requested or in force, while ``FREE_COUNT`` is at or below
-``RESERVE`` (the host streams are then held by the reserve, and only GC can
-free space), and once no host write unit has waited for placement for 255
-cycles. In these cases the balance still counts the GC units and never rises
-above 64 G. Scrubs, map victims (/C) and units whose summary entry was
-unreadable are never paced.
+``RESERVE`` + 1, and once 255 cycles have passed with no host write unit
+waiting for placement. The units it relocates then still add G up to the
+saturation. The reserve rule wins back space that the exact pacing cannot,
+such as pads, scrub units, map units (/C) and wear-leveling victims,
+before a host stream that needs a new superblock has to wait at the reserve.
+Scrubs, map victims (/C) and units whose summary entry was unreadable are
+never paced.
 
 The reference model of write amplification places one unit at a time with
-the same watermarks, victims and balance, without the lead. While GC runs and
-the free count is below ``GC_START``, it places a GC unit while the balance
-is negative and a host unit otherwise. At or above ``GC_START`` it places
-host units only. A victim is collected, and its superblock is free, once its
-last live unit is placed, and a summary page per block is counted when its
-superblock closes. The write-amplification target compares the block with
-that model.
+the same watermarks and rules, choosing its own greedy victims, without the
+lead and without the unpaced cases. While GC runs and the free count is
+below ``GC_START``, it places a GC unit while the balance is negative and a
+host unit otherwise. At or above ``GC_START`` it places host units only. A
+victim is collected, and its superblock is free, once its last live unit is
+placed, and a summary page per block is counted when its superblock closes.
+The write-amplification target compares the block with that model under
+uniform random single-unit writes.
 
 Write amplification. Writing ``WA_CTRL.START`` copies ``NAND_UNITS`` (N) and
 ``HOST_UNITS`` (H) and starts a restoring divide that yields one quotient
