@@ -1265,17 +1265,18 @@ unit in it has been relocated and placed and any map sweep it needs (see
 Pacing. While GC runs and the last victim it took was taken for space (not
 for wear leveling), GC and the host share the placement through a credit
 balance, read in ``GC_CREDIT``. With V and U the values in
-``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, every unit placed in the GC
-stream adds the gain G, the larger of U - V and floor(U / 64) + 1,
+``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, every GC unit placed (a
+relocated or scrubbed unit, not a pad) adds the gain G, the larger of U - V
+and floor(U / 64) + 1,
 and every host unit placed while the free count is below ``GC_START``
 subtracts V. The balance saturates at 64 G. Below ``GC_START`` two rules
 hold:
 
 * A host write unit is placed only while the balance is not negative.
 * GC starts the relocation of a live unit only while the balance, with G
-  added for every relocation it has started whose gain has not yet been
-  added, is below 64 G. GC thus runs at most 64 units ahead of what the host
-  has spent.
+  added for every relocation in flight (started and not yet ended by its
+  map update, a failed read or a drop), is below 64 G. GC thus runs at most
+  64 units ahead of what the host has spent.
 
 At or above ``GC_START``, host units are not charged and GC starts no
 relocation, except in the unpaced cases below. Under a steady stream of
