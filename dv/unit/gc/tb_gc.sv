@@ -1102,7 +1102,9 @@ module tb_gc;
     end
     // A paced relocation may start in this cycle only below the start
     // watermark and with the balance and the gain in flight below 64 G
-    gate_forced = !(m_paced && m_running && !novictim) || (int'(free_count) <= int'(cfg.reserve));
+    // GC also runs free one superblock above the reserve
+    gate_forced = !(m_paced && m_running && !novictim) ||
+                  (int'(free_count) <= int'(cfg.reserve) + 1);
     gate_lead = m_below && (m_balance + longint'(m_inflight) * m_gain < ceiling);
     gate_open = gate_forced || gate_lead || (m_idle_count == 255);
     if (!gate_open && m_below) lead_full_cycles++;
