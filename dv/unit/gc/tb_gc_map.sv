@@ -659,8 +659,8 @@ module tb_gc_map;
     if (!quiet) error("GC not quiet after the map victims");
 
     // Pacing: a data victim with V = 10 of U = 60 whose summary reads never
-    // complete, so it stays in collection. Map units earn U - V like GC
-    // units, host units below the start watermark cost V.
+    // complete, so it stays in collection. GC units earn U - V, host units
+    // below the start watermark cost V, and map units move nothing.
     current_sb = -1;
     free_count = 2;
     victim_avail = 1'b1;
@@ -677,13 +677,14 @@ module tb_gc_map;
     wait_cycles(10);
     if (balance != 0) error("balance not zero at the latch");
     pulse(PulseHost, -10, 1'b1);
+    pulse(PulseMap, -10, 1'b1);
+    pulse(PulseGc, 40, 1'b0);
     pulse(PulseMap, 40, 1'b0);
-    pulse(PulseMap, 90, 1'b0);
-    pulse(PulseGc, 140, 1'b0);
-    for (int index = 0; index < 15; index++) begin
-      pulse(PulseHost, 130 - 10 * index, (130 - 10 * index) < 0);
+    for (int index = 0; index < 5; index++) begin
+      pulse(PulseHost, 30 - 10 * index, (30 - 10 * index) < 0);
     end
-    pulse(PulseMap, 40, 1'b0);
+    pulse(PulseMap, -10, 1'b1);
+    pulse(PulseGc, 40, 1'b0);
 
     $display("%0d map victims erased, %0d load-dirty requests, %0d pages live at their takes, %0d flush cycles",
              victims_done, loads_total, loads_expected, flush_cycles);
