@@ -921,8 +921,11 @@ operation of its own. Bits not listed read 0.
      - Wear leveling triggers when the largest erase count of a closed
        superblock exceeds the smallest by more than this value. A
        wear-leveling victim is taken in place of a greedy one only while GC
-       is collecting with the free count at or above ``GC_START``, so static
-       wear leveling does not run while GC is stopped
+       is collecting with ``FREE_COUNT`` at or above ``GC_START``, so static
+       wear leveling does not run while GC is stopped. Under unbroken host
+       writes the pacing keeps the free count below ``GC_START``, so
+       wear-leveling victims are taken once host writes pause and GC
+       collects towards ``GC_STOP``
    * - 0x044
      - ``MIN_GOOD_BLOCKS``
      - RW
@@ -1562,7 +1565,7 @@ Where requests meet
      - Queued operations
      - Host read, GC read, host program, GC program, erase, in that order;
        an erase goes ahead of programs after ``ERASE_AGE_LIMIT`` cycles or
-       while the free count is at or below ``GC_START``
+       while ``FREE_COUNT`` is at or below ``GC_START``
    * - One die
      - A host read and a running program or erase
      - The operation is suspended if it has been suspended fewer than 4
