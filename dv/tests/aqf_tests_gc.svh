@@ -525,6 +525,9 @@ endfunction
 // spread of the closed superblocks passes WEAR_THRESHOLD the minimum-erase
 // superblock must be the victim whenever the free count is at or above the
 // start watermark.
+localparam int WearPauseWrites = 640;
+localparam int WearPauseCycles = 20000;
+
 task automatic test_wear_level();
   int cold_span = 2400;
   int hot_span = 3000;
@@ -597,7 +600,10 @@ task automatic test_wear_level();
     return;
   end
 
-  // Lower the threshold and keep writing until cold superblocks are taken
+  // Lower the threshold and keep writing until cold superblocks are taken.
+  // Under unbroken writes the pacing keeps the free count below GC_START,
+  // where no wear-leveling victim is taken, so the writes pause now and
+  // then for GC to collect towards GC_STOP.
   apb.apb_write(aqf_tb_pkg::RegWearThreshold, threshold);
   threshold_cycle = cycle;
   first_victim = tracker.victim_block.size();
@@ -605,6 +611,10 @@ task automatic test_wear_level();
   do begin
     random_writes(64, hot_span, cold_span);
     writes += 64;
+    if (writes % WearPauseWrites == 0) begin
+      host.wait_done();
+      wait_cycles(WearPauseCycles);
+    end
     wear_victims = 0;
     foreach (cold_blocks[sb]) if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0) wear_victims++;
   end while (wear_victims < wanted_wear_victims && writes < write_budget);
