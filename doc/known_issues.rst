@@ -92,7 +92,7 @@ Failing tests and missed targets
        cycle 1,887,603). Seeds 4 and 5 pass (223 and 227 cycles). Seed 1
        missed the bound in the same way on
        two earlier branches of the design.
-   * - ``small.wear_level.1``
+   * - ``small.wear_level.1``, ``c.wear_level.1``
      - No wear-leveling victim is taken. The block manager takes one only
        while GC collects with ``FREE_COUNT`` at or above ``GC_START``, and
        by the pacing text of the interface specification GC starts no
@@ -103,7 +103,8 @@ Failing tests and missed targets
        was collected and ``ERASE_SPREAD`` reached 0 to 7 over 60,032 writes.
        Either the test must pause its writes for more than 255 cycles or
        the specification must let wear leveling trigger below ``GC_START``.
-       ``c.wear_level.1`` was not run and may fail in the same way.
+       ``c.wear_level.1`` fails in the same way, with 140 victims all
+       decided below ``GC_START``.
    * - ``small.regs_counters.1``
      - The test's model of ``GC_CREDIT`` has no ceiling, while the
        interface specification holds the balance at or below 64 G. In the
@@ -244,7 +245,11 @@ Failing tests and missed targets
        ran again by hand: episode 0 ended with GC stopped at cycle
        3,510,661 (13 free, 232 erases) and its writes after the stop done
        in 16,190 cycles, and the run then stopped at the watchdog in
-       episode 1 with no other error. Why the runs stop was not found. The
+       episode 1 with no other error. With the relocation pacing it ran
+       once more by hand: episodes 0 and 1 ended with GC stopped at cycles
+       3,268,571 and 7,851,644 (13 free each, 220 and 316 erases), and the
+       run stopped at the watchdog in episode 2 with no other error. Why
+       the runs stop was not found. The
        probe run of map program fails stopped the same way with host
        commands outstanding and map write-backs waiting for placement and
        pass (see Map program fail above). With the erase
