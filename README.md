@@ -117,9 +117,9 @@ plan and the known issues.
 | Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.2% hits | `make test` (`perf.read_rate.1`) |
 | Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 225 cycles over 3,368 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,059 host write units per million cycles. Seed 3 of the same test, run by hand on the design before this revision's error-handling and pacing changes, missed it with one read that met a fourth suspend and waited 825 cycles, so the test stays a listed known failure (see known issues) | `make test` (`small.read_wait.1`) |
 | Host-read wait at a die, long run (seed 2, 200,000 commands, same NAND times and hold times) | suspend latency plus one tR (250 cycles) | missed: max 7,177 cycles, 99.99th percentile 225 cycles over 55,665 reads; 6 reads met an operation suspended 4 times, longest wait 7,177 cycles; 28,508,154 cycles (see known issues) | `make read-wait` (`small.read_wait.2`) |
-| Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.5075, reference 6.5162, ratio 0.9987, over a window of 57,344 host units after the fill and 8 warm-up chunks of 28,672 units; run 19,968,913 cycles (691 s) | `make wa` (`wa.wa_steady.1`) |
-| Write amplification, small test build (21,000 single-unit writes over 6,000 LPNs, the last 9,000 measured; tR 20, tPROG 60, tBERS 100) | within 2% of the reference model | block 1.4391, reference 1.4150, ratio 1.0170 (seed 1; seeds 2 and 3 by hand 1.0155 and 1.0080) | `make test` (`small.wa_small.1`) |
-| Write amplification, small test build, same writes at tR 200, tPROG 3,000, tBERS 10,000 | within 2% of the reference model | missed: block 1.5173, reference 1.4154, ratio 1.0720 (seed 2; seeds 1 and 3 by hand 1.0591 and 1.0614); listed in the known issues | `make test` (`small.wa_small.2`) |
+| Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.5177, reference 6.5162, ratio 1.0002, over a window of 57,344 host units after the fill and 8 warm-up chunks of 28,672 units; run 19,999,007 cycles (713 s) | `make wa` (`wa.wa_steady.1`) |
+| Write amplification, small test build (21,000 single-unit writes over 6,000 LPNs, the last 9,000 measured; tR 20, tPROG 60, tBERS 100) | within 2% of the reference model | block 1.4204, reference 1.4150, ratio 1.0038 (seed 1; seeds 2 and 3 by hand 1.0004 and 0.9992) | `make test` (`small.wa_small.1`) |
+| Write amplification, small test build, same writes at tR 200, tPROG 3,000, tBERS 10,000 | within 2% of the reference model | block 1.4036, reference 1.4154, ratio 0.9916 (seed 2; seeds 1 and 3 by hand 0.9856 and 0.9980) | `make test` (`small.wa_small.2`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 29 of 30 caught, 1 equivalent and waived | `make mutants` |
