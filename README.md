@@ -123,7 +123,7 @@ plan and the known issues.
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 29 of 30 caught, 1 equivalent and waived | `make mutants` |
-| Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 15 cycles, mean 11.82, over 200 samples while GC collected (41,764 GC units and 256 erases during the samples); map misses in the same run max 316 cycles, mean 213.57, over 37 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
+| Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 15 cycles, mean 11.79, over 200 samples while GC collected (41,861 GC units and 256 erases during the samples); map misses in the same run max 311 cycles, mean 213.76, over 41 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
 | Intake to die-queue enqueue, segment hit (/C, small geometry) | at most 16 cycles | 13 cycles, max and mean | `make test` (`c.mapc_latency_hit.1`) |
 | Layout, stock OpenROAD flow to routing, WC and BC, 3.0 ns | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner; the netlist leaves reset from X with every control output known and passes one top-level test | `aqf_regs` at the small test geometry only: 15,463 cells (2,285 of them hold buffers), 15,818 of 15,818 nets routed, 0 router DRC violations; worst setup +35.1 ps (WC), hold +19.3 ps (BC), recovery +1,087.3 ps (WC), removal +26.6 ps (BC); reset from X in Icarus passes on the routed netlist. No other unit and not the whole block has been laid out, and no top-level test has run on a netlist (see known issues) | `make pnr SYN_TOP=aqf_regs` at the small geometry |
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
