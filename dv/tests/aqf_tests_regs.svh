@@ -698,6 +698,7 @@ task automatic regs_credit_round(int round, longint lpn_count, bit with_writes,
   longint balance;
   longint balance_low;
   longint balance_high;
+  longint balance_top;
   longint gc_low;
   longint gc_high;
   longint host_low;
@@ -789,16 +790,22 @@ task automatic regs_credit_round(int round, longint lpn_count, bit with_writes,
       break;
 
     // Pulses reach the balance two cycles after they happen and the
-    // counters within three, and the reads are at least two cycles apart
+    // counters within three, and the reads are at least two cycles apart.
+    // The balance never rises above 64 G. Once it has been held there, it
+    // is at least 64 G less V for each host unit since.
     balance = longint'({credit_high, credit_low});
     gc_low = longint'(gc_before) - longint'(gc_quiesced);
     gc_high = longint'(gc_after) - longint'(gc_quiesced);
     host_low = longint'(host_before) - longint'(host_quiesced);
     host_high = longint'(host_after) - longint'(host_quiesced);
+    balance_top = 64 * aqf_ref_pkg::aqf_ref_model::credit_gain(expected_valid, expected_units);
     balance_low = aqf_ref_pkg::aqf_ref_model::credit_balance(expected_valid, expected_units,
                                                              gc_low, host_high);
+    if (balance_top - longint'(expected_valid) * host_high < balance_low)
+      balance_low = balance_top - longint'(expected_valid) * host_high;
     balance_high = aqf_ref_pkg::aqf_ref_model::credit_balance(expected_valid, expected_units,
                                                               gc_high, host_low);
+    if (balance_top < balance_high) balance_high = balance_top;
     if (balance < balance_low || balance > balance_high)
       error({$sformatf("credit round %0d: balance %0d outside the model's [%0d, %0d] for ",
                        round, balance, balance_low, balance_high),

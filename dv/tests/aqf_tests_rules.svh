@@ -413,6 +413,7 @@ typedef struct {
   longint balance;
   int gc_block;
   bit one_block;
+  int erase_pending;
 } rules_sample_t;
 
 // Superblock of the reads into handles since the last call, and whether
@@ -433,8 +434,33 @@ function automatic void rules_gc_reads(output int block, output bit one_block);
   block = rules_last_gc_block;
 endfunction
 
+// Superblocks that GC has read since their erase last finished on every
+// die, but for the one it read last. The watermarks count a collected
+// superblock as free before its erase has finished, and this bounds the
+// number of such superblocks from above.
+function automatic int rules_erase_pending(int current_block);
+  bit gc_read[int];
+  int erased[int];
+  int pending = 0;
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[i];
+    if (op.op == aqf_pkg::FlashRead && !op.to_host) begin
+      gc_read[op.block] = 1'b1;
+      erased[op.block] = 0;
+    end else if (op.op == aqf_pkg::FlashErase && op.complete_cycle != 0 && gc_read.exists(op.block))
+      erased[op.block]++;
+  end
+  foreach (gc_read[block]) if (block != current_block && erased[block] < aqf_pkg::Dies) pending++;
+  return pending;
+endfunction
+
+// Host units are charged while the watermark free count is below GC_START
+function automatic bit rules_below_start(rules_sample_t s);
+  return s.gc_status[0] && s.free_count + s.erase_pending < aqf_pkg::DefaultGcStart;
+endfunction
+
 function automatic bit rules_paced(rules_sample_t s);
-  return s.gc_status[0] && s.free_count < aqf_pkg::DefaultGcStart && s.valid_before == s.valid_after &&
+  return rules_below_start(s) && s.valid_before == s.valid_after &&
          s.balance >= -longint'(64'h8000_0000) && s.balance <= longint'(64'h7FFF_FFFF);
 endfunction
 
@@ -472,10 +498,11 @@ task automatic test_pacing_floor();
     rules_read_credit(s.balance);
     reg_read(RulesRegVictimValid, s.valid_after);
     rules_gc_reads(s.gc_block, s.one_block);
+    s.erase_pending = rules_erase_pending(s.gc_block);
     samples.push_back(s);
 
     floor_value = -longint'(s.valid_before > s.valid_after ? s.valid_before : s.valid_after);
-    if (s.gc_status[0] && s.free_count < aqf_pkg::DefaultGcStart) paced++;
+    if (rules_below_start(s)) paced++;
     if (s.balance < lowest) lowest = s.balance;
     if (s.balance < -longint'(64'h8000_0000) || s.balance > longint'(64'h7FFF_FFFF)) torn++;
     if (s.balance < floor_value) begin
@@ -522,10 +549,9 @@ task automatic test_pacing_floor();
 endtask
 
 // Many LO-then-HI reads while the balance crosses zero. Each pair must be
-// a balance the pacing rule allows: from -V up to V times the gain, which
-// is every GC unit of the victim placed with no host unit. A pair outside
-// the 32-bit signed range is no balance of this geometry at all, and is
-// counted apart from a balance merely below -V.
+// a balance the pacing rule allows, from -V up to 64 times the gain. A pair
+// outside the 32-bit signed range is no balance of this geometry at all,
+// and is counted apart from a balance merely outside the bounds.
 task automatic test_credit_whole_read();
   int pairs = 0;
   int torn = 0;
@@ -554,8 +580,8 @@ task automatic test_credit_whole_read();
     reg_read(RulesRegVictimUnits, units_after);
 
     low_bound = -longint'(valid_before > valid_after ? valid_before : valid_after);
-    high_bound = longint'(valid_before) * rules_gain(valid_before, units_before);
-    high_after = longint'(valid_after) * rules_gain(valid_after, units_after);
+    high_bound = 64 * rules_gain(valid_before, units_before);
+    high_after = 64 * rules_gain(valid_after, units_after);
     if (high_after > high_bound) high_bound = high_after;
     foreach (values[i]) begin
       pairs++;
