@@ -92,6 +92,31 @@ Failing tests and missed targets
        cycle 1,887,603). Seeds 4 and 5 pass (223 and 227 cycles). Seed 1
        missed the bound in the same way on
        two earlier branches of the design.
+   * - ``small.pace_hold_above_start.1``
+     - The design does not yet pace GC's own relocations. Under a stream
+       of host writes on slow NAND (tR 200, tPROG 3,000, tBERS 10,000) it
+       relocates at its own rate at or above ``GC_START``, so ``FREE_COUNT``
+       reached 12 against the bound of 9 (525 of 1,352 samples above it),
+       and below ``GC_START`` it lets GC run ahead of the host, so
+       ``GC_CREDIT`` reached 33,174 against 64 G = 22,656 of a victim of V
+       126 (518 samples outside [-V, 64 G]).
+   * - ``small.pace_idle_catch_up.1``
+     - Once the host writes stop, the design collects up to ``GC_STOP``
+       within the bound (140,025 cycles against 203,351), but its balance
+       is not held at 64 G while GC relocates unpaced: 56 of 57 samples
+       taken after 136 GC units of one victim read above 64 G (for
+       example 25,205 against 22,720 at V 125). No sample was then at 64 G
+       before a change of victim, so the carry-over of the balance was not
+       checked.
+   * - ``small.credit_whole_read.1``
+     - The design lets GC run ahead of the host below ``GC_START``, so the
+       balance rises past 64 G of the victim. Seed 1 read up to 38,711, and
+       192 of 1,600 reads were above 64 G.
+   * - ``small.regs_counters.1``
+     - In both credit rounds GC collects the first victim with no host
+       unit to spend the balance, and the design's balance rises past 64 G
+       (for example 25,854 after 93 GC units of V 202, where 64 G is
+       17,792). The rest of the test passes.
    * - ``small.wa_small.1``
      - The block's write amplification on the small build is about 5% below
        the greedy model's, outside the target of 2%. Over the last 9,000 of

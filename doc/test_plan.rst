@@ -874,7 +874,7 @@ of accepted writes. After a quiesce the counts must be exact.
        map that the invariant checks have just matched against the model
        giving the valid counts, and its balance (read ``GC_CREDIT_LO``, then
        ``GC_CREDIT_HI``) sampled every 150 cycles against the model between the GC and host unit counters read around
-       it. A round fails unless it samples the first victim after GC units
+       it, and held at or below 64 G. A round fails unless it samples the first victim after GC units
        were placed, and the second also after host units were placed
    * - ``regs_irq``
      - ``IRQ_TEST`` on each bit, a format, a quiesce after traffic
@@ -1144,11 +1144,36 @@ describes, except where the table says otherwise.
      - GC collecting below ``GC_START`` with writes kept queued.
        ``GC_CREDIT``, read LO then HI, must never be below the victim's
        ``-V``, and its moves must match ``HOST_UNITS`` and
-       ``STREAM_UNITS[2]``.
+       ``STREAM_UNITS[2]``. Moves are predicted only where ``FREE_COUNT``
+       plus the superblocks GC has read and not yet erased on every die is
+       below ``GC_START``, because the watermarks count a collected
+       superblock as free before its erase ends.
    * - ``credit_whole_read``
      - small
      - 1,600 LO-then-HI reads of ``GC_CREDIT`` while the balance crosses
-       zero. Each pair must be a value the balance could have had.
+       zero. Each pair must be a value the balance could have had, from
+       ``-V`` to 64 G of the victim read before or after it.
+   * - ``pace_hold_above_start``
+     - small
+     - NAND read 200, program 3,000 and erase 10,000 cycles, reset
+       watermarks. The drive is filled down to 9 free superblocks, and then
+       single-unit writes at random over 5,000 LPNs, at most 4 in flight and
+       130 to 230 cycles apart, stream for 450,000 cycles after GC starts.
+       ``FREE_COUNT`` must stay at or below ``GC_START`` + 1, which allows
+       one victim finished by the relocations in flight when the watermark
+       free count reaches ``GC_START``, and ``GC_CREDIT`` must stay within
+       ``-V`` and 64 G of the victim read before or after it. The run must
+       collect at least 4 victims, none of them with 64 live units or
+       fewer, and must not meet the reserve.
+   * - ``pace_idle_catch_up``
+     - small
+     - The set-up of ``pace_hold_above_start``, 150,000 cycles of the
+       stream, and then no more writes. ``FREE_COUNT`` must rise above
+       ``GC_STOP`` within 255 cycles, a pad timeout and one tPROG, plus
+       for each victim needed 120 units of a die at tR and tPROG / 24 each
+       and one tBERS. ``GC_CREDIT`` must read exactly 64 G after 136 GC
+       units of one victim, must carry over to the next victim lowered to
+       its 64 G at most, and must read 0 once GC has stopped.
    * - ``format_then_serve``
      - /C, /C format build
      - A read and a write sent as soon as ``CMD.FORMAT`` reads 0 must

@@ -9,6 +9,8 @@ task automatic run_rules_test(string name, output bit found);
     "fill_logical_space": test_fill_logical_space();
     "pacing_floor": test_pacing_floor();
     "credit_whole_read": test_credit_whole_read();
+    "pace_hold_above_start": test_pace_hold_above_start();
+    "pace_idle_catch_up": test_pace_idle_catch_up();
 `endif
     "errlog_read_location": test_errlog_read_location();
     "format_then_serve": test_format_then_serve();

@@ -33,4 +33,7 @@
 `include "aqf_tests_fatal.svh"
 `include "dispatch_settle.svh"
 `include "aqf_tests_rules.svh"
+`ifndef AQF_VARIANT_C
+`include "aqf_tests_pace.svh"
+`endif
 `include "dispatch_rules.svh"

@@ -1,12 +1,14 @@
 # Scrub map range, kind 5 record fields, /C format, logical space, pacing
-# floor and GC_CREDIT read tests, NAME:SEED:PLUSARGS
+# floor, GC_CREDIT read and pacing hold and catch-up tests, NAME:SEED:PLUSARGS
 
 RULES_TESTS_SMALL := \
   scrub_map_range:2:+max_cycles=3000000,+quiet,+owned_stale,+tprog=600,+tbers=2000 \
   errlog_read_location:1:+max_cycles=1000000,+quiet \
   fill_logical_space:1:+max_cycles=10000000,+quiet,+tr=20,+tprog=600,+tbers=2000 \
   pacing_floor:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
-  credit_whole_read:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000
+  credit_whole_read:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
+  pace_hold_above_start:1:+max_cycles=3000000,+quiet,+tr=200,+tprog=3000,+tbers=10000 \
+  pace_idle_catch_up:1:+max_cycles=3000000,+quiet,+tr=200,+tprog=3000,+tbers=10000
 
 RULES_TESTS_C := \
   format_then_serve:1:+max_cycles=2000000,+quiet \
