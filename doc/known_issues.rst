@@ -96,18 +96,18 @@ Failing tests and missed targets
      - The design does not yet pace GC's own relocations. Under a stream
        of host writes on slow NAND (tR 200, tPROG 3,000, tBERS 10,000) it
        relocates at its own rate at or above ``GC_START``, so ``FREE_COUNT``
-       reached 12 against the bound of 9 (525 of 1,352 samples above it),
+       reached 13 against the bound of 9 (479 of 1,352 samples above it),
        and below ``GC_START`` it lets GC run ahead of the host, so
-       ``GC_CREDIT`` reached 33,174 against 64 G = 22,656 of a victim of V
-       126 (518 samples outside [-V, 64 G]).
+       ``GC_CREDIT`` rose past 64 G (for example 24,876 against 22,656 for
+       a victim of V 126, and 419 samples outside [-V, 64 G]).
    * - ``small.pace_idle_catch_up.1``
      - Once the host writes stop, the design collects up to ``GC_STOP``
-       within the bound (140,025 cycles against 203,351), but its balance
-       is not held at 64 G while GC relocates unpaced: 56 of 57 samples
-       taken after 136 GC units of one victim read above 64 G (for
-       example 25,205 against 22,720 at V 125). No sample was then at 64 G
-       before a change of victim, so the carry-over of the balance was not
-       checked.
+       within the bound (153,073 cycles against 252,351), but its balance
+       is not held at 64 G while GC relocates unpaced. None of the 13
+       samples taken after 136 GC units of one victim read 64 G (for
+       example 46,648 against 21,952 at V 137, and 0 at V 162). No sample
+       was therefore at 64 G before a change of victim, and the carry-over
+       of the balance was not checked.
    * - ``small.credit_whole_read.1``
      - The design lets GC run ahead of the host below ``GC_START``, so the
        balance rises past 64 G of the victim. Seed 1 read up to 38,711, and

@@ -1158,7 +1158,7 @@ describes, except where the table says otherwise.
      - NAND read 200, program 3,000 and erase 10,000 cycles, reset
        watermarks. The drive is filled down to 9 free superblocks, and then
        single-unit writes at random over 5,000 LPNs, at most 4 in flight and
-       130 to 230 cycles apart, stream for 450,000 cycles after GC starts.
+       120 to 200 cycles apart, stream for 450,000 cycles after GC starts.
        ``FREE_COUNT`` must stay at or below ``GC_START`` + 1, which allows
        one victim finished by the relocations in flight when the watermark
        free count reaches ``GC_START``, and ``GC_CREDIT`` must stay within

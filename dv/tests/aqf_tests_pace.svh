@@ -3,8 +3,8 @@
 
 localparam int PaceSpan = 5000;
 localparam int PaceQueued = 4;
-localparam int PaceGapMin = 130;
-localparam int PaceGapMax = 230;
+localparam int PaceGapMin = 120;
+localparam int PaceGapMax = 200;
 localparam int PacePeriod = 300;
 localparam int PaceIdlePeriod = 200;
 localparam longint PaceStartLimit = 1_500_000;
@@ -72,9 +72,10 @@ function automatic void pace_check_bounds(string name, pace_sample_t s);
 endfunction
 
 // Host stream: single-unit writes at random over PaceSpan LPNs, at most
-// PaceQueued commands in flight. The sends are spaced by less than 255
-// cycles, so a host unit waits for placement in every span of that length,
-// and the mean rate stays below what the NAND can program beside GC.
+// PaceQueued commands in flight. The sends are at most 200 cycles apart,
+// which leaves room for the intake's own delay below 255 cycles, so a host
+// unit waits for placement in every span of that length. The mean rate
+// stays below what the NAND can program beside GC, so GC could run ahead.
 bit pace_stream_stop;
 int pace_stream_sent;
 
