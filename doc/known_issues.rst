@@ -103,11 +103,11 @@ Failing tests and missed targets
    * - ``small.pace_idle_catch_up.1``
      - Once the host writes stop, the design collects up to ``GC_STOP``
        within the bound (153,073 cycles against 252,351), but its balance
-       is not held at 64 G while GC relocates unpaced. None of the 13
-       samples taken after 136 GC units of one victim read 64 G (for
-       example 46,648 against 21,952 at V 137, and 0 at V 162). No sample
-       was therefore at 64 G before a change of victim, and the carry-over
-       of the balance was not checked.
+       is not held at 64 G while GC relocates unpaced. None of the 256
+       samples taken once the GC units of one victim would pass 64 G read
+       64 G (for example 25,276 against 22,784 at V 124). No sample was
+       therefore at 64 G before a change of victim, and the carry-over of
+       the balance was not checked.
    * - ``small.credit_whole_read.1``
      - The design lets GC run ahead of the host below ``GC_START``, so the
        balance rises past 64 G of the victim. Seed 1 read up to 38,711, and

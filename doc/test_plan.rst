@@ -1171,8 +1171,9 @@ describes, except where the table says otherwise.
        stream, and then no more writes. ``FREE_COUNT`` must rise above
        ``GC_STOP`` within 255 cycles, a pad timeout and one tPROG, plus
        for each victim needed 120 units of a die at tR and tPROG / 24 each
-       and one tBERS. ``GC_CREDIT`` must read exactly 64 G after 136 GC
-       units of one victim, must carry over to the next victim lowered to
+       and one tBERS. ``GC_CREDIT`` must read exactly 64 G once the GC
+       units of one victim since its first sample would take the balance
+       read then two units past 64 G, must carry over to the next victim lowered to
        its 64 G at most, and must read 0 once GC has stopped.
    * - ``format_then_serve``
      - /C, /C format build

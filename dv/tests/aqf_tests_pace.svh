@@ -201,11 +201,13 @@ endtask
 // tPROG / UnitsPerProgram per unit of a die and one tBERS per victim, with
 // the wait, a pad timeout and one program on top.
 //
-// While GC is unpaced the balance counts its units up to 64 G. After 128
-// GC units of one victim and no host unit it must read exactly 64 G, from
-// any start in [-V, 64 G], because G is at least U / 64. We ask for 8 more
-// units because the unit counter can run a cycle or two ahead of the
-// balance. At the next
+// While GC is unpaced the balance counts its units up to 64 G. From the
+// balance read at the first sample of a victim, once the GC units since
+// then would take it two units past 64 G, it must read exactly 64 G. The
+// two units allow for the unit counter running a cycle or two ahead of
+// the balance. GC_STATUS can still read 1 just after the collection that
+// stops GC, when the balance has already been cleared, so such a sample is
+// judged only once the next one shows the same victim with GC collecting. At the next
 // victim the balance carries over, lowered to the new 64 G if need be.
 task automatic test_pace_idle_catch_up();
   pace_sample_t previous;
@@ -224,6 +226,9 @@ task automatic test_pace_idle_catch_up();
   int stopped_samples = 0;
   int uncleared = 0;
   int unsigned victim_base = 0;
+  longint victim_balance = 0;
+  bit victim_unpaced = 1'b0;
+  bit held_due = 1'b0;
   bit have_previous = 1'b0;
 
   pace_setup("pace_idle_catch_up");
@@ -256,22 +261,31 @@ task automatic test_pace_idle_catch_up();
     // The GC units of a victim are counted from the first sample that
     // shows it, since the victim may have been latched just before
     if (!have_previous || !pace_one_victim(s) || s.valid_before != previous.valid_after ||
-        s.units_before != previous.units_after)
+        s.units_before != previous.units_after) begin
       victim_base = s.gc_after;
+      victim_balance = s.balance;
+      victim_unpaced = pace_one_victim(s) && s.cycle - stopped > PaceIdleCycles;
+    end
 
-    // Saturated at 64 G after 128 units of one victim
-    if (have_previous && s.gc_status[0] && pace_one_victim(s) && s.gc_before >= victim_base &&
-        s.cycle - stopped > PaceIdleCycles && s.gc_before - victim_base >= 2 * 64 + 8) begin
-      if (s.balance == pace_top(s.valid_before, s.units_before)) saturated++;
+    // Held at 64 G once the units since the first sample would pass it
+    if (held_due && s.gc_status[0] && pace_one_victim(s) &&
+        s.valid_before == previous.valid_after && s.units_before == previous.units_after) begin
+      if (previous.balance == pace_top(previous.valid_before, previous.units_before)) saturated++;
       else begin
         unsaturated++;
         if (unsaturated <= 10)
-          error($sformatf("GC_CREDIT %0d, not 64 G = %0d, after %0d GC units of V %0d U %0d and no host unit, at cycle %0d",
-                          s.balance, pace_top(s.valid_before, s.units_before),
-                          s.gc_before - victim_base, s.valid_before, s.units_before,
-                          s.cycle));
+          error($sformatf("GC_CREDIT %0d, not 64 G = %0d, %0d GC units of V %0d U %0d and no host unit after %0d, at cycle %0d",
+                          previous.balance, pace_top(previous.valid_before, previous.units_before),
+                          previous.gc_before - victim_base, previous.valid_before,
+                          previous.units_before, victim_balance, previous.cycle));
       end
     end
+    held_due = victim_unpaced && s.gc_status[0] && pace_one_victim(s) &&
+               s.gc_before >= victim_base &&
+               victim_balance + longint'(s.gc_before - victim_base) *
+               rules_gain(s.valid_before, s.units_before) >=
+               pace_top(s.valid_before, s.units_before) +
+               2 * rules_gain(s.valid_before, s.units_before);
 
     // Carried over to the next victim
     if (have_previous && s.gc_status[0] && pace_one_victim(previous) && pace_one_victim(s) &&
@@ -312,7 +326,7 @@ task automatic test_pace_idle_catch_up();
     error($sformatf("FREE_COUNT not above GC_STOP within %0d cycles of the last host write",
                     bound));
   if (saturated + unsaturated < 3)
-    error("case not reached: fewer than 3 samples after 128 GC units of one victim");
+    error("case not reached: fewer than 3 samples where the GC units of one victim pass 64 G");
   if (carried + miscarried == 0) error("case not reached: no victim change after a sample at 64 G");
   gc_finish(PaceSpan);
 endtask
