@@ -263,6 +263,20 @@ has a passed program outside the erased superblock.
      - Maximum and 99.99th percentile of host-read wait at a die against
        suspend latency plus one tR, and the reads that met an operation
        suspended 4 times (count and longest wait)
+   * - ``pace_write_rate``
+     - LPNs 0 to 5,999 written once, then single-unit writes to LPNs drawn
+       uniformly from that range, 64 kept queued, with the reset watermarks
+       and tPROG 600, tBERS 2,000. Measured from the first sample with GC
+       collecting below ``GC_START`` over 20,000 writes, sampling
+       ``FREE_COUNT``, ``GC_STATUS`` and ``HOST_UNITS`` every 100 cycles
+     - Host units and GC units placed per 10,000 cycles, with the free
+       count of each window. The longest run of samples with no new host
+       unit while ``FREE_COUNT`` stays above ``RESERVE`` must not exceed
+       64 (tR + transfer) + 2 (tR + the longer of tPROG and tBERS), which
+       is 17,328 cycles here. The pacing floor holds a host unit for at
+       most 64 GC units, which GC may have to read one after another from
+       one die behind an operation it cannot suspend, and the bound adds
+       one more such wait and read for the next victim's summary page
    * - ``latency_gc``
      - The hit-latency run of the perf build with GC always collecting
      - Intake to die-queue enqueue against 16 cycles

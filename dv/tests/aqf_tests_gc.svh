@@ -1270,6 +1270,208 @@ task automatic test_latency_gc();
 endtask
 `endif
 
+// Host write rate under pacing. Single-unit writes at random over GcSpan
+// LPNs are kept queued while GC collects with the reset watermarks, and
+// HOST_UNITS and the GC stream's units are read every PaceRateSample cycles.
+localparam int PaceRateWindow = 10000;
+localparam int PaceRateSample = 100;
+localparam int PaceRateQueued = 64;
+localparam int PaceRateWrites = 20000;
+localparam int PaceRateMinWindows = 10;
+localparam logic [11:0] GcRegGcUnits = 12'h098;
+localparam logic [11:0] GcRegCreditLo = 12'h0AC;
+localparam logic [11:0] GcRegCreditHi = 12'h0B4;
+
+function automatic longint min_of(longint values[$]);
+  longint low = 0;
+  foreach (values[i]) if (i == 0 || values[i] < low) low = values[i];
+  return low;
+endfunction
+
+// The sender's state sits here, because a forked block may hold its own
+// copy of a task's local that it only reads
+bit pace_sending;
+int pace_sent;
+
+task automatic test_pace_write_rate();
+  int writes = PaceRateWrites;
+  int sent_at_start;
+  longint in_progress;
+  longint bound;
+  int unsigned free_count;
+  int unsigned gc_status;
+  int unsigned host_units;
+  int unsigned gc_units;
+  int unsigned victim_valid;
+  int unsigned victim_units;
+  int unsigned credit_low;
+  int unsigned credit_high;
+  int unsigned window_host_start;
+  int unsigned window_gc_start;
+  int unsigned run_host_start;
+  longint run_start;
+  longint window_start;
+  longint last_change;
+  int unsigned last_host_units;
+  longint longest_stop = 0;
+  longint longest_stop_end = 0;
+  int window_free_low;
+  int window_free_high;
+  int window_paced;
+  int paced_windows = 0;
+  int reserve_samples = 0;
+  int long_stops = 0;
+  int lowest_free;
+  longint rates[$];
+  longint paced_rates[$];
+
+  void'($value$plusargs("pace_writes=%d", writes));
+  gc_start_test("small");
+
+  // A paced host unit waits for at most 64 GC units, the floor of the gain.
+  // We let GC read all 64 from one die, one after another, behind one
+  // program or erase that a GC read cannot suspend, and add one more such
+  // wait and read for the summary page of the next victim.
+  in_progress = aqf_tb_pkg::flash.t_program > aqf_tb_pkg::flash.t_erase ?
+      aqf_tb_pkg::flash.t_program : aqf_tb_pkg::flash.t_erase;
+  bound = 64 * longint'(aqf_tb_pkg::flash.t_read + aqf_tb_pkg::flash.t_transfer) +
+          2 * (longint'(aqf_tb_pkg::flash.t_read) + in_progress);
+
+  fill_range(GcSpan, 8);
+  pace_sending = 1'b1;
+  pace_sent = 0;
+  fork
+    while (pace_sending) begin
+      if (host.outstanding() < PaceRateQueued) begin
+        send_op(aqf_pkg::HostWrite, $urandom_range(0, GcSpan - 1), 1);
+        pace_sent++;
+      end else @(posedge clk);
+    end
+  join_none
+
+  // Measurement starts once GC collects below GC_START
+  do begin
+    wait_cycles(PaceRateSample);
+    reg_read(aqf_tb_pkg::RegFreeCount, free_count);
+    reg_read(GcRegGcStatus, gc_status);
+  end while (!(gc_status[0] && free_count < aqf_pkg::DefaultGcStart) &&
+             cycle < max_cycles - 200000);
+  if (!gc_status[0] || free_count >= aqf_pkg::DefaultGcStart) begin
+    error("case not reached: GC never collected below GC_START");
+    pace_sending = 1'b0;
+  end
+  $display("pace_write_rate: GC collecting with FREE_COUNT %0d at cycle %0d, %0d writes sent",
+           free_count, cycle, pace_sent);
+
+  reg_read(aqf_tb_pkg::RegHostUnitsLo, host_units);
+  reg_read(GcRegGcUnits, gc_units);
+  run_start = cycle;
+  sent_at_start = pace_sent;
+  run_host_start = host_units;
+  window_start = cycle;
+  window_host_start = host_units;
+  window_gc_start = gc_units;
+  last_change = cycle;
+  last_host_units = host_units;
+  lowest_free = int'(free_count);
+  window_free_low = int'(free_count);
+  window_free_high = int'(free_count);
+  window_paced = 0;
+
+  // The writes still queued after the last one is sent drain under the same
+  // stop check. A stop of four bounds ends the run.
+  while ((pace_sending || host.outstanding() != 0) && cycle - last_change <= 4 * bound &&
+         cycle < max_cycles - 200000) begin
+    if (pace_sent - sent_at_start >= writes) pace_sending = 1'b0;
+    wait_cycles(PaceRateSample);
+    reg_read(aqf_tb_pkg::RegFreeCount, free_count);
+    reg_read(GcRegGcStatus, gc_status);
+    reg_read(aqf_tb_pkg::RegHostUnitsLo, host_units);
+    if (int'(free_count) < lowest_free) lowest_free = int'(free_count);
+    if (int'(free_count) < window_free_low) window_free_low = int'(free_count);
+    if (int'(free_count) > window_free_high) window_free_high = int'(free_count);
+    if (gc_status[0] && free_count < aqf_pkg::DefaultGcStart) window_paced++;
+
+    // A stop counts only while the free count stays above RESERVE, and a
+    // sample at or below it starts the next stop afresh
+    if (free_count <= aqf_pkg::DefaultReserve) begin
+      reserve_samples++;
+      last_change = cycle;
+    end else if (host_units != last_host_units) begin
+      if (cycle - last_change > bound / 2 && long_stops < 10) begin
+        longint credit;
+        reg_read(GcRegCreditLo, credit_low);
+        reg_read(GcRegCreditHi, credit_high);
+        credit = longint'(signed'({credit_high, credit_low}));
+        $display("pace_write_rate: no host unit placed from cycle %0d to %0d, then FREE_COUNT %0d, GC_STATUS 0x%0h, GC_CREDIT %0d",
+                 last_change, cycle, free_count, gc_status, credit);
+      end
+      if (cycle - last_change > bound / 2) long_stops++;
+      last_change = cycle;
+    end else if (cycle - last_change > longest_stop) begin
+      longest_stop = cycle - last_change;
+      longest_stop_end = cycle;
+    end
+    last_host_units = host_units;
+
+    if (cycle - window_start >= PaceRateWindow) begin
+      longint rate;
+      reg_read(GcRegGcUnits, gc_units);
+      rate = longint'(host_units - window_host_start) * PaceRateWindow / (cycle - window_start);
+      rates.push_back(rate);
+      if (window_paced * PaceRateSample * 2 >= cycle - window_start) begin
+        paced_windows++;
+        paced_rates.push_back(rate);
+      end
+      $display("pace_write_rate: cycles %0d to %0d, host units %0d, GC units %0d, %0d host units per %0d cycles, FREE_COUNT %0d to %0d, %0d samples paced",
+               window_start, cycle, host_units - window_host_start, gc_units - window_gc_start,
+               rate, PaceRateWindow, window_free_low, window_free_high, window_paced);
+      window_start = cycle;
+      window_host_start = host_units;
+      window_gc_start = gc_units;
+      window_free_low = int'(free_count);
+      window_free_high = int'(free_count);
+      window_paced = 0;
+    end
+  end
+  pace_sending = 1'b0;
+  reg_read(GcRegVictimValid, victim_valid);
+  reg_read(GcRegVictimUnits, victim_units);
+  reg_read(GcRegCreditLo, credit_low);
+  reg_read(GcRegCreditHi, credit_high);
+  reg_read(GcRegGcUnits, gc_units);
+  $display("pace_write_rate: at cycle %0d, %0d commands outstanding, FREE_COUNT %0d, GC_STATUS 0x%0h, V %0d of U %0d, GC_CREDIT %0d, HOST_UNITS %0d, GC units %0d",
+           cycle, host.outstanding(), free_count, gc_status, victim_valid, victim_units,
+           longint'(signed'({credit_high, credit_low})), host_units, gc_units);
+
+  $display("pace_write_rate: tR %0d, tPROG %0d, tBERS %0d, transfer %0d cycles, %0d writes over %0d LPNs from the GC start",
+           aqf_tb_pkg::flash.t_read, aqf_tb_pkg::flash.t_program, aqf_tb_pkg::flash.t_erase,
+           aqf_tb_pkg::flash.t_transfer, pace_sent - sent_at_start, GcSpan);
+  if (pace_sent - sent_at_start < writes)
+    error($sformatf("only %0d of %0d writes sent before the cycle budget",
+                    pace_sent - sent_at_start, writes));
+  $display("pace_write_rate: %0d host units in %0d cycles from the GC start, host units per %0d cycles %s, least %0d",
+           host_units - run_host_start, cycle - run_start, PaceRateWindow, stats_text(rates),
+           min_of(rates));
+  $display("pace_write_rate: windows mostly paced, host units per %0d cycles %s, least %0d",
+           PaceRateWindow, stats_text(paced_rates), min_of(paced_rates));
+  $display("pace_write_rate: longest stop of host placement with FREE_COUNT above RESERVE %0d cycles, ending at cycle %0d (bound %0d)",
+           longest_stop, longest_stop_end, bound);
+  $display("pace_write_rate: lowest FREE_COUNT %0d, %0d samples at or below RESERVE, %0d stops longer than half the bound",
+           lowest_free, reserve_samples, long_stops);
+  if (paced_windows < PaceRateMinWindows)
+    error($sformatf("case not reached: %0d windows mostly paced, %0d wanted", paced_windows,
+                    PaceRateMinWindows));
+  if (longest_stop > bound)
+    error($sformatf("host writes stopped for %0d cycles with FREE_COUNT above RESERVE, bound %0d",
+                    longest_stop, bound));
+  if (host.outstanding() != 0) begin
+    error($sformatf("%0d writes never completed", host.outstanding()));
+    return;
+  end
+  gc_finish(GcSpan);
+endtask
+
 // Steady-state write amplification against the greedy reference
 // (WA build: 2x2 dies, 2 planes, 64 pages, 256 superblocks)
 localparam int WaRatios = 3;

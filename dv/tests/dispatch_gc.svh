@@ -10,6 +10,7 @@ task automatic run_gc_test(string name, output bit found);
     "wear_level": test_wear_level();
     "read_meets_fourth_suspend": test_read_meets_fourth_suspend();
     "read_wait": test_read_wait();
+    "pace_write_rate": test_pace_write_rate();
 `ifndef AQF_VARIANT_C
     "latency_gc": test_latency_gc();
 `endif
