@@ -1392,10 +1392,12 @@ task automatic test_pace_write_rate();
     if (int'(free_count) > window_free_high) window_free_high = int'(free_count);
     if (gc_status[0] && free_count < aqf_pkg::DefaultGcStart) window_paced++;
 
-    // A stop counts only while the free count stays above RESERVE, and a
-    // sample at or below it starts the next stop afresh
-    if (free_count <= aqf_pkg::DefaultReserve) begin
-      reserve_samples++;
+    // A stop counts only while a sent unit waits for placement and the free
+    // count stays above RESERVE. A sample at or below it starts the next
+    // stop afresh.
+    if (free_count <= aqf_pkg::DefaultReserve) reserve_samples++;
+    if (free_count <= aqf_pkg::DefaultReserve ||
+        longint'(host_units) >= longint'(GcSpan + pace_sent)) begin
       last_change = cycle;
     end else if (host_units != last_host_units) begin
       if (cycle - last_change > bound / 2 && long_stops < 10) begin
