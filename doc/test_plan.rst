@@ -271,7 +271,8 @@ has a passed program outside the erased superblock.
        ``FREE_COUNT``, ``GC_STATUS`` and ``HOST_UNITS`` every 100 cycles
      - Host units and GC units placed per 10,000 cycles, with the free
        count of each window. The longest run of samples with no new host
-       unit while ``FREE_COUNT`` stays above ``RESERVE`` must not exceed
+       unit, while a sent unit waits for placement and ``FREE_COUNT`` stays
+       above ``RESERVE``, must not exceed
        64 (tR + transfer) + 2 (tR + the longer of tPROG and tBERS), which
        is 17,328 cycles here. The pacing floor holds a host unit for at
        most 64 GC units, which GC may have to read one after another from
