@@ -277,7 +277,9 @@ has a passed program outside the erased superblock.
        is 17,328 cycles here. The pacing floor holds a host unit for at
        most 64 GC units, which GC may have to read one after another from
        one die behind an operation it cannot suspend, and the bound adds
-       one more such wait and read for the next victim's summary page
+       one more such wait and read for the next victim's summary page.
+       The longest stop at any free count and the samples at or below
+       ``RESERVE`` are printed without a bound
    * - ``latency_gc``
      - The hit-latency run of the perf build with GC always collecting
      - Intake to die-queue enqueue against 16 cycles

@@ -1321,6 +1321,8 @@ task automatic test_pace_write_rate();
   int paced_windows = 0;
   int reserve_samples = 0;
   int long_stops = 0;
+  longint last_any_change;
+  longint longest_any_stop = 0;
   int lowest_free;
   longint rates[$];
   longint paced_rates[$];
@@ -1372,6 +1374,7 @@ task automatic test_pace_write_rate();
   window_host_start = host_units;
   window_gc_start = gc_units;
   last_change = cycle;
+  last_any_change = cycle;
   last_host_units = host_units;
   lowest_free = int'(free_count);
   window_free_low = int'(free_count);
@@ -1396,6 +1399,13 @@ task automatic test_pace_write_rate();
     // count stays above RESERVE. A sample at or below it starts the next
     // stop afresh.
     if (free_count <= aqf_pkg::DefaultReserve) reserve_samples++;
+
+    // Stops at the reserve floor are printed apart, without a bound
+    if (longint'(host_units) >= longint'(GcSpan + pace_sent) || host_units != last_host_units)
+      last_any_change = cycle;
+    else if (cycle - last_any_change > longest_any_stop)
+      longest_any_stop = cycle - last_any_change;
+
     if (free_count <= aqf_pkg::DefaultReserve ||
         longint'(host_units) >= longint'(GcSpan + pace_sent)) begin
       last_change = cycle;
@@ -1461,6 +1471,8 @@ task automatic test_pace_write_rate();
            longest_stop, longest_stop_end, bound);
   $display("pace_write_rate: lowest FREE_COUNT %0d, %0d samples at or below RESERVE, %0d stops longer than half the bound",
            lowest_free, reserve_samples, long_stops);
+  $display("pace_write_rate: longest stop of host placement at any free count %0d cycles",
+           longest_any_stop);
   if (paced_windows < PaceRateMinWindows)
     error($sformatf("case not reached: %0d windows mostly paced, %0d wanted", paced_windows,
                     PaceRateMinWindows));
