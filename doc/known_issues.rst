@@ -431,16 +431,20 @@ Known weaknesses
        little data is invalid, as in ``perf.latency_gc.1``, every victim is
        near all valid and host writes run at about a sixty-fourth of the GC
        rate for as long as that lasts.
-   * - Host write stops at the start watermark
+   * - Host write stops behind GC reads of one die
      - In ``small.pace_write_rate.1`` host placement stopped 11 times for
        more than half the test's bound of 17,328 cycles, the longest for
-       12,647 cycles. Read as each stop ended, ``GC_CREDIT`` was well above
-       zero after 8 of them (up to 45,014), and ``FREE_COUNT`` was at
-       ``GC_START`` (8) after 6, where the pacing holds no host unit. Seeds 2 and 3, run by hand
-       with the same plusargs, stopped for at most 10,903 and 11,339 cycles.
-       The bound is met, but what holds the host there has not been traced.
-       Over the 20,000 measured writes the host placed 198 units per 10,000
-       cycles on average and at least 12 in any window.
+       12,647 cycles. Seeds 2 and 3, run by hand with the same plusargs,
+       stopped for at most 10,903 and 11,339 cycles. The bound is met. In
+       the first of these stops (cycles 146,878 to 156,479) GC read its
+       victim on all four dies until about cycle 148,500, then on die 2
+       only, 26 reads one after another up to cycle 155,021, while dies 0, 1
+       and 3 finished their programs by cycle 151,562 and then sat idle.
+       Host units were placed again once die 2 had programmed. Why GC read
+       no other die meanwhile has not been traced, and the other stops have
+       not been analysed. Over the 20,000 measured writes the host placed
+       198 units per 10,000 cycles on average and at least 12 in any
+       window.
    * - Host read behind a program transfer
      - A channel holds programs while a host read waits on it, whatever the
        transfer time, but a read that arrives while a program's data is
