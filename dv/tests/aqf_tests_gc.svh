@@ -1271,8 +1271,9 @@ endtask
 `endif
 
 // Host write rate under pacing. Single-unit writes at random over GcSpan
-// LPNs are kept queued while GC collects with the reset watermarks, and
-// HOST_UNITS and the GC stream's units are read every PaceRateSample cycles.
+// LPNs (or +pace_span) are kept queued while GC collects with the reset
+// watermarks, and HOST_UNITS and the GC stream's units are read every
+// PaceRateSample cycles.
 localparam int PaceRateWindow = 10000;
 localparam int PaceRateSample = 100;
 localparam int PaceRateQueued = 64;
@@ -1295,6 +1296,7 @@ int pace_sent;
 
 task automatic test_pace_write_rate();
   int writes = PaceRateWrites;
+  int span = GcSpan;
   int sent_at_start;
   longint in_progress;
   longint bound;
@@ -1328,6 +1330,7 @@ task automatic test_pace_write_rate();
   longint paced_rates[$];
 
   void'($value$plusargs("pace_writes=%d", writes));
+  void'($value$plusargs("pace_span=%d", span));
   gc_start_test("small");
 
   // A paced host unit waits for at most 64 GC units, the floor of the gain.
@@ -1339,13 +1342,13 @@ task automatic test_pace_write_rate();
   bound = 64 * longint'(aqf_tb_pkg::flash.t_read + aqf_tb_pkg::flash.t_transfer) +
           2 * (longint'(aqf_tb_pkg::flash.t_read) + in_progress);
 
-  fill_range(GcSpan, 8);
+  fill_range(span, 8);
   pace_sending = 1'b1;
   pace_sent = 0;
   fork
     while (pace_sending) begin
       if (host.outstanding() < PaceRateQueued) begin
-        send_op(aqf_pkg::HostWrite, $urandom_range(0, GcSpan - 1), 1);
+        send_op(aqf_pkg::HostWrite, $urandom_range(0, span - 1), 1);
         pace_sent++;
       end else @(posedge clk);
     end
@@ -1401,13 +1404,13 @@ task automatic test_pace_write_rate();
     if (free_count <= aqf_pkg::DefaultReserve) reserve_samples++;
 
     // Stops at the reserve floor are printed apart, without a bound
-    if (longint'(host_units) >= longint'(GcSpan + pace_sent) || host_units != last_host_units)
+    if (longint'(host_units) >= longint'(span + pace_sent) || host_units != last_host_units)
       last_any_change = cycle;
     else if (cycle - last_any_change > longest_any_stop)
       longest_any_stop = cycle - last_any_change;
 
     if (free_count <= aqf_pkg::DefaultReserve ||
-        longint'(host_units) >= longint'(GcSpan + pace_sent)) begin
+        longint'(host_units) >= longint'(span + pace_sent)) begin
       last_change = cycle;
     end else if (host_units != last_host_units) begin
       if (cycle - last_change > bound / 2 && long_stops < 10) begin
@@ -1458,7 +1461,7 @@ task automatic test_pace_write_rate();
 
   $display("pace_write_rate: tR %0d, tPROG %0d, tBERS %0d, transfer %0d cycles, %0d writes over %0d LPNs from the GC start",
            aqf_tb_pkg::flash.t_read, aqf_tb_pkg::flash.t_program, aqf_tb_pkg::flash.t_erase,
-           aqf_tb_pkg::flash.t_transfer, pace_sent - sent_at_start, GcSpan);
+           aqf_tb_pkg::flash.t_transfer, pace_sent - sent_at_start, span);
   if (pace_sent - sent_at_start < writes)
     error($sformatf("only %0d of %0d writes sent before the cycle budget",
                     pace_sent - sent_at_start, writes));
@@ -1483,7 +1486,7 @@ task automatic test_pace_write_rate();
     error($sformatf("%0d writes never completed", host.outstanding()));
     return;
   end
-  gc_finish(GcSpan);
+  gc_finish(span);
 endtask
 
 // Steady-state write amplification against the greedy reference
