@@ -444,7 +444,11 @@ Known weaknesses
        no other die meanwhile has not been traced, and the other stops have
        not been analysed. Over the 20,000 measured writes the host placed
        198 units per 10,000 cycles on average and at least 12 in any
-       window.
+       window. With ``+pace_span=9000`` (seed 4, run by hand and in no list)
+       the host placed 70 units per 10,000 cycles on average, and
+       ``FREE_COUNT`` was at or below ``RESERVE`` in 10,653 of the samples
+       and fell to 3. The longest stop above ``RESERVE`` was 12,647 cycles,
+       and the longest at any free count 18,097 cycles.
    * - Host read behind a program transfer
      - A channel holds programs while a host read waits on it, whatever the
        transfer time, but a read that arrives while a program's data is
