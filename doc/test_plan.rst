@@ -1012,11 +1012,37 @@ monitor's location, or unmapped for a page never programmed.
        segment was loaded, with no map unit read during the run
      - Intake to die-queue enqueue on a segment hit, maximum and mean.
        Target at most 16 cycles
+   * - ``mapc_pace_steady``
+     - At the reset watermarks and ``MAP_FOOTPRINT``, the whole logical
+       space is written once and then 3,000 single-unit writes at random
+       over it are kept 64 deep, so that GC runs paced below ``GC_START``
+       while the segment cache writes translation pages back. Every 100
+       cycles the test reads V and U, ``GC_CREDIT``, V and U again, and
+       then ``FREE_COUNT``, ``GC_STATUS``, ``HOST_UNITS`` and
+       ``STREAM_UNITS[2]`` and ``[3]``. ``FREE_COUNT`` must never be below
+       ``RESERVE``. The balance must lie within -V and 64 G of the victim
+       read before or after it. Between two paced samples of one victim
+       it must move by G for each GC and map unit less V for each host
+       unit, within the slack of ``pacing_floor``. While ``FREE_COUNT``
+       is above ``RESERVE`` and host units wait, ``HOST_UNITS`` must not
+       stand still for longer than 64 relocations that each wait for a
+       padded write-back, a translation-page read and a unit read, plus
+       one erase and one program (162,600 cycles at the listed timing).
+       Every command completes, and the invariants and the directory
+       hold after the quiesce. A run in which no command completes for
+       1,000,000 cycles stops there, without the end checks. Fewer than
+       200 paced samples, or no
+       paced interval with both map and GC units, fails the test
+     - Lowest free count, longest placement stop, balance range, map
+       units under pacing
 
 Note that the monitor cannot tell a segment load from a write-back's merge
 read, so "map unit reads of a held page" counts both. A stale load is
 caught by the data it returns (the model checks every read) and by the
 invariants after the next write-back.
+
+No /C test compares write amplification, because the greedy model places
+no map-stream units and so cannot predict a /C run.
 
 Failed-block, fatal-error, quiesce and register-rule tests
 -----------------------------------------------------------

@@ -555,3 +555,288 @@ task automatic test_mapc_latency_hit();
                     MapcLatencyTarget));
   ref_finish();
 endtask
+
+// Steady pacing with map write-backs
+localparam logic [11:0] MapcRegGcStatus = 12'h0A0;
+localparam logic [11:0] MapcRegVictimValid = 12'h0A4;
+localparam logic [11:0] MapcRegVictimUnits = 12'h0A8;
+localparam logic [11:0] MapcRegCreditLo = 12'h0AC;
+localparam logic [11:0] MapcRegCreditHi = 12'h0B4;
+localparam logic [11:0] MapcRegGcUnits = 12'h098;
+localparam logic [11:0] MapcRegMapUnits = 12'h09C;
+localparam int MapcPaceQueued = 64;
+localparam int MapcPacePeriod = 100;
+localparam int MapcPaceMinPaced = 200;
+localparam int MapcPaceLead = 64;
+localparam longint MapcPaceHang = 1_000_000;
+
+function automatic longint mapc_pace_gain(longint valid, longint units);
+  longint floor_gain = units / 64 + 1;
+  return units - valid > floor_gain ? units - valid : floor_gain;
+endfunction
+
+typedef struct {
+  longint cycle;
+  int unsigned valid_before;
+  int unsigned units_before;
+  int unsigned valid_after;
+  int unsigned units_after;
+  longint balance;
+  int unsigned free_count;
+  int unsigned gc_status;
+  int unsigned host_units;
+  int unsigned gc_units;
+  int unsigned map_units;
+  int gc_block;
+  bit one_block;
+} mapc_pace_sample_t;
+
+// Superblock of the last data relocation read, and whether every such read
+// since the last call came from the superblock read before it. Reads of map
+// units and summaries are left out, because map misses and map victims read
+// them beside the data victim.
+int mapc_pace_scanned = 0;
+int mapc_pace_block = -1;
+
+function automatic void mapc_pace_reads(output int block, output bit one_block);
+  int previous_block = mapc_pace_block;
+  one_block = 1'b1;
+  while (mapc_pace_scanned < aqf_tb_pkg::flash.log.size()) begin
+    aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[mapc_pace_scanned];
+    bit programmed;
+    longint token;
+    logic [31:0] lpn;
+    logic [47:0] seq;
+    mapc_pace_scanned++;
+    if (op.op != aqf_pkg::FlashRead || op.to_host || op.page >= aqf_pkg::SummaryPage) continue;
+    void'(aqf_tb_pkg::flash.get_unit(op.die, $clog2(op.planes), op.block, op.page, op.unit,
+                                     programmed, token, lpn, seq));
+    if (!programmed || lpn[31]) continue;
+    if (op.block != previous_block) one_block = 1'b0;
+    mapc_pace_block = op.block;
+  end
+  block = mapc_pace_block;
+endfunction
+
+function automatic bit mapc_pace_paced(mapc_pace_sample_t s, int unsigned gc_start);
+  return s.gc_status[0] && s.free_count < gc_start && s.valid_before == s.valid_after &&
+         s.units_before == s.units_after;
+endfunction
+
+// Uniform random single-unit writes over the logical space at the reset
+// watermarks, kept queued for a long window, so that GC runs paced below
+// GC_START while the segment cache writes translation pages back. Every
+// sample reads the victim's V and U on both sides of the balance, so a
+// victim taken in between widens the bounds to those of both victims.
+//
+// Host placement may stop only while the balance is negative. The balance
+// is at least -V, and G is above U / 64, so at most 64 GC or map units
+// bring it back to zero, and GC may already have them started. We allow
+// each of the 64 relocations to run alone, with a segment miss whose
+// eviction waits for a padded write-back program, the translation-page
+// read and the unit read, plus one erase and one program on its die.
+task automatic test_mapc_pace_steady();
+  int span = int'(aqf_pkg::LogicalUnits);
+  int writes = 3000;
+  bit hung = 0;
+  int sent = 0;
+  bit done = 0;
+  int unsigned gc_start;
+  int unsigned gc_stop;
+  int unsigned reserve;
+  int unsigned pad_timeout;
+  longint stop_bound;
+  longint accepted_base;
+  int unsigned host_base;
+  longint last_placed;
+  longint longest_stop = 0;
+  longint longest_stop_at = 0;
+  longint last_complete;
+  longint longest_gap = 0;
+  int unsigned lowest_free = aqf_pkg::Superblocks;
+  int below_reserve = 0;
+  int at_reserve = 0;
+  int paced = 0;
+  int outside = 0;
+  int predicted = 0;
+  int mispredicted = 0;
+  longint worst_error = 0;
+  longint lowest_balance = 0;
+  longint highest_balance = 0;
+  longint paced_map_units = 0;
+  longint paced_gc_units = 0;
+  longint paced_host_units = 0;
+  mapc_pace_sample_t previous;
+  bit have_previous = 0;
+  int unsigned value;
+  longint progress = 0;
+
+  void'($value$plusargs("writes=%d", writes));
+  void'($value$plusargs("span=%d", span));
+  void'($value$plusargs("progress=%d", progress));
+  mapc_start();
+  reg_read(aqf_tb_pkg::RegGcStart, gc_start);
+  reg_read(aqf_tb_pkg::RegGcStop, gc_stop);
+  reg_read(aqf_tb_pkg::RegReserve, reserve);
+  reg_read(aqf_tb_pkg::RegPadTimeout, pad_timeout);
+  mapc_floor = reserve + 1;
+  stop_bound = longint'(MapcPaceLead) *
+               (longint'(pad_timeout) + aqf_tb_pkg::flash.t_program + 2 * aqf_tb_pkg::flash.t_read) +
+               aqf_tb_pkg::flash.t_erase + aqf_tb_pkg::flash.t_program;
+  $display("mapc_pace_steady: GC_START %0d, GC_STOP %0d, RESERVE %0d, %0d writes over %0d LPNs, placement stop bound %0d cycles",
+           gc_start, gc_stop, reserve, writes, span, stop_bound);
+
+  fill_range(span, 8);
+  host.wait_done();
+  accepted_base = host.accepted;
+  reg_read(aqf_tb_pkg::RegHostUnitsLo, host_base);
+  last_placed = cycle;
+  last_complete = cycle;
+  mapc_pace_scanned = aqf_tb_pkg::flash.log.size();
+
+  fork
+    begin
+      while (sent < writes && !hung) begin
+        if (host.outstanding() < MapcPaceQueued) begin
+          send_op(aqf_pkg::HostWrite, $urandom_range(0, span - 1), 1);
+          sent++;
+        end else @(posedge clk);
+      end
+      done = 1;
+    end
+    while (!done || host.outstanding() != 0) begin
+      mapc_pace_sample_t s;
+      longint low_bound;
+      longint high_bound;
+      longint pending;
+      wait_cycles(MapcPacePeriod);
+      reg_read(MapcRegVictimValid, s.valid_before);
+      reg_read(MapcRegVictimUnits, s.units_before);
+      begin
+        logic [31:0] low;
+        logic [31:0] high;
+        apb_read_value(MapcRegCreditLo, low);
+        apb_read_value(MapcRegCreditHi, high);
+        s.balance = longint'({high, low});
+      end
+      reg_read(MapcRegVictimValid, s.valid_after);
+      reg_read(MapcRegVictimUnits, s.units_after);
+      reg_read(aqf_tb_pkg::RegFreeCount, s.free_count);
+      reg_read(MapcRegGcStatus, s.gc_status);
+      s.cycle = cycle;
+      reg_read(aqf_tb_pkg::RegHostUnitsLo, s.host_units);
+      reg_read(MapcRegGcUnits, s.gc_units);
+      reg_read(MapcRegMapUnits, s.map_units);
+      mapc_pace_reads(s.gc_block, s.one_block);
+      mapc_free_seen = s.free_count;
+      mapc_free_valid = 1;
+
+      // Reserve
+      if (s.free_count < lowest_free) lowest_free = s.free_count;
+      if (s.free_count == reserve) at_reserve++;
+      if (s.free_count < reserve) begin
+        below_reserve++;
+        if (below_reserve <= 10)
+          error($sformatf("FREE_COUNT %0d below RESERVE %0d at cycle %0d (GC_STATUS %0d, balance %0d)",
+                          s.free_count, reserve, s.cycle, s.gc_status, s.balance));
+      end
+
+      // Balance within -V and 64 G of the victim on either side of its read
+      low_bound = -longint'(s.valid_before > s.valid_after ? s.valid_before : s.valid_after);
+      high_bound = MapcPaceLead * mapc_pace_gain(s.valid_before, s.units_before);
+      if (MapcPaceLead * mapc_pace_gain(s.valid_after, s.units_after) > high_bound)
+        high_bound = MapcPaceLead * mapc_pace_gain(s.valid_after, s.units_after);
+      if (s.balance < lowest_balance) lowest_balance = s.balance;
+      if (s.balance > highest_balance) highest_balance = s.balance;
+      if (s.balance < low_bound || s.balance > high_bound) begin
+        outside++;
+        if (outside <= 10)
+          error($sformatf("GC_CREDIT %0d outside [%0d, %0d] at cycle %0d (V %0d/%0d, U %0d/%0d, FREE_COUNT %0d, GC_STATUS %0d)",
+                          s.balance, low_bound, high_bound, s.cycle, s.valid_before, s.valid_after,
+                          s.units_before, s.units_after, s.free_count, s.gc_status));
+      end
+
+      // Host placement stops, counted only while above the reserve
+      pending = (host.accepted - accepted_base) - longint'(s.host_units - host_base);
+      if (s.free_count <= reserve || pending <= 0 || (have_previous && s.host_units != previous.host_units))
+        last_placed = s.cycle;
+      if (s.cycle - last_placed > longest_stop) begin
+        longest_stop = s.cycle - last_placed;
+        longest_stop_at = s.cycle;
+      end
+      if (ref_obs.last_complete_cycle > last_complete) last_complete = ref_obs.last_complete_cycle;
+      if (host.outstanding() != 0 && cycle - last_complete > longest_gap)
+        longest_gap = cycle - last_complete;
+      if (host.outstanding() != 0 && cycle - last_complete > MapcPaceHang) begin
+        error($sformatf("no host command completed for %0d cycles, %0d outstanding, %0d of %0d writes sent, FREE_COUNT %0d, balance %0d",
+                        cycle - last_complete, host.outstanding(), sent, writes, s.free_count,
+                        s.balance));
+        hung = 1;
+        done = 1;
+        break;
+      end
+
+      // Between two paced samples of one victim the balance moves by the GC
+      // and map units times G less the host units times V. The slack allows
+      // one host and one GC unit a cycle from the first counter read to the
+      // balance read, plus the counters' delay.
+      if (mapc_pace_paced(s, gc_start)) paced++;
+      if (have_previous && mapc_pace_paced(previous, gc_start) && mapc_pace_paced(s, gc_start) &&
+          previous.valid_before == s.valid_before && previous.units_before == s.units_before &&
+          s.one_block && previous.gc_block == s.gc_block) begin
+        longint gain = mapc_pace_gain(s.valid_before, s.units_before);
+        longint units_gc = longint'(s.gc_units - previous.gc_units);
+        longint units_map = longint'(s.map_units - previous.map_units);
+        longint units_host = longint'(s.host_units - previous.host_units);
+        longint expected = (units_gc + units_map) * gain - units_host * longint'(s.valid_before);
+        longint seen = s.balance - previous.balance;
+        longint slack = 2 * 12 * (longint'(s.valid_before) + gain);
+        longint difference = seen > expected ? seen - expected : expected - seen;
+        predicted++;
+        paced_map_units += units_map;
+        paced_gc_units += units_gc;
+        paced_host_units += units_host;
+        if (difference > worst_error) worst_error = difference;
+        if (difference > slack) begin
+          mispredicted++;
+          if (mispredicted <= 10)
+            error($sformatf("GC_CREDIT moved by %0d between cycles %0d and %0d, %0d GC, %0d map and %0d host units at V %0d U %0d give %0d (slack %0d)",
+                            seen, previous.cycle, s.cycle, units_gc, units_map, units_host,
+                            s.valid_before, s.units_before, expected, slack));
+        end
+      end
+      if (progress > 0 && s.cycle / progress != previous.cycle / progress)
+        $display("progress: cycle %0d, writes sent %0d accepted %0d completed %0d, FREE_COUNT %0d, GC_STATUS %0d, V %0d U %0d, balance %0d, units host %0d GC %0d map %0d",
+                 s.cycle, sent, host.accepted, host.completed, s.free_count, s.gc_status,
+                 s.valid_after, s.units_after, s.balance, s.host_units, s.gc_units, s.map_units);
+      previous = s;
+      have_previous = 1;
+    end
+  join
+
+  reg_read(MapcRegMapUnits, value);
+  mapc_report();
+  $display("mapc_pace_steady: lowest FREE_COUNT %0d, %0d samples at RESERVE and %0d below, %0d map programs issued at a free count of %0d or less",
+           lowest_free, at_reserve, below_reserve, mapc_programs_at_floor, mapc_floor);
+  $display("mapc_pace_steady: longest host placement stop above the reserve %0d cycles (ending near cycle %0d, bound %0d), longest gap between completions %0d cycles",
+           longest_stop, longest_stop_at, stop_bound, longest_gap);
+  $display("mapc_pace_steady: balance from %0d to %0d, %0d samples outside [-V, 64 G]",
+           lowest_balance, highest_balance, outside);
+  $display("mapc_pace_steady: %0d paced samples, %0d intervals of one victim predicted, %0d off by more than the slack, largest difference %0d",
+           paced, predicted, mispredicted, worst_error);
+  $display("mapc_pace_steady: in those intervals %0d GC, %0d map and %0d host units, STREAM_UNITS[3] %0d at the end",
+           paced_gc_units, paced_map_units, paced_host_units, value);
+  $display("mapc_pace_steady: write amplification is not compared, because the greedy model has no map stream");
+  if (longest_stop > stop_bound)
+    error($sformatf("host placement stopped for %0d cycles above the reserve, bound %0d", longest_stop,
+                    stop_bound));
+  if (paced < MapcPaceMinPaced)
+    error($sformatf("case not reached: %0d samples under pacing, %0d wanted", paced, MapcPaceMinPaced));
+  if (paced_map_units == 0 || paced_gc_units == 0)
+    error("case not reached: no interval of one paced victim placed both map and GC units");
+
+  // A stopped block cannot be quiesced, so the end checks are left out
+  if (hung) return;
+  gc_finish(span);
+  mapc_check_directory("at the end");
+endtask

@@ -45,7 +45,8 @@ C_TESTS_ERR := \
 C_TESTS_MAP := \
   mapc_writeback_races:1:+max_cycles=4000000,+quiet \
   mapc_latency_hit:1:+max_cycles=1000000,+quiet \
-  mapc_dir_window:1:+max_cycles=2000000,+quiet
+  mapc_dir_window:1:+max_cycles=2000000,+quiet \
+  mapc_pace_steady:1:+max_cycles=12000000,+quiet,+tprog=600,+tbers=2000,+progress=500000
 
 # Tests that had not finished when the list was last run (see the known
 # issues), outside make test until they have
