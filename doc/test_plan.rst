@@ -1022,8 +1022,9 @@ monitor's location, or unmapped for a page never programmed.
        ``STREAM_UNITS[2]`` and ``[3]``. ``FREE_COUNT`` must never be below
        ``RESERVE``. The balance must lie within -V and 64 G of the victim
        read before or after it. Between two paced samples of one victim
-       it must move by G for each GC and map unit less V for each host
-       unit, within the slack of ``pacing_floor``. While ``FREE_COUNT``
+       (free count above ``RESERVE`` + 1) it must move by G for each GC
+       unit less V for each host unit, with nothing for map units, within
+       the slack of ``pacing_floor``. While ``FREE_COUNT``
        is above ``RESERVE`` and host units wait, ``HOST_UNITS`` must not
        stand still for longer than 64 relocations that each wait for a
        padded write-back, a translation-page read and a unit read, plus

@@ -618,9 +618,10 @@ function automatic void mapc_pace_reads(output int block, output bit one_block);
   block = mapc_pace_block;
 endfunction
 
-function automatic bit mapc_pace_paced(mapc_pace_sample_t s, int unsigned gc_start);
-  return s.gc_status[0] && s.free_count < gc_start && s.valid_before == s.valid_after &&
-         s.units_before == s.units_after;
+function automatic bit mapc_pace_paced(mapc_pace_sample_t s, int unsigned gc_start,
+                                       int unsigned reserve);
+  return s.gc_status[0] && s.free_count < gc_start && s.free_count > reserve + 1 &&
+         s.valid_before == s.valid_after && s.units_before == s.units_after;
 endfunction
 
 // Uniform random single-unit writes over the logical space at the reset
@@ -630,8 +631,8 @@ endfunction
 // victim taken in between widens the bounds to those of both victims.
 //
 // Host placement may stop only while the balance is negative. The balance
-// is at least -V, and G is above U / 64, so at most 64 GC or map units
-// bring it back to zero, and GC may already have them started. We allow
+// is at least -V, and G is above U / 64, so at most 64 GC units bring it
+// back to zero, and GC may already have them started. We allow
 // each of the 64 relocations to run alone, with a segment miss whose
 // eviction waits for a padded write-back program, the translation-page
 // read and the unit read, plus one erase and one program on its die.
@@ -777,18 +778,24 @@ task automatic test_mapc_pace_steady();
       end
 
       // Between two paced samples of one victim the balance moves by the GC
-      // and map units times G less the host units times V. The slack allows
-      // one host and one GC unit a cycle from the first counter read to the
-      // balance read, plus the counters' delay.
-      if (mapc_pace_paced(s, gc_start)) paced++;
-      if (have_previous && mapc_pace_paced(previous, gc_start) && mapc_pace_paced(s, gc_start) &&
-          previous.valid_before == s.valid_before && previous.units_before == s.units_before &&
-          s.one_block && previous.gc_block == s.gc_block) begin
+      // units times G less the host units times V, and map units add
+      // nothing. The slack allows one host and one GC unit a cycle from the
+      // first counter read to the balance read, plus the counters' delay. An
+      // interval whose GC units could have taken the balance to 64 G is left
+      // out, because the balance saturates there.
+      if (mapc_pace_paced(s, gc_start, reserve)) paced++;
+      if (have_previous && mapc_pace_paced(previous, gc_start, reserve) &&
+          mapc_pace_paced(s, gc_start, reserve) && previous.valid_before == s.valid_before &&
+          previous.units_before == s.units_before && s.one_block &&
+          previous.gc_block == s.gc_block &&
+          previous.balance + longint'(s.gc_units - previous.gc_units) *
+          mapc_pace_gain(s.valid_before, s.units_before) <
+          MapcPaceLead * mapc_pace_gain(s.valid_before, s.units_before)) begin
         longint gain = mapc_pace_gain(s.valid_before, s.units_before);
         longint units_gc = longint'(s.gc_units - previous.gc_units);
         longint units_map = longint'(s.map_units - previous.map_units);
         longint units_host = longint'(s.host_units - previous.host_units);
-        longint expected = (units_gc + units_map) * gain - units_host * longint'(s.valid_before);
+        longint expected = units_gc * gain - units_host * longint'(s.valid_before);
         longint seen = s.balance - previous.balance;
         longint slack = 2 * 12 * (longint'(s.valid_before) + gain);
         longint difference = seen > expected ? seen - expected : expected - seen;
