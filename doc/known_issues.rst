@@ -240,19 +240,16 @@ Failing tests and missed targets
        through its stimulus.
    * - ``c.mapc_pace_steady.1``
      - Under uniform single-unit writes over the whole logical space at the
-       reset watermarks, the map stream places more than ten translation-page
-       units for every host unit. Each adds G to the balance, so the
-       balance climbs far past 64 G (up to 222,934 against 24,256 for a
-       victim of V = 101) and stays there, and GC starts no relocation
-       until ``FREE_COUNT`` reaches ``RESERVE``. Between cycles 300,000
-       and 2,100,000 the free count sat at 2 to 4, with 13,034 of 21,810
-       samples below ``RESERVE``, and data victims were taken at V of 48
-       to 112 of 480. The host units placed in the pacing intervals were
-       446 against 2,765 GC and 5,920 map units, and each move of the
-       balance matched G times the GC and map units less V times the host
-       units, except five drops of 90,000 to 181,000 with no unit placed,
-       where the balance was lowered while ``GC_VICTIM_VALID`` kept its
-       value. The last host command completed near cycle 2,126,000, and
+       reset watermarks, the map stream places more than ten
+       translation-page units for every host unit, and each of them adds
+       G to the balance, which the specification rules out. For example,
+       between cycles 284,247 and 302,069 the balance rose by 14,984 for
+       11 GC, 32 map and 13 host units at V = 101, where the GC and host
+       units give 2,856 and the map units the other 12,128. The balance
+       does not saturate at 64 G either and reaches 222,934 against 24,256,
+       so GC starts no paced relocation, and the free count sits at 2 to 4
+       from cycle 430,000 on, below ``RESERVE`` in 13,035 of about 20,600
+       samples. The last host command completed near cycle 2,126,000, and
        the block then stopped as the long /C tests do, so the invariants
        were not checked. The longest stop of host placement while
        ``FREE_COUNT`` was above ``RESERVE`` was 17,955 cycles, within the

@@ -1021,16 +1021,19 @@ monitor's location, or unmapped for a page never programmed.
        then ``FREE_COUNT``, ``GC_STATUS``, ``HOST_UNITS`` and
        ``STREAM_UNITS[2]`` and ``[3]``. ``FREE_COUNT`` must never be below
        ``RESERVE``. The balance must lie within -V and 64 G of the victim
-       read before or after it. Between two paced samples of one victim
-       (free count above ``RESERVE`` + 1) it must move by G for each GC
-       unit less V for each host unit, with nothing for map units, within
-       the slack of ``pacing_floor``. While ``FREE_COUNT``
+       read before or after it. Over a run of samples of one victim with
+       GC collecting below ``GC_START``, each predicted from the first of
+       the run, it must move by G for each GC unit less V for each host
+       unit, with nothing for map units, within the slack of
+       ``pacing_floor``. A run ends where its GC units could have reached
+       64 G. While ``FREE_COUNT``
        is above ``RESERVE`` and host units wait, ``HOST_UNITS`` must not
        stand still for longer than 64 relocations that each wait for a
        padded write-back, a translation-page read and a unit read, plus
        one erase and one program (162,600 cycles at the listed timing).
        Every command completes, and the invariants and the directory
-       hold after the quiesce. A run in which no command completes for
+       hold after the quiesce. A sample is paced when the free count is
+       also above ``RESERVE`` + 1. A run in which no command completes for
        1,000,000 cycles stops there, without the end checks. Fewer than
        200 paced samples, or no
        paced interval with both map and GC units, fails the test

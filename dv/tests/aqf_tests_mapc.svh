@@ -618,10 +618,11 @@ function automatic void mapc_pace_reads(output int block, output bit one_block);
   block = mapc_pace_block;
 endfunction
 
-function automatic bit mapc_pace_paced(mapc_pace_sample_t s, int unsigned gc_start,
-                                       int unsigned reserve);
-  return s.gc_status[0] && s.free_count < gc_start && s.free_count > reserve + 1 &&
-         s.valid_before == s.valid_after && s.units_before == s.units_after;
+// Pacing in force with one victim on both sides of the balance read. At or below
+// RESERVE + 1 GC relocates unpaced, but its units still add G.
+function automatic bit mapc_pace_in_force(mapc_pace_sample_t s, int unsigned gc_start);
+  return s.gc_status[0] && s.free_count < gc_start && s.valid_before == s.valid_after &&
+         s.units_before == s.units_after;
 endfunction
 
 // Uniform random single-unit writes over the logical space at the reset
@@ -668,6 +669,7 @@ task automatic test_mapc_pace_steady();
   longint paced_gc_units = 0;
   longint paced_host_units = 0;
   mapc_pace_sample_t previous;
+  mapc_pace_sample_t run_start;
   bit have_previous = 0;
   int unsigned value;
   longint progress = 0;
@@ -713,6 +715,10 @@ task automatic test_mapc_pace_steady();
       wait_cycles(MapcPacePeriod);
       reg_read(MapcRegVictimValid, s.valid_before);
       reg_read(MapcRegVictimUnits, s.units_before);
+      reg_read(aqf_tb_pkg::RegHostUnitsLo, s.host_units);
+      reg_read(MapcRegGcUnits, s.gc_units);
+      reg_read(MapcRegMapUnits, s.map_units);
+      s.cycle = cycle;
       begin
         logic [31:0] low;
         logic [31:0] high;
@@ -724,10 +730,6 @@ task automatic test_mapc_pace_steady();
       reg_read(MapcRegVictimUnits, s.units_after);
       reg_read(aqf_tb_pkg::RegFreeCount, s.free_count);
       reg_read(MapcRegGcStatus, s.gc_status);
-      s.cycle = cycle;
-      reg_read(aqf_tb_pkg::RegHostUnitsLo, s.host_units);
-      reg_read(MapcRegGcUnits, s.gc_units);
-      reg_read(MapcRegMapUnits, s.map_units);
       mapc_pace_reads(s.gc_block, s.one_block);
       mapc_free_seen = s.free_count;
       mapc_free_valid = 1;
@@ -777,40 +779,45 @@ task automatic test_mapc_pace_steady();
         break;
       end
 
-      // Between two paced samples of one victim the balance moves by the GC
-      // units times G less the host units times V, and map units add
-      // nothing. The slack allows one host and one GC unit a cycle from the
-      // first counter read to the balance read, plus the counters' delay. An
-      // interval whose GC units could have taken the balance to 64 G is left
-      // out, because the balance saturates there.
-      if (mapc_pace_paced(s, gc_start, reserve)) paced++;
-      if (have_previous && mapc_pace_paced(previous, gc_start, reserve) &&
-          mapc_pace_paced(s, gc_start, reserve) && previous.valid_before == s.valid_before &&
+      // Over a run of samples of one victim the balance moves by the
+      // GC units times G less the host units times V, and map units add
+      // nothing. Each sample is predicted from the first of its run, so the
+      // map units of the whole run add up against a slack that allows one
+      // host and one GC unit a cycle from the counter reads to the balance
+      // read, plus the counters' delay, at each end. A sample whose GC units
+      // since the last one could have taken the balance to 64 G starts a new
+      // run, because the balance saturates there.
+      if (mapc_pace_in_force(s, gc_start) && s.free_count > reserve + 1) paced++;
+      if (have_previous && mapc_pace_in_force(previous, gc_start) &&
+          mapc_pace_in_force(s, gc_start) && previous.valid_before == s.valid_before &&
           previous.units_before == s.units_before && s.one_block &&
           previous.gc_block == s.gc_block &&
           previous.balance + longint'(s.gc_units - previous.gc_units) *
           mapc_pace_gain(s.valid_before, s.units_before) <
           MapcPaceLead * mapc_pace_gain(s.valid_before, s.units_before)) begin
         longint gain = mapc_pace_gain(s.valid_before, s.units_before);
-        longint units_gc = longint'(s.gc_units - previous.gc_units);
-        longint units_map = longint'(s.map_units - previous.map_units);
-        longint units_host = longint'(s.host_units - previous.host_units);
+        longint units_gc = longint'(s.gc_units - run_start.gc_units);
+        longint units_map = longint'(s.map_units - run_start.map_units);
+        longint units_host = longint'(s.host_units - run_start.host_units);
         longint expected = units_gc * gain - units_host * longint'(s.valid_before);
-        longint seen = s.balance - previous.balance;
+        longint seen = s.balance - run_start.balance;
         longint slack = 2 * 12 * (longint'(s.valid_before) + gain);
         longint difference = seen > expected ? seen - expected : expected - seen;
         predicted++;
-        paced_map_units += units_map;
-        paced_gc_units += units_gc;
-        paced_host_units += units_host;
+        paced_map_units += longint'(s.map_units - previous.map_units);
+        paced_gc_units += longint'(s.gc_units - previous.gc_units);
+        paced_host_units += longint'(s.host_units - previous.host_units);
         if (difference > worst_error) worst_error = difference;
         if (difference > slack) begin
           mispredicted++;
           if (mispredicted <= 10)
             error($sformatf("GC_CREDIT moved by %0d between cycles %0d and %0d, %0d GC, %0d map and %0d host units at V %0d U %0d give %0d (slack %0d)",
-                            seen, previous.cycle, s.cycle, units_gc, units_map, units_host,
+                            seen, run_start.cycle, s.cycle, units_gc, units_map, units_host,
                             s.valid_before, s.units_before, expected, slack));
+          run_start = s;
         end
+      end else begin
+        run_start = s;
       end
       if (progress > 0 && s.cycle / progress != previous.cycle / progress)
         $display("progress: cycle %0d, writes sent %0d accepted %0d completed %0d, FREE_COUNT %0d, GC_STATUS %0d, V %0d U %0d, balance %0d, units host %0d GC %0d map %0d",
