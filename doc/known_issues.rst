@@ -276,6 +276,12 @@ Failing tests and missed targets
        ``c.err_mixed.2`` passed in one run (776,914 cycles, 57 seconds). An earlier build,
        before the fix that lets the map stream place while the map update
        queues are full, stalled its map write-backs in each of them.
+   * - /C long tests with a longer watchdog
+     - Run by hand on this revision with a watchdog of 24,000,000 cycles,
+       ``c.gc_episodes.1`` passed in 21,240,299 cycles, with all four
+       episodes, so its run is long rather than stopped.
+       ``c.gc_reserve_floor.1`` and ``c.mapc_reserve_floor.1`` still
+       stopped at that watchdog with no other error.
    * - Synthesis timing and storage budgets
      - The whole /D design, timed from unit netlists of the revision
        before the erase hold and the allocator's fail fixes, has a worst
