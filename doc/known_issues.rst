@@ -213,6 +213,22 @@ Failing tests and missed targets
        the merged changes (one such read in six rounds each), so it reaches
        the case by a margin of about one read, through timing rather than
        through its stimulus.
+   * - ``c.mapc_pace_steady.1``
+     - Under uniform single-unit writes over the whole logical space at the
+       reset watermarks, the map stream places more than ten
+       translation-page units for every host unit, and each of them adds
+       G to the balance, which the specification rules out. For example,
+       between cycles 284,247 and 302,069 the balance rose by 14,984 for
+       11 GC, 32 map and 13 host units at V = 101, where the GC and host
+       units give 2,856 and the map units the other 12,128. The balance
+       does not saturate at 64 G either and reaches 222,934 against 24,256,
+       so GC starts no paced relocation, and the free count sits at 2 to 4
+       from cycle 430,000 on, below ``RESERVE`` in 13,035 of about 20,600
+       samples. The last host command completed near cycle 2,126,000, and
+       the block then stopped as the long /C tests do, so the invariants
+       were not checked. The longest stop of host placement while
+       ``FREE_COUNT`` was above ``RESERVE`` was 17,955 cycles, within the
+       test's bound of 162,600.
    * - /C tests outside ``make test``
      - ``c.gc_episodes.1``, ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``,
        ``c.read_wait.1``, ``c.err_mixed.2`` and ``c.mapc_reserve_floor.1``
@@ -239,6 +255,12 @@ Failing tests and missed targets
        ``c.err_mixed.2`` passed in one run (776,914 cycles, 57 seconds). An earlier build,
        before the fix that lets the map stream place while the map update
        queues are full, stalled its map write-backs in each of them.
+   * - /C long tests with a longer watchdog
+     - Run by hand on this revision with a watchdog of 24,000,000 cycles,
+       ``c.gc_episodes.1`` passed in 21,240,299 cycles, with all four
+       episodes, so its run is long rather than stopped.
+       ``c.gc_reserve_floor.1`` and ``c.mapc_reserve_floor.1`` still
+       stopped at that watchdog with no other error.
    * - Synthesis timing and storage budgets
      - The whole /D design, timed from unit netlists of the revision
        before the erase hold and the allocator's fail fixes, has a worst
