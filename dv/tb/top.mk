@@ -77,6 +77,8 @@ tb_run    = trap wait EXIT; \
 -include dv/tests/tests_settle.mk
 # Scrub range, error records, format, logical space and pacing
 -include dv/tests/tests_rules.mk
+# GC pacing against a quiesce, the reserve and the balance bounds
+-include dv/tests/tests_pace.mk
 
 $(TB_SMALL_BUILD)/Vtb_top: $(TB_DEPS)
 	$(VSIM) $(SMALL_GEOMETRY) $(TB_FLAGS) -Mdir $(TB_SMALL_BUILD) -f $(RTL_D_F) $(MACRO_SIM) \
@@ -122,10 +124,10 @@ TB_FIRST_BUILDS := $(TB_SMALL_BUILD)/Vtb_top $(TB_PERF_BUILD)/Vtb_top
 TB_FIRST_BUILDS += $(TB_C_BUILD)/Vtb_top
 TB_LIST_TARGETS := test-top-small test-top-perf test-top-edge test-top-err test-top-gc \
                    test-top-recovery test-top-c test-top-axi test-top-fail test-top-settle \
-                   test-top-rules
+                   test-top-rules test-top-pace
 TB_SMALL_RUNS   := $(TOP_TESTS_SMALL) $(EDGE_TESTS_SMALL) $(ERR_TESTS_SMALL) $(GC_TESTS_SMALL) \
                    $(REC_TESTS_SMALL) $(AXI_TESTS_SMALL) $(FAIL_TESTS_SMALL) $(SETTLE_TESTS_SMALL) \
-                   $(RULES_TESTS_SMALL)
+                   $(RULES_TESTS_SMALL) $(PACE_TESTS_SMALL)
 TB_PERF_RUNS    := $(TOP_TESTS_PERF) $(GC_TESTS_PERF)
 
 # Longest runs of the last CI test stage, longest first

@@ -40,6 +40,7 @@ task automatic run_test(string name);
 `endif
       if (!found) run_settle_test(name, found);
       if (!found) run_rules_test(name, found);
+      if (!found) run_pace_test(name, found);
       if (!found) error($sformatf("unknown test '%s'", name));
     end
   endcase

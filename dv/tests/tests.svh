@@ -34,3 +34,5 @@
 `include "dispatch_settle.svh"
 `include "aqf_tests_rules.svh"
 `include "dispatch_rules.svh"
+`include "aqf_tests_pace.svh"
+`include "dispatch_pace.svh"
