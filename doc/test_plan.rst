@@ -1156,6 +1156,60 @@ describes, except where the table says otherwise.
        Only the format build, whose directory has 7,168 pages against 256
        superblocks, shows the fault.
 
+GC pacing tests
+---------------
+
+These tests take the cases of the design review of the GC pacing that the
+interface specification now settles ("APB4 registers and interrupt", the
+watermark and pacing paragraphs and "Quiesce"). They are listed in
+``dv/tests/tests_pace.mk`` (``make test-top-pace``) and run in ``make
+test``. Each fills LPNs 0 to 5,999 (9,000 for the balance test) until GC
+collects below ``GC_START`` and then keeps single-unit writes queued, except
+where the table says otherwise, and each ends with the invariant checks.
+Their bounds are worked out in the test source from the NAND times and the
+pacing rules, and the known issues give how each behaves on the current
+design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Build
+     - Checks
+   * - ``pace_quiesce_held``
+     - small
+     - 32 writes kept queued at tPROG = 1,500, and 15 rounds in which the
+       sender stops, a flush is sent and ``CMD.QUIESCE`` is written at once:
+       after a random delay, once the victim's valid count (read through
+       ``TBL_*``) is 12 or fewer, or just after the victim registers change.
+       ``STATUS.QUIESCED`` must read 1 within 125,000 cycles with no command
+       outstanding and ``CMD.QUIESCE`` clear, no flash read or program may be
+       issued in the quiesced state (2,000 to 10,000 cycles), and after the
+       next write a command must complete within 125,000 cycles with
+       ``STATUS.QUIESCED`` at 0. At least one quiesce must be written with
+       the balance negative and writes waiting, and one near a victim's
+       end. Seeds 1 and 2.
+   * - ``pace_reserve_band``
+     - small
+     - LPNs 0 to 10,239 written once in cold 8-unit writes, then 16
+       single-unit writes kept queued on every eighth LPN, at the default
+       NAND times and ``PAD_TIMEOUT``, until 120 superblocks have been
+       erased. ``FREE_COUNT``, sampled every 200 cycles, must never be below
+       ``RESERVE``, and a write whose wait saw no sample at or below
+       ``RESERVE`` must complete within 100,000 cycles of its acceptance.
+       At least one program must have been padded.
+   * - ``pace_credit_bounds``
+     - small
+     - Four phases of 600 samples with writes over 6,000 and 9,000 LPNs, a
+       hot set of 600 LPNs taking 90% of them, and 3,000 LPNs, with pauses
+       of 300 to 3,000 cycles before 3% of the samples. A sample reads
+       ``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, ``GC_CREDIT`` (LO, then
+       HI) and the victim registers again, and only samples whose victim
+       registers read the same twice are checked. The balance must lie
+       between -V and 64 G of that victim. At least three victims must be
+       seen, and the balance must have been negative and within G of 64 G.
+
 Cover points
 ------------
 

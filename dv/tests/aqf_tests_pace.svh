@@ -298,7 +298,7 @@ localparam int PaceBandStride = 8;
 localparam int PaceBandDepth = 16;
 localparam int PaceBandPeriod = 200;
 localparam int PaceBandWindow = 1000;
-localparam int PaceBandVictims = 150;
+localparam int PaceBandVictims = 120;
 localparam longint PaceBandCycles = 5_000_000;
 localparam longint PaceBandWaitBound = 100_000;
 
