@@ -92,6 +92,23 @@ Failing tests and missed targets
        cycle 1,887,603). Seeds 4 and 5 pass (223 and 227 cycles). Seed 1
        missed the bound in the same way on
        two earlier branches of the design.
+   * - ``small.pace_credit_bounds.1``
+     - The balance passes 64 G of the victim in hand. In seed 1, 490 of
+       2,399 checked samples lie above it, the first at cycle 168,979 with
+       ``GC_CREDIT`` 25,947 against 64 G = 25,280 (V = 85, U = 480), and the
+       highest read is 50,400. The specification now saturates the balance
+       at 64 G, and the current design does not yet follow that text. The
+       balance was never read below -V.
+   * - ``small.pace_reserve_band.1``
+     - Under cold data with a rewritten hot set the free count drifts down
+       with every padded GC program and is not won back while writes go on.
+       In seed 1 ``FREE_COUNT`` reads ``RESERVE`` (4) in 9,524 of 20,714
+       samples and 3 in 207, first at cycle 3,382,145, over 120 erased
+       superblocks and 2,438 pad units. The specification now has GC
+       relocate without pacing while ``FREE_COUNT`` is at or below
+       ``RESERVE`` + 1, and the current design does not yet follow that
+       text. No write waited past the bound of 100,000 cycles with
+       ``FREE_COUNT`` above ``RESERVE`` (longest 44,823).
    * - ``small.wa_small.1``
      - The block's write amplification on the small build is about 5% below
        the greedy model's, outside the target of 2%. Over the last 9,000 of

@@ -146,6 +146,7 @@ task automatic test_pace_quiesce_held();
   int negative_rounds = 0;
   int end_rounds = 0;
   int latch_rounds = 0;
+  int held_rounds = 0;
 
   pace_start("pace_quiesce_held", RulesPaceSpan, PaceQuiesceDepth);
 
@@ -165,6 +166,7 @@ task automatic test_pace_quiesce_held();
     int waiting;
     int reads;
     int programs;
+    int held_polls;
     string moment = "after a random delay";
 
     pace_streaming = 1'b1;
@@ -219,10 +221,14 @@ task automatic test_pace_quiesce_held();
     start = cycle;
     $display("pace_quiesce_held: round %0d, quiesce written at cycle %0d %s, GC_CREDIT %0d, %0d commands outstanding",
              round, start, moment, balance, waiting);
+    held_polls = 0;
     do begin
       wait_cycles(20);
+      rules_read_credit(balance);
+      if (balance < 0 && host.outstanding() > 1) held_polls++;
       apb_read_value(aqf_tb_pkg::RegStatus, value);
     end while (!value[aqf_tb_pkg::StatusQuiesced] && cycle - start < PaceQuiesceBound);
+    if (held_polls != 0) held_rounds++;
     if (!value[aqf_tb_pkg::StatusQuiesced]) begin
       pace_quiesce_show("stuck");
       error($sformatf("round %0d: quiesce not reached within %0d cycles, %0d commands outstanding",
@@ -273,6 +279,8 @@ task automatic test_pace_quiesce_held();
   $display("pace_quiesce_held: first completion after the quiesce %s", stats_text(resume_cycles));
   $display("pace_quiesce_held: %0d rounds with a negative balance and writes waiting, %0d near a victim's end, %0d just after a latch",
            negative_rounds, end_rounds, latch_rounds);
+  $display("pace_quiesce_held: %0d quiesces saw a negative balance with writes waiting while they ran",
+           held_rounds);
   if (negative_rounds == 0)
     error("case not reached: no quiesce with a negative balance and writes waiting");
   if (end_rounds == 0) error("case not reached: no quiesce near a victim's end");
