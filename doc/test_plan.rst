@@ -1179,17 +1179,19 @@ design.
      - Checks
    * - ``pace_quiesce_held``
      - small
-     - 32 writes kept queued at tPROG = 1,500, and 15 rounds in which the
+     - 32 writes kept queued at tPROG = 1,500, and 16 rounds in which the
        sender stops, a flush is sent and ``CMD.QUIESCE`` is written at once:
        after a random delay, once the victim's valid count (read through
-       ``TBL_*``) is 12 or fewer, or just after the victim registers change.
+       ``TBL_*``) is 12 or fewer, once it is 0, or just after the victim
+       registers change.
        ``STATUS.QUIESCED`` must read 1 within 125,000 cycles with no command
        outstanding and ``CMD.QUIESCE`` clear, no flash read or program may be
        issued in the quiesced state (2,000 to 10,000 cycles), and after the
        next write a command must complete within 125,000 cycles with
        ``STATUS.QUIESCED`` at 0. At least one quiesce must be written with
        the balance negative and writes waiting, and one near a victim's
-       end. Seeds 1 and 2.
+       end. The test also counts the quiesces during which ``GC_CREDIT``
+       read negative with writes still waiting. Seeds 1 and 2.
    * - ``pace_reserve_band``
      - small
      - LPNs 0 to 10,239 written once in cold 8-unit writes, then 16
