@@ -1191,7 +1191,9 @@ design.
        ``STATUS.QUIESCED`` at 0. At least one quiesce must be written with
        the balance negative and writes waiting, and one near a victim's
        end. The test also counts the quiesces during which ``GC_CREDIT``
-       read negative with writes still waiting. Seeds 1 and 2.
+       read negative with writes still waiting, and the victims whose valid
+       count reached 0 during a quiesce with writes waiting, with the
+       balance read then. Seeds 1 and 2.
    * - ``pace_reserve_band``
      - small
      - LPNs 0 to 10,239 written once in cold 8-unit writes, then 16

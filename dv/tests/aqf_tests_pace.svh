@@ -147,6 +147,8 @@ task automatic test_pace_quiesce_held();
   int end_rounds = 0;
   int latch_rounds = 0;
   int held_rounds = 0;
+  int ended_waiting = 0;
+  int ended_negative = 0;
 
   pace_start("pace_quiesce_held", RulesPaceSpan, PaceQuiesceDepth);
 
@@ -222,10 +224,25 @@ task automatic test_pace_quiesce_held();
     $display("pace_quiesce_held: round %0d, quiesce written at cycle %0d %s, GC_CREDIT %0d, %0d commands outstanding",
              round, start, moment, balance, waiting);
     held_polls = 0;
+    pace_find_victim(victim);
     do begin
       wait_cycles(20);
       rules_read_credit(balance);
       if (balance < 0 && host.outstanding() > 1) held_polls++;
+
+      // The victim in hand has no live unit left with writes still waiting
+      if (victim >= 0) begin
+        pace_table_read(victim, 0, valid);
+        if (valid == 0) begin
+          if (host.outstanding() > 1) begin
+            ended_waiting++;
+            if (balance < 0) ended_negative++;
+          end
+          $display("pace_quiesce_held: round %0d, victim %0d has no valid unit at cycle %0d, GC_CREDIT %0d, %0d commands outstanding",
+                   round, victim, cycle, balance, host.outstanding());
+          victim = -1;
+        end
+      end
       apb_read_value(aqf_tb_pkg::RegStatus, value);
     end while (!value[aqf_tb_pkg::StatusQuiesced] && cycle - start < PaceQuiesceBound);
     if (held_polls != 0) held_rounds++;
@@ -281,6 +298,8 @@ task automatic test_pace_quiesce_held();
            negative_rounds, end_rounds, latch_rounds);
   $display("pace_quiesce_held: %0d quiesces saw a negative balance with writes waiting while they ran",
            held_rounds);
+  $display("pace_quiesce_held: %0d victims ended during a quiesce with writes waiting, %0d of them with a negative balance",
+           ended_waiting, ended_negative);
   if (negative_rounds == 0)
     error("case not reached: no quiesce with a negative balance and writes waiting");
   if (end_rounds == 0) error("case not reached: no quiesce near a victim's end");
