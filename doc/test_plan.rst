@@ -1163,9 +1163,10 @@ These tests take the cases of the design review of the GC pacing that the
 interface specification now settles ("APB4 registers and interrupt", the
 watermark and pacing paragraphs and "Quiesce"). They are listed in
 ``dv/tests/tests_pace.mk`` (``make test-top-pace``) and run in ``make
-test``. Each fills LPNs 0 to 5,999 (9,000 for the balance test) until GC
-collects below ``GC_START`` and then keeps single-unit writes queued, except
-where the table says otherwise, and each ends with the invariant checks.
+test``. Each writes single units at random over its span (LPNs 0 to
+9,999 for the quiesce test and 0 to 5,999 for the balance test) until GC
+collects below ``GC_START`` and then keeps such writes queued, except where
+the table says otherwise, and each ends with the invariant checks.
 Their bounds are worked out in the test source from the NAND times and the
 pacing rules, and the known issues give how each behaves on the current
 design.
@@ -1193,7 +1194,9 @@ design.
        end. The test also counts the quiesces during which ``GC_CREDIT``
        read negative with writes still waiting, and the victims whose valid
        count reached 0 during a quiesce with writes waiting, with the
-       balance read then. Seeds 1 and 2.
+       balance read then. At least one such victim must have ended with the
+       balance negative, which is the case of a paced host with no victim
+       left to raise the balance. Seeds 1 and 2.
    * - ``pace_reserve_band``
      - small
      - LPNs 0 to 10,239 written once in cold 8-unit writes, then 16

@@ -108,6 +108,8 @@ endtask
 // latched. Firmware stops
 // sending, sends a flush and writes CMD.QUIESCE while the writes still
 // wait, so the balance can be negative with no victim left to raise it.
+// The span of 10,000 LPNs gives victims of some 400 live units, whose small
+// gain the waiting writes spend soon after the victim's last unit.
 //
 // The bound on the quiesce takes every unit still to move as placed one
 // after another on one die: a whole victim's 480 units read in 120 page
@@ -117,6 +119,7 @@ endtask
 // for the map write-back and the scheduler. A write sent after the quiesce
 // meets a cleared balance, so it waits only for its own program and the
 // pad timeout, well within the same bound.
+localparam int PaceQuiesceSpan = 10000;
 localparam int PaceQuiesceRounds = 16;
 localparam int PaceQuiesceDepth = 32;
 localparam longint PaceQuiesceBound = 125_000;
@@ -150,7 +153,7 @@ task automatic test_pace_quiesce_held();
   int ended_waiting = 0;
   int ended_negative = 0;
 
-  pace_start("pace_quiesce_held", RulesPaceSpan, PaceQuiesceDepth);
+  pace_start("pace_quiesce_held", PaceQuiesceSpan, PaceQuiesceDepth);
 
   for (int round = 0; round < PaceQuiesceRounds; round++) begin
     int mode = round % 4;
@@ -303,7 +306,9 @@ task automatic test_pace_quiesce_held();
   if (negative_rounds == 0)
     error("case not reached: no quiesce with a negative balance and writes waiting");
   if (end_rounds == 0) error("case not reached: no quiesce near a victim's end");
-  pace_end("pace_quiesce_held", RulesPaceSpan);
+  if (ended_negative == 0)
+    error("case not reached: no victim ended during a quiesce with a negative balance and writes waiting");
+  pace_end("pace_quiesce_held", PaceQuiesceSpan);
 endtask
 
 // Reserve band under a workload that loses space
