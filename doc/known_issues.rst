@@ -368,6 +368,20 @@ Known weaknesses
 
    * - Item
      - Reason
+   * - Quiesce under pacing
+     - ``pace_quiesce_held`` passes on the current design at seeds 1 and 2,
+       so it has not been seen to fail on any design. Each seed ends three
+       victims during a quiesce with the balance negative and writes
+       waiting, and every quiesce is reached within 38,000 cycles against
+       the bound of 125,000. The other case in which GC holds no victim and
+       can take none, with no superblock closed, has no test.
+   * - Reserve band criterion
+     - ``pace_reserve_band`` fails whenever ``FREE_COUNT`` reads below
+       ``RESERVE``. The GC stream may take a reserved superblock, so a design
+       that wins its losses back can still read one below ``RESERVE`` for a
+       short time when the GC stream opens a superblock at the reserve. The
+       run prints how many samples read each count, which tells the two
+       apart.
    * - Reset during a suspend window
      - No test resets the block while a die holds a suspended operation
        and then sends programs to that die (finding 25 of the design
