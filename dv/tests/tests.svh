@@ -37,3 +37,5 @@
 `include "aqf_tests_pace.svh"
 `endif
 `include "dispatch_rules.svh"
+`include "aqf_tests_pace_limits.svh"
+`include "dispatch_pace.svh"
