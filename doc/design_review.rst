@@ -767,3 +767,196 @@ after the design was complete. Where a case is still open the row says why.
        runs, with the scrub held until that fail's re-issue ends) and
        ``c.mapc_quiesce_fail.1`` (the case at cycle 23,941, after two
        earlier fails of superblock 1).
+
+Review of the GC pacing
+-----------------------
+
+The change that paces GC's own relocations by the credit balance below the
+start watermark, and holds them at or above it, was worked through from the
+requirements, the pacing paragraphs of the interface specification (section
+"APB4 registers and interrupt") and the GC engine note, without the RTL. The
+cases follow the text as written. Unless a row says otherwise, figures are
+for the small test build (U = 480, four dies, 24 units per program) with the
+reset watermarks (8, 12 and 4) and the testbench's NAND times (tR 200 and
+tPROG 1,500 cycles), so host writes reach at most 96 units per 1,500 cycles.
+No test or run backs these rows yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GP1
+     - Below ``GC_START`` the two rules are space-neutral. GC moves the V live
+       units of a victim and earns V x G, the host spends that on U - V units,
+       the victim frees U and GC fills V, so the free count does not move, and
+       the lead keeps GC within 64 units of that. The only surplus comes from
+       host writes that kill the victim's live units after its V was latched.
+       Where the host rewrites a hot set and the victims' live units are cold
+       data written earlier into the same superblocks, there is none, and a
+       loss is never won back while host writes go on. For example, with the
+       free count at 7, victim A (V = 360) is collected and the count reads 8,
+       so GC starts no relocation and the GC stream's open program stays at,
+       say, 10 of its 24 units. The host now fills the rest of its open
+       superblock, and whenever more than 262 units of it remain this takes
+       over 4,096 cycles, so the pad timer pads the GC program with 14 pads.
+       Scrub units (each adds G and frees nothing), a balance raised to -V at a
+       latch, victims above 63U/64 valid (the floor gives the host G - (U - V)
+       units more than they free), superblocks retired whole at an erase fail,
+       wear-leveling victims (GP2) and map units (GP3) add to the loss. After
+       some hundreds of victims the free count is at the reserve, and from then
+       on the host streams stop each time one needs a superblock. The claim
+       that the free count "stays just below ``GC_START``" holds only without
+       losses. Before the change GC relocated at its own rate below the
+       watermark and won such losses back. The pads also count in
+       ``NAND_UNITS`` and not in the reference model.
+     - major (host writes stop while the reserve holds)
+     - Below ``GC_START`` - 1 let GC start relocations without the lead, with
+       every gain saturating at 64 G, so that only the superblock just below
+       the watermark is paced exactly and GC wins losses back below it. The
+       reference model takes the same rule (GC units whenever the free count is
+       below ``GC_START`` - 1).
+     - To be written. A small-build run with steady writes that counts the free
+       count after each victim and each pad of a GC program.
+   * - GP2
+     - A wear-leveling victim is taken at a free count of 8 while the host
+       writes. Pacing is then out of force, so the balance is cleared and the
+       host is not held, even once the count falls below ``GC_START``. Host
+       programs go ahead of GC programs at every die, so under writes at the
+       NAND rate the host gets most of the program time. It fills three
+       superblocks (1,440 units), and the GC stream takes one, before the
+       victim's 480 units (all valid, as a cold superblock is) have moved, and
+       the free count is 4. The host streams then stop at the reserve until the
+       wear-leveling victim, which frees no net space, and a greedy victim have
+       been collected. A model that follows the text places only host units
+       during a wear-leveling victim (a balance of 0 is not negative), so it
+       never collects the victim.
+     - major (host writes stop while the reserve holds), and a hang of the
+       reference model
+     - Keep pacing in force for a wear-leveling victim while the free count is
+       below ``GC_START``, with its own V and U. The floor of G keeps the host
+       at one unit per at most 64 GC units, which removes the reason for
+       leaving these victims unpaced (row 2). The model paces them the same
+       way.
+     - To be written. A small-build run with a wear threshold low enough to
+       take a wear-leveling victim under writes at the NAND rate, checking that
+       no host stream waits at the reserve.
+   * - GP3
+     - /C: map-stream units add G, but they free no data space and take
+       superblocks themselves. At /C full size (U = 261,888) with a victim of V
+       = 196,416 (G = 65,472) and about four map units per data unit (row 7,
+       and a host unit updates the map the same way through a cache of 32
+       segments), each host unit moves the balance by -V + 4G = +65,472 on
+       average. The host is never held, the balance passes 64 G, and from then
+       on GC starts no relocation below ``GC_START``. The free count falls to
+       the reserve, the host streams stop there, and GC collects unpaced until
+       the count is one above it, where the balance still holds GC back and the
+       cycle repeats. With one map unit per data unit the host still gets 3U/4
+       units per victim against U/4 freed, and half a superblock is lost per
+       victim. Map victims add G for their units too.
+     - major (host writes stop at the reserve at every data victim)
+     - Map-stream units neither add to the balance nor count in the lead. Their
+       space is bounded by ``MAP_FOOTPRINT`` and the map victims, and the map
+       stream may already take the reserve.
+     - To be written. It needs the /C top level, which has no test yet.
+   * - GP4
+     - The specification has no rule for a paced host when GC has no victim to
+       collect for. A victim of V = 450 (G = 30) is in collection with the free
+       count at 6 (it was 7 when the victim was taken, and a host stream has
+       since taken a superblock), and firmware sets ``CMD.QUIESCE`` while 40
+       accepted write units wait. GC finishes the victim unpaced and the count
+       reads 7. Its last unit leaves the balance at -420, because a host unit
+       took it from 0 to -450 just before. GC takes no new victim during the
+       quiesce, so no GC unit comes again. Pacing stays in force (GC runs and
+       its last victim was for space), the balance is not cleared, and below
+       ``GC_START`` the host units wait for a balance that never rises. The
+       255-cycle rule does not apply while they wait, the quiesce needs them
+       placed, and the block hangs. The same happens when a victim is collected
+       with no closed superblock left (``GC_START`` near the superblock count).
+       The GC engine note clears the balance in both cases ("no victim to
+       collect for"), but the specification does not, so a model of it predicts
+       a hang.
+     - critical as specified (hang). The design note's rule avoids it.
+     - State in the specification that the balance is cleared, and no host unit
+       is held, while no victim is in collection and either new victims are
+       held (quiesce) or none has been promised and no superblock is closed.
+     - To be written. A quiesce requested below ``GC_START`` with writes
+       waiting and the balance negative at the victim's end.
+   * - GP5
+     - The host is held for as long as GC places nothing while the balance is
+       negative and the free count is below ``GC_START``. A victim with an
+       unreadable summary and an unreadable unit under it is swept for its lost
+       units, and it places no unit and is not collected during the sweep. Once
+       the host has spent the lead, at most 64 G / V + 1 = 22 host units for V
+       = 360, it stops for the whole sweep, which at /D full size is at least
+       1.9G lookups (about 5.6 s). When a host stream took a superblock during
+       a victim, the count is still below ``GC_START`` once the victim is
+       collected. The next victim is asked for only once no slot is in flight,
+       and its first GC unit follows a summary read and a relocation read. GC
+       reads do not suspend programs, so each can wait for a running program,
+       and the host stops for most of 400 to 3,400 cycles at each such victim
+       end.
+     - major (host writes stop, not a smooth slowing)
+     - Put pacing out of force while the victim is in its map sweep. Ask for
+       the next victim and read its summaries while the current one's last
+       units are in flight, or let the lead cover one such gap.
+     - To be written. The unit GC bench's map sweep with host units waiting and
+       the balance negative at the sweep's start.
+   * - GP6
+     - The balance is not bounded by 64 G as stated. The start rule admits a
+       relocation while B + G x k < 64 G, so after it is placed B can reach 64
+       G + G - 1. A unit placed whose G is not yet added ("a few cycles") is
+       counted in neither term, so GC can start one more for each such unit.
+       Map units (/C), scrub units and spare-entry units add G with no cap
+       while paced. For example, a victim of V = 350 (G = 130) ends at B =
+       7,670 with no host unit after its last GC unit. The next victim, V = 360
+       (G = 120, 64 G = 7,680), keeps 7,670, GC starts a relocation with none
+       in flight, and B reads 7,790. "GC thus runs at most 64 units ahead" then
+       means 65 units or more, and "the balance stays between those two bounds"
+       fails.
+     - minor (wrong figure). A checker of the stated bound fails on a block
+       that follows the rules.
+     - Saturate every gain at 64 G, and let GC start a relocation only while B
+       + G x (k + 1) is at most 64 G, with k counting units from their start
+       until their gain is in the balance. Otherwise state the bound that the
+       rules give.
+     - To be written. The unit GC bench's balance model with a carried balance
+       between 63 G and 64 G at a latch.
+   * - GP7
+     - The GC engine note still describes the rules before the change. It
+       clears the balance when a victim is collected (sections "Pacing" and
+       "Collection end and erase"), while the specification carries it over. It
+       has no lead, no hold of relocations at or above ``GC_START``, no unpaced
+       cases (quiesce, reserve, idle host), no lowering to 64 G at a latch and
+       no saturation, and its ports have no input for the reserve compare or
+       the host wait. Its ``free_count_i`` is not said to include the
+       superblocks awaiting erase. A block built to the note and checked
+       against a model of the specification differs at the first victim end.
+     - minor (unclear text)
+     - Rewrite the note's pacing, watermark and collection-end paragraphs to
+       the specification, and carry its "no victim to collect for" rule into
+       the specification (GP4).
+     - Not applicable (text).
+   * - GP8
+     - A model that follows the text cannot predict the block. Its rules leave
+       out the wear-leveling victim (GP2), the reserve, the idle host, the stop
+       and the quiesce, and "the same watermarks, victims and balance" does not
+       say whether the model takes the block's victims or picks greedy ones at
+       its own times. The block latches its next victim before a stretch of
+       uncharged host writes at or above ``GC_START``, so its V differs. "Once
+       no host write unit has waited for placement for 255 cycles" reads either
+       as 255 cycles with no unit waiting or as no unit having waited 255
+       cycles, which is true almost always. "A few cycles" and "started and not
+       yet placed" leave the lead's count to timing. Whether the free count of
+       the wear-leveling pick and of the die scheduler's erase rule includes
+       the superblocks awaiting erase, and whether a map victim awaiting erase
+       counts, is not said.
+     - minor (unclear text)
+     - Give the model's rules for those cases, name the cycle of each charge
+       and gain, and reword the idle rule as "once 255 cycles have passed in
+       which no host write unit waited for placement".
+     - To be written. A model of the settled text run beside the block.
