@@ -450,9 +450,10 @@ Pacing is in force while GC runs and the last victim latched is not a
 wear-leveling one. The balance ``B`` then moves by these rules, with ``V``
 and ``U`` the valid count and data units of that victim, latched with it:
 
-* every ``gc_placed_i`` or ``map_placed_i`` pulse adds the gain ``G``, the
-  larger of ``U - V`` and ``U / 64 + 1`` (rounded down before the add),
-  because map-stream units count as GC units in /C,
+* every ``gc_placed_i`` pulse adds the gain ``G``, the larger of ``U - V``
+  and ``U / 64 + 1`` (rounded down before the add). Map-stream units in /C
+  add nothing, because they free no data space, and with a gain of their
+  own the host could spend more than the victims free,
 * every ``host_taken_i`` pulse seen while the free count is below
   ``gc_start`` subtracts ``V``.
 
@@ -462,8 +463,8 @@ allocator's own placement pulse comes two cycles later, and a balance
 charged from it let the host take three or four units on one stale
 non-negative balance. Charged at the take, no unit is in flight to the
 balance, so a unit is taken only on a balance that is not negative and the
-balance never falls below ``-V``. GC and map units are still counted from
-their placement pulses. A gain that arrives late only holds the host a few
+balance never falls below ``-V``. GC units are still counted from their
+placement pulses. A gain that arrives late only holds the host a few
 cycles longer.
 
 ``B`` never rises above ``64 G``. Each cycle the new balance is compared
@@ -551,8 +552,9 @@ ahead.
 * always in the unpaced cases: pacing is not in force (GC has stopped and
   finishes its victim, the last victim was a wear-leveling one, or no
   victim is there to collect for), ``hold_i`` is high (a quiesce is
-  requested or in force), ``free_count_i`` is at or below ``cfg_i.reserve``,
-  or ``host_offered_i`` has been low for 255 cycles in a row.
+  requested or in force), ``free_count_i`` is at or below
+  ``cfg_i.reserve + 1``, or ``host_offered_i`` has been low for 255 cycles
+  in a row.
 
 At or above the start watermark, with pacing in force and none of these
 cases, no victim read starts. The host units placed there are not charged,
@@ -561,10 +563,12 @@ so the free count falls back below ``gc_start`` and GC follows.
 The core drives ``host_offered_i`` from the valid of the allocator's host
 unit input. A unit that the pacing holds keeps that valid high, so a waiting
 host never counts as idle, and the count keeps the gap between two commands
-from releasing GC. At the reserve floor the allocator holds the host
-streams, so no host unit can come to spend the balance, and GC must run
-freely. The free count of the floor is ``free_count_i`` itself, without the
-collected victims. Reads of scrub slots and spare reads of a victim unit
+from releasing GC. The exact pacing neither gains nor loses space, so the
+space that pads, scrubs, map units and wear-leveling victims take is never
+won back while it is in force. One superblock above the reserve GC therefore
+runs freely, so that it frees a superblock before a host stream that needs
+one has to wait at the reserve. The free count of this rule is
+``free_count_i`` itself, without the collected victims. Reads of scrub slots and spare reads of a victim unit
 whose summary was unreadable are never masked and do not count in ``A``.
 
 The gate is formed from registers, as ``B + A - 64 G`` in one three-input
