@@ -779,7 +779,8 @@ cases follow the text as written. Unless a row says otherwise, figures are
 for the small test build (U = 480, four dies, 24 units per program) with the
 reset watermarks (8, 12 and 4) and the testbench's NAND times (tR 200 and
 tPROG 1,500 cycles), so host writes reach at most 96 units per 1,500 cycles.
-No test or run backs these rows yet.
+The last column names the test or run that covers each row, where there is
+one.
 
 .. list-table::
    :header-rows: 1
@@ -815,13 +816,14 @@ No test or run backs these rows yet.
        watermark and won such losses back. The pads also count in
        ``NAND_UNITS`` and not in the reference model.
      - major (host writes stop while the reserve holds)
-     - Below ``GC_START`` - 1 let GC start relocations without the lead, with
-       every gain saturating at 64 G, so that only the superblock just below
-       the watermark is paced exactly and GC wins losses back below it. The
-       reference model takes the same rule (GC units whenever the free count is
-       below ``GC_START`` - 1).
-     - To be written. A small-build run with steady writes that counts the free
-       count after each victim and each pad of a GC program.
+     - GC relocates without pacing while ``FREE_COUNT`` is at or below
+       ``RESERVE`` + 1 (interface specification, "APB4 registers and
+       interrupt", the pacing paragraphs), so that pads, scrub units, map units
+       and wear-leveling victims are won back before a host stream that needs a
+       superblock waits at the reserve. The lead and the model are unchanged.
+     - ``small.pace_reserve_band.1`` (cold data under a rewritten hot set with
+       the default ``PAD_TIMEOUT``). Before the rule it read ``FREE_COUNT`` at
+       ``RESERVE`` in 9,524 of 20,714 samples and at 3 in 207.
    * - GP2
      - A wear-leveling victim is taken at a free count of 8 while the host
        writes. Pacing is then out of force, so the balance is cleared and the
@@ -837,14 +839,9 @@ No test or run backs these rows yet.
        never collects the victim.
      - major (host writes stop while the reserve holds), and a hang of the
        reference model
-     - Keep pacing in force for a wear-leveling victim while the free count is
-       below ``GC_START``, with its own V and U. The floor of G keeps the host
-       at one unit per at most 64 GC units, which removes the reason for
-       leaving these victims unpaced (row 2). The model paces them the same
-       way.
-     - To be written. A small-build run with a wear threshold low enough to
-       take a wear-leveling victim under writes at the NAND rate, checking that
-       no host stream waits at the reserve.
+     - None in this change. A wear-leveling victim stays unpaced, as before the
+       relocation pacing, and the case is listed in the known issues.
+     - None. Listed in the known issues.
    * - GP3
      - /C: map-stream units add G, but they free no data space and take
        superblocks themselves. At /C full size (U = 261,888) with a victim of V
@@ -859,10 +856,13 @@ No test or run backs these rows yet.
        units per victim against U/4 freed, and half a superblock is lost per
        victim. Map victims add G for their units too.
      - major (host writes stop at the reserve at every data victim)
-     - Map-stream units neither add to the balance nor count in the lead. Their
-       space is bounded by ``MAP_FOOTPRINT`` and the map victims, and the map
-       stream may already take the reserve.
-     - To be written. It needs the /C top level, which has no test yet.
+     - Map-stream units add nothing to the balance (interface specification,
+       map-block GC and pacing paragraphs), so the host spends only what data
+       victims free, and the reserve rule of GP1 wins back the map stream's
+       space.
+     - ``c.mapc_pace_steady.1`` (steady random writes with map write-backs
+       under pacing) and ``unit_gc_map`` (a map pulse leaves the balance
+       alone).
    * - GP4
      - The specification has no rule for a paced host when GC has no victim to
        collect for. A victim of V = 450 (G = 30) is in collection with the free
@@ -881,11 +881,12 @@ No test or run backs these rows yet.
        collect for"), but the specification does not, so a model of it predicts
        a hang.
      - critical as specified (hang). The design note's rule avoids it.
-     - State in the specification that the balance is cleared, and no host unit
-       is held, while no victim is in collection and either new victims are
-       held (quiesce) or none has been promised and no superblock is closed.
-     - To be written. A quiesce requested below ``GC_START`` with writes
-       waiting and the balance negative at the victim's end.
+     - The design already cleared the balance while GC holds no victim and can
+       take none. The specification now says so.
+     - ``small.pace_quiesce_held.1`` and ``.2`` (quiesces that meet a negative
+       balance with writes waiting). They pass on the design before and after
+       the change, so they have not been seen to fail. The case with no closed
+       superblock has no test.
    * - GP5
      - The host is held for as long as GC places nothing while the balance is
        negative and the free count is below ``GC_START``. A victim with an
@@ -901,11 +902,10 @@ No test or run backs these rows yet.
        and the host stops for most of 400 to 3,400 cycles at each such victim
        end.
      - major (host writes stop, not a smooth slowing)
-     - Put pacing out of force while the victim is in its map sweep. Ask for
-       the next victim and read its summaries while the current one's last
-       units are in flight, or let the lead cover one such gap.
-     - To be written. The unit GC bench's map sweep with host units waiting and
-       the balance negative at the sweep's start.
+     - None in this change. The balance carried over victims covers part of the
+       gap at a victim end, and a victim's map sweep still holds a host that
+       has spent its balance. Listed in the known issues.
+     - None. Listed in the known issues.
    * - GP6
      - The balance is not bounded by 64 G as stated. The start rule admits a
        relocation while B + G x k < 64 G, so after it is placed B can reach 64
@@ -920,12 +920,13 @@ No test or run backs these rows yet.
        fails.
      - minor (wrong figure). A checker of the stated bound fails on a block
        that follows the rules.
-     - Saturate every gain at 64 G, and let GC start a relocation only while B
-       + G x (k + 1) is at most 64 G, with k counting units from their start
-       until their gain is in the balance. Otherwise state the bound that the
-       rules give.
-     - To be written. The unit GC bench's balance model with a carried balance
-       between 63 G and 64 G at a latch.
+     - The balance saturates at 64 G at all times and is lowered to the new
+       victim's 64 G at a latch. A relocation counts as in flight from its
+       start until its map update, a failed read or a drop, so the start rule
+       also covers units placed whose gain is not yet added.
+     - ``small.pace_credit_bounds.1``, ``small.credit_whole_read.1``,
+       ``small.pace_idle_catch_up.1`` and the balance model of
+       ``unit_gc_directed`` and ``unit_gc_random``.
    * - GP7
      - The GC engine note still describes the rules before the change. It
        clears the balance when a victim is collected (sections "Pacing" and
@@ -937,9 +938,8 @@ No test or run backs these rows yet.
        superblocks awaiting erase. A block built to the note and checked
        against a model of the specification differs at the first victim end.
      - minor (unclear text)
-     - Rewrite the note's pacing, watermark and collection-end paragraphs to
-       the specification, and carry its "no victim to collect for" rule into
-       the specification (GP4).
+     - The GC engine note now describes the relocation gate, the carried
+       balance, its ceiling, the unpaced cases and the watermark free count.
      - Not applicable (text).
    * - GP8
      - A model that follows the text cannot predict the block. Its rules leave
@@ -956,7 +956,9 @@ No test or run backs these rows yet.
        the superblocks awaiting erase, and whether a map victim awaiting erase
        counts, is not said.
      - minor (unclear text)
-     - Give the model's rules for those cases, name the cycle of each charge
-       and gain, and reword the idle rule as "once 255 cycles have passed in
-       which no host write unit waited for placement".
-     - To be written. A model of the settled text run beside the block.
+     - The specification now says that the model chooses its own greedy victims
+       and leaves out the lead and the unpaced cases, words the idle rule as
+       255 cycles with no host write unit waiting, and says that wear leveling
+       and the die scheduler compare ``FREE_COUNT``.
+     - ``small.wa_small.1`` and ``small.wa_small.2`` (fast and slow NAND times)
+       and ``wa.wa_steady.1`` (``make wa``).

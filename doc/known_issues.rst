@@ -356,6 +356,29 @@ Known weaknesses
        pause of its streams reaches. It also leaves out the unpaced
        relocations of the block once no host write unit has waited for 255
        cycles, which only pauses of the host reach.
+   * - Wear-leveling victim under host writes
+     - A wear-leveling victim is not paced, so while GC moves it the host is
+       not held either. Host programs go ahead of GC programs at every die,
+       so under writes at the NAND rate the host can fill several superblocks
+       before the victim, which frees no net space, is collected, and a host
+       stream that needs a superblock then waits at the reserve. The reserve
+       rule frees GC earlier but does not hold the host. No test reaches the
+       case. Pacing such a victim with its own V and U would hold the host
+       to the floor of one unit per 64 GC units for the whole victim.
+   * - Wear leveling under unbroken writes
+     - A wear-leveling victim is taken only while ``FREE_COUNT`` is at or
+       above ``GC_START``, and under unbroken host writes the pacing keeps
+       it below, so static wear leveling runs only once host writes pause
+       for more than 255 cycles and GC collects towards ``GC_STOP``.
+       ``wear_level`` therefore pauses its writes for 20,000 cycles after
+       every 640.
+   * - Host held during a map sweep
+     - A victim whose summary was unreadable is swept through the whole map
+       before it is collected, and it places no unit meanwhile. Once the
+       host has spent the balance it holds (at most 64 G / V + 1 units), it
+       waits for the end of the sweep, which at the full /D size takes about
+       1.9G lookups. The case is rare, because it needs an unreadable summary
+       page, and no test measures the host's wait.
    * - Quiesce under pacing
      - ``pace_quiesce_held`` passes on the current design at seeds 1 and 2,
        so it has not been seen to fail on any design. Each seed ends three
