@@ -12,16 +12,16 @@ localparam longint PacePacedWait = 1_000_000;
 bit pace_streaming = 1'b0;
 bit pace_sender_busy = 1'b0;
 int pace_depth = 32;
-int pace_span = 6000;
+int limit_span = 6000;
 int pace_hot_percent = 0;
 int pace_hot_count = 1;
 int pace_hot_stride = 1;
-longint pace_sent = 0;
+longint limit_sent = 0;
 
 function automatic longint pace_next_lpn();
   if ($urandom_range(0, 99) < pace_hot_percent)
     return longint'(pace_hot_stride) * $urandom_range(0, pace_hot_count - 1);
-  return $urandom_range(0, pace_span - 1);
+  return $urandom_range(0, limit_span - 1);
 endfunction
 
 task automatic pace_sender_start();
@@ -30,7 +30,7 @@ task automatic pace_sender_start();
       if (pace_streaming && host.outstanding() < pace_depth) begin
         pace_sender_busy = 1'b1;
         send_op(aqf_pkg::HostWrite, pace_next_lpn(), 1);
-        pace_sent++;
+        limit_sent++;
         pace_sender_busy = 1'b0;
       end else @(posedge clk);
     end
@@ -83,7 +83,7 @@ endtask
 task automatic pace_start(string name, int span, int depth);
   bit paced;
   gc_start_test("small");
-  pace_span = span;
+  limit_span = span;
   pace_depth = depth;
   pace_sender_start();
   random_writes(PaceFillWrites, span);
@@ -96,7 +96,7 @@ endtask
 task automatic pace_end(string name, int span);
   pace_sender_stop();
   host.wait_done();
-  $display("%s: %0d streamed writes", name, pace_sent);
+  $display("%s: %0d streamed writes", name, limit_sent);
   gc_finish(span);
 endtask
 
@@ -400,7 +400,7 @@ task automatic test_pace_reserve_band();
 
   gc_start_test("small");
   add_observer(band);
-  pace_span = PaceBandSpan;
+  limit_span = PaceBandSpan;
   pace_depth = PaceBandDepth;
   pace_hot_percent = 100;
   pace_hot_stride = PaceBandStride;
@@ -453,7 +453,7 @@ task automatic test_pace_reserve_band();
   end while (victims < PaceBandVictims && cycle - start < PaceBandCycles && stalled_at < 0);
 
   $display("pace_reserve_band: %0d hot writes sent, about %0d superblocks erased, %0d pad units, %0d data units programmed",
-           pace_sent, victims, gc_pad_units, gc_data_units);
+           limit_sent, victims, gc_pad_units, gc_data_units);
   $display("pace_reserve_band: %0d FREE_COUNT samples, lowest %0d, %0d at RESERVE, %0d below",
            band.sample_cycle.size(), lowest, at_reserve, below);
   foreach (histogram[count])
@@ -502,21 +502,21 @@ task automatic test_pace_credit_bounds();
   for (int phase = 0; phase < PaceBoundPhases; phase++) begin
     case (phase)
       0: begin
-        pace_span = RulesPaceSpan;
+        limit_span = RulesPaceSpan;
         pace_hot_percent = 0;
       end
       1: begin
-        pace_span = 9000;
+        limit_span = 9000;
         pace_hot_percent = 0;
       end
       2: begin
-        pace_span = 9000;
+        limit_span = 9000;
         pace_hot_percent = 90;
         pace_hot_stride = 1;
         pace_hot_count = 600;
       end
       default: begin
-        pace_span = 3000;
+        limit_span = 3000;
         pace_hot_percent = 0;
       end
     endcase
