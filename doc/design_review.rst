@@ -902,10 +902,14 @@ one.
        and the host stops for most of 400 to 3,400 cycles at each such victim
        end.
      - major (host writes stop, not a smooth slowing)
-     - None in this change. The balance carried over victims covers part of the
-       gap at a victim end, and a victim's map sweep still holds a host that
-       has spent its balance. Listed in the known issues.
-     - None. Listed in the known issues.
+     - Pacing is out of force, and the balance cleared, while the victim in
+       hand is in its map sweep. The gap at a victim end is not mended: the
+       balance carried over victims covers part of it, and the rest is listed
+       in the known issues.
+     - ``small.rec_scrub_map_sweep.1`` sends writes one at a time during a
+       sweep and needs one of their programs. With the relocation pacing and
+       without this rule it failed (no program during the sweep). The unit GC
+       bench models the cleared balance during its two sweeps.
    * - GP6
      - The balance is not bounded by 64 G as stated. The start rule admits a
        relocation while B + G x k < 64 G, so after it is placed B can reach 64

@@ -1296,8 +1296,9 @@ longer. The balance carries over from one victim to the next, so a unit
 placed between two victims costs the V of the earlier one. When the next
 victim is taken, a balance below its -V is raised to -V and one above its
 64 G is lowered to 64 G. The balance thus stays between -V and 64 G of the
-victim in hand. It is cleared whenever pacing is not in force and while GC
-holds no victim and can take none (a quiesce is requested or in force, or no
+victim in hand. It is cleared whenever pacing is not in force, while the
+victim in hand is in its map sweep (see "Lost GC reads"), and while GC holds
+no victim and can take none (a quiesce is requested or in force, or no
 superblock is closed), so the host is never held by a balance that no GC
 unit can raise.
 

@@ -372,13 +372,13 @@ Known weaknesses
        for more than 255 cycles and GC collects towards ``GC_STOP``.
        ``wear_level`` therefore pauses its writes for 20,000 cycles after
        every 640.
-   * - Host held during a map sweep
-     - A victim whose summary was unreadable is swept through the whole map
-       before it is collected, and it places no unit meanwhile. Once the
-       host has spent the balance it holds (at most 64 G / V + 1 units), it
-       waits for the end of the sweep, which at the full /D size takes about
-       1.9G lookups. The case is rare, because it needs an unreadable summary
-       page, and no test measures the host's wait.
+   * - Host wait at a victim end
+     - When a victim ends with the free count below ``GC_START`` and the
+       host has spent the balance, the host waits until the next victim's
+       summary and first relocation reads return and its first unit is
+       placed. GC reads do not suspend programs, so with tPROG 1,500 the
+       wait can reach a few thousand cycles. The balance carried over
+       victims covers part of the gap. No test bounds this wait.
    * - Quiesce under pacing
      - ``pace_quiesce_held`` passes on the current design at seeds 1 and 2,
        so it has not been seen to fail on any design. Each seed ends three

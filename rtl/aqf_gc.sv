@@ -661,7 +661,7 @@ module aqf_gc
       .units_i       (victim_i.units),
       .wear_i        (victim_i.wear),
       .running_i     (running),
-      .idle_i        (no_victim),
+      .idle_i        (no_victim || sweep_busy),
       .below_start_i (below_start),
       .host_taken_i  (host_taken_i),
       .gc_placed_i   (gc_placed_i),

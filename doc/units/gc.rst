@@ -503,6 +503,9 @@ taken the request) and ``victim_avail_i`` is low. The core drives
 ``victim_avail_i`` from the block manager's ``closed_any_o``. Without this
 rule, a GC that runs while no superblock is closed would leave host writes
 waiting on a negative balance that no GC unit can pay back until GC stops.
+The same holds while the victim in hand is in its map sweep
+(``sweep_busy``), which places no unit and at full size takes about 1.9G
+lookups.
 ``host_pace_ok_o`` is low exactly while pacing is in force, the free count is
 below ``gc_start`` and ``B`` is negative. It is therefore never low after a
 wear-leveling victim or at or above the start watermark.

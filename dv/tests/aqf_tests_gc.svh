@@ -479,11 +479,30 @@ class wear_tracker;
     end
   endfunction
 
+  // A /C map superblock holds translation pages, whose spare LPN has bit 31
+  // set. The wear rule covers data superblocks only, and map victims follow
+  // their own rule, so neither counts here.
+  function bit map_block(int block);
+    bit programmed;
+    longint token;
+    logic [31:0] lpn;
+    logic [47:0] seq;
+    void'(aqf_tb_pkg::flash.get_unit(0, 0, block, 0, 0, programmed, token, lpn, seq));
+    return programmed && lpn[31];
+  endfunction
+
   function void take_victim(int block, longint now);
     int low = -1;
     int high = 0;
+    if (map_block(block)) begin
+      collecting[block] = 1;
+      closed.delete(block);
+      return;
+    end
     foreach (closed[sb]) begin
-      int count = aqf_tb_pkg::flash.erase_count_seen(sb);
+      int count;
+      if (map_block(sb)) continue;
+      count = aqf_tb_pkg::flash.erase_count_seen(sb);
       if (low < 0 || count < low) low = count;
       if (count > high) high = count;
     end

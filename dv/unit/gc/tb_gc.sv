@@ -1091,8 +1091,10 @@ module tb_gc;
     m_pending = m_pending + int'(done) - int'(s_erase_done);
     if (s_want) m_idle_count = 0;
     else if (m_idle_count < 255) m_idle_count++;
-    // No victim in hand or promised and none at the block manager
-    novictim = !gc_active && !m_awaiting && !victim_avail;
+    // No victim in hand or promised and none at the block manager, or the
+    // victim in hand in its map sweep. The sweep's window is taken from the
+    // checker's busy flag, whose lookups the map port model checks.
+    novictim = (!gc_active && !m_awaiting && !victim_avail) || u_dut.sweep_busy;
     if (longint'(balance) != m_balance) begin
       error($sformatf("credit balance %0d, model %0d", balance, m_balance));
       m_balance = longint'(balance);
