@@ -216,19 +216,17 @@ Failing tests and missed targets
    * - ``c.mapc_pace_steady.1``
      - Under uniform single-unit writes over the whole logical space at the
        reset watermarks, the map stream places more than ten
-       translation-page units for every host unit, and each of them adds
-       G to the balance, which the specification rules out. For example,
-       between cycles 284,247 and 302,069 the balance rose by 14,984 for
-       11 GC, 32 map and 13 host units at V = 101, where the GC and host
-       units give 2,856 and the map units the other 12,128. The balance
-       does not saturate at 64 G either and reaches 222,934 against 24,256,
-       so GC starts no paced relocation, and the free count sits at 2 to 4
-       from cycle 430,000 on, below ``RESERVE`` in 13,035 of about 20,600
-       samples. The last host command completed near cycle 2,126,000, and
-       the block then stopped as the long /C tests do, so the invariants
-       were not checked. The longest stop of host placement while
-       ``FREE_COUNT`` was above ``RESERVE`` was 17,955 cycles, within the
-       test's bound of 162,600.
+       translation-page units for every host unit (5,840 map units for
+       647 writes sent) and may take the reserve. GC does not free space as
+       fast, although it relocates unpaced at ``RESERVE`` + 1, so
+       ``FREE_COUNT`` falls to 1 and reads below ``RESERVE`` in 14,695
+       samples. Host writes then wait at the reserve, and no command
+       completed for 1,000,000 cycles from about cycle 1,979,000, so the
+       invariants were not checked. The balance stays within [-V, 64 G]
+       and moves as predicted over every interval of one victim (map units
+       add nothing). The design before the relocation pacing stopped in the
+       same way (last command near cycle 2,126,000), so the cause is the
+       map stream's share at the reserve, which has not been traced.
    * - /C tests outside ``make test``
      - ``c.gc_episodes.1``, ``c.gc_reserve_floor.1``, ``c.gc_slow_reads.1``,
        ``c.read_wait.1``, ``c.err_mixed.2`` and ``c.mapc_reserve_floor.1``
