@@ -816,14 +816,14 @@ one.
        watermark and won such losses back. The pads also count in
        ``NAND_UNITS`` and not in the reference model.
      - major (host writes stop while the reserve holds)
-     - GC relocates without pacing while ``FREE_COUNT`` is at or below
-       ``RESERVE`` + 1 (interface specification, "APB4 registers and
-       interrupt", the pacing paragraphs), so that pads, scrub units, map units
-       and wear-leveling victims are won back before a host stream that needs a
-       superblock waits at the reserve. The lead and the model are unchanged.
+     - Not mended. GC now relocates without pacing while ``FREE_COUNT`` is at
+       or below ``RESERVE`` + 1, but the balance still pays the host for every
+       GC unit at the victim's ratio, so the loss is not won back. A mend needs
+       the host to pay more near the reserve, which changes the balance's
+       bounds, and is listed in the known issues.
      - ``small.pace_reserve_band.1`` (cold data under a rewritten hot set with
-       the default ``PAD_TIMEOUT``). Before the rule it read ``FREE_COUNT`` at
-       ``RESERVE`` in 9,524 of 20,714 samples and at 3 in 207.
+       the default ``PAD_TIMEOUT``) fails with ``FREE_COUNT`` at 3 and is a
+       listed known failure.
    * - GP2
      - A wear-leveling victim is taken at a free count of 8 while the host
        writes. Pacing is then out of force, so the balance is cleared and the

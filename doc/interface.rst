@@ -1306,9 +1306,10 @@ GC relocates without pacing while it finishes a victim after it has stopped,
 while a quiesce is requested or in force, while ``FREE_COUNT`` is at or below
 ``RESERVE`` + 1, and once 255 cycles have passed with no host write unit
 waiting for placement. The units it relocates then still add G up to the
-saturation. The reserve rule wins back space that the exact pacing cannot,
-such as pads, scrub units, map units (/C) and wear-leveling victims,
-before a host stream that needs a new superblock has to wait at the reserve.
+saturation. Near the reserve GC is thus never held back by the pacing, but
+the balance still pays the host for every GC unit, so space that the exact
+pacing loses, such as pads, scrub units, map units (/C) and wear-leveling
+victims, is not won back while host writes go on.
 Scrubs, map victims (/C) and units whose summary entry was unreadable are
 never paced.
 

@@ -213,6 +213,17 @@ Failing tests and missed targets
        the merged changes (one such read in six rounds each), so it reaches
        the case by a margin of about one read, through timing rather than
        through its stimulus.
+   * - ``small.pace_reserve_band.1``
+     - Under cold data with a rewritten hot set and the default
+       ``PAD_TIMEOUT``, the free count drifts down with the padded GC
+       programs and is not won back while writes go on. In seed 1
+       ``FREE_COUNT`` falls from a mean of 6.2 to 4.4 over 53 erased
+       superblocks (1,242 pad units) and reads 3 at cycle 2,365,947. The
+       exact pacing pays the host for every GC unit, so GC relocating
+       unpaced at ``RESERVE`` + 1 does not change the ratio. A host that
+       pays more near the reserve (for example 2V per unit) would win the
+       space back but widens the balance's lower bound, and has not been
+       built.
    * - ``c.mapc_pace_steady.1``
      - Under uniform single-unit writes over the whole logical space at the
        reset watermarks, the map stream places more than ten

@@ -566,12 +566,12 @@ so the free count falls back below ``gc_start`` and GC follows.
 The core drives ``host_offered_i`` from the valid of the allocator's host
 unit input. A unit that the pacing holds keeps that valid high, so a waiting
 host never counts as idle, and the count keeps the gap between two commands
-from releasing GC. The exact pacing neither gains nor loses space, so the
-space that pads, scrubs, map units and wear-leveling victims take is never
-won back while it is in force. One superblock above the reserve GC therefore
-runs freely, so that it frees a superblock before a host stream that needs
-one has to wait at the reserve. The free count of this rule is
-``free_count_i`` itself, without the collected victims. Reads of scrub slots and spare reads of a victim unit
+from releasing GC. One superblock above the reserve GC runs freely, so the
+pacing never holds it back there. The free count of this rule is
+``free_count_i`` itself, without the collected victims. Note that this does
+not win back the space that pads, scrubs, map units and wear-leveling
+victims take, because the host is still paid for every GC unit at the
+victim's ratio. Reads of scrub slots and spare reads of a victim unit
 whose summary was unreadable are never masked and do not count in ``A``.
 
 The gate is formed from registers, as ``B + A - 64 G`` in one three-input
