@@ -213,6 +213,18 @@ Failing tests and missed targets
        the merged changes (one such read in six rounds each), so it reaches
        the case by a margin of about one read, through timing rather than
        through its stimulus.
+   * - ``c.err_summary_unit_lost.1``
+     - The ``MAP_*`` read of the lost LPN after the collection keeps
+       ``MAP_CTRL.GO`` set past the test's limit of 2,000 polls, so the test
+       reads a stale ``MAP_DATA`` and fails. Since the balance is cleared
+       during a victim's map sweep, the host writes of the test's background
+       traffic are no longer held while the sweep runs, and in /C the map
+       access then waits behind their segment loads and write-backs. A copy
+       of the test with a limit of 200,000 polls passes (GO clears, the LPN
+       reads lost and every check holds), so the access finishes but is
+       slow. The specification gives no bound for a ``MAP_*`` access, and
+       the /C map engine gives register accesses no share of its bandwidth
+       under host traffic.
    * - ``small.pace_reserve_band.1``
      - Under cold data with a rewritten hot set and the default
        ``PAD_TIMEOUT``, the free count drifts down with the padded GC
