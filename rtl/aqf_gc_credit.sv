@@ -152,15 +152,30 @@ module aqf_gc_credit
 
   // Gain of the paced relocations started and not yet placed or given up.
   // Nothing is in flight when a victim is latched, so one gain serves them
-  // all.
+  // all. A start is counted a cycle late, to keep the slots' pick out of
+  // the adder.
   balance_t ahead_q;
   balance_t start_step;
   balance_t end_step;
-  logic     lead_full;
+  logic     reloc_start_q;
+  logic     lead_room;
 
-  assign start_step = reloc_start_i ? gain_q : '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reloc_start_q <= 1'b0;
+    end else begin
+      reloc_start_q <= reloc_start_i;
+    end
+  end
+
+  assign start_step = reloc_start_q ? gain_q : '0;
   assign end_step   = (reloc_ends_i[0] ? gain_q : '0) + (reloc_ends_i[1] ? gain_q <<< 1 : '0);
-  assign lead_full  = (balance_q + ahead_q) >= ceiling_q;
+
+  // The gate is registered, so it cannot see the starts of this cycle and
+  // the last two, nor a GC gain added meanwhile. It keeps room for four
+  // units, so that every start still finds the balance and the gain in
+  // flight below 64 G.
+  assign lead_room = (balance_q + ahead_q + (gain_q <<< 2)) <= ceiling_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,11 +202,21 @@ module aqf_gc_credit
     end
   end
 
-  // Unpaced relocations
+  // Unpaced relocations, and the gate a cycle late
   logic unpaced;
+  logic reloc_ok_q;
 
-  assign unpaced    = !applies || hold_i || floor_i || host_idle;
-  assign reloc_ok_o = unpaced || (below_start_i && !lead_full);
+  assign unpaced = !applies || hold_i || floor_i || host_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reloc_ok_q <= 1'b0;
+    end else begin
+      reloc_ok_q <= unpaced || (below_start_i && lead_room);
+    end
+  end
+
+  assign reloc_ok_o = reloc_ok_q;
 
   // The balance stays within the bounds of the latched victim, apart from
   // the cycle that clamps it
@@ -210,8 +235,7 @@ module aqf_gc_credit
   `AQF_ASSERT(gc_credit_ahead, !ahead_q[BalanceWidth-1], clk_i, rst_ni)
   `AQF_ASSERT(gc_credit_ahead_at_latch, latch_i |-> (ahead_q == '0), clk_i, rst_ni)
 
-  // A paced relocation starts only with room below 64 G
-  `AQF_ASSERT(gc_credit_lead, (reloc_start_i && !unpaced) |-> (below_start_i && !lead_full), clk_i,
-              rst_ni)
+  // A relocation starts only through the gate
+  `AQF_ASSERT(gc_credit_lead, reloc_start_i |-> reloc_ok_q, clk_i, rst_ni)
 
 endmodule

@@ -552,6 +552,7 @@ module tb_gc;
   logic         s_read_valid;
   logic         s_read_fire;
   logic         s_gate_open;
+  logic         s_gate_open_last;
   logic         s_gate_idle;
   int           lead_full_cycles;
   int           above_held_cycles;
@@ -610,6 +611,7 @@ module tb_gc;
     m_idle_count = 0;
     {s_want, s_read_valid, s_read_fire} = '0;
     s_gate_open = 1'b1;
+    s_gate_open_last = 1'b1;
     s_gate_idle = 1'b0;
     {s_active, s_latch, s_host, s_gc, s_req, s_erase_done} = '0;
     s_free = int'(free_count);
@@ -675,7 +677,9 @@ module tb_gc;
     if (fresh && (taken.size() > 0) && (int'(u_dut.read_req.block) == taken[$].sb) &&
         (int'(u_dut.read_req.ctx[RelocationSlotWidth+:2]) == 1)) begin
       int slot = int'(relocation_slot_t'(u_dut.read_req.ctx));
-      if (!s_gate_open) begin
+      // The block registers its gate, so a start may follow the gate of the
+      // cycle before after a change of mode
+      if (!s_gate_open && !s_gate_open_last) begin
         error($sformatf("relocation of slot %0d started with pacing closed (balance %0d, in flight %0d, gain %0d, below %0b)",
                         slot, m_balance, m_inflight, m_gain, m_below));
       end
@@ -1111,6 +1115,7 @@ module tb_gc;
     gate_open = gate_forced || gate_lead || (m_idle_count == 255);
     if (!gate_open && m_below) lead_full_cycles++;
     if (!gate_open && !m_below) above_held_cycles++;
+    s_gate_open_last = s_gate_open;
     s_gate_open = gate_open;
     s_gate_idle = !gate_forced && !gate_lead && (m_idle_count == 255);
 
