@@ -489,13 +489,13 @@ batched write-backs.
      - 0
      - 0:25, 0:05
    * - ``aqf_gc``
-     - 114,958
-     - 17,981
+     - 123,095
+     - 18,825
      - 0
-     - +449.8 ps
-     - -1.8 ps, 1 endpoint
+     - +197.8 ps
+     - -14.7 ps, 15 endpoints
      - 0
-     - 8:39, 6:42
+     - 3:01, 3:07
    * - ``aqf_alloc``
      - 1,008,776
      - 91,746
@@ -529,7 +529,10 @@ LPN of the intake stage). The hazard table still takes most of the run.
 ABC was mapping ``aqf_hazard`` for over 20 minutes of wall time.
 
 GC's figures come from ``make synth-unit-aqf_gc`` on the revision with the
-split GC engine, whose GC RTL is the same as above. The hazard table has
+relocation pacing. Its worst path runs from a die completion through the
+end count into the in-flight gain of the pacing. A first build of that
+revision, with the relocation gate formed in the same cycle as the slots'
+pick, failed by 510.7 ps at 40 endpoints, so the gate is now a register. The hazard table has
 20,752 flops (``aqf_hazard`` 20,133 and ``aqf_hazard_count`` 619), within its
 limit of 24,000. No net drives more than 64 macro pins in any unit. The two
 nets of the block manager are min-tree read enables that come from their own
@@ -597,7 +600,8 @@ whole /C design has not been timed:
      - 0
      - +445.8 ps
      - 7:45, 5:48
-     - The split GC engine (GC RTL unchanged since)
+     - The split GC engine, before the relocation pacing (not built again
+       for /C)
    * - ``aqf_regs``
      - 13,206
      - 2,173
