@@ -482,23 +482,24 @@ Known weaknesses
    * - Write-amplification margin
      - ``wa_small`` passes on seeds 1 to 3 at both sets of NAND times. Over
        the last 9,000 of 21,000 random single-unit writes to 6,000 LPNs the
-       ratios to the model are 1.0038, 1.0004 and 0.9992 at tR 20, tPROG 60
-       and tBERS 100, and 0.9856, 0.9916 and 0.9980 at tR 200, tPROG 3,000
+       ratios to the model are 1.0064, 1.0004 and 0.9992 at tR 20, tPROG 60
+       and tBERS 100, and 0.9951, 0.9910 and 0.9998 at tR 200, tPROG 3,000
        and tBERS 10,000 (``small.wa_small.1`` and ``small.wa_small.2``, the
-       other seeds run by hand with the same plusargs). Seed 1 at the slow
-       times is nearest the bound, with about 2,740 units relocated in the
-       window against the model's 2,970. With slow erases the sampled
-       ``FREE_COUNT`` is lower in the block (5.36 per host unit against
-       6.69), because the block's watermarks count a collected superblock
-       as free while its erase runs and ``FREE_COUNT`` does not.
+       other seeds run by hand with the same plusargs). The block runs up to
+       64 units ahead of the model, which has no lead, and with slow erases
+       the sampled ``FREE_COUNT`` is lower in the block than the model's
+       free count, because the watermarks count a collected superblock as
+       free while its erase runs and ``FREE_COUNT`` does not. Only uniform
+       random writes with a ``PAD_TIMEOUT`` that no pause reaches are
+       compared.
    * - GC latency run margins
      - ``perf.latency_gc.1`` passes with a longest hit latency of 15 cycles
-       against its target of 16 (mean 11.79 over 200 samples), and its miss
-       samples reach 311 cycles (mean 213.76 over 41). Its fill of 20,000
+       against its target of 16 (mean 11.82 over 200 samples), and its miss
+       samples reach 310 cycles (mean 196.83 over 36). Its fill of 20,000
        units and flush end at cycle 1,207,157, and GC starts collecting only
-       206 cycles later, so the relocation pacing does not change the fill
-       (the design before it gave the same cycle). Where the fill's time
-       goes has not been analysed. The run covers one seed.
+       206 cycles later, so the relocation pacing does not change the fill.
+       Where the fill's time goes has not been analysed. The run covers one
+       seed.
    * - Pacing with a victim near all valid
      - The pacing floor gives the host one unit per up to 64 GC units, so
        where GC places fewer than one unit per 64 cycles, paced host units

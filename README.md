@@ -64,7 +64,9 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
 - GC engine: greedy and wear-leveling victims, summary walk, 64 relocation
   slots reserved before each map check, compare-and-swap relocation, a
   two-epoch read fence and an erase that waits until every relocated unit is
-  programmed, and exact credit pacing with no divider. Owned handles come
+  programmed, and exact credit pacing with no divider that holds both the
+  host's writes and GC's own relocations, so the free count stays just below
+  the start watermark under steady writes. Owned handles come
   from a pool that host data cannot take, counted against shares per
   purpose. Scrubs run beside the victim with four relocation slots of their own,
   and a map sweep finds units whose summary and spare are both unreadable.
@@ -115,15 +117,15 @@ plan and the known issues.
 | Intake to die-queue enqueue, map hit (/D, 64 dies) | at most 16 cycles | 11 cycles, max and mean | `make test` (`perf.latency_hit.1`) |
 | Map miss beyond its AXI round trip | nothing beyond the hit latency | 11 cycles, max and mean, with the hit latency 11 cycles in the same run | `make test` (`perf.latency_miss.1`) |
 | Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.2% hits | `make test` (`perf.read_rate.1`) |
-| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 225 cycles over 3,368 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,059 host write units per million cycles. Seed 3 of the same test, run by hand on the design before this revision's error-handling and pacing changes, missed it with one read that met a fourth suspend and waited 825 cycles, so the test stays a listed known failure (see known issues) | `make test` (`small.read_wait.1`) |
+| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 226 cycles over 3,357 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,534 host write units per million cycles. Seed 3 of the same test, run by hand on the design before this revision's error-handling and pacing changes, missed it with one read that met a fourth suspend and waited 825 cycles, so the test stays a listed known failure (see known issues) | `make test` (`small.read_wait.1`) |
 | Host-read wait at a die, long run (seed 2, 200,000 commands, same NAND times and hold times) | suspend latency plus one tR (250 cycles) | missed: max 7,177 cycles, 99.99th percentile 225 cycles over 55,665 reads; 6 reads met an operation suspended 4 times, longest wait 7,177 cycles; 28,508,154 cycles (see known issues) | `make read-wait` (`small.read_wait.2`) |
-| Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.5177, reference 6.5162, ratio 1.0002, over a window of 57,344 host units after the fill and 8 warm-up chunks of 28,672 units; run 19,999,007 cycles (713 s) | `make wa` (`wa.wa_steady.1`) |
-| Write amplification, small test build (21,000 single-unit writes over 6,000 LPNs, the last 9,000 measured; tR 20, tPROG 60, tBERS 100) | within 2% of the reference model | block 1.4204, reference 1.4150, ratio 1.0038 (seed 1; seeds 2 and 3 by hand 1.0004 and 0.9992) | `make test` (`small.wa_small.1`) |
-| Write amplification, small test build, same writes at tR 200, tPROG 3,000, tBERS 10,000 | within 2% of the reference model | block 1.4036, reference 1.4154, ratio 0.9916 (seed 2; seeds 1 and 3 by hand 0.9856 and 0.9980) | `make test` (`small.wa_small.2`) |
+| Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.5060, reference 6.5162, ratio 0.9984, over a window of 57,344 host units after the fill and 8 warm-up chunks of 28,672 units; run 19,975,458 cycles (733 s) | `make wa` (`wa.wa_steady.1`) |
+| Write amplification, small test build (21,000 single-unit writes over 6,000 LPNs, the last 9,000 measured; tR 20, tPROG 60, tBERS 100) | within 2% of the reference model | block 1.4240, reference 1.4150, ratio 1.0064 (seed 1; seeds 2 and 3 by hand 1.0004 and 0.9992) | `make test` (`small.wa_small.1`) |
+| Write amplification, small test build, same writes at tR 200, tPROG 3,000, tBERS 10,000 | within 2% of the reference model | block 1.4027, reference 1.4154, ratio 0.9910 (seed 2; seeds 1 and 3 by hand 0.9951 and 0.9998) | `make test` (`small.wa_small.2`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 29 of 30 caught, 1 equivalent and waived | `make mutants` |
-| Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 15 cycles, mean 11.79, over 200 samples while GC collected (41,861 GC units and 256 erases during the samples); map misses in the same run max 311 cycles, mean 213.76, over 41 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
+| Hit latency with GC running (/D, 64 dies, tR 1,500) | at most 16 cycles | max 15 cycles, mean 11.82, over 200 samples while GC collected (41,504 GC units and 192 erases during the samples); map misses in the same run max 310 cycles, mean 196.83, over 36 samples, AXI round trip included; one seed | `make test` (`perf.latency_gc.1`) |
 | Intake to die-queue enqueue, segment hit (/C, small geometry) | at most 16 cycles | 13 cycles, max and mean | `make test` (`c.mapc_latency_hit.1`) |
 | Layout, stock OpenROAD flow to routing, WC and BC, 3.0 ns | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner; the netlist leaves reset from X with every control output known and passes one top-level test | `aqf_regs` at the small test geometry only: 15,463 cells (2,285 of them hold buffers), 15,818 of 15,818 nets routed, 0 router DRC violations; worst setup +35.1 ps (WC), hold +19.3 ps (BC), recovery +1,087.3 ps (WC), removal +26.6 ps (BC); reset from X in Icarus passes on the routed netlist. No other unit and not the whole block has been laid out, and no top-level test has run on a netlist (see known issues) | `make pnr SYN_TOP=aqf_regs` at the small geometry |
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
