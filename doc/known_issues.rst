@@ -337,10 +337,11 @@ Failing tests and missed targets
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
-       clean clone with an empty HOME, took 706 seconds on 8 cores: lint
-       33, tests 494 (with elab beside them, 82) and planted faults 178.
-       The longest runs were ``perf.latency_gc.1`` (244 s),
-       ``small.gc_slow_reads.1`` (133 s) and ``perf.read_rate.1`` (95 s).
+       clean clone with an empty HOME, took 745 seconds on 8 cores: lint
+       28, tests 547 (with elab beside them, 76) and planted faults 181.
+       The longest runs were ``perf.latency_gc.1`` (224 s),
+       ``small.pace_reserve_band.1`` (156 s) and ``small.gc_slow_reads.1``
+       (130 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path), and by the design's
