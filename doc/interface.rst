@@ -919,13 +919,14 @@ operation of its own. Bits not listed read 0.
      - 1024
      - [15:0] erase-count spread that triggers static wear leveling
      - Wear leveling triggers when the largest erase count of a closed
-       superblock exceeds the smallest by more than this value. A
-       wear-leveling victim is taken in place of a greedy one only while GC
-       is collecting with ``FREE_COUNT`` at or above ``GC_START``, so static
-       wear leveling does not run while GC is stopped. Under unbroken host
-       writes the pacing keeps the free count below ``GC_START``, so
-       wear-leveling victims are taken once host writes pause and GC
-       collects towards ``GC_STOP``
+       superblock exceeds the smallest by more than this value. While it
+       triggers, the next data victim GC takes is the closed superblock with
+       the smallest erase count instead of the greedy one, unless the data
+       victim taken before it was also a wear-leveling victim or no data
+       victim has been taken since reset. Wear-leveling and greedy victims
+       therefore alternate at most, at any free count, and static wear
+       leveling does not run while GC is stopped. "Pacing" below gives how
+       a wear-leveling victim is paced
    * - 0x044
      - ``MIN_GOOD_BLOCKS``
      - RW
@@ -1265,15 +1266,13 @@ not make GC take more victims. A victim counts as collected once every live
 unit in it has been relocated and placed and any map sweep it needs (see
 "Lost GC reads") has finished.
 
-Pacing. While GC runs and the last victim it took was taken for space (not
-for wear leveling), GC and the host share the placement through a credit
-balance, read in ``GC_CREDIT``. With V and U the values in
-``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS``, every GC unit placed (a
-relocated or scrubbed unit, not a pad) adds the gain G, the larger of U - V
-and floor(U / 64) + 1,
-and every host unit placed while the free count is below ``GC_START``
-subtracts V. The balance saturates at 64 G. Below ``GC_START`` two rules
-hold:
+Pacing. While GC runs, GC and the host share the placement through a
+credit balance, read in ``GC_CREDIT``. With U the value in
+``GC_VICTIM_UNITS`` and V the pacing count of the victim in hand (below),
+every GC unit placed (a relocated or scrubbed unit, not a pad) adds the gain
+G, the larger of U - V and floor(U / 64) + 1, and every host unit placed
+while the free count is below ``GC_START`` subtracts V. The balance
+saturates at 64 G. Below ``GC_START`` two rules hold:
 
 * A host write unit is placed only while the balance is not negative.
 * GC starts the relocation of a live unit only while the balance, with G
@@ -1289,6 +1288,21 @@ For example, with U = 480 a victim of V = 360 adds 120 per GC unit (three GC
 units pay for one host unit), and one of V = 480 adds 8 (60 GC units pay for
 one). The floor of G keeps host writes going at one unit per at most 64 GC
 units when the victim is all or nearly all valid.
+
+The pacing count V of a greedy victim is its own ``GC_VICTIM_VALID``. A
+wear-leveling victim, and the data victim taken right after one, are paced
+with the mean, rounded up, of their own ``GC_VICTIM_VALID`` and that of the
+data victim taken before them. A wear-leveling victim is usually all valid
+and frees no net space, so paced on its own it would hold the host to the
+floor of G for a whole superblock, while any host unit it lets through is
+space that the exact pacing never wins back. The mean spreads its cost over
+itself and the next victim instead. For example, with U = 480, a greedy
+victim of V = 360, a wear-leveling victim of 480 and then a greedy victim of
+360 again, the last two are both paced with V = 420 and G = 60. The host
+places one unit per seven GC units during them instead of one per three, and
+over the two it places 120 units, the net space that they free. The pair is
+exact like this only when the greedy victims on either side have the same
+valid count, and otherwise it is off by the difference in proportion.
 
 A host unit is charged in the cycle it is placed, and GC units are added a
 few cycles after they are placed, which can only hold the host a little
@@ -1308,8 +1322,8 @@ while a quiesce is requested or in force, while ``FREE_COUNT`` is at or below
 waiting for placement. The units it relocates then still add G up to the
 saturation. Near the reserve GC is thus never held back by the pacing, but
 the balance still pays the host for every GC unit, so space that the exact
-pacing loses, such as pads, scrub units, map units (/C) and wear-leveling
-victims, is not won back while host writes go on.
+pacing loses, such as pads, scrub units and map units (/C), is not won back
+while host writes go on.
 Scrubs, map victims (/C) and units whose summary entry was unreadable are
 never paced.
 
@@ -1320,8 +1334,10 @@ below ``GC_START``, it places a GC unit while the balance is negative and a
 host unit otherwise. At or above ``GC_START`` it places host units only. A
 victim is collected, and its superblock is free, once its last live unit is
 placed, and a summary page per block is counted when its superblock closes.
-The write-amplification target compares the block with that model under
-uniform random single-unit writes.
+The model has no wear leveling, so every victim in it is greedy and paced
+with its own V. The write-amplification target compares the block with that
+model under uniform random single-unit writes, with ``WEAR_THRESHOLD`` above
+any erase spread that the run reaches.
 
 Write amplification. Writing ``WA_CTRL.START`` copies ``NAND_UNITS`` (N) and
 ``HOST_UNITS`` (H) and starts a restoring divide that yields one quotient
