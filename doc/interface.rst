@@ -921,12 +921,15 @@ operation of its own. Bits not listed read 0.
      - Wear leveling triggers when the largest erase count of a closed
        superblock exceeds the smallest by more than this value. While it
        triggers, the next data victim GC takes is the closed superblock with
-       the smallest erase count instead of the greedy one, unless the data
-       victim taken before it was also a wear-leveling victim or no data
-       victim has been taken since reset. Wear-leveling and greedy victims
-       therefore alternate at most, at any free count, and static wear
-       leveling does not run while GC is stopped. "Pacing" below gives how
-       a wear-leveling victim is paced
+       the smallest erase count (the lowest superblock number among equals)
+       instead of the greedy one, with three exceptions: the data victim
+       taken before it was also a wear-leveling victim, ``FREE_COUNT`` is
+       at or below ``RESERVE`` + 1, or that superblock is the greedy choice
+       anyway, in which case it is taken as a greedy victim. Wear-leveling
+       and greedy victims therefore alternate at most, at any free count
+       above the reserve band, and static wear leveling does not run while
+       GC is stopped. "Pacing" below gives how a wear-leveling victim is
+       paced
    * - 0x044
      - ``MIN_GOOD_BLOCKS``
      - RW
@@ -1049,7 +1052,9 @@ operation of its own. Bits not listed read 0.
      - ``GC_VICTIM_VALID``
      - RO
      - 0
-     - Live units V of the current victim, latched when it is chosen
+     - Pacing count V of the current data victim, latched when it is
+       chosen: its live units, or for a wear-leveling victim and the data
+       victim after one, the pair count described under "Pacing"
      - None
    * - 0x0A8
      - ``GC_VICTIM_UNITS``
@@ -1289,20 +1294,28 @@ units pay for one host unit), and one of V = 480 adds 8 (60 GC units pay for
 one). The floor of G keeps host writes going at one unit per at most 64 GC
 units when the victim is all or nearly all valid.
 
-The pacing count V of a greedy victim is its own ``GC_VICTIM_VALID``. A
-wear-leveling victim, and the data victim taken right after one, are paced
-with the mean, rounded up, of their own ``GC_VICTIM_VALID`` and that of the
-data victim taken before them. A wear-leveling victim is usually all valid
-and frees no net space, so paced on its own it would hold the host to the
-floor of G for a whole superblock, while any host unit it lets through is
-space that the exact pacing never wins back. The mean spreads its cost over
-itself and the next victim instead. For example, with U = 480, a greedy
-victim of V = 360, a wear-leveling victim of 480 and then a greedy victim of
-360 again, the last two are both paced with V = 420 and G = 60. The host
-places one unit per seven GC units during them instead of one per three, and
-over the two it places 120 units, the net space that they free. The pair is
-exact like this only when the greedy victims on either side have the same
-valid count, and otherwise it is off by the difference in proportion.
+The pacing count V of a greedy victim is its number of live units when it
+is taken. A wear-leveling victim W is usually all valid and frees no net
+space, so paced on its own it would hold the host to the floor of G for a
+whole superblock, while any host unit that it lets through is space that the
+exact pacing never wins back. Its cost is therefore shared with the greedy
+victim after it. When W is taken, the block manager also gives the live
+units Vg of the superblock that the greedy rule would have taken instead.
+W and the next data victim after it are both paced with the pair count
+ceil((Vw + Vg) / 2), where Vw is W's own live units, and each with its own
+U. The greedy choice of that moment stays closed, and a closed superblock's
+live units only fall, so the victim after W has at most Vg live units and,
+with equal U, the pair never gives the host more than the two victims free. For example,
+with U = 480, a wear-leveling victim of 480 live units taken while the
+greedy choice has 360 is paced with V = 420 and G = 60, and so is the
+greedy victim of 360 after it. The host places one unit per seven GC units
+during the two instead of one per three, 120 units in all, which is the net
+space that they free. Where the two have different U because of retired
+blocks, the pair is off by about the difference in U times the difference
+in live units over their sum. A pending pair count is kept across a GC
+stop, a quiesce and a format and is cleared only by a reset. After a format
+the victim after W can have more than Vg live units, and it is then paced
+with the pair count all the same.
 
 A host unit is charged in the cycle it is placed, and GC units are added a
 few cycles after they are placed, which can only hold the host a little
