@@ -924,12 +924,12 @@ operation of its own. Bits not listed read 0.
        the smallest erase count (the lowest superblock number among equals)
        instead of the greedy one, with three exceptions: the data victim
        taken before it was also a wear-leveling victim, ``FREE_COUNT`` is
-       at or below ``RESERVE`` + 1, or that superblock is the greedy choice
-       anyway, in which case it is taken as a greedy victim. Wear-leveling
-       and greedy victims therefore alternate at most, at any free count
-       above the reserve band, and static wear leveling does not run while
-       GC is stopped. "Pacing" below gives how a wear-leveling victim is
-       paced
+       below ``RESERVE`` + 3 (``RESERVE`` + 4 in /C), or that superblock is
+       the greedy choice anyway, in which case it is taken as a greedy
+       victim. Wear-leveling and greedy victims therefore alternate at
+       most, at any free count above that band, and static wear leveling
+       does not run while GC is stopped. "Pacing" below gives how a
+       wear-leveling victim is paced and why the band is needed
    * - 0x044
      - ``MIN_GOOD_BLOCKS``
      - RW
@@ -1060,7 +1060,9 @@ operation of its own. Bits not listed read 0.
      - ``GC_VICTIM_UNITS``
      - RO
      - 0
-     - Good data units U of the current victim, latched with V
+     - Pacing units U of the current data victim, latched with V: its
+       good data units, or for a wear-leveling victim and the data victim
+       after one, the pair's units described under "Pacing"
      - None
    * - 0x0AC
      - ``GC_CREDIT_LO``
@@ -1263,7 +1265,7 @@ counted. Every lost unit is therefore counted and logged once, at the swap
 that made it lost.
 
 GC starts collecting when the free count falls below ``GC_START`` and takes
-greedy victims one after another until the free count rises above
+victims one after another until the free count rises above
 ``GC_STOP``, finishing the victim in hand. In these watermark rules and in
 the pacing below, the free count is ``FREE_COUNT`` plus the superblocks that
 GC has collected and whose erase has not yet finished, so a slow erase does
@@ -1294,28 +1296,37 @@ units pay for one host unit), and one of V = 480 adds 8 (60 GC units pay for
 one). The floor of G keeps host writes going at one unit per at most 64 GC
 units when the victim is all or nearly all valid.
 
-The pacing count V of a greedy victim is its number of live units when it
-is taken. A wear-leveling victim W is usually all valid and frees no net
-space, so paced on its own it would hold the host to the floor of G for a
-whole superblock, while any host unit that it lets through is space that the
-exact pacing never wins back. Its cost is therefore shared with the greedy
-victim after it. When W is taken, the block manager also gives the live
-units Vg of the superblock that the greedy rule would have taken instead.
-W and the next data victim after it are both paced with the pair count
-ceil((Vw + Vg) / 2), where Vw is W's own live units, and each with its own
-U. The greedy choice of that moment stays closed, and a closed superblock's
-live units only fall, so the victim after W has at most Vg live units and,
-with equal U, the pair never gives the host more than the two victims free. For example,
-with U = 480, a wear-leveling victim of 480 live units taken while the
-greedy choice has 360 is paced with V = 420 and G = 60, and so is the
-greedy victim of 360 after it. The host places one unit per seven GC units
-during the two instead of one per three, 120 units in all, which is the net
-space that they free. Where the two have different U because of retired
-blocks, the pair is off by about the difference in U times the difference
-in live units over their sum. A pending pair count is kept across a GC
-stop, a quiesce and a format and is cleared only by a reset. After a format
-the victim after W can have more than Vg live units, and it is then paced
-with the pair count all the same.
+A greedy victim is the closed data superblock with the fewest live units,
+then the lowest erase count, then the lowest superblock number, and it is
+paced with its own live units as V and its own good data units as U. A
+wear-leveling victim W is usually all valid and frees no net space, so paced
+on its own it would hold the host to the floor of G for a whole superblock,
+while any host unit that it lets through is space that the exact pacing
+never wins back. Its cost is therefore shared with the greedy victim after
+it. When W is taken, the block manager also gives the live units Vg and the
+good data units Ug of the superblock that the greedy rule would have taken
+instead, read at the same moment as W's own (after every change taken
+before the victim request). W and the next data victim after it are both
+paced with the pair counts V = ceil((Vw + Vg) / 2) and U = floor((Uw + Ug) /
+2), where Vw and Uw are W's own. The greedy choice of that moment stays
+closed and its live units only fall, so the victim after W has at most Vg
+live units. For example, with every block good (U = 480), a wear-leveling
+victim of 480 live units taken while the greedy choice has 360 is paced
+with V = 420 and G = 60, and so is the greedy victim of 360 after it. The
+host places one unit per seven GC units during the two instead of one per
+three, 120 units in all, which is the net space that they free.
+
+The pair gives the host no more than the two victims free, with two
+limits. Where the victim after W is not the greedy choice of W's moment and
+has fewer good units, the host gets up to the difference more. Where G is at
+its floor, with Vg near U, the host gets up to 2 (floor(U / 64) + 1) units
+more. A pending pair is cleared by a reset and by a format, and is kept
+across a GC stop and a quiesce.
+
+While W is collected, the GC stream and every host stream (and in /C the map
+stream) can each open a superblock before W's erase returns one, so W is
+never taken within that many superblocks of the reserve. A host stream would
+otherwise wait at the reserve for W, which frees nothing.
 
 A host unit is charged in the cycle it is placed, and GC units are added a
 few cycles after they are placed, which can only hold the host a little
