@@ -31,12 +31,11 @@ covers it. A row whose test is not written yet says so.
      - A wear-leveling victim or a victim near all valid has V equal to U.
        GC adds no credit, so host writes stop with free superblocks left.
      - major
-     - Wear-leveling victims are collected only at or above the start
-       watermark and are not paced. Near-all-valid victims slow the host in
-       proportion but never to zero, because a GC unit earns at least
-       U/64+1.
-     - ``unit_gc_directed`` (no pacing for a wear victim, host units during
-       an all-valid victim), ``wear_level`` and ``gc_reserve_floor``.
+     - A wear-leveling victim shares its cost with the greedy victim after
+       it (row WL1 below). Near-all-valid victims slow the host in proportion
+       but never to zero, because a GC unit earns at least U/64+1.
+     - ``unit_gc_directed`` (pair pacing, host units during an all-valid
+       victim), ``wear_level``, ``wear_unbroken`` and ``gc_reserve_floor``.
    * - 3
      - The first 64 live entries take every relocation slot and the 65th
        check result blocks the map output, stalling the swaps that would
@@ -839,9 +838,10 @@ one.
        never collects the victim.
      - major (host writes stop while the reserve holds), and a hang of the
        reference model
-     - None in this change. A wear-leveling victim stays unpaced, as before the
-       relocation pacing, and the case is listed in the known issues.
-     - None. Listed in the known issues.
+     - Mended by the later change reviewed below: a wear-leveling victim is
+       paced with the pair counts of row WL1 and is not taken within three
+       superblocks of the reserve (row WR3).
+     - ``pace_wear_pair`` and ``wear_unbroken``.
    * - GP3
      - /C: map-stream units add G, but they free no data space and take
        superblocks themselves. At /C full size (U = 261,888) with a victim of V
@@ -966,3 +966,145 @@ one.
        and the die scheduler compare ``FREE_COUNT``.
      - ``small.wa_small.1`` and ``small.wa_small.2`` (fast and slow NAND times)
        and ``wa.wa_steady.1`` (``make wa``).
+
+Review of wear-leveling pacing
+------------------------------
+
+Once GC's relocations were paced, the free count stayed below the start
+watermark under unbroken host writes, and a wear-leveling victim, taken only
+at or above it, was no longer taken while the host wrote. The change that
+takes it at any free count and paces it was reviewed twice from the
+requirements and the pacing paragraphs of the interface specification,
+without the RTL. The first reading (rows WL1 to WL6) was of a version that
+paced the wear-leveling victim with the mean of its live units and those of
+the victim before it. The text was revised, and the second reading (rows WR1
+to WR6) was of that revision. The text was revised once more after it, and
+the fix column gives the rule as built. Figures are for the small test build
+(U = 480, 32 superblocks, ``RESERVE`` 4) unless a row says otherwise, and
+host-unit counts are budgets worked from the rules, not measurements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WL1
+     - The wear-leveling victim W shares its cost with the victim A before it,
+       whose own budget has already been paid out. With A at V = 120, W all
+       valid and the greedy victim B after it at V = 360, W is paced with
+       300 and the host gets 288 units while W frees nothing, and B, paced
+       with 420, gives 51 more for 120 freed. The pair is 219 units short,
+       and after a format, a stop or a quiesce A is stale altogether. The
+       pacing never wins such a loss back (GP1), so a few runs of wear
+       leveling take the free count to the reserve.
+     - major
+     - W is paired with the greedy choice of its own moment. The block
+       manager gives that superblock's live units Vg with W, and W and the
+       next data victim are both paced with ceil((Vw + Vg) / 2). The greedy
+       choice stays closed and its live units only fall, so the victim after
+       W has at most Vg and the pair gives the host no more than it frees.
+     - ``unit_gc_directed`` (pair phase), ``unit_blkmgr_directed`` (Vg with
+       the victim), ``pace_wear_pair``.
+   * - WL2
+     - Retired blocks give W and the victim paired with it different U, and
+       with each paced by its own U the pair is inexact. A W of U = 240, all
+       valid, next to a greedy choice of U = 480 and V = 360 is paced with
+       300, above its own U, so G falls to its floor of 4 and the host gets
+       one unit per 75 GC units, below the stated one per 64, and the pair is
+       99 units short.
+     - major
+     - The block manager also gives the greedy choice's good data units Ug,
+       carried with the greedy root through the min-tree, and both victims
+       are paced with U = floor((Uw + Ug) / 2). The case above is then exact.
+     - ``unit_gc_directed`` (retired W, retired greedy choice),
+       ``unit_mintree_random``.
+   * - WL3
+     - Taken at any free count, W can be taken at ``RESERVE`` + 1. Its
+       relocation makes the GC stream open a superblock from the reserve,
+       and a host stream then waits for W, which frees nothing, where a
+       greedy victim would have freed space.
+     - major
+     - W is not taken within three superblocks of the reserve (four in /C),
+       row WR3.
+     - ``unit_blkmgr_directed`` (band).
+   * - WL4
+     - Choices left open: whether "the victim before" means the one before
+       the pair, which kind a victim is that is both the smallest erase count
+       and the greedy pick, which superblock wins among equal erase counts,
+       whether a reset clears the history, and whether a /C map victim loads
+       ``GC_VICTIM_VALID``.
+     - minor (unclear text)
+     - The pairing with the greedy choice removes the first and fourth. A
+       superblock that is both is taken as a greedy victim. Ties go to the
+       lowest superblock number. ``GC_VICTIM_VALID`` names the data victim.
+     - ``unit_blkmgr_directed``.
+   * - WL5
+     - The pacing count and the victim's kind cannot be read at the ports,
+       so a test cannot form the balance bounds during W and the victim
+       after it from the registers.
+     - minor
+     - ``GC_VICTIM_VALID`` and ``GC_VICTIM_UNITS`` read the pacing counts.
+       The kind is not readable, and tests find W from the flash log.
+     - ``pace_wear_pair`` (bounds from the registers).
+   * - WL6
+     - Other documents and the ``wear_level`` test still gave the old rule.
+       A block built to the new text fails ``wear_level``, which reports a
+       cold superblock taken below the start watermark as a greedy victim.
+     - minor
+     - The GC and block manager notes, this review's row 2 and GP2, the
+       known issues and ``wear_level`` follow the new rule.
+     - ``wear_level``.
+   * - WR1
+     - A pending pair count was kept across a format. W all valid is taken
+       with Vg = 120, and firmware quiesces and formats without a reset. The
+       first victim after the fill has 470 live units and is paced with 300,
+       so the host gets 282 units for 10 freed.
+     - major
+     - A format clears a pending pair, as a reset does.
+     - ``unit_gc_directed`` (format with a pair pending).
+   * - WR2
+     - As WL2, with U still each victim's own. A full W next to a greedy
+       choice of U = 240 and V = 180 gives the host 220 units for 60 freed.
+     - major
+     - As WL2. Where the victim after W is not the greedy choice of W's
+       moment and has fewer good units, the host can get up to the
+       difference more, which the specification states.
+     - As WL2.
+   * - WR3
+     - W taken at ``RESERVE`` + 2. At ``FREE_COUNT`` 6 the GC stream opens a
+       superblock for W's units (5), the hot stream opens one (4), and the
+       cold stream then waits at the reserve while W's last units and its
+       erase remain. Taking the greedy choice in the same state makes nothing
+       wait. In /C the map stream makes this happen one superblock higher.
+     - major
+     - No W while ``FREE_COUNT`` is below ``RESERVE`` + 3 (``RESERVE`` + 4 in
+       /C), one superblock for each stream that can open one during W.
+     - ``unit_blkmgr_directed`` (band). No top-level test reaches
+       ``RESERVE`` + 2 with wear leveling triggered.
+   * - WR4
+     - At the floor of G the pair is not exact: W all valid with a greedy
+       choice of 470 is paced with 475 and G = 8, and the host gets 16 units
+       for 10 freed. Losses run from 1 to 16 units a pair for Vg from 465 to
+       480.
+     - minor
+     - None, because a smaller G would go below the host's floor. The
+       specification states the limit, and the known issues list it.
+     - Not applicable (a stated limit).
+   * - WR5
+     - The greedy order beyond erase count was not stated, and the third
+       exception depends on it, and it was not said at which moment Vg is
+       read against a host update in flight.
+     - minor (unclear text)
+     - The specification gives the full greedy order (live units, erase
+       count, superblock number) and reads Vg and Ug at the same moment as
+       W's own counts, after every change taken before the victim request.
+     - ``unit_blkmgr_directed``.
+   * - WR6
+     - As WL6, the revision had changed only the interface specification.
+     - minor
+     - As WL6.
+     - ``wear_level``.

@@ -378,22 +378,18 @@ Known weaknesses
        pause of its streams reaches. It also leaves out the unpaced
        relocations of the block once no host write unit has waited for 255
        cycles, which only pauses of the host reach.
-   * - Wear-leveling victim under host writes
-     - A wear-leveling victim is not paced, so while GC moves it the host is
-       not held either. Host programs go ahead of GC programs at every die,
-       so under writes at the NAND rate the host can fill several superblocks
-       before the victim, which frees no net space, is collected, and a host
-       stream that needs a superblock then waits at the reserve. The reserve
-       rule frees GC earlier but does not hold the host. No test reaches the
-       case. Pacing such a victim with its own V and U would hold the host
-       to the floor of one unit per 64 GC units for the whole victim.
-   * - Wear leveling under unbroken writes
-     - A wear-leveling victim is taken only while ``FREE_COUNT`` is at or
-       above ``GC_START``, and under unbroken host writes the pacing keeps
-       it below, so static wear leveling runs only once host writes pause
-       for more than 255 cycles and GC collects towards ``GC_STOP``.
-       ``wear_level`` therefore pauses its writes for 20,000 cycles after
-       every 640.
+   * - Limits of the wear-leveling pair
+     - A wear-leveling victim and the data victim after it are paced with
+       pair counts that give the host no more than the two free, with two
+       exceptions that the interface specification states. At the floor of
+       G the host gets up to 2 (floor(U / 64) + 1) units more per pair, and
+       where the victim after it is not the greedy choice of its moment and
+       has fewer good units, up to the difference more. Both add to the
+       losses of ``small.pace_reserve_band.1``. No wear-leveling victim is
+       taken below ``RESERVE`` + 3 (``RESERVE`` + 4 in /C). With the reset
+       watermarks the pacing holds the free count at ``GC_START`` - 1, which
+       is exactly ``RESERVE`` + 3, so once such losses take the count lower,
+       static wear leveling waits until host writes pause.
    * - Host wait at a victim end
      - When a victim ends with the free count below ``GC_START`` and the
        host has spent the balance, the host waits until the next victim's
