@@ -1331,7 +1331,9 @@ otherwise wait at the reserve for W, which frees nothing.
 A host unit is charged in the cycle it is placed, and GC units are added a
 few cycles after they are placed, which can only hold the host a little
 longer. The balance carries over from one victim to the next, so a unit
-placed between two victims costs the V of the earlier one. When the next
+placed between two victims, or in the few cycles after the next victim is
+taken and before its V and G take effect, costs the V of the earlier one.
+When the next
 victim is taken, a balance below its -V is raised to -V and one above its
 64 G is lowered to 64 G. The balance thus stays between -V and 64 G of the
 victim in hand. It is cleared whenever pacing is not in force, while the
