@@ -61,7 +61,8 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
   heads of each channel's dies in that channel's slice, and priority host
   read, GC read, host program, GC program, erase; erase aging; program and
   erase suspend for host reads, at most 4 times per operation.
-- GC engine: greedy and wear-leveling victims, summary walk, 64 relocation
+- GC engine: greedy victims, and wear-leveling victims under host writes,
+  each paired with the next victim for pacing, summary walk, 64 relocation
   slots reserved before each map check, compare-and-swap relocation, a
   two-epoch read fence and an erase that waits until every relocated unit is
   programmed, and exact credit pacing with no divider that holds both the
