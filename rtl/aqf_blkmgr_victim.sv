@@ -2,7 +2,8 @@
 // record changes, and the closed count follows the same records. A victim
 // request stops the change stream in the block manager, waits until the
 // pipeline and the tree have drained, and then takes the greedy root, or the
-// lowest erase count when the wear rule triggers.
+// lowest erase count when the erase spread is over the threshold and the last
+// data victim was greedy, so wear-leveling and greedy victims alternate at most.
 
 `include "aqf_assert.svh"
 
@@ -16,11 +17,9 @@ module aqf_blkmgr_victim
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input  erase_count_t      wear_threshold_i,
-    input  superblock_count_t gc_start_i,
-    input  superblock_count_t free_count_i,
-    input  logic              init_done_i,
-    output logic              tree_init_done_o,
+    input  erase_count_t wear_threshold_i,
+    input  logic         init_done_i,
+    output logic         tree_init_done_o,
 
     // Stages R and B of the table pipeline
     input logic        r_valid_i,
@@ -64,7 +63,9 @@ module aqf_blkmgr_victim
   superblock_t       tree_min_sb;
   erase_count_t      tree_min;
   erase_count_t      tree_max;
-  logic              wear_trigger;
+  logic              wear_pick;
+  logic              greedy_last_q;
+  logic              decide_take;
   logic              take_in_flight;
   superblock_count_t closed_count_q;
   logic              leaf_valid_q;
@@ -129,13 +130,16 @@ module aqf_blkmgr_victim
 
   // Victim selection. Issue stops and the change queue empties before the
   // root is read, so the victim reflects every change taken before it.
-  assign wear_trigger = ((tree_max - tree_min) > wear_threshold_i) && (free_count_i >= gc_start_i);
+  // The first data victim after reset is greedy.
+  assign wear_pick = ((tree_max - tree_min) > wear_threshold_i) && greedy_last_q;
+  assign decide_take = (victim_state_q == VictimDecide) && tree_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_state_q <= VictimIdle;
       victim_sb_q    <= '0;
       victim_wear_q  <= 1'b0;
+      greedy_last_q  <= 1'b0;
     end else begin
       case (victim_state_q)
         VictimIdle: begin
@@ -150,8 +154,11 @@ module aqf_blkmgr_victim
           end
         end
         VictimDecide: begin
-          victim_sb_q    <= wear_trigger ? tree_min_sb : tree_sb;
-          victim_wear_q  <= wear_trigger;
+          if (tree_any) begin
+            victim_sb_q   <= wear_pick ? tree_min_sb : tree_sb;
+            victim_wear_q <= wear_pick;
+            greedy_last_q <= !wear_pick;
+          end
           victim_state_q <= tree_any ? VictimTake : VictimIdle;
         end
         default: begin
@@ -186,5 +193,7 @@ module aqf_blkmgr_victim
   `AQF_ASSERT(blkmgr_closed_count_range, closed_count_q <= superblock_count_t'(Superblocks), clk_i,
               rst_ni)
   `AQF_ASSERT(blkmgr_tree_takes_update, !leaf_valid_q || tree_ready, clk_i, rst_ni)
+  // The wear bit holds the last decided victim, as it only changes on a take
+  `AQF_ASSERT(blkmgr_wear_not_twice, !(decide_take && wear_pick && victim_wear_q), clk_i, rst_ni)
 
 endmodule
