@@ -217,10 +217,18 @@ pipeline and the tree drain, and reads the root, so the victim reflects every
 change taken before the request was accepted. This costs the change stream
 about 20 cycles per victim. The victim is the greedy root unless the erase
 range (maximum minus minimum) is greater than ``cfg_i.wear_threshold`` and
-``free_count_o`` is at least ``cfg_i.gc_start``, in which case the superblock
-with the lowest erase count is taken and ``wear`` is set. The reply gives
-the valid count V, the good data units U (good blocks x SummaryEntries) and
-the retired mask. The superblock becomes ``SbVictim`` and leaves the tree.
+the last data victim taken since reset was greedy. In that case the
+superblock with the lowest erase count is taken and ``wear`` is set. A flag
+cleared at reset and written with every data victim holds the second
+condition, so the first victim after reset is greedy and a wear-leveling
+victim is always followed by a greedy one, whatever the free count. Map
+victims (/C) leave the flag alone. For example, with a threshold of 5 and
+closed superblocks at erase counts 2, 3 and 12, the victims alternate
+between the greedy root and the coldest superblock (count 2, then count 3)
+while the range stays above 5 and the greedy root is another superblock.
+The reply gives the valid count V, the good data units U (good blocks x
+SummaryEntries) and the retired mask. The superblock becomes ``SbVictim``
+and leaves the tree.
 
 Erase
 ~~~~~
@@ -333,7 +341,12 @@ before format, format with and without erase, greedy and wear victims, a
 refused erase, back-to-back changes to one superblock, the reserve rule with
 a waiting host request, the whole reserve granted to a host stream while
 ``fatal_i`` is high, and a reset in mid-traffic with an access in the
-first cycle after the sweep. ``unit_blkmgr_random`` runs twelve phases of
+first cycle after the sweep, and wear leveling with the free count below
+``cfg_i.gc_start``. There, six closed superblocks span erase counts 2 to 12
+with a threshold of 5, and the bench checks that the first victim after
+reset is greedy, the second is the lowest erase count with ``wear`` set, a
+third requested right behind it is greedy, and the fourth is wear-leveling
+again. ``unit_blkmgr_random`` runs twelve phases of
 random traffic with a reset in the middle. ``unit_blkmgr_back_to_back``
 issues operations one a cycle on one superblock and on two neighbours that
 share a RAM row: increments of one superblock, units moved back and forth
@@ -363,5 +376,4 @@ Two comparisons are loose. The reference finishes an erase when the last
 completion is taken, a few cycles before the block manager does, so erase
 count and state reads within 24 cycles of a finish are skipped (they are
 counted in the log), and between quiet periods the free count is only checked
-not to exceed the reference. The wear decision uses ``free_count_o`` of the
-cycle the victim is taken.
+not to exceed the reference.

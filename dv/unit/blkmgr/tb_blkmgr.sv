@@ -176,6 +176,11 @@ module tb_blkmgr;
   int                  open_sbs             [$];
   stream_t             open_streams         [$];
 
+  // Victims received since the last reset, and whether the last one taken was
+  // greedy
+  victim_t             victim_log           [$];
+  logic                ref_greedy_last;
+
   // Victim received and not yet erased
   logic                gc_busy;
   int                  gc_victim;
@@ -320,6 +325,8 @@ module tb_blkmgr;
     gc_busy           = 1'b0;
     gc_have_victim    = 1'b0;
     gc_erase_sent     = 1'b0;
+    ref_greedy_last   = 1'b0;
+    victim_log.delete();
   endtask
 
   // Erases finish in the order they started
@@ -377,7 +384,7 @@ module tb_blkmgr;
       end
     end
     wear = (best >= 0) && (ref_erase[hottest] - ref_erase[coldest] > int'(cfg.wear_threshold)) &&
-           (int'(free_count) >= int'(cfg.gc_start));
+           ref_greedy_last;
     if (wear) best = coldest;
     expected = '0;
     if (best < 0) return expected;
@@ -669,6 +676,7 @@ module tb_blkmgr;
     end
     if (victim_valid && victim_ready) begin
       victims++;
+      victim_log.push_back(victim);
       gc_victim      = int'(victim.superblock);
       gc_have_victim = 1'b1;
       gc_erase_sent  = 1'b0;
@@ -779,6 +787,7 @@ module tb_blkmgr;
       victim_t expected;
       victim_req_taken = 1'b1;
       expected = expected_victim();
+      ref_greedy_last = !expected.wear;
       // The reply comes later but must match the tables of this cycle
       fork
         begin
@@ -1161,6 +1170,74 @@ module tb_blkmgr;
     apply_reset(3);
     wait_init_with_access();
     run_format(1'b1);
+    read_all_tables();
+
+    wear_alternation();
+  endtask
+
+  // Wear leveling below the start watermark. Six superblocks are closed with
+  // the free count under gc_start, and their erase counts spread by more than
+  // the threshold. Victims must come greedy, wear, greedy, wear.
+  task automatic wear_alternation();
+    int   closed_sbs  [6];
+    int   valid_counts[6] = '{6, 10, 30, 20, 14, 24};
+    int   erase_counts[6] = '{10, 10, 2, 12, 11, 3};
+    int   order       [4] = '{0, 2, 1, 5};
+    logic wear_order  [4] = '{1'b0, 1'b1, 1'b0, 1'b1};
+    int   lpn;
+    int   sb;
+    int   previous;
+
+    apply_reset(3);
+    wait_init_with_access();
+    run_format(1'b0);
+    cfg.wear_threshold = 16'd5;
+
+    while (ref_free.size() >= int'(cfg.gc_start)) grant_one(StreamGc);
+    lpn = 0;
+    for (int index = 0; index < 6; index++) begin
+      closed_sbs[index] = open_sbs[0];
+      table_access(TableErase, closed_sbs[index], 1'b1, erase_counts[index]);
+      move_units(lpn, valid_counts[index], closed_sbs[index]);
+      lpn += valid_counts[index];
+      close_queue.push_back(open_sbs[0]);
+      void'(open_sbs.pop_front());
+      void'(open_streams.pop_front());
+    end
+    settle();
+    if (free_count >= cfg.gc_start)
+      fail($sformatf("free count %0d not below gc_start", free_count));
+
+    // The first victim after reset is greedy despite the spread
+    take_victim(sb);
+
+    // A wear victim, then a second request at once that must be greedy
+    previous = victims;
+    victim_requests += 2;
+    while (victims < previous + 2) step();
+    settle();
+    if (free_count >= cfg.gc_start)
+      fail($sformatf("free count %0d not below gc_start", free_count));
+
+    take_victim(sb);
+    if (victim_log.size() != 4) begin
+      fail($sformatf("%0d victims after the reset, expected 4", victim_log.size()));
+    end else begin
+      for (int index = 0; index < 4; index++) begin
+        if (int'(victim_log[index].superblock) != closed_sbs[order[index]] ||
+            victim_log[index].wear != wear_order[index]) begin
+          fail($sformatf(
+               "victim %0d is %0d wear %0d, expected %0d wear %0d",
+               index,
+               victim_log[index].superblock,
+               victim_log[index].wear,
+               closed_sbs[order[index]],
+               wear_order[index]
+               ));
+        end
+      end
+    end
+    cfg.wear_threshold = 16'd1000;
     read_all_tables();
   endtask
 
