@@ -312,6 +312,8 @@ module aqf_blkmgr
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .wear_threshold_i  (cfg_i.wear_threshold),
+      .reserve_i         (cfg_i.reserve),
+      .free_count_i      (free_count),
       .init_done_i       (init_done_q),
       .tree_init_done_o  (tree_init_done),
       .r_valid_i         (r_valid),

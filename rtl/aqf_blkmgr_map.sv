@@ -187,6 +187,7 @@ module aqf_blkmgr_map
         .record_i    (record_i),
         .retired_i   (retired_i),
         .wear_i      (1'b0),
+        .pair_i      ('0),
         .valid_o     (out_valid),
         .ready_i     (victim_ready_i),
         .victim_o    (victim_o)

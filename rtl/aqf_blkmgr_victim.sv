@@ -2,8 +2,9 @@
 // record changes, and the closed count follows the same records. A victim
 // request stops the change stream in the block manager, waits until the
 // pipeline and the tree have drained, and then takes the greedy root, or the
-// lowest erase count when the erase spread is over the threshold and the last
-// data victim was greedy, so wear-leveling and greedy victims alternate at most.
+// lowest erase count when the erase spread is over the threshold, the last
+// data victim was not a wear victim and the free count is above the reserve
+// band. A wear victim carries the greedy root's valid count for GC's pacing.
 
 `include "aqf_assert.svh"
 
@@ -17,9 +18,11 @@ module aqf_blkmgr_victim
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input  erase_count_t wear_threshold_i,
-    input  logic         init_done_i,
-    output logic         tree_init_done_o,
+    input  erase_count_t      wear_threshold_i,
+    input  superblock_count_t reserve_i,
+    input  superblock_count_t free_count_i,
+    input  logic              init_done_i,
+    output logic              tree_init_done_o,
 
     // Stages R and B of the table pipeline
     input logic        r_valid_i,
@@ -63,9 +66,9 @@ module aqf_blkmgr_victim
   superblock_t       tree_min_sb;
   erase_count_t      tree_min;
   erase_count_t      tree_max;
+  valid_count_t      tree_valid;
   logic              wear_pick;
-  logic              greedy_last_q;
-  logic              decide_take;
+  valid_count_t      victim_pair_q;
   logic              take_in_flight;
   superblock_count_t closed_count_q;
   logic              leaf_valid_q;
@@ -112,9 +115,9 @@ module aqf_blkmgr_victim
       .idle_o                (tree_idle),
       .root_any_o            (tree_any),
       .root_superblock_o     (tree_sb),
-      // The victim's key is read from its own record instead
+      .root_valid_o          (tree_valid),
+      // The victim's erase count is read from its own record instead
       /* verilator lint_off PINCONNECTEMPTY */
-      .root_valid_o          (),
       .root_erase_o          (),
       /* verilator lint_on PINCONNECTEMPTY */
       .erase_min_superblock_o(tree_min_sb),
@@ -130,16 +133,17 @@ module aqf_blkmgr_victim
 
   // Victim selection. Issue stops and the change queue empties before the
   // root is read, so the victim reflects every change taken before it.
-  // The first data victim after reset is greedy.
-  assign wear_pick = ((tree_max - tree_min) > wear_threshold_i) && greedy_last_q;
-  assign decide_take = (victim_state_q == VictimDecide) && tree_any;
+  // The wear bit only changes on a decision, so it holds the last data victim.
+  // A coldest superblock that is also the greedy root goes as a greedy victim.
+  assign wear_pick = ((tree_max - tree_min) > wear_threshold_i) && !victim_wear_q &&
+                     (free_count_i > reserve_i + superblock_count_t'(1)) && (tree_min_sb != tree_sb);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_state_q <= VictimIdle;
       victim_sb_q    <= '0;
       victim_wear_q  <= 1'b0;
-      greedy_last_q  <= 1'b0;
+      victim_pair_q  <= '0;
     end else begin
       case (victim_state_q)
         VictimIdle: begin
@@ -157,7 +161,7 @@ module aqf_blkmgr_victim
           if (tree_any) begin
             victim_sb_q   <= wear_pick ? tree_min_sb : tree_sb;
             victim_wear_q <= wear_pick;
-            greedy_last_q <= !wear_pick;
+            victim_pair_q <= wear_pick ? tree_valid : '0;
           end
           victim_state_q <= tree_any ? VictimTake : VictimIdle;
         end
@@ -178,6 +182,7 @@ module aqf_blkmgr_victim
       .record_i    (record_i),
       .retired_i   (retired_i),
       .wear_i      (b_op_i.flag),
+      .pair_i      (victim_pair_q),
       .valid_o     (victim_out_valid),
       .ready_i     (victim_ready_i),
       .victim_o    (victim_o)
@@ -193,7 +198,7 @@ module aqf_blkmgr_victim
   `AQF_ASSERT(blkmgr_closed_count_range, closed_count_q <= superblock_count_t'(Superblocks), clk_i,
               rst_ni)
   `AQF_ASSERT(blkmgr_tree_takes_update, !leaf_valid_q || tree_ready, clk_i, rst_ni)
-  // The wear bit holds the last decided victim, as it only changes on a take
-  `AQF_ASSERT(blkmgr_wear_not_twice, !(decide_take && wear_pick && victim_wear_q), clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_pair_only_wear, !victim_out_valid || victim_o.wear || (victim_o.pair == '0),
+              clk_i, rst_ni)
 
 endmodule

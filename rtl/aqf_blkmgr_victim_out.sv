@@ -12,14 +12,15 @@ module aqf_blkmgr_victim_out
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic        load_i,
-    input superblock_t superblock_i,
+    input logic         load_i,
+    input superblock_t  superblock_i,
     // The state and erase count are not part of a victim
     /* verilator lint_off UNUSEDSIGNAL */
-    input record_t     record_i,
+    input record_t      record_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input block_mask_t retired_i,
-    input logic        wear_i,
+    input block_mask_t  retired_i,
+    input logic         wear_i,
+    input valid_count_t pair_i,
 
     output logic    valid_o,
     input  logic    ready_i,
@@ -45,6 +46,7 @@ module aqf_blkmgr_victim_out
       victim_q.valid      <= record_i.valid;
       victim_q.units      <= valid_count_t'(record_i.good * SummaryEntries);
       victim_q.wear       <= wear_i;
+      victim_q.pair       <= pair_i;
       victim_q.retired    <= retired_i;
     end
   end

@@ -558,6 +558,8 @@ package aqf_pkg;
     valid_count_t valid;
     valid_count_t units;
     logic         wear;
+    // Valid count of the greedy root when a wear victim is taken, else 0
+    valid_count_t pair;
     block_mask_t  retired;
   } victim_t;
 

@@ -215,20 +215,31 @@ A victim request is served only while at least one superblock is closed.
 The block manager then stops taking changes, lets the change queue, the
 pipeline and the tree drain, and reads the root, so the victim reflects every
 change taken before the request was accepted. This costs the change stream
-about 20 cycles per victim. The victim is the greedy root unless the erase
-range (maximum minus minimum) is greater than ``cfg_i.wear_threshold`` and
-the last data victim taken since reset was greedy. In that case the
-superblock with the lowest erase count is taken and ``wear`` is set. A flag
-cleared at reset and written with every data victim holds the second
-condition, so the first victim after reset is greedy and a wear-leveling
-victim is always followed by a greedy one, whatever the free count. Map
-victims (/C) leave the flag alone. For example, with a threshold of 5 and
-closed superblocks at erase counts 2, 3 and 12, the victims alternate
-between the greedy root and the coldest superblock (count 2, then count 3)
-while the range stays above 5 and the greedy root is another superblock.
+about 20 cycles per victim. The victim is the greedy root unless all of the
+following hold, in which case the superblock with the lowest erase count
+(the lowest number among equals) is taken and ``wear`` is set:
+
+* the erase range (maximum minus minimum) is greater than
+  ``cfg_i.wear_threshold``,
+* the last data victim decided since reset was not a wear-leveling victim,
+* ``free_count_o`` is greater than ``cfg_i.reserve`` + 1,
+* the coldest superblock is not the greedy root. If it is, it goes out as a
+  greedy victim with ``wear`` 0.
+
+The second condition is the ``wear`` bit of the last decision, which is 0
+after reset, so the first data victim after reset can already be a
+wear-leveling one and a wear-leveling victim is always followed by a greedy
+one. Map victims (/C) do not touch it. A wear-leveling victim also carries
+``pair``, the valid count of the greedy root in the cycle of the decision,
+which GC uses to pace it. ``pair`` is 0 for greedy and map victims. For
+example, with a threshold of 5, a free count well above the reserve and
+closed superblocks at (erase count, valid count) (2, 30), (10, 6) and
+(12, 20), the first victim is the one at erase count 2 with ``pair`` 6, and
+the second is the greedy root with 6 valid units.
+
 The reply gives the valid count V, the good data units U (good blocks x
-SummaryEntries) and the retired mask. The superblock becomes ``SbVictim``
-and leaves the tree.
+SummaryEntries), ``wear``, ``pair`` and the retired mask. The superblock
+becomes ``SbVictim`` and leaves the tree.
 
 Erase
 ~~~~~
@@ -341,12 +352,15 @@ before format, format with and without erase, greedy and wear victims, a
 refused erase, back-to-back changes to one superblock, the reserve rule with
 a waiting host request, the whole reserve granted to a host stream while
 ``fatal_i`` is high, and a reset in mid-traffic with an access in the
-first cycle after the sweep, and wear leveling with the free count below
-``cfg_i.gc_start``. There, six closed superblocks span erase counts 2 to 12
-with a threshold of 5, and the bench checks that the first victim after
-reset is greedy, the second is the lowest erase count with ``wear`` set, a
-third requested right behind it is greedy, and the fourth is wear-leveling
-again. ``unit_blkmgr_random`` runs twelve phases of
+first cycle after the sweep, and the wear rule. There, six closed
+superblocks span erase counts 2 to 12 with a threshold of 5 and the free
+count at ``cfg_i.reserve`` + 2. The bench checks six victims in turn: a
+wear-leveling victim first after reset with the greedy root's valid count
+in ``pair``, a greedy one requested right behind it, a greedy one at
+``cfg_i.reserve`` + 1 after one more grant, a greedy one back at
+``cfg_i.reserve`` + 2 with the coldest superblock also the greedy root, a
+wear-leveling one after that, and a greedy last one. The log counts the
+wear-leveling victims of each test. ``unit_blkmgr_random`` runs twelve phases of
 random traffic with a reset in the middle. ``unit_blkmgr_back_to_back``
 issues operations one a cycle on one superblock and on two neighbours that
 share a RAM row: increments of one superblock, units moved back and forth
@@ -376,4 +390,6 @@ Two comparisons are loose. The reference finishes an erase when the last
 completion is taken, a few cycles before the block manager does, so erase
 count and state reads within 24 cycles of a finish are skipped (they are
 counted in the log), and between quiet periods the free count is only checked
-not to exceed the reference.
+not to exceed the reference. For the same reason the reference judges the
+reserve band of the wear rule on ``free_count_o`` of the cycle the victim is
+taken.

@@ -177,9 +177,9 @@ module tb_blkmgr;
   stream_t             open_streams         [$];
 
   // Victims received since the last reset, and whether the last one taken was
-  // greedy
+  // a wear victim
   victim_t             victim_log           [$];
-  logic                ref_greedy_last;
+  logic                ref_wear_last;
 
   // Victim received and not yet erased
   logic                gc_busy;
@@ -196,6 +196,7 @@ module tb_blkmgr;
   int                  ready_percent;
   int                  grants;
   int                  victims;
+  int                  wear_victims;
   int                  changes;
   int                  erases_done;
   int                  table_checks;
@@ -325,7 +326,7 @@ module tb_blkmgr;
     gc_busy           = 1'b0;
     gc_have_victim    = 1'b0;
     gc_erase_sent     = 1'b0;
-    ref_greedy_last   = 1'b0;
+    ref_wear_last     = 1'b0;
     victim_log.delete();
   endtask
 
@@ -383,11 +384,16 @@ module tb_blkmgr;
         if (hottest < 0 || ref_erase[sb] > ref_erase[hottest]) hottest = sb;
       end
     end
+    // The reference finishes erases a few cycles early, so the reserve band
+    // is judged on the block manager's own free count
     wear = (best >= 0) && (ref_erase[hottest] - ref_erase[coldest] > int'(cfg.wear_threshold)) &&
-           ref_greedy_last;
-    if (wear) best = coldest;
+           !ref_wear_last && (int'(free_count) > int'(cfg.reserve) + 1) && (coldest != best);
     expected = '0;
     if (best < 0) return expected;
+    if (wear) begin
+      expected.pair = valid_count_t'(ref_valid[best]);
+      best          = coldest;
+    end
     expected.superblock = superblock_t'(best);
     expected.valid      = valid_count_t'(ref_valid[best]);
     expected.units      = valid_count_t'(good_blocks(ref_retired[best]) * SummaryEntries);
@@ -676,6 +682,7 @@ module tb_blkmgr;
     end
     if (victim_valid && victim_ready) begin
       victims++;
+      if (victim.wear) wear_victims++;
       victim_log.push_back(victim);
       gc_victim      = int'(victim.superblock);
       gc_have_victim = 1'b1;
@@ -787,7 +794,7 @@ module tb_blkmgr;
       victim_t expected;
       victim_req_taken = 1'b1;
       expected = expected_victim();
-      ref_greedy_last = !expected.wear;
+      ref_wear_last = expected.wear;
       // The reply comes later but must match the tables of this cycle
       fork
         begin
@@ -796,15 +803,17 @@ module tb_blkmgr;
           wait (victim_valid);
           if (victim !== want) begin
             fail($sformatf(
-                 "victim %0d v=%0d u=%0d w=%0d, expected %0d v=%0d u=%0d w=%0d",
+                 "victim %0d v=%0d u=%0d w=%0d p=%0d, expected %0d v=%0d u=%0d w=%0d p=%0d",
                  victim.superblock,
                  victim.valid,
                  victim.units,
                  victim.wear,
+                 victim.pair,
                  want.superblock,
                  want.valid,
                  want.units,
-                 want.wear
+                 want.wear,
+                 want.pair
                  ));
           end
         end
@@ -1172,18 +1181,21 @@ module tb_blkmgr;
     run_format(1'b1);
     read_all_tables();
 
-    wear_alternation();
+    wear_rule();
   endtask
 
-  // Wear leveling below the start watermark. Six superblocks are closed with
-  // the free count under gc_start, and their erase counts spread by more than
-  // the threshold. Victims must come greedy, wear, greedy, wear.
-  task automatic wear_alternation();
+  // Wear rule. Six superblocks are closed with erase counts spread by more
+  // than the threshold and the free count just above the reserve band. The
+  // victims check a wear victim first after reset with the greedy root's valid
+  // count, alternation, the reserve band, and a coldest superblock that is
+  // also the greedy root.
+  task automatic wear_rule();
     int   closed_sbs  [6];
     int   valid_counts[6] = '{6, 10, 30, 20, 14, 24};
     int   erase_counts[6] = '{10, 10, 2, 12, 11, 3};
-    int   order       [4] = '{0, 2, 1, 5};
-    logic wear_order  [4] = '{1'b0, 1'b1, 1'b0, 1'b1};
+    int   order       [6] = '{2, 0, 1, 4, 5, 3};
+    logic wear_order  [6] = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
+    int   pair_order  [6] = '{6, 0, 0, 0, 20, 0};
     int   lpn;
     int   sb;
     int   previous;
@@ -1193,7 +1205,7 @@ module tb_blkmgr;
     run_format(1'b0);
     cfg.wear_threshold = 16'd5;
 
-    while (ref_free.size() >= int'(cfg.gc_start)) grant_one(StreamGc);
+    while (ref_free.size() > int'(cfg.reserve) + 2) grant_one(StreamGc);
     lpn = 0;
     for (int index = 0; index < 6; index++) begin
       closed_sbs[index] = open_sbs[0];
@@ -1205,40 +1217,57 @@ module tb_blkmgr;
       void'(open_streams.pop_front());
     end
     settle();
-    if (free_count >= cfg.gc_start)
-      fail($sformatf("free count %0d not below gc_start", free_count));
+    expect_free(int'(cfg.reserve) + 2);
 
-    // The first victim after reset is greedy despite the spread
-    take_victim(sb);
-
-    // A wear victim, then a second request at once that must be greedy
+    // A wear victim first, then a second request at once that must be greedy
     previous = victims;
     victim_requests += 2;
     while (victims < previous + 2) step();
     settle();
-    if (free_count >= cfg.gc_start)
-      fail($sformatf("free count %0d not below gc_start", free_count));
 
+    // Greedy in the reserve band
+    grant_one(StreamGc);
+    settle();
+    expect_free(int'(cfg.reserve) + 1);
     take_victim(sb);
-    if (victim_log.size() != 4) begin
-      fail($sformatf("%0d victims after the reset, expected 4", victim_log.size()));
+
+    // Back above the band, with the coldest superblock also the greedy root
+    collect(closed_sbs[0]);
+    expect_free(int'(cfg.reserve) + 2);
+    table_access(TableErase, closed_sbs[4], 1'b1, 1);
+    settle();
+    take_victim(sb);
+
+    // A wear victim again after that greedy one, then the last is greedy
+    take_victim(sb);
+    take_victim(sb);
+
+    if (victim_log.size() != 6) begin
+      fail($sformatf("%0d victims after the reset, expected 6", victim_log.size()));
     end else begin
-      for (int index = 0; index < 4; index++) begin
+      for (int index = 0; index < 6; index++) begin
         if (int'(victim_log[index].superblock) != closed_sbs[order[index]] ||
-            victim_log[index].wear != wear_order[index]) begin
+            victim_log[index].wear != wear_order[index] ||
+            int'(victim_log[index].pair) != pair_order[index]) begin
           fail($sformatf(
-               "victim %0d is %0d wear %0d, expected %0d wear %0d",
+               "victim %0d is %0d wear %0d pair %0d, expected %0d wear %0d pair %0d",
                index,
                victim_log[index].superblock,
                victim_log[index].wear,
+               victim_log[index].pair,
                closed_sbs[order[index]],
-               wear_order[index]
+               wear_order[index],
+               pair_order[index]
                ));
         end
       end
     end
     cfg.wear_threshold = 16'd1000;
     read_all_tables();
+  endtask
+
+  task automatic expect_free(int count);
+    if (int'(free_count) != count) fail($sformatf("free count %0d, expected %0d", free_count, count));
   endtask
 
   // Close a superblock, move its units out and ask for its erase in the
@@ -1395,6 +1424,7 @@ module tb_blkmgr;
     cycle               = 0;
     grants              = 0;
     victims             = 0;
+    wear_victims        = 0;
     changes             = 0;
     erases_done         = 0;
     table_checks        = 0;
@@ -1430,8 +1460,8 @@ module tb_blkmgr;
     else if (test_name == "back_to_back") back_to_back_test();
     else directed_test();
 
-    $display("blkmgr %s: %0d grants, %0d victims, %0d changes, %0d erases, %0d refusals",
-             test_name, grants, victims, changes, erases_done, refusals);
+    $display("blkmgr %s: %0d grants, %0d victims (%0d wear), %0d changes, %0d erases, %0d refusals",
+             test_name, grants, victims, wear_victims, changes, erases_done, refusals);
     $display(
         "blkmgr %s: %0d table checks, %0d skipped near an erase finish, longest change wait %0d",
         test_name, table_checks, table_skips, longest_change_wait);
