@@ -1,12 +1,13 @@
-// GC pacing credit. While GC runs after a space victim, every GC unit placed
+// GC pacing credit. While GC runs after a data victim, every GC unit placed
 // adds the gain G, U-V but at least U/64+1, and every host unit taken below
-// the start watermark subtracts V, with V and U latched per victim. Host
-// placement is held while the balance is negative, and below the start
-// watermark a relocation starts only while the balance, with G added for
-// every paced relocation in flight, is below 64 G. At or above the start
-// watermark no paced relocation starts. The balance carries over from one
-// victim to the next and is clamped to the new victim's bounds in the cycle
-// after its latch, from the registered bounds.
+// the start watermark subtracts V. V is the victim's own valid count, except
+// that a wear-leveling victim and the victim after one take the mean, rounded
+// up, of theirs and that of the data victim before them. Host placement is
+// held while the balance is negative, below the start watermark a relocation
+// starts only while the balance, with G added for every paced relocation in
+// flight, is below 64 G, and at or above it no paced relocation starts. The
+// balance carries over from one victim to the next and is clamped to the new
+// victim's bounds two cycles after its latch.
 
 `include "aqf_assert.svh"
 
@@ -69,14 +70,56 @@ module aqf_gc_credit
   logic     host_charged;
   logic     applies;
 
-  // Per-victim steps, with the floor chosen by one compare of U-V against it
+  // Victim registers. The own valid count and wear flag stay until the next
+  // data victim, which takes them as the victim before it.
+  logic         take_q;
+  logic         taken_q;
+  logic         wear_q;
+  logic         mean_q;
+  valid_count_t valid_q;
+  valid_count_t before_q;
+  valid_count_t units_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q   <= 1'b0;
+      taken_q  <= 1'b0;
+      wear_q   <= 1'b0;
+      mean_q   <= 1'b0;
+      valid_q  <= '0;
+      before_q <= '0;
+      units_q  <= '0;
+    end else begin
+      take_q <= latch_i;
+      if (latch_i) begin
+        taken_q  <= 1'b1;
+        wear_q   <= wear_i;
+        mean_q   <= wear_i || wear_q;
+        valid_q  <= valid_i;
+        before_q <= taken_q ? valid_q : valid_i;
+        units_q  <= units_i;
+      end
+    end
+  end
+
+  // Pacing count, and the steps formed from it a cycle after the latch, to
+  // keep the mean's add out of the victim port's path
+  localparam int unsigned MeanWidth = ValidCountWidth + 1;
+
+  logic [MeanWidth-1:0] mean_sum;
+  valid_count_t         pace_valid;
+
+  assign mean_sum   = MeanWidth'(valid_q) + MeanWidth'(before_q) + MeanWidth'(1);
+  assign pace_valid = mean_q ? valid_count_t'(mean_sum >> 1) : valid_q;
+
+  // Gain, with the floor chosen by one compare of U-V against it
   balance_t exact_gain;
   balance_t floor_gain;
   balance_t gain;
   logic     floored;
 
-  assign exact_gain = balance_t'(units_i) - balance_t'(valid_i);
-  assign floor_gain = (balance_t'(units_i) >>> LeadShift) + balance_t'(1);
+  assign exact_gain = balance_t'(units_q) - balance_t'(pace_valid);
+  assign floor_gain = (balance_t'(units_q) >>> LeadShift) + balance_t'(1);
   assign floored    = exact_gain < floor_gain;
   assign gain       = floored ? floor_gain : exact_gain;
 
@@ -87,11 +130,11 @@ module aqf_gc_credit
       cost_q    <= '0;
       both_q    <= '0;
       ceiling_q <= '0;
-    end else if (latch_i) begin
-      paced_q   <= !wear_i;
+    end else if (take_q) begin
+      paced_q   <= 1'b1;
       gain_q    <= gain;
-      cost_q    <= -balance_t'(valid_i);
-      both_q    <= gain - balance_t'(valid_i);
+      cost_q    <= -balance_t'(pace_valid);
+      both_q    <= gain - balance_t'(pace_valid);
       ceiling_q <= gain <<< LeadShift;
     end else if (!running_i) begin
       paced_q <= 1'b0;
@@ -107,12 +150,12 @@ module aqf_gc_credit
     end
   end
 
-  // Clamp to the bounds of a victim just latched
+  // Clamp to the bounds of a victim just taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clamp_q <= 1'b0;
     end else begin
-      clamp_q <= latch_i;
+      clamp_q <= take_q;
     end
   end
 
@@ -125,8 +168,8 @@ module aqf_gc_credit
   assign host_sum     = balance_q + host_step;
   assign next         = host_charged ? host_sum : sum;
 
-  // The balance saturates at 64 G at all times, and only the clamp after a
-  // latch can raise it, because a host unit is taken on a balance that is
+  // The balance saturates at 64 G at all times, and only the clamp to a new
+  // victim's bounds can raise it, because a host unit is taken on a balance that is
   // not negative
   always_comb begin
     balance_d = next;
@@ -151,8 +194,8 @@ module aqf_gc_credit
   assign balance_o = balance_q;
 
   // Gain of the paced relocations started and not yet placed or given up.
-  // Nothing is in flight when a victim is latched, so one gain serves them
-  // all. A start is counted a cycle late, to keep the slots' pick out of
+  // Nothing is in flight when a victim's gain is registered, so one gain
+  // serves them all. A start is counted a cycle late, to keep the slots' pick out of
   // the adder.
   balance_t ahead_q;
   balance_t start_step;
@@ -218,7 +261,7 @@ module aqf_gc_credit
 
   assign reloc_ok_o = reloc_ok_q;
 
-  // The balance stays within the bounds of the latched victim, apart from
+  // The balance stays within the bounds of the victim taken, apart from
   // the cycle that clamps it
   `AQF_ASSERT(gc_credit_ceiling, (applies && !clamp_q) |-> (balance_q <= ceiling_q), clk_i, rst_ni)
   `AQF_ASSERT(gc_credit_floor, (applies && !clamp_q) |-> (balance_q >= cost_q), clk_i, rst_ni)
@@ -231,9 +274,11 @@ module aqf_gc_credit
   `AQF_ASSERT_KNOWN(gc_credit_pace_known, {pace_ok_o, reloc_ok_o}, clk_i, rst_ni)
 
   // Every relocation placed or given up was started, and none is in flight
-  // across a latch
+  // or being counted while the gain changes
   `AQF_ASSERT(gc_credit_ahead, !ahead_q[BalanceWidth-1], clk_i, rst_ni)
   `AQF_ASSERT(gc_credit_ahead_at_latch, latch_i |-> (ahead_q == '0), clk_i, rst_ni)
+  `AQF_ASSERT(gc_credit_ahead_at_take, take_q |-> ((ahead_q == '0) && !reloc_start_q), clk_i,
+              rst_ni)
 
   // A relocation starts only through the gate
   `AQF_ASSERT(gc_credit_lead, reloc_start_i |-> reloc_ok_q, clk_i, rst_ni)

@@ -546,6 +546,19 @@ module tb_gc;
   // flight by slot, the idle count of the host and the gate of each cycle
   logic         m_clamp;
   bit           m_paced_slot [RelocationSlots];
+  // Pacing count: the last data victim's own valid count and wear flag, and
+  // the steps of the victim latched, which take effect a cycle later
+  logic         s_take;
+  bit           m_have_last;
+  bit           m_last_wear;
+  longint       m_last_valid;
+  longint       m_next_valid;
+  longint       m_next_units;
+  int           floor_clamps;
+  int           ceiling_clamps;
+  // Block manager model: a wear-leveling victim only after a greedy one
+  bit           offer_have_last;
+  bit           offer_last_wear;
   int           m_inflight;
   int           m_idle_count;
   logic         s_want;
@@ -560,7 +573,20 @@ module tb_gc;
   int           carried_latches;
   int           clamped_latches;
   victim_t      s_victim;
+  // Every victim's steps as the credit unit registered them
+  typedef struct {
+    int     sb;
+    bit     wear;
+    longint valid;
+    longint units;
+    longint gain;
+    longint cost;
+    longint ceiling;
+  } pace_log_t;
+  pace_log_t    pace_log     [$];
   int           pace_low_cycles;
+  // Live percentages of the wear-leveling phase, the second victim wearing
+  int           wear_plan    [5] = '{75, 100, 75, 40, 10};
   int           pace_between_cycles;
   int           host_units;
   bit           victim_pending;
@@ -607,6 +633,9 @@ module tb_gc;
     m_pending = 0;
     m_clamp = 1'b0;
     m_paced_slot = '{default: 1'b0};
+    s_take = 1'b0;
+    {m_have_last, m_last_wear, offer_have_last, offer_last_wear} = '0;
+    m_last_valid = 0;
     m_inflight = 0;
     m_idle_count = 0;
     {s_want, s_read_valid, s_read_fire} = '0;
@@ -1065,26 +1094,56 @@ module tb_gc;
       next_balance = m_balance + (m_gc_q ? m_gain : 0) - (m_host_q ? m_cost : 0);
       // The balance never rises above 64 G, and in the edge after a latch
       // it is brought into the new victim's bounds
-      if (next_balance > 64 * m_gain) next_balance = 64 * m_gain;
-      else if (m_clamp && next_balance < -m_cost) next_balance = -m_cost;
+      if (next_balance > 64 * m_gain) begin
+        next_balance = 64 * m_gain;
+        if (m_clamp) ceiling_clamps++;
+      end else if (m_clamp && next_balance < -m_cost) begin
+        next_balance = -m_cost;
+        floor_clamps++;
+      end
       if (m_clamp && (next_balance != m_balance + (m_gc_q ? m_gain : 0) - (m_host_q ? m_cost : 0)))
         clamped_latches++;
     end
-    if (s_latch && applies && (m_balance != 0)) carried_latches++;
-    m_clamp  = s_latch;
+    if (s_take && applies && (m_balance != 0)) carried_latches++;
+    m_clamp  = s_take;
     m_gc_q   = s_gc;
-    if (s_latch) begin
-      m_paced = !s_victim.wear;
+    if (s_take) begin
+      m_paced = 1'b1;
       // A GC unit earns U - V, but never less than U / 64 + 1
-      m_gain  = longint'(s_victim.units) - longint'(s_victim.valid);
-      if (m_gain < longint'(s_victim.units) / 64 + 1) m_gain = longint'(s_victim.units) / 64 + 1;
-      m_cost  = longint'(s_victim.valid);
+      m_cost  = m_next_valid;
+      m_gain  = m_next_units - m_cost;
+      if (m_gain < m_next_units / 64 + 1) m_gain = m_next_units / 64 + 1;
+      if ((longint'(u_dut.u_credit.gain_q) != m_gain) ||
+          (longint'(u_dut.u_credit.cost_q) != -m_cost) ||
+          (longint'(u_dut.u_credit.ceiling_q) != 64 * m_gain)) begin
+        error($sformatf("victim steps G %0d, -V %0d, 64 G %0d, model G %0d, V %0d",
+                        u_dut.u_credit.gain_q, u_dut.u_credit.cost_q, u_dut.u_credit.ceiling_q,
+                        m_gain, m_cost));
+      end
+      pace_log[$].gain    = longint'(u_dut.u_credit.gain_q);
+      pace_log[$].cost    = -longint'(u_dut.u_credit.cost_q);
+      pace_log[$].ceiling = longint'(u_dut.u_credit.ceiling_q);
     end else if (!m_running) begin
       m_paced = 1'b0;
     end
+    // A wear-leveling victim and the one after it are paced with the mean,
+    // rounded up, of their own valid count and that of the victim before
+    if (s_latch) begin
+      pace_log_t entry;
+      m_next_valid = longint'(s_victim.valid);
+      m_next_units = longint'(s_victim.units);
+      if (m_have_last && (s_victim.wear || m_last_wear))
+        m_next_valid = (m_next_valid + m_last_valid + 1) / 2;
+      m_have_last  = 1'b1;
+      m_last_wear  = s_victim.wear;
+      m_last_valid = longint'(s_victim.valid);
+      entry = '{sb: int'(s_victim.superblock), wear: s_victim.wear, valid: longint'(s_victim.valid),
+                units: longint'(s_victim.units), gain: -1, cost: -1, ceiling: -1};
+      pace_log.push_back(entry);
+    end
     m_balance = next_balance;
     ceiling = 64 * m_gain;
-    if (!s_latch && (m_balance < -m_cost || m_balance > ceiling))
+    if (!s_take && (m_balance < -m_cost || m_balance > ceiling))
       error($sformatf("credit balance %0d outside [%0d, %0d]", m_balance, -m_cost, ceiling));
     // The watermarks count a collected victim as free from its collection
     free_sum = s_free_late + m_pending + int'(done);
@@ -1139,11 +1198,12 @@ module tb_gc;
     if (!host_pace_ok) begin
       pace_low_cycles++;
       if (!gc_active) pace_between_cycles++;
-      if (!m_paced) error("host paced after a wear-leveling victim or before any victim");
+      if (!m_paced) error("host paced before any victim");
       if (!m_below) error("host paced at or above the start watermark");
     end
 
     s_active = gc_active;
+    s_take = s_latch;
     s_latch = latch;
     s_victim = victim;
     s_host = host_taken;
@@ -1174,7 +1234,9 @@ module tb_gc;
       victim_plan_t plan = plans[0];
       victim_t v;
       v.superblock = superblock_t'(plan.sb);
-      v.wear = plan.wear;
+      v.wear = plan.wear && offer_have_last && !offer_last_wear;
+      offer_have_last = 1'b1;
+      offer_last_wear = v.wear;
       v.retired = plan.retired;
       v.units = valid_count_t'((BlocksPerSuperblock - $countones(plan.retired)) * BlockEntries);
       // a victim offered again after a reset keeps its layout
@@ -1505,6 +1567,8 @@ module tb_gc;
     idle_starts = 0;
     carried_latches = 0;
     clamped_latches = 0;
+    floor_clamps = 0;
+    ceiling_clamps = 0;
     pass_min = 10;
     pass_max = 300;
     enable = 1'b1;
@@ -1824,6 +1888,79 @@ module tb_gc;
       plans.push_back(p);
       run_until_done(200000);
 
+      // Greedy, wear-leveling and greedy victims after the wear-leveling one
+      // above, then two greedy ones in a row. The host is idle during the
+      // first, so the balance reaches its 64 G and the smaller 64 G of the
+      // wear-leveling victim lowers it. The host then writes all the time,
+      // and the last two victims have smaller V than the one before them,
+      // so their -V raises a balance left below it.
+      $display("phase: wear-leveling pacing");
+      begin
+        int first;
+        int floor_before;
+        int ceiling_before;
+        int low_before;
+        longint start;
+        duplicate_pct = 0;
+        overwrite_pct = 0;
+        host_pct = 0;
+        floor_before = floor_clamps;
+        ceiling_before = ceiling_clamps;
+        first = pace_log.size();
+        free_count <= superblock_count_t'(DefaultGcStart - 2);
+        foreach (wear_plan[i]) begin
+          p = plan(23 + i, wear_plan[i]);
+          p.pad_pct = 0;
+          p.wear = (i == 1);
+          plans.push_back(p);
+        end
+        start = cycle;
+        while (!((taken.size() > 0) && (taken[$].sb == 24)) && (cycle - start < 200000))
+          @(posedge clk);
+        host_pct = 100;
+        low_before = pace_low_cycles;
+        while (!((taken.size() > 0) && (taken[$].sb == 25)) && (cycle - start < 400000))
+          @(posedge clk);
+        if (pace_low_cycles == low_before) error("host never paced during the wear-leveling victim");
+        run_until_done(400000);
+
+        if (pace_log.size() != first + 5) begin
+          error($sformatf("%0d victims latched in the wear-leveling phase, want 5",
+                          pace_log.size() - first));
+        end else begin
+          for (int i = 0; i < 5; i++) begin
+            pace_log_t entry;
+            pace_log_t earlier;
+            bit mean;
+            longint valid;
+            longint gain;
+            entry = pace_log[first+i];
+            earlier = pace_log[first+i-1];
+            mean = entry.wear || earlier.wear;
+            valid = mean ? (entry.valid + earlier.valid + 1) / 2 : entry.valid;
+            gain = entry.units - valid;
+            if (gain < entry.units / 64 + 1) gain = entry.units / 64 + 1;
+            $display("victim %0d%s: own V %0d, U %0d, paced with V %0d, G %0d, bounds [%0d, %0d]",
+                     entry.sb, entry.wear ? " (wear leveling)" : "", entry.valid, entry.units,
+                     entry.cost, entry.gain, -entry.cost, entry.ceiling);
+            if (entry.sb != 23 + i) error($sformatf("victim %0d latched in place of %0d", entry.sb, 23 + i));
+            if (entry.wear != (i == 1)) error($sformatf("victim %0d has wear flag %0b", entry.sb, entry.wear));
+            if (mean != (i < 3)) error($sformatf("victim %0d paced with the mean: %0b", entry.sb, mean));
+            if ((entry.cost != valid) || (entry.gain != gain) || (entry.ceiling != 64 * gain)) begin
+              error($sformatf("victim %0d paced with V %0d, G %0d, 64 G %0d, want %0d, %0d, %0d",
+                              entry.sb, entry.cost, entry.gain, entry.ceiling, valid, gain, 64 * gain));
+            end
+          end
+          if (pace_log[first+1].cost >= pace_log[first+1].valid)
+            error("wear-leveling victim paced with its own V");
+        end
+        if (ceiling_clamps == ceiling_before) error("no balance lowered to a new victim's 64 G");
+        if (floor_clamps == floor_before) error("no balance raised to a new victim's -V");
+        host_pct = 30;
+        duplicate_pct = 5;
+        overwrite_pct = 5;
+      end
+
       // GC stops above the stop watermark and starts again
       $display("phase: start and stop");
       free_count <= superblock_count_t'(DefaultGcStop + 2);
@@ -1943,9 +2080,9 @@ module tb_gc;
         lost_records_met, full_victim_cycles,
         full_victim_host_units);
     $display(
-        "paced relocations %0d (%0d while the host was idle), lead full %0d cycles, held at or above the start watermark %0d cycles, latches on a carried balance %0d (%0d clamped)",
+        "paced relocations %0d (%0d while the host was idle), lead full %0d cycles, held at or above the start watermark %0d cycles, latches on a carried balance %0d (%0d clamped, %0d to -V, %0d to 64 G)",
         paced_starts, idle_starts, lead_full_cycles, above_held_cycles, carried_latches,
-        clamped_latches);
+        clamped_latches, floor_clamps, ceiling_clamps);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
