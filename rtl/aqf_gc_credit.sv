@@ -53,22 +53,22 @@ module aqf_gc_credit
 
   typedef logic signed [BalanceWidth-1:0] balance_t;
 
-  logic     paced_q;
-  balance_t gain_q;
-  balance_t cost_q;
-  balance_t both_q;
-  balance_t ceiling_q;
-  logic     clamp_q;
-  logic     gc_q;
-  balance_t balance_q;
-  balance_t balance_d;
-  balance_t gc_step;
-  balance_t host_step;
-  balance_t sum;
-  balance_t host_sum;
-  balance_t next;
-  logic     host_charged;
-  logic     applies;
+  logic         paced_q;
+  balance_t     gain_q;
+  balance_t     cost_q;
+  balance_t     both_q;
+  balance_t     ceiling_q;
+  logic         clamp_q;
+  logic         gc_q;
+  balance_t     balance_q;
+  balance_t     balance_d;
+  balance_t     gc_step;
+  balance_t     host_step;
+  balance_t     sum;
+  balance_t     host_sum;
+  balance_t     next;
+  logic         host_charged;
+  logic         applies;
 
   // Victim registers. The own valid count and wear flag stay until the next
   // data victim, which takes them as the victim before it.
@@ -106,8 +106,8 @@ module aqf_gc_credit
   // keep the mean's add out of the victim port's path
   localparam int unsigned MeanWidth = ValidCountWidth + 1;
 
-  logic [MeanWidth-1:0] mean_sum;
-  valid_count_t         pace_valid;
+  logic         [MeanWidth-1:0] mean_sum;
+  valid_count_t                 pace_valid;
 
   assign mean_sum   = MeanWidth'(valid_q) + MeanWidth'(before_q) + MeanWidth'(1);
   assign pace_valid = mean_q ? valid_count_t'(mean_sum >> 1) : valid_q;
@@ -218,7 +218,7 @@ module aqf_gc_credit
   // the last two, nor a GC gain added meanwhile. It keeps room for four
   // units, so that every start still finds the balance and the gain in
   // flight below 64 G.
-  assign lead_room = (balance_q + ahead_q + (gain_q <<< 2)) <= ceiling_q;
+  assign lead_room  = (balance_q + ahead_q + (gain_q <<< 2)) <= ceiling_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

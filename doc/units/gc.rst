@@ -80,8 +80,9 @@ While it runs and no
 victim is being collected, it raises ``victim_req_valid_o`` if the erase queue
 has room. The request stays up until the block manager takes it, and the
 victim that follows is collected even if GC has stopped in between. The block
-manager decides whether the victim is greedy or a wear-leveling one (it
-picks a wear-leveling victim only at or above the start watermark). A victim
+manager decides whether the victim is greedy or a wear-leveling one, and at
+any free count it never offers two wear-leveling victims in a row, nor one
+as the first data victim after reset. A victim
 whose valid count is zero skips the walk and goes straight to the erase
 queue. Scrubs do not hold the victim request back.
 
@@ -446,9 +447,10 @@ spent. Without the second half GC relocated at its own rate, collected its
 victims earlier than the model while they still held more live units, and
 the write amplification depended on the NAND times and the host rate.
 
-Pacing is in force while GC runs and the last victim latched is not a
-wear-leveling one. The balance ``B`` then moves by these rules, with ``V``
-and ``U`` the valid count and data units of that victim, latched with it:
+Pacing is in force while GC runs and has latched a data victim since it
+started, whether greedy or wear-leveling. The balance ``B`` then moves by
+these rules, with ``U`` the data units of the last data victim and ``V`` its
+pacing count (below):
 
 * every ``gc_placed_i`` pulse adds the gain ``G``, the larger of ``U - V``
   and ``U / 64 + 1`` (rounded down before the add). Map-stream units in /C
@@ -471,13 +473,26 @@ cycles longer.
 with the registered ``64 G`` and saturates there, in GC's unpaced cases as
 well.
 
-``B`` carries over from one victim to the next. A host unit taken after one
-victim is collected and before the next is latched costs the old ``V``. In
-the cycle after the latch, ``B`` is clamped to ``[-V, 64 G]`` of the new
-victim, from the bounds registered at the latch, so a victim with fewer valid
-units does not start below its floor and one with a smaller gain does not
-start above its ceiling. We clamp a cycle late to keep the gain's compare and
-shift out of the balance's path. For that cycle ``B`` may lie outside the new
+The pacing count ``V`` of a greedy victim is its own valid count. A
+wear-leveling victim, and the data victim latched right after one, take the
+mean, rounded up, of their own valid count and that of the data victim
+latched before them. Map victims of /C do not count. The credit module keeps
+the own valid count and the wear flag of the last data victim for this, and
+a wear-leveling victim taken first after reset is paced with its own count.
+For example, with ``U`` = 480, a greedy victim of 360 valid units followed
+by a wear-leveling victim of 480 and a greedy one of 360 paces the last two
+with ``V`` = 420 and ``G`` = 60, and a further greedy victim of 200 is paced
+with its own 200.
+
+``B`` carries over from one victim to the next. The steps of a victim are
+registered a cycle after its latch, and a host unit taken after one victim
+is collected and before then costs the old ``V``. In the cycle after the
+steps are registered, ``B`` is clamped to ``[-V, 64 G]`` of the new victim,
+so a victim with a smaller ``V`` does not start below its floor and one with
+a smaller gain does not start above its ceiling. We register the steps a
+cycle late to keep the mean's add out of the victim port's path, and clamp
+a cycle after that to keep the gain's compare and shift out of the
+balance's path. For that cycle ``B`` may lie outside the new
 bounds, and the assertions on the bounds skip it. A host unit is taken only
 on a balance that is not negative, so outside that cycle the lower clamp
 never acts, which an assertion also checks.
@@ -493,8 +508,7 @@ streams. Greedy victims in steady state are far from all valid, so the write
 amplification does not change.
 
 ``B`` is cleared in every cycle in which pacing is not in force. Pacing ends
-when GC stops, at a fatal map error (which stops GC) or when a wear-leveling
-victim is latched.
+when GC stops or at a fatal map error (which stops GC).
 
 Pacing is also out of force, and ``B`` cleared, in every cycle in which GC
 has no victim to collect for: no victim is being collected, and either
@@ -507,8 +521,8 @@ The same holds while the victim in hand is in its map sweep
 (``sweep_busy``), which places no unit and at full size takes about 1.9G
 lookups.
 ``host_pace_ok_o`` is low exactly while pacing is in force, the free count is
-below ``gc_start`` and ``B`` is negative. It is therefore never low after a
-wear-leveling victim or at or above the start watermark.
+below ``gc_start`` and ``B`` is negative. It is therefore never low at or
+above the start watermark.
 
 We keep pacing on between victims because the time from one victim's
 collection to the next victim's first GC unit (the last reads and swaps, the
@@ -526,9 +540,12 @@ The timing, which the testbench models exactly, is: a host take in cycle
 ``t``, with the registered below-start flag of ``t``, is in
 ``credit_balance_o`` from ``t + 1``. A GC or map pulse in cycle ``t`` is
 registered in ``t + 1`` and is in ``credit_balance_o`` from ``t + 2``. The
-watermark flags are registered from the free count. The steps ``G``,
-``-V``, ``G - V`` and the ceiling ``64 G`` are formed when the victim is latched, with both
-candidates of ``G`` computed beside the compare that picks one. Each cycle
+watermark flags are registered from the free count. A victim latched in
+cycle ``t`` has its valid count, data units and mean flag registered in
+``t + 1``, where ``V`` and the steps ``G``, ``-V``, ``G - V`` and the
+ceiling ``64 G`` are formed, with both candidates of ``G`` computed beside
+the compare that picks one. They are in force from ``t + 2``, and the clamp
+acts on the balance registered at the end of ``t + 2``. Each cycle
 forms the balance with and without the host step in two adds of
 ``2 * ValidCountWidth + 2`` bits, and the take, which comes late in the
 cycle from the allocator's pick, only selects between them.
@@ -553,8 +570,7 @@ ahead.
 * below the start watermark while pacing is in force, when ``B + A`` is
   below ``64 G``,
 * always in the unpaced cases: pacing is not in force (GC has stopped and
-  finishes its victim, the last victim was a wear-leveling one, or no
-  victim is there to collect for), ``hold_i`` is high (a quiesce is
+  finishes its victim, or no victim is there to collect for), ``hold_i`` is high (a quiesce is
   requested or in force), ``free_count_i`` is at or below
   ``cfg_i.reserve + 1``, or ``host_offered_i`` has been low for 255 cycles
   in a row.
@@ -569,8 +585,7 @@ host never counts as idle, and the count keeps the gap between two commands
 from releasing GC. One superblock above the reserve GC runs freely, so the
 pacing never holds it back there. The free count of this rule is
 ``free_count_i`` itself, without the collected victims. Note that this does
-not win back the space that pads, scrubs, map units and wear-leveling
-victims take, because the host is still paid for every GC unit at the
+not win back the space that pads, scrubs and map units take, because the host is still paid for every GC unit at the
 victim's ratio. Reads of scrub slots and spare reads of a victim unit
 whose summary was unreadable are never masked and do not count in ``A``.
 
@@ -682,7 +697,7 @@ Ports
      - A victim is being collected
    * - ``victim_valid_count_o``, ``victim_units_o``
      - out
-     - ``V`` and ``U`` of the last victim latched
+     - Own valid count and ``U`` of the last victim latched
    * - ``credit_balance_o``
      - out
      - ``B``, signed
@@ -782,7 +797,11 @@ passed, host writes between check and swap survive, every unreadable unit
 of known LPN gets its lost swap, every handle is released exactly once,
 victims are asked for only while GC runs, no victim holds more than 60
 slots, and the balance and
-``host_pace_ok_o`` match a model of the rules above in every cycle. It also
+``host_pace_ok_o`` match a model of the rules above in every cycle. At every
+victim it compares the registered ``G``, ``-V`` and ``64 G`` with the
+model's. Its block manager model offers a planned wear-leveling victim as
+greedy when the data victim before it was wear-leveling or none was taken
+since reset. It also
 counts the owned handles GC holds per share from the handle states and
 checks them against the shares of the interface specification in every
 cycle, checks that no victim is asked for before ``enable_i``, that the host
@@ -817,8 +836,14 @@ read and a unit that read fine expect no record. Run the tests with
        which the host must still place at least ``U / 64`` units, host
        overwrites between check
        and swap with unreadable units among them, unreadable summaries and
-       units with a retired block, an empty and a wear-leveling victim, a
-       stop and restart, and ``stop_i`` raised with a victim in collection
+       units with a retired block, an empty and a wear-leveling victim,
+       then greedy, wear-leveling, greedy and two more greedy victims of
+       75, 100, 75, 40 and 10% live units (the first follows the
+       wear-leveling one, the host idles during it and writes all the time
+       after it), whose pacing count, ``G`` and bounds are checked against
+       the rule, with at least one balance lowered to a new ``64 G``, one
+       raised to a new ``-V`` and the host held during the wear-leveling
+       victim, a stop and restart, and ``stop_i`` raised with a victim in collection
        and another waiting (no erase of it, no new victim, no pacing). With
        the stop, ``gc_drop_i`` is raised, and every unit taken from then on
        must have its handle released by GC and its slot freed within 30,000
@@ -826,8 +851,8 @@ read and a unit that read fine expect no record. Run the tests with
        cycles with the victim still held, their units handed back and every
        handle released
    * - ``unit_gc_random``
-     - 14 random victims with random backpressure, read delays and host
-       rates, host writes between checks or sweep lookups and their swaps,
+     - 14 random victims, 15% of them planned as wear-leveling, with random
+       backpressure, read delays and host rates, host writes between checks or sweep lookups and their swaps,
        unreadable units under unreadable summaries in some, and two
        resets in mid-traffic after which the interrupted victims are
        collected again
