@@ -169,8 +169,8 @@ module aqf_gc_credit
   assign next         = host_charged ? host_sum : sum;
 
   // The balance saturates at 64 G at all times, and only the clamp to a new
-  // victim's bounds can raise it, because a host unit is taken on a balance that is
-  // not negative
+  // victim's bounds can raise it, because a host unit is taken on a balance
+  // that is not negative
   always_comb begin
     balance_d = next;
     if (next > ceiling_q) begin
@@ -195,8 +195,8 @@ module aqf_gc_credit
 
   // Gain of the paced relocations started and not yet placed or given up.
   // Nothing is in flight when a victim's gain is registered, so one gain
-  // serves them all. A start is counted a cycle late, to keep the slots' pick out of
-  // the adder.
+  // serves them all. A start is counted a cycle late, to keep the slots'
+  // pick out of the adder.
   balance_t ahead_q;
   balance_t start_step;
   balance_t end_step;
