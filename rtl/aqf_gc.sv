@@ -212,7 +212,6 @@ module aqf_gc
       .gc_durable_i      (gc_durable_i),
       .gc_placed_total_i (gc_placed_total_i),
       .victim_sb_o       (victim_sb),
-      .victim_valid_o    (victim_valid_count_o),
       .victim_units_o    (victim_units_o),
       .target_o          (target)
   );
@@ -660,6 +659,7 @@ module aqf_gc
       .valid_i       (victim_i.valid),
       .units_i       (victim_i.units),
       .wear_i        (victim_i.wear),
+      .pair_i        (victim_i.pair),
       .running_i     (running),
       .idle_i        (no_victim || sweep_busy),
       .below_start_i (below_start),
@@ -671,6 +671,7 @@ module aqf_gc
       .reloc_start_i (reloc_start),
       .reloc_ends_i  (reloc_ends),
       .reloc_ok_o    (reloc_ok),
+      .pace_valid_o  (victim_valid_count_o),
       .pace_ok_o     (host_pace_ok_o),
       .balance_o     (credit_balance_o)
   );

@@ -1,13 +1,14 @@
 // GC pacing credit. While GC runs after a data victim, every GC unit placed
 // adds the gain G, U-V but at least U/64+1, and every host unit taken below
 // the start watermark subtracts V. V is the victim's own valid count, except
-// that a wear-leveling victim and the victim after one take the mean, rounded
-// up, of theirs and that of the data victim before them. Host placement is
-// held while the balance is negative, below the start watermark a relocation
-// starts only while the balance, with G added for every paced relocation in
-// flight, is below 64 G, and at or above it no paced relocation starts. The
-// balance carries over from one victim to the next and is clamped to the new
-// victim's bounds two cycles after its latch.
+// that a wear-leveling victim takes the pair count, the mean rounded up of
+// its own valid count and the greedy root's, and the next data victim takes
+// the same pair count. Host placement is held while the balance is negative,
+// below the start watermark a relocation starts only while the balance, with
+// G added for every paced relocation in flight, is below 64 G, and at or
+// above it no paced relocation starts. The balance carries over from one
+// victim to the next and is clamped to the new victim's bounds three cycles
+// after its latch.
 
 `include "aqf_assert.svh"
 
@@ -23,6 +24,7 @@ module aqf_gc_credit
     input valid_count_t valid_i,
     input valid_count_t units_i,
     input logic         wear_i,
+    input valid_count_t pair_i,
 
     input logic running_i,
     input logic idle_i,
@@ -39,8 +41,9 @@ module aqf_gc_credit
     input  logic [1:0] reloc_ends_i,
     output logic       reloc_ok_o,
 
-    output logic                           pace_ok_o,
-    output logic signed [BalanceWidth-1:0] balance_o
+    output valid_count_t                    pace_valid_o,
+    output logic                            pace_ok_o,
+    output logic signed  [BalanceWidth-1:0] balance_o
 );
 
   // The least gain of a GC unit is U/64+1, so that a victim near all valid
@@ -70,47 +73,62 @@ module aqf_gc_credit
   logic         host_charged;
   logic         applies;
 
-  // Victim registers. The own valid count and wear flag stay until the next
-  // data victim, which takes them as the victim before it.
+  // Victim registers
   logic         take_q;
-  logic         taken_q;
   logic         wear_q;
-  logic         mean_q;
   valid_count_t valid_q;
-  valid_count_t before_q;
+  valid_count_t pair_q;
   valid_count_t units_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_q   <= 1'b0;
-      taken_q  <= 1'b0;
-      wear_q   <= 1'b0;
-      mean_q   <= 1'b0;
-      valid_q  <= '0;
-      before_q <= '0;
-      units_q  <= '0;
+      take_q  <= 1'b0;
+      wear_q  <= 1'b0;
+      valid_q <= '0;
+      pair_q  <= '0;
+      units_q <= '0;
     end else begin
       take_q <= latch_i;
       if (latch_i) begin
-        taken_q  <= 1'b1;
-        wear_q   <= wear_i;
-        mean_q   <= wear_i || wear_q;
-        valid_q  <= valid_i;
-        before_q <= taken_q ? valid_q : valid_i;
-        units_q  <= units_i;
+        wear_q  <= wear_i;
+        valid_q <= valid_i;
+        pair_q  <= pair_i;
+        units_q <= units_i;
       end
     end
   end
 
-  // Pacing count, and the steps formed from it a cycle after the latch, to
-  // keep the mean's add out of the victim port's path
+  // Pacing count. A wear victim's pair count stays in pace_q as the pending
+  // count until the next data victim has taken it. It is registered before
+  // the gain compare to keep the mean's add and the compare apart.
   localparam int unsigned MeanWidth = ValidCountWidth + 1;
 
   logic         [MeanWidth-1:0] mean_sum;
-  valid_count_t                 pace_valid;
+  logic                         pending_q;
+  valid_count_t                 pace_q;
+  logic                         step_q;
 
-  assign mean_sum   = MeanWidth'(valid_q) + MeanWidth'(before_q) + MeanWidth'(1);
-  assign pace_valid = mean_q ? valid_count_t'(mean_sum >> 1) : valid_q;
+  assign mean_sum = MeanWidth'(valid_q) + MeanWidth'(pair_q) + MeanWidth'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      pace_q    <= '0;
+      step_q    <= 1'b0;
+    end else begin
+      step_q <= take_q;
+      if (take_q) begin
+        pending_q <= wear_q;
+        if (wear_q) begin
+          pace_q <= valid_count_t'(mean_sum >> 1);
+        end else if (!pending_q) begin
+          pace_q <= valid_q;
+        end
+      end
+    end
+  end
+
+  assign pace_valid_o = pace_q;
 
   // Gain, with the floor chosen by one compare of U-V against it
   balance_t exact_gain;
@@ -118,7 +136,7 @@ module aqf_gc_credit
   balance_t gain;
   logic     floored;
 
-  assign exact_gain = balance_t'(units_q) - balance_t'(pace_valid);
+  assign exact_gain = balance_t'(units_q) - balance_t'(pace_q);
   assign floor_gain = (balance_t'(units_q) >>> LeadShift) + balance_t'(1);
   assign floored    = exact_gain < floor_gain;
   assign gain       = floored ? floor_gain : exact_gain;
@@ -130,11 +148,11 @@ module aqf_gc_credit
       cost_q    <= '0;
       both_q    <= '0;
       ceiling_q <= '0;
-    end else if (take_q) begin
+    end else if (step_q) begin
       paced_q   <= 1'b1;
       gain_q    <= gain;
-      cost_q    <= -balance_t'(pace_valid);
-      both_q    <= gain - balance_t'(pace_valid);
+      cost_q    <= -balance_t'(pace_q);
+      both_q    <= gain - balance_t'(pace_q);
       ceiling_q <= gain <<< LeadShift;
     end else if (!running_i) begin
       paced_q <= 1'b0;
@@ -155,7 +173,7 @@ module aqf_gc_credit
     if (!rst_ni) begin
       clamp_q <= 1'b0;
     end else begin
-      clamp_q <= take_q;
+      clamp_q <= step_q;
     end
   end
 
@@ -277,7 +295,7 @@ module aqf_gc_credit
   // or being counted while the gain changes
   `AQF_ASSERT(gc_credit_ahead, !ahead_q[BalanceWidth-1], clk_i, rst_ni)
   `AQF_ASSERT(gc_credit_ahead_at_latch, latch_i |-> (ahead_q == '0), clk_i, rst_ni)
-  `AQF_ASSERT(gc_credit_ahead_at_take, take_q |-> ((ahead_q == '0) && !reloc_start_q), clk_i,
+  `AQF_ASSERT(gc_credit_ahead_at_step, step_q |-> ((ahead_q == '0) && !reloc_start_q), clk_i,
               rst_ni)
 
   // A relocation starts only through the gate

@@ -61,7 +61,6 @@ module aqf_gc_victim
     input  logic         [PlacedCountWidth-1:0] gc_durable_i,
     input  logic         [PlacedCountWidth-1:0] gc_placed_total_i,
     output superblock_t                         victim_sb_o,
-    output valid_count_t                        victim_valid_o,
     output valid_count_t                        victim_units_o,
     output logic         [PlacedCountWidth-1:0] target_o
 );
@@ -123,7 +122,6 @@ module aqf_gc_victim
   logic          latch;
   logic          data_done;
   superblock_t   victim_sb_q;
-  valid_count_t  victim_valid_q;
   valid_count_t  victim_units_q;
   placed_count_t target_q;
 
@@ -185,12 +183,10 @@ module aqf_gc_victim
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_sb_q    <= '0;
-      victim_valid_q <= '0;
       victim_units_q <= '0;
       target_q       <= '0;
     end else if (latch) begin
       victim_sb_q    <= victim_i.superblock;
-      victim_valid_q <= victim_i.valid;
       victim_units_q <= victim_i.units;
       target_q       <= gc_durable_i;
     end else if (place_rsp_valid_i) begin
@@ -204,7 +200,6 @@ module aqf_gc_victim
   assign data_done_o    = data_done;
   assign collected_o    = collected;
   assign victim_sb_o    = victim_sb_q;
-  assign victim_valid_o = victim_valid_q;
   assign victim_units_o = victim_units_q;
   assign target_o       = target_q;
 

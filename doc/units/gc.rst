@@ -80,9 +80,10 @@ While it runs and no
 victim is being collected, it raises ``victim_req_valid_o`` if the erase queue
 has room. The request stays up until the block manager takes it, and the
 victim that follows is collected even if GC has stopped in between. The block
-manager decides whether the victim is greedy or a wear-leveling one, and at
-any free count it never offers two wear-leveling victims in a row, nor one
-as the first data victim after reset. A victim
+manager decides whether the victim is greedy or a wear-leveling one. It
+never offers two wear-leveling victims in a row or one at a free count at or
+below the reserve plus one, and a wear-leveling victim carries ``pair``, the
+valid count of the greedy choice it displaced. A victim
 whose valid count is zero skips the walk and goes straight to the erase
 queue. Scrubs do not hold the victim request back.
 
@@ -474,25 +475,28 @@ with the registered ``64 G`` and saturates there, in GC's unpaced cases as
 well.
 
 The pacing count ``V`` of a greedy victim is its own valid count. A
-wear-leveling victim, and the data victim latched right after one, take the
-mean, rounded up, of their own valid count and that of the data victim
-latched before them. Map victims of /C do not count. The credit module keeps
-the own valid count and the wear flag of the last data victim for this, and
-a wear-leveling victim taken first after reset is paced with its own count.
-For example, with ``U`` = 480, a greedy victim of 360 valid units followed
-by a wear-leveling victim of 480 and a greedy one of 360 paces the last two
-with ``V`` = 420 and ``G`` = 60, and a further greedy victim of 200 is paced
-with its own 200.
+wear-leveling victim is paced with the pair count, ``(valid + pair + 1) /
+2``, the mean of its own valid count and that of the greedy choice, rounded
+up. The pair count is then pending, and the next data victim is paced with
+it instead of its own count, which clears it. Only a reset clears a pending
+pair count, so it survives a GC stop, a quiesce and a format. Map victims of
+/C neither take nor clear it. For example, with ``U`` = 480, a wear-leveling
+victim of 480 valid units taken while the greedy choice has 360 is paced
+with ``V`` = 420 and ``G`` = 60, so is the greedy victim of 360 after it,
+and a further greedy victim of 200 is paced with its own 200. Each victim
+keeps its own ``U``. ``victim_valid_count_o`` (``GC_VICTIM_VALID``) gives
+the ``V`` of the last data victim, from two cycles after its latch.
 
 ``B`` carries over from one victim to the next. The steps of a victim are
-registered a cycle after its latch, and a host unit taken after one victim
-is collected and before then costs the old ``V``. In the cycle after the
-steps are registered, ``B`` is clamped to ``[-V, 64 G]`` of the new victim,
-so a victim with a smaller ``V`` does not start below its floor and one with
-a smaller gain does not start above its ceiling. We register the steps a
-cycle late to keep the mean's add out of the victim port's path, and clamp
-a cycle after that to keep the gain's compare and shift out of the
-balance's path. For that cycle ``B`` may lie outside the new
+registered three cycles after its latch, and a host unit taken after one
+victim is collected and before then costs the old ``V``. In the cycle after
+the steps are registered, ``B`` is clamped to ``[-V, 64 G]`` of the new
+victim, so a victim with a smaller ``V`` does not start below its floor and
+one with a smaller gain does not start above its ceiling. We register the
+victim, then ``V``, then the steps, to keep the mean's add and the choice of
+the pending count away from the gain's compare, and clamp a cycle after
+that to keep the compare and shift out of the balance's path. For that
+cycle ``B`` may lie outside the new
 bounds, and the assertions on the bounds skip it. A host unit is taken only
 on a balance that is not negative, so outside that cycle the lower clamp
 never acts, which an assertion also checks.
@@ -541,11 +545,12 @@ The timing, which the testbench models exactly, is: a host take in cycle
 ``credit_balance_o`` from ``t + 1``. A GC or map pulse in cycle ``t`` is
 registered in ``t + 1`` and is in ``credit_balance_o`` from ``t + 2``. The
 watermark flags are registered from the free count. A victim latched in
-cycle ``t`` has its valid count, data units and mean flag registered in
-``t + 1``, where ``V`` and the steps ``G``, ``-V``, ``G - V`` and the
-ceiling ``64 G`` are formed, with both candidates of ``G`` computed beside
-the compare that picks one. They are in force from ``t + 2``, and the clamp
-acts on the balance registered at the end of ``t + 2``. Each cycle
+cycle ``t`` has its valid count, pair count, data units and wear flag
+registered in ``t + 1``, where ``V`` is formed. ``V`` is registered in
+``t + 2``, where the steps ``G``, ``-V``, ``G - V`` and the ceiling ``64 G``
+are formed, with both candidates of ``G`` computed beside the compare that
+picks one. They are in force from ``t + 3``, and the clamp acts on the
+balance registered at the end of ``t + 3``. Each cycle
 forms the balance with and without the host step in two adds of
 ``2 * ValidCountWidth + 2`` bits, and the take, which comes late in the
 cycle from the allocator's pick, only selects between them.
@@ -697,7 +702,7 @@ Ports
      - A victim is being collected
    * - ``victim_valid_count_o``, ``victim_units_o``
      - out
-     - Own valid count and ``U`` of the last victim latched
+     - ``V`` and ``U`` of the last data victim latched
    * - ``credit_balance_o``
      - out
      - ``B``, signed
@@ -798,10 +803,11 @@ of known LPN gets its lost swap, every handle is released exactly once,
 victims are asked for only while GC runs, no victim holds more than 60
 slots, and the balance and
 ``host_pace_ok_o`` match a model of the rules above in every cycle. At every
-victim it compares the registered ``G``, ``-V`` and ``64 G`` with the
-model's. Its block manager model offers a planned wear-leveling victim as
-greedy when the data victim before it was wear-leveling or none was taken
-since reset. It also
+victim it compares the registered ``G``, ``-V``, ``64 G`` and
+``victim_valid_count_o`` with the model's, which keeps its own pending pair
+count. Its block manager model offers a planned wear-leveling victim as
+greedy when the data victim before it was wear-leveling, and gives a
+wear-leveling victim a greedy count of a planned share of its ``U``. It also
 counts the owned handles GC holds per share from the handle states and
 checks them against the shares of the interface specification in every
 cycle, checks that no victim is asked for before ``enable_i``, that the host
@@ -836,14 +842,16 @@ read and a unit that read fine expect no record. Run the tests with
        which the host must still place at least ``U / 64`` units, host
        overwrites between check
        and swap with unreadable units among them, unreadable summaries and
-       units with a retired block, an empty and a wear-leveling victim,
-       then greedy, wear-leveling, greedy and two more greedy victims of
-       75, 100, 75, 40 and 10% live units (the first follows the
-       wear-leveling one, the host idles during it and writes all the time
-       after it), whose pacing count, ``G`` and bounds are checked against
-       the rule, with at least one balance lowered to a new ``64 G``, one
-       raised to a new ``-V`` and the host held during the wear-leveling
-       victim, a stop and restart, and ``stop_i`` raised with a victim in collection
+       units with a retired block, an empty and a wear-leveling victim
+       (95% live, greedy count 50%), then greedy, wear-leveling (greedy
+       count 75%), greedy and two more greedy victims of 75, 100, 75, 40
+       and 10% live units (the host idles during the first and writes all
+       the time after it). Their ``V``, ``victim_valid_count_o``, ``G`` and
+       bounds are checked against the rule: the first and third take the
+       pending pair count, the second its own pair count and the last two
+       their own counts. At least one balance must be lowered to a new
+       ``64 G``, one raised to a new ``-V`` and the host held during the
+       wear-leveling victim. Then come a stop and restart, and ``stop_i`` raised with a victim in collection
        and another waiting (no erase of it, no new victim, no pacing). With
        the stop, ``gc_drop_i`` is raised, and every unit taken from then on
        must have its handle released by GC and its slot freed within 30,000
@@ -851,7 +859,8 @@ read and a unit that read fine expect no record. Run the tests with
        cycles with the victim still held, their units handed back and every
        handle released
    * - ``unit_gc_random``
-     - 14 random victims, 15% of them planned as wear-leveling, with random
+     - 14 random victims, 15% of them planned as wear-leveling with a random
+       greedy count, with random
        backpressure, read delays and host rates, host writes between checks or sweep lookups and their swaps,
        unreadable units under unreadable summaries in some, and two
        resets in mid-traffic after which the interrupted victims are

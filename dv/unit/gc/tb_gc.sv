@@ -216,6 +216,8 @@ module tb_gc;
     block_mask_t retired;
     block_mask_t bad_summary;
     int          live_pct;
+    // Live share of the greedy root when offered as a wear-leveling victim
+    int          pair_pct;
     int          pad_pct;
     int          ucor_pct;
     bit          double_fault;
@@ -546,18 +548,17 @@ module tb_gc;
   // flight by slot, the idle count of the host and the gate of each cycle
   logic         m_clamp;
   bit           m_paced_slot [RelocationSlots];
-  // Pacing count: the last data victim's own valid count and wear flag, and
-  // the steps of the victim latched, which take effect a cycle later
+  // Pacing count: the pending pair count of a wear-leveling victim, and the
+  // count and steps of the victim latched, registered two cycles later
   logic         s_take;
-  bit           m_have_last;
-  bit           m_last_wear;
-  longint       m_last_valid;
+  logic         s_step;
+  bit           m_pair_pending;
+  longint       m_pair_valid;
   longint       m_next_valid;
   longint       m_next_units;
   int           floor_clamps;
   int           ceiling_clamps;
-  // Block manager model: a wear-leveling victim only after a greedy one
-  bit           offer_have_last;
+  // Block manager model: never two wear-leveling victims in a row
   bit           offer_last_wear;
   int           m_inflight;
   int           m_idle_count;
@@ -578,7 +579,9 @@ module tb_gc;
     int     sb;
     bit     wear;
     longint valid;
+    longint pair;
     longint units;
+    longint reported;
     longint gain;
     longint cost;
     longint ceiling;
@@ -586,6 +589,7 @@ module tb_gc;
   pace_log_t    pace_log     [$];
   int           pace_low_cycles;
   // Live percentages of the wear-leveling phase, the second victim wearing
+  // with a greedy root at 75
   int           wear_plan    [5] = '{75, 100, 75, 40, 10};
   int           pace_between_cycles;
   int           host_units;
@@ -633,9 +637,8 @@ module tb_gc;
     m_pending = 0;
     m_clamp = 1'b0;
     m_paced_slot = '{default: 1'b0};
-    s_take = 1'b0;
-    {m_have_last, m_last_wear, offer_have_last, offer_last_wear} = '0;
-    m_last_valid = 0;
+    {s_take, s_step, m_pair_pending, offer_last_wear} = '0;
+    m_pair_valid = 0;
     m_inflight = 0;
     m_idle_count = 0;
     {s_want, s_read_valid, s_read_fire} = '0;
@@ -1104,10 +1107,10 @@ module tb_gc;
       if (m_clamp && (next_balance != m_balance + (m_gc_q ? m_gain : 0) - (m_host_q ? m_cost : 0)))
         clamped_latches++;
     end
-    if (s_take && applies && (m_balance != 0)) carried_latches++;
-    m_clamp  = s_take;
+    if (s_step && applies && (m_balance != 0)) carried_latches++;
+    m_clamp  = s_step;
     m_gc_q   = s_gc;
-    if (s_take) begin
+    if (s_step) begin
       m_paced = 1'b1;
       // A GC unit earns U - V, but never less than U / 64 + 1
       m_cost  = m_next_valid;
@@ -1120,30 +1123,39 @@ module tb_gc;
                         u_dut.u_credit.gain_q, u_dut.u_credit.cost_q, u_dut.u_credit.ceiling_q,
                         m_gain, m_cost));
       end
+      if (longint'(victim_valid_count) != m_cost)
+        error($sformatf("victim_valid_count_o %0d, model V %0d", victim_valid_count, m_cost));
+      pace_log[$].reported = longint'(victim_valid_count);
       pace_log[$].gain    = longint'(u_dut.u_credit.gain_q);
       pace_log[$].cost    = -longint'(u_dut.u_credit.cost_q);
       pace_log[$].ceiling = longint'(u_dut.u_credit.ceiling_q);
     end else if (!m_running) begin
       m_paced = 1'b0;
     end
-    // A wear-leveling victim and the one after it are paced with the mean,
-    // rounded up, of their own valid count and that of the victim before
+    // A wear-leveling victim is paced with the pair count, the mean rounded
+    // up of its own valid count and the greedy root's, and so is the next
+    // data victim. Only a reset drops a pending pair count.
     if (s_latch) begin
       pace_log_t entry;
-      m_next_valid = longint'(s_victim.valid);
       m_next_units = longint'(s_victim.units);
-      if (m_have_last && (s_victim.wear || m_last_wear))
-        m_next_valid = (m_next_valid + m_last_valid + 1) / 2;
-      m_have_last  = 1'b1;
-      m_last_wear  = s_victim.wear;
-      m_last_valid = longint'(s_victim.valid);
+      if (s_victim.wear) begin
+        m_next_valid   = (longint'(s_victim.valid) + longint'(s_victim.pair) + 1) / 2;
+        m_pair_valid   = m_next_valid;
+        m_pair_pending = 1'b1;
+      end else if (m_pair_pending) begin
+        m_next_valid   = m_pair_valid;
+        m_pair_pending = 1'b0;
+      end else begin
+        m_next_valid = longint'(s_victim.valid);
+      end
       entry = '{sb: int'(s_victim.superblock), wear: s_victim.wear, valid: longint'(s_victim.valid),
-                units: longint'(s_victim.units), gain: -1, cost: -1, ceiling: -1};
+                pair: longint'(s_victim.pair), units: longint'(s_victim.units), reported: -1,
+                gain: -1, cost: -1, ceiling: -1};
       pace_log.push_back(entry);
     end
     m_balance = next_balance;
     ceiling = 64 * m_gain;
-    if (!s_take && (m_balance < -m_cost || m_balance > ceiling))
+    if (!s_step && (m_balance < -m_cost || m_balance > ceiling))
       error($sformatf("credit balance %0d outside [%0d, %0d]", m_balance, -m_cost, ceiling));
     // The watermarks count a collected victim as free from its collection
     free_sum = s_free_late + m_pending + int'(done);
@@ -1203,6 +1215,7 @@ module tb_gc;
     end
 
     s_active = gc_active;
+    s_step = s_take;
     s_take = s_latch;
     s_latch = latch;
     s_victim = victim;
@@ -1234,11 +1247,11 @@ module tb_gc;
       victim_plan_t plan = plans[0];
       victim_t v;
       v.superblock = superblock_t'(plan.sb);
-      v.wear = plan.wear && offer_have_last && !offer_last_wear;
-      offer_have_last = 1'b1;
+      v.wear = plan.wear && !offer_last_wear;
       offer_last_wear = v.wear;
       v.retired = plan.retired;
       v.units = valid_count_t'((BlocksPerSuperblock - $countones(plan.retired)) * BlockEntries);
+      v.pair = v.wear ? valid_count_t'(int'(v.units) * plan.pair_pct / 100) : '0;
       // a victim offered again after a reset keeps its layout
       if (!plan.built) void'(build_victim(plan));
       plans[0].built = 1'b1;
@@ -1444,6 +1457,7 @@ module tb_gc;
     p.retired = '0;
     p.bad_summary = '0;
     p.live_pct = live_pct;
+    p.pair_pct = 0;
     p.pad_pct = 8;
     p.ucor_pct = 0;
     p.double_fault = 1'b0;
@@ -1885,11 +1899,13 @@ module tb_gc;
       plans.push_back(plan(6, 0));
       p = plan(7, 95);
       p.wear = 1'b1;
+      p.pair_pct = 50;
       plans.push_back(p);
       run_until_done(200000);
 
-      // Greedy, wear-leveling and greedy victims after the wear-leveling one
-      // above, then two greedy ones in a row. The host is idle during the
+      // A greedy victim that takes the pair count left by the wear-leveling
+      // one above, a wear-leveling victim, a greedy one with its pair count,
+      // then two greedy ones on their own counts. The host is idle during the
       // first, so the balance reaches its 64 G and the smaller 64 G of the
       // wear-leveling victim lowers it. The host then writes all the time,
       // and the last two victims have smaller V than the one before them,
@@ -1912,6 +1928,7 @@ module tb_gc;
           p = plan(23 + i, wear_plan[i]);
           p.pad_pct = 0;
           p.wear = (i == 1);
+          p.pair_pct = 75;
           plans.push_back(p);
         end
         start = cycle;
@@ -1928,29 +1945,41 @@ module tb_gc;
           error($sformatf("%0d victims latched in the wear-leveling phase, want 5",
                           pace_log.size() - first));
         end else begin
+          pace_log_t earlier;
+          longint    pair_count;
+          earlier = pace_log[first-1];
+          if ((earlier.sb != 7) || !earlier.wear) error("victim 7 not latched as wear leveling");
+          pair_count = (earlier.valid + earlier.pair + 1) / 2;
           for (int i = 0; i < 5; i++) begin
             pace_log_t entry;
-            pace_log_t earlier;
-            bit mean;
             longint valid;
             longint gain;
             entry = pace_log[first+i];
-            earlier = pace_log[first+i-1];
-            mean = entry.wear || earlier.wear;
-            valid = mean ? (entry.valid + earlier.valid + 1) / 2 : entry.valid;
+            if (i == 1) begin
+              if (entry.pair != entry.units * 75 / 100)
+                error($sformatf("victim %0d carries greedy count %0d", entry.sb, entry.pair));
+              pair_count = (entry.valid + entry.pair + 1) / 2;
+            end
+            valid = (i < 3) ? pair_count : entry.valid;
             gain = entry.units - valid;
             if (gain < entry.units / 64 + 1) gain = entry.units / 64 + 1;
-            $display("victim %0d%s: own V %0d, U %0d, paced with V %0d, G %0d, bounds [%0d, %0d]",
-                     entry.sb, entry.wear ? " (wear leveling)" : "", entry.valid, entry.units,
-                     entry.cost, entry.gain, -entry.cost, entry.ceiling);
+            $display("victim %0d%s: own V %0d, greedy %0d, U %0d, paced with V %0d (register %0d), G %0d, bounds [%0d, %0d]",
+                     entry.sb, entry.wear ? " (wear leveling)" : "", entry.valid, entry.pair,
+                     entry.units, entry.cost, entry.reported, entry.gain, -entry.cost,
+                     entry.ceiling);
             if (entry.sb != 23 + i) error($sformatf("victim %0d latched in place of %0d", entry.sb, 23 + i));
             if (entry.wear != (i == 1)) error($sformatf("victim %0d has wear flag %0b", entry.sb, entry.wear));
-            if (mean != (i < 3)) error($sformatf("victim %0d paced with the mean: %0b", entry.sb, mean));
-            if ((entry.cost != valid) || (entry.gain != gain) || (entry.ceiling != 64 * gain)) begin
-              error($sformatf("victim %0d paced with V %0d, G %0d, 64 G %0d, want %0d, %0d, %0d",
-                              entry.sb, entry.cost, entry.gain, entry.ceiling, valid, gain, 64 * gain));
+            if ((entry.cost != valid) || (entry.gain != gain) || (entry.ceiling != 64 * gain) ||
+                (entry.reported != valid)) begin
+              error($sformatf("victim %0d paced with V %0d (register %0d), G %0d, 64 G %0d, want %0d, %0d, %0d",
+                              entry.sb, entry.cost, entry.reported, entry.gain, entry.ceiling,
+                              valid, gain, 64 * gain));
             end
           end
+          if (pace_log[first].cost == pace_log[first].valid)
+            error("victim after a wear-leveling one paced with its own V");
+          if (pace_log[first+2].cost == pace_log[first+2].valid)
+            error("victim after a wear-leveling one paced with its own V");
           if (pace_log[first+1].cost >= pace_log[first+1].valid)
             error("wear-leveling victim paced with its own V");
         end
@@ -2041,6 +2070,7 @@ module tb_gc;
         p = plan(1 + v % (TargetSuperblock - 1), between(0, 100));
         p.pad_pct = between(0, 30);
         p.wear = chance(15);
+        p.pair_pct = between(0, 100);
         p.ucor_pct = chance(30) ? between(1, 8) : 0;
         p.bad_summary = chance(25) ? block_mask_t'($urandom) & block_mask_t'($urandom) : '0;
         p.double_fault = (p.bad_summary != '0) && chance(50);
