@@ -173,7 +173,7 @@ that superblock
 through stage A, below grants and above erase checks and changes. Stage B
 takes it only if the record is still ``SbMapClosed``, makes it ``SbVictim``
 and loads ``map_victim_o`` (superblock, valid count, good blocks times
-``SummaryEntries``, the retired mask, ``wear`` 0). The request is
+``SummaryEntries``, the retired mask, ``wear`` and ``pair`` 0). The request is
 acknowledged in that cycle. If the record has changed, the pick starts
 again. A change that is still in stage R or B when the root is read can make the
 choice slightly less greedy, never wrong.
