@@ -2,7 +2,9 @@
 // record changes, and the closed count follows the same records. A victim
 // request stops the change stream in the block manager, waits until the
 // pipeline and the tree have drained, and then takes the greedy root, or the
-// lowest erase count when the wear rule triggers.
+// lowest erase count when the erase spread is over the threshold, the last
+// data victim was not a wear victim and the free count is above the reserve
+// band. A wear victim carries the greedy root's valid count for GC's pacing.
 
 `include "aqf_assert.svh"
 
@@ -17,7 +19,7 @@ module aqf_blkmgr_victim
     /* verilator lint_on SYNCASYNCNET */
 
     input  erase_count_t      wear_threshold_i,
-    input  superblock_count_t gc_start_i,
+    input  superblock_count_t reserve_i,
     input  superblock_count_t free_count_i,
     input  logic              init_done_i,
     output logic              tree_init_done_o,
@@ -64,7 +66,9 @@ module aqf_blkmgr_victim
   superblock_t       tree_min_sb;
   erase_count_t      tree_min;
   erase_count_t      tree_max;
-  logic              wear_trigger;
+  valid_count_t      tree_valid;
+  logic              wear_pick;
+  valid_count_t      victim_pair_q;
   logic              take_in_flight;
   superblock_count_t closed_count_q;
   logic              leaf_valid_q;
@@ -111,9 +115,9 @@ module aqf_blkmgr_victim
       .idle_o                (tree_idle),
       .root_any_o            (tree_any),
       .root_superblock_o     (tree_sb),
-      // The victim's key is read from its own record instead
+      .root_valid_o          (tree_valid),
+      // The victim's erase count is read from its own record instead
       /* verilator lint_off PINCONNECTEMPTY */
-      .root_valid_o          (),
       .root_erase_o          (),
       /* verilator lint_on PINCONNECTEMPTY */
       .erase_min_superblock_o(tree_min_sb),
@@ -129,13 +133,17 @@ module aqf_blkmgr_victim
 
   // Victim selection. Issue stops and the change queue empties before the
   // root is read, so the victim reflects every change taken before it.
-  assign wear_trigger = ((tree_max - tree_min) > wear_threshold_i) && (free_count_i >= gc_start_i);
+  // The wear bit only changes on a decision, so it holds the last data victim.
+  // A coldest superblock that is also the greedy root goes as a greedy victim.
+  assign wear_pick = ((tree_max - tree_min) > wear_threshold_i) && !victim_wear_q &&
+                     (free_count_i > reserve_i + superblock_count_t'(1)) && (tree_min_sb != tree_sb);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_state_q <= VictimIdle;
       victim_sb_q    <= '0;
       victim_wear_q  <= 1'b0;
+      victim_pair_q  <= '0;
     end else begin
       case (victim_state_q)
         VictimIdle: begin
@@ -150,8 +158,11 @@ module aqf_blkmgr_victim
           end
         end
         VictimDecide: begin
-          victim_sb_q    <= wear_trigger ? tree_min_sb : tree_sb;
-          victim_wear_q  <= wear_trigger;
+          if (tree_any) begin
+            victim_sb_q   <= wear_pick ? tree_min_sb : tree_sb;
+            victim_wear_q <= wear_pick;
+            victim_pair_q <= wear_pick ? tree_valid : '0;
+          end
           victim_state_q <= tree_any ? VictimTake : VictimIdle;
         end
         default: begin
@@ -171,6 +182,7 @@ module aqf_blkmgr_victim
       .record_i    (record_i),
       .retired_i   (retired_i),
       .wear_i      (b_op_i.flag),
+      .pair_i      (victim_pair_q),
       .valid_o     (victim_out_valid),
       .ready_i     (victim_ready_i),
       .victim_o    (victim_o)
@@ -186,5 +198,7 @@ module aqf_blkmgr_victim
   `AQF_ASSERT(blkmgr_closed_count_range, closed_count_q <= superblock_count_t'(Superblocks), clk_i,
               rst_ni)
   `AQF_ASSERT(blkmgr_tree_takes_update, !leaf_valid_q || tree_ready, clk_i, rst_ni)
+  `AQF_ASSERT(blkmgr_pair_only_wear, !victim_out_valid || victim_o.wear || (victim_o.pair == '0),
+              clk_i, rst_ni)
 
 endmodule

@@ -176,6 +176,11 @@ module tb_blkmgr;
   int                  open_sbs             [$];
   stream_t             open_streams         [$];
 
+  // Victims received since the last reset, and whether the last one taken was
+  // a wear victim
+  victim_t             victim_log           [$];
+  logic                ref_wear_last;
+
   // Victim received and not yet erased
   logic                gc_busy;
   int                  gc_victim;
@@ -191,6 +196,7 @@ module tb_blkmgr;
   int                  ready_percent;
   int                  grants;
   int                  victims;
+  int                  wear_victims;
   int                  changes;
   int                  erases_done;
   int                  table_checks;
@@ -320,6 +326,8 @@ module tb_blkmgr;
     gc_busy           = 1'b0;
     gc_have_victim    = 1'b0;
     gc_erase_sent     = 1'b0;
+    ref_wear_last     = 1'b0;
+    victim_log.delete();
   endtask
 
   // Erases finish in the order they started
@@ -376,11 +384,16 @@ module tb_blkmgr;
         if (hottest < 0 || ref_erase[sb] > ref_erase[hottest]) hottest = sb;
       end
     end
+    // The reference finishes erases a few cycles early, so the reserve band
+    // is judged on the block manager's own free count
     wear = (best >= 0) && (ref_erase[hottest] - ref_erase[coldest] > int'(cfg.wear_threshold)) &&
-           (int'(free_count) >= int'(cfg.gc_start));
-    if (wear) best = coldest;
+           !ref_wear_last && (int'(free_count) > int'(cfg.reserve) + 1) && (coldest != best);
     expected = '0;
     if (best < 0) return expected;
+    if (wear) begin
+      expected.pair = valid_count_t'(ref_valid[best]);
+      best          = coldest;
+    end
     expected.superblock = superblock_t'(best);
     expected.valid      = valid_count_t'(ref_valid[best]);
     expected.units      = valid_count_t'(good_blocks(ref_retired[best]) * SummaryEntries);
@@ -669,6 +682,8 @@ module tb_blkmgr;
     end
     if (victim_valid && victim_ready) begin
       victims++;
+      if (victim.wear) wear_victims++;
+      victim_log.push_back(victim);
       gc_victim      = int'(victim.superblock);
       gc_have_victim = 1'b1;
       gc_erase_sent  = 1'b0;
@@ -779,6 +794,7 @@ module tb_blkmgr;
       victim_t expected;
       victim_req_taken = 1'b1;
       expected = expected_victim();
+      ref_wear_last = expected.wear;
       // The reply comes later but must match the tables of this cycle
       fork
         begin
@@ -787,15 +803,17 @@ module tb_blkmgr;
           wait (victim_valid);
           if (victim !== want) begin
             fail($sformatf(
-                 "victim %0d v=%0d u=%0d w=%0d, expected %0d v=%0d u=%0d w=%0d",
+                 "victim %0d v=%0d u=%0d w=%0d p=%0d, expected %0d v=%0d u=%0d w=%0d p=%0d",
                  victim.superblock,
                  victim.valid,
                  victim.units,
                  victim.wear,
+                 victim.pair,
                  want.superblock,
                  want.valid,
                  want.units,
-                 want.wear
+                 want.wear,
+                 want.pair
                  ));
           end
         end
@@ -1162,6 +1180,94 @@ module tb_blkmgr;
     wait_init_with_access();
     run_format(1'b1);
     read_all_tables();
+
+    wear_rule();
+  endtask
+
+  // Wear rule. Six superblocks are closed with erase counts spread by more
+  // than the threshold and the free count just above the reserve band. The
+  // victims check a wear victim first after reset with the greedy root's valid
+  // count, alternation, the reserve band, and a coldest superblock that is
+  // also the greedy root.
+  task automatic wear_rule();
+    int   closed_sbs  [6];
+    int   valid_counts[6] = '{6, 10, 30, 20, 14, 24};
+    int   erase_counts[6] = '{10, 10, 2, 12, 11, 3};
+    int   order       [6] = '{2, 0, 1, 4, 5, 3};
+    logic wear_order  [6] = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
+    int   pair_order  [6] = '{6, 0, 0, 0, 20, 0};
+    int   lpn;
+    int   sb;
+    int   previous;
+
+    apply_reset(3);
+    wait_init_with_access();
+    run_format(1'b0);
+    cfg.wear_threshold = 16'd5;
+
+    while (ref_free.size() > int'(cfg.reserve) + 2) grant_one(StreamGc);
+    lpn = 0;
+    for (int index = 0; index < 6; index++) begin
+      closed_sbs[index] = open_sbs[0];
+      table_access(TableErase, closed_sbs[index], 1'b1, erase_counts[index]);
+      move_units(lpn, valid_counts[index], closed_sbs[index]);
+      lpn += valid_counts[index];
+      close_queue.push_back(open_sbs[0]);
+      void'(open_sbs.pop_front());
+      void'(open_streams.pop_front());
+    end
+    settle();
+    expect_free(int'(cfg.reserve) + 2);
+
+    // A wear victim first, then a second request at once that must be greedy
+    previous = victims;
+    victim_requests += 2;
+    while (victims < previous + 2) step();
+    settle();
+
+    // Greedy in the reserve band
+    grant_one(StreamGc);
+    settle();
+    expect_free(int'(cfg.reserve) + 1);
+    take_victim(sb);
+
+    // Back above the band, with the coldest superblock also the greedy root
+    collect(closed_sbs[0]);
+    expect_free(int'(cfg.reserve) + 2);
+    table_access(TableErase, closed_sbs[4], 1'b1, 1);
+    settle();
+    take_victim(sb);
+
+    // A wear victim again after that greedy one, then the last is greedy
+    take_victim(sb);
+    take_victim(sb);
+
+    if (victim_log.size() != 6) begin
+      fail($sformatf("%0d victims after the reset, expected 6", victim_log.size()));
+    end else begin
+      for (int index = 0; index < 6; index++) begin
+        if (int'(victim_log[index].superblock) != closed_sbs[order[index]] ||
+            victim_log[index].wear != wear_order[index] ||
+            int'(victim_log[index].pair) != pair_order[index]) begin
+          fail($sformatf(
+               "victim %0d is %0d wear %0d pair %0d, expected %0d wear %0d pair %0d",
+               index,
+               victim_log[index].superblock,
+               victim_log[index].wear,
+               victim_log[index].pair,
+               closed_sbs[order[index]],
+               wear_order[index],
+               pair_order[index]
+               ));
+        end
+      end
+    end
+    cfg.wear_threshold = 16'd1000;
+    read_all_tables();
+  endtask
+
+  task automatic expect_free(int count);
+    if (int'(free_count) != count) fail($sformatf("free count %0d, expected %0d", free_count, count));
   endtask
 
   // Close a superblock, move its units out and ask for its erase in the
@@ -1318,6 +1424,7 @@ module tb_blkmgr;
     cycle               = 0;
     grants              = 0;
     victims             = 0;
+    wear_victims        = 0;
     changes             = 0;
     erases_done         = 0;
     table_checks        = 0;
@@ -1353,8 +1460,8 @@ module tb_blkmgr;
     else if (test_name == "back_to_back") back_to_back_test();
     else directed_test();
 
-    $display("blkmgr %s: %0d grants, %0d victims, %0d changes, %0d erases, %0d refusals",
-             test_name, grants, victims, changes, erases_done, refusals);
+    $display("blkmgr %s: %0d grants, %0d victims (%0d wear), %0d changes, %0d erases, %0d refusals",
+             test_name, grants, victims, wear_victims, changes, erases_done, refusals);
     $display(
         "blkmgr %s: %0d table checks, %0d skipped near an erase finish, longest change wait %0d",
         test_name, table_checks, table_skips, longest_change_wait);
