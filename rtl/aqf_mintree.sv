@@ -10,7 +10,12 @@
 
 module aqf_mintree
   import aqf_pkg::*;
-(
+  import aqf_blkmgr_pkg::good_t;
+#(
+    // The map tree has no use for the good-block count and leaves it out of
+    // its RAMs.
+    parameter bit CarryGood = 1'b1
+) (
     /* verilator lint_off SYNCASYNCNET */
     // The assertion macros sample the reset synchronously for disable iff.
     input  logic         clk_i,
@@ -23,11 +28,13 @@ module aqf_mintree
     input  logic         upd_closed_i,
     input  valid_count_t upd_valid_count_i,
     input  erase_count_t upd_erase_i,
+    input  good_t        upd_good_i,
     output logic         idle_o,
     output logic         root_any_o,
     output superblock_t  root_superblock_o,
     output valid_count_t root_valid_o,
     output erase_count_t root_erase_o,
+    output good_t        root_good_o,
     output superblock_t  erase_min_superblock_o,
     output erase_count_t erase_min_o,
     output erase_count_t erase_max_o
@@ -35,10 +42,13 @@ module aqf_mintree
 
   localparam int unsigned Levels = SuperblockWidth;
 
+  // The good count is the last field of both, so that it can be cut off the
+  // RAM words
   typedef struct packed {
     logic         closed;
     valid_count_t valid;
     erase_count_t erase;
+    good_t        good;
   } leaf_t;
 
   typedef struct packed {
@@ -49,9 +59,14 @@ module aqf_mintree
     erase_count_t min_erase;
     superblock_t  min_superblock;
     erase_count_t max_erase;
+    good_t        good;
   } node_t;
 
-  localparam leaf_t EmptyLeaf = '{closed: 1'b0, valid: '1, erase: '1};
+  localparam int unsigned DroppedWidth = CarryGood ? 0 : $bits(good_t);
+  localparam int unsigned LeafWidth = $bits(leaf_t) - DroppedWidth;
+  localparam int unsigned NodeWidth = $bits(node_t) - DroppedWidth;
+
+  localparam leaf_t EmptyLeaf = '{closed: 1'b0, valid: '1, erase: '1, good: '0};
   localparam node_t EmptyNode = '{
       any: 1'b0,
       valid: '1,
@@ -59,7 +74,8 @@ module aqf_mintree
       superblock: '0,
       min_erase: '1,
       min_superblock: '0,
-      max_erase: '0
+      max_erase: '0,
+      good: '0
   };
 
   function automatic node_t leaf_node(leaf_t leaf, superblock_t index);
@@ -73,6 +89,7 @@ module aqf_mintree
       node.min_erase      = leaf.erase;
       node.min_superblock = index;
       node.max_erase      = leaf.erase;
+      node.good           = CarryGood ? leaf.good : '0;
     end
     return node;
   endfunction
@@ -88,6 +105,7 @@ module aqf_mintree
     node.valid = take_left ? left.valid : right.valid;
     node.erase = take_left ? left.erase : right.erase;
     node.superblock = take_left ? left.superblock : right.superblock;
+    node.good = take_left ? left.good : right.good;
     node.min_erase = take_left_min ? left.min_erase : right.min_erase;
     node.min_superblock = take_left_min ? left.min_superblock : right.min_superblock;
     if (left.any && right.any) begin
@@ -137,7 +155,13 @@ module aqf_mintree
     if (accept) begin
       entry_index_q <= upd_superblock_i;
       entry_node_q <= leaf_node(
-          '{closed: upd_closed_i, valid: upd_valid_count_i, erase: upd_erase_i}, upd_superblock_i
+          '{
+              closed: upd_closed_i,
+              valid: upd_valid_count_i,
+              erase: upd_erase_i,
+              good: upd_good_i
+          },
+          upd_superblock_i
       );
     end
   end
@@ -215,45 +239,55 @@ module aqf_mintree
     end
 
     if (level == 0) begin : g_leaves
-      leaf_t write_leaf;
-      leaf_t read_leaf;
+      leaf_t                 write_leaf;
+      logic  [LeafWidth-1:0] read_word;
 
       assign write_leaf = sweeping_q ? EmptyLeaf : '{
               closed: entry_node_q.any,
               valid: entry_node_q.valid,
-              erase: entry_node_q.erase
+              erase: entry_node_q.erase,
+              good: entry_node_q.good
           };
 
       aqf_ram_2p_reg #(
           .Depth(Depth),
-          .Width($bits(leaf_t))
+          .Width(LeafWidth)
       ) u_ram (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
           .wr_en_i  (write_en),
           .wr_addr_i(write_addr),
-          .wr_data_i(write_leaf),
+          .wr_data_i(LeafWidth'(write_leaf >> DroppedWidth)),
           .rd_en_i  (read_en[level]),
           .rd_addr_i(read_addr),
-          .rd_data_o(read_leaf)
+          .rd_data_o(read_word)
       );
 
-      assign sibling_ram[level] = leaf_node(read_leaf, stage_index_q[0] ^ superblock_t'(1));
+      assign sibling_ram[level] = leaf_node(
+          leaf_t'(read_word) << DroppedWidth, stage_index_q[0] ^ superblock_t'(1)
+      );
 
     end else begin : g_nodes
+      node_t                 write_node;
+      logic  [NodeWidth-1:0] read_word;
+
+      assign write_node = sweeping_q ? EmptyNode : below_node[level];
+
       aqf_ram_2p_reg #(
           .Depth(Depth),
-          .Width($bits(node_t))
+          .Width(NodeWidth)
       ) u_ram (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
           .wr_en_i  (write_en),
           .wr_addr_i(write_addr),
-          .wr_data_i(sweeping_q ? EmptyNode : below_node[level]),
+          .wr_data_i(NodeWidth'(write_node >> DroppedWidth)),
           .rd_en_i  (read_en[level]),
           .rd_addr_i(read_addr),
-          .rd_data_o(sibling_ram[level])
+          .rd_data_o(read_word)
       );
+
+      assign sibling_ram[level] = node_t'(read_word) << DroppedWidth;
     end
 
     // Combine with the sibling
@@ -322,6 +356,7 @@ module aqf_mintree
   assign root_superblock_o      = root_q.superblock;
   assign root_valid_o           = root_q.valid;
   assign root_erase_o           = root_q.erase;
+  assign root_good_o            = root_q.good;
   assign erase_min_superblock_o = root_q.min_superblock;
   assign erase_min_o            = root_q.min_erase;
   assign erase_max_o            = root_q.max_erase;

@@ -191,7 +191,10 @@ Each node holds the minimum greedy key {valid count, erase count} with its
 superblock, the minimum erase count with its superblock, and the maximum
 erase count, over closed superblocks. A superblock that is not closed has
 the largest key and does not count for the erase range. Ties go to the lower
-superblock number.
+superblock number. The greedy minimum also carries the good-block count of
+its superblock, which leaves the root on ``root_good_o``. With ``CarryGood``
+= 0 the count is left out of the level RAMs and ``root_good_o`` is 0, for a
+tree that has no use for it such as the map tree of /C.
 
 The tree RAMs register their enables, address and data in front of every
 register file (``aqf_ram_2p_reg``), so a read returns two cycles after its
@@ -318,6 +321,9 @@ leaves that share only the upper path, and a reset in mid-traffic. It
 recomputes the root from its own copy of the leaves after every cycle's
 update and compares every field of the root in every cycle against the
 value of log2(Superblocks) + 2 cycles earlier. It also checks ``idle_o``.
+Every update carries a random good-block count, and a second tree built
+with ``CarryGood`` = 0 takes the same updates and must give the same root
+with a good count of 0.
 
 ``tb_blkmgr`` models the allocator, the map change stream (a small LPN map
 whose entries point into open superblocks), GC (victim, relocation of its

@@ -2,6 +2,7 @@
 
 module tb_mintree;
   import aqf_pkg::*;
+  import aqf_blkmgr_pkg::good_t;
 
   localparam int unsigned Levels = SuperblockWidth;
   // The entry stage, one stage a level and the root register
@@ -17,6 +18,7 @@ module tb_mintree;
     superblock_t  min_superblock;
     erase_count_t min_erase;
     erase_count_t max_erase;
+    good_t        good;
   } root_t;
 
   logic         clk;
@@ -28,8 +30,13 @@ module tb_mintree;
   logic         upd_closed;
   valid_count_t upd_valid_count;
   erase_count_t upd_erase;
+  good_t        upd_good;
   logic         idle;
   root_t        root;
+  logic         map_init_done;
+  logic         map_ready;
+  logic         map_idle;
+  root_t        map_root;
 
   aqf_mintree dut (
       .clk_i                 (clk),
@@ -41,14 +48,41 @@ module tb_mintree;
       .upd_closed_i          (upd_closed),
       .upd_valid_count_i     (upd_valid_count),
       .upd_erase_i           (upd_erase),
+      .upd_good_i            (upd_good),
       .idle_o                (idle),
       .root_any_o            (root.any),
       .root_superblock_o     (root.superblock),
       .root_valid_o          (root.valid),
       .root_erase_o          (root.erase),
+      .root_good_o           (root.good),
       .erase_min_superblock_o(root.min_superblock),
       .erase_min_o           (root.min_erase),
       .erase_max_o           (root.max_erase)
+  );
+
+  // Map tree build, which drops the good count from its RAMs and must give 0
+  aqf_mintree #(
+      .CarryGood(1'b0)
+  ) dut_map (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .init_done_o           (map_init_done),
+      .upd_valid_i           (upd_valid),
+      .upd_ready_o           (map_ready),
+      .upd_superblock_i      (upd_superblock),
+      .upd_closed_i          (upd_closed),
+      .upd_valid_count_i     (upd_valid_count),
+      .upd_erase_i           (upd_erase),
+      .upd_good_i            (upd_good),
+      .idle_o                (map_idle),
+      .root_any_o            (map_root.any),
+      .root_superblock_o     (map_root.superblock),
+      .root_valid_o          (map_root.valid),
+      .root_erase_o          (map_root.erase),
+      .root_good_o           (map_root.good),
+      .erase_min_superblock_o(map_root.min_superblock),
+      .erase_min_o           (map_root.min_erase),
+      .erase_max_o           (map_root.max_erase)
   );
 
   initial clk = 1'b0;
@@ -58,6 +92,7 @@ module tb_mintree;
   logic         ref_closed [ Superblocks];
   valid_count_t ref_valid  [ Superblocks];
   erase_count_t ref_erase  [ Superblocks];
+  good_t        ref_good   [ Superblocks];
 
   // Expected root after each cycle's update, and the cycle of the last update
   root_t        history    [HistoryDepth];
@@ -81,6 +116,7 @@ module tb_mintree;
           expected.superblock = superblock_t'(index);
           expected.valid      = ref_valid[index];
           expected.erase      = ref_erase[index];
+          expected.good       = ref_good[index];
         end
         if (!expected.any || (ref_erase[index] < expected.min_erase)) begin
           expected.min_superblock = superblock_t'(index);
@@ -106,6 +142,7 @@ module tb_mintree;
       ref_closed[index] = 1'b0;
       ref_valid[index]  = '0;
       ref_erase[index]  = '0;
+      ref_good[index]   = '0;
     end
     for (int slot = 0; slot < HistoryDepth; slot++) begin
       history[slot]     = '0;
@@ -119,10 +156,26 @@ module tb_mintree;
   logic         next_closed;
   valid_count_t next_valid_count;
   erase_count_t next_erase;
+  good_t        next_good;
+
+  task automatic check_root(string name, root_t actual, root_t expected);
+    if (!roots_match(actual, expected)) begin
+      errors++;
+      if (errors < 10) begin
+        $display("[%0d] %s mismatch: got any=%0d sb=%0d key=%0d/%0d good=%0d min=%0d@%0d max=%0d",
+                 cycle, name, actual.any, actual.superblock, actual.valid, actual.erase,
+                 actual.good, actual.min_erase, actual.min_superblock, actual.max_erase);
+        $display("[%0d] %s expected any=%0d sb=%0d key=%0d/%0d good=%0d min=%0d@%0d max=%0d",
+                 cycle, name, expected.any, expected.superblock, expected.valid, expected.erase,
+                 expected.good, expected.min_erase, expected.min_superblock, expected.max_erase);
+      end
+    end
+  endtask
 
   // Check the root and apply this cycle's update, at the falling edge
   task automatic step();
     root_t expected;
+    root_t expected_map;
     int    slot;
     int    previous;
     @(negedge clk);
@@ -138,20 +191,17 @@ module tb_mintree;
       slot     = (cycle - Latency) % HistoryDepth;
       expected = history[slot];
       checks++;
-      if (!roots_match(root, expected)) begin
-        errors++;
-        if (errors < 10) begin
-          $display("[%0d] root mismatch: got any=%0d sb=%0d key=%0d/%0d min=%0d@%0d max=%0d",
-                   cycle, root.any, root.superblock, root.valid, root.erase, root.min_erase,
-                   root.min_superblock, root.max_erase);
-          $display("[%0d]          expected any=%0d sb=%0d key=%0d/%0d min=%0d@%0d max=%0d", cycle,
-                   expected.any, expected.superblock, expected.valid, expected.erase,
-                   expected.min_erase, expected.min_superblock, expected.max_erase);
-        end
-      end
+      expected_map      = expected;
+      expected_map.good = '0;
+      check_root("root", root, expected);
+      check_root("map root", map_root, expected_map);
       if (idle != (cycle - last_update[(cycle-1)%HistoryDepth] > Latency - 1)) begin
         errors++;
         if (errors < 10) $display("[%0d] idle_o is %0d", cycle, idle);
+      end
+      if ((map_idle != idle) || (map_ready != upd_ready) || (map_init_done != init_done)) begin
+        errors++;
+        if (errors < 10) $display("[%0d] map tree handshake differs", cycle);
       end
     end
 
@@ -161,11 +211,13 @@ module tb_mintree;
     upd_closed      = next_closed;
     upd_valid_count = next_valid_count;
     upd_erase       = next_erase;
+    upd_good        = next_good;
     previous        = last_update[(cycle-1+HistoryDepth)%HistoryDepth];
     if (next_valid && upd_ready && rst_n) begin
       ref_closed[next_superblock] = next_closed;
       ref_valid[next_superblock]  = next_valid_count;
       ref_erase[next_superblock]  = next_erase;
+      ref_good[next_superblock]   = next_good;
       accepted++;
       previous = cycle;
     end
@@ -178,12 +230,15 @@ module tb_mintree;
     step();
   endtask
 
+  // Every update carries a random good count, so that the root's count shows
+  // which leaf won
   task automatic update(int index, logic closed, int valid_count, int erase);
     next_valid       = 1'b1;
     next_superblock  = superblock_t'(index);
     next_closed      = closed;
     next_valid_count = valid_count_t'(valid_count);
     next_erase       = erase_count_t'(erase);
+    next_good        = good_t'($urandom_range(BlocksPerSuperblock));
     step();
   endtask
 
@@ -250,6 +305,7 @@ module tb_mintree;
     cycle      = 0;
     next_valid = 1'b0;
     upd_valid  = 1'b0;
+    upd_good   = '0;
     rst_n      = 1'b0;
     clear_reference();
     repeat (3) @(negedge clk);
