@@ -110,7 +110,9 @@ module aqf_blkmgr_map
 
     assign closed_count_o = closed_count_q;
 
-    aqf_mintree u_tree (
+    aqf_mintree #(
+        .CarryGood(1'b0)
+    ) u_tree (
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
         .init_done_o           (init_done_o),
@@ -120,6 +122,7 @@ module aqf_blkmgr_map
         .upd_closed_i          (leaf_closed_q),
         .upd_valid_count_i     (leaf_valid_count_q),
         .upd_erase_i           (leaf_erase_q),
+        .upd_good_i            ('0),
         .idle_o                (tree_idle),
         .root_any_o            (tree_any),
         .root_superblock_o     (tree_sb),
@@ -127,6 +130,7 @@ module aqf_blkmgr_map
         // The key is read from the record, and map victims have no wear rule
         .root_valid_o          (),
         .root_erase_o          (),
+        .root_good_o           (),
         .erase_min_superblock_o(),
         .erase_min_o           (),
         .erase_max_o           ()
@@ -187,7 +191,8 @@ module aqf_blkmgr_map
         .record_i    (record_i),
         .retired_i   (retired_i),
         .wear_i      (1'b0),
-        .pair_i      ('0),
+        .pair_valid_i('0),
+        .pair_good_i ('0),
         .valid_o     (out_valid),
         .ready_i     (victim_ready_i),
         .victim_o    (victim_o)

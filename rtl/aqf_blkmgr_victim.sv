@@ -3,8 +3,9 @@
 // request stops the change stream in the block manager, waits until the
 // pipeline and the tree have drained, and then takes the greedy root, or the
 // lowest erase count when the erase spread is over the threshold, the last
-// data victim was not a wear victim and the free count is above the reserve
-// band. A wear victim carries the greedy root's valid count for GC's pacing.
+// data victim was not a wear victim and the free count is at least one
+// superblock per stream above the reserve. A wear victim carries the greedy
+// root's valid count and good data units for GC's pacing.
 
 `include "aqf_assert.svh"
 
@@ -67,8 +68,11 @@ module aqf_blkmgr_victim
   erase_count_t      tree_min;
   erase_count_t      tree_max;
   valid_count_t      tree_valid;
+  good_t             tree_good;
+  logic              wear_room;
   logic              wear_pick;
-  valid_count_t      victim_pair_q;
+  valid_count_t      victim_pair_valid_q;
+  good_t             victim_pair_good_q;
   logic              take_in_flight;
   superblock_count_t closed_count_q;
   logic              leaf_valid_q;
@@ -76,6 +80,7 @@ module aqf_blkmgr_victim
   logic              leaf_closed_q;
   valid_count_t      leaf_valid_count_q;
   erase_count_t      leaf_erase_q;
+  good_t             leaf_good_q;
 
   // Leaf updates for the tree, whenever a closed record changes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,6 +104,7 @@ module aqf_blkmgr_victim
       leaf_closed_q      <= (record_new_i.state == SbClosed);
       leaf_valid_count_q <= record_new_i.valid;
       leaf_erase_q       <= record_new_i.erase;
+      leaf_good_q        <= record_new_i.good;
     end
   end
 
@@ -112,10 +118,12 @@ module aqf_blkmgr_victim
       .upd_closed_i          (leaf_closed_q),
       .upd_valid_count_i     (leaf_valid_count_q),
       .upd_erase_i           (leaf_erase_q),
+      .upd_good_i            (leaf_good_q),
       .idle_o                (tree_idle),
       .root_any_o            (tree_any),
       .root_superblock_o     (tree_sb),
       .root_valid_o          (tree_valid),
+      .root_good_o           (tree_good),
       // The victim's erase count is read from its own record instead
       /* verilator lint_off PINCONNECTEMPTY */
       .root_erase_o          (),
@@ -135,15 +143,20 @@ module aqf_blkmgr_victim
   // root is read, so the victim reflects every change taken before it.
   // The wear bit only changes on a decision, so it holds the last data victim.
   // A coldest superblock that is also the greedy root goes as a greedy victim.
-  assign wear_pick = ((tree_max - tree_min) > wear_threshold_i) && !victim_wear_q &&
-                     (free_count_i > reserve_i + superblock_count_t'(1)) && (tree_min_sb != tree_sb);
+  // Every stream can open a superblock while a wear victim is collected, so
+  // one is taken only with that many free superblocks above the reserve.
+  assign wear_room = {1'b0, free_count_i} >=
+                     ({1'b0, reserve_i} + (SuperblockCountWidth + 1)'(Streams));
+  assign wear_pick = ((tree_max - tree_min) > wear_threshold_i) && !victim_wear_q && wear_room &&
+                     (tree_min_sb != tree_sb);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      victim_state_q <= VictimIdle;
-      victim_sb_q    <= '0;
-      victim_wear_q  <= 1'b0;
-      victim_pair_q  <= '0;
+      victim_state_q      <= VictimIdle;
+      victim_sb_q         <= '0;
+      victim_wear_q       <= 1'b0;
+      victim_pair_valid_q <= '0;
+      victim_pair_good_q  <= '0;
     end else begin
       case (victim_state_q)
         VictimIdle: begin
@@ -159,9 +172,10 @@ module aqf_blkmgr_victim
         end
         VictimDecide: begin
           if (tree_any) begin
-            victim_sb_q   <= wear_pick ? tree_min_sb : tree_sb;
-            victim_wear_q <= wear_pick;
-            victim_pair_q <= wear_pick ? tree_valid : '0;
+            victim_sb_q         <= wear_pick ? tree_min_sb : tree_sb;
+            victim_wear_q       <= wear_pick;
+            victim_pair_valid_q <= wear_pick ? tree_valid : '0;
+            victim_pair_good_q  <= wear_pick ? tree_good : '0;
           end
           victim_state_q <= tree_any ? VictimTake : VictimIdle;
         end
@@ -182,7 +196,8 @@ module aqf_blkmgr_victim
       .record_i    (record_i),
       .retired_i   (retired_i),
       .wear_i      (b_op_i.flag),
-      .pair_i      (victim_pair_q),
+      .pair_valid_i(victim_pair_valid_q),
+      .pair_good_i (victim_pair_good_q),
       .valid_o     (victim_out_valid),
       .ready_i     (victim_ready_i),
       .victim_o    (victim_o)
@@ -198,7 +213,9 @@ module aqf_blkmgr_victim
   `AQF_ASSERT(blkmgr_closed_count_range, closed_count_q <= superblock_count_t'(Superblocks), clk_i,
               rst_ni)
   `AQF_ASSERT(blkmgr_tree_takes_update, !leaf_valid_q || tree_ready, clk_i, rst_ni)
-  `AQF_ASSERT(blkmgr_pair_only_wear, !victim_out_valid || victim_o.wear || (victim_o.pair == '0),
-              clk_i, rst_ni)
+  `AQF_ASSERT(
+      blkmgr_pair_only_wear,
+      !victim_out_valid || victim_o.wear || ((victim_o.pair_valid == '0) && (victim_o.pair_units == '0)),
+      clk_i, rst_ni)
 
 endmodule

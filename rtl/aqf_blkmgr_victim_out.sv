@@ -20,7 +20,8 @@ module aqf_blkmgr_victim_out
     /* verilator lint_on UNUSEDSIGNAL */
     input block_mask_t  retired_i,
     input logic         wear_i,
-    input valid_count_t pair_i,
+    input valid_count_t pair_valid_i,
+    input good_t        pair_good_i,
 
     output logic    valid_o,
     input  logic    ready_i,
@@ -46,7 +47,8 @@ module aqf_blkmgr_victim_out
       victim_q.valid      <= record_i.valid;
       victim_q.units      <= valid_count_t'(record_i.good * SummaryEntries);
       victim_q.wear       <= wear_i;
-      victim_q.pair       <= pair_i;
+      victim_q.pair_valid <= pair_valid_i;
+      victim_q.pair_units <= valid_count_t'(pair_good_i * SummaryEntries);
       victim_q.retired    <= retired_i;
     end
   end

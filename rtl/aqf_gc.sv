@@ -659,7 +659,7 @@ module aqf_gc
       .valid_i       (victim_i.valid),
       .units_i       (victim_i.units),
       .wear_i        (victim_i.wear),
-      .pair_i        (victim_i.pair),
+      .pair_i        (victim_i.pair_valid),
       .running_i     (running),
       .idle_i        (no_victim || sweep_busy),
       .below_start_i (below_start),

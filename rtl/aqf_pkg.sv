@@ -558,8 +558,10 @@ package aqf_pkg;
     valid_count_t valid;
     valid_count_t units;
     logic         wear;
-    // Valid count of the greedy root when a wear victim is taken, else 0
-    valid_count_t pair;
+    // Valid count and good data units of the greedy root when a wear victim
+    // is taken, else 0
+    valid_count_t pair_valid;
+    valid_count_t pair_units;
     block_mask_t  retired;
   } victim_t;
 

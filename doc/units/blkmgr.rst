@@ -173,7 +173,8 @@ that superblock
 through stage A, below grants and above erase checks and changes. Stage B
 takes it only if the record is still ``SbMapClosed``, makes it ``SbVictim``
 and loads ``map_victim_o`` (superblock, valid count, good blocks times
-``SummaryEntries``, the retired mask, ``wear`` and ``pair`` 0). The request is
+``SummaryEntries``, the retired mask, ``wear``, ``pair_valid`` and
+``pair_units`` 0). The request is
 acknowledged in that cycle. If the record has changed, the pick starts
 again. A change that is still in stage R or B when the root is read can make the
 choice slightly less greedy, never wrong.
@@ -225,24 +226,34 @@ following hold, in which case the superblock with the lowest erase count
 * the erase range (maximum minus minimum) is greater than
   ``cfg_i.wear_threshold``,
 * the last data victim decided since reset was not a wear-leveling victim,
-* ``free_count_o`` is greater than ``cfg_i.reserve`` + 1,
+* ``free_count_o`` is at least ``cfg_i.reserve`` + ``Streams``, that is
+  ``cfg_i.reserve`` + 3 in /D and ``cfg_i.reserve`` + 4 in /C,
 * the coldest superblock is not the greedy root. If it is, it goes out as a
   greedy victim with ``wear`` 0.
 
 The second condition is the ``wear`` bit of the last decision, which is 0
 after reset, so the first data victim after reset can already be a
 wear-leveling one and a wear-leveling victim is always followed by a greedy
-one. Map victims (/C) do not touch it. A wear-leveling victim also carries
-``pair``, the valid count of the greedy root in the cycle of the decision,
-which GC uses to pace it. ``pair`` is 0 for greedy and map victims. For
-example, with a threshold of 5, a free count well above the reserve and
-closed superblocks at (erase count, valid count) (2, 30), (10, 6) and
-(12, 20), the first victim is the one at erase count 2 with ``pair`` 6, and
-the second is the greedy root with 6 valid units.
+one. Map victims (/C) do not touch it. The third condition keeps a
+wear-leveling victim, which frees nothing, away from the reserve. While it
+is collected every stream (hot, cold, GC and in /C map) can open one more
+superblock before its erase returns one, and a host stream would otherwise
+wait at the reserve for it.
+
+A wear-leveling victim also carries the greedy root of the cycle of the
+decision, which GC pairs it with for its pacing: ``pair_valid`` is the
+root's valid count and ``pair_units`` its good data units, the root's
+good-block count from ``root_good_o`` times ``SummaryEntries``. Both are 0
+for greedy and map victims. For example, with a threshold of 5, a free
+count well above the reserve and closed superblocks at (erase count, valid
+count) (2, 30), (10, 6) and (12, 20), where the one at 6 valid units has a
+retired block, the first victim is the one at erase count 2 with
+``pair_valid`` 6 and ``pair_units`` (``BlocksPerSuperblock`` - 1) x
+``SummaryEntries``, and the second is the greedy root with 6 valid units.
 
 The reply gives the valid count V, the good data units U (good blocks x
-SummaryEntries), ``wear``, ``pair`` and the retired mask. The superblock
-becomes ``SbVictim`` and leaves the tree.
+``SummaryEntries``), ``wear``, ``pair_valid``, ``pair_units`` and the
+retired mask. The superblock becomes ``SbVictim`` and leaves the tree.
 
 Erase
 ~~~~~
@@ -360,12 +371,17 @@ a waiting host request, the whole reserve granted to a host stream while
 ``fatal_i`` is high, and a reset in mid-traffic with an access in the
 first cycle after the sweep, and the wear rule. There, six closed
 superblocks span erase counts 2 to 12 with a threshold of 5 and the free
-count at ``cfg_i.reserve`` + 2. The bench checks six victims in turn: a
-wear-leveling victim first after reset with the greedy root's valid count
-in ``pair``, a greedy one requested right behind it, a greedy one at
-``cfg_i.reserve`` + 1 after one more grant, a greedy one back at
-``cfg_i.reserve`` + 2 with the coldest superblock also the greedy root, a
-wear-leveling one after that, and a greedy last one. The log counts the
+count at ``cfg_i.reserve`` + 3, the lowest at which /D takes a
+wear-leveling victim. Blocks are retired in the first wear-leveling victim
+(one), in the greedy root it is paired with (one) and in the root of the
+second pair (two). The bench checks six victims in turn: a wear-leveling
+victim first after reset with the greedy root's valid count and good data
+units in ``pair_valid`` and ``pair_units``, a greedy one requested right
+behind it, a greedy one at ``cfg_i.reserve`` + 2 after one more grant, a
+greedy one back at ``cfg_i.reserve`` + 3 with the coldest superblock also
+the greedy root, a wear-leveling one after that, and a greedy last one. The
+/C value of the band is not run by a unit test, because the /C bench has no
+wear rule case. The log counts the
 wear-leveling victims of each test. ``unit_blkmgr_random`` runs twelve phases of
 random traffic with a reset in the middle. ``unit_blkmgr_back_to_back``
 issues operations one a cycle on one superblock and on two neighbours that
@@ -397,5 +413,5 @@ completion is taken, a few cycles before the block manager does, so erase
 count and state reads within 24 cycles of a finish are skipped (they are
 counted in the log), and between quiet periods the free count is only checked
 not to exceed the reference. For the same reason the reference judges the
-reserve band of the wear rule on ``free_count_o`` of the cycle the victim is
+band of the wear rule on ``free_count_o`` of the cycle the victim is
 taken.

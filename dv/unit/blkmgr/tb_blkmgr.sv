@@ -8,6 +8,8 @@ module tb_blkmgr;
   localparam int unsigned MaxCycles = 400000;
   localparam int unsigned FinishWindow = 24;
   localparam int unsigned Blocks = BlocksPerSuperblock;
+  // Free superblocks above the reserve that a wear victim needs
+  localparam int WearBand = VariantC ? 4 : 3;
 
   // Inputs and outputs of the block manager
   logic              clk;
@@ -384,15 +386,16 @@ module tb_blkmgr;
         if (hottest < 0 || ref_erase[sb] > ref_erase[hottest]) hottest = sb;
       end
     end
-    // The reference finishes erases a few cycles early, so the reserve band
-    // is judged on the block manager's own free count
+    // The reference finishes erases a few cycles early, so the band is
+    // judged on the block manager's own free count
     wear = (best >= 0) && (ref_erase[hottest] - ref_erase[coldest] > int'(cfg.wear_threshold)) &&
-           !ref_wear_last && (int'(free_count) > int'(cfg.reserve) + 1) && (coldest != best);
+           !ref_wear_last && (int'(free_count) >= int'(cfg.reserve) + WearBand) && (coldest != best);
     expected = '0;
     if (best < 0) return expected;
     if (wear) begin
-      expected.pair = valid_count_t'(ref_valid[best]);
-      best          = coldest;
+      expected.pair_valid = valid_count_t'(ref_valid[best]);
+      expected.pair_units = valid_count_t'(good_blocks(ref_retired[best]) * SummaryEntries);
+      best                = coldest;
     end
     expected.superblock = superblock_t'(best);
     expected.valid      = valid_count_t'(ref_valid[best]);
@@ -803,17 +806,19 @@ module tb_blkmgr;
           wait (victim_valid);
           if (victim !== want) begin
             fail($sformatf(
-                 "victim %0d v=%0d u=%0d w=%0d p=%0d, expected %0d v=%0d u=%0d w=%0d p=%0d",
+                 "victim %0d v=%0d u=%0d w=%0d p=%0d/%0d, expected %0d v=%0d u=%0d w=%0d p=%0d/%0d",
                  victim.superblock,
                  victim.valid,
                  victim.units,
                  victim.wear,
-                 victim.pair,
+                 victim.pair_valid,
+                 victim.pair_units,
                  want.superblock,
                  want.valid,
                  want.units,
                  want.wear,
-                 want.pair
+                 want.pair_valid,
+                 want.pair_units
                  ));
           end
         end
@@ -1185,31 +1190,37 @@ module tb_blkmgr;
   endtask
 
   // Wear rule. Six superblocks are closed with erase counts spread by more
-  // than the threshold and the free count just above the reserve band. The
-  // victims check a wear victim first after reset with the greedy root's valid
-  // count, alternation, the reserve band, and a coldest superblock that is
-  // also the greedy root.
+  // than the threshold and the free count at the edge of the band. Blocks are
+  // retired in the first greedy root, in the first wear victim and in the
+  // second greedy root it is paired with, so that every U differs from a full
+  // superblock. The victims check a wear victim first after reset with the
+  // greedy root's valid count and units, alternation, the band, and a
+  // coldest superblock that is also the greedy root.
   task automatic wear_rule();
     int   closed_sbs  [6];
     int   valid_counts[6] = '{6, 10, 30, 20, 14, 24};
     int   erase_counts[6] = '{10, 10, 2, 12, 11, 3};
+    int   retired     [6] = '{'h1, 0, 'h8, 'h6, 0, 0};
     int   order       [6] = '{2, 0, 1, 4, 5, 3};
     logic wear_order  [6] = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
     int   pair_order  [6] = '{6, 0, 0, 0, 20, 0};
+    int   units_order [6];
     int   lpn;
     int   sb;
     int   previous;
 
+    units_order = '{(Blocks - 1) * SummaryEntries, 0, 0, 0, (Blocks - 2) * SummaryEntries, 0};
     apply_reset(3);
     wait_init_with_access();
     run_format(1'b0);
     cfg.wear_threshold = 16'd5;
 
-    while (ref_free.size() > int'(cfg.reserve) + 2) grant_one(StreamGc);
+    while (ref_free.size() > int'(cfg.reserve) + WearBand) grant_one(StreamGc);
     lpn = 0;
     for (int index = 0; index < 6; index++) begin
       closed_sbs[index] = open_sbs[0];
       table_access(TableErase, closed_sbs[index], 1'b1, erase_counts[index]);
+      if (retired[index] != 0) table_access(TableRetired, closed_sbs[index], 1'b1, retired[index]);
       move_units(lpn, valid_counts[index], closed_sbs[index]);
       lpn += valid_counts[index];
       close_queue.push_back(open_sbs[0]);
@@ -1217,7 +1228,7 @@ module tb_blkmgr;
       void'(open_streams.pop_front());
     end
     settle();
-    expect_free(int'(cfg.reserve) + 2);
+    expect_free(int'(cfg.reserve) + WearBand);
 
     // A wear victim first, then a second request at once that must be greedy
     previous = victims;
@@ -1225,15 +1236,19 @@ module tb_blkmgr;
     while (victims < previous + 2) step();
     settle();
 
-    // Greedy in the reserve band
+    // Greedy one below the band
     grant_one(StreamGc);
     settle();
-    expect_free(int'(cfg.reserve) + 1);
+    expect_free(int'(cfg.reserve) + WearBand - 1);
     take_victim(sb);
 
-    // Back above the band, with the coldest superblock also the greedy root
+    // Back at the band, with the coldest superblock also the greedy root.
+    // The erase must not fail, because the collected superblock already has
+    // a retired block.
+    fail_percent = 0;
     collect(closed_sbs[0]);
-    expect_free(int'(cfg.reserve) + 2);
+    fail_percent = 10;
+    expect_free(int'(cfg.reserve) + WearBand);
     table_access(TableErase, closed_sbs[4], 1'b1, 1);
     settle();
     take_victim(sb);
@@ -1248,18 +1263,24 @@ module tb_blkmgr;
       for (int index = 0; index < 6; index++) begin
         if (int'(victim_log[index].superblock) != closed_sbs[order[index]] ||
             victim_log[index].wear != wear_order[index] ||
-            int'(victim_log[index].pair) != pair_order[index]) begin
+            int'(victim_log[index].pair_valid) != pair_order[index] ||
+            int'(victim_log[index].pair_units) != units_order[index]) begin
           fail($sformatf(
-               "victim %0d is %0d wear %0d pair %0d, expected %0d wear %0d pair %0d",
+               "victim %0d is %0d wear %0d pair %0d/%0d, expected %0d wear %0d pair %0d/%0d",
                index,
                victim_log[index].superblock,
                victim_log[index].wear,
-               victim_log[index].pair,
+               victim_log[index].pair_valid,
+               victim_log[index].pair_units,
                closed_sbs[order[index]],
                wear_order[index],
-               pair_order[index]
+               pair_order[index],
+               units_order[index]
                ));
         end
+      end
+      if (int'(victim_log[0].units) != (Blocks - 1) * SummaryEntries) begin
+        fail($sformatf("wear victim with a retired block has %0d units", victim_log[0].units));
       end
     end
     cfg.wear_threshold = 16'd1000;

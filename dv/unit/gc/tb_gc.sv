@@ -1139,7 +1139,7 @@ module tb_gc;
       pace_log_t entry;
       m_next_units = longint'(s_victim.units);
       if (s_victim.wear) begin
-        m_next_valid   = (longint'(s_victim.valid) + longint'(s_victim.pair) + 1) / 2;
+        m_next_valid   = (longint'(s_victim.valid) + longint'(s_victim.pair_valid) + 1) / 2;
         m_pair_valid   = m_next_valid;
         m_pair_pending = 1'b1;
       end else if (m_pair_pending) begin
@@ -1149,7 +1149,7 @@ module tb_gc;
         m_next_valid = longint'(s_victim.valid);
       end
       entry = '{sb: int'(s_victim.superblock), wear: s_victim.wear, valid: longint'(s_victim.valid),
-                pair: longint'(s_victim.pair), units: longint'(s_victim.units), reported: -1,
+                pair: longint'(s_victim.pair_valid), units: longint'(s_victim.units), reported: -1,
                 gain: -1, cost: -1, ceiling: -1};
       pace_log.push_back(entry);
     end
@@ -1251,7 +1251,7 @@ module tb_gc;
       offer_last_wear = v.wear;
       v.retired = plan.retired;
       v.units = valid_count_t'((BlocksPerSuperblock - $countones(plan.retired)) * BlockEntries);
-      v.pair = v.wear ? valid_count_t'(int'(v.units) * plan.pair_pct / 100) : '0;
+      v.pair_valid = v.wear ? valid_count_t'(int'(v.units) * plan.pair_pct / 100) : '0;
       // a victim offered again after a reset keeps its layout
       if (!plan.built) void'(build_victim(plan));
       plans[0].built = 1'b1;

@@ -548,7 +548,7 @@ module tb_gc_map;
       if (map_req_valid && map_req_ready) begin
         map_victim_valid <= 1'b1;
         map_victim       <= '{superblock: superblock_t'(current_sb), valid: valid_count_t'(UnitsPerPage * live_count),
-                             units: valid_count_t'(BlocksPerSuperblock * SlotsPerBlock), wear: 1'b0, pair: '0,
+                             units: valid_count_t'(BlocksPerSuperblock * SlotsPerBlock), wear: 1'b0, pair_valid: '0, pair_units: '0,
                              retired: victim_retired};
       end else if (map_victim_ready) begin
         map_victim_valid <= 1'b0;
@@ -671,7 +671,7 @@ module tb_gc_map;
     victim_req_ready <= 1'b0;
     victim_valid <= 1'b1;
     victim <= '{superblock: superblock_t'(DataVictim), valid: valid_count_t'(10),
-                units: valid_count_t'(60), wear: 1'b0, pair: '0, retired: '0};
+                units: valid_count_t'(60), wear: 1'b0, pair_valid: '0, pair_units: '0, retired: '0};
     while (!(victim_valid && victim_ready)) @(posedge clk);
     victim_valid <= 1'b0;
     wait_cycles(10);
