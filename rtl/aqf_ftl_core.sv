@@ -1067,6 +1067,7 @@ module aqf_ftl_core
       .hold_i              (gc_hold),
       .scrub_hold_i        (quiesced),
       .stop_i              (fatal),
+      .format_i            (format_start),
       .host_offered_i      (alloc_unit_valid),
       .quiet_o             (gc_quiet),
       .victim_req_valid_o  (victim_req_valid),

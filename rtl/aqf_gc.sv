@@ -26,6 +26,8 @@ module aqf_gc
     input  logic              hold_i,
     input  logic              scrub_hold_i,
     input  logic              stop_i,
+    // A format drops a pending wear-leveling pair
+    input  logic              format_i,
     input  logic              host_offered_i,
     output logic              quiet_o,
 
@@ -212,7 +214,6 @@ module aqf_gc
       .gc_durable_i      (gc_durable_i),
       .gc_placed_total_i (gc_placed_total_i),
       .victim_sb_o       (victim_sb),
-      .victim_units_o    (victim_units_o),
       .target_o          (target)
   );
 
@@ -659,7 +660,9 @@ module aqf_gc
       .valid_i       (victim_i.valid),
       .units_i       (victim_i.units),
       .wear_i        (victim_i.wear),
-      .pair_i        (victim_i.pair_valid),
+      .pair_valid_i  (victim_i.pair_valid),
+      .pair_units_i  (victim_i.pair_units),
+      .format_i      (format_i),
       .running_i     (running),
       .idle_i        (no_victim || sweep_busy),
       .below_start_i (below_start),
@@ -672,6 +675,7 @@ module aqf_gc
       .reloc_ends_i  (reloc_ends),
       .reloc_ok_o    (reloc_ok),
       .pace_valid_o  (victim_valid_count_o),
+      .pace_units_o  (victim_units_o),
       .pace_ok_o     (host_pace_ok_o),
       .balance_o     (credit_balance_o)
   );

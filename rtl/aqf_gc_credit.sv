@@ -1,14 +1,14 @@
 // GC pacing credit. While GC runs after a data victim, every GC unit placed
 // adds the gain G, U-V but at least U/64+1, and every host unit taken below
-// the start watermark subtracts V. V is the victim's own valid count, except
-// that a wear-leveling victim takes the pair count, the mean rounded up of
-// its own valid count and the greedy root's, and the next data victim takes
-// the same pair count. Host placement is held while the balance is negative,
-// below the start watermark a relocation starts only while the balance, with
-// G added for every paced relocation in flight, is below 64 G, and at or
-// above it no paced relocation starts. The balance carries over from one
-// victim to the next and is clamped to the new victim's bounds three cycles
-// after its latch.
+// the start watermark subtracts V. V and U are the victim's own valid count
+// and good data units, except that a wear-leveling victim takes the pair, the
+// means of its own and the greedy root's (V rounded up, U rounded down), and
+// the next data victim takes the same pair. Host placement is held while the
+// balance is negative, below the start watermark a relocation starts only
+// while the balance, with G added for every paced relocation in flight, is
+// below 64 G, and at or above it no paced relocation starts. The balance
+// carries over from one victim to the next and is clamped to the new
+// victim's bounds three cycles after its latch.
 
 `include "aqf_assert.svh"
 
@@ -24,7 +24,10 @@ module aqf_gc_credit
     input valid_count_t valid_i,
     input valid_count_t units_i,
     input logic         wear_i,
-    input valid_count_t pair_i,
+    input valid_count_t pair_valid_i,
+    input valid_count_t pair_units_i,
+    // A format drops a pending pair
+    input logic         format_i,
 
     input logic running_i,
     input logic idle_i,
@@ -42,6 +45,7 @@ module aqf_gc_credit
     output logic       reloc_ok_o,
 
     output valid_count_t                    pace_valid_o,
+    output valid_count_t                    pace_units_o,
     output logic                            pace_ok_o,
     output logic signed  [BalanceWidth-1:0] balance_o
 );
@@ -77,58 +81,72 @@ module aqf_gc_credit
   logic         take_q;
   logic         wear_q;
   valid_count_t valid_q;
-  valid_count_t pair_q;
   valid_count_t units_q;
+  valid_count_t pair_valid_q;
+  valid_count_t pair_units_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_q  <= 1'b0;
-      wear_q  <= 1'b0;
-      valid_q <= '0;
-      pair_q  <= '0;
-      units_q <= '0;
+      take_q       <= 1'b0;
+      wear_q       <= 1'b0;
+      valid_q      <= '0;
+      units_q      <= '0;
+      pair_valid_q <= '0;
+      pair_units_q <= '0;
     end else begin
       take_q <= latch_i;
       if (latch_i) begin
-        wear_q  <= wear_i;
-        valid_q <= valid_i;
-        pair_q  <= pair_i;
-        units_q <= units_i;
+        wear_q       <= wear_i;
+        valid_q      <= valid_i;
+        units_q      <= units_i;
+        pair_valid_q <= pair_valid_i;
+        pair_units_q <= pair_units_i;
       end
     end
   end
 
-  // Pacing count. A wear victim's pair count stays in pace_q as the pending
-  // count until the next data victim has taken it. It is registered before
-  // the gain compare to keep the mean's add and the compare apart.
+  // Pacing counts. A wear victim's pair stays in pace_valid_q and
+  // pace_units_q as the pending pair until the next data victim has taken
+  // it. The means are registered before the gain compare to keep their adds
+  // and the compare apart.
   localparam int unsigned MeanWidth = ValidCountWidth + 1;
 
-  logic         [MeanWidth-1:0] mean_sum;
+  logic         [MeanWidth-1:0] valid_sum;
+  logic         [MeanWidth-1:0] units_sum;
   logic                         pending_q;
-  valid_count_t                 pace_q;
+  valid_count_t                 pace_valid_q;
+  valid_count_t                 pace_units_q;
   logic                         step_q;
 
-  assign mean_sum = MeanWidth'(valid_q) + MeanWidth'(pair_q) + MeanWidth'(1);
+  assign valid_sum = MeanWidth'(valid_q) + MeanWidth'(pair_valid_q) + MeanWidth'(1);
+  assign units_sum = MeanWidth'(units_q) + MeanWidth'(pair_units_q);
 
+  // A format in the cycle of a take still clears the pair that take leaves
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= 1'b0;
-      pace_q    <= '0;
-      step_q    <= 1'b0;
+      pending_q    <= 1'b0;
+      pace_valid_q <= '0;
+      pace_units_q <= '0;
+      step_q       <= 1'b0;
     end else begin
       step_q <= take_q;
       if (take_q) begin
-        pending_q <= wear_q;
+        pending_q <= wear_q && !format_i;
         if (wear_q) begin
-          pace_q <= valid_count_t'(mean_sum >> 1);
+          pace_valid_q <= valid_count_t'(valid_sum >> 1);
+          pace_units_q <= valid_count_t'(units_sum >> 1);
         end else if (!pending_q) begin
-          pace_q <= valid_q;
+          pace_valid_q <= valid_q;
+          pace_units_q <= units_q;
         end
+      end else if (format_i) begin
+        pending_q <= 1'b0;
       end
     end
   end
 
-  assign pace_valid_o = pace_q;
+  assign pace_valid_o = pace_valid_q;
+  assign pace_units_o = pace_units_q;
 
   // Gain, with the floor chosen by one compare of U-V against it
   balance_t exact_gain;
@@ -136,8 +154,8 @@ module aqf_gc_credit
   balance_t gain;
   logic     floored;
 
-  assign exact_gain = balance_t'(units_q) - balance_t'(pace_q);
-  assign floor_gain = (balance_t'(units_q) >>> LeadShift) + balance_t'(1);
+  assign exact_gain = balance_t'(pace_units_q) - balance_t'(pace_valid_q);
+  assign floor_gain = (balance_t'(pace_units_q) >>> LeadShift) + balance_t'(1);
   assign floored    = exact_gain < floor_gain;
   assign gain       = floored ? floor_gain : exact_gain;
 
@@ -151,8 +169,8 @@ module aqf_gc_credit
     end else if (step_q) begin
       paced_q   <= 1'b1;
       gain_q    <= gain;
-      cost_q    <= -balance_t'(pace_q);
-      both_q    <= gain - balance_t'(pace_q);
+      cost_q    <= -balance_t'(pace_valid_q);
+      both_q    <= gain - balance_t'(pace_valid_q);
       ceiling_q <= gain <<< LeadShift;
     end else if (!running_i) begin
       paced_q <= 1'b0;

@@ -57,12 +57,11 @@ module aqf_gc_victim
     input  logic [FenceCountWidth-1:0] fence_count_i,
 
     // Victim and erase target
-    input  logic                                place_rsp_valid_i,
-    input  logic         [PlacedCountWidth-1:0] gc_durable_i,
-    input  logic         [PlacedCountWidth-1:0] gc_placed_total_i,
-    output superblock_t                         victim_sb_o,
-    output valid_count_t                        victim_units_o,
-    output logic         [PlacedCountWidth-1:0] target_o
+    input  logic                               place_rsp_valid_i,
+    input  logic        [PlacedCountWidth-1:0] gc_durable_i,
+    input  logic        [PlacedCountWidth-1:0] gc_placed_total_i,
+    output superblock_t                        victim_sb_o,
+    output logic        [PlacedCountWidth-1:0] target_o
 );
 
   typedef logic [PlacedCountWidth-1:0] placed_count_t;
@@ -122,7 +121,6 @@ module aqf_gc_victim
   logic          latch;
   logic          data_done;
   superblock_t   victim_sb_q;
-  valid_count_t  victim_units_q;
   placed_count_t target_q;
 
   // Map sweep of the victim
@@ -182,26 +180,23 @@ module aqf_gc_victim
   // victim. Swap results of a scrub can only move it later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      victim_sb_q    <= '0;
-      victim_units_q <= '0;
-      target_q       <= '0;
+      victim_sb_q <= '0;
+      target_q    <= '0;
     end else if (latch) begin
-      victim_sb_q    <= victim_i.superblock;
-      victim_units_q <= victim_i.units;
-      target_q       <= gc_durable_i;
+      victim_sb_q <= victim_i.superblock;
+      target_q    <= gc_durable_i;
     end else if (place_rsp_valid_i) begin
       target_q <= gc_placed_total_i;
     end
   end
 
-  assign latch_o        = latch;
-  assign sweep_start_o  = sweep_start;
-  assign collecting_o   = collecting;
-  assign data_done_o    = data_done;
-  assign collected_o    = collected;
-  assign victim_sb_o    = victim_sb_q;
-  assign victim_units_o = victim_units_q;
-  assign target_o       = target_q;
+  assign latch_o       = latch;
+  assign sweep_start_o = sweep_start;
+  assign collecting_o  = collecting;
+  assign data_done_o   = data_done;
+  assign collected_o   = collected;
+  assign victim_sb_o   = victim_sb_q;
+  assign target_o      = target_q;
 
   `AQF_ASSERT(gc_victim_sane, latch |-> (victim_i.valid <= victim_i.units), clk_i, rst_ni)
   `AQF_ASSERT(gc_sweep_after_walk, sweep_busy_i |-> (collecting && walk_done_i && slots_empty_i),

@@ -81,9 +81,10 @@ victim is being collected, it raises ``victim_req_valid_o`` if the erase queue
 has room. The request stays up until the block manager takes it, and the
 victim that follows is collected even if GC has stopped in between. The block
 manager decides whether the victim is greedy or a wear-leveling one. It
-never offers two wear-leveling victims in a row or one at a free count at or
-below the reserve plus one, and a wear-leveling victim carries ``pair``, the
-valid count of the greedy choice it displaced. A victim
+never offers two wear-leveling victims in a row or one at a free count below
+the reserve plus 3 (plus 4 in /C), and a wear-leveling victim carries
+``pair_valid`` and ``pair_units``, the valid count and good data units of
+the greedy choice it displaced. A victim
 whose valid count is zero skips the walk and goes straight to the erase
 queue. Scrubs do not hold the victim request back.
 
@@ -450,8 +451,8 @@ the write amplification depended on the NAND times and the host rate.
 
 Pacing is in force while GC runs and has latched a data victim since it
 started, whether greedy or wear-leveling. The balance ``B`` then moves by
-these rules, with ``U`` the data units of the last data victim and ``V`` its
-pacing count (below):
+these rules, with ``V`` and ``U`` the pacing counts of the last data victim
+(below):
 
 * every ``gc_placed_i`` pulse adds the gain ``G``, the larger of ``U - V``
   and ``U / 64 + 1`` (rounded down before the add). Map-stream units in /C
@@ -474,18 +475,28 @@ cycles longer.
 with the registered ``64 G`` and saturates there, in GC's unpaced cases as
 well.
 
-The pacing count ``V`` of a greedy victim is its own valid count. A
-wear-leveling victim is paced with the pair count, ``(valid + pair + 1) /
-2``, the mean of its own valid count and that of the greedy choice, rounded
-up. The pair count is then pending, and the next data victim is paced with
-it instead of its own count, which clears it. Only a reset clears a pending
-pair count, so it survives a GC stop, a quiesce and a format. Map victims of
-/C neither take nor clear it. For example, with ``U`` = 480, a wear-leveling
-victim of 480 valid units taken while the greedy choice has 360 is paced
-with ``V`` = 420 and ``G`` = 60, so is the greedy victim of 360 after it,
-and a further greedy victim of 200 is paced with its own 200. Each victim
-keeps its own ``U``. ``victim_valid_count_o`` (``GC_VICTIM_VALID``) gives
-the ``V`` of the last data victim, from two cycles after its latch.
+A greedy victim is paced with its own valid count as ``V`` and its own
+good data units as ``U``. A wear-leveling victim is paced with the pair,
+``V`` = ``(valid + pair_valid + 1) / 2`` and ``U`` = ``(units +
+pair_units) / 2``, the means of its own counts and those of the greedy
+choice, ``V`` rounded up and ``U`` rounded down. The pair is then pending,
+and the next data victim is paced with it instead of its own counts, which
+clears it. A reset or a format (``format_i``, the core's format start) also
+clears a pending pair, while a GC stop and a quiesce keep it. Map victims
+of /C neither take nor clear it. For example, with every block good (``U``
+= 480), a wear-leveling victim of 480 valid units taken while the greedy
+choice has 360 is paced with ``V`` = 420 and ``G`` = 60, so is the greedy
+victim of 360 after it, and a further greedy victim of 200 is paced with
+its own 200. If a retired block leaves the wear-leveling victim with
+``U`` = 420 of its own, the pair is paced with ``U`` = 450 instead.
+
+A format is taken as earlier than a victim latched in its own cycle, so it
+clears the pair of a wear-leveling victim latched before that cycle and
+leaves the one latched in it. ``victim_valid_count_o`` (``GC_VICTIM_VALID``)
+and ``victim_units_o`` (``GC_VICTIM_UNITS``) give the pacing ``V`` and
+``U`` of the last data victim, from two cycles after its latch. The walk and
+the erase target take nothing from them, since the walk reads the retired
+mask of the victim itself.
 
 ``B`` carries over from one victim to the next. The steps of a victim are
 registered three cycles after its latch, and a host unit taken after one
@@ -493,8 +504,8 @@ victim is collected and before then costs the old ``V``. In the cycle after
 the steps are registered, ``B`` is clamped to ``[-V, 64 G]`` of the new
 victim, so a victim with a smaller ``V`` does not start below its floor and
 one with a smaller gain does not start above its ceiling. We register the
-victim, then ``V``, then the steps, to keep the mean's add and the choice of
-the pending count away from the gain's compare, and clamp a cycle after
+victim, then ``V`` and ``U``, then the steps, to keep the means' adds and
+the choice of the pending pair away from the gain's compare, and clamp a cycle after
 that to keep the compare and shift out of the balance's path. For that
 cycle ``B`` may lie outside the new
 bounds, and the assertions on the bounds skip it. A host unit is taken only
@@ -545,8 +556,8 @@ The timing, which the testbench models exactly, is: a host take in cycle
 ``credit_balance_o`` from ``t + 1``. A GC or map pulse in cycle ``t`` is
 registered in ``t + 1`` and is in ``credit_balance_o`` from ``t + 2``. The
 watermark flags are registered from the free count. A victim latched in
-cycle ``t`` has its valid count, pair count, data units and wear flag
-registered in ``t + 1``, where ``V`` is formed. ``V`` is registered in
+cycle ``t`` has its own and pair counts and wear flag registered in
+``t + 1``, where ``V`` and ``U`` are formed. They are registered in
 ``t + 2``, where the steps ``G``, ``-V``, ``G - V`` and the ceiling ``64 G``
 are formed, with both candidates of ``G`` computed beside the compare that
 picks one. They are in force from ``t + 3``, and the clamp acts on the
@@ -630,6 +641,9 @@ Ports
    * - ``enable_i``
      - in
      - GC may run (a format has ended)
+   * - ``format_i``
+     - in
+     - A format starts, which clears a pending pair
    * - ``hold_i``, ``quiet_o``
      - in, out
      - No new victim, and nothing of GC in flight
@@ -702,7 +716,7 @@ Ports
      - A victim is being collected
    * - ``victim_valid_count_o``, ``victim_units_o``
      - out
-     - ``V`` and ``U`` of the last data victim latched
+     - Pacing ``V`` and ``U`` of the last data victim latched
    * - ``credit_balance_o``
      - out
      - ``B``, signed
@@ -803,11 +817,14 @@ of known LPN gets its lost swap, every handle is released exactly once,
 victims are asked for only while GC runs, no victim holds more than 60
 slots, and the balance and
 ``host_pace_ok_o`` match a model of the rules above in every cycle. At every
-victim it compares the registered ``G``, ``-V``, ``64 G`` and
-``victim_valid_count_o`` with the model's, which keeps its own pending pair
-count. Its block manager model offers a planned wear-leveling victim as
-greedy when the data victim before it was wear-leveling, and gives a
-wear-leveling victim a greedy count of a planned share of its ``U``. It also
+victim it compares the registered ``G``, ``-V``, ``64 G``,
+``victim_valid_count_o`` and ``victim_units_o`` with the model's, which
+keeps its own pending pair and clears it on ``format_i``. Its block manager
+model offers a planned wear-leveling victim as greedy when the data victim
+before it was wear-leveling, and gives a wear-leveling victim a greedy
+choice with a planned number of retired blocks and a planned share of its
+good units live. The log gives the pairs latched, paced again by the next
+data victim and dropped by a format. It also
 counts the owned handles GC holds per share from the handle states and
 checks them against the shares of the interface specification in every
 cycle, checks that no victim is asked for before ``enable_i``, that the host
@@ -843,15 +860,18 @@ read and a unit that read fine expect no record. Run the tests with
        overwrites between check
        and swap with unreadable units among them, unreadable summaries and
        units with a retired block, an empty and a wear-leveling victim
-       (95% live, greedy count 50%), then greedy, wear-leveling (greedy
-       count 75%), greedy and two more greedy victims of 75, 100, 75, 40
-       and 10% live units (the host idles during the first and writes all
-       the time after it). Their ``V``, ``victim_valid_count_o``, ``G`` and
-       bounds are checked against the rule: the first and third take the
-       pending pair count, the second its own pair count and the last two
-       their own counts. At least one balance must be lowered to a new
-       ``64 G``, one raised to a new ``-V`` and the host held during the
-       wear-leveling victim. Then come a stop and restart, and ``stop_i`` raised with a victim in collection
+       (95% live, greedy choice with two retired blocks and 50% live), then
+       greedy, wear-leveling (one retired block, greedy choice all good and
+       75% live), greedy and two more greedy victims of 75, 100, 75, 40 and
+       10% live units (the host idles during the first and writes all the
+       time after it). Their ``V``, ``U``, ``victim_valid_count_o``,
+       ``victim_units_o``, ``G`` and bounds are checked against the rule:
+       the first and third take the pending pair, the second its own pair
+       and the last two their own counts. At least one balance must be
+       lowered to a new ``64 G``, one raised to a new ``-V`` and the host
+       held during the wear-leveling victim. A wear-leveling victim is then
+       followed by a format pulse, and the data victim after it must be
+       paced with its own ``V`` and ``U``. Then come a stop and restart, and ``stop_i`` raised with a victim in collection
        and another waiting (no erase of it, no new victim, no pacing). With
        the stop, ``gc_drop_i`` is raised, and every unit taken from then on
        must have its handle released by GC and its slot freed within 30,000
@@ -860,7 +880,8 @@ read and a unit that read fine expect no record. Run the tests with
        handle released
    * - ``unit_gc_random``
      - 14 random victims, 15% of them planned as wear-leveling with a random
-       greedy count, with random
+       greedy choice (a random share live, one or two retired blocks in
+       30%), six format pulses at random times, with random
        backpressure, read delays and host rates, host writes between checks or sweep lookups and their swaps,
        unreadable units under unreadable summaries in some, and two
        resets in mid-traffic after which the interrupted victims are

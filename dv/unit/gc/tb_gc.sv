@@ -76,6 +76,7 @@ module tb_gc;
   host_lpn_t                                lost_lpn;
   logic                                     enable;
   logic                                     stop;
+  logic                                     format;
   logic                                     gc_drop;
   logic                                     victim_avail;
   logic                                     data_release;
@@ -98,6 +99,7 @@ module tb_gc;
       .hold_i              (1'b0),
       .scrub_hold_i        (scrub_hold),
       .stop_i              (stop),
+      .format_i            (format),
       .host_offered_i      (host_want),
       .quiet_o             (),
       .victim_req_valid_o  (victim_req_valid),
@@ -216,8 +218,10 @@ module tb_gc;
     block_mask_t retired;
     block_mask_t bad_summary;
     int          live_pct;
-    // Live share of the greedy root when offered as a wear-leveling victim
+    // Live share and retired blocks of the greedy root when offered as a
+    // wear-leveling victim
     int          pair_pct;
+    int          pair_retired;
     int          pad_pct;
     int          ucor_pct;
     bit          double_fault;
@@ -541,6 +545,7 @@ module tb_gc;
   int           s_free_late;
   logic         s_enable_late;
   logic         s_stop;
+  logic         s_format;
   logic         s_erase_done;
   // Collected victims whose erase has not yet added to the free count
   int           m_pending;
@@ -548,12 +553,17 @@ module tb_gc;
   // flight by slot, the idle count of the host and the gate of each cycle
   logic         m_clamp;
   bit           m_paced_slot [RelocationSlots];
-  // Pacing count: the pending pair count of a wear-leveling victim, and the
-  // count and steps of the victim latched, registered two cycles later
+  // Pacing counts: the pending pair of a wear-leveling victim, and the
+  // counts and steps of the victim latched, registered two cycles later
   logic         s_take;
   logic         s_step;
   bit           m_pair_pending;
   longint       m_pair_valid;
+  longint       m_pair_units;
+  // Pairs latched, paced again by the next data victim and dropped by a format
+  int           pairs_latched;
+  int           pairs_reused;
+  int           pairs_dropped;
   longint       m_next_valid;
   longint       m_next_units;
   int           floor_clamps;
@@ -579,9 +589,11 @@ module tb_gc;
     int     sb;
     bit     wear;
     longint valid;
-    longint pair;
+    longint pair_valid;
+    longint pair_units;
     longint units;
     longint reported;
+    longint reported_units;
     longint gain;
     longint cost;
     longint ceiling;
@@ -639,6 +651,7 @@ module tb_gc;
     m_paced_slot = '{default: 1'b0};
     {s_take, s_step, m_pair_pending, offer_last_wear} = '0;
     m_pair_valid = 0;
+    m_pair_units = 0;
     m_inflight = 0;
     m_idle_count = 0;
     {s_want, s_read_valid, s_read_fire} = '0;
@@ -648,7 +661,7 @@ module tb_gc;
     {s_active, s_latch, s_host, s_gc, s_req, s_erase_done} = '0;
     s_free = int'(free_count);
     s_free_late = s_free;
-    {s_enable_late, s_stop} = '0;
+    {s_enable_late, s_stop, s_format} = '0;
   endfunction
 
   // The allocator takes a host unit only while pacing lets it
@@ -1125,32 +1138,45 @@ module tb_gc;
       end
       if (longint'(victim_valid_count) != m_cost)
         error($sformatf("victim_valid_count_o %0d, model V %0d", victim_valid_count, m_cost));
+      if (longint'(victim_units) != m_next_units)
+        error($sformatf("victim_units_o %0d, model U %0d", victim_units, m_next_units));
       pace_log[$].reported = longint'(victim_valid_count);
+      pace_log[$].reported_units = longint'(victim_units);
       pace_log[$].gain    = longint'(u_dut.u_credit.gain_q);
       pace_log[$].cost    = -longint'(u_dut.u_credit.cost_q);
       pace_log[$].ceiling = longint'(u_dut.u_credit.ceiling_q);
     end else if (!m_running) begin
       m_paced = 1'b0;
     end
-    // A wear-leveling victim is paced with the pair count, the mean rounded
-    // up of its own valid count and the greedy root's, and so is the next
-    // data victim. Only a reset drops a pending pair count.
+    // A wear-leveling victim is paced with the pair, the mean rounded up of
+    // its own valid count and the greedy root's and the mean rounded down of
+    // their good data units, and so is the next data victim. A reset or a
+    // format drops a pending pair, and a format counts as earlier than a
+    // victim latched in its cycle.
+    if (s_format && m_pair_pending) pairs_dropped++;
+    if (s_format) m_pair_pending = 1'b0;
     if (s_latch) begin
       pace_log_t entry;
-      m_next_units = longint'(s_victim.units);
       if (s_victim.wear) begin
         m_next_valid   = (longint'(s_victim.valid) + longint'(s_victim.pair_valid) + 1) / 2;
+        m_next_units   = (longint'(s_victim.units) + longint'(s_victim.pair_units)) / 2;
         m_pair_valid   = m_next_valid;
+        m_pair_units   = m_next_units;
         m_pair_pending = 1'b1;
+        pairs_latched++;
       end else if (m_pair_pending) begin
         m_next_valid   = m_pair_valid;
+        m_next_units   = m_pair_units;
         m_pair_pending = 1'b0;
+        pairs_reused++;
       end else begin
         m_next_valid = longint'(s_victim.valid);
+        m_next_units = longint'(s_victim.units);
       end
       entry = '{sb: int'(s_victim.superblock), wear: s_victim.wear, valid: longint'(s_victim.valid),
-                pair: longint'(s_victim.pair_valid), units: longint'(s_victim.units), reported: -1,
-                gain: -1, cost: -1, ceiling: -1};
+                pair_valid: longint'(s_victim.pair_valid),
+                pair_units: longint'(s_victim.pair_units), units: longint'(s_victim.units),
+                reported: -1, reported_units: -1, gain: -1, cost: -1, ceiling: -1};
       pace_log.push_back(entry);
     end
     m_balance = next_balance;
@@ -1229,6 +1255,7 @@ module tb_gc;
     // A fatal map error stops GC as a low enable would
     s_enable = enable;
     s_stop = stop;
+    s_format = format;
     s_novictim = novictim;
     if (victim_req_valid && victim_req_ready) m_awaiting = 1'b1;
     if (latch) m_awaiting = 1'b0;
@@ -1251,7 +1278,9 @@ module tb_gc;
       offer_last_wear = v.wear;
       v.retired = plan.retired;
       v.units = valid_count_t'((BlocksPerSuperblock - $countones(plan.retired)) * BlockEntries);
-      v.pair_valid = v.wear ? valid_count_t'(int'(v.units) * plan.pair_pct / 100) : '0;
+      v.pair_units = v.wear ?
+          valid_count_t'((BlocksPerSuperblock - plan.pair_retired) * BlockEntries) : '0;
+      v.pair_valid = valid_count_t'(int'(v.pair_units) * plan.pair_pct / 100);
       // a victim offered again after a reset keeps its layout
       if (!plan.built) void'(build_victim(plan));
       plans[0].built = 1'b1;
@@ -1458,6 +1487,7 @@ module tb_gc;
     p.bad_summary = '0;
     p.live_pct = live_pct;
     p.pair_pct = 0;
+    p.pair_retired = 0;
     p.pad_pct = 8;
     p.ucor_pct = 0;
     p.double_fault = 1'b0;
@@ -1583,10 +1613,14 @@ module tb_gc;
     clamped_latches = 0;
     floor_clamps = 0;
     ceiling_clamps = 0;
+    pairs_latched = 0;
+    pairs_reused = 0;
+    pairs_dropped = 0;
     pass_min = 10;
     pass_max = 300;
     enable = 1'b1;
     stop = 1'b0;
+    format = 1'b0;
     gc_drop = 1'b0;
     dropped_count = 0;
     cfg = '0;
@@ -1894,22 +1928,24 @@ module tb_gc;
       run_until_done(200000);
       if (lost_seen == 0) error("no lost unit logged");
 
-      // An empty victim and a wear-leveling victim
+      // An empty victim and a wear-leveling victim whose greedy root has two
+      // retired blocks
       $display("phase: empty and wear-leveling victims");
       plans.push_back(plan(6, 0));
       p = plan(7, 95);
       p.wear = 1'b1;
       p.pair_pct = 50;
+      p.pair_retired = 2;
       plans.push_back(p);
       run_until_done(200000);
 
-      // A greedy victim that takes the pair count left by the wear-leveling
-      // one above, a wear-leveling victim, a greedy one with its pair count,
-      // then two greedy ones on their own counts. The host is idle during the
-      // first, so the balance reaches its 64 G and the smaller 64 G of the
-      // wear-leveling victim lowers it. The host then writes all the time,
-      // and the last two victims have smaller V than the one before them,
-      // so their -V raises a balance left below it.
+      // A greedy victim that takes the pair left by the wear-leveling one
+      // above, a wear-leveling victim with a retired block of its own, a
+      // greedy one with its pair, then two greedy ones on their own counts.
+      // The host is idle during the first, so the balance reaches its 64 G
+      // and the smaller 64 G of the wear-leveling victim lowers it. The host
+      // then writes all the time, and the last two victims have smaller V
+      // than the one before them, so their -V raises a balance left below it.
       $display("phase: wear-leveling pacing");
       begin
         int first;
@@ -1929,6 +1965,7 @@ module tb_gc;
           p.pad_pct = 0;
           p.wear = (i == 1);
           p.pair_pct = 75;
+          if (i == 1) p.retired = block_mask_t'(1) << 2;
           plans.push_back(p);
         end
         start = cycle;
@@ -1947,35 +1984,51 @@ module tb_gc;
         end else begin
           pace_log_t earlier;
           longint    pair_count;
+          longint    pair_units;
+          longint    full;
+          full = longint'(BlocksPerSuperblock * BlockEntries);
           earlier = pace_log[first-1];
           if ((earlier.sb != 7) || !earlier.wear) error("victim 7 not latched as wear leveling");
-          pair_count = (earlier.valid + earlier.pair + 1) / 2;
+          if ((earlier.pair_units != full - 2 * BlockEntries) || (earlier.units != full))
+            error($sformatf("victim 7 carries U %0d and greedy U %0d", earlier.units,
+                            earlier.pair_units));
+          pair_count = (earlier.valid + earlier.pair_valid + 1) / 2;
+          pair_units = (earlier.units + earlier.pair_units) / 2;
           for (int i = 0; i < 5; i++) begin
             pace_log_t entry;
             longint valid;
+            longint units;
             longint gain;
             entry = pace_log[first+i];
             if (i == 1) begin
-              if (entry.pair != entry.units * 75 / 100)
-                error($sformatf("victim %0d carries greedy count %0d", entry.sb, entry.pair));
-              pair_count = (entry.valid + entry.pair + 1) / 2;
+              if ((entry.pair_units != full) || (entry.units != full - BlockEntries) ||
+                  (entry.pair_valid != entry.pair_units * 75 / 100))
+                error($sformatf("victim %0d carries U %0d, greedy V %0d and U %0d", entry.sb,
+                                entry.units, entry.pair_valid, entry.pair_units));
+              pair_count = (entry.valid + entry.pair_valid + 1) / 2;
+              pair_units = (entry.units + entry.pair_units) / 2;
             end
             valid = (i < 3) ? pair_count : entry.valid;
-            gain = entry.units - valid;
-            if (gain < entry.units / 64 + 1) gain = entry.units / 64 + 1;
-            $display("victim %0d%s: own V %0d, greedy %0d, U %0d, paced with V %0d (register %0d), G %0d, bounds [%0d, %0d]",
-                     entry.sb, entry.wear ? " (wear leveling)" : "", entry.valid, entry.pair,
-                     entry.units, entry.cost, entry.reported, entry.gain, -entry.cost,
-                     entry.ceiling);
+            units = (i < 3) ? pair_units : entry.units;
+            gain = units - valid;
+            if (gain < units / 64 + 1) gain = units / 64 + 1;
+            $display("victim %0d%s: own V %0d U %0d, greedy V %0d U %0d, paced with V %0d U %0d (registers %0d %0d), G %0d, bounds [%0d, %0d]",
+                     entry.sb, entry.wear ? " (wear leveling)" : "", entry.valid, entry.units,
+                     entry.pair_valid, entry.pair_units, entry.cost, units, entry.reported,
+                     entry.reported_units, entry.gain, -entry.cost, entry.ceiling);
             if (entry.sb != 23 + i) error($sformatf("victim %0d latched in place of %0d", entry.sb, 23 + i));
             if (entry.wear != (i == 1)) error($sformatf("victim %0d has wear flag %0b", entry.sb, entry.wear));
             if ((entry.cost != valid) || (entry.gain != gain) || (entry.ceiling != 64 * gain) ||
-                (entry.reported != valid)) begin
-              error($sformatf("victim %0d paced with V %0d (register %0d), G %0d, 64 G %0d, want %0d, %0d, %0d",
-                              entry.sb, entry.cost, entry.reported, entry.gain, entry.ceiling,
-                              valid, gain, 64 * gain));
+                (entry.reported != valid) || (entry.reported_units != units)) begin
+              error($sformatf("victim %0d paced with V %0d U %0d (registers %0d %0d), G %0d, 64 G %0d, want %0d, %0d, %0d, %0d",
+                              entry.sb, entry.cost, units, entry.reported, entry.reported_units,
+                              entry.gain, entry.ceiling, valid, units, gain, 64 * gain));
             end
           end
+          if (pace_log[first].reported_units == pace_log[first].units)
+            error("victim after a wear-leveling one paced with its own U");
+          if (pace_log[first+1].reported_units == pace_log[first+1].units)
+            error("wear-leveling victim paced with its own U");
           if (pace_log[first].cost == pace_log[first].valid)
             error("victim after a wear-leveling one paced with its own V");
           if (pace_log[first+2].cost == pace_log[first+2].valid)
@@ -1988,6 +2041,43 @@ module tb_gc;
         host_pct = 30;
         duplicate_pct = 5;
         overwrite_pct = 5;
+      end
+
+      // A format between a wear-leveling victim and the next data victim
+      // drops the pending pair, so the next one is paced on its own counts
+      $display("phase: format drops a pending pair");
+      begin
+        int first;
+        first = pace_log.size();
+        p = plan(9, 100);
+        p.wear = 1'b1;
+        p.pair_pct = 40;
+        p.pair_retired = 1;
+        plans.push_back(p);
+        run_until_done(200000);
+        @(posedge clk);
+        format <= 1'b1;
+        @(posedge clk);
+        format <= 1'b0;
+        p = plan(10, 50);
+        p.retired = block_mask_t'(3);
+        plans.push_back(p);
+        run_until_done(200000);
+        if (pace_log.size() != first + 2) begin
+          error($sformatf("%0d victims latched around the format, want 2", pace_log.size() - first));
+        end else begin
+          pace_log_t wear_entry;
+          pace_log_t after;
+          wear_entry = pace_log[first];
+          after = pace_log[first+1];
+          $display("victim %0d (wear leveling) paced with V %0d U %0d, victim %0d after the format with V %0d U %0d",
+                   wear_entry.sb, wear_entry.reported, wear_entry.reported_units, after.sb,
+                   after.reported, after.reported_units);
+          if (!wear_entry.wear || (wear_entry.reported == wear_entry.valid))
+            error("victim 9 not paced as a wear-leveling pair");
+          if ((after.reported != after.valid) || (after.reported_units != after.units))
+            error("victim after a format paced with the pair left before it");
+        end
       end
 
       // GC stops above the stop watermark and starts again
@@ -2071,6 +2161,7 @@ module tb_gc;
         p.pad_pct = between(0, 30);
         p.wear = chance(15);
         p.pair_pct = between(0, 100);
+        p.pair_retired = chance(30) ? between(1, 2) : 0;
         p.ucor_pct = chance(30) ? between(1, 8) : 0;
         p.bad_summary = chance(25) ? block_mask_t'($urandom) & block_mask_t'($urandom) : '0;
         p.double_fault = (p.bad_summary != '0) && chance(50);
@@ -2086,6 +2177,14 @@ module tb_gc;
             repeat (between(3000, 9000)) @(posedge clk);
             $display("[%0d] reset in mid-traffic", cycle);
             reset_pulse(between(1, 4));
+          end
+        end
+        begin
+          repeat (6) begin
+            repeat (between(2000, 12000)) @(posedge clk);
+            format <= 1'b1;
+            @(posedge clk);
+            format <= 1'b0;
           end
         end
         begin
@@ -2113,6 +2212,8 @@ module tb_gc;
         "paced relocations %0d (%0d while the host was idle), lead full %0d cycles, held at or above the start watermark %0d cycles, latches on a carried balance %0d (%0d clamped, %0d to -V, %0d to 64 G)",
         paced_starts, idle_starts, lead_full_cycles, above_held_cycles, carried_latches,
         clamped_latches, floor_clamps, ceiling_clamps);
+    $display("wear-leveling pairs latched %0d, paced again by the next data victim %0d, dropped by a format %0d",
+             pairs_latched, pairs_reused, pairs_dropped);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

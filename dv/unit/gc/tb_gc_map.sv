@@ -88,6 +88,7 @@ module tb_gc_map;
       .hold_i                (1'b0),
       .scrub_hold_i          (1'b0),
       .stop_i                (1'b0),
+      .format_i              (1'b0),
       .host_offered_i        (1'b0),
       .quiet_o               (quiet),
       .victim_req_valid_o    (victim_req_valid),
