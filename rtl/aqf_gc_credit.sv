@@ -121,7 +121,8 @@ module aqf_gc_credit
   assign valid_sum = MeanWidth'(valid_q) + MeanWidth'(pair_valid_q) + MeanWidth'(1);
   assign units_sum = MeanWidth'(units_q) + MeanWidth'(pair_units_q);
 
-  // A format in the cycle of a take still clears the pair that take leaves
+  // A format clears the pair of a victim latched before its cycle, even when
+  // that victim's take is in the format's cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q    <= 1'b0;
