@@ -236,7 +236,8 @@ module aqf_gc_credit
   // pick out of the adder.
   balance_t ahead_q;
   balance_t start_step;
-  balance_t end_step;
+  balance_t ahead_started;
+  balance_t ahead_next    [4];
   logic     reloc_start_q;
   logic     lead_room;
 
@@ -249,19 +250,26 @@ module aqf_gc_credit
   end
 
   assign start_step = reloc_start_q ? gain_q : '0;
-  assign end_step   = (reloc_ends_i[0] ? gain_q : '0) + (reloc_ends_i[1] ? gain_q <<< 1 : '0);
+
+  // The ends come late in the cycle from the die completions, so we form
+  // the count less zero to three gains from registers and let them select.
+  assign ahead_started = ahead_q + start_step;
+  assign ahead_next[0] = ahead_started;
+  assign ahead_next[1] = ahead_started - gain_q;
+  assign ahead_next[2] = ahead_started - (gain_q <<< 1);
+  assign ahead_next[3] = ahead_started - gain_q - (gain_q <<< 1);
 
   // The gate is registered, so it cannot see the starts of this cycle and
   // the last two, nor a GC gain added meanwhile. It keeps room for four
   // units, so that every start still finds the balance and the gain in
   // flight below 64 G.
-  assign lead_room  = (balance_q + ahead_q + (gain_q <<< 2)) <= ceiling_q;
+  assign lead_room = (balance_q + ahead_q + (gain_q <<< 2)) <= ceiling_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ahead_q <= '0;
     end else begin
-      ahead_q <= ahead_q + start_step - end_step;
+      ahead_q <= ahead_next[reloc_ends_i];
     end
   end
 
