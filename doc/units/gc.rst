@@ -607,7 +607,10 @@ whose summary was unreadable are never masked and do not count in ``A``.
 
 The gate is formed from registers, as ``B + A - 64 G`` in one three-input
 add of ``2 * ValidCountWidth + 2`` bits, and masks the read pick of the
-slots. A start in cycle ``t`` is in ``A`` from ``t + 1``.
+slots. A start in cycle ``t`` is in ``A`` from ``t + 1``. The ends arrive
+late in the cycle from the die completions, so ``A`` less zero, one, two and
+three ``G`` is formed from registers and the end count only selects one of
+them. Added in series, the end count failed setup by 79.2 ps.
 
 The unit testbench keeps its own count of the paced relocations in flight,
 from the reads it sees leave the slots and the swap results, failed reads
