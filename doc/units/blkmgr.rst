@@ -240,10 +240,11 @@ is collected every stream (hot, cold, GC and in /C map) can open one more
 superblock before its erase returns one, and a host stream would otherwise
 wait at the reserve for it.
 
-A wear-leveling victim also carries the greedy root of the cycle of the
-decision, which GC pairs it with for its pacing: ``pair_valid`` is the
-root's valid count and ``pair_units`` its good data units, the root's
-good-block count from ``root_good_o`` times ``SummaryEntries``. Both are 0
+A wear-leveling victim also carries two counts of the greedy root of the
+cycle of the decision, which GC pairs it with for its pacing.
+``pair_valid`` is the root's valid count and ``pair_units`` its good data
+units, the root's good-block count from ``root_good_o`` times
+``SummaryEntries``. Both are 0
 for greedy and map victims. For example, with a threshold of 5, a free
 count well above the reserve and closed superblocks at (erase count, valid
 count) (2, 30), (10, 6) and (12, 20), where the one at 6 valid units has a
