@@ -2,7 +2,10 @@
 // record changes, and the closed count follows the same records. A victim
 // request stops the change stream in the block manager, waits until the
 // pipeline and the tree have drained, and then takes the greedy root, or the
-// lowest erase count when the wear rule triggers.
+// lowest erase count when the erase spread is over the threshold, the last
+// data victim was not a wear victim and the free count is at least one
+// superblock per stream above the reserve. A wear victim carries the greedy
+// root's valid count and good data units for GC's pacing.
 
 `include "aqf_assert.svh"
 
@@ -17,7 +20,7 @@ module aqf_blkmgr_victim
     /* verilator lint_on SYNCASYNCNET */
 
     input  erase_count_t      wear_threshold_i,
-    input  superblock_count_t gc_start_i,
+    input  superblock_count_t reserve_i,
     input  superblock_count_t free_count_i,
     input  logic              init_done_i,
     output logic              tree_init_done_o,
@@ -64,7 +67,12 @@ module aqf_blkmgr_victim
   superblock_t       tree_min_sb;
   erase_count_t      tree_min;
   erase_count_t      tree_max;
-  logic              wear_trigger;
+  valid_count_t      tree_valid;
+  good_t             tree_good;
+  logic              wear_room;
+  logic              wear_pick;
+  valid_count_t      victim_pair_valid_q;
+  good_t             victim_pair_good_q;
   logic              take_in_flight;
   superblock_count_t closed_count_q;
   logic              leaf_valid_q;
@@ -72,6 +80,7 @@ module aqf_blkmgr_victim
   logic              leaf_closed_q;
   valid_count_t      leaf_valid_count_q;
   erase_count_t      leaf_erase_q;
+  good_t             leaf_good_q;
 
   // Leaf updates for the tree, whenever a closed record changes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -95,6 +104,7 @@ module aqf_blkmgr_victim
       leaf_closed_q      <= (record_new_i.state == SbClosed);
       leaf_valid_count_q <= record_new_i.valid;
       leaf_erase_q       <= record_new_i.erase;
+      leaf_good_q        <= record_new_i.good;
     end
   end
 
@@ -108,12 +118,14 @@ module aqf_blkmgr_victim
       .upd_closed_i          (leaf_closed_q),
       .upd_valid_count_i     (leaf_valid_count_q),
       .upd_erase_i           (leaf_erase_q),
+      .upd_good_i            (leaf_good_q),
       .idle_o                (tree_idle),
       .root_any_o            (tree_any),
       .root_superblock_o     (tree_sb),
-      // The victim's key is read from its own record instead
+      .root_valid_o          (tree_valid),
+      .root_good_o           (tree_good),
+      // The victim's erase count is read from its own record instead
       /* verilator lint_off PINCONNECTEMPTY */
-      .root_valid_o          (),
       .root_erase_o          (),
       /* verilator lint_on PINCONNECTEMPTY */
       .erase_min_superblock_o(tree_min_sb),
@@ -129,13 +141,22 @@ module aqf_blkmgr_victim
 
   // Victim selection. Issue stops and the change queue empties before the
   // root is read, so the victim reflects every change taken before it.
-  assign wear_trigger = ((tree_max - tree_min) > wear_threshold_i) && (free_count_i >= gc_start_i);
+  // The wear bit only changes on a decision, so it holds the last data victim.
+  // A coldest superblock that is also the greedy root goes as a greedy victim.
+  // Every stream can open a superblock while a wear victim is collected, so
+  // one is taken only with that many free superblocks above the reserve.
+  assign wear_room = {1'b0, free_count_i} >=
+                     ({1'b0, reserve_i} + (SuperblockCountWidth + 1)'(Streams));
+  assign wear_pick = ((tree_max - tree_min) > wear_threshold_i) && !victim_wear_q && wear_room &&
+                     (tree_min_sb != tree_sb);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      victim_state_q <= VictimIdle;
-      victim_sb_q    <= '0;
-      victim_wear_q  <= 1'b0;
+      victim_state_q      <= VictimIdle;
+      victim_sb_q         <= '0;
+      victim_wear_q       <= 1'b0;
+      victim_pair_valid_q <= '0;
+      victim_pair_good_q  <= '0;
     end else begin
       case (victim_state_q)
         VictimIdle: begin
@@ -150,8 +171,12 @@ module aqf_blkmgr_victim
           end
         end
         VictimDecide: begin
-          victim_sb_q    <= wear_trigger ? tree_min_sb : tree_sb;
-          victim_wear_q  <= wear_trigger;
+          if (tree_any) begin
+            victim_sb_q         <= wear_pick ? tree_min_sb : tree_sb;
+            victim_wear_q       <= wear_pick;
+            victim_pair_valid_q <= wear_pick ? tree_valid : '0;
+            victim_pair_good_q  <= wear_pick ? tree_good : '0;
+          end
           victim_state_q <= tree_any ? VictimTake : VictimIdle;
         end
         default: begin
@@ -171,6 +196,8 @@ module aqf_blkmgr_victim
       .record_i    (record_i),
       .retired_i   (retired_i),
       .wear_i      (b_op_i.flag),
+      .pair_valid_i(victim_pair_valid_q),
+      .pair_good_i (victim_pair_good_q),
       .valid_o     (victim_out_valid),
       .ready_i     (victim_ready_i),
       .victim_o    (victim_o)
@@ -186,5 +213,9 @@ module aqf_blkmgr_victim
   `AQF_ASSERT(blkmgr_closed_count_range, closed_count_q <= superblock_count_t'(Superblocks), clk_i,
               rst_ni)
   `AQF_ASSERT(blkmgr_tree_takes_update, !leaf_valid_q || tree_ready, clk_i, rst_ni)
+  `AQF_ASSERT(
+      blkmgr_pair_only_wear,
+      !victim_out_valid || victim_o.wear || ((victim_o.pair_valid == '0) && (victim_o.pair_units == '0)),
+      clk_i, rst_ni)
 
 endmodule

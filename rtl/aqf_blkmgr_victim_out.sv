@@ -12,14 +12,16 @@ module aqf_blkmgr_victim_out
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic        load_i,
-    input superblock_t superblock_i,
+    input logic         load_i,
+    input superblock_t  superblock_i,
     // The state and erase count are not part of a victim
     /* verilator lint_off UNUSEDSIGNAL */
-    input record_t     record_i,
+    input record_t      record_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input block_mask_t retired_i,
-    input logic        wear_i,
+    input block_mask_t  retired_i,
+    input logic         wear_i,
+    input valid_count_t pair_valid_i,
+    input good_t        pair_good_i,
 
     output logic    valid_o,
     input  logic    ready_i,
@@ -45,6 +47,8 @@ module aqf_blkmgr_victim_out
       victim_q.valid      <= record_i.valid;
       victim_q.units      <= valid_count_t'(record_i.good * SummaryEntries);
       victim_q.wear       <= wear_i;
+      victim_q.pair_valid <= pair_valid_i;
+      victim_q.pair_units <= valid_count_t'(pair_good_i * SummaryEntries);
       victim_q.retired    <= retired_i;
     end
   end
