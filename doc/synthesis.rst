@@ -457,13 +457,13 @@ batched write-backs.
      - 0
      - 15:39, 10:24
    * - ``aqf_blkmgr``
-     - 73,377
-     - 11,585
+     - 78,825
+     - 12,579
      - 88
-     - +166.9 ps
+     - +118.8 ps
      - -1.1 ps, 2 endpoints
-     - 2 (min-tree read enables, see below)
-     - 4:40, 2:22
+     - 1 (a min-tree read enable, see below)
+     - 1:05, 1:05
    * - ``aqf_regs``
      - 13,313
      - 2,193
@@ -489,13 +489,13 @@ batched write-backs.
      - 0
      - 0:25, 0:05
    * - ``aqf_gc``
-     - 123,095
-     - 18,825
+     - 124,960
+     - 18,909
      - 0
-     - +197.8 ps
+     - +406.4 ps
      - -14.7 ps, 15 endpoints
      - 0
-     - 3:01, 3:07
+     - 3:46, 3:49
    * - ``aqf_alloc``
      - 1,008,776
      - 91,746
@@ -528,16 +528,28 @@ worst path that ends inside has +1,242.3 ps (``host_cmd_i`` to the last
 LPN of the intake stage). The hazard table still takes most of the run.
 ABC was mapping ``aqf_hazard`` for over 20 minutes of wall time.
 
-GC's figures come from ``make synth-unit-aqf_gc`` on the revision with the
-relocation pacing. Its worst path runs from a die completion through the
-end count into the in-flight gain of the pacing. A first build of that
-revision, with the relocation gate formed in the same cycle as the slots'
-pick, failed by 510.7 ps at 40 endpoints, so the gate is now a register. The hazard table has
+The figures of GC and the block manager come from ``make
+synth-unit-aqf_gc`` and ``make synth-unit-aqf_blkmgr`` on the revision that
+paces wear-leveling victims in pairs. GC's worst path is now the port path
+from ``hold_i`` to ``host_pace_ok_o``, and its worst path that ends inside
+has +509.9 ps (a host unit into the balance). A first build of that
+revision failed by 79.2 ps from a die completion through the relocation end
+count into the in-flight gain of the pacing, so the end count now selects
+one of four values formed from registers instead of feeding an adder. An
+earlier build of the relocation pacing, with the relocation gate formed in
+the same cycle as the slots' pick, failed by 510.7 ps, so the gate is a
+register. The block manager's worst path is the port path from ``fatal_i``
+to ``erase_req_ready_o``, with +755.6 ps inside. It grew by 5,619 cells and
+994 flops, mostly the greedy root's good-block count that the min-tree now
+carries. The same target on the revision before gave +97.7 ps, against the
++166.9 ps recorded here earlier for the same port path.
+
+The hazard table has
 20,752 flops (``aqf_hazard`` 20,133 and ``aqf_hazard_count`` 619), within its
-limit of 24,000. No net drives more than 64 macro pins in any unit. The two
-nets of the block manager are min-tree read enables that come from their own
-flops in the wrapper through more buffers and inverters than the check
-follows.
+limit of 24,000. No net drives more than 64 macro pins in any unit. The net of
+the block manager is a min-tree read enable that comes from its own flop in
+the wrapper through more buffers and inverters than the check follows (the
+earlier build counted two such nets).
 
 The map engine used to have 30 macro input nets that did not come from a
 flop: the read enable and address of the write-back buffer, the enables and
