@@ -924,7 +924,7 @@ operation of its own. Bits not listed read 0.
        the smallest erase count (the lowest superblock number among equals)
        instead of the greedy one, with three exceptions: the data victim
        taken before it was also a wear-leveling victim, ``FREE_COUNT`` is
-       below ``RESERVE`` + 3 (``RESERVE`` + 4 in /C), or that superblock is
+       below ``RESERVE`` + 3, or that superblock is
        the greedy choice anyway, in which case it is taken as a greedy
        victim. Wear-leveling and greedy victims therefore alternate at
        most, at any free count above that band, and static wear leveling
@@ -1323,10 +1323,14 @@ its floor, with Vg near U, the host gets up to 2 (floor(U / 64) + 1) units
 more. A pending pair is cleared by a reset and by a format, and is kept
 across a GC stop and a quiesce.
 
-While W is collected, the GC stream and every host stream (and in /C the map
-stream) can each open a superblock before W's erase returns one, so W is
-never taken within that many superblocks of the reserve. A host stream would
-otherwise wait at the reserve for W, which frees nothing.
+While W is collected, the GC stream and both host streams can each open a
+superblock before W's erase returns one, so W is never taken within three
+superblocks of the reserve. A host stream would otherwise wait at the
+reserve for W, which frees nothing. The /C map stream can open one as well,
+but it is not allowed for, because with the reset watermarks (``GC_START``
+8, ``RESERVE`` 4) the pacing holds the free count at ``GC_START`` - 1, which
+is exactly ``RESERVE`` + 3, and a band one higher would keep wear leveling
+from running in /C while the host writes.
 
 A host unit is charged in the cycle it is placed, and GC units are added a
 few cycles after they are placed, which can only hold the host a little

@@ -74,6 +74,8 @@ module aqf_blkmgr_victim
   valid_count_t      victim_pair_valid_q;
   good_t             victim_pair_good_q;
   logic              take_in_flight;
+
+  localparam int unsigned WearRoom = 3;
   superblock_count_t closed_count_q;
   logic              leaf_valid_q;
   superblock_t       leaf_sb_q;
@@ -143,10 +145,13 @@ module aqf_blkmgr_victim
   // root is read, so the victim reflects every change taken before it.
   // The wear bit only changes on a decision, so it holds the last data victim.
   // A coldest superblock that is also the greedy root goes as a greedy victim.
-  // Every stream can open a superblock while a wear victim is collected, so
-  // one is taken only with that many free superblocks above the reserve.
+  // The GC stream and both host streams can each open a superblock while a
+  // wear victim is collected, so one is taken only with three free
+  // superblocks above the reserve. The /C map stream is left out on purpose,
+  // because with the reset watermarks the pacing holds the free count at
+  // exactly three above the reserve.
   assign wear_room = {1'b0, free_count_i} >=
-                     ({1'b0, reserve_i} + (SuperblockCountWidth + 1)'(Streams));
+                     ({1'b0, reserve_i} + (SuperblockCountWidth + 1)'(WearRoom));
   assign wear_pick = ((tree_max - tree_min) > wear_threshold_i) && !victim_wear_q && wear_room &&
                      (tree_min_sb != tree_sb);
 

@@ -226,8 +226,8 @@ following hold, in which case the superblock with the lowest erase count
 * the erase range (maximum minus minimum) is greater than
   ``cfg_i.wear_threshold``,
 * the last data victim decided since reset was not a wear-leveling victim,
-* ``free_count_o`` is at least ``cfg_i.reserve`` + ``Streams``, that is
-  ``cfg_i.reserve`` + 3 in /D and ``cfg_i.reserve`` + 4 in /C,
+* ``free_count_o`` is at least ``cfg_i.reserve`` + 3 (``WearRoom``) in
+  both variants,
 * the coldest superblock is not the greedy root. If it is, it goes out as a
   greedy victim with ``wear`` 0.
 
@@ -236,9 +236,11 @@ after reset, so the first data victim after reset can already be a
 wear-leveling one and a wear-leveling victim is always followed by a greedy
 one. Map victims (/C) do not touch it. The third condition keeps a
 wear-leveling victim, which frees nothing, away from the reserve. While it
-is collected every stream (hot, cold, GC and in /C map) can open one more
+is collected the hot, cold and GC streams can each open one more
 superblock before its erase returns one, and a host stream would otherwise
-wait at the reserve for it.
+wait at the reserve for it. The /C map stream can too, but a band of four
+would sit at ``GC_START`` with the reset watermarks, where the pacing never
+lets the free count reach under host writes.
 
 A wear-leveling victim also carries two counts of the greedy root of the
 cycle of the decision, which GC pairs it with for its pacing.

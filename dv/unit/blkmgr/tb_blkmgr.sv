@@ -9,7 +9,7 @@ module tb_blkmgr;
   localparam int unsigned FinishWindow = 24;
   localparam int unsigned Blocks = BlocksPerSuperblock;
   // Free superblocks above the reserve that a wear victim needs
-  localparam int WearBand = VariantC ? 4 : 3;
+  localparam int WearBand = 3;
 
   // Inputs and outputs of the block manager
   logic              clk;
