@@ -1028,8 +1028,7 @@ host-unit counts are budgets worked from the rules, not measurements.
        and a host stream then waits for W, which frees nothing, where a
        greedy victim would have freed space.
      - major
-     - W is not taken within three superblocks of the reserve (four in /C),
-       row WR3.
+     - W is not taken within three superblocks of the reserve, row WR3.
      - ``unit_blkmgr_directed`` (band).
    * - WL4
      - Choices left open: whether "the victim before" means the one before
@@ -1081,8 +1080,13 @@ host-unit counts are budgets worked from the rules, not measurements.
        erase remain. Taking the greedy choice in the same state makes nothing
        wait. In /C the map stream makes this happen one superblock higher.
      - major
-     - No W while ``FREE_COUNT`` is below ``RESERVE`` + 3 (``RESERVE`` + 4 in
-       /C), one superblock for each stream that can open one during W.
+     - No W while ``FREE_COUNT`` is below ``RESERVE`` + 3, one superblock for
+       each of the GC and host streams. The /C map stream is not allowed
+       for, because a band of four sits at ``GC_START`` with the reset
+       watermarks, and the pacing holds the free count one below it under
+       host writes, so /C would take no W while the host writes (found when
+       ``c.wear_level`` ran on the first build of the band). Listed in the
+       known issues.
      - ``unit_blkmgr_directed`` (band). No top-level test reaches
        ``RESERVE`` + 2 with wear leveling triggered.
    * - WR4

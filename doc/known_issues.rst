@@ -386,10 +386,13 @@ Known weaknesses
        where the victim after it is not the greedy choice of its moment and
        has fewer good units, up to the difference more. Both add to the
        losses of ``small.pace_reserve_band.1``. No wear-leveling victim is
-       taken below ``RESERVE`` + 3 (``RESERVE`` + 4 in /C). With the reset
-       watermarks the pacing holds the free count at ``GC_START`` - 1, which
-       is exactly ``RESERVE`` + 3, so once such losses take the count lower,
-       static wear leveling waits until host writes pause.
+       taken below ``RESERVE`` + 3. With the reset watermarks the pacing
+       holds the free count at ``GC_START`` - 1, which is exactly
+       ``RESERVE`` + 3, so once such losses take the count lower, static
+       wear leveling waits until host writes pause. In /C the map stream can
+       open a superblock during a wear-leveling victim as well, which the
+       band does not allow for, so a host stream can wait at the reserve
+       for that victim.
    * - Host wait at a victim end
      - When a victim ends with the free count below ``GC_START`` and the
        host has spent the balance, the host waits until the next victim's
