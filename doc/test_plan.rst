@@ -236,11 +236,36 @@ has a passed program outside the erased superblock.
      - Progress within the cycle budget and the invariants
    * - ``wear_level``
      - Hot writes until a superblock is erased twice, then a wear threshold
-       of 1 and writes until 3 cold superblocks are collected
-     - Each victim taken with the spread above the threshold and the free
-       count at or above ``GC_START`` is the minimum-erase closed
-       superblock, and no cold superblock is taken otherwise. Erase counts
-       come from the NAND log alone
+       of 1 and unbroken writes until 3 cold superblocks are collected
+     - Each data victim decided with the spread above the threshold, after
+       a greedy data victim, is the least-erased closed superblock, and no
+       cold superblock is taken as a greedy victim. Erase counts, closings
+       and victims come from the NAND log alone. A victim counts as decided
+       only when the closed superblocks give the same trigger and least
+       count at both ends of its selection window, and the class of the
+       victim before it is known, so the undecided victims are counted
+       apart
+   * - ``wear_unbroken``
+     - NAND times drawn per seed (tR 25 to 90, tPROG 100 to 450, tBERS 300
+       to 1,500) and ``PAD_TIMEOUT`` 1,500 to 4,000, ``WEAR_THRESHOLD`` 1,
+       ``GC_START`` 12, ``GC_STOP`` 16. One superblock of cold data (LPNs
+       10,000 to 10,479 in 30 writes of 16 units and a flush), then four
+       commands always queued over LPNs 0 to 2,499: 94% writes, 5% reads
+       and 1% flushes, lengths 1 to 4 three times in four and otherwise 1 to
+       32, and 3 LPNs in 10 from 0 to 23. ``ERASE_SPREAD`` and
+       ``FREE_COUNT`` are read every 200 commands
+     - The cold superblock is erased within 1,500,000 cycles of traffic.
+       For 300,000 cycles after that the spread, read from the register and
+       rebuilt from the NAND log, stays within T + 3: T + 1 where the rule
+       triggers, one greedy erase before the next wear-leveling victim and
+       one more for a hot superblock erased while the superblocks at the
+       least count are taken. The longest stop of host placement with
+       ``FREE_COUNT`` above ``RESERVE`` must not exceed the
+       ``pace_write_rate`` bound plus 96 (tR + transfer) for three host
+       read commands of 32 units ahead of GC reads. Victims are judged as
+       in ``wear_level``. The cycles at which the cold superblock was taken
+       and erased, the victims, erases, spread changes, longest stop and
+       least free count are printed
    * - ``gc_erase_after_program``
      - Victims with 5 live units each, tPROG of 30,000 cycles and a pad
        timeout of 20,000

@@ -397,84 +397,81 @@ task automatic test_gc_slow_reads();
   gc_finish(span);
 endtask
 
-// FREE_COUNT sampled through APB in the background
-longint free_sample_cycle[$];
-int free_sample_value[$];
-bit free_sampler_on = 0;
-
-task automatic start_free_sampler(int period);
-  free_sampler_on = 1;
-  fork
-    while (free_sampler_on) begin
-      int unsigned value;
-      reg_read(aqf_tb_pkg::RegFreeCount, value);
-      free_sample_cycle.push_back(cycle);
-      free_sample_value.push_back(int'(value));
-      wait_cycles(period);
-    end
-  join_none
-endtask
-
-// Lowest and highest sample taken from cycle from to cycle to
-function automatic bit free_range(longint from, longint to, output int low, output int high);
-  bit found = 0;
-  low = aqf_pkg::Superblocks;
-  high = 0;
-  for (int i = free_sample_cycle.size() - 1; i >= 0 && free_sample_cycle[i] >= from; i--) begin
-    if (free_sample_cycle[i] > to) continue;
-    found = 1;
-    if (free_sample_value[i] < low) low = free_sample_value[i];
-    if (free_sample_value[i] > high) high = free_sample_value[i];
-  end
-  return found;
-endfunction
-
 // Superblock states and erase counts rebuilt from the flash log alone. A
 // superblock is closed once the summary programs of every die have passed,
 // and it is taken as a victim at the first GC read of its summary page.
 class wear_tracker;
+  typedef enum {
+    VictimNone,
+    VictimGreedy,
+    VictimWear,
+    VictimUnknown
+  } victim_class_e;
+
   int summary_passes[int];
-  bit closed[int];
+  longint closed_at[int];
   bit collecting[int];
   aqf_tb_pkg::aqf_flash_op pending[$];
   int scanned;
 
-  // Victim events
+  // Victim events, with the spread of the closed superblocks at the summary
+  // read (late) and without the superblocks that closed in the selection
+  // window before it (early)
+  longint window;
   int victim_block[$];
   longint victim_cycle[$];
   int victim_erases[$];
-  int victim_min_erases[$];
-  int victim_max_erases[$];
-  int victim_closed_count[$];
+  int victim_min_early[$];
+  int victim_max_early[$];
+  int victim_min_late[$];
+  int victim_max_late[$];
+  bit victim_closed[$];
 
-  function void scan(longint now);
+  // Results of judge()
+  int wear_checked;
+  int greedy_checked;
+  int undecided;
+  int wear_taken;
+
+  function new(longint window);
+    this.window = window;
+  endfunction
+
+  function void close_passed(longint cutoff);
     aqf_tb_pkg::aqf_flash_op waiting[$];
     foreach (pending[i]) begin
       aqf_tb_pkg::aqf_flash_op op = pending[i];
-      if (op.complete_cycle == 0) begin
+      if (op.complete_cycle == 0 || op.complete_cycle > cutoff) begin
         waiting.push_back(op);
         continue;
       end
       if (op.status != aqf_pkg::FlashPass) continue;
       if (!summary_passes.exists(op.block)) summary_passes[op.block] = 0;
       summary_passes[op.block]++;
-      if (summary_passes[op.block] == aqf_pkg::Dies) closed[op.block] = 1;
+      if (summary_passes[op.block] == aqf_pkg::Dies) closed_at[op.block] = op.complete_cycle;
     end
     pending = waiting;
+  endfunction
 
+  // Summary programs are applied in the order of their completions against
+  // the issue cycles of later operations, so a late scan sees the same
+  // closed set as a scan every cycle would
+  function void scan(longint now);
+    close_passed(now);
     while (scanned < aqf_tb_pkg::flash.log.size()) begin
       aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[scanned];
       scanned++;
+      close_passed(op.issue_cycle);
       case (op.op)
         aqf_pkg::FlashProgram: if (op.page == aqf_pkg::SummaryPage) pending.push_back(op);
         aqf_pkg::FlashErase: begin
-          closed.delete(op.block);
+          closed_at.delete(op.block);
           collecting.delete(op.block);
           summary_passes.delete(op.block);
         end
         default:
           if (!op.to_host && op.page == aqf_pkg::SummaryPage && !collecting.exists(op.block))
-            take_victim(op.block, now);
+            take_victim(op.block, op.issue_cycle);
       endcase
     end
   endfunction
@@ -491,29 +488,114 @@ class wear_tracker;
     return programmed && lpn[31];
   endfunction
 
-  function void take_victim(int block, longint now);
-    int low = -1;
-    int high = 0;
-    if (map_block(block)) begin
-      collecting[block] = 1;
-      closed.delete(block);
-      return;
-    end
-    foreach (closed[sb]) begin
+  // Least and largest erase count of the closed data superblocks that
+  // closed before a cycle, low -1 when there is none
+  function void spread(longint cutoff, output int low, output int high);
+    low = -1;
+    high = 0;
+    foreach (closed_at[sb]) begin
       int count;
-      if (map_block(sb)) continue;
+      if (closed_at[sb] >= cutoff || map_block(sb)) continue;
       count = aqf_tb_pkg::flash.erase_count_seen(sb);
       if (low < 0 || count < low) low = count;
       if (count > high) high = count;
     end
+  endfunction
+
+  function void take_victim(int block, longint at);
+    int low;
+    int high;
+    if (map_block(block)) begin
+      collecting[block] = 1;
+      closed_at.delete(block);
+      return;
+    end
+
+    // The block sees a summary completion a few cycles after the NAND model
+    // records it, hence the margin of the early view
+    victim_closed.push_back(closed_at.exists(block));
+    spread(at - window - 100, low, high);
+    victim_min_early.push_back(low);
+    victim_max_early.push_back(high);
+    spread(at + 1, low, high);
+    victim_min_late.push_back(low);
+    victim_max_late.push_back(high);
     victim_block.push_back(block);
-    victim_cycle.push_back(now);
+    victim_cycle.push_back(at);
     victim_erases.push_back(aqf_tb_pkg::flash.erase_count_seen(block));
-    victim_min_erases.push_back(low);
-    victim_max_erases.push_back(high);
-    victim_closed_count.push_back(closed.exists(block) ? closed.num() : -1);
     collecting[block] = 1;
-    closed.delete(block);
+    closed_at.delete(block);
+  endfunction
+
+  // Every data victim since reset against the wear rule. While the spread
+  // exceeds the threshold and the data victim before was greedy, the victim
+  // must have the least erase count of the closed data superblocks, and a
+  // cold superblock that was never erased is never a greedy victim. A
+  // decision falls somewhere in the selection window before its summary
+  // read, so its trigger and least count are known only when the early and
+  // late views agree, and threshold_cycle marks the threshold write. A victim
+  // whose class cannot be told leaves the next one undecided, unless that
+  // one is greedy whatever came before.
+  function void judge(int threshold, int old_threshold, longint threshold_cycle,
+                      bit cold_blocks[int], int first);
+    victim_class_e previous = VictimNone;
+    wear_checked = 0;
+    greedy_checked = 0;
+    undecided = 0;
+    wear_taken = 0;
+    foreach (victim_block[v]) begin
+      int block = victim_block[v];
+      longint at = victim_cycle[v];
+      bit trigger_known;
+      bit trigger;
+      bit min_known;
+      bit is_min;
+      victim_class_e current;
+      if (!victim_closed[v]) begin
+        if (v >= first) tb_error($sformatf("victim %0d at cycle %0d was not a closed superblock",
+                                           block, at));
+        previous = VictimUnknown;
+        continue;
+      end
+      begin
+        int limit_early = at - window < threshold_cycle ? old_threshold : threshold;
+        int limit_late = at < threshold_cycle ? old_threshold : threshold;
+        bit trigger_early = victim_min_early[v] >= 0 &&
+            victim_max_early[v] - victim_min_early[v] > limit_early;
+        bit trigger_late = victim_max_late[v] - victim_min_late[v] > limit_late;
+        bit min_early = victim_min_early[v] < 0 || victim_erases[v] <= victim_min_early[v];
+        bit min_late = victim_erases[v] == victim_min_late[v];
+        trigger_known = trigger_early == trigger_late;
+        trigger = trigger_late;
+        min_known = min_early == min_late;
+        is_min = min_late;
+      end
+
+      if (previous == VictimNone || previous == VictimWear) current = VictimGreedy;
+      else if (trigger_known && !trigger) current = VictimGreedy;
+      else if (min_known && !is_min) current = VictimGreedy;
+      else if (previous == VictimGreedy && trigger_known && min_known) current = VictimWear;
+      else current = VictimUnknown;
+
+      if (v >= first) begin
+        if (previous == VictimGreedy && trigger_known && trigger && min_known) begin
+          wear_checked++;
+          if (!is_min)
+            tb_error($sformatf("victim %0d at cycle %0d has erase count %0d, the least of the closed superblocks is %0d (spread %0d to %0d)",
+                               block, at, victim_erases[v], victim_min_late[v],
+                               victim_min_late[v], victim_max_late[v]));
+        end else if (current == VictimGreedy) begin
+          greedy_checked++;
+          if (cold_blocks.exists(block) && victim_erases[v] == 0)
+            tb_error($sformatf("cold superblock %0d taken at cycle %0d as a greedy victim (erase spread %0d to %0d)",
+                               block, at, victim_min_late[v], victim_max_late[v]));
+        end else begin
+          undecided++;
+        end
+        if (current == VictimWear) wear_taken++;
+      end
+      previous = current;
+    end
   endfunction
 endclass
 
@@ -539,39 +621,30 @@ function automatic int model_valid_units(int block);
   return count;
 endfunction
 
-// Static wear leveling under host writes. Cold data sits in superblocks that
-// greedy GC never takes, hot writes wear the others, and once the erase
-// spread of the closed superblocks passes WEAR_THRESHOLD the minimum-erase
-// superblock must be the victim whenever the free count is at or above the
-// start watermark.
-localparam int WearPauseWrites = 640;
-localparam int WearPauseCycles = 20000;
-
+// Static wear leveling under unbroken host writes. Cold data sits in
+// superblocks that greedy GC never takes, hot writes wear the others, and
+// once the erase spread of the closed superblocks passes WEAR_THRESHOLD
+// every other data victim must be the least-erased closed superblock.
 task automatic test_wear_level();
   int cold_span = 2400;
   int hot_span = 3000;
   int write_budget = 60000;
   int threshold = 1;
-  int sample_period = 20;
   int wanted_wear_victims = 3;
-  longint selection_window;
   longint threshold_cycle;
-  int cold_blocks[int];
+  bit cold_blocks[int];
   int writes = 0;
-  int greedy_checked = 0;
-  int wear_checked = 0;
-  int undecided = 0;
   int wear_victims = 0;
   int first_victim;
   int unsigned spread;
   int max_erases;
-  wear_tracker tracker = new();
+  wear_tracker tracker;
 
   gc_start_test("small");
 
   // A victim is chosen before its first summary read reaches the die, which
   // can wait behind one program and one erase there
-  selection_window = aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500;
+  tracker = new(aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500);
 
   // Cold data first, then hot writes on the LPNs above it only
   fill_range(cold_span, 8);
@@ -586,7 +659,6 @@ task automatic test_wear_level();
       void'(aqf_tb_pkg::flash.get_unit(die, 0, sb, 0, 0, programmed, token, lpn, seq));
       if (programmed && longint'(lpn) < cold_span) cold_blocks[sb] = 1;
     end
-  start_free_sampler(sample_period);
   fork
     forever begin
       @(posedge clk);
@@ -619,10 +691,8 @@ task automatic test_wear_level();
     return;
   end
 
-  // Lower the threshold and keep writing until cold superblocks are taken.
-  // Under unbroken writes the pacing keeps the free count below GC_START,
-  // where no wear-leveling victim is taken, so the writes pause now and
-  // then for GC to collect towards GC_STOP.
+  // Lower the threshold and keep writing, with no pause, until cold
+  // superblocks are taken
   apb.apb_write(aqf_tb_pkg::RegWearThreshold, threshold);
   threshold_cycle = cycle;
   first_victim = tracker.victim_block.size();
@@ -630,64 +700,22 @@ task automatic test_wear_level();
   do begin
     random_writes(64, hot_span, cold_span);
     writes += 64;
-    if (writes % WearPauseWrites == 0) begin
-      host.wait_done();
-      wait_cycles(WearPauseCycles);
-    end
     wear_victims = 0;
     foreach (cold_blocks[sb]) if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0) wear_victims++;
   end while (wear_victims < wanted_wear_victims && writes < write_budget);
   host.wait_done();
   wait_cycles(200);
 
-  // Each victim against the rule. A selection whose window of free-count
-  // samples straddles the start watermark is not decided.
-  for (int v = first_victim; v < tracker.victim_block.size(); v++) begin
-    int block = tracker.victim_block[v];
-    longint at = tracker.victim_cycle[v];
-    int low;
-    int high;
-    bit trigger;
-    bit is_min;
-    if (tracker.victim_closed_count[v] < 0) begin
-      error($sformatf("victim %0d at cycle %0d was not a closed superblock", block, at));
-      continue;
-    end
-    if (at - selection_window < threshold_cycle || !free_range(at - selection_window, at, low,
-                                                                  high)) begin
-      undecided++;
-      continue;
-    end
-    trigger = tracker.victim_max_erases[v] - tracker.victim_min_erases[v] > threshold;
-    is_min = tracker.victim_erases[v] == tracker.victim_min_erases[v];
-    if (trigger && low >= int'(aqf_pkg::DefaultGcStart)) begin
-      wear_checked++;
-      if (!is_min)
-        error($sformatf("victim %0d at cycle %0d has erase count %0d, the minimum of the closed superblocks is %0d (spread %0d to %0d, free %0d to %0d)",
-                        block, at, tracker.victim_erases[v], tracker.victim_min_erases[v],
-                        tracker.victim_min_erases[v], tracker.victim_max_erases[v], low, high));
-    end else if (!trigger || high < int'(aqf_pkg::DefaultGcStart)) begin
-      int victim_valid = model_valid_units(block);
-      greedy_checked++;
-      if (cold_blocks.exists(block) && tracker.victim_erases[v] == 0)
-        error($sformatf("cold superblock %0d with %0d valid units taken at cycle %0d as a greedy victim (free count %0d to %0d, erase spread %0d to %0d)",
-                        block, victim_valid, at, low, high, tracker.victim_min_erases[v],
-                        tracker.victim_max_erases[v]));
-    end else begin
-      undecided++;
-    end
-  end
-
-  wear_victims = 0;
-  foreach (cold_blocks[sb]) if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0) wear_victims++;
+  tracker.judge(threshold, aqf_pkg::DefaultWearThreshold, threshold_cycle, cold_blocks,
+                first_victim);
   reg_read(aqf_tb_pkg::RegEraseSpread, spread);
   $display("wear_level: %0d writes after WEAR_THRESHOLD %0d, %0d of %0d cold superblocks collected, ERASE_SPREAD %0d to %0d",
            writes, threshold, wear_victims, cold_blocks.size(), spread[15:0], spread[31:16]);
-  $display("wear_level: %0d victims, %0d checked as wear-leveling at or above the start watermark, %0d checked as greedy, %0d undecided",
-           tracker.victim_block.size() - first_victim, wear_checked, greedy_checked, undecided);
+  $display("wear_level: %0d victims, %0d checked as wear-leveling, %0d checked as greedy, %0d undecided, %0d taken for wear",
+           tracker.victim_block.size() - first_victim, tracker.wear_checked,
+           tracker.greedy_checked, tracker.undecided, tracker.wear_taken);
   if (wear_victims == 0) error("no cold superblock was collected by wear leveling");
-  if (wear_checked == 0) error("no victim was decided at or above the start watermark");
-  free_sampler_on = 0;
+  if (tracker.wear_checked == 0) error("no victim was decided as a wear-leveling victim");
   gc_finish(cold_span + hot_span);
 endtask
 

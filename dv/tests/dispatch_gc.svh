@@ -8,6 +8,7 @@ task automatic run_gc_test(string name, output bit found);
     "gc_reserve_floor": test_gc_reserve_floor();
     "gc_slow_reads": test_gc_slow_reads();
     "wear_level": test_wear_level();
+    "wear_unbroken": test_wear_unbroken();
     "read_meets_fourth_suspend": test_read_meets_fourth_suspend();
     "read_wait": test_read_wait();
     "pace_write_rate": test_pace_write_rate();

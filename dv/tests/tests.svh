@@ -7,6 +7,7 @@
 `include "aqf_tests_perf.svh"
 `endif
 `include "aqf_tests_gc.svh"
+`include "aqf_tests_wear.svh"
 `include "dispatch_gc.svh"
 `ifndef AQF_VARIANT_C
 `include "aqf_tests_regs.svh"

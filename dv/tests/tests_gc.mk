@@ -8,6 +8,7 @@ GC_TESTS_SMALL := \
   gc_reserve_floor:1:+max_cycles=4000000,+quiet,+tprog=600,+tbers=2000 \
   gc_slow_reads:1:+max_cycles=8000000,+quiet,+tprog=600,+tbers=2000 \
   wear_level:1:+max_cycles=5000000,+quiet,+tprog=600,+tbers=600 \
+  wear_unbroken:1:+max_cycles=2500000,+quiet \
   gc_erase_after_program:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
   seq_next_rebuild:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
   read_meets_fourth_suspend:1:+max_cycles=2000000,+quiet,+tprog=600 \
