@@ -1291,6 +1291,25 @@ design.
        registers read the same twice are checked. The balance must lie
        between -V and 64 G of that victim. At least three victims must be
        seen, and the balance must have been negative and within G of 64 G.
+   * - ``pace_wear_pair``
+     - small
+     - LPNs 7,000 to 9,399 written once in cold 8-unit writes, five whole
+       superblocks, and then 32 single-unit writes kept queued at random
+       over LPNs 0 to 6,999, with ``PAD_TIMEOUT`` at 1,000,000 cycles, until
+       every other closed superblock has been erased and one of them twice.
+       With GC collecting below ``GC_START``, ``WEAR_THRESHOLD`` is written
+       to 1 under the stream. The next victim must be a superblock never
+       erased (W), with V equal to its live units in the model and U of
+       480, and the one after it (N) must be greedy. Victims are found in
+       the flash log, and their V and U are read from the victim registers,
+       sampled about every 70 cycles. Each sample of ``GC_CREDIT`` must lie
+       between -P and 64 G of the victim in hand, where P is
+       ceil((V + V of the victim before) / 2) for W and N and V for the
+       others. From the latch of W to the latch after N the host must place
+       units, ``FREE_COUNT`` must stay above ``RESERVE``, and the host units
+       must come within the tolerance given in the test source of V G / P
+       summed over W and N. ``HOST_UNITS`` must not stop for more than
+       50,000 cycles while ``FREE_COUNT`` is above ``RESERVE``.
 
 Cover points
 ------------

@@ -583,4 +583,448 @@ task automatic test_pace_credit_bounds();
   if (near_top == 0) error("case not reached: the balance never came within G of 64 G");
   pace_end("pace_credit_bounds", 9000);
 endtask
+
+// Wear-leveling victim paced under unbroken writes
+//
+// Cold 8-unit writes fill LPNs 7,000 to 9,399, five whole superblocks that
+// greedy GC never takes, and single-unit writes kept 32 deep at random over
+// LPNs 0 to 6,999 wear the others until every other closed superblock has
+// been erased and one of them twice. The cold superblocks are then the only
+// closed ones never erased. With GC collecting below GC_START and the
+// writes still queued, WEAR_THRESHOLD is lowered to 1, so the next victim
+// must be a superblock never erased (W), and the one after it (N) is
+// greedy. PAD_TIMEOUT is raised to 1,000,000 cycles while the writes
+// stream, because padded GC programs lose space that the exact pacing never
+// wins back, and the free count would drift to RESERVE + 1, where GC is not
+// paced, whatever the wear-leveling victim does.
+//
+// The victims and their order come from the flash log (the first GC read
+// of a summary page), and each one's V and U from the first sample of the
+// victim registers after that read, because a victim is latched before its
+// summary reads go out. A sample reads GC_VICTIM_VALID and
+// GC_VICTIM_UNITS, GC_CREDIT (LO, then HI), the victim registers again,
+// FREE_COUNT, HOST_UNITS_LO and GC_STATUS, some 70 cycles apart, and a
+// victim lasts thousands of cycles. The pacing count P of W and of N is
+// ceil((V + V of the victim before) / 2), and their own V for the others.
+// The victim before N is W. The balance must stay within -P and 64 G of the
+// victim in hand, and the samples that would fall outside if N were paced
+// with the victim before W instead are counted and printed.
+//
+// Host units from W's latch to the latch after N. During victim k the host
+// places H_k = (R_k G_k + B_start - B_end) / P_k units, where R_k units are
+// relocated and both balances lie within -P_k and 64 G_k, so H_k is within
+// 64 G_k / P_k + 1 of R_k G_k / P_k. R_W is V_W, because the cold units are
+// never written again, and R_N is V_N less the units the host overwrote
+// first, at most twice the expected H_N V_N / 7,000 plus 4. Two units more
+// are allowed for the sample spacing at the two latches, and the host units
+// placed while FREE_COUNT read GC_START or more, which are not charged.
+//
+// Longest stop of host placement with FREE_COUNT above RESERVE. A host unit
+// leaves the balance at -P at worst, and P / G is at most 60 GC units (the
+// floor of G), so the host waits for at most 60 relocations. Taking them
+// all on one die at tR plus transfer and completion slack (212 cycles each,
+// 12,720), behind one tPROG and one tBERS there, and one victim change of
+// four summary reads (1,000) gives 19,220 cycles. Doubled for the scheduler
+// and rounded up, the bound is 50,000 cycles.
+localparam int WearPairHotSpan = 7000;
+localparam int WearPairPadTimeout = 1_000_000;
+localparam int WearPairPadReset = 4096;
+localparam int WearPairColdSpan = 2400;
+localparam int WearPairDepth = 32;
+localparam int WearPairThreshold = 1;
+localparam int WearPairPeriod = 40;
+localparam int WearPairLead = 40;
+localparam longint WearPairWearCycles = 8_000_000;
+localparam longint WearPairWindow = 1_500_000;
+localparam longint WearPairTail = 5_000;
+localparam longint WearPairStopBound = 50_000;
+
+typedef struct {
+  longint cycle;
+  int unsigned valid;
+  int unsigned units;
+  bit stable;
+  longint balance;
+  int unsigned free_count;
+  int unsigned host_units;
+  int unsigned gc_status;
+} wear_pair_sample_t;
+
+wear_pair_sample_t wear_pair_log[$];
+
+task automatic wear_pair_sample();
+  wear_pair_sample_t s;
+  int unsigned valid_after;
+  int unsigned units_after;
+  reg_read(RulesRegVictimValid, s.valid);
+  reg_read(RulesRegVictimUnits, s.units);
+  s.cycle = cycle;
+  rules_read_credit(s.balance);
+  reg_read(RulesRegVictimValid, valid_after);
+  reg_read(RulesRegVictimUnits, units_after);
+  s.stable = valid_after == s.valid && units_after == s.units;
+  reg_read(aqf_tb_pkg::RegFreeCount, s.free_count);
+  reg_read(aqf_tb_pkg::RegHostUnitsLo, s.host_units);
+  reg_read(RulesRegGcStatus, s.gc_status);
+  wear_pair_log.push_back(s);
+endtask
+
+// First stable sample at or after a cycle
+function automatic int wear_pair_sample_at(longint at);
+  foreach (wear_pair_log[i]) if (wear_pair_log[i].cycle >= at && wear_pair_log[i].stable) return i;
+  return -1;
+endfunction
+
+function automatic longint wear_pair_ceil_half(longint value);
+  return (value + 1) / 2;
+endfunction
+
+task automatic wear_pair_end();
+  pace_sender_stop();
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, WearPairPadReset);
+  pace_end("pace_wear_pair", WearPairHotSpan + WearPairColdSpan);
+endtask
+
+task automatic test_pace_wear_pair();
+  wear_tracker tracker = new();
+  bit cold_blocks[int];
+  bit worn;
+  bit paced;
+  longint start;
+  longint threshold_cycle;
+  longint selection_window;
+  int first_sample;
+  int wear_index = -1;
+  int wear_model_valid = -1;
+
+  // Per victim since the start of the tracker
+  int victim_count;
+  int victim_sample[$];
+  int victim_latch[$];
+  longint victim_valid[$];
+  longint victim_units[$];
+  bit victim_wear[$];
+  longint victim_pace[$];
+  longint victim_pace_other[$];
+
+  gc_start_test("small");
+  apb.apb_write(aqf_tb_pkg::RegPadTimeout, WearPairPadTimeout);
+  limit_span = WearPairHotSpan;
+  pace_depth = WearPairDepth;
+  pace_hot_percent = 0;
+  pace_sender_start();
+  fork
+    forever begin
+      @(posedge clk);
+      tracker.scan(cycle);
+    end
+  join_none
+  selection_window = aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500;
+
+  // Cold superblocks
+  for (int lpn = WearPairHotSpan; lpn < WearPairHotSpan + WearPairColdSpan; lpn += 8)
+    send_op(aqf_pkg::HostWrite, lpn, 8);
+  send_op(aqf_pkg::HostFlush, 0, 1);
+  host.wait_done();
+  for (int sb = 0; sb < aqf_pkg::Superblocks; sb++)
+    for (int die = 0; die < aqf_pkg::Dies; die++) begin
+      bit programmed;
+      longint token;
+      logic [31:0] lpn;
+      logic [47:0] seq;
+      void'(aqf_tb_pkg::flash.get_unit(die, 0, sb, 0, 0, programmed, token, lpn, seq));
+      if (programmed && longint'(lpn) >= WearPairHotSpan &&
+          longint'(lpn) < WearPairHotSpan + WearPairColdSpan)
+        cold_blocks[sb] = 1'b1;
+    end
+  $display("pace_wear_pair: %0d cold superblocks at cycle %0d", cold_blocks.size(), cycle);
+  if (cold_blocks.size() != WearPairColdSpan / int'(aqf_pkg::DataUnitsPerSuperblock))
+    error($sformatf("cold data spread over %0d superblocks, %0d expected", cold_blocks.size(),
+                    WearPairColdSpan / int'(aqf_pkg::DataUnitsPerSuperblock)));
+
+  // Hot writes until every other closed superblock has been erased and one
+  // of them twice. Some superblocks can stay free all along and are never
+  // erased, which is why only closed ones are counted.
+  pace_streaming = 1'b1;
+  start = cycle;
+  do begin
+    int max_closed = 0;
+    wait_cycles(5000);
+    worn = 1'b1;
+    foreach (tracker.closed[sb]) begin
+      if (!cold_blocks.exists(sb) && aqf_tb_pkg::flash.erase_count_seen(sb) == 0) worn = 1'b0;
+      if (aqf_tb_pkg::flash.erase_count_seen(sb) > max_closed)
+        max_closed = aqf_tb_pkg::flash.erase_count_seen(sb);
+    end
+    if (max_closed <= WearPairThreshold) worn = 1'b0;
+  end while (!worn && cycle - start < WearPairWearCycles);
+  $display("pace_wear_pair: %0d hot writes by cycle %0d, %0d erases", limit_sent, cycle,
+           gc_erases_seen);
+  for (int sb = 0; sb < aqf_pkg::Superblocks; sb++)
+    if (!cold_blocks.exists(sb) && aqf_tb_pkg::flash.erase_count_seen(sb) == 0)
+      $display("pace_wear_pair: superblock %0d never erased, %s", sb,
+               tracker.closed.exists(sb) ? "closed" : "not closed");
+  $fflush();
+  foreach (cold_blocks[sb])
+    if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0)
+      error($sformatf("cold superblock %0d erased by greedy GC", sb));
+  if (!worn) begin
+    error($sformatf("case not reached: superblocks not worn within %0d cycles",
+                    WearPairWearCycles));
+    wear_pair_end();
+    return;
+  end
+  pace_wait_paced(paced);
+  if (!paced) begin
+    error("case not reached: GC never collected below GC_START");
+    wear_pair_end();
+    return;
+  end
+
+  // Lower the threshold under the stream
+  first_sample = wear_pair_log.size();
+  for (int n = 0; n < WearPairLead; n++) begin
+    wait_cycles(WearPairPeriod);
+    wear_pair_sample();
+  end
+  apb.apb_write(aqf_tb_pkg::RegWearThreshold, WearPairThreshold);
+  threshold_cycle = cycle;
+  $display("pace_wear_pair: WEAR_THRESHOLD %0d written at cycle %0d, FREE_COUNT %0d",
+           WearPairThreshold, threshold_cycle, wear_pair_log[$].free_count);
+  $fflush();
+
+  // Sample until the victim after the one after the wear-leveling victim
+  begin
+    int seen_after = -1;
+    longint tail_start = 0;
+    do begin
+      wait_cycles(WearPairPeriod);
+      wear_pair_sample();
+      if (wear_index < 0)
+        for (int k = 0; k < tracker.victim_block.size(); k++)
+          if (tracker.victim_cycle[k] > threshold_cycle && tracker.victim_erases[k] == 0) begin
+            wear_index = k;
+            wear_model_valid = model_valid_units(tracker.victim_block[k]);
+            break;
+          end
+      if (wear_index >= 0 && tail_start == 0 && tracker.victim_block.size() > wear_index + 2)
+        tail_start = cycle;
+    end while ((tail_start == 0 || cycle - tail_start < WearPairTail) &&
+               cycle - threshold_cycle < WearPairWindow);
+  end
+  pace_sender_stop();
+
+  // Each victim's registers and pacing count
+  victim_count = tracker.victim_block.size();
+  for (int k = 0; k < victim_count; k++) begin
+    int at = wear_pair_sample_at(tracker.victim_cycle[k]);
+    int latch = at;
+    victim_sample.push_back(at);
+    victim_wear.push_back(tracker.victim_cycle[k] > threshold_cycle && tracker.victim_erases[k] == 0);
+    if (at < 0 || (k + 1 < tracker.victim_block.size() &&
+                   tracker.victim_cycle[k + 1] <= wear_pair_log[0].cycle)) begin
+      victim_latch.push_back(-1);
+      victim_valid.push_back(-1);
+      victim_units.push_back(-1);
+      continue;
+    end
+    while (latch > 0 && wear_pair_log[latch - 1].valid == wear_pair_log[at].valid &&
+           wear_pair_log[latch - 1].units == wear_pair_log[at].units &&
+           (k == 0 || wear_pair_log[latch - 1].cycle > tracker.victim_cycle[k - 1]))
+      latch--;
+    victim_latch.push_back(latch);
+    victim_valid.push_back(longint'(wear_pair_log[at].valid));
+    victim_units.push_back(longint'(wear_pair_log[at].units));
+  end
+  for (int k = 0; k < victim_count; k++) begin
+    longint pace = victim_valid[k];
+    longint other = victim_valid[k];
+    if (k > 0 && (victim_wear[k] || victim_wear[k - 1]) && victim_valid[k - 1] >= 0) begin
+      pace = wear_pair_ceil_half(victim_valid[k] + victim_valid[k - 1]);
+      other = pace;
+    end
+    // The other reading of the rule pairs N with the victim before W
+    if (k > 1 && victim_wear[k - 1] && !victim_wear[k] && victim_valid[k - 2] >= 0)
+      other = wear_pair_ceil_half(victim_valid[k] + victim_valid[k - 2]);
+    victim_pace.push_back(pace);
+    victim_pace_other.push_back(other);
+  end
+  for (int k = 0; k < victim_count; k++)
+    if (victim_valid[k] >= 0)
+      $display("pace_wear_pair: victim %0d, superblock %0d %s%s, summary read at cycle %0d, latched by cycle %0d, V %0d, U %0d, pacing count %0d, G %0d, FREE_COUNT %0d at the latch",
+               k, tracker.victim_block[k], victim_wear[k] ? string'("wear-leveling") : "greedy",
+               cold_blocks.exists(tracker.victim_block[k]) ? string'(" (cold)") : "",
+               tracker.victim_cycle[k], wear_pair_log[victim_latch[k]].cycle, victim_valid[k],
+               victim_units[k], victim_pace[k], rules_gain(victim_pace[k], victim_units[k]),
+               wear_pair_log[victim_latch[k]].free_count);
+
+  // Balance against the victim in hand
+  begin
+    int hand_before = -1;
+    int checked = 0;
+    int unmatched = 0;
+    int outside = 0;
+    int outside_other = 0;
+    int negative_wear = 0;
+    int checked_wear = 0;
+    longint highest_wear = 0;
+    longint lowest_wear = 0;
+    for (int i = first_sample; i < wear_pair_log.size(); i++) begin
+      wear_pair_sample_t s = wear_pair_log[i];
+      int hand = -1;
+      longint pace;
+      longint gain;
+      if (!s.stable) continue;
+      while (hand_before + 1 < victim_count && tracker.victim_cycle[hand_before + 1] <= s.cycle)
+        hand_before++;
+      for (int k = hand_before; k <= hand_before + 1 && hand < 0; k++)
+        if (k >= 0 && k < victim_count && victim_valid[k] == longint'(s.valid) &&
+            victim_units[k] == longint'(s.units))
+          hand = k;
+      if (hand < 0) begin
+        unmatched++;
+        continue;
+      end
+      checked++;
+      pace = victim_pace[hand];
+      gain = rules_gain(pace, victim_units[hand]);
+      if (s.balance < -pace || s.balance > 64 * gain) begin
+        outside++;
+        if (outside <= 10)
+          error($sformatf("GC_CREDIT %0d at cycle %0d outside -P = %0d to 64 G = %0d of victim %0d (%s, V %0d, U %0d, P %0d, G %0d)",
+                          s.balance, s.cycle, -pace, 64 * gain, hand,
+                          victim_wear[hand] ? string'("wear-leveling") : "greedy", victim_valid[hand],
+                          victim_units[hand], pace, gain));
+      end
+      if (s.balance < -victim_pace_other[hand] ||
+          s.balance > 64 * rules_gain(victim_pace_other[hand], victim_units[hand]))
+        outside_other++;
+      if (victim_wear[hand]) begin
+        checked_wear++;
+        if (s.balance < 0) negative_wear++;
+        if (s.balance > highest_wear) highest_wear = s.balance;
+        if (s.balance < lowest_wear) lowest_wear = s.balance;
+      end
+    end
+    $display("pace_wear_pair: %0d samples, %0d checked against the victim in hand, %0d matched no victim, %0d outside its range (%0d outside if N were paced with the victim before W)",
+             wear_pair_log.size() - first_sample, checked, unmatched, outside, outside_other);
+    $display("pace_wear_pair: %0d samples during wear-leveling victims, balance from %0d to %0d, %0d negative",
+             checked_wear, lowest_wear, highest_wear, negative_wear);
+  end
+
+  // Stops of host placement
+  begin
+    int from = first_sample + WearPairLead - 1;
+    longint last_change = wear_pair_log[from].cycle;
+    bit reserve_seen = wear_pair_log[from].free_count <= aqf_pkg::DefaultReserve;
+    longint longest = 0;
+    longint longest_exempt = 0;
+    int over = 0;
+    for (int i = from + 1; i < wear_pair_log.size(); i++) begin
+      bit changed = wear_pair_log[i].host_units != wear_pair_log[i - 1].host_units;
+      longint stop = wear_pair_log[i].cycle - last_change;
+      if (wear_pair_log[i].free_count <= aqf_pkg::DefaultReserve) reserve_seen = 1'b1;
+      if (changed || i == wear_pair_log.size() - 1) begin
+        if (reserve_seen) begin
+          if (stop > longest_exempt) longest_exempt = stop;
+        end else begin
+          if (stop > longest) longest = stop;
+          if (stop > WearPairStopBound) begin
+            over++;
+            if (over <= 10)
+              error($sformatf("host placement stopped for %0d cycles up to cycle %0d with FREE_COUNT above RESERVE",
+                              stop, wear_pair_log[i].cycle));
+          end
+        end
+        last_change = wear_pair_log[i].cycle;
+        reserve_seen = wear_pair_log[i].free_count <= aqf_pkg::DefaultReserve;
+      end
+    end
+    $display("pace_wear_pair: longest stop of host placement %0d cycles with FREE_COUNT above RESERVE (bound %0d), %0d with a sample at RESERVE or below",
+             longest, WearPairStopBound, longest_exempt);
+    begin
+      int histogram[int];
+      for (int i = from; i < wear_pair_log.size(); i++)
+        histogram[int'(wear_pair_log[i].free_count)]++;
+      foreach (histogram[count])
+        $display("pace_wear_pair: FREE_COUNT %0d in %0d samples after the threshold write", count,
+                 histogram[count]);
+    end
+  end
+
+  // The pair
+  if (wear_index < 0) begin
+    error($sformatf("case not reached: no cold superblock taken within %0d cycles of the WEAR_THRESHOLD write",
+                    WearPairWindow));
+    wear_pair_end();
+    return;
+  end
+  for (int k = 0; k < wear_index; k++)
+    if (tracker.victim_cycle[k] > threshold_cycle + selection_window)
+      error($sformatf("greedy victim %0d (superblock %0d) taken at cycle %0d after the WEAR_THRESHOLD write, ahead of the cold superblock",
+                      k, tracker.victim_block[k], tracker.victim_cycle[k]));
+  if (wear_index < 1 || wear_index + 2 >= victim_count || victim_valid[wear_index - 1] < 0 ||
+      victim_valid[wear_index + 2] < 0) begin
+    error($sformatf("case not reached: the victims around the wear-leveling victim were not all seen (%0d victims, wear-leveling at %0d)",
+                    victim_count, wear_index));
+    wear_pair_end();
+    return;
+  end
+  begin
+    int w = wear_index;
+    int n = wear_index + 1;
+    int x = wear_index + 2;
+    wear_pair_sample_t at_w = wear_pair_log[victim_latch[w]];
+    wear_pair_sample_t at_n = wear_pair_log[victim_latch[n]];
+    wear_pair_sample_t at_x = wear_pair_log[victim_latch[x]];
+    wear_pair_sample_t at_p = wear_pair_log[victim_latch[w - 1]];
+    longint host_w = longint'(at_n.host_units - at_w.host_units);
+    longint host_n = longint'(at_x.host_units - at_n.host_units);
+    longint host_p = longint'(at_w.host_units - at_p.host_units);
+    longint placed = host_w + host_n;
+    longint gain_w = rules_gain(victim_pace[w], victim_units[w]);
+    longint gain_n = rules_gain(victim_pace[n], victim_units[n]);
+    real expect_w = real'(victim_valid[w] * gain_w) / victim_pace[w];
+    real expect_n = real'(victim_valid[n] * gain_n) / victim_pace[n];
+    real expected = expect_w + expect_n;
+    real lead = 64.0 * gain_w / victim_pace[w] + 1.0 + 64.0 * gain_n / victim_pace[n] + 1.0 + 2.0;
+    real overwritten = (2.0 * expect_n * victim_valid[n] / WearPairHotSpan + 4.0) * gain_n /
+                       victim_pace[n];
+    longint uncharged = 0;
+    int lowest_free = 1 << 30;
+
+    for (int i = victim_latch[w] + 1; i <= victim_latch[x]; i++) begin
+      if (wear_pair_log[i - 1].free_count >= aqf_pkg::DefaultGcStart ||
+          wear_pair_log[i].free_count >= aqf_pkg::DefaultGcStart)
+        uncharged += longint'(wear_pair_log[i].host_units - wear_pair_log[i - 1].host_units);
+      if (int'(wear_pair_log[i].free_count) < lowest_free)
+        lowest_free = int'(wear_pair_log[i].free_count);
+    end
+    $display("pace_wear_pair: before W %0d host units in %0d cycles, W %0d in %0d cycles, N %0d in %0d cycles",
+             host_p, at_w.cycle - at_p.cycle, host_w, at_n.cycle - at_w.cycle, host_n,
+             at_x.cycle - at_n.cycle);
+    $display("pace_wear_pair: pair W and N placed %0d host units, expected %0.1f (W %0.1f, N %0.1f), from %0.1f to %0.1f allowed, %0d placed at GC_START or above, lowest FREE_COUNT %0d",
+             placed, expected, expect_w, expect_n, expected - lead - overwritten,
+             expected + lead + uncharged, uncharged, lowest_free);
+
+    if (victim_valid[w] != wear_model_valid || victim_units[w] != aqf_pkg::DataUnitsPerSuperblock)
+      error($sformatf("wear-leveling victim %0d reads V %0d and U %0d, the model has %0d live units of %0d",
+                      tracker.victim_block[w], victim_valid[w], victim_units[w], wear_model_valid,
+                      aqf_pkg::DataUnitsPerSuperblock));
+    if (victim_wear[n])
+      error($sformatf("victim %0d after the wear-leveling victim is a cold superblock as well",
+                      tracker.victim_block[n]));
+    if (at_w.gc_status[0] != 1'b1)
+      error("GC_STATUS did not read collecting when the wear-leveling victim was latched");
+    if (host_w == 0)
+      error("no host unit was placed while the wear-leveling victim was collected");
+    if (lowest_free <= int'(aqf_pkg::DefaultReserve))
+      error($sformatf("FREE_COUNT fell to %0d during the pair, RESERVE is %0d", lowest_free,
+                      aqf_pkg::DefaultReserve));
+    if (real'(placed) > expected + lead + uncharged || real'(placed) < expected - lead - overwritten)
+      error($sformatf("%0d host units placed during the wear-leveling victim and the next, %0.1f expected, %0.1f to %0.1f allowed",
+                      placed, expected, expected - lead - overwritten, expected + lead + uncharged));
+  end
+  wear_pair_end();
+endtask
 `endif
