@@ -1309,7 +1309,8 @@ design.
        units, ``FREE_COUNT`` must stay above ``RESERVE``, and the host units
        must come within the tolerance given in the test source of V G / P
        summed over W and N. ``HOST_UNITS`` must not stop for more than
-       50,000 cycles while ``FREE_COUNT`` is above ``RESERVE``.
+       50,000 cycles while ``FREE_COUNT`` is above ``RESERVE``. Seeds 1
+       and 2.
 
 Cover points
 ------------

@@ -7,7 +7,8 @@ PACE_TESTS_SMALL := \
   pace_quiesce_held:2:+max_cycles=4000000,+quiet,+tprog=1500 \
   pace_reserve_band:1:+max_cycles=8000000,+quiet \
   pace_credit_bounds:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000 \
-  pace_wear_pair:1:+max_cycles=12000000,+quiet
+  pace_wear_pair:1:+max_cycles=12000000,+quiet \
+  pace_wear_pair:2:+max_cycles=12000000,+quiet
 
 .PHONY: test-top-pace
 
