@@ -1,5 +1,5 @@
-# GC pacing against a quiesce, a workload that loses space and the balance
-# bounds, NAME:SEED:PLUSARGS. The quiesce test runs at the testbench's
+# GC pacing against a quiesce, a workload that loses space, the balance
+# bounds and a wear-leveling victim, NAME:SEED:PLUSARGS. The quiesce test runs at the testbench's
 # tPROG of 1,500 cycles, so that writes wait under pacing, and two seeds.
 
 PACE_TESTS_SMALL := \
