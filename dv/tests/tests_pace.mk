@@ -1,6 +1,7 @@
 # GC pacing against a quiesce, a workload that loses space, the balance
-# bounds and a wear-leveling victim, NAME:SEED:PLUSARGS. The quiesce test runs at the testbench's
-# tPROG of 1,500 cycles, so that writes wait under pacing, and two seeds.
+# bounds and a wear-leveling victim, NAME:SEED:PLUSARGS. The quiesce test
+# runs at the testbench's tPROG of 1,500 cycles, so that writes wait under
+# pacing, and two seeds.
 
 PACE_TESTS_SMALL := \
   pace_quiesce_held:1:+max_cycles=4000000,+quiet,+tprog=1500 \
