@@ -235,16 +235,23 @@ has a passed program outside the erased superblock.
        while host traffic runs
      - Progress within the cycle budget and the invariants
    * - ``wear_level``
-     - Hot writes until a superblock is erased twice, then a wear threshold
-       of 1 and unbroken writes until 3 cold superblocks are collected
-     - Each data victim decided with the spread above the threshold, after
-       a greedy data victim, is the least-erased closed superblock, and no
-       cold superblock is taken as a greedy victim. Erase counts, closings
-       and victims come from the NAND log alone. A victim counts as decided
-       only when the closed superblocks give the same trigger and least
-       count at both ends of its selection window, and the class of the
-       victim before it is known, so the undecided victims are counted
-       apart
+     - ``GC_START`` 12 and ``GC_STOP`` 16, hot writes until a superblock is
+       erased twice, then a wear threshold of 1 and unbroken writes until 3
+       cold superblocks are collected. ``FREE_COUNT`` is read every 20
+       cycles
+     - Erase counts, closings and victims come from the NAND log, and live
+       units from the reference model. A data victim decided with the
+       spread above the threshold, ``FREE_COUNT`` at or above ``RESERVE`` +
+       3 (+ 4 in /C) and a greedy or no data victim before it must be the
+       least-erased closed superblock. Any other victim must be the greedy
+       choice, and it fails where the model shows that it had more live
+       units than another closed superblock. A victim is shown to be a
+       wear-leveling one when it is least-erased and the model shows the
+       same, and at least one must be. A trigger, least count or band that
+       differs between the two ends of the selection window leaves the
+       victim undecided, and a victim of unknown class leaves the next one
+       undecided unless it must be greedy anyway. The undecided victims and
+       those near the band are counted apart
    * - ``wear_unbroken``
      - NAND times drawn per seed (tR 25 to 90, tPROG 100 to 450, tBERS 300
        to 1,500) and ``PAD_TIMEOUT`` 1,500 to 4,000, ``WEAR_THRESHOLD`` 1,
@@ -259,7 +266,9 @@ has a passed program outside the erased superblock.
        rebuilt from the NAND log, stays within T + 3: T + 1 where the rule
        triggers, one greedy erase before the next wear-leveling victim and
        one more for a hot superblock erased while the superblocks at the
-       least count are taken. The longest stop of host placement with
+       least count are taken, plus one for every victim after the cold erase
+       whose window did not read ``FREE_COUNT`` at or above ``RESERVE`` + 3.
+       The longest stop of host placement with
        ``FREE_COUNT`` above ``RESERVE`` must not exceed the
        ``pace_write_rate`` bound plus 96 (tR + transfer) for three host
        read commands of 32 units ahead of GC reads. Victims are judged as
@@ -1318,24 +1327,27 @@ design.
        seen, and the balance must have been negative and within G of 64 G.
    * - ``pace_wear_pair``
      - small
-     - LPNs 7,000 to 9,399 written once in cold 8-unit writes, five whole
-       superblocks, and then 32 single-unit writes kept queued at random
-       over LPNs 0 to 6,999, with ``PAD_TIMEOUT`` at 1,000,000 cycles, until
-       every other closed superblock has been erased and one of them twice.
-       With GC collecting below ``GC_START``, ``WEAR_THRESHOLD`` is written
-       to 1 under the stream. The next victim must be a superblock never
-       erased (W), with V equal to its live units in the model and U of
-       480, and the one after it (N) must be greedy. Victims are found in
-       the flash log, and their V and U are read from the victim registers,
-       sampled about every 70 cycles. Each sample of ``GC_CREDIT`` must lie
-       between -P and 64 G of the victim in hand, where P is
-       ceil((V + V of the victim before) / 2) for W and N and V for the
-       others. From the latch of W to the latch after N the host must place
-       units, ``FREE_COUNT`` must stay above ``RESERVE``, and the host units
-       must come within the tolerance given in the test source of V G / P
-       summed over W and N. ``HOST_UNITS`` must not stop for more than
-       50,000 cycles while ``FREE_COUNT`` is above ``RESERVE``. Seeds 1
-       and 2.
+     - ``GC_START`` 11 and ``GC_STOP`` 14. LPNs 5,000 to 7,399 written once
+       in cold 8-unit writes, five whole superblocks, and then 32
+       single-unit writes kept queued at random over LPNs 0 to 4,999, with
+       ``PAD_TIMEOUT`` at 1,000,000 cycles, until every other closed
+       superblock has been erased and one of them twice. With GC collecting
+       below ``GC_START``, ``WEAR_THRESHOLD`` is written to 1 under the
+       stream. Victims are found in the flash log, and their V and U are
+       read from the victim registers, sampled about every 70 cycles. Every
+       victim after the write is judged as in ``wear_level``, and a
+       superblock never erased (W) must be taken. W and the victim after it
+       (N) must both read the pair counts, U of 480 and V of ceil((Vw + Vg)
+       / 2), with Vw from the model and Vg between the model's bounds on the
+       greedy choice at W's moment. N must be greedy and have no more live
+       units than that bound of Vg. Each sample of ``GC_CREDIT`` whose
+       victim registers read the same twice must lie between -V and 64 G
+       of them. From the latch of W to the latch after N the host must
+       place units, ``FREE_COUNT`` must stay above ``RESERVE``, and the host
+       units must come within the tolerance given in the test source of G /
+       V times the live units of W and N. ``HOST_UNITS`` must not stop for
+       more than 50,000 cycles while ``FREE_COUNT`` is above ``RESERVE``.
+       Seeds 1 and 2.
 
 Cover points
 ------------

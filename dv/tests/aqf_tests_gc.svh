@@ -397,6 +397,25 @@ task automatic test_gc_slow_reads();
   gc_finish(span);
 endtask
 
+// Host write units accepted and completed, for the drift of live counts
+class wear_host_units extends aqf_tb_pkg::aqf_observer;
+  int length_of[int];
+  longint accepted = 0;
+  longint completed = 0;
+
+  virtual function void on_accept(aqf_pkg::host_cmd_t cmd, longint cycle);
+    if (cmd.op != aqf_pkg::HostWrite) return;
+    length_of[int'(cmd.tag)] = int'(cmd.length);
+    accepted += longint'(cmd.length);
+  endfunction
+
+  virtual function void on_complete(aqf_pkg::host_cpl_t cpl, longint cycle);
+    if (!length_of.exists(int'(cpl.tag))) return;
+    completed += longint'(length_of[int'(cpl.tag)]);
+    length_of.delete(int'(cpl.tag));
+  endfunction
+endclass
+
 // Superblock states and erase counts rebuilt from the flash log alone. A
 // superblock is closed once the summary programs of every die have passed,
 // and it is taken as a victim at the first GC read of its summary page.
@@ -408,11 +427,27 @@ class wear_tracker;
     VictimUnknown
   } victim_class_e;
 
+`ifdef AQF_VARIANT_C
+  localparam int WearBand = 4;
+`else
+  localparam int WearBand = 3;
+`endif
+
   int summary_passes[int];
   longint closed_at[int];
   bit collecting[int];
   aqf_tb_pkg::aqf_flash_op pending[$];
   int scanned;
+  aqf_ref_pkg::aqf_ref_model model;
+  wear_host_units host_units;
+
+  // Completed host write units over the last stretch of cycles
+  longint completed_cycle[$];
+  longint completed_units[$];
+
+  // FREE_COUNT samples from the test
+  longint free_cycle[$];
+  int free_value[$];
 
   // Victim events, with the spread of the closed superblocks at the summary
   // read (late) and without the superblocks that closed in the selection
@@ -427,14 +462,53 @@ class wear_tracker;
   int victim_max_late[$];
   bit victim_closed[$];
 
+  // Live units by the model at the summary read: the victim's own, the
+  // least of the other superblocks closed before the window and of those
+  // closed by the read, and the drift that bounds the block's counts
+  int victim_model[$];
+  int victim_other_early[$];
+  int victim_other_late[$];
+  int victim_other_block[$];
+  longint victim_drift[$];
+
   // Results of judge()
   int wear_checked;
   int greedy_checked;
   int undecided;
   int wear_taken;
+  int band_shut;
+  int band_unknown;
 
-  function new(longint window);
+  function new(longint window, aqf_ref_pkg::aqf_ref_model model);
     this.window = window;
+    this.model = model;
+    host_units = new();
+  endfunction
+
+  function void note_free(longint at, int value);
+    free_cycle.push_back(at);
+    free_value.push_back(value);
+  endfunction
+
+  // Lowest and highest FREE_COUNT sample over a span of cycles, taking in
+  // the samples on either side of it. A change that comes and goes between
+  // two samples is missed, so the sampling period must stay well under the
+  // time between two superblock openings.
+  function bit free_range(longint from, longint to, output int low, output int high);
+    int first = -1;
+    int last = -1;
+    low = 1 << 30;
+    high = -1;
+    foreach (free_cycle[i]) begin
+      if (free_cycle[i] <= from) first = i;
+      if (free_cycle[i] >= to && last < 0) last = i;
+    end
+    if (first < 0 || last < 0) return 1'b0;
+    for (int i = first; i <= last; i++) begin
+      if (free_value[i] < low) low = free_value[i];
+      if (free_value[i] > high) high = free_value[i];
+    end
+    return 1'b1;
   endfunction
 
   function void close_passed(longint cutoff);
@@ -457,6 +531,14 @@ class wear_tracker;
   // the issue cycles of later operations, so a late scan sees the same
   // closed set as a scan every cycle would
   function void scan(longint now);
+    if (completed_units.size() == 0 || completed_units[$] != host_units.completed) begin
+      completed_cycle.push_back(now);
+      completed_units.push_back(host_units.completed);
+    end
+    while (completed_cycle.size() > 1 && completed_cycle[1] < now - 4 * window - 1000) begin
+      void'(completed_cycle.pop_front());
+      void'(completed_units.pop_front());
+    end
     close_passed(now);
     while (scanned < aqf_tb_pkg::flash.log.size()) begin
       aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[scanned];
@@ -471,7 +553,7 @@ class wear_tracker;
         end
         default:
           if (!op.to_host && op.page == aqf_pkg::SummaryPage && !collecting.exists(op.block))
-            take_victim(op.block, op.issue_cycle);
+            take_victim(op.block, op.issue_cycle, now);
       endcase
     end
   endfunction
@@ -488,6 +570,34 @@ class wear_tracker;
     return programmed && lpn[31];
   endfunction
 
+  // Units of a superblock that hold the model's latest data of their LPN
+  function int valid_units(int block);
+    int count = 0;
+    for (int die = 0; die < aqf_pkg::Dies; die++)
+      for (int plane = 0; plane < aqf_pkg::Planes; plane++)
+        for (int page = 0; page < aqf_pkg::SummaryPage; page++)
+          for (int unit = 0; unit < aqf_pkg::UnitsPerPage; unit++) begin
+            bit programmed;
+            longint token;
+            logic [31:0] lpn;
+            logic [47:0] seq;
+            gc_ref_model_t::lpn_state_t state;
+            void'(aqf_tb_pkg::flash.get_unit(die, plane, block, page, unit, programmed, token,
+                                             lpn, seq));
+            if (!programmed || longint'(lpn) >= longint'(aqf_pkg::LogicalUnits)) continue;
+            state = model.lpn_state(longint'(lpn));
+            if (state.kind == gc_ref_model_t::UnitData && state.seq == seq) count++;
+          end
+    return count;
+  endfunction
+
+  // Completed host write units at a cycle (the earliest kept if older)
+  function longint completed_by(longint at);
+    longint units = completed_units.size() != 0 ? completed_units[0] : 0;
+    foreach (completed_cycle[i]) if (completed_cycle[i] <= at) units = completed_units[i];
+    return units;
+  endfunction
+
   // Least and largest erase count of the closed data superblocks that
   // closed before a cycle, low -1 when there is none
   function void spread(longint cutoff, output int low, output int high);
@@ -502,9 +612,12 @@ class wear_tracker;
     end
   endfunction
 
-  function void take_victim(int block, longint at);
+  function void take_victim(int block, longint at, longint now);
     int low;
     int high;
+    int other_early = -1;
+    int other_late = -1;
+    int other_block = -1;
     if (map_block(block)) begin
       collecting[block] = 1;
       closed_at.delete(block);
@@ -520,6 +633,28 @@ class wear_tracker;
     spread(at + 1, low, high);
     victim_min_late.push_back(low);
     victim_max_late.push_back(high);
+
+    // The model takes a write at its acceptance and the block drops the old
+    // unit by its completion, and a closed superblock's live units only fall.
+    // At the decision the victim thus has at least its model count now, and
+    // another superblock at most its model count now plus the write units
+    // accepted by now and not completed at the start of the window.
+    victim_model.push_back(valid_units(block));
+    foreach (closed_at[sb]) begin
+      int count;
+      if (sb == block || closed_at[sb] > at || map_block(sb)) continue;
+      count = valid_units(sb);
+      if (other_late < 0 || count < other_late) other_late = count;
+      if (closed_at[sb] < at - window - 100 && (other_early < 0 || count < other_early)) begin
+        other_early = count;
+        other_block = sb;
+      end
+    end
+    victim_other_early.push_back(other_early);
+    victim_other_late.push_back(other_late);
+    victim_other_block.push_back(other_block);
+    victim_drift.push_back(host_units.accepted - completed_by(at - window - 100));
+
     victim_block.push_back(block);
     victim_cycle.push_back(at);
     victim_erases.push_back(aqf_tb_pkg::flash.erase_count_seen(block));
@@ -527,15 +662,45 @@ class wear_tracker;
     closed_at.delete(block);
   endfunction
 
+  // The victim had more live units than another closed superblock when it
+  // was chosen, so it was not the greedy choice
+  function bit not_greedy(int v);
+    return victim_other_early[v] >= 0 &&
+        longint'(victim_model[v]) > longint'(victim_other_early[v]) + victim_drift[v];
+  endfunction
+
+  // FREE_COUNT over the selection window of a victim: 1 at or above the
+  // band everywhere, 0 below it everywhere, -1 either way
+  function int band_open(int v);
+    int low;
+    int high;
+    int floor = int'(aqf_pkg::DefaultReserve) + WearBand;
+    if (!free_range(victim_cycle[v] - window - 100, victim_cycle[v], low, high)) return -1;
+    if (low >= floor) return 1;
+    if (high < floor) return 0;
+    return -1;
+  endfunction
+
+  // Victims from a cycle to another whose window did not read FREE_COUNT at
+  // or above the band throughout
+  function int band_held(longint from, longint to);
+    int count = 0;
+    foreach (victim_block[v])
+      if (victim_cycle[v] >= from && victim_cycle[v] <= to && band_open(v) != 1) count++;
+    return count;
+  endfunction
+
   // Every data victim since reset against the wear rule. While the spread
-  // exceeds the threshold and the data victim before was greedy, the victim
-  // must have the least erase count of the closed data superblocks, and a
-  // cold superblock that was never erased is never a greedy victim. A
+  // exceeds the threshold, the data victim before was not a wear-leveling
+  // one and FREE_COUNT is at or above RESERVE plus the band, the victim must
+  // have the least erase count of the closed data superblocks (it is then
+  // either W or the greedy choice that has it). Every other victim must be
+  // the greedy choice, which is checked where the model shows it had more
+  // live units than another closed superblock. A least-erased victim is W
+  // only where the model shows the same, and of unknown class otherwise. A
   // decision falls somewhere in the selection window before its summary
-  // read, so its trigger and least count are known only when the early and
-  // late views agree, and threshold_cycle marks the threshold write. A victim
-  // whose class cannot be told leaves the next one undecided, unless that
-  // one is greedy whatever came before.
+  // read, so its trigger, least count and band are known only when both
+  // ends of the window agree, and threshold_cycle marks the threshold write.
   function void judge(int threshold, int old_threshold, longint threshold_cycle,
                       bit cold_blocks[int], int first);
     victim_class_e previous = VictimNone;
@@ -543,14 +708,19 @@ class wear_tracker;
     greedy_checked = 0;
     undecided = 0;
     wear_taken = 0;
+    band_shut = 0;
+    band_unknown = 0;
     foreach (victim_block[v]) begin
       int block = victim_block[v];
       longint at = victim_cycle[v];
+      int band = band_open(v);
       bit trigger_known;
       bit trigger;
       bit min_known;
       bit is_min;
-      victim_class_e current;
+      bit rule_wear;
+      bit rule_greedy;
+      victim_class_e current = VictimUnknown;
       if (!victim_closed[v]) begin
         if (v >= first) tb_error($sformatf("victim %0d at cycle %0d was not a closed superblock",
                                            block, at));
@@ -570,29 +740,40 @@ class wear_tracker;
         min_known = min_early == min_late;
         is_min = min_late;
       end
+      rule_wear = previous != VictimWear && previous != VictimUnknown && trigger_known &&
+          trigger && band == 1;
+      rule_greedy = previous == VictimWear || (trigger_known && !trigger) || band == 0 ||
+          (min_known && !is_min);
 
-      if (previous == VictimNone || previous == VictimWear) current = VictimGreedy;
-      else if (trigger_known && !trigger) current = VictimGreedy;
-      else if (min_known && !is_min) current = VictimGreedy;
-      else if (previous == VictimGreedy && trigger_known && min_known) current = VictimWear;
-      else current = VictimUnknown;
-
-      if (v >= first) begin
-        if (previous == VictimGreedy && trigger_known && trigger && min_known) begin
+      if (rule_wear && min_known) begin
+        if (v >= first) begin
           wear_checked++;
           if (!is_min)
             tb_error($sformatf("victim %0d at cycle %0d has erase count %0d, the least of the closed superblocks is %0d (spread %0d to %0d)",
                                block, at, victim_erases[v], victim_min_late[v],
                                victim_min_late[v], victim_max_late[v]));
-        end else if (current == VictimGreedy) begin
-          greedy_checked++;
-          if (cold_blocks.exists(block) && victim_erases[v] == 0)
-            tb_error($sformatf("cold superblock %0d taken at cycle %0d as a greedy victim (erase spread %0d to %0d)",
-                               block, at, victim_min_late[v], victim_max_late[v]));
-        end else begin
-          undecided++;
         end
+        if (is_min && not_greedy(v)) current = VictimWear;
+      end else if (rule_greedy) begin
+        if (v >= first) begin
+          greedy_checked++;
+          if (not_greedy(v))
+            tb_error($sformatf("%ssuperblock %0d (erase count %0d) taken at cycle %0d as a greedy victim with %0d live units, superblock %0d had at most %0d (erase spread %0d to %0d, FREE_COUNT band %0d, victim before %s)",
+                               cold_blocks.exists(block) ? "cold " : "", block, victim_erases[v],
+                               at, victim_model[v], victim_other_block[v],
+                               longint'(victim_other_early[v]) + victim_drift[v],
+                               victim_min_late[v], victim_max_late[v], band,
+                               previous.name()));
+        end
+        if (!not_greedy(v)) current = VictimGreedy;
+      end else begin
+        if (v >= first) undecided++;
+        if (min_known && is_min && not_greedy(v)) current = VictimWear;
+      end
+      if (v >= first) begin
         if (current == VictimWear) wear_taken++;
+        if (band == 0) band_shut++;
+        if (band < 0) band_unknown++;
       end
       previous = current;
     end
@@ -625,6 +806,27 @@ endfunction
 // superblocks that greedy GC never takes, hot writes wear the others, and
 // once the erase spread of the closed superblocks passes WEAR_THRESHOLD
 // every other data victim must be the least-erased closed superblock.
+// GC_START is raised to 12 so that the paced free count sits above the
+// band where no wear-leveling victim is taken.
+localparam int WearLevelGcStart = 12;
+localparam int WearLevelGcStop = 16;
+localparam int WearFreePeriod = 20;
+
+bit wear_free_sampling = 1'b0;
+
+// FREE_COUNT samples for the band of the wear rule
+task automatic start_wear_free_sampler(wear_tracker tracker, int period);
+  wear_free_sampling = 1'b1;
+  fork
+    while (wear_free_sampling) begin
+      int unsigned value;
+      reg_read(aqf_tb_pkg::RegFreeCount, value);
+      tracker.note_free(cycle, int'(value));
+      wait_cycles(period);
+    end
+  join_none
+endtask
+
 task automatic test_wear_level();
   int cold_span = 2400;
   int hot_span = 3000;
@@ -641,10 +843,14 @@ task automatic test_wear_level();
   wear_tracker tracker;
 
   gc_start_test("small");
+  apb.apb_write(aqf_tb_pkg::RegGcStop, WearLevelGcStop);
+  apb.apb_write(aqf_tb_pkg::RegGcStart, WearLevelGcStart);
 
   // A victim is chosen before its first summary read reaches the die, which
   // can wait behind one program and one erase there
-  tracker = new(aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500);
+  tracker = new(aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500, ref_model);
+  add_observer(tracker.host_units);
+  start_wear_free_sampler(tracker, WearFreePeriod);
 
   // Cold data first, then hot writes on the LPNs above it only
   fill_range(cold_span, 8);
@@ -711,11 +917,15 @@ task automatic test_wear_level();
   reg_read(aqf_tb_pkg::RegEraseSpread, spread);
   $display("wear_level: %0d writes after WEAR_THRESHOLD %0d, %0d of %0d cold superblocks collected, ERASE_SPREAD %0d to %0d",
            writes, threshold, wear_victims, cold_blocks.size(), spread[15:0], spread[31:16]);
-  $display("wear_level: %0d victims, %0d checked as wear-leveling, %0d checked as greedy, %0d undecided, %0d taken for wear",
+  $display("wear_level: %0d victims, %0d checked under the wear rule, %0d checked as greedy, %0d undecided, %0d shown to be wear-leveling",
            tracker.victim_block.size() - first_victim, tracker.wear_checked,
            tracker.greedy_checked, tracker.undecided, tracker.wear_taken);
+  $display("wear_level: %0d victims with FREE_COUNT below RESERVE + %0d in their window, %0d with it on both sides",
+           tracker.band_shut, wear_tracker::WearBand, tracker.band_unknown);
+  wear_free_sampling = 1'b0;
   if (wear_victims == 0) error("no cold superblock was collected by wear leveling");
-  if (tracker.wear_checked == 0) error("no victim was decided as a wear-leveling victim");
+  if (tracker.wear_checked == 0) error("no victim was decided under the wear rule");
+  if (tracker.wear_taken == 0) error("no victim was shown to be a wear-leveling victim");
   gc_finish(cold_span + hot_span);
 endtask
 

@@ -67,7 +67,7 @@ task automatic pace_find_victim(output int victim);
 endtask
 
 // Waits until GC collects with FREE_COUNT below GC_START
-task automatic pace_wait_paced(output bit paced);
+task automatic pace_wait_paced(output bit paced, input int gc_start = aqf_pkg::DefaultGcStart);
   int unsigned free_count;
   int unsigned gc_status;
   longint start = cycle;
@@ -75,7 +75,7 @@ task automatic pace_wait_paced(output bit paced);
     wait_cycles(200);
     reg_read(aqf_tb_pkg::RegFreeCount, free_count);
     reg_read(RulesRegGcStatus, gc_status);
-    paced = gc_status[0] && free_count < aqf_pkg::DefaultGcStart;
+    paced = gc_status[0] && free_count < gc_start;
   end while (!paced && cycle - start < PacePacedWait);
 endtask
 
@@ -586,17 +586,19 @@ endtask
 
 // Wear-leveling victim paced under unbroken writes
 //
-// Cold 8-unit writes fill LPNs 7,000 to 9,399, five whole superblocks that
+// Cold 8-unit writes fill LPNs 5,000 to 7,399, five whole superblocks that
 // greedy GC never takes, and single-unit writes kept 32 deep at random over
-// LPNs 0 to 6,999 wear the others until every other closed superblock has
+// LPNs 0 to 4,999 wear the others until every other closed superblock has
 // been erased and one of them twice. The cold superblocks are then the only
-// closed ones never erased. With GC collecting below GC_START and the
-// writes still queued, WEAR_THRESHOLD is lowered to 1, so the next victim
-// must be a superblock never erased (W), and the one after it (N) is
-// greedy. PAD_TIMEOUT is raised to 1,000,000 cycles while the writes
-// stream, because padded GC programs lose space that the exact pacing never
-// wins back, and the free count would drift to RESERVE + 1, where GC is not
-// paced, whatever the wear-leveling victim does.
+// closed ones never erased. GC_START is raised to 11 (GC_STOP 14), so the
+// paced free count sits above RESERVE + 3, below which no wear-leveling
+// victim is taken. With GC collecting below GC_START and the writes still
+// queued, WEAR_THRESHOLD is lowered to 1, so the next victim decided with
+// FREE_COUNT at or above that band must be a superblock never erased (W),
+// and the one after it (N) is greedy. PAD_TIMEOUT is raised to 1,000,000
+// cycles while the writes stream, because padded GC programs lose space
+// that the exact pacing never wins back, and the free count would drift
+// towards RESERVE + 1, where GC is not paced.
 //
 // The victims and their order come from the flash log (the first GC read
 // of a summary page), and each one's V and U from the first sample of the
@@ -604,20 +606,30 @@ endtask
 // summary reads go out. A sample reads GC_VICTIM_VALID and
 // GC_VICTIM_UNITS, GC_CREDIT (LO, then HI), the victim registers again,
 // FREE_COUNT, HOST_UNITS_LO and GC_STATUS, some 70 cycles apart, and a
-// victim lasts thousands of cycles. The pacing count P of W and of N is
-// ceil((V + V of the victim before) / 2), and their own V for the others.
-// The victim before N is W. The balance must stay within -P and 64 G of the
-// victim in hand, and the samples that would fall outside if N were paced
-// with the victim before W instead are counted and printed.
+// victim lasts thousands of cycles. The registers give the pacing V and U
+// of the victim in hand, so every sample whose registers read the same
+// twice must have its balance between -V and 64 G of them. Every victim is
+// also judged against the wear rule as in wear_level.
+//
+// W and N must read the pair counts V = ceil((Vw + Vg) / 2) and U =
+// floor((Uw + Ug) / 2). Vw is W's own live units, exact in the model
+// because the cold LPNs are never written again. Vg is the least live count
+// of the other closed superblocks when W was chosen, which lies between the
+// model's least count of those closed by W's summary read and its least
+// count of those closed before the window plus the write units that can
+// drift through it (see wear_tracker). Every block is good, so Uw and Ug
+// are 480. N must also have no more live units than that bound of Vg.
 //
 // Host units from W's latch to the latch after N. During victim k the host
-// places H_k = (R_k G_k + B_start - B_end) / P_k units, where R_k units are
-// relocated and both balances lie within -P_k and 64 G_k, so H_k is within
-// 64 G_k / P_k + 1 of R_k G_k / P_k. R_W is V_W, because the cold units are
-// never written again, and R_N is V_N less the units the host overwrote
-// first, at most twice the expected H_N V_N / 7,000 plus 4. Two units more
-// are allowed for the sample spacing at the two latches, and the host units
-// placed while FREE_COUNT read GC_START or more, which are not charged.
+// places H_k = (R_k G + B_start - B_end) / P units, where R_k units are
+// relocated and both balances lie within -P and 64 G of the pair's counts,
+// so H_k is within 64 G / P + 1 of R_k G / P. R_W is Vw. R_N is N's own
+// live units, which the registers no longer show: at most its model count
+// plus the drift, and at least its model count less the units the host
+// overwrote first, at most twice the expected H_N R_N / 5,000 plus 4. Two
+// units more are allowed for the sample spacing at the two latches, and
+// the host units placed while FREE_COUNT read GC_START or more, which are
+// not charged.
 //
 // Longest stop of host placement with FREE_COUNT above RESERVE. A host unit
 // leaves the balance at -P at worst, and P / G is at most 60 GC units (the
@@ -626,12 +638,14 @@ endtask
 // 12,720), behind one tPROG and one tBERS there, and one victim change of
 // four summary reads (1,000) gives 19,220 cycles. Doubled for the scheduler
 // and rounded up, the bound is 50,000 cycles.
-localparam int WearPairHotSpan = 7000;
+localparam int WearPairHotSpan = 5000;
 localparam int WearPairPadTimeout = 1_000_000;
 localparam int WearPairPadReset = 4096;
 localparam int WearPairColdSpan = 2400;
 localparam int WearPairDepth = 32;
 localparam int WearPairThreshold = 1;
+localparam int WearPairGcStart = 11;
+localparam int WearPairGcStop = 14;
 localparam int WearPairPeriod = 40;
 localparam int WearPairLead = 40;
 localparam longint WearPairWearCycles = 8_000_000;
@@ -651,6 +665,7 @@ typedef struct {
 } wear_pair_sample_t;
 
 wear_pair_sample_t wear_pair_log[$];
+wear_tracker wear_pair_tracker;
 
 task automatic wear_pair_sample();
   wear_pair_sample_t s;
@@ -664,6 +679,7 @@ task automatic wear_pair_sample();
   reg_read(RulesRegVictimUnits, units_after);
   s.stable = valid_after == s.valid && units_after == s.units;
   reg_read(aqf_tb_pkg::RegFreeCount, s.free_count);
+  wear_pair_tracker.note_free(cycle, int'(s.free_count));
   reg_read(aqf_tb_pkg::RegHostUnitsLo, s.host_units);
   reg_read(RulesRegGcStatus, s.gc_status);
   wear_pair_log.push_back(s);
@@ -686,40 +702,43 @@ task automatic wear_pair_end();
 endtask
 
 task automatic test_pace_wear_pair();
-  wear_tracker tracker = new();
+  wear_tracker tracker;
   bit cold_blocks[int];
   bit worn;
   bit paced;
   longint start;
   longint threshold_cycle;
-  longint selection_window;
   int first_sample;
+  int first_victim;
   int wear_index = -1;
-  int wear_model_valid = -1;
 
   // Per victim since the start of the tracker
   int victim_count;
-  int victim_sample[$];
   int victim_latch[$];
   longint victim_valid[$];
   longint victim_units[$];
   bit victim_wear[$];
-  longint victim_pace[$];
-  longint victim_pace_other[$];
 
   gc_start_test("small");
   apb.apb_write(aqf_tb_pkg::RegPadTimeout, WearPairPadTimeout);
+  apb.apb_write(aqf_tb_pkg::RegGcStop, WearPairGcStop);
+  apb.apb_write(aqf_tb_pkg::RegGcStart, WearPairGcStart);
   limit_span = WearPairHotSpan;
   pace_depth = WearPairDepth;
   pace_hot_percent = 0;
   pace_sender_start();
+
+  // A victim is chosen before its first summary read reaches the die, which
+  // can wait behind one program and one erase there
+  tracker = new(aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500, ref_model);
+  wear_pair_tracker = tracker;
+  add_observer(tracker.host_units);
   fork
     forever begin
       @(posedge clk);
       tracker.scan(cycle);
     end
   join_none
-  selection_window = aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500;
 
   // Cold superblocks
   for (int lpn = WearPairHotSpan; lpn < WearPairHotSpan + WearPairColdSpan; lpn += 8)
@@ -751,7 +770,7 @@ task automatic test_pace_wear_pair();
     int max_closed = 0;
     wait_cycles(5000);
     worn = 1'b1;
-    foreach (tracker.closed[sb]) begin
+    foreach (tracker.closed_at[sb]) begin
       if (!cold_blocks.exists(sb) && aqf_tb_pkg::flash.erase_count_seen(sb) == 0) worn = 1'b0;
       if (aqf_tb_pkg::flash.erase_count_seen(sb) > max_closed)
         max_closed = aqf_tb_pkg::flash.erase_count_seen(sb);
@@ -763,7 +782,7 @@ task automatic test_pace_wear_pair();
   for (int sb = 0; sb < aqf_pkg::Superblocks; sb++)
     if (!cold_blocks.exists(sb) && aqf_tb_pkg::flash.erase_count_seen(sb) == 0)
       $display("pace_wear_pair: superblock %0d never erased, %s", sb,
-               tracker.closed.exists(sb) ? "closed" : "not closed");
+               tracker.closed_at.exists(sb) ? "closed" : "not closed");
   $fflush();
   foreach (cold_blocks[sb])
     if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0)
@@ -774,7 +793,7 @@ task automatic test_pace_wear_pair();
     wear_pair_end();
     return;
   end
-  pace_wait_paced(paced);
+  pace_wait_paced(paced, WearPairGcStart);
   if (!paced) begin
     error("case not reached: GC never collected below GC_START");
     wear_pair_end();
@@ -789,22 +808,21 @@ task automatic test_pace_wear_pair();
   end
   apb.apb_write(aqf_tb_pkg::RegWearThreshold, WearPairThreshold);
   threshold_cycle = cycle;
+  first_victim = tracker.victim_block.size();
   $display("pace_wear_pair: WEAR_THRESHOLD %0d written at cycle %0d, FREE_COUNT %0d",
            WearPairThreshold, threshold_cycle, wear_pair_log[$].free_count);
   $fflush();
 
   // Sample until the victim after the one after the wear-leveling victim
   begin
-    int seen_after = -1;
     longint tail_start = 0;
     do begin
       wait_cycles(WearPairPeriod);
       wear_pair_sample();
       if (wear_index < 0)
-        for (int k = 0; k < tracker.victim_block.size(); k++)
-          if (tracker.victim_cycle[k] > threshold_cycle && tracker.victim_erases[k] == 0) begin
+        for (int k = first_victim; k < tracker.victim_block.size(); k++)
+          if (tracker.victim_erases[k] == 0) begin
             wear_index = k;
-            wear_model_valid = model_valid_units(tracker.victim_block[k]);
             break;
           end
       if (wear_index >= 0 && tail_start == 0 && tracker.victim_block.size() > wear_index + 2)
@@ -814,13 +832,12 @@ task automatic test_pace_wear_pair();
   end
   pace_sender_stop();
 
-  // Each victim's registers and pacing count
+  // Each victim's registers
   victim_count = tracker.victim_block.size();
   for (int k = 0; k < victim_count; k++) begin
     int at = wear_pair_sample_at(tracker.victim_cycle[k]);
     int latch = at;
-    victim_sample.push_back(at);
-    victim_wear.push_back(tracker.victim_cycle[k] > threshold_cycle && tracker.victim_erases[k] == 0);
+    victim_wear.push_back(k >= first_victim && tracker.victim_erases[k] == 0);
     if (at < 0 || (k + 1 < tracker.victim_block.size() &&
                    tracker.victim_cycle[k + 1] <= wear_pair_log[0].cycle)) begin
       victim_latch.push_back(-1);
@@ -836,79 +853,51 @@ task automatic test_pace_wear_pair();
     victim_valid.push_back(longint'(wear_pair_log[at].valid));
     victim_units.push_back(longint'(wear_pair_log[at].units));
   end
-  for (int k = 0; k < victim_count; k++) begin
-    longint pace = victim_valid[k];
-    longint other = victim_valid[k];
-    if (k > 0 && (victim_wear[k] || victim_wear[k - 1]) && victim_valid[k - 1] >= 0) begin
-      pace = wear_pair_ceil_half(victim_valid[k] + victim_valid[k - 1]);
-      other = pace;
-    end
-    // The other reading of the rule pairs N with the victim before W
-    if (k > 1 && victim_wear[k - 1] && !victim_wear[k] && victim_valid[k - 2] >= 0)
-      other = wear_pair_ceil_half(victim_valid[k] + victim_valid[k - 2]);
-    victim_pace.push_back(pace);
-    victim_pace_other.push_back(other);
-  end
   for (int k = 0; k < victim_count; k++)
     if (victim_valid[k] >= 0)
-      $display("pace_wear_pair: victim %0d, superblock %0d %s%s, summary read at cycle %0d, latched by cycle %0d, V %0d, U %0d, pacing count %0d, G %0d, FREE_COUNT %0d at the latch",
+      $display("pace_wear_pair: victim %0d, superblock %0d %s%s, summary read at cycle %0d, latched by cycle %0d, %0d live units in the model, V %0d, U %0d, G %0d, FREE_COUNT %0d at the latch",
                k, tracker.victim_block[k], victim_wear[k] ? string'("wear-leveling") : "greedy",
                cold_blocks.exists(tracker.victim_block[k]) ? string'(" (cold)") : "",
-               tracker.victim_cycle[k], wear_pair_log[victim_latch[k]].cycle, victim_valid[k],
-               victim_units[k], victim_pace[k], rules_gain(victim_pace[k], victim_units[k]),
+               tracker.victim_cycle[k], wear_pair_log[victim_latch[k]].cycle,
+               tracker.victim_model[k], victim_valid[k], victim_units[k],
+               rules_gain(victim_valid[k], victim_units[k]),
                wear_pair_log[victim_latch[k]].free_count);
 
-  // Balance against the victim in hand
+  // Balance against the registers of the victim in hand
   begin
-    int hand_before = -1;
     int checked = 0;
-    int unmatched = 0;
     int outside = 0;
-    int outside_other = 0;
     int negative_wear = 0;
     int checked_wear = 0;
     longint highest_wear = 0;
     longint lowest_wear = 0;
+    longint wear_from = wear_index >= 0 && victim_latch[wear_index] >= 0 ?
+        wear_pair_log[victim_latch[wear_index]].cycle : -1;
+    longint wear_to = wear_index >= 0 && wear_index + 1 < victim_count &&
+        victim_latch[wear_index + 1] >= 0 ? wear_pair_log[victim_latch[wear_index + 1]].cycle : -1;
     for (int i = first_sample; i < wear_pair_log.size(); i++) begin
       wear_pair_sample_t s = wear_pair_log[i];
-      int hand = -1;
-      longint pace;
       longint gain;
-      if (!s.stable) continue;
-      while (hand_before + 1 < victim_count && tracker.victim_cycle[hand_before + 1] <= s.cycle)
-        hand_before++;
-      for (int k = hand_before; k <= hand_before + 1 && hand < 0; k++)
-        if (k >= 0 && k < victim_count && victim_valid[k] == longint'(s.valid) &&
-            victim_units[k] == longint'(s.units))
-          hand = k;
-      if (hand < 0) begin
-        unmatched++;
-        continue;
-      end
+      if (!s.stable || s.units == 0) continue;
       checked++;
-      pace = victim_pace[hand];
-      gain = rules_gain(pace, victim_units[hand]);
-      if (s.balance < -pace || s.balance > 64 * gain) begin
+      gain = rules_gain(s.valid, s.units);
+      if (s.balance < -longint'(s.valid) || s.balance > 64 * gain) begin
         outside++;
         if (outside <= 10)
-          error($sformatf("GC_CREDIT %0d at cycle %0d outside -P = %0d to 64 G = %0d of victim %0d (%s, V %0d, U %0d, P %0d, G %0d)",
-                          s.balance, s.cycle, -pace, 64 * gain, hand,
-                          victim_wear[hand] ? string'("wear-leveling") : "greedy", victim_valid[hand],
-                          victim_units[hand], pace, gain));
+          error($sformatf("GC_CREDIT %0d at cycle %0d outside -V = %0d to 64 G = %0d (V %0d, U %0d, G %0d)",
+                          s.balance, s.cycle, -longint'(s.valid), 64 * gain, s.valid, s.units,
+                          gain));
       end
-      if (s.balance < -victim_pace_other[hand] ||
-          s.balance > 64 * rules_gain(victim_pace_other[hand], victim_units[hand]))
-        outside_other++;
-      if (victim_wear[hand]) begin
+      if (wear_from >= 0 && s.cycle >= wear_from && (wear_to < 0 || s.cycle < wear_to)) begin
         checked_wear++;
         if (s.balance < 0) negative_wear++;
         if (s.balance > highest_wear) highest_wear = s.balance;
         if (s.balance < lowest_wear) lowest_wear = s.balance;
       end
     end
-    $display("pace_wear_pair: %0d samples, %0d checked against the victim in hand, %0d matched no victim, %0d outside its range (%0d outside if N were paced with the victim before W)",
-             wear_pair_log.size() - first_sample, checked, unmatched, outside, outside_other);
-    $display("pace_wear_pair: %0d samples during wear-leveling victims, balance from %0d to %0d, %0d negative",
+    $display("pace_wear_pair: %0d samples, %0d checked against the victim registers, %0d outside their range",
+             wear_pair_log.size() - first_sample, checked, outside);
+    $display("pace_wear_pair: %0d samples during the wear-leveling victim, balance from %0d to %0d, %0d negative",
              checked_wear, lowest_wear, highest_wear, negative_wear);
   end
 
@@ -952,6 +941,13 @@ task automatic test_pace_wear_pair();
     end
   end
 
+  // Every victim after the threshold write against the wear rule
+  tracker.judge(WearPairThreshold, aqf_pkg::DefaultWearThreshold, threshold_cycle, cold_blocks,
+                first_victim);
+  $display("pace_wear_pair: %0d victims after the threshold write, %0d checked under the wear rule, %0d checked as greedy, %0d undecided, %0d shown to be wear-leveling, %0d with FREE_COUNT below RESERVE + %0d",
+           victim_count - first_victim, tracker.wear_checked, tracker.greedy_checked,
+           tracker.undecided, tracker.wear_taken, tracker.band_shut, wear_tracker::WearBand);
+
   // The pair
   if (wear_index < 0) begin
     error($sformatf("case not reached: no cold superblock taken within %0d cycles of the WEAR_THRESHOLD write",
@@ -959,10 +955,6 @@ task automatic test_pace_wear_pair();
     wear_pair_end();
     return;
   end
-  for (int k = 0; k < wear_index; k++)
-    if (tracker.victim_cycle[k] > threshold_cycle + selection_window)
-      error($sformatf("greedy victim %0d (superblock %0d) taken at cycle %0d after the WEAR_THRESHOLD write, ahead of the cold superblock",
-                      k, tracker.victim_block[k], tracker.victim_cycle[k]));
   if (wear_index < 1 || wear_index + 2 >= victim_count || victim_valid[wear_index - 1] < 0 ||
       victim_valid[wear_index + 2] < 0) begin
     error($sformatf("case not reached: the victims around the wear-leveling victim were not all seen (%0d victims, wear-leveling at %0d)",
@@ -982,38 +974,58 @@ task automatic test_pace_wear_pair();
     longint host_n = longint'(at_x.host_units - at_n.host_units);
     longint host_p = longint'(at_w.host_units - at_p.host_units);
     longint placed = host_w + host_n;
-    longint gain_w = rules_gain(victim_pace[w], victim_units[w]);
-    longint gain_n = rules_gain(victim_pace[n], victim_units[n]);
-    real expect_w = real'(victim_valid[w] * gain_w) / victim_pace[w];
-    real expect_n = real'(victim_valid[n] * gain_n) / victim_pace[n];
+    longint own_w = tracker.victim_model[w];
+    longint own_n = tracker.victim_model[n];
+    longint greedy_low = tracker.victim_other_late[w];
+    longint greedy_high = longint'(tracker.victim_other_early[w]) + tracker.victim_drift[w];
+    longint pair_low = wear_pair_ceil_half(own_w + greedy_low);
+    longint pair_high = wear_pair_ceil_half(own_w + greedy_high);
+    longint pair_units = aqf_pkg::DataUnitsPerSuperblock;
+    longint pace = victim_valid[w];
+    longint gain = rules_gain(victim_valid[w], victim_units[w]);
+    real per_unit = real'(gain) / pace;
+    real expect_w = own_w * per_unit;
+    real expect_n = own_n * per_unit;
     real expected = expect_w + expect_n;
-    real lead = 64.0 * gain_w / victim_pace[w] + 1.0 + 64.0 * gain_n / victim_pace[n] + 1.0 + 2.0;
-    real overwritten = (2.0 * expect_n * victim_valid[n] / WearPairHotSpan + 4.0) * gain_n /
-                       victim_pace[n];
+    real lead = 2.0 * (64.0 * per_unit + 1.0) + 2.0;
+    real overwritten = 2.0 * expect_n * own_n / WearPairHotSpan + 4.0;
+    real low_bound;
+    real high_bound;
     longint uncharged = 0;
     int lowest_free = 1 << 30;
 
     for (int i = victim_latch[w] + 1; i <= victim_latch[x]; i++) begin
-      if (wear_pair_log[i - 1].free_count >= aqf_pkg::DefaultGcStart ||
-          wear_pair_log[i].free_count >= aqf_pkg::DefaultGcStart)
+      if (wear_pair_log[i - 1].free_count >= WearPairGcStart ||
+          wear_pair_log[i].free_count >= WearPairGcStart)
         uncharged += longint'(wear_pair_log[i].host_units - wear_pair_log[i - 1].host_units);
       if (int'(wear_pair_log[i].free_count) < lowest_free)
         lowest_free = int'(wear_pair_log[i].free_count);
     end
+    low_bound = expected - overwritten * per_unit - lead;
+    high_bound = expected + tracker.victim_drift[n] * per_unit + lead + uncharged;
+    $display("pace_wear_pair: W has %0d live units, the greedy choice of its moment %0d to %0d, pair V %0d to %0d and U %0d expected",
+             own_w, greedy_low, greedy_high, pair_low, pair_high, pair_units);
     $display("pace_wear_pair: before W %0d host units in %0d cycles, W %0d in %0d cycles, N %0d in %0d cycles",
              host_p, at_w.cycle - at_p.cycle, host_w, at_n.cycle - at_w.cycle, host_n,
              at_x.cycle - at_n.cycle);
     $display("pace_wear_pair: pair W and N placed %0d host units, expected %0.1f (W %0.1f, N %0.1f), from %0.1f to %0.1f allowed, %0d placed at GC_START or above, lowest FREE_COUNT %0d",
-             placed, expected, expect_w, expect_n, expected - lead - overwritten,
-             expected + lead + uncharged, uncharged, lowest_free);
+             placed, expected, expect_w, expect_n, low_bound, high_bound, uncharged, lowest_free);
 
-    if (victim_valid[w] != wear_model_valid || victim_units[w] != aqf_pkg::DataUnitsPerSuperblock)
-      error($sformatf("wear-leveling victim %0d reads V %0d and U %0d, the model has %0d live units of %0d",
-                      tracker.victim_block[w], victim_valid[w], victim_units[w], wear_model_valid,
-                      aqf_pkg::DataUnitsPerSuperblock));
+    if (victim_valid[w] < pair_low || victim_valid[w] > pair_high ||
+        victim_units[w] != pair_units)
+      error($sformatf("wear-leveling victim %0d reads V %0d and U %0d, the pair counts are V %0d to %0d and U %0d",
+                      tracker.victim_block[w], victim_valid[w], victim_units[w], pair_low,
+                      pair_high, pair_units));
+    if (victim_valid[n] != victim_valid[w] || victim_units[n] != victim_units[w])
+      error($sformatf("victim %0d after the wear-leveling victim reads V %0d and U %0d, not the pair counts V %0d and U %0d",
+                      tracker.victim_block[n], victim_valid[n], victim_units[n], victim_valid[w],
+                      victim_units[w]));
     if (victim_wear[n])
       error($sformatf("victim %0d after the wear-leveling victim is a cold superblock as well",
                       tracker.victim_block[n]));
+    if (own_n > greedy_high)
+      error($sformatf("victim %0d after the wear-leveling victim has %0d live units, more than the %0d of the greedy choice when W was taken",
+                      tracker.victim_block[n], own_n, greedy_high));
     if (at_w.gc_status[0] != 1'b1)
       error("GC_STATUS did not read collecting when the wear-leveling victim was latched");
     if (host_w == 0)
@@ -1021,9 +1033,9 @@ task automatic test_pace_wear_pair();
     if (lowest_free <= int'(aqf_pkg::DefaultReserve))
       error($sformatf("FREE_COUNT fell to %0d during the pair, RESERVE is %0d", lowest_free,
                       aqf_pkg::DefaultReserve));
-    if (real'(placed) > expected + lead + uncharged || real'(placed) < expected - lead - overwritten)
+    if (real'(placed) > high_bound || real'(placed) < low_bound)
       error($sformatf("%0d host units placed during the wear-leveling victim and the next, %0.1f expected, %0.1f to %0.1f allowed",
-                      placed, expected, expected - lead - overwritten, expected + lead + uncharged));
+                      placed, expected, low_bound, high_bound));
   end
   wear_pair_end();
 endtask

@@ -43,8 +43,8 @@ endtask
 
 // A stop counts only while a sent write unit waits for placement and the
 // free count stays above RESERVE. A sample at or below it starts the next
-// stop afresh.
-task automatic start_wear_stop_watch();
+// stop afresh. The free-count samples also serve the band of the wear rule.
+task automatic start_wear_stop_watch(wear_tracker tracker);
   wear_stop_on = 1'b1;
   wear_longest_stop = 0;
   wear_least_free = aqf_pkg::Superblocks;
@@ -57,6 +57,7 @@ task automatic start_wear_stop_watch();
         int unsigned host_units;
         wait_cycles(WearStopSample);
         reg_read(aqf_tb_pkg::RegFreeCount, free_count);
+        tracker.note_free(cycle, int'(free_count));
         reg_read(aqf_tb_pkg::RegHostUnitsLo, host_units);
         if (int'(free_count) < wear_least_free) wear_least_free = int'(free_count);
         if (free_count <= aqf_pkg::DefaultReserve || longint'(host_units) >= wear_write_units ||
@@ -112,6 +113,10 @@ task automatic test_wear_unbroken();
   int stretch_high = 0;
   int stretch_log_high = 0;
   int spread_errors = 0;
+  int band_victims = 0;
+  longint spread_cycle[$];
+  int spread_seen[$];
+  int spread_log[$];
   int unsigned spread;
   int unsigned free_count;
 
@@ -132,7 +137,8 @@ task automatic test_wear_unbroken();
 
   // A victim is chosen before its first summary read reaches the die, which
   // can wait behind one program and one erase there
-  tracker = new(aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500);
+  tracker = new(aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500, ref_model);
+  add_observer(tracker.host_units);
   fork
     forever begin
       @(posedge clk);
@@ -160,7 +166,10 @@ task automatic test_wear_unbroken();
   // least count are all taken in that time. The spread therefore passes
   // T + 1, where the rule triggers, by one greedy erase before the next
   // wear-leveling victim and one more for a hot superblock erased while the
-  // least count is being cleared.
+  // least count is being cleared. No wear-leveling victim is taken while
+  // FREE_COUNT is below RESERVE + 3, so every victim from the cold erase on
+  // whose window did not read FREE_COUNT at or above that throughout can be
+  // one more greedy erase in a row, and the bound grows by one for each.
   spread_bound = WearThreshold + 3;
 
   // Cold superblock
@@ -203,7 +212,7 @@ task automatic test_wear_unbroken();
   wear_sending = 1'b1;
   wear_commands = 0;
   traffic_start = cycle;
-  start_wear_stop_watch();
+  start_wear_stop_watch(tracker);
   fork
     while (wear_sending) begin
       if (host.outstanding() < WearQueued) wear_traffic();
@@ -239,12 +248,9 @@ task automatic test_wear_unbroken();
       if (high > stretch_high) stretch_high = high;
       if (log_low >= 0 && log_high - log_low > stretch_log_high)
         stretch_log_high = log_high - log_low;
-      if (high > spread_bound || (log_low >= 0 && log_high - log_low > spread_bound)) begin
-        spread_errors++;
-        if (spread_errors <= 10)
-          error($sformatf("erase spread %0d (log %0d to %0d) at cycle %0d exceeds %0d", high,
-                          log_low, log_high, cycle, spread_bound));
-      end
+      spread_cycle.push_back(cycle);
+      spread_seen.push_back(high);
+      spread_log.push_back(log_low >= 0 ? log_high - log_low : 0);
       if (cycle >= stretch_end) break;
     end else if (aqf_tb_pkg::flash.erase_count_seen(cold_block) != 0) begin
       cold_erased_cycle = cycle;
@@ -263,15 +269,28 @@ task automatic test_wear_unbroken();
       cold_taken = tracker.victim_cycle[v];
   erase_issue = first_erase(cold_block, traffic_start, erase_done);
   tracker.judge(WearThreshold, WearThreshold, 0, cold_blocks, 0);
+  foreach (spread_cycle[i]) begin
+    int bound = spread_bound + tracker.band_held(cold_erased_cycle, spread_cycle[i]);
+    if (spread_seen[i] > bound || spread_log[i] > bound) begin
+      spread_errors++;
+      if (spread_errors <= 10)
+        error($sformatf("erase spread %0d (log %0d) at cycle %0d exceeds %0d", spread_seen[i],
+                        spread_log[i], spread_cycle[i], bound));
+    end
+  end
+  if (cold_erased_cycle != 0) band_victims = tracker.band_held(cold_erased_cycle, cycle);
   $display("wear_unbroken: %0d commands, %0d write units, %0d samples, traffic from cycle %0d to %0d",
            wear_commands, wear_write_units, samples, traffic_start, cycle);
   $display("wear_unbroken: cold superblock %0d taken at cycle %0d, erase issued at %0d and done at %0d, seen at sample cycle %0d",
            cold_block, cold_taken, erase_issue, erase_done, cold_erased_cycle);
-  $display("wear_unbroken: %0d victims, %0d taken for wear, %0d checked as wear-leveling, %0d checked as greedy, %0d undecided, %0d block erases",
+  $display("wear_unbroken: %0d victims, %0d shown to be wear-leveling, %0d checked under the wear rule, %0d checked as greedy, %0d undecided, %0d block erases",
            tracker.victim_block.size(), tracker.wear_taken, tracker.wear_checked,
            tracker.greedy_checked, tracker.undecided, gc_erases_seen);
-  $display("wear_unbroken: largest spread after the cold erase %0d, log %0d (bound %0d), last ERASE_SPREAD %0d to %0d",
-           stretch_high, stretch_log_high, spread_bound, last_low, last_high);
+  $display("wear_unbroken: %0d victims with FREE_COUNT below RESERVE + %0d in their window, %0d with it on both sides",
+           tracker.band_shut, wear_tracker::WearBand, tracker.band_unknown);
+  $display("wear_unbroken: largest spread after the cold erase %0d, log %0d (bound %0d plus %0d victims in or near the band)",
+           stretch_high, stretch_log_high, spread_bound, band_victims);
+  $display("wear_unbroken: last ERASE_SPREAD %0d to %0d", last_low, last_high);
   $display("wear_unbroken: longest stop of host placement with FREE_COUNT above RESERVE %0d cycles, ending at cycle %0d (bound %0d), least FREE_COUNT %0d",
            wear_longest_stop, wear_longest_stop_end, stop_bound, wear_least_free);
 
