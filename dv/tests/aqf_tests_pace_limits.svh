@@ -620,16 +620,19 @@ endtask
 // drift through it (see wear_tracker). Every block is good, so Uw and Ug
 // are 480. N must also have no more live units than that bound of Vg.
 //
-// Host units from W's latch to the latch after N. During victim k the host
-// places H_k = (R_k G + B_start - B_end) / P units, where R_k units are
-// relocated and both balances lie within -P and 64 G of the pair's counts,
-// so H_k is within 64 G / P + 1 of R_k G / P. R_W is Vw. R_N is N's own
-// live units, which the registers no longer show: at most its model count
-// plus the drift, and at least its model count less the units the host
-// overwrote first, at most twice the expected H_N R_N / 5,000 plus 4. Two
-// units more are allowed for the sample spacing at the two latches, and
-// the host units placed while FREE_COUNT read GC_START or more, which are
-// not charged.
+// Host units from W's latch to the latch after N. W and N share P and G,
+// so the balance carries from one to the other unchanged, and over the two
+// the host places H = (R G + B_start - B_end) / P units, where R units are
+// relocated and both balances lie within -P and 64 G. H is thus within
+// 64 G / P + 1 of R G / P. N's latch shows in no register, so its summary
+// read marks the split between W and N in the figures. R_W is Vw. R_N is
+// N's own live units, which the registers no longer show: at most its
+// model count plus the drift, and at least its model count less the units
+// the host overwrote first, at most twice the expected H_N R_N / 5,000
+// plus 4. Two units more are allowed for the sample spacing at the two
+// latches and for the units placed just after W's latch, which still cost
+// the V before it, and so are the host units placed while FREE_COUNT read
+// GC_START or more, which are not charged.
 //
 // Longest stop of host placement with FREE_COUNT above RESERVE. A host unit
 // leaves the balance at -P at worst, and P / G is at most 60 GC units (the
@@ -845,10 +848,14 @@ task automatic test_pace_wear_pair();
       victim_units.push_back(-1);
       continue;
     end
-    while (latch > 0 && wear_pair_log[latch - 1].valid == wear_pair_log[at].valid &&
-           wear_pair_log[latch - 1].units == wear_pair_log[at].units &&
-           (k == 0 || wear_pair_log[latch - 1].cycle > tracker.victim_cycle[k - 1]))
-      latch--;
+    // The victim after W reads the same pair counts as W, so its latch
+    // shows in no register and its summary read stands for it
+    if (k == 0 || victim_valid[k - 1] != longint'(wear_pair_log[at].valid) ||
+        victim_units[k - 1] != longint'(wear_pair_log[at].units))
+      while (latch > 0 && wear_pair_log[latch - 1].valid == wear_pair_log[at].valid &&
+             wear_pair_log[latch - 1].units == wear_pair_log[at].units &&
+             (k == 0 || wear_pair_log[latch - 1].cycle > tracker.victim_cycle[k - 1]))
+        latch--;
     victim_latch.push_back(latch);
     victim_valid.push_back(longint'(wear_pair_log[at].valid));
     victim_units.push_back(longint'(wear_pair_log[at].units));
@@ -987,7 +994,7 @@ task automatic test_pace_wear_pair();
     real expect_w = own_w * per_unit;
     real expect_n = own_n * per_unit;
     real expected = expect_w + expect_n;
-    real lead = 2.0 * (64.0 * per_unit + 1.0) + 2.0;
+    real lead = 64.0 * per_unit + 1.0 + 2.0;
     real overwritten = 2.0 * expect_n * own_n / WearPairHotSpan + 4.0;
     real low_bound;
     real high_bound;
