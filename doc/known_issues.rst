@@ -367,6 +367,20 @@ Known weaknesses
 
    * - Item
      - Reason
+   * - Spread bound of ``wear_unbroken``
+     - The specification does not say which free superblock a stream takes
+       next, so its wear rule alone bounds no erase spread: a stream that
+       took the same superblock again each time could erase it at every
+       greedy victim. The bound of T + 3 assumes that greedy victims come
+       round the hot superblocks in about the order they closed. Against a
+       block with the alternating rule, seeds 1 to 3 reached a spread of at
+       most 2 in the 300,000 cycles after the cold superblock was erased.
+   * - Victim decisions seen from the NAND log
+     - ``wear_level`` and ``wear_unbroken`` take a data victim's decision to
+       fall within one program, one erase and 500 cycles before its first
+       summary read. A block that chose its next victim earlier, from a
+       closed set that has changed since, would be judged against the wrong
+       set.
    * - Scope of the greedy write-amplification model
      - The model places one unit at a time and has no notion of time. It
        counts a unit in ``NAND_UNITS`` when it is placed rather than when
