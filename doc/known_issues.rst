@@ -236,6 +236,18 @@ Failing tests and missed targets
        pays more near the reserve (for example 2V per unit) would win the
        space back but widens the balance's lower bound, and has not been
        built.
+   * - ``small.pace_wear_pair.1`` and ``.2``
+     - The design still takes a wear-leveling victim only while the free
+       count is at or above ``GC_START`` and leaves it unpaced. Under the
+       test's unbroken writes ``FREE_COUNT`` reads 5 to 7, so after
+       ``WEAR_THRESHOLD`` is lowered GC keeps taking greedy victims (47
+       of them in seed 1) and no cold superblock is taken within 1,500,000
+       cycles. The balance stays within -V and 64 G of every greedy victim
+       and host placement never stops for more than 14,606 cycles. In a
+       run by hand that paused the writes until the free count reached
+       ``GC_START``, the design took two cold superblocks one after the
+       other, the balance read 0 during both, and the victim after them
+       placed 2,283 host units where the pacing gives 124.
    * - ``c.mapc_pace_steady.1``
      - Under uniform single-unit writes over the whole logical space at the
        reset watermarks, the map stream places more than ten
