@@ -246,8 +246,9 @@ Failing tests and missed targets
        and host placement never stops for more than 14,606 cycles. In a
        run by hand that paused the writes until the free count reached
        ``GC_START``, the design took two cold superblocks one after the
-       other, the balance read 0 during both, and the victim after them
-       placed 2,283 host units where the pacing gives 124.
+       other, and the balance read 0 during both. While the second was
+       collected the host placed 2,283 units, where the pacing gives 124
+       for the two together.
    * - ``c.mapc_pace_steady.1``
      - Under uniform single-unit writes over the whole logical space at the
        reset watermarks, the map stream places more than ten
