@@ -385,15 +385,27 @@ Known weaknesses
        next, so its wear rule alone bounds no erase spread: a stream that
        took the same superblock again each time could erase it at every
        greedy victim. The bound of T + 3 assumes that greedy victims come
-       round the hot superblocks in about the order they closed. Against a
-       block with the alternating rule, seeds 1 to 3 reached a spread of at
-       most 2 in the 300,000 cycles after the cold superblock was erased.
+       round the hot superblocks in about the order they closed, and it
+       grows by one for every victim whose window did not read
+       ``FREE_COUNT`` at or above ``RESERVE`` + 3, where no wear-leveling
+       victim is taken. Against a block with the alternating rule, seeds 1
+       to 3 reached a spread of at most 2 in the 300,000 cycles after the
+       cold superblock was erased.
    * - Victim decisions seen from the NAND log
      - ``wear_level`` and ``wear_unbroken`` take a data victim's decision to
        fall within one program, one erase and 500 cycles before its first
        summary read. A block that chose its next victim earlier, from a
        closed set that has changed since, would be judged against the wrong
-       set.
+       set. The band below ``RESERVE`` + 3 (+ 4 in /C) is judged from
+       ``FREE_COUNT`` samples 20 to 100 cycles apart (about 70 in
+       ``pace_wear_pair``), so a change that comes and goes between two
+       samples is missed. Live units come from the reference model, which
+       takes a write when it is accepted, with a margin of the write units
+       accepted and not yet completed over the window, so a victim whose
+       live count is within that margin of another's is left of unknown
+       class. In the runs so far ``FREE_COUNT`` stayed at or above
+       ``RESERVE`` + 3 in every victim's window, so the band's exclusion of
+       wear-leveling victims is checked by the rule but not exercised.
    * - Scope of the greedy write-amplification model
      - The model places one unit at a time and has no notion of time. It
        counts a unit in ``NAND_UNITS`` when it is placed rather than when
