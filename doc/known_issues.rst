@@ -79,6 +79,17 @@ Failing tests and missed targets
 
    * - Item
      - Reason
+   * - ``small.wear_unbroken.1``, ``small.wear_level.1`` and
+       ``c.wear_level.1``
+     - The block still takes a wear-leveling victim only while
+       ``FREE_COUNT`` is at or above ``GC_START``, and under unbroken host
+       writes the pacing keeps it below, so the cold superblocks are never
+       collected. The specification now takes a wear-leveling victim after
+       every greedy one while the spread exceeds ``WEAR_THRESHOLD``, at any
+       free count. In ``wear_unbroken`` seed 1 the cold superblock was not
+       erased in 1,500,000 cycles while the spread grew to 0 to 7, and each
+       of the 167 victims decided after a greedy one with the spread above
+       the threshold had a larger erase count than the least.
    * - ``small.read_wait.1``
      - The result depends on timing and on the seed, so the test stays
        listed with the signature of its bound check. Seed 1 passes: over
@@ -401,13 +412,6 @@ Known weaknesses
        rule frees GC earlier but does not hold the host. No test reaches the
        case. Pacing such a victim with its own V and U would hold the host
        to the floor of one unit per 64 GC units for the whole victim.
-   * - Wear leveling under unbroken writes
-     - A wear-leveling victim is taken only while ``FREE_COUNT`` is at or
-       above ``GC_START``, and under unbroken host writes the pacing keeps
-       it below, so static wear leveling runs only once host writes pause
-       for more than 255 cycles and GC collects towards ``GC_STOP``.
-       ``wear_level`` therefore pauses its writes for 20,000 cycles after
-       every 640.
    * - Host wait at a victim end
      - When a victim ends with the free count below ``GC_START`` and the
        host has spent the balance, the host waits until the next victim's
