@@ -243,7 +243,7 @@ Failing tests and missed targets
        ``WEAR_THRESHOLD`` is lowered GC keeps taking greedy victims (47
        of them in seed 1) and no cold superblock is taken within 1,500,000
        cycles. The balance stays within -V and 64 G of every greedy victim
-       and host placement never stops for more than 14,606 cycles. In a
+       and host placement never stops for more than 13,735 cycles. In a
        run by hand that paused the writes until the free count reached
        ``GC_START``, the design took two cold superblocks one after the
        other, and the balance read 0 during both. While the second was
