@@ -79,17 +79,6 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - ``small.wear_unbroken.1``, ``small.wear_level.1`` and
-       ``c.wear_level.1``
-     - The block still takes a wear-leveling victim only while
-       ``FREE_COUNT`` is at or above ``GC_START``, and under unbroken host
-       writes the pacing keeps it below, so the cold superblocks are never
-       collected. The specification now takes a wear-leveling victim after
-       every greedy one while the spread exceeds ``WEAR_THRESHOLD``, at any
-       free count. In ``wear_unbroken`` seed 1 the cold superblock was not
-       erased in 1,500,000 cycles while the spread grew to 0 to 7, and each
-       of the 167 victims decided after a greedy one with the spread above
-       the threshold had a larger erase count than the least.
    * - ``small.read_wait.1``
      - The result depends on timing and on the seed, so the test stays
        listed with the signature of its bound check. Seed 1 passes: over
@@ -247,19 +236,6 @@ Failing tests and missed targets
        pays more near the reserve (for example 2V per unit) would win the
        space back but widens the balance's lower bound, and has not been
        built.
-   * - ``small.pace_wear_pair.1`` and ``.2``
-     - The design still takes a wear-leveling victim only while the free
-       count is at or above ``GC_START`` and leaves it unpaced. Under the
-       test's unbroken writes ``FREE_COUNT`` reads 5 to 7, so after
-       ``WEAR_THRESHOLD`` is lowered GC keeps taking greedy victims (47
-       of them in seed 1) and no cold superblock is taken within 1,500,000
-       cycles. The balance stays within -V and 64 G of every greedy victim
-       and host placement never stops for more than 13,735 cycles. In a
-       run by hand that paused the writes until the free count reached
-       ``GC_START``, the design took two cold superblocks one after the
-       other, and the balance read 0 during both. While the second was
-       collected the host placed 2,283 units, where the pacing gives 124
-       for the two together.
    * - ``c.mapc_pace_steady.1``
      - Under uniform single-unit writes over the whole logical space at the
        reset watermarks, the map stream places more than ten
@@ -414,9 +390,10 @@ Known weaknesses
        takes a write when it is accepted, with a margin of the write units
        accepted and not yet completed over the window, so a victim whose
        live count is within that margin of another's is left of unknown
-       class. In the runs so far ``FREE_COUNT`` stayed at or above
-       ``RESERVE`` + 3 in every victim's window, so the band's exclusion of
-       wear-leveling victims is checked by the rule but not exercised.
+       class. In the /D runs ``FREE_COUNT`` stayed at or above ``RESERVE``
+       + 3 in every decided victim's window, so only ``c.wear_level.1``
+       (15 victims in the band of ``RESERVE`` + 4) takes the band's
+       exclusion of wear-leveling victims.
    * - Scope of the greedy write-amplification model
      - The model places one unit at a time and has no notion of time. It
        counts a unit in ``NAND_UNITS`` when it is placed rather than when
