@@ -921,12 +921,15 @@ operation of its own. Bits not listed read 0.
      - Wear leveling triggers when the largest erase count of a closed
        superblock exceeds the smallest by more than this value. While it
        triggers, the next data victim GC takes is the closed superblock with
-       the smallest erase count instead of the greedy one, unless the data
-       victim taken before it was also a wear-leveling victim or no data
-       victim has been taken since reset. Wear-leveling and greedy victims
-       therefore alternate at most, at any free count, and static wear
-       leveling does not run while GC is stopped. "Pacing" below gives how
-       a wear-leveling victim is paced
+       the smallest erase count (the lowest superblock number among equals)
+       instead of the greedy one, with three exceptions: the data victim
+       taken before it was also a wear-leveling victim, ``FREE_COUNT`` is
+       below ``RESERVE`` + 3 (``RESERVE`` + 4 in /C), or that superblock is
+       the greedy choice anyway, in which case it is taken as a greedy
+       victim. Wear-leveling and greedy victims therefore alternate at
+       most, at any free count above that band, and static wear leveling
+       does not run while GC is stopped. "Pacing" below gives how a
+       wear-leveling victim is paced and why the band is needed
    * - 0x044
      - ``MIN_GOOD_BLOCKS``
      - RW
@@ -1049,13 +1052,17 @@ operation of its own. Bits not listed read 0.
      - ``GC_VICTIM_VALID``
      - RO
      - 0
-     - Live units V of the current victim, latched when it is chosen
+     - Pacing count V of the current data victim, latched when it is
+       chosen: its live units, or for a wear-leveling victim and the data
+       victim after one, the pair count described under "Pacing"
      - None
    * - 0x0A8
      - ``GC_VICTIM_UNITS``
      - RO
      - 0
-     - Good data units U of the current victim, latched with V
+     - Pacing units U of the current data victim, latched with V: its
+       good data units, or for a wear-leveling victim and the data victim
+       after one, the pair's units described under "Pacing"
      - None
    * - 0x0AC
      - ``GC_CREDIT_LO``
@@ -1258,7 +1265,7 @@ counted. Every lost unit is therefore counted and logged once, at the swap
 that made it lost.
 
 GC starts collecting when the free count falls below ``GC_START`` and takes
-greedy victims one after another until the free count rises above
+victims one after another until the free count rises above
 ``GC_STOP``, finishing the victim in hand. In these watermark rules and in
 the pacing below, the free count is ``FREE_COUNT`` plus the superblocks that
 GC has collected and whose erase has not yet finished, so a slow erase does
@@ -1289,25 +1296,44 @@ units pay for one host unit), and one of V = 480 adds 8 (60 GC units pay for
 one). The floor of G keeps host writes going at one unit per at most 64 GC
 units when the victim is all or nearly all valid.
 
-The pacing count V of a greedy victim is its own ``GC_VICTIM_VALID``. A
-wear-leveling victim, and the data victim taken right after one, are paced
-with the mean, rounded up, of their own ``GC_VICTIM_VALID`` and that of the
-data victim taken before them. A wear-leveling victim is usually all valid
-and frees no net space, so paced on its own it would hold the host to the
-floor of G for a whole superblock, while any host unit it lets through is
-space that the exact pacing never wins back. The mean spreads its cost over
-itself and the next victim instead. For example, with U = 480, a greedy
-victim of V = 360, a wear-leveling victim of 480 and then a greedy victim of
-360 again, the last two are both paced with V = 420 and G = 60. The host
-places one unit per seven GC units during them instead of one per three, and
-over the two it places 120 units, the net space that they free. The pair is
-exact like this only when the greedy victims on either side have the same
-valid count, and otherwise it is off by the difference in proportion.
+A greedy victim is the closed data superblock with the fewest live units,
+then the lowest erase count, then the lowest superblock number, and it is
+paced with its own live units as V and its own good data units as U. A
+wear-leveling victim W is usually all valid and frees no net space, so paced
+on its own it would hold the host to the floor of G for a whole superblock,
+while any host unit that it lets through is space that the exact pacing
+never wins back. Its cost is therefore shared with the greedy victim after
+it. When W is taken, the block manager also gives the live units Vg and the
+good data units Ug of the superblock that the greedy rule would have taken
+instead, read at the same moment as W's own (after every change taken
+before the victim request). W and the next data victim after it are both
+paced with the pair counts V = ceil((Vw + Vg) / 2) and U = floor((Uw + Ug) /
+2), where Vw and Uw are W's own. The greedy choice of that moment stays
+closed and its live units only fall, so the victim after W has at most Vg
+live units. For example, with every block good (U = 480), a wear-leveling
+victim of 480 live units taken while the greedy choice has 360 is paced
+with V = 420 and G = 60, and so is the greedy victim of 360 after it. The
+host places one unit per seven GC units during the two instead of one per
+three, 120 units in all, which is the net space that they free.
+
+The pair gives the host no more than the two victims free, with two
+limits. Where the victim after W is not the greedy choice of W's moment and
+has fewer good units, the host gets up to the difference more. Where G is at
+its floor, with Vg near U, the host gets up to 2 (floor(U / 64) + 1) units
+more. A pending pair is cleared by a reset and by a format, and is kept
+across a GC stop and a quiesce.
+
+While W is collected, the GC stream and every host stream (and in /C the map
+stream) can each open a superblock before W's erase returns one, so W is
+never taken within that many superblocks of the reserve. A host stream would
+otherwise wait at the reserve for W, which frees nothing.
 
 A host unit is charged in the cycle it is placed, and GC units are added a
 few cycles after they are placed, which can only hold the host a little
 longer. The balance carries over from one victim to the next, so a unit
-placed between two victims costs the V of the earlier one. When the next
+placed between two victims, or in the few cycles after the next victim is
+taken and before its V and G take effect, costs the V of the earlier one.
+When the next
 victim is taken, a balance below its -V is raised to -V and one above its
 64 G is lowered to 64 G. The balance thus stays between -V and 64 G of the
 victim in hand. It is cleared whenever pacing is not in force, while the
