@@ -79,17 +79,17 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - ``small.wear_unbroken.1``, ``small.wear_level.1`` and
-       ``c.wear_level.1``
-     - The block still takes a wear-leveling victim only while
-       ``FREE_COUNT`` is at or above ``GC_START``, and under unbroken host
-       writes the pacing keeps it below, so the cold superblocks are never
-       collected. The specification now takes a wear-leveling victim after
-       every greedy one while the spread exceeds ``WEAR_THRESHOLD``, at any
-       free count. In ``wear_unbroken`` seed 1 the cold superblock was not
-       erased in 1,500,000 cycles while the spread grew to 0 to 7, and each
-       of the 167 victims decided after a greedy one with the spread above
-       the threshold had a larger erase count than the least.
+   * - ``small.wear_level.1`` and ``c.wear_level.1``
+     - The test judges each data victim after a greedy one, with the spread
+       above ``WEAR_THRESHOLD``, by the alternating rule alone. The
+       specification also takes no wear-leveling victim while
+       ``FREE_COUNT`` is below ``RESERVE`` + 3 (``RESERVE`` + 4 in /C), and
+       at the reset watermarks the pacing holds the free count at that
+       edge. The test does not sample the free count, so it cannot tell a
+       victim in that band from a missed one. Seed 1 of the small build
+       collected 3 of 5 cold superblocks and reported 22 such victims
+       between cycles 348,632 and 648,159 with erase count 1 or 2 against a
+       least count of 0. The judge needs the free count at each decision.
    * - ``small.read_wait.1``
      - The result depends on timing and on the seed, so the test stays
        listed with the signature of its bound check. Seed 1 passes: over
