@@ -89,7 +89,10 @@ Failing tests and missed targets
        victim in that band from a missed one. Seed 1 of the small build
        collected 3 of 5 cold superblocks and reported 22 such victims
        between cycles 348,632 and 648,159 with erase count 1 or 2 against a
-       least count of 0. The judge needs the free count at each decision.
+       least count of 0. In /C the band starts at ``RESERVE`` + 4, which is
+       ``GC_START`` at the reset values, so under unbroken writes seed 1
+       collected no cold superblock and reported 134 victims, the spread
+       reaching 0 to 7. The judge needs the free count at each decision.
    * - ``small.read_wait.1``
      - The result depends on timing and on the seed, so the test stays
        listed with the signature of its bound check. Seed 1 passes: over
