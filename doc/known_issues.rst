@@ -248,7 +248,11 @@ Failing tests and missed targets
        ``GC_START``, the design took two cold superblocks one after the
        other, and the balance read 0 during both. While the second was
        collected the host placed 2,283 units, where the pacing gives 124
-       for the two together.
+       for the two together. Since the wear-leveling pair was given its
+       current rule (``GC_VICTIM_VALID`` reads the pair count, and no
+       wear-leveling victim is taken below ``RESERVE`` + 3), the test's
+       expected values are those of the earlier rule, and it fails on the
+       new design for that reason until it is brought up to date.
    * - ``c.mapc_pace_steady.1``
      - Under uniform single-unit writes over the whole logical space at the
        reset watermarks, the map stream places more than ten
