@@ -235,12 +235,46 @@ has a passed program outside the erased superblock.
        while host traffic runs
      - Progress within the cycle budget and the invariants
    * - ``wear_level``
-     - Hot writes until a superblock is erased twice, then a wear threshold
-       of 1 and writes until 3 cold superblocks are collected
-     - Each victim taken with the spread above the threshold and the free
-       count at or above ``GC_START`` is the minimum-erase closed
-       superblock, and no cold superblock is taken otherwise. Erase counts
-       come from the NAND log alone
+     - ``GC_START`` 12 and ``GC_STOP`` 16, hot writes until a superblock is
+       erased twice, then a wear threshold of 1 and unbroken writes until 3
+       cold superblocks are collected. ``FREE_COUNT`` is read every 20
+       cycles
+     - Erase counts, closings and victims come from the NAND log, and live
+       units from the reference model. A data victim decided with the
+       spread above the threshold, ``FREE_COUNT`` at or above ``RESERVE`` +
+       3 (+ 4 in /C) and a greedy or no data victim before it must be the
+       least-erased closed superblock. Any other victim must be the greedy
+       choice, and it fails where the model shows that it had more live
+       units than another closed superblock. A victim is shown to be a
+       wear-leveling one when it is least-erased and the model shows the
+       same, and at least one must be. A trigger, least count or band that
+       differs between the two ends of the selection window leaves the
+       victim undecided, and a victim of unknown class leaves the next one
+       undecided unless it must be greedy anyway. The undecided victims and
+       those near the band are counted apart
+   * - ``wear_unbroken``
+     - NAND times drawn per seed (tR 25 to 90, tPROG 100 to 450, tBERS 300
+       to 1,500) and ``PAD_TIMEOUT`` 1,500 to 4,000, ``WEAR_THRESHOLD`` 1,
+       ``GC_START`` 12, ``GC_STOP`` 16. One superblock of cold data (LPNs
+       10,000 to 10,479 in 30 writes of 16 units and a flush), then four
+       commands always queued over LPNs 0 to 2,499: 94% writes, 5% reads
+       and 1% flushes, lengths 1 to 4 three times in four and otherwise 1 to
+       32, and 3 LPNs in 10 from 0 to 23. ``ERASE_SPREAD`` and
+       ``FREE_COUNT`` are read every 200 commands
+     - The cold superblock is erased within 1,500,000 cycles of traffic.
+       For 300,000 cycles after that the spread, read from the register and
+       rebuilt from the NAND log, stays within T + 3: T + 1 where the rule
+       triggers, one greedy erase before the next wear-leveling victim and
+       one more for a hot superblock erased while the superblocks at the
+       least count are taken, plus one for every victim after the cold erase
+       whose window did not read ``FREE_COUNT`` at or above ``RESERVE`` + 3.
+       The longest stop of host placement with
+       ``FREE_COUNT`` above ``RESERVE`` must not exceed the
+       ``pace_write_rate`` bound plus 96 (tR + transfer) for three host
+       read commands of 32 units ahead of GC reads. Victims are judged as
+       in ``wear_level``. The cycles at which the cold superblock was taken
+       and erased, the victims, erases, spread changes, longest stop and
+       least free count are printed
    * - ``gc_erase_after_program``
      - Victims with 5 live units each, tPROG of 30,000 cycles and a pad
        timeout of 20,000
@@ -1291,6 +1325,29 @@ design.
        registers read the same twice are checked. The balance must lie
        between -V and 64 G of that victim. At least three victims must be
        seen, and the balance must have been negative and within G of 64 G.
+   * - ``pace_wear_pair``
+     - small
+     - ``GC_START`` 11 and ``GC_STOP`` 14. LPNs 5,000 to 7,399 written once
+       in cold 8-unit writes, five whole superblocks, and then 32
+       single-unit writes kept queued at random over LPNs 0 to 4,999, with
+       ``PAD_TIMEOUT`` at 1,000,000 cycles, until every other closed
+       superblock has been erased and one of them twice. With GC collecting
+       below ``GC_START``, ``WEAR_THRESHOLD`` is written to 1 under the
+       stream. Victims are found in the flash log, and their V and U are
+       read from the victim registers, sampled about every 70 cycles. Every
+       victim after the write is judged as in ``wear_level``, and a
+       superblock never erased (W) must be taken. W and the victim after it
+       (N) must both read the pair counts, U of 480 and V of ceil((Vw + Vg)
+       / 2), with Vw from the model and Vg between the model's bounds on the
+       greedy choice at W's moment. N must be greedy and have no more live
+       units than that bound of Vg. Each sample of ``GC_CREDIT`` whose
+       victim registers read the same twice must lie between -V and 64 G
+       of them. From the latch of W to the latch after N the host must
+       place units, ``FREE_COUNT`` must stay above ``RESERVE``, and the host
+       units must come within the tolerance given in the test source of G /
+       V times the live units of W and N. ``HOST_UNITS`` must not stop for
+       more than 50,000 cycles while ``FREE_COUNT`` is above ``RESERVE``.
+       Seeds 1 and 2.
 
 Cover points
 ------------

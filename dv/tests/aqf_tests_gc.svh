@@ -397,84 +397,163 @@ task automatic test_gc_slow_reads();
   gc_finish(span);
 endtask
 
-// FREE_COUNT sampled through APB in the background
-longint free_sample_cycle[$];
-int free_sample_value[$];
-bit free_sampler_on = 0;
+// Host write units accepted and completed, for the drift of live counts
+class wear_host_units extends aqf_tb_pkg::aqf_observer;
+  int length_of[int];
+  longint accepted = 0;
+  longint completed = 0;
 
-task automatic start_free_sampler(int period);
-  free_sampler_on = 1;
-  fork
-    while (free_sampler_on) begin
-      int unsigned value;
-      reg_read(aqf_tb_pkg::RegFreeCount, value);
-      free_sample_cycle.push_back(cycle);
-      free_sample_value.push_back(int'(value));
-      wait_cycles(period);
-    end
-  join_none
-endtask
+  virtual function void on_accept(aqf_pkg::host_cmd_t cmd, longint cycle);
+    if (cmd.op != aqf_pkg::HostWrite) return;
+    length_of[int'(cmd.tag)] = int'(cmd.length);
+    accepted += longint'(cmd.length);
+  endfunction
 
-// Lowest and highest sample taken from cycle from to cycle to
-function automatic bit free_range(longint from, longint to, output int low, output int high);
-  bit found = 0;
-  low = aqf_pkg::Superblocks;
-  high = 0;
-  for (int i = free_sample_cycle.size() - 1; i >= 0 && free_sample_cycle[i] >= from; i--) begin
-    if (free_sample_cycle[i] > to) continue;
-    found = 1;
-    if (free_sample_value[i] < low) low = free_sample_value[i];
-    if (free_sample_value[i] > high) high = free_sample_value[i];
-  end
-  return found;
-endfunction
+  virtual function void on_complete(aqf_pkg::host_cpl_t cpl, longint cycle);
+    if (!length_of.exists(int'(cpl.tag))) return;
+    completed += longint'(length_of[int'(cpl.tag)]);
+    length_of.delete(int'(cpl.tag));
+  endfunction
+endclass
 
 // Superblock states and erase counts rebuilt from the flash log alone. A
 // superblock is closed once the summary programs of every die have passed,
 // and it is taken as a victim at the first GC read of its summary page.
 class wear_tracker;
+  typedef enum {
+    VictimNone,
+    VictimGreedy,
+    VictimWear,
+    VictimUnknown
+  } victim_class_e;
+
+`ifdef AQF_VARIANT_C
+  localparam int WearBand = 4;
+`else
+  localparam int WearBand = 3;
+`endif
+
   int summary_passes[int];
-  bit closed[int];
+  longint closed_at[int];
   bit collecting[int];
   aqf_tb_pkg::aqf_flash_op pending[$];
   int scanned;
+  aqf_ref_pkg::aqf_ref_model model;
+  wear_host_units host_units;
 
-  // Victim events
+  // Completed host write units over the last stretch of cycles
+  longint completed_cycle[$];
+  longint completed_units[$];
+
+  // FREE_COUNT samples from the test
+  longint free_cycle[$];
+  int free_value[$];
+
+  // Victim events, with the spread of the closed superblocks at the summary
+  // read (late) and without the superblocks that closed in the selection
+  // window before it (early)
+  longint window;
   int victim_block[$];
   longint victim_cycle[$];
   int victim_erases[$];
-  int victim_min_erases[$];
-  int victim_max_erases[$];
-  int victim_closed_count[$];
+  int victim_min_early[$];
+  int victim_max_early[$];
+  int victim_min_late[$];
+  int victim_max_late[$];
+  bit victim_closed[$];
 
-  function void scan(longint now);
+  // Live units by the model at the summary read: the victim's own, the
+  // least of the other superblocks closed before the window and of those
+  // closed by the read, and the drift that bounds the block's counts
+  int victim_model[$];
+  int victim_other_early[$];
+  int victim_other_late[$];
+  int victim_other_block[$];
+  longint victim_drift[$];
+
+  // Results of judge()
+  int wear_checked;
+  int greedy_checked;
+  int undecided;
+  int wear_taken;
+  int band_shut;
+  int band_unknown;
+
+  function new(longint window, aqf_ref_pkg::aqf_ref_model model);
+    this.window = window;
+    this.model = model;
+    host_units = new();
+  endfunction
+
+  function void note_free(longint at, int value);
+    free_cycle.push_back(at);
+    free_value.push_back(value);
+  endfunction
+
+  // Lowest and highest FREE_COUNT sample over a span of cycles, taking in
+  // the samples on either side of it. A change that comes and goes between
+  // two samples is missed, so the sampling period must stay well under the
+  // time between two superblock openings.
+  function bit free_range(longint from, longint to, output int low, output int high);
+    int first = -1;
+    int last = -1;
+    low = 1 << 30;
+    high = -1;
+    foreach (free_cycle[i]) begin
+      if (free_cycle[i] <= from) first = i;
+      if (free_cycle[i] >= to && last < 0) last = i;
+    end
+    if (first < 0 || last < 0) return 1'b0;
+    for (int i = first; i <= last; i++) begin
+      if (free_value[i] < low) low = free_value[i];
+      if (free_value[i] > high) high = free_value[i];
+    end
+    return 1'b1;
+  endfunction
+
+  function void close_passed(longint cutoff);
     aqf_tb_pkg::aqf_flash_op waiting[$];
     foreach (pending[i]) begin
       aqf_tb_pkg::aqf_flash_op op = pending[i];
-      if (op.complete_cycle == 0) begin
+      if (op.complete_cycle == 0 || op.complete_cycle > cutoff) begin
         waiting.push_back(op);
         continue;
       end
       if (op.status != aqf_pkg::FlashPass) continue;
       if (!summary_passes.exists(op.block)) summary_passes[op.block] = 0;
       summary_passes[op.block]++;
-      if (summary_passes[op.block] == aqf_pkg::Dies) closed[op.block] = 1;
+      if (summary_passes[op.block] == aqf_pkg::Dies) closed_at[op.block] = op.complete_cycle;
     end
     pending = waiting;
+  endfunction
 
+  // Summary programs are applied in the order of their completions against
+  // the issue cycles of later operations, so a late scan sees the same
+  // closed set as a scan every cycle would
+  function void scan(longint now);
+    if (completed_units.size() == 0 || completed_units[$] != host_units.completed) begin
+      completed_cycle.push_back(now);
+      completed_units.push_back(host_units.completed);
+    end
+    while (completed_cycle.size() > 1 && completed_cycle[1] < now - 4 * window - 1000) begin
+      void'(completed_cycle.pop_front());
+      void'(completed_units.pop_front());
+    end
+    close_passed(now);
     while (scanned < aqf_tb_pkg::flash.log.size()) begin
       aqf_tb_pkg::aqf_flash_op op = aqf_tb_pkg::flash.log[scanned];
       scanned++;
+      close_passed(op.issue_cycle);
       case (op.op)
         aqf_pkg::FlashProgram: if (op.page == aqf_pkg::SummaryPage) pending.push_back(op);
         aqf_pkg::FlashErase: begin
-          closed.delete(op.block);
+          closed_at.delete(op.block);
           collecting.delete(op.block);
           summary_passes.delete(op.block);
         end
         default:
           if (!op.to_host && op.page == aqf_pkg::SummaryPage && !collecting.exists(op.block))
-            take_victim(op.block, now);
+            take_victim(op.block, op.issue_cycle, now);
       endcase
     end
   endfunction
@@ -491,29 +570,213 @@ class wear_tracker;
     return programmed && lpn[31];
   endfunction
 
-  function void take_victim(int block, longint now);
-    int low = -1;
-    int high = 0;
-    if (map_block(block)) begin
-      collecting[block] = 1;
-      closed.delete(block);
-      return;
-    end
-    foreach (closed[sb]) begin
+  // Units of a superblock that hold the model's latest data of their LPN
+  function int valid_units(int block);
+    int count = 0;
+    for (int die = 0; die < aqf_pkg::Dies; die++)
+      for (int plane = 0; plane < aqf_pkg::Planes; plane++)
+        for (int page = 0; page < aqf_pkg::SummaryPage; page++)
+          for (int unit = 0; unit < aqf_pkg::UnitsPerPage; unit++) begin
+            bit programmed;
+            longint token;
+            logic [31:0] lpn;
+            logic [47:0] seq;
+            gc_ref_model_t::lpn_state_t state;
+            void'(aqf_tb_pkg::flash.get_unit(die, plane, block, page, unit, programmed, token,
+                                             lpn, seq));
+            if (!programmed || longint'(lpn) >= longint'(aqf_pkg::LogicalUnits)) continue;
+            state = model.lpn_state(longint'(lpn));
+            if (state.kind == gc_ref_model_t::UnitData && state.seq == seq) count++;
+          end
+    return count;
+  endfunction
+
+  // Completed host write units at a cycle (the earliest kept if older)
+  function longint completed_by(longint at);
+    longint units = completed_units.size() != 0 ? completed_units[0] : 0;
+    foreach (completed_cycle[i]) if (completed_cycle[i] <= at) units = completed_units[i];
+    return units;
+  endfunction
+
+  // Least and largest erase count of the closed data superblocks that
+  // closed before a cycle, low -1 when there is none
+  function void spread(longint cutoff, output int low, output int high);
+    low = -1;
+    high = 0;
+    foreach (closed_at[sb]) begin
       int count;
-      if (map_block(sb)) continue;
+      if (closed_at[sb] >= cutoff || map_block(sb)) continue;
       count = aqf_tb_pkg::flash.erase_count_seen(sb);
       if (low < 0 || count < low) low = count;
       if (count > high) high = count;
     end
+  endfunction
+
+  function void take_victim(int block, longint at, longint now);
+    int low;
+    int high;
+    int other_early = -1;
+    int other_late = -1;
+    int other_block = -1;
+    if (map_block(block)) begin
+      collecting[block] = 1;
+      closed_at.delete(block);
+      return;
+    end
+
+    // The block sees a summary completion a few cycles after the NAND model
+    // records it, hence the margin of the early view
+    victim_closed.push_back(closed_at.exists(block));
+    spread(at - window - 100, low, high);
+    victim_min_early.push_back(low);
+    victim_max_early.push_back(high);
+    spread(at + 1, low, high);
+    victim_min_late.push_back(low);
+    victim_max_late.push_back(high);
+
+    // The model takes a write at its acceptance and the block drops the old
+    // unit by its completion, and a closed superblock's live units only fall.
+    // At the decision the victim thus has at least its model count now, and
+    // another superblock at most its model count now plus the write units
+    // accepted by now and not completed at the start of the window.
+    victim_model.push_back(valid_units(block));
+    foreach (closed_at[sb]) begin
+      int count;
+      if (sb == block || closed_at[sb] > at || map_block(sb)) continue;
+      count = valid_units(sb);
+      if (other_late < 0 || count < other_late) other_late = count;
+      if (closed_at[sb] < at - window - 100 && (other_early < 0 || count < other_early)) begin
+        other_early = count;
+        other_block = sb;
+      end
+    end
+    victim_other_early.push_back(other_early);
+    victim_other_late.push_back(other_late);
+    victim_other_block.push_back(other_block);
+    victim_drift.push_back(host_units.accepted - completed_by(at - window - 100));
+
     victim_block.push_back(block);
-    victim_cycle.push_back(now);
+    victim_cycle.push_back(at);
     victim_erases.push_back(aqf_tb_pkg::flash.erase_count_seen(block));
-    victim_min_erases.push_back(low);
-    victim_max_erases.push_back(high);
-    victim_closed_count.push_back(closed.exists(block) ? closed.num() : -1);
     collecting[block] = 1;
-    closed.delete(block);
+    closed_at.delete(block);
+  endfunction
+
+  // The victim had more live units than another closed superblock when it
+  // was chosen, so it was not the greedy choice
+  function bit not_greedy(int v);
+    return victim_other_early[v] >= 0 &&
+        longint'(victim_model[v]) > longint'(victim_other_early[v]) + victim_drift[v];
+  endfunction
+
+  // FREE_COUNT over the selection window of a victim: 1 at or above the
+  // band everywhere, 0 below it everywhere, -1 either way
+  function int band_open(int v);
+    int low;
+    int high;
+    int floor = int'(aqf_pkg::DefaultReserve) + WearBand;
+    if (!free_range(victim_cycle[v] - window - 100, victim_cycle[v], low, high)) return -1;
+    if (low >= floor) return 1;
+    if (high < floor) return 0;
+    return -1;
+  endfunction
+
+  // Victims from a cycle to another whose window did not read FREE_COUNT at
+  // or above the band throughout
+  function int band_held(longint from, longint to);
+    int count = 0;
+    foreach (victim_block[v])
+      if (victim_cycle[v] >= from && victim_cycle[v] <= to && band_open(v) != 1) count++;
+    return count;
+  endfunction
+
+  // Every data victim since reset against the wear rule. While the spread
+  // exceeds the threshold, the data victim before was not a wear-leveling
+  // one and FREE_COUNT is at or above RESERVE plus the band, the victim must
+  // have the least erase count of the closed data superblocks (it is then
+  // either W or the greedy choice that has it). Every other victim must be
+  // the greedy choice, which is checked where the model shows it had more
+  // live units than another closed superblock. A least-erased victim is W
+  // only where the model shows the same, and of unknown class otherwise. A
+  // decision falls somewhere in the selection window before its summary
+  // read, so its trigger, least count and band are known only when both
+  // ends of the window agree, and threshold_cycle marks the threshold write.
+  function void judge(int threshold, int old_threshold, longint threshold_cycle,
+                      bit cold_blocks[int], int first);
+    victim_class_e previous = VictimNone;
+    wear_checked = 0;
+    greedy_checked = 0;
+    undecided = 0;
+    wear_taken = 0;
+    band_shut = 0;
+    band_unknown = 0;
+    foreach (victim_block[v]) begin
+      int block = victim_block[v];
+      longint at = victim_cycle[v];
+      int band = band_open(v);
+      bit trigger_known;
+      bit trigger;
+      bit min_known;
+      bit is_min;
+      bit rule_wear;
+      bit rule_greedy;
+      victim_class_e current = VictimUnknown;
+      if (!victim_closed[v]) begin
+        if (v >= first) tb_error($sformatf("victim %0d at cycle %0d was not a closed superblock",
+                                           block, at));
+        previous = VictimUnknown;
+        continue;
+      end
+      begin
+        int limit_early = at - window < threshold_cycle ? old_threshold : threshold;
+        int limit_late = at < threshold_cycle ? old_threshold : threshold;
+        bit trigger_early = victim_min_early[v] >= 0 &&
+            victim_max_early[v] - victim_min_early[v] > limit_early;
+        bit trigger_late = victim_max_late[v] - victim_min_late[v] > limit_late;
+        bit min_early = victim_min_early[v] < 0 || victim_erases[v] <= victim_min_early[v];
+        bit min_late = victim_erases[v] == victim_min_late[v];
+        trigger_known = trigger_early == trigger_late;
+        trigger = trigger_late;
+        min_known = min_early == min_late;
+        is_min = min_late;
+      end
+      rule_wear = previous != VictimWear && previous != VictimUnknown && trigger_known &&
+          trigger && band == 1;
+      rule_greedy = previous == VictimWear || (trigger_known && !trigger) || band == 0 ||
+          (min_known && !is_min);
+
+      if (rule_wear && min_known) begin
+        if (v >= first) begin
+          wear_checked++;
+          if (!is_min)
+            tb_error($sformatf("victim %0d at cycle %0d has erase count %0d, the least of the closed superblocks is %0d (spread %0d to %0d)",
+                               block, at, victim_erases[v], victim_min_late[v],
+                               victim_min_late[v], victim_max_late[v]));
+        end
+        if (is_min && not_greedy(v)) current = VictimWear;
+      end else if (rule_greedy) begin
+        if (v >= first) begin
+          greedy_checked++;
+          if (not_greedy(v))
+            tb_error($sformatf("%ssuperblock %0d (erase count %0d) taken at cycle %0d as a greedy victim with %0d live units, superblock %0d had at most %0d (erase spread %0d to %0d, FREE_COUNT band %0d, victim before %s)",
+                               cold_blocks.exists(block) ? "cold " : "", block, victim_erases[v],
+                               at, victim_model[v], victim_other_block[v],
+                               longint'(victim_other_early[v]) + victim_drift[v],
+                               victim_min_late[v], victim_max_late[v], band,
+                               previous.name()));
+        end
+        if (!not_greedy(v)) current = VictimGreedy;
+      end else begin
+        if (v >= first) undecided++;
+        if (min_known && is_min && not_greedy(v)) current = VictimWear;
+      end
+      if (v >= first) begin
+        if (current == VictimWear) wear_taken++;
+        if (band == 0) band_shut++;
+        if (band < 0) band_unknown++;
+      end
+      previous = current;
+    end
   endfunction
 endclass
 
@@ -539,39 +802,55 @@ function automatic int model_valid_units(int block);
   return count;
 endfunction
 
-// Static wear leveling under host writes. Cold data sits in superblocks that
-// greedy GC never takes, hot writes wear the others, and once the erase
-// spread of the closed superblocks passes WEAR_THRESHOLD the minimum-erase
-// superblock must be the victim whenever the free count is at or above the
-// start watermark.
-localparam int WearPauseWrites = 640;
-localparam int WearPauseCycles = 20000;
+// Static wear leveling under unbroken host writes. Cold data sits in
+// superblocks that greedy GC never takes, hot writes wear the others, and
+// once the erase spread of the closed superblocks passes WEAR_THRESHOLD
+// every other data victim must be the least-erased closed superblock.
+// GC_START is raised to 12 so that the paced free count sits above the
+// band where no wear-leveling victim is taken.
+localparam int WearLevelGcStart = 12;
+localparam int WearLevelGcStop = 16;
+localparam int WearFreePeriod = 20;
+
+bit wear_free_sampling = 1'b0;
+
+// FREE_COUNT samples for the band of the wear rule
+task automatic start_wear_free_sampler(wear_tracker tracker, int period);
+  wear_free_sampling = 1'b1;
+  fork
+    while (wear_free_sampling) begin
+      int unsigned value;
+      reg_read(aqf_tb_pkg::RegFreeCount, value);
+      tracker.note_free(cycle, int'(value));
+      wait_cycles(period);
+    end
+  join_none
+endtask
 
 task automatic test_wear_level();
   int cold_span = 2400;
   int hot_span = 3000;
   int write_budget = 60000;
   int threshold = 1;
-  int sample_period = 20;
   int wanted_wear_victims = 3;
-  longint selection_window;
   longint threshold_cycle;
-  int cold_blocks[int];
+  bit cold_blocks[int];
   int writes = 0;
-  int greedy_checked = 0;
-  int wear_checked = 0;
-  int undecided = 0;
   int wear_victims = 0;
   int first_victim;
   int unsigned spread;
   int max_erases;
-  wear_tracker tracker = new();
+  wear_tracker tracker;
 
   gc_start_test("small");
+  apb.apb_write(aqf_tb_pkg::RegGcStop, WearLevelGcStop);
+  apb.apb_write(aqf_tb_pkg::RegGcStart, WearLevelGcStart);
 
   // A victim is chosen before its first summary read reaches the die, which
   // can wait behind one program and one erase there
-  selection_window = aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500;
+  tracker = new(aqf_tb_pkg::flash.t_program + aqf_tb_pkg::flash.t_erase + 500, ref_model);
+  add_observer(tracker.host_units);
+  start_wear_free_sampler(tracker, WearFreePeriod);
 
   // Cold data first, then hot writes on the LPNs above it only
   fill_range(cold_span, 8);
@@ -586,7 +865,6 @@ task automatic test_wear_level();
       void'(aqf_tb_pkg::flash.get_unit(die, 0, sb, 0, 0, programmed, token, lpn, seq));
       if (programmed && longint'(lpn) < cold_span) cold_blocks[sb] = 1;
     end
-  start_free_sampler(sample_period);
   fork
     forever begin
       @(posedge clk);
@@ -619,10 +897,8 @@ task automatic test_wear_level();
     return;
   end
 
-  // Lower the threshold and keep writing until cold superblocks are taken.
-  // Under unbroken writes the pacing keeps the free count below GC_START,
-  // where no wear-leveling victim is taken, so the writes pause now and
-  // then for GC to collect towards GC_STOP.
+  // Lower the threshold and keep writing, with no pause, until cold
+  // superblocks are taken
   apb.apb_write(aqf_tb_pkg::RegWearThreshold, threshold);
   threshold_cycle = cycle;
   first_victim = tracker.victim_block.size();
@@ -630,64 +906,26 @@ task automatic test_wear_level();
   do begin
     random_writes(64, hot_span, cold_span);
     writes += 64;
-    if (writes % WearPauseWrites == 0) begin
-      host.wait_done();
-      wait_cycles(WearPauseCycles);
-    end
     wear_victims = 0;
     foreach (cold_blocks[sb]) if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0) wear_victims++;
   end while (wear_victims < wanted_wear_victims && writes < write_budget);
   host.wait_done();
   wait_cycles(200);
 
-  // Each victim against the rule. A selection whose window of free-count
-  // samples straddles the start watermark is not decided.
-  for (int v = first_victim; v < tracker.victim_block.size(); v++) begin
-    int block = tracker.victim_block[v];
-    longint at = tracker.victim_cycle[v];
-    int low;
-    int high;
-    bit trigger;
-    bit is_min;
-    if (tracker.victim_closed_count[v] < 0) begin
-      error($sformatf("victim %0d at cycle %0d was not a closed superblock", block, at));
-      continue;
-    end
-    if (at - selection_window < threshold_cycle || !free_range(at - selection_window, at, low,
-                                                                  high)) begin
-      undecided++;
-      continue;
-    end
-    trigger = tracker.victim_max_erases[v] - tracker.victim_min_erases[v] > threshold;
-    is_min = tracker.victim_erases[v] == tracker.victim_min_erases[v];
-    if (trigger && low >= int'(aqf_pkg::DefaultGcStart)) begin
-      wear_checked++;
-      if (!is_min)
-        error($sformatf("victim %0d at cycle %0d has erase count %0d, the minimum of the closed superblocks is %0d (spread %0d to %0d, free %0d to %0d)",
-                        block, at, tracker.victim_erases[v], tracker.victim_min_erases[v],
-                        tracker.victim_min_erases[v], tracker.victim_max_erases[v], low, high));
-    end else if (!trigger || high < int'(aqf_pkg::DefaultGcStart)) begin
-      int victim_valid = model_valid_units(block);
-      greedy_checked++;
-      if (cold_blocks.exists(block) && tracker.victim_erases[v] == 0)
-        error($sformatf("cold superblock %0d with %0d valid units taken at cycle %0d as a greedy victim (free count %0d to %0d, erase spread %0d to %0d)",
-                        block, victim_valid, at, low, high, tracker.victim_min_erases[v],
-                        tracker.victim_max_erases[v]));
-    end else begin
-      undecided++;
-    end
-  end
-
-  wear_victims = 0;
-  foreach (cold_blocks[sb]) if (aqf_tb_pkg::flash.erase_count_seen(sb) != 0) wear_victims++;
+  tracker.judge(threshold, aqf_pkg::DefaultWearThreshold, threshold_cycle, cold_blocks,
+                first_victim);
   reg_read(aqf_tb_pkg::RegEraseSpread, spread);
   $display("wear_level: %0d writes after WEAR_THRESHOLD %0d, %0d of %0d cold superblocks collected, ERASE_SPREAD %0d to %0d",
            writes, threshold, wear_victims, cold_blocks.size(), spread[15:0], spread[31:16]);
-  $display("wear_level: %0d victims, %0d checked as wear-leveling at or above the start watermark, %0d checked as greedy, %0d undecided",
-           tracker.victim_block.size() - first_victim, wear_checked, greedy_checked, undecided);
+  $display("wear_level: %0d victims, %0d checked under the wear rule, %0d checked as greedy, %0d undecided, %0d shown to be wear-leveling",
+           tracker.victim_block.size() - first_victim, tracker.wear_checked,
+           tracker.greedy_checked, tracker.undecided, tracker.wear_taken);
+  $display("wear_level: %0d victims with FREE_COUNT below RESERVE + %0d in their window, %0d with it on both sides",
+           tracker.band_shut, wear_tracker::WearBand, tracker.band_unknown);
+  wear_free_sampling = 1'b0;
   if (wear_victims == 0) error("no cold superblock was collected by wear leveling");
-  if (wear_checked == 0) error("no victim was decided at or above the start watermark");
-  free_sampler_on = 0;
+  if (tracker.wear_checked == 0) error("no victim was decided under the wear rule");
+  if (tracker.wear_taken == 0) error("no victim was shown to be a wear-leveling victim");
   gc_finish(cold_span + hot_span);
 endtask
 

@@ -1,12 +1,15 @@
-# GC pacing against a quiesce, a workload that loses space and the balance
-# bounds, NAME:SEED:PLUSARGS. The quiesce test runs at the testbench's
-# tPROG of 1,500 cycles, so that writes wait under pacing, and two seeds.
+# GC pacing against a quiesce, a workload that loses space, the balance
+# bounds and a wear-leveling victim, NAME:SEED:PLUSARGS. The quiesce test
+# runs at the testbench's tPROG of 1,500 cycles, so that writes wait under
+# pacing, and two seeds.
 
 PACE_TESTS_SMALL := \
   pace_quiesce_held:1:+max_cycles=4000000,+quiet,+tprog=1500 \
   pace_quiesce_held:2:+max_cycles=4000000,+quiet,+tprog=1500 \
   pace_reserve_band:1:+max_cycles=8000000,+quiet \
-  pace_credit_bounds:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000
+  pace_credit_bounds:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000 \
+  pace_wear_pair:1:+max_cycles=12000000,+quiet \
+  pace_wear_pair:2:+max_cycles=12000000,+quiet
 
 .PHONY: test-top-pace
 
