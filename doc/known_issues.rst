@@ -383,7 +383,7 @@ Known weaknesses
        fall within one program, one erase and 500 cycles before its first
        summary read. A block that chose its next victim earlier, from a
        closed set that has changed since, would be judged against the wrong
-       set. The band below ``RESERVE`` + 3 (+ 4 in /C) is judged from
+       set. The band below ``RESERVE`` + 3 is judged from
        ``FREE_COUNT`` samples 20 to 100 cycles apart (about 70 in
        ``pace_wear_pair``), so a change that comes and goes between two
        samples is missed. Live units come from the reference model, which

@@ -235,14 +235,13 @@ has a passed program outside the erased superblock.
        while host traffic runs
      - Progress within the cycle budget and the invariants
    * - ``wear_level``
-     - ``GC_START`` 12 and ``GC_STOP`` 16, hot writes until a superblock is
-       erased twice, then a wear threshold of 1 and unbroken writes until 3
+     - Reset watermarks, hot writes until a superblock is erased twice, then a wear threshold of 1 and unbroken writes until 3
        cold superblocks are collected. ``FREE_COUNT`` is read every 20
        cycles
      - Erase counts, closings and victims come from the NAND log, and live
        units from the reference model. A data victim decided with the
        spread above the threshold, ``FREE_COUNT`` at or above ``RESERVE`` +
-       3 (+ 4 in /C) and a greedy or no data victim before it must be the
+       3 and a greedy or no data victim before it must be the
        least-erased closed superblock. Any other victim must be the greedy
        choice, and it fails where the model shows that it had more live
        units than another closed superblock. A victim is shown to be a

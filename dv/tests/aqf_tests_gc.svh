@@ -427,11 +427,7 @@ class wear_tracker;
     VictimUnknown
   } victim_class_e;
 
-`ifdef AQF_VARIANT_C
-  localparam int WearBand = 4;
-`else
   localparam int WearBand = 3;
-`endif
 
   int summary_passes[int];
   longint closed_at[int];
@@ -805,11 +801,9 @@ endfunction
 // Static wear leveling under unbroken host writes. Cold data sits in
 // superblocks that greedy GC never takes, hot writes wear the others, and
 // once the erase spread of the closed superblocks passes WEAR_THRESHOLD
-// every other data victim must be the least-erased closed superblock.
-// GC_START is raised to 12 so that the paced free count sits above the
-// band where no wear-leveling victim is taken.
-localparam int WearLevelGcStart = 12;
-localparam int WearLevelGcStop = 16;
+// every other data victim must be the least-erased closed superblock. The
+// watermarks keep their reset values, where the pacing holds the free count
+// at the lower edge of the band that takes no wear-leveling victim.
 localparam int WearFreePeriod = 20;
 
 bit wear_free_sampling = 1'b0;
@@ -843,8 +837,6 @@ task automatic test_wear_level();
   wear_tracker tracker;
 
   gc_start_test("small");
-  apb.apb_write(aqf_tb_pkg::RegGcStop, WearLevelGcStop);
-  apb.apb_write(aqf_tb_pkg::RegGcStart, WearLevelGcStart);
 
   // A victim is chosen before its first summary read reaches the die, which
   // can wait behind one program and one erase there
