@@ -390,10 +390,11 @@ Known weaknesses
        takes a write when it is accepted, with a margin of the write units
        accepted and not yet completed over the window, so a victim whose
        live count is within that margin of another's is left of unknown
-       class. In the /D runs ``FREE_COUNT`` stayed at or above ``RESERVE``
-       + 3 in every decided victim's window, so only ``c.wear_level.1``
-       (15 victims in the band of ``RESERVE`` + 4) takes the band's
-       exclusion of wear-leveling victims.
+       class. At the reset watermarks most victims of ``wear_level`` are
+       decided with ``FREE_COUNT`` below ``RESERVE`` + 3 (23 of 30 in
+       ``small.wear_level.1`` and 53 of 57 in ``c.wear_level.1``), where the
+       band takes none, while ``wear_unbroken`` (``GC_START`` 12) had none
+       there.
    * - Scope of the greedy write-amplification model
      - The model places one unit at a time and has no notion of time. It
        counts a unit in ``NAND_UNITS`` when it is placed rather than when

@@ -138,8 +138,11 @@ TB_LONG_RUNS := \
   perf.read_rate.1 \
   c.reset_mid_traffic.1 \
   c.wear_level.1 \
+  small.pace_wear_pair.1 \
+  small.pace_wear_pair.2 \
   small.gc_reserve_floor.1 \
   small.gc_episodes.1 \
+  small.wear_unbroken.1 \
   small.read_wait.1 \
   small.wear_level.1 \
   small.reset_mid_traffic.1 \
