@@ -1307,8 +1307,8 @@ it. When W is taken, the block manager also gives the live units Vg and the
 good data units Ug of the superblock that the greedy rule would have taken
 instead, read at the same moment as W's own (after every change taken
 before the victim request). W and the next data victim after it are both
-paced with the pair counts V = ceil((Vw + Vg) / 2) and U = floor((Uw + Ug) /
-2), where Vw and Uw are W's own. The greedy choice of that moment stays
+paced with the pair counts V = ceil((Vw + Vg) / 2) and
+U = floor((Uw + Ug) / 2), where Vw and Uw are W's own. The greedy choice of that moment stays
 closed and its live units only fall, so the victim after W has at most Vg
 live units. For example, with every block good (U = 480), a wear-leveling
 victim of 480 live units taken while the greedy choice has 360 is paced
