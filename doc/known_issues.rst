@@ -82,25 +82,28 @@ Failing tests and missed targets
    * - ``small.read_wait.1``
      - The result depends on timing and on the seed, so the test stays
        listed with the signature of its bound check. Seed 1 passes: over
-       3,378 host reads the longest wait and the 99.99th percentile are 224
+       3,357 host reads the longest wait and the 99.99th percentile are 226
        cycles against the bound of 250, no read met a fourth suspend, and
-       5,112 host write units are placed per million cycles. Seeds 2 to 5
-       were run by hand with the same plusargs and are in no list. Seed 2
-       passes (3,367 reads, 227 cycles). Seed 3 misses the bound: one of
-       its 3,378 reads met an operation already suspended 4 times and
-       waited 825 cycles (die 2, oldest from cycle 1,886,778, issued at
-       cycle 1,887,603). Seeds 4 and 5 pass (223 and 227 cycles). Seed 1
-       missed the bound in the same way on
-       two earlier branches of the design.
+       5,534 host write units are placed per million cycles. Seed 3, run by
+       hand with the same plusargs, passes on this revision (3,368 reads,
+       224 cycles) but missed the bound on an earlier one, where one of its
+       3,378 reads met an operation already suspended 4 times and waited
+       825 cycles (die 2, oldest from cycle 1,886,778, issued at cycle
+       1,887,603). Seed 1 missed the bound in the same way on two earlier
+       branches of the design, and the long run below still has reads that
+       meet a fourth suspend.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
        tPROG 3,000, tBERS 10,000, a suspend latency of 50 and the hold
-       times at 2,000 and 8,000 cycles. Over 55,665 host reads the 99.99th
-       percentile wait is 225 cycles and the longest is 7,177 cycles. Six
+       times at 2,000 and 8,000 cycles. Over 55,631 host reads the 99.99th
+       percentile wait is 1,242 cycles and the longest is 6,727 cycles. Six
        reads met an operation already suspended 4 times, and the longest
-       of their waits is also 7,177 cycles, so the longest wait is one of
-       theirs. The run took 28,508,154 cycles. The test prints neither the
+       of their waits is also 6,727 cycles, so the longest wait is one of
+       theirs. With six such reads the 99.99th percentile, the sixth
+       longest wait, falls on one of them as well, where the run before
+       this revision's wear-leveling change had 225 cycles there and
+       7,177 at the longest. The run took 24,535,820 cycles. The test prints neither the
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
