@@ -340,11 +340,11 @@ Failing tests and missed targets
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
-       clean clone with an empty HOME, took 745 seconds on 8 cores: lint
-       28, tests 547 (with elab beside them, 76) and planted faults 181.
-       The longest runs were ``perf.latency_gc.1`` (224 s),
-       ``small.pace_reserve_band.1`` (156 s) and ``small.gc_slow_reads.1``
-       (130 s).
+       clean clone with an empty HOME, took 857 seconds on 8 cores: lint
+       27, tests 630 (with elab beside them, 93) and planted faults 198.
+       The longest runs were ``perf.latency_gc.1`` (234 s),
+       ``small.pace_reserve_band.1`` (155 s) and ``small.gc_slow_reads.1``
+       (136 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path), and by the design's
