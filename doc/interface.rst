@@ -1614,6 +1614,15 @@ Where requests meet
      - Host read, GC read, host program, GC program, erase, in that order;
        an erase goes ahead of programs after ``ERASE_AGE_LIMIT`` cycles or
        while ``FREE_COUNT`` is at or below ``GC_START``
+   * - Die-scheduler descriptors
+     - A host read and requests of every other class
+     - A host-class request (every host read, and on /C the translation
+       read for a host read's miss) takes any free descriptor. A request of
+       another class is accepted only while more than ``HostReadReserve``
+       descriptors are free, so a host read waits for a descriptor only
+       while host-class requests hold the reserve. ``HostReadReserve`` is
+       one per die, at most half of ``Descriptors`` (4 in the small test
+       build, 64 at full size /D, 16 at full size /C).
    * - One die
      - A host read and a running program or erase
      - The operation is suspended if it has been suspended fewer than 4

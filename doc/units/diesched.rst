@@ -40,6 +40,19 @@ descriptor is prefetched, so ``req_ready_o`` falls when the pool is empty.
 Every ready stays low until the free-list sweep (``Descriptors`` cycles after
 reset) has ended and the channels have drained.
 
+The last ``HostReadReserve`` free descriptors (one per die, at most half the
+pool) are kept for host-class requests. A request of any other class is
+offered to the round-robin only while more than that many are free, and a
+host-class request on another port (the /C map port's translation read for
+a host miss) is offered whatever the count. Without the reserve, GC reads,
+programs and erases can hold the whole pool. In the small build, for
+example, 52 GC reads, 5 programs and 7 erases can hold all 64 descriptors
+while die 0 runs a 10,000-cycle erase, and a host read to die 0 would then
+wait for one of them to complete instead of suspending the erase. With the reserve a
+host read waits for a descriptor only while host reads hold the reserve,
+and those complete within the suspend bound. The pool keeps its free count
+in a register, so the compare adds no logic to the enqueue path.
+
 In the cycle after the handshake the request is written to the descriptor
 RAM and appended to the queue of its die and class. Its class comes from
 ``cls``, and its completion goes back to the enqueuing port, whatever the
