@@ -86,25 +86,30 @@ module aqf_diesched
   logic    alloc_valid;
   logic    alloc_take;
   cmd_id_t alloc_id;
+  logic    above_reserve;
   logic    free_valid;
   cmd_id_t free_id;
 
   aqf_diesched_pool u_pool (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_done_o  (init_done),
-      .alloc_valid_o(alloc_valid),
-      .alloc_take_i (alloc_take),
-      .alloc_id_o   (alloc_id),
-      .free_valid_i (free_valid),
-      .free_id_i    (free_id)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (init_done),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_take_i   (alloc_take),
+      .alloc_id_o     (alloc_id),
+      .above_reserve_o(above_reserve),
+      .free_valid_i   (free_valid),
+      .free_id_i      (free_id)
   );
 
   assign init_done_o = init_done;
 
   // Enqueue arbitration. The host-read port wins unless it won the last
   // cycle while another port waited, so it never waits more than a cycle and
-  // never starves the others.
+  // never starves the others. A request of any class but host read is
+  // offered only while more than the reserve is free.
+  logic        [          Ports-1:0] host_class;
+  logic        [          Ports-1:0] offer_valid;
   logic                              enq_open;
   logic                              host_last_q;
   logic                              others_waiting;
@@ -119,20 +124,30 @@ module aqf_diesched
   die_req_t                          enq_req;
   port_index_t                       enq_port;
 
+  always_comb begin
+    for (int unsigned p = 0; p < Ports; p++) begin
+      host_class[p] = req_i[p].cls == ClassHostRead;
+    end
+  end
+
+  assign offer_valid    = req_valid_i & (host_class | {Ports{above_reserve}});
   assign enq_open       = init_done && !halt_q && alloc_valid;
-  assign others_waiting = |req_valid_i[Ports-1:1];
-  assign take_host      = req_valid_i[0] && !(host_last_q && others_waiting);
+  assign others_waiting = |offer_valid[Ports-1:1];
+  assign take_host      = offer_valid[0] && !(host_last_q && others_waiting);
 
   always_comb begin
     for (int unsigned p = 0; p < OtherPorts; p++) begin
-      other_valid[p] = req_valid_i[p+1];
+      other_valid[p] = offer_valid[p+1];
       other_req[p]   = req_i[p+1];
     end
   end
 
+  // The arbiter must not hold an offer here. A host take can use the last
+  // descriptor above the reserve, and the offered port is then masked.
   aqf_rr_arb #(
-      .T     (die_req_t),
-      .Inputs(OtherPorts)
+      .T        (die_req_t),
+      .Inputs   (OtherPorts),
+      .HoldOffer(1'b0)
   ) u_enq_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -483,6 +498,11 @@ module aqf_diesched
 
 
   `AQF_ASSERT_INIT(diesched_ports_check, (Ports >= 2) && (Ports <= MaxPorts))
+  `AQF_ASSERT_INIT(diesched_reserve_check, Descriptors >= 2)
+  `AQF_ASSERT(diesched_host_port_class, !req_valid_i[0] || (req_i[0].cls == ClassHostRead), clk_i,
+              rst_ni)
+  `AQF_ASSERT(diesched_reserve_kept, !enq_fire || (enq_req.cls == ClassHostRead) || above_reserve,
+              clk_i, rst_ni)
   `AQF_ASSERT(diesched_no_enqueue_before_ready, !(|req_ready_o) || (init_done && !halt_q), clk_i,
               rst_ni)
   `AQF_ASSERT(diesched_one_enqueue, $onehot0(req_ready_o & req_valid_i), clk_i, rst_ni)

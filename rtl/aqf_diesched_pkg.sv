@@ -11,6 +11,9 @@ package aqf_diesched_pkg;
   localparam int unsigned SuspendCountWidth = 3;
   localparam int unsigned HoldWidth = 16;
 
+  // Free descriptors kept for host-class requests, one per die
+  localparam int unsigned HostReadReserve = (Dies < Descriptors / 2) ? Dies : Descriptors / 2;
+
   typedef logic [PortIndexWidth-1:0] port_index_t;
   typedef logic [TimeWidth-1:0] cycle_t;
   typedef logic [SuspendCountWidth-1:0] suspend_count_t;
