@@ -14,11 +14,13 @@ through the pool, and the descriptor index is the flash command id.
    * - Module
      - Contents
    * - ``aqf_diesched``
-     - Enqueue arbitration, descriptor RAM, next-pointer RAM, shared read
-       port, free-count compare, descriptor release, completion ports,
-       channel drain
+     - Enqueue arbitration with the host-read reserve, descriptor RAM,
+       next-pointer RAM, shared read port, free-count compare, descriptor
+       release, completion ports, channel drain
    * - ``aqf_diesched_pool``
-     - Free list of descriptor ids (ring in RAM, three prefetched ids)
+     - Free list of descriptor ids (ring in RAM, three prefetched ids), free
+       descriptor count and the registered flag for more than
+       ``HostReadReserve`` free
    * - ``aqf_diesched_chan``
      - One per channel: its dies' queues, die selection, command register,
        beat engine, completion matching
@@ -52,6 +54,25 @@ wait for one of them to complete instead of suspending the erase. With the reser
 host read waits for a descriptor only while host reads hold the reserve,
 and those complete within the suspend bound. The pool keeps its free count
 in a register, so the compare adds no logic to the enqueue path.
+
+The count goes up for every id that the sweep or a release pushes and down
+for every take. The flag is registered from the next cycle's count, which
+keeps it exact in a cycle with a take and a release together. The masked
+valids feed both the round-robin and the check that gives the other ports a
+turn after a host win, so a host read never waits for a port that cannot
+take a descriptor. The round-robin keeps no offer that was not taken,
+because a host take can bring the count down to the reserve while another
+port is being offered.
+
+Requests of the other classes can wait for as long as host reads keep the
+count at or below the reserve. Host reads take every descriptor that is
+freed, so host reads that arrive faster than they complete hold the pool,
+and the other ports get a descriptor only when more than ``HostReadReserve``
+are free at once. The turn after a host win does not help them, because a
+masked port does not count as waiting. In the random run of the formal
+harness (8 descriptors, a host read offered in 6% of cycles, seed 9) the
+other ports enqueued 259 requests in 120,000 cycles, against 3,219 without
+the reserve.
 
 In the cycle after the handshake the request is written to the descriptor
 RAM and appended to the queue of its die and class. Its class comes from
@@ -214,9 +235,9 @@ name for the program (the pending slot carried in ``handle``) until the
 program's re-issue ends, but the scheduler never sees that name, so it
 neither holds the die's queue nor keeps a descriptor. A descriptor can only
 be held for as long as a port holds back a completion, and while it is held
-the other dies' requests keep taking descriptors, so a long hold can fill
-the pool and stop enqueues on every port. ``small.err_pool_full.1`` stalls
-at a full fail queue in this way.
+the other dies' requests keep taking descriptors. A long hold can therefore
+take every descriptor above the reserve and stop the enqueues of all other
+classes on every port, while host-class requests still take the reserve.
 
 Suspend and resume
 ------------------
