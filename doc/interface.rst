@@ -1618,11 +1618,13 @@ Where requests meet
      - A host read and requests of every other class
      - A host-class request (every host read, and on /C the translation
        read for a host read's miss) takes any free descriptor. A request of
-       another class is accepted only while more than ``HostReadReserve``
-       descriptors are free, so a host read waits for a descriptor only
-       while host-class requests hold the reserve. ``HostReadReserve`` is
-       one per die, at most half of ``Descriptors`` (4 in the small test
-       build, 64 at full size /D, 16 at full size /C).
+       another class is accepted only while the other classes hold fewer
+       than ``Descriptors`` - ``HostReadReserve`` descriptors, so a host
+       read waits for a descriptor only while the pool is empty and
+       host-class requests hold at least ``HostReadReserve``; it then takes
+       the next one released. ``HostReadReserve`` is one per die, at most
+       half of ``Descriptors`` (4 in the small test build, 64 at full size
+       /D, 16 at full size /C).
    * - One die
      - A host read and a running program or erase
      - The operation is suspended if it has been suspended fewer than 4

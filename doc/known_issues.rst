@@ -571,8 +571,10 @@ Known weaknesses
        the die scheduler and holds back every later completion of its
        channel, so no die of that channel issues until the port takes it,
        and its descriptor stays taken. The allocator's program port takes a
-       failed program's completion only while its fail queue to the error
-       handler has room (``small.err_pool_full.1``).
+       program's completion only while the release queue of every channel
+       has room. Host reads waiting on such a channel keep their
+       descriptors, so if they hold the host-read reserve of the die
+       scheduler, later host reads wait at the enqueue as well.
    * - GC while quiesced
      - GC takes no new victim while the block is quiesced, so no collection
        runs between a quiesce and the next host command.

@@ -40,18 +40,45 @@ descriptor is prefetched, so ``req_ready_o`` falls when the pool is empty.
 Every ready stays low until the free-list sweep (``Descriptors`` cycles after
 reset) has ended and the channels have drained.
 
-The last ``HostReadReserve`` free descriptors (one per die, at most half the
-pool) are kept for host-class requests. A request of any other class is
-offered to the round-robin only while more than that many are free, and a
-host-class request on another port (the /C map port's translation read for
-a host miss) is offered whatever the count. Without the reserve, GC reads,
-programs and erases can hold the whole pool. In the small build, for
-example, 52 GC reads, 5 programs and 7 erases can hold all 64 descriptors
-while die 0 runs a 10,000-cycle erase, and a host read to die 0 would then
-wait for one of them to complete instead of suspending the erase. With the reserve a
-host read waits for a descriptor only while host reads hold the reserve,
-and those complete within the suspend bound. The pool keeps its free count
-in a register, so the compare adds no logic to the enqueue path.
+Host-class requests (``cls`` of ``ClassHostRead``) have descriptors that no
+other class can take. The scheduler counts the descriptors held by requests
+of the other classes, and such a request is offered to the round-robin only
+while that count is below ``Descriptors`` - ``HostReadReserve``
+(``HostReadReserve`` is one per die, at most half the pool). A host-class
+request takes any free descriptor, whichever port it comes on, so the /C
+map port's translation read for a host miss is treated like a host read.
+The count sits in a register loaded from its next value (this cycle's
+accept and release applied), and the compare is registered too, so it adds
+nothing to the enqueue path and is exact when an accept and a release meet
+in one cycle. Each released id carries a flag saying whether its request was
+host class.
+
+Without the reserve, GC reads, programs and erases can hold the whole pool.
+In the small build, for example, 52 GC reads, 5 programs and 7 erases can
+hold all 64 descriptors while die 0 runs a 10,000-cycle erase, and a host
+read to die 0 would then wait for one of them to complete instead of
+suspending the erase. We count what the other classes hold rather than
+what is free, because a count of free descriptors would let a backlog of
+host reads to one die take every descriptor as it is released and keep
+programs, GC and erases off every die. With the held count the other ports
+still win every other accept under the port-0 rule when host reads hold
+most of the pool.
+
+The other classes can hold at most 68 GC reads (relocation and scrub slots
+and summary units), 24 programs and 16 erases in the small build, more than
+the 60 descriptors they are allowed there. At full size /D the bound is 768
+of 1,024 and at /C about 320, below ``Descriptors`` - ``HostReadReserve``,
+so there the limit never acts and the reserve only matters in the test
+builds.
+
+A host read therefore waits for a descriptor only while the pool is empty
+with host-class requests holding at least ``HostReadReserve``, and it is
+then enqueued at the next release of any descriptor. The reserve is taken
+first come, first served and is not kept per die. Host reads that hold it
+and wait behind an operation already suspended four times, behind the rest
+of a long read to one die, or on a channel whose completions a port holds
+back, keep later host reads at the enqueue for as long as that lasts (see
+the known issues).
 
 In the cycle after the handshake the request is written to the descriptor
 RAM and appended to the queue of its die and class. Its class comes from
@@ -208,15 +235,14 @@ the completion. A completion whose port is not ready therefore keeps its die
 in the running state and holds back the later completions of its channel,
 so no die of that channel issues again until the port takes it. A failed
 program is no exception. Its completion frees its descriptor when the
-allocator's program port takes it, which that port does only while its
-queue of fails to the error handler and its release queues have room. The allocator keeps its own
+allocator's program port takes it, which that port does only while the
+release queue of every channel has room. The allocator keeps its own
 name for the program (the pending slot carried in ``handle``) until the
 program's re-issue ends, but the scheduler never sees that name, so it
 neither holds the die's queue nor keeps a descriptor. A descriptor can only
 be held for as long as a port holds back a completion, and while it is held
 the other dies' requests keep taking descriptors, so a long hold can fill
-the pool and stop enqueues on every port. ``small.err_pool_full.1`` stalls
-at a full fail queue in this way.
+the pool and stop enqueues on every port.
 
 Suspend and resume
 ------------------
