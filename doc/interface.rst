@@ -1619,12 +1619,15 @@ Where requests meet
      - A host-class request (every host read, and on /C the translation
        read for a host read's miss) takes any free descriptor. A request of
        another class is accepted only while the other classes hold fewer
-       than ``Descriptors`` - ``HostReadReserve`` descriptors, so a host
-       read waits for a descriptor only while the pool is empty and
-       host-class requests hold at least ``HostReadReserve``; it then takes
-       the next one released. ``HostReadReserve`` is one per die, at most
-       half of ``Descriptors`` (4 in the small test build, 64 at full size
-       /D, 16 at full size /C).
+       than ``Descriptors`` - ``HostReadReserve`` - ``MapPortShare``
+       descriptors, or fewer than ``Descriptors`` - ``HostReadReserve`` for
+       the /C map port. A host read therefore waits for a descriptor only
+       while the pool is empty and host-class requests hold at least
+       ``HostReadReserve``, and it then takes the next one released.
+       ``HostReadReserve`` is one per die, at most half of ``Descriptors``
+       (4 in the small test build, 64 at full size /D, 16 at full size
+       /C). ``MapPortShare`` equals ``HostReadReserve`` in /C and is 0 in
+       /D.
    * - One die
      - A host read and a running program or erase
      - The operation is suspended if it has been suspended fewer than 4

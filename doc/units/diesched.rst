@@ -42,11 +42,24 @@ reset) has ended and the channels have drained.
 
 Host-class requests (``cls`` of ``ClassHostRead``) have descriptors that no
 other class can take. The scheduler counts the descriptors held by requests
-of the other classes, and such a request is offered to the round-robin only
-while that count is below ``Descriptors`` - ``HostReadReserve``
-(``HostReadReserve`` is one per die, at most half the pool). A host-class
-request takes any free descriptor, whichever port it comes on, so the /C
-map port's translation read for a host miss is treated like a host read.
+of the other classes. Such a request on the GC-read, program or erase port
+is offered to the round-robin only while that count is below
+``Descriptors`` - ``HostReadReserve`` - ``MapPortShare``, and on the map
+port only while it is below ``Descriptors`` - ``HostReadReserve``.
+``HostReadReserve`` is one per die, at most half the pool.
+``MapPortShare`` is ``HostReadReserve`` in /C and 0 in /D, whose map port
+is unused. A host-class request takes any free descriptor, whichever port
+it comes on, so the /C map port's translation read for a host miss is
+treated like a host read.
+
+The map port gets a share of its own because it sends a host miss's
+translation read in order behind the engine's other reads (segment loads
+for GC and write-back reads, all ``ClassGcRead``), and a raised request
+cannot be withdrawn. If those reads were held off at the same count as GC
+reads, programs and erases, a refused one would keep the host-class read
+behind it waiting for one of them to complete. With the share, a map-port
+request of another class is refused only while map traffic itself holds
+``MapPortShare`` descriptors beyond what the other ports can take.
 The count sits in a register loaded from its next value (this cycle's
 accept and release applied), and the compare is registered too, so it adds
 nothing to the enqueue path and is exact when an accept and a release meet
