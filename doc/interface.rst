@@ -1624,7 +1624,7 @@ Where requests meet
        the /C map port. A host read therefore waits for a descriptor only
        while the pool is empty and host-class requests hold at least
        ``HostReadReserve``, and it then takes the next one released.
-       ``HostReadReserve`` is one per die, at most half of ``Descriptors``
+       ``HostReadReserve`` is one per die, at most a quarter of ``Descriptors``
        (4 in the small test build, 64 at full size /D, 16 at full size
        /C). ``MapPortShare`` equals ``HostReadReserve`` in /C and is 0 in
        /D.

@@ -567,9 +567,9 @@ Known weaknesses
      - Programs of a channel wait as long as host reads keep its queue
        non-empty. The effect on write throughput is not measured.
    * - Completions held at a port
-     - A completion that its port does not take keeps its die running in
-       the die scheduler and holds back every later completion of its
-       channel, so no die of that channel issues until the port takes it,
+     - A completion that finds its port's two-entry output FIFO full keeps
+       its die running in the die scheduler and holds back every later
+       completion of its channel, so no die of that channel issues until the port takes it,
        and its descriptor stays taken. The allocator's program port takes a
        program's completion only while the release queue of every channel
        has room. Host reads waiting on such a channel keep their

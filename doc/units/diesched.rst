@@ -46,7 +46,8 @@ of the other classes. Such a request on the GC-read, program or erase port
 is offered to the round-robin only while that count is below
 ``Descriptors`` - ``HostReadReserve`` - ``MapPortShare``, and on the map
 port only while it is below ``Descriptors`` - ``HostReadReserve``.
-``HostReadReserve`` is one per die, at most half the pool.
+``HostReadReserve`` is one per die, at most a quarter of the pool, and
+``Descriptors`` must be at least 4, so that every class keeps at least one.
 ``MapPortShare`` is ``HostReadReserve`` in /C and 0 in /D, whose map port
 is unused. A host-class request takes any free descriptor, whichever port
 it comes on, so the /C map port's translation read for a host miss is
@@ -243,10 +244,11 @@ and resumed acknowledgements only move the die's state. Each channel takes one c
 Released ids pass a two-entry FIFO per channel and go back to the free list
 at one per cycle.
 
-The operation ends, and its descriptor is freed, only when its port takes
-the completion. A completion whose port is not ready therefore keeps its die
-in the running state and holds back the later completions of its channel,
-so no die of that channel issues again until the port takes it. A failed
+The operation ends, and its descriptor is freed, when the completion enters
+the two-entry output FIFO of its port. Once a port has two completions
+waiting there, a further completion for it keeps its die in the running
+state and holds back the later completions of its channel, so no die of
+that channel issues again until the port takes one. A failed
 program is no exception. Its completion frees its descriptor when the
 allocator's program port takes it, which that port does only while the
 release queue of every channel has room. The allocator keeps its own
