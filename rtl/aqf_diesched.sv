@@ -12,7 +12,8 @@ module aqf_diesched
   import aqf_pkg::*;
   import aqf_diesched_pkg::*;
 #(
-    parameter int unsigned Ports = 5
+    parameter int unsigned Ports   = 5,
+    parameter int unsigned MapPort = 4
 ) (
     input  logic              clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -82,24 +83,22 @@ module aqf_diesched
   assign drained_o    = !halt_q;
 
   // Descriptor pool
-  logic    init_done;
-  logic    alloc_valid;
-  logic    alloc_take;
-  cmd_id_t alloc_id;
-  logic    above_reserve;
-  logic    free_valid;
-  cmd_id_t free_id;
+  logic     init_done;
+  logic     alloc_valid;
+  logic     alloc_take;
+  cmd_id_t  alloc_id;
+  logic     free_valid;
+  release_t released;
 
   aqf_diesched_pool u_pool (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_done_o    (init_done),
-      .alloc_valid_o  (alloc_valid),
-      .alloc_take_i   (alloc_take),
-      .alloc_id_o     (alloc_id),
-      .above_reserve_o(above_reserve),
-      .free_valid_i   (free_valid),
-      .free_id_i      (free_id)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_o  (init_done),
+      .alloc_valid_o(alloc_valid),
+      .alloc_take_i (alloc_take),
+      .alloc_id_o   (alloc_id),
+      .free_valid_i (free_valid),
+      .free_id_i    (released.id)
   );
 
   assign init_done_o = init_done;
@@ -107,8 +106,11 @@ module aqf_diesched
   // Enqueue arbitration. The host-read port wins unless it won the last
   // cycle while another port waited, so it never waits more than a cycle and
   // never starves the others. A request of any class but host read is
-  // offered only while more than the reserve is free.
+  // offered only while the flag of its port allows another held descriptor.
+  logic                              other_open_q;
+  logic                              map_open_q;
   logic        [          Ports-1:0] host_class;
+  logic        [          Ports-1:0] class_open;
   logic        [          Ports-1:0] offer_valid;
   logic                              enq_open;
   logic                              host_last_q;
@@ -127,10 +129,11 @@ module aqf_diesched
   always_comb begin
     for (int unsigned p = 0; p < Ports; p++) begin
       host_class[p] = req_i[p].cls == ClassHostRead;
+      class_open[p] = host_class[p] || ((p == MapPort) ? map_open_q : other_open_q);
     end
   end
 
-  assign offer_valid    = req_valid_i & (host_class | {Ports{above_reserve}});
+  assign offer_valid    = req_valid_i & class_open;
   assign enq_open       = init_done && !halt_q && alloc_valid;
   assign others_waiting = |offer_valid[Ports-1:1];
   assign take_host      = offer_valid[0] && !(host_last_q && others_waiting);
@@ -142,12 +145,11 @@ module aqf_diesched
     end
   end
 
-  // The arbiter must not hold an offer here. A host take can use the last
-  // descriptor above the reserve, and the offered port is then masked.
+  // An offer that waits here stays open, because only its own take can
+  // raise the held count.
   aqf_rr_arb #(
-      .T        (die_req_t),
-      .Inputs   (OtherPorts),
-      .HoldOffer(1'b0)
+      .T     (die_req_t),
+      .Inputs(OtherPorts)
   ) u_enq_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -171,6 +173,34 @@ module aqf_diesched
       host_last_q <= 1'b0;
     end else if (enq_open) begin
       host_last_q <= take_host;
+    end
+  end
+
+  // Descriptors held by the other classes. Both outcomes of each compare
+  // are ready before the accept is known, so the accept only selects one.
+  held_count_t other_held_q;
+  held_count_t held_after_release;
+  logic        other_accept;
+  logic        other_release;
+
+  assign other_accept       = enq_fire && (enq_req.cls != ClassHostRead);
+  assign other_release      = free_valid && !released.host;
+  assign held_after_release = other_held_q - held_count_t'(other_release);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_held_q <= '0;
+      other_open_q <= 1'b1;
+      map_open_q   <= 1'b1;
+    end else begin
+      other_held_q <= held_after_release + held_count_t'(other_accept);
+      if (other_accept) begin
+        other_open_q <= held_after_release < held_count_t'(OtherHeldLimit - 1);
+        map_open_q   <= held_after_release < held_count_t'(MapHeldLimit - 1);
+      end else begin
+        other_open_q <= held_after_release < held_count_t'(OtherHeldLimit);
+        map_open_q   <= held_after_release < held_count_t'(MapHeldLimit);
+      end
     end
   end
 
@@ -362,7 +392,7 @@ module aqf_diesched
   die_cpl_t                   chan_cpl        [Channels];
   logic        [Channels-1:0] chan_free_valid;
   logic        [Channels-1:0] chan_free_ready;
-  cmd_id_t                    chan_free_id    [Channels];
+  release_t                   chan_free       [Channels];
 
   for (genvar c = 0; c < Channels; c++) begin : g_chan
     aqf_diesched_chan #(
@@ -405,7 +435,7 @@ module aqf_diesched
         .cpl_o            (chan_cpl[c]),
         .free_valid_o     (chan_free_valid[c]),
         .free_ready_i     (chan_free_ready[c]),
-        .free_id_o        (chan_free_id[c])
+        .free_o           (chan_free[c])
     );
   end
 
@@ -416,17 +446,17 @@ module aqf_diesched
   /* verilator lint_on UNUSEDSIGNAL */
 
   aqf_rr_arb #(
-      .T     (cmd_id_t),
+      .T     (release_t),
       .Inputs(Channels)
   ) u_free_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (chan_free_valid),
       .in_ready_o (chan_free_ready),
-      .in_data_i  (chan_free_id),
+      .in_data_i  (chan_free),
       .out_valid_o(free_valid),
       .out_ready_i(1'b1),
-      .out_data_o (free_id),
+      .out_data_o (released),
       .out_index_o(free_index)
   );
 
@@ -498,10 +528,20 @@ module aqf_diesched
 
 
   `AQF_ASSERT_INIT(diesched_ports_check, (Ports >= 2) && (Ports <= MaxPorts))
-  `AQF_ASSERT_INIT(diesched_reserve_check, Descriptors >= 2)
+  `AQF_ASSERT_INIT(diesched_map_port_check, MapPort < MaxPorts)
+  `AQF_ASSERT_INIT(diesched_reserve_check, Descriptors >= 4)
   `AQF_ASSERT(diesched_host_port_class, !req_valid_i[0] || (req_i[0].cls == ClassHostRead), clk_i,
               rst_ni)
-  `AQF_ASSERT(diesched_reserve_kept, !enq_fire || (enq_req.cls == ClassHostRead) || above_reserve,
+  `AQF_ASSERT(diesched_other_port_limit,
+              !(other_accept && (enq_port != port_index_t'(MapPort))) || other_open_q, clk_i,
+              rst_ni)
+  `AQF_ASSERT(diesched_map_port_limit,
+              !(other_accept && (enq_port == port_index_t'(MapPort))) || map_open_q, clk_i, rst_ni)
+  `AQF_ASSERT(diesched_held_bound, other_held_q <= held_count_t'(MapHeldLimit), clk_i, rst_ni)
+  `AQF_ASSERT(diesched_held_no_underflow, !other_release || (other_held_q != '0), clk_i, rst_ni)
+  `AQF_ASSERT(diesched_other_open_flag,
+              other_open_q == (other_held_q < held_count_t'(OtherHeldLimit)), clk_i, rst_ni)
+  `AQF_ASSERT(diesched_map_open_flag, map_open_q == (other_held_q < held_count_t'(MapHeldLimit)),
               clk_i, rst_ni)
   `AQF_ASSERT(diesched_no_enqueue_before_ready, !(|req_ready_o) || (init_done && !halt_q), clk_i,
               rst_ni)

@@ -63,7 +63,7 @@ module aqf_diesched_chan
     output die_cpl_t    cpl_o,
     output logic        free_valid_o,
     input  logic        free_ready_i,
-    output cmd_id_t     free_id_o
+    output release_t    free_o
 );
 
   localparam int unsigned BeatDepth = 4;
@@ -487,19 +487,23 @@ module aqf_diesched_chan
     end
   end
 
-  // Descriptor release
+  // Descriptor release, with the class for the held count
+  release_t released;
+
+  assign released = '{id: cpl_head.cmd_id, host: head_slot.cls == ClassHostRead};
+
   aqf_fifo #(
-      .T    (cmd_id_t),
+      .T    (release_t),
       .Depth(FreeDepth)
   ) u_free_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (cpl_head_pop && head_routed),
       .in_ready_o (free_fifo_ready),
-      .in_data_i  (cpl_head.cmd_id),
+      .in_data_i  (released),
       .out_valid_o(free_valid_o),
       .out_ready_i(free_ready_i),
-      .out_data_o (free_id_o),
+      .out_data_o (free_o),
       /* verilator lint_off PINCONNECTEMPTY */
       // Occupancy is not needed, the ready says enough.
       .count_o    ()

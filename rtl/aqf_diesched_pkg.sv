@@ -11,8 +11,14 @@ package aqf_diesched_pkg;
   localparam int unsigned SuspendCountWidth = 3;
   localparam int unsigned HoldWidth = 16;
 
-  // Free descriptors kept for host-class requests, one per die
-  localparam int unsigned HostReadReserve = (Dies < Descriptors / 2) ? Dies : Descriptors / 2;
+  // Descriptors kept from the other classes, for host-class requests
+  localparam int unsigned HostReadReserve = (Dies < Descriptors / 4) ? Dies : Descriptors / 4;
+  localparam int unsigned MapPortShare = VariantC ? HostReadReserve : 0;
+  localparam int unsigned MapHeldLimit = Descriptors - HostReadReserve;
+  localparam int unsigned OtherHeldLimit = MapHeldLimit - MapPortShare;
+  localparam int unsigned HeldCountWidth = $clog2(Descriptors + 1);
+
+  typedef logic [HeldCountWidth-1:0] held_count_t;
 
   typedef logic [PortIndexWidth-1:0] port_index_t;
   typedef logic [TimeWidth-1:0] cycle_t;
@@ -35,6 +41,12 @@ package aqf_diesched_pkg;
     die_ctx_t    ctx;
     port_index_t port;
   } desc_t;
+
+  // Released descriptor, with the class it was held by
+  typedef struct packed {
+    cmd_id_t id;
+    logic    host;
+  } release_t;
 
   // Next pointer, with the enqueue time of the entry it points to
   typedef struct packed {

@@ -2,15 +2,12 @@
 // RAM, filled with every id by a sweep after reset, and up to three
 // prefetched ids wait in flops so that an enqueue can take one in the cycle
 // it is offered. The ring's RAM registers its inputs, so a read returns two
-// cycles later. The free count is kept in a register beside the ring, and a
-// registered flag tells the enqueue whether more than the host-read reserve
-// is free.
+// cycles later.
 
 `include "aqf_assert.svh"
 
 module aqf_diesched_pool
   import aqf_pkg::*;
-  import aqf_diesched_pkg::*;
 (
     input  logic    clk_i,
     input  logic    rst_ni,
@@ -18,7 +15,6 @@ module aqf_diesched_pool
     output logic    alloc_valid_o,
     input  logic    alloc_take_i,
     output cmd_id_t alloc_id_o,
-    output logic    above_reserve_o,
     input  logic    free_valid_i,
     input  cmd_id_t free_id_i
 );
@@ -82,30 +78,6 @@ module aqf_diesched_pool
     end
   end
 
-  // Free count and reserve flag. Both outcomes of the compare are ready
-  // before the take is known, so the take only selects one.
-  logic [RingCountWidth-1:0] free_count_q;
-  logic [RingCountWidth-1:0] pushed_count;
-  logic                      above_reserve_q;
-  logic                      above_after_take;
-  logic                      above_after_none;
-
-  assign pushed_count = free_count_q + RingCountWidth'(ring_push);
-  assign above_after_none = pushed_count > RingCountWidth'(HostReadReserve);
-  assign above_after_take = pushed_count > RingCountWidth'(HostReadReserve + 1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_count_q    <= '0;
-      above_reserve_q <= 1'b0;
-    end else begin
-      free_count_q    <= pushed_count - RingCountWidth'(alloc_take_i);
-      above_reserve_q <= alloc_take_i ? above_after_take : above_after_none;
-    end
-  end
-
-  assign above_reserve_o = above_reserve_q;
-
   aqf_ram_2p_reg #(
       .Depth(Descriptors),
       .Width(CmdIdWidth)
@@ -147,13 +119,6 @@ module aqf_diesched_pool
       pool_id_count,
       (ring_count_q + RingCountWidth'(prefetch_count) + RingCountWidth'(read_sent_q) + RingCountWidth'(read_due_q)) <= RingCountWidth'(Descriptors),
       clk_i, rst_ni)
-  `AQF_ASSERT(pool_free_count_bound, free_count_q <= RingCountWidth'(Descriptors), clk_i, rst_ni)
-  `AQF_ASSERT(
-      pool_free_count_agrees,
-      free_count_q == (ring_count_q + RingCountWidth'(prefetch_count) + RingCountWidth'(read_sent_q) + RingCountWidth'(read_due_q)),
-      clk_i, rst_ni)
-  `AQF_ASSERT(pool_reserve_flag,
-              above_reserve_q == (free_count_q > RingCountWidth'(HostReadReserve)), clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pool_alloc_valid_known, alloc_valid_o, clk_i, rst_ni)
 
 endmodule

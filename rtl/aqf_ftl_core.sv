@@ -1023,7 +1023,8 @@ module aqf_ftl_core
 
   // Die scheduler and flash channels
   aqf_diesched #(
-      .Ports(DiePorts)
+      .Ports  (DiePorts),
+      .MapPort(DiePortMap)
   ) u_diesched (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),

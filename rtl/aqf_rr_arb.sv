@@ -5,7 +5,6 @@
 module aqf_rr_arb #(
     parameter  type         T          = logic,
     parameter  int unsigned Inputs     = 2,
-    parameter  bit          HoldOffer  = 1'b1,
     localparam int unsigned IndexWidth = (Inputs > 1) ? $clog2(Inputs) : 1
 ) (
     input  logic                  clk_i,
@@ -52,9 +51,7 @@ module aqf_rr_arb #(
     end
   end
 
-  // An offer not yet taken keeps its requester, so the output stays stable.
-  // Without HoldOffer the search simply runs again, which lets the caller
-  // withdraw a valid that was offered and not taken.
+  // An offer not yet taken keeps its requester, so the output stays stable
   assign pick = hold_q ? held_q : search;
 
   assign out_valid_o = hold_q || found;
@@ -75,7 +72,7 @@ module aqf_rr_arb #(
       if (found && out_ready_i) begin
         last_q <= pick;
       end
-      hold_q <= HoldOffer && out_valid_o && !out_ready_i;
+      hold_q <= out_valid_o && !out_ready_i;
       held_q <= pick;
     end
   end

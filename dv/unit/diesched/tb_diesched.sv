@@ -1194,9 +1194,11 @@ module tb_diesched;
       void'(make_request(2, ClassGcProg, n % Dies, 2));
     end
     wait_cycles(3000);
-    if (outstanding != Descriptors) begin
-      error($sformatf(
-            "pool full: %0d accepted and outstanding, expected %0d", outstanding, Descriptors));
+    if (outstanding != Descriptors - aqf_diesched_pkg::HostReadReserve -
+            aqf_diesched_pkg::MapPortShare) begin
+      error($sformatf("pool full: %0d accepted and outstanding, expected %0d", outstanding,
+                      Descriptors - aqf_diesched_pkg::HostReadReserve -
+                      aqf_diesched_pkg::MapPortShare));
     end
     wait_quiet(100000);
 
