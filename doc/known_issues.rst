@@ -566,13 +566,6 @@ Known weaknesses
    * - Programs held by host reads
      - Programs of a channel wait as long as host reads keep its queue
        non-empty. The effect on write throughput is not measured.
-   * - Other classes behind the host-read reserve
-     - A die-scheduler request of any class but host read waits while
-       ``HostReadReserve`` or fewer descriptors are free. Host reads that
-       arrive faster than they complete keep the count there, and the other
-       classes then get a descriptor only when several are freed at once
-       (see "Enqueue" in the die scheduler's unit document). The effect on
-       the top-level write rate and on GC is not measured.
    * - Completions held at a port
      - A completion that finds its port's two-entry output FIFO full keeps
        its die running in the die scheduler and holds back every later

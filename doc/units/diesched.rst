@@ -14,13 +14,12 @@ through the pool, and the descriptor index is the flash command id.
    * - Module
      - Contents
    * - ``aqf_diesched``
-     - Enqueue arbitration with the host-read reserve, descriptor RAM,
-       next-pointer RAM, shared read port, free-count compare, descriptor
-       release, completion ports, channel drain
+     - Enqueue arbitration, count of the descriptors held by the other
+       classes and its two limit flags, descriptor RAM, next-pointer RAM,
+       shared read port, free-count compare, descriptor release, completion
+       ports, channel drain
    * - ``aqf_diesched_pool``
-     - Free list of descriptor ids (ring in RAM, three prefetched ids), free
-       descriptor count and the registered flag for more than
-       ``HostReadReserve`` free
+     - Free list of descriptor ids (ring in RAM, three prefetched ids)
    * - ``aqf_diesched_chan``
      - One per channel: its dies' queues, die selection, command register,
        beat engine, completion matching
@@ -96,24 +95,17 @@ of a long read to one die, or on a channel whose completions a port holds
 back, keep later host reads at the enqueue for as long as that lasts (see
 the known issues).
 
-The count goes up for every id that the sweep or a release pushes and down
-for every take. The flag is registered from the next cycle's count, which
-keeps it exact in a cycle with a take and a release together. The masked
-valids feed both the round-robin and the check that gives the other ports a
-turn after a host win, so a host read never waits for a port that cannot
-take a descriptor. The round-robin keeps no offer that was not taken,
-because a host take can bring the count down to the reserve while another
-port is being offered.
-
-Requests of the other classes can wait for as long as host reads keep the
-count at or below the reserve. Host reads take every descriptor that is
-freed, so host reads that arrive faster than they complete hold the pool,
-and the other ports get a descriptor only when more than ``HostReadReserve``
-are free at once. The turn after a host win does not help them, because a
-masked port does not count as waiting. In the random run of the formal
-harness (8 descriptors, a host read offered in 6% of cycles, seed 9) the
-other ports enqueued 259 requests in 120,000 cycles, against 3,219 without
-the reserve.
+The count goes up when a request of another class is accepted and down
+when a released id comes back with its host flag clear. The channel sets the
+flag from the class of the completing operation and passes it with the id
+through its release FIFO and the release round-robin, so no state is kept
+per descriptor. Both flags are computed for either outcome of the accept,
+which then only selects one. The map port is given to the scheduler as the
+``MapPort`` parameter. The masked valids feed both the round-robin and the
+check that gives the other ports a turn after a host win, so a host read
+never waits for a port that cannot take a descriptor. The round-robin keeps
+an offer that was not taken. That is safe because only the take of that
+offer can raise the count and close its port.
 
 In the cycle after the handshake the request is written to the descriptor
 RAM and appended to the queue of its die and class. Its class comes from
