@@ -444,6 +444,13 @@ bound of 144.
    * - ``unit_diesched_random``
      - 2,100 random requests on all ports in three phases with two resets
        in mid-traffic, 5% flash failures and a changing free count
+   * - ``unit_diesched_reserve``
+     - GC reads to die 0 behind a 10,000-cycle erase fill the pool down to
+       the host-read reserve, then a host read to die 0 is enqueued at once
+       and suspends the erase. A host read on the map port takes a reserve
+       descriptor and a GC read there does not, and host reads to a channel
+       that takes no command take the whole reserve. Host reads may also
+       fill all but two descriptors and a GC read is still taken.
 
 The class-order check only flags a request that was already queued when the
 die became free and was then passed by a lower class, because the exact cycle

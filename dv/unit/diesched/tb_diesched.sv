@@ -203,6 +203,34 @@ module tb_diesched;
   longint        free_low_since;
   longint        last_free_low;
 
+  // Host-read reserve, one descriptor per die and at most a quarter of the
+  // pool. The other classes may hold Descriptors - ReserveExpected -
+  // MapShareExpected, or Descriptors - ReserveExpected when taken on the map
+  // port. The block frees a descriptor as its completion enters the port's
+  // output FIFO, and we count it free when the completion is offered at the
+  // port, so our free count is never below the block's as the block sees it
+  // and our count of what the other classes hold never above it. The block
+  // hands the descriptor out again some cycles later, which the
+  // specification does not time, and ReleaseSlack covers that.
+  localparam int unsigned ReserveExpected = (Dies < Descriptors / 4) ? Dies : Descriptors / 4;
+  localparam int unsigned MapShareExpected = VariantC ? ReserveExpected : 0;
+  localparam int MapPortIndex = 4;
+  localparam int ReleaseSlack = 32;
+
+  // Enqueue handshake to the header of a host read at an idle die
+  localparam int EnqueueToHeader = 9;
+
+  bit     reserve_checks;
+  bit     fcmd_hold        [Channels];
+  int     stall_cycles     [   Ports];
+  longint offer_at         [int];
+  int     free_at_hs       [int];
+  longint offered_cpl_at   [int];
+  int     other_held;
+  int     in_use;
+  longint suspend_at       [    Dies];
+  bit     reserve_finished;
+
   function automatic pending_unit_t pend_value(pending_addr_t addr, int channel);
     pending_unit_t value;
     value.handle = handle_t'(addr * 37 + channel * 11 + 5);
@@ -405,6 +433,7 @@ module tb_diesched;
       ds_suspends[die]++;
       if (recs.exists(ds_serial[die])) recs[ds_serial[die]].suspends++;
       cov_suspends++;
+      suspend_at[die] = now;
       if (ds_suspends[die] > 4)
         error($sformatf("die %0d suspended %0d times", die, ds_suspends[die]));
       ds_state[die] = DsSuspending;
@@ -706,10 +735,41 @@ module tb_diesched;
 
     // Enqueue handshakes
     if (rst_n) begin
+      if (reserve_checks) begin
+        for (int p = 0; p < Ports; p++) begin
+          if (cpl_valid[p] && !offered_cpl_at.exists(int'(cpl[p].ctx))) begin
+            offered_cpl_at[int'(cpl[p].ctx)] = cycle;
+          end
+        end
+        other_held = held_count(1'b1);
+        in_use = held_count(1'b0);
+      end
+      for (int p = 0; p < Ports; p++) begin
+        if (req_valid[p] && send_q[p].size() > 0 && !offer_at.exists(send_q[p][0])) begin
+          offer_at[send_q[p][0]] = cycle;
+        end
+      end
       for (int p = 0; p < Ports; p++) begin
         if (req_valid[p] && req_ready[p]) begin
           int s;
           s = send_q[p].pop_front();
+          free_at_hs[s] = int'(Descriptors) - in_use;
+          in_use++;
+          if (reserve_checks && recs[s].req.cls != ClassHostRead) begin
+            if (other_held >= other_limit(p)) begin
+              error($sformatf(
+                    "serial %0d of class %0d taken on port %0d while the other classes held %0d descriptors, limit %0d",
+                    s,
+                    recs[s].req.cls,
+                    p,
+                    other_held,
+                    other_limit(
+                        p
+                    )
+                    ));
+            end
+            other_held++;
+          end
           presenting[p] = 1'b0;
           recs[s].accepted = 1'b1;
           recs[s].hs = cycle;
@@ -741,6 +801,31 @@ module tb_diesched;
       if (req_valid != '0 && req_ready == '0 && init_done && !flash_halt &&
           !u_dut.alloc_valid) begin
         cov_pool_full++;
+      end
+
+      // Refused while a descriptor it may take is free
+      if (reserve_checks) begin
+        for (int p = 0; p < Ports; p++) begin
+          bit may_take;
+          may_take = 1'b0;
+          if (req_valid[p] && !req_ready[p] && send_q[p].size() > 0 && init_done && !flash_halt)
+          begin
+            may_take = (int'(Descriptors) - in_use) > 0;
+            if (recs[send_q[p][0]].req.cls != ClassHostRead && other_held >= other_limit(p))
+              may_take = 1'b0;
+          end
+          stall_cycles[p] = may_take ? stall_cycles[p] + 1 : 0;
+          if (stall_cycles[p] == ReleaseSlack + 1) begin
+            error($sformatf(
+                  "port %0d refused serial %0d of class %0d for %0d cycles with %0d descriptors free",
+                  p,
+                  send_q[p][0],
+                  recs[send_q[p][0]].req.cls,
+                  ReleaseSlack + 1,
+                  int'(Descriptors) - in_use
+                  ));
+          end
+        end
       end
     end
 
@@ -874,7 +959,7 @@ module tb_diesched;
       cpl_ready[p] <= ($urandom_range(0, 99) < cpl_ready_pct);
     end
     for (int c = 0; c < Channels; c++) begin
-      fcmd_ready[c] <= ($urandom_range(0, 99) < ready_pct);
+      fcmd_ready[c] <= ($urandom_range(0, 99) < ready_pct) && !fcmd_hold[c];
       if (!cpl_presenting[c] && cplq[c].size() > 0 && $urandom_range(0, 99) < fcpl_pct) begin
         cpl_presenting[c] = 1'b1;
       end
@@ -909,6 +994,25 @@ module tb_diesched;
       end
     end
   endtask
+
+  // Descriptors held until the completion is offered at the port, by every
+  // class or by the classes other than host read
+  function automatic int held_count(bit other_only);
+    int n;
+    n = 0;
+    foreach (recs[s]) begin
+      if (recs[s].accepted && !recs[s].killed && !offered_cpl_at.exists(
+              s
+          ) && !(other_only && recs[s].req.cls == ClassHostRead))
+        n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int other_limit(int port);
+    if (port == MapPortIndex) return int'(Descriptors - ReserveExpected);
+    return int'(Descriptors - ReserveExpected - MapShareExpected);
+  endfunction
 
   function automatic int send_q_total();
     int n;
@@ -1312,6 +1416,264 @@ module tb_diesched;
     wait_quiet(200000);
   endtask
 
+  // Host-read reserve: a host read meets a long erase at die 0 while GC
+  // reads queued behind the erase hold the pool down to the reserve
+  task automatic reserve_test();
+    int     erase;
+    int     gc_reads   [$];
+    int     first_read;
+    int     map_read;
+    int     map_gc;
+    int     gc_read;
+    int     held       [$];
+    int     late_read;
+    int     taken;
+    longint last_taken;
+    longint bound;
+    longint start;
+    longint first_cpl;
+
+    t_read = 40;
+    t_erase = 10000;
+    t_suspend = 50;
+    t_resume = 4;
+    cfg.suspend_hold = 16'd200;
+    cfg.suspend_hold_last = 16'd800;
+    reserve_checks = 1'b1;
+
+    // The steps below count on the map port having no share of its own
+    if (MapShareExpected != 0) begin
+      error("the reserve sequence is written for a build without a map port share");
+      return;
+    end
+
+    // Erase at die 0, then a full pool's worth of GC reads behind it
+    erase = make_request(3, ClassErase, 0, 0);
+    wait_issued(erase);
+    for (int n = 0; n < Descriptors; n++) begin
+      gc_reads.push_back(make_request(1, ClassGcRead, 0, 1));
+    end
+
+    // The GC-read port has stopped once it takes nothing for 200 cycles
+    start = cycle;
+    do begin
+      wait_cycles(20);
+      taken = 0;
+      last_taken = start;
+      foreach (gc_reads[i]) begin
+        if (recs[gc_reads[i]].accepted) begin
+          taken++;
+          if (recs[gc_reads[i]].hs > last_taken) last_taken = recs[gc_reads[i]].hs;
+        end
+      end
+    end while (cycle - last_taken < 200);
+    $display("GC reads taken beside the erase at die 0: %0d of %0d offered, expected %0d", taken,
+             gc_reads.size(), other_limit(1) - 1);
+    if (recs[erase].done_at != 0) error("the erase at die 0 ended while the pool filled");
+    if (taken != other_limit(1) - 1) begin
+      error($sformatf(
+            "GC-read port took %0d GC reads beside one erase, expected %0d with a reserve of %0d",
+            taken,
+            other_limit(
+                1
+            ) - 1,
+            ReserveExpected
+            ));
+    end
+
+    // Host read to die 0: enqueued at once, the erase suspended, the read
+    // issued in the window and completed to the host-read port
+    first_read = make_request(0, ClassHostRead, 0, 1);
+    start = cycle;
+    while (!recs[first_read].done && cycle - start < 2000) @(posedge clk);
+    if (!recs[first_read].accepted) begin
+      error($sformatf(
+            "host read to die 0 not enqueued in 2000 cycles while %0d GC reads and an erase held descriptors",
+            taken
+            ));
+      $display("the rest of the reserve sequence is skipped");
+      wait_quiet(100000);
+      return;
+    end
+    if (recs[first_read].hs - offer_at[first_read] > 1) begin
+      error($sformatf(
+            "host read to die 0 waited %0d cycles at the enqueue arbitration",
+            recs[first_read].hs - offer_at[first_read]
+            ));
+    end
+    bound = longint'(EnqueueToHeader + t_suspend + IssueSlack);
+    if (!recs[first_read].issued) begin
+      error("host read to die 0 was enqueued but not issued in 2000 cycles");
+    end else begin
+      $display(
+          "measured: host read to die 0 enqueued %0d cycles after its offer, suspend %0d and header %0d cycles after the enqueue (bound %0d)",
+          recs[first_read].hs - offer_at[first_read], suspend_at[0] - recs[first_read].hs,
+          recs[first_read].issue_at - recs[first_read].hs, bound);
+      if (suspend_at[0] < recs[first_read].hs || suspend_at[0] > recs[first_read].issue_at) begin
+        error($sformatf(
+              "no suspend reached die 0 between the host read's enqueue at %0d and its header at %0d",
+              recs[first_read].hs,
+              recs[first_read].issue_at
+              ));
+      end
+      if (recs[first_read].issue_at - recs[first_read].hs > bound) begin
+        error($sformatf(
+              "host read to die 0 issued %0d cycles after its enqueue, bound %0d",
+              recs[first_read].issue_at - recs[first_read].hs,
+              bound
+              ));
+      end
+      if (recs[erase].done_at != 0 && recs[erase].done_at <= recs[first_read].issue_at) begin
+        error("the erase at die 0 ended before the host read was issued");
+      end
+    end
+    if (!recs[first_read].done) error("host read to die 0 did not complete to its port");
+    if (recs[erase].suspends != 1) begin
+      error($sformatf("erase at die 0 suspended %0d times for one host read", recs[erase].suspends
+            ));
+    end
+
+    // A host read on the map port takes a reserve descriptor, and a GC read
+    // on the same port does not
+    map_read = make_request(4, ClassHostRead, 1, 1);
+    start = cycle;
+    while (!recs[map_read].done && cycle - start < 1000) @(posedge clk);
+    if (!recs[map_read].accepted) begin
+      error("host read on the map port refused with the reserve free");
+    end else begin
+      if (free_at_hs[map_read] > int'(ReserveExpected)) begin
+        error($sformatf(
+              "case not reached: %0d descriptors free at the map port's host read",
+              free_at_hs[map_read]
+              ));
+      end
+      if (recs[map_read].hs - offer_at[map_read] > Ports) begin
+        error($sformatf(
+              "host read on the map port waited %0d cycles at the arbitration",
+              recs[map_read].hs - offer_at[map_read]
+              ));
+      end
+      if (!recs[map_read].done) error("host read on the map port did not complete");
+    end
+    map_gc = make_request(4, ClassGcRead, 1, 1);
+    wait_cycles(300);
+    if (recs[map_gc].accepted) error("GC read on the map port taken with only the reserve free");
+    if (!offer_at.exists(map_gc)) error("GC read on the map port was never offered");
+
+    // Host reads to dies 1 and 3 take every reserve descriptor while
+    // channel 1 takes no command, and the next host read waits until one of
+    // them completes
+    fcmd_hold[1] = 1'b1;
+    for (int n = 0; n < ReserveExpected; n++) begin
+      held.push_back(make_request(0, ClassHostRead, 1 + 2 * (n % DiesPerChannel), 1));
+    end
+    late_read = make_request(0, ClassHostRead, 1, 1);
+    wait_cycles(300);
+    foreach (held[i]) begin
+      if (!recs[held[i]].accepted) begin
+        error($sformatf(
+              "host read %0d of %0d refused with a reserve descriptor free", i + 1, ReserveExpected
+              ));
+      end else if (recs[held[i]].hs - offer_at[held[i]] > 1) begin
+        error($sformatf(
+              "host read %0d of the reserve waited %0d cycles at the arbitration",
+              i + 1,
+              recs[held[i]].hs - offer_at[held[i]]
+              ));
+      end
+      if (recs[held[i]].issued) error("case not reached: a host read issued on a held channel");
+    end
+    if (recs[held[$]].accepted && free_at_hs[held[$]] != 1) begin
+      error($sformatf(
+            "case not reached: %0d descriptors free at the last reserve host read",
+            free_at_hs[held[$]]
+            ));
+    end
+    if (recs[late_read].accepted) error("host read taken with every descriptor in use");
+    if (recs[map_gc].accepted || send_q[1].size() == 0) begin
+      error("a GC read was taken while host reads held the reserve");
+    end
+    if (recs[erase].done_at != 0) error("the erase at die 0 ended before the reserve was held");
+    fcmd_hold[1] = 1'b0;
+    start = cycle;
+    while (!recs[late_read].accepted && cycle - start < 2000) @(posedge clk);
+    first_cpl = -1;
+    foreach (held[i]) begin
+      if (offered_cpl_at.exists(held[i]) && (first_cpl < 0 || offered_cpl_at[held[i]] < first_cpl))
+        first_cpl = offered_cpl_at[held[i]];
+    end
+    if (!recs[late_read].accepted) begin
+      error("host read not taken in 2000 cycles after the reserve host reads were released");
+    end else if (first_cpl < 0 || recs[late_read].hs <= first_cpl) begin
+      error($sformatf(
+            "host read taken at %0d before any reserve host read completed (first at %0d)",
+            recs[late_read].hs,
+            first_cpl
+            ));
+    end else begin
+      $display("measured: host read taken %0d cycles after the first reserve host read completed",
+               recs[late_read].hs - first_cpl);
+      if (recs[late_read].hs - first_cpl > ReleaseSlack) begin
+        error($sformatf(
+              "host read taken %0d cycles after a descriptor was released, slack %0d",
+              recs[late_read].hs - first_cpl,
+              ReleaseSlack
+              ));
+      end
+    end
+
+    // The erase ends, the GC reads behind it release descriptors of the
+    // other classes, and the GC reads still offered are taken
+    wait_quiet(100000);
+    foreach (gc_reads[i]) begin
+      if (!recs[gc_reads[i]].done) error($sformatf("GC read %0d to die 0 never completed", i));
+    end
+    if (!recs[map_gc].done) error("GC read on the map port never completed");
+    if (recs[map_gc].accepted && offered_cpl_at.exists(
+            erase
+        ) && recs[map_gc].hs <= offered_cpl_at[erase]) begin
+      error("GC read on the map port taken before the erase freed its descriptor");
+    end
+
+    // Host reads may take more than the reserve. With channel 1 held they
+    // fill all but two descriptors, and a GC read to die 0 is still taken
+    // because the other classes hold none.
+    fcmd_hold[1] = 1'b1;
+    held.delete();
+    for (int n = 0; n < Descriptors - 2; n++) begin
+      held.push_back(make_request(0, ClassHostRead, 1 + 2 * (n % DiesPerChannel), 1));
+    end
+    start = cycle;
+    while (send_q[0].size() > 0 && cycle - start < 2000) @(posedge clk);
+    wait_cycles(20);
+    taken = 0;
+    foreach (held[i]) begin
+      if (recs[held[i]].accepted && !recs[held[i]].issued) taken++;
+    end
+    if (taken != int'(Descriptors) - 2) begin
+      error($sformatf(
+            "%0d of %0d host reads held on channel 1 were taken and not issued",
+            taken,
+            Descriptors - 2
+            ));
+    end
+    gc_read = make_request(1, ClassGcRead, 0, 1);
+    start   = cycle;
+    while (!recs[gc_read].accepted && cycle - start < 200) @(posedge clk);
+    if (!recs[gc_read].accepted) begin
+      error($sformatf(
+            "GC read refused with %0d host reads and no request of another class holding descriptors",
+            taken
+            ));
+    end else if (free_at_hs[gc_read] > int'(ReserveExpected)) begin
+      error($sformatf("case not reached: %0d descriptors free at the GC read", free_at_hs[gc_read]
+            ));
+    end
+    fcmd_hold[1] = 1'b0;
+    wait_quiet(100000);
+    reserve_finished = 1'b1;
+  endtask
+
   task automatic random_test();
     t_read = 40;
     t_prog = 300;
@@ -1368,6 +1730,11 @@ module tb_diesched;
       last_read_issue[d] = 0;
     end
     for (int c = 0; c < Channels; c++) bus_die[c] = -1;
+    reserve_checks   = 1'b0;
+    reserve_finished = 1'b0;
+    for (int p = 0; p < Ports; p++) stall_cycles[p] = 0;
+    for (int c = 0; c < Channels; c++) fcmd_hold[c] = 1'b0;
+    for (int d = 0; d < Dies; d++) suspend_at[d] = -1;
     for (int c = 0; c < Channels; c++) last_hdr_at[c] = 0;
     for (int d = 0; d < Dies; d++) begin
       cap_last[d] = -1000;
@@ -1425,6 +1792,8 @@ module tb_diesched;
       directed();
     end else if (test_name == "every") begin
       every_test();
+    end else if (test_name == "host_reserve") begin
+      reserve_test();
     end else begin
       random_test();
     end
@@ -1466,6 +1835,21 @@ module tb_diesched;
       $display(
           "program headers checked for the channel hold %0d, host reads queued there %0d, programs waiting beside a host read issue %0d",
           hold_checks, hold_reads_seen, hold_binding);
+    end
+    if (test_name == "host_reserve") begin
+      if (!reserve_finished) error("the host-read reserve sequence did not run to its end");
+      if (accepted_total != next_serial - 1 || completed_total != accepted_total) begin
+        error($sformatf(
+              "%0d requests made, %0d accepted, %0d completed",
+              next_serial - 1,
+              accepted_total,
+              completed_total
+              ));
+      end
+      if (issues_total != completed_total) begin
+        error($sformatf(
+              "%0d operations issued, %0d requests completed", issues_total, completed_total));
+      end
     end
     $display("requests accepted %0d, completed %0d, resets %0d, suspends %0d, fourth windows %0d",
              accepted_total, completed_total, cov_resets, cov_suspends, cov_windows_full);
