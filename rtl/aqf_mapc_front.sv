@@ -1,8 +1,10 @@
 // Front end of the map engine /C: the request ports, the load-dirty
 // operations and the pick into the match stage. Replays go first, then
-// write-back probes, load-dirty operations and the port winner. A segment RAM
-// fill or copy refused for StarveLimit cycles in a row holds every pick until
-// it gets through, so a stream of hits cannot starve the loads.
+// write-back probes, load-dirty operations and the port winner, except that
+// a granted host read goes ahead of them when it did not in the last cycle.
+// A segment RAM fill or copy refused for StarveLimit cycles in a row holds
+// every pick until it gets through, so a stream of hits cannot starve the
+// loads.
 
 `include "aqf_assert.svh"
 
@@ -71,6 +73,10 @@ module aqf_mapc_front
   logic                          arb_out_ready;
   logic     [     PortWidth-1:0] arb_index;
   logic                          port_accept;
+  logic                          host_grant;
+  logic                          host_turn;
+  logic                          host_ahead;
+  logic                          host_ahead_q;
   logic                          internal_pick;
   logic                          pick_hold;
   logic     [   StarveWidth-1:0] starve_q;
@@ -99,6 +105,7 @@ module aqf_mapc_front
       .arb_out_o      (arb_out),
       .arb_index_o    (arb_index),
       .port_accept_o  (port_accept),
+      .host_grant_o   (host_grant),
       .result_valid_i (result_valid_i),
       .result_port_i  (result_port_i),
       .result_i       (result_i),
@@ -123,25 +130,38 @@ module aqf_mapc_front
 
   assign pick_hold       = (starve_q == StarveWidth'(StarveLimit));
 
-  // Pick: replays, probes, load-dirty, then the ports
+  // Pick: replays, probes, load-dirty, then the ports. A host read may go
+  // ahead of them every other cycle, because a burst of replays after a
+  // load would otherwise hold a host read hit past its latency budget.
   assign ld_valid        = ld_active_q && (ld_sent_q != 3'd4) && init_done_i && !pick_hold;
   assign internal_pick   = way_head_valid_i || noway_head_valid_i || probe_valid_i || ld_valid;
-  assign arb_out_ready   = ports_open_i && !internal_pick && !pick_hold;
-  assign probe_ready_o   = probe_valid_i && !way_head_valid_i && !noway_head_valid_i && !pick_hold;
-  assign way_head_take_o = way_head_valid_i && !pick_hold;
+  assign host_turn       = host_grant && !host_ahead_q;
+  assign arb_out_ready   = ports_open_i && (!internal_pick || host_turn) && !pick_hold;
+  assign host_ahead      = internal_pick && port_accept;
+  assign probe_ready_o   = probe_valid_i && !way_head_valid_i && !noway_head_valid_i &&
+                           !pick_hold && !host_ahead;
+  assign way_head_take_o = way_head_valid_i && !pick_hold && !host_ahead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_ahead_q <= 1'b0;
+    end else begin
+      host_ahead_q <= host_ahead;
+    end
+  end
 
   always_comb begin
     pick_valid_o = 1'b1;
     pick_o       = '0;
-    if (way_head_valid_i) begin
+    if (way_head_valid_i && !host_ahead) begin
       pick_o     = way_head_i;
       pick_o.src = SrcWayQueue;
-    end else if (noway_head_valid_i) begin
+    end else if (noway_head_valid_i && !host_ahead) begin
       pick_o     = noway_head_i;
       pick_o.src = SrcNoWay;
-    end else if (probe_valid_i) begin
+    end else if (probe_valid_i && !host_ahead) begin
       pick_o = probe_i;
-    end else if (ld_valid) begin
+    end else if (ld_valid && !host_ahead) begin
       pick_o.src      = SrcLoadDirty;
       pick_o.internal = 1'b1;
       pick_o.op       = MapLookup;
@@ -175,7 +195,8 @@ module aqf_mapc_front
         ld_sent_q   <= '0;
         ld_left_q   <= LoadDirtyWidth'(LoadDirtyOps);
       end else begin
-        if (ld_valid && !way_head_valid_i && !noway_head_valid_i && !probe_valid_i) begin
+        if (ld_valid && !way_head_valid_i && !noway_head_valid_i && !probe_valid_i &&
+            !host_ahead) begin
           ld_sent_q <= ld_sent_q + 1'b1;
         end
         if (load_dirty_done_i) begin
@@ -191,7 +212,9 @@ module aqf_mapc_front
   assign load_dirty_ready_o  = ports_open_i && !ld_active_q;
   assign load_dirty_active_o = ld_active_q;
 
-  `AQF_ASSERT(port_pick_when_free, !port_accept || !internal_pick, clk_i, rst_ni)
+  `AQF_ASSERT(port_pick_when_free, !port_accept || !internal_pick || host_turn, clk_i, rst_ni)
+  `AQF_ASSERT(host_ahead_on_host_port, !host_ahead || (arb_index == PortWidth'(MapPortHostRead)),
+              clk_i, rst_ni)
   `AQF_ASSERT(load_dirty_done_counted, !load_dirty_done_i || (ld_active_q && (ld_left_q != '0)),
               clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(pick_valid_known, pick_valid_o, clk_i, rst_ni)

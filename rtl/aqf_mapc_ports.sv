@@ -2,9 +2,9 @@
 // req_ready_o depends on registered state and on the front end's pick, never
 // on req_valid_i. A grant is given only while the port's result queue, the
 // operations in flight and the change queue will all have room, so the
-// results and changes are never refused later. The tag stage takes the
-// granted request while the ports are open and no replay, probe or
-// load-dirty operation is waiting.
+// results and changes are never refused later. The host read port is granted
+// first unless it was taken in the last cycle while another port waited, and
+// the other ports are granted round robin.
 
 `include "aqf_assert.svh"
 
@@ -32,6 +32,7 @@ module aqf_mapc_ports
     output map_req_t                 arb_out_o,
     output logic     [PortWidth-1:0] arb_index_o,
     output logic                     port_accept_o,
+    output logic                     host_grant_o,
 
     // Results and changes of the entry access
     input logic                        result_valid_i,
@@ -59,6 +60,8 @@ module aqf_mapc_ports
   logic     [        MapPorts-1:0] eligible_next;
   logic     [        MapPorts-1:0] after_last;
   logic                            known_found;
+  logic                            host_first;
+  logic                            host_taken;
   logic     [       PortWidth-1:0] known_index;
   logic     [       PortWidth-1:0] spare_index;
   logic                            inflight_room_next;
@@ -85,6 +88,7 @@ module aqf_mapc_ports
   assign arb_out_o       = arb_out;
   assign arb_index_o     = arb_index;
   assign port_accept_o   = port_accept;
+  assign host_grant_o    = grant_q[MapPortHostRead];
 
   // Room next cycle: result space per port, operations in flight and change
   // space, each as it will stand after this cycle with frees not counted. A
@@ -106,19 +110,29 @@ module aqf_mapc_ports
     end
   end
 
-  // Round-robin over the known requests, after the port granted last
+  // Host read port first, else round robin over the other known requests
+  // after the port granted last. A host read taken this cycle gives way to
+  // a waiting port, so the others get at least every other grant.
+  assign host_taken = port_accept && (grant_port_q == PortWidth'(MapPortHostRead));
+
   always_comb begin
     logic [MapPorts-1:0] candidates;
+    logic [MapPorts-1:0] others;
     logic [MapPorts-1:0] later;
     logic [MapPorts-1:0] pool;
-    candidates  = known_next & eligible_next;
-    later       = candidates & after_last;
-    pool        = (later != '0) ? later : candidates;
-    known_found = candidates != '0;
-    known_index = '0;
-    for (int port = MapPorts - 1; port >= 0; port--) begin
-      if (pool[port]) begin
-        known_index = PortWidth'(port);
+    candidates              = known_next & eligible_next;
+    others                  = candidates;
+    others[MapPortHostRead] = 1'b0;
+    host_first              = candidates[MapPortHostRead] && !(host_taken && (others != '0));
+    later                   = others & after_last;
+    pool                    = (later != '0) ? later : others;
+    known_found             = candidates != '0;
+    known_index             = PortWidth'(MapPortHostRead);
+    if (!host_first) begin
+      for (int port = MapPorts - 1; port >= 0; port--) begin
+        if (pool[port]) begin
+          known_index = PortWidth'(port);
+        end
       end
     end
   end

@@ -71,16 +71,23 @@ overtakes a miss, so requesters match them by ``ctx``.
 A port is accepted only when it has fewer than 8 results in flight (counted
 until the result transfer), fewer than 48 port operations are in flight in
 the engine, and for an update or CAS when the change queue (48 entries) has
-room for it and every write ahead of it. Ports are served round robin after
-the internal operations (replays, write-back probes, load-dirty).
+room for it and every write ahead of it. The internal operations (replays,
+write-back probes, load-dirty) go ahead of the ports, except that a granted
+host read request goes ahead of them in every cycle after one in which it
+did not. Without that, the replays of up to 48 operations parked on a
+segment that has just loaded would hold a host read hit for as many
+cycles, far past its latency budget.
 
 As in /D, the ports are granted one cycle ahead, so ``req_ready_o`` comes
 from the registered grant and from the pick of the front end (ports open,
-no internal operation waiting), and never from ``req_valid_i``. The grant
-for the next cycle checks the three limits above with the counts as they
-will stand after the current cycle, frees not counted. A port whose request
-waits and is not taken is granted round robin after the port granted last.
-Without such a request the grant stays with the port taken in this cycle,
+and no internal operation waiting unless it is the host read's turn), and
+never from ``req_valid_i``. The grant for the next cycle checks the three
+limits above with the counts as they will stand after the current cycle,
+frees not counted. A waiting host read request is granted first, unless the
+host read port is taken in the current cycle while another port waits. The
+other ports whose requests wait are granted round robin after the port
+granted last, so each of them gets at least every other grant. Without such
+a request the grant stays with the port taken in this cycle,
 or else rests on the host read port, so a lone host read is taken in its
 first cycle. A port that was just taken may send a request whose operation
 is not known yet, so it is granted again only if the change queue has room.
@@ -633,7 +640,10 @@ second write-back of a page in flight, and reads of unwritten units.
    * - Test
      - Content
    * - ``unit_mapc_directed``
-     - Access in the first cycle after reset, hit latency, two misses of one
+     - Access in the first cycle after reset, hit latency, a host read hit
+       offered as 40 operations of five other ports start to replay after
+       their segment loads (at most 10 cycles from offer to result, the hit
+       latency and the 3 cycles the intake budget leaves), two misses of one
        set in consecutive cycles (both segments must stay loaded), lookups of
        written-back segments during a held write-back (no NAND read
        allowed), an update after the copy (must go out in the next
@@ -658,13 +668,16 @@ second write-back of a page in flight, and reads of unwritten units.
      - Value
    * - Hit lookup and hit update latency, handshake to result
      - 7 cycles
+   * - Host read hit offered as the replays start, offer to result
+     - 8 cycles (48 before the host read could go ahead of replays)
    * - ``unit_mapc_random`` at its seed 7
-     - 1,117 results, 105 page write-backs, 486 NAND reads, 0 mismatches
+     - 841 results, 106 page write-backs, 487 NAND reads, 0 mismatches, so
+       the test fails its floor of 1,000 (see the known issues)
    * - The same test run by hand with seeds 1 to 6
-     - 1,273, 1,008, 1,534, 1,308, 826 and 1,422 results, so seed 5 falls
-       below the floor of 1,000 (see the known issues)
+     - 1,122, 1,302, 1,509, 1,261, 896 and 1,277 results, so seed 5 falls
+       below the floor as well
    * - ``unit_mapc_map_fail`` at seed 7
-     - 1,181 results, 135 page write-backs, 26 map programs failed and 26
+     - 1,122 results, 129 page write-backs, 21 map programs failed and 21
        pages sent again, 0 mismatches
    * - Intake to die-queue enqueue on a segment hit at the top level
        (``c.mapc_latency_hit.1``, budget 16)

@@ -181,6 +181,9 @@ module tb_mapc;
   map_req_t req_queue[MapPorts][$];
   longint latency_sum = 0;
   int results = 0;
+  // Host read port: cycle of the last offer and of the last result
+  longint host_offer_cycle = 0;
+  longint host_result_cycle = 0;
 
   // Buffer, NAND and allocator models
   image_t images[Handles];
@@ -309,6 +312,7 @@ module tb_mapc;
             end
             latency_sum += cycle - e.accepted;
             results++;
+            if (p == MapPortHostRead) host_result_cycle = cycle;
             expected[p].delete(int'(rsp[p].ctx));
           end
         end
@@ -330,6 +334,7 @@ module tb_mapc;
           if (req_queue[p].size() > 0 && chance(offer)) begin
             req[p] <= req_queue[p].pop_front();
             req_valid[p] <= 1'b1;
+            if (p == MapPortHostRead) host_offer_cycle = cycle;
           end else begin
             req_valid[p] <= 1'b0;
           end
@@ -776,6 +781,26 @@ module tb_mapc;
     send(MapPortHostWrite, MapUpdate, lpn_t'(7), 32'h0000_0077, '0);
     wait_idle();
     $display("[%0d] hit update latency %0d cycles from acceptance to result", cycle, latency_sum);
+
+    // A host read hit offered as 40 operations of the other ports start to
+    // replay after their segment's load must not wait for the replays. The
+    // bound is the 7-cycle hit latency plus the 3 cycles the intake budget
+    // leaves spare at the top level.
+    for (int p = 1; p < 6; p++) begin
+      for (int k = 0; k < 8; k++) begin
+        send(p, MapLookup, lpn_t'(2 * EntriesPerHandle + p * 8 + k), '0, '0);
+      end
+    end
+    while (!dut.fill_valid) @(posedge clk);
+    send(MapPortHostRead, MapLookup, lpn_t'(6), '0, '0);
+    wait_idle();
+    if (host_result_cycle - host_offer_cycle > 10) begin
+      fail($sformatf("host read hit behind replays took %0d cycles from its offer",
+                     host_result_cycle - host_offer_cycle));
+    end else begin
+      $display("[%0d] host read hit behind replays: %0d cycles from offer to result", cycle,
+               host_result_cycle - host_offer_cycle);
+    end
 
     // Two misses of one set in consecutive cycles must load into different
     // lines, because the victim choices are a cycle old. Segments 9 and 13
