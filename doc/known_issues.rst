@@ -198,11 +198,13 @@ Failing tests and missed targets
        batched write-backs and the registered directory reads together,
        its listed seed 7 returned 1,117 results (105 page write-backs), and
        seeds 1 to 6 run by hand returned 1,273, 1,008, 1,534, 1,308, 826
-       and 1,422, so seed 5 fell below the floor. Once a host read could go
-       ahead of replays, seed 7 returned 841 results (106 page write-backs)
-       and fails, and seeds 1 to 6 returned 1,122, 1,302, 1,509, 1,261, 896
-       and 1,277. The mean of seeds 1 to 10 moved from 1,187 to 1,157, within
-       the spread between seeds. Longer rounds
+       and 1,422, so seed 5 fell below the floor. Now that a host read can go
+       ahead of replays and a write-back leaves the last spare handle to the
+       loads, seed 7 returns 1,320 results (105 page write-backs) and passes,
+       and seeds 1 to 6 return 1,021, 1,259, 1,074, 1,014, 1,057 and 949, so
+       seed 6 falls below the floor. Either change alone made seed 7 fail
+       (841 and 958 results). The mean of seeds 1 to 10 moved from 1,187 to
+       1,130, within the spread between seeds. Longer rounds
        (8,000 cycles instead of 6,000) did not lift seed 7 of a tree in
        between by more than 2%, so the engine's rate, not the run length,
        sets the count. A write-back pins a line in each set that holds a

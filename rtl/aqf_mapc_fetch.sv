@@ -26,6 +26,7 @@ module aqf_mapc_fetch
     input  map_entry_t dir_read_data_i,
 
     // Owned handles, loads first, then write-back while its share has room
+    // and a second spare is left for the next load
     input  logic    own_valid_i,
     output logic    own_ready_o,
     input  handle_t own_handle_i,
@@ -68,18 +69,19 @@ module aqf_mapc_fetch
     output logic       idle_o
 );
 
-  logic      pool_valid;
-  logic      pool_push_ready;
-  logic      miss_handle_want;
-  logic      miss_handle_take;
-  logic      ones_valid;
-  logic      ones_ready;
-  line_t     ones_line;
-  logic      nand_job_valid;
-  logic      nand_job_ready;
-  load_job_t nand_job;
-  logic      miss_idle;
-  logic      load_idle;
+  logic            pool_valid;
+  logic      [1:0] pool_count;
+  logic            pool_push_ready;
+  logic            miss_handle_want;
+  logic            miss_handle_take;
+  logic            ones_valid;
+  logic            ones_ready;
+  line_t           ones_line;
+  logic            nand_job_valid;
+  logic            nand_job_ready;
+  load_job_t       nand_job;
+  logic            miss_idle;
+  logic            load_idle;
 
   // Spare owned handles
   aqf_fifo #(
@@ -94,15 +96,14 @@ module aqf_mapc_fetch
       .out_valid_o(pool_valid),
       .out_ready_i(miss_handle_take || wb_handle_take_i),
       .out_data_o (handle_o),
-      // The fill level is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (pool_count)
   );
 
+  // A write-back takes only the second spare, because a load that found the
+  // pool empty would wait for the allocator and GC to stop asking
   assign own_ready_o       = init_done_i && pool_push_ready;
   assign own_load_take_o   = miss_handle_take;
-  assign wb_handle_valid_o = pool_valid && !miss_handle_want && own_wb_ok_i;
+  assign wb_handle_valid_o = (pool_count == 2'd2) && !miss_handle_want && own_wb_ok_i;
 
   // Directory and NAND reads
   aqf_mapc_miss u_miss (

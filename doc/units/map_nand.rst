@@ -124,7 +124,10 @@ Ports
        (see Map-block GC)
    * - ``own_valid_i``, ``own_ready_o``, ``own_handle_i``
      - in
-     - Owned handles. The engine keeps up to 2 spare.
+     - Owned handles. The engine keeps up to 2 spare, and a write-back
+       takes one only while both are there, so a segment load finds one
+       without waiting for the allocator and GC, which are ahead of the
+       engine for new handles.
    * - ``own_load_take_o``, ``own_wb_take_o``
      - out
      - A spare handle was taken by a segment load or by a write-back
@@ -671,13 +674,12 @@ second write-back of a page in flight, and reads of unwritten units.
    * - Host read hit offered as the replays start, offer to result
      - 8 cycles (48 before the host read could go ahead of replays)
    * - ``unit_mapc_random`` at its seed 7
-     - 841 results, 106 page write-backs, 487 NAND reads, 0 mismatches, so
-       the test fails its floor of 1,000 (see the known issues)
+     - 1,320 results, 105 page write-backs, 490 NAND reads, 0 mismatches
    * - The same test run by hand with seeds 1 to 6
-     - 1,122, 1,302, 1,509, 1,261, 896 and 1,277 results, so seed 5 falls
-       below the floor as well
+     - 1,021, 1,259, 1,074, 1,014, 1,057 and 949 results, so seed 6 falls
+       below the floor of 1,000 (see the known issues)
    * - ``unit_mapc_map_fail`` at seed 7
-     - 1,122 results, 129 page write-backs, 21 map programs failed and 21
+     - 1,084 results, 130 page write-backs, 21 map programs failed and 21
        pages sent again, 0 mismatches
    * - Intake to die-queue enqueue on a segment hit at the top level
        (``c.mapc_latency_hit.1``, budget 16)
