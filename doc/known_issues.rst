@@ -107,6 +107,17 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
+   * - ``unit_map_host_wait_2``
+     - A host read of the map engine /D is granted first among the ports,
+       but every port is held off while the tag write buffer holds two
+       entries, and the misses of the other ports fill it. The buffer drains
+       only in cycles in which stage 1 reads no tags, so the hold lasts up to
+       five cycles. In this seed one of 200 host reads waited 6 cycles for
+       its grant against the 5 cycles that the intake-to-enqueue target of
+       16 leaves beside the idle path. Over seeds 1 to 20, run by hand,
+       three seeds reached 6 cycles and the others at most 5, where the
+       design before the host-read priority reached 9 to 14 cycles in every
+       seed.
    * - ``small.edge_axi_fatal.1``
      - The test expects GC to finish the victim it was collecting at the
        fatal error and a quiesce to end afterwards, and then checks the map
@@ -524,9 +535,12 @@ Known weaknesses
        random writes with a ``PAD_TIMEOUT`` that no pause reaches are
        compared.
    * - GC latency run margins
-     - ``perf.latency_gc.1`` passes with a longest hit latency of 15 cycles
-       against its target of 16 (mean 11.82 over 200 samples), and its miss
-       samples reach 310 cycles (mean 196.83 over 36). Its fill of 20,000
+     - ``perf.latency_gc.1`` passes with a longest hit latency of 13 cycles
+       against its target of 16 (mean 11.69 over 200 samples), and its miss
+       samples reach 319 cycles (mean 199.41 over 37). The figures recorded
+       here before the map engine /D granted host reads first were 15
+       cycles (mean 11.82) and misses of up to 310 cycles (mean 196.83 over
+       36), from an earlier revision that was not run again. Its fill of 20,000
        units and flush end at cycle 1,207,157, and GC starts collecting only
        206 cycles later, so the relocation pacing does not change the fill.
        Where the fill's time goes has not been analysed. The run covers one

@@ -1594,6 +1594,80 @@ module tb_map;
     quiesce_and_compare("after the rewrite");
   endtask
 
+  // Grant wait of a lone host read while the six other ports stream. The
+  // intake-to-enqueue target of 16 cycles leaves 5 cycles of grant wait
+  // beside the 11 cycles of the idle path, from presenting the request to
+  // its handshake.
+  localparam int unsigned HostReads = 200;
+  localparam int unsigned HostWaitBound = 5;
+  localparam int unsigned HotLines = 16;
+
+  bit other_streaming;
+
+  task automatic test_host_wait();
+    map_port_e others[6];
+    int unsigned worst;
+    int unsigned total;
+
+    use_ideal_ports();
+    read_latency_min = 80;
+    read_latency_max = 120;
+    others = '{MapPortTrim, MapPortHostWrite, MapPortGcPlace, MapPortGcCheck, MapPortError,
+               MapPortRegs};
+    for (int unsigned line = 0; line < HotLines; line++) send(MapPortHostRead, MapLookup, line * 8);
+    drain();
+
+    // One line in eight misses, so fills and replays compete as well
+    other_streaming = 1'b1;
+    fork
+      while (other_streaming) begin
+        @(negedge clk);
+        foreach (others[i]) begin
+          if (directed_q[others[i]].size() == 0) begin
+            int unsigned lpn;
+            map_port_e p;
+            p = others[i];
+            lpn = chance(12) ? (HotLines + $urandom % (LineSpace - HotLines)) * 8 + $urandom % 8 :
+                ($urandom % HotLines) * 8 + $urandom % 8;
+            unique case (p)
+              MapPortGcCheck, MapPortRegs: send(p, MapLookup, lpn);
+              MapPortGcPlace: send(p, MapCas, lpn, {1'b0, 31'($urandom)}, ref_get(lpn));
+              MapPortTrim: send(p, MapUpdate, lpn, MapUnmapped);
+              default: send(p, MapUpdate, lpn, {1'b0, 31'($urandom)});
+            endcase
+          end
+        end
+      end
+    join_none
+    wait_cycles(200);
+
+    worst = 0;
+    total = 0;
+    for (int k = 0; k < HostReads; k++) begin
+      longint shown;
+      int unsigned waited;
+      @(negedge clk);
+      send(MapPortHostRead, MapLookup, ($urandom % HotLines) * 8 + $urandom % 8);
+      @(posedge clk);
+      while (!req_valid[MapPortHostRead]) @(posedge clk);
+      shown = cycle;
+      while (!(req_valid[MapPortHostRead] && req_ready[MapPortHostRead])) @(posedge clk);
+      waited = int'(cycle - shown);
+      total += waited;
+      if (waited > worst) worst = waited;
+      if (waited > HostWaitBound)
+        fail($sformatf("host read %0d waited %0d cycles for its grant, bound %0d", k, waited,
+                       HostWaitBound));
+      wait_cycles($urandom % 8);
+    end
+    $display("[%0d] %0d host reads beside six streaming ports: grant wait mean %0d.%02d, worst %0d cycles (bound %0d)",
+             cycle, HostReads, total / HostReads, (total % HostReads) * 100 / HostReads, worst,
+             HostWaitBound);
+    other_streaming = 1'b0;
+    drain();
+    quiesce_and_compare("after the host reads");
+  endtask
+
   task automatic test_random();
     rsp_ready_percent = 75;
     change_ready_percent = 70;
@@ -1689,6 +1763,7 @@ module tb_map;
       "fill_over_write": test_fill_over_write();
       "replay_order": test_replay_order();
       "busy_line": test_busy_line();
+      "host_wait": test_host_wait();
       "errors": test_errors();
       "axi_transient": test_axi_transient();
       "axi_fatal": test_axi_fatal();
