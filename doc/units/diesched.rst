@@ -451,6 +451,13 @@ bound of 144.
        descriptor and a GC read there does not, and host reads to a channel
        that takes no command take the whole reserve. Host reads may also
        fill all but two descriptors and a GC read is still taken.
+   * - ``unit_diesched_map_share``
+     - Built for /C, where the map port has a share of four. With no channel
+       taking a command, GC reads, programs and erases on ports 1 to 3 fill
+       56 descriptors and no more, and GC reads on the map port take exactly
+       four beyond them. Host reads on the map port and port 0 still take the
+       reserve. Once the channels run again, every waiting request is taken
+       and completes once to its own port. The sequence runs twice.
 
 The class-order check only flags a request that was already queued when the
 die became free and was then passed by a lower class, because the exact cycle

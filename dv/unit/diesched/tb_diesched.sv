@@ -1674,6 +1674,159 @@ module tb_diesched;
     reserve_finished = 1'b1;
   endtask
 
+  // Map port share: with no channel taking a command, ports 1 to 3 fill the
+  // limit of the other classes, the map port takes its share beyond it and
+  // host reads take the reserve. Twice, with a release and drain between.
+  bit map_share_finished;
+
+  // Accepted requests of a list, once none was taken for 200 cycles
+  task automatic wait_stopped(int serials[$], output int taken);
+    longint start;
+    longint last_taken;
+    start = cycle;
+    do begin
+      wait_cycles(20);
+      taken = 0;
+      last_taken = start;
+      foreach (serials[i]) begin
+        if (recs[serials[i]].accepted) begin
+          taken++;
+          if (recs[serials[i]].hs > last_taken) last_taken = recs[serials[i]].hs;
+        end
+      end
+    end while (cycle - last_taken < 200);
+  endtask
+
+  task automatic map_share_round(bit map_host_read);
+    int     others         [$];
+    int     map_gc         [$];
+    int     next_gc;
+    int     map_read;
+    int     host_read;
+    int     taken;
+    int     other_expected;
+    longint start;
+
+    other_expected = int'(Descriptors - ReserveExpected - MapShareExpected);
+    for (int c = 0; c < Channels; c++) fcmd_hold[c] = 1'b1;
+
+    // Ports 1 to 3 offered more than the pool
+    for (int n = 0; n < Descriptors; n++) begin
+      unique case (n % 3)
+        0: others.push_back(make_request(1, ClassGcRead, n % Dies, 1));
+        1: others.push_back(make_request(2, ClassHostProg, n % Dies, random_count()));
+        default: others.push_back(make_request(3, ClassErase, n % Dies, 0));
+      endcase
+    end
+    wait_stopped(others, taken);
+    $display("other classes taken on ports 1 to 3: %0d of %0d offered, expected %0d", taken,
+             others.size(), other_expected);
+    if (taken != other_expected) begin
+      error($sformatf(
+            "ports 1 to 3 took %0d requests of other classes, expected %0d (pool %0d, reserve %0d, map share %0d)",
+            taken,
+            other_expected,
+            Descriptors,
+            ReserveExpected,
+            MapShareExpected
+            ));
+    end
+    if (held_count(1'b1) != taken) begin
+      error(
+          $sformatf(
+          "%0d descriptors held by the other classes after %0d were taken", held_count(1'b1), taken
+          ));
+    end
+
+    // GC reads on the map port take the share, then one more is offered,
+    // behind a host read in the second round
+    for (int n = 0; n < MapShareExpected; n++) begin
+      map_gc.push_back(make_request(MapPortIndex, ClassGcRead, n % Dies, 1));
+    end
+    map_read = -1;
+    if (map_host_read) map_read = make_request(MapPortIndex, ClassHostRead, 1, 1);
+    next_gc = make_request(MapPortIndex, ClassGcRead, 2, 1);
+    map_gc.push_back(next_gc);
+    wait_stopped(map_gc, taken);
+    $display("GC reads taken on the map port: %0d of %0d offered, expected %0d", taken,
+             map_gc.size(), MapShareExpected);
+    if (taken != int'(MapShareExpected)) begin
+      error(
+          $sformatf(
+          "map port took %0d GC reads beyond the other ports, expected %0d", taken, MapShareExpected
+          ));
+    end
+    if (recs[next_gc].accepted) begin
+      error($sformatf(
+            "GC read on the map port taken with the other classes holding %0d",
+            other_expected + int'(MapShareExpected)
+            ));
+    end
+    if (!offer_at.exists(next_gc)) error("the GC read past the map share was never offered");
+    if (map_host_read) begin
+      if (!recs[map_read].accepted) begin
+        error("host read on the map port refused with the reserve free");
+      end else if (free_at_hs[map_read] > int'(ReserveExpected)) begin
+        error($sformatf(
+              "case not reached: %0d descriptors free at the map port's host read",
+              free_at_hs[map_read]
+              ));
+      end
+    end
+
+    // A host read on port 0 takes the reserve too
+    host_read = make_request(0, ClassHostRead, 3, 1);
+    start = cycle;
+    while (!recs[host_read].accepted && cycle - start < 300) @(posedge clk);
+    if (!recs[host_read].accepted) begin
+      error("host read on port 0 refused with the reserve free");
+    end else if (free_at_hs[host_read] > int'(ReserveExpected)) begin
+      error(
+          $sformatf(
+          "case not reached: %0d descriptors free at the host read on port 0", free_at_hs[host_read]
+          ));
+    end
+    wait_cycles(100);
+    if (recs[next_gc].accepted) error("GC read past the map share taken while no channel ran");
+    foreach (others[i]) begin
+      if (recs[others[i]].issued) error("case not reached: a request issued on a held channel");
+    end
+
+    // Releases open the ports again, and every request completes
+    for (int c = 0; c < Channels; c++) fcmd_hold[c] = 1'b0;
+    wait_quiet(100000);
+    foreach (others[i]) begin
+      if (!recs[others[i]].done) error($sformatf("request %0d on ports 1 to 3 never completed", i));
+    end
+    foreach (map_gc[i]) begin
+      if (!recs[map_gc[i]].done) error($sformatf("GC read %0d on the map port never completed", i));
+    end
+    if (map_host_read && !recs[map_read].done) error("host read on the map port never completed");
+    if (!recs[host_read].done) error("host read on port 0 never completed");
+  endtask
+
+  task automatic map_share_test();
+    int erase;
+    int read;
+
+    reserve_checks = 1'b1;
+    map_share_round(1'b0);
+    map_share_round(1'b1);
+
+    // A host read suspends an erase, for the suspend check at the end
+    t_erase = 3000;
+    cfg.suspend_hold = 16'd200;
+    erase = make_request(3, ClassErase, 0, 0);
+    wait_issued(erase);
+    read = make_request(0, ClassHostRead, 0, 1);
+    wait_quiet(100000);
+    if (recs[erase].suspends != 1) begin
+      error($sformatf("erase at die 0 suspended %0d times for one host read", recs[erase].suspends
+            ));
+    end
+    map_share_finished = 1'b1;
+  endtask
+
   task automatic random_test();
     t_read = 40;
     t_prog = 300;
@@ -1732,6 +1885,7 @@ module tb_diesched;
     for (int c = 0; c < Channels; c++) bus_die[c] = -1;
     reserve_checks   = 1'b0;
     reserve_finished = 1'b0;
+    map_share_finished = 1'b0;
     for (int p = 0; p < Ports; p++) stall_cycles[p] = 0;
     for (int c = 0; c < Channels; c++) fcmd_hold[c] = 1'b0;
     for (int d = 0; d < Dies; d++) suspend_at[d] = -1;
@@ -1794,6 +1948,8 @@ module tb_diesched;
       every_test();
     end else if (test_name == "host_reserve") begin
       reserve_test();
+    end else if (test_name == "map_share") begin
+      map_share_test();
     end else begin
       random_test();
     end
@@ -1836,8 +1992,13 @@ module tb_diesched;
           "program headers checked for the channel hold %0d, host reads queued there %0d, programs waiting beside a host read issue %0d",
           hold_checks, hold_reads_seen, hold_binding);
     end
-    if (test_name == "host_reserve") begin
-      if (!reserve_finished) error("the host-read reserve sequence did not run to its end");
+    if (test_name == "map_share" && !map_share_finished) begin
+      error("the map port share sequence did not run to its end");
+    end
+    if (test_name == "host_reserve" || test_name == "map_share") begin
+      if (test_name == "host_reserve" && !reserve_finished) begin
+        error("the host-read reserve sequence did not run to its end");
+      end
       if (accepted_total != next_serial - 1 || completed_total != accepted_total) begin
         error($sformatf(
               "%0d requests made, %0d accepted, %0d completed",
