@@ -1,7 +1,8 @@
 // Pending lookup of the read router. The first stage holds the request and
 // sends its PUA to every channel slice, and the slice of its channel compares
 // it with its headers, so a hit is known two cycles after acceptance. A hit
-// queues a copy at the channel's unit store.
+// queues a copy at the channel's unit store and waits in the stage for room
+// there, and a miss never waits for it.
 
 `include "aqf_assert.svh"
 
@@ -34,18 +35,27 @@ module aqf_alloc_lookup
   pending_lookup_t look_q;
   logic            result_valid_q;
   pending_result_t result_q;
+  logic            result_free;
+  logic            look_room;
   logic            look_advance;
   channel_t        look_channel;
   logic            match_any;
 
+  // Stage control
   assign look_channel = die_channel(look_q.pua.die);
-  assign look_advance = look_valid_q && (!result_valid_q || pend_result_ready_i) &&
-                        copy_room_i[look_channel];
-  assign pend_lookup_ready_o = enable_i && (!look_valid_q || look_advance);
+  assign look_room    = copy_room_i[look_channel];
+  assign result_free  = !result_valid_q || pend_result_ready_i;
+  assign look_advance = look_valid_q && result_free && (look_room || !match_any);
+
+  // The ready leaves the compare out and asks for copy room whatever the
+  // lookup in the stage is, to keep the slices' compare off the path to the
+  // read router and the map result pop. A miss that leaves without room
+  // therefore leaves the stage empty for one cycle.
+  assign pend_lookup_ready_o = enable_i && (!look_valid_q || (result_free && look_room));
 
   // Each slice compares the PUA with its own headers
   assign look_pua_o = look_q.pua;
-  assign match_any = match_i[look_channel];
+  assign match_any  = match_i[look_channel];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,9 +70,14 @@ module aqf_alloc_lookup
       end else if (look_advance) begin
         look_valid_q <= 1'b0;
       end
+
+      // The result is loaded whenever its register is free, so that only
+      // its valid bit waits for the compare
+      if (look_valid_q && result_free) begin
+        result_q <= '{hit: match_any, pua: look_q.pua, dest: look_q.dest};
+      end
       if (look_advance) begin
         result_valid_q <= 1'b1;
-        result_q       <= '{hit: match_any, pua: look_q.pua, dest: look_q.dest};
       end else if (pend_result_ready_i) begin
         result_valid_q <= 1'b0;
       end

@@ -689,13 +689,28 @@ its channel, in that channel's slice. It hits when a live slot holds the
 PUA's die, superblock and plane, the page is in the slot's word line (or is
 the summary page of a summary slot) and the program has not passed. The
 result (hit, PUA, destination) is valid two cycles after acceptance when
-``pend_result`` is not stalled and the channel's copy queue has room. A
-lookup accepted in a cycle after a completion's handshake misses that
-program, and one accepted in the same cycle can still hit it.
+``pend_result`` is not stalled. A lookup accepted in a cycle after a
+completion's handshake misses that program, and one accepted in the same
+cycle can still hit it.
 
 A hit queues one ``BufCopy`` (handle of that unit, ``dest``) at the
 channel's store. The copy can leave on ``buf_cmd`` before the result is
-taken.
+taken. A hit needs a free entry in the channel's copy queue (four entries),
+so it waits in the first stage while that queue is full and is compared
+again in every cycle it waits. A miss goes to the die and never waits for
+the copy queue. The queue drains only as fast as the store's releases and
+copies leave on ``buf_cmd``, and under heavy releases it can stay full for
+a hundred cycles or more. A miss held there would also hold every later
+read of the read router, whose lookups are in order.
+
+The ready towards the read router does not see the compare. While a lookup
+is in the stage, the next one is taken only if the lookup's channel has copy
+room, whether it hits or not, so the slices' compare stays off the path to
+the read router and the map result pop. A miss that leaves without copy room
+therefore leaves the stage empty for one cycle. For example, with the copy
+queue of channel 3 full, a miss on channel 3 accepted in cycle 10 gives its
+result in cycle 12, and the next lookup is accepted in cycle 12 rather than
+11.
 
 A release job at the head of a store's release queue first waits for the
 copies that were queued when it got there. Every copy of one of its handles
@@ -865,6 +880,13 @@ each must come back as exactly one swap from its PUA to lost.
        (``fail_defer_i``) until the summary program's own re-issue has
        ended, so the slot is parked at that end. It requires at least one
        data fail taken after such a re-issue
+   * - ``unit_alloc_copy_room``
+     - Host streams, with lookups only where the test makes them. The
+       completions of channel 0 are held and ``buf_cmd`` is held low while
+       hits of one of its pending units fill its copy queue. A lookup of a
+       passed unit of channel 0 must then give its miss two cycles after
+       acceptance, and a lookup of the pending unit must give no result
+       for 200 cycles and then hit once ``buf_cmd`` moves again
    * - ``unit_alloc_large_block``
      - Blocks of 1,024 pages
    * - ``unit_alloc_pool``

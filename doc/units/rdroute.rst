@@ -38,8 +38,10 @@ low 13 bits. The entry decides the path.
 
 A PUA result is offered to the allocator as ``pend_lookup`` in the same
 cycle, and the map result is taken when the allocator takes the lookup. The
-allocator answers two cycles later. A miss is offered on ``die_req`` in the
-cycle the answer arrives, so ``die_req_valid_o`` rises two cycles after the
+allocator answers two cycles later. A hit can take longer while the copy
+queue of its channel is full, and a miss never waits for that queue (see
+Write allocator, Pending lookup and buffer commands). A miss is offered on
+``die_req`` in the cycle the answer arrives, so ``die_req_valid_o`` rises two cycles after the
 map result is taken when nothing stalls. A read request has:
 
 .. list-table::

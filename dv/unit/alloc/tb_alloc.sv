@@ -603,6 +603,17 @@ module tb_alloc;
   longint unsigned query_busy_checks;
   longint unsigned query_idle_checks;
 
+  // Copy room test: the loaded channel, how long buf_cmd stays held with
+  // its copy queue full, and the edges of each lookup's handshake and result
+  localparam int unsigned RoomChannel = 0;
+  localparam int unsigned RoomHold = 200;
+  bit room_test;
+  bit room_hold;
+  longint unsigned room_taken[host_dest_t];
+  longint unsigned room_done[host_dest_t];
+  bit room_result_hit[host_dest_t];
+  bit room_full_at_result[host_dest_t];
+
   function automatic longint prog_key(superblock_t sb, die_t die, int unsigned page);
     int unsigned group = (page == SummaryPage) ? Wordlines : page / 3;
     return (longint'(sb) * Dies + longint'(die)) * (Wordlines + 1) + group;
@@ -1918,6 +1929,7 @@ module tb_alloc;
       // Lookups
       if (pend_lookup_valid && pend_lookup_ready) begin
         lookup_sent[pend_lookup.dest] = cycle;
+        if (room_test) room_taken[pend_lookup.dest] = cycle;
         if (port_test) port_copy_from[pend_lookup.dest] = cycle;
         pend_lookup_valid <= 0;
         if (port_test) port_lookup();
@@ -1942,6 +1954,11 @@ module tb_alloc;
       if (pend_result_valid && pend_result_ready) begin
         automatic host_dest_t dest = pend_result.dest;
         lookups_done++;
+        if (room_test) begin
+          room_done[dest] = cycle;
+          room_result_hit[dest] = pend_result.hit;
+          room_full_at_result[dest] = !u_dut.u_pend.copy_room[RoomChannel];
+        end
         if (!pend_result.hit) port_copy_from.delete(dest);
         if (!lookup_handle.exists(dest)) begin
           fail("result for no lookup");
@@ -2129,7 +2146,7 @@ module tb_alloc;
       prog_req_ready <= !chance(pressure);
       pend_result_ready <= !chance(pressure);
       fence_done_ready <= !chance(pressure);
-      buf_cmd_ready <= !chance(pressure);
+      buf_cmd_ready <= !chance(pressure) && !room_hold;
     end
   end
 
@@ -2199,6 +2216,162 @@ module tb_alloc;
     repeat (3000) @(posedge clk);
     $display("[%0d] every channel full, peak programs per channel %0d %0d", cycle, open_peak[0],
              open_peak[Channels-1]);
+    hold_mask = '0;
+  endtask
+
+  // Copy room test. The channel's completions are held, so its units stay
+  // pending, and buf_cmd is held low while hits of one of them fill its copy
+  // queue. A lookup of a passed unit of the channel must then leave the
+  // lookup stage two cycles after it was taken, and a lookup of the pending
+  // unit must wait until buf_cmd moves again.
+  task automatic room_offer(handle_t h, output host_dest_t dest, output longint unsigned at);
+    dest = host_dest_t'(next_dest++);
+    lookup_handle[dest] = h;
+    lookup_pua[dest] = unit_db[h].map_pua;
+    pend_lookup_valid <= 1;
+    pend_lookup <= '{pua: unit_db[h].map_pua, dest: dest};
+    at = cycle;
+  endtask
+
+  task automatic room_wait(host_dest_t dest, int unsigned limit);
+    longint unsigned start = cycle;
+    while (!room_done.exists(dest) && cycle - start < limit) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  function automatic bit room_unit(handle_t h, bit passed);
+    return unit_db.exists(h) && unit_db[h].stream >= 0 && unit_db[h].has_map &&
+        unit_db[h].passed == passed && !unit_db[h].reissued &&
+        die_channel(unit_db[h].map_pua.die) == RoomChannel &&
+        pua_handle.exists(unit_db[h].map_pua) && pua_handle[unit_db[h].map_pua] == h;
+  endfunction
+
+  task automatic room_phases();
+    handle_t miss_handle;
+    handle_t hit_handle;
+    host_dest_t dest;
+    longint unsigned offered;
+    longint unsigned start;
+    longint unsigned released;
+    int unsigned fills;
+    bit found;
+
+    // A passed unit of the channel, then its completions held
+    start = cycle;
+    found = 0;
+    while (!found && cycle - start < 20000) begin
+      @(posedge clk);
+      #1;
+      foreach (unit_db[h]) if (room_unit(h, 1)) found = 1;
+    end
+    if (!found) begin
+      fail("copy room test: no unit of the channel passed");
+      return;
+    end
+    hold_mask[RoomChannel] = 1'b1;
+    while (cpl_pending && die_channel(progs[cpl_prog].die) == RoomChannel) begin
+      @(posedge clk);
+      #1;
+    end
+
+    // A pending unit of the channel
+    start = cycle;
+    found = 0;
+    while (!found && cycle - start < 20000) begin
+      @(posedge clk);
+      #1;
+      foreach (mapped_q[i]) begin
+        if (!found && room_unit(mapped_q[i], 0)) begin
+          hit_handle = mapped_q[i];
+          found = 1;
+        end
+      end
+    end
+    if (!found) begin
+      fail("copy room test: no unit of the channel mapped while its completions were held");
+      hold_mask = '0;
+      return;
+    end
+
+    // Hits with buf_cmd held until the copy queue stays full
+    room_hold = 1;
+    repeat (4) @(posedge clk);
+    #1;
+    fills = 0;
+    while (u_dut.u_pend.copy_room[RoomChannel] && fills < 32) begin
+      room_offer(hit_handle, dest, offered);
+      room_wait(dest, 100);
+      if (!room_done.exists(dest) || !room_result_hit[dest]) begin
+        fail("copy room test: a hit with copy room gave no hit result");
+        room_hold = 0;
+        hold_mask = '0;
+        return;
+      end
+      fills++;
+      repeat (8) @(posedge clk);
+      #1;
+    end
+    if (u_dut.u_pend.copy_room[RoomChannel]) begin
+      fail("copy room test: the copy queue never filled");
+      room_hold = 0;
+      hold_mask = '0;
+      return;
+    end
+
+    // A miss on the full channel
+    found = 0;
+    foreach (unit_db[h]) begin
+      if (!found && room_unit(h, 1)) begin
+        miss_handle = h;
+        found = 1;
+      end
+    end
+    room_offer(miss_handle, dest, offered);
+    room_wait(dest, RoomHold);
+    if (!room_taken.exists(dest) || room_taken[dest] != offered + 1)
+      fail("copy room test: the miss was not taken at once by the free lookup stage");
+    if (!room_done.exists(dest)) begin
+      fail($sformatf(
+           "copy room test: the miss of %h still waited in the lookup stage %0d cycles after it was taken, behind the full copy queue",
+           unit_db[miss_handle].map_pua, RoomHold));
+      room_hold = 0;
+      room_wait(dest, 1000);
+      hold_mask = '0;
+      return;
+    end
+    $display("[%0d] copy room test: %0d hits filled the copy queue, miss answered %0d cycles after it was taken",
+             cycle, fills, room_done[dest] - room_taken[dest]);
+    if (room_done[dest] - room_taken[dest] != 2)
+      fail($sformatf("copy room test: miss answered %0d cycles after it was taken, expected 2",
+                     room_done[dest] - room_taken[dest]));
+    if (room_result_hit[dest]) fail("copy room test: the lookup of a passed unit hit");
+    if (!room_full_at_result[dest])
+      fail("copy room test: the copy queue had room when the miss left, so the case was not made");
+
+    // A hit on the full channel waits for copy room
+    if (unit_db[hit_handle].passed) fail("copy room test: the pending unit passed while held");
+    room_offer(hit_handle, dest, offered);
+    repeat (RoomHold) @(posedge clk);
+    #1;
+    if (!room_taken.exists(dest) || room_taken[dest] != offered + 1)
+      fail("copy room test: the hit was not taken at once by the free lookup stage");
+    if (room_done.exists(dest))
+      fail($sformatf("copy room test: a hit left the lookup stage %0d cycles after it was taken, with the copy queue full",
+                     room_done[dest] - room_taken[dest]));
+    if (u_dut.u_pend.copy_room[RoomChannel])
+      fail("copy room test: the copy queue had room while buf_cmd was held");
+    room_hold = 0;
+    released = cycle;
+    room_wait(dest, 1000);
+    if (!room_done.exists(dest)) fail("copy room test: the hit never left once buf_cmd moved");
+    else if (!room_result_hit[dest]) fail("copy room test: the held hit was answered as a miss");
+    else if (room_done[dest] <= released)
+      fail("copy room test: the hit left before buf_cmd moved");
+    else
+      $display("[%0d] copy room test: hit answered %0d cycles after buf_cmd moved", cycle,
+               room_done[dest] - released);
     hold_mask = '0;
   endtask
 
@@ -2299,6 +2472,13 @@ module tb_alloc;
       lookup_rate = 30;
       host_units = 4000;
     end
+    room_test = (test_name == "copy_room");
+    room_hold = 0;
+    if (room_test) begin
+      // Host streams only, with lookups only where the test makes them
+      lookup_rate = 0;
+      host_units = 3000;
+    end
     port_test = (test_name == "port");
     cpl_test = (test_name == "cpl");
     overlap_errors = cpl_test;
@@ -2369,6 +2549,7 @@ module tb_alloc;
     rst_n <= 1'b1;
     wait (init_done);
     if (test_name == "pool_full") pool_full_phases();
+    if (room_test) room_phases();
     if (reset_at != 0) begin
       repeat (reset_at) @(posedge clk);
       $display("[%0d] reset in traffic", cycle);

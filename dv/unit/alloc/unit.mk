@@ -5,6 +5,7 @@ ALLOC_RTL   := rtl/aqf_alloc_pkg.sv rtl/aqf_alloc_store.sv rtl/aqf_alloc_lookup.
 UNIT_TARGETS += test-unit-alloc
 ALL_TESTS    += unit_alloc_directed unit_alloc_random unit_alloc_take
 ALL_TESTS    += unit_alloc_port unit_alloc_cpl unit_alloc_sumfail unit_alloc_sumdefer
+ALL_TESTS    += unit_alloc_copy_room
 $(ALLOC_BUILD)/Vtb_alloc: $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 	$(VSIM) $(SMALL_GEOMETRY) -Irtl -Mdir $(ALLOC_BUILD) -o Vtb_alloc --top-module tb_alloc $(COMMON_RTL) $(ALLOC_RTL) dv/unit/alloc/tb_alloc.sv
 test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC_BUILD)_pool/Vtb_alloc \
@@ -19,6 +20,7 @@ test-unit-alloc: $(ALLOC_BUILD)/Vtb_alloc $(ALLOC_BUILD)_large/Vtb_alloc $(ALLOC
 	dv/bin/run_test unit_alloc_cpl $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=cpl +seed=9
 	dv/bin/run_test unit_alloc_sumfail $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=sumfail +seed=1
 	dv/bin/run_test unit_alloc_sumdefer $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=sumdefer +seed=1
+	dv/bin/run_test unit_alloc_copy_room $(RESULTS) $(ALLOC_BUILD)/Vtb_alloc +test=copy_room +seed=5
 	dv/bin/run_test unit_alloc_fatal_flush $(RESULTS) $(ALLOC_BUILD)_fatal/Vtb_alloc_fatal +test=flush
 	dv/bin/run_test unit_alloc_fatal_gc_request $(RESULTS) $(ALLOC_BUILD)_fatal/Vtb_alloc_fatal +test=gc_request
 	dv/bin/run_test unit_alloc_fatal_gc_durable $(RESULTS) $(ALLOC_BUILD)_fatal/Vtb_alloc_fatal +test=gc_durable
