@@ -807,9 +807,13 @@ hundred cycles. It requires that a channel's pool was full while holding a
 failed program and a summary program with a fence open, full while holding
 a failed or taken-over program, a marked slot and a summary program with a
 fence open, that a store port was wanted by all four users in one cycle, and
-that the run ends idle with every check passed. The second of these states
-depends on the seed. On the current design and bench it is reached on
-seeds 3, 4, 5, 7, 11, 14 and 16 of 1 to 16, so the test runs seed 4.
+that the run ends idle with every check passed. The second state needs a
+fail on the last data word line of a block, so that the block's summary
+program is queued right behind it and is held for the fail's takeover. At
+the ordinary fail rate that happens on some seeds only, so until the state
+has been seen the bench fails such a program on one plane 40% of the time.
+With that, the state is reached on every seed from 1 to 30, and the test
+runs seed 4.
 
 Unit testbench
 --------------

@@ -454,6 +454,12 @@ module tb_alloc;
   // Cycles in which the scenarios of the pool test happened
   longint unsigned pool_full_cycles;
   longint unsigned pool_mixed_cycles;
+  // Until the pool test has seen its scenario, a data program on the last
+  // word line of a block fails this often (percent). The block's summary
+  // program is then queued right behind the fail and is held for the
+  // fail's takeover, which is what the scenario needs.
+  localparam int unsigned PoolLastLineFailRate = 40;
+  bit pool_test;
   longint unsigned port_contended_cycles;
   // Owned handles taken, against SummaryHandles per good block of every
   // superblock granted
@@ -554,6 +560,12 @@ module tb_alloc;
   int unsigned sumdefer_hits;
   bit defer_free[longint];
   longint unsigned defer_start[longint];
+
+  function automatic int unsigned data_fail_rate(int unsigned page);
+    if (pool_test && pool_take_cycles == 0 && page == (Wordlines - 1) * PagesPerWordline)
+      return PoolLastLineFailRate;
+    return fail_rate;
+  endfunction
 
   function automatic longint block_key(int stream, die_t die, superblock_t sb);
     return (longint'(stream) * Dies + die) * Superblocks + sb;
@@ -1535,7 +1547,7 @@ module tb_alloc;
               page: '0
           };
           // Program fail on one good plane of a data program
-          if (!progs[id].summary && chance(fail_rate)) begin
+          if (!progs[id].summary && chance(data_fail_rate(progs[id].page))) begin
             automatic int unsigned rank = $urandom % good_count(progs[id].planes);
             automatic plane_mask_t bad = '0;
             automatic int unsigned seen = 0;
@@ -2393,6 +2405,7 @@ module tb_alloc;
     fail_rate = 0;
     pool_full_cycles = 0;
     pool_mixed_cycles = 0;
+    pool_test = (test_name == "pool");
     port_contended_cycles = 0;
     fails_seen = 0;
     reissued_units = 0;
