@@ -661,14 +661,22 @@ Known weaknesses
        full size (48 names a channel) it can, and no assertion checks it. The carry counters take about
        9,000 flops, and re-issue reads one unit a cycle. The pool test
        reaches its state of a full pool with a failed program, a
-       takeover, a summary and a fence only on some seeds (seeds 3, 4,
-       5, 7, 11, 14 and 16 of 1 to 16 on the current design), so the
-       test runs seed 4. A slot that carries re-issued units keeps its pool slot after
+       takeover, a summary and a fence only because the bench fails the
+       last data word line of a block often until the state is seen
+       (every seed from 1 to 30 then reaches it). A slot that carries re-issued units keeps its pool slot after
        it passed until the failed slot has left the lookups, which lasts
        as long as the error handler waits for the swaps (5,431 cycles
        after the first fail of ``rec_fail_read_sweep``). The hold takes
        about 3,800 flops at full size, about half of them the skipped
        planes of held slots.
+   * - Takeover check of the allocator unit testbench
+     - The bench matches the programs of a takeover by stream, die and
+       superblock only, so once a run uses a superblock again, a summary
+       program of the later use is compared with an earlier takeover of
+       that superblock and its handles differ by one round of owned
+       handles (0x100 at the small geometry). None of the listed unit runs
+       fails this way, but the pool test run for 16,000 host units does on
+       seed 9.
    * - Map replays behind one busy line
      - Filled miss slots of the /D map engine take replay turns
        round-robin, one waiter per turn, so a steady stream of requests
