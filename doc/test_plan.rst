@@ -296,6 +296,25 @@ has a passed program outside the erased superblock.
      - Maximum and 99.99th percentile of host-read wait at a die against
        suspend latency plus one tR, and the reads that met an operation
        suspended 4 times (count and longest wait)
+   * - ``read_enqueue_gc``
+     - 9,000 single-unit writes at random over LPNs 0 to 5,999 at tPROG
+       300, then for ``+run_cycles`` cycles at tR 200, tPROG 3,000, tBERS
+       10,000 and suspend latency 50, single-unit writes over the same
+       LPNs kept 24 deep beside single-unit host reads, one at a time,
+       each sent 50 to 400 cycles after the one before and not before it
+       has completed. GC collects during the run, with the reset
+       watermarks, and its reads, programs and erases compete with the
+       host reads for die-scheduler descriptors. /D only
+     - For each read that reaches NAND, the host-read enqueue within 16
+       cycles of its acceptance, and its issue at the die within suspend
+       latency plus tR plus 16 cycles (266). A map miss moves the start to
+       the last AXI answer for its map line, or, where the read joined a
+       fetch of the line already in flight, to its acceptance plus that
+       fetch's round trip. Reads that met an operation suspended 4 times
+       are counted apart, with their longest wait. Every read over a bound is printed, with
+       the maximum and 99.99th percentile of both waits. Intake to enqueue
+       less the round trip, for the misses that fetched their own line, is
+       printed without a bound
    * - ``pace_write_rate``
      - LPNs 0 to 5,999 written once, then single-unit writes to LPNs drawn
        uniformly from that range, 64 kept queued, with the reset watermarks

@@ -148,6 +148,7 @@ TB_LONG_RUNS := \
   small.reset_mid_traffic.1 \
   small.reset_sequencer.1 \
   small.gc_overwrite_relocating.1 \
+  small.read_enqueue_gc.1 \
   small.rw_random.1 \
   small.rw_random.3 \
   perf.latency_miss.1 \

@@ -14,6 +14,7 @@ task automatic run_gc_test(string name, output bit found);
     "pace_write_rate": test_pace_write_rate();
 `ifndef AQF_VARIANT_C
     "latency_gc": test_latency_gc();
+    "read_enqueue_gc": test_read_enqueue_gc();
 `endif
     "wa_steady": test_wa_steady();
     "wa_small": test_wa_small();

@@ -8,6 +8,7 @@
 `endif
 `include "aqf_tests_gc.svh"
 `include "aqf_tests_wear.svh"
+`include "aqf_tests_enqueue.svh"
 `include "dispatch_gc.svh"
 `ifndef AQF_VARIANT_C
 `include "aqf_tests_regs.svh"

@@ -13,6 +13,7 @@ GC_TESTS_SMALL := \
   seq_next_rebuild:1:+max_cycles=1500000,+quiet,+tprog=600,+tbers=2000 \
   read_meets_fourth_suspend:1:+max_cycles=2000000,+quiet,+tprog=600 \
   read_wait:1:+max_cycles=4000000,+quiet \
+  read_enqueue_gc:1:+max_cycles=1500000,+quiet,+run_cycles=655000 \
   pace_write_rate:1:+max_cycles=6000000,+quiet,+tprog=600,+tbers=2000 \
   wa_small:1:+max_cycles=4000000,+quiet,+tr=20,+tprog=60,+tbers=100 \
   wa_small:2:+max_cycles=5000000,+quiet,+tr=200,+tprog=3000,+tbers=10000
