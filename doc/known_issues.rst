@@ -107,6 +107,22 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
+   * - ``read_enqueue_gc`` at full length
+     - With ``+run_cycles=2500000`` (seeds 1 and 5, run by hand outside
+       ``make test``) the test misses its enqueue bound of 16 cycles on a
+       few reads that found their map entry without a DRAM read: 23 cycles
+       once on seed 1 and 25 cycles twice on seed 5, over about 5,600 reads
+       each. In each case ``die_req_valid[0]`` rose for the read only at
+       its enqueue, so the cycles were spent before the die scheduler. The
+       die wait stays within its bound of 266 cycles (251 and 240 at the
+       longest). The listed run, seed 1 at 655,000 cycles, passes. The test
+       also prints intake to enqueue less the AXI round trip for misses
+       that fetched their own map line, without a bound. It reaches 111
+       cycles on seed 1 at full length, against the 16 of
+       ``perf.latency_miss.1``.
+       The test runs on /D only, because on /C the prefill alone took
+       2,690,000 cycles and the translation-page read does not give a round
+       trip to time a miss by.
    * - ``small.edge_axi_fatal.1``
      - The test expects GC to finish the victim it was collecting at the
        fatal error and a quiesce to end afterwards, and then checks the map
