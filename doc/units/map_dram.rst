@@ -618,6 +618,16 @@ the reference.
        must be taken within 5 cycles of being presented, which is what the
        intake-to-enqueue target of 16 cycles leaves beside the 11 cycles of
        the idle path.
+   * - ``unit_map_host_way``
+     - Four misses of other ports hold every way of one set behind slow
+       reads, then a host read misses in the same set. Its AR must leave
+       within 3 cycles and its result come within the hit latency of its
+       own R handshake. It fails on this design (a known issue).
+   * - ``unit_map_host_writeback``
+     - Write-backs are held until the buffer is full of dirty lines, then a
+       host read misses in a set whose victim is dirty, and another in a set
+       with a clean idle way. Each must take one round trip. It fails on
+       this design (a known issue).
 
 Measured on these tests: the hit latency is 5 cycles from request handshake
 to result valid for a lookup and for an update. A lookup that misses on an

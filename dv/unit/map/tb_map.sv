@@ -1668,6 +1668,176 @@ module tb_map;
     quiesce_and_compare("after the host reads");
   endtask
 
+  // A host read that misses must cost its own AXI round trip and the hit
+  // latency and nothing else, with its AR out in cycle 3 after acceptance.
+  // Without a result after MissGuard cycles the read is left to finish once
+  // the caller frees what holds it.
+  localparam int unsigned MissArCycles = 3;
+  localparam int unsigned MissGuard = 3000;
+  localparam int unsigned HostWritebackShare = WritebackLines / 4;
+
+  task automatic host_read_miss(int unsigned lpn, string what);
+    longint start;
+    longint unsigned line;
+    int guard;
+    int latency;
+    int rtt;
+    line = longint'(lpn) / MapLineEntries;
+    send(MapPortHostRead, MapLookup, lpn);
+    while (!(req_valid[MapPortHostRead] && req_ready[MapPortHostRead])) @(posedge clk);
+    start = cycle;
+    @(posedge clk);
+    guard = 0;
+    while (!rsp_valid[MapPortHostRead] && guard < MissGuard) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!rsp_valid[MapPortHostRead]) begin
+      fail($sformatf("%s: host read of line %0h has no result %0d cycles after acceptance", what,
+                     line, MissGuard));
+      return;
+    end
+    latency = int'(cycle - start);
+    if (!ar_cycle.exists(line) || !r_cycle.exists(line) || ar_cycle[line] < start) begin
+      fail($sformatf("%s: host read of line %0h made no AXI read", what, line));
+      return;
+    end
+    rtt = int'(r_cycle[line] - ar_cycle[line]);
+    $display("[%0d] %s: host read miss %0d cycles, AR %0d cycles after acceptance, round trip %0d",
+             cycle, what, latency, ar_cycle[line] - start, rtt);
+    if (ar_cycle[line] - start > MissArCycles)
+      fail($sformatf("%s: AR of the host read %0d cycles after acceptance, expected %0d", what,
+                     ar_cycle[line] - start, MissArCycles));
+    if (latency - rtt > HitCycles)
+      fail($sformatf("%s: host read miss costs %0d cycles beyond its round trip, expected %0d",
+                     what, latency - rtt, HitCycles));
+  endtask
+
+  // Four GC checks miss in one set and their reads stay out for long. A
+  // host read that misses in the same set must still get a way.
+  task automatic test_host_way();
+    int unsigned set_index;
+    int sent_reads;
+
+    use_ideal_ports();
+    min_results = 5;
+    set_index = 9;
+    read_latency_min = 1500;
+    read_latency_max = 1500;
+    for (int unsigned k = 1; k <= MapWays; k++) begin
+      send(MapPortGcCheck, MapLookup, (set_index + MapSets * k) * MapLineEntries + k);
+    end
+    wait_cycles(40);
+    sent_reads = 0;
+    for (int unsigned k = 1; k <= MapWays; k++) sent_reads += ar_count(set_index + MapSets * k);
+    $display("[%0d] %0d GC check misses in set %0d, %0d of them read DRAM", cycle, MapWays,
+             set_index, sent_reads);
+    if (sent_reads < MapWays - 1) fail("the GC checks did not take the ways of the set");
+
+    read_latency_min = 200;
+    read_latency_max = 200;
+    host_read_miss((set_index + MapSets * (MapWays + 1)) * MapLineEntries + 2, "busy set");
+    drain();
+    for (int unsigned k = 1; k <= MapWays + 1; k++) begin
+      if (ar_count(set_index + MapSets * k) != 1)
+        fail($sformatf("line %0h read %0d times", set_index + MapSets * k,
+                       ar_count(set_index + MapSets * k)));
+    end
+    read_latency_min = 60;
+    read_latency_max = 300;
+    quiesce_and_compare("after the busy set");
+  endtask
+
+  // Every way of every set dirty, written by GC place updates from an empty
+  // cache, one line per set at a time so that the lines go to the four ways
+  task automatic dirty_every_way(int unsigned first_line);
+    for (int unsigned k = 0; k < MapWays; k++) begin
+      for (int unsigned s = 0; s < MapSets; s++) begin
+        int unsigned line;
+        line = first_line + k * MapSets + s;
+        send(MapPortGcPlace, MapUpdate, line * MapLineEntries + (line % MapLineEntries),
+             {1'b0, 31'($urandom)});
+      end
+      drain();
+    end
+  endtask
+
+  // GC checks of two fresh lines per set push out dirty lines whose writes
+  // DRAM holds, until the write-back buffer has no entry left for them
+  task automatic evict_held(int unsigned dirty_line, int unsigned first_line);
+    for (int unsigned i = 0; i < MapSets * MapWays; i++) hold_writes(dirty_line + i, 1);
+    for (int unsigned j = 0; j < WritebackLines; j++) begin
+      send(MapPortGcCheck, MapLookup, (first_line + j) * MapLineEntries);
+    end
+    drain();
+    wait_cycles(50);
+    $display("[%0d] %0d write-backs held by DRAM", cycle, writes.size());
+    if (writes.size() < WritebackLines - HostWritebackShare)
+      fail($sformatf("only %0d write-backs held, want at least %0d", writes.size(),
+                     WritebackLines - HostWritebackShare));
+  endtask
+
+  task automatic release_held(int unsigned dirty_line);
+    for (int unsigned i = 0; i < MapSets * MapWays; i++) begin
+      hold_count[dirty_line+i] = 0;
+      release_writes(dirty_line + i);
+    end
+  endtask
+
+  // The write-back buffer is full of dirty lines waiting for their B. A
+  // host read miss whose victim is dirty takes one of the entries kept for
+  // the host ports, and once those are taken too, a host read miss takes a
+  // clean way of its set. Either way it costs one round trip.
+
+  task automatic test_host_writeback();
+    int held;
+
+    use_ideal_ports();
+    min_results = 100;
+    read_latency_min = 40;
+    read_latency_max = 40;
+
+    // Host read into a set of dirty and clean lines
+    dirty_every_way(0);
+    evict_held(0, MapSets * MapWays);
+    held = writes.size();
+    host_read_miss((MapSets * MapWays + WritebackLines + 2) * MapLineEntries + 1, "host share");
+    wait_cycles(20);
+    if (writes.size() != held + 1) fail("the host read did not write back a dirty victim");
+    release_held(0);
+    drain();
+    quiesce_and_compare("after the host share");
+
+    invalidate = 1'b1;
+    @(negedge clk);
+    invalidate = 1'b0;
+    wait_cycles(2);
+    while (invalidate_busy) @(posedge clk);
+    ref_from_dram();
+
+    // Host misses take what the buffer has left, then a host read into a
+    // set with a clean line
+    dirty_every_way(128);
+    evict_held(128, 128 + MapSets * MapWays);
+    for (int unsigned i = 0; i < MapSets && dut.u_wb.free_valid_o; i++) begin
+      int unsigned line;
+      line = 128 + MapSets * MapWays + WritebackLines + (i / 8) * MapSets + i % 8;
+      send(MapPortHostRead, MapLookup, line * MapLineEntries);
+      drain();
+      wait_cycles(10);
+    end
+    $display("[%0d] write-back buffer full: %0d, %0d write-backs held", cycle,
+             !dut.u_wb.free_valid_o, writes.size());
+    if (dut.u_wb.free_valid_o) fail("the host misses did not fill the write-back buffer");
+    host_read_miss((128 + MapSets * MapWays + WritebackLines + 12) * MapLineEntries + 3,
+                   "clean way");
+    release_held(128);
+    drain();
+    read_latency_min = 60;
+    read_latency_max = 300;
+    quiesce_and_compare("after the clean way");
+  endtask
+
   task automatic test_random();
     rsp_ready_percent = 75;
     change_ready_percent = 70;
@@ -1764,6 +1934,8 @@ module tb_map;
       "replay_order": test_replay_order();
       "busy_line": test_busy_line();
       "host_wait": test_host_wait();
+      "host_way": test_host_way();
+      "host_writeback": test_host_writeback();
       "errors": test_errors();
       "axi_transient": test_axi_transient();
       "axi_fatal": test_axi_fatal();
