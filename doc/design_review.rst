@@ -1112,3 +1112,83 @@ host-unit counts are budgets worked from the rules, not measurements.
      - minor
      - As WL6.
      - ``wear_level``.
+
+Review of the host-read descriptor reserve
+------------------------------------------
+
+GC reads, programs and erases could take every descriptor of the die
+scheduler, and a host read then waited to be enqueued until one of them
+completed. The first change kept the last free descriptors for host-class
+requests. It was reviewed from the requirements, the architecture and the
+interface and die scheduler documents, without the RTL, and the rule was
+changed after the review to the one in the fix column of DR1. Figures are
+for the small test build (64 descriptors, 4 dies) unless a row says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR1
+     - With the other classes held off by a count of free descriptors, a
+       host that keeps over 64 read units outstanding on die 0 takes every
+       descriptor as it is released. Dies 1 to 3 drain and go idle, and no
+       program, GC read or erase is enqueued on any die while the backlog
+       lasts, so host writes stop with free superblocks left.
+     - major
+     - The scheduler counts the descriptors the other classes hold and
+       offers them while that count is below ``Descriptors`` -
+       ``HostReadReserve``. Host reads keep the same guarantee, and the
+       other ports get every other accept when host reads hold most of the
+       pool.
+     - ``unit_diesched_reserve`` (62 host reads held, a GC read still
+       taken).
+   * - DR2
+     - On /C a GC-class segment load raised on the map port at the limit
+       cannot be withdrawn and keeps the host-class translation read behind
+       it waiting for a release, up to an erase.
+     - medium
+     - The map port's other-class requests get ``MapPortShare`` descriptors
+       beyond the other ports, so such a read is refused only while map
+       traffic itself holds that share. The engine still sends its reads in
+       order, which the known issues list.
+     - ``unit_diesched_map_share``.
+   * - DR3
+     - The wait stated for a host read at the enqueue did not hold: host
+       reads that keep the reserve behind an operation suspended four
+       times, behind the rest of a 32-unit read to one die, or on a channel
+       whose completions a port holds back keep later host reads waiting,
+       and no run measured that wait.
+     - medium
+     - The die scheduler document states the wait that remains, the known
+       issues list it, and ``read_enqueue_gc`` measures the enqueue of every
+       host read that reaches NAND.
+     - ``read_enqueue_gc``.
+   * - DR4
+     - At full size the other classes can hold at most 768 of 1,024
+       descriptors (/D), so the limit never acts there and the reserve only
+       matters in the test builds.
+     - minor
+     - The die scheduler document gives the bound of each build.
+     - Not applicable (a stated bound).
+   * - DR5
+     - The timing of the limit's flag was not stated. Loaded from the
+       current count it lags a cycle, and two other-class accepts in a row
+       can leave host reads one descriptor short.
+     - minor
+     - The count and both flags are loaded from their next values, and
+       assertions check every other-class accept against its flag and the
+       count against its bound.
+     - ``unit_diesched_reserve``, ``unit_diesched_map_share``.
+   * - DR6
+     - The die scheduler document said the allocator takes a program
+       completion only with room in its fail queue, where the allocator's
+       document says it needs room in every channel's release queue only.
+     - minor (documents)
+     - The die scheduler document follows the allocator's.
+     - Not applicable (documents).

@@ -107,17 +107,19 @@ Failing tests and missed targets
        die nor the issue cycle of that read, so the case is known by its
        seed only. The run is outside ``make test`` and is not listed in
        ``dv/known_failures.txt``.
-   * - ``unit_map_host_wait_2``
-     - A host read of the map engine /D is granted first among the ports,
-       but every port is held off while the tag write buffer holds two
-       entries, and the misses of the other ports fill it. The buffer drains
-       only in cycles in which stage 1 reads no tags, so the hold lasts up to
-       five cycles. In this seed one of 200 host reads waited 6 cycles for
-       its grant against the 5 cycles that the intake-to-enqueue target of
-       16 leaves beside the idle path. Over seeds 1 to 20, run by hand,
-       three seeds reached 6 cycles and the others at most 5, where the
-       design before the host-read priority reached 9 to 14 cycles in every
-       seed.
+   * - ``unit_map_host_wait`` and ``_2``
+     - The map engine /D takes a waiting host read in its round-robin turn
+       among seven ports, each followed by an internal operation, so with
+       the other six ports streaming a host read waited up to 12 cycles for
+       its grant (14 on seed 2) against the 5 that the intake-to-enqueue
+       target of 16 leaves beside the idle path. A mend that granted a
+       waiting host read first brought the worst case to 4 to 6 cycles
+       over seeds 1 to 20 (the tag write buffer, filled by the other ports'
+       misses, still holds every port off for up to five cycles). It was
+       not taken, because with it ``small.read_wait.1`` met an operation
+       suspended four times and waited 1,901 cycles, and
+       ``small.err_pool_full.1`` stopped with no traffic from about cycle
+       200,000. Neither has been traced to a fault of that mend.
    * - ``read_enqueue_gc`` at full length
      - With ``+run_cycles=2500000`` (seeds 1 and 5, run by hand outside
        ``make test``) the test misses its enqueue bound of 16 cycles on a
@@ -195,7 +197,28 @@ Failing tests and missed targets
        cycle 450,000. It now fails its own check of the case, because at
        most 21 failed programs of channel 0 waited for re-issue at once, so
        the pool of 32 slots was never full of them. Which change ended the
-       stop was not looked into.
+       stop was not looked into. With a map engine /D that granted a waiting
+       host read first, and once on a build of the die scheduler's first
+       host-read reserve, the run stopped again: from about cycle 200,000
+       the die scheduler had every descriptor free and no request or
+       completion, and the watchdog ended the run at 2,000,000 cycles. The
+       stop depends on timing. Its cause has not been traced, and it is a
+       hang.
+   * - ``unit_map_host_way``
+     - A miss of another port may take the last idle way of a set. With
+       four GC misses holding every way of a set behind 1,500-cycle reads, a
+       host read miss in that set sends its AR 1,489 cycles after
+       acceptance instead of within 3. A mend that kept the last idle way
+       for host-port misses passed this test but changed the pacing of
+       ``small.pace_wear_pair.1`` beyond its bound (323 host units in the
+       pair against at most 299), and was not taken.
+   * - ``unit_map_host_writeback``
+     - A miss of another port may take the last write-back entry, and a
+       miss whose victim is dirty waits for a B response even when its set
+       has a clean idle way. With the write-backs held, a host read miss
+       has no result 3,000 cycles after acceptance. The mend tried with the
+       one above (a quarter of the entries for host-port misses, and a clean
+       way when no entry may be taken) was not taken either.
    * - ``small.err_fail_collected.1`` and ``.2``
      - The tests fail their own check that GC took the superblock while its
        failed block was still being handled. The design keeps such a
@@ -557,12 +580,9 @@ Known weaknesses
        random writes with a ``PAD_TIMEOUT`` that no pause reaches are
        compared.
    * - GC latency run margins
-     - ``perf.latency_gc.1`` passes with a longest hit latency of 13 cycles
-       against its target of 16 (mean 11.69 over 200 samples), and its miss
-       samples reach 319 cycles (mean 199.41 over 37). The figures recorded
-       here before the map engine /D granted host reads first were 15
-       cycles (mean 11.82) and misses of up to 310 cycles (mean 196.83 over
-       36), from an earlier revision that was not run again. Its fill of 20,000
+     - ``perf.latency_gc.1`` passes with a longest hit latency of 15 cycles
+       against its target of 16 (mean 11.82 over 200 samples), and its miss
+       samples reach 310 cycles (mean 196.83 over 36). Its fill of 20,000
        units and flush end at cycle 1,207,157, and GC starts collecting only
        206 cycles later, so the relocation pacing does not change the fill.
        Where the fill's time goes has not been analysed. The run covers one
@@ -593,6 +613,45 @@ Known weaknesses
        ``FREE_COUNT`` was at or below ``RESERVE`` in 10,653 of the samples
        and fell to 3. The longest stop above ``RESERVE`` was 12,647 cycles,
        and the longest at any free count 18,097 cycles.
+   * - Host reads at the descriptor reserve
+     - The die scheduler keeps ``HostReadReserve`` descriptors from the
+       other classes, first come, first served, not per die. Host reads
+       that hold them while they wait behind an operation suspended four
+       times, behind the rest of a long read to one die, or on a channel
+       whose completions a port holds back, keep later host reads at the
+       enqueue for as long as that lasts. ``read_enqueue_gc`` at its listed
+       length did not meet such a case.
+   * - Host reads behind other traffic in the map engine /D
+     - Found by reading the RTL and, for the first, by a probe, and not
+       mended: a request to a line with a miss in flight joins its waiters
+       even when the line is filled, and waiters are replayed one every 4
+       or 5 cycles, so a host read behind GC checks of one line waits about
+       4 cycles for each (69 cycles in the probe); the one fill register in
+       front of the read-data queue serves the fills in arrival order, so
+       GC read data that arrives just before a host read's adds 2 to 5
+       cycles each. The rules for the last way and write-back entry are
+       the two failing unit tests above.
+   * - Host reads behind other traffic in the map engine /C
+     - Found by reading the RTL and not mended. Misses are issued in
+       order, one at a time, so a host-class translation read waits behind
+       GC-class misses and write-back reads of the map port, and behind the
+       map port's share of descriptors once that is held. The way queue is
+       one FIFO for every line, so a host operation parked behind a GC load
+       replays only after that load, which can wait for an erase. The
+       no-way queue's head blocks the entries of every set. A miss in a set
+       with no clean line waits for a write-back, whose GC-class reads wait
+       behind programs and erases. A segment copied by a write-back in
+       flight is loaded only after the map program passes. Loads are read
+       back one at a time in completion order, host and GC alike. A host
+       miss right behind another miss that took the last spare owned handle
+       waits for the refill, which comes after the allocator's and GC's.
+       The host-read grant ahead of replays and the last spare handle kept
+       for loads are mended, with ``unit_mapc_directed`` checking the first.
+   * - Map engine parameters
+     - ``MissSlots`` must be at least 4, which an elaboration check enforces,
+       so that host operations keep a miss slot. ``MapWaiters`` below seven
+       ports times 16 results lets the other ports' waiters fill the pool,
+       and no check enforces it, because the formal build uses 16.
    * - Host read behind a program transfer
      - A channel holds programs while a host read waits on it, whatever the
        transfer time, but a read that arrives while a program's data is

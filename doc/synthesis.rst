@@ -449,13 +449,13 @@ batched write-backs.
      - 0
      - 15:00, 7:33
    * - ``aqf_diesched``
-     - 259,973
-     - 34,606
+     - 290,443
+     - 38,700
      - 32
-     - +232.3 ps
+     - +131.7 ps
      - met
      - 0
-     - 15:39, 10:24
+     - 6:42, 6:45
    * - ``aqf_blkmgr``
      - 78,825
      - 12,579
@@ -543,6 +543,15 @@ to ``erase_req_ready_o``, with +755.6 ps inside. It grew by 5,619 cells and
 994 flops, mostly the greedy root's good-block count that the min-tree now
 carries. The same target on the revision before gave +97.7 ps, against the
 +166.9 ps recorded here earlier for the same port path.
+
+The die scheduler's figures come from ``make synth-unit-aqf_diesched`` on
+the revision that keeps descriptors from the other classes for host reads.
+Its worst path is the port path from ``req_i`` to ``req_ready_o`` through
+the host-read arbitration, and the new held count has +1,172.8 ps (``req_i``
+to ``other_held_q``). It has 30,470 cells and 4,094 flops more than the
+build recorded here before, which came from an earlier revision that was
+not built again, so the growth has not been split between this change and
+the ones in between.
 
 The hazard table has
 20,752 flops (``aqf_hazard`` 20,133 and ``aqf_hazard_count`` 619), within its

@@ -260,20 +260,13 @@ module aqf_map_arb
     end
   end
 
-  // A known host read goes first, the others round-robin after the port
-  // granted last. A stream of host reads still leaves every other grant to a
-  // waiting port, because a port taken this cycle has no known request for
-  // the next one.
+  // Round-robin over the known requests, after the port granted last
   always_comb begin
     logic [MapPorts-1:0] candidates;
     logic [MapPorts-1:0] later;
-    candidates = known_next & eligible_next;
-    later      = candidates & after_last;
-    known_pick = (later != '0) ? later : candidates;
-    if (candidates[MapPortHostRead]) begin
-      known_pick = '0;
-      known_pick[MapPortHostRead] = 1'b1;
-    end
+    candidates  = known_next & eligible_next;
+    later       = candidates & after_last;
+    known_pick  = (later != '0) ? later : candidates;
     known_found = candidates != '0;
     known_index = '0;
     for (int p = MapPorts - 1; p >= 0; p--) begin
@@ -340,11 +333,10 @@ module aqf_map_arb
   end
 `endif
 
+  // The host ports get a quarter of the miss slots, at least one
+  `AQF_ASSERT_INIT(arb_host_miss_slots, MissSlots >= 4)
+
   `AQF_ASSERT(arb_one_grant, $onehot0(grant_q), clk_i, rst_ni)
-  // A host read stream leaves the next grant to a waiting port
-  `AQF_ASSERT(arb_host_read_yields,
-              (accepted[MapPortHostRead] && known_found) |=> !grant_q[MapPortHostRead], clk_i,
-              rst_ni)
   `AQF_ASSERT(arb_grant_port, (grant_q == '0) || grant_q[grant_port_q], clk_i, rst_ni)
   `AQF_ASSERT(arb_one_source, !(internal_wins && external_issue), clk_i, rst_ni)
   `AQF_ASSERT(arb_issue_open, !external_issue || (init_done_i && !sweep_i && !closed_i), clk_i,

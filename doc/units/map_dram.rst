@@ -232,20 +232,14 @@ Arbitration
 
 The ports are granted one cycle ahead, so ``req_ready_o`` is a register and
 no path runs from ``req_valid_i`` or ``quiesce_i`` to it. In each cycle the
-arbiter picks the port that will be ready in the next one. A host read
-that is waiting and not taken this cycle is picked first, because it carries
-the intake-to-enqueue target. The other ports whose request is waiting and
-not taken this cycle are picked round-robin after the port granted last.
-Host reads cannot shut the other ports out: the port taken in a cycle has no
-waiting request for the next one, so after every host read a waiting port
-gets the next grant, and an assertion checks it. Without a waiting request,
-the grant stays with the port taken this cycle, so a port that sends one
-request a cycle keeps that rate, or else rests on the host read port. A
-request that arrives at another port while the engine is idle waits one
-cycle for its grant, and so does a host read that arrives just after
-another port was taken. A host read therefore waits at most one grant of
-another port, one internal operation and the empty cycle left for an early
-answer, unless the buffers below hold every port off. A granted request
+arbiter picks the port that will be ready in the next one. A port whose
+request is waiting and not taken this cycle is picked round-robin after the
+port granted last. Without such a request, the grant stays with the port
+taken this cycle, so a port that sends one request a cycle keeps that rate,
+or else rests on the host read port, because a lone host read carries the
+latency target. A request that arrives at another port while the engine is
+idle waits one cycle for its grant, and so does a host read that arrives
+just after another port was taken. A granted request
 is accepted and issued in the same cycle. The engine relies on a request
 staying valid and unchanged until it is taken, as the handshake rules
 require, and checks it with an assertion.
@@ -617,7 +611,7 @@ the reference.
        on a fresh line, while 200 lone host reads are sent. Each host read
        must be taken within 5 cycles of being presented, which is what the
        intake-to-enqueue target of 16 cycles leaves beside the 11 cycles of
-       the idle path.
+       the idle path. It fails on this design (a known issue).
    * - ``unit_map_host_way``
      - Four misses of other ports hold every way of one set behind slow
        reads, then a host read misses in the same set. Its AR must leave
@@ -653,10 +647,8 @@ takes 11 cycles from intake to die-queue enqueue (``perf.latency_hit.1``,
 (``perf.read_rate.1``, target 48). These are the same figures as before the
 pool and the write-back buffer got registered inputs.
 
-In ``unit_map_host_wait`` (seed 1) the 200 host reads waited 1.30 cycles
-on average and at most 4 for their grant, and the same test on the round
-robin without the host read first gave 4.44 and 12. Seed 2 has one read that
-waits 6 cycles, behind a hold of the tag write buffer, and is a known issue.
+In ``unit_map_host_wait`` (seed 1) the host reads waited 4.44 cycles on
+average and at most 12 for their grant.
 
 The SVA run of the formal harness (``sva_map_cas``) passes on this version.
 The bounded proof (``map_cas``) was not run on it. On the version before

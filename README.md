@@ -59,8 +59,10 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
   tie-break.
 - Die scheduler: per-die queues in a shared descriptor pool, with the list
   heads of each channel's dies in that channel's slice, and priority host
-  read, GC read, host program, GC program, erase; erase aging; program and
-  erase suspend for host reads, at most 4 times per operation.
+  read, GC read, host program, GC program, erase; descriptors kept for host
+  reads, which GC reads, programs, erases and map traffic cannot take;
+  erase aging; program and erase suspend for
+  host reads, at most 4 times per operation.
 - GC engine: greedy victims, and wear-leveling victims under host writes,
   each paired with the next victim for pacing, summary walk, 64 relocation
   slots reserved before each map check, compare-and-swap relocation, a
@@ -132,4 +134,4 @@ plan and the known issues.
 | Murphi models | no error or deadlock | 1.79 M, 0.44 M and 33.7 k states, pass | `make model` |
 | Formal, map compare-and-swap order | proof | bounded, needs depth 22; steps 0 to 17 checked in its 600 s, undecided (see known issues) | `make formal` |
 | Formal, suspend count and one operation per die | proof | bounded, depth 30, pass; covers run to depth 34, a suspend reached at step 23 and a watched host read at step 32 (cover task run alone) | `make formal` |
-| Synthesis at full size, slow corner, 3.0 ns | no negative setup slack; at most 250 macros in /D (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table; every macro input from a flop; each unit's Yosys run under an hour on one core | /D units, each from its own revision (see `doc/synthesis.rst`): every unit but the allocator has no negative setup slack (worst +141.2 ps, the registers); the intake with its banked tables and pairing RAM has 398,546 cells, 8 macros and +562.3 ps, the longest Yosys run at 31:57 of CPU time (59:39 wall on a loaded machine); the map engine with registered macro inputs has 166,281 cells and +565.2 ps. The allocator (1,008,776 cells, on a revision before its timing changes) fails by 922 ps at 14,960 endpoints, all behind one unbuffered net of 86 pins from `host_unit_valid_i`, with +316.6 ps on its worst path without a net over 32 pins, and took 52:10 of CPU time. The whole design, timed from the earlier netlists, has a worst setup slack of -779.1 ps at 10,201 endpoints, all in the allocator behind one unbuffered net of 164 pins from its placement cursor; it has not been timed with the newer intake and map engine netlists or with any netlist of the current RTL. Macros come to 203 (allocator 49, counted from its elaborated netlist, intake 8), the hazard table has 20,752 flops, no net drives more than 64 macro pins, and the allocator's 45 summary-table nets and the block manager's 2 do not come from a flop. /C: the map engine meets timing with +339.7 ps, 160 macros and every macro input from a flop; intake, GC, registers, error handler and read router have no negative slack; allocator, block manager, die scheduler and the whole design not run | `make synth`, `make synth-c`, `make synth-unit-<unit>` |
+| Synthesis at full size, slow corner, 3.0 ns | no negative setup slack; at most 250 macros in /D (64 in the allocator, 8 in the intake); at most 24,000 flops in the hazard table; every macro input from a flop; each unit's Yosys run under an hour on one core | /D units, each from its own revision (see `doc/synthesis.rst`): every unit but the allocator has no negative setup slack (worst +131.7 ps, the die scheduler, built on the revision that keeps descriptors for host reads); the intake with its banked tables and pairing RAM has 398,546 cells, 8 macros and +562.3 ps, the longest Yosys run at 31:57 of CPU time (59:39 wall on a loaded machine); the map engine with registered macro inputs has 166,281 cells and +565.2 ps. The allocator (1,008,776 cells, on a revision before its timing changes) fails by 922 ps at 14,960 endpoints, all behind one unbuffered net of 86 pins from `host_unit_valid_i`, with +316.6 ps on its worst path without a net over 32 pins, and took 52:10 of CPU time. The whole design, timed from the earlier netlists, has a worst setup slack of -779.1 ps at 10,201 endpoints, all in the allocator behind one unbuffered net of 164 pins from its placement cursor; it has not been timed with the newer intake and map engine netlists or with any netlist of the current RTL. Macros come to 203 (allocator 49, counted from its elaborated netlist, intake 8), the hazard table has 20,752 flops, no net drives more than 64 macro pins, and the allocator's 45 summary-table nets and the block manager's 2 do not come from a flop. /C: the map engine meets timing with +339.7 ps, 160 macros and every macro input from a flop; intake, GC, registers, error handler and read router have no negative slack; allocator, block manager, die scheduler and the whole design not run | `make synth`, `make synth-c`, `make synth-unit-<unit>` |
