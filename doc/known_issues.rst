@@ -82,11 +82,13 @@ Failing tests and missed targets
    * - ``small.read_wait.1``
      - The result depends on timing and on the seed, so the test stays
        listed with the signature of its bound check. Seed 1 passes: over
-       3,357 host reads the longest wait and the 99.99th percentile are 226
+       3,353 host reads the longest wait and the 99.99th percentile are 227
        cycles against the bound of 250, no read met a fourth suspend, and
-       5,534 host write units are placed per million cycles. Seed 3, run by
-       hand with the same plusargs, passes on this revision (3,368 reads,
-       224 cycles) but missed the bound on an earlier one, where one of its
+       5,483 host write units are placed per million cycles. With a map
+       engine /D that granted host reads first (not taken), seed 1 had one
+       read that met a fourth suspend and waited 1,901 cycles. Seed 3, run
+       by hand with the same plusargs, passed on an earlier revision (3,368
+       reads, 224 cycles) and missed the bound on one before it, where one of its
        3,378 reads met an operation already suspended 4 times and waited
        825 cycles (die 2, oldest from cycle 1,886,778, issued at cycle
        1,887,603). Seed 1 missed the bound in the same way on two earlier
@@ -96,17 +98,12 @@ Failing tests and missed targets
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
        tPROG 3,000, tBERS 10,000, a suspend latency of 50 and the hold
-       times at 2,000 and 8,000 cycles. Over 55,631 host reads the 99.99th
-       percentile wait is 1,242 cycles and the longest is 6,727 cycles. Six
-       reads met an operation already suspended 4 times, and the longest
-       of their waits is also 6,727 cycles, so the longest wait is one of
-       theirs. With six such reads the 99.99th percentile, the sixth
-       longest wait, falls on one of them as well, where the run before
-       this revision's wear-leveling change had 225 cycles there and
-       7,177 at the longest. The run took 24,535,820 cycles. The test prints neither the
-       die nor the issue cycle of that read, so the case is known by its
-       seed only. The run is outside ``make test`` and is not listed in
-       ``dv/known_failures.txt``.
+       times at 2,000 and 8,000 cycles. Over 55,597 host reads the 99.99th
+       percentile wait is 227 cycles and the longest is 5,407 cycles, that
+       of the one read that met an operation already suspended 4 times (die
+       2, oldest from cycle 11,287,221, issued at cycle 11,292,628). The run
+       took 24,267,994 cycles. It is outside ``make test`` and is not
+       listed in ``dv/known_failures.txt``.
    * - ``unit_map_host_wait`` and ``_2``
      - The map engine /D takes a waiting host read in its round-robin turn
        among seven ports, each followed by an internal operation, so with
@@ -396,11 +393,13 @@ Failing tests and missed targets
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
-       clean clone with an empty HOME, took 857 seconds on 8 cores: lint
-       27, tests 630 (with elab beside them, 93) and planted faults 198.
-       The longest runs were ``perf.latency_gc.1`` (234 s),
-       ``small.pace_reserve_band.1`` (155 s) and ``small.gc_slow_reads.1``
-       (136 s).
+       clean clone with an empty HOME, took 1,173 seconds on 8 cores: lint
+       39, tests 841 (with elab beside them, 125) and planted faults 290.
+       Two long measurement runs (``make wa`` and ``make read-wait``) shared
+       the machine with it, so it is slower than CI alone would be. The
+       longest runs were ``perf.latency_gc.1`` (306 s),
+       ``small.gc_slow_reads.1`` (211 s) and ``c.gc_overwrite_relocating.1``
+       (198 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path), and by the design's

@@ -108,7 +108,7 @@ configuration and SDC (`syn/config.mk`, `syn/constraints.sdc`). Only the
 registers (`aqf_regs`) at the small test geometry have been laid out. The
 command and the checks are in `doc/synthesis.rst`.
 
-`.ci/run` runs lint, test, elab and mutants (857 seconds on 8 cores in the last full run, of which the tests took 630). The file lists of the two builds are
+`.ci/run` runs lint, test, elab and mutants (1,173 seconds on 8 cores in the last full run, of which the tests took 841, with two long measurement runs beside it). The file lists of the two builds are
 `rtl/aqf_ftl_d.f` and `rtl/aqf_ftl_c.f`. Documents are in `doc/`: the interface specification
 (`interface.rst`), the unit designs (`units/`), the design review, the test
 plan and the known issues.
@@ -120,9 +120,9 @@ plan and the known issues.
 | Intake to die-queue enqueue, map hit (/D, 64 dies) | at most 16 cycles | 11 cycles, max and mean | `make test` (`perf.latency_hit.1`) |
 | Map miss beyond its AXI round trip | nothing beyond the hit latency | 11 cycles, max and mean, with the hit latency 11 cycles in the same run | `make test` (`perf.latency_miss.1`) |
 | Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.2% hits | `make test` (`perf.read_rate.1`) |
-| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 226 cycles over 3,357 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,534 host write units per million cycles. Seed 3, run by hand, gives 224 cycles over 3,368 reads on this revision but missed the bound on an earlier one with one read that met a fourth suspend and waited 825 cycles, so the test stays a listed known failure (see known issues) | `make test` (`small.read_wait.1`) |
-| Host-read wait at a die, long run (seed 2, 200,000 commands, same NAND times and hold times) | suspend latency plus one tR (250 cycles) | missed: max 6,727 cycles, 99.99th percentile 1,242 cycles over 55,631 reads; 6 reads met an operation suspended 4 times, longest wait 6,727 cycles; 24,535,820 cycles (see known issues) | `make read-wait` (`small.read_wait.2`) |
-| Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.5232, reference 6.5162, ratio 1.0011, over a window of 57,344 host units after the fill and 8 warm-up chunks of 28,672 units; run 20,000,083 cycles (813 s) | `make wa` (`wa.wa_steady.1`) |
+| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 226 cycles over 3,357 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,534 host write units per million cycles. Seed 3, run by hand, gave 224 cycles over 3,368 reads on an earlier revision but missed the bound on one before it with one read that met a fourth suspend and waited 825 cycles, so the test stays a listed known failure (see known issues) | `make test` (`small.read_wait.1`) |
+| Host-read wait at a die, long run (seed 2, 200,000 commands, same NAND times and hold times) | suspend latency plus one tR (250 cycles) | missed: max 5,407 cycles, 99.99th percentile 227 cycles over 55,597 reads; 1 read met an operation suspended 4 times and waited those 5,407 cycles; 24,267,994 cycles (see known issues) | `make read-wait` (`small.read_wait.2`) |
+| Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.5135, reference 6.5162, ratio 0.9996, over a window of 57,344 host units after the fill and 8 warm-up chunks of 28,672 units; run 19,989,497 cycles (1,041 s) | `make wa` (`wa.wa_steady.1`) |
 | Write amplification, small test build (21,000 single-unit writes over 6,000 LPNs, the last 9,000 measured; tR 20, tPROG 60, tBERS 100) | within 2% of the reference model | block 1.4204, reference 1.4150, ratio 1.0038 (seed 1; seeds 2 and 3 by hand 1.0004 and 1.0036) | `make test` (`small.wa_small.1`) |
 | Write amplification, small test build, same writes at tR 200, tPROG 3,000, tBERS 10,000 | within 2% of the reference model | block 1.4027, reference 1.4154, ratio 0.9910 (seed 2; seeds 1 and 3 by hand 0.9951 and 0.9998) | `make test` (`small.wa_small.2`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
