@@ -393,13 +393,11 @@ Failing tests and missed targets
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
-       clean clone with an empty HOME, took 1,173 seconds on 8 cores: lint
-       39, tests 841 (with elab beside them, 125) and planted faults 290.
-       Two long measurement runs (``make wa`` and ``make read-wait``) shared
-       the machine with it, so it is slower than CI alone would be. The
-       longest runs were ``perf.latency_gc.1`` (306 s),
-       ``small.gc_slow_reads.1`` (211 s) and ``c.gc_overwrite_relocating.1``
-       (198 s).
+       clean clone with an empty HOME and nothing else on the machine, took
+       897 seconds on 8 cores: lint 42, tests 632 (with elab beside them,
+       103) and planted faults 221. The longest runs were
+       ``perf.latency_gc.1`` (227 s), ``small.gc_slow_reads.1`` (147 s) and
+       ``small.pace_reserve_band.1`` (140 s).
    * - Formal depth
      - The map-engine proof needs a depth of 22 (a waiter replayed after
        its fill is the longest request-to-result path), and by the design's

@@ -108,7 +108,7 @@ configuration and SDC (`syn/config.mk`, `syn/constraints.sdc`). Only the
 registers (`aqf_regs`) at the small test geometry have been laid out. The
 command and the checks are in `doc/synthesis.rst`.
 
-`.ci/run` runs lint, test, elab and mutants (1,173 seconds on 8 cores in the last full run, of which the tests took 841, with two long measurement runs beside it). The file lists of the two builds are
+`.ci/run` runs lint, test, elab and mutants (897 seconds on 8 cores in the last full run, of which the tests took 632). The file lists of the two builds are
 `rtl/aqf_ftl_d.f` and `rtl/aqf_ftl_c.f`. Documents are in `doc/`: the interface specification
 (`interface.rst`), the unit designs (`units/`), the design review, the test
 plan and the known issues.
