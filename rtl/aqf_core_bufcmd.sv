@@ -11,7 +11,7 @@
 module aqf_core_bufcmd
   import aqf_pkg::*;
 #(
-    parameter int unsigned Ports = 4
+    parameter int unsigned Ports = 5
 ) (
     input logic clk_i,
     input logic rst_ni,

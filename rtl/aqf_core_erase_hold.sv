@@ -9,7 +9,7 @@
 module aqf_core_erase_hold
   import aqf_pkg::*;
 #(
-    parameter  int unsigned Sources    = 1,
+    parameter  int unsigned Sources    = 2,
     parameter  int unsigned Depth      = 8,
     localparam int unsigned AheadWidth = $clog2(Depth + 1)
 ) (

@@ -41,9 +41,11 @@ export SYNTH_HIERARCHICAL ?= 1
 # because every entry is compared at once.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
-# Arrays over 4,096 bits, as tiled by the RAM wrappers at full size
-AQF_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x256 fakeram_512x8 \
-             fakeregfile_128x64 fakeregfile_64x64
+# Every macro that the RAM wrappers can pick, whatever the geometry
+AQF_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+             fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \
+             fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 \
+             fakeram_64x22 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 
 MACRO_DIR := $(FLOW_HOME)/platforms/asap7
 export ADDITIONAL_LEFS = $(foreach macro,$(AQF_MACROS),$(MACRO_DIR)/lef/$(macro).lef)
