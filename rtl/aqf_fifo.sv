@@ -29,7 +29,7 @@ module aqf_fifo #(
 
   assign in_ready_o  = (count_q != CountWidth'(Depth));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o  = mem_q[rd_ptr_q];
+  assign out_data_o  = out_valid_o ? mem_q[rd_ptr_q] : '0;
   assign count_o     = count_q;
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
