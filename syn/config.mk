@@ -63,5 +63,17 @@ export ADDER_MAP_FILE :=
 # Layout
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
-export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
+
+# A block with many ports and few cells gets a core large enough for its
+# pins on the edges, as TOP:PERCENT
+PIN_BOUND_UTILIZATION := aqf_rdroute:15 aqf_core_bufcmd:8 aqf_core_fatal_drop:25 aqf_rst_sync:2
+export CORE_UTILIZATION ?= $(or $(patsubst $(SYN_TOP):%,%,$(filter $(SYN_TOP):%,$(PIN_BOUND_UTILIZATION))),40)
+
+# Repair aims 20 ps past zero slack. Without the margin, routing left hold
+# at -3.7 ps and removal at -0.7 ps at the fast corner on two small blocks,
+# which were repaired at the slow one.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+export PRE_CTS_TCL          = $(SYN_HOME)/buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_HOME)/buffer_limit.tcl

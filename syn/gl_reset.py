@@ -108,7 +108,7 @@ def main():
         bench_file.write(testbench(top, read_ports(netlist, top)))
 
     binary = os.path.join(workdir, "tb_gl_reset.vvp")
-    compile_run = subprocess.run(["iverilog", "-o", binary, "-s", "tb_gl_reset", bench, netlist]
+    compile_run = subprocess.run(["iverilog", "-g2012", "-o", binary, "-s", "tb_gl_reset", bench, netlist]
                                  + models, capture_output=True, text=True)
     if compile_run.returncode != 0:
         print(compile_run.stdout + compile_run.stderr)
