@@ -380,7 +380,11 @@ module tb_errhdl;
         b = block_of(scrub_superblock, scrub_die);
         check(b >= 0, "scrub of an unknown block");
         if (b >= 0) begin
-          check(!block_busy(b) && swaps_out == 0, "scrub started while the block is busy");
+          // Swaps out at the scrub belong to the fail in the re-issue or
+          // takeover, which may be of another block
+          check(!block_busy(b), "scrub started while the block is busy");
+          check(swaps_out == 0 || (stage_fail >= 0 && fails[stage_fail].block != b),
+                "scrub started before the block's swaps were answered");
           check(!blocks[b].scrubbed, "block scrubbed twice");
           check(scrub_planes == blocks[b].have, $sformatf("scrub planes %b, expected %b",
                                                           scrub_planes, blocks[b].have));
@@ -688,14 +692,18 @@ module tb_errhdl;
       end
     end else begin
       for (int n = 0; n < 60; n++) begin
-        int count = $urandom_range(1, 4);
+        // Locals of a block in an initial process are static, so they are
+        // assigned here rather than initialized, which would happen once
+        int count;
+        count = $urandom_range(1, 4);
         repeat (count) begin
+          fail_t f;
           // The allocator always holds the summary of a block that failed
           // above its first word line, in its table or in a program taken
           // over, so only a fail on page 0 can find no summary
-          fail_t f = make_fail($urandom_range(0, 2), $urandom_range(0, 1),
-                               $urandom_range(1, (1 << Planes) - 1), $urandom_range(0, 3) == 0,
-                               $urandom_range(0, 1), $urandom_range(0, 1));
+          f = make_fail($urandom_range(0, 2), $urandom_range(0, 1),
+                        $urandom_range(1, (1 << Planes) - 1), $urandom_range(0, 3) == 0,
+                        $urandom_range(0, 1), $urandom_range(0, 1));
           if (fails.size() != 0 && !f.summary && !f.ok) f.take_summary = 1'b1;
           fails.push_back(f);
         end
