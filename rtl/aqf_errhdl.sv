@@ -299,6 +299,11 @@ module aqf_errhdl
   logic                    close_hold;
   logic                    send_found;
   entry_t                  send_entry;
+  logic                    send_pick;
+  entry_t                  send_pick_entry;
+  logic                    closed_wait_q;
+  logic                    closed_wait_send_q;
+  entry_t                  closed_wait_entry_q;
   logic                    retire_fire;
   logic                    retire_held;
   logic                    retire_last;
@@ -315,13 +320,31 @@ module aqf_errhdl
     end
   end
 
-  assign close_hold     = closed_valid_i && (close_match != '0);
-  assign closed_valid_o = send_found || (closed_valid_i && (close_match == '0));
-  assign closed_o       = send_found ? superblock_q[send_entry] : closed_i;
-  assign closed_ready_o = (close_match != '0) || (!send_found && closed_ready_i);
+  // A close offered and not yet taken stays the one offered, so a retire
+  // that frees a held close waits behind a close passing through, and a
+  // lower entry's held close waits behind the one being sent
+  assign send_pick       = closed_wait_q ? closed_wait_send_q : send_found;
+  assign send_pick_entry = closed_wait_q ? closed_wait_entry_q : send_entry;
 
-  assign retire_fire    = retire_valid_o && retire_ready_i;
-  assign retire_held    = held_q[block] || (closed_valid_i && close_match[block]);
+  assign close_hold      = closed_valid_i && (close_match != '0);
+  assign closed_valid_o  = send_pick || (closed_valid_i && (close_match == '0));
+  assign closed_o        = send_pick ? superblock_q[send_pick_entry] : closed_i;
+  assign closed_ready_o  = (close_match != '0) || (!send_pick && closed_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_wait_q       <= 1'b0;
+      closed_wait_send_q  <= 1'b0;
+      closed_wait_entry_q <= '0;
+    end else begin
+      closed_wait_q       <= closed_valid_o && !closed_ready_i;
+      closed_wait_send_q  <= send_pick;
+      closed_wait_entry_q <= send_pick_entry;
+    end
+  end
+
+  assign retire_fire = retire_valid_o && retire_ready_i;
+  assign retire_held = held_q[block] || (closed_valid_i && close_match[block]);
 
   always_comb begin
     retire_last = 1'b1;
@@ -561,9 +584,9 @@ module aqf_errhdl
           valid_q[block] <= 1'b0;
         end
       end
-      if (send_found && closed_ready_i) begin
-        valid_q[send_entry] <= 1'b0;
-        send_q[send_entry]  <= 1'b0;
+      if (send_pick && closed_ready_i) begin
+        valid_q[send_pick_entry] <= 1'b0;
+        send_q[send_pick_entry]  <= 1'b0;
       end
     end
   end
