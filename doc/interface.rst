@@ -1501,7 +1501,11 @@ only when data it reads is gone.
        takeover, whether it passed or failed itself on other planes, is held
        for it, so its summary handles of the failed planes go to the scrub.
        No unit placed after the fail completion was taken lands on a failed
-       block.
+       block. These two rules on leaving the superblock hold whatever
+       earlier fail is still being handled, as long as at most four failed
+       blocks are in hand. A fail of a fifth block waits until one of them
+       is retired, and until then later programs of its stream can still be
+       placed on it. They are taken over like the programs above.
      - Kind 1, with die, failed planes, superblock and page
    * - Program fail of a map-stream program (/C)
      - Each translation page on a failed plane is written again to a new

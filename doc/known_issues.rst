@@ -554,7 +554,12 @@ Known weaknesses
        2, and both runs pass, but they never fill the table, so no passing
        test reaches a fifth block. Word line 2 stopped at an allocator
        assertion until placement skipped a die whose every plane had been
-       cleared from the mask while a stream's cursor waited on it.
+       cleared from the mask while a stream's cursor waited on it. The
+       plane-mask clear of a fifth block is sent only when its fail is
+       taken, so its stream keeps placing on it until a retire frees an
+       entry. The clear hands over the failed planes' summary handles,
+       which need an entry to wait in, so it cannot be sent at the hand-back
+       without more storage or a change in the allocator.
    * - Re-issued GC units and the erase rule
      - A re-issued unit now counts as durable only when its new program
        passes, for host flushes and for the GC erase rule.

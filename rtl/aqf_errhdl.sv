@@ -1,9 +1,11 @@
-// Error handler. Each program fail from the allocator is taken at once: the
-// failed planes leave the stream's plane mask, the failed program's units are
-// re-issued, and every other program placed on the failed blocks is taken
-// over. The blocks themselves wait in a small table until nothing is left
-// on them, then GC scrubs their buffered summary and they are retired, one
-// block at a time. Every error event also leaves one record on the log.
+// Error handler. Each program fail from the allocator is taken at once and
+// queued, and its plane-mask clear goes out ahead of everything slower, so the
+// failed planes leave the stream's mask whatever fail is still in work. Behind
+// the clears, one fail at a time has its units re-issued and every other
+// program placed on its blocks taken over. The blocks wait in a small table
+// until nothing is left on them, then GC scrubs their buffered summary and
+// they are retired, one block at a time. Every error event also leaves one
+// record on the log.
 
 `include "aqf_assert.svh"
 
@@ -133,12 +135,28 @@ module aqf_errhdl
 
   localparam int unsigned SwapCountWidth = 8;
   localparam int unsigned EntryWidth = index_width(BlockSlots);
+  // A queued fail holds a pending-slot name of its block's stream and die
+  // until its re-issue starts, and the table names at most BlockSlots such
+  // pairs, so the queue is never full when a fail is offered
+  localparam int unsigned FailSlots = BlockSlots * PendingSlots;
+  localparam int unsigned FailIndexWidth = index_width(FailSlots);
+  localparam int unsigned FailCountWidth = $clog2(FailSlots + 1);
+  localparam int unsigned PendingWidth = $clog2(FailSlots + 2);
 
   typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [FailIndexWidth-1:0] fail_index_t;
+  typedef logic [FailCountWidth-1:0] fail_count_t;
+  typedef logic [PendingWidth-1:0] pending_count_t;
+
+  typedef struct packed {
+    entry_t        entry;
+    pending_slot_t slot;
+    logic          summary;
+    plane_mask_t   planes;
+  } fail_item_t;
 
   typedef enum logic [2:0] {
     FailIdle,
-    FailClear,
     FailReissue,
     FailReissueWait,
     FailTake,
@@ -182,44 +200,50 @@ module aqf_errhdl
   assign fail_above_first = (fail_page_i >= page_t'(PagesPerWordline));
 
   // Block table
-  logic          [BlockSlots-1:0] valid_q;
-  logic          [BlockSlots-1:0] send_q;
-  logic          [BlockSlots-1:0] held_q;
-  stream_t                        stream_q          [BlockSlots];
-  die_t                           die_q             [BlockSlots];
-  superblock_t                    superblock_q      [BlockSlots];
-  plane_mask_t                    planes_q          [BlockSlots];
-  plane_mask_t                    have_q            [BlockSlots];
+  logic           [BlockSlots-1:0] valid_q;
+  logic           [BlockSlots-1:0] send_q;
+  logic           [BlockSlots-1:0] held_q;
+  stream_t                         stream_q       [BlockSlots];
+  die_t                            die_q          [BlockSlots];
+  superblock_t                     superblock_q   [BlockSlots];
+  plane_mask_t                     planes_q       [BlockSlots];
+  plane_mask_t                     have_q         [BlockSlots];
   // Failed planes with passed programs below the failed word line
-  plane_mask_t                    passed_q          [BlockSlots];
-  handle_t                        handles_q         [BlockSlots] [Planes] [SummaryHandles];
+  plane_mask_t                     passed_q       [BlockSlots];
+  handle_t                         handles_q      [BlockSlots] [Planes] [SummaryHandles];
   // First page past the word lines placed on each plane's block, where its
   // scrub ends. Summary entries past them were never written.
-  page_t                          scrub_end_q       [BlockSlots] [Planes];
+  page_t                           scrub_end_q    [BlockSlots] [Planes];
 
-  // Fail stage
-  fail_state_e                    fail_state_q;
-  entry_t                         fail_entry_q;
-  stream_t                        fail_stream_q;
-  die_t                           fail_die_q;
-  pending_slot_t                  fail_slot_q;
-  superblock_t                    fail_superblock_q;
-  logic                           fail_summary_q;
-  plane_mask_t                    fail_planes_q;
+  // Fail queue. A taken fail waits here for its clear, then for the fail stage.
+  fail_item_t                      queue_q        [ FailSlots];
+  fail_index_t                     queue_wr_q;
+  fail_index_t                     queue_clear_q;
+  fail_index_t                     queue_rd_q;
+  fail_count_t                     queued_q;
+  fail_count_t                     uncleared_q;
+  // Fails of each entry taken and not yet through the fail stage
+  pending_count_t                  pending_q      [BlockSlots];
+
+  // Fail stage: re-issue and takeover
+  fail_state_e                     fail_state_q;
+  fail_item_t                      fail_q;
 
   // Block stage
-  block_state_e                   block_state_q;
-  entry_t                         block_entry_q;
+  block_state_e                    block_state_q;
+  entry_t                          block_entry_q;
 
   // Entry of an incoming fail: the block's own entry, or a free one
-  logic          [BlockSlots-1:0] fail_match;
-  logic                           match_found;
-  entry_t                         match_entry;
-  logic                           free_found;
-  entry_t                         free_entry;
-  logic                           block_retiring;
-  logic                           take_fail;
-  logic                           log_fail_room;
+  logic           [BlockSlots-1:0] fail_match;
+  logic                            match_found;
+  entry_t                          match_entry;
+  logic                            free_found;
+  entry_t                          free_entry;
+  logic                            block_retiring;
+  logic                            take_fail;
+  entry_t                          take_entry;
+  logic                            queue_room;
+  logic                            log_fail_room;
 
   assign block_retiring = block_state_q inside {BlockScrub, BlockScrubWait, BlockRetire};
 
@@ -248,8 +272,9 @@ module aqf_errhdl
   // must not wait for the retire, because the scrub of a map block loads
   // pages dirty in the map engine, whose write-backs can be held by the
   // very map program that failed until its re-issue names them.
-  assign take_fail = fail_valid_i && log_fail_room && (fail_state_q == FailIdle) &&
-                     (match_found || free_found);
+  assign queue_room = (queued_q != fail_count_t'(FailSlots));
+  assign take_entry = match_found ? match_entry : free_entry;
+  assign take_fail  = fail_valid_i && log_fail_room && queue_room && (match_found || free_found);
 
   // A fail of a new block while every entry is in use goes back to the
   // allocator, which offers it again later. Waiting for it here would hold
@@ -257,7 +282,7 @@ module aqf_errhdl
   // block in the table needs before it can go quiet.
   logic defer_fail;
 
-  assign defer_fail   = fail_valid_i && (fail_state_q == FailIdle) && !match_found && !free_found;
+  assign defer_fail   = fail_valid_i && !match_found && !free_found;
   assign fail_ready_o = take_fail || defer_fail;
   assign fail_defer_o = defer_fail;
 
@@ -276,15 +301,14 @@ module aqf_errhdl
     pick_found = 1'b0;
     pick_entry = '0;
     for (int unsigned e = 0; e < BlockSlots; e++) begin
-      if (valid_q[e] && !send_q[e] && !((fail_state_q != FailIdle) && (fail_entry_q == entry_t'(e))) &&
-          !pick_found) begin
+      if (valid_q[e] && !send_q[e] && (pending_q[e] == '0) && !pick_found) begin
         pick_found = 1'b1;
         pick_entry = entry_t'(e);
       end
     end
   end
 
-  assign block_in_fail = ((fail_state_q != FailIdle) && (fail_entry_q == block)) ||
+  assign block_in_fail = (pending_q[block] != '0) ||
                          (take_fail && match_found && (match_entry == block));
   assign quiet = (block_state_q == BlockQuiet) && !query_busy_i && swaps_answered && !block_in_fail;
 
@@ -356,33 +380,78 @@ module aqf_errhdl
     end
   end
 
-  // Fail stage: clear, re-issue, takeover
+  // Fail queue
+  logic       fail_start;
+  logic       clear_fire;
+  // The slot of a fail is read only by the fail stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  fail_item_t clear_item;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign clear_item = queue_q[queue_clear_q];
+  assign clear_fire = clear_valid_o && clear_ready_i;
+  assign fail_start = (fail_state_q == FailIdle) && (queued_q != uncleared_q);
+
+  function automatic fail_index_t next_index(fail_index_t index);
+    return (index == fail_index_t'(FailSlots - 1)) ? '0 : index + 1'b1;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fail_state_q      <= FailIdle;
-      fail_entry_q      <= '0;
-      fail_stream_q     <= '0;
-      fail_die_q        <= '0;
-      fail_slot_q       <= '0;
-      fail_superblock_q <= '0;
-      fail_summary_q    <= 1'b0;
-      fail_planes_q     <= '0;
+      queue_wr_q    <= '0;
+      queue_clear_q <= '0;
+      queue_rd_q    <= '0;
+      queued_q      <= '0;
+      uncleared_q   <= '0;
+      for (int unsigned k = 0; k < FailSlots; k++) begin
+        queue_q[k] <= '0;
+      end
+    end else begin
+      if (take_fail) begin
+        queue_q[queue_wr_q] <= '{
+            entry: take_entry,
+            slot: fail_slot_i,
+            summary: fail_summary_i,
+            planes: fail_planes_i
+        };
+        queue_wr_q <= next_index(queue_wr_q);
+      end
+      if (clear_fire) begin
+        queue_clear_q <= next_index(queue_clear_q);
+      end
+      if (fail_start) begin
+        queue_rd_q <= next_index(queue_rd_q);
+      end
+      queued_q    <= queued_q + fail_count_t'(take_fail) - fail_count_t'(fail_start);
+      uncleared_q <= uncleared_q + fail_count_t'(take_fail) - fail_count_t'(clear_fire);
+    end
+  end
+
+  // Clear stage. Clears go out in the order the fails were taken, each as
+  // soon as the one before it was applied.
+  assign clear_valid_o      = (uncleared_q != '0);
+  assign clear_stream_o     = stream_q[clear_item.entry];
+  assign clear_superblock_o = superblock_q[clear_item.entry];
+  assign clear_die_o        = die_q[clear_item.entry];
+  assign clear_planes_o     = clear_item.planes;
+
+  // Fail stage. A fail starts only after its own clear, so that neither its
+  // re-issued units nor a later program of its stream land on its blocks.
+  logic reissue_done_fire;
+  logic take_done_fire;
+
+  assign reissue_done_fire = reissue_done_valid_i && reissue_done_ready_o;
+  assign take_done_fire    = take_done_valid_i && take_done_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_state_q <= FailIdle;
+      fail_q       <= '0;
     end else begin
       unique case (fail_state_q)
         FailIdle: begin
-          if (take_fail) begin
-            fail_entry_q      <= match_found ? match_entry : free_entry;
-            fail_stream_q     <= fail_stream_i;
-            fail_die_q        <= fail_die_i;
-            fail_slot_q       <= fail_slot_i;
-            fail_superblock_q <= fail_superblock_i;
-            fail_summary_q    <= fail_summary_i;
-            fail_planes_q     <= fail_planes_i;
-            fail_state_q      <= FailClear;
-          end
-        end
-        FailClear: begin
-          if (clear_ready_i) begin
+          if (fail_start) begin
+            fail_q       <= queue_q[queue_rd_q];
             fail_state_q <= FailReissue;
           end
         end
@@ -410,56 +479,56 @@ module aqf_errhdl
     end
   end
 
-  assign clear_valid_o        = (fail_state_q == FailClear);
-  assign clear_stream_o       = fail_stream_q;
-  assign clear_superblock_o   = fail_superblock_q;
-  assign clear_die_o          = fail_die_q;
-  assign clear_planes_o       = fail_planes_q;
-
   assign reissue_valid_o      = (fail_state_q == FailReissue);
-  assign reissue_stream_o     = fail_stream_q;
-  assign reissue_die_o        = fail_die_q;
-  assign reissue_slot_o       = fail_slot_q;
+  assign reissue_stream_o     = stream_q[fail_q.entry];
+  assign reissue_die_o        = die_q[fail_q.entry];
+  assign reissue_slot_o       = fail_q.slot;
   assign reissue_done_ready_o = (fail_state_q == FailReissueWait) && swaps_answered;
 
   assign take_valid_o         = (fail_state_q == FailTake);
-  assign take_stream_o        = fail_stream_q;
-  assign take_die_o           = fail_die_q;
-  assign take_superblock_o    = fail_superblock_q;
-  assign take_planes_o        = fail_planes_q;
+  assign take_stream_o        = stream_q[fail_q.entry];
+  assign take_die_o           = die_q[fail_q.entry];
+  assign take_superblock_o    = superblock_q[fail_q.entry];
+  assign take_planes_o        = fail_q.planes;
   assign take_done_ready_o    = (fail_state_q == FailTakeWait) && swaps_answered;
+
+  // Fails in hand per entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < BlockSlots; e++) begin
+        pending_q[e] <= '0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < BlockSlots; e++) begin
+        pending_q[e] <= pending_q[e] +
+                        pending_count_t'(take_fail && (take_entry == entry_t'(e))) -
+                        pending_count_t'(take_done_fire && (fail_q.entry == entry_t'(e)));
+      end
+    end
+  end
 
   // Summary handles of the failed planes, from whichever source holds them:
   // the allocator's table while the die's summary program is not placed, the
-  // failed summary program, or the summary program that was taken over
-  logic        clear_fire;
-  logic        reissue_done_fire;
-  logic        take_done_fire;
-  plane_mask_t handle_load;
-  handle_t     handle_source     [Planes][SummaryHandles];
-  page_t       extent_source;
+  // failed summary program, or the summary program that was taken over. The
+  // clear and the fail stage can load in the same cycle, into different
+  // entries.
+  plane_mask_t clear_load;
+  plane_mask_t stage_load;
+  handle_t     stage_handles[Planes][SummaryHandles];
 
-  assign clear_fire        = clear_valid_o && clear_ready_i;
-  assign reissue_done_fire = reissue_done_valid_i && reissue_done_ready_o;
-  assign take_done_fire    = take_done_valid_i && take_done_ready_o;
+  // A summary program's handles come after every data word line of the die
+  assign clear_load = (clear_fire && !clear_item.summary && clear_table_ok_i) ?
+                      clear_item.planes : '0;
 
   always_comb begin
-    handle_load   = '0;
-    handle_source = clear_handles_i;
-    extent_source = clear_extent_i;
-    // A summary program's handles come after every data word line of the die
-    if (clear_fire && !fail_summary_q && clear_table_ok_i) begin
-      handle_load = fail_planes_q;
-    end
-    if (reissue_done_fire && fail_summary_q) begin
-      handle_load   = fail_planes_q;
-      handle_source = reissue_handles_i;
-      extent_source = page_t'(SummaryPage);
+    stage_load    = '0;
+    stage_handles = reissue_handles_i;
+    if (reissue_done_fire && fail_q.summary) begin
+      stage_load = fail_q.planes;
     end
     if (take_done_fire && take_summary_i) begin
-      handle_load   = fail_planes_q & ~have_q[fail_entry_q];
-      handle_source = take_handles_i;
-      extent_source = page_t'(SummaryPage);
+      stage_load    = fail_q.planes & ~have_q[fail_q.entry];
+      stage_handles = take_handles_i;
     end
   end
 
@@ -561,14 +630,24 @@ module aqf_errhdl
       end
 
       // Summary handles
-      if (handle_load != '0) begin
+      for (int unsigned e = 0; e < BlockSlots; e++) begin
+        plane_mask_t stage_here;
+        plane_mask_t clear_here;
+        stage_here = (fail_q.entry == entry_t'(e)) ? stage_load : '0;
+        clear_here = (clear_item.entry == entry_t'(e)) ? clear_load : '0;
         for (int unsigned plane = 0; plane < Planes; plane++) begin
-          if (handle_load[plane]) begin
-            handles_q[fail_entry_q][plane]   <= handle_source[plane];
-            scrub_end_q[fail_entry_q][plane] <= extent_source;
+          if (stage_here[plane]) begin
+            handles_q[e][plane]   <= stage_handles[plane];
+            scrub_end_q[e][plane] <= page_t'(SummaryPage);
+          end
+          if (clear_here[plane]) begin
+            handles_q[e][plane]   <= clear_handles_i[plane];
+            scrub_end_q[e][plane] <= clear_extent_i;
           end
         end
-        have_q[fail_entry_q] <= have_q[fail_entry_q] | handle_load;
+        if ((stage_here | clear_here) != '0) begin
+          have_q[e] <= have_q[e] | stage_here | clear_here;
+        end
       end
 
       // Closes held
@@ -660,15 +739,23 @@ module aqf_errhdl
   `AQF_ASSERT(errhdl_swap_overflow, swap_issue |-> (swaps_q != '1), clk_i, rst_ni)
   `AQF_ASSERT(errhdl_fail_has_planes, (fail_valid_i && fail_ready_o) |-> (fail_planes_i != '0),
               clk_i, rst_ni)
-  `AQF_ASSERT(errhdl_fail_entry_valid, (fail_state_q != FailIdle) |-> valid_q[fail_entry_q], clk_i,
+  `AQF_ASSERT(errhdl_fail_entry_valid, (fail_state_q != FailIdle) |-> valid_q[fail_q.entry], clk_i,
+              rst_ni)
+  `AQF_ASSERT(errhdl_clear_entry_valid, clear_valid_o |-> valid_q[clear_item.entry], clk_i, rst_ni)
+  `AQF_ASSERT(errhdl_fail_queue_room, fail_valid_i |-> queue_room, clk_i, rst_ni)
+  `AQF_ASSERT(errhdl_load_one_source,
+              !((clear_item.entry == fail_q.entry) && ((clear_load & stage_load) != '0)), clk_i,
               rst_ni)
   `AQF_ASSERT(errhdl_idle_no_scrub, idle_o |-> !scrub_valid_o && (block_state_q == BlockIdle) &&
-              (fail_state_q == FailIdle), clk_i, rst_ni)
+              (fail_state_q == FailIdle) && (queued_q == '0), clk_i, rst_ni)
   `AQF_ASSERT(errhdl_block_entry_valid, (block_state_q != BlockIdle) |-> valid_q[block], clk_i,
               rst_ni)
   `AQF_ASSERT(errhdl_retire_scrubbed, retire_fire |-> ((passed_q[block] & ~have_q[block]) == '0),
               clk_i, rst_ni)
-  `AQF_ASSERT(errhdl_have_in_planes, (have_q[fail_entry_q] & ~planes_q[fail_entry_q]) == '0, clk_i,
-              rst_ni)
+  `AQF_ASSERT(errhdl_retire_no_fail, retire_fire |-> (pending_q[block] == '0), clk_i, rst_ni)
+  `AQF_ASSERT(errhdl_queue_order, uncleared_q <= queued_q, clk_i, rst_ni)
+  for (genvar e = 0; e < BlockSlots; e++) begin : g_entry_checks
+    `AQF_ASSERT(errhdl_have_in_planes, (have_q[e] & ~planes_q[e]) == '0, clk_i, rst_ni)
+  end
 
 endmodule

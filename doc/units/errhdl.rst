@@ -13,10 +13,29 @@ Program fail
 A program completion with ``FlashProgramFail`` leaves its pending slot held
 and visible to lookups, so reads of its units are still served from the
 buffer. The allocator queues a fail event (stream, die, slot, superblock,
-first page, summary flag, failed planes), and the handler takes it at once.
-Work on one fail runs in the fail stage, and the failed blocks then wait in
-a table of ``BlockSlots`` entries (4) for the block stage, so a fail never
-waits for another block's scrub.
+first page, summary flag, failed planes), and the handler takes it at once,
+whatever earlier fail it is still working on. A taken fail goes into the
+fail queue, and the failed blocks wait in a table of ``BlockSlots`` entries
+(4) for the block stage, so a fail never waits for another block's scrub.
+
+The fail queue feeds two stages. The clear stage sends the plane-mask clear
+of each queued fail in turn, as soon as the clear before it has been
+applied. The fail stage then re-issues and takes over one fail at a time,
+in the same order, and starts a fail only after its own clear. A takeover
+can wait a long time for programs still queued at a busy die, and the clears
+of fails taken meanwhile do not wait for it. For
+example, the takeover of a fail of die 0 waits for the die's summary program
+behind other streams' programs, and a GC program fails on plane 1 of die 1.
+That fail is taken and its clear applied at once, so the GC stream places
+no more units on that block, and its re-issue starts when the takeover of
+the die 0 fail ends.
+
+Every queued fail holds a pending-slot name of its block's stream and die
+until its re-issue starts, because a failed program keeps its name until
+then. A stream and die have ``PendingSlots`` names (4), and the table names
+at most ``BlockSlots`` streams and dies, so the queue has
+``BlockSlots x PendingSlots`` places (16) and is never full when a fail is
+offered (assertion ``errhdl_fail_queue_room``).
 
 A block is one die's blocks of one superblock in one stream. A fail whose
 stream, die and superblock match a table entry joins that entry, and its
@@ -37,46 +56,49 @@ program of word line 1 then fails on plane 1. Its entry is opened, the
 re-issue names its pages to the map engine, they are written again, and the
 scrub of plane 0 can finish.
 
-The fail stage runs these steps for each fail, in order:
+Each fail takes these steps, in order:
 
-#. Clear. The allocator clears the failed blocks' bits in the stream's
-   plane mask, if the superblock is still the stream's open one. When the
-   stream is filling a program on that die, the clear waits until that
-   program is full, because a program keeps the planes it started with. The
-   stream is then held while the allocator reads the cleared blocks' summary
-   handles from its table, and for one more cycle after the mask changes.
-   ``clear_table_ok_i`` says whether those handles are still the block's
-   own: they are not once the die's summary program has been placed.
-#. Re-issue. The allocator reads the failed slot's beats on the failed
-   planes from its unit bank, in cycles the die scheduler leaves free. Every
-   data beat becomes a unit of the GC stream with its handle, LPN and
-   sequence number and is placed with ``MapCas`` from the failed PUA to the
-   new one on the error map port, so a host write or trim placed in between
-   wins. Pad and summary beats are not re-issued. Beats on planes that
-   passed stay where they are. Once every re-issued unit is placed, the
-   allocator offers the end, and the handler takes it when every re-issue
-   swap has been answered. The slot then leaves the lookups and releases
-   only the handles of its passed planes. For a failed summary program, the
-   skipped beats hold the block's summary handles, which go to the scrub.
-#. Takeover. The handler asks the allocator to take over every other
-   program placed on the failed blocks that has not completed, queued or
-   still filling (see below), and takes the end when every swap has been
-   answered.
+#. Clear, in the clear stage. The allocator clears the failed blocks' bits
+   in the stream's plane mask, if the superblock is still the stream's open
+   one. When the stream is filling a program on that die, the clear waits
+   until that program is full, because a program keeps the planes it started
+   with. The stream is then held while the allocator reads the cleared
+   blocks' summary handles from its table, and for one more cycle after the
+   mask changes. ``clear_table_ok_i`` says whether those handles are still
+   the block's own: they are not once the die's summary program has been
+   placed.
+#. Re-issue, in the fail stage. The allocator reads the failed slot's beats
+   on the failed planes from its unit bank, in cycles the die scheduler
+   leaves free. Every data beat becomes a unit of the GC stream with its
+   handle, LPN and sequence number and is placed with ``MapCas`` from the
+   failed PUA to the new one on the error map port, so a host write or trim
+   placed in between wins. Pad and summary beats are not re-issued. Beats on
+   planes that passed stay where they are. Once every re-issued unit is
+   placed, the allocator offers the end, and the handler takes it when every
+   re-issue swap has been answered. The slot then leaves the lookups and
+   releases only the handles of its passed planes. For a failed summary
+   program, the skipped beats hold the block's summary handles, which go to
+   the scrub.
+#. Takeover, in the fail stage. The handler asks the allocator to take over
+   every other program placed on the failed blocks that has not completed,
+   queued or still filling (see below), and takes the end when every swap
+   has been answered.
 
 A fail of a map-stream program (/C) takes the same steps. Its re-issue and
 takeover place no unit and make no swap: the allocator names each page on
 the failed planes to the map engine, which writes it again from the same
 handles, so the end comes as soon as the slots are read.
 
-The block stage takes one entry at a time, the lowest entry that the fail
-stage is not working on:
+The block stage takes one entry at a time, the lowest entry with no fail in
+the fail queue or the fail stage:
 
 #. Quiet. It waits until no pending slot of that stream and die holds a
-   program of the block (``query_busy_i`` low) and every re-issue swap has
-   been answered, including swaps still queued in the allocator. A failed
-   slot stays busy until its re-issue ends, so a second fail of the block
-   that is still queued behind other fails keeps the block from going quiet
-   until it has been taken and joined.
+   program of the block (``query_busy_i`` low), no fail of the block is in
+   the fail queue or the fail stage, and every re-issue swap has been
+   answered, including swaps still queued in the allocator. A failed slot
+   stays busy until its re-issue ends, so a second fail of the block that
+   is still queued in the allocator behind other fails keeps the block from
+   going quiet until it has been taken and joined.
 #. Scrub. The planes whose summary handles are held are handed to GC as a
    scrub job (superblock, die, planes, summary handles, and for each plane
    the first page past the word lines placed on the block). GC walks the
@@ -431,16 +453,20 @@ Unit testbench
 order, as the allocator's fail queue would, and answers every port after a
 random delay, with swaps on the error map port before each re-issue and
 takeover end. Its model keeps each failed slot's block busy until that
-fail's re-issue has ended. A late fail is offered once a scrub runs, opens
-a block of its own, and holds the end of that scrub until its re-issue has
+fail's re-issue has ended. A late fail is offered once a scrub runs, opens a
+block of its own, and holds the end of that scrub until its re-issue has
 ended, as a map engine would. The model predicts from the fails alone each
 block's planes, which planes are scrubbed with which summary handles, the
-retire and the log records. It checks the fail-stage order and fields, that a
-scrub or retire starts only on a quiet block, and that a close of a failed
-block's superblock passes only after its last retire, while a close of
-another superblock passes at once. It then checks GC lost and host records,
-map records against a stalled log (the stream waits and nothing is dropped)
-and map records beside GC pulses. Run it with ``make test-unit-errhdl``.
+retire and the log records. It checks that each fail is taken within four
+cycles of its offer and that each clear is offered as soon as the clear
+before it was applied. Clears, re-issues and takeovers must keep the order
+of the fails and carry their fields, and a re-issue must come after its
+fail's clear. The model also checks that a scrub or retire starts only on a
+quiet block, and that a close of a failed block's superblock passes only
+after its last retire, while a close of another superblock passes at once.
+It then checks GC lost and host records, map records against a stalled log
+(the stream waits and nothing is dropped) and map records beside GC pulses.
+Run it with ``make test-unit-errhdl``.
 
 .. list-table::
    :header-rows: 1
@@ -452,20 +478,28 @@ and map records beside GC pulses. Run it with ``make test-unit-errhdl``.
        the first word line, a fail after the summary program was placed
        (handles from the takeover), a second fail of a block queued behind a
        fail of another block, two blocks of one superblock with a repeated
-       plane, and a fail of a block under scrub whose scrub ends only after
-       that fail's re-issue
+       plane, a fail of a block under scrub whose scrub ends only after
+       that fail's re-issue, and fails of other blocks and of the same block
+       while the first takeover end waits until every fail has been cleared
    * - ``unit_errhdl_random``
      - 60 scenarios of one to four fails over six blocks, with joins,
-       random summary flags and handle sources. Only a fail on the first
-       word line may come without a source, as the assertion on the retire
-       requires
+       random summary flags and handle sources, a third of them with the
+       takeover ends held as above. Once a block has a fail without table
+       handles, its later fails have none either and none is its summary
+       program, as in the allocator. Only a fail on the first word line may
+       come without a source, as the assertion on the retire requires
 
 Known limits
 ------------
 
 * At most ``BlockSlots`` blocks are handled at once. A fail of a fifth block
   is handed back until a retire frees an entry, so it may pass the queue
-  several times and reach the handler out of completion order.
+  several times and reach the handler out of completion order. Its clear is
+  sent only when it is taken, so until then its stream keeps placing on the
+  failed blocks, and the takeover re-issues those units. We cannot send the
+  clear at the hand-back, because the clear hands over the summary handles
+  of the failed planes, which then need an entry to wait in, and the
+  allocator's table gives them to the stream's next superblock.
 * A die that loses its last good plane in an open superblock leaves the
   stream's cursor on an empty die.
 * The scrub runs only between victims, and GC does not start it while its

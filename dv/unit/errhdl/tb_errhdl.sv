@@ -198,11 +198,17 @@ module tb_errhdl;
   endtask
 
   // Scenario model. Fails are offered in order, as by the allocator's fail
-  // queue. The failed slot of a fail keeps its block busy until its re-issue
-  // ends, so a block can only go quiet once every fail of it was taken. A
-  // late fail is offered only once a scrub runs and opens a block of its
-  // own. The scrub then ends only after the late fail's re-issue, as the
-  // scrub of a map block waits for the map engine.
+  // queue, and each must be taken at once, whatever the fails before it are
+  // doing. Clears follow in the order of the fails, each right after the
+  // one before it. Re-issues and takeovers run one fail at a time, in the
+  // same order, and a fail's re-issue comes only after its own clear. The
+  // failed slot of a fail keeps its block busy until its re-issue ends, so a
+  // block can only go quiet once every fail of it was taken. A late fail is
+  // offered only once a scrub runs and opens a block of its own. The scrub
+  // then ends only after the late fail's re-issue, as the scrub of a map
+  // block waits for the map engine. In some scenarios every takeover end
+  // waits until the last fail has been cleared, as a takeover waits for the
+  // programs still queued at a busy die.
   typedef struct {
     superblock_t   sb;
     die_t          die;
@@ -234,6 +240,11 @@ module tb_errhdl;
   err_record_t expected_log  [$];
   superblock_t close_sbs     [$];
   int          presented;
+  int          taken;
+  int          cleared;
+  int          offer_wait;
+  bit          take_waits;
+  int          take_wait_start;
   int          stage_fail;
   int          stage_step;
   int          swaps_to_issue;
@@ -344,20 +355,26 @@ module tb_errhdl;
     if (rst_n) begin
       check(!(idle && in_hand()), "error handler idle with a failed block in hand");
       check(!(idle && fail_valid), "error handler idle with a fail offered");
-      if (fail_valid && fail_ready) begin
-        check(stage_fail < 0 || stage_step == 5, "fail taken before the last one ended");
-        check(!fail_defer, "fail handed back while the table had room");
-      end
+      if (fail_valid && fail_ready) check(!fail_defer, "fail handed back while the table had room");
+      check(offer_wait < 4, $sformatf("fail %0d offered for %0d cycles and not taken", presented,
+                                      offer_wait));
+      check(cleared >= taken || clear_valid, $sformatf(
+            "clear of fail %0d held back", cleared));
       if (clear_valid && clear_ready) begin
-        check(stage_step == 0, "clear out of order");
-        check(clear_stream == fails[stage_fail].stream && clear_superblock == fails[stage_fail].sb &&
-              clear_die == fails[stage_fail].die && clear_planes == fails[stage_fail].planes,
-              "clear fields");
+        check(cleared < taken, "clear of a fail not taken");
+        if (cleared < taken)
+          check(clear_stream == fails[cleared].stream && clear_superblock == fails[cleared].sb &&
+                clear_die == fails[cleared].die && clear_planes == fails[cleared].planes,
+                $sformatf("clear fields of fail %0d", cleared));
       end
       if (reissue_valid && reissue_ready) begin
-        check(stage_step == 1, "re-issue out of order");
-        check(reissue_stream == fails[stage_fail].stream && reissue_die == fails[stage_fail].die &&
-              reissue_slot == fails[stage_fail].slot, "re-issue fields");
+        check(stage_step == 5, "re-issue before the takeover end of the fail before");
+        check(stage_fail + 1 < cleared, $sformatf("re-issue of fail %0d before its clear",
+                                                  stage_fail + 1));
+        if (stage_fail + 1 < fails.size())
+          check(reissue_stream == fails[stage_fail+1].stream &&
+                reissue_die == fails[stage_fail+1].die &&
+                reissue_slot == fails[stage_fail+1].slot, "re-issue fields");
       end
       if (reissue_done_valid && reissue_done_ready) begin
         check(stage_step == 2, "re-issue end out of order");
@@ -440,12 +457,11 @@ module tb_errhdl;
   // Stage progress, kept apart from the checks so both see the same step
   always @(posedge clk) begin
     if (rst_n) begin
-      if (fail_valid && fail_ready) begin
-        stage_fail <= presented;
-        stage_step <= 0;
-      end
-      if (clear_valid && clear_ready) stage_step <= 1;
+      offer_wait <= (fail_valid && !fail_ready) ? offer_wait + 1 : 0;
+      if (fail_valid && fail_ready) taken <= taken + 1;
+      if (clear_valid && clear_ready) cleared <= cleared + 1;
       if (reissue_valid && reissue_ready) begin
+        stage_fail     <= stage_fail + 1;
         stage_step     <= 2;
         swaps_to_issue <= $urandom_range(0, 3);
       end
@@ -454,8 +470,9 @@ module tb_errhdl;
         reissued[stage_fail] = 1;
       end
       if (take_valid && take_ready) begin
-        stage_step     <= 4;
-        swaps_to_issue <= $urandom_range(0, 2);
+        stage_step      <= 4;
+        swaps_to_issue  <= $urandom_range(0, 2);
+        take_wait_start <= cycle;
       end
       if (take_done_valid && take_done_ready) stage_step <= 5;
     end
@@ -496,6 +513,7 @@ module tb_errhdl;
       reissue_done_valid <= 1;
     if (take_done_valid && take_done_ready) take_done_valid <= 0;
     else if (stage_step == 4 && swaps_to_issue == 0 && !alloc_map_valid &&
+             !(take_waits && cleared < fails.size() && cycle - take_wait_start < 1000) &&
              $urandom_range(0, 7) == 0)
       take_done_valid <= 1;
 
@@ -525,16 +543,20 @@ module tb_errhdl;
   end
 
   // Combinational answers, set between clock edges from the current fail
+  // Combinational answers, set between clock edges from the fail in the
+  // clear and the fail in the re-issue or takeover
   always @(negedge clk) begin
+    int c;
     int f;
+    c = (cleared < fails.size()) ? cleared : 0;
     f = (stage_fail < 0) ? 0 : stage_fail;
     query_busy = block_busy(block_of(query_superblock, query_die));
-    clear_table_ok = (fails.size() != 0) ? fails[f].ok : 1'b0;
-    clear_extent = extent_of(f);
+    clear_table_ok = (fails.size() != 0) ? fails[c].ok : 1'b0;
+    clear_extent = extent_of(c);
     take_summary = (fails.size() != 0) ? fails[f].take_summary : 1'b0;
     for (int p = 0; p < Planes; p++) begin
       for (int i = 0; i < SummaryHandles; i++) begin
-        clear_handles[p][i]   = handle_of(f, 0, p, i);
+        clear_handles[p][i]   = handle_of(c, 0, p, i);
         reissue_handles[p][i] = handle_of(f, 1, p, i);
         take_handles[p][i]    = handle_of(f, 2, p, i);
       end
@@ -555,6 +577,8 @@ module tb_errhdl;
     end
     predict();
     presented  = 0;
+    taken      = 0;
+    cleared    = 0;
     stage_fail = -1;
     stage_step = 5;
     closes_out = 0;
@@ -611,6 +635,7 @@ module tb_errhdl;
     check(idle, "error handler not idle after every block was retired");
     check(other_seen, "close of another superblock passed");
     fails.delete();
+    take_waits = 0;
   endtask
 
   // Placed extent that the allocator's clear gives with fail f's handles
@@ -657,6 +682,11 @@ module tb_errhdl;
     log_stall = 0;
     stage_fail = -1;
     stage_step = 5;
+    taken = 0;
+    cleared = 0;
+    offer_wait = 0;
+    take_waits = 0;
+    take_wait_start = 0;
     rst_n = 0;
     repeat (5) @(posedge clk);
     rst_n = 1;
@@ -690,12 +720,20 @@ module tb_errhdl;
         fails.push_back(late);
         run_scenario();
       end
+      // Fails of other blocks and of the same block while a takeover waits
+      take_waits = 1;
+      fails.push_back(make_fail(17, 0, 1, 0, 1, 0));
+      fails.push_back(make_fail(18, 1, 2, 0, 1, 0));
+      fails.push_back(make_fail(17, 0, 2, 0, 1, 0));
+      fails.push_back(make_fail(19, 1, 3, 0, 0, 1));
+      run_scenario();
     end else begin
       for (int n = 0; n < 60; n++) begin
         // Locals of a block in an initial process are static, so they are
         // assigned here rather than initialized, which would happen once
         int count;
         count = $urandom_range(1, 4);
+        take_waits = ($urandom_range(0, 2) == 0);
         repeat (count) begin
           fail_t f;
           // The allocator always holds the summary of a block that failed
@@ -704,6 +742,14 @@ module tb_errhdl;
           f = make_fail($urandom_range(0, 2), $urandom_range(0, 1),
                         $urandom_range(1, (1 << Planes) - 1), $urandom_range(0, 3) == 0,
                         $urandom_range(0, 1), $urandom_range(0, 1));
+          // Once a block's summary program is placed, its table handles are
+          // gone and it has no summary program left to fail
+          foreach (fails[k]) begin
+            if (fails[k].sb == f.sb && fails[k].die == f.die && !fails[k].ok) begin
+              f.ok = 1'b0;
+              f.summary = 1'b0;
+            end
+          end
           if (fails.size() != 0 && !f.summary && !f.ok) f.take_summary = 1'b1;
           fails.push_back(f);
         end
