@@ -857,6 +857,27 @@ is back.
        after a flush of the whole range every LPN's newest data is
        programmed on NAND (by number and token) and reads back. Prints
        each program that carried the victim's units
+   * - ``err_fail_during_takeover``
+     - Cold writes one at a time lay out the cold superblock by LPN, and the
+       program of a random word line on a random die A fails on one plane
+       and is held at its end. Hot writes of 1 to 4 units fill word line 0
+       on every die, where the hot program of another die C fails on one
+       plane and is held, and the hot program of die A queues behind the
+       first fail. Cold writes then place die A's next word line, which
+       queues behind that hot program. The first fail is released and the
+       hot program is held on die A, so the first takeover keeps waiting for
+       the cold program behind it. The second fail is released 2,000 cycles
+       later, and 100 cycles after it hot writes bring the stream back to
+       die C. Die A is released once a program of die C in that superblock
+       carries units written after the second fail
+     - No write unit whose handle was taken on ``buf_whandle`` after a
+       program fail's completion is programmed on a failed plane of that
+       die and superblock (from each unit's token in the NAND log). The die
+       A word line was placed before the first fail and had not reached the
+       die at the second fail, and the hot stream placed on die C again
+       after it, else the case was not reached. Every write handle take is
+       seen, both blocks are retired with one program fail record each, and
+       both ranges read back
    * - ``err_fail_retire_state``
      - The state of the known failure of ``err_mixed`` seed 1, reached on
        purpose (listed in ``dv/tests/tests_fail.mk``). Cold writes one at a

@@ -684,3 +684,275 @@ task automatic test_err_gc_program_fail();
   err_finish(Err2GcSpan);
   rec_check_pools();
 endtask
+
+// A second program fail while the first fail's takeover waits
+//
+// Cold writes of 8 units, one at a time, lay the cold superblock out in LPN
+// order, program k on die k mod Dies. The cold program of a random word line
+// on die A fails on one plane and is held at its end. Hot writes then fill
+// word line 0 of every die: the hot program of die C fails on one plane and
+// is held too, and the hot program of die A queues behind the first fail.
+// Cold writes go on up to die A's next word line, which queues behind that
+// hot program. After the first fail is released, the hot program takes die
+// A and is held there, so the cold program that the first takeover has to
+// wait for cannot reach the die. Then the second fail is released, and more
+// hot writes bring the hot stream back to die C.
+//
+// The rule checked: a write unit whose handle was taken on buf_whandle after
+// a program fail's completion was placed after it, so it must never be
+// programmed on a plane that failed there, in that die and superblock. Units
+// placed after the fail from handles taken before it cannot be told apart
+// at the ports and are not checked.
+localparam longint Err2TakeHotBase = 3000;
+localparam int Err2TakeHotSpan = 192;
+localparam longint Err2TakeHoldLimit = 100_000;
+localparam int Err2TakeSettle = 2000;
+localparam int Err2TakeGap = 100;
+
+// Cycle of each write handle's handshake on buf_whandle, by its token. The
+// ports are sampled at the falling edge, and the cycle is the one in which
+// the NAND model would log a handshake at the next rising edge.
+longint err2_handle_taken[longint];
+bit err2_late_seen[int];
+
+task automatic err2_watch_handles();
+  err2_handle_taken.delete();
+  fork
+    forever begin
+      @(negedge clk);
+      if (whandle_valid && whandle_ready)
+        err2_handle_taken[aqf_tb_pkg::buffers.token_of(int'(whandle))] = cycle;
+    end
+  join_none
+endtask
+
+// Hot writes of 1 to 4 units on their own range
+task automatic err2_hot_writes(int units, ref longint written);
+  while (units > 0) begin
+    int length = $urandom_range(1, 4);
+    if (length > units) length = units;
+    err_send(aqf_pkg::HostWrite,
+             Err2TakeHotBase + longint'($urandom_range(0, Err2TakeHotSpan - length)), length);
+    units -= length;
+    written += length;
+  end
+endtask
+
+// Write units programmed on a failed plane of a die and superblock although
+// their handles were taken after that program fail's completion. Each
+// program is looked at once, so the check can run again later.
+function automatic int err2_late_units();
+  int late = 0;
+  foreach (aqf_tb_pkg::flash.log[f]) begin
+    err_op_t fail = aqf_tb_pkg::flash.log[f];
+    if (fail.op != aqf_pkg::FlashProgram || fail.status != aqf_pkg::FlashProgramFail ||
+        fail.complete_cycle == 0)
+      continue;
+    for (int i = f + 1; i < aqf_tb_pkg::flash.log.size(); i++) begin
+      err_op_t op = aqf_tb_pkg::flash.log[i];
+      if (op.op != aqf_pkg::FlashProgram || op.die != fail.die || op.block != fail.block ||
+          op.issue_cycle < fail.complete_cycle || err2_late_seen.exists(i))
+        continue;
+      foreach (op.beats[b]) begin
+        int page_offset;
+        int plane;
+        int unit;
+        longint taken;
+        aqf_tb_pkg::program_unit_place(op.planes, b, page_offset, plane, unit);
+        if (!fail.fail_planes[plane] || !err2_handle_taken.exists(op.tokens[b])) continue;
+        taken = err2_handle_taken[op.tokens[b]];
+        if (taken <= fail.complete_cycle) continue;
+        late++;
+        if (late <= 10)
+          error($sformatf("unit placed after the fail completion at cycle %0d lands on the failed block: LPN 0x%0h, handle taken at cycle %0d, programmed at cycle %0d on die %0d superblock %0d plane %0d page %0d",
+                          fail.complete_cycle, op.beats[b].lpn, taken, op.issue_cycle, op.die,
+                          op.block, plane, op.page + page_offset));
+      end
+    end
+  end
+  for (int i = 0; i < aqf_tb_pkg::flash.log.size(); i++) err2_late_seen[i] = 1'b1;
+  if (late > 10)
+    error($sformatf("unit placed after the fail completion lands on the failed block: %0d units in all",
+                    late));
+  return late;
+endfunction
+
+// First program on a die and superblock issued after a cycle that carries a
+// unit whose handle was taken after that cycle
+function automatic err_op_t err2_program_taken_after(int die, int block, longint after);
+  foreach (aqf_tb_pkg::flash.log[i]) begin
+    err_op_t op = aqf_tb_pkg::flash.log[i];
+    if (op.op != aqf_pkg::FlashProgram || op.die != die || op.block != block ||
+        op.issue_cycle <= after)
+      continue;
+    foreach (op.tokens[b])
+      if (err2_handle_taken.exists(op.tokens[b]) && err2_handle_taken[op.tokens[b]] > after)
+        return op;
+  end
+  return null;
+endfunction
+
+task automatic test_err_fail_during_takeover();
+  err_op_t first;
+  err_op_t second;
+  err_op_t blocker = null;
+  err_op_t next_first;
+  err_op_t back;
+  aqf_pkg::plane_mask_t first_planes;
+  aqf_pkg::plane_mask_t second_planes;
+  longint next_write = 0;
+  longint written = 0;
+  longint first_lpn;
+  longint cold_last;
+  longint low;
+  longint high;
+  longint start;
+  int first_die = $urandom_range(0, aqf_pkg::Dies - 1);
+  int second_die = (first_die + $urandom_range(1, aqf_pkg::Dies - 1)) % aqf_pkg::Dies;
+  int wordline = $urandom_range(0, aqf_pkg::Wordlines - 2);
+  int program_index = wordline * aqf_pkg::Dies + first_die;
+  int scanned;
+  int late;
+  bit next_placed;
+  bit pending_at_second;
+  bit no_stop = 1'b0;
+
+  first_planes = aqf_pkg::plane_mask_t'(1) << $urandom_range(0, aqf_pkg::Planes - 1);
+  second_planes = aqf_pkg::plane_mask_t'(1) << $urandom_range(0, aqf_pkg::Planes - 1);
+  first_lpn = longint'(program_index * aqf_pkg::UnitsPerProgram);
+  cold_last = longint'((program_index + aqf_pkg::Dies + 1) * aqf_pkg::UnitsPerProgram - 1);
+  $display("fail_during_takeover: first fail on die %0d word line %0d planes %b (cold), second on die %0d planes %b (hot)",
+           first_die, wordline, first_planes, second_die, second_planes);
+
+  err_start();
+  rec_writes = new();
+  add_observer(rec_writes);
+  err2_watch_handles();
+
+  // The first fail, held
+  fork
+    rec_arm_held_fail(first_die, wordline * aqf_pkg::PagesPerWordline, first_planes, first_lpn,
+                      first_lpn + aqf_pkg::UnitsPerProgram, first);
+    rec_write_serial(next_write, first_lpn + aqf_pkg::UnitsPerProgram - 1, no_stop);
+  join
+  written = next_write;
+  rec_lpn_bounds(first, low, high);
+  if (low != first_lpn || high != first_lpn + aqf_pkg::UnitsPerProgram - 1)
+    error($sformatf("the first failing program holds LPNs %0d to %0d, expected %0d to %0d", low,
+                    high, first_lpn, first_lpn + aqf_pkg::UnitsPerProgram - 1));
+
+  // Word line 0 of the hot stream on every die, the second fail held
+  fork
+    rec_arm_held_fail(second_die, -1, second_planes, Err2TakeHotBase,
+                      Err2TakeHotBase + Err2TakeHotSpan, second);
+    begin
+      err2_hot_writes(aqf_pkg::Dies * aqf_pkg::UnitsPerProgram, written);
+      err_wait_mine();
+    end
+  join
+
+  // Die A's next cold word line, queued behind the hot program there
+  rec_write_serial(next_write, cold_last, no_stop);
+  written += next_write - first_lpn - aqf_pkg::UnitsPerProgram;
+  wait_cycles(RecQueueMargin);
+  next_placed = rec_writes.of(cold_last) >= 0;
+
+  // The first fail, and whatever takes die A next is held at its end
+  scanned = aqf_tb_pkg::flash.log.size();
+  first.hold_end = 1'b0;
+  start = cycle;
+  while (blocker == null && cycle - start < Err2TakeHoldLimit) begin
+    @(posedge clk);
+    while (scanned < aqf_tb_pkg::flash.log.size() && blocker == null) begin
+      err_op_t op = aqf_tb_pkg::flash.log[scanned];
+      scanned++;
+      if (op.die == first_die && op != first && !op.finished) begin
+        op.hold_end = 1'b1;
+        blocker = op;
+      end
+    end
+  end
+  err_wait_complete(first);
+  if (blocker == null) error(
+      $sformatf("case not reached: no operation reached die %0d within %0d cycles of the first fail",
+                first_die, Err2TakeHoldLimit));
+  else
+    $display("fail_during_takeover: first fail completed at cycle %0d, die %0d then held by the %s of superblock %0d page %0d issued at %0d",
+             first.complete_cycle, first_die, blocker.op.name(), blocker.block, blocker.page,
+             blocker.issue_cycle);
+
+  // The second fail while the first block's next program waits
+  wait_cycles(Err2TakeSettle);
+  second.hold_end = 1'b0;
+  err_wait_complete(second);
+  next_first = rec_program_after(first_die, first.block, first.page + aqf_pkg::PagesPerWordline,
+                                 first.issue_cycle);
+  pending_at_second = next_first == null || next_first.issue_cycle > second.complete_cycle;
+  $display("fail_during_takeover: second fail on die %0d superblock %0d page %0d completed at cycle %0d, first block's next word line placed before the first fail %0d and not yet issued %0d",
+           second.die, second.block, second.page, second.complete_cycle, next_placed,
+           pending_at_second);
+  if (first.status != aqf_pkg::FlashProgramFail || second.status != aqf_pkg::FlashProgramFail)
+    error($sformatf("held programs ended %s and %s", first.status.name(), second.status.name()));
+
+  // Hot writes until the hot stream has come back to die C. They start
+  // Err2TakeGap cycles after the fail, so that the check does not depend on
+  // the few cycles the block takes to act on a fail completion.
+  wait_cycles(Err2TakeGap);
+  err2_hot_writes(aqf_pkg::Dies * aqf_pkg::UnitsPerProgram, written);
+  start = cycle;
+  back = null;
+  while (back == null && cycle - start < Err2TakeHoldLimit) begin
+    wait_cycles(100);
+    back = err2_program_taken_after(second_die, second.block, second.complete_cycle);
+  end
+  if (back != null) wait_cycles(Err2TakeSettle);
+  next_first = rec_program_after(first_die, first.block, first.page + aqf_pkg::PagesPerWordline,
+                                 first.issue_cycle);
+  $display("fail_during_takeover: die %0d held until cycle %0d, the first block's next word line issued %0d",
+           first_die, cycle, next_first != null);
+  late = err2_late_units();
+  if (blocker != null) blocker.hold_end = 1'b0;
+
+  // The case needs the first takeover still waiting at the second fail
+  if (!next_placed)
+    error($sformatf("case not reached: the next cold word line of die %0d was not placed before the first fail",
+                    first_die));
+  if (!pending_at_second)
+    error($sformatf("case not reached: the next word line of the first failed block reached die %0d before the second fail",
+                    first_die));
+
+  // Everything completes, both blocks retire, the data reads back
+  err_wait_mine();
+  err_send(aqf_pkg::HostFlush, 0, 1);
+  err_wait_mine();
+  err_wait_retired(first.block, err2_block_bits(first_die, first_planes), 400);
+  err_wait_retired(second.block, err2_block_bits(second_die, second_planes), 400);
+  rec_read_range(0, int'(cold_last) + 1);
+  rec_read_range(Err2TakeHotBase, Err2TakeHotSpan);
+  late += err2_late_units();
+
+  // A block may hold the hot stream until the first takeover ends, but the
+  // check is empty unless the stream came back to die C at some point
+  if (back == null) back = err2_program_taken_after(second_die, second.block, second.complete_cycle);
+  next_first = rec_program_after(first_die, first.block, first.page + aqf_pkg::PagesPerWordline,
+                                 first.issue_cycle);
+  if (back == null)
+    error($sformatf("case not reached: the hot stream never placed units on die %0d again after the second fail",
+                    second_die));
+  else if (next_first == null || back.issue_cycle < next_first.issue_cycle)
+    $display("fail_during_takeover: hot stream back on die %0d at cycle %0d, before the first block's next word line was issued",
+             second_die, back.issue_cycle);
+  else
+    $display("fail_during_takeover: hot stream back on die %0d at cycle %0d, after the first block's next word line was issued",
+             second_die, back.issue_cycle);
+  $display("fail_during_takeover: %0d write handles taken for %0d write units, %0d units programmed on a failed block after its fail",
+           err2_handle_taken.num(), written, late);
+  if (err2_handle_taken.num() != written)
+    error($sformatf("%0d write handle takes seen for %0d write units", err2_handle_taken.num(),
+                    written));
+  err_read_log();
+  if (err_count_kind(aqf_pkg::ErrProgramFail) != 2)
+    error($sformatf("%0d program fail records for 2 fails", err_count_kind(aqf_pkg::ErrProgramFail)));
+  err_finish(Err2TakeHotBase + Err2TakeHotSpan);
+  rec_check_pools();
+endtask

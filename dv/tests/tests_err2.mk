@@ -11,7 +11,8 @@ ERR2_TESTS_SMALL := \
   err_six_blocks:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
   err_six_blocks:2:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000,+fail_wordline=2 \
   err_pool_full:1:+max_cycles=2000000,+quiet,+tprog=600,+tbers=2000 \
-  err_gc_program_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000
+  err_gc_program_fail:1:+max_cycles=3000000,+quiet,+tprog=600,+tbers=2000 \
+  err_fail_during_takeover:1:+max_cycles=1000000,+quiet,+tprog=600,+tbers=2000
 
 .PHONY: test-top-err2
 
