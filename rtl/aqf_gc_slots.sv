@@ -205,7 +205,7 @@ module aqf_gc_slots
             expected: pua_to_entry(slot_pua(map_slot)),
             ctx: map_ctx_t'({MapKindLost, map_slot})
         };
-      end else begin
+      end else if (check_pick.found) begin
         map_req_q <= '{
             op: MapLookup,
             lpn: lpn_q[map_slot],
@@ -309,13 +309,15 @@ module aqf_gc_slots
       unit_q       <= '0;
     end else if (unit_load) begin
       unit_valid_q <= send_pick.found;
-      unit_q <= '{
-          lpn: lpn_q[send_pick.slot],
-          seq: seq_q[send_pick.slot],
-          handle: handle_q[send_pick.slot],
-          victim: slot_pua(send_pick.slot),
-          slot: send_pick.slot
-      };
+      if (send_pick.found) begin
+        unit_q <= '{
+            lpn: lpn_q[send_pick.slot],
+            seq: seq_q[send_pick.slot],
+            handle: handle_q[send_pick.slot],
+            victim: slot_pua(send_pick.slot),
+            slot: send_pick.slot
+        };
+      end
     end
   end
 
