@@ -350,8 +350,10 @@ module aqf_map_wb
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (send_data_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_axi_wdata_o <= '0;
+    end else if (send_data_q) begin
       m_axi_wdata_o <= ram_read_data;
     end
   end
