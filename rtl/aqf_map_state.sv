@@ -115,19 +115,27 @@ module aqf_map_state
 
   // Forwarding. A read misses the writes of the two cycles after its
   // request, so the last two rows written are kept and matched in stage 1.
+  // Without a read in stage 2 the row comes from the last row written,
+  // which has a reset. The register file's read data is unknown until the
+  // first read, and synthesis can let it reach the dirty count even without
+  // a row write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_read_q     <= 1'b0;
       s2_read_q     <= 1'b0;
       last_valid_q  <= 1'b0;
-      last_match_q  <= 1'b0;
+      last_match_q  <= 1'b1;
       older_match_q <= 1'b0;
+      last_row_q    <= '0;
     end else begin
       s1_read_q     <= read_i;
       s2_read_q     <= s1_read_q;
       last_valid_q  <= ram_write;
-      last_match_q  <= ram_write && (ram_write_set == s1_set_q);
+      last_match_q  <= !s1_read_q || (ram_write && (ram_write_set == s1_set_q));
       older_match_q <= last_valid_q && (last_set_q == s1_set_q);
+      if (ram_write) begin
+        last_row_q <= ram_write_row;
+      end
     end
   end
 
@@ -140,7 +148,6 @@ module aqf_map_state
     end
     if (ram_write) begin
       last_set_q <= ram_write_set;
-      last_row_q <= ram_write_row;
     end
     if (last_valid_q) begin
       older_row_q <= last_row_q;
