@@ -152,6 +152,7 @@ module aqf_map_dram
   logic        [       MissSlots-1:0] slot_failed;
   logic                               read_fatal;
   logic                               write_fatal;
+  logic                               fatal_q;
   logic                               fill_take;
   logic                               early_valid;
   port_t                              early_port;
@@ -427,7 +428,18 @@ module aqf_map_dram
 
   assign init_done_o       = init_done;
   assign invalidate_busy_o = invalidating_q || clear_q || sweep;
-  assign fatal_o           = read_fatal || write_fatal;
+
+  // The write side decodes its fatal response straight from the B channel,
+  // so the pulse leaves through a flop, one cycle after the response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+    end else begin
+      fatal_q <= read_fatal || write_fatal;
+    end
+  end
+
+  assign fatal_o     = fatal_q;
 
   // Issue
   assign walking     = quiesce_i && any_dirty && init_done && !invalidating_q;

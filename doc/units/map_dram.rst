@@ -374,7 +374,9 @@ Every request counts its error responses, a miss slot's read in
 ``aqf_map_fill`` and a write-back entry's write in ``aqf_map_wb``, each in
 an 8-bit counter per slot or entry. An error response is retried while the
 count before it is below ``axi_retry_limit``. The response that finds the
-count at the limit is fatal, and ``fatal_o`` pulses for it.
+count at the limit is fatal, and ``fatal_o`` pulses for it in the next
+cycle. The pulse comes from a flop because a fatal write is decoded from
+the B channel in the cycle of its response.
 
 A read answered with SLVERR or DECERR goes into the read data queue like
 good data, but when it reaches the head its data is dropped and a record of
