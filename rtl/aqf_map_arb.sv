@@ -30,8 +30,10 @@ module aqf_map_arb
     input logic                        close_next_i,
     input logic [                 2:0] changes_pending_i,
     input logic [                 1:0] undecided_host_i,
+    input logic [                 1:0] undecided_read_i,
     input logic [                 1:0] undecided_other_i,
     input logic [  SlotCountWidth-1:0] slots_used_i,
+    input logic [  SlotCountWidth-1:0] slots_used_read_i,
     input logic [  SlotCountWidth-1:0] slots_used_other_i,
     input logic [WaiterCountWidth-1:0] pool_free_i,
     input logic [ChangeCountWidth-1:0] change_count_i,
@@ -106,8 +108,10 @@ module aqf_map_arb
   logic                    open_next;
   logic                    change_room_next;
   logic                    host_slot_room_next;
+  logic                    shared_slot_room_next;
   logic                    other_slot_room_next;
   logic                    pool_room_next;
+  logic                    shared_pool_room_next;
   logic     [MapPorts-1:0] known_next;
   logic     [MapPorts-1:0] eligible_next;
   logic     [MapPorts-1:0] after_last;
@@ -225,6 +229,8 @@ module aqf_map_arb
   // Room for one request next cycle. Every count is taken as it will stand
   // after this cycle's issue and early answer, with frees not counted. The
   // next early answer can still add one change, so one place is kept for it.
+  // The ports other than host read leave the host read share of the miss
+  // slots and of the waiter places.
   assign issued_write = (external_issue && op_writes(
       external_req.op
   )) || (replay_take_o && op_writes(
@@ -236,13 +242,21 @@ module aqf_map_arb
                              32'(issued_write) + 1) < ChangeDepth;
   assign host_slot_room_next = (32'(slots_used_i) + 32'(undecided_host_i) +
                                 32'(undecided_other_i) + 32'(external_issue)) < MissSlots;
-  assign other_slot_room_next = host_slot_room_next &&
+  assign shared_slot_room_next = host_slot_room_next &&
+      ((32'(slots_used_i) - 32'(slots_used_read_i) + 32'(undecided_host_i) -
+        32'(undecided_read_i) + 32'(undecided_other_i) +
+        32'(external_issue && !port_is_read(
+      grant_port_q
+  ))) < (MissSlots - HostReadMissSlots));
+  assign other_slot_room_next = shared_slot_room_next &&
       ((32'(slots_used_other_i) + 32'(undecided_other_i) +
         32'(external_issue && !port_is_host(
       grant_port_q
   ))) < OtherMissSlots);
   assign pool_room_next = 32'(pool_free_i) >
       (32'(undecided_host_i) + 32'(undecided_other_i) + 32'(external_issue));
+  assign shared_pool_room_next = 32'(pool_free_i) >
+      (32'(undecided_host_i) + 32'(undecided_other_i) + 32'(external_issue) + HostReadWaiters);
 
   // A request not taken this cycle is still there next cycle with the same
   // operation. A port taken this cycle may send another one, whose
@@ -254,8 +268,9 @@ module aqf_map_arb
       writes = known_next[p] ? op_writes(req_i[p].op) : 1'b1;
       eligible_next[p] = open_next &&
           ((32'(inflight_i[p]) + 32'(accepted[p])) < ResultDepth) &&
-          (port_is_host(port_t'(p)) ? host_slot_room_next : other_slot_room_next) &&
-          pool_room_next && (!writes || change_room_next);
+          (port_is_read(port_t'(p)) ? (host_slot_room_next && pool_room_next) :
+          ((port_is_host(port_t'(p)) ? shared_slot_room_next : other_slot_room_next) &&
+           shared_pool_room_next)) && (!writes || change_room_next);
       after_last[p] = port_t'(p) > last_q;
     end
   end

@@ -94,6 +94,7 @@ module aqf_map_dram
   logic                               bank_high;
   logic        [                 2:0] changes_pending;
   logic        [                 1:0] undecided_host;
+  logic        [                 1:0] undecided_read;
   logic        [                 1:0] undecided_other;
   logic                               pipe_busy;
   logic                               any_dirty;
@@ -103,16 +104,21 @@ module aqf_map_dram
   // Miss slots
   logic        [       MissSlots-1:0] slot_active;
   logic        [       MissSlots-1:0] slot_no_way;
+  logic        [       MissSlots-1:0] slot_read;
+  ticket_t                            slot_ticket       [MissSlots];
   line_t                              slot_line         [MissSlots];
   way_t                               slot_way          [MissSlots];
   logic                               slot_free_valid;
   slot_t                              slot_free;
   logic        [  SlotCountWidth-1:0] slots_used;
+  logic        [  SlotCountWidth-1:0] slots_used_read;
   logic        [  SlotCountWidth-1:0] slots_used_other;
   logic        [WaiterCountWidth-1:0] pool_free;
   logic                               alloc;
   line_t                              alloc_line;
   logic                               alloc_host;
+  logic                               alloc_read;
+  ticket_t                            alloc_ticket;
   logic                               alloc_has_way;
   way_t                               alloc_way;
   logic                               assign_way;
@@ -166,6 +172,7 @@ module aqf_map_dram
   // Write-back buffer
   logic                               wb_free_valid;
   wb_index_t                          wb_free_index;
+  logic                               wb_spare;
   logic                               wb_alloc;
   line_t                              wb_alloc_line;
   logic                               wb_link;
@@ -230,18 +237,23 @@ module aqf_map_dram
       .bank_high_o       (bank_high),
       .changes_pending_o (changes_pending),
       .undecided_host_o  (undecided_host),
+      .undecided_read_o  (undecided_read),
       .undecided_other_o (undecided_other),
       .busy_o            (pipe_busy),
       .any_dirty_o       (any_dirty),
       .set_full_waits_o  (set_full_waits),
       .slot_active_i     (slot_active),
       .slot_no_way_i     (slot_no_way),
+      .slot_read_i       (slot_read),
+      .slot_ticket_i     (slot_ticket),
       .slot_line_i       (slot_line),
       .slot_free_valid_i (slot_free_valid),
       .slot_free_i       (slot_free),
       .alloc_o           (alloc),
       .alloc_line_o      (alloc_line),
       .alloc_host_o      (alloc_host),
+      .alloc_read_o      (alloc_read),
+      .alloc_ticket_o    (alloc_ticket),
       .alloc_has_way_o   (alloc_has_way),
       .alloc_way_o       (alloc_way),
       .assign_o          (assign_way),
@@ -263,6 +275,7 @@ module aqf_map_dram
       .local_index_o     (local_index),
       .wb_free_valid_i   (wb_free_valid),
       .wb_free_index_i   (wb_free_index),
+      .wb_spare_i        (wb_spare),
       .wb_alloc_o        (wb_alloc),
       .wb_alloc_line_o   (wb_alloc_line),
       .wb_link_o         (wb_link),
@@ -288,16 +301,21 @@ module aqf_map_dram
       .rst_ni            (rst_ni),
       .active_o          (slot_active),
       .no_way_o          (slot_no_way),
+      .read_o            (slot_read),
+      .ticket_o          (slot_ticket),
       .line_o            (slot_line),
       .way_o             (slot_way),
       .free_valid_o      (slot_free_valid),
       .free_slot_o       (slot_free),
       .used_o            (slots_used),
+      .used_read_o       (slots_used_read),
       .used_other_o      (slots_used_other),
       .pool_free_o       (pool_free),
       .alloc_i           (alloc),
       .alloc_line_i      (alloc_line),
       .alloc_host_i      (alloc_host),
+      .alloc_read_i      (alloc_read),
+      .alloc_ticket_i    (alloc_ticket),
       .alloc_has_way_i   (alloc_has_way),
       .alloc_way_i       (alloc_way),
       .assign_i          (assign_way),
@@ -386,6 +404,7 @@ module aqf_map_dram
       .fatal_o        (write_fatal),
       .free_valid_o   (wb_free_valid),
       .free_index_o   (wb_free_index),
+      .spare_o        (wb_spare),
       .alloc_i        (wb_alloc),
       .alloc_line_i   (wb_alloc_line),
       .link_i         (wb_link),
@@ -431,7 +450,7 @@ module aqf_map_dram
 
   // Issue
   assign walking     = quiesce_i && any_dirty && init_done && !invalidating_q;
-  assign clean_valid = walking && wb_free_valid;
+  assign clean_valid = walking && wb_spare;
 
   aqf_map_arb u_arb (
       .clk_i               (clk_i),
@@ -447,8 +466,10 @@ module aqf_map_dram
       .close_next_i        (invalidate_i),
       .changes_pending_i   (changes_pending),
       .undecided_host_i    (undecided_host),
+      .undecided_read_i    (undecided_read),
       .undecided_other_i   (undecided_other),
       .slots_used_i        (slots_used),
+      .slots_used_read_i   (slots_used_read),
       .slots_used_other_i  (slots_used_other),
       .pool_free_i         (pool_free),
       .change_count_i      (change_count),

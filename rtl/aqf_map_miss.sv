@@ -18,20 +18,25 @@ module aqf_map_miss
     input logic rst_ni,
 
     // Slot table
-    output logic  [       MissSlots-1:0] active_o,
-    output logic  [       MissSlots-1:0] no_way_o,
-    output line_t                        line_o      [MissSlots],
-    output way_t                         way_o       [MissSlots],
-    output logic                         free_valid_o,
-    output slot_t                        free_slot_o,
-    output logic  [  SlotCountWidth-1:0] used_o,
-    output logic  [  SlotCountWidth-1:0] used_other_o,
-    output logic  [WaiterCountWidth-1:0] pool_free_o,
+    output logic    [       MissSlots-1:0] active_o,
+    output logic    [       MissSlots-1:0] no_way_o,
+    output logic    [       MissSlots-1:0] read_o,
+    output ticket_t                        ticket_o    [MissSlots],
+    output line_t                          line_o      [MissSlots],
+    output way_t                           way_o       [MissSlots],
+    output logic                           free_valid_o,
+    output slot_t                          free_slot_o,
+    output logic    [  SlotCountWidth-1:0] used_o,
+    output logic    [  SlotCountWidth-1:0] used_read_o,
+    output logic    [  SlotCountWidth-1:0] used_other_o,
+    output logic    [WaiterCountWidth-1:0] pool_free_o,
 
     // Decisions of pipeline stage 2
     input logic    alloc_i,
     input line_t   alloc_line_i,
     input logic    alloc_host_i,
+    input logic    alloc_read_i,
+    input ticket_t alloc_ticket_i,
     input logic    alloc_has_way_i,
     input way_t    alloc_way_i,
     input logic    assign_i,
@@ -73,11 +78,15 @@ module aqf_map_miss
   logic          [          MissSlots-1:0] active_q;
   logic          [          MissSlots-1:0] no_way_q;
   logic          [          MissSlots-1:0] host_q;
+  logic          [          MissSlots-1:0] read_q;
+  ticket_t                                 ticket_q           [MissSlots];
   logic          [          MissSlots-1:0] retry_q;
+  logic          [          MissSlots-1:0] retry_read;
   line_t                                   line_q             [MissSlots];
   way_t                                    way_q              [MissSlots];
   waiter_t                                 first_q            [MissSlots];
   logic          [     SlotCountWidth-1:0] used_q;
+  logic          [     SlotCountWidth-1:0] used_read_q;
   logic          [     SlotCountWidth-1:0] used_other_q;
   logic          [   WaiterCountWidth-1:0] pool_free_count_q;
 
@@ -141,9 +150,12 @@ module aqf_map_miss
 
   assign active_o     = active_q;
   assign no_way_o     = no_way_q;
+  assign read_o       = read_q;
+  assign ticket_o     = ticket_q;
   assign line_o       = line_q;
   assign way_o        = way_q;
   assign used_o       = used_q;
+  assign used_read_o  = used_read_q;
   assign used_other_o = used_other_q;
 
   // Free slot
@@ -179,17 +191,21 @@ module aqf_map_miss
        (inflight_q == ReplayInflightWidth'(1)));
   assign release_slot_o = filled_i ? filled_slot_i : replay_done_slot_i;
 
-  // Slot state
+  // Slot state. Every slot without a way is retried after a slot or a
+  // write-back entry is freed, and after a parked miss gets its way, which
+  // can let the next host read of that set have its turn.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= '0;
       no_way_q     <= '0;
       host_q       <= '0;
+      read_q       <= '0;
       retry_q      <= '0;
       used_q       <= '0;
+      used_read_q  <= '0;
       used_other_q <= '0;
     end else begin
-      if (release_o || wb_freed_i) begin
+      if (release_o || wb_freed_i || assign_i) begin
         retry_q <= active_q & no_way_q;
         if (assign_i) begin
           retry_q[assign_slot_i] <= 1'b0;
@@ -205,12 +221,15 @@ module aqf_map_miss
         active_q[free_slot_o] <= 1'b1;
         no_way_q[free_slot_o] <= !alloc_has_way_i;
         host_q[free_slot_o]   <= alloc_host_i;
+        read_q[free_slot_o]   <= alloc_read_i;
         retry_q[free_slot_o]  <= wb_freed_i;
       end
       if (assign_i) begin
         no_way_q[assign_slot_i] <= 1'b0;
       end
       used_q <= used_q + SlotCountWidth'(alloc_i) - SlotCountWidth'(release_o);
+      used_read_q <= used_read_q + SlotCountWidth'(alloc_i && alloc_read_i) -
+          SlotCountWidth'(release_o && read_q[release_slot_o]);
       used_other_q <= used_other_q + SlotCountWidth'(alloc_i && !alloc_host_i) -
           SlotCountWidth'(release_o && !host_q[release_slot_o]);
     end
@@ -218,9 +237,10 @@ module aqf_map_miss
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      line_q[free_slot_o]  <= alloc_line_i;
-      way_q[free_slot_o]   <= alloc_way_i;
-      first_q[free_slot_o] <= append_waiter_i;
+      line_q[free_slot_o]   <= alloc_line_i;
+      way_q[free_slot_o]    <= alloc_way_i;
+      ticket_q[free_slot_o] <= alloc_ticket_i;
+      first_q[free_slot_o]  <= append_waiter_i;
     end
     if (assign_i) begin
       way_q[assign_slot_i] <= assign_way_i;
@@ -229,7 +249,9 @@ module aqf_map_miss
 
   assign waiter_o = first_q[fill_slot_i];
 
-  // Retry of a slot that found no way
+  // Retry of a slot that found no way, host reads first
+  assign retry_read = retry_q & read_q;
+
   always_comb begin
     retry_valid_o = 1'b0;
     retry_slot_o  = '0;
@@ -237,6 +259,13 @@ module aqf_map_miss
       if (retry_q[i]) begin
         retry_valid_o = 1'b1;
         retry_slot_o  = slot_t'(i);
+      end
+    end
+    if (retry_read != '0) begin
+      for (int i = MissSlots - 1; i >= 0; i--) begin
+        if (retry_read[i]) begin
+          retry_slot_o = slot_t'(i);
+        end
       end
     end
   end
@@ -504,5 +533,8 @@ module aqf_map_miss
       miss_used_range,
       used_q <= SlotCountWidth'(MissSlots) && used_other_q <= SlotCountWidth'(OtherMissSlots),
       clk_i, rst_ni)
+  `AQF_ASSERT(miss_used_read_range,
+              (32'(used_q) - 32'(used_read_q)) <= (MissSlots - HostReadMissSlots), clk_i, rst_ni)
+  `AQF_ASSERT(miss_read_host, (read_q & active_q & ~host_q) == '0, clk_i, rst_ni)
 
 endmodule

@@ -30,6 +30,7 @@ module aqf_map_pipe
     output logic        bank_high_o,
     output logic [ 2:0] changes_pending_o,
     output logic [ 1:0] undecided_host_o,
+    output logic [ 1:0] undecided_read_o,
     output logic [ 1:0] undecided_other_o,
     output logic        busy_o,
     output logic        any_dirty_o,
@@ -38,12 +39,16 @@ module aqf_map_pipe
     // Miss slots
     input  logic      [MissSlots-1:0] slot_active_i,
     input  logic      [MissSlots-1:0] slot_no_way_i,
+    input  logic      [MissSlots-1:0] slot_read_i,
+    input  ticket_t                   slot_ticket_i     [MissSlots],
     input  line_t                     slot_line_i       [MissSlots],
     input  logic                      slot_free_valid_i,
     input  slot_t                     slot_free_i,
     output logic                      alloc_o,
     output line_t                     alloc_line_o,
     output logic                      alloc_host_o,
+    output logic                      alloc_read_o,
+    output ticket_t                   alloc_ticket_o,
     output logic                      alloc_has_way_o,
     output way_t                      alloc_way_o,
     output logic                      assign_o,
@@ -67,6 +72,7 @@ module aqf_map_pipe
     // Write-back buffer
     input  logic       wb_free_valid_i,
     input  wb_index_t  wb_free_index_i,
+    input  logic       wb_spare_i,
     output logic       wb_alloc_o,
     output line_t      wb_alloc_line_o,
     output logic       wb_link_o,
@@ -149,9 +155,21 @@ module aqf_map_pipe
   logic                            slot_hit;
   slot_t                           slot_hit_index;
   logic       [       MapWays-1:0] candidates;
+  logic       [       MapWays-1:0] clean_ways;
   logic                            have_victim;
+  logic                            spare_way;
   way_t                            victim;
+  way_t                            first_choice;
+  logic                            first_dirty;
+  way_t                            clean_way;
+  logic                            use_clean;
   logic                            victim_dirty;
+  logic                            miss_read;
+  logic                            read_waiting;
+  logic                            read_turn;
+  logic                            read_park;
+  logic                            way_room;
+  logic                            entry_room;
   logic                            can_alloc;
   logic                            is_request;
   logic                            request_join;
@@ -176,8 +194,15 @@ module aqf_map_pipe
   map_entry_t                      s4_old;
   logic                            s4_applied;
 
-  function automatic way_t plru_victim(logic [PlruWidth-1:0] bits);
-    return bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
+  // The way the tree points to, passing over a half or a way that may not
+  // be taken
+  function automatic way_t plru_victim(logic [PlruWidth-1:0] bits, logic [MapWays-1:0] allowed);
+    logic upper;
+    upper = bits[0] ? (|allowed[3:2]) : !(|allowed[1:0]);
+    if (upper) begin
+      return {1'b1, bits[2] ? allowed[3] : !allowed[2]};
+    end
+    return {1'b0, bits[1] ? allowed[1] : !allowed[0]};
   endfunction
 
   function automatic logic [PlruWidth-1:0] plru_touch(logic [PlruWidth-1:0] bits, way_t way);
@@ -294,31 +319,54 @@ module aqf_map_pipe
     end
   end
 
-  // Victim: an idle invalid way, else the pseudo-LRU way if idle, else any
-  // idle way. Ways waiting for a fill or replaying are never taken.
+  // Victim: an idle invalid way, else the idle way the pseudo-LRU tree
+  // points to. Ways waiting for a fill or replaying are never taken.
   always_comb begin
     logic [MapWays-1:0] empty;
-    candidates  = ~s2_busy_bits;
-    empty       = candidates & ~s2_valid_bits;
-    have_victim = |candidates;
-    victim      = plru_victim(s2_plru);
+    candidates   = ~s2_busy_bits;
+    empty        = candidates & ~s2_valid_bits;
+    have_victim  = |candidates;
+    spare_way    = $countones(candidates) >= 2;
+    first_choice = plru_victim(s2_plru, candidates);
     if (|empty) begin
       for (int w = MapWays - 1; w >= 0; w--) begin
         if (empty[w]) begin
-          victim = way_t'(w);
-        end
-      end
-    end else if (!candidates[victim]) begin
-      for (int w = MapWays - 1; w >= 0; w--) begin
-        if (candidates[w]) begin
-          victim = way_t'(w);
+          first_choice = way_t'(w);
         end
       end
     end
   end
 
-  assign victim_dirty = s2_valid_bits[victim] && s2_dirty_bits[victim];
-  assign can_alloc = have_victim && (!victim_dirty || wb_free_valid_i);
+  // A dirty victim that may take no write-back entry gives way to an idle
+  // clean line, so the miss need not wait for a B response
+  assign clean_ways  = candidates & ~s2_dirty_bits;
+  assign first_dirty = s2_valid_bits[first_choice] && s2_dirty_bits[first_choice];
+  assign use_clean   = first_dirty && !entry_room && (|clean_ways);
+
+  always_comb begin
+    clean_way = '0;
+    for (int w = MapWays - 1; w >= 0; w--) begin
+      if (clean_ways[w]) begin
+        clean_way = way_t'(w);
+      end
+    end
+  end
+
+  assign victim = use_clean ? clean_way : first_choice;
+  assign victim_dirty = first_dirty && !use_clean;
+
+  // Host read priority. A host read miss that parks takes the set's next
+  // ticket, and only the host read holding the ticket being served may then
+  // take a way of the set, so no later miss of the set overtakes it. The
+  // other ports leave the last idle way of a set and the host read share of
+  // the write-back entries.
+  assign miss_read = (s2_q.kind == PipeAlloc) ? slot_read_i[s2_q.slot] : port_is_read(s2_q.port);
+  assign read_waiting = s2_row.read_next != s2_row.read_serving;
+  assign read_turn = ((s2_q.kind == PipeAlloc) && slot_read_i[s2_q.slot]) ?
+      (slot_ticket_i[s2_q.slot] == s2_row.read_serving) : !read_waiting;
+  assign way_room = miss_read ? have_victim : spare_way;
+  assign entry_room = miss_read ? wb_free_valid_i : wb_spare_i;
+  assign can_alloc = read_turn && way_room && (!victim_dirty || entry_room);
 
   assign is_request = s2_valid_q && (s2_q.kind == PipeRequest);
   assign request_join = is_request && slot_hit;
@@ -332,11 +380,12 @@ module aqf_map_pipe
   assign take_way = (request_miss || alloc_retry) && can_alloc;
   assign evict = take_way && victim_dirty;
   assign clean        = s2_valid_q && (s2_q.kind == PipeClean) && s2_valid_bits[s2_q.way] &&
-      s2_dirty_bits[s2_q.way] && !s2_busy_bits[s2_q.way] && wb_free_valid_i;
+      s2_dirty_bits[s2_q.way] && !s2_busy_bits[s2_q.way] && wb_spare_i;
   assign data_access = request_hit || (s2_valid_q && (s2_q.kind == PipeReplay) && !s2_q.failed);
   assign failed_replay = s2_valid_q && (s2_q.kind == PipeReplay) && s2_q.failed;
   assign data_way = request_hit ? hit_way : s2_q.way;
-  assign full_set_wait = request_miss && !have_victim;
+  assign read_park = request_miss && miss_read && !can_alloc;
+  assign full_set_wait = request_miss && !way_room;
 
   assign tag_push = take_way;
   assign tag_push_way = victim;
@@ -345,6 +394,8 @@ module aqf_map_pipe
   assign alloc_o = request_miss;
   assign alloc_line_o = s2_q.line;
   assign alloc_host_o = port_is_host(s2_q.port);
+  assign alloc_read_o = miss_read;
+  assign alloc_ticket_o = s2_row.read_next;
   assign alloc_has_way_o = can_alloc;
   assign alloc_way_o = victim;
   assign assign_o = alloc_retry && can_alloc;
@@ -399,9 +450,15 @@ module aqf_map_pipe
     if (clean) begin
       row_next.dirty[s2_q.way] = 1'b0;
     end
+    if (read_park) begin
+      row_next.read_next = s2_row.read_next + 1'b1;
+    end
+    if (assign_o && miss_read) begin
+      row_next.read_serving = s2_row.read_serving + 1'b1;
+    end
   end
 
-  assign row_write = data_access || take_way || filled_o || release_i || clean;
+  assign row_write = data_access || take_way || filled_o || release_i || clean || read_park;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -551,6 +608,7 @@ module aqf_map_pipe
   always_comb begin
     changes_pending_o = '0;
     undecided_host_o  = '0;
+    undecided_read_o  = '0;
     undecided_other_o = '0;
     if (s1_valid_q && s1_writes) begin
       changes_pending_o = changes_pending_o + 3'd1;
@@ -563,6 +621,12 @@ module aqf_map_pipe
     end
     if (s4_read_q && op_writes(s4_q.op)) begin
       changes_pending_o = changes_pending_o + 3'd1;
+    end
+    if (s1_valid_q && (s1_q.kind == PipeRequest) && port_is_read(s1_q.port)) begin
+      undecided_read_o = undecided_read_o + 2'd1;
+    end
+    if (is_request && port_is_read(s2_q.port)) begin
+      undecided_read_o = undecided_read_o + 2'd1;
     end
     if (s1_valid_q && (s1_q.kind == PipeRequest)) begin
       if (port_is_host(s1_q.port)) begin
@@ -584,6 +648,16 @@ module aqf_map_pipe
 
   `AQF_ASSERT(pipe_alloc_slot, !alloc_o || slot_free_valid_i, clk_i, rst_ni)
   `AQF_ASSERT(pipe_alloc_wb, !wb_alloc_o || wb_free_valid_i, clk_i, rst_ni)
+  `AQF_ASSERT(pipe_other_spare_way, !take_way || miss_read || ($countones(~s2_busy_bits) >= 2),
+              clk_i, rst_ni)
+  `AQF_ASSERT(pipe_other_spare_entry, !wb_alloc_o || (take_way && miss_read) || wb_spare_i, clk_i,
+              rst_ni)
+  `AQF_ASSERT(pipe_read_order, !(take_way && read_waiting) || (alloc_retry && miss_read), clk_i,
+              rst_ni)
+  `AQF_ASSERT(
+      pipe_read_tickets,
+      !s2_valid_q || (32'(ticket_t'(s2_row.read_next - s2_row.read_serving)) <= ResultDepth),
+      clk_i, rst_ni)
   `AQF_ASSERT(pipe_one_tag_hit, !is_request || $onehot0(tag_hit), clk_i, rst_ni)
   `AQF_ASSERT(pipe_one_slot_hit, $onehot0(slot_match) && !(s2_forward_q && (|slot_match)), clk_i,
               rst_ni)

@@ -29,6 +29,16 @@ package aqf_map_pkg;
   localparam int unsigned WaiterWidth = $clog2(Waiters);
   localparam int unsigned WaiterCountWidth = $clog2(Waiters + 1);
 
+  // Shares of the miss slots, write-back entries and waiter places that the
+  // other ports leave to the host read port
+  localparam int unsigned HostReadMissSlots = (MissSlots / 8 > 0) ? MissSlots / 8 : 1;
+  localparam int unsigned HostReadWritebackLines = (WritebackLines / 4 > 0) ?
+      WritebackLines / 4 : 1;
+  localparam int unsigned HostReadWaiters = (Waiters / 8 > 0) ? Waiters / 8 : 1;
+
+  // Host reads parked in one set, at most one per result of the port
+  localparam int unsigned TicketWidth = InflightWidth;
+
   // Change stream
   localparam int unsigned ChangeDepth = 8;
 
@@ -56,9 +66,14 @@ package aqf_map_pkg;
   typedef logic [WaiterWidth-1:0] waiter_index_t;
   typedef logic [PortWidth-1:0] port_t;
   typedef logic [AxiDataWidth-1:0] line_data_t;
+  typedef logic [TicketWidth-1:0] ticket_t;
 
-  // State of one set, kept as one row
+  // State of one set, kept as one row. A host read miss that parks in the
+  // set takes the ticket read_next, and the one holding read_serving is the
+  // next to get a way.
   typedef struct packed {
+    ticket_t              read_next;
+    ticket_t              read_serving;
     logic [MapWays-1:0]   valid;
     logic [MapWays-1:0]   dirty;
     logic [MapWays-1:0]   busy;
@@ -111,6 +126,10 @@ package aqf_map_pkg;
 
   function automatic logic port_is_host(port_t port);
     return port < PortWidth'(MapHostPorts);
+  endfunction
+
+  function automatic logic port_is_read(port_t port);
+    return port == port_t'(MapPortHostRead);
   endfunction
 
   function automatic logic op_writes(map_op_e op);

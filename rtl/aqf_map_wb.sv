@@ -21,9 +21,11 @@ module aqf_map_wb
     input  logic [             7:0] retry_limit_i,
     output logic                    fatal_o,
 
-    // Allocation, pipeline stage 2
+    // Allocation, pipeline stage 2. Spare is high while more entries are
+    // free than the host read share.
     output logic      free_valid_o,
     output wb_index_t free_index_o,
+    output logic      spare_o,
     input  logic      alloc_i,
     input  line_t     alloc_line_i,
 
@@ -78,6 +80,7 @@ module aqf_map_wb
 
   logic       [WritebackLines-1:0] used_q;
   logic       [WritebackLines-1:0] pinned_q;
+  logic                            spare_q;
   logic       [WritebackLines-1:0] ready_q;
   logic       [WritebackLines-1:0] sent_q;
   logic       [WritebackLines-1:0] held_q;
@@ -139,6 +142,19 @@ module aqf_map_wb
       end
     end
   end
+
+  // Entries beyond the host read share, counted from this cycle's state
+  // less this cycle's allocation. A free entry shows a cycle late, which
+  // only delays the misses of the other ports.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spare_q <= 1'b0;
+    end else begin
+      spare_q <= 32'($countones(~(used_q | pinned_q))) > (HostReadWritebackLines + 32'(alloc_i));
+    end
+  end
+
+  assign spare_o = spare_q;
 
   // Newest copy of a line
   always_comb begin
@@ -404,7 +420,12 @@ module aqf_map_wb
   `AQF_ASSERT_HANDSHAKE(wb_w, m_axi_wvalid_o, m_axi_wready_i, m_axi_wdata_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(wb_awvalid_known, m_axi_awvalid_o, clk_i, rst_ni)
   `AQF_ASSERT_KNOWN(wb_wvalid_known, m_axi_wvalid_o, clk_i, rst_ni)
+  // The other ports and the cleans keep at least one entry
+  `AQF_ASSERT_INIT(wb_share_below_size, HostReadWritebackLines < WritebackLines)
+
   `AQF_ASSERT(wb_alloc_free, !alloc_i || free_valid_o, clk_i, rst_ni)
+  `AQF_ASSERT(wb_spare_free, !spare_o ||
+              (32'($countones(~(used_q | pinned_q))) > HostReadWritebackLines), clk_i, rst_ni)
   `AQF_ASSERT(wb_bid_sent, !bresp || (used_q[bid] && sent_q[bid]), clk_i, rst_ni)
   `AQF_ASSERT(wb_write_allocated, !write_i || (used_q[write_index_i] && !ready_q[write_index_i]),
               clk_i, rst_ni)
