@@ -1004,7 +1004,8 @@ operation of its own. Bits not listed read 0.
      - RO
      - 0
      - [31:0] /D: map misses that found all four ways of their set waiting
-       for fills. Reads 0 in /C.
+       for fills, or three for a miss of a port other than host read, which
+       leaves the last idle way to host reads. Reads 0 in /C.
      - None
    * - 0x080
      - ``HOST_UNITS_LO``

@@ -143,11 +143,12 @@ A line is busy from the miss that takes its way until the last operation
 waiting on it has been replayed, and a busy line is never chosen as a
 victim.
 
-The valid, dirty and busy bits of the four ways and the replacement bits
-form one 15-bit row per set, kept in a two-port register file
-(``aqf_ram_2p_reg``, 512 x 15 at full size). We read the row of every
-operation in its issue cycle, so it arrives in stage 2 with the tags, and
-stage 2 writes back at most one whole row a cycle. A read does not see the
+The valid, dirty and busy bits of the four ways, the replacement bits and
+the two host-read tickets (see Host reads) form one 25-bit row per set,
+kept in a two-port register file (``aqf_ram_2p_reg``, 512 x 25 at full
+size). We read the row of every operation in its issue cycle, so it arrives
+in stage 2 with the tags, and stage 2 writes back at most one whole row a
+cycle. A read does not see the
 rows written in the two cycles after it was requested, so the last two rows
 written are held in registers and forwarded. Their set matches are taken in
 stage 1, which leaves only a 3-to-1 selection after the register file. A
@@ -160,7 +161,9 @@ always the number of dirty lines and quiesce needs no OR over the sets.
 
 Replacement is a tree pseudo-LRU of 3 bits per set, updated on every hit and
 every way taken. The victim is the lowest invalid way that is not busy, else
-the pseudo-LRU way if it is not busy, else the lowest way that is not busy.
+the way the tree points to, where a half or a way with nothing idle in it is
+passed over. A dirty victim that may not take a write-back entry gives way to
+the lowest idle clean line, so that the miss does not wait for a B response.
 
 Pipeline
 --------
@@ -252,13 +255,15 @@ operations and requests alternate. A port is granted only when:
 * its results in flight, counted from acceptance to the result transfer, are
   fewer than 16, so its result queue never overflows;
 * a miss slot is left for it, counting the requests in stages 1 and 2. The
-  host ports (host read, trim, host write) may use all 32 slots, the others
-  at most 24 together;
+  host read port may use all 32 slots, the other ports at most 28 together,
+  and the ports other than host read, trim and host write at most 24
+  together;
 * for an update or CAS, the change queue (8 entries) has room for it, for
   every write in the pipeline and for an early answer that writes in the
   same cycle;
 * the waiter pool has a free entry for it and for every request in stages 1
-  and 2, because each of them can take one in stage 2.
+  and 2, because each of them can take one in stage 2. A port other than
+  host read must also leave 16 entries free.
 
 Every count is taken as it will stand after the issue of the current cycle,
 with no frees counted. A port that was just taken may send a request whose
@@ -336,11 +341,55 @@ A slot freed by its fill can be taken by a new miss while an older retry of
 that slot is still in stage 1. A retry therefore acts only if the slot still
 holds the line it was issued for.
 
-If every way of the set is busy, or the victim is dirty and the write-back
-buffer is full, the miss still takes its slot but gets no way. The slot is
-retried through the pipeline after any slot is freed or any write-back is
-acknowledged. The misses that found every way busy are counted in
-``set_full_waits_o``, which software reads as ``MAP_SET_FULL_WAITS``.
+A miss that finds no way it may take, or a dirty victim with no write-back
+entry it may take and no idle clean line, still takes its slot but gets no
+way. It parks there, and the slot is retried through the pipeline after any
+slot is freed, any write-back is acknowledged or any parked miss gets its
+way. The misses that found every way of their set busy, or all but one for
+a port other than host read, are counted in ``set_full_waits_o``, which
+software reads as ``MAP_SET_FULL_WAITS``.
+
+Host reads
+----------
+
+A host read carries the latency target, so a miss of any other port must
+never keep it from its DRAM read. The other ports therefore leave the host
+read port a share of everything a miss needs, and a host read miss that does
+have to park is the next in its set to get a way.
+
+The shares are kept as follows:
+
+* A miss of another port takes a way only while a second way of its set is
+  idle, so the other ports never hold the last idle way of a set.
+* A miss of another port takes a write-back entry only while more than a
+  quarter of the entries (8 of 32, at least one) are free, and so does a
+  quiesce clean. The count of free entries is taken from registers a cycle
+  late, so stage 2 only reads one flag.
+* The arbiter keeps an eighth of the miss slots (4 of 32) and of the waiter
+  places (16 of 128) for the host read port, each at least one, see
+  Arbitration.
+
+A host read miss thus finds an idle way unless host read misses hold one of
+the set's ways, and a write-back entry unless the buffer is full and host
+read victims hold at least the share. If its dirty victim gets no entry, it
+takes an idle clean line of the set if there is one.
+
+A host read miss that parks takes the set's next ticket (``read_next`` in the
+set's row, which is then incremented). No other miss of the set takes a way
+while ``read_next`` and ``read_serving`` differ, neither a new miss nor the
+retry of a miss parked earlier, and a parked host read takes a way only when
+its ticket equals ``read_serving``. Once it has its way, ``read_serving`` is
+incremented. Retries take the parked host reads first, and a way given to a
+parked miss starts a new round of retries, so the next host read of the set
+does not wait for another release. The tickets are 5 bits wide, which
+covers the 16 host reads that can be in flight.
+
+For example, GC checks of lines A, B and C miss in set 9 and take three of
+its ways. A fourth check D finds one idle way and parks. A host read of line
+E in set 9 takes that way and its AR leaves in cycle 3. D takes a way once
+two ways of the set are idle again. If a second host read F had missed in
+set 9 while all four ways were busy, F would have parked with the set's
+ticket, and D could not take a way before F.
 
 Replays
 -------
@@ -510,6 +559,14 @@ Limitations
   example, a GC check that arrives on an idle engine is accepted one cycle
   later than before the grant was registered. A grant held by a port that
   sends nothing leaves its cycle to the internal operations.
+* A share protects the host read port only up to its size. A host read
+  miss whose dirty victim finds the write-back buffer full and no idle clean
+  line in its set waits for an entry. The other ports cannot take the entry that frees, but a newer host
+  read miss of another set can.
+* The other ports hold at most three ways of a set at a time, so four misses
+  of theirs into one set replace its four lines only if the fourth, which
+  takes a way after a fill, is pointed to the remaining old line by the
+  pseudo-LRU tree.
 
 Verification
 ------------
@@ -613,15 +670,17 @@ the reference.
        intake-to-enqueue target of 16 cycles leaves beside the 11 cycles of
        the idle path. It fails on this design (a known issue).
    * - ``unit_map_host_way``
-     - Four misses of other ports hold every way of one set behind slow
-       reads, then a host read misses in the same set. Its AR must leave
-       within 3 cycles and its result come within the hit latency of its
-       own R handshake. It fails on this design (a known issue).
+     - Four GC checks miss in one set behind slow reads, and at least three
+       of them must read DRAM. A host read then misses in the same set. Its
+       AR must leave within 3 cycles and its result come within the hit
+       latency of its own R handshake
    * - ``unit_map_host_writeback``
-     - Write-backs are held until the buffer is full of dirty lines, then a
-       host read misses in a set whose victim is dirty, and another in a set
-       with a clean idle way. Each must take one round trip. It fails on
-       this design (a known issue).
+     - Write-backs are held while GC checks evict dirty lines until the
+       other ports may take no more entries. A host read then misses in a
+       set whose victim is dirty and must write it back through the host
+       read share. Host reads fill the rest of the buffer, and a last one
+       misses in a set with a clean idle line. Each must take one round
+       trip
 
 Measured on these tests: the hit latency is 5 cycles from request handshake
 to result valid for a lookup and for an update. A lookup that misses on an
@@ -634,30 +693,36 @@ is accepted in 256 cycles. The same number of updates all in one bank takes
 current cycle. In ``unit_map_busy_line`` the last result of a burst came at
 most 31 cycles after its fill was issued (seed 1), against the bound of 36
 (25 before the pool read took two cycles). ``unit_map_errors`` (seed 11)
-injects 304 read and 222 write error responses, with the retry limit at 12,
-and checks all 526 records. Every test prints how many set state rows stage
-2 took from the last and from the one before last row write, and
-``unit_map_random`` fails if either count is zero.
+injects 272 read and 201 write error responses, with the retry limit at 12,
+and checks all 473 records. In ``unit_map_host_way`` three of the four GC
+checks read DRAM and the fourth parks, and the host read's AR leaves 3
+cycles after acceptance, its result 206 cycles after acceptance with a
+round trip of 201. In ``unit_map_host_writeback`` GC's victims hold 24
+entries, and both host reads take 46 cycles with a round trip of 41, the
+first writing back its dirty victim and the second taking a clean line.
+Every test prints how many set state rows stage 2 took from the last and
+from the one before last row write, and ``unit_map_random`` fails if either
+count is zero.
 
 At the top level, with the /D perf geometry, a host read that hits the map
 takes 11 cycles from intake to die-queue enqueue (``perf.latency_hit.1``,
 200 samples, target 16), a miss adds its AXI round trip and 11 cycles
-(``perf.latency_miss.1``, 64 samples, round trips of up to 284 cycles), and
+(``perf.latency_miss.1``, 64 samples, round trips of up to 290 cycles), and
 2,000 random reads at a hit ratio of 0.712 run at one every 48.00 cycles
-(``perf.read_rate.1``, target 48). These are the same figures as before the
-pool and the write-back buffer got registered inputs.
+(``perf.read_rate.1``, target 48). These figures did not change with the host
+read shares.
 
-In ``unit_map_host_wait`` (seed 1) the host reads waited 4.44 cycles on
-average and at most 12 for their grant.
+In ``unit_map_host_wait`` (seed 1) the host reads waited 4.10 cycles on
+average and at most 11 for their grant (4.41 and 10 on seed 2).
 
 The SVA run of the formal harness (``sva_map_cas``) passes on this version.
 The bounded proof (``map_cas``) was not run on it. On the version before
 the set state change, the proof reached its time limit of 600 seconds at
 step 16 of 27, which counts as a failure.
 
-The full-size synthesis (``make synth-unit-aqf_map_dram``) of this version
-ran Yosys in 15:00 of wall time and 7:33 of CPU time on one core of a
-machine shared with other builds (load about 35). It gives 166,281 cells,
+The full-size synthesis (``make synth-unit-aqf_map_dram``) of the version
+before the host read shares ran Yosys in 15:00 of wall time and 7:33 of CPU
+time on one core of a machine shared with other builds (load about 35). It gives 166,281 cells,
 26,028 flops and 26 macros: eight 2,048 x 39 entry banks, eight 256 x 32
 tag macros (two rows per way, each with its own enable register), six
 register files of 128 x 64 (four for the set state, two for the waiter
@@ -665,8 +730,9 @@ pool) and four of 64 x 64 (write-back buffer). Its unit timing at 3.0 ns has
 no failing setup endpoint, with a worst slack of +565.2 ps from stage 2's
 line to the next grant, and 2 hold endpoints at -1.1 ps before clock tree
 synthesis. Every one of the 1,148 macro input pins comes from a flop.
-Before this version the unit had 195,396 cells and 21,717 flops, and 30 macro
-input nets came from logic.
+Before the registered macro inputs the unit had 195,396 cells and 21,717
+flops, and 30 macro input nets came from logic. The host read shares have
+not been synthesized.
 
 The unit tests were also built once at full size (512 sets) and run by hand.
 The random, heavy, replay-order and busy-line tests passed. The directed and
