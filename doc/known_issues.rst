@@ -81,19 +81,17 @@ Failing tests and missed targets
      - Reason
    * - ``small.read_wait.1``
      - The result depends on timing and on the seed, so the test stays
-       listed with the signature of its bound check. Seed 1 passes: over
-       3,353 host reads the longest wait and the 99.99th percentile are 227
-       cycles against the bound of 250, no read met a fourth suspend, and
-       5,483 host write units are placed per million cycles. With a map
-       engine /D that granted host reads first (not taken), seed 1 had one
-       read that met a fourth suspend and waited 1,901 cycles. Seed 3, run
-       by hand with the same plusargs, passed on an earlier revision (3,368
-       reads, 224 cycles) and missed the bound on one before it, where one of its
-       3,378 reads met an operation already suspended 4 times and waited
-       825 cycles (die 2, oldest from cycle 1,886,778, issued at cycle
-       1,887,603). Seed 1 missed the bound in the same way on two earlier
-       branches of the design, and the long run below still has reads that
-       meet a fourth suspend.
+       listed with the signature of its bound check. Seeds 1 and 3 pass on
+       the current design, with no read meeting a fourth suspend (the
+       figures are in the measured results of the README). A read that
+       meets an operation already suspended 4 times waits for it to finish
+       and misses the bound. With a map engine /D that granted host reads
+       first (not taken), seed 1 had one such read, which waited 1,901
+       cycles. Seed 3 had one on an earlier revision, one of its 3,378
+       reads, which waited 825 cycles (die 2, oldest from cycle 1,886,778,
+       issued at cycle 1,887,603). Seed 1 missed the bound in the same way
+       on two earlier branches of the design, and the long run below still
+       has reads that meet a fourth suspend.
    * - ``small.read_wait.2`` (``make read-wait``)
      - The long read-wait run misses the bound of 250 cycles. It sends
        200,000 commands, 30% of them reads, over 6,000 LPNs with tR 200,
@@ -107,8 +105,8 @@ Failing tests and missed targets
    * - ``unit_map_host_wait`` and ``_2``
      - The map engine /D takes a waiting host read in its round-robin turn
        among seven ports, each followed by an internal operation, so with
-       the other six ports streaming a host read waited up to 12 cycles for
-       its grant (14 on seed 2) against the 5 that the intake-to-enqueue
+       the other six ports streaming a host read waited up to 11 cycles for
+       its grant (10 on seed 2) against the 5 that the intake-to-enqueue
        target of 16 leaves beside the idle path. A mend that granted a
        waiting host read first brought the worst case to 4 to 6 cycles
        over seeds 1 to 20 (the tag write buffer, filled by the other ports'
@@ -201,21 +199,6 @@ Failing tests and missed targets
        completion, and the watchdog ended the run at 2,000,000 cycles. The
        stop depends on timing. Its cause has not been traced, and it is a
        hang.
-   * - ``unit_map_host_way``
-     - A miss of another port may take the last idle way of a set. With
-       four GC misses holding every way of a set behind 1,500-cycle reads, a
-       host read miss in that set sends its AR 1,489 cycles after
-       acceptance instead of within 3. A mend that kept the last idle way
-       for host-port misses passed this test but changed the pacing of
-       ``small.pace_wear_pair.1`` beyond its bound (323 host units in the
-       pair against at most 299), and was not taken.
-   * - ``unit_map_host_writeback``
-     - A miss of another port may take the last write-back entry, and a
-       miss whose victim is dirty waits for a B response even when its set
-       has a clean idle way. With the write-backs held, a host read miss
-       has no result 3,000 cycles after acceptance. The mend tried with the
-       one above (a quarter of the entries for host-port misses, and a clean
-       way when no entry may be taken) was not taken either.
    * - ``small.err_fail_collected.1`` and ``.2``
      - The tests fail their own check that GC took the superblock while its
        failed block was still being handled. The design keeps such a
@@ -786,6 +769,19 @@ Known weaknesses
        although no run has shown it. The choice of the
        next slot runs from the arbiter's take through the waiter counts in
        one cycle and has not been synthesized.
+   * - Line eviction in the map engine /D unit bench
+     - Several unit tests push a line out of the cache with four GC checks
+       into its set. The ports other than host read hold at most three ways
+       of a set at a time, so the fourth check takes a way only after a
+       fill, and it replaces the line only if the pseudo-LRU tree points to
+       it. The listed seeds reach their cases. Of seeds 1 to 25 run by hand,
+       ``unit_map_two_writebacks``, ``unit_map_newest_copy`` and
+       ``unit_map_axi_rewrite`` fail on seed 5, ``unit_map_axi_transient``
+       on seed 8, ``unit_map_axi_fatal`` on seed 6 and ``unit_map_errors``
+       on seed 23, each on its own check that the line was written back.
+       Before the host read shares every one of them passed on those seeds,
+       and ``unit_map_errors`` failed the same check on seeds 17 and 24
+       instead, which now pass.
    * - Hazard broadcast latency
      - Retires wait in one flag per tag and broadcast one a cycle, so when
        every tag retires at once a broadcast can wait about 256 cycles.
