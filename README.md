@@ -40,7 +40,11 @@ Variant /D keeps the map in controller DRAM behind an AXI4 master. Variant
 - Map engine /D: 64 KiB 4-way cache of 32-byte lines, 32 miss slots (8 kept
   for host operations), hit under miss, entry-sliced one-port banks with
   write buffers, a 32-line write-back buffer, compare-and-swap for
-  relocations; a miss answers its first waiter straight from the fill. AXI
+  relocations; a miss answers its first waiter straight from the fill.
+  Host reads keep the last idle way of every set, 8 write-back lines, 4
+  miss slots and 16 waiter places from the other ports, and a host read
+  miss that has to wait gets the next way of its set before any later
+  miss. AXI
   error responses are logged and retried up to a limit in a register, and a
   request past it is a fatal error: its commands complete with internal
   error, the host port closes, GC stops and an interrupt is raised. After
@@ -120,11 +124,11 @@ plan and the known issues.
 | Intake to die-queue enqueue, map hit (/D, 64 dies) | at most 16 cycles | 11 cycles, max and mean | `make test` (`perf.latency_hit.1`) |
 | Map miss beyond its AXI round trip | nothing beyond the hit latency | 11 cycles, max and mean, with the hit latency 11 cycles in the same run | `make test` (`perf.latency_miss.1`) |
 | Random 4 KiB reads at 70% map hits (/D, 64 dies, tR 1,500) | one every 48 cycles | one every 48.00 cycles at 71.2% hits | `make test` (`perf.read_rate.1`) |
-| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 226 cycles over 3,357 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,534 host write units per million cycles. Seed 3, run by hand, gave 224 cycles over 3,368 reads on an earlier revision but missed the bound on one before it with one read that met a fourth suspend and waited 825 cycles, so the test stays a listed known failure (see known issues) | `make test` (`small.read_wait.1`) |
+| Host-read wait at a die, random writes and reads (tR 200, tPROG 3,000, tBERS 10,000, suspend 50) | suspend latency plus one tR (250 cycles) | max and 99.99th percentile 225 cycles over 3,358 reads, none met a fourth suspend, at the reset hold times of 2,000 and 8,000 cycles; 5,708 host write units per million cycles. Seed 3, run by hand: 225 cycles over 3,387 reads, none met a fourth suspend, 5,866 host write units per million cycles. The test stays a listed known failure, because a read that meets a fourth suspend misses the bound (see known issues) | `make test` (`small.read_wait.1`) |
 | Host-read wait at a die, long run (seed 2, 200,000 commands, same NAND times and hold times) | suspend latency plus one tR (250 cycles) | missed: max 5,407 cycles, 99.99th percentile 227 cycles over 55,597 reads; 1 read met an operation suspended 4 times and waited those 5,407 cycles; 24,267,994 cycles (see known issues) | `make read-wait` (`small.read_wait.2`) |
 | Write amplification, uniform random 4 KiB writes in steady state (2x2 dies, 2 planes, 256 superblocks of 64-page blocks, 458,752 LPNs) | within 2% of the reference model | block 6.5135, reference 6.5162, ratio 0.9996, over a window of 57,344 host units after the fill and 8 warm-up chunks of 28,672 units; run 19,989,497 cycles (1,041 s) | `make wa` (`wa.wa_steady.1`) |
-| Write amplification, small test build (21,000 single-unit writes over 6,000 LPNs, the last 9,000 measured; tR 20, tPROG 60, tBERS 100) | within 2% of the reference model | block 1.4204, reference 1.4150, ratio 1.0038 (seed 1; seeds 2 and 3 by hand 1.0004 and 1.0036) | `make test` (`small.wa_small.1`) |
-| Write amplification, small test build, same writes at tR 200, tPROG 3,000, tBERS 10,000 | within 2% of the reference model | block 1.4027, reference 1.4154, ratio 0.9910 (seed 2; seeds 1 and 3 by hand 0.9951 and 0.9998) | `make test` (`small.wa_small.2`) |
+| Write amplification, small test build (21,000 single-unit writes over 6,000 LPNs, the last 9,000 measured; tR 20, tPROG 60, tBERS 100) | within 2% of the reference model | block 1.4240, reference 1.4150, ratio 1.0064 (seed 1; seeds 2 and 3 by hand 1.0010 and 1.0036) | `make test` (`small.wa_small.1`) |
+| Write amplification, small test build, same writes at tR 200, tPROG 3,000, tBERS 10,000 | within 2% of the reference model | block 1.4036, reference 1.4154, ratio 0.9916 (seed 2; seeds 1 and 3 by hand 1.0026 and 0.9917) | `make test` (`small.wa_small.2`) |
 | Map engine hit latency, request to result | 5 cycles (budget) | 5 cycles; one operation a cycle on hits | `make test` (`unit_map_directed`) |
 | Host command to map lookup, unblocked read | 4 cycles (budget) | 4 cycles | `make test` (`unit_intake_directed`) |
 | Planted faults caught | all but at most 2 waived | 29 of 30 caught, 1 equivalent and waived | `make mutants` |
