@@ -720,8 +720,9 @@ The bounded proof (``map_cas``) was not run on it. On the version before
 the set state change, the proof reached its time limit of 600 seconds at
 step 16 of 27, which counts as a failure.
 
-The full-size synthesis (``make synth-unit-aqf_map_dram``) of the version
-before the host read shares ran Yosys in 15:00 of wall time and 7:33 of CPU
+The full-size synthesis (``make synth-unit-aqf_map_dram``) of the revision
+in which the waiter pool and the write-back buffer got registered inputs,
+before the AXI error limit, ran Yosys in 15:00 of wall time and 7:33 of CPU
 time on one core of a machine shared with other builds (load about 35). It gives 166,281 cells,
 26,028 flops and 26 macros: eight 2,048 x 39 entry banks, eight 256 x 32
 tag macros (two rows per way, each with its own enable register), six
@@ -731,8 +732,18 @@ no failing setup endpoint, with a worst slack of +565.2 ps from stage 2's
 line to the next grant, and 2 hold endpoints at -1.1 ps before clock tree
 synthesis. Every one of the 1,148 macro input pins comes from a flop.
 Before the registered macro inputs the unit had 195,396 cells and 21,717
-flops, and 30 macro input nets came from logic. The host read shares have
-not been synthesized.
+flops, and 30 macro input nets came from logic.
+
+The same run on the revision with the host read shares (Yosys 9:03 of wall
+time, 6:23 of CPU time) gives 179,916 cells,
+28,091 flops and the same 26 macros, with every macro input pin from a flop.
+No register endpoint fails, the worst at +394.2 ps from ``req_valid_i``
+through the grant, the fill register and the write-back buffer's freed flag
+to the retry flags of the slots. Hold misses by 1.1 ps at 2 endpoints. The
+output ``fatal_o`` fails by 292.7 ps on its path from ``m_axi_bid_i``
+through the write-back error count, which the shares do not touch. The
+revision before them, run the same way, gives 177,850 cells, 27,872 flops,
++313.6 ps at the registers and -255.6 ps on that same output path.
 
 The unit tests were also built once at full size (512 sets) and run by hand.
 The random, heavy, replay-order and busy-line tests passed. The directed and
