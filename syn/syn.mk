@@ -142,15 +142,25 @@ synth-c:
 # Every block is laid out alone from the one configuration and SDC: each unit
 # of the core, the glue modules of the core that have logic of their own and
 # the reset synchronizer. A block of up to 40,000 cells at full size is laid
-# out at full size, a larger one at a reduced geometry of its variant. A
-# block is VARIANT.TOP.
+# out at full size, a larger one at a reduced geometry of its variant. The
+# map engines are far larger than what a layout run here can hold even at a
+# reduced geometry, so each is laid out by its parts, every module that
+# aqf_map_dram or aqf_map_nand instantiates. A block is VARIANT.TOP.
 PNR_FULL    := aqf_regs aqf_errhdl aqf_rdroute aqf_core_bufcmd aqf_core_erase_hold \
                aqf_core_fatal_drop aqf_rst_sync aqf_core_map_share
-PNR_REDUCED := aqf_blkmgr aqf_diesched aqf_gc aqf_alloc aqf_intake aqf_map_dram
-PNR_BLOCKS  ?= $(addprefix d.,$(PNR_FULL) $(PNR_REDUCED)) c.aqf_map_nand c.aqf_core_map_share
+PNR_MAP_d   := aqf_map_arb aqf_map_pipe aqf_map_miss aqf_map_fill aqf_map_wb aqf_map_results
+PNR_MAP_c   := aqf_mapc_front aqf_mapc_cache aqf_mapc_exec aqf_mapc_data aqf_mapc_dir \
+               aqf_mapc_fetch aqf_mapc_copy aqf_mapc_wb aqf_mapc_issue
+PNR_BLOCKS  ?= $(addprefix d.,aqf_regs aqf_errhdl aqf_rdroute aqf_core_bufcmd \
+                 aqf_core_erase_hold aqf_core_fatal_drop aqf_rst_sync aqf_blkmgr aqf_diesched \
+                 aqf_gc aqf_alloc aqf_intake $(PNR_MAP_d)) \
+               $(addprefix c.,aqf_regs aqf_core_map_share aqf_blkmgr aqf_diesched aqf_gc \
+                 $(PNR_MAP_c))
 
+# Reduced geometries. The map cache of /D keeps 64 sets, so that its data
+# banks stay in macros rather than in 16,000 flops.
 PNR_GEOMETRY_d := AQF_CHANNELS=1 AQF_DIES_PER_CHANNEL=2 AQF_PLANES=2 AQF_PAGES_PER_BLOCK=16 \
-                  AQF_SUPERBLOCKS=16 AQF_MAP_SETS=16 AQF_DESCRIPTORS=16 AQF_MISS_SLOTS=8 \
+                  AQF_SUPERBLOCKS=16 AQF_MAP_SETS=64 AQF_DESCRIPTORS=16 AQF_MISS_SLOTS=8 \
                   AQF_WRITEBACK_LINES=8 AQF_MAP_WAITERS=32
 # The /C map engine needs segments at least as wide as its sets, which the
 # /D geometry above does not give
