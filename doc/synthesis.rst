@@ -15,13 +15,18 @@ and times it as a whole, so paths between units are timed too.
 Running
 -------
 
-``make -j3 synth`` builds every unit of /D, the glue and the timing of the
-whole design in ``build/syn`` and prints a summary, and ``make -j3 synth-c``
-does the same for /C. Each unit runs on one core, so ``-j3`` runs three at a
-time. One unit alone is built and timed with ``make synth-unit-aqf_intake``
-(``SYN_VARIANT=c`` for its /C build). ``make synth-time`` times the whole
-design from the netlists already in ``build/syn`` without rebuilding them. A
-reduced geometry is built with ``SYN_DEFINES``, for example ``make -j3 synth
+``make synth`` builds every unit of both builds, the glue of each, and the
+timing of each whole design in ``build/syn``, and prints a summary of each
+step. The unit and glue builds run as separate steps, ``SYN_JOBS`` (3) at a
+time with the allocator of /D first, because it takes longest, and each
+writes its log to ``build/syn/synth_<build>.<unit>.log``. A failed step
+does not stop the others. The target goes on to time both designs and fails
+at the end if any step or timing run failed. ``make synth-c`` does the same
+for /C alone. One unit alone is built, repaired and timed with ``make
+synth-unit-aqf_intake`` (``SYN_VARIANT=c`` for its /C build). ``make
+synth-time`` times the whole design from the netlists already in
+``build/syn`` without rebuilding them. A reduced geometry is built with
+``SYN_DEFINES``, for example ``make synth-unit-aqf_gc
 SYN_DEFINES="AQF_CHANNELS=2 AQF_SUPERBLOCKS=32"``, and its folders get a
 ``reduced_`` prefix so that the full-size results stay.
 
@@ -40,6 +45,9 @@ once.
      - Flow configuration of both builds, shared with the layout run
    * - ``syn/constraints.sdc``
      - Clock, port delays and the one timing exception
+   * - ``syn/repair.tcl``
+     - OpenROAD script that buffers the ports and long nets of a unit
+       netlist and repairs hold, as the layout flow would
    * - ``syn/sta.tcl``
      - OpenSTA script that writes the timing report, before placement or
        of a routed netlist with its parasitics
@@ -50,12 +58,15 @@ once.
    * - ``syn/pnr_check.tcl``
      - OpenROAD script that counts the cells, routed nets and router DRC
        violations of a finished layout
+   * - ``syn/buffer_limit.tcl``
+     - Flow hook that lifts the resizer's limit on added buffers
    * - ``syn/gl_reset.py``
      - Writes and runs the Icarus testbench that takes a netlist out of
        reset from X
    * - ``syn/syn.mk``
      - The ``synth``, ``synth-c``, ``synth-time``, ``synth-units``,
-       ``synth-unit-<unit>`` and ``pnr`` targets
+       ``synth-unit-<unit>``, ``pnr``, ``pnr-block-<block>`` and
+       ``pnr-top`` targets
 
 The results land in ``build/syn``, in one folder per build and unit
 (``aqf_ftl_d/aqf_intake`` for example), ``glue`` for the top and the build's
@@ -68,6 +79,8 @@ own name for the timing of the whole design:
      - Contents
    * - ``results/asap7/<build>/<unit>/1_2_yosys.v``
      - Netlist of a unit or of the glue
+   * - ``results/asap7/<build>/<unit>/1_3_repaired.v``
+     - Netlist of a unit after ``syn/repair.tcl``, the one that is timed
    * - ``reports/asap7/<build>/<unit>/synth_stat.txt``
      - Cells by kind and area (Yosys)
    * - ``reports/asap7/<build>/<unit>/timing.rpt``
@@ -192,21 +205,29 @@ checks recovery and removal from it to every clear pin of the unit.
 Timing before placement
 -----------------------
 
-Before placement we time data pins only. The synchronized reset is one
-unbuffered net to every flop, so recovery and removal checks on the clear
-pins mean nothing until the layout run has buffered it. ``syn/sta.tcl`` turns
-them off when it is given no parasitics, and it does so outside the SDC so
-that the layout run still checks them. Hold is reported at the slow corner
-with ideal clocks, and only the layout run checks it properly, at the fast
-corner. Every timing target fails when any worst slack in its report is
-negative, setup and hold before placement included, and prints its summary
-first, so ``make synth`` fails today on the allocator (see Results).
+Each unit netlist first goes through ``syn/repair.tcl``, which runs the
+flow's own repair commands in the flow's order on the unplaced netlist with
+ideal clocks: ``buffer_ports`` (as in global placement), ``repair_design``
+for slew, capacitance and fan-out (as in the resize step) and hold repair
+with the flow's hold margin (as after the clock tree), with the flow's
+``DONT_USE_CELLS``. Wires have no length at this point. The repaired netlist
+is the one that is timed, alone and in the whole design. Without this step a
+port or a long net had one driver for hundreds of pins, and a path from a
+port with a minimum delay of 0 ps to a flop had no hold buffer (the intake
+failed hold by 14.7 ps that way). The glue netlist is not repaired.
 
-No net is buffered across a kept module boundary either, and a net that
-drives hundreds of macro pins can show tens of nanoseconds here. The layout
-run adds the buffer tree. So that such a net does not hide the logic behind
-it, the report also gives the worst path of every unit on which no net drives
-more than 32 pins (``SYN_FANOUT``). Each path row gives the slack, the
+We time data pins only before placement. The synchronized reset is one
+net to every flop, so recovery and removal checks on the clear pins mean
+nothing until the layout run has built its tree. ``syn/sta.tcl`` turns them
+off when it is given no parasitics, and it does so outside the SDC so that
+the layout run still checks them. Hold is reported at the slow corner with
+ideal clocks, and the layout run checks it at both corners. Every timing
+target fails when any worst slack in its report is negative, setup and hold
+included, and prints its summary first.
+
+The report also gives the worst path of every unit on which no net drives
+more than 32 pins (``SYN_FANOUT``), so that a long net inside a kept module
+does not hide the logic behind it. Each path row gives the slack, the
 arrival, the number of cells and the largest net fanout on the path.
 
 Structure for synthesis
