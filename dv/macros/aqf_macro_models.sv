@@ -1,19 +1,20 @@
 // Simulation models of the ASAP7 RAM macros. A one-port macro reads or
 // writes once a cycle and holds its output between reads. A register file
 // reads and writes in one cycle, and a read of the address being written
-// returns the old data.
+// returns the old data. They are written in Verilog-2005, so that Icarus
+// reads them with the gate-level netlists and no SystemVerilog option.
 
 `define AQF_FAKERAM(name, depth, width) \
 module name ( \
-    input  logic                       clk, \
-    input  logic                       ce_in, \
-    input  logic                       we_in, \
-    input  logic [$clog2(depth)-1:0]   addr_in, \
-    input  logic [width-1:0]           wd_in, \
-    output logic [width-1:0]           rd_out \
+    input  wire                        clk, \
+    input  wire                        ce_in, \
+    input  wire                        we_in, \
+    input  wire  [$clog2(depth)-1:0]   addr_in, \
+    input  wire  [width-1:0]           wd_in, \
+    output reg   [width-1:0]           rd_out \
 ); \
-  logic [width-1:0] mem[depth]; \
-  always_ff @(posedge clk) begin \
+  reg [width-1:0] mem[0:depth-1]; \
+  always @(posedge clk) begin \
     if (ce_in) begin \
       if (we_in) mem[addr_in] <= wd_in; \
       else rd_out <= mem[addr_in]; \
@@ -23,21 +24,21 @@ endmodule
 
 `define AQF_FAKEREGFILE(name, depth, width) \
 module name ( \
-    input  logic                       rclk, \
-    input  logic                       wclk, \
-    input  logic                       ren_in, \
-    input  logic [$clog2(depth)-1:0]   raddr_in, \
-    output logic [width-1:0]           rdata_out, \
-    input  logic                       wen_in, \
-    input  logic [$clog2(depth)-1:0]   waddr_in, \
-    input  logic [width-1:0]           wdata_in, \
-    input  logic [width-1:0]           wmask_in \
+    input  wire                        rclk, \
+    input  wire                        wclk, \
+    input  wire                        ren_in, \
+    input  wire  [$clog2(depth)-1:0]   raddr_in, \
+    output reg   [width-1:0]           rdata_out, \
+    input  wire                        wen_in, \
+    input  wire  [$clog2(depth)-1:0]   waddr_in, \
+    input  wire  [width-1:0]           wdata_in, \
+    input  wire  [width-1:0]           wmask_in \
 ); \
-  logic [width-1:0] mem[depth]; \
-  always_ff @(posedge wclk) begin \
+  reg [width-1:0] mem[0:depth-1]; \
+  always @(posedge wclk) begin \
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in); \
   end \
-  always_ff @(posedge rclk) begin \
+  always @(posedge rclk) begin \
     if (ren_in) rdata_out <= mem[raddr_in]; \
   end \
 endmodule
