@@ -374,8 +374,10 @@ module aqf_blkmgr
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (grant_load) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_out_q <= '0;
+    end else if (grant_load) begin
       grant_out_q <= '{stream: b_op.stream, superblock: b_op.superblock, retired: retired_old};
     end
   end

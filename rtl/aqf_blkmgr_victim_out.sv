@@ -41,8 +41,10 @@ module aqf_blkmgr_victim_out
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_q <= '0;
+    end else if (load_i) begin
       victim_q.superblock <= superblock_i;
       victim_q.valid      <= record_i.valid;
       victim_q.units      <= valid_count_t'(record_i.good * SummaryEntries);
