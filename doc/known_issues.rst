@@ -376,8 +376,7 @@ Failing tests and missed targets
        release of the synchronized reset from ``aqf_rst_sync`` to the clear
        pins of the whole design, hold at the fast corner in every other
        unit, and a top-level test and the reset from X on a netlist of the
-       whole design have not been run. A unit with macros also needs macro
-       models in Icarus for the reset check, and none has been written.
+       whole design have not been run.
    * - Structure rule
      - Three places still read or write a flop array at a random index
        through more than 64 entries: the allocator's GC durable ring,

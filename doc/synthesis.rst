@@ -716,8 +716,9 @@ on its own:
 The flow extracts one set of parasitics, and both corners use it. A clear
 pin is never timed through to its flop's output. The cell models are
 simulated without delays, so the reset check shows the logic of the
-netlist and not its timing. A unit with macros would need models of the
-macros in Icarus, and no such unit has been laid out yet.
+netlist and not its timing. The RAM macros run as the behavioural models
+of the testbench (``dv/macros/aqf_macro_models.sv``), which are plain
+Verilog-2005 so that Icarus reads them as they are.
 
 In a unit run, ``rst_ni`` is the synchronized reset and is timed from the
 port with the input delays of the SDC, so recovery and removal are checked

@@ -141,4 +141,4 @@ pnr-timing:
 # Reset from X on the routed netlist in Icarus
 pnr-gl:
 	$(PYTHON) syn/gl_reset.py $(PNR_RESULTS)/6_final.v $(SYN_TOP) $(PNR_RESULTS)/gl_reset \
-	  $(IVERILOG_CELLS)
+	  $(IVERILOG_CELLS) $(MACRO_SIM)
