@@ -67,7 +67,8 @@ export PLACE_DENSITY    ?= 0.55
 
 # A block with many ports and few cells gets a core large enough for its
 # pins on the edges, as TOP:PERCENT
-PIN_BOUND_UTILIZATION := aqf_rdroute:15 aqf_core_bufcmd:8 aqf_core_fatal_drop:25 aqf_rst_sync:2
+PIN_BOUND_UTILIZATION := aqf_rdroute:15 aqf_core_bufcmd:8 aqf_core_fatal_drop:25 aqf_rst_sync:2 \
+                         aqf_map_arb:10
 export CORE_UTILIZATION ?= $(or $(patsubst $(SYN_TOP):%,%,$(filter $(SYN_TOP):%,$(PIN_BOUND_UTILIZATION))),40)
 
 # Repair aims 20 ps past zero slack. Without the margin, routing left hold
