@@ -614,9 +614,16 @@ module aqf_alloc_chan
 
   for (genvar k = 0; k < PendingSlots; k++) begin : g_view
     pool_slot_t pool;
+    logic       cpl_here;
+    logic       alloc_here;
     assign pool = name_pool_q[view_stream_i][view_die_i][k];
+    assign cpl_here = cpl_fire_i && (cpl_stream_i == view_stream_i) && (cpl_die_i == view_die_i) &&
+                      (cpl_slot_i == pending_slot_t'(k));
+    assign alloc_here = alloc_valid_i && (alloc_stream_i == view_stream_i) &&
+                        (alloc_die_i == view_die_i) && (alloc_slot_i == pending_slot_t'(k));
     assign view_o[k] = '{
             out: name_out_q[view_stream_i][view_die_i][k],
+            out_next: (name_out_q[view_stream_i][view_die_i][k] && !cpl_here) || alloc_here,
             full: full_q[pool],
             pool: pool,
             superblock: hdr_q[pool].superblock,
@@ -650,6 +657,7 @@ module aqf_alloc_chan
   assign park_held_o = park_q[park_pick];
   assign park_view_o = '{
           out: 1'b0,
+          out_next: 1'b0,
           full: 1'b1,
           pool: park_pick,
           superblock: hdr_q[park_pick].superblock,

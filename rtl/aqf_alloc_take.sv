@@ -109,8 +109,11 @@ module aqf_alloc_take
   logic        [Entries-1:0] marked_q;
   logic        [Entries-1:0] read_q;
   logic        [Entries-1:0] seen_q;
-  pool_slot_t                pool_q       [Entries];
-  plane_mask_t               planes_q     [Entries];
+  pool_slot_t                pool_q          [Entries];
+  plane_mask_t               planes_q        [Entries];
+  page_t                     page_q          [Entries];
+  logic        [Entries-1:0] entry_summary_q;
+  logic        [Entries-1:0] out_q;
   logic                      summary_q;
   logic                      job_q;
   logic        [        1:0] settle_q;
@@ -160,7 +163,11 @@ module aqf_alloc_take
   assign mark_park_planes_o = mark_planes[ParkEntry];
   assign mark_park_pool_o   = park_i.pool;
 
-  // Next slot to read: the lowest page among the marked slots not yet read
+  // Next slot to read: the lowest page among the marked slots not yet read.
+  // The job start decides from registers only, because the re-issue port's
+  // ready waits for it. The page and summary flag of each entry are kept
+  // from the mark, and its outstanding bit is registered from the slice's
+  // next state, which holds while the names stay those of the mark.
   logic   next_found;
   entry_t next_slot;
 
@@ -168,8 +175,7 @@ module aqf_alloc_take
     next_found = 1'b0;
     next_slot  = '0;
     for (int unsigned k = 0; k < Entries; k++) begin
-      if (marked_q[k] && !read_q[k] &&
-          (!next_found || (entry[k].page < entry[next_slot].page))) begin
+      if (marked_q[k] && !read_q[k] && (!next_found || (page_q[k] < page_q[next_slot]))) begin
         next_found = 1'b1;
         next_slot  = entry_t'(k);
       end
@@ -180,7 +186,7 @@ module aqf_alloc_take
   // the die still transfers its data from the handles that the re-issued
   // units and the scrub take over
   assign job_start_o = (state_q == TakeRead) && !job_q && next_found && reader_idle_i &&
-                       !entry[next_slot].out;
+                       !out_q[next_slot];
   assign job_die_o = die_q;
   assign job_pool_o = pool_q[next_slot];
   assign job_planes_o = planes_q[next_slot];
@@ -215,22 +221,28 @@ module aqf_alloc_take
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= TakeIdle;
-      stream_q     <= '0;
-      die_q        <= '0;
-      superblock_q <= '0;
-      marked_q     <= '0;
-      read_q       <= '0;
-      seen_q       <= '0;
-      summary_q    <= 1'b0;
-      job_q        <= 1'b0;
-      settle_q     <= '0;
-      finish_q     <= '0;
+      state_q         <= TakeIdle;
+      stream_q        <= '0;
+      die_q           <= '0;
+      superblock_q    <= '0;
+      marked_q        <= '0;
+      read_q          <= '0;
+      seen_q          <= '0;
+      summary_q       <= 1'b0;
+      job_q           <= 1'b0;
+      settle_q        <= '0;
+      finish_q        <= '0;
+      entry_summary_q <= '0;
+      out_q           <= '0;
       for (int unsigned k = 0; k < Entries; k++) begin
         pool_q[k]   <= '0;
         planes_q[k] <= '0;
+        page_q[k]   <= '0;
       end
     end else begin
+      for (int unsigned k = 0; k < Entries; k++) begin
+        out_q[k] <= entry[k].out_next;
+      end
       if (defer_i) begin
         for (int unsigned k = 0; k < Entries; k++) begin
           if (marked_q[k] && (pool_q[k] == defer_pool_i)) begin
@@ -253,8 +265,10 @@ module aqf_alloc_take
             summary_q    <= 1'b0;
             job_q        <= 1'b0;
             for (int unsigned k = 0; k < Entries; k++) begin
-              pool_q[k]   <= entry[k].pool;
-              planes_q[k] <= mark_planes[k];
+              pool_q[k]          <= entry[k].pool;
+              planes_q[k]        <= mark_planes[k];
+              page_q[k]          <= entry[k].page;
+              entry_summary_q[k] <= entry[k].summary;
             end
           end
         end
@@ -262,7 +276,7 @@ module aqf_alloc_take
           if (job_start_o) begin
             job_q <= 1'b1;
             read_q[next_slot] <= 1'b1;
-            if (entry[next_slot].summary) begin
+            if (entry_summary_q[next_slot]) begin
               summary_q <= 1'b1;
             end
           end
@@ -316,6 +330,22 @@ module aqf_alloc_take
                                        finish_valid_o, drain_req_o}, clk_i, rst_ni)
   `AQF_ASSERT(take_defer_marked, defer_i |-> (state_q != TakeIdle), clk_i, rst_ni)
   `AQF_ASSERT(take_job_done_expected, job_done_i |-> job_q, clk_i, rst_ni)
+  // The registered outstanding bits are those of the slices' names
+  logic [Entries-1:0] out_now;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Entries; k++) begin
+      out_now[k] = entry[k].out;
+    end
+  end
+
+  `AQF_ASSERT(take_out_current, (state_q != TakeIdle) |-> (out_q == out_now), clk_i, rst_ni)
+  for (genvar k = 0; k < Entries; k++) begin : g_entry_kept
+    `AQF_ASSERT(take_entry_kept,
+                ((state_q == TakeRead) && marked_q[k] && !read_q[k]) |->
+                ((page_q[k] == entry[k].page) && (entry_summary_q[k] == entry[k].summary)),
+                clk_i, rst_ni)
+  end
   // Only summary programs are parked, and a parked one has completed
   `AQF_ASSERT(take_park_summary, park_valid_i |-> (park_i.summary && !park_i.out), clk_i, rst_ni)
 
