@@ -40,8 +40,10 @@ module aqf_alloc_take
     input  logic        park_valid_i,
     input  name_view_t  park_i,
     input  logic        park_held_i,
-    // No marking in a cycle with a program completion
+    // No marking while a completion leaves the stage, and no finish step
+    // while one is taken in or leaves
     input  logic        cpl_fire_i,
+    input  logic        cpl_busy_i,
 
     // Marks, one cycle
     output logic                           mark_o,
@@ -197,11 +199,11 @@ module aqf_alloc_take
   logic finish_step;
   logic finish_held;
 
-  assign finish_held = (state_q == TakeFinish) && seen_q[finish_q] && !cpl_fire_i;
+  assign finish_held = (state_q == TakeFinish) && seen_q[finish_q] && !cpl_busy_i;
   assign finish_valid_o = finish_held && !finish_park_i;
   assign finish_pool_o = pool_q[finish_q];
   assign park_o = finish_held && finish_park_i;
-  assign finish_step    = (state_q == TakeFinish) && !cpl_fire_i &&
+  assign finish_step    = (state_q == TakeFinish) && !cpl_busy_i &&
                           (!seen_q[finish_q] || finish_ready_i || finish_park_i);
 
   assign unmark_o = finish_step && marked_q[finish_q];
