@@ -1,8 +1,9 @@
 // Stream pick of the placement stage. A stream may place when its
 // superblock is open, it has a unit or a pad or summary beat to place, and
 // its die has a free slot, store room and summary handles. One eligible
-// stream is picked round-robin each cycle. We also pick the next stream to
-// ask for a superblock, and search each stream's next good die a cycle ahead.
+// stream is picked round-robin each cycle, from the units that the ports
+// offered in the cycle before. We also pick the next stream to ask for a
+// superblock, and search each stream's next good die a cycle ahead.
 
 `include "aqf_assert.svh"
 
@@ -25,15 +26,18 @@ module aqf_alloc_pick
     output die_t        next_die_o [Streams],
     output logic        next_wrap_o[Streams],
 
-    // Unit sources
+    // Unit sources, with the readies of the ports
     input logic host_valid_i,
+    input logic host_ready_i,
     input logic host_cold_i,
     input logic host_pace_ok_i,
     input logic host_sb_ok_i,
     input logic gc_sb_ok_i,
     input logic gc_valid_i,
+    input logic gc_ready_i,
     input logic reunit_valid_i,
     input logic map_valid_i,
+    input logic map_ready_i,
 
     // Conditions of each stream
     input logic                  push_room_i,
@@ -50,7 +54,9 @@ module aqf_alloc_pick
     input logic    [Streams-1:0] close_busy_i,
     input logic                  request_busy_i,
 
-    output logic    fire_o,
+    // The picked unit was placed
+    input  logic    fire_i,
+    output logic    valid_o,
     output stream_t pick_o,
     output logic    req_start_o,
     output stream_t req_pick_o
@@ -96,6 +102,33 @@ module aqf_alloc_pick
     end
   end
 
+  // Units the ports offered in the cycle before. The pick works from these
+  // registers, so no ready output waits for the pick on an input of the same
+  // cycle. A valid holds with its data until its transfer, so a unit seen and
+  // not taken is still offered, and the transfer itself still needs the live
+  // valid and, for a host unit, the live pacing credit.
+  logic host_seen_q;
+  logic host_cold_q;
+  logic host_pace_q;
+  logic gc_seen_q;
+  logic map_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_seen_q <= 1'b0;
+      host_cold_q <= 1'b0;
+      host_pace_q <= 1'b0;
+      gc_seen_q   <= 1'b0;
+      map_seen_q  <= 1'b0;
+    end else begin
+      host_seen_q <= host_valid_i && !host_ready_i;
+      host_cold_q <= host_valid_i && host_cold_i;
+      host_pace_q <= host_pace_ok_i;
+      gc_seen_q   <= gc_valid_i && !gc_ready_i;
+      map_seen_q  <= map_valid_i && !map_ready_i;
+    end
+  end
+
   // Eligible streams
   logic [Streams-1:0] eligible;
   logic [Streams-1:0] has_data;
@@ -105,10 +138,10 @@ module aqf_alloc_pick
       logic handles_ok;
       logic slot_ok;
       case (stream_e'(s))
-        StreamHot:  has_data[s] = host_valid_i && !host_cold_i && host_pace_ok_i;
-        StreamCold: has_data[s] = host_valid_i && host_cold_i && host_pace_ok_i;
-        StreamGc:   has_data[s] = gc_valid_i || reunit_valid_i;
-        StreamMap:  has_data[s] = map_valid_i;
+        StreamHot:  has_data[s] = host_seen_q && !host_cold_q && host_pace_q;
+        StreamCold: has_data[s] = host_seen_q && host_cold_q && host_pace_q;
+        StreamGc:   has_data[s] = gc_seen_q || reunit_valid_i;
+        StreamMap:  has_data[s] = map_seen_q;
         default:    has_data[s] = 1'b0;
       endcase
       handles_ok = !walk_waiting_i[s] ||
@@ -140,13 +173,13 @@ module aqf_alloc_pick
         pick_o = stream_t'(candidate);
       end
     end
-    fire_o = found;
+    valid_o = found;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q <= stream_t'(Streams - 1);
-    end else if (fire_o) begin
+    end else if (fire_i) begin
       last_q <= pick_o;
     end
   end
@@ -164,10 +197,13 @@ module aqf_alloc_pick
         req_pick_o = stream_t'(s);
       end
     end
-    if (gc_valid_i && empty_i[StreamGc] && !close_busy_i[StreamGc] && gc_sb_ok_i) begin
+    if (gc_seen_q && empty_i[StreamGc] && !close_busy_i[StreamGc] && gc_sb_ok_i) begin
       req_pick_o = stream_t'(StreamGc);
     end
     req_start_o = enable_i && found && !request_busy_i;
   end
+
+  `AQF_ASSERT(pick_host_seen_same, (host_seen_q && host_valid_i) |-> (host_cold_i == host_cold_q),
+              clk_i, rst_ni)
 
 endmodule
