@@ -255,22 +255,36 @@ module aqf_alloc_chan
     end
   end
 
-  logic                     pick_found;
-  logic       [PoolWidth:0] pick_free;
-  pool_slot_t               pick_first;
+  // The allocation comes late in the cycle, from the unit handshake, so the
+  // pick is searched both without it and without the slot it takes, and
+  // the allocation selects one
+  logic       [PoolSlots-1:0] free_base;
+  logic       [PoolSlots-1:0] free_taken;
+  logic       [  PoolWidth:0] pick_free;
+  pool_slot_t                 first_base;
+  pool_slot_t                 first_taken;
+  logic                       found_taken;
 
   always_comb begin
-    pick_found = 1'b0;
-    pick_first = '0;
-    pick_free  = '0;
+    for (int unsigned k = 0; k < PoolSlots; k++) begin
+      free_base[k] = !busy_q[k] || (release_done && (release_done_slot == pool_slot_t'(k)));
+    end
+    free_taken  = free_base & ~(PoolSlots'(1) << pick_q);
+    first_base  = '0;
+    first_taken = '0;
+    found_taken = 1'b0;
+    pick_free   = '0;
     for (int k = PoolSlots - 1; k >= 0; k--) begin
-      if (!busy_d[k]) begin
-        pick_found = 1'b1;
-        pick_first = pool_slot_t'(k);
+      if (free_base[k]) begin
+        first_base = pool_slot_t'(k);
+      end
+      if (free_taken[k]) begin
+        first_taken = pool_slot_t'(k);
+        found_taken = 1'b1;
       end
     end
     for (int unsigned k = 0; k < PoolSlots; k++) begin
-      pick_free = pick_free + (PoolWidth + 1)'(!busy_d[k]);
+      pick_free = pick_free + (PoolWidth + 1)'(free_base[k]);
     end
   end
 
@@ -279,9 +293,13 @@ module aqf_alloc_chan
       pick_q  <= '0;
       any_q   <= 1'b1;
       spare_q <= (PoolSlots > PoolReserve);
+    end else if (alloc_valid_i) begin
+      pick_q  <= first_taken;
+      any_q   <= found_taken;
+      spare_q <= (pick_free > (PoolWidth + 1)'(PoolReserve + 1));
     end else begin
-      pick_q  <= pick_first;
-      any_q   <= pick_found;
+      pick_q  <= first_base;
+      any_q   <= (free_base != '0);
       spare_q <= (pick_free > (PoolWidth + 1)'(PoolReserve));
     end
   end
