@@ -386,10 +386,10 @@ Failing tests and missed targets
        synthesis document lists each with
        its fix, and the exceptions kept on purpose with their reasons.
    * - Modules at the split size
-     - Counted as lines that are neither blank nor comments, four modules
-       are now a little past 600 (``aqf_alloc`` 657, ``aqf_alloc_chan`` 657,
-       ``aqf_alloc_pend`` 636 and ``aqf_regs`` 624) and have not been split
-       again, and ``aqf_ftl_core`` has 1,168, nearly all unit instances and
+     - Counted as lines that are neither blank nor comments, five modules
+       are now past 600 (``aqf_alloc`` 657, ``aqf_alloc_chan`` 680,
+       ``aqf_alloc_pend`` 641, ``aqf_alloc_place`` 607 and ``aqf_regs`` 624)
+       and have not been split again, and ``aqf_ftl_core`` has 1,168, nearly all unit instances and
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a

@@ -248,7 +248,8 @@ registered at the macro inputs (address, write enable, data and request),
 so every bank of the store has its own registered inputs and no access
 reaches the macros through the name map or the grant mux in its own cycle.
 Read data leaves two cycles after the die scheduler's request, and the
-copy, release and re-issue results a cycle later than the port stage. Every
+beat read port reads zero in every other cycle. The copy, release and
+re-issue results leave a cycle later than the port stage. Every
 access passes that one register, so the RAM sees them in grant order. A copy
 first searches the write queue and takes the unit from there on a match. A
 program is sent to the die scheduler only once none of its units is left in
@@ -458,8 +459,10 @@ allocator marks each program of that stream and die that has not
 completed, names that superblock and has a failed plane that no earlier
 takeover took. That covers programs in the issue queue, programs queued at
 the die scheduler and the program still filling. No program is marked in a
-cycle in which a completion is taken in or leaves the completion stage, so
-a program is either marked or has completed. The marked planes of a slot are kept in the slot table
+cycle in which a completion leaves the completion stage, and no completion
+is taken in while a takeover request waits for its marks, so a program is
+either marked or has completed and ``take_ready_o`` does not wait for the
+completion port. The marked planes of a slot are kept in the slot table
 (``taken_q``).
 
 A filling program that is marked is padded at once and issued as it stands.
@@ -728,7 +731,17 @@ Throughput
 ----------
 
 Placement takes one unit a cycle across all streams, with the streams served
-round-robin. Every data or pad unit costs one summary write and, later, one
+round-robin. The stream pick reads registered copies of what the host, GC
+and map unit ports offered in the cycle before and did not transfer, so
+their ready outputs come from registers. The host port's ready also needs
+``host_pace_ok_i`` in the same cycle, and the GC port's is also raised with
+``gc_drop_o``. A unit is therefore taken at the earliest in the cycle after
+its valid rises, and each of these ports takes at most one unit every other
+cycle, because in the cycle after a transfer the registered copy shows the
+port empty. For example, a host unit offered in cycle 10 to an idle
+allocator is taken in cycle 11, and the next host unit in cycle 13 at the
+earliest. Re-issued units come from the allocator's own queue and can be
+placed in every cycle. Every data or pad unit costs one summary write and, later, one
 release on the single ``buf_cmd`` stream, so the sustained rate is one unit
 every two cycles when the buffer takes a command every cycle, and lower while
 copies are being sent. Each unit takes three store accesses on its channel
@@ -921,7 +934,9 @@ Reset and idle
 After reset the summary handle table is cleared by a sweep of 2,048 cycles
 at full size. The unit stores are not cleared, because a beat is read only
 after it was written. ``init_done_o`` rises at the end of the sweep, and
-every input stream's ready stays low until then. ``idle_o`` is high when no program is partly filled or being
+every input stream's ready stays low until then. Every output is known from
+reset on, because no RAM output or queue entry that reset does not clear
+reaches a port outside the cycles in which its data is valid. ``idle_o`` is high when no program is partly filled or being
 built, no slot is held, no fence is open and no buffer command is waiting.
 
 Port changes
