@@ -26,18 +26,15 @@ module aqf_alloc_pick
     output die_t        next_die_o [Streams],
     output logic        next_wrap_o[Streams],
 
-    // Unit sources, with the readies of the ports
+    // Unit sources
     input logic host_valid_i,
-    input logic host_ready_i,
     input logic host_cold_i,
     input logic host_pace_ok_i,
     input logic host_sb_ok_i,
     input logic gc_sb_ok_i,
     input logic gc_valid_i,
-    input logic gc_ready_i,
     input logic reunit_valid_i,
     input logic map_valid_i,
-    input logic map_ready_i,
 
     // Conditions of each stream
     input logic                  push_room_i,
@@ -105,8 +102,9 @@ module aqf_alloc_pick
   // Units the ports offered in the cycle before. The pick works from these
   // registers, so no ready output waits for the pick on an input of the same
   // cycle. A valid holds with its data until its transfer, so a unit seen and
-  // not taken is still offered, and the transfer itself still needs the live
-  // valid and, for a host unit, the live pacing credit.
+  // not taken is still offered. After a transfer we expect the next unit of
+  // the same stream, and the transfer itself checks the live valid, the
+  // stream of a host unit and the live pacing credit.
   logic host_seen_q;
   logic host_cold_q;
   logic host_pace_q;
@@ -121,28 +119,45 @@ module aqf_alloc_pick
       gc_seen_q   <= 1'b0;
       map_seen_q  <= 1'b0;
     end else begin
-      host_seen_q <= host_valid_i && !host_ready_i;
+      host_seen_q <= host_valid_i;
       host_cold_q <= host_valid_i && host_cold_i;
       host_pace_q <= host_pace_ok_i;
-      gc_seen_q   <= gc_valid_i && !gc_ready_i;
-      map_seen_q  <= map_valid_i && !map_ready_i;
+      gc_seen_q   <= gc_valid_i;
+      map_seen_q  <= map_valid_i;
     end
   end
 
-  // Eligible streams
+  // Eligible streams. A superblock is asked for only by a unit that is
+  // offered now.
   logic [Streams-1:0] eligible;
   logic [Streams-1:0] has_data;
+  logic [Streams-1:0] offered;
 
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
       logic handles_ok;
       logic slot_ok;
       case (stream_e'(s))
-        StreamHot:  has_data[s] = host_seen_q && !host_cold_q && host_pace_q;
-        StreamCold: has_data[s] = host_seen_q && host_cold_q && host_pace_q;
-        StreamGc:   has_data[s] = gc_seen_q || reunit_valid_i;
-        StreamMap:  has_data[s] = map_seen_q;
-        default:    has_data[s] = 1'b0;
+        StreamHot: begin
+          has_data[s] = host_seen_q && !host_cold_q && host_pace_q;
+          offered[s]  = host_valid_i && !host_cold_i && host_pace_ok_i;
+        end
+        StreamCold: begin
+          has_data[s] = host_seen_q && host_cold_q && host_pace_q;
+          offered[s]  = host_valid_i && host_cold_i && host_pace_ok_i;
+        end
+        StreamGc: begin
+          has_data[s] = gc_seen_q || reunit_valid_i;
+          offered[s]  = gc_valid_i || reunit_valid_i;
+        end
+        StreamMap: begin
+          has_data[s] = map_seen_q;
+          offered[s]  = map_valid_i;
+        end
+        default: begin
+          has_data[s] = 1'b0;
+          offered[s]  = 1'b0;
+        end
       endcase
       handles_ok = !walk_waiting_i[s] ||
                    (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_i[s]));
@@ -190,20 +205,17 @@ module aqf_alloc_pick
     found      = 1'b0;
     req_pick_o = '0;
     for (int s = Streams - 1; s >= 0; s--) begin
-      if (empty_i[s] && has_data[s] && !close_busy_i[s] &&
+      if (empty_i[s] && offered[s] && !close_busy_i[s] &&
           (((s == int'(StreamGc)) && gc_sb_ok_i) || (s == int'(StreamMap)) ||
            ((s != int'(StreamGc)) && host_sb_ok_i))) begin
         found      = 1'b1;
         req_pick_o = stream_t'(s);
       end
     end
-    if (gc_seen_q && empty_i[StreamGc] && !close_busy_i[StreamGc] && gc_sb_ok_i) begin
+    if (gc_valid_i && empty_i[StreamGc] && !close_busy_i[StreamGc] && gc_sb_ok_i) begin
       req_pick_o = stream_t'(StreamGc);
     end
     req_start_o = enable_i && found && !request_busy_i;
   end
-
-  `AQF_ASSERT(pick_host_seen_same, (host_seen_q && host_valid_i) |-> (host_cold_i == host_cold_q),
-              clk_i, rst_ni)
 
 endmodule

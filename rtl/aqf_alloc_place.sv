@@ -317,16 +317,13 @@ module aqf_alloc_place
       .next_die_o    (next_die_q),
       .next_wrap_o   (next_wrap_q),
       .host_valid_i  (host_unit_valid_i),
-      .host_ready_i  (host_unit_ready_o),
       .host_cold_i   (host_unit_i.cold),
       .host_pace_ok_i(host_pace_ok_i),
       .host_sb_ok_i  (host_sb_ok_i),
       .gc_sb_ok_i    (gc_sb_ok_i),
       .gc_valid_i    (gc_unit_valid_i),
-      .gc_ready_i    (gc_unit_ready_o),
       .reunit_valid_i(reunit_valid_i),
       .map_valid_i   (map_unit_valid_i),
-      .map_ready_i   (map_unit_ready_o),
       .push_room_i   (push_room),
       .credit_ok_i   (credit_ok),
       .walk_waiting_i(walk_waiting_i),
@@ -400,13 +397,14 @@ module aqf_alloc_place
   assign drop_valid_o = drop_valid_q;
   assign drop_carry_o = drop_carry_q;
 
-  assign host_unit_ready_o = pick_valid && (cur_kind == ItemHost) && host_pace_ok_i;
+  assign host_unit_ready_o = pick_valid && (cur_kind == ItemHost) && host_pace_ok_i &&
+                             (host_unit_i.cold == (pick == stream_t'(StreamCold)));
   assign gc_unit_ready_o = (pick_valid && (cur_kind == ItemGc)) || (gc_drop_i && !reunit_valid_i);
   assign reunit_ready_o = (pick_valid && (cur_kind == ItemReissue)) || reunit_drop;
   assign map_unit_ready_o = pick_valid && (cur_kind == ItemMap);
 
-  // The picked unit is placed, once its port still offers it
-  assign fire = pick_valid && ((cur_kind != ItemHost) || (host_unit_valid_i && host_pace_ok_i)) &&
+  // The picked unit is placed once its port offers it
+  assign fire = pick_valid && ((cur_kind != ItemHost) || (host_unit_valid_i && host_unit_ready_o)) &&
                 ((cur_kind != ItemGc) || gc_unit_valid_i) &&
                 ((cur_kind != ItemMap) || map_unit_valid_i);
 
