@@ -673,7 +673,10 @@ carried, and the GC durable count (``gc_durable_o``) does not move while any
 GC unit is carried.
 
 GC data programs enter the durable ring (``Dies x PendingSlots`` entries) at
-their first unit and leave it in that order once completed. A program that
+their first unit and leave it in that order once completed. The ring entry
+and the program's count in ``gc_placed_total_o`` are written in the cycle
+after the first unit is taken, and the ring's room counts the program from
+that unit on. A program that
 fails, or whose completion a takeover holds back, leaves the ring at its
 completion, because its re-issue or takeover needs new GC programs and the
 GC stream cannot start one while the ring is full. The counts of the
@@ -732,16 +735,17 @@ Throughput
 
 Placement takes one unit a cycle across all streams, with the streams served
 round-robin. The stream pick reads registered copies of what the host, GC
-and map unit ports offered in the cycle before and did not transfer, so
-their ready outputs come from registers. The host port's ready also needs
-``host_pace_ok_i`` in the same cycle, and the GC port's is also raised with
-``gc_drop_o``. A unit is therefore taken at the earliest in the cycle after
-its valid rises, and each of these ports takes at most one unit every other
-cycle, because in the cycle after a transfer the registered copy shows the
-port empty. For example, a host unit offered in cycle 10 to an idle
-allocator is taken in cycle 11, and the next host unit in cycle 13 at the
-earliest. Re-issued units come from the allocator's own queue and can be
-placed in every cycle. Every data or pad unit costs one summary write and, later, one
+and map unit ports offered in the cycle before, so their ready outputs come
+from registers. The host port's ready also needs ``host_pace_ok_i`` in the
+same cycle and an offered unit of the picked stream (its cold bit), and the
+GC port's is also raised with ``gc_drop_o``. A unit is therefore taken at the
+earliest in the cycle after its valid rises. After a transfer the copy keeps
+the port's stream, so units of one stream offered back to back can be taken
+in every cycle. For example, a hot unit offered in cycle 10 to an idle
+allocator is taken in cycle 11, a second hot unit offered right behind it
+in cycle 12, and a cold unit behind that in cycle 14 at the earliest.
+Superblock requests look at the units offered in the same cycle. Re-issued
+units come from the allocator's own queue. Every data or pad unit costs one summary write and, later, one
 release on the single ``buf_cmd`` stream, so the sustained rate is one unit
 every two cycles when the buffer takes a command every cycle, and lower while
 copies are being sent. Each unit takes three store accesses on its channel
@@ -1082,8 +1086,8 @@ Known limits
   ends, and a stream that has placed its whole superblock waits for the
   superblock before the last to close. When that is a GC superblock whose
   failed program waits behind the re-issue in progress, the GC stream gets
-  no new superblock and placement stops. ``unit_alloc_cpl`` stops so at its
-  listed seed 9 (see the parked summary limit below). Closing such a superblock
+  no new superblock and placement stops. ``unit_alloc_cpl`` stops so on
+  most seeds (see the parked summary limit below). Closing such a superblock
   early is not a fix, because GC could then collect it while the map still
   points at the failed pages. A wait table of two entries, to which such a
   superblock left close tracking so that its stream could take a new one,
@@ -1112,13 +1116,14 @@ Known limits
 * A parked summary program keeps its superblock from closing until its
   takeover ends, a little after the failed program of that superblock
   stops keeping it at its re-issue end. Parking changed the timing of
-  ``unit_alloc_cpl`` enough that its listed seed 9 now meets the next
+  ``unit_alloc_cpl`` enough that its listed seed 9 then met the next
   superblock stop above: at the watchdog the GC stream had placed its whole
   superblock and waited for its superblock before the last to close, whose
   failed GC program was one of four fails queued behind a re-issue of
-  the hot stream that had placed 7 of its 12 units. Of seeds 1 to 16 the
-  test passes on 1, 4 and 13 (before parking on 2, 9, 10 and 15), and every
-  other seed stops at the watchdog with a re-issue open.
+  the hot stream that had placed 7 of its 12 units. Since the unit ports
+  take their units from registered copies, the test passes on seeds 7 and
+  9 of 1 to 16 (on 1, 4 and 13 before that, and on 2, 9, 10 and 15 before
+  parking), and every other seed stops at the watchdog.
 * A slot that carries re-issued units keeps its pool slot after its program
   passed until the sources of those units have left the lookups, which can
   take as long as the error handler waits for the swaps. It is counted among
