@@ -368,10 +368,10 @@ Failing tests and missed targets
        synthesis document lists each with
        its fix, and the exceptions kept on purpose with their reasons.
    * - Modules at the split size
-     - Counted as lines that are neither blank nor comments, five modules
-       are now past 600 (``aqf_alloc`` 657, ``aqf_alloc_chan`` 680,
-       ``aqf_alloc_pend`` 641, ``aqf_alloc_place`` 607 and ``aqf_regs`` 624)
-       and have not been split again, and ``aqf_ftl_core`` has 1,168, nearly all unit instances and
+     - Counted as lines that are neither blank nor comments, four modules
+       are now a little past 600 (``aqf_alloc`` 657, ``aqf_alloc_chan`` 657,
+       ``aqf_alloc_pend`` 636 and ``aqf_regs`` 624) and have not been split
+       again, and ``aqf_ftl_core`` has 1,168, nearly all unit instances and
        their connections.
    * - CI time
      - The aim is ten minutes for ``.ci/run``. The last full run, on a
@@ -713,20 +713,18 @@ Known weaknesses
        before the last to close. A superblock with a failed program that
        waits behind the current re-issue never closes, so the GC stream
        gets no new superblock and the re-issue it must place never ends.
-       ``unit_alloc_cpl`` failed at its listed seed 9 once summary programs
-       that pass before their takeover were parked for it. The state at the
+       ``unit_alloc_cpl`` fails at its listed seed 9 since summary programs
+       that pass before their takeover are parked for it. The state at the
        watchdog was read out once: the GC stream had placed its whole
        superblock and waited for superblock 7, its superblock before the
        last, to close, and superblock 7 held a failed GC program queued
        behind the re-issue in progress (hot stream, die 2, 7 of 12 units
        placed) and its parked summary program. The failed program alone
        keeps the superblock open, so this is the stop above, met at a new
-       seed because the timing changed. Since the unit ports take their
-       units from registered copies, the test passes on seeds 7 and 9 of 1
-       to 16, so its listed seed 9 shows as listed but passed. Before that it
-       passed on 1, 4 and 13, and before parking on 2, 9, 10 and 15. Every
-       other seed stops at the watchdog, and which of the two stops each
-       meets was not looked into. The test is
+       seed because the timing changed. Of seeds 1 to 16 the test now passes
+       on 1, 4 and 13, and before parking it passed on 2, 9, 10 and 15.
+       Every other seed stops at the watchdog with a re-issue open, and
+       which of the two stops each meets was not looked into. The test is
        listed in ``dv/known_failures.txt`` and planted fault M19 no longer
        counts it among its catching tests. A wait table of two entries, to
        which such a superblock left close tracking, was tried earlier and

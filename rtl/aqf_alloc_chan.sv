@@ -255,36 +255,22 @@ module aqf_alloc_chan
     end
   end
 
-  // The allocation comes late in the cycle, from the unit handshake, so the
-  // pick is searched both without it and without the slot it takes, and
-  // the allocation selects one
-  logic       [PoolSlots-1:0] free_base;
-  logic       [PoolSlots-1:0] free_taken;
-  logic       [  PoolWidth:0] pick_free;
-  pool_slot_t                 first_base;
-  pool_slot_t                 first_taken;
-  logic                       found_taken;
+  logic                     pick_found;
+  logic       [PoolWidth:0] pick_free;
+  pool_slot_t               pick_first;
 
   always_comb begin
-    for (int unsigned k = 0; k < PoolSlots; k++) begin
-      free_base[k] = !busy_q[k] || (release_done && (release_done_slot == pool_slot_t'(k)));
-    end
-    free_taken  = free_base & ~(PoolSlots'(1) << pick_q);
-    first_base  = '0;
-    first_taken = '0;
-    found_taken = 1'b0;
-    pick_free   = '0;
+    pick_found = 1'b0;
+    pick_first = '0;
+    pick_free  = '0;
     for (int k = PoolSlots - 1; k >= 0; k--) begin
-      if (free_base[k]) begin
-        first_base = pool_slot_t'(k);
-      end
-      if (free_taken[k]) begin
-        first_taken = pool_slot_t'(k);
-        found_taken = 1'b1;
+      if (!busy_d[k]) begin
+        pick_found = 1'b1;
+        pick_first = pool_slot_t'(k);
       end
     end
     for (int unsigned k = 0; k < PoolSlots; k++) begin
-      pick_free = pick_free + (PoolWidth + 1)'(free_base[k]);
+      pick_free = pick_free + (PoolWidth + 1)'(!busy_d[k]);
     end
   end
 
@@ -293,13 +279,9 @@ module aqf_alloc_chan
       pick_q  <= '0;
       any_q   <= 1'b1;
       spare_q <= (PoolSlots > PoolReserve);
-    end else if (alloc_valid_i) begin
-      pick_q  <= first_taken;
-      any_q   <= found_taken;
-      spare_q <= (pick_free > (PoolWidth + 1)'(PoolReserve + 1));
     end else begin
-      pick_q  <= first_base;
-      any_q   <= (free_base != '0);
+      pick_q  <= pick_first;
+      any_q   <= pick_found;
       spare_q <= (pick_free > (PoolWidth + 1)'(PoolReserve));
     end
   end
@@ -632,16 +614,9 @@ module aqf_alloc_chan
 
   for (genvar k = 0; k < PendingSlots; k++) begin : g_view
     pool_slot_t pool;
-    logic       cpl_here;
-    logic       alloc_here;
     assign pool = name_pool_q[view_stream_i][view_die_i][k];
-    assign cpl_here = cpl_fire_i && (cpl_stream_i == view_stream_i) && (cpl_die_i == view_die_i) &&
-                      (cpl_slot_i == pending_slot_t'(k));
-    assign alloc_here = alloc_valid_i && (alloc_stream_i == view_stream_i) &&
-                        (alloc_die_i == view_die_i) && (alloc_slot_i == pending_slot_t'(k));
     assign view_o[k] = '{
             out: name_out_q[view_stream_i][view_die_i][k],
-            out_next: (name_out_q[view_stream_i][view_die_i][k] && !cpl_here) || alloc_here,
             full: full_q[pool],
             pool: pool,
             superblock: hdr_q[pool].superblock,
@@ -675,7 +650,6 @@ module aqf_alloc_chan
   assign park_held_o = park_q[park_pick];
   assign park_view_o = '{
           out: 1'b0,
-          out_next: 1'b0,
           full: 1'b1,
           pool: park_pick,
           superblock: hdr_q[park_pick].superblock,

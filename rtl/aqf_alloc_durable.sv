@@ -59,8 +59,6 @@ module aqf_alloc_durable
   logic        [  CarryWidth-1:0] carry_host_q      [        2];
   logic        [  CarryWidth-1:0] carry_gc_q;
   logic                           gc_dropped_q;
-  logic                           push_q;
-  count_t                         push_count_q;
 
   // A failed or held GC program leaves the ring at its completion, because
   // its re-issue or takeover needs the GC stream to start programs, and a
@@ -68,22 +66,8 @@ module aqf_alloc_durable
   // ring reaches the durable count only while nothing waits or is carried.
   assign ring_pop = (ring_used_q != '0) && ring_passed_q[ring_head_q];
   assign durable_move = (wait_q == '0) && !wait_i && (carry_gc_q == '0) && !gc_dropped_q;
-  // A program start enters the ring and the placed total a cycle late,
-  // because it comes from the end of the placement pick. The room and the
-  // tail count it from the start.
-  assign room_o = ((ring_used_q + (RingIndexWidth + 1)'(push_q)) <
-                   (RingIndexWidth + 1)'(RingDepth));
-  assign tail_o = ring_tail_q + RingIndexWidth'(push_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_q       <= 1'b0;
-      push_count_q <= '0;
-    end else begin
-      push_q       <= push_i;
-      push_count_q <= push_count_i;
-    end
-  end
+  assign room_o = (ring_used_q < (RingIndexWidth + 1)'(RingDepth));
+  assign tail_o = ring_tail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,11 +83,11 @@ module aqf_alloc_durable
         ring_passed_q[index] <= 1'b0;
       end
     end else begin
-      if (push_q) begin
-        ring_count_q[ring_tail_q]  <= push_count_q;
+      if (push_i) begin
+        ring_count_q[ring_tail_q]  <= push_count_i;
         ring_passed_q[ring_tail_q] <= 1'b0;
         ring_tail_q                <= ring_tail_q + 1'b1;
-        gc_placed_total_q          <= gc_placed_total_q + 32'(push_count_q);
+        gc_placed_total_q          <= gc_placed_total_q + 32'(push_count_i);
       end
       if (mark_i) begin
         ring_passed_q[mark_ring_i] <= 1'b1;
@@ -115,7 +99,7 @@ module aqf_alloc_durable
         ring_passed_q[ring_head_q] <= 1'b0;
         ring_head_q                <= ring_head_q + 1'b1;
       end
-      ring_used_q <= ring_used_q + (RingIndexWidth + 1)'(push_q) - (RingIndexWidth + 1)'(ring_pop);
+      ring_used_q <= ring_used_q + (RingIndexWidth + 1)'(push_i) - (RingIndexWidth + 1)'(ring_pop);
       wait_q <= wait_q + WaitWidth'(wait_i) - WaitWidth'(wait_done_i);
 
       // Durable count

@@ -18,8 +18,6 @@ module aqf_alloc_finish
     // Die scheduler completions
     input  logic     prog_cpl_valid_i,
     output logic     prog_cpl_ready_o,
-    // A takeover request waits for its marks
-    input  logic     hold_i,
     // Only the context and status of a program completion are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  die_cpl_t prog_cpl_i,
@@ -147,12 +145,10 @@ module aqf_alloc_finish
   // still meets a full queue in the next cycle. A fail never waits for the
   // fail queue: one that finds it full waits in its slot instead. Otherwise
   // a takeover that needs the completion of a marked program would wait
-  // for the error handler, which waits for the takeover. Nothing is taken in
-  // while a takeover request waits for its marks, so the marks and
-  // take_ready_o need not wait for the completion port.
+  // for the error handler, which waits for the takeover.
   assign release_push_ready = (release_room_i == '1);
   assign cpl_fire = cpl_valid_q && enable_i;
-  assign prog_cpl_ready_o = enable_i && release_push_ready && !hold_i &&
+  assign prog_cpl_ready_o = enable_i && release_push_ready &&
                             (!cpl_valid_q || (cpl_fire && cpl_ok));
   assign cpl_accept = prog_cpl_valid_i && prog_cpl_ready_o;
 

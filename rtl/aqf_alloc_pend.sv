@@ -239,7 +239,6 @@ module aqf_alloc_pend
   logic                               tk_done;
   logic                               tk_hide;
   logic                               recover_busy;
-  logic                               mark_wait;
   stream_t                            query_stream;
   die_in_channel_t                    query_die;
   superblock_t                        query_superblock;
@@ -294,7 +293,6 @@ module aqf_alloc_pend
       .enable_i(enable_i),
       .prog_cpl_valid_i(prog_cpl_valid_i),
       .prog_cpl_ready_o(prog_cpl_ready_o),
-      .hold_i(mark_wait),
       .prog_cpl_i(prog_cpl_i),
       .load_o(cpl_load),
       .load_channel_o(cpl_load_channel),
@@ -499,9 +497,7 @@ module aqf_alloc_pend
       .alloc_stream_i      (alloc_stream_i),
       .alloc_die_i         (alloc_die_i),
       .alloc_superblock_i  (alloc_superblock_i),
-      .cpl_fire_i          (cpl_fire),
       .cpl_busy_i          (cpl_fire || cpl_load),
-      .mark_wait_o         (mark_wait),
       .cpl_defer_i         (cpl_defer && !cpl_park_c[cpl_channel]),
       .cpl_pool_i          (cpl_pool),
       .re_finish_ok_i      (re_finish_ok),
@@ -714,7 +710,6 @@ module aqf_alloc_pend
       hold_unit_open,
       (unit_wr_valid_i && (unit_wr_carry_i.host || unit_wr_carry_i.gc)) |-> (unit_wr_carry_i.take ? take_open : re_open),
       clk_i, rst_ni)
-  `AQF_ASSERT(pend_mark_no_load, tk_mark |-> !cpl_load, clk_i, rst_ni)
   // One lookup copy at a time, into the channel that was asked
   `AQF_ASSERT(pend_copy_channel, $onehot0(copy_valid), clk_i, rst_ni)
 

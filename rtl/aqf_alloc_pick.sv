@@ -1,9 +1,8 @@
 // Stream pick of the placement stage. A stream may place when its
 // superblock is open, it has a unit or a pad or summary beat to place, and
 // its die has a free slot, store room and summary handles. One eligible
-// stream is picked round-robin each cycle, from the units that the ports
-// offered in the cycle before. We also pick the next stream to ask for a
-// superblock, and search each stream's next good die a cycle ahead.
+// stream is picked round-robin each cycle. We also pick the next stream to
+// ask for a superblock, and search each stream's next good die a cycle ahead.
 
 `include "aqf_assert.svh"
 
@@ -51,9 +50,7 @@ module aqf_alloc_pick
     input logic    [Streams-1:0] close_busy_i,
     input logic                  request_busy_i,
 
-    // The picked unit was placed
-    input  logic    fire_i,
-    output logic    valid_o,
+    output logic    fire_o,
     output stream_t pick_o,
     output logic    req_start_o,
     output stream_t req_pick_o
@@ -99,65 +96,20 @@ module aqf_alloc_pick
     end
   end
 
-  // Units the ports offered in the cycle before. The pick works from these
-  // registers, so no ready output waits for the pick on an input of the same
-  // cycle. A valid holds with its data until its transfer, so a unit seen and
-  // not taken is still offered. After a transfer we expect the next unit of
-  // the same stream, and the transfer itself checks the live valid, the
-  // stream of a host unit and the live pacing credit.
-  logic host_seen_q;
-  logic host_cold_q;
-  logic host_pace_q;
-  logic gc_seen_q;
-  logic map_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_seen_q <= 1'b0;
-      host_cold_q <= 1'b0;
-      host_pace_q <= 1'b0;
-      gc_seen_q   <= 1'b0;
-      map_seen_q  <= 1'b0;
-    end else begin
-      host_seen_q <= host_valid_i;
-      host_cold_q <= host_valid_i && host_cold_i;
-      host_pace_q <= host_pace_ok_i;
-      gc_seen_q   <= gc_valid_i;
-      map_seen_q  <= map_valid_i;
-    end
-  end
-
-  // Eligible streams. A superblock is asked for only by a unit that is
-  // offered now.
+  // Eligible streams
   logic [Streams-1:0] eligible;
   logic [Streams-1:0] has_data;
-  logic [Streams-1:0] offered;
 
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
       logic handles_ok;
       logic slot_ok;
       case (stream_e'(s))
-        StreamHot: begin
-          has_data[s] = host_seen_q && !host_cold_q && host_pace_q;
-          offered[s]  = host_valid_i && !host_cold_i && host_pace_ok_i;
-        end
-        StreamCold: begin
-          has_data[s] = host_seen_q && host_cold_q && host_pace_q;
-          offered[s]  = host_valid_i && host_cold_i && host_pace_ok_i;
-        end
-        StreamGc: begin
-          has_data[s] = gc_seen_q || reunit_valid_i;
-          offered[s]  = gc_valid_i || reunit_valid_i;
-        end
-        StreamMap: begin
-          has_data[s] = map_seen_q;
-          offered[s]  = map_valid_i;
-        end
-        default: begin
-          has_data[s] = 1'b0;
-          offered[s]  = 1'b0;
-        end
+        StreamHot:  has_data[s] = host_valid_i && !host_cold_i && host_pace_ok_i;
+        StreamCold: has_data[s] = host_valid_i && host_cold_i && host_pace_ok_i;
+        StreamGc:   has_data[s] = gc_valid_i || reunit_valid_i;
+        StreamMap:  has_data[s] = map_valid_i;
+        default:    has_data[s] = 1'b0;
       endcase
       handles_ok = !walk_waiting_i[s] ||
                    (walk_active_i && (walk_stream_i == stream_t'(s)) && (walk_die_i > die_i[s]));
@@ -188,13 +140,13 @@ module aqf_alloc_pick
         pick_o = stream_t'(candidate);
       end
     end
-    valid_o = found;
+    fire_o = found;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q <= stream_t'(Streams - 1);
-    end else if (fire_i) begin
+    end else if (fire_o) begin
       last_q <= pick_o;
     end
   end
@@ -205,7 +157,7 @@ module aqf_alloc_pick
     found      = 1'b0;
     req_pick_o = '0;
     for (int s = Streams - 1; s >= 0; s--) begin
-      if (empty_i[s] && offered[s] && !close_busy_i[s] &&
+      if (empty_i[s] && has_data[s] && !close_busy_i[s] &&
           (((s == int'(StreamGc)) && gc_sb_ok_i) || (s == int'(StreamMap)) ||
            ((s != int'(StreamGc)) && host_sb_ok_i))) begin
         found      = 1'b1;

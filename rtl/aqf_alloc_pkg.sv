@@ -66,11 +66,9 @@ package aqf_alloc_pkg;
     plane_mask_t   planes;
   } fail_t;
 
-  // One name of a takeover's stream and die, as its channel slice sees it,
-  // with its outstanding bit of the next cycle
+  // One name of a takeover's stream and die, as its channel slice sees it
   typedef struct packed {
     logic        out;
-    logic        out_next;
     logic        full;
     pool_slot_t  pool;
     superblock_t superblock;

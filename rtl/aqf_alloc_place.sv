@@ -203,7 +203,6 @@ module aqf_alloc_place
   logic          [Streams-1:0] skip_gap_q;
   logic          [Streams-1:0] die_empty;
   logic                        fire_done;
-  logic                        pick_valid;
   logic                        fire;
   logic          [Streams-1:0] clear_hold;
 
@@ -269,7 +268,7 @@ module aqf_alloc_place
       .last_wordline_i   (stream_last_wl),
       .base_page_i       (base_page_q),
       .summary_i         (summary_q),
-      .fire_i            (pick_valid),
+      .fire_i            (fire),
       .table_busy_i      (table_busy_i),
       .table_rd_data_i   (table_rd_data_i),
       .read_o            (clear_read),
@@ -337,8 +336,7 @@ module aqf_alloc_place
       .clear_pad_i   (clear_pad),
       .close_busy_i  (close_busy_i),
       .request_busy_i(req_valid_q || grant_wait_q),
-      .fire_i        (fire),
-      .valid_o       (pick_valid),
+      .fire_o        (fire),
       .pick_o        (pick),
       .req_start_o   (req_start),
       .req_pick_o    (req_pick)
@@ -397,16 +395,10 @@ module aqf_alloc_place
   assign drop_valid_o = drop_valid_q;
   assign drop_carry_o = drop_carry_q;
 
-  assign host_unit_ready_o = pick_valid && (cur_kind == ItemHost) && host_pace_ok_i &&
-                             (host_unit_i.cold == (pick == stream_t'(StreamCold)));
-  assign gc_unit_ready_o = (pick_valid && (cur_kind == ItemGc)) || (gc_drop_i && !reunit_valid_i);
-  assign reunit_ready_o = (pick_valid && (cur_kind == ItemReissue)) || reunit_drop;
-  assign map_unit_ready_o = pick_valid && (cur_kind == ItemMap);
-
-  // The picked unit is placed once its port offers it
-  assign fire = pick_valid && ((cur_kind != ItemHost) || (host_unit_valid_i && host_unit_ready_o)) &&
-                ((cur_kind != ItemGc) || gc_unit_valid_i) &&
-                ((cur_kind != ItemMap) || map_unit_valid_i);
+  assign host_unit_ready_o = fire && (cur_kind == ItemHost);
+  assign gc_unit_ready_o = (fire && (cur_kind == ItemGc)) || (gc_drop_i && !reunit_valid_i);
+  assign reunit_ready_o = (fire && (cur_kind == ItemReissue)) || reunit_drop;
+  assign map_unit_ready_o = fire && (cur_kind == ItemMap);
 
   // Slot allocation at the first unit of a program
   assign alloc_valid_o = fire && starting;
@@ -424,8 +416,8 @@ module aqf_alloc_place
   logic [HandleIndexWidth-1:0] table_index;
   assign table_index     = summary_q[pick] ? HandleIndexWidth'(unit_q[pick])
                                            : HandleIndexWidth'(entry >> 10);
-  assign table_rd_en_o = pick_valid || clear_read;
-  assign table_rd_addr_o = pick_valid ? {pick, die_q[pick], cur_plane, table_index} :
+  assign table_rd_en_o = fire || clear_read;
+  assign table_rd_addr_o = fire ? {pick, die_q[pick], cur_plane, table_index} :
                                   {clear_stream, clear_die, clear_plane, clear_index};
 
   // Stage B register

@@ -59,13 +59,10 @@ module aqf_alloc_recover
     input  die_t        alloc_die_i,
     input  superblock_t alloc_superblock_i,
 
-    // Completions: no marks in a cycle with one, and those held back. No
-    // completion is taken in while a takeover request waits for its marks.
-    input  logic       cpl_fire_i,
-    input  logic       cpl_busy_i,
-    output logic       mark_wait_o,
-    input  logic       cpl_defer_i,
-    input  pool_slot_t cpl_pool_i,
+    // Completions: no marks in a cycle with one, and those held back
+    input logic       cpl_busy_i,
+    input logic       cpl_defer_i,
+    input pool_slot_t cpl_pool_i,
 
     // Slot finish of a re-issue and of a held completion
     input  logic        re_finish_ok_i,
@@ -270,7 +267,6 @@ module aqf_alloc_recover
   end
 
   assign tk_planes_o = tk_req_planes_q;
-  assign mark_wait_o = tk_req_valid_q;
   assign tk_channel  = die_channel(tk_die);
   assign tk_view    = view_i[tk_channel];
 
@@ -293,8 +289,7 @@ module aqf_alloc_recover
       .park_valid_i      (park_valid_i[tk_channel]),
       .park_i            (park_view_i[tk_channel]),
       .park_held_i       (park_held_i[tk_channel]),
-      .cpl_fire_i        (cpl_fire_i),
-      .cpl_busy_i        (cpl_busy_i),
+      .cpl_fire_i        (cpl_busy_i),
       .mark_o            (tk_mark),
       .mark_slots_o      (mark_slots_o),
       .mark_planes_o     (mark_planes_o),

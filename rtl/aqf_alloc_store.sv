@@ -392,19 +392,7 @@ module aqf_alloc_store
       .rdata_o(ram_rdata)
   );
 
-  // Beat reads leave as zero outside their cycle, so the port is never
-  // unknown while the RAM output is
-  logic [1:0] ds_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ds_valid_q <= '0;
-    end else begin
-      ds_valid_q <= {ds_valid_q[0], ds_en_i};
-    end
-  end
-
-  assign ds_data_o = ds_valid_q[1] ? ram_rdata.unit : '0;
+  assign ds_data_o = ram_rdata.unit;
 
   // Read results
   store_entry_t  rd_data;

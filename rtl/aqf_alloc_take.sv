@@ -40,10 +40,8 @@ module aqf_alloc_take
     input  logic        park_valid_i,
     input  name_view_t  park_i,
     input  logic        park_held_i,
-    // No marking while a completion leaves the stage, and no finish step
-    // while one is taken in or leaves
+    // No marking in a cycle with a program completion
     input  logic        cpl_fire_i,
-    input  logic        cpl_busy_i,
 
     // Marks, one cycle
     output logic                           mark_o,
@@ -111,11 +109,8 @@ module aqf_alloc_take
   logic        [Entries-1:0] marked_q;
   logic        [Entries-1:0] read_q;
   logic        [Entries-1:0] seen_q;
-  pool_slot_t                pool_q          [Entries];
-  plane_mask_t               planes_q        [Entries];
-  page_t                     page_q          [Entries];
-  logic        [Entries-1:0] entry_summary_q;
-  logic        [Entries-1:0] out_q;
+  pool_slot_t                pool_q       [Entries];
+  plane_mask_t               planes_q     [Entries];
   logic                      summary_q;
   logic                      job_q;
   logic        [        1:0] settle_q;
@@ -165,11 +160,7 @@ module aqf_alloc_take
   assign mark_park_planes_o = mark_planes[ParkEntry];
   assign mark_park_pool_o   = park_i.pool;
 
-  // Next slot to read: the lowest page among the marked slots not yet read.
-  // The job start decides from registers only, because the re-issue port's
-  // ready waits for it. The page and summary flag of each entry are kept
-  // from the mark, and its outstanding bit is registered from the slice's
-  // next state, which holds while the names stay those of the mark.
+  // Next slot to read: the lowest page among the marked slots not yet read
   logic   next_found;
   entry_t next_slot;
 
@@ -177,7 +168,8 @@ module aqf_alloc_take
     next_found = 1'b0;
     next_slot  = '0;
     for (int unsigned k = 0; k < Entries; k++) begin
-      if (marked_q[k] && !read_q[k] && (!next_found || (page_q[k] < page_q[next_slot]))) begin
+      if (marked_q[k] && !read_q[k] &&
+          (!next_found || (entry[k].page < entry[next_slot].page))) begin
         next_found = 1'b1;
         next_slot  = entry_t'(k);
       end
@@ -188,7 +180,7 @@ module aqf_alloc_take
   // the die still transfers its data from the handles that the re-issued
   // units and the scrub take over
   assign job_start_o = (state_q == TakeRead) && !job_q && next_found && reader_idle_i &&
-                       !out_q[next_slot];
+                       !entry[next_slot].out;
   assign job_die_o = die_q;
   assign job_pool_o = pool_q[next_slot];
   assign job_planes_o = planes_q[next_slot];
@@ -199,11 +191,11 @@ module aqf_alloc_take
   logic finish_step;
   logic finish_held;
 
-  assign finish_held = (state_q == TakeFinish) && seen_q[finish_q] && !cpl_busy_i;
+  assign finish_held = (state_q == TakeFinish) && seen_q[finish_q] && !cpl_fire_i;
   assign finish_valid_o = finish_held && !finish_park_i;
   assign finish_pool_o = pool_q[finish_q];
   assign park_o = finish_held && finish_park_i;
-  assign finish_step    = (state_q == TakeFinish) && !cpl_busy_i &&
+  assign finish_step    = (state_q == TakeFinish) && !cpl_fire_i &&
                           (!seen_q[finish_q] || finish_ready_i || finish_park_i);
 
   assign unmark_o = finish_step && marked_q[finish_q];
@@ -223,28 +215,22 @@ module aqf_alloc_take
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= TakeIdle;
-      stream_q        <= '0;
-      die_q           <= '0;
-      superblock_q    <= '0;
-      marked_q        <= '0;
-      read_q          <= '0;
-      seen_q          <= '0;
-      summary_q       <= 1'b0;
-      job_q           <= 1'b0;
-      settle_q        <= '0;
-      finish_q        <= '0;
-      entry_summary_q <= '0;
-      out_q           <= '0;
+      state_q      <= TakeIdle;
+      stream_q     <= '0;
+      die_q        <= '0;
+      superblock_q <= '0;
+      marked_q     <= '0;
+      read_q       <= '0;
+      seen_q       <= '0;
+      summary_q    <= 1'b0;
+      job_q        <= 1'b0;
+      settle_q     <= '0;
+      finish_q     <= '0;
       for (int unsigned k = 0; k < Entries; k++) begin
         pool_q[k]   <= '0;
         planes_q[k] <= '0;
-        page_q[k]   <= '0;
       end
     end else begin
-      for (int unsigned k = 0; k < Entries; k++) begin
-        out_q[k] <= entry[k].out_next;
-      end
       if (defer_i) begin
         for (int unsigned k = 0; k < Entries; k++) begin
           if (marked_q[k] && (pool_q[k] == defer_pool_i)) begin
@@ -267,10 +253,8 @@ module aqf_alloc_take
             summary_q    <= 1'b0;
             job_q        <= 1'b0;
             for (int unsigned k = 0; k < Entries; k++) begin
-              pool_q[k]          <= entry[k].pool;
-              planes_q[k]        <= mark_planes[k];
-              page_q[k]          <= entry[k].page;
-              entry_summary_q[k] <= entry[k].summary;
+              pool_q[k]   <= entry[k].pool;
+              planes_q[k] <= mark_planes[k];
             end
           end
         end
@@ -278,7 +262,7 @@ module aqf_alloc_take
           if (job_start_o) begin
             job_q <= 1'b1;
             read_q[next_slot] <= 1'b1;
-            if (entry_summary_q[next_slot]) begin
+            if (entry[next_slot].summary) begin
               summary_q <= 1'b1;
             end
           end
@@ -332,22 +316,6 @@ module aqf_alloc_take
                                        finish_valid_o, drain_req_o}, clk_i, rst_ni)
   `AQF_ASSERT(take_defer_marked, defer_i |-> (state_q != TakeIdle), clk_i, rst_ni)
   `AQF_ASSERT(take_job_done_expected, job_done_i |-> job_q, clk_i, rst_ni)
-  // The registered outstanding bits are those of the slices' names
-  logic [Entries-1:0] out_now;
-
-  always_comb begin
-    for (int unsigned k = 0; k < Entries; k++) begin
-      out_now[k] = entry[k].out;
-    end
-  end
-
-  `AQF_ASSERT(take_out_current, (state_q != TakeIdle) |-> (out_q == out_now), clk_i, rst_ni)
-  for (genvar k = 0; k < Entries; k++) begin : g_entry_kept
-    `AQF_ASSERT(take_entry_kept,
-                ((state_q == TakeRead) && marked_q[k] && !read_q[k]) |->
-                ((page_q[k] == entry[k].page) && (entry_summary_q[k] == entry[k].summary)),
-                clk_i, rst_ni)
-  end
   // Only summary programs are parked, and a parked one has completed
   `AQF_ASSERT(take_park_summary, park_valid_i |-> (park_i.summary && !park_i.out), clk_i, rst_ni)
 

@@ -248,8 +248,7 @@ registered at the macro inputs (address, write enable, data and request),
 so every bank of the store has its own registered inputs and no access
 reaches the macros through the name map or the grant mux in its own cycle.
 Read data leaves two cycles after the die scheduler's request, and the
-beat read port reads zero in every other cycle. The copy, release and
-re-issue results leave a cycle later than the port stage. Every
+copy, release and re-issue results a cycle later than the port stage. Every
 access passes that one register, so the RAM sees them in grant order. A copy
 first searches the write queue and takes the unit from there on a match. A
 program is sent to the die scheduler only once none of its units is left in
@@ -459,10 +458,8 @@ allocator marks each program of that stream and die that has not
 completed, names that superblock and has a failed plane that no earlier
 takeover took. That covers programs in the issue queue, programs queued at
 the die scheduler and the program still filling. No program is marked in a
-cycle in which a completion leaves the completion stage, and no completion
-is taken in while a takeover request waits for its marks, so a program is
-either marked or has completed and ``take_ready_o`` does not wait for the
-completion port. The marked planes of a slot are kept in the slot table
+cycle in which a completion is taken in or leaves the completion stage, so
+a program is either marked or has completed. The marked planes of a slot are kept in the slot table
 (``taken_q``).
 
 A filling program that is marked is padded at once and issued as it stands.
@@ -673,10 +670,7 @@ carried, and the GC durable count (``gc_durable_o``) does not move while any
 GC unit is carried.
 
 GC data programs enter the durable ring (``Dies x PendingSlots`` entries) at
-their first unit and leave it in that order once completed. The ring entry
-and the program's count in ``gc_placed_total_o`` are written in the cycle
-after the first unit is taken, and the ring's room counts the program from
-that unit on. A program that
+their first unit and leave it in that order once completed. A program that
 fails, or whose completion a takeover holds back, leaves the ring at its
 completion, because its re-issue or takeover needs new GC programs and the
 GC stream cannot start one while the ring is full. The counts of the
@@ -734,18 +728,7 @@ Throughput
 ----------
 
 Placement takes one unit a cycle across all streams, with the streams served
-round-robin. The stream pick reads registered copies of what the host, GC
-and map unit ports offered in the cycle before, so their ready outputs come
-from registers. The host port's ready also needs ``host_pace_ok_i`` in the
-same cycle and an offered unit of the picked stream (its cold bit), and the
-GC port's is also raised with ``gc_drop_o``. A unit is therefore taken at the
-earliest in the cycle after its valid rises. After a transfer the copy keeps
-the port's stream, so units of one stream offered back to back can be taken
-in every cycle. For example, a hot unit offered in cycle 10 to an idle
-allocator is taken in cycle 11, a second hot unit offered right behind it
-in cycle 12, and a cold unit behind that in cycle 14 at the earliest.
-Superblock requests look at the units offered in the same cycle. Re-issued
-units come from the allocator's own queue. Every data or pad unit costs one summary write and, later, one
+round-robin. Every data or pad unit costs one summary write and, later, one
 release on the single ``buf_cmd`` stream, so the sustained rate is one unit
 every two cycles when the buffer takes a command every cycle, and lower while
 copies are being sent. Each unit takes three store accesses on its channel
@@ -938,9 +921,7 @@ Reset and idle
 After reset the summary handle table is cleared by a sweep of 2,048 cycles
 at full size. The unit stores are not cleared, because a beat is read only
 after it was written. ``init_done_o`` rises at the end of the sweep, and
-every input stream's ready stays low until then. Every output is known from
-reset on, because no RAM output or queue entry that reset does not clear
-reaches a port outside the cycles in which its data is valid. ``idle_o`` is high when no program is partly filled or being
+every input stream's ready stays low until then. ``idle_o`` is high when no program is partly filled or being
 built, no slot is held, no fence is open and no buffer command is waiting.
 
 Port changes
@@ -1086,8 +1067,8 @@ Known limits
   ends, and a stream that has placed its whole superblock waits for the
   superblock before the last to close. When that is a GC superblock whose
   failed program waits behind the re-issue in progress, the GC stream gets
-  no new superblock and placement stops. ``unit_alloc_cpl`` stops so on
-  most seeds (see the parked summary limit below). Closing such a superblock
+  no new superblock and placement stops. ``unit_alloc_cpl`` stops so at its
+  listed seed 9 (see the parked summary limit below). Closing such a superblock
   early is not a fix, because GC could then collect it while the map still
   points at the failed pages. A wait table of two entries, to which such a
   superblock left close tracking so that its stream could take a new one,
@@ -1116,14 +1097,13 @@ Known limits
 * A parked summary program keeps its superblock from closing until its
   takeover ends, a little after the failed program of that superblock
   stops keeping it at its re-issue end. Parking changed the timing of
-  ``unit_alloc_cpl`` enough that its listed seed 9 then met the next
+  ``unit_alloc_cpl`` enough that its listed seed 9 now meets the next
   superblock stop above: at the watchdog the GC stream had placed its whole
   superblock and waited for its superblock before the last to close, whose
   failed GC program was one of four fails queued behind a re-issue of
-  the hot stream that had placed 7 of its 12 units. Since the unit ports
-  take their units from registered copies, the test passes on seeds 7 and
-  9 of 1 to 16 (on 1, 4 and 13 before that, and on 2, 9, 10 and 15 before
-  parking), and every other seed stops at the watchdog.
+  the hot stream that had placed 7 of its 12 units. Of seeds 1 to 16 the
+  test passes on 1, 4 and 13 (before parking on 2, 9, 10 and 15), and every
+  other seed stops at the watchdog with a re-issue open.
 * A slot that carries re-issued units keeps its pool slot after its program
   passed until the sources of those units have left the lookups, which can
   take as long as the error handler waits for the swaps. It is counted among
